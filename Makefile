@@ -1,0 +1,47 @@
+# Stanwood-PRML build, test and sign-off targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+BUILD ?= build
+PYTHON ?= python3
+TOP ?= sw_prml_top
+TOP_LIST ?= rtl/top/sw_prml_top.f
+
+UNIT_TESTS :=
+include $(sort $(wildcard dv/units/*/unit.mk))
+-include dv/tb/top.mk
+
+RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
+
+.PHONY: ci all lint elab test formal mutants coverage synth pnr targets model clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on every shipped file list
+lint:
+	dv/scripts/lint.sh $(RTL_LISTS)
+
+# Yosys reads the whole design: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# Unit and top-level tests; known failures are listed in dv/known_failures.txt
+test:
+	dv/scripts/run_suite.sh $(UNIT_TESTS)
+
+formal:
+	dv/scripts/run_formal.sh $(FORMAL_JOBS)
+
+mutants:
+	dv/mutants/run.sh
+
+model:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+clean:
+	rm -rf $(BUILD)
+
+# The CI entry, as written in the README
+ci: lint elab test formal mutants

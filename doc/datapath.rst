@@ -1,0 +1,254 @@
+Datapath specification
+======================
+
+Stanwood-PRML runs on one 80 MHz clock and processes four samples per clock. The
+front end works at the ADC rate divided by the decimation D. The interpolator turns
+that stream into samples at bit instants and packs them into dense words of four. From
+there on every stage advances only when a valid word arrives, so each latency below is
+a number of words plus a number of clocks. The bit-true model in ``dv/model`` follows
+this page and the unit pages it links, and the RTL is held to the model bit for bit.
+
+The word formats are the packed structures of ``rtl/pkg/sw_pkg.sv``. Lane 0 is always
+the oldest sample or the first bit.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - ADC code
+     - 8-bit offset binary, signed value ``code - 128``
+   * - Sample (``sample_t``)
+     - 10-bit two's complement. One ADC LSB at unity gain is 4 sample LSBs.
+   * - Bit index (``bit_index_t``)
+     - 16-bit unsigned channel-bit count from the datapath reset, compared modulo
+       2^16. ``a`` is ahead of ``b`` when ``(a - b) mod 2^16`` is below 2^15.
+   * - NCO phase and step
+     - 24-bit unsigned fraction of one channel bit. The step r is bits per input
+       sample.
+   * - Fractional delay mu
+     - 10-bit unsigned fraction of one sample, saturated at 1023.
+   * - Relative frequency (``nco_ctrl_t.freq``)
+     - 21-bit two's complement in units of 2^-24, so full scale is about 6.25 %.
+
+Every right shift of a signed value in this design is arithmetic. A shift written as
+"rounded" adds half an LSB of the result before shifting (round half up). Every
+saturation clamps to the most negative or most positive value of the destination width.
+
+Supported formats and rates
+---------------------------
+
+The channel rate, the decimation and the nominal step of each supported row are given
+below. Software picks the largest D that keeps the nominal step at or below 0.94. The
+lock target is measured at every row by ``make targets``. CI runs the rows marked in
+the test plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Format and speed
+     - Channel rate (Mb/s)
+     - D
+     - Nominal step r
+     - Runs (d, k)
+     - Frame (bits)
+   * - CD1
+     - CD 1x
+     - 4.3218
+     - 8
+     - 0.10804
+     - 2, 10
+     - 588
+   * - CD8
+     - CD 8x
+     - 34.574
+     - 8
+     - 0.86436
+     - 2, 10
+     - 588
+   * - CD24
+     - CD 24x
+     - 103.72
+     - 2
+     - 0.64827
+     - 2, 10
+     - 588
+   * - DVD1
+     - DVD 1x
+     - 26.16
+     - 8
+     - 0.65400
+     - 2, 10
+     - 1488
+   * - DVD4
+     - DVD 4x
+     - 104.64
+     - 2
+     - 0.65400
+     - 2, 10
+     - 1488
+   * - DVD8
+     - DVD 8x
+     - 209.28
+     - 1
+     - 0.65400
+     - 2, 10
+     - 1488
+   * - BD1
+     - BD 1x
+     - 66.0
+     - 4
+     - 0.82500
+     - 1, 7
+     - 1932
+   * - BD2
+     - BD 2x
+     - 132.0
+     - 2
+     - 0.82500
+     - 1, 7
+     - 1932
+   * - BD4
+     - BD 4x
+     - 264.0
+     - 1
+     - 0.82500
+     - 1, 7
+     - 1932
+   * - ARC
+     - Archive
+     - 300.0
+     - 1
+     - 0.93750
+     - 1, 7
+     - 1932
+
+The register value of the nominal step is ``round(r * 2^24)``. CD and DVD use PR(a,b,b,a)
+and BD and the archive format use PR(a,b,a), although the target is a per-mode field.
+
+Bit index and valid gating
+--------------------------
+
+The NCO counts every bit instant it produces from the datapath reset, and the compactor
+stamps each output word with the index of its lane 0. Every later unit carries that index
+with the data, so defect intervals, erasures and the mode-switch boundary share it. A
+clock with ``valid`` low is a bubble. It advances no state in any unit after the
+compactor, and it is passed on as a bubble.
+
+Channel bits and transitions
+----------------------------
+
+The detectors decide NRZ levels. Disc sync patterns and the data handed to the drive's
+demodulator are defined by transitions, so the framer converts each decided level to a
+transition, ``t[n] = b[n] xor b[n-1]``, before sync matching. A transition is erased when
+either of its two levels is erased. The first bit after a datapath reset uses
+``b[-1] = 0`` and is erased. Sync patterns in the mode tables and the AXI data are
+transitions (1 is a mark edge).
+
+Erasure rule
+------------
+
+Every bit that may be wrong leaves the block flagged. A bit carries an erasure flag when
+any of the following holds:
+
+- the timing loop was not in TRACK when the word holding it left the threshold detector;
+- it lies inside a defect interval or its guards;
+- it was filled by the framer after a slip.
+
+The words after a loss (FIFO overflow, soft reset, command switch) carry the
+discontinuity flag instead.
+
+Mode switching
+--------------
+
+Each unit holds a working copy of its mode fields. Working copies load only at these
+events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source of the copy
+     - When
+   * - End of ``rst_ni`` or of ``CTRL.DP_RESET``
+     - active entry
+     - the first clock after release, in every unit at once
+   * - Command switch
+     - pending entry
+     - in every unit in the same clock, and acquisition restarts
+   * - Frame-boundary switch
+     - pending entry
+     - as the tagged word passes, exactly at bit B where stated below
+
+A frame-boundary switch proceeds as follows. The registers arm it, and it waits while the
+framer is not framed. The framer then picks the boundary B, the start index of a coming
+frame, adding whole frame lengths to its prediction until ``(B - nco_index) mod 2^16`` is
+at least ``SWITCH_LEAD_BITS`` (the NCO's current index plus the lead that the front end and
+the request path need). It sends B and the new mode to the interpolator. The NCO changes
+its nominal step at the wrap that produces bit B and rescales the residue by the ratio
+of the new to the old nominal step. The compactor tags the word holding B with the lane of
+B. The RLL corrector, the Viterbi level table, the framer and the output packer switch
+exactly at bit B. The other bit-domain units switch for the whole tagged word. The switch
+completes when the tag leaves the framer, which raises ``switch_done``.
+
+The timing loop keeps its integrator as a relative frequency, so the rate change at B
+needs no rescaling of the integrator or of its HOLD copy. When the PR target changes at B,
+the NCO also steps its phase by half a bit at the wrap that produces bit B-1, forwards
+(the next instant comes half a bit early) from PR(a,b,a) to PR(a,b,b,a) and backwards the
+other way, so that bit B onwards is sampled on the new convention. The timing loop ignores
+phase errors in the tagged word.
+
+A soft reset cancels an armed or in-flight switch and the registers report it as
+aborted. On release every working copy loads from the active entry.
+
+Latency table
+-------------
+
+Each row is measured from a word entering the unit to the same data leaving it. A word
+latency of n means that the output for input word k appears in the clock cycles after
+input word k + n arrives, plus the stated clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or loop
+     - Words
+     - Clocks
+   * - Front end, ADC word to sample word
+     - see :doc:`units/front_end`
+     -
+   * - Interpolator and compactor
+     - see :doc:`units/interp`
+     -
+   * - Threshold detector and RLL corrector
+     - see :doc:`units/detect`
+     -
+   * - Threshold delay line to the framer
+     - 14
+     - 6
+   * - Viterbi path to the framer (equalizer and detector)
+     - 14
+     - 6
+   * - Timing loop, bit word to NCO
+     - see :doc:`units/timing_loop`
+     -
+   * - Framer and packer
+     - see :doc:`units/framer`
+     -
+   * - Output FIFO
+     - 0
+     - 1
+
+.. toctree::
+   :maxdepth: 1
+
+   units/front_end
+   units/interp
+   units/timing_loop
+   units/detect
+   units/framer
+   units/regs
