@@ -1,0 +1,576 @@
+Interface specification
+=======================
+
+Stanwood-PRML is seen from outside through four ports on one clock: an ADC input of four
+samples per clock, an AXI4-Stream master carrying the detected channel bits, an APB4 slave
+for control and status, and one interrupt. Everything on this page is what a testbench or
+a driver can observe at those ports. The C header ``sw/include/sw_prml_regs.h`` holds the
+register offsets, field shifts and in-place masks under the names used here, with the
+prefix ``SW_PRML_`` (``SW_PRML_MW_`` for the words of a mode entry).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock, the only clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset. Release is synchronized inside by two flops.
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - ADC word valid. A clock with it low is a bubble.
+   * - ``adc_data_i``
+     - in
+     - 4 x 8
+     - Four offset-binary codes, lane 0 (bits 7:0) oldest
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 32
+     - 32 channel bits as transitions, bit 0 first
+   * - ``m_axis_tuser_o``
+     - out
+     - 42
+     - Sideband flags, see below
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last word of a frame
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - Byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - Write byte enables
+   * - ``pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - Read data, zero on an error and outside the access phase
+   * - ``pready_o``
+     - out
+     - 1
+     - 1 whenever the block is out of reset (zero wait states), 0 during reset
+   * - ``pslverr_o``
+     - out
+     - 1
+     - Error response, valid in the access phase
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the enabled interrupt status bits, registered
+
+Output stream
+-------------
+
+Each AXI4-Stream beat carries 32 channel bits. A channel bit is a transition (1 is a mark
+edge), and bit 0 of ``m_axis_tdata_o`` is the first bit in time. A frame always begins at
+bit 0 of a new word. The sideband ``m_axis_tuser_o`` is laid out as ``axis_user_t`` in
+``sw_pkg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 31:0
+     - ``erase``
+     - Erasure flag of the bit in the same position of ``tdata``
+   * - 32
+     - ``frame_start``
+     - This word begins a frame
+   * - 33
+     - ``sync_found``
+     - The sync of this frame was detected, not inserted by the flywheel
+   * - 34
+     - ``slip``
+     - The frame was realigned after a slip
+   * - 35
+     - ``discontinuity``
+     - Words were lost or a datapath reset happened before this word
+   * - 41:36
+     - ``count``
+     - Number of valid bits, 1 to 32. It is meaningful on the word with ``tlast``
+       (the bits above the count are zero). Every other word carries 32.
+
+``m_axis_tlast_o`` marks the last word of a frame. A frame of 588 bits, for example, takes
+19 words, and the last one carries a count of 12 in bits 11:0.
+
+The port follows AXI4-Stream. Once ``tvalid`` is high, ``tvalid``, ``tdata``, ``tuser``
+and ``tlast`` hold until ``tready`` is high. The channel never stalls for the stream. Words
+pass through a 16-entry FIFO, and a word arriving while the FIFO holds 16 words is dropped
+(see `Output FIFO overflow`_). With the FIFO empty, a word reaches ``tvalid`` one clock
+after the framer produces it. While ``tvalid`` is low, ``tdata``, ``tuser`` and ``tlast``
+are zero.
+
+Register access
+---------------
+
+The APB4 slave answers with zero wait states. Addresses are byte addresses and every
+register is a 32-bit word. An access answers ``PSLVERR`` (read data zero, no effect) in
+these cases:
+
+- the address is not word aligned (``paddr_i[1:0]`` not zero);
+- the address is unmapped, which includes every word not listed below, the reserved words
+  of a mode entry, the quality monitor range 0x0500 to 0x0FFF and the capture window
+  0x1000 to 0x1FFF (neither is built yet);
+- a write to a read-only register;
+- a write refused by the mode-switch rules (see `Mode switching`_).
+
+``pstrb_i`` selects the bytes that a write changes. A write-one command bit acts only when
+its byte is enabled. Writes to reserved bits of a writable register are ignored and those
+bits read as zero. ``pprot_i`` is ignored. A register read returns its value before the
+clock edge that ends the access, so a read and a hardware update in the same clock return
+the old value.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Range
+     - Contents
+   * - 0x0000 to 0x00FF
+     - Global registers
+   * - 0x0100 + m x 0x100
+     - Mode entry m (m = 0 to 3), 64 words
+   * - 0x0500 to 0x0FFF
+     - Reserved for the quality monitor (unmapped)
+   * - 0x1000 to 0x1FFF
+     - Capture buffer window (unmapped)
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5357_5052
+     - Block identifier (ASCII "SWPR")
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - ``MAJOR`` [31:16], ``MINOR`` [15:0]
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - ``DP_RESET`` [0]
+   * - 0x00C
+     - ``MODE_CTRL``
+     - RW, W1
+     - 0
+     - ``NEXT_MODE`` [1:0] RW, ``ARM_FRAME`` [8] W1, ``SWITCH_NOW`` [9] W1
+   * - 0x010
+     - ``MODE_STATUS``
+     - RO
+     - 0
+     - ``ACTIVE_MODE`` [1:0], ``ARMED`` [8], ``IN_FLIGHT`` [9]
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - ``LOCK_STATE`` [2:0], ``FRAME_LOCKED`` [4], ``NCO_CLAMPED`` [5],
+       ``DEFECT_ACTIVE`` [6]
+   * - 0x018
+     - ``NCO_STEP``
+     - RO
+     - 0
+     - ``STEP`` [23:0], the NCO step in use
+   * - 0x01C
+     - ``FREQ``
+     - RO
+     - 0
+     - Timing-loop relative frequency, 21-bit two's complement sign-extended to 32 bits
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - One bit per source [13:0], see `Interrupts`_
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One bit per source [13:0]
+   * - 0x030
+     - ``CNT_CTRL``
+     - W1
+     - 0
+     - ``CLEAR`` [0]
+   * - 0x040
+     - ``CNT_ADC_CLIP_LO``
+     - RO
+     - 0
+     - ADC codes at 0 or 255, bits 31:0
+   * - 0x044
+     - ``CNT_ADC_CLIP_HI``
+     - RO
+     - 0
+     - Bits 47:32 [15:0], snapshot
+   * - 0x048
+     - ``CNT_RLL_CORR_LO``
+     - RO
+     - 0
+     - Bits flipped by the RLL corrector, bits 31:0
+   * - 0x04C
+     - ``CNT_RLL_CORR_HI``
+     - RO
+     - 0
+     - Bits 47:32 [15:0], snapshot
+   * - 0x050
+     - ``CNT_FIFO_OVERFLOW``
+     - RO
+     - 0
+     - Output words dropped
+   * - 0x054
+     - ``CNT_SYNC_FOUND``
+     - RO
+     - 0
+     - Syncs detected
+   * - 0x058
+     - ``CNT_SYNC_INSERTED``
+     - RO
+     - 0
+     - Syncs inserted by the flywheel
+   * - 0x05C
+     - ``CNT_SLIP``
+     - RO
+     - 0
+     - Slips
+   * - 0x060
+     - ``CNT_FRAME_LOST``
+     - RO
+     - 0
+     - Frame lock losses
+   * - 0x064
+     - ``CNT_LOCK_LOST``
+     - RO
+     - 0
+     - Timing-loop lock losses
+
+Access types: RO is read-only (a write answers ``PSLVERR``). RW is read-write. W1 is a
+write-one command that reads as zero. W1C bits are cleared by writing one.
+
+``LOCK_STATE`` reads the timing loop state: 0 ``FREQ_ACQ``, 1 ``PHASE_ACQ``, 2 ``TRACK``,
+3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` is high while the NCO step is clamped.
+``STATUS``, ``NCO_STEP``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
+clock of delay.
+
+Counters
+~~~~~~~~
+
+Every counter saturates at its all-ones value. The two clip and RLL counters are 48 bits
+wide because up to four events can arrive per clock. They read as two words. A read of the
+``_LO`` word returns bits 31:0 and copies bits 47:32 into a snapshot register, which the
+``_HI`` word returns, so software reads ``_LO`` first and then ``_HI``. A read of ``_HI``
+alone returns the snapshot of the last ``_LO`` read. Each wide counter has its own
+snapshot. The other counters are 32 bits and read in one word.
+
+Writing 1 to ``CNT_CTRL.CLEAR`` zeroes every counter and both snapshots. Events in the
+clock of the clearing write are counted on top of the zero, so no event is lost.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``FIFO_OVERFLOW``
+     - An output word was dropped
+   * - 1
+     - ``SWITCH_DONE``
+     - A frame-boundary switch completed
+   * - 2
+     - ``SWITCH_ABORTED``
+     - ``CTRL.DP_RESET`` was set while a switch was armed
+   * - 3
+     - ``LOCK_ACQUIRED``
+     - The timing loop entered ``TRACK``
+   * - 4
+     - ``LOCK_LOST``
+     - The timing loop lost lock
+   * - 5
+     - ``HOLD_EXPIRED``
+     - The hold limit ran out
+   * - 6
+     - ``SYNC_INSERTED``
+     - The flywheel inserted a sync
+   * - 7
+     - ``FRAME_LOST``
+     - Frame lock dropped after the programmed misses
+   * - 8
+     - ``SLIP``
+     - A slip was detected
+   * - 9
+     - ``DEFECT_START``
+     - A defect began
+   * - 10
+     - ``DEFECT_END``
+     - A defect ended
+   * - 11
+     - ``NCO_CLAMP``
+     - The NCO step was clamped
+   * - 12
+     - ``ADC_CLIP``
+     - At least one ADC code was at 0 or 255
+   * - 13
+     - ``CAPTURE_DONE``
+     - The capture buffer stopped (not built yet, never set)
+
+A status bit is set by its hardware event and stays set until software writes 1 to it.
+When an event and a clearing write hit the same bit in the same clock, the bit stays set.
+``irq_o`` is high in the clock after any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``, and low in the clock after none is.
+
+Mode entries
+------------
+
+Each mode entry holds every per-format field. Entry m starts at ``0x0100 + m x 0x100``
+and word w of it is at ``0x0100 + m x 0x100 + 4 w``. Every field is RW and resets to 0.
+The words below are mapped, and every other word of the entry is reserved (unmapped). The
+fields are decoded by ``mode_decode`` in ``sw_pkg``, and their meaning and format are on
+each unit page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 52 18
+
+   * - Word
+     - Name
+     - Fields
+     - Unit page
+   * - 0
+     - ``FE_CTRL``
+     - ``GAIN`` [7:0], ``OFFSET`` [15:8], ``DECIM`` [17:16]
+     - :doc:`units/front_end`
+   * - 1 to 15
+     - ``FIR_COEF0`` to ``FIR_COEF14``
+     - ``COEF`` [9:0], tap k in word 1 + k
+     - :doc:`units/front_end`
+   * - 16
+     - ``NCO_STEP``
+     - ``STEP`` [23:0]
+     - :doc:`units/interp`
+   * - 18
+     - ``DETECT_CTRL``
+     - ``TARGET`` [0], ``RLL`` [1], ``RLL_ENABLE`` [2], ``DETECTOR`` [3],
+       ``LIMIT_EQ_BYPASS`` [4]
+     - :doc:`units/detect`
+   * - 19
+     - ``PR_LEVELS``
+     - ``LEVEL_A`` [8:0], ``LEVEL_B`` [24:16]
+     - :doc:`units/detect`
+   * - 20
+     - ``TL_GAIN``
+     - ``KP_ACQ`` [4:0], ``KI_ACQ`` [12:8], ``KP_TRACK`` [20:16], ``KI_TRACK`` [28:24]
+     - :doc:`units/timing_loop`
+   * - 21
+     - ``TL_FD1``
+     - ``RUN_MIN`` [4:0], ``RUN_MAX`` [12:8], ``FD1_SHIFT`` [20:16],
+       ``FD1_WINDOW`` [31:24]
+     - :doc:`units/timing_loop`
+   * - 22
+     - ``TL_FD2``
+     - ``FD2_RANGE`` [11:0], ``FD2_SHIFT`` [28:24]
+     - :doc:`units/timing_loop`
+   * - 23
+     - ``TL_LOCK``
+     - ``FREQ_LOCK_WORDS`` [7:0], ``PHASE_LOCK_LEVEL`` [15:8],
+       ``PHASE_LOCK_WORDS`` [23:16]
+     - :doc:`units/timing_loop`
+   * - 24
+     - ``TL_HOLD``
+     - ``HOLD_LIMIT`` [15:0], ``FRAME_RECIP`` [31:16]
+     - :doc:`units/timing_loop`
+   * - 25
+     - ``TL_LOSS``
+     - ``LOSS_VIOL_LIMIT`` [7:0], ``LOSS_WINDOW`` [15:8], ``LOSS_PHASE_LEVEL`` [23:16]
+     - :doc:`units/timing_loop`
+   * - 28
+     - ``SYNC_PATTERN``
+     - ``PATTERN`` [31:0]
+     - :doc:`units/framer`
+   * - 29
+     - ``SYNC_MASK``
+     - ``MASK`` [31:0]
+     - :doc:`units/framer`
+   * - 30
+     - ``FRAMER_CTRL``
+     - ``SYNC_LEN`` [5:0], ``TOLERANCE`` [11:8], ``WINDOW`` [23:16],
+       ``MISS_LIMIT`` [27:24]
+     - :doc:`units/framer`
+   * - 31
+     - ``FRAME_LEN``
+     - ``FRAME_LEN`` [15:0]
+     - :doc:`units/framer`
+   * - 32
+     - ``ASYM_CTRL``
+     - ``BASELINE_SHIFT`` [4:0], ``LIMIT_LEVEL`` [25:16]
+     - asymmetry and limit equalizer (not built yet)
+   * - 33
+     - ``LIMIT_EQ``
+     - ``BOOST`` [9:0]
+     - asymmetry and limit equalizer (not built yet)
+   * - 34
+     - ``EQ_CTRL``
+     - ``MU_SHIFT`` [4:0], ``LEAK_SHIFT`` [12:8]
+     - adaptive equalizer (not built yet)
+   * - 35 to 45
+     - ``EQ_TAP0`` to ``EQ_TAP10``
+     - ``TAP_INIT`` [9:0], tap k in word 35 + k
+     - adaptive equalizer (not built yet)
+   * - 46
+     - ``VIT_CTRL``
+     - ``THRESHOLD`` [7:0]
+     - adaptive Viterbi (not built yet)
+   * - 48
+     - ``DEF_ENV``
+     - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8]
+     - defect detector (not built yet)
+   * - 49
+     - ``DEF_LEVEL``
+     - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16]
+     - defect detector (not built yet)
+   * - 50
+     - ``DEF_GUARD``
+     - ``PRE_GUARD`` [7:0], ``POST_GUARD`` [19:8]
+     - defect detector (not built yet)
+
+Mode switching
+--------------
+
+The datapath runs from working copies of one mode entry, the active one
+(``MODE_STATUS.ACTIVE_MODE``). Software prepares another entry, selects it with
+``MODE_CTRL.NEXT_MODE`` and then starts a switch in one of two ways.
+
+A frame-boundary switch is started by writing 1 to ``ARM_FRAME``. ``MODE_STATUS.ARMED``
+goes high. The framer waits until it is framed, picks the start of a coming frame and
+passes the request down the datapath (``IN_FLIGHT`` is high from then on). When the tagged
+word leaves the framer, ``ACTIVE_MODE`` takes the value of ``NEXT_MODE``, ``ARMED`` falls
+and ``IRQ_STATUS.SWITCH_DONE`` is set. The stream loses and repeats no bit across the
+boundary. Because the decimation cannot change under a running stream, the pending entry
+must have the same ``DECIM`` as the active one.
+
+A command switch is started by writing 1 to ``SWITCH_NOW``. Every unit loads the pending
+entry in the clock after the write, ``ACTIVE_MODE`` takes the value of ``NEXT_MODE`` one
+clock later, and the timing loop restarts acquisition. Words in flight are not flagged by
+the registers, and the units state what a command switch does to their output.
+
+In a write to ``MODE_CTRL``, ``NEXT_MODE`` is updated first and a command bit in the same
+write acts on the new value. For example, writing 0x0000_0102 selects entry 2 and arms a
+frame-boundary switch to it.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Hardware event and a W1C of the same ``IRQ_STATUS`` bit in one clock
+     - The bit stays set
+   * - Counter event in the clock of a ``CNT_CTRL.CLEAR`` write
+     - The counter holds the events of that clock
+   * - Write to ``MODE_CTRL`` while ``ARMED`` is 1 (a new ``NEXT_MODE``, a second
+       ``ARM_FRAME`` or a ``SWITCH_NOW``)
+     - ``PSLVERR``, no effect
+   * - Write to any word of the entry that ``NEXT_MODE`` selects while ``ARMED`` is 1
+     - ``PSLVERR``, no effect. Reads are allowed, and so are writes to the other entries.
+   * - ``ARM_FRAME`` to an entry whose ``DECIM`` differs from the active entry's
+     - ``PSLVERR``, no effect
+   * - ``ARM_FRAME`` and ``SWITCH_NOW`` in one write
+     - ``PSLVERR``, no effect
+   * - ``ARM_FRAME`` while ``CTRL.DP_RESET`` is 1
+     - ``PSLVERR``, no effect
+   * - ``SWITCH_NOW`` while ``CTRL.DP_RESET`` is 1
+     - ``ACTIVE_MODE`` takes ``NEXT_MODE`` as in a command switch, but no unit is loaded.
+       When ``DP_RESET`` is cleared, every unit loads the new active entry.
+   * - ``CTRL.DP_RESET`` set while ``ARMED`` is 1
+     - The switch is cancelled, ``ARMED`` falls, ``ACTIVE_MODE`` is kept and
+       ``IRQ_STATUS.SWITCH_ABORTED`` is set
+   * - The switch completes in the clock of the write that sets ``DP_RESET``
+     - The reset wins. The switch is reported aborted and ``ACTIVE_MODE`` is kept.
+   * - Read of a wide counter ``_LO`` in a clock where it increments
+     - ``_LO`` returns the old value and the snapshot takes the old bits 47:32
+   * - Read from the capture window while capturing (when the capture buffer is built)
+     - ``PSLVERR``
+
+Resets
+------
+
+``rst_ni`` resets the whole block. While the internal reset is asserted, every output is
+low, including ``pready_o``, so an APB transfer started during reset waits. The internal
+reset is released at the second rising clock edge after ``rst_ni`` rises. From the first
+clock after that release, APB accesses complete normally and the first ADC word is
+processed. All registers, mode entries and counters read their reset values, the output
+FIFO is empty, and every working copy loads from entry 0 in that first clock.
+
+``CTRL.DP_RESET`` is a soft reset of the datapath alone. While it is 1, the ADC input is
+ignored and no new word enters the output FIFO. Words already queued still leave on the
+stream under normal AXI handshaking. Registers, mode entries, status, counters,
+``IRQ_STATUS`` and ``irq_o`` are untouched, and APB access continues. Setting it cancels a
+switch as above. In the clock after the write that clears it, every working copy loads
+from the active entry. The first word that enters the FIFO after it was cleared carries
+the discontinuity flag.
+
+Output FIFO overflow
+--------------------
+
+A word produced by the framer while the FIFO already holds 16 words is dropped. This
+happens even if a beat leaves in the same clock. The drop is counted in
+``CNT_FIFO_OVERFLOW`` and sets ``IRQ_STATUS.FIFO_OVERFLOW``, and both read the new value
+from the second clock after the dropped word. The next word accepted after a
+drop carries the discontinuity flag. Words queued before the drop are delivered unchanged.

@@ -1,0 +1,243 @@
+Registers, working copies and output FIFO
+=========================================
+
+This page covers the inside of three small pieces: the register block ``sw_regs``, the
+working-copy register ``sw_cfg_shadow`` that every datapath unit uses, and the output FIFO
+``sw_out_fifo``. What they show at the block ports is specified in :doc:`../interface`.
+
+Register block
+--------------
+
+``sw_regs`` decodes APB in the access phase (``psel_i`` and ``penable_i`` high) and acts
+at the clock edge that ends it. Read data and ``pslverr_o`` are combinational from the
+address and the registers, and both are zero outside the access phase and during reset. ``pready_o`` is
+``rst_ni`` itself, so it is low only while the block is in reset.
+
+The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
+read and every decode goes through that mask. ``cfg_active_o`` is ``mode_decode`` of the
+entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` is the decode of the entry that
+``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry reaches
+the decoded outputs in the next clock.
+
+.. list-table:: Unit ports
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Clock, synchronized active-low reset
+   * - APB signals
+     -
+     -
+     - As at the top level
+   * - ``events_i``
+     - in
+     - ``hw_events_t``
+     - Event pulses for counters and interrupt status
+   * - ``status_i``
+     - in
+     - ``hw_status_t``
+     - Levels for ``STATUS``, ``NCO_STEP``, ``FREQ`` and ``IN_FLIGHT``
+   * - ``mode_ctrl_o``
+     - out
+     - ``mode_ctrl_t``
+     - Working-copy loads and switch control
+   * - ``cfg_active_o``
+     - out
+     - ``mode_cfg_t``
+     - Decoded active entry
+   * - ``cfg_pending_o``
+     - out
+     - ``mode_cfg_t``
+     - Decoded entry selected by ``NEXT_MODE``
+   * - ``irq_o``
+     - out
+     - 1
+     - Registered interrupt
+
+Mode control outputs
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``mode_ctrl_o``
+     - Behaviour
+   * - ``load_active``
+     - High for one clock after ``rst_ni`` releases and for one clock after the write
+       that clears ``DP_RESET``. Every working copy loads from ``cfg_active_o``.
+   * - ``switch_now``
+     - High for one clock after an accepted ``SWITCH_NOW`` write while ``DP_RESET`` is 0.
+       Every working copy loads from ``cfg_pending_o``, and ``ACTIVE_MODE`` takes
+       ``NEXT_MODE`` at the end of that clock.
+   * - ``frame_switch_armed``
+     - ``MODE_STATUS.ARMED``, from the clock after an accepted ``ARM_FRAME`` write until
+       the clock after ``switch_done`` or the ``DP_RESET`` write
+   * - ``pending_mode``
+     - ``NEXT_MODE``
+   * - ``dp_reset``
+     - ``CTRL.DP_RESET``
+
+``load_active`` and ``switch_now`` are never high in the same clock, because an APB
+write takes at least two clocks.
+
+Switch state
+~~~~~~~~~~~~
+
+The switch state is the ``ARMED`` flop. It moves as follows, checked in this order at
+every clock edge:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Condition
+     - ``ARMED`` after
+     - Other effect
+   * - Accepted write to ``CTRL`` with ``DP_RESET`` 1 while ``ARMED``
+     - 0
+     - ``SWITCH_ABORTED`` set
+   * - ``events_i.switch_done`` while ``ARMED``
+     - 0
+     - ``ACTIVE_MODE`` := ``NEXT_MODE``, ``SWITCH_DONE`` set
+   * - Accepted ``ARM_FRAME``
+     - 1
+     -
+   * - Otherwise
+     - unchanged
+     -
+
+A ``switch_done`` pulse while ``ARMED`` is 0 is ignored.
+
+Counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counter adds its event count (0 to 4 for ``adc_clip`` and ``rll_corrections``, 0 or
+1 for the others) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
+write, and clamps the sum at the all-ones value of its width. ``IRQ_STATUS`` is updated
+as ``(status & ~w1c) | set`` where ``set`` holds the events of the clock, so a set always
+wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero. ``irq_o`` is a flop fed by
+``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_STEP``, ``FREQ``
+and ``IN_FLIGHT`` lag the datapath by one clock.
+
+Working copies
+--------------
+
+``sw_cfg_shadow`` is a ``WIDTH``-bit register that loads ``active_i`` when
+``load_active_i`` is high, otherwise ``pending_i`` when ``load_pending_i`` is high, and
+holds in every other clock. It resets to zero. Each unit decides what drives
+``load_pending_i`` (``switch_now``, or the tagged word in the bit domain).
+
+Proof ``dv/formal/cfg_shadow`` shows, for ``WIDTH`` = 8 and unbounded by k-induction, that
+the copy changes only at an edge where a load input was high, that it equals the active
+input after a ``load_active_i`` clock and the pending input after a clock with only
+``load_pending_i``. The same properties are concurrent
+assertions in the module.
+
+Output FIFO
+-----------
+
+``sw_out_fifo`` is a 16-entry circular buffer of ``out_word_t`` in flops with 5-bit read
+and write pointers. It sits outside the soft reset.
+
+.. list-table:: Unit ports
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Clock, synchronized active-low reset
+   * - ``dp_reset_i``
+     - in
+     - 1
+     - ``CTRL.DP_RESET`` level
+   * - ``in_valid_i``, ``in_word_i``
+     - in
+     - 1, ``out_word_t``
+     - Word from the framer, never stalled
+   * - ``m_axis_*``
+     -
+     -
+     - AXI4-Stream master as at the top level
+   * - ``overflow_o``
+     - out
+     - 1
+     - Pulse in the clock after a word was dropped
+
+Each clock does the following:
+
+1. A beat is transferred when ``tvalid`` and ``tready`` are both high, and the read
+   pointer advances.
+2. An arriving word (``in_valid_i`` high) with ``dp_reset_i`` low is accepted when the
+   FIFO held fewer than 16 words at the start of the clock, otherwise it is dropped and
+   ``overflow_o`` pulses in the next clock. A word arriving while ``dp_reset_i`` is high
+   is discarded without an overflow.
+3. A flag ``lost`` is set by a drop and by every clock with ``dp_reset_i`` high. The next
+   accepted word is stored with ``user.discontinuity`` ORed with ``lost``, and ``lost``
+   clears in that clock.
+
+``tvalid`` is high when the FIFO is not empty. ``tdata``, ``tuser`` and ``tlast`` are the
+head entry ANDed with ``tvalid``. A word accepted into an empty FIFO appears on the port in
+the next clock, which is the FIFO's latency of 0 words plus 1 clock. ``rst_ni`` empties
+the FIFO and clears ``lost``. The entries themselves are not reset because the output
+gating hides them.
+
+Proof ``dv/formal/out_fifo`` runs on a 4-entry instance (``DEPTH`` = 4) and is unbounded
+(abc pdr). A free input
+picks one accepted word, and the harness records the word as stored and the number of
+words ahead of it. It proves that the word leaves exactly when that count reaches zero and
+that it is unchanged, and that ``tvalid`` and the payload hold while ``tready`` is low. The
+stall properties are also concurrent assertions in the module. The tracker is written
+again with concurrent assertions in ``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which
+the FIFO testbench instantiates with a word picked at random.
+
+Verification
+------------
+
+The register testbench reads ``dv/tests/cases/regs/directed.txt``, one APB transfer,
+hardware event, status level or port check per line. Register names in that file are
+turned into addresses by a small DPI function that includes ``sw/include/sw_prml_regs.h``,
+so an offset that differs between the header and the RTL fails the test. Verilator
+rejects timing controls inside exported DPI tasks, which is why the C side only resolves
+names and the SystemVerilog side drives the bus. The saturation cases preset a counter
+flop with ``force`` because reaching 2^32 events in simulation is out of reach.
+
+The FIFO testbench compares every output in every clock with a reference queue written
+from the rules above. Its random case is generated at test time from a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Run
+     - What it covers
+   * - ``make test-regs_directed``
+     - Reset values, every access type, byte enables, every writable mode-word mask, each
+       ``PSLVERR`` case, W1C against a hardware set in the same clock, counters with clear,
+       carry, snapshot and saturation, both switch kinds against a stub ``switch_done``,
+       soft reset cancelling a switch and meeting ``switch_done``, ``rst_ni`` alone and an
+       access in the first clock after it
+   * - ``make test-out_fifo_directed``
+     - Overflow with ``tready`` held low, the discontinuity flag after a drop and after
+       ``dp_reset_i``, ``dp_reset_i`` under backpressure with a beat presented, ``rst_ni``
+       with a full FIFO, and a word in the first clock after reset
+   * - ``make test-out_fifo_random``
+     - 40,000 clocks with random ``tready`` phases, traffic bursts, soft resets and
+       resets under traffic (seed 3)
+   * - ``dv/formal/cfg_shadow``
+     - Load rules, k-induction, unbounded
+   * - ``dv/formal/out_fifo``
+     - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

@@ -1,0 +1,386 @@
+// Register block testbench: APB transfers and hardware stimulus from a case file
+
+module tb_sw_regs;
+  import sw_pkg::*;
+
+  localparam int WATCHDOG_CLOCKS = 200_000;
+
+  import "DPI-C" function int sw_reg_address(input string name);
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  hw_events_t events;
+  hw_events_t access_events;
+  hw_status_t status;
+  mode_ctrl_t mode_ctrl;
+  mode_cfg_t cfg_active;
+  mode_cfg_t cfg_pending;
+  logic irq;
+
+  always #5 clk = ~clk;
+
+  sw_regs u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .events_i     (events),
+      .status_i     (status),
+      .mode_ctrl_o  (mode_ctrl),
+      .cfg_active_o (cfg_active),
+      .cfg_pending_o(cfg_pending),
+      .irq_o        (irq)
+  );
+
+  int   errors = 0;
+  int   checks = 0;
+  int   line_number = 0;
+  logic release_on_access = 1'b0;
+
+  function automatic void expect_value(string what, logic [63:0] seen, logic [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      $display("ERROR line %0d: %s is %h, expected %h", line_number, what, seen, expected);
+      errors++;
+    end
+  endfunction
+
+  function automatic void set_event(ref hw_events_t target, input string name,
+                                    input logic [31:0] value);
+    case (name)
+      "adc_clip": target.adc_clip = value[LANE_W:0];
+      "fifo_overflow": target.fifo_overflow = value[0];
+      "switch_done": target.switch_done = value[0];
+      "nco_clamp": target.nco_clamp = value[0];
+      "lock_acquired": target.lock_acquired = value[0];
+      "lock_lost": target.lock_lost = value[0];
+      "hold_expired": target.hold_expired = value[0];
+      "sync_found": target.sync_found = value[0];
+      "sync_inserted": target.sync_inserted = value[0];
+      "frame_lost": target.frame_lost = value[0];
+      "slip": target.slip = value[0];
+      "rll_corrections": target.rll_corrections = value[LANE_W:0];
+      "defect_start": target.defect_start = value[0];
+      "defect_end": target.defect_end = value[0];
+      "capture_done": target.capture_done = value[0];
+      default: begin
+        $display("ERROR line %0d: unknown event %s", line_number, name);
+        errors++;
+      end
+    endcase
+  endfunction
+
+  function automatic void set_status(string name, logic [31:0] value);
+    case (name)
+      "lock_state": status.lock_state = lock_state_e'(value[2:0]);
+      "frame_locked": status.frame_locked = value[0];
+      "nco_clamped": status.nco_clamped = value[0];
+      "switch_in_flight": status.switch_in_flight = value[0];
+      "defect_active": status.defect_active = value[0];
+      "nco_step": status.nco_step = value[NCO_W-1:0];
+      "freq": status.freq = value[FREQ_W-1:0];
+      default: begin
+        $display("ERROR line %0d: unknown status %s", line_number, name);
+        errors++;
+      end
+    endcase
+  endfunction
+
+  function automatic void check_signal(string name, logic [31:0] value);
+    case (name)
+      "load_active": expect_value(name, 64'(mode_ctrl.load_active), 64'(value));
+      "switch_now": expect_value(name, 64'(mode_ctrl.switch_now), 64'(value));
+      "armed": expect_value(name, 64'(mode_ctrl.frame_switch_armed), 64'(value));
+      "pending_mode": expect_value(name, 64'(mode_ctrl.pending_mode), 64'(value));
+      "dp_reset": expect_value(name, 64'(mode_ctrl.dp_reset), 64'(value));
+      "irq": expect_value(name, 64'(irq), 64'(value));
+      "pready": expect_value(name, 64'(pready), 64'(value));
+      "act_step": expect_value(name, 64'(cfg_active.nco.step), 64'(value));
+      "pend_step": expect_value(name, 64'(cfg_pending.nco.step), 64'(value));
+      "act_decim": expect_value(name, 64'(cfg_active.fe.decim), 64'(value));
+      "pend_decim": expect_value(name, 64'(cfg_pending.fe.decim), 64'(value));
+      "act_gain": expect_value(name, 64'(cfg_active.fe.gain), 64'(value));
+      "act_frame_len": expect_value(name, 64'(cfg_active.framer.frame_len), 64'(value));
+      "pend_frame_len": expect_value(name, 64'(cfg_pending.framer.frame_len), 64'(value));
+      "act_coef14": expect_value(name, 64'(cfg_active.fe.coef[14]), 64'(value));
+      "act_eq_tap10": expect_value(name, 64'(cfg_active.eq.tap_init[10]), 64'(value));
+      "act_post_guard": expect_value(name, 64'(cfg_active.defect.post_guard), 64'(value));
+      default: begin
+        $display("ERROR line %0d: unknown signal %s", line_number, name);
+        errors++;
+      end
+    endcase
+  endfunction
+
+  // Counter preset for the saturation cases. The forced value stays in the flop after the
+  // release until the next clock edge updates it.
+  task automatic preset_counter(string name, logic [63:0] value);
+    case (name)
+      "clip": begin
+        force u_dut.u_clip_counter.count_q = value[47:0];
+        #1 release u_dut.u_clip_counter.count_q;
+      end
+      "rll": begin
+        force u_dut.u_rll_counter.count_q = value[47:0];
+        #1 release u_dut.u_rll_counter.count_q;
+      end
+      "overflow": begin
+        force u_dut.u_overflow_counter.count_q = value[31:0];
+        #1 release u_dut.u_overflow_counter.count_q;
+      end
+      "slip": begin
+        force u_dut.u_slip_counter.count_q = value[31:0];
+        #1 release u_dut.u_slip_counter.count_q;
+      end
+      default: begin
+        $display("ERROR line %0d: unknown counter %s", line_number, name);
+        errors++;
+      end
+    endcase
+  endtask
+
+  // One APB transfer. Setup and access phases each take one clock, and the task
+  // returns at the falling edge after the edge that ends the access.
+  task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
+                              input logic [APB_DATA_W-1:0] data,
+                              input logic [APB_DATA_W/8-1:0] strobe,
+                              output logic [APB_DATA_W-1:0] read_data, output logic error);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobe : '0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    if (release_on_access) begin
+      rst_n = 1'b1;
+      release_on_access = 1'b0;
+    end
+    penable = 1'b1;
+    events = access_events;
+    access_events = '0;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    events = '0;
+  endtask
+
+  initial begin
+    string cases;
+    string line;
+    string command;
+    string name;
+    int file;
+    int fields;
+    int address;
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    logic [31:0] third_value;
+    logic [APB_DATA_W-1:0] read_data;
+    logic error;
+
+    if (!$value$plusargs("cases=%s", cases)) begin
+      $display("FAIL tb_sw_regs 1 errors (no +cases)");
+      $finish;
+    end
+    file = $fopen(cases, "r");
+    if (file == 0) begin
+      $display("FAIL tb_sw_regs 1 errors (cannot open %s)", cases);
+      $finish;
+    end
+
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    events = '0;
+    access_events = '0;
+    status = '0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (!$feof(
+        file
+    )) begin
+      if ($fgets(line, file) == 0) break;
+      line_number++;
+      if (line.len() < 2 || line[0] == "#") continue;
+      first_value  = '0;
+      second_value = '0;
+      third_value  = '0;
+      if ($sscanf(line, "%s", command) != 1) continue;
+      if (command == "W" || command == "R") begin
+        fields =
+            $sscanf(line, "%s %s %h %h %h", command, name, first_value, second_value, third_value);
+      end else begin
+        fields = $sscanf(line, "%s %s %h", command, name, first_value);
+      end
+
+      case (command)
+        "W", "R": begin
+          if (fields != 5) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          address = sw_reg_address(name);
+          if (address < 0) begin
+            $display("ERROR line %0d: unknown register %s", line_number, name);
+            errors++;
+            continue;
+          end
+          if (command == "W") begin
+            apb_transfer(1'b1, address[APB_ADDR_W-1:0], first_value, second_value[3:0], read_data,
+                         error);
+          end else begin
+            apb_transfer(1'b0, address[APB_ADDR_W-1:0], '0, '0, read_data, error);
+            if (third_value[0]) begin
+              expect_value({name, " read data on error"}, 64'(read_data), 64'd0);
+            end else begin
+              expect_value(name, 64'(read_data & second_value), 64'(first_value));
+            end
+          end
+          expect_value({name, " pslverr"}, 64'(error), 64'(third_value[0]));
+        end
+        "E": begin
+          if (fields < 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          set_event(events, name, first_value);
+          @(negedge clk);
+          events = '0;
+        end
+        "A": begin
+          if (fields < 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          set_event(access_events, name, first_value);
+        end
+        "S": begin
+          if (fields < 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          set_status(name, first_value);
+        end
+        "K": begin
+          if (fields < 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          check_signal(name, first_value);
+        end
+        "C": begin
+          int count;
+          if ($sscanf(line, "%s %d", command, count) != 2) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          repeat (count) @(negedge clk);
+        end
+        "F": begin
+          logic [63:0] preset;
+          if ($sscanf(line, "%s %s %h", command, name, preset) != 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          preset_counter(name, preset);
+        end
+        "X": begin
+          int count;
+          int access_follows;
+          if ($sscanf(line, "%s %d %d", command, count, access_follows) != 3) begin
+            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            errors++;
+            continue;
+          end
+          rst_n = 1'b0;
+          #1;
+          expect_value("pready in reset", 64'(pready), 64'd0);
+          expect_value("irq in reset", 64'(irq), 64'd0);
+
+          // A transfer held in reset sees no data and no error
+          psel = 1'b1;
+          penable = 1'b1;
+          pwrite = 1'b0;
+          paddr = 16'h0002;
+          #1;
+          expect_value("pslverr in reset", 64'(pslverr), 64'd0);
+          paddr = 16'h0000;
+          #1;
+          expect_value("prdata in reset", 64'(prdata), 64'd0);
+          psel = 1'b0;
+          penable = 1'b0;
+          repeat (count) @(negedge clk);
+          if (access_follows != 0) begin
+            release_on_access = 1'b1;
+          end else begin
+            rst_n = 1'b1;
+          end
+        end
+        default: begin
+          $display("ERROR line %0d: unknown command %s", line_number, command);
+          errors++;
+        end
+      endcase
+    end
+    $fclose(file);
+
+    if (checks == 0) begin
+      $display("ERROR no check was made");
+      errors++;
+    end
+    $display("lines %0d checks %0d", line_number, checks);
+    if (errors == 0) $display("PASS tb_sw_regs");
+    else $display("FAIL tb_sw_regs %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $display("FAIL tb_sw_regs watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,511 @@
+// APB4 register block with the four mode tables, switch control, counters and interrupts.
+// Accesses complete with zero wait states and act at the edge that ends the access phase.
+// The mode entries are flops, decoded into the active and pending configurations, and the
+// switch logic turns register commands and the framer's switch_done into working-copy
+// loads. Hardware events feed saturating counters and the write-one-to-clear interrupts.
+
+module sw_regs
+  import sw_pkg::*;
+(
+    input logic clk_i,
+    // Assertions with $past sample rst_ni in their disable clause, which is not a flop.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [  APB_ADDR_W-1:0] paddr_i,
+    input  logic [  APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_DATA_W/8-1:0] pstrb_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are not checked
+    input  logic [             2:0] pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [  APB_DATA_W-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+
+    input hw_events_t events_i,
+    input hw_status_t status_i,
+
+    output mode_ctrl_t mode_ctrl_o,
+    output mode_cfg_t  cfg_active_o,
+    output mode_cfg_t  cfg_pending_o,
+    output logic       irq_o
+);
+
+  `include "sw_assert.svh"
+
+  typedef logic [APB_DATA_W-1:0] word_t;
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+
+  // Constants
+  localparam word_t ID_VALUE = 32'h5357_5052;
+  localparam word_t VERSION_VALUE = 32'h0001_0000;
+
+  localparam int WIDE_W = 48;
+  localparam int HIGH_W = WIDE_W - APB_DATA_W;
+  localparam int EVENT_W = LANE_W + 1;
+
+  localparam addr_t ADDR_ID = 16'h0000;
+  localparam addr_t ADDR_VERSION = 16'h0004;
+  localparam addr_t ADDR_CTRL = 16'h0008;
+  localparam addr_t ADDR_MODE_CTRL = 16'h000C;
+  localparam addr_t ADDR_MODE_STATUS = 16'h0010;
+  localparam addr_t ADDR_STATUS = 16'h0014;
+  localparam addr_t ADDR_NCO_STEP = 16'h0018;
+  localparam addr_t ADDR_FREQ = 16'h001C;
+  localparam addr_t ADDR_IRQ_STATUS = 16'h0020;
+  localparam addr_t ADDR_IRQ_ENABLE = 16'h0024;
+  localparam addr_t ADDR_CNT_CTRL = 16'h0030;
+  localparam addr_t ADDR_CNT_ADC_CLIP_LO = 16'h0040;
+  localparam addr_t ADDR_CNT_ADC_CLIP_HI = 16'h0044;
+  localparam addr_t ADDR_CNT_RLL_CORR_LO = 16'h0048;
+  localparam addr_t ADDR_CNT_RLL_CORR_HI = 16'h004C;
+  localparam addr_t ADDR_CNT_FIFO_OVERFLOW = 16'h0050;
+  localparam addr_t ADDR_CNT_SYNC_FOUND = 16'h0054;
+  localparam addr_t ADDR_CNT_SYNC_INSERTED = 16'h0058;
+  localparam addr_t ADDR_CNT_SLIP = 16'h005C;
+  localparam addr_t ADDR_CNT_FRAME_LOST = 16'h0060;
+  localparam addr_t ADDR_CNT_LOCK_LOST = 16'h0064;
+
+  localparam addr_t MODE_FIRST = 16'h0100;
+  localparam addr_t MODE_LAST = 16'h04FF;
+
+  localparam int MODE_CTRL_ARM_BIT = 8;
+  localparam int MODE_CTRL_NOW_BIT = 9;
+
+  function automatic mode_words_t build_word_masks();
+    mode_words_t masks;
+    for (int word = 0; word < MODE_WORDS; word++) begin
+      masks[word] = mode_word_mask(word);
+    end
+    return masks;
+  endfunction
+
+  localparam mode_words_t WORD_MASK = build_word_masks();
+
+  // State
+  mode_words_t [MODES-1:0] entry_q;
+  mode_words_t [MODES-1:0] entry_d;
+  mode_t active_q;
+  mode_t next_mode_q;
+  logic armed_q;
+  logic dp_reset_q;
+  logic dp_reset_prev_q;
+  logic first_clock_q;
+  logic apply_next_q;
+  logic [IRQ_COUNT-1:0] irq_status_q;
+  logic [IRQ_COUNT-1:0] irq_enable_q;
+  logic irq_q;
+  hw_status_t status_q;
+  logic [HIGH_W-1:0] clip_snapshot_q;
+  logic [HIGH_W-1:0] rll_snapshot_q;
+
+  // APB decode
+  logic access;
+  logic write_access;
+  logic read_access;
+  word_t byte_mask;
+  logic is_global;
+  logic is_mode;
+  mode_t addr_mode;
+  logic [5:0] addr_word;
+  logic global_hit;
+  logic global_read_only;
+  word_t global_rdata;
+  word_t mode_rdata;
+  logic mode_word_mapped;
+  logic error;
+  logic accepted_write;
+  logic accepted_read;
+
+  // Mode control decode
+  mode_t written_next_mode;
+  logic arm_command;
+  logic now_command;
+  logic decim_differs;
+  logic mode_ctrl_refused;
+  logic pending_entry_locked;
+
+  // Register updates
+  logic write_ctrl;
+  logic write_mode_ctrl;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_cnt_ctrl;
+  logic write_entry;
+  logic dp_reset_d;
+  logic arm_accepted;
+  logic now_accepted;
+  logic switch_aborted;
+  logic switch_completed;
+  logic counter_clear;
+  logic [IRQ_COUNT-1:0] irq_set;
+  logic [IRQ_COUNT-1:0] irq_clear;
+
+  // Counters
+  logic [WIDE_W-1:0] clip_count;
+  logic [WIDE_W-1:0] rll_count;
+  word_t overflow_count;
+  word_t sync_found_count;
+  word_t sync_inserted_count;
+  word_t slip_count;
+  word_t frame_lost_count;
+  word_t lock_lost_count;
+
+  // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
+  assign access = psel_i && penable_i && rst_ni;
+  assign write_access = access && pwrite_i;
+  assign read_access = access && !pwrite_i;
+
+  always_comb begin
+    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      byte_mask[lane*8+:8] = {8{pstrb_i[lane]}};
+    end
+  end
+
+  assign is_global = paddr_i[APB_ADDR_W-1:8] == '0;
+  assign is_mode   = paddr_i >= MODE_FIRST && paddr_i <= MODE_LAST;
+  assign addr_mode = mode_t'(paddr_i[10:8] - 3'd1);
+  assign addr_word = paddr_i[7:2];
+
+  // Global register read mux
+  always_comb begin
+    global_hit = 1'b1;
+    global_read_only = 1'b1;
+    global_rdata = '0;
+    unique case (paddr_i[7:0])
+      ADDR_ID[7:0]: global_rdata = ID_VALUE;
+      ADDR_VERSION[7:0]: global_rdata = VERSION_VALUE;
+      ADDR_CTRL[7:0]: begin
+        global_read_only = 1'b0;
+        global_rdata[0]  = dp_reset_q;
+      end
+      ADDR_MODE_CTRL[7:0]: begin
+        global_read_only = 1'b0;
+        global_rdata[MODE_W-1:0] = next_mode_q;
+      end
+      ADDR_MODE_STATUS[7:0]: begin
+        global_rdata[MODE_W-1:0] = active_q;
+        global_rdata[8] = armed_q;
+        global_rdata[9] = status_q.switch_in_flight;
+      end
+      ADDR_STATUS[7:0]: begin
+        global_rdata[2:0] = status_q.lock_state;
+        global_rdata[4]   = status_q.frame_locked;
+        global_rdata[5]   = status_q.nco_clamped;
+        global_rdata[6]   = status_q.defect_active;
+      end
+      ADDR_NCO_STEP[7:0]: global_rdata[NCO_W-1:0] = status_q.nco_step;
+      ADDR_FREQ[7:0]: global_rdata = word_t'(status_q.freq);
+      ADDR_IRQ_STATUS[7:0]: begin
+        global_read_only = 1'b0;
+        global_rdata[IRQ_COUNT-1:0] = irq_status_q;
+      end
+      ADDR_IRQ_ENABLE[7:0]: begin
+        global_read_only = 1'b0;
+        global_rdata[IRQ_COUNT-1:0] = irq_enable_q;
+      end
+      ADDR_CNT_CTRL[7:0]: global_read_only = 1'b0;
+      ADDR_CNT_ADC_CLIP_LO[7:0]: global_rdata = clip_count[APB_DATA_W-1:0];
+      ADDR_CNT_ADC_CLIP_HI[7:0]: global_rdata[HIGH_W-1:0] = clip_snapshot_q;
+      ADDR_CNT_RLL_CORR_LO[7:0]: global_rdata = rll_count[APB_DATA_W-1:0];
+      ADDR_CNT_RLL_CORR_HI[7:0]: global_rdata[HIGH_W-1:0] = rll_snapshot_q;
+      ADDR_CNT_FIFO_OVERFLOW[7:0]: global_rdata = overflow_count;
+      ADDR_CNT_SYNC_FOUND[7:0]: global_rdata = sync_found_count;
+      ADDR_CNT_SYNC_INSERTED[7:0]: global_rdata = sync_inserted_count;
+      ADDR_CNT_SLIP[7:0]: global_rdata = slip_count;
+      ADDR_CNT_FRAME_LOST[7:0]: global_rdata = frame_lost_count;
+      ADDR_CNT_LOCK_LOST[7:0]: global_rdata = lock_lost_count;
+      default: global_hit = 1'b0;
+    endcase
+  end
+
+  assign mode_rdata = entry_q[addr_mode][addr_word];
+  assign mode_word_mapped = WORD_MASK[addr_word] != '0;
+
+  // Mode control checks
+  assign written_next_mode = pstrb_i[0] ? pwdata_i[MODE_W-1:0] : next_mode_q;
+  assign arm_command = pstrb_i[1] && pwdata_i[MODE_CTRL_ARM_BIT];
+  assign now_command = pstrb_i[1] && pwdata_i[MODE_CTRL_NOW_BIT];
+  assign decim_differs =
+      entry_q[written_next_mode][MW_FE_CTRL][17:16] != entry_q[active_q][MW_FE_CTRL][17:16];
+
+  assign mode_ctrl_refused = armed_q
+      || (arm_command && now_command)
+      || (arm_command && dp_reset_q)
+      || (arm_command && decim_differs);
+  assign pending_entry_locked = armed_q && addr_mode == next_mode_q;
+
+  // Error response
+  always_comb begin
+    error = 1'b0;
+    if (paddr_i[1:0] != 2'b00) begin
+      error = 1'b1;
+    end else if (is_global) begin
+      if (!global_hit) begin
+        error = 1'b1;
+      end else if (pwrite_i && global_read_only) begin
+        error = 1'b1;
+      end else if (pwrite_i && paddr_i == ADDR_MODE_CTRL && mode_ctrl_refused) begin
+        error = 1'b1;
+      end
+    end else if (is_mode) begin
+      if (!mode_word_mapped) begin
+        error = 1'b1;
+      end else if (pwrite_i && pending_entry_locked) begin
+        error = 1'b1;
+      end
+    end else begin
+      error = 1'b1;
+    end
+  end
+
+  assign accepted_write = write_access && !error;
+  assign accepted_read = read_access && !error;
+
+  assign pready_o = rst_ni;
+  assign pslverr_o = access && error;
+  assign prdata_o = !accepted_read ? '0 : is_mode ? mode_rdata : global_rdata;
+
+  // Write strobes
+  assign write_ctrl = accepted_write && paddr_i == ADDR_CTRL;
+  assign write_mode_ctrl = accepted_write && paddr_i == ADDR_MODE_CTRL;
+  assign write_irq_status = accepted_write && paddr_i == ADDR_IRQ_STATUS;
+  assign write_irq_enable = accepted_write && paddr_i == ADDR_IRQ_ENABLE;
+  assign write_cnt_ctrl = accepted_write && paddr_i == ADDR_CNT_CTRL;
+  assign write_entry = accepted_write && is_mode;
+
+  assign dp_reset_d = write_ctrl && pstrb_i[0] ? pwdata_i[0] : dp_reset_q;
+  assign arm_accepted = write_mode_ctrl && arm_command;
+  assign now_accepted = write_mode_ctrl && now_command;
+  assign counter_clear = write_cnt_ctrl && pstrb_i[0] && pwdata_i[0];
+
+  // The soft reset wins over a switch_done in the same clock.
+  assign switch_aborted = armed_q && dp_reset_d && !dp_reset_q;
+  assign switch_completed = armed_q && events_i.switch_done && !switch_aborted;
+
+  // Mode tables
+  always_comb begin
+    entry_d = entry_q;
+    if (write_entry) begin
+      entry_d[addr_mode][addr_word] = (entry_q[addr_mode][addr_word] & ~byte_mask)
+          | (pwdata_i & byte_mask);
+    end
+  end
+
+  // Every bit outside the word masks gets a constant 0, so synthesis keeps only real fields.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      for (int mode = 0; mode < MODES; mode++) begin
+        entry_q[mode] <= entry_d[mode] & WORD_MASK;
+      end
+    end
+  end
+
+  // Switch control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      next_mode_q <= '0;
+      armed_q <= 1'b0;
+      apply_next_q <= 1'b0;
+      dp_reset_q <= 1'b0;
+      dp_reset_prev_q <= 1'b0;
+      first_clock_q <= 1'b1;
+    end else begin
+      if (write_mode_ctrl) begin
+        next_mode_q <= written_next_mode;
+      end
+
+      if (switch_aborted) begin
+        armed_q <= 1'b0;
+      end else if (switch_completed) begin
+        armed_q <= 1'b0;
+      end else if (arm_accepted) begin
+        armed_q <= 1'b1;
+      end
+
+      if (switch_completed || apply_next_q) begin
+        active_q <= next_mode_q;
+      end
+
+      apply_next_q <= now_accepted;
+      dp_reset_q <= dp_reset_d;
+      dp_reset_prev_q <= dp_reset_q;
+      first_clock_q <= 1'b0;
+    end
+  end
+
+  assign mode_ctrl_o.load_active = first_clock_q || (dp_reset_prev_q && !dp_reset_q);
+  assign mode_ctrl_o.switch_now = apply_next_q && !dp_reset_q;
+  assign mode_ctrl_o.frame_switch_armed = armed_q;
+  assign mode_ctrl_o.pending_mode = next_mode_q;
+  assign mode_ctrl_o.dp_reset = dp_reset_q;
+
+  assign cfg_active_o = mode_decode(entry_q[active_q]);
+  assign cfg_pending_o = mode_decode(entry_q[next_mode_q]);
+
+  // Status sampling
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q <= status_i;
+    end
+  end
+
+  // Interrupt status
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_FIFO_OVERFLOW] = events_i.fifo_overflow;
+    irq_set[IRQ_SWITCH_DONE] = switch_completed;
+    irq_set[IRQ_SWITCH_ABORTED] = switch_aborted;
+    irq_set[IRQ_LOCK_ACQUIRED] = events_i.lock_acquired;
+    irq_set[IRQ_LOCK_LOST] = events_i.lock_lost;
+    irq_set[IRQ_HOLD_EXPIRED] = events_i.hold_expired;
+    irq_set[IRQ_SYNC_INSERTED] = events_i.sync_inserted;
+    irq_set[IRQ_FRAME_LOST] = events_i.frame_lost;
+    irq_set[IRQ_SLIP] = events_i.slip;
+    irq_set[IRQ_DEFECT_START] = events_i.defect_start;
+    irq_set[IRQ_DEFECT_END] = events_i.defect_end;
+    irq_set[IRQ_NCO_CLAMP] = events_i.nco_clamp;
+    irq_set[IRQ_ADC_CLIP] = events_i.adc_clip != '0;
+    irq_set[IRQ_CAPTURE_DONE] = events_i.capture_done;
+  end
+
+  assign irq_clear = write_irq_status ? pwdata_i[IRQ_COUNT-1:0] & byte_mask[IRQ_COUNT-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (write_irq_enable) begin
+        irq_enable_q <= (irq_enable_q & ~byte_mask[IRQ_COUNT-1:0])
+            | (pwdata_i[IRQ_COUNT-1:0] & byte_mask[IRQ_COUNT-1:0]);
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Event counters
+  sw_regs_counter #(
+      .WIDTH(WIDE_W),
+      .INC_W(EVENT_W)
+  ) u_clip_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.adc_clip),
+      .count_o(clip_count)
+  );
+
+  sw_regs_counter #(
+      .WIDTH(WIDE_W),
+      .INC_W(EVENT_W)
+  ) u_rll_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.rll_corrections),
+      .count_o(rll_count)
+  );
+
+  sw_regs_counter u_overflow_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.fifo_overflow),
+      .count_o(overflow_count)
+  );
+
+  sw_regs_counter u_sync_found_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.sync_found),
+      .count_o(sync_found_count)
+  );
+
+  sw_regs_counter u_sync_inserted_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.sync_inserted),
+      .count_o(sync_inserted_count)
+  );
+
+  sw_regs_counter u_slip_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.slip),
+      .count_o(slip_count)
+  );
+
+  sw_regs_counter u_frame_lost_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.frame_lost),
+      .count_o(frame_lost_count)
+  );
+
+  sw_regs_counter u_lock_lost_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.lock_lost),
+      .count_o(lock_lost_count)
+  );
+
+  // High-word snapshots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_snapshot_q <= '0;
+      rll_snapshot_q  <= '0;
+    end else begin
+      if (counter_clear) begin
+        clip_snapshot_q <= '0;
+        rll_snapshot_q  <= '0;
+      end
+      if (accepted_read && paddr_i == ADDR_CNT_ADC_CLIP_LO) begin
+        clip_snapshot_q <= clip_count[WIDE_W-1:APB_DATA_W];
+      end
+      if (accepted_read && paddr_i == ADDR_CNT_RLL_CORR_LO) begin
+        rll_snapshot_q <= rll_count[WIDE_W-1:APB_DATA_W];
+      end
+    end
+  end
+
+  // Protocol and switch checks
+`ifndef SYNTHESIS
+  mode_words_t pending_entry;
+  assign pending_entry = entry_q[next_mode_q];
+`endif
+
+  `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)
+  `SW_ASSERT(ErrorOnlyInAccess_A, pslverr_o |-> access)
+  `SW_ASSERT(ErrorReadsZero_A, pslverr_o |-> prdata_o == '0)
+  `SW_ASSERT(NoArmInSoftReset_A, !(armed_q && dp_reset_q))
+  `SW_ASSERT(LoadsExclusive_A, !(mode_ctrl_o.load_active && mode_ctrl_o.switch_now))
+  `SW_ASSERT(SwitchNowIsPulse_A, mode_ctrl_o.switch_now |=> !mode_ctrl_o.switch_now)
+  `SW_ASSERT(NextModeFrozenWhileArmed_A, armed_q |=> $stable(next_mode_q))
+  `SW_ASSERT(PendingEntryFrozenWhileArmed_A, armed_q |=> $stable(pending_entry))
+  `SW_ASSERT(ActiveOnlyOnSwitch_A, !switch_completed && !apply_next_q |=> $stable(active_q))
+  `SW_ASSERT(AbortSetsStatus_A, switch_aborted |=> irq_status_q[IRQ_SWITCH_ABORTED])
+  `SW_ASSERT(SetWinsOverClear_A, irq_set[IRQ_FIFO_OVERFLOW] |=> irq_status_q[IRQ_FIFO_OVERFLOW])
+  `SW_ASSERT_KNOWN(ApbKnown_A, {pready_o, pslverr_o, prdata_o})
+  `SW_ASSERT_KNOWN(ModeCtrlKnown_A, mode_ctrl_o)
+  `SW_ASSERT_KNOWN(IrqKnown_A, irq_o)
+
+endmodule
