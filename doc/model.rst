@@ -1,0 +1,479 @@
+Bit-true model and channel generator
+====================================
+
+The Python package ``dv/model/sw_model`` holds one transaction-level model of the whole
+block, from ADC words to AXI4-Stream beats, and the channel generator that makes the
+streams it runs on. The model is written from :doc:`datapath`, :doc:`interface` and the
+unit pages alone, by someone who has not read the RTL. Where a page was silent or
+ambiguous we wrote down the question and the choice we made under `Open points`_. When
+model and RTL disagree, the specification decides which one is fixed.
+
+The channel generator (``sw_model.channel``) and the per-format register values
+(``sw_model.formats``) can be used on their own, for example to tune timing-loop gains on
+a realistic stream.
+
+Running it
+----------
+
+The model needs Python 3.11, NumPy and SciPy, and its tests need pytest. Everything runs
+from the repository root with ``dv/model`` on the path.
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/gen_case.py --scenario lock --row BD1 --seed 30 \
+       --bits 60000 --out build/top/lock_bd1
+   PYTHONPATH=dv/model python3 dv/model/measure.py build/top/lock_bd1
+   make model
+
+``gen_case.py`` writes ``config.txt``, ``adc.txt``, ``truth.txt``, ``case.json`` and, from
+the model, ``expect.txt`` (plus ``ready.txt`` for the overflow case). ``measure.py``
+compares the beats of ``expect.txt`` (or of another file given with ``--beats``) with the
+truth, prints the figures below and exits non-zero when a target in ``case.json`` is
+missed. ``make model`` runs the tests in ``dv/model/tests``.
+
+Channel generator
+-----------------
+
+``channel.generate(row, bits, seed, **impairments)`` returns a ``Channel`` record.
+
+.. code-block:: python
+
+   from sw_model import channel
+   chan = channel.generate("BD1", bits=50_000, seed=3, freq_offset=0.02, snr_db=22.0)
+   chan.adc            # uint8 (clocks, 4), lane 0 oldest
+   chan.valid          # bool per clock
+   chan.nrz            # transmitted NRZ levels, one per channel bit
+   chan.transitions    # t[n] = b[n] xor b[n-1], with b[-1] = 0
+   chan.frame_start    # bit positions of the first sync bit of every frame
+   chan.bit_time       # position of every bit centre in valid ADC samples
+   chan.sampled_bits   # bits whose centre lies inside the sampled stream
+
+Data and frames
+~~~~~~~~~~~~~~~
+
+Run lengths are drawn from the row's (d, k) with a probability falling by 0.65 per extra
+bit, which is close to the spectrum of real RLL codes. A random lead-in of data comes
+first, then frames back to back, each starting with the row's sync. The sync patterns are
+written as transitions and chosen like the discs' own. Their long runs lie outside the
+data's run limits, except for CD, where data may carry one 11T run but never two in a row
+and never next to the sync.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Sync (transitions, first bit first)
+     - Sync runs
+     - ``pattern``, ``mask``, ``sync_len``
+     - ``tolerance``
+     - Data runs
+   * - CD1, CD8, CD24
+     - ``100000000001000000000010``
+     - 11, 11
+     - 0x00400801, 0x00FFFFFF, 24
+     - 1
+     - 3 to 11
+   * - DVD1, DVD4, DVD8
+     - ``10001000010000000000000100010001``
+     - 4, 5, 14, 4, 4
+     - 0x88800211, 0xFFFFFFFF, 32
+     - 2
+     - 3 to 11
+   * - BD1, BD2, BD4, ARC
+     - ``10010000000010000000010010001001``
+     - 3, 9, 9, 3, 4, 3
+     - 0x91201009, 0xFFFFFFFF, 32
+     - 2
+     - 2 to 8
+
+Optics, noise and the ADC
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The NRZ levels (+1 for a mark) are placed on a grid of 16 points per bit and filtered by
+the line-spread function of a circular pupil (Braat-Hopkins MTF) with the cutoff
+``2 NA / lambda`` expressed per channel bit: 0.320 for CD, 0.246 for DVD, 0.313 for BD
+and 0.275 for the archive format, which we take as 12 % denser than BD. A drive's analog
+front end boosts short marks before the ADC, so we add a three-tap boost
+``(-k, 1 + 2k, -k)`` at one-bit spacing with unity gain at DC (k = 0.5 for CD, 1.0 for DVD
+and BD, 1.5 for the archive format). Without it a plain slicer cannot read BD 2T marks at
+all, because the MTF leaves them about 10 % of the long-run amplitude.
+
+Noise is white Gaussian on the grid, low-passed to one cycle per bit and shaped by the
+same boost, then scaled so that the long-run level over its RMS is ``snr_db``. The wave
+is sampled at the ADC instants by linear interpolation of the grid. The sample clock runs
+at ``r / D`` bits per sample times ``1 + freq_offset``, with sinusoidal rate modulation of
+peak ``modulation`` and period ``modulation_period`` bits. Codes are
+``round(128 + 128 * amplitude * (wave + dc))`` clipped to 0 to 255. The default amplitude
+of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into the
++/-256 sample LSBs that the timing-loop page assumes.
+
+.. list-table:: Arguments of ``channel.generate``
+   :header-rows: 1
+
+   * - Argument
+     - Default
+     - Meaning
+   * - ``freq_offset``
+     - 0.0
+     - relative channel-rate offset (0.02 is 2 % fast)
+   * - ``modulation``, ``modulation_period``
+     - 0.0, 50000
+     - peak relative rate modulation and its period in bits
+   * - ``phase``
+     - 0.0
+     - bit position of the first sample
+   * - ``snr_db``
+     - None
+     - long-run level over noise RMS at the ADC (None for no noise)
+   * - ``asymmetry``
+     - 0.0
+     - mark-length change in bits, half on each edge
+   * - ``amplitude``, ``dc``
+     - 0.5, 0.0
+     - long-run level and offset as fractions of the ADC half scale
+   * - ``defects``
+     - ()
+     - ``(kind, start_bit, length_bits)`` with kind ``"dropout"`` (signal falls to 10 %)
+       or ``"bright"`` (signal falls to 30 % and moves to +1.3)
+   * - ``valid_gaps``
+     - 0.0
+     - probability that a clock is a bubble
+   * - ``pinned``
+     - 0.0
+     - probability that a code is forced to 0 or 255
+   * - ``switch``
+     - None
+     - ``(row, bit)``: the stream changes to another row at that bit, which starts with
+       the new row's sync
+
+A bubble pauses the channel, so no bit is lost in it. Bubble clocks carry random codes,
+so a design that does not gate on ``valid`` fails at once.
+
+``truth.txt`` has one line per channel bit: transition, NRZ level, frame start flag and
+defect flag.
+
+Register values per row
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``formats.values(row)`` gives every field of a row's mode entry and
+``formats.mode_words(row)`` packs the 64 words. The nominal step is
+``round(r * 2^24)`` with r from the rate table. Gain is 64 and offset 0. The FIR is the
+identity (tap 0 = 256) where r is above 0.5 and the low-pass (64, 128, 64) below, which
+only CD1 uses. The timing-loop fields are the recommended values of the timing-loop page.
+The framer window is 4 bits and ``miss_limit`` is 3. Fields of units not built yet carry
+plausible values that nothing reads.
+
+Model structure and API
+-----------------------
+
+Every unit model is a class built from the decoded mode entry. It holds its own working
+copy and its own state, and it is stepped by ``push`` once per valid input word. Clocks
+are absolute: clock 0 is the first line of ``adc.txt``, which is the first clock after
+``CTRL.DP_RESET`` is released. A word handed to ``push`` carries the clock at which it is
+present at the unit's input port, and every word returned carries the clock at which it
+is present at the unit's output port. A word-gated latency of n words means that an
+output is returned only by the ``push`` that brings input word k + n, so a model never
+steps an idle clock. Side inputs from other units (NCO control, sync events, switch
+requests and acknowledges) are queued with the clock at which they appear on the
+producer's port, and the consumer applies them in clock order against its own words.
+
+.. list-table:: Methods every unit model has
+   :header-rows: 1
+
+   * - Method
+     - Meaning
+   * - ``Unit(cfg)``
+     - state after reset and the ``load_active`` of clock 0, working copy from ``cfg``
+   * - ``push(clock, word, ...)``
+     - one valid input word, returns the output words it completes as ``(clock, word)``
+   * - ``load(clock, cfg, restart=False)``
+     - ``load_active``, or ``switch_now`` with ``restart=True``, in that clock
+   * - ``soft_reset(clock)``
+     - ``soft_rst_i`` rises in that clock
+   * - ``set_pending(cfg)``
+     - the entry that ``NEXT_MODE`` selects
+   * - ``take_events()``
+     - pulses and side outputs since the last call as ``(clock, name, value)``
+
+``sw_model.words`` holds one dataclass per packed structure of ``rtl/pkg/sw_pkg.sv`` with
+the same field names. Lane masks are integers with lane i in bit i and samples are tuples
+of four signed integers. ``pack()`` gives the bit image of the packed structure and
+``unpack(value)`` the reverse, so unit testbench files can carry hex fields.
+``OutWord.expect_line()`` gives an ``expect.txt`` line. ``regs.decode(words)`` mirrors
+``mode_decode`` and returns a ``ModeCfg`` with the sub-records ``fe``, ``nco``, ``detect``,
+``tl``, ``framer``, ``asym``, ``eq``, ``vit`` and ``defect``, signed fields sign-extended.
+
+.. list-table:: Unit classes
+   :header-rows: 1
+
+   * - Class
+     - Calls
+     - Returns and events
+   * - ``front_end.FrontEnd(valid, codes, segments)``
+     - vectorized over the stream, ``fe_switch(clock, fe)``, ``restart(clock, fe)``,
+       ``soft_reset(clock)``
+     - arrays ``clocks`` and ``samples``, recomputed after each call
+   * - ``interp.Interp``
+     - ``push(clock, SampleWord)``, ``nco_ctrl(clock, NcoCtrl)``,
+       ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``
+     - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``
+   * - ``detect.Detect``
+     - ``push(clock, BitWord)``, ``delay(clock, DecisionWord, lock_state)``
+     - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
+   * - ``timing_loop.TimingLoop``
+     - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
+       ``sync_missed(clock)``, ``lock_state(clock)``
+     - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``
+   * - ``framer.Framer``
+     - ``push(clock, DetectWord, lock_state, nco_index, mode_ctrl)``,
+       ``switch_ack(clock)``
+     - ``OutWord`` list, events ``sync``, ``sync_inserted``, ``switch_req``,
+       ``sync_found``, ``frame_lost``, ``slip``, ``switch_done``, ``frame_locked``
+   * - ``out_fifo.OutFifo(ready)``
+     - ``push(clock, OutWord)``, ``dp_reset(clock, level)``, ``drain()``
+     - beats in AXI order as ``(clock, OutWord)``, event ``overflow``
+
+The threshold detector is split in two calls because the erasure flag of a word depends
+on the lock state in the clock in which the word leaves on ``decision_o``. ``top.Top``
+calls ``delay`` in that clock with ``TimingLoop.lock_state`` of that clock. The
+``lock_state``, ``nco_index`` and ``mode_ctrl`` (a ``regs.ModeCtrl``) handed to the framer
+are the values on its ports in the clock of the word.
+
+Each module has a standalone function for unit testbenches, which runs the class over a
+whole stream with fixed side inputs: ``front_end.run(valid, codes, cfg)``,
+``interp.run(sample_words, cfg, controls)``, ``detect.run(bit_words, cfg, lock_state)``,
+``timing_loop.run(decisions, cfg, syncs)``, ``framer.run(detect_words, cfg)`` and
+``out_fifo.run(words, ready)``.
+
+Top level
+~~~~~~~~~
+
+``top.Top(config_lines, ready)`` applies a ``config.txt`` the way the testbench does. It
+writes ``CTRL.DP_RESET`` = 1, then the ``MODE`` and ``REG`` lines in file order, then
+``CTRL.DP_RESET`` = 0, so ``load_active`` is high in clock 0 and the first word out of
+the FIFO carries the discontinuity flag. A ``TIMED`` write at clock c has its setup phase
+in clock c and its access phase in clock c + 1, so its effect on ``soft_rst_i``,
+``load_active``, ``switch_now`` and ``ARMED`` starts in clock c + 2. ``ready`` is the
+optional ``ready.txt`` (``tready`` per stream clock, high after its end).
+
+``Top.run(valid, codes)`` computes the front end for the whole stream at once and steps
+the bit domain in global clock order. Bit-domain words wait in a heap keyed by the clock
+in which they reach the next unit, and at equal clocks an upstream unit is stepped first.
+A word made before a soft reset rose and due after it is dropped, as the reset empties
+every pipeline. ``top.run_case(directory)`` reads the case files and writes
+``expect.txt``. ``Top.trace`` keeps the NCO control words and every event with its clock.
+
+A one-million-bit stream takes about 35 s at the archive rate and about 2 minutes at CD
+1x, where most of the time goes into the 2.3 million sample words of the NCO.
+
+Floating-point bound
+--------------------
+
+``sw_model.float_ref`` is an independent floating-point path: the front end in floating
+point with SciPy's ``lfilter``, the parabolic interpolator evaluated at the true bit
+instants of the truth (bit centres for PR(a,b,a), bit edges with decisions on mid-points
+for PR(a,b,b,a)) and a plain slicer. It has ideal timing and no RLL correction. The test
+``test_bit_true_within_float_bound`` requires the bit-true transition error rate among
+non-erased bits to stay within twice the float path's rate plus 1e-3 on 60,000-bit noisy
+streams, with no slip.
+
+.. list-table:: Error rates measured on 60,000 bits, seed 7, 0.4 % offset
+   :header-rows: 1
+
+   * - Row
+     - SNR (dB)
+     - Float path
+     - Bit-true model
+   * - BD4
+     - 17
+     - 1.9e-3
+     - 1.3e-3
+   * - DVD8
+     - 16
+     - 6.7e-5
+     - 5.4e-4
+   * - CD8
+     - 14
+     - 0
+     - 0
+   * - BD1
+     - 17
+     - 3.0e-4
+     - 1.0e-4
+
+The accuracy target against a floating-point MLSE belongs to the Viterbi detector, which
+is not modelled yet.
+
+Lock and slip measurement
+-------------------------
+
+``measure.py`` lines up the output transitions (the first ``count`` bits of each beat)
+with the transmitted transitions. It takes windows of 256 output bits, finds the offset
+of the first window by correlation over +/-4096 bits and follows it within +/-48 bits.
+A change of offset is a slip, placed at the split point with the fewest mismatches. After
+a beat with the discontinuity flag the offset is searched afresh and the jump is not a
+slip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - ``lock_bits``
+     - channel bit of the first output bit after the last erasure that no defect explains
+       (a defect explains erasures within 600 bits of it)
+   * - ``slips``
+     - offset changes after that bit
+   * - ``silent_errors``
+     - non-erased output bits that differ from the truth, plus non-erased bits that never
+       line up with it
+   * - ``erased_fraction``, ``erased_after_lock``
+     - share of erased output bits overall and after the lock bit
+
+Test cases
+----------
+
+.. list-table:: Scenarios of ``gen_case.py``
+   :header-rows: 1
+
+   * - Scenario
+     - Stream and programming
+   * - ``clean``
+     - no noise, 0.4 % offset
+   * - ``noisy``
+     - 24 dB, -0.8 % offset, 0.3 % modulation
+   * - ``pinned``
+     - 30 dB, amplitude 0.62 with offset, 0.3 % of codes pinned at 0 or 255
+   * - ``gaps``
+     - 30 dB, a quarter of the clocks are bubbles
+   * - ``overflow``
+     - 30 dB, ``ready.txt`` holds ``tready`` low for 400 and 700 clocks
+   * - ``lock``, ``lock_slow``
+     - +2 % or -2 % offset, 0.5 % modulation over 50,000 bits, 26 dB, lock targets
+   * - ``dropout``
+     - 28 dB, a 500-bit dropout in the middle, no target until the defect detector exists
+   * - ``soft_reset``
+     - ``DP_RESET`` set at 40 % of the stream for 64 clocks
+   * - ``switch_frame``, ``switch_target``
+     - entry 1 holds another row with the same D (with the same or the other target), a
+       frame-boundary switch is armed about 450 bits ahead of a frame start past the
+       middle, and the stream changes row at that frame
+   * - ``switch_command``
+     - a command switch to another D = 1 row in mid-stream, where the stream changes row
+   * - ``switch_soft_reset``
+     - a frame-boundary switch is armed and ``DP_RESET`` follows 40 clocks later, so the
+       switch is cancelled and the stream keeps its row
+   * - ``random``
+     - a random row (``--row random``), offset, modulation, noise, bubbles and asymmetry
+
+Results
+-------
+
+``make model`` runs 26 tests (generator, field map against ``sw_pkg.sv``, worked examples
+of the unit pages, an exhaustive check of the NCO reciprocal, the top model and the float
+bound), and all pass.
+
+.. list-table:: Lock target on the model, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
+   :header-rows: 1
+
+   * - Row
+     - +2 %: bits to lock
+     - +2 %: slips, silent errors
+     - -2 %: bits to lock
+     - -2 %: slips, silent errors
+   * - CD1
+     - 895
+     - 0, 0
+     - 934
+     - 0, 0
+   * - CD8
+     - 1545
+     - 0, 0
+     - 1002
+     - 0, 8
+   * - CD24
+     - 992
+     - 0, 0
+     - 955
+     - 0, 0
+   * - DVD1
+     - never
+     - 0, 57107
+     - 325
+     - 0, 19606
+   * - DVD4
+     - never
+     - 0, 53108
+     - 261
+     - 0, 19066
+   * - DVD8
+     - never
+     - 0, 56458
+     - never
+     - 0, 57981
+   * - BD1
+     - 21745
+     - 0, 0
+     - 48787
+     - 0, 2
+   * - BD2
+     - 21752
+     - 0, 0
+     - 17914
+     - 0, 8
+   * - BD4
+     - 6325
+     - 2, 68
+     - 4510
+     - 0, 0
+   * - ARC
+     - 12100
+     - 0, 0
+     - 4360
+     - 0, 0
+
+The DVD rows reach TRACK with the integrator near -0.2 % against a true +2 %, so every
+bit after that leaves unerased and wrong. The one-million-bit runs of ``make targets``
+were not run here.
+
+Open points
+-----------
+
+Each entry gives the question, the choice the model makes, and whether it is a
+disagreement between pages or between the pages and the targets.
+
+1. **Missed syncs never reach the timing loop's limit.** The framer drops frame lock on
+   the miss that reaches ``miss_limit`` and inserts no sync for it, so ``sync_inserted_o``
+   pulses at most ``miss_limit - 1`` times in a row. The timing loop counts those pulses
+   and needs ``miss_count >= miss_limit``, so its sync-miss loss of lock can never fire.
+   The model follows both pages as written.
+2. **TRACK with a frequency error.** PHASE_ACQ ends after ``phase_lock_words`` good words
+   whatever the integrator holds. On the DVD rows at +2 % the loop reaches TRACK with the
+   wrong frequency and stays there, and on a clean archive stream at +0.4 % (seed 12) it
+   reaches TRACK with 0.04 % of the 0.4 % and slips 8 times before the integrator
+   catches up. Both put unerased wrong bits on the stream. The lock budget of 4,000 bits
+   is also missed on BD1, BD2, BD4 and ARC, and CD8, BD1 and BD2 at -2 % leave a few
+   unerased errors (table above).
+3. **``nco_index_o`` timing.** The model takes the value in clock t as the index after
+   every word stepped before clock t.
+4. **Timed writes.** The model assumes the testbench drives the setup phase of a
+   ``TIMED`` write in its clock, as ``dv/tb`` does, so effects start two clocks later.
+5. **Top-level registers.** :doc:`interface` gives no latency between the ports and the
+   units. The model connects ``adc_data_i`` straight to the front end, the framer
+   straight to the FIFO, and the FIFO to the port with its own one clock.
+6. **Loads meeting the tag.** The threshold detector page says ``load_active`` and
+   ``switch_now`` win over the tag in one clock. The model gives the tagged word's lanes
+   from ``tag.lane`` the pending fields and applies the load to later words.
+7. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
+   word-gated without saying whether held words advance them. The model advances them
+   on every processed word.
+8. **Clamp after every reset.** The interpolator uses the pair of a zero step for the
+   words of clocks 0 to 7, which is clamped, so ``IRQ_STATUS.NCO_CLAMP`` is set after
+   every reset and ``NCO_CLAMPED`` blinks. The model produces the clamp event as
+   specified.
+9. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
+   lose samples, which no page covers.
+10. **Hold.** ``hold_req_i`` is tied to 0 until the defect detector exists, so HOLD, the
+    HOLD copy and HOLD_EXPIRED are modelled but never reached at the top level.
+11. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
+    detector can flag, so the ``pinned`` case has no silent-error target yet.

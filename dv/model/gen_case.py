@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Write one top-level test case directory for a named scenario and seed."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from sw_model import channel, formats, regs, top
+
+OTHER_ROW = {"CD8": "DVD1", "CD24": "DVD4", "DVD1": "CD8", "DVD4": "CD24", "DVD8": "BD4",
+             "BD1": "BD1", "BD2": "DVD4", "BD4": "ARC", "ARC": "BD4", "CD1": "CD1"}
+SAME_TARGET = {"DVD4": "CD24", "CD24": "DVD4", "BD4": "ARC", "ARC": "BD4", "CD8": "DVD1",
+               "DVD1": "CD8", "DVD8": "DVD8", "BD1": "BD1", "BD2": "BD2", "CD1": "CD1"}
+NCO_LATENCY_CLOCKS = 14
+SWITCH_LEAD = 450
+
+
+def bit_clock(chan, bit):
+    """Stream clock in which the ADC word holding the sample of a channel bit is presented."""
+    valid_clocks = np.flatnonzero(chan.valid)
+    word = min(int(chan.bit_time[bit] // 4), valid_clocks.size - 1)
+    return int(valid_clocks[word])
+
+
+def frame_after(chan, bit):
+    starts = chan.frame_start[chan.frame_start >= bit]
+    return int(starts[0])
+
+
+def scenario(name, row, rng, bits):
+    """Channel arguments, register lines and targets of a scenario."""
+    spec = {"channel": {}, "timed": [], "other": None, "ready": None, "targets": {}}
+    ch = spec["channel"]
+    ch["phase"] = float(rng.uniform(0.0, 1.0))
+    if name == "clean":
+        ch["freq_offset"] = 0.004
+    elif name == "noisy":
+        ch.update(freq_offset=-0.008, modulation=0.003, snr_db=24.0)
+    elif name == "pinned":
+        ch.update(freq_offset=0.003, snr_db=30.0, pinned=0.003, amplitude=0.62, dc=0.12)
+    elif name == "gaps":
+        ch.update(freq_offset=0.006, snr_db=30.0, valid_gaps=0.25)
+    elif name == "overflow":
+        ch.update(freq_offset=0.002, snr_db=30.0)
+        spec["ready"] = "stalls"
+    elif name in ("lock", "lock_slow"):
+        offset = 0.02 if name == "lock" else -0.02
+        ch.update(freq_offset=offset, modulation=0.005, modulation_period=50_000, snr_db=26.0)
+        spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0}
+    elif name == "dropout":
+        ch.update(freq_offset=0.004, snr_db=28.0, defects=[("dropout", bits // 2, 500)])
+    elif name == "random":
+        ch.update(
+            freq_offset=float(rng.uniform(-0.02, 0.02)),
+            modulation=float(rng.uniform(0.0, 0.005)),
+            snr_db=float(rng.uniform(22.0, 34.0)),
+            valid_gaps=float(rng.choice([0.0, 0.1, 0.3])),
+            asymmetry=float(rng.uniform(-0.1, 0.1)),
+        )
+    elif name in ("soft_reset", "switch_frame", "switch_target", "switch_command", "switch_soft_reset"):
+        ch.update(freq_offset=0.004, snr_db=30.0)
+        spec["other"] = OTHER_ROW[row] if name != "switch_frame" else SAME_TARGET[row]
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    # Pinned codes and defects corrupt samples, and only the defect detector can flag them
+    if name not in ("lock", "lock_slow", "pinned", "dropout"):
+        spec["targets"] = {"silent_errors": 0}
+    return spec
+
+
+def build(name, row, seed, bits):
+    rng = np.random.default_rng(seed)
+    if row == "random":
+        row = str(rng.choice(sorted(formats.FORMATS)))
+    spec = scenario(name, row, rng, bits)
+    config = regs.Config()
+    config.tables[0] = formats.mode_words(row)
+    other = spec["other"]
+    if other is not None:
+        config.tables[1] = formats.mode_words(other)
+    config.regs.append(("IRQ_ENABLE", 0x3FFF))
+
+    # A first pass without a switch gives the clocks of the stream
+    chan = channel.generate(row, bits, seed, **spec["channel"])
+    middle = bits // 2
+    if name in ("switch_frame", "switch_target"):
+        boundary = frame_after(chan, middle)
+        chan = channel.generate(row, bits, seed, switch=(other, boundary), **spec["channel"])
+        arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS
+        config.timed.append((arm, "MODE_CTRL", 0x101))
+        spec["switch_bit"] = boundary
+    elif name == "switch_command":
+        chan = channel.generate(row, bits, seed, switch=(other, middle), **spec["channel"])
+        config.timed.append((bit_clock(chan, middle) - 2, "MODE_CTRL", 0x201))
+        spec["switch_bit"] = middle
+    elif name == "switch_soft_reset":
+        boundary = frame_after(chan, middle)
+        arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS
+        config.timed += [(arm, "MODE_CTRL", 0x101), (arm + 40, "CTRL", 1), (arm + 104, "CTRL", 0)]
+    elif name == "soft_reset":
+        start = bit_clock(chan, int(bits * 0.4))
+        config.timed += [(start, "CTRL", 1), (start + 64, "CTRL", 0)]
+
+    ready = None
+    if spec["ready"] == "stalls":
+        clocks = chan.valid.size
+        ready = np.ones(clocks, dtype=np.uint8)
+        for first, length in ((clocks // 4, 400), (clocks // 2, 700)):
+            ready[first : first + length] = 0
+    spec["row"] = row
+    return chan, config, ready, spec
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--scenario", required=True)
+    parser.add_argument("--row", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--bits", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--no-expect", action="store_true", help="skip the model run")
+    args = parser.parse_args()
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    chan, config, ready, spec = build(args.scenario, args.row, args.seed, args.bits)
+
+    (out / "config.txt").write_text("\n".join(config.lines()) + "\n")
+    top.write_adc(out / "adc.txt", chan.valid, chan.adc)
+    channel.write_truth(chan, out / "truth.txt")
+    if ready is not None:
+        (out / "ready.txt").write_text("".join(f"{v}\n" for v in ready))
+    elif (out / "ready.txt").exists():
+        (out / "ready.txt").unlink()
+    info = {
+        "scenario": args.scenario,
+        "seed": args.seed,
+        "bits": args.bits,
+        "sampled_bits": chan.sampled_bits,
+        "channel": chan.params,
+        **{key: spec[key] for key in ("row", "targets") if key in spec},
+        "switch_bit": spec.get("switch_bit"),
+    }
+    (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
+
+    if not args.no_expect:
+        _, words = top.run_case(out)
+        print(f"{out}: {chan.valid.size} clocks, {len(words)} beats")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

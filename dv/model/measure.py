@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Lock time, slips, silent bit errors and erasures of an output stream against the truth."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy import signal
+
+from sw_model import channel, top
+
+WINDOW = 256
+SEARCH = 48
+FIRST_SEARCH = 4096
+CLEAN_MATCH = 0.9
+DEFECT_GUARD = 600
+
+
+def output_bits(beats):
+    """Transitions and erasures of every output bit in order, and the beat of each bit."""
+    data, erase, beat_of = [], [], []
+    for number, word in enumerate(beats):
+        count = word.user.count if word.last else 32
+        count = 32 if count == 0 else count
+        for position in range(count):
+            data.append((word.data >> position) & 1)
+            erase.append((word.user.erase >> position) & 1)
+            beat_of.append(number)
+    return np.array(data, dtype=np.int8), np.array(erase, dtype=bool), np.array(beat_of, dtype=np.int64)
+
+
+def best_offset(truth, data, keep, first, size, low, high):
+    """Offset d in [low, high] that makes data[k] match truth[k + d] most often."""
+    x = np.where(keep[first : first + size], 2 * data[first : first + size] - 1, 0).astype(float)
+    lo = max(first + low, 0)
+    hi = min(first + size + high, truth.size)
+    if hi - lo < size or not x.any():
+        return None, 0.0
+    y = 2.0 * truth[lo:hi] - 1.0
+    corr = signal.correlate(y, x, mode="valid", method="fft")
+    best = int(np.argmax(corr))
+    matched = (corr[best] + np.count_nonzero(x)) / 2.0
+    return lo + best - first, matched / np.count_nonzero(x)
+
+
+def mismatches(truth, data, keep, first, size, offset):
+    k = np.arange(first, first + size)
+    t = k + offset
+    valid = keep[first : first + size] & (t >= 0) & (t < truth.size)
+    wrong = np.zeros(size, dtype=bool)
+    wrong[valid] = data[k[valid]] != truth[t[valid]]
+    return wrong
+
+
+def measure(truth, beats, sampled_bits=None):
+    transitions = truth["transitions"].astype(np.int8)
+    if sampled_bits is not None:
+        transitions = transitions[:sampled_bits]
+    data, erase, _ = output_bits(beats)
+    keep = ~erase
+    result = {"output_bits": int(data.size), "erased_fraction": float(erase.mean()) if data.size else 1.0}
+
+    # Follow the alignment window by window. Words were lost before a word flagged as a
+    # discontinuity, so the alignment is searched afresh there and the jump is no slip.
+    _, _, beat_of = output_bits(beats)
+    restarts = [0] + [
+        int(np.searchsorted(beat_of, number))
+        for number, word in enumerate(beats)
+        if word.user.discontinuity and number > 0
+    ]
+    offsets = np.full(data.size, np.iinfo(np.int64).min, dtype=np.int64)
+    errors = np.zeros(data.size, dtype=bool)
+    changes = []
+    offset = None
+    for begin, end in zip(restarts, restarts[1:] + [data.size]):
+        offset = None
+        for first in range(begin, end, WINDOW):
+            size = min(WINDOW, end - first)
+            if np.count_nonzero(keep[first : first + size]) < max(size // 4, 1):
+                continue
+            low, high = (-FIRST_SEARCH, FIRST_SEARCH) if offset is None else (offset - SEARCH, offset + SEARCH)
+            found, score = best_offset(transitions, data, keep, first, size, low, high)
+            if found is None:
+                continue
+            if offset is not None and found != offset and score >= CLEAN_MATCH:
+                before = mismatches(transitions, data, keep, first, size, offset)
+                after = mismatches(transitions, data, keep, first, size, found)
+                cost = np.concatenate([[0], np.cumsum(before)]) + np.concatenate(
+                    [np.cumsum(after[::-1])[::-1], [0]]
+                )
+                split = int(np.argmin(cost))
+                errors[first : first + split] = before[:split]
+                errors[first + split : first + size] = after[split:]
+                offsets[first : first + split] = offset
+                offsets[first + split : first + size] = found
+                changes.append((first + split, offset, found))
+                offset = found
+                continue
+            if offset is None:
+                if score < CLEAN_MATCH:
+                    continue
+                offset = found
+            errors[first : first + size] = mismatches(transitions, data, keep, first, size, offset)
+            offsets[first : first + size] = offset
+
+    # Short stretches between aligned windows take the alignment of their neighbours
+    missing = offsets == np.iinfo(np.int64).min
+    if (~missing).any() and missing.any():
+        known = np.flatnonzero(~missing)
+        nearest = known[np.clip(np.searchsorted(known, np.flatnonzero(missing)), 0, known.size - 1)]
+        offsets[missing] = offsets[nearest]
+        for position in np.flatnonzero(missing & keep):
+            errors[position : position + 1] = mismatches(transitions, data, keep, position, 1, offsets[position])
+
+    aligned = offsets != np.iinfo(np.int64).min
+    truth_index = np.where(aligned, np.arange(data.size) + offsets, -1)
+
+    # Erasures inside a defect and its guards are expected
+    expected = np.zeros(data.size, dtype=bool)
+    defect = truth["defect"]
+    if defect.any():
+        near = np.convolve(defect.astype(int), np.ones(2 * DEFECT_GUARD + 1, dtype=int), mode="same") > 0
+        inside = (truth_index >= 0) & (truth_index < near.size)
+        expected[inside] = near[truth_index[inside]]
+    unexpected = erase & ~expected
+    late = np.flatnonzero(unexpected)
+    lock_position = int(late[-1]) + 1 if late.size else 0
+    locked = lock_position < data.size and aligned[lock_position:].any()
+    if locked:
+        first_aligned = lock_position + int(np.argmax(aligned[lock_position:]))
+        result["lock_bits"] = int(truth_index[first_aligned])
+    else:
+        result["lock_bits"] = None
+
+    result["slips"] = len([c for c in changes if c[0] >= lock_position])
+    result["alignment_changes"] = [(int(p), int(a), int(b)) for p, a, b in changes]
+    # A non-erased bit that never lines up with the truth cannot be trusted either
+    result["unaligned_bits"] = int(np.count_nonzero(keep & ~aligned))
+    result["silent_errors"] = int(np.count_nonzero(errors & keep)) + result["unaligned_bits"]
+    after = slice(lock_position, data.size)
+    result["erased_after_lock"] = float(erase[after].mean()) if lock_position < data.size else 1.0
+    return result
+
+
+TARGET_TEXT = {
+    "lock_bits": "bits to lock",
+    "slips": "slips after lock",
+    "silent_errors": "silent bit errors",
+}
+
+
+def check(result, targets):
+    failures = []
+    for name, limit in targets.items():
+        value = result.get(name)
+        if value is None or value > limit:
+            failures.append(f"{TARGET_TEXT.get(name, name)} {value} above {limit}")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case directory with truth.txt and case.json")
+    parser.add_argument("--beats", help="beats to measure (default expect.txt of the case)")
+    args = parser.parse_args()
+
+    case = Path(args.case)
+    info = json.loads((case / "case.json").read_text())
+    truth = channel.read_truth(case / "truth.txt")
+    beats = top.read_expect(args.beats or case / "expect.txt")
+    result = measure(truth, beats, info.get("sampled_bits"))
+    failures = check(result, info.get("targets", {}))
+
+    print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
+    for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
+                "erased_fraction", "erased_after_lock"):
+        print(f"  {key:18} {result[key]}")
+    (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")
+    for failure in failures:
+        print(f"  FAIL {failure}")
+    print(f"{'FAIL' if failures else 'PASS'} measure {case.name}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+"""Bit-true model and channel generator of Stanwood-PRML."""

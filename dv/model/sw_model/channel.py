@@ -1,0 +1,326 @@
+"""Optical read-channel stream generator: RLL data, frames, optics, noise and ADC."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import signal
+
+from .formats import FORMATS
+
+OVERSAMPLE = 16
+RUN_DECAY = 0.65
+CHUNK = 1 << 21
+
+
+@dataclass
+class Channel:
+    row: str
+    valid: np.ndarray  # bool per clock
+    adc: np.ndarray  # uint8 (clocks, 4), lane 0 oldest
+    nrz: np.ndarray  # uint8 per channel bit
+    transitions: np.ndarray  # uint8 per channel bit
+    frame_start: np.ndarray  # bit positions of the first sync bit of every frame
+    bit_time: np.ndarray  # valid-sample position of every bit centre
+    defect: np.ndarray  # bool per channel bit
+    sampled_bits: int  # bits whose centre lies inside the sampled stream
+    params: dict = field(default_factory=dict)
+
+
+# Data and frames
+
+
+def draw_runs(rng, count, run_min, run_max):
+    lengths = np.arange(run_min, run_max + 1)
+    weights = RUN_DECAY ** (lengths - run_min)
+    return rng.choice(lengths, size=count, p=weights / weights.sum())
+
+
+def fill_runs(rng, total, run_min, run_max):
+    """Random runs that add up to exactly total bits (total >= run_min)."""
+    runs = draw_runs(rng, total // run_min + 2, run_min, run_max)
+
+    # Two 11T runs in a row would look like the CD sync, so the data never has them, and
+    # its first and last runs stay below 11T because the sync's own 11T runs border them.
+    edge_max = run_max
+    if run_max == 11:
+        twins = np.flatnonzero((runs[1:] == 11) & (runs[:-1] == 11)) + 1
+        runs[twins] = 10
+        runs[0] = min(runs[0], 10)
+        edge_max = 10
+
+    ends = np.cumsum(runs)
+    count = int(np.searchsorted(ends, total - run_min, side="right"))
+    kept = list(runs[:count])
+    remaining = total - (int(ends[count - 1]) if count else 0)
+    if remaining > edge_max:
+        kept += [remaining // 2, remaining - remaining // 2]
+    else:
+        kept.append(remaining)
+    return kept
+
+
+def runs_to_transitions(runs, total):
+    transitions = np.zeros(total, dtype=np.uint8)
+    edges = np.cumsum([0] + list(runs[:-1]))
+    transitions[edges[edges < total]] = 1
+    return transitions
+
+
+def framed_bits(fmt, rng, bits, lead_in):
+    """Transitions of a framed stream and the positions of its frame starts."""
+    sync = np.array([int(c) for c in fmt.sync[: fmt.sync_span]], dtype=np.uint8)
+    parts = [runs_to_transitions(fill_runs(rng, lead_in, fmt.run_min, fmt.run_max), lead_in)]
+    starts = []
+    position = lead_in
+    while position < bits:
+        data = fill_runs(rng, fmt.frame_len - fmt.sync_span, fmt.run_min, fmt.run_max)
+        parts += [sync, runs_to_transitions(data, fmt.frame_len - fmt.sync_span)]
+        starts.append(position)
+        position += fmt.frame_len
+    transitions = np.concatenate(parts)[:bits]
+    return transitions, np.array(starts, dtype=np.int64)
+
+
+# Optics
+
+
+def braat_hopkins(cutoff, oversample=OVERSAMPLE, span_bits=8):
+    """Line-spread function of a circular pupil, sampled at oversample points per bit."""
+    count = 4096
+    freq = np.fft.rfftfreq(count, d=1.0 / oversample)
+    ratio = np.clip(freq / cutoff, 0.0, 1.0)
+    mtf = 2.0 / np.pi * (np.arccos(ratio) - ratio * np.sqrt(1.0 - ratio**2))
+    response = np.fft.fftshift(np.fft.irfft(mtf, count))
+    middle = count // 2
+    half = span_bits * oversample
+    response = response[middle - half : middle + half + 1]
+    return response / response.sum()
+
+
+def defect_envelope(bits, defects, ramp=8.0):
+    """Per-grid-cell weight (0 to 1) of each defect kind."""
+    grid = np.arange(bits * OVERSAMPLE, dtype=np.float64) / OVERSAMPLE
+    envelopes = {"dropout": np.zeros(grid.size), "bright": np.zeros(grid.size)}
+    for kind, start, length in defects:
+        rise = np.clip((grid - start) / ramp + 1.0, 0.0, 1.0)
+        fall = np.clip((start + length - grid) / ramp + 1.0, 0.0, 1.0)
+        envelopes[kind] = np.maximum(envelopes[kind], np.minimum(rise, fall))
+    return envelopes
+
+
+def afe_equalizer(boost, oversample=OVERSAMPLE):
+    """Three-tap transversal boost at one-bit spacing, unity gain at DC."""
+    taps = np.zeros(2 * oversample + 1)
+    taps[0] = taps[-1] = -boost
+    taps[oversample] = 1.0 + 2.0 * boost
+    return taps
+
+
+def optical_signal(fmt, nrz, rng, asymmetry, snr_db, defects, boost):
+    levels = np.repeat(nrz.astype(np.int8), OVERSAMPLE)
+
+    # Marks grow or shrink by the asymmetry, half on each side
+    extend = int(round(asymmetry * OVERSAMPLE / 2))
+    if extend:
+        marks = levels.astype(bool)
+        shifted = [np.roll(marks, s) for s in range(-abs(extend), abs(extend) + 1)]
+        levels = (np.logical_or.reduce(shifted) if extend > 0 else np.logical_and.reduce(shifted)).astype(np.int8)
+
+    wave = signal.oaconvolve(2.0 * levels - 1.0, braat_hopkins(fmt.cutoff), mode="same")
+
+    if defects:
+        envelopes = defect_envelope(nrz.size, defects)
+        wave = wave * (1.0 - 0.9 * envelopes["dropout"])
+        wave = wave * (1.0 - 0.7 * envelopes["bright"]) + 1.3 * envelopes["bright"]
+
+    # The analog front end boosts short marks, as drives do ahead of the ADC
+    if boost:
+        wave = signal.oaconvolve(wave, afe_equalizer(boost), mode="same")
+
+    # Noise at the ADC input, band-limited to one cycle per bit and shaped by the boost
+    if snr_db is not None:
+        noise = rng.standard_normal(wave.size)
+        sos = signal.butter(4, 1.0 / (OVERSAMPLE / 2), output="sos")
+        noise = signal.sosfilt(sos, noise)
+        if boost:
+            noise = signal.oaconvolve(noise, afe_equalizer(boost), mode="same")
+        wave = wave + noise * (10.0 ** (-snr_db / 20.0) / noise.std())
+    return wave
+
+
+# Sampling
+
+
+class Timeline:
+    """Bit position of every valid ADC sample, with an optional rate change at one bit."""
+
+    def __init__(self, step, modulation, period_samples, phase, switch_bit=None, step_after=None):
+        self.step = step
+        self.modulation = modulation
+        self.period = period_samples
+        self.phase = phase
+        self.switch_bit = switch_bit
+        self.step_after = step_after
+        if switch_bit is not None:
+            self.switch_sample = float(self._invert(np.array([float(switch_bit)]), self.step, phase, 0.0)[0])
+
+    def _swing(self, j):
+        return self.modulation * self.period / (2.0 * np.pi) * (1.0 - np.cos(2.0 * np.pi * j / self.period))
+
+    def _slope(self, j, step):
+        return step * (1.0 + self.modulation * np.sin(2.0 * np.pi * j / self.period))
+
+    def positions(self, j):
+        x = self.phase + self.step * (j + self._swing(j))
+        if self.switch_bit is None:
+            return x
+        js = self.switch_sample
+        after = self.switch_bit + self.step_after * ((j - js) + self._swing(j) - self._swing(js))
+        return np.where(j < js, x, after)
+
+    def _invert(self, target, step, origin, first):
+        j = first + (target - origin) / step
+        for _ in range(5):
+            if self.switch_bit is not None and step == self.step_after:
+                x = self.switch_bit + step * ((j - first) + self._swing(j) - self._swing(first))
+            else:
+                x = self.phase + step * (j + self._swing(j))
+            j = j - (x - target) / self._slope(j, step)
+        return j
+
+    def bit_centres(self, bits):
+        target = np.arange(bits, dtype=np.float64) + 0.5
+        if self.switch_bit is None:
+            return self._invert(target, self.step, self.phase, 0.0)
+        before = target < self.switch_bit
+        out = np.empty(bits)
+        out[before] = self._invert(target[before], self.step, self.phase, 0.0)
+        out[~before] = self._invert(target[~before], self.step_after, self.switch_bit, self.switch_sample)
+        return out
+
+
+def generate(
+    row,
+    bits,
+    seed,
+    freq_offset=0.0,
+    modulation=0.0,
+    modulation_period=50_000,
+    phase=0.0,
+    snr_db=None,
+    asymmetry=0.0,
+    amplitude=0.5,
+    dc=0.0,
+    defects=(),
+    valid_gaps=0.0,
+    pinned=0.0,
+    adc_noise=0.0,
+    lead_in=None,
+    afe_boost=None,
+    switch=None,
+):
+    """switch = (row, bit): the stream changes to another row from that bit on, which
+    starts with that row's sync."""
+    fmt = FORMATS[row]
+    rng = np.random.default_rng(seed)
+    if lead_in is None:
+        lead_in = int(rng.integers(fmt.run_min * 8, fmt.frame_len))
+    switch_bit = None
+    if switch is None:
+        transitions, frame_start = framed_bits(fmt, rng, bits, lead_in)
+    else:
+        after, switch_bit = FORMATS[switch[0]], int(switch[1])
+        first, starts_first = framed_bits(fmt, rng, switch_bit, lead_in)
+        second, starts_second = framed_bits(after, rng, bits - switch_bit, 0)
+        transitions = np.concatenate([first, second])
+        frame_start = np.concatenate([starts_first, starts_second + switch_bit])
+    nrz = (np.cumsum(transitions) & 1).astype(np.uint8)
+    boost = fmt.afe_boost if afe_boost is None else afe_boost
+    wave = optical_signal(fmt, nrz, rng, asymmetry, snr_db, list(defects), boost)
+    if switch is not None:
+        boost_after = after.afe_boost if afe_boost is None else afe_boost
+        wave_after = optical_signal(after, nrz, rng, asymmetry, snr_db, list(defects), boost_after)
+        wave[switch_bit * OVERSAMPLE :] = wave_after[switch_bit * OVERSAMPLE :]
+
+    # Sample the grid at the ADC instants, four samples a word
+    step = fmt.bits_per_adc_sample * (1.0 + freq_offset)
+    period_samples = modulation_period / step
+    step_after = after.bits_per_adc_sample * (1.0 + freq_offset) if switch is not None else None
+    timeline = Timeline(step, modulation, period_samples, phase, switch_bit, step_after)
+    slowest = min(step, step_after) if switch is not None else step
+    count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
+    positions_end = timeline.positions(np.array([float(count)]))[0]
+    while positions_end > bits - 2.0:
+        count -= 4 * max(1, int((positions_end - bits + 2.0) / (4 * slowest)))
+        positions_end = timeline.positions(np.array([float(count)]))[0]
+    codes = np.empty(count, dtype=np.uint8)
+    grid_x = (np.arange(wave.size) + 0.5) / OVERSAMPLE
+    for first in range(0, count, CHUNK):
+        size = min(CHUNK, count - first)
+        x = timeline.positions(np.arange(first, first + size, dtype=np.float64))
+        value = np.interp(x, grid_x, wave) + dc
+        volts = 128.0 + 128.0 * amplitude * value
+        if adc_noise:
+            volts += rng.normal(0.0, adc_noise, size)
+        codes[first : first + size] = np.clip(np.round(volts), 0, 255).astype(np.uint8)
+
+    if pinned:
+        hits = rng.random(count) < pinned
+        codes[hits] = np.where(rng.random(int(hits.sum())) < 0.5, 0, 255).astype(np.uint8)
+
+    # Bubbles pause the stream, the channel does not advance during them
+    words = codes.reshape(-1, 4)
+    if valid_gaps:
+        gaps = rng.geometric(1.0 - valid_gaps, size=words.shape[0]) - 1
+        clocks = words.shape[0] + int(gaps.sum())
+        valid = np.zeros(clocks, dtype=bool)
+        valid[np.cumsum(gaps + 1) - 1] = True
+        adc = rng.integers(0, 256, size=(clocks, 4), dtype=np.uint8)
+        adc[valid] = words
+    else:
+        valid = np.ones(words.shape[0], dtype=bool)
+        adc = words.copy()
+
+    defect = np.zeros(bits, dtype=bool)
+    for _, start, length in defects:
+        defect[max(start, 0) : min(start + length, bits)] = True
+
+    bit_time = timeline.bit_centres(bits)
+    params = dict(
+        row=row, bits=bits, seed=seed, freq_offset=freq_offset, modulation=modulation,
+        modulation_period=modulation_period, phase=phase, snr_db=snr_db, asymmetry=asymmetry,
+        amplitude=amplitude, dc=dc, defects=list(defects), valid_gaps=valid_gaps, pinned=pinned,
+        adc_noise=adc_noise, lead_in=lead_in, afe_boost=afe_boost, switch=switch,
+    )
+    return Channel(
+        row=row,
+        valid=valid,
+        adc=adc,
+        nrz=nrz,
+        transitions=transitions,
+        frame_start=frame_start,
+        bit_time=bit_time,
+        defect=defect,
+        sampled_bits=int(np.searchsorted(bit_time, count - 2)),
+        params=params,
+    )
+
+
+def write_truth(channel, path):
+    """truth.txt: one line per channel bit, position, transition, NRZ, frame start, defect."""
+    starts = np.zeros(channel.nrz.size, dtype=np.uint8)
+    starts[channel.frame_start[channel.frame_start < channel.nrz.size]] = 1
+    table = np.column_stack([channel.transitions, channel.nrz, starts, channel.defect.astype(np.uint8)])
+    with open(path, "w") as out:
+        out.write("# transition nrz frame_start defect, one channel bit a line\n")
+        np.savetxt(out, table, fmt="%d")
+
+
+def read_truth(path):
+    table = np.loadtxt(path, dtype=np.uint8, comments="#", ndmin=2)
+    return {
+        "transitions": table[:, 0],
+        "nrz": table[:, 1],
+        "frame_start": np.flatnonzero(table[:, 2]),
+        "defect": table[:, 3].astype(bool),
+    }

@@ -1,0 +1,182 @@
+"""Supported rows, their sync patterns and their mode-table values."""
+
+from dataclasses import dataclass
+
+from . import regs
+
+ADC_RATE = 320e6
+DECIM_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+
+
+@dataclass(frozen=True)
+class Format:
+    row: str
+    rate: float  # channel bits per second
+    decim: int
+    r: float  # nominal step as listed in the rate table
+    d: int
+    k: int
+    frame_len: int
+    sync: str  # transitions in time order, first bit first
+    tolerance: int
+    target: str  # "aba" or "abba"
+    cutoff: float  # optical cutoff 2NA/lambda in cycles per channel bit
+    afe_boost: float  # analog equalizer ahead of the ADC, see channel.afe_equalizer
+
+    @property
+    def run_min(self):
+        return self.d + 1
+
+    @property
+    def run_max(self):
+        return self.k + 1
+
+    @property
+    def step(self):
+        return self.r
+
+    @property
+    def bits_per_adc_sample(self):
+        return self.r / self.decim
+
+    @property
+    def step_word(self):
+        return round(self.r * (1 << 24))
+
+    @property
+    def sync_runs(self):
+        edges = [i for i, bit in enumerate(self.sync) if bit == "1"]
+        return [b - a for a, b in zip(edges, edges[1:])]
+
+    @property
+    def sync_span(self):
+        """Bits from the first sync edge to the edge that starts the data."""
+        return sum(self.sync_runs)
+
+
+# Disc-like syncs as transitions. The CD sync is two 11T runs, DVD has a 14T run after
+# two short ones, BD and the archive format have two 9T runs.
+CD_SYNC = "100000000001000000000010"
+DVD_SYNC = "10001000010000000000000100010001"
+BD_SYNC = "10010000000010000000010010001001"
+
+# Optical cutoff 2NA/lambda over the channel bit length (CD 0.277 um at 780 nm and 0.45,
+# DVD 0.133 um at 650 nm and 0.6, BD 0.0745 um at 405 nm and 0.85). The archive format
+# is taken 12 % denser than BD.
+CD_CUTOFF = 0.320
+DVD_CUTOFF = 0.246
+BD_CUTOFF = 0.313
+ARC_CUTOFF = 0.275
+
+FORMATS = {
+    f.row: f
+    for f in [
+        Format("CD1", 4.3218e6, 8, 0.10804, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+        Format("CD8", 34.574e6, 8, 0.86436, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+        Format("CD24", 103.72e6, 2, 0.64827, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+        Format("DVD1", 26.16e6, 8, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
+        Format("DVD4", 104.64e6, 2, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
+        Format("DVD8", 209.28e6, 1, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
+        Format("BD1", 66.0e6, 4, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
+        Format("BD2", 132.0e6, 2, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
+        Format("BD4", 264.0e6, 1, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
+        Format("ARC", 300.0e6, 1, 0.93750, 1, 7, 1932, BD_SYNC, 2, "aba", ARC_CUTOFF, 1.5),
+    ]
+}
+
+FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
+
+# Rows whose lock and slip targets CI measures
+CI_ROWS = ("CD8", "DVD8", "BD1", "ARC")
+
+IDENTITY_FIR = [256] + [0] * 14
+LOWPASS_FIR = [64, 128, 64] + [0] * 12
+
+# PR levels in sample LSBs (level_a, level_b) for a peak of about 400
+PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
+
+
+def sync_word(fmt):
+    """Sync pattern and care mask as register values, first bit in bit 0."""
+    pattern = sum(1 << i for i, bit in enumerate(fmt.sync) if bit == "1")
+    mask = (1 << len(fmt.sync)) - 1
+    return pattern, mask
+
+
+def timing_values(fmt):
+    """Timing-loop fields of one row, as the timing-loop page recommends."""
+    values = {
+        "kp_acq": 12,
+        "ki_acq": 5,
+        "kp_track": 11,
+        "ki_track": 3,
+        "run_min": fmt.run_min,
+        "run_max": max(fmt.run_max, max(fmt.sync_runs)),
+        "fd1_shift": 14,
+        "fd1_window": 4,
+        "fd2_range": FD2_RANGE[fmt.frame_len],
+        "fd2_shift": 0,
+        "frame_recip": round((1 << 25) / fmt.frame_len),
+        "freq_lock_words": 48 if fmt.d == 2 else 40,
+        "phase_lock_level": 60,
+        "phase_lock_words": 24,
+        "hold_limit": 600,
+        "loss_viol_limit": 12 if fmt.d == 2 else 16,
+        "loss_window": 64,
+        "loss_phase_level": 90,
+    }
+    return values
+
+
+def values(row, **overrides):
+    """Field values of a row's mode entry as {group: {field: value}}."""
+    fmt = FORMATS[row]
+    pattern, mask = sync_word(fmt)
+    level_a, level_b = PR_LEVELS[fmt.target]
+    fir = LOWPASS_FIR if fmt.step < 0.5 else IDENTITY_FIR
+    result = {
+        "fe": {"gain": 64, "offset": 0, "decim": DECIM_CODE[fmt.decim], "coef": fir},
+        "nco": {"step": fmt.step_word},
+        "detect": {
+            "target": 1 if fmt.target == "abba" else 0,
+            "rll": 1 if fmt.d == 2 else 0,
+            "rll_enable": 1,
+            "detector": 0,
+            "limit_eq_bypass": 1,
+            "level_a": level_a,
+            "level_b": level_b,
+        },
+        "tl": timing_values(fmt),
+        "framer": {
+            "pattern": pattern,
+            "mask": mask,
+            "sync_len": len(fmt.sync),
+            "tolerance": fmt.tolerance,
+            "window": 4,
+            "miss_limit": 3,
+            "frame_len": fmt.frame_len,
+        },
+        "asym": {"baseline_shift": 10, "limit_level": 200, "boost": 0},
+        "eq": {"mu_shift": 10, "leak_shift": 16, "tap_init": [0] * 5 + [256] + [0] * 5},
+        "vit": {"threshold": 32},
+        "defect": {
+            "attack_shift": 2,
+            "decay_shift": 8,
+            "dropout_level": 80,
+            "bright_level": 300,
+            "pre_guard": 32,
+            "post_guard": 64,
+        },
+    }
+    for key, value in overrides.items():
+        group, name = key.split("__", 1)
+        result[group][name] = value
+    return result
+
+
+def mode_words(row, **overrides):
+    return regs.encode(values(row, **overrides))
+
+
+def mode_cfg(row, **overrides):
+    return regs.decode(mode_words(row, **overrides))

@@ -1,0 +1,390 @@
+"""Sync correlators, framing, boundary records and output packer of sw_framer."""
+
+from collections import deque
+from dataclasses import dataclass
+
+from .words import AxisUser, OutWord, SwitchReq, SyncEvent
+
+LOCK_TRACK = 2
+LANES = 4
+INDEX_MASK = 0xFFFF
+DELAY_WORDS = 72
+SYNC_CLOCKS = 4
+PACK_CLOCKS = 5
+DONE_CLOCKS = 2
+SWITCH_LEAD_BITS = 128
+MISS_MAX = 15
+GUARD_BITS = 8
+WORD_BITS = 32
+
+
+def sd(a, b):
+    """(a - b) mod 2^16 read as a signed 16-bit number."""
+    diff = (a - b) & INDEX_MASK
+    return diff - 0x10000 if diff & 0x8000 else diff
+
+
+@dataclass
+class SyncCopy:
+    pattern: int = 0
+    mask: int = 0
+    sync_len: int = 0
+    tolerance: int = 0
+
+
+@dataclass
+class FrameCopy:
+    window: int = 0
+    miss_limit: int = 0
+    frame_len: int = 0
+
+
+def sync_copy(cfg):
+    if cfg is None:
+        return SyncCopy()
+    f = cfg.framer
+    return SyncCopy(f.pattern, f.mask, f.sync_len, f.tolerance)
+
+
+def frame_copy(cfg):
+    if cfg is None:
+        return FrameCopy()
+    f = cfg.framer
+    return FrameCopy(f.window, f.miss_limit, f.frame_len)
+
+
+@dataclass
+class Record:
+    """Boundary record: keep bits before x, drop x .. n-1, add fill, new packet at n."""
+
+    x: int
+    n: int
+    fill: int
+    slip: int
+    framed: int
+    found: int
+
+
+@dataclass
+class MarkedBit:
+    data: int
+    erase: int
+    first: bool = False
+    framed: int = 0
+    found: int = 0
+    last: bool = False
+    fill: int = 0
+    slip: int = 0
+
+
+class Framer:
+    """sw_framer stepped once per accepted word. Clocks are those of the unit ports."""
+
+    def __init__(self, cfg=None):
+        self.sync_fields = sync_copy(cfg)
+        self.frame_fields = frame_copy(cfg)
+        self.pending = None
+        self.discontinuity = False
+        self.events = []
+        self.request = "IDLE"
+        self.boundary = 0
+        self.ignore_clock = None
+        self._clear()
+
+    # Reset of the datapath by rst_ni, soft_rst_i and switch_now
+    def _clear(self):
+        self.b_prev = 0
+        self.e_prev = 1
+        self.history = 0
+        self.framed = False
+        self.expected = 0
+        self.misses = 0
+        self.guard = None
+        self.last_sync = None
+        self.delay = deque()
+        self.records = deque()
+        self.queue = deque()
+        self.word = []
+        self.word_start = (0, 0)
+        self.fill_left = 0
+        self.packet_slip = 0
+        self.packer_clock = 0
+        self.request = "IDLE"
+
+    def load(self, clock, cfg, restart=False):
+        """load_active (restart False) or a command switch (restart True) at ``clock``."""
+        if restart:
+            self._clear()
+            self.discontinuity = True
+            self.ignore_clock = clock
+        self.sync_fields = sync_copy(cfg)
+        self.frame_fields = frame_copy(cfg)
+
+    def set_pending(self, cfg):
+        self.pending = cfg
+
+    def soft_reset(self, clock):
+        self._clear()
+        self.discontinuity = True
+
+    def switch_ack(self, clock):
+        if self.request == "REQUEST":
+            self.request = "WAIT_TAG"
+
+    def take_events(self):
+        events = sorted(self.events, key=lambda event: event[0])
+        self.events = []
+        return events
+
+    def _event(self, clock, name, value=1):
+        self.events.append((clock, name, value))
+
+    # Front: transitions and correlators
+    def _correlate(self, word):
+        tagged = bool(word.tag.active)
+        new_sync = sync_copy(self.pending) if tagged else None
+        lanes = []
+        for lane in range(LANES):
+            bit = (word.bits >> lane) & 1
+            erase = (word.erase >> lane) & 1
+            transition = bit ^ self.b_prev
+            transition_erase = erase | self.e_prev
+            self.b_prev = bit
+            self.e_prev = erase
+            self.history = (self.history >> 1) | (transition << (WORD_BITS - 1))
+
+            fields = new_sync if tagged and lane >= word.tag.lane else self.sync_fields
+            length = min(fields.sync_len, WORD_BITS)
+            position = (word.index + lane) & INDEX_MASK
+            start = (position - length + 1) & INDEX_MASK
+            match = False
+            if length:
+                window = self.history >> (WORD_BITS - length)
+                care = fields.mask & ((1 << length) - 1)
+                distance = bin((fields.pattern ^ window) & care).count("1")
+                match = distance <= fields.tolerance
+            lanes.append((match, start, transition, transition_erase, position))
+        if tagged:
+            self.sync_fields = new_sync
+        return lanes
+
+    def _report(self, clock, start):
+        first = self.last_sync is None
+        distance = 0 if first else (start - self.last_sync) & INDEX_MASK
+        self.last_sync = start
+        self._event(clock, "sync", SyncEvent(valid=1, index=start, distance=distance,
+                                             first=int(first)))
+
+    def _lose_frame(self, clock):
+        self.records.append(Record(self.expected, self.expected, 0, 0, 0, 0))
+        self.framed = False
+        self.guard = (self.expected + GUARD_BITS) & INDEX_MASK
+        self.misses = 0
+        self._event(clock, "frame_lost")
+
+    def _frame(self, clock, lanes, tracking):
+        pulse = clock + SYNC_CLOCKS
+        frame = self.frame_fields
+        was_framed = self.framed
+
+        if not tracking:
+            for match, start, *_ in lanes:
+                if match:
+                    self._report(pulse, start)
+                    break
+            if self.framed:
+                self._lose_frame(pulse)
+
+        elif not self.framed:
+            for match, start, *_ in lanes:
+                if match and (self.guard is None or sd(start, self.guard) >= 0):
+                    self.records.append(Record(start, start, 0, 0, 1, 1))
+                    self.framed = True
+                    self.expected = (start + frame.frame_len) & INDEX_MASK
+                    self.misses = 0
+                    self._event(pulse, "sync_found")
+                    self._report(pulse, start)
+                    break
+
+        else:
+            accepted = False
+            for match, start, *_ in lanes:
+                offset = sd(start, self.expected)
+                if match and -frame.window <= offset <= frame.window:
+                    if offset < 0:
+                        record = Record(start, start, -offset, 1, 1, 1)
+                    elif offset > 0:
+                        record = Record(self.expected, start, 0, 1, 1, 1)
+                    else:
+                        record = Record(start, start, 0, 0, 1, 1)
+                    self.records.append(record)
+                    self.expected = (start + frame.frame_len) & INDEX_MASK
+                    self.misses = 0
+                    self._event(pulse, "sync_found")
+                    if offset:
+                        self._event(pulse, "slip")
+                    self._report(pulse, start)
+                    accepted = True
+                    break
+            if not accepted and sd(lanes[-1][1], self.expected) >= frame.window:
+                self.misses = min(self.misses + 1, MISS_MAX)
+                if frame.miss_limit and self.misses >= frame.miss_limit:
+                    self._lose_frame(pulse)
+                else:
+                    self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0))
+                    self.expected = (self.expected + frame.frame_len) & INDEX_MASK
+                    self._event(pulse, "sync_inserted")
+
+        if self.guard is not None and sd(lanes[-1][1], self.guard) >= 0:
+            self.guard = None
+        if self.framed != was_framed:
+            self._event(pulse, "frame_locked", int(self.framed))
+
+    # Frame-boundary switch request
+    def _request(self, clock, mode_ctrl, nco_index):
+        armed = bool(mode_ctrl.frame_switch_armed) if mode_ctrl is not None else False
+        if self.request in ("REQUEST", "WAIT_DISARM") and not armed:
+            self.request = "IDLE"
+        if self.request != "IDLE" or not armed or not self.framed:
+            return
+        boundary = self.expected
+        steps = 1
+        frame_len = self.frame_fields.frame_len
+        while frame_len and not (
+            SWITCH_LEAD_BITS <= (boundary - nco_index) & INDEX_MASK < 0x8000
+        ):
+            boundary = (boundary + frame_len) & INDEX_MASK
+            steps += 1
+        self.boundary = boundary
+        self.request = "REQUEST"
+        self._event(clock + SYNC_CLOCKS + steps, "switch_req",
+                    SwitchReq(valid=1, index=boundary, mode=mode_ctrl.pending_mode))
+
+    # Back: marks from the records
+    def _mark(self, lanes):
+        marked = []
+        applied = False
+        for _, _, transition, erase, position in lanes:
+            bit = MarkedBit(transition, erase)
+            if self.records and not applied:
+                record = self.records[0]
+                if position == (record.x - 1) & INDEX_MASK:
+                    bit.last = True
+                    bit.fill = record.fill
+                    bit.slip = record.slip
+                elif (position - record.x) & INDEX_MASK < (record.n - record.x) & INDEX_MASK:
+                    bit = None
+                if position == record.n:
+                    bit.first = True
+                    bit.framed = record.framed
+                    bit.found = record.found
+                    self.records.popleft()
+                    applied = True
+            if bit is not None:
+                marked.append(bit)
+        return marked
+
+    # Packer: one word per clock at most
+    def _emit(self, clock, last, out):
+        count = len(self.word)
+        data = 0
+        erase = 0
+        for position, (bit, flag) in enumerate(self.word):
+            data |= bit << position
+            erase |= flag << position
+        framed, found = self.word_start
+        user = AxisUser(count=count if last else WORD_BITS,
+                        discontinuity=int(self.discontinuity),
+                        slip=self.packet_slip if last else 0,
+                        sync_found=found, frame_start=framed, erase=erase)
+        out.append((clock + 1, OutWord(last=int(last), user=user, data=data)))
+        self.discontinuity = False
+        self.word = []
+        self.word_start = (0, 0)
+        if last:
+            self.packet_slip = 0
+
+    def _can_act(self):
+        if self.fill_left:
+            return True
+        room = WORD_BITS - len(self.word)
+        for position, bit in enumerate(self.queue):
+            if position >= room:
+                return True
+            if bit.last:
+                return True
+        return len(self.queue) >= room
+
+    def _pack(self, clock, out):
+        if self.fill_left:
+            room = WORD_BITS - len(self.word)
+            count = min(room, self.fill_left)
+            self.word += [(0, 1)] * count
+            self.fill_left -= count
+            if not self.fill_left:
+                self._emit(clock, True, out)
+            elif len(self.word) == WORD_BITS:
+                self._emit(clock, False, out)
+            return
+
+        while self.queue and len(self.word) < WORD_BITS:
+            if self.queue[0].first and self.word:
+                self._emit(clock, True, out)
+                return
+            bit = self.queue.popleft()
+            if bit.first:
+                self.word_start = (bit.framed, bit.found and bit.framed)
+            self.word.append((bit.data, bit.erase))
+            if bit.last:
+                self.packet_slip = bit.slip
+                if bit.fill:
+                    self.fill_left = bit.fill
+                    if len(self.word) == WORD_BITS:
+                        self._emit(clock, False, out)
+                else:
+                    self._emit(clock, True, out)
+                return
+        if len(self.word) == WORD_BITS:
+            self._emit(clock, False, out)
+
+    def _run_packer(self, available, out):
+        if self.packer_clock < available:
+            self.packer_clock = available
+        while self._can_act():
+            self._pack(self.packer_clock, out)
+            self.packer_clock += 1
+
+    def push(self, clock, word, lock_state, nco_index=0, mode_ctrl=None):
+        """One valid detect word. Returns the output words it completes, with clocks."""
+        if clock == self.ignore_clock:
+            return []
+        tracking = lock_state == LOCK_TRACK
+        tagged = bool(word.tag.active)
+        if tagged:
+            self.frame_fields = frame_copy(self.pending)
+        lanes = self._correlate(word)
+        self._frame(clock, lanes, tracking)
+        self._request(clock, mode_ctrl, nco_index)
+
+        out = []
+        self.delay.append((lanes, tagged))
+        if len(self.delay) > DELAY_WORDS:
+            old_lanes, old_tagged = self.delay.popleft()
+            self.queue.extend(self._mark(old_lanes))
+            self._run_packer(clock + PACK_CLOCKS, out)
+            if old_tagged:
+                self._event(clock + DONE_CLOCKS, "switch_done")
+                if self.request == "WAIT_TAG":
+                    self.request = "WAIT_DISARM"
+        return out
+
+
+def run(detect_words, cfg, lock_state=LOCK_TRACK, nco_index=0):
+    """Clocked detect words (clock, DetectWord) through one framer with fixed side inputs."""
+    framer = Framer(cfg)
+    framer.set_pending(cfg)
+    out = []
+    for clock, word in detect_words:
+        if word.valid:
+            out += framer.push(clock, word, lock_state, nco_index)
+    return out, framer.take_events()

@@ -1,0 +1,376 @@
+"""Mode-entry decode and encode, and the config.txt reader."""
+
+from dataclasses import dataclass, field
+from types import SimpleNamespace
+
+from . import fields as F
+
+
+class ModeCfg(SimpleNamespace):
+    """Decoded mode entry with the sub-records of mode_cfg_t."""
+
+    def copy(self):
+        return ModeCfg(**{g: SimpleNamespace(**vars(getattr(self, g))) for g in F.GROUPS})
+
+
+def decode(words):
+    words = list(words) + [0] * (F.MODE_WORDS - len(words))
+    groups = {g: {} for g in F.GROUPS}
+    for group, name, word, lsb, width, signed in F.FIELDS:
+        value = (words[word] >> lsb) & ((1 << width) - 1)
+        groups[group][name] = F.sign(value, width) if signed else value
+    for group, name, first, count, width, signed in F.ARRAYS:
+        values = []
+        for tap in range(count):
+            value = words[first + tap] & ((1 << width) - 1)
+            values.append(F.sign(value, width) if signed else value)
+        groups[group][name] = values
+    return ModeCfg(**{g: SimpleNamespace(**v) for g, v in groups.items()})
+
+
+def encode(values):
+    """Pack a {group: {field: value}} mapping into 64 mode words."""
+    words = [0] * F.MODE_WORDS
+    for group, name, word, lsb, width, _ in F.FIELDS:
+        value = values.get(group, {}).get(name, 0)
+        words[word] |= (int(value) & ((1 << width) - 1)) << lsb
+    for group, name, first, count, width, _ in F.ARRAYS:
+        taps = values.get(group, {}).get(name, [0] * count)
+        for tap, value in enumerate(taps):
+            words[first + tap] |= int(value) & ((1 << width) - 1)
+    return words
+
+
+@dataclass
+class Config:
+    """The register programming of one test case (config.txt)."""
+
+    tables: list = field(default_factory=lambda: [[0] * F.MODE_WORDS for _ in range(4)])
+    regs: list = field(default_factory=list)
+    timed: list = field(default_factory=list)
+    setup: list = field(default_factory=list)  # MODE and REG lines in file order
+
+    @classmethod
+    def parse(cls, lines):
+        config = cls()
+        for number, line in enumerate(lines, 1):
+            parts = line.split("#", 1)[0].split()
+            if not parts:
+                continue
+            if parts[0] == "MODE" and len(parts) == 4:
+                mode, offset, value = int(parts[1]), int(parts[2]), int(parts[3], 16)
+                config.tables[mode][offset] = value & F.word_mask(offset)
+                config.setup.append(("MODE", mode, offset, value))
+            elif parts[0] == "REG" and len(parts) == 3:
+                config.regs.append((parts[1], int(parts[2], 16)))
+                config.setup.append(("REG", parts[1], int(parts[2], 16)))
+            elif parts[0] == "TIMED" and len(parts) == 5 and parts[2] == "REG":
+                config.timed.append((int(parts[1]), parts[3], int(parts[4], 16)))
+            else:
+                raise ValueError(f"config line {number} not understood: {line.strip()}")
+        return config
+
+    def lines(self):
+        out = []
+        for mode, words in enumerate(self.tables):
+            for offset, value in enumerate(words):
+                if F.word_mask(offset):
+                    out.append(f"MODE {mode} {offset} {value:x}")
+        out += [f"REG {name} {value:x}" for name, value in self.regs]
+        out += [f"TIMED {clock} REG {name} {value:x}" for clock, name, value in self.timed]
+        return out
+
+
+# Register map of the APB slave
+ID_VALUE = 0x5357_5052
+VERSION_VALUE = 0x0001_0000
+MODE_BASE = 0x0100
+MODE_STRIDE = 0x0100
+MODES = 4
+IRQ_MASK = 0x3FFF
+
+IRQ_BITS = {
+    "fifo_overflow": 0,
+    "switch_done": 1,
+    "switch_aborted": 2,
+    "lock_acquired": 3,
+    "lock_lost": 4,
+    "hold_expired": 5,
+    "sync_inserted": 6,
+    "frame_lost": 7,
+    "slip": 8,
+    "defect_start": 9,
+    "defect_end": 10,
+    "nco_clamp": 11,
+    "adc_clip": 12,
+    "capture_done": 13,
+}
+
+# Counter name, event, width in bits
+COUNTERS = [
+    ("CNT_ADC_CLIP", "adc_clip", 48),
+    ("CNT_RLL_CORR", "rll_corrections", 48),
+    ("CNT_FIFO_OVERFLOW", "fifo_overflow", 32),
+    ("CNT_SYNC_FOUND", "sync_found", 32),
+    ("CNT_SYNC_INSERTED", "sync_inserted", 32),
+    ("CNT_SLIP", "slip", 32),
+    ("CNT_FRAME_LOST", "frame_lost", 32),
+    ("CNT_LOCK_LOST", "lock_lost", 32),
+]
+
+GLOBALS = {
+    "ID": 0x000,
+    "VERSION": 0x004,
+    "CTRL": 0x008,
+    "MODE_CTRL": 0x00C,
+    "MODE_STATUS": 0x010,
+    "STATUS": 0x014,
+    "NCO_STEP": 0x018,
+    "FREQ": 0x01C,
+    "IRQ_STATUS": 0x020,
+    "IRQ_ENABLE": 0x024,
+    "CNT_CTRL": 0x030,
+    "CNT_ADC_CLIP_LO": 0x040,
+    "CNT_ADC_CLIP_HI": 0x044,
+    "CNT_RLL_CORR_LO": 0x048,
+    "CNT_RLL_CORR_HI": 0x04C,
+    "CNT_FIFO_OVERFLOW": 0x050,
+    "CNT_SYNC_FOUND": 0x054,
+    "CNT_SYNC_INSERTED": 0x058,
+    "CNT_SLIP": 0x05C,
+    "CNT_FRAME_LOST": 0x060,
+    "CNT_LOCK_LOST": 0x064,
+}
+WRITABLE = {"CTRL", "MODE_CTRL", "IRQ_STATUS", "IRQ_ENABLE", "CNT_CTRL"}
+NAMES = {addr: name for name, addr in GLOBALS.items()}
+
+ARM_FRAME = 1 << 8
+SWITCH_NOW = 1 << 9
+
+
+@dataclass
+class Access:
+    """One APB access phase: the values on the bus at the clock edge that ends it."""
+
+    write: bool
+    addr: int
+    data: int = 0
+    strb: int = 0xF
+
+
+@dataclass
+class ModeCtrl:
+    """mode_ctrl_t as seen by the datapath during one clock."""
+
+    load_active: bool = False
+    switch_now: bool = False
+    frame_switch_armed: bool = False
+    pending_mode: int = 0
+    dp_reset: bool = False
+
+
+def byte_mask(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+
+
+def mode_location(addr):
+    """(mode, word) of a mapped mode word, or None."""
+    if addr < MODE_BASE or addr >= MODE_BASE + MODES * MODE_STRIDE:
+        return None
+    mode, offset = divmod(addr - MODE_BASE, MODE_STRIDE)
+    word = offset // 4
+    return (mode, word) if F.word_mask(word) else None
+
+
+class RegisterFile:
+    """sw_regs stepped once per clock, from the first clock after the internal reset."""
+
+    def __init__(self):
+        self.tables = [[0] * F.MODE_WORDS for _ in range(MODES)]
+        self.dp_reset = False
+        self.next_mode = 0
+        self.active_mode = 0
+        self.armed = False
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.irq = False
+        self.counters = {name: 0 for name, _, _ in COUNTERS}
+        self.snapshots = {"CNT_ADC_CLIP": 0, "CNT_RLL_CORR": 0}
+        self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
+                       "switch_in_flight": 0, "defect_active": 0, "nco_step": 0, "freq": 0}
+        self.load_active = True
+        self.switch_now = False
+        self.active_pending = None
+
+    # Outputs during the current clock
+    def mode_ctrl(self):
+        return ModeCtrl(self.load_active, self.switch_now, self.armed, self.next_mode,
+                        self.dp_reset)
+
+    def cfg_active(self):
+        return decode(self.tables[self.active_mode])
+
+    def cfg_pending(self):
+        return decode(self.tables[self.next_mode])
+
+    def read_value(self, name):
+        if name == "ID":
+            return ID_VALUE
+        if name == "VERSION":
+            return VERSION_VALUE
+        if name == "CTRL":
+            return int(self.dp_reset)
+        if name == "MODE_CTRL":
+            return self.next_mode
+        if name == "MODE_STATUS":
+            return self.active_mode | self.armed << 8 | self.status["switch_in_flight"] << 9
+        if name == "STATUS":
+            s = self.status
+            return (s["lock_state"] & 7 | s["frame_locked"] << 4 | s["nco_clamped"] << 5
+                    | s["defect_active"] << 6)
+        if name == "NCO_STEP":
+            return self.status["nco_step"] & 0xFF_FFFF
+        if name == "FREQ":
+            return F.sign(self.status["freq"], 21) & 0xFFFF_FFFF
+        if name == "IRQ_STATUS":
+            return self.irq_status
+        if name == "IRQ_ENABLE":
+            return self.irq_enable
+        if name == "CNT_CTRL":
+            return 0
+        if name.endswith("_LO"):
+            return self.counters[name[:-3]] & 0xFFFF_FFFF
+        if name.endswith("_HI"):
+            return self.snapshots[name[:-3]]
+        return self.counters[name]
+
+    def _error(self, access):
+        """PSLVERR of an access phase, from the state before the edge."""
+        addr = access.addr & 0xFFFF
+        if addr & 3:
+            return True
+        location = mode_location(addr)
+        if location is not None:
+            return access.write and self.armed and location[0] == self.next_mode
+        name = NAMES.get(addr)
+        if name is None:
+            return True
+        if not access.write:
+            return False
+        if name not in WRITABLE:
+            return True
+        if name != "MODE_CTRL":
+            return False
+        if self.armed:
+            return True
+        data = access.data & byte_mask(access.strb)
+        arm = bool(access.strb & 2 and data & ARM_FRAME)
+        now = bool(access.strb & 2 and data & SWITCH_NOW)
+        if arm and now:
+            return True
+        if arm and self.dp_reset:
+            return True
+        if arm:
+            target = data & 3 if access.strb & 1 else self.next_mode
+            decim = (self.tables[target][F.MW_FE_CTRL] >> 16) & 3
+            active = (self.tables[self.active_mode][F.MW_FE_CTRL] >> 16) & 3
+            return decim != active
+        return False
+
+    def step(self, access=None, events=None, status=None):
+        """One clock edge. Returns (prdata, pslverr) of the access phase, if any."""
+        events = events or {}
+        irq_next = bool(self.irq_status & self.irq_enable)
+        prdata, error = 0, False
+        set_bits = 0
+        clear_bits = 0
+        clear_counters = False
+        arm = False
+        command = False
+        clears_dp_reset = False
+        write_dp_reset = None
+        new_next = self.next_mode
+        name = None
+
+        # Access phase, decided on the state before the edge
+        if access is not None:
+            error = self._error(access)
+            addr = access.addr & 0xFFFF
+            name = NAMES.get(addr)
+            if not access.write and not error:
+                location = mode_location(addr)
+                if location is not None:
+                    prdata = self.tables[location[0]][location[1]]
+                else:
+                    prdata = self.read_value(name)
+            elif access.write and not error:
+                mask = byte_mask(access.strb)
+                data = access.data & mask
+                location = mode_location(addr)
+                if location is not None:
+                    mode, word = location
+                    old = self.tables[mode][word]
+                    self.tables[mode][word] = (old & ~mask | data) & F.word_mask(word)
+                elif name == "CTRL" and access.strb & 1:
+                    write_dp_reset = bool(data & 1)
+                elif name == "MODE_CTRL":
+                    if access.strb & 1:
+                        new_next = data & 3
+                    arm = bool(access.strb & 2 and data & ARM_FRAME)
+                    command = bool(access.strb & 2 and data & SWITCH_NOW)
+                elif name == "IRQ_STATUS":
+                    clear_bits = data & IRQ_MASK
+                elif name == "IRQ_ENABLE":
+                    self.irq_enable = (self.irq_enable & ~mask | data) & IRQ_MASK
+                elif name == "CNT_CTRL" and access.strb & 1:
+                    clear_counters = bool(data & 1)
+
+        # Switch state, in the order of the specification
+        if write_dp_reset and self.armed:
+            self.armed = False
+            set_bits |= 1 << IRQ_BITS["switch_aborted"]
+        elif events.get("switch_done") and self.armed:
+            self.armed = False
+            self.active_mode = self.next_mode
+            set_bits |= 1 << IRQ_BITS["switch_done"]
+        elif arm:
+            self.armed = True
+
+        # Command switch: the load pulse is in the next clock, ACTIVE_MODE follows at its end
+        if self.active_pending is not None:
+            self.active_mode = self.active_pending
+            self.active_pending = None
+        switch_pulse = False
+        if command:
+            self.active_pending = new_next
+            switch_pulse = not self.dp_reset if write_dp_reset is None else not write_dp_reset
+        self.next_mode = new_next
+
+        if write_dp_reset is not None:
+            clears_dp_reset = self.dp_reset and not write_dp_reset
+            self.dp_reset = write_dp_reset
+        self.load_active = clears_dp_reset
+        self.switch_now = switch_pulse
+
+        # Interrupt sources
+        for source, bit in IRQ_BITS.items():
+            if source in ("switch_done", "switch_aborted"):
+                continue
+            if events.get(source):
+                set_bits |= 1 << bit
+        self.irq = irq_next
+        self.irq_status = (self.irq_status & ~clear_bits | set_bits) & IRQ_MASK
+
+        # Counters and snapshots
+        if name in ("CNT_ADC_CLIP_LO", "CNT_RLL_CORR_LO") and access is not None \
+                and not access.write and not error:
+            self.snapshots[name[:-3]] = self.counters[name[:-3]] >> 32
+        for counter, event, width in COUNTERS:
+            base = 0 if clear_counters else self.counters[counter]
+            self.counters[counter] = min(base + int(events.get(event, 0)), (1 << width) - 1)
+        if clear_counters:
+            self.snapshots = {key: 0 for key in self.snapshots}
+
+        if status is not None:
+            self.status = dict(status)
+        return prdata, error

@@ -1,0 +1,353 @@
+"""Timing loop: phase detector, two frequency detectors, PI filter and lock state machine."""
+
+from bisect import bisect_right
+from collections import deque
+from types import SimpleNamespace
+
+from .words import NcoCtrl
+
+FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED = range(5)
+STATE_NAMES = ("FREQ_ACQ", "PHASE_ACQ", "TRACK", "HOLD", "HOLD_EXPIRED")
+LATENCY = 2
+HOLD_COPY_WORDS = 16
+FREQ_W = 21
+KICK_W = 22
+TARGET_ABBA = 1
+
+
+def clamp(value, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return low if value < low else high if value > high else value
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def working_copy(cfg):
+    copy = SimpleNamespace(**vars(cfg.tl))
+    copy.target = cfg.detect.target
+    copy.frame_len = cfg.framer.frame_len
+    copy.miss_limit = cfg.framer.miss_limit
+    return copy
+
+
+class TimingLoop:
+    def __init__(self, cfg=None):
+        self.copy = working_copy(cfg) if cfg is not None else None
+        self.pending_cfg = cfg
+        self.controls = []  # (clock, kind, cfg) of load_active and switch_now
+        self.states = [(-(1 << 60), FREQ_ACQ)]  # (first clock visible, state)
+        self.freqs = [(-(1 << 60), 0)]
+        self.events = []
+        self._reset_registers()
+
+    # Reset and restart
+
+    def _reset_registers(self):
+        self.state = FREQ_ACQ
+        self.integrator = 0
+        self.accum = 0  # S, 40 bits
+        self.hold_history = deque(maxlen=HOLD_COPY_WORDS)
+        self.processed = 0
+        self.pending_sync = []
+        self._restart()
+
+    def _restart(self):
+        self.state = FREQ_ACQ
+        self.stored = FREQ_ACQ
+        self.hold_bits = 0
+        self.quiet_count = self.lock_count = self.loss_count = 0
+        self.window_count = self.miss_count = 0
+        self.fd1_accum = self.fd1_count = 0
+        self.prev_ok = self.last_ok = self.run_ok = 0
+        self.prev_bit = 0
+        self.prev_midpoint = 0
+        self.last_error = 0
+        self.last_raw = 0
+        self.run_len = 0
+        self.stage2 = []
+        self.primed = 0
+        self.snap = 0
+        self.pending_sync = []
+        self.prev_hold_req = 0
+
+    def _show_state(self, clock):
+        if self.states[-1][0] == clock:
+            self.states[-1] = (clock, self.state)
+        elif self.states[-1][1] != self.state:
+            self.states.append((clock, self.state))
+
+    def soft_reset(self, clock):
+        """soft_rst_i high in this clock."""
+        self.controls = [c for c in self.controls if c[0] > clock]
+        self.copy = None
+        self._reset_registers()
+        self._show_state(clock + 1)
+        self.freqs.append((clock + 1, 0))
+
+    def load(self, clock, cfg, restart=False):
+        """load_active (restart False) or switch_now (restart True) in this clock."""
+        self.controls.append((clock, restart, cfg))
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def _apply_controls(self, clock):
+        while self.controls and self.controls[0][0] < clock:
+            when, restart, cfg = self.controls.pop(0)
+            self.copy = working_copy(cfg)
+            if restart:
+                self._restart()
+                self._show_state(when + 1)
+
+    # Side inputs
+
+    def sync(self, clock, event):
+        """sync_i in this clock (found sync)."""
+        self.pending_sync.append((clock, "found", event))
+
+    def sync_missed(self, clock):
+        self.pending_sync.append((clock, "missed", None))
+
+    def lock_state(self, clock):
+        self._apply_controls(clock)
+        position = bisect_right(self.states, (clock, 99)) - 1
+        return self.states[position][1]
+
+    def freq(self, clock):
+        position = bisect_right(self.freqs, (clock, 1 << 40)) - 1
+        return self.freqs[position][1]
+
+    def take_events(self):
+        events, self.events = self.events, []
+        return events
+
+    # One decision word
+
+    def push(self, clock, word, hold_req=0):
+        """A valid decision word arriving in this clock. Returns [(clock, NcoCtrl)]."""
+        self._apply_controls(clock)
+        if any(c[0] == clock for c in self.controls):
+            return []
+        if self.copy is None:
+            return []
+        copy = self.copy
+        if word.tag.active:
+            copy = self.copy = working_copy(self.pending_cfg)
+
+        found = missed = None
+        for item in [e for e in self.pending_sync if e[0] <= clock]:
+            self.pending_sync.remove(item)
+            if item[1] == "found":
+                found = item[2]
+            else:
+                missed = True
+
+        before = self.state
+        held = before in (HOLD, HOLD_EXPIRED) or bool(hold_req)
+        blank = held or bool(word.tag.active)
+
+        # Stage-2 snapshot, on every word with a found sync
+        launch = None
+        if found is not None:
+            delta = signed(self.accum - self.snap, 40)
+            self.snap = self.accum
+            was_primed = self.primed
+            self.primed = 1
+            error = found.distance - copy.frame_len
+            if (
+                before in (FREQ_ACQ, PHASE_ACQ)
+                and not held
+                and was_primed
+                and not found.first
+                and abs(error) <= copy.fd2_range
+            ):
+                launch = [3, clamp(delta >> 12, 24), error]
+        self.accum = (self.accum + self.integrator) & ((1 << 40) - 1)
+
+        counts = self._detector(word, copy, blank)
+
+        # Stage-2 pipeline, word-gated
+        apply_stage2 = None
+        for item in self.stage2:
+            item[0] -= 1
+        if self.stage2 and self.stage2[0][0] == 0:
+            _, mean, error = self.stage2.pop(0)
+            product_mean = mean * copy.frame_recip
+            product_error = error * copy.frame_recip
+            apply_stage2 = clamp((product_mean >> 11) - (product_error >> 1), FREQ_W)
+        if launch is not None:
+            self.stage2.append(launch)
+
+        # Loop filter and stage 1
+        kick = 0
+        next_integrator = self.integrator
+        window_end = None
+        if not held:
+            if before == FREQ_ACQ:
+                if self.fd1_count + 1 >= copy.fd1_window:
+                    window_end = self.fd1_accum + counts.evidence
+                    self.fd1_accum = self.fd1_count = 0
+                else:
+                    self.fd1_accum += counts.evidence
+                    self.fd1_count += 1
+            track = before == TRACK
+            kp = copy.kp_track if track else copy.kp_acq
+            ki = copy.ki_track if track else copy.ki_acq
+            kick = clamp(counts.error << kp, KICK_W)
+            delta_i = clamp(counts.error << ki, KICK_W)
+            delta_f = clamp(window_end << copy.fd1_shift, KICK_W) if window_end is not None else 0
+            next_integrator = clamp(self.integrator + delta_i + delta_f, FREQ_W)
+            if apply_stage2 is not None and before in (FREQ_ACQ, PHASE_ACQ):
+                next_integrator = clamp(
+                    self.integrator + ((apply_stage2 - self.integrator) >> copy.fd2_shift), FREQ_W
+                )
+
+        # Lock state machine
+        after = self._state_machine(clock, copy, before, held, hold_req, counts, found, missed)
+        if after == HOLD and before != HOLD:
+            full = len(self.hold_history) == HOLD_COPY_WORDS
+            next_integrator = self.hold_history[0] if full else 0
+
+        self.integrator = next_integrator
+        self.hold_history.append(self.integrator)
+        self.processed += 1
+        self.state = after
+
+        out_clock = clock + LATENCY
+        self._show_state(out_clock)
+        if self.freqs[-1][1] != self.integrator:
+            self.freqs.append((out_clock, self.integrator))
+        return [(out_clock, NcoCtrl(1, self.integrator, 1, kick))]
+
+    def _detector(self, word, copy, blank):
+        counts = SimpleNamespace(error=0, transitions=0, short=0, long=0, slow=0, fast=0, big=0, good=False)
+        bits = [(word.bits >> lane) & 1 for lane in range(4)]
+        raw = [(word.raw >> lane) & 1 for lane in range(4)]
+        if blank:
+            self.prev_ok = self.last_ok = self.run_ok = 0
+        else:
+            level = copy.loss_phase_level
+            all_good = True
+            for lane in range(4):
+                before_bit = bits[lane - 1] if lane else self.prev_bit
+                if lane == 0 and not self.prev_ok:
+                    continue
+                if bits[lane] == before_bit:
+                    continue
+                if copy.target == TARGET_ABBA:
+                    z = word.sample[lane]
+                else:
+                    z = word.midpoint[lane - 1] if lane else self.prev_midpoint
+                error = z if bits[lane] else -z
+                counts.error += error
+                counts.transitions += 1
+                if self.last_ok and self.last_error > level and error < -level:
+                    counts.slow += 1
+                if self.last_ok and self.last_error < -level and error > level:
+                    counts.fast += 1
+                self.last_error = error
+                self.last_ok = 1
+                if abs(error) > level:
+                    counts.big += 1
+                if abs(error) > copy.phase_lock_level:
+                    all_good = False
+            counts.good = counts.transitions > 0 and all_good
+
+            for lane in range(4):
+                previous = raw[lane - 1] if lane else self.last_raw
+                if raw[lane] == previous:
+                    self.run_len = min(self.run_len + 1, 31)
+                else:
+                    if self.run_ok:
+                        if self.run_len < copy.run_min:
+                            counts.short += 1
+                        if self.run_len > copy.run_max:
+                            counts.long += 1
+                    self.run_len = 1
+                    self.run_ok = 1
+            self.prev_ok = 1
+
+        self.prev_bit = bits[3]
+        self.prev_midpoint = word.midpoint[3]
+        self.last_raw = raw[3]
+        counts.evidence = counts.short + counts.slow - counts.long - counts.fast
+        counts.violations = counts.short + counts.long
+        counts.quiet = counts.short + counts.long + counts.slow + counts.fast == 0
+        return counts
+
+    def _state_machine(self, clock, copy, before, held, hold_req, counts, found, missed):
+        out_clock = clock + LATENCY
+        if held:
+            self._clear_monitors()
+            if before in (FREQ_ACQ, PHASE_ACQ, TRACK):
+                self.stored = before
+                self.hold_bits = 4
+                return HOLD
+            if before == HOLD:
+                if not hold_req:
+                    return self.stored
+                if self.hold_bits + 4 >= copy.hold_limit:
+                    self.events.append((out_clock, "hold_expired", 1))
+                    return HOLD_EXPIRED
+                self.hold_bits = min(self.hold_bits + 4, (1 << 17) - 1)
+                return HOLD
+            return PHASE_ACQ if not hold_req else HOLD_EXPIRED
+
+        sat = lambda value: min(value, 255)
+        if before == FREQ_ACQ:
+            self.quiet_count = sat(self.quiet_count + 1) if counts.quiet else 0
+        if before == PHASE_ACQ:
+            if counts.good:
+                self.lock_count = sat(self.lock_count + 1)
+            elif counts.transitions > 0:
+                self.lock_count = 0
+        if before in (PHASE_ACQ, TRACK):
+            extra = counts.big if before == TRACK else 0
+            self.loss_count = sat(self.loss_count + counts.violations + extra)
+            self.window_count = sat(self.window_count + 1)
+        if before == TRACK:
+            if found is not None:
+                self.miss_count = 0
+            elif missed:
+                self.miss_count = min(self.miss_count + 1, 15)
+
+        after = before
+        if before == FREQ_ACQ and self.quiet_count >= copy.freq_lock_words:
+            after = PHASE_ACQ
+        elif before == PHASE_ACQ and self.loss_count > copy.loss_viol_limit:
+            after = FREQ_ACQ
+        elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
+            after = TRACK
+            self.events.append((out_clock, "lock_acquired", 1))
+        elif before == TRACK and (
+            self.loss_count > copy.loss_viol_limit
+            or (copy.miss_limit != 0 and self.miss_count >= copy.miss_limit)
+        ):
+            after = FREQ_ACQ
+            self.events.append((out_clock, "lock_lost", 1))
+
+        if after != before:
+            self._clear_monitors()
+        elif self.window_count >= copy.loss_window and before in (PHASE_ACQ, TRACK):
+            self.window_count = self.loss_count = 0
+        return after
+
+    def _clear_monitors(self):
+        self.quiet_count = self.lock_count = self.loss_count = 0
+        self.window_count = self.miss_count = 0
+        self.fd1_accum = self.fd1_count = 0
+
+
+def run(decisions, cfg, syncs=(), hold=None):
+    """NCO control words for a stream of (clock, DecisionWord) and (clock, SyncEvent)."""
+    unit = TimingLoop(cfg)
+    events = sorted(syncs, key=lambda item: item[0])
+    out = []
+    for clock, word in decisions:
+        while events and events[0][0] <= clock:
+            unit.sync(*events.pop(0))
+        out += unit.push(clock, word, hold(clock) if hold else 0)
+    return out, unit

@@ -1,0 +1,237 @@
+"""The whole block from ADC words to AXI beats, stepped in global clock order."""
+
+import heapq
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+
+from . import detect, framer, front_end, interp, out_fifo, regs, timing_loop
+from .words import OutWord
+
+# Stepping order of items due in the same clock, upstream first
+BIT, DECISION, DETECT, OUT = range(4)
+
+
+def read_adc(path):
+    table = np.loadtxt(path, dtype=np.int64, converters=lambda text: int(text, 16), ndmin=2)
+    return table[:, 0].astype(bool), table[:, 1:5].astype(np.uint8)
+
+
+def write_adc(path, valid, codes):
+    with open(path, "w") as out:
+        for flag, word in zip(valid, codes):
+            out.write(f"{int(flag)} {word[0]:02x} {word[1]:02x} {word[2]:02x} {word[3]:02x}\n")
+
+
+def global_address(name):
+    return regs.GLOBALS[name]
+
+
+class Top:
+    """One test case: config.txt applied as the testbench does, then the ADC stream."""
+
+    def __init__(self, config_lines, ready=None):
+        self.config = regs.Config.parse(config_lines)
+        self.registers = regs.RegisterFile()
+        self.ready = ready
+        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[])
+        self._setup()
+
+    # Register programming
+
+    def _write(self, name_or_addr, value):
+        addr = global_address(name_or_addr) if isinstance(name_or_addr, str) else name_or_addr
+        return self.registers.step(regs.Access(True, addr, value, 0xF))
+
+    def _setup(self):
+        """DP_RESET is held around the table, as the testbench programs it."""
+        self._write("CTRL", 1)
+        for op in self.config.setup:
+            if op[0] == "MODE":
+                _, mode, word, value = op
+                self._write(regs.MODE_BASE + mode * regs.MODE_STRIDE + 4 * word, value)
+            else:
+                self._write(op[1], op[2])
+        self._write("CTRL", 0)
+
+    # Stream
+
+    def run(self, valid, codes, tail=4096):
+        valid = np.asarray(valid, dtype=bool)
+        codes = np.asarray(codes, dtype=np.uint8)
+        rf = self.registers
+        active = rf.cfg_active()
+
+        self.fe = front_end.FrontEnd(valid, codes, [front_end.Segment(0, valid.size + tail, active.fe)])
+        self.interp = interp.Interp(active)
+        self.detect = detect.Detect(active)
+        self.loop = timing_loop.TimingLoop(active)
+        self.framer = framer.Framer(active)
+        self.fifo = out_fifo.OutFifo(self.ready)
+        self.units = (self.interp, self.detect, self.loop, self.framer)
+        self._set_pending()
+
+        # DP_RESET was held during the setup, which the framer and the FIFO both remember
+        self.framer.soft_reset(-1)
+        self.fifo.now = -1
+        self.fifo.dp_reset(-1, 1)
+        self.fifo.dp_reset(0, 0)
+
+        self.heap = []
+        self.sequence = 0
+        self.resets = []  # (rise, fall) clocks of soft_rst_i
+        self.beats = []
+        self.end = valid.size + tail
+
+        # A timed write has its setup phase in its clock and its access phase in the next,
+        # so the registers show it two clocks later
+        timed = [(clock + 2, name, value) for clock, name, value in self.config.timed]
+        consumed = -1
+        while True:
+            position = self.fe.words_after(consumed)
+            clock = self._next_clock(position, timed)
+            if clock is None:
+                break
+            if timed and timed[0][0] == clock:
+                _, name, value = timed.pop(0)
+                self._timed_write(clock, name, value)
+                continue
+            if self.heap and self.heap[0][0] == clock and (
+                position >= len(self.fe.clocks) or self.fe.clocks[position] > clock
+            ):
+                self._deliver(*heapq.heappop(self.heap))
+                continue
+            sample_clock, word = self.fe.word(position)
+            consumed = sample_clock
+            if self._in_reset(sample_clock):
+                continue
+            self._schedule(self.interp.push(sample_clock, word), BIT, sample_clock)
+            self._interp_events()
+
+        self.beats += self.fifo.drain()
+        self.trace.beats = self.beats
+        return [word for _, word in self.beats]
+
+    def _next_clock(self, position, timed):
+        candidates = []
+        if position < len(self.fe.clocks):
+            candidates.append(int(self.fe.clocks[position]))
+        if self.heap:
+            candidates.append(self.heap[0][0])
+        if timed:
+            candidates.append(timed[0][0])
+        return min(candidates) if candidates else None
+
+    def _schedule(self, items, kind, created):
+        for clock, word in items:
+            self.sequence += 1
+            heapq.heappush(self.heap, (clock, kind, self.sequence, word, created))
+
+    def _in_reset(self, clock):
+        return any(rise <= clock < fall for rise, fall in self.resets)
+
+    def _alive(self, created, clock):
+        """A word made before a soft reset rose and due after it was dropped by the reset."""
+        if self._in_reset(clock):
+            return False
+        return not any(created < rise <= clock for rise, _ in self.resets)
+
+    def _deliver(self, clock, kind, _, word, created):
+        if not self._alive(created, clock):
+            return
+        if kind == BIT:
+            self._schedule(self.detect.push(clock, word), DECISION, clock)
+        elif kind == DECISION:
+            state = self.loop.lock_state(clock)
+            self._schedule(self.detect.delay(clock, word, state), DETECT, clock)
+            for ctrl_clock, ctrl in self.loop.push(clock, word):
+                self.interp.nco_ctrl(ctrl_clock, ctrl)
+                self.trace.nco.append((ctrl_clock, ctrl.freq, ctrl.kick))
+            for event in self.loop.take_events():
+                self.trace.events.append(event)
+        elif kind == DETECT:
+            out = self.framer.push(
+                clock,
+                word,
+                self.loop.lock_state(clock),
+                self.interp.nco_index(clock),
+                self.registers.mode_ctrl(),
+            )
+            self._schedule(out, OUT, clock)
+            self._framer_events()
+        elif kind == OUT:
+            self.beats += self.fifo.push(clock, word)
+
+    # Side channels
+
+    def _interp_events(self):
+        for clock, name, value in self.interp.take_events():
+            self.trace.events.append((clock, name, value))
+            if name == "fe_switch":
+                self.fe.fe_switch(clock, self.registers.cfg_pending().fe)
+            elif name == "switch_ack":
+                self.framer.switch_ack(clock)
+
+    def _framer_events(self):
+        for clock, name, value in self.framer.take_events():
+            self.trace.events.append((clock, name, value))
+            if name == "sync":
+                self.loop.sync(clock, value)
+            elif name == "sync_inserted":
+                self.loop.sync_missed(clock)
+            elif name == "switch_req":
+                self.interp.switch_req(clock, value)
+            elif name == "switch_done":
+                self.registers.step(events={"switch_done": 1})
+                self._set_pending()
+
+    def _set_pending(self):
+        pending = self.registers.cfg_pending()
+        for unit in self.units:
+            unit.set_pending(pending)
+
+    def _timed_write(self, start, name, value):
+        rf = self.registers
+        was_reset = rf.dp_reset
+        self._write(name, value)
+        if rf.dp_reset and not was_reset:
+            self.resets.append((start, self.end))
+            self.fe.soft_reset(start)
+            for unit in self.units:
+                unit.soft_reset(start)
+            self.fifo.dp_reset(start, 1)
+        if rf.load_active:
+            rise, _ = self.resets[-1]
+            self.resets[-1] = (rise, start)
+            self.fifo.dp_reset(start, 0)
+            active = rf.cfg_active()
+            self.fe.restart(start, active.fe)
+            for unit in self.units:
+                unit.load(start, active)
+        if rf.switch_now:
+            pending = rf.cfg_pending()
+            self.fe.restart(start, pending.fe)
+            for unit in self.units:
+                unit.load(start, pending, restart=True)
+        self._set_pending()
+
+
+def run_case(directory, write=True):
+    directory = Path(directory)
+    lines = (directory / "config.txt").read_text().splitlines()
+    ready_path = directory / "ready.txt"
+    ready = out_fifo.read_ready(ready_path) if ready_path.exists() else None
+    valid, codes = read_adc(directory / "adc.txt")
+    top = Top(lines, ready)
+    words = top.run(valid, codes)
+    if write:
+        with open(directory / "expect.txt", "w") as out:
+            for word in words:
+                out.write(word.expect_line() + "\n")
+    return top, words
+
+
+def read_expect(path):
+    with open(path) as handle:
+        return [OutWord.from_line(line) for line in handle if line.strip()]

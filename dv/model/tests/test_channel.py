@@ -1,0 +1,74 @@
+"""Channel generator: run lengths, frame structure and the truth."""
+
+import numpy as np
+import pytest
+
+from sw_model import channel, formats
+
+
+def runs_of(transitions):
+    edges = np.flatnonzero(transitions)
+    return edges, np.diff(edges)
+
+
+@pytest.mark.parametrize("row", ["CD8", "DVD8", "BD4", "ARC"])
+def test_frames_and_runs(row):
+    fmt = formats.FORMATS[row]
+    chan = channel.generate(row, 30_000, 11, snr_db=25.0, freq_offset=0.01)
+    edges, runs = runs_of(chan.transitions)
+
+    # Every frame starts with the sync and frames are back to back
+    assert np.all(np.diff(chan.frame_start) == fmt.frame_len)
+    pattern = np.array([int(c) for c in fmt.sync[: fmt.sync_span]], dtype=np.uint8)
+    for start in chan.frame_start[:-1]:
+        assert np.array_equal(chan.transitions[start : start + fmt.sync_span], pattern)
+
+    # Data runs obey (d, k); only the sync carries runs outside them
+    in_sync = np.zeros(chan.transitions.size, dtype=bool)
+    for start in chan.frame_start:
+        in_sync[start : start + fmt.sync_span] = True
+    data_runs = runs[~in_sync[edges[:-1]]]
+    assert data_runs.min() >= fmt.run_min
+    assert data_runs.max() <= fmt.run_max
+
+    # NRZ and transitions agree, and the sampled stream covers the bits
+    assert np.array_equal(chan.transitions[1:], chan.nrz[1:] ^ chan.nrz[:-1])
+    assert chan.sampled_bits > 29_000
+
+
+def test_sync_is_unique_in_data():
+    chan = channel.generate("CD8", 40_000, 12)
+    edges, runs = runs_of(chan.transitions)
+    twins = np.flatnonzero((runs[1:] == 11) & (runs[:-1] == 11))
+    assert twins.size == len(chan.frame_start)
+
+
+def test_slicer_on_clean_stream():
+    """A clean stream sliced at the true bit centres gives the transmitted levels."""
+    chan = channel.generate("DVD8", 20_000, 13, freq_offset=0.02, modulation=0.005)
+    codes = chan.adc[chan.valid].reshape(-1).astype(float) - 128.0
+    values = np.interp(chan.bit_time[: chan.sampled_bits], np.arange(codes.size), codes)
+    assert np.array_equal((values >= 0).astype(np.uint8), chan.nrz[: chan.sampled_bits])
+
+
+def test_gaps_pause_the_stream():
+    plain = channel.generate("BD4", 8_000, 14)
+    gapped = channel.generate("BD4", 8_000, 14, valid_gaps=0.3)
+    assert np.array_equal(plain.adc, gapped.adc[gapped.valid])
+    assert 0.6 < gapped.valid.mean() < 0.8
+
+
+def test_format_switch_at_frame_start():
+    chan = channel.generate("DVD4", 20_000, 15, switch=("CD24", 5_652))
+    assert 5_652 in set(chan.frame_start.tolist())
+    after = chan.frame_start[chan.frame_start >= 5_652]
+    assert np.all(np.diff(after) == formats.FORMATS["CD24"].frame_len)
+
+
+def test_truth_round_trip(tmp_path):
+    chan = channel.generate("BD4", 3_000, 16, defects=[("dropout", 1_000, 200)])
+    channel.write_truth(chan, tmp_path / "truth.txt")
+    truth = channel.read_truth(tmp_path / "truth.txt")
+    assert np.array_equal(truth["transitions"], chan.transitions)
+    assert np.array_equal(truth["frame_start"], chan.frame_start[chan.frame_start < 3_000])
+    assert truth["defect"].sum() == 200

@@ -1,0 +1,188 @@
+"""Unit models against the worked examples and exact rules of the unit pages."""
+
+from types import SimpleNamespace
+
+import numpy as np
+
+from sw_model import detect, fields, formats, front_end, interp, regs, timing_loop
+from sw_model.words import BitWord, DecisionWord, SwitchTag, SyncEvent
+
+
+# Mode-table map against sw_pkg.sv
+
+
+def package_masks():
+    from pathlib import Path
+
+    text = (Path(__file__).resolve().parents[3] / "rtl/pkg/sw_pkg.sv").read_text()
+    offsets = {}
+    for line in text.splitlines():
+        parts = line.replace(";", "").split()
+        if len(parts) == 5 and parts[:2] == ["localparam", "int"] and parts[2].startswith("MW_"):
+            offsets[parts[2]] = int(parts[4])
+    masks = {}
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("if (word") and "return 32'h" in line:
+            value = int(line.split("32'h")[1].rstrip(";").replace("_", ""), 16)
+            condition = line.split("return")[0]
+            names = [name for name in offsets if name in condition]
+            for name in names:
+                masks.setdefault(name, value)
+    return offsets, masks
+
+
+def test_field_map_matches_package():
+    offsets, masks = package_masks()
+    for name, offset in offsets.items():
+        assert getattr(fields, name) == offset
+        assert fields.word_mask(offset) == masks[name], name
+
+
+def test_decode_of_row():
+    cfg = formats.mode_cfg("CD8")
+    assert cfg.nco.step == round(0.86436 * (1 << 24))
+    assert cfg.framer.pattern == 0x00400801
+    assert cfg.framer.mask == 0x00FFFFFF
+    assert cfg.tl.frame_recip == 57065
+    assert regs.decode(regs.encode(formats.values("BD4"))) == formats.mode_cfg("BD4")
+
+
+# Front end
+
+
+def run_codes(codes, gain=64, offset=0, decim=0, coef=None):
+    fe = SimpleNamespace(gain=gain, offset=offset, decim=decim, coef=coef or [256] + [0] * 14)
+    codes = np.array(codes, dtype=np.uint8).reshape(-1, 4)
+    return front_end.run(np.ones(len(codes), dtype=bool), codes, SimpleNamespace(fe=fe))
+
+
+def test_front_end_gain_examples():
+    clocks, samples = run_codes([129, 127, 0, 255])
+    assert clocks[0] == 6
+    assert samples[0].tolist() == [4, -4, -512, 508]
+
+
+def test_front_end_impulse_and_decimation():
+    coef = [0] * 15
+    coef[5] = 256
+    codes = [192] + [128] * 31
+    _, samples = run_codes(codes, coef=coef)
+    assert samples.reshape(-1)[5] == 256
+    clocks, samples = run_codes([130] * 32, decim=3)
+    assert clocks.tolist() == [13]
+    assert samples.reshape(-1).tolist() == [8, 8, 8, 8]
+
+
+# Interpolator
+
+
+def test_reciprocal_exhaustive():
+    r = np.arange(interp.NCO_STEP_MIN, interp.NCO_STEP_MAX + 1, dtype=np.int64)
+    table = np.array(interp.TABLE, dtype=np.int64)
+    shift = 24 - np.floor(np.log2(r)).astype(np.int64) - 1
+    x = r << shift
+    y0 = table[(x >> 14) & 511]
+    e = ((1 << 37) - 1 - x * y0) >> 13
+    y1 = (y0 * e) >> 10
+    q1 = (y1 >> (9 - shift)) + 1
+    rem = (1 << 40) - q1 * r
+    q = np.where(rem < 0, q1 - 1, np.where(rem >= r, q1 + 1, q1))
+    assert np.array_equal(q, (1 << 40) // r)
+    for value in (interp.NCO_STEP_MIN, 10_972_299, interp.NCO_STEP_MAX):
+        assert interp.reciprocal(value) == (1 << 40) // value
+
+
+def test_switch_rescale_example():
+    old = formats.FORMATS["DVD1"].step_word
+    new = formats.FORMATS["CD8"].step_word
+    g = (new * interp.reciprocal(old)) >> 28
+    assert g == 5413
+    assert (5_033_165 >> 12) * g == 6_647_164
+
+
+def test_farrow_end_points():
+    assert interp.farrow(10, 20, 30, 40, 0) == 30
+    assert interp.farrow(-7, 100, -300, 5, 0) == -300
+
+
+def test_open_loop_rate():
+    """A constant ramp of samples gives one bit every 1/r samples."""
+    cfg = formats.mode_cfg("BD4")
+    words = [(clock, SimpleNamespace(sample=(0, 0, 0, 0))) for clock in range(1000)]
+    out, unit = interp.run(words, cfg)
+    bits = 4 * len(out)
+    expected = (1000 - 9) * 4 * cfg.nco.step / (1 << 24)
+    assert abs(bits - expected) < 12
+    assert [w.index for _, w in out[:3]] == [0, 4, 8]
+
+
+# Threshold detector
+
+
+def decision_run(samples, target, d, enable=1):
+    cfg = SimpleNamespace(detect=SimpleNamespace(target=target, rll=d - 1, rll_enable=enable))
+    words = []
+    for number in range(0, len(samples), 4):
+        words.append((10 + number, BitWord(1, number, tuple(samples[number : number + 4]), 0, SwitchTag())))
+    decisions, _ = detect.run(words, cfg)
+    return decisions
+
+
+def test_abba_slicing_example():
+    decisions = decision_run([40, -6, -30, 12] + [100] * 12, target=1, d=2, enable=0)
+    first = decisions[0][1]
+    assert first.midpoint[:2] == (17, -18)
+    assert first.raw & 3 == 0b01
+    assert decisions[0][0] == 10 + 8 + detect.DECISION_CLOCKS
+
+
+def test_rule_b_d2_example():
+    """0 0 0 0 1 0 0 0 with magnitudes (90 80 70 60 20 10 50 80) after a long run of zeros."""
+    level = [-90, -80, -70, -60, 20, -10, -50, -80]
+    samples = [-100] * 8 + level + [-100] * 16
+    decisions = decision_run(samples, target=0, d=2)
+    bits = []
+    for _, word in decisions:
+        bits += [(word.bits >> lane) & 1 for lane in range(4)]
+    assert bits[8:16] == [0, 0, 0, 0, 1, 1, 1, 0]
+
+
+def test_rule_a_pair():
+    """Two equal decisions whose zero-crossing value opposes both are flipped (PR(a,b,b,a))."""
+    samples = [-80] * 8 + [-80, 30, 30, 30, -30, 25, 80, 80] + [80] * 8
+    loose = decision_run(samples, target=1, d=1, enable=0)
+    fixed = decision_run(samples, target=1, d=1, enable=1)
+    assert any(w.corrected for _, w in fixed)
+    assert all(w.corrected == 0 for _, w in loose)
+
+
+# Timing loop
+
+
+def quiet_word(index):
+    return DecisionWord(1, index, (50,) * 4, (50,) * 4, 0xF, 0xF, 0, 0, SwitchTag())
+
+
+def test_phase_detector_example():
+    cfg = formats.mode_cfg("DVD8")
+    loop = timing_loop.TimingLoop(cfg)
+    loop.push(10, quiet_word(0))
+    word = DecisionWord(1, 4, (-20, 7, 12, 30), (0, 0, 0, 0), 0b1100, 0b1100, 0, 0, SwitchTag())
+    counts = loop._detector(word, loop.copy, blank=False)
+    assert (counts.error, counts.transitions) == (32, 2)
+
+
+def test_stage2_example():
+    """BD, I at 0 over the interval and a distance of 1894 give T = 329992."""
+    cfg = formats.mode_cfg("BD4")
+    loop = timing_loop.TimingLoop(cfg)
+    loop.sync(10, SyncEvent(1, 0, 0, 1))
+    freq = []
+    for number in range(20):
+        clock = 10 + number
+        if number == 8:
+            loop.sync(clock, SyncEvent(1, 1894, 1894, 0))
+        freq += [ctrl.freq for _, ctrl in loop.push(clock, quiet_word(4 * number))]
+    assert freq[8 + 2] == 0
+    assert freq[8 + 3] == 329_992
