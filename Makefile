@@ -28,7 +28,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
 # Unit and top-level tests; known failures are listed in dv/known_failures.txt
-test:
+test: top-tb
 	dv/scripts/run_suite.sh $(UNIT_TESTS)
 
 formal:

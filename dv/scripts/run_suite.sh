@@ -1,34 +1,50 @@
 #!/usr/bin/env bash
-# Run make test-NAME for each name, print one line per test and a closing summary
+# Run make test-NAME for each name, SUITE_JOBS at a time, then print one line per test and a summary
 set -u
 
 log_dir=${BUILD:-build}/logs
 mkdir -p "$log_dir"
 known_file=dv/known_failures.txt
+jobs=${SUITE_JOBS:-4}
+
+if [ "$#" -eq 0 ]; then
+  echo "no tests were found"
+  exit 1
+fi
+
+run_one() {
+  local name=$1 start rc
+  start=$(date +%s)
+  make --no-print-directory "test-$name" >"$log_dir/$name.log" 2>&1
+  rc=$?
+  echo "$rc $(($(date +%s) - start))" >"$log_dir/$name.result"
+}
+export -f run_one
+export log_dir
+
+rm -f "$log_dir"/*.result
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 passed=0
 failed=0
 known=0
-failures=()
-
 for name in "$@"; do
-  start=$(date +%s)
-  if make --no-print-directory "test-$name" >"$log_dir/$name.log" 2>&1; then
-    result=pass
+  if [ -f "$log_dir/$name.result" ]; then
+    read -r rc seconds <"$log_dir/$name.result"
   else
-    result=fail
+    rc=1
+    seconds=0
   fi
-  seconds=$(($(date +%s) - start))
 
   is_known=0
   if [ -f "$known_file" ] && grep -q "^$name[[:space:]]" "$known_file"; then
     is_known=1
   fi
 
-  if [ "$result" = pass ]; then
+  if [ "$rc" -eq 0 ]; then
     passed=$((passed + 1))
     if [ "$is_known" = 1 ]; then
-      echo "PASS  $name (${seconds}s) listed as a known failure: remove it from $known_file"
+      echo "PASS  $name (${seconds}s), listed in $known_file but passes now"
     else
       echo "PASS  $name (${seconds}s)"
     fi
@@ -37,16 +53,10 @@ for name in "$@"; do
     echo "KNOWN $name (${seconds}s) fails as listed in $known_file, log $log_dir/$name.log"
   else
     failed=$((failed + 1))
-    failures+=("$name")
     echo "FAIL  $name (${seconds}s) log $log_dir/$name.log"
     tail -n 20 "$log_dir/$name.log" | sed 's/^/      /'
   fi
 done
-
-if [ "$#" -eq 0 ]; then
-  echo "no tests were found"
-  exit 1
-fi
 
 echo "known failures: $known"
 echo "$passed passed, $failed failed"

@@ -1,0 +1,372 @@
+Test plan
+=========
+
+Stanwood-PRML is verified against one bit-true Python model (:doc:`model`). The model and
+every test are written from the specification (:doc:`datapath`, :doc:`interface` and the
+unit pages), and expected values always come from the model or from the specification's
+own numbers, never from the RTL. Unit testbenches cover each unit's page, and the
+top-level testbench in ``dv/tb`` checks the whole block at its ports.
+
+Top-level testbench
+-------------------
+
+``tb_sw_prml_top`` drives ``sw_prml_top`` with an 80 MHz clock and starts from random
+initial state (``+verilator+rand+reset+2``). It has these parts:
+
+- an APB4 requester whose transfers are queued from C through ``sw_apb_write``,
+  ``sw_apb_read`` and ``sw_apb_access``;
+- ``sw_tb_dpi.c``, which programs ``config.txt`` through the offsets of
+  ``sw/include/sw_prml_regs.h``, and ``sw_tb_regtests.c``, which holds the directed
+  register tests;
+- an ADC driver that plays ``adc.txt`` one line per clock;
+- an AXI4-Stream sink with random ``tready`` (``+ready_pct``, default 70) or a
+  ``ready.txt`` file with one 0 or 1 per stream clock;
+- a scoreboard that compares every beat (``tdata``, ``tuser``, ``tlast``) with
+  ``expect.txt`` in order and reports the first mismatches with the beat number and the
+  first differing bit;
+- a watchdog that fails the test when no beat arrives for ``+watchdog`` clocks (default
+  20,000) after the stream ends, or when the run exceeds ``+max_clocks``;
+- concurrent assertions on the ports (see below).
+
+The exported DPI calls only queue transfers, because the simulator does not allow an
+exported task to wait on the clock. The clocked driver then runs them in order with zero
+idle cycles between them.
+
+The test ends with exactly one line, ``PASS <name>`` or ``FAIL <name> <n> errors``.
+
+Case files and timing
+~~~~~~~~~~~~~~~~~~~~~
+
+A case is a directory with ``config.txt``, ``adc.txt``, ``expect.txt`` and optionally
+``ready.txt`` and ``truth.txt``, in the formats of :doc:`model`. The testbench writes
+``CTRL`` = 1, then every ``MODE`` and ``REG`` line in file order, then ``CTRL`` = 0, all
+back to back. Line 0 of ``adc.txt`` is sampled at the first rising edge after the one
+that completes the ``CTRL`` = 0 write.
+
+A ``TIMED c REG`` line puts the setup phase of its write on the same rising edge that
+samples line c of ``adc.txt``, and the access phase on the next edge, where the register
+takes the value. Two timed writes therefore need at least two clocks between them, and
+the testbench fails a case whose timed write cannot start on time.
+
+Port checks
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - ``axis_hold_a``
+     - While ``tvalid`` is high and ``tready`` low, ``tvalid``, ``tdata``, ``tuser`` and
+       ``tlast`` hold in the next clock
+   * - ``axis_known_a``, ``apb_known_a``
+     - Outputs are never X out of reset (payload only while ``tvalid``, APB response only
+       in the access phase)
+   * - ``apb_idle_zero_a``
+     - ``prdata_o`` and ``pslverr_o`` are zero outside the access phase
+   * - ``apb_ready_a``
+     - ``pready_o`` is high out of reset
+   * - ``axis_count_a``
+     - A word without ``tlast`` carries a count of 32
+   * - Reset outputs
+     - Every output, ``pready_o`` included, is low from ``rst_ni`` falling until the
+       second rising edge after it rises
+
+Tests
+-----
+
+Every test below runs with ``make test-<name>`` from the repository root and is part of
+``make test`` unless marked otherwise. Generated cases are written to ``build/top/<name>``
+by ``dv/model/gen_case.py`` with the seed shown.
+
+Register tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Name
+     - What it checks
+     - Pass rule
+   * - ``top_reg_reset``
+     - Reset value of every global register and every mapped mode word, the writable bits
+       of every mode word, and reset values again after a second ``rst_ni``
+     - every read as expected
+   * - ``top_reg_first_access``
+     - A transfer whose setup phase is on the first edge after ``rst_ni`` rises (it waits
+       for ``pready_o``), and transfers starting one, two and three clocks later
+     - every transfer completes with the right data
+   * - ``top_reg_errors``
+     - ``PSLVERR`` with zero read data for unmapped globals, reserved mode words, the
+       quality monitor range, the capture window, addresses above it, misaligned
+       addresses and writes to read-only registers, each without effect. Byte strobes,
+       ignored ``pprot_i`` and command registers reading zero.
+     - every response as expected
+   * - ``top_reg_switch_rules``
+     - Arming without a stream, ``PSLVERR`` for ``MODE_CTRL`` and pending-entry writes
+       while armed, cancel by ``DP_RESET``, ``ARM_FRAME`` refused under ``DP_RESET``,
+       ``SWITCH_NOW`` under ``DP_RESET``, arming across ``DECIM``, arm and command in one
+       write, command switch
+     - every response and ``MODE_STATUS`` as expected
+   * - ``top_reg_irq_w1c``
+     - ``SWITCH_ABORTED`` status and ``irq_o`` through enable, W1C of zero, of other bits
+       and with the byte disabled, the soft reset leaving status and ``irq_o`` alone, and
+       a clear
+     - every read and ``irq_o`` sample as expected
+
+Stream tests
+~~~~~~~~~~~~
+
+Each stream test passes when every beat matches ``expect.txt`` in order, no beat is extra
+or missing, and no port check fires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Name
+     - Row
+     - Scenario
+     - What it covers
+   * - ``top_cd8_clean``
+     - CD8
+     - clean
+     - d = 2, PR(a,b,b,a), D = 8
+   * - ``top_cd24_noisy``
+     - CD24
+     - noisy
+     - d = 2, D = 2, with noise
+   * - ``top_dvd1_noisy``
+     - DVD1
+     - noisy
+     - d = 2, D = 8, with noise
+   * - ``top_dvd4_clean``
+     - DVD4
+     - clean
+     - d = 2, D = 2
+   * - ``top_dvd8_noisy``
+     - DVD8
+     - noisy
+     - d = 2, D = 1, with noise
+   * - ``top_bd1_clean``
+     - BD1
+     - clean
+     - d = 1, PR(a,b,a), D = 4
+   * - ``top_bd2_noisy``
+     - BD2
+     - noisy
+     - d = 1, D = 2, with noise
+   * - ``top_bd4_clean``
+     - BD4
+     - clean
+     - d = 1, D = 1
+   * - ``top_arc_noisy``
+     - ARC
+     - noisy
+     - d = 1 at the top rate
+   * - ``top_pinned``
+     - BD4
+     - pinned
+     - single ADC codes pinned at 0 and 255 in a noisy stream
+   * - ``top_bubbles``
+     - DVD8
+     - gaps
+     - ADC bubbles
+   * - ``top_backpressure``
+     - ARC
+     - clean
+     - ``tready`` high 30 % of the time
+   * - ``top_overflow``
+     - ARC
+     - overflow
+     - ``ready.txt`` stalls the stream long enough to drop words, then the
+       discontinuity flag
+   * - ``top_soft_reset``
+     - BD4
+     - soft_reset
+     - ``CTRL.DP_RESET`` set and cleared in mid-stream under backpressure
+   * - ``top_reset_traffic``
+     - BD4, DVD8
+     - clean
+     - ``rst_ni`` at stream clock 2,500, then a fresh DVD8 case. Beats before the reset
+       must match a prefix of the first case.
+   * - ``top_switch_frame``
+     - DVD4
+     - switch_frame
+     - frame-boundary switch to another rate at the same D, armed late in a frame
+   * - ``top_switch_target``
+     - BD2
+     - switch_target
+     - frame-boundary switch from PR(a,b,a) to PR(a,b,b,a) and d = 1 to d = 2
+   * - ``top_switch_command``
+     - BD4
+     - switch_command
+     - command switch under traffic
+   * - ``top_switch_soft_reset``
+     - DVD4
+     - switch_soft_reset
+     - soft reset while a frame-boundary switch is in flight
+   * - ``top_random_21`` to ``top_random_23``
+     - random
+     - random
+     - random row and impairments from the seed
+   * - ``top_full_scale``
+     - BD4
+     - committed
+     - ADC codes only 0 or 255, with long stretches pinned high and low. The case is in
+       ``dv/tests/cases/top/full_scale`` and the model writes its ``expect.txt`` at test
+       time.
+
+Lock target
+~~~~~~~~~~~
+
+The lock tests run the ``lock`` scenario (2 % fast) or the ``lock_slow`` scenario (2 %
+slow), both with 0.5 % sinusoidal rate modulation over a period of 50,000 bits. Each
+stream is checked bit for bit through the RTL, and then ``measure.py`` runs on the case.
+The measurement passes when frequency and phase lock are reached within 4,000 channel
+bits and no cycle slip occurs afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Test
+     - Bits
+     - Run
+   * - ``top_lock_CD8_ci``, ``top_lock_slow_DVD8_ci``, ``top_lock_slow_BD1_ci``,
+       ``top_lock_ARC_ci``
+     - 60,000
+     - ``make test`` (CI)
+   * - ``top_lock_<row>_full`` and ``top_lock_slow_<row>_full`` for every row of the
+       rate table
+     - 1,000,000
+     - ``make targets`` only
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Where
+   * - Beat held under backpressure
+     - ``axis_stall_c`` in the testbench
+   * - Frame end with fewer than 32 valid bits
+     - ``axis_short_last_c``
+   * - Discontinuity, slip, inserted sync (``frame_start`` without ``sync_found``)
+     - ``axis_discontinuity_c``, ``axis_slip_c``, ``axis_inserted_c``
+   * - ``PSLVERR`` answered
+     - ``apb_error_c``
+   * - ``irq_o`` rising
+     - ``irq_rise_c``
+   * - ADC bubble
+     - ``adc_bubble_c``
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Case
+     - Failing case
+     - Covered by
+   * - DR-01
+     - Phase detector on the decided sample
+     - ``top_lock_*``, bit-exact streams at both targets
+   * - DR-02
+     - RLL rule A deleting legal 2T runs
+     - ``top_bd*`` and ``top_arc_noisy`` (d = 1)
+   * - DR-03
+     - Frequency detector stage 2 never measuring
+     - ``top_lock_*``
+   * - DR-04
+     - Stage 1 counting corrected bits and sync runs
+     - ``top_lock_*``
+   * - DR-05
+     - mu of 1 or more when r rises
+     - ``top_arc_noisy``, ``top_lock_ARC_ci``
+   * - DR-06
+     - Clock-counted latencies at low rates
+     - ``top_cd8_clean``, ``top_dvd1_noisy``
+   * - DR-07
+     - Rate switch off bit B, D change under traffic
+     - ``top_switch_frame``, ``top_reg_switch_rules``
+   * - DR-08
+     - Soft reset under backpressure
+     - ``top_soft_reset``, ``axis_hold_a``
+   * - DR-09
+     - Soft reset with a switch in flight
+     - ``top_switch_soft_reset``, ``top_reg_switch_rules``
+   * - DR-10
+     - HOLD rules under long dropouts
+     - no top-level test yet (defect detector not built)
+   * - DR-11
+     - Model run time in CI
+     - reduced lock rows above
+   * - DR-12
+     - Whole-word switch in bit-exact units
+     - ``top_switch_frame``, ``top_switch_target``
+   * - DR-13
+     - ``irq_o`` forced low in soft reset
+     - ``top_reg_irq_w1c``
+   * - Second review 1
+     - Short defect during acquisition
+     - no top-level test yet (defect detector not built)
+   * - Second review 2
+     - Syncs and data as transitions
+     - every bit-exact stream test
+   * - Second review 3
+     - Half-bit phase step at a target switch
+     - ``top_switch_target``
+   * - Second review 4
+     - Switch armed late in a frame
+     - ``top_switch_frame``
+   * - Second review 5
+     - Relative-frequency integrator across a rate change
+     - ``top_switch_frame``
+   * - Second review 6
+     - Stage 2 averaging and off in TRACK
+     - ``top_lock_*``
+
+Results
+-------
+
+The table gives the state of the top-level tests on the current RTL. Every stream test
+now stops at the RTL assertion ``TagOnlyOnValid_A`` in ``sw_framer`` shortly after the
+stream starts, so the column "beats" comes from a second run with assertion failures made
+non-fatal (``+verilator+error+limit+1000000``). That run is a diagnosis only and never
+counts as a pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Tests
+     - Beats
+     - Result
+   * - ``top_reg_first_access``, ``top_reg_switch_rules``, ``top_reg_irq_w1c``
+     - 
+     - pass
+   * - ``top_reg_reset``, ``top_reg_errors``
+     - 
+     - fail, ``NCO_STEP`` reads 0x0010_0000 after reset against a reset value of 0
+   * - bit-exact streams, corner cases, ``top_reset_traffic``, ``top_soft_reset``,
+       ``top_switch_frame``, ``top_switch_target``, ``top_switch_soft_reset``, random
+       seeds and the four CI lock streams
+     - all match
+     - fail on ``TagOnlyOnValid_A``
+   * - ``top_overflow``, ``top_switch_command``
+     - mismatch
+     - fail, every RTL beat leaves 2 clocks later than the model predicts
+   * - lock measurement on the CI rows
+     - 
+     - CD8 passes. ARC locks after 12,100 bits, BD1 (2 % slow) after 48,787 bits with 2
+       silent errors, and DVD8 (2 % slow) does not lock.
+
+The ``make targets`` rows and the cover points have not been run yet.

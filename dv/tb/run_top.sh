@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Run the built top-level testbench on one case: run_top.sh BUILD_DIR NAME [PLUSARGS...]
+set -euo pipefail
+
+build_dir=$1
+name=$2
+shift 2
+
+binary=$build_dir/obj/Vtb_sw_prml_top
+log=$build_dir/$name.log
+if [ ! -x "$binary" ]; then
+  echo "FAIL $name testbench not built"
+  exit 1
+fi
+
+set +e
+"$binary" +verilator+rand+reset+2 +verilator+seed+"${VSIM_SEED:-1}" +name="$name" "$@" 2>&1 | tee "$log"
+rc=${PIPESTATUS[0]}
+set -e
+
+if [ "$rc" -ne 0 ] || ! grep -q "^PASS $name\$" "$log" || grep -q '^FAIL' "$log"; then
+  exit 1
+fi

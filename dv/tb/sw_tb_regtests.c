@@ -1,0 +1,332 @@
+/* Directed register tests at the top level, written against the software header */
+
+#include <stdint.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "sw_prml_regs.h"
+#include "sw_tb_dpi.h"
+
+#define ALL 0xFFFFFFFFu
+#define MODE_WORD(m, w) (SW_PRML_MODE_BASE(m) + (uint32_t)(w) * 4u)
+
+/* Mapped words of a mode entry and their writable bits */
+static const struct {
+  int word;
+  uint32_t mask;
+} mode_words[] = {
+    {0, SW_PRML_MW_FE_CTRL_GAIN_MASK | SW_PRML_MW_FE_CTRL_OFFSET_MASK |
+            SW_PRML_MW_FE_CTRL_DECIM_MASK},
+    {1, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {2, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {3, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {4, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {5, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {6, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {7, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {8, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {9, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {10, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {11, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {12, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {13, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {14, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {15, SW_PRML_MW_FIR_COEF_COEF_MASK},
+    {16, SW_PRML_MW_NCO_STEP_STEP_MASK},
+    {18, 0x1Fu},
+    {19, SW_PRML_MW_PR_LEVELS_LEVEL_A_MASK | SW_PRML_MW_PR_LEVELS_LEVEL_B_MASK},
+    {20, 0x1F1F1F1Fu},
+    {21, 0xFF1F1F1Fu},
+    {22, SW_PRML_MW_TL_FD2_FD2_RANGE_MASK | SW_PRML_MW_TL_FD2_FD2_SHIFT_MASK},
+    {23, 0x00FFFFFFu},
+    {24, 0xFFFFFFFFu},
+    {25, 0x00FFFFFFu},
+    {28, 0xFFFFFFFFu},
+    {29, 0xFFFFFFFFu},
+    {30, 0x0FFF0F3Fu},
+    {31, SW_PRML_MW_FRAME_LEN_FRAME_LEN_MASK},
+    {32, SW_PRML_MW_ASYM_CTRL_BASELINE_SHIFT_MASK | SW_PRML_MW_ASYM_CTRL_LIMIT_LEVEL_MASK},
+    {33, SW_PRML_MW_LIMIT_EQ_BOOST_MASK},
+    {34, SW_PRML_MW_EQ_CTRL_MU_SHIFT_MASK | SW_PRML_MW_EQ_CTRL_LEAK_SHIFT_MASK},
+    {35, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {36, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {37, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {38, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {39, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {40, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {41, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {42, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {43, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {44, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {45, SW_PRML_MW_EQ_TAP_TAP_INIT_MASK},
+    {46, SW_PRML_MW_VIT_CTRL_THRESHOLD_MASK},
+    {48, SW_PRML_MW_DEF_ENV_ATTACK_SHIFT_MASK | SW_PRML_MW_DEF_ENV_DECAY_SHIFT_MASK},
+    {49, SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK | SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_MASK},
+    {50, SW_PRML_MW_DEF_GUARD_PRE_GUARD_MASK | SW_PRML_MW_DEF_GUARD_POST_GUARD_MASK},
+};
+
+#define MODE_WORD_COUNT ((int)(sizeof mode_words / sizeof mode_words[0]))
+
+/* Global registers with their reset values */
+static const struct {
+  uint32_t addr;
+  uint32_t reset;
+  int read_only;
+} globals[] = {
+    {SW_PRML_ID, SW_PRML_ID_VALUE, 1},
+    {SW_PRML_VERSION, SW_PRML_VERSION_VALUE, 1},
+    {SW_PRML_CTRL, 0, 0},
+    {SW_PRML_MODE_CTRL, 0, 0},
+    {SW_PRML_MODE_STATUS, 0, 1},
+    {SW_PRML_STATUS, 0, 1},
+    {SW_PRML_NCO_STEP, 0, 1},
+    {SW_PRML_FREQ, 0, 1},
+    {SW_PRML_IRQ_STATUS, 0, 0},
+    {SW_PRML_IRQ_ENABLE, 0, 0},
+    {SW_PRML_CNT_CTRL, 0, 0},
+    {SW_PRML_CNT_ADC_CLIP_LO, 0, 1},
+    {SW_PRML_CNT_ADC_CLIP_HI, 0, 1},
+    {SW_PRML_CNT_RLL_CORR_LO, 0, 1},
+    {SW_PRML_CNT_RLL_CORR_HI, 0, 1},
+    {SW_PRML_CNT_FIFO_OVERFLOW, 0, 1},
+    {SW_PRML_CNT_SYNC_FOUND, 0, 1},
+    {SW_PRML_CNT_SYNC_INSERTED, 0, 1},
+    {SW_PRML_CNT_SLIP, 0, 1},
+    {SW_PRML_CNT_FRAME_LOST, 0, 1},
+    {SW_PRML_CNT_LOCK_LOST, 0, 1},
+};
+
+#define GLOBAL_COUNT ((int)(sizeof globals / sizeof globals[0]))
+
+static void write_error(uint32_t addr, uint32_t data) {
+  sw_apb_access(1, (int)addr, (int)data, 0xF, 0, 0, 1);
+}
+
+static void read_error(uint32_t addr) { sw_apb_access(0, (int)addr, 0, 0, 0, (int)ALL, 1); }
+
+static void write_strobe(uint32_t addr, uint32_t data, int strb) {
+  sw_apb_access(1, (int)addr, (int)data, strb, 0, 0, 0);
+}
+
+static void expect(uint32_t addr, uint32_t value) { sw_apb_read((int)addr, (int)value, (int)ALL); }
+
+static void expect_field(uint32_t addr, uint32_t value, uint32_t mask) {
+  sw_apb_read((int)addr, (int)value, (int)mask);
+}
+
+static void reset_values(void) {
+  for (int i = 0; i < GLOBAL_COUNT; i++) expect(globals[i].addr, globals[i].reset);
+  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
+    for (int i = 0; i < MODE_WORD_COUNT; i++) expect(MODE_WORD(m, mode_words[i].word), 0);
+  }
+  sw_apb_expect_irq(0);
+
+  /* Every writable bit set, then reset again */
+  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
+    for (int i = 0; i < MODE_WORD_COUNT; i++) {
+      sw_apb_write((int)MODE_WORD(m, mode_words[i].word), (int)ALL);
+      expect(MODE_WORD(m, mode_words[i].word), mode_words[i].mask);
+    }
+  }
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)ALL);
+  expect(SW_PRML_IRQ_ENABLE, SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write(SW_PRML_MODE_CTRL, (int)SW_PRML_MODE_CTRL_NEXT_MODE_MASK);
+  expect(SW_PRML_MODE_CTRL, SW_PRML_MODE_CTRL_NEXT_MODE_MASK);
+  sw_apb_reset(4);
+  for (int i = 0; i < GLOBAL_COUNT; i++) expect(globals[i].addr, globals[i].reset);
+  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
+    for (int i = 0; i < MODE_WORD_COUNT; i++) expect(MODE_WORD(m, mode_words[i].word), 0);
+  }
+}
+
+/* The first setup phase meets the internal reset release, the later ones follow it */
+static void first_access(void) {
+  expect(SW_PRML_ID, SW_PRML_ID_VALUE);
+  sw_apb_write(SW_PRML_IRQ_ENABLE, 0x155);
+  expect(SW_PRML_IRQ_ENABLE, 0x155);
+
+  for (int gap = 0; gap < 4; gap++) {
+    sw_apb_write((int)MODE_WORD(3, 16), 0x123456);
+    sw_apb_reset(3);
+    if (gap > 0) sw_apb_idle(gap);
+    expect(MODE_WORD(3, 16), 0);
+    sw_apb_write((int)MODE_WORD(3, 16), 0x654321);
+    expect(MODE_WORD(3, 16), 0x654321);
+    expect(SW_PRML_IRQ_ENABLE, 0);
+  }
+}
+
+static void slave_errors(void) {
+  static const uint32_t unmapped[] = {0x0028, 0x002C, 0x0034, 0x0038, 0x003C, 0x0068, 0x00FC,
+                                      0x0500, 0x0504, 0x0FFC, 0x1000, 0x1FFC, 0x2000, 0xFFFC};
+  static const int reserved_words[] = {17, 26, 27, 47, 51, 63};
+
+  for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
+    read_error(unmapped[i]);
+    write_error(unmapped[i], ALL);
+  }
+  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
+    for (size_t i = 0; i < sizeof reserved_words / sizeof reserved_words[0]; i++) {
+      read_error(MODE_WORD(m, reserved_words[i]));
+      write_error(MODE_WORD(m, reserved_words[i]), ALL);
+    }
+  }
+
+  /* Misaligned accesses change nothing */
+  for (uint32_t low = 1; low < 4; low++) {
+    read_error(SW_PRML_ID + low);
+    write_error(SW_PRML_IRQ_ENABLE + low, ALL);
+    write_error(MODE_WORD(0, 16) + low, ALL);
+  }
+  expect(SW_PRML_IRQ_ENABLE, 0);
+  expect(MODE_WORD(0, 16), 0);
+
+  /* Read-only registers refuse writes and keep their value */
+  for (int i = 0; i < GLOBAL_COUNT; i++) {
+    if (globals[i].read_only) {
+      write_error(globals[i].addr, ALL);
+      expect(globals[i].addr, globals[i].reset);
+    }
+  }
+
+  /* Byte strobes */
+  write_strobe(SW_PRML_IRQ_ENABLE, ALL, 0x1);
+  expect(SW_PRML_IRQ_ENABLE, 0xFF);
+  write_strobe(SW_PRML_IRQ_ENABLE, 0, 0x2);
+  expect(SW_PRML_IRQ_ENABLE, 0xFF);
+  write_strobe(SW_PRML_IRQ_ENABLE, ALL, 0x2);
+  expect(SW_PRML_IRQ_ENABLE, SW_PRML_IRQ_ALL_MASK);
+  write_strobe(MODE_WORD(1, 16), 0x00ABCDEF, 0x4);
+  expect(MODE_WORD(1, 16), 0x00AB0000);
+  write_strobe(MODE_WORD(1, 16), 0x00ABCDEF, 0x0);
+  expect(MODE_WORD(1, 16), 0x00AB0000);
+
+  /* pprot is ignored */
+  sw_apb_access(1, (int)SW_PRML_IRQ_ENABLE, 0x21, 0xF, 7, 0, 0);
+  sw_apb_access(0, (int)SW_PRML_IRQ_ENABLE, 0x21, 0, 7, (int)ALL, 0);
+
+  /* Command registers read as zero */
+  sw_apb_write(SW_PRML_CNT_CTRL, 1);
+  expect(SW_PRML_CNT_CTRL, 0);
+  expect(SW_PRML_CNT_ADC_CLIP_HI, 0);
+}
+
+static void switch_rules(void) {
+  /* Frame-boundary arm waits for framing, which never comes without a stream */
+  sw_apb_write((int)MODE_WORD(1, 0), 0x40);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x101);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, SW_PRML_MODE_STATUS_ARMED_MASK);
+  expect(SW_PRML_MODE_CTRL, 0x1);
+
+  /* Refused while armed */
+  write_error(SW_PRML_MODE_CTRL, 0x2);
+  write_error(SW_PRML_MODE_CTRL, 0x101);
+  write_error(SW_PRML_MODE_CTRL, 0x201);
+  write_error(MODE_WORD(1, 0), 0x80);
+  write_error(MODE_WORD(1, 31), 0x24C);
+  expect(SW_PRML_MODE_CTRL, 0x1);
+  expect(MODE_WORD(1, 0), 0x40);
+  expect(MODE_WORD(1, 31), 0);
+  sw_apb_write((int)MODE_WORD(2, 0), 0x30040);
+  sw_apb_write((int)MODE_WORD(0, 31), 0x24C);
+  expect(MODE_WORD(2, 0), 0x30040);
+
+  /* A soft reset cancels the armed switch */
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)SW_PRML_IRQ_SWITCH_ABORTED);
+  sw_apb_write(SW_PRML_CTRL, 1);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 0);
+  expect_field(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_SWITCH_ABORTED, SW_PRML_IRQ_ALL_MASK);
+  sw_apb_expect_irq(1);
+
+  /* Arm is refused under DP_RESET, a command switch is accepted */
+  write_error(SW_PRML_MODE_CTRL, 0x101);
+  expect(SW_PRML_MODE_STATUS, 0);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 1);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 1);
+
+  /* Arm across decimation and arm with command together are refused */
+  write_error(SW_PRML_MODE_CTRL, 0x102);
+  write_error(SW_PRML_MODE_CTRL, 0x300);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 1);
+  expect(SW_PRML_MODE_CTRL, 0x1);
+
+  /* Command switch back to entry 0 */
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x200);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 0);
+  expect(SW_PRML_MODE_CTRL, 0);
+}
+
+static void irq_w1c(void) {
+  /* Raise SWITCH_ABORTED with its enable off */
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x100);
+  sw_apb_write(SW_PRML_CTRL, 1);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  sw_apb_idle(2);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_SWITCH_ABORTED);
+  sw_apb_expect_irq(0);
+
+  /* Enable drives irq_o a clock later */
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_idle(2);
+  sw_apb_expect_irq(1);
+
+  /* Writes of zero, other bits or a disabled byte clear nothing */
+  sw_apb_write(SW_PRML_IRQ_STATUS, 0);
+  write_strobe(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_SWITCH_ABORTED, 0xE);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)(SW_PRML_IRQ_ALL_MASK & ~SW_PRML_IRQ_SWITCH_ABORTED));
+  sw_apb_idle(2);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_SWITCH_ABORTED);
+  sw_apb_expect_irq(1);
+
+  /* Soft reset leaves status and irq_o alone */
+  sw_apb_write(SW_PRML_CTRL, 1);
+  sw_apb_idle(2);
+  sw_apb_expect_irq(1);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_SWITCH_ABORTED);
+  sw_apb_write(SW_PRML_CTRL, 0);
+
+  /* Masking and clearing */
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)(SW_PRML_IRQ_ALL_MASK & ~SW_PRML_IRQ_SWITCH_ABORTED));
+  sw_apb_idle(2);
+  sw_apb_expect_irq(0);
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_SWITCH_ABORTED);
+  sw_apb_idle(2);
+  expect(SW_PRML_IRQ_STATUS, 0);
+  sw_apb_expect_irq(0);
+
+  /* A second abort sets it again */
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x100);
+  sw_apb_write(SW_PRML_CTRL, 1);
+  sw_apb_idle(2);
+  sw_apb_expect_irq(1);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_idle(2);
+  sw_apb_expect_irq(0);
+}
+
+int sw_tb_reg_test(const char *name) {
+  if (strcmp(name, "reg_reset") == 0) {
+    reset_values();
+  } else if (strcmp(name, "reg_first_access") == 0) {
+    first_access();
+  } else if (strcmp(name, "reg_errors") == 0) {
+    slave_errors();
+  } else if (strcmp(name, "reg_switch_rules") == 0) {
+    switch_rules();
+  } else if (strcmp(name, "reg_irq_w1c") == 0) {
+    irq_w1c();
+  } else {
+    return -1;
+  }
+  return 0;
+}

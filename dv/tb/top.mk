@@ -1,0 +1,115 @@
+# Top-level tests of sw_prml_top
+
+TOP_TB_DIR := $(BUILD)/top_tb
+TOP_CASES := $(BUILD)/top
+TOP_TB_SOURCES := dv/tb/sw_tb_if.sv dv/tb/sw_tb_pkg.sv dv/tb/tb_sw_prml_top.sv \
+  dv/tb/sw_tb_dpi.c dv/tb/sw_tb_regtests.c
+TOP_TB_FLAGS := -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -I$(CURDIR)/dv/tb
+TOP_GEN := PYTHONPATH=dv/model $(PYTHON) dv/model/gen_case.py
+TOP_MEASURE := PYTHONPATH=dv/model $(PYTHON) dv/model/measure.py
+TOP_RUN := dv/tb/run_top.sh $(TOP_TB_DIR)
+
+.PHONY: top-tb targets
+
+# One build serves every top-level test; it is redone only when a source changes
+TOP_TB_BIN := $(TOP_TB_DIR)/obj/Vtb_sw_prml_top
+TOP_TB_DEPS := $(TOP_LIST) $(shell grep -v '^+' $(TOP_LIST) 2>/dev/null) $(TOP_TB_SOURCES) \
+  $(wildcard rtl/include/*.svh) $(wildcard dv/tb/*.h) sw/include/sw_prml_regs.h
+
+$(TOP_TB_BIN): $(TOP_TB_DEPS)
+	VSIM_FLAGS="$(TOP_TB_FLAGS)" dv/scripts/vsim.sh $(TOP_TB_DIR) tb_sw_prml_top $(TOP_LIST) \
+	  $(TOP_TB_SOURCES) -- +build_only +name=top_build
+
+top-tb: $(TOP_TB_BIN)
+
+# Register tests through the C header
+define top_register_test
+UNIT_TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): top-tb
+	$$(TOP_RUN) top_$(1) +regtest=$(1)
+endef
+
+$(foreach test,reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c, \
+  $(eval $(call top_register_test,$(test))))
+
+# Generated stream: name, row, scenario, seed, bits, testbench plusargs
+define top_stream_test
+UNIT_TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): top-tb
+	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) $(6)
+endef
+
+# Bit-exact streams, d = 2 and d = 1, every decimation
+$(eval $(call top_stream_test,top_cd8_clean,CD8,clean,1,12000,+seed=1))
+$(eval $(call top_stream_test,top_cd24_noisy,CD24,noisy,2,12000,+seed=2))
+$(eval $(call top_stream_test,top_dvd1_noisy,DVD1,noisy,3,12000,+seed=3))
+$(eval $(call top_stream_test,top_dvd4_clean,DVD4,clean,4,20000,+seed=4))
+$(eval $(call top_stream_test,top_dvd8_noisy,DVD8,noisy,5,20000,+seed=5))
+$(eval $(call top_stream_test,top_bd1_clean,BD1,clean,6,20000,+seed=6))
+$(eval $(call top_stream_test,top_bd2_noisy,BD2,noisy,7,20000,+seed=7))
+$(eval $(call top_stream_test,top_bd4_clean,BD4,clean,8,20000,+seed=8))
+$(eval $(call top_stream_test,top_arc_noisy,ARC,noisy,9,20000,+seed=9))
+
+# Input and output corner cases
+$(eval $(call top_stream_test,top_pinned,BD4,pinned,10,12000,+seed=10))
+$(eval $(call top_stream_test,top_bubbles,DVD8,gaps,11,12000,+seed=11))
+$(eval $(call top_stream_test,top_backpressure,ARC,clean,12,20000,+seed=12 +ready_pct=30))
+$(eval $(call top_stream_test,top_overflow,ARC,overflow,13,12000,+seed=13))
+
+# Resets and mode switches under traffic
+$(eval $(call top_stream_test,top_soft_reset,BD4,soft_reset,14,20000,+seed=14))
+$(eval $(call top_stream_test,top_switch_frame,DVD4,switch_frame,15,30000,+seed=15))
+$(eval $(call top_stream_test,top_switch_target,BD2,switch_target,16,30000,+seed=16))
+$(eval $(call top_stream_test,top_switch_command,BD4,switch_command,17,20000,+seed=17))
+$(eval $(call top_stream_test,top_switch_soft_reset,DVD4,switch_soft_reset,18,30000,+seed=18))
+
+# Committed directed cases, expected beats from the model at test time
+define top_committed_test
+UNIT_TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): top-tb
+	rm -rf $$(TOP_CASES)/top_$(1)
+	mkdir -p $$(TOP_CASES)
+	cp -r dv/tests/cases/top/$(1) $$(TOP_CASES)/top_$(1)
+	PYTHONPATH=dv/model $$(PYTHON) -c "from sw_model import top; top.run_case('$$(TOP_CASES)/top_$(1)')"
+	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) $(2)
+endef
+
+$(eval $(call top_committed_test,full_scale,+seed=24 +ready_pct=50))
+
+# rst_ni in mid-stream, then a fresh case on another format
+UNIT_TESTS += top_reset_traffic
+.PHONY: test-top_reset_traffic
+test-top_reset_traffic: top-tb
+	$(TOP_GEN) --scenario clean --row BD4 --seed 19 --bits 12000 --out $(TOP_CASES)/top_reset_traffic_a
+	$(TOP_GEN) --scenario clean --row DVD8 --seed 20 --bits 12000 --out $(TOP_CASES)/top_reset_traffic_b
+	$(TOP_RUN) top_reset_traffic +case=$(TOP_CASES)/top_reset_traffic_a \
+	  +case2=$(TOP_CASES)/top_reset_traffic_b +reset_at=2500 +seed=19
+
+# Random configurations on fixed seeds
+$(foreach seed,21 22 23, \
+  $(eval $(call top_stream_test,top_random_$(seed),random,random,$(seed),12000,+seed=$(seed))))
+
+# Lock and slip targets, reduced rows in CI and every row under make targets
+define top_lock_test
+$(1) += top_$(3)_$(2)_$(4)
+.PHONY: test-top_$(3)_$(2)_$(4)
+test-top_$(3)_$(2)_$(4): top-tb
+	$$(TOP_GEN) --scenario $(3) --row $(2) --seed 30 --bits $(5) --out $$(TOP_CASES)/top_$(3)_$(2)_$(4)
+	$$(TOP_RUN) top_$(3)_$(2)_$(4) +case=$$(TOP_CASES)/top_$(3)_$(2)_$(4) +seed=30 +max_clocks=400000000
+	$$(TOP_MEASURE) $$(TOP_CASES)/top_$(3)_$(2)_$(4)
+endef
+
+TARGET_TESTS :=
+$(eval $(call top_lock_test,UNIT_TESTS,CD8,lock,ci,60000))
+$(eval $(call top_lock_test,UNIT_TESTS,DVD8,lock_slow,ci,60000))
+$(eval $(call top_lock_test,UNIT_TESTS,BD1,lock_slow,ci,60000))
+$(eval $(call top_lock_test,UNIT_TESTS,ARC,lock,ci,60000))
+$(foreach row,CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC, \
+  $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock,full,1000000)) \
+  $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock_slow,full,1000000)))
+
+targets: $(addprefix test-,$(TARGET_TESTS))

@@ -1,0 +1,36 @@
++incdir+rtl/include
+rtl/pkg/sw_pkg.sv
+rtl/regs/sw_regs_counter.sv
+rtl/regs/sw_regs.sv
+rtl/output/sw_out_fifo.sv
+rtl/front_end/sw_fe_round_sat.sv
+rtl/front_end/sw_fe_gain.sv
+rtl/front_end/sw_fe_decim.sv
+rtl/front_end/sw_fe_fir.sv
+rtl/front_end/sw_front_end.sv
+rtl/interp/sw_interp_recip_rom.sv
+rtl/interp/sw_interp_step.sv
+rtl/interp/sw_interp_nco.sv
+rtl/interp/sw_interp_farrow.sv
+rtl/interp/sw_interp_compactor.sv
+rtl/interp/sw_interp.sv
+rtl/detect/sw_detect_pkg.sv
+rtl/common/sw_word_delay.sv
+rtl/detect/sw_detect_slicer.sv
+rtl/detect/sw_detect_runs.sv
+rtl/detect/sw_detect.sv
+rtl/timing/sw_tl_pkg.sv
+rtl/timing/sw_tl_detector.sv
+rtl/timing/sw_tl_lock_fsm.sv
+rtl/timing/sw_tl_filter.sv
+rtl/timing/sw_timing_loop.sv
+rtl/framer/sw_framer_pkg.sv
+rtl/common/sw_cfg_shadow.sv
+rtl/framer/sw_framer_copies.sv
+rtl/framer/sw_framer_corr.sv
+rtl/framer/sw_framer_ctrl.sv
+rtl/framer/sw_framer_mark.sv
+rtl/framer/sw_framer_packer.sv
+rtl/framer/sw_framer.sv
+rtl/common/sw_reset_sync.sv
+rtl/top/sw_prml_top.sv

@@ -1,0 +1,268 @@
+// Stanwood-PRML read channel top level.
+// ADC words pass the front end and the interpolator, which turns them into dense words of
+// samples at bit instants. The threshold detector decides the bits, the timing loop steers
+// the NCO from them, and the framer packs the detected transitions into AXI4-Stream words
+// through the output FIFO. The registers hold the mode tables and load every unit's
+// working copy at a reset, a command switch or the tagged frame boundary.
+
+module sw_prml_top
+  import sw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ADC
+    input logic                             adc_valid_i,
+    input logic [LANES-1:0][ADC_W-1:0]      adc_data_i,
+
+    // AXI4-Stream master
+    output logic                   m_axis_tvalid_o,
+    input  logic                   m_axis_tready_i,
+    output logic [AXIS_DATA_W-1:0] m_axis_tdata_o,
+    output logic [AXIS_USER_W-1:0] m_axis_tuser_o,
+    output logic                   m_axis_tlast_o,
+
+    // APB4 slave
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [APB_ADDR_W-1:0]   paddr_i,
+    input  logic [APB_DATA_W-1:0]   pwdata_i,
+    input  logic [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic [2:0]              pprot_i,
+    output logic [APB_DATA_W-1:0]   prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+
+    output logic irq_o
+);
+
+  `include "sw_assert.svh"
+
+  logic rst_n;
+
+  mode_ctrl_t mode_ctrl;
+  mode_cfg_t cfg_active;
+  mode_cfg_t cfg_pending;
+  logic soft_rst;
+
+  adc_word_t adc_word;
+  sample_word_t sample_word;
+  logic [LANE_W:0] adc_clip;
+  logic fe_switch;
+
+  nco_ctrl_t nco_ctrl;
+  switch_req_t switch_req;
+  logic switch_ack;
+  bit_word_t bit_word;
+  bit_index_t nco_index;
+  logic [NCO_W-1:0] nco_step;
+  logic nco_clamp;
+
+  decision_word_t decision_word;
+  detect_word_t threshold_word;
+  detect_word_t framer_in;
+  logic [LANE_W:0] rll_corrections;
+
+  lock_state_e lock_state;
+  logic signed [FREQ_W-1:0] loop_freq;
+  logic lock_acquired;
+  logic lock_lost;
+  logic hold_expired;
+
+  sync_event_t sync_event;
+  logic framed_valid;
+  out_word_t framed_word;
+  logic frame_locked;
+  logic sync_found;
+  logic sync_inserted;
+  logic frame_lost;
+  logic slip;
+  logic switch_done;
+
+  logic fifo_overflow;
+
+  hw_events_t events;
+  hw_status_t status;
+
+  // Reset release
+  sw_reset_sync u_reset_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_sync_no(rst_n)
+  );
+
+  // Registers
+  sw_regs u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .events_i     (events),
+      .status_i     (status),
+      .mode_ctrl_o  (mode_ctrl),
+      .cfg_active_o (cfg_active),
+      .cfg_pending_o(cfg_pending),
+      .irq_o        (irq_o)
+  );
+
+  assign soft_rst = mode_ctrl.dp_reset;
+
+  // Front end
+  assign adc_word.valid = adc_valid_i;
+  assign adc_word.code  = adc_data_i;
+
+  sw_front_end u_front_end (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .adc_i        (adc_word),
+      .fe_switch_i  (fe_switch),
+      .sample_o     (sample_word),
+      .clip_o       (adc_clip)
+  );
+
+  // Interpolator, NCO and compactor
+  sw_interp u_interp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .sample_i     (sample_word),
+      .nco_ctrl_i   (nco_ctrl),
+      .switch_req_i (switch_req),
+      .switch_ack_o (switch_ack),
+      .fe_switch_o  (fe_switch),
+      .bit_word_o   (bit_word),
+      .nco_index_o  (nco_index),
+      .step_o       (nco_step),
+      .clamp_o      (nco_clamp)
+  );
+
+  // Threshold detector and RLL corrector
+  sw_detect u_detect (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .bit_word_i       (bit_word),
+      .baseline_i       ('0),
+      .lock_state_i     (lock_state),
+      .decision_o       (decision_word),
+      .detect_o         (threshold_word),
+      .rll_corrections_o(rll_corrections)
+  );
+
+  // Timing loop
+  sw_timing_loop u_timing_loop (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .soft_rst_i      (soft_rst),
+      .mode_ctrl_i     (mode_ctrl),
+      .cfg_active_i    (cfg_active),
+      .cfg_pending_i   (cfg_pending),
+      .decision_i      (decision_word),
+      .sync_i          (sync_event),
+      .sync_missed_i   (sync_inserted),
+      .hold_req_i      (1'b0),
+      .nco_ctrl_o      (nco_ctrl),
+      .lock_state_o    (lock_state),
+      .freq_o          (loop_freq),
+      .lock_acquired_o (lock_acquired),
+      .lock_lost_o     (lock_lost),
+      .hold_expired_o  (hold_expired)
+  );
+
+  // The Viterbi path joins here through the detector select
+  assign framer_in = threshold_word;
+
+  // Sync, framer and packer
+  sw_framer u_framer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .soft_rst_i     (soft_rst),
+      .mode_ctrl_i    (mode_ctrl),
+      .cfg_active_i   (cfg_active),
+      .cfg_pending_i  (cfg_pending),
+      .detect_i       (framer_in),
+      .lock_state_i   (lock_state),
+      .nco_index_i    (nco_index),
+      .switch_req_o   (switch_req),
+      .switch_ack_i   (switch_ack),
+      .out_valid_o    (framed_valid),
+      .out_word_o     (framed_word),
+      .sync_o         (sync_event),
+      .frame_locked_o (frame_locked),
+      .sync_found_o   (sync_found),
+      .sync_inserted_o(sync_inserted),
+      .frame_lost_o   (frame_lost),
+      .slip_o         (slip),
+      .switch_done_o  (switch_done)
+  );
+
+  // Output FIFO, outside the soft reset
+  sw_out_fifo u_out_fifo (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .dp_reset_i     (soft_rst),
+      .in_valid_i     (framed_valid),
+      .in_word_i      (framed_word),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .overflow_o     (fifo_overflow)
+  );
+
+  // Events and status
+  always_comb begin
+    events = '0;
+    events.adc_clip = adc_clip;
+    events.fifo_overflow = fifo_overflow;
+    events.switch_done = switch_done;
+    events.nco_clamp = nco_clamp;
+    events.lock_acquired = lock_acquired;
+    events.lock_lost = lock_lost;
+    events.hold_expired = hold_expired;
+    events.sync_found = sync_found;
+    events.sync_inserted = sync_inserted;
+    events.frame_lost = frame_lost;
+    events.slip = slip;
+    events.rll_corrections = rll_corrections;
+  end
+
+  always_comb begin
+    status = '0;
+    status.lock_state = lock_state;
+    status.frame_locked = frame_locked;
+    status.nco_clamped = nco_clamp;
+    status.switch_in_flight = switch_req.valid;
+    status.nco_step = nco_step;
+    status.freq = loop_freq;
+  end
+
+  // Output checks
+  // The synchronized reset only disables these checks, it is never data
+  /* verilator lint_off SYNCASYNCNET */
+  `SW_ASSERT_KNOWN_RST(a_tvalid_known, m_axis_tvalid_o, rst_n)
+  `SW_ASSERT_KNOWN_RST(a_irq_known, irq_o, rst_n)
+  `SW_ASSERT_RST(a_axis_hold, (m_axis_tvalid_o && !m_axis_tready_i) |=> m_axis_tvalid_o, rst_n)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
