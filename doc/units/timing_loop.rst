@@ -1,0 +1,734 @@
+Timing loop
+===========
+
+The timing loop closes the loop from the threshold decisions back to the NCO. For every
+decision word it measures the phase error at each transition, adds up run-length
+violations and phase slips as frequency evidence, and updates a proportional-integral
+filter. The integrator is a relative frequency that the NCO applies as a factor
+(1 + freq) to its nominal step, and the proportional part is a one-off phase kick. A
+state machine steps through frequency acquisition, phase acquisition and tracking,
+freezes the loop while the defect detector asks for it, and restarts acquisition on its
+own when lock is lost. A second frequency detector compares the distances between syncs
+reported by the framer with the frame length and, during acquisition, sets the integrator
+from them.
+
+The unit is ``sw_timing_loop`` in ``rtl/timing`` with the file list
+``rtl/timing/sw_timing_loop.f``. Its submodules are ``sw_tl_detector`` (phase detector,
+run-length and slip evidence), ``sw_tl_lock_fsm`` (state machine and its counters) and
+``sw_tl_filter`` (loop filter, both frequency detectors and the HOLD copy).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active entry, fields ``tl``, ``detect.target``, ``framer.frame_len``,
+       ``framer.miss_limit``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending entry, same fields
+   * - ``decision_i``
+     - in
+     - ``decision_word_t``
+     - decisions from the threshold detector, undelayed
+   * - ``sync_i``
+     - in
+     - ``sync_event_t``
+     - sync found by the framer, one clock per event
+   * - ``sync_missed_i``
+     - in
+     - 1
+     - pulse, the framer inserted a sync it did not find (``sync_inserted_o``)
+   * - ``hold_req_i``
+     - in
+     - 1
+     - freeze request from the defect detector, level
+   * - ``nco_ctrl_o``
+     - out
+     - ``nco_ctrl_t``
+     - relative frequency and phase kick for the NCO
+   * - ``lock_state_o``
+     - out
+     - ``lock_state_e``
+     - state of the lock state machine
+   * - ``freq_o``
+     - out
+     - ``FREQ_W``
+     - the integrator, same value as ``nco_ctrl_o.freq``
+   * - ``lock_acquired_o``
+     - out
+     - 1
+     - pulse, PHASE_ACQ to TRACK
+   * - ``lock_lost_o``
+     - out
+     - 1
+     - pulse, TRACK to FREQ_ACQ through a loss-of-lock monitor
+   * - ``hold_expired_o``
+     - out
+     - 1
+     - pulse, HOLD to HOLD_EXPIRED
+
+Registers
+---------
+
+Every field is per mode and lives in the mode entry (see :doc:`../interface`). The unit
+works from a working copy of the fields below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Use
+   * - ``kp_acq``, ``ki_acq``
+     - 5
+     - proportional and integral shift in FREQ_ACQ and PHASE_ACQ
+   * - ``kp_track``, ``ki_track``
+     - 5
+     - proportional and integral shift in TRACK
+   * - ``run_min``, ``run_max``
+     - 5
+     - a raw run shorter than ``run_min`` or longer than ``run_max`` is a violation
+   * - ``fd1_shift``
+     - 5
+     - stage-1 gain, the integrator moves by net evidence times 2^fd1_shift
+   * - ``fd1_window``
+     - 8
+     - stage-1 evidence is summed over this many words before it is applied
+   * - ``fd2_range``
+     - 12
+     - stage-2 capture range, in bits around ``frame_len``
+   * - ``fd2_shift``
+     - 5
+     - stage-2 step, 0 sets the integrator to the estimate
+   * - ``frame_recip``
+     - 16
+     - ``round(2^25 / frame_len)``
+   * - ``freq_lock_words``
+     - 8
+     - quiet words that end FREQ_ACQ
+   * - ``phase_lock_level``
+     - 8
+     - largest phase error of a good transition during PHASE_ACQ, in sample LSBs
+   * - ``phase_lock_words``
+     - 8
+     - good words that end PHASE_ACQ
+   * - ``hold_limit``
+     - 16
+     - bits that may be held before HOLD_EXPIRED
+   * - ``loss_viol_limit``
+     - 8
+     - loss events in one window that mean loss of lock
+   * - ``loss_window``
+     - 8
+     - loss monitor window, in words
+   * - ``loss_phase_level``
+     - 8
+     - phase error of a slip and of a loss event, in sample LSBs
+   * - ``detect.target``
+     - 1
+     - selects the phase detector convention
+   * - ``framer.frame_len``
+     - 16
+     - nominal distance between syncs, in bits
+   * - ``framer.miss_limit``
+     - 4
+     - consecutive missed syncs in TRACK that mean loss of lock, 0 turns it off
+
+``frame_recip`` is scaled by 2^25 rather than 2^32 so that it fits its 16-bit field. The
+scale needs ``frame_len`` of at least 513, which every row meets (588 is the shortest).
+
+Word processing
+---------------
+
+Every valid decision word is processed once, in the order it arrives. A word is ignored
+when ``soft_rst_i``, ``mode_ctrl_i.load_active`` or ``mode_ctrl_i.switch_now`` is high in
+the clock in which it arrives. Bubbles change nothing.
+
+In the formulas below ``clamp(x, W)`` clamps x to the W-bit two's complement range,
+``>>>`` is the arithmetic right shift (towards minus infinity), and ``x << k`` is the
+exact product x * 2^k before any clamp. Bit n of the channel is lane i of a word, and
+bit n - 1 of lane 0 is lane 3 of the previous processed word.
+
+Held and blank words
+~~~~~~~~~~~~~~~~~~~~
+
+A word is *held* when the state before it is HOLD or HOLD_EXPIRED, or when
+``hold_req_i`` is high in the clock in which it arrives. Because HOLD is entered on the
+request and left on the first word without it, this is the same as saying that
+``hold_req_i`` was high with this word or with the previous processed word (a restart
+forgets the previous word).
+
+A word is *blank* when it is held or carries ``tag.active``. A blank word gives no phase
+error and no evidence: E = 0, N = 0 and every count below is 0. It still records its
+lane-3 values for the next word, and it restarts the trackers, so the next word does not
+measure a transition, a run or a slip across it.
+
+Phase detector
+~~~~~~~~~~~~~~
+
+The phase detector uses the corrected bits ``bits`` and the convention of
+:doc:`detect`. There is a transition between bits n - 1 and n when they differ, and its
+zero-crossing value is z[n - 1]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - z[n - 1] for a transition into lane i
+   * - PR(a,b,a)
+     - ``midpoint`` of bit n - 1 (lane i - 1, or lane 3 of the previous word for i = 0)
+   * - PR(a,b,b,a)
+     - ``sample`` of bit n (lane i of this word)
+
+The error of a transition into lane i is signed by its direction::
+
+    e[i] = +z   when bits[i] = 1 (rising)
+    e[i] = -z   when bits[i] = 0 (falling)        (11-bit result)
+
+A positive error means we sample late: the signal has crossed zero before the point that
+should sit on the crossing. A positive kick and a positive frequency both move the
+following bit instants earlier, so the loop uses e as it is.
+
+The transition into lane 0 counts only when the previous processed word was not blank
+(the flag ``prev_ok``). Per word the detector forms::
+
+    E = sum of e[i] over the transitions of the word          (13-bit)
+    N = number of transitions                                  (0..4)
+
+For example, with PR(a,b,b,a), previous lane-3 bit 1, ``bits`` = (0, 0, 1, 1) and
+``sample`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
+lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample late.
+
+Slips
+~~~~~
+
+A slip is a jump of the phase error by about one bit between two consecutive
+transitions. Let L = ``loss_phase_level`` and p the error of the previous transition
+(within the word, or carried from earlier words while ``last_ok`` is set). A transition
+with error e is a
+
+- slow slip when ``last_ok``, p > L and e < -L (the NCO fell a bit behind),
+- fast slip when ``last_ok``, p < -L and e > L.
+
+After each transition p = e and ``last_ok`` = 1. A blank word clears ``last_ok``.
+
+Run lengths
+~~~~~~~~~~~
+
+Runs are measured on the raw decisions ``raw``, before RLL correction, because the
+corrector removes exactly the short runs that reveal a slow NCO. The tracker keeps the
+last raw bit ``last_raw``, the length ``run_len`` of the current run (saturating at 31)
+and ``run_ok``. Lane by lane, in order:
+
+- when ``raw[i]`` equals the previous raw bit, ``run_len = min(run_len + 1, 31)``;
+- otherwise the run ends. If ``run_ok`` is set it is short when ``run_len < run_min``
+  and long when ``run_len > run_max``. Then ``run_len = 1`` and ``run_ok = 1``.
+
+A blank word sets ``run_ok = 0`` and ``last_raw = raw[3]``. The run limits must lie
+outside the runs of the sync pattern (``run_max`` of 11 for CD, 14 for DVD, 9 for BD), so
+a correct sync never counts as long.
+
+Per-word counts
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - NS, NL
+     - short runs, long runs ended in the word
+   * - NSS, NFS
+     - slow slips, fast slips in the word
+   * - V
+     - evidence ``NS + NSS - NL - NFS`` (positive means the NCO is slow)
+   * - NV
+     - violations ``NS + NL``
+   * - NB
+     - transitions with ``|e| > loss_phase_level``
+   * - quiet
+     - ``NS + NL + NSS + NFS = 0``
+   * - good
+     - N > 0 and every transition has ``|e| <= phase_lock_level``
+
+Loop filter
+~~~~~~~~~~~
+
+The integrator I is 21 bits (``FREQ_W``) in units of 2^-24. The gains are ``kp_acq`` and
+``ki_acq`` in FREQ_ACQ and PHASE_ACQ, ``kp_track`` and ``ki_track`` in TRACK. For a word
+that is not held::
+
+    kick = clamp(E << kp, 22)
+    dI   = clamp(E << ki, 22)
+    dF   = clamp(F << fd1_shift, 22)    (stage-1 window end in FREQ_ACQ, else 0)
+    I1   = clamp(I + dI + dF, 21)
+
+and I becomes I1, unless a stage-2 result is applied with this word (below). A held word
+gives a kick of 0 and leaves I alone, except that the word entering HOLD sets I to the
+HOLD copy.
+
+Stage-1 frequency detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 1 runs only in FREQ_ACQ. It sums V of every word that is not held into a 12-bit
+accumulator A and counts the words in ``fd1_count``. When ``fd1_count + 1 >= fd1_window``
+the window ends on this word with F = A + V, and A and ``fd1_count`` return to 0.
+Otherwise ``A = A + V`` and ``fd1_count = fd1_count + 1``. A ``fd1_window`` of 0 or 1
+applies every word. The gain per unit of net evidence is 2^fd1_shift LSBs of I.
+
+Stage-2 frequency detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 2 compares the distance between two syncs with ``frame_len``. Over the interval it
+uses the average of I, because stage 1 and the phase loop have already moved I during
+it, and a correction of only the distance error would repeat theirs.
+
+A 40-bit register S adds the value of I before each processed word (held or not),
+modulo 2^40. A found sync (``sync_i.valid``) arriving with word k does this:
+
+1. ``dS = (S - S_snap) mod 2^40`` read as signed, where S is the value before word k.
+2. ``S_snap = S`` and ``primed = 1``.
+3. The sync *launches* a measurement when all hold: the state before word k is
+   FREQ_ACQ or PHASE_ACQ, word k is not held, ``primed`` was already 1, ``first`` is 0,
+   and ``|distance - frame_len| <= fd2_range``. Otherwise it is discarded.
+
+A launched measurement passes three word-gated stages and is applied with word k + 3::
+
+    word k     DS = clamp(dS >>> 12, 24)         De = distance - frame_len   (17-bit)
+    word k+1   Pa = DS * frame_recip             Pc = De * frame_recip
+    word k+2   T  = clamp((Pa >>> 11) - (Pc >>> 1), 21)
+    word k+3   I  = clamp(I + ((T - I) >>> fd2_shift), 21)
+
+Pa >>> 11 is the average I over the interval, since DS * 2^12 holds about
+``frame_len / 4`` words of I. Pc >>> 1 is the distance error as a relative frequency. In
+the application I is the value before word k + 3, and the application replaces I1 of
+that word (its dI and dF are dropped, its stage-1 window still ends). The result is
+applied only when the state before word k + 3 is FREQ_ACQ or PHASE_ACQ and the word is
+not held. Otherwise it is dropped. Stage 2 never acts in TRACK.
+
+For example, with BD (``frame_len`` = 1932, ``frame_recip`` = 17368), I constant at
+0 over the interval and a distance of 1894, De = -38, Pc = -659984 and T = 329992, a
+frequency of +1.97 %. Had I averaged +1 % (167772) over the same 483 words, Pa >>> 11
+would add about 167772 and T would be near +2.97 %, so the estimate always refers to what
+the NCO actually did.
+
+HOLD copy
+~~~~~~~~~
+
+A delay line keeps I after each of the last ``HOLD_COPY_WORDS`` = 16 processed words. The
+word entering HOLD sets I to the value after the processed word 16 words earlier (0 when
+fewer words have passed since ``rst_ni`` or the soft reset). The 16 words (64 bits) cover
+the detection latency of the defect detector, so errors from the first defective
+samples are undone.
+
+Lock state machine
+------------------
+
+The state changes only on processed words and on restarts. In the table, s is the state
+before the word. Conditions are tested top down and the first match wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - Condition on the word
+     - Next state and actions
+   * - FREQ_ACQ, PHASE_ACQ, TRACK
+     - ``hold_req_i`` high
+     - HOLD, ``stored = s``, ``hold_bits = 4``, I = HOLD copy
+   * - HOLD
+     - ``hold_req_i`` low
+     - ``stored`` (TRACK only when ``stored`` is TRACK)
+   * - HOLD
+     - ``hold_bits + 4 >= hold_limit``
+     - HOLD_EXPIRED, pulse ``hold_expired_o``
+   * - HOLD
+     - otherwise
+     - HOLD, ``hold_bits = hold_bits + 4``
+   * - HOLD_EXPIRED
+     - ``hold_req_i`` low
+     - PHASE_ACQ, I kept
+   * - FREQ_ACQ
+     - ``quiet_count' >= freq_lock_words``
+     - PHASE_ACQ
+   * - PHASE_ACQ
+     - ``loss_count' > loss_viol_limit``
+     - FREQ_ACQ
+   * - PHASE_ACQ
+     - ``lock_count' >= phase_lock_words``
+     - TRACK, pulse ``lock_acquired_o``
+   * - TRACK
+     - ``loss_count' > loss_viol_limit``, or ``miss_limit != 0`` and
+       ``miss_count' >= miss_limit``
+     - FREQ_ACQ, pulse ``lock_lost_o``
+
+The primed counts are the values after this word, computed as follows for a word that is
+not held. Every count saturates at its maximum (``hold_bits`` at 2^17 - 1, ``miss_count``
+at 15, the others at 255).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counted in
+     - Update per word
+   * - ``quiet_count``
+     - FREQ_ACQ
+     - +1 when quiet, else 0
+   * - ``lock_count``
+     - PHASE_ACQ
+     - +1 when good, 0 when N > 0 and not good, unchanged when N = 0
+   * - ``loss_count``
+     - PHASE_ACQ, TRACK
+     - + NV in PHASE_ACQ, + NV + NB in TRACK
+   * - ``window_count``
+     - PHASE_ACQ, TRACK
+     - +1
+   * - ``miss_count``
+     - TRACK
+     - 0 when a found sync arrives with the word, else +1 when a missed sync does
+
+When the state does not change and ``window_count' >= loss_window``, the window ends and
+``window_count`` and ``loss_count`` return to 0. Whenever the state changes, and on every
+held word, ``quiet_count``, ``lock_count``, ``loss_count``, ``window_count``,
+``miss_count`` and the stage-1 accumulator and count return to 0. The monitors therefore
+skip held words and start clean at HOLD entry and exit.
+
+Case 1 of the plan review is covered by ``stored``: a short defect during acquisition
+returns to the acquisition state it interrupted, so an unlocked loop never reaches TRACK
+and its bits stay erased. An expired hold always goes through PHASE_ACQ.
+
+With ``hold_limit`` unchanged, HOLD lasts at most ``max(1, ceil(hold_limit / 4) - 1)``
+words with s = HOLD, and HOLD or
+HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The proof
+``lock_fsm`` shows both.
+
+Events from the framer
+----------------------
+
+``sync_i`` and ``sync_missed_i`` are clock events. Each one belongs to the first valid
+processed word that arrives in the same clock or later, and it is held in a pending
+register until then. A found sync feeds stage 2 and clears ``miss_count``. A missed sync
+counts towards ``miss_count``. Events that belong to a held word are used only for the S
+snapshot. The framer reports at most one event per frame, so two never meet in one
+pending register. ``first`` marks a sync with no previous one, whose distance is
+meaningless.
+
+Restarts and mode switching
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``rst_ni`` low or ``soft_rst_i`` high
+     - every register to its reset value: FREQ_ACQ, I = 0, S = 0, the HOLD copy 0, the
+       working copy 0, no pending event
+   * - ``load_active``
+     - working copy from the active entry
+   * - ``switch_now``
+     - working copy from the pending entry, then a restart: FREQ_ACQ with I kept
+   * - valid word with ``tag.active``
+     - working copy from the pending entry for this word and every later one
+
+A restart returns every register to its reset value except I, S, ``S_snap``, the HOLD
+copy and the working copy. The state is FREQ_ACQ, and the trackers, counters, stage-2
+pipeline, ``primed`` and pending events are cleared in the clock of ``switch_now``, so an
+event in a later clock waits for the next word as usual. A word that arrived one clock
+before ``switch_now`` completes its update of I, the kick, S and the HOLD copy, and its
+event pulse is still given. The tagged word of a frame-boundary switch is
+blank, because the NCO steps its phase at bit B when the target changes. The integrator
+is relative to the nominal step, so it needs no rescaling when the rate changes.
+
+Timing and latency
+------------------
+
+A decision word that arrives in clock t is registered by ``sw_tl_detector`` at the end
+of t, the filter and the state machine update at the end of t + 1, and
+``nco_ctrl_o``, ``freq_o``, ``lock_state_o`` and the pulses show the result in clock
+t + 2. The latency is 0 words plus 2 clocks. ``freq_valid`` and ``kick_valid`` are high
+for exactly that one clock per processed word, ``kick`` is 0 in every other clock, and
+``freq`` holds its value.
+
+Around the whole loop a kick takes these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - decision word to ``nco_ctrl_o`` (this unit)
+     - 0
+     - 2
+   * - kick to the phase of a sample word (:doc:`interp`)
+     - 0
+     - 1
+   * - sample word to its bits in a bit word (:doc:`interp`)
+     - 1 input word
+     - 5 plus compaction
+   * - bit word to ``decision_o`` (:doc:`detect`)
+     - 2
+     - 2
+
+That is 3 words plus 10 clocks and up to one clock of compaction. At the top rate a word
+arrives about every clock, so the loop takes about 14 clocks or 54 bits, inside the
+budget of 64 bits. The frequency path is 7 clocks longer, because the NCO adopts a new
+``freq`` only with its reciprocal.
+
+Recommended settings
+--------------------
+
+The values below were chosen with the project model and its channel generator, using
+the front-end settings of the model's rows. With them the phase detector has a slope of
+160 to 185 sample LSBs per bit at every row, and its error peaks at about 70 LSBs for CD,
+60 for DVD and BD and 44 for ARC. The slip level and the phase lock level follow those
+peaks, which is why ARC has its own column. ``hold_limit`` is 600 bits, above the 500-bit
+dropout of the defect target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - CD rows
+     - DVD rows
+     - BD rows
+     - ARC
+   * - ``kp_acq``, ``ki_acq``
+     - 12, 5
+     - 12, 5
+     - 12, 5
+     - 12, 5
+   * - ``kp_track``, ``ki_track``
+     - 11, 3
+     - 11, 3
+     - 11, 3
+     - 11, 3
+   * - ``run_min``, ``run_max``
+     - 3, 11
+     - 3, 14
+     - 2, 9
+     - 2, 9
+   * - ``fd1_shift``, ``fd1_window``
+     - 16, 4
+     - 16, 4
+     - 16, 4
+     - 15, 4
+   * - ``fd2_range``, ``fd2_shift``
+     - 24, 0
+     - 60, 0
+     - 78, 0
+     - 78, 0
+   * - ``frame_recip``
+     - 57065
+     - 22550
+     - 17368
+     - 17368
+   * - ``freq_lock_words``
+     - 48
+     - 48
+     - 40
+     - 40
+   * - ``phase_lock_level``, ``phase_lock_words``
+     - 28, 16
+     - 28, 16
+     - 28, 16
+     - 28, 16
+   * - ``hold_limit``
+     - 600
+     - 600
+     - 600
+     - 600
+   * - ``loss_viol_limit``, ``loss_window``
+     - 12, 64
+     - 12, 64
+     - 16, 64
+     - 16, 64
+   * - ``loss_phase_level``
+     - 40
+     - 40
+     - 40
+     - 32
+
+``fd2_range`` is about 4 % of the frame, twice the offset of the lock target. Stage 1 is
+deliberately strong (0.4 % per unit of evidence) because at a 2 % offset only a small
+part of the slips shows up as a violation or a detected slip. Note that at ARC, the
+densest row, noise makes runs of one that look like a slow NCO, so a full-strength stage 1
+settles above the true rate there. ARC therefore uses half the gain and a lower slip level.
+
+The lock budget per stage, in channel bits, is below. Stage 2 runs alongside stage 1 and
+needs two found syncs, so its column is the time of its earliest correction and is not
+added to the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Stage 1
+     - Stage 2 (parallel)
+     - Phase acquisition
+     - Margin
+     - Total
+   * - CD
+     - 1500
+     - 1176
+     - 1000
+     - 1500
+     - 4000
+   * - DVD
+     - 1500
+     - 2976
+     - 1000
+     - 1500
+     - 4000
+   * - BD
+     - 1500
+     - 3864
+     - 1000
+     - 1500
+     - 4000
+   * - ARC
+     - 2800
+     - 3864
+     - 700
+     - 500
+     - 4000
+
+Measured lock
+~~~~~~~~~~~~~
+
+The table gives the bit at which TRACK was entered in closed-loop runs of the project
+model (``dv/model/sw_model``), which matches this page, on streams from its channel
+generator with a 2 % offset of either sign, 0.5 % sinusoidal modulation over 50,000 bits
+and 26 dB SNR. The runs were 12,000 bits long for seed 3, 16,000 for seed 5 and 30,000
+for ARC, and no run lost lock after TRACK. These are model runs only. The RTL has not been run closed-loop yet, and the
+one-million-bit slip target has not been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - +2 %, seed 3
+     - +2 %, seed 5
+     - -2 %, seed 3
+     - -2 %, seed 5
+   * - CD1
+     - 765
+     - 748
+     - 896
+     - 877
+   * - CD8
+     - 524
+     - 628
+     - 877
+     - 787
+   * - CD24
+     - 681
+     - 637
+     - 1102
+     - 897
+   * - DVD1
+     - 663
+     - 768
+     - 920
+     - 988
+   * - DVD4
+     - 753
+     - 546
+     - 920
+     - 962
+   * - DVD8
+     - 633
+     - 1038
+     - 1464
+     - 1284
+   * - BD1
+     - 688
+     - 730
+     - 895
+     - 760
+   * - BD2
+     - 973
+     - 686
+     - 646
+     - 772
+   * - BD4
+     - 1501
+     - 1214
+     - 917
+     - 1300
+   * - ARC
+     - 2043
+     - 1342
+     - 2126
+     - 2902
+
+The ARC row was run with seeds 3 and 2 in place of 3 and 5. Stage 1 ended between 275
+and 1,000 bits at every row but ARC, where it took up to 2,621 bits.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+     - What it shows
+   * - ``lock_fsm``
+     - SymbiYosys, unbounded (abc pdr)
+     - on ``sw_tl_lock_fsm`` with a constant ``hold_limit`` of at most 16: HOLD is left
+       within the bound above and on the first word without a request, and HOLD goes to
+       TRACK only when it was entered from TRACK
+   * - ``timing_loop_hold``, ``_hold_limit``, ``_acq_hold``
+     - Verilator, file driven
+     - HOLD entry and exit from each state, the hold limit and HOLD_EXPIRED, relock, and
+       case 1 (a hold in FREQ_ACQ or PHASE_ACQ returns there)
+   * - ``timing_loop_loss``
+     - Verilator, file driven
+     - loss of lock by violations, by large phase errors and by missed syncs, and relock
+   * - ``timing_loop_fd2``
+     - Verilator, file driven
+     - stage-2 corrections with ``fd2_shift`` of 0 and 2, and a discarded distance
+   * - ``timing_loop_switch``
+     - Verilator, file driven
+     - ``switch_now`` with and without a word in its clock, tagged words, soft reset
+   * - ``timing_loop_random``
+     - Verilator, file driven
+     - 20,000 clocks of random words, gaps, holds, events, switches and resets
+   * - ``syn/synth.sh sw_timing_loop``
+     - Yosys and OpenSTA, slow corner
+     - 15,181 cells, setup slack +3.85 ns at 12.5 ns
+
+Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
+which also carries its own implementation of this page and stops when the two disagree.
+The properties of the proof are also written as concurrent assertions in
+``sw_tl_lock_fsm`` and run in every unit test, the bound only while ``hold_limit`` is
+unchanged.

@@ -1,0 +1,118 @@
+// Lock state machine leaves HOLD within its bound and returns to TRACK only from TRACK
+
+module lock_fsm_prop
+  import sw_pkg::*;
+  import sw_tl_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            clear_i,
+    input logic            restart_i,
+    input logic            word_i,
+    input logic            hold_req_i,
+    input logic            quiet_i,
+    input logic            good_i,
+    input logic            any_transition_i,
+    input logic [CNT3_W:0] loss_events_i,
+    input logic [CNT3_W:0] track_events_i,
+    input logic            sync_found_i,
+    input logic            sync_missed_i,
+    input logic [     7:0] freq_lock_words_i,
+    input logic [     7:0] phase_lock_words_i,
+    input logic [     7:0] loss_viol_limit_i,
+    input logic [     7:0] loss_window_i,
+    input logic [     3:0] miss_limit_i,
+    input logic [    15:0] hold_limit_i
+);
+
+  lock_state_e state;
+  lock_state_e state_next;
+  logic held;
+  logic hold_entry;
+  logic acquired;
+  logic lost;
+  logic expired;
+
+  sw_tl_lock_fsm u_fsm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .restart_i         (restart_i),
+      .word_i            (word_i),
+      .hold_req_i        (hold_req_i),
+      .quiet_i           (quiet_i),
+      .good_i            (good_i),
+      .any_transition_i  (any_transition_i),
+      .loss_events_i     (loss_events_i),
+      .track_events_i    (track_events_i),
+      .sync_found_i      (sync_found_i),
+      .sync_missed_i     (sync_missed_i),
+      .freq_lock_words_i (freq_lock_words_i),
+      .phase_lock_words_i(phase_lock_words_i),
+      .loss_viol_limit_i (loss_viol_limit_i),
+      .loss_window_i     (loss_window_i),
+      .miss_limit_i      (miss_limit_i),
+      .hold_limit_i      (hold_limit_i),
+      .state_o           (state),
+      .state_next_o      (state_next),
+      .held_o            (held),
+      .hold_entry_o      (hold_entry),
+      .lock_acquired_o   (acquired),
+      .lock_lost_o       (lost),
+      .hold_expired_o    (expired)
+  );
+
+  // Start in reset, then keep a small constant hold limit
+  logic first_q = 1'b1;
+  logic [15:0] limit_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+    limit_q <= hold_limit_i;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    assume (hold_limit_i <= 16'd16);
+    if (!first_q) assume (hold_limit_i == limit_q);
+  end
+
+  // History
+  logic in_hold;
+  logic [4:0] hold_words_q;
+  lock_state_e entered_from_q;
+  lock_state_e previous_q;
+  logic exit_due_q;
+  logic [4:0] bound;
+
+  assign in_hold = state == LOCK_HOLD || state == LOCK_HOLD_EXPIRED;
+  assign bound   = (hold_limit_i <= 16'd8) ? 5'd1 : 5'(((hold_limit_i + 16'd3) >> 2) - 16'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_words_q <= '0;
+      entered_from_q <= LOCK_FREQ_ACQ;
+      previous_q <= LOCK_FREQ_ACQ;
+      exit_due_q <= 1'b0;
+    end else begin
+      if (state != LOCK_HOLD) begin
+        hold_words_q <= '0;
+      end else if (word_i && hold_words_q != '1) begin
+        hold_words_q <= hold_words_q + 5'd1;
+      end
+      if (state_next == LOCK_HOLD && state != LOCK_HOLD) entered_from_q <= state;
+      previous_q <= clear_i ? LOCK_FREQ_ACQ : state;
+      exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (hold_words_q <= bound);
+      assert (!exit_due_q || !in_hold);
+      assert (!(previous_q == LOCK_HOLD && state == LOCK_TRACK) || entered_from_q == LOCK_TRACK);
+      assert (!(previous_q == LOCK_HOLD_EXPIRED && state == LOCK_TRACK));
+    end
+  end
+
+endmodule

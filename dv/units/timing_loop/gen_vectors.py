@@ -1,0 +1,613 @@
+#!/usr/bin/env python3
+"""Stimulus and expected files for the timing-loop unit tests, from doc/units/timing_loop.rst."""
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / 'model'))
+from sw_model import regs, timing_loop  # noqa: E402
+from sw_model.words import DecisionWord, SwitchTag, SyncEvent  # noqa: E402
+
+FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
+HOLD_COPY_WORDS = 16
+
+# Mode-entry word offsets and field positions, as in the register map
+MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2 = 18, 20, 21, 22
+MW_TL_LOCK, MW_TL_HOLD, MW_TL_LOSS, MW_FRAMER_CTRL, MW_FRAME_LEN = 23, 24, 25, 30, 31
+TL_WORDS = (MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2, MW_TL_LOCK, MW_TL_HOLD,
+            MW_TL_LOSS, MW_FRAMER_CTRL, MW_FRAME_LEN)
+
+
+def clamp(value, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return max(low, min(high, value))
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def fields(words):
+    f = lambda w, lo, n: (words.get(w, 0) >> lo) & ((1 << n) - 1)
+    return dict(
+        target=f(MW_DETECT_CTRL, 0, 1),
+        kp_acq=f(MW_TL_GAIN, 0, 5), ki_acq=f(MW_TL_GAIN, 8, 5),
+        kp_track=f(MW_TL_GAIN, 16, 5), ki_track=f(MW_TL_GAIN, 24, 5),
+        run_min=f(MW_TL_FD1, 0, 5), run_max=f(MW_TL_FD1, 8, 5),
+        fd1_shift=f(MW_TL_FD1, 16, 5), fd1_window=f(MW_TL_FD1, 24, 8),
+        fd2_range=f(MW_TL_FD2, 0, 12), fd2_shift=f(MW_TL_FD2, 24, 5),
+        freq_lock_words=f(MW_TL_LOCK, 0, 8), phase_lock_level=f(MW_TL_LOCK, 8, 8),
+        phase_lock_words=f(MW_TL_LOCK, 16, 8),
+        hold_limit=f(MW_TL_HOLD, 0, 16), frame_recip=f(MW_TL_HOLD, 16, 16),
+        loss_viol_limit=f(MW_TL_LOSS, 0, 8), loss_window=f(MW_TL_LOSS, 8, 8),
+        loss_phase_level=f(MW_TL_LOSS, 16, 8),
+        miss_limit=f(MW_FRAMER_CTRL, 24, 4), frame_len=f(MW_FRAME_LEN, 0, 16),
+    )
+
+
+ZERO_CFG = fields({})
+
+
+class TimingLoop:
+    """The timing loop as the unit page describes it, one call per clock."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.work = dict(ZERO_CFG)
+        self.pending_sync = None
+        self.pending_miss = False
+        # detector trackers
+        self.prev_ok = False
+        self.prev_bit = 0
+        self.prev_mid = 0
+        self.last_ok = False
+        self.last_error = 0
+        self.run_ok = False
+        self.last_raw = 0
+        self.run_len = 0
+        self.meas = None
+        # state machine
+        self.state = FA
+        self.stored = FA
+        self.hold_bits = 0
+        self.quiet = self.lock = self.loss = self.window = self.miss = 0
+        # filter
+        self.integ = 0
+        self.fd1_acc = 0
+        self.fd1_count = 0
+        self.sum = 0
+        self.snap = 0
+        self.primed = False
+        self.stages = [None, None, None]
+        self.copy = [0] * HOLD_COPY_WORDS
+        # outputs
+        self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0)
+
+    def restart(self):
+        self.state = FA
+        self.stored = FA
+        self.hold_bits = 0
+        self.quiet = self.lock = self.loss = self.window = self.miss = 0
+        self.prev_ok = self.last_ok = self.run_ok = False
+        self.prev_bit = self.prev_mid = self.last_error = self.last_raw = self.run_len = 0
+        self.fd1_acc = self.fd1_count = 0
+        self.stages = [None, None, None]
+        self.primed = False
+        self.pending_sync = None
+        self.pending_miss = False
+
+    # Detector stage
+    def measure(self, word, cfg, held):
+        blank = held or word['tag']
+        bits, raw = word['bits'], word['raw']
+        errors = []
+        for lane in range(4):
+            previous = self.prev_bit if lane == 0 else bits[lane - 1]
+            if blank or bits[lane] == previous or (lane == 0 and not self.prev_ok):
+                continue
+            if cfg['target'] == 1:
+                crossing = word['sample'][lane]
+            else:
+                crossing = self.prev_mid if lane == 0 else word['mid'][lane - 1]
+            errors.append(crossing if bits[lane] else -crossing)
+
+        level = cfg['loss_phase_level']
+        slow = fast = 0
+        ok, previous_error = self.last_ok, self.last_error
+        for error in errors:
+            if ok and previous_error > level and error < -level:
+                slow += 1
+            if ok and previous_error < -level and error > level:
+                fast += 1
+            ok, previous_error = True, error
+        self.last_ok = ok and not blank
+        self.last_error = previous_error
+
+        short = long = 0
+        run_ok, last_raw, run_len = self.run_ok, self.last_raw, self.run_len
+        for lane in range(4):
+            if raw[lane] == last_raw:
+                run_len = min(run_len + 1, 31)
+            else:
+                if run_ok and not blank:
+                    short += run_len < cfg['run_min']
+                    long += run_len > cfg['run_max']
+                run_len, run_ok, last_raw = 1, True, raw[lane]
+        self.run_ok = run_ok and not blank
+        self.last_raw, self.run_len = last_raw, run_len
+
+        self.prev_ok = not blank
+        self.prev_bit = bits[3]
+        self.prev_mid = word['mid'][3]
+
+        return dict(
+            hold_req=word['hold_req'], error_sum=sum(errors), transitions=len(errors),
+            short=short, long=long, slow=slow, fast=fast,
+            big=sum(abs(e) > level for e in errors),
+            good=len(errors) > 0 and all(abs(e) <= cfg['phase_lock_level'] for e in errors),
+            sync=word['sync'], miss=word['miss'])
+
+    # Filter and state machine stage
+    def update(self, m, cfg):
+        s = self.state
+        held = s in (HOLD, HE) or m['hold_req']
+        acquiring = s in (FA, PA)
+        integ_before = self.integ
+
+        # stage 2 launch and snapshot
+        sync = m['sync']
+        launch = None
+        if sync is not None:
+            diff = signed(self.sum - self.snap, 40)
+            error = sync['distance'] - cfg['frame_len']
+            if (acquiring and not held and self.primed and not sync['first']
+                    and abs(error) <= cfg['fd2_range']):
+                launch = (clamp(diff >> 12, 24), error)
+            self.snap = self.sum
+            self.primed = True
+        self.sum = (self.sum + integ_before) % (1 << 40)
+
+        # loop filter and stage 1
+        kick = 0
+        if s in (FA, PA, TR) and m['hold_req']:
+            self.integ = self.copy[HOLD_COPY_WORDS - 1]
+        elif not held:
+            kp, ki = (cfg['kp_track'], cfg['ki_track']) if s == TR else (cfg['kp_acq'], cfg['ki_acq'])
+            e = m['error_sum']
+            kick = clamp(e << kp, 22)
+            d_i = clamp(e << ki, 22)
+            d_f = 0
+            evidence = m['short'] + m['slow'] - m['long'] - m['fast']
+            fd1_end = s == FA and self.fd1_count + 1 >= cfg['fd1_window']
+            if fd1_end:
+                d_f = clamp((self.fd1_acc + evidence) << cfg['fd1_shift'], 22)
+            if self.stages[2] is not None and acquiring:
+                target = self.stages[2]
+                self.integ = clamp(integ_before + ((target - integ_before) >> cfg['fd2_shift']), 21)
+            else:
+                self.integ = clamp(integ_before + d_i + d_f, 21)
+
+        # stage 2 pipeline
+        third = None
+        if self.stages[1] is not None:
+            pa, pc = self.stages[1]
+            third = clamp((pa >> 11) - (pc >> 1), 21)
+        second = None
+        if self.stages[0] is not None:
+            ds, de = self.stages[0]
+            second = (ds * cfg['frame_recip'], de * cfg['frame_recip'])
+        self.stages = [launch, second, third]
+
+        # state machine
+        nxt = s
+        acquired = lost = expired = 0
+        quiet, lock, loss, window, miss = self.quiet, self.lock, self.loss, self.window, self.miss
+        if s == HOLD:
+            if not m['hold_req']:
+                nxt = self.stored
+            else:
+                if self.hold_bits + 4 >= cfg['hold_limit']:
+                    nxt = HE
+                    expired = 1
+                self.hold_bits = min(self.hold_bits + 4, (1 << 17) - 1)
+        elif s == HE:
+            if not m['hold_req']:
+                nxt = PA
+        elif m['hold_req']:
+            nxt = HOLD
+            self.stored = s
+            self.hold_bits = 4
+        elif s == FA:
+            quiet = min(quiet + 1, 255) if (m['short'] + m['long'] + m['slow'] + m['fast']) == 0 else 0
+            if quiet >= cfg['freq_lock_words']:
+                nxt = PA
+        else:
+            events = m['short'] + m['long'] + (m['big'] if s == TR else 0)
+            loss = min(loss + events, 255)
+            window = min(window + 1, 255)
+            if s == PA:
+                if m['transitions']:
+                    lock = min(lock + 1, 255) if m['good'] else 0
+                if loss > cfg['loss_viol_limit']:
+                    nxt = FA
+                elif lock >= cfg['phase_lock_words']:
+                    nxt = TR
+                    acquired = 1
+            else:
+                if sync is not None:
+                    miss = 0
+                elif m['miss']:
+                    miss = min(miss + 1, 15)
+                if loss > cfg['loss_viol_limit'] or (cfg['miss_limit'] and miss >= cfg['miss_limit']):
+                    nxt = FA
+                    lost = 1
+
+        fd1_clear = held or nxt != s or s != FA or (s == FA and self.fd1_count + 1 >= cfg['fd1_window'])
+        if fd1_clear:
+            self.fd1_acc = self.fd1_count = 0
+        else:
+            self.fd1_acc += m['short'] + m['slow'] - m['long'] - m['fast']
+            self.fd1_count += 1
+
+        if held or nxt != s:
+            quiet = lock = loss = window = miss = 0
+        elif window >= cfg['loss_window']:
+            window = loss = 0
+        self.quiet, self.lock, self.loss, self.window, self.miss = quiet, lock, loss, window, miss
+        self.state = nxt
+
+        self.copy = [self.integ] + self.copy[:-1]
+        return kick, acquired, lost, expired
+
+    def clock(self, c, active, pending):
+        """Apply the inputs of one clock; returns the outputs seen in that clock."""
+        seen = dict(self.out)
+        if c['soft']:
+            self.reset()
+            return seen
+
+        out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0)
+        if self.meas is not None:
+            kick, acquired, lost, expired = self.update(self.meas, self.work)
+            out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired)
+        if c['switch_now']:
+            self.restart()
+
+        ignore = c['load_active'] or c['switch_now']
+        word = c['valid'] and not ignore
+        self.meas = None
+        if word:
+            cfg = pending if c['tag'] else self.work
+            sync = c['sync'] if c['sync'] is not None else self.pending_sync
+            miss = c['miss'] or self.pending_miss
+            held = self.state in (HOLD, HE) or c['hold_req']
+            w = dict(c, sync=sync, miss=miss)
+            self.meas = self.measure(w, cfg, held)
+            self.pending_sync, self.pending_miss = None, False
+        elif not c['switch_now']:
+            if c['sync'] is not None:
+                self.pending_sync = c['sync']
+            if c['miss']:
+                self.pending_miss = True
+
+        if c['load_active']:
+            self.work = dict(active)
+        elif c['switch_now'] or (word and c['tag']):
+            self.work = dict(pending)
+
+        out.update(freq=self.integ, state=self.state)
+        self.out = out
+        return seen
+
+
+# Stimulus
+def idle(**kw):
+    c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, miss=0, valid=0, tag=0,
+             raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4)
+    c.update(kw)
+    return c
+
+
+class Stream:
+    """Decision words from a run-length-limited bit stream with chosen crossing errors."""
+
+    def __init__(self, rng, run_min=3, run_max=8):
+        self.rng = rng
+        self.run_min, self.run_max = run_min, run_max
+        self.bit = 0
+        self.left = rng.randint(run_min, run_max)
+
+    def word(self, error=8, spread=4, violation=False, **kw):
+        bits = []
+        for _ in range(4):
+            if self.left == 0:
+                self.bit ^= 1
+                self.left = self.rng.randint(self.run_min, self.run_max)
+            bits.append(self.bit)
+            self.left -= 1
+        raw = list(bits)
+        if violation:
+            raw[self.rng.randrange(4)] ^= 1
+        # crossing values are signed so that a rising edge sees +error
+        sample = [self.rng.randint(error - spread, error + spread) * (1 if b else -1) for b in bits]
+        mid = [self.rng.randint(error - spread, error + spread) * (1 if b else -1) for b in bits]
+        return idle(valid=1, raw=raw, bits=bits, sample=sample, mid=mid, **kw)
+
+
+def base_words(**over):
+    """Register words of a small, fast-moving configuration for directed tests."""
+    f = dict(target=1, kp_acq=6, ki_acq=4, kp_track=5, ki_track=2, run_min=3, run_max=11,
+             fd1_shift=10, fd1_window=4, fd2_range=40, fd2_shift=0, freq_lock_words=6,
+             phase_lock_level=40, phase_lock_words=5, hold_limit=40, frame_recip=17368,
+             loss_viol_limit=3, loss_window=16, loss_phase_level=90, miss_limit=2, frame_len=1932)
+    f.update(over)
+    return {
+        MW_DETECT_CTRL: f['target'],
+        MW_TL_GAIN: f['kp_acq'] | f['ki_acq'] << 8 | f['kp_track'] << 16 | f['ki_track'] << 24,
+        MW_TL_FD1: f['run_min'] | f['run_max'] << 8 | f['fd1_shift'] << 16 | f['fd1_window'] << 24,
+        MW_TL_FD2: f['fd2_range'] | f['fd2_shift'] << 24,
+        MW_TL_LOCK: f['freq_lock_words'] | f['phase_lock_level'] << 8 | f['phase_lock_words'] << 16,
+        MW_TL_HOLD: f['hold_limit'] | f['frame_recip'] << 16,
+        MW_TL_LOSS: f['loss_viol_limit'] | f['loss_window'] << 8 | f['loss_phase_level'] << 16,
+        MW_FRAMER_CTRL: f['miss_limit'] << 24,
+        MW_FRAME_LEN: f['frame_len'],
+    }
+
+
+class Script:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.lines = []          # ('C', entry, word, value) or ('K', clock dict)
+        self.stream = Stream(self.rng)
+
+    def config(self, entry, words):
+        for word, value in sorted(words.items()):
+            self.lines.append(('C', entry, word, value))
+
+    def add(self, c):
+        self.lines.append(('K', c))
+
+    def idle(self, n=1, **kw):
+        for _ in range(n):
+            self.add(idle(**kw))
+
+    def words(self, n, gap=0, **kw):
+        for _ in range(n):
+            self.add(self.stream.word(**kw))
+            for _ in range(gap if gap >= 0 else self.rng.randint(0, -gap)):
+                self.add(idle(hold_req=kw.get('hold_req', 0)))
+
+    def start(self, active, pending=None):
+        self.config(0, active)
+        self.config(1, pending or active)
+        self.idle(2)
+        self.add(idle(load_active=1))
+        self.idle(1)
+
+
+def to_track(s):
+    s.words(12)                       # quiet words end FREQ_ACQ
+    s.words(10, error=6, spread=3)    # good words end PHASE_ACQ
+
+
+def case_hold(s):
+    s.start(base_words())
+    to_track(s)
+    s.words(6, hold_req=1)
+    s.words(10)
+    s.words(8, hold_req=1, gap=-2)
+    s.words(20, gap=-3)
+
+
+def case_hold_limit(s):
+    s.start(base_words(hold_limit=24))
+    to_track(s)
+    s.words(12, hold_req=1)
+    s.words(6, hold_req=1, gap=-3)
+    s.words(20)
+    s.start(base_words(hold_limit=0))
+    s.words(3, hold_req=1)
+    s.words(4)
+
+
+def case_acq_hold(s):
+    s.start(base_words(phase_lock_words=12))
+    s.words(3)
+    s.words(3, hold_req=1)            # from FREQ_ACQ
+    s.words(4, violation=True)
+    s.words(12)
+    s.words(4, error=6, spread=3)
+    s.words(3, hold_req=1)            # from PHASE_ACQ
+    s.words(12, error=6, spread=3)
+    s.words(30, hold_req=1)           # expires, then PHASE_ACQ
+    s.words(20, error=6, spread=3)
+
+
+def case_loss(s):
+    s.start(base_words())
+    to_track(s)
+    s.words(10, violation=True)       # violations lose lock
+    to_track(s)
+    s.words(12, error=140, spread=10)  # large phase errors lose lock
+    to_track(s)
+    for _ in range(3):                # missed syncs lose lock
+        s.words(5)
+        s.add(idle(miss=1))
+    s.words(10)
+
+
+def case_fd2(s):
+    s.start(base_words(fd2_shift=0, freq_lock_words=255, phase_lock_level=0))
+    s.words(4)
+    sync = lambda distance, first=0: dict(distance=distance, first=first)
+    s.add(idle(sync=sync(0, 1)))
+    s.words(483, gap=-1)
+    s.add(s.stream.word(sync=sync(1894)))           # corrected
+    s.words(483)
+    s.add(s.stream.word(sync=sync(1932 + 41)))      # outside the range, discarded
+    s.words(483)
+    s.add(s.stream.word(sync=sync(1950)))           # corrected again
+    s.words(6)
+    s.start(base_words(fd2_shift=2, freq_lock_words=255, phase_lock_level=0))
+    s.add(s.stream.word(sync=sync(0, 1)))
+    s.words(200, gap=-1)
+    s.add(idle(sync=sync(1920)))
+    s.words(10)
+
+
+def case_switch(s):
+    s.start(base_words(), base_words(kp_track=8, hold_limit=12, target=0))
+    to_track(s)
+    s.add(idle(switch_now=1))
+    s.words(8)
+    to_track(s)
+    s.add(s.stream.word(switch_now=1))
+    s.words(4)
+    s.words(3, tag=1)
+    s.words(10)
+    s.add(s.stream.word(soft=1))
+    s.idle(2, soft=1)
+    s.start(base_words())
+    s.words(12)
+
+
+def case_random(s, count=20000):
+    rng = s.rng
+    active = base_words(loss_viol_limit=6, freq_lock_words=10)
+    s.start(active, base_words(kp_acq=9, ki_acq=6, hold_limit=16, target=0, fd2_shift=1))
+    s.stream = Stream(rng, 2, 9)
+    hold = 0
+    for _ in range(count):
+        r = rng.random()
+        if r < 0.02:
+            hold ^= 1
+        kw = {}
+        if rng.random() < 0.01:
+            kw['sync'] = dict(distance=rng.randint(1900, 1960), first=int(rng.random() < 0.1))
+        if rng.random() < 0.005:
+            kw['miss'] = 1
+        special = rng.random()
+        if special < 0.002:
+            kw['switch_now'] = 1
+        elif special < 0.003:
+            # the registers load the active entry in the clock after a soft reset
+            s.add(idle(soft=1, hold_req=hold))
+            kw['load_active'] = 1
+        elif special < 0.004:
+            kw['load_active'] = 1
+        if rng.random() < 0.75:
+            c = s.stream.word(error=rng.choice([5, 20, 60, 110]), spread=rng.choice([3, 30, 100]),
+                              violation=rng.random() < 0.05, hold_req=hold,
+                              tag=int(rng.random() < 0.01), **kw)
+        else:
+            c = idle(hold_req=hold, **kw)
+        s.add(c)
+
+
+CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
+             fd2=case_fd2, switch=case_switch, random=case_random)
+
+
+class ProjectModel:
+    """Clock-by-clock adapter around the project model in dv/model/sw_model."""
+
+    def __init__(self):
+        self.unit = timing_loop.TimingLoop(None)
+        self.controls = {}
+        self.events = {}
+        self.cut = set()
+
+    def clock(self, t, c, active_words, pending_words):
+        unit = self.unit
+        unit.set_pending(regs.decode([pending_words.get(w, 0) for w in range(64)]))
+        if c['sync'] is not None:
+            unit.sync(t, SyncEvent(valid=1, distance=c['sync']['distance'], first=c['sync']['first']))
+        if c['miss']:
+            unit.sync_missed(t)
+        if c['soft']:
+            unit.soft_reset(t)
+            self.cut.add(t + 1)
+        if c['load_active']:
+            unit.load(t, regs.decode([active_words.get(w, 0) for w in range(64)]))
+        if c['switch_now']:
+            unit.load(t, regs.decode([pending_words.get(w, 0) for w in range(64)]), restart=True)
+        if c['valid'] and not c['soft']:
+            word = DecisionWord(valid=1, sample=tuple(c['sample']), midpoint=tuple(c['mid']),
+                                raw=sum(b << i for i, b in enumerate(c['raw'])),
+                                bits=sum(b << i for i, b in enumerate(c['bits'])),
+                                tag=SwitchTag(active=c['tag']))
+            for when, ctrl in unit.push(t, word, c['hold_req']):
+                self.controls[when] = ctrl
+        for when, name, value in unit.take_events():
+            self.events.setdefault(when, {})[name] = value
+
+        # A soft reset drops the word still in the pipeline
+        ctrl = self.controls.pop(t, None)
+        events = self.events.pop(t, {})
+        if t in self.cut:
+            ctrl, events = None, {}
+        return dict(strobe=1 if ctrl else 0, freq=unit.freq(t), kick=ctrl.kick if ctrl else 0,
+                    state=unit.lock_state(t), acquired=events.get('lock_acquired', 0),
+                    lost=events.get('lock_lost', 0), expired=events.get('hold_expired', 0))
+
+
+def render(script):
+    model = TimingLoop()
+    project = ProjectModel()
+    entries = [{}, {}]
+    stim, expect = [], []
+    disagreements = []
+    for line in script.lines:
+        if line[0] == 'C':
+            _, entry, word, value = line
+            entries[entry][word] = value
+            stim.append(f"C {entry:x} {word:x} {value:08x}")
+            continue
+        c = line[1]
+        sync = c['sync']
+        local = model.clock(c, fields(entries[0]), fields(entries[1]))
+        seen = project.clock(len(expect), c, entries[0], entries[1])
+        if seen != local and len(disagreements) < 5:
+            disagreements.append((len(expect), seen, local))
+        lanes = lambda values: ' '.join(f"{v & 0x3ff:03x}" for v in values)
+        mask = lambda values: sum(b << i for i, b in enumerate(values))
+        stim.append(
+            "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {}".format(
+                c['soft'], c['load_active'], c['switch_now'], c['hold_req'],
+                int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
+                c['miss'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
+                lanes(c['sample']), lanes(c['mid'])))
+        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x}".format(
+            seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
+            seen['state'], seen['acquired'], seen['lost'], seen['expired']))
+    return stim, expect, disagreements
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('case', choices=sorted(CASES))
+    parser.add_argument('--out', required=True, type=Path)
+    parser.add_argument('--seed', type=int, default=1)
+    args = parser.parse_args()
+
+    script = Script(args.seed)
+    CASES[args.case](script)
+    stim, expect, disagreements = render(script)
+    for clock, seen, local in disagreements:
+        print(f"clock {clock}: project model {seen}, local implementation {local}")
+    args.out.mkdir(parents=True, exist_ok=True)
+    (args.out / 'stim.txt').write_text('\n'.join(stim) + '\n')
+    (args.out / 'expect.txt').write_text('\n'.join(expect) + '\n')
+    states = [int(line.split()[4]) for line in expect]
+    print(f"{args.case}: {len(expect)} clocks, states seen {sorted(set(states))}")
+    if disagreements:
+        sys.exit(f"{args.case}: the project model and the local implementation disagree")
+
+
+if __name__ == '__main__':
+    main()

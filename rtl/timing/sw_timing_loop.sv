@@ -1,0 +1,188 @@
+// Timing loop: phase and frequency detection, PI filter and lock state machine.
+// Decision words are measured in one clock and filtered in the next, so a word reaches
+// nco_ctrl_o two clocks after it arrives. Framer events wait in a pending register for
+// the next processed word, and the working copy follows the mode-switch rules.
+
+`include "sw_assert.svh"
+
+module sw_timing_loop
+  import sw_pkg::*;
+  import sw_tl_pkg::*;
+(
+    input  logic                        clk_i,
+    // The assertion macros sample rst_ni in their disable clause, which is not a flop
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                        soft_rst_i,
+    // Only load_active, switch_now and a few mode fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mode_ctrl_t                  mode_ctrl_i,
+    input  mode_cfg_t                   cfg_active_i,
+    input  mode_cfg_t                   cfg_pending_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  decision_word_t              decision_i,
+    input  sync_event_t                 sync_i,
+    input  logic                        sync_missed_i,
+    input  logic                        hold_req_i,
+    output nco_ctrl_t                   nco_ctrl_o,
+    output lock_state_e                 lock_state_o,
+    output logic signed    [FREQ_W-1:0] freq_o,
+    output logic                        lock_acquired_o,
+    output logic                        lock_lost_o,
+    output logic                        hold_expired_o
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // picks a few fields of the whole entry
+  function automatic tl_work_t work_from(input mode_cfg_t cfg);
+    tl_work_t work;
+    work.tl = cfg.tl;
+    work.target = cfg.detect.target;
+    work.frame_len = cfg.framer.frame_len;
+    work.miss_limit = cfg.framer.miss_limit;
+    return work;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tl_work_t work_q, work_d;
+  /* verilator lint_off UNUSEDSIGNAL */  // the detector stage needs only its own fields
+  tl_work_t word_work;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sync_event_t pending_sync_q, pending_sync_d;
+  logic pending_miss_q, pending_miss_d;
+
+  logic ignore;
+  logic word;
+  logic restart;
+  sync_event_t word_sync;
+  logic word_miss;
+
+  tl_meas_t meas;
+  lock_state_e state, state_next;
+  logic held, hold_entry;
+
+  assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
+  assign word = decision_i.valid && !ignore;
+  assign restart = mode_ctrl_i.switch_now && !soft_rst_i;
+
+  // Working copy
+  always_comb begin
+    work_d = work_q;
+    if (mode_ctrl_i.load_active) begin
+      work_d = work_from(cfg_active_i);
+    end else if (mode_ctrl_i.switch_now) begin
+      work_d = work_from(cfg_pending_i);
+    end else if (word && decision_i.tag.active) begin
+      work_d = work_from(cfg_pending_i);
+    end
+  end
+
+  // The tagged word already uses the pending entry in the detector stage
+  assign word_work = (word && decision_i.tag.active) ? work_from(cfg_pending_i) : work_q;
+
+  // Framer events wait for the next processed word
+  always_comb begin
+    word_sync = sync_i.valid ? sync_i : pending_sync_q;
+    word_miss = sync_missed_i || pending_miss_q;
+    pending_sync_d = pending_sync_q;
+    pending_miss_d = pending_miss_q;
+    if (restart || word) begin
+      pending_sync_d = '0;
+      pending_miss_d = 1'b0;
+    end else begin
+      if (sync_i.valid) pending_sync_d = sync_i;
+      if (sync_missed_i) pending_miss_d = 1'b1;
+    end
+    if (!word) begin
+      word_sync = '0;
+      word_miss = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= '0;
+      pending_sync_q <= '0;
+      pending_miss_q <= 1'b0;
+    end else if (soft_rst_i) begin
+      work_q <= '0;
+      pending_sync_q <= '0;
+      pending_miss_q <= 1'b0;
+    end else begin
+      work_q <= work_d;
+      pending_sync_q <= pending_sync_d;
+      pending_miss_q <= pending_miss_d;
+    end
+  end
+
+  sw_tl_detector u_detector (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (soft_rst_i),
+      .restart_i    (restart),
+      .word_i       (word),
+      .decision_i   (decision_i),
+      .hold_req_i   (hold_req_i),
+      .target_i     (word_work.target),
+      .run_min_i    (word_work.tl.run_min),
+      .run_max_i    (word_work.tl.run_max),
+      .slip_level_i (word_work.tl.loss_phase_level),
+      .lock_level_i (word_work.tl.phase_lock_level),
+      .sync_i       (word_sync),
+      .sync_missed_i(word_miss),
+      .meas_o       (meas)
+  );
+
+  sw_tl_lock_fsm u_lock_fsm (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(soft_rst_i),
+      .restart_i(restart),
+      .word_i(meas.valid),
+      .hold_req_i(meas.hold_req),
+      .quiet_i           (meas.short_runs == '0 && meas.long_runs == '0 &&
+                          meas.slow_slips == '0 && meas.fast_slips == '0),
+      .good_i(meas.good),
+      .any_transition_i(meas.transitions != '0),
+      .loss_events_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs}),
+      .track_events_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs} + {1'b0, meas.big_errors}),
+      .sync_found_i(meas.sync_found),
+      .sync_missed_i(meas.sync_missed),
+      .freq_lock_words_i(work_q.tl.freq_lock_words),
+      .phase_lock_words_i(work_q.tl.phase_lock_words),
+      .loss_viol_limit_i(work_q.tl.loss_viol_limit),
+      .loss_window_i(work_q.tl.loss_window),
+      .miss_limit_i(work_q.miss_limit),
+      .hold_limit_i(work_q.tl.hold_limit),
+      .state_o(state),
+      .state_next_o(state_next),
+      .held_o(held),
+      .hold_entry_o(hold_entry),
+      .lock_acquired_o(lock_acquired_o),
+      .lock_lost_o(lock_lost_o),
+      .hold_expired_o(hold_expired_o)
+  );
+
+  sw_tl_filter u_filter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (soft_rst_i),
+      .restart_i   (restart),
+      .meas_i      (meas),
+      .state_i     (state),
+      .state_next_i(state_next),
+      .held_i      (held),
+      .hold_entry_i(hold_entry),
+      .work_i      (work_q),
+      .nco_ctrl_o  (nco_ctrl_o)
+  );
+
+  assign lock_state_o = state;
+  assign freq_o = nco_ctrl_o.freq;
+
+  `SW_ASSERT(HeldMatchesInput_A, !meas.valid || (held == meas.held))
+  `SW_ASSERT(OnePendingSync_A, !(pending_sync_q.valid && sync_i.valid))
+  `SW_ASSERT_KNOWN(LockStateKnown_A, lock_state_o)
+  `SW_ASSERT_KNOWN(NcoValidKnown_A, nco_ctrl_o.freq_valid)
+
+endmodule

@@ -1,0 +1,226 @@
+// Phase detector and frequency evidence of the timing loop.
+// Each decision word is turned into the signed sum of its transition errors and counts
+// of run-length violations, phase slips and large errors, registered one clock later.
+// Transitions, runs and slips are tracked across word boundaries, and a blank word
+// (held or tagged) restarts all three trackers so nothing is measured across it.
+
+`include "sw_assert.svh"
+
+module sw_tl_detector
+  import sw_pkg::*;
+  import sw_tl_pkg::*;
+(
+    input  logic                           clk_i,
+    // The assertion macros sample rst_ni in their disable clause, which is not a flop
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                           clear_i,
+    input  logic                           restart_i,
+    input  logic                           word_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // index, corrected and defect flags are not used
+    input  decision_word_t                 decision_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           hold_req_i,
+    input  target_e                        target_i,
+    input  logic           [RUN_LEN_W-1:0] run_min_i,
+    input  logic           [RUN_LEN_W-1:0] run_max_i,
+    input  logic           [          7:0] slip_level_i,
+    input  logic           [          7:0] lock_level_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the sync index is not used
+    input  sync_event_t                    sync_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           sync_missed_i,
+    output tl_meas_t                       meas_o
+);
+
+  typedef logic signed [ERR_W-1:0] error_t;
+
+  // Tracker state
+  logic prev_ok_q, prev_ok_d;
+  logic prev_bit_q, prev_bit_d;
+  sample_t prev_mid_q, prev_mid_d;
+  logic prev_hold_q, prev_hold_d;
+  logic last_ok_q, last_ok_d;
+  error_t last_error_q, last_error_d;
+  logic run_ok_q, run_ok_d;
+  logic last_raw_q, last_raw_d;
+  logic [RUN_LEN_W-1:0] run_len_q, run_len_d;
+  tl_meas_t meas_q, meas_d;
+
+  logic held;
+  logic blank;
+  lane_mask_t toggled;
+  error_t [LANES-1:0] error;
+  lane_mask_t slow_slip, fast_slip, short_run, long_run, big_error, bad_error;
+  error_t slip_level, lock_level;
+
+  assign held = hold_req_i | prev_hold_q;
+  assign blank = held | decision_i.tag.active;
+  assign slip_level = error_t'({3'b000, slip_level_i});
+  assign lock_level = error_t'({3'b000, lock_level_i});
+
+  // Transitions and their signed errors
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic previous_bit;
+      sample_t crossing;
+
+      previous_bit = (lane == 0) ? prev_bit_q : decision_i.bits[lane-1];
+      toggled[lane] = !blank && (decision_i.bits[lane] != previous_bit) && (lane != 0 || prev_ok_q);
+
+      if (target_i == TARGET_ABBA) begin
+        crossing = decision_i.sample[lane];
+      end else begin
+        crossing = (lane == 0) ? prev_mid_q : decision_i.midpoint[lane-1];
+      end
+
+      if (!toggled[lane]) begin
+        error[lane] = '0;
+      end else if (decision_i.bits[lane]) begin
+        error[lane] = error_t'(crossing);
+      end else begin
+        error[lane] = -error_t'(crossing);
+      end
+
+      big_error[lane] = toggled[lane] && (error[lane] > slip_level || error[lane] < -slip_level);
+      bad_error[lane] = toggled[lane] && (error[lane] > lock_level || error[lane] < -lock_level);
+    end
+  end
+
+  // Slip chain
+  always_comb begin
+    logic   chain_ok;
+    error_t chain_error;
+
+    chain_ok = last_ok_q;
+    chain_error = last_error_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      slow_slip[lane] = 1'b0;
+      fast_slip[lane] = 1'b0;
+      if (toggled[lane]) begin
+        slow_slip[lane] = chain_ok && chain_error > slip_level && error[lane] < -slip_level;
+        fast_slip[lane] = chain_ok && chain_error < -slip_level && error[lane] > slip_level;
+        chain_ok = 1'b1;
+        chain_error = error[lane];
+      end
+    end
+    last_ok_d = blank ? 1'b0 : chain_ok;
+    last_error_d = chain_error;
+  end
+
+  // Run-length chain on raw decisions
+  always_comb begin
+    logic chain_ok;
+    logic chain_raw;
+    logic [RUN_LEN_W-1:0] chain_len;
+
+    chain_ok  = run_ok_q;
+    chain_raw = last_raw_q;
+    chain_len = run_len_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      short_run[lane] = 1'b0;
+      long_run[lane]  = 1'b0;
+      if (decision_i.raw[lane] == chain_raw) begin
+        if (chain_len != '1) chain_len = chain_len + 1'b1;
+      end else begin
+        short_run[lane] = !blank && chain_ok && chain_len < run_min_i;
+        long_run[lane] = !blank && chain_ok && chain_len > run_max_i;
+        chain_len = RUN_LEN_W'(1);
+        chain_ok = 1'b1;
+        chain_raw = decision_i.raw[lane];
+      end
+    end
+    run_ok_d   = blank ? 1'b0 : chain_ok;
+    run_len_d  = chain_len;
+    last_raw_d = chain_raw;
+  end
+
+  // Per-word measurement
+  always_comb begin
+    logic signed [ESUM_W-1:0] error_sum;
+
+    error_sum = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      error_sum = error_sum + ESUM_W'(error[lane]);
+    end
+
+    meas_d = '0;
+    meas_d.valid = word_i;
+    meas_d.hold_req = hold_req_i;
+    meas_d.held = held;
+    meas_d.error_sum = error_sum;
+    meas_d.transitions = CNT3_W'($countones(toggled));
+    meas_d.short_runs = CNT3_W'($countones(short_run));
+    meas_d.long_runs = CNT3_W'($countones(long_run));
+    meas_d.slow_slips = CNT3_W'($countones(slow_slip));
+    meas_d.fast_slips = CNT3_W'($countones(fast_slip));
+    meas_d.big_errors = CNT3_W'($countones(big_error));
+    meas_d.good = (toggled != '0) && (bad_error == '0);
+    meas_d.sync_found = sync_i.valid;
+    meas_d.sync_first = sync_i.first;
+    meas_d.sync_distance = sync_i.distance;
+    meas_d.sync_missed = sync_missed_i;
+    if (!word_i) meas_d = '0;
+  end
+
+  // Tracker update on processed words
+  always_comb begin
+    prev_ok_d   = prev_ok_q;
+    prev_bit_d  = prev_bit_q;
+    prev_mid_d  = prev_mid_q;
+    prev_hold_d = prev_hold_q;
+    if (word_i) begin
+      prev_ok_d   = !blank;
+      prev_bit_d  = decision_i.bits[LANES-1];
+      prev_mid_d  = decision_i.midpoint[LANES-1];
+      prev_hold_d = hold_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_ok_q <= 1'b0;
+      prev_bit_q <= 1'b0;
+      prev_mid_q <= '0;
+      prev_hold_q <= 1'b0;
+      last_ok_q <= 1'b0;
+      last_error_q <= '0;
+      run_ok_q <= 1'b0;
+      last_raw_q <= 1'b0;
+      run_len_q <= '0;
+      meas_q <= '0;
+    end else if (clear_i || restart_i) begin
+      prev_ok_q <= 1'b0;
+      prev_bit_q <= 1'b0;
+      prev_mid_q <= '0;
+      prev_hold_q <= 1'b0;
+      last_ok_q <= 1'b0;
+      last_error_q <= '0;
+      run_ok_q <= 1'b0;
+      last_raw_q <= 1'b0;
+      run_len_q <= '0;
+      meas_q <= '0;
+    end else begin
+      meas_q <= meas_d;
+      if (word_i) begin
+        prev_ok_q <= prev_ok_d;
+        prev_bit_q <= prev_bit_d;
+        prev_mid_q <= prev_mid_d;
+        prev_hold_q <= prev_hold_d;
+        last_ok_q <= last_ok_d;
+        last_error_q <= last_error_d;
+        run_ok_q <= run_ok_d;
+        last_raw_q <= last_raw_d;
+        run_len_q <= run_len_d;
+      end
+    end
+  end
+
+  assign meas_o = meas_q;
+
+  `SW_ASSERT_KNOWN(MeasValidKnown_A, meas_q.valid)
+  `SW_ASSERT(BlankQuiet_A, !(meas_q.valid && meas_q.held) || meas_q.transitions == '0)
+  `SW_ASSERT(BlankNoRuns_A, !(meas_q.valid && meas_q.held) || meas_q.short_runs == '0)
+
+endmodule

@@ -1,0 +1,275 @@
+// Lock state machine of the timing loop.
+// It moves through FREQ_ACQ, PHASE_ACQ and TRACK on per-word evidence, enters HOLD on
+// every freeze request and remembers the state it came from, so a short defect during
+// acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
+
+`include "sw_assert.svh"
+
+module sw_tl_lock_fsm
+  import sw_pkg::*;
+  import sw_tl_pkg::*;
+(
+    input  logic                   clk_i,
+    // The assertion macros sample rst_ni in their disable clause, which is not a flop
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                   clear_i,
+    input  logic                   restart_i,
+    input  logic                   word_i,
+    input  logic                   hold_req_i,
+    input  logic                   quiet_i,
+    input  logic                   good_i,
+    input  logic                   any_transition_i,
+    input  logic        [CNT3_W:0] loss_events_i,
+    input  logic        [CNT3_W:0] track_events_i,
+    input  logic                   sync_found_i,
+    input  logic                   sync_missed_i,
+    input  logic        [     7:0] freq_lock_words_i,
+    input  logic        [     7:0] phase_lock_words_i,
+    input  logic        [     7:0] loss_viol_limit_i,
+    input  logic        [     7:0] loss_window_i,
+    input  logic        [     3:0] miss_limit_i,
+    input  logic        [    15:0] hold_limit_i,
+    output lock_state_e            state_o,
+    output lock_state_e            state_next_o,
+    output logic                   held_o,
+    output logic                   hold_entry_o,
+    output logic                   lock_acquired_o,
+    output logic                   lock_lost_o,
+    output logic                   hold_expired_o
+);
+
+  localparam logic [HOLD_BITS_W-1:0] BITS_PER_WORD = HOLD_BITS_W'(LANES);
+
+  lock_state_e state_q, state_d;
+  lock_state_e stored_q, stored_d;
+  logic [HOLD_BITS_W-1:0] hold_bits_q, hold_bits_d;
+  logic [7:0] quiet_q, quiet_d;
+  logic [7:0] lock_q, lock_d;
+  logic [7:0] loss_q, loss_d;
+  logic [7:0] window_q, window_d;
+  logic [3:0] miss_q, miss_d;
+  logic acquired_q, acquired_d;
+  logic lost_q, lost_d;
+  logic expired_q, expired_d;
+
+  logic in_hold;
+  logic held;
+  logic [HOLD_BITS_W:0] hold_bits_next;
+  logic [8:0] quiet_next, lock_next, loss_next, window_next;
+  logic [4:0] miss_next;
+  logic [7:0] quiet_sat, lock_sat, loss_sat, window_sat;
+  logic [3:0] miss_sat;
+
+  assign in_hold = (state_q == LOCK_HOLD) || (state_q == LOCK_HOLD_EXPIRED);
+  assign held = in_hold || hold_req_i;
+  assign hold_bits_next = {1'b0, hold_bits_q} + {1'b0, BITS_PER_WORD};
+
+  // Counter candidates
+  always_comb begin
+    quiet_next = quiet_i ? {1'b0, quiet_q} + 9'd1 : 9'd0;
+    if (!any_transition_i) begin
+      lock_next = {1'b0, lock_q};
+    end else if (good_i) begin
+      lock_next = {1'b0, lock_q} + 9'd1;
+    end else begin
+      lock_next = 9'd0;
+    end
+    if (state_q == LOCK_TRACK) begin
+      loss_next = {1'b0, loss_q} + 9'(track_events_i);
+    end else begin
+      loss_next = {1'b0, loss_q} + 9'(loss_events_i);
+    end
+    window_next = {1'b0, window_q} + 9'd1;
+    if (sync_found_i) begin
+      miss_next = 5'd0;
+    end else if (sync_missed_i) begin
+      miss_next = {1'b0, miss_q} + 5'd1;
+    end else begin
+      miss_next = {1'b0, miss_q};
+    end
+
+    quiet_sat  = quiet_next[8] ? 8'hFF : quiet_next[7:0];
+    lock_sat   = lock_next[8] ? 8'hFF : lock_next[7:0];
+    loss_sat   = loss_next[8] ? 8'hFF : loss_next[7:0];
+    window_sat = window_next[8] ? 8'hFF : window_next[7:0];
+    miss_sat   = miss_next[4] ? 4'hF : miss_next[3:0];
+  end
+
+  // Transitions
+  always_comb begin
+    state_d = state_q;
+    stored_d = stored_q;
+    hold_bits_d = hold_bits_q;
+    quiet_d = quiet_q;
+    lock_d = lock_q;
+    loss_d = loss_q;
+    window_d = window_q;
+    miss_d = miss_q;
+    acquired_d = 1'b0;
+    lost_d = 1'b0;
+    expired_d = 1'b0;
+    hold_entry_o = 1'b0;
+
+    if (word_i) begin
+      unique case (state_q)
+        LOCK_HOLD: begin
+          if (!hold_req_i) begin
+            state_d = stored_q;
+          end else if (hold_bits_next >= {2'b00, hold_limit_i}) begin
+            state_d   = LOCK_HOLD_EXPIRED;
+            expired_d = 1'b1;
+          end
+          if (hold_req_i) begin
+            hold_bits_d = hold_bits_next[HOLD_BITS_W] ? '1 : hold_bits_next[HOLD_BITS_W-1:0];
+          end
+        end
+
+        LOCK_HOLD_EXPIRED: begin
+          if (!hold_req_i) state_d = LOCK_PHASE_ACQ;
+        end
+
+        default: begin
+          if (hold_req_i) begin
+            state_d = LOCK_HOLD;
+            stored_d = state_q;
+            hold_bits_d = BITS_PER_WORD;
+            hold_entry_o = 1'b1;
+          end else if (state_q == LOCK_FREQ_ACQ) begin
+            quiet_d = quiet_sat;
+            if (quiet_sat >= freq_lock_words_i) state_d = LOCK_PHASE_ACQ;
+          end else if (state_q == LOCK_PHASE_ACQ) begin
+            lock_d   = lock_sat;
+            loss_d   = loss_sat;
+            window_d = window_sat;
+            if (loss_sat > loss_viol_limit_i) begin
+              state_d = LOCK_FREQ_ACQ;
+            end else if (lock_sat >= phase_lock_words_i) begin
+              state_d = LOCK_TRACK;
+              acquired_d = 1'b1;
+            end
+          end else begin
+            loss_d   = loss_sat;
+            window_d = window_sat;
+            miss_d   = miss_sat;
+            if (loss_sat > loss_viol_limit_i || (miss_limit_i != '0 &&
+                                                 miss_sat >= miss_limit_i)) begin
+              state_d = LOCK_FREQ_ACQ;
+              lost_d  = 1'b1;
+            end
+          end
+        end
+      endcase
+
+      // Counters restart on held words and state changes
+      if (held || state_d != state_q) begin
+        quiet_d  = '0;
+        lock_d   = '0;
+        loss_d   = '0;
+        window_d = '0;
+        miss_d   = '0;
+      end else if (window_d >= loss_window_i) begin
+        window_d = '0;
+        loss_d   = '0;
+      end
+    end
+
+    if (restart_i) begin
+      state_d = LOCK_FREQ_ACQ;
+      stored_d = LOCK_FREQ_ACQ;
+      hold_bits_d = '0;
+      quiet_d = '0;
+      lock_d = '0;
+      loss_d = '0;
+      window_d = '0;
+      miss_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LOCK_FREQ_ACQ;
+      stored_q <= LOCK_FREQ_ACQ;
+      hold_bits_q <= '0;
+      quiet_q <= '0;
+      lock_q <= '0;
+      loss_q <= '0;
+      window_q <= '0;
+      miss_q <= '0;
+      acquired_q <= 1'b0;
+      lost_q <= 1'b0;
+      expired_q <= 1'b0;
+    end else if (clear_i) begin
+      state_q <= LOCK_FREQ_ACQ;
+      stored_q <= LOCK_FREQ_ACQ;
+      hold_bits_q <= '0;
+      quiet_q <= '0;
+      lock_q <= '0;
+      loss_q <= '0;
+      window_q <= '0;
+      miss_q <= '0;
+      acquired_q <= 1'b0;
+      lost_q <= 1'b0;
+      expired_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      stored_q <= stored_d;
+      hold_bits_q <= hold_bits_d;
+      quiet_q <= quiet_d;
+      lock_q <= lock_d;
+      loss_q <= loss_d;
+      window_q <= window_d;
+      miss_q <= miss_d;
+      acquired_q <= acquired_d;
+      lost_q <= lost_d;
+      expired_q <= expired_d;
+    end
+  end
+
+  assign state_o = state_q;
+  assign state_next_o = state_d;
+  assign held_o = held;
+  assign lock_acquired_o = acquired_q;
+  assign lock_lost_o = lost_q;
+  assign hold_expired_o = expired_q;
+
+`ifndef SYNTHESIS
+  // Bound and origin trackers for the HOLD properties
+  logic [HOLD_BITS_W-1:0] hold_words_q;
+  lock_state_e entered_from_q;
+  logic exit_due_q;
+  logic [15:0] limit_q;
+  logic [HOLD_BITS_W-1:0] hold_bound;
+
+  assign hold_bound = (hold_limit_i <= 16'd8) ? HOLD_BITS_W'(1) :
+      HOLD_BITS_W'((hold_limit_i + 16'd3) >> 2) - HOLD_BITS_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_words_q <= '0;
+      entered_from_q <= LOCK_FREQ_ACQ;
+      exit_due_q <= 1'b0;
+      limit_q <= '0;
+    end else begin
+      // The bound holds for a constant limit, so a mode load restarts the count
+      limit_q <= hold_limit_i;
+      if (state_q != LOCK_HOLD || hold_limit_i != limit_q) begin
+        hold_words_q <= '0;
+      end else if (word_i && hold_words_q != '1) begin
+        hold_words_q <= hold_words_q + 1'b1;
+      end
+      if (state_d == LOCK_HOLD && state_q != LOCK_HOLD) entered_from_q <= state_q;
+      exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
+    end
+  end
+
+  `SW_ASSERT(HoldBound_A, hold_limit_i == limit_q |-> hold_words_q <= hold_bound)
+  `SW_ASSERT(HoldExitNow_A, exit_due_q |-> !in_hold)
+  `SW_ASSERT(HoldToTrackOnlyFromTrack_A,
+             (state_q == LOCK_HOLD && state_d == LOCK_TRACK) |-> entered_from_q == LOCK_TRACK)
+  `SW_ASSERT(ExpiredNeverTrack_A, state_q == LOCK_HOLD_EXPIRED |-> state_d != LOCK_TRACK)
+  `SW_ASSERT_KNOWN(StateKnown_A, state_q)
+`endif
+
+endmodule

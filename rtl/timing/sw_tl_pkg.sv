@@ -1,0 +1,48 @@
+// Types shared inside the timing loop
+
+package sw_tl_pkg;
+
+  import sw_pkg::*;
+
+  localparam int ERR_W = SAMPLE_W + 1;
+  localparam int ESUM_W = ERR_W + 2;
+  localparam int CNT3_W = 3;
+  localparam int DELTA_W = FREQ_W + 1;
+  localparam int FD1_ACC_W = 12;
+  localparam int HOLD_BITS_W = 17;
+  localparam int SUM_W = 40;
+  localparam int FD2_DS_W = 24;
+  localparam int FD2_DS_SHIFT = 12;
+  localparam int FD2_AVG_SHIFT = 11;
+  localparam int DIST_W = INDEX_W + 1;
+  localparam int HOLD_COPY_WORDS = 16;
+  localparam int RUN_LEN_W = 5;
+
+  // Working copy of the mode fields the loop uses
+  typedef struct packed {
+    tl_cfg_t tl;
+    target_e target;
+    logic [15:0] frame_len;
+    logic [3:0] miss_limit;
+  } tl_work_t;
+
+  // One processed decision word, from the detector stage to the filter and state machine
+  typedef struct packed {
+    logic valid;
+    logic hold_req;
+    logic held;
+    logic signed [ESUM_W-1:0] error_sum;
+    logic [CNT3_W-1:0] transitions;
+    logic [CNT3_W-1:0] short_runs;
+    logic [CNT3_W-1:0] long_runs;
+    logic [CNT3_W-1:0] slow_slips;
+    logic [CNT3_W-1:0] fast_slips;
+    logic [CNT3_W-1:0] big_errors;
+    logic good;
+    logic sync_found;
+    logic sync_first;
+    logic [INDEX_W-1:0] sync_distance;
+    logic sync_missed;
+  } tl_meas_t;
+
+endpackage
