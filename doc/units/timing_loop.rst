@@ -46,8 +46,7 @@ Ports
    * - ``cfg_active_i``
      - in
      - ``mode_cfg_t``
-     - active entry, fields ``tl``, ``detect.target``, ``framer.frame_len``,
-       ``framer.miss_limit``
+     - active entry, fields ``tl``, ``detect.target`` and ``framer.frame_len``
    * - ``cfg_pending_i``
      - in
      - ``mode_cfg_t``
@@ -60,10 +59,10 @@ Ports
      - in
      - ``sync_event_t``
      - sync found by the framer, one clock per event
-   * - ``sync_missed_i``
+   * - ``frame_lost_i``
      - in
      - 1
-     - pulse, the framer inserted a sync it did not find (``sync_inserted_o``)
+     - pulse, the framer lost frame lock (its ``frame_lost_o``)
    * - ``hold_req_i``
      - in
      - 1
@@ -87,7 +86,7 @@ Ports
    * - ``lock_lost_o``
      - out
      - 1
-     - pulse, TRACK to FREQ_ACQ through a loss-of-lock monitor
+     - pulse, TRACK to FREQ_ACQ through a loss-of-lock monitor or a frame loss
    * - ``hold_expired_o``
      - out
      - 1
@@ -137,28 +136,25 @@ works from a working copy of the fields below.
      - largest phase error of a good transition during PHASE_ACQ, in sample LSBs
    * - ``phase_lock_words``
      - 8
-     - good words that end PHASE_ACQ
+     - length of the PHASE_ACQ lock window, in words
    * - ``hold_limit``
      - 16
      - bits that may be held before HOLD_EXPIRED
    * - ``loss_viol_limit``
      - 8
-     - loss events in one window that mean loss of lock
+     - run-length violations in one loss window that mean loss of lock
    * - ``loss_window``
      - 8
      - loss monitor window, in words
    * - ``loss_phase_level``
      - 8
-     - phase error of a slip and of a loss event, in sample LSBs
+     - phase error of a slip and of a big error, in sample LSBs
    * - ``detect.target``
      - 1
      - selects the phase detector convention
    * - ``framer.frame_len``
      - 16
      - nominal distance between syncs, in bits
-   * - ``framer.miss_limit``
-     - 4
-     - consecutive missed syncs in TRACK that mean loss of lock, 0 turns it off
 
 ``frame_recip`` is scaled by 2^25 rather than 2^32 so that it fits its 16-bit field. The
 scale needs ``frame_len`` of at least 513, which every row meets (588 is the shortest).
@@ -271,11 +267,11 @@ Per-word counts
    * - NV
      - violations ``NS + NL``
    * - NB
-     - transitions with ``|e| > loss_phase_level``
+     - big errors, transitions with ``|e| > loss_phase_level``
+   * - NP
+     - poor transitions, with ``|e| > phase_lock_level``
    * - quiet
      - ``NS + NL + NSS + NFS = 0``
-   * - good
-     - N > 0 and every transition has ``|e| <= phase_lock_level``
 
 Loop filter
 ~~~~~~~~~~~
@@ -350,8 +346,28 @@ samples are undone.
 Lock state machine
 ------------------
 
-The state changes only on processed words and on restarts. In the table, s is the state
-before the word. Conditions are tested top down and the first match wins.
+The state changes only on processed words and on restarts. Lock and loss of lock are
+judged over windows of words rather than single words, because at low SNR a locked loop
+still sees many transitions with a large error. In PHASE_ACQ we take windows of
+``phase_lock_words`` words. A window locks when at most half of its transitions are
+poor (``|e| > phase_lock_level``) and the net count of slips, slow minus fast, is
+within ``LOCK_SLIP_LIMIT`` = 2 either way. A loop at the wrong frequency spreads its
+errors over the whole bit and keeps slipping in one direction, so it fails one test or
+both. A window that fails simply starts the next one. For example, a 16-word window with
+20 transitions, 10 of them poor, and one slow slip locks. With 11 poor transitions, or
+with three slow slips and no fast one, it does not.
+
+In TRACK the same idea watches the phase. At the end of each loss window lock is lost
+when more than half of the window's transitions were big errors (``|e| >
+loss_phase_level``). Lock is lost at once when the run-length violations of the current
+window exceed ``loss_viol_limit``, and when the framer reports a frame loss after the
+loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer drops
+its frame whenever the loop leaves TRACK, so after a short HOLD its pulse can arrive
+when the loop is already back in TRACK. We ignore that early pulse. A real frame loss
+needs several missed syncs, which takes far longer than 16 words.
+
+In the table, s is the state before the word. Conditions are tested top down and the
+first match wins.
 
 .. list-table::
    :header-rows: 1
@@ -381,16 +397,20 @@ before the word. Conditions are tested top down and the first match wins.
      - ``loss_count' > loss_viol_limit``
      - FREQ_ACQ
    * - PHASE_ACQ
-     - ``lock_count' >= phase_lock_words``
+     - ``lock_count' >= phase_lock_words``, ``lock_balance' <= 0`` and
+       ``|slip_balance'| <= LOCK_SLIP_LIMIT``
      - TRACK, pulse ``lock_acquired_o``
+   * - PHASE_ACQ
+     - ``lock_count' >= phase_lock_words``
+     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0
    * - TRACK
-     - ``loss_count' > loss_viol_limit``, or ``miss_limit != 0`` and
-       ``miss_count' >= miss_limit``
+     - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
+       ``phase_balance' > 0``, or a frame loss arrives with the word and
+       ``settle_count = TRACK_SETTLE_WORDS`` before it
      - FREQ_ACQ, pulse ``lock_lost_o``
 
 The primed counts are the values after this word, computed as follows for a word that is
-not held. Every count saturates at its maximum (``hold_bits`` at 2^17 - 1, ``miss_count``
-at 15, the others at 255).
+not held.
 
 .. list-table::
    :header-rows: 1
@@ -398,26 +418,45 @@ at 15, the others at 255).
    * - Counter
      - Counted in
      - Update per word
+     - Range
    * - ``quiet_count``
      - FREQ_ACQ
      - +1 when quiet, else 0
+     - 0 to 255, saturating
    * - ``lock_count``
      - PHASE_ACQ
-     - +1 when good, 0 when N > 0 and not good, unchanged when N = 0
+     - +1
+     - 0 to 255, saturating
+   * - ``lock_balance``
+     - PHASE_ACQ
+     - + 2 NP - N
+     - 11-bit signed
+   * - ``slip_balance``
+     - PHASE_ACQ
+     - + NSS - NFS
+     - 11-bit signed
    * - ``loss_count``
      - PHASE_ACQ, TRACK
-     - + NV in PHASE_ACQ, + NV + NB in TRACK
+     - + NV
+     - 0 to 255, saturating
    * - ``window_count``
      - PHASE_ACQ, TRACK
      - +1
-   * - ``miss_count``
+     - 0 to 255, saturating
+   * - ``phase_balance``
      - TRACK
-     - 0 when a found sync arrives with the word, else +1 when a missed sync does
+     - + 2 NB - N
+     - 11-bit signed
+   * - ``settle_count``
+     - TRACK
+     - +1
+     - 0 to 16, saturating
 
-When the state does not change and ``window_count' >= loss_window``, the window ends and
-``window_count`` and ``loss_count`` return to 0. Whenever the state changes, and on every
-held word, ``quiet_count``, ``lock_count``, ``loss_count``, ``window_count``,
-``miss_count`` and the stage-1 accumulator and count return to 0. The monitors therefore
+A balance sums at most 255 words of four transitions, so it stays within +-1020 and
+needs no saturation. When the state does not change and ``window_count' >=
+loss_window``, the loss window ends and ``window_count``, ``loss_count`` and
+``phase_balance`` return to 0. Whenever the state changes, and on every held word, every
+counter above and the stage-1 accumulator and count return to 0. The monitors therefore
 skip held words and start clean at HOLD entry and exit.
 
 Case 1 of the plan review is covered by ``stored``: a short defect during acquisition
@@ -432,13 +471,12 @@ HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The pro
 Events from the framer
 ----------------------
 
-``sync_i`` and ``sync_missed_i`` are clock events. Each one belongs to the first valid
+``sync_i`` and ``frame_lost_i`` are clock events. Each one belongs to the first valid
 processed word that arrives in the same clock or later, and it is held in a pending
-register until then. A found sync feeds stage 2 and clears ``miss_count``. A missed sync
-counts towards ``miss_count``. Events that belong to a held word are used only for the S
-snapshot. The framer reports at most one event per frame, so two never meet in one
-pending register. ``first`` marks a sync with no previous one, whose distance is
-meaningless.
+register until then. A found sync feeds stage 2. A frame loss matters only in TRACK, as
+described above. Events that belong to a held word are used only for the S snapshot.
+The framer reports at most one event per frame, so two never meet in one pending
+register. ``first`` marks a sync with no previous one, whose distance is meaningless.
 
 Restarts and mode switching
 ---------------------------
@@ -557,10 +595,10 @@ dropout of the defect target.
      - 40
      - 40
    * - ``phase_lock_level``, ``phase_lock_words``
-     - 28, 16
-     - 28, 16
-     - 28, 16
-     - 28, 16
+     - 28, 64
+     - 28, 64
+     - 28, 64
+     - 28, 64
    * - ``hold_limit``
      - 600
      - 600
@@ -583,9 +621,17 @@ part of the slips shows up as a violation or a detected slip. Note that at ARC, 
 densest row, noise makes runs of one that look like a slow NCO, so a full-strength stage 1
 settles above the true rate there. ARC therefore uses half the gain and a lower slip level.
 
+The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
+channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
+at 2.2 % off frequency about 60 % at 16 dB and 26 dB alike, with a net of three or more
+slips per window at 26 dB. A shorter window lets a slipping loop pass by chance, and a
+longer one costs lock time.
+
 The lock budget per stage, in channel bits, is below. Stage 2 runs alongside stage 1 and
 needs two found syncs, so its column is the time of its earliest correction and is not
-added to the others.
+added to the others. Phase acquisition takes at least one lock window (256 bits
+with 64 words), and its budget leaves room for a first window spoiled by the settling
+phase and one more.
 
 .. list-table::
    :header-rows: 1
@@ -624,74 +670,84 @@ added to the others.
 Measured lock
 ~~~~~~~~~~~~~
 
-The table gives the bit at which TRACK was entered in closed-loop runs of the project
-model (``dv/model/sw_model``), which matches this page, on streams from its channel
-generator with a 2 % offset of either sign, 0.5 % sinusoidal modulation over 50,000 bits
-and 26 dB SNR. The runs were 12,000 bits long for seed 3, 16,000 for seed 5 and 30,000
-for ARC, and no run lost lock after TRACK. These are model runs only. The RTL has not been run closed-loop yet, and the
-one-million-bit slip target has not been measured.
+The table gives the bits to lock measured by ``dv/model/measure.py`` (the last erasure
+outside a defect, so it includes the wait for the first frame) in closed-loop runs of the
+project model with the settings of this page. The streams come from the model's channel
+generator with the ``lock`` (+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal
+modulation over 50,000 bits and 26 dB SNR, 60,000 bits, seed 30. Every run had 0 slips
+and 0 silent bit errors. These are model runs only. The RTL has not been run closed-loop,
+and the one-million-bit slip target has not been measured.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - +2 %, seed 3
-     - +2 %, seed 5
-     - -2 %, seed 3
-     - -2 %, seed 5
+     - +2 %
+     - -2 %
    * - CD1
-     - 765
-     - 748
-     - 896
-     - 877
-   * - CD8
-     - 524
-     - 628
-     - 877
-     - 787
-   * - CD24
-     - 681
-     - 637
-     - 1102
-     - 897
-   * - DVD1
-     - 663
-     - 768
-     - 920
-     - 988
-   * - DVD4
-     - 753
-     - 546
-     - 920
-     - 962
-   * - DVD8
-     - 633
-     - 1038
-     - 1464
-     - 1284
-   * - BD1
-     - 688
-     - 730
-     - 895
-     - 760
-   * - BD2
-     - 973
-     - 686
-     - 646
-     - 772
-   * - BD4
-     - 1501
-     - 1214
      - 917
-     - 1300
+     - 923
+   * - CD8
+     - 633
+     - 982
+   * - CD24
+     - 802
+     - 991
+   * - DVD1
+     - 1050
+     - 978
+   * - DVD4
+     - 546
+     - 652
+   * - DVD8
+     - 634
+     - 865
+   * - BD1
+     - 8125
+     - 8124
+   * - BD2
+     - 8137
+     - 8136
+   * - BD4
+     - 8152
+     - 8153
    * - ARC
-     - 2043
-     - 1342
-     - 2126
-     - 2902
+     - 8153
+     - 5243
 
-The ARC row was run with seeds 3 and 2 in place of 3 and 5. Stage 1 ended between 275
-and 1,000 bits at every row but ARC, where it took up to 2,621 bits.
+The BD and ARC rows lock within about 1,500 bits but lose lock once on purpose. Right
+after TRACK the framer starts framing on a false sync match (legal d = 1 data can lie
+within a Hamming distance of 2 of the BD sync), misses the next syncs and drops its
+frame, and the frame loss sends the loop back to FREQ_ACQ. With a sync tolerance of 1 the
+same runs lock at 845 and 1,276 bits (BD1), 1,149 and 680 (BD2), 760 and 1,105 (BD4) and
+1,521 and 4,659 (ARC), with no loss of lock. ARC at -2 % misses the 4,000-bit target in
+both cases, because stage 1 alone takes about 2,000 bits there.
+
+The ``noisy`` scenario (-0.8 %, 0.3 % modulation, 24 dB, 60,000 bits, seed 30) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Bits to lock
+     - Slips
+     - Silent bit errors
+   * - DVD8
+     - 951
+     - 0
+     - 0
+   * - BD4
+     - 8149
+     - 0
+     - 0
+   * - ARC
+     - 8157
+     - 0
+     - 4
+
+BD4 and ARC again relock once after a false frame. The four ARC errors are threshold
+decisions in TRACK, not slips. The same DVD8 stream at 16 dB and +0.4 % (seed 7) now
+reaches TRACK after about 3,500 clocks and stays there.
 
 Verification
 ------------
@@ -713,7 +769,15 @@ Verification
        case 1 (a hold in FREQ_ACQ or PHASE_ACQ returns there)
    * - ``timing_loop_loss``
      - Verilator, file driven
-     - loss of lock by violations, by large phase errors and by missed syncs, and relock
+     - loss of lock by violations, by large phase errors and by a frame loss, a frame
+       loss ignored in PHASE_ACQ and in the first 16 TRACK words, and relock
+   * - ``timing_loop_lock``
+     - Verilator, file driven
+     - lock windows that fail and pass exactly at the balance and slip limits, and a
+       phase balance that loses lock by one big error
+   * - ``timing_loop_slip``
+     - Verilator, file driven
+     - phase errors exactly at the slip level (no slip) and one LSB past it, both ways
    * - ``timing_loop_fd2``
      - Verilator, file driven
      - stage-2 corrections with ``fd2_shift`` of 0 and 2, and a discarded distance
@@ -725,7 +789,7 @@ Verification
      - 20,000 clocks of random words, gaps, holds, events, switches and resets
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
-     - 15,181 cells, setup slack +3.85 ns at 12.5 ns
+     - 15,651 cells, setup slack +3.82 ns at 12.5 ns
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.

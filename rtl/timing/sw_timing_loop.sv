@@ -1,7 +1,7 @@
 // Timing loop: phase and frequency detection, PI filter and lock state machine.
 // Decision words are measured in one clock and filtered in the next, so a word reaches
-// nco_ctrl_o two clocks after it arrives. Framer events wait in a pending register for
-// the next processed word, and the working copy follows the mode-switch rules.
+// nco_ctrl_o two clocks after it arrives. Framer events (found syncs and frame losses)
+// wait in a pending register for the next processed word.
 
 `include "sw_assert.svh"
 
@@ -23,7 +23,7 @@ module sw_timing_loop
     /* verilator lint_on UNUSEDSIGNAL */
     input  decision_word_t              decision_i,
     input  sync_event_t                 sync_i,
-    input  logic                        sync_missed_i,
+    input  logic                        frame_lost_i,
     input  logic                        hold_req_i,
     output nco_ctrl_t                   nco_ctrl_o,
     output lock_state_e                 lock_state_o,
@@ -39,7 +39,6 @@ module sw_timing_loop
     work.tl = cfg.tl;
     work.target = cfg.detect.target;
     work.frame_len = cfg.framer.frame_len;
-    work.miss_limit = cfg.framer.miss_limit;
     return work;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -49,13 +48,13 @@ module sw_timing_loop
   tl_work_t word_work;
   /* verilator lint_on UNUSEDSIGNAL */
   sync_event_t pending_sync_q, pending_sync_d;
-  logic pending_miss_q, pending_miss_d;
+  logic pending_lost_q, pending_lost_d;
 
   logic ignore;
   logic word;
   logic restart;
   sync_event_t word_sync;
-  logic word_miss;
+  logic word_lost;
 
   tl_meas_t meas;
   lock_state_e state, state_next;
@@ -83,19 +82,19 @@ module sw_timing_loop
   // Framer events wait for the next processed word
   always_comb begin
     word_sync = sync_i.valid ? sync_i : pending_sync_q;
-    word_miss = sync_missed_i || pending_miss_q;
+    word_lost = frame_lost_i || pending_lost_q;
     pending_sync_d = pending_sync_q;
-    pending_miss_d = pending_miss_q;
+    pending_lost_d = pending_lost_q;
     if (restart || word) begin
       pending_sync_d = '0;
-      pending_miss_d = 1'b0;
+      pending_lost_d = 1'b0;
     end else begin
       if (sync_i.valid) pending_sync_d = sync_i;
-      if (sync_missed_i) pending_miss_d = 1'b1;
+      if (frame_lost_i) pending_lost_d = 1'b1;
     end
     if (!word) begin
       word_sync = '0;
-      word_miss = 1'b0;
+      word_lost = 1'b0;
     end
   end
 
@@ -103,34 +102,34 @@ module sw_timing_loop
     if (!rst_ni) begin
       work_q <= '0;
       pending_sync_q <= '0;
-      pending_miss_q <= 1'b0;
+      pending_lost_q <= 1'b0;
     end else if (soft_rst_i) begin
       work_q <= '0;
       pending_sync_q <= '0;
-      pending_miss_q <= 1'b0;
+      pending_lost_q <= 1'b0;
     end else begin
       work_q <= work_d;
       pending_sync_q <= pending_sync_d;
-      pending_miss_q <= pending_miss_d;
+      pending_lost_q <= pending_lost_d;
     end
   end
 
   sw_tl_detector u_detector (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (soft_rst_i),
-      .restart_i    (restart),
-      .word_i       (word),
-      .decision_i   (decision_i),
-      .hold_req_i   (hold_req_i),
-      .target_i     (word_work.target),
-      .run_min_i    (word_work.tl.run_min),
-      .run_max_i    (word_work.tl.run_max),
-      .slip_level_i (word_work.tl.loss_phase_level),
-      .lock_level_i (word_work.tl.phase_lock_level),
-      .sync_i       (word_sync),
-      .sync_missed_i(word_miss),
-      .meas_o       (meas)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (soft_rst_i),
+      .restart_i   (restart),
+      .word_i      (word),
+      .decision_i  (decision_i),
+      .hold_req_i  (hold_req_i),
+      .target_i    (word_work.target),
+      .run_min_i   (word_work.tl.run_min),
+      .run_max_i   (word_work.tl.run_max),
+      .slip_level_i(word_work.tl.loss_phase_level),
+      .lock_level_i(word_work.tl.phase_lock_level),
+      .sync_i      (word_sync),
+      .frame_lost_i(word_lost),
+      .meas_o      (meas)
   );
 
   sw_tl_lock_fsm u_lock_fsm (
@@ -140,19 +139,19 @@ module sw_timing_loop
       .restart_i(restart),
       .word_i(meas.valid),
       .hold_req_i(meas.hold_req),
-      .quiet_i           (meas.short_runs == '0 && meas.long_runs == '0 &&
-                          meas.slow_slips == '0 && meas.fast_slips == '0),
-      .good_i(meas.good),
-      .any_transition_i(meas.transitions != '0),
-      .loss_events_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs}),
-      .track_events_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs} + {1'b0, meas.big_errors}),
-      .sync_found_i(meas.sync_found),
-      .sync_missed_i(meas.sync_missed),
+      .quiet_i(meas.short_runs == '0 && meas.long_runs == '0 &&
+               meas.slow_slips == '0 && meas.fast_slips == '0),
+      .transitions_i(meas.transitions),
+      .poor_errors_i(meas.poor_errors),
+      .big_errors_i(meas.big_errors),
+      .violations_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs}),
+      .slow_slips_i(meas.slow_slips),
+      .fast_slips_i(meas.fast_slips),
+      .frame_lost_i(meas.frame_lost),
       .freq_lock_words_i(work_q.tl.freq_lock_words),
       .phase_lock_words_i(work_q.tl.phase_lock_words),
       .loss_viol_limit_i(work_q.tl.loss_viol_limit),
       .loss_window_i(work_q.tl.loss_window),
-      .miss_limit_i(work_q.miss_limit),
       .hold_limit_i(work_q.tl.hold_limit),
       .state_o(state),
       .state_next_o(state_next),

@@ -30,7 +30,7 @@ module sw_tl_detector
     /* verilator lint_off UNUSEDSIGNAL */  // the sync index is not used
     input  sync_event_t                    sync_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           sync_missed_i,
+    input  logic                           frame_lost_i,
     output tl_meas_t                       meas_o
 );
 
@@ -52,7 +52,7 @@ module sw_tl_detector
   logic blank;
   lane_mask_t toggled;
   error_t [LANES-1:0] error;
-  lane_mask_t slow_slip, fast_slip, short_run, long_run, big_error, bad_error;
+  lane_mask_t slow_slip, fast_slip, short_run, long_run, big_error, poor_error;
   error_t slip_level, lock_level;
 
   assign held = hold_req_i | prev_hold_q;
@@ -83,8 +83,8 @@ module sw_tl_detector
         error[lane] = -error_t'(crossing);
       end
 
-      big_error[lane] = toggled[lane] && (error[lane] > slip_level || error[lane] < -slip_level);
-      bad_error[lane] = toggled[lane] && (error[lane] > lock_level || error[lane] < -lock_level);
+      big_error[lane]  = toggled[lane] && (error[lane] > slip_level || error[lane] < -slip_level);
+      poor_error[lane] = toggled[lane] && (error[lane] > lock_level || error[lane] < -lock_level);
     end
   end
 
@@ -156,11 +156,11 @@ module sw_tl_detector
     meas_d.slow_slips = CNT3_W'($countones(slow_slip));
     meas_d.fast_slips = CNT3_W'($countones(fast_slip));
     meas_d.big_errors = CNT3_W'($countones(big_error));
-    meas_d.good = (toggled != '0) && (bad_error == '0);
+    meas_d.poor_errors = CNT3_W'($countones(poor_error));
     meas_d.sync_found = sync_i.valid;
     meas_d.sync_first = sync_i.first;
     meas_d.sync_distance = sync_i.distance;
-    meas_d.sync_missed = sync_missed_i;
+    meas_d.frame_lost = frame_lost_i;
     if (!word_i) meas_d = '0;
   end
 

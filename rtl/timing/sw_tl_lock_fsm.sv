@@ -2,6 +2,8 @@
 // It moves through FREQ_ACQ, PHASE_ACQ and TRACK on per-word evidence, enters HOLD on
 // every freeze request and remembers the state it came from, so a short defect during
 // acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
+// Lock and loss of lock are decided on windows of words rather than single words, so a
+// noisy but locked loop still reaches TRACK and one that keeps slipping never does.
 
 `include "sw_assert.svh"
 
@@ -9,35 +11,35 @@ module sw_tl_lock_fsm
   import sw_pkg::*;
   import sw_tl_pkg::*;
 (
-    input  logic                   clk_i,
+    input  logic                     clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_ni,
+    input  logic                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                   clear_i,
-    input  logic                   restart_i,
-    input  logic                   word_i,
-    input  logic                   hold_req_i,
-    input  logic                   quiet_i,
-    input  logic                   good_i,
-    input  logic                   any_transition_i,
-    input  logic        [CNT3_W:0] loss_events_i,
-    input  logic        [CNT3_W:0] track_events_i,
-    input  logic                   sync_found_i,
-    input  logic                   sync_missed_i,
-    input  logic        [     7:0] freq_lock_words_i,
-    input  logic        [     7:0] phase_lock_words_i,
-    input  logic        [     7:0] loss_viol_limit_i,
-    input  logic        [     7:0] loss_window_i,
-    input  logic        [     3:0] miss_limit_i,
-    input  logic        [    15:0] hold_limit_i,
-    output lock_state_e            state_o,
-    output lock_state_e            state_next_o,
-    output logic                   held_o,
-    output logic                   hold_entry_o,
-    output logic                   lock_acquired_o,
-    output logic                   lock_lost_o,
-    output logic                   hold_expired_o
+    input  logic                     clear_i,
+    input  logic                     restart_i,
+    input  logic                     word_i,
+    input  logic                     hold_req_i,
+    input  logic                     quiet_i,
+    input  logic        [CNT3_W-1:0] transitions_i,
+    input  logic        [CNT3_W-1:0] poor_errors_i,
+    input  logic        [CNT3_W-1:0] big_errors_i,
+    input  logic        [  CNT3_W:0] violations_i,
+    input  logic        [CNT3_W-1:0] slow_slips_i,
+    input  logic        [CNT3_W-1:0] fast_slips_i,
+    input  logic                     frame_lost_i,
+    input  logic        [       7:0] freq_lock_words_i,
+    input  logic        [       7:0] phase_lock_words_i,
+    input  logic        [       7:0] loss_viol_limit_i,
+    input  logic        [       7:0] loss_window_i,
+    input  logic        [      15:0] hold_limit_i,
+    output lock_state_e              state_o,
+    output lock_state_e              state_next_o,
+    output logic                     held_o,
+    output logic                     hold_entry_o,
+    output logic                     lock_acquired_o,
+    output logic                     lock_lost_o,
+    output logic                     hold_expired_o
 );
 
   localparam logic [HOLD_BITS_W-1:0] BITS_PER_WORD = HOLD_BITS_W'(LANES);
@@ -49,7 +51,10 @@ module sw_tl_lock_fsm
   logic [7:0] lock_q, lock_d;
   logic [7:0] loss_q, loss_d;
   logic [7:0] window_q, window_d;
-  logic [3:0] miss_q, miss_d;
+  logic signed [BALANCE_W-1:0] lock_balance_q, lock_balance_d;
+  logic signed [BALANCE_W-1:0] slip_balance_q, slip_balance_d;
+  logic signed [BALANCE_W-1:0] phase_balance_q, phase_balance_d;
+  logic [4:0] settle_q, settle_d;
   logic acquired_q, acquired_d;
   logic lost_q, lost_d;
   logic expired_q, expired_d;
@@ -58,9 +63,11 @@ module sw_tl_lock_fsm
   logic held;
   logic [HOLD_BITS_W:0] hold_bits_next;
   logic [8:0] quiet_next, lock_next, loss_next, window_next;
-  logic [4:0] miss_next;
   logic [7:0] quiet_sat, lock_sat, loss_sat, window_sat;
-  logic [3:0] miss_sat;
+  logic signed [BALANCE_W-1:0] lock_balance_next, slip_balance_next, phase_balance_next;
+  logic lock_pass;
+  logic settled;
+  logic phase_lost;
 
   assign in_hold = (state_q == LOCK_HOLD) || (state_q == LOCK_HOLD_EXPIRED);
   assign held = in_hold || hold_req_i;
@@ -69,32 +76,28 @@ module sw_tl_lock_fsm
   // Counter candidates
   always_comb begin
     quiet_next = quiet_i ? {1'b0, quiet_q} + 9'd1 : 9'd0;
-    if (!any_transition_i) begin
-      lock_next = {1'b0, lock_q};
-    end else if (good_i) begin
-      lock_next = {1'b0, lock_q} + 9'd1;
-    end else begin
-      lock_next = 9'd0;
-    end
-    if (state_q == LOCK_TRACK) begin
-      loss_next = {1'b0, loss_q} + 9'(track_events_i);
-    end else begin
-      loss_next = {1'b0, loss_q} + 9'(loss_events_i);
-    end
+    lock_next = {1'b0, lock_q} + 9'd1;
+    loss_next = {1'b0, loss_q} + 9'(violations_i);
     window_next = {1'b0, window_q} + 9'd1;
-    if (sync_found_i) begin
-      miss_next = 5'd0;
-    end else if (sync_missed_i) begin
-      miss_next = {1'b0, miss_q} + 5'd1;
-    end else begin
-      miss_next = {1'b0, miss_q};
-    end
 
-    quiet_sat  = quiet_next[8] ? 8'hFF : quiet_next[7:0];
-    lock_sat   = lock_next[8] ? 8'hFF : lock_next[7:0];
-    loss_sat   = loss_next[8] ? 8'hFF : loss_next[7:0];
+    quiet_sat = quiet_next[8] ? 8'hFF : quiet_next[7:0];
+    lock_sat = lock_next[8] ? 8'hFF : lock_next[7:0];
+    loss_sat = loss_next[8] ? 8'hFF : loss_next[7:0];
     window_sat = window_next[8] ? 8'hFF : window_next[7:0];
-    miss_sat   = miss_next[4] ? 4'hF : miss_next[3:0];
+  end
+
+  // Window balances, one step per transition
+  always_comb begin
+    lock_balance_next = lock_balance_q + $signed(BALANCE_W'({poor_errors_i, 1'b0})) -
+        $signed(BALANCE_W'(transitions_i));
+    slip_balance_next = slip_balance_q + $signed(BALANCE_W'(slow_slips_i)) -
+        $signed(BALANCE_W'(fast_slips_i));
+    phase_balance_next = phase_balance_q + $signed(BALANCE_W'({big_errors_i, 1'b0})) -
+        $signed(BALANCE_W'(transitions_i));
+    lock_pass = lock_balance_next <= 0 && slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
+        slip_balance_next >= -BALANCE_W'(LOCK_SLIP_LIMIT);
+    phase_lost = window_sat >= loss_window_i && phase_balance_next > 0;
+    settled = settle_q == 5'(TRACK_SETTLE_WORDS);
   end
 
   // Transitions
@@ -106,7 +109,10 @@ module sw_tl_lock_fsm
     lock_d = lock_q;
     loss_d = loss_q;
     window_d = window_q;
-    miss_d = miss_q;
+    lock_balance_d = lock_balance_q;
+    slip_balance_d = slip_balance_q;
+    phase_balance_d = phase_balance_q;
+    settle_d = settle_q;
     acquired_d = 1'b0;
     lost_d = 1'b0;
     expired_d = 1'b0;
@@ -140,21 +146,29 @@ module sw_tl_lock_fsm
             quiet_d = quiet_sat;
             if (quiet_sat >= freq_lock_words_i) state_d = LOCK_PHASE_ACQ;
           end else if (state_q == LOCK_PHASE_ACQ) begin
-            lock_d   = lock_sat;
-            loss_d   = loss_sat;
+            lock_d = lock_sat;
+            loss_d = loss_sat;
             window_d = window_sat;
+            lock_balance_d = lock_balance_next;
+            slip_balance_d = slip_balance_next;
             if (loss_sat > loss_viol_limit_i) begin
               state_d = LOCK_FREQ_ACQ;
             end else if (lock_sat >= phase_lock_words_i) begin
-              state_d = LOCK_TRACK;
-              acquired_d = 1'b1;
+              if (lock_pass) begin
+                state_d = LOCK_TRACK;
+                acquired_d = 1'b1;
+              end else begin
+                lock_d = '0;
+                lock_balance_d = '0;
+                slip_balance_d = '0;
+              end
             end
           end else begin
-            loss_d   = loss_sat;
+            loss_d = loss_sat;
             window_d = window_sat;
-            miss_d   = miss_sat;
-            if (loss_sat > loss_viol_limit_i || (miss_limit_i != '0 &&
-                                                 miss_sat >= miss_limit_i)) begin
+            phase_balance_d = phase_balance_next;
+            settle_d = settled ? settle_q : settle_q + 5'd1;
+            if (loss_sat > loss_viol_limit_i || phase_lost || (frame_lost_i && settled)) begin
               state_d = LOCK_FREQ_ACQ;
               lost_d  = 1'b1;
             end
@@ -164,14 +178,18 @@ module sw_tl_lock_fsm
 
       // Counters restart on held words and state changes
       if (held || state_d != state_q) begin
-        quiet_d  = '0;
-        lock_d   = '0;
-        loss_d   = '0;
+        quiet_d = '0;
+        lock_d = '0;
+        loss_d = '0;
         window_d = '0;
-        miss_d   = '0;
+        lock_balance_d = '0;
+        slip_balance_d = '0;
+        phase_balance_d = '0;
+        settle_d = '0;
       end else if (window_d >= loss_window_i) begin
         window_d = '0;
-        loss_d   = '0;
+        loss_d = '0;
+        phase_balance_d = '0;
       end
     end
 
@@ -183,7 +201,10 @@ module sw_tl_lock_fsm
       lock_d = '0;
       loss_d = '0;
       window_d = '0;
-      miss_d = '0;
+      lock_balance_d = '0;
+      slip_balance_d = '0;
+      phase_balance_d = '0;
+      settle_d = '0;
     end
   end
 
@@ -196,7 +217,10 @@ module sw_tl_lock_fsm
       lock_q <= '0;
       loss_q <= '0;
       window_q <= '0;
-      miss_q <= '0;
+      lock_balance_q <= '0;
+      slip_balance_q <= '0;
+      phase_balance_q <= '0;
+      settle_q <= '0;
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
@@ -208,7 +232,10 @@ module sw_tl_lock_fsm
       lock_q <= '0;
       loss_q <= '0;
       window_q <= '0;
-      miss_q <= '0;
+      lock_balance_q <= '0;
+      slip_balance_q <= '0;
+      phase_balance_q <= '0;
+      settle_q <= '0;
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
@@ -220,7 +247,10 @@ module sw_tl_lock_fsm
       lock_q <= lock_d;
       loss_q <= loss_d;
       window_q <= window_d;
-      miss_q <= miss_d;
+      lock_balance_q <= lock_balance_d;
+      slip_balance_q <= slip_balance_d;
+      phase_balance_q <= phase_balance_d;
+      settle_q <= settle_d;
       acquired_q <= acquired_d;
       lost_q <= lost_d;
       expired_q <= expired_d;
@@ -270,6 +300,11 @@ module sw_tl_lock_fsm
              (state_q == LOCK_HOLD && state_d == LOCK_TRACK) |-> entered_from_q == LOCK_TRACK)
   `SW_ASSERT(ExpiredNeverTrack_A, state_q == LOCK_HOLD_EXPIRED |-> state_d != LOCK_TRACK)
   `SW_ASSERT_KNOWN(StateKnown_A, state_q)
+  // A window sums at most 255 words of four transitions
+  `SW_ASSERT(LockBalanceRange_A, lock_balance_q >= -1020 && lock_balance_q <= 1020)
+  `SW_ASSERT(SlipBalanceRange_A, slip_balance_q >= -1020 && slip_balance_q <= 1020)
+  `SW_ASSERT(PhaseBalanceRange_A, phase_balance_q >= -1020 && phase_balance_q <= 1020)
+  `SW_ASSERT(SettleRange_A, settle_q <= 5'(TRACK_SETTLE_WORDS))
 `endif
 
 endmodule

@@ -17,13 +17,15 @@ package sw_tl_pkg;
   localparam int DIST_W = INDEX_W + 1;
   localparam int HOLD_COPY_WORDS = 16;
   localparam int RUN_LEN_W = 5;
+  localparam int BALANCE_W = 11;
+  localparam int LOCK_SLIP_LIMIT = 2;
+  localparam int TRACK_SETTLE_WORDS = 16;
 
   // Working copy of the mode fields the loop uses
   typedef struct packed {
     tl_cfg_t tl;
     target_e target;
     logic [15:0] frame_len;
-    logic [3:0] miss_limit;
   } tl_work_t;
 
   // One processed decision word, from the detector stage to the filter and state machine
@@ -38,11 +40,11 @@ package sw_tl_pkg;
     logic [CNT3_W-1:0] slow_slips;
     logic [CNT3_W-1:0] fast_slips;
     logic [CNT3_W-1:0] big_errors;
-    logic good;
+    logic [CNT3_W-1:0] poor_errors;
     logic sync_found;
     logic sync_first;
     logic [INDEX_W-1:0] sync_distance;
-    logic sync_missed;
+    logic frame_lost;
   } tl_meas_t;
 
 endpackage

@@ -178,7 +178,7 @@ module sw_prml_top
       .cfg_pending_i   (cfg_pending),
       .decision_i      (decision_word),
       .sync_i          (sync_event),
-      .sync_missed_i   (sync_inserted),
+      .frame_lost_i    (frame_lost),
       .hold_req_i      (1'b0),
       .nco_ctrl_o      (nco_ctrl),
       .lock_state_o    (lock_state),

@@ -12,6 +12,8 @@ from sw_model.words import DecisionWord, SwitchTag, SyncEvent  # noqa: E402
 
 FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
 HOLD_COPY_WORDS = 16
+LOCK_SLIP_LIMIT = 2
+TRACK_SETTLE_WORDS = 16
 
 # Mode-entry word offsets and field positions, as in the register map
 MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2 = 18, 20, 21, 22
@@ -44,7 +46,7 @@ def fields(words):
         hold_limit=f(MW_TL_HOLD, 0, 16), frame_recip=f(MW_TL_HOLD, 16, 16),
         loss_viol_limit=f(MW_TL_LOSS, 0, 8), loss_window=f(MW_TL_LOSS, 8, 8),
         loss_phase_level=f(MW_TL_LOSS, 16, 8),
-        miss_limit=f(MW_FRAMER_CTRL, 24, 4), frame_len=f(MW_FRAME_LEN, 0, 16),
+        frame_len=f(MW_FRAME_LEN, 0, 16),
     )
 
 
@@ -60,7 +62,7 @@ class TimingLoop:
     def reset(self):
         self.work = dict(ZERO_CFG)
         self.pending_sync = None
-        self.pending_miss = False
+        self.pending_lost = False
         # detector trackers
         self.prev_ok = False
         self.prev_bit = 0
@@ -75,7 +77,8 @@ class TimingLoop:
         self.state = FA
         self.stored = FA
         self.hold_bits = 0
-        self.quiet = self.lock = self.loss = self.window = self.miss = 0
+        self.quiet = self.lock = self.loss = self.window = 0
+        self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
         # filter
         self.integ = 0
         self.fd1_acc = 0
@@ -92,14 +95,15 @@ class TimingLoop:
         self.state = FA
         self.stored = FA
         self.hold_bits = 0
-        self.quiet = self.lock = self.loss = self.window = self.miss = 0
+        self.quiet = self.lock = self.loss = self.window = 0
+        self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
         self.prev_ok = self.last_ok = self.run_ok = False
         self.prev_bit = self.prev_mid = self.last_error = self.last_raw = self.run_len = 0
         self.fd1_acc = self.fd1_count = 0
         self.stages = [None, None, None]
         self.primed = False
         self.pending_sync = None
-        self.pending_miss = False
+        self.pending_lost = False
 
     # Detector stage
     def measure(self, word, cfg, held):
@@ -149,8 +153,8 @@ class TimingLoop:
             hold_req=word['hold_req'], error_sum=sum(errors), transitions=len(errors),
             short=short, long=long, slow=slow, fast=fast,
             big=sum(abs(e) > level for e in errors),
-            good=len(errors) > 0 and all(abs(e) <= cfg['phase_lock_level'] for e in errors),
-            sync=word['sync'], miss=word['miss'])
+            bad=sum(abs(e) > cfg['phase_lock_level'] for e in errors),
+            sync=word['sync'], lost=word['lost'])
 
     # Filter and state machine stage
     def update(self, m, cfg):
@@ -206,7 +210,9 @@ class TimingLoop:
         # state machine
         nxt = s
         acquired = lost = expired = 0
-        quiet, lock, loss, window, miss = self.quiet, self.lock, self.loss, self.window, self.miss
+        quiet, lock, loss, window = self.quiet, self.lock, self.loss, self.window
+        lock_balance, slip_balance = self.lock_balance, self.slip_balance
+        phase_balance, settle = self.phase_balance, self.settle
         if s == HOLD:
             if not m['hold_req']:
                 nxt = self.stored
@@ -227,23 +233,26 @@ class TimingLoop:
             if quiet >= cfg['freq_lock_words']:
                 nxt = PA
         else:
-            events = m['short'] + m['long'] + (m['big'] if s == TR else 0)
-            loss = min(loss + events, 255)
+            loss = min(loss + m['short'] + m['long'], 255)
             window = min(window + 1, 255)
             if s == PA:
-                if m['transitions']:
-                    lock = min(lock + 1, 255) if m['good'] else 0
+                lock = min(lock + 1, 255)
+                lock_balance += 2 * m['bad'] - m['transitions']
+                slip_balance += m['slow'] - m['fast']
                 if loss > cfg['loss_viol_limit']:
                     nxt = FA
                 elif lock >= cfg['phase_lock_words']:
-                    nxt = TR
-                    acquired = 1
+                    if lock_balance <= 0 and abs(slip_balance) <= LOCK_SLIP_LIMIT:
+                        nxt = TR
+                        acquired = 1
+                    else:
+                        lock = lock_balance = slip_balance = 0
             else:
-                if sync is not None:
-                    miss = 0
-                elif m['miss']:
-                    miss = min(miss + 1, 15)
-                if loss > cfg['loss_viol_limit'] or (cfg['miss_limit'] and miss >= cfg['miss_limit']):
+                phase_balance += 2 * m['big'] - m['transitions']
+                settled = settle >= TRACK_SETTLE_WORDS
+                settle = min(settle + 1, TRACK_SETTLE_WORDS)
+                phase_lost = window >= cfg['loss_window'] and phase_balance > 0
+                if loss > cfg['loss_viol_limit'] or phase_lost or (m['lost'] and settled):
                     nxt = FA
                     lost = 1
 
@@ -255,10 +264,13 @@ class TimingLoop:
             self.fd1_count += 1
 
         if held or nxt != s:
-            quiet = lock = loss = window = miss = 0
+            quiet = lock = loss = window = 0
+            lock_balance = slip_balance = phase_balance = settle = 0
         elif window >= cfg['loss_window']:
-            window = loss = 0
-        self.quiet, self.lock, self.loss, self.window, self.miss = quiet, lock, loss, window, miss
+            window = loss = phase_balance = 0
+        self.quiet, self.lock, self.loss, self.window = quiet, lock, loss, window
+        self.lock_balance, self.slip_balance = lock_balance, slip_balance
+        self.phase_balance, self.settle = phase_balance, settle
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
@@ -284,16 +296,16 @@ class TimingLoop:
         if word:
             cfg = pending if c['tag'] else self.work
             sync = c['sync'] if c['sync'] is not None else self.pending_sync
-            miss = c['miss'] or self.pending_miss
+            lost = c['lost'] or self.pending_lost
             held = self.state in (HOLD, HE) or c['hold_req']
-            w = dict(c, sync=sync, miss=miss)
+            w = dict(c, sync=sync, lost=lost)
             self.meas = self.measure(w, cfg, held)
-            self.pending_sync, self.pending_miss = None, False
+            self.pending_sync, self.pending_lost = None, False
         elif not c['switch_now']:
             if c['sync'] is not None:
                 self.pending_sync = c['sync']
-            if c['miss']:
-                self.pending_miss = True
+            if c['lost']:
+                self.pending_lost = True
 
         if c['load_active']:
             self.work = dict(active)
@@ -307,7 +319,7 @@ class TimingLoop:
 
 # Stimulus
 def idle(**kw):
-    c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, miss=0, valid=0, tag=0,
+    c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, lost=0, valid=0, tag=0,
              raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4)
     c.update(kw)
     return c
@@ -338,13 +350,25 @@ class Stream:
         mid = [self.rng.randint(error - spread, error + spread) * (1 if b else -1) for b in bits]
         return idle(valid=1, raw=raw, bits=bits, sample=sample, mid=mid, **kw)
 
+    def edge(self, error, **kw):
+        """A word with one transition, into lane 2, whose phase error is exactly error."""
+        old = self.bit
+        new = old ^ 1
+        bits = [old, old, new, new]
+        sample = [8 if b else -8 for b in bits]
+        sample[2] = error if new else -error
+        mid = list(sample)
+        self.bit = new
+        self.left = self.rng.randint(max(self.run_min - 2, 1), self.run_max - 2)
+        return idle(valid=1, raw=list(bits), bits=bits, sample=sample, mid=mid, **kw)
+
 
 def base_words(**over):
     """Register words of a small, fast-moving configuration for directed tests."""
     f = dict(target=1, kp_acq=6, ki_acq=4, kp_track=5, ki_track=2, run_min=3, run_max=11,
              fd1_shift=10, fd1_window=4, fd2_range=40, fd2_shift=0, freq_lock_words=6,
              phase_lock_level=40, phase_lock_words=5, hold_limit=40, frame_recip=17368,
-             loss_viol_limit=3, loss_window=16, loss_phase_level=90, miss_limit=2, frame_len=1932)
+             loss_viol_limit=3, loss_window=16, loss_phase_level=90, frame_len=1932)
     f.update(over)
     return {
         MW_DETECT_CTRL: f['target'],
@@ -354,7 +378,6 @@ def base_words(**over):
         MW_TL_LOCK: f['freq_lock_words'] | f['phase_lock_level'] << 8 | f['phase_lock_words'] << 16,
         MW_TL_HOLD: f['hold_limit'] | f['frame_recip'] << 16,
         MW_TL_LOSS: f['loss_viol_limit'] | f['loss_window'] << 8 | f['loss_phase_level'] << 16,
-        MW_FRAMER_CTRL: f['miss_limit'] << 24,
         MW_FRAME_LEN: f['frame_len'],
     }
 
@@ -433,12 +456,43 @@ def case_loss(s):
     to_track(s)
     s.words(10, violation=True)       # violations lose lock
     to_track(s)
-    s.words(12, error=140, spread=10)  # large phase errors lose lock
+    s.words(20, error=140, spread=10)  # large phase errors lose lock
     to_track(s)
-    for _ in range(3):                # missed syncs lose lock
-        s.words(5)
-        s.add(idle(miss=1))
+    s.words(5)
+    s.add(idle(lost=1))               # too soon after TRACK entry, ignored
+    s.words(20)
+    s.add(idle(lost=1))               # a frame loss in TRACK loses lock
+    s.words(12)
+    s.add(idle(lost=1))               # ignored outside TRACK
     s.words(10)
+
+
+def case_lock(s):
+    s.start(base_words(phase_lock_level=40, phase_lock_words=16, loss_window=16,
+                       loss_viol_limit=8))
+    s.words(6)                        # quiet words end FREQ_ACQ
+    edges = lambda errors: [s.add(s.stream.edge(e)) for e in errors]
+    edges([50] * 9 + [10] * 7)        # one bad transition too many
+    edges([50] * 8 + [10] * 8)        # half bad and half good passes
+    edges([8] * 16)
+    edges([95] * 8 + [6] * 8)         # loss window at the limit
+    edges([95] * 9 + [6] * 7)         # one big error too many loses lock
+    s.words(6)
+    edges([100, -100, 5] * 3 + [5] * 7)   # three slow slips fail the window
+    edges([100, -100, 5] * 2 + [5] * 10)  # two are allowed
+    edges([-100, 100, 5] * 2 + [5] * 10)
+    s.words(30)
+
+
+def case_slip(s):
+    s.start(base_words(fd1_window=2, freq_lock_words=40, loss_phase_level=90))
+    s.words(3)
+    edges = lambda errors: [s.add(s.stream.edge(e)) for e in errors]
+    edges([100, -90, 5, 100, -90, 5])   # at the slip level, no slip
+    edges([-100, 90, 5, -100, 90, 5])
+    edges([100, -91, 5, -100, 91, 5])   # just past it, one slip each way
+    edges([91, -91, -91, 91, 90, -91])
+    s.words(6)
 
 
 def case_fd2(s):
@@ -482,15 +536,20 @@ def case_random(s, count=20000):
     s.start(active, base_words(kp_acq=9, ki_acq=6, hold_limit=16, target=0, fd2_shift=1))
     s.stream = Stream(rng, 2, 9)
     hold = 0
-    for _ in range(count):
+    last_sync = -100
+    for clock in range(count):
         r = rng.random()
         if r < 0.02:
             hold ^= 1
         kw = {}
         if rng.random() < 0.01:
-            kw['sync'] = dict(distance=rng.randint(1900, 1960), first=int(rng.random() < 0.1))
+            sync = dict(distance=rng.randint(1900, 1960), first=int(rng.random() < 0.1))
+            # the framer reports at most one sync per frame, so two never wait together
+            if clock - last_sync >= 16:
+                kw['sync'] = sync
+                last_sync = clock
         if rng.random() < 0.005:
-            kw['miss'] = 1
+            kw['lost'] = 1
         special = rng.random()
         if special < 0.002:
             kw['switch_now'] = 1
@@ -510,7 +569,7 @@ def case_random(s, count=20000):
 
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
-             fd2=case_fd2, switch=case_switch, random=case_random)
+             lock=case_lock, slip=case_slip, fd2=case_fd2, switch=case_switch, random=case_random)
 
 
 class ProjectModel:
@@ -527,8 +586,8 @@ class ProjectModel:
         unit.set_pending(regs.decode([pending_words.get(w, 0) for w in range(64)]))
         if c['sync'] is not None:
             unit.sync(t, SyncEvent(valid=1, distance=c['sync']['distance'], first=c['sync']['first']))
-        if c['miss']:
-            unit.sync_missed(t)
+        if c['lost']:
+            unit.frame_lost(t)
         if c['soft']:
             unit.soft_reset(t)
             self.cut.add(t + 1)
@@ -580,7 +639,7 @@ def render(script):
             "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {}".format(
                 c['soft'], c['load_active'], c['switch_now'], c['hold_req'],
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
-                c['miss'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
+                c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
                 lanes(c['sample']), lanes(c['mid'])))
         expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,

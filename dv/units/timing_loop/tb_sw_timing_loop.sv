@@ -14,7 +14,7 @@ module tb_sw_timing_loop;
   mode_cfg_t cfg_active, cfg_pending;
   decision_word_t decision;
   sync_event_t sync;
-  logic sync_missed;
+  logic frame_lost;
   logic hold_req;
   nco_ctrl_t nco_ctrl;
   lock_state_e lock_state;
@@ -30,7 +30,7 @@ module tb_sw_timing_loop;
       .cfg_pending_i  (cfg_pending),
       .decision_i     (decision),
       .sync_i         (sync),
-      .sync_missed_i  (sync_missed),
+      .frame_lost_i   (frame_lost),
       .hold_req_i     (hold_req),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
@@ -63,7 +63,7 @@ module tb_sw_timing_loop;
     mode_ctrl = '0;
     decision = '0;
     sync = '0;
-    sync_missed = 1'b0;
+    frame_lost = 1'b0;
     hold_req = 1'b0;
   endtask
 
@@ -71,7 +71,7 @@ module tb_sw_timing_loop;
     string kind;
     int entry, word, count;
     logic [31:0] value;
-    logic [3:0] f_soft, f_load, f_switch, f_hold, f_sync, f_first, f_miss, f_valid, f_tag;
+    logic [3:0] f_soft, f_load, f_switch, f_hold, f_sync, f_first, f_lost, f_valid, f_tag;
     logic [3:0] f_raw, f_bits;
     logic [15:0] f_distance;
     logic [9:0] f_sample[4], f_mid[4];
@@ -130,7 +130,7 @@ module tb_sw_timing_loop;
           f_sync,
           f_first,
           f_distance,
-          f_miss,
+          f_lost,
           f_valid,
           f_tag,
           f_raw,
@@ -159,7 +159,7 @@ module tb_sw_timing_loop;
       sync.valid = f_sync[0];
       sync.first = f_first[0];
       sync.distance = f_distance;
-      sync_missed = f_miss[0];
+      frame_lost = f_lost[0];
       decision = '0;
       decision.valid = f_valid[0];
       decision.tag.active = f_tag[0];
