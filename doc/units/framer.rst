@@ -1,0 +1,612 @@
+Sync, framer and output packer
+==============================
+
+The framer turns the decided NRZ levels into channel transitions, looks for the sync
+pattern in every bit position, tracks the frame structure once the timing loop is in
+TRACK, and packs the transitions into 32-bit output words for the output FIFO. It never
+stalls. Every input bit leaves in exactly one output word, except the surplus bits that a
+late slip drops, and the filled bits of an early slip are added as erased zeros.
+
+We make every framing decision at the front of the unit, where the correlators see a sync
+as soon as its last transition arrives, and we apply the decisions at the back, after a
+word-gated delay line of 72 words. The delay line is long enough that a decision about a
+bit always reaches the back before the bit does, even when the framer has to wait for the
+end of a 255-bit window to know whether a sync was late or missing. The front hands each
+decision to the back as a boundary record, and the back marks each bit as kept, dropped,
+the last bit of a packet or the first bit of a packet. The packer then cuts packets into
+words.
+
+The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_framer.f``.
+Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
+correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
+``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_packer`` (bit queue and
+word former), and the shared ``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active``, ``switch_now``, ``frame_switch_armed`` and ``pending_mode`` are used
+   * - ``cfg_active_i``, ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - decoded entries, only the ``framer`` fields are used
+   * - ``detect_i``
+     - in
+     - ``detect_word_t``
+     - NRZ levels, erasures, index of lane 0 and switch tag
+   * - ``lock_state_i``
+     - in
+     - ``lock_state_e``
+     - timing loop state
+   * - ``nco_index_i``
+     - in
+     - 16
+     - index of the next bit the NCO will produce
+   * - ``switch_req_o``
+     - out
+     - ``switch_req_t``
+     - frame-boundary switch request, held until acknowledged
+   * - ``switch_ack_i``
+     - in
+     - 1
+     - the interpolator took the request
+   * - ``out_valid_o``
+     - out
+     - 1
+     - an output word is on ``out_word_o``, at most one per clock
+   * - ``out_word_o``
+     - out
+     - ``out_word_t``
+     - output word for the FIFO
+   * - ``sync_o``
+     - out
+     - ``sync_event_t``
+     - sync event for the timing loop, one clock per event
+   * - ``frame_locked_o``
+     - out
+     - 1
+     - level, the framer is framed
+   * - ``sync_found_o``
+     - out
+     - 1
+     - pulse, a sync was accepted in TRACK
+   * - ``sync_inserted_o``
+     - out
+     - 1
+     - pulse, the flywheel inserted a missed sync
+   * - ``frame_lost_o``
+     - out
+     - 1
+     - pulse, frame lock was dropped
+   * - ``slip_o``
+     - out
+     - 1
+     - pulse, a sync was accepted off its expected position
+   * - ``switch_done_o``
+     - out
+     - 1
+     - pulse, the tagged word of a frame-boundary switch left the framer
+
+Mode fields
+-----------
+
+The framer uses these fields of ``framer_cfg_t``. Each is held in a working copy, as
+described under "Mode switching" below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Use
+   * - ``pattern``
+     - 32
+     - sync transitions, bit 0 is the first transmitted transition of the sync
+   * - ``mask``
+     - 32
+     - bit j set means transition j of the sync is compared
+   * - ``sync_len``
+     - 6
+     - sync length L in transitions. 0 turns the correlators off, and values above 32
+       act as 32.
+   * - ``tolerance``
+     - 4
+     - largest Hamming distance that still matches
+   * - ``window``
+     - 8
+     - w, bits either side of the expected sync start where a sync is accepted
+   * - ``miss_limit``
+     - 4
+     - consecutive missed syncs that drop frame lock, 0 means never
+   * - ``frame_len``
+     - 16
+     - frame length in bits, from one sync start to the next
+
+The mode table must keep ``frame_len`` at least ``2 * window + 128``. Every supported
+format meets this with room to spare (the shortest frame is 588 bits). The unit does not
+check the rule, and framing with shorter frames is not specified.
+
+For example, the CD frame sync is the transition sequence ``1 0000000000 1 0000000000 1 0``
+(24 bits). It is programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
+``sync_len`` = 24.
+
+Bit indices
+-----------
+
+Lane j of an input word holds bit ``n = index + j``. All index arithmetic is modulo 2^16.
+Below, ``sd(a, b)`` is ``(a - b) mod 2^16`` read as a 16-bit two's complement number, so
+``sd(a, b) >= 0`` means a is at or after b.
+
+Words are accepted in every clock in which ``detect_i.valid`` is high, ``soft_rst_i`` is
+low and ``mode_ctrl_i.switch_now`` is low. Bubbles advance nothing. The unit expects
+consecutive accepted words to carry consecutive indices (``index`` grows by 4), which the
+compactor guarantees.
+
+Transitions
+-----------
+
+The framer keeps the level and erasure of the last bit it saw, ``b_prev`` and ``e_prev``,
+which reset to 0 and 1. For an accepted word with levels b[j] and erasures e[j]::
+
+    t[0] = b[0] xor b_prev        te[0] = e[0] or e_prev
+    t[j] = b[j] xor b[j-1]        te[j] = e[j] or e[j-1]      (j = 1, 2, 3)
+    b_prev := b[3]                e_prev := e[3]
+
+So the first transition after a reset or a command switch uses a previous level of 0 and
+is erased. The framer adds no erasure of its own apart from slip fill. Bits from outside
+TRACK arrive already erased from the detector.
+
+Sync correlators
+----------------
+
+There is one correlator per lane. The correlator of lane j asks whether a sync ends at
+bit n = index + j, that is, whether a sync starts at ``s = n - L + 1``. With
+``L = min(sync_len, 32)`` and pattern bit i compared with transition t[s + i]::
+
+    care  = mask & (2^L - 1)
+    dist  = popcount( (pattern xor t[s .. s+L-1]) & care )
+    match = (L != 0) and (dist <= tolerance)
+
+A window that reaches back before the first transition after a reset or command switch
+never matches. Erasures play no part in matching, because every bit outside TRACK is
+erased and acquisition must still find syncs. Because the pattern is made of
+transitions, a sync matches whatever the polarity of the recorded levels.
+
+Sync events
+-----------
+
+The framer samples ``lock_state_i`` in the clock in which a word is accepted and keeps
+that value with the word. A word accepted in any state other than LOCK_TRACK is an
+acquisition word, and a word accepted in LOCK_TRACK is a tracking word.
+
+At most one event per word is reported on ``sync_o``:
+
+- For an acquisition word, the lowest lane with ``match`` gives an event, whatever the
+  framing state. Matches in higher lanes of the same word are not reported.
+- For a tracking word, a sync accepted by the framing rules below gives an event.
+  Inserted syncs give none.
+
+An event carries ``index`` = s of the sync, ``distance`` = ``(s - s_prev) mod 2^16``
+where ``s_prev`` is the index of the previous event, and ``first`` = 1 when there was no
+previous event since the last reset or command switch. Distances wrap after 65,535 bits,
+and the timing loop discards distances outside its capture range.
+
+Framing
+-------
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+The framer is either searching or framed. It starts searching. The rules work on whole
+words in the order below, and inside a word the lowest lane wins. Each lane j has its own
+start ``s_j = index + j - L + 1`` (with the L that applies to that lane).
+
+While searching, the first tracking word with an eligible match starts framing. A match
+in lane j is eligible when there is no guard or ``sd(s_j, G) >= 0`` (the guard G is set
+when frame lock is lost, see below). The framer accepts the lowest eligible lane: the new
+frame starts at ``s_j``, E (the expected start of the next frame) becomes
+``s_j + frame_len``, the miss count becomes 0, ``sync_found_o`` pulses and an event is
+reported.
+
+While framed, lane j of a tracking word is a candidate when it matches and
+``d_j = sd(s_j, E)`` lies in ``[-w, w]``. The lowest candidate is accepted. Its sync
+starts the next frame, E becomes ``s_j + frame_len``, the miss count becomes 0,
+``sync_found_o`` pulses and an event is reported. If ``d_j`` is not 0 the sync is a slip
+and ``slip_o`` pulses. Matches outside the window are ignored.
+
+A framed tracking word without a candidate but with ``sd(s_3, E) >= w`` has seen every
+start in the window, so the sync is missed. The miss count is incremented (saturating at
+15). If ``miss_limit`` is not 0 and the count has reached ``miss_limit``, frame lock is
+lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E grows by
+``frame_len`` and ``sync_inserted_o`` pulses.
+
+Frame lock is lost in two cases: the miss limit above, and any acquisition word while
+framed (the lock left TRACK). The frame in progress still ends at E, with no fill and no
+drop. The framer goes back to searching, sets the guard ``G = E + 8``, clears the miss
+count and pulses ``frame_lost_o``.
+
+The guard is cleared after any word with ``sd(s_3, G) >= 0``. It keeps a new frame from
+starting within 8 bits of the end of the lost one, so the back of the unit never sees two
+packet boundaries in one word.
+
+``frame_locked_o`` is high while framed. The ``frame_len``, ``window`` and
+``miss_limit`` used for a word are those of its working copy (see "Mode switching").
+
+Slips
+~~~~~
+
+A slip keeps every frame exactly ``frame_len`` bits long. The frame that ends at the
+slipped sync is the slipped frame:
+
+- A sync early by ``|d|`` bits (d < 0) ends the slipped frame at its last real bit
+  ``s - 1`` and fills it up to ``frame_len`` with ``|d|`` erased bits (data 0, erasure 1)
+  at its end.
+- A sync late by d bits (d > 0) ends the slipped frame after ``frame_len`` bits, at
+  ``E - 1``, and drops the d surplus bits ``E .. s - 1``.
+
+In both cases the next frame starts at bit 0 of a new word with the slipped sync as its
+first bit. The ``slip`` flag is set on the last word of the slipped frame.
+
+For example, with a 588-bit frame starting at index 1000 (E = 1588) and a window of 8, a
+sync found at 1585 gives a frame of the 585 bits 1000 to 1584 plus 3 fill bits, and the
+next frame starts at 1585. A sync found at 1591 gives the 588 bits 1000 to 1587, bits
+1588 to 1590 are dropped, and the next frame starts at 1591. A sync at 1597 is outside
+the window, so the flywheel inserts a frame start at 1588.
+
+Boundary records
+~~~~~~~~~~~~~~~~
+
+Every framing decision that ends or starts a packet produces one record
+``(X, N, F, slip, framed, found)``. Kept bits before X belong to the old packet, the bits
+``X .. N - 1`` are dropped, F fill bits are added to the old packet, and bit N is the
+first bit of the new packet, which is a frame when ``framed`` is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - X
+     - N
+     - F
+     - slip
+     - framed
+     - found
+   * - framing starts at s
+     - s
+     - s
+     - 0
+     - 0
+     - 1
+     - 1
+   * - sync accepted at d = 0
+     - E
+     - E
+     - 0
+     - 0
+     - 1
+     - 1
+   * - sync accepted at d < 0
+     - s
+     - s
+     - -d
+     - 1
+     - 1
+     - 1
+   * - sync accepted at d > 0
+     - E
+     - s
+     - 0
+     - 1
+     - 1
+     - 1
+   * - sync inserted
+     - E
+     - E
+     - 0
+     - 0
+     - 1
+     - 0
+   * - frame lock lost
+     - E
+     - E
+     - 0
+     - 0
+     - 0
+     - 0
+
+Records are applied in order. At the back, lane j of a word (bit i = index + j) is
+compared with the oldest record that is not yet applied:
+
+- bit i is the last bit of the old packet when ``i = X - 1``,
+- bit i is dropped when ``(i - X) mod 2^16 < (N - X) mod 2^16``,
+- bit i starts the new packet when ``i = N``, and the record is then applied. Later lanes
+  of the same word are not compared with the next record.
+
+When the old packet holds no bit (framing starts on the very first bit after a reset),
+nothing is closed.
+
+Packing
+-------
+
+The packer cuts the kept bits into packets. A packet is a frame or a run of unframed
+bits. The first packet after a reset or a command switch is unframed. Each record closes
+the packet in progress at its last bit, appends F fill bits, and starts the next packet
+at bit N.
+
+Each packet is cut into words of 32 bits from its first bit, bit 0 of a word being the
+earliest. Words are emitted in order, at most one per clock. The last word of a closed
+packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it
+(1 to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other
+word carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words.
+So unframed bits leave as full 32-bit words without flags, and the unframed run ends with
+a short word with ``last`` = 1 when a frame starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``data[p]``, ``user.erase[p]``
+     - transition and its erasure, or 0 and 1 for fill
+   * - ``user.frame_start``
+     - first word of a frame
+   * - ``user.sync_found``
+     - first word of a frame whose record has ``found`` = 1
+   * - ``user.slip``
+     - last word of a packet closed by a record with ``slip`` = 1
+   * - ``user.discontinuity``
+     - first word emitted after a soft reset or a command switch
+   * - ``user.count``
+     - bits in the word, 32 unless ``last``
+   * - ``last``
+     - last word of a closed packet
+
+A frame therefore always holds exactly ``frame_len`` bits, counting fill and not counting
+dropped bits. Its words are ``ceil(frame_len / 32)``, and its last word has ``count =
+frame_len - 32 * (ceil(frame_len / 32) - 1)``. For a 588-bit CD frame that is 19 words,
+the last one with 12 bits.
+
+Mode switching
+--------------
+
+Working copies
+~~~~~~~~~~~~~~
+
+The framer keeps two working copies, both in ``sw_cfg_shadow``. The sync copy
+(``pattern``, ``mask``, ``sync_len``, ``tolerance``) is used by the correlators. The
+frame copy (``window``, ``miss_limit``, ``frame_len``) is used by the framing rules. Both
+load from the active entry on ``load_active`` and from the pending entry on
+``switch_now``. Each loads from the pending entry when the tagged word of a frame-boundary
+switch passes its own stage, and only then. ``load_active`` wins over the other loads.
+
+``load_active`` comes one clock after a reset ends, when no word is in flight. The new
+copies apply to every word accepted from then on.
+
+Switch at bit B
+~~~~~~~~~~~~~~~
+
+The tag marks bit B, at lane ``tag.lane`` of the tagged word. In the tagged word the
+correlators of lanes below ``tag.lane`` use the old sync fields, and lanes ``tag.lane``
+to 3 use the pending entry (the correlator of bit n uses the fields that hold for bit n).
+The framing rules use the pending frame fields for the whole tagged word and every later
+one. The packer has no mode fields, because every frame length is already fixed in its
+records, so it switches at B without any action. ``switch_done_o`` pulses once the tagged
+word has been marked at the back of the delay line.
+
+Request
+~~~~~~~
+
+The request runs in five states. It returns to IDLE on ``rst_ni``, ``soft_rst_i`` and
+``switch_now``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next
+   * - IDLE
+     - none
+     - PREDICT with ``B = E`` when ``frame_switch_armed`` is high and the framer is framed
+   * - PREDICT
+     - one step per clock: if ``(B - nco_index_i) mod 2^16`` is at least
+       ``SWITCH_LEAD_BITS`` and below 2^15, B is final, otherwise B grows by
+       ``frame_len``
+     - IDLE when ``frame_switch_armed`` is low or the framer is searching, otherwise
+       REQUEST once B is final
+   * - REQUEST
+     - ``switch_req_o`` holds ``valid``, B and ``pending_mode``
+     - IDLE when ``frame_switch_armed`` is low, otherwise WAIT_TAG in the clock
+       ``switch_ack_i`` is high
+   * - WAIT_TAG
+     - none
+     - WAIT_DISARM when ``switch_done_o`` pulses
+   * - WAIT_DISARM
+     - none
+     - IDLE when ``frame_switch_armed`` is low
+
+While the framer is searching an armed switch waits in IDLE. WAIT_DISARM keeps the
+still-armed flag of the clock after ``switch_done`` from starting a second request.
+
+A late arm is safe. For example, armed while the front of the framer is at bit 560 of a
+588-bit CD frame, E is only about 28 bits ahead, which is behind the NCO, so PREDICT adds
+one or more frame lengths and the switch happens at a later frame start, never within a
+frame.
+
+Resets and command switch
+-------------------------
+
+``rst_ni``, ``soft_rst_i`` and ``switch_now`` clear the whole datapath of the unit: the
+transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the
+framing state (searching, no guard, no previous event), the pipeline, the delay line,
+the records, the bit queue and the packer. Words in flight are lost. A word presented in
+the clock of ``switch_now`` or while ``soft_rst_i`` is high is ignored.
+
+``soft_rst_i`` and ``switch_now`` set the discontinuity flag, which goes on the next word
+emitted. ``rst_ni`` clears it. The working copies are not touched by ``soft_rst_i``. They
+reset to zero on ``rst_ni`` and load from the active entry on ``load_active``.
+
+Latency
+-------
+
+A latency of n words plus c clocks means that the output for input word k is valid c
+clocks after the clock in which input word k + n arrived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - ``detect_i`` to ``sync_o`` and the framing pulses
+     - 0
+     - 4
+   * - ``detect_i`` to ``out_word_o``
+     - 72
+     - 8
+   * - ``detect_i`` (tagged word) to ``switch_done_o``
+     - 72
+     - 6
+
+The output latency holds for the input word that completes an output word, when the
+packer is not still emitting earlier words. Fill and packet ends can make the packer emit several
+words in a row, at one per clock, and the words after them then leave up to 9 clocks
+later. Because the delay line is word-gated, the last 72 words of a stream stay in the
+unit until more words arrive.
+
+Implementation
+--------------
+
+The front is a pipeline of three clocked stages (transitions, correlator difference,
+popcount and compare) followed by the framing state in ``sw_framer_ctrl``. The popcount
+of each lane is split from the masked XOR by a register to meet 80 MHz. The framing
+word then enters ``sw_word_delay`` with 72 slots and two output clocks. The mark stage
+and the packer queue add one clock each, and the output word is registered.
+
+``sw_framer_mark`` holds up to four records, which is more than the ``frame_len`` rule
+lets the front produce within 72 words, and an assertion checks that it never
+overflows. A record is always made before the first bit it marks reaches the back. The
+worst case is a missed sync with ``w`` = 255 and L = 32, decided ``ceil((w + L) / 4)`` =
+72 words after the word holding E - 1.
+
+``sw_framer_packer`` holds a 64-bit queue of marked bits and a word under construction.
+Each clock it takes up to the next 32 bits, stopping after a last bit, or adds up to 32
+fill bits, and emits at most one word. During a fill of 255 bits it emits 9 words in a
+row while up to 36 new bits wait in the queue.
+
+A trial synthesis of the unit (Yosys with the slow 1.08 V library, then OpenROAD
+buffering and sizing without placement and with a rough wire load) gave about 20,000
+cells, 3,400 of them flops, most in the delay line. Its longest path runs from the
+packer's word position through the take length and the queue shift, at 11.9 ns against
+the 12.5 ns clock. Placed and routed timing has not been run, and this path is the first
+candidate for an extra pipeline stage.
+
+Verification
+------------
+
+Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
+of the rules on this page that steps the framer one word at a time and the packer one
+bit at a time. It will give way to the project model once ``dv/model`` has a framer. The
+script writes, per test, the clock-by-clock stimulus, the two mode entries with the
+expected switch boundary, the expected output words and the expected events. The
+testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
+``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
+It compares every output word, every ``sync_o`` event and framing pulse in order, the
+boundary of the switch request and the number of ``switch_done_o`` pulses. Resets and
+command switches under traffic are placed where no output word is due within two
+clocks, so the words lost to them are exactly those still inside the unit.
+
+``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another). Seeds
+2 to 4 of ``framer_random``, ``framer_slip``, ``framer_acq``, ``framer_reset`` and
+``framer_latearm``, and seeds 2 and 3 of ``framer_short``, were also run and pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Result
+   * - ``framer_tol``
+     - syncs with 0 and 2 errors (tolerance 2) found, 3 errors missed and inserted
+     - pass
+   * - ``framer_polarity``
+     - inverted levels, errors at and beyond the tolerance, soft reset between polarities
+     - pass
+   * - ``framer_flywheel``
+     - single and double misses inserted, three misses losing frame lock, reframing
+       behind the guard
+     - pass
+   * - ``framer_slip``
+     - slips of +1, -1, +8 and -8 with a window of 8, syncs at +9 and -9 ignored
+     - pass
+   * - ``framer_acq``
+     - acquisition events with distances, framing at TRACK, loss when the lock leaves
+       TRACK mid-frame and reframing
+     - pass
+   * - ``framer_defect``
+     - erasures starting inside a sync, and a dropout that wipes part of a sync
+     - pass
+   * - ``framer_bigslip``
+     - window 200, fill of 200 bits and drop of 200 bits, no bubbles
+     - pass
+   * - ``framer_switch``
+     - frame-boundary switch to a 1488-bit frame and another sync pattern at B
+     - pass
+   * - ``framer_latearm``
+     - arming at bit 560 of a 588-bit frame switches at the next predicted frame start
+     - pass
+   * - ``framer_reset``
+     - soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the first two
+       clocks after each reset
+     - pass
+   * - ``framer_random``
+     - 40 frames with random slips, errors, misses, lock drops, defects and 8 % bubbles
+     - pass
+   * - ``framer_short``
+     - 160-bit frames (the shortest the ``frame_len`` rule allows with a window of 16),
+       random slips and misses, so records and packet ends come close together
+     - pass
+
+The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
+which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
+queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
+unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
+output. The working-copy proof is unbounded (k-induction, depth 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Assertion in the RTL
+   * - ``packer``
+     - every kept bit leaves once, in order, at the position its ordinal gives, and
+       fill and unused positions follow the real bits
+     - ``BitsConserved_A`` in ``sw_framer_packer``
+   * - ``framer_shadow``
+     - the working copies change only on ``load_active``, ``switch_now`` or the tagged
+       word at their own stage, and then take the right entry
+     - ``SyncCopyOnlyOnLoad_A``, ``FrameCopyOnlyOnLoad_A``, ``TagTakesPending_A`` in
+       ``sw_framer_copies``

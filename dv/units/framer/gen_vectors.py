@@ -1,0 +1,703 @@
+#!/usr/bin/env python3
+"""Stimulus and expected files for the sw_framer unit tests, from doc/units/framer.rst."""
+
+import argparse
+import copy
+import random
+from collections import deque
+from dataclasses import dataclass, replace
+from pathlib import Path
+
+MASK16 = 0xFFFF
+DELAY_WORDS = 72
+OUT_CLOCKS = 8
+EVENT_CLOCKS = 4
+SWITCH_LEAD_BITS = 128
+GUARD_BITS = 8
+NCO_AHEAD = 80
+FLUSH_MARGIN = 2
+
+
+def signed16(value):
+    value &= MASK16
+    return value - 0x10000 if value & 0x8000 else value
+
+
+# The CD sync alone (0x00400801) matches itself at a shift of 11 within a distance of 1,
+# so the tests use longer patterns with the same first runs.
+@dataclass
+class FramerCfg:
+    pattern: int = 0x24400801
+    mask: int = 0xFFFFFFFF
+    sync_len: int = 32
+    tolerance: int = 2
+    window: int = 8
+    miss_limit: int = 3
+    frame_len: int = 588
+
+    def line(self):
+        return (f"{self.pattern:08x} {self.mask:08x} {self.sync_len:02x} {self.tolerance:x} "
+                f"{self.window:02x} {self.miss_limit:x} {self.frame_len:04x}")
+
+
+CD = FramerCfg()
+DVD = FramerCfg(pattern=0x02244001, mask=0x0FFFFFFF, sync_len=28, tolerance=1, window=12,
+                miss_limit=4, frame_len=1488)
+ZERO = FramerCfg(0, 0, 0, 0, 0, 0, 0)
+
+
+# Reference model, written from the unit page
+
+class Front:
+    """Transitions, correlators and framing rules, one word at a time."""
+
+    def __init__(self):
+        self.sync_copy = ZERO
+        self.frame_copy = ZERO
+        self.flush()
+
+    def flush(self):
+        self.b_prev = 0
+        self.e_prev = 1
+        self.history = [0] * 32
+        self.seen = 0
+        self.framed = False
+        self.expect = 0
+        self.misses = 0
+        self.guard_valid = False
+        self.guard = 0
+        self.have_prev = False
+        self.prev = 0
+
+    @staticmethod
+    def correlate(cfg, window, end_index, seen):
+        length = min(cfg.sync_len, 32)
+        start = (end_index - length + 1) & MASK16
+        if length == 0 or seen < length:
+            return False, start
+        recent = window[len(window) - length:]
+        distance = 0
+        for i in range(length):
+            if (cfg.mask >> i) & 1 and ((cfg.pattern >> i) & 1) != recent[i]:
+                distance += 1
+        return distance <= cfg.tolerance, start
+
+    def word(self, index, bits, erase, tag, track, pending):
+        trans = []
+        trans_erase = []
+        for lane in range(4):
+            previous = self.b_prev if lane == 0 else bits[lane - 1]
+            previous_erase = self.e_prev if lane == 0 else erase[lane - 1]
+            trans.append(bits[lane] ^ previous)
+            trans_erase.append(erase[lane] | previous_erase)
+        self.b_prev = bits[3]
+        self.e_prev = erase[3]
+
+        match = []
+        start = []
+        for lane in range(4):
+            cfg = pending if tag is not None and lane >= tag else self.sync_copy
+            window = self.history + trans[:lane + 1]
+            hit, first = self.correlate(cfg, window, (index + lane) & MASK16,
+                                        self.seen + lane + 1)
+            match.append(hit)
+            start.append(first)
+        self.history = (self.history + trans)[-32:]
+        self.seen += 4
+        if tag is not None:
+            self.sync_copy = pending
+            self.frame_copy = pending
+        frame = self.frame_copy
+
+        events = []
+        record = None
+        if self.guard_valid and signed16(start[3] - self.guard) >= 0:
+            self.guard_valid = False
+        lost = False
+        if not track:
+            if any(match):
+                events.append(("S", start[match.index(True)]))
+            if self.framed:
+                lost = True
+        elif not self.framed:
+            eligible = [match[lane] and (not self.guard_valid
+                                         or signed16(start[lane] - self.guard) >= 0)
+                        for lane in range(4)]
+            if any(eligible):
+                s = start[eligible.index(True)]
+                events += [("S", s), ("F",)]
+                self.framed = True
+                self.expect = (s + frame.frame_len) & MASK16
+                self.misses = 0
+                self.guard_valid = False
+                record = (s, s, 0, 0, 1, 1)
+        else:
+            offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
+            candidate = [match[lane] and -frame.window <= offsets[lane] <= frame.window
+                         for lane in range(4)]
+            if any(candidate):
+                lane = candidate.index(True)
+                s, d = start[lane], offsets[lane]
+                events += [("S", s), ("F",)]
+                if d < 0:
+                    record = (s, s, -d, 1, 1, 1)
+                elif d == 0:
+                    record = (self.expect, s, 0, 0, 1, 1)
+                else:
+                    record = (self.expect, s, 0, 1, 1, 1)
+                if d != 0:
+                    events.append(("P",))
+                self.expect = (s + frame.frame_len) & MASK16
+                self.misses = 0
+            elif offsets[3] >= frame.window:
+                self.misses = min(self.misses + 1, 15)
+                if frame.miss_limit != 0 and self.misses >= frame.miss_limit:
+                    lost = True
+                else:
+                    events.append(("I",))
+                    record = (self.expect, self.expect, 0, 0, 1, 0)
+                    self.expect = (self.expect + frame.frame_len) & MASK16
+        if lost:
+            events.append(("L",))
+            record = (self.expect, self.expect, 0, 0, 0, 0)
+            self.framed = False
+            self.misses = 0
+            self.guard_valid = True
+            self.guard = (self.expect + GUARD_BITS) & MASK16
+
+        reported = []
+        for event in events:
+            if event[0] == "S":
+                s = event[1]
+                reported.append(("S", s, (s - self.prev) & MASK16, 0 if self.have_prev else 1))
+                self.have_prev = True
+                self.prev = s
+            else:
+                reported.append(event)
+        return trans, trans_erase, reported, record
+
+
+class Back:
+    """Record marks and packer, one delayed word at a time."""
+
+    def __init__(self):
+        self.flush(disc=False)
+
+    def flush(self, disc):
+        self.records = deque()
+        self.bits = []
+        self.framed = False
+        self.found = False
+        self.first = True
+        self.disc = disc
+        self.words = []
+
+    def emit(self, last, slip, time):
+        count = len(self.bits)
+        data = sum(bit[0] << pos for pos, bit in enumerate(self.bits))
+        erase = sum(bit[1] << pos for pos, bit in enumerate(self.bits))
+        frame_start = int(self.framed and self.first)
+        sync_found = int(self.framed and self.first and self.found)
+        if self.words:
+            time = max(time, self.words[-1][1] + 1)
+        self.words.append(((int(last), count, int(self.disc), int(slip), sync_found,
+                            frame_start, erase, data), time))
+        self.disc = False
+        self.first = False
+        self.bits = []
+
+    def word(self, index, trans, trans_erase, time):
+        retired = False
+        for lane in range(4):
+            i = (index + lane) & MASK16
+            last = drop = start = False
+            head = self.records[0] if self.records and not retired else None
+            if head is not None:
+                first_out, next_start = head[0], head[1]
+                last = i == ((first_out - 1) & MASK16)
+                drop = ((i - first_out) & MASK16) < ((next_start - first_out) & MASK16)
+                start = i == next_start
+            if drop:
+                continue
+            if start:
+                assert not self.bits, "start with an open word"
+                self.framed, self.found, self.first = bool(head[4]), bool(head[5]), True
+                self.records.popleft()
+                retired = True
+            self.bits.append((trans[lane], trans_erase[lane]))
+            fill, slip = (head[2], head[3]) if last else (0, 0)
+            if len(self.bits) == 32:
+                self.emit(last and fill == 0, last and slip and fill == 0, time)
+            if last:
+                for remaining in range(fill, 0, -1):
+                    time += 1
+                    self.bits.append((0, 1))
+                    if len(self.bits) == 32:
+                        self.emit(remaining == 1, slip and remaining == 1, time)
+                if self.bits:
+                    self.emit(True, slip, time + (1 if fill else 0))
+
+
+class Model:
+    def __init__(self):
+        self.front = Front()
+        self.back = Back()
+        self.segment = []
+        self.events = []
+        self.outputs = []
+        self.timeline = []
+
+    def reset(self, clock, soft):
+        """rst_ni (soft=False) or soft reset / command switch (soft=True) at clock."""
+        keep_until = clock if soft else clock - 1
+        for word, time in self.back.words:
+            assert not keep_until - FLUSH_MARGIN <= time <= keep_until + FLUSH_MARGIN, \
+                f"flush at {clock} too close to an output word at {time}"
+            if time <= keep_until:
+                self.outputs.append(word)
+        self.events = [e for e in self.events if e[0] <= keep_until]
+        self.back.words = []
+        self.back.flush(disc=soft)
+        self.front.flush()
+        if not soft:
+            self.front.sync_copy = ZERO
+            self.front.frame_copy = ZERO
+        self.segment = []
+        self.timeline.append((clock + 1, False, 0))
+
+    def accept(self, clock, index, bits, erase, tag, track, pending):
+        trans, trans_erase, events, record = self.front.word(index, bits, erase, tag, track,
+                                                             pending)
+        for event in events:
+            self.events.append((clock + EVENT_CLOCKS, event))
+        if record is not None:
+            self.back.records.append(record)
+        self.timeline.append((clock + EVENT_CLOCKS, self.front.framed, self.front.expect))
+        self.segment.append((index, trans, trans_erase))
+        if len(self.segment) > DELAY_WORDS:
+            index0, trans0, erase0 = self.segment[-DELAY_WORDS - 1]
+            self.back.word(index0, trans0, erase0, clock + OUT_CLOCKS)
+
+    def state_at(self, clock):
+        framed, expect = False, 0
+        for time, is_framed, value in self.timeline:
+            if time <= clock:
+                framed, expect = is_framed, value
+        return framed, expect
+
+    def finish(self):
+        self.outputs += [word for word, _ in self.back.words]
+        self.back.words = []
+
+
+# Stream construction
+
+def rll_transitions(rng, length, run_min=2, run_max=8):
+    trans = []
+    while len(trans) < length:
+        trans.append(1)
+        trans += [0] * rng.randint(run_min, run_max)
+    return trans[:length]
+
+
+def place_sync(trans, position, cfg, errors=0, rng=None):
+    length = min(cfg.sync_len, 32)
+    flips = set()
+    if errors:
+        cared = [i for i in range(length) if (cfg.mask >> i) & 1]
+        flips = set(rng.sample(cared, errors))
+    for i in range(length):
+        if position + i < len(trans):
+            trans[position + i] = ((cfg.pattern >> i) & 1) ^ (1 if i in flips else 0)
+
+
+def levels(trans, polarity=0):
+    out = []
+    level = polarity
+    for t in trans:
+        level ^= t
+        out.append(level)
+    return out
+
+
+class Schedule:
+    """Clock-by-clock stimulus with the model run alongside."""
+
+    def __init__(self, name, active, pending, seed):
+        self.name = name
+        self.active = active
+        self.pending = pending
+        self.rng = random.Random(seed)
+        self.model = Model()
+        self.lines = []
+        self.index = 0
+        self.nco = 0
+        self.bubble_rate = 0.04
+        self.expected_request = None
+        self.switch_done = 0
+        self.reset_pulse()
+
+    def clock(self, valid=0, bits=(0, 0, 0, 0), erase=(0, 0, 0, 0), tag=None, track=1,
+              soft=0, switch_now=0, load_active=0, arm=0, rst=0):
+        clock = len(self.lines)
+        word_bits = sum(b << lane for lane, b in enumerate(bits))
+        word_erase = sum(e << lane for lane, e in enumerate(erase))
+        tag_active = 1 if tag is not None else 0
+        tag_lane = tag if tag is not None else 0
+        self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
+                          f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
+                          f"{word_erase:x} {tag_active:x} {tag_lane:x} "
+                          f"{2 if track else 1:x} {self.nco:04x}")
+        if rst:
+            self.model.reset(clock, soft=False)
+            self.index = 0
+            return
+        if soft or switch_now:
+            self.model.reset(clock, soft=True)
+            if switch_now:
+                self.model.front.sync_copy = self.pending
+                self.model.front.frame_copy = self.pending
+            self.index = 0
+            return
+        if load_active:
+            self.model.front.sync_copy = self.active
+            self.model.front.frame_copy = self.active
+        if valid:
+            self.model.accept(clock, self.index, list(bits), list(erase), tag, bool(track),
+                              self.pending)
+            self.index = (self.index + 4) & MASK16
+            self.nco = (self.index + NCO_AHEAD) & MASK16
+
+    def reset_pulse(self):
+        for _ in range(3):
+            self.clock(rst=1)
+        self.clock()
+        self.clock(load_active=1)
+        self.clock()
+
+    def send(self, level_bits, erase_bits=None, track=None, tags=None, bubbles=True):
+        """Send NRZ levels word by word. track and tags are indexed by word."""
+        words = len(level_bits) // 4
+        for word in range(words):
+            while bubbles and self.rng.random() < self.bubble_rate:
+                self.clock()
+            bits = level_bits[4 * word:4 * word + 4]
+            erase = erase_bits[4 * word:4 * word + 4] if erase_bits else [0, 0, 0, 0]
+            lane = tags.get(self.index) if tags else None
+            word_track = track[word] if track is not None else 1
+            self.clock(valid=1, bits=bits, erase=erase, tag=lane, track=word_track)
+
+    def tail(self, words=DELAY_WORDS + 8, track=1):
+        zeros = [0] * (4 * words)
+        self.send(zeros, track=[track] * words, bubbles=False)
+        for _ in range(24):
+            self.clock()
+
+    def write(self, out_dir):
+        self.model.finish()
+        out = Path(out_dir)
+        out.mkdir(parents=True, exist_ok=True)
+        with open(out / f"{self.name}.cfg", "w") as f:
+            f.write(self.active.line() + "\n")
+            f.write(self.pending.line() + "\n")
+            if self.expected_request is None:
+                f.write("0 0000 0\n")
+            else:
+                f.write(f"1 {self.expected_request:04x} {self.switch_done:x}\n")
+        with open(out / f"{self.name}.stim", "w") as f:
+            f.write("\n".join(self.lines) + "\n")
+        with open(out / f"{self.name}.out", "w") as f:
+            for word in self.model.outputs:
+                last, count, disc, slip, found, start, erase, data = word
+                f.write(f"{last:x} {count:02x} {disc:x} {slip:x} {found:x} {start:x} "
+                        f"{erase:08x} {data:08x}\n")
+        with open(out / f"{self.name}.evt", "w") as f:
+            for _, event in self.model.events:
+                if event[0] == "S":
+                    f.write(f"S {event[1]:04x} {event[2]:04x} {event[3]:x}\n")
+                else:
+                    f.write(f"{event[0]} 0000 0000 0\n")
+        return len(self.model.outputs), len(self.model.events)
+
+
+def frames(rng, cfg, count, first=64, offsets=None, errors=None, missing=(), lead=None,
+           run_min=2, run_max=8):
+    """Transitions holding count frames. offsets moves sync k by the given bits and the
+    following frames with it, errors flips bits in sync k, missing leaves sync k out."""
+    offsets = offsets or {}
+    errors = errors or {}
+    starts = []
+    position = first
+    for k in range(count):
+        position += offsets.get(k, 0)
+        starts.append(position)
+        position += cfg.frame_len
+    trans = lead if lead is not None else []
+    trans = trans + rll_transitions(rng, position + 64 - len(trans), run_min, run_max)
+    for k, start in enumerate(starts):
+        if k not in missing:
+            place_sync(trans, start, cfg, errors.get(k, 0), rng)
+    return trans, starts
+
+
+# Test cases
+
+def case_tol(s):
+    trans, _ = frames(s.rng, CD, 8, errors={2: 2, 3: 3, 5: 2, 6: 1})
+    s.send(levels(trans))
+
+
+def case_polarity(s):
+    trans, _ = frames(s.rng, CD, 6, errors={3: 2, 4: 3})
+    s.send(levels(trans, polarity=1))
+    s.tail()
+    s.clock(soft=1)
+    s.clock()
+    trans, _ = frames(s.rng, CD, 5, first=20)
+    s.send([1 - b for b in levels(trans)])
+
+
+def case_flywheel(s):
+    trans, _ = frames(s.rng, CD, 14, missing={2, 5, 6, 9, 10, 11})
+    s.send(levels(trans))
+
+
+def case_slip(s):
+    window = CD.window
+    offsets = {2: 1, 4: -1, 6: window, 8: -window, 10: window + 1, 12: -(window + 1)}
+    trans, _ = frames(s.rng, CD, 15, offsets=offsets)
+    s.send(levels(trans))
+
+
+def case_acq(s):
+    trans, _ = frames(s.rng, CD, 12, offsets={3: 5, 4: -3})
+    words = len(trans) // 4
+    track = [0 if w < 600 or 1500 <= w < 1560 else 1 for w in range(words)]
+    erase = []
+    for w in range(words):
+        erase += [1 - track[w]] * 4
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+
+def case_defect(s):
+    trans, starts = frames(s.rng, CD, 8)
+    erase = [0] * len(trans)
+    for n in range(starts[2] + 10, starts[2] + 300):
+        erase[n] = 1
+    for n in range(starts[4] - 40, starts[4] + 12):
+        erase[n] = 1
+    # A dropout that also wipes the second half of sync 5
+    for n in range(starts[5] + 5, starts[5] + 200):
+        erase[n] = 1
+        trans[n] = 0
+    s.send(levels(trans), erase_bits=erase)
+
+
+def case_bigslip(s):
+    cfg = replace(CD, window=200, frame_len=600)
+    s.active = cfg
+    s.model.front.sync_copy = cfg
+    s.model.front.frame_copy = cfg
+    s.bubble_rate = 0.0
+    trans, _ = frames(s.rng, cfg, 8, offsets={2: -200, 4: 200, 5: -37})
+    s.send(levels(trans), bubbles=False)
+
+
+def arm_switch(s, arm_index):
+    """Arm when the input reaches arm_index and predict the boundary the framer must pick."""
+    old = s.active
+    while s.index != arm_index:
+        s.clock()
+    clock = len(s.lines)
+    # The registers raise armed one clock after the arm pulse, IDLE moves to PREDICT one
+    # clock later, and PREDICT tries one boundary per clock.
+    framed, expect = s.model.state_at(clock + 2)
+    assert framed
+    for probe in range(clock - 4, clock + 8):
+        assert s.model.state_at(probe + 2) == (framed, expect), "framing moves near the arm"
+    boundary = expect
+    while True:
+        nco = (s.index + NCO_AHEAD) & MASK16
+        lead = signed16(boundary - nco)
+        if SWITCH_LEAD_BITS <= lead:
+            assert lead >= SWITCH_LEAD_BITS + 16, "boundary too close to the lead limit"
+            break
+        boundary = (boundary + old.frame_len) & MASK16
+    s.clock(arm=1)
+    return boundary
+
+
+def switch_stream(s):
+    """Four frames of the old mode, long enough to hold the switch boundary."""
+    old, new = s.active, s.pending
+    first = 64
+    starts = [first + k * old.frame_len for k in range(4)]
+    length = starts[-1] + old.frame_len + 4 * new.frame_len + 64
+    trans = rll_transitions(s.rng, length)
+    for start in starts:
+        place_sync(trans, start, old)
+    return trans, starts
+
+
+def case_switch(s, late=False):
+    old, new = s.active, s.pending
+    trans, starts = switch_stream(s)
+    # Arm inside frame 1, early (bit 100) or late (bit 560) in the frame
+    arm_bit = starts[1] + (560 if late else 100)
+    arm_word = arm_bit // 4
+    lead_levels = levels(trans)
+    s.send(lead_levels[:4 * arm_word], bubbles=False)
+    boundary = arm_switch(s, (4 * arm_word) & MASK16)
+    # Rebuild the rest so that the new frames start at the boundary
+    position = starts[0]
+    old_starts = []
+    while position < boundary:
+        old_starts.append(position)
+        position += old.frame_len
+    assert position == boundary, "boundary is not a predicted frame start"
+    total = boundary + 4 * new.frame_len + 64
+    trans = trans[:4 * arm_word] + rll_transitions(s.rng, total - 4 * arm_word)
+    for start in old_starts:
+        place_sync(trans, start, old)
+    for k in range(4):
+        place_sync(trans, boundary + k * new.frame_len, new)
+    rest = levels(trans)[4 * arm_word:]
+    # Keep the level history continuous
+    if lead_levels[4 * arm_word - 1] != levels(trans)[4 * arm_word - 1]:
+        rest = [1 - b for b in rest]
+    tags = {(boundary & ~3) & MASK16: boundary & 3}
+    s.send(rest, tags=tags)
+    s.expected_request = boundary
+    s.switch_done = 1
+
+
+def case_reset(s):
+    trans, _ = frames(s.rng, CD, 6)
+    lv = levels(trans)
+    cut = safe_cut(s, lv, 500)
+    s.send(lv[:4 * cut], bubbles=False)
+    s.clock(soft=1, valid=1, bits=(1, 0, 1, 0))
+    s.clock(soft=1)
+    trans, _ = frames(s.rng, CD, 6, first=30)
+    lv = levels(trans)
+    # Words in the first two clocks after the soft reset, with load_active in the second
+    s.clock(valid=1, bits=tuple(lv[0:4]))
+    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1)
+    lv = lv[8:]
+    cut = safe_cut(s, lv, 450)
+    s.send(lv[:4 * cut], bubbles=False)
+    s.clock(rst=1)
+    s.clock(rst=1)
+    trans, _ = frames(s.rng, CD, 6, first=10)
+    lv = levels(trans)
+    # Words in the first two clocks after rst_ni, before and with load_active
+    s.clock(valid=1, bits=tuple(lv[0:4]))
+    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1)
+    lv = lv[8:]
+    cut = safe_cut(s, lv, 400)
+    s.send(lv[:4 * cut], bubbles=False)
+    s.clock(switch_now=1, valid=1, bits=(0, 1, 1, 0))
+    trans, _ = frames(s.rng, s.pending, 4, first=50)
+    s.send(levels(trans))
+
+
+def safe_cut(s, lv, target_word):
+    """Word count near target_word after which a flush meets no output word in flight."""
+    for cut in range(target_word, min(target_word + 40, len(lv) // 4)):
+        trial = Schedule("probe", s.active, s.pending, 0)
+        trial.lines = list(s.lines)
+        trial.model = copy_model(s)
+        trial.index = s.index
+        trial.nco = s.nco
+        trial.bubble_rate = 0.0
+        trial.send(lv[:4 * cut], bubbles=False)
+        clock = len(trial.lines)
+        times = [time for _, time in trial.model.back.words]
+        if all(abs(time - clock) > FLUSH_MARGIN + 1 for time in times):
+            return cut
+    raise RuntimeError("no safe flush point")
+
+
+def copy_model(s):
+    return copy.deepcopy(s.model)
+
+
+def case_random(s):
+    rng = s.rng
+    cfg = s.active
+    count = 40
+    offsets = {}
+    errors = {}
+    missing = set()
+    for k in range(3, count):
+        roll = rng.random()
+        if roll < 0.1:
+            offsets[k] = rng.choice([-1, 1, -cfg.window, cfg.window, rng.randint(-3, 3)])
+        elif roll < 0.2:
+            errors[k] = rng.randint(0, cfg.tolerance + 1)
+        elif roll < 0.27:
+            missing.add(k)
+    trans, starts = frames(rng, cfg, count, offsets=offsets, errors=errors, missing=missing)
+    words = len(trans) // 4
+    track = [1] * words
+    for _ in range(3):
+        begin = rng.randrange(50, words - 200)
+        for w in range(begin, begin + rng.randint(5, 150)):
+            track[w] = 0
+    erase = []
+    for w in range(words):
+        erase += [1 - track[w]] * 4
+    for _ in range(6):
+        begin = rng.randrange(0, len(erase) - 600)
+        for n in range(begin, begin + rng.randint(1, 500)):
+            erase[n] = 1
+    s.bubble_rate = 0.08
+    s.send(levels(trans, polarity=rng.randint(0, 1)), erase_bits=erase, track=track)
+
+
+def case_short(s):
+    cfg = replace(CD, window=16, frame_len=160, miss_limit=2)
+    s.active = cfg
+    s.model.front.sync_copy = cfg
+    s.model.front.frame_copy = cfg
+    rng = s.rng
+    count = 60
+    offsets = {k: rng.randint(-16, 16) for k in range(3, count) if rng.random() < 0.3}
+    missing = {k for k in range(3, count) if rng.random() < 0.15}
+    trans, _ = frames(rng, cfg, count, offsets=offsets, missing=missing)
+    s.bubble_rate = 0.02
+    s.send(levels(trans))
+
+
+CASES = {
+    "framer_tol": (case_tol, CD, DVD),
+    "framer_polarity": (case_polarity, CD, DVD),
+    "framer_flywheel": (case_flywheel, CD, DVD),
+    "framer_slip": (case_slip, CD, DVD),
+    "framer_acq": (case_acq, CD, DVD),
+    "framer_defect": (case_defect, CD, DVD),
+    "framer_bigslip": (case_bigslip, CD, DVD),
+    "framer_switch": (lambda s: case_switch(s, late=False), CD, DVD),
+    "framer_latearm": (lambda s: case_switch(s, late=True), CD, DVD),
+    "framer_reset": (case_reset, CD, DVD),
+    "framer_random": (case_random, CD, DVD),
+    "framer_short": (case_short, CD, DVD),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    build, active, pending = CASES[args.case]
+    schedule = Schedule(args.case, active, pending, args.seed)
+    build(schedule)
+    schedule.tail()
+    words, events = schedule.write(args.out)
+    print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,16 @@
+# Framer unit tests, vectors generated at test time from fixed seeds
+
+FRAMER_TESTS := framer_tol framer_polarity framer_flywheel framer_slip framer_acq \
+  framer_defect framer_bigslip framer_switch framer_latearm framer_reset framer_random \
+  framer_short
+FRAMER_SEED ?= 1
+
+UNIT_TESTS += $(FRAMER_TESTS)
+
+.PHONY: $(addprefix test-,$(FRAMER_TESTS))
+
+$(addprefix test-,$(FRAMER_TESTS)): test-%:
+	mkdir -p build/framer/$*
+	python3 dv/units/framer/gen_vectors.py $* --seed $(FRAMER_SEED) --out build/framer/$*
+	dv/scripts/vsim.sh build/framer/$* tb_sw_framer rtl/framer/sw_framer.f \
+	  dv/units/framer/tb_sw_framer.sv -- +name=$* +dir=build/framer/$*

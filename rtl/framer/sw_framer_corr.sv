@@ -1,0 +1,158 @@
+// Sync correlators, one per lane.
+// Lane j compares the last L transitions ending at its own bit with the pattern, so a
+// sync is seen in the word where its last transition arrives. The first stage forms the
+// masked difference and the second counts it, which keeps the popcount out of the
+// shifter path.
+
+`include "sw_assert.svh"
+
+module sw_framer_corr
+  import sw_pkg::*;
+  import sw_framer_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        flush_i,
+    input  sync_cfg_t   copy_i,
+    input  sync_cfg_t   pending_i,
+    input  trans_word_t word_i,
+    output corr_word_t  word_o
+);
+
+  localparam int HIST_W = SYNC_MAX;
+  localparam int DIST_W = $clog2(SYNC_MAX + 1);
+
+  // Sync fields aligned so that pattern bit L-1 sits at bit 31 of the window
+  typedef struct packed {
+    logic [31:0] pattern;
+    logic [31:0] care;
+    logic [5:0]  length;
+    logic [3:0]  tolerance;
+  } aligned_t;
+
+  function automatic aligned_t align(sync_cfg_t cfg);
+    aligned_t result;
+    logic [5:0] length;
+    logic [31:0] keep;
+    length = (cfg.sync_len > 6'd32) ? 6'd32 : cfg.sync_len;
+    keep = (length == 6'd32) ? '1 : ((32'd1 << length) - 32'd1);
+    result.care = (cfg.mask & keep) << (6'd32 - length);
+    result.pattern = (cfg.pattern & cfg.mask & keep) << (6'd32 - length);
+    result.length = length;
+    result.tolerance = cfg.tolerance;
+    return result;
+  endfunction
+
+  aligned_t copy_aligned;
+  aligned_t pending_aligned;
+  aligned_t [LANES-1:0] lane_cfg;
+
+  logic [HIST_W-1:0] hist_q;
+  logic [DIST_W-1:0] seen_q;
+  logic [LANES-1:0][5:0] filled;
+  logic [HIST_W+LANES-1:0] recent;
+
+  trans_word_t stage_q;
+  logic [LANES-1:0][31:0] diff_q;
+  logic [LANES-1:0] off_q;
+  logic [LANES-1:0][3:0] tolerance_q;
+  bit_index_t [LANES-1:0] start_q;
+
+  corr_word_t out_q;
+  lane_mask_t match;
+
+  assign copy_aligned = align(copy_i);
+  assign pending_aligned = align(pending_i);
+
+  // Lane fields, pending from bit B on in the tagged word
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (word_i.tag.active && (LANE_W'(lane) >= word_i.tag.lane)) begin
+        lane_cfg[lane] = pending_aligned;
+      end else begin
+        lane_cfg[lane] = copy_aligned;
+      end
+    end
+  end
+
+  // Transition history, oldest at bit 0
+  assign recent = {word_i.trans, hist_q};
+
+  // Transitions seen since the flush, saturating at the longest sync
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q <= '0;
+      seen_q <= '0;
+    end else if (flush_i) begin
+      hist_q <= '0;
+      seen_q <= '0;
+    end else if (word_i.valid) begin
+      hist_q <= recent[HIST_W+LANES-1:LANES];
+      seen_q <= (seen_q > DIST_W'(SYNC_MAX - LANES)) ? DIST_W'(SYNC_MAX) : seen_q + DIST_W'(LANES);
+    end
+  end
+
+  // Transitions available to each lane's window
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      filled[lane] = 6'(seen_q) + 6'(lane + 1);
+    end
+  end
+
+  // Stage 1: masked difference
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      diff_q <= '0;
+      off_q <= '0;
+      tolerance_q <= '0;
+      start_q <= '0;
+    end else if (flush_i) begin
+      stage_q <= '0;
+      diff_q <= '0;
+      off_q <= '0;
+      tolerance_q <= '0;
+      start_q <= '0;
+    end else begin
+      stage_q <= word_i;
+      for (int lane = 0; lane < LANES; lane++) begin
+        diff_q[lane] <= (recent[lane+1+:32] ^ lane_cfg[lane].pattern) & lane_cfg[lane].care;
+        off_q[lane] <= (lane_cfg[lane].length == 6'd0) || (filled[lane] < lane_cfg[lane].length);
+        tolerance_q[lane] <= lane_cfg[lane].tolerance;
+        start_q[lane] <= word_i.index + INDEX_W'(lane) + INDEX_W'(1)
+                         - INDEX_W'(lane_cfg[lane].length);
+      end
+    end
+  end
+
+  // Stage 2: distance and compare
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      match[lane] = !off_q[lane] &&
+          (DIST_W'($countones(diff_q[lane])) <= DIST_W'(tolerance_q[lane]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (flush_i) begin
+      out_q <= '0;
+    end else begin
+      out_q.valid <= stage_q.valid;
+      out_q.index <= stage_q.index;
+      out_q.trans <= stage_q.trans;
+      out_q.erase <= stage_q.erase;
+      out_q.tag   <= stage_q.tag;
+      out_q.track <= stage_q.track;
+      out_q.match <= stage_q.valid ? match : '0;
+      out_q.start <= start_q;
+    end
+  end
+
+  assign word_o = out_q;
+
+  `SW_ASSERT_KNOWN(CorrValidKnown_A, word_o.valid)
+  `SW_ASSERT(MatchOnlyOnValid_A, word_o.valid || (word_o.match == '0))
+
+endmodule

@@ -1,0 +1,126 @@
+// Boundary records applied to the delayed words.
+// Records wait in a small FIFO until the bits they describe come out of the delay line.
+// Each lane is compared with the oldest record to mark it kept, dropped, last of its
+// packet or first of the next one. A record retires on its first bit.
+
+`include "sw_assert.svh"
+
+module sw_framer_mark
+  import sw_pkg::*;
+  import sw_framer_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        flush_i,
+    input  logic        record_valid_i,
+    input  boundary_t   record_i,
+    input  logic        word_valid_i,
+    input  delay_word_t word_i,
+    output mark_word_t  mark_o,
+    output logic        switch_done_o
+);
+
+  localparam int RECORDS = 4;
+  localparam int PTR_W = $clog2(RECORDS);
+
+  boundary_t [RECORDS-1:0] records_q;
+  logic [PTR_W-1:0] read_q;
+  logic [PTR_W-1:0] write_q;
+  logic [PTR_W:0] used_q;
+  logic pop;
+  boundary_t head;
+  logic head_valid;
+
+  logic [LANES-1:0] active;
+  lane_mask_t hit;
+  bit_index_t [LANES-1:0] bit_index;
+  lane_mask_t last;
+  lane_mask_t drop;
+  lane_mask_t start;
+  mark_word_t mark_q;
+  logic done_q;
+
+  // Record FIFO
+  assign head = records_q[read_q];
+  assign head_valid = (used_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q  <= '0;
+      write_q <= '0;
+      used_q  <= '0;
+    end else if (flush_i) begin
+      read_q  <= '0;
+      write_q <= '0;
+      used_q  <= '0;
+    end else begin
+      if (record_valid_i) begin
+        write_q <= write_q + 1'b1;
+      end
+      if (pop) begin
+        read_q <= read_q + 1'b1;
+      end
+      used_q <= used_q + (PTR_W + 1)'(record_valid_i) - (PTR_W + 1)'(pop);
+    end
+  end
+
+  // Record slots need no reset because used_q guards every read
+  always_ff @(posedge clk_i) begin
+    if (record_valid_i) begin
+      records_q[write_q] <= record_i;
+    end
+  end
+
+  // Lane marks
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      bit_index[lane] = word_i.index + INDEX_W'(lane);
+      hit[lane] = word_valid_i && head_valid && (bit_index[lane] == head.next_start);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      active[lane] = word_valid_i && head_valid;
+      for (int lower = 0; lower < lane; lower++) begin
+        if (hit[lower]) active[lane] = 1'b0;
+      end
+      last[lane] = active[lane] && (bit_index[lane] == head.first_out - INDEX_W'(1));
+      drop[lane] = active[lane]
+                   && ((bit_index[lane] - head.first_out) < (head.next_start - head.first_out));
+      start[lane] = active[lane] && hit[lane];
+    end
+  end
+
+  assign pop = (start != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+      done_q <= 1'b0;
+    end else if (flush_i) begin
+      mark_q <= '0;
+      done_q <= 1'b0;
+    end else begin
+      mark_q.valid <= word_valid_i;
+      mark_q.data <= word_i.trans;
+      mark_q.erase <= word_i.erase;
+      mark_q.keep <= ~drop;
+      mark_q.last <= last;
+      mark_q.start <= start;
+      mark_q.framed <= head.framed;
+      mark_q.found <= head.found;
+      mark_q.fill <= head.fill;
+      mark_q.slip <= head.slip;
+      done_q <= word_valid_i && word_i.tag.active;
+    end
+  end
+
+  assign mark_o = mark_q;
+  assign switch_done_o = done_q;
+
+  // Record FIFO bounds
+  `SW_ASSERT(RecordNoOverflow_A, !(record_valid_i && used_q == (PTR_W + 1)'(RECORDS)))
+  `SW_ASSERT(RecordFifoBound_A, used_q <= (PTR_W + 1)'(RECORDS))
+  `SW_ASSERT(DropNeverMarked_A,
+             (mark_o.last & ~mark_o.keep) == '0 && (mark_o.start & ~mark_o.keep) == '0)
+  `SW_ASSERT_KNOWN(MarkValidKnown_A, mark_o.valid)
+
+endmodule

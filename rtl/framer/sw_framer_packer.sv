@@ -1,0 +1,368 @@
+// Output packer: marked bits in, 32-bit words out.
+// Kept bits wait in a 64-bit queue. Each clock the word former takes up to the next 32
+// bits, stopping after the last bit of a packet, or adds fill bits to a closing frame,
+// and emits at most one word. A packet always starts at bit 0 of a word.
+
+`include "sw_assert.svh"
+
+module sw_framer_packer
+  import sw_pkg::*;
+  import sw_framer_pkg::*;
+#(
+    // Smaller words and queue only serve the proof
+    parameter int WORD_BITS  = AXIS_DATA_W,
+    parameter int QUEUE_BITS = 64
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         flush_i,
+    input  mark_word_t                   mark_i,
+    output logic                         out_valid_o,
+    output out_word_t                    out_word_o,
+    // Fill positions of the emitted word and bits held inside, used by the proof
+    output logic       [AXIS_DATA_W-1:0] out_fill_o,
+    output logic       [            7:0] held_o
+);
+
+  localparam int QCOUNT_W = $clog2(QUEUE_BITS + 1);
+  localparam int ENTRY_W = QCOUNT_W + 3;
+  localparam int POS_W = $clog2(WORD_BITS + 1);
+  localparam int CLOSES = 4;
+  localparam int CPTR_W = $clog2(CLOSES);
+
+  typedef struct packed {
+    logic data;
+    logic erase;
+    logic last;
+    logic start;
+    logic framed;
+    logic found;
+  } entry_t;
+
+  typedef struct packed {
+    logic [FILL_W-1:0] fill;
+    logic              slip;
+  } close_t;
+
+  // Bit queue, entry 0 oldest
+  entry_t [QUEUE_BITS-1:0] queue_q;
+  entry_t [QUEUE_BITS-1:0] queue_d;
+  logic [QCOUNT_W-1:0] count_q;
+  logic [QCOUNT_W-1:0] count_d;
+
+  // Closing info of packets in the queue
+  close_t [CLOSES-1:0] closes_q;
+  logic [CPTR_W-1:0] close_read_q;
+  logic [CPTR_W-1:0] close_write_q;
+  logic [CPTR_W:0] close_used_q;
+  logic close_push;
+  logic close_pop;
+  close_t close_head;
+
+  // Word under construction
+  logic [WORD_BITS-1:0] word_data_q, built_data;
+  logic [WORD_BITS-1:0] word_erase_q, built_erase;
+  logic [WORD_BITS-1:0] word_fill_q, built_fill;
+  logic [POS_W-1:0] pos_q, pos_d;
+  logic [FILL_W-1:0] fill_left_q, fill_left_d;
+  logic fill_slip_q, fill_slip_d;
+  logic framed_q, framed_d;
+  logic found_q, found_d;
+  logic first_q, first_d;
+  logic disc_q;
+
+  // Emitted word
+  logic emit;
+  logic emit_last;
+  logic emit_slip;
+  logic [POS_W-1:0] emit_count;
+  out_word_t emit_word;
+  logic out_valid_q;
+  out_word_t out_word_q;
+  logic [AXIS_DATA_W-1:0] out_fill_q;
+
+  // Incoming kept bits, packed to the front
+  entry_t [LANES-1:0] incoming;
+  logic [2:0] incoming_count;
+
+  // Former decisions
+  logic [POS_W-1:0] room;
+  logic [QCOUNT_W-1:0] take;
+  logic [QCOUNT_W-1:0] last_stop;
+  logic [QCOUNT_W-1:0] start_stop;
+  logic cut;
+  logic took_last;
+  logic [FILL_W-1:0] fill_now;
+  entry_t [QUEUE_BITS-1:0] shifted;
+  entry_t [QUEUE_BITS-1:0] incoming_vector;
+  logic [WORD_BITS-1:0] head_data;
+  logic [WORD_BITS-1:0] head_erase;
+  logic [WORD_BITS-1:0] take_mask;
+  logic [WORD_BITS-1:0] fill_mask;
+
+  always_comb begin
+    incoming = '0;
+    incoming_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mark_i.valid && mark_i.keep[lane]) begin
+        incoming[incoming_count].data = mark_i.data[lane];
+        incoming[incoming_count].erase = mark_i.erase[lane];
+        incoming[incoming_count].last = mark_i.last[lane];
+        incoming[incoming_count].start = mark_i.start[lane];
+        incoming[incoming_count].framed = mark_i.framed;
+        incoming[incoming_count].found = mark_i.found;
+        incoming_count = incoming_count + 3'd1;
+      end
+    end
+  end
+
+  // Close FIFO
+  assign close_push = mark_i.valid && ((mark_i.last & mark_i.keep) != '0);
+  assign close_head = closes_q[close_read_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_read_q  <= '0;
+      close_write_q <= '0;
+      close_used_q  <= '0;
+    end else if (flush_i) begin
+      close_read_q  <= '0;
+      close_write_q <= '0;
+      close_used_q  <= '0;
+    end else begin
+      if (close_push) begin
+        close_write_q <= close_write_q + 1'b1;
+      end
+      if (close_pop) begin
+        close_read_q <= close_read_q + 1'b1;
+      end
+      close_used_q <= close_used_q + (CPTR_W + 1)'(close_push) - (CPTR_W + 1)'(close_pop);
+    end
+  end
+
+  // Close slots need no reset because close_used_q guards every read
+  always_ff @(posedge clk_i) begin
+    if (close_push) begin
+      closes_q[close_write_q] <= '{fill: mark_i.fill, slip: mark_i.slip};
+    end
+  end
+
+  // Where the next take must stop
+  always_comb begin
+    last_stop  = QCOUNT_W'(QUEUE_BITS);
+    start_stop = QCOUNT_W'(QUEUE_BITS);
+    for (int bit_pos = WORD_BITS - 1; bit_pos >= 0; bit_pos--) begin
+      if (QCOUNT_W'(bit_pos) < count_q && queue_q[bit_pos].last) begin
+        last_stop = QCOUNT_W'(bit_pos + 1);
+      end
+      if (bit_pos > 0 && QCOUNT_W'(bit_pos) < count_q && queue_q[bit_pos].start) begin
+        start_stop = QCOUNT_W'(bit_pos);
+      end
+    end
+  end
+
+  assign room = POS_W'(WORD_BITS) - pos_q;
+  assign cut  = (fill_left_q == '0) && (count_q != '0) && queue_q[0].start && (pos_q != '0);
+
+  always_comb begin
+    take = count_q;
+    if (QCOUNT_W'(room) < take) take = QCOUNT_W'(room);
+    if (last_stop < take) take = last_stop;
+    if (start_stop < take) take = start_stop;
+    if (fill_left_q != '0 || cut) take = '0;
+  end
+
+  assign took_last = (take != '0) && (take == last_stop);
+  assign close_pop = took_last;
+  assign fill_now  = (fill_left_q < FILL_W'(room)) ? fill_left_q : FILL_W'(room);
+
+  // Head of the queue and the masks placed at the word position
+  always_comb begin
+    for (int bit_pos = 0; bit_pos < WORD_BITS; bit_pos++) begin
+      head_data[bit_pos]  = queue_q[bit_pos].data;
+      head_erase[bit_pos] = queue_q[bit_pos].erase;
+    end
+  end
+
+  assign take_mask = ~({WORD_BITS{1'b1}} << take);
+  assign fill_mask = ~({WORD_BITS{1'b1}} << fill_now) << pos_q;
+
+  // Word former
+  always_comb begin
+    built_data = word_data_q;
+    built_erase = word_erase_q;
+    built_fill = word_fill_q;
+    pos_d = pos_q;
+    fill_left_d = fill_left_q;
+    fill_slip_d = fill_slip_q;
+    framed_d = framed_q;
+    found_d = found_q;
+    first_d = first_q;
+    emit = 1'b0;
+    emit_last = 1'b0;
+    emit_slip = 1'b0;
+    emit_count = POS_W'(WORD_BITS);
+
+    if (fill_left_q != '0) begin
+      built_erase = word_erase_q | fill_mask;
+      built_fill = word_fill_q | fill_mask;
+      pos_d = pos_q + POS_W'(fill_now);
+      fill_left_d = fill_left_q - fill_now;
+      emit = 1'b1;
+      if (fill_left_d == '0) begin
+        emit_last  = 1'b1;
+        emit_slip  = fill_slip_q;
+        emit_count = pos_d;
+      end
+    end else if (cut) begin
+      // A packet that lost its last mark closes where the next one starts
+      emit = 1'b1;
+      emit_last = 1'b1;
+      emit_count = pos_q;
+    end else begin
+      if (take != '0 && queue_q[0].start) begin
+        framed_d = queue_q[0].framed;
+        found_d  = queue_q[0].found;
+        first_d  = 1'b1;
+      end
+      built_data = word_data_q | ((head_data & take_mask) << pos_q);
+      built_erase = word_erase_q | ((head_erase & take_mask) << pos_q);
+      pos_d = pos_q + POS_W'(take);
+      if (took_last && close_head.fill == '0) begin
+        emit = 1'b1;
+        emit_last = 1'b1;
+        emit_slip = close_head.slip;
+        emit_count = pos_d;
+      end else begin
+        if (took_last) begin
+          fill_left_d = close_head.fill;
+          fill_slip_d = close_head.slip;
+        end
+        emit = (pos_d == POS_W'(WORD_BITS));
+      end
+    end
+  end
+
+  // Word leaving this clock
+  always_comb begin
+    emit_word = '0;
+    emit_word.data = AXIS_DATA_W'(built_data);
+    emit_word.user.erase = AXIS_DATA_W'(built_erase);
+    emit_word.user.frame_start = framed_d && first_d;
+    emit_word.user.sync_found = framed_d && first_d && found_d;
+    emit_word.user.slip = emit_slip;
+    emit_word.user.discontinuity = disc_q;
+    emit_word.user.count = COUNT_W'(emit_count);
+    emit_word.last = emit_last;
+  end
+
+  // Queue update: take from the front, append behind what is left. Entries at and above
+  // count_q are always zero, so the new bits can be ORed in.
+  always_comb begin
+    incoming_vector = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      incoming_vector[lane] = incoming[lane];
+    end
+    shifted = queue_q >> ENTRY_W'({take, 2'b00} + {take, 1'b0});
+    count_d = count_q - take;
+    queue_d = shifted | (incoming_vector << ENTRY_W'({count_d, 2'b00} + {count_d, 1'b0}));
+    count_d = count_d + QCOUNT_W'(incoming_count);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+      count_q <= '0;
+      word_data_q <= '0;
+      word_erase_q <= '0;
+      word_fill_q <= '0;
+      pos_q <= '0;
+      fill_left_q <= '0;
+      fill_slip_q <= 1'b0;
+      framed_q <= 1'b0;
+      found_q <= 1'b0;
+      first_q <= 1'b1;
+      disc_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_word_q <= '0;
+      out_fill_q <= '0;
+    end else if (flush_i) begin
+      queue_q <= '0;
+      count_q <= '0;
+      word_data_q <= '0;
+      word_erase_q <= '0;
+      word_fill_q <= '0;
+      pos_q <= '0;
+      fill_left_q <= '0;
+      fill_slip_q <= 1'b0;
+      framed_q <= 1'b0;
+      found_q <= 1'b0;
+      first_q <= 1'b1;
+      disc_q <= 1'b1;
+      out_valid_q <= 1'b0;
+      out_word_q <= '0;
+      out_fill_q <= '0;
+    end else begin
+      queue_q <= queue_d;
+      count_q <= count_d;
+      word_data_q <= emit ? '0 : built_data;
+      word_erase_q <= emit ? '0 : built_erase;
+      word_fill_q <= emit ? '0 : built_fill;
+      pos_q <= emit ? '0 : pos_d;
+      fill_left_q <= fill_left_d;
+      fill_slip_q <= fill_slip_d;
+      framed_q <= framed_d;
+      found_q <= found_d;
+      first_q <= emit ? 1'b0 : first_d;
+      disc_q <= emit ? 1'b0 : disc_q;
+      out_valid_q <= emit;
+      out_word_q <= emit ? emit_word : '0;
+      out_fill_q <= emit ? AXIS_DATA_W'(built_fill) : '0;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_word_o = out_word_q;
+  assign out_fill_o = out_fill_q;
+  assign held_o = 8'(count_q) + 8'(pos_q) - 8'($countones(word_fill_q));
+
+`ifndef SYNTHESIS
+  // Kept bits in against real bits out, with what is still held
+  logic [31:0] kept_total_q;
+  logic [31:0] real_out_q;
+  logic [31:0] real_emit;
+
+  assign real_emit = emit ? 32'(emit_count) - 32'($countones(built_fill)) : 32'd0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_total_q <= '0;
+      real_out_q   <= '0;
+    end else if (flush_i) begin
+      kept_total_q <= '0;
+      real_out_q   <= '0;
+    end else begin
+      kept_total_q <= kept_total_q + 32'(incoming_count);
+      real_out_q   <= real_out_q + real_emit;
+    end
+  end
+
+  `SW_ASSERT(BitsConserved_A,
+             kept_total_q == real_out_q + 32'(count_q) + 32'(pos_q) - 32'($countones(word_fill_q)))
+`endif
+
+  // Queue and close bounds
+  `SW_ASSERT(QueueTailClear_A, (queue_q >> ($bits(entry_t) * 32'(count_q))) == '0)
+  `SW_ASSERT(QueueNoOverflow_A, 32'(count_q) - 32'(take) + 32'(incoming_count) <= QUEUE_BITS)
+  `SW_ASSERT(CloseNoOverflow_A,
+             !(close_push && !close_pop && close_used_q == (CPTR_W + 1)'(CLOSES)))
+  `SW_ASSERT(CloseBeforeUse_A, !took_last || close_used_q != '0)
+  `SW_ASSERT(WordNeverOverfills_A, emit || pos_d < POS_W'(WORD_BITS))
+  `SW_ASSERT(
+      CountInRange_A,
+      !out_valid_o || (out_word_o.user.count != '0 && out_word_o.user.count <= COUNT_W'(WORD_BITS)))
+  `SW_ASSERT(FullUnlessLast_A,
+             !out_valid_o || out_word_o.last || out_word_o.user.count == COUNT_W'(WORD_BITS))
+  `SW_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+
+endmodule

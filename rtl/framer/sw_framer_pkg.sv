@@ -1,0 +1,101 @@
+// Types shared inside the framer
+
+package sw_framer_pkg;
+
+  import sw_pkg::*;
+
+  localparam int SYNC_MAX = 32;
+  localparam int FILL_W = 8;
+  localparam int DELAY_WORDS = 72;
+  localparam int GUARD_BITS = 8;
+  localparam int MISS_W = 4;
+
+  // Sync fields of the working copy
+  typedef struct packed {
+    logic [31:0] pattern;
+    logic [31:0] mask;
+    logic [5:0]  sync_len;
+    logic [3:0]  tolerance;
+  } sync_cfg_t;
+
+  // Frame fields of the working copy
+  typedef struct packed {
+    logic [7:0]         window;
+    logic [MISS_W-1:0]  miss_limit;
+    logic [INDEX_W-1:0] frame_len;
+  } frame_cfg_t;
+
+  // Transition word between the front stages
+  typedef struct packed {
+    logic        valid;
+    bit_index_t  index;
+    lane_mask_t  trans;
+    lane_mask_t  erase;
+    switch_tag_t tag;
+    logic        track;
+  } trans_word_t;
+
+  // Correlated word entering the framing state
+  typedef struct packed {
+    logic                   valid;
+    bit_index_t             index;
+    lane_mask_t             trans;
+    lane_mask_t             erase;
+    switch_tag_t            tag;
+    logic                   track;
+    lane_mask_t             match;
+    bit_index_t [LANES-1:0] start;
+  } corr_word_t;
+
+  // Word held in the delay line
+  typedef struct packed {
+    bit_index_t  index;
+    lane_mask_t  trans;
+    lane_mask_t  erase;
+    switch_tag_t tag;
+  } delay_word_t;
+
+  // Packet boundary decided at the front, applied at the back
+  typedef struct packed {
+    bit_index_t        first_out;
+    bit_index_t        next_start;
+    logic [FILL_W-1:0] fill;
+    logic              slip;
+    logic              framed;
+    logic              found;
+  } boundary_t;
+
+  // Marked bits entering the packer
+  typedef struct packed {
+    logic              valid;
+    lane_mask_t        data;
+    lane_mask_t        erase;
+    lane_mask_t        keep;
+    lane_mask_t        last;
+    lane_mask_t        start;
+    logic              framed;
+    logic              found;
+    logic [FILL_W-1:0] fill;
+    logic              slip;
+  } mark_word_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // each function picks its own subset of the fields
+  function automatic sync_cfg_t sync_fields(framer_cfg_t cfg);
+    sync_cfg_t fields;
+    fields.pattern = cfg.pattern;
+    fields.mask = cfg.mask;
+    fields.sync_len = cfg.sync_len;
+    fields.tolerance = cfg.tolerance;
+    return fields;
+  endfunction
+
+  function automatic frame_cfg_t frame_fields(framer_cfg_t cfg);
+    frame_cfg_t fields;
+    fields.window = cfg.window;
+    fields.miss_limit = cfg.miss_limit;
+    fields.frame_len = cfg.frame_len;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
