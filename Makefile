@@ -37,6 +37,12 @@ formal:
 mutants:
 	dv/mutants/run.sh
 
+# Line, branch and cover-point coverage over the tests of make test, in a build folder of its own
+COVERAGE_BUILD ?= $(BUILD)/coverage
+
+coverage:
+	BUILD=$(COVERAGE_BUILD) dv/coverage/run.sh $(UNIT_TESTS)
+
 model:
 	$(PYTHON) -m pytest -q dv/model/tests
 
@@ -45,3 +51,7 @@ clean:
 
 # The CI entry, as written in the README
 ci: lint elab test formal mutants
+
+# The test names, for scripts
+print-tests:
+	@echo $(UNIT_TESTS)

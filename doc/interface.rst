@@ -221,8 +221,9 @@ Global registers
    * - 0x018
      - ``NCO_STEP``
      - RO
-     - 0
-     - ``STEP`` [23:0], the NCO step in use
+     - 0x0010_0000
+     - ``STEP`` [23:0], the NCO step in use. After a reset the NCO runs on its reset
+       pair, whose step is ``NCO_STEP_MIN`` (see :doc:`units/interp`)
    * - 0x01C
      - ``FREQ``
      - RO

@@ -79,7 +79,7 @@ static const struct {
     {SW_PRML_MODE_CTRL, 0, 0},
     {SW_PRML_MODE_STATUS, 0, 1},
     {SW_PRML_STATUS, 0, 1},
-    {SW_PRML_NCO_STEP, 0, 1},
+    {SW_PRML_NCO_STEP, 0x00100000u, 1},
     {SW_PRML_FREQ, 0, 1},
     {SW_PRML_IRQ_STATUS, 0, 0},
     {SW_PRML_IRQ_ENABLE, 0, 0},
