@@ -83,7 +83,7 @@ and never next to the sync.
      - ``10010000000010000000010010001001``
      - 3, 9, 9, 3, 4, 3
      - 0x91201009, 0xFFFFFFFF, 32
-     - 2
+     - 1
      - 2 to 8
 
 Optics, noise and the ADC
@@ -222,7 +222,7 @@ of four signed integers. ``pack()`` gives the bit image of the packed structure 
      - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
-       ``sync_missed(clock)``, ``lock_state(clock)``
+       ``frame_lost(clock)``, ``lock_state(clock)``, ``control(clock)``
      - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``
    * - ``framer.Framer``
      - ``push(clock, DetectWord, lock_state, nco_index, mode_ctrl)``,
@@ -238,6 +238,15 @@ on the lock state in the clock in which the word leaves on ``decision_o``. ``top
 calls ``delay`` in that clock with ``TimingLoop.lock_state`` of that clock. The
 ``lock_state``, ``nco_index`` and ``mode_ctrl`` (a ``regs.ModeCtrl``) handed to the framer
 are the values on its ports in the clock of the word.
+
+The timing loop needs two more rules. Built with ``cfg`` of ``None`` it works from an
+all-zero working copy, as the unit does until its first load, and it processes words with
+that copy. A soft reset in clock t withdraws the NCO update and the pulses of the word
+that arrived in clock t - 1, because that word is still in the filter stage. Its
+``soft_reset`` returns the withdrawn ``(clock, NcoCtrl)`` pairs, and ``control(clock)``
+gives what ``nco_ctrl_o`` shows in a clock after any withdrawal. A sync event in a clock
+after ``switch_now`` is kept for the next word, while one in the clock of ``switch_now``
+or earlier is cleared with the restart.
 
 Each module has a standalone function for unit testbenches, which runs the class over a
 whole stream with fixed side inputs: ``front_end.run(valid, codes, cfg)``,
@@ -259,12 +268,18 @@ optional ``ready.txt`` (``tready`` per stream clock, high after its end).
 ``Top.run(valid, codes)`` computes the front end for the whole stream at once and steps
 the bit domain in global clock order. Bit-domain words wait in a heap keyed by the clock
 in which they reach the next unit, and at equal clocks an upstream unit is stepped first.
-A word made before a soft reset rose and due after it is dropped, as the reset empties
-every pipeline. ``top.run_case(directory)`` reads the case files and writes
+Framer events (syncs, frame loss, the switch request and ``switch_done``) wait in the same
+heap until their clock. A word or event made before a soft reset rose and due after it is
+dropped, as the reset empties every pipeline. A command switch empties only the framer
+and the front end, so framer words and events made before ``switch_now`` and due after
+it are dropped as well. ``top.run_case(directory)`` reads the case files and writes
 ``expect.txt``. ``Top.trace`` keeps the NCO control words and every event with its clock.
 
 A one-million-bit stream takes about 35 s at the archive rate and about 2 minutes at CD
-1x, where most of the time goes into the 2.3 million sample words of the NCO.
+1x, where most of the time goes into the 2.3 million sample words of the NCO. The FIFO
+model jumps over the clocks in which it is empty and only the ``DP_RESET`` level matters,
+which gives the same beats and saves about 5 % at CD 1x (12.3 s instead of 12.9 s for
+100,000 bits).
 
 Floating-point bound
 --------------------
@@ -284,22 +299,27 @@ streams, with no slip.
      - SNR (dB)
      - Float path
      - Bit-true model
+     - Bits to lock
    * - BD4
      - 17
      - 1.9e-3
-     - 1.3e-3
+     - 1.1e-3
+     - 2,964
    * - DVD8
      - 16
      - 6.7e-5
-     - 5.4e-4
+     - 5.1e-4
+     - 9,112
    * - CD8
      - 14
      - 0
      - 0
+     - 867
    * - BD1
      - 17
      - 3.0e-4
      - 1.0e-4
+     - 553
 
 The accuracy target against a floating-point MLSE belongs to the Viterbi detector, which
 is not modelled yet.
@@ -369,9 +389,29 @@ Test cases
 Results
 -------
 
-``make model`` runs 26 tests (generator, field map against ``sw_pkg.sv``, worked examples
-of the unit pages, an exhaustive check of the NCO reciprocal, the top model and the float
-bound), and all pass.
+``make model`` runs 35 tests (generator, field map against ``sw_pkg.sv``, worked examples
+and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
+model and the float bound), and all pass.
+
+Against the RTL, the 23 bit-exact stream and corner-case tests of ``dv/tb/top.mk`` (every
+``test-top_*`` except the register and lock tests) and the four lock tests that CI runs
+(``test-top_lock_CD8_ci``, ``test-top_lock_slow_DVD8_ci``, ``test-top_lock_slow_BD1_ci``
+and ``test-top_lock_ARC_ci``) pass with expected beats from this model. With ``tready``
+held high (``+ready_pct=100``) every beat of ``top_bd4_clean``, ``top_bubbles``,
+``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` also leaves the RTL in
+the clock the model gives it.
+
+The lock table below was made with every row and both signs of the offset:
+
+.. code-block:: sh
+
+   for row in CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC; do
+     for scenario in lock lock_slow; do
+       PYTHONPATH=dv/model python3 dv/model/gen_case.py --scenario $scenario --row $row \
+           --seed 30 --bits 60000 --out build/sweep/${scenario}_$row
+       PYTHONPATH=dv/model python3 dv/model/measure.py build/sweep/${scenario}_$row
+     done
+   done
 
 .. list-table:: Lock target on the model, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
    :header-rows: 1
@@ -382,59 +422,62 @@ bound), and all pass.
      - -2 %: bits to lock
      - -2 %: slips, silent errors
    * - CD1
-     - 895
+     - 917
      - 0, 0
-     - 934
+     - 923
      - 0, 0
    * - CD8
-     - 1545
+     - 633
      - 0, 0
-     - 1002
-     - 0, 8
+     - 982
+     - 0, 0
    * - CD24
-     - 992
+     - 802
      - 0, 0
-     - 955
+     - 991
      - 0, 0
    * - DVD1
-     - never
-     - 0, 57107
-     - 325
-     - 0, 19606
+     - 1,050
+     - 0, 0
+     - 978
+     - 0, 0
    * - DVD4
-     - never
-     - 0, 53108
-     - 261
-     - 0, 19066
+     - 546
+     - 0, 0
+     - 652
+     - 0, 0
    * - DVD8
-     - never
-     - 0, 56458
-     - never
-     - 0, 57981
+     - 634
+     - 0, 0
+     - 865
+     - 0, 0
    * - BD1
-     - 21745
+     - 845
      - 0, 0
-     - 48787
-     - 0, 2
+     - 1,276
+     - 0, 0
    * - BD2
-     - 21752
+     - 1,149
      - 0, 0
-     - 17914
-     - 0, 8
+     - 680
+     - 0, 0
    * - BD4
-     - 6325
-     - 2, 68
-     - 4510
+     - 760
+     - 0, 0
+     - 1,105
      - 0, 0
    * - ARC
-     - 12100
+     - 1,521
      - 0, 0
-     - 4360
+     - 4,659
      - 0, 0
 
-The DVD rows reach TRACK with the integrator near -0.2 % against a true +2 %, so every
-bit after that leaves unerased and wrong. The one-million-bit runs of ``make targets``
-were not run here.
+Every run is free of slips and silent errors, and every row but ARC at -2 % locks within
+the 4,000-bit budget, so that one ``measure.py`` run fails. Stage 1 alone takes about
+2,000 bits there. With a BD sync ``tolerance`` of 2 the BD and ARC rows reach TRACK just
+as early, but the framer then starts framing on a false sync match in the data and later
+drops the frame, which costs a second acquisition and about 8,100 bits to lock. The
+one-million-bit runs of ``make targets`` were not run here.
 
 Open points
 -----------
@@ -442,18 +485,20 @@ Open points
 Each entry gives the question, the choice the model makes, and whether it is a
 disagreement between pages or between the pages and the targets.
 
-1. **Missed syncs never reach the timing loop's limit.** The framer drops frame lock on
-   the miss that reaches ``miss_limit`` and inserts no sync for it, so ``sync_inserted_o``
-   pulses at most ``miss_limit - 1`` times in a row. The timing loop counts those pulses
-   and needs ``miss_count >= miss_limit``, so its sync-miss loss of lock can never fire.
-   The model follows both pages as written.
-2. **TRACK with a frequency error.** PHASE_ACQ ends after ``phase_lock_words`` good words
-   whatever the integrator holds. On the DVD rows at +2 % the loop reaches TRACK with the
-   wrong frequency and stays there, and on a clean archive stream at +0.4 % (seed 12) it
-   reaches TRACK with 0.04 % of the 0.4 % and slips 8 times before the integrator
-   catches up. Both put unerased wrong bits on the stream. The lock budget of 4,000 bits
-   is also missed on BD1, BD2, BD4 and ARC, and CD8, BD1 and BD2 at -2 % leave a few
-   unerased errors (table above).
+1. **Sync tolerances.** No page gives the framer's mode values. The model uses a
+   tolerance of 1 for BD and ARC, because legal d = 1 data can lie within two transitions
+   of the BD sync, and the framer starts framing on the first match in TRACK. CD keeps 1.
+   Shifted by 11 bits, the CD sync still matches within one error when an 11T data run
+   lies next to it. The generator never writes one there, but a disc may, so CD may need
+   a tolerance of 0 or a longer pattern.
+2. **Switch request timing.** The framer page runs the request as a state machine that
+   steps every clock, but it does not say in which clock IDLE first sees the framing
+   state of a word. The model evaluates the request on the word that makes the framer
+   framed or that first sees ``frame_switch_armed``, takes ``nco_index_i`` of that word's
+   clock for every PREDICT step, and gives ``switch_req_o`` in clock
+   t + 4 + (PREDICT steps). Only a boundary that lies within a few bits of
+   ``SWITCH_LEAD_BITS`` ahead of the NCO could be chosen differently from the RTL. The
+   generated switch cases arm about 450 bits ahead, so they never come close.
 3. **``nco_index_o`` timing.** The model takes the value in clock t as the index after
    every word stepped before clock t.
 4. **Timed writes.** The model assumes the testbench drives the setup phase of a

@@ -68,6 +68,8 @@ DVD_CUTOFF = 0.246
 BD_CUTOFF = 0.313
 ARC_CUTOFF = 0.275
 
+# The BD sync takes a tolerance of 1 because legal d = 1 data can lie within two
+# transitions of it, and the framer would start framing on that data.
 FORMATS = {
     f.row: f
     for f in [
@@ -77,10 +79,10 @@ FORMATS = {
         Format("DVD1", 26.16e6, 8, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
         Format("DVD4", 104.64e6, 2, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
         Format("DVD8", 209.28e6, 1, 0.65400, 2, 10, 1488, DVD_SYNC, 2, "abba", DVD_CUTOFF, 1.0),
-        Format("BD1", 66.0e6, 4, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
-        Format("BD2", 132.0e6, 2, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
-        Format("BD4", 264.0e6, 1, 0.82500, 1, 7, 1932, BD_SYNC, 2, "aba", BD_CUTOFF, 1.0),
-        Format("ARC", 300.0e6, 1, 0.93750, 1, 7, 1932, BD_SYNC, 2, "aba", ARC_CUTOFF, 1.5),
+        Format("BD1", 66.0e6, 4, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
+        Format("BD2", 132.0e6, 2, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
+        Format("BD4", 264.0e6, 1, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
+        Format("ARC", 300.0e6, 1, 0.93750, 1, 7, 1932, BD_SYNC, 1, "aba", ARC_CUTOFF, 1.5),
     ]
 }
 
@@ -120,7 +122,7 @@ def timing_values(fmt):
         "frame_recip": round((1 << 25) / fmt.frame_len),
         "freq_lock_words": 48 if fmt.d == 2 else 40,
         "phase_lock_level": 28,
-        "phase_lock_words": 16,
+        "phase_lock_words": 64,
         "hold_limit": 600,
         "loss_viol_limit": 12 if fmt.d == 2 else 16,
         "loss_window": 64,

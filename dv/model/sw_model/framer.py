@@ -10,8 +10,9 @@ LANES = 4
 INDEX_MASK = 0xFFFF
 DELAY_WORDS = 72
 SYNC_CLOCKS = 4
-PACK_CLOCKS = 5
-DONE_CLOCKS = 2
+OUT_CLOCKS = 8
+PACK_CLOCKS = OUT_CLOCKS - 1  # the packer's output register is the last clock
+DONE_CLOCKS = 6
 SWITCH_LEAD_BITS = 128
 MISS_MAX = 15
 GUARD_BITS = 8
@@ -96,6 +97,7 @@ class Framer:
         self.b_prev = 0
         self.e_prev = 1
         self.history = 0
+        self.seen = 0
         self.framed = False
         self.expected = 0
         self.misses = 0
@@ -152,13 +154,14 @@ class Framer:
             self.b_prev = bit
             self.e_prev = erase
             self.history = (self.history >> 1) | (transition << (WORD_BITS - 1))
+            self.seen = min(self.seen + 1, WORD_BITS)
 
             fields = new_sync if tagged and lane >= word.tag.lane else self.sync_fields
             length = min(fields.sync_len, WORD_BITS)
             position = (word.index + lane) & INDEX_MASK
             start = (position - length + 1) & INDEX_MASK
             match = False
-            if length:
+            if length and self.seen >= length:
                 window = self.history >> (WORD_BITS - length)
                 care = fields.mask & ((1 << length) - 1)
                 distance = bin((fields.pattern ^ window) & care).count("1")

@@ -74,6 +74,17 @@ class OutFifo:
         while self.now < clock:
             self._clock(self.now, None, beats)
             self.now += 1
+            if self.entries:
+                continue
+
+            # Empty and idle up to the next DP_RESET change, where only the level matters
+            stop = clock
+            if self.dp_changes:
+                stop = min(stop, max(self.dp_changes[0][0], self.now))
+            if self.now < stop:
+                if self.dp_level:
+                    self.lost = True
+                self.now = stop
         return beats
 
     def push(self, clock, word):

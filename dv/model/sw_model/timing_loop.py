@@ -4,6 +4,7 @@ from bisect import bisect_right
 from collections import deque
 from types import SimpleNamespace
 
+from . import regs
 from .words import NcoCtrl
 
 FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED = range(5)
@@ -12,6 +13,9 @@ LATENCY = 2
 HOLD_COPY_WORDS = 16
 FREQ_W = 21
 KICK_W = 22
+BALANCE_W = 11
+LOCK_SLIP_LIMIT = 2
+TRACK_SETTLE_WORDS = 16
 TARGET_ABBA = 1
 
 
@@ -26,20 +30,22 @@ def signed(value, width):
 
 
 def working_copy(cfg):
+    if cfg is None:
+        cfg = regs.decode([])
     copy = SimpleNamespace(**vars(cfg.tl))
     copy.target = cfg.detect.target
     copy.frame_len = cfg.framer.frame_len
-    copy.miss_limit = cfg.framer.miss_limit
     return copy
 
 
 class TimingLoop:
     def __init__(self, cfg=None):
-        self.copy = working_copy(cfg) if cfg is not None else None
+        self.copy = working_copy(cfg)
         self.pending_cfg = cfg
         self.controls = []  # (clock, kind, cfg) of load_active and switch_now
         self.states = [(-(1 << 60), FREQ_ACQ)]  # (first clock visible, state)
         self.freqs = [(-(1 << 60), 0)]
+        self.outputs = {}  # clock -> NcoCtrl on nco_ctrl_o
         self.events = []
         self._reset_registers()
 
@@ -49,6 +55,7 @@ class TimingLoop:
         self.state = FREQ_ACQ
         self.integrator = 0
         self.accum = 0  # S, 40 bits
+        self.snap = 0
         self.hold_history = deque(maxlen=HOLD_COPY_WORDS)
         self.processed = 0
         self.pending_sync = []
@@ -58,9 +65,7 @@ class TimingLoop:
         self.state = FREQ_ACQ
         self.stored = FREQ_ACQ
         self.hold_bits = 0
-        self.quiet_count = self.lock_count = self.loss_count = 0
-        self.window_count = self.miss_count = 0
-        self.fd1_accum = self.fd1_count = 0
+        self._clear_monitors()
         self.prev_ok = self.last_ok = self.run_ok = 0
         self.prev_bit = 0
         self.prev_midpoint = 0
@@ -69,7 +74,6 @@ class TimingLoop:
         self.run_len = 0
         self.stage2 = []
         self.primed = 0
-        self.snap = 0
         self.pending_sync = []
         self.prev_hold_req = 0
 
@@ -80,12 +84,24 @@ class TimingLoop:
             self.states.append((clock, self.state))
 
     def soft_reset(self, clock):
-        """soft_rst_i high in this clock."""
+        """soft_rst_i high in this clock. Returns the NCO updates it withdraws.
+
+        The word that arrived in the clock before is still in the filter stage, so its
+        update of nco_ctrl_o and its pulses never appear.
+        """
         self.controls = [c for c in self.controls if c[0] > clock]
-        self.copy = None
+        self.copy = working_copy(None)
         self._reset_registers()
+        self.states = [item for item in self.states if item[0] <= clock]
+        self.freqs = [item for item in self.freqs if item[0] <= clock]
+        self.events = [item for item in self.events if item[0] <= clock]
+        withdrawn = [(when, ctrl) for when, ctrl in self.outputs.items() if when > clock]
+        for when, _ in withdrawn:
+            del self.outputs[when]
         self._show_state(clock + 1)
-        self.freqs.append((clock + 1, 0))
+        if self.freqs[-1][1] != 0:
+            self.freqs.append((clock + 1, 0))
+        return withdrawn
 
     def load(self, clock, cfg, restart=False):
         """load_active (restart False) or switch_now (restart True) in this clock."""
@@ -99,7 +115,9 @@ class TimingLoop:
             when, restart, cfg = self.controls.pop(0)
             self.copy = working_copy(cfg)
             if restart:
+                later = [item for item in self.pending_sync if item[0] > when]
                 self._restart()
+                self.pending_sync = later
                 self._show_state(when + 1)
 
     # Side inputs
@@ -108,13 +126,18 @@ class TimingLoop:
         """sync_i in this clock (found sync)."""
         self.pending_sync.append((clock, "found", event))
 
-    def sync_missed(self, clock):
-        self.pending_sync.append((clock, "missed", None))
+    def frame_lost(self, clock):
+        """frame_lost_i in this clock."""
+        self.pending_sync.append((clock, "lost", None))
 
     def lock_state(self, clock):
         self._apply_controls(clock)
         position = bisect_right(self.states, (clock, 99)) - 1
         return self.states[position][1]
+
+    def control(self, clock):
+        """The NcoCtrl on nco_ctrl_o in this clock, or None when no word updates it."""
+        return self.outputs.get(clock)
 
     def freq(self, clock):
         position = bisect_right(self.freqs, (clock, 1 << 40)) - 1
@@ -131,19 +154,17 @@ class TimingLoop:
         self._apply_controls(clock)
         if any(c[0] == clock for c in self.controls):
             return []
-        if self.copy is None:
-            return []
         copy = self.copy
         if word.tag.active:
             copy = self.copy = working_copy(self.pending_cfg)
 
-        found = missed = None
+        found = lost = None
         for item in [e for e in self.pending_sync if e[0] <= clock]:
             self.pending_sync.remove(item)
             if item[1] == "found":
                 found = item[2]
             else:
-                missed = True
+                lost = True
 
         before = self.state
         held = before in (HOLD, HOLD_EXPIRED) or bool(hold_req)
@@ -206,7 +227,7 @@ class TimingLoop:
                 )
 
         # Lock state machine
-        after = self._state_machine(clock, copy, before, held, hold_req, counts, found, missed)
+        after = self._state_machine(clock, copy, before, held, hold_req, counts, lost)
         if after == HOLD and before != HOLD:
             full = len(self.hold_history) == HOLD_COPY_WORDS
             next_integrator = self.hold_history[0] if full else 0
@@ -220,17 +241,20 @@ class TimingLoop:
         self._show_state(out_clock)
         if self.freqs[-1][1] != self.integrator:
             self.freqs.append((out_clock, self.integrator))
-        return [(out_clock, NcoCtrl(1, self.integrator, 1, kick))]
+        ctrl = NcoCtrl(1, self.integrator, 1, kick)
+        self.outputs[out_clock] = ctrl
+        return [(out_clock, ctrl)]
 
     def _detector(self, word, copy, blank):
-        counts = SimpleNamespace(error=0, transitions=0, short=0, long=0, slow=0, fast=0, big=0, good=False)
+        counts = SimpleNamespace(
+            error=0, transitions=0, short=0, long=0, slow=0, fast=0, big=0, poor=0
+        )
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
         raw = [(word.raw >> lane) & 1 for lane in range(4)]
         if blank:
             self.prev_ok = self.last_ok = self.run_ok = 0
         else:
             level = copy.loss_phase_level
-            all_good = True
             for lane in range(4):
                 before_bit = bits[lane - 1] if lane else self.prev_bit
                 if lane == 0 and not self.prev_ok:
@@ -253,8 +277,7 @@ class TimingLoop:
                 if abs(error) > level:
                     counts.big += 1
                 if abs(error) > copy.phase_lock_level:
-                    all_good = False
-            counts.good = counts.transitions > 0 and all_good
+                    counts.poor += 1
 
             for lane in range(4):
                 previous = raw[lane - 1] if lane else self.last_raw
@@ -278,7 +301,7 @@ class TimingLoop:
         counts.quiet = counts.short + counts.long + counts.slow + counts.fast == 0
         return counts
 
-    def _state_machine(self, clock, copy, before, held, hold_req, counts, found, missed):
+    def _state_machine(self, clock, copy, before, held, hold_req, counts, lost):
         out_clock = clock + LATENCY
         if held:
             self._clear_monitors()
@@ -297,47 +320,56 @@ class TimingLoop:
             return PHASE_ACQ if not hold_req else HOLD_EXPIRED
 
         sat = lambda value: min(value, 255)
+        settled = self.settle_count == TRACK_SETTLE_WORDS
         if before == FREQ_ACQ:
             self.quiet_count = sat(self.quiet_count + 1) if counts.quiet else 0
         if before == PHASE_ACQ:
-            if counts.good:
-                self.lock_count = sat(self.lock_count + 1)
-            elif counts.transitions > 0:
-                self.lock_count = 0
+            self.lock_count = sat(self.lock_count + 1)
+            excess = 2 * counts.poor - counts.transitions
+            self.lock_balance = signed(self.lock_balance + excess, BALANCE_W)
+            self.slip_balance = signed(self.slip_balance + counts.slow - counts.fast, BALANCE_W)
         if before in (PHASE_ACQ, TRACK):
-            extra = counts.big if before == TRACK else 0
-            self.loss_count = sat(self.loss_count + counts.violations + extra)
+            self.loss_count = sat(self.loss_count + counts.violations)
             self.window_count = sat(self.window_count + 1)
         if before == TRACK:
-            if found is not None:
-                self.miss_count = 0
-            elif missed:
-                self.miss_count = min(self.miss_count + 1, 15)
+            excess = 2 * counts.big - counts.transitions
+            self.phase_balance = signed(self.phase_balance + excess, BALANCE_W)
+            self.settle_count = min(self.settle_count + 1, TRACK_SETTLE_WORDS)
+        window_end = self.window_count >= copy.loss_window
 
         after = before
+        lock_window_end = False
         if before == FREQ_ACQ and self.quiet_count >= copy.freq_lock_words:
             after = PHASE_ACQ
         elif before == PHASE_ACQ and self.loss_count > copy.loss_viol_limit:
             after = FREQ_ACQ
         elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
-            after = TRACK
-            self.events.append((out_clock, "lock_acquired", 1))
+            if self.lock_balance <= 0 and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
+                after = TRACK
+                self.events.append((out_clock, "lock_acquired", 1))
+            else:
+                lock_window_end = True
         elif before == TRACK and (
             self.loss_count > copy.loss_viol_limit
-            or (copy.miss_limit != 0 and self.miss_count >= copy.miss_limit)
+            or (window_end and self.phase_balance > 0)
+            or (lost and settled)
         ):
             after = FREQ_ACQ
             self.events.append((out_clock, "lock_lost", 1))
 
         if after != before:
             self._clear_monitors()
-        elif self.window_count >= copy.loss_window and before in (PHASE_ACQ, TRACK):
-            self.window_count = self.loss_count = 0
+            return after
+        if lock_window_end:
+            self.lock_count = self.lock_balance = self.slip_balance = 0
+        if window_end and before in (PHASE_ACQ, TRACK):
+            self.window_count = self.loss_count = self.phase_balance = 0
         return after
 
     def _clear_monitors(self):
-        self.quiet_count = self.lock_count = self.loss_count = 0
-        self.window_count = self.miss_count = 0
+        self.quiet_count = self.lock_count = self.loss_count = self.window_count = 0
+        self.lock_balance = self.slip_balance = self.phase_balance = 0
+        self.settle_count = 0
         self.fd1_accum = self.fd1_count = 0
 
 

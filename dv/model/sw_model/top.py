@@ -9,8 +9,8 @@ import numpy as np
 from . import detect, framer, front_end, interp, out_fifo, regs, timing_loop
 from .words import OutWord
 
-# Stepping order of items due in the same clock, upstream first
-BIT, DECISION, DETECT, OUT = range(4)
+# Stepping order of items due in the same clock, framer events and upstream units first
+EVENT, BIT, DECISION, DETECT, OUT = range(5)
 
 
 def read_adc(path):
@@ -81,6 +81,7 @@ class Top:
         self.heap = []
         self.sequence = 0
         self.resets = []  # (rise, fall) clocks of soft_rst_i
+        self.switches = []  # clocks of switch_now
         self.beats = []
         self.end = valid.size + tail
 
@@ -131,16 +132,24 @@ class Top:
     def _in_reset(self, clock):
         return any(rise <= clock < fall for rise, fall in self.resets)
 
-    def _alive(self, created, clock):
-        """A word made before a soft reset rose and due after it was dropped by the reset."""
+    def _alive(self, kind, created, clock):
+        """A word made before a soft reset rose and due after it was dropped by the reset.
+
+        A command switch also empties the framer, so its words and events made before
+        switch_now and due after it are lost.
+        """
         if self._in_reset(clock):
+            return False
+        if kind in (EVENT, OUT) and any(created <= switch < clock for switch in self.switches):
             return False
         return not any(created < rise <= clock for rise, _ in self.resets)
 
     def _deliver(self, clock, kind, _, word, created):
-        if not self._alive(created, clock):
+        if not self._alive(kind, created, clock):
             return
-        if kind == BIT:
+        if kind == EVENT:
+            self._framer_event(clock, *word)
+        elif kind == BIT:
             self._schedule(self.detect.push(clock, word), DECISION, clock)
         elif kind == DECISION:
             state = self.loop.lock_state(clock)
@@ -159,7 +168,8 @@ class Top:
                 self.registers.mode_ctrl(),
             )
             self._schedule(out, OUT, clock)
-            self._framer_events()
+            events = [(when, (name, value)) for when, name, value in self.framer.take_events()]
+            self._schedule(events, EVENT, clock)
         elif kind == OUT:
             self.beats += self.fifo.push(clock, word)
 
@@ -173,18 +183,17 @@ class Top:
             elif name == "switch_ack":
                 self.framer.switch_ack(clock)
 
-    def _framer_events(self):
-        for clock, name, value in self.framer.take_events():
-            self.trace.events.append((clock, name, value))
-            if name == "sync":
-                self.loop.sync(clock, value)
-            elif name == "sync_inserted":
-                self.loop.sync_missed(clock)
-            elif name == "switch_req":
-                self.interp.switch_req(clock, value)
-            elif name == "switch_done":
-                self.registers.step(events={"switch_done": 1})
-                self._set_pending()
+    def _framer_event(self, clock, name, value):
+        self.trace.events.append((clock, name, value))
+        if name == "sync":
+            self.loop.sync(clock, value)
+        elif name == "frame_lost":
+            self.loop.frame_lost(clock)
+        elif name == "switch_req":
+            self.interp.switch_req(clock, value)
+        elif name == "switch_done":
+            self.registers.step(events={"switch_done": 1})
+            self._set_pending()
 
     def _set_pending(self):
         pending = self.registers.cfg_pending()
@@ -200,6 +209,7 @@ class Top:
             self.fe.soft_reset(start)
             for unit in self.units:
                 unit.soft_reset(start)
+            self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
             self.fifo.dp_reset(start, 1)
         if rf.load_active:
             rise, _ = self.resets[-1]
@@ -210,6 +220,7 @@ class Top:
             for unit in self.units:
                 unit.load(start, active)
         if rf.switch_now:
+            self.switches.append(start)
             pending = rf.cfg_pending()
             self.fe.restart(start, pending.fe)
             for unit in self.units:

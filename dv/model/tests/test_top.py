@@ -50,6 +50,20 @@ def test_model_is_deterministic(tmp_path):
     assert [w.expect_line() for w in first] == [w.expect_line() for w in second]
 
 
+def test_command_switch_empties_framer():
+    """No word that left the framer after switch_now reaches the FIFO."""
+    import gen_case
+
+    chan, config, _, _ = gen_case.build("switch_command", "BD4", 17, 12_000)
+    model = top.Top(config.lines())
+    model.run(chan.valid, chan.adc)
+    switch = config.timed[0][0] + 2
+    beats = model.trace.beats
+    first_new = next(n for n, (_, word) in enumerate(beats) if n and word.user.discontinuity)
+    assert beats[first_new - 1][0] <= switch + 1
+    assert beats[first_new][0] > switch + 1
+
+
 @pytest.mark.parametrize("row,snr_db", [("BD4", 17.0), ("DVD8", 16.0)])
 def test_bit_true_within_float_bound(row, snr_db):
     chan = channel.generate(row, 60_000, 7, snr_db=snr_db, freq_offset=0.004, phase=0.3)
@@ -61,6 +75,10 @@ def test_bit_true_within_float_bound(row, snr_db):
     _, words = run_model(chan, row)
     result = measure.measure(truth_of(chan), words, chan.sampled_bits)
     kept = result["output_bits"] * (1.0 - result["erased_fraction"])
+    assert kept > 0, (
+        f"{row} at {snr_db} dB: all {result['output_bits']} output bits are erased, "
+        "so the timing loop never reached TRACK"
+    )
     bit_true_rate = result["silent_errors"] / kept
     assert result["slips"] == 0
     assert bit_true_rate <= BOUND_FACTOR * float_rate + BOUND_OFFSET

@@ -4,8 +4,8 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from sw_model import detect, fields, formats, front_end, interp, regs, timing_loop
-from sw_model.words import BitWord, DecisionWord, SwitchTag, SyncEvent
+from sw_model import detect, fields, formats, framer, front_end, interp, regs, timing_loop
+from sw_model.words import BitWord, DecisionWord, DetectWord, SwitchTag, SyncEvent
 
 
 # Mode-table map against sw_pkg.sv
@@ -186,3 +186,131 @@ def test_stage2_example():
         freq += [ctrl.freq for _, ctrl in loop.push(clock, quiet_word(4 * number))]
     assert freq[8 + 2] == 0
     assert freq[8 + 3] == 329_992
+
+
+def test_sync_after_switch_now_waits_for_next_word():
+    """A sync in a clock after switch_now primes stage 2 with the next word."""
+    cfg = formats.mode_cfg("BD4")
+    loop = timing_loop.TimingLoop(cfg)
+    for number in range(4):
+        loop.push(10 + number, quiet_word(4 * number))
+    loop.load(20, cfg, restart=True)
+    loop.sync(21, SyncEvent(1, 100, 0, 0))
+    freq = []
+    for number in range(12):
+        clock = 23 + number
+        if number == 4:
+            loop.sync(clock, SyncEvent(1, 1994, 1894, 0))
+        freq += [ctrl.freq for _, ctrl in loop.push(clock, quiet_word(4 * number))]
+    assert freq[4 + 2] == 0
+    assert freq[4 + 3] == 329_992
+
+
+def test_words_before_first_load_use_zero_copy():
+    loop = timing_loop.TimingLoop(None)
+    first = loop.push(10, quiet_word(0))
+    word = DecisionWord(1, 4, (0,) * 4, (0,) * 4, 0b1100, 0b1100, 0, 0, SwitchTag())
+    second = loop.push(11, word)
+    assert [clock for clock, _ in first] == [12]
+    assert (second[0][1].kick, second[0][1].freq) == (-50, -50)
+
+
+def test_soft_reset_drops_word_in_flight():
+    cfg = formats.mode_cfg("DVD8")
+    loop = timing_loop.TimingLoop(cfg)
+    loop.push(9, quiet_word(0))
+    word = DecisionWord(1, 4, (-20, 7, 12, 30), (0, 0, 0, 0), 0b1100, 0b1100, 0, 0, SwitchTag())
+    loop.push(10, word)
+    loop.push(11, quiet_word(8))
+    withdrawn = loop.soft_reset(12)
+    assert [clock for clock, _ in withdrawn] == [13]
+    assert loop.control(12).kick == 32 << cfg.tl.kp_acq
+    assert loop.control(13) is None
+    assert loop.freq(12) != 0 and loop.freq(13) == 0
+
+
+def run_states(loop, words, lost_at=None):
+    """Feed per-word counts straight into the lock state machine, return the states."""
+    states = []
+    for number, (transitions, poor, slow, big) in enumerate(words):
+        counts = SimpleNamespace(transitions=transitions, poor=poor, slow=slow, fast=0, big=big,
+                                 violations=0, quiet=True)
+        before = loop.state
+        loop.state = loop._state_machine(100 + number, loop.copy, before, False, 0, counts,
+                                         number == lost_at)
+        states.append(loop.state)
+    return states
+
+
+def lock_window(poor, slow):
+    """16 words, 20 transitions, the first ``poor`` of them poor, ``slow`` slow slips."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("DVD8", tl__phase_lock_words=16))
+    loop.state = timing_loop.PHASE_ACQ
+    words = []
+    for number in range(16):
+        transitions = 2 if number < 4 else 1
+        used = sum(word[0] for word in words)
+        words.append((transitions, max(0, min(transitions, poor - used)), int(number < slow), 0))
+    return run_states(loop, words)[-1]
+
+
+def test_lock_window_example():
+    assert lock_window(poor=10, slow=1) == timing_loop.TRACK
+    assert lock_window(poor=11, slow=1) == timing_loop.PHASE_ACQ
+    assert lock_window(poor=10, slow=3) == timing_loop.PHASE_ACQ
+
+
+def test_frame_loss_needs_settled_track():
+    cfg = formats.mode_cfg("DVD8")
+    early = timing_loop.TimingLoop(cfg)
+    early.state = timing_loop.TRACK
+    assert run_states(early, [(1, 0, 0, 0)] * 20, lost_at=15)[-1] == timing_loop.TRACK
+    late = timing_loop.TimingLoop(cfg)
+    late.state = timing_loop.TRACK
+    states = run_states(late, [(1, 0, 0, 0)] * 20, lost_at=16)
+    assert states[15] == timing_loop.TRACK and states[16] == timing_loop.FREQ_ACQ
+
+
+def test_phase_balance_at_loss_window_end():
+    """Half the transitions big is still locked, one more loses lock at the window end."""
+    cfg = formats.mode_cfg("DVD8")
+    for big, expected in ((32, timing_loop.TRACK), (33, timing_loop.FREQ_ACQ)):
+        loop = timing_loop.TimingLoop(cfg)
+        loop.state = timing_loop.TRACK
+        words = [(1, 0, 0, int(number < big)) for number in range(64)]
+        states = run_states(loop, words)
+        assert states[62] == timing_loop.TRACK and states[63] == expected
+
+
+# Framer
+
+
+def detect_words(transitions):
+    level, levels = 0, []
+    for transition in transitions:
+        level ^= transition
+        levels.append(level)
+    levels += [0] * (-len(levels) % 4)
+    words = []
+    for number in range(0, len(levels), 4):
+        bits = sum(bit << lane for lane, bit in enumerate(levels[number : number + 4]))
+        words.append((100 + number, DetectWord(1, number, bits, 0, SwitchTag())))
+    return words
+
+
+def test_sync_window_before_reset_never_matches():
+    """The CD sync without its first transition is one error away, but reaches before bit 0."""
+    cfg = formats.mode_cfg("CD8")
+    sync = [int(bit) for bit in formats.CD_SYNC]
+    _, early = framer.run(detect_words(sync[1:] + [0, 0, 0, 1] + [0] * 40), cfg, lock_state=0)
+    _, later = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    assert [name for _, name, _ in early if name == "sync"] == []
+    assert [value.index for _, name, value in later if name == "sync"][:1] == [9]
+
+
+def test_output_latency():
+    """An output word leaves 72 words plus 8 clocks after the word that completes it."""
+    cfg = formats.mode_cfg("CD8")
+    out, _ = framer.run(detect_words([0] * 4 * 100), cfg, lock_state=0)
+    first_clock = 100 + 4 * (7 + framer.DELAY_WORDS)
+    assert out[0][0] == first_clock + 8
