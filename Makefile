@@ -43,6 +43,16 @@ COVERAGE_BUILD ?= $(BUILD)/coverage
 coverage:
 	BUILD=$(COVERAGE_BUILD) dv/coverage/run.sh $(UNIT_TESTS)
 
+# Synthesis of the whole block and slow-corner timing
+synth:
+	syn/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/syn/$(TOP)
+
+# Layout of each unit from one config and SDC (the block is past 40,000 cells)
+PNR_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_detect sw_timing_loop sw_framer
+
+pnr:
+	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit $(BUILD)/pnr/$$unit || exit 1; done
+
 model:
 	$(PYTHON) -m pytest -q dv/model/tests
 

@@ -1,0 +1,136 @@
+// Four-wide 15-tap FIR at the decimated rate.
+// Each valid input word is multiplied against the coefficients in one clock (60 products),
+// the 15 products of a lane are summed in the next clock, and the sum is rounded and
+// clamped into the output register. The 14-sample history advances only on valid words
+// and clear_i zeroes it.
+
+`include "sw_assert.svh"
+
+module sw_fe_fir
+  import sw_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    clear_i,
+    input  logic                                    in_valid_i,
+    input  sample_t      [   LANES-1:0]             in_sample_i,
+    input  logic signed  [FIR_TAPS-1:0][COEF_W-1:0] coef_i,
+    output sample_word_t                            out_o
+);
+
+  localparam int HistoryLen = FIR_TAPS - 1;
+  localparam int WindowLen = HistoryLen + LANES;
+  localparam int ProductW = SAMPLE_W + COEF_W;
+  localparam int SumW = ProductW + 4;
+  localparam int FirShift = 8;
+
+  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [SumW-1:0] sum_t;
+
+  sample_t      [HistoryLen-1:0]               history_q;
+  sample_t      [ WindowLen-1:0]               window;
+  logic                                        product_valid_q;
+  product_t     [     LANES-1:0][FIR_TAPS-1:0] product_q;
+  logic                                        sum_valid_q;
+  sum_t         [     LANES-1:0]               sum_q;
+  sum_t         [     LANES-1:0]               sum_d;
+  sample_t      [     LANES-1:0]               rounded;
+  sample_word_t                                out_q;
+
+  // Window of the 14 older samples and the new word, oldest first
+  assign window = {in_sample_i, history_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else if (clear_i) begin
+      history_q <= '0;
+    end else if (in_valid_i) begin
+      history_q <= window[WindowLen-1:LANES];
+    end
+  end
+
+  // Products, lane l tap k takes the sample k places older than lane l
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      product_q <= '0;
+    end else begin
+      product_valid_q <= in_valid_i & ~clear_i;
+      if (in_valid_i) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int tap = 0; tap < FIR_TAPS; tap++) begin
+            product_q[lane][tap] <= ProductW'($signed(window[HistoryLen+lane-tap])) *
+                ProductW'($signed(coef_i[tap]));
+          end
+        end
+      end
+    end
+  end
+
+  // Lane sums, written as one chain so that synthesis builds a single carry-save tree per lane
+  always_comb begin
+    sum_d = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tap = 0; tap < FIR_TAPS; tap++) begin
+        sum_d[lane] = sum_d[lane] + SumW'(product_q[lane][tap]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_q <= '0;
+    end else begin
+      sum_valid_q <= product_valid_q & ~clear_i;
+      if (product_valid_q) begin
+        sum_q <= sum_d;
+      end
+    end
+  end
+
+  // Rounding and clamp
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    sw_fe_round_sat #(
+        .IN_W (SumW),
+        .SHIFT(FirShift)
+    ) u_round_sat (
+        .value_i (sum_q[lane]),
+        .sample_o(rounded[lane])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (clear_i || !sum_valid_q) begin
+      out_q <= '0;
+    end else begin
+      out_q.valid  <= 1'b1;
+      out_q.sample <= rounded;
+    end
+  end
+
+  assign out_o = out_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    logic signed [SumW:0] biased;
+    logic signed [SumW:0] unclamped;
+    assign biased = (SumW + 1)'(sum_q[lane]) + (SumW + 1)'(1 <<< (FirShift - 1));
+    assign unclamped = biased >>> FirShift;
+    `SW_ASSERT(FirClampHigh_A, !sum_valid_q || unclamped < 511 || rounded[lane] == 10'sd511)
+    `SW_ASSERT(FirClampLow_A, !sum_valid_q || unclamped > -512 || rounded[lane] == -10'sd512)
+    `SW_ASSERT(FirInRange_A,
+               !sum_valid_q || unclamped > 511 || unclamped < -512 ||
+               rounded[lane] == sample_t'(unclamped))
+  end
+`endif
+
+  `SW_ASSERT_KNOWN(OutValidKnown_A, out_o.valid)
+  `SW_ASSERT_KNOWN(OutSampleKnown_A, out_o.sample)
+  `SW_ASSERT(ZeroWhenIdle_A, out_o.valid || out_o.sample == '0)
+
+endmodule

@@ -1,0 +1,27 @@
+# Slow-corner timing of a synthesized netlist, before placement
+
+foreach lib $::env(SW_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SW_NETLIST)
+link_design $::env(SW_TOP)
+read_sdc $::env(SW_SDC)
+
+# Resets are not buffered before placement, so only data pins are timed here
+set_false_path -from [get_ports rst_ni]
+set sta_recovery_removal_checks_enabled 0
+
+set report $::env(SW_REPORT)
+set setup_slack [worst_slack -max]
+set hold_slack [worst_slack -min]
+
+set out [open $report w]
+puts $out "cells [llength [get_cells *]]"
+puts $out "setup_slack [format %.3f $setup_slack]"
+puts $out "hold_slack [format %.3f $hold_slack]"
+close $out
+
+report_tns >> $report
+report_wns >> $report
+report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 3 >> $report
+report_checks -path_delay min -digits 3 >> $report

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Synthesize TOP with the OpenROAD flow's Yosys step and time it at the slow corner: synth.sh TOP FILELIST OUTDIR
+set -euo pipefail
+
+if [ "$#" -ne 3 ]; then
+  echo "usage: syn/synth.sh TOP FILELIST OUTDIR" >&2
+  exit 2
+fi
+
+top=$1
+root=$(cd "$(dirname "$0")/.." && pwd)
+filelist=$(cd "$(dirname "$2")" && pwd)/$(basename "$2")
+mkdir -p "$3"
+outdir=$(cd "$3" && pwd)
+
+for tool in yosys sta; do
+  command -v "$tool" >/dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
+done
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+[ -f "$filelist" ] || { echo "FAIL synth: no file list $filelist"; exit 1; }
+
+# Yosys through the flow, so that synthesis matches the layout runs
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" \
+  DESIGN_NAME="$top" FILELIST="$filelist" WORK_HOME="$outdir" FLOW_VARIANT=synth \
+  NUM_CORES="${NUM_CORES:-2}" synth >"$outdir/synth.log" 2>&1 || {
+  tail -n 30 "$outdir/synth.log"
+  echo "FAIL synth: Yosys step failed, log $outdir/synth.log"
+  exit 1
+}
+
+netlist=$outdir/results/ihp-sg13g2/$top/synth/1_2_yosys.v
+[ -f "$netlist" ] || { echo "FAIL synth: no netlist $netlist"; exit 1; }
+
+# Slow-corner libraries, with the RAM macro when the design holds it
+platform=$FLOW_HOME/platforms/ihp-sg13g2
+libs="$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+if grep -q RM_IHPSG13_1P_1024x32_c2_bm_bist "$netlist"; then
+  libs="$libs $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x32_c2_bm_bist_slow_1p08V_125C.lib"
+fi
+
+SW_TOP=$top SW_NETLIST=$netlist SW_SDC=$root/syn/constraints.sdc SW_LIBS=$libs \
+  SW_REPORT=$outdir/timing.rpt sta -no_init -no_splash -exit "$root/syn/sta_synth.tcl" \
+  >"$outdir/sta.log" 2>&1 || {
+  tail -n 30 "$outdir/sta.log"
+  echo "FAIL synth: OpenSTA failed, log $outdir/sta.log"
+  exit 1
+}
+
+grep -E '^(cells|area|wns|tns|setup_slack|hold_slack)' "$outdir/timing.rpt"
+slack=$(awk '/^setup_slack/ {print $2}' "$outdir/timing.rpt")
+[ -n "$slack" ] || { echo "FAIL synth: no slack in $outdir/timing.rpt"; exit 1; }
+if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+  echo "FAIL synth $top setup slack $slack ns"
+  exit 1
+fi
+echo "PASS synth $top setup slack $slack ns"
