@@ -1,0 +1,102 @@
+// One lane of parabolic (alpha = 1/2) Farrow interpolation, three stages
+
+module sw_interp_farrow (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  logic                               valid_i,
+    input  logic            [sw_pkg::MU_W-1:0] mu_i,
+    input  sw_pkg::sample_t [             3:0] window_i,
+    input  logic                               boundary_i,
+    output logic                               valid_o,
+    output sw_pkg::sample_t                    sample_o,
+    output logic                               boundary_o
+);
+
+  import sw_pkg::*;
+
+  `include "sw_assert.svh"
+
+  localparam int DistanceW = MU_W + 1;
+  localparam int CurveW = SAMPLE_W + 2;
+  localparam int SlopeW = SAMPLE_W + 3;
+  localparam int InnerW = 24;
+  localparam int OuterW = 35;
+  localparam int SumW = SAMPLE_W + 4;
+  localparam int Shift = 21;
+
+  logic [2:0] valid_q;
+  logic [2:0] boundary_q;
+
+  // Stage 1: coefficients and inner product
+  logic signed [CurveW-1:0] curve;
+  logic signed [SlopeW-1:0] slope;
+  logic [DistanceW-1:0] distance;
+  logic signed [InnerW-1:0] inner_q;
+  logic [DistanceW-1:0] distance_q;
+  sample_t base_q;
+
+  assign curve = CurveW'(window_i[3]) - CurveW'(window_i[2]) - CurveW'(window_i[1]) +
+      CurveW'(window_i[0]);
+  assign slope = -SlopeW'(window_i[3]) + 3 * SlopeW'(window_i[2]) - SlopeW'(window_i[1]) -
+      SlopeW'(window_i[0]);
+  assign distance = DistanceW'(1 << MU_W) - DistanceW'(mu_i);
+
+  always_ff @(posedge clk_i) begin
+    inner_q <= $signed({1'b0, distance}) * InnerW'(curve) + (InnerW'(slope) <<< MU_W);
+    distance_q <= distance;
+    base_q <= window_i[1];
+  end
+
+  // Stage 2: outer product
+  logic signed [OuterW-1:0] outer_q;
+  sample_t base2_q;
+
+  always_ff @(posedge clk_i) begin
+    outer_q <= $signed({1'b0, distance_q}) * OuterW'(inner_q);
+    base2_q <= base_q;
+  end
+
+  // Stage 3: round, add the base sample and saturate
+  logic signed [OuterW-1:0] rounded;
+  logic signed [  SumW-1:0] sum;
+
+  assign rounded = (outer_q + OuterW'(1 << (Shift - 1))) >>> Shift;
+  assign sum = SumW'(base2_q) + SumW'(rounded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_o <= '0;
+    end else if (valid_q[1]) begin
+      if (sum > SumW'(511)) begin
+        sample_o <= 10'sd511;
+      end else if (sum < -SumW'(512)) begin
+        sample_o <= -10'sd512;
+      end else begin
+        sample_o <= sample_t'(sum);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      boundary_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      boundary_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], valid_i};
+      boundary_q <= {boundary_q[1:0], boundary_i && valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[2];
+  assign boundary_o = boundary_q[2];
+
+  // Checks
+  `SW_ASSERT(RoundedFits_A, !valid_q[1] || (rounded < OuterW'(4096) && rounded > -OuterW'(4096)))
+  `SW_ASSERT_KNOWN(ValidKnown_A, valid_o)
+  `SW_ASSERT(SampleKnown_A, !valid_o || !$isunknown(sample_o))
+
+endmodule
