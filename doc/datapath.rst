@@ -137,7 +137,8 @@ The NCO counts every bit instant it produces from the datapath reset, and the co
 stamps each output word with the index of its lane 0. Every later unit carries that index
 with the data, so defect intervals, erasures and the mode-switch boundary share it. A
 clock with ``valid`` low is a bubble. It advances no state in any unit after the
-compactor, and it is passed on as a bubble.
+compactor, and it is passed on as a bubble. The other fields of a word whose ``valid`` is low carry no meaning, so every unit
+qualifies them with ``valid`` and none may rely on them being zero.
 
 Channel bits and transitions
 ----------------------------
@@ -209,8 +210,9 @@ Latency table
 -------------
 
 Each row is measured from a word entering the unit to the same data leaving it. A word
-latency of n means that the output for input word k appears in the clock cycles after
-input word k + n arrives, plus the stated clocks.
+latency of n means that the output for input word k appears c clocks after the clock in
+which input word k + n arrived. The unit pages give the exact rules, and these figures
+are copied from them.
 
 .. list-table::
    :header-rows: 1
@@ -218,30 +220,42 @@ input word k + n arrives, plus the stated clocks.
    * - Unit or loop
      - Words
      - Clocks
-   * - Front end, ADC word to sample word
-     - see :doc:`units/front_end`
-     -
-   * - Interpolator and compactor
-     - see :doc:`units/interp`
-     -
-   * - Threshold detector and RLL corrector
-     - see :doc:`units/detect`
-     -
-   * - Threshold delay line to the framer
+   * - Front end, ADC word to sample word (at D > 1, from the last ADC word of the sample word)
+     - 0
+     - 6
+   * - Interpolator, sample word to its bits on the bit word (plus compaction)
+     - 1
+     - 5
+   * - Threshold detector, bit word to the decision word of the timing loop
+     - 2
+     - 2
+   * - Threshold detector and delay line, bit word to the framer input
      - 14
      - 6
-   * - Viterbi path to the framer (equalizer and detector)
+   * - Viterbi path to the framer (equalizer and detector, when built)
      - 14
      - 6
-   * - Timing loop, bit word to NCO
-     - see :doc:`units/timing_loop`
-     -
-   * - Framer and packer
-     - see :doc:`units/framer`
-     -
-   * - Output FIFO
+   * - Timing loop, decision word to ``nco_ctrl_o``
+     - 0
+     - 2
+   * - Timing loop closed through the kick path, bit instant to the NCO phase
+     - 3
+     - 10
+   * - Timing loop closed through the frequency path
+     - 3
+     - 17
+   * - Framer, input word to sync event
+     - 0
+     - 4
+   * - Framer and packer, input word to output word
+     - 72
+     - 8
+   * - Output FIFO, in to ``tvalid``
      - 0
      - 1
+
+At the top rate (3.84 bits per clock, about one word per clock) the kick path is about 14
+clocks, or 54 bits, inside the 64-bit budget of the timing loop.
 
 .. toctree::
    :maxdepth: 1

@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and saw only
+the requirements and the plan. Each reviewer worked concrete cases through the plan and
+reported only faults they could show. A second review of the plan added six more cases.
+The table gives each failing case, its severity, the fix that went into the
+specification, and the test or run that covers it. Test names are those of
+:doc:`test_plan`. A row whose covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-01
+     - The phase detector used the mid-point it had just decided on, so the error was
+       minus its own magnitude at every transition and the integrator ran to the clamp.
+     - high
+     - The phase convention follows the target. PR(a,b,b,a) decides on mid-points and
+       takes the sample between two differing decisions as the error, PR(a,b,a) decides on
+       samples and takes the mid-point (:doc:`units/detect`, Slicing).
+     - ``detect_rules``, ``timing_loop_random``, ``top_lock_*_ci`` at both targets
+   * - DR-02
+     - RLL rule A flipped every pair that disagreed with both neighbours, which deleted
+       legal 2T runs of d = 1 codes and fought rule B on d = 2 runs of two.
+     - high
+     - Rule A flips two equal decisions only when the zero-crossing value between them
+       opposes both. The rules run in a fixed order and no bit flips twice
+       (:doc:`units/detect`, RLL correction).
+     - ``detect_rule_a``, ``detect_rules``, proof ``detect_runs``, ``top_bd*``,
+       ``top_arc_noisy``
+   * - DR-03
+     - Stage 2 of the frequency detector waited for sync distances in search mode, but the
+       first match started framing, so no second distance came. In series the stages
+       overran the 4,000-bit budget.
+     - high
+     - The framer stays in acquisition and reports every match and distance until TRACK.
+       Stage 2 runs from the start as a supervisor and discards distances outside its
+       capture range (:doc:`units/framer`, :doc:`units/timing_loop`).
+     - ``timing_loop_fd2``, ``framer_*`` acquisition cases, ``top_lock_*_ci``
+   * - DR-04
+     - Stage 1 counted corrected bits, which hide the short runs of a slow NCO, and
+       counted the sync's own long runs as violations, so it stepped the wrong way.
+     - high
+     - Stage 1 reads the raw slicer bits, uses per-mode run limits outside the sync's
+       runs and adds the direction of detected phase slips.
+     - ``timing_loop_random``, ``top_lock_*_ci`` from both signs of offset
+   * - DR-05
+     - mu computed with a reciprocal that lags a rising step reached 1 or more, so a
+       sample was interpolated a whole sample early.
+     - medium
+     - The NCO adopts a new step only with its own reciprocal, the reciprocal rounds down
+       and mu saturates one LSB below 1 (:doc:`units/interp`).
+     - proof ``nco``, ``interp_*`` reciprocal sweep, ``top_arc_noisy``
+   * - DR-06
+     - Latencies counted in clocks drift with the rate, so at CD 1x the timing loop and a
+       clock-counted delay line misaligned the detector select by about 55 bits.
+     - medium
+     - Stages after the compactor advance on valid words and every latency is words plus
+       clocks. The threshold delay line is word-gated.
+     - proof ``detect_delay``, ``detect_bubbles``, ``top_cd8_clean``, ``top_dvd1_noisy``,
+       ``top_bubbles``
+   * - DR-07
+     - A frame-boundary switch between rates changed the step on a word boundary, up to
+       three samples from bit B, and a change of D moved the sample stream.
+     - high
+     - The NCO changes its step at the wrap that produces bit B and rescales the residue.
+       D changes only by command switch, and arming a frame-boundary switch across D
+       answers PSLVERR.
+     - ``interp_*`` switch cases, ``top_switch_frame``, ``top_reg_switch_rules``
+   * - DR-08
+     - A soft reset under backpressure dropped ``tvalid`` with a beat presented and lost
+       part of a frame without a flag.
+     - high
+     - The output FIFO and the AXI port are outside the soft reset and drain. The first
+       word after the soft reset carries the discontinuity flag.
+     - ``out_fifo_directed``, proof ``out_fifo``, ``top_soft_reset``
+   * - DR-09
+     - A soft reset with a switch tag in flight left the switch pending for ever and the
+       working copies split between two modes.
+     - high
+     - A soft reset cancels the switch and reports it. On release every working copy loads
+       from the active entry.
+     - proof ``cfg_shadow``, ``regs_directed``, ``top_switch_soft_reset``
+   * - DR-10
+     - A dropout sent the loop back to acquisition through its own violation monitor, and
+       an expired hold either re-entered TRACK a bit off or ran stage 1 on noise.
+     - high
+     - A hold request always means HOLD with the integrator restored from an earlier copy.
+       The loss monitors skip held words, and an expired hold goes through HOLD_EXPIRED to
+       phase acquisition.
+     - proof ``lock_fsm``, ``timing_loop_hold``, ``timing_loop_hold_limit``. No top-level
+       dropout test yet, because the defect detector is not built.
+   * - DR-11
+     - A model stepped every clock would take 15 to 60 minutes for the one-million-bit
+       rows, against CI's ten.
+     - high
+     - The model vectorizes the front end and steps the bit domain per valid word. CI runs
+       the reduced rows of the test plan and ``make targets`` runs every row.
+     - ``top_lock_*_ci`` in CI, ``make targets``
+   * - DR-12
+     - A whole-word switch processed up to three bits of the old frame with the new d and
+       levels.
+     - low
+     - The RLL corrector, the framer and the packer switch exactly at bit B. The other
+       units switch for the tagged word, as their pages state.
+     - ``detect_switch``, ``framer_*`` switch case, ``top_switch_frame``,
+       ``top_switch_target``
+   * - DR-13
+     - The interrupt was forced low during a soft reset while sticky status stayed set.
+     - low
+     - The soft reset leaves the registers, status and ``irq_o`` alone.
+     - ``regs_directed``, ``top_reg_irq_w1c``
+   * - Second review 1
+     - A short defect during frequency acquisition returned the loop to TRACK, which ended
+       the erasures while the frequency was still 2 % off.
+     - high
+     - HOLD stores the state it was entered from and returns to TRACK only from TRACK.
+     - proof ``lock_fsm``, ``timing_loop_acq_hold``
+   * - Second review 2
+     - Sync matching and the output used NRZ levels, while disc syncs are defined by
+       transitions and appear in both polarities.
+     - high
+     - The framer converts decided levels to transitions before sync matching. Sync
+       patterns and AXI data are transitions, and a transition is erased when either of
+       its levels is.
+     - ``framer_*`` polarity cases, every bit-exact stream test
+   * - Second review 3
+     - A frame-boundary switch between PR targets left the sampling phase half a bit off,
+       the detector's unstable point.
+     - medium
+     - The NCO steps its phase by half a bit at the wrap that produces bit B - 1, in a
+       stated direction (:doc:`datapath`, Mode switching).
+     - ``interp_*`` target switch case, ``top_switch_target``
+   * - Second review 4
+     - A switch armed late in a frame got a boundary that the compactor had already
+       passed, so the mode changed mid-frame.
+     - high
+     - The framer adds whole frame lengths to its prediction until B lies at least
+       ``SWITCH_LEAD_BITS`` beyond the NCO's index.
+     - ``framer_*`` late-arm case, ``top_switch_frame``
+   * - Second review 5
+     - A rate change at a frame boundary kept an absolute integrator that no longer fit
+       the new step, so the loop slipped.
+     - medium
+     - The integrator is a relative frequency that multiplies the nominal step, so it
+       needs no rescaling.
+     - ``top_switch_frame``
+   * - Second review 6
+     - Stage 2 corrected a frequency error that stage 1 and the phase loop had already
+       removed and broke lock.
+     - high
+     - Stage 2 derives its target from the average integrator over the measured interval,
+       corrects only the difference, and is off in TRACK.
+     - ``timing_loop_fd2``, ``top_lock_*_ci``
