@@ -9,6 +9,10 @@ read_sdc $::env(SW_SDC)
 
 # Resets are not buffered before placement, so only data pins are timed here
 set_false_path -from [get_ports rst_ni]
+set reset_flops [get_cells -quiet {u_reset_sync.sync_q*}]
+if {[llength $reset_flops] > 0} {
+  set_false_path -from $reset_flops
+}
 set sta_recovery_removal_checks_enabled 0
 
 set report $::env(SW_REPORT)

@@ -13,8 +13,16 @@ if [ ! -x "$binary" ]; then
   exit 1
 fi
 
+# Coverage data of this test, when the binary was built for make coverage
+coverage_args=()
+if [ -n "${COVERAGE_DIR:-}" ]; then
+  mkdir -p "$COVERAGE_DIR"
+  coverage_args=(+verilator+coverage+file+"$COVERAGE_DIR/${COVERAGE_TEST:-$name}.top.dat")
+fi
+
 set +e
-"$binary" +verilator+rand+reset+2 +verilator+seed+"${VSIM_SEED:-1}" +name="$name" "$@" 2>&1 | tee "$log"
+"$binary" +verilator+rand+reset+2 +verilator+seed+"${VSIM_SEED:-1}" +name="$name" \
+  ${coverage_args[@]+"${coverage_args[@]}"} "$@" 2>&1 | tee "$log"
 rc=${PIPESTATUS[0]}
 set -e
 

@@ -9,7 +9,7 @@ UNIT_TESTS += $(DETECT_TESTS)
 .PHONY: $(addprefix test-,$(DETECT_TESTS))
 
 $(addprefix test-,$(DETECT_TESTS)): test-detect_%:
-	mkdir -p build/detect/$*
-	python3 dv/units/detect/gen_vectors.py dv/tests/cases/detect/$*.txt build/detect/$* --seed $(DETECT_SEED)
-	dv/scripts/vsim.sh build/detect/$* tb_sw_detect rtl/detect/sw_detect.f dv/units/detect/tb_sw_detect.sv -- \
-	  +name=detect_$* +stim=build/detect/$*/stim.txt +expect=build/detect/$*/expect.txt
+	mkdir -p $(BUILD)/detect/$*
+	python3 dv/units/detect/gen_vectors.py dv/tests/cases/detect/$*.txt $(BUILD)/detect/$* --seed $(DETECT_SEED)
+	dv/scripts/vsim.sh $(BUILD)/detect/$* tb_sw_detect rtl/detect/sw_detect.f dv/units/detect/tb_sw_detect.sv -- \
+	  +name=detect_$* +stim=$(BUILD)/detect/$*/stim.txt +expect=$(BUILD)/detect/$*/expect.txt

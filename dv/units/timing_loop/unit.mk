@@ -9,8 +9,8 @@ UNIT_TESTS += $(TL_TESTS)
 .PHONY: $(addprefix test-,$(TL_TESTS))
 
 $(addprefix test-,$(TL_TESTS)): test-timing_loop_%:
-	mkdir -p build/timing_loop/$*
-	python3 dv/units/timing_loop/gen_vectors.py $* --seed $(TL_SEED) --out build/timing_loop/$*
-	dv/scripts/vsim.sh build/timing_loop/$* tb_sw_timing_loop rtl/timing/sw_timing_loop.f \
+	mkdir -p $(BUILD)/timing_loop/$*
+	python3 dv/units/timing_loop/gen_vectors.py $* --seed $(TL_SEED) --out $(BUILD)/timing_loop/$*
+	dv/scripts/vsim.sh $(BUILD)/timing_loop/$* tb_sw_timing_loop rtl/timing/sw_timing_loop.f \
 	  dv/units/timing_loop/tb_sw_timing_loop.sv -- \
-	  +name=timing_loop_$* +stim=build/timing_loop/$*/stim.txt +expect=build/timing_loop/$*/expect.txt
+	  +name=timing_loop_$* +stim=$(BUILD)/timing_loop/$*/stim.txt +expect=$(BUILD)/timing_loop/$*/expect.txt
