@@ -56,7 +56,10 @@ bit, which is close to the spectrum of real RLL codes. A random lead-in of data 
 first, then frames back to back, each starting with the row's sync. The sync patterns are
 written as transitions and chosen like the discs' own. Their long runs lie outside the
 data's run limits, except for CD, where data may carry one 11T run but never two in a row
-and never next to the sync.
+and never next to the sync. The ``sync_run`` argument breaks that last rule on purpose. It
+places an 11T data run right before or right after a share of the syncs of the rows with
+11T runs (CD and DVD), on a side drawn per sync, so that the CD sync also appears 11 bits
+off (see `Open points`_).
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +148,9 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
      - None
      - ``(row, bit)``: the stream changes to another row at that bit, which starts with
        the new row's sync
+   * - ``sync_run``
+     - 0.0
+     - share of syncs with an 11T data run next to them (CD and DVD rows)
 
 A bubble pauses the channel, so no bit is lost in it. Bubble clocks carry random codes,
 so a design that does not gate on ``valid`` fails at once.
@@ -349,6 +355,9 @@ slip.
        line up with it
    * - ``erased_fraction``, ``erased_after_lock``
      - share of erased output bits overall and after the lock bit
+   * - ``frames``, ``misframed``
+     - output frames that line up with the truth, and those among them whose first bit
+       is not a transmitted frame start
 
 Test cases
 ----------
@@ -383,15 +392,57 @@ Test cases
    * - ``switch_soft_reset``
      - a frame-boundary switch is armed and ``DP_RESET`` follows 40 clocks later, so the
        switch is cancelled and the stream keeps its row
+   * - ``sync_run``
+     - the ``lock`` stream with an 11T data run next to half of the syncs, lock targets
+       and no misframed frame (meant for the CD rows)
    * - ``random``
      - a random row (``--row random``), offset, modulation, noise, bubbles and asymmetry
 
 Results
 -------
 
-``make model`` runs 35 tests (generator, field map against ``sw_pkg.sv``, worked examples
+``make model`` runs 40 tests (generator, field map against ``sw_pkg.sv``, worked examples
 and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
 model and the float bound), and all pass.
+
+Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
+loop and framer) holds its designer's own implementation of the unit page, and it also
+replays its stimulus through the matching class of this model. It prints the first
+differences and stops when the two disagree, so a unit test runs only on expected values
+that both give. The unit tests below were run with seed 1, each with its generator and
+its testbench on the RTL.
+
+.. list-table:: Unit tests with the cross-check
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - Model and generator
+     - RTL
+   * - Front end
+     - ``fe_clip``, ``fe_decim``, ``fe_fir``, ``fe_switch``, ``fe_reset``
+     - agree
+     - pass
+   * - Interpolator
+     - ``interp_burst``, ``interp_rates``, ``interp_switch``, ``interp_reset``
+     - agree
+     - pass
+   * - Threshold detector
+     - the eight ``detect_*`` tests
+     - agree
+     - pass
+   * - Timing loop
+     - the nine ``timing_loop_*`` tests
+     - agree
+     - pass
+   * - Framer
+     - the fourteen ``framer_*`` tests
+     - agree
+     - pass
+
+The framer testbench checks its output words and events in order only. Run with
+``+trace``, every output word, sync event, framing pulse and ``switch_done`` of the fourteen
+framer tests left the RTL in the clock the model gives it.
 
 Against the RTL, the 23 bit-exact stream and corner-case tests of ``dv/tb/top.mk`` (every
 ``test-top_*`` except the register and lock tests) and the four lock tests that CI runs
@@ -467,17 +518,52 @@ The lock table below was made with every row and both signs of the offset:
      - 1,105
      - 0, 0
    * - ARC
-     - 1,521
+     - 1,666
      - 0, 0
-     - 4,659
+     - 726
      - 0, 0
 
-Every run is free of slips and silent errors, and every row but ARC at -2 % locks within
-the 4,000-bit budget, so that one ``measure.py`` run fails. Stage 1 alone takes about
-2,000 bits there. With a BD sync ``tolerance`` of 2 the BD and ARC rows reach TRACK just
-as early, but the framer then starts framing on a false sync match in the data and later
-drops the frame, which costs a second acquisition and about 8,100 bits to lock. The
-one-million-bit runs of ``make targets`` were not run here.
+Every row locks within the 4,000-bit budget, and every run is free of slips, silent errors
+and misframed frames. With a BD sync ``tolerance`` of 2, BD1 at +2 % reaches TRACK just as
+early, but the framer then starts framing on a false sync match in the data. Three frames
+start off a transmitted frame start before the framer drops the frame, and the second
+acquisition puts the lock at 8,125 bits. The one-million-bit runs of ``make targets``
+were not run here.
+
+The ``sync_run`` scenario was run on the CD rows in the same way, with the rows' tolerance
+of 1 and again with the tolerance set to 0.
+
+.. list-table:: ``sync_run`` on the model, 60,000 bits, seed 30, +2 %, 0.5 % modulation, 26 dB
+   :header-rows: 1
+
+   * - Row
+     - Tolerance 1: bits to lock
+     - Tolerance 1: slips, silent errors, misframed
+     - Tolerance 0: bits to lock
+     - Tolerance 0: slips, silent errors, misframed
+   * - CD1
+     - 5,893
+     - 0, 72, 3
+     - 2,170
+     - 0, 96, 0
+   * - CD8
+     - 1,902
+     - 0, 73, 0
+     - 5,191
+     - 0, 17,900, 92
+   * - CD24
+     - 712
+     - 0, 0, 0
+     - 712
+     - 0, 0, 0
+
+CD1 and CD8 fail the scenario at both tolerances. In the traces of the tolerance-1 runs,
+stage 2 takes the 576-bit distance from the alias of the first sync to the second sync,
+the loop reaches TRACK at the wrong frequency and leaves it again about 250 bits later,
+and the bits it puts out in between carry no erasure. CD1 later also starts framing on an
+alias 11 bits late, so three frames start at the wrong bit before the framer drops the
+frame. At tolerance 0 CD8 does far worse, and all 92 of its frames start off a transmitted
+frame start.
 
 Open points
 -----------
@@ -487,10 +573,22 @@ disagreement between pages or between the pages and the targets.
 
 1. **Sync tolerances.** No page gives the framer's mode values. The model uses a
    tolerance of 1 for BD and ARC, because legal d = 1 data can lie within two transitions
-   of the BD sync, and the framer starts framing on the first match in TRACK. CD keeps 1.
-   Shifted by 11 bits, the CD sync still matches within one error when an 11T data run
-   lies next to it. The generator never writes one there, but a disc may, so CD may need
-   a tolerance of 0 or a longer pattern.
+   of the BD sync, and the framer starts framing on the first match in TRACK. The CD rows
+   need a tolerance of at most 1, and they use 1. We compared the CD sync at every shift
+   up to 30 bits with every combination of the two legal runs on each side of it. Without
+   an 11T run next to the sync, the data stays at least two transitions away, so a false
+   match needs an error in the data. With an 11T run right before the sync, the sync also
+   appears 11 bits early, and with one right after it, 11 bits late, in both cases with
+   no error at all. So no tolerance keeps that alias out, 0 included, and 0 only adds
+   misses of true syncs with one error. It gives the same lock figures as 1 on the
+   ``lock`` (+2 %) streams of the CD rows and does worse on ``sync_run``. A window below 11
+   bits ignores it while framed, but in acquisition the framer reports it, and stage 2
+   of the frequency detector takes its distance (about 11 bits off the 588-bit frame,
+   inside the capture range of 24 bits) as a frequency error of about 1.9 %. The
+   ``sync_run`` results above show the cost. This is a disagreement between the pages and
+   the targets. The framer or the frequency detector has to reject a match that lies 11
+   bits from another one, or the pattern has to reach one transition beyond each 11T run
+   (45 bits, more than the correlators hold).
 2. **Switch request timing.** The framer page runs the request as a state machine that
    steps every clock, but it does not say in which clock IDLE first sees the framing
    state of a word. The model evaluates the request on the word that makes the framer
@@ -512,13 +610,20 @@ disagreement between pages or between the pages and the targets.
 7. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
    word-gated without saying whether held words advance them. The model advances them
    on every processed word.
-8. **Clamp after every reset.** The interpolator uses the pair of a zero step for the
-   words of clocks 0 to 7, which is clamped, so ``IRQ_STATUS.NCO_CLAMP`` is set after
-   every reset and ``NCO_CLAMPED`` blinks. The model produces the clamp event as
-   specified.
+8. **Clamp after every reset.** The interpolator page has the step pipeline show its
+   unclamped reset pair up to clock 6 after a reset and the clamped pair of the zero step
+   in clock 7. The model counts these clocks from the first ``load_active`` after a reset,
+   which the registers assert in clock 0. So ``clamp_o`` pulses after a reset only when a
+   sample word arrives in clock 7, which happens at D = 1 and D = 2 without bubbles, and
+   ``IRQ_STATUS.NCO_CLAMP`` is then set as specified.
 9. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
 10. **Hold.** ``hold_req_i`` is tied to 0 until the defect detector exists, so HOLD, the
     HOLD copy and HOLD_EXPIRED are modelled but never reached at the top level.
 11. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
     detector can flag, so the ``pinned`` case has no silent-error target yet.
+12. **Distance of the first sync event.** The framer page gives no previous index for the
+    first event after a reset or command switch, whose ``first`` flag is set. The
+    timing-loop page ignores that distance. The model counts it from index 0, as the
+    framer's unit generator and the RTL do, so the first event carries its own index as
+    its distance. The framer page should state this.

@@ -326,7 +326,10 @@ Pa >>> 11 is the average I over the interval, since DS * 2^12 holds about
 the application I is the value before word k + 3, and the application replaces I1 of
 that word (its dI and dF are dropped, its stage-1 window still ends). The result is
 applied only when the state before word k + 3 is FREQ_ACQ or PHASE_ACQ and the word is
-not held. Otherwise it is dropped. Stage 2 never acts in TRACK.
+not held. Otherwise it is dropped. Stage 2 never acts in TRACK. A result applied in
+FREQ_ACQ also ends frequency acquisition (see the state table), because a measured
+frame length is more accurate than anything stage 1 can add, and later stage-1 windows
+would otherwise pull the integrator away from it again.
 
 For example, with BD (``frame_len`` = 1932, ``frame_recip`` = 17368), I constant at
 0 over the interval and a distance of 1894, De = -38, Pc = -659984 and T = 329992, a
@@ -390,6 +393,9 @@ first match wins.
    * - HOLD_EXPIRED
      - ``hold_req_i`` low
      - PHASE_ACQ, I kept
+   * - FREQ_ACQ
+     - a stage-2 result is applied with the word
+     - PHASE_ACQ
    * - FREQ_ACQ
      - ``quiet_count' >= freq_lock_words``
      - PHASE_ACQ
@@ -547,8 +553,9 @@ Recommended settings
 The values below were chosen with the project model and its channel generator, using
 the front-end settings of the model's rows. With them the phase detector has a slope of
 160 to 185 sample LSBs per bit at every row, and its error peaks at about 70 LSBs for CD,
-60 for DVD and BD and 44 for ARC. The slip level and the phase lock level follow those
-peaks, which is why ARC has its own column. ``hold_limit`` is 600 bits, above the 500-bit
+60 for DVD and BD and 44 for ARC. The slip level (``loss_phase_level``) sits at 55 to 67 %
+of that peak and the phase lock level at 40 to 47 %, which is why ARC has its own
+column. ``hold_limit`` is 600 bits, above the 500-bit
 dropout of the defect target.
 
 .. list-table::
@@ -578,7 +585,7 @@ dropout of the defect target.
      - 16, 4
      - 16, 4
      - 16, 4
-     - 15, 4
+     - 16, 4
    * - ``fd2_range``, ``fd2_shift``
      - 24, 0
      - 60, 0
@@ -598,7 +605,7 @@ dropout of the defect target.
      - 28, 64
      - 28, 64
      - 28, 64
-     - 28, 64
+     - 20, 64
    * - ``hold_limit``
      - 600
      - 600
@@ -613,13 +620,21 @@ dropout of the defect target.
      - 40
      - 40
      - 40
-     - 32
+     - 28
 
 ``fd2_range`` is about 4 % of the frame, twice the offset of the lock target. Stage 1 is
 deliberately strong (0.4 % per unit of evidence) because at a 2 % offset only a small
-part of the slips shows up as a violation or a detected slip. Note that at ARC, the
-densest row, noise makes runs of one that look like a slow NCO, so a full-strength stage 1
-settles above the true rate there. ARC therefore uses half the gain and a lower slip level.
+part of the slips shows up as a violation or a detected slip.
+
+Note that at ARC, the densest row, the phase detector curve is close to a sine. A slip
+then moves the error smoothly through zero rather than in one jump, and the slip test
+(a change of more than twice ``loss_phase_level`` between two transitions) only fires
+when the level sits well below the peak. With a level of 32, almost three quarters of
+the 44-LSB peak, noise makes about as many slips in the wrong direction as the offset
+makes in the right one, and stage 1 is left with little more than the runs of one that
+appear whenever the phase is off. At 28 the detected slips follow the offset, and
+ARC uses the full stage-1 gain like the other rows. Raw runs of one are rare once the
+loop is locked (about one in 10,000 words at ARC).
 
 The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
 channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
@@ -661,10 +676,10 @@ phase and one more.
      - 1500
      - 4000
    * - ARC
-     - 2800
+     - 1500
      - 3864
-     - 700
-     - 500
+     - 1000
+     - 1500
      - 4000
 
 Measured lock
@@ -672,56 +687,67 @@ Measured lock
 
 The table gives the bits to lock measured by ``dv/model/measure.py`` (the last erasure
 outside a defect, so it includes the wait for the first frame) in closed-loop runs of the
-project model with the settings of this page. The streams come from the model's channel
-generator with the ``lock`` (+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal
-modulation over 50,000 bits and 26 dB SNR, 60,000 bits, seed 30. Every run had 0 slips
-and 0 silent bit errors. These are model runs only. The RTL has not been run closed-loop,
-and the one-million-bit slip target has not been measured.
+project model with the settings and state machine of this page and a sync tolerance of 1
+for BD and ARC. The streams come from the model's channel generator with the ``lock``
+(+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal modulation over 50,000 bits
+and 26 dB SNR, 60,000 bits. Every run had 0 slips, 0 silent bit errors and no loss of
+lock. These are model runs only. The RTL has not been run closed-loop, and the
+one-million-bit slip target has not been measured.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
+     - Seed
      - +2 %
      - -2 %
    * - CD1
+     - 30
      - 917
      - 923
    * - CD8
+     - 30
      - 633
      - 982
    * - CD24
+     - 30
      - 802
      - 991
    * - DVD1
+     - 30
      - 1050
      - 978
    * - DVD4
+     - 30
      - 546
      - 652
    * - DVD8
+     - 30
      - 634
      - 865
    * - BD1
-     - 8125
-     - 8124
+     - 30
+     - 845
+     - 1276
    * - BD2
-     - 8137
-     - 8136
+     - 30
+     - 1149
+     - 680
    * - BD4
-     - 8152
-     - 8153
+     - 30, 31, 32
+     - 760, 821, 796
+     - 1105, 941, 1160
    * - ARC
-     - 8153
-     - 5243
+     - 30, 31, 32
+     - 1666, 772, 2359
+     - 726, 1033, 1295
 
-The BD and ARC rows lock within about 1,500 bits but lose lock once on purpose. Right
-after TRACK the framer starts framing on a false sync match (legal d = 1 data can lie
-within a Hamming distance of 2 of the BD sync), misses the next syncs and drops its
-frame, and the frame loss sends the loop back to FREQ_ACQ. With a sync tolerance of 1 the
-same runs lock at 845 and 1,276 bits (BD1), 1,149 and 680 (BD2), 760 and 1,105 (BD4) and
-1,521 and 4,659 (ARC), with no loss of lock. ARC at -2 % misses the 4,000-bit target in
-both cases, because stage 1 alone takes about 2,000 bits there.
+Where a figure is well above 1,000 bits the loop itself was in TRACK much earlier and
+the rest is the wait for the first sync. For example, ARC at +2 % with seed 32 reaches
+TRACK after 908 bits, and its first sync starts at bit 1,685. With seeds 33 to 40 ARC
+locked at 772 to 2,264 bits at +2 % and at 1,038 to 3,415 bits at -2 %, with no slip.
+One of those runs (seed 33 at -2 %) has two silent bit errors. They are not slips, and
+the same stream gives them with the earlier ARC settings too.
 
 The ``noisy`` scenario (-0.8 %, 0.3 % modulation, 24 dB, 60,000 bits, seed 30) gave:
 
@@ -737,17 +763,16 @@ The ``noisy`` scenario (-0.8 %, 0.3 % modulation, 24 dB, 60,000 bits, seed 30) g
      - 0
      - 0
    * - BD4
-     - 8149
+     - 873
      - 0
      - 0
    * - ARC
-     - 8157
+     - 1764
      - 0
-     - 4
+     - 2
 
-BD4 and ARC again relock once after a false frame. The four ARC errors are threshold
-decisions in TRACK, not slips. The same DVD8 stream at 16 dB and +0.4 % (seed 7) now
-reaches TRACK after about 3,500 clocks and stays there.
+The two ARC errors are threshold decisions in TRACK, not slips. The same DVD8 stream at
+16 dB and +0.4 % (seed 7) reaches TRACK after about 3,500 clocks and stays there.
 
 Verification
 ------------
@@ -780,7 +805,8 @@ Verification
      - phase errors exactly at the slip level (no slip) and one LSB past it, both ways
    * - ``timing_loop_fd2``
      - Verilator, file driven
-     - stage-2 corrections with ``fd2_shift`` of 0 and 2, and a discarded distance
+     - stage-2 corrections with ``fd2_shift`` of 0 and 2, a discarded distance, and a
+       correction in FREQ_ACQ that moves the loop to PHASE_ACQ
    * - ``timing_loop_switch``
      - Verilator, file driven
      - ``switch_now`` with and without a word in its clock, tagged words, soft reset
@@ -789,7 +815,7 @@ Verification
      - 20,000 clocks of random words, gaps, holds, events, switches and resets
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
-     - 15,651 cells, setup slack +3.82 ns at 12.5 ns
+     - 15,415 cells, setup slack +3.63 ns at 12.5 ns
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.

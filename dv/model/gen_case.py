@@ -50,6 +50,12 @@ def scenario(name, row, rng, bits):
         offset = 0.02 if name == "lock" else -0.02
         ch.update(freq_offset=offset, modulation=0.005, modulation_period=50_000, snr_db=26.0)
         spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0}
+    elif name == "sync_run":
+        # Half the syncs get an 11T data run next to them, so the CD sync also matches 11
+        # bits off with no error at all
+        ch.update(freq_offset=0.02, modulation=0.005, modulation_period=50_000, snr_db=26.0,
+                  sync_run=0.5)
+        spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0, "misframed": 0}
     elif name == "dropout":
         ch.update(freq_offset=0.004, snr_db=28.0, defects=[("dropout", bits // 2, 500)])
     elif name == "random":
@@ -66,7 +72,7 @@ def scenario(name, row, rng, bits):
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
-    if name not in ("lock", "lock_slow", "pinned", "dropout"):
+    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 

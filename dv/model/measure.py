@@ -141,6 +141,13 @@ def measure(truth, beats, sampled_bits=None):
     result["silent_errors"] = int(np.count_nonzero(errors & keep)) + result["unaligned_bits"]
     after = slice(lock_position, data.size)
     result["erased_after_lock"] = float(erase[after].mean()) if lock_position < data.size else 1.0
+
+    # Frames whose first bit is not a transmitted frame start
+    starts = set(int(k) for k in truth["frame_start"])
+    firsts = np.searchsorted(beat_of, [n for n, word in enumerate(beats) if word.user.frame_start])
+    placed = [int(truth_index[k]) for k in firsts if k < data.size and aligned[k]]
+    result["frames"] = len(placed)
+    result["misframed"] = sum(1 for k in placed if k not in starts)
     return result
 
 
@@ -148,6 +155,7 @@ TARGET_TEXT = {
     "lock_bits": "bits to lock",
     "slips": "slips after lock",
     "silent_errors": "silent bit errors",
+    "misframed": "frames off the transmitted frame start",
 }
 
 
@@ -175,7 +183,7 @@ def main():
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
-                "erased_fraction", "erased_after_lock"):
+                "erased_fraction", "erased_after_lock", "frames", "misframed"):
         print(f"  {key:18} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")
     for failure in failures:

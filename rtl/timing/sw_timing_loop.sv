@@ -59,6 +59,7 @@ module sw_timing_loop
   tl_meas_t meas;
   lock_state_e state, state_next;
   logic held, hold_entry;
+  logic fd2_apply;
 
   assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign word = decision_i.valid && !ignore;
@@ -148,6 +149,7 @@ module sw_timing_loop
       .slow_slips_i(meas.slow_slips),
       .fast_slips_i(meas.fast_slips),
       .frame_lost_i(meas.frame_lost),
+      .fd2_apply_i(fd2_apply),
       .freq_lock_words_i(work_q.tl.freq_lock_words),
       .phase_lock_words_i(work_q.tl.phase_lock_words),
       .loss_viol_limit_i(work_q.tl.loss_viol_limit),
@@ -173,6 +175,7 @@ module sw_timing_loop
       .held_i      (held),
       .hold_entry_i(hold_entry),
       .work_i      (work_q),
+      .fd2_apply_o (fd2_apply),
       .nco_ctrl_o  (nco_ctrl_o)
   );
 

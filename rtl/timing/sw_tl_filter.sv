@@ -27,6 +27,7 @@ module sw_tl_filter
     /* verilator lint_off UNUSEDSIGNAL */  // detector and state machine fields are used elsewhere
     input  tl_work_t    work_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        fd2_apply_o,
     output nco_ctrl_t   nco_ctrl_o
 );
 
@@ -156,7 +157,7 @@ module sw_tl_filter
         integ_d = copy_q[HOLD_COPY_WORDS-1];
       end else if (!held_i) begin
         kick_d  = kick_wide;
-        integ_d = (stage3_q && acquiring) ? integ_fd2 : integ_pi;
+        integ_d = fd2_apply_o ? integ_fd2 : integ_pi;
       end
 
       // Stage 1 accumulator
@@ -271,6 +272,9 @@ module sw_tl_filter
       for (int slot = 1; slot < HOLD_COPY_WORDS; slot++) copy_q[slot] <= copy_q[slot-1];
     end
   end
+
+  // Stage-2 result replaces the PI update of this word
+  assign fd2_apply_o = word && !held_i && stage3_q && acquiring;
 
   always_comb begin
     nco_ctrl_o.freq_valid = strobe_q;

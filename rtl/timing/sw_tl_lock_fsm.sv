@@ -28,6 +28,7 @@ module sw_tl_lock_fsm
     input  logic        [CNT3_W-1:0] slow_slips_i,
     input  logic        [CNT3_W-1:0] fast_slips_i,
     input  logic                     frame_lost_i,
+    input  logic                     fd2_apply_i,
     input  logic        [       7:0] freq_lock_words_i,
     input  logic        [       7:0] phase_lock_words_i,
     input  logic        [       7:0] loss_viol_limit_i,
@@ -144,7 +145,8 @@ module sw_tl_lock_fsm
             hold_entry_o = 1'b1;
           end else if (state_q == LOCK_FREQ_ACQ) begin
             quiet_d = quiet_sat;
-            if (quiet_sat >= freq_lock_words_i) state_d = LOCK_PHASE_ACQ;
+            // Stop stage 1 once a frame length was measured, or it pulls the integrator away
+            if (fd2_apply_i || quiet_sat >= freq_lock_words_i) state_d = LOCK_PHASE_ACQ;
           end else if (state_q == LOCK_PHASE_ACQ) begin
             lock_d = lock_sat;
             loss_d = loss_sat;

@@ -35,8 +35,13 @@ def draw_runs(rng, count, run_min, run_max):
     return rng.choice(lengths, size=count, p=weights / weights.sum())
 
 
-def fill_runs(rng, total, run_min, run_max):
-    """Random runs that add up to exactly total bits (total >= run_min)."""
+def fill_runs(rng, total, run_min, run_max, first=None, last=None):
+    """Random runs that add up to exactly total bits (total >= run_min). first and last
+    force the runs at the two ends."""
+    head = [first] if first else []
+    tail = [last] if last else []
+    if head or tail:
+        return head + fill_runs(rng, total - sum(head) - sum(tail), run_min, run_max) + tail
     runs = draw_runs(rng, total // run_min + 2, run_min, run_max)
 
     # Two 11T runs in a row would look like the CD sync, so the data never has them, and
@@ -66,15 +71,30 @@ def runs_to_transitions(runs, total):
     return transitions
 
 
-def framed_bits(fmt, rng, bits, lead_in):
+def sync_neighbours(fmt, rng, frames, share):
+    """Runs forced next to each sync as (before, after), for the sync_run scenario."""
+    sides = [(None, None)] * frames
+    if share and fmt.run_max == 11:
+        for k in np.flatnonzero(rng.random(frames) < share):
+            sides[k] = (11, None) if rng.random() < 0.5 else (None, 11)
+    return sides + [(None, None)]
+
+
+def framed_bits(fmt, rng, bits, lead_in, sync_run=0.0):
     """Transitions of a framed stream and the positions of its frame starts."""
     sync = np.array([int(c) for c in fmt.sync[: fmt.sync_span]], dtype=np.uint8)
-    parts = [runs_to_transitions(fill_runs(rng, lead_in, fmt.run_min, fmt.run_max), lead_in)]
+    data_len = fmt.frame_len - fmt.sync_span
+    sides = sync_neighbours(fmt, rng, max(0, -(-(bits - lead_in) // fmt.frame_len)), sync_run)
+    lead_last = sides[0][0] if lead_in >= 2 * fmt.run_max else None
+    lead = fill_runs(rng, lead_in, fmt.run_min, fmt.run_max, last=lead_last)
+    parts = [runs_to_transitions(lead, lead_in)]
     starts = []
     position = lead_in
     while position < bits:
-        data = fill_runs(rng, fmt.frame_len - fmt.sync_span, fmt.run_min, fmt.run_max)
-        parts += [sync, runs_to_transitions(data, fmt.frame_len - fmt.sync_span)]
+        k = len(starts)
+        data = fill_runs(rng, data_len, fmt.run_min, fmt.run_max, first=sides[k][1],
+                         last=sides[k + 1][0])
+        parts += [sync, runs_to_transitions(data, data_len)]
         starts.append(position)
         position += fmt.frame_len
     transitions = np.concatenate(parts)[:bits]
@@ -218,16 +238,18 @@ def generate(
     lead_in=None,
     afe_boost=None,
     switch=None,
+    sync_run=0.0,
 ):
     """switch = (row, bit): the stream changes to another row from that bit on, which
-    starts with that row's sync."""
+    starts with that row's sync. sync_run is the share of CD and DVD syncs with an 11T
+    data run right before or after them."""
     fmt = FORMATS[row]
     rng = np.random.default_rng(seed)
     if lead_in is None:
         lead_in = int(rng.integers(fmt.run_min * 8, fmt.frame_len))
     switch_bit = None
     if switch is None:
-        transitions, frame_start = framed_bits(fmt, rng, bits, lead_in)
+        transitions, frame_start = framed_bits(fmt, rng, bits, lead_in, sync_run)
     else:
         after, switch_bit = FORMATS[switch[0]], int(switch[1])
         first, starts_first = framed_bits(fmt, rng, switch_bit, lead_in)
@@ -291,6 +313,7 @@ def generate(
         modulation_period=modulation_period, phase=phase, snr_db=snr_db, asymmetry=asymmetry,
         amplitude=amplitude, dc=dc, defects=list(defects), valid_gaps=valid_gaps, pinned=pinned,
         adc_noise=adc_noise, lead_in=lead_in, afe_boost=afe_boost, switch=switch,
+        sync_run=sync_run,
     )
     return Channel(
         row=row,

@@ -115,18 +115,18 @@ def timing_values(fmt):
         "ki_track": 3,
         "run_min": fmt.run_min,
         "run_max": max(fmt.run_max, max(fmt.sync_runs)),
-        "fd1_shift": 15 if archive else 16,
+        "fd1_shift": 16,
         "fd1_window": 4,
         "fd2_range": FD2_RANGE[fmt.frame_len],
         "fd2_shift": 0,
         "frame_recip": round((1 << 25) / fmt.frame_len),
         "freq_lock_words": 48 if fmt.d == 2 else 40,
-        "phase_lock_level": 28,
+        "phase_lock_level": 20 if archive else 28,
         "phase_lock_words": 64,
         "hold_limit": 600,
         "loss_viol_limit": 12 if fmt.d == 2 else 16,
         "loss_window": 64,
-        "loss_phase_level": 32 if archive else 40,
+        "loss_phase_level": 28 if archive else 40,
     }
     return values
 

@@ -172,8 +172,10 @@ class Framer:
         return lanes
 
     def _report(self, clock, start):
+        # The page leaves the distance of a first event open (the timing loop ignores it).
+        # We count it from index 0, as a reset previous-index register would.
         first = self.last_sync is None
-        distance = 0 if first else (start - self.last_sync) & INDEX_MASK
+        distance = (start - (0 if first else self.last_sync)) & INDEX_MASK
         self.last_sync = start
         self._event(clock, "sync", SyncEvent(valid=1, index=start, distance=distance,
                                              first=int(first)))

@@ -10,7 +10,9 @@ ONE = 1 << 24
 HALF = 1 << 23
 STEP_DELAY = 7  # sample word in clock t uses r_nom and F of clock t - 7
 OUTPUT_CLOCKS = 5
-FE_LEAD_BITS = 28
+FE_LEAD_BITS = 32
+FE_SWITCH_CLOCKS = 2
+RESET_PAIR = (NCO_STEP_MIN, 1 << 20, False)
 NEVER = -(1 << 60)
 
 
@@ -81,6 +83,7 @@ class Interp:
         self.pending_cfg = cfg
         self.events = []
         self.index_history = History(0)
+        self.release = NEVER
         self._reset(NEVER)
         if cfg is not None:
             self.load(0, cfg)
@@ -102,6 +105,7 @@ class Interp:
         self.pending_bits = []  # bits of the newest word, interpolated when the next arrives
         self.held = []  # compactor contents as (sample, tag lane flag, mode)
         self.sent = 0
+        self.released = False
 
     # Controls
 
@@ -109,6 +113,10 @@ class Interp:
         self.pending_cfg = cfg
 
     def load(self, clock, cfg, restart=False):
+        # load_active comes in the first clock after a reset, which is clock 0 of the pipeline
+        if not restart and not self.released:
+            self.release = clock
+            self.released = True
         self.r_nom.set(clock + 1, cfg.nco.step)
         self.target.set(clock + 1, cfg.detect.target)
         if restart:
@@ -152,7 +160,11 @@ class Interp:
 
     def push(self, clock, word):
         """A valid sample word presented in this clock. Returns [(clock, BitWord)]."""
-        r, q, clamped = step_pair(self.r_nom(clock - STEP_DELAY), self.freq(clock - STEP_DELAY))
+        # The pipeline shows its reset pair, unclamped, until clock 6 after the release
+        if clock - STEP_DELAY < self.release:
+            r, q, clamped = RESET_PAIR
+        else:
+            r, q, clamped = step_pair(self.r_nom(clock - STEP_DELAY), self.freq(clock - STEP_DELAY))
         kick = self._kick(clock)
         self.last_word_clock = clock
         r0 = min(max(r + kick, 0), NCO_STEP_MAX)
@@ -206,7 +218,7 @@ class Interp:
             lead = (index - (self.armed[0] - FE_LEAD_BITS)) & 0xFFFF
             if lead < 0x8000:
                 self.fe_switched = True
-                self.events.append((clock + 1, "fe_switch", 1))
+                self.events.append((clock + FE_SWITCH_CLOCKS, "fe_switch", 1))
         return out
 
     def _take_request(self, clock):

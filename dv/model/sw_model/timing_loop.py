@@ -206,6 +206,7 @@ class TimingLoop:
         kick = 0
         next_integrator = self.integrator
         window_end = None
+        applied = False
         if not held:
             if before == FREQ_ACQ:
                 if self.fd1_count + 1 >= copy.fd1_window:
@@ -225,9 +226,10 @@ class TimingLoop:
                 next_integrator = clamp(
                     self.integrator + ((apply_stage2 - self.integrator) >> copy.fd2_shift), FREQ_W
                 )
+                applied = True
 
         # Lock state machine
-        after = self._state_machine(clock, copy, before, held, hold_req, counts, lost)
+        after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied)
         if after == HOLD and before != HOLD:
             full = len(self.hold_history) == HOLD_COPY_WORDS
             next_integrator = self.hold_history[0] if full else 0
@@ -301,7 +303,7 @@ class TimingLoop:
         counts.quiet = counts.short + counts.long + counts.slow + counts.fast == 0
         return counts
 
-    def _state_machine(self, clock, copy, before, held, hold_req, counts, lost):
+    def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False):
         out_clock = clock + LATENCY
         if held:
             self._clear_monitors()
@@ -339,7 +341,7 @@ class TimingLoop:
 
         after = before
         lock_window_end = False
-        if before == FREQ_ACQ and self.quiet_count >= copy.freq_lock_words:
+        if before == FREQ_ACQ and (applied or self.quiet_count >= copy.freq_lock_words):
             after = PHASE_ACQ
         elif before == PHASE_ACQ and self.loss_count > copy.loss_viol_limit:
             after = FREQ_ACQ

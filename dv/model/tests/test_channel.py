@@ -43,6 +43,19 @@ def test_sync_is_unique_in_data():
     assert twins.size == len(chan.frame_start)
 
 
+@pytest.mark.parametrize("share", [0.0, 1.0])
+def test_sync_run_next_to_sync(share):
+    """sync_run puts an 11T data run right before or after the share of CD syncs."""
+    chan = channel.generate("CD8", 20_000, 12, sync_run=share)
+    edges, runs = runs_of(chan.transitions)
+    neighbours = 0
+    for start in chan.frame_start[1:-1]:
+        first = int(np.searchsorted(edges, start))
+        neighbours += int(runs[first - 1] == 11 or runs[first + 2] == 11)
+        assert runs[first - 1] != 11 or runs[first + 2] != 11
+    assert neighbours == (len(chan.frame_start) - 2 if share else 0)
+
+
 def test_slicer_on_clean_stream():
     """A clean stream sliced at the true bit centres gives the transmitted levels."""
     chan = channel.generate("DVD8", 20_000, 13, freq_offset=0.02, modulation=0.005)

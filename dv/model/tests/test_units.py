@@ -117,6 +117,15 @@ def test_open_loop_rate():
     assert [w.index for _, w in out[:3]] == [0, 4, 8]
 
 
+def test_clamp_only_from_clock_7():
+    """After a reset the words of clocks 0 to 6 use the unclamped reset pair."""
+    unit = interp.Interp(formats.mode_cfg("BD4"))
+    for clock in range(10):
+        unit.push(clock, SimpleNamespace(sample=(0, 0, 0, 0)))
+    clamps = [clock for clock, name, _ in unit.take_events() if name == "clamp"]
+    assert clamps == [8]
+
+
 # Threshold detector
 
 
@@ -186,6 +195,20 @@ def test_stage2_example():
         freq += [ctrl.freq for _, ctrl in loop.push(clock, quiet_word(4 * number))]
     assert freq[8 + 2] == 0
     assert freq[8 + 3] == 329_992
+
+
+def test_stage2_result_ends_freq_acq():
+    """The word that applies a stage-2 result in FREQ_ACQ moves the loop to PHASE_ACQ."""
+    cfg = formats.mode_cfg("BD4")
+    loop = timing_loop.TimingLoop(cfg)
+    loop.sync(10, SyncEvent(1, 0, 0, 1))
+    for number in range(14):
+        clock = 10 + number
+        if number == 8:
+            loop.sync(clock, SyncEvent(1, 1894, 1894, 0))
+        loop.push(clock, quiet_word(4 * number))
+    assert loop.lock_state(10 + 10 + 2) == timing_loop.FREQ_ACQ
+    assert loop.lock_state(10 + 11 + 2) == timing_loop.PHASE_ACQ
 
 
 def test_sync_after_switch_now_waits_for_next_word():
@@ -306,6 +329,14 @@ def test_sync_window_before_reset_never_matches():
     _, later = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
     assert [name for _, name, _ in early if name == "sync"] == []
     assert [value.index for _, name, value in later if name == "sync"][:1] == [9]
+
+
+def test_first_sync_distance_counts_from_zero():
+    cfg = formats.mode_cfg("CD8")
+    sync = [int(bit) for bit in formats.CD_SYNC]
+    _, events = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    first = [value for _, name, value in events if name == "sync"][0]
+    assert (first.index, first.distance, first.first) == (9, 9, 1)
 
 
 def test_output_latency():

@@ -3,7 +3,15 @@
 
 import argparse
 import random
+import sys
 from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import front_end as project_front_end  # noqa: E402
 
 LANES = 4
 TAPS = 15
@@ -199,6 +207,98 @@ class Writer:
                      decim=self.rng.randrange(4) if decim is None else decim, coef=coef)
 
 
+# Cross-check against the project model
+
+REPORTED = 5
+ZERO_FE = SimpleNamespace(gain=0, offset=0, decim=0, coef=[0] * TAPS)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def parse_stim(stim):
+    """Clock lines as (controls, entries in force, codes) from the stimulus lines."""
+    entries = {}
+    clocks = []
+    for line in stim:
+        kind, *fields = line.split()
+        values = [int(field, 16) for field in fields]
+        if kind in ("A", "P"):
+            entries[kind] = SimpleNamespace(gain=values[0], offset=signed(values[1], 8),
+                                            decim=values[2],
+                                            coef=[signed(v, 10) for v in values[3:]])
+        else:
+            clocks.append((values[:6], dict(entries), values[6:]))
+    return clocks
+
+
+def project_run(stim):
+    """Expected lines from sw_model.front_end for the same stimulus."""
+    clocks = parse_stim(stim)
+    accepted = np.array([c[0] and not c[1] and c[5] for c, _, _ in clocks], dtype=bool)
+    codes = np.array([lanes for _, _, lanes in clocks], dtype=np.uint8).reshape(-1, LANES)
+    unit = None
+    copy = ZERO_FE
+    running = False
+    for clock, ((rst_n, soft, load, switch_now, fe_switch, valid), entry, _) in enumerate(clocks):
+        restart = None
+
+        # rst_ni drops the outputs of its own clock too
+        if not rst_n:
+            copy = ZERO_FE
+            if running:
+                unit.soft_reset(clock - 1)
+            running = False
+            continue
+
+        if load or switch_now:
+            copy = entry["A"] if load else entry["P"]
+            restart = copy
+        elif soft:
+            copy = ZERO_FE
+        if soft:
+            if running:
+                unit.soft_reset(clock)
+            running = False
+            continue
+
+        # The model starts a stream only on a restart, the unit on the first word after a reset
+        if restart is None and valid and not running:
+            restart = copy
+        if restart is not None:
+            if unit is None:
+                segment = project_front_end.Segment(clock, len(clocks) + 64, restart)
+                unit = project_front_end.FrontEnd(accepted, codes, [segment])
+            else:
+                unit.restart(clock, restart)
+            running = True
+        elif fe_switch and running:
+            unit.fe_switch(clock, entry["P"])
+
+    words = {}
+    if unit is not None:
+        words = {int(c): [int(v) for v in word] for c, word in zip(unit.clocks, unit.samples)}
+    clip = project_front_end.clip_counts(accepted, codes)
+    lines = []
+    for clock, (controls, _, _) in enumerate(clocks):
+        word = words.get(clock) if controls[0] else None
+        count = int(clip[clock]) if controls[0] else 0
+        samples = word if word is not None else [0] * LANES
+        lines.append(" ".join([format(int(word is not None), "x")]
+                              + [hex_signed(v, 10) for v in samples] + [format(count, "x")]))
+    return lines
+
+
+def compare(writer):
+    theirs = project_run(writer.stim)
+    problems = [f"clock {clock}: local {mine}, project model {other}"
+                for clock, (mine, other) in enumerate(zip(writer.exp, theirs)) if mine != other]
+    if len(writer.exp) != len(theirs):
+        problems.append(f"{len(writer.exp)} clocks locally, {len(theirs)} in the project model")
+    return problems
+
+
 def case_clip(w):
     rng = w.rng
     w.set_active(Entry())
@@ -327,6 +427,13 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / f"{args.case}.stim").write_text("\n".join(writer.stim) + "\n")
     (args.out / f"{args.case}.exp").write_text("\n".join(writer.exp) + "\n")
+
+    problems = compare(writer)
+    for problem in problems[:REPORTED]:
+        print(problem)
+    if problems:
+        sys.exit(f"{args.case}: the project model and the local implementation disagree "
+                 f"({len(problems)} clocks)")
 
 
 if __name__ == "__main__":

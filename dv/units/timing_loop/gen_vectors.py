@@ -162,6 +162,7 @@ class TimingLoop:
         held = s in (HOLD, HE) or m['hold_req']
         acquiring = s in (FA, PA)
         integ_before = self.integ
+        fd2_apply = self.stages[2] is not None and acquiring and not held
 
         # stage 2 launch and snapshot
         sync = m['sync']
@@ -190,7 +191,7 @@ class TimingLoop:
             fd1_end = s == FA and self.fd1_count + 1 >= cfg['fd1_window']
             if fd1_end:
                 d_f = clamp((self.fd1_acc + evidence) << cfg['fd1_shift'], 22)
-            if self.stages[2] is not None and acquiring:
+            if fd2_apply:
                 target = self.stages[2]
                 self.integ = clamp(integ_before + ((target - integ_before) >> cfg['fd2_shift']), 21)
             else:
@@ -230,7 +231,7 @@ class TimingLoop:
             self.hold_bits = 4
         elif s == FA:
             quiet = min(quiet + 1, 255) if (m['short'] + m['long'] + m['slow'] + m['fast']) == 0 else 0
-            if quiet >= cfg['freq_lock_words']:
+            if fd2_apply or quiet >= cfg['freq_lock_words']:
                 nxt = PA
         else:
             loss = min(loss + m['short'] + m['long'], 255)
@@ -511,6 +512,15 @@ def case_fd2(s):
     s.add(s.stream.word(sync=sync(0, 1)))
     s.words(200, gap=-1)
     s.add(idle(sync=sync(1920)))
+    s.words(10)
+
+    # CD frames are short enough for a correction while still in FREQ_ACQ, which ends it
+    s.add(idle(soft=1))
+    s.start(base_words(fd2_shift=0, freq_lock_words=255, phase_lock_level=0, frame_len=588,
+                       frame_recip=57065, fd2_range=24))
+    s.add(s.stream.word(sync=sync(0, 1)))
+    s.words(146)
+    s.add(s.stream.word(sync=sync(575)))
     s.words(10)
 
 
