@@ -60,9 +60,14 @@ Running
 
 ``make mutants`` runs ``dv/mutants/run.sh``. For each row whose test exists it copies
 the repository to ``build/mutants/<id>/``, replaces the line, and runs the test there.
-Because line numbers move as the RTL changes, a line that no longer matches at its
-number is looked up by its exact old text, and it is used when it occurs exactly once.
-Before the first mutant of each test, the test is run once on a clean copy. The
+Line numbers move as the RTL changes, so a line that no longer matches at its number is
+looked up by its exact old text. It is used when it occurs once in the file. Otherwise
+the occurrence nearest the drawn number is used, provided it lies within
+``MUTANT_DRIFT`` lines (8 by default) and no other one is equally near. The limit keeps
+a rewritten block from moving the fault to another line with the same text. For
+example, row 10 was drawn at line 290 of ``sw_framer_ctrl.sv``, and after one line was
+added above it the text occurs at lines 274 (reset branch) and 291 (flush branch), so
+line 291 is taken. Before the rows, each named test is run once on a clean copy. The
 outcomes are:
 
 .. list-table::
@@ -71,28 +76,99 @@ outcomes are:
    * - Outcome
      - Meaning
    * - killed
-     - the test failed (or hung past ``MUTANT_TIMEOUT``, 900 s by default)
+     - the test failed through its own comparison, an assertion or its cycle watchdog
+   * - equivalent
+     - the row has an equivalence proof (below), and eqy proved it
    * - survived
      - the test passed with the fault in place
+   * - time-out
+     - the test ran past ``MUTANT_TIMEOUT`` (900 s by default), which is not a kill
    * - build error
      - the mutated design did not build, which is not a kill
    * - line gone
      - the old text is no longer in the file
    * - test fails unmutated
      - the clean design already fails that test, so the row proves nothing
+   * - not proved equivalent
+     - the equivalence proof of the row failed or could not run
    * - no test
      - the test does not exist yet, and the row waits for its unit
 
-``make mutants`` fails on any survivor, build error, missing line or failing clean
-test. Rows without a test are listed and do not fail the run. ``run.sh ID...`` runs
-only the given rows. The results go to ``build/mutants/results.tsv``.
+``make mutants`` fails on any outcome other than killed, equivalent or no test. Rows
+without a test are listed and do not fail the run. ``run.sh ID...`` runs only the given
+rows. The rows run ``MUTANT_JOBS`` at a time (half the cores by default), each in its own
+copy, and the results go to ``build/mutants/results.tsv`` in table order, so the job
+count never changes them. Each Verilator build in a row uses ``VSIM_JOBS`` threads (2 by
+default).
+
+Equivalent mutants
+------------------
+
+A row whose fault cannot change the ports is settled by a proof instead of its test.
+Its eqy configuration is ``dv/mutants/equiv/<id>.eqy``, and a comment line in it names
+the unit's file list. ``run.sh`` applies the fault to the copy as usual and then calls
+``dv/mutants/equiv/prove.sh <id> <copy>``, which builds the design from the file list in
+the repository and the mutant from the same list in the copy, and runs eqy on the two.
+The row counts as equivalent only when eqy reports every partition proved.
+
+Both sides start from the state that ``rst_ni`` gives. The configuration simulates one
+reset clock with ``sim -w``, which writes the reset values as initial values, because
+eqy otherwise lets unmatched registers start anywhere. The registers that the fault
+touches are left unmatched, so the proof follows them through the clocks after reset.
+Partitions go to ``sat`` (induction, depth 4) first. The mode-table write partition is
+too large for it and goes to ``abc pdr`` instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why the ports cannot see it
+   * - 14
+     - ``dp_reset_prev_q`` resets to 1 in ``sw_regs``
+     - ``load_active`` is ``first_clock_q || (dp_reset_prev_q && !dp_reset_q)``, and
+       ``first_clock_q`` is 1 exactly while the two reset values differ. One clock
+       after reset ``dp_reset_prev_q`` holds the value of ``dp_reset_q`` in both.
 
 Results
 -------
 
-One run of all 30 rows was made on the RTL as it stood when the table was drawn, with
-every named test passing on the clean copy. Row 29 was found one line below its drawn
-number and applied there.
+The first run of all 30 rows, on the RTL as it stood when the table was drawn, killed 24
+and left rows 2, 7, 10, 14, 20 and 23 alive. Each survivor has since been given a test
+that kills it or a proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Settled by
+   * - 2
+     - ``fe_switch_o`` resets to 1 in ``sw_interp``
+     - open, the line is gone from the file being rewritten (see below)
+   * - 7
+     - inverted ``!armed_i`` test in ``sw_framer_ctrl``
+     - ``framer_rearm``, because the request leaves WAIT_DISARM one clock late and takes
+       the next frame start
+   * - 10
+     - ``found_q`` set to 1 by the flush in ``sw_framer_ctrl``
+     - ``framer_reset``, through a spurious ``sync_found_o`` event and
+       ``RecordWithBoundaryEvent_A``
+   * - 14
+     - ``dp_reset_prev_q`` resets to 1 in ``sw_regs``
+     - eqy, ``dv/mutants/equiv/14.eqy``
+   * - 20
+     - ``<`` to ``<=`` in the slow-slip test of ``sw_tl_detector``
+     - ``timing_loop_slip``
+   * - 23
+     - ``-`` to ``+`` in the switch lead of ``sw_framer_ctrl``
+     - ``framer_highindex``, because the wrong lead moves B by many frames once the
+       NCO index passes 2^14
+
+All 30 rows were then run with ``MUTANT_JOBS=2`` and ``VSIM_JOBS=1`` on the working
+tree, in which ``sw_interp.sv`` was being rewritten. Rows 1 to 3 and 14 were run again
+after the drift limit and the proof strategies were settled. Every named test
+passed on its clean copy.
 
 .. list-table::
    :header-rows: 1
@@ -101,39 +177,22 @@ number and applied there.
      - Count
      - Rows
    * - killed
-     - 24
-     - 1, 3 to 6, 8, 9, 11 to 13, 15 to 19, 21, 22, 24 to 30
-   * - survived
-     - 6
-     - 2, 7, 10, 14, 20, 23
-   * - not run
-     - 0
-     -
+     - 25
+     - 4 to 13, 15 to 18, 20 to 30
+   * - equivalent
+     - 1
+     - 14
+   * - line gone
+     - 4
+     - 1 to 3, 19
 
-The survivors are open, so ``make mutants`` fails until each has a new test or an
-equivalence proof:
+Rows 1 to 3 are gone because their text now occurs at several lines, none within 8
+lines of the drawn number. Row 19 was drawn before ``sw_framer_ctrl.sv`` was formatted,
+and its old text no longer occurs. Under the table's rules these rows leave the table
+unless their lines come back.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - Test that passed
-   * - 2
-     - ``fe_switch_o`` resets to 1 in ``sw_interp``
-     - ``interp_rates``
-   * - 7
-     - inverted ``!armed_i`` test in ``sw_framer_ctrl``
-     - ``framer_random``
-   * - 10
-     - ``found_q`` resets to 1 in ``sw_framer_ctrl``
-     - ``framer_random``
-   * - 14
-     - ``dp_reset_prev_q`` resets to 1 in ``sw_regs``
-     - ``regs_directed``
-   * - 20
-     - ``<`` to ``<=`` in the slow-slip test of ``sw_tl_detector``
-     - ``timing_loop_random``
-   * - 23
-     - ``-`` to ``+`` in the switch lead of ``sw_framer_ctrl``
-     - ``framer_random``
+The run of all rows took 605 s of wall time at two jobs. Row 14 held one of the jobs for
+most of it, because its proof then used ``sat`` on the mode-table partition, which runs
+for minutes. With that partition given to ``abc pdr`` the proof takes 4.5 minutes at one
+eqy job (1,445 partitions, nearly all proved by ``sat`` in under a second each). We have
+not timed a run at the default job counts.

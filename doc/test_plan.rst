@@ -208,6 +208,18 @@ or missing, and no port check fires.
      - DVD4
      - switch_soft_reset
      - soft reset while a frame-boundary switch is in flight
+   * - ``top_sync_miss``
+     - DVD8
+     - sync_miss
+     - one sync damaged past the tolerance, so the flywheel inserts it
+   * - ``top_slip_early``
+     - BD4
+     - slip_early
+     - one channel bit missing from a frame, so the next sync comes one bit early
+   * - ``top_slip_late``
+     - BD4
+     - slip_late
+     - one extra channel bit in a frame, so the next sync comes one bit late
    * - ``top_random_21`` to ``top_random_23``
      - random
      - random
@@ -218,6 +230,36 @@ or missing, and no port check fires.
      - ADC codes only 0 or 255, with long stretches pinned high and low. The case is in
        ``dv/tests/cases/top/full_scale`` and the model writes its ``expect.txt`` at test
        time.
+
+Damaged recordings
+~~~~~~~~~~~~~~~~~~
+
+The three damage tests run at 30 dB with a 0.4 % offset over 20,000 bits, so the loop is
+in TRACK and the framer is framed several frames before the damage. The generator
+damages the recorded transitions of the first frame that starts at or after bit 10,000,
+before the optics, so the ADC stream, ``truth.txt`` and its frame starts all show the
+damage. ``sw_model.damage`` does the work:
+
+- ``sync_miss`` moves one or two edges of that frame's sync by one bit, keeping every run
+  legal and the first edge in place. It takes the first move that puts the sync two
+  transitions beyond the tolerance at every shift within 16 bits, or else the move that
+  gets furthest, and never one that leaves a match. Shifts where the data already
+  matched before the damage are not checked. The margin comes to one transition for the
+  CD sync, two for DVD and three for BD.
+- ``slip_early`` removes one bit from the data run nearest the middle of the frame (a run
+  longer than d + 1), and ``slip_late`` adds one to a run shorter than k + 1. Every later
+  frame start moves by that bit.
+
+With the window of 4 the framer inserts the broken sync at its expected place. It fills
+the early frame with one erased bit at its end, and drops the one surplus bit at the end
+of the late one.
+
+A damage test passes when, besides every beat matching, the model's beats show the
+damage and ``measure.py`` meets the targets in ``case.json``. For a slip that means
+exactly one word flagged ``slip`` and no inserted frame start, and for the missed sync
+exactly one frame start without ``sync_found`` and no slip. The targets are no silent
+error, no frame off a transmitted frame start and at most one slip (none for
+``sync_miss``).
 
 Lock target
 ~~~~~~~~~~~
@@ -361,6 +403,15 @@ counts as a pass.
        seeds and the four CI lock streams
      - all match
      - fail on ``TagOnlyOnValid_A``
+   * - ``top_sync_miss``
+     - all match
+     - pass
+   * - ``top_slip_early``, ``top_slip_late``
+     - all match
+     - fail in ``measure.py``. It places the slip at the start of the next 256-bit window
+       rather than at the fill or dropped bit, so it counts the bits in between as silent
+       errors (25 and 12) and the frame after the slip as misframed. It also takes the
+       erased fill bit of ``top_slip_early`` for the end of acquisition.
    * - ``top_overflow``, ``top_switch_command``
      - mismatch
      - fail, every RTL beat leaves 2 clocks later than the model predicts
@@ -369,4 +420,9 @@ counts as a pass.
      - CD8 passes. ARC locks after 12,100 bits, BD1 (2 % slow) after 48,787 bits with 2
        silent errors, and DVD8 (2 % slow) does not lock.
 
-The ``make targets`` rows and the cover points have not been run yet.
+The ``make targets`` rows have not been run yet. ``make coverage`` was run with
+``SUITE_JOBS=4`` after the damage tests were added. Every test except ``top_slip_early``
+and ``top_slip_late`` passed, and the run gave 99.5 % of lines, 96.9 % of branches and 7
+of the 8 cover points. ``axis_slip_c`` is hit once in each slip test, but a failing test
+does not count. The run also fails because no passing test simulates ``sw_sp_ram`` and
+``sw_sp_ram_model``.

@@ -8,7 +8,7 @@ from pathlib import Path
 
 import numpy as np
 
-from sw_model import channel, formats, regs, top
+from sw_model import channel, damage, formats, regs, top
 
 OTHER_ROW = {"CD8": "DVD1", "CD24": "DVD4", "DVD1": "CD8", "DVD4": "CD24", "DVD8": "BD4",
              "BD1": "BD1", "BD2": "DVD4", "BD4": "ARC", "ARC": "BD4", "CD1": "CD1"}
@@ -69,6 +69,8 @@ def scenario(name, row, rng, bits):
     elif name in ("soft_reset", "switch_frame", "switch_target", "switch_command", "switch_soft_reset"):
         ch.update(freq_offset=0.004, snr_db=30.0)
         spec["other"] = OTHER_ROW[row] if name != "switch_frame" else SAME_TARGET[row]
+    elif name in damage.KINDS:
+        ch.update(freq_offset=0.004, snr_db=30.0)
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
@@ -109,6 +111,9 @@ def build(name, row, seed, bits):
     elif name == "soft_reset":
         start = bit_clock(chan, int(bits * 0.4))
         config.timed += [(start, "CTRL", 1), (start + 64, "CTRL", 0)]
+    elif name in damage.KINDS:
+        chan = damage.generate(name, row, bits, seed, middle, **spec["channel"])
+        spec["targets"] = damage.TARGETS[name]
 
     ready = None
     if spec["ready"] == "stalls":

@@ -85,17 +85,19 @@ def measure(truth, beats, sampled_bits=None):
             if found is None:
                 continue
             if offset is not None and found != offset and score >= CLEAN_MATCH:
-                before = mismatches(transitions, data, keep, first, size, offset)
-                after = mismatches(transitions, data, keep, first, size, found)
+                back = max(begin, first - WINDOW)
+                span = first + size - back
+                before = mismatches(transitions, data, keep, back, span, offset)
+                after = mismatches(transitions, data, keep, back, span, found)
                 cost = np.concatenate([[0], np.cumsum(before)]) + np.concatenate(
                     [np.cumsum(after[::-1])[::-1], [0]]
                 )
                 split = int(np.argmin(cost))
-                errors[first : first + split] = before[:split]
-                errors[first + split : first + size] = after[split:]
-                offsets[first : first + split] = offset
-                offsets[first + split : first + size] = found
-                changes.append((first + split, offset, found))
+                errors[back : back + split] = before[:split]
+                errors[back + split : first + size] = after[split:]
+                offsets[back : back + split] = offset
+                offsets[back + split : first + size] = found
+                changes.append((back + split, offset, found))
                 offset = found
                 continue
             if offset is None:
@@ -124,6 +126,9 @@ def measure(truth, beats, sampled_bits=None):
         near = np.convolve(defect.astype(int), np.ones(2 * DEFECT_GUARD + 1, dtype=int), mode="same") > 0
         inside = (truth_index >= 0) & (truth_index < near.size)
         expected[inside] = near[truth_index[inside]]
+    # The bits the framer fills after an early sync are erased by rule, in the slipped frame's last word
+    slipped = np.array([bool(word.user.slip) for word in beats] + [False], dtype=bool)
+    expected |= slipped[beat_of] if data.size else expected
     unexpected = erase & ~expected
     late = np.flatnonzero(unexpected)
     lock_position = int(late[-1]) + 1 if late.size else 0

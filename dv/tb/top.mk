@@ -66,6 +66,21 @@ $(eval $(call top_stream_test,top_switch_target,BD2,switch_target,16,30000,+seed
 $(eval $(call top_stream_test,top_switch_command,BD4,switch_command,17,20000,+seed=17))
 $(eval $(call top_stream_test,top_switch_soft_reset,DVD4,switch_soft_reset,18,30000,+seed=18))
 
+# Damaged recordings a few frames after TRACK: a broken sync and one-bit slips on the disc
+define top_damage_test
+UNIT_TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): top-tb
+	$$(TOP_GEN) --scenario $(1) --row $(2) --seed $(3) --bits 20000 --out $$(TOP_CASES)/top_$(1)
+	PYTHONPATH=dv/model $$(PYTHON) -m sw_model.damage $$(TOP_CASES)/top_$(1)
+	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) +seed=$(3)
+	$$(TOP_MEASURE) $$(TOP_CASES)/top_$(1)
+endef
+
+$(eval $(call top_damage_test,sync_miss,DVD8,25))
+$(eval $(call top_damage_test,slip_early,BD4,26))
+$(eval $(call top_damage_test,slip_late,BD4,27))
+
 # Committed directed cases, expected beats from the model at test time
 define top_committed_test
 UNIT_TESTS += top_$(1)

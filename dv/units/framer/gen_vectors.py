@@ -4,9 +4,17 @@
 import argparse
 import copy
 import random
+import sys
 from collections import deque
 from dataclasses import dataclass, replace
 from pathlib import Path
+from types import SimpleNamespace
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import framer as project_framer  # noqa: E402
+from sw_model.regs import ModeCtrl  # noqa: E402
+from sw_model.words import DetectWord, SwitchTag  # noqa: E402
 
 MASK16 = 0xFFFF
 DELAY_WORDS = 72
@@ -290,6 +298,150 @@ class Model:
         self.back.words = []
 
 
+# Cross-check against the project model
+
+EVENT_NAMES = {"sync": "S", "sync_found": "F", "slip": "P", "sync_inserted": "I",
+               "frame_lost": "L"}
+EVENT_ORDER = "SFPIL"
+PENDING_MODE = 1
+REPORTED = 5
+
+
+def project_cfg(cfg):
+    return SimpleNamespace(framer=SimpleNamespace(
+        pattern=cfg.pattern, mask=cfg.mask, sync_len=cfg.sync_len, tolerance=cfg.tolerance,
+        window=cfg.window, miss_limit=cfg.miss_limit, frame_len=cfg.frame_len))
+
+
+class ProjectRun:
+    """Replays the stimulus lines through sw_model.framer as the testbench drives them."""
+
+    def __init__(self, active, pending):
+        self.active = project_cfg(active)
+        self.pending = project_cfg(pending)
+        self.words = []
+        self.events = []
+        self.requests = []
+        self.done = []
+        self.armed = False
+        self.arm_last = False
+        self._new_unit()
+
+    def _new_unit(self):
+        self.unit = project_framer.Framer(None)
+        self.unit.set_pending(self.pending)
+
+    def _flush(self, keep_until):
+        self.words = [item for item in self.words if item[0] <= keep_until]
+        self.events = [item for item in self.events if item[0] <= keep_until]
+        self.requests = [item for item in self.requests if item[0] <= keep_until]
+        self.done = [item for item in self.done if item <= keep_until]
+
+    def _collect(self):
+        for when, name, value in self.unit.take_events():
+            if name in EVENT_NAMES:
+                kind = EVENT_NAMES[name]
+                detail = (value.index, value.distance, value.first) if kind == "S" else ()
+                self.events.append((when, kind, detail))
+            elif name == "switch_req":
+                self.requests.append((when, value.index, value.mode))
+            elif name == "switch_done":
+                self.done.append(when)
+
+    def clock(self, clock, line):
+        (rst_n, soft, switch_now, load_active, arm, valid, index, bits, erase, tag_active,
+         tag_lane, lock, nco) = (int(field, 16) for field in line.split())
+
+        # Armed flag as the testbench raises and drops it
+        if clock - 1 in self.done:
+            self.armed = False
+        elif self.arm_last:
+            self.armed = True
+        self.arm_last = bool(arm)
+
+        if not rst_n:
+            self._flush(clock - 1)
+            self._new_unit()
+            return
+        if soft or switch_now:
+            self._flush(clock)
+            if soft:
+                self.unit.soft_reset(clock)
+            else:
+                self.unit.load(clock, self.pending, restart=True)
+            return
+        if load_active:
+            self.unit.load(clock, self.active)
+
+        # The testbench acknowledges a request in its first clock
+        for when, _, _ in self.requests:
+            if when == clock:
+                self.unit.switch_ack(clock)
+
+        if valid:
+            word = DetectWord(valid=1, index=index, bits=bits, erase=erase,
+                              tag=SwitchTag(active=tag_active, lane=tag_lane,
+                                            mode=PENDING_MODE))
+            mode_ctrl = ModeCtrl(frame_switch_armed=self.armed, pending_mode=PENDING_MODE)
+            self.words += self.unit.push(clock, word, lock, nco, mode_ctrl)
+        self._collect()
+
+    def run(self, lines):
+        for clock, line in enumerate(lines):
+            self.clock(clock, line)
+            # A request due later must be acknowledged in its own clock
+            self._collect()
+        return self
+
+
+def word_fields(word):
+    user = word.user
+    return (word.last, user.count, user.discontinuity, user.slip, user.sync_found,
+            user.frame_start, user.erase, word.data)
+
+
+def compare(schedule):
+    """Differences between the local expected streams and the project model's."""
+    project = ProjectRun(schedule.active, schedule.pending).run(schedule.lines)
+    problems = []
+
+    local_words = schedule.model.outputs
+    project_words = [word_fields(word) for _, word in sorted(project.words,
+                                                             key=lambda item: item[0])]
+    for number, (mine, theirs) in enumerate(zip(local_words, project_words)):
+        if mine != theirs:
+            problems.append(f"word {number + 1}: local {mine}, project model {theirs}")
+    if len(local_words) != len(project_words):
+        problems.append(f"{len(local_words)} words locally, {len(project_words)} in the "
+                        f"project model")
+
+    def event_key(item):
+        return item[0], EVENT_ORDER.index(item[1])
+
+    local_events = []
+    for when, event in schedule.model.events:
+        detail = tuple(event[1:]) if event[0] == "S" else ()
+        local_events.append((when, event[0], detail))
+    local_events.sort(key=event_key)
+    project_events = sorted(project.events, key=event_key)
+    for number, (mine, theirs) in enumerate(zip(local_events, project_events)):
+        if mine != theirs:
+            problems.append(f"event {number + 1}: local {mine}, project model {theirs}")
+    if len(local_events) != len(project_events):
+        problems.append(f"{len(local_events)} events locally, {len(project_events)} in the "
+                        f"project model")
+
+    expected = [] if schedule.expected_request is None else [schedule.expected_request]
+    expected += schedule.later_requests
+    seen = [index for _, index, _ in project.requests]
+    if seen != expected:
+        problems.append(f"switch requests at {expected} locally, {seen} in the project model")
+    if len(project.done) != schedule.switch_done:
+        problems.append(f"{schedule.switch_done} switch_done pulses locally, "
+                        f"{len(project.done)} in the project model")
+    return problems
+
+
 # Stream construction
 
 def rll_transitions(rng, length, run_min=2, run_max=8):
@@ -334,6 +486,7 @@ class Schedule:
         self.nco = 0
         self.bubble_rate = 0.04
         self.expected_request = None
+        self.later_requests = []
         self.switch_done = 0
         self.reset_pulse()
 
@@ -404,6 +557,8 @@ class Schedule:
                 f.write("0 0000 0\n")
             else:
                 f.write(f"1 {self.expected_request:04x} {self.switch_done:x}\n")
+                for boundary in self.later_requests:
+                    f.write(f"{boundary:04x}\n")
         with open(out / f"{self.name}.stim", "w") as f:
             f.write("\n".join(self.lines) + "\n")
         with open(out / f"{self.name}.out", "w") as f:
@@ -669,6 +824,86 @@ def case_short(s):
     s.send(levels(trans))
 
 
+def predicted_boundary(s, arm_clock, frame_len):
+    """Step the request states from the arm line: armed rises one clock later, IDLE takes E
+    at the end of that clock, and PREDICT compares B with the NCO index of each later clock.
+    Returns B and the lead seen at the first comparison."""
+    framed, boundary = s.model.state_at(arm_clock + 1)
+    assert framed
+    clock = arm_clock + 2
+    first_lead = None
+    while True:
+        nco = int(s.lines[clock].split()[-1], 16)
+        lead = signed16(boundary - nco)
+        if first_lead is None:
+            first_lead = lead
+        if SWITCH_LEAD_BITS <= lead:
+            return boundary, first_lead
+        boundary = (boundary + frame_len) & MASK16
+        clock += 1
+
+
+def old_then_new(s, arm_frame, arm_offset, new_frames):
+    """Old-mode frames up to an arm arm_offset bits into frame arm_frame, then new-mode
+    frames from the boundary the framer must pick. Returns the boundary, the new frame
+    starts and the levels still to send."""
+    old, new = s.active, s.pending
+    starts = [64 + k * old.frame_len for k in range(arm_frame + 2)]
+    trans = rll_transitions(s.rng, starts[-1] + 64)
+    for start in starts:
+        place_sync(trans, start, old)
+    arm_word = (starts[arm_frame] + arm_offset) // 4
+    s.send(levels(trans)[:4 * arm_word])
+    boundary = arm_switch(s, (4 * arm_word) & MASK16)
+    assert 4 * arm_word < boundary and (boundary - starts[0]) % old.frame_len == 0
+
+    # The levels before the arm stay as sent, because the transitions there do not change
+    new_starts = [boundary + k * new.frame_len for k in range(new_frames)]
+    total = new_starts[-1] + new.frame_len + 64
+    trans = trans[:4 * arm_word] + rll_transitions(s.rng, total - 4 * arm_word)
+    for start in range(starts[0], boundary, old.frame_len):
+        place_sync(trans, start, old)
+    for start in new_starts:
+        place_sync(trans, start, new)
+    return boundary, new_starts, levels(trans)[4 * arm_word:]
+
+
+def case_highindex(s):
+    # Arm in the frame that holds index 2^15, so that B lies above it and the NCO below
+    frame = (0x8000 - 64) // s.active.frame_len
+    boundary, _, rest = old_then_new(s, frame, 100, 4)
+    assert boundary >= 0x8000 > s.nco
+    s.send(rest, tags={boundary & ~3: boundary & 3})
+    s.expected_request = boundary
+    s.switch_done = 1
+
+
+def case_rearm(s):
+    first, new_starts, rest = old_then_new(s, 1, 100, 6)
+
+    # Re-arm well after the first switch is done, timed so that the second boundary is
+    # exactly SWITCH_LEAD_BITS ahead of the NCO at the first PREDICT step. The three words
+    # from the arm on carry no bubble, because the NCO index must move by 4 each clock.
+    second = new_starts[3]
+    arm_index = (second - SWITCH_LEAD_BITS - NCO_AHEAD - 8) & MASK16
+    tags = {first & ~3: first & 3, second & ~3: second & 3}
+    arm_clock = None
+    for word in range(len(rest) // 4):
+        near = 0 <= signed16(s.index - arm_index) <= 8
+        while not near and s.rng.random() < s.bubble_rate:
+            s.clock()
+        arm = int(s.index == arm_index)
+        if arm:
+            arm_clock = len(s.lines)
+        s.clock(valid=1, bits=rest[4 * word:4 * word + 4], tag=tags.get(s.index), arm=arm)
+
+    boundary, lead = predicted_boundary(s, arm_clock, s.pending.frame_len)
+    assert boundary == second and lead == SWITCH_LEAD_BITS
+    s.expected_request = first
+    s.later_requests = [second]
+    s.switch_done = 2
+
+
 CASES = {
     "framer_tol": (case_tol, CD, DVD),
     "framer_polarity": (case_polarity, CD, DVD),
@@ -682,6 +917,8 @@ CASES = {
     "framer_reset": (case_reset, CD, DVD),
     "framer_random": (case_random, CD, DVD),
     "framer_short": (case_short, CD, DVD),
+    "framer_highindex": (case_highindex, CD, DVD),
+    "framer_rearm": (case_rearm, CD, DVD),
 }
 
 
@@ -697,6 +934,13 @@ def main():
     schedule.tail()
     words, events = schedule.write(args.out)
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
+
+    problems = compare(schedule)
+    for problem in problems[:REPORTED]:
+        print(problem)
+    if problems:
+        sys.exit(f"{args.case}: the project model and the local implementation disagree "
+                 f"({len(problems)} differences)")
 
 
 if __name__ == "__main__":

@@ -73,6 +73,8 @@ module tb_sw_framer;
   int done_pulses = 0;
   logic expect_request;
   logic [15:0] expect_boundary;
+  logic [15:0] later_boundaries[$];
+  int expect_requests;
   int expect_done;
   logic armed_q = 1'b0;
   logic arm_last = 1'b0;
@@ -194,6 +196,7 @@ module tb_sw_framer;
       else if (switch_req_o.index !== expect_boundary || switch_req_o.mode !== mode_t'(PendingMode))
         report($sformatf(
                "switch request at %04x, expected %04x", switch_req_o.index, expect_boundary));
+      if (later_boundaries.size() != 0) expect_boundary = later_boundaries.pop_front();
     end
   endtask
 
@@ -253,6 +256,10 @@ module tb_sw_framer;
     expect_request = field[0][0];
     expect_boundary = field[1][15:0];
     expect_done = field[2];
+
+    // Boundaries of later requests, one a line
+    while ($fscanf(cfg_fd, "%h", field[0]) == 1) later_boundaries.push_back(field[0][15:0]);
+    expect_requests = 1 + later_boundaries.size();
     cfg_active_i.framer = active;
     cfg_pending_i.framer = pending;
 
@@ -274,7 +281,8 @@ module tb_sw_framer;
 
     if ($fscanf(out_fd, "%h", field[0]) == 1) report("expected output words never came");
     if ($fscanf(evt_fd, "%s", leftover) == 1) report("expected events never came");
-    if (expect_request && requests != 1) report($sformatf("%0d switch requests", requests));
+    if (expect_request && requests != expect_requests)
+      report($sformatf("%0d switch requests", requests));
     if (done_pulses != expect_done) report($sformatf("%0d switch_done pulses", done_pulses));
     $display("%s: %0d words, %0d events checked", name, words_checked, events_checked);
     finish_run();

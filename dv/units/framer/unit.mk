@@ -3,6 +3,7 @@
 FRAMER_TESTS := framer_tol framer_polarity framer_flywheel framer_slip framer_acq \
   framer_defect framer_bigslip framer_switch framer_latearm framer_reset framer_random \
   framer_short
+FRAMER_TESTS += framer_highindex framer_rearm
 FRAMER_SEED ?= 1
 
 UNIT_TESTS += $(FRAMER_TESTS)
