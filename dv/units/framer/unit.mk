@@ -11,7 +11,7 @@ UNIT_TESTS += $(FRAMER_TESTS)
 .PHONY: $(addprefix test-,$(FRAMER_TESTS))
 
 $(addprefix test-,$(FRAMER_TESTS)): test-%:
-	mkdir -p build/framer/$*
-	python3 dv/units/framer/gen_vectors.py $* --seed $(FRAMER_SEED) --out build/framer/$*
-	dv/scripts/vsim.sh build/framer/$* tb_sw_framer rtl/framer/sw_framer.f \
-	  dv/units/framer/tb_sw_framer.sv -- +name=$* +dir=build/framer/$*
+	mkdir -p $(BUILD)/framer/$*
+	python3 dv/units/framer/gen_vectors.py $* --seed $(FRAMER_SEED) --out $(BUILD)/framer/$*
+	dv/scripts/vsim.sh $(BUILD)/framer/$* tb_sw_framer rtl/framer/sw_framer.f \
+	  dv/units/framer/tb_sw_framer.sv -- +name=$* +dir=$(BUILD)/framer/$*
