@@ -60,7 +60,7 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry, as written in the README
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 # The test names, for scripts
 print-tests:
