@@ -300,9 +300,11 @@ the first clocks after a reset), and every clock the rescale factor is registere
 
 g is zero after a reset. Both clamps are to ``NCO_STEP_MIN`` and ``NCO_STEP_MAX``.
 
-The pending step and ``r_nom`` must not change in the 8 clocks before the wrap of B.
-The registers lock the pending entry while a switch is in flight, and the framer's lead
-of ``SWITCH_LEAD_BITS`` keeps B far enough ahead.
+The pending step and ``r_nom`` must not change in the 8 clocks before the wrap of B, and
+the pending target must not change while a switch is armed. The direction of the
+half-bit step is registered one clock ahead of its use, so a target written in the clock
+of the wrap of B-1 would not be seen. The registers lock the pending entry while a switch
+is in flight, and the framer's lead of ``SWITCH_LEAD_BITS`` keeps B far enough ahead.
 
 Frame-boundary switch
 ~~~~~~~~~~~~~~~~~~~~~
@@ -362,9 +364,11 @@ Assertions
 ----------
 
 ``sw_interp_nco`` checks that the phase stays in range, that each lane has at most one
-bit and that mu stays below 1024. ``sw_interp_compactor`` checks the held count and
-its conservation, and the top checks the request handshake (valid held until the
-acknowledge is seen, B ahead of the index when taken) and that outputs are known.
+bit, that mu stays below 1024 and that the copies of the pipeline select and of the scale g
+agree.
+``sw_interp_compactor`` checks the held count and its conservation, and the top checks
+the request handshake (valid held until the acknowledge is seen, B ahead of the index
+when taken) and that outputs are known.
 
 Proofs
 ------
@@ -426,15 +430,83 @@ Every test above passes with seed 1 (``make test-interp_recip`` and
 Timing
 ------
 
-``syn/synth.sh sw_interp rtl/interp/sw_interp.f`` was run on this RTL. It gives about
-189,000 cells and a setup slack of -18.6 ns at the slow corner before placement, so the
-unit does not meet 80 MHz yet. The worst paths run from the pipeline select through the
-operand multiplexers, the lane layers and the bit count into the index register. About
-8 ns of that is the unbuffered fanout of the select flop and much of the rest is buffer
-chains, which placement will change, but the lane logic itself is still too deep. The
-mu products (24 x 21) and every multiply of the step pipelines have a stage of their
-own and are not on these paths.
+In the RTL the rescale ``(res >> 12) * g`` is not formed from the residue itself. The
+upper half of a plain residue is ``(phi >>> 12) + (o >> 12) + c - 4096 * w``, where o is
+the lane offset, c the carry out of the lower 12 bits of the plain sum and w its whole
+bits. The products ``(phi >>> 12) * g`` and ``(o >> 12) * g`` come from registers and run
+beside the plain adders, and one multi-operand adder then gives the rescaled residue (a
+stepped residue adds or subtracts 2048 g, and a residue after a clamped step uses the
+product of the top value). The lanes after B add their pending multiple in the same
+adder. The residue and the reciprocal of each lane are chosen in the clock after the
+word, from held candidates and a kind flag. The pipeline select and g are kept in 19 and
+9 register copies, because one flop driving several hundred loads costs 4 to 6 ns before
+placement. The step direction is registered from the next target, and a load or switch
+command in the clock of a word selects the plain results at the end of the lane logic.
+None of this changes a result on this page.
 
-A netlist from Yosys (generic gates, same front end) passes ``interp_switch``,
-``interp_burst``, ``interp_rates`` and ``interp_reset`` in Verilator, so synthesis reads
-the RTL as the simulator does.
+``syn/synth.sh sw_interp rtl/interp/sw_interp.f`` gives these figures at the slow corner
+before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Setup slack
+     - Worst path
+   * - previous version
+     - 188,912
+     - -18.58 ns
+     - pipeline select through the lane layers into the index register
+   * - this version
+     - 175,050
+     - -12.03 ns
+     - a copy of the pipeline select through the lane offsets, the plain sums, the lane
+       layers and the bit count into the index register
+
+The unit does not meet 80 MHz. Before placement the flow times the buffer chains that ABC
+builds on nets with many loads, and these dominate. On an intermediate netlist of this
+work OpenROAD's ``remove_buffers`` took out 89,381 of 176,689 cells, and 15.0 ns of the
+21.2 ns worst path were buffers. A late signal that selects a wide word, or a flop that
+feeds several multipliers, costs roughly 0.1 ns per load, so the RTL keeps such fanouts
+small.
+
+Worst setup slack per group of endpoints, from the same netlist and constraints. The
+buffer chains vary between runs, and the Farrow lanes, which this work did not change,
+measured +0.19 ns on the netlist before the last small change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Worst slack
+   * - phase, index and held lane results of the NCO (the phase loop)
+     - -12.03 ns
+   * - NCO operand registers (kick to lane 0 offset)
+     - -8.22 ns
+   * - copies of the scale g (pending step times nominal reciprocal)
+     - -6.88 ns
+   * - rate step pipelines
+     - -6.37 ns
+   * - mu registers (residue times reciprocal)
+     - -5.86 ns
+   * - nominal reciprocal pipeline
+     - -3.70 ns
+   * - Farrow lanes
+     - -2.66 ns
+   * - compactor
+     - +4.38 ns
+
+Closing the remaining paths needs changes of latency on this page, which we have not
+made yet. Every 24 x 21 product in one stage fails (mu, the step pipelines and g), so
+each needs two stages: mu adds one clock between a word and its bits, and the step
+pipelines go from 6 to about 10 clocks. The kick needs a register before the operand
+stage (one more clock). In the loop, ``(phi >>> 12) * g`` is still a multiply in the
+loop clock and must become a register that follows the phase by adders, which needs g
+to be stable for a few more clocks before B than the 8 stated above. With the mu stage
+and the kick register the kick path at D = 1 grows from 7 to 9 clocks, and the timing
+loop grows from about 54 to about 62 bits, still within its budget of 64 bits at the top
+rate.
+
+The gate-level run of the unit tests (Yosys netlist in Verilator) was made on the
+previous RTL and has not been repeated on this one.

@@ -5,7 +5,7 @@ set -u
 log_dir=${BUILD:-build}/logs
 mkdir -p "$log_dir"
 known_file=dv/known_failures.txt
-jobs=${SUITE_JOBS:-4}
+jobs=${SUITE_JOBS:-$(nproc)}
 
 if [ "$#" -eq 0 ]; then
   echo "no tests were found"

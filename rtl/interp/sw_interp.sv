@@ -34,6 +34,12 @@ module sw_interp #(
   `include "sw_assert.svh"
 
   localparam int ScaleW = 16;
+  localparam int ScaleCopies = 2 * LANES + 1;
+  localparam int NcoCopies = 16;
+  localparam int CopyNominal = NcoCopies;
+  localparam int CopyStep = NcoCopies + 1;
+  localparam int CopyReciprocal = NcoCopies + 2;
+  localparam int SelectCopies = NcoCopies + 3;
   localparam int ScaleProductW = NCO_W + RECIP_W;
   localparam int ScaleShift = 28;
 
@@ -60,24 +66,44 @@ module sw_interp #(
     end
   end
 
-  // Working copies and the pipeline select
+  // Working copies and the pipeline select. The select is kept in several copies that
+  // each toggle on their own output, so synthesis cannot merge them back into one flop.
   logic [1:0][NCO_W-1:0] nominal_q;
-  logic select_q;
+  logic [SelectCopies-1:0] select_q;
   target_e target_q;
+  target_e target_d;
   logic switch_hit;
+  logic step_forward_q;
+  logic step_backward_q;
+
+  // The step direction is registered from the next target, which keeps the pending entry
+  // port off the phase loop. The pending entry is locked while a switch is armed, so the
+  // registered value is the one of the current clock whenever it is used.
+  always_comb begin
+    target_d = target_q;
+    if (load_active) begin
+      target_d = cfg_active_i.detect.target;
+    end else if (switch_now || switch_hit) begin
+      target_d = cfg_pending_i.detect.target;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nominal_q <= '0;
-      select_q  <= 1'b0;
-      target_q  <= TARGET_ABA;
+      select_q <= '0;
+      target_q <= TARGET_ABA;
+      step_forward_q <= 1'b0;
+      step_backward_q <= 1'b0;
     end else if (clear) begin
       nominal_q <= '0;
-      select_q  <= 1'b0;
-      target_q  <= TARGET_ABA;
+      select_q <= '0;
+      target_q <= TARGET_ABA;
+      step_forward_q <= 1'b0;
+      step_backward_q <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++) begin
-        if (p == int'(select_q)) begin
+        if (p == int'(select_q[CopyNominal])) begin
           if (load_active) begin
             nominal_q[p] <= cfg_active_i.nco.step;
           end else if (switch_now) begin
@@ -88,14 +114,14 @@ module sw_interp #(
         end
       end
 
-      if (load_active) begin
-        target_q <= cfg_active_i.detect.target;
-      end else if (switch_now || switch_hit) begin
-        target_q <= cfg_pending_i.detect.target;
-      end
+      target_q <= target_d;
+      step_forward_q <= cfg_pending_i.detect.target != target_d && target_d == TARGET_ABA;
+      step_backward_q <= cfg_pending_i.detect.target != target_d && target_d == TARGET_ABBA;
 
       if (switch_hit) begin
-        select_q <= !select_q;
+        for (int copy = 0; copy < SelectCopies; copy++) begin
+          select_q[copy] <= !select_q[copy];
+        end
       end
     end
   end
@@ -125,7 +151,7 @@ module sw_interp #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear),
-      .nominal_i(nominal_q[select_q]),
+      .nominal_i(nominal_q[select_q[CopyReciprocal]]),
       .freq_i   ('0),
       .step_o   (nominal_step),
       .recip_o  (nominal_recip),
@@ -136,7 +162,8 @@ module sw_interp #(
   // Residue scale for the switch, new over old nominal step in units of 2^-12
   logic [NCO_W-1:0] pending_clamped;
   logic [ScaleProductW-1:0] scale_product;
-  logic [ScaleW-1:0] scale_q;
+  logic [ScaleW-1:0] scale_next;
+  logic [ScaleCopies-1:0][ScaleW-1:0] scale_q;
 
   always_comb begin
     pending_clamped = cfg_pending_i.nco.step;
@@ -145,6 +172,7 @@ module sw_interp #(
   end
 
   assign scale_product = ScaleProductW'(pending_clamped) * ScaleProductW'(nominal_recip);
+  assign scale_next = scale_product[ScaleShift+:ScaleW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +180,12 @@ module sw_interp #(
     end else if (clear) begin
       scale_q <= '0;
     end else begin
-      scale_q <= scale_product[ScaleShift+:ScaleW];
+      // Each copy loads only when it differs, so synthesis keeps the copies apart
+      for (int copy = 0; copy < ScaleCopies; copy++) begin
+        if (scale_q[copy] != scale_next) begin
+          scale_q[copy] <= scale_next;
+        end
+      end
     end
   end
 
@@ -166,15 +199,11 @@ module sw_interp #(
   logic take;
   logic fe_hit;
   logic armed;
-  logic step_forward;
-  logic step_backward;
   bit_index_t fe_point;
 
   assign take = switch_req_i.valid && !armed_q && !switch_ack_o && !switch_now && !load_active
       && !clear;
   assign armed = armed_q && !switch_now && !load_active;
-  assign step_forward = cfg_pending_i.detect.target != target_q && target_q == TARGET_ABA;
-  assign step_backward = cfg_pending_i.detect.target != target_q && target_q == TARGET_ABBA;
   assign fe_point = boundary_q - INDEX_W'(FE_LEAD_BITS);
   assign fe_hit = armed && !fe_done_q && fe_check_q && !index_behind(nco_index_o, fe_point);
 
@@ -232,23 +261,27 @@ module sw_interp #(
   logic [LANES-1:0] nco_boundary;
   logic signed [NCO_W:0] phase;
 
-  sw_interp_nco u_nco (
+  sw_interp_nco #(
+      .SELECT_COPIES(NcoCopies)
+  ) u_nco (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
       .word_valid_i   (word_valid),
+      .sample_valid_i (sample_i.valid),
       .step_i         (step),
       .recip_i        (recip),
       .clamped_i      (clamped),
-      .select_i       (select_q),
+      .select_i       (select_q[NcoCopies-1:0]),
       .kick_valid_i   (nco_ctrl_i.kick_valid && !clear),
       .kick_i         (nco_ctrl_i.kick),
       .kick_clear_i   (switch_now),
       .scale_i        (scale_q),
-      .armed_i        (armed),
+      .armed_i        (armed_q),
+      .cancel_i       (switch_now || load_active),
       .boundary_i     (boundary_q),
-      .step_forward_i (step_forward),
-      .step_backward_i(step_backward),
+      .step_forward_i (step_forward_q),
+      .step_backward_i(step_backward_q),
       .switch_o       (switch_hit),
       .index_o        (nco_index_o),
       .phase_o        (phase),
@@ -259,7 +292,7 @@ module sw_interp #(
       .clamp_o        (clamp_o)
   );
 
-  assign step_o = step[select_q];
+  assign step_o = step[select_q[CopyStep]];
 
   // Sample history, newest first
   sample_t [2:0][LANES-1:0] history_q;
@@ -334,6 +367,7 @@ module sw_interp #(
     `SW_ASSERT(OneBitPerSample_A, !word_valid || crossing[lane] <= 3'd1)
   end
   `SW_ASSERT(PhaseInRange_A, phase >= -(NCO_W + 1)'(1 << (NCO_W - 1)))
+  `SW_ASSERT(SelectCopiesAgree_A, select_q == '0 || select_q == '1)
   `SW_ASSERT(RequestHeld_A, !waiting_q || switch_req_i.valid || clear)
   `SW_ASSERT(RequestAhead_A, !take || index_behind(nco_index_o,
                                                    switch_req_i.index - INDEX_W'(FE_LEAD_BITS)))

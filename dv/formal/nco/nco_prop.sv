@@ -7,15 +7,17 @@ module nco_prop
     input logic                                  rst_ni,
     input logic                                  clear_i,
     input logic                                  word_valid_i,
+    input logic                                  sample_valid_i,
     input logic        [       1:0][  NCO_W-1:0] step_i,
     input logic        [       1:0][RECIP_W-1:0] recip_i,
     input logic        [       1:0]              clamped_i,
-    input logic                                  select_i,
+    input logic        [      15:0]              select_i,
     input logic                                  kick_valid_i,
     input logic signed [KICK_W-1:0]              kick_i,
     input logic                                  kick_clear_i,
-    input logic        [      15:0]              scale_i,
+    input logic        [ 2*LANES:0][       15:0] scale_i,
     input logic                                  armed_i,
+    input logic                                  cancel_i,
     input bit_index_t                            boundary_i,
     input logic                                  step_forward_i,
     input logic                                  step_backward_i
@@ -35,6 +37,11 @@ module nco_prop
     assume (step_i[0] >= NCO_STEP_MIN && step_i[0] <= NCO_STEP_MAX);
     assume (step_i[1] >= NCO_STEP_MIN && step_i[1] <= NCO_STEP_MAX);
     assume (!(step_forward_i && step_backward_i));
+    assume (select_i == '0 || select_i == '1);
+    assume (word_valid_i == (sample_valid_i && !clear_i));
+    for (int copy = 1; copy <= 2 * LANES; copy++) begin
+      assume (scale_i[copy] == scale_i[0]);
+    end
   end
 
   logic switch_hit;
@@ -52,6 +59,7 @@ module nco_prop
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
       .word_valid_i   (word_valid_i),
+      .sample_valid_i (sample_valid_i),
       .step_i         (step_i),
       .recip_i        (recip_i),
       .clamped_i      (clamped_i),
@@ -61,6 +69,7 @@ module nco_prop
       .kick_clear_i   (kick_clear_i),
       .scale_i        (scale_i),
       .armed_i        (armed_i),
+      .cancel_i       (cancel_i),
       .boundary_i     (boundary_i),
       .step_forward_i (step_forward_i),
       .step_backward_i(step_backward_i),

@@ -6,6 +6,14 @@ import collections
 import math
 import os
 import random
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import interp as project_interp  # noqa: E402
+from sw_model.words import NcoCtrl, SampleWord, SwitchReq  # noqa: E402
 
 NCO_W = 24
 STEP_MIN = 1048576
@@ -349,6 +357,99 @@ def exp_line(o):
     return " ".join(parts)
 
 
+# Cross-check against the project model
+
+REPORTED = 5
+SIGNED_FIELDS = {3: 10, 4: 10, 5: 10, 6: 10, 8: 21, 10: 22}
+
+
+def parse_stim(line):
+    values = [int(field, 16) for field in line.split()]
+    for position, width in SIGNED_FIELDS.items():
+        if values[position] >> (width - 1):
+            values[position] -= 1 << width
+    return dict(zip(FIELDS, values[:3] + [values[3:7]] + values[7:]))
+
+
+def project_cfg(step, target):
+    return SimpleNamespace(nco=SimpleNamespace(step=step), detect=SimpleNamespace(target=target))
+
+
+class ProjectRun:
+    """Replays the stimulus through sw_model.interp and renders its expected lines."""
+
+    def __init__(self):
+        self.unit = project_interp.Interp(None)
+        self.words = {}
+        self.pulses = set()
+        self.requested = False
+
+    def flush(self, keep_until):
+        self.words = {t: word for t, word in self.words.items() if t <= keep_until}
+        self.pulses = {pulse for pulse in self.pulses if pulse[0] <= keep_until}
+
+    def step(self, t):
+        # step_o shows the pair that a word in the next clock would use
+        when = t + 1 - project_interp.STEP_DELAY
+        return project_interp.step_pair(self.unit.r_nom(when), self.unit.freq(when))[0]
+
+    def clock(self, t, s):
+        if not s["rst_n"]:
+            self.flush(t - 1)
+            self.unit = project_interp.Interp(None)
+            self.requested = False
+            return self.line(t, self.step(t))
+        step = self.step(t)
+        if s["soft"]:
+            self.flush(t)
+            self.unit.soft_reset(t)
+            self.requested = False
+            return self.line(t, step)
+
+        unit = self.unit
+        pending = project_cfg(s["pend_step"], s["pend_target"])
+        unit.set_pending(pending)
+        if s["load_active"]:
+            unit.load(t, project_cfg(s["act_step"], s["act_target"]))
+        elif s["switch_now"]:
+            unit.load(t, pending, restart=True)
+        unit.nco_ctrl(t, NcoCtrl(freq_valid=s["freq_valid"], freq=s["freq"],
+                                 kick_valid=s["kick_valid"], kick=s["kick"]))
+
+        # The stimulus holds a request until the acknowledge, the model takes it once
+        if not s["req_valid"]:
+            self.requested = False
+        elif not self.requested and not s["load_active"] and not s["switch_now"]:
+            unit.switch_req(t, SwitchReq(valid=1, index=s["req_index"], mode=s["req_mode"]))
+            self.requested = True
+
+        if s["valid"]:
+            for when, word in unit.push(t, SampleWord(valid=1, sample=tuple(s["samples"]))):
+                self.words[when] = word
+        self.pulses |= {(when, name) for when, name, _ in unit.take_events()}
+        return self.line(t, step)
+
+    def line(self, t, step):
+        out = {"index": self.unit.nco_index(t), "ack": int((t, "switch_ack") in self.pulses),
+               "fe": int((t, "fe_switch") in self.pulses),
+               "clamp": int((t, "clamp") in self.pulses), "step": step, "word": None}
+        word = self.words.get(t)
+        if word is not None:
+            tag = (word.tag.active, word.tag.lane, word.tag.mode)
+            out["word"] = (word.index, list(word.sample), tag)
+        return exp_line(out)
+
+
+def compare(scenario):
+    project = ProjectRun()
+    theirs = [project.clock(t, parse_stim(line)) for t, line in enumerate(scenario.stims)]
+    problems = [f"clock {t}: local {mine}, project model {other}"
+                for t, (mine, other) in enumerate(zip(scenario.exps, theirs)) if mine != other]
+    if len(scenario.exps) != len(theirs):
+        problems.append(f"{len(scenario.exps)} clocks locally, {len(theirs)} in the project model")
+    return problems
+
+
 class Scenario:
     """Builds a clock-by-clock stimulus and runs the model alongside."""
 
@@ -530,6 +631,13 @@ def main():
     sc.write(args.out, args.name)
     events = ", ".join(f"{key} {value}" for key, value in sorted(sc.model.events.items()))
     print(f"{args.name}: {events}")
+
+    problems = compare(sc)
+    for problem in problems[:REPORTED]:
+        print(problem)
+    if problems:
+        sys.exit(f"{args.name}: the project model and the local implementation disagree "
+                 f"({len(problems)} clocks)")
 
 
 if __name__ == "__main__":
