@@ -44,7 +44,7 @@ awk -F '\t' -v pattern="$control_pattern" 'BEGIN { OFS = "\t" }
 next_id=1
 if [ -f "$table" ]; then
   tail -n +2 "$table" | awk -F '\t' '{ print $2 "\t" $3 }' >"$work/taken.tsv"
-  next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next_id=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1))
 else
   : >"$work/taken.tsv"
   printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\n' >"$table"
@@ -79,4 +79,4 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$class" "$operator" "$old" "$new" "$test"
   done >>"$table"
 
-echo "$(($(tail -n +2 "$table" | wc -l) - next_id + 1)) rows added to $table"
+echo "$(awk -F '\t' -v first="$next_id" 'NR > 1 && $1 >= first' "$table" | wc -l) rows added to $table"

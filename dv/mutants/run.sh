@@ -28,7 +28,7 @@ throttle() {
 # occurrence of the old text, otherwise the one occurrence nearest the drawn number
 # within MUTANT_DRIFT lines. The limit keeps a rewritten block from taking the fault
 # on some other line with the same text.
-drift=${MUTANT_DRIFT:-8}
+drift=${MUTANT_DRIFT:-32}
 
 locate() {
   local path=$1 line=$2 old=$3
