@@ -118,6 +118,12 @@ touches are left unmatched, so the proof follows them through the clocks after r
 Partitions go to ``sat`` (induction, depth 4) first. The mode-table write partition is
 too large for it and goes to ``abc pdr`` instead.
 
+Row 31 narrows the cast of the constant ``PhaseTop`` in ``sw_interp_nco`` from 27 to
+25 bits. The constant is 24 bits of ones and the sum is taken at the 27-bit width of its
+destination, so nothing is lost. Every register matches by name, and one ``sat`` step
+over the changed adder cone proves it. A check of the setup with a fault that does
+change the sum (``PhaseTop - 1``) makes the same proof fail.
+
 .. list-table::
    :header-rows: 1
 
