@@ -81,6 +81,14 @@ $(eval $(call top_damage_test,sync_miss,DVD8,25))
 $(eval $(call top_damage_test,slip_early,BD4,26))
 $(eval $(call top_damage_test,slip_late,BD4,27))
 
+# CD data with an 11T run next to half the syncs; the sync then also matches 11 bits off
+UNIT_TESTS += top_sync_run_CD8
+.PHONY: test-top_sync_run_CD8
+test-top_sync_run_CD8: top-tb
+	$(TOP_GEN) --scenario sync_run --row CD8 --seed 30 --bits 30000 --out $(TOP_CASES)/top_sync_run_CD8
+	$(TOP_RUN) top_sync_run_CD8 +case=$(TOP_CASES)/top_sync_run_CD8 +seed=30
+	$(TOP_MEASURE) $(TOP_CASES)/top_sync_run_CD8
+
 # Committed directed cases, expected beats from the model at test time
 define top_committed_test
 UNIT_TESTS += top_$(1)
