@@ -101,3 +101,19 @@ every output beat of the RTL matched the bit-true model before `measure.py` ran.
 
 ## Known issues
 
+Each line is a failing test, a missed target, a weakness found in review or a feature
+not yet built, with its reason.
+
+| Item | Kind | Reason |
+|---|---|---|
+| `top_sync_run_CD8` fails (listed in `dv/known_failures.txt`) | failing test | An 11T data run beside the CD sync makes an exact match 11 bits off. Stage 2 of the frequency detector takes the false distance and the framer starts frames off the transmitted start: 82 unflagged bit errors and 6 misframed frames in 30,000 bits. The fix belongs in the framer (reject a match 11 bits from a found one) or in stage 2. |
+| DVD1 from -2 % locks at 8,706 bits | missed target | For DVD the run-length limit sits above the sync's 14T run, so a fast NCO shows no long-run violation and stage 1 lives on slip evidence alone. On this stream the early syncs are missed, so stage 2 gets no distance inside its range either. Two rounds of loop changes did not close it. |
+| ARC lock streams carry 2 unflagged bit errors per million bits | weakness | Threshold-detector errors at the archive density in TRACK, not slips. The Viterbi detector that should remove them is not built. |
+| 80 MHz is not met before placement | missed target | `sw_interp` times at -12.03 ns with 175,050 cells after two rounds of restructuring. Its 24 x 21 products need a second stage each and the loop product `(phi >>> 12) * g` must become an adder-tracked register, which changes latencies on the unit page. The whole block synthesized to 386,092 cells, well over the 80,000 to 110,000 cell budget, and before placement its worst paths are the unbuffered soft-reset net and ABC's buffer chains. |
+| `make pnr` has no finished unit | missed target | The front-end layout stopped in detailed routing and the timing-loop layout was still routing when this was written. No routed DRC or slack figure exists yet. |
+| Gate-level check from X | not run | The synthesized netlist has not been run through a top-level test in Icarus. |
+| A PR(a,b,a) to PR(a,b,b,a) switch can leave bit B up to 0.485 bit late | weakness | When bit B would fall in the same sample interval as bit B - 1, the half-bit step is clamped and the timing loop removes the rest (see the interpolator page). |
+| HOLD drops framing | weakness | The framer leaves framing whenever the loop leaves TRACK, HOLD included, so a defect costs a reframe at the next sync. This works against the defect-recovery target once the defect detector exists. |
+| Compactor and packer proofs are bounded | weakness | The compactor proof runs to depth 24 and the packer proof to depth 9 at 8-bit words, because induction did not close. |
+| Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
+| Adaptive equalizer, adaptive Viterbi, defect detector, asymmetry control with the limit equalizer, quality monitor and capture buffer | not built | Their mode-table fields and interrupt bits exist. The lock, accuracy, defect and mode-switch targets that depend on them are not measured. |
