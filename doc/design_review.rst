@@ -42,7 +42,7 @@ specification, and the test or run that covers it. Test names are those of
      - The framer stays in acquisition and reports every match and distance until TRACK.
        Stage 2 runs from the start as a supervisor and discards distances outside its
        capture range (:doc:`units/framer`, :doc:`units/timing_loop`).
-     - ``timing_loop_fd2``, ``framer_*`` acquisition cases, ``top_lock_*_ci``
+     - ``timing_loop_fd2``, ``framer_acq``, ``top_lock_*_ci``
    * - DR-04
      - Stage 1 counted corrected bits, which hide the short runs of a slow NCO, and
        counted the sync's own long runs as violations, so it stepped the wrong way.
@@ -56,7 +56,7 @@ specification, and the test or run that covers it. Test names are those of
      - medium
      - The NCO adopts a new step only with its own reciprocal, the reciprocal rounds down
        and mu saturates one LSB below 1 (:doc:`units/interp`).
-     - proof ``nco``, ``interp_*`` reciprocal sweep, ``top_arc_noisy``
+     - proof ``nco``, ``interp_recip``, ``interp_rates``, ``top_arc_noisy``
    * - DR-06
      - Latencies counted in clocks drift with the rate, so at CD 1x the timing loop and a
        clock-counted delay line misaligned the detector select by about 55 bits.
@@ -72,7 +72,7 @@ specification, and the test or run that covers it. Test names are those of
      - The NCO changes its step at the wrap that produces bit B and rescales the residue.
        D changes only by command switch, and arming a frame-boundary switch across D
        answers PSLVERR.
-     - ``interp_*`` switch cases, ``top_switch_frame``, ``top_reg_switch_rules``
+     - ``interp_switch``, ``top_switch_frame``, ``top_reg_switch_rules``
    * - DR-08
      - A soft reset under backpressure dropped ``tvalid`` with a beat presented and lost
        part of a frame without a flag.
@@ -109,7 +109,7 @@ specification, and the test or run that covers it. Test names are those of
      - low
      - The RLL corrector, the framer and the packer switch exactly at bit B. The other
        units switch for the tagged word, as their pages state.
-     - ``detect_switch``, ``framer_*`` switch case, ``top_switch_frame``,
+     - ``detect_switch``, ``framer_switch``, ``top_switch_frame``,
        ``top_switch_target``
    * - DR-13
      - The interrupt was forced low during a soft reset while sticky status stayed set.
@@ -129,21 +129,22 @@ specification, and the test or run that covers it. Test names are those of
      - The framer converts decided levels to transitions before sync matching. Sync
        patterns and AXI data are transitions, and a transition is erased when either of
        its levels is.
-     - ``framer_*`` polarity cases, every bit-exact stream test
+     - ``framer_polarity``, every bit-exact stream test
    * - Second review 3
      - A frame-boundary switch between PR targets left the sampling phase half a bit off,
        the detector's unstable point.
      - medium
      - The NCO steps its phase by half a bit at the wrap that produces bit B - 1, in a
        stated direction (:doc:`datapath`, Mode switching).
-     - ``interp_*`` target switch case, ``top_switch_target``
+     - ``interp_switch``, ``top_switch_target``. Bit B can still land up to 0.485 bit
+       late in one corner, which is a known issue.
    * - Second review 4
      - A switch armed late in a frame got a boundary that the compactor had already
        passed, so the mode changed mid-frame.
      - high
      - The framer adds whole frame lengths to its prediction until B lies at least
        ``SWITCH_LEAD_BITS`` beyond the NCO's index.
-     - ``framer_*`` late-arm case, ``top_switch_frame``
+     - ``framer_latearm``, ``framer_highindex``, ``framer_rearm``, ``top_switch_frame``
    * - Second review 5
      - A rate change at a frame boundary kept an absolute integrator that no longer fit
        the new step, so the loop slipped.
