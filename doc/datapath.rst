@@ -256,13 +256,3 @@ are copied from them.
 
 At the top rate (3.84 bits per clock, about one word per clock) the kick path is about 14
 clocks, or 54 bits, inside the 64-bit budget of the timing loop.
-
-.. toctree::
-   :maxdepth: 1
-
-   units/front_end
-   units/interp
-   units/timing_loop
-   units/detect
-   units/framer
-   units/regs
