@@ -126,63 +126,42 @@ the localparam ``WORD_MASK``.
 Results
 -------
 
-The figures below come from ``make coverage`` with ``SUITE_JOBS=4`` on the RTL and tests
-as they stand now. The run takes about 7 minutes on a shared machine. Two of the 76 tests
-fail and are not counted (``timing_loop_random`` and ``top_random_23``). Line and branch
-coverage are above 90 %, but the target fails because two cover points were never hit
-and the RAM wrapper was never simulated.
+The figures below come from ``make coverage`` in the last full CI run (``.ci/run`` on a
+clean clone, eight jobs). Every test passed except ``top_sync_run_CD8``, the known
+failure, which is not counted. The run reported
+``coverage: lines 99.5%, branches 96.9%, cover points 8/8`` and passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 40 30 30
 
-   * - Unit (``rtl/``)
+   * - File (``rtl/``), below 100 %
      - Lines
      - Branch arms
-     - Gaps
-   * - ``common``
-     - 51/51 (100 %)
-     - 14/14 (100 %)
-     - RAM wrapper not simulated
-   * - ``detect``
-     - 254/255 (99.6 %)
-     - 47/50 (94.0 %)
-     - slicer, runs
-   * - ``framer``
-     - 484/491 (98.6 %)
-     - 103/104 (99.0 %)
-     - switch request, packer
-   * - ``front_end``
-     - 207/207 (100 %)
-     - 32/32 (100 %)
-     - 
-   * - ``interp``
-     - 999/1003 (99.6 %)
-     - 91/92 (98.9 %)
-     - NCO
-   * - ``output``
-     - 26/26 (100 %)
-     - 12/12 (100 %)
-     - 
-   * - ``regs``
-     - 154/154 (100 %)
-     - 42/42 (100 %)
-     - 
-   * - ``timing``
-     - 484/489 (99.0 %)
-     - 105/114 (92.1 %)
-     - filter, lock state machine
-   * - ``top``
-     - 22/22 (100 %)
-     - no arms
-     - 
-   * - Total
-     - 2681/2698 (99.4 %)
-     - 446/460 (97.0 %)
-     - 6/8 cover points
+   * - ``detect/sw_detect_runs.sv``
+     - 126/127 (99.2 %)
+     - 27/28 (96.4 %)
+   * - ``detect/sw_detect_slicer.sv``
+     - 78/78 (100 %)
+     - 10/12 (83.3 %)
+   * - ``framer/sw_framer_ctrl.sv``
+     - 171/175 (97.7 %)
+     - 29/30 (96.7 %)
+   * - ``framer/sw_framer_packer.sv``
+     - 170/173 (98.3 %)
+     - 48/48 (100 %)
+   * - ``interp/sw_interp_nco.sv``
+     - 249/253 (98.4 %)
+     - 66/68 (97.1 %)
+   * - ``timing/sw_tl_filter.sv``
+     - 156/159 (98.1 %)
+     - 32/36 (88.9 %)
+   * - ``timing/sw_tl_lock_fsm.sv``
+     - 167/167 (100 %)
+     - 37/42 (88.1 %)
 
-The reciprocal table (``sw_interp_recip_rom.sv``) contributes 516 of the 2,698 lines,
-one per table entry. Without it line coverage is 99.2 %.
+Every other file under ``rtl/`` reached 100 % of its lines and branch arms. The
+reciprocal table (``sw_interp_recip_rom.sv``) contributes 516 lines, one per entry.
 
 Least-covered files
 ~~~~~~~~~~~~~~~~~~~

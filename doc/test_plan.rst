@@ -379,50 +379,13 @@ Design review cases
 Results
 -------
 
-The table gives the state of the top-level tests on the current RTL. Every stream test
-now stops at the RTL assertion ``TagOnlyOnValid_A`` in ``sw_framer`` shortly after the
-stream starts, so the column "beats" comes from a second run with assertion failures made
-non-fatal (``+verilator+error+limit+1000000``). That run is a diagnosis only and never
-counts as a pass.
+``make test`` runs every test above. On the current RTL every unit and top-level test
+passes except ``top_sync_run_CD8``, which stays in the suite as a known failure (listed
+in ``dv/known_failures.txt`` and in the README). Its RTL output matches the model beat
+for beat, and the failure is in ``measure.py``: an 11T data run beside the CD sync gives
+an exact sync match 11 bits off, which misframes six frames.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Tests
-     - Beats
-     - Result
-   * - ``top_reg_first_access``, ``top_reg_switch_rules``, ``top_reg_irq_w1c``
-     - 
-     - pass
-   * - ``top_reg_reset``, ``top_reg_errors``
-     - 
-     - fail, ``NCO_STEP`` reads 0x0010_0000 after reset against a reset value of 0
-   * - bit-exact streams, corner cases, ``top_reset_traffic``, ``top_soft_reset``,
-       ``top_switch_frame``, ``top_switch_target``, ``top_switch_soft_reset``, random
-       seeds and the four CI lock streams
-     - all match
-     - fail on ``TagOnlyOnValid_A``
-   * - ``top_sync_miss``
-     - all match
-     - pass
-   * - ``top_slip_early``, ``top_slip_late``
-     - all match
-     - fail in ``measure.py``. It places the slip at the start of the next 256-bit window
-       rather than at the fill or dropped bit, so it counts the bits in between as silent
-       errors (25 and 12) and the frame after the slip as misframed. It also takes the
-       erased fill bit of ``top_slip_early`` for the end of acquisition.
-   * - ``top_overflow``, ``top_switch_command``
-     - mismatch
-     - fail, every RTL beat leaves 2 clocks later than the model predicts
-   * - lock measurement on the CI rows
-     - 
-     - CD8 passes. ARC locks after 12,100 bits, BD1 (2 % slow) after 48,787 bits with 2
-       silent errors, and DVD8 (2 % slow) does not lock.
-
-The ``make targets`` rows have not been run yet. ``make coverage`` was run with
-``SUITE_JOBS=4`` after the damage tests were added. Every test except ``top_slip_early``
-and ``top_slip_late`` passed, and the run gave 99.5 % of lines, 96.9 % of branches and 7
-of the 8 cover points. ``axis_slip_c`` is hit once in each slip test, but a failing test
-does not count. The run also fails because no passing test simulates ``sw_sp_ram`` and
-``sw_sp_ram_model``.
+The lock figures of every row over one million bits come from ``make targets`` and are
+listed in the README. Every row meets the 4,000-bit target with no slip except DVD1 from
+-2 %, which locks at 8,706 bits. The two ARC streams carry two unflagged bit errors each
+and so fail the measurement's silent-error rule, although they have no slip.
