@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and saw only
-the requirements and the plan. Each reviewer worked concrete cases through the plan and
-reported only faults they could show. A second review of the plan added six more cases.
+The plan was reviewed before any design work, from the requirements and the plan alone.
+Each case below was worked step by step through the plan, and only faults that could be
+shown with a failing case were kept. A second review of the plan added six more cases.
 The table gives each failing case, its severity, the fix that went into the
 specification, and the test or run that covers it. Test names are those of
-:doc:`test_plan`. A row whose covering test does not exist yet says so.
+:doc:`test_plan`.
 
 .. list-table::
    :header-rows: 1

@@ -406,7 +406,7 @@ and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, th
 model and the float bound), and all pass.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
-loop and framer) holds its designer's own implementation of the unit page, and it also
+loop and framer) holds an implementation of the unit page written apart from this model, and it also
 replays its stimulus through the matching class of this model. It prints the first
 differences and stops when the two disagree, so a unit test runs only on expected values
 that both give. The unit tests below were run with seed 1, each with its generator and
