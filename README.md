@@ -29,13 +29,14 @@ one interrupt.
 - Four samples per clock at 320 MS/s, decimation by 1, 2, 4 or 8, digital gain, offset
   and a programmable 15-tap FIR.
 - 24-bit NCO with a table-plus-Newton reciprocal, four parabolic interpolators and a
-  loss-free compactor into dense four-bit words.
+  loss-free compactor into dense words of four samples.
 - Timing loop with a two-stage frequency detector (run-length violations, then frame
   length), a target-aware zero-crossing phase detector, a proportional-integral filter
   with separate acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD,
   HOLD_EXPIRED state machine that relocks on its own.
 - Threshold detector for PR(a,b,a) and PR(a,b,b,a) with the RLL-based bit correction
-  of the reference paper for d = 1 and d = 2.
+  of "A Robust PRML Read Channel with Digital Timing Recovery for Multi-Format Optical
+  Disc" (ISCAS 2006) for d = 1 and d = 2.
 - Framer with four correlators, error tolerance, a sync window, flywheel, slip
   realignment and conversion of decided levels to transitions.
 - Four mode tables with working copies that switch at a frame boundary or on command.
