@@ -99,6 +99,7 @@ every output beat of the RTL matched the bit-true model before `measure.py` ran.
 | Mutants | 30 killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy, none waived | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.5 % of lines, 96.9 % of branch arms, 8 of 8 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz, `sw_interp` before placement | 0 ns or better | -12.03 ns, 175,050 cells | `syn/synth.sh` (the unit step of `make synth`) |
+| Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,816 cells, after global route setup +0.047 ns and hold +0.200 ns, detailed routing ended with 0 violations, final report not yet produced | `make pnr` (its `sw_timing_loop` step) |
 | Slow-corner setup slack at 80 MHz, whole block before placement | 0 ns or better | fails, 386,092 cells on the RTL before the last interpolator restructure, see Known issues | `make synth` |
 
 ## Known issues
@@ -112,7 +113,7 @@ not yet built, with its reason.
 | DVD1 from -2 % locks at 8,706 bits | missed target | For DVD the run-length limit sits above the sync's 14T run, so a fast NCO shows no long-run violation and stage 1 lives on slip evidence alone. On this stream the early syncs are missed, so stage 2 gets no distance inside its range either. Two rounds of loop changes did not close it. |
 | ARC lock streams carry 2 unflagged bit errors per million bits | weakness | Threshold-detector errors at the archive density in TRACK, not slips. The Viterbi detector that should remove them is not built. |
 | 80 MHz is not met before placement | missed target | `sw_interp` times at -12.03 ns with 175,050 cells after two rounds of restructuring. Its 24 x 21 products need a second stage each and the loop product `(phi >>> 12) * g` must become an adder-tracked register, which changes latencies on the unit page. The whole block synthesized to 386,092 cells, well over the 80,000 to 110,000 cell budget, and before placement its worst paths are the unbuffered soft-reset net and ABC's buffer chains. |
-| `make pnr` has no finished unit | missed target | The front-end layout stopped in detailed routing and the timing-loop layout was still routing when this was written. No routed DRC or slack figure exists yet. |
+| `make pnr` is incomplete | missed target | Only `sw_timing_loop` was laid out, and its final report step has not completed, so the sign-off numbers of `syn/pnr.sh` are missing. The front-end layout stopped in detailed routing. The other units were not laid out. |
 | Gate-level check from X | not run | The synthesized netlist has not been run through a top-level test in Icarus. |
 | A PR(a,b,a) to PR(a,b,b,a) switch can leave bit B up to 0.485 bit late | weakness | When bit B would fall in the same sample interval as bit B - 1, the half-bit step is clamped and the timing loop removes the rest (see the interpolator page). |
 | HOLD drops framing | weakness | The framer leaves framing whenever the loop leaves TRACK, HOLD included, so a defect costs a reframe at the next sync. This works against the defect-recovery target once the defect detector exists. |
