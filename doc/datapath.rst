@@ -140,6 +140,26 @@ clock with ``valid`` low is a bubble. It advances no state in any unit after the
 compactor, and it is passed on as a bubble. The other fields of a word whose ``valid`` is low carry no meaning, so every unit
 qualifies them with ``valid`` and none may rely on them being zero.
 
+Detector paths
+--------------
+
+The bit word from the interpolator feeds the defect detector directly and the asymmetry
+unit, which sends out two words in step: the baseline-corrected word (``bit_word_t``) for
+the adaptive equalizer, and the limited word (the limit equalizer's output or its bypass)
+for the threshold detector. The threshold detector's undelayed decision word drives the
+timing loop, the baseline loop and the equalizer's reference. Its delayed copy and the
+Viterbi detector's output reach the detector select in the same clock for the same word,
+because the equalizer and the Viterbi detector together take exactly as long as the
+threshold delay line (``VIT_PATH_WORDS`` and ``VIT_PATH_CLOCKS`` in ``sw_pkg``). The
+equalized word is a ``bit_word_t`` whose samples are PR-shaped, in the same units as the
+Viterbi levels.
+
+The select takes, per lane, the bits of the detector that the working copy names
+(``DETECTOR``), and the index, erasures and switch tag of the threshold copy, which follow
+the erasure rule below. At a frame-boundary switch the lanes from bit B on use the new
+entry's detector. The defect detector then adds its erasures, and the result is the
+framer's input word.
+
 Channel bits and transitions
 ----------------------------
 
@@ -229,12 +249,21 @@ are copied from them.
    * - Threshold detector, bit word to the decision word of the timing loop
      - 2
      - 2
-   * - Threshold detector and delay line, bit word to the framer input
+   * - Asymmetry and limit equalizer, bit word to the corrected and limited words
+     - 1
+     - 2
+   * - Threshold detector and delay line, limited word to the detector select
      - 14
      - 6
-   * - Viterbi path to the framer (equalizer and detector, when built)
+   * - Adaptive equalizer, corrected word to the equalized word
+     - 0
+     - 4
+   * - Viterbi detector, equalized word to the detector select
      - 14
-     - 6
+     - 2
+   * - Detector select and erasure marking, to the framer input
+     - 0
+     - 1
    * - Timing loop, decision word to ``nco_ctrl_o``
      - 0
      - 2

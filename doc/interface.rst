@@ -146,10 +146,11 @@ these cases:
 
 - the address is not word aligned (``paddr_i[1:0]`` not zero);
 - the address is unmapped, which includes every word not listed below, the reserved words
-  of a mode entry, the quality monitor range 0x0500 to 0x0FFF and the capture window
-  0x1000 to 0x1FFF (neither is built yet);
+  of a mode entry, the unmapped words of the quality monitor range and the reserved
+  range 0x0600 to 0x0FFF;
 - a write to a read-only register;
-- a write refused by the mode-switch rules (see `Mode switching`_).
+- a write refused by the mode-switch rules (see `Mode switching`_);
+- any access to the capture window while a capture is running (see `Quality monitor`_).
 
 ``pstrb_i`` selects the bytes that a write changes. A write-one command bit acts only when
 its byte is enabled. Writes to reserved bits of a writable register are ignored and those
@@ -170,10 +171,12 @@ Address map
      - Global registers
    * - 0x0100 + m x 0x100
      - Mode entry m (m = 0 to 3), 64 words
-   * - 0x0500 to 0x0FFF
-     - Reserved for the quality monitor (unmapped)
+   * - 0x0500 to 0x05FF
+     - Quality monitor registers (see `Quality monitor`_)
+   * - 0x0600 to 0x0FFF
+     - Reserved (unmapped)
    * - 0x1000 to 0x1FFF
-     - Capture buffer window (unmapped)
+     - Capture buffer window, 1024 words
 
 Global registers
 ----------------
@@ -294,6 +297,47 @@ Global registers
      - RO
      - 0
      - Timing-loop lock losses
+   * - 0x028
+     - ``ADAPT_CTRL``
+     - RW
+     - 0
+     - ``TAP_FREEZE`` [0] stops the equalizer's tap updates, ``LEVEL_FREEZE`` [1] stops
+       the Viterbi level updates, ``BASELINE_FREEZE`` [2] stops the baseline loop. An
+       active defect freezes all three whatever these bits hold.
+   * - 0x068
+     - ``CNT_DEFECT``
+     - RO
+     - 0
+     - Defects detected (counted at their start)
+   * - 0x070
+     - ``CNT_VIT_DIS_LO``
+     - RO
+     - 0
+     - Bits where the Viterbi and threshold decisions differ at the detector select,
+       bits 31:0
+   * - 0x074
+     - ``CNT_VIT_DIS_HI``
+     - RO
+     - 0
+     - Bits 47:32 [15:0], snapshot
+   * - 0x080
+     - ``DEFECT_LAST``
+     - RO
+     - 0
+     - ``FIRST`` [15:0] and ``LAST`` [31:16], bit indices of the first and last bit of
+       the most recent defect, without guards. ``LAST`` is valid once the defect ended.
+   * - 0x0A0 + 4k
+     - ``EQ_TAPk`` (k = 0 to 10)
+     - RO
+     - 0
+     - Adaptive equalizer tap k in use, two's complement sign-extended (format on the
+       equalizer page)
+   * - 0x0D0 + 4k
+     - ``VIT_LEVELk`` (k = 0 to 9)
+     - RO
+     - 0
+     - Viterbi reference level of branch k in use, two's complement sign-extended (branch
+       numbering on the Viterbi page)
 
 Access types: RO is read-only (a write answers ``PSLVERR``). RW is read-write. W1 is a
 write-one command that reads as zero. W1C bits are cleared by writing one.
@@ -373,6 +417,13 @@ A status bit is set by its hardware event and stays set until software writes 1 
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
 ``irq_o`` is high in the clock after any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``, and low in the clock after none is.
+
+Quality monitor
+---------------
+
+The quality monitor's registers sit at 0x0500 to 0x05FF and its 1024 x 32 capture buffer
+is read through the window at 0x1000 to 0x1FFF, word k at ``0x1000 + 4 k``. The register
+table and the capture rules are given here once the unit is built.
 
 Mode entries
 ------------

@@ -29,7 +29,14 @@ package sw_pkg;
 
   // Adaptive equalizer and Viterbi
   localparam int EQ_TAPS = 11;
+  localparam int EQ_TAP_W = 16;
   localparam int LEVEL_W = 9;
+  localparam int VIT_LEVELS = 10;
+  localparam int VIT_LEVEL_W = 11;
+  localparam int VIT_MARGIN_W = 12;
+
+  // Phase error reported by the timing loop to the quality monitor
+  localparam int PHASE_ERR_W = 12;
 
   // Mode tables
   localparam int MODES = 4;
@@ -46,9 +53,15 @@ package sw_pkg;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
 
-  // Fixed latencies of the long detector path, in words plus clocks
-  localparam int VIT_PATH_WORDS = 14;
-  localparam int VIT_PATH_CLOCKS = 6;
+  // Fixed latencies of the long detector path, in words plus clocks. The equalizer and
+  // the Viterbi detector each meet their share exactly, so that the threshold delay line
+  // and the detector select line up bit for bit.
+  localparam int EQ_LAT_WORDS = 0;
+  localparam int EQ_LAT_CLOCKS = 4;
+  localparam int VIT_LAT_WORDS = 14;
+  localparam int VIT_LAT_CLOCKS = 2;
+  localparam int VIT_PATH_WORDS = EQ_LAT_WORDS + VIT_LAT_WORDS;
+  localparam int VIT_PATH_CLOCKS = EQ_LAT_CLOCKS + VIT_LAT_CLOCKS;
 
   // Lead of a frame-boundary switch ahead of the NCO, in bits
   localparam int SWITCH_LEAD_BITS = 128;
@@ -179,6 +192,51 @@ package sw_pkg;
     bit_index_t index;
     mode_t mode;
   } switch_req_t;
+
+  // Amplitude margin of the Viterbi detector, one value per input word
+  typedef struct packed {
+    logic valid;
+    logic [VIT_MARGIN_W-1:0] margin;
+  } vit_margin_t;
+
+  // Phase-detector output of the timing loop, one value per zero crossing used
+  typedef struct packed {
+    logic valid;
+    logic signed [PHASE_ERR_W-1:0] error;
+  } phase_err_t;
+
+  // Defect detector state towards the adaptive loops and the registers
+  typedef struct packed {
+    logic freeze;
+    logic active;
+    logic start;
+    logic stop;
+    bit_index_t first;
+    bit_index_t last;
+  } defect_state_t;
+
+  // Software freeze bits of ADAPT_CTRL
+  typedef struct packed {
+    logic baseline;
+    logic levels;
+    logic taps;
+  } adapt_ctrl_t;
+
+  // Register access forwarded to the quality monitor and the capture buffer. setup is
+  // the APB setup phase, so that a RAM read can start before the access phase.
+  typedef struct packed {
+    logic setup;
+    logic access;
+    logic write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+  } reg_rsp_t;
 
   // Per-mode configuration, one sub-structure per unit
   typedef struct packed {
@@ -437,6 +495,7 @@ package sw_pkg;
     logic defect_start;
     logic defect_end;
     logic capture_done;
+    logic [LANE_W:0] vit_disagree;
   } hw_events_t;
 
   // Levels reported in STATUS
@@ -448,6 +507,10 @@ package sw_pkg;
     logic defect_active;
     logic [NCO_W-1:0] nco_step;
     logic signed [FREQ_W-1:0] freq;
+    bit_index_t defect_first;
+    bit_index_t defect_last;
+    logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_tap;
+    logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
   } hw_status_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -36,6 +36,15 @@
 #define SW_PRML_CNT_SLIP                                 0x005Cu
 #define SW_PRML_CNT_FRAME_LOST                           0x0060u
 #define SW_PRML_CNT_LOCK_LOST                            0x0064u
+#define SW_PRML_ADAPT_CTRL                               0x0028u
+#define SW_PRML_CNT_DEFECT                               0x0068u
+#define SW_PRML_CNT_VIT_DIS_LO                           0x0070u
+#define SW_PRML_CNT_VIT_DIS_HI                           0x0074u
+#define SW_PRML_DEFECT_LAST                              0x0080u
+#define SW_PRML_EQ_TAP(k)                                (0x00A0u + (uint32_t)(k) * 4u)
+#define SW_PRML_EQ_TAP_COUNT                             11u
+#define SW_PRML_VIT_LEVEL(k)                             (0x00D0u + (uint32_t)(k) * 4u)
+#define SW_PRML_VIT_LEVEL_COUNT                          10u
 
 /* ID and VERSION */
 #define SW_PRML_ID_VALUE                                 0x53575052u
@@ -56,6 +65,20 @@
 #define SW_PRML_MODE_CTRL_ARM_FRAME_MASK                 0x00000100u
 #define SW_PRML_MODE_CTRL_SWITCH_NOW_SHIFT               9u
 #define SW_PRML_MODE_CTRL_SWITCH_NOW_MASK                0x00000200u
+
+/* ADAPT_CTRL */
+#define SW_PRML_ADAPT_CTRL_TAP_FREEZE_SHIFT              0u
+#define SW_PRML_ADAPT_CTRL_TAP_FREEZE_MASK               0x00000001u
+#define SW_PRML_ADAPT_CTRL_LEVEL_FREEZE_SHIFT            1u
+#define SW_PRML_ADAPT_CTRL_LEVEL_FREEZE_MASK             0x00000002u
+#define SW_PRML_ADAPT_CTRL_BASELINE_FREEZE_SHIFT         2u
+#define SW_PRML_ADAPT_CTRL_BASELINE_FREEZE_MASK          0x00000004u
+
+/* DEFECT_LAST */
+#define SW_PRML_DEFECT_LAST_FIRST_SHIFT                  0u
+#define SW_PRML_DEFECT_LAST_FIRST_MASK                   0x0000FFFFu
+#define SW_PRML_DEFECT_LAST_LAST_SHIFT                   16u
+#define SW_PRML_DEFECT_LAST_LAST_MASK                    0xFFFF0000u
 
 /* MODE_STATUS */
 #define SW_PRML_MODE_STATUS_ACTIVE_MODE_SHIFT            0u
