@@ -14,7 +14,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: ci all lint elab test formal mutants coverage synth pnr targets model clean
+.PHONY: ci all lint elab test formal mutants coverage synth synth-units pnr targets model clean
 
 all: lint elab test
 
@@ -43,9 +43,18 @@ COVERAGE_BUILD ?= $(BUILD)/coverage
 coverage:
 	BUILD=$(COVERAGE_BUILD) dv/coverage/run.sh $(UNIT_TESTS)
 
-# Synthesis of the whole block and slow-corner timing
+# Synthesis, the flow's floorplan repair and slow-corner timing, for the whole block and for each
+# unit alone (every unit runs, and the target fails if any of them misses)
+SYNTH_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_detect sw_timing_loop sw_framer
+
 synth:
 	syn/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/syn/$(TOP)
+
+synth-units:
+	failed=0; for unit in $(SYNTH_UNITS); do \
+	  list=$$(ls rtl/*/$$unit.f | head -n 1); \
+	  syn/synth.sh $$unit $$list $(BUILD)/syn/$$unit || failed=1; \
+	done; exit $$failed
 
 # Layout of each unit from one config and SDC (the block is past 40,000 cells)
 PNR_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_detect sw_timing_loop sw_framer

@@ -8,15 +8,21 @@ end with ``SYNTHESIS`` defined, so the assertions and their helper registers dro
 Synthesis and timing
 --------------------
 
-``syn/synth.sh TOP FILELIST OUTDIR`` runs the flow's Yosys step on one design and then
-times the netlist with OpenSTA at the slow corner (1.08 V, 125 C) against
-``syn/constraints.sdc``. It prints the cell count and the worst setup and hold slack,
-writes the three worst setup paths and the worst hold path to ``OUTDIR/timing.rpt``, and
-fails on a negative setup slack or on any missing tool, netlist or number. For example:
+``syn/synth.sh TOP FILELIST OUTDIR`` runs the flow's Yosys step on one design, then the
+flow's first floorplan step with its own setup repair (unbuffering, sizing and cell swaps on
+failing paths), and times the repaired netlist with OpenROAD at the slow corner (1.08 V,
+125 C) against ``syn/constraints.sdc``. We judge paths there rather than on the raw
+netlist, because ABC's speed mapping leaves long buffer chains that the repair takes out
+again. The script prints the cell count and the worst setup and hold slack, writes the
+three worst setup paths and the worst hold path to ``OUTDIR/timing.rpt``, and fails on a
+negative setup slack or on any missing tool, database or number. For example:
 
 .. code-block:: shell
 
    syn/synth.sh sw_front_end rtl/front_end/sw_front_end.f build/syn/sw_front_end
+
+``make synth`` runs it on the whole block and ``make synth-units`` on each unit alone.
+The cell count includes the tie cells that the floorplan step inserts.
 
 Before placement the reset net is a single unbuffered net with thousands of loads, so the
 synthesis timing leaves out the reset port and the recovery and removal checks. Layout

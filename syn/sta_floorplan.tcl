@@ -1,10 +1,9 @@
-# Slow-corner timing of a synthesized netlist, before placement
+# Slow-corner timing after the flow's floorplan step and its timing repair, before placement
 
 foreach lib $::env(SW_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SW_NETLIST)
-link_design $::env(SW_TOP)
+read_db $::env(SW_ODB)
 read_sdc $::env(SW_SDC)
 
 # Resets are not buffered before placement, so only data pins are timed here
