@@ -29,6 +29,12 @@ module sw_regs
     input hw_events_t events_i,
     input hw_status_t status_i,
 
+    // Quality monitor and capture window
+    output reg_req_t qmon_req_o,
+    input  reg_rsp_t qmon_rsp_i,
+
+    output adapt_ctrl_t adapt_ctrl_o,
+
     output mode_ctrl_t mode_ctrl_o,
     output mode_cfg_t  cfg_active_o,
     output mode_cfg_t  cfg_pending_o,
@@ -69,6 +75,18 @@ module sw_regs
   localparam addr_t ADDR_CNT_SLIP = 16'h005C;
   localparam addr_t ADDR_CNT_FRAME_LOST = 16'h0060;
   localparam addr_t ADDR_CNT_LOCK_LOST = 16'h0064;
+  localparam addr_t ADDR_ADAPT_CTRL = 16'h0028;
+  localparam addr_t ADDR_CNT_DEFECT = 16'h0068;
+  localparam addr_t ADDR_CNT_VIT_DIS_LO = 16'h0070;
+  localparam addr_t ADDR_CNT_VIT_DIS_HI = 16'h0074;
+  localparam addr_t ADDR_DEFECT_LAST = 16'h0080;
+  localparam addr_t ADDR_EQ_TAP = 16'h00A0;
+  localparam addr_t ADDR_VIT_LEVEL = 16'h00D0;
+
+  localparam addr_t QMON_FIRST = 16'h0500;
+  localparam addr_t QMON_LAST = 16'h05FF;
+  localparam addr_t CAPTURE_FIRST = 16'h1000;
+  localparam addr_t CAPTURE_LAST = 16'h1FFF;
 
   localparam addr_t MODE_FIRST = 16'h0100;
   localparam addr_t MODE_LAST = 16'h04FF;
@@ -102,6 +120,8 @@ module sw_regs
   hw_status_t status_q;
   logic [HIGH_W-1:0] clip_snapshot_q;
   logic [HIGH_W-1:0] rll_snapshot_q;
+  logic [HIGH_W-1:0] vit_dis_snapshot_q;
+  adapt_ctrl_t adapt_ctrl_q;
 
   // APB decode
   logic access;
@@ -110,6 +130,14 @@ module sw_regs
   word_t byte_mask;
   logic is_global;
   logic is_mode;
+  logic is_qmon;
+  logic [5:0] global_word;
+  logic is_eq_tap;
+  logic is_vit_level;
+  logic [5:0] tap_offset;
+  logic [5:0] level_offset;
+  logic [3:0] tap_index;
+  logic [3:0] level_index;
   mode_t addr_mode;
   logic [5:0] addr_word;
   logic global_hit;
@@ -135,6 +163,7 @@ module sw_regs
   logic write_irq_status;
   logic write_irq_enable;
   logic write_cnt_ctrl;
+  logic write_adapt_ctrl;
   logic write_entry;
   logic dp_reset_d;
   logic arm_accepted;
@@ -154,6 +183,8 @@ module sw_regs
   word_t slip_count;
   word_t frame_lost_count;
   word_t lock_lost_count;
+  word_t defect_count;
+  logic [WIDE_W-1:0] vit_dis_count;
 
   // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
   assign access = psel_i && penable_i && rst_ni;
@@ -170,6 +201,17 @@ module sw_regs
   assign is_mode   = paddr_i >= MODE_FIRST && paddr_i <= MODE_LAST;
   assign addr_mode = mode_t'(paddr_i[10:8] - 3'd1);
   assign addr_word = paddr_i[7:2];
+  assign is_qmon = (paddr_i >= QMON_FIRST && paddr_i <= QMON_LAST)
+      || (paddr_i >= CAPTURE_FIRST && paddr_i <= CAPTURE_LAST);
+
+  // Equalizer taps and Viterbi levels, one read-only word each
+  assign global_word = paddr_i[7:2];
+  assign tap_offset = global_word - ADDR_EQ_TAP[7:2];
+  assign level_offset = global_word - ADDR_VIT_LEVEL[7:2];
+  assign tap_index = tap_offset[3:0];
+  assign level_index = level_offset[3:0];
+  assign is_eq_tap = global_word >= ADDR_EQ_TAP[7:2] && 32'(tap_offset) < EQ_TAPS;
+  assign is_vit_level = global_word >= ADDR_VIT_LEVEL[7:2] && 32'(level_offset) < VIT_LEVELS;
 
   // Global register read mux
   always_comb begin
@@ -219,7 +261,23 @@ module sw_regs
       ADDR_CNT_SLIP[7:0]: global_rdata = slip_count;
       ADDR_CNT_FRAME_LOST[7:0]: global_rdata = frame_lost_count;
       ADDR_CNT_LOCK_LOST[7:0]: global_rdata = lock_lost_count;
-      default: global_hit = 1'b0;
+      ADDR_ADAPT_CTRL[7:0]: begin
+        global_read_only = 1'b0;
+        global_rdata[$bits(adapt_ctrl_t)-1:0] = adapt_ctrl_q;
+      end
+      ADDR_CNT_DEFECT[7:0]: global_rdata = defect_count;
+      ADDR_CNT_VIT_DIS_LO[7:0]: global_rdata = vit_dis_count[APB_DATA_W-1:0];
+      ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_snapshot_q;
+      ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
+      default: begin
+        if (is_eq_tap) begin
+          global_rdata = word_t'($signed(status_q.eq_tap[tap_index]));
+        end else if (is_vit_level) begin
+          global_rdata = word_t'($signed(status_q.vit_level[level_index]));
+        end else begin
+          global_hit = 1'b0;
+        end
+      end
     endcase
   end
 
@@ -258,6 +316,8 @@ module sw_regs
       end else if (pwrite_i && pending_entry_locked) begin
         error = 1'b1;
       end
+    end else if (is_qmon) begin
+      error = qmon_rsp_i.error;
     end else begin
       error = 1'b1;
     end
@@ -268,7 +328,18 @@ module sw_regs
 
   assign pready_o = rst_ni;
   assign pslverr_o = access && error;
-  assign prdata_o = !accepted_read ? '0 : is_mode ? mode_rdata : global_rdata;
+  assign prdata_o = !accepted_read ? '0
+      : is_mode ? mode_rdata
+      : is_qmon ? qmon_rsp_i.rdata
+      : global_rdata;
+
+  // Forwarded to the quality monitor, which decodes its own range and answers in the same clock
+  assign qmon_req_o.setup = psel_i && !penable_i && rst_ni && is_qmon;
+  assign qmon_req_o.access = access && is_qmon;
+  assign qmon_req_o.write = pwrite_i;
+  assign qmon_req_o.addr = paddr_i;
+  assign qmon_req_o.wdata = pwdata_i;
+  assign qmon_req_o.strb = pstrb_i;
 
   // Write strobes
   assign write_ctrl = accepted_write && paddr_i == ADDR_CTRL;
@@ -276,6 +347,7 @@ module sw_regs
   assign write_irq_status = accepted_write && paddr_i == ADDR_IRQ_STATUS;
   assign write_irq_enable = accepted_write && paddr_i == ADDR_IRQ_ENABLE;
   assign write_cnt_ctrl = accepted_write && paddr_i == ADDR_CNT_CTRL;
+  assign write_adapt_ctrl = accepted_write && paddr_i == ADDR_ADAPT_CTRL && pstrb_i[0];
   assign write_entry = accepted_write && is_mode;
 
   assign dp_reset_d = write_ctrl && pstrb_i[0] ? pwdata_i[0] : dp_reset_q;
@@ -349,6 +421,17 @@ module sw_regs
 
   assign cfg_active_o = mode_decode(entry_q[active_q]);
   assign cfg_pending_o = mode_decode(entry_q[next_mode_q]);
+
+  // Software freeze bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adapt_ctrl_q <= '0;
+    end else if (write_adapt_ctrl) begin
+      adapt_ctrl_q <= pwdata_i[$bits(adapt_ctrl_t)-1:0];
+    end
+  end
+
+  assign adapt_ctrl_o = adapt_ctrl_q;
 
   // Status sampling
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -468,21 +551,45 @@ module sw_regs
       .count_o(lock_lost_count)
   );
 
+  sw_regs_counter u_defect_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.defect_start),
+      .count_o(defect_count)
+  );
+
+  sw_regs_counter #(
+      .WIDTH(WIDE_W),
+      .INC_W(EVENT_W)
+  ) u_vit_dis_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear),
+      .inc_i  (events_i.vit_disagree),
+      .count_o(vit_dis_count)
+  );
+
   // High-word snapshots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clip_snapshot_q <= '0;
-      rll_snapshot_q  <= '0;
+      rll_snapshot_q <= '0;
+      vit_dis_snapshot_q <= '0;
     end else begin
       if (counter_clear) begin
         clip_snapshot_q <= '0;
-        rll_snapshot_q  <= '0;
+        rll_snapshot_q <= '0;
+        vit_dis_snapshot_q <= '0;
       end
       if (accepted_read && paddr_i == ADDR_CNT_ADC_CLIP_LO) begin
         clip_snapshot_q <= clip_count[WIDE_W-1:APB_DATA_W];
       end
       if (accepted_read && paddr_i == ADDR_CNT_RLL_CORR_LO) begin
         rll_snapshot_q <= rll_count[WIDE_W-1:APB_DATA_W];
+      end
+      if (accepted_read && paddr_i == ADDR_CNT_VIT_DIS_LO) begin
+        vit_dis_snapshot_q <= vit_dis_count[WIDE_W-1:APB_DATA_W];
       end
     end
   end
@@ -507,5 +614,8 @@ module sw_regs
   `SW_ASSERT_KNOWN(ApbKnown_A, {pready_o, pslverr_o, prdata_o})
   `SW_ASSERT_KNOWN(ModeCtrlKnown_A, mode_ctrl_o)
   `SW_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `SW_ASSERT(ForwardOnlyInRange_A, qmon_req_o.access |-> is_qmon && access)
+  `SW_ASSERT(TapAndLevelReadOnly_A, access && pwrite_i && (is_eq_tap || is_vit_level) && is_global
+                                    |-> pslverr_o)
 
 endmodule

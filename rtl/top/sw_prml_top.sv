@@ -84,6 +84,9 @@ module sw_prml_top
 
   hw_events_t events;
   hw_status_t status;
+  reg_req_t qmon_req;
+  reg_rsp_t qmon_rsp;
+  adapt_ctrl_t adapt_ctrl;
 
   // Reset release
   sw_reset_sync u_reset_sync (
@@ -111,8 +114,15 @@ module sw_prml_top
       .mode_ctrl_o  (mode_ctrl),
       .cfg_active_o (cfg_active),
       .cfg_pending_o(cfg_pending),
+      .qmon_req_o   (qmon_req),
+      .qmon_rsp_i   (qmon_rsp),
+      .adapt_ctrl_o (adapt_ctrl),
       .irq_o        (irq_o)
   );
+
+  // Until the quality monitor is placed, its range answers like an unmapped one
+  assign qmon_rsp.rdata = '0;
+  assign qmon_rsp.error = 1'b1;
 
   assign soft_rst = mode_ctrl.dp_reset;
 

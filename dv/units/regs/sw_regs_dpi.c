@@ -38,6 +38,11 @@ static const struct named_offset global_registers[] = {
     {"CNT_SLIP", SW_PRML_CNT_SLIP},
     {"CNT_FRAME_LOST", SW_PRML_CNT_FRAME_LOST},
     {"CNT_LOCK_LOST", SW_PRML_CNT_LOCK_LOST},
+    {"ADAPT_CTRL", SW_PRML_ADAPT_CTRL},
+    {"CNT_DEFECT", SW_PRML_CNT_DEFECT},
+    {"CNT_VIT_DIS_LO", SW_PRML_CNT_VIT_DIS_LO},
+    {"CNT_VIT_DIS_HI", SW_PRML_CNT_VIT_DIS_HI},
+    {"DEFECT_LAST", SW_PRML_DEFECT_LAST},
 };
 
 static const struct named_offset mode_words[] = {
@@ -91,7 +96,8 @@ static int indexed_word(const char *word, const char *prefix, uint32_t base_of_z
   return (int)(base_of_zero + 4u * (uint32_t)tap);
 }
 
-/* Byte address of NAME, MODEm.WORD, MODEm.FIR_COEFk, MODEm.EQ_TAPk or 0xHHHH; -1 if unknown */
+/* Byte address of NAME, EQ_TAPk, VIT_LEVELk, MODEm.WORD, MODEm.FIR_COEFk, MODEm.EQ_TAPk or 0xHHHH;
+   -1 if unknown */
 int sw_reg_address(const char *name) {
   char *end;
   int offset;
@@ -115,5 +121,12 @@ int sw_reg_address(const char *name) {
     return offset < 0 ? -1 : (int)(base + (uint32_t)offset);
   }
 
-  return find(global_registers, COUNT_OF(global_registers), name);
+  offset = find(global_registers, COUNT_OF(global_registers), name);
+  if (offset < 0) {
+    offset = indexed_word(name, "EQ_TAP", SW_PRML_EQ_TAP(0), SW_PRML_EQ_TAP_COUNT);
+  }
+  if (offset < 0) {
+    offset = indexed_word(name, "VIT_LEVEL", SW_PRML_VIT_LEVEL(0), SW_PRML_VIT_LEVEL_COUNT);
+  }
+  return offset;
 }

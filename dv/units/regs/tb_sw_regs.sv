@@ -26,6 +26,9 @@ module tb_sw_regs;
   mode_cfg_t cfg_active;
   mode_cfg_t cfg_pending;
   logic irq;
+  reg_req_t qmon_req;
+  reg_rsp_t qmon_rsp;
+  adapt_ctrl_t adapt_ctrl;
 
   always #5 clk = ~clk;
 
@@ -47,8 +50,26 @@ module tb_sw_regs;
       .mode_ctrl_o  (mode_ctrl),
       .cfg_active_o (cfg_active),
       .cfg_pending_o(cfg_pending),
+      .qmon_req_o   (qmon_req),
+      .qmon_rsp_i   (qmon_rsp),
+      .adapt_ctrl_o (adapt_ctrl),
       .irq_o        (irq)
   );
+
+  // Quality-monitor stand-in: words at an address with bit 2 set answer an error, the others
+  // return a tag built from the address. A forwarded write is recorded for the case file.
+  logic [APB_DATA_W-1:0] qmon_last_write;
+
+  always_comb begin
+    qmon_rsp.error = qmon_req.addr[2];
+    qmon_rsp.rdata = qmon_req.access && !qmon_req.write ? {16'hC0DE, qmon_req.addr} : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (qmon_req.access && qmon_req.write && !qmon_rsp.error) begin
+      qmon_last_write <= qmon_req.wdata;
+    end
+  end
 
   int   errors = 0;
   int   checks = 0;
@@ -81,6 +102,7 @@ module tb_sw_regs;
       "defect_start": target.defect_start = value[0];
       "defect_end": target.defect_end = value[0];
       "capture_done": target.capture_done = value[0];
+      "vit_disagree": target.vit_disagree = value[LANE_W:0];
       default: begin
         $display("ERROR line %0d: unknown event %s", line_number, name);
         errors++;
@@ -97,6 +119,12 @@ module tb_sw_regs;
       "defect_active": status.defect_active = value[0];
       "nco_step": status.nco_step = value[NCO_W-1:0];
       "freq": status.freq = value[FREQ_W-1:0];
+      "defect_first": status.defect_first = value[INDEX_W-1:0];
+      "defect_last": status.defect_last = value[INDEX_W-1:0];
+      "eq_tap0": status.eq_tap[0] = value[EQ_TAP_W-1:0];
+      "eq_tap10": status.eq_tap[10] = value[EQ_TAP_W-1:0];
+      "vit_level0": status.vit_level[0] = value[VIT_LEVEL_W-1:0];
+      "vit_level9": status.vit_level[9] = value[VIT_LEVEL_W-1:0];
       default: begin
         $display("ERROR line %0d: unknown status %s", line_number, name);
         errors++;
@@ -112,6 +140,8 @@ module tb_sw_regs;
       "pending_mode": expect_value(name, 64'(mode_ctrl.pending_mode), 64'(value));
       "dp_reset": expect_value(name, 64'(mode_ctrl.dp_reset), 64'(value));
       "irq": expect_value(name, 64'(irq), 64'(value));
+      "adapt": expect_value(name, 64'(adapt_ctrl), 64'(value));
+      "qmon_write": expect_value(name, 64'(qmon_last_write), 64'(value));
       "pready": expect_value(name, 64'(pready), 64'(value));
       "act_step": expect_value(name, 64'(cfg_active.nco.step), 64'(value));
       "pend_step": expect_value(name, 64'(cfg_pending.nco.step), 64'(value));
