@@ -421,9 +421,108 @@ When an event and a clearing write hit the same bit in the same clock, the bit s
 Quality monitor
 ---------------
 
-The quality monitor's registers sit at 0x0500 to 0x05FF and its 1024 x 32 capture buffer
-is read through the window at 0x1000 to 0x1FFF, word k at ``0x1000 + 4 k``. The register
-table and the capture rules are given here once the unit is built.
+The quality monitor measures the channel while it runs and keeps a 1024 x 32 capture
+buffer of one selected tap. Its registers sit at 0x0500 to 0x05FF. The capture buffer is
+read through the window at 0x1000 to 0x1FFF, where word k at ``0x1000 + 4 k`` is the k-th
+oldest captured word. Every other word of the range is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x500
+     - ``QM_CTRL``
+     - RW, W1
+     - ``JITTER_LOG2`` [3:0] and ``MARGIN_LOG2`` [11:8], RW, set the averaging windows to
+       2^n phase-error samples and 2^n Viterbi words. ``CLEAR`` [31], W1, zeroes the
+       histograms and restarts both averages.
+   * - 0x504
+     - ``QM_JITTER``
+     - RO
+     - Mean square phase error of the last complete window [23:0], in squared
+       phase-detector LSBs, the sum of the squares shifted right by ``JITTER_LOG2``
+   * - 0x508
+     - ``QM_MARGIN``
+     - RO
+     - Mean amplitude margin of the last complete window [11:0], the sum of the margins
+       shifted right by ``MARGIN_LOG2``
+   * - 0x50C
+     - ``QM_STATUS``
+     - RO
+     - ``JITTER_VALID`` [0] and ``MARGIN_VALID`` [1], a window has completed since the
+       last reset or ``CLEAR``
+   * - 0x510
+     - ``CAP_CTRL``
+     - RW, W1
+     - ``TAP`` [2:0], ``TRIGGER`` [5:4] and ``PRE_COUNT`` [25:16] RW. ``ARM`` [28],
+       ``SOFT_TRIGGER`` [29] and ``STOP`` [30] W1.
+   * - 0x514
+     - ``CAP_STATUS``
+     - RO
+     - ``STATE`` [1:0] (0 idle, 1 armed, 2 triggered, 3 done), ``TRIGGERED`` [2] (a
+       trigger was taken), ``COUNT`` [26:16] words held, 0 to 1024
+   * - 0x580 + 4 (n - 1)
+     - ``HIST_MARKn``
+     - RO
+     - Marks (runs of NRZ ones) of length n, n = 1 to 14. ``HIST_MARK15`` at 0x5B8 counts
+       every mark of 15 bits or more.
+   * - 0x5C0 + 4 (n - 1)
+     - ``HIST_SPACEn``
+     - RO
+     - Spaces (runs of NRZ zeros) of length n, as for marks
+
+Taps and triggers
+~~~~~~~~~~~~~~~~~
+
+One capture word is written per valid word of the selected tap. Samples are captured as
+their eight most significant bits, lane 0 in bits 7:0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - ``TAP``
+     - Source
+     - Capture word
+   * - 0
+     - ADC input
+     - four codes as received
+   * - 1
+     - Front-end output
+     - four samples, bits 9:2 of each
+   * - 2
+     - Interpolated samples (bit word)
+     - four samples, bits 9:2 of each
+   * - 3
+     - Equalizer output
+     - four samples, bits 9:2 of each
+   * - 4
+     - Decisions at the framer input
+     - NRZ bits [3:0], erasures [7:4], bit index of lane 0 [31:16]
+
+Values 5 to 7 of ``TAP`` capture nothing. ``TRIGGER`` selects the event that ends the
+pre-trigger part: 0 ``SOFT_TRIGGER`` only, 1 defect start, 2 loss of lock, 3 slip. A
+software trigger is always taken, whatever ``TRIGGER`` holds.
+
+Capture sequence
+~~~~~~~~~~~~~~~~
+
+Writing ``ARM`` empties the buffer and starts the capture (``STATE`` armed). The buffer
+fills as a ring. The first trigger event after the arming write ends the pre-trigger
+part (``STATE`` triggered, ``TRIGGERED`` set), and the capture then writes 1024 -
+``PRE_COUNT`` more words and stops (``STATE`` done, ``IRQ_STATUS.CAPTURE_DONE`` set). The
+buffer then holds up to ``PRE_COUNT`` words before the trigger word and the rest after
+it, fewer before it when the trigger came early. ``STOP`` ends the capture at once with
+the words held so far (``STATE`` done), and sets ``CAPTURE_DONE`` too. A soft reset
+leaves the capture running, and the datapath simply delivers no words while it lasts.
+
+The window answers ``PSLVERR`` while ``STATE`` is armed or triggered, so capture writes
+and APB reads never share the RAM. A window read in the idle or done state reads zero
+beyond ``COUNT``.
 
 Mode entries
 ------------
@@ -597,8 +696,21 @@ Requests that meet
      - The reset wins. The switch is reported aborted and ``ACTIVE_MODE`` is kept.
    * - Read of a wide counter ``_LO`` in a clock where it increments
      - ``_LO`` returns the old value and the snapshot takes the old bits 47:32
-   * - Read from the capture window while capturing (when the capture buffer is built)
-     - ``PSLVERR``
+   * - Read from the capture window while ``STATE`` is armed or triggered
+     - ``PSLVERR``, read data zero. The RAM is not read.
+   * - ``ARM`` write and a window read
+     - They cannot meet, because each is its own APB transfer. The arming write takes
+       effect at the end of its access phase, so the next transfer reading the window
+       is refused.
+   * - A trigger event in the clock of a ``STOP`` write
+     - The stop wins. The capture ends with the words held, ``STATE`` is done and
+       ``TRIGGERED`` is not set by that event.
+   * - A trigger in the clock of the ``ARM`` write
+     - Not taken. Triggers count from the clock after the arming write.
+   * - ``ARM`` while a capture runs
+     - The capture restarts empty
+   * - ``SOFT_TRIGGER`` and ``STOP`` in one write
+     - The stop wins, as above
 
 Resets
 ------

@@ -66,6 +66,63 @@
 #define SW_PRML_MODE_CTRL_SWITCH_NOW_SHIFT               9u
 #define SW_PRML_MODE_CTRL_SWITCH_NOW_MASK                0x00000200u
 
+/* Quality monitor */
+#define SW_PRML_QM_CTRL                                  0x0500u
+#define SW_PRML_QM_JITTER                                0x0504u
+#define SW_PRML_QM_MARGIN                                0x0508u
+#define SW_PRML_QM_STATUS                                0x050Cu
+#define SW_PRML_CAP_CTRL                                 0x0510u
+#define SW_PRML_CAP_STATUS                               0x0514u
+#define SW_PRML_HIST_MARK(n)                             (0x0580u + ((uint32_t)(n) - 1u) * 4u)
+#define SW_PRML_HIST_SPACE(n)                            (0x05C0u + ((uint32_t)(n) - 1u) * 4u)
+#define SW_PRML_HIST_BINS                                15u
+#define SW_PRML_CAPTURE_WORD(k)                          (0x1000u + (uint32_t)(k) * 4u)
+#define SW_PRML_CAPTURE_WORDS                            1024u
+
+#define SW_PRML_QM_CTRL_JITTER_LOG2_SHIFT                0u
+#define SW_PRML_QM_CTRL_JITTER_LOG2_MASK                 0x0000000Fu
+#define SW_PRML_QM_CTRL_MARGIN_LOG2_SHIFT                8u
+#define SW_PRML_QM_CTRL_MARGIN_LOG2_MASK                 0x00000F00u
+#define SW_PRML_QM_CTRL_CLEAR_SHIFT                      31u
+#define SW_PRML_QM_CTRL_CLEAR_MASK                       0x80000000u
+#define SW_PRML_QM_JITTER_VALUE_MASK                     0x00FFFFFFu
+#define SW_PRML_QM_MARGIN_VALUE_MASK                     0x00000FFFu
+#define SW_PRML_QM_STATUS_JITTER_VALID_MASK              0x00000001u
+#define SW_PRML_QM_STATUS_MARGIN_VALID_MASK              0x00000002u
+
+#define SW_PRML_CAP_CTRL_TAP_SHIFT                       0u
+#define SW_PRML_CAP_CTRL_TAP_MASK                        0x00000007u
+#define SW_PRML_CAP_CTRL_TRIGGER_SHIFT                   4u
+#define SW_PRML_CAP_CTRL_TRIGGER_MASK                    0x00000030u
+#define SW_PRML_CAP_CTRL_PRE_COUNT_SHIFT                 16u
+#define SW_PRML_CAP_CTRL_PRE_COUNT_MASK                  0x03FF0000u
+#define SW_PRML_CAP_CTRL_ARM_SHIFT                       28u
+#define SW_PRML_CAP_CTRL_ARM_MASK                        0x10000000u
+#define SW_PRML_CAP_CTRL_SOFT_TRIGGER_SHIFT              29u
+#define SW_PRML_CAP_CTRL_SOFT_TRIGGER_MASK               0x20000000u
+#define SW_PRML_CAP_CTRL_STOP_SHIFT                      30u
+#define SW_PRML_CAP_CTRL_STOP_MASK                       0x40000000u
+#define SW_PRML_CAP_TAP_ADC                              0u
+#define SW_PRML_CAP_TAP_FRONT_END                        1u
+#define SW_PRML_CAP_TAP_INTERP                           2u
+#define SW_PRML_CAP_TAP_EQUALIZER                        3u
+#define SW_PRML_CAP_TAP_DECISIONS                        4u
+#define SW_PRML_CAP_TRIGGER_SOFT                         0u
+#define SW_PRML_CAP_TRIGGER_DEFECT                       1u
+#define SW_PRML_CAP_TRIGGER_LOCK_LOSS                    2u
+#define SW_PRML_CAP_TRIGGER_SLIP                         3u
+
+#define SW_PRML_CAP_STATUS_STATE_SHIFT                   0u
+#define SW_PRML_CAP_STATUS_STATE_MASK                    0x00000003u
+#define SW_PRML_CAP_STATUS_TRIGGERED_SHIFT               2u
+#define SW_PRML_CAP_STATUS_TRIGGERED_MASK                0x00000004u
+#define SW_PRML_CAP_STATUS_COUNT_SHIFT                   16u
+#define SW_PRML_CAP_STATUS_COUNT_MASK                    0x07FF0000u
+#define SW_PRML_CAP_STATE_IDLE                           0u
+#define SW_PRML_CAP_STATE_ARMED                          1u
+#define SW_PRML_CAP_STATE_TRIGGERED                      2u
+#define SW_PRML_CAP_STATE_DONE                           3u
+
 /* ADAPT_CTRL */
 #define SW_PRML_ADAPT_CTRL_TAP_FREEZE_SHIFT              0u
 #define SW_PRML_ADAPT_CTRL_TAP_FREEZE_MASK               0x00000001u
