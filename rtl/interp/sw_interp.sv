@@ -1,10 +1,10 @@
 // Interpolator, NCO and compactor
 //
-// The NCO steps through each sample word and marks the bit instants with their fraction
-// mu, four Farrow lanes interpolate the samples at those instants once the next word has
-// arrived, and the compactor packs the results into dense bit words. Two step pipelines
-// keep the active and the pending (step, reciprocal) pair ready, so a frame-boundary
-// switch can swap them at the wrap of bit B.
+// The NCO steps through each sample word and marks the bit instants with their sample
+// position and fraction mu. Once the next word has arrived, four Farrow lanes interpolate
+// the samples at those instants, and the compactor packs the results into dense bit
+// words. Two period pipelines keep the active and the pending period ready, so a
+// frame-boundary switch only flips which one is in use.
 
 module sw_interp #(
     parameter int FE_LEAD_BITS = 32
@@ -25,7 +25,7 @@ module sw_interp #(
     output logic                                     fe_switch_o,
     output sw_pkg::bit_word_t                        bit_word_o,
     output sw_pkg::bit_index_t                       nco_index_o,
-    output logic                 [sw_pkg::NCO_W-1:0] step_o,
+    output logic                 [sw_pkg::NCO_W-1:0] period_o,
     output logic                                     clamp_o
 );
 
@@ -33,15 +33,7 @@ module sw_interp #(
 
   `include "sw_assert.svh"
 
-  localparam int ScaleW = 16;
-  localparam int ScaleCopies = 2 * LANES + 1;
-  localparam int NcoCopies = 16;
-  localparam int CopyNominal = NcoCopies;
-  localparam int CopyStep = NcoCopies + 1;
-  localparam int CopyReciprocal = NcoCopies + 2;
-  localparam int SelectCopies = NcoCopies + 3;
-  localparam int ScaleProductW = NCO_W + RECIP_W;
-  localparam int ScaleShift = 28;
+  localparam int StreamLen = 2 * LANES + 2;
 
   logic clear;
   logic word_valid;
@@ -66,146 +58,81 @@ module sw_interp #(
     end
   end
 
-  // Working copies and the pipeline select. The select is kept in several copies that
-  // each toggle on their own output, so synthesis cannot merge them back into one flop.
+  // Working copies. Pipeline role_q works from the working copy of the nominal period,
+  // and the other one follows the pending entry, so a switch only flips the role.
   logic [1:0][NCO_W-1:0] nominal_q;
-  logic [SelectCopies-1:0] select_q;
+  logic role_q;
   target_e target_q;
-  target_e target_d;
   logic switch_hit;
-  logic step_forward_q;
-  logic step_backward_q;
-
-  // The step direction is registered from the next target, which keeps the pending entry
-  // port off the phase loop. The pending entry is locked while a switch is armed, so the
-  // registered value is the one of the current clock whenever it is used.
-  always_comb begin
-    target_d = target_q;
-    if (load_active) begin
-      target_d = cfg_active_i.detect.target;
-    end else if (switch_now || switch_hit) begin
-      target_d = cfg_pending_i.detect.target;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nominal_q <= '0;
-      select_q <= '0;
+      role_q <= 1'b0;
       target_q <= TARGET_ABA;
-      step_forward_q <= 1'b0;
-      step_backward_q <= 1'b0;
     end else if (clear) begin
       nominal_q <= '0;
-      select_q <= '0;
+      role_q <= 1'b0;
       target_q <= TARGET_ABA;
-      step_forward_q <= 1'b0;
-      step_backward_q <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++) begin
-        if (p == int'(select_q[CopyNominal])) begin
+        if (p == int'(role_q)) begin
           if (load_active) begin
-            nominal_q[p] <= cfg_active_i.nco.step;
+            nominal_q[p] <= cfg_active_i.nco.period;
           end else if (switch_now) begin
-            nominal_q[p] <= cfg_pending_i.nco.step;
+            nominal_q[p] <= cfg_pending_i.nco.period;
           end
         end else begin
-          nominal_q[p] <= cfg_pending_i.nco.step;
+          nominal_q[p] <= cfg_pending_i.nco.period;
         end
       end
 
-      target_q <= target_d;
-      step_forward_q <= cfg_pending_i.detect.target != target_d && target_d == TARGET_ABA;
-      step_backward_q <= cfg_pending_i.detect.target != target_d && target_d == TARGET_ABBA;
+      if (load_active) begin
+        target_q <= cfg_active_i.detect.target;
+      end else if (switch_now || switch_hit) begin
+        target_q <= cfg_pending_i.detect.target;
+      end
 
       if (switch_hit) begin
-        for (int copy = 0; copy < SelectCopies; copy++) begin
-          select_q[copy] <= !select_q[copy];
-        end
+        role_q <= !role_q;
       end
     end
   end
 
-  // Step pipelines, two for the rate and one for the nominal reciprocal
-  logic [1:0][NCO_W-1:0] step;
-  logic [1:0][RECIP_W-1:0] recip;
-  logic [1:0] clamped;
-  logic [NCO_W-1:0] nominal_step;
-  logic [RECIP_W-1:0] nominal_recip;
+  // Period pipelines
+  logic [1:0][NCO_W-1:0] period;
+  nco_period_t [1:0] multiples;
 
-  for (genvar p = 0; p < 2; p++) begin : g_rate
-    sw_interp_step u_step (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .clear_i  (clear),
-        .nominal_i(nominal_q[p]),
-        .freq_i   (freq_q),
-        .step_o   (step[p]),
-        .recip_o  (recip[p]),
-        .clamped_o(clamped[p])
+  for (genvar p = 0; p < 2; p++) begin : g_period
+    sw_interp_period u_period (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear),
+        .nominal_i  (nominal_q[p]),
+        .freq_i     (freq_q),
+        .period_o   (period[p]),
+        .multiples_o(multiples[p])
     );
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // only the reciprocal of the nominal step is used
-  sw_interp_step u_nominal (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear),
-      .nominal_i(nominal_q[select_q[CopyReciprocal]]),
-      .freq_i   ('0),
-      .step_o   (nominal_step),
-      .recip_o  (nominal_recip),
-      .clamped_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Residue scale for the switch, new over old nominal step in units of 2^-12
-  logic [NCO_W-1:0] pending_clamped;
-  logic [ScaleProductW-1:0] scale_product;
-  logic [ScaleW-1:0] scale_next;
-  logic [ScaleCopies-1:0][ScaleW-1:0] scale_q;
-
-  always_comb begin
-    pending_clamped = cfg_pending_i.nco.step;
-    if (pending_clamped < NCO_STEP_MIN) pending_clamped = NCO_STEP_MIN;
-    if (pending_clamped > NCO_STEP_MAX) pending_clamped = NCO_STEP_MAX;
-  end
-
-  assign scale_product = ScaleProductW'(pending_clamped) * ScaleProductW'(nominal_recip);
-  assign scale_next = scale_product[ScaleShift+:ScaleW];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scale_q <= '0;
-    end else if (clear) begin
-      scale_q <= '0;
-    end else begin
-      // Each copy loads only when it differs, so synthesis keeps the copies apart
-      for (int copy = 0; copy < ScaleCopies; copy++) begin
-        if (scale_q[copy] != scale_next) begin
-          scale_q[copy] <= scale_next;
-        end
-      end
-    end
-  end
+  assign period_o = period[role_q];
 
   // Frame-boundary request
-  logic armed_q;
-  bit_index_t boundary_q;
+  logic armed;
   mode_t mode_q;
   mode_t tag_mode_q;
+  bit_index_t boundary_q;
   logic fe_done_q;
   logic fe_check_q;
   logic take;
   logic fe_hit;
-  logic armed;
   bit_index_t fe_point;
 
-  assign take = switch_req_i.valid && !armed_q && !switch_ack_o && !switch_now && !load_active
+  assign take = switch_req_i.valid && !armed && !switch_ack_o && !switch_now && !load_active
       && !clear;
-  assign armed = armed_q && !switch_now && !load_active;
   assign fe_point = boundary_q - INDEX_W'(FE_LEAD_BITS);
-  assign fe_hit = armed && !fe_done_q && fe_check_q && !index_behind(nco_index_o, fe_point);
+  assign fe_hit = armed && !switch_now && !load_active && !fe_done_q && fe_check_q &&
+      !index_behind(nco_index_o, fe_point);
 
   function automatic logic index_behind(bit_index_t index, bit_index_t point);
     bit_index_t difference;
@@ -215,7 +142,6 @@ module sw_interp #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q <= 1'b0;
       boundary_q <= '0;
       mode_q <= '0;
       tag_mode_q <= '0;
@@ -224,7 +150,6 @@ module sw_interp #(
       switch_ack_o <= 1'b0;
       fe_switch_o <= 1'b0;
     end else if (clear) begin
-      armed_q <= 1'b0;
       boundary_q <= '0;
       mode_q <= '0;
       tag_mode_q <= '0;
@@ -238,12 +163,9 @@ module sw_interp #(
       switch_ack_o <= take;
       fe_switch_o  <= fe_hit;
       if (take) begin
-        armed_q <= 1'b1;
         boundary_q <= switch_req_i.index;
         mode_q <= switch_req_i.mode;
         fe_done_q <= 1'b0;
-      end else if (switch_now || load_active || switch_hit) begin
-        armed_q <= 1'b0;
       end
       if (fe_hit) begin
         fe_done_q <= 1'b1;
@@ -254,82 +176,98 @@ module sw_interp #(
     end
   end
 
-  // Phase accumulator
-  logic [LANES-1:0][2:0] crossing;
-  logic [LANES-1:0] nco_bit;
+  // Time accumulator
+  logic [LANES-1:0] nco_valid;
+  logic signed [LANES-1:0][2:0] nco_position;
   logic [LANES-1:0][MU_W-1:0] nco_mu;
-  logic [LANES-1:0] nco_boundary;
-  logic signed [NCO_W:0] phase;
+  logic [LANES-1:0] nco_tag;
+  logic signed [NCO_TIME_W-1:0] nco_time;
 
-  sw_interp_nco #(
-      .SELECT_COPIES(NcoCopies)
-  ) u_nco (
+  sw_interp_nco u_nco (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
       .word_valid_i   (word_valid),
-      .sample_valid_i (sample_i.valid),
-      .step_i         (step),
-      .recip_i        (recip),
-      .clamped_i      (clamped),
-      .select_i       (select_q[NcoCopies-1:0]),
+      .active_i       (multiples[role_q]),
+      .other_i        (multiples[!role_q]),
+      .phase_old_i    (target_q == TARGET_ABA),
+      .phase_new_i    (cfg_pending_i.detect.target == TARGET_ABA),
       .kick_valid_i   (nco_ctrl_i.kick_valid && !clear),
       .kick_i         (nco_ctrl_i.kick),
       .kick_clear_i   (switch_now),
-      .scale_i        (scale_q),
-      .armed_i        (armed_q),
+      .arm_i          (take),
+      .boundary_i     (switch_req_i.index),
       .cancel_i       (switch_now || load_active),
-      .boundary_i     (boundary_q),
-      .step_forward_i (step_forward_q),
-      .step_backward_i(step_backward_q),
       .switch_o       (switch_hit),
+      .armed_o        (armed),
       .index_o        (nco_index_o),
-      .phase_o        (phase),
-      .crossing_o     (crossing),
-      .bit_o          (nco_bit),
-      .mu_o           (nco_mu),
-      .boundary_o     (nco_boundary),
+      .time_o         (nco_time),
+      .lane_valid_o   (nco_valid),
+      .lane_position_o(nco_position),
+      .lane_mu_o      (nco_mu),
+      .lane_tag_o     (nco_tag),
       .clamp_o        (clamp_o)
   );
 
-  assign step_o = step[select_q[CopyStep]];
-
   // Sample history, newest first
-  sample_t [2:0][LANES-1:0] history_q;
-  logic start_q;
+  sample_t [1:0][LANES-1:0] history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-      start_q   <= 1'b0;
     end else if (clear) begin
       history_q <= '0;
-      start_q   <= 1'b0;
+    end else if (word_valid) begin
+      history_q <= {history_q[0], sample_i.sample};
+    end
+  end
+
+  // Windows of the last word's instants, selected when the next word arrives. The stream
+  // runs from sample -4 (word w-1) to sample 5 (lane 1 of word w+1).
+  sample_t [StreamLen-1:0] stream;
+  logic [LANES-1:0] window_valid_q;
+  logic [LANES-1:0] window_tag_q;
+  logic [LANES-1:0][MU_W-1:0] window_mu_q;
+  sample_t [LANES-1:0][3:0] window_q;
+
+  assign stream = {sample_i.sample[1:0], history_q[0], history_q[1]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_valid_q <= '0;
+      window_tag_q   <= '0;
+    end else if (clear) begin
+      window_valid_q <= '0;
+      window_tag_q   <= '0;
     end else begin
-      start_q <= word_valid;
-      if (word_valid) begin
-        history_q <= {history_q[1:0], sample_i.sample};
+      window_valid_q <= word_valid ? nco_valid : '0;
+      window_tag_q   <= word_valid ? nco_tag : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        window_mu_q[lane] <= nco_mu[lane];
+        window_q[lane] <= stream[4'(int'($signed(nco_position[lane])) + 3)+:4];
       end
     end
   end
 
-  // Farrow lanes for the word before the newest one
-  sample_t [2*LANES-2:0] stream;
+  // Farrow lanes
   logic [LANES-1:0] lane_valid;
   sample_t [LANES-1:0] lane_sample;
   logic [LANES-1:0] lane_boundary;
-
-  assign stream = {history_q[0][0], history_q[1], history_q[2][3:2]};
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     sw_interp_farrow u_farrow (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .clear_i   (clear),
-        .valid_i   (start_q && nco_bit[lane]),
-        .mu_i      (nco_mu[lane]),
-        .window_i  (stream[lane+:4]),
-        .boundary_i(nco_boundary[lane]),
+        .valid_i   (window_valid_q[lane]),
+        .mu_i      (window_mu_q[lane]),
+        .window_i  (window_q[lane]),
+        .boundary_i(window_tag_q[lane]),
         .valid_o   (lane_valid[lane]),
         .sample_o  (lane_sample[lane]),
         .boundary_o(lane_boundary[lane])
@@ -364,19 +302,18 @@ module sw_interp #(
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `SW_ASSERT(OneBitPerSample_A, !word_valid || crossing[lane] <= 3'd1)
+    `SW_ASSERT(WindowInReach_A, !(word_valid && nco_valid[lane]) ||
+                                $signed(nco_position[lane]) != -3'sd4)
   end
-  `SW_ASSERT(PhaseInRange_A, phase >= -(NCO_W + 1)'(1 << (NCO_W - 1)))
-  `SW_ASSERT(SelectCopiesAgree_A, select_q == '0 || select_q == '1)
+  `SW_ASSERT(TimeAtLeastReach_A, nco_time >= NCO_TIME_MIN)
   `SW_ASSERT(RequestHeld_A, !waiting_q || switch_req_i.valid || clear)
   `SW_ASSERT(RequestAhead_A, !take || index_behind(nco_index_o,
                                                    switch_req_i.index - INDEX_W'(FE_LEAD_BITS)))
   `SW_ASSERT_KNOWN(OutputsKnown_A, {switch_ack_o, fe_switch_o, bit_word_o.valid, clamp_o})
   `SW_ASSERT_KNOWN(IndexKnown_A, nco_index_o)
 
-  // Mode fields of other units and product bits below the scale
+  // Mode fields of other units
   logic unused;
-  assign unused = ^{nominal_step, scale_product[ScaleShift-1:0], scale_product[ScaleProductW-1],
-                    mode_ctrl_i, cfg_active_i, cfg_pending_i};
+  assign unused = ^{mode_ctrl_i, cfg_active_i, cfg_pending_i};
 
 endmodule

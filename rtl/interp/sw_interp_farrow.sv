@@ -40,7 +40,7 @@ module sw_interp_farrow (
       CurveW'(window_i[0]);
   assign slope = -SlopeW'(window_i[3]) + 3 * SlopeW'(window_i[2]) - SlopeW'(window_i[1]) -
       SlopeW'(window_i[0]);
-  assign distance = DistanceW'(1 << MU_W) - DistanceW'(mu_i);
+  assign distance = DistanceW'(mu_i);
 
   always_ff @(posedge clk_i) begin
     inner_q <= $signed({1'b0, distance}) * InnerW'(curve) + (InnerW'(slope) <<< MU_W);

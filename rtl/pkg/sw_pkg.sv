@@ -12,14 +12,20 @@ package sw_pkg;
   localparam int SAMPLE_W = 10;
   localparam int INDEX_W = 16;
 
-  // NCO and interpolator
+  // NCO and interpolator, times in samples with NCO_FRAC_W fraction bits
   localparam int NCO_W = 24;
+  localparam int NCO_FRAC_W = 19;
+  localparam int NCO_TIME_W = 25;
+  localparam int NCO_MULT_W = 26;
+  localparam int NCO_SUM_W = 27;
+  localparam int NCO_KICK_SUM_W = 22;
   localparam int MU_W = 10;
-  localparam int RECIP_W = 21;
   localparam int KICK_W = 22;
   localparam int FREQ_W = 21;
-  localparam logic [NCO_W-1:0] NCO_STEP_MAX = 24'd16525557;
-  localparam logic [NCO_W-1:0] NCO_STEP_MIN = 24'd1048576;
+  localparam logic [NCO_W-1:0] NCO_PERIOD_MIN = 24'd532273;
+  localparam logic [NCO_W-1:0] NCO_PERIOD_MAX = 24'd8388608;
+  localparam logic [NCO_W-1:0] NCO_GAP_MIN = 24'd262144;
+  localparam logic signed [NCO_TIME_W-1:0] NCO_TIME_MIN = -25'sd1572864;
 
   // Front end
   localparam int GAIN_W = 8;
@@ -189,8 +195,16 @@ package sw_pkg;
   } fe_cfg_t;
 
   typedef struct packed {
-    logic [NCO_W-1:0] step;
+    logic [NCO_W-1:0] period;
   } nco_cfg_t;
+
+  // Period pipeline output: multiples of T, its halves and the clamp flag
+  typedef struct packed {
+    logic clamped;
+    logic [NCO_W-1:0] half;
+    logic [NCO_W-1:0] upper;
+    logic [LANES-1:0][NCO_MULT_W-1:0] multiple;
+  } nco_period_t;
 
   typedef struct packed {
     target_e target;
@@ -276,7 +290,7 @@ package sw_pkg;
   // Word offsets inside a mode entry
   localparam int MW_FE_CTRL = 0;
   localparam int MW_FIR_COEF = 1;
-  localparam int MW_NCO_STEP = 16;
+  localparam int MW_NCO_PERIOD = 16;
   localparam int MW_DETECT_CTRL = 18;
   localparam int MW_PR_LEVELS = 19;
   localparam int MW_TL_GAIN = 20;
@@ -302,7 +316,7 @@ package sw_pkg;
   function automatic logic [APB_DATA_W-1:0] mode_word_mask(int word);
     if (word == MW_FE_CTRL) return 32'h0003_FFFF;
     if (word >= MW_FIR_COEF && word < MW_FIR_COEF + FIR_TAPS) return 32'h0000_03FF;
-    if (word == MW_NCO_STEP) return 32'h00FF_FFFF;
+    if (word == MW_NCO_PERIOD) return 32'h00FF_FFFF;
     if (word == MW_DETECT_CTRL) return 32'h0000_001F;
     if (word == MW_PR_LEVELS) return 32'h01FF_01FF;
     if (word == MW_TL_GAIN) return 32'h1F1F_1F1F;
@@ -336,7 +350,7 @@ package sw_pkg;
       c.fe.coef[tap] = w[MW_FIR_COEF+tap][COEF_W-1:0];
     end
 
-    c.nco.step = w[MW_NCO_STEP][NCO_W-1:0];
+    c.nco.period = w[MW_NCO_PERIOD][NCO_W-1:0];
 
     c.detect.target = target_e'(w[MW_DETECT_CTRL][0]);
     c.detect.rll = rll_e'(w[MW_DETECT_CTRL][1]);
@@ -446,7 +460,7 @@ package sw_pkg;
     logic nco_clamped;
     logic switch_in_flight;
     logic defect_active;
-    logic [NCO_W-1:0] nco_step;
+    logic [NCO_W-1:0] nco_period;
     logic signed [FREQ_W-1:0] freq;
   } hw_status_t;
 

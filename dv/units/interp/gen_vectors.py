@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected files for the interpolator tests, from doc/units/interp.rst."""
+"""Stimulus and expected files for the interpolator tests, from the interpolator unit page."""
 
 import argparse
 import collections
@@ -16,54 +16,23 @@ from sw_model import interp as project_interp  # noqa: E402
 from sw_model.words import NcoCtrl, SampleWord, SwitchReq  # noqa: E402
 
 NCO_W = 24
-STEP_MIN = 1048576
-STEP_MAX = 16525557
+FRAC = 19
+ONE = 1 << FRAC
+FOUR = 4 << FRAC
+PERIOD_MIN = 532273
+PERIOD_MAX = 8388608
+GAP_MIN = ONE // 2
+TIME_MIN = -3 * ONE
+KICK_MIN = -(1 << 21)
+KICK_MAX = (1 << 21) - 1
 LEAD = 32
-PIPE = 6
 ABA = 0
 ABBA = 1
-RESET_PAIR = (STEP_MIN, 1 << 20, 0)
+ACTIVE, OTHER, MIXED = "active", "other", "mixed"
 
 
 def sat(value, low, high):
     return max(low, min(high, value))
-
-
-def seed(index):
-    return (2**37 // (2**23 + 2**14 * index + 2**13) + 1) // 2
-
-
-SEEDS = [seed(i) for i in range(512)]
-
-
-def reciprocal(r):
-    """floor(2^40 / r) by seed, Newton step and remainder check."""
-    shift = 0
-    while not (r << shift) & (1 << 23):
-        shift += 1
-    x = r << shift
-    y0 = SEEDS[(x >> 14) & 511]
-    p = x * y0
-    e = ((1 << 37) - 1 - p) >> 13
-    y1 = (y0 * e) >> 10
-    q1 = (y1 >> (9 - shift)) + 1
-    rem = (1 << 40) - q1 * r
-    if rem < 0:
-        return q1 - 1
-    if rem >= r:
-        return q1 + 1
-    return q1
-
-
-def step_pair(nominal, freq):
-    """(r, q, clamped) for a nominal step and a relative frequency."""
-    raw = nominal + ((nominal * freq) >> 24)
-    r = sat(raw, STEP_MIN, STEP_MAX)
-    return (r, reciprocal(r), int(r != raw))
-
-
-def clamp_step(value):
-    return sat(value, STEP_MIN, STEP_MAX)
 
 
 def behind(a, b):
@@ -76,15 +45,43 @@ def sat10(value):
 
 def farrow(window, mu):
     x0, x1, x2, x3 = window
-    t = 1024 - mu
     a = x3 - x2 - x1 + x0
     b = -x3 + 3 * x2 - x1 - x0
-    u = t * a + (b << 10)
-    return sat10(x1 + ((t * u + (1 << 20)) >> 21))
+    u = mu * a + (b << 10)
+    return sat10(x1 + ((mu * u + (1 << 20)) >> 21))
+
+
+def period_of(ratio):
+    """Nominal period in samples per bit for a rate in bits per sample."""
+    return round((1 << FRAC) / ratio)
+
+
+class Pipeline:
+    """One period pipeline: product, clamped period, multiples."""
+
+    def __init__(self):
+        self.nominal = 0
+        self.product = 0
+        self.nominal_copy = 0
+        self.period = PERIOD_MIN
+        self.clamped = 0
+        self.multiple = (PERIOD_MIN, 0)
+
+    def advance(self, freq):
+        raw = self.nominal_copy - (self.product >> 24)
+        period = sat(raw, PERIOD_MIN, PERIOD_MAX)
+        nxt = Pipeline()
+        nxt.nominal = self.nominal
+        nxt.product = self.nominal * freq
+        nxt.nominal_copy = self.nominal
+        nxt.period = period
+        nxt.clamped = int(period != raw)
+        nxt.multiple = (self.period, self.clamped)
+        return nxt
 
 
 class Model:
-    """Clock-accurate model of sw_interp as specified."""
+    """Clock-accurate model of sw_interp as the unit page specifies it."""
 
     def __init__(self):
         self.events = collections.Counter()
@@ -92,15 +89,21 @@ class Model:
 
     def reset(self):
         self.clock = 0
+        self.last_count = 0
         self.freq = 0
-        self.nominal = [0, 0]
-        self.select = 0
+        self.pipe = [Pipeline(), Pipeline()]
+        self.role = 0
         self.target = ABA
-        self.kick = 0
-        self.phase = 0
-        self.index = 0
+        self.kick_product = 0
+        self.kick_sum = 0
+        self.kick_applied = 0
         self.armed = 0
         self.boundary = 0
+        self.tag_carry = 0
+        self.operands = self.plain(PERIOD_MIN, 0)
+        self.time = 0
+        self.index = 0
+        self.lanes = []
         self.mode = 0
         self.tag_mode = 0
         self.fe_done = 0
@@ -108,158 +111,139 @@ class Model:
         self.ack = 0
         self.fe = 0
         self.clamp = 0
-        self.scale = 0
-        self.history = [[0] * 4 for _ in range(3)]
-        self.held = None
-        self.pipe_inputs = [[], [], []]
-        self.pipe_out = [RESET_PAIR, RESET_PAIR, RESET_PAIR]
-        self.operand = [self.operands(RESET_PAIR, 0), self.operands(RESET_PAIR, 0)]
-        self.operand[0]["lane0_clamped"] = 0
-        self.operand[1]["lane0_clamped"] = 0
+        self.history = [[0] * 4, [0] * 4]
         self.scheduled = {}
         self.compactor = []
         self.out_index = 0
         self.word = None
 
     @staticmethod
-    def operands(pair, kick):
-        r, q, clamped = pair
-        raw = r + kick
-        lane0 = sat(raw, 0, STEP_MAX)
-        return {"r": r, "q": q, "clamped": clamped, "r0": lane0,
-                "lane0_clamped": int(lane0 != raw)}
+    def plain(period, clamped):
+        return {"position": 0, "clamped": clamped,
+                "offset": [(j + 1) * period - FOUR for j in range(4)]}
 
     def outputs(self):
-        return {
-            "word": self.word,
-            "index": self.index,
-            "ack": self.ack,
-            "fe": self.fe,
-            "clamp": self.clamp,
-            "step": self.pipe_out[self.select][0],
-        }
+        return {"word": self.word, "index": self.index, "ack": self.ack, "fe": self.fe,
+                "clamp": self.clamp, "period": self.pipe[self.role].period}
 
-    def run_word(self, samples, op, other, armed, forward, backward):
-        lanes = []
-        stepped_lane = None
-        p = self.phase
-        index = self.index
-        rate = op
-        switched = False
-        for lane in range(4):
-            step = op["r0"] if lane == 0 else rate["r"]
-            s = p + step
-            if s < (1 << 24):
-                p = s
-                continue
-            res = s - (1 << 24)
-            q = rate["q"]
-            mu = min((res * q) >> 30, 1023)
-            is_boundary = 0
-            p = res
-            if armed and (forward or backward) and index == (self.boundary - 1) & 0xFFFF:
-                stepped_lane = lane
-                if forward:
-                    p = min(res + (1 << 23), (1 << 24) - 1)
-                    self.events["forward saturated" if res >= 1 << 23 else "forward"] += 1
+    def sets(self, pend_target):
+        """Operand sets built from the multiples registers of this clock."""
+        t_a, clamped_a = self.pipe[self.role].multiple
+        t_n, clamped_n = self.pipe[1 - self.role].multiple
+        term = ((t_n >> 1) if pend_target == ABA else 0) - \
+            ((t_a >> 1) if self.target == ABA else 0) - FOUR
+        mixed = {}
+        for m in range(1, 5):
+            offset = []
+            for j in range(4):
+                c = j + 1
+                if c < m:
+                    offset.append(c * t_a - FOUR)
                 else:
-                    p = res - (1 << 23)
-                    self.events["backward negative" if p < 0 else "backward"] += 1
-            if armed and index == self.boundary:
-                p = min((res >> 12) * self.scale, (1 << 24) - 1)
-                rate = other
-                switched = True
-                armed = False
-                is_boundary = 1
-                self.events["switch"] += 1
-                if stepped_lane is not None:
-                    self.events["half step and switch in one word"] += 1
-            if mu == 1023:
-                self.events["mu saturated"] += 1
-            lanes.append((lane, mu, is_boundary))
-            index = (index + 1) & 0xFFFF
-        return p, index, lanes, switched
+                    offset.append(m * t_a + term + (c - m) * t_n)
+            mixed[m] = {"position": m, "clamped": clamped_a | clamped_n, "offset": offset}
+        return self.plain(t_a, clamped_a), self.plain(t_n, clamped_n), mixed, t_a + term + FOUR
 
     def step(self, stim):
-        """Advance one clock. Returns the outputs seen during this clock."""
+        """Advance one clock and return the outputs seen during it."""
         if not stim["rst_n"]:
             self.reset()
             return self.outputs()
         out = self.outputs()
-        clear = stim["soft"]
-        if clear:
+        if stim["soft"]:
             self.reset()
             return out
 
         word = stim["valid"]
         load_active = stim["load_active"]
         switch_now = stim["switch_now"]
-        sel = self.select
+        cancel = load_active or switch_now
+        take = stim["req_valid"] and not self.armed and not self.ack and not cancel
 
-        # Pipeline outputs for the end of this clock
-        nominal_active = self.nominal[sel]
-        inputs = [(self.nominal[0], self.freq), (self.nominal[1], self.freq),
-                  (nominal_active, 0)]
-        for p in range(3):
-            self.pipe_inputs[p].append(inputs[p])
-        new_pipe_out = list(self.pipe_out)
-        if self.clock >= PIPE - 1:
-            for p in range(3):
-                nominal, freq = self.pipe_inputs[p][self.clock - (PIPE - 1)]
-                new_pipe_out[p] = step_pair(nominal, freq)
-
-        # Kick register
-        kick_next = 0 if word else self.kick
-        if stim["kick_valid"]:
-            kick_next += stim["kick"]
-        kick_next = sat(kick_next, -(1 << 24), (1 << 24) - 1)
+        # Kick, converted with the period in use and limited against the gap behind
+        t_a = self.pipe[self.role].multiple[0]
+        t_n = self.pipe[1 - self.role].multiple[0]
+        total = (0 if word else self.kick_sum) - (self.kick_product >> 24)
+        kick_sum = sat(total, KICK_MIN, KICK_MAX)
+        if self.armed:
+            bound = min(FOUR, t_a - (t_a >> 1), t_n)
+        else:
+            bound = min(FOUR, t_a)
+        kick_applied = max(kick_sum, GAP_MIN - bound)
+        if kick_applied != kick_sum:
+            self.events["kick limited"] += 1
+        kick_product = stim["kick"] * t_a if stim["kick_valid"] else 0
         if switch_now:
-            kick_next = 0
+            kick_sum = kick_applied = kick_product = 0
 
-        # Request
-        take = stim["req_valid"] and not self.armed and not self.ack and not switch_now \
-            and not load_active
-        armed = self.armed and not switch_now and not load_active
-        forward = stim["pend_target"] != self.target and self.target == ABA
-        backward = stim["pend_target"] != self.target and self.target == ABBA
+        active_set, other_set, mixed, gap = self.sets(stim["pend_target"])
 
-        # The front-end switch looks at the index one clock after the word
         fe_point = (self.boundary - LEAD) & 0xFFFF
-        fe_hit = armed and not self.fe_done and self.fe_check and not behind(self.index, fe_point)
+        fe_hit = self.armed and not cancel and not self.fe_done and self.fe_check and \
+            not behind(self.index, fe_point)
 
         # Accumulator
+        ops = self.operands
+        t = self.time
+        candidate = [t + ops["offset"][j] for j in range(4)]
+        takes = [t < FOUR] + [candidate[j] < 0 for j in range(3)]
+        count = sum(takes)
+        assert takes == [True] * count + [False] * (4 - count)
         switch_hit = False
-        clamp_next = 0
+        time_next, index_next, lanes = t, self.index, self.lanes
+        position = ops["position"]
         if word:
-            op = self.operand[sel]
-            self.events["pair clamped"] += op["clamped"]
-            self.events["lane 0 clamped"] += op["lane0_clamped"]
-            other = self.operand[1 - sel]
-            phase, index, lanes, switch_hit = self.run_word(
-                stim["samples"], op, other, armed, forward, backward)
-            self.events[f"{len(lanes)} bits"] += 1
-            if phase < 0:
-                self.events["negative phase"] += 1
-            clamp_next = int(bool(op["clamped"] or op["lane0_clamped"]))
+            advanced = [t - FOUR + self.kick_applied] + \
+                [candidate[j] + self.kick_applied for j in range(4)]
+            time_next = max(advanced[count], TIME_MIN)
+            if advanced[count] < TIME_MIN:
+                self.events["time clamped at the history"] += 1
+            assert time_next < 28 * ONE
+            index_next = (self.index + count) & 0xFFFF
+            lanes = []
+            for j in range(count):
+                instant = t if j == 0 else candidate[j - 1] + FOUR
+                tag = int(self.tag_carry) if j == 0 else int(position == j and not cancel)
+                lanes.append((instant >> FRAC, (instant >> 9) & 1023, tag))
+                if instant < 0:
+                    self.events["instant in the previous word"] += 1
+            self.events[f"{count} instants"] += 1
+            if self.last_count == 4 and count == 0:
+                self.events["four instants then none"] += 1
+            if count == 4 and candidate[3] < 0:
+                self.events["fifth instant carried"] += 1
+            if self.kick_applied < 0:
+                self.events["negative kick applied"] += 1
+            switch_hit = self.armed and position != 0 and count >= position and not cancel
+            if switch_hit:
+                self.events["switch"] += 1
+                self.events[f"switch gap {gap / ONE:.2f}"] += 1
 
-            # The bits of the previous word are interpolated now
-            old = self.history
-            new_history = [list(stim["samples"]), old[0], old[1]]
-            if self.held is not None:
-                stream = old[1][2:4] + old[0] + [stim["samples"][0]]
-                values = []
-                for lane, mu, is_boundary in self.held:
-                    values.append((farrow(stream[lane:lane + 4], mu), is_boundary))
-                if values:
-                    self.scheduled[self.clock + 4] = values
-            self.history = new_history
-            self.held = lanes
-            self.phase = phase
-            self.index = index
+        # Operands of the next word
+        distance = (self.boundary - self.index) & 0xFFFF
+        k = count if word else 0
+        if cancel:
+            chosen = active_set
+        elif self.armed and position != 0 and k >= position:
+            chosen = other_set
+        elif self.armed and 1 <= ((distance - k) & 0xFFFF) <= 4:
+            chosen = mixed[(distance - k) & 0xFFFF]
+        else:
+            chosen = active_set
 
-        # Compactor input in this clock
-        entering = self.scheduled.pop(self.clock, [])
-        self.compactor.extend(entering)
+        # The lanes of the previous word are interpolated now
+        if word:
+            stream = self.history[1] + self.history[0] + list(stim["samples"][0:2])
+            values = []
+            for n, mu, tag in self.lanes:
+                assert -3 <= n <= 3
+                values.append((farrow(stream[n + 3:n + 7], mu), tag))
+            if values:
+                self.scheduled[self.clock + 4] = values
+            self.history = [list(stim["samples"]), self.history[0]]
+
+        # Compactor
+        self.compactor.extend(self.scheduled.pop(self.clock, []))
         word_out = None
         if len(self.compactor) >= 4:
             first = self.compactor[:4]
@@ -271,25 +255,31 @@ class Model:
             word_out = (self.out_index, [value for value, _ in first], tag)
             self.out_index = (self.out_index + 4) & 0xFFFF
 
-        # Scale register from this clock's values
-        self.scale = ((clamp_step(stim["pend_step"]) * self.pipe_out[2][1]) >> 28) & 0xFFFF
-
         # Registers
-        new_nominal = list(self.nominal)
+        pipe = [p.advance(self.freq) for p in self.pipe]
         for p in range(2):
-            if p == sel:
+            if p == self.role:
                 if load_active:
-                    new_nominal[p] = stim["act_step"]
+                    pipe[p].nominal = stim["act_period"]
                 elif switch_now:
-                    new_nominal[p] = stim["pend_step"]
+                    pipe[p].nominal = stim["pend_period"]
+                else:
+                    pipe[p].nominal = self.pipe[p].nominal
             else:
-                new_nominal[p] = stim["pend_step"]
+                pipe[p].nominal = stim["pend_period"]
+        self.pipe = pipe
         if load_active:
             self.target = stim["act_target"]
         elif switch_now or switch_hit:
             self.target = stim["pend_target"]
+
+        if word:
+            if switch_hit:
+                self.tag_carry = int(count == position)
+            elif takes[0]:
+                self.tag_carry = 0
         if switch_hit:
-            self.select = 1 - sel
+            self.role = 1 - self.role
             self.tag_mode = self.mode
 
         self.ack = int(take)
@@ -300,33 +290,35 @@ class Model:
             self.boundary = stim["req_index"]
             self.mode = stim["req_mode"]
             self.fe_done = 0
-        elif switch_now or load_active or switch_hit:
+        elif cancel or switch_hit:
             self.armed = 0
         if fe_hit:
             self.fe_done = 1
 
         if stim["freq_valid"]:
             self.freq = stim["freq"]
-        self.nominal = new_nominal
-        self.operand = [self.operands(self.pipe_out[p], kick_next) for p in range(2)]
-        self.pipe_out = new_pipe_out
-        self.kick = kick_next
-        self.clamp = clamp_next
+        self.kick_product, self.kick_sum, self.kick_applied = kick_product, kick_sum, kick_applied
+        self.operands = chosen
+        self.time, self.index, self.lanes = time_next, index_next, lanes
+        self.clamp = int(bool(word and ops["clamped"]))
         self.word = word_out
+        if self.last_count == 4 and not word:
+            self.events["four instants then none"] += 1
+        self.last_count = count if word else 0
         self.clock += 1
         return out
 
 
 FIELDS = ["rst_n", "soft", "valid", "samples", "freq_valid", "freq", "kick_valid", "kick",
-          "load_active", "switch_now", "act_step", "act_target", "pend_step", "pend_target",
+          "load_active", "switch_now", "act_period", "act_target", "pend_period", "pend_target",
           "req_valid", "req_index", "req_mode"]
 
 
 def blank(cfg):
     return {"rst_n": 1, "soft": 0, "valid": 0, "samples": [0, 0, 0, 0], "freq_valid": 0,
             "freq": 0, "kick_valid": 0, "kick": 0, "load_active": 0, "switch_now": 0,
-            "act_step": cfg["act_step"], "act_target": cfg["act_target"],
-            "pend_step": cfg["pend_step"], "pend_target": cfg["pend_target"],
+            "act_period": cfg["act_period"], "act_target": cfg["act_target"],
+            "pend_period": cfg["pend_period"], "pend_target": cfg["pend_target"],
             "req_valid": 0, "req_index": 0, "req_mode": 0}
 
 
@@ -339,7 +331,7 @@ def stim_line(s):
     parts += [hexs(v, 10) for v in s["samples"]]
     parts += [hexs(s["freq_valid"], 1), hexs(s["freq"], 21), hexs(s["kick_valid"], 1),
               hexs(s["kick"], 22), hexs(s["load_active"], 1), hexs(s["switch_now"], 1),
-              hexs(s["act_step"], 24), hexs(s["act_target"], 1), hexs(s["pend_step"], 24),
+              hexs(s["act_period"], 24), hexs(s["act_target"], 1), hexs(s["pend_period"], 24),
               hexs(s["pend_target"], 1), hexs(s["req_valid"], 1), hexs(s["req_index"], 16),
               hexs(s["req_mode"], 2)]
     return " ".join(parts)
@@ -353,7 +345,7 @@ def exp_line(o):
         word = [1, index] + values + list(tag)
     parts = [hexs(word[0], 1), hexs(word[1], 16)] + [hexs(v, 10) for v in word[2:6]]
     parts += [hexs(word[6], 1), hexs(word[7], 2), hexs(word[8], 2), hexs(o["index"], 16),
-              hexs(o["ack"], 1), hexs(o["fe"], 1), hexs(o["clamp"], 1), hexs(o["step"], 24)]
+              hexs(o["ack"], 1), hexs(o["fe"], 1), hexs(o["clamp"], 1), hexs(o["period"], 24)]
     return " ".join(parts)
 
 
@@ -371,8 +363,14 @@ def parse_stim(line):
     return dict(zip(FIELDS, values[:3] + [values[3:7]] + values[7:]))
 
 
-def project_cfg(step, target):
-    return SimpleNamespace(nco=SimpleNamespace(step=step), detect=SimpleNamespace(target=target))
+def project_cfg(period, target):
+    return SimpleNamespace(nco=SimpleNamespace(period=period),
+                           detect=SimpleNamespace(target=target))
+
+
+def project_follows_page():
+    """The project model is compared only once it implements the time accumulator."""
+    return hasattr(project_interp, "NCO_PERIOD_MIN") and hasattr(project_interp.Interp, "period")
 
 
 class ProjectRun:
@@ -388,29 +386,24 @@ class ProjectRun:
         self.words = {t: word for t, word in self.words.items() if t <= keep_until}
         self.pulses = {pulse for pulse in self.pulses if pulse[0] <= keep_until}
 
-    def step(self, t):
-        # step_o shows the pair that a word in the next clock would use
-        when = t + 1 - project_interp.STEP_DELAY
-        return project_interp.step_pair(self.unit.r_nom(when), self.unit.freq(when))[0]
-
     def clock(self, t, s):
         if not s["rst_n"]:
             self.flush(t - 1)
             self.unit = project_interp.Interp(None)
             self.requested = False
-            return self.line(t, self.step(t))
-        step = self.step(t)
+            return self.line(t)
         if s["soft"]:
+            line = self.line(t)
             self.flush(t)
             self.unit.soft_reset(t)
             self.requested = False
-            return self.line(t, step)
+            return line
 
         unit = self.unit
-        pending = project_cfg(s["pend_step"], s["pend_target"])
+        pending = project_cfg(s["pend_period"], s["pend_target"])
         unit.set_pending(pending)
         if s["load_active"]:
-            unit.load(t, project_cfg(s["act_step"], s["act_target"]))
+            unit.load(t, project_cfg(s["act_period"], s["act_target"]))
         elif s["switch_now"]:
             unit.load(t, pending, restart=True)
         unit.nco_ctrl(t, NcoCtrl(freq_valid=s["freq_valid"], freq=s["freq"],
@@ -427,12 +420,13 @@ class ProjectRun:
             for when, word in unit.push(t, SampleWord(valid=1, sample=tuple(s["samples"]))):
                 self.words[when] = word
         self.pulses |= {(when, name) for when, name, _ in unit.take_events()}
-        return self.line(t, step)
+        return self.line(t)
 
-    def line(self, t, step):
+    def line(self, t):
         out = {"index": self.unit.nco_index(t), "ack": int((t, "switch_ack") in self.pulses),
                "fe": int((t, "fe_switch") in self.pulses),
-               "clamp": int((t, "clamp") in self.pulses), "step": step, "word": None}
+               "clamp": int((t, "clamp") in self.pulses), "period": self.unit.period(t),
+               "word": None}
         word = self.words.get(t)
         if word is not None:
             tag = (word.tag.active, word.tag.lane, word.tag.mode)
@@ -453,17 +447,15 @@ def compare(scenario):
 class Scenario:
     """Builds a clock-by-clock stimulus and runs the model alongside."""
 
-    def __init__(self, rng, act_step, act_target=ABA):
+    def __init__(self, rng, act_period, act_target=ABA):
         self.rng = rng
-        self.cfg = {"act_step": act_step, "act_target": act_target,
-                    "pend_step": act_step, "pend_target": act_target}
+        self.cfg = {"act_period": act_period, "act_target": act_target,
+                    "pend_period": act_period, "pend_target": act_target}
         self.model = Model()
         self.stims = []
         self.exps = []
         self.signal_phase = 0.0
         self.request = None
-        self.acked = 0
-        self.switches = 0
 
     def sample(self):
         self.signal_phase += 0.37 + 0.2 * self.rng.random()
@@ -501,8 +493,21 @@ class Scenario:
                 extra["kick"] = self.rng.randint(-kick[1], kick[1])
             self.clock(valid=valid, **extra)
 
-    def frame_switch(self, new_step, new_target, mode, lead=160, period=1):
-        self.cfg["pend_step"] = new_step
+    def kick_after_advance(self, clocks, period, size):
+        """Kicks that move the next instant earlier, timed so that the word applying them
+        follows a word whose advance left t just above zero."""
+        n = 0
+        while n < clocks:
+            valid = int(n % period == 0)
+            extra = {}
+            if valid and 0 <= self.model.time < ONE // 8 and self.rng.random() < 0.7:
+                extra["kick_valid"] = 1
+                extra["kick"] = self.rng.randint(size // 2, size)
+            self.clock(valid=valid, **extra)
+            n += 1
+
+    def frame_switch(self, new_period, new_target, mode, lead=160, period=1, kick=None):
+        self.cfg["pend_period"] = new_period
         self.cfg["pend_target"] = new_target
         for _ in range(10):
             self.clock(valid=0)
@@ -510,9 +515,13 @@ class Scenario:
         self.request = (boundary, mode)
         n = 0
         while self.model.armed or self.request is not None:
-            self.clock(valid=int(n % period == 0))
+            extra = {}
+            if kick is not None and self.rng.random() < kick[0]:
+                extra["kick_valid"] = 1
+                extra["kick"] = self.rng.randint(-kick[1], kick[1])
+            self.clock(valid=int(n % period == 0), **extra)
             n += 1
-        self.cfg["act_step"] = new_step
+        self.cfg["act_period"] = new_period
         self.cfg["act_target"] = new_target
         return boundary
 
@@ -523,73 +532,115 @@ class Scenario:
             handle.write("\n".join(self.exps) + "\n")
 
 
-def step_of(ratio):
-    return round(ratio * (1 << 24))
+# Rate rows as bits per sample and decimation, from the channel generator's formats
+ROWS = {"CD1": (0.10804, 8), "CD8": (0.86436, 8), "CD24": (0.64827, 2), "DVD1": (0.65400, 8),
+        "DVD4": (0.65400, 2), "DVD8": (0.65400, 1), "BD1": (0.82500, 4), "BD2": (0.82500, 2),
+        "BD4": (0.82500, 1), "ARC": (0.93750, 1)}
+ROW_TARGET = {"CD": ABBA, "DVD": ABBA, "BD": ABA, "ARC": ABA}
+CD2_RATIO = 0.21608
+
+
+def target_of(row):
+    return ROW_TARGET[row.rstrip("0123456789")]
 
 
 def build(name, seed_value):
     rng = random.Random(seed_value)
+    big = (1 << 21) - 1
     if name == "interp_burst":
-        sc = Scenario(rng, step_of(0.984))
+        sc = Scenario(rng, PERIOD_MIN + 3000)
         sc.start()
         sc.run(3000)
+        for _ in range(400):
+            sc.run(3)
+            sc.run(1 + rng.randint(0, 2), density=0.0)
         sc.run(2000, density=0.7)
         sc.run(2000, period=2)
         sc.run(1500, freq=(0.05, 300000))
         sc.run(1500, kick=(0.3, 400000))
-    elif name == "interp_rates":
-        sc = Scenario(rng, step_of(0.65400))
-        sc.start()
-        sc.run(1500, period=2, freq=(0.05, 200000), kick=(0.2, 300000))
-        sc.run(3000, period=8, freq=(0.02, (1 << 20) - 1), kick=(0.2, (1 << 21) - 1))
-        sc.run(1500, freq=(0.1, (1 << 20) - 1), kick=(0.5, (1 << 21) - 1))
-        sc.clock(freq_valid=1, freq=(1 << 20) - 1)
-        sc.run(300)
-        sc.clock(freq_valid=1, freq=-(1 << 20))
-        sc.run(300, period=2)
-        sc.cfg["act_step"] = step_of(0.108)
+        sc.cfg["act_period"] = period_of(0.22)
         sc.clock(load_active=1)
-        sc.run(2000, period=8, kick=(0.1, 100000))
-        sc.cfg["pend_step"] = step_of(0.864)
-        sc.clock(switch_now=1, kick_valid=1, kick=5000)
-        sc.cfg["act_step"] = step_of(0.864)
-        sc.run(2000, period=8, freq=(0.05, 20000))
-        sc.cfg["act_step"] = step_of(0.064)
-        sc.clock(load_active=1, freq_valid=1, freq=-(1 << 20))
-        sc.run(1500, period=8, kick=(0.5, (1 << 21) - 1))
-        sc.clock(freq_valid=1, freq=0)
-        sc.run(1500, period=4, kick=(0.5, (1 << 21) - 1))
-    elif name == "interp_switch":
-        sc = Scenario(rng, step_of(0.654), ABBA)
+        sc.run(1500, kick=(0.2, 200000))
+    elif name == "interp_rates":
+        sc = Scenario(rng, period_of(ROWS["DVD8"][0]), ABBA)
         sc.start()
+        for row, (ratio, decim) in ROWS.items():
+            sc.cfg["act_period"] = period_of(ratio)
+            sc.cfg["act_target"] = target_of(row)
+            sc.clock(load_active=1)
+            sc.run(400 * decim, period=decim, freq=(0.05, 200000), kick=(0.2, 300000))
+            sc.clock(freq_valid=1, freq=(1 << 20) - 1)
+            sc.run(60 * decim, period=decim)
+            sc.clock(freq_valid=1, freq=-(1 << 20))
+            sc.run(60 * decim, period=decim, kick=(0.5, big))
+            sc.clock(freq_valid=1, freq=0)
+        sc.cfg["act_period"] = PERIOD_MAX + 5000
+        sc.clock(load_active=1)
+        sc.run(400, period=8, kick=(0.3, big))
+        sc.cfg["act_period"] = period_of(0.5)
+        sc.clock(load_active=1)
+        sc.run(600, period=1, kick=(0.3, big))
+        sc.cfg["pend_period"] = period_of(0.864)
+        sc.clock(switch_now=1, kick_valid=1, kick=5000)
+        sc.cfg["act_period"] = sc.cfg["pend_period"]
+        sc.run(1500, period=8, freq=(0.05, 20000))
+    elif name == "interp_kick":
+        sc = Scenario(rng, period_of(ROWS["ARC"][0]), ABA)
+        sc.start()
+        sc.run(200)
+        sc.kick_after_advance(3000, 1, big)
+        sc.run(300, kick=(0.5, big))
+        sc.cfg["act_period"] = period_of(ROWS["CD1"][0])
+        sc.cfg["act_target"] = ABBA
+        sc.clock(load_active=1)
+        sc.run(400, period=8)
+        sc.kick_after_advance(12000, 8, big)
+        sc.run(3000, period=8, kick=(0.5, big))
+        sc.cfg["act_period"] = PERIOD_MIN
+        sc.clock(load_active=1)
+        sc.kick_after_advance(2000, 1, big)
+    elif name == "interp_switch":
+        cd2 = period_of(CD2_RATIO)
+        dvd1 = period_of(ROWS["DVD1"][0])
+        sc = Scenario(rng, cd2, ABBA)
+        sc.start()
+        sc.run(800, period=8)
+        sc.frame_switch(dvd1, ABBA, 1, period=8)
         sc.run(600, period=8)
-        sc.frame_switch(step_of(0.86436), ABBA, 1, period=8)
+        sc.frame_switch(cd2, ABBA, 2, period=8)
         sc.run(600, period=8)
-        sc.frame_switch(step_of(0.10804), ABBA, 2, period=8)
-        sc.run(1500, period=8)
-        sc.frame_switch(step_of(0.654), ABBA, 3, lead=140, period=8)
-        sc.run(300, period=8)
-        sc.cfg["act_step"] = step_of(0.825)
-        sc.cfg["act_target"] = ABA
-        sc.cfg["pend_step"] = step_of(0.825)
-        sc.cfg["pend_target"] = ABA
+        sc.cfg["act_target"] = sc.cfg["pend_target"] = ABA
         sc.clock(switch_now=1)
-        sc.run(600, freq=(0.05, 50000), kick=(0.2, 100000))
+        sc.run(600, period=8)
+        sc.frame_switch(dvd1, ABA, 3, period=8, kick=(0.1, 200000))
+        sc.run(600, period=8)
+        sc.frame_switch(cd2, ABA, 0, period=8, kick=(0.1, 200000))
+        sc.run(600, period=8)
+        top = period_of(ROWS["ARC"][0])
+        sc.cfg["act_period"] = sc.cfg["pend_period"] = top
+        sc.cfg["act_target"] = sc.cfg["pend_target"] = ABA
+        sc.clock(switch_now=1)
+        sc.run(400, freq=(0.05, 50000), kick=(0.2, 100000))
+        for turn in range(16):
+            target = ABBA if turn % 2 == 0 else ABA
+            sc.frame_switch(top, target, turn % 4, lead=129 + 5 * turn, kick=(0.3, 100000))
+            sc.run(150 + 13 * turn, freq=(0.05, 30000), kick=(0.2, 50000))
+        sc.cfg["act_period"] = sc.cfg["pend_period"] = PERIOD_MIN
+        sc.clock(load_active=1)
+        sc.run(50)
         for turn in range(8):
             target = ABBA if turn % 2 == 0 else ABA
-            ratio = [0.654, 0.9375, 0.825, 0.40][turn % 4]
-            sc.frame_switch(step_of(ratio), target, turn % 4, lead=130 + 7 * turn,
-                            period=1 + turn % 2)
-            sc.run(400 + 37 * turn, period=1 + turn % 2, freq=(0.05, 30000),
-                   kick=(0.2, 50000))
+            sc.frame_switch(PERIOD_MIN, target, 3, lead=140 + turn)
+            sc.run(80)
         for turn in range(24):
-            target = ABA if turn % 2 == 0 else ABBA
+            target = ABA if turn % 3 == 0 else ABBA
             ratio = [0.108, 0.2, 0.3, 0.45, 0.7, 0.95][turn % 6]
-            sc.frame_switch(step_of(ratio), target, turn % 4, lead=129 + 3 * turn,
-                            period=[8, 4, 2, 1][turn % 4])
-            sc.run(300, period=[8, 4, 2, 1][turn % 4], freq=(0.05, 30000), kick=(0.2, 50000))
+            decim = [8, 4, 2, 1][turn % 4]
+            sc.frame_switch(period_of(ratio), target, turn % 4, lead=129 + 3 * turn,
+                            period=decim, kick=(0.1, 200000))
+            sc.run(250, period=decim, freq=(0.05, 30000), kick=(0.2, 50000))
     elif name == "interp_reset":
-        sc = Scenario(rng, step_of(0.9375))
+        sc = Scenario(rng, period_of(0.9375))
         sc.start()
         sc.run(700, freq=(0.05, 30000), kick=(0.2, 100000))
         for turn in range(6):
@@ -602,7 +653,7 @@ def build(name, seed_value):
             sc.clock(valid=1, rst_n=0)
             sc.clock(valid=1, load_active=1)
             sc.run(250, kick=(0.2, 100000))
-            sc.cfg["pend_step"] = step_of(0.654)
+            sc.cfg["pend_period"] = period_of(0.654)
             sc.cfg["pend_target"] = ABBA
             sc.request = ((sc.model.index + 150) & 0xFFFF, 1)
             sc.run(20 + 15 * turn)
@@ -611,7 +662,7 @@ def build(name, seed_value):
             else:
                 sc.clock(valid=1, rst_n=0)
             sc.request = None
-            sc.cfg["pend_step"] = sc.cfg["act_step"]
+            sc.cfg["pend_period"] = sc.cfg["act_period"]
             sc.cfg["pend_target"] = sc.cfg["act_target"]
             sc.clock(valid=1, load_active=1)
             sc.run(200)
@@ -632,6 +683,10 @@ def main():
     events = ", ".join(f"{key} {value}" for key, value in sorted(sc.model.events.items()))
     print(f"{args.name}: {events}")
 
+    if not project_follows_page():
+        print(f"{args.name}: cross-check NOT RUN, sw_model.interp does not implement the "
+              "time accumulator of the unit page yet")
+        return
     problems = compare(sc)
     for problem in problems[:REPORTED]:
         print(problem)

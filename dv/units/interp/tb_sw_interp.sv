@@ -19,7 +19,7 @@ module tb_sw_interp;
   logic fe_switch;
   bit_word_t bit_word;
   bit_index_t nco_index;
-  logic [NCO_W-1:0] step;
+  logic [NCO_W-1:0] period;
   logic clamp;
 
   always #5 clk = !clk;
@@ -38,7 +38,7 @@ module tb_sw_interp;
       .fe_switch_o  (fe_switch),
       .bit_word_o   (bit_word),
       .nco_index_o  (nco_index),
-      .step_o       (step),
+      .period_o     (period),
       .clamp_o      (clamp)
   );
 
@@ -56,7 +56,7 @@ module tb_sw_interp;
   logic [ 9:0] in_sample[4];
   logic [20:0] in_freq;
   logic [21:0] in_kick;
-  logic [23:0] in_act_step, in_pend_step;
+  logic [23:0] in_act_period, in_pend_period;
   logic in_act_target, in_pend_target, in_req_valid;
   logic [15:0] in_req_index;
   logic [ 1:0] in_req_mode;
@@ -66,7 +66,7 @@ module tb_sw_interp;
   logic [15:0] ex_index, ex_nco_index;
   logic [9:0] ex_sample[4];
   logic [1:0] ex_tag_lane, ex_tag_mode;
-  logic [23:0] ex_step;
+  logic [23:0] ex_period;
 
   task automatic apply();
     rst_n = in_rst_n;
@@ -83,10 +83,10 @@ module tb_sw_interp;
     mode_ctrl.load_active = in_load;
     mode_ctrl.switch_now = in_now;
     cfg_active = '0;
-    cfg_active.nco.step = in_act_step;
+    cfg_active.nco.period = in_act_period;
     cfg_active.detect.target = target_e'(in_act_target);
     cfg_pending = '0;
-    cfg_pending.nco.step = in_pend_step;
+    cfg_pending.nco.period = in_pend_period;
     cfg_pending.detect.target = target_e'(in_pend_target);
     switch_req.valid = in_req_valid;
     switch_req.index = in_req_index;
@@ -122,7 +122,7 @@ module tb_sw_interp;
     check("switch_ack", 32'(switch_ack), 32'(ex_ack));
     check("fe_switch", 32'(fe_switch), 32'(ex_fe));
     check("clamp", 32'(clamp), 32'(ex_clamp));
-    check("step", 32'(step), 32'(ex_step));
+    check("period", 32'(period), 32'(ex_period));
   endtask
 
   initial begin
@@ -163,9 +163,9 @@ module tb_sw_interp;
           in_kick,
           in_load,
           in_now,
-          in_act_step,
+          in_act_period,
           in_act_target,
-          in_pend_step,
+          in_pend_period,
           in_pend_target,
           in_req_valid,
           in_req_index,
@@ -188,7 +188,7 @@ module tb_sw_interp;
           ex_ack,
           ex_fe,
           ex_clamp,
-          ex_step
+          ex_period
       );
       lines++;
       if (stim_count != 20 || exp_count != 14) begin
