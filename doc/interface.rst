@@ -219,11 +219,11 @@ Global registers
      - ``LOCK_STATE`` [2:0], ``FRAME_LOCKED`` [4], ``NCO_CLAMPED`` [5],
        ``DEFECT_ACTIVE`` [6]
    * - 0x018
-     - ``NCO_STEP``
+     - ``NCO_PERIOD``
      - RO
-     - 0x0010_0000
-     - ``STEP`` [23:0], the NCO step in use. After a reset the NCO runs on its reset
-       pair, whose step is ``NCO_STEP_MIN`` (see :doc:`units/interp`)
+     - 0x0008_1F31
+     - ``PERIOD`` [23:0], the NCO bit period in use, in samples with 19 fraction bits.
+       After a reset the NCO runs on ``NCO_PERIOD_MIN`` (see :doc:`units/interp`)
    * - 0x01C
      - ``FREQ``
      - RO
@@ -300,7 +300,7 @@ write-one command that reads as zero. W1C bits are cleared by writing one.
 
 ``LOCK_STATE`` reads the timing loop state: 0 ``FREQ_ACQ``, 1 ``PHASE_ACQ``, 2 ``TRACK``,
 3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` is high while the NCO step is clamped.
-``STATUS``, ``NCO_STEP``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
+``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
 clock of delay.
 
 Counters
@@ -400,8 +400,9 @@ each unit page.
      - ``COEF`` [9:0], tap k in word 1 + k
      - :doc:`units/front_end`
    * - 16
-     - ``NCO_STEP``
-     - ``STEP`` [23:0]
+     - ``NCO_PERIOD``
+     - ``PERIOD`` [23:0], nominal bit period T_nom in samples at the decimated rate, 5
+       integer and 19 fraction bits, used at or above 1/0.985
      - :doc:`units/interp`
    * - 18
      - ``DETECT_CTRL``

@@ -177,19 +177,23 @@ where ``word(c)`` means a valid sample word in clock c, sat22 saturates to -4 an
 4 - 2^-19, and L is the limit of a negative kick::
 
     G(c) = min(T_R(c), 4)                                     no switch armed
-    G(c) = min(T_R(c), T_X(c), T_R(c) + Delta(c), 4)          switch armed
+    G(c) = min(T_R(c) - (T_R(c) >> 1), T_X(c), 4)             switch armed
 
     L(c) = NCO_GAP_MIN - G(c)
 
 T_R and T_X are the periods of the pipeline in use and of the other one, read from their
-multiples registers (the T field of M), and Delta is the switch term below, formed from
-the same registers. ``switch_now`` and the resets clear Q, S and D at the end of their
-clock. A word in clock c applies D(c)
-to the time it leaves for the next word, and the kick leaves S at the same time. D never
-moves the next instant closer than ``NCO_GAP_MIN`` to the instant before it: after a
-word that took an instant the gap was at least G, and after a word that took none the
-next instant lay at or past sample 4 while the previous one lay before sample 0. The
-part of a negative kick beyond L is dropped.
+multiples registers (the T field of M). ``switch_now`` and the resets clear Q, S and D
+at the end of their clock. A word in clock c applies D(c) to the time it leaves for the
+next word, and the kick leaves S at the same time. The part of a negative kick beyond L
+is dropped.
+
+D never moves the next instant closer than ``NCO_GAP_MIN`` to the instant before it.
+After a word that took an instant, the gap behind the next one is T, or at a switch one
+of T_R, T_X and the switch gap T_R + Delta, and the switch gap is never below the upper
+half of T_R. After a word that took none, the next instant lay at or past sample 4 while
+the previous one lay before sample 0. The limit is formed in the period pipelines as
+``NCO_GAP_MIN - min(T, 4)`` and ``NCO_GAP_MIN - min(T - (T >> 1), 4)`` next to the
+multiples, so only one compare is left in the kick path.
 
 A kick in clock c is therefore applied by the first word presented in clock c+2 or
 later, and it first moves an instant of the word after that.

@@ -67,44 +67,43 @@ module sw_interp_nco (
   logic signed [NCO_TIME_W-1:0] time_q;
   logic signed [KickW-1:0] kick_applied_q;
 
-  // Kick in samples and its limit
+  // Kick in samples and its limit. Both outcomes of the word valid are formed, so the
+  // late valid only picks one at the end.
   logic signed [ProductW-1:0] kick_product_q;
   logic signed [KickW-1:0] kick_sum_q;
-  logic signed [KickW:0] kick_total;
-  logic signed [KickW-1:0] kick_sum_d;
-  logic [NCO_W-1:0] gap_bound;
+  logic signed [KickW-1:0] kick_step;
+  logic signed [KickW:0] held_total;
+  logic signed [KickW:0] fresh_total;
+  logic signed [KickW-1:0] held_sum;
+  logic signed [KickW-1:0] fresh_sum;
   logic signed [KickW-1:0] kick_limit;
-  logic signed [KickW-1:0] kick_applied_d;
+  logic signed [KickW-1:0] held_applied;
+  logic signed [KickW-1:0] fresh_applied;
 
-  assign kick_total = (word_valid_i ? '0 : (KickW + 1)'(kick_sum_q)) -
-      (KickW + 1)'(kick_product_q >>> NCO_W);
+  function automatic logic signed [KickW-1:0] saturate(logic signed [KickW:0] value);
+    if (value > (KickW + 1)'(KickMax)) return KickMax;
+    if (value < (KickW + 1)'(KickMin)) return KickMin;
+    return KickW'(value);
+  endfunction
 
+  assign kick_step = KickW'(kick_product_q >>> NCO_W);
+  assign held_total = (KickW + 1)'(kick_sum_q) - (KickW + 1)'(kick_step);
+  assign fresh_total = -(KickW + 1)'(kick_step);
+  assign held_sum = saturate(held_total);
+  assign fresh_sum = saturate(fresh_total);
+
+  // The smallest gap that can lie behind the next instant is T, or while a switch is
+  // armed the smaller of the upper half of T and the new period
   always_comb begin
-    if (kick_total > (KickW + 1)'(KickMax)) begin
-      kick_sum_d = KickMax;
-    end else if (kick_total < (KickW + 1)'(KickMin)) begin
-      kick_sum_d = KickMin;
-    end else begin
-      kick_sum_d = KickW'(kick_total);
-    end
-  end
-
-  // Smallest gap that can lie behind the next instant
-  always_comb begin
-    gap_bound = NCO_W'(4 << NCO_FRAC_W);
+    kick_limit = active_i.limit_period;
     if (armed_q) begin
-      if (active_i.upper < gap_bound) gap_bound = active_i.upper;
-      if (NCO_W'(other_i.multiple[0]) < gap_bound) gap_bound = NCO_W'(other_i.multiple[0]);
-    end else if (NCO_W'(active_i.multiple[0]) < gap_bound) begin
-      gap_bound = NCO_W'(active_i.multiple[0]);
+      kick_limit = active_i.limit_upper > other_i.limit_period ? active_i.limit_upper :
+          other_i.limit_period;
     end
   end
 
-  logic signed [KickW+1:0] kick_limit_wide;
-
-  assign kick_limit_wide = (KickW + 2)'(NCO_GAP_MIN) - (KickW + 2)'(gap_bound);
-  assign kick_limit = KickW'(kick_limit_wide);
-  assign kick_applied_d = kick_sum_d < kick_limit ? kick_limit : kick_sum_d;
+  assign held_applied = held_sum < kick_limit ? kick_limit : held_sum;
+  assign fresh_applied = fresh_sum < kick_limit ? kick_limit : fresh_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,8 +117,8 @@ module sw_interp_nco (
     end else begin
       kick_product_q <= kick_valid_i ?
           ProductW'(kick_i) * $signed({1'b0, NCO_W'(active_i.multiple[0])}) : '0;
-      kick_sum_q <= kick_sum_d;
-      kick_applied_q <= kick_applied_d;
+      kick_sum_q <= word_valid_i ? fresh_sum : held_sum;
+      kick_applied_q <= word_valid_i ? fresh_applied : held_applied;
     end
   end
 
@@ -355,9 +354,9 @@ module sw_interp_nco (
     end
   end
 
-  // Upper half of the other period and the sign bits of the limit
+  // Limit behind the other period's upper half, and the top product bits
   logic unused;
-  assign unused = ^{other_i.upper, kick_limit_wide[KickW+1:KickW]};
+  assign unused = ^{other_i.limit_upper, kick_product_q[ProductW-1:ProductW-2]};
 
   `SW_ASSERT(TimeInRange_A, time_q >= NCO_TIME_MIN && time_q < TimeMax)
   `SW_ASSERT(OffsetsRise_A, &offsets_rise)

@@ -71,18 +71,27 @@ module sw_interp_period (
     end
   end
 
-  // Multiples and halves
+  // Most negative kick that keeps the next instant NCO_GAP_MIN behind a gap, which is
+  // taken as at most four samples
+  function automatic logic signed [NCO_KICK_SUM_W-1:0] limit_behind(logic [NCO_W-1:0] gap);
+    logic [NCO_W-1:0] bounded;
+    bounded = gap < NCO_W'(4 << NCO_FRAC_W) ? gap : NCO_W'(4 << NCO_FRAC_W);
+    return NCO_KICK_SUM_W'($signed({1'b0, NCO_GAP_MIN}) - $signed({1'b0, bounded}));
+  endfunction
+
+  // Multiples, halves and kick limits
   function automatic nco_period_t multiples_of(logic [NCO_W-1:0] period, logic clamped);
     nco_period_t result;
     logic [NCO_MULT_W-1:0] single;
     single = NCO_MULT_W'(period);
     result.clamped = clamped;
     result.half = period >> 1;
-    result.upper = period - (period >> 1);
     result.multiple[0] = single;
     result.multiple[1] = single << 1;
     result.multiple[2] = single + (single << 1);
     result.multiple[3] = single << 2;
+    result.limit_period = limit_behind(period);
+    result.limit_upper = limit_behind(period - (period >> 1));
     return result;
   endfunction
 

@@ -198,11 +198,13 @@ package sw_pkg;
     logic [NCO_W-1:0] period;
   } nco_cfg_t;
 
-  // Period pipeline output: multiples of T, its halves and the clamp flag
+  // Period pipeline output: multiples of T, its halves, the kick limits behind a gap of T
+  // or of its upper half, and the clamp flag
   typedef struct packed {
     logic clamped;
+    logic signed [NCO_KICK_SUM_W-1:0] limit_period;
+    logic signed [NCO_KICK_SUM_W-1:0] limit_upper;
     logic [NCO_W-1:0] half;
-    logic [NCO_W-1:0] upper;
     logic [LANES-1:0][NCO_MULT_W-1:0] multiple;
   } nco_period_t;
 

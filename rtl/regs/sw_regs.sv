@@ -54,7 +54,7 @@ module sw_regs
   localparam addr_t ADDR_MODE_CTRL = 16'h000C;
   localparam addr_t ADDR_MODE_STATUS = 16'h0010;
   localparam addr_t ADDR_STATUS = 16'h0014;
-  localparam addr_t ADDR_NCO_STEP = 16'h0018;
+  localparam addr_t ADDR_NCO_PERIOD = 16'h0018;
   localparam addr_t ADDR_FREQ = 16'h001C;
   localparam addr_t ADDR_IRQ_STATUS = 16'h0020;
   localparam addr_t ADDR_IRQ_ENABLE = 16'h0024;
@@ -198,7 +198,7 @@ module sw_regs
         global_rdata[5]   = status_q.nco_clamped;
         global_rdata[6]   = status_q.defect_active;
       end
-      ADDR_NCO_STEP[7:0]: global_rdata[NCO_W-1:0] = status_q.nco_step;
+      ADDR_NCO_PERIOD[7:0]: global_rdata[NCO_W-1:0] = status_q.nco_period;
       ADDR_FREQ[7:0]: global_rdata = word_t'(status_q.freq);
       ADDR_IRQ_STATUS[7:0]: begin
         global_read_only = 1'b0;

@@ -8,8 +8,7 @@ rtl/front_end/sw_fe_gain.sv
 rtl/front_end/sw_fe_decim.sv
 rtl/front_end/sw_fe_fir.sv
 rtl/front_end/sw_front_end.sv
-rtl/interp/sw_interp_recip_rom.sv
-rtl/interp/sw_interp_step.sv
+rtl/interp/sw_interp_period.sv
 rtl/interp/sw_interp_nco.sv
 rtl/interp/sw_interp_farrow.sv
 rtl/interp/sw_interp_compactor.sv

@@ -56,7 +56,7 @@ module sw_prml_top
   logic switch_ack;
   bit_word_t bit_word;
   bit_index_t nco_index;
-  logic [NCO_W-1:0] nco_step;
+  logic [NCO_W-1:0] nco_period;
   logic nco_clamp;
 
   decision_word_t decision_word;
@@ -148,7 +148,7 @@ module sw_prml_top
       .fe_switch_o  (fe_switch),
       .bit_word_o   (bit_word),
       .nco_index_o  (nco_index),
-      .step_o       (nco_step),
+      .period_o     (nco_period),
       .clamp_o      (nco_clamp)
   );
 
@@ -253,7 +253,7 @@ module sw_prml_top
     status.frame_locked = frame_locked;
     status.nco_clamped = nco_clamp;
     status.switch_in_flight = switch_req.valid;
-    status.nco_step = nco_step;
+    status.nco_period = nco_period;
     status.freq = loop_freq;
   end
 

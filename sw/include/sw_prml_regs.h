@@ -21,7 +21,7 @@
 #define SW_PRML_MODE_CTRL                                0x000Cu
 #define SW_PRML_MODE_STATUS                              0x0010u
 #define SW_PRML_STATUS                                   0x0014u
-#define SW_PRML_NCO_STEP                                 0x0018u
+#define SW_PRML_NCO_PERIOD                               0x0018u
 #define SW_PRML_FREQ                                     0x001Cu
 #define SW_PRML_IRQ_STATUS                               0x0020u
 #define SW_PRML_IRQ_ENABLE                               0x0024u
@@ -80,9 +80,9 @@
 #define SW_PRML_LOCK_HOLD                                3u
 #define SW_PRML_LOCK_HOLD_EXPIRED                        4u
 
-/* NCO_STEP and FREQ */
-#define SW_PRML_NCO_STEP_STEP_SHIFT                      0u
-#define SW_PRML_NCO_STEP_STEP_MASK                       0x00FFFFFFu
+/* NCO_PERIOD and FREQ */
+#define SW_PRML_NCO_PERIOD_PERIOD_SHIFT                  0u
+#define SW_PRML_NCO_PERIOD_PERIOD_MASK                   0x00FFFFFFu
 #define SW_PRML_FREQ_WIDTH                               21u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
@@ -111,7 +111,7 @@
 #define SW_PRML_MW_FE_CTRL                               0x000u
 #define SW_PRML_MW_FIR_COEF(k)                           (0x004u + (uint32_t)(k) * 4u)
 #define SW_PRML_FIR_TAPS                                 15u
-#define SW_PRML_MW_NCO_STEP                              0x040u
+#define SW_PRML_MW_NCO_PERIOD                            0x040u
 #define SW_PRML_MW_DETECT_CTRL                           0x048u
 #define SW_PRML_MW_PR_LEVELS                             0x04Cu
 #define SW_PRML_MW_TL_GAIN                               0x050u
@@ -145,8 +145,8 @@
 #define SW_PRML_MW_FIR_COEF_COEF_SHIFT                   0u
 #define SW_PRML_MW_FIR_COEF_COEF_MASK                    0x000003FFu
 
-#define SW_PRML_MW_NCO_STEP_STEP_SHIFT                   0u
-#define SW_PRML_MW_NCO_STEP_STEP_MASK                    0x00FFFFFFu
+#define SW_PRML_MW_NCO_PERIOD_PERIOD_SHIFT               0u
+#define SW_PRML_MW_NCO_PERIOD_PERIOD_MASK                0x00FFFFFFu
 
 #define SW_PRML_MW_DETECT_CTRL_TARGET_SHIFT              0u
 #define SW_PRML_MW_DETECT_CTRL_TARGET_MASK               0x00000001u

@@ -1,10 +1,10 @@
-# Phase range and one bit per input sample of the NCO, k-induction with depth 4
+# Time range, instant count against the index and the gap behind the next instant, k-induction
 [options]
 mode prove
 depth 4
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_interp_nco.sv nco_prop.sv --top nco_prop

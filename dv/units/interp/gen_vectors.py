@@ -490,7 +490,8 @@ class Scenario:
                 extra["freq"] = self.rng.randint(-freq[1], freq[1])
             if kick is not None and self.rng.random() < kick[0]:
                 extra["kick_valid"] = 1
-                extra["kick"] = self.rng.randint(-kick[1], kick[1])
+                low = kick[2] if len(kick) > 2 else -kick[1]
+                extra["kick"] = self.rng.randint(low, kick[1])
             self.clock(valid=valid, **extra)
 
     def kick_after_advance(self, clocks, period, size):
@@ -596,6 +597,9 @@ def build(name, seed_value):
         sc.run(400, period=8)
         sc.kick_after_advance(12000, 8, big)
         sc.run(3000, period=8, kick=(0.5, big))
+        for _ in range(20):
+            sc.run(40, period=8, kick=(0.9, big, big // 2))
+            sc.run(200, period=8, kick=(0.3, big))
         sc.cfg["act_period"] = PERIOD_MIN
         sc.clock(load_active=1)
         sc.kick_after_advance(2000, 1, big)
