@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import signal
 
-from .formats import FORMATS
+from .formats import find as find_format
 
 OVERSAMPLE = 16
 RUN_DECAY = 0.65
@@ -23,6 +23,8 @@ class Channel:
     bit_time: np.ndarray  # valid-sample position of every bit centre
     defect: np.ndarray  # bool per channel bit
     sampled_bits: int  # bits whose centre lies inside the sampled stream
+    switches: list = field(default_factory=list)  # (row, bit) of every rate or target change
+    timeline: object = None
     params: dict = field(default_factory=dict)
 
 
@@ -172,17 +174,21 @@ def optical_signal(fmt, nrz, rng, asymmetry, snr_db, defects, boost):
 
 
 class Timeline:
-    """Bit position of every valid ADC sample, with an optional rate change at one bit."""
+    """Bit position of every valid ADC sample, with rate changes at given bit edges.
 
-    def __init__(self, step, modulation, period_samples, phase, switch_bit=None, step_after=None):
-        self.step = step
+    A segment starts at a cell edge, as on a disc, so a new rate begins exactly at the
+    left edge of its first bit. Segment k covers bits from edges[k] on and moves steps[k]
+    bits per sample, and the modulation runs on in the sample count across segments."""
+
+    def __init__(self, step, modulation, period_samples, phase, edges=(), steps=()):
         self.modulation = modulation
         self.period = period_samples
-        self.phase = phase
-        self.switch_bit = switch_bit
-        self.step_after = step_after
-        if switch_bit is not None:
-            self.switch_sample = float(self._invert(np.array([float(switch_bit)]), self.step, phase, 0.0)[0])
+        self.edges = [float(phase)] + [float(edge) for edge in edges]
+        self.steps = [step] + list(steps)
+        self.starts = [0.0]
+        for k in range(1, len(self.edges)):
+            first = self._invert(np.array([self.edges[k]]), k - 1)[0]
+            self.starts.append(float(first))
 
     def _swing(self, j):
         return self.modulation * self.period / (2.0 * np.pi) * (1.0 - np.cos(2.0 * np.pi * j / self.period))
@@ -190,33 +196,50 @@ class Timeline:
     def _slope(self, j, step):
         return step * (1.0 + self.modulation * np.sin(2.0 * np.pi * j / self.period))
 
-    def positions(self, j):
-        x = self.phase + self.step * (j + self._swing(j))
-        if self.switch_bit is None:
-            return x
-        js = self.switch_sample
-        after = self.switch_bit + self.step_after * ((j - js) + self._swing(j) - self._swing(js))
-        return np.where(j < js, x, after)
+    def _in_segment(self, j, k):
+        first = self.starts[k]
+        return self.edges[k] + self.steps[k] * ((j - first) + self._swing(j) - self._swing(first))
 
-    def _invert(self, target, step, origin, first):
-        j = first + (target - origin) / step
+    def positions(self, j):
+        j = np.asarray(j, dtype=np.float64)
+        segment = np.searchsorted(np.array(self.starts), j, side="right") - 1
+        out = np.empty(j.shape)
+        for k in np.unique(segment):
+            pick = segment == k
+            out[pick] = self._in_segment(j[pick], int(k))
+        return out
+
+    def _invert(self, target, k):
+        j = self.starts[k] + (target - self.edges[k]) / self.steps[k]
         for _ in range(5):
-            if self.switch_bit is not None and step == self.step_after:
-                x = self.switch_bit + step * ((j - first) + self._swing(j) - self._swing(first))
-            else:
-                x = self.phase + step * (j + self._swing(j))
-            j = j - (x - target) / self._slope(j, step)
+            j = j - (self._in_segment(j, k) - target) / self._slope(j, self.steps[k])
         return j
 
-    def bit_centres(self, bits):
-        target = np.arange(bits, dtype=np.float64) + 0.5
-        if self.switch_bit is None:
-            return self._invert(target, self.step, self.phase, 0.0)
-        before = target < self.switch_bit
-        out = np.empty(bits)
-        out[before] = self._invert(target[before], self.step, self.phase, 0.0)
-        out[~before] = self._invert(target[~before], self.step_after, self.switch_bit, self.switch_sample)
+    def sample_of(self, positions):
+        """Sample position (valid samples from the first) of bit positions."""
+        positions = np.asarray(positions, dtype=np.float64)
+        segment = np.searchsorted(np.array(self.edges[1:]), positions, side="right")
+        out = np.empty(positions.shape)
+        for k in np.unique(segment):
+            pick = segment == k
+            out[pick] = self._invert(positions[pick], int(k))
         return out
+
+    def bit_centres(self, bits):
+        return self.sample_of(np.arange(bits, dtype=np.float64) + 0.5)
+
+    @property
+    def slowest(self):
+        return min(self.steps)
+
+
+def switch_list(switch):
+    """One (row, bit) pair or a list of them, in bit order."""
+    if switch is None:
+        return []
+    if isinstance(switch[0], str):
+        switch = [switch]
+    return sorted(((str(row), int(bit)) for row, bit in switch), key=lambda item: item[1])
 
 
 def generate(
@@ -240,36 +263,41 @@ def generate(
     switch=None,
     sync_run=0.0,
 ):
-    """switch = (row, bit): the stream changes to another row from that bit on, which
-    starts with that row's sync. sync_run is the share of CD and DVD syncs with an 11T
-    data run right before or after them."""
-    fmt = FORMATS[row]
+    """switch = (row, bit) or a list of them: the stream changes to that row at that bit,
+    which starts with the row's sync. The row may be the same one, for a switch of the
+    PR target alone. sync_run is the share of CD and DVD syncs with an 11T data run right
+    before or after them."""
+    fmt = find_format(row)
     rng = np.random.default_rng(seed)
     if lead_in is None:
         lead_in = int(rng.integers(fmt.run_min * 8, fmt.frame_len))
-    switch_bit = None
-    if switch is None:
+    switches = switch_list(switch)
+    segments = [(fmt, 0)] + [(find_format(name), bit) for name, bit in switches]
+    ends = [bit for _, bit in segments[1:]] + [bits]
+    if not switches:
         transitions, frame_start = framed_bits(fmt, rng, bits, lead_in, sync_run)
     else:
-        after, switch_bit = FORMATS[switch[0]], int(switch[1])
-        first, starts_first = framed_bits(fmt, rng, switch_bit, lead_in)
-        second, starts_second = framed_bits(after, rng, bits - switch_bit, 0)
-        transitions = np.concatenate([first, second])
-        frame_start = np.concatenate([starts_first, starts_second + switch_bit])
+        parts, starts = [], []
+        for (segment_fmt, first), end in zip(segments, ends):
+            part, part_starts = framed_bits(segment_fmt, rng, end - first, lead_in if first == 0 else 0)
+            parts.append(part)
+            starts.append(part_starts + first)
+        transitions = np.concatenate(parts)
+        frame_start = np.concatenate(starts)
     nrz = (np.cumsum(transitions) & 1).astype(np.uint8)
     boost = fmt.afe_boost if afe_boost is None else afe_boost
     wave = optical_signal(fmt, nrz, rng, asymmetry, snr_db, list(defects), boost)
-    if switch is not None:
-        boost_after = after.afe_boost if afe_boost is None else afe_boost
-        wave_after = optical_signal(after, nrz, rng, asymmetry, snr_db, list(defects), boost_after)
-        wave[switch_bit * OVERSAMPLE :] = wave_after[switch_bit * OVERSAMPLE :]
+    for (segment_fmt, first), end in zip(segments[1:], ends[1:]):
+        boost_after = segment_fmt.afe_boost if afe_boost is None else afe_boost
+        wave_after = optical_signal(segment_fmt, nrz, rng, asymmetry, snr_db, list(defects), boost_after)
+        wave[first * OVERSAMPLE : end * OVERSAMPLE] = wave_after[first * OVERSAMPLE : end * OVERSAMPLE]
 
     # Sample the grid at the ADC instants, four samples a word
     step = fmt.bits_per_adc_sample * (1.0 + freq_offset)
     period_samples = modulation_period / step
-    step_after = after.bits_per_adc_sample * (1.0 + freq_offset) if switch is not None else None
-    timeline = Timeline(step, modulation, period_samples, phase, switch_bit, step_after)
-    slowest = min(step, step_after) if switch is not None else step
+    later = [segment_fmt.bits_per_adc_sample * (1.0 + freq_offset) for segment_fmt, _ in segments[1:]]
+    timeline = Timeline(step, modulation, period_samples, phase, [bit for _, bit in segments[1:]], later)
+    slowest = timeline.slowest
     count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
     positions_end = timeline.positions(np.array([float(count)]))[0]
     while positions_end > bits - 2.0:
@@ -325,6 +353,8 @@ def generate(
         bit_time=bit_time,
         defect=defect,
         sampled_bits=int(np.searchsorted(bit_time, count - 2)),
+        switches=switches,
+        timeline=timeline,
         params=params,
     )
 

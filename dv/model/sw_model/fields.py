@@ -6,7 +6,7 @@ EQ_TAPS = 11
 
 MW_FE_CTRL = 0
 MW_FIR_COEF = 1
-MW_NCO_STEP = 16
+MW_NCO_PERIOD = 16
 MW_DETECT_CTRL = 18
 MW_PR_LEVELS = 19
 MW_TL_GAIN = 20
@@ -33,7 +33,7 @@ FIELDS = [
     ("fe", "gain", MW_FE_CTRL, 0, 8, False),
     ("fe", "offset", MW_FE_CTRL, 8, 8, True),
     ("fe", "decim", MW_FE_CTRL, 16, 2, False),
-    ("nco", "step", MW_NCO_STEP, 0, 24, False),
+    ("nco", "period", MW_NCO_PERIOD, 0, 24, False),
     ("detect", "target", MW_DETECT_CTRL, 0, 1, False),
     ("detect", "rll", MW_DETECT_CTRL, 1, 1, False),
     ("detect", "rll_enable", MW_DETECT_CTRL, 2, 1, False),

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 from . import regs
 
 ADC_RATE = 320e6
+PERIOD_FRACTION = 19
 DECIM_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
 
 
@@ -40,8 +41,13 @@ class Format:
         return self.r / self.decim
 
     @property
-    def step_word(self):
-        return round(self.r * (1 << 24))
+    def period(self):
+        """Nominal period T_nom in input samples per bit."""
+        return 1.0 / self.r
+
+    @property
+    def period_word(self):
+        return round(self.period * (1 << PERIOD_FRACTION))
 
     @property
     def sync_runs(self):
@@ -84,6 +90,12 @@ FORMATS = {
         Format("BD4", 264.0e6, 1, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
         Format("ARC", 300.0e6, 1, 0.93750, 1, 7, 1932, BD_SYNC, 1, "aba", ARC_CUTOFF, 1.5),
     ]
+}
+
+# CD 2x is no row of the rate table. A switch test takes it to DVD 1x at D = 8, a period
+# ratio of about 3.
+EXTRA_FORMATS = {
+    "CD2": Format("CD2", 8.6436e6, 8, 0.21609, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
 }
 
 FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
@@ -131,15 +143,19 @@ def timing_values(fmt):
     return values
 
 
+def find(row):
+    return FORMATS[row] if row in FORMATS else EXTRA_FORMATS[row]
+
+
 def values(row, **overrides):
     """Field values of a row's mode entry as {group: {field: value}}."""
-    fmt = FORMATS[row]
+    fmt = find(row)
     pattern, mask = sync_word(fmt)
     level_a, level_b = PR_LEVELS[fmt.target]
     fir = LOWPASS_FIR if fmt.step < 0.5 else IDENTITY_FIR
     result = {
         "fe": {"gain": 64, "offset": 0, "decim": DECIM_CODE[fmt.decim], "coef": fir},
-        "nco": {"step": fmt.step_word},
+        "nco": {"period": fmt.period_word},
         "detect": {
             "target": 1 if fmt.target == "abba" else 0,
             "rll": 1 if fmt.d == 2 else 0,

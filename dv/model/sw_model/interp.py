@@ -1,50 +1,29 @@
-"""NCO, parabolic interpolators and compactor."""
+"""NCO as a time accumulator, parabolic interpolators and compactor."""
 
 from bisect import bisect_right
 
 from .words import BitWord, SwitchTag
 
-NCO_STEP_MIN = 1048576
-NCO_STEP_MAX = 16525557
-ONE = 1 << 24
-HALF = 1 << 23
-STEP_DELAY = 7  # sample word in clock t uses r_nom and F of clock t - 7
+FRACTION = 19
+ONE = 1 << FRACTION
+FOUR = 4 << FRACTION
+NCO_PERIOD_MIN = 532273
+NCO_PERIOD_MAX = 8388608
+NCO_GAP_MIN = 262144
+NCO_TIME_MIN = -3 << FRACTION
+KICK_MIN = -(1 << 21)
+KICK_MAX = (1 << 21) - 1
+INDEX_MASK = 0xFFFF
+
+MULTIPLES_DELAY = 3  # the multiples register in clock c holds T of N and F of clock c - 3
 OUTPUT_CLOCKS = 5
 FE_LEAD_BITS = 32
 FE_SWITCH_CLOCKS = 2
-RESET_PAIR = (NCO_STEP_MIN, 1 << 20, False)
 NEVER = -(1 << 60)
 
-
-def recip_table():
-    return [((1 << 37) // ((1 << 23) + (1 << 14) * i + (1 << 13)) + 1) // 2 for i in range(512)]
-
-
-TABLE = recip_table()
-
-
-def reciprocal(r):
-    """floor(2^40 / r) by table, one Newton step and a remainder correction."""
-    shift = 24 - r.bit_length()
-    x = r << shift
-    y0 = TABLE[(x >> 14) & 511]
-    p = x * y0
-    e = ((1 << 37) - 1 - p) >> 13
-    y1 = (y0 * e) >> 10
-    q1 = (y1 >> (9 - shift)) + 1
-    rem = (1 << 40) - q1 * r
-    if rem < 0:
-        return q1 - 1
-    if rem >= r:
-        return q1 + 1
-    return q1
-
-
-def step_pair(r_nom, freq):
-    """(r, q, clamped) from the nominal step and the relative frequency."""
-    r_raw = r_nom + ((r_nom * freq) >> 24)
-    r = min(max(r_raw, NCO_STEP_MIN), NCO_STEP_MAX)
-    return r, reciprocal(r), r_raw != r
+# Targets and their sampling position in the cell (1 for half a bit)
+PR_ABA = 0
+PHI = {0: 1, 1: 0}
 
 
 def sat(value, width):
@@ -52,12 +31,23 @@ def sat(value, width):
     return low if value < low else high if value > high else value
 
 
+def period(nominal, freq):
+    """(T, clamped) of a pipeline from its nominal register and the frequency register."""
+    raw = nominal - ((nominal * freq) >> 24)
+    clamped = min(max(raw, NCO_PERIOD_MIN), NCO_PERIOD_MAX)
+    return clamped, clamped != raw
+
+
 def farrow(x0, x1, x2, x3, mu):
-    t = 1024 - mu
     a = x3 - x2 - x1 + x0
     b = -x3 + 3 * x2 - x1 - x0
-    u = t * a + (b << 10)
-    return sat(x1 + ((t * u + (1 << 20)) >> 21), 10)
+    u = mu * a + (b << 10)
+    return sat(x1 + ((mu * u + (1 << 20)) >> 21), 10)
+
+
+def signed16(value):
+    value &= INDEX_MASK
+    return value - 0x10000 if value & 0x8000 else value
 
 
 class History:
@@ -82,30 +72,33 @@ class Interp:
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
         self.events = []
+        self.corners = {}
         self.index_history = History(0)
-        self.release = NEVER
+        self.released = False
         self._reset(NEVER)
         if cfg is not None:
             self.load(0, cfg)
 
     def _reset(self, clock):
-        self.r_nom = History(0)
-        self.target = History(0)
+        self.release = clock
+        self.nominal = [History(0), History(0)]
         self.freq = History(0)
-        self.kicks = []  # (clock, kick) since the last word
-        self.kick_cleared = NEVER
-        self.last_word_clock = NEVER
-        self.phi = 0
+        self.role = History(0)  # R, the pipeline in use
+        self.target = History(PR_ABA)
+        self.loads = set()  # clocks of load_active and switch_now
+        self.kicks = []  # (clock, kick) not yet taken into S
+        self.kick_cleared = clock
+        self.t = 0
         self.index = 0
         self.index_history.set(clock + 1, 0)
-        self.armed = None  # (B, mode) of an armed switch
+        self.armed = None  # (B, mode, first and last armed clock)
         self.requests = []
         self.fe_switched = True
-        self.samples = [0, 0]  # x[-2], x[-1]
-        self.pending_bits = []  # bits of the newest word, interpolated when the next arrives
-        self.held = []  # compactor contents as (sample, tag lane flag, mode)
+        self.tag_carried = None
+        self.history = [0] * 8  # words w-1 and w of the samples
+        self.pending_bits = []  # lanes of the newest word, interpolated when the next arrives
+        self.held = []
         self.sent = 0
-        self.released = False
 
     # Controls
 
@@ -113,18 +106,20 @@ class Interp:
         self.pending_cfg = cfg
 
     def load(self, clock, cfg, restart=False):
-        # load_active comes in the first clock after a reset, which is clock 0 of the pipeline
         if not restart and not self.released:
             self.release = clock
-            self.released = True
-        self.r_nom.set(clock + 1, cfg.nco.step)
+        self.released = True
+        self.loads.add(clock)
+        self.nominal[self.role(clock)].set(clock + 1, cfg.nco.period)
         self.target.set(clock + 1, cfg.detect.target)
         if restart:
-            self.kicks = [(c, k) for c, k in self.kicks if c > clock]
             self.kick_cleared = clock
-            self.armed = None
+            self.tag_carried = None
+            if self.armed is not None:
+                self.armed = self.armed[:3] + (clock,)
 
     def soft_reset(self, clock):
+        self.released = False
         self._reset(clock)
 
     def nco_ctrl(self, clock, ctrl):
@@ -134,9 +129,14 @@ class Interp:
             self.kicks.append((clock, ctrl.kick))
 
     def switch_req(self, clock, request):
+        if self.armed is not None and self.armed[3] < clock:
+            self.armed = None
         if self.armed is None:
-            self.armed = (request.index, request.mode, clock + 1)
+            self.armed = (request.index, request.mode, clock + 1, 1 << 62)
             self.fe_switched = False
+            # The idle pipeline has followed the pending entry in every clock
+            other = 1 - self.role(clock)
+            self.nominal[other].set(clock - MULTIPLES_DELAY - 1, self.pending_cfg.nco.period)
             self.events.append((clock + 1, "switch_ack", 1))
         else:
             self.requests.append((clock, request))
@@ -148,74 +148,133 @@ class Interp:
         events, self.events = self.events, []
         return events
 
-    # Data
+    def _count(self, name):
+        self.corners[name] = self.corners.get(name, 0) + 1
+
+    # Period pipelines
+
+    def multiples(self, pipeline, clock):
+        """(T, clamped) in the multiples register of a pipeline in this clock."""
+        if clock - self.release < 2:
+            return NCO_PERIOD_MIN, False
+        source = clock - MULTIPLES_DELAY
+        nominal = self.nominal[pipeline](source) if source > self.release else 0
+        freq = self.freq(source) if source > self.release else 0
+        return period(nominal, freq)
+
+    def _armed_at(self, clock):
+        return self.armed is not None and self.armed[2] <= clock <= self.armed[3]
+
+    def _delta(self, clock, t_use, t_other):
+        pending = self.pending_cfg.detect.target
+        return (t_other >> 1 if PHI[pending] else 0) - (t_use >> 1 if PHI[self.target(clock)] else 0)
+
+    def _limit(self, clock):
+        """L, the most negative kick a word may apply, from the state of this clock."""
+        role = self.role(clock)
+        t_use, _ = self.multiples(role, clock)
+        gap = min(t_use, FOUR)
+        if self._armed_at(clock):
+            t_other, _ = self.multiples(1 - role, clock)
+            gap = min(gap, t_other, t_use + self._delta(clock, t_use, t_other))
+        return NCO_GAP_MIN - gap
+
+    def _operands(self, clock):
+        """O_1 to O_4 and the clamp flag that the operand register loads in this clock."""
+        role = self.role(clock + 1)
+        t_use, clamp_use = self.multiples(role, clock)
+        plain = ([t_use * j for j in range(1, 5)], clamp_use, None)
+        if clock in self.loads or not self._armed_at(clock):
+            return plain
+        distance = signed16(self.armed[0] - self.index_history(clock + 1))
+        if not 1 <= distance <= 4:
+            return plain
+        t_other, clamp_other = self.multiples(1 - role, clock)
+        delta = self._delta(clock, t_use, t_other)
+        offsets = [t_use * j if j < distance else t_use * distance + delta + t_other * (j - distance)
+                   for j in range(1, 5)]
+        return offsets, clamp_use or clamp_other, t_use + delta
 
     def _kick(self, clock):
+        """D of a word in this clock. S is empty after every word, and a switch_now or
+        reset empties Q and S at the end of its clock."""
         total = 0
-        for when, kick in self.kicks:
-            if self.last_word_clock <= when < clock and when > self.kick_cleared:
-                total = sat(total + kick, 25)
-        self.kicks = [(c, k) for c, k in self.kicks if c >= clock]
-        return total
+        for when, kick in sorted(self.kicks):
+            cleared = when <= self.kick_cleared < clock
+            if when + 2 <= clock and not cleared:
+                t_use, _ = self.multiples(self.role(when), when)
+                total = sat(total - ((kick * t_use) >> 24), 22)
+        self.kicks = [(c, k) for c, k in self.kicks if c + 2 > clock and c > self.kick_cleared]
+        limit = self._limit(clock - 1)
+        if limit > total:
+            self._count("kick_limited")
+        return max(total, limit)
+
+    # Data
 
     def push(self, clock, word):
         """A valid sample word presented in this clock. Returns [(clock, BitWord)]."""
-        # The pipeline shows its reset pair, unclamped, until clock 6 after the release
-        if clock - STEP_DELAY < self.release:
-            r, q, clamped = RESET_PAIR
-        else:
-            r, q, clamped = step_pair(self.r_nom(clock - STEP_DELAY), self.freq(clock - STEP_DELAY))
-        kick = self._kick(clock)
-        self.last_word_clock = clock
-        r0 = min(max(r + kick, 0), NCO_STEP_MAX)
-        clamped = clamped or r0 != r + kick
-        armed = self.armed if self.armed is not None and self.armed[2] <= clock else None
-
+        offsets, clamped, junction = self._operands(clock - 1)
+        applied = self._kick(clock)
         out = self._interpolate(clock, word.sample)
 
-        bits = []
-        p = self.phi
-        index = self.index
-        for lane in range(4):
-            s = p + (r0 if lane == 0 else r)
-            if s < ONE:
-                p = s
-                continue
-            res = s - ONE
-            tag = None
-            p = res
-            q_bit = q
-            if armed is not None:
-                boundary, mode, _ = armed
-                pending = self.pending_cfg
-                if index == (boundary - 1) & 0xFFFF and pending.detect.target != self.target(clock):
-                    if pending.detect.target == 1:
-                        p = min(res + HALF, ONE - 1)
-                    else:
-                        p = res - HALF
-                if index == boundary:
-                    new_step = min(max(pending.nco.step, NCO_STEP_MIN), NCO_STEP_MAX)
-                    old_step = min(max(self.r_nom(clock - STEP_DELAY), NCO_STEP_MIN), NCO_STEP_MAX)
-                    g = (new_step * reciprocal(old_step)) >> 28
-                    p = min((res >> 12) * g, ONE - 1)
-                    r, q, _ = step_pair(pending.nco.step, self.freq(clock - STEP_DELAY))
-                    tag = mode
-                    self.r_nom.set(clock - STEP_DELAY, pending.nco.step)
-                    self.target.set(clock + 1, pending.detect.target)
-                    self.armed = armed = None
-                    self._take_request(clock + 1)
-            mu = min((res * q_bit) >> 30, 1023)
-            bits.append((lane, mu, tag))
-            index = (index + 1) & 0xFFFF
-        self.phi = p
-        self.index = index
-        self.index_history.set(clock + 1, index)
-        self.pending_bits = bits
+        t = self.t
+        candidates = [t] + [t + offset for offset in offsets]
+        taken = 0
+        while taken < 4 and candidates[taken] < FOUR:
+            taken += 1
+        lanes = []
+        for lane in range(taken):
+            when = candidates[lane]
+            lanes.append([when >> FRACTION, (when & (ONE - 1)) >> 9, None])
+
+        # A bit B carried as a fifth instant or past the word is lane 0 of the next word
+        if self.tag_carried is not None and taken:
+            lanes[0][2] = self.tag_carried
+            self.tag_carried = None
+
+        # Bit B and the end of the switch
+        if self._armed_at(clock) and clock not in self.loads:
+            boundary, mode = self.armed[:2]
+            distance = signed16(boundary - self.index)
+            if distance <= taken:
+                if 0 <= distance < taken:
+                    lanes[distance][2] = mode
+                else:
+                    self.tag_carried = mode
+                    self._count("boundary_carried")
+                if junction is not None and junction < ONE:
+                    self._count("junction_below_one_sample")
+                self.role.set(clock + 1, 1 - self.role(clock))
+                self.target.set(clock + 1, self.pending_cfg.detect.target)
+                self._count("switch")
+                self.armed = None
+                self._take_request(clock + 1)
+        if self.armed is not None and self.armed[3] <= clock:
+            self.armed = None
+
+        # Advance
+        advance = candidates[taken] - FOUR
+        following = advance + applied
+        if applied < 0 and advance >= 0 > following:
+            self._count("kick_behind_word")
+        if taken == 4 and candidates[4] < FOUR:
+            self._count("fifth_instant")
+        if any(lane[0] < 0 for lane in lanes):
+            self._count("instant_in_history")
+        if any(a[0] == b[0] for a, b in zip(lanes, lanes[1:])):
+            self._count("two_in_one_interval")
+        if following < NCO_TIME_MIN:
+            self._count("time_clamped")
+        self.t = max(following, NCO_TIME_MIN)
+        self.index = (self.index + taken) & INDEX_MASK
+        self.index_history.set(clock + 1, self.index)
+        self.pending_bits = lanes
 
         if clamped:
             self.events.append((clock + 1, "clamp", 1))
-        if self.armed is not None and not self.fe_switched and self.armed[2] <= clock:
-            lead = (index - (self.armed[0] - FE_LEAD_BITS)) & 0xFFFF
+        if self.armed is not None and not self.fe_switched and self._armed_at(clock):
+            lead = (self.index - (self.armed[0] - FE_LEAD_BITS)) & INDEX_MASK
             if lead < 0x8000:
                 self.fe_switched = True
                 self.events.append((clock + FE_SWITCH_CLOCKS, "fe_switch", 1))
@@ -227,16 +286,14 @@ class Interp:
             self.switch_req(max(when, clock), request)
 
     def _interpolate(self, clock, samples):
-        """Bits of the previous word, now that its next sample is known."""
-        x = self.samples
-        base = len(x) - 4  # x[m] of lane 0 of the previous word
-        x.extend(int(v) for v in samples)
-        for lane, mu, tag in self.pending_bits:
-            m = base + lane
-            value = farrow(x[m - 2], x[m - 1], x[m], x[m + 1], mu)
+        """Lanes of the previous word, now that lanes 0 and 1 of this word are known."""
+        x = self.history + [int(v) for v in samples]
+        for n, mu, tag in self.pending_bits:
+            base = 4 + n  # x[n] of the previous word
+            value = farrow(x[base - 1], x[base], x[base + 1], x[base + 2], mu)
             self.held.append((value, tag))
         self.pending_bits = []
-        del x[:-6]
+        self.history = x[4:]
 
         out = []
         while len(self.held) >= 4:
@@ -248,7 +305,7 @@ class Interp:
             out.append(
                 (
                     clock + OUTPUT_CLOCKS,
-                    BitWord(1, self.sent & 0xFFFF, tuple(v for v, _ in group), 0, tag),
+                    BitWord(1, self.sent & INDEX_MASK, tuple(v for v, _ in group), 0, tag),
                 )
             )
             self.sent += 4

@@ -125,7 +125,7 @@ GLOBALS = {
     "MODE_CTRL": 0x00C,
     "MODE_STATUS": 0x010,
     "STATUS": 0x014,
-    "NCO_STEP": 0x018,
+    "NCO_PERIOD": 0x018,
     "FREQ": 0x01C,
     "IRQ_STATUS": 0x020,
     "IRQ_ENABLE": 0x024,
@@ -197,7 +197,7 @@ class RegisterFile:
         self.counters = {name: 0 for name, _, _ in COUNTERS}
         self.snapshots = {"CNT_ADC_CLIP": 0, "CNT_RLL_CORR": 0}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
-                       "switch_in_flight": 0, "defect_active": 0, "nco_step": 0, "freq": 0}
+                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0, "freq": 0}
         self.load_active = True
         self.switch_now = False
         self.active_pending = None
@@ -228,8 +228,8 @@ class RegisterFile:
             s = self.status
             return (s["lock_state"] & 7 | s["frame_locked"] << 4 | s["nco_clamped"] << 5
                     | s["defect_active"] << 6)
-        if name == "NCO_STEP":
-            return self.status["nco_step"] & 0xFF_FFFF
+        if name == "NCO_PERIOD":
+            return self.status["nco_period"] & 0xFF_FFFF
         if name == "FREQ":
             return F.sign(self.status["freq"], 21) & 0xFFFF_FFFF
         if name == "IRQ_STATUS":

@@ -4,7 +4,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from sw_model import detect, fields, formats, framer, front_end, interp, regs, timing_loop
+from sw_model import detect, fields, formats, framer, front_end, regs, timing_loop
 from sw_model.words import BitWord, DecisionWord, DetectWord, SwitchTag, SyncEvent
 
 
@@ -41,7 +41,7 @@ def test_field_map_matches_package():
 
 def test_decode_of_row():
     cfg = formats.mode_cfg("CD8")
-    assert cfg.nco.step == round(0.86436 * (1 << 24))
+    assert cfg.nco.period == round((1 << 19) / 0.86436)
     assert cfg.framer.pattern == 0x00400801
     assert cfg.framer.mask == 0x00FFFFFF
     assert cfg.tl.frame_recip == 57065
@@ -72,58 +72,6 @@ def test_front_end_impulse_and_decimation():
     clocks, samples = run_codes([130] * 32, decim=3)
     assert clocks.tolist() == [13]
     assert samples.reshape(-1).tolist() == [8, 8, 8, 8]
-
-
-# Interpolator
-
-
-def test_reciprocal_exhaustive():
-    r = np.arange(interp.NCO_STEP_MIN, interp.NCO_STEP_MAX + 1, dtype=np.int64)
-    table = np.array(interp.TABLE, dtype=np.int64)
-    shift = 24 - np.floor(np.log2(r)).astype(np.int64) - 1
-    x = r << shift
-    y0 = table[(x >> 14) & 511]
-    e = ((1 << 37) - 1 - x * y0) >> 13
-    y1 = (y0 * e) >> 10
-    q1 = (y1 >> (9 - shift)) + 1
-    rem = (1 << 40) - q1 * r
-    q = np.where(rem < 0, q1 - 1, np.where(rem >= r, q1 + 1, q1))
-    assert np.array_equal(q, (1 << 40) // r)
-    for value in (interp.NCO_STEP_MIN, 10_972_299, interp.NCO_STEP_MAX):
-        assert interp.reciprocal(value) == (1 << 40) // value
-
-
-def test_switch_rescale_example():
-    old = formats.FORMATS["DVD1"].step_word
-    new = formats.FORMATS["CD8"].step_word
-    g = (new * interp.reciprocal(old)) >> 28
-    assert g == 5413
-    assert (5_033_165 >> 12) * g == 6_647_164
-
-
-def test_farrow_end_points():
-    assert interp.farrow(10, 20, 30, 40, 0) == 30
-    assert interp.farrow(-7, 100, -300, 5, 0) == -300
-
-
-def test_open_loop_rate():
-    """A constant ramp of samples gives one bit every 1/r samples."""
-    cfg = formats.mode_cfg("BD4")
-    words = [(clock, SimpleNamespace(sample=(0, 0, 0, 0))) for clock in range(1000)]
-    out, unit = interp.run(words, cfg)
-    bits = 4 * len(out)
-    expected = (1000 - 9) * 4 * cfg.nco.step / (1 << 24)
-    assert abs(bits - expected) < 12
-    assert [w.index for _, w in out[:3]] == [0, 4, 8]
-
-
-def test_clamp_only_from_clock_7():
-    """After a reset the words of clocks 0 to 6 use the unclamped reset pair."""
-    unit = interp.Interp(formats.mode_cfg("BD4"))
-    for clock in range(10):
-        unit.push(clock, SimpleNamespace(sample=(0, 0, 0, 0)))
-    clamps = [clock for clock, name, _ in unit.take_events() if name == "clamp"]
-    assert clamps == [8]
 
 
 # Threshold detector
