@@ -8,7 +8,7 @@ from pathlib import Path
 
 import numpy as np
 
-from sw_model import channel, damage, formats, regs, top
+from sw_model import channel, damage, formats, framer, regs, top
 
 OTHER_ROW = {"CD8": "DVD1", "CD24": "DVD4", "DVD1": "CD8", "DVD4": "CD24", "DVD8": "BD4",
              "BD1": "BD1", "BD2": "DVD4", "BD4": "ARC", "ARC": "BD4", "CD1": "CD1"}
@@ -16,6 +16,18 @@ SAME_TARGET = {"DVD4": "CD24", "CD24": "DVD4", "BD4": "ARC", "ARC": "BD4", "CD8"
                "DVD1": "CD8", "DVD8": "DVD8", "BD1": "BD1", "BD2": "BD2", "CD1": "CD1"}
 NCO_LATENCY_CLOCKS = 14
 SWITCH_LEAD = 450
+LATE_ARM_BITS = 40
+
+# NCO scenarios: the row switched to and the target of each entry (None keeps the row's)
+NCO_SWITCH = {
+    "switch_ratio": ("DVD1", None),
+    "switch_round_trip": ("ARC", 1),
+    "switch_late_arm": ("CD24", None),
+    "switch_reset_after": ("CD8", None),
+    "switch_reset_before": ("CD8", None),
+}
+SWITCH_TARGETS = {"silent_errors": 0, "slips": 0, "misframed": 0, "lost_bits": 0,
+                  "duplicated_bits": 0}
 
 
 def bit_clock(chan, bit):
@@ -28,6 +40,90 @@ def bit_clock(chan, bit):
 def frame_after(chan, bit):
     starts = chan.frame_start[chan.frame_start >= bit]
     return int(starts[0])
+
+
+def target_fields(target):
+    """Overrides that give an entry the other PR target with that target's levels."""
+    if target is None:
+        return {}
+    level_a, level_b = formats.PR_LEVELS["abba" if target else "aba"]
+    return {"detect__target": target, "detect__level_a": level_a, "detect__level_b": level_b}
+
+
+def nco_switch(name, row, seed, bits, chan, config, spec):
+    """Frame-boundary switches of the NCO cases. The stream changes row at each frame
+    start B that the framer must pick, at the cell edge."""
+    other = spec["other"]
+    first = frame_after(chan, bits // 2 if name != "switch_round_trip" else bits // 3)
+    if name == "switch_round_trip":
+        back = first + 2 * formats.find(row).frame_len
+        switches = [(other, first), (row, back)]
+        arms = [(first, 0x101), (back, 0x100)]
+    elif name == "switch_late_arm":
+        # Armed with the ADC at LATE_ARM_BITS before a frame start, the framer must skip it
+        switches = [(other, first + formats.find(row).frame_len)]
+        arms = None
+        config.timed.append((bit_clock(chan, first - LATE_ARM_BITS), "MODE_CTRL", 0x101))
+    else:
+        switches = [(other, first)]
+        arms = [(first, 0x101)]
+    chan = channel.generate(row, bits, seed, switch=switches, **spec["channel"])
+    for boundary, value in arms or []:
+        config.timed.append((bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS, "MODE_CTRL", value))
+    spec["switches"] = switches
+    spec["corner_targets"] = {"switch": len(switches)}
+    if name == "switch_round_trip":
+        spec["corner_targets"]["junction_below_one_sample"] = 1
+    if name == "switch_late_arm":
+        spec["corner_targets"]["first_boundary_skipped"] = 1
+    return chan
+
+
+def switch_reset(name, row, seed, bits, chan, config, spec):
+    """A soft reset after the front end passed bit B and before the switch completed, or
+    after the NCO took the request and before the front end passed B. A first model run
+    gives the clocks of the switch."""
+    boundary = frame_after(chan, bits // 2)
+    arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS
+    trial = channel.generate(row, bits, seed, switch=(spec["other"], boundary), **spec["channel"])
+    probe = regs.Config(tables=[list(t) for t in config.tables], regs=list(config.regs),
+                        timed=list(config.timed) + [(arm, "MODE_CTRL", 0x101)])
+    model = top.Top(probe.lines())
+    model.run(trial.valid, trial.adc)
+    events = {name_: clock for clock, name_, _ in model.trace.events if name_ in ("switch_ack", "fe_switch", "switch_done")}
+    if name == "switch_reset_after":
+        rise = (events["fe_switch"] + events["switch_done"]) // 2
+        switches = [(spec["other"], boundary)]
+        chan = trial
+    else:
+        rise = (events["switch_ack"] + events["fe_switch"]) // 2
+        switches = []
+    # The write's setup phase is two clocks before DP_RESET rises
+    config.timed += [(arm, "MODE_CTRL", 0x101), (rise - 2, "CTRL", 1), (rise + 62, "CTRL", 0)]
+    spec["switches"] = switches
+    spec["reset_window"] = {key: events[key] for key in ("switch_ack", "fe_switch", "switch_done")}
+    spec["reset_window"]["reset"] = rise
+    after = int(np.searchsorted(chan.frame_start, boundary))
+    spec["targets"] = {"silent_errors": 0, "misframed": 0,
+                       "lock_bits": int(chan.frame_start[min(after + 3, chan.frame_start.size - 1)])}
+    spec["corner_targets"] = {}
+    return chan
+
+
+def corners_of(model, spec):
+    """Corner counts of the NCO and of the switch requests in one model run. A request
+    whose B lies a frame beyond a frame start that was within SWITCH_LEAD_BITS of the NCO
+    either way shows that the framer skipped that start for lack of lead."""
+    corners = dict(model.interp.corners)
+    frame_len = formats.find(spec["row"]).frame_len
+    lead = framer.SWITCH_LEAD_BITS
+    for clock, name, request in model.trace.events:
+        if name != "switch_req":
+            continue
+        passed = (request.index - frame_len - model.interp.nco_index(clock) + lead) & 0xFFFF
+        if passed < 2 * lead:
+            corners["first_boundary_skipped"] = corners.get("first_boundary_skipped", 0) + 1
+    return corners
 
 
 def scenario(name, row, rng, bits):
@@ -69,12 +165,25 @@ def scenario(name, row, rng, bits):
     elif name in ("soft_reset", "switch_frame", "switch_target", "switch_command", "switch_soft_reset"):
         ch.update(freq_offset=0.004, snr_db=30.0)
         spec["other"] = OTHER_ROW[row] if name != "switch_frame" else SAME_TARGET[row]
+    elif name == "kick":
+        # Kicks come at a fixed latency after the bits that caused them, so bubbles are needed
+        # to land some of them right after a word advance
+        ch.update(freq_offset=0.01, modulation=0.005, modulation_period=20_000, snr_db=26.0,
+                  valid_gaps=0.3)
+        spec["targets"] = {"silent_errors": 0, "slips": 0}
+        spec["corner_targets"] = {"kick_behind_word": 1}
+    elif name in NCO_SWITCH:
+        ch.update(freq_offset=0.004, snr_db=30.0)
+        spec["other"] = NCO_SWITCH[name][0]
+        spec["targets"] = dict(SWITCH_TARGETS)
+        spec["corner_targets"] = {"switch": 1}
     elif name in damage.KINDS:
         ch.update(freq_offset=0.004, snr_db=30.0)
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
-    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout"):
+    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "kick") and \
+            name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -88,7 +197,8 @@ def build(name, row, seed, bits):
     config.tables[0] = formats.mode_words(row)
     other = spec["other"]
     if other is not None:
-        config.tables[1] = formats.mode_words(other)
+        target = NCO_SWITCH.get(name, (None, None))[1]
+        config.tables[1] = formats.mode_words(other, **target_fields(target))
     config.regs.append(("IRQ_ENABLE", 0x3FFF))
 
     # A first pass without a switch gives the clocks of the stream
@@ -114,6 +224,10 @@ def build(name, row, seed, bits):
     elif name in damage.KINDS:
         chan = damage.generate(name, row, bits, seed, middle, **spec["channel"])
         spec["targets"] = damage.TARGETS[name]
+    elif name in ("switch_ratio", "switch_round_trip", "switch_late_arm"):
+        chan = nco_switch(name, row, seed, bits, chan, config, spec)
+    elif name in ("switch_reset_after", "switch_reset_before"):
+        chan = switch_reset(name, row, seed, bits, chan, config, spec)
 
     ready = None
     if spec["ready"] == "stalls":
@@ -154,12 +268,16 @@ def main():
         "channel": chan.params,
         **{key: spec[key] for key in ("row", "targets") if key in spec},
         "switch_bit": spec.get("switch_bit"),
+        **{key: spec[key] for key in ("switches", "corner_targets", "reset_window") if key in spec},
     }
     (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
 
     if not args.no_expect:
-        _, words = top.run_case(out)
+        model, words = top.run_case(out)
         print(f"{out}: {chan.valid.size} clocks, {len(words)} beats")
+        if "corner_targets" in spec:
+            info["corners"] = corners_of(model, spec)
+            (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
     return 0
 
 

@@ -228,10 +228,6 @@ class Timeline:
     def bit_centres(self, bits):
         return self.sample_of(np.arange(bits, dtype=np.float64) + 0.5)
 
-    @property
-    def slowest(self):
-        return min(self.steps)
-
 
 def switch_list(switch):
     """One (row, bit) pair or a list of them, in bit order."""
@@ -297,11 +293,11 @@ def generate(
     period_samples = modulation_period / step
     later = [segment_fmt.bits_per_adc_sample * (1.0 + freq_offset) for segment_fmt, _ in segments[1:]]
     timeline = Timeline(step, modulation, period_samples, phase, [bit for _, bit in segments[1:]], later)
-    slowest = timeline.slowest
+    slowest, fastest = min(timeline.steps), max(timeline.steps)
     count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
     positions_end = timeline.positions(np.array([float(count)]))[0]
     while positions_end > bits - 2.0:
-        count -= 4 * max(1, int((positions_end - bits + 2.0) / (4 * slowest)))
+        count -= 4 * max(1, int((positions_end - bits + 2.0) / (4 * fastest)))
         positions_end = timeline.positions(np.array([float(count)]))[0]
     codes = np.empty(count, dtype=np.uint8)
     grid_x = (np.arange(wave.size) + 0.5) / OVERSAMPLE

@@ -103,8 +103,12 @@ FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
 # Rows whose lock and slip targets CI measures
 CI_ROWS = ("CD8", "DVD8", "BD1", "ARC")
 
+# The low-pass delays the stream by one sample more than the identity, so a frame-boundary
+# switch between the two moves every bit after B by a sample. Only CD1 takes it, and no
+# switch test leaves CD1.
 IDENTITY_FIR = [256] + [0] * 14
 LOWPASS_FIR = [64, 128, 64] + [0] * 12
+LOWPASS_BELOW = 0.15
 
 # PR levels in sample LSBs (level_a, level_b) for a peak of about 400
 PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
@@ -152,7 +156,7 @@ def values(row, **overrides):
     fmt = find(row)
     pattern, mask = sync_word(fmt)
     level_a, level_b = PR_LEVELS[fmt.target]
-    fir = LOWPASS_FIR if fmt.step < 0.5 else IDENTITY_FIR
+    fir = LOWPASS_FIR if fmt.r < LOWPASS_BELOW else IDENTITY_FIR
     result = {
         "fe": {"gain": 64, "offset": 0, "decim": DECIM_CODE[fmt.decim], "coef": fir},
         "nco": {"period": fmt.period_word},
