@@ -71,17 +71,18 @@ class History:
 class Interp:
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
+        self.pending_new = cfg
         self.events = []
         self.corners = {}
         self.index_history = History(0)
-        self.released = False
         self._reset(NEVER)
         if cfg is not None:
             self.load(0, cfg)
 
     def _reset(self, clock):
-        self.release = clock
+        self.release = None  # clock 0, the first clock that reaches the unit after a reset
         self.nominal = [History(0), History(0)]
+        self.pending_period = History(0)  # N of the idle pipeline, which follows the pending entry
         self.freq = History(0)
         self.role = History(0)  # R, the pipeline in use
         self.target = History(PR_ABA)
@@ -104,11 +105,19 @@ class Interp:
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
+        self.pending_new = cfg
+
+    def _mark(self, clock):
+        """Every call that carries a clock. set_pending carries none, so the pending period
+        is taken as written in the clock of the next call."""
+        if self.release is None:
+            self.release = clock
+        if self.pending_new is not None:
+            self.pending_period.set(clock + 1, self.pending_new.nco.period)
+            self.pending_new = None
 
     def load(self, clock, cfg, restart=False):
-        if not restart and not self.released:
-            self.release = clock
-        self.released = True
+        self._mark(clock)
         self.loads.add(clock)
         self.nominal[self.role(clock)].set(clock + 1, cfg.nco.period)
         self.target.set(clock + 1, cfg.detect.target)
@@ -119,24 +128,22 @@ class Interp:
                 self.armed = self.armed[:3] + (clock,)
 
     def soft_reset(self, clock):
-        self.released = False
         self._reset(clock)
 
     def nco_ctrl(self, clock, ctrl):
+        self._mark(clock)
         if ctrl.freq_valid:
             self.freq.set(clock + 1, ctrl.freq)
         if ctrl.kick_valid and ctrl.kick:
             self.kicks.append((clock, ctrl.kick))
 
     def switch_req(self, clock, request):
+        self._mark(clock)
         if self.armed is not None and self.armed[3] < clock:
             self.armed = None
         if self.armed is None:
             self.armed = (request.index, request.mode, clock + 1, 1 << 62)
             self.fe_switched = False
-            # The idle pipeline has followed the pending entry in every clock
-            other = 1 - self.role(clock)
-            self.nominal[other].set(clock - MULTIPLES_DELAY - 1, self.pending_cfg.nco.period)
             self.events.append((clock + 1, "switch_ack", 1))
         else:
             self.requests.append((clock, request))
@@ -153,14 +160,26 @@ class Interp:
 
     # Period pipelines
 
+    def _nominal(self, pipeline, clock):
+        """N of a pipeline in this clock. The idle one loads the pending period every clock."""
+        if clock <= self.release:
+            return 0
+        if self.role(clock - 1) != pipeline:
+            return self.pending_period(clock)
+        return self.nominal[pipeline](clock)
+
     def multiples(self, pipeline, clock):
         """(T, clamped) in the multiples register of a pipeline in this clock."""
-        if clock - self.release < 2:
+        if self.release is None or clock - self.release < 2:
             return NCO_PERIOD_MIN, False
         source = clock - MULTIPLES_DELAY
-        nominal = self.nominal[pipeline](source) if source > self.release else 0
+        nominal = self._nominal(pipeline, source)
         freq = self.freq(source) if source > self.release else 0
         return period(nominal, freq)
+
+    def period(self, clock):
+        """period_o in this clock, T of the pipeline in use one clock before its multiples."""
+        return self.multiples(self.role(clock), clock + 1)[0]
 
     def _armed_at(self, clock):
         return self.armed is not None and self.armed[2] <= clock <= self.armed[3]
@@ -214,6 +233,7 @@ class Interp:
 
     def push(self, clock, word):
         """A valid sample word presented in this clock. Returns [(clock, BitWord)]."""
+        self._mark(clock)
         offsets, clamped, junction = self._operands(clock - 1)
         applied = self._kick(clock)
         out = self._interpolate(clock, word.sample)
@@ -245,7 +265,9 @@ class Interp:
                     self._count("boundary_carried")
                 if junction is not None and junction < ONE:
                     self._count("junction_below_one_sample")
-                self.role.set(clock + 1, 1 - self.role(clock))
+                new = 1 - self.role(clock)
+                self.nominal[new].set(clock + 1, self.pending_period(clock + 1))
+                self.role.set(clock + 1, new)
                 self.target.set(clock + 1, self.pending_cfg.detect.target)
                 self._count("switch")
                 self.armed = None
