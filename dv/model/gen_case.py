@@ -106,7 +106,8 @@ def switch_reset(name, row, seed, bits, chan, config, spec):
     after = int(np.searchsorted(chan.frame_start, boundary))
     spec["targets"] = {"silent_errors": 0, "misframed": 0,
                        "lock_bits": int(chan.frame_start[min(after + 3, chan.frame_start.size - 1)])}
-    spec["corner_targets"] = {}
+    spec["corner_targets"] = {"reset_after_front_end_passed_b" if name == "switch_reset_after"
+                              else "reset_before_front_end_passed_b": 1}
     return chan
 
 
@@ -123,6 +124,15 @@ def corners_of(model, spec):
         passed = (request.index - frame_len - model.interp.nco_index(clock) + lead) & 0xFFFF
         if passed < 2 * lead:
             corners["first_boundary_skipped"] = corners.get("first_boundary_skipped", 0) + 1
+
+    # Where the soft reset fell against the switch, from this run's own events
+    if "reset_window" in spec:
+        reset = spec["reset_window"]["reset"]
+        seen = {name for clock, name, _ in model.trace.events if clock < reset}
+        if "fe_switch" in seen and "switch_done" not in seen:
+            corners["reset_after_front_end_passed_b"] = 1
+        elif "switch_ack" in seen and "fe_switch" not in seen:
+            corners["reset_before_front_end_passed_b"] = 1
     return corners
 
 

@@ -116,6 +116,27 @@ test-top_reset_traffic: top-tb
 $(foreach seed,21 22 23, \
   $(eval $(call top_stream_test,top_random_$(seed),random,random,$(seed),12000,+seed=$(seed))))
 
+# NCO cases: a kick that puts the next instant behind a word's advance, and frame-boundary
+# switches checked against the transmitted stream for lost or duplicated bits
+TOP_CHECK := PYTHONPATH=dv/model $(PYTHON) dv/model/check_case.py
+
+define top_nco_test
+UNIT_TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): top-tb
+	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +seed=$(4) +max_clocks=4000000
+	$$(TOP_CHECK) $$(TOP_CASES)/$(1)
+endef
+
+$(eval $(call top_nco_test,top_kick_behind_ARC,ARC,kick,31,20000))
+$(eval $(call top_nco_test,top_kick_behind_CD1,CD1,kick,32,12000))
+$(eval $(call top_nco_test,top_switch_ratio,CD2,switch_ratio,36,30000))
+$(eval $(call top_nco_test,top_switch_round_trip,ARC,switch_round_trip,34,20000))
+$(eval $(call top_nco_test,top_switch_late_arm,DVD4,switch_late_arm,35,30000))
+$(eval $(call top_nco_test,top_switch_reset_after,DVD1,switch_reset_after,39,30000))
+$(eval $(call top_nco_test,top_switch_reset_before,DVD1,switch_reset_before,40,30000))
+
 # Lock and slip targets, reduced rows in CI and every row under make targets
 define top_lock_test
 $(1) += top_$(3)_$(2)_$(4)

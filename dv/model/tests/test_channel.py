@@ -85,3 +85,32 @@ def test_truth_round_trip(tmp_path):
     assert np.array_equal(truth["transitions"], chan.transitions)
     assert np.array_equal(truth["frame_start"], chan.frame_start[chan.frame_start < 3_000])
     assert truth["defect"].sum() == 200
+
+
+def test_rate_change_at_cell_edge():
+    """At a switch the new rate starts at the left edge of bit B, as on a disc, so the
+    gap between the centres of B-1 and B is half an old plus half a new period."""
+    old, new = formats.find("CD2"), formats.find("DVD1")
+    chan = channel.generate("CD2", 20_000, 17, switch=("DVD1", 10_000))
+    samples_old = old.decim / old.r
+    samples_new = new.decim / new.r
+    edge = chan.timeline.sample_of([10_000.0])[0]
+    assert abs(chan.timeline.positions([edge])[0] - 10_000.0) < 1e-9
+    gap = chan.bit_time[10_000] - chan.bit_time[9_999]
+    assert abs(gap - (samples_old + samples_new) / 2) < 1e-6
+    assert abs(chan.bit_time[10_001] - chan.bit_time[10_000] - samples_new) < 1e-6
+    assert abs(chan.bit_time[9_999] - chan.bit_time[9_998] - samples_old) < 1e-6
+
+
+def test_switch_and_back():
+    """A list of switches, the same row for a change of target alone, keeps the frames
+    back to back and the rate unchanged."""
+    fmt = formats.FORMATS["ARC"]
+    plain = channel.generate("ARC", 12_000, 18)
+    first = int(plain.frame_start[2])
+    back = first + 2 * fmt.frame_len
+    chan = channel.generate("ARC", 12_000, 18, switch=[("ARC", first), ("ARC", back)])
+    assert chan.switches == [("ARC", first), ("ARC", back)]
+    assert {first, back} <= set(chan.frame_start.tolist())
+    assert np.all(np.diff(chan.frame_start) == fmt.frame_len)
+    assert np.allclose(np.diff(chan.bit_time[:chan.sampled_bits]), 1.0 / fmt.bits_per_adc_sample)
