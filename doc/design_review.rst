@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before any design work, from the requirements and the plan alone.
 Each case below was worked step by step through the plan, and only faults that could be
-shown with a failing case were kept. A second review of the plan added six more cases.
+shown with a failing case were kept. A second review of the plan added six more cases,
+and a review of the NCO redesign (a time accumulator in place of the phase accumulator)
+added cases NCO-1 to NCO-5.
 The table gives each failing case, its severity, the fix that went into the
 specification, and the test or run that covers it. Test names are those of
 :doc:`test_plan`.
@@ -159,3 +161,50 @@ specification, and the test or run that covers it. Test names are those of
      - Stage 2 derives its target from the average integrator over the measured interval,
        corrects only the difference, and is off in TRACK.
      - ``timing_loop_fd2``, ``top_lock_*_ci``
+   * - NCO-1
+     - A negative kick just after a word's advance (t = 0.02 samples, kick -0.03 at
+       T = 1.067) puts the next instant in the previous word. An unsigned t wraps to about
+       32 samples and loses about 26 bits without a flag. At CD 1x a 0.1-bit correction
+       is -0.93 samples, so one word in ten would be hit.
+     - high
+     - t is signed, and each lane reaches one word of history. A negative kick is limited
+       to ``NCO_GAP_MIN`` behind the previous instant and t to ``NCO_TIME_MIN``
+       (:doc:`units/interp`, Kick).
+     - ``interp_kick``, ``top_kick_behind_ARC``, ``top_kick_behind_CD1``
+   * - NCO-2
+     - Placing bit B one old period after B-1 is wrong for PR(a,b,a), whose samples sit
+       at cell centres. From CD 2x to DVD 1x at D = 8 (T from 4.63 to 1.53) every new bit
+       comes 1.55 samples late, a whole bit, so a bit is lost and stage 2 of the
+       frequency detector sees a short frame.
+     - high
+     - Each target has a sampling position phi in the cell, and the gap from B-1 to B is
+       T_old x (1 - phi_old) + T_new x phi_new in the RTL and the model. The channel
+       generator changes the rate at the cell edge, as a disc does.
+     - ``interp_switch``, ``top_switch_ratio`` (CD 2x to DVD 1x, lost and repeated bits
+       counted against the transmitted stream)
+   * - NCO-3
+     - A target change and back must return the phase, so one way is an advance by half
+       a period, 0.53 samples at T = 1.067. A word can then hold five instants, two of
+       them in one sample interval, which lanes tied to samples cannot produce.
+     - high
+     - Lanes are bit slots, at most four instants are taken per word and a fifth is
+       carried into the next word as a negative t.
+     - ``interp_switch``, ``top_switch_round_trip``
+   * - NCO-4
+     - A switch armed within about 70 bits of the next frame start gets a B that the NCO
+       and front end have already passed, and an equality compare then fires 65,536 bits
+       later, mid-frame.
+     - high
+     - The framer offers the first frame start at least ``SWITCH_LEAD_BITS`` ahead of the
+       NCO, otherwise the next, and the index is compared in a modulo window.
+     - ``framer_latearm``, ``top_switch_late_arm``
+   * - NCO-5
+     - A soft reset after the front end passed B but before the tag left the framer
+       reloads the old entry on media that is already in the new format (26 % off
+       frequency from DVD 2x to BD 1x), and the loop cycles in acquisition.
+     - medium
+     - Once the front end has passed B the new entry is the active one, and a later soft
+       reset completes the switch and reports it completed. The interface page does not
+       state this yet (:doc:`model`, Open points).
+     - ``top_switch_reset_after`` (fails, a known failure until the interface page and
+       the registers take the rule), ``top_switch_reset_before``, ``top_switch_soft_reset``

@@ -47,6 +47,7 @@ Channel generator
    chan.frame_start    # bit positions of the first sync bit of every frame
    chan.bit_time       # position of every bit centre in valid ADC samples
    chan.sampled_bits   # bits whose centre lies inside the sampled stream
+   chan.switches       # (row, bit) of every rate or target change
 
 Data and frames
 ~~~~~~~~~~~~~~~
@@ -146,11 +147,19 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
      - probability that a code is forced to 0 or 255
    * - ``switch``
      - None
-     - ``(row, bit)``: the stream changes to another row at that bit, which starts with
-       the new row's sync
+     - ``(row, bit)`` or a list of them: the stream changes to that row at that bit, which
+       starts with the row's sync. The same row again stands for a change of target alone.
    * - ``sync_run``
      - 0.0
      - share of syncs with an 11T data run next to them (CD and DVD rows)
+
+A switch changes the rate at the left edge of bit B, as a disc does, because the cells
+before B keep their old length. The centres of bits B-1 and B are then half an old and
+half a new period apart. For example, from CD 2x to DVD 1x at D = 8 the gap is
+(37.02 + 12.23) / 2 = 24.63 ADC samples. If this switch were sampled at cell centres and
+the NCO placed B one old period after B-1, every later bit would come 1.55 samples (one
+whole DVD bit) late. The switch tests count the bits that such an error loses or repeats
+against ``truth.txt``, which holds every transmitted bit.
 
 A bubble pauses the channel, so no bit is lost in it. Bubble clocks carry random codes,
 so a design that does not gate on ``valid`` fails at once.
@@ -162,10 +171,12 @@ Register values per row
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``formats.values(row)`` gives every field of a row's mode entry and
-``formats.mode_words(row)`` packs the 64 words. The nominal step is
-``round(r * 2^24)`` with r from the rate table. Gain is 64 and offset 0. The FIR is the
-identity (tap 0 = 256) where r is above 0.5 and the low-pass (64, 128, 64) below, which
-only CD1 uses. The timing-loop fields are the recommended values of the timing-loop page.
+``formats.mode_words(row)`` packs the 64 words. The nominal period ``PERIOD`` is
+``round(2^19 / r)``, T_nom in input samples per bit with r from the rate table (559,241
+for ARC and 4,852,721 for CD1). Gain is 64 and offset 0. The FIR is the low-pass
+(64, 128, 64) for CD1, whose r is below 0.15, and the identity (tap 0 = 256) for every
+other row. ``formats.find`` also knows CD2 (CD 2x at D = 8, r = 0.21609), which is no row
+of the rate table and serves the switch test with a period ratio of 3. The timing-loop fields are the recommended values of the timing-loop page.
 The framer window is 4 bits and ``miss_limit`` is 3. Fields of units not built yet carry
 plausible values that nothing reads.
 
@@ -221,8 +232,8 @@ of four signed integers. ``pack()`` gives the bit image of the packed structure 
      - arrays ``clocks`` and ``samples``, recomputed after each call
    * - ``interp.Interp``
      - ``push(clock, SampleWord)``, ``nco_ctrl(clock, NcoCtrl)``,
-       ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``
-     - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``
+       ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``, ``period(clock)``
+     - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``, and ``corners``
    * - ``detect.Detect``
      - ``push(clock, BitWord)``, ``delay(clock, DecisionWord, lock_state)``
      - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
@@ -238,6 +249,31 @@ of four signed integers. ``pack()`` gives the bit image of the packed structure 
    * - ``out_fifo.OutFifo(ready)``
      - ``push(clock, OutWord)``, ``dp_reset(clock, level)``, ``drain()``
      - beats in AXI order as ``(clock, OutWord)``, event ``overflow``
+
+The interpolator model keeps the period pipelines, the kick path and the operand
+register as histories of their inputs, so it can give each word the values of exactly
+the clocks the interpolator page names and still step once per word. ``corners`` counts
+the cases the NCO tests aim at:
+
+.. list-table:: Corner counts of ``interp.Interp``
+   :header-rows: 1
+
+   * - Name
+     - Counted when
+   * - ``kick_behind_word``
+     - a negative kick moves the next instant from at or after a word's start to before it
+   * - ``instant_in_history``
+     - a taken instant lies before sample 0 of its word (n below 0)
+   * - ``kick_limited``
+     - a kick is cut at the minimum gap behind the previous instant
+   * - ``time_clamped``
+     - t is clamped at ``NCO_TIME_MIN``
+   * - ``fifth_instant``, ``two_in_one_interval``
+     - a word forms five instants, or two of its instants share a sample interval
+   * - ``switch``, ``boundary_carried``
+     - a word forms bit B, and B is carried into the next word
+   * - ``junction_below_one_sample``
+     - the gap from B-1 to B is below one sample
 
 The threshold detector is split in two calls because the erasure flag of a word depends
 on the lock state in the clock in which the word leaves on ``decision_o``. ``top.Top``
@@ -397,13 +433,43 @@ Test cases
        and no misframed frame (meant for the CD rows)
    * - ``random``
      - a random row (``--row random``), offset, modulation, noise, bubbles and asymmetry
+   * - ``kick``
+     - 1 % offset, 0.5 % modulation over 20,000 bits, 26 dB and 30 % bubbles. A kick
+       reaches the NCO a fixed number of clocks after the bits that caused it, so without
+       bubbles it never lands right after a word's advance at CD 1x.
+   * - ``switch_ratio``
+     - entry 1 holds DVD1, a frame-boundary switch is armed 450 bits ahead of the first
+       frame start past the middle, and the stream changes row there (meant for CD2, a
+       period ratio of 3 with the same target)
+   * - ``switch_round_trip``
+     - entry 1 holds the row with the other PR target and its levels. The stream switches
+       at a frame start a third into it and back two frames later, with the same rate.
+   * - ``switch_late_arm``
+     - the switch is armed when the ADC word holding the bit 40 bits before a frame start
+       arrives. That start lies within ``SWITCH_LEAD_BITS`` of the NCO, so the stream
+       changes row one frame later.
+   * - ``switch_reset_after``, ``switch_reset_before``
+     - a frame-boundary switch from DVD1 to CD8 and a soft reset of 64 clocks, placed by a
+       first model run between ``fe_switch`` and ``switch_done``, or between
+       ``switch_ack`` and ``fe_switch``. After it the stream keeps the new row, or the old
+       one because the switch was cancelled.
+
+``check_case.py`` runs ``measure.py`` on a case and adds two figures. ``lost_bits`` and
+``duplicated_bits`` sum the alignment changes within 256 bits of a switch bit, up for a
+lost bit and down for a repeated one. It then compares the corner counts that
+``gen_case.py`` took from the model run (``corners`` in ``case.json``) with the least
+counts the scenario needs (``corner_targets``), so a case that misses its corner fails
+rather than passing without testing it. The first boundary counts as skipped when the B
+that the framer sends lies one frame beyond a frame start within ``SWITCH_LEAD_BITS`` of
+the NCO either way.
 
 Results
 -------
 
-``make model`` runs 40 tests (generator, field map against ``sw_pkg.sv``, worked examples
-and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
-model and the float bound), and all pass.
+``make model`` runs 49 tests (generator with switches at cell edges, field map against
+``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
+latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
+the top model and the float bound), and all pass.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
@@ -424,9 +490,13 @@ its testbench on the RTL.
      - agree
      - pass
    * - Interpolator
-     - ``interp_burst``, ``interp_rates``, ``interp_switch``, ``interp_reset``
+     - ``interp_burst``, ``interp_rates``, ``interp_kick``, ``interp_reset``
      - agree
      - pass
+   * - Interpolator
+     - ``interp_switch``
+     - disagree (`Open points`_, kick limit while armed)
+     - not run
    * - Threshold detector
      - the eight ``detect_*`` tests
      - agree
@@ -610,12 +680,12 @@ disagreement between pages or between the pages and the targets.
 7. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
    word-gated without saying whether held words advance them. The model advances them
    on every processed word.
-8. **Clamp after every reset.** The interpolator page has the step pipeline show its
-   unclamped reset pair up to clock 6 after a reset and the clamped pair of the zero step
-   in clock 7. The model counts these clocks from the first ``load_active`` after a reset,
-   which the registers assert in clock 0. So ``clamp_o`` pulses after a reset only when a
-   sample word arrives in clock 7, which happens at D = 1 and D = 2 without bubbles, and
-   ``IRQ_STATUS.NCO_CLAMP`` is then set as specified.
+8. **Clock 0 of the interpolator.** The interpolator page counts its pipeline from clock
+   0, the first clock after a reset, and makes the words of clocks 3 and 4 raise
+   ``clamp_o``. The model takes clock 0 as the clock of the first call that reaches the
+   unit after a reset, which at the top level is the ``load_active`` of that clock. So
+   ``clamp_o`` pulses after a reset only for sample words in clocks 3 and 4, which come at
+   D = 1 and D = 2 without bubbles.
 9. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
 10. **Hold.** ``hold_req_i`` is tied to 0 until the defect detector exists, so HOLD, the
@@ -627,3 +697,36 @@ disagreement between pages or between the pages and the targets.
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
+13. **Period of the kick.** The kick path multiplies the kick by ``T_R(c)``, and the same
+    paragraph reads ``T_R`` and ``T_X`` of the limit from the T field of the multiples
+    registers. The model uses that field for the product as well. It differs from the
+    pipeline's own T register only in the clock after a frequency update.
+14. **Kick limit while a switch is armed.** The page gives
+    ``G = min(T_R, T_X, T_R + Delta, 4)`` with Delta from both targets. The unit
+    generator of ``dv/units/interp`` uses ``min(4, T_R - T_R / 2, T_X)`` whatever the
+    targets, so the two give other kicks while a switch between two PR(a,b,a) periods is
+    armed, and ``interp_switch`` (seed 1) stops at clock 14,110. The case: a switch from
+    T = 1.016 to 9.26 samples, both PR(a,b,a), armed in clock 14,074, and a kick of
+    154,304 in clock 14,081, a word clock. The page gives L = -270,621 and D = -4,899
+    for the word of clock 14,089, and the generator limits the kick further. The model
+    follows the page. Either the page takes the simpler bound or the generator and the
+    RTL follow it.
+15. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
+    the pending period as written in the clock of the next call to the unit, and the idle
+    pipeline's nominal register follows it one clock later. At the top level the pending
+    entry is locked from the arm onwards, so this only matters in the unit tests, which
+    call the unit in every clock.
+16. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
+    low-pass (64, 128, 64) delays the stream by one sample more than the identity, so a
+    frame-boundary switch between the two moves every bit after B by one sample, 0.65
+    bit at DVD 1x. With the low-pass on CD2, the ratio-3 switch lost exactly that bit.
+    No page asks the FIRs of two entries to share their delay, nor does the front end
+    make up the difference. The formats give the low-pass to CD1 alone, and no switch
+    test leaves CD1.
+17. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
+    one once the front end has passed B, and a soft reset after that completes the
+    switch. The interface page still cancels every armed switch on ``DP_RESET`` and keeps
+    ``ACTIVE_MODE``, and no page names the event at which the front end has passed B.
+    The model follows the interface page. The tests take ``fe_switch`` as that event, so
+    ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
+    until the interface page, the registers and the model take the rule.

@@ -231,6 +231,58 @@ or missing, and no port check fires.
        ``dv/tests/cases/top/full_scale`` and the model writes its ``expect.txt`` at test
        time.
 
+NCO cases
+~~~~~~~~~
+
+These tests aim at the cases of the NCO review. Each one is checked beat for beat
+against the model, and then ``dv/model/check_case.py`` measures the model's beats against
+``truth.txt``. It counts the bits lost or repeated within 256 bits of each switch, and
+it fails the case when the model run did not reach the corner the test is meant for
+(:doc:`model`, Test cases). Every case has targets of no silent error, no slip and no
+frame off a transmitted frame start, and the switch cases also of no lost and no
+repeated bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 18 44
+
+   * - Name
+     - Row
+     - Scenario, seed
+     - What it covers
+   * - ``top_kick_behind_ARC``
+     - ARC
+     - kick, 31
+     - a negative kick moves the next instant before the start of the word, at the top
+       rate, and that instant is interpolated from the word before
+   * - ``top_kick_behind_CD1``
+     - CD1
+     - kick, 32
+     - the same at CD 1x with D = 8
+   * - ``top_switch_ratio``
+     - CD2 to DVD1
+     - switch_ratio, 36
+     - frame-boundary switch with the same target and a period ratio of 3 at D = 8
+   * - ``top_switch_round_trip``
+     - ARC
+     - switch_round_trip, 34
+     - PR(a,b,a) to PR(a,b,b,a) and back two frames later at the top rate, a junction
+       gap of half a sample and a carried fifth instant
+   * - ``top_switch_late_arm``
+     - DVD4 to CD24
+     - switch_late_arm, 35
+     - switch armed 40 bits before a frame start, so B is the frame start after it
+   * - ``top_switch_reset_after``
+     - DVD1 to CD8
+     - switch_reset_after, 39
+     - soft reset after the front end passed B and before the switch completed. The new
+       entry must be loaded and lock again within three frames of B.
+   * - ``top_switch_reset_before``
+     - DVD1
+     - switch_reset_before, 40
+     - soft reset after the NCO took the request and before the front end passed B. The
+       switch is cancelled and the old row locks again.
+
 Damaged recordings
 ~~~~~~~~~~~~~~~~~~
 
@@ -375,6 +427,21 @@ Design review cases
    * - Second review 6
      - Stage 2 averaging and off in TRACK
      - ``top_lock_*``
+   * - NCO-1
+     - Negative kick right after a word's advance
+     - ``top_kick_behind_ARC``, ``top_kick_behind_CD1``
+   * - NCO-2
+     - Bit B placed with the old period at a rate switch
+     - ``top_switch_ratio``
+   * - NCO-3
+     - Half-period advance at a target change, five instants in a word
+     - ``top_switch_round_trip``
+   * - NCO-4
+     - Switch armed within the lead of the next frame start
+     - ``top_switch_late_arm``
+   * - NCO-5
+     - Soft reset after the front end passed B
+     - ``top_switch_reset_after``, ``top_switch_reset_before``
 
 Results
 -------
