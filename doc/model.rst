@@ -534,7 +534,7 @@ The lock table below was made with every row and both signs of the offset:
      done
    done
 
-.. list-table:: Lock target on the model, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
+.. list-table:: Lock target on the model with the time-accumulator NCO, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
    :header-rows: 1
 
    * - Row
@@ -543,62 +543,63 @@ The lock table below was made with every row and both signs of the offset:
      - -2 %: bits to lock
      - -2 %: slips, silent errors
    * - CD1
-     - 917
+     - 592
      - 0, 0
-     - 923
+     - 902
      - 0, 0
    * - CD8
-     - 633
+     - 949
      - 0, 0
-     - 982
+     - 968
      - 0, 0
    * - CD24
-     - 802
+     - 636
      - 0, 0
-     - 991
+     - 890
      - 0, 0
    * - DVD1
-     - 1,050
+     - 921
      - 0, 0
-     - 978
+     - 947
      - 0, 0
    * - DVD4
-     - 546
+     - 762
      - 0, 0
-     - 652
+     - 1,032
      - 0, 0
    * - DVD8
-     - 634
+     - 637
      - 0, 0
-     - 865
+     - 1,463
      - 0, 0
    * - BD1
      - 845
      - 0, 0
-     - 1,276
+     - 1,035
      - 0, 0
    * - BD2
-     - 1,149
+     - 729
      - 0, 0
-     - 680
+     - 909
      - 0, 0
    * - BD4
-     - 760
+     - 834
      - 0, 0
-     - 1,105
+     - 976
      - 0, 0
    * - ARC
-     - 1,666
+     - 1,241
      - 0, 0
-     - 726
+     - 1,643
      - 0, 0
 
 Every row locks within the 4,000-bit budget, and every run is free of slips, silent errors
 and misframed frames. With a BD sync ``tolerance`` of 2, BD1 at +2 % reaches TRACK just as
 early, but the framer then starts framing on a false sync match in the data. Three frames
 start off a transmitted frame start before the framer drops the frame, and the second
-acquisition puts the lock at 8,125 bits. The one-million-bit runs of ``make targets``
-were not run here.
+acquisition puts the lock at 8,125 bits. That run and the ``sync_run`` tables below were
+made with the earlier phase-accumulator NCO and were not repeated. The one-million-bit
+runs of ``make targets`` were not run here.
 
 The ``sync_run`` scenario was run on the CD rows in the same way, with the rows' tolerance
 of 1 and again with the tolerance set to 0.
@@ -730,3 +731,13 @@ disagreement between pages or between the pages and the targets.
     The model follows the interface page. The tests take ``fe_switch`` as that event, so
     ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
     until the interface page, the registers and the model take the rule.
+18. **CD sync within one transition of legal data.** Open point 1 finds the CD data at
+    least two transitions from the sync unless an 11T run borders it. An 11T data run
+    after two runs that add up to 11 bits is one transition away, for example runs of
+    8, 3 and 11 bits (transitions ``100000001001000000000010``), and the tolerance of 1
+    matches it. The switch scenario on CD2 with seed 37 (``gen_case.py --scenario
+    switch_ratio --row CD2 --seed 37 --bits 30000``) frames on such a match in TRACK,
+    and three frames start 129 bits before a transmitted frame start without an erasure
+    or flag. Seeds 33 and 36 do not meet it, and ``top_switch_ratio`` uses seed 36
+    because it aims at the switch. This is a disagreement between the framer settings
+    and the targets.
