@@ -738,6 +738,6 @@ disagreement between pages or between the pages and the targets.
     matches it. The switch scenario on CD2 with seed 37 (``gen_case.py --scenario
     switch_ratio --row CD2 --seed 37 --bits 30000``) frames on such a match in TRACK,
     and three frames start 129 bits before a transmitted frame start without an erasure
-    or flag. Seeds 33 and 36 do not meet it, and ``top_switch_ratio`` uses seed 36
-    because it aims at the switch. This is a disagreement between the framer settings
+    or flag. Seed 33 misframes three frames as well, seeds 36 and 38 do not, and
+    ``top_switch_ratio`` uses seed 36 because it aims at the switch. This is a disagreement between the framer settings
     and the targets.
