@@ -69,7 +69,8 @@ def nco_switch(name, row, seed, bits, chan, config, spec):
         arms = [(first, 0x101)]
     chan = channel.generate(row, bits, seed, switch=switches, **spec["channel"])
     for boundary, value in arms or []:
-        config.timed.append((bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS, "MODE_CTRL", value))
+        arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS
+        config.timed.append((arm, "MODE_CTRL", value))
     spec["switches"] = switches
     spec["corner_targets"] = {"switch": len(switches)}
     if name == "switch_round_trip":
@@ -90,7 +91,8 @@ def switch_reset(name, row, seed, bits, chan, config, spec):
                         timed=list(config.timed) + [(arm, "MODE_CTRL", 0x101)])
     model = top.Top(probe.lines())
     model.run(trial.valid, trial.adc)
-    events = {name_: clock for clock, name_, _ in model.trace.events if name_ in ("switch_ack", "fe_switch", "switch_done")}
+    marks = ("switch_ack", "fe_switch", "switch_done")
+    events = {event: clock for clock, event, _ in model.trace.events if event in marks}
     if name == "switch_reset_after":
         rise = (events["fe_switch"] + events["switch_done"]) // 2
         switches = [(spec["other"], boundary)]
@@ -101,11 +103,11 @@ def switch_reset(name, row, seed, bits, chan, config, spec):
     # The write's setup phase is two clocks before DP_RESET rises
     config.timed += [(arm, "MODE_CTRL", 0x101), (rise - 2, "CTRL", 1), (rise + 62, "CTRL", 0)]
     spec["switches"] = switches
-    spec["reset_window"] = {key: events[key] for key in ("switch_ack", "fe_switch", "switch_done")}
+    spec["reset_window"] = {key: events[key] for key in marks}
     spec["reset_window"]["reset"] = rise
     after = int(np.searchsorted(chan.frame_start, boundary))
-    spec["targets"] = {"silent_errors": 0, "misframed": 0,
-                       "lock_bits": int(chan.frame_start[min(after + 3, chan.frame_start.size - 1)])}
+    relock = chan.frame_start[min(after + 3, chan.frame_start.size - 1)]
+    spec["targets"] = {"silent_errors": 0, "misframed": 0, "lock_bits": int(relock)}
     spec["corner_targets"] = {"reset_after_front_end_passed_b" if name == "switch_reset_after"
                               else "reset_before_front_end_passed_b": 1}
     return chan

@@ -275,7 +275,8 @@ def generate(
     else:
         parts, starts = [], []
         for (segment_fmt, first), end in zip(segments, ends):
-            part, part_starts = framed_bits(segment_fmt, rng, end - first, lead_in if first == 0 else 0)
+            part_lead = lead_in if first == 0 else 0
+            part, part_starts = framed_bits(segment_fmt, rng, end - first, part_lead)
             parts.append(part)
             starts.append(part_starts + first)
         transitions = np.concatenate(parts)
@@ -285,14 +286,17 @@ def generate(
     wave = optical_signal(fmt, nrz, rng, asymmetry, snr_db, list(defects), boost)
     for (segment_fmt, first), end in zip(segments[1:], ends[1:]):
         boost_after = segment_fmt.afe_boost if afe_boost is None else afe_boost
-        wave_after = optical_signal(segment_fmt, nrz, rng, asymmetry, snr_db, list(defects), boost_after)
-        wave[first * OVERSAMPLE : end * OVERSAMPLE] = wave_after[first * OVERSAMPLE : end * OVERSAMPLE]
+        wave_after = optical_signal(segment_fmt, nrz, rng, asymmetry, snr_db, list(defects),
+                                    boost_after)
+        cells = slice(first * OVERSAMPLE, end * OVERSAMPLE)
+        wave[cells] = wave_after[cells]
 
     # Sample the grid at the ADC instants, four samples a word
     step = fmt.bits_per_adc_sample * (1.0 + freq_offset)
     period_samples = modulation_period / step
-    later = [segment_fmt.bits_per_adc_sample * (1.0 + freq_offset) for segment_fmt, _ in segments[1:]]
-    timeline = Timeline(step, modulation, period_samples, phase, [bit for _, bit in segments[1:]], later)
+    later = [fmt_k.bits_per_adc_sample * (1.0 + freq_offset) for fmt_k, _ in segments[1:]]
+    edges = [bit for _, bit in segments[1:]]
+    timeline = Timeline(step, modulation, period_samples, phase, edges, later)
     slowest, fastest = min(timeline.steps), max(timeline.steps)
     count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
     positions_end = timeline.positions(np.array([float(count)]))[0]

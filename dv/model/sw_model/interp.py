@@ -186,7 +186,8 @@ class Interp:
 
     def _delta(self, clock, t_use, t_other):
         pending = self.pending_cfg.detect.target
-        return (t_other >> 1 if PHI[pending] else 0) - (t_use >> 1 if PHI[self.target(clock)] else 0)
+        old = self.target(clock)
+        return (t_other >> 1 if PHI[pending] else 0) - (t_use >> 1 if PHI[old] else 0)
 
     def _limit(self, clock):
         """L, the most negative kick a word may apply, from the state of this clock."""
@@ -210,7 +211,8 @@ class Interp:
             return plain
         t_other, clamp_other = self.multiples(1 - role, clock)
         delta = self._delta(clock, t_use, t_other)
-        offsets = [t_use * j if j < distance else t_use * distance + delta + t_other * (j - distance)
+        boundary = t_use * distance + delta
+        offsets = [t_use * j if j < distance else boundary + t_other * (j - distance)
                    for j in range(1, 5)]
         return offsets, clamp_use or clamp_other, t_use + delta
 

@@ -200,7 +200,8 @@ def test_target_round_trip_returns_phase():
             forward.switch_req(when, SwitchReq(1, marks[-1], 1))
         return action
 
-    bits = instants(forward, range(120), controls=[(10, request(10, there)), (60, request(60, back))])
+    controls = [(10, request(10, there)), (60, request(60, back))]
+    bits = instants(forward, range(120), controls=controls)
     for clock in range(120):
         plain.push(clock, ZERO)
     short, _ = gaps_at(bits, marks[0])
