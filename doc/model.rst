@@ -490,13 +490,10 @@ its testbench on the RTL.
      - agree
      - pass
    * - Interpolator
-     - ``interp_burst``, ``interp_rates``, ``interp_kick``, ``interp_reset``
+     - ``interp_burst``, ``interp_rates``, ``interp_kick``, ``interp_switch``,
+       ``interp_reset``
      - agree
      - pass
-   * - Interpolator
-     - ``interp_switch``
-     - disagree (`Open points`_, kick limit while armed)
-     - not run
    * - Threshold detector
      - the eight ``detect_*`` tests
      - agree
@@ -702,36 +699,26 @@ disagreement between pages or between the pages and the targets.
     paragraph reads ``T_R`` and ``T_X`` of the limit from the T field of the multiples
     registers. The model uses that field for the product as well. It differs from the
     pipeline's own T register only in the clock after a frequency update.
-14. **Kick limit while a switch is armed.** The page gives
-    ``G = min(T_R, T_X, T_R + Delta, 4)`` with Delta from both targets. The unit
-    generator of ``dv/units/interp`` uses ``min(4, T_R - T_R / 2, T_X)`` whatever the
-    targets, so the two give other kicks while a switch between two PR(a,b,a) periods is
-    armed, and ``interp_switch`` (seed 1) stops at clock 14,110. The case: a switch from
-    T = 1.016 to 9.26 samples, both PR(a,b,a), armed in clock 14,074, and a kick of
-    154,304 in clock 14,081, a word clock. The page gives L = -270,621 and D = -4,899
-    for the word of clock 14,089, and the generator limits the kick further. The model
-    follows the page. Either the page takes the simpler bound or the generator and the
-    RTL follow it.
-15. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
+14. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
     the pending period as written in the clock of the next call to the unit, and the idle
     pipeline's nominal register follows it one clock later. At the top level the pending
     entry is locked from the arm onwards, so this only matters in the unit tests, which
     call the unit in every clock.
-16. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
+15. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
     low-pass (64, 128, 64) delays the stream by one sample more than the identity, so a
     frame-boundary switch between the two moves every bit after B by one sample, 0.65
     bit at DVD 1x. With the low-pass on CD2, the ratio-3 switch lost exactly that bit.
     No page asks the FIRs of two entries to share their delay, nor does the front end
     make up the difference. The formats give the low-pass to CD1 alone, and no switch
     test leaves CD1.
-17. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
+16. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
     one once the front end has passed B, and a soft reset after that completes the
     switch. The interface page still cancels every armed switch on ``DP_RESET`` and keeps
     ``ACTIVE_MODE``, and no page names the event at which the front end has passed B.
     The model follows the interface page. The tests take ``fe_switch`` as that event, so
     ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
     until the interface page, the registers and the model take the rule.
-18. **CD sync within one transition of legal data.** Open point 1 finds the CD data at
+17. **CD sync within one transition of legal data.** Open point 1 finds the CD data at
     least two transitions from the sync unless an 11T run borders it. An 11T data run
     after two runs that add up to 11 bits is one transition away, for example runs of
     8, 3 and 11 bits (transitions ``100000001001000000000010``), and the tolerance of 1

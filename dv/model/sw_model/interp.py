@@ -193,11 +193,11 @@ class Interp:
         """L, the most negative kick a word may apply, from the state of this clock."""
         role = self.role(clock)
         t_use, _ = self.multiples(role, clock)
-        gap = min(t_use, FOUR)
-        if self._armed_at(clock):
-            t_other, _ = self.multiples(1 - role, clock)
-            gap = min(gap, t_other, t_use + self._delta(clock, t_use, t_other))
-        return NCO_GAP_MIN - gap
+        if not self._armed_at(clock):
+            return NCO_GAP_MIN - min(t_use, FOUR)
+        # The switch gap is never below the upper half of T_R, whatever the targets
+        t_other, _ = self.multiples(1 - role, clock)
+        return NCO_GAP_MIN - min(t_use - (t_use >> 1), t_other, FOUR)
 
     def _operands(self, clock):
         """O_1 to O_4 and the clamp flag that the operand register loads in this clock."""

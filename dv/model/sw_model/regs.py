@@ -197,7 +197,7 @@ class RegisterFile:
         self.counters = {name: 0 for name, _, _ in COUNTERS}
         self.snapshots = {"CNT_ADC_CLIP": 0, "CNT_RLL_CORR": 0}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
-                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0, "freq": 0}
+                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31, "freq": 0}
         self.load_active = True
         self.switch_now = False
         self.active_pending = None
