@@ -403,6 +403,11 @@ each unit page.
      - ``NCO_STEP``
      - ``STEP`` [23:0]
      - :doc:`units/interp`
+   * - 17
+     - ``SYNC_RUNS``
+     - ``ACQ_RUN_A`` [4:0], ``ACQ_RUN_B`` [12:8], ``ACQ_RUN_TOL`` [17:16],
+       ``ACQ_RUN_OFFSET`` [29:24]
+     - :doc:`units/framer`
    * - 18
      - ``DETECT_CTRL``
      - ``TARGET`` [0], ``RLL`` [1], ``RLL_ENABLE`` [2], ``DETECTOR`` [3],

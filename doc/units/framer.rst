@@ -3,7 +3,7 @@ Sync, framer and output packer
 
 The framer turns the decided NRZ levels into channel transitions, looks for the sync
 pattern in every bit position, tracks the frame structure once the timing loop is in
-TRACK, and packs the transitions into 32-bit output words for the output FIFO. It never
+TRACK, keeps it through HOLD, and packs the transitions into 32-bit output words for the output FIFO. It never
 stalls. Every input bit leaves in exactly one output word, except the surplus bits that a
 late slip drops, and the filled bits of an early slip are added as erased zeros.
 
@@ -55,7 +55,8 @@ Ports
    * - ``detect_i``
      - in
      - ``detect_word_t``
-     - NRZ levels, erasures, index of lane 0 and switch tag
+     - NRZ levels, per-lane erasures (threshold path and defect detector), index of lane 0
+       and switch tag
    * - ``lock_state_i``
      - in
      - ``lock_state_e``
@@ -143,6 +144,18 @@ described under "Mode switching" below.
    * - ``frame_len``
      - 16
      - frame length in bits, from one sync start to the next
+   * - ``acq_run_a``
+     - 5
+     - a, first run of the acquisition run pair in bits, 0 turns the run detector off
+   * - ``acq_run_b``
+     - 5
+     - b, second run of the pair in bits
+   * - ``acq_run_tol``
+     - 2
+     - largest difference in bits between a measured run and a or b that still matches
+   * - ``acq_run_offset``
+     - 6
+     - bits from the sync start to the transition between the two runs
 
 The mode table must keep ``frame_len`` at least ``2 * window + 128``. Every supported
 format meets this with room to spare (the shortest frame is 588 bits). The unit does not
@@ -151,6 +164,12 @@ check the rule, and framing with shorter frames is not specified.
 For example, the CD frame sync is the transition sequence ``1 0000000000 1 0000000000 1 0``
 (24 bits). It is programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
 ``sync_len`` = 24.
+
+When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
+acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run
+match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses
+a = 14, b = 4, a tolerance of 1 and an offset of 23, because its 14T run starts 9 bits and
+ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
 
 Bit indices
 -----------
@@ -194,24 +213,90 @@ never matches. Erasures play no part in matching, because every bit outside TRAC
 erased and acquisition must still find syncs. Because the pattern is made of
 transitions, a sync matches whatever the polarity of the recorded levels.
 
+Acquisition run detector
+------------------------
+
+An exact pattern fails during acquisition whenever the loop gains or loses a bit inside
+the sync, which at a 2 % rate error happens on most 32-bit syncs. The run detector looks
+only for the sync's longest run and its neighbour, measured with a tolerance in length,
+so it still finds the sync while the frequency is off.
+
+It keeps two run lengths, ``run_cur`` (bits since the last transition, counting the bit
+of that transition) and ``run_prev`` (the run before it). Both are 6 bits, saturate at
+63 and reset to 63 on ``rst_ni``, ``soft_rst_i`` and ``switch_now``. For bit n = index + j
+with transition t[j], using the fields that hold for bit n:
+
+- When t[j] = 1, bit n is a run match when ``acq_run_a`` is not 0,
+  ``|run_prev - a| <= tol`` and ``|run_cur - b| <= tol``. Its start is
+  ``(n - run_cur - acq_run_offset) mod 2^16`` and its length is the L of that lane. Then
+  ``run_prev = run_cur`` and ``run_cur = 1``.
+- When t[j] = 0, ``run_cur = min(run_cur + 1, 63)``.
+
+A saturated count never matches, so the first two runs after a reset are never taken.
+For a clean DVD sync starting at s the match is at bit s + 27 and its start is s, the
+same start as the correlator gives.
+
+Word kinds
+----------
+
+The framer samples ``lock_state_i`` in the clock in which a word is accepted and keeps
+that value with the word. A word accepted in LOCK_TRACK is a tracking word, one accepted
+in LOCK_HOLD is a holding word, and one accepted in any other state (FREQ_ACQ, PHASE_ACQ
+or HOLD_EXPIRED) is an acquisition word. Below, "searching" and "framed" always mean the
+framing state before the word.
+
+A word follows the acquisition rules when it is an acquisition word, or a holding word
+while searching. Its match stream is the run detector's matches when ``acq_run_a`` is not
+0, and the correlators' matches otherwise. Every other word takes its match stream from
+the correlators. The stream of a word is the list M of its matching lanes in lane order,
+each with a start s and a length L.
+
+Neighbours
+----------
+
+Two matches whose starts lie less than the sync's own length apart cannot both be syncs,
+and either may be the real one. For example, an 11T data run just before the CD sync
+matches the CD pattern exactly, 11 bits before the sync itself. Such a pair is dropped:
+it starts no frame and gives no acquisition event, so stage 2 of the frequency detector
+never sees a false distance.
+
+The framer keeps the start of the last match of any stream, ``last_match``, and at most
+one pending match P with its start, length, kind and two flags, ``near`` and
+``eligible``. Both are cleared by ``rst_ni``, ``soft_rst_i`` and ``switch_now``. For every
+accepted word, in this order:
+
+1. If P exists and M is not empty, P becomes near when ``sd(s, P.start) < P.L`` for the
+   first match of M.
+2. If P exists and M is not empty or ``sd(index + 3, P.start) >= 2 P.L - 2``, P is
+   resolved in this word and leaves the register.
+3. If M is not empty, its last match becomes the new P. It is near when there is a
+   previous match (the one before it in M, or ``last_match`` when it is the only one)
+   and ``sd(s, previous) < L``. ``last_match`` takes its start. The other matches of M
+   are dropped, because they lie within 3 bits of it.
+4. The kind of the new P is *report* when the word follows the acquisition rules,
+   *frame* for a tracking word while searching, and *none* otherwise. It is eligible when
+   there is no guard or ``sd(s, G) >= 0`` (the guard G is set when frame lock is lost,
+   see below).
+
+So a match is resolved once every start up to ``P.start + P.L - 1`` has been correlated,
+or earlier at the next match. A resolved match that is not near acts by its kind: a
+*report* match gives an acquisition event, and a *frame* match starts framing (below).
+A near match, and every match of kind *none*, is dropped.
+
 Sync events
 -----------
 
-The framer samples ``lock_state_i`` in the clock in which a word is accepted and keeps
-that value with the word. A word accepted in any state other than LOCK_TRACK is an
-acquisition word, and a word accepted in LOCK_TRACK is a tracking word.
+At most one event per word is reported on ``sync_o``, four clocks after the word:
 
-At most one event per word is reported on ``sync_o``:
+- an acquisition event, for a resolved *report* match that is not near,
+- a framing start (below),
+- a sync accepted in the window of a framed tracking word. Inserted syncs give none.
 
-- For an acquisition word, the lowest lane with ``match`` gives an event, whatever the
-  framing state. Matches in higher lanes of the same word are not reported.
-- For a tracking word, a sync accepted by the framing rules below gives an event.
-  Inserted syncs give none.
-
-An event carries ``index`` = s of the sync, ``distance`` = ``(s - s_prev) mod 2^16``
-where ``s_prev`` is the index of the previous event, and ``first`` = 1 when there was no
-previous event since the last reset or command switch. Distances wrap after 65,535 bits,
-and the timing loop discards distances outside its capture range.
+These never meet in one word. An event carries ``index`` = the start s of its match,
+``distance`` = ``(s - s_prev) mod 2^16`` where ``s_prev`` is the index of the previous
+event, and ``first`` = 1 when there was no previous event since the last reset or command
+switch. Distances wrap after 65,535 bits, and the timing loop discards distances outside
+its capture range.
 
 Framing
 -------
@@ -220,21 +305,24 @@ Normal operation
 ~~~~~~~~~~~~~~~~
 
 The framer is either searching or framed. It starts searching. The rules work on whole
-words in the order below, and inside a word the lowest lane wins. Each lane j has its own
-start ``s_j = index + j - L + 1`` (with the L that applies to that lane).
+words after the neighbour steps above, and inside a word the lowest lane wins. For the
+window rules each lane j has its correlator start ``s_j = index + j - L + 1`` (with the L
+that applies to that lane).
 
-While searching, the first tracking word with an eligible match starts framing. A match
-in lane j is eligible when there is no guard or ``sd(s_j, G) >= 0`` (the guard G is set
-when frame lock is lost, see below). The framer accepts the lowest eligible lane: the new
-frame starts at ``s_j``, E (the expected start of the next frame) becomes
-``s_j + frame_len``, the miss count becomes 0, ``sync_found_o`` pulses and an event is
-reported.
+While searching, framing starts in a tracking word in which a *frame* match P resolves,
+is not near and is eligible. The new frame starts at P.start, E (the expected start of
+the next frame) becomes ``P.start + frame_len``, the miss count becomes 0,
+``sync_found_o`` pulses and an event is reported. A match therefore starts framing only
+when no other match lies within its own length on either side, which costs at most
+``2 L - 2`` bits of waiting.
 
-While framed, lane j of a tracking word is a candidate when it matches and
+While framed, lane j of a tracking word is a candidate when its correlator matches and
 ``d_j = sd(s_j, E)`` lies in ``[-w, w]``. The lowest candidate is accepted. Its sync
 starts the next frame, E becomes ``s_j + frame_len``, the miss count becomes 0,
 ``sync_found_o`` pulses and an event is reported. If ``d_j`` is not 0 the sync is a slip
-and ``slip_o`` pulses. Matches outside the window are ignored.
+and ``slip_o`` pulses. Matches outside the window are ignored. The supported rows use a
+window of 4 bits, so the neighbour match of an 11T run beside a CD sync (11 bits off)
+never reaches it.
 
 A framed tracking word without a candidate but with ``sd(s_3, E) >= w`` has seen every
 start in the window, so the sync is missed. The miss count is incremented (saturating at
@@ -242,10 +330,22 @@ start in the window, so the sync is missed. The miss count is incremented (satur
 lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E grows by
 ``frame_len`` and ``sync_inserted_o`` pulses.
 
+Through a defect
+~~~~~~~~~~~~~~~~
+
+A holding word while framed accepts no sync, because the bits of a defect cannot be
+trusted, but the flywheel keeps running. When ``sd(s_3, E) >= w`` the sync is inserted as
+above (record, E grows by ``frame_len``, ``sync_inserted_o`` pulses) and the miss count
+is left as it is. The first tracking word after HOLD takes up the window rules with the
+E and miss count that HOLD left, so a window that HOLD cut in two is still searched in its
+remaining part. The bits of the defect arrive erased from the defect detector and pass
+through unchanged.
+
 Frame lock is lost in two cases: the miss limit above, and any acquisition word while
-framed (the lock left TRACK). The frame in progress still ends at E, with no fill and no
-drop. The framer goes back to searching, sets the guard ``G = E + 8``, clears the miss
-count and pulses ``frame_lost_o``.
+framed (the lock left TRACK and HOLD, for example on HOLD_EXPIRED or a loss of lock).
+The frame in progress still ends at E, with no fill and no drop. The framer goes back
+to searching, sets the guard ``G = E + 8``, clears the miss count and pulses
+``frame_lost_o``.
 
 The guard is cleared after any word with ``sd(s_3, G) >= 0``. It keeps a new frame from
 starting within 8 bits of the end of the lost one, so the back of the unit never sees two
@@ -395,7 +495,8 @@ Working copies
 ~~~~~~~~~~~~~~
 
 The framer keeps two working copies, both in ``sw_cfg_shadow``. The sync copy
-(``pattern``, ``mask``, ``sync_len``, ``tolerance``) is used by the correlators. The
+(``pattern``, ``mask``, ``sync_len``, ``tolerance`` and the four ``acq_run`` fields) is
+used by the correlators and the run detector. The
 frame copy (``window``, ``miss_limit``, ``frame_len``) is used by the framing rules. Both
 load from the active entry on ``load_active`` and from the pending entry on
 ``switch_now``. Each loads from the pending entry when the tagged word of a frame-boundary
@@ -408,8 +509,8 @@ Switch at bit B
 ~~~~~~~~~~~~~~~
 
 The tag marks bit B, at lane ``tag.lane`` of the tagged word. In the tagged word the
-correlators of lanes below ``tag.lane`` use the old sync fields, and lanes ``tag.lane``
-to 3 use the pending entry (the correlator of bit n uses the fields that hold for bit n).
+correlators and the run detector of lanes below ``tag.lane`` use the old sync fields, and
+lanes ``tag.lane`` to 3 use the pending entry (bit n uses the fields that hold for bit n).
 The framing rules use the pending frame fields for the whole tagged word and every later
 one. The packer has no mode fields, because every frame length is already fixed in its
 records, so it switches at B without any action. ``switch_done_o`` pulses once the tagged
@@ -459,8 +560,9 @@ Resets and command switch
 -------------------------
 
 ``rst_ni``, ``soft_rst_i`` and ``switch_now`` clear the whole datapath of the unit: the
-transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the
-framing state (searching, no guard, no previous event), the pipeline, the delay line,
+transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the run
+counts (63), the framing state (searching, no guard, no previous event, no ``last_match``
+and no pending match), the pipeline, the delay line,
 the records, the bit queue and the packer. Words in flight are lost. A word presented in
 the clock of ``switch_now`` or while ``soft_rst_i`` is high is ignored.
 
@@ -480,9 +582,12 @@ clocks after the clock in which input word k + n arrived.
    * - Path
      - Words
      - Clocks
-   * - ``detect_i`` to ``sync_o`` and the framing pulses
+   * - deciding word to ``sync_o`` and the framing pulses
      - 0
      - 4
+   * - word holding the last bit of a sync to the word that resolves it
+     - at most ``ceil((L - 1) / 4)``
+     - 0
    * - ``detect_i`` to ``out_word_o``
      - 72
      - 8

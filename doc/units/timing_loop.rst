@@ -340,11 +340,14 @@ the NCO actually did.
 HOLD copy
 ~~~~~~~~~
 
-A delay line keeps I after each of the last ``HOLD_COPY_WORDS`` = 16 processed words. The
-word entering HOLD sets I to the value after the processed word 16 words earlier (0 when
-fewer words have passed since ``rst_ni`` or the soft reset). The 16 words (64 bits) cover
-the detection latency of the defect detector, so errors from the first defective
-samples are undone.
+A delay line keeps I after each of the last ``DEFECT_DETECT_WORDS`` = 16 processed words
+(a parameter of ``sw_tl_pkg``). The word entering HOLD sets I to the value after the
+processed word 16 words earlier (0 when fewer words have passed since ``rst_ni`` or the
+soft reset). ``DEFECT_DETECT_WORDS`` is the detection latency of the defect detector in
+decision words: a defective sample reaches this unit in a decision word at most 16 words
+before ``hold_req_i`` rises for it. The copy is therefore taken before the first
+defective word, and the errors that word caused in I are undone. A defect detector with a
+longer latency needs a larger value here.
 
 Lock state machine
 ------------------
@@ -364,10 +367,11 @@ In TRACK the same idea watches the phase. At the end of each loss window lock is
 when more than half of the window's transitions were big errors (``|e| >
 loss_phase_level``). Lock is lost at once when the run-length violations of the current
 window exceed ``loss_viol_limit``, and when the framer reports a frame loss after the
-loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer drops
-its frame whenever the loop leaves TRACK, so after a short HOLD its pulse can arrive
-when the loop is already back in TRACK. We ignore that early pulse. A real frame loss
-needs several missed syncs, which takes far longer than 16 words.
+loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer keeps
+its frame through HOLD and drops it only on a word from FREQ_ACQ, PHASE_ACQ or
+HOLD_EXPIRED, but its pulse comes four clocks after the word, so a pulse from the last
+words before TRACK can still arrive in the first TRACK words. We ignore that early pulse.
+A real frame loss needs several missed syncs, which takes far longer than 16 words.
 
 In the table, s is the state before the word. Conditions are tested top down and the
 first match wins.
