@@ -38,6 +38,7 @@ module sw_framer
 
   logic flush;
   logic accept;
+  word_kind_e word_kind;
 
   // Transition stage
   logic level_q;
@@ -71,6 +72,14 @@ module sw_framer
   assign flush  = soft_rst_i || mode_ctrl_i.switch_now;
   assign accept = detect_i.valid && !flush;
 
+  always_comb begin
+    unique case (lock_state_i)
+      LOCK_TRACK: word_kind = WORD_TRACK;
+      LOCK_HOLD: word_kind = WORD_HOLD;
+      default: word_kind = WORD_ACQ;
+    endcase
+  end
+
   // NRZ to transitions
   always_comb begin
     trans[0] = detect_i.bits[0] ^ level_q;
@@ -100,7 +109,7 @@ module sw_framer
       trans_q.trans <= trans;
       trans_q.erase <= trans_erase;
       trans_q.tag   <= accept ? detect_i.tag : '0;
-      trans_q.track <= (lock_state_i == LOCK_TRACK);
+      trans_q.kind  <= word_kind;
     end
   end
 

@@ -1,8 +1,9 @@
-// Sync correlators, one per lane.
+// Sync correlators and the acquisition run detector, one of each per lane.
 // Lane j compares the last L transitions ending at its own bit with the pattern, so a
 // sync is seen in the word where its last transition arrives. The first stage forms the
 // masked difference and the second counts it, which keeps the popcount out of the
-// shifter path.
+// shifter path. The run detector measures the two runs before each transition and
+// matches the sync's long run pair within a tolerance in length.
 
 `include "sw_assert.svh"
 
@@ -28,6 +29,10 @@ module sw_framer_corr
     logic [31:0] care;
     logic [5:0]  length;
     logic [3:0]  tolerance;
+    logic [4:0]  run_a;
+    logic [4:0]  run_b;
+    logic [1:0]  run_tol;
+    logic [5:0]  run_offset;
   } aligned_t;
 
   function automatic aligned_t align(sync_cfg_t cfg);
@@ -40,7 +45,20 @@ module sw_framer_corr
     result.pattern = (cfg.pattern & cfg.mask & keep) << (6'd32 - length);
     result.length = length;
     result.tolerance = cfg.tolerance;
+    result.run_a = cfg.acq_run_a;
+    result.run_b = cfg.acq_run_b;
+    result.run_tol = cfg.acq_run_tol;
+    result.run_offset = cfg.acq_run_offset;
     return result;
+  endfunction
+
+  // |run - target| <= tol
+  function automatic logic run_near(logic [RUN_W-1:0] run, logic [4:0] target, logic [1:0] tol);
+    logic [RUN_W:0] low;
+    logic [RUN_W:0] high;
+    low  = (RUN_W + 1)'(run) + (RUN_W + 1)'(tol);
+    high = (RUN_W + 1)'(target) + (RUN_W + 1)'(tol);
+    return (low >= (RUN_W + 1)'(target)) && ((RUN_W + 1)'(run) <= high);
   endfunction
 
   aligned_t copy_aligned;
@@ -60,6 +78,18 @@ module sw_framer_corr
 
   corr_word_t out_q;
   lane_mask_t match;
+
+  // Run detector
+  logic [RUN_W-1:0] run_cur_q;
+  logic [RUN_W-1:0] run_prev_q;
+  logic [RUN_W-1:0] run_cur_next;
+  logic [RUN_W-1:0] run_prev_next;
+  lane_mask_t run_hit;
+  bit_index_t [LANES-1:0] run_from;
+  lane_mask_t run_on_q;
+  lane_mask_t run_hit_q;
+  bit_index_t [LANES-1:0] run_from_q;
+  logic [LANES-1:0][LEN_W-1:0] length_q;
 
   assign copy_aligned = align(copy_i);
   assign pending_aligned = align(pending_i);
@@ -99,6 +129,43 @@ module sw_framer_corr
     end
   end
 
+  // Run lengths, lane by lane
+  always_comb begin
+    logic [RUN_W-1:0] cur;
+    logic [RUN_W-1:0] prev;
+    cur  = run_cur_q;
+    prev = run_prev_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      run_hit[lane] = 1'b0;
+      run_from[lane] = word_i.index + INDEX_W'(lane) - INDEX_W'(cur) -
+          INDEX_W'(lane_cfg[lane].run_offset);
+      if (word_i.trans[lane]) begin
+        run_hit[lane] = (lane_cfg[lane].run_a != '0) &&
+            run_near(prev, lane_cfg[lane].run_a, lane_cfg[lane].run_tol) &&
+            run_near(cur, lane_cfg[lane].run_b, lane_cfg[lane].run_tol);
+        prev = cur;
+        cur  = RUN_W'(1);
+      end else if (cur != RUN_W'(RUN_SAT)) begin
+        cur = cur + 1'b1;
+      end
+    end
+    run_cur_next  = cur;
+    run_prev_next = prev;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cur_q  <= RUN_W'(RUN_SAT);
+      run_prev_q <= RUN_W'(RUN_SAT);
+    end else if (flush_i) begin
+      run_cur_q  <= RUN_W'(RUN_SAT);
+      run_prev_q <= RUN_W'(RUN_SAT);
+    end else if (word_i.valid) begin
+      run_cur_q  <= run_cur_next;
+      run_prev_q <= run_prev_next;
+    end
+  end
+
   // Stage 1: masked difference
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,12 +174,20 @@ module sw_framer_corr
       off_q <= '0;
       tolerance_q <= '0;
       start_q <= '0;
+      run_on_q <= '0;
+      run_hit_q <= '0;
+      run_from_q <= '0;
+      length_q <= '0;
     end else if (flush_i) begin
       stage_q <= '0;
       diff_q <= '0;
       off_q <= '0;
       tolerance_q <= '0;
       start_q <= '0;
+      run_on_q <= '0;
+      run_hit_q <= '0;
+      run_from_q <= '0;
+      length_q <= '0;
     end else begin
       stage_q <= word_i;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -121,6 +196,10 @@ module sw_framer_corr
         tolerance_q[lane] <= lane_cfg[lane].tolerance;
         start_q[lane] <= word_i.index + INDEX_W'(lane) + INDEX_W'(1)
                          - INDEX_W'(lane_cfg[lane].length);
+        run_on_q[lane] <= (lane_cfg[lane].run_a != '0);
+        run_hit_q[lane] <= word_i.valid && run_hit[lane];
+        run_from_q[lane] <= run_from[lane];
+        length_q[lane] <= lane_cfg[lane].length;
       end
     end
   end
@@ -144,9 +223,13 @@ module sw_framer_corr
       out_q.trans <= stage_q.trans;
       out_q.erase <= stage_q.erase;
       out_q.tag   <= stage_q.tag;
-      out_q.track <= stage_q.track;
+      out_q.kind  <= stage_q.kind;
       out_q.match <= stage_q.valid ? match : '0;
       out_q.start <= start_q;
+      out_q.length <= length_q;
+      out_q.run_on <= run_on_q;
+      out_q.run_match <= stage_q.valid ? run_hit_q : '0;
+      out_q.run_start <= run_from_q;
     end
   end
 
@@ -154,5 +237,7 @@ module sw_framer_corr
 
   `SW_ASSERT_KNOWN(CorrValidKnown_A, word_o.valid)
   `SW_ASSERT(MatchOnlyOnValid_A, word_o.valid || (word_o.match == '0))
+  `SW_ASSERT(RunMatchOnlyOnValid_A, word_o.valid || (word_o.run_match == '0))
+  `SW_ASSERT(RunMatchOnlyWhenOn_A, (word_o.run_match & ~word_o.run_on) == '0)
 
 endmodule

@@ -1,8 +1,10 @@
 // Framing state, sync events and the frame-boundary switch request.
-// Each correlated word is handled in one clock: acquisition words report their first
-// match, tracking words start framing, accept a sync inside the window, or pass the
-// window end and insert or lose the frame. Every decision that moves a packet boundary
-// leaves as a boundary record for the back of the delay line.
+// Each correlated word is handled in one clock. The last match of a word waits as the
+// pending match until no other match can lie within its own length, and only a match
+// without such a neighbour gives an acquisition event or starts framing. Framed tracking
+// words accept a sync inside the window or pass the window end and insert or lose the
+// frame, and holding words keep the flywheel turning. Every decision that moves a packet
+// boundary leaves as a boundary record for the back of the delay line.
 
 `include "sw_assert.svh"
 
@@ -53,6 +55,16 @@ module sw_framer_ctrl
   logic have_prev_q, have_prev_d;
   bit_index_t prev_q, prev_d;
 
+  // Pending match and the last match of any stream
+  logic pend_valid_q, pend_valid_d;
+  bit_index_t pend_start_q, pend_start_d;
+  logic [LEN_W-1:0] pend_len_q, pend_len_d;
+  pend_kind_e pend_kind_q, pend_kind_d;
+  logic pend_near_q, pend_near_d;
+  logic pend_eligible_q, pend_eligible_d;
+  logic last_valid_q, last_valid_d;
+  bit_index_t last_q, last_d;
+
   // Registered outputs
   logic record_valid_d;
   boundary_t record_d;
@@ -71,10 +83,29 @@ module sw_framer_ctrl
   logic signed [INDEX_W-1:0] offset[LANES];
   logic signed [INDEX_W:0] window;
   lane_mask_t candidate;
-  lane_mask_t eligible;
-  logic [LANE_W-1:0] lowest_match;
   logic [LANE_W-1:0] lowest_candidate;
-  logic [LANE_W-1:0] lowest_eligible;
+
+  // Match stream and neighbours
+  logic acq_rules;
+  logic tracking;
+  logic holding;
+  lane_mask_t stream;
+  bit_index_t [LANES-1:0] stream_start;
+  logic [LANE_W-1:0] first_lane;
+  logic [LANE_W-1:0] last_lane;
+  logic [LANE_W-1:0] before_last_lane;
+  logic stream_any;
+  logic stream_many;
+  logic first_near;
+  logic resolve;
+  logic new_near;
+  logic act;
+  logic report_event;
+  logic frame_start;
+  bit_index_t before_last;
+  logic signed [INDEX_W-1:0] pend_age;
+  logic signed [INDEX_W-1:0] first_gap;
+  logic signed [INDEX_W-1:0] last_gap;
   logic window_passed;
   logic guard_passed;
   logic [MISS_W-1:0] misses_next;
@@ -91,8 +122,6 @@ module sw_framer_ctrl
       candidate[lane] = word_i.match[lane] &&
           ($signed({offset[lane][INDEX_W-1], offset[lane]}) >= -window) &&
           ($signed({offset[lane][INDEX_W-1], offset[lane]}) <= window);
-      eligible[lane] = word_i.match[lane] &&
-          (!guard_valid_q || ($signed(word_i.start[lane] - guard_q) >= 0));
     end
   end
 
@@ -106,9 +135,86 @@ module sw_framer_ctrl
     return lane_index;
   endfunction
 
-  assign lowest_match = lowest(word_i.match);
+  // Highest lane of a set
+  function automatic logic [LANE_W-1:0] highest(lane_mask_t lanes);
+    logic [LANE_W-1:0] lane_index;
+    lane_index = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lanes[lane]) lane_index = LANE_W'(lane);
+    end
+    return lane_index;
+  endfunction
+
   assign lowest_candidate = lowest(candidate);
-  assign lowest_eligible = lowest(eligible);
+
+  // Match stream, the run detector in acquisition when it is on
+  assign tracking = word_i.kind == WORD_TRACK;
+  assign holding = word_i.kind == WORD_HOLD;
+  assign acq_rules = (word_i.kind == WORD_ACQ) || (holding && !framed_q);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (acq_rules && word_i.run_on[lane]) begin
+        stream[lane] = word_i.run_match[lane];
+        stream_start[lane] = word_i.run_start[lane];
+      end else begin
+        stream[lane] = word_i.match[lane];
+        stream_start[lane] = word_i.start[lane];
+      end
+    end
+  end
+
+  assign first_lane = lowest(stream);
+  assign last_lane = highest(stream);
+  assign before_last_lane = highest(stream & ~(lane_mask_t'(1) << last_lane));
+  assign stream_any = word_i.valid && (stream != '0);
+  assign stream_many = stream_any && ((stream & (stream - lane_mask_t'(1))) != '0);
+
+  // Neighbours and resolution of the pending match
+  assign pend_age = $signed((word_i.index + INDEX_W'(LANES - 1)) - pend_start_q);
+  assign first_gap = $signed(stream_start[first_lane] - pend_start_q);
+  assign first_near = pend_valid_q && stream_any && (first_gap < $signed({10'd0, pend_len_q}));
+  assign resolve = pend_valid_q && word_i.valid &&
+      (stream_any || (pend_age >= $signed({9'd0, pend_len_q, 1'b0}) - 16'sd2));
+  assign act = resolve && !(pend_near_q || first_near);
+  assign report_event = act && (pend_kind_q == PEND_REPORT);
+  assign frame_start = act && (pend_kind_q == PEND_FRAME) && tracking && !framed_q &&
+      pend_eligible_q;
+
+  assign before_last = stream_many ? stream_start[before_last_lane] : last_q;
+  assign last_gap = $signed(stream_start[last_lane] - before_last);
+  assign new_near = (stream_many || last_valid_q) &&
+      (last_gap < $signed({10'd0, word_i.length[last_lane]}));
+
+  always_comb begin
+    pend_valid_d = pend_valid_q;
+    pend_start_d = pend_start_q;
+    pend_len_d = pend_len_q;
+    pend_kind_d = pend_kind_q;
+    pend_near_d = pend_near_q || first_near;
+    pend_eligible_d = pend_eligible_q;
+    last_valid_d = last_valid_q;
+    last_d = last_q;
+    if (resolve) begin
+      pend_valid_d = 1'b0;
+    end
+    if (stream_any) begin
+      pend_valid_d = 1'b1;
+      pend_start_d = stream_start[last_lane];
+      pend_len_d = word_i.length[last_lane];
+      pend_near_d = new_near;
+      pend_eligible_d = !guard_valid_q || ($signed(stream_start[last_lane] - guard_q) >= 0);
+      if (acq_rules) begin
+        pend_kind_d = PEND_REPORT;
+      end else if (tracking && !framed_q) begin
+        pend_kind_d = PEND_FRAME;
+      end else begin
+        pend_kind_d = PEND_NONE;
+      end
+      last_valid_d = 1'b1;
+      last_d = stream_start[last_lane];
+    end
+  end
   assign window_passed = $signed({offset[LANES-1][INDEX_W-1], offset[LANES-1]}) >= window;
   assign guard_passed = $signed(word_i.start[LANES-1] - guard_q) >= 0;
   assign misses_next = (misses_q == '1) ? misses_q : misses_q + 1'b1;
@@ -128,32 +234,41 @@ module sw_framer_ctrl
     lost_d = 1'b0;
     slip_d = 1'b0;
     event_valid = 1'b0;
-    event_index = word_i.start[lowest_match];
+    event_index = pend_start_q;
 
     if (word_i.valid) begin
       if (guard_valid_q && guard_passed) begin
         guard_valid_d = 1'b0;
       end
 
-      if (!word_i.track) begin
-        event_valid = (word_i.match != '0);
+      if (word_i.kind == WORD_ACQ) begin
+        event_valid = report_event;
         if (framed_q) begin
           lost_d = 1'b1;
         end
       end else if (!framed_q) begin
-        if (eligible != '0) begin
-          event_valid = 1'b1;
-          event_index = word_i.start[lowest_eligible];
+        event_valid = report_event || frame_start;
+        if (frame_start) begin
           found_d = 1'b1;
           framed_d = 1'b1;
-          expect_d = word_i.start[lowest_eligible] + frame_i.frame_len;
+          expect_d = pend_start_q + frame_i.frame_len;
           misses_d = '0;
           guard_valid_d = 1'b0;
           record_valid_d = 1'b1;
-          record_d.first_out = word_i.start[lowest_eligible];
-          record_d.next_start = word_i.start[lowest_eligible];
+          record_d.first_out = pend_start_q;
+          record_d.next_start = pend_start_q;
           record_d.framed = 1'b1;
           record_d.found = 1'b1;
+        end
+      end else if (holding) begin
+        // Flywheel only, the bits of a defect accept no sync and count no miss
+        if (window_passed) begin
+          inserted_d = 1'b1;
+          expect_d = expect_q + frame_i.frame_len;
+          record_valid_d = 1'b1;
+          record_d.first_out = expect_q;
+          record_d.next_start = expect_q;
+          record_d.framed = 1'b1;
         end
       end else if (candidate != '0) begin
         event_valid = 1'b1;
@@ -268,6 +383,14 @@ module sw_framer_ctrl
       guard_q <= '0;
       have_prev_q <= 1'b0;
       prev_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_start_q <= '0;
+      pend_len_q <= '0;
+      pend_kind_q <= PEND_NONE;
+      pend_near_q <= 1'b0;
+      pend_eligible_q <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_q <= '0;
       record_valid_q <= 1'b0;
       record_q <= '0;
       sync_q <= '0;
@@ -285,6 +408,14 @@ module sw_framer_ctrl
       guard_q <= '0;
       have_prev_q <= 1'b0;
       prev_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_start_q <= '0;
+      pend_len_q <= '0;
+      pend_kind_q <= PEND_NONE;
+      pend_near_q <= 1'b0;
+      pend_eligible_q <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_q <= '0;
       record_valid_q <= 1'b0;
       record_q <= '0;
       sync_q <= '0;
@@ -302,6 +433,14 @@ module sw_framer_ctrl
       guard_q <= guard_d;
       have_prev_q <= have_prev_d;
       prev_q <= prev_d;
+      pend_valid_q <= pend_valid_d;
+      pend_start_q <= pend_start_d;
+      pend_len_q <= pend_len_d;
+      pend_kind_q <= pend_kind_d;
+      pend_near_q <= pend_near_d;
+      pend_eligible_q <= pend_eligible_d;
+      last_valid_q <= last_valid_d;
+      last_q <= last_d;
       record_valid_q <= record_valid_d;
       record_q <= record_d;
       sync_q <= sync_d;
@@ -336,5 +475,14 @@ module sw_framer_ctrl
   `SW_ASSERT(RecordWithBoundaryEvent_A, record_valid_q == (found_q || inserted_q || lost_q))
   `SW_ASSERT(FillOnlyOnSlip_A, !record_valid_q || record_q.fill == '0 || record_q.slip)
   `SW_ASSERT_KNOWN(RequestKnown_A, switch_req_o.valid)
+
+  // Framing starts only on a resolved match without a neighbour
+  `SW_ASSERT(FrameStartResolved_A,
+             found_d && !framed_q |-> resolve && !pend_near_q && !first_near &&
+             pend_kind_q == PEND_FRAME)
+  `SW_ASSERT(NoBoundaryInHoldButInsert_A,
+             word_i.valid && holding && framed_q |-> !found_d && !lost_d && !slip_d)
+  `SW_ASSERT(HoldKeepsMisses_A, word_i.valid && holding && framed_q |-> misses_d == misses_q)
+  `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && framed_q))
 
 endmodule

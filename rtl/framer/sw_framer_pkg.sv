@@ -9,6 +9,23 @@ package sw_framer_pkg;
   localparam int DELAY_WORDS = 72;
   localparam int GUARD_BITS = 8;
   localparam int MISS_W = 4;
+  localparam int LEN_W = 6;
+  localparam int RUN_W = 6;
+  localparam int RUN_SAT = 63;
+
+  // Lock state of a word as the framing rules see it
+  typedef enum logic [1:0] {
+    WORD_ACQ,
+    WORD_HOLD,
+    WORD_TRACK
+  } word_kind_e;
+
+  // What a pending match does once it resolves
+  typedef enum logic [1:0] {
+    PEND_NONE,
+    PEND_REPORT,
+    PEND_FRAME
+  } pend_kind_e;
 
   // Sync fields of the working copy
   typedef struct packed {
@@ -16,6 +33,10 @@ package sw_framer_pkg;
     logic [31:0] mask;
     logic [5:0]  sync_len;
     logic [3:0]  tolerance;
+    logic [4:0]  acq_run_a;
+    logic [4:0]  acq_run_b;
+    logic [1:0]  acq_run_tol;
+    logic [5:0]  acq_run_offset;
   } sync_cfg_t;
 
   // Frame fields of the working copy
@@ -32,7 +53,7 @@ package sw_framer_pkg;
     lane_mask_t  trans;
     lane_mask_t  erase;
     switch_tag_t tag;
-    logic        track;
+    word_kind_e  kind;
   } trans_word_t;
 
   // Correlated word entering the framing state
@@ -42,9 +63,13 @@ package sw_framer_pkg;
     lane_mask_t             trans;
     lane_mask_t             erase;
     switch_tag_t            tag;
-    logic                   track;
+    word_kind_e             kind;
     lane_mask_t             match;
     bit_index_t [LANES-1:0] start;
+    logic [LANES-1:0][LEN_W-1:0] length;
+    lane_mask_t             run_on;
+    lane_mask_t             run_match;
+    bit_index_t [LANES-1:0] run_start;
   } corr_word_t;
 
   // Word held in the delay line
@@ -86,6 +111,10 @@ package sw_framer_pkg;
     fields.mask = cfg.mask;
     fields.sync_len = cfg.sync_len;
     fields.tolerance = cfg.tolerance;
+    fields.acq_run_a = cfg.acq_run_a;
+    fields.acq_run_b = cfg.acq_run_b;
+    fields.acq_run_tol = cfg.acq_run_tol;
+    fields.acq_run_offset = cfg.acq_run_offset;
     return fields;
   endfunction
 

@@ -231,6 +231,10 @@ package sw_pkg;
     logic [7:0] window;
     logic [3:0] miss_limit;
     logic [15:0] frame_len;
+    logic [4:0] acq_run_a;
+    logic [4:0] acq_run_b;
+    logic [1:0] acq_run_tol;
+    logic [5:0] acq_run_offset;
   } framer_cfg_t;
 
   typedef struct packed {
@@ -277,6 +281,7 @@ package sw_pkg;
   localparam int MW_FE_CTRL = 0;
   localparam int MW_FIR_COEF = 1;
   localparam int MW_NCO_STEP = 16;
+  localparam int MW_SYNC_RUNS = 17;
   localparam int MW_DETECT_CTRL = 18;
   localparam int MW_PR_LEVELS = 19;
   localparam int MW_TL_GAIN = 20;
@@ -303,6 +308,7 @@ package sw_pkg;
     if (word == MW_FE_CTRL) return 32'h0003_FFFF;
     if (word >= MW_FIR_COEF && word < MW_FIR_COEF + FIR_TAPS) return 32'h0000_03FF;
     if (word == MW_NCO_STEP) return 32'h00FF_FFFF;
+    if (word == MW_SYNC_RUNS) return 32'h3F03_1F1F;
     if (word == MW_DETECT_CTRL) return 32'h0000_001F;
     if (word == MW_PR_LEVELS) return 32'h01FF_01FF;
     if (word == MW_TL_GAIN) return 32'h1F1F_1F1F;
@@ -372,6 +378,10 @@ package sw_pkg;
     c.framer.window = w[MW_FRAMER_CTRL][23:16];
     c.framer.miss_limit = w[MW_FRAMER_CTRL][27:24];
     c.framer.frame_len = w[MW_FRAME_LEN][15:0];
+    c.framer.acq_run_a = w[MW_SYNC_RUNS][4:0];
+    c.framer.acq_run_b = w[MW_SYNC_RUNS][12:8];
+    c.framer.acq_run_tol = w[MW_SYNC_RUNS][17:16];
+    c.framer.acq_run_offset = w[MW_SYNC_RUNS][29:24];
 
     c.asym.baseline_shift = w[MW_ASYM_CTRL][4:0];
     c.asym.limit_level = w[MW_ASYM_CTRL][25:16];

@@ -112,6 +112,7 @@
 #define SW_PRML_MW_FIR_COEF(k)                           (0x004u + (uint32_t)(k) * 4u)
 #define SW_PRML_FIR_TAPS                                 15u
 #define SW_PRML_MW_NCO_STEP                              0x040u
+#define SW_PRML_MW_SYNC_RUNS                             0x044u
 #define SW_PRML_MW_DETECT_CTRL                           0x048u
 #define SW_PRML_MW_PR_LEVELS                             0x04Cu
 #define SW_PRML_MW_TL_GAIN                               0x050u
@@ -147,6 +148,15 @@
 
 #define SW_PRML_MW_NCO_STEP_STEP_SHIFT                   0u
 #define SW_PRML_MW_NCO_STEP_STEP_MASK                    0x00FFFFFFu
+
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_A_SHIFT             0u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_A_MASK              0x0000001Fu
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_B_SHIFT             8u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_B_MASK              0x00001F00u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_TOL_SHIFT           16u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_TOL_MASK            0x00030000u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_OFFSET_SHIFT        24u
+#define SW_PRML_MW_SYNC_RUNS_ACQ_RUN_OFFSET_MASK         0x3F000000u
 
 #define SW_PRML_MW_DETECT_CTRL_TARGET_SHIFT              0u
 #define SW_PRML_MW_DETECT_CTRL_TARGET_MASK               0x00000001u
