@@ -42,16 +42,26 @@ class FramerCfg:
     window: int = 8
     miss_limit: int = 3
     frame_len: int = 588
+    acq_a: int = 0
+    acq_b: int = 0
+    acq_tol: int = 0
+    acq_offset: int = 0
 
     def line(self):
         return (f"{self.pattern:08x} {self.mask:08x} {self.sync_len:02x} {self.tolerance:x} "
-                f"{self.window:02x} {self.miss_limit:x} {self.frame_len:04x}")
+                f"{self.window:02x} {self.miss_limit:x} {self.frame_len:04x} "
+                f"{self.acq_a:02x} {self.acq_b:02x} {self.acq_tol:x} {self.acq_offset:02x}")
 
 
 CD = FramerCfg()
 DVD = FramerCfg(pattern=0x02244001, mask=0x0FFFFFFF, sync_len=28, tolerance=1, window=12,
                 miss_limit=4, frame_len=1488)
 ZERO = FramerCfg(0, 0, 0, 0, 0, 0, 0)
+RUN_SAT = 63
+
+# Lock states on the stimulus lines, by the word kind the tests ask for
+LOCK_OF_KIND = {0: 1, 1: 2, "acq": 1, "track": 2, "hold": 3, "expired": 4}
+KIND_OF_LOCK = {0: "acq", 1: "acq", 2: "track", 3: "hold", 4: "acq"}
 
 
 # Reference model, written from the unit page
@@ -76,6 +86,10 @@ class Front:
         self.guard = 0
         self.have_prev = False
         self.prev = 0
+        self.run_cur = RUN_SAT
+        self.run_prev = RUN_SAT
+        self.last_match = None
+        self.pend = None
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -90,7 +104,7 @@ class Front:
                 distance += 1
         return distance <= cfg.tolerance, start
 
-    def word(self, index, bits, erase, tag, track, pending):
+    def word(self, index, bits, erase, tag, kind, pending):
         trans = []
         trans_erase = []
         for lane in range(4):
@@ -103,6 +117,10 @@ class Front:
 
         match = []
         start = []
+        length = []
+        run_on = []
+        run_match = []
+        run_start = []
         for lane in range(4):
             cfg = pending if tag is not None and lane >= tag else self.sync_copy
             window = self.history + trans[:lane + 1]
@@ -110,6 +128,19 @@ class Front:
                                         self.seen + lane + 1)
             match.append(hit)
             start.append(first)
+            length.append(min(cfg.sync_len, 32))
+            run_on.append(cfg.acq_a != 0)
+            run_hit = False
+            if trans[lane]:
+                run_hit = (cfg.acq_a != 0 and abs(self.run_prev - cfg.acq_a) <= cfg.acq_tol
+                           and abs(self.run_cur - cfg.acq_b) <= cfg.acq_tol)
+                run_start.append((index + lane - self.run_cur - cfg.acq_offset) & MASK16)
+                self.run_prev = self.run_cur
+                self.run_cur = 1
+            else:
+                run_start.append(0)
+                self.run_cur = min(self.run_cur + 1, RUN_SAT)
+            run_match.append(run_hit)
         self.history = (self.history + trans)[-32:]
         self.seen += 4
         if tag is not None:
@@ -117,28 +148,65 @@ class Front:
             self.frame_copy = pending
         frame = self.frame_copy
 
+        # Match stream and the pending match
+        acq_rules = kind == "acq" or (kind == "hold" and not self.framed)
+        stream = []
+        for lane in range(4):
+            if acq_rules and run_on[lane]:
+                if run_match[lane]:
+                    stream.append((run_start[lane], length[lane]))
+            elif match[lane]:
+                stream.append((start[lane], length[lane]))
+        resolved = None
+        if self.pend is not None:
+            if stream and signed16(stream[0][0] - self.pend["start"]) < self.pend["len"]:
+                self.pend["near"] = True
+            if stream or signed16(index + 3 - self.pend["start"]) >= 2 * self.pend["len"] - 2:
+                resolved = self.pend
+                self.pend = None
+        if stream:
+            s_new, len_new = stream[-1]
+            previous = stream[-2][0] if len(stream) > 1 else self.last_match
+            near = previous is not None and signed16(s_new - previous) < len_new
+            if acq_rules:
+                pend_kind = "report"
+            elif kind == "track" and not self.framed:
+                pend_kind = "frame"
+            else:
+                pend_kind = "none"
+            eligible = not self.guard_valid or signed16(s_new - self.guard) >= 0
+            self.pend = {"start": s_new, "len": len_new, "near": near, "kind": pend_kind,
+                         "eligible": eligible}
+            self.last_match = s_new
+        acts = resolved is not None and not resolved["near"]
+
         events = []
         record = None
         if self.guard_valid and signed16(start[3] - self.guard) >= 0:
             self.guard_valid = False
         lost = False
-        if not track:
-            if any(match):
-                events.append(("S", start[match.index(True)]))
+        if kind == "acq":
+            if acts and resolved["kind"] == "report":
+                events.append(("S", resolved["start"]))
             if self.framed:
                 lost = True
         elif not self.framed:
-            eligible = [match[lane] and (not self.guard_valid
-                                         or signed16(start[lane] - self.guard) >= 0)
-                        for lane in range(4)]
-            if any(eligible):
-                s = start[eligible.index(True)]
+            if acts and resolved["kind"] == "report":
+                events.append(("S", resolved["start"]))
+            elif (acts and resolved["kind"] == "frame" and kind == "track"
+                  and resolved["eligible"]):
+                s = resolved["start"]
                 events += [("S", s), ("F",)]
                 self.framed = True
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
                 self.guard_valid = False
                 record = (s, s, 0, 0, 1, 1)
+        elif kind == "hold":
+            if signed16(start[3] - self.expect) >= frame.window:
+                events.append(("I",))
+                record = (self.expect, self.expect, 0, 0, 1, 0)
+                self.expect = (self.expect + frame.frame_len) & MASK16
         else:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
             candidate = [match[lane] and -frame.window <= offsets[lane] <= frame.window
@@ -273,8 +341,8 @@ class Model:
         self.segment = []
         self.timeline.append((clock + 1, False, 0))
 
-    def accept(self, clock, index, bits, erase, tag, track, pending):
-        trans, trans_erase, events, record = self.front.word(index, bits, erase, tag, track,
+    def accept(self, clock, index, bits, erase, tag, kind, pending):
+        trans, trans_erase, events, record = self.front.word(index, bits, erase, tag, kind,
                                                              pending)
         for event in events:
             self.events.append((clock + EVENT_CLOCKS, event))
@@ -310,7 +378,9 @@ REPORTED = 5
 def project_cfg(cfg):
     return SimpleNamespace(framer=SimpleNamespace(
         pattern=cfg.pattern, mask=cfg.mask, sync_len=cfg.sync_len, tolerance=cfg.tolerance,
-        window=cfg.window, miss_limit=cfg.miss_limit, frame_len=cfg.frame_len))
+        window=cfg.window, miss_limit=cfg.miss_limit, frame_len=cfg.frame_len,
+        acq_run_a=cfg.acq_a, acq_run_b=cfg.acq_b, acq_run_tol=cfg.acq_tol,
+        acq_run_offset=cfg.acq_offset))
 
 
 class ProjectRun:
@@ -500,7 +570,7 @@ class Schedule:
         self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
                           f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
                           f"{word_erase:x} {tag_active:x} {tag_lane:x} "
-                          f"{2 if track else 1:x} {self.nco:04x}")
+                          f"{LOCK_OF_KIND[track]:x} {self.nco:04x}")
         if rst:
             self.model.reset(clock, soft=False)
             self.index = 0
@@ -516,8 +586,8 @@ class Schedule:
             self.model.front.sync_copy = self.active
             self.model.front.frame_copy = self.active
         if valid:
-            self.model.accept(clock, self.index, list(bits), list(erase), tag, bool(track),
-                              self.pending)
+            self.model.accept(clock, self.index, list(bits), list(erase), tag,
+                              KIND_OF_LOCK[LOCK_OF_KIND[track]], self.pending)
             self.index = (self.index + 4) & MASK16
             self.nco = (self.index + NCO_AHEAD) & MASK16
 
@@ -597,6 +667,13 @@ def frames(rng, cfg, count, first=64, offsets=None, errors=None, missing=(), lea
 
 # Test cases
 
+# The real CD sync matches 11 bits off beside an 11T data run. The DVD-like entry has the
+# run detector on for its 14T run followed by a 4T run.
+CD_REAL = FramerCfg(pattern=0x00400801, mask=0x00FFFFFF, sync_len=24, tolerance=0, window=4,
+                    miss_limit=3, frame_len=588)
+DVD_RUNS = FramerCfg(pattern=0x88800211, mask=0xFFFFFFFF, sync_len=32, tolerance=1, window=4,
+                     miss_limit=3, frame_len=1488, acq_a=14, acq_b=4, acq_tol=1, acq_offset=23)
+
 def case_tol(s):
     trans, _ = frames(s.rng, CD, 8, errors={2: 2, 3: 3, 5: 2, 6: 1})
     s.send(levels(trans))
@@ -646,6 +723,81 @@ def case_defect(s):
         erase[n] = 1
         trans[n] = 0
     s.send(levels(trans), erase_bits=erase)
+
+
+def case_neighbour(s):
+    cfg = CD_REAL
+    trans, starts = frames(s.rng, cfg, 14)
+    for k in (1, 4, 5, 9, 10):
+        start = starts[k]
+        trans[start - 11:start] = [1] + [0] * 10
+    for k in (2, 7, 11):
+        start = starts[k]
+        trans[start + 23:start + 35] = [0] * 10 + [1, 0]
+    words = len(trans) // 4
+    track = [0 if w < (starts[6] + 40) // 4 else 1 for w in range(words)]
+    erase = []
+    for w in range(words):
+        erase += [1 - track[w]] * 4
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+
+def dvd_frame(rng, cfg, long_extra=0, short_extra=0):
+    runs = [4, 5, 14 + long_extra, 4 + short_extra, 4]
+    trans = []
+    for run in runs:
+        trans += [1] + [0] * (run - 1)
+    return trans + rll_transitions(rng, cfg.frame_len - 31, 3, 11)
+
+
+def case_runs(s):
+    cfg = DVD_RUNS
+    rng = s.rng
+    trans = rll_transitions(rng, 100, 3, 11)
+    kinds = []
+    stretch = [(0, 0), (1, 0), (-1, 1), (0, -1), (2, 0), (1, 1), (-1, -1), (0, 2)]
+    for long_extra, short_extra in stretch:
+        frame = dvd_frame(rng, cfg, long_extra, short_extra)
+        trans += frame
+        kinds += ["acq"] * len(frame)
+    for k in range(3):
+        frame = dvd_frame(rng, cfg, 1 if k == 1 else 0)
+        trans += frame
+        kinds += ["hold"] * len(frame)
+    for _ in range(4):
+        frame = dvd_frame(rng, cfg)
+        trans += frame
+        kinds += ["track"] * len(frame)
+    trans = (trans + [1] + [0] * 7)[:len(trans) + 8]
+    kinds = ["acq"] * 100 + kinds + ["track"] * 8
+    words = len(trans) // 4
+    track = [kinds[4 * w + 3] for w in range(words)]
+    erase = []
+    for w in range(words):
+        erase += [0 if track[w] == "track" else 1] * 4
+    s.send(levels(trans[:4 * words]), erase_bits=erase, track=track)
+
+
+def case_hold(s):
+    cfg = CD
+    trans, starts = frames(s.rng, cfg, 16, missing={2, 5, 12}, offsets={7: 3})
+    erase = [0] * len(trans)
+    words = len(trans) // 4
+    track = ["track"] * words
+
+    # A defect over syncs 3 and 4, ending inside the window of sync 7's slip after it
+    def defect(first, last, kind="hold"):
+        for n in range(first, last):
+            erase[n] = 1
+            trans[n] = 0
+        for w in range(first // 4, last // 4 + 1):
+            track[w] = kind
+
+    defect(starts[3] - 20, starts[4] + 40)
+    defect(starts[6] - 2, starts[6] + 2)
+    defect(starts[9] - 100, starts[9] - 30)
+    defect(starts[9] - 30, starts[9] - 20, "expired")
+    s.send(levels(trans), erase_bits=erase, track=track)
 
 
 def case_bigslip(s):
@@ -905,6 +1057,9 @@ def case_rearm(s):
 
 
 CASES = {
+    "framer_neighbour": (case_neighbour, CD_REAL, CD_REAL),
+    "framer_runs": (case_runs, DVD_RUNS, DVD_RUNS),
+    "framer_hold": (case_hold, CD, DVD),
     "framer_tol": (case_tol, CD, DVD),
     "framer_polarity": (case_polarity, CD, DVD),
     "framer_flywheel": (case_flywheel, CD, DVD),
@@ -927,6 +1082,8 @@ def main():
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--no-model-check", action="store_true",
+                        help="skip the comparison with sw_model.framer")
     args = parser.parse_args()
     build, active, pending = CASES[args.case]
     schedule = Schedule(args.case, active, pending, args.seed)
@@ -935,6 +1092,9 @@ def main():
     words, events = schedule.write(args.out)
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
+    if args.no_model_check:
+        print(f"{args.case}: comparison with the project model skipped")
+        return
     problems = compare(schedule)
     for problem in problems[:REPORTED]:
         print(problem)

@@ -97,10 +97,11 @@ module tb_sw_framer;
     finish_run();
   endtask
 
-  // Framer fields: pattern mask sync_len tolerance window miss_limit frame_len
+  // Framer fields: pattern mask sync_len tolerance window miss_limit frame_len acq_run_a
+  // acq_run_b acq_run_tol acq_run_offset
   task automatic read_cfg(int fd, output framer_cfg_t cfg);
-    logic [31:0] field[7];
-    for (int i = 0; i < 7; i++) begin
+    logic [31:0] field[11];
+    for (int i = 0; i < 11; i++) begin
       if ($fscanf(fd, "%h", field[i]) != 1) fail_now("bad cfg line");
     end
     cfg.pattern = field[0];
@@ -110,6 +111,10 @@ module tb_sw_framer;
     cfg.window = field[4][7:0];
     cfg.miss_limit = field[5][3:0];
     cfg.frame_len = field[6][15:0];
+    cfg.acq_run_a = field[7][4:0];
+    cfg.acq_run_b = field[8][4:0];
+    cfg.acq_run_tol = field[9][1:0];
+    cfg.acq_run_offset = field[10][5:0];
   endtask
 
   // Output word against the next expected line
