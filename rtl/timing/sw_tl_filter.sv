@@ -70,7 +70,8 @@ module sw_tl_filter
   logic signed [DIST_W+INDEX_W:0] fd2_pc_q, fd2_pc_d;
   freq_t fd2_target_q, fd2_target_d;
 
-  freq_t copy_q[HOLD_COPY_WORDS];
+  freq_t copy_q[DEFECT_DETECT_WORDS];
+  freq_t hold_copy;
 
   logic word;
   logic acquiring;
@@ -154,7 +155,7 @@ module sw_tl_filter
 
       // Loop filter
       if (hold_entry_i) begin
-        integ_d = copy_q[HOLD_COPY_WORDS-1];
+        integ_d = hold_copy;
       end else if (!held_i) begin
         kick_d  = kick_wide;
         integ_d = fd2_apply_o ? integ_fd2 : integ_pi;
@@ -264,14 +265,16 @@ module sw_tl_filter
   // HOLD copy, the integrator after each of the last words
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int slot = 0; slot < HOLD_COPY_WORDS; slot++) copy_q[slot] <= '0;
+      for (int slot = 0; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= '0;
     end else if (clear_i) begin
-      for (int slot = 0; slot < HOLD_COPY_WORDS; slot++) copy_q[slot] <= '0;
+      for (int slot = 0; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= '0;
     end else if (word) begin
       copy_q[0] <= integ_d;
-      for (int slot = 1; slot < HOLD_COPY_WORDS; slot++) copy_q[slot] <= copy_q[slot-1];
+      for (int slot = 1; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= copy_q[slot-1];
     end
   end
+
+  assign hold_copy = copy_q[DEFECT_DETECT_WORDS-1];
 
   // Stage-2 result replaces the PI update of this word
   assign fd2_apply_o = word && !held_i && stage3_q && acquiring;
@@ -286,5 +289,10 @@ module sw_tl_filter
   `SW_ASSERT_KNOWN(IntegKnown_A, integ_q)
   `SW_ASSERT(KickOnlyWithStrobe_A, strobe_q || kick_q == '0)
   `SW_ASSERT(NoKickWhenHeld_A, (word && held_i) |=> kick_q == '0)
+  `SW_ASSERT(HoldEntryRestoresCopy_A,
+             word && hold_entry_i && !restart_i && !clear_i |=>
+             integ_q == $past(hold_copy))
+  `SW_ASSERT(HeldKeepsIntegrator_A,
+             word && held_i && !hold_entry_i && !restart_i && !clear_i |=> $stable(integ_q))
 
 endmodule

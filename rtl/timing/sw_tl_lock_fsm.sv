@@ -301,6 +301,15 @@ module sw_tl_lock_fsm
   `SW_ASSERT(HoldToTrackOnlyFromTrack_A,
              (state_q == LOCK_HOLD && state_d == LOCK_TRACK) |-> entered_from_q == LOCK_TRACK)
   `SW_ASSERT(ExpiredNeverTrack_A, state_q == LOCK_HOLD_EXPIRED |-> state_d != LOCK_TRACK)
+  `SW_ASSERT(RequestMeansHold_A,
+             word_i && hold_req_i && !restart_i && !clear_i |=>
+             state_q == LOCK_HOLD || state_q == LOCK_HOLD_EXPIRED)
+  // Monitors skip held words and start clean at HOLD entry and exit
+  `SW_ASSERT(MonitorsClearOnHold_A,
+             word_i && (held || state_d != state_q) && !restart_i && !clear_i |=>
+             quiet_q == '0 && lock_q == '0 && loss_q == '0 && window_q == '0 &&
+             lock_balance_q == '0 && slip_balance_q == '0 && phase_balance_q == '0 &&
+             settle_q == '0)
   `SW_ASSERT_KNOWN(StateKnown_A, state_q)
   // A window sums at most 255 words of four transitions
   `SW_ASSERT(LockBalanceRange_A, lock_balance_q >= -1020 && lock_balance_q <= 1020)

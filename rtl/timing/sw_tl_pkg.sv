@@ -15,7 +15,9 @@ package sw_tl_pkg;
   localparam int FD2_DS_SHIFT = 12;
   localparam int FD2_AVG_SHIFT = 11;
   localparam int DIST_W = INDEX_W + 1;
-  localparam int HOLD_COPY_WORDS = 16;
+  // Detection latency of the defect detector in decision words. The integrator is
+  // restored from its value this many words before the word that enters HOLD.
+  localparam int DEFECT_DETECT_WORDS = 16;
   localparam int RUN_LEN_W = 5;
   localparam int BALANCE_W = 11;
   localparam int LOCK_SLIP_LIMIT = 2;

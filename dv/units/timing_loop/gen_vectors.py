@@ -11,7 +11,7 @@ from sw_model import regs, timing_loop  # noqa: E402
 from sw_model.words import DecisionWord, SwitchTag, SyncEvent  # noqa: E402
 
 FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
-HOLD_COPY_WORDS = 16
+DEFECT_DETECT_WORDS = 16
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
 
@@ -87,7 +87,7 @@ class TimingLoop:
         self.snap = 0
         self.primed = False
         self.stages = [None, None, None]
-        self.copy = [0] * HOLD_COPY_WORDS
+        self.copy = [0] * DEFECT_DETECT_WORDS
         # outputs
         self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0)
 
@@ -180,7 +180,7 @@ class TimingLoop:
         # loop filter and stage 1
         kick = 0
         if s in (FA, PA, TR) and m['hold_req']:
-            self.integ = self.copy[HOLD_COPY_WORDS - 1]
+            self.integ = self.copy[DEFECT_DETECT_WORDS - 1]
         elif not held:
             kp, ki = (cfg['kp_track'], cfg['ki_track']) if s == TR else (cfg['kp_acq'], cfg['ki_acq'])
             e = m['error_sum']
