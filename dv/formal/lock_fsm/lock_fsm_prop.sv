@@ -1,4 +1,6 @@
-// Lock state machine leaves HOLD within its bound and returns to TRACK only from TRACK
+// Lock state machine leaves HOLD within its bound, holds on every request and returns to
+// TRACK only from TRACK. hold_req_i is a free input, so the bound holds for any freeze
+// source, the defect detector included.
 
 module lock_fsm_prop
   import sw_pkg::*;
@@ -85,6 +87,7 @@ module lock_fsm_prop
   lock_state_e entered_from_q;
   lock_state_e previous_q;
   logic exit_due_q;
+  logic hold_due_q;
   logic [4:0] bound;
 
   assign in_hold = state == LOCK_HOLD || state == LOCK_HOLD_EXPIRED;
@@ -96,6 +99,7 @@ module lock_fsm_prop
       entered_from_q <= LOCK_FREQ_ACQ;
       previous_q <= LOCK_FREQ_ACQ;
       exit_due_q <= 1'b0;
+      hold_due_q <= 1'b0;
     end else begin
       if (state != LOCK_HOLD) begin
         hold_words_q <= '0;
@@ -105,6 +109,7 @@ module lock_fsm_prop
       if (state_next == LOCK_HOLD && state != LOCK_HOLD) entered_from_q <= state;
       previous_q <= clear_i ? LOCK_FREQ_ACQ : state;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
+      hold_due_q <= word_i && hold_req_i && !clear_i && !restart_i;
     end
   end
 
@@ -114,6 +119,7 @@ module lock_fsm_prop
       assert (!exit_due_q || !in_hold);
       assert (!(previous_q == LOCK_HOLD && state == LOCK_TRACK) || entered_from_q == LOCK_TRACK);
       assert (!(previous_q == LOCK_HOLD_EXPIRED && state == LOCK_TRACK));
+      assert (!hold_due_q || in_hold);
     end
   end
 
