@@ -1,0 +1,40 @@
+"""Lock targets of the closed-loop model on the streams of the lock rows."""
+
+import pytest
+
+import gen_case
+import measure
+from sw_model import top
+
+
+def run_prefix(scenario, row, seed, bits, prefix):
+    """The model on the ADC words that hold the first prefix bits of a generated case.
+
+    The generator draws its data and noise for the whole stream, so a lock row is only
+    reproduced by generating it at its full length.
+    """
+    chan, config, _, spec = gen_case.build(scenario, row, seed, bits)
+    last = int(chan.bit_time[min(prefix, bits - 1)] // 4) + 1
+    model = top.Top(config.lines())
+    words = model.run(chan.valid[:last], chan.adc[:last])
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
+             "frame_start": chan.frame_start, "defect": chan.defect}
+    result = measure.measure(truth, words, min(prefix, chan.sampled_bits))
+    return result, measure.check(result, spec["targets"])
+
+
+@pytest.mark.xfail(strict=True, reason="stage 2 gets no frame distance early enough on DVD1 "
+                   "from -2 %, lock at 8,706 bits")
+def test_dvd1_slow_locks_in_budget():
+    """The one-million-bit DVD1 stream from -2 % of make targets, seed 30."""
+    result, failures = run_prefix("lock_slow", "DVD1", 30, 1_000_000, 20_000)
+    assert not failures, failures
+    assert result["misframed"] == 0
+
+
+@pytest.mark.xfail(strict=True, reason="the alias 11 bits early gives stage 2 a false "
+                   "distance and starts framing, 82 silent bit errors")
+def test_cd8_sync_alias_is_not_framed():
+    """An 11T run beside the CD sync matches 11 bits off, the stream of top_sync_run_CD8."""
+    result, failures = run_prefix("sync_run", "CD8", 30, 30_000, 30_000)
+    assert not failures, failures
