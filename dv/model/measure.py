@@ -16,6 +16,44 @@ SEARCH = 48
 FIRST_SEARCH = 4096
 CLEAN_MATCH = 0.9
 DEFECT_GUARD = 600
+RESUME_RUN = 256
+
+
+def defect_intervals(defect):
+    """(first, last) channel bits of every run of defect bits in the truth."""
+    flags = np.concatenate([[0], defect.astype(np.int8), [0]])
+    edges = np.flatnonzero(np.diff(flags))
+    return [(int(a), int(b) - 1) for a, b in zip(edges[::2], edges[1::2])]
+
+
+def recovery(intervals, truth_index, erase, errors, changes):
+    """Per defect: the bits from its end to the first unerased bit that begins a run of
+    RESUME_RUN unerased bits, the unerased bits in error inside it, and the slips from
+    its start to RESUME_RUN bits past the resume point."""
+    keep = ~erase
+    # Start of the unerased run that each output bit belongs to, and that run's length
+    run_start = np.zeros(keep.size, dtype=np.int64)
+    run_length = np.zeros(keep.size, dtype=np.int64)
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], keep.astype(np.int8), [0]])))
+    for first, end in zip(edges[::2], edges[1::2]):
+        run_start[first:end] = first
+        run_length[first:end] = end - first
+    results = []
+    for first, last in intervals:
+        inside = (truth_index >= first) & (truth_index <= last)
+        after = np.flatnonzero((truth_index > last) & keep
+                               & ((run_length >= RESUME_RUN) | (run_start + run_length == keep.size)))
+        resume = int(truth_index[after[0]] - last - 1) if after.size else None
+        begin = int(np.argmax(truth_index >= first)) if (truth_index >= first).any() else keep.size
+        stop = after[0] + RESUME_RUN if after.size else keep.size
+        results.append({
+            "first": first,
+            "last": last,
+            "resume_bits": resume,
+            "silent_errors": int(np.count_nonzero(errors & keep & inside)),
+            "slips": len([c for c in changes if begin <= c[0] < stop]),
+        })
+    return results
 
 
 def output_bits(beats):
@@ -147,6 +185,16 @@ def measure(truth, beats, sampled_bits=None):
     after = slice(lock_position, data.size)
     result["erased_after_lock"] = float(erase[after].mean()) if lock_position < data.size else 1.0
 
+    # Defect recovery, judged by the worst defect of the stream
+    defects = recovery(defect_intervals(defect), truth_index, erase, errors, changes)
+    result["defects"] = defects
+    if defects:
+        resumes = [d["resume_bits"] for d in defects]
+        result["defect_resume_bits"] = None if None in resumes else max(resumes)
+        result["defect_silent_errors"] = sum(d["silent_errors"] for d in defects)
+        result["defect_slips"] = sum(d["slips"] for d in defects)
+        result["defect_length"] = max(d["last"] - d["first"] + 1 for d in defects)
+
     # Frames whose first bit is not a transmitted frame start
     starts = set(int(k) for k in truth["frame_start"])
     firsts = np.searchsorted(beat_of, [n for n, word in enumerate(beats) if word.user.frame_start])
@@ -161,6 +209,9 @@ TARGET_TEXT = {
     "slips": "slips after lock",
     "silent_errors": "silent bit errors",
     "misframed": "frames off the transmitted frame start",
+    "defect_resume_bits": "bits from a defect's end to unerased output",
+    "defect_silent_errors": "unerased bit errors inside a defect",
+    "defect_slips": "slips across a defect",
 }
 
 
@@ -188,8 +239,10 @@ def main():
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
-                "erased_fraction", "erased_after_lock", "frames", "misframed"):
-        print(f"  {key:18} {result[key]}")
+                "erased_fraction", "erased_after_lock", "frames", "misframed",
+                "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips"):
+        if key in result:
+            print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")
     for failure in failures:
         print(f"  FAIL {failure}")

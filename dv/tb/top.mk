@@ -126,13 +126,35 @@ test-top_$(3)_$(2)_$(4): top-tb
 	$$(TOP_MEASURE) $$(TOP_CASES)/top_$(3)_$(2)_$(4)
 endef
 
+LOCK_ROWS := CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC
 TARGET_TESTS :=
 $(eval $(call top_lock_test,UNIT_TESTS,CD8,lock,ci,60000))
 $(eval $(call top_lock_test,UNIT_TESTS,DVD8,lock_slow,ci,60000))
 $(eval $(call top_lock_test,UNIT_TESTS,BD1,lock_slow,ci,60000))
 $(eval $(call top_lock_test,UNIT_TESTS,ARC,lock,ci,60000))
-$(foreach row,CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC, \
+$(foreach row,$(LOCK_ROWS), \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock,full,1000000)) \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock_slow,full,1000000)))
 
 targets: $(addprefix test-,$(TARGET_TESTS))
+
+# The lock rows on the model alone and on more seeds, with no RTL run
+LOCK_SEEDS ?= 30 31
+LOCK_BITS ?= 1000000
+MODEL_TARGETS :=
+
+define model_lock_test
+MODEL_TARGETS += model-$(2)_$(1)_$(3)
+.PHONY: model-$(2)_$(1)_$(3)
+model-$(2)_$(1)_$(3):
+	$$(TOP_GEN) --scenario $(2) --row $(1) --seed $(3) --bits $$(LOCK_BITS) \
+	  --out $$(BUILD)/model_targets/$(2)_$(1)_$(3)
+	$$(TOP_MEASURE) $$(BUILD)/model_targets/$(2)_$(1)_$(3)
+endef
+
+$(foreach row,$(LOCK_ROWS),$(foreach seed,$(LOCK_SEEDS), \
+  $(eval $(call model_lock_test,$(row),lock,$(seed))) \
+  $(eval $(call model_lock_test,$(row),lock_slow,$(seed)))))
+
+.PHONY: targets-model
+targets-model: $(MODEL_TARGETS)

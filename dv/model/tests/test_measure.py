@@ -1,0 +1,30 @@
+"""Figures of measure.py on hand-made alignments."""
+
+import numpy as np
+
+import measure
+
+
+def test_defect_intervals():
+    defect = np.zeros(40, dtype=bool)
+    defect[5:9] = True
+    defect[39] = True
+    assert measure.defect_intervals(defect) == [(5, 8), (39, 39)]
+
+
+def test_recovery_of_one_dropout():
+    # 2,000 output bits, one bit behind the truth after a slip at output bit 1,500
+    size = 2000
+    truth_index = np.arange(size) + 100
+    truth_index[1500:] += 1
+    erase = np.zeros(size, dtype=bool)
+    erase[880:1190] = True  # dropout 1,000 to 1,199 plus guards, erasures end at 1,289
+    erase[1300:1302] = True  # a short erased patch that does not count as resumed
+    errors = np.zeros(size, dtype=bool)
+    errors[[950, 1000, 1150]] = True  # truth 1,050 and 1,250 erased, truth 1,100 not
+    erase[1000] = False
+    changes = [(1500, 100, 101)]
+    result = measure.recovery([(1000, 1199)], truth_index, erase, errors, changes)[0]
+    assert result["resume_bits"] == 1302 + 100 - 1200
+    assert result["silent_errors"] == 1
+    assert result["slips"] == 1
