@@ -7,6 +7,7 @@ EQ_TAPS = 11
 MW_FE_CTRL = 0
 MW_FIR_COEF = 1
 MW_NCO_STEP = 16
+MW_SYNC_RUNS = 17
 MW_DETECT_CTRL = 18
 MW_PR_LEVELS = 19
 MW_TL_GAIN = 20
@@ -66,6 +67,10 @@ FIELDS = [
     ("framer", "window", MW_FRAMER_CTRL, 16, 8, False),
     ("framer", "miss_limit", MW_FRAMER_CTRL, 24, 4, False),
     ("framer", "frame_len", MW_FRAME_LEN, 0, 16, False),
+    ("framer", "acq_run_a", MW_SYNC_RUNS, 0, 5, False),
+    ("framer", "acq_run_b", MW_SYNC_RUNS, 8, 5, False),
+    ("framer", "acq_run_tol", MW_SYNC_RUNS, 16, 2, False),
+    ("framer", "acq_run_offset", MW_SYNC_RUNS, 24, 6, False),
     ("asym", "baseline_shift", MW_ASYM_CTRL, 0, 5, False),
     ("asym", "limit_level", MW_ASYM_CTRL, 16, 10, False),
     ("asym", "boost", MW_LIMIT_EQ, 0, 10, True),

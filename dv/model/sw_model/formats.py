@@ -88,6 +88,10 @@ FORMATS = {
 
 FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
 
+# Acquisition run pair (a, b, tolerance, offset) of the framer's run detector. Only DVD
+# uses it: its 14T run and the 4T run after it, which ends 27 bits into the sync.
+ACQ_RUNS = {1488: (14, 4, 1, 23)}
+
 # Rows whose lock and slip targets CI measures
 CI_ROWS = ("CD8", "DVD8", "BD1", "ARC")
 
@@ -158,6 +162,8 @@ def values(row, **overrides):
             "window": 4,
             "miss_limit": 3,
             "frame_len": fmt.frame_len,
+            **dict(zip(("acq_run_a", "acq_run_b", "acq_run_tol", "acq_run_offset"),
+                       ACQ_RUNS.get(fmt.frame_len, (0, 0, 0, 0)))),
         },
         "asym": {"baseline_shift": 10, "limit_level": 200, "boost": 0},
         "eq": {"mu_shift": 10, "leak_shift": 16, "tap_init": [0] * 5 + [256] + [0] * 5},

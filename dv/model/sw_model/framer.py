@@ -6,6 +6,7 @@ from dataclasses import dataclass
 from .words import AxisUser, OutWord, SwitchReq, SyncEvent
 
 LOCK_TRACK = 2
+LOCK_HOLD = 3
 LANES = 4
 INDEX_MASK = 0xFFFF
 DELAY_WORDS = 72
@@ -17,6 +18,7 @@ SWITCH_LEAD_BITS = 128
 MISS_MAX = 15
 GUARD_BITS = 8
 WORD_BITS = 32
+RUN_SAT = 63
 
 
 def sd(a, b):
@@ -31,6 +33,10 @@ class SyncCopy:
     mask: int = 0
     sync_len: int = 0
     tolerance: int = 0
+    acq_run_a: int = 0
+    acq_run_b: int = 0
+    acq_run_tol: int = 0
+    acq_run_offset: int = 0
 
 
 @dataclass
@@ -44,7 +50,8 @@ def sync_copy(cfg):
     if cfg is None:
         return SyncCopy()
     f = cfg.framer
-    return SyncCopy(f.pattern, f.mask, f.sync_len, f.tolerance)
+    return SyncCopy(f.pattern, f.mask, f.sync_len, f.tolerance, f.acq_run_a, f.acq_run_b,
+                    f.acq_run_tol, f.acq_run_offset)
 
 
 def frame_copy(cfg):
@@ -64,6 +71,30 @@ class Record:
     slip: int
     framed: int
     found: int
+
+
+@dataclass
+class Match:
+    """A correlator or run-detector match, and the pending match P of the neighbour rule."""
+
+    start: int
+    length: int
+    kind: str = "none"
+    near: bool = False
+    eligible: bool = False
+
+
+@dataclass
+class Lane:
+    match: bool
+    start: int
+    length: int
+    run_match: bool
+    run_start: int
+    run_detector: bool
+    transition: int
+    erase: int
+    position: int
 
 
 @dataclass
@@ -98,6 +129,10 @@ class Framer:
         self.e_prev = 1
         self.history = 0
         self.seen = 0
+        self.run_cur = RUN_SAT
+        self.run_prev = RUN_SAT
+        self.last_match = None
+        self.pending_match = None
         self.framed = False
         self.expected = 0
         self.misses = 0
@@ -166,7 +201,24 @@ class Framer:
                 care = fields.mask & ((1 << length) - 1)
                 distance = bin((fields.pattern ^ window) & care).count("1")
                 match = distance <= fields.tolerance
-            lanes.append((match, start, transition, transition_erase, position))
+
+            # Run detector: the sync's long run and its neighbour, each within a tolerance
+            run_match = False
+            run_start = 0
+            if transition:
+                tol = fields.acq_run_tol
+                run_match = (
+                    fields.acq_run_a != 0
+                    and abs(self.run_prev - fields.acq_run_a) <= tol
+                    and abs(self.run_cur - fields.acq_run_b) <= tol
+                )
+                run_start = (position - self.run_cur - fields.acq_run_offset) & INDEX_MASK
+                self.run_prev = self.run_cur
+                self.run_cur = 1
+            else:
+                self.run_cur = min(self.run_cur + 1, RUN_SAT)
+            lanes.append(Lane(match, start, length, run_match, run_start, fields.acq_run_a != 0,
+                              transition, transition_erase, position))
         if tagged:
             self.sync_fields = new_sync
         return lanes
@@ -187,35 +239,80 @@ class Framer:
         self.misses = 0
         self._event(clock, "frame_lost")
 
-    def _frame(self, clock, lanes, tracking):
+    def _neighbours(self, lanes, word_index, acquisition, tracking):
+        """Neighbour steps 1 to 4. Returns the match P resolved in this word, or None."""
+        stream = []
+        for lane in lanes:
+            if acquisition and lane.run_detector:
+                if lane.run_match:
+                    stream.append(Match(lane.run_start, lane.length))
+            elif lane.match:
+                stream.append(Match(lane.start, lane.length))
+
+        pending = self.pending_match
+        resolved = None
+        if pending is not None and stream and sd(stream[0].start, pending.start) < pending.length:
+            pending.near = True
+        if pending is not None and (
+            stream or sd(word_index + 3, pending.start) >= 2 * pending.length - 2
+        ):
+            resolved = pending
+            self.pending_match = None
+
+        if stream:
+            new = stream[-1]
+            previous = stream[-2].start if len(stream) > 1 else self.last_match
+            new.near = previous is not None and sd(new.start, previous) < new.length
+            self.last_match = new.start
+            if acquisition:
+                new.kind = "report"
+            elif tracking and not self.framed:
+                new.kind = "frame"
+            new.eligible = self.guard is None or sd(new.start, self.guard) >= 0
+            self.pending_match = new
+        return resolved
+
+    def _frame(self, clock, word_index, lanes, lock_state):
         pulse = clock + SYNC_CLOCKS
         frame = self.frame_fields
         was_framed = self.framed
+        tracking = lock_state == LOCK_TRACK
+        holding = lock_state == LOCK_HOLD
+        acquisition = not tracking and not (holding and self.framed)
+        last_start = lanes[-1].start
 
-        if not tracking:
-            for match, start, *_ in lanes:
-                if match:
-                    self._report(pulse, start)
-                    break
+        resolved = self._neighbours(lanes, word_index, acquisition, tracking)
+        acts = resolved is not None and not resolved.near
+        if acts and resolved.kind == "report":
+            self._report(pulse, resolved.start)
+
+        if not tracking and not holding:
             if self.framed:
                 self._lose_frame(pulse)
 
         elif not self.framed:
-            for match, start, *_ in lanes:
-                if match and (self.guard is None or sd(start, self.guard) >= 0):
-                    self.records.append(Record(start, start, 0, 0, 1, 1))
-                    self.framed = True
-                    self.expected = (start + frame.frame_len) & INDEX_MASK
-                    self.misses = 0
-                    self._event(pulse, "sync_found")
-                    self._report(pulse, start)
-                    break
+            if tracking and acts and resolved.kind == "frame" and resolved.eligible:
+                start = resolved.start
+                self.records.append(Record(start, start, 0, 0, 1, 1))
+                self.framed = True
+                self.expected = (start + frame.frame_len) & INDEX_MASK
+                self.misses = 0
+                self._event(pulse, "sync_found")
+                self._report(pulse, start)
+
+        elif holding:
+            # The flywheel runs through HOLD, and no sync is taken from the defect
+            if sd(last_start, self.expected) >= frame.window:
+                self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0))
+                self.expected = (self.expected + frame.frame_len) & INDEX_MASK
+                self._event(pulse, "sync_inserted")
 
         else:
             accepted = False
-            for match, start, *_ in lanes:
+            for lane in lanes:
+                start = lane.start
                 offset = sd(start, self.expected)
-                if match and -frame.window <= offset <= frame.window:
+                if lane.match and -frame.window <= offset <= frame.window:
                     if offset < 0:
                         record = Record(start, start, -offset, 1, 1, 1)
                     elif offset > 0:
@@ -231,7 +328,7 @@ class Framer:
                     self._report(pulse, start)
                     accepted = True
                     break
-            if not accepted and sd(lanes[-1][1], self.expected) >= frame.window:
+            if not accepted and sd(last_start, self.expected) >= frame.window:
                 self.misses = min(self.misses + 1, MISS_MAX)
                 if frame.miss_limit and self.misses >= frame.miss_limit:
                     self._lose_frame(pulse)
@@ -240,7 +337,7 @@ class Framer:
                     self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                     self._event(pulse, "sync_inserted")
 
-        if self.guard is not None and sd(lanes[-1][1], self.guard) >= 0:
+        if self.guard is not None and sd(last_start, self.guard) >= 0:
             self.guard = None
         if self.framed != was_framed:
             self._event(pulse, "frame_locked", int(self.framed))
@@ -269,8 +366,9 @@ class Framer:
     def _mark(self, lanes):
         marked = []
         applied = False
-        for _, _, transition, erase, position in lanes:
-            bit = MarkedBit(transition, erase)
+        for lane in lanes:
+            position = lane.position
+            bit = MarkedBit(lane.transition, lane.erase)
             if self.records and not applied:
                 record = self.records[0]
                 if position == (record.x - 1) & INDEX_MASK:
@@ -363,12 +461,11 @@ class Framer:
         """One valid detect word. Returns the output words it completes, with clocks."""
         if clock == self.ignore_clock:
             return []
-        tracking = lock_state == LOCK_TRACK
         tagged = bool(word.tag.active)
         if tagged:
             self.frame_fields = frame_copy(self.pending)
         lanes = self._correlate(word)
-        self._frame(clock, lanes, tracking)
+        self._frame(clock, word.index, lanes, lock_state)
         self._request(clock, mode_ctrl, nco_index)
 
         out = []

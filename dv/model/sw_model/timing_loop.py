@@ -10,7 +10,7 @@ from .words import NcoCtrl
 FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED = range(5)
 STATE_NAMES = ("FREQ_ACQ", "PHASE_ACQ", "TRACK", "HOLD", "HOLD_EXPIRED")
 LATENCY = 2
-HOLD_COPY_WORDS = 16
+DEFECT_DETECT_WORDS = 16
 FREQ_W = 21
 KICK_W = 22
 BALANCE_W = 11
@@ -56,7 +56,7 @@ class TimingLoop:
         self.integrator = 0
         self.accum = 0  # S, 40 bits
         self.snap = 0
-        self.hold_history = deque(maxlen=HOLD_COPY_WORDS)
+        self.hold_history = deque(maxlen=DEFECT_DETECT_WORDS)
         self.processed = 0
         self.pending_sync = []
         self._restart()
@@ -231,7 +231,7 @@ class TimingLoop:
         # Lock state machine
         after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied)
         if after == HOLD and before != HOLD:
-            full = len(self.hold_history) == HOLD_COPY_WORDS
+            full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
 
         self.integrator = next_integrator

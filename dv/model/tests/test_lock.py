@@ -1,7 +1,5 @@
 """Lock targets of the closed-loop model on the streams of the lock rows."""
 
-import pytest
-
 import gen_case
 import measure
 from sw_model import top
@@ -23,8 +21,6 @@ def run_prefix(scenario, row, seed, bits, prefix):
     return result, measure.check(result, spec["targets"])
 
 
-@pytest.mark.xfail(strict=True, reason="stage 2 gets no frame distance early enough on DVD1 "
-                   "from -2 %, lock at 8,706 bits")
 def test_dvd1_slow_locks_in_budget():
     """The one-million-bit DVD1 stream from -2 % of make targets, seed 30."""
     result, failures = run_prefix("lock_slow", "DVD1", 30, 1_000_000, 20_000)
@@ -32,8 +28,6 @@ def test_dvd1_slow_locks_in_budget():
     assert result["misframed"] == 0
 
 
-@pytest.mark.xfail(strict=True, reason="the alias 11 bits early gives stage 2 a false "
-                   "distance and starts framing, 82 silent bit errors")
 def test_cd8_sync_alias_is_not_framed():
     """An 11T run beside the CD sync matches 11 bits off, the stream of top_sync_run_CD8."""
     result, failures = run_prefix("sync_run", "CD8", 30, 30_000, 30_000)

@@ -322,11 +322,15 @@ def detect_words(transitions):
 
 
 def test_sync_window_before_reset_never_matches():
-    """The CD sync without its first transition is one error away, but reaches before bit 0."""
+    """The CD sync without its first transition is one error away, but reaches before bit 0.
+
+    A 4T run follows the sync, because a longer one would put a second match within one
+    error 11 bits later, and the neighbour rule would drop both.
+    """
     cfg = formats.mode_cfg("CD8")
     sync = [int(bit) for bit in formats.CD_SYNC]
     _, early = framer.run(detect_words(sync[1:] + [0, 0, 0, 1] + [0] * 40), cfg, lock_state=0)
-    _, later = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    _, later = framer.run(detect_words([0] * 9 + sync + [0, 0, 1] + [0] * 40), cfg, lock_state=0)
     assert [name for _, name, _ in early if name == "sync"] == []
     assert [value.index for _, name, value in later if name == "sync"][:1] == [9]
 
@@ -334,7 +338,8 @@ def test_sync_window_before_reset_never_matches():
 def test_first_sync_distance_counts_from_zero():
     cfg = formats.mode_cfg("CD8")
     sync = [int(bit) for bit in formats.CD_SYNC]
-    _, events = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    _, events = framer.run(detect_words([0] * 9 + sync + [0, 0, 1] + [0] * 40), cfg,
+                           lock_state=0)
     first = [value for _, name, value in events if name == "sync"][0]
     assert (first.index, first.distance, first.first) == (9, 9, 1)
 
@@ -345,3 +350,75 @@ def test_output_latency():
     out, _ = framer.run(detect_words([0] * 4 * 100), cfg, lock_state=0)
     first_clock = 100 + 4 * (7 + framer.DELAY_WORDS)
     assert out[0][0] == first_clock + 8
+
+
+def data_runs(runs):
+    """Transitions of back-to-back runs, each run starting with its transition."""
+    out = []
+    for run in runs:
+        out += [1] + [0] * (run - 1)
+    return out
+
+
+def sync_events(words, cfg, states):
+    """Framer events for detect words, with the lock state of each word from states."""
+    unit = framer.Framer(cfg)
+    unit.set_pending(cfg)
+    for number, (clock, word) in enumerate(words):
+        unit.push(clock, word, states(number))
+    return unit.take_events()
+
+
+def test_run_detector_finds_dvd_sync_off_frequency():
+    """The 14T-4T pair matches at s + 27 with start s. A 15T run still matches, and its
+    start is counted back from the end of the pair, one bit late."""
+    cfg = formats.mode_cfg("DVD8")
+    for long_run, start in ((14, 40), (15, 41)):
+        sync = data_runs([4, 5, long_run, 4, 4])
+        lead = data_runs([4, 6, 5, 7, 3, 6, 9])
+        words = detect_words(lead + sync + data_runs([5, 3, 7, 4] * 6))
+        events = sync_events(words, cfg, lambda number: timing_loop.FREQ_ACQ)
+        found = [value.index for _, name, value in events if name == "sync"]
+        assert found == [start], (long_run, found)
+
+
+def test_neighbour_match_drops_cd_alias_pair():
+    """An 11T run right before the CD sync matches the pattern 11 bits early. Neither
+    match gives an event, and a lone sync in the same stream does."""
+    cfg = formats.mode_cfg("CD8")
+    lead = data_runs([4, 6, 5, 7, 3, 6, 9, 4])
+    sync = data_runs([11, 11])
+    body = data_runs([4, 5, 3, 7, 6, 4, 3, 5, 8, 4, 6, 3])
+    stream = lead + data_runs([11]) + sync + body + sync + body
+    alias = len(lead)
+    lone = alias + 11 + 22 + len(body)
+    for state in (timing_loop.FREQ_ACQ, timing_loop.TRACK):
+        events = sync_events(detect_words(stream), cfg, lambda number: state)
+        found = [value.index for _, name, value in events if name == "sync"]
+        assert found == [lone], (state, found, alias)
+
+
+def test_flywheel_runs_through_hold():
+    """Framed in TRACK, a HOLD across the next sync inserts it and keeps the frame, and
+    HOLD_EXPIRED drops it."""
+    cfg = formats.mode_cfg("CD8")
+    frame_len = cfg.framer.frame_len
+    sync = data_runs([11, 11])
+    body = data_runs(([4, 5, 3, 7, 6, 4, 3, 5, 8, 4, 6, 3] * 20))[: frame_len - 22]
+    lead = data_runs([4, 6, 5, 7, 3, 6, 9, 4])
+    stream = lead + (sync + body) * 4 + data_runs([4] * 40)
+    words = detect_words(stream)
+    first_hold = (len(lead) + frame_len + 300) // 4
+    expire = (len(lead) + 2 * frame_len + 300) // 4
+
+    def states(number):
+        if number < first_hold:
+            return timing_loop.TRACK
+        return timing_loop.HOLD if number < expire else timing_loop.HOLD_EXPIRED
+
+    events = sync_events(words, cfg, states)
+    names = [name for _, name, _ in events]
+    assert names.count("sync_found") == 2
+    assert names.count("sync_inserted") == 1
+    assert names.index("sync_inserted") < names.index("frame_lost")
+    assert names.count("frame_lost") == 1
