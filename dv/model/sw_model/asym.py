@@ -1,0 +1,138 @@
+"""Asymmetry unit: baseline loop on the corrected decisions and the limit equalizer."""
+
+from bisect import bisect_right
+from dataclasses import replace
+from types import SimpleNamespace
+
+from .words import LANES
+
+ACCUM_W = 26
+FRACTION_BITS = 16
+SHIFT_MAX = 16
+SAMPLE_MIN, SAMPLE_MAX = -512, 511
+BOOST_FRACTION = 9
+OUT_CLOCKS = 2
+NEVER = -(1 << 60)
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def sat10(value):
+    return clamp(value, SAMPLE_MIN, SAMPLE_MAX)
+
+
+def working_copy(cfg):
+    if cfg is None:
+        return SimpleNamespace(shift=0, level=0, boost=0, bypass=0)
+    return SimpleNamespace(
+        shift=cfg.asym.baseline_shift,
+        level=cfg.asym.limit_level,
+        boost=cfg.asym.boost,
+        bypass=cfg.detect.limit_eq_bypass,
+    )
+
+
+class Asym:
+    """sw_asym. Bit words and decision words are given in clock order, each with its clock.
+
+    The accumulator is kept as a list of (first clock that sees it, value), so a bit word
+    and a decision word of the same clock may be given in either order.
+    """
+
+    def __init__(self, cfg=None):
+        self.pending_cfg = cfg
+        self.copies = [(NEVER, working_copy(cfg))]  # (first clock in effect, copy)
+        self.loads = {}  # clock -> (priority, cfg); a lower priority wins
+        self._clear(NEVER)
+
+    def _clear(self, clock):
+        self.accum = [(clock, 0)]
+        self.held = None  # (word, corrected samples, copy of that word)
+        self.clipped = [0, 0]  # c of the two bits before the held word
+
+    # Controls
+
+    def load(self, clock, cfg, restart=False):
+        """load_active (restart False) or switch_now (restart True) in this clock."""
+        priority = 1 if restart else 0
+        if clock not in self.loads or priority < self.loads[clock][0]:
+            self.loads[clock] = (priority, cfg)
+        self._set_copy(clock + 1, working_copy(self.loads[clock][1]))
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def soft_reset(self, clock):
+        """soft_rst_i high in this clock: the held word is dropped and A returns to 0."""
+        self.copies = [(NEVER, working_copy(None))]
+        self.loads = {item: load for item, load in self.loads.items() if item > clock}
+        self._clear(clock + 1)
+
+    def _set_copy(self, clock, copy):
+        self.copies = [item for item in self.copies if item[0] < clock] + [(clock, copy)]
+        if copy.shift == 0:
+            # A becomes 0 in the first clock with a zero shift, seen one clock later
+            self._set_accum(clock + 1, 0)
+
+    def copy_at(self, clock):
+        position = bisect_right(self.copies, clock, key=lambda item: item[0]) - 1
+        return self.copies[position][1]
+
+    def _set_accum(self, clock, value):
+        self.accum = [item for item in self.accum if item[0] < clock] + [(clock, value)]
+
+    def accum_at(self, clock):
+        position = bisect_right(self.accum, clock, key=lambda item: item[0]) - 1
+        return self.accum[position][1]
+
+    def baseline(self, clock):
+        """b on baseline_o in this clock."""
+        return self.accum_at(clock) >> FRACTION_BITS
+
+    # Baseline loop
+
+    def decision(self, clock, word, freeze=0, frozen_by_software=0):
+        """A valid decision word in this clock, with defect_i.freeze and ADAPT_CTRL.BASELINE."""
+        copy = self.copy_at(clock)
+        value = self.accum_at(clock)
+        if copy.shift == 0:
+            value = 0
+        elif not freeze and not frozen_by_software:
+            imbalance = sum(2 * ((word.bits >> lane) & 1) - 1 for lane in range(LANES))
+            step = imbalance << (FRACTION_BITS - min(copy.shift, SHIFT_MAX))
+            value = clamp(value + step, -(1 << (ACCUM_W - 1)), (1 << (ACCUM_W - 1)) - 1)
+        self._set_accum(clock + 1, value)
+
+    # Correction and limit equalizer
+
+    def push(self, clock, word):
+        """A valid bit word in this clock. Returns [(clock, corrected, limited)] for the word
+        held before it."""
+        copy = self.copy_at(clock)
+        if word.tag.active:
+            copy = working_copy(self.pending_cfg)
+            if clock not in self.loads:
+                self._set_copy(clock + 1, copy)
+        base = self.baseline(clock)
+        corrected = tuple(sat10(sample - base) for sample in word.sample)
+        clipped = [clamp(value, -copy.level, copy.level) for value in corrected]
+
+        out = []
+        if self.held is not None:
+            held_word, held_corrected, held_copy, held_clipped = self.held
+            line = self.clipped + held_clipped + clipped[:2]
+            limited = []
+            for lane in range(LANES):
+                n = lane + 2
+                total = line[n - 1] + line[n + 1] - line[n - 2] - line[n + 2]
+                boost = (total * held_copy.boost + (1 << (BOOST_FRACTION - 1))) >> BOOST_FRACTION
+                limited.append(sat10(held_corrected[lane] + boost))
+            if held_copy.bypass:
+                limited = list(held_corrected)
+            out.append((clock + OUT_CLOCKS, replace(held_word, sample=held_corrected),
+                        replace(held_word, sample=tuple(limited))))
+            self.clipped = held_clipped[2:]
+        self.held = (word, corrected, copy, clipped)
+        return out

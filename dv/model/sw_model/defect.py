@@ -1,0 +1,171 @@
+"""Defect detector: envelope followers, defect intervals, freeze and erasure marks."""
+
+from collections import OrderedDict
+from dataclasses import dataclass, replace
+from types import SimpleNamespace
+
+from .fields import sign
+from .words import INDEX_W, LANES, Packed
+
+INDEX_MASK = (1 << INDEX_W) - 1
+FRACTION = 256
+PEAK_RESET = 511 * FRACTION
+BOTTOM_RESET = -512 * FRACTION
+PRE_GUARD_MAX = 60
+STATE_CLOCKS = 4
+MARK_CLOCKS = 1
+LEVEL_W = 10
+
+# Marks are kept per word index until the marking stage asks for them. The line itself
+# holds 15 words, we keep more because the model may step the two paths far apart.
+KEPT_WORDS = 256
+
+
+@dataclass(slots=True)
+class DefectState(Packed):
+    freeze: int = 0
+    active: int = 0
+    start: int = 0
+    stop: int = 0
+    first: int = 0
+    last: int = 0
+    LAYOUT = (
+        ("freeze", 1, "u"),
+        ("active", 1, "u"),
+        ("start", 1, "u"),
+        ("stop", 1, "u"),
+        ("first", INDEX_W, "u"),
+        ("last", INDEX_W, "u"),
+    )
+
+
+def working_copy(cfg):
+    if cfg is None:
+        return SimpleNamespace(attack=0, decay=0, dropout=0, bright=0, pre_guard=0, post_guard=0)
+    fields = cfg.defect
+    return SimpleNamespace(
+        attack=fields.attack_shift,
+        decay=fields.decay_shift,
+        dropout=fields.dropout_level,
+        bright=sign(fields.bright_level, LEVEL_W),
+        pre_guard=min(fields.pre_guard, PRE_GUARD_MAX),
+        post_guard=fields.post_guard,
+    )
+
+
+def follow(envelope, extreme, outward, inward, rising):
+    """One envelope step towards the word's extreme. rising is True for the peak."""
+    delta = extreme * FRACTION - envelope
+    moving_out = delta > 0 if rising else delta < 0
+    return envelope + (delta >> (outward if moving_out else inward))
+
+
+class Defect:
+    """sw_defect stepped once per valid bit word, with the marking stage on detect words."""
+
+    def __init__(self, cfg=None):
+        self.copy = working_copy(cfg)
+        self.pending_cfg = cfg
+        self.loads = []  # (clock, priority, cfg); a lower priority wins in one clock
+        self._clear()
+
+    def _clear(self):
+        self.peak = PEAK_RESET
+        self.bottom = BOTTOM_RESET
+        self.active = False
+        self.remaining = 0
+        self.first = 0
+        self.last = 0
+        self.marks = OrderedDict()  # word index -> four-bit mark mask
+
+    # Controls
+
+    def load(self, clock, cfg, restart=False):
+        """load_active (restart False) or switch_now (restart True) in this clock."""
+        self.loads.append((clock, 1 if restart else 0, cfg))
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def soft_reset(self, clock):
+        self.copy = working_copy(None)
+        self.loads = [item for item in self.loads if item[0] > clock]
+        self._clear()
+
+    def _apply_loads(self, clock):
+        """Loads of earlier clocks, in clock order, the winner of each clock last."""
+        due = sorted((item for item in self.loads if item[0] < clock), key=lambda item: (item[0], -item[1]))
+        for _, _, cfg in due:
+            self.copy = working_copy(cfg)
+        self.loads = [item for item in self.loads if item[0] >= clock]
+
+    # Detector
+
+    def push(self, clock, word):
+        """A valid bit word arriving in this clock. Returns [(clock, DefectState)]."""
+        self._apply_loads(clock)
+        copy = self.copy
+        if word.tag.active:
+            copy = working_copy(self.pending_cfg)
+            # A load in the same clock wins over the tag for later words
+            if not any(item[0] == clock for item in self.loads):
+                self.copy = copy
+
+        samples = word.sample
+        self.peak = follow(self.peak, max(samples), copy.attack, copy.decay, True)
+        self.bottom = follow(self.bottom, min(samples), copy.attack, copy.decay, False)
+        dropout = copy.dropout != 0 and self.peak - self.bottom < copy.dropout * FRACTION
+        bright = copy.bright != 0 and self.bottom > copy.bright * FRACTION
+        defective = dropout or bright
+
+        index = word.index & INDEX_MASK
+        start = stop = False
+        if defective:
+            mask = (1 << LANES) - 1
+            if not self.active:
+                start = True
+                self.active = True
+                self.first = index
+                self._pre_guard(index, copy.pre_guard)
+        else:
+            if self.active:
+                stop = True
+                self.active = False
+                self.last = (index - 1) & INDEX_MASK
+                self.remaining = copy.post_guard
+            mask = (1 << min(self.remaining, LANES)) - 1
+            self.remaining = max(self.remaining - LANES, 0)
+
+        self._keep(index, mask)
+        state = DefectState(freeze=int(mask != 0), active=int(self.active), start=int(start),
+                            stop=int(stop), first=self.first, last=self.last)
+        return [(clock + STATE_CLOCKS, state)]
+
+    def _keep(self, index, mask):
+        self.marks[index] = self.marks.get(index, 0) | mask
+        self.marks.move_to_end(index)
+        while len(self.marks) > KEPT_WORDS:
+            self.marks.popitem(last=False)
+
+    def _pre_guard(self, first, count):
+        for offset in range(1, count + 1):
+            bit = (first - offset) & INDEX_MASK
+            word_index = (bit - (bit - first) % LANES) & INDEX_MASK
+            if word_index in self.marks:
+                self.marks[word_index] |= 1 << ((bit - word_index) & INDEX_MASK)
+
+    # Marking stage at the framer input
+
+    def mark(self, clock, word):
+        """A valid detect word arriving in this clock, with the defect erasures ORed in."""
+        mask = self.marks.pop(word.index & INDEX_MASK, 0)
+        return [(clock + MARK_CLOCKS, replace(word, erase=word.erase | mask))]
+
+
+def erased_bits(intervals, pre_guard, post_guard):
+    """Bits a set of (first, last) defects erases, by the interval rule of the page."""
+    erased = set()
+    for first, last in intervals:
+        for bit in range(first - min(pre_guard, PRE_GUARD_MAX), last + post_guard + 1):
+            erased.add(bit & INDEX_MASK)
+    return erased

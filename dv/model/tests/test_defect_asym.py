@@ -1,0 +1,132 @@
+"""Defect detector and asymmetry unit models against the examples and rules of their pages."""
+
+import numpy as np
+
+from sw_model import asym, defect, formats
+from sw_model.words import BitWord, DecisionWord, DetectWord, SwitchTag
+
+
+def bit_word(index, samples, tag=None):
+    return BitWord(1, index, tuple(int(x) for x in samples), 0, tag or SwitchTag())
+
+
+def defect_cfg(**fields):
+    return formats.mode_cfg("BD4", **{f"defect__{name}": value for name, value in fields.items()})
+
+
+# Defect detector
+
+
+def test_envelope_decay_example():
+    assert defect.follow(200 * 256, 20, 0, 2, True) == 200 * 256 - 11520
+
+
+def test_full_dropout_seen_on_fifth_word():
+    """Peak-to-peak 200, level 50, decay shift 2: (3/4)^k of the swing is below a quarter
+    from the fifth word of zeros on."""
+    unit = defect.Defect(defect_cfg(attack_shift=0, decay_shift=2, dropout_level=50,
+                                    bright_level=0, pre_guard=0, post_guard=0))
+    for number in range(40):
+        unit.push(number, bit_word(4 * number, (100, -100, 100, -100)))
+    states = [unit.push(40 + k, bit_word(160 + 4 * k, (0, 0, 0, 0)))[0][1] for k in range(6)]
+    assert [s.start for s in states] == [0, 0, 0, 0, 1, 0]
+    assert states[4].first == 160 + 16 and states[4].freeze == 1
+
+
+def test_marks_follow_interval_rule():
+    """Random dropouts and bright defects with bubbles of the index: every marked bit lies in
+    [first - P, last + G] of a defect and every such bit is marked, with P clamped to 60."""
+    rng = np.random.default_rng(5)
+    pre, post = 255, 37
+    unit = defect.Defect(defect_cfg(attack_shift=1, decay_shift=2, dropout_level=60,
+                                    bright_level=150, pre_guard=pre, post_guard=post))
+    words = 3000
+    kind = np.zeros(words, dtype=int)
+    for first in rng.choice(np.arange(40, words - 200), size=8, replace=False):
+        kind[first : first + rng.integers(5, 125)] = rng.integers(1, 3)
+    intervals, open_first, freeze, marked = [], None, [], set()
+    line = 16
+    for number in range(words + line):
+        if number >= line:
+            late = number - line
+            mask = unit.mark(number, DetectWord(1, 4 * late, 0, 0, SwitchTag()))[0][1].erase
+            marked |= {4 * late + lane for lane in range(4) if mask >> lane & 1}
+        if number >= words:
+            continue
+        swing = 200 if kind[number] == 0 else 5
+        samples = rng.integers(-swing, swing + 1, size=4)
+        if kind[number] == 2:
+            samples = samples + 300
+        state = unit.push(number, bit_word(4 * number, np.clip(samples, -512, 511)))[0][1]
+        freeze.append(state.freeze)
+        if state.start:
+            open_first = state.first
+        if state.stop:
+            intervals.append((open_first, state.last))
+            open_first = None
+    assert len(intervals) >= 4
+    assert marked == defect.erased_bits(intervals, pre, post)
+    # freeze is high exactly on the words that hold a defect or post-guard bit
+    frozen = defect.erased_bits(intervals, 0, post)
+    assert freeze == [int(any(4 * k + lane in frozen for lane in range(4))) for k in range(words)]
+
+
+def test_zero_entry_never_reports():
+    unit = defect.Defect(formats.mode_cfg("BD4", defect__dropout_level=0, defect__bright_level=0))
+    states = [unit.push(k, bit_word(4 * k, (0, 0, 0, 0)))[0][1] for k in range(50)]
+    assert not any(s.start or s.freeze for s in states)
+
+
+# Asymmetry unit
+
+
+def asym_cfg(**fields):
+    return formats.mode_cfg("BD4", **fields)
+
+
+def test_baseline_step_example():
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=4))
+    unit.decision(10, DecisionWord(valid=1, bits=0b1011))
+    assert unit.accum_at(10) == 0 and unit.accum_at(11) == 8192
+
+
+def test_baseline_freeze_and_off():
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=1))
+    for clock in range(10):
+        unit.decision(clock, DecisionWord(valid=1, bits=0b1111), freeze=clock >= 5)
+    assert unit.accum_at(10) == 5 * 4 * (1 << 15)
+    assert unit.baseline(10) == 10
+    unit.load(20, asym_cfg(asym__baseline_shift=0))
+    assert unit.accum_at(21) == 5 * 4 * (1 << 15) and unit.accum_at(22) == 0
+
+
+def test_limit_equalizer_example():
+    """L = 64, K = 0.25: the middle of a 2T pattern is lifted from 60 to 90, the middle of a
+    long mark stays at 150."""
+    cfg = asym_cfg(asym__baseline_shift=0, asym__limit_level=64, asym__boost=128,
+                   detect__limit_eq_bypass=0)
+    for samples, middle in (((-60, -60, 60, 60, -60, 0, 0, 0), 90),
+                            ((150,) * 8, 150)):
+        unit = asym.Asym(cfg)
+        unit.push(0, bit_word(0, samples[:4]))
+        out = unit.push(1, bit_word(4, samples[4:]))
+        clock, corrected, limited = out[0]
+        assert clock == 3
+        assert corrected.sample == tuple(samples[:4])
+        assert limited.sample[2] == middle
+
+
+def test_limit_equalizer_bypass_and_tag():
+    cfg = asym_cfg(asym__baseline_shift=0, asym__limit_level=64, asym__boost=128,
+                   detect__limit_eq_bypass=0)
+    bypass = asym_cfg(asym__baseline_shift=0, asym__limit_level=64, asym__boost=128,
+                      detect__limit_eq_bypass=1)
+    unit = asym.Asym(cfg)
+    unit.set_pending(bypass)
+    pattern = (-60, -60, 60, 60)
+    out = []
+    for k in range(4):
+        tag = SwitchTag(active=1, lane=0, mode=1) if k == 2 else None
+        out += unit.push(k, bit_word(4 * k, pattern, tag))
+    assert out[1][2].sample != pattern
+    assert out[2][2].sample == pattern
