@@ -5,6 +5,7 @@ from dataclasses import dataclass
 from . import regs
 
 ADC_RATE = 320e6
+PERIOD_FRACTION = 19
 DECIM_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
 
 
@@ -40,8 +41,13 @@ class Format:
         return self.r / self.decim
 
     @property
-    def step_word(self):
-        return round(self.r * (1 << 24))
+    def period(self):
+        """Nominal period T_nom in input samples per bit."""
+        return 1.0 / self.r
+
+    @property
+    def period_word(self):
+        return round(self.period * (1 << PERIOD_FRACTION))
 
     @property
     def sync_runs(self):
@@ -86,6 +92,12 @@ FORMATS = {
     ]
 }
 
+# CD 2x is no row of the rate table. A switch test takes it to DVD 1x at D = 8, a period
+# ratio of about 3.
+EXTRA_FORMATS = {
+    "CD2": Format("CD2", 8.6436e6, 8, 0.21609, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+}
+
 FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
 
 # Acquisition run pair (a, b, tolerance, offset) of the framer's run detector. Only DVD
@@ -95,8 +107,12 @@ ACQ_RUNS = {1488: (14, 4, 1, 23)}
 # Rows whose lock and slip targets CI measures
 CI_ROWS = ("CD8", "DVD8", "BD1", "ARC")
 
+# The low-pass delays the stream by one sample more than the identity, so a frame-boundary
+# switch between the two moves every bit after B by a sample. Only CD1 takes it, and no
+# switch test leaves CD1.
 IDENTITY_FIR = [256] + [0] * 14
 LOWPASS_FIR = [64, 128, 64] + [0] * 12
+LOWPASS_BELOW = 0.15
 
 # PR levels in sample LSBs (level_a, level_b) for a peak of about 400
 PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
@@ -135,15 +151,19 @@ def timing_values(fmt):
     return values
 
 
+def find(row):
+    return FORMATS[row] if row in FORMATS else EXTRA_FORMATS[row]
+
+
 def values(row, **overrides):
     """Field values of a row's mode entry as {group: {field: value}}."""
-    fmt = FORMATS[row]
+    fmt = find(row)
     pattern, mask = sync_word(fmt)
     level_a, level_b = PR_LEVELS[fmt.target]
-    fir = LOWPASS_FIR if fmt.step < 0.5 else IDENTITY_FIR
+    fir = LOWPASS_FIR if fmt.r < LOWPASS_BELOW else IDENTITY_FIR
     result = {
         "fe": {"gain": 64, "offset": 0, "decim": DECIM_CODE[fmt.decim], "coef": fir},
-        "nco": {"step": fmt.step_word},
+        "nco": {"period": fmt.period_word},
         "detect": {
             "target": 1 if fmt.target == "abba" else 0,
             "rll": 1 if fmt.d == 2 else 0,
