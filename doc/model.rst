@@ -249,6 +249,15 @@ of four signed integers. ``pack()`` gives the bit image of the packed structure 
    * - ``out_fifo.OutFifo(ready)``
      - ``push(clock, OutWord)``, ``dp_reset(clock, level)``, ``drain()``
      - beats in AXI order as ``(clock, OutWord)``, event ``overflow``
+   * - ``defect.Defect``
+     - ``push(clock, BitWord)``, ``mark(clock, DetectWord)``
+     - ``DefectState`` list from ``push`` (clock t + 4), the ``DetectWord`` with the defect
+       erasures ORed in from ``mark`` (clock t + 1)
+   * - ``asym.Asym``
+     - ``push(clock, BitWord)``, ``decision(clock, DecisionWord, freeze,
+       frozen_by_software)``, ``baseline(clock)``
+     - ``(clock, corrected, limited)`` of the held word from ``push``, two clocks after
+       the word that releases it
 
 The interpolator model keeps the period pipelines, the kick path and the operand
 register as histories of their inputs, so it can give each word the values of exactly
@@ -293,8 +302,20 @@ or earlier is cleared with the restart.
 Each module has a standalone function for unit testbenches, which runs the class over a
 whole stream with fixed side inputs: ``front_end.run(valid, codes, cfg)``,
 ``interp.run(sample_words, cfg, controls)``, ``detect.run(bit_words, cfg, lock_state)``,
-``timing_loop.run(decisions, cfg, syncs)``, ``framer.run(detect_words, cfg)`` and
-``out_fifo.run(words, ready)``.
+``timing_loop.run(decisions, cfg, syncs)``, ``framer.run(detect_words, cfg)``,
+``defect.run(bit_words, cfg, detect_words)``, ``asym.run(bit_words, cfg, decisions)``
+and ``out_fifo.run(words, ready)``.
+
+The defect model keeps the marks of each word by its index until ``mark`` asks for them,
+and a defect start ORs its pre-guard into the marks of the words before it. So the
+marking stage does not depend on the two paths being stepped in step, only on each word
+being marked after the word that holds its last pre-guard bit has been pushed, which the
+latency of the page guarantees. ``defect.erased_bits`` states the interval rule of the page
+on its own, for tests. The asymmetry model keeps its working copy and its accumulator as
+histories of (first clock seen, value), because a decision word changes A at the end of
+its clock and a bit word of the same clock still sees the old baseline. The caller may
+then hand the two in either order within a clock. Neither unit is part of ``top.Top``
+yet, so the top level still ties ``hold_req_i`` to 0.
 
 Top level
 ~~~~~~~~~
@@ -394,6 +415,32 @@ slip.
    * - ``frames``, ``misframed``
      - output frames that line up with the truth, and those among them whose first bit
        is not a transmitted frame start
+
+A stream with defects in its truth also gets the figures of the defect-recovery target,
+taken per defect and reported for the worst one. A defect is a run of bits marked
+``defect`` in ``truth.txt``, from its first bit f to its last bit l.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - ``defect_length``
+     - l - f + 1 of the longest defect
+   * - ``defect_resume_bits``
+     - bits from l + 1 to the first output bit after l that is not erased and starts a
+       run of at least 256 bits that are not erased (or reaches the end of the stream)
+   * - ``defect_silent_errors``
+     - output bits from f to l that are in error and not erased
+   * - ``defect_slips``
+     - offset changes from the first output bit at or after f to 256 bits past the
+       resume point
+
+The target of the requirements is then ``defect_slips`` = 0, ``defect_resume_bits`` of
+at most 300 and ``defect_silent_errors`` = 0 for a dropout of up to 500 bits. We ask for
+a run of 256 bits so that a single bit that escapes the post-guard does not count as
+resumed. A case that names one of these targets and has no defect in its truth fails,
+because the figure is missing.
 
 Test cases
 ----------
@@ -642,23 +689,12 @@ Each entry gives the question, the choice the model makes, and whether it is a
 disagreement between pages or between the pages and the targets.
 
 1. **Sync tolerances.** No page gives the framer's mode values. The model uses a
-   tolerance of 1 for BD and ARC, because legal d = 1 data can lie within two transitions
-   of the BD sync, and the framer starts framing on the first match in TRACK. The CD rows
-   need a tolerance of at most 1, and they use 1. We compared the CD sync at every shift
-   up to 30 bits with every combination of the two legal runs on each side of it. Without
-   an 11T run next to the sync, the data stays at least two transitions away, so a false
-   match needs an error in the data. With an 11T run right before the sync, the sync also
-   appears 11 bits early, and with one right after it, 11 bits late, in both cases with
-   no error at all. So no tolerance keeps that alias out, 0 included, and 0 only adds
-   misses of true syncs with one error. It gives the same lock figures as 1 on the
-   ``lock`` (+2 %) streams of the CD rows and does worse on ``sync_run``. A window below 11
-   bits ignores it while framed, but in acquisition the framer reports it, and stage 2
-   of the frequency detector takes its distance (about 11 bits off the 588-bit frame,
-   inside the capture range of 24 bits) as a frequency error of about 1.9 %. The
-   ``sync_run`` results above show the cost. This is a disagreement between the pages and
-   the targets. The framer or the frequency detector has to reject a match that lies 11
-   bits from another one, or the pattern has to reach one transition beyond each 11T run
-   (45 bits, more than the correlators hold).
+   tolerance of 1 for every row. Legal d = 1 data can lie within two transitions of the
+   BD sync, and at 2 the framer starts framing on such data. On the CD rows the data stays
+   at least two transitions from the sync at every shift up to 30 bits, except beside an
+   11T data run, where the sync also matches exactly 11 bits early or late. The framer's
+   neighbour rule now drops both matches of such a pair, so no tolerance has to keep the
+   alias out.
 2. **Switch request timing.** The framer page runs the request as a state machine that
    steps every clock, but it does not say in which clock IDLE first sees the framing
    state of a word. The model evaluates the request on the word that makes the framer
@@ -688,8 +724,9 @@ disagreement between pages or between the pages and the targets.
    D = 1 and D = 2 without bubbles.
 9. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
-10. **Hold.** ``hold_req_i`` is tied to 0 until the defect detector exists, so HOLD, the
-    HOLD copy and HOLD_EXPIRED are modelled but never reached at the top level.
+10. **Hold.** ``defect.Defect`` models the detector, but ``top.Top`` does not use it
+    yet and ties ``hold_req_i`` to 0. So HOLD, the HOLD copy, HOLD_EXPIRED and the
+    framer's flywheel through HOLD are reached only in the unit tests of the model.
 11. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
     detector can flag, so the ``pinned`` case has no silent-error target yet.
 12. **Distance of the first sync event.** The framer page gives no previous index for the
@@ -730,3 +767,31 @@ disagreement between pages or between the pages and the targets.
     The model follows the interface page. The tests take ``fe_switch`` as that event, so
     ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
     until the interface page, the registers and the model take the rule.
+18. **A frame match that resolves after framing started.** In the word in which a
+    *frame* match starts framing, a new match of the same word becomes P with the kind
+    *frame*, because the kind follows the framing state before the word. The framer page
+    starts framing only while searching, so when that P resolves it does nothing. The
+    model drops it. It still counts as the previous match for the neighbour test of the
+    next one.
+19. **A frame match that resolves in a holding word.** The page starts framing in a
+    tracking word only. A *frame* match made in TRACK that resolves in the first word of
+    a HOLD is dropped, and framing waits for the next sync after the hold.
+20. **Tagged word with two match streams.** In the tagged word of a switch between a row
+    with the run detector and one without, the lanes below ``tag.lane`` and the lanes
+    from it may take their matches from different sources. The model takes each lane's
+    match from the source that its own ``acq_run_a`` selects.
+21. **Sign of ``BRIGHT_LEVEL``.** The defect page gives it as a two's complement sample,
+    while ``defect_cfg_t`` in ``sw_pkg.sv`` declares ``bright_level`` as plain logic and
+    ``fields.py`` decodes it unsigned. The model sign-extends it in ``defect.py``, as the
+    page says. The two differ only for a level below 0, which no row uses.
+22. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
+    is marked, by the defect or its post-guard. The pre-guard marks that a defect start
+    ORs into earlier words do not raise ``freeze`` again, because those words have
+    already been processed.
+23. **Tag and later words in the defect and asymmetry units.** Both pages say the tagged
+    word uses the pending entry for the whole word. As in the other units, the model
+    also loads the working copy from it for the words after, unless ``load_active`` or
+    ``switch_now`` comes in the same clock.
+24. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
+    working copy has a zero shift. The model clears A from the clock after the copy
+    changes, so a bit word two clocks after the load is the first to see a baseline of 0.

@@ -136,3 +136,20 @@ class Asym:
             self.clipped = held_clipped[2:]
         self.held = (word, corrected, copy, clipped)
         return out
+
+
+def run(bit_words, cfg, decisions=()):
+    """Clocked bit words and clocked (DecisionWord, freeze, software freeze) through one unit.
+    Returns the (clock, corrected, limited) triples."""
+    unit = Asym(cfg)
+    unit.set_pending(cfg)
+    items = sorted([(clock, 0, word) for clock, word in bit_words if word.valid]
+                   + [(clock, 1, item) for clock, item in decisions if item[0].valid],
+                   key=lambda item: (item[0], item[1]))
+    out = []
+    for clock, kind, item in items:
+        if kind == 0:
+            out += unit.push(clock, item)
+        else:
+            unit.decision(clock, *item)
+    return out

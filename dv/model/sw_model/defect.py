@@ -169,3 +169,20 @@ def erased_bits(intervals, pre_guard, post_guard):
         for bit in range(first - min(pre_guard, PRE_GUARD_MAX), last + post_guard + 1):
             erased.add(bit & INDEX_MASK)
     return erased
+
+
+def run(bit_words, cfg, detect_words=()):
+    """Clocked bit words through one detector, and clocked detect words through its marking
+    stage. Returns the defect states and the marked detect words, each with its clock."""
+    unit = Defect(cfg)
+    unit.set_pending(cfg)
+    items = sorted([(clock, 0, word) for clock, word in bit_words if word.valid]
+                   + [(clock, 1, word) for clock, word in detect_words if word.valid],
+                   key=lambda item: (item[0], item[1]))
+    states, marked = [], []
+    for clock, kind, word in items:
+        if kind == 0:
+            states += unit.push(clock, word)
+        else:
+            marked += unit.mark(clock, word)
+    return states, marked
