@@ -17,6 +17,11 @@ KINDS = ("sync_miss", "slip_early", "slip_late")
 ALIAS_SHIFTS = 16
 MARGIN = 2
 
+# The defect-recovery target of the requirements, for a dropout of up to 500 bits
+DEFECT_TARGETS = {"defect_slips": 0, "defect_resume_bits": 300, "defect_silent_errors": 0,
+                  "silent_errors": 0}
+DEFECT_MAX_BITS = 500
+
 TARGETS = {
     "sync_miss": {"slips": 0, "silent_errors": 0, "misframed": 0},
     "slip_early": {"slips": 1, "silent_errors": 0, "misframed": 0},
@@ -141,6 +146,20 @@ def generate(kind, row, bits, seed, after_bit, **impairments):
     finally:
         channel.framed_bits = original
     chan.params["damage"] = record
+    return chan
+
+
+def defect_at_sync(row, bits, seed, after_bit, length, offset=0, kind="dropout", **impairments):
+    """channel.generate with one defect of length bits that starts offset bits after the
+    first frame start at or after after_bit, so an offset below the sync length starts it
+    inside the sync. Defects draw nothing from the generator's random stream, so the data
+    and noise are those of the same stream without the defect."""
+    if impairments.get("defects"):
+        raise ValueError("the defect is placed here, give no other")
+    plain = channel.generate(row, bits, seed, **impairments)
+    frame = int(plain.frame_start[plain.frame_start >= after_bit][0])
+    chan = channel.generate(row, bits, seed, defects=[(kind, frame + offset, length)], **impairments)
+    chan.params["damage"] = {"kind": kind, "frame": frame, "bit": frame + offset, "length": length}
     return chan
 
 

@@ -28,3 +28,16 @@ def test_recovery_of_one_dropout():
     assert result["resume_bits"] == 1302 + 100 - 1200
     assert result["silent_errors"] == 1
     assert result["slips"] == 1
+
+
+def test_dropout_inside_sync_keeps_the_stream():
+    """A dropout placed 10 bits into a sync changes neither the data nor the frame starts,
+    and its truth interval is exactly the requested one."""
+    from sw_model import channel, damage
+
+    plain = channel.generate("DVD8", 12_000, 4, snr_db=30.0)
+    chan = damage.defect_at_sync("DVD8", 12_000, 4, 6_000, 300, offset=10, snr_db=30.0)
+    frame = chan.params["damage"]["frame"]
+    assert frame in set(plain.frame_start.tolist()) and frame >= 6_000
+    assert (chan.transitions == plain.transitions).all()
+    assert measure.defect_intervals(chan.defect) == [(frame + 10, frame + 309)]
