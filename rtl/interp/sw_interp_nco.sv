@@ -367,6 +367,10 @@ module sw_interp_nco (
   `SW_ASSERT(MixedAtBoundary_A, operands_q.position == 3'd0 || !armed_q ||
                                 distance == INDEX_W'(operands_q.position))
   `SW_ASSERT(OneTag_A, $countones(lane_tag) <= 1)
+  `SW_ASSERT(CarryOutsideMixed_A, !tag_carry_q || operands_q.position == 3'd0)
+  `SW_ASSERT(PositionInWord_A, operands_q.position <= 3'(LANES))
+  `SW_ASSERT(IndexFollowsCount_A,
+             word_valid_i && !clear_i |=> index_o == $past(index_o) + INDEX_W'($countones(lane_valid_o)))
   `SW_ASSERT(KickLimited_A, kick_applied_q >= -KickW'(4 << NCO_FRAC_W))
   `SW_ASSERT_KNOWN(TimeKnown_A, time_q)
   `SW_ASSERT_KNOWN(LanesKnown_A, {lane_valid_o, lane_tag_o, clamp_o})
@@ -396,6 +400,7 @@ module sw_interp_nco (
   end
 
   `SW_ASSERT(GapBehind_A, NCO_SUM_W'(time_q) - last_q >= NCO_SUM_W'(NCO_GAP_MIN))
+  `SW_ASSERT(LastBehind_A, last_q < 0)
 `endif
 
 endmodule

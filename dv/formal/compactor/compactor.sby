@@ -1,7 +1,7 @@
-# Compactor order, value and occupancy of an arbitrary chosen sample, bounded to depth 24
+# Compactor count, order, value and occupancy of an arbitrary chosen sample, k-induction
 [options]
-mode bmc
-depth 24
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla

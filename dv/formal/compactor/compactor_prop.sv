@@ -1,4 +1,5 @@
-// A chosen sample leaves the compactor once, in order and with its value
+// A chosen sample leaves the compactor once, in order and with its value, and no sample
+// is lost or added
 
 module compactor_prop
   import sw_pkg::*;
@@ -116,8 +117,27 @@ module compactor_prop
     end
   end
 
+  // Samples taken since the reset, against those sent and held
+  bit_index_t taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (clear_i) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_q + 16'(incoming);
+    end
+  end
+
+  // The last four checks tie the harness to the held samples and the word count, so that
+  // induction starts only from states the compactor can reach
   always_comb begin
     if (rst_ni && started_q) begin
+      assert (taken_q == u_compactor.index_q + 16'(held));
+      assert (!(picked_q && !sent_q) || u_compactor.held_sample_q[place_q[1:0]] == value_q);
+      assert (!seen_word_q || u_compactor.index_q == last_index_q + 16'd4);
+      assert (!word.valid || word.index == u_compactor.index_q - 16'd4);
       assert (held < 3'd4);
       assert (total <= 4'd7);
       assert (!check_q || (word.valid && word.sample[check_lane_q] == value_q));

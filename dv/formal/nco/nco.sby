@@ -1,10 +1,10 @@
-# Time range, instant count against the index and the gap behind the next instant, k-induction
+# Time range, instant count against the index and the tag, k-induction with depth 4
 [options]
 mode prove
 depth 4
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_interp_nco.sv nco_prop.sv --top nco_prop

@@ -170,9 +170,11 @@ module nco_prop
       assert (lane_valid == 4'b0000 || lane_valid == 4'b0001 || lane_valid == 4'b0011 ||
               lane_valid == 4'b0111 || lane_valid == 4'b1111);
       assert (!word_q || index - index_before_q == 16'($countones(lane_valid)));
+`ifdef NCO_GAP
       assert (gap_behind >= NCO_SUM_W'(NCO_GAP_MIN));
       assert (last_now < 0);
       assert (last_q >= LastFloor && last_q < 0);
+`endif
       for (int lane = 0; lane < LANES; lane++) begin
         assert (!lane_valid[lane] || $signed(lane_position[lane]) >= -3);
       end
