@@ -540,10 +540,16 @@ Requests that meet
    * - ``SWITCH_NOW`` while ``CTRL.DP_RESET`` is 1
      - ``ACTIVE_MODE`` takes ``NEXT_MODE`` as in a command switch, but no unit is loaded.
        When ``DP_RESET`` is cleared, every unit loads the new active entry.
-   * - ``CTRL.DP_RESET`` set while ``ARMED`` is 1
+   * - ``CTRL.DP_RESET`` set while ``ARMED`` is 1, before the front end has passed B
      - The switch is cancelled, ``ARMED`` falls, ``ACTIVE_MODE`` is kept and
        ``IRQ_STATUS.SWITCH_ABORTED`` is set
-   * - The switch completes in the clock of the write that sets ``DP_RESET``
+   * - ``CTRL.DP_RESET`` set while ``ARMED`` is 1, after the front end has passed B
+       (the NCO's front-end switch pulse has been given)
+     - The switch completes. ``ARMED`` falls, ``ACTIVE_MODE`` takes ``NEXT_MODE``,
+       ``IRQ_STATUS.SWITCH_DONE`` is set, and every unit loads the new entry when
+       ``DP_RESET`` is cleared
+   * - The switch completes in the clock of the write that sets ``DP_RESET``, before the
+       front end has passed B
      - The reset wins. The switch is reported aborted and ``ACTIVE_MODE`` is kept.
    * - Read of a wide counter ``_LO`` in a clock where it increments
      - ``_LO`` returns the old value and the snapshot takes the old bits 47:32

@@ -313,7 +313,8 @@ more, and at D = 1 the NCO makes at most 3.94 bits per clock, so ceil(8 x 3.94) 
 The pending period and the pending target must not change while a switch is armed. The
 registers lock the pending entry while a switch is in flight. A ``load_active`` or
 ``switch_now`` in the clock of the word that forms B cancels the switch. That word keeps
-the mixed operands it was stepped with, and the next word runs on plain R.
+the mixed operands it was stepped with, none of its lanes is tagged, and the next word
+runs on plain R. A tag already carried into lane 0 is still given.
 
 Working copies
 ~~~~~~~~~~~~~~
@@ -412,7 +413,7 @@ Resets
 ------
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset value. t, the index, F,
-S, D, both N, every P and R are zero, the target is PR(a,b,a), no switch is armed, the
+Q, S, D, both N, both P and R are zero, the target is PR(a,b,a), no switch is armed, the
 operands are the plain set of ``NCO_PERIOD_MIN`` and both T registers and multiples hold
 ``NCO_PERIOD_MIN`` with the clamp flag clear. The sample history is zero and the
 compactor holds nothing. Every bit in flight is dropped, including the bits of the last
@@ -428,11 +429,16 @@ words of clocks 3 and 4 raise ``clamp_o``. The registers assert ``load_active`` 
 Assertions
 ----------
 
-``sw_interp_nco`` checks that t stays within ``NCO_TIME_MIN`` and 28, that every taken
-instant has n from -3 to 3, that the candidates rise, that k matches the advance of the
-index and of t, that at most one lane carries the tag and that the index is ahead of B
-while a switch is armed. ``sw_interp_compactor`` checks the held count and its
-conservation, and the top checks the request handshake and that outputs are known.
+Every proof property below also runs as a concurrent assertion in the unit tests.
+``sw_interp_nco`` checks that t stays from ``NCO_TIME_MIN`` to below 28 samples, that the
+operands rise by at least ``NCO_GAP_MIN``, that the taken lanes form a prefix, that the
+index advances by the number of lanes taken, that at most one lane carries the tag, that
+a carried tag and a mixed set never meet, that a mixed set sits exactly at B and that B
+is ahead of the index while a switch is armed. A model of the last instant taken checks
+that t stays at least ``NCO_GAP_MIN`` behind it. ``sw_interp`` checks that every lane
+window lies within the stream, ``sw_interp_period`` that T stays in the clamp range, and
+``sw_interp_compactor`` the held count, its conservation and the order of every 64th
+sample. The top also checks the request handshake and that outputs are known.
 
 Proofs
 ------
@@ -444,18 +450,25 @@ Proofs
      - Property
      - Method
    * - ``nco``
-     - t within ``NCO_TIME_MIN`` and 28, at most four instants per word, every taken
-       instant with n from -3 to 3 and mu below 1024, candidates rising by at least
-       ``NCO_GAP_MIN``, k equal to the index advance, and t' equal to c_k - 4 + D before
-       the clamp, for any periods in the clamp range, any kicks and any switch
-     - k-induction
+     - t from ``NCO_TIME_MIN`` to below 28 samples, taken lanes a prefix, every taken
+       instant at sample -3 or later, index advance equal to the lanes taken, at most one
+       tag, for any periods in the clamp range, any order of switches and commands and
+       kicks in steps of 1/64 bit
+     - k-induction, depth 4
+   * - ``nco_gap``
+     - as ``nco``, and t at least ``NCO_GAP_MIN`` behind the last instant taken, rebuilt
+       from the lane outputs (their truncated mu can only make the gap look larger)
+     - bounded model check, depth 12 from reset
    * - ``compactor``
-     - a freely chosen input sample leaves once, at the output position given by the
-       samples ahead of it and with its value, at most three are held between clocks and
-       seven within one, and word indices step by four
-     - bounded model check, depth 24 from reset
+     - samples taken equal samples sent plus samples held, a freely chosen input sample
+       leaves once, at the output position given by the samples ahead of it and with its
+       value, at most three are held between clocks and seven within one, and word
+       indices step by four
+     - k-induction, depth 4
 
-The same properties run as concurrent assertions in the unit tests.
+The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
+22 x 24 kick product small enough for the solver. The gap proof is bounded because
+induction on it did not finish within 15 minutes with either smtbmc or abc pdr.
 
 Tests
 -----

@@ -441,6 +441,7 @@ package sw_pkg;
     logic [LANE_W:0] adc_clip;
     logic fifo_overflow;
     logic switch_done;
+    logic fe_switch;
     logic nco_clamp;
     logic lock_acquired;
     logic lock_lost;

@@ -283,9 +283,16 @@ module sw_regs
   assign now_accepted = write_mode_ctrl && now_command;
   assign counter_clear = write_cnt_ctrl && pstrb_i[0] && pwdata_i[0];
 
-  // The soft reset wins over a switch_done in the same clock.
-  assign switch_aborted = armed_q && dp_reset_d && !dp_reset_q;
-  assign switch_completed = armed_q && events_i.switch_done && !switch_aborted;
+  // Once the front end has passed B the media is in the new format, so a soft reset
+  // from then on completes the switch instead of cancelling it. A soft reset before
+  // that wins over a switch_done in the same clock.
+  logic soft_reset_start;
+  logic fe_passed_q;
+
+  assign soft_reset_start = dp_reset_d && !dp_reset_q;
+  assign switch_aborted = armed_q && soft_reset_start && !fe_passed_q;
+  assign switch_completed = armed_q && (events_i.switch_done || (soft_reset_start && fe_passed_q))
+      && !switch_aborted;
 
   // Mode tables
   always_comb begin
@@ -314,6 +321,7 @@ module sw_regs
       next_mode_q <= '0;
       armed_q <= 1'b0;
       apply_next_q <= 1'b0;
+      fe_passed_q <= 1'b0;
       dp_reset_q <= 1'b0;
       dp_reset_prev_q <= 1'b0;
       first_clock_q <= 1'b1;
@@ -332,6 +340,12 @@ module sw_regs
 
       if (switch_completed || apply_next_q) begin
         active_q <= next_mode_q;
+      end
+
+      if (!armed_q || switch_completed) begin
+        fe_passed_q <= 1'b0;
+      end else if (events_i.fe_switch) begin
+        fe_passed_q <= 1'b1;
       end
 
       apply_next_q <= now_accepted;

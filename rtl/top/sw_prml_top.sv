@@ -236,6 +236,7 @@ module sw_prml_top
     events.adc_clip = adc_clip;
     events.fifo_overflow = fifo_overflow;
     events.switch_done = switch_done;
+    events.fe_switch = fe_switch;
     events.nco_clamp = nco_clamp;
     events.lock_acquired = lock_acquired;
     events.lock_lost = lock_lost;

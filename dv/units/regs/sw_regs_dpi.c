@@ -23,7 +23,7 @@ static const struct named_offset global_registers[] = {
     {"MODE_CTRL", SW_PRML_MODE_CTRL},
     {"MODE_STATUS", SW_PRML_MODE_STATUS},
     {"STATUS", SW_PRML_STATUS},
-    {"NCO_STEP", SW_PRML_NCO_STEP},
+    {"NCO_PERIOD", SW_PRML_NCO_PERIOD},
     {"FREQ", SW_PRML_FREQ},
     {"IRQ_STATUS", SW_PRML_IRQ_STATUS},
     {"IRQ_ENABLE", SW_PRML_IRQ_ENABLE},
@@ -42,7 +42,7 @@ static const struct named_offset global_registers[] = {
 
 static const struct named_offset mode_words[] = {
     {"FE_CTRL", SW_PRML_MW_FE_CTRL},
-    {"NCO_STEP", SW_PRML_MW_NCO_STEP},
+    {"NCO_PERIOD", SW_PRML_MW_NCO_PERIOD},
     {"DETECT_CTRL", SW_PRML_MW_DETECT_CTRL},
     {"PR_LEVELS", SW_PRML_MW_PR_LEVELS},
     {"TL_GAIN", SW_PRML_MW_TL_GAIN},
