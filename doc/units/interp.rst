@@ -470,6 +470,45 @@ The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
 22 x 24 kick product small enough for the solver. The gap proof is bounded because
 induction on it did not finish within 15 minutes with either smtbmc or abc pdr.
 
+Timing
+------
+
+The one-cycle loop holds t, the index and the operand register. From t it runs through
+the candidate adders (a carry-save stage adds D for the next time), the sign bits that
+give k, and the five-way select of the next time, index and operand set, then the clamp
+at ``NCO_TIME_MIN`` on the integer bits. The distance to B is formed from registers, so
+the choice of the next set only waits for k. The operand sets themselves, the period
+pipelines and the kick are feed-forward and end in registers.
+
+``syn/synth.sh sw_interp rtl/interp/sw_interp.f build/syn/sw_interp`` gives the first
+row below. For the second row we ran the flow's floorplan step on that netlist, which
+removes the synthesis buffers, and then OpenROAD's ``repair_design`` and
+``repair_timing -setup`` on the floorplan database at the slow corner, with wire-load
+estimates and no placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Setup slack
+     - Worst path
+   * - synthesis
+     - 73,194
+     - -2.31 ns
+     - ``freq_q`` (187 loads, unbuffered) through the frequency product into
+       ``product_q``
+   * - floorplan, after buffer removal and repair
+     - about 38,400 (37,313 buffers removed, 1,893 inserted)
+     - +0.52 ns
+     - ``freq_q`` through the frequency product into ``product_q``
+
+After repair the worst endpoints are the frequency products (+0.52 ns), the operand
+register (+0.95 ns), the kick product (+1.25 ns) and the Farrow inner products
+(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. The
+earlier NCO with a per-clock reciprocal measured -12.03 ns with 175,050 cells on the
+synthesis netlist. No layout of the unit has been run on this RTL.
+
 Tests
 -----
 

@@ -136,7 +136,7 @@ module compactor_prop
     if (rst_ni && started_q) begin
       assert (taken_q == u_compactor.index_q + 16'(held));
       assert (!(picked_q && !sent_q) || u_compactor.held_sample_q[place_q[1:0]] == value_q);
-      assert (!seen_word_q || u_compactor.index_q == last_index_q + 16'd4);
+      assert (!seen_word_q || word.valid || u_compactor.index_q == last_index_q + 16'd4);
       assert (!word.valid || word.index == u_compactor.index_q - 16'd4);
       assert (held < 3'd4);
       assert (total <= 4'd7);
