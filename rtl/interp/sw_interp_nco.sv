@@ -363,6 +363,12 @@ module sw_interp_nco (
   `SW_ASSERT(TakeOrdered_A, take == 4'b0000 || take == 4'b0001 || take == 4'b0011 ||
                             take == 4'b0111 || take == 4'b1111)
   `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TimeMax))
+  bit_index_t arm_distance;
+
+  assign arm_distance = boundary_i - index_o;
+
+  `SW_ASSERT(ArmFarAhead_A, !arm_i || (arm_distance > INDEX_W'(2 * LANES) &&
+                                      !arm_distance[INDEX_W-1]))
   `SW_ASSERT(ArmedAhead_A, !armed_q || (distance != '0 && !distance[INDEX_W-1]))
   `SW_ASSERT(MixedAtBoundary_A, operands_q.position == 3'd0 || !armed_q ||
                                 distance == INDEX_W'(operands_q.position))

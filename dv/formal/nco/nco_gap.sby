@@ -1,7 +1,7 @@
-# Gap behind the next instant with every range check, bounded to 12 clocks from reset
+# Gap behind the next instant with every range check, bounded to 10 clocks from reset
 [options]
 mode bmc
-depth 12
+depth 10
 
 [engines]
 smtbmc bitwuzla

@@ -72,7 +72,7 @@ module nco_prop
     assume (!kick_clear_i || cancel_i);
     // Kicks in steps of 1/64 bit keep the kick product small for the solver
     assume (kick_i[17:0] == '0);
-    assume (!arm_i || (boundary_i - index > 16'd32 && boundary_i - index < 16'h8000));
+    assume (!arm_i || (boundary_i - index > 16'd8 && boundary_i - index < 16'h8000));
   end
 
   logic signed [NCO_TIME_W-1:0] time_now;
