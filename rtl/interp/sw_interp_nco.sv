@@ -363,10 +363,20 @@ module sw_interp_nco (
   `SW_ASSERT(TakeOrdered_A, take == 4'b0000 || take == 4'b0001 || take == 4'b0011 ||
                             take == 4'b0111 || take == 4'b1111)
   `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TimeMax))
+  bit_index_t arm_distance;
+
+  assign arm_distance = boundary_i - index_o;
+
+  `SW_ASSERT(ArmFarAhead_A, !arm_i || (arm_distance > INDEX_W'(2 * LANES) &&
+                                      !arm_distance[INDEX_W-1]))
   `SW_ASSERT(ArmedAhead_A, !armed_q || (distance != '0 && !distance[INDEX_W-1]))
   `SW_ASSERT(MixedAtBoundary_A, operands_q.position == 3'd0 || !armed_q ||
                                 distance == INDEX_W'(operands_q.position))
   `SW_ASSERT(OneTag_A, $countones(lane_tag) <= 1)
+  `SW_ASSERT(CarryOutsideMixed_A, !tag_carry_q || operands_q.position == 3'd0)
+  `SW_ASSERT(PositionInWord_A, operands_q.position <= 3'(LANES))
+  `SW_ASSERT(IndexFollowsCount_A,
+             word_valid_i && !clear_i |=> index_o == $past(index_o) + INDEX_W'($countones(lane_valid_o)))
   `SW_ASSERT(KickLimited_A, kick_applied_q >= -KickW'(4 << NCO_FRAC_W))
   `SW_ASSERT_KNOWN(TimeKnown_A, time_q)
   `SW_ASSERT_KNOWN(LanesKnown_A, {lane_valid_o, lane_tag_o, clamp_o})
@@ -396,6 +406,7 @@ module sw_interp_nco (
   end
 
   `SW_ASSERT(GapBehind_A, NCO_SUM_W'(time_q) - last_q >= NCO_SUM_W'(NCO_GAP_MIN))
+  `SW_ASSERT(LastBehind_A, last_q < 0)
 `endif
 
 endmodule
