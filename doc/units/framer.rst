@@ -633,8 +633,11 @@ Verification
 
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
-bit at a time. It will give way to the project model once ``dv/model`` has a framer. The
-script writes, per test, the clock-by-clock stimulus, the two mode entries with the
+bit at a time. The script also replays every stimulus through the project model
+(``sw_model.framer``) and stops when the two disagree. That comparison is switched off
+for now (``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``), because the project model
+does not yet have the neighbour rule, the run detector and framing through HOLD, so the
+script's own implementation alone gives the expected values. The script writes, per test, the clock-by-clock stimulus, the two mode entries with the
 expected switch boundary, the expected output words and the expected events. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
@@ -644,8 +647,8 @@ command switches under traffic are placed where no output word is due within two
 clocks, so the words lost to them are exactly those still inside the unit.
 
 ``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another). Seeds
-2 to 4 of ``framer_random``, ``framer_slip``, ``framer_acq``, ``framer_reset`` and
-``framer_latearm``, and seeds 2 and 3 of ``framer_short``, were also run and pass.
+2 and 3 of ``framer_random``, ``framer_acq``, ``framer_reset``, ``framer_neighbour``,
+``framer_runs`` and ``framer_hold`` were also run on the present RTL and pass.
 
 .. list-table::
    :header-rows: 1
@@ -693,6 +696,20 @@ clocks, so the words lost to them are exactly those still inside the unit.
      - 160-bit frames (the shortest the ``frame_len`` rule allows with a window of 16),
        random slips and misses, so records and packet ends come close together
      - pass
+   * - ``framer_neighbour``
+     - the CD sync (tolerance 0) with 11T runs before and after it, so pairs of exact
+       matches 11 bits apart, in acquisition and in TRACK: no event and no framing from a
+       pair, framing on the next clean sync, window acceptance beside a neighbour
+     - pass
+   * - ``framer_runs``
+     - a DVD-like entry with the run detector on: 14T and 4T runs stretched by -1 to +2
+       bits in acquisition and in HOLD while searching, pairs off by 2 dropped, then
+       framing by the correlators in TRACK
+     - pass
+   * - ``framer_hold``
+     - HOLD over two sync positions (inserted, miss count kept), a HOLD ending inside a
+       window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
+     - pass
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
 which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
@@ -715,3 +732,11 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
        word at their own stage, and then take the right entry
      - ``SyncCopyOnlyOnLoad_A``, ``FrameCopyOnlyOnLoad_A``, ``TagTakesPending_A`` in
        ``sw_framer_copies``
+   * - ``framer_neighbour``
+     - on ``sw_framer_ctrl`` with correlator words of consecutive indices, a sync length
+       of 4 to 8 and the run detector off: a frame never starts at a match that has
+       another match within the sync length on either side (bounded at 12 clocks, about
+       1 minute with bitwuzla). With the neighbour test removed from the RTL the proof
+       fails.
+     - ``FrameStartResolved_A`` in ``sw_framer_ctrl`` (a framing start comes only from a
+       resolved pending match of kind *frame* that is not near)

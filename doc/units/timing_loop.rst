@@ -790,8 +790,10 @@ Verification
    * - ``lock_fsm``
      - SymbiYosys, unbounded (abc pdr)
      - on ``sw_tl_lock_fsm`` with a constant ``hold_limit`` of at most 16: HOLD is left
-       within the bound above and on the first word without a request, and HOLD goes to
-       TRACK only when it was entered from TRACK
+       within the bound above and on the first word without a request, every word with
+       a request leaves the machine in HOLD or HOLD_EXPIRED, and HOLD goes to TRACK only
+       when it was entered from TRACK. ``hold_req_i`` is a free input, so the bound holds
+       whatever drives it, the defect detector included.
    * - ``timing_loop_hold``, ``_hold_limit``, ``_acq_hold``
      - Verilator, file driven
      - HOLD entry and exit from each state, the hold limit and HOLD_EXPIRED, relock, and
@@ -819,10 +821,20 @@ Verification
      - 20,000 clocks of random words, gaps, holds, events, switches and resets
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
-     - 15,415 cells, setup slack +3.63 ns at 12.5 ns
+     - 15,724 cells, setup slack +3.771 ns at 12.5 ns on the synthesis netlist
+   * - the flow's floorplan step (``FLOW_VARIANT=synth``), then ``repair_design``
+     - OpenROAD, slow corner, no placement
+     - 13,370 cells and -3.604 ns after the floorplan step, whose repair does not buffer
+       (worst path from the 600-load word valid into the sum register). After
+       ``repair_design`` 13,883 cells and +0.439 ns, worst path from ``soft_rst_i``.
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
 The properties of the proof are also written as concurrent assertions in
-``sw_tl_lock_fsm`` and run in every unit test, the bound only while ``hold_limit`` is
-unchanged.
+``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
+``HoldToTrackOnlyFromTrack_A``) and run in every unit test, the bound only while
+``hold_limit`` is unchanged. Two more assertions check the rest of the HOLD rules in
+every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
+``sw_tl_filter`` (the word entering HOLD loads the HOLD copy, a held word gives no kick)
+and ``MonitorsClearOnHold_A`` in ``sw_tl_lock_fsm`` (every monitor counter is 0 after a
+held word and after a state change).
