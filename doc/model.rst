@@ -511,13 +511,62 @@ The framer testbench checks its output words and events in order only. Run with
 ``+trace``, every output word, sync event, framing pulse and ``switch_done`` of the fourteen
 framer tests left the RTL in the clock the model gives it.
 
-Against the RTL, the 23 bit-exact stream and corner-case tests of ``dv/tb/top.mk`` (every
-``test-top_*`` except the register and lock tests) and the four lock tests that CI runs
-(``test-top_lock_CD8_ci``, ``test-top_lock_slow_DVD8_ci``, ``test-top_lock_slow_BD1_ci``
-and ``test-top_lock_ARC_ci``) pass with expected beats from this model. With ``tready``
-held high (``+ready_pct=100``) every beat of ``top_bd4_clean``, ``top_bubbles``,
-``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` also leaves the RTL in
-the clock the model gives it.
+With the time-accumulator NCO in the RTL, every top-level test of ``dv/tb/top.mk`` that CI
+runs was repeated with expected beats from this model: the five register tests, the 27
+stream and corner-case tests, the three damage tests, ``top_sync_run_CD8``, the four CI
+lock tests and the seven NCO tests below. Every beat matched in all of them.
+``top_sync_run_CD8`` still fails its measurement (lock at 10,598 bits, five frames off a
+transmitted frame start, no unflagged bit error), and ``top_switch_reset_after`` fails its
+check as `Open points`_ explains. The four CI lock tests lock at 949 (CD8, +2 %), 1,463
+(DVD8, -2 %), 1,035 (BD1, -2 %) and 1,241 bits (ARC, +2 %) with no slip. An earlier round
+on the phase-accumulator NCO also checked with ``tready`` held high
+(``+ready_pct=100``) that every beat of ``top_bd4_clean``, ``top_bubbles``,
+``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` left the RTL in the
+clock the model gives it. That was not repeated.
+
+.. list-table:: NCO tests, model beats against the transmitted stream (every beat of the RTL matched)
+   :header-rows: 1
+
+   * - Test
+     - Bits to lock
+     - Lost, repeated bits at the switches
+     - Slips, silent errors, misframed
+     - Corner reached
+   * - ``top_kick_behind_ARC``
+     - 846
+     - no switch
+     - 0, 0, 0
+     - 6 kicks behind a word's start
+   * - ``top_kick_behind_CD1``
+     - 663
+     - no switch
+     - 0, 0, 0
+     - 7 kicks behind a word's start
+   * - ``top_switch_ratio``
+     - 449
+     - 0, 0
+     - 0, 0, 0
+     - bit B carried into the next word
+   * - ``top_switch_round_trip``
+     - 902
+     - 0, 0 at both switches
+     - 0, 0, 0
+     - junction gap below one sample, a fifth instant carried
+   * - ``top_switch_late_arm``
+     - 711
+     - 0, 0
+     - 0, 0, 0
+     - first frame start skipped for lack of lead
+   * - ``top_switch_reset_after``
+     - never after the reset (fails)
+     - no switch completes
+     - 0, 0, 0
+     - reset between ``fe_switch`` and ``switch_done``
+   * - ``top_switch_reset_before``
+     - 15,956, after the reset
+     - switch cancelled
+     - 0, 0, 0
+     - reset between ``switch_ack`` and ``fe_switch``
 
 The lock table below was made with every row and both signs of the offset:
 
