@@ -512,7 +512,7 @@ The framer testbench checks its output words and events in order only. Run with
 framer tests left the RTL in the clock the model gives it.
 
 With the time-accumulator NCO in the RTL, every top-level test of ``dv/tb/top.mk`` that CI
-runs was repeated with expected beats from this model: the five register tests, the 27
+runs was repeated with expected beats from this model: the five register tests, the 23
 stream and corner-case tests, the three damage tests, ``top_sync_run_CD8``, the four CI
 lock tests and the seven NCO tests below. Every beat matched in all of them.
 ``top_sync_run_CD8`` still fails its measurement (lock at 10,598 bits, five frames off a
