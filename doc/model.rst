@@ -320,8 +320,10 @@ it are dropped as well. ``top.run_case(directory)`` reads the case files and wri
 A one-million-bit stream takes about 35 s at the archive rate and about 2 minutes at CD
 1x, where most of the time goes into the 2.3 million sample words of the NCO. The FIFO
 model jumps over the clocks in which it is empty and only the ``DP_RESET`` level matters,
-which gives the same beats and saves about 5 % at CD 1x (12.3 s instead of 12.9 s for
-100,000 bits).
+which gives the same beats and saves about 5 % at CD 1x. With the time-accumulator NCO,
+100,000 bits at CD 1x take 11.9 s and at the archive rate 5.7 s. The NCO looks each
+period up once per clock and word, and it skips the kick limit when no negative kick is
+waiting, because that limit is always below zero.
 
 Floating-point bound
 --------------------

@@ -83,6 +83,7 @@ class Interp:
         self.release = None  # clock 0, the first clock that reaches the unit after a reset
         self.nominal = [History(0), History(0)]
         self.pending_period = History(0)  # N of the idle pipeline, which follows the pending entry
+        self.cache = {}
         self.freq = History(0)
         self.role = History(0)  # R, the pipeline in use
         self.target = History(PR_ABA)
@@ -169,13 +170,20 @@ class Interp:
         return self.nominal[pipeline](clock)
 
     def multiples(self, pipeline, clock):
-        """(T, clamped) in the multiples register of a pipeline in this clock."""
+        """(T, clamped) in the multiples register of a pipeline in this clock. Its inputs
+        are three clocks old, and every later write lands after them, so a value once
+        formed stays valid."""
         if self.release is None or clock - self.release < 2:
             return NCO_PERIOD_MIN, False
-        source = clock - MULTIPLES_DELAY
-        nominal = self._nominal(pipeline, source)
-        freq = self.freq(source) if source > self.release else 0
-        return period(nominal, freq)
+        key = (pipeline, clock)
+        if key not in self.cache:
+            if len(self.cache) > 64:
+                self.cache.clear()
+            source = clock - MULTIPLES_DELAY
+            nominal = self._nominal(pipeline, source)
+            freq = self.freq(source) if source > self.release else 0
+            self.cache[key] = period(nominal, freq)
+        return self.cache[key]
 
     def period(self, clock):
         """period_o in this clock, T of the pipeline in use one clock before its multiples."""
@@ -220,12 +228,16 @@ class Interp:
         """D of a word in this clock. S is empty after every word, and a switch_now or
         reset empties Q and S at the end of its clock."""
         total = 0
+        if not self.kicks:
+            return 0
         for when, kick in sorted(self.kicks):
             cleared = when <= self.kick_cleared < clock
             if when + 2 <= clock and not cleared:
                 t_use, _ = self.multiples(self.role(when), when)
                 total = sat(total - ((kick * t_use) >> 24), 22)
         self.kicks = [(c, k) for c, k in self.kicks if c + 2 > clock and c > self.kick_cleared]
+        if total >= 0:
+            return total  # L is always below zero, since every period exceeds 2 NCO_GAP_MIN
         limit = self._limit(clock - 1)
         if limit > total:
             self._count("kick_limited")
