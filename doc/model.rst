@@ -321,7 +321,7 @@ A one-million-bit stream takes about 35 s at the archive rate and about 2 minute
 1x, where most of the time goes into the 2.3 million sample words of the NCO. The FIFO
 model jumps over the clocks in which it is empty and only the ``DP_RESET`` level matters,
 which gives the same beats and saves about 5 % at CD 1x. With the time-accumulator NCO,
-100,000 bits at CD 1x take 11.9 s and at the archive rate 5.7 s. The NCO looks each
+100,000 bits at CD 1x take 11.9 s and at the archive rate 5.6 s. The NCO looks each
 period up once per clock and word, and it skips the kick limit when no negative kick is
 waiting, because that limit is always below zero.
 
@@ -468,7 +468,7 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 49 tests (generator with switches at cell edges, field map against
+``make model`` runs 50 tests (generator with switches at cell edges, field map against
 ``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
 latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
 the top model and the float bound), and all pass.

@@ -224,3 +224,25 @@ def test_fifth_instant_is_carried():
         assert indices == list(range(indices[0], indices[0] + len(indices)))
         carried += unit.corners.get("fifth_instant", 0)
     assert carried > 0
+
+
+def test_kick_limit_while_armed():
+    """While a switch is armed the limit also holds against the upper half of T_R, the
+    shortest switch gap, and against T_X."""
+    period = formats.FORMATS["ARC"].period_word
+    cd1 = cfg_of("CD1")
+
+    def run(kicks, armed):
+        unit = interp.Interp(cfg_of("ARC"))
+        unit.set_pending(cd1)
+        for clock in range(10):
+            unit.push(clock, ZERO)
+        if armed:
+            unit.switch_req(10, SwitchReq(1, (unit.index + 200) & 0xFFFF, 1))
+        for clock in range(12, 12 + kicks):
+            unit.nco_ctrl(clock, NcoCtrl(0, 0, 1, (1 << 21) - 1))
+        unit.push(30, ZERO)
+        return unit
+
+    assert run(8, True).t - run(0, True).t == interp.NCO_GAP_MIN - (period - (period >> 1))
+    assert run(8, False).t - run(0, False).t == interp.NCO_GAP_MIN - period
