@@ -1,0 +1,336 @@
+Adaptive equalizer
+==================
+
+The adaptive equalizer shapes the baseline-corrected bit word into the partial response
+that the Viterbi detector expects. It is an 11-tap FIR filter on the bit-rate samples,
+four lanes wide, so it holds 44 multipliers. Its taps adapt by LMS with power-of-two
+updates, as in the reference paper ("A Robust PRML Read Channel with Digital Timing
+Recovery for Multi-Format Optical Disc", ISCAS 2006, section "Adaptive equalizer"). The
+reference for the error is built from the RLL-corrected threshold decisions and the
+mode's target, the error is quantized to a signed power of two, and each tap update is
+then a shift of the tap's input sample. Freeze and leak controls keep the taps sane
+through defects and long runs without adaptation.
+
+The unit is ``sw_adeq`` in ``rtl/adeq`` with the file list ``rtl/adeq/sw_adeq.f``. Its
+submodules are ``sw_adeq_fir`` (input history and filter), ``sw_adeq_error`` (reference
+and error quantizer) and ``sw_adeq_update`` (update queue, gradient, leak and the tap
+registers). Their internal formats are in ``sw_adeq_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active entry, fields ``eq`` and ``detect.target``, ``detect.level_a``,
+       ``detect.level_b``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending entry, same fields
+   * - ``adapt_ctrl_i``
+     - in
+     - ``adapt_ctrl_t``
+     - ``taps`` (``ADAPT_CTRL.TAP_FREEZE``) is used
+   * - ``defect_i``
+     - in
+     - ``defect_state_t``
+     - ``freeze`` is used
+   * - ``bit_word_i``
+     - in
+     - ``bit_word_t``
+     - baseline-corrected word from the asymmetry unit
+   * - ``decision_i``
+     - in
+     - ``decision_word_t``
+     - undelayed decision word of the threshold detector, ``valid`` and ``bits`` are used
+       (``index`` is checked by an assertion)
+   * - ``eq_word_o``
+     - out
+     - ``bit_word_t``
+     - equalized word for the Viterbi detector
+   * - ``tap_o``
+     - out
+     - ``EQ_TAPS`` x ``EQ_TAP_W``, signed
+     - the taps in use, read as ``EQ_TAP0`` to ``EQ_TAP10``
+
+Notation
+--------
+
+Input words are numbered j = 0, 1, 2 and so on in order of arrival, counting valid words
+only, from the latest ``rst_ni`` or ``soft_rst_i``. Lane l of word j holds sample
+x[n] with n = 4j + l, and its output sample is y[n]. Samples before the first word after
+a reset are zero (x[n] = 0 for n < 0). ``>>>`` is the arithmetic right shift, "rounded"
+means half an LSB of the result is added before the shift (round half up), and
+``clamp(v, lo, hi)`` saturates. A word is said to arrive in the clock in which it is on
+``bit_word_i`` with ``valid`` high while ``soft_rst_i`` is low.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - Input sample x
+     - 10
+     - ``sample_t``, sample LSBs
+   * - ``TAP_INIT``
+     - 10
+     - two's complement, 8 fractional bits (256 is 1.0, range -2.0 to 1.996)
+   * - Tap c (``tap_o``, ``EQ_TAPk``)
+     - 16 (``EQ_TAP_W``)
+     - two's complement, 14 fractional bits (16384 is 1.0, range -2.0 to 1.99994)
+   * - Filter coefficient C
+     - 12
+     - ``c >>> 4``, that is bits 15:4 of the tap, 10 fractional bits
+   * - Product, accumulator
+     - 22, 25
+     - exact
+   * - Output sample y
+     - 10
+     - ``sample_t``, sample LSBs, the units of ``LEVEL_A`` and ``LEVEL_B``
+   * - Reference r
+     - 12
+     - two's complement, sample LSBs
+   * - Error e
+     - 13
+     - two's complement, sample LSBs
+   * - Gradient sum S
+     - 24
+     - exact, in tap LSBs before the step shift
+   * - Leak difference
+     - 18
+     - exact
+
+A tap initial value enters the tap register as ``64 * TAP_INIT``, so an initial value
+is exactly representable and the coefficient the filter sees is ``4 * TAP_INIT``.
+
+The filter
+----------
+
+Tap k multiplies the sample k bits older than the output's own bit::
+
+    acc[n] = sum over k = 0 .. 10 of C_k(j) * x[n - k]
+    y[n]   = clamp((acc[n] + 512) >>> 10, -512, 511)
+
+where C_k(j) is bits 15:4 of tap k as used for word j (see `Tap sets`_). The filter
+keeps the last ten samples across words, mode loads and bubbles, and clears them only at a
+reset. With the identity taps (``TAP_INIT`` 256 on tap 5 and 0 elsewhere) the output is
+the input delayed by five bits, y[n] = x[n - 5].
+
+Tap 5 is the cursor. The filter is causal, so with the taps centred on tap 5 the output
+sample y[n] represents the channel around bit n - 5. The reference below is aligned to
+that cursor.
+
+The equalized word carries the ``valid``, ``index``, ``defect`` and ``tag`` of its input
+word unchanged, with ``sample[l]`` = y[4j + l]. Note that the samples of the word with
+index I belong to bits I - 4 to I - 1 in the sense of the target (next section), which
+the Viterbi detector takes into account.
+
+The reference
+-------------
+
+The reference is built from the corrected threshold decisions, the field ``bits`` of the
+decision word (``raw`` xor ``corrected``). Let q[n] be the corrected decision of bit n and
+s[n] = 2 q[n] - 1, so a decided 1 counts as +1 and a decided 0 as -1. With a = ``LEVEL_A``
+and b = ``LEVEL_B`` of the working copy (unsigned):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Reference r[n] for output sample y[n]
+     - Range
+   * - PR(a,b,b,a)
+     - ``a * (s[n-7] + s[n-4]) + b * (s[n-6] + s[n-5])``
+     - -(2a + 2b) to 2a + 2b
+   * - PR(a,b,a)
+     - ``a * (s[n-6] + s[n-4]) + b * s[n-5]``
+     - -(2a + b) to 2a + b
+
+These follow the phase conventions of the threshold detector page. For PR(a,b,a) samples
+sit on bit centres, so sample x[n - 5], the cursor, is the centre of bit n - 5 and the
+response is centred on it. For PR(a,b,b,a) samples sit on cell edges, and x[n - 5] lies
+between bits n - 6 and n - 5, so the response is centred on that edge. In both cases the
+newest bit of the reference is bit n - 4. The Viterbi branch for output sample y[n]
+therefore spans bits n - 7 to n - 4, and PR(a,b,a) uses its last three.
+
+For example, with PR(a,b,b,a), a = 60, b = 150 and decisions ``... 0 1 1 1 ...`` at
+bits n - 7 to n - 4, r[n] = 60 * (-1 + 1) + 150 * (1 + 1) = 300.
+
+The error and its quantizer
+---------------------------
+
+The error of output sample y[n] is ``e[n] = y[n] - r[n]``. Each lane of an output word
+gives one quantized error, a sign g and an exponent p:
+
+- the lane is idle (g = 0) when e[n] = 0, when the lane's ``defect`` flag is set in the
+  word, or when the word does not adapt (see `Mode loads and resets`_);
+- otherwise p = floor(log2 |e[n]|), from 0 to 11, and g = -1 when e[n] > 0 and g = +1 when
+  e[n] < 0, so the update moves against the error.
+
+For example, e = 37 gives g = -1 and p = 5, and e = -1 gives g = +1 and p = 0.
+
+The update
+----------
+
+The gradient of output word j for tap k sums the four lanes exactly, each a shift of the
+sample that tap k multiplied for that lane::
+
+    S_k(j) = sum over l = 0 .. 3 of g_l * (x[4j + l - k] << p_l)
+
+It is scaled by the step ``MU_SHIFT`` (mu) of the working copy with rounding::
+
+    D_k(j) = S_k(j)                                   when mu = 0
+    D_k(j) = (S_k(j) + 2^(mu - 1)) >>> mu             when mu >= 1
+
+|S| is at most 2^22, so for mu of 24 or more the step is always zero.
+
+The leak pulls each tap towards 64 times its initial value, at the rate ``LEAK_SHIFT``
+(lk) of the working copy::
+
+    L_k = 0                                                 when lk = 0
+    L_k = (64 * TAP_INIT_k - c_k + 2^(lk - 1)) >>> lk       when lk >= 1
+
+where c_k is the tap register as it is before the update. With lk = 0 the leak is off.
+
+At the arrival of input word m the taps are updated once, in this order of priority:
+
+1. A load in that clock (``load_active``, ``switch_now`` or a tagged word) sets every
+   tap to ``64 * TAP_INIT`` of the copy it loads (see `Mode loads and resets`_).
+2. Otherwise, when ``adapt_ctrl_i.taps`` or ``defect_i.freeze`` is high in that clock, no
+   tap changes. The step that was due is discarded, not postponed.
+3. Otherwise every tap takes ``c_k = clamp(c_k + D_k(m - 7) + L_k, -32768, 32767)``, where
+   D(m - 7) is the step of output word m - 7, or zero when that word gave no step.
+
+Taps change at nothing else but a reset. They saturate and never wrap: a tap moves in the
+direction of the sum ``D + L`` or stays at its limit.
+
+Update delay
+~~~~~~~~~~~~
+
+The error of output word j is applied at the arrival of input word j + 7, and word j + 8
+is the first word filtered with it. This delay of 8 words is fixed and does not depend
+on bubbles. It comes from the decisions, which reach the unit 2 words and 2 clocks after
+the samples, and from the two pipeline stages of the update (see `Implementation`_).
+
+Tap sets
+~~~~~~~~
+
+Input word j is filtered with the taps as they are in the clock in which it arrives,
+before that clock's update or load, with one exception: a word carrying a switch tag is
+filtered with ``64 * TAP_INIT`` of the pending entry. So the update made at the arrival
+of word m is first seen by word m + 1.
+
+Mode loads and resets
+---------------------
+
+The unit holds a working copy of ``MU_SHIFT``, ``LEAK_SHIFT``, ``TAP_INIT``, ``TARGET``,
+``LEVEL_A`` and ``LEVEL_B``. It loads from the active entry on ``load_active``, from the
+pending entry on ``switch_now``, and from the pending entry when a word with
+``tag.active`` arrives. A frame-boundary switch applies to the whole tagged word: every
+lane of it uses the new taps. A load on ``load_active`` or ``switch_now`` applies to
+words that arrive in later clocks, so a word arriving in the same clock uses the old
+taps. If several loads meet in one clock, ``load_active`` wins over ``switch_now``, which
+wins over the tag. The tagged word is still filtered with the pending entry's initial
+taps in that case.
+
+Every load also restarts the adaptation:
+
+- the taps are set to the loaded initial values (above);
+- every step not yet applied is discarded;
+- output words arrived before the load, and the first three words of the new copy, give
+  no error. If word k is the first word of the new copy (the tagged word, or the first
+  word to arrive after a ``load_active`` or ``switch_now``), then word j adapts when
+  j >= k + 3.
+
+So after a load at word k the first step comes from output word k + 3 and reaches the
+taps at the arrival of word k + 10. Until then only the leak moves the taps. The first
+three words are left out because their filter window and their reference still reach
+across the switch.
+
+``rst_ni`` and ``soft_rst_i`` return every register to its reset state: the working copy
+and every tap are zero, the filter history and the update pipeline are empty, and word
+numbering restarts. The registers raise ``load_active`` in the clock after either reset
+ends, which loads the taps from the active entry, and adaptation starts again at word 3.
+Words presented while ``soft_rst_i`` is high are ignored. The output is a register, so a
+word already on ``eq_word_o`` when ``soft_rst_i`` rises is still presented in that clock,
+and from the next clock the output is bubbles until the first new word comes through.
+
+Decision alignment
+------------------
+
+The unit relies on the latency of the threshold detector: the decision word of input word
+j is on ``decision_i`` exactly 2 clocks after input word j + 2 arrived, with the same
+``index``. An assertion checks this in every simulation. After a reset the first
+decision word is that of word 0, and none is expected before it.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - ``bit_word_i`` to ``eq_word_o`` (``EQ_LAT_WORDS``, ``EQ_LAT_CLOCKS``)
+     - 0
+     - 4
+   * - Error of output word j to the taps (the update delay)
+     - 7
+     - 1
+
+The output for input word j is valid 4 clocks after the clock in which it arrived, and
+bubbles pass as bubbles. Output words are never lost or reordered. ``tap_o`` is the tap
+register itself, so ``EQ_TAPk`` reads the value after the last update.
+
+Implementation
+--------------
+
+The filter runs four clocked stages: input history and coefficient register, 44 products
+(10 x 12 bits), two partial sums per lane, and the final sum with rounding and
+saturation. The coefficient register loads only when a word arrives, so the taps the
+filter uses are fixed in words even though the update loop works in the clock domain.
+
+The error is formed when output word j + 1 leaves the filter. In that clock the unit
+holds y of word j, and the decision words of input words j - 1 and j - 2, which it
+delays by 2 clocks to meet the output. The quantized error (sign, zero flag and
+exponent per lane) goes into a queue of eight entries. A word is popped from the queue at
+the arrival of every input word from word 6 on, which returns the error of output word
+m - 6 at the arrival of word m, because the output side runs 4 clocks behind the input
+side and the queue holds at most five errors. The gradient sum is registered at that
+arrival, and the taps take it at the next one. The queue never flushes at a load,
+because loads only clear the error flags of its entries. Push and pop therefore stay in
+step by construction.
+
+Verification
+------------
+
+Proofs, testbench cases and results are listed here once they run.
