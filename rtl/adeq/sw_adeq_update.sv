@@ -166,11 +166,12 @@ module sw_adeq_update
   `SW_ASSERT(queue_never_overfills, fill <= (QUEUE_PTR_W + 1)'(QUEUE_MAX_FILL))
   `SW_ASSERT(pop_finds_error, !pop || fill != '0)
 
-  // Tap and increment before the last clock, to check that no update wraps
+  // Tap, increment and request of the last clock
   tap_t [EQ_TAPS-1:0] tap_before_q;
   logic [EQ_TAPS-1:0] rising_q;
   logic [EQ_TAPS-1:0] falling_q;
   logic updated_q;
+  logic soft_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,9 +179,11 @@ module sw_adeq_update
       rising_q <= '0;
       falling_q <= '0;
       updated_q <= 1'b0;
+      soft_q <= 1'b0;
     end else begin
       tap_before_q <= tap_q;
       updated_q <= !soft_rst_i && !load_i && in_valid_i && !freeze_i;
+      soft_q <= soft_rst_i;
       for (int tap = 0; tap < EQ_TAPS; tap++) begin
         rising_q[tap]  <= increment[tap] > 0;
         falling_q[tap] <= increment[tap] < 0;
@@ -188,11 +191,15 @@ module sw_adeq_update
     end
   end
 
+  // A tap moves in the direction of its increment or stays at a limit, so it never wraps
   for (genvar tap = 0; tap < EQ_TAPS; tap++) begin : gen_no_wrap
     `SW_ASSERT(tap_moves_with_increment,
                updated_q |-> (!rising_q[tap] || tap_q[tap] >=
-               tap_before_q[tap]) && (!falling_q[tap] || tap_q[tap] <= tap_before_q[tap]))
+               tap_before_q[tap]) && (!falling_q[tap] || tap_q[tap] <= tap_before_q[tap]) &&
+               (rising_q[tap] || falling_q[tap] || tap_q[tap] == tap_before_q[tap]))
   end
+
+  `SW_ASSERT(soft_reset_clears_taps, soft_q |-> tap_q == '0)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
