@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+"""Viterbi accuracy against the floating-point MLSE, and asymmetry sweeps."""
+
+import argparse
+import json
+import sys
+import numpy as np
+
+from sw_model import adeq, channel, detect, formats, front_end, interp, mlse, regs, top, viterbi
+from sw_model.words import SampleWord
+
+GOAL_BER = 1e-4
+MARGIN_DB = 0.5
+SETTLE_BITS = 20_000
+EDGE_BITS = 600
+MIN_ERRORS = 100
+CURVE_ROW = "DVD8"
+SWEEP_ROWS = ("DVD8", "BD4")
+# Channel phase that puts the free-running NCO's instants on the bit edges (PR(a,b,b,a))
+# or bit centres (PR(a,b,a)), found as the lowest threshold-detector error rate at 11 dB
+IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
+
+
+class Recorder(top.Top):
+    """Top model that keeps the bit words and decision words in the clocks in which
+    they reach the threshold detector, which are the clocks of the corrected words
+    at the equalizer once the asymmetry unit passes them through unchanged."""
+
+    def run(self, valid, codes, tail=4096):
+        self.bit_words = []
+        self.decisions = []
+        return super().run(valid, codes, tail)
+
+    def _deliver(self, clock, kind, sequence, word, created):
+        if self._alive(kind, created, clock):
+            if kind == top.BIT:
+                self.bit_words.append((clock, word))
+            elif kind == top.DECISION:
+                self.decisions.append((clock, word))
+        super()._deliver(clock, kind, sequence, word, created)
+
+
+def closed_loop(chan, cfg):
+    """Bit words and decision words of the top model, timing loop closed."""
+    config = regs.Config()
+    config.tables[0] = formats.mode_words(chan.row)
+    model = Recorder(config.lines())
+    model.run(chan.valid, chan.adc)
+    return model.bit_words, model.decisions
+
+
+def open_loop(chan, cfg):
+    """Bit words and decision words with the NCO running free at the nominal step, which
+    samples at the true instants when the stream has no offset and the right phase."""
+    clocks, samples = front_end.run(chan.valid, chan.adc, cfg)
+    words = [(int(c), SampleWord(1, tuple(int(v) for v in row))) for c, row in zip(clocks, samples)]
+    bit_words, _ = interp.run(words, cfg)
+    decisions, _ = detect.run(bit_words, cfg)
+    return bit_words, decisions
+
+
+def _streams(chan, cfg, freeze_levels, loop="open"):
+    """Run the bit-true chain: front end, interpolator (with the timing loop when loop is
+    "closed"), threshold detector, adaptive equalizer and Viterbi detector."""
+    bit_words, decisions = (open_loop if loop == "open" else closed_loop)(chan, cfg)
+    equalizer = adeq.AdaptiveEqualizer(cfg)
+    detector = viterbi.Viterbi(cfg)
+    position = 0
+    index, vit_bits = [], []
+    for clock, word in bit_words:
+        while position < len(decisions) and decisions[position][0] <= clock:
+            equalizer.reference(*decisions[position])
+            position += 1
+        for eq_clock, equalized in equalizer.push(clock, word):
+            for _, decided in detector.push(eq_clock, equalized, freeze_levels):
+                index.append(decided.index)
+                vit_bits.append(decided.bits)
+    thr_index = [word.index for _, word in decisions]
+    thr_bits = [word.bits for _, word in decisions]
+    return (
+        unroll(index, vit_bits),
+        unroll(thr_index, thr_bits),
+        detector,
+    )
+
+
+def unroll(indices, masks):
+    """Per-bit arrays (unwrapped index, bit) of a list of four-bit words."""
+    indices = np.asarray(indices, dtype=np.int64)
+    masks = np.asarray(masks, dtype=np.int64)
+    if indices.size == 0:
+        return np.zeros(0, dtype=np.int64), np.zeros(0, dtype=np.uint8)
+    step = np.diff(indices) & 0xFFFF
+    base = np.concatenate([[indices[0]], indices[0] + np.cumsum(step)])
+    lanes = np.arange(4)
+    bit_index = (base[:, None] + lanes[None, :]).reshape(-1)
+    bits = ((masks[:, None] >> lanes[None, :]) & 1).astype(np.uint8).reshape(-1)
+    return bit_index, bits
+
+
+def align(bit_index, bits, nrz, span=4096, reach=4096):
+    """Offset from bit index to channel bit, by the best match over a window after the
+    settling time."""
+    start = np.searchsorted(bit_index, bit_index[0] + SETTLE_BITS)
+    window = slice(start, start + span)
+    best, offset = -1, 0
+    for shift in range(-reach, reach + 1):
+        position = bit_index[window] + shift
+        keep = (position >= 0) & (position < nrz.size)
+        score = int(np.sum(bits[window][keep] == nrz[position[keep]]))
+        if score > best:
+            best, offset = score, shift
+    return offset
+
+
+def errors_after_settle(bit_index, bits, nrz, offset, sampled):
+    position = bit_index + offset
+    keep = (position >= SETTLE_BITS) & (position < sampled - EDGE_BITS)
+    wrong = bits[keep] != nrz[position[keep]]
+    return mlse.Errors(int(keep.sum()), int(wrong.sum()))
+
+
+def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, floats=True,
+                   loop="open"):
+    """Error counts of the bit-true Viterbi and threshold paths and of the float MLSE and
+    float slicer on one stream. The open loop has no frequency offset and the ideal
+    phase, and the closed loop a 0.2 % offset."""
+    if loop == "open":
+        chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
+                                phase=IDEAL_PHASE[row])
+    else:
+        chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
+                                freq_offset=0.002, phase=0.3)
+    cfg = formats.mode_cfg(row)
+    (vit_index, vit_bits), (thr_index, thr_bits), detector = _streams(chan, cfg, freeze_levels, loop)
+    nrz = chan.nrz
+    result = {}
+    if vit_index.size:
+        offset = align(thr_index, thr_bits, nrz)
+        result["viterbi"] = errors_after_settle(vit_index, vit_bits, nrz, offset, chan.sampled_bits)
+        result["threshold"] = errors_after_settle(thr_index, thr_bits, nrz, offset, chan.sampled_bits)
+        result["offset"] = offset
+        result["vit_offset"] = align(vit_index, vit_bits, nrz)
+    result["levels"] = list(detector.levels)
+    result["spread"] = detector.spread
+    if floats:
+        decided, _ = mlse.detect(chan, cfg)
+        keep = slice(SETTLE_BITS, chan.sampled_bits - EDGE_BITS)
+        result["mlse"] = mlse.Errors(decided[keep].size, int(np.sum(decided[keep] != nrz[keep])))
+        sliced = mlse.threshold(chan, cfg)
+        result["float_threshold"] = mlse.Errors(sliced[keep].size, int(np.sum(sliced[keep] != nrz[keep])))
+    return result
+
+
+def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0):
+    """Error counts against SNR. Streams of bits are added, with a new seed each, until
+    MIN_ERRORS errors are seen by both detectors or max_bits is reached."""
+    table = []
+    for snr in snrs:
+        totals = {}
+        used = 0
+        run = 0
+        while True:
+            result = measure_stream(row, bits, seed + run, snr, asymmetry)
+            for name in ("viterbi", "mlse", "threshold", "float_threshold"):
+                totals[name] = totals.get(name, mlse.Errors(0, 0)) + result[name]
+            used += bits
+            run += 1
+            done = min(totals["viterbi"].errors, totals["mlse"].errors) >= MIN_ERRORS
+            if done or max_bits is None or used + bits > max_bits:
+                break
+        table.append((snr, totals))
+    return table
+
+
+def margin_at_goal(table):
+    snrs = [snr for snr, _ in table]
+    model = mlse.interpolate_snr(snrs, [t["viterbi"].rate for _, t in table], GOAL_BER)
+    bound = mlse.interpolate_snr(snrs, [t["mlse"].rate for _, t in table], GOAL_BER)
+    if model is None or bound is None:
+        return None, model, bound
+    return model - bound, model, bound
+
+
+def sweep(row, asymmetries, bits, seed, snr_db):
+    rows = []
+    for asymmetry in asymmetries:
+        adaptive = measure_stream(row, bits, seed, snr_db, asymmetry)
+        frozen = measure_stream(row, bits, seed, snr_db, asymmetry, freeze_levels=True, floats=False)
+        rows.append((asymmetry, adaptive, frozen))
+    return rows
+
+
+def show(errors):
+    low, high = errors.interval()
+    return f"{errors.rate:.2e} ({errors.errors} of {errors.bits}, 95 % {low:.1e} to {high:.1e})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("what", choices=("curve", "sweep"))
+    parser.add_argument("--row", default=CURVE_ROW)
+    parser.add_argument("--bits", type=int, default=200_000, help="bits per stream")
+    parser.add_argument("--max-bits", type=int, default=2_000_000, help="bits per point at most")
+    parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
+    parser.add_argument("--asymmetry", type=float, nargs="+",
+                        default=[-0.3, -0.2, -0.1, 0.0, 0.1, 0.2, 0.3])
+    parser.add_argument("--json", help="write the figures to this file")
+    args = parser.parse_args()
+
+    figures = {"what": args.what, "row": args.row, "seed": args.seed, "bits": args.bits}
+    failed = False
+    if args.what == "curve":
+        table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits)
+        figures["points"] = []
+        for snr, totals in table:
+            print(f"{snr:5.1f} dB  model {show(totals['viterbi'])}  mlse {show(totals['mlse'])}"
+                  f"  threshold {show(totals['threshold'])}")
+            figures["points"].append({"snr": snr, **{k: [v.errors, v.bits] for k, v in totals.items()}})
+        margin, model, bound = margin_at_goal(table)
+        figures.update(margin_db=margin, model_db=model, mlse_db=bound)
+        if margin is None:
+            print("the curves do not cross a BER of 1e-4 inside the SNR range")
+            failed = True
+        else:
+            print(f"BER 1e-4: model {model:.2f} dB, mlse {bound:.2f} dB, gap {margin:.2f} dB")
+            failed = margin > MARGIN_DB
+    else:
+        rows = sweep(args.row, args.asymmetry, args.bits, args.seed, args.snr[0])
+        figures["points"] = []
+        for asymmetry, adaptive, frozen in rows:
+            print(f"{asymmetry:+.2f}  adaptive {show(adaptive['viterbi'])}  frozen {show(frozen['viterbi'])}"
+                  f"  threshold {show(adaptive['threshold'])}  mlse {show(adaptive['mlse'])}")
+            figures["points"].append({
+                "asymmetry": asymmetry,
+                "adaptive": [adaptive["viterbi"].errors, adaptive["viterbi"].bits],
+                "frozen": [frozen["viterbi"].errors, frozen["viterbi"].bits],
+                "threshold": [adaptive["threshold"].errors, adaptive["threshold"].bits],
+                "mlse": [adaptive["mlse"].errors, adaptive["mlse"].bits],
+                "levels": adaptive["levels"],
+            })
+    if args.json:
+        with open(args.json, "w") as out:
+            json.dump(figures, out, indent=1)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
