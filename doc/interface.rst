@@ -525,7 +525,7 @@ each unit page.
    * - 46
      - ``VIT_CTRL``
      - ``THRESHOLD`` [7:0]
-     - adaptive Viterbi (not built yet)
+     - :doc:`units/viterbi`
    * - 48
      - ``DEF_ENV``
      - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8]

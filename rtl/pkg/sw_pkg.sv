@@ -32,7 +32,7 @@ package sw_pkg;
   localparam int EQ_TAP_W = 16;
   localparam int LEVEL_W = 9;
   localparam int VIT_LEVELS = 10;
-  localparam int VIT_LEVEL_W = 11;
+  localparam int VIT_LEVEL_W = 10;
   localparam int VIT_MARGIN_W = 12;
 
   // Phase error reported by the timing loop to the quality monitor

@@ -1,0 +1,533 @@
+Adaptive Viterbi detector and detector select
+=============================================
+
+The Viterbi detector decides NRZ bits from the equalized word by maximum-likelihood
+sequence detection on a six-state trellis. One trellis and one table of ten reference
+levels serve both targets: PR(a,b,b,a) compares each sample with a level that depends on
+four bits, and PR(a,b,a) simply programs the levels so that only the last three of them
+matter. Four trellis steps are merged into one per word, the path metrics are kept modulo
+2^17, and a register-exchange survivor memory of 48 steps delivers each decided word
+exactly ``VIT_LAT_WORDS`` words plus ``VIT_LAT_CLOCKS`` clocks after its equalized word,
+so that it meets the threshold copy of the same word at the detector select. The levels
+follow the channel: each decided branch compares its level with the matching equalizer
+output and moves the level by one LSB when the accumulated error crosses a threshold.
+
+The unit is ``sw_viterbi`` in ``rtl/viterbi`` with the file list ``rtl/viterbi/sw_viterbi.f``.
+Its submodules are ``sw_vit_branch`` (errors and branch metrics), ``sw_vit_merge``
+(four-step metrics and parallel paths), ``sw_vit_acs`` (add, compare, select and the
+survivor memory), ``sw_vit_readout`` (best state, decided word and margin) and
+``sw_vit_levels`` (level table and adaptation). Shared types and the trellis tables are in
+``sw_vit_pkg``. The detector select ``sw_detect_select`` is in ``rtl/top``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active entry, fields ``detect.target``, ``detect.level_a``, ``detect.level_b``,
+       ``vit.threshold``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending entry, same fields
+   * - ``adapt_ctrl_i``
+     - in
+     - ``adapt_ctrl_t``
+     - ``levels`` freezes the level adaptation (``ADAPT_CTRL.LEVEL_FREEZE``)
+   * - ``defect_i``
+     - in
+     - ``defect_state_t``
+     - ``freeze`` freezes the level adaptation
+   * - ``eq_word_i``
+     - in
+     - ``bit_word_t``
+     - equalized word from the adaptive equalizer
+   * - ``detect_o``
+     - out
+     - ``detect_word_t``
+     - decided bits with the index, defect flags (as ``erase``) and tag of their word
+   * - ``margin_o``
+     - out
+     - ``vit_margin_t``
+     - amplitude margin, one value per input word
+   * - ``levels_o``
+     - out
+     - 10 x ``VIT_LEVEL_W``
+     - the level table in use, branch k in element k, for ``VIT_LEVELk``
+
+``VIT_LEVEL_W`` is 10, the sample width, and ``VIT_MARGIN_W`` is 12.
+
+Trellis and branches
+--------------------
+
+Bits are numbered by their channel-bit index n, as on the threshold detector page. The
+equalized sample y[n] is the sample in lane i of the word with index I, where n = I + i.
+The equalizer shapes it to the target with the bit polarity s[n] = 2 b[n] - 1 (bit 1 is a
+positive sample)::
+
+    PR(a,b,a):    y[n] = a s[n-1] + b s[n] + a s[n+1]
+    PR(a,b,b,a):  y[n] = a s[n-2] + b s[n-1] + b s[n] + a s[n+1]
+
+So y[n - 1] is the first sample that depends on bit n, and the trellis step that appends
+bit n compares y[n - 1] with the level of the branch (b[n-3], b[n-2], b[n-1], b[n]). For
+PR(a,b,a) the oldest of the four bits has no effect.
+
+A state is the last three bits. Runs of one are never decided, so the states are the six
+three-bit patterns without ``010`` and ``101``, and the branches are the ten four-bit
+patterns without them. The table gives the branch numbers (the index k of ``VIT_LEVELk``)
+and the levels that every mode load writes. A pattern is written oldest bit first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Branch
+     - Pattern
+     - From state
+     - To state
+     - PR(a,b,b,a) level
+     - PR(a,b,a) level
+   * - 0
+     - 0000
+     - S0 (000)
+     - S0 (000)
+     - -2a - 2b
+     - -2a - b
+   * - 1
+     - 0001
+     - S0 (000)
+     - S1 (001)
+     - -2b
+     - -b
+   * - 2
+     - 0011
+     - S1 (001)
+     - S2 (011)
+     - 0
+     - b
+   * - 3
+     - 0111
+     - S2 (011)
+     - S3 (111)
+     - 2b
+     - 2a + b
+   * - 4
+     - 1111
+     - S3 (111)
+     - S3 (111)
+     - 2a + 2b
+     - 2a + b
+   * - 5
+     - 1110
+     - S3 (111)
+     - S4 (110)
+     - 2b
+     - b
+   * - 6
+     - 1100
+     - S4 (110)
+     - S5 (100)
+     - 0
+     - -b
+   * - 7
+     - 1000
+     - S5 (100)
+     - S0 (000)
+     - -2b
+     - -2a - b
+   * - 8
+     - 1001
+     - S5 (100)
+     - S1 (001)
+     - 2a - 2b
+     - -b
+   * - 9
+     - 0110
+     - S2 (011)
+     - S4 (110)
+     - -2a + 2b
+     - b
+
+Here a and b are ``LEVEL_A`` and ``LEVEL_B`` of the loaded entry (unsigned), and each
+initial level is clamped to the level range -512 to 511. With the archive settings a = 100
+and b = 200, for example, the PR(a,b,a) table reads -400, -200, 200, 400, 400, 200, -200,
+-400, -200, 200.
+
+Branch metric
+-------------
+
+For every step and every branch the unit forms::
+
+    e  = x - L                       (11-bit, x the step's sample, L the branch's level)
+    m  = min(|e|, 511)               (9-bit)
+    BM = (m * m) >> 6                (12-bit, 0 to 4080)
+
+The largest single-step metric is ``BM_MAX`` = 4080. The step that appends bit n uses
+x = y[n - 1]. The metrics of a word are formed in the clock in which it arrives, from the
+level table of that clock, which holds every update and load of earlier clocks. The one
+exception is the word tagged for a frame-boundary switch: its steps whose sample lies in a
+lane at or after ``tag.lane`` use the initial levels of the pending entry (see `Mode loads
+and switches`_). For the first word after a reset the sample before lane 0 does not exist,
+and x = 0 is used for it.
+
+Four steps per word
+-------------------
+
+The word with index I appends bits I to I + 3, the bits of its own lanes. Its steps use
+the samples y[I - 1] to y[I + 2], which are lane 3 of the previous valid word and lanes 0
+to 2 of this word. Lane 3 is held for the next word.
+
+A four-step path from state i = (b[I-3], b[I-2], b[I-1]) to state
+j = (b[I+1], b[I+2], b[I+3]) is fixed by i, j and the free bit c = b[I]. Writing
+i = (p, q, r) and j = (u, v, w), its four branches are pqrc, qrcu, rcuv and cuvw. Its metric is the
+sum of its four branch metrics, at most ``4 BM_MAX`` = 16320 (14 bits). The number of
+four-step paths between each pair is the fourth power of the single-step transition
+matrix:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From \\ to
+     - S0
+     - S1
+     - S2
+     - S3
+     - S4
+     - S5
+   * - S0
+     - 1
+     - 1
+     - 1
+     - 2
+     - 2
+     - 1
+   * - S1
+     - 1
+     - 1
+     - 0
+     - 1
+     - 1
+     - 1
+   * - S2
+     - 2
+     - 2
+     - 1
+     - 1
+     - 1
+     - 1
+   * - S3
+     - 2
+     - 2
+     - 1
+     - 1
+     - 1
+     - 1
+   * - S4
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+   * - S5
+     - 1
+     - 1
+     - 1
+     - 2
+     - 2
+     - 1
+
+The 34 non-zero pairs are the merged branches. Eight of them hold two parallel paths,
+which differ only in b[I]. We resolve them before the add-compare-select: the merged
+metric is the smaller sum, a tie takes b[I] = 0, and the gap between the two sums is kept
+for the margin. A pair with one path has that path's b[I] and no gap.
+
+Add, compare and select
+-----------------------
+
+Each state keeps a path metric P. For every state j the candidates are P[i] + BM4(i, j)
+over its merged predecessors i (five or six of them, taken in state order). Candidate u
+beats candidate v when u < v, and on a tie the candidate from the lower state wins. The
+winner becomes the new P[j], and the runner-up (the candidate beaten by the winner alone)
+is kept for the margin. This is the only loop that closes in one clock.
+
+Path metrics are stored modulo 2^17, and every comparison is made by subtraction: u beats
+v when ``(u - v) mod 2^17``, read as a 17-bit signed number, is negative. This gives the
+same result as exact arithmetic as long as no two compared values are 2^16 or more apart,
+and the bound below guarantees that with room to spare. After a reset every path metric
+is zero.
+
+Spread bound
+~~~~~~~~~~~~
+
+Let P_t be the exact metrics after single step t and m_t their minimum. Each state has a
+predecessor, and the single-step transition matrix first has every entry positive at the
+fifth power, so every state j can be reached from every state in exactly five steps. Two
+facts follow for any t at least 5 steps after the reset:
+
+- P_t[j] <= m_{t-5} + 5 BM_MAX, taking the path from the best state at t - 5;
+- P_t[j] >= m_{t-5}, because metrics never decrease along a path.
+
+So the spread max P_t - min P_t is at most ``5 BM_MAX`` = 20400, and before step 5 it is
+at most t BM_MAX. The merged ACS computes exactly P_t at word boundaries, because the
+minimum over merged branches equals four single-step minimum operations. A candidate
+P[i] + BM4(i, j) lies between m_{t-5} and m_{t-5} + 9 BM_MAX, so two candidates for one
+state are at most ``9 BM_MAX`` = 36720 apart, and the best-state search compares metrics
+at most 20400 apart. The smallest width W with 36720 < 2^(W-1) is 17, which is the metric
+width. Note that the argument needs paths of exactly five steps. Paths of exactly three or
+four steps do not join every pair of states (the table above has zeros), so a bound of
+3 BM_MAX or 4 BM_MAX would be wrong.
+
+Survivor memory and decisions
+-----------------------------
+
+Each state holds a survivor of 48 bits (12 words) by register exchange. When state j takes
+its winner from state i, its new survivor is the survivor of i with its oldest word
+dropped and the word (b[I], j's three bits) appended, lane 0 being b[I]. After a reset
+the survivors hold the pattern that ends in the state's own bits and is free of runs of
+one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - S0
+     - S1
+     - S2
+     - S3
+     - S4
+     - S5
+   * - Reset survivor, newest bit last
+     - 0...0000
+     - 0...0001
+     - 0...0011
+     - 1...1111
+     - 1...1110
+     - 1...1100
+
+So every survivor is always a legal d = 1 sequence that ends in its state's bits.
+
+The best state is the state with the smallest path metric, compared by subtraction as
+above, with a tie going to the lower state. The decided word k is the oldest word of the
+best state's survivor after the ACS of word k + 11.
+
+Level adaptation
+----------------
+
+The adaptation uses the decided bits. The sample x of step n (the step that appends bit n)
+is paired with the decided branch (b[n-3], b[n-2], b[n-1], b[n]) and its branch number. A
+decided pattern that holds ``010`` or ``101`` has no branch, and its sample is skipped.
+Decided bits before the first word after a reset are taken as 0.
+
+For every branch k the errors of the word's matching samples are summed with the level
+table in use, and the sum is added to the branch's accumulator A[k]::
+
+    E[k]  = sum over the word's samples on branch k of (x - L[k])   (13-bit)
+    S     = A[k] + E[k]
+    T     = 16 * THRESHOLD
+    if S >= T:   L[k] = min(L[k] + 1, 511), A[k] = 0
+    elif S <= -T: L[k] = max(L[k] - 1, -512), A[k] = 0
+    else:        A[k] = S
+
+A branch with no sample in the word is left alone. ``THRESHOLD`` of 0 turns the
+adaptation off, and the levels keep their initial values. The accumulators are 13-bit
+signed and always stay strictly between -T and T, so the levels move by at most one LSB
+per word. While ``adapt_ctrl_i.levels`` or ``defect_i.freeze`` is high in the clock of an
+update, the update is skipped (no accumulation and no move), and the levels and
+accumulators hold.
+
+A sample is used only when it arrived after the last load of the level table (see
+below), so a reload always starts from the programmed values.
+
+Timing of the adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let word k arrive in clock A_k. The decided word k is taken from the survivor memory in
+clock A_{k+15}. The error sums of word k's samples are formed in clock A_{k+16} from the
+level table as it is in that clock, and the accumulators and levels are updated at the end
+of clock A_{k+17}, with the freeze inputs and ``THRESHOLD`` of that clock. A level moved
+by word k is first used in the branch metrics of word k + 18 and in the error sums of
+word k + 2. The sums of word k + 1 are therefore formed before the update of word k and
+may be added to an accumulator that this update cleared.
+
+Mode loads and switches
+-----------------------
+
+The unit holds a working copy of ``THRESHOLD``. The level table is loaded with the
+initial levels of an entry on these events, which also clear every accumulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Entry
+     - Samples that use the new table
+   * - ``load_active``
+     - active
+     - words arriving in later clocks
+   * - ``switch_now``
+     - pending
+     - words arriving in later clocks
+   * - valid word with ``tag.active``
+     - pending
+     - the lanes of that word from ``tag.lane`` on (bit B on) and every later word
+
+If several loads meet in one clock, ``load_active`` wins over ``switch_now``, which wins
+over the tag. A switch is exact at bit B: the sample of bit B and every later sample meet
+the new levels, and the samples before it meet the old ones. Note that the step that
+appends bit B still uses sample B - 1 with the old table. The path metrics and survivors
+carry on across every load, because the trellis is the same for both targets.
+
+A load makes every sample that arrived before it unusable for the adaptation, so updates
+already on their way are dropped. In the tagged word the lanes before ``tag.lane`` are
+dropped and the lanes from ``tag.lane`` on are used.
+
+Amplitude margin
+----------------
+
+For state j the competitor is the best path into j other than the survivor. Its distance
+to the survivor is the smaller of two values: the runner-up candidate minus the winner,
+and the parallel-path gap of the winning merged branch (when it has two paths). The margin
+of word k is this distance at the best state after the ACS of word k, saturated at 4095.
+It is in branch-metric units, so one LSB is 64 squared sample LSBs.
+
+Outputs and latency
+-------------------
+
+A latency of n words plus c clocks means that the output for input word k is valid c
+clocks after the clock in which input word k + n arrived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - ``eq_word_i`` to ``detect_o`` (``VIT_LAT_WORDS``, ``VIT_LAT_CLOCKS``)
+     - 14
+     - 2
+   * - ``eq_word_i`` to ``margin_o``
+     - 3
+     - 3
+   * - level update loop, word k's samples to the branch metrics of word k + 18
+     - 18
+     - 0
+
+``detect_o`` carries for word k its ``index``, its ``tag``, its ``defect`` flags in
+``erase`` and the decided bits in ``bits``, lane i being bit I + i. A word on
+``eq_word_i`` is accepted in every clock in which ``valid`` is high and ``soft_rst_i`` is
+low, and bubbles advance nothing. After a reset nothing appears on ``detect_o`` until the
+fifteenth word has arrived, and nothing on ``margin_o`` until the fourth.
+
+The stages are word-gated. Word k has its errors registered in clock A_k, its branch
+metrics in A_{k+1}, its merged metrics in A_{k+2} and its ACS in A_{k+3}. The read-out
+takes the oldest survivor word of the best state in the clock after the ACS of word
+k + 11 (clock A_{k+14}), and the margin takes two clocks after the ACS of word k.
+
+Reset
+-----
+
+``rst_ni`` and ``soft_rst_i`` return every register to its reset value: path metrics 0,
+survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, the held
+sample 0 and unusable, every pipeline stage and the decided bits empty. Words presented
+while ``soft_rst_i`` is high are ignored, and words in flight never appear at an output.
+The levels are reloaded by the ``load_active`` that follows every reset.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Meaning
+   * - ``VIT_CTRL`` (mode word 46)
+     - ``THRESHOLD`` [7:0]
+     - accumulator threshold in units of 16 sample LSBs, 0 turns the adaptation off
+   * - ``PR_LEVELS`` (mode word 19)
+     - ``LEVEL_A``, ``LEVEL_B``
+     - a and b of the initial levels, in sample LSBs
+   * - ``DETECT_CTRL`` (mode word 18)
+     - ``TARGET``, ``DETECTOR``
+     - the target of the initial levels, and the detector the select takes
+   * - ``VIT_LEVELk`` (0x0D0 + 4k)
+     - [9:0], sign-extended
+     - level of branch k in use (``levels_o``)
+   * - ``ADAPT_CTRL`` (0x028)
+     - ``LEVEL_FREEZE`` [1]
+     - freezes the adaptation
+
+Detector select
+---------------
+
+``sw_detect_select`` picks, lane by lane, the decided bits of the Viterbi detector or of
+the threshold detector, as ``DETECTOR`` of the working copy says, and passes the index,
+erasure flags and tag of the threshold copy. It is combinational from its inputs to
+``detect_o``, and only its working copy of ``DETECTOR`` is a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``, ``soft_rst_i``
+     - in
+     - 1 each
+     - clock and resets as above
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now``
+   * - ``cfg_active_i``, ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - field ``detect.detector``
+   * - ``threshold_i``
+     - in
+     - ``detect_word_t``
+     - delayed threshold copy from ``sw_detect``
+   * - ``viterbi_i``
+     - in
+     - ``detect_word_t``
+     - decided word from ``sw_viterbi``, in the same clock as the threshold copy
+   * - ``detect_o``
+     - out
+     - ``detect_word_t``
+     - selected word towards the erasure marking
+   * - ``disagree_o``
+     - out
+     - ``lane_mask_t``
+     - lanes whose two decisions differ, zero when ``threshold_i.valid`` is low
+
+The working copy loads like the other units: from the active entry on ``load_active``,
+from the pending entry on ``switch_now`` and when a valid word with ``tag.active`` passes,
+with the same priority. In the tagged word the lanes from ``tag.lane`` on take the pending
+entry's detector and the lanes before it the old one. Resets return the copy to
+``DET_THRESHOLD``. The two input words must be in step, and an assertion checks that
+their valids and indices agree.
