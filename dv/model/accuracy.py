@@ -136,11 +136,13 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
     nrz = chan.nrz
     result = {}
     if vit_index.size:
+        # Each detector is lined up with the truth on its own, and the difference between
+        # the two offsets is reported, because the detector select needs it to be zero
         offset = align(thr_index, thr_bits, nrz)
-        result["viterbi"] = errors_after_settle(vit_index, vit_bits, nrz, offset, chan.sampled_bits)
+        vit_offset = align(vit_index, vit_bits, nrz)
+        result["viterbi"] = errors_after_settle(vit_index, vit_bits, nrz, vit_offset, chan.sampled_bits)
         result["threshold"] = errors_after_settle(thr_index, thr_bits, nrz, offset, chan.sampled_bits)
-        result["offset"] = offset
-        result["vit_offset"] = align(vit_index, vit_bits, nrz)
+        result["index_skew"] = offset - vit_offset
     result["levels"] = list(detector.levels)
     result["spread"] = detector.spread
     if floats:

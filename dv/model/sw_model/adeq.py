@@ -8,49 +8,55 @@ LAT_WORDS = 0
 LAT_CLOCKS = 4
 LANES = 4
 TAPS = 11
-TAP_W = 16
-COEF_SHIFT = 6  # a tap holds its 10-bit coefficient above six fraction bits
-PRODUCT_SHIFT = 8  # coefficients are Q8, 256 is unity
-SAMPLE_W = 10
-MAIN_TAP = 5
-# The error of word m is formed once the decision word of m - 1 has arrived, and it
-# changes the taps that filter word m + UPDATE_LAG_WORDS
-ERROR_LAG_WORDS = 3
-UPDATE_LAG_WORDS = ERROR_LAG_WORDS + 1
-HISTORY = TAPS - 1 + LANES * (ERROR_LAG_WORDS + 1)
-INDEX_SPAN = 1 << 16
-INDEX_MASK = INDEX_SPAN - 1
+TAP_MIN = -32768
+TAP_MAX = 32767
+INIT_SCALE = 64
+COEF_SHIFT = 4
+OUT_SHIFT = 10
+SAMPLE_MIN = -512
+SAMPLE_MAX = 511
+CURSOR = 5
+# The error of output word j reaches the taps at the arrival of input word j + 7
+UPDATE_WORDS = 7
+# Words of a new copy that give no error
+SETTLE_WORDS = 3
+HISTORY = TAPS - 1 + LANES * (UPDATE_WORDS + 1)
 
 
-def saturate(value, width):
-    high = (1 << (width - 1)) - 1
-    return -high - 1 if value < -high - 1 else high if value > high else value
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
 
 
-def power_of_two(error):
-    """Signed power of two at or below the magnitude of error, as (sign, shift)."""
+def reference(q, target, a, b):
+    """r[n] from the corrected decisions q[n-7] to q[n-4], oldest first."""
+    s = [2 * bit - 1 for bit in q]
+    if target:
+        return a * (s[0] + s[3]) + b * (s[1] + s[2])
+    return a * (s[1] + s[3]) + b * s[2]
+
+
+def quantize(error):
+    """Sign g against the error and exponent p, or (0, 0) for a zero error."""
     if error == 0:
         return 0, 0
-    return (1 if error > 0 else -1), abs(error).bit_length() - 1
+    return (-1 if error > 0 else 1), abs(error).bit_length() - 1
 
 
-def reference(bits, target, a, b):
-    """PR target of the sample whose bit is bits[2], from four NRZ bits around it."""
-    x = [2 * bit - 1 for bit in bits]
-    if target:
-        return a * x[0] + b * x[1] + b * x[2] + a * x[3]
-    return a * x[1] + b * x[2] + a * x[3]
+def scaled_step(total, mu):
+    return total if mu == 0 else (total + (1 << (mu - 1))) >> mu
 
 
 class AdaptiveEqualizer:
-    """push() filters one corrected word, and reference() takes each decision word of
-    the threshold detector in its clock. A word's output leaves LAT_CLOCKS later."""
+    """push() filters one corrected word and returns it LAT_CLOCKS later. reference()
+    takes each decision word of the threshold detector, which must arrive before the
+    word whose error needs it (2 clocks after input word j + 2 for decision j)."""
 
     def __init__(self, cfg=None):
-        self.pending_cfg = cfg
+        self.pending_cfg = None
         self.loads = []
         self._reset()
-        self._apply(cfg)
+        if cfg is not None:
+            self._load(cfg)
 
     def _reset(self):
         self.mu_shift = 0
@@ -60,23 +66,27 @@ class AdaptiveEqualizer:
         self.init = [0] * TAPS
         self.taps = [0] * TAPS
         self.history = deque([0] * HISTORY, maxlen=HISTORY)
-        self.outputs = deque()  # equalized groups waiting for their error
-        self.decided = [None] * INDEX_SPAN  # NRZ bit by index from the decision words
-        self.words = 0
+        self.outputs = deque()  # per word: number, equalized samples, defect, adapts
+        self.decisions = {}  # corrected bits of each word number
+        self.count = 0  # input words since the reset
+        self.decision_count = 0
+        self.first_of_copy = 0
 
-    def _apply(self, cfg):
-        if cfg is None:
-            return
+    def _load(self, cfg, first_word=None):
         self.mu_shift = cfg.eq.mu_shift
         self.leak_shift = cfg.eq.leak_shift
         self.target = cfg.detect.target
         self.a, self.b = cfg.detect.level_a, cfg.detect.level_b
-        self.init = [saturate(value << COEF_SHIFT, TAP_W) for value in cfg.eq.tap_init]
+        self.init = [INIT_SCALE * value for value in cfg.eq.tap_init]
         self.taps = list(self.init)
+        self.first_of_copy = self.count if first_word is None else first_word
+        for record in self.outputs:
+            record[3] = False
 
     # Controls
 
     def load(self, clock, cfg, restart=False):
+        """load_active, or switch_now with restart, in this clock."""
         self.loads.append((clock, cfg))
 
     def set_pending(self, cfg):
@@ -92,18 +102,20 @@ class AdaptiveEqualizer:
     # Data
 
     def reference(self, clock, decision):
-        """A decision word on the threshold detector's decision_o in this clock."""
-        for lane in range(LANES):
-            self.decided[(decision.index + lane) & INDEX_MASK] = (decision.bits >> lane) & 1
+        """A decision word on decision_i in this clock, in word order."""
+        self.decisions[self.decision_count] = decision.bits
+        self.decisions.pop(self.decision_count - 16, None)
+        self.decision_count += 1
 
     def push(self, clock, word, freeze=False):
+        """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
+        defect_i.freeze in this clock."""
         while self.loads and self.loads[0][0] < clock:
-            self._apply(self.loads.pop(0)[1])
-        if word.tag.active and self.pending_cfg is not None:
-            self._apply(self.pending_cfg)
+            self._load(self.loads.pop(0)[1])
 
-        # Filter with the taps in force for this word
-        coef = [tap >> COEF_SHIFT for tap in self.taps]
+        tagged = word.tag.active and self.pending_cfg is not None
+        coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
+        coef = [tap >> COEF_SHIFT for tap in coef_taps]
         history = self.history
         samples = []
         for lane in range(LANES):
@@ -111,44 +123,64 @@ class AdaptiveEqualizer:
             total = 0
             for k in range(TAPS):
                 total += coef[k] * history[-1 - k]
-            rounded = (total + (1 << (PRODUCT_SHIFT - 1))) >> PRODUCT_SHIFT
-            samples.append(saturate(rounded, SAMPLE_W))
-        self.outputs.append((word.index, tuple(samples)))
-        self.words += 1
+            samples.append(clamp((total + (1 << (OUT_SHIFT - 1))) >> OUT_SHIFT, SAMPLE_MIN, SAMPLE_MAX))
+        number = self.count
+        self.count += 1
 
-        if len(self.outputs) > ERROR_LAG_WORDS:
-            index, equalized = self.outputs.popleft()
-            self._update(index, equalized, freeze)
+        # Taps at this arrival: a load, a freeze, or the step of word number - 7 and the leak
+        if tagged:
+            self._load(self.pending_cfg, first_word=number)
+        else:
+            step = self._step(number - UPDATE_WORDS)
+            if not freeze:
+                leak = [self._leak(k) for k in range(TAPS)]
+                self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
 
-        out = BitWord(1, word.index, tuple(samples), word.defect, word.tag)
-        return [(clock + LAT_CLOCKS, out)]
+        adapts = number >= self.first_of_copy + SETTLE_WORDS
+        self.outputs.append([number, tuple(samples), word.defect, adapts])
+        while self.outputs and self.outputs[0][0] < number - UPDATE_WORDS + 1:
+            self.outputs.popleft()
 
-    def _update(self, index, equalized, freeze):
-        """LMS step from the word ERROR_LAG_WORDS back. Its lane p carries the equalized
-        sample of bit p - MAIN_TAP."""
-        if freeze:
-            return
-        gradient = [0] * TAPS
+        return [(clock + LAT_CLOCKS, BitWord(1, word.index, tuple(samples), word.defect, word.tag))]
+
+    def _leak(self, k):
+        if self.leak_shift == 0:
+            return 0
+        return (self.init[k] - self.taps[k] + (1 << (self.leak_shift - 1))) >> self.leak_shift
+
+    def _step(self, j):
+        """D_k(j) of output word j, or zeros when it gives no step."""
+        zero = [0] * TAPS
+        if j < 0 or not self.outputs or self.outputs[0][0] != j:
+            return zero
+        _, equalized, defect, adapts = self.outputs[0]
+        if not adapts:
+            return zero
+        bits = []
+        for word in (j - 2, j - 1):
+            mask = self.decisions.get(word)
+            if mask is None:
+                raise RuntimeError(f"decision word {word} missing at the error of word {j}")
+            bits += [(mask >> lane) & 1 for lane in range(LANES)]
+        # bits[m] is q[4 (j - 2) + m], so q[n - 7] for lane l of word j is bits[l + 1]
+        offset = (self.count - 1 - j) * LANES
+        total = [0] * TAPS
+        used = False
         for lane in range(LANES):
-            centre = index + lane - MAIN_TAP
-            bits = [self.decided[(centre + k) & INDEX_MASK] for k in (-2, -1, 0, 1)]
-            if None in bits:
+            if (defect >> lane) & 1:
                 continue
-            error = equalized[lane] - reference(bits, self.target, self.a, self.b)
-            sign, shift = power_of_two(error)
+            q = bits[lane + 1 : lane + 5]
+            error = equalized[lane] - reference(q, self.target, self.a, self.b)
+            sign, exponent = quantize(error)
             if not sign:
                 continue
-            # The input of tap k for that output sits k + (words since then) back
-            back = LANES * ERROR_LAG_WORDS + (LANES - 1 - lane)
+            used = True
+            back = offset + LANES - 1 - lane
             for k in range(TAPS):
-                gradient[k] += sign * (self.history[-1 - back - k] << shift)
-        for k in range(TAPS):
-            self.taps[k] = saturate(self.taps[k] - (gradient[k] >> self.mu_shift), TAP_W)
-        if self.leak_shift:
-            for k in range(TAPS):
-                gap = self.init[k] - self.taps[k]
-                step = abs(gap) >> self.leak_shift
-                self.taps[k] += step if gap > 0 else -step
+                total[k] += sign * (self.history[-1 - back - k] << exponent)
+        if not used:
+            return zero
+        return [scaled_step(value, self.mu_shift) for value in total]
 
 
 def run(corrected, decisions, cfg, freeze=False, pending=None):
@@ -157,9 +189,9 @@ def run(corrected, decisions, cfg, freeze=False, pending=None):
     unit = AdaptiveEqualizer(cfg)
     unit.set_pending(pending if pending is not None else cfg)
     out = []
-    pending_decisions = deque(decisions)
+    waiting = deque(decisions)
     for clock, word in corrected:
-        while pending_decisions and pending_decisions[0][0] <= clock:
-            unit.reference(*pending_decisions.popleft())
+        while waiting and waiting[0][0] <= clock:
+            unit.reference(*waiting.popleft())
         out += unit.push(clock, word, freeze)
     return out, unit
