@@ -327,8 +327,59 @@ streams, with no slip.
      - 1.0e-4
      - 553
 
-The accuracy target against a floating-point MLSE belongs to the Viterbi detector, which
-is not modelled yet.
+The accuracy target against a floating-point MLSE is measured separately, see
+`Floating-point MLSE`_ and :doc:`accuracy`.
+
+Adaptive equalizer and Viterbi detector
+---------------------------------------
+
+``adeq.AdaptiveEqualizer`` and ``viterbi.Viterbi`` follow the equalizer and Viterbi unit
+pages and have the methods of every unit model. Both step once per valid word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Calls
+     - Returns and events
+   * - ``adeq.AdaptiveEqualizer``
+     - ``push(clock, BitWord, freeze=False)``, ``reference(clock, DecisionWord)``,
+       ``tap(k)``
+     - equalized ``BitWord`` 4 clocks later
+   * - ``viterbi.Viterbi``
+     - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
+     - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
+       (3 words and 3 clocks after its word)
+
+``freeze`` is the OR of the software freeze bit and the defect freeze in the clock of the
+word. The equalizer needs the decision word of input word j before the arrival of word
+j + 7, which the threshold detector's latency of 2 words and 2 clocks always gives, and it
+stops with an error when one is missing. ``adeq.run(corrected, decisions, cfg)`` and
+``viterbi.run(equalized, cfg)`` run a whole stream for the unit testbenches.
+
+The Viterbi model keeps path metrics exactly and subtracts their minimum after every
+word, which decides every comparison as the modulo compare does while the spread bound
+holds. It records the largest spread (``spread``, bounded by 5 x 4080 on the page) and the
+largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
+
+Floating-point MLSE
+-------------------
+
+``sw_model.mlse`` is an independent bound on the detector chain. It uses none of the
+bit-true units:
+
+- the front end in floating point (``float_ref.front_end``, SciPy ``lfilter``) and the
+  parabolic interpolator at the true sampling instants of the truth, bit centres for
+  PR(a,b,a) and leading bit edges for PR(a,b,b,a);
+- an 11-tap equalizer fitted by least squares (SciPy ``lstsq``) to the target of the true
+  bits over the first 20,000 bits of the stream;
+- a Viterbi detector in floating point on the same six states and ten branches with the
+  ideal levels of a and b and squared-error metrics, run in blocks of 4,096 bits with 96
+  bits of overlap on each side, which are thrown away.
+
+``mlse.Errors`` counts NRZ bit errors and gives a Clopper-Pearson interval.
+``accuracy.py`` runs both chains on the same channel streams. It is described with its
+results in :doc:`accuracy`.
 
 Lock and slip measurement
 -------------------------
@@ -627,3 +678,23 @@ disagreement between pages or between the pages and the targets.
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
+13. **Equalizer cursor and Viterbi alignment.** The equalizer page puts its output sample
+    y[n] five bits behind bit n (the cursor is tap 5 of a causal filter, and the page
+    says the Viterbi detector takes this into account). The Viterbi page treats the sample
+    in lane i of the word with index I as y[I + i] of bit I + i and appends bits I to
+    I + 3 for that word. Both models follow their pages, so the model's Viterbi bits under
+    index I are channel bits I - 5 to I - 2, and the detector select would pair them with
+    the threshold bits of I to I + 3. This is a disagreement between the two pages. One of
+    them has to move by five bits (the read-out reading one word later and shifting by one
+    bit, or the equalizer reference and cursor moving forward), and the latency table
+    must still hold. ``test_viterbi_and_threshold_copies_share_the_index`` fails until
+    then. Error rates in :doc:`accuracy` line up each detector with the truth on its own.
+14. **Equalizer loads meeting a word.** The equalizer page gives a load on ``load_active``
+    or ``switch_now`` priority over the update at a word arriving in the same clock. The
+    model applies such a load before the next word, which gives the same taps because the
+    load overwrites them. Loads meeting a tag in one clock are not modelled.
+15. **Viterbi adaptation at a tag.** The page drops samples that arrived before a load.
+    The model marks every kept sample unusable at each load, so the update due in the
+    clock of a tagged word is applied before the table is reloaded, which leaves the same
+    table.
+

@@ -131,8 +131,8 @@ class AdaptiveEqualizer:
         if tagged:
             self._load(self.pending_cfg, first_word=number)
         else:
-            step = self._step(number - UPDATE_WORDS)
             if not freeze:
+                step = self._step(number - UPDATE_WORDS)
                 leak = [self._leak(k) for k in range(TAPS)]
                 self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
 

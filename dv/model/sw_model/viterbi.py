@@ -311,3 +311,13 @@ class Viterbi:
                 self.levels[branch] = max(self.levels[branch] - 1, LEVEL_MIN)
                 total = 0
             self.accumulator[branch] = total
+
+
+def run(equalized, cfg, freeze=False, pending=None):
+    """Detect words of a stream of (clock, equalized BitWord) with a fixed freeze."""
+    unit = Viterbi(cfg)
+    unit.set_pending(pending if pending is not None else cfg)
+    out = []
+    for clock, word in equalized:
+        out += unit.push(clock, word, freeze)
+    return out, unit

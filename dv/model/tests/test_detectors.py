@@ -1,0 +1,148 @@
+"""Equalizer and Viterbi models against their unit pages, and a CI-sized accuracy check."""
+
+import numpy as np
+
+import accuracy
+from sw_model import adeq, channel, formats, mlse, viterbi
+from sw_model.words import BitWord, SwitchTag
+
+
+def random_nrz(row, bits, seed):
+    fmt = formats.FORMATS[row]
+    rng = np.random.default_rng(seed)
+    runs = channel.draw_runs(rng, bits // fmt.run_min + 8, fmt.run_min, fmt.run_max)
+    return (np.cumsum(channel.runs_to_transitions(list(runs), bits)) & 1).astype(np.uint8)
+
+
+def words_of(samples, first_clock=0):
+    return [(first_clock + j, BitWord(1, (4 * j) & 0xFFFF, tuple(int(v) for v in samples[4 * j : 4 * j + 4]), 0))
+            for j in range(samples.size // 4)]
+
+
+def decided_bits(out):
+    return np.array([(word.bits >> lane) & 1 for _, word in out for lane in range(4)], dtype=np.uint8)
+
+
+# Viterbi page
+
+def test_initial_levels_follow_the_branch_table():
+    assert viterbi.initial_levels(0, 100, 200) == [-400, -200, 200, 400, 400, 200, -200, -400, -200, 200]
+    a, b = 60, 150
+    assert viterbi.initial_levels(1, a, b) == [-2 * a - 2 * b, -2 * b, 0, 2 * b, 2 * a + 2 * b, 2 * b, 0,
+                                               -2 * b, 2 * a - 2 * b, -2 * a + 2 * b]
+    assert max(viterbi.initial_levels(1, 511, 511)) == 511
+
+
+def test_merged_trellis_counts():
+    """The fourth power of the single-step matrix, as tabled on the page."""
+    expected = [[1, 1, 1, 2, 2, 1], [1, 1, 0, 1, 1, 1], [2, 2, 1, 1, 1, 1],
+                [2, 2, 1, 1, 1, 1], [1, 1, 1, 1, 1, 0], [1, 1, 1, 2, 2, 1]]
+    counts = [[0] * 6 for _ in range(6)]
+    for j, into in enumerate(viterbi.MERGED):
+        for i, paths in into:
+            counts[i][j] = len(paths)
+    assert counts == expected
+    assert sum(1 for into in viterbi.MERGED for _ in into) == 34
+
+
+def test_branch_metric_saturates():
+    assert viterbi.branch_metric(511, -512) == viterbi.BM_MAX == 4080
+    assert viterbi.branch_metric(10, 2) == 1
+
+
+def test_clean_targets_decode_exactly_and_stay_in_the_spread_bound():
+    for row in ("DVD8", "BD4"):
+        cfg = formats.mode_cfg(row)
+        nrz = random_nrz(row, 8_000, 3)
+        ideal = mlse.pr_reference(nrz, cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
+        noisy = np.clip(np.round(ideal + np.random.default_rng(4).normal(0, 30, ideal.size)), -512, 511)
+        out, unit = viterbi.run(words_of(noisy), cfg)
+        bits = decided_bits(out)
+        assert out[0][1].index == 0 and out[0][0] == viterbi.LAT_WORDS + viterbi.LAT_CLOCKS
+        assert np.array_equal(bits[8:], nrz[8 : bits.size])
+        assert unit.spread <= 5 * viterbi.BM_MAX
+        assert unit.candidate_spread < 1 << (viterbi.METRIC_W - 1)
+
+
+def test_levels_follow_an_offset_and_hold_when_frozen():
+    cfg = formats.mode_cfg("BD4")
+    nrz = random_nrz("BD4", 20_000, 5)
+    shifted = mlse.pr_reference(nrz, 0, cfg.detect.level_a, cfg.detect.level_b) + 40
+    out, moving = viterbi.run(words_of(np.clip(shifted, -512, 511)), cfg)
+    _, frozen = viterbi.run(words_of(np.clip(shifted, -512, 511)), cfg, freeze=True)
+    start = viterbi.initial_levels(0, cfg.detect.level_a, cfg.detect.level_b)
+    assert frozen.levels == start
+    assert all(level - first > 20 for level, first in zip(moving.levels, start))
+    assert all(abs(total) < 16 * cfg.vit.threshold for total in moving.accumulator)
+
+
+def test_switch_tag_loads_levels_at_its_lane():
+    aba, abba = formats.mode_cfg("BD4"), formats.mode_cfg("DVD8")
+    unit = viterbi.Viterbi(aba)
+    unit.set_pending(abba)
+    for j in range(20):
+        tag = SwitchTag(1, 2, 1) if j == 10 else SwitchTag()
+        unit.push(j, BitWord(1, 4 * j, (0, 0, 0, 0), 0, tag))
+    assert unit.levels == viterbi.initial_levels(1, abba.detect.level_a, abba.detect.level_b)
+    assert unit.threshold == abba.vit.threshold
+
+
+# Equalizer page
+
+def test_identity_taps_delay_five_bits():
+    cfg = formats.mode_cfg("DVD8", eq__leak_shift=0)
+    rng = np.random.default_rng(6)
+    x = rng.integers(-512, 512, 400)
+    out, _ = adeq.run(words_of(x), [], cfg, freeze=True)
+    y = np.array([v for _, word in out for v in word.sample])
+    assert np.array_equal(y[5:], x[:-5])
+    assert out[0][0] == adeq.LAT_CLOCKS
+
+
+def test_reference_and_quantizer_examples():
+    assert adeq.reference([0, 1, 1, 1], 1, 60, 150) == 300
+    assert adeq.quantize(37) == (-1, 5)
+    assert adeq.quantize(-1) == (1, 0)
+    assert adeq.quantize(0) == (0, 0)
+    assert adeq.scaled_step(-3, 1) == -1
+
+
+def test_taps_converge_towards_the_target_and_saturate():
+    cfg = formats.mode_cfg("DVD8")
+    nrz = random_nrz("DVD8", 24_000, 7)
+    target = mlse.pr_reference(nrz, 1, cfg.detect.level_a, cfg.detect.level_b)
+    x = np.clip(np.round(0.7 * target), -512, 511).astype(int)
+    corrected = words_of(x)
+    decisions = [(clock + 2 + 2, adeq_decision(nrz, j)) for j, (clock, _) in enumerate(corrected)]
+    out, unit = adeq.run(corrected, decisions, cfg)
+    y = np.array([v for _, word in out for v in word.sample])
+    late = slice(20_000, 23_900)
+    reference = target[late.start - 5 : late.stop - 5]
+    assert np.mean(np.abs(y[late] - reference)) < 12
+    assert unit.taps[adeq.CURSOR] > 1.2 * adeq.INIT_SCALE * 256
+    assert all(adeq.TAP_MIN <= tap <= adeq.TAP_MAX for tap in unit.taps)
+
+
+def adeq_decision(nrz, j):
+    from sw_model.words import DecisionWord
+
+    bits = sum(int(nrz[4 * j + lane]) << lane for lane in range(4))
+    return DecisionWord(valid=1, index=4 * j, bits=bits)
+
+
+# Accuracy, CI-sized
+
+def test_model_viterbi_tracks_the_float_mlse():
+    """A 120,000-bit DVD8 stream at 10 dB: the model's error rate stays within a factor of
+    three of the float MLSE plus 2e-4, and far below the threshold detector's."""
+    result = accuracy.measure_stream("DVD8", 120_000, 21, 10.0)
+    model, bound = result["viterbi"], result["mlse"]
+    assert model.bits > 90_000
+    assert model.rate <= 3 * bound.rate + 2e-4
+    assert model.rate < 0.1 * result["threshold"].rate
+
+
+def test_viterbi_and_threshold_copies_share_the_index():
+    """Both detectors must give the bits of one index to the detector select."""
+    result = accuracy.measure_stream("BD4", 60_000, 22, 16.0, floats=False)
+    assert result["index_skew"] == 0
