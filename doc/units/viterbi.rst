@@ -85,16 +85,17 @@ Trellis and branches
 --------------------
 
 Bits are numbered by their channel-bit index n, as on the threshold detector page. The
-equalized sample y[n] is the sample in lane i of the word with index I, where n = I + i.
-The equalizer shapes it to the target with the bit polarity s[n] = 2 b[n] - 1 (bit 1 is a
-positive sample)::
+equalized sample z[n] is the sample in lane i of the equalized word with index I, where
+n = I + i. The equalizer's cursor is five bits back, so with the bit polarity
+s[n] = 2 b[n] - 1 (bit 1 is a positive sample) it shapes the samples to::
 
-    PR(a,b,a):    y[n] = a s[n-1] + b s[n] + a s[n+1]
-    PR(a,b,b,a):  y[n] = a s[n-2] + b s[n-1] + b s[n] + a s[n+1]
+    PR(a,b,a):    z[n] = a s[n-6] + b s[n-5] + a s[n-4]
+    PR(a,b,b,a):  z[n] = a s[n-7] + b s[n-6] + b s[n-5] + a s[n-4]
 
-So y[n - 1] is the first sample that depends on bit n, and the trellis step that appends
-bit n compares y[n - 1] with the level of the branch (b[n-3], b[n-2], b[n-1], b[n]). For
-PR(a,b,a) the oldest of the four bits has no effect.
+So z[n] is the sample of bit n - 5 (the sample taken at or just before that bit), and bit
+n - 4 is the newest bit it depends on. The trellis step that appends bit n compares
+z[n + 4] with the level of the branch (b[n-3], b[n-2], b[n-1], b[n]). For PR(a,b,a) the
+oldest of the four bits has no effect.
 
 A state is the last three bits. Runs of one are never decided, so the states are the six
 three-bit patterns without ``010`` and ``101``, and the branches are the ten four-bit
@@ -186,19 +187,17 @@ For every step and every branch the unit forms::
     BM = (m * m) >> 6                (12-bit, 0 to 4080)
 
 The largest single-step metric is ``BM_MAX`` = 4080. The step that appends bit n uses
-x = y[n - 1]. The metrics of a word are formed in the clock in which it arrives, from the
+x = z[n + 4]. The metrics of a word are formed in the clock in which it arrives, from the
 level table of that clock, which holds every update and load of earlier clocks. The one
-exception is the word tagged for a frame-boundary switch: its steps whose sample lies in a
-lane at or after ``tag.lane`` use the initial levels of the pending entry (see `Mode loads
-and switches`_). For the first word after a reset the sample before lane 0 does not exist,
-and x = 0 is used for it.
+exception is the word in which a frame-boundary switch takes effect: its lanes from the
+switch lane on use the initial levels of the pending entry (see `Mode loads and
+switches`_).
 
 Four steps per word
 -------------------
 
-The word with index I appends bits I to I + 3, the bits of its own lanes. Its steps use
-the samples y[I - 1] to y[I + 2], which are lane 3 of the previous valid word and lanes 0
-to 2 of this word. Lane 3 is held for the next word.
+The equalized word with index I appends bits I - 4 to I - 1, the bits of the word before
+it. Its lanes 0 to 3 are the samples of its four steps, in order.
 
 A four-step path from state i = (b[I-3], b[I-2], b[I-1]) to state
 j = (b[I+1], b[I+2], b[I+3]) is fixed by i, j and the free bit c = b[I]. Writing
@@ -331,16 +330,19 @@ one:
 So every survivor is always a legal d = 1 sequence that ends in its state's bits.
 
 The best state is the state with the smallest path metric, compared by subtraction as
-above, with a tie going to the lower state. The decided word k is the oldest word of the
-best state's survivor after the ACS of word k + 11.
+above, with a tie going to the lower state. The decided word with index I is the oldest
+word of the best state's survivor after the ACS of the equalized word with index I + 48,
+twelve words later.
 
 Level adaptation
 ----------------
 
-The adaptation uses the decided bits. The sample x of step n (the step that appends bit n)
-is paired with the decided branch (b[n-3], b[n-2], b[n-1], b[n]) and its branch number. A
-decided pattern that holds ``010`` or ``101`` has no branch, and its sample is skipped.
-Decided bits before the first word after a reset are taken as 0.
+The adaptation uses the decided bits. The sample x = z[n + 4] of the step that appends
+bit n is paired with the decided branch (b[n-3], b[n-2], b[n-1], b[n]) and its branch
+number. The samples of the equalized word with index I thus need the decided words with
+indices I - 8 and I - 4. A decided pattern that holds ``010`` or ``101`` has no branch,
+and its sample is skipped. A word's samples are skipped as well when either of the two
+decided words belongs to a word that arrived before the last reset.
 
 For every branch k the errors of the word's matching samples are summed with the level
 table in use, and the sum is added to the branch's accumulator A[k]::
@@ -365,13 +367,14 @@ below), so a reload always starts from the programmed values.
 Timing of the adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let word k arrive in clock A_k. The decided word k is taken from the survivor memory in
-clock A_{k+15}. The error sums of word k's samples are formed in clock A_{k+16} from the
-level table as it is in that clock, and the accumulators and levels are updated at the end
-of clock A_{k+17}, with the freeze inputs and ``THRESHOLD`` of that clock. A level moved
-by word k is first used in the branch metrics of word k + 18 and in the error sums of
-word k + 2. The sums of word k + 1 are therefore formed before the update of word k and
-may be added to an accumulator that this update cleared.
+Let equalized word k arrive in clock A_k. Its decided word (the bits of its own index) is
+taken from the survivor memory in clock A_{k+15}. The error sums of word k's samples are
+formed in clock A_{k+15} from the level table as it is in that clock, and the
+accumulators and levels are updated at the end of clock A_{k+16}, with the freeze inputs
+and ``THRESHOLD`` of that clock. A level moved by word k is first used in the branch
+metrics of word k + 17 and in the error sums of word k + 2. The sums of word k + 1 are
+therefore formed before the update of word k and may be added to an accumulator that this
+update cleared.
 
 Mode loads and switches
 -----------------------
@@ -391,19 +394,28 @@ initial levels of an entry on these events, which also clear every accumulator:
    * - ``switch_now``
      - pending
      - words arriving in later clocks
-   * - valid word with ``tag.active``
+   * - frame-boundary switch
      - pending
-     - the lanes of that word from ``tag.lane`` on (bit B on) and every later word
+     - the sample of bit B, z[B + 5], and every later sample
+
+A switch is exact at bit B: the sample of bit B and every later sample meet the new
+levels, and the samples before it meet the old ones. Note that the step that appends bit
+B still uses the sample of bit B - 1 with the old table. The sample of bit B arrives after
+the tagged word, because of the equalizer's five-bit cursor. When the tag arrives in
+lane t of the word with index I (so B = I + t), the unit remembers the switch, and the
+load happens in the next valid word at lane t + 1 when t is at most 2, or in the valid
+word after that at lane 0 when t is 3. We call that word the switch word and that lane the
+switch lane. The working copy of ``THRESHOLD`` is loaded with the table.
 
 If several loads meet in one clock, ``load_active`` wins over ``switch_now``, which wins
-over the tag. A switch is exact at bit B: the sample of bit B and every later sample meet
-the new levels, and the samples before it meet the old ones. Note that the step that
-appends bit B still uses sample B - 1 with the old table. The path metrics and survivors
-carry on across every load, because the trellis is the same for both targets.
+over a frame-boundary switch. A command load cancels a frame-boundary switch that is
+still waiting for its switch word. The path metrics and survivors carry on across every
+load, because the trellis is the same for both targets.
 
 A load makes every sample that arrived before it unusable for the adaptation, so updates
-already on their way are dropped. In the tagged word the lanes before ``tag.lane`` are
-dropped and the lanes from ``tag.lane`` on are used.
+already on their way are dropped. A word that arrives in the clock of a command load is
+unusable as a whole. In the switch word the lanes before the switch lane are unusable and
+the lanes from it on are used.
 
 Amplitude margin
 ----------------
@@ -411,7 +423,8 @@ Amplitude margin
 For state j the competitor is the best path into j other than the survivor. Its distance
 to the survivor is the smaller of two values: the runner-up candidate minus the winner,
 and the parallel-path gap of the winning merged branch (when it has two paths). The margin
-of word k is this distance at the best state after the ACS of word k, saturated at 4095.
+of equalized word k is this distance at the best state after the ACS of word k, saturated
+at 4095.
 It is in branch-metric units, so one LSB is 64 squared sample LSBs.
 
 Outputs and latency
@@ -430,29 +443,29 @@ clocks after the clock in which input word k + n arrived.
      - 14
      - 2
    * - ``eq_word_i`` to ``margin_o``
+     - 2
      - 3
-     - 3
-   * - level update loop, word k's samples to the branch metrics of word k + 18
-     - 18
+   * - level update loop, word k's samples to the branch metrics of word k + 17
+     - 17
      - 0
 
 ``detect_o`` carries for word k its ``index``, its ``tag``, its ``defect`` flags in
 ``erase`` and the decided bits in ``bits``, lane i being bit I + i. A word on
 ``eq_word_i`` is accepted in every clock in which ``valid`` is high and ``soft_rst_i`` is
 low, and bubbles advance nothing. After a reset nothing appears on ``detect_o`` until the
-fifteenth word has arrived, and nothing on ``margin_o`` until the fourth.
+fifteenth word has arrived, and nothing on ``margin_o`` until the third.
 
-The stages are word-gated. Word k has its errors registered in clock A_k, its branch
-metrics in A_{k+1}, its merged metrics in A_{k+2} and its ACS in A_{k+3}. The read-out
-takes the oldest survivor word of the best state in the clock after the ACS of word
-k + 11 (clock A_{k+14}), and the margin takes two clocks after the ACS of word k.
+The stages are word-gated. Word k has its branch metrics registered in clock A_k, its
+merged metrics in A_{k+1} and its ACS in A_{k+2}. The read-out takes the oldest survivor
+word of the best state in the clock after the ACS of word k + 12 (clock A_{k+14}), and
+the margin takes two clocks after the ACS of word k.
 
 Reset
 -----
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset value: path metrics 0,
-survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, the held
-sample 0 and unusable, every pipeline stage and the decided bits empty. Words presented
+survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, no switch
+waiting, every pipeline stage and the decided bits empty. Words presented
 while ``soft_rst_i`` is high are ignored, and words in flight never appear at an output.
 The levels are reloaded by the ``load_active`` that follows every reset.
 

@@ -18,59 +18,45 @@ module sw_vit_branch
     output logic         [STEPS-1:0][BRANCHES-1:0][BM_W-1:0] metric_o
 );
 
-  logic mag_valid_q;
-  logic [STEPS-1:0][BRANCHES-1:0][MAG_W-1:0] mag_q;
-  logic [STEPS-1:0][BRANCHES-1:0][MAG_W-1:0] mag_d;
   logic metric_valid_q;
   logic [STEPS-1:0][BRANCHES-1:0][BM_W-1:0] metric_q;
   logic [STEPS-1:0][BRANCHES-1:0][BM_W-1:0] metric_d;
 
-  // Clamped error magnitudes
+  // Squared error, or the clamp value when |e| passes MAG_MAX
   always_comb begin
     for (int step = 0; step < STEPS; step++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
         logic signed [ERROR_W-1:0] error;
-        logic [ERROR_W-1:0] magnitude;
+        logic signed [MAG_W-1:0] error_short;
+        logic outside;
+        // The low BM_SHIFT bits of the square are dropped by design
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic signed [2*MAG_W-1:0] square;
+        /* verilator lint_on UNUSEDSIGNAL */
         level_t level;
         level = use_initial_i[step] ? initial_levels_i[branch] : levels_i[branch];
         error = ERROR_W'(sample_i[step]) - ERROR_W'(level);
-        magnitude = error[ERROR_W-1] ? ERROR_W'(-error) : ERROR_W'(error);
-        mag_d[step][branch] = (magnitude > ERROR_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(magnitude);
-      end
-    end
-  end
-
-  // Squared magnitudes, truncated to BM_W bits
-  always_comb begin
-    for (int step = 0; step < STEPS; step++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        // The low BM_SHIFT bits of the square are dropped by design
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [2*MAG_W-1:0] square;
-        /* verilator lint_on UNUSEDSIGNAL */
-        square = mag_q[step][branch] * mag_q[step][branch];
-        metric_d[step][branch] = square[BM_SHIFT+:BM_W];
+        error_short = error[MAG_W-1:0];
+        outside = (error > ERROR_W'(MAG_MAX)) || (error < -ERROR_W'(MAG_MAX));
+        square = error_short * error_short;
+        metric_d[step][branch] = outside ? BM_W'(BM_MAX) : square[BM_SHIFT+:BM_W];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mag_valid_q <= 1'b0;
       metric_valid_q <= 1'b0;
     end else if (soft_rst_i) begin
-      mag_valid_q <= 1'b0;
       metric_valid_q <= 1'b0;
     end else if (advance_i) begin
-      mag_valid_q <= 1'b1;
-      metric_valid_q <= mag_valid_q;
+      metric_valid_q <= 1'b1;
     end
   end
 
-  // Data stages need no reset because each stage carries its own valid
+  // Metrics need no reset because they carry their own valid
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      mag_q <= mag_d;
       metric_q <= metric_d;
     end
   end
@@ -81,7 +67,6 @@ module sw_vit_branch
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
   `SW_ASSERT_KNOWN(valid_known, valid_o)
-  `SW_ASSERT(metric_valid_needs_mag, metric_valid_q |-> mag_valid_q)
 `ifndef SYNTHESIS
   for (genvar step = 0; step < STEPS; step++) begin : g_step_check
     for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch_check

@@ -35,6 +35,7 @@ module sw_vit_levels
 
   // Decided words
   logic decided_valid_q;
+  logic decided_prev_valid_q;
   lane_mask_t decided_q;
   lane_mask_t decided_prev_q;
 
@@ -74,18 +75,21 @@ module sw_vit_levels
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_valid_q <= 1'b0;
-      decided_q <= '0;
-      decided_prev_q <= '0;
+      decided_prev_valid_q <= 1'b0;
     end else if (soft_rst_i) begin
       decided_valid_q <= 1'b0;
-      decided_q <= '0;
-      decided_prev_q <= '0;
-    end else if (advance_i) begin
-      decided_valid_q <= decided_valid_i;
-      if (decided_valid_i) begin
-        decided_q <= decided_i;
-        decided_prev_q <= decided_q;
-      end
+      decided_prev_valid_q <= 1'b0;
+    end else if (advance_i && decided_valid_i) begin
+      decided_valid_q <= 1'b1;
+      decided_prev_valid_q <= decided_valid_q;
+    end
+  end
+
+  // Decided bits are read only with their valid
+  always_ff @(posedge clk_i) begin
+    if (advance_i && decided_valid_i) begin
+      decided_q <= decided_i;
+      decided_prev_q <= decided_q;
     end
   end
 
@@ -100,7 +104,7 @@ module sw_vit_levels
       pattern = {in_time[step+1], in_time[step+2], in_time[step+3], in_time[step+4]};
       branch = branch_of(pattern);
       for (int index = 0; index < BRANCHES; index++) begin
-        step_hit[step][index] = decided_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
+        step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
       end
     end

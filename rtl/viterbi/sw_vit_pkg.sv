@@ -16,7 +16,7 @@ package sw_vit_pkg;
 
   // Branch metric
   localparam int ERROR_W = VIT_LEVEL_W + 1;
-  localparam int MAG_W = 9;
+  localparam int MAG_W = 10;
   localparam int MAG_MAX = 511;
   localparam int BM_SHIFT = 6;
   localparam int BM_W = 12;
@@ -41,7 +41,7 @@ package sw_vit_pkg;
 
   // Word-gated delays
   localparam int META_WORDS = 15;
-  localparam int SAMPLE_LINE_WORDS = 16;
+  localparam int SAMPLE_LINE_WORDS = 15;
 
   localparam int MARGIN_MAX = (1 << VIT_MARGIN_W) - 1;
 

@@ -29,7 +29,6 @@ module sw_viterbi
 
   logic advance;
   logic command_load;
-  logic tag_load;
   logic reload;
   level_table_t active_levels;
   level_table_t pending_levels;
@@ -37,8 +36,10 @@ module sw_viterbi
   logic [THRESHOLD_W-1:0] reload_threshold;
   level_table_t levels;
 
-  sample_t held_q;
-  logic held_ok_q;
+  logic switch_waiting_q;
+  logic switch_second_q;
+  logic [LANE_W-1:0] switch_lane_q;
+  logic switch_word;
   sample_t [STEPS-1:0] step_sample;
   logic [STEPS-1:0] step_initial;
   logic [STEPS-1:0] step_ok;
@@ -62,10 +63,10 @@ module sw_viterbi
 
   assign advance = eq_word_i.valid && !soft_rst_i;
 
-  // Table loads: load_active over switch_now over the tag
+  // Table loads: load_active over switch_now over a frame-boundary switch
   assign command_load = !soft_rst_i && (mode_ctrl_i.load_active || mode_ctrl_i.switch_now);
-  assign tag_load = advance && eq_word_i.tag.active;
-  assign reload = command_load || tag_load;
+  assign switch_word = advance && switch_waiting_q && !switch_second_q;
+  assign reload = command_load || switch_word;
 
   assign active_levels = initial_levels(cfg_active_i.detect.target, cfg_active_i.detect.level_a,
                                         cfg_active_i.detect.level_b);
@@ -75,31 +76,36 @@ module sw_viterbi
   assign reload_threshold = mode_ctrl_i.load_active ? cfg_active_i.vit.threshold :
       cfg_pending_i.vit.threshold;
 
-  // Step samples: lane 3 of the previous word, then lanes 0 to 2
-  always_comb begin
-    step_sample[0] = held_q;
-    step_initial[0] = 1'b0;
-    step_ok[0] = held_ok_q && !command_load && !eq_word_i.tag.active;
-    for (int step = 1; step < STEPS; step++) begin
-      automatic logic after_switch = eq_word_i.tag.active && (LANE_W'(step - 1) >= eq_word_i.tag.lane);
-      step_sample[step] = eq_word_i.sample[step-1];
-      step_initial[step] = after_switch;
-      step_ok[step] = !command_load && (!eq_word_i.tag.active || after_switch);
+  // The sample of bit B is five bits behind the tag, in the next word or the one after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_waiting_q <= 1'b0;
+      switch_second_q <= 1'b0;
+      switch_lane_q <= '0;
+    end else if (soft_rst_i || command_load) begin
+      switch_waiting_q <= 1'b0;
+      switch_second_q <= 1'b0;
+      switch_lane_q <= '0;
+    end else if (advance) begin
+      if (eq_word_i.tag.active) begin
+        switch_waiting_q <= 1'b1;
+        switch_second_q <= (eq_word_i.tag.lane == LANE_W'(LANES - 1));
+        switch_lane_q <= eq_word_i.tag.lane + 1'b1;
+      end else if (switch_second_q) begin
+        switch_second_q <= 1'b0;
+      end else begin
+        switch_waiting_q <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-      held_ok_q <= 1'b0;
-    end else if (soft_rst_i) begin
-      held_q <= '0;
-      held_ok_q <= 1'b0;
-    end else if (advance) begin
-      held_q <= eq_word_i.sample[LANES-1];
-      held_ok_q <= !command_load;
-    end else if (command_load) begin
-      held_ok_q <= 1'b0;
+  // Steps and the lanes that meet the new table
+  always_comb begin
+    for (int step = 0; step < STEPS; step++) begin
+      automatic logic after_switch = switch_word && (LANE_W'(step) >= switch_lane_q);
+      step_sample[step] = eq_word_i.sample[step];
+      step_initial[step] = after_switch;
+      step_ok[step] = !command_load && (!switch_word || after_switch);
     end
   end
 
