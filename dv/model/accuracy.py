@@ -154,7 +154,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
     return result
 
 
-def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0):
+def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None):
     """Error counts against SNR. Streams of bits are added, with a new seed each, until
     MIN_ERRORS errors are seen by both detectors or max_bits is reached."""
     table = []
@@ -172,6 +172,8 @@ def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0):
             if done or max_bits is None or used + bits > max_bits:
                 break
         table.append((snr, totals))
+        if report:
+            report(snr, totals)
     return table
 
 
@@ -207,19 +209,21 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--asymmetry", type=float, nargs="+",
-                        default=[-0.3, -0.2, -0.1, 0.0, 0.1, 0.2, 0.3])
+                        default=[-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375])
     parser.add_argument("--json", help="write the figures to this file")
     args = parser.parse_args()
 
     figures = {"what": args.what, "row": args.row, "seed": args.seed, "bits": args.bits}
     failed = False
     if args.what == "curve":
-        table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits)
         figures["points"] = []
-        for snr, totals in table:
+
+        def report(snr, totals):
             print(f"{snr:5.1f} dB  model {show(totals['viterbi'])}  mlse {show(totals['mlse'])}"
-                  f"  threshold {show(totals['threshold'])}")
+                  f"  threshold {show(totals['threshold'])}", flush=True)
             figures["points"].append({"snr": snr, **{k: [v.errors, v.bits] for k, v in totals.items()}})
+
+        table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits, report=report)
         margin, model, bound = margin_at_goal(table)
         figures.update(margin_db=margin, model_db=model, mlse_db=bound)
         if margin is None:
@@ -229,11 +233,11 @@ def main():
             print(f"BER 1e-4: model {model:.2f} dB, mlse {bound:.2f} dB, gap {margin:.2f} dB")
             failed = margin > MARGIN_DB
     else:
-        rows = sweep(args.row, args.asymmetry, args.bits, args.seed, args.snr[0])
         figures["points"] = []
-        for asymmetry, adaptive, frozen in rows:
+        for asymmetry in args.asymmetry:
+            (_, adaptive, frozen), = sweep(args.row, [asymmetry], args.bits, args.seed, args.snr[0])
             print(f"{asymmetry:+.2f}  adaptive {show(adaptive['viterbi'])}  frozen {show(frozen['viterbi'])}"
-                  f"  threshold {show(adaptive['threshold'])}  mlse {show(adaptive['mlse'])}")
+                  f"  threshold {show(adaptive['threshold'])}  mlse {show(adaptive['mlse'])}", flush=True)
             figures["points"].append({
                 "asymmetry": asymmetry,
                 "adaptive": [adaptive["viterbi"].errors, adaptive["viterbi"].bits],

@@ -1,8 +1,9 @@
 """Adaptive 11-tap equalizer with power-of-two LMS on the corrected bit words."""
 
 from collections import deque
+from types import SimpleNamespace
 
-from .words import BitWord
+from .words import BitWord, DecisionWord, SwitchTag
 
 LAT_WORDS = 0
 LAT_CLOCKS = 4
@@ -13,6 +14,7 @@ TAP_MAX = 32767
 INIT_SCALE = 64
 COEF_SHIFT = 4
 OUT_SHIFT = 10
+SAMPLE_W = 10
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
 CURSOR = 5
@@ -107,11 +109,15 @@ class AdaptiveEqualizer:
         self.decisions.pop(self.decision_count - 16, None)
         self.decision_count += 1
 
+    def advance(self, clock):
+        """Apply the loads of the clocks before this one."""
+        while self.loads and self.loads[0][0] < clock:
+            self._load(self.loads.pop(0)[1])
+
     def push(self, clock, word, freeze=False):
         """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
         defect_i.freeze in this clock."""
-        while self.loads and self.loads[0][0] < clock:
-            self._load(self.loads.pop(0)[1])
+        self.advance(clock)
 
         tagged = word.tag.active and self.pending_cfg is not None
         coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
@@ -195,3 +201,71 @@ def run(corrected, decisions, cfg, freeze=False, pending=None):
             unit.reference(*waiting.popleft())
         out += unit.push(clock, word, freeze)
     return out, unit
+
+
+# Replay of the unit testbench files
+
+STIM_MODE_FIELDS = 2 + TAPS
+
+
+def _signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def _mode(fields):
+    """Working-copy fields of one entry from the ctrl, levels and tap words of stim.txt."""
+    ctrl, levels = fields[0], fields[1]
+    return SimpleNamespace(
+        eq=SimpleNamespace(mu_shift=ctrl & 0x1F, leak_shift=(ctrl >> 8) & 0x1F,
+                           tap_init=[_signed(value, 10) for value in fields[2:]]),
+        detect=SimpleNamespace(target=(ctrl >> 16) & 1, level_a=levels & 0x1FF,
+                               level_b=(levels >> 16) & 0x1FF),
+    )
+
+
+def replay(stim_lines):
+    """Expected lines of the unit testbench (output word and taps per clock) for a
+    stim.txt, from this model."""
+    unit = AdaptiveEqualizer()
+    due = {}
+    lines = []
+    for clock, line in enumerate(stim_lines):
+        fields = [int(value, 16) for value in line.split()]
+        rst_n, soft_rst, load_active, switch_now, tap_freeze, defect_freeze = fields[:6]
+        active = _mode(fields[6 : 6 + STIM_MODE_FIELDS])
+        pending = _mode(fields[6 + STIM_MODE_FIELDS : 6 + 2 * STIM_MODE_FIELDS])
+        rest = fields[6 + 2 * STIM_MODE_FIELDS :]
+        valid, index = rest[0], rest[1]
+        samples = tuple(_signed(value, SAMPLE_W) for value in rest[2:6])
+        defect, tag, dec_valid, dec_index, dec_bits = rest[6:11]
+
+        # The taps on tap_o are the register before this clock's update
+        unit.advance(clock)
+        taps = list(unit.taps)
+        if not rst_n:
+            unit = AdaptiveEqualizer()
+            due = {}
+        elif soft_rst:
+            unit.soft_reset(clock)
+            due = {key: word for key, word in due.items() if key <= clock}
+        else:
+            unit.set_pending(pending)
+            if dec_valid:
+                unit.reference(clock, DecisionWord(valid=1, index=dec_index, bits=dec_bits))
+            if valid:
+                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
+                for out_clock, out in unit.push(clock, word, bool(tap_freeze or defect_freeze)):
+                    due[out_clock] = out
+            if load_active:
+                unit.load(clock, active)
+            elif switch_now:
+                unit.load(clock, pending, restart=True)
+
+        out = due.pop(clock, None) if rst_n else None
+        if out is None:
+            head = [0] * 8
+        else:
+            tag_bits = (out.tag.active << 4) | (out.tag.lane << 2) | out.tag.mode
+            head = [1, out.index] + [value & 0x3FF for value in out.sample] + [out.defect, tag_bits]
+        lines.append(" ".join(f"{value:x}" for value in head + [tap & 0xFFFF for tap in taps]))
+    return lines

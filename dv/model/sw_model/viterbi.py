@@ -6,7 +6,7 @@ from .words import DetectWord
 
 LAT_WORDS = 14
 LAT_CLOCKS = 2
-MARGIN_WORDS = 3
+MARGIN_WORDS = 2
 MARGIN_CLOCKS = 3
 LANES = 4
 SURVIVOR_WORDS = 12
@@ -17,10 +17,9 @@ BM_SHIFT = 6
 BM_MAX = (ERROR_MAX * ERROR_MAX) >> BM_SHIFT
 METRIC_W = 17
 MARGIN_MAX = 4095
-# Word k's samples are summed at the arrival of word k + 16 and the level moves at the
-# end of the clock of word k + 17
-SUM_WORDS = 16
-UPDATE_WORDS = 17
+# Word k's samples are summed at the arrival of word k + 15 and the level moves at the
+# end of the clock of word k + 16
+SUM_WORDS = 15
 
 # States and branches, oldest bit first, in the numbering of VIT_LEVELk
 STATES = ((0, 0, 0), (0, 0, 1), (0, 1, 1), (1, 1, 1), (1, 1, 0), (1, 0, 0))
@@ -127,25 +126,22 @@ class Viterbi:
                 memory = (memory << LANES) | fill
             self.survivor.append((memory << LANES) | pack_word(bits))
         self.best = 0
-        self.held = 0  # lane 3 of the previous word
-        self.held_usable = False
         self.words = deque()  # (clock, word) waiting for their decided bits
-        self.decided = deque()  # decided bit masks, oldest first
-        self.records = deque()  # per word: samples of its four steps, usable flags, bits
+        self.decided = {}  # decided bit mask by word number
+        self.records = {}  # per word number: samples and usable lanes
         self.margins = deque()
         self.sums = None  # error sums formed in this clock
         self.pending_sums = None  # error sums waiting for the update at the end of the clock
+        self.switch = None  # (words to wait, switch lane) of a remembered tag
         self.count = 0
-        self.last_bits = (0, 0, 0)
 
     def _load(self, cfg):
         self.levels = initial_levels(cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
         self.accumulator = [0] * len(PATTERNS)
         self.threshold = cfg.vit.threshold
         # Samples that arrived before a load are never used for the adaptation
-        for record in self.records:
-            record["usable"] = [False] * LANES
-        self.held_usable = False
+        for record in self.records.values():
+            record[1] = (False,) * LANES
         self.sums = None
         self.pending_sums = None
 
@@ -173,53 +169,61 @@ class Viterbi:
         defect_i.freeze in this clock."""
         while self.loads and self.loads[0][0] < clock:
             self._load(self.loads.pop(0)[1])
-
-        tagged = word.tag.active and self.pending_cfg is not None
-        samples = (self.held,) + tuple(word.sample[:3])
-        usable = [self.held_usable] + [True] * 3
+            self.switch = None
+        number = self.count
+        usable = [True] * LANES
         tables = [self.levels] * LANES
-        if tagged:
-            new_levels = initial_levels(self.pending_cfg.detect.target,
-                                        self.pending_cfg.detect.level_a,
-                                        self.pending_cfg.detect.level_b)
-            for step in range(1, LANES):
-                if step - 1 >= word.tag.lane:
-                    tables[step] = new_levels
 
-        margin = self._acs(samples, tables)
+        # A remembered switch takes effect at the sample of bit B, five lanes on
+        switch_lane = None
+        if self.switch is not None:
+            wait, lane = self.switch
+            if wait == 0:
+                switch_lane = lane
+                self.switch = None
+            else:
+                self.switch = (wait - 1, lane)
+        if switch_lane is not None and self.pending_cfg is not None:
+            new_levels = self._initial(self.pending_cfg)
+            for lane in range(switch_lane, LANES):
+                tables[lane] = new_levels
+            usable = [lane >= switch_lane for lane in range(LANES)]
 
-        # Sums of word count - 16 from this clock's table, then the update of word
-        # count - 17 at the end of the clock
-        self._adaptation_sums()
-        self._adaptation_update(freeze)
+        margin = self._acs(word.sample, tables)
         self.margins.append(margin)
         if len(self.margins) > MARGIN_WORDS:
             self.events.append((clock + MARGIN_CLOCKS, "margin", self.margins.popleft()))
 
-        if tagged:
-            self._load(self.pending_cfg)
-        self.records.append({"samples": samples, "usable": usable, "bits": None})
-        if tagged:
-            # The samples from tag.lane on meet the new table, so they may adapt it
-            self.records[-1]["usable"] = [False] + [step - 1 >= word.tag.lane for step in range(1, LANES)]
-        self.held = word.sample[3]
-        self.held_usable = True if not tagged else 3 >= word.tag.lane
-        self.count += 1
+        # Sums of word number - 15 from this clock's table, then the update of word
+        # number - 16 at the end of the clock
+        self._adaptation_sums(number - SUM_WORDS)
+        self._adaptation_update(freeze)
 
-        # Read-out of the oldest survivor word of the best state
-        if self.count >= SURVIVOR_WORDS:
-            bits = self.survivor[self.best] >> OLDEST_SHIFT
-            self.decided.append(bits)
-            self.records[-SURVIVOR_WORDS]["bits"] = bits
-        while len(self.records) > UPDATE_WORDS + 1:
-            self.records.popleft()
+        if switch_lane is not None and self.pending_cfg is not None:
+            self._load(self.pending_cfg)
+        self.records[number] = [tuple(word.sample), tuple(usable)]
+        self.records.pop(number - SUM_WORDS - 1, None)
+        if word.tag.active:
+            lane = word.tag.lane + 1
+            self.switch = (0, lane) if lane < LANES else (1, 0)
+
+        # Read-out of the oldest survivor word of the best state, the bits of word
+        # number - 12
+        if number >= SURVIVOR_WORDS:
+            self.decided[number - SURVIVOR_WORDS] = self.survivor[self.best] >> OLDEST_SHIFT
+            self.decided.pop(number - SURVIVOR_WORDS - SUM_WORDS, None)
+        self.count += 1
 
         self.words.append((clock, word))
         if len(self.words) > LAT_WORDS:
             _, old = self.words.popleft()
-            bits = self.decided.popleft()
+            bits = self.decided[number - LAT_WORDS]
             return [(clock + LAT_CLOCKS, DetectWord(1, old.index, bits, old.defect, old.tag))]
         return []
+
+    @staticmethod
+    def _initial(cfg):
+        return initial_levels(cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
 
     def _acs(self, samples, tables):
         metrics = [[branch_metric(samples[step], level) for level in tables[step]]
@@ -265,36 +269,27 @@ class Viterbi:
 
     # Level adaptation
 
-    def _adaptation_sums(self):
-        """Error sums of word count - 16 from the table of this clock."""
-        target = len(self.records) - SUM_WORDS
-        if target < 0 or self.count < SUM_WORDS:
-            self.sums = None
+    def _adaptation_sums(self, k):
+        """Error sums of the samples of word k from the table of this clock. Its four
+        steps append the bits of words k - 2 (lanes 1 to 3) and k - 1."""
+        self.sums = None
+        if k < 2 or k not in self.records:
             return
-        record = self.records[target]
-        bits = record["bits"]
-        if bits is None:
-            self.sums = None
+        samples, usable = self.records[k]
+        older, newer = self.decided.get(k - 2), self.decided.get(k - 1)
+        if older is None or newer is None:
             return
-        previous = self.records[target - 1]["bits"] if target >= 1 else None
-        tail = self.last_decided(previous)
-        current = tuple((bits >> lane) & 1 for lane in range(LANES))
-        history = tail + current
+        history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
+            (newer >> lane) & 1 for lane in range(LANES))
         sums = {}
         for step in range(LANES):
-            if not record["usable"][step]:
+            if not usable[step]:
                 continue
             branch = BRANCH_OF.get(history[step : step + 4])
             if branch is None:
                 continue
-            sums[branch] = sums.get(branch, 0) + record["samples"][step] - self.levels[branch]
+            sums[branch] = sums.get(branch, 0) + samples[step] - self.levels[branch]
         self.sums = sums
-
-    @staticmethod
-    def last_decided(previous):
-        if previous is None:
-            return (0, 0, 0)
-        return tuple((previous >> lane) & 1 for lane in range(1, LANES))
 
     def _adaptation_update(self, freeze):
         """Update with the sums formed at the previous word, then hand over."""
