@@ -678,23 +678,19 @@ disagreement between pages or between the pages and the targets.
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
-13. **Equalizer cursor and Viterbi alignment.** The equalizer page puts its output sample
-    y[n] five bits behind bit n (the cursor is tap 5 of a causal filter, and the page
-    says the Viterbi detector takes this into account). The Viterbi page treats the sample
-    in lane i of the word with index I as y[I + i] of bit I + i and appends bits I to
-    I + 3 for that word. Both models follow their pages, so the model's Viterbi bits under
-    index I are channel bits I - 5 to I - 2, and the detector select would pair them with
-    the threshold bits of I to I + 3. This is a disagreement between the two pages. One of
-    them has to move by five bits (the read-out reading one word later and shifting by one
-    bit, or the equalizer reference and cursor moving forward), and the latency table
-    must still hold. ``test_viterbi_and_threshold_copies_share_the_index`` fails until
-    then. Error rates in :doc:`accuracy` line up each detector with the truth on its own.
-14. **Equalizer loads meeting a word.** The equalizer page gives a load on ``load_active``
-    or ``switch_now`` priority over the update at a word arriving in the same clock. The
-    model applies such a load before the next word, which gives the same taps because the
-    load overwrites them. Loads meeting a tag in one clock are not modelled.
-15. **Viterbi adaptation at a tag.** The page drops samples that arrived before a load.
-    The model marks every kept sample unusable at each load, so the update due in the
-    clock of a tagged word is applied before the table is reloaded, which leaves the same
-    table.
-
+13. **Equalizer cursor and Viterbi alignment.** The first Viterbi page read the sample in
+    lane i of the word with index I as the sample of bit I + i, while the equalizer puts
+    it five bits behind its bit, so the Viterbi bits under index I would have been channel
+    bits I - 5 to I - 2. The page now takes the cursor into account, and
+    ``test_viterbi_and_threshold_copies_share_the_index`` checks that both detectors give
+    the bits of one index to the detector select.
+14. **Decided words of the level adaptation.** The Viterbi page says that word k's own
+    decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
+    word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and
+    k - 1), and it forms them in that clock. The model forms the sums of word k at the
+    arrival of word k + 15 with the decided words of k - 2 and k - 1, read out after the
+    ACS of words k + 10 and k + 11, and updates at the arrival of word k + 16.
+15. **Loads meeting a word or a tag.** Both pages let a load on ``load_active`` or
+    ``switch_now`` override the update or the tag in the same clock. The models apply such
+    a load before the next word, after the word of that clock, which leaves the same taps
+    and levels because the load overwrites them and makes every earlier sample unusable.
