@@ -327,8 +327,59 @@ streams, with no slip.
      - 1.0e-4
      - 553
 
-The accuracy target against a floating-point MLSE belongs to the Viterbi detector, which
-is not modelled yet.
+The accuracy target against a floating-point MLSE is measured separately, see
+`Floating-point MLSE`_ and :doc:`accuracy`.
+
+Adaptive equalizer and Viterbi detector
+---------------------------------------
+
+``adeq.AdaptiveEqualizer`` and ``viterbi.Viterbi`` follow the equalizer and Viterbi unit
+pages and have the methods of every unit model. Both step once per valid word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Calls
+     - Returns and events
+   * - ``adeq.AdaptiveEqualizer``
+     - ``push(clock, BitWord, freeze=False)``, ``reference(clock, DecisionWord)``,
+       ``tap(k)``
+     - equalized ``BitWord`` 4 clocks later
+   * - ``viterbi.Viterbi``
+     - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
+     - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
+       (3 words and 3 clocks after its word)
+
+``freeze`` is the OR of the software freeze bit and the defect freeze in the clock of the
+word. The equalizer needs the decision word of input word j before the arrival of word
+j + 7, which the threshold detector's latency of 2 words and 2 clocks always gives, and it
+stops with an error when one is missing. ``adeq.run(corrected, decisions, cfg)`` and
+``viterbi.run(equalized, cfg)`` run a whole stream for the unit testbenches.
+
+The Viterbi model keeps path metrics exactly and subtracts their minimum after every
+word, which decides every comparison as the modulo compare does while the spread bound
+holds. It records the largest spread (``spread``, bounded by 5 x 4080 on the page) and the
+largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
+
+Floating-point MLSE
+-------------------
+
+``sw_model.mlse`` is an independent bound on the detector chain. It uses none of the
+bit-true units:
+
+- the front end in floating point (``float_ref.front_end``, SciPy ``lfilter``) and the
+  parabolic interpolator at the true sampling instants of the truth, bit centres for
+  PR(a,b,a) and leading bit edges for PR(a,b,b,a);
+- an 11-tap equalizer fitted by least squares (SciPy ``lstsq``) to the target of the true
+  bits over the first 20,000 bits of the stream;
+- a Viterbi detector in floating point on the same six states and ten branches with the
+  ideal levels of a and b and squared-error metrics, run in blocks of 4,096 bits with 96
+  bits of overlap on each side, which are thrown away.
+
+``mlse.Errors`` counts NRZ bit errors and gives a Clopper-Pearson interval.
+``accuracy.py`` runs both chains on the same channel streams. It is described with its
+results in :doc:`accuracy`.
 
 Lock and slip measurement
 -------------------------
@@ -627,3 +678,19 @@ disagreement between pages or between the pages and the targets.
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
+13. **Equalizer cursor and Viterbi alignment.** The first Viterbi page read the sample in
+    lane i of the word with index I as the sample of bit I + i, while the equalizer puts
+    it five bits behind its bit, so the Viterbi bits under index I would have been channel
+    bits I - 5 to I - 2. The page now takes the cursor into account, and
+    ``test_viterbi_and_threshold_copies_share_the_index`` checks that both detectors give
+    the bits of one index to the detector select.
+14. **Decided words of the level adaptation.** The Viterbi page says that word k's own
+    decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
+    word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and
+    k - 1), and it forms them in that clock. The model forms the sums of word k at the
+    arrival of word k + 15 with the decided words of k - 2 and k - 1, read out after the
+    ACS of words k + 10 and k + 11, and updates at the arrival of word k + 16.
+15. **Loads meeting a word or a tag.** Both pages let a load on ``load_active`` or
+    ``switch_now`` override the update or the tag in the same clock. The models apply such
+    a load before the next word, after the word of that clock, which leaves the same taps
+    and levels because the load overwrites them and makes every earlier sample unusable.
