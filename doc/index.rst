@@ -16,6 +16,7 @@ specify the block at its ports and inside, and record how it was verified.
    units/detect
    units/timing_loop
    units/framer
+   units/adeq
    units/viterbi
    units/regs
    model

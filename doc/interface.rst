@@ -517,11 +517,11 @@ each unit page.
    * - 34
      - ``EQ_CTRL``
      - ``MU_SHIFT`` [4:0], ``LEAK_SHIFT`` [12:8]
-     - adaptive equalizer (not built yet)
+     - :doc:`units/adeq`
    * - 35 to 45
      - ``EQ_TAP0`` to ``EQ_TAP10``
      - ``TAP_INIT`` [9:0], tap k in word 35 + k
-     - adaptive equalizer (not built yet)
+     - :doc:`units/adeq`
    * - 46
      - ``VIT_CTRL``
      - ``THRESHOLD`` [7:0]

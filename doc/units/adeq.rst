@@ -277,7 +277,8 @@ across the switch.
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset state: the working copy
 and every tap are zero, the filter history and the update pipeline are empty, and word
-numbering restarts. The registers raise ``load_active`` in the clock after either reset
+numbering restarts. ``rst_ni`` is asynchronous and acts at once, so in every clock in which
+it is low ``tap_o`` reads zero and ``eq_word_o`` is a bubble. The registers raise ``load_active`` in the clock after either reset
 ends, which loads the taps from the active entry, and adaptation starts again at word 3.
 Words presented while ``soft_rst_i`` is high are ignored. The output is a register, so a
 word already on ``eq_word_o`` when ``soft_rst_i`` rises is still presented in that clock,
@@ -333,4 +334,68 @@ step by construction.
 Verification
 ------------
 
-Proofs, testbench cases and results are listed here once they run.
+Two proofs run under ``make formal``. Each property is also a concurrent assertion in the
+RTL (named in the table), so every unit test checks it too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Property
+     - Assertions
+   * - ``adeq_taps``
+     - unbounded (k-induction)
+     - On ``sw_adeq_update`` with free inputs: after an unfrozen update each tap moves in
+       the direction of its increment or stays at a limit, so it never wraps; a clock
+       without a word or with freeze changes no tap; a load sets ``64 * TAP_INIT``; a soft
+       reset sets zero.
+     - ``tap_moves_with_increment``, ``frozen_taps_hold``, ``load_sets_initial_taps``,
+       ``soft_reset_clears_taps``
+   * - ``adeq_queue``
+     - unbounded (PDR)
+     - On the whole unit with free inputs: ``eq_word_o.valid`` is the input valid exactly
+       4 clocks late, cleared by a soft reset; the error queue never holds more than five
+       errors and every pop finds one.
+     - ``latency_exact``, ``queue_never_overfills``, ``pop_finds_error``
+
+The unit tests are file driven. ``dv/units/adeq/gen_vectors.py`` expands a case from
+``dv/tests/cases/adeq`` into one stimulus line and one expected line per clock, and the
+testbench compares the output word (data fields while ``valid`` is high) and all eleven
+taps in every clock. The expected lines come from the bit-true model
+(``dv/model/sw_model/adeq.py``). The generator also holds its own implementation of this
+page and stops when the two disagree in any clock. Its channel is a random NRZ stream with
+runs of 2 to 7 bits through a short pulse response sampled on the target's phase, with
+Gaussian noise, and the decision words carry the transmitted bits at the latency given in
+`Decision alignment`_. A convergence case stops unless the mean squared error of the last
+fifth of its errors is at least four times below that of the first fifth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``adeq_converge_aba``
+     - PR(a,b,a) from identity taps on a channel with a post-cursor echo, 3,000 words
+   * - ``adeq_converge_abba``
+     - the same for PR(a,b,b,a) on an edge-sampled channel
+   * - ``adeq_freeze_leak``
+     - ``TAP_FREEZE`` under traffic, random defect freezes, every lane flagged so that only
+       the leak acts, then partial defect flags
+   * - ``adeq_limits``
+     - initial taps and levels at their limits, ``MU_SHIFT`` 0 to 3 driving taps to
+       saturation, full-scale samples, ``MU_SHIFT`` and ``LEAK_SHIFT`` at 31
+   * - ``adeq_bubbles``
+     - dense words, 50 % and 90 % bubbles, long gaps, an index that wraps
+   * - ``adeq_reset``
+     - soft reset and ``rst_ni`` under traffic, a word and a load in the first clock after
+       each
+   * - ``adeq_switch``
+     - frame-boundary switches at every tag lane between both targets, command switches,
+       loads meeting a tagged word
+   * - ``adeq_long``
+     - 3,350 words mixing all of the above
+
+With ``--seed 1`` every test above passes except ``adeq_reset``, whose expected file is not
+produced: in the clocks where ``rst_ni`` is low the model reports the taps from before the
+reset instead of zero (listed in ``dv/known_failures.txt``). Both proofs pass.

@@ -1,9 +1,14 @@
 #!/usr/bin/env python3
-"""Stimulus and expected files for the sw_adeq testbench, from an implementation of the unit page."""
+"""Stimulus and expected files for the sw_adeq testbench, from the bit-true model of the equalizer."""
 
 import argparse
 import random
 import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model.adeq import replay  # noqa: E402
 
 LANES = 4
 TAPS = 11
@@ -67,7 +72,8 @@ def quantize(error):
 
 
 class Model:
-    """The equalizer as the unit page states it, stepped once per clock."""
+    """A second implementation of the unit page, stepped once per clock. The expected file
+    comes from the project model, and generation stops where the two disagree."""
 
     def __init__(self):
         self.trace = []
@@ -424,11 +430,17 @@ def main():
     clocks += [blank_stim(clocks[-1]) for _ in range(8)]
 
     model = Model()
+    stim_lines = [stim_line(stim) for stim in clocks]
+    local_lines = [expect_line(model.clock(cycle, stim)) for cycle, stim in enumerate(clocks)]
+    expect_lines = replay(stim_lines)
+    for cycle, (local, project) in enumerate(zip(local_lines, expect_lines)):
+        if local != project:
+            sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
+    if len(expect_lines) != len(stim_lines):
+        sys.exit("the project model gives a different number of clocks")
     with open(f"{args.out}/stim.txt", "w") as stim_file, open(f"{args.out}/expect.txt", "w") as expect_file:
-        for cycle, stim in enumerate(clocks):
-            out = model.clock(cycle, stim)
-            stim_file.write(stim_line(stim) + "\n")
-            expect_file.write(expect_line(out) + "\n")
+        stim_file.write("".join(line + "\n" for line in stim_lines))
+        expect_file.write("".join(line + "\n" for line in expect_lines))
     print(f"{len(clocks)} clocks")
 
     # A convergence case must actually converge, or it checks little
