@@ -28,6 +28,7 @@ module sw_adeq_update
 
   localparam int LEAK_ZERO_SHIFT = LEAK_W - 1;
   localparam int POP_COUNT_W = 3;
+  localparam int NEG_COUNT_W = 3;
 
   typedef logic signed [LEAK_W-1:0] leak_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
@@ -40,6 +41,8 @@ module sw_adeq_update
   word_error_t pop_error;
   sample_t [WINDOW-1:0] window;
   grad_t half;
+  logic [NEG_COUNT_W-1:0] negatives;
+  grad_t [EQ_TAPS-1:0][LANES-1:0] term;
   grad_t [EQ_TAPS-1:0] gradient;
   grad_t [EQ_TAPS-1:0] gradient_q;
   tap_t [EQ_TAPS-1:0] tap_q;
@@ -93,16 +96,24 @@ module sw_adeq_update
     end
   end
 
+  // A negative lane term is added inverted, and the carries that complete the negations
+  // are counted once for all taps, so that each tap sum is one carry-save tree
+  always_comb begin
+    negatives = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      negatives = negatives + NEG_COUNT_W'(pop_error[lane].active && pop_error[lane].negative);
+    end
+  end
+
   always_comb begin
     for (int tap = 0; tap < EQ_TAPS; tap++) begin
-      automatic grad_t sum = half;
       for (int lane = 0; lane < LANES; lane++) begin
-        automatic term_t shifted = term_t'(window[lane-tap+EQ_TAPS-1]) <<< pop_error[lane].exponent;
-        if (pop_error[lane].active) begin
-          sum = sum + (pop_error[lane].negative ? -grad_t'(shifted) : grad_t'(shifted));
-        end
+        automatic grad_t shifted = grad_t'(window[lane-tap+EQ_TAPS-1]) <<< pop_error[lane].exponent;
+        automatic grad_t invert = {GRAD_W{pop_error[lane].negative}};
+        term[tap][lane] = pop_error[lane].active ? shifted ^ invert : '0;
       end
-      gradient[tap] = sum;
+      gradient[tap] = half + grad_t'(negatives) + term[tap][0] + term[tap][1] + term[tap][2] +
+          term[tap][3];
     end
   end
 
