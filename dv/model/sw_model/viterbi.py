@@ -1,0 +1,318 @@
+"""Adaptive six-state Viterbi detector, four trellis steps per equalized word."""
+
+from collections import deque
+
+from .words import DetectWord
+
+LAT_WORDS = 14
+LAT_CLOCKS = 2
+MARGIN_WORDS = 2
+MARGIN_CLOCKS = 3
+LANES = 4
+SURVIVOR_WORDS = 12
+LEVEL_MIN = -512
+LEVEL_MAX = 511
+ERROR_MAX = 511
+BM_SHIFT = 6
+BM_MAX = (ERROR_MAX * ERROR_MAX) >> BM_SHIFT
+METRIC_W = 17
+MARGIN_MAX = 4095
+# Word k's samples are summed at the arrival of word k + 15 and the level moves at the
+# end of the clock of word k + 16
+SUM_WORDS = 15
+
+# States and branches, oldest bit first, in the numbering of VIT_LEVELk
+STATES = ((0, 0, 0), (0, 0, 1), (0, 1, 1), (1, 1, 1), (1, 1, 0), (1, 0, 0))
+PATTERNS = (
+    (0, 0, 0, 0),
+    (0, 0, 0, 1),
+    (0, 0, 1, 1),
+    (0, 1, 1, 1),
+    (1, 1, 1, 1),
+    (1, 1, 1, 0),
+    (1, 1, 0, 0),
+    (1, 0, 0, 0),
+    (1, 0, 0, 1),
+    (0, 1, 1, 0),
+)
+BRANCH_OF = {pattern: n for n, pattern in enumerate(PATTERNS)}
+STATE_OF = {state: n for n, state in enumerate(STATES)}
+RESET_SURVIVOR = (
+    (0, 0, 0, 0),
+    (0, 0, 0, 1),
+    (0, 0, 1, 1),
+    (1, 1, 1, 1),
+    (1, 1, 1, 0),
+    (1, 1, 0, 0),
+)
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def initial_levels(target, a, b):
+    """Levels that a mode load writes, branch k in element k."""
+    levels = []
+    for pattern in PATTERNS:
+        s = [2 * bit - 1 for bit in pattern]
+        if target:
+            value = a * s[0] + b * s[1] + b * s[2] + a * s[3]
+        else:
+            value = a * s[1] + b * s[2] + a * s[3]
+        levels.append(clamp(value, LEVEL_MIN, LEVEL_MAX))
+    return levels
+
+
+def branch_metric(x, level):
+    error = min(abs(x - level), ERROR_MAX)
+    return (error * error) >> BM_SHIFT
+
+
+def _merged():
+    """Merged branches into each state j, predecessors in state order, each as
+    (i, paths) with paths a tuple of (c, four branch numbers) for c = 0 then 1."""
+    table = []
+    for j, (u, v, w) in enumerate(STATES):
+        into = []
+        for i, (p, q, r) in enumerate(STATES):
+            paths = []
+            for c in (0, 1):
+                bits = (p, q, r, c, u, v, w)
+                steps = tuple(BRANCH_OF.get(bits[k : k + 4]) for k in range(LANES))
+                if None not in steps:
+                    paths.append((c, steps))
+            if paths:
+                into.append((i, tuple(paths)))
+        table.append(tuple(into))
+    return tuple(table)
+
+
+MERGED = _merged()
+NEW_WORD = tuple(tuple(c | (u << 1) | (v << 2) | (w << 3) for c in (0, 1)) for u, v, w in STATES)
+SURVIVOR_MASK = (1 << (LANES * SURVIVOR_WORDS)) - 1
+OLDEST_SHIFT = LANES * (SURVIVOR_WORDS - 1)
+
+
+def pack_word(bits):
+    return sum(bit << lane for lane, bit in enumerate(bits))
+
+
+class Viterbi:
+    """push() takes one equalized word and returns the decided word of the word that
+    arrived LAT_WORDS words earlier, LAT_CLOCKS later."""
+
+    def __init__(self, cfg=None):
+        self.pending_cfg = None
+        self.loads = []
+        self.events = []
+        self.spread = 0
+        self.candidate_spread = 0
+        self._reset()
+        if cfg is not None:
+            self._load(cfg)
+
+    def _reset(self):
+        self.threshold = 0
+        self.levels = [0] * len(PATTERNS)
+        self.accumulator = [0] * len(PATTERNS)
+        self.metric = [0] * len(STATES)
+        # Survivors are 48-bit integers, the newest word in bits 3:0
+        self.survivor = []
+        for bits in RESET_SURVIVOR:
+            fill = pack_word((bits[0],) * LANES)
+            memory = 0
+            for _ in range(SURVIVOR_WORDS - 1):
+                memory = (memory << LANES) | fill
+            self.survivor.append((memory << LANES) | pack_word(bits))
+        self.best = 0
+        self.words = deque()  # (clock, word) waiting for their decided bits
+        self.decided = {}  # decided bit mask by word number
+        self.records = {}  # per word number: samples and usable lanes
+        self.margins = deque()
+        self.sums = None  # error sums formed in this clock
+        self.pending_sums = None  # error sums waiting for the update at the end of the clock
+        self.switch = None  # (words to wait, switch lane) of a remembered tag
+        self.count = 0
+
+    def _load(self, cfg):
+        self.levels = initial_levels(cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
+        self.accumulator = [0] * len(PATTERNS)
+        self.threshold = cfg.vit.threshold
+        # Samples that arrived before a load are never used for the adaptation
+        for record in self.records.values():
+            record[1] = (False,) * LANES
+        self.sums = None
+        self.pending_sums = None
+
+    # Controls
+
+    def load(self, clock, cfg, restart=False):
+        """load_active, or switch_now with restart, in this clock."""
+        self.loads.append((clock, cfg))
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def soft_reset(self, clock):
+        self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
+        self._reset()
+
+    def take_events(self):
+        events, self.events = self.events, []
+        return events
+
+    # Data
+
+    def push(self, clock, word, freeze=False):
+        """One valid equalized word in this clock. freeze is adapt_ctrl_i.levels or
+        defect_i.freeze in this clock."""
+        while self.loads and self.loads[0][0] < clock:
+            self._load(self.loads.pop(0)[1])
+            self.switch = None
+        number = self.count
+        usable = [True] * LANES
+        tables = [self.levels] * LANES
+
+        # A remembered switch takes effect at the sample of bit B, five lanes on
+        switch_lane = None
+        if self.switch is not None:
+            wait, lane = self.switch
+            if wait == 0:
+                switch_lane = lane
+                self.switch = None
+            else:
+                self.switch = (wait - 1, lane)
+        if switch_lane is not None and self.pending_cfg is not None:
+            new_levels = self._initial(self.pending_cfg)
+            for lane in range(switch_lane, LANES):
+                tables[lane] = new_levels
+            usable = [lane >= switch_lane for lane in range(LANES)]
+
+        margin = self._acs(word.sample, tables)
+        self.margins.append(margin)
+        if len(self.margins) > MARGIN_WORDS:
+            self.events.append((clock + MARGIN_CLOCKS, "margin", self.margins.popleft()))
+
+        # Sums of word number - 15 from this clock's table, then the update of word
+        # number - 16 at the end of the clock
+        self._adaptation_sums(number - SUM_WORDS)
+        self._adaptation_update(freeze)
+
+        if switch_lane is not None and self.pending_cfg is not None:
+            self._load(self.pending_cfg)
+        self.records[number] = [tuple(word.sample), tuple(usable)]
+        self.records.pop(number - SUM_WORDS - 1, None)
+        if word.tag.active:
+            lane = word.tag.lane + 1
+            self.switch = (0, lane) if lane < LANES else (1, 0)
+
+        # Read-out of the oldest survivor word of the best state, the bits of word
+        # number - 12
+        if number >= SURVIVOR_WORDS:
+            self.decided[number - SURVIVOR_WORDS] = self.survivor[self.best] >> OLDEST_SHIFT
+            self.decided.pop(number - SURVIVOR_WORDS - SUM_WORDS, None)
+        self.count += 1
+
+        self.words.append((clock, word))
+        if len(self.words) > LAT_WORDS:
+            _, old = self.words.popleft()
+            bits = self.decided[number - LAT_WORDS]
+            return [(clock + LAT_CLOCKS, DetectWord(1, old.index, bits, old.defect, old.tag))]
+        return []
+
+    @staticmethod
+    def _initial(cfg):
+        return initial_levels(cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
+
+    def _acs(self, samples, tables):
+        metrics = [[branch_metric(samples[step], level) for level in tables[step]]
+                   for step in range(LANES)]
+        m0, m1, m2, m3 = metrics
+        metric = self.metric
+        new_metric = [0] * len(STATES)
+        chosen = [None] * len(STATES)
+        distance = [0] * len(STATES)
+        for j, into in enumerate(MERGED):
+            best = runner = None
+            for i, paths in into:
+                c, (b0, b1, b2, b3) = paths[0]
+                merged = m0[b0] + m1[b1] + m2[b2] + m3[b3]
+                gap = None
+                if len(paths) == 2:
+                    c1, (b0, b1, b2, b3) = paths[1]
+                    other = m0[b0] + m1[b1] + m2[b2] + m3[b3]
+                    if other < merged:
+                        merged, other, c = other, merged, c1
+                    gap = other - merged
+                total = metric[i] + merged
+                if best is None or total < best[0]:
+                    runner = best
+                    best = (total, i, c, gap)
+                elif runner is None or total < runner[0]:
+                    runner = (total, i, c, gap)
+            new_metric[j] = best[0]
+            chosen[j] = (best[1], best[2])
+            gap = runner[0] - best[0]
+            distance[j] = gap if best[3] is None else min(gap, best[3])
+            self.candidate_spread = max(self.candidate_spread, best[0], runner[0])
+
+        floor = min(new_metric)
+        best_state = new_metric.index(floor)
+        survivor = self.survivor
+        self.survivor = [((survivor[i] << LANES) | NEW_WORD[j][c]) & SURVIVOR_MASK
+                         for j, (i, c) in enumerate(chosen)]
+        self.metric = [value - floor for value in new_metric]
+        self.spread = max(self.spread, max(self.metric))
+        self.best = best_state
+        return min(distance[best_state], MARGIN_MAX)
+
+    # Level adaptation
+
+    def _adaptation_sums(self, k):
+        """Error sums of the samples of word k from the table of this clock. Its four
+        steps append the bits of words k - 2 (lanes 1 to 3) and k - 1."""
+        self.sums = None
+        if k < 2 or k not in self.records:
+            return
+        samples, usable = self.records[k]
+        older, newer = self.decided.get(k - 2), self.decided.get(k - 1)
+        if older is None or newer is None:
+            return
+        history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
+            (newer >> lane) & 1 for lane in range(LANES))
+        sums = {}
+        for step in range(LANES):
+            if not usable[step]:
+                continue
+            branch = BRANCH_OF.get(history[step : step + 4])
+            if branch is None:
+                continue
+            sums[branch] = sums.get(branch, 0) + samples[step] - self.levels[branch]
+        self.sums = sums
+
+    def _adaptation_update(self, freeze):
+        """Update with the sums formed at the previous word, then hand over."""
+        sums, self.pending_sums = self.pending_sums, self.sums
+        if sums is None or freeze or self.threshold == 0:
+            return
+        limit = 16 * self.threshold
+        for branch, error in sums.items():
+            total = self.accumulator[branch] + error
+            if total >= limit:
+                self.levels[branch] = min(self.levels[branch] + 1, LEVEL_MAX)
+                total = 0
+            elif total <= -limit:
+                self.levels[branch] = max(self.levels[branch] - 1, LEVEL_MIN)
+                total = 0
+            self.accumulator[branch] = total
+
+
+def run(equalized, cfg, freeze=False, pending=None):
+    """Detect words of a stream of (clock, equalized BitWord) with a fixed freeze."""
+    unit = Viterbi(cfg)
+    unit.set_pending(pending if pending is not None else cfg)
+    out = []
+    for clock, word in equalized:
+        out += unit.push(clock, word, freeze)
+    return out, unit
