@@ -1,0 +1,2 @@
+-f rtl/viterbi/sw_viterbi.f
+rtl/top/sw_detect_select.sv
