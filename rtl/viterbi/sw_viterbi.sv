@@ -32,6 +32,7 @@ module sw_viterbi
   logic reload;
   level_table_t active_levels;
   level_table_t pending_levels;
+  level_table_t switch_levels_q;
   level_table_t reload_levels;
   logic [THRESHOLD_W-1:0] reload_threshold;
   level_table_t levels;
@@ -68,10 +69,23 @@ module sw_viterbi
   assign switch_word = advance && switch_waiting_q && !switch_second_q;
   assign reload = command_load || switch_word;
 
+  // Initial levels of the loaded entry
   assign active_levels = initial_levels(cfg_active_i.detect.target, cfg_active_i.detect.level_a,
                                         cfg_active_i.detect.level_b);
   assign pending_levels = initial_levels(cfg_pending_i.detect.target,
                                          cfg_pending_i.detect.level_a, cfg_pending_i.detect.level_b);
+
+  // The switch word's metrics take the pending levels from a register, off the entry's
+  // path. The pending entry cannot be written while a switch is armed, so the copy is
+  // current long before the switch word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_levels_q <= '0;
+    end else begin
+      switch_levels_q <= pending_levels;
+    end
+  end
+
   assign reload_levels = mode_ctrl_i.load_active ? active_levels : pending_levels;
   assign reload_threshold = mode_ctrl_i.load_active ? cfg_active_i.vit.threshold :
       cfg_pending_i.vit.threshold;
@@ -142,7 +156,7 @@ module sw_viterbi
       .sample_i        (step_sample),
       .use_initial_i   (step_initial),
       .levels_i        (levels),
-      .initial_levels_i(pending_levels),
+      .initial_levels_i(switch_levels_q),
       .valid_o         (branch_valid),
       .metric_o        (branch_metric)
   );

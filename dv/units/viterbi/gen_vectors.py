@@ -28,6 +28,19 @@ SAMPLE_MAX = 511
 SPREAD_MAX = 5 * ((MAG_MAX * MAG_MAX) >> 6)
 
 
+# Switch tag as packed in switch_tag_t: active, lane, mode
+TAG_ACTIVE = 1 << 4
+TAG_LANE_SHIFT = 2
+
+
+def tag_active(tag):
+    return bool(tag & TAG_ACTIVE)
+
+
+def tag_lane(tag):
+    return (tag >> TAG_LANE_SHIFT) & 3
+
+
 def clamp(value, low, high):
     return max(low, min(high, value))
 
@@ -164,7 +177,7 @@ class Viterbi:
             self.select_working = inputs["active"].detector
         elif inputs["switch_now"]:
             self.select_working = inputs["pending"].detector
-        elif thr["valid"] and thr["tag"] & 1:
+        elif thr["valid"] and tag_active(thr["tag"]):
             self.select_working = inputs["pending"].detector
 
         if inputs["soft"]:
@@ -262,8 +275,8 @@ class Viterbi:
             self.margin_at[line + 3] = self.margin.pop(m - 2)
 
         # Switch bookkeeping
-        if tag & 1:
-            lane = (tag >> 1) & 3
+        if tag_active(tag):
+            lane = tag_lane(tag)
             self.waiting = True
             self.second = lane == 3
             self.switch_lane = (lane + 1) & 3
@@ -284,7 +297,7 @@ class Viterbi:
             vit_bits = sum(bit << lane for lane, bit in enumerate(detect[1])) if detect else 0
             bits = 0
             for lane in range(LANES):
-                after = (thr["tag"] & 1) and lane >= ((thr["tag"] >> 1) & 3)
+                after = tag_active(thr["tag"]) and lane >= tag_lane(thr["tag"])
                 detector = inputs["pending"].detector if after else self.select_working
                 source = vit_bits if detector else thr["bits"]
                 bits |= source & (1 << lane)
@@ -292,15 +305,6 @@ class Viterbi:
         else:
             select = None
         return detect, margin, levels, select
-
-
-def run_lengths(rng, d, count):
-    bits = []
-    value = rng.randint(0, 1)
-    while len(bits) < count:
-        bits.extend([value] * rng.randint(d + 1, d + 7))
-        value ^= 1
-    return bits[:count]
 
 
 class Channel:
@@ -316,6 +320,7 @@ class Channel:
         self.noise = 0.0
         self.switch = None
         self.next_index = 0
+        self.level = rng.randint(0, 1)
 
     def shape(self, n, target, a, b):
         def s(k):
@@ -336,8 +341,10 @@ class Channel:
 
     def word(self, d):
         index = self.next_index
+        # Whole runs of d + 1 to d + 7 bits, so the stream keeps its constraint
         while len(self.bits) < index + 8:
-            self.bits.extend(run_lengths(self.rng, d, 64))
+            self.bits.extend([self.level] * self.rng.randint(d + 1, d + 7))
+            self.level ^= 1
         samples = [self.sample(index + lane) for lane in range(LANES)]
         self.next_index += LANES
         return index & 0xFFFF, samples
@@ -407,7 +414,9 @@ def generate(case_path, seed):
             if index_out in sent:
                 for lane in range(LANES):
                     stats["checked"] += 1
-                    stats["errors"] += bits_out[lane] != sent[index_out][lane]
+                    if bits_out[lane] != sent[index_out][lane]:
+                        stats["errors"] += 1
+                        stats.setdefault("where", []).append(index_out + lane)
         else:
             row += [0, 0, 0, 0, 0]
         row += [1, margin] if margin is not None else [0, 0]
@@ -476,7 +485,7 @@ def generate(case_path, seed):
                 tag = 0
                 if pending_tag[0] is not None:
                     lane = pending_tag[0]
-                    tag = 1 | (lane << 1)
+                    tag = TAG_ACTIVE | (lane << TAG_LANE_SHIFT) | 1
                     channel.switch = (index + lane,) + pending_tag[1]
                     pending_tag[:] = [None]
                 sent[index] = channel.bits[index:index + LANES]
