@@ -200,7 +200,7 @@ module sw_vit_acs
       for (int v = 0; v < STATES; v++) begin
         logic signed [METRIC_W-1:0] difference;
         difference = metric[u] - metric[v];
-        if (difference > METRIC_W'(SPREAD_MAX)) return 1'b0;
+        if (difference > METRIC_W'(SPREAD_MAX) || difference < -METRIC_W'(SPREAD_MAX)) return 1'b0;
       end
     end
     return 1'b1;

@@ -40,6 +40,7 @@ module sw_viterbi
   logic switch_waiting_q;
   logic switch_second_q;
   logic [LANE_W-1:0] switch_lane_q;
+  logic switch_due;
   logic switch_word;
   sample_t [STEPS-1:0] step_sample;
   logic [STEPS-1:0] step_initial;
@@ -66,7 +67,7 @@ module sw_viterbi
 
   // Table loads: load_active over switch_now over a frame-boundary switch
   assign command_load = !soft_rst_i && (mode_ctrl_i.load_active || mode_ctrl_i.switch_now);
-  assign switch_word = advance && switch_waiting_q && !switch_second_q;
+  assign switch_word = advance && switch_due;
   assign reload = command_load || switch_word;
 
   // Initial levels of the loaded entry
@@ -113,13 +114,16 @@ module sw_viterbi
     end
   end
 
-  // Steps and the lanes that meet the new table
+  // Steps and the lanes that meet the new table. The lane choice reads only registers,
+  // so the input valid and the soft reset stay off the branch-metric path.
+  assign switch_due = switch_waiting_q && !switch_second_q;
+
   always_comb begin
     for (int step = 0; step < STEPS; step++) begin
-      automatic logic after_switch = switch_word && (LANE_W'(step) >= switch_lane_q);
+      automatic logic after_switch = switch_due && (LANE_W'(step) >= switch_lane_q);
       step_sample[step] = eq_word_i.sample[step];
       step_initial[step] = after_switch;
-      step_ok[step] = !command_load && (!switch_word || after_switch);
+      step_ok[step] = !command_load && (!switch_due || after_switch);
     end
   end
 
