@@ -32,6 +32,7 @@ module sw_viterbi
   logic reload;
   level_table_t active_levels;
   level_table_t pending_levels;
+  level_table_t switch_levels_q;
   level_table_t reload_levels;
   logic [THRESHOLD_W-1:0] reload_threshold;
   level_table_t levels;
@@ -39,6 +40,7 @@ module sw_viterbi
   logic switch_waiting_q;
   logic switch_second_q;
   logic [LANE_W-1:0] switch_lane_q;
+  logic switch_due;
   logic switch_word;
   sample_t [STEPS-1:0] step_sample;
   logic [STEPS-1:0] step_initial;
@@ -65,13 +67,26 @@ module sw_viterbi
 
   // Table loads: load_active over switch_now over a frame-boundary switch
   assign command_load = !soft_rst_i && (mode_ctrl_i.load_active || mode_ctrl_i.switch_now);
-  assign switch_word = advance && switch_waiting_q && !switch_second_q;
+  assign switch_word = advance && switch_due;
   assign reload = command_load || switch_word;
 
+  // Initial levels of the loaded entry
   assign active_levels = initial_levels(cfg_active_i.detect.target, cfg_active_i.detect.level_a,
                                         cfg_active_i.detect.level_b);
   assign pending_levels = initial_levels(cfg_pending_i.detect.target,
                                          cfg_pending_i.detect.level_a, cfg_pending_i.detect.level_b);
+
+  // The switch word's metrics take the pending levels from a register, off the entry's
+  // path. The pending entry cannot be written while a switch is armed, so the copy is
+  // current long before the switch word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_levels_q <= '0;
+    end else begin
+      switch_levels_q <= pending_levels;
+    end
+  end
+
   assign reload_levels = mode_ctrl_i.load_active ? active_levels : pending_levels;
   assign reload_threshold = mode_ctrl_i.load_active ? cfg_active_i.vit.threshold :
       cfg_pending_i.vit.threshold;
@@ -99,13 +114,16 @@ module sw_viterbi
     end
   end
 
-  // Steps and the lanes that meet the new table
+  // Steps and the lanes that meet the new table. The lane choice reads only registers,
+  // so the input valid and the soft reset stay off the branch-metric path.
+  assign switch_due = switch_waiting_q && !switch_second_q;
+
   always_comb begin
     for (int step = 0; step < STEPS; step++) begin
-      automatic logic after_switch = switch_word && (LANE_W'(step) >= switch_lane_q);
+      automatic logic after_switch = switch_due && (LANE_W'(step) >= switch_lane_q);
       step_sample[step] = eq_word_i.sample[step];
       step_initial[step] = after_switch;
-      step_ok[step] = !command_load && (!switch_word || after_switch);
+      step_ok[step] = !command_load && (!switch_due || after_switch);
     end
   end
 
@@ -142,7 +160,7 @@ module sw_viterbi
       .sample_i        (step_sample),
       .use_initial_i   (step_initial),
       .levels_i        (levels),
-      .initial_levels_i(pending_levels),
+      .initial_levels_i(switch_levels_q),
       .valid_o         (branch_valid),
       .metric_o        (branch_metric)
   );
