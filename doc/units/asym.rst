@@ -1,0 +1,275 @@
+Asymmetry unit and limit equalizer
+==================================
+
+Recordable discs write marks that come out longer or shorter than the spaces between
+them, and the read signal then carries a DC offset that moves with the data. The
+asymmetry unit removes that offset with a baseline loop. It subtracts a baseline from
+every sample and moves the baseline with the running digital sum of the corrected
+decisions, so that the detected stream stays DC-free. It then sends the corrected word to
+the adaptive equalizer, and a second copy through the limit equalizer to the threshold
+detector. The limit equalizer is the boost filter used for BD: its neighbouring taps see
+the sample clipped to a programmed level, so short marks get their boost without lifting
+the noise of long marks. It suits d = 1 codes and can be bypassed per mode.
+
+The unit is ``sw_asym`` in ``rtl/asym`` with the file list ``rtl/asym/sw_asym.f``. Its
+submodules are ``sw_asym_baseline`` (the loop) and ``sw_asym_limit`` (the limit
+equalizer and the word alignment).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active mode entry, fields ``asym`` and ``detect.limit_eq_bypass``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending mode entry, the same fields
+   * - ``adapt_ctrl_i``
+     - in
+     - ``adapt_ctrl_t``
+     - software freeze bits, ``baseline`` is used
+   * - ``defect_i``
+     - in
+     - ``defect_state_t``
+     - defect state, ``freeze`` is used
+   * - ``bit_word_i``
+     - in
+     - ``bit_word_t``
+     - bit word from the interpolator
+   * - ``decision_i``
+     - in
+     - ``decision_word_t``
+     - undelayed decision word of the threshold detector, ``valid`` and ``bits`` are used
+   * - ``corrected_o``
+     - out
+     - ``bit_word_t``
+     - baseline-corrected word, to the adaptive equalizer
+   * - ``limited_o``
+     - out
+     - ``bit_word_t``
+     - limit-equalized word or its bypass, to the threshold detector
+   * - ``baseline_o``
+     - out
+     - ``sample_t``
+     - baseline now subtracted, for the quality monitor
+
+The loop uses ``bits``, the decisions after RLL correction. ``corrected`` in the decision
+word is the mask of flipped bits and is not used here.
+
+Fields
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Word and bits
+     - Format
+     - Meaning
+   * - ``BASELINE_SHIFT``
+     - ``ASYM_CTRL`` [4:0]
+     - unsigned, 0 to 31
+     - loop gain 2^-s, 0 turns the loop off, 17 to 31 act as 16
+   * - ``LIMIT_LEVEL``
+     - ``ASYM_CTRL`` [25:16]
+     - unsigned sample units, 0 to 1023
+     - clip level L of the boost taps
+   * - ``BOOST``
+     - ``LIMIT_EQ`` [9:0]
+     - two's complement, 9 fraction bits
+     - boost K = ``BOOST`` / 512, -1 to 511/512, 0 passes the sample unchanged
+   * - ``LIMIT_EQ_BYPASS``
+     - ``DETECT_CTRL`` [4]
+     - 1 bit
+     - 1 sends the corrected word to the threshold detector unchanged
+
+With ``BASELINE_SHIFT`` = 0 and ``BOOST`` = 0 both outputs equal the input word, delayed,
+so a mode entry that predates this unit keeps its behaviour.
+
+Baseline loop
+-------------
+
+The loop keeps an accumulator A, a 26-bit two's complement value with 16 fraction bits
+in sample units. The baseline is its integer part, ``b = A >>> 16``, a 10-bit sample.
+A is 0 after ``rst_ni`` and after a soft reset. In every clock, with s the working
+copy's ``BASELINE_SHIFT``:
+
+1. when s is 0, A becomes 0;
+2. otherwise, when a valid decision word arrives and neither ``adapt_ctrl_i.baseline``
+   nor ``defect_i.freeze`` is high in that clock, A takes one step;
+3. otherwise A keeps its value.
+
+A step adds the imbalance of the word's four corrected bits, each counting +1 for a one
+and -1 for a zero, scaled by the gain::
+
+    q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
+    A' = sat26(A + q * 2^(16 - min(s, 16)))
+
+``sat26`` clamps to -2^25 and 2^25 - 1, so the baseline stays within -512 to 511 and
+never wraps. For example, with s = 4 and bits 1101, q = 2 and A grows by 8192, an
+eighth of a sample LSB. A DC offset that pushes the samples up gives more ones than
+zeros, A grows, and the subtraction below pulls the samples down again.
+
+Every valid bit word is corrected with the baseline as it is at the start of the clock in
+which the word arrives, and clamped::
+
+    y[n] = sat10(x[n] - b)                                  (11-bit difference)
+
+``baseline_o`` shows b.
+
+Loop latency and settling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decision word that arrives in clock d changes A at the end of d, so a bit word arriving
+in clock d + 1 or later is corrected with it. The decision word of bit word k arrives
+3 words plus 4 clocks after the bit word (1 word plus 2 clocks here, 2 words plus
+2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks.
+
+The baseline moves by at most 4 * 2^-s sample units per word, so a DC step of D sample
+units takes at least D * 2^s / 4 words. Near the end the imbalance shrinks with the
+residual offset, so the loop settles roughly exponentially. For a signal whose samples
+are spread like a sine of amplitude A, the time constant is about A * 2^s / 2.5 words.
+For example, a step of 40 sample units (10 ADC LSBs) on a signal of amplitude 200 with
+s = 1 needs at least 20 words, and with a time constant of about 160 words the residual
+is below 4 sample units (one ADC LSB) after 2,000 bits. The test ``asym_dc_step`` checks
+that figure on a DC-free d = 1 stream.
+
+Limit equalizer
+---------------
+
+The limit equalizer works on the corrected samples y in index order, across word
+boundaries, with the fields of the word that holds each bit. Bit n is clipped to the
+level L of its word::
+
+    c[n] = min(max(y[n], -L), L)
+
+The output adds the boosted difference of the clipped neighbours to the unclipped
+sample, with K the boost of the word that holds bit n::
+
+    s[n] = c[n-1] + c[n+1] - c[n-2] - c[n+2]                (12 bits)
+    z[n] = sat10(y[n] + ((s[n] * K + 256) >>> 9))           (22-bit product, rounded)
+
+The filter has the taps (-K, K, 1, K, -K), a high-frequency boost that lifts the short
+runs of a d = 1 code. With ``LIMIT_EQ_BYPASS`` = 1 the word's output is y itself. The
+clipped values of the bits before the first bit after ``rst_ni`` or a soft reset are 0.
+Bubbles are not bits, so the neighbours of lane 3 are lanes 0 and 1 of the next valid
+word.
+
+For example, with L = 64 and K = 128 (0.25), the 2T pattern y = (-60, -60, 60, 60, -60)
+gives for its middle bit s = -60 + 60 + 60 + 60 = 120 and z = 60 + 30 = 90, while the
+middle of a long mark y = (150, 150, 150, 150, 150) gives s = 0 and z = 150. The response
+is 1 at DC, 1 + 2K at a period of four bits (the 2T run of a d = 1 code) and 1 - 4K at
+half the bit rate.
+
+Output words
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ``corrected_o``
+     - ``limited_o``
+   * - ``valid``, ``index``, ``defect``, ``tag``
+     - from the bit word
+     - from the bit word
+   * - ``sample[i]``
+     - y
+     - z, or y when the word is bypassed
+
+Timing and latency
+------------------
+
+Lanes 2 and 3 of word k need two bits of word k + 1, so the unit holds one word back.
+When word k + 1 arrives in clock t, word k is clipped and summed at the end of t, the
+product, rounding and saturation are registered at the end of t + 1, and both outputs
+carry word k in clock t + 2. The latency is 1 word plus 2 clocks. Bubbles advance
+nothing, and both outputs are bubbles in every clock without a word.
+
+Soft reset and mode switching
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``rst_ni`` low or ``soft_rst_i`` high
+     - A = 0, the held word and the clipped history cleared, working copy 0, both outputs
+       bubbles. The word held at that moment is dropped.
+   * - ``load_active``
+     - working copy from the active entry
+   * - ``switch_now``
+     - working copy from the pending entry
+   * - valid word with ``tag.active``
+     - working copy from the pending entry, used for this whole word
+
+A bit word uses the working copy as it is in the clock in which the word arrives, or the
+pending entry when the word carries ``tag.active``, for its clip level, boost and bypass.
+The loop uses the working copy of the clock in which the decision word arrives. If several
+loads meet in one clock, ``load_active`` wins over ``switch_now``, which wins over the
+tag. A mode switch keeps A. Words presented while ``soft_rst_i`` is high are ignored.
+
+Assertions and proofs
+---------------------
+
+The RTL carries these concurrent assertions:
+
+- A never moves by more than 4 * 2^15 in a clock and never changes sign by wrapping;
+- A does not change in a clock with a freeze or without a valid decision word;
+- A is 0 whenever the working shift is 0;
+- the two outputs are valid in the same clocks with the same index and tag.
+
+The proof ``dv/formal/asym`` runs on ``sw_asym_baseline`` and shows the first three as
+one-expression properties, unbounded.
+
+Tests
+-----
+
+The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files generated
+from the cases in ``dv/tests/cases/asym``. The generator closes the loop as the top level
+does: it slices the limited output at zero and returns the decisions 2 words plus 2 clocks
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``asym_positive``
+     - a d = 1 stream with marks longer than spaces, loop on
+   * - ``asym_negative``
+     - the same with marks shorter than spaces
+   * - ``asym_dc_step``
+     - a DC step of 40 sample units at s = 1, residual below 4 after 2,000 bits
+   * - ``asym_limit``
+     - limit equalizer on, then bypassed by a tagged switch, with freezes
+   * - ``asym_pinned``
+     - samples pinned at -512 and 511, the baseline at both saturation limits
+   * - ``asym_reset``
+     - soft reset under traffic with bubbles and a word right after it

@@ -1,0 +1,320 @@
+Defect detector
+===============
+
+The defect detector watches the bit word from the interpolator for the two kinds of
+damage an optical disc shows: a dropout, where the signal amplitude collapses, and a
+bright defect, where the whole signal moves up because less light is absorbed. It follows
+the peak and bottom envelopes of the samples, decides per word whether the word is
+defective, and reports each defect with the index of its first and last bit. While a
+defect or its post-guard lasts it raises ``freeze``, which puts the timing loop into HOLD
+and stops the equalizer taps, the Viterbi levels and the baseline loop. It also marks an
+erasure on every bit of the defect and its guards at the framer input.
+
+The unit is ``sw_defect`` in ``rtl/defect`` with the file list ``rtl/defect/sw_defect.f``.
+Its submodules are ``sw_defect_env`` (envelope followers and the defect condition) and
+``sw_defect_mark`` (defect state, guards, the mark line and the marking stage).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active mode entry, the ``defect`` fields
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending mode entry, the same fields
+   * - ``bit_word_i``
+     - in
+     - ``bit_word_t``
+     - bit word from the interpolator (``valid``, ``index``, ``sample``, ``tag`` are used)
+   * - ``detect_i``
+     - in
+     - ``detect_word_t``
+     - word from the detector select
+   * - ``defect_o``
+     - out
+     - ``defect_state_t``
+     - defect state towards the adaptive loops and the registers
+   * - ``detect_o``
+     - out
+     - ``detect_word_t``
+     - ``detect_i`` with the defect erasures added, to the framer
+
+``defect_o.freeze`` goes to the timing loop's ``hold_req_i``, to the adaptive equalizer,
+to the Viterbi detector and to the asymmetry unit. ``start`` and ``stop`` drive
+``hw_events_t.defect_start`` and ``defect_end`` (``CNT_DEFECT``, ``IRQ_DEFECT_START``,
+``IRQ_DEFECT_END``), and ``active``, ``first`` and ``last`` drive ``STATUS`` and
+``DEFECT_LAST``.
+
+Fields
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Word and bits
+     - Format
+     - Meaning
+   * - ``ATTACK_SHIFT``
+     - ``DEF_ENV`` [4:0]
+     - unsigned, 0 to 31
+     - gain 2^-a of an envelope moving outwards
+   * - ``DECAY_SHIFT``
+     - ``DEF_ENV`` [12:8]
+     - unsigned, 0 to 31
+     - gain 2^-d of an envelope moving inwards
+   * - ``DROPOUT_LEVEL``
+     - ``DEF_LEVEL`` [9:0]
+     - unsigned sample units, 0 to 1023
+     - a word is a dropout when the amplitude is below this, 0 turns dropouts off
+   * - ``BRIGHT_LEVEL``
+     - ``DEF_LEVEL`` [25:16]
+     - two's complement sample, -512 to 511
+     - a word is a bright defect when the bottom envelope is above this, 0 turns bright
+       defects off
+   * - ``PRE_GUARD``
+     - ``DEF_GUARD`` [7:0]
+     - unsigned bits, 0 to 255
+     - erased bits before the first defective bit, clamped to 60
+   * - ``POST_GUARD``
+     - ``DEF_GUARD`` [19:8]
+     - unsigned bits, 0 to 4095
+     - erased and frozen bits after the last defective bit
+
+A mode entry of zeros turns the detector off: no defect is ever reported and nothing is
+erased.
+
+Envelope followers
+------------------
+
+The detector steps once per valid bit word. Let x0 to x3 be the four samples of word k,
+``M = max(x0..x3)`` and ``m = min(x0..x3)``. The envelopes P (peak) and B (bottom) are
+18-bit two's complement values with 8 fraction bits, so one sample LSB is 256. After
+``rst_ni`` or a soft reset P = 511 * 256 and B = -512 * 256, which is a full-scale
+amplitude, so the detector never starts in a dropout. For each word, with ``>>>`` the
+arithmetic right shift (towards minus infinity), a the attack shift and d the decay
+shift::
+
+    dP = M * 256 - P                      (19 bits)
+    P' = P + (dP >>> a)  if dP > 0,   else  P + (dP >>> d)
+    dB = m * 256 - B                      (19 bits)
+    B' = B + (dB >>> a)  if dB < 0,   else  B + (dB >>> d)
+
+Each envelope moves towards the word's extreme and never passes it, so P and B stay
+within the sample range and need no saturation. A shift of 0 jumps to the extreme at
+once, and a shift above 18 leaves at most one fraction LSB of movement per word. For
+example, with P = 200 * 256, a word whose largest sample is 20 and d = 2, dP = -46080
+and P' = 200 * 256 - 11520, which is 155 sample units.
+
+Defect condition
+----------------
+
+Word k is defective when ``c[k] = dropout or bright`` holds on the envelopes after the
+word, with L the dropout level and H the bright level (a two's complement sample)::
+
+    dropout = (L != 0) and (P' - B' < L * 256)
+    bright  = (H != 0) and (B' > H * 256)
+
+The difference P' - B' is signed, so a peak envelope that has fallen below the bottom
+envelope also counts as a dropout.
+
+Defects and guards
+------------------
+
+A defect is a run of defective words. Its first bit is lane 0 of the first defective
+word, and its last bit is lane 3 of the last one. The unit keeps a count R of post-guard
+bits still to come, 0 after reset. For every valid word k, with ``index`` the index of
+its lane 0 and G the post-guard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Before
+     - c[k]
+     - Result
+   * - not active
+     - 1
+     - ``start`` pulse, ``active`` = 1, ``first`` = ``index``, lanes 0 to 3 marked
+   * - active
+     - 1
+     - lanes 0 to 3 marked
+   * - active
+     - 0
+     - ``stop`` pulse, ``active`` = 0, ``last`` = ``index - 1``, R = G, then lanes as
+       below
+   * - not active
+     - 0
+     - lanes as below
+
+In the last two rows lane i is marked when i < R, and then R = max(R - 4, 0). The
+``freeze`` output is high when any lane of the word is marked. So ``freeze`` is high for
+every defective word and for the words that hold the first G bits after the defect, and
+it falls after exactly ``ceil(G / 4)`` clean words when G is above 0. A defect that starts
+inside the post-guard of the previous one is a new defect with its own ``start`` pulse,
+and ``freeze`` stays high between them.
+
+The pre-guard marks the P bits before ``first``, where P is the programmed pre-guard
+clamped to 60. It is applied when the ``start`` pulse is given. Taken together, bit n
+carries a defect erasure exactly when it lies in ``[first - P, last + G]`` of some defect
+(modulo 2^16, and with ``last`` open while the defect lasts). Overlapping intervals simply
+merge. ``first`` and ``last`` are reported without guards, and ``last`` keeps the value of
+the previous defect until the current one ends.
+
+The defect flags of the incoming bit word (``bit_word_i.defect``) are not used. The
+erasures that ``detect_i`` already carries are kept, and the defect marks are ORed into
+them.
+
+Mark line and pre-guard limit
+-----------------------------
+
+The bits themselves are never buffered. The marks of each word travel in a word-gated line
+of flags beside the data path and meet the same word at the framer input, where they are
+ORed into ``detect_i.erase``. The line holds the 15 words before the one being decided, so
+a pre-guard can reach 60 bits back.
+
+The limit follows from the latency table of :doc:`../datapath`. A word leaves the
+asymmetry unit 1 word plus 2 clocks after the bit word, and the threshold copy reaches
+the detector select 14 words plus 6 clocks later, so the copy of bit word j reaches the
+marking stage 8 clocks after bit word j + 15 arrived at the defect detector. The Viterbi
+path has the same latency. The mark of word k is known 3 clocks after the word arrived,
+and at that time words k - 15 to k - 1 are still in the line whatever the rate. Because
+every latency is counted in words, the limit of 60 bits holds at every rate, and at the
+lowest rate (CD 1x at D = 8, about 74 clocks per word) the words are simply further
+apart in time. A larger ``PRE_GUARD`` is clamped to 60 when the working copy is loaded.
+
+A simulation assertion checks that the index of the word leaving the line equals the
+index of ``detect_i`` in the same clock, so a change of either path's latency is caught
+at once.
+
+Timing and latency
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - bit word to ``defect_o`` (freeze, start, stop, first, last)
+     - 0
+     - 4
+   * - ``detect_i`` to ``detect_o``
+     - 0
+     - 1
+   * - marks of bit word k to the marking stage
+     - 15
+     - 8
+
+A bit word that arrives in clock t is reduced to M and m at the end of t, the envelopes
+update at the end of t + 1, the condition is registered at the end of t + 2, and the
+defect state and the word's marks are registered at the end of t + 3. ``defect_o`` shows
+the result from clock t + 4 until the next valid word changes it. ``start`` and ``stop``
+are high for one clock.
+
+The detection latency of a defect adds the envelope's own response to this pipeline. A
+full dropout of a signal with amplitude A leaves an amplitude of about
+``A * (1 - 2^-d)^k`` after k words, because both envelopes decay towards zero, and the
+dropout is seen on the first word where that is below L. For example, with d = 2 and
+L = A / 4 it is seen on the fifth word of the dropout (20 bits). The timing loop
+restores its integrator from a copy taken 16 decision words before HOLD, and its decision
+word for bit word k arrives 3 words plus 4 clocks after the bit word, so the copy predates
+the defect when the envelope response is at most 19 words. Software must keep d, L and A
+within that, and ``DECAY_SHIFT`` of 3 or less meets it for every L above A / 8.
+
+Soft reset and mode switching
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``rst_ni`` low or ``soft_rst_i`` high
+     - envelopes to full scale, no defect, R = 0, ``first`` = ``last`` = 0, mark line
+       empty, working copy 0, both outputs bubbles. No ``stop`` pulse is given for a
+       defect cut short.
+   * - ``load_active``
+     - working copy from the active entry
+   * - ``switch_now``
+     - working copy from the pending entry
+   * - valid word with ``tag.active``
+     - working copy from the pending entry, used for this whole word
+
+A word uses the working copy as it is in the clock in which the word arrives, or the
+pending entry when the word carries ``tag.active``. The fields travel with the word
+through the pipeline, so a load in one clock affects words that arrive in later clocks.
+If several loads meet in one clock, ``load_active`` wins over ``switch_now``, which wins
+over the tag. A mode switch does not touch the envelopes or a defect in progress. Words
+presented while ``soft_rst_i`` is high are ignored, and ``detect_o`` carries no word in
+the clock after.
+
+Assertions and proofs
+---------------------
+
+The RTL carries these concurrent assertions:
+
+- ``active`` implies ``freeze``, and ``start`` and ``stop`` are never high together;
+- the index leaving the mark line equals ``detect_i.index`` whenever both are valid;
+- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock.
+
+The proof ``dv/formal/defect`` runs on ``sw_defect_mark`` with the condition as a free
+input. It shows that ``freeze`` is high on every defective word and on every word that
+holds a post-guard bit, that it falls once ``ceil(G / 4)`` clean words have passed after
+the defect, and that every bit from ``first - P`` to ``last + G`` leaves the marking stage
+erased. The same properties run as concurrent assertions in the unit testbench.
+
+Tests
+-----
+
+The testbench ``dv/units/defect/tb_sw_defect.sv`` reads stimulus and expected files
+generated from the cases in ``dv/tests/cases/defect``. The bit words come from the case,
+and the detect words are the same words delayed by 15 words plus 8 clocks, as at the top
+level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``defect_dropout``
+     - a dropout of 500 bits in a random d = 1 signal with bubbles
+   * - ``defect_bright``
+     - a bright defect, the bottom envelope rising over the level
+   * - ``defect_sync``
+     - defects starting at every lane and at every word position of a sync-like pattern
+   * - ``defect_back``
+     - back-to-back defects, one inside the post-guard of the other
+   * - ``defect_long``
+     - a defect of 5,000 bits, longer than both guards and the hold limit
+   * - ``defect_guard_max``
+     - the pre-guard at 255 (clamped to 60) and the post-guard at 4095
+   * - ``defect_reset``
+     - a soft reset in the middle of a defect, and a word right after it
+   * - ``defect_switch``
+     - mode loads and a tagged word that changes the levels mid-stream
