@@ -9,7 +9,7 @@ they arrive exactly when the Viterbi path would deliver the same bits and the de
 select at the framer input stays a plain multiplexer.
 
 The unit is ``sw_detect`` in ``rtl/detect`` with the file list ``rtl/detect/sw_detect.f``.
-Its submodules are ``sw_detect_slicer`` (baseline, mid-points, raw decisions and rule A),
+Its submodules are ``sw_detect_slicer`` (mid-points, raw decisions and rule A),
 ``sw_detect_runs`` (rule B) and the generic word-gated delay ``sw_word_delay`` in
 ``rtl/common``. Their internal word formats are in ``sw_detect_pkg``.
 
@@ -50,11 +50,7 @@ Ports
    * - ``bit_word_i``
      - in
      - ``bit_word_t``
-     - bit word from the interpolator (later from the asymmetry unit)
-   * - ``baseline_i``
-     - in
-     - ``sample_t``
-     - baseline subtracted from every sample, tied to 0 until the asymmetry unit exists
+     - limited word from the asymmetry unit
    * - ``lock_state_i``
      - in
      - ``lock_state_e``
@@ -87,12 +83,8 @@ value of exactly zero decides 1. Everywhere below a value "opposes" bit value b 
 Slicing
 -------
 
-Each sample is first corrected by the baseline and clamped to the sample range::
-
-    y[n] = clamp(sample[n] - baseline, -512, 511)        (11-bit difference)
-
-``baseline`` is the value on ``baseline_i`` in the clock in which the word holding bit n
-arrives. The mid-point between two samples is::
+The samples y[n] arrive with the baseline already removed by :doc:`asym`. The mid-point
+between two samples is::
 
     m[n] = (y[n] + y[n+1]) >>> 1                          (11-bit sum, result fits 10 bits)
 
@@ -347,7 +339,8 @@ disagree on any decision word.
    * - ``detect_reset``
      - soft reset and ``rst_ni`` under traffic with bubbles, a word right after each
    * - ``detect_bubbles``
-     - delay-line latency with random bubbles, lock-state erasures, defects, baseline
+     - delay-line latency with random bubbles, lock-state erasures, defects, and a
+       baseline that the testbench subtracts before the detector
    * - ``detect_long``
      - 1,200 words with bubbles, switches, a lock change and a soft reset
 

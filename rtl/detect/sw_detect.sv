@@ -19,7 +19,6 @@ module sw_detect
     input  mode_cfg_t            cfg_pending_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bit_word_t            bit_word_i,
-    input  sample_t              baseline_i,
     input  lock_state_e          lock_state_i,
     output decision_word_t       decision_o,
     output detect_word_t         detect_o,
@@ -101,7 +100,6 @@ module sw_detect
       .soft_rst_i(soft_rst_i),
       .in_valid_i(in_valid),
       .bit_word_i(bit_word_i),
-      .baseline_i(baseline_i),
       .mode_i    (lane_mode),
       .sliced_o  (sliced)
   );

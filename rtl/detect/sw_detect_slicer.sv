@@ -1,4 +1,4 @@
-// Baseline removal, mid-points, raw decisions and RLL rule A.
+// Mid-points, raw decisions and RLL rule A.
 // The slicer holds one word back: when word k + 1 arrives it has the samples that the
 // mid-point of lane 3 and the rule-A pair across the word boundary need, so it slices
 // word k and registers it. Rule A is a four-step priority chain in index order, carried
@@ -17,15 +17,12 @@ module sw_detect_slicer
     /* verilator lint_off UNUSEDSIGNAL */  // valid arrives gated as in_valid_i
     input  bit_word_t                bit_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sample_t                  baseline_i,
     input  bit_mode_t    [LANES-1:0] mode_i,
     output sliced_word_t             sliced_o
 );
 
   localparam int WINDOW = 2 * LANES;
   localparam int DIFF_W = SAMPLE_W + 1;
-  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
-  localparam int SAMPLE_MIN = -(2 ** (SAMPLE_W - 1));
 
   // Held word
   logic held_valid_q;
@@ -47,14 +44,6 @@ module sw_detect_slicer
   sliced_word_t sliced_d;
   sliced_word_t sliced_q;
 
-  function automatic sample_t clamp_difference(sample_t a, sample_t b);
-    logic signed [DIFF_W-1:0] difference;
-    difference = DIFF_W'(a) - DIFF_W'(b);
-    if (difference > DIFF_W'(SAMPLE_MAX)) return sample_t'(SAMPLE_MAX);
-    if (difference < DIFF_W'(SAMPLE_MIN)) return sample_t'(SAMPLE_MIN);
-    return difference[SAMPLE_W-1:0];
-  endfunction
-
   function automatic sample_t mid(sample_t a, sample_t b);
     /* verilator lint_off UNUSEDSIGNAL */  // the dropped LSB is the floor of the halving
     logic signed [DIFF_W-1:0] sum;
@@ -67,12 +56,8 @@ module sw_detect_slicer
     return x[SAMPLE_W-1] ? magnitude_t'(-x) : magnitude_t'(x);
   endfunction
 
-  // Baseline
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      new_sample[lane] = clamp_difference(bit_word_i.sample[lane], baseline_i);
-    end
-  end
+  // Arriving samples
+  assign new_sample = bit_word_i.sample;
 
   // Held word followed by the arriving one
   always_comb begin

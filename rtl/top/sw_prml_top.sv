@@ -161,7 +161,6 @@ module sw_prml_top
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
       .bit_word_i       (bit_word),
-      .baseline_i       ('0),
       .lock_state_i     (lock_state),
       .decision_o       (decision_word),
       .detect_o         (threshold_word),

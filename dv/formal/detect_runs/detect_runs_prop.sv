@@ -6,7 +6,6 @@ module detect_runs_prop
     input logic                clk_i,
     input logic                in_valid_i,
     input sample_t [LANES-1:0] sample_i,
-    input sample_t             baseline_i,
     input target_e             target_i,
     input rll_e                rll_i,
     input logic                rll_enable_i
@@ -51,7 +50,6 @@ module detect_runs_prop
       .cfg_active_i     (cfg),
       .cfg_pending_i    (cfg),
       .bit_word_i       (bit_word),
-      .baseline_i       (baseline_i),
       .lock_state_i     (LOCK_TRACK),
       .decision_o       (decision),
       .detect_o         (detect),

@@ -15,7 +15,7 @@ module tb_sw_detect;
   mode_cfg_t cfg_active = '0;
   mode_cfg_t cfg_pending = '0;
   bit_word_t bit_word = '0;
-  sample_t baseline = '0;
+  logic signed [SAMPLE_W:0] corrected;
   lock_state_e lock_state = LOCK_TRACK;
   decision_word_t decision;
   detect_word_t detect;
@@ -31,7 +31,6 @@ module tb_sw_detect;
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
       .bit_word_i       (bit_word),
-      .baseline_i       (baseline),
       .lock_state_i     (lock_state),
       .decision_o       (decision),
       .detect_o         (detect),
@@ -167,10 +166,16 @@ module tb_sw_detect;
       cfg_pending = pending;
       bit_word.valid = f[6][0];
       bit_word.index = f[7][15:0];
-      for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = f[8+lane][SAMPLE_W-1:0];
+      // The baseline column is applied here, as the asymmetry unit does at the top level
+      for (int lane = 0; lane < LANES; lane++) begin
+        corrected = (SAMPLE_W + 1)'(sample_t'(f[8+lane][SAMPLE_W-1:0])) -
+            (SAMPLE_W + 1)'(sample_t'(f[14][SAMPLE_W-1:0]));
+        if (corrected > (SAMPLE_W + 1)'(511)) bit_word.sample[lane] = sample_t'(511);
+        else if (corrected < -(SAMPLE_W + 1)'(512)) bit_word.sample[lane] = sample_t'(-512);
+        else bit_word.sample[lane] = corrected[SAMPLE_W-1:0];
+      end
       bit_word.defect = f[12][3:0];
       bit_word.tag = f[13][4:0];
-      baseline = f[14][SAMPLE_W-1:0];
       lock_state = lock_state_e'(f[15][2:0]);
 
       // Compare late in the same clock

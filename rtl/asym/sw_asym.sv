@@ -1,0 +1,136 @@
+// Asymmetry unit and limit equalizer.
+// A baseline driven by the running digital sum of the corrected decisions is subtracted
+// from every sample of the bit word. The corrected word goes to the adaptive equalizer,
+// and a copy through the limit equalizer, or its bypass, to the threshold detector. Both
+// leave 1 word plus 2 clocks after the bit word, in step.
+
+`include "sw_assert.svh"
+
+module sw_asym
+  import sw_pkg::*;
+  import sw_asym_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           soft_rst_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the asymmetry fields and load strobes are used
+    input  mode_ctrl_t     mode_ctrl_i,
+    input  mode_cfg_t      cfg_active_i,
+    input  mode_cfg_t      cfg_pending_i,
+    input  adapt_ctrl_t    adapt_ctrl_i,
+    input  defect_state_t  defect_i,
+    input  decision_word_t decision_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bit_word_t      bit_word_i,
+    output bit_word_t      corrected_o,
+    output bit_word_t      limited_o,
+    output sample_t        baseline_o
+);
+
+  localparam int DIFF_W = SAMPLE_W + 1;
+  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
+  localparam int SAMPLE_MIN = -(2 ** (SAMPLE_W - 1));
+
+  logic in_valid;
+  asym_mode_t working_q;
+  asym_mode_t active_mode;
+  asym_mode_t pending_mode;
+  limit_mode_t limit_mode;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction bits stay inside the loop
+  base_acc_t acc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sample_t baseline;
+  bit_word_t corrected_word;
+
+  assign in_valid = bit_word_i.valid && !soft_rst_i;
+
+  // Working copy
+  /* verilator lint_off UNUSEDSIGNAL */  // a unit reads only its own fields
+  function automatic asym_mode_t to_mode(mode_cfg_t cfg);
+    asym_mode_t mode;
+    mode.baseline_shift = cfg.asym.baseline_shift;
+    mode.limit_level = cfg.asym.limit_level;
+    mode.boost = cfg.asym.boost;
+    mode.bypass = cfg.detect.limit_eq_bypass;
+    return mode;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign active_mode  = to_mode(cfg_active_i);
+  assign pending_mode = to_mode(cfg_pending_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      working_q <= '0;
+    end else if (soft_rst_i) begin
+      working_q <= '0;
+    end else if (mode_ctrl_i.load_active) begin
+      working_q <= active_mode;
+    end else if (mode_ctrl_i.switch_now) begin
+      working_q <= pending_mode;
+    end else if (in_valid && bit_word_i.tag.active) begin
+      working_q <= pending_mode;
+    end
+  end
+
+  // The tagged word uses the new fields as a whole
+  always_comb begin
+    if (bit_word_i.tag.active) begin
+      limit_mode.limit_level = pending_mode.limit_level;
+      limit_mode.filter.boost = pending_mode.boost;
+      limit_mode.filter.bypass = pending_mode.bypass;
+    end else begin
+      limit_mode.limit_level = working_q.limit_level;
+      limit_mode.filter.boost = working_q.boost;
+      limit_mode.filter.bypass = working_q.bypass;
+    end
+  end
+
+  // Baseline loop
+  sw_asym_baseline u_baseline (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .soft_rst_i      (soft_rst_i),
+      .shift_i         (working_q.baseline_shift),
+      .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
+      .decision_valid_i(decision_i.valid),
+      .bits_i          (decision_i.bits),
+      .acc_o           (acc)
+  );
+
+  assign baseline = acc[ACC_W-1:BASE_FRAC];
+  assign baseline_o = baseline;
+
+  // Baseline removal
+  always_comb begin
+    corrected_word = bit_word_i;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [DIFF_W-1:0] difference;
+      difference = DIFF_W'(bit_word_i.sample[lane]) - DIFF_W'(baseline);
+      if (difference > DIFF_W'(SAMPLE_MAX)) corrected_word.sample[lane] = sample_t'(SAMPLE_MAX);
+      else if (difference < DIFF_W'(SAMPLE_MIN)) corrected_word.sample[lane] = sample_t'(SAMPLE_MIN);
+      else corrected_word.sample[lane] = difference[SAMPLE_W-1:0];
+    end
+  end
+
+  // Limit equalizer and word alignment
+  sw_asym_limit u_limit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .soft_rst_i (soft_rst_i),
+      .in_valid_i (in_valid),
+      .word_i     (corrected_word),
+      .mode_i     (limit_mode),
+      .corrected_o(corrected_o),
+      .limited_o  (limited_o)
+  );
+
+  // The disable iff of the assertion macros reads rst_ni as a synchronous signal
+  /* verilator lint_off SYNCASYNCNET */
+  `SW_ASSERT(loop_off_no_baseline, working_q.baseline_shift != '0 || $past(
+             working_q.baseline_shift
+             ) != '0 || baseline_o == '0)
+  `SW_ASSERT_KNOWN(corrected_valid_known, corrected_o.valid)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

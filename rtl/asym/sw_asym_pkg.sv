@@ -1,0 +1,41 @@
+// Internal formats of the asymmetry unit and limit equalizer
+
+package sw_asym_pkg;
+
+  import sw_pkg::*;
+
+  // Baseline accumulator in sample units with 16 fraction bits
+  localparam int BASE_FRAC = 16;
+  localparam int ACC_W = SAMPLE_W + BASE_FRAC;
+  localparam int SHIFT_W = 5;
+
+  // Boost in two's complement with 9 fraction bits
+  localparam int BOOST_FRAC = COEF_W - 1;
+  localparam int TAP_SUM_W = SAMPLE_W + 2;
+  localparam int PRODUCT_W = TAP_SUM_W + COEF_W;
+
+  typedef logic signed [ACC_W-1:0] base_acc_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+  typedef logic signed [COEF_W-1:0] boost_t;
+
+  // Working copy
+  typedef struct packed {
+    logic [SHIFT_W-1:0] baseline_shift;
+    logic [SAMPLE_W-1:0] limit_level;
+    boost_t boost;
+    logic bypass;
+  } asym_mode_t;
+
+  // Boost fields each word carries to the output stage
+  typedef struct packed {
+    boost_t boost;
+    logic bypass;
+  } boost_mode_t;
+
+  // Limit-equalizer fields of an arriving word
+  typedef struct packed {
+    logic [SAMPLE_W-1:0] limit_level;
+    boost_mode_t filter;
+  } limit_mode_t;
+
+endpackage

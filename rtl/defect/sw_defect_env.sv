@@ -1,0 +1,185 @@
+// Peak and bottom envelope followers and the per-word defect condition.
+// Each valid word is reduced to its largest and smallest sample, the two envelopes move
+// towards them with the attack or decay gain, and the word is defective when the
+// amplitude is below the dropout level or the bottom is above the bright level. The mode
+// fields of each word travel with it, three clocks from input to condition.
+
+`include "sw_assert.svh"
+
+module sw_defect_env
+  import sw_pkg::*;
+  import sw_defect_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         soft_rst_i,
+    input  logic         in_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // valid arrives gated, defect flags are not used
+    input  bit_word_t    bit_word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  defect_mode_t mode_i,
+    output defect_cond_t cond_o
+);
+
+  localparam int DIFF_W = ENV_W + 1;
+  localparam int AMP_W = ENV_W + 1;
+  localparam logic signed [ENV_W-1:0] PEAK_RESET = ENV_W'((2 ** (SAMPLE_W - 1) - 1) << ENV_FRAC);
+  localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
+
+  typedef logic signed [ENV_W-1:0] env_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // Extremes stage
+  logic extreme_valid_q;
+  bit_index_t extreme_index_q;
+  sample_t largest_q;
+  sample_t smallest_q;
+  defect_mode_t extreme_mode_q;
+
+  // Envelope stage
+  logic env_valid_q;
+  bit_index_t env_index_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the shifts are used up in this stage
+  defect_mode_t env_mode_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  env_t peak_q;
+  env_t bottom_q;
+  env_t peak_d;
+  env_t bottom_d;
+
+  defect_cond_t cond_d;
+  defect_cond_t cond_q;
+
+  sample_t largest;
+  sample_t smallest;
+
+  // Word extremes
+  always_comb begin
+    largest  = bit_word_i.sample[0];
+    smallest = bit_word_i.sample[0];
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (bit_word_i.sample[lane] > largest) largest = bit_word_i.sample[lane];
+      if (bit_word_i.sample[lane] < smallest) smallest = bit_word_i.sample[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      extreme_valid_q <= 1'b0;
+      extreme_index_q <= '0;
+      largest_q <= '0;
+      smallest_q <= '0;
+      extreme_mode_q <= '0;
+    end else if (soft_rst_i) begin
+      extreme_valid_q <= 1'b0;
+      extreme_index_q <= '0;
+      largest_q <= '0;
+      smallest_q <= '0;
+      extreme_mode_q <= '0;
+    end else begin
+      extreme_valid_q <= in_valid_i;
+      if (in_valid_i) begin
+        extreme_index_q <= bit_word_i.index;
+        largest_q <= largest;
+        smallest_q <= smallest;
+        extreme_mode_q <= mode_i;
+      end
+    end
+  end
+
+  // Envelope step
+  function automatic env_t follow(env_t envelope, sample_t target, logic outward_when_above,
+                                  logic [SHIFT_W-1:0] attack, logic [SHIFT_W-1:0] decay);
+    diff_t difference;
+    diff_t step;
+    logic outward;
+    difference = (diff_t'(target) <<< ENV_FRAC) - diff_t'(envelope);
+    outward = outward_when_above ? (difference > 0) : (difference < 0);
+    step = difference >>> (outward ? attack : decay);
+    return env_t'(diff_t'(envelope) + step);
+  endfunction
+
+  always_comb begin
+    peak_d   = follow(peak_q, largest_q, 1'b1, extreme_mode_q.attack_shift,
+                      extreme_mode_q.decay_shift);
+    bottom_d = follow(bottom_q, smallest_q, 1'b0, extreme_mode_q.attack_shift,
+                      extreme_mode_q.decay_shift);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      env_valid_q <= 1'b0;
+      env_index_q <= '0;
+      env_mode_q <= '0;
+      peak_q <= PEAK_RESET;
+      bottom_q <= BOTTOM_RESET;
+    end else if (soft_rst_i) begin
+      env_valid_q <= 1'b0;
+      env_index_q <= '0;
+      env_mode_q <= '0;
+      peak_q <= PEAK_RESET;
+      bottom_q <= BOTTOM_RESET;
+    end else begin
+      env_valid_q <= extreme_valid_q;
+      if (extreme_valid_q) begin
+        env_index_q <= extreme_index_q;
+        env_mode_q <= extreme_mode_q;
+        peak_q <= peak_d;
+        bottom_q <= bottom_d;
+      end
+    end
+  end
+
+  // Defect condition
+  always_comb begin
+    logic signed [AMP_W-1:0] amplitude;
+    logic signed [AMP_W-1:0] dropout_limit;
+    env_t bright_limit;
+    logic dropout;
+    logic bright;
+    amplitude = AMP_W'(peak_q) - AMP_W'(bottom_q);
+    dropout_limit = AMP_W'({1'b0, env_mode_q.dropout_level, ENV_FRAC'(0)});
+    bright_limit = env_t'(env_mode_q.bright_level) <<< ENV_FRAC;
+    dropout = (env_mode_q.dropout_level != '0) && (amplitude < dropout_limit);
+    bright = (env_mode_q.bright_level != '0) && (bottom_q > bright_limit);
+    cond_d.valid = env_valid_q;
+    cond_d.index = env_index_q;
+    cond_d.defective = dropout || bright;
+    cond_d.pre_guard = env_mode_q.pre_guard;
+    cond_d.post_guard = env_mode_q.post_guard;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cond_q <= '0;
+    end else if (soft_rst_i) begin
+      cond_q <= '0;
+    end else begin
+      cond_q <= cond_d;
+    end
+  end
+
+  assign cond_o = cond_q;
+
+  // The disable iff of the assertion macros reads rst_ni as a synchronous signal
+  /* verilator lint_off SYNCASYNCNET */
+  // Envelopes stay inside the sample range
+  `SW_ASSERT(peak_in_range, peak_q <= PEAK_RESET && peak_q >= BOTTOM_RESET)
+  `SW_ASSERT(bottom_in_range, bottom_q <= PEAK_RESET && bottom_q >= BOTTOM_RESET)
+  // An envelope moves towards the word's extreme and never passes it
+  env_t largest_env;
+  env_t smallest_env;
+
+  assign largest_env  = env_t'(largest_q) <<< ENV_FRAC;
+  assign smallest_env = env_t'(smallest_q) <<< ENV_FRAC;
+
+  `SW_ASSERT(peak_between, !extreme_valid_q ||
+             (peak_d >= peak_q && peak_d <= largest_env) ||
+             (peak_d <= peak_q && peak_d >= largest_env))
+  `SW_ASSERT(bottom_between, !extreme_valid_q ||
+             (bottom_d >= bottom_q && bottom_d <= smallest_env) ||
+             (bottom_d <= bottom_q && bottom_d >= smallest_env))
+  `SW_ASSERT_KNOWN(cond_valid_known, cond_q.valid)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,42 @@
+// Internal word formats of the defect detector
+
+package sw_defect_pkg;
+
+  import sw_pkg::*;
+
+  // Envelopes carry 8 fraction bits below the sample LSB
+  localparam int ENV_FRAC = 8;
+  localparam int ENV_W = SAMPLE_W + ENV_FRAC;
+  localparam int SHIFT_W = 5;
+  localparam int PRE_GUARD_W = 6;
+  localparam int POST_GUARD_W = 12;
+
+  // Marks travel this many words beside the detector path, so the pre-guard can reach
+  // back as many words
+  localparam int MARK_WORDS = 15;
+  localparam int MARK_CLOCKS = 5;
+  localparam int PRE_GUARD_MAX = LANES * MARK_WORDS;
+
+  typedef logic [PRE_GUARD_W-1:0] pre_guard_t;
+  typedef logic [POST_GUARD_W-1:0] post_guard_t;
+
+  // Working copy, pre-guard already clamped
+  typedef struct packed {
+    logic [SHIFT_W-1:0] attack_shift;
+    logic [SHIFT_W-1:0] decay_shift;
+    logic [SAMPLE_W-1:0] dropout_level;
+    sample_t bright_level;
+    pre_guard_t pre_guard;
+    post_guard_t post_guard;
+  } defect_mode_t;
+
+  // Word condition from the envelope followers
+  typedef struct packed {
+    logic valid;
+    bit_index_t index;
+    logic defective;
+    pre_guard_t pre_guard;
+    post_guard_t post_guard;
+  } defect_cond_t;
+
+endpackage
