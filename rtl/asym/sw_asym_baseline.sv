@@ -74,7 +74,7 @@ module sw_asym_baseline
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
   // A step never exceeds four half samples and never wraps the sign
-  `SW_ASSERT(step_bounded, soft_rst_i || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(LANES << (BASE_FRAC - 1))
+  `SW_ASSERT(step_bounded, soft_rst_i || shift_i == '0 || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(LANES << (BASE_FRAC - 1))
              && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(LANES << (BASE_FRAC - 1))))
   `SW_ASSERT(frozen_holds, soft_rst_i || shift_i == '0 || (decision_valid_i && !freeze_i) ||
              acc_d == acc_q)

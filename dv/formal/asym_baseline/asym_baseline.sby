@@ -1,0 +1,19 @@
+# Baseline accumulator saturates and never wraps, and a frozen or disabled loop never moves, unbounded by k-induction
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_asym_pkg.sv sw_asym_baseline.sv asym_baseline_prop.sv --top asym_baseline_prop
+prep -top asym_baseline_prop
+
+# Paths are relative to this directory, where the proof runs
+[files]
+../../../rtl/include/sw_assert.svh
+../../../rtl/pkg/sw_pkg.sv
+../../../rtl/asym/sw_asym_pkg.sv
+../../../rtl/asym/sw_asym_baseline.sv
+asym_baseline_prop.sv

@@ -1,0 +1,20 @@
+# Every bit from first minus the pre-guard to last plus the post-guard leaves erased, and no other, bounded at 40 clocks
+[options]
+mode bmc
+depth 40
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_defect_pkg.sv sw_word_delay.sv sw_defect_mark.sv defect_erase_prop.sv --top defect_erase_prop
+prep -top defect_erase_prop
+
+# Paths are relative to this directory, where the proof runs
+[files]
+../../../rtl/include/sw_assert.svh
+../../../rtl/pkg/sw_pkg.sv
+../../../rtl/defect/sw_defect_pkg.sv
+../../../rtl/common/sw_word_delay.sv
+../../../rtl/defect/sw_defect_mark.sv
+defect_erase_prop.sv

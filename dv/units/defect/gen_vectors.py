@@ -1,0 +1,410 @@
+#!/usr/bin/env python3
+"""Stimulus and expected files for the sw_defect testbench, from an independent model of the defect detector.
+
+The model follows the unit page clock by clock for the defect state. Erasures are
+computed per bit from the union of the defect intervals, not from the mark line, and
+the detect words are the bit words delayed by 15 words plus 8 clocks, as at the top level.
+"""
+
+import argparse
+import math
+import random
+import sys
+from pathlib import Path
+
+LANES = 4
+SAMPLE_MIN = -512
+SAMPLE_MAX = 511
+ENV_FRAC = 8
+PEAK_RESET = SAMPLE_MAX << ENV_FRAC
+BOTTOM_RESET = SAMPLE_MIN << ENV_FRAC
+PRE_GUARD_MAX = 60
+PIPE_CLOCKS = 4
+PATH_WORDS = 15
+PATH_CLOCKS = 8
+
+
+def clamp(x):
+    return max(SAMPLE_MIN, min(SAMPLE_MAX, x))
+
+
+def sample_hex(x):
+    return f"{x & 0x3FF:03x}"
+
+
+class Mode:
+    FIELDS = ("attack", "decay", "dropout", "bright", "pre", "post")
+
+    def __init__(self, **values):
+        for name in self.FIELDS:
+            setattr(self, name, values.get(name, 0))
+
+    def copy(self):
+        return Mode(**{name: getattr(self, name) for name in self.FIELDS})
+
+    def words(self):
+        env = (self.attack & 0x1F) | ((self.decay & 0x1F) << 8)
+        level = (self.dropout & 0x3FF) | ((self.bright & 0x3FF) << 16)
+        guard = (self.pre & 0xFF) | ((self.post & 0xFFF) << 8)
+        return env, level, guard
+
+    def working(self):
+        """Working copy as loaded: pre-guard clamped, bright level a signed sample."""
+        mode = self.copy()
+        mode.pre = min(self.pre, PRE_GUARD_MAX)
+        bright = self.bright & 0x3FF
+        mode.bright = bright - 1024 if bright >= 512 else bright
+        return mode
+
+
+def asr(x, shift):
+    return x >> shift
+
+
+class Detector:
+    """Envelopes, defect condition and defect state, one valid word at a time."""
+
+    def __init__(self):
+        self.peak = PEAK_RESET
+        self.bottom = BOTTOM_RESET
+        self.active = 0
+        self.first = 0
+        self.last = 0
+        self.remain = 0
+        self.freeze = 0
+
+    def word(self, samples, mode, index):
+        top = max(samples) << ENV_FRAC
+        low = min(samples) << ENV_FRAC
+        diff = top - self.peak
+        self.peak += asr(diff, mode.attack if diff > 0 else mode.decay)
+        diff = low - self.bottom
+        self.bottom += asr(diff, mode.attack if diff < 0 else mode.decay)
+        dropout = mode.dropout != 0 and (self.peak - self.bottom) < (mode.dropout << ENV_FRAC)
+        bright = mode.bright != 0 and self.bottom > (mode.bright << ENV_FRAC)
+        defective = dropout or bright
+
+        start = stop = 0
+        if defective:
+            marks = [1] * LANES
+            self.remain = 0
+            if not self.active:
+                start = 1
+                self.active = 1
+                self.first = index
+        else:
+            guard = self.remain
+            if self.active:
+                guard = mode.post
+                stop = 1
+                self.active = 0
+                self.last = index - 1
+            marks = [1 if lane < guard else 0 for lane in range(LANES)]
+            self.remain = max(guard - LANES, 0)
+        self.freeze = 1 if any(marks) else 0
+        return defective, start, stop
+
+
+def parse_mode(args, base):
+    mode = base.copy()
+    for item in args:
+        key, value = item.split("=")
+        if key not in Mode.FIELDS:
+            raise ValueError(f"unknown field {key}")
+        setattr(mode, key, int(value, 0))
+    return mode
+
+
+def rll_levels(rng, count, shortest=2, longest=8):
+    levels = []
+    level = 1
+    while len(levels) < count:
+        levels += [level] * rng.randint(shortest, longest)
+        level = -level
+    return levels[:count]
+
+
+def expand_case(lines, seed):
+    rng = random.Random(seed)
+    state = {
+        "index": 0,
+        "active": Mode(),
+        "pending": Mode(),
+        "bubble_rate": 0.0,
+        "tag_next": None,
+        "noise": 6,
+    }
+    clocks = []
+
+    def base_stim():
+        return {
+            "rst_n": 1,
+            "soft_rst": 0,
+            "load_active": 0,
+            "switch_now": 0,
+            "valid": 0,
+            "index": 0,
+            "samples": [rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(LANES)],
+            "tag": {"active": 0, "lane": 0, "mode": 0},
+            "active": state["active"].copy(),
+            "pending": state["pending"].copy(),
+        }
+
+    def bubbles():
+        while state["bubble_rate"] and rng.random() < state["bubble_rate"]:
+            clocks.append(base_stim())
+
+    def word(samples, tag=None):
+        bubbles()
+        stim = base_stim()
+        stim["valid"] = 1
+        stim["index"] = state["index"]
+        stim["samples"] = [clamp(s) for s in samples]
+        if tag is None and state["tag_next"] is not None:
+            tag = {"active": 1, "lane": state["tag_next"], "mode": 1}
+            state["tag_next"] = None
+        if tag is not None:
+            stim["tag"] = tag
+        clocks.append(stim)
+        state["index"] = (state["index"] + LANES) & 0xFFFF
+
+    def signal(count, amplitude, offset):
+        levels = rll_levels(rng, count * LANES + 2)
+        for k in range(count):
+            samples = []
+            for lane in range(LANES):
+                n = k * LANES + lane + 1
+                shaped = (levels[n - 1] + 2 * levels[n] + levels[n + 1]) * amplitude / 4
+                noise = rng.randint(-state["noise"], state["noise"])
+                samples.append(int(round(shaped)) + offset + noise)
+            word(samples)
+
+    for number, line in enumerate(lines, 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        tokens = line.split()
+        op, args = tokens[0], tokens[1:]
+        if op == "active":
+            state["active"] = parse_mode(args, state["active"])
+        elif op == "pending":
+            state["pending"] = parse_mode(args, state["pending"])
+        elif op == "load":
+            stim = base_stim()
+            stim["load_active"] = 1
+            clocks.append(stim)
+        elif op == "switch_now":
+            stim = base_stim()
+            stim["switch_now"] = 1
+            clocks.append(stim)
+        elif op == "tag_next":
+            state["tag_next"] = int(args[0])
+        elif op == "bubbles":
+            state["bubble_rate"] = float(args[0])
+        elif op == "noise":
+            state["noise"] = int(args[0])
+        elif op == "index":
+            state["index"] = int(args[0], 0) & 0xFFFF
+        elif op == "idle":
+            for _ in range(int(args[0])):
+                clocks.append(base_stim())
+        elif op == "word":
+            word([int(v) for v in args[:LANES]])
+        elif op == "signal":
+            count, amplitude = int(args[0]), int(args[1])
+            offset = int(args[2]) if len(args) > 2 else 0
+            signal(count, amplitude, offset)
+        elif op == "soft_reset" or op == "reset":
+            for _ in range(int(args[0])):
+                stim = base_stim()
+                if op == "soft_reset":
+                    stim["soft_rst"] = 1
+                else:
+                    stim["rst_n"] = 0
+                stim["valid"] = 1
+                clocks.append(stim)
+            state["index"] = 0
+        else:
+            raise ValueError(f"line {number}: unknown command {op}")
+    return clocks
+
+
+class DetectPath:
+    """Word-gated delay of the bit words to the detector select, cleared by resets."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.slots = []
+        self.stages = [None] * PATH_CLOCKS
+
+    def clock(self, entering):
+        leaving = None
+        if entering is not None:
+            if len(self.slots) == PATH_WORDS:
+                leaving = self.slots.pop(0)
+            self.slots.append(entering)
+        out = self.stages[-1]
+        self.stages = [leaving] + self.stages[:-1]
+        return out
+
+
+def simulate(clocks, seed):
+    """Return per clock the detect word driven into the unit and the expected outputs."""
+    rng = random.Random(seed + 1000)
+    count = len(clocks)
+    resets = [c for c, stim in enumerate(clocks) if stim["rst_n"] == 0 or stim["soft_rst"]]
+    reset_set = set(resets)
+
+    # Words that reach the defect state: no reset from arrival to the state update
+    def effective(c):
+        return all(c + k not in reset_set for k in range(PIPE_CLOCKS))
+
+    detector = Detector()
+    working = Mode().working()
+    epoch = 0
+    unwrapped = 0
+    last_index = None
+    intervals = {}
+    updates = {}
+    defect_out = {"freeze": 0, "active": 0, "start": 0, "stop": 0, "first": 0, "last": 0}
+
+    # Pass 1: defect state and intervals
+    bit_words = []
+    for c, stim in enumerate(clocks):
+        if c in reset_set:
+            detector = Detector()
+            working = Mode().working()
+            epoch += 1
+            last_index = None
+            bit_words.append(None)
+            continue
+        valid = stim["valid"]
+        mode = stim["pending"].working() if (valid and stim["tag"]["active"]) else working
+        if stim["load_active"]:
+            working = stim["active"].working()
+        elif stim["switch_now"]:
+            working = stim["pending"].working()
+        elif valid and stim["tag"]["active"]:
+            working = stim["pending"].working()
+        if not valid:
+            bit_words.append(None)
+            continue
+        index = stim["index"]
+        if last_index is None:
+            unwrapped = index
+        else:
+            unwrapped += (index - last_index) & 0xFFFF
+        last_index = index
+        bit_words.append({"epoch": epoch, "index": index, "bit": unwrapped, "tag": stim["tag"]})
+        if not effective(c):
+            continue
+        defective, start, stop = detector.word(stim["samples"], mode, unwrapped)
+        spans = intervals.setdefault(epoch, [])
+        if start:
+            spans.append([unwrapped - mode.pre, None])
+        if stop:
+            spans[-1][1] = unwrapped - 1 + mode.post
+        updates[c + PIPE_CLOCKS] = {
+            "freeze": detector.freeze,
+            "active": detector.active,
+            "start": start,
+            "stop": stop,
+            "first": detector.first & 0xFFFF,
+            "last": detector.last & 0xFFFF,
+        }
+
+    def erased(word_epoch, bit):
+        for low, high in intervals.get(word_epoch, []):
+            if bit >= low and (high is None or bit <= high):
+                return 1
+        return 0
+
+    # Pass 2: outputs clock by clock
+    path = DetectPath()
+    detect_reg = None
+    rows = []
+    for c, stim in enumerate(clocks):
+        # Registered outputs seen in this clock
+        if stim["rst_n"] == 0:
+            out_defect = dict.fromkeys(defect_out, 0)
+            out_detect = None
+        else:
+            if c in updates:
+                defect_out.update(updates[c])
+            else:
+                defect_out["start"] = 0
+                defect_out["stop"] = 0
+            out_defect = dict(defect_out)
+            out_detect = detect_reg
+
+        # Detect word arriving from the select in this clock
+        detect_in = path.clock(bit_words[c])
+        if detect_in is not None:
+            detect_in = dict(detect_in)
+            detect_in["bits"] = rng.randrange(16)
+            detect_in["erase"] = rng.randrange(16) if rng.random() < 0.1 else 0
+        if c in reset_set:
+            path.clear()
+            defect_out = dict.fromkeys(defect_out, 0)
+            detect_reg = None
+        elif detect_in is not None:
+            marks = 0
+            for lane in range(LANES):
+                marks |= erased(detect_in["epoch"], detect_in["bit"] + lane) << lane
+            detect_reg = dict(detect_in)
+            detect_reg["erase"] = detect_in["erase"] | marks
+        else:
+            detect_reg = None
+        rows.append((detect_in, out_defect, out_detect))
+    return rows
+
+
+def tag_field(tag):
+    return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
+
+
+def write_files(clocks, rows, out_dir):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
+        for stim, (detect_in, defect, detect) in zip(clocks, rows):
+            fields = [f"{stim['rst_n']:x}", f"{stim['soft_rst']:x}", f"{stim['load_active']:x}",
+                      f"{stim['switch_now']:x}"]
+            fields += [f"{w:08x}" for w in stim["active"].words()]
+            fields += [f"{w:08x}" for w in stim["pending"].words()]
+            fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
+            fields += [sample_hex(s) for s in stim["samples"]]
+            fields.append(f"{tag_field(stim['tag']):02x}")
+            if detect_in is None:
+                fields += ["0", "0000", "0", "0", "00"]
+            else:
+                fields += ["1", f"{detect_in['index']:04x}", f"{detect_in['bits']:x}",
+                           f"{detect_in['erase']:x}", f"{tag_field(detect_in['tag']):02x}"]
+            stim_file.write(" ".join(fields) + "\n")
+
+            fields = [f"{defect[k]:x}" for k in ("freeze", "active", "start", "stop")]
+            fields += [f"{defect['first']:04x}", f"{defect['last']:04x}"]
+            if detect is None:
+                fields += ["0", "0000", "0", "0", "00"]
+            else:
+                fields += ["1", f"{detect['index']:04x}", f"{detect['bits']:x}", f"{detect['erase']:x}",
+                           f"{tag_field(detect['tag']):02x}"]
+            expect_file.write(" ".join(fields) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", type=Path)
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    clocks = expand_case(args.case.read_text().splitlines(), args.seed)
+    rows = simulate(clocks, args.seed)
+    write_files(clocks, rows, args.out_dir)
+    print(f"{args.case.name}: {len(clocks)} clocks")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

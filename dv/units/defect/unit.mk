@@ -1,0 +1,15 @@
+# Defect detector unit tests, vectors from the cases in dv/tests/cases/defect
+
+DEFECT_TESTS := defect_dropout defect_bright defect_sync defect_back defect_long defect_guard_max \
+  defect_reset defect_switch
+DEFECT_SEED ?= 1
+
+UNIT_TESTS += $(DEFECT_TESTS)
+
+.PHONY: $(addprefix test-,$(DEFECT_TESTS))
+
+$(addprefix test-,$(DEFECT_TESTS)): test-defect_%:
+	mkdir -p $(BUILD)/defect/$*
+	python3 dv/units/defect/gen_vectors.py dv/tests/cases/defect/$*.txt $(BUILD)/defect/$* --seed $(DEFECT_SEED)
+	dv/scripts/vsim.sh $(BUILD)/defect/$* tb_sw_defect rtl/defect/sw_defect.f dv/units/defect/tb_sw_defect.sv -- \
+	  +name=defect_$* +stim=$(BUILD)/defect/$*/stim.txt +expect=$(BUILD)/defect/$*/expect.txt
