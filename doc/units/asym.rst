@@ -151,13 +151,17 @@ in clock d + 1 or later is corrected with it. The decision word of bit word k ar
 2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks.
 
 The baseline moves by at most 4 * 2^-s sample units per word, so a DC step of D sample
-units takes at least D * 2^s / 4 words. Near the end the imbalance shrinks with the
-residual offset, so the loop settles roughly exponentially. For a signal whose samples
-are spread like a sine of amplitude A, the time constant is about A * 2^s / 2.5 words.
-For example, a step of 40 sample units (10 ADC LSBs) on a signal of amplitude 200 with
-s = 1 needs at least 20 words, and with a time constant of about 160 words the residual
-is below 4 sample units (one ADC LSB) after 2,000 bits. The test ``asym_dc_step`` checks
-that figure on a DC-free d = 1 stream.
+units takes at least D * 2^s / 4 words. The loop sees an offset only through the
+decisions it flips, so it settles fastest where many samples lie near zero, as at the
+transitions of a PR(a,b,b,a) signal, and an offset smaller than the eye opening of a
+clean signal may remain. The baseline also follows the running digital sum of the data
+itself, by 2^-s sample units per bit, so a code whose digital sum swings by 8 bits moves
+it by 2 sample units at s = 2.
+
+For example, a step of 40 sample units (10 ADC LSBs) with s = 2 needs at least 40 words.
+On a DC-free d = 1 stream of amplitude 200 shaped by PR(1,3,3,1), the baseline stays within
+4 sample units (one ADC LSB) of the step from 2,000 bits after it, which the test
+``asym_dc_step`` checks.
 
 Limit equalizer
 ---------------
@@ -266,7 +270,7 @@ later.
    * - ``asym_negative``
      - the same with marks shorter than spaces
    * - ``asym_dc_step``
-     - a DC step of 40 sample units at s = 1, residual below 4 after 2,000 bits
+     - a DC step of 40 sample units at s = 2, within 4 from 2,000 bits after it
    * - ``asym_limit``
      - limit equalizer on, then bypassed by a tagged switch, with freezes
    * - ``asym_pinned``

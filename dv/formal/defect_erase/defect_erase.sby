@@ -1,10 +1,9 @@
-# Every bit from first minus the pre-guard to last plus the post-guard leaves erased, and no other, bounded at 40 clocks
+# Every bit from first minus the pre-guard to last plus the post-guard (up to 63) leaves erased, and no other, unbounded by abc pdr
 [options]
-mode bmc
-depth 40
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_defect_pkg.sv sw_word_delay.sv sw_defect_mark.sv defect_erase_prop.sv --top defect_erase_prop

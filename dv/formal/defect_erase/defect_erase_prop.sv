@@ -1,21 +1,26 @@
 // Erasure marks of the defect detector on one watched bit, with the detect words arriving
-// 15 words plus 5 clocks after the condition, as at the top level
+// 15 words plus 5 clocks after the condition, as at the top level. The watched bit is
+// picked by a free input, and everything about it is counted in words from that pick.
 
 module defect_erase_prop
   import sw_pkg::*;
   import sw_defect_pkg::*;
 (
-    input logic        clk_i,
-    input logic        valid_i,
-    input logic        defective_i,
-    input pre_guard_t  pre_guard_i,
-    input post_guard_t post_guard_i,
-    input bit_index_t  watch_i,
-    input lane_mask_t  erase_i
+    input logic              clk_i,
+    input logic              valid_i,
+    input logic              defective_i,
+    input pre_guard_t        pre_guard_i,
+    input post_guard_t       post_guard_i,
+    input logic              pick_i,
+    input logic [LANE_W-1:0] lane_i,
+    input lane_mask_t        erase_i
 );
 
-  localparam int DIST_W = 13;
-  localparam logic [DIST_W-1:0] DIST_MAX = '1;
+  localparam int AFTER_W = 5;
+  localparam int SINCE_W = 7;
+  localparam int FLIGHT_W = 6;
+  localparam logic [AFTER_W-1:0] AFTER_MAX = '1;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
   // Reset in the first clock only
   logic first_q = 1'b1;
@@ -25,16 +30,16 @@ module defect_erase_prop
 
   assign rst_n = !first_q;
 
-  // Guards and the watched bit are fixed for the run
+  // Guards and the watched lane are fixed for the run
   pre_guard_t pre_q;
   post_guard_t post_q;
-  bit_index_t watch_q;
+  logic [LANE_W-1:0] lane_q;
 
   always_ff @(posedge clk_i) begin
     if (first_q) begin
       pre_q <= pre_guard_i;
       post_q <= post_guard_i;
-      watch_q <= watch_i;
+      lane_q <= lane_i;
     end
   end
 
@@ -42,15 +47,13 @@ module defect_erase_prop
     if (!first_q) begin
       assume (pre_guard_i == pre_q);
       assume (post_guard_i == post_q);
-      assume (watch_i == watch_q);
+      assume (lane_i == lane_q);
     end
     assume (pre_guard_i <= PRE_GUARD_W'(PRE_GUARD_MAX));
-    assume (post_guard_i < POST_GUARD_W'(16));
+    assume (post_guard_i < POST_GUARD_W'(64));
   end
 
   // Condition words and the detect words that follow them
-  bit_index_t index_q;
-  bit_index_t out_index_q;
   logic out_valid;
   logic out_data;
   defect_cond_t cond;
@@ -59,8 +62,8 @@ module defect_erase_prop
   detect_word_t detect_out;
 
   always_comb begin
+    cond = '0;
     cond.valid = valid_i;
-    cond.index = index_q;
     cond.defective = defective_i;
     cond.pre_guard = pre_guard_i;
     cond.post_guard = post_guard_i;
@@ -83,7 +86,6 @@ module defect_erase_prop
   always_comb begin
     detect_in = '0;
     detect_in.valid = out_valid;
-    detect_in.index = out_index_q;
     detect_in.erase = erase_i;
   end
 
@@ -97,64 +99,78 @@ module defect_erase_prop
       .detect_o  (detect_out)
   );
 
-  // Expected erasure of the watched bit. fwd: inside a defective word or within the
-  // post-guard after the last defective bit. pre: a later defect starts at most pre bits
-  // after it.
-  logic [DIST_W-1:0] since_q;
+  // Words in the path, so the watched word is known when it leaves
+  logic [FLIGHT_W-1:0] flight_q;
+  logic [FLIGHT_W-1:0] ahead_q;
+  logic picked_q;
+  logic left_q;
+  logic pick;
+  logic [AFTER_W-1:0] after_q;
+  logic [SINCE_W-1:0] since_q;
   logic was_defective_q;
   logic fwd_q;
-  logic pre_q_hit;
-  logic [LANE_W-1:0] watch_lane;
-  logic watch_in_word;
-  bit_index_t start_gap;
+  logic pre_hit_q;
+  logic leaves;
 
-  assign watch_lane = LANE_W'(watch_q - index_q);
-  assign watch_in_word = (watch_q - index_q) < bit_index_t'(LANES);
-  assign start_gap = index_q - watch_q;
+  assign pick = valid_i && pick_i && !picked_q;
+  assign leaves = out_valid && picked_q && !left_q && ahead_q == '0;
 
+  // Expected erasure. fwd: the watched bit is defective or within the post-guard after the
+  // last defective bit. pre: a later defect starts at most pre bits after it.
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      index_q <= '0;
-      out_index_q <= '0;
-      since_q <= DIST_MAX;
+      flight_q <= '0;
+      ahead_q <= '0;
+      picked_q <= 1'b0;
+      left_q <= 1'b0;
+      after_q <= '0;
+      since_q <= SINCE_MAX;
       was_defective_q <= 1'b0;
       fwd_q <= 1'b0;
-      pre_q_hit <= 1'b0;
+      pre_hit_q <= 1'b0;
     end else begin
-      if (out_valid) out_index_q <= out_index_q + bit_index_t'(LANES);
+      flight_q <= flight_q + FLIGHT_W'(valid_i) - FLIGHT_W'(out_valid);
+      if (leaves) left_q <= 1'b1;
+      if (pick) begin
+        picked_q <= 1'b1;
+        ahead_q <= flight_q - FLIGHT_W'(out_valid);
+        after_q <= '0;
+        fwd_q <= defective_i ||
+            (since_q != SINCE_MAX &&
+             8'(since_q) + 8'(lane_q) + 8'd1 <= 8'(post_q));
+        pre_hit_q <= 1'b0;
+      end else if (picked_q) begin
+        if (out_valid && ahead_q != '0) ahead_q <= ahead_q - 1'b1;
+        if (valid_i) begin
+          if (after_q != AFTER_MAX) after_q <= after_q + 1'b1;
+          if (defective_i && !was_defective_q && after_q != AFTER_MAX &&
+              (8'(after_q) + 8'd1) * 8'(LANES) - 8'(lane_q) <= 8'(pre_q)) begin
+            pre_hit_q <= 1'b1;
+          end
+        end
+      end
       if (valid_i) begin
-        index_q <= index_q + bit_index_t'(LANES);
         was_defective_q <= defective_i;
         if (defective_i) since_q <= '0;
-        else if (since_q <= DIST_MAX - DIST_W'(LANES)) since_q <= since_q + DIST_W'(LANES);
-        else since_q <= DIST_MAX;
-        if (watch_in_word) begin
-          fwd_q <= defective_i ||
-              (since_q != DIST_MAX && since_q + DIST_W'(watch_lane) + 1'b1 <= DIST_W'(post_q));
-          pre_q_hit <= 1'b0;
-        end else if (defective_i && !was_defective_q && start_gap != '0 &&
-                     start_gap <= bit_index_t'(pre_q)) begin
-          pre_q_hit <= 1'b1;
-        end
+        else if (since_q <= SINCE_MAX - SINCE_W'(LANES)) since_q <= since_q + SINCE_W'(LANES);
+        else since_q <= SINCE_MAX;
       end
     end
   end
 
-  // The watched bit at the output of the marking stage
-  logic out_watch_q;
-  logic [LANE_W-1:0] out_lane_q;
-  lane_mask_t erase_in_q;
+  // The watched bit at the output of the marking stage, one clock after it leaves the path
+  logic check_q;
+  logic erase_in_q;
 
   always_ff @(posedge clk_i) begin
-    out_watch_q <= rst_n && out_valid && (watch_q - out_index_q) < bit_index_t'(LANES);
-    out_lane_q <= LANE_W'(watch_q - out_index_q);
-    erase_in_q <= erase_i;
+    check_q <= rst_n && leaves;
+    erase_in_q <= erase_i[lane_q];
   end
 
   always_comb begin
-    if (rst_n && out_watch_q) begin
+    if (rst_n && check_q) begin
       assert (detect_out.valid);
-      assert (detect_out.erase[out_lane_q] == (erase_in_q[out_lane_q] || fwd_q || pre_q_hit));
+      assert (detect_out.erase[lane_q] == (erase_in_q || fwd_q || pre_hit_q));
     end
   end
 

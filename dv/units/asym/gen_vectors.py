@@ -1,0 +1,384 @@
+#!/usr/bin/env python3
+"""Stimulus and expected files for the sw_asym testbench, from an independent model of the unit.
+
+The loop is closed as at the top level: the limited output is sliced at zero and the
+decisions come back 2 words plus 2 clocks after the limited word, like the threshold
+detector's undelayed decision word. A settling target given in the case is checked on
+the model's baseline, which the testbench compares with the RTL clock by clock.
+"""
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+LANES = 4
+SAMPLE_MIN = -512
+SAMPLE_MAX = 511
+BASE_FRAC = 16
+ACC_MAX = (1 << 25) - 1
+ACC_MIN = -(1 << 25)
+BOOST_FRAC = 9
+OUT_CLOCKS = 2
+DECISION_WORDS = 2
+DECISION_CLOCKS = 2
+
+
+def clamp(x, low=SAMPLE_MIN, high=SAMPLE_MAX):
+    return max(low, min(high, x))
+
+
+def sample_hex(x):
+    return f"{x & 0x3FF:03x}"
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class Mode:
+    FIELDS = ("shift", "level", "boost", "bypass")
+
+    def __init__(self, **values):
+        for name in self.FIELDS:
+            setattr(self, name, values.get(name, 0))
+
+    def copy(self):
+        return Mode(**{name: getattr(self, name) for name in self.FIELDS})
+
+    def words(self):
+        asym_ctrl = (self.shift & 0x1F) | ((self.level & 0x3FF) << 16)
+        limit_eq = self.boost & 0x3FF
+        detect_ctrl = (self.bypass & 1) << 4
+        return asym_ctrl, limit_eq, detect_ctrl
+
+    def working(self):
+        mode = self.copy()
+        mode.shift &= 0x1F
+        mode.level &= 0x3FF
+        mode.boost = signed(self.boost, 10)
+        mode.bypass &= 1
+        return mode
+
+
+def parse_mode(args, base):
+    mode = base.copy()
+    for item in args:
+        key, value = item.split("=")
+        if key not in Mode.FIELDS:
+            raise ValueError(f"unknown field {key}")
+        setattr(mode, key, int(value, 0))
+    return mode
+
+
+def dc_free_levels(rng, count, shortest, longest):
+    """Mark and space runs in equal pairs, so the running digital sum stays bounded."""
+    levels = []
+    level = 1
+    while len(levels) < count:
+        length = rng.randint(shortest, longest)
+        levels += [level] * length + [-level] * length
+    return levels[:count]
+
+
+def expand_case(lines, seed):
+    rng = random.Random(seed)
+    state = {
+        "index": 0,
+        "active": Mode(),
+        "pending": Mode(),
+        "bubble_rate": 0.0,
+        "tag_next": None,
+        "noise": 6,
+        "offset": 0,
+        "asym": 0.0,
+        "soft_freeze": 0,
+        "defect_freeze": 0,
+        "runs": (2, 8),
+        "checks": [],
+    }
+    clocks = []
+
+    def base_stim():
+        return {
+            "rst_n": 1,
+            "soft_rst": 0,
+            "load_active": 0,
+            "switch_now": 0,
+            "soft_freeze": state["soft_freeze"],
+            "defect_freeze": state["defect_freeze"],
+            "valid": 0,
+            "index": 0,
+            "samples": [rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(LANES)],
+            "tag": {"active": 0, "lane": 0, "mode": 0},
+            "active": state["active"].copy(),
+            "pending": state["pending"].copy(),
+        }
+
+    def bubbles():
+        while state["bubble_rate"] and rng.random() < state["bubble_rate"]:
+            clocks.append(base_stim())
+
+    def word(samples):
+        bubbles()
+        stim = base_stim()
+        stim["valid"] = 1
+        stim["index"] = state["index"]
+        stim["samples"] = [clamp(int(round(s))) for s in samples]
+        if state["tag_next"] is not None:
+            stim["tag"] = {"active": 1, "lane": state["tag_next"], "mode": 1}
+            state["tag_next"] = None
+        clocks.append(stim)
+        state["index"] = (state["index"] + LANES) & 0xFFFF
+
+    def signal(count, amplitude):
+        shortest, longest = state["runs"]
+        levels = dc_free_levels(rng, count * LANES + 3, shortest, longest)
+        for k in range(count):
+            samples = []
+            for lane in range(LANES):
+                n = k * LANES + lane + 1
+                # PR(1,3,3,1) shaping puts the samples of every transition on zero
+                shaped = (levels[n - 1] + 3 * levels[n] + 3 * levels[n + 1] + levels[n + 2]) * amplitude / 8
+                shaped *= (1 + state["asym"]) if shaped > 0 else (1 - state["asym"])
+                noise = rng.randint(-state["noise"], state["noise"])
+                samples.append(shaped + state["offset"] + noise)
+            word(samples)
+
+    for number, line in enumerate(lines, 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        tokens = line.split()
+        op, args = tokens[0], tokens[1:]
+        if op == "active":
+            state["active"] = parse_mode(args, state["active"])
+        elif op == "pending":
+            state["pending"] = parse_mode(args, state["pending"])
+        elif op == "load":
+            stim = base_stim()
+            stim["load_active"] = 1
+            clocks.append(stim)
+        elif op == "switch_now":
+            stim = base_stim()
+            stim["switch_now"] = 1
+            clocks.append(stim)
+        elif op == "tag_next":
+            state["tag_next"] = int(args[0])
+        elif op == "bubbles":
+            state["bubble_rate"] = float(args[0])
+        elif op == "noise":
+            state["noise"] = int(args[0])
+        elif op == "offset":
+            state["offset"] = int(args[0])
+        elif op == "asym":
+            state["asym"] = float(args[0])
+        elif op == "runs":
+            state["runs"] = (int(args[0]), int(args[1]))
+        elif op == "freeze":
+            state["soft_freeze"] = int(args[0])
+        elif op == "defect":
+            state["defect_freeze"] = int(args[0])
+        elif op == "idle":
+            for _ in range(int(args[0])):
+                clocks.append(base_stim())
+        elif op == "word":
+            word([int(v) for v in args[:LANES]])
+        elif op == "signal":
+            signal(int(args[0]), int(args[1]))
+        elif op == "settle":
+            # settle BITS TARGET LIMIT: |baseline - TARGET| <= LIMIT once BITS bits have passed
+            state["checks"].append((len(clocks), int(args[0]), int(args[1]), int(args[2])))
+        elif op == "soft_reset" or op == "reset":
+            for _ in range(int(args[0])):
+                stim = base_stim()
+                if op == "soft_reset":
+                    stim["soft_rst"] = 1
+                else:
+                    stim["rst_n"] = 0
+                stim["valid"] = 1
+                clocks.append(stim)
+            state["index"] = 0
+        else:
+            raise ValueError(f"line {number}: unknown command {op}")
+    return clocks, state["checks"]
+
+
+class WordDelay:
+    """Word-gated delay: a word leaves CLOCKS clocks after word k + WORDS entered."""
+
+    def __init__(self, words, clocks):
+        self.words = words
+        self.clocks = clocks
+        self.clear()
+
+    def clear(self):
+        self.slots = []
+        self.stages = [None] * self.clocks
+
+    def clock(self, entering):
+        leaving = None
+        if entering is not None:
+            if len(self.slots) == self.words:
+                leaving = self.slots.pop(0)
+            self.slots.append(entering)
+        out = self.stages[-1]
+        self.stages = [leaving] + self.stages[:-1]
+        return out
+
+
+def simulate(clocks):
+    """Closed-loop model, clock by clock. Returns the decision stimulus and the outputs."""
+    acc = 0
+    working = Mode().working()
+    held = None
+    prev_clip = [0, 0]
+    scheduled = {}
+    detector = WordDelay(DECISION_WORDS, DECISION_CLOCKS)
+    rows = []
+    baselines = []
+
+    for c, stim in enumerate(clocks):
+        reset = stim["rst_n"] == 0 or stim["soft_rst"]
+        baseline = acc >> BASE_FRAC
+
+        # Registered outputs seen in this clock
+        if stim["rst_n"] == 0:
+            out = None
+            shown_baseline = 0
+        else:
+            out = scheduled.pop(c, None)
+            shown_baseline = baseline
+        baselines.append(shown_baseline)
+
+        # Decision word from the threshold detector in this clock
+        decision = detector.clock(out["limited"] if out else None)
+        bits = None
+        if decision is not None:
+            bits = [1 if z >= 0 else 0 for z in decision["samples"]]
+
+        if reset:
+            acc = 0
+            working = Mode().working()
+            held = None
+            prev_clip = [0, 0]
+            scheduled = {}
+            detector.clear()
+            rows.append((bits, out, shown_baseline))
+            continue
+
+        # Baseline loop, with the working copy of this clock
+        if working.shift == 0:
+            acc = 0
+        elif bits is not None and not (stim["soft_freeze"] or stim["defect_freeze"]):
+            imbalance = sum(2 * b - 1 for b in bits)
+            acc = clamp(acc + (imbalance << (BASE_FRAC - min(working.shift, 16))), ACC_MIN, ACC_MAX)
+
+        # Arriving word
+        if stim["valid"]:
+            mode = stim["pending"].working() if stim["tag"]["active"] else working
+            y = [clamp(x - baseline) for x in stim["samples"]]
+            clip = [clamp(v, -mode.level, mode.level) for v in y]
+            word = {"index": stim["index"], "tag": stim["tag"], "y": y, "clip": clip, "mode": mode}
+            if held is not None:
+                window = prev_clip + held["clip"] + clip[:2]
+                limited = []
+                for lane in range(LANES):
+                    s = window[lane + 1] + window[lane + 3] - window[lane] - window[lane + 4]
+                    boosted = held["y"][lane] + ((s * held["mode"].boost + (1 << (BOOST_FRAC - 1))) >> BOOST_FRAC)
+                    limited.append(held["y"][lane] if held["mode"].bypass else clamp(boosted))
+                scheduled[c + OUT_CLOCKS] = {
+                    "index": held["index"],
+                    "tag": held["tag"],
+                    "corrected": held["y"],
+                    "limited": {"samples": limited},
+                }
+                prev_clip = held["clip"][2:]
+            else:
+                prev_clip = [0, 0]
+            held = word
+
+        # Working copy for later clocks
+        if stim["load_active"]:
+            working = stim["active"].working()
+        elif stim["switch_now"]:
+            working = stim["pending"].working()
+        elif stim["valid"] and stim["tag"]["active"]:
+            working = stim["pending"].working()
+
+        rows.append((bits, out, shown_baseline))
+    return rows, baselines
+
+
+def check_settling(clocks, baselines, checks):
+    """Each check counts bits from its position in the case."""
+    failures = []
+    for position, bits, target, limit in checks:
+        seen = 0
+        for c in range(position, len(clocks)):
+            if clocks[c]["valid"] and clocks[c]["rst_n"] and not clocks[c]["soft_rst"]:
+                seen += LANES
+            if seen >= bits:
+                worst = max(abs(b - target) for b in baselines[c:])
+                if worst > limit:
+                    failures.append(f"baseline {worst} away from {target} after {bits} bits, limit {limit}")
+                else:
+                    print(f"settled: baseline within {worst} of {target} after {bits} bits (limit {limit})")
+                break
+        else:
+            failures.append(f"settling check at clock {position} ran out of stimulus")
+    return failures
+
+
+def tag_field(tag):
+    return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
+
+
+def write_files(clocks, rows, out_dir):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
+        for stim, (bits, out, baseline) in zip(clocks, rows):
+            fields = [f"{stim['rst_n']:x}", f"{stim['soft_rst']:x}", f"{stim['load_active']:x}",
+                      f"{stim['switch_now']:x}"]
+            fields += [f"{w:08x}" for w in stim["active"].words()]
+            fields += [f"{w:08x}" for w in stim["pending"].words()]
+            fields += [f"{stim['soft_freeze']:x}", f"{stim['defect_freeze']:x}"]
+            fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
+            fields += [sample_hex(s) for s in stim["samples"]]
+            fields.append(f"{tag_field(stim['tag']):02x}")
+            if bits is None:
+                fields += ["0", "0"]
+            else:
+                fields += ["1", f"{sum(b << lane for lane, b in enumerate(bits)):x}"]
+            stim_file.write(" ".join(fields) + "\n")
+
+            if out is None:
+                fields = ["0", "0000"] + ["000"] * (2 * LANES) + ["00"]
+            else:
+                fields = ["1", f"{out['index']:04x}"]
+                fields += [sample_hex(s) for s in out["corrected"]]
+                fields += [sample_hex(s) for s in out["limited"]["samples"]]
+                fields.append(f"{tag_field(out['tag']):02x}")
+            fields.append(sample_hex(baseline))
+            expect_file.write(" ".join(fields) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", type=Path)
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    clocks, checks = expand_case(args.case.read_text().splitlines(), args.seed)
+    rows, baselines = simulate(clocks)
+    write_files(clocks, rows, args.out_dir)
+    print(f"{args.case.name}: {len(clocks)} clocks")
+    failures = check_settling(clocks, baselines, checks)
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
