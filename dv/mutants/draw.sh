@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS]
+# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS [FOLDER...]]
 # An existing table is never redrawn. Later draws only append rows on lines not yet in it.
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 control_rows=${1:-15}
 data_rows=${2:-15}
+shift $(($# < 2 ? $# : 2))
+folders=("${@:-rtl}")
 seed=stanwood-prml-mutants
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -15,7 +17,7 @@ trap 'rm -rf "$work"' EXIT
 # asynchronous reset tests, assertions and checker blocks under `ifndef SYNTHESIS are
 # left out. The fourth field
 # marks lines inside an always_ff block.
-find rtl -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
+find "${folders[@]}" -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
   LC_ALL=C sort |
   while read -r file; do
     awk -v file="$file" '
@@ -64,6 +66,8 @@ done >"$work/drawn.tsv"
 awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.tsv" |
   while IFS=$'\t' read -r id file line class operator old new; do
     case "$file" in
+      rtl/asym/*) test=asym_limit ;;
+      rtl/defect/*) test=defect_back ;;
       rtl/detect/* | rtl/common/sw_word_delay.sv) test=detect_long ;;
       rtl/framer/*) test=framer_random ;;
       rtl/front_end/sw_fe_decim.sv) test=fe_decim ;;

@@ -216,6 +216,36 @@ module sw_defect_mark
     stage_index_q <= {stage_index_q[LAST_STAGE-1:0], slot_index_q[LAST_SLOT]};
   end
 
+  // Clean words since the last defective one and the post-guard that defect ended with,
+  // for the freeze check that the proof defect_freeze also makes
+  localparam int CLEAN_W = POST_GUARD_W + 1;
+  logic seen_q;
+  logic [CLEAN_W-1:0] clean_q;
+  post_guard_t guard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q  <= 1'b0;
+      clean_q <= '0;
+      guard_q <= '0;
+    end else if (soft_rst_i) begin
+      seen_q  <= 1'b0;
+      clean_q <= '0;
+      guard_q <= '0;
+    end else if (cond_i.valid) begin
+      if (cond_i.defective) begin
+        seen_q  <= 1'b1;
+        clean_q <= '0;
+      end else begin
+        if (active_q) guard_q <= cond_i.post_guard;
+        if (clean_q != '1) clean_q <= clean_q + 1'b1;
+      end
+    end
+  end
+
+  `SW_ASSERT(freeze_follows_guard, defect_o.freeze == (seen_q && (clean_q == '0 ||
+             (CLEAN_W + 2)'(clean_q - 1'b1) * 4 < (CLEAN_W + 2)'(guard_q))))
+
   `SW_ASSERT(line_meets_detect, stage_valid_q[LAST_STAGE] == (detect_i.valid && !soft_rst_i) ||
              soft_rst_i)
   `SW_ASSERT(line_index_matches, !(stage_valid_q[LAST_STAGE] && detect_i.valid) ||
