@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS [FOLDER]]
-# FOLDER limits a draw to one unit's folder, for the share of a unit that joins later.
+# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS [FOLDER...]]
 # An existing table is never redrawn. Later draws only append rows on lines not yet in it.
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 control_rows=${1:-15}
 data_rows=${2:-15}
-folder=${3:-rtl}
+shift $(($# < 2 ? $# : 2))
+folders=("${@:-rtl}")
 seed=stanwood-prml-mutants
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -17,7 +17,7 @@ trap 'rm -rf "$work"' EXIT
 # asynchronous reset tests, assertions and checker blocks under `ifndef SYNTHESIS are
 # left out. The fourth field
 # marks lines inside an always_ff block.
-find "$folder" -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
+find "${folders[@]}" -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
   LC_ALL=C sort |
   while read -r file; do
     awk -v file="$file" '
@@ -67,6 +67,8 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
   while IFS=$'\t' read -r id file line class operator old new; do
     case "$file" in
       rtl/adeq/*) test=adeq_long ;;
+      rtl/asym/*) test=asym_limit ;;
+      rtl/defect/*) test=defect_reset ;;
       rtl/detect/* | rtl/common/sw_word_delay.sv) test=detect_long ;;
       rtl/framer/*) test=framer_random ;;
       rtl/front_end/sw_fe_decim.sv) test=fe_decim ;;
