@@ -46,7 +46,9 @@ def closed_loop(chan, cfg):
     config.tables[0] = formats.mode_words(chan.row)
     model = Recorder(config.lines())
     model.run(chan.valid, chan.adc)
-    return model.bit_words, model.decisions
+    losses = sum(1 for _, name, _ in model.trace.events if name == "lock_lost")
+    locks = sum(1 for _, name, _ in model.trace.events if name == "lock_acquired")
+    return model.bit_words, model.decisions, {"locks": locks, "losses": losses}
 
 
 def open_loop(chan, cfg):
@@ -56,13 +58,13 @@ def open_loop(chan, cfg):
     words = [(int(c), SampleWord(1, tuple(int(v) for v in row))) for c, row in zip(clocks, samples)]
     bit_words, _ = interp.run(words, cfg)
     decisions, _ = detect.run(bit_words, cfg)
-    return bit_words, decisions
+    return bit_words, decisions, {}
 
 
 def _streams(chan, cfg, freeze_levels, loop="open"):
     """Run the bit-true chain: front end, interpolator (with the timing loop when loop is
     "closed"), threshold detector, adaptive equalizer and Viterbi detector."""
-    bit_words, decisions = (open_loop if loop == "open" else closed_loop)(chan, cfg)
+    bit_words, decisions, lock = (open_loop if loop == "open" else closed_loop)(chan, cfg)
     equalizer = adeq.AdaptiveEqualizer(cfg)
     detector = viterbi.Viterbi(cfg)
     position = 0
@@ -77,11 +79,8 @@ def _streams(chan, cfg, freeze_levels, loop="open"):
                 vit_bits.append(decided.bits)
     thr_index = [word.index for _, word in decisions]
     thr_bits = [word.bits for _, word in decisions]
-    return (
-        unroll(index, vit_bits),
-        unroll(thr_index, thr_bits),
-        detector,
-    )
+    detector.lock = lock
+    return unroll(index, vit_bits), unroll(thr_index, thr_bits), detector
 
 
 def unroll(indices, masks):
@@ -144,6 +143,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
         result["threshold"] = errors_after_settle(thr_index, thr_bits, nrz, offset, chan.sampled_bits)
         result["index_skew"] = offset - vit_offset
     result["levels"] = list(detector.levels)
+    result.update(detector.lock)
     result["spread"] = detector.spread
     if floats:
         decided, _ = mlse.detect(chan, cfg)
@@ -154,7 +154,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
     return result
 
 
-def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None):
+def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None, loop="open"):
     """Error counts against SNR. Streams of bits are added, with a new seed each, until
     MIN_ERRORS errors are seen by both detectors or max_bits is reached."""
     table = []
@@ -163,9 +163,12 @@ def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None):
         used = 0
         run = 0
         while True:
-            result = measure_stream(row, bits, seed + run, snr, asymmetry)
+            result = measure_stream(row, bits, seed + run, snr, asymmetry, loop=loop)
             for name in ("viterbi", "mlse", "threshold", "float_threshold"):
                 totals[name] = totals.get(name, mlse.Errors(0, 0)) + result[name]
+            for name in ("locks", "losses"):
+                if name in result:
+                    totals[name] = totals.get(name, 0) + result[name]
             used += bits
             run += 1
             done = min(totals["viterbi"].errors, totals["mlse"].errors) >= MIN_ERRORS
@@ -177,10 +180,19 @@ def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None):
     return table
 
 
-def margin_at_goal(table):
+def margin_at_goal(table, bounds=False):
+    """Gap in dB between the model and the MLSE where they cross the goal BER. With
+    bounds, the upper 95 % limit of the model's rate against the lower one of the MLSE's,
+    which gives the largest gap that the counts allow."""
     snrs = [snr for snr, _ in table]
-    model = mlse.interpolate_snr(snrs, [t["viterbi"].rate for _, t in table], GOAL_BER)
-    bound = mlse.interpolate_snr(snrs, [t["mlse"].rate for _, t in table], GOAL_BER)
+    if bounds:
+        model_rates = [t["viterbi"].interval()[1] for _, t in table]
+        bound_rates = [t["mlse"].interval()[0] for _, t in table]
+    else:
+        model_rates = [t["viterbi"].rate for _, t in table]
+        bound_rates = [t["mlse"].rate for _, t in table]
+    model = mlse.interpolate_snr(snrs, model_rates, GOAL_BER)
+    bound = mlse.interpolate_snr(snrs, bound_rates, GOAL_BER)
     if model is None or bound is None:
         return None, model, bound
     return model - bound, model, bound
@@ -210,6 +222,8 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--asymmetry", type=float, nargs="+",
                         default=[-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375])
+    parser.add_argument("--loop", choices=("open", "closed"), default="open",
+                        help="free-running NCO at the ideal phase, or the timing loop closed")
     parser.add_argument("--json", help="write the figures to this file")
     args = parser.parse_args()
 
@@ -219,18 +233,25 @@ def main():
         figures["points"] = []
 
         def report(snr, totals):
+            lock = f"  lock acquired {totals['locks']}, lost {totals['losses']}" if "locks" in totals else ""
             print(f"{snr:5.1f} dB  model {show(totals['viterbi'])}  mlse {show(totals['mlse'])}"
-                  f"  threshold {show(totals['threshold'])}", flush=True)
-            figures["points"].append({"snr": snr, **{k: [v.errors, v.bits] for k, v in totals.items()}})
+                  f"  threshold {show(totals['threshold'])}{lock}", flush=True)
+            figures["points"].append({"snr": snr, **{k: [v.errors, v.bits] if isinstance(v, mlse.Errors) else v
+                                                     for k, v in totals.items()}})
 
-        table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits, report=report)
+        table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits, report=report,
+                      loop=args.loop)
         margin, model, bound = margin_at_goal(table)
         figures.update(margin_db=margin, model_db=model, mlse_db=bound)
         if margin is None:
             print("the curves do not cross a BER of 1e-4 inside the SNR range")
             failed = True
         else:
-            print(f"BER 1e-4: model {model:.2f} dB, mlse {bound:.2f} dB, gap {margin:.2f} dB")
+            worst, _, _ = margin_at_goal(table, bounds=True)
+            worst_text = f"{worst:.2f} dB" if worst is not None else "not found"
+            print(f"BER 1e-4: model {model:.2f} dB, mlse {bound:.2f} dB, gap {margin:.2f} dB "
+                  f"(at the 95 % limits {worst_text})")
+            figures["worst_margin_db"] = worst
             failed = margin > MARGIN_DB
     else:
         figures["points"] = []

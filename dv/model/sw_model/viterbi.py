@@ -233,6 +233,7 @@ class Viterbi:
         new_metric = [0] * len(STATES)
         chosen = [None] * len(STATES)
         distance = [0] * len(STATES)
+        highest = 0
         for j, into in enumerate(MERGED):
             best = runner = None
             for i, paths in into:
@@ -246,6 +247,8 @@ class Viterbi:
                         merged, other, c = other, merged, c1
                     gap = other - merged
                 total = metric[i] + merged
+                if total > highest:
+                    highest = total
                 if best is None or total < best[0]:
                     runner = best
                     best = (total, i, c, gap)
@@ -255,8 +258,9 @@ class Viterbi:
             chosen[j] = (best[1], best[2])
             gap = runner[0] - best[0]
             distance[j] = gap if best[3] is None else min(gap, best[3])
-            self.candidate_spread = max(self.candidate_spread, best[0], runner[0])
 
+        # Candidates are measured from the previous minimum, which is zero
+        self.candidate_spread = max(self.candidate_spread, highest)
         floor = min(new_metric)
         best_state = new_metric.index(floor)
         survivor = self.survivor
@@ -316,3 +320,73 @@ def run(equalized, cfg, freeze=False, pending=None):
     for clock, word in equalized:
         out += unit.push(clock, word, freeze)
     return out, unit
+
+
+# Clock-level replay for the unit testbench
+
+def advance(unit, clock):
+    """Apply the loads of the clocks before this one, as the level table shows them."""
+    while unit.loads and unit.loads[0][0] < clock:
+        unit._load(unit.loads.pop(0)[1])
+        unit.switch = None
+
+
+def mode_fields(target, a, b, threshold):
+    """Working-copy fields as SimpleNamespace records like regs.decode gives them."""
+    from types import SimpleNamespace
+
+    return SimpleNamespace(detect=SimpleNamespace(target=target, level_a=a, level_b=b),
+                           vit=SimpleNamespace(threshold=threshold))
+
+
+def replay(stim_lines):
+    """Expected lines (detect_o, margin_o and the level table per clock) of a stim.txt
+    whose lines hold: rst_n soft_rst load_active switch_now level_freeze defect_freeze,
+    the active and the pending entry as target level_a level_b threshold, then valid,
+    index, four samples, defect and tag (active << 4 | lane << 2 | mode), all in hex."""
+    from .words import BitWord, SwitchTag
+
+    unit = Viterbi()
+    due, margins = {}, {}
+    lines = []
+    for clock, line in enumerate(stim_lines):
+        fields = [int(value, 16) for value in line.split()]
+        rst_n, soft_rst, load_active, switch_now, level_freeze, defect_freeze = fields[:6]
+        active = mode_fields(*fields[6:10])
+        pending = mode_fields(*fields[10:14])
+        valid, index = fields[14], fields[15]
+        samples = tuple(value - 1024 if value & 0x200 else value for value in fields[16:20])
+        defect, tag = fields[20], fields[21]
+
+        advance(unit, clock)
+        levels = list(unit.levels)
+        if not rst_n:
+            unit = Viterbi()
+            due, margins = {}, {}
+        elif soft_rst:
+            unit.soft_reset(clock)
+            due = {key: word for key, word in due.items() if key <= clock}
+            margins = {key: value for key, value in margins.items() if key <= clock}
+        else:
+            unit.set_pending(pending)
+            if valid:
+                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
+                for out_clock, out in unit.push(clock, word, bool(level_freeze or defect_freeze)):
+                    due[out_clock] = out
+                for out_clock, _, value in unit.take_events():
+                    margins[out_clock] = value
+            if load_active:
+                unit.load(clock, active)
+            elif switch_now:
+                unit.load(clock, pending, restart=True)
+
+        out = due.pop(clock, None) if rst_n else None
+        margin = margins.pop(clock, None) if rst_n else None
+        if out is None:
+            head = [0, 0, 0, 0, 0]
+        else:
+            tag_bits = (out.tag.active << 4) | (out.tag.lane << 2) | out.tag.mode
+            head = [1, out.index, out.bits, out.erase, tag_bits]
+        head += [0, 0] if margin is None else [1, margin]
+        lines.append(" ".join(f"{value:x}" for value in head + [level & 0x3FF for level in levels]))
+    return lines

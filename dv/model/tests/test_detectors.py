@@ -142,14 +142,15 @@ def adeq_decision(nrz, j):
 
 # Accuracy, CI-sized
 
-def test_model_viterbi_tracks_the_float_mlse():
-    """A 120,000-bit DVD8 stream at 10 dB: the model's error rate stays within a factor of
-    three of the float MLSE plus 2e-4, and far below the threshold detector's."""
-    result = accuracy.measure_stream("DVD8", 120_000, 21, 10.0)
-    model, bound = result["viterbi"], result["mlse"]
-    assert model.bits > 90_000
-    assert model.rate <= 3 * bound.rate + 2e-4
-    assert model.rate < 0.1 * result["threshold"].rate
+def test_model_viterbi_within_half_a_db_of_the_float_mlse():
+    """The accuracy target at CI size on a 100,000-bit DVD8 stream: the model's error
+    rate 0.5 dB above an SNR is at most the float MLSE's error rate at that SNR, and both
+    are far below the threshold detector's."""
+    low = accuracy.measure_stream("DVD8", 100_000, 21, 10.0)
+    high = accuracy.measure_stream("DVD8", 100_000, 21, 10.5, floats=False)
+    assert high["viterbi"].bits > 75_000 and low["mlse"].errors >= 20
+    assert high["viterbi"].rate <= low["mlse"].rate
+    assert low["viterbi"].rate < 0.05 * low["threshold"].rate
 
 
 def test_viterbi_and_threshold_copies_share_the_index():
@@ -179,3 +180,44 @@ def test_equalizer_agrees_with_the_unit_generator(tmp_path):
         assert len(got) == len(expect)
         differ = [n for n, (a, b) in enumerate(zip(got, expect)) if a != b]
         assert not differ, f"{case.stem}: first difference in clock {differ[0]}"
+
+
+def test_spread_bound_holds_on_random_full_scale_samples():
+    """Samples drawn anywhere in the sample range, the worst case for the metrics."""
+    cfg = formats.mode_cfg("DVD8")
+    rng = np.random.default_rng(9)
+    samples = rng.choice([-512, 511, 0, -300, 300], size=40_000)
+    _, unit = viterbi.run(words_of(samples), cfg)
+    assert unit.spread <= 5 * viterbi.BM_MAX
+    assert unit.candidate_spread <= 9 * viterbi.BM_MAX
+
+
+def test_viterbi_unit_cases_decode_their_channel():
+    """The unit testbench cases that carry no reset decide their channel's bits, and the
+    limits case still produces every word."""
+    from pathlib import Path
+
+    import vit_vectors
+
+    root = Path(__file__).resolve().parents[3] / "dv/tests/cases/viterbi"
+    captured = {}
+    original = vit_vectors.Channel.__init__
+
+    def keep(self, rng):
+        original(self, rng)
+        captured["channel"] = self
+
+    vit_vectors.Channel.__init__ = keep
+    try:
+        for name, allowed in (("clean_abba", 0), ("switch_targets", 0), ("noisy_aba", 0), ("level_track", 0),
+                              ("limits", 200)):
+            clocks = vit_vectors.expand((root / f"{name}.txt").read_text().splitlines(), 1)
+            expect = viterbi.replay([vit_vectors.stim_line(stim) for stim in clocks])
+            bits = captured["channel"].bits
+            words = [line.split() for line in expect if line.startswith("1 ")]
+            assert len(words) == sum(stim["valid"] for stim in clocks) - viterbi.LAT_WORDS
+            errors = sum(((int(word[2], 16) >> lane) & 1) != bits[4 * n + lane]
+                         for n, word in enumerate(words) for lane in range(4) if 4 * n + lane >= 20)
+            assert errors <= allowed, name
+    finally:
+        vit_vectors.Channel.__init__ = original

@@ -1,0 +1,213 @@
+Detector accuracy
+=================
+
+The accuracy target asks that the bit-true model's Viterbi detector reach a bit error rate
+of 1e-4 within 0.5 dB of a floating-point MLSE on the PR(a,b,b,a) channel. We measure it
+with ``dv/model/accuracy.py``, which runs two chains on the same channel streams and
+counts NRZ bit errors against the transmitted bits.
+
+The bit-true chain is the model that the RTL is held to: the front end, the interpolator,
+the threshold detector with RLL correction, the adaptive equalizer and the adaptive
+Viterbi detector, each stepped per word exactly as its unit page states, with the mode
+table of the row (``formats.values``). The asymmetry unit passes the words through
+unchanged here, because its baseline loop and limit equalizer are not modelled yet. The
+floating-point chain is ``sw_model.mlse`` (see :doc:`model`). It samples at the true bit
+instants, fits an 11-tap equalizer to the target by least squares on the true bits and
+runs a floating-point Viterbi detector with squared-error metrics and the ideal levels of
+a and b.
+
+Both chains see the same timing. The timing loop cannot hold lock on DVD8 below about
+15 dB (see `Closed timing loop`_), so for the target the bit-true interpolator runs open
+loop. The stream has no frequency offset, and its phase is chosen so that the free-running
+NCO samples on the bit edges (DVD8, channel phase 0.92) or bit centres (BD4, 0.22),
+which is where the threshold detector's error rate is lowest. The first 20,000 bits,
+where the equalizer and the levels settle, and the last 600 bits are not counted. Each
+detector's output is lined up with the truth by the best match over a window, and a test
+checks that the Viterbi and threshold copies carry the same index for the same bit.
+
+Error rates are given with their count and the 95 % Clopper-Pearson interval. A point
+stops at 100 errors of both detectors or at 2,000,000 bits per point (1,793,950 counted).
+
+Accuracy on PR(a,b,b,a)
+-----------------------
+
+DVD8 (PR(a,b,b,a), a = 60, b = 150, d = 2), streams of 200,000 bits from seed 11 upwards:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --row DVD8 \
+       --snr 9 9.5 10 10.5 11 11.5 --bits 200000 --max-bits 2000000
+
+.. list-table:: Bit error rate against SNR on DVD8
+   :header-rows: 1
+
+   * - SNR (dB)
+     - Bits counted
+     - Bit-true Viterbi
+     - Float MLSE
+     - Bit-true threshold detector
+   * - 9.0
+     - 179,395
+     - 1.27e-3 (227)
+     - 8.42e-4 (151)
+     - 6.66e-2
+   * - 9.5
+     - 358,790
+     - 7.36e-4 (264)
+     - 5.32e-4 (191)
+     - 5.59e-2
+   * - 10.0
+     - 358,790
+     - 3.73e-4 (134)
+     - 3.01e-4 (108)
+     - 4.53e-2
+   * - 10.5
+     - 717,580
+     - 1.88e-4 (135)
+     - 1.67e-4 (120)
+     - 3.58e-2
+   * - 11.0
+     - 1,076,370
+     - 9.66e-5 (104)
+     - 9.48e-5 (102)
+     - 2.76e-2
+   * - 11.5
+     - 1,793,950
+     - 4.46e-5 (80)
+     - 4.91e-5 (88)
+     - 2.10e-2
+
+Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.97 dB and
+the MLSE at 10.95 dB, a gap of 0.02 dB, so the target is met. Taking the upper 95 % limit
+of the model's rate against the lower limit of the MLSE's, the gap is 0.33 dB, still
+inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB. Note that the
+float MLSE is a bound of the usual kind and not a strict one: it uses fixed ideal levels,
+while the model adapts its levels to what its power-of-two equalizer delivers, and at
+11.5 dB the model is slightly ahead.
+
+Asymmetry sweeps
+----------------
+
+The channel generator changes the mark length by the asymmetry, half on each edge, in
+steps of 1/8 bit (one point of its grid on each side), so the sweep uses multiples of
+0.125 bit. Each point is one stream of 200,000 bits at 11 dB with seed 11, run with the
+level adaptation on (``THRESHOLD`` 32) and with ``LEVEL_FREEZE`` held, which keeps the
+initial levels. The threshold column is the bit-true threshold detector on the same
+stream and the MLSE column the float MLSE with its fixed ideal levels. 179,395 bits are
+counted per point.
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py sweep --row DVD8 --snr 11 --bits 200000
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py sweep --row BD4 --snr 11 --bits 200000
+
+.. list-table:: PR(a,b,b,a), DVD8 at 11 dB, error rate (errors)
+   :header-rows: 1
+
+   * - Asymmetry (bits)
+     - Viterbi, levels adapt
+     - Viterbi, levels frozen
+     - Threshold detector
+     - Float MLSE
+   * - -0.375
+     - 1.73e-4 (31)
+     - 5.15e-3 (924)
+     - 3.90e-2
+     - 3.57e-3 (641)
+   * - -0.25
+     - 1.17e-4 (21)
+     - 1.66e-3 (297)
+     - 3.25e-2
+     - 1.08e-3 (194)
+   * - -0.125
+     - 9.48e-5 (17)
+     - 4.01e-4 (72)
+     - 2.90e-2
+     - 2.56e-4 (46)
+   * - 0
+     - 8.36e-5 (15)
+     - 1.95e-4 (35)
+     - 2.79e-2
+     - 7.80e-5 (14)
+   * - +0.125
+     - 1.39e-4 (25)
+     - 5.02e-4 (90)
+     - 2.98e-2
+     - 2.56e-4 (46)
+   * - +0.25
+     - 1.39e-4 (25)
+     - 1.72e-3 (308)
+     - 3.32e-2
+     - 1.00e-3 (180)
+   * - +0.375
+     - 3.01e-4 (54)
+     - 5.54e-3 (993)
+     - 4.02e-2
+     - 3.87e-3 (695)
+
+.. list-table:: PR(a,b,a), BD4 at 11 dB, error rate (errors)
+   :header-rows: 1
+
+   * - Asymmetry (bits)
+     - Viterbi, levels adapt
+     - Viterbi, levels frozen
+     - Threshold detector
+     - Float MLSE
+   * - -0.375
+     - 1.84e-4 (33)
+     - 3.75e-3 (672)
+     - 3.01e-2
+     - 2.51e-3 (450)
+   * - -0.25
+     - 1.23e-4 (22)
+     - 9.76e-4 (175)
+     - 2.31e-2
+     - 5.57e-4 (100)
+   * - -0.125
+     - 5.02e-5 (9)
+     - 2.01e-4 (36)
+     - 1.97e-2
+     - 7.80e-5 (14)
+   * - 0
+     - 4.46e-5 (8)
+     - 8.92e-5 (16)
+     - 1.90e-2
+     - 4.46e-5 (8)
+   * - +0.125
+     - 4.46e-5 (8)
+     - 2.06e-4 (37)
+     - 1.99e-2
+     - 1.17e-4 (21)
+   * - +0.25
+     - 7.25e-5 (13)
+     - 9.36e-4 (168)
+     - 2.35e-2
+     - 5.30e-4 (95)
+   * - +0.375
+     - 2.01e-4 (36)
+     - 3.23e-3 (580)
+     - 3.06e-2
+     - 2.30e-3 (413)
+
+On both targets the adaptive levels keep the error rate within a factor of four to five
+of the symmetric channel up to 3/8 bit of asymmetry, while frozen levels lose a factor of
+28 (DVD8) to 36 (BD4), and the threshold detector stays two orders of magnitude behind.
+The float MLSE, with its fixed levels, degrades like the frozen model. Points with fewer
+than 100 errors carry the wide intervals that their counts imply (for example 8 errors in
+179,395 bits is 1.9e-5 to 8.8e-5).
+
+Closed timing loop
+------------------
+
+CLOSED_LOOP_TEXT
+
+CI subset
+---------
+
+``dv/model/tests/test_detectors.py`` runs in ``make model`` in about two minutes. It
+checks the unit pages' worked examples and tables (initial levels, the merged-branch
+counts, the quantizer, the identity filter), decoding of clean targets, level tracking
+and freeze, the switch at the sample of bit B, the spread bound on full-scale random
+samples, the equalizer model against the unit generator on every equalizer case, and the
+accuracy target at CI size: on 100,000 DVD8 bits with seed 21, the model's error rate at
+10.5 dB must not exceed the float MLSE's at 10.0 dB.
