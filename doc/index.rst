@@ -19,6 +19,7 @@ specify the block at its ports and inside, and record how it was verified.
    units/viterbi
    units/regs
    model
+   accuracy
    test_plan
    coverage
    mutants

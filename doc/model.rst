@@ -362,6 +362,66 @@ word, which decides every comparison as the modulo compare does while the spread
 holds. It records the largest spread (``spread``, bounded by 5 x 4080 on the page) and the
 largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
 
+The equalizer's unit generator (``dv/units/adeq/gen_vectors.py``) holds its own
+implementation of the page. ``adeq.replay`` reads its ``stim.txt`` and gives the expected
+lines from this model, and ``test_equalizer_agrees_with_the_unit_generator`` requires the
+two to agree in every clock on every case in ``dv/tests/cases/adeq``. On
+``converge_aba`` (3,342 clocks, seed 1) they do.
+
+The Viterbi testbench reads files written by ``dv/model/vit_vectors.py`` from the cases
+in ``dv/tests/cases/viterbi``, with expected lines from ``viterbi.replay``:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/vit_vectors.py dv/tests/cases/viterbi/switch_targets.txt \
+       build/viterbi/switch_targets --seed 1
+
+A ``stim.txt`` line holds, in hex, ``rst_n``, ``soft_rst``, ``load_active``,
+``switch_now``, the level freeze and the defect freeze, the active and the pending entry
+(target, ``LEVEL_A``, ``LEVEL_B``, ``THRESHOLD`` each), then ``valid``, ``index``, the four
+samples, ``defect`` and the tag (active, lane and mode as ``active << 4 | lane << 2 |
+mode``). An ``expect.txt`` line holds ``detect_o`` (valid, index, bits, erase, tag),
+``margin_o`` (valid, margin) and the ten levels of ``levels_o`` as 10-bit values. The case
+steps are ``mode``, ``active``, ``pending``, ``channel`` (target, a, b, runs, noise, gain,
+offset, share of full-scale samples), ``index``, ``words``, ``idle``, ``bubbles``,
+``freeze_rate``, ``defects``, ``level_freeze``, ``load``, ``switch_now``, ``tag`` (a
+frame-boundary switch at a lane, after which the channel uses the pending target),
+``soft_reset`` and ``reset``. The channel puts the PR sample of bit n - 5 in lane
+position n, as the equalizer does.
+
+.. list-table:: Viterbi unit cases
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - ``clean_abba``
+     - PR(a,b,b,a) without noise, d = 2 runs, the index wrapping through 0
+   * - ``noisy_aba``
+     - PR(a,b,a) with noise and 20 % bubbles
+   * - ``level_track``
+     - levels following a gain and offset error, software freeze, defect freezes and
+       defect flags
+   * - ``switch_targets``
+     - frame-boundary switches between the targets at each tag lane
+   * - ``resets``
+     - soft reset and reset mid-stream, ``load_active`` and ``switch_now`` in traffic
+   * - ``limits``
+     - levels clamped at 511, samples pinned at full scale, ``THRESHOLD`` 1 and 0
+
+Every case without a reset decides its channel's bits without an error, and ``limits``
+gives every word (``test_viterbi_unit_cases_decode_their_channel``). These files have not
+been run on the RTL here.
+
+``dv/model/vit_cases.py`` writes top-level cases with the Viterbi detector selected
+(``DETECTOR`` = 1) on the streams of ``gen_case.py``: ``vit_clean``, ``vit_noisy``,
+``vit_backpressure`` (``tready`` high 60 % of the clocks), ``vit_switch_target``,
+``vit_soft_reset``, ``vit_pinned``, ``vit_limits`` (``LEVEL_A`` and ``LEVEL_B`` 511,
+alternating extreme initial taps, ``MU_SHIFT`` 0, ``THRESHOLD`` 1) and
+``vit_freeze_leak`` (timed ``ADAPT_CTRL`` writes freezing taps and levels under traffic
+with a leak). Their expected beats need the top model with the equalizer and the Viterbi
+detector wired in, and the register model must know ``ADAPT_CTRL``, so they are written
+with ``--no-expect`` until then.
+
 Floating-point MLSE
 -------------------
 
