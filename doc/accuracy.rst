@@ -16,9 +16,9 @@ instants, fits an 11-tap equalizer to the target by least squares on the true bi
 runs a floating-point Viterbi detector with squared-error metrics and the ideal levels of
 a and b.
 
-Both chains see the same timing. The timing loop cannot hold lock on DVD8 below about
-15 dB (see `Closed timing loop`_), so for the target the bit-true interpolator runs open
-loop. The stream has no frequency offset, and its phase is chosen so that the free-running
+Both chains see the same timing. With the present mode tables the timing loop does not
+hold lock on DVD8 or BD4 below 16 dB (see `Closed timing loop`_), so for the target the
+bit-true interpolator runs open loop. The stream has no frequency offset, and its phase is chosen so that the free-running
 NCO samples on the bit edges (DVD8, channel phase 0.92) or bit centres (BD4, 0.22),
 which is where the threshold detector's error rate is lowest. The first 20,000 bits,
 where the equalizer and the levels settle, and the last 600 bits are not counted. Each
@@ -199,7 +199,53 @@ than 100 errors carry the wide intervals that their counts imply (for example 8 
 Closed timing loop
 ------------------
 
-CLOSED_LOOP_TEXT
+With the timing loop closed (``--loop closed``, 0.2 % frequency offset, channel phase
+0.3, the rows' mode tables) the same chain only works from 16 dB, 5 dB above the point
+where the Viterbi detector reaches 1e-4. One stream of 200,000 bits per point, seed 11:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --loop closed --row DVD8 \
+       --snr 13 14 15 16 --bits 200000 --max-bits 200000
+
+.. list-table:: Closed loop, lock events and Viterbi error rate after bit 20,000
+   :header-rows: 1
+
+   * - SNR (dB)
+     - DVD8: locks, losses
+     - DVD8: Viterbi
+     - BD4: locks, losses
+     - BD4: Viterbi
+   * - 13
+     - 4, 4
+     - not aligned
+     - 0, 0
+     - not aligned
+   * - 14
+     - 8, 8
+     - not aligned
+     - 1, 0
+     - not aligned
+   * - 15
+     - 6, 5
+     - not aligned
+     - 1, 0
+     - not aligned
+   * - 16
+     - 1, 0
+     - 0 in 179,396
+     - 1, 0
+     - 0 in 179,395
+
+"Not aligned" means the output does not keep one offset to the truth after bit 20,000,
+so no error rate can be given. On DVD8 at 15 dB the loss-of-lock monitors drop TRACK five
+times in the first 51,000 bits and the output slips by 127 bits before it settles. On
+BD4 at 14 dB the loop enters TRACK once, at bit 58,264, and never leaves it, while its
+threshold decisions match the truth only about 53 % of the time in every window of 4,000
+bits, so bits would leave in TRACK without an erasure. At 15 dB BD4 also enters TRACK once
+and stays, and its output is not aligned either, which we did not look into further. Lock acquisition and
+loss belong to the timing loop, and the table shows that its settings decide where the
+read channel fails, long before the detector does.
 
 CI subset
 ---------

@@ -4,6 +4,7 @@
 import argparse
 import json
 import sys
+
 import numpy as np
 
 from sw_model import adeq, channel, detect, formats, front_end, interp, mlse, regs, top, viterbi
@@ -15,7 +16,6 @@ SETTLE_BITS = 20_000
 EDGE_BITS = 600
 MIN_ERRORS = 100
 CURVE_ROW = "DVD8"
-SWEEP_ROWS = ("DVD8", "BD4")
 # Channel phase that puts the free-running NCO's instants on the bit edges (PR(a,b,b,a))
 # or bit centres (PR(a,b,a)), found as the lowest threshold-detector error rate at 11 dB
 IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
@@ -41,7 +41,8 @@ class Recorder(top.Top):
 
 
 def closed_loop(chan, cfg):
-    """Bit words and decision words of the top model, timing loop closed."""
+    """Bit words and decision words of the top model, timing loop closed, with the row's
+    own mode table (cfg is the same table decoded)."""
     config = regs.Config()
     config.tables[0] = formats.mode_words(chan.row)
     model = Recorder(config.lines())
@@ -79,8 +80,7 @@ def _streams(chan, cfg, freeze_levels, loop="open"):
                 vit_bits.append(decided.bits)
     thr_index = [word.index for _, word in decisions]
     thr_bits = [word.bits for _, word in decisions]
-    detector.lock = lock
-    return unroll(index, vit_bits), unroll(thr_index, thr_bits), detector
+    return unroll(index, vit_bits), unroll(thr_index, thr_bits), detector, lock
 
 
 def unroll(indices, masks):
@@ -131,7 +131,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
                                 freq_offset=0.002, phase=0.3)
     cfg = formats.mode_cfg(row)
-    (vit_index, vit_bits), (thr_index, thr_bits), detector = _streams(chan, cfg, freeze_levels, loop)
+    (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, cfg, freeze_levels, loop)
     nrz = chan.nrz
     result = {}
     if vit_index.size:
@@ -143,7 +143,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
         result["threshold"] = errors_after_settle(thr_index, thr_bits, nrz, offset, chan.sampled_bits)
         result["index_skew"] = offset - vit_offset
     result["levels"] = list(detector.levels)
-    result.update(detector.lock)
+    result.update(lock)
     result["spread"] = detector.spread
     if floats:
         decided, _ = mlse.detect(chan, cfg)
