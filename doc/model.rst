@@ -512,9 +512,12 @@ Test cases
 Results
 -------
 
-``make model`` runs 40 tests (generator, field map against ``sw_pkg.sv``, worked examples
+``make model`` runs 54 tests (generator, field map against ``sw_pkg.sv``, worked examples
 and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
-model and the float bound), and all pass.
+model, the float bound, and the equalizer, Viterbi and accuracy tests of
+``test_detectors.py``). 53 pass. ``test_bit_true_within_float_bound[DVD8-16.0]`` fails
+(bit-true rate 6.5e-3 against a bound of 1.1e-3), and it fails in the same way on the
+tree before the equalizer and Viterbi models were added. We have not looked into it.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
