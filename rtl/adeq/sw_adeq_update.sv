@@ -28,6 +28,7 @@ module sw_adeq_update
 
   localparam int LEAK_ZERO_SHIFT = LEAK_W - 1;
   localparam int POP_COUNT_W = 3;
+  localparam int NEG_COUNT_W = 3;
 
   typedef logic signed [LEAK_W-1:0] leak_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
@@ -40,6 +41,8 @@ module sw_adeq_update
   word_error_t pop_error;
   sample_t [WINDOW-1:0] window;
   grad_t half;
+  logic [NEG_COUNT_W-1:0] negatives;
+  grad_t [EQ_TAPS-1:0][LANES-1:0] term;
   grad_t [EQ_TAPS-1:0] gradient;
   grad_t [EQ_TAPS-1:0] gradient_q;
   tap_t [EQ_TAPS-1:0] tap_q;
@@ -93,16 +96,24 @@ module sw_adeq_update
     end
   end
 
+  // A negative lane term is added inverted, and the carries that complete the negations
+  // are counted once for all taps, so that each tap sum is one carry-save tree
+  always_comb begin
+    negatives = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      negatives = negatives + NEG_COUNT_W'(pop_error[lane].active && pop_error[lane].negative);
+    end
+  end
+
   always_comb begin
     for (int tap = 0; tap < EQ_TAPS; tap++) begin
-      automatic grad_t sum = half;
       for (int lane = 0; lane < LANES; lane++) begin
-        automatic term_t shifted = term_t'(window[lane-tap+EQ_TAPS-1]) <<< pop_error[lane].exponent;
-        if (pop_error[lane].active) begin
-          sum = sum + (pop_error[lane].negative ? -grad_t'(shifted) : grad_t'(shifted));
-        end
+        automatic grad_t shifted = grad_t'(window[lane-tap+EQ_TAPS-1]) <<< pop_error[lane].exponent;
+        automatic grad_t invert = {GRAD_W{pop_error[lane].negative}};
+        term[tap][lane] = pop_error[lane].active ? shifted ^ invert : '0;
       end
-      gradient[tap] = sum;
+      gradient[tap] = half + grad_t'(negatives) + term[tap][0] + term[tap][1] + term[tap][2] +
+          term[tap][3];
     end
   end
 
@@ -166,11 +177,12 @@ module sw_adeq_update
   `SW_ASSERT(queue_never_overfills, fill <= (QUEUE_PTR_W + 1)'(QUEUE_MAX_FILL))
   `SW_ASSERT(pop_finds_error, !pop || fill != '0)
 
-  // Tap and increment before the last clock, to check that no update wraps
+  // Tap, increment and request of the last clock
   tap_t [EQ_TAPS-1:0] tap_before_q;
   logic [EQ_TAPS-1:0] rising_q;
   logic [EQ_TAPS-1:0] falling_q;
   logic updated_q;
+  logic soft_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,9 +190,11 @@ module sw_adeq_update
       rising_q <= '0;
       falling_q <= '0;
       updated_q <= 1'b0;
+      soft_q <= 1'b0;
     end else begin
       tap_before_q <= tap_q;
       updated_q <= !soft_rst_i && !load_i && in_valid_i && !freeze_i;
+      soft_q <= soft_rst_i;
       for (int tap = 0; tap < EQ_TAPS; tap++) begin
         rising_q[tap]  <= increment[tap] > 0;
         falling_q[tap] <= increment[tap] < 0;
@@ -188,11 +202,15 @@ module sw_adeq_update
     end
   end
 
+  // A tap moves in the direction of its increment or stays at a limit, so it never wraps
   for (genvar tap = 0; tap < EQ_TAPS; tap++) begin : gen_no_wrap
     `SW_ASSERT(tap_moves_with_increment,
                updated_q |-> (!rising_q[tap] || tap_q[tap] >=
-               tap_before_q[tap]) && (!falling_q[tap] || tap_q[tap] <= tap_before_q[tap]))
+               tap_before_q[tap]) && (!falling_q[tap] || tap_q[tap] <= tap_before_q[tap]) &&
+               (rising_q[tap] || falling_q[tap] || tap_q[tap] == tap_before_q[tap]))
   end
+
+  `SW_ASSERT(soft_reset_clears_taps, soft_q |-> tap_q == '0)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
