@@ -239,9 +239,10 @@ def replay(stim_lines):
         samples = tuple(_signed(value, SAMPLE_W) for value in rest[2:6])
         defect, tag, dec_valid, dec_index, dec_bits = rest[6:11]
 
-        # The taps on tap_o are the register before this clock's update
+        # The taps on tap_o are the register before this clock's update, and rst_ni
+        # clears them at once
         unit.advance(clock)
-        taps = list(unit.taps)
+        taps = list(unit.taps) if rst_n else [0] * TAPS
         if not rst_n:
             unit = AdaptiveEqualizer()
             due = {}

@@ -359,7 +359,7 @@ def replay(stim_lines):
         defect, tag = fields[20], fields[21]
 
         advance(unit, clock)
-        levels = list(unit.levels)
+        levels = list(unit.levels) if rst_n else [0] * len(PATTERNS)
         if not rst_n:
             unit = Viterbi()
             due, margins = {}, {}
