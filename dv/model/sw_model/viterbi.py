@@ -332,61 +332,106 @@ def advance(unit, clock):
 
 
 def mode_fields(target, a, b, threshold):
-    """Working-copy fields as SimpleNamespace records like regs.decode gives them."""
+    """Working-copy fields as records like regs.decode gives them."""
     from types import SimpleNamespace
 
     return SimpleNamespace(detect=SimpleNamespace(target=target, level_a=a, level_b=b),
                            vit=SimpleNamespace(threshold=threshold))
 
 
-def replay(stim_lines):
-    """Expected lines (detect_o, margin_o and the level table per clock) of a stim.txt
-    whose lines hold: rst_n soft_rst load_active switch_now level_freeze defect_freeze,
-    the active and the pending entry as target level_a level_b threshold, then valid,
-    index, four samples, defect and tag (active << 4 | lane << 2 | mode), all in hex."""
-    from .words import BitWord, SwitchTag
+class DetectSelect:
+    """Detector select: per lane the Viterbi or threshold bits as the working copy of
+    DETECTOR says, with index, erasures and tag of the threshold copy."""
 
-    unit = Viterbi()
+    def __init__(self):
+        self.detector = 0
+
+    def output(self, threshold, decided, pending_detector):
+        """Combinational output for the two words of one clock, or None."""
+        if threshold is None:
+            return None
+        vit_bits = decided.bits if decided is not None else 0
+        bits = 0
+        for lane in range(LANES):
+            after = threshold.tag.active and lane >= threshold.tag.lane
+            detector = pending_detector if after else self.detector
+            bits |= (vit_bits if detector else threshold.bits) & (1 << lane)
+        return DetectWord(1, threshold.index, bits, threshold.erase, threshold.tag), (threshold.bits ^ vit_bits) & 0xF
+
+    def clock_edge(self, soft_reset, load_active, switch_now, threshold, active_detector, pending_detector):
+        if soft_reset:
+            self.detector = 0
+        elif load_active:
+            self.detector = active_detector
+        elif switch_now:
+            self.detector = pending_detector
+        elif threshold is not None and threshold.tag.active:
+            self.detector = pending_detector
+
+
+def _tag(value):
+    from .words import SwitchTag
+
+    return SwitchTag(value >> 4, (value >> 2) & 3, value & 3)
+
+
+def replay(stim_lines):
+    """Expected lines of the unit testbench (detect_o, margin_o, the ten levels and the
+    detector select's output with its disagreement mask, per clock) for a stim.txt of
+    dv/units/viterbi, from this model."""
+    from .words import BitWord
+
+    unit, select = Viterbi(), DetectSelect()
     due, margins = {}, {}
     lines = []
     for clock, line in enumerate(stim_lines):
         fields = [int(value, 16) for value in line.split()]
-        rst_n, soft_rst, load_active, switch_now, level_freeze, defect_freeze = fields[:6]
-        active = mode_fields(*fields[6:10])
-        pending = mode_fields(*fields[10:14])
-        valid, index = fields[14], fields[15]
-        samples = tuple(value - 1024 if value & 0x200 else value for value in fields[16:20])
-        defect, tag = fields[20], fields[21]
+        rst_n, soft_rst, load_active, switch_now = fields[0:4]
+        active = mode_fields(*fields[4:8])
+        active_detector = fields[8]
+        pending = mode_fields(*fields[9:13])
+        pending_detector = fields[13]
+        level_freeze, defect_freeze, valid, index = fields[14:18]
+        samples = tuple(value - 1024 if value & 0x200 else value for value in fields[18:22])
+        defect, tag, thr_valid, thr_index, thr_bits, thr_erase, thr_tag = fields[22:29]
+        threshold = DetectWord(1, thr_index, thr_bits, thr_erase, _tag(thr_tag)) if thr_valid else None
 
         advance(unit, clock)
-        levels = list(unit.levels) if rst_n else [0] * len(PATTERNS)
         if not rst_n:
-            unit = Viterbi()
+            unit, select = Viterbi(), DetectSelect()
             due, margins = {}, {}
-        elif soft_rst:
+            lines.append(" ".join(["0"] * 17 + ["0"] * 6))
+            continue
+
+        out = due.pop(clock, None)
+        margin = margins.pop(clock, None)
+        levels = list(unit.levels)
+        chosen = select.output(threshold, out, pending_detector)
+
+        if soft_rst:
             unit.soft_reset(clock)
-            due = {key: word for key, word in due.items() if key <= clock}
-            margins = {key: value for key, value in margins.items() if key <= clock}
+            due, margins = {}, {}
         else:
             unit.set_pending(pending)
             if valid:
-                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
-                for out_clock, out in unit.push(clock, word, bool(level_freeze or defect_freeze)):
-                    due[out_clock] = out
+                word = BitWord(1, index, samples, defect, _tag(tag))
+                for out_clock, word_out in unit.push(clock, word, bool(level_freeze or defect_freeze)):
+                    due[out_clock] = word_out
                 for out_clock, _, value in unit.take_events():
                     margins[out_clock] = value
             if load_active:
                 unit.load(clock, active)
             elif switch_now:
                 unit.load(clock, pending, restart=True)
+        select.clock_edge(soft_rst, load_active, switch_now, threshold, active_detector, pending_detector)
 
-        out = due.pop(clock, None) if rst_n else None
-        margin = margins.pop(clock, None) if rst_n else None
-        if out is None:
-            head = [0, 0, 0, 0, 0]
-        else:
-            tag_bits = (out.tag.active << 4) | (out.tag.lane << 2) | out.tag.mode
-            head = [1, out.index, out.bits, out.erase, tag_bits]
+        head = [0] * 5 if out is None else [1, out.index, out.bits, out.erase, out.tag.pack()]
         head += [0, 0] if margin is None else [1, margin]
-        lines.append(" ".join(f"{value:x}" for value in head + [level & 0x3FF for level in levels]))
+        head += [level & 0x3FF for level in levels]
+        if chosen is None:
+            head += [0] * 6
+        else:
+            word_out, disagree = chosen
+            head += [1, word_out.index, word_out.bits, word_out.erase, word_out.tag.pack(), disagree]
+        lines.append(" ".join(f"{value:x}" for value in head))
     return lines
