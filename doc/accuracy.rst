@@ -18,15 +18,17 @@ a and b.
 
 Both chains see the same timing. With the present mode tables the timing loop does not
 hold lock on DVD8 or BD4 below 16 dB (see `Closed timing loop`_), so for the target the
-bit-true interpolator runs open loop. The stream has no frequency offset, and its phase is chosen so that the free-running
-NCO samples on the bit edges (DVD8, channel phase 0.92) or bit centres (BD4, 0.22),
-which is where the threshold detector's error rate is lowest. The first 20,000 bits,
+bit-true interpolator runs open loop. The stream has no frequency offset, and its phase
+is chosen so that the free-running NCO samples on the bit edges (DVD8, channel phase
+0.92) or bit centres (BD4, 0.22), which is where the threshold detector's error rate is
+lowest. The first 20,000 bits,
 where the equalizer and the levels settle, and the last 600 bits are not counted. Each
 detector's output is lined up with the truth by the best match over a window, and a test
 checks that the Viterbi and threshold copies carry the same index for the same bit.
 
-Error rates are given with their count and the 95 % Clopper-Pearson interval. A point
-stops at 100 errors of both detectors or at 2,000,000 bits per point (1,793,950 counted).
+Error rates are given with their error count, and ``accuracy.py`` also prints the 95 %
+Clopper-Pearson interval of each. A point stops at 100 errors of both detectors or at
+2,000,000 bits (1,793,950 counted).
 
 Accuracy on PR(a,b,b,a)
 -----------------------
@@ -250,10 +252,14 @@ read channel fails, long before the detector does.
 CI subset
 ---------
 
-``dv/model/tests/test_detectors.py`` runs in ``make model`` in about two minutes. It
-checks the unit pages' worked examples and tables (initial levels, the merged-branch
-counts, the quantizer, the identity filter), decoding of clean targets, level tracking
-and freeze, the switch at the sample of bit B, the spread bound on full-scale random
-samples, the equalizer model against the unit generator on every equalizer case, and the
-accuracy target at CI size: on 100,000 DVD8 bits with seed 21, the model's error rate at
-10.5 dB must not exceed the float MLSE's at 10.0 dB.
+``dv/model/tests/test_detectors.py`` runs in ``make model`` in about 40 s of CPU time. It checks the
+unit pages' worked examples and tables (initial levels, the merged-branch counts, the
+quantizer, the identity filter), decoding of clean targets, level tracking and freeze,
+the switch at the sample of bit B, the spread bound on full-scale random samples, that
+both detectors give the bits of one index to the detector select, both models against
+their unit generators on every unit case, and the accuracy target at CI size: on 100,000
+DVD8 bits with seed 21, the model's error rate at 10.5 dB must not exceed the float
+MLSE's at 10.0 dB.
+
+The full curve took about 13 minutes and each sweep about 12 minutes here, on a shared
+machine, so they belong in ``make targets``.
