@@ -421,6 +421,43 @@ word, which decides every comparison as the modulo compare does while the spread
 holds. It records the largest spread (``spread``, bounded by 5 x 4080 on the page) and the
 largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
 
+The unit generators of both units (``dv/units/adeq/gen_vectors.py`` and
+``dv/units/viterbi/gen_vectors.py``) hold their own implementations of the pages.
+``adeq.replay`` and ``viterbi.replay`` read a generator's ``stim.txt`` and give the
+expected lines from this model, the Viterbi one including the detector select
+(``viterbi.DetectSelect``). The equalizer generator writes the model's lines and stops
+when its own differ. ``test_equalizer_agrees_with_the_unit_generator`` and
+``test_viterbi_agrees_with_the_unit_generator`` require the two to agree in every clock on
+every case, and they do, with seed 1:
+
+.. list-table:: Unit cases, model against generator
+   :header-rows: 1
+
+   * - Unit
+     - Cases
+     - Clocks
+     - Result
+   * - Equalizer
+     - ``bubbles``, ``converge_aba``, ``converge_abba``, ``freeze_leak``, ``limits``,
+       ``long``, ``reset``, ``switch``
+     - 24,893 in all
+     - agree in every clock
+   * - Viterbi and detector select
+     - ``bubbles``, ``clean_aba``, ``clean_abba``, ``freeze``, ``full_scale``, ``limits``,
+       ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
+     - 26,093 in all
+     - agree in every clock
+
+``dv/model/vit_cases.py`` writes top-level cases with the Viterbi detector selected
+(``DETECTOR`` = 1) on the streams of ``gen_case.py``: ``vit_clean``, ``vit_noisy``,
+``vit_backpressure`` (``tready`` high 60 % of the clocks), ``vit_switch_target``,
+``vit_soft_reset``, ``vit_pinned``, ``vit_limits`` (``LEVEL_A`` and ``LEVEL_B`` 511,
+alternating extreme initial taps, ``MU_SHIFT`` 0, ``THRESHOLD`` 1) and
+``vit_freeze_leak`` (timed ``ADAPT_CTRL`` writes freezing taps and levels under traffic
+with a leak). Their expected beats need the top model with the equalizer and the Viterbi
+detector wired in, and the register model must know ``ADAPT_CTRL``, so they are written
+with ``--no-expect`` until then.
+
 Floating-point MLSE
 -------------------
 

@@ -233,6 +233,7 @@ class Viterbi:
         new_metric = [0] * len(STATES)
         chosen = [None] * len(STATES)
         distance = [0] * len(STATES)
+        highest = 0
         for j, into in enumerate(MERGED):
             best = runner = None
             for i, paths in into:
@@ -246,6 +247,8 @@ class Viterbi:
                         merged, other, c = other, merged, c1
                     gap = other - merged
                 total = metric[i] + merged
+                if total > highest:
+                    highest = total
                 if best is None or total < best[0]:
                     runner = best
                     best = (total, i, c, gap)
@@ -255,8 +258,9 @@ class Viterbi:
             chosen[j] = (best[1], best[2])
             gap = runner[0] - best[0]
             distance[j] = gap if best[3] is None else min(gap, best[3])
-            self.candidate_spread = max(self.candidate_spread, best[0], runner[0])
 
+        # Candidates are measured from the previous minimum, which is zero
+        self.candidate_spread = max(self.candidate_spread, highest)
         floor = min(new_metric)
         best_state = new_metric.index(floor)
         survivor = self.survivor
@@ -316,3 +320,118 @@ def run(equalized, cfg, freeze=False, pending=None):
     for clock, word in equalized:
         out += unit.push(clock, word, freeze)
     return out, unit
+
+
+# Clock-level replay for the unit testbench
+
+def advance(unit, clock):
+    """Apply the loads of the clocks before this one, as the level table shows them."""
+    while unit.loads and unit.loads[0][0] < clock:
+        unit._load(unit.loads.pop(0)[1])
+        unit.switch = None
+
+
+def mode_fields(target, a, b, threshold):
+    """Working-copy fields as records like regs.decode gives them."""
+    from types import SimpleNamespace
+
+    return SimpleNamespace(detect=SimpleNamespace(target=target, level_a=a, level_b=b),
+                           vit=SimpleNamespace(threshold=threshold))
+
+
+class DetectSelect:
+    """Detector select: per lane the Viterbi or threshold bits as the working copy of
+    DETECTOR says, with index, erasures and tag of the threshold copy."""
+
+    def __init__(self):
+        self.detector = 0
+
+    def output(self, threshold, decided, pending_detector):
+        """Combinational output for the two words of one clock, or None."""
+        if threshold is None:
+            return None
+        vit_bits = decided.bits if decided is not None else 0
+        bits = 0
+        for lane in range(LANES):
+            after = threshold.tag.active and lane >= threshold.tag.lane
+            detector = pending_detector if after else self.detector
+            bits |= (vit_bits if detector else threshold.bits) & (1 << lane)
+        return DetectWord(1, threshold.index, bits, threshold.erase, threshold.tag), (threshold.bits ^ vit_bits) & 0xF
+
+    def clock_edge(self, soft_reset, load_active, switch_now, threshold, active_detector, pending_detector):
+        if soft_reset:
+            self.detector = 0
+        elif load_active:
+            self.detector = active_detector
+        elif switch_now:
+            self.detector = pending_detector
+        elif threshold is not None and threshold.tag.active:
+            self.detector = pending_detector
+
+
+def _tag(value):
+    from .words import SwitchTag
+
+    return SwitchTag(value >> 4, (value >> 2) & 3, value & 3)
+
+
+def replay(stim_lines):
+    """Expected lines of the unit testbench (detect_o, margin_o, the ten levels and the
+    detector select's output with its disagreement mask, per clock) for a stim.txt of
+    dv/units/viterbi, from this model."""
+    from .words import BitWord
+
+    unit, select = Viterbi(), DetectSelect()
+    due, margins = {}, {}
+    lines = []
+    for clock, line in enumerate(stim_lines):
+        fields = [int(value, 16) for value in line.split()]
+        rst_n, soft_rst, load_active, switch_now = fields[0:4]
+        active = mode_fields(*fields[4:8])
+        active_detector = fields[8]
+        pending = mode_fields(*fields[9:13])
+        pending_detector = fields[13]
+        level_freeze, defect_freeze, valid, index = fields[14:18]
+        samples = tuple(value - 1024 if value & 0x200 else value for value in fields[18:22])
+        defect, tag, thr_valid, thr_index, thr_bits, thr_erase, thr_tag = fields[22:29]
+        threshold = DetectWord(1, thr_index, thr_bits, thr_erase, _tag(thr_tag)) if thr_valid else None
+
+        advance(unit, clock)
+        if not rst_n:
+            unit, select = Viterbi(), DetectSelect()
+            due, margins = {}, {}
+            lines.append(" ".join(["0"] * 17 + ["0"] * 6))
+            continue
+
+        out = due.pop(clock, None)
+        margin = margins.pop(clock, None)
+        levels = list(unit.levels)
+        chosen = select.output(threshold, out, pending_detector)
+
+        if soft_rst:
+            unit.soft_reset(clock)
+            due, margins = {}, {}
+        else:
+            unit.set_pending(pending)
+            if valid:
+                word = BitWord(1, index, samples, defect, _tag(tag))
+                for out_clock, word_out in unit.push(clock, word, bool(level_freeze or defect_freeze)):
+                    due[out_clock] = word_out
+                for out_clock, _, value in unit.take_events():
+                    margins[out_clock] = value
+            if load_active:
+                unit.load(clock, active)
+            elif switch_now:
+                unit.load(clock, pending, restart=True)
+        select.clock_edge(soft_rst, load_active, switch_now, threshold, active_detector, pending_detector)
+
+        head = [0] * 5 if out is None else [1, out.index, out.bits, out.erase, out.tag.pack()]
+        head += [0, 0] if margin is None else [1, margin]
+        head += [level & 0x3FF for level in levels]
+        if chosen is None:
+            head += [0] * 6
+        else:
+            word_out, disagree = chosen
+            head += [1, word_out.index, word_out.bits, word_out.erase, word_out.tag.pack(), disagree]
+        lines.append(" ".join(f"{value:x}" for value in head))
+    return lines
