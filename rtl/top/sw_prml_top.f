@@ -31,5 +31,26 @@ rtl/framer/sw_framer_ctrl.sv
 rtl/framer/sw_framer_mark.sv
 rtl/framer/sw_framer_packer.sv
 rtl/framer/sw_framer.sv
+rtl/asym/sw_asym_pkg.sv
+rtl/asym/sw_asym_baseline.sv
+rtl/asym/sw_asym_limit.sv
+rtl/asym/sw_asym.sv
+rtl/adeq/sw_adeq_pkg.sv
+rtl/adeq/sw_adeq_fir.sv
+rtl/adeq/sw_adeq_error.sv
+rtl/adeq/sw_adeq_update.sv
+rtl/adeq/sw_adeq.sv
+rtl/viterbi/sw_vit_pkg.sv
+rtl/viterbi/sw_vit_branch.sv
+rtl/viterbi/sw_vit_merge.sv
+rtl/viterbi/sw_vit_acs.sv
+rtl/viterbi/sw_vit_readout.sv
+rtl/viterbi/sw_vit_levels.sv
+rtl/viterbi/sw_viterbi.sv
+rtl/top/sw_detect_select.sv
+rtl/defect/sw_defect_pkg.sv
+rtl/defect/sw_defect_env.sv
+rtl/defect/sw_defect_mark.sv
+rtl/defect/sw_defect.sv
 rtl/common/sw_reset_sync.sv
 rtl/top/sw_prml_top.sv

@@ -1,8 +1,11 @@
 // Stanwood-PRML read channel top level.
 // ADC words pass the front end and the interpolator, which turns them into dense words of
-// samples at bit instants. The threshold detector decides the bits, the timing loop steers
-// the NCO from them, and the framer packs the detected transitions into AXI4-Stream words
-// through the output FIFO. The registers hold the mode tables and load every unit's
+// samples at bit instants. The asymmetry unit removes the baseline and feeds the threshold
+// detector, whose undelayed bits steer the timing loop, the baseline loop and the adaptive
+// equalizer, and the adaptive Viterbi detector decides on the equalized word. The detector
+// select picks one of the two per mode, the defect detector adds its erasures, and the
+// framer packs the transitions into AXI4-Stream words through the output FIFO. The
+// registers hold the mode tables and load every unit's
 // working copy at a reset, a command switch or the tagged frame boundary.
 
 module sw_prml_top
@@ -59,10 +62,23 @@ module sw_prml_top
   logic [NCO_W-1:0] nco_period;
   logic nco_clamp;
 
+  bit_word_t corrected_word;
+  bit_word_t limited_word;
   decision_word_t decision_word;
   detect_word_t threshold_word;
-  detect_word_t framer_in;
   logic [LANE_W:0] rll_corrections;
+
+  bit_word_t eq_word;
+  logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_tap;
+  detect_word_t viterbi_word;
+  vit_margin_t vit_margin;
+  logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
+  detect_word_t selected_word;
+  lane_mask_t disagree;
+  logic [LANE_W:0] disagree_count;
+
+  defect_state_t defect;
+  detect_word_t framer_in;
 
   lock_state_e lock_state;
   logic signed [FREQ_W-1:0] loop_freq;
@@ -162,6 +178,37 @@ module sw_prml_top
       .clamp_o      (nco_clamp)
   );
 
+  // Defect detector, which also marks erasures at the framer input
+  sw_defect u_defect (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .bit_word_i   (bit_word),
+      .detect_i     (selected_word),
+      .defect_o     (defect),
+      .detect_o     (framer_in)
+  );
+
+  // Baseline loop and limit equalizer
+  sw_asym u_asym (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .adapt_ctrl_i (adapt_ctrl),
+      .defect_i     (defect),
+      .decision_i   (decision_word),
+      .bit_word_i   (bit_word),
+      .corrected_o  (corrected_word),
+      .limited_o    (limited_word),
+      .baseline_o   ()
+  );
+
   // Threshold detector and RLL corrector
   sw_detect u_detect (
       .clk_i            (clk_i),
@@ -170,7 +217,7 @@ module sw_prml_top
       .mode_ctrl_i      (mode_ctrl),
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
-      .bit_word_i       (bit_word),
+      .bit_word_i       (limited_word),
       .lock_state_i     (lock_state),
       .decision_o       (decision_word),
       .detect_o         (threshold_word),
@@ -188,7 +235,7 @@ module sw_prml_top
       .decision_i      (decision_word),
       .sync_i          (sync_event),
       .frame_lost_i    (frame_lost),
-      .hold_req_i      (1'b0),
+      .hold_req_i      (defect.freeze),
       .nco_ctrl_o      (nco_ctrl),
       .lock_state_o    (lock_state),
       .freq_o          (loop_freq),
@@ -197,8 +244,58 @@ module sw_prml_top
       .hold_expired_o  (hold_expired)
   );
 
-  // The Viterbi path joins here through the detector select
-  assign framer_in = threshold_word;
+  // Adaptive equalizer
+  sw_adeq u_adeq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .adapt_ctrl_i (adapt_ctrl),
+      .defect_i     (defect),
+      .bit_word_i   (corrected_word),
+      .decision_i   (decision_word),
+      .eq_word_o    (eq_word),
+      .tap_o        (eq_tap)
+  );
+
+  // Adaptive Viterbi detector
+  sw_viterbi u_viterbi (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .adapt_ctrl_i (adapt_ctrl),
+      .defect_i     (defect),
+      .eq_word_i    (eq_word),
+      .detect_o     (viterbi_word),
+      .margin_o     (vit_margin),
+      .levels_o     (vit_level)
+  );
+
+  // Per-mode detector select
+  sw_detect_select u_detect_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .soft_rst_i   (soft_rst),
+      .mode_ctrl_i  (mode_ctrl),
+      .cfg_active_i (cfg_active),
+      .cfg_pending_i(cfg_pending),
+      .viterbi_i    (viterbi_word),
+      .threshold_i  (threshold_word),
+      .detect_o     (selected_word),
+      .disagree_o   (disagree)
+  );
+
+  always_comb begin
+    disagree_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      disagree_count = disagree_count + (LANE_W + 1)'(disagree[lane]);
+    end
+  end
 
   // Sync, framer and packer
   sw_framer u_framer (
@@ -255,6 +352,9 @@ module sw_prml_top
     events.frame_lost = frame_lost;
     events.slip = slip;
     events.rll_corrections = rll_corrections;
+    events.defect_start = defect.start;
+    events.defect_end = defect.stop;
+    events.vit_disagree = disagree_count;
   end
 
   always_comb begin
@@ -265,6 +365,11 @@ module sw_prml_top
     status.switch_in_flight = switch_req.valid;
     status.nco_period = nco_period;
     status.freq = loop_freq;
+    status.defect_active = defect.active;
+    status.defect_first = defect.first;
+    status.defect_last = defect.last;
+    status.eq_tap = eq_tap;
+    status.vit_level = vit_level;
   end
 
   // Output checks
