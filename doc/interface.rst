@@ -411,7 +411,7 @@ Interrupts
      - At least one ADC code was at 0 or 255
    * - 13
      - ``CAPTURE_DONE``
-     - The capture buffer stopped (not built yet, never set)
+     - A capture ended, with its last post-trigger word or by ``STOP``
 
 A status bit is set by its hardware event and stays set until software writes 1 to it.
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
@@ -504,25 +504,50 @@ their eight most significant bits, lane 0 in bits 7:0.
      - Decisions at the framer input
      - NRZ bits [3:0], erasures [7:4], bit index of lane 0 [31:16]
 
-Values 5 to 7 of ``TAP`` capture nothing. ``TRIGGER`` selects the event that ends the
-pre-trigger part: 0 ``SOFT_TRIGGER`` only, 1 defect start, 2 loss of lock, 3 slip. A
-software trigger is always taken, whatever ``TRIGGER`` holds.
+Values 5 to 7 of ``TAP`` capture nothing, so such a capture stays triggered until a
+``STOP``. ``TRIGGER`` selects the event that ends the pre-trigger part: 0 ``SOFT_TRIGGER``
+only, 1 defect start, 2 loss of lock, 3 slip. A software trigger is always taken,
+whatever ``TRIGGER`` holds. ``TAP`` and ``TRIGGER`` act from the clock after their write.
 
 Capture sequence
 ~~~~~~~~~~~~~~~~
 
-Writing ``ARM`` empties the buffer and starts the capture (``STATE`` armed). The buffer
-fills as a ring. The first trigger event after the arming write ends the pre-trigger
-part (``STATE`` triggered, ``TRIGGERED`` set), and the capture then writes 1024 -
-``PRE_COUNT`` more words and stops (``STATE`` done, ``IRQ_STATUS.CAPTURE_DONE`` set). The
-buffer then holds up to ``PRE_COUNT`` words before the trigger word and the rest after
-it, fewer before it when the trigger came early. ``STOP`` ends the capture at once with
-the words held so far (``STATE`` done), and sets ``CAPTURE_DONE`` too. A soft reset
-leaves the capture running, and the datapath simply delivers no words while it lasts.
+Writing ``ARM`` empties the buffer and starts the capture (``STATE`` armed). Words are
+taken from the clock after the arming write, and the buffer fills as a ring. The first
+trigger event after the arming write ends the pre-trigger part (``STATE`` triggered,
+``TRIGGERED`` set). The word of the trigger clock, or the first word after it, is the
+trigger word, and the capture takes 1024 - ``PRE_COUNT`` words from it on, using the
+``PRE_COUNT`` held in the trigger clock, and stops (``STATE`` done,
+``IRQ_STATUS.CAPTURE_DONE`` set). The buffer then holds up to ``PRE_COUNT`` words before
+the trigger word and the rest after it, fewer before it when the trigger came early.
+``STOP`` ends the capture at once with the words taken before its clock (``STATE`` done),
+and sets ``CAPTURE_DONE`` too. ``STOP`` in idle or done and ``SOFT_TRIGGER`` outside armed
+do nothing. A soft reset leaves the capture running, and the datapath simply delivers no
+words while it lasts. ``rst_ni`` ends a capture without ``CAPTURE_DONE``.
 
-The window answers ``PSLVERR`` while ``STATE`` is armed or triggered, so capture writes
-and APB reads never share the RAM. A window read in the idle or done state reads zero
-beyond ``COUNT``.
+The window answers ``PSLVERR`` to a read when ``STATE`` is armed or triggered in its setup
+phase or in its access phase, so capture writes and APB reads never share the RAM. Every
+write to the window answers ``PSLVERR``. A window read in the idle or done state reads
+zero beyond ``COUNT``.
+
+Statistics
+~~~~~~~~~~
+
+``QM_JITTER`` and ``QM_MARGIN`` hold the result of the last complete window, read from
+the third clock after the clock in which the window's last value was at the monitor.
+Every write to ``QM_CTRL`` restarts both averages. The values in flight and the partial
+sums are dropped, and a window completing in the clock of the write gives no result.
+``CLEAR`` also zeroes ``QM_JITTER``, ``QM_MARGIN`` and both valid bits.
+
+A run of the decided bits at the framer input (bubbles carry no bits) is counted when the
+bit that closes it arrives, and only when no bit of it, neither the bit before it nor
+the closing bit, is erased, and the bit before it arrived after the last ``rst_ni``,
+``CLEAR`` or index discontinuity (a valid word whose index is not the previous index plus
+4). The first run after any of these is therefore never counted. Every bin is a 32-bit
+counter that saturates at 0xFFFF_FFFF. A bin reads a run from the fourth clock after the
+clock in which its closing bit was at the monitor. ``CLEAR`` zeroes every bin and drops
+every run closed up to its own clock. The unit page :doc:`units/qmon` gives the clock-level
+rules.
 
 Mode entries
 ------------
@@ -711,6 +736,16 @@ Requests that meet
      - The capture restarts empty
    * - ``SOFT_TRIGGER`` and ``STOP`` in one write
      - The stop wins, as above
+   * - ``ARM`` and ``STOP`` in one write
+     - Only the stop acts. It ends a running capture and does nothing in idle or done.
+   * - ``ARM`` and ``SOFT_TRIGGER`` in one write
+     - The capture arms and the trigger is not taken
+   * - ``SOFT_TRIGGER`` in a write that also changes ``PRE_COUNT``
+     - The trigger uses the ``PRE_COUNT`` held before the write
+   * - A window read whose setup phase falls in the clock of the last capture write
+     - ``PSLVERR``, although ``STATE`` is done in the access phase
+   * - A write to ``QM_CTRL`` in the clock in which a window completes
+     - The window gives no result and both averages restart
 
 Resets
 ------

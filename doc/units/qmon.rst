@@ -204,8 +204,9 @@ A trigger is taken in a clock in which the state is armed and that clock carries
 ``ARM`` or ``STOP`` write. The trigger events are a ``SOFT_TRIGGER`` write in that clock,
 and ``defect_start_i``, ``lock_lost_i`` or ``slip_i`` when ``TRIGGER`` selects it. The
 word taken in the trigger clock, if any, is the trigger word and the first of the 1024 -
-``PRE_COUNT`` post-trigger words. ``PRE_COUNT`` is read in the trigger clock, and a later
-write to it affects the next capture only. When the last post-trigger word is written,
+``PRE_COUNT`` post-trigger words. ``PRE_COUNT`` is read in the trigger clock, so a
+``SOFT_TRIGGER`` uses the value held before its own write, and a later write affects the
+next capture only. When the last post-trigger word is written,
 the state becomes done at the end of that clock and ``capture_done_o`` pulses in the next.
 
 ``ARM`` in clock w empties the ring and enters armed at the end of clock w, from any
@@ -285,34 +286,88 @@ is idle with ``COUNT`` zero. The RAM is not cleared. Nothing reads it before a c
 has written it, because reads at or above ``COUNT`` return zero without using the RAM
 data. A reset in the middle of a capture ends it without ``capture_done_o``.
 
+Timing
+------
+
+The unit alone synthesizes to 11,241 cells with the RAM macro and meets 80 MHz at the slow
+corner before placement with 2.219 ns of setup slack (``syn/synth.sh sw_qmon``). The worst
+paths run from the macro's data output, whose clock-to-output delay is 7.25 ns at the slow
+corner, through the read-data multiplexer to ``reg_rsp_o``. At the top level that path
+continues through the read multiplexer of ``sw_regs`` to ``prdata_o``, so the read data
+must stay a plain multiplexer. The square of the jitter average and every 32-bit bin adder
+sit in stages of their own.
+
 Verification
 ------------
 
-The proofs run under ``make formal``. Each property is written as a one-expression
-assertion for SymbiYosys and again as a concurrent assertion in the RTL, so every unit
-test checks it as well.
+Both proofs run under ``make formal`` and are unbounded (abc pdr). Each property is
+written as a one-expression assertion for SymbiYosys and again as a concurrent assertion
+in the RTL, so every unit test checks it as well.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 25 55
 
    * - Proof
-     - Depth
+     - Instance
      - Properties
    * - ``qmon_capture``
-     - ``sw_qmon_capture`` at 8 words, bounded, 40 clocks
+     - ``sw_qmon_capture`` at 8 words, reset free after the first clock
      - no capture write and window read launch in one clock; every write falls in armed
-       or triggered; a window read in armed or triggered answers an error; the ring
-       holds at most 8 words; a capture that completes without ``STOP`` wrote exactly
-       8 - ``PRE_COUNT`` words from its trigger
+       or triggered; a window access in armed or triggered answers an error with zero
+       data; ``COUNT`` never exceeds 8; the last post-trigger clock always writes; a
+       capture that completes without ``STOP`` wrote exactly 8 - ``PRE_COUNT`` words from
+       its trigger; ``capture_done_o`` only in done
    * - ``qmon_hist``
-     - ``sw_qmon_runs`` with 3-bit counters, bounded, 24 clocks
-     - a bin never decreases except by ``CLEAR`` or reset, and never wraps past its
-       all-ones value
+     - ``sw_qmon_runs`` with 3-bit bins, reset free after the first clock
+     - no bin is asked to add more than two in a clock; a bin never decreases except by
+       ``CLEAR`` or reset, so it never wraps; ``CLEAR`` leaves every bin at zero
 
 The unit tests are file driven. ``dv/units/qmon/gen_vectors.py`` reads a case from
 ``dv/tests/cases/qmon`` and writes one stimulus line and one expected line per clock.
-The expected register reads come from a clock-level model of this page inside the
-generator, written without reference to the RTL. The testbench drives the request and
-every input from the stimulus, and compares ``reg_rsp_o`` in every access phase and
-``capture_done_o`` in every clock.
+The expected responses come from a clock-level model of this page inside the generator,
+which keeps the captured words as a plain list and walks the runs bit by bit, and was
+written without reference to the RTL. The testbench drives the request and every input
+from the stimulus, and compares ``reg_rsp_o`` in every access phase and
+``capture_done_o`` in every clock. Tap words, phase errors, margins and event pulses are
+random in every clock with a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``qmon_tap_adc`` and the other four ``qmon_tap_*``
+     - one tap with each trigger, pre-trigger counts 300, 0, 1023 and 512, unselected
+       events arriving at random, every window word read
+   * - ``qmon_pre_counts``
+     - pre-trigger counts 0, 1, 512 and 1023 with full rings and early triggers, a trigger
+       in the arming clock (not taken) and in the clock after it
+   * - ``qmon_stop``
+     - stop before and after a trigger, a trigger event and a stop in one clock, soft
+       trigger with stop, arm while armed and while triggered, arm with soft trigger,
+       arm with stop, commands outside a capture, taps 5 to 7, tap and trigger changed
+       mid-capture
+   * - ``qmon_window``
+     - reads and writes refused while armed and triggered, writes refused when done,
+       reads of the whole buffer when done, a read whose setup phase is the last capture
+       write and one a clock later, reads beyond ``COUNT``
+   * - ``qmon_hist_clean``
+     - d = 2 runs with long runs into the overflow bin, bubbles, ``CLEAR``
+   * - ``qmon_hist_noisy``
+     - runs of one and two across word boundaries, erasure bursts, index gaps, sparse
+       words, ``CLEAR`` mid-stream and a ``CLEAR`` with its byte disabled
+   * - ``qmon_averages``
+     - windows of 2^0 to 2^15 values, a restart mid-window, ``CLEAR``, the largest square
+       and margin, byte strobes of ``QM_CTRL``
+   * - ``qmon_reset``
+     - ``rst_ni`` while armed, while triggered and mid-window, with a read, a window read
+       and an arming write in the first clock after reset
+   * - ``qmon_regs``
+     - unmapped and misaligned words, addresses outside both ranges, read-only writes,
+       byte strobes of ``CAP_CTRL``
+
+Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``. Bin
+saturation at 2^32 - 1 cannot be reached in simulation, so it rests on the ``qmon_hist``
+proof at 3 bits.
