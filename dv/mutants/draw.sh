@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS]
+# Draw mutant lines across rtl/ into dv/mutants/mutants.tsv: draw.sh [CONTROL_ROWS DATA_ROWS [FOLDER]]
 # An existing table is never redrawn. Later draws only append rows on lines not yet in it.
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 control_rows=${1:-15}
 data_rows=${2:-15}
+folder=${3:-rtl}
 seed=stanwood-prml-mutants
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -15,7 +16,7 @@ trap 'rm -rf "$work"' EXIT
 # asynchronous reset tests, assertions and checker blocks under `ifndef SYNTHESIS are
 # left out. The fourth field
 # marks lines inside an always_ff block.
-find rtl -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
+find "$folder" -name '*.sv' ! -name '*_pkg.sv' ! -path 'rtl/include/*' ! -name 'sw_interp_recip_rom.sv' |
   LC_ALL=C sort |
   while read -r file; do
     awk -v file="$file" '
@@ -72,6 +73,11 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/front_end/*) test=fe_clip ;;
       rtl/interp/*) test=interp_rates ;;
       rtl/output/*) test=out_fifo_random ;;
+      rtl/qmon/sw_qmon_average.sv) test=qmon_averages ;;
+      rtl/qmon/sw_qmon_capture.sv) test=qmon_stop ;;
+      rtl/qmon/sw_qmon_regs.sv) test=qmon_regs ;;
+      rtl/qmon/sw_qmon_runs.sv) test=qmon_hist_noisy ;;
+      rtl/qmon/*) test=qmon_reset ;;
       rtl/regs/*) test=regs_directed ;;
       rtl/timing/*) test=timing_loop_random ;;
       *) test=top_reset_traffic ;;
