@@ -145,9 +145,10 @@ module sw_qmon
   );
 
   // Assertions
-  `SW_ASSERT(
-      BusyWindowAnswersError_A,
-      reg_req_i.access && window_req.access && cap_status.state inside {CAP_ARMED, CAP_TRIGGERED} |-> reg_rsp_o.error)
+  logic capturing;
+  assign capturing = cap_status.state inside {CAP_ARMED, CAP_TRIGGERED};
+
+  `SW_ASSERT(BusyWindowAnswersError_A, window_req.access && capturing |-> reg_rsp_o.error)
   `SW_ASSERT_KNOWN(CaptureDoneKnown_A, capture_done_o)
 
 endmodule

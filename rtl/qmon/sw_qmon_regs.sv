@@ -43,6 +43,7 @@ module sw_qmon_regs
 
   localparam int WORD_LSB = 2;
   localparam int BIN_W = 4;
+  localparam int WINDOW_LSB = CAP_ADDR_W + WORD_LSB;
 
   // Decode
   logic aligned;
@@ -56,7 +57,8 @@ module sw_qmon_regs
   logic write;
 
   assign aligned = reg_req_i.addr[WORD_LSB-1:0] == '0;
-  assign is_window = reg_req_i.addr[APB_ADDR_W-1:CAP_ADDR_W+WORD_LSB] == ADDR_WINDOW[APB_ADDR_W-1:CAP_ADDR_W+WORD_LSB];
+  assign is_window = reg_req_i.addr[APB_ADDR_W-1:WINDOW_LSB]
+      == ADDR_WINDOW[APB_ADDR_W-1:WINDOW_LSB];
   assign is_monitor = reg_req_i.addr[APB_ADDR_W-1:8] == ADDR_QM_CTRL[APB_ADDR_W-1:8];
   assign is_mark = is_monitor && reg_req_i.addr[7:6] == ADDR_HIST_MARK[7:6];
   assign is_space = is_monitor && reg_req_i.addr[7:6] == ADDR_HIST_SPACE[7:6];
