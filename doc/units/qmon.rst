@@ -15,6 +15,9 @@ instances (jitter and margin), ``sw_qmon_runs`` (run lengths and histograms) and
 ``sw_qmon_capture`` (tap select, trigger, ring pointers and the window), which holds the
 RAM wrapper ``sw_sp_ram``. The types are in ``sw_qmon_pkg``.
 
+The parameter ``BIN_COUNT_W`` (32) sets the width of the histogram bins. Only the
+testbench narrows it, to reach saturation in simulation.
+
 The monitor is outside the soft reset, like the registers. ``rst_ni`` resets it, and
 while ``CTRL.DP_RESET`` is set it simply sees no valid words.
 
@@ -160,9 +163,10 @@ never spans a soft reset, except in the one case where the last word before it h
 65532. Even then nothing is counted across it, because the timing loop restarts
 acquisition after a soft reset and every bit before ``TRACK`` is erased.
 
-For example, with no erasures the bits ``0 0 1 1 1 0 | 0 0 0 1`` over two words count a
-mark of 3 (closed by the 0 in lane 1), then a space of 4 (closed by the 1 in lane 1 of
-the next word). The leading zeros start the stream, so their run is not counted.
+For example, take three words with no erasures, ``0 0 1 1``, ``1 0 0 0`` and ``0 1 1 1``
+in lane order, right after a reset. The leading zeros start the stream, so their run is
+not counted. The 0 in lane 1 of the second word closes a mark of 3, and the 1 in lane 1
+of the third word closes a space of 4. Both runs cross a word boundary.
 
 Each bin is a saturating 32-bit counter that stops at 0xFFFF_FFFF. One word can close up
 to four runs and at most two of them in one bin, so a bin adds 0 to 2 per clock. A word
@@ -358,6 +362,8 @@ random in every clock with a fixed seed.
    * - ``qmon_hist_noisy``
      - runs of one and two across word boundaries, erasure bursts, index gaps, sparse
        words, ``CLEAR`` mid-stream and a ``CLEAR`` with its byte disabled
+   * - ``qmon_hist_saturate``
+     - bins of 4 bits (``BIN_COUNT_W`` = 4) driven past saturation, then cleared
    * - ``qmon_averages``
      - windows of 2^0 to 2^15 values, a restart mid-window, ``CLEAR``, the largest square
        and margin, byte strobes of ``QM_CTRL``
@@ -368,6 +374,11 @@ random in every clock with a fixed seed.
      - unmapped and misaligned words, addresses outside both ranges, read-only writes,
        byte strobes of ``CAP_CTRL``
 
-Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``. Bin
-saturation at 2^32 - 1 cannot be reached in simulation, so it rests on the ``qmon_hist``
-proof at 3 bits.
+Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``. Over
+these 14 tests every line and every branch arm of ``rtl/qmon`` is hit (Verilator line
+and branch coverage, run on the unit tests alone, not through ``make coverage``). Bin
+saturation at the full 32 bits is not reached in simulation and rests on the
+``qmon_hist`` proof and on ``qmon_hist_saturate``.
+
+The four mutant rows drawn from ``rtl/qmon`` (two in control logic) are all killed by
+their tests.

@@ -5,7 +5,10 @@
 module sw_qmon
   import sw_pkg::*;
   import sw_qmon_pkg::*;
-(
+#(
+    // Narrower bins only let a testbench reach saturation
+    parameter int BIN_COUNT_W = HIST_COUNT_W
+) (
     input logic clk_i,
     // Assertions sample rst_ni in their disable clause, which is not a flop.
     /* verilator lint_off SYNCASYNCNET */
@@ -39,6 +42,8 @@ module sw_qmon
   logic jitter_valid;
   logic [VIT_MARGIN_W-1:0] margin;
   logic margin_valid;
+  logic [HIST_BINS-1:0][BIN_COUNT_W-1:0] mark_counts;
+  logic [HIST_BINS-1:0][BIN_COUNT_W-1:0] space_counts;
   hist_bins_t mark_bins;
   hist_bins_t space_bins;
   cap_cfg_t cap_cfg;
@@ -107,14 +112,23 @@ module sw_qmon
   );
 
   // Run-length histograms
-  sw_qmon_runs u_runs (
+  sw_qmon_runs #(
+      .BIN_COUNT_W(BIN_COUNT_W)
+  ) u_runs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .detect_i    (detect_i),
-      .mark_bins_o (mark_bins),
-      .space_bins_o(space_bins)
+      .mark_bins_o (mark_counts),
+      .space_bins_o(space_counts)
   );
+
+  always_comb begin
+    for (int bin = 0; bin < HIST_BINS; bin++) begin
+      mark_bins[bin]  = HIST_COUNT_W'(mark_counts[bin]);
+      space_bins[bin] = HIST_COUNT_W'(space_counts[bin]);
+    end
+  end
 
   // Capture buffer
   sw_qmon_capture u_capture (

@@ -77,7 +77,8 @@ class Average:
 class Histogram:
     """Runs counted only with every bit and both neighbours clean, since the last restart."""
 
-    def __init__(self):
+    def __init__(self, count_max=COUNT_MAX):
+        self.count_max = count_max
         self.marks = [0] * HIST_BINS
         self.spaces = [0] * HIST_BINS
         self.pending = {}
@@ -122,7 +123,7 @@ class Histogram:
             return
         for mark, length in self.pending.pop(clock, []):
             bins = self.marks if mark else self.spaces
-            bins[length - 1] = min(bins[length - 1] + 1, COUNT_MAX)
+            bins[length - 1] = min(bins[length - 1] + 1, self.count_max)
         if word is not None:
             events = self.word(*word)
             if events:
@@ -196,7 +197,8 @@ class Capture:
 
 
 class Model:
-    def __init__(self):
+    def __init__(self, bin_width=32):
+        self.count_max = (1 << bin_width) - 1
         self.reset()
 
     def reset(self):
@@ -207,7 +209,7 @@ class Model:
         self.pre_count = 0
         self.jitter = Average(square=True)
         self.margin = Average(square=False)
-        self.hist = Histogram()
+        self.hist = Histogram(self.count_max)
         self.capture = Capture()
         self.clock = 0
         self.done_out = 0
@@ -390,10 +392,10 @@ def pack_samples(samples):
 
 
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, bin_width):
         self.rng = random.Random(seed)
         self.traffic = Traffic(self.rng)
-        self.model = Model()
+        self.model = Model(bin_width)
         self.stim = []
         self.expect = []
         self.rst_n = 1
@@ -471,8 +473,8 @@ def cap_ctrl_value(args, fields):
     return value | fields["tap"] | fields["trigger"] << 4 | fields["pre"] << 16
 
 
-def expand_case(lines, seed):
-    gen = Generator(seed)
+def expand_case(lines, seed, bin_width):
+    gen = Generator(seed, bin_width)
     traffic = gen.traffic
     cap_fields = {"tap": 0, "trigger": 0, "pre": 0}
     # a short reset first, with the rest of the stimulus random
@@ -586,8 +588,9 @@ def main():
     parser.add_argument("case", type=Path)
     parser.add_argument("out_dir", type=Path)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--bin-width", type=int, default=32, help="width of the histogram bins")
     args = parser.parse_args()
-    gen = expand_case(args.case.read_text().splitlines(), args.seed)
+    gen = expand_case(args.case.read_text().splitlines(), args.seed, args.bin_width)
     args.out_dir.mkdir(parents=True, exist_ok=True)
     (args.out_dir / "stim.txt").write_text("\n".join(gen.stim) + "\n")
     (args.out_dir / "expect.txt").write_text("\n".join(gen.expect) + "\n")

@@ -2,7 +2,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_sw_qmon;
+module tb_sw_qmon #(
+    parameter int BIN_COUNT_W = 32
+);
 
   import sw_pkg::*;
 
@@ -28,7 +30,9 @@ module tb_sw_qmon;
 
   always #6.25 clk = !clk;
 
-  sw_qmon dut (
+  sw_qmon #(
+      .BIN_COUNT_W(BIN_COUNT_W)
+  ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .reg_req_i     (reg_req),
