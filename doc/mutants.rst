@@ -51,6 +51,10 @@ reset value), a decimal constant plus one, and the inversion of an ``if`` condit
 first match on the line is changed. For the n-th drawn row, the operator is number
 n modulo k among the k operators that apply to its line, so the list is used evenly.
 
+A unit that lands after the first draw adds its own rows by naming its folder, for
+example ``dv/mutants/draw.sh 2 2 rtl/qmon`` for two control and two data rows of the
+quality monitor. The seed and the rules stay the same.
+
 The test for a row follows from its file: the unit's broadest test, or the test for
 that submodule where the unit has one (for example ``fe_decim`` for
 ``sw_fe_decim.sv``).
@@ -195,3 +199,8 @@ The last full CI run (``make mutants`` on a clean clone) gave:
      -
 
 No row is waived.
+
+Rows 32 to 35 were drawn later from ``rtl/qmon`` alone, two control and two data rows.
+``dv/mutants/run.sh 32 33 34 35`` killed all four with their tests (``qmon_regs``,
+``qmon_stop`` and ``qmon_averages``). They have not yet been through a full
+``make mutants`` run.
