@@ -77,6 +77,11 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/front_end/*) test=fe_clip ;;
       rtl/interp/*) test=interp_rates ;;
       rtl/output/*) test=out_fifo_random ;;
+      rtl/qmon/sw_qmon_average.sv) test=qmon_averages ;;
+      rtl/qmon/sw_qmon_capture.sv) test=qmon_stop ;;
+      rtl/qmon/sw_qmon_regs.sv) test=qmon_regs ;;
+      rtl/qmon/sw_qmon_runs.sv) test=qmon_hist_noisy ;;
+      rtl/qmon/*) test=qmon_reset ;;
       rtl/regs/*) test=regs_directed ;;
       rtl/timing/*) test=timing_loop_random ;;
       *) test=top_reset_traffic ;;
