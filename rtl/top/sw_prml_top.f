@@ -52,5 +52,13 @@ rtl/defect/sw_defect_pkg.sv
 rtl/defect/sw_defect_env.sv
 rtl/defect/sw_defect_mark.sv
 rtl/defect/sw_defect.sv
+rtl/common/sw_sp_ram_model.sv
+rtl/common/sw_sp_ram.sv
+rtl/qmon/sw_qmon_pkg.sv
+rtl/qmon/sw_qmon_regs.sv
+rtl/qmon/sw_qmon_average.sv
+rtl/qmon/sw_qmon_runs.sv
+rtl/qmon/sw_qmon_capture.sv
+rtl/qmon/sw_qmon.sv
 rtl/common/sw_reset_sync.sv
 rtl/top/sw_prml_top.sv

@@ -98,6 +98,9 @@ module sw_prml_top
 
   logic fifo_overflow;
 
+  phase_err_t phase_err;
+  logic capture_done;
+
   hw_events_t events;
   hw_status_t status;
   reg_req_t qmon_req;
@@ -136,9 +139,7 @@ module sw_prml_top
       .irq_o        (irq_o)
   );
 
-  // Until the quality monitor is placed, its range answers like an unmapped one
-  assign qmon_rsp.rdata = '0;
-  assign qmon_rsp.error = 1'b1;
+
 
   assign soft_rst = mode_ctrl.dp_reset;
 
@@ -336,6 +337,27 @@ module sw_prml_top
       .overflow_o     (fifo_overflow)
   );
 
+  assign phase_err = '0;
+
+  // Quality monitor and capture buffer, outside the soft reset like the registers
+  sw_qmon u_qmon (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .reg_req_i     (qmon_req),
+      .reg_rsp_o     (qmon_rsp),
+      .adc_i         (adc_word),
+      .fe_i          (sample_word),
+      .interp_i      (bit_word),
+      .eq_i          (eq_word),
+      .detect_i      (framer_in),
+      .phase_err_i   (phase_err),
+      .margin_i      (vit_margin),
+      .defect_start_i(defect.start),
+      .lock_lost_i   (lock_lost),
+      .slip_i        (slip),
+      .capture_done_o(capture_done)
+  );
+
   // Events and status
   always_comb begin
     events = '0;
@@ -355,6 +377,7 @@ module sw_prml_top
     events.defect_start = defect.start;
     events.defect_end = defect.stop;
     events.vit_disagree = disagree_count;
+    events.capture_done = capture_done;
   end
 
   always_comb begin
