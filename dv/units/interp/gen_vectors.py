@@ -479,7 +479,7 @@ class Scenario:
 
     def start(self):
         self.clock(rst_n=0)
-        self.clock(load_active=1)
+        self.clock(load_active=1, valid=1)
 
     def run(self, clocks, period=1, density=1.0, freq=None, kick=None):
         for n in range(clocks):
@@ -585,6 +585,8 @@ def build(name, seed_value):
         sc.clock(switch_now=1, kick_valid=1, kick=5000)
         sc.cfg["act_period"] = sc.cfg["pend_period"]
         sc.run(1500, period=8, freq=(0.05, 20000))
+        sc.frame_switch(period_of(ROWS["DVD1"][0]), ABBA, 2, period=8, kick=(0.2, 100000))
+        sc.run(600, period=8, freq=(0.05, 20000))
     elif name == "interp_kick":
         sc = Scenario(rng, period_of(ROWS["ARC"][0]), ABA)
         sc.start()
