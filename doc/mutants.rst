@@ -118,12 +118,6 @@ touches are left unmatched, so the proof follows them through the clocks after r
 Partitions go to ``sat`` (induction, depth 4) first. The mode-table write partition is
 too large for it and goes to ``abc pdr`` instead.
 
-Row 31 narrows the cast of the constant ``PhaseTop`` in ``sw_interp_nco`` from 27 to
-25 bits. The constant is 24 bits of ones and the sum is taken at the 27-bit width of its
-destination, so nothing is lost. Every register matches by name, and one ``sat`` step
-over the changed adder cone proves it. A check of the setup with a fault that does
-change the sum (``PhaseTop - 1``) makes the same proof fail.
-
 .. list-table::
    :header-rows: 1
 
@@ -149,9 +143,6 @@ that kills it or a proof:
    * - Row
      - Fault
      - Settled by
-   * - 2
-     - ``fe_switch_o`` resets to 1 in ``sw_interp``
-     - open, the line is gone from the file being rewritten (see below)
    * - 7
      - inverted ``!armed_i`` test in ``sw_framer_ctrl``
      - ``framer_rearm``, because the request leaves WAIT_DISARM one clock late and takes
@@ -174,7 +165,15 @@ that kills it or a proof:
 The table then lost row 19, whose old text no longer occurs in ``sw_framer_ctrl.sv``
 after formatting, and one more data row (31) was drawn to keep 30 rows. Rows 1 to 3 had
 moved by about 24 lines in the rewritten ``sw_interp.sv``, so the runner's drift limit
-is 32 lines. Row 31 narrows a constant's cast and is proved equivalent (above).
+is 32 lines.
+
+The time-accumulator NCO removed the lines of rows 2, 27 and 31 (``fe_switch_o`` moved
+by 52 lines, past the drift limit, and the kick sum and the lane top values are gone), so
+these rows left the table together with ``equiv/31.eqy``. ``draw.sh 1 2`` was then run on
+a copy holding only ``rtl/interp`` and the table, so that the new rows fall on the
+interpolator, and it added rows 32 to 34. Row 32 inverts the ``load_active`` test of the
+working period, row 33 turns the index difference of the front-end switch compare into a
+sum, and row 34 changes the reset value of the operand register.
 
 The last full CI run (``make mutants`` on a clean clone) gave:
 
@@ -195,3 +194,7 @@ The last full CI run (``make mutants`` on a clean clone) gave:
      -
 
 No row is waived.
+
+That run predates the time-accumulator NCO. On the new interpolator ``run.sh 1 3 32 33
+34`` killed all five rows on the interpolator with ``interp_rates``. The rest of the
+table has not been run again on this RTL.

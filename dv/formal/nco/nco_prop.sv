@@ -72,6 +72,10 @@ module nco_prop
     assume (!kick_clear_i || cancel_i);
     // Kicks in steps of 1/64 bit keep the kick product small for the solver
     assume (kick_i[17:0] == '0);
+`ifdef NCO_GAP
+    // Periods in steps of 1/128 sample for the bounded gap check
+    assume (period0_i[11:0] == '0 && period1_i[11:0] == '0);
+`endif
     assume (!arm_i || (boundary_i - index > 16'd8 && boundary_i - index < 16'h8000));
   end
 
