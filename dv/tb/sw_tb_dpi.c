@@ -22,7 +22,7 @@ static const struct {
     REG(MODE_CTRL),
     REG(MODE_STATUS),
     REG(STATUS),
-    REG(NCO_STEP),
+    REG(NCO_PERIOD),
     REG(FREQ),
     REG(IRQ_STATUS),
     REG(IRQ_ENABLE),
