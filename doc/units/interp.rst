@@ -457,8 +457,9 @@ Proofs
      - k-induction, depth 4
    * - ``nco_gap``
      - as ``nco``, and t at least ``NCO_GAP_MIN`` behind the last instant taken, rebuilt
-       from the lane outputs (their truncated mu can only make the gap look larger)
-     - bounded model check, depth 12 from reset
+       from the lane outputs (their truncated mu can only make the gap look larger), for
+       periods in steps of 1/128 sample
+     - k-induction, depth 4
    * - ``compactor``
      - samples taken equal samples sent plus samples held, a freely chosen input sample
        leaves once, at the output position given by the samples ahead of it and with its
@@ -467,8 +468,11 @@ Proofs
      - k-induction, depth 4
 
 The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
-22 x 24 kick product small enough for the solver. The gap proof is bounded because
-induction on it did not finish within 15 minutes with either smtbmc or abc pdr.
+22 x 24 kick product small enough for the solver, and the gap proof also restricts the
+periods to steps of 1/128 sample. Without these restrictions the induction did not finish
+within 15 minutes. Both proofs let a switch be armed with B only 9 bits ahead, which the
+unit's own request rule (more than ``FE_LEAD_BITS`` ahead) covers, and which
+``ArmFarAhead_A`` checks.
 
 Timing
 ------
@@ -515,7 +519,12 @@ Tests
 The tests are file driven. ``dv/units/interp/gen_vectors.py`` holds its own clock-accurate
 Python implementation of this page. It writes one stimulus and one expected line per
 clock into the build folder, and ``tb_sw_interp`` compares every output in every clock.
-Each run prints how often the corner cases occurred.
+Each run prints how often the corner cases occurred (instants per word, four instants
+then none, a fifth instant carried, instants in the previous word, kicks limited, t
+clamped at the history, switch gaps). The generator also replays its stimulus through
+the project model ``sw_model.interp`` and fails on the first clock where the two differ.
+It recognizes a project model that implements this page by ``NCO_PERIOD_MIN`` and
+``Interp.period``, and otherwise prints that the cross-check was not run.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +535,8 @@ Each run prints how often the corner cases occurred.
      - T near the clamp at D = 1 with continuous valid, four instants then none in
        adjacent clocks, random valid patterns
    * - ``interp_rates``
-     - every rate row, rate steps through ``freq`` and kicks with bubbles
+     - every rate row, rate steps through ``freq`` to both clamps, kicks with bubbles, a
+       word in the first clock after reset, a command switch and a frame-boundary switch
    * - ``interp_kick``
      - negative kicks right after a word's advance, at the top rate and at CD 1x with
        D = 8, up to the gap and history limits

@@ -131,8 +131,9 @@ module sw_interp #(
   assign take = switch_req_i.valid && !armed && !switch_ack_o && !switch_now && !load_active
       && !clear;
   assign fe_point = boundary_q - INDEX_W'(FE_LEAD_BITS);
-  assign fe_hit = armed && !switch_now && !load_active && !fe_done_q && fe_check_q &&
-      !index_behind(nco_index_o, fe_point);
+  assign fe_hit = armed && !switch_now && !load_active && !fe_done_q && fe_check_q && !index_behind(
+      nco_index_o, fe_point
+  );
 
   function automatic logic index_behind(bit_index_t index, bit_index_t point);
     bit_index_t difference;
@@ -249,7 +250,7 @@ module sw_interp #(
     if (word_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
         window_mu_q[lane] <= nco_mu[lane];
-        window_q[lane] <= stream[4'(int'($signed(nco_position[lane])) + 3)+:4];
+        window_q[lane] <= stream[4'(int'($signed(nco_position[lane]))+3)+:4];
       end
     end
   end
@@ -302,8 +303,8 @@ module sw_interp #(
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `SW_ASSERT(WindowInReach_A, !(word_valid && nco_valid[lane]) ||
-                                $signed(nco_position[lane]) != -3'sd4)
+    `SW_ASSERT(WindowInReach_A, !(word_valid && nco_valid[lane]) || $signed(nco_position[lane]
+               ) != -3'sd4)
   end
   `SW_ASSERT(TimeAtLeastReach_A, nco_time >= NCO_TIME_MIN)
   `SW_ASSERT(RequestHeld_A, !waiting_q || switch_req_i.valid || clear)

@@ -7,29 +7,29 @@
 // five-way select, so the loop holds one adder, a carry-save stage and the selects.
 
 module sw_interp_nco (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
-    input  logic                                                         clear_i,
-    input  logic                                                         word_valid_i,
-    input  sw_pkg::nco_period_t                                          active_i,
-    input  sw_pkg::nco_period_t                                          other_i,
-    input  logic                                                         phase_old_i,
-    input  logic                                                         phase_new_i,
-    input  logic                                                         kick_valid_i,
-    input  logic signed         [   sw_pkg::KICK_W-1:0]                  kick_i,
-    input  logic                                                         kick_clear_i,
-    input  logic                                                         arm_i,
-    input  sw_pkg::bit_index_t                                           boundary_i,
-    input  logic                                                         cancel_i,
-    output logic                                                         switch_o,
-    output logic                                                         armed_o,
-    output sw_pkg::bit_index_t                                           index_o,
-    output logic signed         [sw_pkg::NCO_TIME_W-1:0]                 time_o,
-    output logic                [    sw_pkg::LANES-1:0]                  lane_valid_o,
-    output logic signed         [    sw_pkg::LANES-1:0][            2:0] lane_position_o,
-    output logic                [    sw_pkg::LANES-1:0][sw_pkg::MU_W-1:0] lane_mu_o,
-    output logic                [    sw_pkg::LANES-1:0]                  lane_tag_o,
-    output logic                                                         clamp_o
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           clear_i,
+    input  logic                                                           word_valid_i,
+    input  sw_pkg::nco_period_t                                            active_i,
+    input  sw_pkg::nco_period_t                                            other_i,
+    input  logic                                                           phase_old_i,
+    input  logic                                                           phase_new_i,
+    input  logic                                                           kick_valid_i,
+    input  logic signed         [    sw_pkg::KICK_W-1:0]                   kick_i,
+    input  logic                                                           kick_clear_i,
+    input  logic                                                           arm_i,
+    input  sw_pkg::bit_index_t                                             boundary_i,
+    input  logic                                                           cancel_i,
+    output logic                                                           switch_o,
+    output logic                                                           armed_o,
+    output sw_pkg::bit_index_t                                             index_o,
+    output logic signed         [sw_pkg::NCO_TIME_W-1:0]                   time_o,
+    output logic                [     sw_pkg::LANES-1:0]                   lane_valid_o,
+    output logic signed         [     sw_pkg::LANES-1:0][             2:0] lane_position_o,
+    output logic                [     sw_pkg::LANES-1:0][sw_pkg::MU_W-1:0] lane_mu_o,
+    output logic                [     sw_pkg::LANES-1:0]                   lane_tag_o,
+    output logic                                                           clamp_o
 );
 
   import sw_pkg::*;
@@ -43,27 +43,9 @@ module sw_interp_nco (
   localparam logic signed [KickW-1:0] KickMax = KickW'((1 << (KickW - 1)) - 1);
   localparam logic signed [KickW-1:0] KickMin = -KickW'(1 << (KickW - 1));
 
-  // Operand sets
-  typedef enum logic [1:0] {
-    SetActive,
-    SetOther,
-    SetMixed
-  } set_e;
-
-  typedef struct packed {
-    set_e kind;
-    logic [2:0] position;
-  } set_t;
-
-  typedef struct packed {
-    logic [2:0] position;
-    logic clamped;
-    logic signed [LANES-1:0][NCO_SUM_W-1:0] offset;
-  } operands_t;
-
   logic armed_q;
   bit_index_t boundary_q;
-  operands_t operands_q;
+  nco_operands_t operands_q;
   logic signed [NCO_TIME_W-1:0] time_q;
   logic signed [KickW-1:0] kick_applied_q;
 
@@ -102,7 +84,7 @@ module sw_interp_nco (
     end
   end
 
-  assign held_applied = held_sum < kick_limit ? kick_limit : held_sum;
+  assign held_applied  = held_sum < kick_limit ? kick_limit : held_sum;
   assign fresh_applied = fresh_sum < kick_limit ? kick_limit : fresh_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,8 +97,9 @@ module sw_interp_nco (
       kick_sum_q <= '0;
       kick_applied_q <= '0;
     end else begin
-      kick_product_q <= kick_valid_i ?
-          ProductW'(kick_i) * $signed({1'b0, NCO_W'(active_i.multiple[0])}) : '0;
+      kick_product_q <= kick_valid_i ? ProductW'(kick_i) * $signed(
+          {1'b0, NCO_W'(active_i.multiple[0])}
+      ) : '0;
       kick_sum_q <= word_valid_i ? fresh_sum : held_sum;
       kick_applied_q <= word_valid_i ? fresh_applied : held_applied;
     end
@@ -144,32 +127,35 @@ module sw_interp_nco (
       end else if (j + 1 == m) begin : g_at
         assign mixed[m][j] = $signed({1'b0, active_i.multiple[m-1]}) + switch_term;
       end else begin : g_after
-        assign mixed[m][j] = $signed({1'b0, active_i.multiple[m-1]}) + switch_term +
-            $signed({1'b0, other_i.multiple[j-m]});
+        assign mixed[m][j] = $signed(
+            {1'b0, active_i.multiple[m-1]}
+        ) + switch_term + $signed(
+            {1'b0, other_i.multiple[j-m]}
+        );
       end
     end
   end
 
-  function automatic operands_t operands_of(set_t set, operands_t plain, operands_t swapped,
-                                            logic signed [LANES:1][LANES-1:0][NCO_SUM_W-1:0] sums,
-                                            logic clamped);
-    operands_t result;
+  function automatic nco_operands_t operands_of(
+      nco_set_t set, nco_operands_t plain, nco_operands_t swapped,
+      logic signed [LANES:1][LANES-1:0][NCO_SUM_W-1:0] sums, logic clamped);
+    nco_operands_t result;
     result = plain;
-    if (set.kind == SetOther) begin
+    if (set.kind == NCO_SET_OTHER) begin
       result = swapped;
-    end else if (set.kind == SetMixed) begin
+    end else if (set.kind == NCO_SET_MIXED) begin
       result.position = set.position;
-      result.clamped = clamped;
-      result.offset = sums[set.position];
+      result.clamped  = clamped;
+      result.offset   = sums[set.position];
     end
     return result;
   endfunction
 
-  operands_t active_set;
-  operands_t other_set;
+  nco_operands_t active_set;
+  nco_operands_t other_set;
 
   assign active_set = '{position: 3'd0, clamped: active_i.clamped, offset: plain_active};
-  assign other_set = '{position: 3'd0, clamped: other_i.clamped, offset: plain_other};
+  assign other_set  = '{position: 3'd0, clamped: other_i.clamped, offset: plain_other};
 
   // Candidates, the only adders on the loop
   logic signed [LANES-1:0][NCO_SUM_W-1:0] candidate;
@@ -182,9 +168,8 @@ module sw_interp_nco (
   assign advanced[0] = NCO_SUM_W'(time_q) - Four + NCO_SUM_W'(kick_applied_q);
 
   for (genvar j = 0; j < LANES; j++) begin : g_candidate
-    assign candidate[j] = NCO_SUM_W'(time_q) + operands_q.offset[j];
-    assign advanced[j+1] = NCO_SUM_W'(time_q) + operands_q.offset[j] +
-        NCO_SUM_W'(kick_applied_q);
+    assign candidate[j]  = NCO_SUM_W'(time_q) + operands_q.offset[j];
+    assign advanced[j+1] = NCO_SUM_W'(time_q) + operands_q.offset[j] + NCO_SUM_W'(kick_applied_q);
     if (j > 0) begin : g_take
       assign take[j] = candidate[j-1][NCO_SUM_W-1];
     end
@@ -201,7 +186,7 @@ module sw_interp_nco (
   end
 
   // Next time, clamped to the history the lanes reach
-  logic signed [NCO_SUM_W-1:0] time_next;
+  logic signed [ NCO_SUM_W-1:0] time_next;
   logic signed [NCO_TIME_W-1:0] time_d;
 
   assign time_next = advanced[count];
@@ -210,7 +195,7 @@ module sw_interp_nco (
   // Switch state. The distance to B comes from registers, so only the choice by the
   // count sits behind the loop adders.
   bit_index_t distance;
-  set_t [LANES:0] set_after;
+  nco_set_t [LANES:0] set_after;
   logic done;
   logic tag_carry_q;
 
@@ -221,21 +206,21 @@ module sw_interp_nco (
     for (int k = 0; k <= LANES; k++) begin
       bit_index_t left;
       left = distance - INDEX_W'(k);
-      set_after[k] = '{kind: SetActive, position: 3'd0};
+      set_after[k] = '{kind: NCO_SET_ACTIVE, position: 3'd0};
       if (armed_q && operands_q.position != 3'd0 && k >= int'(operands_q.position)) begin
-        set_after[k].kind = SetOther;
+        set_after[k].kind = NCO_SET_OTHER;
       end else if (armed_q && left >= INDEX_W'(1) && left <= INDEX_W'(LANES)) begin
-        set_after[k] = '{kind: SetMixed, position: left[2:0]};
+        set_after[k] = '{kind: NCO_SET_MIXED, position: left[2:0]};
       end
     end
   end
 
-  set_t set_next;
+  nco_set_t set_next;
 
   always_comb begin
     set_next = word_valid_i ? set_after[count] : set_after[0];
     if (cancel_i) begin
-      set_next = '{kind: SetActive, position: 3'd0};
+      set_next = '{kind: NCO_SET_ACTIVE, position: 3'd0};
     end
   end
 
@@ -268,13 +253,12 @@ module sw_interp_nco (
   assign armed_o = armed_q;
 
   // Accumulator, index and operands
-  operands_t operands_reset;
+  nco_operands_t operands_reset;
 
   assign operands_reset.position = 3'd0;
-  assign operands_reset.clamped = 1'b0;
+  assign operands_reset.clamped  = 1'b0;
   for (genvar j = 0; j < LANES; j++) begin : g_reset
-    assign operands_reset.offset[j] =
-        NCO_SUM_W'((j + 1) * NCO_PERIOD_MIN) - Four;
+    assign operands_reset.offset[j] = NCO_SUM_W'((j + 1) * NCO_PERIOD_MIN) - Four;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,8 +271,9 @@ module sw_interp_nco (
       index_o <= '0;
       operands_q <= operands_reset;
     end else begin
-      operands_q <= operands_of(set_next, active_set, other_set, mixed,
-                                active_i.clamped || other_i.clamped);
+      operands_q <= operands_of(
+          set_next, active_set, other_set, mixed, active_i.clamped || other_i.clamped
+      );
       if (word_valid_i) begin
         time_q  <= time_d;
         index_o <= index_o + INDEX_W'(count);
@@ -358,25 +343,26 @@ module sw_interp_nco (
   logic unused;
   assign unused = ^{other_i.limit_upper, kick_product_q[ProductW-1:ProductW-2]};
 
-  `SW_ASSERT(TimeInRange_A, time_q >= NCO_TIME_MIN && time_q < TimeMax)
-  `SW_ASSERT(OffsetsRise_A, &offsets_rise)
-  `SW_ASSERT(TakeOrdered_A, take == 4'b0000 || take == 4'b0001 || take == 4'b0011 ||
-                            take == 4'b0111 || take == 4'b1111)
-  `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TimeMax))
   bit_index_t arm_distance;
 
   assign arm_distance = boundary_i - index_o;
 
-  `SW_ASSERT(ArmFarAhead_A, !arm_i || (arm_distance > INDEX_W'(2 * LANES) &&
-                                      !arm_distance[INDEX_W-1]))
+  `SW_ASSERT(TimeInRange_A, time_q >= NCO_TIME_MIN && time_q < TimeMax)
+  `SW_ASSERT(OffsetsRise_A, &offsets_rise)
+  `SW_ASSERT(
+      TakeOrdered_A,
+      take == 4'b0000 || take == 4'b0001 || take == 4'b0011 || take == 4'b0111 || take == 4'b1111)
+  `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TimeMax))
+  `SW_ASSERT(ArmFarAhead_A,
+             !arm_i || (arm_distance > INDEX_W'(2 * LANES) && !arm_distance[INDEX_W-1]))
   `SW_ASSERT(ArmedAhead_A, !armed_q || (distance != '0 && !distance[INDEX_W-1]))
-  `SW_ASSERT(MixedAtBoundary_A, operands_q.position == 3'd0 || !armed_q ||
-                                distance == INDEX_W'(operands_q.position))
+  `SW_ASSERT(MixedAtBoundary_A,
+             operands_q.position == 3'd0 || !armed_q || distance == INDEX_W'(operands_q.position))
   `SW_ASSERT(OneTag_A, $countones(lane_tag) <= 1)
   `SW_ASSERT(CarryOutsideMixed_A, !tag_carry_q || operands_q.position == 3'd0)
   `SW_ASSERT(PositionInWord_A, operands_q.position <= 3'(LANES))
-  `SW_ASSERT(IndexFollowsCount_A,
-             word_valid_i && !clear_i |=> index_o == $past(index_o) + INDEX_W'($countones(lane_valid_o)))
+  `SW_ASSERT(IndexFollowsCount_A, word_valid_i && !clear_i |=> index_o == $past(index_o)
+                                  + INDEX_W'($countones(lane_valid_o)))
   `SW_ASSERT(KickLimited_A, kick_applied_q >= -KickW'(4 << NCO_FRAC_W))
   `SW_ASSERT_KNOWN(TimeKnown_A, time_q)
   `SW_ASSERT_KNOWN(LanesKnown_A, {lane_valid_o, lane_tag_o, clamp_o})

@@ -5,13 +5,13 @@
 // stage is a plain register, so the multiples in clock c belong to the inputs of c-3.
 
 module sw_interp_period (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             clear_i,
-    input  logic        [ sw_pkg::NCO_W-1:0] nominal_i,
-    input  logic signed [sw_pkg::FREQ_W-1:0] freq_i,
-    output logic        [ sw_pkg::NCO_W-1:0] period_o,
-    output sw_pkg::nco_period_t              multiples_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    input  logic                [ sw_pkg::NCO_W-1:0] nominal_i,
+    input  logic signed         [sw_pkg::FREQ_W-1:0] freq_i,
+    output logic                [ sw_pkg::NCO_W-1:0] period_o,
+    output sw_pkg::nco_period_t                      multiples_o
 );
 
   import sw_pkg::*;

@@ -208,6 +208,25 @@ package sw_pkg;
     logic [LANES-1:0][NCO_MULT_W-1:0] multiple;
   } nco_period_t;
 
+  // Operand sets of the NCO: plain on the period in use, plain on the other period, or
+  // mixed with bit B at candidate position 1 to 4
+  typedef enum logic [1:0] {
+    NCO_SET_ACTIVE,
+    NCO_SET_OTHER,
+    NCO_SET_MIXED
+  } nco_set_e;
+
+  typedef struct packed {
+    nco_set_e kind;
+    logic [2:0] position;
+  } nco_set_t;
+
+  typedef struct packed {
+    logic [2:0] position;
+    logic clamped;
+    logic signed [LANES-1:0][NCO_SUM_W-1:0] offset;
+  } nco_operands_t;
+
   typedef struct packed {
     target_e target;
     rll_e rll;

@@ -1,7 +1,7 @@
-# Gap behind the next instant with every range check, bounded to 10 clocks from reset
+# Gap behind the next instant with every range check, k-induction with depth 4
 [options]
-mode bmc
-depth 10
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla

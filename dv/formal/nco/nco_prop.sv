@@ -7,9 +7,9 @@ module nco_prop
     input logic                     rst_ni,
     input logic                     clear_i,
     input logic                     word_valid_i,
-    input logic       [NCO_W-1:0]   period0_i,
-    input logic       [NCO_W-1:0]   period1_i,
-    input logic       [      1:0]   clamped_i,
+    input logic        [ NCO_W-1:0] period0_i,
+    input logic        [ NCO_W-1:0] period1_i,
+    input logic        [       1:0] clamped_i,
     input logic                     phase_old_i,
     input logic                     phase_new_i,
     input logic                     kick_valid_i,
@@ -137,7 +137,7 @@ module nco_prop
   logic signed [NCO_SUM_W-1:0] last_aged;
 
   assign last_aged = last_q - Four < LastFloor ? LastFloor : last_q - Four;
-  assign last_now = !word_q ? last_q : taken != 3'd0 ? last_lane : last_aged;
+  assign last_now  = !word_q ? last_q : taken != 3'd0 ? last_lane : last_aged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
