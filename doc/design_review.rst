@@ -54,9 +54,9 @@ specification, and the test or run that covers it. Test names are those of
      - mu computed with a reciprocal that lags a rising step reached 1 or more, so a
        sample was interpolated a whole sample early.
      - medium
-     - The NCO adopts a new step only with its own reciprocal, the reciprocal rounds down
-       and mu saturates one LSB below 1 (:doc:`units/interp`).
-     - proof ``nco``, ``interp_recip``, ``interp_rates``, ``top_arc_noisy``
+     - The NCO is a time accumulator, and mu is the fraction of the instant's own time, so
+       it is below 1 by construction and needs no reciprocal (:doc:`units/interp`).
+     - proof ``nco``, ``interp_rates``, ``top_arc_noisy``
    * - DR-06
      - Latencies counted in clocks drift with the rate, so at CD 1x the timing loop and a
        clock-counted delay line misaligned the detector select by about 55 bits.
@@ -69,9 +69,9 @@ specification, and the test or run that covers it. Test names are those of
      - A frame-boundary switch between rates changed the step on a word boundary, up to
        three samples from bit B, and a change of D moved the sample stream.
      - high
-     - The NCO changes its step at the wrap that produces bit B and rescales the residue.
-       D changes only by command switch, and arming a frame-boundary switch across D
-       answers PSLVERR.
+     - The gap from bit B-1 to bit B is T_old x (1 - phi_old) + T_new x phi_new and every
+       later gap is T_new (review NCO-2 below). D changes only by command switch, and
+       arming a frame-boundary switch across D answers PSLVERR.
      - ``interp_switch``, ``top_switch_frame``, ``top_reg_switch_rules``
    * - DR-08
      - A soft reset under backpressure dropped ``tvalid`` with a beat presented and lost
@@ -134,10 +134,9 @@ specification, and the test or run that covers it. Test names are those of
      - A frame-boundary switch between PR targets left the sampling phase half a bit off,
        the detector's unstable point.
      - medium
-     - The NCO steps its phase by half a bit at the wrap that produces bit B - 1, in a
-       stated direction (:doc:`datapath`, Mode switching).
-     - ``interp_switch``, ``top_switch_target``. Bit B can still land up to 0.485 bit
-       late in one corner, which is a known issue.
+     - The switch gap carries the target's sampling position, half a period forward one
+       way and back the other (review NCO-2 and NCO-3 below, :doc:`units/interp`).
+     - ``interp_switch``, ``top_switch_target``
    * - Second review 4
      - A switch armed late in a frame got a boundary that the compactor had already
        passed, so the mode changed mid-frame.
@@ -159,3 +158,37 @@ specification, and the test or run that covers it. Test names are those of
      - Stage 2 derives its target from the average integrator over the measured interval,
        corrects only the difference, and is off in TRACK.
      - ``timing_loop_fd2``, ``top_lock_*_ci``
+   * - NCO-1
+     - A negative kick just after a word's advance put the next instant in the previous
+       word, and an unsigned time wrapped and lost about 26 bits.
+     - high
+     - t is signed, the lanes reach one word of history, and a negative kick is limited
+       to ``NCO_GAP_MIN`` behind the previous instant and to the history.
+     - proofs ``nco`` and ``nco_gap``, ``interp_kick`` at the top rate and at CD 1x
+   * - NCO-2
+     - Placing bit B with the old period put every new PR(a,b,a) bit one bit late after a
+       CD 2x to DVD 1x switch.
+     - high
+     - The gap from B-1 to B is T_old x (1 - phi_old) + T_new x phi_new.
+     - ``interp_switch`` (period ratio 3 with both targets)
+   * - NCO-3
+     - A target change at T = 1.067 gives a gap of 0.53 samples and five instants in a
+       word.
+     - high
+     - Lanes are bit slots, at most four instants are taken per word and a fifth is
+       carried as a negative t.
+     - proof ``nco``, ``interp_switch`` (target change and back at the top rate)
+   * - NCO-4
+     - A late-armed switch got a B that the NCO had passed, and an equality compare fired
+       65,536 bits later.
+     - high
+     - The framer offers B at least a stated lead ahead, and the front-end compare uses a
+       modulo window.
+     - ``framer_latearm``, ``interp_switch``
+   * - NCO-5
+     - A soft reset after the front end passed B reloaded the old entry on media in the new
+       format.
+     - medium
+     - A soft reset after the front end's switch pulse completes the switch and loads the
+       new entry.
+     - ``regs_directed``

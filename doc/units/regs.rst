@@ -42,7 +42,7 @@ the decoded outputs in the next clock.
    * - ``status_i``
      - in
      - ``hw_status_t``
-     - Levels for ``STATUS``, ``NCO_STEP``, ``FREQ`` and ``IN_FLIGHT``
+     - Levels for ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``IN_FLIGHT``
    * - ``mode_ctrl_o``
      - out
      - ``mode_ctrl_t``
@@ -125,7 +125,7 @@ as ``(status & ~w1c) | set`` where ``set`` holds the events of the clock, so a s
 wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero. ``irq_o`` is a flop fed by
 ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
-``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_STEP``, ``FREQ``
+``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_PERIOD``, ``FREQ``
 and ``IN_FLIGHT`` lag the datapath by one clock.
 
 Working copies
