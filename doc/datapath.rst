@@ -26,11 +26,13 @@ Number formats
    * - Bit index (``bit_index_t``)
      - 16-bit unsigned channel-bit count from the datapath reset, compared modulo
        2^16. ``a`` is ahead of ``b`` when ``(a - b) mod 2^16`` is below 2^15.
-   * - NCO phase and step
-     - 24-bit unsigned fraction of one channel bit. The step r is bits per input
-       sample.
+   * - NCO time t and period T
+     - t is 25-bit two's complement and T 24-bit unsigned, both in input samples with
+       19 fraction bits. T is samples per bit, the inverse of the step r in the table
+       below.
    * - Fractional delay mu
-     - 10-bit unsigned fraction of one sample, saturated at 1023.
+     - 10-bit unsigned fraction of one sample, the fraction of an instant's time
+       truncated to 10 bits.
    * - Relative frequency (``nco_ctrl_t.freq``)
      - 21-bit two's complement in units of 2^-24, so full scale is about 6.25 %.
 
@@ -127,7 +129,7 @@ the test plan.
      - 1, 7
      - 1932
 
-The register value of the nominal step is ``round(r * 2^24)``. CD and DVD use PR(a,b,b,a)
+The mode field holds the nominal period, ``round(2^19 / r)``. CD and DVD use PR(a,b,b,a)
 and BD and the archive format use PR(a,b,a), although the target is a per-mode field.
 
 Bit index and valid gating
@@ -189,22 +191,24 @@ A frame-boundary switch proceeds as follows. The registers arm it, and it waits 
 framer is not framed. The framer then picks the boundary B, the start index of a coming
 frame, adding whole frame lengths to its prediction until ``(B - nco_index) mod 2^16`` is
 at least ``SWITCH_LEAD_BITS`` (the NCO's current index plus the lead that the front end and
-the request path need). It sends B and the new mode to the interpolator. The NCO changes
-its nominal step at the wrap that produces bit B and rescales the residue by the ratio
-of the new to the old nominal step. The compactor tags the word holding B with the lane of
+the request path need). It sends B and the new mode to the interpolator. The NCO makes
+the gap from bit B-1 to bit B ``T_old x (1 - phi_old) + T_new x phi_new``, where phi is
+the target's sampling position in the bit cell (1/2 for PR(a,b,a), 0 for PR(a,b,b,a)),
+and every later gap is T_new. The compactor tags the word holding B with the lane of
 B. The RLL corrector, the Viterbi level table, the framer and the output packer switch
 exactly at bit B. The other bit-domain units switch for the whole tagged word. The switch
 completes when the tag leaves the framer, which raises ``switch_done``.
 
 The timing loop keeps its integrator as a relative frequency, so the rate change at B
-needs no rescaling of the integrator or of its HOLD copy. When the PR target changes at B,
-the NCO also steps its phase by half a bit at the wrap that produces bit B-1, forwards
-(the next instant comes half a bit early) from PR(a,b,a) to PR(a,b,b,a) and backwards the
-other way, so that bit B onwards is sampled on the new convention. The timing loop ignores
-phase errors in the tagged word.
+needs no rescaling of the integrator or of its HOLD copy. A change of PR target alone
+moves the phase by half a period, forwards from PR(a,b,a) to PR(a,b,b,a) and back the
+other way, so a round trip returns to the start. The timing loop ignores phase errors in
+the tagged word.
 
-A soft reset cancels an armed or in-flight switch and the registers report it as
-aborted. On release every working copy loads from the active entry.
+A soft reset before the front end has passed B cancels the switch and the registers
+report it as aborted. A soft reset after that point completes the switch and reports it
+as done, because the media is already in the new format. On release every working copy
+loads from the active entry.
 
 Latency table
 -------------
@@ -238,12 +242,12 @@ are copied from them.
    * - Timing loop, decision word to ``nco_ctrl_o``
      - 0
      - 2
-   * - Timing loop closed through the kick path, bit instant to the NCO phase
-     - 3
-     - 10
+   * - Timing loop closed through the kick path, bit instant to the first moved instant
+     - 4
+     - 11
    * - Timing loop closed through the frequency path
      - 3
-     - 17
+     - 14
    * - Framer, input word to sync event
      - 0
      - 4
@@ -254,5 +258,6 @@ are copied from them.
      - 0
      - 1
 
-At the top rate (3.84 bits per clock, about one word per clock) the kick path is about 14
-clocks, or 54 bits, inside the 64-bit budget of the timing loop.
+At the top rate (3.84 bits per clock, about one word per clock) the kick path is about 16
+clocks with one clock of compaction, or 61 bits, inside the 64-bit budget of the timing
+loop.
