@@ -134,7 +134,7 @@ fraction of 19 bits, so the LSB is 2^-19 sample.
 The clamp limits are ``NCO_PERIOD_MIN`` = 532273 (1.01523 samples per bit, the smallest
 value at or above 1/0.985) and ``NCO_PERIOD_MAX`` = 8388608 (16 samples per bit). The
 minimum gap between two bit instants is ``NCO_GAP_MIN`` = 262144 (1/2 sample), and the
-history limit of t is ``NCO_TIME_MIN`` = -3 samples. Both are named in ``sw_pkg``.
+history limit of t is ``NCO_TIME_MIN`` = -3 samples. All four are named in ``sw_pkg``.
 
 Period pipeline
 ---------------
