@@ -469,8 +469,9 @@ Proofs
 
 The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
 22 x 24 kick product small enough for the solver, and the gap proof also restricts the
-periods to steps of 1/128 sample. Without these restrictions the induction did not finish
-within 15 minutes. Both proofs let a switch be armed with B only 9 bits ahead, which the
+periods to steps of 1/128 sample so that it finishes in about 4 minutes. The gap proof
+was also run once with free periods, and it closed by induction at depth 4 in 13
+minutes. With free kicks the induction did not finish within 15 minutes. Both proofs let a switch be armed with B only 9 bits ahead, which the
 unit's own request rule (more than ``FE_LEAD_BITS`` ahead) covers, and which
 ``ArmFarAhead_A`` checks.
 
