@@ -118,10 +118,8 @@ The report fails an exclusion whose lines hold no point, because the code has mo
 the line numbers must be corrected. It also fails an exclusion whose points were hit,
 because that code is reachable after all.
 
-The list holds three entries at present: the ``default`` arms of the two halves of the
-reciprocal table in ``sw_interp_recip_rom.sv``, whose ``case`` lists all 256 values of
-the 8-bit index, and ``build_word_masks`` in ``sw_regs.sv``, which is only called to set
-the localparam ``WORD_MASK``.
+The list holds one entry at present: ``build_word_masks`` in ``sw_regs.sv``, which is
+only called to set the localparam ``WORD_MASK``.
 
 Results
 -------
