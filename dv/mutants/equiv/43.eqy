@@ -1,4 +1,4 @@
-# Row 40: the lower clamp of the baseline removal in sw_asym takes a difference of exactly -512 too
+# Row 43: the lower clamp of the baseline removal in sw_asym takes a difference of exactly -512 too
 # file list: rtl/asym/sw_asym.f
 
 # A difference of -512 clamps to -512, which it already is, so only the comparison moves
