@@ -36,7 +36,6 @@ PATTERNS = (
     (0, 1, 1, 0),
 )
 BRANCH_OF = {pattern: n for n, pattern in enumerate(PATTERNS)}
-STATE_OF = {state: n for n, state in enumerate(STATES)}
 RESET_SURVIVOR = (
     (0, 0, 0, 0),
     (0, 0, 0, 1),
