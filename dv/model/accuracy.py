@@ -4,6 +4,7 @@
 import argparse
 import json
 import sys
+from pathlib import Path
 
 import numpy as np
 
@@ -268,6 +269,7 @@ def main():
                 "levels": adaptive["levels"],
             })
     if args.json:
+        Path(args.json).parent.mkdir(parents=True, exist_ok=True)
         with open(args.json, "w") as out:
             json.dump(figures, out, indent=1)
     return 1 if failed else 0
