@@ -349,7 +349,10 @@ pages and have the methods of every unit model. Both step once per valid word.
    * - ``viterbi.Viterbi``
      - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
      - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
-       (3 words and 3 clocks after its word)
+       (2 words and 3 clocks after its word)
+   * - ``viterbi.DetectSelect``
+     - ``output(threshold, decided, pending_detector)``, ``clock_edge(...)``
+     - the framer's input word and the disagreement mask of one clock
 
 ``freeze`` is the OR of the software freeze bit and the defect freeze in the clock of the
 word. The equalizer needs the decision word of input word j before the arrival of word
