@@ -533,6 +533,14 @@ its testbench on the RTL.
      - the fourteen ``framer_*`` tests
      - agree
      - pass
+   * - Adaptive equalizer
+     - the eight ``adeq_*`` tests
+     - agree
+     - pass
+   * - Viterbi detector and detector select
+     - the ten ``viterbi_*`` tests
+     - agree
+     - pass
 
 The framer testbench checks its output words and events in order only. Run with
 ``+trace``, every output word, sync event, framing pulse and ``switch_done`` of the fourteen
