@@ -296,7 +296,7 @@ def show(errors):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("what", choices=("curve", "sweep"))
+    parser.add_argument("what", choices=("curve", "sweep", "lock"))
     parser.add_argument("--row", default=CURVE_ROW)
     parser.add_argument("--bits", type=int, default=200_000, help="bits per stream")
     parser.add_argument("--max-bits", type=int, default=2_000_000, help="bits per point at most")
@@ -304,6 +304,7 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--asymmetry", type=float, nargs="+",
                         default=[-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375])
+    parser.add_argument("--scenario", default="lock", help="gen_case.py stream for lock")
     parser.add_argument("--loop", choices=("open", "closed"), default="open",
                         help="free-running NCO at the ideal phase, or the timing loop closed")
     parser.add_argument("--json", help="write the figures to this file")
@@ -335,6 +336,14 @@ def main():
                   f"(at the 95 % limits {worst_text})")
             figures["worst_margin_db"] = worst
             failed = margin > MARGIN_DB
+    elif args.what == "lock":
+        figures["points"] = []
+        for detector, name in ((0, "threshold"), (1, "viterbi")):
+            result = lock_stream(args.scenario, args.row, args.seed, args.bits, detector)
+            keep = {k: result[k] for k in ("lock_bits", "slips", "silent_errors", "misframed")}
+            print(f"{name:9s} " + ", ".join(f"{k} {v}" for k, v in keep.items()), flush=True)
+            figures["points"].append({"detector": name, **keep})
+            failed = failed or keep["slips"] != 0 or keep["silent_errors"] != 0
     else:
         figures["points"] = []
         for asymmetry in args.asymmetry:
