@@ -249,6 +249,60 @@ and stays, and its output is not aligned either, which we did not look into furt
 loss belong to the timing loop, and the table shows that its settings decide where the
 read channel fails, long before the detector does.
 
+Top level with the Viterbi detector
+-----------------------------------
+
+``accuracy.ViterbiTop`` is the top model with the equalizer, the Viterbi detector and the
+detector select placed between the threshold detector and the framer, as the data path
+page places them. It stands in until the top model carries these units itself. Its
+asymmetry unit passes words unchanged, and nothing freezes the adaptation. In it the
+Viterbi word and the threshold copy of the same index reach the select in the same clock
+for every word (7,471 of 7,471 on a 30,000-bit ARC stream), which checks the two latency
+chains against each other.
+
+The lock streams of the archive row were run for one million bits with each detector
+selected, with the same seed as ``make targets``:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py lock --row ARC --scenario lock \
+       --seed 30 --bits 1000000
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py lock --row ARC --scenario lock_slow \
+       --seed 30 --bits 1000000
+
+.. list-table:: ARC lock streams on the model, 1,000,000 bits, seed 30, 26 dB
+   :header-rows: 1
+
+   * - Stream
+     - Detector
+     - Bits to lock
+     - Slips
+     - Unflagged bit errors
+   * - +2 %
+     - threshold
+     - 2,124
+     - 0
+     - 2
+   * - +2 %
+     - Viterbi
+     - 2,124
+     - 0
+     - 0
+   * - -2 %
+     - threshold
+     - 726
+     - 0
+     - 2
+   * - -2 %
+     - Viterbi
+     - 726
+     - 0
+     - 0
+
+The two unflagged errors of each stream go away with the Viterbi detector. These are
+model figures. The RTL top level does not carry the new units yet, so no stream with the
+Viterbi detector has run on it.
+
 CI subset
 ---------
 
