@@ -257,7 +257,7 @@ detector select placed between the threshold detector and the framer, as the dat
 page places them. It stands in until the top model carries these units itself. Its
 asymmetry unit passes words unchanged, and nothing freezes the adaptation. In it the
 Viterbi word and the threshold copy of the same index reach the select in the same clock
-for every word (7,471 of 7,471 on a 30,000-bit ARC stream), which checks the two latency
+for every word (7,471 of 7,471 on a 30,000-bit noisy ARC stream), which checks the two latency
 chains against each other.
 
 The lock streams of the archive row were run for one million bits with each detector
@@ -306,14 +306,14 @@ Viterbi detector has run on it.
 CI subset
 ---------
 
-``dv/model/tests/test_detectors.py`` runs in ``make model`` in about 40 s of CPU time. It checks the
-unit pages' worked examples and tables (initial levels, the merged-branch counts, the
-quantizer, the identity filter), decoding of clean targets, level tracking and freeze,
-the switch at the sample of bit B, the spread bound on full-scale random samples, that
-both detectors give the bits of one index to the detector select, both models against
-their unit generators on every unit case, and the accuracy target at CI size: on 100,000
-DVD8 bits with seed 21, the model's error rate at 10.5 dB must not exceed the float
-MLSE's at 10.0 dB.
+``dv/model/tests/test_detectors.py`` runs in ``make model`` in about 40 s of CPU time.
+It checks the unit pages' worked examples and tables (initial levels, the merged-branch
+counts, the quantizer, the identity filter), decoding of clean targets, level tracking
+and freeze, the switch at the sample of bit B, the spread bound on full-scale random
+samples, that both detectors give the bits of one index to the detector select and meet
+there in one clock in the top model, both models against their unit generators on every
+unit case, and the accuracy target at CI size: on 100,000 DVD8 bits with seed 21, the
+model's error rate at 10.5 dB must not exceed the float MLSE's at 10.0 dB.
 
 The full curve took about 13 minutes and each sweep about 12 minutes here, on a shared
 machine, so they belong in ``make targets``.

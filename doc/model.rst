@@ -492,10 +492,10 @@ Test cases
 Results
 -------
 
-``make model`` runs 54 tests (generator, field map against ``sw_pkg.sv``, worked examples
+``make model`` runs 55 tests (generator, field map against ``sw_pkg.sv``, worked examples
 and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
 model, the float bound, and the equalizer, Viterbi and accuracy tests of
-``test_detectors.py``). 53 pass. ``test_bit_true_within_float_bound[DVD8-16.0]`` fails
+``test_detectors.py``). 54 pass. ``test_bit_true_within_float_bound[DVD8-16.0]`` fails
 (bit-true rate 6.5e-3 against a bound of 1.1e-3), and it fails in the same way on the
 tree before the equalizer and Viterbi models were added. We have not looked into it.
 

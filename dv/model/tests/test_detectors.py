@@ -7,6 +7,7 @@ from pathlib import Path
 import numpy as np
 
 import accuracy
+import gen_case
 from sw_model import adeq, channel, formats, mlse, viterbi
 from sw_model.words import BitWord, DecisionWord, SwitchTag
 
@@ -207,3 +208,24 @@ def test_viterbi_agrees_with_the_unit_generator(tmp_path):
         assert len(got) == len(expect)
         differ = [n for n, (a, b) in enumerate(zip(got, expect)) if a != b]
         assert not differ, f"{case.stem}: first difference in clock {differ[0]}"
+
+
+def test_select_pairs_both_detectors_in_one_clock():
+    """In the top model with the Viterbi selected, every threshold copy meets the
+    Viterbi word of its own index in the same clock, and the noisy stream stays clean."""
+    chan, config, ready, _ = gen_case.build("noisy", "BD4", 31, 12_000)
+    config.tables[0] = formats.mode_words("BD4", detect__detector=1)
+    model = accuracy.ViterbiTop(config.lines(), ready)
+    pairs = []
+    original = model._deliver
+
+    def watch(clock, kind, sequence, word, created):
+        if kind == accuracy.top.DETECT and model._alive(kind, created, clock):
+            made = model.decided.get(clock)
+            pairs.append(made is not None and made[1].index == word.index)
+        original(clock, kind, sequence, word, created)
+
+    model._deliver = watch
+    model.run(chan.valid, chan.adc)
+    assert len(pairs) > 2_500 and all(pairs)
+    assert model.selector.select.detector == 1
