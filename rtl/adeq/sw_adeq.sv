@@ -34,7 +34,7 @@ module sw_adeq
   eq_mode_t active_mode;
   eq_mode_t pending_mode;
   eq_mode_t load_mode;
-  eq_mode_t working_q;
+  eq_copy_t working_q;
   logic [1:0] new_words_q;
   logic adapt;
   tap_t [EQ_TAPS-1:0] tap;
@@ -75,7 +75,11 @@ module sw_adeq
     end else if (soft_rst_i) begin
       working_q <= '0;
     end else if (load) begin
-      working_q <= load_mode;
+      working_q.mu_shift <= load_mode.mu_shift;
+      working_q.leak_shift <= load_mode.leak_shift;
+      working_q.target <= load_mode.target;
+      working_q.level_a <= load_mode.level_a;
+      working_q.level_b <= load_mode.level_b;
     end
   end
 
@@ -137,20 +141,21 @@ module sw_adeq
   );
 
   sw_adeq_update u_update (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .soft_rst_i  (soft_rst_i),
-      .in_valid_i  (in_valid),
-      .push_i      (push),
-      .push_error_i(push_error),
-      .load_i      (load),
-      .load_init_i (load_mode.tap_init),
-      .freeze_i    (freeze),
-      .mu_shift_i  (working_q.mu_shift),
-      .leak_shift_i(working_q.leak_shift),
-      .tap_init_i  (working_q.tap_init),
-      .grad_words_i(grad_words),
-      .tap_o       (tap)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .in_valid_i       (in_valid),
+      .push_i           (push),
+      .push_error_i     (push_error),
+      .load_i           (load),
+      .load_init_i      (load_mode.tap_init),
+      .freeze_i         (freeze),
+      .mu_shift_i       (working_q.mu_shift),
+      .leak_shift_i     (working_q.leak_shift),
+      .load_mu_shift_i  (load_mode.mu_shift),
+      .load_leak_shift_i(load_mode.leak_shift),
+      .grad_words_i     (grad_words),
+      .tap_o            (tap)
   );
 
   assign tap_o = tap;

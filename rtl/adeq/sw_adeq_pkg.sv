@@ -39,8 +39,8 @@ package sw_adeq_pkg;
   localparam int UPDATE_W = GRAD_W + 1;
 
   // Error queue from the output side back to the input side
-  localparam int QUEUE_DEPTH = 8;
-  localparam int QUEUE_PTR_W = 3;
+  localparam int QUEUE_DEPTH = 6;
+  localparam int QUEUE_FILL_W = 3;
   localparam int QUEUE_MAX_FILL = 5;
   localparam int POP_START = 6;
 
@@ -87,6 +87,15 @@ package sw_adeq_pkg;
     logic [LEVEL_W-1:0] level_a;
     logic [LEVEL_W-1:0] level_b;
   } eq_mode_t;
+
+  // Working copy held in the top level, the initial taps live in the update's leak terms
+  typedef struct packed {
+    logic [4:0] mu_shift;
+    logic [4:0] leak_shift;
+    target_e target;
+    logic [LEVEL_W-1:0] level_a;
+    logic [LEVEL_W-1:0] level_b;
+  } eq_copy_t;
 
   // Pipeline tag of a word inside the filter
   typedef struct packed {

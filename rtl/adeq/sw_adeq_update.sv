@@ -21,7 +21,8 @@ module sw_adeq_update
     input  logic                                 freeze_i,
     input  logic        [        4:0]            mu_shift_i,
     input  logic        [        4:0]            leak_shift_i,
-    input  tap_init_t   [EQ_TAPS-1:0]            tap_init_i,
+    input  logic        [        4:0]            load_mu_shift_i,
+    input  logic        [        4:0]            load_leak_shift_i,
     input  sample_t     [        3:0][LANES-1:0] grad_words_i,
     output tap_t        [EQ_TAPS-1:0]            tap_o
 );
@@ -34,13 +35,16 @@ module sw_adeq_update
   typedef logic signed [UPDATE_W-1:0] update_t;
 
   word_error_t [QUEUE_DEPTH-1:0] queue_q;
-  logic [QUEUE_PTR_W:0] write_ptr_q;
-  logic [QUEUE_PTR_W:0] read_ptr_q;
+  logic [QUEUE_FILL_W-1:0] fill_q;
+  logic [QUEUE_FILL_W-1:0] write_entry;
   logic [POP_COUNT_W-1:0] arrived_q;
   logic pop;
-  word_error_t pop_error;
   sample_t [WINDOW-1:0] window;
-  grad_t half;
+  grad_t half_q;
+  logic leak_on_q;
+  leak_t leak_mask_q;
+  leak_t [EQ_TAPS-1:0] leak_high_q;
+  leak_t [EQ_TAPS-1:0] leak_low_q;
   logic [NEG_COUNT_W-1:0] negatives;
   grad_t [EQ_TAPS-1:0][LANES-1:0] term;
   grad_t [EQ_TAPS-1:0] gradient;
@@ -49,22 +53,19 @@ module sw_adeq_update
   update_t [EQ_TAPS-1:0] increment;
   tap_t [EQ_TAPS-1:0] tap_next;
 
-  // Error queue
+  // Error queue, oldest entry at 0, shifted down at every pop
   assign pop = in_valid_i && (arrived_q == POP_COUNT_W'(POP_START));
-  assign pop_error = queue_q[read_ptr_q[QUEUE_PTR_W-1:0]];
+  assign write_entry = fill_q - QUEUE_FILL_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      arrived_q   <= '0;
+      fill_q    <= '0;
+      arrived_q <= '0;
     end else if (soft_rst_i) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      arrived_q   <= '0;
+      fill_q    <= '0;
+      arrived_q <= '0;
     end else begin
-      if (push_i) write_ptr_q <= write_ptr_q + 1'b1;
-      if (pop) read_ptr_q <= read_ptr_q + 1'b1;
+      fill_q <= fill_q + QUEUE_FILL_W'(push_i) - QUEUE_FILL_W'(pop);
       if (in_valid_i && arrived_q != POP_COUNT_W'(POP_START)) arrived_q <= arrived_q + 1'b1;
     end
   end
@@ -77,42 +78,74 @@ module sw_adeq_update
       queue_q <= '0;
     end else begin
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (push_i && write_ptr_q[QUEUE_PTR_W-1:0] == QUEUE_PTR_W'(entry)) begin
-          queue_q[entry] <= push_error_i;
-        end else if (load_i) begin
-          for (int lane = 0; lane < LANES; lane++) queue_q[entry][lane].active <= 1'b0;
+        automatic word_error_t kept = queue_q[entry];
+        if (pop) kept = (entry == QUEUE_DEPTH - 1) ? '0 : queue_q[entry+1];
+        if (load_i) begin
+          for (int lane = 0; lane < LANES; lane++) kept[lane].active = 1'b0;
         end
+        if (push_i && write_entry == QUEUE_FILL_W'(entry)) kept = push_error_i;
+        queue_q[entry] <= kept;
       end
     end
   end
 
-  // Gradient of the popped error, with the rounding half of the step
-  assign window = window_of(grad_words_i);
-
-  always_comb begin
-    half = '0;
-    if (mu_shift_i != '0 && mu_shift_i < 5'(MU_ZERO_SHIFT)) begin
-      half = grad_t'(1) <<< (mu_shift_i - 1'b1);
+  // Step and leak constants, taken from the copy being loaded so that they are ready for
+  // the first word after the load. They change only with the working copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q      <= '0;
+      leak_on_q   <= 1'b0;
+      leak_mask_q <= '0;
+      leak_high_q <= '0;
+      leak_low_q  <= '0;
+    end else if (soft_rst_i) begin
+      half_q      <= '0;
+      leak_on_q   <= 1'b0;
+      leak_mask_q <= '0;
+      leak_high_q <= '0;
+      leak_low_q  <= '0;
+    end else if (load_i) begin
+      automatic logic  leak_on = load_leak_shift_i != '0 && load_leak_shift_i < 5'(LEAK_ZERO_SHIFT);
+      automatic leak_t mask = (leak_t'(1) <<< load_leak_shift_i) - 1'b1;
+      half_q <= '0;
+      if (load_mu_shift_i != '0 && load_mu_shift_i < 5'(MU_ZERO_SHIFT)) begin
+        half_q <= grad_t'(1) <<< (load_mu_shift_i - 1'b1);
+      end
+      leak_on_q   <= leak_on;
+      leak_mask_q <= leak_on ? mask : '0;
+      for (int tap = 0; tap < EQ_TAPS; tap++) begin
+        automatic
+        leak_t
+        target = (leak_t'(load_init_i[tap]) <<< INIT_SHIFT) +
+            (leak_t'(1) <<< (load_leak_shift_i - 1'b1));
+        leak_high_q[tap] <= leak_on ? leak_t'(target >>> load_leak_shift_i) : leak_t'(0);
+        leak_low_q[tap]  <= leak_on ? target & mask : '0;
+      end
     end
   end
+
+  // Gradient of the popped error
+  assign window = window_of(grad_words_i);
 
   // A negative lane term is added inverted, and the carries that complete the negations
   // are counted once for all taps, so that each tap sum is one carry-save tree
   always_comb begin
     negatives = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      negatives = negatives + NEG_COUNT_W'(pop_error[lane].active && pop_error[lane].negative);
+      negatives = negatives + NEG_COUNT_W'(queue_q[0][lane].active && queue_q[0][lane].negative);
     end
   end
 
   always_comb begin
     for (int tap = 0; tap < EQ_TAPS; tap++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        automatic grad_t shifted = grad_t'(window[lane-tap+EQ_TAPS-1]) <<< pop_error[lane].exponent;
-        automatic grad_t invert = {GRAD_W{pop_error[lane].negative}};
-        term[tap][lane] = pop_error[lane].active ? shifted ^ invert : '0;
+        automatic
+        grad_t
+        shifted = grad_t'(window[lane-tap+EQ_TAPS-1]) <<< queue_q[0][lane].exponent;
+        automatic grad_t invert = {GRAD_W{queue_q[0][lane].negative}};
+        term[tap][lane] = queue_q[0][lane].active ? shifted ^ invert : '0;
       end
-      gradient[tap] = half + grad_t'(negatives) + term[tap][0] + term[tap][1] + term[tap][2] +
+      gradient[tap] = half_q + grad_t'(negatives) + term[tap][0] + term[tap][1] + term[tap][2] +
           term[tap][3];
     end
   end
@@ -127,20 +160,23 @@ module sw_adeq_update
     end
   end
 
-  // Step, leak and saturation
+  // Step, leak and saturation. The leak (T - c) >>> lk of the target T = 64 init + half is
+  // split as (T >>> lk) - (c >>> lk) - borrow, where the borrow compares the low lk bits,
+  // so that the tap loop holds a single carry chain.
   always_comb begin
     for (int tap = 0; tap < EQ_TAPS; tap++) begin
       automatic update_t step = '0;
-      automatic leak_t   leak = '0;
+      automatic leak_t tap_high = '0;
+      automatic logic borrow = 1'b0;
       automatic update_t sum;
       if (mu_shift_i < 5'(MU_ZERO_SHIFT)) step = update_t'(gradient_q[tap]) >>> mu_shift_i;
-      if (leak_shift_i != '0 && leak_shift_i < 5'(LEAK_ZERO_SHIFT)) begin
-        leak = (leak_t'(tap_init_i[tap]) <<< INIT_SHIFT) - leak_t'(tap_q[tap]) +
-            (leak_t'(1) <<< (leak_shift_i - 1'b1));
-        leak = leak >>> leak_shift_i;
+      if (leak_on_q) begin
+        tap_high = leak_t'(tap_q[tap]) >>> leak_shift_i;
+        borrow   = leak_low_q[tap] < (leak_t'(tap_q[tap]) & leak_mask_q);
       end
-      increment[tap] = step + update_t'(leak);
-      sum = update_t'(tap_q[tap]) + increment[tap];
+      increment[tap] = step + update_t'(leak_high_q[tap]) - update_t'(tap_high) - update_t'(borrow);
+      sum = update_t'(tap_q[tap]) + step + update_t'(leak_high_q[tap]) - update_t'(tap_high) -
+          update_t'(borrow);
       if (sum > update_t'(TAP_MAX)) begin
         tap_next[tap] = TAP_MAX;
       end else if (sum < update_t'(TAP_MIN)) begin
@@ -171,11 +207,8 @@ module sw_adeq_update
 
 `ifndef SYNTHESIS
   // Queue holds at most five errors and never runs dry at a pop
-  logic [QUEUE_PTR_W:0] fill;
-  assign fill = write_ptr_q - read_ptr_q;
-
-  `SW_ASSERT(queue_never_overfills, fill <= (QUEUE_PTR_W + 1)'(QUEUE_MAX_FILL))
-  `SW_ASSERT(pop_finds_error, !pop || fill != '0)
+  `SW_ASSERT(queue_never_overfills, fill_q <= QUEUE_FILL_W'(QUEUE_MAX_FILL))
+  `SW_ASSERT(pop_finds_error, !pop || fill_q != '0)
 
   // Tap, increment and request of the last clock
   tap_t [EQ_TAPS-1:0] tap_before_q;

@@ -46,7 +46,7 @@ module adeq_queue_prop
 
   // Arrivals of the last four clocks, cleared by a soft reset like the pipeline
   logic [EQ_LAT_CLOCKS-1:0] arrived_q;
-  logic [QUEUE_PTR_W:0] fill;
+  logic [ QUEUE_FILL_W-1:0] fill;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || soft_rst_i) begin
@@ -56,14 +56,14 @@ module adeq_queue_prop
     end
   end
 
-  assign fill = dut.u_update.write_ptr_q - dut.u_update.read_ptr_q;
+  assign fill = dut.u_update.fill_q;
 
   always_comb begin
     if (rst_n && start_q == 2'd2) begin
       // latency: the output word is valid exactly four clocks after its input word
       assert (eq_word.valid == arrived_q[EQ_LAT_CLOCKS-1]);
       // conservation: at most five errors wait, and a pop always finds one
-      assert (fill <= (QUEUE_PTR_W + 1)'(QUEUE_MAX_FILL));
+      assert (fill <= QUEUE_FILL_W'(QUEUE_MAX_FILL));
       assert (!dut.u_update.pop || fill != '0);
     end
   end

@@ -14,7 +14,6 @@ module adeq_taps_prop
     input logic                                 freeze_i,
     input logic        [        4:0]            mu_shift_i,
     input logic        [        4:0]            leak_shift_i,
-    input tap_init_t   [EQ_TAPS-1:0]            tap_init_i,
     input sample_t     [        3:0][LANES-1:0] grad_words_i
 );
 
@@ -31,20 +30,21 @@ module adeq_taps_prop
   tap_t [EQ_TAPS-1:0] tap;
 
   sw_adeq_update dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .soft_rst_i  (soft_rst_i),
-      .in_valid_i  (in_valid_i),
-      .push_i      (push_i),
-      .push_error_i(push_error_i),
-      .load_i      (load_i),
-      .load_init_i (load_init_i),
-      .freeze_i    (freeze_i),
-      .mu_shift_i  (mu_shift_i),
-      .leak_shift_i(leak_shift_i),
-      .tap_init_i  (tap_init_i),
-      .grad_words_i(grad_words_i),
-      .tap_o       (tap)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst_i),
+      .in_valid_i       (in_valid_i),
+      .push_i           (push_i),
+      .push_error_i     (push_error_i),
+      .load_i           (load_i),
+      .load_init_i      (load_init_i),
+      .freeze_i         (freeze_i),
+      .mu_shift_i       (mu_shift_i),
+      .leak_shift_i     (leak_shift_i),
+      .load_mu_shift_i  (load_mu_shift_i),
+      .load_leak_shift_i(load_leak_shift_i),
+      .grad_words_i     (grad_words_i),
+      .tap_o            (tap)
   );
 
   // What the last clock asked of the taps
