@@ -229,7 +229,7 @@ At the arrival of input word m the taps are updated once, in this order of prior
 3. Otherwise every tap takes ``c_k = clamp(c_k + D_k(m - 7) + L_k, -32768, 32767)``, where
    D(m - 7) is the step of output word m - 7, or zero when that word gave no step.
 
-Taps change at nothing else but a reset. They saturate and never wrap: a tap moves in the
+Apart from these and a reset the taps never change. They saturate and never wrap: a tap moves in the
 direction of the sum ``D + L`` or stays at its limit.
 
 Update delay
@@ -277,9 +277,10 @@ across the switch.
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset state: the working copy
 and every tap are zero, the filter history and the update pipeline are empty, and word
-numbering restarts. ``rst_ni`` is asynchronous and acts at once, so in every clock in which
-it is low ``tap_o`` reads zero and ``eq_word_o`` is a bubble. The registers raise ``load_active`` in the clock after either reset
-ends, which loads the taps from the active entry, and adaptation starts again at word 3.
+numbering restarts. ``rst_ni`` is asynchronous and acts at once, so in every clock in
+which it is low ``tap_o`` reads zero and ``eq_word_o`` is a bubble. The registers raise
+``load_active`` in the clock after either reset ends, which loads the taps from the
+active entry, and adaptation starts again at word 3.
 Words presented while ``soft_rst_i`` is high are ignored. The output is a register, so a
 word already on ``eq_word_o`` when ``soft_rst_i`` rises is still presented in that clock,
 and from the next clock the output is bubbles until the first new word comes through.
@@ -317,19 +318,32 @@ Implementation
 
 The filter runs four clocked stages: input history and coefficient register, 44 products
 (10 x 12 bits), two partial sums per lane, and the final sum with rounding and
-saturation. The coefficient register loads only when a word arrives, so the taps the
-filter uses are fixed in words even though the update loop works in the clock domain.
+saturation. The coefficient register loads only when a word arrives, so the taps each
+word is filtered with depend on the word count alone, although the error side runs four
+clocks behind the input.
 
 The error is formed when output word j + 1 leaves the filter. In that clock the unit
 holds y of word j, and the decision words of input words j - 1 and j - 2, which it
 delays by 2 clocks to meet the output. The quantized error (sign, zero flag and
-exponent per lane) goes into a queue of eight entries. A word is popped from the queue at
+exponent per lane) goes into a queue of six entries. An entry is popped from the queue at
 the arrival of every input word from word 6 on, which returns the error of output word
 m - 6 at the arrival of word m, because the output side runs 4 clocks behind the input
-side and the queue holds at most five errors. The gradient sum is registered at that
-arrival, and the taps take it at the next one. The queue never flushes at a load,
-because loads only clear the error flags of its entries. Push and pop therefore stay in
-step by construction.
+side and the queue holds at most five errors. The queue is a shift register whose
+oldest entry sits at a fixed place, so the gradient starts from a register and not from
+a read multiplexer. The gradient sum is registered at that arrival, and the taps take it
+at the next one. The queue never flushes at a load, because loads only clear the error
+flags of its entries, so push and pop stay in step by construction.
+
+Each negative lane term of the gradient is added inverted, and the carries that complete
+the negations are added once per word, so each tap sum is a single carry-save tree. The
+rounding half of the step and the leak terms that depend only on the working copy are
+computed when the copy loads. The leak is then split as::
+
+    (T - c) >>> lk = (T >>> lk) - (c >>> lk) - borrow,   T = 64 * TAP_INIT + 2^(lk - 1)
+
+where the borrow is 1 when the low lk bits of T are below those of c. This leaves one
+carry chain in the one-clock tap loop. The split is exact, so it does not change the
+formula of `The update`_.
 
 Verification
 ------------
