@@ -469,6 +469,24 @@ waiting, every pipeline stage and the decided bits empty. Words presented
 while ``soft_rst_i`` is high are ignored, and words in flight never appear at an output.
 The levels are reloaded by the ``load_active`` that follows every reset.
 
+Implementation
+--------------
+
+Every stage before the read-out is word-gated. ``sw_vit_branch`` forms the 40 errors and
+squares them in the clock in which the word arrives. The square is taken of the 10-bit
+error directly, and a separate range check substitutes ``BM_MAX`` when |e| passes 511,
+so no absolute value sits in front of the multiplier. The lane choice of a switch word
+reads only registers (the waiting switch and a registered copy of the pending entry's
+initial levels, which cannot change while a switch is armed), so neither the input valid
+nor the soft reset reaches the metric path. ``sw_vit_merge`` adds the four metrics of each
+of the 42 four-step paths and resolves the eight parallel pairs. ``sw_vit_acs`` adds the
+path metrics, compares every pair of candidates of a state by subtraction in parallel
+(15 subtractors per state) and selects the winner and the runner-up with and-or
+multiplexers. ``sw_vit_readout`` finds the best state with another 15 comparisons and
+takes its oldest survivor word, for the output in every clock and for the adaptation at
+the next word. ``sw_vit_levels`` holds the sample line (15 words), the decided words, the
+error sums and the table.
+
 Registers
 ---------
 

@@ -5,16 +5,16 @@ module vit_acs_prop
   import sw_vit_pkg::*;
 (
     input logic clk_i,
-    input logic [STEPS-1:0][BRANCHES-1:0][2:0] metric_i
+    input logic [STEPS-1:0][BRANCHES-1:0][1:0] metric_i
 );
 
-  // Small size: single-step metrics of 3 bits (BM_MAX 7), so the spread bound is 35 and
-  // candidates of one state are at most 63 apart, inside the 7-bit modulus.
-  localparam int METRIC_W = 3;
+  // Small size: single-step metrics of 2 bits (BM_MAX 3), so the spread bound is 15 and
+  // candidates of one state are at most 27 apart, inside the 6-bit modulus.
+  localparam int METRIC_W = 2;
   localparam int SMALL_BM_MAX = (1 << METRIC_W) - 1;
   localparam int SUM_W = METRIC_W + 2;
-  localparam int SMALL_PM_W = 7;
-  localparam int GAP_W = 3;
+  localparam int SMALL_PM_W = 6;
+  localparam int GAP_W = 2;
   localparam int WORDS = 2;
   localparam int SMALL_SPREAD = SPREAD_STEPS * SMALL_BM_MAX;
 
