@@ -327,8 +327,96 @@ streams, with no slip.
      - 1.0e-4
      - 553
 
-The accuracy target against a floating-point MLSE belongs to the Viterbi detector, which
-is not modelled yet.
+The accuracy target against a floating-point MLSE is measured separately, see
+`Floating-point MLSE`_ and :doc:`accuracy`.
+
+Adaptive equalizer and Viterbi detector
+---------------------------------------
+
+``adeq.AdaptiveEqualizer`` and ``viterbi.Viterbi`` follow the equalizer and Viterbi unit
+pages and have the methods of every unit model. Both step once per valid word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Calls
+     - Returns and events
+   * - ``adeq.AdaptiveEqualizer``
+     - ``push(clock, BitWord, freeze=False)``, ``reference(clock, DecisionWord)``,
+       ``tap(k)``
+     - equalized ``BitWord`` 4 clocks later
+   * - ``viterbi.Viterbi``
+     - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
+     - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
+       (3 words and 3 clocks after its word)
+
+``freeze`` is the OR of the software freeze bit and the defect freeze in the clock of the
+word. The equalizer needs the decision word of input word j before the arrival of word
+j + 7, which the threshold detector's latency of 2 words and 2 clocks always gives, and it
+stops with an error when one is missing. ``adeq.run(corrected, decisions, cfg)`` and
+``viterbi.run(equalized, cfg)`` run a whole stream for the unit testbenches.
+
+The Viterbi model keeps path metrics exactly and subtracts their minimum after every
+word, which decides every comparison as the modulo compare does while the spread bound
+holds. It records the largest spread (``spread``, bounded by 5 x 4080 on the page) and the
+largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
+
+The unit generators of both units (``dv/units/adeq/gen_vectors.py`` and
+``dv/units/viterbi/gen_vectors.py``) hold their own implementations of the pages.
+``adeq.replay`` and ``viterbi.replay`` read a generator's ``stim.txt`` and give the
+expected lines from this model, the Viterbi one including the detector select
+(``viterbi.DetectSelect``). The equalizer generator writes the model's lines and stops
+when its own differ. ``test_equalizer_agrees_with_the_unit_generator`` and
+``test_viterbi_agrees_with_the_unit_generator`` require the two to agree in every clock on
+every case, and they do, with seed 1:
+
+.. list-table:: Unit cases, model against generator
+   :header-rows: 1
+
+   * - Unit
+     - Cases
+     - Clocks
+     - Result
+   * - Equalizer
+     - ``bubbles``, ``converge_aba``, ``converge_abba``, ``freeze_leak``, ``limits``,
+       ``long``, ``reset``, ``switch``
+     - 24,893 in all
+     - agree in every clock
+   * - Viterbi and detector select
+     - ``bubbles``, ``clean_aba``, ``clean_abba``, ``freeze``, ``full_scale``, ``limits``,
+       ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
+     - 26,093 in all
+     - agree in every clock
+
+``dv/model/vit_cases.py`` writes top-level cases with the Viterbi detector selected
+(``DETECTOR`` = 1) on the streams of ``gen_case.py``: ``vit_clean``, ``vit_noisy``,
+``vit_backpressure`` (``tready`` high 60 % of the clocks), ``vit_switch_target``,
+``vit_soft_reset``, ``vit_pinned``, ``vit_limits`` (``LEVEL_A`` and ``LEVEL_B`` 511,
+alternating extreme initial taps, ``MU_SHIFT`` 0, ``THRESHOLD`` 1) and
+``vit_freeze_leak`` (timed ``ADAPT_CTRL`` writes freezing taps and levels under traffic
+with a leak). Their expected beats need the top model with the equalizer and the Viterbi
+detector wired in, and the register model must know ``ADAPT_CTRL``, so they are written
+with ``--no-expect`` until then.
+
+Floating-point MLSE
+-------------------
+
+``sw_model.mlse`` is an independent bound on the detector chain. It uses none of the
+bit-true units:
+
+- the front end in floating point (``float_ref.front_end``, SciPy ``lfilter``) and the
+  parabolic interpolator at the true sampling instants of the truth, bit centres for
+  PR(a,b,a) and leading bit edges for PR(a,b,b,a);
+- an 11-tap equalizer fitted by least squares (SciPy ``lstsq``) to the target of the true
+  bits over the first 20,000 bits of the stream;
+- a Viterbi detector in floating point on the same six states and ten branches with the
+  ideal levels of a and b and squared-error metrics, run in blocks of 4,096 bits with 96
+  bits of overlap on each side, which are thrown away.
+
+``mlse.Errors`` counts NRZ bit errors and gives a Clopper-Pearson interval.
+``accuracy.py`` runs both chains on the same channel streams. It is described with its
+results in :doc:`accuracy`.
 
 Lock and slip measurement
 -------------------------
@@ -401,9 +489,12 @@ Test cases
 Results
 -------
 
-``make model`` runs 40 tests (generator, field map against ``sw_pkg.sv``, worked examples
+``make model`` runs 54 tests (generator, field map against ``sw_pkg.sv``, worked examples
 and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
-model and the float bound), and all pass.
+model, the float bound, and the equalizer, Viterbi and accuracy tests of
+``test_detectors.py``). 53 pass. ``test_bit_true_within_float_bound[DVD8-16.0]`` fails
+(bit-true rate 6.5e-3 against a bound of 1.1e-3), and it fails in the same way on the
+tree before the equalizer and Viterbi models were added. We have not looked into it.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
@@ -627,3 +718,19 @@ disagreement between pages or between the pages and the targets.
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
+13. **Equalizer cursor and Viterbi alignment.** The first Viterbi page read the sample in
+    lane i of the word with index I as the sample of bit I + i, while the equalizer puts
+    it five bits behind its bit, so the Viterbi bits under index I would have been channel
+    bits I - 5 to I - 2. The page now takes the cursor into account, and
+    ``test_viterbi_and_threshold_copies_share_the_index`` checks that both detectors give
+    the bits of one index to the detector select.
+14. **Decided words of the level adaptation.** The Viterbi page says that word k's own
+    decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
+    word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and
+    k - 1), and it forms them in that clock. The model forms the sums of word k at the
+    arrival of word k + 15 with the decided words of k - 2 and k - 1, read out after the
+    ACS of words k + 10 and k + 11, and updates at the arrival of word k + 16.
+15. **Loads meeting a word or a tag.** Both pages let a load on ``load_active`` or
+    ``switch_now`` override the update or the tag in the same clock. The models apply such
+    a load before the next word, after the word of that clock, which leaves the same taps
+    and levels because the load overwrites them and makes every earlier sample unusable.

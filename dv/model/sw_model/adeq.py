@@ -1,0 +1,272 @@
+"""Adaptive 11-tap equalizer with power-of-two LMS on the corrected bit words."""
+
+from collections import deque
+from types import SimpleNamespace
+
+from .words import BitWord, DecisionWord, SwitchTag
+
+LAT_WORDS = 0
+LAT_CLOCKS = 4
+LANES = 4
+TAPS = 11
+TAP_MIN = -32768
+TAP_MAX = 32767
+INIT_SCALE = 64
+COEF_SHIFT = 4
+OUT_SHIFT = 10
+SAMPLE_W = 10
+SAMPLE_MIN = -512
+SAMPLE_MAX = 511
+CURSOR = 5
+# The error of output word j reaches the taps at the arrival of input word j + 7
+UPDATE_WORDS = 7
+# Words of a new copy that give no error
+SETTLE_WORDS = 3
+HISTORY = TAPS - 1 + LANES * (UPDATE_WORDS + 1)
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def reference(q, target, a, b):
+    """r[n] from the corrected decisions q[n-7] to q[n-4], oldest first."""
+    s = [2 * bit - 1 for bit in q]
+    if target:
+        return a * (s[0] + s[3]) + b * (s[1] + s[2])
+    return a * (s[1] + s[3]) + b * s[2]
+
+
+def quantize(error):
+    """Sign g against the error and exponent p, or (0, 0) for a zero error."""
+    if error == 0:
+        return 0, 0
+    return (-1 if error > 0 else 1), abs(error).bit_length() - 1
+
+
+def scaled_step(total, mu):
+    return total if mu == 0 else (total + (1 << (mu - 1))) >> mu
+
+
+class AdaptiveEqualizer:
+    """push() filters one corrected word and returns it LAT_CLOCKS later. reference()
+    takes each decision word of the threshold detector, which must arrive before the
+    word whose error needs it (2 clocks after input word j + 2 for decision j)."""
+
+    def __init__(self, cfg=None):
+        self.pending_cfg = None
+        self.loads = []
+        self._reset()
+        if cfg is not None:
+            self._load(cfg)
+
+    def _reset(self):
+        self.mu_shift = 0
+        self.leak_shift = 0
+        self.target = 0
+        self.a = self.b = 0
+        self.init = [0] * TAPS
+        self.taps = [0] * TAPS
+        self.history = deque([0] * HISTORY, maxlen=HISTORY)
+        self.outputs = deque()  # per word: number, equalized samples, defect, adapts
+        self.decisions = {}  # corrected bits of each word number
+        self.count = 0  # input words since the reset
+        self.decision_count = 0
+        self.first_of_copy = 0
+
+    def _load(self, cfg, first_word=None):
+        self.mu_shift = cfg.eq.mu_shift
+        self.leak_shift = cfg.eq.leak_shift
+        self.target = cfg.detect.target
+        self.a, self.b = cfg.detect.level_a, cfg.detect.level_b
+        self.init = [INIT_SCALE * value for value in cfg.eq.tap_init]
+        self.taps = list(self.init)
+        self.first_of_copy = self.count if first_word is None else first_word
+        for record in self.outputs:
+            record[3] = False
+
+    # Controls
+
+    def load(self, clock, cfg, restart=False):
+        """load_active, or switch_now with restart, in this clock."""
+        self.loads.append((clock, cfg))
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def soft_reset(self, clock):
+        self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
+        self._reset()
+
+    def tap(self, k):
+        return self.taps[k]
+
+    # Data
+
+    def reference(self, clock, decision):
+        """A decision word on decision_i in this clock, in word order."""
+        self.decisions[self.decision_count] = decision.bits
+        self.decisions.pop(self.decision_count - 16, None)
+        self.decision_count += 1
+
+    def advance(self, clock):
+        """Apply the loads of the clocks before this one."""
+        while self.loads and self.loads[0][0] < clock:
+            self._load(self.loads.pop(0)[1])
+
+    def push(self, clock, word, freeze=False):
+        """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
+        defect_i.freeze in this clock."""
+        self.advance(clock)
+
+        tagged = word.tag.active and self.pending_cfg is not None
+        coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
+        coef = [tap >> COEF_SHIFT for tap in coef_taps]
+        history = self.history
+        samples = []
+        for lane in range(LANES):
+            history.append(word.sample[lane])
+            total = 0
+            for k in range(TAPS):
+                total += coef[k] * history[-1 - k]
+            samples.append(clamp((total + (1 << (OUT_SHIFT - 1))) >> OUT_SHIFT, SAMPLE_MIN, SAMPLE_MAX))
+        number = self.count
+        self.count += 1
+
+        # Taps at this arrival: a load, a freeze, or the step of word number - 7 and the leak
+        if tagged:
+            self._load(self.pending_cfg, first_word=number)
+        else:
+            if not freeze:
+                step = self._step(number - UPDATE_WORDS)
+                leak = [self._leak(k) for k in range(TAPS)]
+                self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
+
+        adapts = number >= self.first_of_copy + SETTLE_WORDS
+        self.outputs.append([number, tuple(samples), word.defect, adapts])
+        while self.outputs and self.outputs[0][0] < number - UPDATE_WORDS + 1:
+            self.outputs.popleft()
+
+        return [(clock + LAT_CLOCKS, BitWord(1, word.index, tuple(samples), word.defect, word.tag))]
+
+    def _leak(self, k):
+        if self.leak_shift == 0:
+            return 0
+        return (self.init[k] - self.taps[k] + (1 << (self.leak_shift - 1))) >> self.leak_shift
+
+    def _step(self, j):
+        """D_k(j) of output word j, or zeros when it gives no step."""
+        zero = [0] * TAPS
+        if j < 0 or not self.outputs or self.outputs[0][0] != j:
+            return zero
+        _, equalized, defect, adapts = self.outputs[0]
+        if not adapts:
+            return zero
+        bits = []
+        for word in (j - 2, j - 1):
+            mask = self.decisions.get(word)
+            if mask is None:
+                raise RuntimeError(f"decision word {word} missing at the error of word {j}")
+            bits += [(mask >> lane) & 1 for lane in range(LANES)]
+        # bits[m] is q[4 (j - 2) + m], so q[n - 7] for lane l of word j is bits[l + 1]
+        offset = (self.count - 1 - j) * LANES
+        total = [0] * TAPS
+        used = False
+        for lane in range(LANES):
+            if (defect >> lane) & 1:
+                continue
+            q = bits[lane + 1 : lane + 5]
+            error = equalized[lane] - reference(q, self.target, self.a, self.b)
+            sign, exponent = quantize(error)
+            if not sign:
+                continue
+            used = True
+            back = offset + LANES - 1 - lane
+            for k in range(TAPS):
+                total[k] += sign * (self.history[-1 - back - k] << exponent)
+        if not used:
+            return zero
+        return [scaled_step(value, self.mu_shift) for value in total]
+
+
+def run(corrected, decisions, cfg, freeze=False, pending=None):
+    """Equalized words of a stream. corrected and decisions are (clock, word) lists,
+    applied in clock order with decisions first at equal clocks."""
+    unit = AdaptiveEqualizer(cfg)
+    unit.set_pending(pending if pending is not None else cfg)
+    out = []
+    waiting = deque(decisions)
+    for clock, word in corrected:
+        while waiting and waiting[0][0] <= clock:
+            unit.reference(*waiting.popleft())
+        out += unit.push(clock, word, freeze)
+    return out, unit
+
+
+# Replay of the unit testbench files
+
+STIM_MODE_FIELDS = 2 + TAPS
+
+
+def _signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def _mode(fields):
+    """Working-copy fields of one entry from the ctrl, levels and tap words of stim.txt."""
+    ctrl, levels = fields[0], fields[1]
+    return SimpleNamespace(
+        eq=SimpleNamespace(mu_shift=ctrl & 0x1F, leak_shift=(ctrl >> 8) & 0x1F,
+                           tap_init=[_signed(value, 10) for value in fields[2:]]),
+        detect=SimpleNamespace(target=(ctrl >> 16) & 1, level_a=levels & 0x1FF,
+                               level_b=(levels >> 16) & 0x1FF),
+    )
+
+
+def replay(stim_lines):
+    """Expected lines of the unit testbench (output word and taps per clock) for a
+    stim.txt, from this model."""
+    unit = AdaptiveEqualizer()
+    due = {}
+    lines = []
+    for clock, line in enumerate(stim_lines):
+        fields = [int(value, 16) for value in line.split()]
+        rst_n, soft_rst, load_active, switch_now, tap_freeze, defect_freeze = fields[:6]
+        active = _mode(fields[6 : 6 + STIM_MODE_FIELDS])
+        pending = _mode(fields[6 + STIM_MODE_FIELDS : 6 + 2 * STIM_MODE_FIELDS])
+        rest = fields[6 + 2 * STIM_MODE_FIELDS :]
+        valid, index = rest[0], rest[1]
+        samples = tuple(_signed(value, SAMPLE_W) for value in rest[2:6])
+        defect, tag, dec_valid, dec_index, dec_bits = rest[6:11]
+
+        # The taps on tap_o are the register before this clock's update, and rst_ni
+        # clears them at once
+        unit.advance(clock)
+        taps = list(unit.taps) if rst_n else [0] * TAPS
+        if not rst_n:
+            unit = AdaptiveEqualizer()
+            due = {}
+        elif soft_rst:
+            unit.soft_reset(clock)
+            due = {key: word for key, word in due.items() if key <= clock}
+        else:
+            unit.set_pending(pending)
+            if dec_valid:
+                unit.reference(clock, DecisionWord(valid=1, index=dec_index, bits=dec_bits))
+            if valid:
+                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
+                for out_clock, out in unit.push(clock, word, bool(tap_freeze or defect_freeze)):
+                    due[out_clock] = out
+            if load_active:
+                unit.load(clock, active)
+            elif switch_now:
+                unit.load(clock, pending, restart=True)
+
+        out = due.pop(clock, None) if rst_n else None
+        if out is None:
+            head = [0] * 8
+        else:
+            tag_bits = (out.tag.active << 4) | (out.tag.lane << 2) | out.tag.mode
+            head = [1, out.index] + [value & 0x3FF for value in out.sample] + [out.defect, tag_bits]
+        lines.append(" ".join(f"{value:x}" for value in head + [tap & 0xFFFF for tap in taps]))
+    return lines
