@@ -1,15 +1,19 @@
 #!/usr/bin/env python3
 """Stimulus and expected files for the sw_viterbi and sw_detect_select testbench.
 
-The expected streams come from the reference below, written from the Viterbi unit page
-alone. It keeps exact integer path metrics, so it also checks that the modulo metrics of
-the RTL never lose a comparison.
+The expected streams come from the bit-true model (dv/model/sw_model/viterbi.py). The
+generator also holds its own reference written from the Viterbi unit page, with exact
+integer path metrics, and stops when the two disagree on any line.
 """
 
 import argparse
 import random
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import viterbi as project_model  # noqa: E402
 
 LANES = 4
 STATES = ((0, 0, 0), (0, 0, 1), (0, 1, 1), (1, 1, 1), (1, 1, 0), (1, 0, 0))
@@ -505,14 +509,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     options = parser.parse_args()
     stim, expect, stats = generate(options.case, options.seed)
+    stim_lines = [" ".join(f"{value:x}" for value in row) for row in stim]
+    local_lines = [" ".join(f"{value:x}" for value in row) for row in expect]
+    model_lines = project_model.replay(stim_lines)
+    if len(model_lines) != len(local_lines):
+        raise SystemExit(f"model gave {len(model_lines)} lines for {len(local_lines)} clocks")
+    for number, (model_line, local_line) in enumerate(zip(model_lines, local_lines)):
+        if model_line.split() != local_line.split():
+            raise SystemExit(f"line {number + 1}: model {model_line} and reference {local_line} disagree")
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
-    with open(out / "stim.txt", "w") as handle:
-        for row in stim:
-            handle.write(" ".join(f"{value:x}" for value in row) + "\n")
-    with open(out / "expect.txt", "w") as handle:
-        for row in expect:
-            handle.write(" ".join(f"{value:x}" for value in row) + "\n")
+    (out / "stim.txt").write_text("\n".join(stim_lines) + "\n")
+    (out / "expect.txt").write_text("\n".join(model_lines) + "\n")
     rate = stats["errors"] / stats["checked"] if stats["checked"] else 0.0
     print(f"{len(stim)} clocks, {stats['words']} words, reference bit errors "
           f"{stats['errors']} of {stats['checked']} ({rate:.2e})")
