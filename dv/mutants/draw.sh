@@ -67,6 +67,7 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
   while IFS=$'\t' read -r id file line class operator old new; do
     case "$file" in
       rtl/adeq/*) test=adeq_long ;;
+      rtl/viterbi/* | rtl/top/sw_detect_select.sv) test=viterbi_long ;;
       rtl/detect/* | rtl/common/sw_word_delay.sv) test=detect_long ;;
       rtl/framer/*) test=framer_random ;;
       rtl/front_end/sw_fe_decim.sv) test=fe_decim ;;

@@ -1,7 +1,8 @@
 # Viterbi detector and detector select unit tests, vectors from the cases in dv/tests/cases/viterbi
 
 VITERBI_TESTS := viterbi_clean_abba viterbi_clean_aba viterbi_noisy_abba viterbi_noisy_aba \
-  viterbi_limits viterbi_freeze viterbi_reset viterbi_full_scale viterbi_switch viterbi_bubbles
+  viterbi_limits viterbi_freeze viterbi_reset viterbi_full_scale viterbi_switch viterbi_bubbles \
+  viterbi_long
 VITERBI_SEED ?= 1
 
 UNIT_TESTS += $(VITERBI_TESTS)
