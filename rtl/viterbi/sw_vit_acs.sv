@@ -14,7 +14,7 @@ module sw_vit_acs
     parameter int METRIC_W   = PM_W,
     parameter int GAP_W      = VIT_MARGIN_W,
     parameter int WORDS      = SURV_WORDS,
-    parameter int SPREAD_MAX = SPREAD_STEPS * BM_MAX
+    parameter int BM_LIMIT   = BM_MAX
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -30,6 +30,8 @@ module sw_vit_acs
     output logic       [STATES-1:0][GAP_W-1:0]             gap_o,
     output lane_mask_t [STATES-1:0][WORDS-1:0]             survivor_o
 );
+
+  localparam int SPREAD_MAX = SPREAD_STEPS * BM_LIMIT;
 
   logic update;
   logic updated_q;
@@ -206,9 +208,17 @@ module sw_vit_acs
     return 1'b1;
   endfunction
 
+  // S0 and S1 share their single-step predecessors, and so do S3 and S4
+  function automatic logic pair_ok(logic [METRIC_W-1:0] first, logic [METRIC_W-1:0] second);
+    logic signed [METRIC_W-1:0] difference;
+    difference = first - second;
+    return difference <= METRIC_W'(BM_LIMIT) && difference >= -METRIC_W'(BM_LIMIT);
+  endfunction
+
   /* verilator lint_off SYNCASYNCNET */
   `SW_ASSERT_KNOWN(updated_known, updated_o)
   `SW_ASSERT(metric_spread_bounded, spread_ok(metric_q))
+  `SW_ASSERT(sibling_metrics_close, pair_ok(metric_q[0], metric_q[1]) && pair_ok(metric_q[3], metric_q[4]))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1,7 +1,7 @@
-# Path-metric spread and survivor legality of the merged ACS at 2-bit branch metrics, by induction
+# Path-metric spread and survivor legality of the merged ACS at 3-bit branch metrics, by induction
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
 smtbmc yices

@@ -5,16 +5,16 @@ module vit_acs_prop
   import sw_vit_pkg::*;
 (
     input logic clk_i,
-    input logic [STEPS-1:0][BRANCHES-1:0][1:0] metric_i
+    input logic [STEPS-1:0][BRANCHES-1:0][2:0] metric_i
 );
 
-  // Small size: single-step metrics of 2 bits (BM_MAX 3), so the spread bound is 15 and
-  // candidates of one state are at most 27 apart, inside the 6-bit modulus.
-  localparam int METRIC_W = 2;
+  // Small size: single-step metrics of 3 bits (BM_MAX 7), so the spread bound is 35 and
+  // candidates of one state are at most 63 apart, inside the 7-bit modulus.
+  localparam int METRIC_W = 3;
   localparam int SMALL_BM_MAX = (1 << METRIC_W) - 1;
   localparam int SUM_W = METRIC_W + 2;
-  localparam int SMALL_PM_W = 6;
-  localparam int GAP_W = 2;
+  localparam int SMALL_PM_W = 7;
+  localparam int GAP_W = 3;
   localparam int WORDS = 2;
   localparam int SMALL_SPREAD = SPREAD_STEPS * SMALL_BM_MAX;
 
@@ -61,7 +61,7 @@ module vit_acs_prop
       .METRIC_W  (SMALL_PM_W),
       .GAP_W     (GAP_W),
       .WORDS     (WORDS),
-      .SPREAD_MAX(SMALL_SPREAD)
+      .BM_LIMIT  (SMALL_BM_MAX)
   ) u_acs (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -117,9 +117,20 @@ module vit_acs_prop
     end
   end
 
+  // S0 and S1 share their single-step predecessors, and so do S3 and S4, so their metrics
+  // differ by one branch metric at most. This makes the spread bound inductive over one
+  // merged step: S2 and S5, which each miss one merged predecessor, still reach a state
+  // within one branch metric of the best.
+  function automatic logic pair_ok(logic [SMALL_PM_W-1:0] first, logic [SMALL_PM_W-1:0] second);
+    logic signed [SMALL_PM_W-1:0] difference;
+    difference = first - second;
+    return difference <= SMALL_PM_W'(SMALL_BM_MAX) && difference >= -SMALL_PM_W'(SMALL_BM_MAX);
+  endfunction
+
   always_comb begin
     if (rst_n) begin
       assert (spread_ok(path_metric));
+      assert (pair_ok(path_metric[0], path_metric[1]) && pair_ok(path_metric[3], path_metric[4]));
       assert (survivors_ok);
     end
   end
