@@ -388,8 +388,8 @@ every case, and they do, with seed 1:
      - agree in every clock
    * - Viterbi and detector select
      - ``bubbles``, ``clean_aba``, ``clean_abba``, ``freeze``, ``full_scale``, ``limits``,
-       ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
-     - 26,093 in all
+       ``long``, ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
+     - 31,083 in all
      - agree in every clock
 
 ``dv/model/vit_cases.py`` writes top-level cases with the Viterbi detector selected
@@ -538,7 +538,7 @@ its testbench on the RTL.
      - agree
      - pass
    * - Viterbi detector and detector select
-     - the ten ``viterbi_*`` tests
+     - the ten ``viterbi_*`` tests other than ``viterbi_long``
      - agree
      - pass
 
