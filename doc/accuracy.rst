@@ -21,10 +21,10 @@ hold lock on DVD8 or BD4 below 16 dB (see `Closed timing loop`_), so for the tar
 bit-true interpolator runs open loop. The stream has no frequency offset, and its phase
 is chosen so that the free-running NCO samples on the bit edges (DVD8, channel phase
 0.92) or bit centres (BD4, 0.22), which is where the threshold detector's error rate is
-lowest. The first 20,000 bits,
-where the equalizer and the levels settle, and the last 600 bits are not counted. Each
-detector's output is lined up with the truth by the best match over a window, and a test
-checks that the Viterbi and threshold copies carry the same index for the same bit.
+lowest. The first 20,000 bits, where the equalizer and the levels settle, and the last
+600 bits are not counted. Each detector's output is lined up with the truth by the best
+match over a window, and a test checks that the Viterbi and threshold copies carry the
+same index for the same bit.
 
 Error rates are given with their error count, and ``accuracy.py`` also prints the 95 %
 Clopper-Pearson interval of each. A point stops at 100 errors of both detectors or at
@@ -83,9 +83,9 @@ Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.97
 the MLSE at 10.95 dB, a gap of 0.02 dB, so the target is met. Taking the upper 95 % limit
 of the model's rate against the lower limit of the MLSE's, the gap is 0.33 dB, still
 inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB. Note that the
-float MLSE is a bound of the usual kind and not a strict one: it uses fixed ideal levels,
-while the model adapts its levels to what its power-of-two equalizer delivers, and at
-11.5 dB the model is slightly ahead.
+float MLSE is not a strict bound. It uses fixed ideal levels, while the model adapts its
+levels to what its power-of-two equalizer delivers, and at 11.5 dB the model is slightly
+ahead.
 
 Asymmetry sweeps
 ----------------
