@@ -82,7 +82,8 @@ DVD8 (PR(a,b,b,a), a = 60, b = 150, d = 2), streams of 200,000 bits from seed 11
 Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.97 dB and
 the MLSE at 10.95 dB, a gap of 0.02 dB, so the target is met. Taking the upper 95 % limit
 of the model's rate against the lower limit of the MLSE's, the gap is 0.33 dB, still
-inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB. Note that the
+inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB, with the
+MLSE crossing extrapolated to 8.8 dB, just below the measured range. Note that the
 float MLSE is not a strict bound. It uses fixed ideal levels, while the model adapts its
 levels to what its power-of-two equalizer delivers, and at 11.5 dB the model is slightly
 ahead.
