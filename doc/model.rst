@@ -538,7 +538,7 @@ its testbench on the RTL.
      - agree
      - pass
    * - Viterbi detector and detector select
-     - the ten ``viterbi_*`` tests other than ``viterbi_long``
+     - the eleven ``viterbi_*`` tests
      - agree
      - pass
 
