@@ -4,6 +4,7 @@
 import argparse
 import json
 import sys
+from pathlib import Path
 
 import numpy as np
 
@@ -38,6 +39,87 @@ class Recorder(top.Top):
             elif kind == top.DECISION:
                 self.decisions.append((clock, word))
         super()._deliver(clock, kind, sequence, word, created)
+
+
+class SelectUnit:
+    """Working copy of DETECTOR with the load calls of a unit model, around the
+    detector select."""
+
+    def __init__(self, cfg):
+        self.select = viterbi.DetectSelect()
+        self.select.detector = cfg.detect.detector
+        self.pending = cfg
+        self.loads = []
+
+    def load(self, clock, cfg, restart=False):
+        self.loads.append((clock, cfg))
+
+    def soft_reset(self, clock):
+        self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
+        self.select.detector = 0
+
+    def set_pending(self, cfg):
+        self.pending = cfg
+
+    def pick(self, clock, threshold, decided):
+        while self.loads and self.loads[0][0] < clock:
+            self.select.detector = self.loads.pop(0)[1].detect.detector
+        word, _ = self.select.output(threshold, decided, self.pending.detect.detector)
+        if threshold.tag.active:
+            self.select.detector = self.pending.detect.detector
+        return word
+
+
+EQUALIZED = 5
+
+
+class ViterbiTop(Recorder):
+    """The top model with the equalizer, the Viterbi detector and the detector select
+    between the threshold detector and the framer, as the data path page places them.
+    The asymmetry unit is left out (its words pass unchanged) and nothing freezes the
+    adaptation, because neither the asymmetry unit nor the defect detector is modelled."""
+
+    def _set_pending(self):
+        if getattr(self, "_wired", None) is not self.units:
+            active = self.registers.cfg_active()
+            self.equalizer = adeq.AdaptiveEqualizer(active)
+            self.viterbi = viterbi.Viterbi(active)
+            self.selector = SelectUnit(active)
+            self.decided = {}
+            self.units = self.units + (self.equalizer, self.viterbi, self.selector)
+            self._wired = self.units
+        super()._set_pending()
+
+    def _deliver(self, clock, kind, sequence, word, created):
+        alive = self._alive(kind, created, clock)
+        if alive and kind == top.BIT:
+            self._schedule(self.equalizer.push(clock, word), EQUALIZED, clock)
+        elif alive and kind == top.DECISION:
+            self.equalizer.reference(clock, word)
+        elif alive and kind == EQUALIZED:
+            for out_clock, decided in self.viterbi.push(clock, word):
+                self.decided[out_clock] = (clock, decided)
+        elif alive and kind == top.DETECT:
+            made, decided = self.decided.pop(clock, (None, None))
+            if made is not None and any(made < rise <= clock for rise, _ in self.resets):
+                decided = None
+            word = self.selector.pick(clock, word, decided)
+        super()._deliver(clock, kind, sequence, word, created)
+
+
+def lock_stream(scenario, row, seed, bits, detector):
+    """measure.py figures of a lock stream through the top model with the threshold
+    detector (0) or the Viterbi detector (1) selected."""
+    import gen_case
+    import measure
+
+    chan, config, ready, _ = gen_case.build(scenario, row, seed, bits)
+    config.tables[0] = formats.mode_words(row, detect__detector=detector)
+    model = ViterbiTop(config.lines(), ready)
+    words = model.run(chan.valid, chan.adc)
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz, "frame_start": chan.frame_start,
+             "defect": chan.defect}
+    return measure.measure(truth, words, chan.sampled_bits)
 
 
 def closed_loop(chan, cfg):
@@ -214,7 +296,7 @@ def show(errors):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("what", choices=("curve", "sweep"))
+    parser.add_argument("what", choices=("curve", "sweep", "lock"))
     parser.add_argument("--row", default=CURVE_ROW)
     parser.add_argument("--bits", type=int, default=200_000, help="bits per stream")
     parser.add_argument("--max-bits", type=int, default=2_000_000, help="bits per point at most")
@@ -222,6 +304,7 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--asymmetry", type=float, nargs="+",
                         default=[-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375])
+    parser.add_argument("--scenario", default="lock", help="gen_case.py stream for lock")
     parser.add_argument("--loop", choices=("open", "closed"), default="open",
                         help="free-running NCO at the ideal phase, or the timing loop closed")
     parser.add_argument("--json", help="write the figures to this file")
@@ -253,6 +336,14 @@ def main():
                   f"(at the 95 % limits {worst_text})")
             figures["worst_margin_db"] = worst
             failed = margin > MARGIN_DB
+    elif args.what == "lock":
+        figures["points"] = []
+        for detector, name in ((0, "threshold"), (1, "viterbi")):
+            result = lock_stream(args.scenario, args.row, args.seed, args.bits, detector)
+            keep = {k: result[k] for k in ("lock_bits", "slips", "silent_errors", "misframed")}
+            print(f"{name:9s} " + ", ".join(f"{k} {v}" for k, v in keep.items()), flush=True)
+            figures["points"].append({"detector": name, **keep})
+            failed = failed or keep["slips"] != 0 or keep["silent_errors"] != 0
     else:
         figures["points"] = []
         for asymmetry in args.asymmetry:
@@ -268,6 +359,7 @@ def main():
                 "levels": adaptive["levels"],
             })
     if args.json:
+        Path(args.json).parent.mkdir(parents=True, exist_ok=True)
         with open(args.json, "w") as out:
             json.dump(figures, out, indent=1)
     return 1 if failed else 0

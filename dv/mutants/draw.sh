@@ -69,6 +69,7 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/adeq/*) test=adeq_long ;;
       rtl/asym/*) test=asym_limit ;;
       rtl/defect/*) test=defect_reset ;;
+      rtl/viterbi/* | rtl/top/sw_detect_select.sv) test=viterbi_long ;;
       rtl/detect/* | rtl/common/sw_word_delay.sv) test=detect_long ;;
       rtl/framer/*) test=framer_random ;;
       rtl/front_end/sw_fe_decim.sv) test=fe_decim ;;
