@@ -76,12 +76,12 @@ module sw_asym
   // The tagged word uses the new fields as a whole
   always_comb begin
     if (bit_word_i.tag.active) begin
-      limit_mode.limit_level = pending_mode.limit_level;
-      limit_mode.filter.boost = pending_mode.boost;
+      limit_mode.limit_level   = pending_mode.limit_level;
+      limit_mode.filter.boost  = pending_mode.boost;
       limit_mode.filter.bypass = pending_mode.bypass;
     end else begin
-      limit_mode.limit_level = working_q.limit_level;
-      limit_mode.filter.boost = working_q.boost;
+      limit_mode.limit_level   = working_q.limit_level;
+      limit_mode.filter.boost  = working_q.boost;
       limit_mode.filter.bypass = working_q.bypass;
     end
   end
@@ -98,7 +98,7 @@ module sw_asym
       .acc_o           (acc)
   );
 
-  assign baseline = acc[ACC_W-1:BASE_FRAC];
+  assign baseline   = acc[ACC_W-1:BASE_FRAC];
   assign baseline_o = baseline;
 
   // Baseline removal
@@ -108,7 +108,8 @@ module sw_asym
       logic signed [DIFF_W-1:0] difference;
       difference = DIFF_W'(bit_word_i.sample[lane]) - DIFF_W'(baseline);
       if (difference > DIFF_W'(SAMPLE_MAX)) corrected_word.sample[lane] = sample_t'(SAMPLE_MAX);
-      else if (difference < DIFF_W'(SAMPLE_MIN)) corrected_word.sample[lane] = sample_t'(SAMPLE_MIN);
+      else if (difference < DIFF_W'(SAMPLE_MIN))
+        corrected_word.sample[lane] = sample_t'(SAMPLE_MIN);
       else corrected_word.sample[lane] = difference[SAMPLE_W-1:0];
     end
   end
@@ -127,9 +128,8 @@ module sw_asym
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
-  `SW_ASSERT(loop_off_no_baseline, working_q.baseline_shift != '0 || $past(
-             working_q.baseline_shift
-             ) != '0 || baseline_o == '0)
+  `SW_ASSERT(loop_off_no_baseline, working_q.baseline_shift != '0 || $past
+             (working_q.baseline_shift) != '0 || baseline_o == '0)
   `SW_ASSERT_KNOWN(corrected_valid_known, corrected_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

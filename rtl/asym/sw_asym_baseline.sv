@@ -9,14 +9,14 @@ module sw_asym_baseline
   import sw_pkg::*;
   import sw_asym_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               soft_rst_i,
-    input  logic [SHIFT_W-1:0] shift_i,
-    input  logic               freeze_i,
-    input  logic               decision_valid_i,
-    input  lane_mask_t         bits_i,
-    output base_acc_t          acc_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     soft_rst_i,
+    input  logic       [SHIFT_W-1:0] shift_i,
+    input  logic                     freeze_i,
+    input  logic                     decision_valid_i,
+    input  lane_mask_t               bits_i,
+    output base_acc_t                acc_o
 );
 
   localparam int IMBALANCE_W = 4;
@@ -44,8 +44,8 @@ module sw_asym_baseline
   // Gain 2^-s, with shifts past 16 acting as 16
   always_comb begin
     shift = (shift_i > SHIFT_MAX) ? SHIFT_MAX : shift_i;
-    step = STEP_W'(imbalance) <<< (SHIFT_MAX - shift);
-    sum = SUM_W'(acc_q) + SUM_W'(step);
+    step  = STEP_W'(imbalance) <<< (SHIFT_MAX - shift);
+    sum   = SUM_W'(acc_q) + SUM_W'(step);
   end
 
   always_comb begin
@@ -74,10 +74,11 @@ module sw_asym_baseline
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
   // A step never exceeds four half samples and never wraps the sign
-  `SW_ASSERT(step_bounded, soft_rst_i || shift_i == '0 || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(LANES << (BASE_FRAC - 1))
-             && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(LANES << (BASE_FRAC - 1))))
-  `SW_ASSERT(frozen_holds, soft_rst_i || shift_i == '0 || (decision_valid_i && !freeze_i) ||
-             acc_d == acc_q)
+  `SW_ASSERT(
+      step_bounded,
+      soft_rst_i || shift_i == '0 || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(LANES << (BASE_FRAC - 1)) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(LANES << (BASE_FRAC - 1))))
+  `SW_ASSERT(frozen_holds,
+             soft_rst_i || shift_i == '0 || (decision_valid_i && !freeze_i) || acc_d == acc_q)
   `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || acc_q == '0)
   `SW_ASSERT_KNOWN(acc_known, acc_q)
   /* verilator lint_on SYNCASYNCNET */

@@ -83,22 +83,22 @@ module sw_asym_limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= 1'b0;
-      held_word_q <= '0;
-      held_mode_q <= '0;
-      held_clip_q <= '0;
-      prev_clip_q <= '0;
+      held_word_q  <= '0;
+      held_mode_q  <= '0;
+      held_clip_q  <= '0;
+      prev_clip_q  <= '0;
     end else if (soft_rst_i) begin
       held_valid_q <= 1'b0;
-      held_word_q <= '0;
-      held_mode_q <= '0;
-      held_clip_q <= '0;
-      prev_clip_q <= '0;
+      held_word_q  <= '0;
+      held_mode_q  <= '0;
+      held_clip_q  <= '0;
+      prev_clip_q  <= '0;
     end else if (in_valid_i) begin
       held_valid_q <= 1'b1;
-      held_word_q <= word_i;
-      held_mode_q <= mode_i.filter;
-      held_clip_q <= new_clip;
-      prev_clip_q <= held_clip_q[LANES-1:LANES-2];
+      held_word_q  <= word_i;
+      held_mode_q  <= mode_i.filter;
+      held_clip_q  <= new_clip;
+      prev_clip_q  <= held_clip_q[LANES-1:LANES-2];
     end
   end
 
@@ -147,13 +147,13 @@ module sw_asym_limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corrected_q <= '0;
-      limited_q <= '0;
+      limited_q   <= '0;
     end else if (soft_rst_i) begin
       corrected_q <= '0;
-      limited_q <= '0;
+      limited_q   <= '0;
     end else begin
       corrected_q <= corrected_d;
-      limited_q <= limited_d;
+      limited_q   <= limited_d;
     end
   end
 
@@ -162,11 +162,11 @@ module sw_asym_limit
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
-  `SW_ASSERT(outputs_in_step, corrected_o.valid == limited_o.valid &&
-             (!corrected_o.valid || (corrected_o.index == limited_o.index &&
-                                     corrected_o.tag == limited_o.tag)))
-  `SW_ASSERT(zero_boost_passes, !$past(sum_valid_q && sum_mode_q.boost == '0 && !soft_rst_i) ||
-             limited_o.sample == corrected_o.sample)
+  `SW_ASSERT(
+      outputs_in_step,
+      corrected_o.valid == limited_o.valid && (!corrected_o.valid || (corrected_o.index == limited_o.index && corrected_o.tag == limited_o.tag)))
+  `SW_ASSERT(zero_boost_passes, !$past(sum_valid_q && sum_mode_q.boost == '0 && !soft_rst_i)
+             || limited_o.sample == corrected_o.sample)
   `SW_ASSERT_KNOWN(limited_valid_known, limited_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

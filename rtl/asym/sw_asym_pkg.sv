@@ -29,7 +29,7 @@ package sw_asym_pkg;
   // Boost fields each word carries to the output stage
   typedef struct packed {
     boost_t boost;
-    logic bypass;
+    logic   bypass;
   } boost_mode_t;
 
   // Limit-equalizer fields of an arriving word

@@ -92,7 +92,7 @@ module sw_defect_env
                                   logic [SHIFT_W-1:0] attack, logic [SHIFT_W-1:0] decay);
     diff_t difference;
     diff_t step;
-    logic outward;
+    logic  outward;
     difference = (diff_t'(target) <<< ENV_FRAC) - diff_t'(envelope);
     outward = outward_when_above ? (difference > 0) : (difference < 0);
     step = difference >>> (outward ? attack : decay);
@@ -100,10 +100,10 @@ module sw_defect_env
   endfunction
 
   always_comb begin
-    peak_d   = follow(peak_q, largest_q, 1'b1, extreme_mode_q.attack_shift,
-                      extreme_mode_q.decay_shift);
-    bottom_d = follow(bottom_q, smallest_q, 1'b0, extreme_mode_q.attack_shift,
-                      extreme_mode_q.decay_shift);
+    peak_d =
+        follow(peak_q, largest_q, 1'b1, extreme_mode_q.attack_shift, extreme_mode_q.decay_shift);
+    bottom_d =
+        follow(bottom_q, smallest_q, 1'b0, extreme_mode_q.attack_shift, extreme_mode_q.decay_shift);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,12 +173,12 @@ module sw_defect_env
   assign largest_env  = env_t'(largest_q) <<< ENV_FRAC;
   assign smallest_env = env_t'(smallest_q) <<< ENV_FRAC;
 
-  `SW_ASSERT(peak_between, !extreme_valid_q ||
-             (peak_d >= peak_q && peak_d <= largest_env) ||
-             (peak_d <= peak_q && peak_d >= largest_env))
-  `SW_ASSERT(bottom_between, !extreme_valid_q ||
-             (bottom_d >= bottom_q && bottom_d <= smallest_env) ||
-             (bottom_d <= bottom_q && bottom_d >= smallest_env))
+  `SW_ASSERT(
+      peak_between,
+      !extreme_valid_q || (peak_d >= peak_q && peak_d <= largest_env) || (peak_d <= peak_q && peak_d >= largest_env))
+  `SW_ASSERT(
+      bottom_between,
+      !extreme_valid_q || (bottom_d >= bottom_q && bottom_d <= smallest_env) || (bottom_d <= bottom_q && bottom_d >= smallest_env))
   `SW_ASSERT_KNOWN(cond_valid_known, cond_q.valid)
   /* verilator lint_on SYNCASYNCNET */
 

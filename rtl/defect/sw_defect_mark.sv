@@ -65,7 +65,7 @@ module sw_defect_mark
     if (cond_i.valid) begin
       if (cond_i.defective) begin
         word_marks = '1;
-        remain_d = '0;
+        remain_d   = '0;
         if (!active_q) begin
           start_d  = 1'b1;
           active_d = 1'b1;
@@ -91,26 +91,26 @@ module sw_defect_mark
     if (!rst_ni) begin
       active_q <= 1'b0;
       freeze_q <= 1'b0;
-      start_q <= 1'b0;
-      stop_q <= 1'b0;
-      first_q <= '0;
-      last_q <= '0;
+      start_q  <= 1'b0;
+      stop_q   <= 1'b0;
+      first_q  <= '0;
+      last_q   <= '0;
       remain_q <= '0;
     end else if (soft_rst_i) begin
       active_q <= 1'b0;
       freeze_q <= 1'b0;
-      start_q <= 1'b0;
-      stop_q <= 1'b0;
-      first_q <= '0;
-      last_q <= '0;
+      start_q  <= 1'b0;
+      stop_q   <= 1'b0;
+      first_q  <= '0;
+      last_q   <= '0;
       remain_q <= '0;
     end else begin
       active_q <= active_d;
       freeze_q <= freeze_d;
-      start_q <= start_d;
-      stop_q <= stop_d;
-      first_q <= first_d;
-      last_q <= last_d;
+      start_q  <= start_d;
+      stop_q   <= stop_d;
+      first_q  <= first_d;
+      last_q   <= last_d;
       remain_q <= remain_d;
     end
   end
@@ -118,10 +118,10 @@ module sw_defect_mark
   always_comb begin
     defect_o.freeze = freeze_q;
     defect_o.active = active_q;
-    defect_o.start = start_q;
-    defect_o.stop = stop_q;
-    defect_o.first = first_q;
-    defect_o.last = last_q;
+    defect_o.start  = start_q;
+    defect_o.stop   = stop_q;
+    defect_o.first  = first_q;
+    defect_o.last   = last_q;
   end
 
   // Pre-guard. Slot s holds the word 4 * (s + 1) bits before the starting one.
@@ -194,19 +194,14 @@ module sw_defect_mark
   `SW_ASSERT(start_stop_apart, !(defect_o.start && defect_o.stop))
   `SW_ASSERT(start_sets_active, !defect_o.start || defect_o.active)
   `SW_ASSERT(stop_clears_active, !defect_o.stop || !defect_o.active)
-  `SW_ASSERT(erasures_kept, !$past(
-             detect_i.valid && !soft_rst_i
-             ) || ((detect_o.erase & $past(
-             detect_i.erase
-             )) == $past(
-             detect_i.erase
-             )))
+  `SW_ASSERT(erasures_kept, !$past(detect_i.valid && !soft_rst_i) || ((detect_o.erase & $past
+             (detect_i.erase)) == $past(detect_i.erase)))
   `SW_ASSERT_KNOWN(detect_valid_known, detect_o.valid)
   `SW_ASSERT_KNOWN(freeze_known, defect_o.freeze)
 
 `ifndef SYNTHESIS
   // Index line beside the marks, so a latency mismatch of the two paths shows at once
-  bit_index_t [MARK_WORDS-1:0] slot_index_q;
+  bit_index_t [ MARK_WORDS-1:0] slot_index_q;
   bit_index_t [MARK_CLOCKS-1:0] stage_index_q;
 
   always_ff @(posedge clk_i) begin
@@ -243,13 +238,15 @@ module sw_defect_mark
     end
   end
 
-  `SW_ASSERT(freeze_follows_guard, defect_o.freeze == (seen_q && (clean_q == '0 ||
-             (CLEAN_W + 2)'(clean_q - 1'b1) * 4 < (CLEAN_W + 2)'(guard_q))))
+  `SW_ASSERT(
+      freeze_follows_guard,
+      defect_o.freeze == (seen_q && (clean_q == '0 || (CLEAN_W + 2)'(clean_q - 1'b1) * 4 < (CLEAN_W + 2)'(guard_q))))
 
-  `SW_ASSERT(line_meets_detect, stage_valid_q[LAST_STAGE] == (detect_i.valid && !soft_rst_i) ||
-             soft_rst_i)
-  `SW_ASSERT(line_index_matches, !(stage_valid_q[LAST_STAGE] && detect_i.valid) ||
-             stage_index_q[LAST_STAGE] == detect_i.index)
+  `SW_ASSERT(line_meets_detect,
+             stage_valid_q[LAST_STAGE] == (detect_i.valid && !soft_rst_i) || soft_rst_i)
+  `SW_ASSERT(
+      line_index_matches,
+      !(stage_valid_q[LAST_STAGE] && detect_i.valid) || stage_index_q[LAST_STAGE] == detect_i.index)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -4,12 +4,12 @@ module asym_baseline_prop
   import sw_pkg::*;
   import sw_asym_pkg::*;
 (
-    input logic               clk_i,
-    input logic               soft_rst_i,
-    input logic [SHIFT_W-1:0] shift_i,
-    input logic               freeze_i,
-    input logic               decision_valid_i,
-    input lane_mask_t         bits_i
+    input logic                     clk_i,
+    input logic                     soft_rst_i,
+    input logic       [SHIFT_W-1:0] shift_i,
+    input logic                     freeze_i,
+    input logic                     decision_valid_i,
+    input lane_mask_t               bits_i
 );
 
   localparam int WIDE_W = ACC_W + 1;

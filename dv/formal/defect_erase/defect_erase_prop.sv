@@ -6,14 +6,14 @@ module defect_erase_prop
   import sw_pkg::*;
   import sw_defect_pkg::*;
 (
-    input logic              clk_i,
-    input logic              valid_i,
-    input logic              defective_i,
-    input pre_guard_t        pre_guard_i,
-    input post_guard_t       post_guard_i,
-    input logic              pick_i,
-    input logic [LANE_W-1:0] lane_i,
-    input lane_mask_t        erase_i
+    input logic                     clk_i,
+    input logic                     valid_i,
+    input logic                     defective_i,
+    input pre_guard_t               pre_guard_i,
+    input post_guard_t              post_guard_i,
+    input logic                     pick_i,
+    input logic        [LANE_W-1:0] lane_i,
+    input lane_mask_t               erase_i
 );
 
   localparam int AFTER_W = 5;
@@ -37,7 +37,7 @@ module defect_erase_prop
 
   always_ff @(posedge clk_i) begin
     if (first_q) begin
-      pre_q <= pre_guard_i;
+      pre_q  <= pre_guard_i;
       post_q <= post_guard_i;
       lane_q <= lane_i;
     end
@@ -112,7 +112,7 @@ module defect_erase_prop
   logic pre_hit_q;
   logic leaves;
 
-  assign pick = valid_i && pick_i && !picked_q;
+  assign pick   = valid_i && pick_i && !picked_q;
   assign leaves = out_valid && picked_q && !left_q && ahead_q == '0;
 
   // Expected erasure. fwd: the watched bit is defective or within the post-guard after the

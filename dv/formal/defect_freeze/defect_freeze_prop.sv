@@ -67,7 +67,7 @@ module defect_freeze_prop
     end else if (valid_i) begin
       index_q <= index_q + bit_index_t'(LANES);
       if (defective_i) begin
-        seen_q <= 1'b1;
+        seen_q  <= 1'b1;
         clean_q <= '0;
       end else begin
         if (was_defective_q) guard_q <= post_guard_i;
