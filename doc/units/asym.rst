@@ -249,8 +249,10 @@ The RTL carries these concurrent assertions:
 - A is 0 whenever the working shift is 0;
 - the two outputs are valid in the same clocks with the same index and tag.
 
-The proof ``dv/formal/asym`` runs on ``sw_asym_baseline`` and shows the first three as
-one-expression properties, unbounded.
+The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs and shows the
+first three by k-induction (unbounded, depth 4), together with saturation at both limits:
+an unfrozen word of all ones moves A up and one of all zeros moves it down, except at
+``2^25 - 1`` and ``-2^25``, where A stays.
 
 Tests
 -----

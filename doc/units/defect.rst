@@ -280,14 +280,36 @@ Assertions and proofs
 The RTL carries these concurrent assertions:
 
 - ``active`` implies ``freeze``, and ``start`` and ``stop`` are never high together;
+- ``freeze`` is high after every defective word and after the j-th clean word exactly
+  while ``4 * (j - 1) < G``, the same property as the proof ``defect_freeze``;
 - the index leaving the mark line equals ``detect_i.index`` whenever both are valid;
-- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock.
+- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock;
+- each envelope moves towards the word's extreme and never passes it.
 
-The proof ``dv/formal/defect`` runs on ``sw_defect_mark`` with the condition as a free
-input. It shows that ``freeze`` is high on every defective word and on every word that
-holds a post-guard bit, that it falls once ``ceil(G / 4)`` clean words have passed after
-the defect, and that every bit from ``first - P`` to ``last + G`` leaves the marking stage
-erased. The same properties run as concurrent assertions in the unit testbench.
+Two proofs run on ``sw_defect_mark`` with the defect condition as a free input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Size and engine
+   * - ``defect_freeze``
+     - ``freeze`` is high on every defective word and on every word that holds a
+       post-guard bit, falls after exactly ``ceil(G / 4)`` clean words, and is low when no
+       defect has been seen
+     - full mark line, G up to 63, unbounded (abc pdr)
+   * - ``defect_erase``
+     - a bit picked by a free input leaves the marking stage erased exactly when it lies in
+       ``[first - P, last + G]`` of some defect or ``detect_i`` erased it
+     - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
+       (abc pdr)
+
+The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound:
+HOLD is left on the first processed word without ``hold_req_i``, and ``freeze`` is low
+``ceil(G / 4)`` clean words after the envelopes recover. The erasure property is checked in
+simulation at full size by the testbench, which compares every erasure flag with a model
+that builds the intervals bit by bit rather than with a line.
 
 Tests
 -----

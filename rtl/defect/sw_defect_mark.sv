@@ -9,7 +9,10 @@
 module sw_defect_mark
   import sw_pkg::*;
   import sw_defect_pkg::*;
-(
+#(
+    parameter int LINE_WORDS  = MARK_WORDS,
+    parameter int LINE_CLOCKS = MARK_CLOCKS
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          soft_rst_i,
@@ -19,8 +22,8 @@ module sw_defect_mark
     output detect_word_t  detect_o
 );
 
-  localparam int LAST_SLOT = MARK_WORDS - 1;
-  localparam int LAST_STAGE = MARK_CLOCKS - 1;
+  localparam int LAST_SLOT = LINE_WORDS - 1;
+  localparam int LAST_STAGE = LINE_CLOCKS - 1;
 
   // Defect state
   logic active_q;
@@ -40,11 +43,11 @@ module sw_defect_mark
   lane_mask_t word_marks;
 
   // Mark line
-  logic [MARK_WORDS-1:0] slot_valid_q;
-  lane_mask_t [MARK_WORDS-1:0] slot_marks_q;
-  lane_mask_t [MARK_WORDS-1:0] pre_marks;
-  logic [MARK_CLOCKS-1:0] stage_valid_q;
-  lane_mask_t [MARK_CLOCKS-1:0] stage_marks_q;
+  logic [LINE_WORDS-1:0] slot_valid_q;
+  lane_mask_t [LINE_WORDS-1:0] slot_marks_q;
+  lane_mask_t [LINE_WORDS-1:0] pre_marks;
+  logic [LINE_CLOCKS-1:0] stage_valid_q;
+  lane_mask_t [LINE_CLOCKS-1:0] stage_marks_q;
   lane_mask_t line_marks;
 
   detect_word_t detect_d;
@@ -126,7 +129,7 @@ module sw_defect_mark
 
   // Pre-guard. Slot s holds the word 4 * (s + 1) bits before the starting one.
   always_comb begin
-    for (int slot = 0; slot < MARK_WORDS; slot++) begin
+    for (int slot = 0; slot < LINE_WORDS; slot++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         pre_marks[slot][lane] = start_d &&
             (PRE_GUARD_W'(LANES * (slot + 1) - lane) <= cond_i.pre_guard);
@@ -145,7 +148,7 @@ module sw_defect_mark
     end else if (cond_i.valid) begin
       slot_valid_q <= {slot_valid_q[LAST_SLOT-1:0], 1'b1};
       slot_marks_q[0] <= word_marks;
-      for (int slot = 1; slot < MARK_WORDS; slot++) begin
+      for (int slot = 1; slot < LINE_WORDS; slot++) begin
         slot_marks_q[slot] <= slot_marks_q[slot-1] | pre_marks[slot-1];
       end
     end
@@ -161,7 +164,7 @@ module sw_defect_mark
     end else begin
       stage_valid_q[0] <= cond_i.valid && slot_valid_q[LAST_SLOT];
       stage_marks_q[0] <= slot_marks_q[LAST_SLOT] | pre_marks[LAST_SLOT];
-      for (int stage = 1; stage < MARK_CLOCKS; stage++) begin
+      for (int stage = 1; stage < LINE_CLOCKS; stage++) begin
         stage_valid_q[stage] <= stage_valid_q[stage-1];
         stage_marks_q[stage] <= stage_marks_q[stage-1];
       end
@@ -201,8 +204,8 @@ module sw_defect_mark
 
 `ifndef SYNTHESIS
   // Index line beside the marks, so a latency mismatch of the two paths shows at once
-  bit_index_t [ MARK_WORDS-1:0] slot_index_q;
-  bit_index_t [MARK_CLOCKS-1:0] stage_index_q;
+  bit_index_t [ LINE_WORDS-1:0] slot_index_q;
+  bit_index_t [LINE_CLOCKS-1:0] stage_index_q;
 
   always_ff @(posedge clk_i) begin
     if (cond_i.valid) begin

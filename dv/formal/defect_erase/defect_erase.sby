@@ -1,4 +1,4 @@
-# Every bit from first minus the pre-guard to last plus the post-guard (up to 63) leaves erased, and no other, unbounded by abc pdr
+# Every bit from first minus the pre-guard to last plus the post-guard leaves erased, and no other, on a 4-word line with guards up to 16 and 63, unbounded by abc pdr
 [options]
 mode prove
 

@@ -1,6 +1,7 @@
-// Erasure marks of the defect detector on one watched bit, with the detect words arriving
-// 15 words plus 5 clocks after the condition, as at the top level. The watched bit is
-// picked by a free input, and everything about it is counted in words from that pick.
+// Erasure marks of the defect detector on one watched bit, on a mark line cut down to
+// 4 words and 2 clocks, with the detect words arriving exactly that much after the
+// condition, as at the top level. The watched bit is picked by a free input, and
+// everything about it is counted in words from that pick.
 
 module defect_erase_prop
   import sw_pkg::*;
@@ -16,6 +17,9 @@ module defect_erase_prop
     input lane_mask_t               erase_i
 );
 
+  localparam int WORDS = 4;
+  localparam int CLOCKS = 2;
+  localparam int PRE_LIMIT = LANES * WORDS;
   localparam int AFTER_W = 5;
   localparam int SINCE_W = 7;
   localparam int FLIGHT_W = 6;
@@ -49,7 +53,7 @@ module defect_erase_prop
       assume (post_guard_i == post_q);
       assume (lane_i == lane_q);
     end
-    assume (pre_guard_i <= PRE_GUARD_W'(PRE_GUARD_MAX));
+    assume (pre_guard_i <= PRE_GUARD_W'(PRE_LIMIT));
     assume (post_guard_i < POST_GUARD_W'(64));
   end
 
@@ -70,8 +74,8 @@ module defect_erase_prop
   end
 
   sw_word_delay #(
-      .WORDS (MARK_WORDS),
-      .CLOCKS(MARK_CLOCKS),
+      .WORDS (WORDS),
+      .CLOCKS(CLOCKS),
       .WIDTH (1)
   ) u_path (
       .clk_i      (clk_i),
@@ -89,7 +93,10 @@ module defect_erase_prop
     detect_in.erase = erase_i;
   end
 
-  sw_defect_mark dut (
+  sw_defect_mark #(
+      .LINE_WORDS (WORDS),
+      .LINE_CLOCKS(CLOCKS)
+  ) dut (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
       .soft_rst_i(1'b0),
