@@ -4,7 +4,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from sw_model import detect, fields, formats, framer, front_end, interp, regs, timing_loop
+from sw_model import detect, fields, formats, framer, front_end, regs, timing_loop
 from sw_model.words import BitWord, DecisionWord, DetectWord, SwitchTag, SyncEvent
 
 
@@ -41,7 +41,7 @@ def test_field_map_matches_package():
 
 def test_decode_of_row():
     cfg = formats.mode_cfg("CD8")
-    assert cfg.nco.step == round(0.86436 * (1 << 24))
+    assert cfg.nco.period == round((1 << 19) / 0.86436)
     assert cfg.framer.pattern == 0x00400801
     assert cfg.framer.mask == 0x00FFFFFF
     assert cfg.tl.frame_recip == 57065
@@ -72,58 +72,6 @@ def test_front_end_impulse_and_decimation():
     clocks, samples = run_codes([130] * 32, decim=3)
     assert clocks.tolist() == [13]
     assert samples.reshape(-1).tolist() == [8, 8, 8, 8]
-
-
-# Interpolator
-
-
-def test_reciprocal_exhaustive():
-    r = np.arange(interp.NCO_STEP_MIN, interp.NCO_STEP_MAX + 1, dtype=np.int64)
-    table = np.array(interp.TABLE, dtype=np.int64)
-    shift = 24 - np.floor(np.log2(r)).astype(np.int64) - 1
-    x = r << shift
-    y0 = table[(x >> 14) & 511]
-    e = ((1 << 37) - 1 - x * y0) >> 13
-    y1 = (y0 * e) >> 10
-    q1 = (y1 >> (9 - shift)) + 1
-    rem = (1 << 40) - q1 * r
-    q = np.where(rem < 0, q1 - 1, np.where(rem >= r, q1 + 1, q1))
-    assert np.array_equal(q, (1 << 40) // r)
-    for value in (interp.NCO_STEP_MIN, 10_972_299, interp.NCO_STEP_MAX):
-        assert interp.reciprocal(value) == (1 << 40) // value
-
-
-def test_switch_rescale_example():
-    old = formats.FORMATS["DVD1"].step_word
-    new = formats.FORMATS["CD8"].step_word
-    g = (new * interp.reciprocal(old)) >> 28
-    assert g == 5413
-    assert (5_033_165 >> 12) * g == 6_647_164
-
-
-def test_farrow_end_points():
-    assert interp.farrow(10, 20, 30, 40, 0) == 30
-    assert interp.farrow(-7, 100, -300, 5, 0) == -300
-
-
-def test_open_loop_rate():
-    """A constant ramp of samples gives one bit every 1/r samples."""
-    cfg = formats.mode_cfg("BD4")
-    words = [(clock, SimpleNamespace(sample=(0, 0, 0, 0))) for clock in range(1000)]
-    out, unit = interp.run(words, cfg)
-    bits = 4 * len(out)
-    expected = (1000 - 9) * 4 * cfg.nco.step / (1 << 24)
-    assert abs(bits - expected) < 12
-    assert [w.index for _, w in out[:3]] == [0, 4, 8]
-
-
-def test_clamp_only_from_clock_7():
-    """After a reset the words of clocks 0 to 6 use the unclamped reset pair."""
-    unit = interp.Interp(formats.mode_cfg("BD4"))
-    for clock in range(10):
-        unit.push(clock, SimpleNamespace(sample=(0, 0, 0, 0)))
-    clamps = [clock for clock, name, _ in unit.take_events() if name == "clamp"]
-    assert clamps == [8]
 
 
 # Threshold detector
@@ -322,11 +270,15 @@ def detect_words(transitions):
 
 
 def test_sync_window_before_reset_never_matches():
-    """The CD sync without its first transition is one error away, but reaches before bit 0."""
+    """The CD sync without its first transition is one error away, but reaches before bit 0.
+
+    A 4T run follows the sync, because a longer one would put a second match within one
+    error 11 bits later, and the neighbour rule would drop both.
+    """
     cfg = formats.mode_cfg("CD8")
     sync = [int(bit) for bit in formats.CD_SYNC]
     _, early = framer.run(detect_words(sync[1:] + [0, 0, 0, 1] + [0] * 40), cfg, lock_state=0)
-    _, later = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    _, later = framer.run(detect_words([0] * 9 + sync + [0, 0, 1] + [0] * 40), cfg, lock_state=0)
     assert [name for _, name, _ in early if name == "sync"] == []
     assert [value.index for _, name, value in later if name == "sync"][:1] == [9]
 
@@ -334,7 +286,8 @@ def test_sync_window_before_reset_never_matches():
 def test_first_sync_distance_counts_from_zero():
     cfg = formats.mode_cfg("CD8")
     sync = [int(bit) for bit in formats.CD_SYNC]
-    _, events = framer.run(detect_words([0] * 9 + sync + [0] * 40), cfg, lock_state=0)
+    _, events = framer.run(detect_words([0] * 9 + sync + [0, 0, 1] + [0] * 40), cfg,
+                           lock_state=0)
     first = [value for _, name, value in events if name == "sync"][0]
     assert (first.index, first.distance, first.first) == (9, 9, 1)
 
@@ -345,3 +298,75 @@ def test_output_latency():
     out, _ = framer.run(detect_words([0] * 4 * 100), cfg, lock_state=0)
     first_clock = 100 + 4 * (7 + framer.DELAY_WORDS)
     assert out[0][0] == first_clock + 8
+
+
+def data_runs(runs):
+    """Transitions of back-to-back runs, each run starting with its transition."""
+    out = []
+    for run in runs:
+        out += [1] + [0] * (run - 1)
+    return out
+
+
+def sync_events(words, cfg, states):
+    """Framer events for detect words, with the lock state of each word from states."""
+    unit = framer.Framer(cfg)
+    unit.set_pending(cfg)
+    for number, (clock, word) in enumerate(words):
+        unit.push(clock, word, states(number))
+    return unit.take_events()
+
+
+def test_run_detector_finds_dvd_sync_off_frequency():
+    """The 14T-4T pair matches at s + 27 with start s. A 15T run still matches, and its
+    start is counted back from the end of the pair, one bit late."""
+    cfg = formats.mode_cfg("DVD8")
+    for long_run, start in ((14, 40), (15, 41)):
+        sync = data_runs([4, 5, long_run, 4, 4])
+        lead = data_runs([4, 6, 5, 7, 3, 6, 9])
+        words = detect_words(lead + sync + data_runs([5, 3, 7, 4] * 6))
+        events = sync_events(words, cfg, lambda number: timing_loop.FREQ_ACQ)
+        found = [value.index for _, name, value in events if name == "sync"]
+        assert found == [start], (long_run, found)
+
+
+def test_neighbour_match_drops_cd_alias_pair():
+    """An 11T run right before the CD sync matches the pattern 11 bits early. Neither
+    match gives an event, and a lone sync in the same stream does."""
+    cfg = formats.mode_cfg("CD8")
+    lead = data_runs([4, 6, 5, 7, 3, 6, 9, 4])
+    sync = data_runs([11, 11])
+    body = data_runs([4, 5, 3, 7, 6, 4, 3, 5, 8, 4, 6, 3])
+    stream = lead + data_runs([11]) + sync + body + sync + body
+    alias = len(lead)
+    lone = alias + 11 + 22 + len(body)
+    for state in (timing_loop.FREQ_ACQ, timing_loop.TRACK):
+        events = sync_events(detect_words(stream), cfg, lambda number: state)
+        found = [value.index for _, name, value in events if name == "sync"]
+        assert found == [lone], (state, found, alias)
+
+
+def test_flywheel_runs_through_hold():
+    """Framed in TRACK, a HOLD across the next sync inserts it and keeps the frame, and
+    HOLD_EXPIRED drops it."""
+    cfg = formats.mode_cfg("CD8")
+    frame_len = cfg.framer.frame_len
+    sync = data_runs([11, 11])
+    body = data_runs(([4, 5, 3, 7, 6, 4, 3, 5, 8, 4, 6, 3] * 20))[: frame_len - 22]
+    lead = data_runs([4, 6, 5, 7, 3, 6, 9, 4])
+    stream = lead + (sync + body) * 4 + data_runs([4] * 40)
+    words = detect_words(stream)
+    first_hold = (len(lead) + frame_len + 300) // 4
+    expire = (len(lead) + 2 * frame_len + 300) // 4
+
+    def states(number):
+        if number < first_hold:
+            return timing_loop.TRACK
+        return timing_loop.HOLD if number < expire else timing_loop.HOLD_EXPIRED
+
+    events = sync_events(words, cfg, states)
+    names = [name for _, name, _ in events]
+    assert names.count("sync_found") == 2
+    assert names.count("sync_inserted") == 1
+    assert names.index("sync_inserted") < names.index("frame_lost")
+    assert names.count("frame_lost") == 1
