@@ -1,16 +1,23 @@
 #!/usr/bin/env python3
-"""Stimulus and expected files for the sw_asym testbench, from an independent model of the unit.
+"""Stimulus and expected files for the sw_asym testbench, from a local model checked against the project model.
 
 The loop is closed as at the top level: the limited output is sliced at zero and the
 decisions come back 2 words plus 2 clocks after the limited word, like the threshold
 detector's undelayed decision word. A settling target given in the case is checked on
-the model's baseline, which the testbench compares with the RTL clock by clock.
+the model's baseline, which the testbench compares with the RTL clock by clock. The same
+clocks are replayed through sw_model.asym, and any disagreement stops generation.
 """
 
 import argparse
 import random
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import asym as project_asym  # noqa: E402
+from sw_model import fields, regs  # noqa: E402
+from sw_model.words import BitWord, DecisionWord, SwitchTag  # noqa: E402
 
 LANES = 4
 SAMPLE_MIN = -512
@@ -331,6 +338,59 @@ def check_settling(clocks, baselines, checks):
     return failures
 
 
+def project_cfg(mode):
+    words = [0] * fields.MODE_WORDS
+    words[fields.MW_ASYM_CTRL], words[fields.MW_LIMIT_EQ], words[fields.MW_DETECT_CTRL] = mode.words()
+    return regs.decode(words)
+
+
+def cross_check(clocks, rows):
+    """Replay the clocks and decisions through the project model and compare."""
+    unit = project_asym.Asym(None)
+    outputs = {}
+    baselines = {}
+    for c, stim in enumerate(clocks):
+        baselines[c] = unit.baseline(c)
+        unit.set_pending(project_cfg(stim["pending"]))
+        if stim["rst_n"] == 0 or stim["soft_rst"]:
+            # A reset empties the output pipeline, which the project model leaves to its caller
+            outputs = {when: item for when, item in outputs.items() if when <= c}
+            unit.soft_reset(c)
+            continue
+        if stim["load_active"]:
+            unit.load(c, project_cfg(stim["active"]))
+        elif stim["switch_now"]:
+            unit.load(c, project_cfg(stim["pending"]), restart=True)
+        bits = rows[c][0]
+        if bits is not None:
+            word = DecisionWord(valid=1, bits=sum(b << lane for lane, b in enumerate(bits)))
+            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"])
+        if stim["valid"]:
+            tag = stim["tag"]
+            word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
+                           SwitchTag(tag["active"], tag["lane"], tag["mode"]))
+            for when, corrected, limited in unit.push(c, word):
+                outputs[when] = (corrected, limited)
+
+    problems = 0
+    for c, (_, out, baseline) in enumerate(rows):
+        if clocks[c]["rst_n"] and baselines[c] != baseline:
+            problems += 1
+            print(f"clock {c}: baseline {baseline} against the project model's {baselines[c]}")
+        theirs = outputs.get(c)
+        if out is None or theirs is None:
+            if (out is None) != (theirs is None) and clocks[c]["rst_n"]:
+                problems += 1
+                print(f"clock {c}: output word present in only one model")
+            continue
+        corrected, limited = theirs
+        if (corrected.index != out["index"] or list(corrected.sample) != list(out["corrected"])
+                or list(limited.sample) != list(out["limited"]["samples"])):
+            problems += 1
+            print(f"clock {c}: output word differs from the project model's")
+    return problems
+
+
 def tag_field(tag):
     return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
 
@@ -372,6 +432,10 @@ def main():
     args = parser.parse_args()
     clocks, checks = expand_case(args.case.read_text().splitlines(), args.seed)
     rows, baselines = simulate(clocks)
+    problems = cross_check(clocks, rows)
+    if problems:
+        print(f"FAIL {args.case.name}: {problems} disagreements with the project model")
+        return 1
     write_files(clocks, rows, args.out_dir)
     print(f"{args.case.name}: {len(clocks)} clocks")
     failures = check_settling(clocks, baselines, checks)

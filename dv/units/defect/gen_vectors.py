@@ -1,16 +1,23 @@
 #!/usr/bin/env python3
-"""Stimulus and expected files for the sw_defect testbench, from an independent model of the defect detector.
+"""Stimulus and expected files for the sw_defect testbench, from a local model checked against the project model.
 
-The model follows the unit page clock by clock for the defect state. Erasures are
+The local model follows the unit page clock by clock for the defect state. Erasures are
 computed per bit from the union of the defect intervals, not from the mark line, and
 the detect words are the bit words delayed by 15 words plus 8 clocks, as at the top level.
+Every defect state and every marked word is also run through sw_model.defect, and any
+disagreement stops generation.
 """
 
 import argparse
-import math
 import random
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from sw_model import defect as project_defect  # noqa: E402
+from sw_model import fields, regs  # noqa: E402
+from sw_model.words import BitWord, DetectWord, SwitchTag  # noqa: E402
 
 LANES = 4
 SAMPLE_MIN = -512
@@ -365,6 +372,56 @@ def tag_field(tag):
     return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
 
 
+def project_cfg(mode):
+    words = [0] * fields.MODE_WORDS
+    words[fields.MW_DEF_ENV], words[fields.MW_DEF_LEVEL], words[fields.MW_DEF_GUARD] = mode.words()
+    return regs.decode(words)
+
+
+def cross_check(clocks, rows):
+    """Replay the clocks through the project model and compare with the local one."""
+    reset_set = {c for c, stim in enumerate(clocks) if stim["rst_n"] == 0 or stim["soft_rst"]}
+    unit = project_defect.Defect(None)
+    states = {}
+    marked = {}
+    for c, stim in enumerate(clocks):
+        unit.set_pending(project_cfg(stim["pending"]))
+        if c in reset_set:
+            unit.soft_reset(c)
+            continue
+        if stim["load_active"]:
+            unit.load(c, project_cfg(stim["active"]))
+        elif stim["switch_now"]:
+            unit.load(c, project_cfg(stim["pending"]), restart=True)
+        if stim["valid"] and all(c + k not in reset_set for k in range(PIPE_CLOCKS)):
+            tag = stim["tag"]
+            word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
+                           SwitchTag(tag["active"], tag["lane"], tag["mode"]))
+            for when, state in unit.push(c, word):
+                states[when] = state
+        detect_in = rows[c][0]
+        if detect_in is not None:
+            tag = detect_in["tag"]
+            word = DetectWord(1, detect_in["index"], detect_in["bits"], detect_in["erase"],
+                              SwitchTag(tag["active"], tag["lane"], tag["mode"]))
+            for when, out in unit.mark(c, word):
+                marked[when] = out.erase
+
+    problems = 0
+    for c, (_, defect, detect) in enumerate(rows):
+        if c in states and clocks[c]["rst_n"]:
+            state = states[c]
+            theirs = (state.freeze, state.active, state.start, state.stop, state.first, state.last)
+            ours = tuple(defect[k] for k in ("freeze", "active", "start", "stop", "first", "last"))
+            if theirs != ours:
+                problems += 1
+                print(f"clock {c}: defect state {ours} against the project model's {theirs}")
+        if detect is not None and marked.get(c) != detect["erase"]:
+            problems += 1
+            print(f"clock {c}: erase {detect['erase']:x} against the project model's {marked.get(c)}")
+    return problems
+
+
 def write_files(clocks, rows, out_dir):
     out_dir.mkdir(parents=True, exist_ok=True)
     with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
@@ -401,6 +458,10 @@ def main():
     args = parser.parse_args()
     clocks = expand_case(args.case.read_text().splitlines(), args.seed)
     rows = simulate(clocks, args.seed)
+    problems = cross_check(clocks, rows)
+    if problems:
+        print(f"FAIL {args.case.name}: {problems} disagreements with the project model")
+        return 1
     write_files(clocks, rows, args.out_dir)
     print(f"{args.case.name}: {len(clocks)} clocks")
     return 0
