@@ -257,10 +257,14 @@ an unfrozen word of all ones moves A up and one of all zeros moves it down, exce
 Tests
 -----
 
-The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files generated
-from the cases in ``dv/tests/cases/asym``. The generator closes the loop as the top level
-does: it slices the limited output at zero and returns the decisions 2 words plus 2 clocks
-later.
+The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files that
+``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``. The
+generator closes the loop as the top level does: it slices the limited output at zero and
+returns the decisions 2 words plus 2 clocks later. Its signal is a DC-free d = 1 stream
+shaped by PR(1,3,3,1), with asymmetry applied as a different gain for marks and spaces. It
+carries its own implementation of this page, replays every clock through the project model
+(``sw_model.asym``) and stops when the two disagree, and it checks the settling figure on
+the baseline that the testbench compares with ``baseline_o`` in every clock.
 
 .. list-table::
    :header-rows: 1
@@ -279,3 +283,16 @@ later.
      - samples pinned at -512 and 511, the baseline at both saturation limits
    * - ``asym_reset``
      - soft reset under traffic with bubbles and a word right after it
+
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
+In ``asym_dc_step`` the baseline stays within 3 sample units of the step from 2,000 bits
+after it.
+
+Synthesis
+---------
+
+``syn/synth.sh sw_asym`` gives 9,226 cells and a setup slack of +3.31 ns at 12.5 ns at
+the slow corner, on the synthesis netlist before placement. The worst path runs from
+``bit_word_i`` through the baseline subtraction, the clip and the tap sums into the sum
+stage. The product, rounding and saturation stage has more slack. Layout has not been
+run.

@@ -315,9 +315,13 @@ Tests
 -----
 
 The testbench ``dv/units/defect/tb_sw_defect.sv`` reads stimulus and expected files
-generated from the cases in ``dv/tests/cases/defect``. The bit words come from the case,
-and the detect words are the same words delayed by 15 words plus 8 clocks, as at the top
-level.
+that ``dv/units/defect/gen_vectors.py`` generates from the cases in
+``dv/tests/cases/defect``. The bit words come from the case, and the detect words are the
+same words delayed by 15 words plus 8 clocks, as at the top level, with random bits and
+some erasures of their own. The generator carries its own implementation of this page,
+which builds the erasures bit by bit from the defect intervals, replays every clock
+through the project model (``sw_model.defect``) and stops when the two disagree. The
+testbench compares every output in every clock.
 
 .. list-table::
    :header-rows: 1
@@ -340,3 +344,14 @@ level.
      - a soft reset in the middle of a defect, and a word right after it
    * - ``defect_switch``
      - mode loads and a tagged word that changes the levels mid-stream
+
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and both proofs
+pass.
+
+Synthesis
+---------
+
+``syn/synth.sh sw_defect`` gives 3,848 cells and a setup slack of +4.19 ns at 12.5 ns at
+the slow corner, on the synthesis netlist before placement. The worst path runs from
+``bit_word_i`` through the word's largest and smallest sample into the extremes stage.
+The envelope step, the only loop, has more slack. Layout has not been run.
