@@ -272,13 +272,14 @@ the baseline that the testbench compares with ``baseline_o`` in every clock.
    * - Test
      - Case
    * - ``asym_positive``
-     - a d = 1 stream with marks longer than spaces, loop on
+     - a d = 1 stream with marks stronger than spaces, loop on, with bubbles
    * - ``asym_negative``
-     - the same with marks shorter than spaces
+     - the same with marks weaker than spaces, a software freeze and a defect freeze
    * - ``asym_dc_step``
      - a DC step of 40 sample units at s = 2, within 4 from 2,000 bits after it
    * - ``asym_limit``
-     - limit equalizer on, then bypassed by a tagged switch, with freezes
+     - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
+       off, then a command switch to boost 0
    * - ``asym_pinned``
      - samples pinned at -512 and 511, the baseline at both saturation limits
    * - ``asym_reset``

@@ -10,6 +10,7 @@ module sw_defect_mark
   import sw_pkg::*;
   import sw_defect_pkg::*;
 #(
+    // Only the erasure proof runs a shorter line
     parameter int LINE_WORDS  = MARK_WORDS,
     parameter int LINE_CLOCKS = MARK_CLOCKS
 ) (
