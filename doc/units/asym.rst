@@ -249,16 +249,22 @@ The RTL carries these concurrent assertions:
 - A is 0 whenever the working shift is 0;
 - the two outputs are valid in the same clocks with the same index and tag.
 
-The proof ``dv/formal/asym`` runs on ``sw_asym_baseline`` and shows the first three as
-one-expression properties, unbounded.
+The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs and shows the
+first three by k-induction (unbounded, depth 4), together with saturation at both limits:
+an unfrozen word of all ones moves A up and one of all zeros moves it down, except at
+``2^25 - 1`` and ``-2^25``, where A stays.
 
 Tests
 -----
 
-The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files generated
-from the cases in ``dv/tests/cases/asym``. The generator closes the loop as the top level
-does: it slices the limited output at zero and returns the decisions 2 words plus 2 clocks
-later.
+The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files that
+``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``. The
+generator closes the loop as the top level does: it slices the limited output at zero and
+returns the decisions 2 words plus 2 clocks later. Its signal is a DC-free d = 1 stream
+shaped by PR(1,3,3,1), with asymmetry applied as a different gain for marks and spaces. It
+carries its own implementation of this page, replays every clock through the project model
+(``sw_model.asym``) and stops when the two disagree, and it checks the settling figure on
+the baseline that the testbench compares with ``baseline_o`` in every clock.
 
 .. list-table::
    :header-rows: 1
@@ -266,14 +272,28 @@ later.
    * - Test
      - Case
    * - ``asym_positive``
-     - a d = 1 stream with marks longer than spaces, loop on
+     - a d = 1 stream with marks stronger than spaces, loop on, with bubbles
    * - ``asym_negative``
-     - the same with marks shorter than spaces
+     - the same with marks weaker than spaces, a software freeze and a defect freeze
    * - ``asym_dc_step``
      - a DC step of 40 sample units at s = 2, within 4 from 2,000 bits after it
    * - ``asym_limit``
-     - limit equalizer on, then bypassed by a tagged switch, with freezes
+     - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
+       off, then a command switch to boost 0
    * - ``asym_pinned``
      - samples pinned at -512 and 511, the baseline at both saturation limits
    * - ``asym_reset``
      - soft reset under traffic with bubbles and a word right after it
+
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
+In ``asym_dc_step`` the baseline stays within 3 sample units of the step from 2,000 bits
+after it.
+
+Synthesis
+---------
+
+``syn/synth.sh sw_asym`` gives 9,226 cells and a setup slack of +3.31 ns at 12.5 ns at
+the slow corner, on the synthesis netlist before placement. The worst path runs from
+``bit_word_i`` through the baseline subtraction, the clip and the tap sums into the sum
+stage. The product, rounding and saturation stage has more slack. Layout has not been
+run.

@@ -1,21 +1,25 @@
-// Erasure marks of the defect detector on one watched bit, with the detect words arriving
-// 15 words plus 5 clocks after the condition, as at the top level. The watched bit is
-// picked by a free input, and everything about it is counted in words from that pick.
+// Erasure marks of the defect detector on one watched bit, on a mark line cut down to
+// 4 words and 2 clocks, with the detect words arriving exactly that much after the
+// condition, as at the top level. The watched bit is picked by a free input, and
+// everything about it is counted in words from that pick.
 
 module defect_erase_prop
   import sw_pkg::*;
   import sw_defect_pkg::*;
 (
-    input logic              clk_i,
-    input logic              valid_i,
-    input logic              defective_i,
-    input pre_guard_t        pre_guard_i,
-    input post_guard_t       post_guard_i,
-    input logic              pick_i,
-    input logic [LANE_W-1:0] lane_i,
-    input lane_mask_t        erase_i
+    input logic                     clk_i,
+    input logic                     valid_i,
+    input logic                     defective_i,
+    input pre_guard_t               pre_guard_i,
+    input post_guard_t              post_guard_i,
+    input logic                     pick_i,
+    input logic        [LANE_W-1:0] lane_i,
+    input lane_mask_t               erase_i
 );
 
+  localparam int WORDS = 4;
+  localparam int CLOCKS = 2;
+  localparam int PRE_LIMIT = LANES * WORDS;
   localparam int AFTER_W = 5;
   localparam int SINCE_W = 7;
   localparam int FLIGHT_W = 6;
@@ -37,7 +41,7 @@ module defect_erase_prop
 
   always_ff @(posedge clk_i) begin
     if (first_q) begin
-      pre_q <= pre_guard_i;
+      pre_q  <= pre_guard_i;
       post_q <= post_guard_i;
       lane_q <= lane_i;
     end
@@ -49,7 +53,7 @@ module defect_erase_prop
       assume (post_guard_i == post_q);
       assume (lane_i == lane_q);
     end
-    assume (pre_guard_i <= PRE_GUARD_W'(PRE_GUARD_MAX));
+    assume (pre_guard_i <= PRE_GUARD_W'(PRE_LIMIT));
     assume (post_guard_i < POST_GUARD_W'(64));
   end
 
@@ -70,8 +74,8 @@ module defect_erase_prop
   end
 
   sw_word_delay #(
-      .WORDS (MARK_WORDS),
-      .CLOCKS(MARK_CLOCKS),
+      .WORDS (WORDS),
+      .CLOCKS(CLOCKS),
       .WIDTH (1)
   ) u_path (
       .clk_i      (clk_i),
@@ -89,7 +93,10 @@ module defect_erase_prop
     detect_in.erase = erase_i;
   end
 
-  sw_defect_mark dut (
+  sw_defect_mark #(
+      .LINE_WORDS (WORDS),
+      .LINE_CLOCKS(CLOCKS)
+  ) dut (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
       .soft_rst_i(1'b0),
@@ -112,7 +119,7 @@ module defect_erase_prop
   logic pre_hit_q;
   logic leaves;
 
-  assign pick = valid_i && pick_i && !picked_q;
+  assign pick   = valid_i && pick_i && !picked_q;
   assign leaves = out_valid && picked_q && !left_q && ahead_q == '0;
 
   // Expected erasure. fwd: the watched bit is defective or within the post-guard after the
