@@ -326,6 +326,12 @@ Global registers
      - 0
      - ``FIRST`` [15:0] and ``LAST`` [31:16], bit indices of the first and last bit of
        the most recent defect, without guards. ``LAST`` is valid once the defect ended.
+   * - 0x084
+     - ``BASELINE``
+     - RO
+     - 0
+     - Baseline now subtracted by the asymmetry unit, a sample value sign-extended to
+       32 bits (see :doc:`units/asym`)
    * - 0x0A0 + 4k
      - ``EQ_TAPk`` (k = 0 to 10)
      - RO

@@ -555,6 +555,7 @@ package sw_pkg;
     logic signed [FREQ_W-1:0] freq;
     bit_index_t defect_first;
     bit_index_t defect_last;
+    sample_t baseline;
     logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_tap;
     logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
   } hw_status_t;

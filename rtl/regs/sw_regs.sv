@@ -80,6 +80,7 @@ module sw_regs
   localparam addr_t ADDR_CNT_VIT_DIS_LO = 16'h0070;
   localparam addr_t ADDR_CNT_VIT_DIS_HI = 16'h0074;
   localparam addr_t ADDR_DEFECT_LAST = 16'h0080;
+  localparam addr_t ADDR_BASELINE = 16'h0084;
   localparam addr_t ADDR_EQ_TAP = 16'h00A0;
   localparam addr_t ADDR_VIT_LEVEL = 16'h00D0;
 
@@ -269,6 +270,7 @@ module sw_regs
       ADDR_CNT_VIT_DIS_LO[7:0]: global_rdata = vit_dis_count[APB_DATA_W-1:0];
       ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_snapshot_q;
       ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
+      ADDR_BASELINE[7:0]: global_rdata = word_t'(status_q.baseline);
       default: begin
         if (is_eq_tap) begin
           global_rdata = word_t'($signed(status_q.eq_tap[tap_index]));

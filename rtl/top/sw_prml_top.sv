@@ -63,6 +63,7 @@ module sw_prml_top
   logic nco_clamp;
 
   bit_word_t corrected_word;
+  sample_t baseline;
   bit_word_t limited_word;
   decision_word_t decision_word;
   detect_word_t threshold_word;
@@ -207,7 +208,7 @@ module sw_prml_top
       .bit_word_i   (bit_word),
       .corrected_o  (corrected_word),
       .limited_o    (limited_word),
-      .baseline_o   ()
+      .baseline_o   (baseline)
   );
 
   // Threshold detector and RLL corrector
@@ -391,6 +392,7 @@ module sw_prml_top
     status.defect_active = defect.active;
     status.defect_first = defect.first;
     status.defect_last = defect.last;
+    status.baseline = baseline;
     status.eq_tap = eq_tap;
     status.vit_level = vit_level;
   end

@@ -41,6 +41,7 @@
 #define SW_PRML_CNT_VIT_DIS_LO                           0x0070u
 #define SW_PRML_CNT_VIT_DIS_HI                           0x0074u
 #define SW_PRML_DEFECT_LAST                              0x0080u
+#define SW_PRML_BASELINE                                 0x0084u
 #define SW_PRML_EQ_TAP(k)                                (0x00A0u + (uint32_t)(k) * 4u)
 #define SW_PRML_EQ_TAP_COUNT                             11u
 #define SW_PRML_VIT_LEVEL(k)                             (0x00D0u + (uint32_t)(k) * 4u)

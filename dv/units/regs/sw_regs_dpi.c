@@ -43,6 +43,7 @@ static const struct named_offset global_registers[] = {
     {"CNT_VIT_DIS_LO", SW_PRML_CNT_VIT_DIS_LO},
     {"CNT_VIT_DIS_HI", SW_PRML_CNT_VIT_DIS_HI},
     {"DEFECT_LAST", SW_PRML_DEFECT_LAST},
+    {"BASELINE", SW_PRML_BASELINE},
 };
 
 static const struct named_offset mode_words[] = {

@@ -122,6 +122,7 @@ module tb_sw_regs;
       "freq": status.freq = value[FREQ_W-1:0];
       "defect_first": status.defect_first = value[INDEX_W-1:0];
       "defect_last": status.defect_last = value[INDEX_W-1:0];
+      "baseline": status.baseline = value[SAMPLE_W-1:0];
       "eq_tap0": status.eq_tap[0] = value[EQ_TAP_W-1:0];
       "eq_tap10": status.eq_tap[10] = value[EQ_TAP_W-1:0];
       "vit_level0": status.vit_level[0] = value[VIT_LEVEL_W-1:0];
