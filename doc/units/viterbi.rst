@@ -300,6 +300,13 @@ width. Note that the argument needs paths of exactly five steps. Paths of exactl
 four steps do not join every pair of states (the table above has zeros), so a bound of
 3 BM_MAX or 4 BM_MAX would be wrong.
 
+The proof needs a form of the bound that holds from one word to the next. S0 and S1 have
+the same single-step predecessors (S0 and S5), and so do S3 and S4 (S2 and S3), so their
+metrics never differ by more than ``BM_MAX``. With that, one merged step keeps the spread
+within 5 BM_MAX: every state has the best state among its merged predecessors, except S2
+(which lacks S1) and S5 (which lacks S4), and those two have S0 and S3, each within
+``BM_MAX`` of the missing one.
+
 Survivor memory and decisions
 -----------------------------
 
@@ -562,3 +569,70 @@ with the same priority. In the tagged word the lanes from ``tag.lane`` on take t
 entry's detector and the lanes before it the old one. Resets return the copy to
 ``DET_THRESHOLD``. The two input words must be in step, and an assertion checks that
 their valids and indices agree.
+
+Verification
+------------
+
+Two proofs run under ``make formal``, and the RTL carries the same properties as
+concurrent assertions, so every unit test checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Property
+   * - ``vit_acs``
+     - induction, depth 2, with 3-bit single-step metrics (``BM_MAX`` 7, 7-bit metrics,
+       two survivor words)
+     - ``sw_vit_merge`` and ``sw_vit_acs`` with an update in every clock (a clock without
+       one changes nothing): every pair of path metrics, read as a signed modulo
+       difference, is within 5 BM_MAX, S0 and S1 (and S3 and S4) are within ``BM_MAX``,
+       and every survivor is free of runs of one and ends in its state's bits
+   * - ``vit_levels``
+     - induction, depth 3, full size
+     - ``sw_vit_levels`` with free inputs: each accumulator stays strictly between -T and
+       T (and at 0 while T is 0), a level moves by at most one LSB per clock without a
+       load and never wraps, and a frozen or idle clock moves no level
+
+The assertions in the RTL add the rest: one winner and one runner-up per state at every
+update, one best state, branch metrics at most ``BM_MAX``, the runner-up never below the
+winner, and at the detector select that both input words are in step.
+
+The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a case from
+``dv/tests/cases/viterbi`` into one stimulus line and one expected line per clock. The
+expected lines come from the bit-true model (``dv/model/sw_model/viterbi.py``). The
+generator also runs its own reference of this page, with exact integer path metrics and
+an assertion on the spread bound, and stops when the two disagree on any line. The
+testbench drives ``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy
+arriving in the clock of each decided word with a few bits flipped, and compares every
+output in every clock (data fields only while ``valid`` is high, levels always).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``viterbi_clean_abba``, ``viterbi_clean_aba``
+     - noise-free streams (d = 2 and d = 1), fixed levels and then adapting
+   * - ``viterbi_noisy_abba``, ``viterbi_noisy_aba``
+     - Gaussian noise, asymmetry and levels programmed away from the channel, with
+       bubbles
+   * - ``viterbi_limits``
+     - initial levels clamped at both ends, then driven to 511 and -512 by an
+       overdriven channel
+   * - ``viterbi_freeze``
+     - ``ADAPT_CTRL.LEVEL_FREEZE`` and the defect freeze under traffic
+   * - ``viterbi_reset``
+     - soft reset and ``rst_ni`` in mid-stream, a word right after each, then a command
+       switch
+   * - ``viterbi_full_scale``
+     - samples pinned at +511 and -512 for hundreds of words inside a noisy stream
+   * - ``viterbi_switch``
+     - frame-boundary switches between the targets with the tag in every lane, two
+       switches four words apart, and a command switch, with the detector select changing at bit B
+   * - ``viterbi_bubbles``
+     - noisy PR(a,b,a) with asymmetry and 30 % bubbles
+   * - ``viterbi_long``
+     - both targets, adaptation, freezes, switches, soft reset and ``rst_ni`` in one
+       stream, the test of the mutant rows

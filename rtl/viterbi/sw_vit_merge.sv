@@ -49,11 +49,7 @@ module sw_vit_merge
       end else begin : g_merged
         logic [1:0][SUM_W-1:0] path_sum;
         logic [SUM_W-1:0] sum_d;
-        logic free_bit_d;
-        logic [GAP_W-1:0] gap_d;
         logic [SUM_W-1:0] sum_q;
-        logic free_bit_q;
-        logic [GAP_W-1:0] gap_q;
 
         // Path sums through each free bit
         for (genvar free_bit = 0; free_bit < 2; free_bit++) begin : g_path
@@ -72,28 +68,40 @@ module sw_vit_merge
         if (PATHS == 2) begin : g_parallel
           logic [SUM_W:0] difference;
           logic [SUM_W-1:0] gap;
+          logic free_bit_d;
+          logic [GAP_W-1:0] gap_d;
+          logic free_bit_q;
+          logic [GAP_W-1:0] gap_q;
+
           assign difference = {1'b0, path_sum[1]} - {1'b0, path_sum[0]};
           assign free_bit_d = difference[SUM_W];
           assign sum_d = free_bit_d ? path_sum[1] : path_sum[0];
           assign gap = free_bit_d ? SUM_W'(-difference) : difference[SUM_W-1:0];
           assign gap_d = (gap > SUM_W'(GAP_MAX)) ? GAP_W'(GAP_MAX) : GAP_W'(gap);
+
+          always_ff @(posedge clk_i) begin
+            if (advance_i) begin
+              free_bit_q <= free_bit_d;
+              gap_q <= gap_d;
+            end
+          end
+
+          assign free_bit_o[from][to] = free_bit_q;
+          assign gap_o[from][to] = gap_q;
         end else begin : g_single
-          assign free_bit_d = !path_exists(from, to, 0);
-          assign sum_d = path_sum[free_bit_d];
-          assign gap_d = GAP_W'(GAP_MAX);
+          localparam logic FREE_BIT = !path_exists(from, to, 1'b0);
+          assign sum_d = path_sum[FREE_BIT];
+          assign free_bit_o[from][to] = FREE_BIT;
+          assign gap_o[from][to] = GAP_W'(GAP_MAX);
         end
 
         always_ff @(posedge clk_i) begin
           if (advance_i) begin
             sum_q <= sum_d;
-            free_bit_q <= free_bit_d;
-            gap_q <= gap_d;
           end
         end
 
         assign sum_o[from][to] = sum_q;
-        assign free_bit_o[from][to] = free_bit_q;
-        assign gap_o[from][to] = gap_q;
       end
     end
   end

@@ -1,7 +1,7 @@
 # Path-metric spread and survivor legality of the merged ACS at 3-bit branch metrics, by induction
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc yices

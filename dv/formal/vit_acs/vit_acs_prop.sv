@@ -127,8 +127,30 @@ module vit_acs_prop
     return difference <= SMALL_PM_W'(SMALL_BM_MAX) && difference >= -SMALL_PM_W'(SMALL_BM_MAX);
   endfunction
 
+  // Merged metrics are sums of four single-step metrics, and the merged branches into S0
+  // and S1 (and into S3 and S4) from one state differ only in their last branch
+  logic merged_ok;
+  always_comb begin
+    merged_ok = 1'b1;
+    for (int from = 0; from < STATES; from++) begin
+      for (int to = 0; to < STATES; to++) begin
+        if (path_count(from, to) != 0) begin
+          merged_ok = merged_ok && (merged_sum[from][to] <= SUM_W'(STEPS * SMALL_BM_MAX));
+        end
+      end
+      merged_ok = merged_ok && sum_close(merged_sum[from][0], merged_sum[from][1]) &&
+          sum_close(merged_sum[from][3], merged_sum[from][4]);
+    end
+  end
+
+  function automatic logic sum_close(logic [SUM_W-1:0] first, logic [SUM_W-1:0] second);
+    return (first >= second) ? (first - second <= SUM_W'(SMALL_BM_MAX)) :
+        (second - first <= SUM_W'(SMALL_BM_MAX));
+  endfunction
+
   always_comb begin
     if (rst_n) begin
+      assert (!merge_valid || merged_ok);
       assert (spread_ok(path_metric));
       assert (pair_ok(path_metric[0], path_metric[1]) && pair_ok(path_metric[3], path_metric[4]));
       assert (survivors_ok);
