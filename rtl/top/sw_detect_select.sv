@@ -40,7 +40,9 @@ module sw_detect_select
   always_comb begin
     detect_o = threshold_i;
     for (int lane = 0; lane < LANES; lane++) begin
-      automatic logic after_switch = threshold_i.tag.active && (LANE_W'(lane) >= threshold_i.tag.lane);
+      automatic
+      logic
+      after_switch = threshold_i.tag.active && (LANE_W'(lane) >= threshold_i.tag.lane);
       automatic detector_e detector = after_switch ? cfg_pending_i.detect.detector : working_q;
       if (detector == DET_VITERBI) detect_o.bits[lane] = viterbi_i.bits[lane];
     end

@@ -10,25 +10,25 @@ module sw_vit_acs
   import sw_pkg::*;
   import sw_vit_pkg::*;
 #(
-    parameter int SUM_W      = BM_W + 2,
-    parameter int METRIC_W   = PM_W,
-    parameter int GAP_W      = VIT_MARGIN_W,
-    parameter int WORDS      = SURV_WORDS,
-    parameter int BM_LIMIT   = BM_MAX
+    parameter int SUM_W    = BM_W + 2,
+    parameter int METRIC_W = PM_W,
+    parameter int GAP_W    = VIT_MARGIN_W,
+    parameter int WORDS    = SURV_WORDS,
+    parameter int BM_LIMIT = BM_MAX
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          soft_rst_i,
-    input  logic                                          advance_i,
-    input  logic                                          valid_i,
-    input  logic       [STATES-1:0][STATES-1:0][SUM_W-1:0] sum_i,
-    input  logic       [STATES-1:0][STATES-1:0]            free_bit_i,
-    input  logic       [STATES-1:0][STATES-1:0][GAP_W-1:0] gap_i,
-    output logic                                          updated_o,
-    output logic       [STATES-1:0][METRIC_W-1:0]          metric_o,
-    output logic       [STATES-1:0][METRIC_W-1:0]          runner_o,
-    output logic       [STATES-1:0][GAP_W-1:0]             gap_o,
-    output lane_mask_t [STATES-1:0][WORDS-1:0]             survivor_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             soft_rst_i,
+    input  logic                                             advance_i,
+    input  logic                                             valid_i,
+    input  logic       [STATES-1:0][  STATES-1:0][SUM_W-1:0] sum_i,
+    input  logic       [STATES-1:0][  STATES-1:0]            free_bit_i,
+    input  logic       [STATES-1:0][  STATES-1:0][GAP_W-1:0] gap_i,
+    output logic                                             updated_o,
+    output logic       [STATES-1:0][METRIC_W-1:0]            metric_o,
+    output logic       [STATES-1:0][METRIC_W-1:0]            runner_o,
+    output logic       [STATES-1:0][   GAP_W-1:0]            gap_o,
+    output lane_mask_t [STATES-1:0][   WORDS-1:0]            survivor_o
 );
 
   localparam int SPREAD_MAX = SPREAD_STEPS * BM_LIMIT;
@@ -70,9 +70,9 @@ module sw_vit_acs
 
     // Candidates from the merged predecessors
     always_comb begin
-      for (int from = 0; from < STATES; from++) begin
-        exists[from] = (path_count(from, to) != 0);
-        candidate[from] = metric_q[from] + METRIC_W'(sum_i[from][to]);
+      for (int source = 0; source < STATES; source++) begin
+        exists[source] = (path_count(source, to) != 0);
+        candidate[source] = metric_q[source] + METRIC_W'(sum_i[source][to]);
       end
     end
 
@@ -83,7 +83,9 @@ module sw_vit_acs
         for (int v = u + 1; v < STATES; v++) begin
           logic [METRIC_W-1:0] difference;
           difference = candidate[u] - candidate[v];
-          beats[u][v] = difference[METRIC_W-1] || (difference == '0);
+          if (difference[METRIC_W-1] || difference == '0) begin
+            beats[u][v] = 1'b1;
+          end
           beats[v][u] = !beats[u][v];
         end
       end
@@ -112,15 +114,15 @@ module sw_vit_acs
       gap_d[to] = '0;
       free_bit = 1'b0;
       survivor_d[to] = '0;
-      for (int from = 0; from < STATES; from++) begin
-        if (winner[from]) begin
-          metric_d[to] = metric_d[to] | candidate[from];
-          gap_d[to] = gap_d[to] | gap_i[from][to];
-          free_bit = free_bit | free_bit_i[from][to];
-          survivor_d[to][WORDS-1:1] = survivor_d[to][WORDS-1:1] | survivor_q[from][WORDS-2:0];
+      for (int source = 0; source < STATES; source++) begin
+        if (winner[source]) begin
+          metric_d[to] = metric_d[to] | candidate[source];
+          gap_d[to] = gap_d[to] | gap_i[source][to];
+          free_bit = free_bit | free_bit_i[source][to];
+          survivor_d[to][WORDS-1:1] = survivor_d[to][WORDS-1:1] | survivor_q[source][WORDS-2:0];
         end
-        if (runner_up[from]) begin
-          runner_d[to] = runner_d[to] | candidate[from];
+        if (runner_up[source]) begin
+          runner_d[to] = runner_d[to] | candidate[source];
         end
       end
       new_word = {bits[0], bits[1], bits[2], free_bit};
@@ -129,13 +131,13 @@ module sw_vit_acs
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        metric_q[to] <= '0;
+        metric_q[to]   <= '0;
         survivor_q[to] <= reset_survivor(to);
       end else if (soft_rst_i) begin
-        metric_q[to] <= '0;
+        metric_q[to]   <= '0;
         survivor_q[to] <= reset_survivor(to);
       end else if (update) begin
-        metric_q[to] <= metric_d[to];
+        metric_q[to]   <= metric_d[to];
         survivor_q[to] <= survivor_d[to];
       end
     end
@@ -218,7 +220,8 @@ module sw_vit_acs
   /* verilator lint_off SYNCASYNCNET */
   `SW_ASSERT_KNOWN(updated_known, updated_o)
   `SW_ASSERT(metric_spread_bounded, spread_ok(metric_q))
-  `SW_ASSERT(sibling_metrics_close, pair_ok(metric_q[0], metric_q[1]) && pair_ok(metric_q[3], metric_q[4]))
+  `SW_ASSERT(sibling_metrics_close, pair_ok(metric_q[0], metric_q[1]) && pair_ok(metric_q[3],
+                                                                                 metric_q[4]))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

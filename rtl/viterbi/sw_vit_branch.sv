@@ -6,15 +6,15 @@ module sw_vit_branch
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           soft_rst_i,
-    input  logic                                           advance_i,
-    input  sample_t      [STEPS-1:0]                       sample_i,
-    input  logic         [STEPS-1:0]                       use_initial_i,
-    input  level_table_t                                   levels_i,
-    input  level_table_t                                   initial_levels_i,
-    output logic                                           valid_o,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             soft_rst_i,
+    input  logic                                             advance_i,
+    input  sample_t      [STEPS-1:0]                         sample_i,
+    input  logic         [STEPS-1:0]                         use_initial_i,
+    input  level_table_t                                     levels_i,
+    input  level_table_t                                     initial_levels_i,
+    output logic                                             valid_o,
     output logic         [STEPS-1:0][BRANCHES-1:0][BM_W-1:0] metric_o
 );
 

@@ -10,19 +10,19 @@ module sw_vit_levels
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     soft_rst_i,
-    input  logic                                     advance_i,
-    input  logic                                     reload_i,
-    input  level_table_t                             reload_levels_i,
-    input  logic         [THRESHOLD_W-1:0]           reload_threshold_i,
-    input  logic                                     freeze_i,
-    input  sample_t      [      STEPS-1:0]           sample_i,
-    input  logic         [      STEPS-1:0]           sample_ok_i,
-    input  logic                                     decided_valid_i,
-    input  lane_mask_t                               decided_i,
-    output level_table_t                             levels_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           soft_rst_i,
+    input  logic                           advance_i,
+    input  logic                           reload_i,
+    input  level_table_t                   reload_levels_i,
+    input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                           freeze_i,
+    input  sample_t      [      STEPS-1:0] sample_i,
+    input  logic         [      STEPS-1:0] sample_ok_i,
+    input  logic                           decided_valid_i,
+    input  lane_mask_t                     decided_i,
+    output level_table_t                   levels_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -102,7 +102,7 @@ module sw_vit_levels
       pattern_t pattern;
       int branch;
       pattern = {in_time[step+1], in_time[step+2], in_time[step+3], in_time[step+4]};
-      branch = branch_of(pattern);
+      branch  = branch_of(pattern);
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
@@ -143,9 +143,9 @@ module sw_vit_levels
   // Accumulate and step
   always_comb begin
     logic [ACC_W-1:0] limit;
-    limit = ACC_W'(threshold_q) << THRESHOLD_SHIFT;
+    limit   = ACC_W'(threshold_q) << THRESHOLD_SHIFT;
     level_d = level_q;
-    acc_d = acc_q;
+    acc_d   = acc_q;
     for (int index = 0; index < BRANCHES; index++) begin
       logic signed [SUM_W-1:0] sum;
       sum = SUM_W'(acc_q[index]) + SUM_W'(errsum_q[index]);
@@ -178,7 +178,7 @@ module sw_vit_levels
       acc_q <= '0;
     end else if (advance_i) begin
       level_q <= level_d;
-      acc_q <= acc_d;
+      acc_q   <= acc_d;
     end
   end
 
@@ -191,14 +191,25 @@ module sw_vit_levels
   assign limit_now = ACC_W'(threshold_q) << THRESHOLD_SHIFT;
 
   for (genvar index = 0; index < BRANCHES; index++) begin : g_branch_check
-    `SW_ASSERT(acc_inside_threshold, (threshold_q == '0) ? (acc_q[index] == '0) :
-               ($signed({acc_q[index][ACC_W-1], acc_q[index]}) < $signed({1'b0, limit_now}) &&
-                $signed({acc_q[index][ACC_W-1], acc_q[index]}) > -$signed({1'b0, limit_now})))
-    `SW_ASSERT(level_moves_one_lsb, $past(advance_i && !reload_i && !soft_rst_i) |->
-               (int'(level_q[index]) - int'($past(level_q[index])) <= 1 &&
-                int'($past(level_q[index])) - int'(level_q[index]) <= 1))
-    `SW_ASSERT(frozen_level_holds, $past(advance_i && freeze_i && !reload_i && !soft_rst_i) |->
-               level_q[index] == $past(level_q[index]) && acc_q[index] == $past(acc_q[index]))
+    `SW_ASSERT(acc_inside_threshold, (threshold_q == '0) ? (acc_q[index] == '0) : ($signed(
+               {acc_q[index][ACC_W-1], acc_q[index]}) < $signed({1'b0, limit_now}) && $signed(
+               {acc_q[index][ACC_W-1], acc_q[index]}) > -$signed({1'b0, limit_now})))
+    `SW_ASSERT(level_moves_one_lsb,
+               $past(
+                   advance_i && !reload_i && !soft_rst_i
+               ) |-> (int'(level_q[index]) - int'($past(
+                   level_q[index]
+               )) <= 1 && int'($past(
+                   level_q[index]
+               )) - int'(level_q[index]) <= 1))
+    `SW_ASSERT(frozen_level_holds,
+               $past(
+                   advance_i && freeze_i && !reload_i && !soft_rst_i
+               ) |-> level_q[index] == $past(
+                   level_q[index]
+               ) && acc_q[index] == $past(
+                   acc_q[index]
+               ))
   end
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)

@@ -9,16 +9,16 @@ module sw_vit_merge
     parameter int GAP_W    = sw_pkg::VIT_MARGIN_W,
     localparam int SUM_W   = METRIC_W + 2
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 soft_rst_i,
-    input  logic                                                 advance_i,
-    input  logic                                                 valid_i,
-    input  logic [STEPS-1:0][BRANCHES-1:0][METRIC_W-1:0]         metric_i,
-    output logic                                                 valid_o,
-    output logic [ STATES-1:0][  STATES-1:0][   SUM_W-1:0]        sum_o,
-    output logic [ STATES-1:0][  STATES-1:0]                     free_bit_o,
-    output logic [ STATES-1:0][  STATES-1:0][   GAP_W-1:0]        gap_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          soft_rst_i,
+    input  logic                                          advance_i,
+    input  logic                                          valid_i,
+    input  logic [ STEPS-1:0][BRANCHES-1:0][METRIC_W-1:0] metric_i,
+    output logic                                          valid_o,
+    output logic [STATES-1:0][  STATES-1:0][   SUM_W-1:0] sum_o,
+    output logic [STATES-1:0][  STATES-1:0]               free_bit_o,
+    output logic [STATES-1:0][  STATES-1:0][   GAP_W-1:0] gap_o
 );
 
   localparam int GAP_MAX = (1 << GAP_W) - 1;
@@ -38,14 +38,14 @@ module sw_vit_merge
   assign valid_o = valid_q;
 
   // One register set per merged branch; pairs without a path stay constant
-  for (genvar from = 0; from < STATES; from++) begin : g_from
+  for (genvar source = 0; source < STATES; source++) begin : g_from
     for (genvar to = 0; to < STATES; to++) begin : g_to
-      localparam int PATHS = path_count(from, to);
+      localparam int PATHS = path_count(source, to);
 
       if (PATHS == 0) begin : g_none
-        assign sum_o[from][to] = '0;
-        assign free_bit_o[from][to] = 1'b0;
-        assign gap_o[from][to] = '0;
+        assign sum_o[source][to] = '0;
+        assign free_bit_o[source][to] = 1'b0;
+        assign gap_o[source][to] = '0;
       end else begin : g_merged
         logic [1:0][SUM_W-1:0] path_sum;
         logic [SUM_W-1:0] sum_d;
@@ -53,12 +53,16 @@ module sw_vit_merge
 
         // Path sums through each free bit
         for (genvar free_bit = 0; free_bit < 2; free_bit++) begin : g_path
-          if (path_exists(from, to, free_bit)) begin : g_sum
-            assign path_sum[free_bit] =
-                SUM_W'(metric_i[0][path_branch(from, to, free_bit, 0)]) +
-                SUM_W'(metric_i[1][path_branch(from, to, free_bit, 1)]) +
-                SUM_W'(metric_i[2][path_branch(from, to, free_bit, 2)]) +
-                SUM_W'(metric_i[3][path_branch(from, to, free_bit, 3)]);
+          if (path_exists(source, to, free_bit)) begin : g_sum
+            assign path_sum[free_bit] = SUM_W'(metric_i[0][path_branch(
+                source, to, free_bit, 0
+            )]) + SUM_W'(metric_i[1][path_branch(
+                source, to, free_bit, 1
+            )]) + SUM_W'(metric_i[2][path_branch(
+                source, to, free_bit, 2
+            )]) + SUM_W'(metric_i[3][path_branch(
+                source, to, free_bit, 3
+            )]);
           end else begin : g_no_sum
             assign path_sum[free_bit] = '0;
           end
@@ -86,13 +90,13 @@ module sw_vit_merge
             end
           end
 
-          assign free_bit_o[from][to] = free_bit_q;
-          assign gap_o[from][to] = gap_q;
+          assign free_bit_o[source][to] = free_bit_q;
+          assign gap_o[source][to] = gap_q;
         end else begin : g_single
-          localparam logic FREE_BIT = !path_exists(from, to, 1'b0);
+          localparam logic FREE_BIT = !path_exists(source, to, 1'b0);
           assign sum_d = path_sum[FREE_BIT];
-          assign free_bit_o[from][to] = FREE_BIT;
-          assign gap_o[from][to] = GAP_W'(GAP_MAX);
+          assign free_bit_o[source][to] = FREE_BIT;
+          assign gap_o[source][to] = GAP_W'(GAP_MAX);
         end
 
         always_ff @(posedge clk_i) begin
@@ -101,7 +105,7 @@ module sw_vit_merge
           end
         end
 
-        assign sum_o[from][to] = sum_q;
+        assign sum_o[source][to] = sum_q;
       end
     end
   end

@@ -52,8 +52,8 @@ package sw_vit_pkg;
 
   // Index, defect flags and tag of a word on its way to the read-out
   typedef struct packed {
-    bit_index_t index;
-    lane_mask_t defect;
+    bit_index_t  index;
+    lane_mask_t  defect;
     switch_tag_t tag;
   } vit_meta_t;
 
@@ -87,22 +87,22 @@ package sw_vit_pkg;
   endfunction
 
   // Branch of step t of the four-step path from state i to state j through free bit c
-  function automatic int path_branch(int from, int to, logic free_bit, int step);
+  function automatic int path_branch(int source, int to, logic free_bit, int step);
     logic [6:0] path;
-    path = {state_bits(from), free_bit, state_bits(to)};
+    path = {state_bits(source), free_bit, state_bits(to)};
     return branch_of(path[6-step-:BRANCH_W]);
   endfunction
 
   // The path exists when each of its four steps is a branch
-  function automatic bit path_exists(int from, int to, logic free_bit);
+  function automatic bit path_exists(int source, int to, logic free_bit);
     for (int step = 0; step < STEPS; step++) begin
-      if (path_branch(from, to, free_bit, step) == NO_BRANCH) return 1'b0;
+      if (path_branch(source, to, free_bit, step) == NO_BRANCH) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic int path_count(int from, int to);
-    return int'(path_exists(from, to, 1'b0)) + int'(path_exists(from, to, 1'b1));
+  function automatic int path_count(int source, int to);
+    return int'(path_exists(source, to, 1'b0)) + int'(path_exists(source, to, 1'b1));
   endfunction
 
   // Pattern of each branch, oldest bit in bit 3
@@ -133,8 +133,8 @@ package sw_vit_pkg;
       pattern_t pattern = branch_pattern(branch);
       int sum;
       if (target == TARGET_ABBA) begin
-        sum = polar(pattern[3], level_a) + polar(pattern[2], level_b) +
-            polar(pattern[1], level_b) + polar(pattern[0], level_a);
+        sum = polar(pattern[3], level_a) + polar(pattern[2], level_b) + polar(pattern[1], level_b) +
+            polar(pattern[0], level_a);
       end else begin
         sum = polar(pattern[2], level_a) + polar(pattern[1], level_b) + polar(pattern[0], level_a);
       end

@@ -6,19 +6,19 @@ module sw_vit_readout
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  logic                                                  soft_rst_i,
-    input  logic                                                  updated_i,
-    input  logic          [STATES-1:0][         PM_W-1:0]         metric_i,
-    input  logic          [STATES-1:0][         PM_W-1:0]         runner_i,
-    input  logic          [STATES-1:0][ VIT_MARGIN_W-1:0]         gap_i,
-    input  lane_mask_t    [STATES-1:0][   SURV_WORDS-1:0]         survivor_i,
-    input  logic                                                  meta_valid_i,
-    input  vit_meta_t                                             meta_i,
-    output lane_mask_t                                            decided_o,
-    output detect_word_t                                          detect_o,
-    output vit_margin_t                                           margin_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        soft_rst_i,
+    input  logic                                        updated_i,
+    input  logic         [STATES-1:0][        PM_W-1:0] metric_i,
+    input  logic         [STATES-1:0][        PM_W-1:0] runner_i,
+    input  logic         [STATES-1:0][VIT_MARGIN_W-1:0] gap_i,
+    input  lane_mask_t   [STATES-1:0][  SURV_WORDS-1:0] survivor_i,
+    input  logic                                        meta_valid_i,
+    input  vit_meta_t                                   meta_i,
+    output lane_mask_t                                  decided_o,
+    output detect_word_t                                detect_o,
+    output vit_margin_t                                 margin_o
 );
 
   logic [STATES-1:0][STATES-1:0] beats;
@@ -36,7 +36,7 @@ module sw_vit_readout
     for (int u = 0; u < STATES; u++) begin
       for (int v = u + 1; v < STATES; v++) begin
         logic [PM_W-1:0] difference;
-        difference = metric_i[u] - metric_i[v];
+        difference  = metric_i[u] - metric_i[v];
         beats[u][v] = difference[PM_W-1] || (difference == '0);
         beats[v][u] = !beats[u][v];
       end
@@ -109,7 +109,7 @@ module sw_vit_readout
       logic [VIT_MARGIN_W-1:0] margin;
       distance = best_runner_q - best_metric_q;
       margin = (distance > PM_W'(MARGIN_MAX)) ? VIT_MARGIN_W'(MARGIN_MAX) : VIT_MARGIN_W'(distance);
-      margin_q.valid <= best_valid_q;
+      margin_q.valid  <= best_valid_q;
       margin_q.margin <= (best_gap_q < margin) ? best_gap_q : margin;
     end
   end
@@ -122,7 +122,8 @@ module sw_vit_readout
   `SW_ASSERT(one_best_state, $onehot(best) || $isunknown(metric_i))
   `SW_ASSERT_KNOWN(detect_valid_known, detect_o.valid)
   `SW_ASSERT_KNOWN(margin_valid_known, margin_o.valid)
-  `SW_ASSERT(runner_not_below_winner, best_valid_q |-> !distance_negative(best_runner_q, best_metric_q))
+  `SW_ASSERT(runner_not_below_winner, best_valid_q |-> !distance_negative(best_runner_q,
+                                                                          best_metric_q))
   /* verilator lint_on SYNCASYNCNET */
 
   function automatic logic distance_negative(logic [PM_W-1:0] runner, logic [PM_W-1:0] metric);

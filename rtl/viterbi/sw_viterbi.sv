@@ -11,20 +11,20 @@ module sw_viterbi
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                soft_rst_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the target, levels, threshold and strobes are used
-    input  mode_ctrl_t                                          mode_ctrl_i,
-    input  mode_cfg_t                                           cfg_active_i,
-    input  mode_cfg_t                                           cfg_pending_i,
-    input  adapt_ctrl_t                                         adapt_ctrl_i,
-    input  defect_state_t                                       defect_i,
+    input  mode_ctrl_t                                      mode_ctrl_i,
+    input  mode_cfg_t                                       cfg_active_i,
+    input  mode_cfg_t                                       cfg_pending_i,
+    input  adapt_ctrl_t                                     adapt_ctrl_i,
+    input  defect_state_t                                   defect_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bit_word_t                                           eq_word_i,
-    output detect_word_t                                        detect_o,
-    output vit_margin_t                                         margin_o,
-    output logic signed  [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0]      levels_o
+    input  bit_word_t                                       eq_word_i,
+    output detect_word_t                                    detect_o,
+    output vit_margin_t                                     margin_o,
+    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
 );
 
   logic advance;
@@ -71,10 +71,12 @@ module sw_viterbi
   assign reload = command_load || switch_word;
 
   // Initial levels of the loaded entry
-  assign active_levels = initial_levels(cfg_active_i.detect.target, cfg_active_i.detect.level_a,
-                                        cfg_active_i.detect.level_b);
-  assign pending_levels = initial_levels(cfg_pending_i.detect.target,
-                                         cfg_pending_i.detect.level_a, cfg_pending_i.detect.level_b);
+  assign active_levels = initial_levels(
+      cfg_active_i.detect.target, cfg_active_i.detect.level_a, cfg_active_i.detect.level_b
+  );
+  assign pending_levels = initial_levels(
+      cfg_pending_i.detect.target, cfg_pending_i.detect.level_a, cfg_pending_i.detect.level_b
+  );
 
   // The switch word's metrics take the pending levels from a register, off the entry's
   // path. The pending entry cannot be written while a switch is armed, so the copy is
@@ -198,19 +200,19 @@ module sw_viterbi
 
   // Decisions and margin
   sw_vit_readout u_readout (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .soft_rst_i(soft_rst_i),
-      .updated_i (acs_updated),
-      .metric_i  (path_metric),
-      .runner_i  (runner_metric),
-      .gap_i     (winner_gap),
-      .survivor_i(survivor),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .soft_rst_i  (soft_rst_i),
+      .updated_i   (acs_updated),
+      .metric_i    (path_metric),
+      .runner_i    (runner_metric),
+      .gap_i       (winner_gap),
+      .survivor_i  (survivor),
       .meta_valid_i(meta_valid_q[META_WORDS-1]),
-      .meta_i    (meta_data_q[META_WORDS-1]),
-      .decided_o (decided),
-      .detect_o  (detect_o),
-      .margin_o  (margin_o)
+      .meta_i      (meta_data_q[META_WORDS-1]),
+      .decided_o   (decided),
+      .detect_o    (detect_o),
+      .margin_o    (margin_o)
   );
 
   // Levels

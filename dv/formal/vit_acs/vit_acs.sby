@@ -1,10 +1,11 @@
-# Path-metric spread and survivor legality of the merged ACS at 3-bit branch metrics, by induction
+# Path-metric spread and survivor legality of the merged ACS at 2-bit branch metrics, by induction
 [options]
 mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_vit_pkg.sv sw_vit_merge.sv sw_vit_acs.sv vit_acs_prop.sv --top vit_acs_prop

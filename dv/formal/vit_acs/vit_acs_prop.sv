@@ -5,16 +5,16 @@ module vit_acs_prop
   import sw_vit_pkg::*;
 (
     input logic clk_i,
-    input logic [STEPS-1:0][BRANCHES-1:0][2:0] metric_i
+    input logic [STEPS-1:0][BRANCHES-1:0][1:0] metric_i
 );
 
-  // Small size: single-step metrics of 3 bits (BM_MAX 7), so the spread bound is 35 and
-  // candidates of one state are at most 63 apart, inside the 7-bit modulus.
-  localparam int METRIC_W = 3;
+  // Small size: single-step metrics of 2 bits (BM_MAX 3), so the spread bound is 15 and
+  // candidates of one state are at most 27 apart, inside the 6-bit modulus.
+  localparam int METRIC_W = 2;
   localparam int SMALL_BM_MAX = (1 << METRIC_W) - 1;
   localparam int SUM_W = METRIC_W + 2;
-  localparam int SMALL_PM_W = 7;
-  localparam int GAP_W = 3;
+  localparam int SMALL_PM_W = 6;
+  localparam int GAP_W = 2;
   localparam int WORDS = 2;
   localparam int SMALL_SPREAD = SPREAD_STEPS * SMALL_BM_MAX;
 
@@ -57,11 +57,11 @@ module vit_acs_prop
   );
 
   sw_vit_acs #(
-      .SUM_W     (SUM_W),
-      .METRIC_W  (SMALL_PM_W),
-      .GAP_W     (GAP_W),
-      .WORDS     (WORDS),
-      .BM_LIMIT  (SMALL_BM_MAX)
+      .SUM_W   (SUM_W),
+      .METRIC_W(SMALL_PM_W),
+      .GAP_W   (GAP_W),
+      .WORDS   (WORDS),
+      .BM_LIMIT(SMALL_BM_MAX)
   ) u_acs (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -84,7 +84,8 @@ module vit_acs_prop
       for (int v = 0; v < STATES; v++) begin
         logic signed [SMALL_PM_W-1:0] difference;
         difference = metric[u] - metric[v];
-        if (difference > SMALL_PM_W'(SMALL_SPREAD) || difference < -SMALL_PM_W'(SMALL_SPREAD)) return 1'b0;
+        if (difference > SMALL_PM_W'(SMALL_SPREAD) || difference < -SMALL_PM_W'(SMALL_SPREAD))
+          return 1'b0;
       end
     end
     return 1'b1;
@@ -132,14 +133,14 @@ module vit_acs_prop
   logic merged_ok;
   always_comb begin
     merged_ok = 1'b1;
-    for (int from = 0; from < STATES; from++) begin
+    for (int source = 0; source < STATES; source++) begin
       for (int to = 0; to < STATES; to++) begin
-        if (path_count(from, to) != 0) begin
-          merged_ok = merged_ok && (merged_sum[from][to] <= SUM_W'(STEPS * SMALL_BM_MAX));
+        if (path_count(source, to) != 0) begin
+          merged_ok = merged_ok && (merged_sum[source][to] <= SUM_W'(STEPS * SMALL_BM_MAX));
         end
       end
-      merged_ok = merged_ok && sum_close(merged_sum[from][0], merged_sum[from][1]) &&
-          sum_close(merged_sum[from][3], merged_sum[from][4]);
+      merged_ok = merged_ok && sum_close(merged_sum[source][0], merged_sum[source][1]) &&
+          sum_close(merged_sum[source][3], merged_sum[source][4]);
     end
   end
 

@@ -5,17 +5,17 @@ module vit_levels_prop
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                soft_rst_i,
-    input logic                                advance_i,
-    input logic                                reload_i,
-    input level_table_t                        reload_levels_i,
-    input logic         [THRESHOLD_W-1:0]      reload_threshold_i,
-    input logic                                freeze_i,
-    input sample_t      [      STEPS-1:0]      sample_i,
-    input logic         [      STEPS-1:0]      sample_ok_i,
-    input logic                                decided_valid_i,
-    input lane_mask_t                          decided_i
+    input logic                           clk_i,
+    input logic                           soft_rst_i,
+    input logic                           advance_i,
+    input logic                           reload_i,
+    input level_table_t                   reload_levels_i,
+    input logic         [THRESHOLD_W-1:0] reload_threshold_i,
+    input logic                           freeze_i,
+    input sample_t      [      STEPS-1:0] sample_i,
+    input logic         [      STEPS-1:0] sample_ok_i,
+    input logic                           decided_valid_i,
+    input lane_mask_t                     decided_i
 );
 
   // Reset in the first clock only
@@ -63,7 +63,7 @@ module vit_levels_prop
   logic acc_ok;
   always_comb begin
     logic signed [ACC_W:0] limit;
-    limit = $signed({1'b0, ACC_W'(dut.threshold_q) << THRESHOLD_SHIFT});
+    limit  = $signed({1'b0, ACC_W'(dut.threshold_q) << THRESHOLD_SHIFT});
     acc_ok = 1'b1;
     for (int branch = 0; branch < BRANCHES; branch++) begin
       logic signed [ACC_W:0] acc;
@@ -82,7 +82,7 @@ module vit_levels_prop
     hold_ok = 1'b1;
     for (int branch = 0; branch < BRANCHES; branch++) begin
       int change;
-      change = int'(levels[branch]) - int'(levels_q[branch]);
+      change  = int'(levels[branch]) - int'(levels_q[branch]);
       step_ok = step_ok && (change <= 1) && (change >= -1);
       hold_ok = hold_ok && (change == 0);
     end

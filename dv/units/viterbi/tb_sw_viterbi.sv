@@ -124,7 +124,7 @@ module tb_sw_viterbi;
       int got_stim;
       int got_expect;
 
-      got_stim = 0;
+      got_stim   = 0;
       got_expect = 0;
       for (int field = 0; field < STIM_FIELDS; field++) begin
         got_stim += $fscanf(stim_fd, "%h", f[field]);
