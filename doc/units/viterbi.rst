@@ -583,14 +583,16 @@ concurrent assertions, so every unit test checks them too.
      - Depth
      - Property
    * - ``vit_acs``
-     - induction, depth 2, with 3-bit single-step metrics (``BM_MAX`` 7, 7-bit metrics,
-       two survivor words)
+     - unbounded, induction of depth 1, with 2-bit single-step metrics (``BM_MAX`` 3,
+       6-bit path metrics, two survivor words)
      - ``sw_vit_merge`` and ``sw_vit_acs`` with an update in every clock (a clock without
        one changes nothing): every pair of path metrics, read as a signed modulo
        difference, is within 5 BM_MAX, S0 and S1 (and S3 and S4) are within ``BM_MAX``,
-       and every survivor is free of runs of one and ends in its state's bits
+       every survivor is free of runs of one and ends in its state's bits, and every
+       merged metric is at most 4 BM_MAX, with the merged branches from one state into
+       S0 and S1 (and into S3 and S4) within ``BM_MAX`` of each other
    * - ``vit_levels``
-     - induction, depth 3, full size
+     - unbounded, induction of depth 3, full size
      - ``sw_vit_levels`` with free inputs: each accumulator stays strictly between -T and
        T (and at 0 while T is 0), a level moves by at most one LSB per clock without a
        load and never wraps, and a frozen or idle clock moves no level

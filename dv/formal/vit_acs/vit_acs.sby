@@ -1,11 +1,10 @@
-# Path-metric spread and survivor legality of the merged ACS at 2-bit branch metrics, by induction
+# Path-metric spread and survivor legality of the merged ACS at 2-bit branch metrics, by one-step induction
 [options]
 mode prove
 depth 1
 
 [engines]
 smtbmc bitwuzla
-abc pdr
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_vit_pkg.sv sw_vit_merge.sv sw_vit_acs.sv vit_acs_prop.sv --top vit_acs_prop
