@@ -201,10 +201,10 @@ it. Its lanes 0 to 3 are the samples of its four steps, in order.
 
 A four-step path from state i = (b[I-3], b[I-2], b[I-1]) to state
 j = (b[I+1], b[I+2], b[I+3]) is fixed by i, j and the free bit c = b[I]. Writing
-i = (p, q, r) and j = (u, v, w), its four branches are pqrc, qrcu, rcuv and cuvw. Its metric is the
-sum of its four branch metrics, at most ``4 BM_MAX`` = 16320 (14 bits). The number of
-four-step paths between each pair is the fourth power of the single-step transition
-matrix:
+i = (p, q, r) and j = (u, v, w), its four branches are pqrc, qrcu, rcuv and cuvw. Its
+metric is the sum of its four branch metrics, at most ``4 BM_MAX`` = 16320 (14 bits). The
+number of four-step paths between each pair is the fourth power of the single-step
+transition matrix:
 
 .. list-table::
    :header-rows: 1
@@ -472,9 +472,12 @@ Reset
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset value: path metrics 0,
 survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, no switch
-waiting, every pipeline stage and the decided bits empty. Words presented
-while ``soft_rst_i`` is high are ignored, and words in flight never appear at an output.
-The levels are reloaded by the ``load_active`` that follows every reset.
+waiting, every pipeline stage and the decided bits empty. Words presented while
+``soft_rst_i`` is high are ignored, and words in flight never appear at an output. Note
+that the outputs are registers, so a word already on ``detect_o`` or ``margin_o`` in the
+clock in which ``soft_rst_i`` is high is still presented in that clock. ``rst_ni`` clears
+the outputs at once. The levels read 0 until the ``load_active`` that follows every reset
+loads them.
 
 Implementation
 --------------
@@ -638,3 +641,38 @@ output in every clock (data fields only while ``valid`` is high, levels always).
    * - ``viterbi_long``
      - both targets, adaptation, freezes, switches, soft reset and ``rst_ni`` in one
        stream, the test of the mutant rows
+
+Results
+~~~~~~~
+
+Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``, and
+both proofs pass. The six mutant rows drawn for ``rtl/viterbi`` are all killed by
+``viterbi_long``.
+
+``syn/synth.sh sw_viterbi rtl/viterbi/sw_viterbi.f build/syn/sw_viterbi`` gives 143,086
+cells, about half of them ABC buffers, and reports a slack of -47.8 ns at the slow
+corner, so the script fails. Every failing path runs through one of the unbuffered
+word-enable nets (the input valid with the soft reset, and the ACS update), which drive
+several hundred flip-flops each before placement. To judge the logic we removed the ABC
+buffers and ran OpenROAD's ``repair_design`` on the netlist without placement (wire-load
+estimate), which leaves 72,418 cells. The register-to-register slacks are then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths into
+     - Slow-corner setup slack
+   * - ``sw_vit_acs`` path metrics from themselves (the one-clock loop)
+     - +2.71 ns
+   * - ``sw_vit_branch`` metrics (error, square, range check)
+     - +1.74 ns
+   * - ``sw_vit_merge`` sums and gaps
+     - +4.14 ns
+   * - ``sw_vit_levels`` error sums and table
+     - +3.24 ns
+   * - ``sw_vit_readout`` best state, output and margin
+     - +5.17 ns
+
+The enable nets still show up to -2.8 ns after that repair, because it left nets of 531
+and 299 loads unbuffered. They are buffered by the flow's own repair after placement,
+which was not run for this unit.
