@@ -13,11 +13,14 @@ specify the block at its ports and inside, and record how it was verified.
    datapath
    units/front_end
    units/interp
+   units/asym
    units/detect
    units/timing_loop
-   units/framer
    units/adeq
    units/viterbi
+   units/defect
+   units/framer
+   units/qmon
    units/regs
    model
    accuracy

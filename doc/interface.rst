@@ -645,11 +645,11 @@ each unit page.
    * - 32
      - ``ASYM_CTRL``
      - ``BASELINE_SHIFT`` [4:0], ``LIMIT_LEVEL`` [25:16]
-     - asymmetry and limit equalizer (not built yet)
+     - :doc:`units/asym`
    * - 33
      - ``LIMIT_EQ``
      - ``BOOST`` [9:0]
-     - asymmetry and limit equalizer (not built yet)
+     - :doc:`units/asym`
    * - 34
      - ``EQ_CTRL``
      - ``MU_SHIFT`` [4:0], ``LEAK_SHIFT`` [12:8]
@@ -665,15 +665,15 @@ each unit page.
    * - 48
      - ``DEF_ENV``
      - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
    * - 49
      - ``DEF_LEVEL``
      - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
    * - 50
      - ``DEF_GUARD``
      - ``PRE_GUARD`` [7:0], ``POST_GUARD`` [19:8]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
 
 Mode switching
 --------------
