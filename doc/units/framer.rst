@@ -724,9 +724,10 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
      - Property
      - Assertion in the RTL
    * - ``packer``
-     - every kept bit leaves once, in order, at the position its ordinal gives, and
-       fill and unused positions follow the real bits
-     - ``BitsConserved_A`` in ``sw_framer_packer``
+     - every kept bit leaves once, in order, at the position its ordinal gives, with
+       its own erasure flag, fill bits leave erased, and fill and unused positions follow
+       the real bits
+     - ``BitsConserved_A`` and ``FillErased_A`` in ``sw_framer_packer``
    * - ``framer_shadow``
      - the working copies change only on ``load_active``, ``switch_now`` or the tagged
        word at their own stage, and then take the right entry

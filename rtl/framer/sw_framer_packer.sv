@@ -352,6 +352,9 @@ module sw_framer_packer
 `endif
 
   // Queue and close bounds
+  // Fill bits leave erased
+  `SW_ASSERT(FillErased_A, !out_valid_o || (out_word_o.user.erase & out_fill_o) == out_fill_o)
+
   `SW_ASSERT(QueueTailClear_A, (queue_q >> ($bits(entry_t) * 32'(count_q))) == '0)
   `SW_ASSERT(QueueNoOverflow_A, 32'(count_q) - 32'(take) + 32'(incoming_count) <= QUEUE_BITS)
   `SW_ASSERT(CloseNoOverflow_A,

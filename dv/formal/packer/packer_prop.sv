@@ -73,6 +73,8 @@ module packer_prop
     if (kept_start != '0) assume (since_start_q >= 5'd12);
     assume (mark_i.fill < 8'd16);
     assume ($countones(kept_one) <= 1);
+    // Erasure equal to data on every kept bit, so the one also tracks its erasure
+    if (mark_i.valid) assume ((mark_i.erase & mark_i.keep) == (mark_i.data & mark_i.keep));
     if (sent_q) assume (kept_one == '0);
   end
 
@@ -138,6 +140,12 @@ module packer_prop
   // No real bit leaves before it entered, and nothing is lost inside
   assert property (@(posedge clk_i) !rst_ni || first_q
                    || kept_in_q == 8'(real_out_q + 8'(real_in_word) + held));
+
+  // Erasures leave with their own bit, and every fill bit is erased
+  assert property (@(posedge clk_i) !rst_ni || !out_valid
+                   || (out_word.user.erase & ~out_fill) == out_word.data);
+  assert property (@(posedge clk_i) !rst_ni || !out_valid
+                   || (out_word.user.erase & out_fill) == out_fill);
 
   // Real bits first in a word, then fill, then unused positions
   assert property (@(posedge clk_i) !rst_ni || !out_valid
