@@ -711,6 +711,20 @@ clocks, so the words lost to them are exactly those still inside the unit.
        window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
      - pass
 
+Until the project model takes up the rules of this page, their effect on lock was
+measured on a copy of the project model changed to follow this page, with the DVD rows
+using the run detector (a = 14, b = 4, tolerance 1, offset 23). On that copy, DVD1 from
+-2 % (the ``lock_slow`` stream of seed 30, 1,000,000 bits) locks after 2,118 bits, where
+the project model gives 8,706. All ten rows from +2 % and -2 % with seeds 30 to 33 on
+60,000-bit streams lock after 528 to 2,359 bits with no slip and no frame off its
+transmitted start, and only ARC from -2 % with seed 33 keeps the two silent threshold
+errors that the timing-loop page already lists. The ``sync_run`` stream of
+``top_sync_run_CD8`` gives no silent error and no misframed frame (lock after 824
+bits), and the RTL of the whole block matched that copy beat for beat in
+``top_sync_run_CD8`` and in the 21 stream tests of the top level. These runs used the
+copy, not the project model, so the top-level tests still compare against the old
+rules until the model follows.
+
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
 which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
