@@ -621,12 +621,23 @@ Each clock it takes up to the next 32 bits, stopping after a last bit, or adds u
 fill bits, and emits at most one word. During a fill of 255 bits it emits 9 words in a
 row while up to 36 new bits wait in the queue.
 
-A trial synthesis of the unit (Yosys with the slow 1.08 V library, then OpenROAD
-buffering and sizing without placement and with a rough wire load) gave about 20,000
-cells, 3,400 of them flops, most in the delay line. Its longest path runs from the
-packer's word position through the take length and the queue shift, at 11.9 ns against
-the 12.5 ns clock. Placed and routed timing has not been run, and this path is the first
-candidate for an extra pipeline stage.
+The neighbour rule adds one 16-bit compare per lane and the pending register to the
+framing clock, and the run detector adds two 6-bit run counts chained over the four
+lanes ahead of the correlator difference register, so neither adds a pipeline stage.
+
+``syn/synth.sh sw_framer`` (Yosys through the flow, OpenSTA at the slow corner on the
+synthesis netlist) gives 32,323 cells and a setup slack of +3.142 ns, against 31,440
+cells and +2.349 ns for the unit without the neighbour rule and the run detector. The
+flow's floorplan step, whose repair removes the synthesis buffers and does not buffer
+again, leaves 23,920 cells and -61.56 ns: the word valid of the correlator stage then
+drives 1,887 loads unbuffered, most of them the shift enable of the 72-word delay line.
+With OpenROAD's ``repair_design`` run on top of that step the worst path is -10.64 ns,
+from the packer's queue count through a take select with 261 loads that
+``repair_design`` leaves unbuffered. The unit without this change gives +0.638 ns after
+the same floorplan step, because its synthesis happened to drive the same enable
+through inverters, which the step keeps. Neither figure is a placed result. The 2,000
+enable loads go away if the delay line is kept as a circular buffer, with the word valid
+driving only a write pointer, instead of a shift register.
 
 Verification
 ------------

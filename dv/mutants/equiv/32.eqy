@@ -15,10 +15,16 @@ read_slang -D SYNTHESIS --top sw_framer -f gate.f
 prep -top sw_framer
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w sw_framer
 
-[match sw_framer_ctrl]
-gold-nomatch pend_valid_q
-gate-nomatch pend_valid_q
+# The mutated register stays inside one partition with the logic it feeds
+[match sw_framer]
+gold-nomatch u_ctrl.pend_valid_q
+gate-nomatch u_ctrl.pend_valid_q
 
 [strategy sat]
 use sat
 depth 4
+
+[strategy pdr]
+use sby
+depth 4
+engine abc pdr
