@@ -634,8 +634,7 @@ drives 1,887 loads unbuffered, most of them the shift enable of the 72-word dela
 With OpenROAD's ``repair_design`` run on top of that step the worst path is -10.64 ns,
 from the packer's queue count through a take select with 261 loads that
 ``repair_design`` leaves unbuffered. The unit without this change gives +0.638 ns after
-the same floorplan step, because its synthesis happened to drive the same enable
-through inverters, which the step keeps. Neither figure is a placed result. The 2,000
+the same floorplan step, and there no register output drives more than 300 loads. Neither figure is a placed result. The 2,000
 enable loads go away if the delay line is kept as a circular buffer, with the word valid
 driving only a write pointer, instead of a shift register.
 
