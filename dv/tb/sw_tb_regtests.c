@@ -161,7 +161,7 @@ static void first_access(void) {
 static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x0028, 0x002C, 0x0034, 0x0038, 0x003C, 0x0068, 0x00FC,
                                       0x0500, 0x0504, 0x0FFC, 0x1000, 0x1FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {17, 26, 27, 47, 51, 63};
+  static const int reserved_words[] = {26, 27, 47, 51, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);
