@@ -33,6 +33,8 @@ static const struct {
     {14, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {15, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {16, SW_PRML_MW_NCO_PERIOD_PERIOD_MASK},
+    {17, SW_PRML_MW_SYNC_RUNS_ACQ_RUN_A_MASK | SW_PRML_MW_SYNC_RUNS_ACQ_RUN_B_MASK |
+             SW_PRML_MW_SYNC_RUNS_ACQ_RUN_TOL_MASK | SW_PRML_MW_SYNC_RUNS_ACQ_RUN_OFFSET_MASK},
     {18, 0x1Fu},
     {19, SW_PRML_MW_PR_LEVELS_LEVEL_A_MASK | SW_PRML_MW_PR_LEVELS_LEVEL_B_MASK},
     {20, 0x1F1F1F1Fu},
@@ -159,7 +161,7 @@ static void first_access(void) {
 static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x0028, 0x002C, 0x0034, 0x0038, 0x003C, 0x0068, 0x00FC,
                                       0x0500, 0x0504, 0x0FFC, 0x1000, 0x1FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {17, 26, 27, 47, 51, 63};
+  static const int reserved_words[] = {26, 27, 47, 51, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);
