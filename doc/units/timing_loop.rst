@@ -91,6 +91,10 @@ Ports
      - out
      - 1
      - pulse, HOLD to HOLD_EXPIRED
+   * - ``phase_err_o``
+     - out
+     - ``phase_err_t``
+     - phase error for the quality monitor's jitter estimate, see `Phase detector`_
 
 Registers
 ---------
@@ -220,6 +224,11 @@ The transition into lane 0 counts only when the previous processed word was not 
 For example, with PR(a,b,b,a), previous lane-3 bit 1, ``bits`` = (0, 0, 1, 1) and
 ``sample`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
 lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample late.
+
+The quality monitor gets one phase error per word that holds exactly one counted
+transition (N = 1) and is not held: ``phase_err_o`` carries E of that word, valid one
+clock after the detector stage registers it. Words with two or more transitions are left
+out, because their single errors are not kept apart in E. A soft reset clears the output.
 
 Slips
 ~~~~~

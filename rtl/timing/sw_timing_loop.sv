@@ -30,7 +30,8 @@ module sw_timing_loop
     output logic signed    [FREQ_W-1:0] freq_o,
     output logic                        lock_acquired_o,
     output logic                        lock_lost_o,
-    output logic                        hold_expired_o
+    output logic                        hold_expired_o,
+    output phase_err_t                  phase_err_o
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // picks a few fields of the whole entry
@@ -57,6 +58,7 @@ module sw_timing_loop
   logic word_lost;
 
   tl_meas_t meas;
+  phase_err_t phase_err_q;
   lock_state_e state, state_next;
   logic held, hold_entry;
   logic fd2_apply;
@@ -179,11 +181,28 @@ module sw_timing_loop
       .nco_ctrl_o  (nco_ctrl_o)
   );
 
+  // Error of every word with exactly one transition, for the jitter estimate. A single
+  // error always fits the monitor's width, unlike the sum of four.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_err_q <= '0;
+    end else if (soft_rst_i) begin
+      phase_err_q <= '0;
+    end else begin
+      phase_err_q.valid <= meas.valid && !meas.held && meas.transitions == CNT3_W'(1);
+      phase_err_q.error <= PHASE_ERR_W'(meas.error_sum);
+    end
+  end
+
+  assign phase_err_o = phase_err_q;
   assign lock_state_o = state;
   assign freq_o = nco_ctrl_o.freq;
 
   `SW_ASSERT(HeldMatchesInput_A, !meas.valid || (held == meas.held))
   `SW_ASSERT(OnePendingSync_A, !(pending_sync_q.valid && sync_i.valid))
+  `SW_ASSERT(PhaseErrorFits_A, !(meas.valid && meas.transitions == CNT3_W'(1))
+                               || (meas.error_sum >= -(ESUM_W'(1) <<< (PHASE_ERR_W - 1))
+                                   && meas.error_sum < (ESUM_W'(1) <<< (PHASE_ERR_W - 1))))
   `SW_ASSERT_KNOWN(LockStateKnown_A, lock_state_o)
   `SW_ASSERT_KNOWN(NcoValidKnown_A, nco_ctrl_o.freq_valid)
 

@@ -243,7 +243,8 @@ module sw_prml_top
       .freq_o          (loop_freq),
       .lock_acquired_o (lock_acquired),
       .lock_lost_o     (lock_lost),
-      .hold_expired_o  (hold_expired)
+      .hold_expired_o  (hold_expired),
+      .phase_err_o     (phase_err)
   );
 
   // Adaptive equalizer
@@ -337,8 +338,6 @@ module sw_prml_top
       .m_axis_tlast_o (m_axis_tlast_o),
       .overflow_o     (fifo_overflow)
   );
-
-  assign phase_err = '0;
 
   // Quality monitor and capture buffer, outside the soft reset like the registers
   sw_qmon u_qmon (

@@ -20,6 +20,7 @@ module tb_sw_timing_loop;
   lock_state_e lock_state;
   logic signed [FREQ_W-1:0] freq;
   logic lock_acquired, lock_lost, hold_expired;
+  phase_err_t phase_err;
 
   sw_timing_loop u_dut (
       .clk_i          (clk),
@@ -37,7 +38,8 @@ module tb_sw_timing_loop;
       .freq_o         (freq),
       .lock_acquired_o(lock_acquired),
       .lock_lost_o    (lock_lost),
-      .hold_expired_o (hold_expired)
+      .hold_expired_o (hold_expired),
+      .phase_err_o    (phase_err)
   );
 
   always #5 clk = ~clk;
