@@ -85,7 +85,7 @@ module sw_adeq_fir
     end
   end
 
-  // Products
+  // Products. The arithmetic stages have no reset, because the word tags qualify them.
   assign window = window_of(history_q[3:0]);
 
   always_ff @(posedge clk_i) begin
