@@ -177,12 +177,11 @@ module sw_adeq_update
       increment[tap] = step + update_t'(leak_high_q[tap]) - update_t'(tap_high) - update_t'(borrow);
       sum = update_t'(tap_q[tap]) + step + update_t'(leak_high_q[tap]) - update_t'(tap_high) -
           update_t'(borrow);
-      if (sum > update_t'(TAP_MAX)) begin
-        tap_next[tap] = TAP_MAX;
-      end else if (sum < update_t'(TAP_MIN)) begin
-        tap_next[tap] = TAP_MIN;
-      end else begin
+      // The sum fits a tap when its bits above the tap's sign bit all equal that sign bit
+      if (sum[UPDATE_W-1:EQ_TAP_W-1] == '0 || sum[UPDATE_W-1:EQ_TAP_W-1] == '1) begin
         tap_next[tap] = tap_t'(sum);
+      end else begin
+        tap_next[tap] = sum[UPDATE_W-1] ? TAP_MIN : TAP_MAX;
       end
     end
   end
