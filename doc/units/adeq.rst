@@ -345,6 +345,19 @@ where the borrow is 1 when the low lk bits of T are below those of c. This leave
 carry chain in the one-clock tap loop. The split is exact, so it does not change the
 formula of `The update`_.
 
+Synthesis
+~~~~~~~~~
+
+``syn/synth.sh sw_adeq rtl/adeq/sw_adeq.f build/syn/sw_adeq`` gives 159,874 cells and a
+slow-corner setup slack of -6.50 ns. That netlist still holds ABC's buffer chains and
+unbuffered nets with several hundred loads (the queue head drives every gradient shifter),
+so we also timed it with the buffers removed and the nets repaired by OpenROAD's
+``repair_design`` and ``repair_timing`` on the unplaced netlist, without wire load: 82,005
+cells and -0.21 ns. The worst path then starts at the ``soft_rst_i`` port (2.5 ns input
+delay, 604 loads) and ends at a tap register through the tap-loop adder. The gradient
+sum has +1.13 ns, the queue +2.31 ns and the filter at least +3.15 ns. The unit has not
+been placed, so no figure with wires exists yet.
+
 Verification
 ------------
 
