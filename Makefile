@@ -45,7 +45,8 @@ coverage:
 
 # Synthesis, the flow's floorplan repair and slow-corner timing, for the whole block and for each
 # unit alone (every unit runs, and the target fails if any of them misses)
-SYNTH_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_detect sw_timing_loop sw_framer
+SYNTH_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_asym sw_detect sw_timing_loop sw_adeq \
+  sw_viterbi sw_defect sw_framer sw_qmon
 
 synth:
 	syn/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/syn/$(TOP)
@@ -57,7 +58,7 @@ synth-units:
 	done; exit $$failed
 
 # Layout of each unit from one config and SDC (the block is past 40,000 cells)
-PNR_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_detect sw_timing_loop sw_framer
+PNR_UNITS ?= $(SYNTH_UNITS)
 
 pnr:
 	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit $(BUILD)/pnr/$$unit || exit 1; done
