@@ -37,6 +37,11 @@ static const struct {
     REG(CNT_SLIP),
     REG(CNT_FRAME_LOST),
     REG(CNT_LOCK_LOST),
+    REG(ADAPT_CTRL),
+    REG(CNT_DEFECT),
+    REG(CNT_VIT_DIS_LO),
+    REG(CNT_VIT_DIS_HI),
+    REG(DEFECT_LAST),
 };
 
 #define MAX_LINES 4096

@@ -88,6 +88,12 @@ MODE_BASE = 0x0100
 MODE_STRIDE = 0x0100
 MODES = 4
 IRQ_MASK = 0x3FFF
+VIT_LEVELS = 10
+
+ADAPT_TAP_FREEZE = 1 << 0
+ADAPT_LEVEL_FREEZE = 1 << 1
+ADAPT_BASELINE_FREEZE = 1 << 2
+ADAPT_MASK = 0x7
 
 IRQ_BITS = {
     "fifo_overflow": 0,
@@ -116,7 +122,10 @@ COUNTERS = [
     ("CNT_SLIP", "slip", 32),
     ("CNT_FRAME_LOST", "frame_lost", 32),
     ("CNT_LOCK_LOST", "lock_lost", 32),
+    ("CNT_DEFECT", "defect_start", 32),
+    ("CNT_VIT_DIS", "vit_disagree", 48),
 ]
+WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
 
 GLOBALS = {
     "ID": 0x000,
@@ -140,8 +149,15 @@ GLOBALS = {
     "CNT_SLIP": 0x05C,
     "CNT_FRAME_LOST": 0x060,
     "CNT_LOCK_LOST": 0x064,
+    "ADAPT_CTRL": 0x028,
+    "CNT_DEFECT": 0x068,
+    "CNT_VIT_DIS_LO": 0x070,
+    "CNT_VIT_DIS_HI": 0x074,
+    "DEFECT_LAST": 0x080,
+    **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
+    **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
-WRITABLE = {"CTRL", "MODE_CTRL", "IRQ_STATUS", "IRQ_ENABLE", "CNT_CTRL"}
+WRITABLE = {"CTRL", "MODE_CTRL", "IRQ_STATUS", "IRQ_ENABLE", "CNT_CTRL", "ADAPT_CTRL"}
 NAMES = {addr: name for name, addr in GLOBALS.items()}
 
 ARM_FRAME = 1 << 8
@@ -195,9 +211,15 @@ class RegisterFile:
         self.irq_enable = 0
         self.irq = False
         self.counters = {name: 0 for name, _, _ in COUNTERS}
-        self.snapshots = {"CNT_ADC_CLIP": 0, "CNT_RLL_CORR": 0}
+        self.snapshots = {name: 0 for name in WIDE_COUNTERS}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
-                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31, "freq": 0}
+                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31, "freq": 0,
+                       "defect_first": 0, "defect_last": 0, "eq_taps": [0] * F.EQ_TAPS,
+                       "vit_levels": [0] * VIT_LEVELS}
+        self.adapt_ctrl = 0
+        # Set by the datapath model before an access: the NCO's front-end switch pulse of
+        # the armed switch has reached the registers
+        self.front_end_passed = False
         self.load_active = True
         self.switch_now = False
         self.active_pending = None
@@ -238,6 +260,14 @@ class RegisterFile:
             return self.irq_enable
         if name == "CNT_CTRL":
             return 0
+        if name == "ADAPT_CTRL":
+            return self.adapt_ctrl
+        if name == "DEFECT_LAST":
+            return (self.status["defect_first"] & 0xFFFF) | (self.status["defect_last"] & 0xFFFF) << 16
+        if name.startswith("EQ_TAP"):
+            return self.status["eq_taps"][int(name[6:])] & 0xFFFF_FFFF
+        if name.startswith("VIT_LEVEL"):
+            return self.status["vit_levels"][int(name[9:])] & 0xFFFF_FFFF
         if name.endswith("_LO"):
             return self.counters[name[:-3]] & 0xFFFF_FFFF
         if name.endswith("_HI"):
@@ -324,9 +354,16 @@ class RegisterFile:
                     self.irq_enable = (self.irq_enable & ~mask | data) & IRQ_MASK
                 elif name == "CNT_CTRL" and access.strb & 1:
                     clear_counters = bool(data & 1)
+                elif name == "ADAPT_CTRL" and access.strb & 1:
+                    self.adapt_ctrl = data & ADAPT_MASK
 
-        # Switch state, in the order of the specification
-        if write_dp_reset and self.armed:
+        # Switch state, in the order of the specification. A soft reset completes an armed
+        # switch once the front end has passed bit B, and cancels it before that.
+        if write_dp_reset and self.armed and self.front_end_passed:
+            self.armed = False
+            self.active_mode = self.next_mode
+            set_bits |= 1 << IRQ_BITS["switch_done"]
+        elif write_dp_reset and self.armed:
             self.armed = False
             set_bits |= 1 << IRQ_BITS["switch_aborted"]
         elif events.get("switch_done") and self.armed:
@@ -362,7 +399,7 @@ class RegisterFile:
         self.irq_status = (self.irq_status & ~clear_bits | set_bits) & IRQ_MASK
 
         # Counters and snapshots
-        if name in ("CNT_ADC_CLIP_LO", "CNT_RLL_CORR_LO") and access is not None \
+        if name in tuple(f"{counter}_LO" for counter in WIDE_COUNTERS) and access is not None \
                 and not access.write and not error:
             self.snapshots[name[:-3]] = self.counters[name[:-3]] >> 32
         for counter, event, width in COUNTERS:
@@ -372,5 +409,7 @@ class RegisterFile:
             self.snapshots = {key: 0 for key in self.snapshots}
 
         if status is not None:
-            self.status = dict(status)
+            self.status.update(status)
+        if not self.armed:
+            self.front_end_passed = False
         return prdata, error

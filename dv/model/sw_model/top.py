@@ -1,16 +1,77 @@
 """The whole block from ADC words to AXI beats, stepped in global clock order."""
 
 import heapq
+from bisect import bisect_right
+from dataclasses import replace
 from pathlib import Path
 from types import SimpleNamespace
 
 import numpy as np
 
-from . import detect, framer, front_end, interp, out_fifo, regs, timing_loop
+from . import adeq, asym, defect, detect, framer, front_end, interp, out_fifo, regs, timing_loop, viterbi
 from .words import OutWord
 
-# Stepping order of items due in the same clock, framer events and upstream units first
-EVENT, BIT, DECISION, DETECT, OUT = range(5)
+# Stepping order of items due in the same clock, framer events and upstream units first.
+# BIT is the interpolator's word, ASYM the corrected and limited pair, EQUALIZED the
+# equalizer's output, VITERBI and THRESHOLD the two words at the detector select.
+EVENT, BIT, DECISION, ASYM, EQUALIZED, VITERBI, THRESHOLD, DETECT, OUT = range(9)
+NEVER = -(1 << 60)
+
+
+class Timeline:
+    """A level that changes at given clocks, read at any clock at or after the last change."""
+
+    def __init__(self, value):
+        self.clocks = [NEVER]
+        self.values = [value]
+
+    def set(self, clock, value):
+        while self.clocks[-1] >= clock:
+            self.clocks.pop()
+            self.values.pop()
+        if self.values and self.values[-1] == value:
+            return
+        self.clocks.append(clock)
+        self.values.append(value)
+
+    def __call__(self, clock):
+        return self.values[bisect_right(self.clocks, clock) - 1]
+
+
+class DetectorSelect:
+    """Working copy of DETECT_CTRL.DETECTOR at the detector select, a register."""
+
+    def __init__(self, cfg=None):
+        self.copy = Timeline(cfg.detect.detector if cfg is not None else 0)
+        self.pending_cfg = cfg
+        self.loaded = set()
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def load(self, clock, cfg, restart=False):
+        # load_active wins over switch_now, both over a tag in the same clock
+        if clock in self.loaded and restart:
+            return
+        self.loaded.add(clock)
+        self.copy.set(clock + 1, cfg.detect.detector)
+
+    def soft_reset(self, clock):
+        self.copy.set(clock + 1, 0)
+        self.loaded = {item for item in self.loaded if item > clock}
+
+    def select(self, clock, threshold, decided):
+        """Output word and disagreement mask of the two words of this clock."""
+        old = self.copy(clock)
+        new = self.pending_cfg.detect.detector if self.pending_cfg is not None else old
+        bits = 0
+        for lane in range(4):
+            after = threshold.tag.active and lane >= threshold.tag.lane
+            source = decided.bits if (new if after else old) else threshold.bits
+            bits |= source & (1 << lane)
+        if threshold.tag.active and clock not in self.loaded:
+            self.copy.set(clock + 1, new)
+        return replace(threshold, bits=bits), (threshold.bits ^ decided.bits) & 0xF
 
 
 def read_adc(path):
@@ -35,7 +96,8 @@ class Top:
         self.config = regs.Config.parse(config_lines)
         self.registers = regs.RegisterFile()
         self.ready = ready
-        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[])
+        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], misaligned=[],
+                                     disagreements=0)
         self._setup()
 
     # Register programming
@@ -65,11 +127,21 @@ class Top:
 
         self.fe = front_end.FrontEnd(valid, codes, [front_end.Segment(0, valid.size + tail, active.fe)])
         self.interp = interp.Interp(active)
+        self.asym = asym.Asym(active)
+        self.defect = defect.Defect(active)
         self.detect = detect.Detect(active)
         self.loop = timing_loop.TimingLoop(active)
+        self.equalizer = adeq.AdaptiveEqualizer(active)
+        self.viterbi = viterbi.Viterbi(active)
+        self.select = DetectorSelect(active)
         self.framer = framer.Framer(active)
         self.fifo = out_fifo.OutFifo(self.ready)
-        self.units = (self.interp, self.detect, self.loop, self.framer)
+        self.units = (self.interp, self.asym, self.defect, self.detect, self.loop, self.equalizer,
+                      self.viterbi, self.select, self.framer)
+        self.adapt = Timeline(rf.adapt_ctrl)
+        self.defect_state = Timeline(defect.DefectState())
+        self.decided = {}
+        self.fe_switch_clock = None
         self._set_pending()
 
         # DP_RESET was held during the setup, which the framer and the FIFO both remember
@@ -150,15 +222,22 @@ class Top:
         if kind == EVENT:
             self._framer_event(clock, *word)
         elif kind == BIT:
-            self._schedule(self.detect.push(clock, word), DECISION, clock)
+            self._bit_word(clock, word)
+        elif kind == ASYM:
+            corrected, limited = word
+            self._schedule(self.detect.push(clock, limited), DECISION, clock)
+            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
-            state = self.loop.lock_state(clock)
-            self._schedule(self.detect.delay(clock, word, state), DETECT, clock)
-            for ctrl_clock, ctrl in self.loop.push(clock, word):
-                self.interp.nco_ctrl(ctrl_clock, ctrl)
-                self.trace.nco.append((ctrl_clock, ctrl.freq, ctrl.kick))
-            for event in self.loop.take_events():
-                self.trace.events.append(event)
+            self._decision(clock, word)
+        elif kind == EQUALIZED:
+            freeze = bool(self.adapt(clock) & regs.ADAPT_LEVEL_FREEZE) or self._freeze(clock)
+            self._schedule(self.viterbi.push(clock, word, freeze), VITERBI, clock)
+            self.viterbi.take_events()
+        elif kind == VITERBI:
+            self.decided[clock] = word
+        elif kind == THRESHOLD:
+            self._select(clock, word)
         elif kind == DETECT:
             out = self.framer.push(
                 clock,
@@ -173,12 +252,49 @@ class Top:
         elif kind == OUT:
             self.beats += self.fifo.push(clock, word)
 
+    # Data path between the interpolator and the framer
+
+    def _freeze(self, clock):
+        return bool(self.defect_state(clock).freeze)
+
+    def _bit_word(self, clock, word):
+        for state_clock, state in self.defect.push(clock, word):
+            self.defect_state.set(state_clock, replace(state, start=0, stop=0))
+            if state.start or state.stop:
+                self.trace.events.append((state_clock, "defect_start" if state.start else "defect_end",
+                                          (state.first, state.last)))
+        for out_clock, corrected, limited in self.asym.push(clock, word):
+            self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
+
+    def _decision(self, clock, word):
+        freeze = self._freeze(clock)
+        self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
+        self.equalizer.reference(clock, word)
+        state = self.loop.lock_state(clock)
+        self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
+        for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
+            self.interp.nco_ctrl(ctrl_clock, ctrl)
+            self.trace.nco.append((ctrl_clock, ctrl.freq, ctrl.kick))
+        for event in self.loop.take_events():
+            self.trace.events.append(event)
+
+    def _select(self, clock, threshold):
+        decided = self.decided.pop(clock, None)
+        if decided is None or decided.index != threshold.index:
+            # The two paths must meet, as the select's own assertion demands
+            self.trace.misaligned.append((clock, threshold.index))
+            decided = decided or replace(threshold, bits=0)
+        word, disagree = self.select.select(clock, threshold, decided)
+        self.trace.disagreements += bin(disagree).count("1")
+        self._schedule(self.defect.mark(clock, word), DETECT, clock)
+
     # Side channels
 
     def _interp_events(self):
         for clock, name, value in self.interp.take_events():
             self.trace.events.append((clock, name, value))
             if name == "fe_switch":
+                self.fe_switch_clock = clock
                 self.fe.fe_switch(clock, self.registers.cfg_pending().fe)
             elif name == "switch_ack":
                 self.framer.switch_ack(clock)
@@ -193,6 +309,7 @@ class Top:
             self.interp.switch_req(clock, value)
         elif name == "switch_done":
             self.registers.step(events={"switch_done": 1})
+            self.fe_switch_clock = None
             self._set_pending()
 
     def _set_pending(self):
@@ -203,13 +320,19 @@ class Top:
     def _timed_write(self, start, name, value):
         rf = self.registers
         was_reset = rf.dp_reset
+        # The registers see the front end's switch pulse one clock after it, so a pulse in
+        # the access phase of this write is too late for it
+        rf.front_end_passed = self.fe_switch_clock is not None and self.fe_switch_clock < start - 1
         self._write(name, value)
+        self.adapt.set(start, rf.adapt_ctrl)
         if rf.dp_reset and not was_reset:
             self.resets.append((start, self.end))
             self.fe.soft_reset(start)
             for unit in self.units:
                 unit.soft_reset(start)
             self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
+            self.defect_state.set(start + 1, defect.DefectState())
+            self.fe_switch_clock = None
             self.fifo.dp_reset(start, 1)
         if rf.load_active:
             rise, _ = self.resets[-1]
