@@ -338,6 +338,19 @@ and the front end, so framer words and events made before ``switch_now`` and due
 it are dropped as well. ``top.run_case(directory)`` reads the case files and writes
 ``expect.txt``. ``Top.trace`` keeps the NCO control words and every event with its clock.
 
+Between the interpolator and the framer the model follows the detector paths of
+:doc:`datapath`. The interpolator's word goes to the defect detector and to the asymmetry
+unit. The limited word feeds the threshold detector, and the corrected word the adaptive
+equalizer, whose output feeds the Viterbi detector. The undelayed decision word goes to
+the timing loop, the baseline loop and the equalizer's reference, and its delayed copy
+meets the Viterbi word of the same index at the detector select. The model stops with an
+error when the two do not meet in one clock. The select's word then passes the defect
+detector's marking stage to the framer. The defect state and ``ADAPT_CTRL`` are kept as
+levels over clocks, so the timing loop (``hold_req``), the equalizer, the Viterbi levels
+and the baseline loop each read them in the clock of their own update. A soft reset
+written after the NCO's front-end switch pulse of an armed switch completes the switch,
+as the interface page states, so the new entry is loaded when the reset ends.
+
 A one-million-bit stream takes about 35 s at the archive rate and about 2 minutes at CD
 1x, where most of the time goes into the 2.3 million sample words of the NCO. The FIFO
 model jumps over the clocks in which it is empty and only the ``DP_RESET`` level matters,

@@ -313,6 +313,95 @@ exactly one frame start without ``sync_found`` and no slip. The targets are no s
 error, no frame off a transmitted frame start and at most one slip (none for
 ``sync_miss``).
 
+Detectors, adaptive loops and defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run the whole data path with the Viterbi detector selected
+(``DETECT_CTRL.DETECTOR`` = 1) or with the defect detector set to react, and are checked
+beat for beat against the model. The measured ones then run ``measure.py`` on the
+model's beats against ``truth.txt``. A defect test uses envelope settings that see a full
+dropout within the HOLD copy of the timing loop: attack shift 1, decay shift 2, dropout
+level 200 and bright level 300. Its targets are those of the requirements for a dropout of
+up to 500 bits: no slip, unerased output within 300 bits of the defect's end, and no
+unerased bit in error inside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 18 44
+
+   * - Name
+     - Row
+     - Scenario, seed
+     - What it covers
+   * - ``top_vit_bd2_clean``
+     - BD2
+     - vit_clean, 41
+     - Viterbi on a d = 1 PR(a,b,a) stream, 40 % ``tready``
+   * - ``top_vit_bd2_noisy``
+     - BD2
+     - vit_noisy, 42
+     - the same at 24 dB with rate modulation
+   * - ``top_vit_dvd4_clean``
+     - DVD4
+     - vit_clean, 43
+     - Viterbi on a d = 2 PR(a,b,b,a) stream, 40 % ``tready``
+   * - ``top_vit_dvd4_noisy``
+     - DVD4
+     - vit_noisy, 44
+     - the same at 24 dB with rate modulation
+   * - ``top_vit_switch_target``
+     - BD2 to DVD4
+     - vit_switch_target, 45
+     - frame-boundary switch between targets with the Viterbi on in both entries
+   * - ``top_vit_switch_round_trip``
+     - ARC
+     - vit_switch_round_trip, 46
+     - as ``top_switch_round_trip`` with the Viterbi on, checked by ``check_case.py`` for
+       lost and repeated bits
+   * - ``top_vit_lock_ARC``
+     - ARC
+     - vit_lock, 47
+     - lock from +2 % with the Viterbi, unflagged errors counted by ``measure.py``
+   * - ``top_adapt_limits``
+     - BD4
+     - adapt_limits, 48
+     - equalizer taps starting at -512 and 511 with ``MU_SHIFT`` 0 and no leak, levels
+       from a = b = 511 (clamped), level threshold 1 and baseline shift 1
+   * - ``top_adapt_freeze``
+     - BD2
+     - adapt_freeze, 49
+     - ``ADAPT_CTRL`` written under traffic (all frozen, free, each bit alone) with a leak
+       shift of 3
+   * - ``top_vit_soft_reset``
+     - BD4
+     - vit_soft_reset, 50
+     - soft reset mid-stream with the Viterbi selected
+   * - ``top_vit_pinned``
+     - BD4
+     - vit_pinned, 51
+     - ADC codes pinned at 0 and 255 through the whole chain, Viterbi selected
+   * - ``top_dropout_BD2``
+     - BD2
+     - dropout, 52
+     - a dropout of 500 bits, measured against the defect-recovery target
+   * - ``top_dropout_DVD8``
+     - DVD8
+     - dropout, 53
+     - the same on a d = 2 row
+   * - ``top_bright_BD4``
+     - BD4
+     - bright, 54
+     - a bright defect of 500 bits
+   * - ``top_defect_sync_DVD8``
+     - DVD8
+     - defect_sync, 55
+     - a dropout of 500 bits that starts 9 bits into a sync pattern
+   * - ``top_defect_long_BD2``
+     - BD2
+     - defect_long, 56
+     - a dropout of 2,000 bits, past the hold limit of 600, so the loop goes through
+       HOLD_EXPIRED. Its targets are no silent error and no unerased error inside it.
+
 Lock target
 ~~~~~~~~~~~
 

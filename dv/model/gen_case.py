@@ -29,6 +29,39 @@ NCO_SWITCH = {
 SWITCH_TARGETS = {"silent_errors": 0, "slips": 0, "misframed": 0, "lost_bits": 0,
                   "duplicated_bits": 0}
 
+# Scenarios that run a base scenario on changed mode entries: (base, overrides of every entry)
+VITERBI_ON = {"detect__detector": 1}
+EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
+# Envelope settings that see a dropout within the timing loop's HOLD copy (defect page,
+# detection latency): decay 2^-2 per word and a level near a quarter of the swing
+DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
+                 "defect__dropout_level": 200, "defect__bright_level": 300}
+VARIANTS = {
+    "vit_clean": ("clean", VITERBI_ON),
+    "vit_noisy": ("noisy", VITERBI_ON),
+    "vit_lock": ("lock", VITERBI_ON),
+    "vit_soft_reset": ("soft_reset", VITERBI_ON),
+    "vit_pinned": ("pinned", VITERBI_ON),
+    "vit_switch_target": ("switch_target", VITERBI_ON),
+    "vit_switch_round_trip": ("switch_round_trip", VITERBI_ON),
+    "adapt_limits": ("noisy", {**VITERBI_ON, "eq__mu_shift": 0, "eq__leak_shift": 0,
+                               "eq__tap_init": EXTREME_TAPS, "detect__level_a": 511,
+                               "detect__level_b": 511, "vit__threshold": 1,
+                               "asym__baseline_shift": 1}),
+    "adapt_freeze": ("noisy", {**VITERBI_ON, "eq__mu_shift": 4, "eq__leak_shift": 3,
+                               "vit__threshold": 2, "asym__baseline_shift": 4}),
+    "dropout": ("dropout", DEFECT_FIELDS),
+    "bright": ("bright", DEFECT_FIELDS),
+    "defect_sync": ("defect_sync", DEFECT_FIELDS),
+    "defect_long": ("defect_long", DEFECT_FIELDS),
+}
+DEFECT_BITS = 500
+LONG_DEFECT_BITS = 2000
+# Defect start inside the sync, in bits after the frame start
+SYNC_DEFECT_OFFSET = 9
+# ADAPT_CTRL under traffic: fractions of the stream and values written there
+FREEZE_STEPS = ((0.30, 0x7), (0.45, 0x0), (0.55, 0x1), (0.65, 0x2), (0.75, 0x4), (0.85, 0x0))
+
 
 def bit_clock(chan, bit):
     """Stream clock in which the ADC word holding the sample of a channel bit is presented."""
@@ -164,8 +197,15 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.02, modulation=0.005, modulation_period=50_000, snr_db=26.0,
                   sync_run=0.5)
         spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0, "misframed": 0}
-    elif name == "dropout":
-        ch.update(freq_offset=0.004, snr_db=28.0, defects=[("dropout", bits // 2, 500)])
+    elif name in ("dropout", "bright"):
+        ch.update(freq_offset=0.004, snr_db=28.0, defects=[(name, bits // 2, DEFECT_BITS)])
+        spec["targets"] = dict(damage.DEFECT_TARGETS)
+    elif name == "defect_long":
+        ch.update(freq_offset=0.004, snr_db=28.0, defects=[("dropout", bits // 2, LONG_DEFECT_BITS)])
+        spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0}
+    elif name == "defect_sync":
+        ch.update(freq_offset=0.004, snr_db=28.0)
+        spec["targets"] = dict(damage.DEFECT_TARGETS)
     elif name == "random":
         ch.update(
             freq_offset=float(rng.uniform(-0.02, 0.02)),
@@ -194,23 +234,24 @@ def scenario(name, row, rng, bits):
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
-    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "kick") and \
-            name not in NCO_SWITCH:
+    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
+                    "defect_long", "defect_sync") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 
 
-def build(name, row, seed, bits):
+def build(variant, row, seed, bits):
+    name, overrides = VARIANTS.get(variant, (variant, {}))
     rng = np.random.default_rng(seed)
     if row == "random":
         row = str(rng.choice(sorted(formats.FORMATS)))
     spec = scenario(name, row, rng, bits)
     config = regs.Config()
-    config.tables[0] = formats.mode_words(row)
+    config.tables[0] = formats.mode_words(row, **overrides)
     other = spec["other"]
     if other is not None:
         target = NCO_SWITCH.get(name, (None, None))[1]
-        config.tables[1] = formats.mode_words(other, **target_fields(target))
+        config.tables[1] = formats.mode_words(other, **{**overrides, **target_fields(target)})
     config.regs.append(("IRQ_ENABLE", 0x3FFF))
 
     # A first pass without a switch gives the clocks of the stream
@@ -236,6 +277,13 @@ def build(name, row, seed, bits):
     elif name in damage.KINDS:
         chan = damage.generate(name, row, bits, seed, middle, **spec["channel"])
         spec["targets"] = damage.TARGETS[name]
+    elif name == "defect_sync":
+        chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS, offset=SYNC_DEFECT_OFFSET,
+                                     **spec["channel"])
+    if variant == "adapt_freeze":
+        for fraction, value in FREEZE_STEPS:
+            config.timed.append((bit_clock(chan, int(bits * fraction)), "ADAPT_CTRL", value))
+        config.timed.sort(key=lambda item: item[0])
     elif name in ("switch_ratio", "switch_round_trip", "switch_late_arm"):
         chan = nco_switch(name, row, seed, bits, chan, config, spec)
     elif name in ("switch_reset_after", "switch_reset_before"):

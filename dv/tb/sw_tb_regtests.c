@@ -33,6 +33,7 @@ static const struct {
     {14, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {15, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {16, SW_PRML_MW_NCO_PERIOD_PERIOD_MASK},
+    {17, 0x3F031F1Fu},
     {18, 0x1Fu},
     {19, SW_PRML_MW_PR_LEVELS_LEVEL_A_MASK | SW_PRML_MW_PR_LEVELS_LEVEL_B_MASK},
     {20, 0x1F1F1F1Fu},
@@ -94,6 +95,32 @@ static const struct {
     {SW_PRML_CNT_SLIP, 0, 1},
     {SW_PRML_CNT_FRAME_LOST, 0, 1},
     {SW_PRML_CNT_LOCK_LOST, 0, 1},
+    {SW_PRML_ADAPT_CTRL, 0, 0},
+    {SW_PRML_CNT_DEFECT, 0, 1},
+    {SW_PRML_CNT_VIT_DIS_LO, 0, 1},
+    {SW_PRML_CNT_VIT_DIS_HI, 0, 1},
+    {SW_PRML_DEFECT_LAST, 0, 1},
+    {SW_PRML_EQ_TAP(0), 0, 1},
+    {SW_PRML_EQ_TAP(1), 0, 1},
+    {SW_PRML_EQ_TAP(2), 0, 1},
+    {SW_PRML_EQ_TAP(3), 0, 1},
+    {SW_PRML_EQ_TAP(4), 0, 1},
+    {SW_PRML_EQ_TAP(5), 0, 1},
+    {SW_PRML_EQ_TAP(6), 0, 1},
+    {SW_PRML_EQ_TAP(7), 0, 1},
+    {SW_PRML_EQ_TAP(8), 0, 1},
+    {SW_PRML_EQ_TAP(9), 0, 1},
+    {SW_PRML_EQ_TAP(10), 0, 1},
+    {SW_PRML_VIT_LEVEL(0), 0, 1},
+    {SW_PRML_VIT_LEVEL(1), 0, 1},
+    {SW_PRML_VIT_LEVEL(2), 0, 1},
+    {SW_PRML_VIT_LEVEL(3), 0, 1},
+    {SW_PRML_VIT_LEVEL(4), 0, 1},
+    {SW_PRML_VIT_LEVEL(5), 0, 1},
+    {SW_PRML_VIT_LEVEL(6), 0, 1},
+    {SW_PRML_VIT_LEVEL(7), 0, 1},
+    {SW_PRML_VIT_LEVEL(8), 0, 1},
+    {SW_PRML_VIT_LEVEL(9), 0, 1},
 };
 
 #define GLOBAL_COUNT ((int)(sizeof globals / sizeof globals[0]))
@@ -130,6 +157,10 @@ static void reset_values(void) {
   }
   sw_apb_write(SW_PRML_IRQ_ENABLE, (int)ALL);
   expect(SW_PRML_IRQ_ENABLE, SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write(SW_PRML_ADAPT_CTRL, (int)ALL);
+  expect(SW_PRML_ADAPT_CTRL, SW_PRML_ADAPT_CTRL_TAP_FREEZE_MASK |
+                                 SW_PRML_ADAPT_CTRL_LEVEL_FREEZE_MASK |
+                                 SW_PRML_ADAPT_CTRL_BASELINE_FREEZE_MASK);
   sw_apb_write(SW_PRML_MODE_CTRL, (int)SW_PRML_MODE_CTRL_NEXT_MODE_MASK);
   expect(SW_PRML_MODE_CTRL, SW_PRML_MODE_CTRL_NEXT_MODE_MASK);
   sw_apb_reset(4);
@@ -157,9 +188,10 @@ static void first_access(void) {
 }
 
 static void slave_errors(void) {
-  static const uint32_t unmapped[] = {0x0028, 0x002C, 0x0034, 0x0038, 0x003C, 0x0068, 0x00FC,
-                                      0x0500, 0x0504, 0x0FFC, 0x1000, 0x1FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {17, 26, 27, 47, 51, 63};
+  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0078,
+                                      0x007C, 0x0084, 0x009C, 0x00CC, 0x00F8, 0x00FC,
+                                      0x0540, 0x05FC, 0x0FFC, 0x2000, 0xFFFC};
+  static const int reserved_words[] = {26, 27, 47, 51, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);

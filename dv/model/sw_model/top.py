@@ -96,8 +96,7 @@ class Top:
         self.config = regs.Config.parse(config_lines)
         self.registers = regs.RegisterFile()
         self.ready = ready
-        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], misaligned=[],
-                                     disagreements=0)
+        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
         self._setup()
 
     # Register programming
@@ -281,9 +280,8 @@ class Top:
     def _select(self, clock, threshold):
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
-            # The two paths must meet, as the select's own assertion demands
-            self.trace.misaligned.append((clock, threshold.index))
-            decided = decided or replace(threshold, bits=0)
+            raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
+                               "word of the same index at the detector select")
         word, disagree = self.select.select(clock, threshold, decided)
         self.trace.disagreements += bin(disagree).count("1")
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
