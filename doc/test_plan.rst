@@ -318,10 +318,16 @@ Detectors, adaptive loops and defects
 
 These tests run the whole data path with the Viterbi detector selected
 (``DETECT_CTRL.DETECTOR`` = 1) or with the defect detector set to react, and are checked
-beat for beat against the model. The measured ones then run ``measure.py`` on the
-model's beats against ``truth.txt``. A defect test uses envelope settings that see a full
+beat for beat against the model. Every test of the table except ``top_adapt_limits``,
+``top_adapt_freeze``, ``top_vit_soft_reset``, ``top_vit_pinned`` and
+``top_vit_switch_target`` then runs ``measure.py`` (or ``check_case.py`` for the round
+trip) on the model's beats against ``truth.txt``, with a target of no silent error. A defect test uses envelope settings that see a full
 dropout within the HOLD copy of the timing loop: attack shift 1, decay shift 2, dropout
-level 200 and bright level 300. Its targets are those of the requirements for a dropout of
+level 120 and bright level 200. A dropout level of 200 also flags the 14T run of the DVD
+sync as a one-word defect, which erases about 100 good bits at every such sync. A bright
+level of 300 lets the bottom envelope of the bright defect hover around the level, so the
+defect is first seen 76 bits in, beyond the pre-guard, and 14 bits in error go out
+unerased. Its targets are those of the requirements for a dropout of
 up to 500 bits: no slip, unerased output within 300 bits of the defect's end, and no
 unerased bit in error inside it.
 

@@ -33,9 +33,10 @@ SWITCH_TARGETS = {"silent_errors": 0, "slips": 0, "misframed": 0, "lost_bits": 0
 VITERBI_ON = {"detect__detector": 1}
 EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
 # Envelope settings that see a dropout within the timing loop's HOLD copy (defect page,
-# detection latency): decay 2^-2 per word and a level near a quarter of the swing
+# detection latency): decay 2^-2 per word, and a level low enough that the 14T run of the
+# DVD sync does not collapse the envelopes below it
 DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
-                 "defect__dropout_level": 200, "defect__bright_level": 300}
+                 "defect__dropout_level": 120, "defect__bright_level": 200}
 VARIANTS = {
     "vit_clean": ("clean", VITERBI_ON),
     "vit_noisy": ("noisy", VITERBI_ON),
