@@ -318,9 +318,8 @@ Detectors, adaptive loops and defects
 
 These tests run the whole data path with the Viterbi detector selected
 (``DETECT_CTRL.DETECTOR`` = 1) or with the defect detector set to react, and are checked
-beat for beat against the model. Every test of the table except ``top_adapt_limits``,
-``top_adapt_freeze``, ``top_vit_soft_reset``, ``top_vit_pinned`` and
-``top_vit_switch_target`` then runs ``measure.py`` (or ``check_case.py`` for the round
+beat for beat against the model. Every test of the table except ``top_adapt_limits`` and
+``top_vit_pinned``, whose samples or taps are wrong by design, then runs ``measure.py`` (or ``check_case.py`` for the round
 trip) on the model's beats against ``truth.txt``, with a target of no silent error. A defect test uses envelope settings that see a full
 dropout within the HOLD copy of the timing loop: attack shift 1, decay shift 2, dropout
 level 120 and bright level 200. A dropout level of 200 also flags the 14T run of the DVD
@@ -376,8 +375,8 @@ unerased bit in error inside it.
    * - ``top_adapt_freeze``
      - BD2
      - adapt_freeze, 49
-     - ``ADAPT_CTRL`` written under traffic (all frozen, free, each bit alone) with a leak
-       shift of 3
+     - ``ADAPT_CTRL`` written under traffic (all frozen, free, each bit alone) with
+       ``MU_SHIFT`` 8, a leak shift of 6, level threshold 4 and baseline shift 8
    * - ``top_vit_soft_reset``
      - BD4
      - vit_soft_reset, 50

@@ -180,10 +180,8 @@ $(foreach row,$(LOCK_ROWS),$(foreach seed,$(LOCK_SEEDS), \
 .PHONY: targets-model
 targets-model: $(MODEL_TARGETS)
 
-# Adaptive loops at their limits, freezes and leak under traffic, reset and pinned codes
+# Adaptive loops at their limits and ADC codes pinned, beats only
 $(eval $(call top_stream_test,top_adapt_limits,BD4,adapt_limits,48,12000,+seed=48))
-$(eval $(call top_stream_test,top_adapt_freeze,BD2,adapt_freeze,49,20000,+seed=49 +ready_pct=60))
-$(eval $(call top_stream_test,top_vit_soft_reset,BD4,vit_soft_reset,50,20000,+seed=50))
 $(eval $(call top_stream_test,top_vit_pinned,BD4,vit_pinned,51,12000,+seed=51))
 
 # Streams measured against the transmitted bits after the beat check
@@ -196,18 +194,20 @@ test-$(1): top-tb
 	$$(TOP_MEASURE) $$(TOP_CASES)/$(1)
 endef
 
-# Viterbi detector selected, d = 1 and d = 2, with backpressure
+# Viterbi detector selected, measured against the transmitted bits
 $(eval $(call top_measured_test,top_vit_bd2_clean,BD2,vit_clean,41,20000,+ready_pct=40))
 $(eval $(call top_measured_test,top_vit_bd2_noisy,BD2,vit_noisy,42,20000,+ready_pct=40))
 $(eval $(call top_measured_test,top_vit_dvd4_clean,DVD4,vit_clean,43,20000,+ready_pct=40))
 $(eval $(call top_measured_test,top_vit_dvd4_noisy,DVD4,vit_noisy,44,20000,+ready_pct=40))
-$(eval $(call top_stream_test,top_vit_switch_target,BD2,vit_switch_target,45,30000,+seed=45))
+$(eval $(call top_measured_test,top_vit_switch_target,BD2,vit_switch_target,45,30000,))
 $(eval $(call top_nco_test,top_vit_switch_round_trip,ARC,vit_switch_round_trip,46,20000))
-$(eval $(call top_measured_test,top_vit_lock_ARC,ARC,vit_lock,47,60000))
+$(eval $(call top_measured_test,top_vit_lock_ARC,ARC,vit_lock,47,60000,))
+$(eval $(call top_measured_test,top_adapt_freeze,BD2,adapt_freeze,49,20000,+ready_pct=60))
+$(eval $(call top_measured_test,top_vit_soft_reset,BD4,vit_soft_reset,50,20000,))
 
 # Dropouts and bright defects against the defect-recovery target
-$(eval $(call top_measured_test,top_dropout_BD2,BD2,dropout,52,20000))
-$(eval $(call top_measured_test,top_dropout_DVD8,DVD8,dropout,53,20000))
-$(eval $(call top_measured_test,top_bright_BD4,BD4,bright,54,20000))
-$(eval $(call top_measured_test,top_defect_sync_DVD8,DVD8,defect_sync,55,20000))
-$(eval $(call top_measured_test,top_defect_long_BD2,BD2,defect_long,56,20000))
+$(eval $(call top_measured_test,top_dropout_BD2,BD2,dropout,52,20000,))
+$(eval $(call top_measured_test,top_dropout_DVD8,DVD8,dropout,53,20000,))
+$(eval $(call top_measured_test,top_bright_BD4,BD4,bright,54,20000,))
+$(eval $(call top_measured_test,top_defect_sync_DVD8,DVD8,defect_sync,55,20000,))
+$(eval $(call top_measured_test,top_defect_long_BD2,BD2,defect_long,56,20000,))
