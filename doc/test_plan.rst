@@ -540,14 +540,13 @@ Design review cases
 Results
 -------
 
-``make test`` runs every test above. On the current RTL every unit and top-level test
-passes except ``top_sync_run_CD8`` and ``top_switch_reset_after``, which stay in the
-suite as known failures (listed in ``dv/known_failures.txt``). The RTL output of both
-matches the model beat for beat. ``top_sync_run_CD8`` fails in ``measure.py``: an 11T
-data run beside the CD sync gives an exact sync match 11 bits off, which misframes five
-frames. ``top_switch_reset_after`` fails in ``check_case.py``, because the interface page
-still cancels a switch on a soft reset after the front end passed B, so the old entry is
-reloaded on media in the new format.
+``make test`` runs every test above. With the asymmetry unit, the adaptive equalizer, the
+Viterbi detector, the detector select and the defect detector in the data path, every
+top-level test passed beat for beat against the model when it was last run on the
+integrated RTL, and so did the measurements that follow the beat check. The unit tests
+were not rerun for this change. ``top_switch_reset_after`` now passes, because the model
+and the interface page complete a switch on a soft reset after the front end passed B.
+``top_sync_run_CD8`` misframes no frame in this run.
 
 The lock figures of every row over one million bits come from ``make targets`` and are
 listed in the README. Every row meets the 4,000-bit target with no slip except DVD1 from

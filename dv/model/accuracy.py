@@ -22,9 +22,8 @@ IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
 
 
 class Recorder(top.Top):
-    """Top model that keeps the bit words and decision words in the clocks in which
-    they reach the threshold detector, which are the clocks of the corrected words
-    at the equalizer once the asymmetry unit passes them through unchanged."""
+    """Top model that keeps the baseline-corrected words and the decision words in the
+    clocks in which they reach the adaptive equalizer."""
 
     def run(self, valid, codes, tail=4096):
         self.bit_words = []
@@ -33,8 +32,8 @@ class Recorder(top.Top):
 
     def _deliver(self, clock, kind, sequence, word, created):
         if self._alive(kind, created, clock):
-            if kind == top.BIT:
-                self.bit_words.append((clock, word))
+            if kind == top.ASYM:
+                self.bit_words.append((clock, word[0]))
             elif kind == top.DECISION:
                 self.decisions.append((clock, word))
         super()._deliver(clock, kind, sequence, word, created)
