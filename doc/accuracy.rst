@@ -21,10 +21,10 @@ hold lock on DVD8 or BD4 below 16 dB (see `Closed timing loop`_), so for the tar
 bit-true interpolator runs open loop. The stream has no frequency offset, and its phase
 is chosen so that the free-running NCO samples on the bit edges (DVD8, channel phase
 0.92) or bit centres (BD4, 0.22), which is where the threshold detector's error rate is
-lowest. The first 20,000 bits,
-where the equalizer and the levels settle, and the last 600 bits are not counted. Each
-detector's output is lined up with the truth by the best match over a window, and a test
-checks that the Viterbi and threshold copies carry the same index for the same bit.
+lowest. The first 20,000 bits, where the equalizer and the levels settle, and the last
+600 bits are not counted. Each detector's output is lined up with the truth by the best
+match over a window, and a test checks that the Viterbi and threshold copies carry the
+same index for the same bit.
 
 Error rates are given with their error count, and ``accuracy.py`` also prints the 95 %
 Clopper-Pearson interval of each. A point stops at 100 errors of both detectors or at
@@ -82,10 +82,11 @@ DVD8 (PR(a,b,b,a), a = 60, b = 150, d = 2), streams of 200,000 bits from seed 11
 Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.97 dB and
 the MLSE at 10.95 dB, a gap of 0.02 dB, so the target is met. Taking the upper 95 % limit
 of the model's rate against the lower limit of the MLSE's, the gap is 0.33 dB, still
-inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB. Note that the
-float MLSE is a bound of the usual kind and not a strict one: it uses fixed ideal levels,
-while the model adapts its levels to what its power-of-two equalizer delivers, and at
-11.5 dB the model is slightly ahead.
+inside 0.5 dB. At 3e-4 the gap is 0.16 dB, and at 1e-3 it is about 0.4 dB, with the
+MLSE crossing extrapolated to 8.8 dB, just below the measured range. Note that the
+float MLSE is not a strict bound. It uses fixed ideal levels, while the model adapts its
+levels to what its power-of-two equalizer delivers, and at 11.5 dB the model is slightly
+ahead.
 
 Asymmetry sweeps
 ----------------
@@ -249,17 +250,71 @@ and stays, and its output is not aligned either, which we did not look into furt
 loss belong to the timing loop, and the table shows that its settings decide where the
 read channel fails, long before the detector does.
 
+Top level with the Viterbi detector
+-----------------------------------
+
+``accuracy.ViterbiTop`` is the top model with the equalizer, the Viterbi detector and the
+detector select placed between the threshold detector and the framer, as the data path
+page places them. It stands in until the top model carries these units itself. Its
+asymmetry unit passes words unchanged, and nothing freezes the adaptation. In it the
+Viterbi word and the threshold copy of the same index reach the select in the same clock
+for every word (7,471 of 7,471 on a 30,000-bit noisy ARC stream), which checks the two latency
+chains against each other.
+
+The lock streams of the archive row were run for one million bits with each detector
+selected, with the same seed as ``make targets``:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py lock --row ARC --scenario lock \
+       --seed 30 --bits 1000000
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py lock --row ARC --scenario lock_slow \
+       --seed 30 --bits 1000000
+
+.. list-table:: ARC lock streams on the model, 1,000,000 bits, seed 30, 26 dB
+   :header-rows: 1
+
+   * - Stream
+     - Detector
+     - Bits to lock
+     - Slips
+     - Unflagged bit errors
+   * - +2 %
+     - threshold
+     - 2,124
+     - 0
+     - 2
+   * - +2 %
+     - Viterbi
+     - 2,124
+     - 0
+     - 0
+   * - -2 %
+     - threshold
+     - 726
+     - 0
+     - 2
+   * - -2 %
+     - Viterbi
+     - 726
+     - 0
+     - 0
+
+The two unflagged errors of each stream go away with the Viterbi detector. These are
+model figures. The RTL top level does not carry the new units yet, so no stream with the
+Viterbi detector has run on it.
+
 CI subset
 ---------
 
-``dv/model/tests/test_detectors.py`` runs in ``make model`` in about 40 s of CPU time. It checks the
-unit pages' worked examples and tables (initial levels, the merged-branch counts, the
-quantizer, the identity filter), decoding of clean targets, level tracking and freeze,
-the switch at the sample of bit B, the spread bound on full-scale random samples, that
-both detectors give the bits of one index to the detector select, both models against
-their unit generators on every unit case, and the accuracy target at CI size: on 100,000
-DVD8 bits with seed 21, the model's error rate at 10.5 dB must not exceed the float
-MLSE's at 10.0 dB.
+``dv/model/tests/test_detectors.py`` runs in ``make model`` in about 40 s of CPU time.
+It checks the unit pages' worked examples and tables (initial levels, the merged-branch
+counts, the quantizer, the identity filter), decoding of clean targets, level tracking
+and freeze, the switch at the sample of bit B, the spread bound on full-scale random
+samples, that both detectors give the bits of one index to the detector select and meet
+there in one clock in the top model, both models against their unit generators on every
+unit case, and the accuracy target at CI size: on 100,000 DVD8 bits with seed 21, the
+model's error rate at 10.5 dB must not exceed the float MLSE's at 10.0 dB.
 
 The full curve took about 13 minutes and each sweep about 12 minutes here, on a shared
 machine, so they belong in ``make targets``.

@@ -56,9 +56,9 @@ specification, and the test or run that covers it. Test names are those of
      - mu computed with a reciprocal that lags a rising step reached 1 or more, so a
        sample was interpolated a whole sample early.
      - medium
-     - The NCO adopts a new step only with its own reciprocal, the reciprocal rounds down
-       and mu saturates one LSB below 1 (:doc:`units/interp`).
-     - proof ``nco``, ``interp_recip``, ``interp_rates``, ``top_arc_noisy``
+     - The NCO is a time accumulator, and mu is the fraction of the instant's own time, so
+       it is below 1 by construction and needs no reciprocal (:doc:`units/interp`).
+     - proof ``nco``, ``interp_rates``, ``top_arc_noisy``
    * - DR-06
      - Latencies counted in clocks drift with the rate, so at CD 1x the timing loop and a
        clock-counted delay line misaligned the detector select by about 55 bits.
@@ -71,9 +71,9 @@ specification, and the test or run that covers it. Test names are those of
      - A frame-boundary switch between rates changed the step on a word boundary, up to
        three samples from bit B, and a change of D moved the sample stream.
      - high
-     - The NCO changes its step at the wrap that produces bit B and rescales the residue.
-       D changes only by command switch, and arming a frame-boundary switch across D
-       answers PSLVERR.
+     - The gap from bit B-1 to bit B is T_old x (1 - phi_old) + T_new x phi_new and every
+       later gap is T_new (review NCO-2 below). D changes only by command switch, and
+       arming a frame-boundary switch across D answers PSLVERR.
      - ``interp_switch``, ``top_switch_frame``, ``top_reg_switch_rules``
    * - DR-08
      - A soft reset under backpressure dropped ``tvalid`` with a beat presented and lost
@@ -136,10 +136,9 @@ specification, and the test or run that covers it. Test names are those of
      - A frame-boundary switch between PR targets left the sampling phase half a bit off,
        the detector's unstable point.
      - medium
-     - The NCO steps its phase by half a bit at the wrap that produces bit B - 1, in a
-       stated direction (:doc:`datapath`, Mode switching).
-     - ``interp_switch``, ``top_switch_target``. Bit B can still land up to 0.485 bit
-       late in one corner, which is a known issue.
+     - The switch gap carries the target's sampling position, half a period forward one
+       way and back the other (review NCO-2 and NCO-3 below, :doc:`units/interp`).
+     - ``interp_switch``, ``top_switch_target``
    * - Second review 4
      - A switch armed late in a frame got a boundary that the compactor had already
        passed, so the mode changed mid-frame.
@@ -204,7 +203,7 @@ specification, and the test or run that covers it. Test names are those of
        frequency from DVD 2x to BD 1x), and the loop cycles in acquisition.
      - medium
      - Once the front end has passed B the new entry is the active one, and a later soft
-       reset completes the switch and reports it completed. The interface page does not
-       state this yet (:doc:`model`, Open points).
-     - ``top_switch_reset_after`` (fails, a known failure until the interface page and
-       the registers take the rule), ``top_switch_reset_before``, ``top_switch_soft_reset``
+       reset completes the switch and reports it completed (:doc:`interface`, Requests
+       that meet).
+     - ``regs_directed``, ``top_switch_reset_after``, ``top_switch_reset_before``,
+       ``top_switch_soft_reset``

@@ -280,22 +280,48 @@ Assertions and proofs
 The RTL carries these concurrent assertions:
 
 - ``active`` implies ``freeze``, and ``start`` and ``stop`` are never high together;
+- ``freeze`` is high after every defective word and after the j-th clean word exactly
+  while ``4 * (j - 1) < G``, the same property as the proof ``defect_freeze``;
 - the index leaving the mark line equals ``detect_i.index`` whenever both are valid;
-- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock.
+- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock;
+- each envelope moves towards the word's extreme and never passes it.
 
-The proof ``dv/formal/defect`` runs on ``sw_defect_mark`` with the condition as a free
-input. It shows that ``freeze`` is high on every defective word and on every word that
-holds a post-guard bit, that it falls once ``ceil(G / 4)`` clean words have passed after
-the defect, and that every bit from ``first - P`` to ``last + G`` leaves the marking stage
-erased. The same properties run as concurrent assertions in the unit testbench.
+Two proofs run on ``sw_defect_mark`` with the defect condition as a free input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Size and engine
+   * - ``defect_freeze``
+     - ``freeze`` is high on every defective word and on every word that holds a
+       post-guard bit, falls after exactly ``ceil(G / 4)`` clean words, and is low when no
+       defect has been seen
+     - full mark line, G up to 63, unbounded (abc pdr)
+   * - ``defect_erase``
+     - a bit picked by a free input leaves the marking stage erased exactly when it lies in
+       ``[first - P, last + G]`` of some defect or ``detect_i`` erased it
+     - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
+       (abc pdr)
+
+The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound:
+HOLD is left on the first processed word without ``hold_req_i``, and ``freeze`` is low
+``ceil(G / 4)`` clean words after the envelopes recover. The erasure property is checked in
+simulation at full size by the testbench, which compares every erasure flag with a model
+that builds the intervals bit by bit rather than with a line.
 
 Tests
 -----
 
 The testbench ``dv/units/defect/tb_sw_defect.sv`` reads stimulus and expected files
-generated from the cases in ``dv/tests/cases/defect``. The bit words come from the case,
-and the detect words are the same words delayed by 15 words plus 8 clocks, as at the top
-level.
+that ``dv/units/defect/gen_vectors.py`` generates from the cases in
+``dv/tests/cases/defect``. The bit words come from the case, and the detect words are the
+same words delayed by 15 words plus 8 clocks, as at the top level, with random bits and
+some erasures of their own. The generator carries its own implementation of this page,
+which builds the erasures bit by bit from the defect intervals, replays every clock
+through the project model (``sw_model.defect``) and stops when the two disagree. The
+testbench compares every output in every clock.
 
 .. list-table::
    :header-rows: 1
@@ -318,3 +344,14 @@ level.
      - a soft reset in the middle of a defect, and a word right after it
    * - ``defect_switch``
      - mode loads and a tagged word that changes the levels mid-stream
+
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and both proofs
+pass.
+
+Synthesis
+---------
+
+``syn/synth.sh sw_defect`` gives 3,848 cells and a setup slack of +4.19 ns at 12.5 ns at
+the slow corner, on the synthesis netlist before placement. The worst path runs from
+``bit_word_i`` through the word's largest and smallest sample into the extremes stage.
+The envelope step, the only loop, has more slack. Layout has not been run.

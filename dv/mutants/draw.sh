@@ -69,6 +69,7 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/adeq/*) test=adeq_long ;;
       rtl/asym/*) test=asym_limit ;;
       rtl/defect/*) test=defect_reset ;;
+      rtl/viterbi/* | rtl/top/sw_detect_select.sv) test=viterbi_long ;;
       rtl/detect/* | rtl/common/sw_word_delay.sv) test=detect_long ;;
       rtl/framer/*) test=framer_random ;;
       rtl/front_end/sw_fe_decim.sv) test=fe_decim ;;
@@ -77,6 +78,11 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/front_end/*) test=fe_clip ;;
       rtl/interp/*) test=interp_rates ;;
       rtl/output/*) test=out_fifo_random ;;
+      rtl/qmon/sw_qmon_average.sv) test=qmon_averages ;;
+      rtl/qmon/sw_qmon_capture.sv) test=qmon_stop ;;
+      rtl/qmon/sw_qmon_regs.sv) test=qmon_regs ;;
+      rtl/qmon/sw_qmon_runs.sv) test=qmon_hist_noisy ;;
+      rtl/qmon/*) test=qmon_reset ;;
       rtl/regs/*) test=regs_directed ;;
       rtl/timing/*) test=timing_loop_random ;;
       *) test=top_reset_traffic ;;

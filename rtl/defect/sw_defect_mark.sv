@@ -9,7 +9,11 @@
 module sw_defect_mark
   import sw_pkg::*;
   import sw_defect_pkg::*;
-(
+#(
+    // Only the erasure proof runs a shorter line
+    parameter int LINE_WORDS  = MARK_WORDS,
+    parameter int LINE_CLOCKS = MARK_CLOCKS
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          soft_rst_i,
@@ -19,8 +23,8 @@ module sw_defect_mark
     output detect_word_t  detect_o
 );
 
-  localparam int LAST_SLOT = MARK_WORDS - 1;
-  localparam int LAST_STAGE = MARK_CLOCKS - 1;
+  localparam int LAST_SLOT = LINE_WORDS - 1;
+  localparam int LAST_STAGE = LINE_CLOCKS - 1;
 
   // Defect state
   logic active_q;
@@ -40,11 +44,11 @@ module sw_defect_mark
   lane_mask_t word_marks;
 
   // Mark line
-  logic [MARK_WORDS-1:0] slot_valid_q;
-  lane_mask_t [MARK_WORDS-1:0] slot_marks_q;
-  lane_mask_t [MARK_WORDS-1:0] pre_marks;
-  logic [MARK_CLOCKS-1:0] stage_valid_q;
-  lane_mask_t [MARK_CLOCKS-1:0] stage_marks_q;
+  logic [LINE_WORDS-1:0] slot_valid_q;
+  lane_mask_t [LINE_WORDS-1:0] slot_marks_q;
+  lane_mask_t [LINE_WORDS-1:0] pre_marks;
+  logic [LINE_CLOCKS-1:0] stage_valid_q;
+  lane_mask_t [LINE_CLOCKS-1:0] stage_marks_q;
   lane_mask_t line_marks;
 
   detect_word_t detect_d;
@@ -65,7 +69,7 @@ module sw_defect_mark
     if (cond_i.valid) begin
       if (cond_i.defective) begin
         word_marks = '1;
-        remain_d = '0;
+        remain_d   = '0;
         if (!active_q) begin
           start_d  = 1'b1;
           active_d = 1'b1;
@@ -91,26 +95,26 @@ module sw_defect_mark
     if (!rst_ni) begin
       active_q <= 1'b0;
       freeze_q <= 1'b0;
-      start_q <= 1'b0;
-      stop_q <= 1'b0;
-      first_q <= '0;
-      last_q <= '0;
+      start_q  <= 1'b0;
+      stop_q   <= 1'b0;
+      first_q  <= '0;
+      last_q   <= '0;
       remain_q <= '0;
     end else if (soft_rst_i) begin
       active_q <= 1'b0;
       freeze_q <= 1'b0;
-      start_q <= 1'b0;
-      stop_q <= 1'b0;
-      first_q <= '0;
-      last_q <= '0;
+      start_q  <= 1'b0;
+      stop_q   <= 1'b0;
+      first_q  <= '0;
+      last_q   <= '0;
       remain_q <= '0;
     end else begin
       active_q <= active_d;
       freeze_q <= freeze_d;
-      start_q <= start_d;
-      stop_q <= stop_d;
-      first_q <= first_d;
-      last_q <= last_d;
+      start_q  <= start_d;
+      stop_q   <= stop_d;
+      first_q  <= first_d;
+      last_q   <= last_d;
       remain_q <= remain_d;
     end
   end
@@ -118,15 +122,15 @@ module sw_defect_mark
   always_comb begin
     defect_o.freeze = freeze_q;
     defect_o.active = active_q;
-    defect_o.start = start_q;
-    defect_o.stop = stop_q;
-    defect_o.first = first_q;
-    defect_o.last = last_q;
+    defect_o.start  = start_q;
+    defect_o.stop   = stop_q;
+    defect_o.first  = first_q;
+    defect_o.last   = last_q;
   end
 
   // Pre-guard. Slot s holds the word 4 * (s + 1) bits before the starting one.
   always_comb begin
-    for (int slot = 0; slot < MARK_WORDS; slot++) begin
+    for (int slot = 0; slot < LINE_WORDS; slot++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         pre_marks[slot][lane] = start_d &&
             (PRE_GUARD_W'(LANES * (slot + 1) - lane) <= cond_i.pre_guard);
@@ -145,7 +149,7 @@ module sw_defect_mark
     end else if (cond_i.valid) begin
       slot_valid_q <= {slot_valid_q[LAST_SLOT-1:0], 1'b1};
       slot_marks_q[0] <= word_marks;
-      for (int slot = 1; slot < MARK_WORDS; slot++) begin
+      for (int slot = 1; slot < LINE_WORDS; slot++) begin
         slot_marks_q[slot] <= slot_marks_q[slot-1] | pre_marks[slot-1];
       end
     end
@@ -161,7 +165,7 @@ module sw_defect_mark
     end else begin
       stage_valid_q[0] <= cond_i.valid && slot_valid_q[LAST_SLOT];
       stage_marks_q[0] <= slot_marks_q[LAST_SLOT] | pre_marks[LAST_SLOT];
-      for (int stage = 1; stage < MARK_CLOCKS; stage++) begin
+      for (int stage = 1; stage < LINE_CLOCKS; stage++) begin
         stage_valid_q[stage] <= stage_valid_q[stage-1];
         stage_marks_q[stage] <= stage_marks_q[stage-1];
       end
@@ -194,20 +198,15 @@ module sw_defect_mark
   `SW_ASSERT(start_stop_apart, !(defect_o.start && defect_o.stop))
   `SW_ASSERT(start_sets_active, !defect_o.start || defect_o.active)
   `SW_ASSERT(stop_clears_active, !defect_o.stop || !defect_o.active)
-  `SW_ASSERT(erasures_kept, !$past(
-             detect_i.valid && !soft_rst_i
-             ) || ((detect_o.erase & $past(
-             detect_i.erase
-             )) == $past(
-             detect_i.erase
-             )))
+  `SW_ASSERT(erasures_kept, !$past(detect_i.valid && !soft_rst_i) || ((detect_o.erase & $past
+             (detect_i.erase)) == $past(detect_i.erase)))
   `SW_ASSERT_KNOWN(detect_valid_known, detect_o.valid)
   `SW_ASSERT_KNOWN(freeze_known, defect_o.freeze)
 
 `ifndef SYNTHESIS
   // Index line beside the marks, so a latency mismatch of the two paths shows at once
-  bit_index_t [MARK_WORDS-1:0] slot_index_q;
-  bit_index_t [MARK_CLOCKS-1:0] stage_index_q;
+  bit_index_t [ LINE_WORDS-1:0] slot_index_q;
+  bit_index_t [LINE_CLOCKS-1:0] stage_index_q;
 
   always_ff @(posedge clk_i) begin
     if (cond_i.valid) begin
@@ -243,13 +242,15 @@ module sw_defect_mark
     end
   end
 
-  `SW_ASSERT(freeze_follows_guard, defect_o.freeze == (seen_q && (clean_q == '0 ||
-             (CLEAN_W + 2)'(clean_q - 1'b1) * 4 < (CLEAN_W + 2)'(guard_q))))
+  `SW_ASSERT(
+      freeze_follows_guard,
+      defect_o.freeze == (seen_q && (clean_q == '0 || (CLEAN_W + 2)'(clean_q - 1'b1) * 4 < (CLEAN_W + 2)'(guard_q))))
 
-  `SW_ASSERT(line_meets_detect, stage_valid_q[LAST_STAGE] == (detect_i.valid && !soft_rst_i) ||
-             soft_rst_i)
-  `SW_ASSERT(line_index_matches, !(stage_valid_q[LAST_STAGE] && detect_i.valid) ||
-             stage_index_q[LAST_STAGE] == detect_i.index)
+  `SW_ASSERT(line_meets_detect,
+             stage_valid_q[LAST_STAGE] == (detect_i.valid && !soft_rst_i) || soft_rst_i)
+  `SW_ASSERT(
+      line_index_matches,
+      !(stage_valid_q[LAST_STAGE] && detect_i.valid) || stage_index_q[LAST_STAGE] == detect_i.index)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -63,6 +63,7 @@ module sw_prml_top
   logic nco_clamp;
 
   bit_word_t corrected_word;
+  sample_t baseline;
   bit_word_t limited_word;
   decision_word_t decision_word;
   detect_word_t threshold_word;
@@ -97,6 +98,9 @@ module sw_prml_top
   logic switch_done;
 
   logic fifo_overflow;
+
+  phase_err_t phase_err;
+  logic capture_done;
 
   hw_events_t events;
   hw_status_t status;
@@ -136,9 +140,7 @@ module sw_prml_top
       .irq_o        (irq_o)
   );
 
-  // Until the quality monitor is placed, its range answers like an unmapped one
-  assign qmon_rsp.rdata = '0;
-  assign qmon_rsp.error = 1'b1;
+
 
   assign soft_rst = mode_ctrl.dp_reset;
 
@@ -206,7 +208,7 @@ module sw_prml_top
       .bit_word_i   (bit_word),
       .corrected_o  (corrected_word),
       .limited_o    (limited_word),
-      .baseline_o   ()
+      .baseline_o   (baseline)
   );
 
   // Threshold detector and RLL corrector
@@ -336,6 +338,27 @@ module sw_prml_top
       .overflow_o     (fifo_overflow)
   );
 
+  assign phase_err = '0;
+
+  // Quality monitor and capture buffer, outside the soft reset like the registers
+  sw_qmon u_qmon (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .reg_req_i     (qmon_req),
+      .reg_rsp_o     (qmon_rsp),
+      .adc_i         (adc_word),
+      .fe_i          (sample_word),
+      .interp_i      (bit_word),
+      .eq_i          (eq_word),
+      .detect_i      (framer_in),
+      .phase_err_i   (phase_err),
+      .margin_i      (vit_margin),
+      .defect_start_i(defect.start),
+      .lock_lost_i   (lock_lost),
+      .slip_i        (slip),
+      .capture_done_o(capture_done)
+  );
+
   // Events and status
   always_comb begin
     events = '0;
@@ -355,6 +378,7 @@ module sw_prml_top
     events.defect_start = defect.start;
     events.defect_end = defect.stop;
     events.vit_disagree = disagree_count;
+    events.capture_done = capture_done;
   end
 
   always_comb begin
@@ -368,6 +392,7 @@ module sw_prml_top
     status.defect_active = defect.active;
     status.defect_first = defect.first;
     status.defect_last = defect.last;
+    status.baseline = baseline;
     status.eq_tap = eq_tap;
     status.vit_level = vit_level;
   end

@@ -61,7 +61,7 @@ module vit_acs_prop
       .METRIC_W  (SMALL_PM_W),
       .GAP_W     (GAP_W),
       .WORDS     (WORDS),
-      .SPREAD_MAX(SMALL_SPREAD)
+      .BM_LIMIT  (SMALL_BM_MAX)
   ) u_acs (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -117,9 +117,20 @@ module vit_acs_prop
     end
   end
 
+  // S0 and S1 share their single-step predecessors, and so do S3 and S4, so their metrics
+  // differ by one branch metric at most. This makes the spread bound inductive over one
+  // merged step: S2 and S5, which each miss one merged predecessor, still reach a state
+  // within one branch metric of the best.
+  function automatic logic pair_ok(logic [SMALL_PM_W-1:0] first, logic [SMALL_PM_W-1:0] second);
+    logic signed [SMALL_PM_W-1:0] difference;
+    difference = first - second;
+    return difference <= SMALL_PM_W'(SMALL_BM_MAX) && difference >= -SMALL_PM_W'(SMALL_BM_MAX);
+  endfunction
+
   always_comb begin
     if (rst_n) begin
       assert (spread_ok(path_metric));
+      assert (pair_ok(path_metric[0], path_metric[1]) && pair_ok(path_metric[3], path_metric[4]));
       assert (survivors_ok);
     end
   end
