@@ -253,13 +253,12 @@ read channel fails, long before the detector does.
 Top level with the Viterbi detector
 -----------------------------------
 
-``accuracy.ViterbiTop`` is the top model with the equalizer, the Viterbi detector and the
-detector select placed between the threshold detector and the framer, as the data path
-page places them. It stands in until the top model carries these units itself. Its
-asymmetry unit passes words unchanged, and nothing freezes the adaptation. In it the
-Viterbi word and the threshold copy of the same index reach the select in the same clock
-for every word (7,471 of 7,471 on a 30,000-bit noisy ARC stream), which checks the two latency
-chains against each other.
+``accuracy.ViterbiTop`` is now the top model itself (:doc:`model`), which carries the
+asymmetry unit, the defect detector, the equalizer, the Viterbi detector and the detector
+select. The top model stops with an error when a threshold copy meets no Viterbi word of
+the same index at the select. The figures below were measured with an earlier stand-in
+whose asymmetry unit passed words unchanged and in which nothing froze the adaptation,
+and they have not been rerun on the full top model.
 
 The lock streams of the archive row were run for one million bits with each detector
 selected, with the same seed as ``make targets``:

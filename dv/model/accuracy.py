@@ -40,70 +40,9 @@ class Recorder(top.Top):
         super()._deliver(clock, kind, sequence, word, created)
 
 
-class SelectUnit:
-    """Working copy of DETECTOR with the load calls of a unit model, around the
-    detector select."""
-
-    def __init__(self, cfg):
-        self.select = viterbi.DetectSelect()
-        self.select.detector = cfg.detect.detector
-        self.pending = cfg
-        self.loads = []
-
-    def load(self, clock, cfg, restart=False):
-        self.loads.append((clock, cfg))
-
-    def soft_reset(self, clock):
-        self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
-        self.select.detector = 0
-
-    def set_pending(self, cfg):
-        self.pending = cfg
-
-    def pick(self, clock, threshold, decided):
-        while self.loads and self.loads[0][0] < clock:
-            self.select.detector = self.loads.pop(0)[1].detect.detector
-        word, _ = self.select.output(threshold, decided, self.pending.detect.detector)
-        if threshold.tag.active:
-            self.select.detector = self.pending.detect.detector
-        return word
-
-
-EQUALIZED = 5
-
-
-class ViterbiTop(Recorder):
-    """The top model with the equalizer, the Viterbi detector and the detector select
-    between the threshold detector and the framer, as the data path page places them.
-    The asymmetry unit is left out (its words pass unchanged) and nothing freezes the
-    adaptation, because neither the asymmetry unit nor the defect detector is modelled."""
-
-    def _set_pending(self):
-        if getattr(self, "_wired", None) is not self.units:
-            active = self.registers.cfg_active()
-            self.equalizer = adeq.AdaptiveEqualizer(active)
-            self.viterbi = viterbi.Viterbi(active)
-            self.selector = SelectUnit(active)
-            self.decided = {}
-            self.units = self.units + (self.equalizer, self.viterbi, self.selector)
-            self._wired = self.units
-        super()._set_pending()
-
-    def _deliver(self, clock, kind, sequence, word, created):
-        alive = self._alive(kind, created, clock)
-        if alive and kind == top.BIT:
-            self._schedule(self.equalizer.push(clock, word), EQUALIZED, clock)
-        elif alive and kind == top.DECISION:
-            self.equalizer.reference(clock, word)
-        elif alive and kind == EQUALIZED:
-            for out_clock, decided in self.viterbi.push(clock, word):
-                self.decided[out_clock] = (clock, decided)
-        elif alive and kind == top.DETECT:
-            made, decided = self.decided.pop(clock, (None, None))
-            if made is not None and any(made < rise <= clock for rise, _ in self.resets):
-                decided = None
-            word = self.selector.pick(clock, word, decided)
-        super()._deliver(clock, kind, sequence, word, created)
+# The top model itself holds the equalizer, the Viterbi detector, the detector select,
+# the asymmetry unit and the defect detector
+ViterbiTop = Recorder
 
 
 def lock_stream(scenario, row, seed, bits, detector):

@@ -42,6 +42,7 @@ static const struct {
     REG(CNT_VIT_DIS_LO),
     REG(CNT_VIT_DIS_HI),
     REG(DEFECT_LAST),
+    REG(BASELINE),
 };
 
 #define MAX_LINES 4096

@@ -100,6 +100,7 @@ static const struct {
     {SW_PRML_CNT_VIT_DIS_LO, 0, 1},
     {SW_PRML_CNT_VIT_DIS_HI, 0, 1},
     {SW_PRML_DEFECT_LAST, 0, 1},
+    {SW_PRML_BASELINE, 0, 1},
     {SW_PRML_EQ_TAP(0), 0, 1},
     {SW_PRML_EQ_TAP(1), 0, 1},
     {SW_PRML_EQ_TAP(2), 0, 1},
@@ -189,7 +190,7 @@ static void first_access(void) {
 
 static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0078,
-                                      0x007C, 0x0084, 0x009C, 0x00CC, 0x00F8, 0x00FC,
+                                      0x007C, 0x0088, 0x009C, 0x00CC, 0x00F8, 0x00FC,
                                       0x0540, 0x05FC, 0x0FFC, 0x2000, 0xFFFC};
   static const int reserved_words[] = {26, 27, 47, 51, 63};
 

@@ -154,6 +154,7 @@ GLOBALS = {
     "CNT_VIT_DIS_LO": 0x070,
     "CNT_VIT_DIS_HI": 0x074,
     "DEFECT_LAST": 0x080,
+    "BASELINE": 0x084,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
@@ -214,8 +215,8 @@ class RegisterFile:
         self.snapshots = {name: 0 for name in WIDE_COUNTERS}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
                        "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31, "freq": 0,
-                       "defect_first": 0, "defect_last": 0, "eq_taps": [0] * F.EQ_TAPS,
-                       "vit_levels": [0] * VIT_LEVELS}
+                       "defect_first": 0, "defect_last": 0, "baseline": 0,
+                       "eq_taps": [0] * F.EQ_TAPS, "vit_levels": [0] * VIT_LEVELS}
         self.adapt_ctrl = 0
         # Set by the datapath model before an access: the NCO's front-end switch pulse of
         # the armed switch has reached the registers
@@ -262,6 +263,8 @@ class RegisterFile:
             return 0
         if name == "ADAPT_CTRL":
             return self.adapt_ctrl
+        if name == "BASELINE":
+            return self.status["baseline"] & 0xFFFF_FFFF
         if name == "DEFECT_LAST":
             return (self.status["defect_first"] & 0xFFFF) | (self.status["defect_last"] & 0xFFFF) << 16
         if name.startswith("EQ_TAP"):

@@ -220,12 +220,12 @@ def test_select_pairs_both_detectors_in_one_clock():
     original = model._deliver
 
     def watch(clock, kind, sequence, word, created):
-        if kind == accuracy.top.DETECT and model._alive(kind, created, clock):
+        if kind == accuracy.top.THRESHOLD and model._alive(kind, created, clock):
             made = model.decided.get(clock)
-            pairs.append(made is not None and made[1].index == word.index)
+            pairs.append(made is not None and made.index == word.index)
         original(clock, kind, sequence, word, created)
 
     model._deliver = watch
     model.run(chan.valid, chan.adc)
     assert len(pairs) > 2_500 and all(pairs)
-    assert model.selector.select.detector == 1
+    assert model.select.copy(model.end) == 1
