@@ -202,7 +202,8 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, snr_db=28.0, defects=[(name, bits // 2, DEFECT_BITS)])
         spec["targets"] = dict(damage.DEFECT_TARGETS)
     elif name == "defect_long":
-        ch.update(freq_offset=0.004, snr_db=28.0, defects=[("dropout", bits // 2, LONG_DEFECT_BITS)])
+        ch.update(freq_offset=0.004, snr_db=28.0,
+                  defects=[("dropout", bits // 2, LONG_DEFECT_BITS)])
         spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0}
     elif name == "defect_sync":
         ch.update(freq_offset=0.004, snr_db=28.0)
@@ -279,8 +280,8 @@ def build(variant, row, seed, bits):
         chan = damage.generate(name, row, bits, seed, middle, **spec["channel"])
         spec["targets"] = damage.TARGETS[name]
     elif name == "defect_sync":
-        chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS, offset=SYNC_DEFECT_OFFSET,
-                                     **spec["channel"])
+        chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS,
+                                     offset=SYNC_DEFECT_OFFSET, **spec["channel"])
     if variant == "adapt_freeze":
         for fraction, value in FREEZE_STEPS:
             config.timed.append((bit_clock(chan, int(bits * fraction)), "ADAPT_CTRL", value))

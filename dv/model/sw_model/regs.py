@@ -214,8 +214,8 @@ class RegisterFile:
         self.counters = {name: 0 for name, _, _ in COUNTERS}
         self.snapshots = {name: 0 for name in WIDE_COUNTERS}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
-                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31, "freq": 0,
-                       "defect_first": 0, "defect_last": 0, "baseline": 0,
+                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31,
+                       "freq": 0, "defect_first": 0, "defect_last": 0, "baseline": 0,
                        "eq_taps": [0] * F.EQ_TAPS, "vit_levels": [0] * VIT_LEVELS}
         self.adapt_ctrl = 0
         # Set by the datapath model before an access: the NCO's front-end switch pulse of
@@ -266,7 +266,8 @@ class RegisterFile:
         if name == "BASELINE":
             return self.status["baseline"] & 0xFFFF_FFFF
         if name == "DEFECT_LAST":
-            return (self.status["defect_first"] & 0xFFFF) | (self.status["defect_last"] & 0xFFFF) << 16
+            first, last = self.status["defect_first"], self.status["defect_last"]
+            return (first & 0xFFFF) | (last & 0xFFFF) << 16
         if name.startswith("EQ_TAP"):
             return self.status["eq_taps"][int(name[6:])] & 0xFFFF_FFFF
         if name.startswith("VIT_LEVEL"):

@@ -8,7 +8,8 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from . import adeq, asym, defect, detect, framer, front_end, interp, out_fifo, regs, timing_loop, viterbi
+from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, regs, timing_loop,
+               viterbi)
 from .words import OutWord
 
 # Stepping order of items due in the same clock, framer events and upstream units first.
@@ -260,8 +261,8 @@ class Top:
         for state_clock, state in self.defect.push(clock, word):
             self.defect_state.set(state_clock, replace(state, start=0, stop=0))
             if state.start or state.stop:
-                self.trace.events.append((state_clock, "defect_start" if state.start else "defect_end",
-                                          (state.first, state.last)))
+                name = "defect_start" if state.start else "defect_end"
+                self.trace.events.append((state_clock, name, (state.first, state.last)))
         for out_clock, corrected, limited in self.asym.push(clock, word):
             self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
 
