@@ -359,6 +359,12 @@ which gives the same beats and saves about 5 % at CD 1x. With the time-accumulat
 period up once per clock and word, and it skips the kick limit when no negative kick is
 waiting, because that limit is always below zero.
 
+The equalizer and the Viterbi detector reach the beats only through the detector select,
+so the model runs them only when some mode entry selects the Viterbi detector
+(``Top(..., full=True)`` runs them always). With every unit of the data path, 100,000
+bits at the archive rate take 6.5 s with no entry selecting the Viterbi detector and
+9.0 s with it selected.
+
 Floating-point bound
 --------------------
 

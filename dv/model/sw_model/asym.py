@@ -71,7 +71,9 @@ class Asym:
         self._clear(clock + 1)
 
     def _set_copy(self, clock, copy):
-        self.copies = [item for item in self.copies if item[0] < clock] + [(clock, copy)]
+        while self.copies and self.copies[-1][0] >= clock:
+            self.copies.pop()
+        self.copies.append((clock, copy))
         if copy.shift == 0:
             # A becomes 0 in the first clock with a zero shift, seen one clock later
             self._set_accum(clock + 1, 0)
@@ -81,7 +83,10 @@ class Asym:
         return self.copies[position][1]
 
     def _set_accum(self, clock, value):
-        self.accum = [item for item in self.accum if item[0] < clock] + [(clock, value)]
+        # The list stays sorted by clock, so only its tail can lie at or after this clock
+        while self.accum and self.accum[-1][0] >= clock:
+            self.accum.pop()
+        self.accum.append((clock, value))
 
     def accum_at(self, clock):
         position = bisect_right(self.accum, clock, key=lambda item: item[0]) - 1

@@ -93,8 +93,12 @@ def global_address(name):
 class Top:
     """One test case: config.txt applied as the testbench does, then the ADC stream."""
 
-    def __init__(self, config_lines, ready=None):
+    def __init__(self, config_lines, ready=None, full=False):
         self.config = regs.Config.parse(config_lines)
+        # The equalizer and the Viterbi detector reach the beats only through the select.
+        # When no entry selects the Viterbi we skip both, which saves most of the run time.
+        tables = self.config.tables
+        self.full = full or any(regs.decode(table).detect.detector for table in tables)
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
@@ -226,8 +230,9 @@ class Top:
         elif kind == ASYM:
             corrected, limited = word
             self._schedule(self.detect.push(clock, limited), DECISION, clock)
-            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
-            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
+            if self.full:
+                freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+                self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
@@ -269,7 +274,8 @@ class Top:
     def _decision(self, clock, word):
         freeze = self._freeze(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
-        self.equalizer.reference(clock, word)
+        if self.full:
+            self.equalizer.reference(clock, word)
         state = self.loop.lock_state(clock)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
@@ -279,6 +285,9 @@ class Top:
             self.trace.events.append(event)
 
     def _select(self, clock, threshold):
+        if not self.full:
+            self._schedule(self.defect.mark(clock, threshold), DETECT, clock)
+            return
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
             raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
