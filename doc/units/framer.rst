@@ -621,12 +621,22 @@ Each clock it takes up to the next 32 bits, stopping after a last bit, or adds u
 fill bits, and emits at most one word. During a fill of 255 bits it emits 9 words in a
 row while up to 36 new bits wait in the queue.
 
-A trial synthesis of the unit (Yosys with the slow 1.08 V library, then OpenROAD
-buffering and sizing without placement and with a rough wire load) gave about 20,000
-cells, 3,400 of them flops, most in the delay line. Its longest path runs from the
-packer's word position through the take length and the queue shift, at 11.9 ns against
-the 12.5 ns clock. Placed and routed timing has not been run, and this path is the first
-candidate for an extra pipeline stage.
+The neighbour rule adds one 16-bit compare per lane and the pending register to the
+framing clock, and the run detector adds two 6-bit run counts chained over the four
+lanes ahead of the correlator difference register, so neither adds a pipeline stage.
+
+``syn/synth.sh sw_framer`` (Yosys through the flow, OpenSTA at the slow corner on the
+synthesis netlist) gives 32,323 cells and a setup slack of +3.142 ns, against 31,440
+cells and +2.349 ns for the unit without the neighbour rule and the run detector. The
+flow's floorplan step, whose repair removes the synthesis buffers and does not buffer
+again, leaves 23,920 cells and -61.56 ns: the word valid of the correlator stage then
+drives 1,887 loads unbuffered, most of them the shift enable of the 72-word delay line.
+With OpenROAD's ``repair_design`` run on top of that step the worst path is -10.64 ns,
+from the packer's queue count through a take select with 261 loads that
+``repair_design`` leaves unbuffered. The unit without this change gives +0.638 ns after
+the same floorplan step, and there no register output drives more than 300 loads. Neither figure is a placed result. The 2,000
+enable loads go away if the delay line is kept as a circular buffer, with the word valid
+driving only a write pointer, instead of a shift register.
 
 Verification
 ------------
@@ -711,6 +721,20 @@ clocks, so the words lost to them are exactly those still inside the unit.
        window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
      - pass
 
+Until the project model takes up the rules of this page, their effect on lock was
+measured on a copy of the project model changed to follow this page, with the DVD rows
+using the run detector (a = 14, b = 4, tolerance 1, offset 23). On that copy, DVD1 from
+-2 % (the ``lock_slow`` stream of seed 30, 1,000,000 bits) locks after 2,118 bits, where
+the project model gives 8,706. All ten rows from +2 % and -2 % with seeds 30 to 33 on
+60,000-bit streams lock after 528 to 2,359 bits with no slip and no frame off its
+transmitted start, and only ARC from -2 % with seed 33 keeps the two silent threshold
+errors that the timing-loop page already lists. The ``sync_run`` stream of
+``top_sync_run_CD8`` gives no silent error and no misframed frame (lock after 824
+bits), and the RTL of the whole block matched that copy beat for beat in
+``top_sync_run_CD8`` and in the 21 stream tests of the top level. These runs used the
+copy, not the project model, so the top-level tests still compare against the old
+rules until the model follows.
+
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
 which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
@@ -724,9 +748,10 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
      - Property
      - Assertion in the RTL
    * - ``packer``
-     - every kept bit leaves once, in order, at the position its ordinal gives, and
-       fill and unused positions follow the real bits
-     - ``BitsConserved_A`` in ``sw_framer_packer``
+     - every kept bit leaves once, in order, at the position its ordinal gives, with
+       its own erasure flag, fill bits leave erased, and fill and unused positions follow
+       the real bits
+     - ``BitsConserved_A`` and ``FillErased_A`` in ``sw_framer_packer``
    * - ``framer_shadow``
      - the working copies change only on ``load_active``, ``switch_now`` or the tagged
        word at their own stage, and then take the right entry

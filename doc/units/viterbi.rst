@@ -201,10 +201,10 @@ it. Its lanes 0 to 3 are the samples of its four steps, in order.
 
 A four-step path from state i = (b[I-3], b[I-2], b[I-1]) to state
 j = (b[I+1], b[I+2], b[I+3]) is fixed by i, j and the free bit c = b[I]. Writing
-i = (p, q, r) and j = (u, v, w), its four branches are pqrc, qrcu, rcuv and cuvw. Its metric is the
-sum of its four branch metrics, at most ``4 BM_MAX`` = 16320 (14 bits). The number of
-four-step paths between each pair is the fourth power of the single-step transition
-matrix:
+i = (p, q, r) and j = (u, v, w), its four branches are pqrc, qrcu, rcuv and cuvw. Its
+metric is the sum of its four branch metrics, at most ``4 BM_MAX`` = 16320 (14 bits). The
+number of four-step paths between each pair is the fourth power of the single-step
+transition matrix:
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +299,13 @@ at most 20400 apart. The smallest width W with 36720 < 2^(W-1) is 17, which is t
 width. Note that the argument needs paths of exactly five steps. Paths of exactly three or
 four steps do not join every pair of states (the table above has zeros), so a bound of
 3 BM_MAX or 4 BM_MAX would be wrong.
+
+The proof needs a form of the bound that holds from one word to the next. S0 and S1 have
+the same single-step predecessors (S0 and S5), and so do S3 and S4 (S2 and S3), so their
+metrics never differ by more than ``BM_MAX``. With that, one merged step keeps the spread
+within 5 BM_MAX: every state has the best state among its merged predecessors, except S2
+(which lacks S1) and S5 (which lacks S4), and those two have S0 and S3, each within
+``BM_MAX`` of the missing one.
 
 Survivor memory and decisions
 -----------------------------
@@ -465,9 +472,12 @@ Reset
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset value: path metrics 0,
 survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, no switch
-waiting, every pipeline stage and the decided bits empty. Words presented
-while ``soft_rst_i`` is high are ignored, and words in flight never appear at an output.
-The levels are reloaded by the ``load_active`` that follows every reset.
+waiting, every pipeline stage and the decided bits empty. Words presented while
+``soft_rst_i`` is high are ignored, and words in flight never appear at an output. Note
+that the outputs are registers, so a word already on ``detect_o`` or ``margin_o`` in the
+clock in which ``soft_rst_i`` is high is still presented in that clock. ``rst_ni`` clears
+the outputs at once. The levels read 0 until the ``load_active`` that follows every reset
+loads them.
 
 Implementation
 --------------
@@ -562,3 +572,107 @@ with the same priority. In the tagged word the lanes from ``tag.lane`` on take t
 entry's detector and the lanes before it the old one. Resets return the copy to
 ``DET_THRESHOLD``. The two input words must be in step, and an assertion checks that
 their valids and indices agree.
+
+Verification
+------------
+
+Two proofs run under ``make formal``, and the RTL carries the same properties as
+concurrent assertions, so every unit test checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Property
+   * - ``vit_acs``
+     - unbounded, induction of depth 1, with 2-bit single-step metrics (``BM_MAX`` 3,
+       6-bit path metrics, two survivor words)
+     - ``sw_vit_merge`` and ``sw_vit_acs`` with an update in every clock (a clock without
+       one changes nothing): every pair of path metrics, read as a signed modulo
+       difference, is within 5 BM_MAX, S0 and S1 (and S3 and S4) are within ``BM_MAX``,
+       every survivor is free of runs of one and ends in its state's bits, and every
+       merged metric is at most 4 BM_MAX, with the merged branches from one state into
+       S0 and S1 (and into S3 and S4) within ``BM_MAX`` of each other
+   * - ``vit_levels``
+     - unbounded, induction of depth 3, full size
+     - ``sw_vit_levels`` with free inputs: each accumulator stays strictly between -T and
+       T (and at 0 while T is 0), a level moves by at most one LSB per clock without a
+       load and never wraps, and a frozen or idle clock moves no level
+
+The assertions in the RTL add the rest: one winner and one runner-up per state at every
+update, one best state, branch metrics at most ``BM_MAX``, the runner-up never below the
+winner, and at the detector select that both input words are in step.
+
+The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a case from
+``dv/tests/cases/viterbi`` into one stimulus line and one expected line per clock. The
+expected lines come from the bit-true model (``dv/model/sw_model/viterbi.py``). The
+generator also runs its own reference of this page, with exact integer path metrics and
+an assertion on the spread bound, and stops when the two disagree on any line. The
+testbench drives ``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy
+arriving in the clock of each decided word with a few bits flipped, and compares every
+output in every clock (data fields only while ``valid`` is high, levels always).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``viterbi_clean_abba``, ``viterbi_clean_aba``
+     - noise-free streams (d = 2 and d = 1), fixed levels and then adapting
+   * - ``viterbi_noisy_abba``, ``viterbi_noisy_aba``
+     - Gaussian noise, asymmetry and levels programmed away from the channel, with
+       bubbles
+   * - ``viterbi_limits``
+     - initial levels clamped at both ends, then driven to 511 and -512 by an
+       overdriven channel
+   * - ``viterbi_freeze``
+     - ``ADAPT_CTRL.LEVEL_FREEZE`` and the defect freeze under traffic
+   * - ``viterbi_reset``
+     - soft reset and ``rst_ni`` in mid-stream, a word right after each, then a command
+       switch
+   * - ``viterbi_full_scale``
+     - samples pinned at +511 and -512 for hundreds of words inside a noisy stream
+   * - ``viterbi_switch``
+     - frame-boundary switches between the targets with the tag in every lane, two
+       switches four words apart, and a command switch, with the detector select changing at bit B
+   * - ``viterbi_bubbles``
+     - noisy PR(a,b,a) with asymmetry and 30 % bubbles
+   * - ``viterbi_long``
+     - both targets, adaptation, freezes, switches, soft reset and ``rst_ni`` in one
+       stream, the test of the mutant rows
+
+Results
+~~~~~~~
+
+Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``, and
+both proofs pass. The six mutant rows drawn for ``rtl/viterbi`` are all killed by
+``viterbi_long``.
+
+``syn/synth.sh sw_viterbi rtl/viterbi/sw_viterbi.f build/syn/sw_viterbi`` gives 143,086
+cells, about half of them ABC buffers, and reports a slack of -47.8 ns at the slow
+corner, so the script fails. Every failing path runs through one of the unbuffered
+word-enable nets (the input valid with the soft reset, and the ACS update), which drive
+several hundred flip-flops each before placement. To judge the logic we removed the ABC
+buffers and ran OpenROAD's ``repair_design`` on the netlist without placement (wire-load
+estimate), which leaves 72,418 cells. The register-to-register slacks are then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths into
+     - Slow-corner setup slack
+   * - ``sw_vit_acs`` path metrics from themselves (the one-clock loop)
+     - +2.71 ns
+   * - ``sw_vit_branch`` metrics (error, square, range check)
+     - +1.74 ns
+   * - ``sw_vit_merge`` sums and gaps
+     - +4.14 ns
+   * - ``sw_vit_levels`` error sums and table
+     - +3.24 ns
+   * - ``sw_vit_readout`` best state, output and margin
+     - +5.17 ns
+
+The enable nets still show up to -2.8 ns after that repair, because it left nets of 531
+and 299 loads unbuffered. They are buffered by the flow's own repair after placement,
+which was not run for this unit.
