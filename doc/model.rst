@@ -569,17 +569,15 @@ held high (``+ready_pct=100``) every beat of ``top_bd4_clean``, ``top_bubbles``,
 ``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` also leaves the RTL in
 the clock the model gives it.
 
-The lock table below was made with every row and both signs of the offset:
+The lock table below comes from ``make targets-model``, which generates the
+one-million-bit stream of every lock row of ``make targets``, for both signs of the
+offset and on the seeds in ``LOCK_SEEDS`` (30 and 31), runs the model on it and measures
+the model's beats. It runs no RTL.
 
 .. code-block:: sh
 
-   for row in CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC; do
-     for scenario in lock lock_slow; do
-       PYTHONPATH=dv/model python3 dv/model/gen_case.py --scenario $scenario --row $row \
-           --seed 30 --bits 60000 --out build/sweep/${scenario}_$row
-       PYTHONPATH=dv/model python3 dv/model/measure.py build/sweep/${scenario}_$row
-     done
-   done
+   nice make -j2 -k targets-model
+   cat build/model_targets/lock_slow_DVD1_31/measure.json
 
 .. list-table:: Lock target on the model, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
    :header-rows: 1

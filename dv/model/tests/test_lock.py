@@ -1,5 +1,7 @@
 """Lock targets of the closed-loop model on the streams of the lock rows."""
 
+import pytest
+
 import gen_case
 import measure
 from sw_model import top
@@ -28,7 +30,9 @@ def test_dvd1_slow_locks_in_budget():
     assert result["misframed"] == 0
 
 
-def test_cd8_sync_alias_is_not_framed():
-    """An 11T run beside the CD sync matches 11 bits off, the stream of top_sync_run_CD8."""
-    result, failures = run_prefix("sync_run", "CD8", 30, 30_000, 30_000)
+@pytest.mark.parametrize("row,bits", [("CD8", 30_000), ("CD1", 60_000)])
+def test_cd_sync_alias_is_not_framed(row, bits):
+    """An 11T run beside the CD sync matches 11 bits off. CD8 is the stream of
+    top_sync_run_CD8."""
+    result, failures = run_prefix("sync_run", row, 30, bits, bits)
     assert not failures, failures
