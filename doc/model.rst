@@ -341,8 +341,10 @@ it are dropped as well. ``top.run_case(directory)`` reads the case files and wri
 A one-million-bit stream takes about 35 s at the archive rate and about 2 minutes at CD
 1x, where most of the time goes into the 2.3 million sample words of the NCO. The FIFO
 model jumps over the clocks in which it is empty and only the ``DP_RESET`` level matters,
-which gives the same beats and saves about 5 % at CD 1x (12.3 s instead of 12.9 s for
-100,000 bits).
+which gives the same beats and saves about 5 % at CD 1x. With the time-accumulator NCO,
+100,000 bits at CD 1x take 11.9 s and at the archive rate 5.6 s. The NCO looks each
+period up once per clock and word, and it skips the kick limit when no negative kick is
+waiting, because that limit is always below zero.
 
 Floating-point bound
 --------------------
@@ -513,7 +515,7 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 49 tests (generator with switches at cell edges, field map against
+``make model`` runs 50 tests (generator with switches at cell edges, field map against
 ``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
 latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
 the top model and the float bound), and all pass.
@@ -537,13 +539,10 @@ its testbench on the RTL.
      - agree
      - pass
    * - Interpolator
-     - ``interp_burst``, ``interp_rates``, ``interp_kick``, ``interp_reset``
+     - ``interp_burst``, ``interp_rates``, ``interp_kick``, ``interp_switch``,
+       ``interp_reset``
      - agree
      - pass
-   * - Interpolator
-     - ``interp_switch``
-     - disagree (`Open points`_, kick limit while armed)
-     - not run
    * - Threshold detector
      - the eight ``detect_*`` tests
      - agree
@@ -561,13 +560,62 @@ The framer testbench checks its output words and events in order only. Run with
 ``+trace``, every output word, sync event, framing pulse and ``switch_done`` of the fourteen
 framer tests left the RTL in the clock the model gives it.
 
-Against the RTL, the 23 bit-exact stream and corner-case tests of ``dv/tb/top.mk`` (every
-``test-top_*`` except the register and lock tests) and the four lock tests that CI runs
-(``test-top_lock_CD8_ci``, ``test-top_lock_slow_DVD8_ci``, ``test-top_lock_slow_BD1_ci``
-and ``test-top_lock_ARC_ci``) pass with expected beats from this model. With ``tready``
-held high (``+ready_pct=100``) every beat of ``top_bd4_clean``, ``top_bubbles``,
-``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` also leaves the RTL in
-the clock the model gives it.
+With the time-accumulator NCO in the RTL, every top-level test of ``dv/tb/top.mk`` that CI
+runs was repeated with expected beats from this model: the five register tests, the 23
+stream and corner-case tests, the three damage tests, ``top_sync_run_CD8``, the four CI
+lock tests and the seven NCO tests below. Every beat matched in all of them.
+``top_sync_run_CD8`` still fails its measurement (lock at 10,598 bits, five frames off a
+transmitted frame start, no unflagged bit error), and ``top_switch_reset_after`` fails its
+check as `Open points`_ explains. The four CI lock tests lock at 949 (CD8, +2 %), 1,463
+(DVD8, -2 %), 1,035 (BD1, -2 %) and 1,241 bits (ARC, +2 %) with no slip. An earlier round
+on the phase-accumulator NCO also checked with ``tready`` held high
+(``+ready_pct=100``) that every beat of ``top_bd4_clean``, ``top_bubbles``,
+``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` left the RTL in the
+clock the model gives it. That was not repeated.
+
+.. list-table:: NCO tests, model beats against the transmitted stream (every beat of the RTL matched)
+   :header-rows: 1
+
+   * - Test
+     - Bits to lock
+     - Lost, repeated bits at the switches
+     - Slips, silent errors, misframed
+     - Corner reached
+   * - ``top_kick_behind_ARC``
+     - 846
+     - no switch
+     - 0, 0, 0
+     - 6 kicks behind a word's start
+   * - ``top_kick_behind_CD1``
+     - 663
+     - no switch
+     - 0, 0, 0
+     - 7 kicks behind a word's start
+   * - ``top_switch_ratio``
+     - 449
+     - 0, 0
+     - 0, 0, 0
+     - bit B carried into the next word
+   * - ``top_switch_round_trip``
+     - 902
+     - 0, 0 at both switches
+     - 0, 0, 0
+     - junction gap below one sample, a fifth instant carried
+   * - ``top_switch_late_arm``
+     - 711
+     - 0, 0
+     - 0, 0, 0
+     - first frame start skipped for lack of lead
+   * - ``top_switch_reset_after``
+     - never after the reset (fails)
+     - no switch completes
+     - 0, 0, 0
+     - reset between ``fe_switch`` and ``switch_done``
+   * - ``top_switch_reset_before``
+     - 15,956, after the reset
+     - switch cancelled
+     - 0, 0, 0
+     - reset between ``switch_ack`` and ``fe_switch``
 
 The lock table below comes from ``make targets-model``, which generates the
 one-million-bit stream of every lock row of ``make targets``, for both signs of the
@@ -579,7 +627,7 @@ the model's beats. It runs no RTL.
    nice make -j2 -k targets-model
    cat build/model_targets/lock_slow_DVD1_31/measure.json
 
-.. list-table:: Lock target on the model, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
+.. list-table:: Lock target on the model with the time-accumulator NCO, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
    :header-rows: 1
 
    * - Row
@@ -588,62 +636,63 @@ the model's beats. It runs no RTL.
      - -2 %: bits to lock
      - -2 %: slips, silent errors
    * - CD1
-     - 917
+     - 592
      - 0, 0
-     - 923
+     - 902
      - 0, 0
    * - CD8
-     - 633
+     - 949
      - 0, 0
-     - 982
+     - 968
      - 0, 0
    * - CD24
-     - 802
+     - 636
      - 0, 0
-     - 991
+     - 890
      - 0, 0
    * - DVD1
-     - 1,050
+     - 921
      - 0, 0
-     - 978
+     - 947
      - 0, 0
    * - DVD4
-     - 546
+     - 762
      - 0, 0
-     - 652
+     - 1,032
      - 0, 0
    * - DVD8
-     - 634
+     - 637
      - 0, 0
-     - 865
+     - 1,463
      - 0, 0
    * - BD1
      - 845
      - 0, 0
-     - 1,276
+     - 1,035
      - 0, 0
    * - BD2
-     - 1,149
+     - 729
      - 0, 0
-     - 680
+     - 909
      - 0, 0
    * - BD4
-     - 760
+     - 834
      - 0, 0
-     - 1,105
+     - 976
      - 0, 0
    * - ARC
-     - 1,666
+     - 1,241
      - 0, 0
-     - 726
+     - 1,643
      - 0, 0
 
 Every row locks within the 4,000-bit budget, and every run is free of slips, silent errors
 and misframed frames. With a BD sync ``tolerance`` of 2, BD1 at +2 % reaches TRACK just as
 early, but the framer then starts framing on a false sync match in the data. Three frames
 start off a transmitted frame start before the framer drops the frame, and the second
-acquisition puts the lock at 8,125 bits. The one-million-bit runs of ``make targets``
-were not run here.
+acquisition puts the lock at 8,125 bits. That run and the ``sync_run`` tables below were
+made with the earlier phase-accumulator NCO and were not repeated. The one-million-bit
+runs of ``make targets`` were not run here.
 
 The ``sync_run`` scenario was run on the CD rows in the same way, with the rows' tolerance
 of 1 and again with the tolerance set to 0.
@@ -736,35 +785,35 @@ disagreement between pages or between the pages and the targets.
     paragraph reads ``T_R`` and ``T_X`` of the limit from the T field of the multiples
     registers. The model uses that field for the product as well. It differs from the
     pipeline's own T register only in the clock after a frequency update.
-14. **Kick limit while a switch is armed.** The page gives
-    ``G = min(T_R, T_X, T_R + Delta, 4)`` with Delta from both targets. The unit
-    generator of ``dv/units/interp`` uses ``min(4, T_R - T_R / 2, T_X)`` whatever the
-    targets, so the two give other kicks while a switch between two PR(a,b,a) periods is
-    armed, and ``interp_switch`` (seed 1) stops at clock 14,110. The case: a switch from
-    T = 1.016 to 9.26 samples, both PR(a,b,a), armed in clock 14,074, and a kick of
-    154,304 in clock 14,081, a word clock. The page gives L = -270,621 and D = -4,899
-    for the word of clock 14,089, and the generator limits the kick further. The model
-    follows the page. Either the page takes the simpler bound or the generator and the
-    RTL follow it.
-15. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
+14. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
     the pending period as written in the clock of the next call to the unit, and the idle
     pipeline's nominal register follows it one clock later. At the top level the pending
     entry is locked from the arm onwards, so this only matters in the unit tests, which
     call the unit in every clock.
-16. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
+15. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
     low-pass (64, 128, 64) delays the stream by one sample more than the identity, so a
     frame-boundary switch between the two moves every bit after B by one sample, 0.65
     bit at DVD 1x. With the low-pass on CD2, the ratio-3 switch lost exactly that bit.
     No page asks the FIRs of two entries to share their delay, nor does the front end
     make up the difference. The formats give the low-pass to CD1 alone, and no switch
     test leaves CD1.
-17. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
+16. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
     one once the front end has passed B, and a soft reset after that completes the
     switch. The interface page still cancels every armed switch on ``DP_RESET`` and keeps
     ``ACTIVE_MODE``, and no page names the event at which the front end has passed B.
     The model follows the interface page. The tests take ``fe_switch`` as that event, so
     ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
     until the interface page, the registers and the model take the rule.
+17. **CD sync within one transition of legal data.** Open point 1 finds the CD data at
+    least two transitions from the sync unless an 11T run borders it. An 11T data run
+    after two runs that add up to 11 bits is one transition away, for example runs of
+    8, 3 and 11 bits (transitions ``100000001001000000000010``), and the tolerance of 1
+    matches it. The switch scenario on CD2 with seed 37 (``gen_case.py --scenario
+    switch_ratio --row CD2 --seed 37 --bits 30000``) frames on such a match in TRACK,
+    and three frames start 129 bits before a transmitted frame start without an erasure
+    or flag. Seed 33 misframes three frames as well, seeds 36 and 38 do not, and
+    ``top_switch_ratio`` uses seed 36 because it aims at the switch. This is a disagreement between the framer settings
+    and the targets.
 18. **A frame match that resolves after framing started.** In the word in which a
     *frame* match starts framing, a new match of the same word becomes P with the kind
     *frame*, because the kind follows the framing state before the word. The framer page

@@ -1,4 +1,4 @@
-# Phase range and one bit per input sample of the NCO, k-induction with depth 4
+# Time range, instant count against the index and the tag, k-induction with depth 4
 [options]
 mode prove
 depth 4

@@ -83,6 +83,7 @@ class Interp:
         self.release = None  # clock 0, the first clock that reaches the unit after a reset
         self.nominal = [History(0), History(0)]
         self.pending_period = History(0)  # N of the idle pipeline, which follows the pending entry
+        self.cache = {}
         self.freq = History(0)
         self.role = History(0)  # R, the pipeline in use
         self.target = History(PR_ABA)
@@ -169,13 +170,20 @@ class Interp:
         return self.nominal[pipeline](clock)
 
     def multiples(self, pipeline, clock):
-        """(T, clamped) in the multiples register of a pipeline in this clock."""
+        """(T, clamped) in the multiples register of a pipeline in this clock. Its inputs
+        are three clocks old, and every later write lands after them, so a value once
+        formed stays valid."""
         if self.release is None or clock - self.release < 2:
             return NCO_PERIOD_MIN, False
-        source = clock - MULTIPLES_DELAY
-        nominal = self._nominal(pipeline, source)
-        freq = self.freq(source) if source > self.release else 0
-        return period(nominal, freq)
+        key = (pipeline, clock)
+        if key not in self.cache:
+            if len(self.cache) > 64:
+                self.cache.clear()
+            source = clock - MULTIPLES_DELAY
+            nominal = self._nominal(pipeline, source)
+            freq = self.freq(source) if source > self.release else 0
+            self.cache[key] = period(nominal, freq)
+        return self.cache[key]
 
     def period(self, clock):
         """period_o in this clock, T of the pipeline in use one clock before its multiples."""
@@ -186,17 +194,18 @@ class Interp:
 
     def _delta(self, clock, t_use, t_other):
         pending = self.pending_cfg.detect.target
-        return (t_other >> 1 if PHI[pending] else 0) - (t_use >> 1 if PHI[self.target(clock)] else 0)
+        old = self.target(clock)
+        return (t_other >> 1 if PHI[pending] else 0) - (t_use >> 1 if PHI[old] else 0)
 
     def _limit(self, clock):
         """L, the most negative kick a word may apply, from the state of this clock."""
         role = self.role(clock)
         t_use, _ = self.multiples(role, clock)
-        gap = min(t_use, FOUR)
-        if self._armed_at(clock):
-            t_other, _ = self.multiples(1 - role, clock)
-            gap = min(gap, t_other, t_use + self._delta(clock, t_use, t_other))
-        return NCO_GAP_MIN - gap
+        if not self._armed_at(clock):
+            return NCO_GAP_MIN - min(t_use, FOUR)
+        # The switch gap is never below the upper half of T_R, whatever the targets
+        t_other, _ = self.multiples(1 - role, clock)
+        return NCO_GAP_MIN - min(t_use - (t_use >> 1), t_other, FOUR)
 
     def _operands(self, clock):
         """O_1 to O_4 and the clamp flag that the operand register loads in this clock."""
@@ -210,7 +219,8 @@ class Interp:
             return plain
         t_other, clamp_other = self.multiples(1 - role, clock)
         delta = self._delta(clock, t_use, t_other)
-        offsets = [t_use * j if j < distance else t_use * distance + delta + t_other * (j - distance)
+        boundary = t_use * distance + delta
+        offsets = [t_use * j if j < distance else boundary + t_other * (j - distance)
                    for j in range(1, 5)]
         return offsets, clamp_use or clamp_other, t_use + delta
 
@@ -218,12 +228,16 @@ class Interp:
         """D of a word in this clock. S is empty after every word, and a switch_now or
         reset empties Q and S at the end of its clock."""
         total = 0
+        if not self.kicks:
+            return 0
         for when, kick in sorted(self.kicks):
             cleared = when <= self.kick_cleared < clock
             if when + 2 <= clock and not cleared:
                 t_use, _ = self.multiples(self.role(when), when)
                 total = sat(total - ((kick * t_use) >> 24), 22)
         self.kicks = [(c, k) for c, k in self.kicks if c + 2 > clock and c > self.kick_cleared]
+        if total >= 0:
+            return total  # L is always below zero, since every period exceeds 2 NCO_GAP_MIN
         limit = self._limit(clock - 1)
         if limit > total:
             self._count("kick_limited")
