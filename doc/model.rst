@@ -515,10 +515,13 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 50 tests (generator with switches at cell edges, field map against
+``make model`` runs 67 tests (generator with switches at cell edges, field map against
 ``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
 latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
-the top model and the float bound), and all pass.
+the framer's run detector, neighbour rule and flywheel through HOLD, the defect and
+asymmetry examples and the interval rule of the defect page, the defect-recovery figures
+of ``measure.py``, the top model, the float bound and the two former lock misses), and
+all pass.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
@@ -564,8 +567,9 @@ With the time-accumulator NCO in the RTL, every top-level test of ``dv/tb/top.mk
 runs was repeated with expected beats from this model: the five register tests, the 23
 stream and corner-case tests, the three damage tests, ``top_sync_run_CD8``, the four CI
 lock tests and the seven NCO tests below. Every beat matched in all of them.
-``top_sync_run_CD8`` still fails its measurement (lock at 10,598 bits, five frames off a
-transmitted frame start, no unflagged bit error), and ``top_switch_reset_after`` fails its
+Run before the framer had its neighbour rule, ``top_sync_run_CD8`` failed its
+measurement (lock at 10,598 bits, five frames off a transmitted frame start, no
+unflagged bit error), and ``top_switch_reset_after`` fails its
 check as `Open points`_ explains. The four CI lock tests lock at 949 (CD8, +2 %), 1,463
 (DVD8, -2 %), 1,035 (BD1, -2 %) and 1,241 bits (ARC, +2 %) with no slip. An earlier round
 on the phase-accumulator NCO also checked with ``tready`` held high
@@ -627,107 +631,117 @@ the model's beats. It runs no RTL.
    nice make -j2 -k targets-model
    cat build/model_targets/lock_slow_DVD1_31/measure.json
 
-.. list-table:: Lock target on the model with the time-accumulator NCO, 60,000 bits, seed 30, 0.5 % modulation, 26 dB
+.. list-table:: Lock target on the model, bits to lock, 1,000,000 bits, 0.5 % modulation over 50,000 bits, 26 dB
    :header-rows: 1
 
    * - Row
-     - +2 %: bits to lock
-     - +2 %: slips, silent errors
-     - -2 %: bits to lock
-     - -2 %: slips, silent errors
+     - +2 %, seed 30
+     - +2 %, seed 31
+     - -2 %, seed 30
+     - -2 %, seed 31
    * - CD1
-     - 592
-     - 0, 0
-     - 902
-     - 0, 0
+     - 1,021
+     - 900
+     - 1,175
+     - 1,222
    * - CD8
-     - 949
-     - 0, 0
-     - 968
-     - 0, 0
+     - 933
+     - 665
+     - 857
+     - 1,021
    * - CD24
-     - 636
-     - 0, 0
-     - 890
-     - 0, 0
+     - 886
+     - 860
+     - 717
+     - 797
    * - DVD1
      - 921
-     - 0, 0
-     - 947
-     - 0, 0
+     - 933
+     - 1,354
+     - 1,025
    * - DVD4
-     - 762
-     - 0, 0
-     - 1,032
-     - 0, 0
+     - 963
+     - 840
+     - 977
+     - 1,300
    * - DVD8
-     - 637
-     - 0, 0
-     - 1,463
-     - 0, 0
+     - 1,163
+     - 653
+     - 1,168
+     - 1,146
    * - BD1
-     - 845
-     - 0, 0
-     - 1,035
-     - 0, 0
-   * - BD2
-     - 729
-     - 0, 0
+     - 685
      - 909
-     - 0, 0
+     - 681
+     - 1,034
+   * - BD2
+     - 869
+     - 483
+     - 681
+     - 1,000
    * - BD4
-     - 834
-     - 0, 0
-     - 976
-     - 0, 0
+     - 1,367
+     - 1,157
+     - 828
+     - 872
    * - ARC
-     - 1,241
-     - 0, 0
-     - 1,643
-     - 0, 0
+     - 1,871
+     - 1,447
+     - 1,729
+     - 1,137
 
-Every row locks within the 4,000-bit budget, and every run is free of slips, silent errors
-and misframed frames. With a BD sync ``tolerance`` of 2, BD1 at +2 % reaches TRACK just as
-early, but the framer then starts framing on a false sync match in the data. Three frames
-start off a transmitted frame start before the framer drops the frame, and the second
-acquisition puts the lock at 8,125 bits. That run and the ``sync_run`` tables below were
-made with the earlier phase-accumulator NCO and were not repeated. The one-million-bit
-runs of ``make targets`` were not run here.
+Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
+its million bits. All but three have no silent bit error. ARC at +2 % (seeds 30 and 31)
+and at -2 % (seed 31) has 2 silent bit errors each. They are threshold decisions in
+TRACK at the archive density, not slips, and those three runs fail ``measure.py``. The
+first 20,000 bits of the same streams with seed 32 lock at 661 to 1,871 bits with no slip
+or error.
 
-The ``sync_run`` scenario was run on the CD rows in the same way, with the rows' tolerance
-of 1 and again with the tolerance set to 0.
+These runs used the interpolator model just before its last change, which alters only
+the kick limit while a switch is armed. The lock rows arm no switch, and the first
+20,000 bits of the DVD1, CD8 and ARC rows (both signs, seeds 30 and 31) lock at the same
+bit with the changed model.
 
-.. list-table:: ``sync_run`` on the model, 60,000 bits, seed 30, +2 %, 0.5 % modulation, 26 dB
+Two framer changes closed the misses of the earlier table. DVD1 from -2 % with seed 30
+locked at 8,706 bits, because an exact 32-bit DVD sync rarely survives a 2 % rate error,
+so stage 2 of the frequency detector got no distance before the loop had settled on its
+own. The acquisition run detector finds the sync's 14T-4T run pair within one bit, and
+the same stream now locks at 1,354 bits. The other change is the neighbour rule for the
+CD alias below. ``test_lock.py`` keeps both streams as model tests.
+
+The ``sync_run`` scenario was run on the CD rows with seed 30, +2 %, 0.5 % modulation and
+26 dB, over 60,000 bits (30,000 for CD8, the stream of ``top_sync_run_CD8``).
+
+.. list-table:: ``sync_run`` on the model with the neighbour rule
    :header-rows: 1
 
    * - Row
-     - Tolerance 1: bits to lock
-     - Tolerance 1: slips, silent errors, misframed
-     - Tolerance 0: bits to lock
-     - Tolerance 0: slips, silent errors, misframed
+     - Bits to lock
+     - Slips, silent errors, misframed
    * - CD1
-     - 5,893
-     - 0, 72, 3
-     - 2,170
-     - 0, 96, 0
-   * - CD8
-     - 1,902
-     - 0, 73, 0
-     - 5,191
-     - 0, 17,900, 92
-   * - CD24
-     - 712
+     - 711
      - 0, 0, 0
-     - 712
+   * - CD8
+     - 949
+     - 0, 0, 0
+   * - CD24
+     - 523
      - 0, 0, 0
 
-CD1 and CD8 fail the scenario at both tolerances. In the traces of the tolerance-1 runs,
-stage 2 takes the 576-bit distance from the alias of the first sync to the second sync,
-the loop reaches TRACK at the wrong frequency and leaves it again about 250 bits later,
-and the bits it puts out in between carry no erasure. CD1 later also starts framing on an
-alias 11 bits late, so three frames start at the wrong bit before the framer drops the
-frame. At tolerance 0 CD8 does far worse, and all 92 of its frames start off a transmitted
-frame start.
+Before the neighbour rule CD8 locked at 5,696 bits with 82 silent bit errors and 6
+misframed frames, because stage 2 took the distance from the alias of one sync to the
+next and the framer started frames on the alias. With the phase-accumulator NCO still in
+both, the RTL with the new framer matched every beat of the model on
+``top_sync_run_CD8`` (lock at 824 bits, no error) and on ``top_lock_slow_DVD1_full``
+(lock at 2,118 bits, no slip or error in a million bits). The lone false match of open
+point 17 is another case. The neighbour rule does not catch it, and ``switch_ratio`` on
+CD2 with seed 37 still starts three frames 129 bits before a transmitted frame start.
+With the neighbour rule a CD sync tolerance of 0 no longer costs anything, because the
+exact alias pair is dropped anyway. In a trial with tolerance 0 on the CD rows, seed 37
+locked at 450 bits with no misframed frame, seeds 33 and 36 were unchanged, and the
+``sync_run`` rows and the first 20,000 bits of the CD lock rows (both signs, seeds 30 and
+31) locked at the same bits as with 1. We suggest a tolerance of 0 for the CD rows in
+``formats.py``.
 
 Open points
 -----------
