@@ -44,12 +44,12 @@ class Asym:
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
         self.copies = [(NEVER, working_copy(cfg))]  # (first clock in effect, copy)
-        self.loads = {}  # clock -> (priority, cfg); a lower priority wins
+        self.loads = {}  # clock -> (priority, cfg), a lower priority wins
         self._clear(NEVER)
 
     def _clear(self, clock):
         self.accum = [(clock, 0)]
-        self.held = None  # (word, corrected samples, copy of that word)
+        self.held = None  # (word, corrected samples, its copy, its clipped samples)
         self.clipped = [0, 0]  # c of the two bits before the held word
 
     # Controls

@@ -16,8 +16,8 @@ STATE_CLOCKS = 4
 MARK_CLOCKS = 1
 LEVEL_W = 10
 
-# Marks are kept per word index until the marking stage asks for them. The line itself
-# holds 15 words, we keep more because the model may step the two paths far apart.
+# Marks are kept by word index until the marking stage asks for them. We keep more than
+# the 15 words of the line because the model may step the two paths far apart.
 KEPT_WORDS = 256
 
 
@@ -66,7 +66,7 @@ class Defect:
     def __init__(self, cfg=None):
         self.copy = working_copy(cfg)
         self.pending_cfg = cfg
-        self.loads = []  # (clock, priority, cfg); a lower priority wins in one clock
+        self.loads = []  # (clock, priority, cfg), the lower priority wins in one clock
         self._clear()
 
     def _clear(self):

@@ -202,7 +202,7 @@ class Framer:
                 distance = bin((fields.pattern ^ window) & care).count("1")
                 match = distance <= fields.tolerance
 
-            # Run detector: the sync's long run and its neighbour, each within a tolerance
+            # Run detector on the sync's long run pair
             run_match = False
             run_start = 0
             if transition:
