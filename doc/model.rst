@@ -730,10 +730,11 @@ The ``sync_run`` scenario was run on the CD rows with seed 30, +2 %, 0.5 % modul
 
 Before the neighbour rule CD8 locked at 5,696 bits with 82 silent bit errors and 6
 misframed frames, because stage 2 took the distance from the alias of one sync to the
-next and the framer started frames on the alias. With the phase-accumulator NCO still in
-both, the RTL with the new framer matched every beat of the model on
-``top_sync_run_CD8`` (lock at 824 bits, no error) and on ``top_lock_slow_DVD1_full``
-(lock at 2,118 bits, no slip or error in a million bits). The lone false match of open
+next and the framer started frames on the alias. With the new framer and the
+time-accumulator NCO in both, the RTL matched every beat of the model on
+``top_sync_run_CD8`` (lock at 949 bits, no error), on ``top_lock_slow_DVD1_full`` (lock
+at 1,354 bits, no slip or error in a million bits) and on the four CI lock tests (949,
+1,463, 1,035 and 1,241 bits, as listed above). The lone false match of open
 point 17 is another case. The neighbour rule does not catch it, and ``switch_ratio`` on
 CD2 with seed 37 still starts three frames 129 bits before a transmitted frame start.
 With the neighbour rule a CD sync tolerance of 0 no longer costs anything, because the
