@@ -697,6 +697,11 @@ TRACK at the archive density, not slips, and those three runs fail ``measure.py`
 first 20,000 bits of the same streams with seed 32 lock at 661 to 1,871 bits with no slip
 or error.
 
+``make targets`` (seed 30, RTL against this model) was then run on the branch that holds
+the new framer and the time-accumulator NCO in both. In all 20 rows every beat of the RTL
+matched the model, so its figures are those of the seed-30 columns above. Every row
+passes its measurement except ARC at +2 %, with the 2 silent bit errors named above.
+
 These runs used the interpolator model just before its last change, which alters only
 the kick limit while a switch is armed. The lock rows arm no switch, and the first
 20,000 bits of the DVD1, CD8 and ARC rows (both signs, seeds 30 and 31) lock at the same
