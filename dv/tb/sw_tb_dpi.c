@@ -42,6 +42,12 @@ static const struct {
     REG(CNT_VIT_DIS_LO),
     REG(CNT_VIT_DIS_HI),
     REG(DEFECT_LAST),
+    REG(QM_CTRL),
+    REG(QM_JITTER),
+    REG(QM_MARGIN),
+    REG(QM_STATUS),
+    REG(CAP_CTRL),
+    REG(CAP_STATUS),
 };
 
 #define MAX_LINES 4096
@@ -175,3 +181,33 @@ void sw_tb_config_timed(int clock) {
 }
 
 int sw_tb_config_last_clock(void) { return last_clock; }
+
+/* READ <addr> <value> <mask> <error> lines of reads.txt, checked after the stream drained */
+int sw_tb_reads_run(const char *path) {
+  FILE *file = fopen(path, "r");
+  char text[256];
+  int number = 0;
+  int queued = 0;
+
+  if (file == NULL) return -1;
+  while (fgets(text, sizeof text, file) != NULL) {
+    char keyword[16];
+    unsigned addr, value, mask;
+    int error;
+    char *hash = strchr(text, '#');
+
+    number++;
+    if (hash != NULL) *hash = '\0';
+    if (strspn(text, " \t\r\n") == strlen(text)) continue;
+    if (sscanf(text, "%15s %x %x %x %d", keyword, &addr, &value, &mask, &error) != 5 ||
+        strcmp(keyword, "READ") != 0 || (error != 0 && error != 1)) {
+      report("%s line %d not understood", path, number);
+      fclose(file);
+      return -1;
+    }
+    sw_apb_access(0, (int)addr, (int)value, 0xF, 0, (int)mask, error);
+    queued++;
+  }
+  fclose(file);
+  return queued;
+}

@@ -25,6 +25,7 @@ void sw_tb_config_setup(void);
 void sw_tb_config_timed(int clock);
 int sw_tb_config_last_clock(void);
 int sw_tb_reg_test(const char *name);
+int sw_tb_reads_run(const char *path);
 
 #ifdef __cplusplus
 }

@@ -50,6 +50,7 @@ module tb_sw_prml_top;
   longint watchdog;
   int tail_clocks;
   bit trace_beats;
+  bit check_reads;
 
   // The internal reset ends at the second rising edge after rst_ni rises
   int reset_age;
@@ -63,6 +64,7 @@ module tb_sw_prml_top;
   import "DPI-C" context function void sw_tb_config_timed(input int stream_clock);
   import "DPI-C" function int sw_tb_config_last_clock();
   import "DPI-C" context function int sw_tb_reg_test(input string name);
+  import "DPI-C" context function int sw_tb_reads_run(input string path);
 
   export "DPI-C" function sw_apb_write;
   export "DPI-C" function sw_apb_read;
@@ -261,6 +263,14 @@ module tb_sw_prml_top;
     if (stream_clock <= sw_tb_config_last_clock()) begin
       sw_tb_log::error("a timed register write lies beyond the end of the stream");
     end
+
+    // Monitor state read back against the model once the datapath is quiet
+    if (check_reads) begin
+      if (sw_tb_reads_run({directory, "/reads.txt"}) <= 0) begin
+        sw_tb_log::error({"no read-back lines in ", directory, "/reads.txt"});
+      end
+      settle_apb();
+    end
   endtask
 
   // Scenario
@@ -291,6 +301,7 @@ module tb_sw_prml_top;
     apb = new(bus);
     apb.trace = $test$plusargs("trace_apb");
     trace_beats = $test$plusargs("trace_beats");
+    check_reads = $test$plusargs("reads");
     adc = new(bus);
     sink = new(bus, ready_percent);
     board = new(test_name);

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 from types import SimpleNamespace
 
 from . import fields as F
+from . import qmon
 
 
 class ModeCfg(SimpleNamespace):
@@ -157,6 +158,8 @@ GLOBALS = {
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
+MONITOR = {"QM_CTRL": qmon.QM_CTRL, "QM_JITTER": qmon.QM_JITTER, "QM_MARGIN": qmon.QM_MARGIN,
+           "QM_STATUS": qmon.QM_STATUS, "CAP_CTRL": qmon.CAP_CTRL, "CAP_STATUS": qmon.CAP_STATUS}
 WRITABLE = {"CTRL", "MODE_CTRL", "IRQ_STATUS", "IRQ_ENABLE", "CNT_CTRL", "ADAPT_CTRL"}
 NAMES = {addr: name for name, addr in GLOBALS.items()}
 
@@ -223,6 +226,8 @@ class RegisterFile:
         self.load_active = True
         self.switch_now = False
         self.active_pending = None
+        # Accesses to the monitor ranges go to this callable, which returns (prdata, error)
+        self.forward = None
 
     # Outputs during the current clock
     def mode_ctrl(self):
@@ -309,6 +314,10 @@ class RegisterFile:
 
     def step(self, access=None, events=None, status=None):
         """One clock edge. Returns (prdata, pslverr) of the access phase, if any."""
+        if access is not None and self.forward is not None and qmon.in_range(access.addr):
+            response = self.forward(access)
+            self.step(None, events, status)
+            return response
         events = events or {}
         irq_next = bool(self.irq_status & self.irq_enable)
         prdata, error = 0, False

@@ -8,7 +8,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from . import adeq, asym, defect, detect, framer, front_end, interp, out_fifo, regs, timing_loop, viterbi
+from . import adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs, timing_loop, viterbi
 from .words import OutWord
 
 # Stepping order of items due in the same clock, framer events and upstream units first.
@@ -86,7 +86,7 @@ def write_adc(path, valid, codes):
 
 
 def global_address(name):
-    return regs.GLOBALS[name]
+    return regs.GLOBALS[name] if name in regs.GLOBALS else regs.MONITOR[name]
 
 
 class Top:
@@ -98,6 +98,9 @@ class Top:
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], misaligned=[],
                                      disagreements=0)
+        self.monitor = qmon.QualityMonitor()
+        self.registers.forward = self._monitor_access
+        self.access_clock = -(1 << 20)
         self._setup()
 
     # Register programming
@@ -179,11 +182,13 @@ class Top:
             consumed = sample_clock
             if self._in_reset(sample_clock):
                 continue
+            self.monitor.tap(sample_clock, qmon.TAP_FRONT_END, qmon.sample_word(word.sample))
             self._schedule(self.interp.push(sample_clock, word), BIT, sample_clock)
             self._interp_events()
 
         self.beats += self.fifo.drain()
         self.trace.beats = self.beats
+        self._monitor_finish(valid, codes)
         return [word for _, word in self.beats]
 
     def _next_clock(self, position, timed):
@@ -222,6 +227,7 @@ class Top:
         if kind == EVENT:
             self._framer_event(clock, *word)
         elif kind == BIT:
+            self.monitor.tap(clock, qmon.TAP_INTERP, qmon.sample_word(word.sample))
             self._bit_word(clock, word)
         elif kind == ASYM:
             corrected, limited = word
@@ -231,14 +237,18 @@ class Top:
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
+            self.monitor.tap(clock, qmon.TAP_EQUALIZER, qmon.sample_word(word.sample))
             freeze = bool(self.adapt(clock) & regs.ADAPT_LEVEL_FREEZE) or self._freeze(clock)
             self._schedule(self.viterbi.push(clock, word, freeze), VITERBI, clock)
-            self.viterbi.take_events()
+            for when, name, value in self.viterbi.take_events():
+                if name == "margin":
+                    self.monitor.margin(when, value)
         elif kind == VITERBI:
             self.decided[clock] = word
         elif kind == THRESHOLD:
             self._select(clock, word)
         elif kind == DETECT:
+            self.monitor.detect(clock, word.index, word.bits, word.erase)
             out = self.framer.push(
                 clock,
                 word,
@@ -320,6 +330,7 @@ class Top:
     def _timed_write(self, start, name, value):
         rf = self.registers
         was_reset = rf.dp_reset
+        self.access_clock = start - 1
         # The registers see the front end's switch pulse one clock after it, so a pulse in
         # the access phase of this write is too late for it
         rf.front_end_passed = self.fe_switch_clock is not None and self.fe_switch_clock < start - 1
@@ -363,9 +374,45 @@ def run_case(directory, write=True):
         with open(directory / "expect.txt", "w") as out:
             for word in words:
                 out.write(word.expect_line() + "\n")
+        (directory / "reads.txt").write_text("\n".join(monitor_reads(top)) + "\n")
     return top, words
 
 
 def read_expect(path):
     with open(path) as handle:
         return [OutWord.from_line(line) for line in handle if line.strip()]
+
+
+# Quality monitor hook
+
+def _monitor_access(self, access):
+    """An access forwarded by the registers, in the access-phase clock of the write. Setup
+    lines come before the stream, two clocks apart."""
+    clock = self.access_clock
+    self.access_clock += 2
+    self.monitor.access(clock, access.write, access.addr, access.data, access.strb)
+    return 0, False
+
+
+def _monitor_finish(self, valid, codes):
+    """Tap 0 and the event pulses, then the replay of the monitor."""
+    for clock in np.flatnonzero(valid):
+        if not self._in_reset(int(clock)):
+            self.monitor.tap(int(clock), qmon.TAP_ADC, qmon.adc_word(codes[clock]))
+    for clock, name, _ in self.trace.events:
+        if name in ("defect_start", "lock_lost", "slip"):
+            self.monitor.event(clock, name)
+    self.monitor.run()
+
+
+def monitor_reads(top):
+    """Read-back lines of the settled monitor for the testbench's +reads check."""
+    reads = top.monitor.final_reads()
+    if top.monitor.done_pulses and not any(name == "IRQ_STATUS" for _, name, _ in top.config.timed):
+        reads.append((regs.GLOBALS["IRQ_STATUS"], 1 << regs.IRQ_BITS["capture_done"],
+                      1 << regs.IRQ_BITS["capture_done"], 0))
+    return [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
+
+
+Top._monitor_access = _monitor_access
+Top._monitor_finish = _monitor_finish

@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+"""Add quality-monitor programming to a generated top-level case and rerun the model."""
+
+import argparse
+import sys
+from pathlib import Path
+
+from sw_model import qmon, regs, top
+
+# Timed writes of the monitor keep this many clocks from every other timed write, because
+# the testbench runs one APB transfer at a time and a late write would shift its clock
+SPACING = 8
+
+
+def free_clock(timed, clock):
+    """The first clock at or after clock that keeps SPACING from every timed write."""
+    while any(abs(clock - other) < SPACING for other, _, _ in timed):
+        clock += 1
+    return clock
+
+
+def cap_value(args, command=0):
+    return (args.tap & 7) | (args.trigger & 3) << 4 | (args.pre & 0x3FF) << 16 | command
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case")
+    parser.add_argument("--qm-ctrl", type=lambda text: int(text, 0), default=0)
+    parser.add_argument("--tap", type=int, default=qmon.TAP_DECISIONS)
+    parser.add_argument("--trigger", type=int, default=0)
+    parser.add_argument("--pre", type=int, default=512)
+    parser.add_argument("--arm", type=float, help="arming write, as a fraction of the stream")
+    parser.add_argument("--soft", type=float, help="software trigger, as a fraction")
+    parser.add_argument("--stop", type=float, help="stop write, as a fraction")
+    parser.add_argument("--clear", type=float, help="monitor CLEAR write, as a fraction")
+    args = parser.parse_args()
+
+    case = Path(args.case)
+    config = regs.Config.parse((case / "config.txt").read_text().splitlines())
+    clocks, _ = top.read_adc(case / "adc.txt")
+    length = clocks.size
+
+    config.regs += [("QM_CTRL", args.qm_ctrl), ("CAP_CTRL", cap_value(args))]
+    writes = [(args.arm, "CAP_CTRL", cap_value(args, qmon.CAP_ARM)),
+              (args.soft, "CAP_CTRL", cap_value(args, qmon.CAP_SOFT_TRIGGER)),
+              (args.stop, "CAP_CTRL", cap_value(args, qmon.CAP_STOP)),
+              (args.clear, "QM_CTRL", args.qm_ctrl | qmon.QM_CLEAR)]
+    for fraction, name, value in writes:
+        if fraction is None:
+            continue
+        clock = free_clock(config.timed, int(fraction * length))
+        config.timed.append((clock, name, value))
+    config.timed.sort(key=lambda item: item[0])
+    (case / "config.txt").write_text("\n".join(config.lines()) + "\n")
+
+    model, words = top.run_case(case)
+    monitor = model.monitor
+    state = monitor.read_value(qmon.CAP_STATUS)
+    print(f"{case}: {len(words)} beats, capture state {state & 3}, {state >> 16} words, "
+          f"{sum(monitor.walk.marks) + sum(monitor.walk.spaces)} runs counted")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
