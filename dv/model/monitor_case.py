@@ -2,10 +2,12 @@
 """Add quality-monitor programming to a generated top-level case and rerun the model."""
 
 import argparse
+import json
 import sys
 from pathlib import Path
 
-from sw_model import qmon, regs, top
+from sw_model import damage, qmon, regs, top
+from sw_model import fields as F
 
 # Timed writes of the monitor keep this many clocks from every other timed write, because
 # the testbench runs one APB transfer at a time and a late write would shift its clock
@@ -34,12 +36,28 @@ def main():
     parser.add_argument("--soft", type=float, help="software trigger, as a fraction")
     parser.add_argument("--stop", type=float, help="stop write, as a fraction")
     parser.add_argument("--clear", type=float, help="monitor CLEAR write, as a fraction")
+    parser.add_argument("--arm-after-reset", action="store_true",
+                        help="arming write in the first clock after the last soft reset ends")
+    parser.add_argument("--field", action="append", default=[], metavar="GROUP__NAME=VALUE",
+                        help="mode-table field set in every used entry")
+    parser.add_argument("--defect-targets", action="store_true",
+                        help="measure the defect-recovery targets of the requirements")
     args = parser.parse_args()
 
     case = Path(args.case)
     config = regs.Config.parse((case / "config.txt").read_text().splitlines())
     clocks, _ = top.read_adc(case / "adc.txt")
     length = clocks.size
+
+    for item in args.field:
+        key, value = item.split("=")
+        group, name = key.split("__", 1)
+        for mode, words in enumerate(config.tables):
+            if any(words):
+                cfg = regs.decode(words)
+                values = {g: dict(vars(getattr(cfg, g))) for g in F.GROUPS}
+                values[group][name] = int(value, 0)
+                config.tables[mode] = regs.encode(values)
 
     config.regs += [("QM_CTRL", args.qm_ctrl), ("CAP_CTRL", cap_value(args))]
     writes = [(args.arm, "CAP_CTRL", cap_value(args, qmon.CAP_ARM)),
@@ -51,8 +69,18 @@ def main():
             continue
         clock = free_clock(config.timed, int(fraction * length))
         config.timed.append((clock, name, value))
+    if args.arm_after_reset:
+        # The release write has its access phase one clock after its own, so DP_RESET is
+        # low from two clocks after it, where this write's setup phase falls
+        release = max(clock for clock, name, value in config.timed if name == "CTRL" and not value & 1)
+        config.timed.append((release + 2, "CAP_CTRL", cap_value(args, qmon.CAP_ARM)))
     config.timed.sort(key=lambda item: item[0])
     (case / "config.txt").write_text("\n".join(config.lines()) + "\n")
+
+    if args.defect_targets:
+        info = json.loads((case / "case.json").read_text())
+        info["targets"] = dict(damage.DEFECT_TARGETS)
+        (case / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
 
     model, words = top.run_case(case)
     monitor = model.monitor

@@ -179,3 +179,120 @@ $(foreach row,$(LOCK_ROWS),$(foreach seed,$(LOCK_SEEDS), \
 
 .PHONY: targets-model
 targets-model: $(MODEL_TARGETS)
+
+# Quality monitor, error injection and switch pairs. Each case ends with a read-back of
+# the monitor, the counters and IRQ_STATUS against the model (+reads).
+TOP_MONITOR := PYTHONPATH=dv/model $(PYTHON) dv/model/monitor_case.py
+TOP_INJECT := PYTHONPATH=dv/model $(PYTHON) dv/model/inject.py
+TOP_SWITCH := PYTHONPATH=dv/model $(PYTHON) dv/model/switch_case.py
+
+# Monitor programming on a generated stream: list, name, row, scenario, seed, bits,
+# monitor options, testbench plusargs, and "measure" to measure the case's targets
+define top_monitor_test
+$(1) += $(2)
+.PHONY: test-$(2)
+test-$(2): top-tb
+	$$(TOP_GEN) --scenario $(4) --row $(3) --seed $(5) --bits $(6) --out $$(TOP_CASES)/$(2) --no-expect
+	$$(TOP_MONITOR) $$(TOP_CASES)/$(2) $(7)
+	$$(TOP_RUN) $(2) +case=$$(TOP_CASES)/$(2) +seed=$(5) +reads $(8)
+	$(if $(9),$$(TOP_MEASURE) $$(TOP_CASES)/$(2))
+endef
+
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_clean,DVD4,clean,41,20000, \
+  --qm-ctrl 0x0800 --tap 4 --pre 300 --arm 0.1 --soft 0.6,))
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_noisy,CD24,noisy,42,20000, \
+  --qm-ctrl 0x0600 --clear 0.4 --tap 2 --pre 512 --arm 0.5 --soft 0.7,+ready_pct=50))
+
+# Capture of each tap with each trigger. A soft trigger late in the stream stands behind
+# every event trigger, so a capture whose event never comes still completes.
+CAPTURE_0 := clean BD4
+CAPTURE_1 := dropout DVD8
+CAPTURE_2 := dropout DVD8
+CAPTURE_3 := slip_early BD4
+capture_scenario = $(word 1,$(CAPTURE_$(1)))
+capture_row = $(word 2,$(CAPTURE_$(1)))
+
+define top_capture_test
+$(1) += top_qmon_tap$(2)_trigger$(3)
+.PHONY: test-top_qmon_tap$(2)_trigger$(3)
+test-top_qmon_tap$(2)_trigger$(3): top-tb
+	$$(TOP_GEN) --scenario $(call capture_scenario,$(3)) --row $(call capture_row,$(3)) --seed 4$(2)$(3) \
+	  --bits 20000 --out $$(TOP_CASES)/top_qmon_tap$(2)_trigger$(3) --no-expect
+	$$(TOP_MONITOR) $$(TOP_CASES)/top_qmon_tap$(2)_trigger$(3) --tap $(2) --trigger $(3) --pre 768 \
+	  --arm 0.2 --soft $(if $(filter 0,$(3)),0.5,0.9)
+	$$(TOP_RUN) top_qmon_tap$(2)_trigger$(3) +case=$$(TOP_CASES)/top_qmon_tap$(2)_trigger$(3) +seed=4$(2)$(3) +reads
+endef
+
+$(foreach pair,0_0 1_1 3_3 4_2, \
+  $(eval $(call top_capture_test,UNIT_TESTS,$(word 1,$(subst _, ,$(pair))),$(word 2,$(subst _, ,$(pair))))))
+$(foreach tap,0 1 2 3 4,$(foreach trigger,0 1 2 3, \
+  $(if $(filter $(tap)_$(trigger),0_0 1_1 3_3 4_2),, \
+    $(eval $(call top_capture_test,TARGET_TESTS,$(tap),$(trigger))))))
+
+# Error injection: the damage must reach its counter, status bit and interrupt, and where
+# the specification flags it, no damaged bit may leave unflagged (measure.py)
+$(eval $(call top_monitor_test,UNIT_TESTS,top_err_pinned,BD4,pinned,10,12000,,))
+$(eval $(call top_monitor_test,UNIT_TESTS,top_err_overflow,ARC,overflow,13,12000,,,measure))
+$(eval $(call top_monitor_test,UNIT_TESTS,top_err_dropout,DVD8,dropout,43,20000, \
+  --tap 4 --trigger 1 --pre 512 --arm 0.1 --soft 0.9 --defect-targets,,measure))
+# The same dropout with a decay shift of 2. The shared rows carry a decay shift of 8, above
+# the defect page's limit of 3, and the first test keeps that table.
+$(eval $(call top_monitor_test,UNIT_TESTS,top_err_dropout_decay2,DVD8,dropout,43,20000, \
+  --field defect__decay_shift=2 --tap 4 --trigger 1 --pre 512 --arm 0.1 --soft 0.9 \
+  --defect-targets,,measure))
+
+define top_inject_test
+UNIT_TESTS += top_err_$(1)
+.PHONY: test-top_err_$(1)
+test-top_err_$(1): top-tb
+	$$(TOP_GEN) --scenario clean --row $(2) --seed $(3) --bits 20000 --out $$(TOP_CASES)/top_err_$(1) --no-expect
+	$$(TOP_MONITOR) $$(TOP_CASES)/top_err_$(1)
+	$$(TOP_INJECT) $$(TOP_CASES)/top_err_$(1) --seed $(3) $(4)
+	$$(TOP_RUN) top_err_$(1) +case=$$(TOP_CASES)/top_err_$(1) +seed=$(3) +reads
+	$(if $(5),$$(TOP_MEASURE) $$(TOP_CASES)/top_err_$(1))
+endef
+
+$(eval $(call top_inject_test,clip,BD4,44,--kind clip --count 40,))
+$(eval $(call top_inject_test,flip,DVD4,45,--kind flip --count 12 --span 2,))
+$(eval $(call top_inject_test,stuck_valid,DVD8,46,--kind stuck_valid --clocks 3000,measure))
+
+define top_damage_reads_test
+UNIT_TESTS += top_err_$(1)
+.PHONY: test-top_err_$(1)
+test-top_err_$(1): top-tb
+	$$(TOP_GEN) --scenario $(1) --row $(2) --seed $(3) --bits 20000 --out $$(TOP_CASES)/top_err_$(1) --no-expect
+	$$(TOP_MONITOR) $$(TOP_CASES)/top_err_$(1) --tap 4 --trigger 3 --pre 512 --arm 0.1 --soft 0.9
+	PYTHONPATH=dv/model $$(PYTHON) -m sw_model.damage $$(TOP_CASES)/top_err_$(1)
+	$$(TOP_RUN) top_err_$(1) +case=$$(TOP_CASES)/top_err_$(1) +seed=$(3) +reads
+	$$(TOP_MEASURE) $$(TOP_CASES)/top_err_$(1)
+endef
+
+$(eval $(call top_damage_reads_test,sync_miss,DVD8,47))
+$(eval $(call top_damage_reads_test,slip_early,BD4,48))
+
+# A soft reset under traffic with the capture armed in the first clock after it ends
+$(eval $(call top_monitor_test,UNIT_TESTS,top_soft_reset_first_access,BD4,soft_reset,49,20000, \
+  --tap 4 --pre 1000 --arm-after-reset --soft 0.95,+ready_pct=50))
+
+# Frame-boundary switches there and back between two rows of one decimation, or between
+# the two targets on one row, with the Viterbi detector feeding the framer
+define top_switch_pair_test
+$(1) += top_switch_pair_$(2)_$(3)
+.PHONY: test-top_switch_pair_$(2)_$(3)
+test-top_switch_pair_$(2)_$(3): top-tb
+	$$(TOP_SWITCH) --row $(2) --other $(3) --seed $(4) --bits 30000 --out $$(TOP_CASES)/top_switch_pair_$(2)_$(3)
+	$$(TOP_RUN) top_switch_pair_$(2)_$(3) +case=$$(TOP_CASES)/top_switch_pair_$(2)_$(3) +seed=$(4) \
+	  +ready_pct=60 +reads +max_clocks=4000000
+	$$(TOP_CHECK) $$(TOP_CASES)/top_switch_pair_$(2)_$(3)
+endef
+
+SWITCH_PAIRS_CI := BD4_DVD8 CD24_BD2 ARC_ARC
+SWITCH_PAIRS := CD8_DVD1 CD1_CD8 CD1_DVD1 CD24_DVD4 DVD4_BD2 DVD8_ARC BD4_ARC \
+  CD1_CD1 CD8_CD8 CD24_CD24 DVD1_DVD1 DVD4_DVD4 DVD8_DVD8 BD1_BD1 BD2_BD2 BD4_BD4
+$(foreach pair,$(SWITCH_PAIRS_CI), \
+  $(eval $(call top_switch_pair_test,UNIT_TESTS,$(word 1,$(subst _, ,$(pair))),$(word 2,$(subst _, ,$(pair))),51)))
+$(foreach pair,$(SWITCH_PAIRS), \
+  $(eval $(call top_switch_pair_test,TARGET_TESTS,$(word 1,$(subst _, ,$(pair))),$(word 2,$(subst _, ,$(pair))),52)))
+
+# The rule further up took its list when it was read
+targets: $(addprefix test-,$(filter top_qmon_% top_switch_pair_%,$(TARGET_TESTS)))

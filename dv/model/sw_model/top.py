@@ -99,6 +99,7 @@ class Top:
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], misaligned=[],
                                      disagreements=0)
         self.monitor = qmon.QualityMonitor()
+        self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
         self.access_clock = -(1 << 20)
         self._setup()
@@ -277,6 +278,7 @@ class Top:
             self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
 
     def _decision(self, clock, word):
+        self.trace.rll_corrections += detect.corrections(word)
         freeze = self._freeze(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
         self.equalizer.reference(clock, word)
@@ -374,7 +376,7 @@ def run_case(directory, write=True):
         with open(directory / "expect.txt", "w") as out:
             for word in words:
                 out.write(word.expect_line() + "\n")
-        (directory / "reads.txt").write_text("\n".join(monitor_reads(top)) + "\n")
+        (directory / "reads.txt").write_text("\n".join(monitor_reads(top, valid, codes)) + "\n")
     return top, words
 
 
@@ -405,12 +407,51 @@ def _monitor_finish(self, valid, codes):
     self.monitor.run()
 
 
-def monitor_reads(top):
-    """Read-back lines of the settled monitor for the testbench's +reads check."""
+# Counters and interrupt bits fed by the events of one run
+EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_inserted",
+                  "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
+                  "CNT_DEFECT": "defect_start"}
+EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
+              "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
+              "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
+              "defect_end": "defect_end", "clamp": "nco_clamp"}
+
+
+def counter_values(top, valid, codes):
+    """Settled values of the global counters and IRQ_STATUS after one run."""
+    names = [name for _, name, _ in top.trace.events]
+    clips = front_end.clip_counts(valid, codes)
+    clipped = sum(int(clips[clock]) for clock in np.flatnonzero(clips) if not top._in_reset(int(clock) - 1))
+    overflows = sum(1 for _, name, _ in top.fifo.events if name == "overflow")
+    values = {counter: names.count(event) for counter, event in EVENT_COUNTERS.items()}
+    values.update(CNT_FIFO_OVERFLOW=overflows, CNT_ADC_CLIP=clipped,
+                  CNT_RLL_CORR=top.trace.rll_corrections, CNT_VIT_DIS=top.trace.disagreements)
+    status = top.registers.irq_status
+    for event, source in EVENT_IRQS.items():
+        if event in names:
+            status |= 1 << regs.IRQ_BITS[source]
+    if overflows:
+        status |= 1 << regs.IRQ_BITS["fifo_overflow"]
+    if clipped:
+        status |= 1 << regs.IRQ_BITS["adc_clip"]
+    if top.monitor.done_pulses:
+        status |= 1 << regs.IRQ_BITS["capture_done"]
+    return values, status
+
+
+def monitor_reads(top, valid, codes):
+    """Read-back lines of the settled monitor, counters and interrupt status, for the
+    testbench's +reads check. A wide counter reads _LO first, which loads the _HI snapshot."""
     reads = top.monitor.final_reads()
-    if top.monitor.done_pulses and not any(name == "IRQ_STATUS" for _, name, _ in top.config.timed):
-        reads.append((regs.GLOBALS["IRQ_STATUS"], 1 << regs.IRQ_BITS["capture_done"],
-                      1 << regs.IRQ_BITS["capture_done"], 0))
+    values, status = counter_values(top, valid, codes)
+    for counter, value in values.items():
+        if counter in regs.WIDE_COUNTERS:
+            reads.append((regs.GLOBALS[f"{counter}_LO"], value & 0xFFFF_FFFF, 0xFFFF_FFFF, 0))
+            reads.append((regs.GLOBALS[f"{counter}_HI"], value >> 32, 0xFFFF_FFFF, 0))
+        else:
+            reads.append((regs.GLOBALS[counter], value, 0xFFFF_FFFF, 0))
+    if not any(name == "IRQ_STATUS" for _, name, _ in top.config.timed):
+        reads.append((regs.GLOBALS["IRQ_STATUS"], status, regs.IRQ_MASK, 0))
     return [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
 
 
