@@ -313,6 +313,100 @@ exactly one frame start without ``sync_found`` and no slip. The targets are no s
 error, no frame off a transmitted frame start and at most one slip (none for
 ``sync_miss``).
 
+Monitor, error injection and switch pairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests add a read-back to the beat check. Once the stream has drained, the testbench
+(``+reads``) reads every line of ``reads.txt`` over APB and compares the data and
+``PSLVERR`` with the model. The model writes that file with every case. It holds
+``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_MARGIN``, ``MARGIN_VALID``, all 30
+histogram bins, the capture window up to two words past ``COUNT`` (or one refused read
+while the capture still runs), every global counter (``_LO`` before ``_HI``) and
+``IRQ_STATUS``. The monitor model is ``sw_model.qmon``, written from :doc:`units/qmon`.
+It takes each tap, the decided bits and the event pulses in the clock in which the top
+model produces them, because :doc:`datapath` gives no latency from a unit to the
+monitor. ``QM_JITTER`` is not read back yet, because the timing loop does not export its
+phase error to the monitor and the monitor reads zero.
+
+``dv/model/monitor_case.py`` adds the monitor's register lines to a generated case. Its
+arming, trigger, stop and clear writes are placed at a fraction of the stream, at least
+8 clocks from every other timed write. ``dv/model/inject.py`` damages the ADC stream of
+a clean case, and ``dv/model/switch_case.py`` writes the switch-pair cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Name
+     - Row
+     - What it covers
+   * - ``top_qmon_hist_clean``
+     - DVD4
+     - d = 2 histograms, margin over 2^8 words, tap 4 captured around a soft trigger with
+       300 words before it
+   * - ``top_qmon_hist_noisy``
+     - CD24
+     - noisy histograms with a ``CLEAR`` at 40 % of the stream, tap 2 captured, 50 %
+       ``tready``
+   * - ``top_qmon_tap<t>_trigger<g>``
+     - see text
+     - tap t captured with trigger g, 768 words before it, armed at 20 % of the stream
+   * - ``top_err_pinned``
+     - BD4
+     - pinned codes reach ``CNT_ADC_CLIP`` and ``ADC_CLIP``
+   * - ``top_err_clip``
+     - BD4
+     - 40 single codes forced to 0 or 255 in TRACK
+   * - ``top_err_flip``
+     - DVD4
+     - 12 places where two samples are mirrored about mid-scale, which breaks the run
+       length and reaches ``CNT_RLL_CORR``
+   * - ``top_err_stuck_valid``
+     - DVD8
+     - ``adc_valid_i`` held low for 3,000 clocks in TRACK while the codes toggle, with no
+       silent error after it
+   * - ``top_err_overflow``
+     - ARC
+     - ``tready`` held low for 400 and 700 clocks, ``CNT_FIFO_OVERFLOW``,
+       ``FIFO_OVERFLOW`` and the discontinuity flag, no silent error
+   * - ``top_err_sync_miss``
+     - DVD8
+     - a sync damaged beyond the tolerance reaches ``CNT_SYNC_INSERTED`` and
+       ``SYNC_INSERTED``
+   * - ``top_err_slip_early``
+     - BD4
+     - a slip reaches ``CNT_SLIP`` and ``SLIP`` and triggers a capture of tap 4
+   * - ``top_err_dropout``
+     - DVD8
+     - a 500-bit dropout with the rows' own mode table, against the defect-recovery
+       target
+   * - ``top_err_dropout_decay2``
+     - DVD8
+     - the same dropout with ``DECAY_SHIFT`` 2, ``CNT_DEFECT``, ``DEFECT_START``,
+       ``DEFECT_END``, a capture triggered by the defect and the defect-recovery target
+   * - ``top_soft_reset_first_access``
+     - BD4
+     - a soft reset under traffic with the capture armed by a write whose setup phase is
+       the first clock after ``DP_RESET`` falls
+   * - ``top_switch_pair_<a>_<b>``
+     - a, b
+     - frame-boundary switches from a to b and back two frames later, with the Viterbi
+       detector feeding the framer, 60 % ``tready``, then ``check_case.py``
+
+Triggers 0 and 3 run on a clean BD4 stream and a ``slip_early`` stream. Triggers 1 and 2
+run on the DVD8 dropout stream, and a soft trigger at 90 % of the stream stands behind
+each event trigger so that the capture completes either way. No stream of the suite loses
+lock, so trigger 2 only shows that no other event triggers it. CI runs the pairs (0, 0),
+(1, 1), (3, 3) and (4, 2), and ``make targets`` runs the other 16.
+
+The error-injection tests run ``measure.py`` where the specification flags the damage
+(overflow, stuck valid, sync, slip and dropout). Clipped codes and mirrored samples in
+TRACK are not flagged by any rule, so those tests check the counters and the beats only.
+The switch pairs share a decimation. CI runs BD4 with DVD8, CD24 with BD2 and a target
+switch on ARC. ``make targets`` runs every other pair of one decimation (CD8 with DVD1,
+CD1 with CD8 and with DVD1, CD24 with DVD4, DVD4 with BD2, DVD8 with ARC and BD4 with ARC)
+and a target switch on every other row.
+
 Lock target
 ~~~~~~~~~~~
 
