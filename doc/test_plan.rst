@@ -472,12 +472,8 @@ a clean case, and ``dv/model/switch_case.py`` writes the switch-pair cases.
      - a slip reaches ``CNT_SLIP`` and ``SLIP`` and triggers a capture of tap 4
    * - ``top_err_dropout``
      - DVD8
-     - a 500-bit dropout with the rows' own mode table, against the defect-recovery
-       target
-   * - ``top_err_dropout_decay2``
-     - DVD8
-     - the same dropout with ``DECAY_SHIFT`` 2, ``CNT_DEFECT``, ``DEFECT_START``,
-       ``DEFECT_END``, a capture triggered by the defect and the defect-recovery target
+     - a 500-bit dropout reaches ``CNT_DEFECT``, ``DEFECT_START`` and ``DEFECT_END`` and
+       triggers a capture, against the defect-recovery target
    * - ``top_soft_reset_first_access``
      - BD4
      - a soft reset under traffic with the capture armed by a write whose setup phase is

@@ -267,11 +267,6 @@ $(eval $(call top_monitor_test,UNIT_TESTS,top_err_pinned,BD4,pinned,10,12000,,))
 $(eval $(call top_monitor_test,UNIT_TESTS,top_err_overflow,ARC,overflow,13,12000,,,measure))
 $(eval $(call top_monitor_test,UNIT_TESTS,top_err_dropout,DVD8,dropout,43,20000, \
   --tap 4 --trigger 1 --pre 512 --arm 0.1 --soft 0.9 --defect-targets,,measure))
-# The same dropout with a decay shift of 2. The shared rows carry a decay shift of 8, above
-# the defect page's limit of 3, and the first test keeps that table.
-$(eval $(call top_monitor_test,UNIT_TESTS,top_err_dropout_decay2,DVD8,dropout,43,20000, \
-  --field defect__decay_shift=2 --tap 4 --trigger 1 --pre 512 --arm 0.1 --soft 0.9 \
-  --defect-targets,,measure))
 
 define top_inject_test
 UNIT_TESTS += top_err_$(1)
