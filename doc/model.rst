@@ -359,6 +359,26 @@ which gives the same beats and saves about 5 % at CD 1x. With the time-accumulat
 period up once per clock and word, and it skips the kick limit when no negative kick is
 waiting, because that limit is always below zero.
 
+Quality monitor
+---------------
+
+``qmon.QualityMonitor`` follows :doc:`units/qmon` clock by clock. Unlike the other
+units it is not stepped while the top model runs. The top model records what reaches
+the monitor (each tap word, the decided bits at the framer input, the Viterbi margins,
+the ``defect_start``, ``lock_lost`` and ``slip`` events and every access to 0x0500 to
+0x05FF and 0x1000 to 0x1FFF, which ``RegisterFile`` forwards), and ``run()`` replays
+them in clock order once the stream is done. Each input is taken in the clock in which
+the top model produces it, because :doc:`datapath` states no latency from a unit to the
+monitor. An access counts from the clock of its access phase. Setup writes, which come
+before the stream, are placed two clocks apart at negative clocks.
+
+``top.run_case`` also writes ``reads.txt`` with the settled monitor registers, the
+window, the global counters and ``IRQ_STATUS``, one ``READ addr value mask error`` line
+each, which the testbench checks with ``+reads``. ``tests/test_qmon.py`` replays the
+stimulus of the monitor's unit generator through this model and compares every read and
+``capture_done_o`` with that generator's own expectation, on every case except the
+mid-stream reset and the narrow bins.
+
 Floating-point bound
 --------------------
 

@@ -362,6 +362,27 @@ class Top:
         self._set_pending()
 
 
+    # Quality monitor
+
+    def _monitor_access(self, access):
+        """An access forwarded by the registers, in the access-phase clock of the write.
+        Setup lines come before the stream, two clocks apart."""
+        clock = self.access_clock
+        self.access_clock += 2
+        self.monitor.access(clock, access.write, access.addr, access.data, access.strb)
+        return 0, False
+
+    def _monitor_finish(self, valid, codes):
+        """Tap 0 and the event pulses, then the replay of the monitor."""
+        for clock in np.flatnonzero(valid):
+            if not self._in_reset(int(clock)):
+                self.monitor.tap(int(clock), qmon.TAP_ADC, qmon.adc_word(codes[clock]))
+        for clock, name, _ in self.trace.events:
+            if name in ("defect_start", "lock_lost", "slip"):
+                self.monitor.event(clock, name)
+        self.monitor.run()
+
+
 def run_case(directory, write=True):
     directory = Path(directory)
     lines = (directory / "config.txt").read_text().splitlines()
@@ -381,28 +402,6 @@ def run_case(directory, write=True):
 def read_expect(path):
     with open(path) as handle:
         return [OutWord.from_line(line) for line in handle if line.strip()]
-
-
-# Quality monitor hook
-
-def _monitor_access(self, access):
-    """An access forwarded by the registers, in the access-phase clock of the write. Setup
-    lines come before the stream, two clocks apart."""
-    clock = self.access_clock
-    self.access_clock += 2
-    self.monitor.access(clock, access.write, access.addr, access.data, access.strb)
-    return 0, False
-
-
-def _monitor_finish(self, valid, codes):
-    """Tap 0 and the event pulses, then the replay of the monitor."""
-    for clock in np.flatnonzero(valid):
-        if not self._in_reset(int(clock)):
-            self.monitor.tap(int(clock), qmon.TAP_ADC, qmon.adc_word(codes[clock]))
-    for clock, name, _ in self.trace.events:
-        if name in ("defect_start", "lock_lost", "slip"):
-            self.monitor.event(clock, name)
-    self.monitor.run()
 
 
 # Counters and interrupt bits fed by the events of one run
@@ -452,6 +451,3 @@ def monitor_reads(top, valid, codes):
         reads.append((regs.GLOBALS["IRQ_STATUS"], status, regs.IRQ_MASK, 0))
     return [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
 
-
-Top._monitor_access = _monitor_access
-Top._monitor_finish = _monitor_finish
