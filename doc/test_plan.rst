@@ -416,7 +416,9 @@ These tests add a read-back to the beat check. Once the stream has drained, the 
 ``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_MARGIN``, ``MARGIN_VALID``, all 30
 histogram bins, the capture window up to two words past ``COUNT`` (or one refused read
 while the capture still runs), every global counter (``_LO`` before ``_HI``) and
-``IRQ_STATUS``. The monitor model is ``sw_model.qmon``, written from :doc:`units/qmon`.
+``IRQ_STATUS``. It ends with five accesses that answer ``PSLVERR`` in every state: an
+unmapped and a misaligned monitor word, writes to ``QM_JITTER`` and ``CAP_STATUS`` and a
+write to the window. The monitor model is ``sw_model.qmon``, written from :doc:`units/qmon`.
 It takes each tap, the decided bits and the event pulses in the clock in which the top
 model produces them, because :doc:`datapath` gives no latency from a unit to the
 monitor. ``QM_JITTER`` is not read back yet, because the timing loop does not export its
@@ -442,6 +444,13 @@ a clean case, and ``dv/model/switch_case.py`` writes the switch-pair cases.
      - CD24
      - noisy histograms with a ``CLEAR`` at 40 % of the stream, tap 2 captured, 50 %
        ``tready``
+   * - ``top_qmon_window_busy``
+     - BD4
+     - a capture armed with the slip trigger on a clean stream, so the window read after
+       the stream is refused
+   * - ``top_qmon_stop``
+     - DVD8
+     - a capture of tap 1 ended by ``STOP`` before any trigger, read back in full
    * - ``top_qmon_tap<t>_trigger<g>``
      - see text
      - tap t captured with trigger g, 768 words before it, armed at 20 % of the stream

@@ -182,7 +182,8 @@ void sw_tb_config_timed(int clock) {
 
 int sw_tb_config_last_clock(void) { return last_clock; }
 
-/* READ <addr> <value> <mask> <error> lines of reads.txt, checked after the stream drained */
+/* READ <addr> <value> <mask> <error> and WRITE <addr> <value> <mask> <error> lines of
+   reads.txt, checked after the stream drained. A write's mask is not used. */
 int sw_tb_reads_run(const char *path) {
   FILE *file = fopen(path, "r");
   char text[256];
@@ -200,12 +201,17 @@ int sw_tb_reads_run(const char *path) {
     if (hash != NULL) *hash = '\0';
     if (strspn(text, " \t\r\n") == strlen(text)) continue;
     if (sscanf(text, "%15s %x %x %x %d", keyword, &addr, &value, &mask, &error) != 5 ||
-        strcmp(keyword, "READ") != 0 || (error != 0 && error != 1)) {
+        (strcmp(keyword, "READ") != 0 && strcmp(keyword, "WRITE") != 0) ||
+        (error != 0 && error != 1)) {
       report("%s line %d not understood", path, number);
       fclose(file);
       return -1;
     }
-    sw_apb_access(0, (int)addr, (int)value, 0xF, 0, (int)mask, error);
+    if (strcmp(keyword, "WRITE") == 0) {
+      sw_apb_access(1, (int)addr, (int)value, 0xF, 0, 0, error);
+    } else {
+      sw_apb_access(0, (int)addr, (int)value, 0xF, 0, (int)mask, error);
+    }
     queued++;
   }
   fclose(file);

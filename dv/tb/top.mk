@@ -235,6 +235,12 @@ $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_clean,DVD4,clean,41,2000
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_noisy,CD24,noisy,42,20000, \
   --qm-ctrl 0x0600 --clear 0.4 --tap 2 --pre 512 --arm 0.5 --soft 0.7,+ready_pct=50))
 
+# A capture still armed at the end, whose window reads are refused, and one ended by STOP
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_window_busy,BD4,clean,43,12000, \
+  --tap 2 --trigger 3 --pre 100 --arm 0.3,))
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_stop,DVD8,clean,44,12000, \
+  --tap 1 --trigger 1 --pre 900 --arm 0.2 --stop 0.5,))
+
 # Capture of each tap with each trigger. A soft trigger late in the stream stands behind
 # every event trigger, so a capture whose event never comes still completes.
 CAPTURE_0 := clean BD4

@@ -404,3 +404,11 @@ class QualityMonitor:
                 value = self.ring[k] if k < held else 0
                 reads.append((WINDOW_BASE + 4 * k, value, 0xFFFF_FFFF, 0))
         return reads
+
+    @staticmethod
+    def refused_accesses():
+        """(write, addr, data, error) accesses that answer an error in every state: an
+        unmapped and a misaligned monitor word, a read-only write and a window write."""
+        return [(False, CAP_STATUS + 4, 0, 1), (False, QM_CTRL + 2, 0, 1),
+                (True, QM_JITTER, 0x1234, 1), (True, CAP_STATUS, 0, 1),
+                (True, WINDOW_BASE, 0x5A5A_5A5A, 1)]

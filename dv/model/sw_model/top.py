@@ -449,5 +449,8 @@ def monitor_reads(top, valid, codes):
             reads.append((regs.GLOBALS[counter], value, 0xFFFF_FFFF, 0))
     if not any(name == "IRQ_STATUS" for _, name, _ in top.config.timed):
         reads.append((regs.GLOBALS["IRQ_STATUS"], status, regs.IRQ_MASK, 0))
-    return [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
+    lines = [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
+    for write, addr, value, error in qmon.QualityMonitor.refused_accesses():
+        lines.append(f"{'WRITE' if write else 'READ'} {addr:04x} {value:08x} 00000000 {error}")
+    return lines
 
