@@ -326,6 +326,12 @@ Global registers
      - 0
      - ``FIRST`` [15:0] and ``LAST`` [31:16], bit indices of the first and last bit of
        the most recent defect, without guards. ``LAST`` is valid once the defect ended.
+   * - 0x084
+     - ``BASELINE``
+     - RO
+     - 0
+     - Baseline now subtracted by the asymmetry unit, a sample value sign-extended to
+       32 bits (see :doc:`units/asym`)
    * - 0x0A0 + 4k
      - ``EQ_TAPk`` (k = 0 to 10)
      - RO
@@ -639,11 +645,11 @@ each unit page.
    * - 32
      - ``ASYM_CTRL``
      - ``BASELINE_SHIFT`` [4:0], ``LIMIT_LEVEL`` [25:16]
-     - asymmetry and limit equalizer (not built yet)
+     - :doc:`units/asym`
    * - 33
      - ``LIMIT_EQ``
      - ``BOOST`` [9:0]
-     - asymmetry and limit equalizer (not built yet)
+     - :doc:`units/asym`
    * - 34
      - ``EQ_CTRL``
      - ``MU_SHIFT`` [4:0], ``LEAK_SHIFT`` [12:8]
@@ -659,15 +665,15 @@ each unit page.
    * - 48
      - ``DEF_ENV``
      - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
    * - 49
      - ``DEF_LEVEL``
      - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
    * - 50
      - ``DEF_GUARD``
      - ``PRE_GUARD`` [7:0], ``POST_GUARD`` [19:8]
-     - defect detector (not built yet)
+     - :doc:`units/defect`
 
 Mode switching
 --------------

@@ -359,6 +359,12 @@ which gives the same beats and saves about 5 % at CD 1x. With the time-accumulat
 period up once per clock and word, and it skips the kick limit when no negative kick is
 waiting, because that limit is always below zero.
 
+The equalizer and the Viterbi detector reach the beats only through the detector select,
+so the model runs them only when some mode entry selects the Viterbi detector
+(``Top(..., full=True)`` runs them always). With every unit of the data path, 100,000
+bits at the archive rate take 6.5 s with no entry selecting the Viterbi detector and
+9.0 s with it selected.
+
 Quality monitor
 ---------------
 
@@ -441,7 +447,10 @@ pages and have the methods of every unit model. Both step once per valid word.
    * - ``viterbi.Viterbi``
      - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
      - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
-       (3 words and 3 clocks after its word)
+       (2 words and 3 clocks after its word)
+   * - ``viterbi.DetectSelect``
+     - ``output(threshold, decided, pending_detector)``, ``clock_edge(...)``
+     - the framer's input word and the disagreement mask of one clock
 
 ``freeze`` is the OR of the software freeze bit and the defect freeze in the clock of the
 word. The equalizer needs the decision word of input word j before the arrival of word
@@ -477,8 +486,8 @@ every case, and they do, with seed 1:
      - agree in every clock
    * - Viterbi and detector select
      - ``bubbles``, ``clean_aba``, ``clean_abba``, ``freeze``, ``full_scale``, ``limits``,
-       ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
-     - 26,093 in all
+       ``long``, ``noisy_aba``, ``noisy_abba``, ``reset``, ``switch``
+     - 31,083 in all
      - agree in every clock
 
 ``dv/model/vit_cases.py`` writes top-level cases with the Viterbi detector selected
@@ -640,6 +649,12 @@ Results
 ``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
 latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
 the top model and the float bound), and all pass.
+``make model`` runs 55 tests (generator, field map against ``sw_pkg.sv``, worked examples
+and exact rules of the unit pages, an exhaustive check of the NCO reciprocal, the top
+model, the float bound, and the equalizer, Viterbi and accuracy tests of
+``test_detectors.py``). 54 pass. ``test_bit_true_within_float_bound[DVD8-16.0]`` fails
+(bit-true rate 6.5e-3 against a bound of 1.1e-3), and it fails in the same way on the
+tree before the equalizer and Viterbi models were added. We have not looked into it.
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
@@ -674,6 +689,14 @@ its testbench on the RTL.
      - pass
    * - Framer
      - the fourteen ``framer_*`` tests
+     - agree
+     - pass
+   * - Adaptive equalizer
+     - the eight ``adeq_*`` tests
+     - agree
+     - pass
+   * - Viterbi detector and detector select
+     - the eleven ``viterbi_*`` tests
      - agree
      - pass
 

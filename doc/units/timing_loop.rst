@@ -91,6 +91,10 @@ Ports
      - out
      - 1
      - pulse, HOLD to HOLD_EXPIRED
+   * - ``phase_err_o``
+     - out
+     - ``phase_err_t``
+     - phase error for the quality monitor's jitter estimate, see `Phase detector`_
 
 Registers
 ---------
@@ -220,6 +224,11 @@ The transition into lane 0 counts only when the previous processed word was not 
 For example, with PR(a,b,b,a), previous lane-3 bit 1, ``bits`` = (0, 0, 1, 1) and
 ``sample`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
 lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample late.
+
+The quality monitor gets one phase error per word that holds exactly one counted
+transition (N = 1) and is not held: ``phase_err_o`` carries E of that word, valid one
+clock after the detector stage registers it. Words with two or more transitions are left
+out, because their single errors are not kept apart in E. A soft reset clears the output.
 
 Slips
 ~~~~~
@@ -824,9 +833,10 @@ Verification
      - 15,724 cells, setup slack +3.771 ns at 12.5 ns on the synthesis netlist
    * - the flow's floorplan step (``FLOW_VARIANT=synth``), then ``repair_design``
      - OpenROAD, slow corner, no placement
-     - 13,370 cells and -3.604 ns after the floorplan step, whose repair does not buffer
-       (worst path from the 600-load word valid into the sum register). After
-       ``repair_design`` 13,883 cells and +0.439 ns, worst path from ``soft_rst_i``.
+     - 13,370 cells and -3.604 ns after the floorplan step, whose repair does not
+       buffer (worst path from the unbuffered word valid of the detector stage into the
+       sum register). After ``repair_design`` 13,883 cells and +0.439 ns, worst path from
+       ``soft_rst_i``.
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.

@@ -4,6 +4,7 @@
 import argparse
 import json
 import sys
+from pathlib import Path
 
 import numpy as np
 
@@ -22,9 +23,8 @@ IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
 
 
 class Recorder(top.Top):
-    """Top model that keeps the bit words and decision words in the clocks in which
-    they reach the threshold detector, which are the clocks of the corrected words
-    at the equalizer once the asymmetry unit passes them through unchanged."""
+    """Top model that keeps the baseline-corrected words and the decision words in the
+    clocks in which they reach the adaptive equalizer."""
 
     def run(self, valid, codes, tail=4096):
         self.bit_words = []
@@ -33,11 +33,31 @@ class Recorder(top.Top):
 
     def _deliver(self, clock, kind, sequence, word, created):
         if self._alive(kind, created, clock):
-            if kind == top.BIT:
-                self.bit_words.append((clock, word))
+            if kind == top.ASYM:
+                self.bit_words.append((clock, word[0]))
             elif kind == top.DECISION:
                 self.decisions.append((clock, word))
         super()._deliver(clock, kind, sequence, word, created)
+
+
+# The top model itself holds the equalizer, the Viterbi detector, the detector select,
+# the asymmetry unit and the defect detector
+ViterbiTop = Recorder
+
+
+def lock_stream(scenario, row, seed, bits, detector):
+    """measure.py figures of a lock stream through the top model with the threshold
+    detector (0) or the Viterbi detector (1) selected."""
+    import gen_case
+    import measure
+
+    chan, config, ready, _ = gen_case.build(scenario, row, seed, bits)
+    config.tables[0] = formats.mode_words(row, detect__detector=detector)
+    model = ViterbiTop(config.lines(), ready)
+    words = model.run(chan.valid, chan.adc)
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz, "frame_start": chan.frame_start,
+             "defect": chan.defect}
+    return measure.measure(truth, words, chan.sampled_bits)
 
 
 def closed_loop(chan, cfg):
@@ -214,7 +234,7 @@ def show(errors):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("what", choices=("curve", "sweep"))
+    parser.add_argument("what", choices=("curve", "sweep", "lock"))
     parser.add_argument("--row", default=CURVE_ROW)
     parser.add_argument("--bits", type=int, default=200_000, help="bits per stream")
     parser.add_argument("--max-bits", type=int, default=2_000_000, help="bits per point at most")
@@ -222,6 +242,7 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+", default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--asymmetry", type=float, nargs="+",
                         default=[-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375])
+    parser.add_argument("--scenario", default="lock", help="gen_case.py stream for lock")
     parser.add_argument("--loop", choices=("open", "closed"), default="open",
                         help="free-running NCO at the ideal phase, or the timing loop closed")
     parser.add_argument("--json", help="write the figures to this file")
@@ -253,6 +274,14 @@ def main():
                   f"(at the 95 % limits {worst_text})")
             figures["worst_margin_db"] = worst
             failed = margin > MARGIN_DB
+    elif args.what == "lock":
+        figures["points"] = []
+        for detector, name in ((0, "threshold"), (1, "viterbi")):
+            result = lock_stream(args.scenario, args.row, args.seed, args.bits, detector)
+            keep = {k: result[k] for k in ("lock_bits", "slips", "silent_errors", "misframed")}
+            print(f"{name:9s} " + ", ".join(f"{k} {v}" for k, v in keep.items()), flush=True)
+            figures["points"].append({"detector": name, **keep})
+            failed = failed or keep["slips"] != 0 or keep["silent_errors"] != 0
     else:
         figures["points"] = []
         for asymmetry in args.asymmetry:
@@ -268,6 +297,7 @@ def main():
                 "levels": adaptive["levels"],
             })
     if args.json:
+        Path(args.json).parent.mkdir(parents=True, exist_ok=True)
         with open(args.json, "w") as out:
             json.dump(figures, out, indent=1)
     return 1 if failed else 0

@@ -48,6 +48,7 @@ static const struct {
     REG(QM_STATUS),
     REG(CAP_CTRL),
     REG(CAP_STATUS),
+    REG(BASELINE),
 };
 
 #define MAX_LINES 4096

@@ -33,7 +33,8 @@ static const struct {
     {14, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {15, SW_PRML_MW_FIR_COEF_COEF_MASK},
     {16, SW_PRML_MW_NCO_PERIOD_PERIOD_MASK},
-    {17, 0x3F031F1Fu},
+    {17, SW_PRML_MW_SYNC_RUNS_ACQ_RUN_A_MASK | SW_PRML_MW_SYNC_RUNS_ACQ_RUN_B_MASK |
+             SW_PRML_MW_SYNC_RUNS_ACQ_RUN_TOL_MASK | SW_PRML_MW_SYNC_RUNS_ACQ_RUN_OFFSET_MASK},
     {18, 0x1Fu},
     {19, SW_PRML_MW_PR_LEVELS_LEVEL_A_MASK | SW_PRML_MW_PR_LEVELS_LEVEL_B_MASK},
     {20, 0x1F1F1F1Fu},
@@ -100,6 +101,7 @@ static const struct {
     {SW_PRML_CNT_VIT_DIS_LO, 0, 1},
     {SW_PRML_CNT_VIT_DIS_HI, 0, 1},
     {SW_PRML_DEFECT_LAST, 0, 1},
+    {SW_PRML_BASELINE, 0, 1},
     {SW_PRML_EQ_TAP(0), 0, 1},
     {SW_PRML_EQ_TAP(1), 0, 1},
     {SW_PRML_EQ_TAP(2), 0, 1},
@@ -189,7 +191,7 @@ static void first_access(void) {
 
 static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0078,
-                                      0x007C, 0x0084, 0x009C, 0x00CC, 0x00F8, 0x00FC,
+                                      0x007C, 0x0088, 0x009C, 0x00CC, 0x00F8, 0x00FC,
                                       0x0540, 0x05FC, 0x0FFC, 0x2000, 0xFFFC};
   static const int reserved_words[] = {26, 27, 47, 51, 63};
 

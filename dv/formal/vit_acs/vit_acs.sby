@@ -1,7 +1,7 @@
-# Path-metric spread and survivor legality of the merged ACS at 3-bit branch metrics, by induction
+# Path-metric spread and survivor legality of the merged ACS at 2-bit branch metrics, by one-step induction
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
 smtbmc bitwuzla

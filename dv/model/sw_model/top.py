@@ -8,7 +8,8 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from . import adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs, timing_loop, viterbi
+from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs,
+               timing_loop, viterbi)
 from .words import OutWord
 
 # Stepping order of items due in the same clock, framer events and upstream units first.
@@ -92,8 +93,12 @@ def global_address(name):
 class Top:
     """One test case: config.txt applied as the testbench does, then the ADC stream."""
 
-    def __init__(self, config_lines, ready=None):
+    def __init__(self, config_lines, ready=None, full=False):
         self.config = regs.Config.parse(config_lines)
+        # The equalizer and the Viterbi detector reach the beats only through the select.
+        # When no entry selects the Viterbi we skip both, which saves most of the run time.
+        tables = self.config.tables
+        self.full = full or any(regs.decode(table).detect.detector for table in tables)
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
@@ -101,6 +106,11 @@ class Top:
         self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
         self.access_clock = -(1 << 20)
+        # The monitor taps the equalizer and the Viterbi margin, so a case that programs it
+        # runs them even with the threshold detector selected
+        names = [line[1] for line in self.config.setup if line[0] == "REG"]
+        names += [name for _, name, _ in self.config.timed]
+        self.full = self.full or any(name in regs.MONITOR for name in names)
         self._setup()
 
     # Register programming
@@ -232,8 +242,9 @@ class Top:
         elif kind == ASYM:
             corrected, limited = word
             self._schedule(self.detect.push(clock, limited), DECISION, clock)
-            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
-            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
+            if self.full:
+                freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+                self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
@@ -271,8 +282,8 @@ class Top:
         for state_clock, state in self.defect.push(clock, word):
             self.defect_state.set(state_clock, replace(state, start=0, stop=0))
             if state.start or state.stop:
-                self.trace.events.append((state_clock, "defect_start" if state.start else "defect_end",
-                                          (state.first, state.last)))
+                name = "defect_start" if state.start else "defect_end"
+                self.trace.events.append((state_clock, name, (state.first, state.last)))
         for out_clock, corrected, limited in self.asym.push(clock, word):
             self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
 
@@ -280,7 +291,8 @@ class Top:
         self.trace.rll_corrections += detect.corrections(word)
         freeze = self._freeze(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
-        self.equalizer.reference(clock, word)
+        if self.full:
+            self.equalizer.reference(clock, word)
         state = self.loop.lock_state(clock)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
@@ -290,6 +302,9 @@ class Top:
             self.trace.events.append(event)
 
     def _select(self, clock, threshold):
+        if not self.full:
+            self._schedule(self.defect.mark(clock, threshold), DETECT, clock)
+            return
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
             raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
