@@ -159,7 +159,6 @@ class QualityMonitor:
         self.accesses = {}  # clock -> (write, addr, data, strb)
         self.responses = {}  # clock -> (prdata, error)
         self.done_pulses = []
-        self.ran_to = None
 
     # Recording
 
@@ -197,7 +196,6 @@ class QualityMonitor:
         clock = queue[0]
         while True:
             self._clock(clock)
-            self.ran_to = clock
             while position < len(queue) and queue[position] <= clock:
                 position += 1
             following = []
@@ -326,7 +324,6 @@ class QualityMonitor:
         if stop and self.state in (ARMED, TRIGGERED):
             self.state = DONE
             self.done_pulse_due = clock + 1
-            self.capture_write = None
         if arm:
             self.state = ARMED
             self.triggered = False
