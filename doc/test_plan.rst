@@ -506,6 +506,13 @@ switch on ARC. ``make targets`` runs every other pair of one decimation (CD8 wit
 CD1 with CD8 and with DVD1, CD24 with DVD4, DVD4 with BD2, DVD8 with ARC and BD4 with ARC)
 and a target switch on every other row.
 
+Every test of this section passes in CI. Under ``make targets`` all 16 capture pairs pass,
+and all 16 switch pairs match the model beat for beat, but ``check_case.py`` fails CD1
+with CD8 (1 lost bit, 2 slips, 16 unflagged bit errors) and CD1 with DVD1 (1 lost bit, 2
+slips, 10 unflagged bit errors). CD1 takes the low-pass FIR, whose delay is one sample
+longer than the identity FIR of the other two rows, and bit B is placed without that
+sample. Both stay in ``dv/known_failures.txt``.
+
 Lock target
 ~~~~~~~~~~~
 
