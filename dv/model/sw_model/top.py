@@ -8,8 +8,8 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, regs, timing_loop,
-               viterbi)
+from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs,
+               timing_loop, viterbi)
 from .words import OutWord
 
 # Stepping order of items due in the same clock, framer events and upstream units first.
@@ -87,7 +87,7 @@ def write_adc(path, valid, codes):
 
 
 def global_address(name):
-    return regs.GLOBALS[name]
+    return regs.GLOBALS[name] if name in regs.GLOBALS else regs.MONITOR[name]
 
 
 class Top:
@@ -102,6 +102,15 @@ class Top:
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
+        self.monitor = qmon.QualityMonitor()
+        self.trace.rll_corrections = 0
+        self.registers.forward = self._monitor_access
+        self.access_clock = -(1 << 20)
+        # The monitor taps the equalizer and the Viterbi margin, so a case that programs it
+        # runs them even with the threshold detector selected
+        names = [line[1] for line in self.config.setup if line[0] == "REG"]
+        names += [name for _, name, _ in self.config.timed]
+        self.full = self.full or any(name in regs.MONITOR for name in names)
         self._setup()
 
     # Register programming
@@ -183,11 +192,13 @@ class Top:
             consumed = sample_clock
             if self._in_reset(sample_clock):
                 continue
+            self.monitor.tap(sample_clock, qmon.TAP_FRONT_END, qmon.sample_word(word.sample))
             self._schedule(self.interp.push(sample_clock, word), BIT, sample_clock)
             self._interp_events()
 
         self.beats += self.fifo.drain()
         self.trace.beats = self.beats
+        self._monitor_finish(valid, codes)
         return [word for _, word in self.beats]
 
     def _next_clock(self, position, timed):
@@ -226,6 +237,7 @@ class Top:
         if kind == EVENT:
             self._framer_event(clock, *word)
         elif kind == BIT:
+            self.monitor.tap(clock, qmon.TAP_INTERP, qmon.sample_word(word.sample))
             self._bit_word(clock, word)
         elif kind == ASYM:
             corrected, limited = word
@@ -236,14 +248,18 @@ class Top:
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
+            self.monitor.tap(clock, qmon.TAP_EQUALIZER, qmon.sample_word(word.sample))
             freeze = bool(self.adapt(clock) & regs.ADAPT_LEVEL_FREEZE) or self._freeze(clock)
             self._schedule(self.viterbi.push(clock, word, freeze), VITERBI, clock)
-            self.viterbi.take_events()
+            for when, name, value in self.viterbi.take_events():
+                if name == "margin":
+                    self.monitor.margin(when, value)
         elif kind == VITERBI:
             self.decided[clock] = word
         elif kind == THRESHOLD:
             self._select(clock, word)
         elif kind == DETECT:
+            self.monitor.detect(clock, word.index, word.bits, word.erase)
             out = self.framer.push(
                 clock,
                 word,
@@ -272,6 +288,7 @@ class Top:
             self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
 
     def _decision(self, clock, word):
+        self.trace.rll_corrections += detect.corrections(word)
         freeze = self._freeze(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
         if self.full:
@@ -328,6 +345,7 @@ class Top:
     def _timed_write(self, start, name, value):
         rf = self.registers
         was_reset = rf.dp_reset
+        self.access_clock = start - 1
         # The registers see the front end's switch pulse one clock after it, so a pulse in
         # the access phase of this write is too late for it
         rf.front_end_passed = self.fe_switch_clock is not None and self.fe_switch_clock < start - 1
@@ -359,6 +377,27 @@ class Top:
         self._set_pending()
 
 
+    # Quality monitor
+
+    def _monitor_access(self, access):
+        """An access forwarded by the registers, in the access-phase clock of the write.
+        Setup lines come before the stream, two clocks apart."""
+        clock = self.access_clock
+        self.access_clock += 2
+        self.monitor.access(clock, access.write, access.addr, access.data, access.strb)
+        return 0, False
+
+    def _monitor_finish(self, valid, codes):
+        """Tap 0 and the event pulses, then the replay of the monitor."""
+        for clock in np.flatnonzero(valid):
+            if not self._in_reset(int(clock)):
+                self.monitor.tap(int(clock), qmon.TAP_ADC, qmon.adc_word(codes[clock]))
+        for clock, name, _ in self.trace.events:
+            if name in ("defect_start", "lock_lost", "slip"):
+                self.monitor.event(clock, name)
+        self.monitor.run()
+
+
 def run_case(directory, write=True):
     directory = Path(directory)
     lines = (directory / "config.txt").read_text().splitlines()
@@ -371,9 +410,62 @@ def run_case(directory, write=True):
         with open(directory / "expect.txt", "w") as out:
             for word in words:
                 out.write(word.expect_line() + "\n")
+        (directory / "reads.txt").write_text("\n".join(monitor_reads(top, valid, codes)) + "\n")
     return top, words
 
 
 def read_expect(path):
     with open(path) as handle:
         return [OutWord.from_line(line) for line in handle if line.strip()]
+
+
+# Counters and interrupt bits fed by the events of one run
+EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_inserted",
+                  "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
+                  "CNT_DEFECT": "defect_start"}
+EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
+              "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
+              "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
+              "defect_end": "defect_end", "clamp": "nco_clamp"}
+
+
+def counter_values(top, valid, codes):
+    """Settled values of the global counters and IRQ_STATUS after one run."""
+    names = [name for _, name, _ in top.trace.events]
+    clips = front_end.clip_counts(valid, codes)
+    clipped = sum(int(clips[clock]) for clock in np.flatnonzero(clips) if not top._in_reset(int(clock) - 1))
+    overflows = sum(1 for _, name, _ in top.fifo.events if name == "overflow")
+    values = {counter: names.count(event) for counter, event in EVENT_COUNTERS.items()}
+    values.update(CNT_FIFO_OVERFLOW=overflows, CNT_ADC_CLIP=clipped,
+                  CNT_RLL_CORR=top.trace.rll_corrections, CNT_VIT_DIS=top.trace.disagreements)
+    status = top.registers.irq_status
+    for event, source in EVENT_IRQS.items():
+        if event in names:
+            status |= 1 << regs.IRQ_BITS[source]
+    if overflows:
+        status |= 1 << regs.IRQ_BITS["fifo_overflow"]
+    if clipped:
+        status |= 1 << regs.IRQ_BITS["adc_clip"]
+    if top.monitor.done_pulses:
+        status |= 1 << regs.IRQ_BITS["capture_done"]
+    return values, status
+
+
+def monitor_reads(top, valid, codes):
+    """Read-back lines of the settled monitor, counters and interrupt status, for the
+    testbench's +reads check. A wide counter reads _LO first, which loads the _HI snapshot."""
+    reads = top.monitor.final_reads()
+    values, status = counter_values(top, valid, codes)
+    for counter, value in values.items():
+        if counter in regs.WIDE_COUNTERS:
+            reads.append((regs.GLOBALS[f"{counter}_LO"], value & 0xFFFF_FFFF, 0xFFFF_FFFF, 0))
+            reads.append((regs.GLOBALS[f"{counter}_HI"], value >> 32, 0xFFFF_FFFF, 0))
+        else:
+            reads.append((regs.GLOBALS[counter], value, 0xFFFF_FFFF, 0))
+    if not any(name == "IRQ_STATUS" for _, name, _ in top.config.timed):
+        reads.append((regs.GLOBALS["IRQ_STATUS"], status, regs.IRQ_MASK, 0))
+    lines = [f"READ {addr:04x} {value:08x} {mask:08x} {error}" for addr, value, mask, error in reads]
+    for write, addr, value, error in qmon.QualityMonitor.refused_accesses():
+        lines.append(f"{'WRITE' if write else 'READ'} {addr:04x} {value:08x} 00000000 {error}")
+    return lines
+
