@@ -195,6 +195,12 @@ samples taken with the old and the new gain. For example, at D = 4 with j = 6, A
 words 4 and 5 are averaged with the old gain, words 6 and 7 with the new one, and the
 FIR switches at sample word 1.
 
+The NCO places bit B from the sample stream it sees, so both entries of a frame-boundary
+switch must give their FIRs the same group delay. A FIR of another delay moves every bit
+after B by the difference, and a bit is lost or repeated at B. The recommended settings
+give every row a delay of one sample: the identity is tap 1 at 256, and the low-pass of
+the slowest rows is 64, 128, 64 on taps 0 to 2.
+
 A second ``fe_switch_i`` must wait until the first has reached the FIR, that is, until
 at least four clocks after the last ADC word of sample word ``floor(j / D)``.
 Frame-boundary switches are at least one frame apart, which is far longer. An assertion

@@ -107,10 +107,9 @@ ACQ_RUNS = {1488: (14, 4, 1, 23)}
 # Rows whose lock and slip targets CI measures
 CI_ROWS = ("CD8", "DVD8", "BD1", "ARC")
 
-# The low-pass delays the stream by one sample more than the identity, so a frame-boundary
-# switch between the two moves every bit after B by a sample. Only CD1 takes it, and no
-# switch test leaves CD1.
-IDENTITY_FIR = [256] + [0] * 14
+# Both FIRs delay the stream by one sample, so that a frame-boundary switch between a row
+# with the low-pass and one without keeps bit B on its cell
+IDENTITY_FIR = [0, 256] + [0] * 13
 LOWPASS_FIR = [64, 128, 64] + [0] * 12
 LOWPASS_BELOW = 0.15
 
