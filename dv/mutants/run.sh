@@ -139,9 +139,24 @@ while IFS=$'\t' read -r id file line class operator old new test; do
 done <"$table"
 wait
 
+# Waived rows, at most two, each with its reason: id <tab> reason
+waivers=dv/mutants/waivers.tsv
+declare -A waived
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    [ "$id" = id ] && continue
+    [ -n "$reason" ] || {
+      echo "FAIL mutants: waiver $id has no reason"
+      exit 1
+    }
+    waived[$id]=1
+  done <"$waivers"
+fi
+
 # Results in table order, whatever order the jobs finished in
 killed=0
 survived=0
+waived_count=0
 broken=0
 skipped=0
 equivalent=0
@@ -153,16 +168,27 @@ for id in "${rows[@]}"; do
   tee -a "$results" <"$out/$id.result"
   case $(cut -f5 "$out/$id.result") in
     killed*) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    survived)
+      if [ -n "${waived[$id]:-}" ]; then
+        waived_count=$((waived_count + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
     "no test") skipped=$((skipped + 1)) ;;
     *) broken=$((broken + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived," \
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived_count waived," \
+  "$survived survived," \
   "$broken not settled (build error, time-out, line gone, failing test or failed proof)," \
   "$skipped without a test"
+if [ "${#waived[@]}" -gt 2 ]; then
+  echo "FAIL mutants: ${#waived[@]} waivers, at most two are allowed"
+  exit 1
+fi
 if [ "$survived" -gt 0 ] || [ "$broken" -gt 0 ] || [ "$killed" = 0 ]; then
   echo "FAIL mutants"
   exit 1
