@@ -70,7 +70,7 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry, as written in the README
-ci: lint elab test formal mutants coverage
+ci: lint elab test model formal mutants coverage
 
 # The test names, for scripts
 print-tests:
