@@ -96,8 +96,10 @@ specification, and the test or run that covers it. Test names are those of
      - A hold request always means HOLD with the integrator restored from an earlier copy.
        The loss monitors skip held words, and an expired hold goes through HOLD_EXPIRED to
        phase acquisition.
-     - proof ``lock_fsm``, ``timing_loop_hold``, ``timing_loop_hold_limit``. No top-level
-       dropout test yet, because the defect detector is not built.
+     - proofs ``lock_fsm`` and ``defect_freeze``, ``timing_loop_hold``,
+       ``timing_loop_hold_limit``, ``framer_hold``, ``top_dropout_BD2``,
+       ``top_dropout_DVD8``, ``top_bright_BD4``, ``top_defect_sync_DVD8``,
+       ``top_defect_long_BD2``
    * - DR-11
      - A model stepped every clock would take 15 to 60 minutes for the one-million-bit
        rows, against CI's ten.
@@ -109,10 +111,11 @@ specification, and the test or run that covers it. Test names are those of
      - A whole-word switch processed up to three bits of the old frame with the new d and
        levels.
      - low
-     - The RLL corrector, the framer and the packer switch exactly at bit B. The other
-       units switch for the tagged word, as their pages state.
-     - ``detect_switch``, ``framer_switch``, ``top_switch_frame``,
-       ``top_switch_target``
+     - The RLL corrector, the Viterbi level table, the detector select, the framer and the
+       packer switch exactly at bit B. The other units switch for the tagged word, as
+       their pages state.
+     - ``detect_switch``, ``viterbi_switch``, ``framer_switch``, ``top_switch_frame``,
+       ``top_switch_target``, ``top_vit_switch_target``, ``top_vit_switch_round_trip``
    * - DR-13
      - The interrupt was forced low during a soft reset while sticky status stayed set.
      - low
