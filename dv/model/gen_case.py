@@ -37,6 +37,9 @@ EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
 # DVD sync does not collapse the envelopes below it
 DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
                  "defect__dropout_level": 120, "defect__bright_level": 200}
+# Baseline loop at the asymmetry page's settling example, and the limit equalizer on
+BASELINE_ON = {"asym__baseline_shift": 2}
+LIMIT_ON = {"detect__limit_eq_bypass": 0, "asym__limit_level": 64, "asym__boost": 64}
 VARIANTS = {
     "vit_clean": ("clean", VITERBI_ON),
     "vit_noisy": ("noisy", VITERBI_ON),
@@ -55,8 +58,27 @@ VARIANTS = {
     "bright": ("bright", DEFECT_FIELDS),
     "defect_sync": ("defect_sync", DEFECT_FIELDS),
     "defect_long": ("defect_long", DEFECT_FIELDS),
+    "defect_acquire": ("defect_acquire", DEFECT_FIELDS),
+    "defect_back": ("defect_back", DEFECT_FIELDS),
+    "asym_pos_limit": ("asym_pos", {**BASELINE_ON, **LIMIT_ON}),
+    "asym_pos_bypass": ("asym_pos", BASELINE_ON),
+    "asym_neg_limit": ("asym_neg", {**BASELINE_ON, **LIMIT_ON}),
+    "asym_neg_bypass": ("asym_neg", BASELINE_ON),
+    "asym_dc_step_limit": ("asym_dc_step", {**BASELINE_ON, **LIMIT_ON}),
+    "asym_dc_step_bypass": ("asym_dc_step", BASELINE_ON),
 }
 DEFECT_BITS = 500
+# A dropout early in the stream, before the framer can lock, and a pair of dropouts whose
+# second one starts inside the post-guard of the first
+ACQUIRE_DEFECT_BIT = 200
+BACK_GAP_BITS = 40
+# Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
+ASYMMETRY = 0.1
+DC_STEP_CODES = 10
+ASYM_SETTLE_BITS = 2000
+ASYM_SETTLE_UNITS = 4
+LOCK_TARGET_BITS = 4000
+DC_EXCESS = 0.01
 LONG_DEFECT_BITS = 2000
 # Defect start inside the sync, in bits after the frame start
 SYNC_DEFECT_OFFSET = 9
@@ -208,6 +230,24 @@ def scenario(name, row, rng, bits):
     elif name == "defect_sync":
         ch.update(freq_offset=0.004, snr_db=28.0)
         spec["targets"] = dict(damage.DEFECT_TARGETS)
+    elif name == "defect_acquire":
+        # Output stays erased until lock, so the resume distance is held to the lock figure
+        ch.update(freq_offset=0.004, snr_db=28.0,
+                  defects=[("dropout", ACQUIRE_DEFECT_BIT, DEFECT_BITS)])
+        spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0,
+                           "defect_resume_bits": LOCK_TARGET_BITS}
+    elif name == "defect_back":
+        second = bits // 2 + DEFECT_BITS + BACK_GAP_BITS
+        ch.update(freq_offset=0.004, snr_db=28.0,
+                  defects=[("dropout", bits // 2, DEFECT_BITS), ("dropout", second, DEFECT_BITS)])
+        spec["targets"] = {key: value for key, value in damage.DEFECT_TARGETS.items()
+                           if key != "defect_resume_bits"}
+        spec["targets"]["defect_resume_last_bits"] = damage.DEFECT_TARGETS["defect_resume_bits"]
+    elif name in ("asym_pos", "asym_neg", "asym_dc_step"):
+        asymmetry = {"asym_pos": ASYMMETRY, "asym_neg": -ASYMMETRY}.get(name, 0.0)
+        ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=asymmetry)
+        spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
+                           "baseline_error": ASYM_SETTLE_UNITS, "dc_excess": DC_EXCESS}
     elif name == "random":
         ch.update(
             freq_offset=float(rng.uniform(-0.02, 0.02)),
@@ -237,7 +277,8 @@ def scenario(name, row, rng, bits):
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
     if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
-                    "defect_long", "defect_sync") and name not in NCO_SWITCH:
+                    "defect_long", "defect_sync", "defect_acquire", "defect_back", "asym_pos",
+                    "asym_neg", "asym_dc_step") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -282,6 +323,11 @@ def build(variant, row, seed, bits):
     elif name == "defect_sync":
         chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS,
                                      offset=SYNC_DEFECT_OFFSET, **spec["channel"])
+    elif name == "asym_dc_step":
+        step_clock = bit_clock(chan, middle)
+        raised = chan.adc[step_clock:].astype(np.int16) + DC_STEP_CODES
+        chan.adc[step_clock:] = np.clip(raised, 0, 255).astype(np.uint8)
+        spec["dc_step"] = {"bit": middle, "clock": step_clock, "codes": DC_STEP_CODES}
     if variant == "adapt_freeze":
         for fraction, value in FREEZE_STEPS:
             config.timed.append((bit_clock(chan, int(bits * fraction)), "ADAPT_CTRL", value))
@@ -299,6 +345,32 @@ def build(variant, row, seed, bits):
             ready[first : first + length] = 0
     spec["row"] = row
     return chan, config, ready, spec
+
+
+def name_of(variant):
+    return VARIANTS.get(variant, (variant, {}))[0]
+
+
+def baseline_figures(model, chan, spec):
+    """Baseline of the model run from ASYM_SETTLE_BITS after the DC step, or after the
+    stream start, to the stream end: its range and its distance from the level it should
+    hold. With a DC step that level is the baseline before the step plus the step."""
+    last = int(np.flatnonzero(chan.valid)[-1])
+    step = spec.get("dc_step")
+    start_bit = (step["bit"] if step else 0) + ASYM_SETTLE_BITS
+    clocks = np.arange(bit_clock(chan, start_bit), last)
+    baseline = np.array([model.asym.baseline(int(clock)) for clock in clocks])
+    result = {"from_bit": start_bit, "low": int(baseline.min()), "high": int(baseline.max())}
+    if step:
+        before = np.arange(bit_clock(chan, step["bit"] - ASYM_SETTLE_BITS), step["clock"])
+        level = float(np.mean([model.asym.baseline(int(clock)) for clock in before]))
+        level += 4 * step["codes"]
+        result["level"] = level
+        result["error"] = float(np.max(np.abs(baseline - level)))
+    else:
+        result["error"] = float(baseline.max() - baseline.min()) / 2.0
+    result["limit"] = ASYM_SETTLE_UNITS
+    return result
 
 
 def main():
@@ -337,6 +409,9 @@ def main():
     if not args.no_expect:
         model, words = top.run_case(out)
         print(f"{out}: {chan.valid.size} clocks, {len(words)} beats")
+        if name_of(args.scenario).startswith("asym_"):
+            info["baseline"] = baseline_figures(model, chan, spec)
+            (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
         if "corner_targets" in spec:
             info["corners"] = corners_of(model, spec)
             (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")

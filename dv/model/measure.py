@@ -194,6 +194,14 @@ def measure(truth, beats, sampled_bits=None):
         result["defect_silent_errors"] = sum(d["silent_errors"] for d in defects)
         result["defect_slips"] = sum(d["slips"] for d in defects)
         result["defect_length"] = max(d["last"] - d["first"] + 1 for d in defects)
+        result["defect_resume_last_bits"] = defects[-1]["resume_bits"]
+
+    # DC content of the unerased output after lock against that of the transmitted bits
+    if lock_position < data.size:
+        level = np.cumsum(data[lock_position:]) & 1
+        sent = np.cumsum(transitions) & 1
+        output_dc = abs(float(level[keep[lock_position:]].mean()) - 0.5) if keep[lock_position:].any() else 0.5
+        result["dc_excess"] = max(output_dc - abs(float(sent.mean()) - 0.5), 0.0)
 
     # Frames whose first bit is not a transmitted frame start
     starts = set(int(k) for k in truth["frame_start"])
@@ -212,6 +220,9 @@ TARGET_TEXT = {
     "defect_resume_bits": "bits from a defect's end to unerased output",
     "defect_silent_errors": "unerased bit errors inside a defect",
     "defect_slips": "slips across a defect",
+    "defect_resume_last_bits": "bits from the last defect's end to unerased output",
+    "baseline_error": "baseline distance in sample units from its level after settling",
+    "dc_excess": "DC content of the output above that of the transmitted bits",
 }
 
 
@@ -235,12 +246,15 @@ def main():
     truth = channel.read_truth(case / "truth.txt")
     beats = top.read_expect(args.beats or case / "expect.txt")
     result = measure(truth, beats, info.get("sampled_bits"))
+    if "baseline" in info:
+        result["baseline_error"] = info["baseline"]["error"]
     failures = check(result, info.get("targets", {}))
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
                 "erased_fraction", "erased_after_lock", "frames", "misframed",
-                "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips"):
+                "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
+                "defect_resume_last_bits", "baseline_error", "dc_excess"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")

@@ -329,3 +329,33 @@ $(foreach pair,$(SWITCH_PAIRS), \
 
 # The rule further up took its list when it was read
 targets: $(addprefix test-,$(filter top_qmon_% top_switch_pair_%,$(TARGET_TESTS)))
+
+# Defect-recovery target: a dropout of 500 bits in the middle of the stream at the highest
+# and lowest rate of every format, after lock, on the RTL
+DEFECT_ROWS := CD1 CD24 DVD1 DVD8 BD1 BD4 ARC
+DEFECT_TARGET_TESTS :=
+define top_defect_target
+DEFECT_TARGET_TESTS += top_defect_target_$(1)
+$$(eval $$(call top_measured_test,top_defect_target_$(1),$(1),dropout,$(2),16000,))
+endef
+
+$(foreach row,$(DEFECT_ROWS), \
+  $(eval $(call top_defect_target,$(row),6$(words $(DEFECT_TARGET_TESTS)))))
+
+.PHONY: targets-defect
+targets-defect: $(addprefix test-,$(DEFECT_TARGET_TESTS))
+
+targets: targets-defect
+
+# A dropout during acquisition, and two dropouts the second of which starts inside the
+# post-guard of the first
+$(eval $(call top_measured_test,top_defect_acquire_BD2,BD2,defect_acquire,70,12000,))
+$(eval $(call top_measured_test,top_defect_back_DVD8,DVD8,defect_back,71,20000,))
+
+# Asymmetry streams with the baseline loop on, the limit equalizer on and bypassed
+$(eval $(call top_measured_test,top_asym_pos_limit_BD2,BD2,asym_pos_limit,72,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_BD2,BD2,asym_neg_bypass,73,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_limit_BD4,BD4,asym_dc_step_limit,74,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_ARC,ARC,asym_pos_bypass,75,20000,))
+$(eval $(call top_measured_test,top_asym_neg_limit_ARC,ARC,asym_neg_limit,76,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC,ARC,asym_dc_step_bypass,77,20000,))
