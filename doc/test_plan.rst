@@ -406,6 +406,172 @@ unerased bit in error inside it.
      - defect_long, 56
      - a dropout of 2,000 bits, past the hold limit of 600, so the loop goes through
        HOLD_EXPIRED. Its targets are no silent error and no unerased error inside it.
+   * - ``top_defect_acquire_BD2``
+     - BD2
+     - defect_acquire, 70
+     - a dropout of 500 bits from bit 200, before the framer has locked. The output is
+       erased until lock, so unerased output must come within the lock figure of 4,000 bits
+       of the dropout's end, with no slip and no unerased error.
+   * - ``top_defect_back_DVD8``
+     - DVD8
+     - defect_back, 71
+     - two dropouts of 500 bits 40 bits apart, the second inside the post-guard of the
+       first, with the targets of one dropout and the resume distance taken after the
+       second
+   * - ``top_asym_pos_limit_BD2``
+     - BD2
+     - asym_pos_limit, 72
+     - marks 10 % longer than spaces, baseline shift 2, limit equalizer on
+   * - ``top_asym_neg_bypass_BD2``
+     - BD2
+     - asym_neg_bypass, 73
+     - marks 10 % shorter, limit equalizer bypassed
+   * - ``top_asym_dc_step_limit_BD4``
+     - BD4
+     - asym_dc_step_limit, 74
+     - a DC step of 10 ADC codes in the middle of the stream, limit equalizer on
+   * - ``top_asym_pos_bypass_ARC``
+     - ARC
+     - asym_pos_bypass, 75
+     - marks 10 % longer, limit equalizer bypassed
+   * - ``top_asym_neg_limit_ARC``
+     - ARC
+     - asym_neg_limit, 76
+     - marks 10 % shorter, limit equalizer on
+   * - ``top_asym_dc_step_bypass_ARC``
+     - ARC
+     - asym_dc_step_bypass, 77
+     - the DC step with the limit equalizer bypassed
+
+The asymmetry streams run at 30 dB with a 0.4 % offset over 20,000 bits, with
+``BASELINE_SHIFT`` at 2 as in the settling example of the asymmetry page. Where the
+limit equalizer is on, the clip level is 64 and the boost 64 (0.125). The DC step is added
+to the ADC codes from the clock of the middle bit on, so it is 40 sample units at unity
+gain. Besides the beat check and the lock, slip and silent-error targets, ``gen_case.py``
+records the model's baseline in every clock from 2,000 bits after the step (or after the
+start) and ``measure.py`` checks it:
+
+- after a DC step it must stay within 4 sample units of its level before the step plus the
+  step;
+- without a step it must stay within a band of 8 sample units, 4 on each side of its
+  middle;
+- the unerased output after lock must carry no more DC than the transmitted bits, by at
+  most 0.01 in the fraction of ones of the NRZ level.
+
+The RTL matches the model beat for beat in all eight tests. ``top_defect_acquire_BD2``
+passes its targets. The other seven miss a target on the model's beats and stay in
+``dv/known_failures.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 14 12 24
+
+   * - Test
+     - Lock (bits)
+     - Unflagged errors
+     - Misframed
+     - Baseline after settling
+   * - ``top_defect_back_DVD8``
+     - 654
+     - 0
+     - 0
+     - resume 322 bits after the second dropout (target 300)
+   * - ``top_asym_pos_limit_BD2``
+     - none
+     - 0
+     - 0
+     - 1 to 70
+   * - ``top_asym_neg_bypass_BD2``
+     - none
+     - 0
+     - 0
+     - -20 to 35
+   * - ``top_asym_dc_step_limit_BD4``
+     - 429
+     - 0
+     - 0
+     - 3 to 28, level 44.7
+   * - ``top_asym_pos_bypass_ARC``
+     - 1,173
+     - 0
+     - 0
+     - -12 to 26
+   * - ``top_asym_neg_limit_ARC``
+     - 12,199
+     - 0
+     - 0
+     - -31 to 17
+   * - ``top_asym_dc_step_bypass_ARC``
+     - 15,197
+     - 1,833
+     - 3
+     - 11 to 41, level 44.6
+
+At shift 2 the baseline follows the running digital sum of the data by a quarter sample
+unit per bit, and a DC step that lies inside the eye flips no decision, so the loop does
+not see it (both are caveats of the asymmetry page). On the model, the same ARC DC-step
+stream gives no unflagged error with the loop off or at the rows' default shift of 10, and
+the BD2 stream with long marks locks at 881 bits in both cases. The unflagged errors of
+``top_asym_dc_step_bypass_ARC`` therefore come from the fast loop.
+
+Defect-recovery target
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make targets-defect`` runs one ``dropout`` stream of 16,000 bits at the highest and the
+lowest rate of every format, with the defect fields of the section above. The dropout of
+500 bits starts at bit 8,000, well after lock. Each stream is checked beat for beat through
+the RTL, and ``measure.py`` then holds it to the requirements' target: no slip, unerased
+output within 300 bits of the dropout's end and no unerased bit in error inside it.
+``make targets`` depends on ``targets-defect``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 22 16 16
+
+   * - Test
+     - Seed
+     - Resume (bits after the end)
+     - Unflagged errors inside
+     - Slips
+   * - ``top_defect_target_CD1``
+     - 60
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_CD24``
+     - 61
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_DVD1``
+     - 62
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_DVD8``
+     - 63
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_BD1``
+     - 64
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_BD4``
+     - 65
+     - 69
+     - 0
+     - 0
+   * - ``top_defect_target_ARC``
+     - 66
+     - 70
+     - 0
+     - 0
+
+All seven pass, with no silent error anywhere in the stream. The resume distance is set by
+the post-guard of 64 bits and the few bits the envelopes take to recover. Each row runs in
+under 10 seconds on the RTL, the CD1 row being the longest with 295,000 clocks.
 
 Monitor, error injection and switch pairs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
