@@ -522,7 +522,7 @@ lowest rate of every format, with the defect fields of the section above. The dr
 500 bits starts at bit 8,000, well after lock. Each stream is checked beat for beat through
 the RTL, and ``measure.py`` then holds it to the requirements' target: no slip, unerased
 output within 300 bits of the dropout's end and no unerased bit in error inside it.
-``make targets`` depends on ``targets-defect``.
+``make targets`` depends on ``targets-defect``, and the rows are not part of ``make test``.
 
 .. list-table::
    :header-rows: 1

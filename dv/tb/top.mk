@@ -332,15 +332,20 @@ targets: $(addprefix test-,$(filter top_qmon_% top_switch_pair_%,$(TARGET_TESTS)
 
 # Defect-recovery target: a dropout of 500 bits in the middle of the stream at the highest
 # and lowest rate of every format, after lock, on the RTL
-DEFECT_ROWS := CD1 CD24 DVD1 DVD8 BD1 BD4 ARC
+DEFECT_TARGET_ROWS := CD1:60 CD24:61 DVD1:62 DVD8:63 BD1:64 BD4:65 ARC:66
 DEFECT_TARGET_TESTS :=
+
 define top_defect_target
 DEFECT_TARGET_TESTS += top_defect_target_$(1)
-$$(eval $$(call top_measured_test,top_defect_target_$(1),$(1),dropout,$(2),16000,))
+.PHONY: test-top_defect_target_$(1)
+test-top_defect_target_$(1): top-tb
+	$$(TOP_GEN) --scenario dropout --row $(1) --seed $(2) --bits 16000 --out $$(TOP_CASES)/top_defect_target_$(1)
+	$$(TOP_RUN) top_defect_target_$(1) +case=$$(TOP_CASES)/top_defect_target_$(1) +seed=$(2) +max_clocks=4000000
+	$$(TOP_MEASURE) $$(TOP_CASES)/top_defect_target_$(1)
 endef
 
-$(foreach row,$(DEFECT_ROWS), \
-  $(eval $(call top_defect_target,$(row),6$(words $(DEFECT_TARGET_TESTS)))))
+$(foreach pair,$(DEFECT_TARGET_ROWS), \
+  $(eval $(call top_defect_target,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
 
 .PHONY: targets-defect
 targets-defect: $(addprefix test-,$(DEFECT_TARGET_TESTS))
