@@ -75,6 +75,7 @@ BACK_GAP_BITS = 40
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
+UNITS_PER_CODE = 4
 ASYM_SETTLE_BITS = 2000
 ASYM_SETTLE_UNITS = 4
 LOCK_TARGET_BITS = 4000
@@ -364,7 +365,7 @@ def baseline_figures(model, chan, spec):
     if step:
         before = np.arange(bit_clock(chan, step["bit"] - ASYM_SETTLE_BITS), step["clock"])
         level = float(np.mean([model.asym.baseline(int(clock)) for clock in before]))
-        level += 4 * step["codes"]
+        level += UNITS_PER_CODE * step["codes"]
         result["level"] = level
         result["error"] = float(np.max(np.abs(baseline - level)))
     else:
