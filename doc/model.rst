@@ -75,7 +75,7 @@ off (see `Open points`_).
      - ``100000000001000000000010``
      - 11, 11
      - 0x00400801, 0x00FFFFFF, 24
-     - 1
+     - 0
      - 3 to 11
    * - DVD1, DVD4, DVD8
      - ``10001000010000000000000100010001``

@@ -163,7 +163,9 @@ check the rule, and framing with shorter frames is not specified.
 
 For example, the CD frame sync is the transition sequence ``1 0000000000 1 0000000000 1 0``
 (24 bits). It is programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
-``sync_len`` = 24.
+``sync_len`` = 24. The recommended CD ``tolerance`` is 0. Legal CD data can lie one
+transition from the sync (runs of 8, 3 and 11 bits give ``100000001001000000000010``), and
+with a tolerance of 1 a lone match on such data starts a frame without any flag.
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
 acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run

@@ -132,6 +132,10 @@ endef
 $(eval $(call top_nco_test,top_kick_behind_ARC,ARC,kick,31,20000))
 $(eval $(call top_nco_test,top_kick_behind_CD1,CD1,kick,32,12000))
 $(eval $(call top_nco_test,top_switch_ratio,CD2,switch_ratio,36,30000))
+
+# CD data one transition from the sync; with a tolerance of 1 these seeds framed on it
+$(eval $(call top_nco_test,top_cd_sync_alias_37,CD2,switch_ratio,37,30000))
+$(eval $(call top_nco_test,top_cd_sync_alias_33,CD2,switch_ratio,33,30000))
 $(eval $(call top_nco_test,top_switch_round_trip,ARC,switch_round_trip,34,20000))
 $(eval $(call top_nco_test,top_switch_late_arm,DVD4,switch_late_arm,35,30000))
 $(eval $(call top_nco_test,top_switch_reset_after,DVD1,switch_reset_after,39,30000))

@@ -75,13 +75,15 @@ BD_CUTOFF = 0.313
 ARC_CUTOFF = 0.275
 
 # The BD sync takes a tolerance of 1 because legal d = 1 data can lie within two
-# transitions of it, and the framer would start framing on that data.
+# transitions of it, and the framer would start framing on that data. The CD sync takes
+# a tolerance of 0 because legal CD data can lie one transition from it (runs of 8, 3 and
+# 11 bits), and a lone match on such data starts a frame with no flag.
 FORMATS = {
     f.row: f
     for f in [
-        Format("CD1", 4.3218e6, 8, 0.10804, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
-        Format("CD8", 34.574e6, 8, 0.86436, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
-        Format("CD24", 103.72e6, 2, 0.64827, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+        Format("CD1", 4.3218e6, 8, 0.10804, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
+        Format("CD8", 34.574e6, 8, 0.86436, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
+        Format("CD24", 103.72e6, 2, 0.64827, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
         Format("DVD1", 26.16e6, 8, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
         Format("DVD4", 104.64e6, 2, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
         Format("DVD8", 209.28e6, 1, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
@@ -95,7 +97,7 @@ FORMATS = {
 # CD 2x is no row of the rate table. A switch test takes it to DVD 1x at D = 8, a period
 # ratio of about 3.
 EXTRA_FORMATS = {
-    "CD2": Format("CD2", 8.6436e6, 8, 0.21609, 2, 10, 588, CD_SYNC, 1, "abba", CD_CUTOFF, 0.5),
+    "CD2": Format("CD2", 8.6436e6, 8, 0.21609, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
 }
 
 FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
