@@ -681,21 +681,18 @@ The framer testbench checks its output words and events in order only. Run with
 ``+trace``, every output word, sync event, framing pulse and ``switch_done`` of the fourteen
 framer tests left the RTL in the clock the model gives it.
 
-With the time-accumulator NCO in the RTL, every top-level test of ``dv/tb/top.mk`` that CI
-runs was repeated with expected beats from this model: the five register tests, the 23
-stream and corner-case tests, the three damage tests, ``top_sync_run_CD8``, the four CI
-lock tests and the seven NCO tests below. Every beat matched in all of them.
-Run before the framer had its neighbour rule, ``top_sync_run_CD8`` failed its
-measurement (lock at 10,598 bits, five frames off a transmitted frame start, no
-unflagged bit error), and ``top_switch_reset_after`` fails its
-check as `Open points`_ explains. The four CI lock tests lock at 949 (CD8, +2 %), 1,463
-(DVD8, -2 %), 1,035 (BD1, -2 %) and 1,241 bits (ARC, +2 %) with no slip. An earlier round
-on the phase-accumulator NCO also checked with ``tready`` held high
-(``+ready_pct=100``) that every beat of ``top_bd4_clean``, ``top_bubbles``,
-``top_soft_reset``, ``top_switch_frame`` and ``top_switch_command`` left the RTL in the
-clock the model gives it. That was not repeated.
+Every top-level test of ``dv/tb/top.mk`` that CI runs passed on the integration branch,
+every beat of the RTL matching this model. After the CD sync tolerance became 0, the tests
+on a CD row were run again with the RTL: ``top_cd8_clean``, ``top_cd24_noisy``,
+``top_sync_run_CD8``, ``top_lock_CD8_ci``, ``top_kick_behind_CD1``, ``top_switch_ratio``,
+the two new ``top_cd_sync_alias`` tests, and ``top_switch_reset_after`` and
+``top_switch_reset_before``, which switch from DVD1 to CD8. The three random tests were
+run as well (they draw BD4, DVD1 and ARC). Every beat matched and every measurement
+passed. ``top_sync_run_CD8`` locks at 784 bits and ``top_lock_CD8_ci`` at 925 bits, with
+no slip, unflagged error or misframed frame, and both lock at the same bits with a
+tolerance of 1.
 
-.. list-table:: NCO tests, model beats against the transmitted stream (every beat of the RTL matched)
+.. list-table:: NCO and CD sync tests, model beats against the transmitted stream (every beat of the RTL matched)
    :header-rows: 1
 
    * - Test
@@ -709,15 +706,25 @@ clock the model gives it. That was not repeated.
      - 0, 0, 0
      - 6 kicks behind a word's start
    * - ``top_kick_behind_CD1``
-     - 663
+     - 918
      - no switch
      - 0, 0, 0
-     - 7 kicks behind a word's start
+     - 3 kicks behind a word's start
    * - ``top_switch_ratio``
      - 449
      - 0, 0
      - 0, 0, 0
      - bit B carried into the next word
+   * - ``top_cd_sync_alias_37``
+     - 450
+     - 0, 0
+     - 0, 0, 0
+     - bit B carried, CD data one transition from the sync
+   * - ``top_cd_sync_alias_33``
+     - 706
+     - 0, 0
+     - 0, 0, 0
+     - bit B carried, CD data one transition from the sync
    * - ``top_switch_round_trip``
      - 902
      - 0, 0 at both switches
@@ -729,15 +736,20 @@ clock the model gives it. That was not repeated.
      - 0, 0, 0
      - first frame start skipped for lack of lead
    * - ``top_switch_reset_after``
-     - never after the reset (fails)
-     - no switch completes
+     - 16,975, after the reset
+     - 0, 0, switch completed
      - 0, 0, 0
      - reset between ``fe_switch`` and ``switch_done``
    * - ``top_switch_reset_before``
-     - 15,956, after the reset
+     - 16,213, after the reset
      - switch cancelled
      - 0, 0, 0
      - reset between ``switch_ack`` and ``fe_switch``
+
+The ARC and DVD4 rows of this table come from the integration branch and were not run
+again. With a CD tolerance of 1, seeds 37 and 33 of the ``switch_ratio`` stream each
+started three frames 129 bits before a transmitted frame start in TRACK, with no flag,
+and ``check_case.py`` now fails such a frame (``misframed``).
 
 The lock table below comes from ``make targets-model``, which generates the
 one-million-bit stream of every lock row of ``make targets``, for both signs of the
@@ -853,19 +865,16 @@ The ``sync_run`` scenario was run on the CD rows with seed 30, +2 %, 0.5 % modul
 
 Before the neighbour rule CD8 locked at 5,696 bits with 82 silent bit errors and 6
 misframed frames, because stage 2 took the distance from the alias of one sync to the
-next and the framer started frames on the alias. With the new framer and the
-time-accumulator NCO in both, the RTL matched every beat of the model on
-``top_sync_run_CD8`` (lock at 949 bits, no error), on ``top_lock_slow_DVD1_full`` (lock
-at 1,354 bits, no slip or error in a million bits) and on the four CI lock tests (949,
-1,463, 1,035 and 1,241 bits, as listed above). The lone false match of open
-point 17 is another case. The neighbour rule does not catch it, and ``switch_ratio`` on
-CD2 with seed 37 still starts three frames 129 bits before a transmitted frame start.
-With the neighbour rule a CD sync tolerance of 0 no longer costs anything, because the
-exact alias pair is dropped anyway. In a trial with tolerance 0 on the CD rows, seed 37
-locked at 450 bits with no misframed frame, seeds 33 and 36 were unchanged, and the
-``sync_run`` rows and the first 20,000 bits of the CD lock rows (both signs, seeds 30 and
-31) locked at the same bits as with 1. We suggest a tolerance of 0 for the CD rows in
-``formats.py``.
+next and the framer started frames on the alias. The neighbour rule drops both matches of
+such an exact pair, but not a lone match on CD data one transition from the sync (runs of
+8, 3 and 11 bits), which a tolerance of 1 accepts. ``switch_ratio`` on CD2 with seeds 37
+and 33 framed on such matches. With the neighbour rule a tolerance of 0 costs nothing,
+because the exact alias pair is dropped anyway, so the CD rows now use 0. On the model,
+the ``sync_run`` stream of ``top_sync_run_CD8`` and the stream of ``top_lock_CD8_ci`` lock
+at the same bits (784 and 925) with 0 and with 1, and an earlier trial found the same for
+the first 20,000 bits of every CD lock row (both signs, seeds 30 and 31). The ``sync_run``
+table and the lock table above were measured with a tolerance of 1 on earlier models and
+were not run again.
 
 Open points
 -----------

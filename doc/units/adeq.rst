@@ -313,6 +313,35 @@ The output for input word j is valid 4 clocks after the clock in which it arrive
 bubbles pass as bubbles. Output words are never lost or reordered. ``tap_o`` is the tap
 register itself, so ``EQ_TAPk`` reads the value after the last update.
 
+Recommended settings
+--------------------
+
+Every row of the mode tables uses ``MU_SHIFT`` 10, ``LEAK_SHIFT`` 16 and the identity as
+``TAP_INIT`` (centre tap 256). ``MU_SHIFT`` must be at least 7. With a larger step the
+taps run to their limits within the first frames, and the Viterbi detector then gives
+almost every bit wrong without an erasure, because the timing loop stays in TRACK on the
+threshold decisions. We measured this on the model with the Viterbi detector selected,
+on the ``vit_noisy`` stream (24 dB, seed 42, 20,000 bits):
+
+.. list-table:: ``MU_SHIFT`` on the model, unflagged bit errors
+   :header-rows: 1
+
+   * - ``MU_SHIFT``
+     - BD2
+     - DVD4
+   * - 3 to 5
+     - 18,895
+     - about 18,400
+   * - 6
+     - 3,438
+     - 3,680
+   * - 7 to 16
+     - 0
+     - 0
+
+Values above 16 were not swept. Note that the step shrinks by half with each increment,
+so a large ``MU_SHIFT`` converges slowly, and from 24 on the taps never move.
+
 Implementation
 --------------
 

@@ -110,6 +110,47 @@ Fields
 A mode entry of zeros turns the detector off: no defect is ever reported and nothing is
 erased.
 
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+We recommend ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2, ``DROPOUT_LEVEL`` 120, ``PRE_GUARD``
+32, ``POST_GUARD`` 64 and ``BRIGHT_LEVEL`` 128 for every format, with the front-end gain
+putting long runs at about +/-256 sample units. ``BRIGHT_LEVEL`` must lie between 50 and
+225 at that amplitude. A bright defect moves the bottom envelope to about +256, and the
+closer the level lies to it, the later the defect is seen. At 300 the bright defect of
+the ``bright`` stream on BD4 is seen about 76 bits in, past the pre-guard, and 14 bits in
+error leave without an erasure. Below 50 the bottom envelope of ordinary data crosses
+the level now and then, and at 25 a DVD8 stream is erased so often that it locks at bit
+18,518 instead of 622.
+
+.. list-table:: ``BRIGHT_LEVEL`` on the model, ``bright`` stream, seed 54, 20,000 bits, unflagged errors in the defect
+   :header-rows: 1
+
+   * - ``BRIGHT_LEVEL``
+     - BD4
+     - DVD8
+     - BD2
+   * - 25
+     - 0
+     - 0 (lock at 18,518)
+     - 0
+   * - 50 to 225
+     - 0
+     - 0
+     - 0
+   * - 250
+     - 2
+     - 0
+     - 0
+   * - 275
+     - 8
+     - 1
+     - 4
+   * - 300
+     - 14
+     - 1
+     - 4
+
 Envelope followers
 ------------------
 

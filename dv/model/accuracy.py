@@ -8,8 +8,7 @@ from pathlib import Path
 
 import numpy as np
 
-from sw_model import adeq, channel, detect, formats, front_end, interp, mlse, regs, top, viterbi
-from sw_model.words import SampleWord
+from sw_model import channel, formats, mlse, regs, top
 
 GOAL_BER = 1e-4
 MARGIN_DB = 0.5
@@ -23,25 +22,33 @@ IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
 
 
 class Recorder(top.Top):
-    """Top model that keeps the baseline-corrected words and the decision words in the
-    clocks in which they reach the adaptive equalizer."""
+    """The full top model with the equalizer and the Viterbi detector always run. It keeps
+    the Viterbi and threshold words that meet at the detector select. With open_loop the
+    NCO control words are dropped, so the NCO runs free at the programmed period."""
+
+    def __init__(self, config_lines, ready=None, open_loop=False):
+        super().__init__(config_lines, ready, full=True)
+        self.open_loop = open_loop
 
     def run(self, valid, codes, tail=4096):
-        self.bit_words = []
-        self.decisions = []
+        self.viterbi_words = []
+        self.threshold_words = []
         return super().run(valid, codes, tail)
 
     def _deliver(self, clock, kind, sequence, word, created):
         if self._alive(kind, created, clock):
-            if kind == top.ASYM:
-                self.bit_words.append((clock, word[0]))
-            elif kind == top.DECISION:
-                self.decisions.append((clock, word))
+            if kind == top.VITERBI:
+                self.viterbi_words.append(word)
+            elif kind == top.THRESHOLD:
+                self.threshold_words.append(word)
         super()._deliver(clock, kind, sequence, word, created)
 
+    def _decision(self, clock, word):
+        if self.open_loop:
+            self.interp.nco_ctrl = lambda *_: None
+        super()._decision(clock, word)
 
-# The top model itself holds the equalizer, the Viterbi detector, the detector select,
-# the asymmetry unit and the defect detector
+
 ViterbiTop = Recorder
 
 
@@ -60,47 +67,20 @@ def lock_stream(scenario, row, seed, bits, detector):
     return measure.measure(truth, words, chan.sampled_bits)
 
 
-def closed_loop(chan, cfg):
-    """Bit words and decision words of the top model, timing loop closed, with the row's
-    own mode table (cfg is the same table decoded)."""
+def _streams(chan, freeze_levels, loop="open"):
+    """Viterbi and threshold bits of the full top model on one stream, with the Viterbi
+    detector selected and the row's own mode table."""
     config = regs.Config()
-    config.tables[0] = formats.mode_words(chan.row)
-    model = Recorder(config.lines())
+    config.tables[0] = formats.mode_words(chan.row, detect__detector=1)
+    if freeze_levels:
+        config.regs.append(("ADAPT_CTRL", regs.ADAPT_LEVEL_FREEZE))
+    model = Recorder(config.lines(), open_loop=loop == "open")
     model.run(chan.valid, chan.adc)
-    losses = sum(1 for _, name, _ in model.trace.events if name == "lock_lost")
-    locks = sum(1 for _, name, _ in model.trace.events if name == "lock_acquired")
-    return model.bit_words, model.decisions, {"locks": locks, "losses": losses}
-
-
-def open_loop(chan, cfg):
-    """Bit words and decision words with the NCO running free at the nominal step, which
-    samples at the true instants when the stream has no offset and the right phase."""
-    clocks, samples = front_end.run(chan.valid, chan.adc, cfg)
-    words = [(int(c), SampleWord(1, tuple(int(v) for v in row))) for c, row in zip(clocks, samples)]
-    bit_words, _ = interp.run(words, cfg)
-    decisions, _ = detect.run(bit_words, cfg)
-    return bit_words, decisions, {}
-
-
-def _streams(chan, cfg, freeze_levels, loop="open"):
-    """Run the bit-true chain: front end, interpolator (with the timing loop when loop is
-    "closed"), threshold detector, adaptive equalizer and Viterbi detector."""
-    bit_words, decisions, lock = (open_loop if loop == "open" else closed_loop)(chan, cfg)
-    equalizer = adeq.AdaptiveEqualizer(cfg)
-    detector = viterbi.Viterbi(cfg)
-    position = 0
-    index, vit_bits = [], []
-    for clock, word in bit_words:
-        while position < len(decisions) and decisions[position][0] <= clock:
-            equalizer.reference(*decisions[position])
-            position += 1
-        for eq_clock, equalized in equalizer.push(clock, word):
-            for _, decided in detector.push(eq_clock, equalized, freeze_levels):
-                index.append(decided.index)
-                vit_bits.append(decided.bits)
-    thr_index = [word.index for _, word in decisions]
-    thr_bits = [word.bits for _, word in decisions]
-    return unroll(index, vit_bits), unroll(thr_index, thr_bits), detector, lock
+    events = [name for _, name, _ in model.trace.events]
+    lock = {"locks": events.count("lock_acquired"), "losses": events.count("lock_lost")}
+    vit = unroll([w.index for w in model.viterbi_words], [w.bits for w in model.viterbi_words])
+    thr = unroll([w.index for w in model.threshold_words], [w.bits for w in model.threshold_words])
+    return vit, thr, model.viterbi, lock
 
 
 def unroll(indices, masks):
@@ -151,7 +131,7 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
                                 freq_offset=0.002, phase=0.3)
     cfg = formats.mode_cfg(row)
-    (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, cfg, freeze_levels, loop)
+    (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, freeze_levels, loop)
     nrz = chan.nrz
     result = {}
     if vit_index.size:

@@ -161,7 +161,22 @@ $(foreach row,$(LOCK_ROWS), \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock,full,1000000)) \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock_slow,full,1000000)))
 
-targets: $(addprefix test-,$(TARGET_TESTS))
+targets: $(addprefix test-,$(TARGET_TESTS)) targets-accuracy
+
+# Accuracy target and asymmetry sweeps on the model, no RTL run
+ACCURACY := PYTHONPATH=dv/model $(PYTHON) dv/model/accuracy.py
+ACCURACY_DIR := $(BUILD)/accuracy
+ACCURACY_ROWS := DVD8 BD4
+
+.PHONY: targets-accuracy accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+targets-accuracy: accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+
+accuracy-curve:
+	$(ACCURACY) curve --row DVD8 --snr 9.5 10 10.5 11 11.5 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_DVD8.json
+
+$(addprefix accuracy-sweep-,$(ACCURACY_ROWS)): accuracy-sweep-%:
+	$(ACCURACY) sweep --row $* --snr 11 --bits 200000 --json $(ACCURACY_DIR)/sweep_$*.json
 
 # The lock rows on the model alone and on more seeds, with no RTL run
 LOCK_SEEDS ?= 30 31

@@ -80,7 +80,7 @@ FIELDS = [
     ("defect", "attack_shift", MW_DEF_ENV, 0, 5, False),
     ("defect", "decay_shift", MW_DEF_ENV, 8, 5, False),
     ("defect", "dropout_level", MW_DEF_LEVEL, 0, 10, False),
-    ("defect", "bright_level", MW_DEF_LEVEL, 16, 10, False),
+    ("defect", "bright_level", MW_DEF_LEVEL, 16, 10, True),
     ("defect", "pre_guard", MW_DEF_GUARD, 0, 8, False),
     ("defect", "post_guard", MW_DEF_GUARD, 8, 12, False),
 ]

@@ -156,6 +156,16 @@ def test_model_viterbi_within_half_a_db_of_the_float_mlse():
     assert low["viterbi"].rate < 0.05 * low["threshold"].rate
 
 
+def test_level_adaptation_holds_under_asymmetry():
+    """A CI-sized point of the asymmetry sweep: on DVD8 at 11 dB with a quarter bit of
+    asymmetry, the adapted levels give at most a quarter of the errors of frozen ones."""
+    adaptive = accuracy.measure_stream("DVD8", 60_000, 11, 11.0, asymmetry=0.25, floats=False)
+    frozen = accuracy.measure_stream("DVD8", 60_000, 11, 11.0, asymmetry=0.25,
+                                     freeze_levels=True, floats=False)
+    assert frozen["viterbi"].bits > 35_000 and frozen["viterbi"].errors >= 20
+    assert 4 * adaptive["viterbi"].errors <= frozen["viterbi"].errors
+
+
 def test_viterbi_and_threshold_copies_share_the_index():
     """Both detectors must give the bits of one index to the detector select."""
     result = accuracy.measure_stream("BD4", 60_000, 22, 16.0, floats=False)
