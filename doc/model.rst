@@ -177,8 +177,49 @@ for ARC and 4,852,721 for CD1). Gain is 64 and offset 0. The FIR is the low-pass
 (64, 128, 64) for CD1, whose r is below 0.15, and the identity (tap 0 = 256) for every
 other row. ``formats.find`` also knows CD2 (CD 2x at D = 8, r = 0.21609), which is no row
 of the rate table and serves the switch test with a period ratio of 3. The timing-loop fields are the recommended values of the timing-loop page.
-The framer window is 4 bits and ``miss_limit`` is 3. Fields of units not built yet carry
-plausible values that nothing reads.
+The framer window is 4 bits and ``miss_limit`` is 3. The CD rows take a sync tolerance
+of 0 because legal CD data can lie one transition from the CD sync (runs of 8, 3 and 11
+bits), and with 1 a lone match on such data starts a frame with no flag.
+
+Two fields give wrong bits without an erasure when they leave a safe range. We measured
+the ranges with ``sweep_field.py``, which runs one ``gen_case.py`` stream through the top
+model for each value of one field and prints the figures of ``measure.py``:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario vit_noisy --row BD2 \
+       --seed 42 --field eq__mu_shift --values 3 4 5 6 7 8 10 12 14 16
+   PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario bright --row BD4 \
+       --seed 54 --field defect__bright_level --values 25 50 100 128 150 200 225 250 300
+
+.. list-table:: Safe ranges on the model, 20,000 bits
+   :header-rows: 1
+
+   * - Field
+     - Streams
+     - Safe range
+     - Recommended
+     - Outside the range
+   * - ``MU_SHIFT``
+     - ``vit_noisy`` on BD2 and DVD4, Viterbi selected
+     - 7 to 16
+     - 10
+     - from 6 down the taps saturate, and most Viterbi bits are wrong and not erased
+   * - ``BRIGHT_LEVEL``
+     - ``bright`` on BD4, DVD8 and BD2
+     - 50 to 225
+     - 128
+     - from 250 up a bright defect is seen past the pre-guard and bits in it leave
+       unerased (14 on BD4 at 300), and at 25 ordinary DVD8 data is erased until bit
+       18,518
+
+The ``BRIGHT_LEVEL`` range holds for long runs at about +/-256 sample units, which the
+default amplitude and gain give, and it scales with the amplitude. The defect streams of
+``gen_case.py`` run with ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2, ``DROPOUT_LEVEL`` 120 and
+``BRIGHT_LEVEL`` 200, which lie inside the ranges. ``formats.py`` itself still programs
+``BRIGHT_LEVEL`` 300 with ``ATTACK_SHIFT`` 2, ``DECAY_SHIFT`` 8 and ``DROPOUT_LEVEL`` 80,
+which every stream without a defect uses. Changing these to the recommended values means
+running every top-level test again, which was not done here (see `Open points`_).
 
 Model structure and API
 -----------------------
@@ -314,8 +355,7 @@ latency of the page guarantees. ``defect.erased_bits`` states the interval rule 
 on its own, for tests. The asymmetry model keeps its working copy and its accumulator as
 histories of (first clock seen, value), because a decision word changes A at the end of
 its clock and a bit word of the same clock still sees the old baseline. The caller may
-then hand the two in either order within a clock. Neither unit is part of ``top.Top``
-yet, so the top level still ties ``hold_req_i`` to 0.
+then hand the two in either order within a clock.
 
 Top level
 ~~~~~~~~~
@@ -575,7 +615,8 @@ Test cases
    * - ``lock``, ``lock_slow``
      - +2 % or -2 % offset, 0.5 % modulation over 50,000 bits, 26 dB, lock targets
    * - ``dropout``
-     - 28 dB, a 500-bit dropout in the middle, no target until the defect detector exists
+     - 28 dB, a 500-bit dropout in the middle, defect-recovery targets (``bright`` is the
+       same with a bright defect)
    * - ``soft_reset``
      - ``DP_RESET`` set at 40 % of the stream for 64 clocks
    * - ``switch_frame``, ``switch_target``
@@ -882,14 +923,7 @@ Open points
 Each entry gives the question, the choice the model makes, and whether it is a
 disagreement between pages or between the pages and the targets.
 
-1. **Sync tolerances.** No page gives the framer's mode values. The model uses a
-   tolerance of 1 for every row. Legal d = 1 data can lie within two transitions of the
-   BD sync, and at 2 the framer starts framing on such data. On the CD rows the data stays
-   at least two transitions from the sync at every shift up to 30 bits, except beside an
-   11T data run, where the sync also matches exactly 11 bits early or late. The framer's
-   neighbour rule now drops both matches of such a pair, so no tolerance has to keep the
-   alias out.
-2. **Switch request timing.** The framer page runs the request as a state machine that
+1. **Switch request timing.** The framer page runs the request as a state machine that
    steps every clock, but it does not say in which clock IDLE first sees the framing
    state of a word. The model evaluates the request on the word that makes the framer
    framed or that first sees ``frame_switch_armed``, takes ``nco_index_i`` of that word's
@@ -897,111 +931,105 @@ disagreement between pages or between the pages and the targets.
    t + 4 + (PREDICT steps). Only a boundary that lies within a few bits of
    ``SWITCH_LEAD_BITS`` ahead of the NCO could be chosen differently from the RTL. The
    generated switch cases arm about 450 bits ahead, so they never come close.
-3. **``nco_index_o`` timing.** The model takes the value in clock t as the index after
+2. **``nco_index_o`` timing.** The model takes the value in clock t as the index after
    every word stepped before clock t.
-4. **Timed writes.** The model assumes the testbench drives the setup phase of a
+3. **Timed writes.** The model assumes the testbench drives the setup phase of a
    ``TIMED`` write in its clock, as ``dv/tb`` does, so effects start two clocks later.
-5. **Top-level registers.** :doc:`interface` gives no latency between the ports and the
+4. **Top-level registers.** :doc:`interface` gives no latency between the ports and the
    units. The model connects ``adc_data_i`` straight to the front end, the framer
    straight to the FIFO, and the FIFO to the port with its own one clock.
-6. **Loads meeting the tag.** The threshold detector page says ``load_active`` and
+5. **Loads meeting the tag.** The threshold detector page says ``load_active`` and
    ``switch_now`` win over the tag in one clock. The model gives the tagged word's lanes
    from ``tag.lane`` the pending fields and applies the load to later words.
-7. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
+6. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
    word-gated without saying whether held words advance them. The model advances them
    on every processed word.
-8. **Clock 0 of the interpolator.** The interpolator page counts its pipeline from clock
+7. **Clock 0 of the interpolator.** The interpolator page counts its pipeline from clock
    0, the first clock after a reset, and makes the words of clocks 3 and 4 raise
    ``clamp_o``. The model takes clock 0 as the clock of the first call that reaches the
    unit after a reset, which at the top level is the ``load_active`` of that clock. So
    ``clamp_o`` pulses after a reset only for sample words in clocks 3 and 4, which come at
    D = 1 and D = 2 without bubbles.
-9. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
+8. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
-10. **Hold.** ``defect.Defect`` models the detector, but ``top.Top`` does not use it
-    yet and ties ``hold_req_i`` to 0. So HOLD, the HOLD copy, HOLD_EXPIRED and the
-    framer's flywheel through HOLD are reached only in the unit tests of the model.
-11. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
-    detector can flag, so the ``pinned`` case has no silent-error target yet.
-12. **Distance of the first sync event.** The framer page gives no previous index for the
+9. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
+   detector can flag, so the ``pinned`` case has no silent-error target yet.
+10. **Distance of the first sync event.** The framer page gives no previous index for the
     first event after a reset or command switch, whose ``first`` flag is set. The
     timing-loop page ignores that distance. The model counts it from index 0, as the
     framer's unit generator and the RTL do, so the first event carries its own index as
     its distance. The framer page should state this.
-13. **Period of the kick.** The kick path multiplies the kick by ``T_R(c)``, and the same
+11. **Period of the kick.** The kick path multiplies the kick by ``T_R(c)``, and the same
     paragraph reads ``T_R`` and ``T_X`` of the limit from the T field of the multiples
     registers. The model uses that field for the product as well. It differs from the
     pipeline's own T register only in the clock after a frequency update.
-14. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
+12. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
     the pending period as written in the clock of the next call to the unit, and the idle
     pipeline's nominal register follows it one clock later. At the top level the pending
     entry is locked from the arm onwards, so this only matters in the unit tests, which
     call the unit in every clock.
-15. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
+13. **FIR delay across a switch.** The front end loads the new FIR at ``fe_switch``. The
     low-pass (64, 128, 64) delays the stream by one sample more than the identity, so a
     frame-boundary switch between the two moves every bit after B by one sample, 0.65
     bit at DVD 1x. With the low-pass on CD2, the ratio-3 switch lost exactly that bit.
     No page asks the FIRs of two entries to share their delay, nor does the front end
     make up the difference. The formats give the low-pass to CD1 alone, and no switch
     test leaves CD1.
-16. **When the front end has passed B.** Review case NCO-5 makes the new entry the active
-    one once the front end has passed B, and a soft reset after that completes the
-    switch. The interface page still cancels every armed switch on ``DP_RESET`` and keeps
-    ``ACTIVE_MODE``, and no page names the event at which the front end has passed B.
-    The model follows the interface page. The tests take ``fe_switch`` as that event, so
-    ``top_switch_reset_after`` resets between ``fe_switch`` and ``switch_done`` and fails
-    until the interface page, the registers and the model take the rule.
-17. **CD sync within one transition of legal data.** Open point 1 finds the CD data at
-    least two transitions from the sync unless an 11T run borders it. An 11T data run
-    after two runs that add up to 11 bits is one transition away, for example runs of
-    8, 3 and 11 bits (transitions ``100000001001000000000010``), and the tolerance of 1
-    matches it. The switch scenario on CD2 with seed 37 (``gen_case.py --scenario
-    switch_ratio --row CD2 --seed 37 --bits 30000``) frames on such a match in TRACK,
-    and three frames start 129 bits before a transmitted frame start without an erasure
-    or flag. Seed 33 misframes three frames as well, seeds 36 and 38 do not, and
-    ``top_switch_ratio`` uses seed 36 because it aims at the switch. This is a disagreement between the framer settings
-    and the targets.
-18. **A frame match that resolves after framing started.** In the word in which a
+14. **A frame match that resolves after framing started.** In the word in which a
     *frame* match starts framing, a new match of the same word becomes P with the kind
     *frame*, because the kind follows the framing state before the word. The framer page
     starts framing only while searching, so when that P resolves it does nothing. The
     model drops it. It still counts as the previous match for the neighbour test of the
     next one.
-19. **A frame match that resolves in a holding word.** The page starts framing in a
+15. **A frame match that resolves in a holding word.** The page starts framing in a
     tracking word only. A *frame* match made in TRACK that resolves in the first word of
     a HOLD is dropped, and framing waits for the next sync after the hold.
-20. **Tagged word with two match streams.** In the tagged word of a switch between a row
+16. **Tagged word with two match streams.** In the tagged word of a switch between a row
     with the run detector and one without, the lanes below ``tag.lane`` and the lanes
     from it may take their matches from different sources. The model takes each lane's
     match from the source that its own ``acq_run_a`` selects.
-21. **Sign of ``BRIGHT_LEVEL``.** The defect page gives it as a two's complement sample,
-    while ``defect_cfg_t`` in ``sw_pkg.sv`` declares ``bright_level`` as plain logic and
-    ``fields.py`` decodes it unsigned. The model sign-extends it in ``defect.py``, as the
-    page says. The two differ only for a level below 0, which no row uses.
-22. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
+17. **Sign of ``BRIGHT_LEVEL``.** The defect page gives it as a two's complement
+    sample, while ``defect_cfg_t`` in ``sw_pkg.sv`` declares ``bright_level`` as plain
+    logic. ``fields.py`` decodes it signed, as the page says. The two differ only for a
+    level below 0, which no row uses and which the recommended range excludes. The
+    package should follow the page.
+18. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
     is marked, by the defect or its post-guard. The pre-guard marks that a defect start
     ORs into earlier words do not raise ``freeze`` again, because those words have
     already been processed.
-23. **Tag and later words in the defect and asymmetry units.** Both pages say the tagged
+19. **Tag and later words in the defect and asymmetry units.** Both pages say the tagged
     word uses the pending entry for the whole word. As in the other units, the model
     also loads the working copy from it for the words after, unless ``load_active`` or
     ``switch_now`` comes in the same clock.
-24. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
+20. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
     working copy has a zero shift. The model clears A from the clock after the copy
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
-13. **Equalizer cursor and Viterbi alignment.** The first Viterbi page read the sample in
-    lane i of the word with index I as the sample of bit I + i, while the equalizer puts
-    it five bits behind its bit, so the Viterbi bits under index I would have been channel
-    bits I - 5 to I - 2. The page now takes the cursor into account, and
-    ``test_viterbi_and_threshold_copies_share_the_index`` checks that both detectors give
-    the bits of one index to the detector select.
-14. **Decided words of the level adaptation.** The Viterbi page says that word k's own
+21. **Decided words of the level adaptation.** The Viterbi page says that word k's own
     decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
     word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and
     k - 1), and it forms them in that clock. The model forms the sums of word k at the
     arrival of word k + 15 with the decided words of k - 2 and k - 1, read out after the
     ACS of words k + 10 and k + 11, and updates at the arrival of word k + 16.
-15. **Loads meeting a word or a tag.** Both pages let a load on ``load_active`` or
+22. **Loads meeting a word or a tag.** Both pages let a load on ``load_active`` or
     ``switch_now`` override the update or the tag in the same clock. The models apply such
     a load before the next word, after the word of that clock, which leaves the same taps
     and levels because the load overwrites them and makes every earlier sample unusable.
+23. **Defect fields of the rows.** ``formats.py`` programs ``BRIGHT_LEVEL`` 300,
+    ``ATTACK_SHIFT`` 2, ``DECAY_SHIFT`` 8 and ``DROPOUT_LEVEL`` 80 in every row, and that
+    bright level lies outside the safe range of `Register values per row`_. Only the
+    defect streams set their own values. The rows keep the old ones until every top-level
+    test has been run again with the recommended values of the defect page. This is a
+    disagreement between the settings and the defect-recovery target.
+
+Settled points
+~~~~~~~~~~~~~~
+
+Five earlier points are closed and no longer listed. The sync tolerances are the
+recommended settings of ``formats.py`` (1 for DVD and BD, 0 for CD, see `Register values
+per row`_), and ``top_cd_sync_alias_37`` and ``top_cd_sync_alias_33`` cover the lone CD
+match one transition from legal data. ``top.Top`` now carries the defect detector and
+drives ``hold_req_i`` from its freeze, so HOLD and the flywheel through it are reached at
+the top level. The interface page now completes a switch whose bit B the front end has
+passed when a soft reset comes (Mode switching), and ``top_switch_reset_after`` passes.
+The Viterbi page now takes the equalizer's cursor into account, which
+``test_viterbi_and_threshold_copies_share_the_index`` checks.
