@@ -666,13 +666,45 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 67 tests (generator with switches at cell edges, field map against
-``sw_pkg.sv``, worked examples and exact rules of the unit pages, among them the
-latencies, kick limits, switch gaps and carried fifth instant of the interpolator page,
-the framer's run detector, neighbour rule and flywheel through HOLD, the defect and
-asymmetry examples and the interval rule of the defect page, the defect-recovery figures
-of ``measure.py``, the top model, the float bound and the two former lock misses), and
-all pass.
+``make model`` runs 83 tests, and all of them passed in 115 s on this branch, on a
+shared machine.
+
+.. list-table:: Model tests
+   :header-rows: 1
+
+   * - File
+     - Tests
+     - What they check
+   * - ``test_channel.py``
+     - 13
+     - the generator: frames and run lengths, a unique sync, the ``sync_run`` placement,
+       bubbles and switches at cell edges
+   * - ``test_units.py``
+     - 22
+     - the field map against ``sw_pkg.sv`` and the worked examples and exact rules of the
+       front end, threshold detector, timing loop and framer pages, among them the run
+       detector, the neighbour rule and the flywheel through HOLD
+   * - ``test_interp.py``
+     - 13
+     - the latencies, kick limits, switch gaps and carried fifth instant of the
+       interpolator page
+   * - ``test_defect_asym.py``
+     - 8
+     - the defect and asymmetry examples and the interval rule of the defect page
+   * - ``test_detectors.py``
+     - 16
+     - the equalizer and Viterbi pages, both models against their unit generators, and
+       the CI-sized accuracy figures of :doc:`accuracy`
+   * - ``test_measure.py``
+     - 3
+     - the defect-recovery figures of ``measure.py``
+   * - ``test_top.py``
+     - 5
+     - the top model on a clean stream, determinism, the command switch and the float
+       bound
+   * - ``test_lock.py``
+     - 3
+     - the two former lock misses (DVD1 from -2 % and the CD sync alias on CD8 and CD1)
 
 Each unit generator in ``dv/units`` (front end, interpolator, threshold detector, timing
 loop and framer) holds an implementation of the unit page written apart from this model, and it also
