@@ -26,10 +26,10 @@ offset and a channel phase that puts the instants on the bit edges (DVD8, phase 
 bit centres (BD4, 0.22), where the threshold detector's error rate is lowest. We open the
 loop because the target compares detectors, and the MLSE is given the true instants too,
 so both chains see the same ideal timing. With the loop closed the present timing-loop
-settings do not hold lock on DVD8 or BD4 below about 16 dB (see `Closed timing loop`_),
-5 dB above the SNR at which the target is decided. The lock state machine still runs with
-the loop open, and its lock and loss events in the log have no effect on the bits
-counted, because erasures are not used here.
+settings lose lock on DVD8 at 14 dB (see `Closed timing loop`_), 3 dB above the SNR at
+which the target is decided. The lock state machine still runs with the loop open, and
+its lock and loss events in the log have no effect on the bits counted, because
+erasures are not used here.
 
 The first 20,000 bits, where the equalizer and the levels settle, and the last 600 bits
 are not counted. Each detector's output is lined up with the truth by the best match over
@@ -214,53 +214,55 @@ errors carry the wide intervals that their counts imply (for example 11 errors i
 Closed timing loop
 ------------------
 
-With the timing loop closed (``--loop closed``, 0.2 % frequency offset, channel phase
-0.3, the rows' mode tables) the same chain only works from 16 dB, 5 dB above the point
-where the Viterbi detector reaches 1e-4. One stream of 200,000 bits per point, seed 11:
+With the timing loop closed (``--loop closed``, 0.2 % frequency offset, channel phase 0.3,
+the rows' mode tables) the same chain reads DVD8 cleanly at 16 dB but not at 14 dB, 3 dB
+above the point where the Viterbi detector reaches 1e-4 with the loop open. One stream of
+200,000 bits per point, seed 11:
 
 .. code-block:: sh
 
    PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --loop closed --row DVD8 \
-       --snr 13 14 15 16 --bits 200000 --max-bits 200000
+       --snr 14 16 --bits 200000 --max-bits 200000
+   PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --loop closed --row BD4 \
+       --snr 14 16 --bits 200000 --max-bits 200000
 
-.. list-table:: Closed loop, lock events and Viterbi error rate after bit 20,000
+.. list-table:: Closed loop, lock events and error rates after bit 20,000 (errors)
    :header-rows: 1
 
-   * - SNR (dB)
-     - DVD8: locks, losses
-     - DVD8: Viterbi
-     - BD4: locks, losses
-     - BD4: Viterbi
-   * - 13
-     - 4, 4
-     - not aligned
-     - 0, 0
-     - not aligned
-   * - 14
-     - 8, 8
-     - not aligned
-     - 1, 0
-     - not aligned
-   * - 15
-     - 6, 5
-     - not aligned
-     - 1, 0
-     - not aligned
-   * - 16
+   * - Row
+     - SNR (dB)
+     - Locks, losses
+     - Viterbi
+     - Threshold detector
+   * - DVD8
+     - 14
+     - 30, 30
+     - 0.49, not aligned
+     - 0.49, not aligned
+   * - DVD8
+     - 16
      - 1, 0
      - 0 in 179,396
+     - 3.8e-4 (68)
+   * - BD4
+     - 14
+     - 2, 1
+     - 0 in 179,395
+     - 4.9e-3 (873)
+   * - BD4
+     - 16
      - 1, 0
      - 0 in 179,395
+     - 1.2e-3 (220)
 
 "Not aligned" means the output does not keep one offset to the truth after bit 20,000,
-so no error rate can be given. On DVD8 at 15 dB the loss-of-lock monitors drop TRACK five
-times in the first 51,000 bits and the output slips by 127 bits before it settles. On
-BD4 at 14 dB the loop enters TRACK once, at bit 58,264, and never leaves it, while its
-threshold decisions match the truth only about 53 % of the time in every window of 4,000
-bits, so bits would leave in TRACK without an erasure. At 15 dB BD4 also enters TRACK once
-and stays, and its output is not aligned either, which we did not look into further. Lock acquisition and
-loss belong to the timing loop, and the table shows that its settings decide where the
-read channel fails, long before the detector does.
+so the error rate is that of unrelated bits. On DVD8 at 14 dB the loss-of-lock monitors
+drop TRACK 30 times in the stream. The earlier stand-in model, without the asymmetry unit
+and the defect freeze, also lost DVD8 at 14 and 15 dB, and it lost BD4 at 14 dB, which
+the full chain now reads without a Viterbi error. The points at 13 and 15 dB were not run
+again. Both commands exit non-zero, because two points that do not straddle 1e-4 give no
+crossing. Lock acquisition and loss belong to the timing loop, and the table shows that
+its settings, not the detector, decide where the read channel fails on DVD8.
 
 Top level with the Viterbi detector
 -----------------------------------
@@ -275,7 +277,38 @@ selected, with the same seed as ``make targets``, loop closed as in every top-le
    PYTHONPATH=dv/model python3 dv/model/accuracy.py lock --row ARC --scenario lock_slow \
        --seed 30 --bits 1000000
 
-ARC_LOCK
+.. list-table:: ARC lock streams on the full top model, 1,000,000 bits, seed 30, 26 dB
+   :header-rows: 1
+
+   * - Stream
+     - Detector
+     - Bits to lock
+     - Slips
+     - Unflagged bit errors
+   * - +2 % (``lock``)
+     - threshold
+     - 941
+     - 0
+     - 2
+   * - +2 % (``lock``)
+     - Viterbi
+     - 941
+     - 0
+     - 0
+   * - -2 % (``lock_slow``)
+     - threshold
+     - 2,124
+     - 0
+     - 0
+   * - -2 % (``lock_slow``)
+     - Viterbi
+     - 2,124
+     - 0
+     - 0
+
+The two unflagged errors of the +2 % stream go away with the Viterbi detector. These are
+model figures, and no million-bit stream with the Viterbi detector selected has run on
+the RTL.
 
 CI subset and full runs
 -----------------------
