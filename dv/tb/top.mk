@@ -132,6 +132,10 @@ endef
 $(eval $(call top_nco_test,top_kick_behind_ARC,ARC,kick,31,20000))
 $(eval $(call top_nco_test,top_kick_behind_CD1,CD1,kick,32,12000))
 $(eval $(call top_nco_test,top_switch_ratio,CD2,switch_ratio,36,30000))
+
+# CD data one transition from the sync; with a tolerance of 1 these seeds framed on it
+$(eval $(call top_nco_test,top_cd_sync_alias_37,CD2,switch_ratio,37,30000))
+$(eval $(call top_nco_test,top_cd_sync_alias_33,CD2,switch_ratio,33,30000))
 $(eval $(call top_nco_test,top_switch_round_trip,ARC,switch_round_trip,34,20000))
 $(eval $(call top_nco_test,top_switch_late_arm,DVD4,switch_late_arm,35,30000))
 $(eval $(call top_nco_test,top_switch_reset_after,DVD1,switch_reset_after,39,30000))
@@ -157,7 +161,22 @@ $(foreach row,$(LOCK_ROWS), \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock,full,1000000)) \
   $(eval $(call top_lock_test,TARGET_TESTS,$(row),lock_slow,full,1000000)))
 
-targets: $(addprefix test-,$(TARGET_TESTS))
+targets: $(addprefix test-,$(TARGET_TESTS)) targets-accuracy
+
+# Accuracy target and asymmetry sweeps on the model, no RTL run
+ACCURACY := PYTHONPATH=dv/model $(PYTHON) dv/model/accuracy.py
+ACCURACY_DIR := $(BUILD)/accuracy
+ACCURACY_ROWS := DVD8 BD4
+
+.PHONY: targets-accuracy accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+targets-accuracy: accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+
+accuracy-curve:
+	$(ACCURACY) curve --row DVD8 --snr 9.5 10 10.5 11 11.5 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_DVD8.json
+
+$(addprefix accuracy-sweep-,$(ACCURACY_ROWS)): accuracy-sweep-%:
+	$(ACCURACY) sweep --row $* --snr 11 --bits 200000 --json $(ACCURACY_DIR)/sweep_$*.json
 
 # The lock rows on the model alone and on more seeds, with no RTL run
 LOCK_SEEDS ?= 30 31
