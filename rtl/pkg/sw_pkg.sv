@@ -350,7 +350,7 @@ package sw_pkg;
     logic [4:0] attack_shift;
     logic [4:0] decay_shift;
     logic [SAMPLE_W-1:0] dropout_level;
-    logic [SAMPLE_W-1:0] bright_level;
+    logic signed [SAMPLE_W-1:0] bright_level;
     logic [7:0] pre_guard;
     logic [11:0] post_guard;
   } defect_cfg_t;
