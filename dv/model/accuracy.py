@@ -17,8 +17,10 @@ EDGE_BITS = 600
 MIN_ERRORS = 100
 CURVE_ROW = "DVD8"
 # Channel phase that puts the free-running NCO's instants on the bit edges (PR(a,b,b,a))
-# or bit centres (PR(a,b,a)), found as the lowest threshold-detector error rate at 11 dB
-IDEAL_PHASE = {"DVD8": 0.92, "BD4": 0.22}
+# or bit centres (PR(a,b,a)): the centre of the range of phases, in steps of 0.02, where
+# the threshold detector's error rate at 11 dB is lowest (80,000 bits, seed 7) with the
+# recommended FIRs of one sample delay
+IDEAL_PHASE = {"DVD8": 0.62, "BD4": 0.31}
 
 
 class Recorder(top.Top):
