@@ -158,10 +158,79 @@ clean signal may remain. The baseline also follows the running digital sum of th
 itself, by 2^-s sample units per bit, so a code whose digital sum swings by 8 bits moves
 it by 2 sample units at s = 2.
 
-For example, a step of 40 sample units (10 ADC LSBs) with s = 2 needs at least 40 words.
-On a DC-free d = 1 stream of amplitude 200 shaped by PR(1,3,3,1), the baseline stays within
-4 sample units (one ADC LSB) of the step from 2,000 bits after it, which the test
-``asym_dc_step`` checks.
+For example, a step of 40 sample units (10 ADC LSBs) needs at least 40 words at s = 2 and
+2,560 words (10,240 bits) at s = 8. The unit test ``asym_dc_step`` drives the unit alone
+at s = 2 with a DC-free d = 1 stream of amplitude 200 shaped by PR(1,3,3,1), and there the
+baseline stays within 4 sample units (one ADC LSB) of the step from 2,000 bits after it.
+In the full channel s = 2 is not safe, as the next section shows.
+
+Choosing the shift
+~~~~~~~~~~~~~~~~~~
+
+``BASELINE_SHIFT`` should be set between 8 and 16, and we use 8. Every value from 0 to 31
+is legal, but shifts from 1 to 7 are unsafe: the loop then follows the data's own digital
+sum closely enough to move the slicer, and the channel can send wrong bits without an
+erasure flag. At s = 2 a DC step of 40 sample units on the archive row gives 1,833
+unflagged bit errors in 10,000 bits, and at s = 7 the same step on BD4 gives 3,657 once
+the timing loop has relocked on the offset signal. With the loop off (s = 0) nothing
+removes a DC offset.
+
+The range was measured on the bit-true model with the top-level asymmetry streams, each
+of 20,000 bits at 30 dB with a 0.4 % frequency offset. Marks are 10 % longer or 10 %
+shorter than the spaces, or a DC step of 40 sample units is added at the middle bit. The
+limit equalizer is on (clip level 64, boost 64) or bypassed, on BD2, BD4, the archive row
+and DVD8. The DC-step streams were also run over 80,000 bits with the step at bit 40,000,
+to see what follows a relock. A stream meets the targets when it locks within 4,000 bits,
+sends no unflagged bit in error, carries no more DC than the transmitted bits (0.01 at most
+in the fraction of ones of the NRZ level), and keeps its baseline within 4 sample units of
+its level from 2,000 bits after the start or the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - s
+     - Long and short marks (BD2, ARC, DVD8)
+     - DC step of 40 sample units (BD4, ARC, DVD8)
+   * - 0
+     - no error, but the archive row with short marks locks only at 16,342 bits
+     - erased from the step to the end, no unflagged error, 40 units left
+   * - 1
+     - up to 3,859 unflagged errors, baseline swing up to 120 units
+     - 7 unflagged errors on the archive row, baseline off by up to 47 units
+   * - 2
+     - BD2 never locks, baseline swing up to 69 units
+     - 1,833 unflagged errors on the archive row, 17 on DVD8
+   * - 3
+     - 98 unflagged errors on BD2 with short marks
+     - 1,699 unflagged errors on the archive row, 1,507 on DVD8
+   * - 4
+     - no error, baseline swing up to 21 units
+     - 6 unflagged errors on the archive row, 1,469 on DVD8
+   * - 5
+     - no error, baseline swing up to 11 units on BD2
+     - 1,441 unflagged errors on DVD8
+   * - 6
+     - every target met, swing at most 5 units
+     - erased to the end of 20,000 bits; over 80,000 bits it relocks with 10,520 (BD4),
+       7,110 (ARC) and 3,051 (DVD8) unflagged errors
+   * - 7
+     - every target met, swing at most 2 units
+     - over 80,000 bits 3,657 unflagged errors on BD4
+   * - 8 to 16
+     - every target met, swing at most 1 unit, lock as with the loop off except the
+       archive row with short marks (2,449 bits)
+     - erased from about 330 bits after the step to the end, no unflagged error, the
+       baseline still 27 to 40 units short of the step 40,000 bits after it
+
+At the recommended shifts the baseline of the long- and short-mark streams is within its
+band of 4 sample units from 2,000 bits after the start, which is the settling figure that
+the top-level tests hold it to. No shift meets the targets after a DC step of 40 sample
+units. The loop moves the baseline by at most 2^-s sample units per bit, so the step
+needs at least 10,240 bits at s = 8, while the threshold decisions on the shifted signal
+break the timing loop's lock within about 330 bits. The channel then stays erased and
+sends no wrong bit, which is the safe way to fail. A larger step has to be removed by the
+front-end offset under software control before the loop can take over.
 
 Limit equalizer
 ---------------

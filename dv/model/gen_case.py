@@ -67,6 +67,14 @@ VARIANTS = {
     "asym_dc_step_limit": ("asym_dc_step", {**BASELINE_ON, **LIMIT_ON}),
     "asym_dc_step_bypass": ("asym_dc_step", BASELINE_ON),
 }
+# The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>
+ASYM_STREAMS = ("asym_pos_limit", "asym_pos_bypass", "asym_neg_limit", "asym_neg_bypass",
+                "asym_dc_step_limit", "asym_dc_step_bypass")
+ASYM_SHIFTS = range(0, 17)
+for stream in ASYM_STREAMS:
+    for shift in ASYM_SHIFTS:
+        base, fields = VARIANTS[stream]
+        VARIANTS[f"{stream}_shift{shift}"] = (base, {**fields, "asym__baseline_shift": shift})
 DEFECT_BITS = 500
 # A dropout early in the stream, before the framer can lock, and a pair of dropouts whose
 # second one starts inside the post-guard of the first

@@ -364,3 +364,15 @@ $(eval $(call top_measured_test,top_asym_dc_step_limit_BD4,BD4,asym_dc_step_limi
 $(eval $(call top_measured_test,top_asym_pos_bypass_ARC,ARC,asym_pos_bypass,75,20000,))
 $(eval $(call top_measured_test,top_asym_neg_limit_ARC,ARC,asym_neg_limit,76,20000,))
 $(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC,ARC,asym_dc_step_bypass,77,20000,))
+
+# The same streams at the asymmetry page's recommended baseline shift, and on a d = 2 row
+ASYM_SAFE_SHIFT := 8
+$(eval $(call top_measured_test,top_asym_pos_limit_BD2_shift$(ASYM_SAFE_SHIFT),BD2,asym_pos_limit_shift$(ASYM_SAFE_SHIFT),72,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_BD2_shift$(ASYM_SAFE_SHIFT),BD2,asym_neg_bypass_shift$(ASYM_SAFE_SHIFT),73,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_limit_BD4_shift$(ASYM_SAFE_SHIFT),BD4,asym_dc_step_limit_shift$(ASYM_SAFE_SHIFT),74,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_ARC_shift$(ASYM_SAFE_SHIFT),ARC,asym_pos_bypass_shift$(ASYM_SAFE_SHIFT),75,20000,))
+$(eval $(call top_measured_test,top_asym_neg_limit_ARC_shift$(ASYM_SAFE_SHIFT),ARC,asym_neg_limit_shift$(ASYM_SAFE_SHIFT),76,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_shift$(ASYM_SAFE_SHIFT),ARC,asym_dc_step_bypass_shift$(ASYM_SAFE_SHIFT),77,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_pos_bypass_shift$(ASYM_SAFE_SHIFT),78,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_neg_bypass_shift$(ASYM_SAFE_SHIFT),79,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_dc_step_bypass_shift$(ASYM_SAFE_SHIFT),80,20000,))
