@@ -168,9 +168,10 @@ Choosing the shift
 ~~~~~~~~~~~~~~~~~~
 
 ``BASELINE_SHIFT`` should be set between 8 and 16, and we use 8. Every value from 0 to 31
-is legal, but shifts from 1 to 7 are unsafe: the loop then follows the data's own digital
-sum closely enough to move the slicer, and the channel can send wrong bits without an
-erasure flag. At s = 2 a DC step of 40 sample units on the archive row gives 1,833
+is legal, but shifts from 1 to 7 are unsafe. The loop then either follows the data's own
+digital sum closely enough to move the slicer, or takes a DC step so slowly that the timing
+loop relocks on the offset signal, and in both cases the channel can send wrong bits
+without an erasure flag. At s = 2 a DC step of 40 sample units on the archive row gives 1,833
 unflagged bit errors in 10,000 bits, and at s = 7 the same step on BD4 gives 3,657 once
 the timing loop has relocked on the offset signal. With the loop off (s = 0) nothing
 removes a DC offset.
@@ -179,8 +180,8 @@ The range was measured on the bit-true model with the top-level asymmetry stream
 of 20,000 bits at 30 dB with a 0.4 % frequency offset. Marks are 10 % longer or 10 %
 shorter than the spaces, or a DC step of 40 sample units is added at the middle bit. The
 limit equalizer is on (clip level 64, boost 64) or bypassed, on BD2, BD4, the archive row
-and DVD8. The DC-step streams were also run over 80,000 bits with the step at bit 40,000,
-to see what follows a relock. A stream meets the targets when it locks within 4,000 bits,
+and DVD8. At s = 0, 6, 7, 8 and 10 the DC-step streams were also
+run over 80,000 bits with the step at bit 40,000, to see what follows a relock. A stream meets the targets when it locks within 4,000 bits,
 sends no unflagged bit in error, carries no more DC than the transmitted bits (0.01 at most
 in the fraction of ones of the NRZ level), and keeps its baseline within 4 sample units of
 its level from 2,000 bits after the start or the step.
@@ -212,25 +213,25 @@ its level from 2,000 bits after the start or the step.
      - 1,441 unflagged errors on DVD8
    * - 6
      - every target met, swing at most 5 units
-     - erased to the end of 20,000 bits; over 80,000 bits it relocks with 10,520 (BD4),
-       7,110 (ARC) and 3,051 (DVD8) unflagged errors
+     - erased to the end of 20,000 bits, but over 80,000 bits it relocks with 10,520
+       (BD4), 7,110 (ARC) and 3,051 (DVD8) unflagged errors
    * - 7
-     - every target met, swing at most 2 units
+     - every target met, swing at most 3 units
      - over 80,000 bits 3,657 unflagged errors on BD4
    * - 8 to 16
-     - every target met, swing at most 1 unit, lock as with the loop off except the
-       archive row with short marks (2,449 bits)
-     - erased from about 330 bits after the step to the end, no unflagged error, the
-       baseline still 27 to 40 units short of the step 40,000 bits after it
+     - every target met, lock within 2,449 bits, swing at most 2 units
+     - erased from the loss of lock to the end with no unflagged error, and at s = 8 the
+       baseline is still 27 to 38 units short of the step 40,000 bits after it
 
 At the recommended shifts the baseline of the long- and short-mark streams is within its
 band of 4 sample units from 2,000 bits after the start, which is the settling figure that
 the top-level tests hold it to. No shift meets the targets after a DC step of 40 sample
 units. The loop moves the baseline by at most 2^-s sample units per bit, so the step
 needs at least 10,240 bits at s = 8, while the threshold decisions on the shifted signal
-break the timing loop's lock within about 330 bits. The channel then stays erased and
-sends no wrong bit, which is the safe way to fail. A larger step has to be removed by the
-front-end offset under software control before the loop can take over.
+break the timing loop's lock within 330 (ARC), 580 (DVD8) and 1,250 bits (BD4). The
+channel then stays erased and sends no wrong bit, which is the safe way to fail. Removing
+such a step is left to the front-end offset under software control, which has not been
+tried with these streams.
 
 Limit equalizer
 ---------------
