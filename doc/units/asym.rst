@@ -177,14 +177,15 @@ the timing loop has relocked on the offset signal. With the loop off (s = 0) not
 removes a DC offset.
 
 The range was measured on the bit-true model with the top-level asymmetry streams, each
-of 20,000 bits at 30 dB with a 0.4 % frequency offset. Marks are 10 % longer or 10 %
-shorter than the spaces, or a DC step of 40 sample units is added at the middle bit. The
-limit equalizer is on (clip level 64, boost 64) or bypassed, on BD2, BD4, the archive row
-and DVD8. At s = 0, 6, 7, 8 and 10 the DC-step streams were also
-run over 80,000 bits with the step at bit 40,000, to see what follows a relock. A stream meets the targets when it locks within 4,000 bits,
-sends no unflagged bit in error, carries no more DC than the transmitted bits (0.01 at most
-in the fraction of ones of the NRZ level), and keeps its baseline within 4 sample units of
-its level from 2,000 bits after the start or the step.
+of 20,000 bits at 30 dB with a 0.4 % frequency offset, at every shift from 0 to 16. Marks
+are 10 % longer or 10 % shorter than the spaces, or a DC step of 40 sample units is added
+at the middle bit. The limit equalizer is on (clip level 64, boost 64) or bypassed, on
+BD2, BD4, the archive row and DVD8. At s = 0, 6, 7, 8 and 10 the DC-step streams were
+also run over 80,000 bits with the step at bit 40,000, to see what follows a relock. A
+stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
+error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
+of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000
+bits after the start or the step.
 
 .. list-table::
    :header-rows: 1
