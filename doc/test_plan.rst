@@ -514,6 +514,93 @@ stream gives no unflagged error with the loop off or at the rows' default shift 
 the BD2 stream with long marks locks at 881 bits in both cases. The unflagged errors of
 ``top_asym_dc_step_bypass_ARC`` therefore come from the fast loop.
 
+Asymmetry at the recommended shift
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The asymmetry page recommends ``BASELINE_SHIFT`` from 8 to 16 and measures the range on
+the model. The streams above run again at shift 8, with the same seeds, plus three
+streams on DVD8 to cover a d = 2 row with the limit equalizer bypassed. The targets and
+the settling point of 2,000 bits are those of the section above. Every test matches the
+model beat for beat on the RTL. The six long- and short-mark streams pass. The three
+DC-step streams lose lock after the step and stay erased to the end with no unflagged
+error, so they miss the lock, baseline and DC targets and stand in
+``dv/known_failures.txt``. No shift from 0 to 16 meets those targets on the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 24 8 8 8 14
+
+   * - Name
+     - Row
+     - Scenario, seed
+     - Lock (bits)
+     - Unflagged errors
+     - Misframed
+     - Baseline after settling
+   * - ``top_asym_pos_limit_BD2_shift8``
+     - BD2
+     - asym_pos_limit_shift8, 72
+     - 881
+     - 0
+     - 0
+     - 0 to 1
+   * - ``top_asym_neg_bypass_BD2_shift8``
+     - BD2
+     - asym_neg_bypass_shift8, 73
+     - 497
+     - 0
+     - 0
+     - -1 to 1
+   * - ``top_asym_dc_step_limit_BD4_shift8``
+     - BD4
+     - asym_dc_step_limit_shift8, 74
+     - none
+     - 0
+     - 0
+     - 0 to 3, level 39.9
+   * - ``top_asym_pos_bypass_ARC_shift8``
+     - ARC
+     - asym_pos_bypass_shift8, 75
+     - 1,173
+     - 0
+     - 0
+     - -1 to 0
+   * - ``top_asym_neg_limit_ARC_shift8``
+     - ARC
+     - asym_neg_limit_shift8, 76
+     - 2,449
+     - 0
+     - 0
+     - -1 to 0
+   * - ``top_asym_dc_step_bypass_ARC_shift8``
+     - ARC
+     - asym_dc_step_bypass_shift8, 77
+     - none
+     - 0
+     - 0
+     - 0 to 3, level 39.7
+   * - ``top_asym_pos_bypass_DVD8_shift8``
+     - DVD8
+     - asym_pos_bypass_shift8, 78
+     - 682
+     - 0
+     - 0
+     - -1 to 0
+   * - ``top_asym_neg_bypass_DVD8_shift8``
+     - DVD8
+     - asym_neg_bypass_shift8, 79
+     - 2,099
+     - 0
+     - 0
+     - -1 to 0
+   * - ``top_asym_dc_step_bypass_DVD8_shift8``
+     - DVD8
+     - asym_dc_step_bypass_shift8, 80
+     - none
+     - 0
+     - 0
+     - 0 to 1, level 39.5
+
 Defect-recovery target
 ~~~~~~~~~~~~~~~~~~~~~~
 
