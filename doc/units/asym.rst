@@ -168,20 +168,21 @@ Choosing the shift
 ~~~~~~~~~~~~~~~~~~
 
 ``BASELINE_SHIFT`` should be set between 8 and 16, and we use 8. Every value from 0 to 31
-is legal, but shifts from 1 to 7 are unsafe. The loop then either follows the data's own
-digital sum closely enough to move the slicer, or takes a DC step so slowly that the timing
-loop relocks on the offset signal, and in both cases the channel can send wrong bits
-without an erasure flag. At s = 2 a DC step of 40 sample units on the archive row gives 1,833
-unflagged bit errors in 10,000 bits, and at s = 7 the same step on BD4 gives 3,657 once
-the timing loop has relocked on the offset signal. With the loop off (s = 0) nothing
-removes a DC offset.
+is legal, but shifts below 8 are unsafe. At s = 1 and 3 streams with long or short marks
+already send unflagged bit errors (3,859 on the archive row with long marks at s = 1, 98
+on BD2 with short marks at s = 3), at s = 2 BD2 does not lock, and at every shift from 1
+to 7 a DC step of 40 sample units leads to unflagged errors within 40,000 bits of the step
+(1,833 on the archive row at s = 2, 3,657 on BD4 at s = 7). From 8 to 16 the long- and
+short-mark streams meet every target. A DC step of that size is unsafe at every shift, as
+the end of this section explains.
 
 The range was measured on the bit-true model with the top-level asymmetry streams, each
 of 20,000 bits at 30 dB with a 0.4 % frequency offset, at every shift from 0 to 16. Marks
 are 10 % longer or 10 % shorter than the spaces, or a DC step of 40 sample units is added
 at the middle bit. The limit equalizer is on (clip level 64, boost 64) or bypassed, on
-BD2, BD4, the archive row and DVD8. At s = 0, 6, 7, 8 and 10 the DC-step streams were
-also run over 80,000 bits with the step at bit 40,000, to see what follows a relock. A
+BD2, BD4, the archive row and DVD8. To see what follows a relock, the DC-step streams were
+also run over 80,000 bits at s = 0, 6, 7, 8 and 10, over 200,000 bits on ARC and BD4 at
+s = 0 and 8, and over 400,000 bits on DVD8 at s = 8, with the step at the middle bit. A
 stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
 error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
 of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000
@@ -196,7 +197,8 @@ bits after the start or the step.
      - DC step of 40 sample units (BD4, ARC, DVD8)
    * - 0
      - no error, but the archive row with short marks locks only at 16,342 bits
-     - erased from the step to the end, no unflagged error, 40 units left
+     - erased from the step to the end, 4 unflagged errors on ARC over 200,000 bits,
+       40 units left
    * - 1
      - up to 3,859 unflagged errors, baseline swing up to 120 units
      - 7 unflagged errors on the archive row, baseline off by up to 47 units
@@ -221,18 +223,24 @@ bits after the start or the step.
      - over 80,000 bits 3,657 unflagged errors on BD4
    * - 8 to 16
      - every target met, lock within 2,449 bits, swing at most 2 units
-     - erased from the loss of lock to the end with no unflagged error, and at s = 8 the
-       baseline is still 27 to 38 units short of the step 40,000 bits after it
+     - erased from the loss of lock to the end of 80,000 bits with no unflagged error,
+       but at s = 8 the archive row relocks at bit 199,353 with 275 unflagged errors and
+       DVD8 at bit 306,821 with 33,141
 
 At the recommended shifts the baseline of the long- and short-mark streams is within its
 band of 4 sample units from 2,000 bits after the start, which is the settling figure that
-the top-level tests hold it to. No shift meets the targets after a DC step of 40 sample
-units. The loop moves the baseline by at most 2^-s sample units per bit, so the step
-needs at least 10,240 bits at s = 8, while the threshold decisions on the shifted signal
-break the timing loop's lock within 330 (ARC), 580 (DVD8) and 1,250 bits (BD4). The
-channel then stays erased and sends no wrong bit, which is the safe way to fail. Removing
-such a step is left to the front-end offset under software control, which has not been
-tried with these streams.
+the top-level tests hold it to.
+
+No shift meets the targets after a DC step of 40 sample units, and none is safe. The loop
+moves the baseline by at most 2^-s sample units per bit, so the step needs at least
+10,240 bits at s = 8, while the threshold decisions on the shifted signal break the timing
+loop's lock within 330 (ARC), 580 (DVD8) and 1,250 bits (BD4). The output is then erased,
+but once the baseline has taken part of the step the timing loop reaches TRACK again on a
+signal whose slicer is still off, and the framer passes wrong bits without an erasure
+flag. With the loop off the channel does not relock, yet the archive row still sends 4
+unflagged errors in the 100,000 bits after the step. A DC step of this size is therefore
+a silent failure of the channel whatever the shift. Removing it is left to the front-end
+offset under software control, which has not been tried with these streams.
 
 Limit equalizer
 ---------------

@@ -376,3 +376,16 @@ $(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_shift$(ASYM_SAFE_SHI
 $(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_pos_bypass_shift$(ASYM_SAFE_SHIFT),78,20000,))
 $(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_neg_bypass_shift$(ASYM_SAFE_SHIFT),79,20000,))
 $(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_shift$(ASYM_SAFE_SHIFT),DVD8,asym_dc_step_bypass_shift$(ASYM_SAFE_SHIFT),80,20000,))
+
+# The archive DC step over 200,000 bits at the recommended shift, long enough for the
+# timing loop to relock on the partly removed offset (outside CI)
+ASYM_LONG_TEST := top_asym_dc_step_bypass_ARC_shift$(ASYM_SAFE_SHIFT)_long
+TARGET_TESTS += $(ASYM_LONG_TEST)
+.PHONY: test-$(ASYM_LONG_TEST)
+test-$(ASYM_LONG_TEST): top-tb
+	$(TOP_GEN) --scenario asym_dc_step_bypass_shift$(ASYM_SAFE_SHIFT) --row ARC --seed 77 --bits 200000 \
+	  --out $(TOP_CASES)/$(ASYM_LONG_TEST)
+	$(TOP_RUN) $(ASYM_LONG_TEST) +case=$(TOP_CASES)/$(ASYM_LONG_TEST) +seed=77 +max_clocks=4000000
+	$(TOP_MEASURE) $(TOP_CASES)/$(ASYM_LONG_TEST)
+
+targets: test-$(ASYM_LONG_TEST)
