@@ -519,12 +519,13 @@ Asymmetry at the recommended shift
 
 The asymmetry page recommends ``BASELINE_SHIFT`` from 8 to 16 and measures the range on
 the model. The streams above run again at shift 8, with the same seeds, plus three
-streams on DVD8 to cover a d = 2 row with the limit equalizer bypassed. The targets and
-the settling point of 2,000 bits are those of the section above. Every test matches the
-model beat for beat on the RTL. The six long- and short-mark streams pass. The three
-DC-step streams lose lock after the step and stay erased to the end with no unflagged
-error, so they miss the lock, baseline and DC targets and stand in
-``dv/known_failures.txt``. No shift from 0 to 16 meets those targets on the model.
+streams on DVD8 to cover a d = 2 row with the limit equalizer bypassed, and the archive
+DC step once more over 200,000 bits. The targets and the settling point of 2,000 bits are
+those of the section above. Every test matches the model beat for beat on the RTL. The
+six long- and short-mark streams pass. The three DC-step streams of 20,000 bits lose lock
+after the step and stay erased to the end with no unflagged error, so they miss the lock,
+baseline and DC targets and stand in ``dv/known_failures.txt``. No shift from 0 to 16
+meets those targets on the model.
 
 .. list-table::
    :header-rows: 1
@@ -600,6 +601,23 @@ error, so they miss the lock, baseline and DC targets and stand in
      - 0
      - 0
      - 0 to 1, level 39.5
+   * - ``top_asym_dc_step_bypass_ARC_shift8_long``
+     - ARC
+     - asym_dc_step_bypass_shift8, 77
+     - 199,353
+     - 275
+     - 2
+     - 0 to 26, level 39.0
+
+``top_asym_dc_step_bypass_ARC_shift8_long`` runs the archive DC step over 200,000 bits
+with the step at bit 100,000 and is part of ``make targets``, not ``make test``. It shows
+what the shorter streams hide. The output stays erased while the baseline takes part of
+the step, and then the timing loop reaches TRACK on a signal whose slicer is still off
+and 275 bits leave in error without an erasure flag. This is a silent failure that no
+baseline shift avoids (see the asymmetry page), so the test stands in
+``dv/known_failures.txt``. It needs the erasure rule or the lock detection to catch a
+channel that locks on an offset signal, and that work belongs to the timing loop and the
+framer.
 
 Defect-recovery target
 ~~~~~~~~~~~~~~~~~~~~~~
