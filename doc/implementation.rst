@@ -105,65 +105,55 @@ macro's Metal4 pins up to TopMetal1.
 Results
 -------
 
+The table gives every unit alone and the whole block, each synthesized by ``make
+synth-units`` or ``make synth`` and timed after the flow's floorplan repair at the slow
+corner. The cell counts include ABC's buffers and the tie cells of the floorplan step.
+Rows marked as the designer's run were timed on the raw synthesis netlist instead,
+because ``make synth-units`` had not reached them when these figures were taken.
+
 .. list-table::
    :header-rows: 1
 
    * - Design
-     - Step
      - Cells
      - Setup slack (slow)
-     - Hold slack
-   * - ``sw_front_end``
-     - synthesis
-     - 111,065
-     - +0.039 ns
-     - +0.016 ns (ideal clock)
-   * - ``sw_sp_ram`` with the macro
-     - synthesis
-     - 5
-     - +2.478 ns
-     - -0.616 ns (ideal clock)
+     - Worst path
+SYNTH_TABLE
 
-About half of the synthesized front-end cells are buffers that ABC inserts for its
-speed target. The configuration sets ``REMOVE_ABC_BUFFERS``, so the flow removes them at
-floorplan and roughly 49,000 cells remain. The core is still sized from the cell area
-before that removal, so the front end is placed at about 20 % utilization.
+Before placement every failing path starts at a register with a very high fanout that
+no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689
+loads), the front end's word valid (1,692 loads), the interpolator's frequency register
+(190 loads into the period product) and the word enables of the Viterbi detector, the
+equalizer and the framer's delay line. The flow's placement step buffers such nets
+(``repair_design``), and the interpolator's designer measured +0.52 ns for
+``sw_interp`` with that step run on the unplaced netlist. With the soft-reset net left
+out, the whole block's worst path is the front end's word valid at -70.8 ns. These are
+misses until a placed figure shows otherwise (see the README's known issues).
 
-The worst synthesis path runs from a coefficient register bit, which drives 118 Booth
-encoder inputs across the four lanes with no buffering yet, through a multiplier into
-``product_q`` (12.2 ns). The resizer buffers that net during placement. The second
-group of long paths is the 15-input lane sum into ``sum_q``.
+The whole block is about 600,000 cells with ABC's buffers, several times the 80,000 to
+110,000 cell budget of the requirements and the plan's estimate of about 150,000 cells
+without synthesis buffers. It has not been measured without them.
 
-One layout run of ``sw_front_end`` was made on an earlier revision of the RTL. In that
-revision the coefficient set reaching the multipliers was selected by a multiplexer
-driven from the decimator's output register, and that select net turned out to be the
-critical path after global routing. The multiplexer is gone in the current RTL, where
-the coefficient register loads one clock earlier instead. The run gave these numbers.
+Layout
+~~~~~~
+
+``sw_timing_loop`` was laid out with ``syn/pnr.sh`` from the RTL as it stood before the
+HOLD and phase-error changes of this release. The run completed every step.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Instances
-     - Setup WNS (worst corner)
-     - Hold WNS
-   * - Floorplan, after buffer removal (51,019 removed)
-     - 48,750
-     - reset only, as expected before placement
-     -
-   * - Detailed placement
-     - 54,769
-     - +1.011 ns
-     - -0.065 ns
-   * - Clock tree (2,752 hold buffers)
-     - 57,784
-     - +0.974 ns
-     - +0.200 ns
-   * - Global route
-     - 57,784
-     - +0.105 ns
-     - +0.200 ns
+   * - Item
+     - Result
+   * - Instances (standard cells, without fill)
+     - 16,821
+   * - Utilization
+     - 46.3 %
+   * - Detailed-routing DRC errors
+     - 0
+   * - Worst setup slack, both corners
+     - +0.996 ns
+   * - Worst hold slack, both corners
+     - +0.057 ns
 
-Detailed routing of that run had not completed at hand-off, so there are no routed
-timing, DRC or routing-completeness results yet, and ``syn/pnr.sh`` has not yet been
-run to its end on any design.
+No other unit was laid out.
