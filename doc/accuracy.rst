@@ -22,8 +22,9 @@ Open and closed loop
 
 The curve and the sweeps run with the timing loop open. ``Recorder`` drops every NCO
 control word, so the NCO steps at the programmed period, and the stream has no frequency
-offset and a channel phase that puts the instants on the bit edges (DVD8, phase 0.92) or
-bit centres (BD4, 0.22), where the threshold detector's error rate is lowest. We open the
+offset and a channel phase that puts the instants on the bit edges (DVD8, phase 0.62) or
+bit centres (BD4, 0.31), the centre of the range where the threshold detector's error rate
+is lowest with the recommended FIRs, which delay the stream by one sample. We open the
 loop because the target compares detectors, and the MLSE is given the true instants too,
 so both chains see the same ideal timing. With the loop closed the present timing-loop
 settings lose lock on DVD8 at 14 dB (see `Closed timing loop`_), 3 dB above the SNR at
@@ -60,39 +61,39 @@ when the gap at 1e-4 exceeds 0.5 dB or the curves do not cross 1e-4:
      - Bit-true threshold detector
    * - 9.5
      - 358,790
-     - 7.50e-4 (269)
-     - 5.32e-4 (191)
-     - 5.60e-2
+     - 7.83e-4 (281)
+     - 5.21e-4 (187)
+     - 5.58e-2
    * - 10.0
      - 358,790
-     - 3.99e-4 (143)
-     - 3.01e-4 (108)
-     - 4.58e-2
+     - 4.32e-4 (155)
+     - 3.04e-4 (109)
+     - 4.54e-2
    * - 10.5
      - 717,580
-     - 2.12e-4 (152)
-     - 1.67e-4 (120)
-     - 3.63e-2
+     - 1.94e-4 (139)
+     - 1.80e-4 (129)
+     - 3.62e-2
    * - 11.0
-     - 1,076,370
-     - 9.76e-5 (105)
-     - 9.48e-5 (102)
-     - 2.82e-2
+     - 1,255,765
+     - 9.48e-5 (119)
+     - 1.03e-4 (129)
+     - 2.83e-2
    * - 11.5
      - 1,793,950
-     - 4.68e-5 (84)
-     - 4.91e-5 (88)
-     - 2.15e-2
+     - 4.35e-5 (78)
+     - 5.18e-5 (93)
+     - 2.19e-2
 
-Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.98 dB and
-the MLSE at 10.95 dB, a gap of 0.03 dB, so the target is met. Taking the upper 95 % limit
-of the model's rate against the lower limit of the MLSE's, the gap is 0.34 dB, still
-inside 0.5 dB. The 1e-4 crossing lies between the 11.0 dB point (about 100 errors of each
-detector in 1,076,370 bits) and the 10.5 dB point, so the rate claimed there rests on
-counts of 100 or more. At 11.5 dB both detectors stop at 2,000,000 bits with fewer than
-100 errors. Note that the float MLSE is not a strict bound. It uses fixed ideal levels,
-while the model adapts its levels to what its power-of-two equalizer delivers, and at
-11.5 dB the model is slightly ahead.
+Interpolating log10 of the rate linearly in SNR, the model crosses 1e-4 at 10.96 dB and
+the MLSE at 11.02 dB, so the model is 0.06 dB ahead and the target is met. Taking
+the upper 95 % limit of the model's rate against the lower limit of the MLSE's, the model
+is 0.22 dB behind, still inside 0.5 dB. The 1e-4 crossing lies between the 11.0 dB
+point (119 and 129 errors in 1,255,765 bits) and the 10.5 dB point, so the rate
+claimed there rests on counts of 100 or more. At 11.5 dB both detectors stop at 2,000,000
+bits with fewer than 100 errors. Note that the float MLSE is not a strict bound. It uses
+fixed ideal levels, while the model adapts its levels to what its power-of-two equalizer
+delivers, and from 11 dB up the model is slightly ahead.
 
 Asymmetry sweeps
 ----------------
@@ -120,40 +121,40 @@ accuracy-sweep-BD4`` run the two sweeps.
      - Threshold detector
      - Float MLSE
    * - -0.375
-     - 1.28e-4 (23)
-     - 3.65e-3 (654)
-     - 3.69e-2
-     - 3.57e-3 (641)
+     - 2.40e-4 (43)
+     - 3.46e-3 (621)
+     - 3.82e-2
+     - 3.52e-3 (632)
    * - -0.25
-     - 1.11e-4 (20)
-     - 1.14e-3 (205)
-     - 3.20e-2
-     - 1.08e-3 (194)
+     - 1.39e-4 (25)
+     - 1.10e-3 (198)
+     - 3.23e-2
+     - 1.03e-3 (184)
    * - -0.125
-     - 6.69e-5 (12)
-     - 3.73e-4 (67)
-     - 2.91e-2
-     - 2.56e-4 (46)
-   * - 0
      - 1.00e-4 (18)
-     - 2.06e-4 (37)
-     - 2.75e-2
-     - 7.80e-5 (14)
+     - 3.40e-4 (61)
+     - 2.88e-2
+     - 2.12e-4 (38)
+   * - 0
+     - 8.36e-5 (15)
+     - 1.45e-4 (26)
+     - 2.78e-2
+     - 8.36e-5 (15)
    * - +0.125
-     - 1.17e-4 (21)
-     - 5.24e-4 (94)
-     - 2.97e-2
-     - 2.56e-4 (46)
+     - 1.00e-4 (18)
+     - 3.62e-4 (65)
+     - 2.95e-2
+     - 2.06e-4 (37)
    * - +0.25
-     - 1.56e-4 (28)
-     - 1.61e-3 (289)
-     - 3.37e-2
+     - 1.00e-4 (18)
+     - 1.45e-3 (261)
+     - 3.34e-2
      - 1.00e-3 (180)
    * - +0.375
-     - 3.01e-4 (54)
-     - 4.68e-3 (840)
-     - 3.92e-2
-     - 3.87e-3 (695)
+     - 1.62e-4 (29)
+     - 4.26e-3 (765)
+     - 3.93e-2
+     - 3.76e-3 (675)
 
 .. list-table:: PR(a,b,a), BD4 at 11 dB, loop open, error rate (errors)
    :header-rows: 1
@@ -164,55 +165,55 @@ accuracy-sweep-BD4`` run the two sweeps.
      - Threshold detector
      - Float MLSE
    * - -0.375
-     - 2.17e-4 (39)
-     - 1.26e-2 (2267)
-     - 5.10e-2
-     - 2.51e-3 (450)
+     - 1.78e-4 (32)
+     - 2.99e-3 (537)
+     - 2.94e-2
+     - 2.47e-3 (443)
    * - -0.25
-     - 1.39e-4 (25)
-     - 5.75e-3 (1032)
-     - 4.63e-2
-     - 5.57e-4 (100)
-   * - -0.125
-     - 1.06e-4 (19)
-     - 2.71e-3 (487)
-     - 4.38e-2
-     - 7.80e-5 (14)
-   * - 0
-     - 6.13e-5 (11)
-     - 1.79e-3 (321)
-     - 4.28e-2
-     - 4.46e-5 (8)
-   * - +0.125
      - 8.36e-5 (15)
-     - 2.84e-3 (509)
-     - 4.39e-2
-     - 1.17e-4 (21)
+     - 9.09e-4 (163)
+     - 2.41e-2
+     - 5.18e-4 (93)
+   * - -0.125
+     - 3.90e-5 (7)
+     - 2.17e-4 (39)
+     - 2.13e-2
+     - 6.69e-5 (12)
+   * - 0
+     - 2.79e-5 (5)
+     - 1.06e-4 (19)
+     - 2.05e-2
+     - 2.23e-5 (4)
+   * - +0.125
+     - 4.46e-5 (8)
+     - 2.45e-4 (44)
+     - 2.15e-2
+     - 8.92e-5 (16)
    * - +0.25
-     - 1.17e-4 (21)
-     - 6.37e-3 (1142)
-     - 4.68e-2
-     - 5.30e-4 (95)
+     - 6.13e-5 (11)
+     - 9.20e-4 (165)
+     - 2.48e-2
+     - 5.46e-4 (98)
    * - +0.375
-     - 2.01e-4 (36)
-     - 1.39e-2 (2499)
-     - 5.17e-2
-     - 2.30e-3 (413)
+     - 1.39e-4 (25)
+     - 2.88e-3 (516)
+     - 2.99e-2
+     - 2.36e-3 (423)
 
-On both targets the adaptive levels keep the error rate within a factor of three to four
-of the symmetric channel up to 3/8 bit of asymmetry, while the float MLSE with its fixed
-levels loses a factor of 50 (DVD8) to 56 (BD4). With frozen levels DVD8 degrades like the
-MLSE. On BD4 the frozen levels give 1.8e-3 even without asymmetry and the threshold
-detector 4.3e-2, where the earlier stand-in model, whose asymmetry unit passed words
-unchanged, gave 8.9e-5 and 1.9e-2 on the same stream. The frozen levels are the initial
-levels of the mode table (``LEVEL_A`` 100, ``LEVEL_B`` 200), and we have not yet found
-why the full chain moves the BD4 samples away from them. The threshold detector stays two
-orders of magnitude behind the Viterbi detector everywhere. Points with fewer than 100
-errors carry the wide intervals that their counts imply (for example 11 errors in
-179,395 bits is 3.1e-5 to 1.1e-4).
+Up to 3/8 bit of asymmetry the adaptive levels keep the error rate within a factor of
+three (DVD8) to six (BD4) of the symmetric channel, while the float MLSE with its fixed
+levels loses a factor of about 45 (DVD8) to 110 (BD4), and the Viterbi detector with
+frozen levels degrades much like it. The threshold detector stays more than two orders of
+magnitude behind the Viterbi detector everywhere. Points with fewer than 100 errors carry
+the wide intervals that their counts imply (for example 5 errors in 179,395 bits is
+9.1e-6 to 6.5e-5).
 
 Closed timing loop
 ------------------
+
+The closed-loop table and the archive lock streams below were measured before the
+recommended identity FIR moved from tap 0 to tap 1 (one sample of delay, shared with the
+low-pass), and they have not been run again since. The open-loop figures above were.
 
 With the timing loop closed (``--loop closed``, 0.2 % frequency offset, channel phase 0.3,
 the rows' mode tables) the same chain reads DVD8 cleanly at 16 dB but not at 14 dB, 3 dB
