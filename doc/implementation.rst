@@ -118,7 +118,58 @@ because ``make synth-units`` had not reached them when these figures were taken.
      - Cells
      - Setup slack (slow)
      - Worst path
-SYNTH_TABLE
+   * - ``sw_regs``
+     - 18,384
+     - +4.686 ns
+     - APB address to the read mux
+   * - ``sw_out_fifo``
+     - 4,591
+     - +7.860 ns
+     - read pointer to ``tdata``
+   * - ``sw_front_end``
+     - 111,065
+     - +0.039 ns
+     - coefficient register through a FIR product
+   * - ``sw_interp``
+     - 73,724
+     - **-2.225 ns**
+     - ``freq_q`` (190 loads, unbuffered) into the period product
+   * - ``sw_asym``
+     - 9,226
+     - +3.306 ns
+     - input sample through the limit equalizer
+   * - ``sw_detect``
+     - 4,698
+     - +4.748 ns
+     - run-length register of the RLL corrector
+   * - ``sw_timing_loop``
+     - 15,534
+     - +3.729 ns
+     - ``soft_rst_i`` port into the filter
+   * - ``sw_adeq``
+     - 161,081
+     - **-6.276 ns**
+     - update queue register (287 loads, unbuffered) into the gradient sum
+   * - ``sw_viterbi`` (designer's run)
+     - 143,086
+     - **-47.8 ns**
+     - unbuffered word-enable nets of the input valid and the ACS update
+   * - ``sw_defect`` (designer's run)
+     - 3,848
+     - +4.19 ns
+     - envelope follower
+   * - ``sw_framer`` (designer's run)
+     - 32,323
+     - +3.142 ns
+     - before the floorplan step; -61.56 ns after it with ABC's buffers removed, from the correlator word valid (1,887 loads)
+   * - ``sw_qmon`` with the RAM macro (designer's run)
+     - 11,241
+     - +2.219 ns
+     - RAM data output to the register read data
+   * - ``sw_prml_top`` (``make synth``)
+     - 600,928
+     - **-142.511 ns**
+     - ``dp_reset_q`` soft reset (2,689 loads, unbuffered)
 
 Before placement every failing path starts at a register with a very high fanout that
 no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689

@@ -870,19 +870,20 @@ Design review cases
      - ``top_switch_soft_reset``, ``top_reg_switch_rules``
    * - DR-10
      - HOLD rules under long dropouts
-     - no top-level test yet (defect detector not built)
+     - ``top_dropout_BD2``, ``top_dropout_DVD8``, ``top_defect_long_BD2``,
+       ``targets-defect``
    * - DR-11
      - Model run time in CI
      - reduced lock rows above
    * - DR-12
      - Whole-word switch in bit-exact units
-     - ``top_switch_frame``, ``top_switch_target``
+     - ``top_switch_frame``, ``top_switch_target``, ``top_vit_switch_target``
    * - DR-13
      - ``irq_o`` forced low in soft reset
      - ``top_reg_irq_w1c``
    * - Second review 1
      - Short defect during acquisition
-     - no top-level test yet (defect detector not built)
+     - ``top_defect_acquire_BD2``
    * - Second review 2
      - Syncs and data as transitions
      - every bit-exact stream test
