@@ -171,15 +171,42 @@ after formatting, and one more data row (31) was drawn to keep 30 rows. Rows 1 t
 moved by about 24 lines in the rewritten ``sw_interp.sv``, so the runner's drift limit
 is 32 lines.
 
-The time-accumulator NCO removed the lines of rows 2, 27 and 31 (``fe_switch_o`` moved
-by 52 lines, past the drift limit, and the kick sum and the lane top values are gone), so
-these rows left the table together with ``equiv/31.eqy``. ``draw.sh 1 2`` was then run on
-a copy holding only ``rtl/interp`` and the table, so that the new rows fall on the
-interpolator, and it added rows 32 to 34. Row 32 inverts the ``load_active`` test of the
-working period, row 33 turns the index difference of the front-end switch compare into a
-sum, and row 34 changes the reset value of the operand register.
+The time-accumulator NCO removed the lines of rows 2, 27 and 31, the switch-completion
+rule of the registers rewrote the line of row 8, and rewrites in the equalizer, the
+defect detector and the asymmetry unit removed the lines of three rows drawn there, so
+those rows left the table together with the proofs of rows 31 and the first asymmetry
+row. The rows that are left keep their numbers.
 
-The last full CI run (``make mutants`` on a clean clone) gave:
+Each new unit then drew its own share with ``draw.sh`` limited to its folder, half in
+control logic, and these rows were appended in the order the units joined the top level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Unit
+   * - 32, 33
+     - interpolator (``rtl/interp``); its row 34 left when the operand register was
+       rewritten
+   * - 35 to 38, 40, 60
+     - adaptive equalizer (``rtl/adeq``)
+   * - 42, 44, 55, 56
+     - defect detector and asymmetry unit (``rtl/defect``, ``rtl/asym``)
+   * - 45 to 48
+     - quality monitor (``rtl/qmon``)
+   * - 49 to 54
+     - Viterbi detector (``rtl/viterbi``)
+   * - 57, 58, 59
+     - framer, timing loop and front end, for their new control lines
+
+Row 55 (``>`` to ``>=`` on the upper saturation of the baseline accumulator) is proved
+equivalent by ``dv/mutants/equiv/55.eqy``, because a sum of exactly the limit saturates to
+the same value. Row 57 is waived, the only waiver (``dv/mutants/waivers.tsv``). It sets
+the pending-match flag of ``sw_framer_ctrl`` to 1 at reset with length 0 and kind none,
+which cannot make a neighbour and resolves on the first word with no effect. We believe
+it is equivalent, but an eqy proof did not close within 15 minutes.
+
+The last full run of ``make mutants`` on a clean clone, on this release, gave:
 
 .. list-table::
    :header-rows: 1
@@ -188,22 +215,14 @@ The last full CI run (``make mutants`` on a clean clone) gave:
      - Count
      - Rows
    * - killed
-     - 28
-     - 1 to 13, 15 to 18, 20 to 30
+     - 48
+     - every other row
    * - proved equivalent
      - 2
-     - 14, 31
+     - 14, 55
+   * - waived
+     - 1
+     - 57
    * - survived, not settled or without a test
      - 0
      -
-
-No row is waived.
-
-That run predates the time-accumulator NCO. On the new interpolator ``run.sh 1 3 32 33
-34`` killed all five rows on the interpolator with ``interp_rates``. The rest of the
-table has not been run again on this RTL.
-
-Rows 45 to 48 were drawn later from ``rtl/qmon`` alone, two control and two data rows.
-``dv/mutants/run.sh 45 46 47 48`` killed all four with their tests (``qmon_regs``,
-``qmon_stop`` and ``qmon_averages``). They have not yet been through a full
-``make mutants`` run.
