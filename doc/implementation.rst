@@ -150,10 +150,10 @@ because ``make synth-units`` had not reached them when these figures were taken.
      - 161,081
      - **-6.276 ns**
      - update queue register (287 loads, unbuffered) into the gradient sum
-   * - ``sw_viterbi`` (designer's run)
-     - 143,086
-     - **-47.8 ns**
-     - unbuffered word-enable nets of the input valid and the ACS update
+   * - ``sw_viterbi``
+     - 145,474
+     - **-31.850 ns**
+     - soft reset and input valid into the word enable (1,180 loads, unbuffered)
    * - ``sw_defect`` (designer's run)
      - 3,848
      - +4.19 ns
