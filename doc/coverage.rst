@@ -124,10 +124,13 @@ only called to set the localparam ``WORD_MASK``.
 Results
 -------
 
-The figures below come from ``make coverage`` in the last full CI run (``.ci/run`` on a
-clean clone, eight jobs). Every test passed except ``top_sync_run_CD8``, the known
-failure, which is not counted. The run reported
-``coverage: lines 99.5%, branches 96.9%, cover points 8/8`` and passed.
+The figures below come from ``make coverage`` in the last full run of ``.ci/run`` on a
+clean clone of this release. Every test passed except the ten known failures of
+``dv/known_failures.txt``, which are not counted. The run stopped on a stale exclusion
+(the constant function of ``sw_regs`` had moved to lines 98 to 103). With the exclusion
+corrected, the report on the same data gave
+``coverage: lines 99.7%, branches 97.5%, cover points 8/8``: 3,518 of 3,530 lines and 749
+of 768 branch arms. Every file not listed below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -136,75 +139,44 @@ failure, which is not counted. The run reported
    * - File (``rtl/``), below 100 %
      - Lines
      - Branch arms
+   * - ``asym/sw_asym_limit.sv``
+     - 77/77 (100 %)
+     - 4/6 (66.7 %)
    * - ``detect/sw_detect_runs.sv``
      - 126/127 (99.2 %)
      - 27/28 (96.4 %)
-   * - ``detect/sw_detect_slicer.sv``
-     - 78/78 (100 %)
-     - 10/12 (83.3 %)
    * - ``framer/sw_framer_ctrl.sv``
-     - 171/175 (97.7 %)
-     - 29/30 (96.7 %)
+     - 241/245 (98.4 %)
+     - 41/42 (97.6 %)
    * - ``framer/sw_framer_packer.sv``
      - 170/173 (98.3 %)
      - 48/48 (100 %)
    * - ``interp/sw_interp_nco.sv``
-     - 249/253 (98.4 %)
-     - 66/68 (97.1 %)
+     - 125/125 (100 %)
+     - 44/46 (95.7 %)
    * - ``timing/sw_tl_filter.sv``
      - 156/159 (98.1 %)
      - 32/36 (88.9 %)
    * - ``timing/sw_tl_lock_fsm.sv``
      - 167/167 (100 %)
      - 37/42 (88.1 %)
+   * - ``viterbi/sw_vit_acs.sv``
+     - 96/97 (99.0 %)
+     - 14/16 (87.5 %)
+   * - ``viterbi/sw_vit_levels.sv``
+     - 91/91 (100 %)
+     - 22/24 (91.7 %)
 
-Every other file under ``rtl/`` reached 100 % of its lines and branch arms. The
-reciprocal table (``sw_interp_recip_rom.sv``) contributes 516 lines, one per entry.
-
-Least-covered files
-~~~~~~~~~~~~~~~~~~~
-
-Every gap below is reachable and needs a test, not an exclusion. Most of them are
-saturation limits that the current streams never drive.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 54
-
-   * - File
-     - Branch arms
-     - What is never reached
-   * - ``rtl/detect/sw_detect_slicer.sv``
-     - 10/12
-     - both limits of ``clamp_difference`` (lines 53 and 54), because no test feeds two
-       samples whose difference leaves the 8-bit range
-   * - ``rtl/timing/sw_tl_lock_fsm.sv``
-     - 37/42
-     - saturation of the quiet, lock, loss and window counters at 255 (lines 84 to 87)
-       and of the hold-bit counter (line 132), and loss of lock on the violation count
-       in ``LOCK_PHASE_ACQ`` (lines 156 and 157) while ``timing_loop_random`` fails
-   * - ``rtl/timing/sw_tl_filter.sv``
-     - 32/36
-     - both limits of ``clamp_freq`` and ``clamp_delta`` (lines 43, 44, 49 and 50), and
-       the upper and lower saturation of the stage 2 correction (lines 181 to 184)
-   * - ``rtl/detect/sw_detect_runs.sv``
-     - 27/28
-     - a run shorter than the minimum that rule A does not explain (lines 204 and 205)
-   * - ``rtl/interp/sw_interp_nco.sv``
-     - 49/50
-     - the kick-sum limits (lines 66 to 69) and phase saturation on a step in lane 3
-       (lines 458 and 459)
-   * - ``rtl/framer/sw_framer_ctrl.sv``
-     - 29/30
-     - a switch request withdrawn in ``REQ_PREDICT`` or ``REQ_REQUEST`` (lines 233, 234,
-       242 and 243), and the miss counter at its maximum (line 114)
-   * - ``rtl/framer/sw_framer_packer.sv``
-     - 48/48
-     - a packet that lost its last mark and closes where the next one starts (lines 219
-       to 221)
+The arms not reached are mostly saturation and limit branches that the channel streams do
+not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
+the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
+events that do not meet in one clock in any stream.
 
 Cover points and files not reached
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cover point of the test plan is hit, ``axis_slip_c`` and ``axis_inserted_c`` among
+them now that the error-injection streams run at the top level. One file has no point.
 
 .. list-table::
    :header-rows: 1
@@ -212,12 +184,6 @@ Cover points and files not reached
 
    * - Item
      - Reason
-   * - ``axis_slip_c``
-     - No top-level stream contains a slip. The framer unit tests cover slips, but the
-       cover point watches the AXI4-Stream port.
-   * - ``axis_inserted_c``
-     - No top-level stream delivers a frame that starts on an inserted sync. A stream
-       with a sync pattern damaged beyond the tolerance after framing would reach it.
-   * - ``rtl/common/sw_sp_ram.sv``, ``rtl/common/sw_sp_ram_model.sv``
-     - The capture buffer of the quality monitor is their only user, and the quality
-       monitor is not built yet.
+   * - ``rtl/common/sw_sp_ram.sv``
+     - The wrapper only selects the model or the macro, so it holds no coverage point of
+       its own. The model is reached through the quality monitor's capture buffer.

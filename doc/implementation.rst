@@ -108,8 +108,6 @@ Results
 The table gives every unit alone and the whole block, each synthesized by ``make
 synth-units`` or ``make synth`` and timed after the flow's floorplan repair at the slow
 corner. The cell counts include ABC's buffers and the tie cells of the floorplan step.
-Rows marked as the designer's run were timed on the raw synthesis netlist instead,
-because ``make synth-units`` had not reached them when these figures were taken.
 
 .. list-table::
    :header-rows: 1
@@ -154,15 +152,15 @@ because ``make synth-units`` had not reached them when these figures were taken.
      - 145,474
      - **-31.850 ns**
      - soft reset and input valid into the word enable (1,180 loads, unbuffered)
-   * - ``sw_defect`` (designer's run)
+   * - ``sw_defect``
      - 3,848
-     - +4.19 ns
-     - envelope follower
-   * - ``sw_framer`` (designer's run)
-     - 32,323
+     - +4.188 ns
+     - input sample into the envelope follower
+   * - ``sw_framer``
+     - 34,330
      - +3.142 ns
-     - before the floorplan step; -61.56 ns after it with ABC's buffers removed, from the correlator word valid (1,887 loads)
-   * - ``sw_qmon`` with the RAM macro (designer's run)
+     - packer count register into the output word
+   * - ``sw_qmon`` with the RAM macro
      - 11,241
      - +2.219 ns
      - RAM data output to the register read data

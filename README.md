@@ -2,49 +2,65 @@
 
 Stanwood-PRML is a multi-format PRML read channel for optical storage, written in
 SystemVerilog for one 80 MHz clock on IHP SG13G2. It takes four 8-bit ADC samples per
-clock, recovers timing by interpolation, decides bits with a threshold detector and RLL
-corrector, frames them on the disc's sync patterns and delivers up to 300 Mb/s of channel
-bits on a 32-bit AXI4-Stream with per-bit erasure flags. Control and status use APB4 with
-one interrupt.
+clock, recovers timing by interpolation, detects bits with an adaptive six-state Viterbi
+detector or a threshold detector with RLL correction, flags defects for the ECC, frames
+the bits on the disc's sync patterns and delivers up to 300 Mb/s of channel bits on a
+32-bit AXI4-Stream with per-bit erasure flags. Control and status use APB4 with one
+interrupt.
 
 ```
-            +-----------+   +-------------------+   +--------------------+
- ADC 4x8 -->| front end |-->| interpolator, NCO |-->| threshold detector |--+
-            | gain, D,  |   | and compactor     |   | and RLL corrector  |  |
-            | 15-tap FIR|   +-------------------+   +--------------------+  |
-            +-----------+        ^  step, kick          |  decisions        | word-gated
-                                 |                      v                   | delay line
-                                 |              +-------------+             v
-                                 +--------------| timing loop |<-- syncs --+----------+
-                                                | FD, PD, PI, |            | sync and |
-                                                | lock FSM    |            | framer,  |
-                                                +-------------+            | packer   |
-                                                                           +----------+
-                                                                                |
- APB4 <--> registers, mode tables, interrupt        AXI4-Stream <-- output FIFO <+
+            +-----------+   +-------------------+   +--------------+   +-------------+
+ ADC 4x8 -->| front end |-->| interpolator, NCO |-->| baseline and |-->| threshold   |--+
+            | gain, D,  |   | and compactor     |   | limit eq.    |   | detector,   |  |
+            | 15-tap FIR|   +-------------------+   +--------------+   | RLL, delay  |  |
+            +-----------+     ^ period, kick   |         |              +-------------+  |
+                              |                |         v                 |  bits        |
+                      +-------------+          |   +-----------+   +----------+           |
+                      | timing loop |<---------+   | adaptive  |-->| adaptive |---+       |
+                      | FD, PD, PI, |<-- bits ------| equalizer |   | Viterbi  |   |       |
+                      | lock FSM    |<-- syncs --+  +-----------+   +----------+   v       v
+                      +-------------+            |                          +------------------+
+                             ^ hold              |                          | detector select, |
+                      +-------------+            +--------------------------| defect erasures, |
+                      | defect      |-- freeze, erasures ------------------>| sync and framer, |
+                      | detector    |                                       | packer           |
+                      +-------------+                                       +------------------+
+                                                                                   |
+ APB4 <--> registers, mode tables, quality monitor, capture buffer, interrupt      v
+                                                    AXI4-Stream <-- output FIFO <--+
 ```
 
 ## Features
 
 - Four samples per clock at 320 MS/s, decimation by 1, 2, 4 or 8, digital gain, offset
   and a programmable 15-tap FIR.
-- 24-bit NCO with a table-plus-Newton reciprocal, four parabolic interpolators and a
-  loss-free compactor into dense words of four samples.
+- An NCO that accumulates time in samples with a 24-bit period (19 fraction bits), four
+  parabolic interpolators on bit slots and a loss-free compactor into dense words of
+  four samples. A frame-boundary switch places bit B by the sampling positions of both
+  targets, so rate and target changes lose and repeat no bit.
 - Timing loop with a two-stage frequency detector (run-length violations, then frame
-  length), a target-aware zero-crossing phase detector, a proportional-integral filter
-  with separate acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD,
-  HOLD_EXPIRED state machine that relocks on its own.
+  length, with an acquisition detector for the DVD sync's long run pair), a
+  target-aware zero-crossing phase detector, a proportional-integral filter with separate
+  acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED
+  state machine that coasts through defects and relocks on its own.
+- Baseline loop driven by the running digital sum of the decided bits, and a bypassable
+  limit equalizer for d = 1 codes.
 - Threshold detector for PR(a,b,a) and PR(a,b,b,a) with the RLL-based bit correction
   of "A Robust PRML Read Channel with Digital Timing Recovery for Multi-Format Optical
   Disc" (ISCAS 2006) for d = 1 and d = 2.
-- Framer with four correlators, error tolerance, a sync window, flywheel, slip
-  realignment and conversion of decided levels to transitions.
+- Four-wide 11-tap adaptive equalizer with power-of-two LMS, freeze and leak.
+- Six-state adaptive Viterbi detector serving both targets from one trellis, four steps
+  per clock by lookahead, modulo path metrics, 48-step register-exchange survivors and
+  ten adaptive reference levels.
+- Defect detector with envelope followers for dropouts and bright defects, freeze of
+  every adaptive loop, and erasures with programmable guards.
+- Framer with four correlators, error tolerance, a neighbour rule against false matches,
+  a sync window, a flywheel that runs through HOLD, slip realignment and conversion of
+  decided levels to transitions.
+- Quality monitor with jitter and margin averages, run-length histograms, counters and a
+  1024 x 32 capture buffer on the IHP SG13G2 single-port RAM macro.
 - Four mode tables with working copies that switch at a frame boundary or on command.
 - A 16-entry output FIFO that never stalls the channel and flags every loss.
-
-The adaptive equalizer, the adaptive Viterbi detector, the defect detector, the asymmetry
-control with the limit equalizer and the quality monitor are not built yet. Their
-register fields are already in the mode tables.
 
 ## Layout
 
@@ -59,64 +75,79 @@ register fields are already in the mode tables.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
-It runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`, in about 18 minutes
-on eight cores. Every target runs from the repository root and writes to `build/`.
+It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`, in about
+40 minutes on eight cores. Every target runs from the repository root and writes
+to `build/`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every file list |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests, fixed seeds, assertions on, random initial state |
+| `make model` | tests of the bit-true model, the channel generator and the accuracy subset |
 | `make formal` | every SymbiYosys proof |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
-| `make model` | tests of the bit-true model and the channel generator |
 | `make coverage` | line and branch coverage of the RTL over the test suite |
-| `make targets` | the lock target at every rate row over one million bits (outside CI) |
-| `make synth` | synthesis and timing at the slow corner (outside CI) |
+| `make targets` | lock, switch, capture and accuracy targets at full length (outside CI) |
+| `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
+| `make synth-units` | the same for every unit alone (outside CI) |
+| `make pnr` | layout of every unit alone (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with the slang front end, SymbiYosys, Python 3.11
-with NumPy and SciPy, and OpenROAD-flow-scripts with the IHP SG13G2 kit for layout.
+Tools: Verilator 5.052, slang, Yosys 0.69 with the slang front end, SymbiYosys, eqy,
+Python 3.11 with NumPy and SciPy, and OpenROAD-flow-scripts with the IHP SG13G2 kit.
 
 ## Measured results
 
-Each figure names the make target that measured it. The lock rows use 1,000,000-bit
-streams from the channel generator with a 2 % frequency offset (``lock`` fast,
-``lock_slow`` slow), 0.5 % sinusoidal rate modulation over 50,000 bits, seed 30, and
-every output beat of the RTL matched the bit-true model before `measure.py` ran.
+Each figure names the make target that measured it, and every output beat of the RTL
+matched the bit-true model before `measure.py` or `check_case.py` judged it. The lock rows
+use 1,000,000-bit streams from the channel generator with a 2 % frequency offset (`lock`
+fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and seed 30.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from +2 %, CD1, CD8, CD24 | 4,000 bits | 925, 633, 790 bits, no slip | `make targets` |
-| Lock from -2 %, CD1, CD8, CD24 | 4,000 bits | 1,153, 1,605, 715 bits, no slip | `make targets` |
-| Lock from +2 %, DVD1, DVD4, DVD8 | 4,000 bits | 794, 915, 730 bits, no slip | `make targets` |
-| Lock from -2 %, DVD1, DVD4, DVD8 | 4,000 bits | **8,706**, 2,127, 1,640 bits, no slip | `make targets` |
-| Lock from +2 %, BD1, BD2, BD4 | 4,000 bits | 1,014, 1,153, 1,141 bits, no slip | `make targets` |
-| Lock from -2 %, BD1, BD2, BD4 | 4,000 bits | 693, 680, 1,305 bits, no slip | `make targets` |
-| Lock from +2 % and -2 %, ARC | 4,000 bits | 2,124 and 726 bits, no slip, 2 unflagged bit errors each | `make targets` |
-| RTL against the bit-true model | bit-identical | every beat identical in all 31 top-level stream tests | `make test` |
-| Unit and top-level tests | all pass | 80 passed, 0 failed, 1 known failure (`top_sync_run_CD8`) | `make test` |
-| Proofs | all pass | 11 of 11 SymbiYosys jobs pass | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy, none waived | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.5 % of lines, 96.9 % of branch arms, 8 of 8 cover points | `make coverage` |
-| Slow-corner setup slack at 80 MHz, `sw_interp` before placement | 0 ns or better | -12.03 ns, 175,050 cells | `syn/synth.sh` (the unit step of `make synth`) |
-| Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,816 cells, after global route setup +0.047 ns and hold +0.200 ns, detailed routing ended with 0 violations, final report not yet produced | `make pnr` (its `sw_timing_loop` step) |
-| Slow-corner setup slack at 80 MHz, whole block before placement | 0 ns or better | fails, 386,092 cells on the RTL before the last interpolator restructure, see Known issues | `make synth` |
+| Lock from +2 %, CD1, CD8, CD24 | 4,000 bits | 1,021, 636, 729 bits, no slip | `make targets` |
+| Lock from -2 %, CD1, CD8, CD24 | 4,000 bits | 981, 717, 1,598 bits, no slip | `make targets` |
+| Lock from +2 %, DVD1, DVD4, DVD8 | 4,000 bits | 944, 1,146, 632 bits, no slip | `make targets` |
+| Lock from -2 %, DVD1, DVD4, DVD8 | 4,000 bits | 1,208, 1,226, 653 bits, no slip | `make targets` |
+| Lock from +2 %, BD1, BD2, BD4 | 4,000 bits | 664, 885, 889 bits, no slip | `make targets` |
+| Lock from -2 %, BD1, BD2, BD4 | 4,000 bits | 868, 1,249, 1,793 bits, no slip | `make targets` |
+| Lock from +2 % and -2 %, ARC, threshold detector | 4,000 bits, no unflagged error | 857 and 2,077 bits, no slip; 2 unflagged bit errors at +2 % | `make targets` |
+| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, PR(a,b,b,a) (DVD8), ideal timing | within 0.5 dB | the model is 0.06 dB ahead (10.96 against 11.02 dB), 0.22 dB behind at the 95 % confidence limits, at least 100 errors per point around 1e-4 | `make targets-accuracy` |
+| Archive lock streams with the Viterbi selected, +2 % and -2 %, bit-true model | no unflagged error | 0 and 0 unflagged errors over one million bits each (measured before the identity FIR moved to tap 1) | `accuracy.py lock` (see the accuracy page) |
+| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row | `make targets-defect` |
+| Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), CD1-CD8, CD1-DVD1 | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test`, `make targets` |
+| RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
+| Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
+| Model tests | all pass | 97 passed, 0 failed | `make model` |
+| Proofs | all pass | 22 of 22 SymbiYosys jobs pass | `make formal` |
+| Mutants | killed or proved equivalent, at most two waived | 48 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.5 % of branch arms, 8 of 8 cover points (the run stopped on a stale exclusion, since corrected; figures from its data) | `make coverage` |
+| Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
+| Slow-corner setup slack at 80 MHz after the flow's floorplan repair, whole block | 0 ns or better | -142.511 ns, 600,928 cells | `make synth` |
+| Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,821 cells, 0 DRC errors, setup +0.996 ns, hold +0.057 ns at both corners, on its RTL before this release's HOLD and phase-error changes | `make pnr` (its `sw_timing_loop` step) |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a weakness found in review or a feature
-not yet built, with its reason.
+Each line is a failing test, a missed target, a weakness found in review or by a probe,
+or a check not run, with its reason. The failing tests are listed in
+`dv/known_failures.txt`, so they are run and reported but do not fail CI.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `top_sync_run_CD8` fails (listed in `dv/known_failures.txt`) | failing test | An 11T data run beside the CD sync makes an exact match 11 bits off. Stage 2 of the frequency detector takes the false distance and the framer starts frames off the transmitted start: 82 unflagged bit errors and 6 misframed frames in 30,000 bits. The fix belongs in the framer (reject a match 11 bits from a found one) or in stage 2. |
-| DVD1 from -2 % locks at 8,706 bits | missed target | For DVD the run-length limit sits above the sync's 14T run, so a fast NCO shows no long-run violation and stage 1 lives on slip evidence alone. On this stream the early syncs are missed, so stage 2 gets no distance inside its range either. Two rounds of loop changes did not close it. |
-| ARC lock streams carry 2 unflagged bit errors per million bits | weakness | Threshold-detector errors at the archive density in TRACK, not slips. The Viterbi detector that should remove them is not built. |
-| 80 MHz is not met before placement | missed target | `sw_interp` times at -12.03 ns with 175,050 cells after two rounds of restructuring. Its 24 x 21 products need a second stage each and the loop product `(phi >>> 12) * g` must become an adder-tracked register, which changes latencies on the unit page. The whole block synthesized to 386,092 cells, well over the 80,000 to 110,000 cell budget, and before placement its worst paths are the unbuffered soft-reset net and ABC's buffer chains. |
-| `make pnr` is incomplete | missed target | Only `sw_timing_loop` was laid out, and its final report step has not completed, so the sign-off numbers of `syn/pnr.sh` are missing. The front-end layout stopped in detailed routing. The other units were not laid out. |
+| 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's update queue (287 loads, -6.276 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement step buffers such nets; with that step run on the unplaced netlist the interpolator's designer measured +0.52 ns for `sw_interp`. No placed figure exists for these units, so they stay misses. |
+| Size of the whole block | missed target | About 600,000 cells with ABC's buffers, against the 80,000 to 110,000 cells of the requirements; the front end, the equalizer and the Viterbi detector are 111,065, 161,081 and 145,474 cells alone. Not measured without ABC's buffers. |
+| Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
+| DC step of 40 sample units at `BASELINE_SHIFT` 8 (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`) | failing tests, data corruption | No shift brings the baseline back within 4 units of the stepped level. At shift 8 the loop loses lock after the step and the output stays erased, but over 200,000 bits ARC relocks with the slicer still off and 275 wrong bits and 2 misframed frames leave without a flag (on DVD8 over 400,000 bits, 33,141 and 69). The timing loop's lock detection or the erasure rule must catch a slicer that is off after a relock. This is a silent failure and is not fixed. |
+| ARC from +2 % with the threshold detector | missed target | 2 unflagged bit errors over one million bits in TRACK, threshold-detector errors at the archive density, not slips. With the Viterbi selected the model shows none; `top_vit_lock_ARC` shows none on the RTL over 60,000 bits. The lock rows run with the threshold detector, the default of the model's mode tables. |
+| `top_defect_back_DVD8` | failing test | Two 500-bit dropouts 40 bits apart: valid bits resume 322 bits after the second, against the 300 bits set for one dropout. No unflagged error and no slip. |
+| Silent errors at legal but unsafe settings | weakness | With the Viterbi selected, `MU_SHIFT` below 7 drives the equalizer taps to saturation and wrong bits leave unflagged. A `BRIGHT_LEVEL` of 250 or more sees a bright defect late and leaves wrong bits unerased. The safe ranges are on the equalizer and defect pages; no hardware check guards them. |
+| Default mode tables of the model keep a slow defect detector | weakness | `formats.py` programs `DECAY_SHIFT` 8 and `BRIGHT_LEVEL` 300 for streams without a defect, outside the defect page's recommended range. The defect tests program the recommended values. Moving every row needs every top-level test run again. |
+| Closed-loop timing at low SNR | weakness | On the model, DVD8 loses lock at 14 dB, and BD4 at 14 dB with a 0.2 % offset stays in TRACK while its threshold decisions match the transmitted bits only about 53 % of the time, so its bits would leave unflagged. The loss-of-lock monitors do not see it. Not run on the RTL. |
+| Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
+| Jitter estimate not checked at the top level | weakness | The timing loop now reports its phase error to the quality monitor, but the bit-true model does not yet produce it, so no top-level test reads `QM_JITTER`, and the timing loop's unit testbench does not check that output either. The monitor's averages are checked at unit level. |
+| Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. |
+| `make pnr` incomplete | missed target | Only `sw_timing_loop` was laid out, from its RTL before the HOLD and phase-error changes of this release: routed with 0 DRC errors, +0.996 ns setup and +0.057 ns hold at both corners. The other units were not laid out. |
 | Gate-level check from X | not run | The synthesized netlist has not been run through a top-level test in Icarus. |
-| A PR(a,b,a) to PR(a,b,b,a) switch can leave bit B up to 0.485 bit late | weakness | When bit B would fall in the same sample interval as bit B - 1, the half-bit step is clamped and the timing loop removes the rest (see the interpolator page). |
-| HOLD drops framing | weakness | The framer leaves framing whenever the loop leaves TRACK, HOLD included, so a defect costs a reframe at the next sync. This works against the defect-recovery target once the defect detector exists. |
-| Compactor and packer proofs are bounded | weakness | The compactor proof runs to depth 24 and the packer proof to depth 9 at 8-bit words, because induction did not close. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
-| Adaptive equalizer, adaptive Viterbi, defect detector, asymmetry control with the limit equalizer, quality monitor and capture buffer | not built | Their mode-table fields and interrupt bits exist. The lock, accuracy, defect and mode-switch targets that depend on them are not measured. |
+| Repeated testbench code | weakness | The unit testbenches each carry their own file reader and driver loop; one shared include would serve them all. |
