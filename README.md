@@ -88,7 +88,7 @@ to `build/`.
 | `make formal` | every SymbiYosys proof |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL over the test suite |
-| `make targets` | lock, switch, capture and accuracy targets at full length (outside CI) |
+| `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length (outside CI) |
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
 | `make pnr` | layout of every unit alone (outside CI) |
