@@ -174,8 +174,8 @@ no step before placement buffers: the soft reset ``dp_reset_q`` of the registers
 loads), the front end's word valid (1,692 loads), the interpolator's frequency register
 (190 loads into the period product) and the word enables of the Viterbi detector, the
 equalizer and the framer's delay line. The flow's placement step buffers such nets
-(``repair_design``), and the interpolator's designer measured +0.52 ns for
-``sw_interp`` with that step run on the unplaced netlist. With the soft-reset net left
+(``repair_design``), and ``sw_interp`` reached +0.52 ns with that step run by hand on
+the unplaced netlist, outside ``make synth``. With the soft-reset net left
 out, the whole block's worst path is the front end's word valid at -70.8 ns. These are
 misses until a placed figure shows otherwise (see the README's known issues).
 

@@ -134,7 +134,7 @@ or a check not run, with its reason. The failing tests are listed in
 
 | Item | Kind | Reason |
 |---|---|---|
-| 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's update queue (287 loads, -6.276 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement step buffers such nets; with that step run on the unplaced netlist the interpolator's designer measured +0.52 ns for `sw_interp`. No placed figure exists for these units, so they stay misses. |
+| 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's update queue (287 loads, -6.276 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement step buffers such nets; with that step run by hand on the unplaced netlist (not part of `make synth`), `sw_interp` reached +0.52 ns. No placed figure exists for these units, so they stay misses. |
 | Size of the whole block | missed target | About 600,000 cells with ABC's buffers, against the 80,000 to 110,000 cells of the requirements; the front end, the equalizer and the Viterbi detector are 111,065, 161,081 and 145,474 cells alone. Not measured without ABC's buffers. |
 | Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
 | DC step of 40 sample units at `BASELINE_SHIFT` 8 (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`) | failing tests, data corruption | No shift brings the baseline back within 4 units of the stepped level. At shift 8 the loop loses lock after the step and the output stays erased, but over 200,000 bits ARC relocks with the slicer still off and 275 wrong bits and 2 misframed frames leave without a flag (on DVD8 over 400,000 bits, 33,141 and 69). The timing loop's lock detection or the erasure rule must catch a slicer that is off after a relock. This is a silent failure and is not fixed. |
