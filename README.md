@@ -114,7 +114,7 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Lock from +2 % and -2 %, ARC, threshold detector | 4,000 bits, no unflagged error | 857 and 2,077 bits, no slip; 2 unflagged bit errors at +2 % | `make targets` |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, PR(a,b,b,a) (DVD8), ideal timing | within 0.5 dB | the model is 0.06 dB ahead (10.96 against 11.02 dB), 0.22 dB behind at the 95 % confidence limits, at least 100 errors per point around 1e-4 | `make targets-accuracy` |
 | Archive lock streams with the Viterbi selected, +2 % and -2 %, bit-true model | no unflagged error | 0 and 0 unflagged errors over one million bits each (measured before the identity FIR moved to tap 1) | `accuracy.py lock` (see the accuracy page) |
-| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row | `make targets-defect` |
+| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row (the CD rows run before the CD sync tolerance moved to 0) | `make targets-defect` |
 | Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), CD1-CD8, CD1-DVD1 | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test`, `make targets` |
 | RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
 | Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
