@@ -14,7 +14,7 @@ filelist=$(cd "$(dirname "$2")" && pwd)/$(basename "$2")
 mkdir -p "$3"
 outdir=$(cd "$3" && pwd)
 
-for tool in yosys sta openroad; do
+for tool in yosys openroad; do
   command -v "$tool" >/dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
 done
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }

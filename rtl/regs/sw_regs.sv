@@ -132,7 +132,6 @@ module sw_regs
   logic is_global;
   logic is_mode;
   logic is_qmon;
-  logic [5:0] global_word;
   logic is_eq_tap;
   logic is_vit_level;
   logic [5:0] tap_offset;
@@ -206,13 +205,12 @@ module sw_regs
       || (paddr_i >= CAPTURE_FIRST && paddr_i <= CAPTURE_LAST);
 
   // Equalizer taps and Viterbi levels, one read-only word each
-  assign global_word = paddr_i[7:2];
-  assign tap_offset = global_word - ADDR_EQ_TAP[7:2];
-  assign level_offset = global_word - ADDR_VIT_LEVEL[7:2];
+  assign tap_offset = addr_word - ADDR_EQ_TAP[7:2];
+  assign level_offset = addr_word - ADDR_VIT_LEVEL[7:2];
   assign tap_index = tap_offset[3:0];
   assign level_index = level_offset[3:0];
-  assign is_eq_tap = global_word >= ADDR_EQ_TAP[7:2] && 32'(tap_offset) < EQ_TAPS;
-  assign is_vit_level = global_word >= ADDR_VIT_LEVEL[7:2] && 32'(level_offset) < VIT_LEVELS;
+  assign is_eq_tap = addr_word >= ADDR_EQ_TAP[7:2] && 32'(tap_offset) < EQ_TAPS;
+  assign is_vit_level = addr_word >= ADDR_VIT_LEVEL[7:2] && 32'(level_offset) < VIT_LEVELS;
 
   // Global register read mux
   always_comb begin
