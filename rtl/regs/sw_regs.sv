@@ -198,7 +198,7 @@ module sw_regs
   end
 
   assign is_global = paddr_i[APB_ADDR_W-1:8] == '0;
-  assign is_mode   = paddr_i >= MODE_FIRST && paddr_i <= MODE_LAST;
+  assign is_mode = paddr_i >= MODE_FIRST && paddr_i <= MODE_LAST;
   assign addr_mode = mode_t'(paddr_i[10:8] - 3'd1);
   assign addr_word = paddr_i[7:2];
   assign is_qmon = (paddr_i >= QMON_FIRST && paddr_i <= QMON_LAST)
@@ -629,7 +629,7 @@ module sw_regs
   `SW_ASSERT_KNOWN(ModeCtrlKnown_A, mode_ctrl_o)
   `SW_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `SW_ASSERT(ForwardOnlyInRange_A, qmon_req_o.access |-> is_qmon && access)
-  `SW_ASSERT(TapAndLevelReadOnly_A, access && pwrite_i && (is_eq_tap || is_vit_level) && is_global
-                                    |-> pslverr_o)
+  `SW_ASSERT(TapAndLevelReadOnly_A,
+             access && pwrite_i && (is_eq_tap || is_vit_level) && is_global |-> pslverr_o)
 
 endmodule
