@@ -644,7 +644,7 @@ each unit page.
      - :doc:`units/framer`
    * - 32
      - ``ASYM_CTRL``
-     - ``BASELINE_SHIFT`` [4:0], ``LIMIT_LEVEL`` [25:16]
+     - ``BASELINE_SHIFT`` [4:0], ``CROSS_SHIFT`` [12:8], ``LIMIT_LEVEL`` [25:16]
      - :doc:`units/asym`
    * - 33
      - ``LIMIT_EQ``

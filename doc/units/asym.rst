@@ -4,8 +4,9 @@ Asymmetry unit and limit equalizer
 Recordable discs write marks that come out longer or shorter than the spaces between
 them, and the read signal then carries a DC offset that moves with the data. The
 asymmetry unit removes that offset with a baseline loop. It subtracts a baseline from
-every sample and moves the baseline with the running digital sum of the corrected
-decisions, so that the detected stream stays DC-free. It then sends the corrected word to
+every sample and moves the baseline with two terms taken from the corrected decisions: the
+running digital sum, so that the detected stream stays DC-free, and the signal's value at
+each zero crossing, which shows an offset even where it flips no decision. It then sends the corrected word to
 the adaptive equalizer, and a second copy through the limit equalizer to the threshold
 detector. The limit equalizer is the boost filter used for BD: its neighbouring taps see
 the sample clipped to a programmed level, so short marks get their boost without lifting
@@ -95,6 +96,10 @@ Fields
      - ``ASYM_CTRL`` [4:0]
      - unsigned, 0 to 31
      - loop gain 2^-s, 0 turns the loop off, 17 to 31 act as 16
+   * - ``CROSS_SHIFT``
+     - ``ASYM_CTRL`` [12:8]
+     - unsigned, 0 to 31
+     - gain 2^-c of the crossing term, 0 turns the term off, 17 to 31 act as 16
    * - ``LIMIT_LEVEL``
      - ``ASYM_CTRL`` [25:16]
      - unsigned sample units, 0 to 1023
@@ -117,23 +122,45 @@ Baseline loop
 The loop keeps an accumulator A, a 26-bit two's complement value with 16 fraction bits
 in sample units. The baseline is its integer part, ``b = A >>> 16``, a 10-bit sample.
 A is 0 after ``rst_ni`` and after a soft reset. In every clock, with s the working
-copy's ``BASELINE_SHIFT``:
+copy's ``BASELINE_SHIFT`` and c its ``CROSS_SHIFT``:
 
-1. when s is 0, A becomes 0;
+1. when s and c are both 0, A becomes 0;
 2. otherwise, when a valid decision word arrives and neither ``adapt_ctrl_i.baseline``
    nor ``defect_i.freeze`` is high in that clock, A takes one step;
 3. otherwise A keeps its value.
 
-A step adds the imbalance of the word's four corrected bits, each counting +1 for a one
-and -1 for a zero, scaled by the gain::
+A step adds two terms. The digital-sum term is the imbalance of the word's four corrected
+bits, each counting +1 for a one and -1 for a zero. The crossing term is the sum of the
+zero-crossing values of the word's transitions, found exactly as the timing loop's phase
+detector finds them (:doc:`timing_loop`, Phase detector), but without the sign of the
+direction::
 
     q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
-    A' = sat26(A + q * 2^(16 - min(s, 16)))
+    x  = sum of z over the transitions of the word          (12-bit, -2048 to 2044)
+    A' = sat26(A + [s != 0] * q * 2^(16 - min(s, 16))
+                 + [c != 0] * x * 2^(16 - min(c, 16)))
 
-``sat26`` clamps to -2^25 and 2^25 - 1, so the baseline stays within -512 to 511 and
-never wraps. For example, with s = 4 and bits 1101, q = 2 and A grows by 8192, an
-eighth of a sample LSB. A DC offset that pushes the samples up gives more ones than
-zeros, A grows, and the subtraction below pulls the samples down again.
+There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
+lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
+counts only when such a word has arrived since ``rst_ni`` or the last soft reset. The
+target that selects z is the working copy's, in the clock in which the decision word
+arrives. The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
+-2^25 and 2^25 - 1, so the baseline stays within -512 to 511.
+
+For example, with s = 4 and bits 1101, q = 2 and the digital-sum term adds 8192, an
+eighth of a sample LSB. With c = 6, PR(a,b,b,a), the previous lane-3 bit 0, bits 1100
+and samples (9, 60, 3, -70), the transitions are into lane 0 (z = 9) and lane 2 (z = 3),
+so x = 12 and the crossing term adds 12 * 1024, 0.19 sample units. An offset that pushes
+the samples up gives more ones than zeros and positive crossing values, A grows, and the
+subtraction below pulls the samples down again.
+
+The two terms answer different faults. At the right timing phase the crossing values of
+rising and falling transitions carry opposite timing errors and the same offset, so their
+sum measures the offset alone. A DC step inside the eye flips no decision and leaves the
+digital sum where it was, but it shows at every transition. The digital-sum term keeps
+the decided stream DC-free over long stretches. Marks longer than the spaces move the
+crossings, and the crossing term then moves the slicing level to the crossing level,
+which is where the threshold detector should slice such a signal.
 
 Every valid bit word is corrected with the baseline as it is at the start of the clock in
 which the word arrives, and clamped::
