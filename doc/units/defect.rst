@@ -218,7 +218,8 @@ In the last two rows lane i is marked when i < R, and then R = max(R - 4, 0). Th
 every defective word and for the words that hold the first G bits after the defect, and
 it falls after exactly ``ceil(G / 4)`` clean words when G is above 0. A defect that starts
 inside the post-guard of the previous one is a new defect with its own ``start`` pulse,
-and ``freeze`` stays high between them.
+and ``freeze`` stays high between them. The timing loop then holds through both as one
+hold, and its hold limit counts the whole span (see :doc:`timing_loop`).
 
 The pre-guard marks the P bits before ``first``, where P is the programmed pre-guard
 clamped to 60. It is applied when the ``start`` pulse is given. Taken together, bit n

@@ -569,7 +569,23 @@ the front-end settings of the model's rows. With them the phase detector has a s
 60 for DVD and BD and 44 for ARC. The slip level (``loss_phase_level``) sits at 55 to 67 %
 of that peak and the phase lock level at 40 to 47 %, which is why ARC has its own
 column. ``hold_limit`` is 600 bits, above the 500-bit
-dropout of the defect target.
+dropout of the defect target. On DVD8 such a dropout holds the loop for 556 bits, from the
+decision word before the dropout to the end of the 64-bit post-guard.
+
+Note that a defect starting inside the post-guard of the previous one keeps ``hold_req_i``
+high between the two (see :doc:`defect`), so the loop sees one hold and ``hold_bits``
+counts both defects and the gap. For example, two 500-bit dropouts 40 bits apart on DVD8
+hold the loop for bits 9,996 to 11,099 of its decision words, which is 1,104 bits. With a limit of
+600 the hold expires on word 10,592, the loop leaves HOLD_EXPIRED on word 11,100 and
+reaches TRACK one lock window later, on word 11,356, and valid bits resume 322 bits after
+the second dropout instead of about 70. The expiry is intended. Restarting the count on a
+new defect would let a train of defects hold the loop without bound, and a coasting loop
+does not follow the rate modulation of the lock target. At 0.5 % with a period of 50,000
+bits the rate changes by up to 6.3e-7 per bit, so after H held bits the phase is off by
+up to about 3.1e-7 H^2 bits, which is 0.11 bit at 600 and 0.38 bit at 1,104. A drive that
+must coast through such pairs on a steady disc can raise the limit. With 1,200 the same
+pair returns from HOLD straight to TRACK and valid bits resume 74 bits after the second
+dropout.
 
 .. list-table::
    :header-rows: 1

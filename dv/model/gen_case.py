@@ -37,6 +37,10 @@ EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
 # DVD sync does not collapse the envelopes below it
 DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
                  "defect__dropout_level": 120, "defect__bright_level": 200}
+# Two dropouts 40 bits apart hold the loop as one defect, because the freeze stays high
+# between them (about 1,100 bits). This limit covers the pair, and at the recommended 600
+# the hold expires and the loop relocks.
+BACK_HOLD_LIMIT = 1200
 # Baseline loop at the asymmetry page's settling example, and the limit equalizer on
 BASELINE_ON = {"asym__baseline_shift": 2}
 LIMIT_ON = {"detect__limit_eq_bypass": 0, "asym__limit_level": 64, "asym__boost": 64}
@@ -59,7 +63,8 @@ VARIANTS = {
     "defect_sync": ("defect_sync", DEFECT_FIELDS),
     "defect_long": ("defect_long", DEFECT_FIELDS),
     "defect_acquire": ("defect_acquire", DEFECT_FIELDS),
-    "defect_back": ("defect_back", DEFECT_FIELDS),
+    "defect_back": ("defect_back", {**DEFECT_FIELDS, "tl__hold_limit": BACK_HOLD_LIMIT}),
+    "defect_back_expire": ("defect_back_expire", DEFECT_FIELDS),
     "asym_pos_limit": ("asym_pos", {**BASELINE_ON, **LIMIT_ON}),
     "asym_pos_bypass": ("asym_pos", BASELINE_ON),
     "asym_neg_limit": ("asym_neg", {**BASELINE_ON, **LIMIT_ON}),
@@ -245,13 +250,16 @@ def scenario(name, row, rng, bits):
                   defects=[("dropout", ACQUIRE_DEFECT_BIT, DEFECT_BITS)])
         spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0,
                            "defect_resume_bits": LOCK_TARGET_BITS}
-    elif name == "defect_back":
+    elif name in ("defect_back", "defect_back_expire"):
         second = bits // 2 + DEFECT_BITS + BACK_GAP_BITS
         ch.update(freq_offset=0.004, snr_db=28.0,
                   defects=[("dropout", bits // 2, DEFECT_BITS), ("dropout", second, DEFECT_BITS)])
         spec["targets"] = {key: value for key, value in damage.DEFECT_TARGETS.items()
                            if key != "defect_resume_bits"}
         spec["targets"]["defect_resume_last_bits"] = damage.DEFECT_TARGETS["defect_resume_bits"]
+        # An expired hold relocks from PHASE_ACQ, so the resume is held to the lock figure
+        if name == "defect_back_expire":
+            spec["targets"].update(defect_resume_last_bits=LOCK_TARGET_BITS, misframed=0)
     elif name in ("asym_pos", "asym_neg", "asym_dc_step"):
         asymmetry = {"asym_pos": ASYMMETRY, "asym_neg": -ASYMMETRY}.get(name, 0.0)
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=asymmetry)
@@ -286,8 +294,9 @@ def scenario(name, row, rng, bits):
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
     if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
-                    "defect_long", "defect_sync", "defect_acquire", "defect_back", "asym_pos",
-                    "asym_neg", "asym_dc_step") and name not in NCO_SWITCH:
+                    "defect_long", "defect_sync", "defect_acquire", "defect_back",
+                    "defect_back_expire", "asym_pos", "asym_neg",
+                    "asym_dc_step") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 

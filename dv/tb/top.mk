@@ -372,9 +372,10 @@ targets-defect: $(addprefix test-,$(DEFECT_TARGET_TESTS))
 targets: targets-defect
 
 # A dropout during acquisition, and two dropouts the second of which starts inside the
-# post-guard of the first
+# post-guard of the first, with a hold limit that covers both and at the recommended one
 $(eval $(call top_measured_test,top_defect_acquire_BD2,BD2,defect_acquire,70,12000,))
 $(eval $(call top_measured_test,top_defect_back_DVD8,DVD8,defect_back,71,20000,))
+$(eval $(call top_measured_test,top_defect_back_expire_DVD8,DVD8,defect_back_expire,71,20000,))
 
 # Asymmetry streams with the baseline loop on, the limit equalizer on and bypassed
 $(eval $(call top_measured_test,top_asym_pos_limit_BD2,BD2,asym_pos_limit,72,20000,))

@@ -139,7 +139,7 @@ or a check not run, with its reason. The failing tests are listed in
 | Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
 | DC step of 40 sample units at `BASELINE_SHIFT` 8 (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`) | failing tests, data corruption | No shift brings the baseline back within 4 units of the stepped level. At shift 8 the loop loses lock after the step and the output stays erased, but over 200,000 bits ARC relocks with the slicer still off and 275 wrong bits and 2 misframed frames leave without a flag (on DVD8 over 400,000 bits, 33,141 and 69). The timing loop's lock detection or the erasure rule must catch a slicer that is off after a relock. This is a silent failure and is not fixed. |
 | ARC from +2 % with the threshold detector | missed target | 2 unflagged bit errors over one million bits in TRACK, threshold-detector errors at the archive density, not slips. With the Viterbi selected the model shows none; `top_vit_lock_ARC` shows none on the RTL over 60,000 bits. The lock rows run with the threshold detector, the default of the model's mode tables. |
-| `top_defect_back_DVD8` | failing test | Two 500-bit dropouts 40 bits apart: valid bits resume 322 bits after the second, against the 300 bits set for one dropout. No unflagged error and no slip. |
+| Back-to-back dropouts at the recommended `HOLD_LIMIT` (`top_defect_back_expire_DVD8`) | weakness | Two 500-bit dropouts 40 bits apart hold the timing loop once for 1,104 bits, so the hold of 600 bits expires and valid bits resume 322 bits after the second dropout instead of about 70. The defect-recovery target covers one dropout of up to 500 bits, and the timing loop page explains why the limit stays at 600. At a limit of 1,200 the same pair resumes after 74 bits (`top_defect_back_DVD8`). |
 | Silent errors at legal but unsafe settings | weakness | With the Viterbi selected, `MU_SHIFT` below 7 drives the equalizer taps to saturation and wrong bits leave unflagged. A `BRIGHT_LEVEL` of 250 or more sees a bright defect late and leaves wrong bits unerased. The safe ranges are on the equalizer and defect pages; no hardware check guards them. |
 | Default mode tables of the model keep a slow defect detector | weakness | `formats.py` programs `DECAY_SHIFT` 8 and `BRIGHT_LEVEL` 300 for streams without a defect, outside the defect page's recommended range. The defect tests program the recommended values. Moving every row needs every top-level test run again. |
 | Closed-loop timing at low SNR | weakness | On the model, DVD8 loses lock at 14 dB, and BD4 at 14 dB with a 0.2 % offset stays in TRACK while its threshold decisions match the transmitted bits only about 53 % of the time, so its bits would leave unflagged. The loss-of-lock monitors do not see it. Not run on the RTL. |
