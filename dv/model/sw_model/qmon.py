@@ -386,8 +386,9 @@ class QualityMonitor:
                  (CAP_CTRL, self.read_value(CAP_CTRL), 0xFFFF_FFFF, 0),
                  (CAP_STATUS, self.read_value(CAP_STATUS), 0xFFFF_FFFF, 0)]
         if averages:
-            reads += [(QM_MARGIN, self.read_value(QM_MARGIN), 0xFFFF_FFFF, 0),
-                      (QM_STATUS, self.read_value(QM_STATUS), 0x2, 0)]
+            reads += [(QM_JITTER, self.read_value(QM_JITTER), 0xFFFF_FFFF, 0),
+                      (QM_MARGIN, self.read_value(QM_MARGIN), 0xFFFF_FFFF, 0),
+                      (QM_STATUS, self.read_value(QM_STATUS), 0x3, 0)]
         for base in (HIST_MARK, HIST_SPACE):
             for n in range(HIST_BINS):
                 reads.append((base + 4 * n, self.read_value(base + 4 * n), 0xFFFF_FFFF, 0))

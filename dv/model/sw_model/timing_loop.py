@@ -46,6 +46,7 @@ class TimingLoop:
         self.states = [(-(1 << 60), FREQ_ACQ)]  # (first clock visible, state)
         self.freqs = [(-(1 << 60), 0)]
         self.outputs = {}  # clock -> NcoCtrl on nco_ctrl_o
+        self.phase_errors = {}  # clock -> error on phase_err_o
         self.events = []
         self._reset_registers()
 
@@ -96,6 +97,9 @@ class TimingLoop:
         self.freqs = [item for item in self.freqs if item[0] <= clock]
         self.events = [item for item in self.events if item[0] <= clock]
         withdrawn = [(when, ctrl) for when, ctrl in self.outputs.items() if when > clock]
+        self.phase_errors = {
+            when: error for when, error in self.phase_errors.items() if when <= clock
+        }
         for when, _ in withdrawn:
             del self.outputs[when]
         self._show_state(clock + 1)
@@ -138,6 +142,10 @@ class TimingLoop:
     def control(self, clock):
         """The NcoCtrl on nco_ctrl_o in this clock, or None when no word updates it."""
         return self.outputs.get(clock)
+
+    def phase_error(self, clock):
+        """The error on phase_err_o in this clock, or None when it is not valid."""
+        return self.phase_errors.get(clock)
 
     def freq(self, clock):
         position = bisect_right(self.freqs, (clock, 1 << 40)) - 1
@@ -240,6 +248,8 @@ class TimingLoop:
         self.state = after
 
         out_clock = clock + LATENCY
+        if not held and counts.transitions == 1:
+            self.phase_errors[out_clock] = counts.error
         self._show_state(out_clock)
         if self.freqs[-1][1] != self.integrator:
             self.freqs.append((out_clock, self.integrator))

@@ -388,13 +388,15 @@ class Top:
         return 0, False
 
     def _monitor_finish(self, valid, codes):
-        """Tap 0 and the event pulses, then the replay of the monitor."""
+        """Tap 0, the event pulses and the phase errors, then the replay of the monitor."""
         for clock in np.flatnonzero(valid):
             if not self._in_reset(int(clock)):
                 self.monitor.tap(int(clock), qmon.TAP_ADC, qmon.adc_word(codes[clock]))
         for clock, name, _ in self.trace.events:
             if name in ("defect_start", "lock_lost", "slip"):
                 self.monitor.event(clock, name)
+        for clock, error in self.loop.phase_errors.items():
+            self.monitor.phase_error(clock, error)
         self.monitor.run()
 
 

@@ -200,6 +200,68 @@ def test_soft_reset_drops_word_in_flight():
     assert loop.freq(12) != 0 and loop.freq(13) == 0
 
 
+
+def phase_word(index, bits, sample=(0,) * 4, midpoint=(0,) * 4, tag=0):
+    return DecisionWord(1, index, sample, midpoint, bits, bits, 0, 0, SwitchTag(active=tag))
+
+
+def test_phase_error_not_exported_for_two_transitions():
+    """The page's example (E = 32, N = 2) gives no phase error to the monitor."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("DVD8"))
+    loop.push(10, quiet_word(0))
+    loop.push(11, phase_word(4, 0b1100, sample=(-20, 7, 12, 30)))
+    assert loop.control(13).kick == 32 << loop.copy.kp_acq
+    assert loop.phase_errors == {}
+
+
+def test_phase_error_of_one_transition_abba():
+    """A single falling transition into lane 3 is exported two clocks after its word."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("DVD8"))
+    loop.push(10, quiet_word(0))
+    loop.push(11, phase_word(4, 0b0111, sample=(5, 6, 7, -9)))
+    assert loop.phase_error(12) is None
+    assert loop.phase_error(13) == 9
+    assert loop.phase_error(14) is None
+
+
+def test_phase_error_of_one_transition_aba_into_lane_0():
+    """With PR(a,b,a) a transition into lane 0 uses lane 3 of the previous word's midpoints."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("BD4"))
+    loop.push(10, phase_word(0, 0b0000, midpoint=(1, 2, 3, -6)))
+    loop.push(11, phase_word(4, 0b1111, midpoint=(40, 40, 40, 40)))
+    assert loop.phase_errors == {13: -6}
+
+
+def test_phase_error_skips_first_lane_after_blank_word():
+    """The first word after a restart cannot count a transition into lane 0."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("BD4"))
+    loop.push(10, phase_word(0, 0b1111, midpoint=(-7, 0, 0, 0)))
+    assert loop.phase_errors == {}
+
+
+def test_phase_error_not_exported_for_held_and_tagged_words():
+    """A held word, the word leaving HOLD and a tagged word give none, the words after do."""
+    cfg = formats.mode_cfg("DVD8")
+    loop = timing_loop.TimingLoop(cfg)
+    loop.set_pending(cfg)
+    loop.push(10, quiet_word(0))
+    loop.push(11, phase_word(4, 0b0111, sample=(0, 0, 0, -9)), hold_req=1)
+    loop.push(12, phase_word(8, 0b1111, sample=(0, 0, 0, 0)))
+    assert loop.lock_state(13) == timing_loop.HOLD
+    loop.push(13, phase_word(12, 0b0001, sample=(0, -2, 0, 0)))
+    loop.push(14, phase_word(16, 0b0011, sample=(0, 0, 11, 0), tag=1))
+    loop.push(15, phase_word(20, 0b0111, sample=(0, 0, 0, -4)))
+    assert loop.phase_errors == {15: 2, 17: 4}
+
+
+def test_soft_reset_drops_phase_error_in_flight():
+    loop = timing_loop.TimingLoop(formats.mode_cfg("DVD8"))
+    loop.push(9, quiet_word(0))
+    loop.push(10, phase_word(4, 0b0111, sample=(0, 0, 0, -3)))
+    loop.push(11, phase_word(8, 0b0011, sample=(0, 0, 0, -5)))
+    loop.soft_reset(12)
+    assert loop.phase_errors == {12: 3}
+
 def run_states(loop, words, lost_at=None):
     """Feed per-word counts straight into the lock state machine, return the states."""
     states = []

@@ -89,7 +89,8 @@ class TimingLoop:
         self.stages = [None, None, None]
         self.copy = [0] * DEFECT_DETECT_WORDS
         # outputs
-        self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0)
+        self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0,
+                        phase_valid=0, phase=0)
 
     def restart(self):
         self.state = FA
@@ -284,10 +285,15 @@ class TimingLoop:
             self.reset()
             return seen
 
-        out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0)
+        out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0,
+                   phase_valid=0, phase=0)
         if self.meas is not None:
             kick, acquired, lost, expired = self.update(self.meas, self.work)
             out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired)
+
+            # A held or tagged word measures no transition, so one transition means neither
+            if self.meas['transitions'] == 1:
+                out.update(phase_valid=1, phase=self.meas['error_sum'])
         if c['switch_now']:
             self.restart()
 
@@ -540,6 +546,49 @@ def case_switch(s):
     s.words(12)
 
 
+
+def case_phase(s):
+    word = lambda bits, sample=(0,) * 4, mid=(0,) * 4, **kw: idle(
+        valid=1, raw=list(bits), bits=list(bits), sample=list(sample), mid=list(mid), **kw)
+    s.start(base_words(freq_lock_words=255), base_words(freq_lock_words=255, target=0))
+
+    # PR(a,b,b,a), one transition into each lane, lane 0 across a bubble
+    s.add(word([1, 1, 1, 1]))
+    s.add(word([0, 0, 1, 1], (-20, 7, 12, 30)))        # two transitions, none exported
+    s.add(word([1, 1, 1, 0], (0, 0, 0, -512)))
+    s.idle(2)
+    s.add(word([1, 1, 1, 1], (-300, 0, 0, 0)))
+    s.add(word([1, 0, 0, 0], (0, 511, 0, 0)))
+    s.add(word([0, 0, 1, 1], (0, 0, -512, 0)))
+    s.add(word([1, 0, 1, 0], (9, 9, 9, 9)))             # four transitions
+
+    # held words, the word leaving HOLD, then a tagged word
+    s.add(word([1, 1, 0, 0], (0, 0, 33, 0), hold_req=1))
+    s.add(word([0, 1, 1, 1], (0, -44, 0, 0), hold_req=1))
+    s.add(word([1, 1, 1, 0], (0, 0, 0, 21)))
+    s.add(word([0, 0, 0, 1], (0, 0, 0, -17)))
+    s.add(word([1, 1, 0, 0], (0, 0, 5, 0), tag=1))
+
+    # PR(a,b,a) from the tagged word on, lane 0 from the previous midpoint
+    s.add(word([1, 1, 1, 1], mid=(0, 0, 0, 37)))
+    s.add(word([0, 0, 0, 0], mid=(0, 0, 0, -6)))
+    s.add(word([1, 1, 1, 1], mid=(0, 0, 0, 0)))
+    s.add(word([1, 0, 0, 0], mid=(-19, 0, 0, 0)))
+
+    # a soft reset with two words in flight, then words in load and switch clocks
+    s.add(word([0, 1, 1, 1], mid=(25, 0, 0, 0)))
+    s.add(word([1, 1, 0, 0], mid=(0, -26, 0, 0)))
+    s.add(word([0, 0, 1, 1], mid=(0, 27, 0, 0), soft=1))
+    s.idle(1)
+    s.add(word([1, 1, 0, 0], (0, 0, -28, 0), load_active=1))
+    s.add(word([0, 0, 0, 0]))
+    s.add(word([0, 0, 1, 1], (0, 0, 29, 0)))
+    s.add(word([1, 1, 1, 0], (0, 0, 0, -30), switch_now=1))
+    s.add(word([0, 1, 1, 1], mid=(31, 0, 0, 0)))
+    s.add(word([1, 1, 0, 0], mid=(0, -32, 0, 0)))
+    s.add(word([0, 0, 1, 1], mid=(0, 33, 0, 0)))
+    s.idle(4)
+
 def case_random(s, count=20000):
     rng = s.rng
     active = base_words(loss_viol_limit=6, freq_lock_words=10)
@@ -579,7 +628,8 @@ def case_random(s, count=20000):
 
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
-             lock=case_lock, slip=case_slip, fd2=case_fd2, switch=case_switch, random=case_random)
+             lock=case_lock, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
+             random=case_random)
 
 
 class ProjectModel:
@@ -618,11 +668,13 @@ class ProjectModel:
         # A soft reset drops the word still in the pipeline
         ctrl = self.controls.pop(t, None)
         events = self.events.pop(t, {})
+        phase = unit.phase_error(t)
         if t in self.cut:
-            ctrl, events = None, {}
+            ctrl, events, phase = None, {}, None
         return dict(strobe=1 if ctrl else 0, freq=unit.freq(t), kick=ctrl.kick if ctrl else 0,
                     state=unit.lock_state(t), acquired=events.get('lock_acquired', 0),
-                    lost=events.get('lock_lost', 0), expired=events.get('hold_expired', 0))
+                    lost=events.get('lock_lost', 0), expired=events.get('hold_expired', 0),
+                    phase_valid=int(phase is not None), phase=phase or 0)
 
 
 def render(script):
@@ -651,9 +703,10 @@ def render(script):
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
                 lanes(c['sample']), lanes(c['mid'])))
-        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x}".format(
+        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
-            seen['state'], seen['acquired'], seen['lost'], seen['expired']))
+            seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],
+            seen['phase'] & 0xfff))
     return stim, expect, disagreements
 
 

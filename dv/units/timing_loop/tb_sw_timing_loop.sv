@@ -77,8 +77,9 @@ module tb_sw_timing_loop;
     logic [3:0] f_raw, f_bits;
     logic [15:0] f_distance;
     logic [9:0] f_sample[4], f_mid[4];
-    logic [3:0] e_fvalid, e_kvalid, e_state, e_acq, e_lost, e_exp;
+    logic [3:0] e_fvalid, e_kvalid, e_state, e_acq, e_lost, e_exp, e_pvalid;
     logic [23:0] e_freq, e_kick;
+    logic [15:0] e_phase;
 
     if (!$value$plusargs("name=%s", name)) name = "timing_loop";
     if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
@@ -176,7 +177,7 @@ module tb_sw_timing_loop;
       @(negedge clk);
       count = $fscanf(
           expect_fd,
-          " %h %h %h %h %h %h %h %h",
+          " %h %h %h %h %h %h %h %h %h %h",
           e_fvalid,
           e_freq,
           e_kvalid,
@@ -184,9 +185,11 @@ module tb_sw_timing_loop;
           e_state,
           e_acq,
           e_lost,
-          e_exp
+          e_exp,
+          e_pvalid,
+          e_phase
       );
-      if (count != 8) begin
+      if (count != 10) begin
         $display("ERROR expected file ends at clock %0d", clocks);
         errors++;
         break;
@@ -200,6 +203,16 @@ module tb_sw_timing_loop;
                    clocks, nco_ctrl.freq_valid, nco_ctrl.freq, nco_ctrl.kick_valid, nco_ctrl.kick,
                    lock_state, lock_acquired, lock_lost, hold_expired, e_fvalid, e_freq, e_kvalid,
                    e_kick, e_state, e_acq, e_lost, e_exp);
+        end
+        errors++;
+      end
+
+      // Phase error, its value only while valid
+      if (phase_err.valid !== e_pvalid[0] ||
+          (e_pvalid[0] && phase_err.error !== e_phase[PHASE_ERR_W-1:0])) begin
+        if (errors < 20) begin
+          $display("ERROR clock %0d: phase error got %b %h, expected %h %h", clocks,
+                   phase_err.valid, phase_err.error, e_pvalid, e_phase);
         end
         errors++;
       end
