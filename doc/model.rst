@@ -280,8 +280,10 @@ of four signed integers. ``pack()`` gives the bit image of the packed structure 
      - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
-       ``frame_lost(clock)``, ``lock_state(clock)``, ``control(clock)``
-     - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``
+       ``frame_lost(clock)``, ``lock_state(clock)``, ``control(clock)``,
+       ``phase_error(clock)``
+     - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``, and
+       ``phase_errors`` (clock to error on ``phase_err_o``)
    * - ``framer.Framer``
      - ``push(clock, DetectWord, lock_state, nco_index, mode_ctrl)``,
        ``switch_ack(clock)``
@@ -410,8 +412,8 @@ Quality monitor
 
 ``qmon.QualityMonitor`` follows :doc:`units/qmon` clock by clock. Unlike the other
 units it is not stepped while the top model runs. The top model records what reaches
-the monitor (each tap word, the decided bits at the framer input, the Viterbi margins,
-the ``defect_start``, ``lock_lost`` and ``slip`` events and every access to 0x0500 to
+the monitor (each tap word, the decided bits at the framer input, the timing loop's phase
+errors, the Viterbi margins, the ``defect_start``, ``lock_lost`` and ``slip`` events and every access to 0x0500 to
 0x05FF and 0x1000 to 0x1FFF, which ``RegisterFile`` forwards), and ``run()`` replays
 them in clock order once the stream is done. Each input is taken in the clock in which
 the top model produces it, because :doc:`datapath` states no latency from a unit to the
@@ -686,7 +688,7 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 83 tests, and all of them passed in 115 s on this branch, on a
+``make model`` runs 103 tests, and all of them passed in 98 s on this branch, on a
 shared machine.
 
 .. list-table:: Model tests
@@ -700,10 +702,11 @@ shared machine.
      - the generator: frames and run lengths, a unique sync, the ``sync_run`` placement,
        bubbles and switches at cell edges
    * - ``test_units.py``
-     - 22
+     - 28
      - the field map against ``sw_pkg.sv`` and the worked examples and exact rules of the
        front end, threshold detector, timing loop and framer pages, among them the run
-       detector, the neighbour rule and the flywheel through HOLD
+       detector, the neighbour rule, the flywheel through HOLD and which words give the
+       quality monitor a phase error
    * - ``test_interp.py``
      - 13
      - the latencies, kick limits, switch gaps and carried fifth instant of the
@@ -722,6 +725,9 @@ shared machine.
      - 5
      - the top model on a clean stream, determinism, the command switch and the float
        bound
+   * - ``test_qmon.py``
+     - 14
+     - the quality monitor's examples and the cases of its unit generator
    * - ``test_lock.py``
      - 3
      - the two former lock misses (DVD1 from -2 % and the CD sync alias on CD8 and CD1)
@@ -754,7 +760,7 @@ its testbench on the RTL.
      - agree
      - pass
    * - Timing loop
-     - the nine ``timing_loop_*`` tests
+     - the ten ``timing_loop_*`` tests
      - agree
      - pass
    * - Framer

@@ -684,21 +684,25 @@ Monitor, error injection and switch pairs
 These tests add a read-back to the beat check. Once the stream has drained, the testbench
 (``+reads``) reads every line of ``reads.txt`` over APB and compares the data and
 ``PSLVERR`` with the model. The model writes that file with every case. It holds
-``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_MARGIN``, ``MARGIN_VALID``, all 30
-histogram bins, the capture window up to two words past ``COUNT`` (or one refused read
-while the capture still runs), every global counter (``_LO`` before ``_HI``) and
-``IRQ_STATUS``. It ends with five accesses that answer ``PSLVERR`` in every state: an
+``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_JITTER``, ``QM_MARGIN``, both valid bits
+of ``QM_STATUS``, all 30 histogram bins, the capture window up to two words past
+``COUNT`` (or one refused read while the capture still runs), every global counter
+(``_LO`` before ``_HI``) and ``IRQ_STATUS``. It ends with five accesses that answer ``PSLVERR`` in every state: an
 unmapped and a misaligned monitor word, writes to ``QM_JITTER`` and ``CAP_STATUS`` and a
 write to the window. The monitor model is ``sw_model.qmon``, written from :doc:`units/qmon`.
-It takes each tap, the decided bits and the event pulses in the clock in which the top
-model produces them, because :doc:`datapath` gives no latency from a unit to the
-monitor. ``QM_JITTER`` is not read back yet, because the timing loop does not export its
-phase error to the monitor and the monitor reads zero.
+It takes each tap, the decided bits, the timing loop's phase errors and the event pulses
+in the clock in which the top model produces them, because :doc:`datapath` gives no
+latency from a unit to the monitor.
 
 ``dv/model/monitor_case.py`` adds the monitor's register lines to a generated case. Its
-arming, trigger, stop and clear writes are placed at a fraction of the stream, at least
-8 clocks from every other timed write. ``dv/model/inject.py`` damages the ADC stream of
-a clean case, and ``dv/model/switch_case.py`` writes the switch-pair cases.
+arming, trigger, stop, restart and clear writes are placed at a fraction of the stream, at
+least 8 clocks from every other timed write. With ``--jitter-edge`` the last ``QM_CTRL``
+write moves on to the first clock at which the model has phase errors at the monitor in
+the given clocks relative to its access phase. The averages keep only the values that
+reach the monitor after the access phase, so an error in the access phase and one in the
+clock after it show whether the top level delivers each error in the model's clock.
+``dv/model/inject.py`` damages the ADC stream of a clean case, and
+``dv/model/switch_case.py`` writes the switch-pair cases.
 
 .. list-table::
    :header-rows: 1
@@ -709,16 +713,21 @@ a clean case, and ``dv/model/switch_case.py`` writes the switch-pair cases.
      - What it covers
    * - ``top_qmon_hist_clean``
      - DVD4
-     - d = 2 histograms, margin over 2^8 words, tap 4 captured around a soft trigger with
-       300 words before it
+     - d = 2 histograms, jitter over 2^7 phase errors, margin over 2^8 words, tap 4
+       captured around a soft trigger with 300 words before it
    * - ``top_qmon_hist_noisy``
      - CD24
-     - noisy histograms with a ``CLEAR`` at 40 % of the stream, tap 2 captured, 50 %
+     - noisy histograms and jitter over 2^5 errors with a ``CLEAR`` at 40 % of the
+       stream, in a clock with a phase error at the monitor, tap 2 captured, 50 %
        ``tready``
+   * - ``top_qmon_jitter_noisy``
+     - ARC
+     - jitter on a noisy d = 1 stream over 2^4 errors, a restart to 2^8 at 30 % and a
+       ``CLEAR`` back to 2^4 at 70 % between phase errors in two adjacent clocks
    * - ``top_qmon_window_busy``
      - BD4
      - a capture armed with the slip trigger on a clean stream, so the window read after
-       the stream is refused
+       the stream is refused, and jitter over 2^6 errors
    * - ``top_qmon_stop``
      - DVD8
      - a capture of tap 1 ended by ``STOP`` before any trigger, read back in full
@@ -923,6 +932,11 @@ failed, and the 10 tests of ``dv/known_failures.txt`` failed as listed there (th
 asymmetry streams at ``BASELINE_SHIFT`` 2 and the DC steps at 8, and the back-to-back
 dropouts). Every top-level stream matched the model beat for beat, including the known
 failures, which miss a measured target, not the beat check.
+
+The read-back of ``QM_JITTER`` and the tests ``top_qmon_jitter_noisy`` and
+``timing_loop_phase`` came after that run. They were run on their own, together with
+every timing-loop unit test and every test of ``make test`` that reads the monitor back,
+and all of them passed. The full ``make test`` has not been rerun since.
 
 The lock figures of every row over one million bits come from ``make targets`` and are
 listed in the README, together with the accuracy, defect-recovery and mode-switching

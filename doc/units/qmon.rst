@@ -71,7 +71,7 @@ Ports
    * - ``phase_err_i``
      - in
      - ``phase_err_t``
-     - phase error of the timing loop, one per zero crossing it uses
+     - phase error of the timing loop (its ``phase_err_o``)
    * - ``margin_i``
      - in
      - ``vit_margin_t``
@@ -133,6 +133,12 @@ its valid bit read from clock n + 3.
 
 For example, with ``JITTER_LOG2`` = 2 and phase errors 3, -5, 0 and 7 the sum of squares
 is 83 and ``QM_JITTER`` reads 20.
+
+The timing loop gives one phase error for each decision word that holds exactly one
+counted transition and is not held (:doc:`timing_loop`, section Phase detector). Words
+with more transitions, held words and the tagged word of a switch give none, so a jitter
+window of 2^k values spans more than 2^k words. On the clean DVD4 stream of
+``top_qmon_hist_clean``, for example, 3,471 of about 5,000 words give one.
 
 Every write to ``QM_CTRL`` restarts both averages, so a window always runs with one value
 of k. A write in clock w empties the pipeline and both sums at the end of clock w: values
@@ -379,6 +385,42 @@ these 14 tests every line and every branch arm of ``rtl/qmon`` is hit (Verilator
 and branch coverage, run on the unit tests alone, not through ``make coverage``). Bin
 saturation at the full 32 bits is not reached in simulation and rests on the
 ``qmon_hist`` proof and on ``qmon_hist_saturate``.
+
+At the top level ``QM_JITTER`` and ``JITTER_VALID`` are read back against the model after
+every stream of the monitor, error-injection and switch-pair tests (:doc:`../test_plan`,
+section Monitor, error injection and switch pairs). The model takes the timing loop's phase
+errors in the clock in which the loop gives them. Four of these tests set a jitter window
+of more than one value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 48
+
+   * - Test
+     - Row
+     - ``JITTER_LOG2``
+     - Stream and restarts
+   * - ``top_qmon_hist_clean``
+     - DVD4
+     - 7
+     - clean, d = 2, no restart
+   * - ``top_qmon_hist_noisy``
+     - CD24
+     - 5
+     - noisy, d = 2, ``CLEAR`` at 40 % in a clock with a phase error at the monitor
+   * - ``top_qmon_window_busy``
+     - BD4
+     - 6
+     - clean, d = 1, no restart
+   * - ``top_qmon_jitter_noisy``
+     - ARC
+     - 4, 8, 4
+     - noisy, d = 1, a restart at 30 % that sets 8, then ``CLEAR`` with 4 at 70 % between
+       phase errors in two adjacent clocks
+
+A late or early phase error by one clock at the ``CLEAR`` of ``top_qmon_jitter_noisy``
+changes its result, and a late one also changes that of ``top_qmon_hist_noisy``. All four
+pass, and so does every other test that reads the monitor back.
 
 The four mutant rows drawn from ``rtl/qmon`` (two in control logic) are all killed by
 their tests.

@@ -529,10 +529,11 @@ Timing and latency
 
 A decision word that arrives in clock t is registered by ``sw_tl_detector`` at the end
 of t, the filter and the state machine update at the end of t + 1, and
-``nco_ctrl_o``, ``freq_o``, ``lock_state_o`` and the pulses show the result in clock
-t + 2. The latency is 0 words plus 2 clocks. ``freq_valid`` and ``kick_valid`` are high
-for exactly that one clock per processed word, ``kick`` is 0 in every other clock, and
-``freq`` holds its value.
+``nco_ctrl_o``, ``freq_o``, ``lock_state_o``, the pulses and ``phase_err_o`` show the
+result in clock t + 2. The latency is 0 words plus 2 clocks. ``freq_valid`` and
+``kick_valid`` are high for exactly that one clock per processed word, ``kick`` is 0 in
+every other clock, and ``freq`` holds its value. ``phase_err_o.valid`` is high in that
+clock only when the word gives a phase error.
 
 Around the whole loop a kick takes these steps:
 
@@ -825,6 +826,13 @@ Verification
    * - ``timing_loop_switch``
      - Verilator, file driven
      - ``switch_now`` with and without a word in its clock, tagged words, soft reset
+   * - ``timing_loop_phase``
+     - Verilator, file driven
+     - the phase error given to the quality monitor: one transition into each lane, the
+       largest errors of both signs, two and four transitions (none given), held words,
+       the word leaving HOLD, a tagged word, PR(a,b,a) across a word boundary, a soft
+       reset with two words in flight, words in the clocks of ``load_active`` and
+       ``switch_now``
    * - ``timing_loop_random``
      - Verilator, file driven
      - 20,000 clocks of random words, gaps, holds, events, switches and resets
@@ -840,6 +848,8 @@ Verification
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
+Every test compares every output in every clock, ``phase_err_o.valid`` included, and the
+error value while it is valid. All ten tests pass.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
 ``HoldToTrackOnlyFromTrack_A``) and run in every unit test, the bound only while

@@ -21,6 +21,33 @@ def free_clock(timed, clock):
     return clock
 
 
+def align_to_phase_errors(case, config, offsets):
+    """Move the last QM_CTRL write to where the model has phase errors at the monitor in
+    the given clocks relative to its access phase w.
+
+    The averages keep only values from clock w + 1 on, so a phase error in w and one in
+    w + 1 show a top level that delivers them one clock late or early.
+    """
+    last = max((item for item in config.timed if item[1] == "QM_CTRL"), default=None)
+    if last is None:
+        sys.exit("--jitter-edge needs a QM_CTRL write in the stream")
+    (case / "config.txt").write_text("\n".join(config.lines()) + "\n")
+    model, _ = top.run_case(case, write=False)
+    phase = model.monitor.phase
+    others = [item for item in config.timed if item is not last]
+    clock = last[0]
+    while True:
+        clock = free_clock(others, clock)
+        if clock > max(phase, default=0):
+            sys.exit(f"{case}: no phase errors at offsets {offsets} after clock {last[0]}")
+        access = clock + 1
+        if all(access + offset in phase for offset in offsets):
+            break
+        clock += 1
+    config.timed = others + [(clock, last[1], last[2])]
+    config.timed.sort(key=lambda item: item[0])
+
+
 def cap_value(args, command=0):
     return (args.tap & 7) | (args.trigger & 3) << 4 | (args.pre & 0x3FF) << 16 | command
 
@@ -36,6 +63,13 @@ def main():
     parser.add_argument("--soft", type=float, help="software trigger, as a fraction")
     parser.add_argument("--stop", type=float, help="stop write, as a fraction")
     parser.add_argument("--clear", type=float, help="monitor CLEAR write, as a fraction")
+    parser.add_argument("--restart", type=float,
+                        help="QM_CTRL write without CLEAR, as a fraction")
+    parser.add_argument("--restart-ctrl", type=lambda text: int(text, 0),
+                        help="QM_CTRL value of the restart write (default --qm-ctrl)")
+    parser.add_argument("--jitter-edge", type=int, nargs="+", metavar="OFFSET",
+                        help="move the last QM_CTRL write so that phase errors reach the monitor "
+                             "at these offsets from its access phase, e.g. 0 1")
     parser.add_argument("--arm-after-reset", action="store_true",
                         help="arming write in the first clock after the last soft reset ends")
     parser.add_argument("--field", action="append", default=[], metavar="GROUP__NAME=VALUE",
@@ -63,6 +97,8 @@ def main():
     writes = [(args.arm, "CAP_CTRL", cap_value(args, qmon.CAP_ARM)),
               (args.soft, "CAP_CTRL", cap_value(args, qmon.CAP_SOFT_TRIGGER)),
               (args.stop, "CAP_CTRL", cap_value(args, qmon.CAP_STOP)),
+              (args.restart, "QM_CTRL",
+               args.qm_ctrl if args.restart_ctrl is None else args.restart_ctrl),
               (args.clear, "QM_CTRL", args.qm_ctrl | qmon.QM_CLEAR)]
     for fraction, name, value in writes:
         if fraction is None:
@@ -75,6 +111,8 @@ def main():
         release = max(clock for clock, name, value in config.timed if name == "CTRL" and not value & 1)
         config.timed.append((release + 2, "CAP_CTRL", cap_value(args, qmon.CAP_ARM)))
     config.timed.sort(key=lambda item: item[0])
+    if args.jitter_edge:
+        align_to_phase_errors(case, config, args.jitter_edge)
     (case / "config.txt").write_text("\n".join(config.lines()) + "\n")
 
     if args.defect_targets:
@@ -86,7 +124,8 @@ def main():
     monitor = model.monitor
     state = monitor.read_value(qmon.CAP_STATUS)
     print(f"{case}: {len(words)} beats, capture state {state & 3}, {state >> 16} words, "
-          f"{sum(monitor.walk.marks) + sum(monitor.walk.spaces)} runs counted")
+          f"{sum(monitor.walk.marks) + sum(monitor.walk.spaces)} runs counted, "
+          f"{len(monitor.phase)} phase errors, QM_JITTER {monitor.read_value(qmon.QM_JITTER)}")
     return 0
 
 

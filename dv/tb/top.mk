@@ -250,13 +250,20 @@ test-$(2): top-tb
 endef
 
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_clean,DVD4,clean,41,20000, \
-  --qm-ctrl 0x0800 --tap 4 --pre 300 --arm 0.1 --soft 0.6,))
+  --qm-ctrl 0x0807 --tap 4 --pre 300 --arm 0.1 --soft 0.6,))
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_hist_noisy,CD24,noisy,42,20000, \
-  --qm-ctrl 0x0600 --clear 0.4 --tap 2 --pre 512 --arm 0.5 --soft 0.7,+ready_pct=50))
+  --qm-ctrl 0x0605 --clear 0.4 --jitter-edge 0 --tap 2 --pre 512 --arm 0.5 --soft 0.7, \
+  +ready_pct=50))
+
+# Jitter on a noisy d = 1 stream, restarted with a new window mid-stream and then cleared.
+# The CLEAR falls between two phase errors in adjacent clocks, so the monitor must see each
+# error in exactly the clock of the model.
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_jitter_noisy,ARC,noisy,57,20000, \
+  --qm-ctrl 0x0304 --restart 0.3 --restart-ctrl 0x0308 --clear 0.7 --jitter-edge 0 1,))
 
 # A capture still armed at the end, whose window reads are refused, and one ended by STOP
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_window_busy,BD4,clean,43,12000, \
-  --tap 2 --trigger 3 --pre 100 --arm 0.3,))
+  --qm-ctrl 0x0006 --tap 2 --trigger 3 --pre 100 --arm 0.3,))
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_stop,DVD8,clean,44,12000, \
   --tap 1 --trigger 1 --pre 900 --arm 0.2 --stop 0.5,))
 

@@ -118,7 +118,7 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), CD1-CD8, CD1-DVD1 | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test`, `make targets` |
 | RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
 | Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
-| Model tests | all pass | 97 passed, 0 failed | `make model` |
+| Model tests | all pass | 103 passed, 0 failed | `make model` |
 | Proofs | all pass | 22 of 22 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 48 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.5 % of branch arms, 8 of 8 cover points (the run stopped on a stale exclusion, since corrected; figures from its data) | `make coverage` |
@@ -144,7 +144,6 @@ or a check not run, with its reason. The failing tests are listed in
 | Default mode tables of the model keep a slow defect detector | weakness | `formats.py` programs `DECAY_SHIFT` 8 and `BRIGHT_LEVEL` 300 for streams without a defect, outside the defect page's recommended range. The defect tests program the recommended values. Moving every row needs every top-level test run again. |
 | Closed-loop timing at low SNR | weakness | On the model, DVD8 loses lock at 14 dB, and BD4 at 14 dB with a 0.2 % offset stays in TRACK while its threshold decisions match the transmitted bits only about 53 % of the time, so its bits would leave unflagged. The loss-of-lock monitors do not see it. Not run on the RTL. |
 | Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
-| Jitter estimate not checked at the top level | weakness | The timing loop now reports its phase error to the quality monitor, but the bit-true model does not yet produce it, so no top-level test reads `QM_JITTER`, and the timing loop's unit testbench does not check that output either. The monitor's averages are checked at unit level. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. |
 | `make pnr` incomplete | missed target | Only `sw_timing_loop` was laid out, from its RTL before the HOLD and phase-error changes of this release: routed with 0 DRC errors, +0.996 ns setup and +0.057 ns hold at both corners. The other units were not laid out. |
