@@ -162,6 +162,12 @@ the erasure rule below. At a frame-boundary switch the lanes from bit B on use t
 entry's detector. The defect detector then adds its erasures, and the result is the
 framer's input word.
 
+The quality monitor taps the datapath without holding it. Every tap is wired straight to
+it, so a word, a phase error from the timing loop or a margin from the Viterbi detector
+reaches the monitor in the clock in which its unit drives it: the ADC word, the front
+end's sample word, the bit word, the equalized word, the framer's input word, and the
+defect-start, lock-loss and slip events.
+
 Channel bits and transitions
 ----------------------------
 
