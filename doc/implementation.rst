@@ -133,9 +133,9 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - **-2.225 ns**
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
-     - 9,226
-     - +3.306 ns
-     - input sample through the limit equalizer
+     - 9,925
+     - +1.014 ns
+     - decision word through the crossing sum into the baseline accumulator
    * - ``sw_detect``
      - 4,698
      - +4.748 ns

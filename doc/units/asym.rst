@@ -45,7 +45,7 @@ Ports
    * - ``cfg_active_i``
      - in
      - ``mode_cfg_t``
-     - active mode entry, fields ``asym`` and ``detect.limit_eq_bypass``
+     - active mode entry, fields ``asym``, ``detect.target`` and ``detect.limit_eq_bypass``
    * - ``cfg_pending_i``
      - in
      - ``mode_cfg_t``
@@ -65,7 +65,8 @@ Ports
    * - ``decision_i``
      - in
      - ``decision_word_t``
-     - undelayed decision word of the threshold detector, ``valid`` and ``bits`` are used
+     - undelayed decision word of the threshold detector, ``valid``, ``bits``, ``sample``
+       and ``midpoint`` are used
    * - ``corrected_o``
      - out
      - ``bit_word_t``
@@ -175,7 +176,9 @@ Loop latency and settling
 A decision word that arrives in clock d changes A at the end of d, so a bit word arriving
 in clock d + 1 or later is corrected with it. The decision word of bit word k arrives
 3 words plus 4 clocks after the bit word (1 word plus 2 clocks here, 2 words plus
-2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks.
+2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks. Both
+terms are formed in the clock in which the decision word arrives, so the crossing term
+adds no latency.
 
 The baseline moves by at most 4 * 2^-s sample units per word, so a DC step of D sample
 units takes at least D * 2^s / 4 words. The loop sees an offset only through the
@@ -350,27 +353,36 @@ Assertions and proofs
 
 The RTL carries these concurrent assertions:
 
-- A never moves by more than 4 * 2^15 in a clock and never changes sign by wrapping;
+- A never moves by more than (4 + 2048) * 2^15 in a clock, both terms at their largest,
+  and never changes sign by wrapping;
 - A does not change in a clock with a freeze or without a valid decision word;
-- A is 0 whenever the working shift is 0;
+- A is 0 whenever both working shifts are 0;
+- the lane-3 history holds the bit and mid-point of the last valid decision word and is
+  clear after a soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs and shows the
-first three by k-induction (unbounded, depth 4), together with saturation at both limits:
-an unfrozen word of all ones moves A up and one of all zeros moves it down, except at
-``2^25 - 1`` and ``-2^25``, where A stays.
+first four by k-induction (unbounded, depth 4). It also keeps its own lane-3 history,
+forms both terms lane by lane for either target, and shows that every unfrozen step is
+exactly their saturated sum. With the crossing term off it shows saturation at both
+limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
+at ``2^25 - 1`` and ``-2^25``, where A stays.
 
 Tests
 -----
 
 The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files that
 ``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``. The
-generator closes the loop as the top level does: it slices the limited output at zero and
-returns the decisions 2 words plus 2 clocks later. Its signal is a DC-free d = 1 stream
-shaped by PR(1,3,3,1), with asymmetry applied as a different gain for marks and spaces. It
-carries its own implementation of this page, replays every clock through the project model
+generator closes the loop as the top level does. It slices the limited output at zero, on
+the samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and returns the decisions
+with their samples and mid-points 2 words plus 2 clocks later. Its signal is a DC-free
+d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1) where the case asks for it, with
+asymmetry applied as a different gain for marks and spaces. It carries its own
+implementation of this page, replays every clock through the project model
 (``sw_model.asym``) and stops when the two disagree, and it checks the settling figure on
-the baseline that the testbench compares with ``baseline_o`` in every clock.
+the baseline that the testbench compares with ``baseline_o`` in every clock. A case that
+sets ``CROSS_SHIFT`` is replayed only when the project model decodes that field, and the
+generator prints a line when it skips the replay.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +395,12 @@ the baseline that the testbench compares with ``baseline_o`` in every clock.
      - the same with marks weaker than spaces, a software freeze and a defect freeze
    * - ``asym_dc_step``
      - a DC step of 40 sample units at s = 2, within 4 from 2,000 bits after it
+   * - ``asym_cross_step``
+     - a DC step of 40 sample units at s = 8 and c = 6 on PR(a,b,b,a), within 4 from
+       2,000 bits after it
+   * - ``asym_cross_aba``
+     - the crossing term alone (s = 0, c = 5) on PR(a,b,a) with bubbles, a software freeze
+       and a soft reset, then a DC step of -30 sample units, within 4 from 2,000 bits after it
    * - ``asym_limit``
      - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
        off, then a command switch to boost 0
@@ -392,14 +410,30 @@ the baseline that the testbench compares with ``baseline_o`` in every clock.
      - soft reset under traffic with bubbles and a word right after it
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
-In ``asym_dc_step`` the baseline stays within 3 sample units of the step from 2,000 bits
-after it.
+The measured settling figures are in the table below. The generator run on the
+``asym_cross_step`` stream with c = 0 leaves the baseline 40 units off, as the digital-sum
+term alone cannot see a step inside the eye.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Largest baseline error from 2,000 bits after the step
+   * - ``asym_dc_step``
+     - 3 sample units
+   * - ``asym_cross_step``
+     - 1 sample unit
+   * - ``asym_cross_aba``
+     - 1 sample unit
 
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym`` gives 9,226 cells and a setup slack of +3.31 ns at 12.5 ns at
+``syn/synth.sh sw_asym`` gives 9,925 cells and a setup slack of +1.01 ns at 12.5 ns at
 the slow corner, on the synthesis netlist before placement. The worst path runs from
-``bit_word_i`` through the baseline subtraction, the clip and the tap sums into the sum
-stage. The product, rounding and saturation stage has more slack. Layout has not been
+``decision_i`` through the transition compare, the crossing sum, its shift and the
+accumulator add into A, about 8.5 ns of logic behind the 2.5 ns input budget. In the top
+level the decision word leaves a register of the threshold detector, so that path starts
+early in its budget. The crossing sum is therefore not registered, and the loop latency
+stays as stated above. The limit equalizer paths were not changed. Layout has not been
 run.

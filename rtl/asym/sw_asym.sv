@@ -1,8 +1,8 @@
 // Asymmetry unit and limit equalizer.
-// A baseline driven by the running digital sum of the corrected decisions is subtracted
-// from every sample of the bit word. The corrected word goes to the adaptive equalizer,
-// and a copy through the limit equalizer, or its bypass, to the threshold detector. Both
-// leave 1 word plus 2 clocks after the bit word, in step.
+// A baseline driven by the running digital sum and the zero-crossing values of the
+// corrected decisions is subtracted from every sample of the bit word. The corrected word
+// goes to the adaptive equalizer, and a copy through the limit equalizer, or its bypass,
+// to the threshold detector. Both leave 1 word plus 2 clocks after the bit word, in step.
 
 `include "sw_assert.svh"
 
@@ -49,6 +49,8 @@ module sw_asym
   function automatic asym_mode_t to_mode(mode_cfg_t cfg);
     asym_mode_t mode;
     mode.baseline_shift = cfg.asym.baseline_shift;
+    mode.cross_shift = cfg.asym.cross_shift;
+    mode.target = cfg.detect.target;
     mode.limit_level = cfg.asym.limit_level;
     mode.boost = cfg.asym.boost;
     mode.bypass = cfg.detect.limit_eq_bypass;
@@ -92,9 +94,13 @@ module sw_asym
       .rst_ni          (rst_ni),
       .soft_rst_i      (soft_rst_i),
       .shift_i         (working_q.baseline_shift),
+      .cross_shift_i   (working_q.cross_shift),
+      .target_i        (working_q.target),
       .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
       .decision_valid_i(decision_i.valid),
       .bits_i          (decision_i.bits),
+      .sample_i        (decision_i.sample),
+      .midpoint_i      (decision_i.midpoint),
       .acc_o           (acc)
   );
 
@@ -128,8 +134,9 @@ module sw_asym
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
-  `SW_ASSERT(loop_off_no_baseline, working_q.baseline_shift != '0 || $past
-             (working_q.baseline_shift) != '0 || baseline_o == '0)
+  `SW_ASSERT(
+      loop_off_no_baseline, working_q.baseline_shift != '0 || working_q.cross_shift != '0 || $past
+      (working_q.baseline_shift) != '0 || $past(working_q.cross_shift) != '0 || baseline_o == '0)
   `SW_ASSERT_KNOWN(corrected_valid_known, corrected_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -1,7 +1,7 @@
-// Baseline loop: integrates the running digital sum of the corrected decisions.
-// Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, to a
-// saturating accumulator whose integer part is the baseline. A freeze or a shift of 0
-// stops the loop, and a shift of 0 also clears it.
+// Baseline loop: integrates two terms taken from the corrected decisions.
+// Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, and the sum of
+// the zero-crossing values at its transitions, scaled by 2^-c, to a saturating accumulator
+// whose integer part is the baseline. A freeze stops the loop, and both shifts at 0 clear it.
 
 `include "sw_assert.svh"
 
@@ -13,25 +13,40 @@ module sw_asym_baseline
     input  logic                     rst_ni,
     input  logic                     soft_rst_i,
     input  logic       [SHIFT_W-1:0] shift_i,
+    input  logic       [SHIFT_W-1:0] cross_shift_i,
+    input  target_e                  target_i,
     input  logic                     freeze_i,
     input  logic                     decision_valid_i,
     input  lane_mask_t               bits_i,
+    input  sample_t    [  LANES-1:0] sample_i,
+    input  sample_t    [  LANES-1:0] midpoint_i,
     output base_acc_t                acc_o
 );
 
   localparam int IMBALANCE_W = 4;
-  localparam int STEP_W = IMBALANCE_W + BASE_FRAC;
-  localparam int SUM_W = ACC_W + 1;
+  // Holds A plus both steps, the crossing step alone reaching 2^26 at c = 1
+  localparam int SUM_W = ACC_W + 2;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(BASE_FRAC);
   localparam base_acc_t ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam base_acc_t ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+  localparam int STEP_MAX = (LANES + (LANES << (SAMPLE_W - 1))) << (BASE_FRAC - 1);
 
   base_acc_t acc_q;
   base_acc_t acc_d;
+  logic prev_ok_q;
+  logic prev_bit_q;
+  sample_t prev_mid_q;
+  logic loop_off;
   logic signed [IMBALANCE_W-1:0] imbalance;
-  logic signed [STEP_W-1:0] step;
+  lane_mask_t toggled;
+  cross_sum_t crossing_sum;
   logic [SHIFT_W-1:0] shift;
+  logic [SHIFT_W-1:0] cross_shift;
+  logic signed [SUM_W-1:0] step;
+  logic signed [SUM_W-1:0] cross_step;
   logic signed [SUM_W-1:0] sum;
+
+  assign loop_off = shift_i == '0 && cross_shift_i == '0;
 
   // Ones minus zeros of the word
   always_comb begin
@@ -41,16 +56,40 @@ module sw_asym_baseline
     end
   end
 
-  // Gain 2^-s, with shifts past 16 acting as 16
+  // Crossing values of the transitions
+  always_comb begin
+    crossing_sum = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic previous_bit;
+      sample_t crossing;
+
+      previous_bit  = (lane == 0) ? prev_bit_q : bits_i[lane-1];
+      toggled[lane] = (bits_i[lane] != previous_bit) && (lane != 0 || prev_ok_q);
+
+      if (target_i == TARGET_ABBA) begin
+        crossing = sample_i[lane];
+      end else begin
+        crossing = (lane == 0) ? prev_mid_q : midpoint_i[lane-1];
+      end
+
+      if (toggled[lane]) crossing_sum = crossing_sum + CROSS_W'(crossing);
+    end
+  end
+
+  // Gains 2^-s and 2^-c, with shifts past 16 acting as 16 and a shift of 0 dropping its term
   always_comb begin
     shift = (shift_i > SHIFT_MAX) ? SHIFT_MAX : shift_i;
-    step  = STEP_W'(imbalance) <<< (SHIFT_MAX - shift);
-    sum   = SUM_W'(acc_q) + SUM_W'(step);
+    cross_shift = (cross_shift_i > SHIFT_MAX) ? SHIFT_MAX : cross_shift_i;
+    step = '0;
+    cross_step = '0;
+    if (shift_i != '0) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
+    if (cross_shift_i != '0) cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
+    sum = SUM_W'(acc_q) + step + cross_step;
   end
 
   always_comb begin
     acc_d = acc_q;
-    if (shift_i == '0) begin
+    if (loop_off) begin
       acc_d = '0;
     end else if (decision_valid_i && !freeze_i) begin
       if (sum > SUM_W'(ACC_MAX)) acc_d = ACC_MAX;
@@ -69,17 +108,38 @@ module sw_asym_baseline
     end
   end
 
+  // Lane 3 of the last decision word, frozen or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_ok_q  <= 1'b0;
+      prev_bit_q <= 1'b0;
+      prev_mid_q <= '0;
+    end else if (soft_rst_i) begin
+      prev_ok_q  <= 1'b0;
+      prev_bit_q <= 1'b0;
+      prev_mid_q <= '0;
+    end else if (decision_valid_i) begin
+      prev_ok_q  <= 1'b1;
+      prev_bit_q <= bits_i[LANES-1];
+      prev_mid_q <= midpoint_i[LANES-1];
+    end
+  end
+
   assign acc_o = acc_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
-  // A step never exceeds four half samples and never wraps the sign
+  // A step never exceeds both largest terms together and never wraps the sign
   `SW_ASSERT(
       step_bounded,
-      soft_rst_i || shift_i == '0 || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(LANES << (BASE_FRAC - 1)) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(LANES << (BASE_FRAC - 1))))
+      soft_rst_i || loop_off || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(STEP_MAX) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(STEP_MAX)))
   `SW_ASSERT(frozen_holds,
-             soft_rst_i || shift_i == '0 || (decision_valid_i && !freeze_i) || acc_d == acc_q)
-  `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || acc_q == '0)
+             soft_rst_i || loop_off || (decision_valid_i && !freeze_i) || acc_d == acc_q)
+  `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || $past(cross_shift_i) != '0 || acc_q == '0)
+  `SW_ASSERT(history_follows, !$past(rst_ni) || $past(soft_rst_i) || !$past(decision_valid_i)
+             || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1]) && prev_mid_q == $past
+             (midpoint_i[LANES-1])))
+  `SW_ASSERT(history_cleared, !$past(soft_rst_i) || !prev_ok_q)
   `SW_ASSERT_KNOWN(acc_known, acc_q)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -9,18 +9,24 @@ package sw_asym_pkg;
   localparam int ACC_W = SAMPLE_W + BASE_FRAC;
   localparam int SHIFT_W = 5;
 
+  // Sum of up to four crossing values
+  localparam int CROSS_W = SAMPLE_W + 2;
+
   // Boost in two's complement with 9 fraction bits
   localparam int BOOST_FRAC = COEF_W - 1;
   localparam int TAP_SUM_W = SAMPLE_W + 2;
   localparam int PRODUCT_W = TAP_SUM_W + COEF_W;
 
   typedef logic signed [ACC_W-1:0] base_acc_t;
+  typedef logic signed [CROSS_W-1:0] cross_sum_t;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
   typedef logic signed [COEF_W-1:0] boost_t;
 
   // Working copy
   typedef struct packed {
     logic [SHIFT_W-1:0] baseline_shift;
+    logic [SHIFT_W-1:0] cross_shift;
+    target_e target;
     logic [SAMPLE_W-1:0] limit_level;
     boost_t boost;
     logic bypass;

@@ -332,6 +332,7 @@ package sw_pkg;
 
   typedef struct packed {
     logic [4:0] baseline_shift;
+    logic [4:0] cross_shift;
     logic [SAMPLE_W-1:0] limit_level;
     logic signed [COEF_W-1:0] boost;
   } asym_cfg_t;
@@ -414,7 +415,7 @@ package sw_pkg;
     if (word == MW_SYNC_MASK) return 32'hFFFF_FFFF;
     if (word == MW_FRAMER_CTRL) return 32'h0FFF_0F3F;
     if (word == MW_FRAME_LEN) return 32'h0000_FFFF;
-    if (word == MW_ASYM_CTRL) return 32'h03FF_001F;
+    if (word == MW_ASYM_CTRL) return 32'h03FF_1F1F;
     if (word == MW_LIMIT_EQ) return 32'h0000_03FF;
     if (word == MW_EQ_CTRL) return 32'h0000_1F1F;
     if (word >= MW_EQ_TAP && word < MW_EQ_TAP + EQ_TAPS) return 32'h0000_03FF;
@@ -477,6 +478,7 @@ package sw_pkg;
     c.framer.acq_run_offset = w[MW_SYNC_RUNS][29:24];
 
     c.asym.baseline_shift = w[MW_ASYM_CTRL][4:0];
+    c.asym.cross_shift = w[MW_ASYM_CTRL][12:8];
     c.asym.limit_level = w[MW_ASYM_CTRL][25:16];
     c.asym.boost = w[MW_LIMIT_EQ][COEF_W-1:0];
 

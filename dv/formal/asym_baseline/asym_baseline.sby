@@ -1,4 +1,4 @@
-# Baseline accumulator saturates and never wraps, and a frozen or disabled loop never moves, unbounded by k-induction
+# Baseline accumulator takes both terms exactly, saturates and never wraps, and a frozen or disabled loop never moves, unbounded by k-induction
 [options]
 mode prove
 depth 4

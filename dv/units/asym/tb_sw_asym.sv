@@ -7,7 +7,7 @@ module tb_sw_asym;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
-  localparam int STIM_FIELDS = 21;
+  localparam int STIM_FIELDS = 29;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -109,7 +109,7 @@ module tb_sw_asym;
 
       got_stim = $fscanf(
           stim_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           f[0],
           f[1],
           f[2],
@@ -130,7 +130,15 @@ module tb_sw_asym;
           f[17],
           f[18],
           f[19],
-          f[20]
+          f[20],
+          f[21],
+          f[22],
+          f[23],
+          f[24],
+          f[25],
+          f[26],
+          f[27],
+          f[28]
       );
       if (got_stim <= 0) break;
       got_expect = $fscanf(
@@ -177,6 +185,10 @@ module tb_sw_asym;
       decision = '0;
       decision.valid = f[19][0];
       decision.bits = f[20][3:0];
+      for (int lane = 0; lane < LANES; lane++) begin
+        decision.sample[lane]   = f[21+lane][SAMPLE_W-1:0];
+        decision.midpoint[lane] = f[25+lane][SAMPLE_W-1:0];
+      end
 
       // Compare late in the same clock
       @(negedge clk);
