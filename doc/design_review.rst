@@ -96,7 +96,7 @@ specification, and the test or run that covers it. Test names are those of
      - A hold request always means HOLD with the integrator restored from an earlier copy.
        The loss monitors skip held words, and an expired hold goes through HOLD_EXPIRED to
        phase acquisition.
-     - proofs ``lock_fsm`` and ``defect_freeze``, ``timing_loop_hold``,
+     - proofs ``lock_fsm``, ``defect_freeze`` and ``hold_exit``, ``timing_loop_hold``,
        ``timing_loop_hold_limit``, ``framer_hold``, ``top_dropout_BD2``,
        ``top_dropout_DVD8``, ``top_bright_BD4``, ``top_defect_sync_DVD8``,
        ``top_defect_long_BD2``

@@ -73,6 +73,10 @@ Port checks
      - Every output, ``pready_o`` included, is low from ``rst_ni`` falling until the
        second rising edge after it rises
 
+One internal check is bound into ``sw_prml_top`` as well. ``HoldExitAfterDefect_A``
+(``sw_hold_exit_check.sv``) holds the timing loop to its HOLD exit bound after every
+defect, as stated in :doc:`units/timing_loop` and proved by ``hold_exit``.
+
 Tests
 -----
 

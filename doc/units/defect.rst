@@ -327,7 +327,8 @@ The RTL carries these concurrent assertions:
 - ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock;
 - each envelope moves towards the word's extreme and never passes it.
 
-Two proofs run on ``sw_defect_mark`` with the defect condition as a free input.
+Two proofs run on ``sw_defect_mark`` with the defect condition as a free input, and a
+third runs the whole unit together with the timing loop.
 
 .. list-table::
    :header-rows: 1
@@ -345,10 +346,17 @@ Two proofs run on ``sw_defect_mark`` with the defect condition as a free input.
        ``[first - P, last + G]`` of some defect or ``detect_i`` erased it
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
+   * - ``hold_exit``
+     - ``freeze`` drives the timing loop's ``hold_req_i`` as at the top, and the lock state
+       machine leaves HOLD and HOLD_EXPIRED 6 clocks after clean bit word
+       ``ceil(G / 4) + 1`` arrives (see :doc:`timing_loop`)
+     - ``sw_defect`` and ``sw_timing_loop`` whole, free samples and mode entries, G up to
+       63, unbounded (abc pdr)
 
-The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound:
+The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound.
 HOLD is left on the first processed word without ``hold_req_i``, and ``freeze`` is low
-``ceil(G / 4)`` clean words after the envelopes recover. The erasure property is checked in
+``ceil(G / 4)`` clean words after the envelopes recover. The proof ``hold_exit`` joins the
+two sides as they are wired at the top level. The erasure property is checked in
 simulation at full size by the testbench, which compares every erasure flag with a model
 that builds the intervals bit by bit rather than with a line.
 
@@ -386,8 +394,8 @@ testbench compares every output in every clock.
    * - ``defect_switch``
      - mode loads and a tagged word that changes the levels mid-stream
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and both proofs
-pass.
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the three
+proofs pass.
 
 Synthesis
 ---------

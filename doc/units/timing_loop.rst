@@ -487,6 +487,16 @@ words with s = HOLD, and HOLD or
 HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The proof
 ``lock_fsm`` shows both.
 
+At the top level ``hold_req_i`` is the defect detector's ``freeze``, and the two sides
+combine into one bound. Let G be the post-guard that the defect ended with. HOLD or
+HOLD_EXPIRED is left 6 clocks after the defect detector receives clean bit word
+``ceil(G / 4) + 1`` counted from the last defective word. ``freeze`` falls 4 clocks
+after that word arrives, and in the same clock the decision word of the bit word three
+earlier reaches the timing loop, sees no request and ends HOLD two clocks later. With the
+recommended G of 64, for example, HOLD ends 6 clocks after the 17th clean word, whose
+last bit lies 68 bits past the defect. A ``load_active`` in the clock of that decision word
+drops it, and the next processed word ends HOLD instead.
+
 Events from the framer
 ----------------------
 
@@ -803,6 +813,13 @@ Verification
        a request leaves the machine in HOLD or HOLD_EXPIRED, and HOLD goes to TRACK only
        when it was entered from TRACK. ``hold_req_i`` is a free input, so the bound holds
        whatever drives it, the defect detector included.
+   * - ``hold_exit``
+     - SymbiYosys, unbounded (abc pdr)
+     - ``sw_defect`` drives ``hold_req_i`` of the whole ``sw_timing_loop`` as at the top,
+       and the decision words follow the bit words by 3 words plus 4 clocks. Samples,
+       mode entries, loads, soft resets, decision contents and framer events are free,
+       with post-guards up to 63. HOLD and HOLD_EXPIRED are left within the combined
+       bound above.
    * - ``timing_loop_hold``, ``_hold_limit``, ``_acq_hold``
      - Verilator, file driven
      - HOLD entry and exit from each state, the hold limit and HOLD_EXPIRED, relock, and
@@ -848,3 +865,7 @@ every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
 ``sw_tl_filter`` (the word entering HOLD loads the HOLD copy, a held word gives no kick)
 and ``MonitorsClearOnHold_A`` in ``sw_tl_lock_fsm`` (every monitor counter is 0 after a
 held word and after a state change).
+
+The combined bound of ``hold_exit`` is checked as ``HoldExitAfterDefect_A`` in every
+top-level test, on the real decision path and at any post-guard. It is bound into
+``sw_prml_top`` from ``dv/tb/sw_hold_exit_check.sv``.

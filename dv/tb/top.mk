@@ -3,7 +3,7 @@
 TOP_TB_DIR := $(BUILD)/top_tb
 TOP_CASES := $(BUILD)/top
 TOP_TB_SOURCES := dv/tb/sw_tb_if.sv dv/tb/sw_tb_pkg.sv dv/tb/tb_sw_prml_top.sv \
-  dv/tb/sw_tb_dpi.c dv/tb/sw_tb_regtests.c
+  dv/tb/sw_hold_exit_check.sv dv/tb/sw_tb_dpi.c dv/tb/sw_tb_regtests.c
 TOP_TB_FLAGS := -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -I$(CURDIR)/dv/tb
 TOP_GEN := PYTHONPATH=dv/model $(PYTHON) dv/model/gen_case.py
 TOP_MEASURE := PYTHONPATH=dv/model $(PYTHON) dv/model/measure.py

@@ -119,7 +119,7 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
 | Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
 | Model tests | all pass | 97 passed, 0 failed | `make model` |
-| Proofs | all pass | 22 of 22 SymbiYosys jobs pass | `make formal` |
+| Proofs | all pass | 23 jobs: 22 of 22 pass in the last full run, and `hold_exit`, added after it, passes alone with `lock_fsm`, `defect_freeze` and `defect_erase` | `make formal`, `dv/scripts/run_formal.sh` |
 | Mutants | killed or proved equivalent, at most two waived | 48 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.5 % of branch arms, 8 of 8 cover points (the run stopped on a stale exclusion, since corrected; figures from its data) | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
@@ -146,7 +146,7 @@ or a check not run, with its reason. The failing tests are listed in
 | Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
 | Jitter estimate not checked at the top level | weakness | The timing loop now reports its phase error to the quality monitor, but the bit-true model does not yet produce it, so no top-level test reads `QM_JITTER`, and the timing loop's unit testbench does not check that output either. The monitor's averages are checked at unit level. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. The HOLD exit proof takes post-guards up to 63 bits and a word delay in place of the asymmetry unit and threshold detector; its top-level assertion covers the real path at every post-guard but only in the streams that the tests play. |
 | `make pnr` incomplete | missed target | Only `sw_timing_loop` was laid out, from its RTL before the HOLD and phase-error changes of this release: routed with 0 DRC errors, +0.996 ns setup and +0.057 ns hold at both corners. The other units were not laid out. |
 | Gate-level check from X | not run | The synthesized netlist has not been run through a top-level test in Icarus. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
