@@ -9,6 +9,7 @@ from .words import LANES
 ACCUM_W = 26
 FRACTION_BITS = 16
 SHIFT_MAX = 16
+TARGET_ABBA = 1
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 BOOST_FRACTION = 9
 OUT_CLOCKS = 2
@@ -25,9 +26,11 @@ def sat10(value):
 
 def working_copy(cfg):
     if cfg is None:
-        return SimpleNamespace(shift=0, level=0, boost=0, bypass=0)
+        return SimpleNamespace(shift=0, cross=0, target=0, level=0, boost=0, bypass=0)
     return SimpleNamespace(
         shift=cfg.asym.baseline_shift,
+        cross=cfg.asym.cross_shift,
+        target=cfg.detect.target,
         level=cfg.asym.limit_level,
         boost=cfg.asym.boost,
         bypass=cfg.detect.limit_eq_bypass,
@@ -51,6 +54,8 @@ class Asym:
         self.accum = [(clock, 0)]
         self.held = None  # (word, corrected samples, its copy, its clipped samples)
         self.clipped = [0, 0]  # c of the two bits before the held word
+        self.last_bit = None  # lane 3 of the last valid decision word, None before the first
+        self.last_midpoint = 0
 
     # Controls
 
@@ -74,8 +79,8 @@ class Asym:
         while self.copies and self.copies[-1][0] >= clock:
             self.copies.pop()
         self.copies.append((clock, copy))
-        if copy.shift == 0:
-            # A becomes 0 in the first clock with a zero shift, seen one clock later
+        if copy.shift == 0 and copy.cross == 0:
+            # A becomes 0 in the first clock with both shifts zero, seen one clock later
             self._set_accum(clock + 1, 0)
 
     def copy_at(self, clock):
@@ -102,13 +107,41 @@ class Asym:
         """A valid decision word in this clock, with defect_i.freeze and ADAPT_CTRL.BASELINE."""
         copy = self.copy_at(clock)
         value = self.accum_at(clock)
-        if copy.shift == 0:
+        crossing = self.crossing_sum(word, copy.target)
+        if copy.shift == 0 and copy.cross == 0:
             value = 0
         elif not freeze and not frozen_by_software:
-            imbalance = sum(2 * ((word.bits >> lane) & 1) - 1 for lane in range(LANES))
-            step = imbalance << (FRACTION_BITS - min(copy.shift, SHIFT_MAX))
-            value = clamp(value + step, -(1 << (ACCUM_W - 1)), (1 << (ACCUM_W - 1)) - 1)
+            value += self.step(word.bits, crossing, copy)
+            value = clamp(value, -(1 << (ACCUM_W - 1)), (1 << (ACCUM_W - 1)) - 1)
         self._set_accum(clock + 1, value)
+
+    @staticmethod
+    def step(bits, crossing, copy):
+        """Both terms of one step, in accumulator units."""
+        total = 0
+        if copy.shift:
+            imbalance = sum(2 * ((bits >> lane) & 1) - 1 for lane in range(LANES))
+            total += imbalance << (FRACTION_BITS - min(copy.shift, SHIFT_MAX))
+        if copy.cross:
+            total += crossing << (FRACTION_BITS - min(copy.cross, SHIFT_MAX))
+        return total
+
+    def crossing_sum(self, word, target):
+        """x, the zero-crossing values of the word's transitions without their direction.
+        The lane-3 bit and mid-point of every valid decision word are kept, frozen or not."""
+        crossing = 0
+        for lane in range(LANES):
+            bit = (word.bits >> lane) & 1
+            before = (word.bits >> (lane - 1)) & 1 if lane else self.last_bit
+            if before is None or bit == before:
+                continue
+            if target == TARGET_ABBA:
+                crossing += word.sample[lane]
+            else:
+                crossing += word.midpoint[lane - 1] if lane else self.last_midpoint
+        self.last_bit = (word.bits >> 3) & 1
+        self.last_midpoint = word.midpoint[3]
+        return crossing
 
     # Correction and limit equalizer
 

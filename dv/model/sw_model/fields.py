@@ -72,6 +72,7 @@ FIELDS = [
     ("framer", "acq_run_tol", MW_SYNC_RUNS, 16, 2, False),
     ("framer", "acq_run_offset", MW_SYNC_RUNS, 24, 6, False),
     ("asym", "baseline_shift", MW_ASYM_CTRL, 0, 5, False),
+    ("asym", "cross_shift", MW_ASYM_CTRL, 8, 5, False),
     ("asym", "limit_level", MW_ASYM_CTRL, 16, 10, False),
     ("asym", "boost", MW_LIMIT_EQ, 0, 10, True),
     ("eq", "mu_shift", MW_EQ_CTRL, 0, 5, False),

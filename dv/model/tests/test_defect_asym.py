@@ -130,3 +130,92 @@ def test_limit_equalizer_bypass_and_tag():
         out += unit.push(k, bit_word(4 * k, pattern, tag))
     assert out[1][2].sample != pattern
     assert out[2][2].sample == pattern
+
+
+# Crossing term
+
+
+def crossing_word(bits, samples=(0, 0, 0, 0), midpoints=(0, 0, 0, 0)):
+    return DecisionWord(valid=1, bits=bits, sample=tuple(samples), midpoint=tuple(midpoints))
+
+
+def test_crossing_example():
+    """c = 6, PR(a,b,b,a), last lane-3 bit 0, bits 1100 in lane order and samples
+    (9, 60, 3, -70): x = 9 + 3 and the step is 12 * 1024."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=6, detect__target=1))
+    unit.decision(10, crossing_word(0b0000, (-40, -40, -40, -40)), freeze=1)
+    assert unit.accum_at(11) == 0
+    unit.decision(11, crossing_word(0b0011, (9, 60, 3, -70)))
+    assert unit.accum_at(12) == 12 * 1024
+
+
+def test_crossing_with_digital_sum():
+    """s = 4 and c = 6 add both terms: q = 0 for 1100, so only the crossing term is left,
+    and bits 1101 add 8192 on top of theirs."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
+    unit.decision(10, crossing_word(0b0000), freeze=1)
+    unit.decision(11, crossing_word(0b0011, (9, 60, 3, -70)))
+    assert unit.accum_at(12) == 12 * 1024
+    # Lane 3 of the last word is 0, so 1101 has transitions into lanes 0, 2 and 3
+    unit.decision(12, crossing_word(0b1011, (5, 50, -20, -7)))
+    assert unit.accum_at(13) == 12 * 1024 + 8192 + (5 - 20 - 7) * 1024
+
+
+def test_crossing_aba_uses_midpoints():
+    """PR(a,b,a) takes the mid-point of the bit before each transition, for lane 0 the
+    lane-3 mid-point of the last decision word."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=16, detect__target=0))
+    unit.decision(0, crossing_word(0b1000, (0, 0, 0, 0), (1, 2, 3, 17)), freeze=1)
+    unit.decision(1, crossing_word(0b0110, (100, 100, 100, 100), (-4, 6, 30, 8)))
+    # Falls into lane 0 (z = 17), rises into lane 1 (z = -4), falls into lane 3 (z = 30)
+    assert unit.accum_at(2) == 17 - 4 + 30
+
+
+def test_crossing_first_word_and_soft_reset():
+    """No transition into lane 0 counts before the first decision word, nor after a soft
+    reset."""
+    cfg = asym_cfg(asym__baseline_shift=0, asym__cross_shift=16, detect__target=1)
+    unit = asym.Asym(cfg)
+    unit.decision(0, crossing_word(0b1111, (40, 50, 60, 70)))
+    assert unit.accum_at(1) == 0
+    unit.decision(1, crossing_word(0b0000, (-40, 50, 60, 70)))
+    assert unit.accum_at(2) == -40
+    unit.soft_reset(5)
+    unit.load(6, cfg)
+    unit.decision(8, crossing_word(0b1111, (40, 50, 60, 70)))
+    assert unit.accum_at(9) == 0
+
+
+def test_crossing_saturation():
+    """At c = 1 one word of x = 2044 drives A to 2^25 - 1, and one of x = -2048 to -2^25.
+    A field of 17 to 31 acts as 16."""
+    high, low = (1 << 25) - 1, -(1 << 25)
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=1, detect__target=1))
+    unit.decision(0, crossing_word(0b1010), freeze=1)
+    unit.decision(1, crossing_word(0b1010, (511,) * 4))
+    assert unit.accum_at(2) == high and unit.baseline(2) == 511
+    unit.decision(2, crossing_word(0b1010, (511,) * 4))
+    assert unit.accum_at(3) == high
+    unit.decision(3, crossing_word(0b1010, (-512,) * 4))
+    assert unit.accum_at(4) == low and unit.baseline(4) == -512
+    unit.decision(4, crossing_word(0b1010, (-512,) * 4))
+    assert unit.accum_at(5) == low
+
+    for field in (16, 17, 31):
+        unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=field,
+                                  detect__target=1))
+        unit.decision(0, crossing_word(0b1010), freeze=1)
+        unit.decision(1, crossing_word(0b1010, (511,) * 4))
+        assert unit.accum_at(2) == 2044
+
+
+def test_crossing_keeps_loop_on():
+    """With s = 0 and c != 0 the loop runs, and A returns to 0 only once both are 0."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=10, detect__target=1))
+    unit.decision(0, crossing_word(0b0000), freeze=1)
+    unit.decision(1, crossing_word(0b0001, (64, 0, 0, 0)))
+    assert unit.accum_at(2) == 64 * 64
+    unit.load(3, asym_cfg(asym__baseline_shift=4, asym__cross_shift=0))
+    assert unit.accum_at(5) == 64 * 64
+    unit.load(6, asym_cfg(asym__baseline_shift=0, asym__cross_shift=0))
+    assert unit.accum_at(7) == 64 * 64 and unit.accum_at(8) == 0
