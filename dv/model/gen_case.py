@@ -66,15 +66,21 @@ VARIANTS = {
     "asym_neg_bypass": ("asym_neg", BASELINE_ON),
     "asym_dc_step_limit": ("asym_dc_step", {**BASELINE_ON, **LIMIT_ON}),
     "asym_dc_step_bypass": ("asym_dc_step", BASELINE_ON),
+    "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
+    "asym_clean_bypass": ("asym_clean", BASELINE_ON),
 }
-# The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>
+# The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
+# at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross
 ASYM_STREAMS = ("asym_pos_limit", "asym_pos_bypass", "asym_neg_limit", "asym_neg_bypass",
-                "asym_dc_step_limit", "asym_dc_step_bypass")
+                "asym_dc_step_limit", "asym_dc_step_bypass", "asym_clean_limit",
+                "asym_clean_bypass")
 ASYM_SHIFTS = range(0, 17)
+ASYM_CROSS = {"asym__baseline_shift": 8, "asym__cross_shift": 7}
 for stream in ASYM_STREAMS:
+    base, fields = VARIANTS[stream]
     for shift in ASYM_SHIFTS:
-        base, fields = VARIANTS[stream]
         VARIANTS[f"{stream}_shift{shift}"] = (base, {**fields, "asym__baseline_shift": shift})
+    VARIANTS[f"{stream}_cross"] = (base, {**fields, **ASYM_CROSS})
 DEFECT_BITS = 500
 # A dropout early in the stream, before the framer can lock, and a pair of dropouts whose
 # second one starts inside the post-guard of the first
@@ -252,7 +258,7 @@ def scenario(name, row, rng, bits):
         spec["targets"] = {key: value for key, value in damage.DEFECT_TARGETS.items()
                            if key != "defect_resume_bits"}
         spec["targets"]["defect_resume_last_bits"] = damage.DEFECT_TARGETS["defect_resume_bits"]
-    elif name in ("asym_pos", "asym_neg", "asym_dc_step"):
+    elif name in ("asym_pos", "asym_neg", "asym_dc_step", "asym_clean"):
         asymmetry = {"asym_pos": ASYMMETRY, "asym_neg": -ASYMMETRY}.get(name, 0.0)
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=asymmetry)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
@@ -287,7 +293,7 @@ def scenario(name, row, rng, bits):
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
     if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
                     "defect_long", "defect_sync", "defect_acquire", "defect_back", "asym_pos",
-                    "asym_neg", "asym_dc_step") and name not in NCO_SWITCH:
+                    "asym_neg", "asym_dc_step", "asym_clean") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 

@@ -408,3 +408,32 @@ test-$(ASYM_LONG_TEST): top-tb
 	$(TOP_MEASURE) $(TOP_CASES)/$(ASYM_LONG_TEST)
 
 targets: test-$(ASYM_LONG_TEST)
+
+# The same nine streams with the crossing term of the baseline loop at the asymmetry page's
+# recommended shifts (BASELINE_SHIFT 8, CROSS_SHIFT 7)
+$(eval $(call top_measured_test,top_asym_pos_limit_BD2_cross,BD2,asym_pos_limit_cross,72,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_BD2_cross,BD2,asym_neg_bypass_cross,73,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_limit_BD4_cross,BD4,asym_dc_step_limit_cross,74,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_ARC_cross,ARC,asym_pos_bypass_cross,75,20000,))
+$(eval $(call top_measured_test,top_asym_neg_limit_ARC_cross,ARC,asym_neg_limit_cross,76,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_cross,ARC,asym_dc_step_bypass_cross,77,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_cross,DVD8,asym_pos_bypass_cross,78,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_cross,DVD8,asym_neg_bypass_cross,79,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_cross,DVD8,asym_dc_step_bypass_cross,80,20000,))
+
+# The DC step over 200,000 bits on the archive row and 400,000 on DVD8 with the crossing
+# term, where the loop without it relocks with unflagged errors (outside CI)
+define top_asym_long_test
+TARGET_TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): top-tb
+	$$(TOP_GEN) --scenario asym_dc_step_bypass_cross --row $(2) --seed $(3) --bits $(4) \
+	  --out $$(TOP_CASES)/$(1)
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +seed=$(3) +max_clocks=4000000
+	$$(TOP_MEASURE) $$(TOP_CASES)/$(1)
+
+targets: test-$(1)
+endef
+
+$(eval $(call top_asym_long_test,top_asym_dc_step_bypass_ARC_cross_long,ARC,77,200000))
+$(eval $(call top_asym_long_test,top_asym_dc_step_bypass_DVD8_cross_long,DVD8,80,400000))
