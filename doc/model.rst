@@ -183,7 +183,8 @@ bits), and with 1 a lone match on such data starts a frame with no flag.
 
 Two fields give wrong bits without an erasure when they leave a safe range. We measured
 the ranges with ``sweep_field.py``, which runs one ``gen_case.py`` stream through the top
-model for each value of one field and prints the figures of ``measure.py``:
+model for each value of one field and prints the figures of ``measure.py`` (``--set``
+holds further fields at one value):
 
 .. code-block:: sh
 
@@ -220,6 +221,15 @@ default amplitude and gain give, and it scales with the amplitude. The defect st
 ``BRIGHT_LEVEL`` 300 with ``ATTACK_SHIFT`` 2, ``DECAY_SHIFT`` 8 and ``DROPOUT_LEVEL`` 80,
 which every stream without a defect uses. Changing these to the recommended values means
 running every top-level test again, which was not done here (see `Open points`_).
+
+The asymmetry page measures ``BASELINE_SHIFT`` and ``CROSS_SHIFT`` in the same way and
+recommends 8 and 7. ``formats.py`` programs ``BASELINE_SHIFT`` 10 and ``CROSS_SHIFT`` 0 in
+every row. With ``CROSS_SHIFT`` 7 in the rows two model tests fail. The asymmetry unit's
+freeze-and-off test loads a zero ``BASELINE_SHIFT`` and no longer sees A cleared, and the
+level-adaptation test on DVD8 at 11 dB with a quarter bit of asymmetry sees 8 errors with
+frozen levels instead of at least 20, because the term removes much of the asymmetry
+before the detector. The rows therefore keep 0 until the tests and the top-level streams
+have been run again with the term.
 
 Model structure and API
 -----------------------
@@ -1054,8 +1064,12 @@ disagreement between pages or between the pages and the targets.
     also loads the working copy from it for the words after, unless ``load_active`` or
     ``switch_now`` comes in the same clock.
 20. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
-    working copy has a zero shift. The model clears A from the clock after the copy
+    working copy has both shifts zero. The model clears A from the clock after the copy
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
+    The lane-3 bit and mid-point that the crossing term keeps for the next word are taken
+    from every valid decision word, also a frozen one and one that arrives while both
+    shifts are zero, because the page counts the transition into lane 0 whenever an
+    earlier decision word has arrived.
 21. **Decided words of the level adaptation.** The Viterbi page says that word k's own
     decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
     word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and

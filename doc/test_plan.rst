@@ -619,6 +619,113 @@ baseline shift avoids (see the asymmetry page), so the test stands in
 channel that locks on an offset signal, and that work belongs to the timing loop and the
 framer.
 
+Asymmetry with the crossing term
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The asymmetry page adds a crossing term to the baseline loop and recommends
+``BASELINE_SHIFT`` 8 with ``CROSS_SHIFT`` 7. The nine streams above run once more at those
+shifts, with the same rows and seeds (scenarios ``asym_<stream>_cross``), and the DC step
+runs over 200,000 bits on the archive row and over 400,000 bits on DVD8 under
+``make targets``. The targets are those of the asymmetry streams. The figures below are
+from the model alone (``gen_case.py`` and ``measure.py``), because the crossing term is not
+yet in the RTL. ``top_asym_dc_step_bypass_ARC_cross`` misses its targets on the model and
+stands in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 24 8 8 8 14
+
+   * - Name
+     - Row
+     - Scenario, seed
+     - Lock (bits)
+     - Unflagged errors
+     - Misframed
+     - Baseline after settling
+   * - ``top_asym_pos_limit_BD2_cross``
+     - BD2
+     - asym_pos_limit_cross, 72
+     - 701
+     - 0
+     - 0
+     - 11 to 15
+   * - ``top_asym_neg_bypass_BD2_cross``
+     - BD2
+     - asym_neg_bypass_cross, 73
+     - 497
+     - 0
+     - 0
+     - -15 to -12
+   * - ``top_asym_dc_step_limit_BD4_cross``
+     - BD4
+     - asym_dc_step_limit_cross, 74
+     - 685
+     - 0
+     - 0
+     - 37 to 42, level 39.9
+   * - ``top_asym_pos_bypass_ARC_cross``
+     - ARC
+     - asym_pos_bypass_cross, 75
+     - 917
+     - 0
+     - 0
+     - 9 to 15
+   * - ``top_asym_neg_limit_ARC_cross``
+     - ARC
+     - asym_neg_limit_cross, 76
+     - 2,036
+     - 0
+     - 0
+     - -16 to -9
+   * - ``top_asym_dc_step_bypass_ARC_cross``
+     - ARC
+     - asym_dc_step_bypass_cross, 77
+     - 11,642
+     - 8
+     - 0
+     - 37 to 42, level 40.3
+   * - ``top_asym_pos_bypass_DVD8_cross``
+     - DVD8
+     - asym_pos_bypass_cross, 78
+     - 682
+     - 0
+     - 0
+     - 6 to 11
+   * - ``top_asym_neg_bypass_DVD8_cross``
+     - DVD8
+     - asym_neg_bypass_cross, 79
+     - 728
+     - 0
+     - 0
+     - -11 to -8
+   * - ``top_asym_dc_step_bypass_DVD8_cross``
+     - DVD8
+     - asym_dc_step_bypass_cross, 80
+     - 449
+     - 0
+     - 0
+     - 38 to 42, level 40.5
+   * - ``top_asym_dc_step_bypass_ARC_cross_long``
+     - ARC
+     - asym_dc_step_bypass_cross, 77
+     - 793
+     - 0
+     - 0
+     - 37 to 43, level 40.6
+   * - ``top_asym_dc_step_bypass_DVD8_cross_long``
+     - DVD8
+     - asym_dc_step_bypass_cross, 80
+     - 449
+     - 0
+     - 0
+     - 37 to 43, level 39.5
+
+With marks longer than the spaces the baseline now settles away from 0 (about 13 units on
+BD2 and ARC), where the crossings lie, and with shorter marks it settles below 0. On the
+archive row the 20,000-bit DC step loses lock after the step and relocks with 8 wrong bits
+that carry no erasure flag. The same step over 200,000 bits, which falls on other data,
+keeps lock. The asymmetry page counts such relocks in 4 of 10 archive DC-step streams.
+
 Defect-recovery target
 ~~~~~~~~~~~~~~~~~~~~~~
 

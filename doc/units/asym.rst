@@ -177,97 +177,127 @@ in clock d + 1 or later is corrected with it. The decision word of bit word k ar
 3 words plus 4 clocks after the bit word (1 word plus 2 clocks here, 2 words plus
 2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks.
 
-The baseline moves by at most 4 * 2^-s sample units per word, so a DC step of D sample
-units takes at least D * 2^s / 4 words. The loop sees an offset only through the
-decisions it flips, so it settles fastest where many samples lie near zero, as at the
-transitions of a PR(a,b,b,a) signal, and an offset smaller than the eye opening of a
-clean signal may remain. The baseline also follows the running digital sum of the data
-itself, by 2^-s sample units per bit, so a code whose digital sum swings by 8 bits moves
-it by 2 sample units at s = 2.
+The digital-sum term moves the baseline by at most 4 * 2^-s sample units per word, and it
+sees an offset only through the decisions that the offset flips. It settles fastest where
+many samples lie near zero, as at the transitions of a PR(a,b,b,a) signal, and an offset
+smaller than the eye opening of a clean signal may remain. It also follows the running
+digital sum of the data itself, by 2^-s sample units per bit, so a code whose digital sum
+swings by 8 bits moves the baseline by 2 sample units at s = 2. The crossing term sees an
+offset at every transition whether or not it flips a decision. An offset of D sample units
+adds about N * D * 2^-c per word, with N transitions in the word, so the offset decays
+with a time constant of about 2^c / N words. The crossing values also carry the timing
+error. Rising and falling transitions carry it with opposite signs, so it cancels at a
+steady phase, but not while the timing loop is still pulling in.
 
-For example, a step of 40 sample units (10 ADC LSBs) needs at least 40 words at s = 2 and
-2,560 words (10,240 bits) at s = 8. The unit test ``asym_dc_step`` drives the unit alone
-at s = 2 with a DC-free d = 1 stream of amplitude 200 shaped by PR(1,3,3,1), and there the
-baseline stays within 4 sample units (one ADC LSB) of the step from 2,000 bits after it.
-In the full channel s = 2 is not safe, as the next section shows.
+For example, a step of 40 sample units (10 ADC LSBs) needs at least 2,560 words
+(10,240 bits) through the digital-sum term alone at s = 8. With c = 7 added, the model
+takes half of the step within 351 bits on ARC, 388 on BD4 and 454 on DVD8, and the
+baseline stays within 4 sample units of the step from 957, 1,219 and 1,379 bits after it
+(the DC-step streams of seeds 77, 74 and 80 in the next section). The unit test
+``asym_dc_step`` drives the unit alone at s = 2 with a DC-free d = 1 stream of amplitude
+200 shaped by PR(1,3,3,1), and there the baseline stays within 4 sample units (one ADC LSB)
+of the step from 2,000 bits after it. In the full channel s = 2 is not safe, as the next
+section shows.
 
-Choosing the shift
-~~~~~~~~~~~~~~~~~~
+Choosing the shifts
+~~~~~~~~~~~~~~~~~~~
 
-``BASELINE_SHIFT`` should be set between 8 and 16, and we use 8. Every value from 0 to 31
-is legal, but shifts below 8 are unsafe. At s = 1 and 3 streams with long or short marks
-already send unflagged bit errors (3,859 on the archive row with long marks at s = 1, 98
-on BD2 with short marks at s = 3), at s = 2 BD2 does not lock, and at every shift from 1
-to 7 a DC step of 40 sample units leads to unflagged errors within 40,000 bits of the step
-(1,833 on the archive row at s = 2, 3,657 on BD4 at s = 7). From 8 to 16 the long- and
-short-mark streams meet every target. A DC step of that size is unsafe at every shift, as
-the end of this section explains.
+We set ``BASELINE_SHIFT`` to 8 and ``CROSS_SHIFT`` to 7. Every value from 0 to 31 is legal
+in both fields. Shifts s below 8 are unsafe with or without the crossing term, as the
+figures with c = 0 below show. The crossing shift trades the speed of the step response
+against baseline noise. Below 6 the baseline swings by tens of sample units and the
+channel sends unflagged errors. Above 7 a DC step of 40 sample units is taken too slowly
+to hold lock, and on ARC the channel relocks with a slicer that is still off.
 
-The range was measured on the bit-true model with the top-level asymmetry streams, each
-of 20,000 bits at 30 dB with a 0.4 % frequency offset, at every shift from 0 to 16. Marks
-are 10 % longer or 10 % shorter than the spaces, or a DC step of 40 sample units is added
-at the middle bit. The limit equalizer is on (clip level 64, boost 64) or bypassed, on
-BD2, BD4, the archive row and DVD8. To see what follows a relock, the DC-step streams were
-also run over 80,000 bits at s = 0, 6, 7, 8 and 10, over 200,000 bits on ARC and BD4 at
-s = 0 and 8, and over 400,000 bits on DVD8 at s = 8, with the step at the middle bit. A
-stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
-error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
-of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000
-bits after the start or the step.
+The crossing shift was measured on the bit-true model with ``dv/model/sweep_field.py
+--field asym__cross_shift`` on the top-level asymmetry streams of ``gen_case.py``
+(scenarios ``asym_<stream>_shift8``, so s = 8). Each stream has 20,000 bits at 30 dB with
+a 0.4 % frequency offset. Marks are 10 % longer or 10 % shorter than the spaces, or a DC
+step of 40 sample units is added at the middle bit. The limit equalizer is on (clip level
+64, boost 64) or bypassed, on BD2, BD4, the archive row and DVD8, which gives 16 mark
+streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0, 6 and 7,
+three at c = 5, 8 and 9, and one at c = 2 to 4 and 10 to 12. A stream meets the targets
+when it locks within 4,000 bits, sends no unflagged bit in error, carries no more DC than
+the transmitted bits (0.01 at most in the fraction of ones of the NRZ level), and keeps
+its baseline within 4 sample units of its level from 2,000 bits after the start or the
+step.
 
 .. list-table::
    :header-rows: 1
    :widths: 10 45 45
 
-   * - s
-     - Long and short marks (BD2, ARC, DVD8)
-     - DC step of 40 sample units (BD4, ARC, DVD8)
+   * - c
+     - Long and short marks
+     - DC step of 40 sample units
    * - 0
-     - no error, but the archive row with short marks locks only at 16,342 bits
-     - erased from the step to the end, 4 unflagged errors on ARC over 200,000 bits,
-       40 units left
-   * - 1
-     - up to 3,859 unflagged errors, baseline swing up to 120 units
-     - 7 unflagged errors on the archive row, baseline off by up to 47 units
-   * - 2
-     - BD2 never locks, baseline swing up to 69 units
-     - 1,833 unflagged errors on the archive row, 17 on DVD8
-   * - 3
-     - 98 unflagged errors on BD2 with short marks
-     - 1,699 unflagged errors on the archive row, 1,507 on DVD8
-   * - 4
-     - no error, baseline swing up to 21 units
-     - 6 unflagged errors on the archive row, 1,469 on DVD8
+     - 69 of 80 meet every target, 9 lock late (up to 17,240 bits), 3 archive streams
+       send 2 unflagged errors each
+     - none, erased from the loss of lock to the end with 40 units left, 7 of 40 send
+       unflagged errors (348 on DVD8)
+   * - 2 to 4
+     - none, baseline swing 66 to 192 units, up to 18,681 unflagged errors
+     - none, baseline 13 to 175 units off, up to 431 unflagged errors
    * - 5
-     - no error, baseline swing up to 11 units on BD2
-     - 1,441 unflagged errors on DVD8
+     - 1 of 48, baseline swing up to 31 units, 769 unflagged errors on DVD8
+     - 1 of 24, baseline up to 11 units off, 2 archive streams with 2 unflagged errors
+       each
    * - 6
-     - every target met, swing at most 5 units
-     - erased to the end of 20,000 bits, but over 80,000 bits it relocks with 10,520
-       (BD4), 7,110 (ARC) and 3,051 (DVD8) unflagged errors
+     - 40 of 80, swing above 4 units on 40, 537 unflagged errors on BD4 and 24 on DVD8
+     - 25 of 40, 3 archive streams with up to 9 unflagged errors
    * - 7
-     - every target met, swing at most 3 units
-     - over 80,000 bits 3,657 unflagged errors on BD4
-   * - 8 to 16
-     - every target met, lock within 2,449 bits, swing at most 2 units
-     - erased from the loss of lock to the end of 80,000 bits with no unflagged error,
-       but at s = 8 the archive row relocks at bit 199,353 with 275 unflagged errors and
-       DVD8 at bit 306,821 with 33,141
+     - 59 of 80, 11 lock late (up to 11,813 bits, one DVD8 stream not within 20,000),
+       21 swing more than 4 units, one DVD8 stream with the limit equalizer on sends 58
+       unflagged errors
+     - 34 of 40, 6 archive streams send 2 to 27 unflagged errors, 4 of them after a
+       relock
+   * - 8
+     - 35 of 48, no unflagged error
+     - 6 of 24, up to 1,378 unflagged errors on the archive row
+   * - 9
+     - 29 of 48, no unflagged error
+     - none, up to 1,590 unflagged errors on the archive row
+   * - 10 to 12
+     - 4 to 10 of 16, no unflagged error
+     - none, baseline 31 to 37 units off, up to 177 unflagged errors
 
-At the recommended shifts the baseline of the long- and short-mark streams is within its
-band of 4 sample units from 2,000 bits after the start, which is the settling figure that
-the top-level tests hold it to.
+On the two long streams where the digital-sum term alone failed silently, the
+recommended shifts remove that failure. The DC step over 200,000 bits on ARC (seed 77) and
+over 400,000 bits on DVD8 (seed 80), with the step at the middle bit and the limit
+equalizer bypassed, locks at
+793 and 449 bits, keeps lock through the step, sends no unflagged error and keeps the
+baseline within 3.6 and 3.5 units of the step. On BD4 over 200,000 bits with the limit
+equalizer on (seed 74) the figures are 445 bits and 3.6 units. The first two are the
+tests ``top_asym_dc_step_bypass_ARC_cross_long`` and
+``top_asym_dc_step_bypass_DVD8_cross_long`` of ``make targets``.
 
-No shift meets the targets after a DC step of 40 sample units, and none is safe. The loop
-moves the baseline by at most 2^-s sample units per bit, so the step needs at least
-10,240 bits at s = 8, while the threshold decisions on the shifted signal break the timing
-loop's lock within 330 (ARC), 580 (DVD8) and 1,250 bits (BD4). The output is then erased,
-but once the baseline has taken part of the step the timing loop reaches TRACK again on a
-signal whose slicer is still off, and the framer passes wrong bits without an erasure
-flag. With the loop off the channel does not relock, yet the archive row still sends 4
-unflagged errors in the 100,000 bits after the step. A DC step of this size is therefore
-a silent failure of the channel whatever the shift. Removing it is left to the front-end
-offset under software control, which has not been tried with these streams.
+Clean streams without asymmetry (scenarios ``asym_clean_limit`` and ``asym_clean_bypass``
+at s = 8, 30 dB, 12 streams on the four rows) show no harm from the term at c = 7. None
+sends an unflagged error or misses the DC target, the baseline stays within 3.5 units, and
+lock comes 512 bits later at most (ARC, from 2,038 to 2,550). Two DVD8 streams of one seed
+lock only at 5,749 bits, at c = 0 and c = 7 alike and also with the loop off.
+
+With c = 0 the digital-sum term alone was measured at every shift from 0 to 16 on one seed
+per stream. Below s = 8 the mark streams already send unflagged errors (3,859 on the
+archive row at s = 1, 98 on BD2 at s = 3) or BD2 does not lock (s = 2), and a DC step leads
+to unflagged errors within 40,000 bits at every shift from 1 to 7 (1,833 on the archive
+row at s = 2, 3,657 on BD4 at s = 7). From 8 to 16 that seed of the mark streams met every
+target, but no shift takes the DC step. The threshold decisions on the shifted signal
+break lock within 330 (ARC), 580 (DVD8) and 1,250 bits (BD4), long before the loop has
+moved, and the output stays erased until the timing loop reaches TRACK again with the
+slicer still off. At s = 8 that happens on ARC at bit 199,353 with 275 unflagged errors
+and on DVD8 at bit 306,821 with 33,141.
+
+Two faults remain at the recommended shifts. On the archive row a DC step of 40 units is
+still taken at about the pace at which the threshold decisions lose lock, so in 4 of the
+10 archive DC-step streams the channel loses lock and relocks with 4 to 27 unflagged
+errors. Removing so large a step stays with the front-end offset under software control,
+which has not been tried with these streams. And the term slows acquisition on some mark
+streams. In the three late ones we traced (ARC, BD4 and DVD8), the timing loop locks later
+than at c = 0 or never, and the baseline wanders by up to 20 units meanwhile. We take the
+cause to be the phase error that the crossing values carry before lock. Holding the
+crossing term until the timing loop reaches TRACK may help, and it has not been tried
+either. Every figure in this section comes from the model. The top-level tests with these
+shifts (``top_asym_*_cross``) have not yet run on the RTL.
 
 Limit equalizer
 ---------------
