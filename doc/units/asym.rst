@@ -274,7 +274,12 @@ Clean streams without asymmetry (scenarios ``asym_clean_limit`` and ``asym_clean
 at s = 8, 30 dB, 12 streams on the four rows) show no harm from the term at c = 7. None
 sends an unflagged error or misses the DC target, the baseline stays within 3.5 units, and
 lock comes 512 bits later at most (ARC, from 2,038 to 2,550). Two DVD8 streams of one seed
-lock only at 5,749 bits, at c = 0 and c = 7 alike and also with the loop off.
+lock only at 5,749 bits, at c = 0 and c = 7 alike and also with the loop off. On the
+lock streams of the requirements (scenario ``lock``, 2 % frequency offset, 0.5 % rate
+modulation, 26 dB, 60,000 bits) at s = 8, c = 7 leaves CD8, DVD8, BD1 and BD2 bit for bit
+as they are with c = 0 (seed 30), moves the lock on BD4 from 7,108 to 1,157 bits (seed 30)
+and from 1,013 to 757 (seed 31), and on ARC gives 2 unflagged errors with seed 30 that
+c = 0 does not give, and none with seeds 31 and 32.
 
 With c = 0 the digital-sum term alone was measured at every shift from 0 to 16 on one seed
 per stream. Below s = 8 the mark streams already send unflagged errors (3,859 on the
