@@ -58,6 +58,10 @@ Ports
      - in
      - ``defect_state_t``
      - defect state, ``freeze`` is used
+   * - ``lock_state_i``
+     - in
+     - ``lock_state_e``
+     - state of the timing loop's lock state machine, as the timing loop drives it
    * - ``bit_word_i``
      - in
      - ``bit_word_t``
@@ -132,20 +136,26 @@ copy's ``BASELINE_SHIFT`` and c its ``CROSS_SHIFT``:
 
 A step adds two terms. The digital-sum term is the imbalance of the word's four corrected
 bits, each counting +1 for a one and -1 for a zero. The crossing term is the sum of the
-zero-crossing values of the word's transitions, found exactly as the timing loop's phase
-detector finds them (:doc:`timing_loop`, Phase detector), but without the sign of the
-direction::
+zero-crossing values of the word's transitions, taken as the timing loop's phase detector
+takes them (:doc:`timing_loop`, Phase detector), but without the sign of the direction::
 
     q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
     x  = sum of z over the transitions of the word          (12-bit, -2048 to 2044)
     A' = sat26(A + [s != 0] * q * 2^(16 - min(s, 16))
-                 + [c != 0] * x * 2^(16 - min(c, 16)))
+                 + [c != 0] * [track] * x * 2^(16 - min(c, 16)))
+
+``track`` is high when ``lock_state_i`` is TRACK in the clock in which the decision word
+arrives. Before the timing loop has locked the samples next to a transition are not at the
+crossing, so their sum is not an offset, and the crossing term waits for TRACK. The
+digital-sum term runs in every state.
 
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
-counts only when such a word has arrived since ``rst_ni`` or the last soft reset. The
-target that selects z is the working copy's, in the clock in which the decision word
-arrives. The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
+counts only when such a word has arrived since ``rst_ni`` or the last soft reset. Every
+valid decision word records its lane-3 bit and mid-point for the next one, also when the
+loop is frozen, off or outside TRACK. The z of a transition is selected by the target as
+in the timing loop's table, but the timing loop's blank words play no part here. The
+target is the working copy's, in the clock in which the decision word arrives. The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
 -2^25 and 2^25 - 1, so the baseline stays within -512 to 511.
 
 For example, with s = 4 and bits 1101, q = 2 and the digital-sum term adds 8192, an
