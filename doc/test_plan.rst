@@ -73,6 +73,15 @@ Port checks
      - Every output, ``pready_o`` included, is low from ``rst_ni`` falling until the
        second rising edge after it rises
 
+Unit testbenches
+----------------
+
+The file-driven unit testbenches include ``dv/units/common/sw_unit_tb.svh`` in their module
+body. It opens the vectors named by ``+stim`` and ``+expect`` (or the case file of
+``+cases``), reads one line of each per clock, compares with ``check``, stops the run past
+``+max_clocks`` and prints the single ``PASS`` or ``FAIL`` line. A short line in either file
+and an expected file longer than the stimulus are errors.
+
 Tests
 -----
 

@@ -30,7 +30,7 @@ verilator --binary --timing --assert -j "${VSIM_JOBS:-2}" \
   -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   ${VSIM_FLAGS:-} ${coverage_flags[@]+"${coverage_flags[@]}"} \
-  -Mdir "$build_dir/obj" --top-module "$top" \
+  -Mdir "$build_dir/obj" --top-module "$top" -Idv/units/common \
   -f "$filelist" "${sources[@]}" >"$build_dir/build.log" 2>&1 || {
   tail -n 40 "$build_dir/build.log"
   echo "FAIL $top build"

@@ -36,19 +36,7 @@ module tb_sw_defect;
       .detect_o     (detect_out)
   );
 
-  int errors = 0;
-  int cycles = 0;
-  int max_clocks = MAX_CLOCKS_DEFAULT;
-  string name;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > max_clocks) begin
-      $display("FAIL %s %0d errors (watchdog)", name, errors + 1);
-      $finish;
-    end
-  end
+  `include "sw_unit_tb.svh"
 
   // Mode entry words DEF_ENV, DEF_LEVEL and DEF_GUARD into a configuration
   function automatic mode_cfg_t to_cfg(logic [31:0] env, logic [31:0] level, logic [31:0] guard);
@@ -60,140 +48,48 @@ module tb_sw_defect;
     return mode_decode(words);
   endfunction
 
-  task automatic check(input string what, input logic [31:0] got, input logic [31:0] want,
-                       input int line);
-    if (got !== want) begin
-      errors++;
-      if (errors <= 20) $display("line %0d: %s is %h, expected %h", line + 1, what, got, want);
-    end
-  endtask
-
   initial begin
-    int stim_fd;
-    int expect_fd;
-    int line = 0;
-    string stim_path;
-    string expect_path;
-    logic [31:0] f[0:STIM_FIELDS-1];
-    logic [31:0] e[0:EXPECT_FIELDS-1];
-
-    if (!$value$plusargs("name=%s", name)) name = "defect";
-    void'($value$plusargs("max_clocks=%d", max_clocks));
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
-      $display("FAIL %s 1 errors (missing +stim or +expect)", name);
-      $finish;
-    end
-    stim_fd   = $fopen(stim_path, "r");
-    expect_fd = $fopen(expect_path, "r");
-    if (stim_fd == 0 || expect_fd == 0) begin
-      $display("FAIL %s 1 errors (cannot open vectors)", name);
-      $finish;
-    end
+    open_vectors("defect", MAX_CLOCKS_DEFAULT, STIM_FIELDS, EXPECT_FIELDS);
 
     // Reset
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    while (!$feof(
-        stim_fd
-    )) begin
-      int got_stim;
-      int got_expect;
-
-      got_stim = $fscanf(
-          stim_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10],
-          f[11],
-          f[12],
-          f[13],
-          f[14],
-          f[15],
-          f[16],
-          f[17],
-          f[18],
-          f[19],
-          f[20],
-          f[21]
-      );
-      if (got_stim <= 0) break;
-      got_expect = $fscanf(
-          expect_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
-          e[0],
-          e[1],
-          e[2],
-          e[3],
-          e[4],
-          e[5],
-          e[6],
-          e[7],
-          e[8],
-          e[9],
-          e[10]
-      );
-      if (got_stim != STIM_FIELDS || got_expect != EXPECT_FIELDS) begin
-        errors++;
-        $display("line %0d: unparsed vector line", line + 1);
-        break;
-      end
-
+    while (read_vectors()) begin
       // Drive this clock
       @(posedge clk);
       #1;
-      rst_n = f[0][0];
-      soft_rst = f[1][0];
+      rst_n = stim[0][0];
+      soft_rst = stim[1][0];
       mode_ctrl = '0;
-      mode_ctrl.load_active = f[2][0];
-      mode_ctrl.switch_now = f[3][0];
-      cfg_active = to_cfg(f[4], f[5], f[6]);
-      cfg_pending = to_cfg(f[7], f[8], f[9]);
-      bit_word.valid = f[10][0];
-      bit_word.index = f[11][15:0];
-      for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = f[12+lane][SAMPLE_W-1:0];
+      mode_ctrl.load_active = stim[2][0];
+      mode_ctrl.switch_now = stim[3][0];
+      cfg_active = to_cfg(stim[4], stim[5], stim[6]);
+      cfg_pending = to_cfg(stim[7], stim[8], stim[9]);
+      bit_word.valid = stim[10][0];
+      bit_word.index = stim[11][15:0];
+      for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = stim[12+lane][SAMPLE_W-1:0];
       bit_word.defect = '0;
-      bit_word.tag = f[16][4:0];
-      detect_in.valid = f[17][0];
-      detect_in.index = f[18][15:0];
-      detect_in.bits = f[19][3:0];
-      detect_in.erase = f[20][3:0];
-      detect_in.tag = f[21][4:0];
+      bit_word.tag = stim[16][4:0];
+      detect_in.valid = stim[17][0];
+      detect_in.index = stim[18][15:0];
+      detect_in.bits = stim[19][3:0];
+      detect_in.erase = stim[20][3:0];
+      detect_in.tag = stim[21][4:0];
 
       // Compare late in the same clock
       @(negedge clk);
-      check("defect.freeze", 32'(defect.freeze), e[0], line);
-      check("defect.active", 32'(defect.active), e[1], line);
-      check("defect.start", 32'(defect.start), e[2], line);
-      check("defect.stop", 32'(defect.stop), e[3], line);
-      check("defect.first", 32'(defect.first), e[4], line);
-      check("defect.last", 32'(defect.last), e[5], line);
-      check("detect.valid", 32'(detect_out.valid), e[6], line);
-      if (e[6][0]) begin
-        check("detect.index", 32'(detect_out.index), e[7], line);
-        check("detect.bits", 32'(detect_out.bits), e[8], line);
-        check("detect.erase", 32'(detect_out.erase), e[9], line);
-        check("detect.tag", 32'(detect_out.tag), e[10], line);
-      end
+      check("defect.freeze", 32'(defect.freeze), expected[0]);
+      check("defect.active", 32'(defect.active), expected[1]);
+      check("defect.start", 32'(defect.start), expected[2]);
+      check("defect.stop", 32'(defect.stop), expected[3]);
+      check("defect.first", 32'(defect.first), expected[4]);
+      check("defect.last", 32'(defect.last), expected[5]);
+      check_detect("detect", detect_out, 6);
       line++;
     end
 
-    if (line == 0) begin
-      errors++;
-      $display("no vectors read");
-    end
-    if (errors == 0) $display("PASS %s", name);
-    else $display("FAIL %s %0d errors", name, errors);
-    $finish;
+    report();
   end
 
 endmodule

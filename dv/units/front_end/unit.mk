@@ -12,4 +12,4 @@ $(addprefix test-,$(FE_TESTS)): test-%:
 	python3 dv/units/front_end/gen_vectors.py $* --seed $(FE_SEED) --out $(BUILD)/front_end/$*
 	dv/scripts/vsim.sh $(BUILD)/front_end/$* tb_sw_front_end rtl/front_end/sw_front_end.f \
 	  dv/units/front_end/tb_sw_front_end.sv -- \
-	  +name=$* +stim=$(BUILD)/front_end/$*/$*.stim +exp=$(BUILD)/front_end/$*/$*.exp
+	  +name=$* +stim=$(BUILD)/front_end/$*/$*.stim +expect=$(BUILD)/front_end/$*/$*.exp

@@ -4,8 +4,6 @@ module tb_sw_interp;
 
   import sw_pkg::*;
 
-  localparam int MaxErrors = 20;
-
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic soft_rst = 1'b0;
@@ -42,183 +40,83 @@ module tb_sw_interp;
       .clamp_o      (clamp)
   );
 
-  string name;
-  string stim_path;
-  string exp_path;
-  int stim_file;
-  int exp_file;
-  int errors = 0;
-  int lines = 0;
+  `include "sw_unit_tb.svh"
+
   int words = 0;
 
-  // Stimulus fields
-  logic in_rst_n, in_soft, in_valid, in_freq_valid, in_kick_valid, in_load, in_now;
-  logic [ 9:0] in_sample[4];
-  logic [20:0] in_freq;
-  logic [21:0] in_kick;
-  logic [23:0] in_act_period, in_pend_period;
-  logic in_act_target, in_pend_target, in_req_valid;
-  logic [15:0] in_req_index;
-  logic [ 1:0] in_req_mode;
-
-  // Expected fields
-  logic ex_valid, ex_tag_active, ex_ack, ex_fe, ex_clamp;
-  logic [15:0] ex_index, ex_nco_index;
-  logic [9:0] ex_sample[4];
-  logic [1:0] ex_tag_lane, ex_tag_mode;
-  logic [23:0] ex_period;
-
+  // Stimulus line: rst_n soft valid sample0 .. sample3 freq_valid freq kick_valid kick load
+  // switch_now act_period act_target pend_period pend_target req_valid req_index req_mode
   task automatic apply();
-    rst_n = in_rst_n;
-    soft_rst = in_soft;
-    sample.valid = in_valid;
+    rst_n = stim[0][0];
+    soft_rst = stim[1][0];
+    sample.valid = stim[2][0];
     for (int lane = 0; lane < LANES; lane++) begin
-      sample.sample[lane] = in_sample[lane];
+      sample.sample[lane] = stim[3+lane][9:0];
     end
-    nco_ctrl.freq_valid = in_freq_valid;
-    nco_ctrl.freq = in_freq;
-    nco_ctrl.kick_valid = in_kick_valid;
-    nco_ctrl.kick = in_kick;
+    nco_ctrl.freq_valid = stim[7][0];
+    nco_ctrl.freq = stim[8][20:0];
+    nco_ctrl.kick_valid = stim[9][0];
+    nco_ctrl.kick = stim[10][21:0];
     mode_ctrl = '0;
-    mode_ctrl.load_active = in_load;
-    mode_ctrl.switch_now = in_now;
+    mode_ctrl.load_active = stim[11][0];
+    mode_ctrl.switch_now = stim[12][0];
     cfg_active = '0;
-    cfg_active.nco.period = in_act_period;
-    cfg_active.detect.target = target_e'(in_act_target);
+    cfg_active.nco.period = stim[13][23:0];
+    cfg_active.detect.target = target_e'(stim[14][0]);
     cfg_pending = '0;
-    cfg_pending.nco.period = in_pend_period;
-    cfg_pending.detect.target = target_e'(in_pend_target);
-    switch_req.valid = in_req_valid;
-    switch_req.index = in_req_index;
-    switch_req.mode = in_req_mode;
+    cfg_pending.nco.period = stim[15][23:0];
+    cfg_pending.detect.target = target_e'(stim[16][0]);
+    switch_req.valid = stim[17][0];
+    switch_req.index = stim[18][15:0];
+    switch_req.mode = stim[19][1:0];
   endtask
 
-  task automatic check(string field, logic [31:0] got, logic [31:0] want);
-    if (got !== want) begin
-      errors++;
-      if (errors <= MaxErrors) begin
-        $display("line %0d: %s is %h, expected %h", lines, field, got, want);
-      end
-    end
-  endtask
-
+  // Expected line: valid index sample0 .. sample3 tag_active tag_lane tag_mode nco_index
+  // switch_ack fe_switch clamp period
   task automatic compare();
-    check("valid", 32'(bit_word.valid), 32'(ex_valid));
-    if (ex_valid) begin
+    check("valid", 32'(bit_word.valid), 32'(expected[0][0]));
+    if (expected[0][0]) begin
       words++;
-      check("index", 32'(bit_word.index), 32'(ex_index));
+      check("index", 32'(bit_word.index), 32'(expected[1][15:0]));
       for (int lane = 0; lane < LANES; lane++) begin
         check($sformatf("sample[%0d]", lane), 32'($unsigned(bit_word.sample[lane])),
-              32'(ex_sample[lane]));
+              32'(expected[2+lane][9:0]));
       end
-      check("tag.active", 32'(bit_word.tag.active), 32'(ex_tag_active));
-      check("tag.lane", 32'(bit_word.tag.lane), 32'(ex_tag_lane));
-      check("tag.mode", 32'(bit_word.tag.mode), 32'(ex_tag_mode));
+      check("tag.active", 32'(bit_word.tag.active), 32'(expected[6][0]));
+      check("tag.lane", 32'(bit_word.tag.lane), 32'(expected[7][1:0]));
+      check("tag.mode", 32'(bit_word.tag.mode), 32'(expected[8][1:0]));
       check("defect", 32'(bit_word.defect), 32'(0));
     end else begin
       check("idle word", 32'(|bit_word), 32'(0));
     end
-    check("nco_index", 32'(nco_index), 32'(ex_nco_index));
-    check("switch_ack", 32'(switch_ack), 32'(ex_ack));
-    check("fe_switch", 32'(fe_switch), 32'(ex_fe));
-    check("clamp", 32'(clamp), 32'(ex_clamp));
-    check("period", 32'(period), 32'(ex_period));
+    check("nco_index", 32'(nco_index), 32'(expected[9][15:0]));
+    check("switch_ack", 32'(switch_ack), 32'(expected[10][0]));
+    check("fe_switch", 32'(fe_switch), 32'(expected[11][0]));
+    check("clamp", 32'(clamp), 32'(expected[12][0]));
+    check("period", 32'(period), 32'(expected[13][23:0]));
   endtask
 
   initial begin
-    int stim_count;
-    int exp_count;
-    if (!$value$plusargs("name=%s", name)) name = "interp";
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("exp=%s", exp_path)) begin
-      $display("FAIL %s 1 errors (no +stim or +exp)", name);
-      $finish;
-    end
-    stim_file = $fopen(stim_path, "r");
-    exp_file  = $fopen(exp_path, "r");
-    if (stim_file == 0 || exp_file == 0) begin
-      $display("FAIL %s 1 errors (cannot open vectors)", name);
-      $finish;
-    end
+    open_vectors("interp", 2_000_000, 20, 14);
 
-    in_rst_n = 1'b0;
     apply();
     @(posedge clk);
 
-    while (!$feof(
-        stim_file
-    )) begin
-      stim_count = $fscanf(
-          stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          in_rst_n,
-          in_soft,
-          in_valid,
-          in_sample[0],
-          in_sample[1],
-          in_sample[2],
-          in_sample[3],
-          in_freq_valid,
-          in_freq,
-          in_kick_valid,
-          in_kick,
-          in_load,
-          in_now,
-          in_act_period,
-          in_act_target,
-          in_pend_period,
-          in_pend_target,
-          in_req_valid,
-          in_req_index,
-          in_req_mode
-      );
-      if (stim_count <= 0) break;
-      exp_count = $fscanf(
-          exp_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          ex_valid,
-          ex_index,
-          ex_sample[0],
-          ex_sample[1],
-          ex_sample[2],
-          ex_sample[3],
-          ex_tag_active,
-          ex_tag_lane,
-          ex_tag_mode,
-          ex_nco_index,
-          ex_ack,
-          ex_fe,
-          ex_clamp,
-          ex_period
-      );
-      lines++;
-      if (stim_count != 20 || exp_count != 14) begin
-        errors++;
-        $display("line %0d: unparsed vector line", lines);
-        break;
-      end
+    while (read_vectors()) begin
       #1;
       apply();
       #1;
       compare();
+      line++;
       @(posedge clk);
     end
 
-    if (lines == 0 || words == 0) begin
+    if (words == 0) begin
       errors++;
-      $display("no vectors or no output words");
+      $display("no output words");
     end
-    $display("%0d clocks, %0d bit words checked", lines, words);
-    if (errors == 0) $display("PASS %s", name);
-    else $display("FAIL %s %0d errors", name, errors);
-    $finish;
-  end
-
-  // Watchdog
-  initial begin
-    #(10 * 2000000);
-    $display("watchdog expired after %0d lines", lines);
-    $display("FAIL %s 1 errors", name);
-    $finish;
+    $display("%0d clocks, %0d bit words checked", line, words);
+    report();
   end
 
 endmodule

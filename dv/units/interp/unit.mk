@@ -12,4 +12,4 @@ $(addprefix test-,$(INTERP_TESTS)): test-%:
 	python3 dv/units/interp/gen_vectors.py $* --seed $(INTERP_SEED) --out $(BUILD)/interp/$*
 	dv/scripts/vsim.sh $(BUILD)/interp/$* tb_sw_interp rtl/interp/sw_interp.f \
 	  dv/units/interp/tb_sw_interp.sv -- \
-	  +name=$* +stim=$(BUILD)/interp/$*/$*.stim +exp=$(BUILD)/interp/$*/$*.exp
+	  +name=$* +stim=$(BUILD)/interp/$*/$*.stim +expect=$(BUILD)/interp/$*/$*.exp

@@ -3,8 +3,6 @@
 module tb_sw_out_fifo;
   import sw_pkg::*;
 
-  localparam int WATCHDOG_CLOCKS = 2_000_000;
-
   logic clk = 1'b0;
   logic rst_n;
   logic dp_reset;
@@ -53,11 +51,12 @@ module tb_sw_out_fifo;
       .track_i   (track)
   );
 
+  `include "sw_unit_tb.svh"
+
   // Reference model
   out_word_t queue[$];
   logic lost;
   logic dropped;
-  int errors = 0;
   int clocks = 0;
   int delivered = 0;
   int drops = 0;
@@ -124,9 +123,6 @@ module tb_sw_out_fifo;
 
   // Stimulus
   initial begin
-    string cases;
-    string line;
-    int file;
     int fields;
     int rst_value;
     int dp_value;
@@ -134,15 +130,7 @@ module tb_sw_out_fifo;
     int valid_value;
     logic [$bits(out_word_t)-1:0] word_value;
 
-    if (!$value$plusargs("cases=%s", cases)) begin
-      $display("FAIL tb_sw_out_fifo 1 errors (no +cases)");
-      $finish;
-    end
-    file = $fopen(cases, "r");
-    if (file == 0) begin
-      $display("FAIL tb_sw_out_fifo 1 errors (cannot open %s)", cases);
-      $finish;
-    end
+    open_cases("tb_sw_out_fifo", 2_000_000);
 
     rst_n = 1'b0;
     dp_reset = 1'b0;
@@ -151,15 +139,11 @@ module tb_sw_out_fifo;
     tready = 1'b0;
     model_reset();
 
-    while (!$feof(
-        file
-    )) begin
-      if ($fgets(line, file) == 0) break;
-      if (line.len() < 2 || line[0] == "#") continue;
-      fields = $sscanf(line, "%d %d %d %d %h", rst_value, dp_value, ready_value, valid_value,
+    while (read_case()) begin
+      fields = $sscanf(case_line, "%d %d %d %d %h", rst_value, dp_value, ready_value, valid_value,
                        word_value);
       if (fields != 5) begin
-        $display("ERROR unparsed line: %s", line);
+        $display("ERROR unparsed line: %s", case_line);
         errors++;
         continue;
       end
@@ -178,7 +162,6 @@ module tb_sw_out_fifo;
       model_clock();
       clocks++;
     end
-    $fclose(file);
 
     if (clocks == 0 || delivered == 0) begin
       $display("ERROR no stimulus was applied or no word was delivered");
@@ -189,16 +172,7 @@ module tb_sw_out_fifo;
       errors++;
     end
     $display("clocks %0d delivered %0d drops %0d flagged %0d", clocks, delivered, drops, flagged);
-    if (errors == 0) $display("PASS tb_sw_out_fifo");
-    else $display("FAIL tb_sw_out_fifo %0d errors", errors);
-    $finish;
-  end
-
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CLOCKS) @(posedge clk);
-    $display("FAIL tb_sw_out_fifo watchdog");
-    $finish;
+    report();
   end
 
 endmodule

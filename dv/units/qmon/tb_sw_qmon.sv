@@ -50,28 +50,9 @@ module tb_sw_qmon #(
       .capture_done_o(capture_done)
   );
 
-  int errors = 0;
-  int cycles = 0;
+  `include "sw_unit_tb.svh"
+
   int accesses = 0;
-  int max_clocks = MAX_CLOCKS_DEFAULT;
-  string name;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > max_clocks) begin
-      $display("FAIL %s %0d errors (watchdog)", name, errors + 1);
-      $finish;
-    end
-  end
-
-  task automatic check(input string what, input logic [31:0] got, input logic [31:0] want,
-                       input int line);
-    if (got !== want) begin
-      errors++;
-      if (errors <= 20) $display("line %0d: %s is %h, expected %h", line + 1, what, got, want);
-    end
-  endtask
 
   function automatic sample_t [LANES-1:0] unpack_samples(input logic [63:0] packed_samples);
     sample_t [LANES-1:0] samples;
@@ -82,122 +63,53 @@ module tb_sw_qmon #(
   endfunction
 
   initial begin
-    int stim_fd;
-    int expect_fd;
-    int line = 0;
-    string stim_path;
-    string expect_path;
-    logic [63:0] f[STIM_FIELDS];
-    logic [31:0] e[EXPECT_FIELDS];
+    open_vectors("qmon", MAX_CLOCKS_DEFAULT, STIM_FIELDS, EXPECT_FIELDS);
 
-    if (!$value$plusargs("name=%s", name)) name = "qmon";
-    void'($value$plusargs("max_clocks=%d", max_clocks));
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
-      $display("FAIL %s 1 errors (missing +stim or +expect)", name);
-      $finish;
-    end
-    stim_fd   = $fopen(stim_path, "r");
-    expect_fd = $fopen(expect_path, "r");
-    if (stim_fd == 0 || expect_fd == 0) begin
-      $display("FAIL %s 1 errors (cannot open vectors)", name);
-      $finish;
-    end
-
-    while (!$feof(
-        stim_fd
-    )) begin
-      int got_stim;
-      int got_expect;
-
-      got_stim = $fscanf(
-          stim_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10],
-          f[11],
-          f[12],
-          f[13],
-          f[14],
-          f[15],
-          f[16],
-          f[17],
-          f[18],
-          f[19],
-          f[20],
-          f[21],
-          f[22],
-          f[23],
-          f[24],
-          f[25],
-          f[26]
-      );
-      if (got_stim <= 0) break;
-      got_expect = $fscanf(expect_fd, "%h %h %h %h\n", e[0], e[1], e[2], e[3]);
-      if (got_stim != STIM_FIELDS || got_expect != EXPECT_FIELDS) begin
-        errors++;
-        $display("line %0d: unparsed vector line", line + 1);
-        break;
-      end
-
+    while (read_vectors()) begin
       // Drive this clock
       @(posedge clk);
       #1;
-      rst_n = f[0][0];
-      reg_req.setup = f[1][0];
-      reg_req.access = f[2][0];
-      reg_req.write = f[3][0];
-      reg_req.addr = f[4][APB_ADDR_W-1:0];
-      reg_req.wdata = f[5][APB_DATA_W-1:0];
-      reg_req.strb = f[6][3:0];
-      adc.valid = f[7][0];
-      adc.code = f[8][31:0];
-      fe.valid = f[9][0];
-      fe.sample = unpack_samples(f[10]);
-      interp.valid = f[11][0];
-      interp.sample = unpack_samples(f[12]);
-      interp.index = f[13][INDEX_W-1:0];
-      eq.valid = f[14][0];
-      eq.sample = unpack_samples(f[15]);
-      eq.index = f[13][INDEX_W-1:0];
-      detect.valid = f[16][0];
-      detect.index = f[17][INDEX_W-1:0];
-      detect.bits = f[18][3:0];
-      detect.erase = f[19][3:0];
-      phase_err.valid = f[20][0];
-      phase_err.error = f[21][PHASE_ERR_W-1:0];
-      margin.valid = f[22][0];
-      margin.margin = f[23][VIT_MARGIN_W-1:0];
-      defect_start = f[24][0];
-      lock_lost = f[25][0];
-      slip = f[26][0];
+      rst_n = stim[0][0];
+      reg_req.setup = stim[1][0];
+      reg_req.access = stim[2][0];
+      reg_req.write = stim[3][0];
+      reg_req.addr = stim[4][APB_ADDR_W-1:0];
+      reg_req.wdata = stim[5][APB_DATA_W-1:0];
+      reg_req.strb = stim[6][3:0];
+      adc.valid = stim[7][0];
+      adc.code = stim[8][31:0];
+      fe.valid = stim[9][0];
+      fe.sample = unpack_samples(stim[10]);
+      interp.valid = stim[11][0];
+      interp.sample = unpack_samples(stim[12]);
+      interp.index = stim[13][INDEX_W-1:0];
+      eq.valid = stim[14][0];
+      eq.sample = unpack_samples(stim[15]);
+      eq.index = stim[13][INDEX_W-1:0];
+      detect.valid = stim[16][0];
+      detect.index = stim[17][INDEX_W-1:0];
+      detect.bits = stim[18][3:0];
+      detect.erase = stim[19][3:0];
+      phase_err.valid = stim[20][0];
+      phase_err.error = stim[21][PHASE_ERR_W-1:0];
+      margin.valid = stim[22][0];
+      margin.margin = stim[23][VIT_MARGIN_W-1:0];
+      defect_start = stim[24][0];
+      lock_lost = stim[25][0];
+      slip = stim[26][0];
 
       // Compare late in the same clock
       @(negedge clk);
-      if (e[0][0]) begin
+      if (expected[0][0]) begin
         accesses++;
-        check("rdata", reg_rsp.rdata, e[1], line);
-        check("error", 32'(reg_rsp.error), e[2], line);
+        check("rdata", reg_rsp.rdata, expected[1]);
+        check("error", 32'(reg_rsp.error), expected[2]);
       end
-      check("capture_done", 32'(capture_done), e[3], line);
+      check("capture_done", 32'(capture_done), expected[3]);
       line++;
     end
 
-    if (line == 0) begin
-      errors++;
-      $display("no vectors read");
-    end
-    if (errors == 0) $display("PASS %s (%0d clocks, %0d accesses)", name, line, accesses);
-    else $display("FAIL %s %0d errors", name, errors);
-    $finish;
+    report($sformatf(" (%0d clocks, %0d accesses)", line, accesses));
   end
 
 endmodule

@@ -71,15 +71,15 @@ module tb_sw_regs;
     end
   end
 
-  int   errors = 0;
+  `include "sw_unit_tb.svh"
+
   int   checks = 0;
-  int   line_number = 0;
   logic release_on_access = 1'b0;
 
   function automatic void expect_value(string what, logic [63:0] seen, logic [63:0] expected);
     checks++;
     if (seen !== expected) begin
-      $display("ERROR line %0d: %s is %h, expected %h", line_number, what, seen, expected);
+      $display("ERROR line %0d: %s is %h, expected %h", line, what, seen, expected);
       errors++;
     end
   endfunction
@@ -105,7 +105,7 @@ module tb_sw_regs;
       "capture_done": target.capture_done = value[0];
       "vit_disagree": target.vit_disagree = value[LANE_W:0];
       default: begin
-        $display("ERROR line %0d: unknown event %s", line_number, name);
+        $display("ERROR line %0d: unknown event %s", line, name);
         errors++;
       end
     endcase
@@ -128,7 +128,7 @@ module tb_sw_regs;
       "vit_level0": status.vit_level[0] = value[VIT_LEVEL_W-1:0];
       "vit_level9": status.vit_level[9] = value[VIT_LEVEL_W-1:0];
       default: begin
-        $display("ERROR line %0d: unknown status %s", line_number, name);
+        $display("ERROR line %0d: unknown status %s", line, name);
         errors++;
       end
     endcase
@@ -156,7 +156,7 @@ module tb_sw_regs;
       "act_eq_tap10": expect_value(name, 64'(cfg_active.eq.tap_init[10]), 64'(value));
       "act_post_guard": expect_value(name, 64'(cfg_active.defect.post_guard), 64'(value));
       default: begin
-        $display("ERROR line %0d: unknown signal %s", line_number, name);
+        $display("ERROR line %0d: unknown signal %s", line, name);
         errors++;
       end
     endcase
@@ -183,7 +183,7 @@ module tb_sw_regs;
         #1 release u_dut.u_slip_counter.count_q;
       end
       default: begin
-        $display("ERROR line %0d: unknown counter %s", line_number, name);
+        $display("ERROR line %0d: unknown counter %s", line, name);
         errors++;
       end
     endcase
@@ -225,11 +225,8 @@ module tb_sw_regs;
   endtask
 
   initial begin
-    string cases;
-    string line;
     string command;
-    string name;
-    int file;
+    string item;
     int fields;
     int address;
     logic [31:0] first_value;
@@ -238,15 +235,7 @@ module tb_sw_regs;
     logic [APB_DATA_W-1:0] read_data;
     logic error;
 
-    if (!$value$plusargs("cases=%s", cases)) begin
-      $display("FAIL tb_sw_regs 1 errors (no +cases)");
-      $finish;
-    end
-    file = $fopen(cases, "r");
-    if (file == 0) begin
-      $display("FAIL tb_sw_regs 1 errors (cannot open %s)", cases);
-      $finish;
-    end
+    open_cases("tb_sw_regs", WATCHDOG_CLOCKS);
 
     rst_n = 1'b0;
     psel = 1'b0;
@@ -263,33 +252,28 @@ module tb_sw_regs;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    while (!$feof(
-        file
-    )) begin
-      if ($fgets(line, file) == 0) break;
-      line_number++;
-      if (line.len() < 2 || line[0] == "#") continue;
+    while (read_case()) begin
       first_value  = '0;
       second_value = '0;
       third_value  = '0;
-      if ($sscanf(line, "%s", command) != 1) continue;
+      if ($sscanf(case_line, "%s", command) != 1) continue;
       if (command == "W" || command == "R") begin
-        fields =
-            $sscanf(line, "%s %s %h %h %h", command, name, first_value, second_value, third_value);
+        fields = $sscanf(case_line, "%s %s %h %h %h", command, item, first_value, second_value,
+                         third_value);
       end else begin
-        fields = $sscanf(line, "%s %s %h", command, name, first_value);
+        fields = $sscanf(case_line, "%s %s %h", command, item, first_value);
       end
 
       case (command)
         "W", "R": begin
           if (fields != 5) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          address = sw_reg_address(name);
+          address = sw_reg_address(item);
           if (address < 0) begin
-            $display("ERROR line %0d: unknown register %s", line_number, name);
+            $display("ERROR line %0d: unknown register %s", line, item);
             errors++;
             continue;
           end
@@ -299,51 +283,51 @@ module tb_sw_regs;
           end else begin
             apb_transfer(1'b0, address[APB_ADDR_W-1:0], '0, '0, read_data, error);
             if (third_value[0]) begin
-              expect_value({name, " read data on error"}, 64'(read_data), 64'd0);
+              expect_value({item, " read data on error"}, 64'(read_data), 64'd0);
             end else begin
-              expect_value(name, 64'(read_data & second_value), 64'(first_value));
+              expect_value(item, 64'(read_data & second_value), 64'(first_value));
             end
           end
-          expect_value({name, " pslverr"}, 64'(error), 64'(third_value[0]));
+          expect_value({item, " pslverr"}, 64'(error), 64'(third_value[0]));
         end
         "E": begin
           if (fields < 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          set_event(events, name, first_value);
+          set_event(events, item, first_value);
           @(negedge clk);
           events = '0;
         end
         "A": begin
           if (fields < 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          set_event(access_events, name, first_value);
+          set_event(access_events, item, first_value);
         end
         "S": begin
           if (fields < 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          set_status(name, first_value);
+          set_status(item, first_value);
         end
         "K": begin
           if (fields < 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          check_signal(name, first_value);
+          check_signal(item, first_value);
         end
         "C": begin
           int count;
-          if ($sscanf(line, "%s %d", command, count) != 2) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+          if ($sscanf(case_line, "%s %d", command, count) != 2) begin
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
@@ -351,18 +335,18 @@ module tb_sw_regs;
         end
         "F": begin
           logic [63:0] preset;
-          if ($sscanf(line, "%s %s %h", command, name, preset) != 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+          if ($sscanf(case_line, "%s %s %h", command, item, preset) != 3) begin
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
-          preset_counter(name, preset);
+          preset_counter(item, preset);
         end
         "X": begin
           int count;
           int access_follows;
-          if ($sscanf(line, "%s %d %d", command, count, access_follows) != 3) begin
-            $display("ERROR line %0d: unparsed: %s", line_number, line);
+          if ($sscanf(case_line, "%s %d %d", command, count, access_follows) != 3) begin
+            $display("ERROR line %0d: unparsed: %s", line, case_line);
             errors++;
             continue;
           end
@@ -391,28 +375,18 @@ module tb_sw_regs;
           end
         end
         default: begin
-          $display("ERROR line %0d: unknown command %s", line_number, command);
+          $display("ERROR line %0d: unknown command %s", line, command);
           errors++;
         end
       endcase
     end
-    $fclose(file);
 
     if (checks == 0) begin
       $display("ERROR no check was made");
       errors++;
     end
-    $display("lines %0d checks %0d", line_number, checks);
-    if (errors == 0) $display("PASS tb_sw_regs");
-    else $display("FAIL tb_sw_regs %0d errors", errors);
-    $finish;
-  end
-
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CLOCKS) @(posedge clk);
-    $display("FAIL tb_sw_regs watchdog");
-    $finish;
+    $display("lines %0d checks %0d", line, checks);
+    report();
   end
 
 endmodule

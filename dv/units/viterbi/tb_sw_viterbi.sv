@@ -56,20 +56,9 @@ module tb_sw_viterbi;
       .disagree_o   (disagree)
   );
 
-  int errors = 0;
-  int cycles = 0;
-  int max_clocks = MAX_CLOCKS_DEFAULT;
-  int words_out = 0;
-  string name;
+  `include "sw_unit_tb.svh"
 
-  // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > max_clocks) begin
-      $display("FAIL %s %0d errors (watchdog)", name, errors + 1);
-      $finish;
-    end
-  end
+  int words_out = 0;
 
   function automatic mode_cfg_t mode_of(input logic [31:0] target, input logic [31:0] level_a,
                                         input logic [31:0] level_b, input logic [31:0] thresh,
@@ -84,119 +73,58 @@ module tb_sw_viterbi;
     return cfg;
   endfunction
 
-  task automatic check(input string what, input logic [31:0] got, input logic [31:0] want,
-                       input int line);
-    if (got !== want) begin
-      errors++;
-      if (errors <= 20) $display("line %0d: %s is %h, expected %h", line + 1, what, got, want);
-    end
-  endtask
-
   initial begin
-    int stim_fd;
-    int expect_fd;
-    int line = 0;
-    string stim_path;
-    string expect_path;
-    logic [31:0] f[STIM_FIELDS];
-    logic [31:0] e[EXPECT_FIELDS];
-
-    if (!$value$plusargs("name=%s", name)) name = "viterbi";
-    void'($value$plusargs("max_clocks=%d", max_clocks));
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
-      $display("FAIL %s 1 errors (missing +stim or +expect)", name);
-      $finish;
-    end
-    stim_fd   = $fopen(stim_path, "r");
-    expect_fd = $fopen(expect_path, "r");
-    if (stim_fd == 0 || expect_fd == 0) begin
-      $display("FAIL %s 1 errors (cannot open vectors)", name);
-      $finish;
-    end
+    open_vectors("viterbi", MAX_CLOCKS_DEFAULT, STIM_FIELDS, EXPECT_FIELDS);
 
     // Reset
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    while (!$feof(
-        stim_fd
-    )) begin
-      int got_stim;
-      int got_expect;
-
-      got_stim   = 0;
-      got_expect = 0;
-      for (int field = 0; field < STIM_FIELDS; field++) begin
-        got_stim += $fscanf(stim_fd, "%h", f[field]);
-      end
-      if (got_stim <= 0) break;
-      for (int field = 0; field < EXPECT_FIELDS; field++) begin
-        got_expect += $fscanf(expect_fd, "%h", e[field]);
-      end
-      if (got_stim != STIM_FIELDS || got_expect != EXPECT_FIELDS) begin
-        errors++;
-        $display("line %0d: unparsed vector line", line + 1);
-        break;
-      end
-
+    while (read_vectors()) begin
       // Drive this clock
       @(posedge clk);
       #1;
-      rst_n = f[0][0];
-      soft_rst = f[1][0];
+      rst_n = stim[0][0];
+      soft_rst = stim[1][0];
       mode_ctrl = '0;
-      mode_ctrl.load_active = f[2][0];
-      mode_ctrl.switch_now = f[3][0];
-      cfg_active = mode_of(f[4], f[5], f[6], f[7], f[8]);
-      cfg_pending = mode_of(f[9], f[10], f[11], f[12], f[13]);
+      mode_ctrl.load_active = stim[2][0];
+      mode_ctrl.switch_now = stim[3][0];
+      cfg_active = mode_of(stim[4], stim[5], stim[6], stim[7], stim[8]);
+      cfg_pending = mode_of(stim[9], stim[10], stim[11], stim[12], stim[13]);
       adapt_ctrl = '0;
-      adapt_ctrl.levels = f[14][0];
+      adapt_ctrl.levels = stim[14][0];
       defect = '0;
-      defect.freeze = f[15][0];
-      eq_word.valid = f[16][0];
-      eq_word.index = f[17][INDEX_W-1:0];
-      for (int lane = 0; lane < LANES; lane++) eq_word.sample[lane] = f[18+lane][SAMPLE_W-1:0];
-      eq_word.defect = f[22][LANES-1:0];
-      eq_word.tag = f[23][4:0];
-      threshold.valid = f[24][0];
-      threshold.index = f[25][INDEX_W-1:0];
-      threshold.bits = f[26][LANES-1:0];
-      threshold.erase = f[27][LANES-1:0];
-      threshold.tag = f[28][4:0];
+      defect.freeze = stim[15][0];
+      eq_word.valid = stim[16][0];
+      eq_word.index = stim[17][INDEX_W-1:0];
+      for (int lane = 0; lane < LANES; lane++) eq_word.sample[lane] = stim[18+lane][SAMPLE_W-1:0];
+      eq_word.defect = stim[22][LANES-1:0];
+      eq_word.tag = stim[23][4:0];
+      threshold.valid = stim[24][0];
+      threshold.index = stim[25][INDEX_W-1:0];
+      threshold.bits = stim[26][LANES-1:0];
+      threshold.erase = stim[27][LANES-1:0];
+      threshold.tag = stim[28][4:0];
 
       // Compare late in the same clock
       @(negedge clk);
-      check("detect.valid", 32'(viterbi.valid), e[0], line);
-      if (e[0][0]) begin
-        words_out++;
-        check("detect.index", 32'(viterbi.index), e[1], line);
-        check("detect.bits", 32'(viterbi.bits), e[2], line);
-        check("detect.erase", 32'(viterbi.erase), e[3], line);
-        check("detect.tag", 32'(viterbi.tag), e[4], line);
-      end
-      check("margin.valid", 32'(margin.valid), e[5], line);
-      if (e[5][0]) check("margin.margin", 32'(margin.margin), e[6], line);
+      if (expected[0][0]) words_out++;
+      check_detect("detect", viterbi, 0);
+      check("margin.valid", 32'(margin.valid), expected[5]);
+      if (expected[5][0]) check("margin.margin", 32'(margin.margin), expected[6]);
       for (int branch = 0; branch < VIT_LEVELS; branch++) begin
-        check($sformatf("level[%0d]", branch), 32'(levels[branch]) & 32'h3ff, e[7+branch], line);
+        check($sformatf("level[%0d]", branch), 32'(levels[branch]) & 32'h3ff, expected[7+branch]);
       end
-      check("select.valid", 32'(selected.valid), e[17], line);
-      if (e[17][0]) begin
-        check("select.index", 32'(selected.index), e[18], line);
-        check("select.bits", 32'(selected.bits), e[19], line);
-        check("select.erase", 32'(selected.erase), e[20], line);
-        check("select.tag", 32'(selected.tag), e[21], line);
-      end
-      check("disagree", 32'(disagree), e[22], line);
+      check_detect("select", selected, 17);
+      check("disagree", 32'(disagree), expected[22]);
       line++;
     end
 
-    if (line == 0 || words_out == 0) begin
+    if (words_out == 0) begin
       errors++;
-      $display("no vectors read or no decided word expected");
+      $display("no decided word expected");
     end
-    if (errors == 0) $display("PASS %s (%0d clocks, %0d decided words)", name, line, words_out);
-    else $display("FAIL %s %0d errors", name, errors);
-    $finish;
+    report($sformatf(" (%0d clocks, %0d decided words)", line, words_out));
   end
 
 endmodule
