@@ -80,7 +80,8 @@ The file-driven unit testbenches include ``dv/units/common/sw_unit_tb.svh`` in t
 body. It opens the vectors named by ``+stim`` and ``+expect`` (or the case file of
 ``+cases``), reads one line of each per clock, compares with ``check``, stops the run past
 ``+max_clocks`` and prints the single ``PASS`` or ``FAIL`` line. A short line in either file
-and an expected file longer than the stimulus are errors.
+and an expected file longer than the stimulus are errors. The generators read case files and
+write the vectors through ``dv/units/common/unit_vectors.py``.
 
 Tests
 -----

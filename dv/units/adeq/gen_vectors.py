@@ -7,8 +7,10 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model.adeq import replay  # noqa: E402
+from unit_vectors import case_steps, hex_line, tag_field, write_vectors  # noqa: E402
 
 LANES = 4
 TAPS = 11
@@ -309,11 +311,7 @@ def expand_case(lines, seed):
         emit(stim)
 
     new_epoch()
-    for raw in lines:
-        tokens = raw.split("#")[0].split()
-        if not tokens:
-            continue
-        op, args = tokens[0], tokens[1:]
+    for _, op, args in case_steps(lines):
         if op == "mode":
             state["modes"][args[0]] = parse_mode(args[1:], state["modes"].get(args[0], Mode()))
         elif op == "active":
@@ -395,17 +393,13 @@ def place_decisions(clocks, epoch_words, reset_clock):
         clocks[due]["dec_bits"] = sum(b << lane for lane, b in enumerate(bits))
 
 
-def tag_field(tag):
-    return (int(tag["active"]) << 4) | (tag["lane"] << 2) | tag["mode"]
-
-
 def stim_line(stim):
     fields = [stim["rst_n"], stim["soft_rst"], stim["load_active"], stim["switch_now"],
               stim["tap_freeze"], stim["defect_freeze"]]
     fields += stim["active"].fields() + stim["pending"].fields()
     fields += [stim["valid"], stim["index"]] + [s & 0x3FF for s in stim["samples"]]
     fields += [stim["defect"], tag_field(stim["tag"]), stim["dec_valid"], stim["dec_index"], stim["dec_bits"]]
-    return " ".join(f"{v:x}" for v in fields)
+    return hex_line(fields)
 
 
 def expect_line(out):
@@ -415,7 +409,7 @@ def expect_line(out):
     else:
         fields = [1, word["index"]] + [s & 0x3FF for s in word["sample"]] + [word["defect"], tag_field(word["tag"])]
     fields += [t & 0xFFFF for t in out["taps"]]
-    return " ".join(f"{v:x}" for v in fields)
+    return hex_line(fields)
 
 
 def main():
@@ -438,9 +432,7 @@ def main():
             sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
     if len(expect_lines) != len(stim_lines):
         sys.exit("the project model gives a different number of clocks")
-    with open(f"{args.out}/stim.txt", "w") as stim_file, open(f"{args.out}/expect.txt", "w") as expect_file:
-        stim_file.write("".join(line + "\n" for line in stim_lines))
-        expect_file.write("".join(line + "\n" for line in expect_lines))
+    write_vectors(args.out, stim_lines, expect_lines)
     print(f"{len(clocks)} clocks")
 
     # A convergence case must actually converge, or it checks little

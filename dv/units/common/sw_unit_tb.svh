@@ -43,14 +43,18 @@ task automatic check_detect(input string what, input sw_pkg::detect_word_t got, 
   end
 endtask
 
+function automatic void set_clock_limit(input int default_clocks);
+  max_clocks = default_clocks;
+  void'($value$plusargs("max_clocks=%d", max_clocks));
+endfunction
+
 // Test name, clock limit and vector files from the plusargs, with the fields of a line
 task automatic open_vectors(input string default_name, input int default_clocks,
                             input int stim_fields, input int expect_fields);
   string stim_path;
   string expect_path;
   if (!$value$plusargs("name=%s", name)) name = default_name;
-  max_clocks = default_clocks;
-  void'($value$plusargs("max_clocks=%d", max_clocks));
+  set_clock_limit(default_clocks);
   if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
     stop("missing +stim or +expect");
   end
@@ -65,7 +69,7 @@ endtask
 task automatic open_cases(input string test_name, input int default_clocks);
   string path;
   name = test_name;
-  max_clocks = default_clocks;
+  set_clock_limit(default_clocks);
   if (!$value$plusargs("cases=%s", path)) stop("no +cases");
   stim_fd = $fopen(path, "r");
   if (stim_fd == 0) stop({"cannot open ", path});

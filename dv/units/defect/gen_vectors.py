@@ -14,10 +14,12 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import defect as project_defect  # noqa: E402
 from sw_model import fields, regs  # noqa: E402
 from sw_model.words import BitWord, DetectWord, SwitchTag  # noqa: E402
+from unit_vectors import case_steps, control_fields, sample_hex, tag_field, write_vectors  # noqa: E402
 
 LANES = 4
 SAMPLE_MIN = -512
@@ -33,10 +35,6 @@ PATH_CLOCKS = 8
 
 def clamp(x):
     return max(SAMPLE_MIN, min(SAMPLE_MAX, x))
-
-
-def sample_hex(x):
-    return f"{x & 0x3FF:03x}"
 
 
 class Mode:
@@ -186,12 +184,7 @@ def expand_case(lines, seed):
                 samples.append(int(round(shaped)) + offset + noise)
             word(samples)
 
-    for number, line in enumerate(lines, 1):
-        line = line.split("#")[0].strip()
-        if not line:
-            continue
-        tokens = line.split()
-        op, args = tokens[0], tokens[1:]
+    for number, op, args in case_steps(lines):
         if op == "active":
             state["active"] = parse_mode(args, state["active"])
         elif op == "pending":
@@ -368,10 +361,6 @@ def simulate(clocks, seed):
     return rows
 
 
-def tag_field(tag):
-    return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
-
-
 def project_cfg(mode):
     words = [0] * fields.MODE_WORDS
     words[fields.MW_DEF_ENV], words[fields.MW_DEF_LEVEL], words[fields.MW_DEF_GUARD] = mode.words()
@@ -423,31 +412,31 @@ def cross_check(clocks, rows):
 
 
 def write_files(clocks, rows, out_dir):
-    out_dir.mkdir(parents=True, exist_ok=True)
-    with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
-        for stim, (detect_in, defect, detect) in zip(clocks, rows):
-            fields = [f"{stim['rst_n']:x}", f"{stim['soft_rst']:x}", f"{stim['load_active']:x}",
-                      f"{stim['switch_now']:x}"]
-            fields += [f"{w:08x}" for w in stim["active"].words()]
-            fields += [f"{w:08x}" for w in stim["pending"].words()]
-            fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
-            fields += [sample_hex(s) for s in stim["samples"]]
-            fields.append(f"{tag_field(stim['tag']):02x}")
-            if detect_in is None:
-                fields += ["0", "0000", "0", "0", "00"]
-            else:
-                fields += ["1", f"{detect_in['index']:04x}", f"{detect_in['bits']:x}",
-                           f"{detect_in['erase']:x}", f"{tag_field(detect_in['tag']):02x}"]
-            stim_file.write(" ".join(fields) + "\n")
+    stim_lines = []
+    expect_lines = []
+    for stim, (detect_in, defect, detect) in zip(clocks, rows):
+        fields = control_fields(stim)
+        for mode in (stim["active"], stim["pending"]):
+            fields += [f"{w:08x}" for w in mode.words()]
+        fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
+        fields += [sample_hex(s) for s in stim["samples"]]
+        fields.append(f"{tag_field(stim['tag']):02x}")
+        if detect_in is None:
+            fields += ["0", "0000", "0", "0", "00"]
+        else:
+            fields += ["1", f"{detect_in['index']:04x}", f"{detect_in['bits']:x}",
+                       f"{detect_in['erase']:x}", f"{tag_field(detect_in['tag']):02x}"]
+        stim_lines.append(" ".join(fields))
 
-            fields = [f"{defect[k]:x}" for k in ("freeze", "active", "start", "stop")]
-            fields += [f"{defect['first']:04x}", f"{defect['last']:04x}"]
-            if detect is None:
-                fields += ["0", "0000", "0", "0", "00"]
-            else:
-                fields += ["1", f"{detect['index']:04x}", f"{detect['bits']:x}", f"{detect['erase']:x}",
-                           f"{tag_field(detect['tag']):02x}"]
-            expect_file.write(" ".join(fields) + "\n")
+        fields = [f"{defect[k]:x}" for k in ("freeze", "active", "start", "stop")]
+        fields += [f"{defect['first']:04x}", f"{defect['last']:04x}"]
+        if detect is None:
+            fields += ["0", "0000", "0", "0", "00"]
+        else:
+            fields += ["1", f"{detect['index']:04x}", f"{detect['bits']:x}", f"{detect['erase']:x}",
+                       f"{tag_field(detect['tag']):02x}"]
+        expect_lines.append(" ".join(fields))
+    write_vectors(out_dir, stim_lines, expect_lines)
 
 
 def main():

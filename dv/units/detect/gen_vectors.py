@@ -8,9 +8,11 @@ from pathlib import Path
 from types import SimpleNamespace
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model.detect import Detect  # noqa: E402
 from sw_model.words import BitWord, SwitchTag  # noqa: E402
+from unit_vectors import case_steps, control_fields, sample_hex, tag_field, write_vectors  # noqa: E402
 
 LANES = 4
 SAMPLE_MIN = -512
@@ -291,14 +293,6 @@ def mask(bits):
     return sum(int(b) << lane for lane, b in enumerate(bits))
 
 
-def tag_field(tag):
-    return (int(tag["active"]) << 4) | (tag["lane"] << 2) | tag["mode"]
-
-
-def sample_hex(x):
-    return f"{x & 0x3FF:03x}"
-
-
 def mode_field(mode):
     return (mode.enable << 2) | (mode.rll_field() << 1) | mode.target
 
@@ -371,12 +365,7 @@ def expand_case(lines, seed):
         clocks.append(stim)
         state["index"] = (state["index"] + LANES) & 0xFFFF
 
-    for number, line in enumerate(lines, 1):
-        line = line.split("#")[0].strip()
-        if not line:
-            continue
-        tokens = line.split()
-        op, args = tokens[0], tokens[1:]
+    for number, op, args in case_steps(lines):
         if op == "active":
             state["active"] = parse_mode(args, state["active"])
         elif op == "pending":
@@ -454,47 +443,44 @@ def run_words(rng, count, amplitude, shortest):
 
 def write_files(clocks, out_dir):
     model = Model()
-    out_dir.mkdir(parents=True, exist_ok=True)
-    with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
-        for cycle, stim in enumerate(clocks):
-            outputs = model.clock(cycle, stim)
-            stim_file.write(
-                " ".join(
-                    [
-                        f"{stim['rst_n']:x}",
-                        f"{stim['soft_rst']:x}",
-                        f"{stim['load_active']:x}",
-                        f"{stim['switch_now']:x}",
-                        f"{mode_field(stim['active']):x}",
-                        f"{mode_field(stim['pending']):x}",
-                        f"{stim['valid']:x}",
-                        f"{stim['index']:04x}",
-                        *[sample_hex(s) for s in stim["samples"]],
-                        f"{mask(stim['defect']):x}",
-                        f"{tag_field(stim['tag']):02x}",
-                        sample_hex(stim["baseline"]),
-                        f"{stim['lock']:x}",
-                    ]
-                )
-                + "\n"
+    stim_lines = []
+    expect_lines = []
+    for cycle, stim in enumerate(clocks):
+        outputs = model.clock(cycle, stim)
+        stim_lines.append(
+            " ".join(
+                [
+                    *control_fields(stim),
+                    f"{mode_field(stim['active']):x}",
+                    f"{mode_field(stim['pending']):x}",
+                    f"{stim['valid']:x}",
+                    f"{stim['index']:04x}",
+                    *[sample_hex(s) for s in stim["samples"]],
+                    f"{mask(stim['defect']):x}",
+                    f"{tag_field(stim['tag']):02x}",
+                    sample_hex(stim["baseline"]),
+                    f"{stim['lock']:x}",
+                ]
             )
-            decision = outputs["decision"]
-            detect = outputs["detect"]
-            fields = []
-            if decision is None:
-                fields += ["0", "0000"] + ["000"] * 8 + ["0"] * 4 + ["00"]
-            else:
-                fields += ["1", f"{decision['index']:04x}"]
-                fields += [sample_hex(s) for s in decision["sample"]]
-                fields += [sample_hex(m) for m in decision["midpoint"]]
-                fields += [f"{mask(decision[k]):x}" for k in ("raw", "bits", "corrected", "defect")]
-                fields += [f"{tag_field(decision['tag']):02x}"]
-            if detect is None:
-                fields += ["0", "0000", "0", "0", "00"]
-            else:
-                fields += ["1", f"{detect['index']:04x}", f"{mask(detect['bits']):x}", f"{mask(detect['erase']):x}", f"{tag_field(detect['tag']):02x}"]
-            fields.append(f"{outputs['corrections']:x}")
-            expect_file.write(" ".join(fields) + "\n")
+        )
+        decision = outputs["decision"]
+        detect = outputs["detect"]
+        fields = []
+        if decision is None:
+            fields += ["0", "0000"] + ["000"] * 8 + ["0"] * 4 + ["00"]
+        else:
+            fields += ["1", f"{decision['index']:04x}"]
+            fields += [sample_hex(s) for s in decision["sample"]]
+            fields += [sample_hex(m) for m in decision["midpoint"]]
+            fields += [f"{mask(decision[k]):x}" for k in ("raw", "bits", "corrected", "defect")]
+            fields += [f"{tag_field(decision['tag']):02x}"]
+        if detect is None:
+            fields += ["0", "0000", "0", "0", "00"]
+        else:
+            fields += ["1", f"{detect['index']:04x}", f"{mask(detect['bits']):x}", f"{mask(detect['erase']):x}", f"{tag_field(detect['tag']):02x}"]
+        fields.append(f"{outputs['corrections']:x}")
+        expect_lines.append(" ".join(fields))
+    write_vectors(out_dir, stim_lines, expect_lines)
     return len(clocks)
 
 

@@ -10,8 +10,10 @@ from types import SimpleNamespace
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import front_end as project_front_end  # noqa: E402
+from unit_vectors import hex_field, write_vectors  # noqa: E402
 
 LANES = 4
 TAPS = 15
@@ -38,10 +40,6 @@ def average(samples):
     return (sum(samples) + count // 2) >> shift
 
 
-def hex_signed(value, width):
-    return format(value & ((1 << width) - 1), "x")
-
-
 class Entry:
     def __init__(self, gain=64, offset=0, decim=0, coef=None):
         self.gain = gain
@@ -50,8 +48,8 @@ class Entry:
         self.coef = list(coef) if coef else [256] + [0] * (TAPS - 1)
 
     def line(self, kind):
-        fields = [kind, format(self.gain, "x"), hex_signed(self.offset, 8), format(self.decim, "x")]
-        fields += [hex_signed(c, 10) for c in self.coef]
+        fields = [kind, format(self.gain, "x"), hex_field(self.offset, 8), format(self.decim, "x")]
+        fields += [hex_field(c, 10) for c in self.coef]
         return " ".join(fields)
 
 
@@ -184,7 +182,7 @@ class Writer:
         fields = [rst_n, soft, load, switch_now, fe_switch, int(valid)] + codes
         self.stim.append("C " + " ".join(format(f, "x") for f in fields))
         valid_out, *samples, clip = result
-        self.exp.append(" ".join([format(valid_out, "x")] + [hex_signed(s, 10) for s in samples]
+        self.exp.append(" ".join([format(valid_out, "x")] + [hex_field(s, 10) for s in samples]
                                  + [format(clip, "x")]))
         self.clock += 1
 
@@ -286,7 +284,7 @@ def project_run(stim):
         count = int(clip[clock]) if controls[0] else 0
         samples = word if word is not None else [0] * LANES
         lines.append(" ".join([format(int(word is not None), "x")]
-                              + [hex_signed(v, 10) for v in samples] + [format(count, "x")]))
+                              + [hex_field(v, 10) for v in samples] + [format(count, "x")]))
     return lines
 
 
@@ -424,9 +422,7 @@ def main():
 
     writer = Writer(random.Random(args.seed))
     CASES[args.case](writer)
-    args.out.mkdir(parents=True, exist_ok=True)
-    (args.out / f"{args.case}.stim").write_text("\n".join(writer.stim) + "\n")
-    (args.out / f"{args.case}.exp").write_text("\n".join(writer.exp) + "\n")
+    write_vectors(args.out, writer.stim, writer.exp, stem=args.case)
 
     problems = compare(writer)
     for problem in problems[:REPORTED]:

@@ -4,16 +4,17 @@
 import argparse
 import collections
 import math
-import os
 import random
 import sys
 from pathlib import Path
 from types import SimpleNamespace
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import interp as project_interp  # noqa: E402
 from sw_model.words import NcoCtrl, SampleWord, SwitchReq  # noqa: E402
+from unit_vectors import hex_field, write_vectors  # noqa: E402
 
 NCO_W = 24
 FRAC = 19
@@ -322,18 +323,14 @@ def blank(cfg):
             "req_valid": 0, "req_index": 0, "req_mode": 0}
 
 
-def hexs(value, bits):
-    return format(value & ((1 << bits) - 1), "x")
-
-
 def stim_line(s):
-    parts = [hexs(s["rst_n"], 1), hexs(s["soft"], 1), hexs(s["valid"], 1)]
-    parts += [hexs(v, 10) for v in s["samples"]]
-    parts += [hexs(s["freq_valid"], 1), hexs(s["freq"], 21), hexs(s["kick_valid"], 1),
-              hexs(s["kick"], 22), hexs(s["load_active"], 1), hexs(s["switch_now"], 1),
-              hexs(s["act_period"], 24), hexs(s["act_target"], 1), hexs(s["pend_period"], 24),
-              hexs(s["pend_target"], 1), hexs(s["req_valid"], 1), hexs(s["req_index"], 16),
-              hexs(s["req_mode"], 2)]
+    parts = [hex_field(s["rst_n"], 1), hex_field(s["soft"], 1), hex_field(s["valid"], 1)]
+    parts += [hex_field(v, 10) for v in s["samples"]]
+    parts += [hex_field(s["freq_valid"], 1), hex_field(s["freq"], 21), hex_field(s["kick_valid"], 1),
+              hex_field(s["kick"], 22), hex_field(s["load_active"], 1), hex_field(s["switch_now"], 1),
+              hex_field(s["act_period"], 24), hex_field(s["act_target"], 1), hex_field(s["pend_period"], 24),
+              hex_field(s["pend_target"], 1), hex_field(s["req_valid"], 1), hex_field(s["req_index"], 16),
+              hex_field(s["req_mode"], 2)]
     return " ".join(parts)
 
 
@@ -343,9 +340,9 @@ def exp_line(o):
     else:
         index, values, tag = o["word"]
         word = [1, index] + values + list(tag)
-    parts = [hexs(word[0], 1), hexs(word[1], 16)] + [hexs(v, 10) for v in word[2:6]]
-    parts += [hexs(word[6], 1), hexs(word[7], 2), hexs(word[8], 2), hexs(o["index"], 16),
-              hexs(o["ack"], 1), hexs(o["fe"], 1), hexs(o["clamp"], 1), hexs(o["period"], 24)]
+    parts = [hex_field(word[0], 1), hex_field(word[1], 16)] + [hex_field(v, 10) for v in word[2:6]]
+    parts += [hex_field(word[6], 1), hex_field(word[7], 2), hex_field(word[8], 2), hex_field(o["index"], 16),
+              hex_field(o["ack"], 1), hex_field(o["fe"], 1), hex_field(o["clamp"], 1), hex_field(o["period"], 24)]
     return " ".join(parts)
 
 
@@ -526,12 +523,6 @@ class Scenario:
         self.cfg["act_target"] = new_target
         return boundary
 
-    def write(self, out_dir, name):
-        with open(os.path.join(out_dir, name + ".stim"), "w", encoding="ascii") as handle:
-            handle.write("\n".join(self.stims) + "\n")
-        with open(os.path.join(out_dir, name + ".exp"), "w", encoding="ascii") as handle:
-            handle.write("\n".join(self.exps) + "\n")
-
 
 # Rate rows as bits per sample and decimation, from the channel generator's formats
 ROWS = {"CD1": (0.10804, 8), "CD8": (0.86436, 8), "CD24": (0.64827, 2), "DVD1": (0.65400, 8),
@@ -683,9 +674,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
     sc = build(args.name, args.seed)
-    sc.write(args.out, args.name)
+    write_vectors(args.out, sc.stims, sc.exps, stem=args.name)
     events = ", ".join(f"{key} {value}" for key, value in sorted(sc.model.events.items()))
     print(f"{args.name}: {events}")
 

@@ -3,6 +3,12 @@
 
 import argparse
 import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+
+from unit_vectors import write_lines  # noqa: E402
 
 WORD_BITS = 75
 DEPTH = 16
@@ -111,9 +117,7 @@ def main():
         lines = directed(rng)
     else:
         lines = random_case(rng, args.clocks)
-    with open(args.out, "w", encoding="ascii") as handle:
-        handle.write("# rst_n dp_reset tready in_valid word\n")
-        handle.write("\n".join(lines) + "\n")
+    write_lines(args.out, ["# rst_n dp_reset tready in_valid word"] + lines)
 
 
 if __name__ == "__main__":

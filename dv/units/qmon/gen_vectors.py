@@ -6,6 +6,10 @@ import random
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+
+from unit_vectors import case_steps, write_vectors  # noqa: E402
+
 LANES = 4
 DEPTH = 1024
 HIST_BINS = 15
@@ -480,11 +484,7 @@ def expand_case(lines, seed, bin_width):
     # a short reset first, with the rest of the stimulus random
     for _ in range(3):
         gen.clock(rst_n=0)
-    for number, raw in enumerate(lines, 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        word, *args = line.split()
+    for number, word, args in case_steps(lines):
         opts = dict(a.partition("=")[::2] for a in args if "=" in a)
         flags = [a for a in args if "=" not in a]
         events = tuple(opts["event"].split(",")) if "event" in opts else ()
@@ -591,9 +591,7 @@ def main():
     parser.add_argument("--bin-width", type=int, default=32, help="width of the histogram bins")
     args = parser.parse_args()
     gen = expand_case(args.case.read_text().splitlines(), args.seed, args.bin_width)
-    args.out_dir.mkdir(parents=True, exist_ok=True)
-    (args.out_dir / "stim.txt").write_text("\n".join(gen.stim) + "\n")
-    (args.out_dir / "expect.txt").write_text("\n".join(gen.expect) + "\n")
+    write_vectors(args.out_dir, gen.stim, gen.expect)
     print(f"{args.case.name}: {len(gen.stim)} clocks")
     return 0
 

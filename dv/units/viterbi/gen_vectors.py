@@ -12,8 +12,10 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import viterbi as project_model  # noqa: E402
+from unit_vectors import case_steps, hex_line, write_vectors  # noqa: E402
 
 LANES = 4
 STATES = ((0, 0, 0), (0, 0, 1), (0, 1, 1), (1, 1, 1), (1, 1, 0), (1, 0, 0))
@@ -438,11 +440,7 @@ def generate(case_path, seed):
              defect=rng.randint(0, 15) if rng.random() < 0.05 else 0)
         stats["words"] += 1
 
-    for raw in Path(case_path).read_text().splitlines():
-        words = raw.split("#")[0].split()
-        if not words:
-            continue
-        command, args = words[0], words[1:]
+    for _, command, args in case_steps(Path(case_path).read_text().splitlines()):
         options = dict(item.split("=") for item in args if "=" in item)
         if command == "active":
             state["active"] = parse_mode(args)
@@ -509,18 +507,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     options = parser.parse_args()
     stim, expect, stats = generate(options.case, options.seed)
-    stim_lines = [" ".join(f"{value:x}" for value in row) for row in stim]
-    local_lines = [" ".join(f"{value:x}" for value in row) for row in expect]
+    stim_lines = [hex_line(row) for row in stim]
+    local_lines = [hex_line(row) for row in expect]
     model_lines = project_model.replay(stim_lines)
     if len(model_lines) != len(local_lines):
         raise SystemExit(f"model gave {len(model_lines)} lines for {len(local_lines)} clocks")
     for number, (model_line, local_line) in enumerate(zip(model_lines, local_lines)):
         if model_line.split() != local_line.split():
             raise SystemExit(f"line {number + 1}: model {model_line} and reference {local_line} disagree")
-    out = Path(options.out)
-    out.mkdir(parents=True, exist_ok=True)
-    (out / "stim.txt").write_text("\n".join(stim_lines) + "\n")
-    (out / "expect.txt").write_text("\n".join(model_lines) + "\n")
+    write_vectors(options.out, stim_lines, model_lines)
     rate = stats["errors"] / stats["checked"] if stats["checked"] else 0.0
     print(f"{len(stim)} clocks, {stats['words']} words, reference bit errors "
           f"{stats['errors']} of {stats['checked']} ({rate:.2e})")
