@@ -3,7 +3,6 @@
 set -u
 
 build=${BUILD:-build/coverage}
-jobs=${SUITE_JOBS:-4}
 data_dir=$build/data
 log_dir=$build/logs
 
@@ -29,20 +28,16 @@ export COVERAGE_DIR=$data_dir
 COVERAGE_TEST=top_build make --no-print-directory BUILD="$build" top-tb >"$log_dir/top_build.log" 2>&1
 echo "$?" >"$log_dir/top_build.result"
 
-run_one() {
-  COVERAGE_TEST=$1 make --no-print-directory BUILD="$build" "test-$1" >"$log_dir/$1.log" 2>&1
-  echo "$?" >"$log_dir/$1.result"
-}
-export -f run_one
-export build log_dir
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+export build
+dv/scripts/run_jobs.sh "${SUITE_JOBS:-4}" "$log_dir" \
+  'COVERAGE_TEST=$1 make --no-print-directory BUILD="$build" "test-$1"' "$@"
 
 # Only tests that pass count
 passed=()
 failed=()
 for name in top_build "$@"; do
   rc=1
-  [ -f "$log_dir/$name.result" ] && read -r rc <"$log_dir/$name.result"
+  [ -f "$log_dir/$name.result" ] && read -r rc _ <"$log_dir/$name.result"
   if [ "$rc" -eq 0 ]; then
     passed+=("$name")
   else

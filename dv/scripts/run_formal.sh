@@ -3,7 +3,6 @@
 set -u
 
 work=${BUILD:-build}/formal
-jobs=${PROOF_JOBS:-$(nproc)}
 mkdir -p "$work"
 
 if [ "$#" -eq 0 ]; then
@@ -12,27 +11,23 @@ if [ "$#" -eq 0 ]; then
 fi
 
 prove() {
-  local job=$1 name dir
-  name=$(basename "$job" .sby)
-  dir=$(dirname "$job")
-  if (cd "$dir" && timeout 1200 sby -f -d "$OLDPWD/$work/$name" "$name.sby") >"$work/$name.log" 2>&1 &&
-    grep -q "DONE (PASS" "$work/$name.log"; then
-    echo PASS >"$work/$name.result"
-  else
-    echo FAIL >"$work/$name.result"
-  fi
+  local name
+  name=$(basename "$1" .sby)
+  cd "$(dirname "$1")" && timeout 1200 sby -f -d "$OLDPWD/$work/$name" "$name.sby"
 }
 export -f prove
 export work
 
 rm -f "$work"/*.result
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'prove {}'
+dv/scripts/run_jobs.sh "${PROOF_JOBS:-}" "$work" 'prove "$1"' "$@"
 
 passed=0
 failed=0
 for job in "$@"; do
   name=$(basename "$job" .sby)
-  if [ "$(cat "$work/$name.result" 2>/dev/null)" = PASS ]; then
+  rc=1
+  [ -f "$work/$name.result" ] && read -r rc _ <"$work/$name.result"
+  if [ "$rc" -eq 0 ] && grep -q "DONE (PASS" "$work/$name.log"; then
     passed=$((passed + 1))
     echo "PASS  $name"
   else

@@ -5,25 +5,14 @@ set -u
 log_dir=${BUILD:-build}/logs
 mkdir -p "$log_dir"
 known_file=dv/known_failures.txt
-jobs=${SUITE_JOBS:-$(nproc)}
 
 if [ "$#" -eq 0 ]; then
   echo "no tests were found"
   exit 1
 fi
 
-run_one() {
-  local name=$1 start rc
-  start=$(date +%s)
-  make --no-print-directory "test-$name" >"$log_dir/$name.log" 2>&1
-  rc=$?
-  echo "$rc $(($(date +%s) - start))" >"$log_dir/$name.result"
-}
-export -f run_one
-export log_dir
-
 rm -f "$log_dir"/*.result
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+dv/scripts/run_jobs.sh "${SUITE_JOBS:-}" "$log_dir" 'make --no-print-directory "test-$1"' "$@"
 
 passed=0
 failed=0
