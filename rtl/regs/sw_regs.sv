@@ -119,9 +119,6 @@ module sw_regs
   logic [IRQ_COUNT-1:0] irq_enable_q;
   logic irq_q;
   hw_status_t status_q;
-  logic [HIGH_W-1:0] clip_snapshot_q;
-  logic [HIGH_W-1:0] rll_snapshot_q;
-  logic [HIGH_W-1:0] vit_dis_snapshot_q;
   adapt_ctrl_t adapt_ctrl_q;
 
   // APB decode
@@ -175,8 +172,10 @@ module sw_regs
   logic [IRQ_COUNT-1:0] irq_clear;
 
   // Counters
-  logic [WIDE_W-1:0] clip_count;
-  logic [WIDE_W-1:0] rll_count;
+  word_t clip_count;
+  logic [HIGH_W-1:0] clip_high;
+  word_t rll_count;
+  logic [HIGH_W-1:0] rll_high;
   word_t overflow_count;
   word_t sync_found_count;
   word_t sync_inserted_count;
@@ -184,7 +183,8 @@ module sw_regs
   word_t frame_lost_count;
   word_t lock_lost_count;
   word_t defect_count;
-  logic [WIDE_W-1:0] vit_dis_count;
+  word_t vit_dis_count;
+  logic [HIGH_W-1:0] vit_dis_high;
 
   // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
   assign access = psel_i && penable_i && rst_ni;
@@ -250,10 +250,10 @@ module sw_regs
         global_rdata[IRQ_COUNT-1:0] = irq_enable_q;
       end
       ADDR_CNT_CTRL[7:0]: global_read_only = 1'b0;
-      ADDR_CNT_ADC_CLIP_LO[7:0]: global_rdata = clip_count[APB_DATA_W-1:0];
-      ADDR_CNT_ADC_CLIP_HI[7:0]: global_rdata[HIGH_W-1:0] = clip_snapshot_q;
-      ADDR_CNT_RLL_CORR_LO[7:0]: global_rdata = rll_count[APB_DATA_W-1:0];
-      ADDR_CNT_RLL_CORR_HI[7:0]: global_rdata[HIGH_W-1:0] = rll_snapshot_q;
+      ADDR_CNT_ADC_CLIP_LO[7:0]: global_rdata = clip_count;
+      ADDR_CNT_ADC_CLIP_HI[7:0]: global_rdata[HIGH_W-1:0] = clip_high;
+      ADDR_CNT_RLL_CORR_LO[7:0]: global_rdata = rll_count;
+      ADDR_CNT_RLL_CORR_HI[7:0]: global_rdata[HIGH_W-1:0] = rll_high;
       ADDR_CNT_FIFO_OVERFLOW[7:0]: global_rdata = overflow_count;
       ADDR_CNT_SYNC_FOUND[7:0]: global_rdata = sync_found_count;
       ADDR_CNT_SYNC_INSERTED[7:0]: global_rdata = sync_inserted_count;
@@ -265,8 +265,8 @@ module sw_regs
         global_rdata[$bits(adapt_ctrl_t)-1:0] = adapt_ctrl_q;
       end
       ADDR_CNT_DEFECT[7:0]: global_rdata = defect_count;
-      ADDR_CNT_VIT_DIS_LO[7:0]: global_rdata = vit_dis_count[APB_DATA_W-1:0];
-      ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_snapshot_q;
+      ADDR_CNT_VIT_DIS_LO[7:0]: global_rdata = vit_dis_count;
+      ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_high;
       ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
       ADDR_BASELINE[7:0]: global_rdata = word_t'(status_q.baseline);
       default: begin
@@ -497,116 +497,118 @@ module sw_regs
   // Event counters
   sw_regs_counter #(
       .WIDTH(WIDE_W),
-      .INC_W(EVENT_W)
+      .INC_W(EVENT_W),
+      .LOW_W(APB_DATA_W)
   ) u_clip_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.adc_clip),
-      .count_o(clip_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.adc_clip),
+      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_ADC_CLIP_LO),
+      .count_o   (clip_count),
+      .high_o    (clip_high)
   );
 
   sw_regs_counter #(
       .WIDTH(WIDE_W),
-      .INC_W(EVENT_W)
+      .INC_W(EVENT_W),
+      .LOW_W(APB_DATA_W)
   ) u_rll_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.rll_corrections),
-      .count_o(rll_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.rll_corrections),
+      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_RLL_CORR_LO),
+      .count_o   (rll_count),
+      .high_o    (rll_high)
   );
 
+  // The 32-bit counters have no upper word to leave connected
+  /* verilator lint_off PINCONNECTEMPTY */
   sw_regs_counter u_overflow_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.fifo_overflow),
-      .count_o(overflow_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.fifo_overflow),
+      .snapshot_i(1'b0),
+      .count_o   (overflow_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_sync_found_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.sync_found),
-      .count_o(sync_found_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.sync_found),
+      .snapshot_i(1'b0),
+      .count_o   (sync_found_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_sync_inserted_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.sync_inserted),
-      .count_o(sync_inserted_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.sync_inserted),
+      .snapshot_i(1'b0),
+      .count_o   (sync_inserted_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_slip_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.slip),
-      .count_o(slip_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.slip),
+      .snapshot_i(1'b0),
+      .count_o   (slip_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_frame_lost_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.frame_lost),
-      .count_o(frame_lost_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.frame_lost),
+      .snapshot_i(1'b0),
+      .count_o   (frame_lost_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_lock_lost_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.lock_lost),
-      .count_o(lock_lost_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.lock_lost),
+      .snapshot_i(1'b0),
+      .count_o   (lock_lost_count),
+      .high_o    ()
   );
 
   sw_regs_counter u_defect_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.defect_start),
-      .count_o(defect_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.defect_start),
+      .snapshot_i(1'b0),
+      .count_o   (defect_count),
+      .high_o    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   sw_regs_counter #(
       .WIDTH(WIDE_W),
-      .INC_W(EVENT_W)
+      .INC_W(EVENT_W),
+      .LOW_W(APB_DATA_W)
   ) u_vit_dis_counter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(counter_clear),
-      .inc_i  (events_i.vit_disagree),
-      .count_o(vit_dis_count)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.vit_disagree),
+      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_VIT_DIS_LO),
+      .count_o   (vit_dis_count),
+      .high_o    (vit_dis_high)
   );
-
-  // High-word snapshots
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clip_snapshot_q <= '0;
-      rll_snapshot_q <= '0;
-      vit_dis_snapshot_q <= '0;
-    end else begin
-      if (counter_clear) begin
-        clip_snapshot_q <= '0;
-        rll_snapshot_q <= '0;
-        vit_dis_snapshot_q <= '0;
-      end
-      if (accepted_read && paddr_i == ADDR_CNT_ADC_CLIP_LO) begin
-        clip_snapshot_q <= clip_count[WIDE_W-1:APB_DATA_W];
-      end
-      if (accepted_read && paddr_i == ADDR_CNT_RLL_CORR_LO) begin
-        rll_snapshot_q <= rll_count[WIDE_W-1:APB_DATA_W];
-      end
-      if (accepted_read && paddr_i == ADDR_CNT_VIT_DIS_LO) begin
-        vit_dis_snapshot_q <= vit_dis_count[WIDE_W-1:APB_DATA_W];
-      end
-    end
-  end
 
   // Protocol and switch checks
 `ifndef SYNTHESIS

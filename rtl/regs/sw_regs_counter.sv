@@ -1,17 +1,25 @@
 // Saturating event counter with a synchronous clear
 
 module sw_regs_counter #(
-    parameter int WIDTH = 32,
-    parameter int INC_W = 1
+    parameter  int WIDTH  = 32,
+    parameter  int INC_W  = 1,
+    // A counter wider than its low word keeps the upper bits from the read of the low word
+    parameter  int LOW_W  = WIDTH,
+    localparam int HIGH_W = WIDTH > LOW_W ? WIDTH - LOW_W : 1
 ) (
-    input  logic             clk_i,
+    input  logic              clk_i,
     // Assertions with $past sample rst_ni in their disable clause, which is not a flop.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_ni,
+    input  logic              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             clear_i,
-    input  logic [INC_W-1:0] inc_i,
-    output logic [WIDTH-1:0] count_o
+    input  logic              clear_i,
+    input  logic [ INC_W-1:0] inc_i,
+    // Read of the low word, unused when the counter has no upper word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              snapshot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ LOW_W-1:0] count_o,
+    output logic [HIGH_W-1:0] high_o
 );
 
   `include "sw_assert.svh"
@@ -34,7 +42,26 @@ module sw_regs_counter #(
     end
   end
 
-  assign count_o = count_q;
+  assign count_o = count_q[LOW_W-1:0];
+
+  // Upper-word snapshot
+  if (WIDTH > LOW_W) begin : g_high
+    logic [HIGH_W-1:0] high_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        high_q <= '0;
+      end else if (snapshot_i) begin
+        high_q <= count_q[WIDTH-1:LOW_W];
+      end else if (clear_i) begin
+        high_q <= '0;
+      end
+    end
+
+    assign high_o = high_q;
+  end else begin : g_no_high
+    assign high_o = '0;
+  end
 
   // Saturation
   `SW_ASSERT(HoldsAtFullScale_A, count_q == '1 && !clear_i |=> count_q == '1)
