@@ -77,6 +77,16 @@ One internal check is bound into ``sw_prml_top`` as well. ``HoldExitAfterDefect_
 (``sw_hold_exit_check.sv``) holds the timing loop to its HOLD exit bound after every
 defect, as stated in :doc:`units/timing_loop` and proved by ``hold_exit``.
 
+Unit testbenches
+----------------
+
+The file-driven unit testbenches include ``dv/units/common/sw_unit_tb.svh`` in their module
+body. It opens the vectors named by ``+stim`` and ``+expect`` (or the case file of
+``+cases``), reads one line of each per clock, compares with ``check``, stops the run past
+``+max_clocks`` and prints the single ``PASS`` or ``FAIL`` line. A short line in either file
+and an expected file longer than the stimulus are errors. The generators read case files and
+write the vectors through ``dv/units/common/unit_vectors.py``.
+
 Tests
 -----
 
