@@ -73,6 +73,7 @@ VARIANTS = {
     "asym_dc_step_bypass": ("asym_dc_step", BASELINE_ON),
     "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
     "asym_clean_bypass": ("asym_clean", BASELINE_ON),
+    "clean_frames": ("clean_frames", {"asym__baseline_shift": 0}),
 }
 # The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
 # at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross
@@ -271,6 +272,11 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=asymmetry)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
                            "baseline_error": ASYM_SETTLE_UNITS, "dc_excess": DC_EXCESS}
+    elif name == "clean_frames":
+        # The asym_clean stream with the baseline loop off, measured for frame starts too
+        ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
+        spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
+                           "misframed": 0}
     elif name == "random":
         ch.update(
             freq_offset=float(rng.uniform(-0.02, 0.02)),
@@ -302,7 +308,7 @@ def scenario(name, row, rng, bits):
     if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
                     "defect_long", "defect_sync", "defect_acquire", "defect_back",
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
-                    "asym_clean") and name not in NCO_SWITCH:
+                    "asym_clean", "clean_frames") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 

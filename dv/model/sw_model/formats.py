@@ -75,18 +75,19 @@ BD_CUTOFF = 0.313
 ARC_CUTOFF = 0.275
 
 # The BD sync takes a tolerance of 1 because legal d = 1 data can lie within two
-# transitions of it, and the framer would start framing on that data. The CD sync takes
-# a tolerance of 0 because legal CD data can lie one transition from it (runs of 8, 3 and
-# 11 bits), and a lone match on such data starts a frame with no flag.
+# transitions of it, and the framer would start framing on that data. The CD and DVD syncs
+# take a tolerance of 0 because legal d = 2 data can lie one transition from them (runs of
+# 8, 3 and 11 bits for CD, and of 4, 5, 9, 5, 4 and 4 bits for DVD), and a lone match on
+# such data starts a frame with no flag.
 FORMATS = {
     f.row: f
     for f in [
         Format("CD1", 4.3218e6, 8, 0.10804, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
         Format("CD8", 34.574e6, 8, 0.86436, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
         Format("CD24", 103.72e6, 2, 0.64827, 2, 10, 588, CD_SYNC, 0, "abba", CD_CUTOFF, 0.5),
-        Format("DVD1", 26.16e6, 8, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
-        Format("DVD4", 104.64e6, 2, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
-        Format("DVD8", 209.28e6, 1, 0.65400, 2, 10, 1488, DVD_SYNC, 1, "abba", DVD_CUTOFF, 1.0),
+        Format("DVD1", 26.16e6, 8, 0.65400, 2, 10, 1488, DVD_SYNC, 0, "abba", DVD_CUTOFF, 1.0),
+        Format("DVD4", 104.64e6, 2, 0.65400, 2, 10, 1488, DVD_SYNC, 0, "abba", DVD_CUTOFF, 1.0),
+        Format("DVD8", 209.28e6, 1, 0.65400, 2, 10, 1488, DVD_SYNC, 0, "abba", DVD_CUTOFF, 1.0),
         Format("BD1", 66.0e6, 4, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
         Format("BD2", 132.0e6, 2, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
         Format("BD4", 264.0e6, 1, 0.82500, 1, 7, 1932, BD_SYNC, 1, "aba", BD_CUTOFF, 1.0),
