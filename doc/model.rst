@@ -81,7 +81,7 @@ off (see `Open points`_).
      - ``10001000010000000000000100010001``
      - 4, 5, 14, 4, 4
      - 0x88800211, 0xFFFFFFFF, 32
-     - 2
+     - 0
      - 3 to 11
    * - BD1, BD2, BD4, ARC
      - ``10010000000010000000010010001001``
@@ -177,9 +177,10 @@ for ARC and 4,852,721 for CD1). Gain is 64 and offset 0. The FIR is the low-pass
 (64, 128, 64) for CD1, whose r is below 0.15, and the identity (tap 0 = 256) for every
 other row. ``formats.find`` also knows CD2 (CD 2x at D = 8, r = 0.21609), which is no row
 of the rate table and serves the switch test with a period ratio of 3. The timing-loop fields are the recommended values of the timing-loop page.
-The framer window is 4 bits and ``miss_limit`` is 3. The CD rows take a sync tolerance
-of 0 because legal CD data can lie one transition from the CD sync (runs of 8, 3 and 11
-bits), and with 1 a lone match on such data starts a frame with no flag.
+The framer window is 4 bits and ``miss_limit`` is 3. The CD and DVD rows take a sync
+tolerance of 0 because legal data can lie one transition from their syncs (runs of 8, 3
+and 11 bits on CD, and 4, 5, 9, 5, 4 and 4 bits on DVD), and with 1 a lone match on such
+data starts a frame with no flag.
 
 Two fields give wrong bits without an erasure when they leave a safe range. We measured
 the ranges with ``sweep_field.py``, which runs one ``gen_case.py`` stream through the top
@@ -801,6 +802,16 @@ passed. ``top_sync_run_CD8`` locks at 784 bits and ``top_lock_CD8_ci`` at 925 bi
 no slip, unflagged error or misframed frame, and both lock at the same bits with a
 tolerance of 1.
 
+After the DVD sync tolerance became 0, the RTL ran every test of ``make test`` that
+programs a DVD row (40 tests, the new ``top_dvd_sync_alias_85`` among them), the eight
+switch pairs of ``make targets`` with a DVD row, the six DVD lock rows of ``make targets``
+and ``top_defect_target_DVD1`` and ``top_defect_target_DVD8``. Every beat matched. Every
+measurement passed except that of ``top_asym_dc_step_bypass_DVD8_shift8``, which stays a
+known failure with the same figures. The DVD lock rows lock at the bits that the README
+gives for a tolerance of 1 (944, 1,146 and 632 from +2 %, 1,208, 1,226 and 653 from -2 %),
+and the defect targets resume after 69 bits. ``top_dvd_sync_alias_85`` fails its
+measurement with a tolerance of 1 (RTL and model again beat for beat).
+
 .. list-table:: NCO and CD sync tests, model beats against the transmitted stream (every beat of the RTL matched)
    :header-rows: 1
 
@@ -985,6 +996,90 @@ the first 20,000 bits of every CD lock row (both signs, seeds 30 and 31). The ``
 table and the lock table above were measured with a tolerance of 1 on earlier models and
 were not run again.
 
+The DVD rows moved from 1 to 0 for the same reason. Legal DVD data can split the 14T run
+of the sync into 9T and 5T, one transition from the sync. In the clean DVD8 stream of
+``top_dvd_sync_alias_85`` the data at bit 723 has runs of 4, 5, 9, 5, 4 and 4 bits against
+the sync's 4, 5, 14, 4 and 4, the first frame starts at bit 1,066, and with a tolerance of
+1 the framer framed at bit 723. The flywheel then inserted two more frames 343 bits early
+before the miss limit dropped frame lock, so the stream locked at 5,749 bits with 3
+misframed frames and no flag. The tolerance acts only on the correlators, which the DVD
+rows use in TRACK, so acquisition events still come from the run detector.
+
+In the data of the channel generator (200 seeds of 100,000 bits per format) a window one
+transition from the sync comes about once in 62,000 bits on DVD and once in 1,300 bits on
+CD. BD data never came within one transition of the BD sync (129 windows at two), so
+the BD and archive rows keep 1.
+
+We measured both tolerances with ``sweep_field.py`` on streams of 20,000 bits, for
+example:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario asym_clean_bypass \
+       --row DVD8 --seed 85 --field framer__tolerance --values 1 0 \
+       --set asym__baseline_shift=0
+
+The ``clean`` stream has a 0.4 % offset and no noise, and ``asym_clean_bypass`` with
+``BASELINE_SHIFT`` 0 adds 30 dB of noise to it. Both ran on seeds 80 to 109, and ``lock``
+(+2 %) and ``lock_slow`` (-2 %) on seeds 30 to 39. A seed gives the same data on every row
+and in both clean streams.
+
+.. list-table:: Sync tolerance 1 against 0 on the model, 20,000 bits
+   :header-rows: 1
+
+   * - Stream
+     - Rows
+     - Runs with misframed frames at 1 (frames)
+     - Runs with misframed frames at 0
+     - Largest bits to lock at 1
+     - Largest bits to lock at 0
+   * - ``clean``, 30 seeds
+     - DVD1, DVD4, DVD8
+     - 2 (6), 2 (6), 2 (6)
+     - 0, 0, 0
+     - 5,873, 5,881, 5,894
+     - 773, 962, 1,332
+   * - ``asym_clean_bypass``, 30 seeds
+     - DVD1, DVD4, DVD8
+     - 2 (6), 2 (6), 1 (3)
+     - 0, 0, 0
+     - 5,873, 5,881, 5,749
+     - 818, 1,026, 3,661
+   * - ``lock``, 10 seeds
+     - DVD1, DVD4, DVD8
+     - 0, 0, 0
+     - 0, 0, 0
+     - 1,300, 2,045, 3,207
+     - 1,300, 2,045, 3,207
+   * - ``lock_slow``, 10 seeds
+     - DVD1, DVD4, DVD8
+     - 0, 0, 0
+     - 0, 0, 0
+     - 1,435, 3,299, 2,021
+     - 1,435, 3,299, 2,021
+   * - ``clean`` and ``asym_clean_bypass``, 30 seeds each
+     - BD2, BD4, ARC
+     - 0, 0, 0
+     - 0, 0, 0
+     - 878, 19,280, 6,736
+     - 878, 19,280, 10,536
+   * - ``lock`` and ``lock_slow``, 10 seeds each
+     - BD2, BD4, ARC
+     - 0, 0, 0
+     - 0, 0, 0
+     - 15,997, 4,571, 5,708
+     - 15,997, 4,571, 5,708
+
+Only seeds 81 and 85 misframe, and only at 1. Every DVD run has no slip and no silent
+error at either tolerance, and all but those seeds lock at the same bit with both. The
+BD and archive runs misframe at neither, and their lock misses come at both tolerances.
+ARC ``clean`` with seed 80 locks at 6,736 bits at 1 and at 10,536 bits with one slip
+at 0, and ``asym_clean_bypass`` on BD4 with seed 87 locks only at 19,280 bits, and
+``lock`` on BD2 with seed 30, on BD4 with seed 35 and on ARC with seed 33 lock at 15,997,
+4,571 and 5,708 bits. ARC gives 2 to 4 silent bit errors in five runs, the threshold
+errors listed under the lock table above. These streams are shorter than those of
+``make targets``, so they hold other data than the same seeds there.
+
 Open points
 -----------
 
@@ -1097,9 +1192,9 @@ Settled points
 ~~~~~~~~~~~~~~
 
 Five earlier points are closed and no longer listed. The sync tolerances are the
-recommended settings of ``formats.py`` (1 for DVD and BD, 0 for CD, see `Register values
-per row`_), and ``top_cd_sync_alias_37`` and ``top_cd_sync_alias_33`` cover the lone CD
-match one transition from legal data. ``top.Top`` now carries the defect detector and
+recommended settings of ``formats.py`` (1 for BD and the archive format, 0 for CD and DVD,
+see `Register values per row`_). ``top_cd_sync_alias_37``, ``top_cd_sync_alias_33`` and
+``top_dvd_sync_alias_85`` cover a lone match one transition from legal data. ``top.Top`` now carries the defect detector and
 drives ``hold_req_i`` from its freeze, so HOLD and the flywheel through it are reached at
 the top level. The interface page now completes a switch whose bit B the front end has
 passed when a soft reset comes (Mode switching), and ``top_switch_reset_after`` passes.

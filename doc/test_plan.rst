@@ -317,6 +317,32 @@ exactly one frame start without ``sync_found`` and no slip. The targets are no s
 error, no frame off a transmitted frame start and at most one slip (none for
 ``sync_miss``).
 
+Sync aliases in legal data
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Legal d = 2 data can lie one transition from the CD or the DVD sync, and with a sync
+tolerance of 1 the framer starts a frame on such a lone match without any flag. This
+test keeps a DVD stream with such data at the recommended tolerance of 0. Besides every
+beat matching, ``measure.py`` must find lock within 4,000 bits, no slip, no silent error
+and no frame off a transmitted frame start. The CD counterparts are
+``top_cd_sync_alias_37`` and ``top_cd_sync_alias_33``, the ``switch_ratio`` stream with
+seeds 37 and 33.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 18 44
+
+   * - Name
+     - Row
+     - Scenario, seed
+     - What it covers
+   * - ``top_dvd_sync_alias_85``
+     - DVD8
+     - clean_frames, 85
+     - 30 dB, 0.4 % offset, 20,000 bits, baseline loop off. The data at bit 723 has runs
+       of 4, 5, 9, 5, 4 and 4 bits, one transition from the sync. With a tolerance of 1
+       the framer framed there (lock at 5,749 bits, 3 misframed frames).
+
 Detectors, adaptive loops and defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

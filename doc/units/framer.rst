@@ -165,12 +165,15 @@ For example, the CD frame sync is the transition sequence ``1 0000000000 1 00000
 (24 bits). It is programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
 ``sync_len`` = 24. The recommended CD ``tolerance`` is 0. Legal CD data can lie one
 transition from the sync (runs of 8, 3 and 11 bits give ``100000001001000000000010``), and
-with a tolerance of 1 a lone match on such data starts a frame without any flag.
+with a tolerance of 1 a lone match on such data starts a frame without any flag. The
+recommended DVD ``tolerance`` is 0 for the same reason. Legal DVD data can split the 14T
+run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4 and 4 bits give
+``10001000010000000010000100010001``), which is one transition from the sync.
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
 acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run
 match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses
-a = 14, b = 4, a tolerance of 1 and an offset of 23, because its 14T run starts 9 bits and
+a = 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits and
 ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
 
 Bit indices
