@@ -19,6 +19,7 @@ module sw_asym
     input  mode_cfg_t      cfg_pending_i,
     input  adapt_ctrl_t    adapt_ctrl_i,
     input  defect_state_t  defect_i,
+    input  lock_state_e    lock_state_i,
     input  decision_word_t decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bit_word_t      bit_word_i,
@@ -96,6 +97,7 @@ module sw_asym
       .shift_i         (working_q.baseline_shift),
       .cross_shift_i   (working_q.cross_shift),
       .target_i        (working_q.target),
+      .lock_state_i    (lock_state_i),
       .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
       .decision_valid_i(decision_i.valid),
       .bits_i          (decision_i.bits),

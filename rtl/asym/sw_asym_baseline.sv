@@ -1,7 +1,8 @@
 // Baseline loop: integrates two terms taken from the corrected decisions.
 // Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, and the sum of
 // the zero-crossing values at its transitions, scaled by 2^-c, to a saturating accumulator
-// whose integer part is the baseline. A freeze stops the loop, and both shifts at 0 clear it.
+// whose integer part is the baseline. The crossing term waits for the timing loop to track.
+// A freeze stops the loop, and both shifts at 0 clear it.
 
 `include "sw_assert.svh"
 
@@ -9,18 +10,19 @@ module sw_asym_baseline
   import sw_pkg::*;
   import sw_asym_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     soft_rst_i,
-    input  logic       [SHIFT_W-1:0] shift_i,
-    input  logic       [SHIFT_W-1:0] cross_shift_i,
-    input  target_e                  target_i,
-    input  logic                     freeze_i,
-    input  logic                     decision_valid_i,
-    input  lane_mask_t               bits_i,
-    input  sample_t    [  LANES-1:0] sample_i,
-    input  sample_t    [  LANES-1:0] midpoint_i,
-    output base_acc_t                acc_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      soft_rst_i,
+    input  logic        [SHIFT_W-1:0] shift_i,
+    input  logic        [SHIFT_W-1:0] cross_shift_i,
+    input  target_e                   target_i,
+    input  lock_state_e               lock_state_i,
+    input  logic                      freeze_i,
+    input  logic                      decision_valid_i,
+    input  lane_mask_t                bits_i,
+    input  sample_t     [  LANES-1:0] sample_i,
+    input  sample_t     [  LANES-1:0] midpoint_i,
+    output base_acc_t                 acc_o
 );
 
   localparam int IMBALANCE_W = 4;
@@ -37,6 +39,7 @@ module sw_asym_baseline
   logic prev_bit_q;
   sample_t prev_mid_q;
   logic loop_off;
+  logic track;
   logic signed [IMBALANCE_W-1:0] imbalance;
   lane_mask_t toggled;
   cross_sum_t crossing_sum;
@@ -47,6 +50,7 @@ module sw_asym_baseline
   logic signed [SUM_W-1:0] sum;
 
   assign loop_off = shift_i == '0 && cross_shift_i == '0;
+  assign track = lock_state_i == LOCK_TRACK;
 
   // Ones minus zeros of the word
   always_comb begin
@@ -83,7 +87,8 @@ module sw_asym_baseline
     step = '0;
     cross_step = '0;
     if (shift_i != '0) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
-    if (cross_shift_i != '0) cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
+    if (cross_shift_i != '0 && track)
+      cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
     sum = SUM_W'(acc_q) + step + cross_step;
   end
 
@@ -140,6 +145,7 @@ module sw_asym_baseline
              || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1]) && prev_mid_q == $past
              (midpoint_i[LANES-1])))
   `SW_ASSERT(history_cleared, !$past(soft_rst_i) || !prev_ok_q)
+  `SW_ASSERT(cross_waits_for_track, track || cross_step == '0)
   `SW_ASSERT_KNOWN(acc_known, acc_q)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -204,6 +204,7 @@ module sw_prml_top
       .cfg_pending_i(cfg_pending),
       .adapt_ctrl_i (adapt_ctrl),
       .defect_i     (defect),
+      .lock_state_i (lock_state),
       .decision_i   (decision_word),
       .bit_word_i   (bit_word),
       .corrected_o  (corrected_word),

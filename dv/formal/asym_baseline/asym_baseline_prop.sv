@@ -1,19 +1,20 @@
-// Baseline loop accumulator: saturation, freeze, loop off and the crossing term
+// Baseline loop accumulator: saturation, freeze, loop off and the crossing term with its gate
 
 module asym_baseline_prop
   import sw_pkg::*;
   import sw_asym_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     soft_rst_i,
-    input logic       [SHIFT_W-1:0] shift_i,
-    input logic       [SHIFT_W-1:0] cross_shift_i,
-    input target_e                  target_i,
-    input logic                     freeze_i,
-    input logic                     decision_valid_i,
-    input lane_mask_t               bits_i,
-    input sample_t    [  LANES-1:0] sample_i,
-    input sample_t    [  LANES-1:0] midpoint_i
+    input logic                      clk_i,
+    input logic                      soft_rst_i,
+    input logic        [SHIFT_W-1:0] shift_i,
+    input logic        [SHIFT_W-1:0] cross_shift_i,
+    input target_e                   target_i,
+    input lock_state_e               lock_state_i,
+    input logic                      freeze_i,
+    input logic                      decision_valid_i,
+    input lane_mask_t                bits_i,
+    input sample_t     [  LANES-1:0] sample_i,
+    input sample_t     [  LANES-1:0] midpoint_i
 );
 
   localparam int WIDE_W = ACC_W + 4;
@@ -39,6 +40,7 @@ module asym_baseline_prop
       .shift_i         (shift_i),
       .cross_shift_i   (cross_shift_i),
       .target_i        (target_i),
+      .lock_state_i    (lock_state_i),
       .freeze_i        (freeze_i),
       .decision_valid_i(decision_valid_i),
       .bits_i          (bits_i),
@@ -95,6 +97,7 @@ module asym_baseline_prop
     end
     if (shift_i >= 16) digital_term = ones_minus_zeros;
     if (cross_shift_i >= 16) cross_term = crossings;
+    if (lock_state_i != LOCK_TRACK) cross_term = '0;
     expected = WIDE_W'(acc) + digital_term + cross_term;
     if (expected > WIDE_W'(ACC_MAX)) expected = WIDE_W'(ACC_MAX);
     if (expected < WIDE_W'(ACC_MIN)) expected = WIDE_W'(ACC_MIN);
@@ -109,6 +112,16 @@ module asym_baseline_prop
   logic step_q;
   logic all_ones_q;
   logic all_zeros_q;
+  logic digital_only_q;
+  base_acc_t digital_expected_q;
+  logic signed [WIDE_W-1:0] digital_expected;
+
+  // Outside TRACK the step is the digital-sum term alone
+  always_comb begin
+    digital_expected = WIDE_W'(acc) + digital_term;
+    if (digital_expected > WIDE_W'(ACC_MAX)) digital_expected = WIDE_W'(ACC_MAX);
+    if (digital_expected < WIDE_W'(ACC_MIN)) digital_expected = WIDE_W'(ACC_MIN);
+  end
 
   always_ff @(posedge clk_i) begin
     acc_q <= acc;
@@ -119,6 +132,8 @@ module asym_baseline_prop
     step_q <= decision_valid_i && !freeze_i;
     all_ones_q <= decision_valid_i && !freeze_i && bits_i == '1 && cross_shift_i == '0;
     all_zeros_q <= decision_valid_i && !freeze_i && bits_i == '0 && cross_shift_i == '0;
+    digital_only_q <= decision_valid_i && !freeze_i && lock_state_i != LOCK_TRACK;
+    digital_expected_q <= digital_expected[ACC_W-1:0];
   end
 
   logic signed [WIDE_W-1:0] change;
@@ -137,6 +152,8 @@ module asym_baseline_prop
       assert (off_q || !still_q || acc == acc_q);
       // every step is both terms, saturated
       assert (off_q || !step_q || acc == expected_q);
+      // outside TRACK the crossing term adds nothing
+      assert (off_q || !digital_only_q || acc == digital_expected_q);
       // no step is larger than both largest terms, so nothing wraps
       assert (off_q || (change <= WIDE_W'(STEP_MAX) && change >= -WIDE_W'(STEP_MAX)));
       // at the limits it saturates

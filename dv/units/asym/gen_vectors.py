@@ -4,13 +4,16 @@
 The loop is closed as at the top level: the limited output is sliced at zero, on the
 samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and the decisions come back
 with their samples and mid-points 2 words plus 2 clocks after the limited word, like the
-threshold detector's undelayed decision word. A settling target given in the case is checked on
-the model's baseline, which the testbench compares with the RTL clock by clock. The same
-clocks are replayed through sw_model.asym, and any disagreement stops generation. A case
-that sets CROSS_SHIFT is replayed only once the project model decodes that field.
+threshold detector's undelayed decision word. The lock state is TRACK unless the case says
+otherwise. A settling target or a held stretch given in the case is checked on the model's
+baseline, which the testbench compares with the RTL clock by clock. The same clocks are
+replayed through sw_model.asym, and any disagreement stops generation. A case that sets
+CROSS_SHIFT is replayed only once the project model decodes that field, and a case that
+leaves TRACK only once the project model takes the lock state.
 """
 
 import argparse
+import inspect
 import random
 import sys
 from pathlib import Path
@@ -31,6 +34,8 @@ BOOST_FRAC = 9
 OUT_CLOCKS = 2
 DECISION_WORDS = 2
 DECISION_CLOCKS = 2
+LOCK_STATES = {"freq_acq": 0, "phase_acq": 1, "track": 2, "hold": 3, "hold_expired": 4}
+TRACK = LOCK_STATES["track"]
 
 
 def clamp(x, low=SAMPLE_MIN, high=SAMPLE_MAX):
@@ -108,9 +113,16 @@ def expand_case(lines, seed):
         "defect_freeze": 0,
         "runs": (2, 8),
         "shape": "abba",
+        "lock": "track",
         "checks": [],
+        "holds": [],
     }
     clocks = []
+
+    def lock_state():
+        if state["lock"] == "random":
+            return rng.randint(0, len(LOCK_STATES) - 1)
+        return LOCK_STATES[state["lock"]]
 
     def base_stim():
         return {
@@ -120,6 +132,7 @@ def expand_case(lines, seed):
             "switch_now": 0,
             "soft_freeze": state["soft_freeze"],
             "defect_freeze": state["defect_freeze"],
+            "lock": lock_state(),
             "valid": 0,
             "index": 0,
             "samples": [rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(LANES)],
@@ -200,6 +213,11 @@ def expand_case(lines, seed):
             state["soft_freeze"] = int(args[0])
         elif op == "defect":
             state["defect_freeze"] = int(args[0])
+        elif op == "lock":
+            # lock STATE, or random for a new state in every clock
+            if args[0] not in LOCK_STATES and args[0] != "random":
+                raise ValueError(f"line {number}: unknown lock state {args[0]}")
+            state["lock"] = args[0]
         elif op == "idle":
             for _ in range(int(args[0])):
                 clocks.append(base_stim())
@@ -210,6 +228,9 @@ def expand_case(lines, seed):
         elif op == "settle":
             # settle BITS TARGET LIMIT: |baseline - TARGET| <= LIMIT once BITS bits have passed
             state["checks"].append((len(clocks), int(args[0]), int(args[1]), int(args[2])))
+        elif op == "hold":
+            # hold BITS: the baseline does not move while the next BITS bits arrive
+            state["holds"].append((len(clocks), int(args[0])))
         elif op == "soft_reset" or op == "reset":
             for _ in range(int(args[0])):
                 stim = base_stim()
@@ -222,7 +243,7 @@ def expand_case(lines, seed):
             state["index"] = 0
         else:
             raise ValueError(f"line {number}: unknown command {op}")
-    return clocks, state["checks"]
+    return clocks, state["checks"], state["holds"]
 
 
 class WordDelay:
@@ -315,7 +336,7 @@ def simulate(clocks):
             if working.shift:
                 imbalance = sum(2 * b - 1 for b in decision["bits"])
                 step += imbalance << (BASE_FRAC - min(working.shift, 16))
-            if working.cross:
+            if working.cross and stim["lock"] == TRACK:
                 step += crossing_sum(decision, working.target, history) << (BASE_FRAC - min(working.cross, 16))
             acc = clamp(acc + step, ACC_MIN, ACC_MAX)
         if decision is not None:
@@ -377,15 +398,40 @@ def check_settling(clocks, baselines, checks):
     return failures
 
 
+def check_holds(clocks, baselines, holds):
+    """The baseline stays at its value of the check's position until BITS bits have arrived."""
+    failures = []
+    for position, bits in holds:
+        seen = 0
+        for c in range(position, len(clocks)):
+            if baselines[c] != baselines[position]:
+                failures.append(f"baseline moved from {baselines[position]} to {baselines[c]} after {seen} "
+                                f"of {bits} held bits")
+                break
+            if clocks[c]["valid"] and clocks[c]["rst_n"] and not clocks[c]["soft_rst"]:
+                seen += LANES
+            if seen >= bits:
+                print(f"held: baseline at {baselines[position]} over {bits} bits")
+                break
+        else:
+            failures.append(f"hold check at clock {position} ran out of stimulus")
+    return failures
+
+
 def project_cfg(mode):
     words = [0] * fields.MODE_WORDS
     words[fields.MW_ASYM_CTRL], words[fields.MW_LIMIT_EQ], words[fields.MW_DETECT_CTRL] = mode.words()
     return regs.decode(words)
 
 
+def model_takes_lock_state():
+    return "track" in inspect.signature(project_asym.Asym.decision).parameters
+
+
 def cross_check(clocks, rows):
     """Replay the clocks and decisions through the project model and compare."""
     unit = project_asym.Asym(None)
+    lock = {"track": True} if model_takes_lock_state() else {}
     outputs = {}
     baselines = {}
     for c, stim in enumerate(clocks):
@@ -404,7 +450,9 @@ def cross_check(clocks, rows):
         if decision is not None:
             word = DecisionWord(valid=1, sample=tuple(decision["samples"]), midpoint=tuple(decision["midpoint"]),
                                 bits=sum(b << lane for lane, b in enumerate(decision["bits"])))
-            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"])
+            if lock:
+                lock["track"] = stim["lock"] == TRACK
+            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"], **lock)
         if stim["valid"]:
             tag = stim["tag"]
             word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
@@ -452,6 +500,7 @@ def write_files(clocks, rows, out_dir):
             else:
                 fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
                 fields += [sample_hex(s) for s in decision["samples"] + decision["midpoint"]]
+            fields.append(f"{stim['lock']:x}")
             stim_file.write(" ".join(fields) + "\n")
 
             if out is None:
@@ -471,11 +520,15 @@ def main():
     parser.add_argument("out_dir", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    clocks, checks = expand_case(args.case.read_text().splitlines(), args.seed)
+    clocks, checks, holds = expand_case(args.case.read_text().splitlines(), args.seed)
     rows, baselines = simulate(clocks)
     crossing = any(stim[copy].cross & 0x1F for stim in clocks for copy in ("active", "pending"))
+    untracked = any(stim["lock"] != TRACK for stim in clocks)
     if crossing and not hasattr(project_cfg(Mode()).asym, "cross_shift"):
         print(f"{args.case.name}: the project model has no CROSS_SHIFT yet, so the replay is skipped")
+        problems = 0
+    elif untracked and not model_takes_lock_state():
+        print(f"{args.case.name}: the project model does not take the lock state yet, so the replay is skipped")
         problems = 0
     else:
         problems = cross_check(clocks, rows)
@@ -484,7 +537,7 @@ def main():
         return 1
     write_files(clocks, rows, args.out_dir)
     print(f"{args.case.name}: {len(clocks)} clocks")
-    failures = check_settling(clocks, baselines, checks)
+    failures = check_settling(clocks, baselines, checks) + check_holds(clocks, baselines, holds)
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0

@@ -7,7 +7,7 @@ module tb_sw_asym;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
-  localparam int STIM_FIELDS = 29;
+  localparam int STIM_FIELDS = 30;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -18,6 +18,7 @@ module tb_sw_asym;
   mode_cfg_t cfg_pending = '0;
   adapt_ctrl_t adapt_ctrl = '0;
   defect_state_t defect = '0;
+  lock_state_e lock_state = LOCK_TRACK;
   decision_word_t decision = '0;
   bit_word_t bit_word = '0;
   bit_word_t corrected;
@@ -35,6 +36,7 @@ module tb_sw_asym;
       .cfg_pending_i(cfg_pending),
       .adapt_ctrl_i (adapt_ctrl),
       .defect_i     (defect),
+      .lock_state_i (lock_state),
       .decision_i   (decision),
       .bit_word_i   (bit_word),
       .corrected_o  (corrected),
@@ -109,7 +111,7 @@ module tb_sw_asym;
 
       got_stim = $fscanf(
           stim_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           f[0],
           f[1],
           f[2],
@@ -138,7 +140,8 @@ module tb_sw_asym;
           f[25],
           f[26],
           f[27],
-          f[28]
+          f[28],
+          f[29]
       );
       if (got_stim <= 0) break;
       got_expect = $fscanf(
@@ -177,6 +180,7 @@ module tb_sw_asym;
       adapt_ctrl.baseline = f[10][0];
       defect = '0;
       defect.freeze = f[11][0];
+      lock_state = lock_state_e'(f[29][2:0]);
       bit_word.valid = f[12][0];
       bit_word.index = f[13][15:0];
       for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = f[14+lane][SAMPLE_W-1:0];
