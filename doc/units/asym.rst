@@ -402,14 +402,17 @@ The RTL carries these concurrent assertions:
   and never changes sign by wrapping;
 - A does not change in a clock with a freeze or without a valid decision word;
 - A is 0 whenever both working shifts are 0;
+- the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
 - the lane-3 history holds the bit and mid-point of the last valid decision word and is
   clear after a soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
 
-The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs and shows the
-first four by k-induction (unbounded, depth 4). It also keeps its own lane-3 history,
-forms both terms lane by lane for either target, and shows that every unfrozen step is
-exactly their saturated sum. With the crossing term off it shows saturation at both
+The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
+among them, and shows the first three and the history by k-induction (unbounded, depth 4).
+It also keeps its own lane-3 history, forms both terms lane by lane for either target with
+the crossing term only in TRACK, and shows that every unfrozen step is exactly their
+saturated sum. Outside TRACK it shows separately that the step is the digital-sum term
+alone, which covers the gate from the ports. With the crossing term off it shows saturation at both
 limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
 at ``2^25 - 1`` and ``-2^25``, where A stays.
 
@@ -417,8 +420,10 @@ Tests
 -----
 
 The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files that
-``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``. The
-generator closes the loop as the top level does. It slices the limited output at zero, on
+``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``, and
+drives every port from them, ``lock_state_i`` included. The lock state is TRACK unless a
+case sets another one or a new random state in every clock. The generator closes the loop
+as the top level does. It slices the limited output at zero, on
 the samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and returns the decisions
 with their samples and mid-points 2 words plus 2 clocks later. Its signal is a DC-free
 d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1) where the case asks for it, with
@@ -427,7 +432,9 @@ implementation of this page, replays every clock through the project model
 (``sw_model.asym``) and stops when the two disagree, and it checks the settling figure on
 the baseline that the testbench compares with ``baseline_o`` in every clock. A case that
 sets ``CROSS_SHIFT`` is replayed only when the project model decodes that field, and the
-generator prints a line when it skips the replay.
+generator prints a line when it skips the replay. In the same way a case that leaves TRACK
+is replayed only when the project model takes the lock state with the decision word. A case
+can also ask that the baseline stays exactly where it is over a number of bits.
 
 .. list-table::
    :header-rows: 1
@@ -446,6 +453,11 @@ generator prints a line when it skips the replay.
    * - ``asym_cross_aba``
      - the crossing term alone (s = 0, c = 5) on PR(a,b,a) with bubbles, a software freeze
        and a soft reset, then a DC step of -30 sample units, within 4 from 2,000 bits after it
+   * - ``asym_cross_track``
+     - the crossing term alone (s = 0, c = 5) on PR(a,b,b,a) with an offset of 30 sample
+       units, held at 0 over 2,800 bits in PHASE_ACQ, taken in TRACK, held over 1,200 bits
+       in HOLD while the offset goes away, then s = 8 and c = 6 with a new lock state in
+       every clock, and a step to -20 in TRACK, within 4 from 2,000 bits after it
    * - ``asym_limit``
      - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
        off, then a command switch to boost 0
@@ -455,6 +467,9 @@ generator prints a line when it skips the replay.
      - soft reset under traffic with bubbles and a word right after it
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
+The project model does not take the lock state yet, so ``asym_cross_track`` is checked
+against the generator's own implementation alone. Every other case is replayed. In
+``asym_cross_track`` the baseline stays at 0 and at 30 exactly over its two held stretches.
 The measured settling figures are in the table below. The generator run on the
 ``asym_cross_step`` stream with c = 0 leaves the baseline 40 units off, as the digital-sum
 term alone cannot see a step inside the eye.
@@ -470,15 +485,17 @@ term alone cannot see a step inside the eye.
      - 1 sample unit
    * - ``asym_cross_aba``
      - 1 sample unit
+   * - ``asym_cross_track``
+     - 1 sample unit
 
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym`` gives 9,925 cells and a setup slack of +1.01 ns at 12.5 ns at
+``syn/synth.sh sw_asym`` gives 9,917 cells and a setup slack of +1.09 ns at 12.5 ns at
 the slow corner, on the synthesis netlist before placement. The worst path runs from
 ``decision_i`` through the transition compare, the crossing sum, its shift and the
-accumulator add into A, about 8.5 ns of logic behind the 2.5 ns input budget. In the top
-level the decision word leaves a register of the threshold detector, so that path starts
-early in its budget. The crossing sum is therefore not registered, and the loop latency
-stays as stated above. The limit equalizer paths were not changed. Layout has not been
-run.
+accumulator add into A, about 8.5 ns of logic behind the 2.5 ns input budget. It had
++1.01 ns before the TRACK gate was added. In the top level the decision word leaves a
+register of the threshold detector, so that path starts early in its budget. The crossing
+sum is therefore not registered, and the loop latency stays as stated above. The limit
+equalizer paths were not changed. Layout has not been run.
