@@ -103,15 +103,16 @@ class Asym:
 
     # Baseline loop
 
-    def decision(self, clock, word, freeze=0, frozen_by_software=0):
-        """A valid decision word in this clock, with defect_i.freeze and ADAPT_CTRL.BASELINE."""
+    def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True):
+        """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
+        whether lock_state_i shows TRACK in this clock."""
         copy = self.copy_at(clock)
         value = self.accum_at(clock)
         crossing = self.crossing_sum(word, copy.target)
         if copy.shift == 0 and copy.cross == 0:
             value = 0
         elif not freeze and not frozen_by_software:
-            value += self.step(word.bits, crossing, copy)
+            value += self.step(word.bits, crossing if track else 0, copy)
             value = clamp(value, -(1 << (ACCUM_W - 1)), (1 << (ACCUM_W - 1)) - 1)
         self._set_accum(clock + 1, value)
 

@@ -290,10 +290,11 @@ class Top:
     def _decision(self, clock, word):
         self.trace.rll_corrections += detect.corrections(word)
         freeze = self._freeze(clock)
-        self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE)
+        state = self.loop.lock_state(clock)
+        self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
+                           track=state == timing_loop.TRACK)
         if self.full:
             self.equalizer.reference(clock, word)
-        state = self.loop.lock_state(clock)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
             self.interp.nco_ctrl(ctrl_clock, ctrl)

@@ -219,3 +219,73 @@ def test_crossing_keeps_loop_on():
     assert unit.accum_at(5) == 64 * 64
     unit.load(6, asym_cfg(asym__baseline_shift=0, asym__cross_shift=0))
     assert unit.accum_at(7) == 64 * 64 and unit.accum_at(8) == 0
+
+
+def test_crossing_waits_for_track():
+    """Outside TRACK only the digital-sum term steps, and the word still leaves its lane-3 bit
+    and mid-point for the next one."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
+    unit.decision(10, crossing_word(0b0000), freeze=1)
+    unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
+    assert unit.accum_at(12) == 8192
+
+    # Lane 3 of 1101 is 1, so 0010 has transitions into lanes 0, 2 and 3
+    unit.decision(12, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
+    assert unit.accum_at(13) == 8192 - 8192 + (-5 + 11 - 40) * 1024
+
+    # With s = 0 a word outside TRACK leaves A where it is
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=6, detect__target=1))
+    unit.decision(0, crossing_word(0b0000), track=False)
+    unit.decision(1, crossing_word(0b0011, (9, 60, 3, -70)), track=False)
+    assert unit.accum_at(2) == 0
+    unit.decision(2, crossing_word(0b0011, (9, 60, 3, -70)), track=True)
+    assert unit.accum_at(3) == (9 + 3) * 1024
+
+
+def test_crossing_gate_follows_lock_state_at_top():
+    """At the top level with s = 0 and c = 7, every decision word moves A by its own crossing
+    sum when lock_state_o shows TRACK in its clock and leaves A alone otherwise. The word
+    that takes the loop into TRACK and the one after it arrive before TRACK shows."""
+    import gen_case
+    from sw_model import timing_loop, top
+
+    chan, config, ready, spec = gen_case.build("asym_pos_limit", "BD4", 72, 8_000)
+    config.tables[0] = formats.mode_words("BD4", detect__limit_eq_bypass=0, asym__limit_level=64,
+                                          asym__boost=64, asym__baseline_shift=0,
+                                          asym__cross_shift=7)
+    model = top.Top(config.lines(), ready)
+    seen = []
+
+    class Recorder(asym.Asym):
+        def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True):
+            before = self.accum_at(clock)
+            super().decision(clock, word, freeze, frozen_by_software, track)
+            seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1)))
+
+    original = asym.Asym
+    asym.Asym = Recorder
+    try:
+        model.run(chan.valid, chan.adc)
+    finally:
+        asym.Asym = original
+    assert seen
+
+    # BD4 is PR(a,b,a), so a transition into lane i takes the mid-point before it
+    last_bit, last_midpoint = None, 0
+    stepped = 0
+    for clock, word, frozen, before, after in seen:
+        bits = [(word.bits >> lane) & 1 for lane in range(4)]
+        between = [last_midpoint] + list(word.midpoint[:3])
+        crossing = sum(between[lane] for lane in range(4)
+                       if (bits[lane - 1] if lane else last_bit) not in (None, bits[lane]))
+        last_bit, last_midpoint = bits[3], word.midpoint[3]
+        track = model.loop.lock_state(clock) == timing_loop.TRACK
+        expected = before + (crossing << 9 if track and not frozen else 0)
+        assert after == expected, (clock, track, crossing)
+        stepped += track and crossing != 0
+
+    # TRACK shows two clocks after the word that reached it
+    entry = next(clock for clock, state in model.loop.states if state == timing_loop.TRACK)
+    assert stepped > 100
+    assert entry - 2 in [clock for clock, *_ in seen]
+    assert all(after == 0 for clock, _, _, _, after in seen if clock < entry)
