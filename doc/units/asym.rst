@@ -312,10 +312,10 @@ errors. Removing so large a step stays with the front-end offset under software 
 which has not been tried with these streams. And the term slows acquisition on some mark
 streams. In the three late ones we traced (ARC, BD4 and DVD8), the timing loop locks later
 than at c = 0 or never, and the baseline wanders by up to 20 units meanwhile. We take the
-cause to be the phase error that the crossing values carry before lock. Holding the
-crossing term until the timing loop reaches TRACK may help, and it has not been tried
-either. Every figure in this section comes from the model. The top-level tests with these
-shifts (``top_asym_*_cross``) have not yet run on the RTL.
+cause to be the phase error that the crossing values carry before lock. The loop now holds
+the crossing term until the timing loop reaches TRACK. Every figure in this section comes
+from the model before that gate was added, and the next section gives the top-level tests
+with the gate, run on the RTL.
 
 Limit equalizer
 ---------------
@@ -467,8 +467,7 @@ can also ask that the baseline stays exactly where it is over a number of bits.
      - soft reset under traffic with bubbles and a word right after it
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
-The project model does not take the lock state yet, so ``asym_cross_track`` is checked
-against the generator's own implementation alone. Every other case is replayed. In
+Every case, ``asym_cross_track`` included, is replayed through the project model. In
 ``asym_cross_track`` the baseline stays at 0 and at 30 exactly over its two held stretches.
 The measured settling figures are in the table below. The generator run on the
 ``asym_cross_step`` stream with c = 0 leaves the baseline 40 units off, as the digital-sum
@@ -487,6 +486,72 @@ term alone cannot see a step inside the eye.
      - 1 sample unit
    * - ``asym_cross_track``
      - 1 sample unit
+
+At the top level the nine asymmetry streams at the recommended shifts
+(``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL with the
+gate. The RTL agrees with the model beat for beat on all nine. The gate brings lock earlier
+on one stream, leaves two as they were and delays lock on the other six, and two streams
+that met every target without it now miss the baseline band of 4 sample units. Those two and the archive DC step stand in
+``dv/known_failures.txt``. The columns without the gate come from the model alone, before
+the change. The long DC-step streams of ``make targets`` were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lock (bits), with gate
+     - Baseline error, with gate
+     - Lock (bits), without
+     - Baseline error, without
+   * - ``top_asym_pos_limit_BD2_cross``
+     - 881
+     - 2.0
+     - 701
+     - 2.0
+   * - ``top_asym_neg_bypass_BD2_cross``
+     - 497
+     - 1.5
+     - 497
+     - 1.5
+   * - ``top_asym_dc_step_limit_BD4_cross``
+     - 429
+     - 2.9
+     - 685
+     - 2.9
+   * - ``top_asym_pos_bypass_ARC_cross``
+     - 1,173
+     - 3.0
+     - 917
+     - 3.0
+   * - ``top_asym_neg_limit_ARC_cross``
+     - 2,449
+     - 7.5 (fails)
+     - 2,036
+     - 3.5
+   * - ``top_asym_dc_step_bypass_ARC_cross``
+     - 12,648, 4 unflagged errors (fails)
+     - 20.3 (fails)
+     - 11,642, 8 unflagged errors
+     - 3.3
+   * - ``top_asym_pos_bypass_DVD8_cross``
+     - 682
+     - 2.5
+     - 682
+     - 2.5
+   * - ``top_asym_neg_bypass_DVD8_cross``
+     - 2,099
+     - 5.0 (fails)
+     - 728
+     - 1.5
+   * - ``top_asym_dc_step_bypass_DVD8_cross``
+     - 793
+     - 2.5
+     - 449
+     - 2.5
+
+The baseline error is the largest distance in sample units from the level, from 2,000 bits
+after the start or the step, as ``measure.py`` gives it. Only one seed per stream was run, so
+these figures do not yet say whether the gate should stay.
 
 Synthesis
 ---------
