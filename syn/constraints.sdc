@@ -10,7 +10,10 @@ set output_delay_max 2.5
 set output_delay_min 0.0
 
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 0.25 [get_clocks $clk_name]
+# Jitter moves both edges of a hold check together, so hold keeps only a skew allowance on
+# top of the propagated clocks
+set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
+set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
