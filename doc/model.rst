@@ -224,11 +224,11 @@ running every top-level test again, which was not done here (see `Open points`_)
 
 The asymmetry page measures ``BASELINE_SHIFT`` and ``CROSS_SHIFT`` in the same way and
 recommends 8 and 7. ``formats.py`` programs ``BASELINE_SHIFT`` 10 and ``CROSS_SHIFT`` 0 in
-every row. With ``CROSS_SHIFT`` 7 in the rows two model tests fail. The asymmetry unit's
-freeze-and-off test loads a zero ``BASELINE_SHIFT`` and no longer sees A cleared, and the
-level-adaptation test on DVD8 at 11 dB with a quarter bit of asymmetry sees 8 errors with
-frozen levels instead of at least 20, because the term removes much of the asymmetry
-before the detector. The rows therefore keep 0 until the tests and the top-level streams
+every row. With ``CROSS_SHIFT`` 7 in the rows two model tests fail, also with the term
+held to TRACK. The asymmetry unit's freeze-and-off test loads a zero ``BASELINE_SHIFT``
+and no longer sees A cleared, and the level-adaptation test on DVD8 at 11 dB with a
+quarter bit of asymmetry sees 15 errors with frozen levels instead of at least 20,
+because the term removes much of the asymmetry before the detector. The rows therefore keep 0 until the tests and the top-level streams
 have been run again with the term.
 
 Model structure and API
@@ -1075,7 +1075,10 @@ disagreement between pages or between the pages and the targets.
     The lane-3 bit and mid-point that the crossing term keeps for the next word are taken
     from every valid decision word, also a frozen one and one that arrives while both
     shifts are zero, because the page counts the transition into lane 0 whenever an
-    earlier decision word has arrived.
+    earlier decision word has arrived. The crossing term's TRACK is the state that the
+    model's timing loop shows on ``lock_state_o`` in the decision word's clock. That state
+    follows the word two clocks behind, so the word that takes the loop into TRACK, and
+    a word one clock after it, still step without the term.
 21. **Decided words of the level adaptation.** The Viterbi page says that word k's own
     decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
     word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and

@@ -633,14 +633,13 @@ framer.
 Asymmetry with the crossing term
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The asymmetry page adds a crossing term to the baseline loop and recommends
-``BASELINE_SHIFT`` 8 with ``CROSS_SHIFT`` 7. The nine streams above run once more at those
-shifts, with the same rows and seeds (scenarios ``asym_<stream>_cross``), and the DC step
-runs over 200,000 bits on the archive row and over 400,000 bits on DVD8 under
-``make targets``. The targets are those of the asymmetry streams. The figures below are
-from the model alone (``gen_case.py`` and ``measure.py``), because the crossing term is not
-yet in the RTL. ``top_asym_dc_step_bypass_ARC_cross`` misses its targets on the model and
-stands in ``dv/known_failures.txt``.
+The asymmetry page adds a crossing term to the baseline loop, which steps only while the
+timing loop is in TRACK, and recommends ``BASELINE_SHIFT`` 8 with ``CROSS_SHIFT`` 7. The
+nine streams above run once more at those shifts, with the same rows and seeds (scenarios
+``asym_<stream>_cross``), and the DC step runs over 200,000 bits on the archive row and
+over 400,000 bits on DVD8 under ``make targets``. The targets are those of the asymmetry
+streams. The figures below are those of the model (``gen_case.py`` and ``measure.py``).
+RTL_STATUS
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +655,7 @@ stands in ``dv/known_failures.txt``.
    * - ``top_asym_pos_limit_BD2_cross``
      - BD2
      - asym_pos_limit_cross, 72
-     - 701
+     - 881
      - 0
      - 0
      - 11 to 15
@@ -670,31 +669,31 @@ stands in ``dv/known_failures.txt``.
    * - ``top_asym_dc_step_limit_BD4_cross``
      - BD4
      - asym_dc_step_limit_cross, 74
-     - 685
+     - 429
      - 0
      - 0
      - 37 to 42, level 39.9
    * - ``top_asym_pos_bypass_ARC_cross``
      - ARC
      - asym_pos_bypass_cross, 75
-     - 917
+     - 1,173
      - 0
      - 0
      - 9 to 15
    * - ``top_asym_neg_limit_ARC_cross``
      - ARC
      - asym_neg_limit_cross, 76
-     - 2,036
+     - 2,449
      - 0
      - 0
-     - -16 to -9
+     - -16 to -1
    * - ``top_asym_dc_step_bypass_ARC_cross``
      - ARC
      - asym_dc_step_bypass_cross, 77
-     - 11,642
-     - 8
+     - 12,648
+     - 4
      - 0
-     - 37 to 42, level 40.3
+     - 20 to 42, level 40.3
    * - ``top_asym_pos_bypass_DVD8_cross``
      - DVD8
      - asym_pos_bypass_cross, 78
@@ -705,14 +704,14 @@ stands in ``dv/known_failures.txt``.
    * - ``top_asym_neg_bypass_DVD8_cross``
      - DVD8
      - asym_neg_bypass_cross, 79
-     - 728
+     - 2,099
      - 0
      - 0
-     - -11 to -8
+     - -11 to -1
    * - ``top_asym_dc_step_bypass_DVD8_cross``
      - DVD8
      - asym_dc_step_bypass_cross, 80
-     - 449
+     - 793
      - 0
      - 0
      - 38 to 42, level 40.5
@@ -731,11 +730,17 @@ stands in ``dv/known_failures.txt``.
      - 0
      - 37 to 43, level 39.5
 
-With marks longer than the spaces the baseline now settles away from 0 (about 13 units on
-BD2 and ARC), where the crossings lie, and with shorter marks it settles below 0. On the
-archive row the 20,000-bit DC step loses lock after the step and relocks with 8 wrong bits
-that carry no erasure flag. The same step over 200,000 bits, which falls on other data,
-keeps lock. The asymmetry page counts such relocks in 4 of 10 archive DC-step streams.
+Every stream without a DC step locks at the same bit as at shift 8 without the term,
+because the term waits for TRACK. With marks longer than the spaces the baseline then settles away from 0 (about
+13 units on BD2 and ARC), where the crossings lie, and with shorter marks it settles below
+0. On ``top_asym_neg_limit_ARC_cross`` and ``top_asym_neg_bypass_DVD8_cross`` the timing
+loop reaches TRACK only after 2,000 bits, so the baseline is still on its way to the
+crossing level where the settling window starts, and both miss the baseline target. From
+2,000 bits after TRACK both stay within 4 units. On the archive row the 20,000-bit DC step
+breaks lock before the term has taken it, the term stops until TRACK returns, and the
+channel relocks with 4 wrong bits that carry no erasure flag. The same step over 200,000
+bits, which falls on other data, keeps lock. These three tests stand in
+``dv/known_failures.txt``.
 
 Defect-recovery target
 ~~~~~~~~~~~~~~~~~~~~~~

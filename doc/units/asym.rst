@@ -204,9 +204,11 @@ steady phase, but not while the timing loop is still pulling in.
 
 For example, a step of 40 sample units (10 ADC LSBs) needs at least 2,560 words
 (10,240 bits) through the digital-sum term alone at s = 8. With c = 7 added, the model
-takes half of the step within 351 bits on ARC, 388 on BD4 and 454 on DVD8, and the
-baseline stays within 4 sample units of the step from 957, 1,219 and 1,379 bits after it
-(the DC-step streams of seeds 77, 74 and 80 in the next section). The unit test
+takes half of the step within 388 bits on BD4 and 454 on DVD8, and the baseline stays
+within 4 sample units of the step from 1,219 and 1,379 bits after it (the DC-step streams
+of seeds 74 and 80 in the next section). On ARC (seed 77) the step breaks lock before the
+term has taken it. The term then waits for TRACK, and the model takes half of the step
+only 2,742 bits after it and stays within 4 units from 3,604 bits. The unit test
 ``asym_dc_step`` drives the unit alone at s = 2 with a DC-free d = 1 stream of amplitude
 200 shaped by PR(1,3,3,1), and there the baseline stays within 4 sample units (one ADC LSB)
 of the step from 2,000 bits after it. In the full channel s = 2 is not safe, as the next
@@ -218,9 +220,13 @@ Choosing the shifts
 We set ``BASELINE_SHIFT`` to 8 and ``CROSS_SHIFT`` to 7. Every value from 0 to 31 is legal
 in both fields. Shifts s below 8 are unsafe with or without the crossing term, as the
 figures with c = 0 below show. The crossing shift trades the speed of the step response
-against baseline noise. Below 6 the baseline swings by tens of sample units and the
-channel sends unflagged errors. Above 7 a DC step of 40 sample units is taken too slowly
-to hold lock, and on ARC the channel relocks with a slicer that is still off.
+against baseline noise. Below 6 the baseline moves by 10 to 17 sample units on every
+stream. Above 7 a DC step of 40 sample units is taken too slowly to hold lock.
+
+Because the term waits for TRACK, it cannot delay the timing loop's first TRACK, which
+was the main fault of the term before it was gated. The mark streams below lock at the
+same bit at every c as with c = 0, except one archive stream at c = 7 (3,858 bits instead
+of 3,186), so the late locks are those of c = 0.
 
 The crossing shift was measured on the bit-true model with ``dv/model/sweep_field.py
 --field asym__cross_shift`` on the top-level asymmetry streams of ``gen_case.py``
@@ -228,55 +234,59 @@ The crossing shift was measured on the bit-true model with ``dv/model/sweep_fiel
 a 0.4 % frequency offset. Marks are 10 % longer or 10 % shorter than the spaces, or a DC
 step of 40 sample units is added at the middle bit. The limit equalizer is on (clip level
 64, boost 64) or bypassed, on BD2, BD4, the archive row and DVD8, which gives 16 mark
-streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0, 6 and 7,
-three at c = 5, 8 and 9, and one at c = 2 to 4 and 10 to 12. A stream meets the targets
-when it locks within 4,000 bits, sends no unflagged bit in error, carries no more DC than
-the transmitted bits (0.01 at most in the fraction of ones of the NRZ level), and keeps
-its baseline within 4 sample units of its level from 2,000 bits after the start or the
-step.
+streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0 and 4 to 9.
+A stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
+error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
+of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000
+bits after the start or the step.
 
 .. list-table::
    :header-rows: 1
    :widths: 10 45 45
 
    * - c
-     - Long and short marks
-     - DC step of 40 sample units
+     - Long and short marks (80 streams)
+     - DC step of 40 sample units (40 streams)
    * - 0
-     - 69 of 80 meet every target, 9 lock late (up to 17,240 bits), 3 archive streams
-       send 2 unflagged errors each
-     - none, erased from the loss of lock to the end with 40 units left, 7 of 40 send
+     - 69 meet every target, 9 lock late (up to 17,240 bits), 3 archive streams send
+       2 unflagged errors each
+     - none, erased from the loss of lock to the end with 40 units left, 7 send
        unflagged errors (348 on DVD8)
-   * - 2 to 4
-     - none, baseline swing 66 to 192 units, up to 18,681 unflagged errors
-     - none, baseline 13 to 175 units off, up to 431 unflagged errors
+   * - 4
+     - none, baseline swing up to 15.5 units
+     - none, baseline up to 16.6 units off
    * - 5
-     - 1 of 48, baseline swing up to 31 units, 769 unflagged errors on DVD8
-     - 1 of 24, baseline up to 11 units off, 2 archive streams with 2 unflagged errors
-       each
+     - 4, swing up to 11.5 units
+     - 2, baseline up to 10.6 units off
    * - 6
-     - 40 of 80, swing above 4 units on 40, 537 unflagged errors on BD4 and 24 on DVD8
-     - 25 of 40, 3 archive streams with up to 9 unflagged errors
+     - 37, swing above 4 units on 43 (up to 10)
+     - 25, baseline more than 4 units off on 15 (up to 14.2)
    * - 7
-     - 59 of 80, 11 lock late (up to 11,813 bits, one DVD8 stream not within 20,000),
-       21 swing more than 4 units, one DVD8 stream with the limit equalizer on sends 58
-       unflagged errors
-     - 34 of 40, 6 archive streams send 2 to 27 unflagged errors, 4 of them after a
-       relock
+     - 45, swing above 4 units on 35 (up to 8.5)
+     - 31, the 9 others on the archive row
    * - 8
-     - 35 of 48, no unflagged error
-     - 6 of 24, up to 1,378 unflagged errors on the archive row
+     - 44, swing above 4 units on 36
+     - 10, every archive stream loses lock at the step (one relocks with 16 unflagged
+       errors), baseline 4.1 to 8.8 units off on 20 others
    * - 9
-     - 29 of 48, no unflagged error
-     - none, up to 1,590 unflagged errors on the archive row
-   * - 10 to 12
-     - 4 to 10 of 16, no unflagged error
-     - none, baseline 31 to 37 units off, up to 177 unflagged errors
+     - 39, swing above 4 units on 41
+     - none, baseline up to 36 units off
 
-On the two long streams where the digital-sum term alone failed silently, the
-recommended shifts remove that failure. The DC step over 200,000 bits on ARC (seed 77) and
-over 400,000 bits on DVD8 (seed 80), with the step at the middle bit and the limit
-equalizer bypassed, locks at
+At every c from 6 to 9 the mark streams send unflagged errors exactly where they do at
+c = 0. Their misses of the baseline target come from the settling window. The
+term starts at TRACK, which these streams reach between 1,800 and 17,350 bits, and then
+moves the baseline by about 13 units to the crossing level, so the baseline is still
+moving at 2,000 bits. Measured from 2,000 bits after the first TRACK instead, 34 of the 35
+mark streams that miss at c = 7 stay within 4 units. The 35th reaches TRACK at 17,350 bits.
+We keep the target as it is and count these streams as misses.
+
+With s = 0, the crossing term alone, c = 7 meets the targets on 43 mark and 31 DC-step
+streams and c = 6 on 35 and 24. Without the digital-sum term no mark stream sends an
+unflagged error, but 12 lock late instead of 9.
+
+On the long streams the recommended shifts remove the silent failure of the digital-sum
+term alone. The DC step over 200,000 bits on ARC (seed 77) and over 400,000 bits on DVD8
+(seed 80), with the step at the middle bit and the limit equalizer bypassed, locks at
 793 and 449 bits, keeps lock through the step, sends no unflagged error and keeps the
 baseline within 3.6 and 3.5 units of the step. On BD4 over 200,000 bits with the limit
 equalizer on (seed 74) the figures are 445 bits and 3.6 units. The first two are the
@@ -284,15 +294,14 @@ tests ``top_asym_dc_step_bypass_ARC_cross_long`` and
 ``top_asym_dc_step_bypass_DVD8_cross_long`` of ``make targets``.
 
 Clean streams without asymmetry (scenarios ``asym_clean_limit`` and ``asym_clean_bypass``
-at s = 8, 30 dB, 12 streams on the four rows) show no harm from the term at c = 7. None
-sends an unflagged error or misses the DC target, the baseline stays within 3.5 units, and
-lock comes 512 bits later at most (ARC, from 2,038 to 2,550). Two DVD8 streams of one seed
-lock only at 5,749 bits, at c = 0 and c = 7 alike and also with the loop off. On the
-lock streams of the requirements (scenario ``lock``, 2 % frequency offset, 0.5 % rate
-modulation, 26 dB, 60,000 bits) at s = 8, c = 7 leaves CD8, DVD8, BD1 and BD2 bit for bit
-as they are with c = 0 (seed 30), moves the lock on BD4 from 7,108 to 1,157 bits (seed 30)
-and from 1,013 to 757 (seed 31), and on ARC gives 2 unflagged errors with seed 30 that
-c = 0 does not give, and none with seeds 31 and 32.
+at s = 8, 30 dB, 12 streams on the four rows) show no harm from the term at c = 7. Each
+locks at the same bit as with c = 0, none sends an unflagged error or misses the DC
+target, and the baseline stays within 3.5 units. Two DVD8 streams of one seed lock only
+at 5,749 bits, with c = 0 as well. On the lock streams of the requirements (scenario
+``lock``, 2 % frequency offset, 0.5 % rate modulation, 26 dB, 60,000 bits) at s = 8,
+c = 7 gives the same lock bit, slips and errors as c = 0 on CD8, DVD8, BD1, BD2, BD4 and
+ARC (seed 30), and on ARC and BD4 with seed 31 and ARC with seed 32. BD4 with seed 30
+locks at 7,108 bits in both cases.
 
 With c = 0 the digital-sum term alone was measured at every shift from 0 to 16 on one seed
 per stream. Below s = 8 the mark streams already send unflagged errors (3,859 on the
@@ -305,17 +314,15 @@ moved, and the output stays erased until the timing loop reaches TRACK again wit
 slicer still off. At s = 8 that happens on ARC at bit 199,353 with 275 unflagged errors
 and on DVD8 at bit 306,821 with 33,141.
 
-Two faults remain at the recommended shifts. On the archive row a DC step of 40 units is
-still taken at about the pace at which the threshold decisions lose lock, so in 4 of the
-10 archive DC-step streams the channel loses lock and relocks with 4 to 27 unflagged
-errors. Removing so large a step stays with the front-end offset under software control,
-which has not been tried with these streams. And the term slows acquisition on some mark
-streams. In the three late ones we traced (ARC, BD4 and DVD8), the timing loop locks later
-than at c = 0 or never, and the baseline wanders by up to 20 units meanwhile. We take the
-cause to be the phase error that the crossing values carry before lock. Holding the
-crossing term until the timing loop reaches TRACK may help, and it has not been tried
-either. Every figure in this section comes from the model. The top-level tests with these
-shifts (``top_asym_*_cross``) have not yet run on the RTL.
+The archive row still fails with a DC step at the recommended shifts. In 9 of its 10
+DC-step streams at c = 7 the channel misses a target. In 5 of them the step breaks lock
+before the term has taken it, and the term then stops with the rest of the step still in
+the signal. Three relock between 12,056 and 12,648 bits, one of them (seed 77) with 4
+unflagged errors, and two stay erased to the end. The other 4 lock late before the step
+or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays with the
+front-end offset under software control, which has not been tried with these streams.
+Every figure in this section comes from the model. The top-level tests with these shifts
+(``top_asym_*_cross``) are listed in the test plan with their results on the RTL.
 
 Limit equalizer
 ---------------
