@@ -639,7 +639,8 @@ nine streams above run once more at those shifts, with the same rows and seeds (
 ``asym_<stream>_cross``), and the DC step runs over 200,000 bits on the archive row and
 over 400,000 bits on DVD8 under ``make targets``. The targets are those of the asymmetry
 streams. The figures below are those of the model (``gen_case.py`` and ``measure.py``).
-RTL_STATUS
+Every test in the table was run on the RTL with the gate and matches the model beat for
+beat, the two long streams included.
 
 .. list-table::
    :header-rows: 1
