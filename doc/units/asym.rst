@@ -227,8 +227,9 @@ Because the term waits for TRACK, it can neither delay nor speed up the timing l
 first TRACK. The mark streams below lock at the same bit at every c as with c = 0, except
 one archive stream at c = 7 (3,858 bits instead of 3,186), so the late locks are those of
 c = 0. Without the gate, c = 7 locked 11 mark streams late (one never) but met every
-target on more streams (59 mark and 34 DC-step streams against 45 and 31 below), because
-the term had settled the baseline by 2,000 bits. It also let one DVD8 mark stream send 58
+target on more streams (59 mark and 34 DC-step streams against 45 and 31 below, measured
+before the DVD rows took a sync tolerance of 0), because the term had settled the
+baseline by 2,000 bits. It also let one DVD8 mark stream send 58
 unflagged errors. With the gate the only unflagged errors on mark streams are the 2 each
 of three archive streams, which c = 0 gives as well.
 
@@ -238,7 +239,8 @@ The crossing shift was measured on the bit-true model with ``dv/model/sweep_fiel
 a 0.4 % frequency offset. Marks are 10 % longer or 10 % shorter than the spaces, or a DC
 step of 40 sample units is added at the middle bit. The limit equalizer is on (clip level
 64, boost 64) or bypassed, on BD2, BD4, the archive row and DVD8, which gives 16 mark
-streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0 and 4 to 9.
+streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0 and 4 to 9,
+the DVD8 streams with their sync tolerance of 0.
 A stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
 error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
 of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000
@@ -252,7 +254,7 @@ bits after the start or the step.
      - Long and short marks (80 streams)
      - DC step of 40 sample units (40 streams)
    * - 0
-     - 69 meet every target, 9 lock late (up to 17,240 bits), 3 archive streams send
+     - 70 meet every target, 8 lock late (up to 17,240 bits), 3 archive streams send
        2 unflagged errors each
      - none, erased from the loss of lock to the end with 40 units left, 7 send
        unflagged errors (348 on DVD8)
@@ -286,7 +288,7 @@ We keep the target as it is and count these streams as misses.
 
 With s = 0, the crossing term alone, c = 7 meets the targets on 43 mark and 31 DC-step
 streams and c = 6 on 35 and 24. Without the digital-sum term no mark stream sends an
-unflagged error, but 12 lock late instead of 9.
+unflagged error, but 11 lock late instead of 8.
 
 On the long streams the recommended shifts remove the silent failure of the digital-sum
 term alone. The DC step over 200,000 bits on ARC (seed 77) and over 400,000 bits on DVD8
@@ -299,9 +301,8 @@ tests ``top_asym_dc_step_bypass_ARC_cross_long`` and
 
 Clean streams without asymmetry (scenarios ``asym_clean_limit`` and ``asym_clean_bypass``
 at s = 8, 30 dB, 12 streams on the four rows) show no harm from the term at c = 7. Each
-locks at the same bit as with c = 0, none sends an unflagged error or misses the DC
-target, and the baseline stays within 3.5 units. Two DVD8 streams of one seed lock only
-at 5,749 bits, with c = 0 as well. On the lock streams of the requirements (scenario
+locks at the same bit as with c = 0 and meets every target, and the baseline stays within
+3.5 units. On the lock streams of the requirements (scenario
 ``lock``, 2 % frequency offset, 0.5 % rate modulation, 26 dB, 60,000 bits) at s = 8,
 c = 7 gives the same lock bit, slips and errors as c = 0 on CD8, DVD8, BD1, BD2, BD4 and
 ARC (seed 30), and on ARC and BD4 with seed 31 and ARC with seed 32. BD4 with seed 30
