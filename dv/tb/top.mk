@@ -213,6 +213,12 @@ test-$(1): top-tb
 	$$(TOP_MEASURE) $$(TOP_CASES)/$(1)
 endef
 
+# Other data on the lock scenario: 20,000-bit streams that a sweep of seeds on the model found
+# locking late at the recommended settings
+$(eval $(call top_measured_test,top_lock_short_BD2_30,BD2,lock,30,20000,))
+$(eval $(call top_measured_test,top_lock_short_BD4_35,BD4,lock,35,20000,))
+$(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
+
 # Viterbi detector selected, measured against the transmitted bits
 $(eval $(call top_measured_test,top_vit_bd2_clean,BD2,vit_clean,41,20000,+ready_pct=40))
 $(eval $(call top_measured_test,top_vit_bd2_noisy,BD2,vit_noisy,42,20000,+ready_pct=40))
