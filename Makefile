@@ -14,7 +14,8 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: ci all lint elab test formal mutants coverage synth synth-units pnr targets model clean
+.PHONY: ci all lint elab test formal mutants coverage synth synth-units gate gate-units pnr targets model \
+  clean
 
 all: lint elab test
 
@@ -55,6 +56,24 @@ synth-units:
 	failed=0; for unit in $(SYNTH_UNITS); do \
 	  list=$$(ls rtl/*/$$unit.f | head -n 1); \
 	  syn/synth.sh $$unit $$list $(BUILD)/syn/$$unit || failed=1; \
+	done; exit $$failed
+
+# Gate-level checks on the netlists of make synth and make synth-units: reset from X in Icarus,
+# and one top-level register test on the whole block's netlist in Verilator
+GATE_TEST ?= reg_reset
+GATE_UNITS ?= sw_timing_loop sw_defect sw_out_fifo
+gate_netlist = $(BUILD)/syn/$(1)/results/ihp-sg13g2/$(1)/synth/1_2_yosys.v
+
+gate:
+	failed=0; \
+	dv/gate/run_gate.sh reset $(TOP) $(call gate_netlist,$(TOP)) $(BUILD)/gate/$(TOP) || failed=1; \
+	dv/gate/run_gate.sh test $(call gate_netlist,$(TOP)) $(BUILD)/gate/top_tb gate_top_$(GATE_TEST) \
+	  +regtest=$(GATE_TEST) || failed=1; \
+	exit $$failed
+
+gate-units:
+	failed=0; for unit in $(GATE_UNITS); do \
+	  dv/gate/run_gate.sh reset $$unit $(call gate_netlist,$$unit) $(BUILD)/gate/$$unit || failed=1; \
 	done; exit $$failed
 
 # Layout of each unit from one config and SDC (the block is past 40,000 cells)

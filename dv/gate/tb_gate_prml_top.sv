@@ -1,0 +1,205 @@
+// Reset from X on the synthesized sw_prml_top, for Icarus
+
+`timescale 1ns / 10ps
+
+// Icarus cannot elaborate sw_pkg, so the port widths are written out here
+module tb_gate_prml_top;
+  localparam int ResetClocks = 8;
+  localparam int IdleClocks = 64;
+  localparam int TrafficClocks = 3000;
+  localparam int ReportLimit = 20;
+
+  logic clk_i = 1'b0;
+  always #6.25 clk_i = ~clk_i;
+
+  // Inputs
+  logic rst_ni;
+  logic adc_valid_i;
+  logic [31:0] adc_data_i;
+  logic m_axis_tready_i;
+  logic psel_i;
+  logic penable_i;
+  logic pwrite_i;
+  logic [15:0] paddr_i;
+  logic [31:0] pwdata_i;
+  logic [3:0] pstrb_i;
+  logic [2:0] pprot_i;
+
+  // Outputs
+  logic m_axis_tvalid_o;
+  logic [31:0] m_axis_tdata_o;
+  logic [41:0] m_axis_tuser_o;
+  logic m_axis_tlast_o;
+  logic [31:0] prdata_o;
+  logic pready_o;
+  logic pslverr_o;
+  logic irq_o;
+
+  sw_prml_top dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adc_valid_i    (adc_valid_i),
+      .adc_data_i     (adc_data_i),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .irq_o          (irq_o)
+  );
+
+  // Checks at the falling edge, from the second reset clock on
+  // Icarus 13 can report $isunknown wrongly on a concatenation, so X and Z are found by an
+  // XOR reduction instead
+  logic control_unknown;
+  logic data_unknown;
+  assign control_unknown = (^{m_axis_tvalid_o, m_axis_tlast_o, m_axis_tuser_o, pready_o, pslverr_o, irq_o}) === 1'bx;
+  assign data_unknown = (^{m_axis_tdata_o, prdata_o}) === 1'bx;
+
+  bit checking = 0;
+  int clocks = 0;
+  int errors = 0;
+  int control_clocks = 0;
+  int data_clocks = 0;
+  int beats = 0;
+  int irq_clocks = 0;
+
+  always @(negedge clk_i) begin
+    if (checking) begin
+      clocks++;
+      if (control_unknown) begin
+        control_clocks++;
+        report("control", $sformatf(
+               "tvalid %b tlast %b tuser %h pready %b pslverr %b irq %b",
+               m_axis_tvalid_o,
+               m_axis_tlast_o,
+               m_axis_tuser_o,
+               pready_o,
+               pslverr_o,
+               irq_o
+               ));
+      end
+
+      // The interface defines tdata and prdata as zero when idle, so they must be known too
+      if (data_unknown) begin
+        data_clocks++;
+        report("data", $sformatf("tdata %h prdata %h", m_axis_tdata_o, prdata_o));
+      end
+      if ((m_axis_tvalid_o & m_axis_tready_i) === 1'b1) beats++;
+      if (irq_o === 1'b1) irq_clocks++;
+    end
+  end
+
+  function automatic void report(string kind, string text);
+    errors++;
+    if (errors <= ReportLimit) $display("ERROR %t %s output unknown: %s", $realtime, kind, text);
+  endfunction
+
+  // APB transfers
+  task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] data);
+    @(posedge clk_i);
+    psel_i <= 1'b1;
+    penable_i <= 1'b0;
+    pwrite_i <= write;
+    paddr_i <= addr;
+    pwdata_i <= data;
+    @(posedge clk_i);
+    penable_i <= 1'b1;
+    do @(posedge clk_i); while (pready_o !== 1'b1);
+    psel_i <= 1'b0;
+    penable_i <= 1'b0;
+  endtask
+
+  task automatic apb_idle_inputs();
+    psel_i <= 1'b0;
+    penable_i <= 1'b0;
+    pwrite_i <= 1'b0;
+    paddr_i <= '0;
+    pwdata_i <= '0;
+    pstrb_i <= '1;
+    pprot_i <= '0;
+  endtask
+
+  // Random ADC words and backpressure while traffic runs
+  bit traffic = 0;
+  always @(posedge clk_i) begin
+    if (traffic) begin
+      adc_valid_i <= ($urandom % 4) != 0;
+      adc_data_i <= $urandom;
+      m_axis_tready_i <= ($urandom % 2) != 0;
+    end else begin
+      adc_valid_i <= 1'b0;
+      adc_data_i <= '0;
+      m_axis_tready_i <= 1'b0;
+    end
+  end
+
+  task automatic reset_block();
+    rst_ni <= 1'b0;
+    repeat (ResetClocks) @(posedge clk_i);
+    rst_ni <= 1'b1;
+  endtask
+
+  // Register traffic: enable every interrupt, read status and counters, pulse the soft reset
+  task automatic register_traffic();
+    apb_access(1'b1, 16'h0024, 32'hFFFF_FFFF);
+    repeat (4) begin
+      apb_access(1'b0, 16'h0000, '0);
+      apb_access(1'b0, 16'h0014, '0);
+      apb_access(1'b0, 16'h0020, '0);
+      apb_access(1'b0, 16'h001C, '0);
+      apb_access(1'b0, 16'h0050, '0);
+      apb_access(1'b1, 16'h0008, 32'h1);
+      repeat (20) @(posedge clk_i);
+      apb_access(1'b1, 16'h0008, 32'h0);
+      apb_access(1'b1, 16'h0020, 32'hFFFF_FFFF);
+      repeat (TrafficClocks / 4) @(posedge clk_i);
+    end
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($urandom(seed));
+    $timeformat(-9, 1, " ns", 0);
+
+    // Every flop starts at X. Inputs are known from the start and rst_ni falls after 1 ns.
+    // With +no_reset the first reset is left out, which must fail the check.
+    rst_ni = 1'bx;
+    apb_idle_inputs();
+    adc_valid_i = 1'b0;
+    adc_data_i = '0;
+    m_axis_tready_i = 1'b0;
+    #1 rst_ni = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
+    @(posedge clk_i);
+    checking = 1;
+    repeat (ResetClocks - 1) @(posedge clk_i);
+    rst_ni <= 1'b1;
+
+    // Idle, then traffic, then a reset under traffic and traffic again
+    repeat (IdleClocks) @(posedge clk_i);
+    traffic = 1;
+    register_traffic();
+    reset_block();
+    repeat (IdleClocks) @(posedge clk_i);
+    register_traffic();
+    @(negedge clk_i);
+
+    $display(
+        "INFO %0d clocks checked, %0d with a control output unknown, %0d with a data output unknown",
+        clocks, control_clocks, data_clocks);
+    $display("INFO %0d stream beats, %0d clocks with irq_o high", beats, irq_clocks);
+    if (errors == 0) $display("PASS gate_reset sw_prml_top");
+    else $display("FAIL gate_reset sw_prml_top %0d errors", errors);
+    $finish;
+  end
+endmodule
