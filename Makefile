@@ -58,17 +58,41 @@ synth-units:
 	  syn/synth.sh $$unit $$list $(BUILD)/syn/$$unit || failed=1; \
 	done; exit $$failed
 
-# Gate-level checks on the netlists of make synth and make synth-units: reset from X in Icarus,
-# and one top-level register test on the whole block's netlist in Verilator
-GATE_TEST ?= reg_reset
+# Gate-level checks on the netlists of make synth and make synth-units. The whole block runs
+# the reset check from X in Icarus, then the register tests and a few stream tests of the
+# top-level testbench on its netlist in Verilator; the units run the reset check alone.
 GATE_UNITS ?= sw_timing_loop sw_defect sw_out_fifo
+GATE_REG_TESTS ?= reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c
 gate_netlist = $(BUILD)/syn/$(1)/results/ihp-sg13g2/$(1)/synth/1_2_yosys.v
+GATE_NETLIST := $(call gate_netlist,$(TOP))
+GATE_TB_DIR := $(BUILD)/gate/top_tb
+GATE_CASES := $(BUILD)/gate/cases
+GATE_RUN := dv/gate/run_gate.sh test $(GATE_NETLIST) $(GATE_TB_DIR)
+
+# Stream test on the netlist: name, row, scenario, seed, bits, testbench plusargs, and
+# "measure" to measure the case's targets as well
+gate_stream = { $(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) \
+  --out $(GATE_CASES)/$(1) >/dev/null && \
+  $(GATE_RUN) gate_$(1) +case=$(GATE_CASES)/$(1) +seed=$(4) $(6) \
+  $(if $(7),&& $(TOP_MEASURE) $(GATE_CASES)/$(1)); } || failed=1
 
 gate:
 	failed=0; \
-	dv/gate/run_gate.sh reset $(TOP) $(call gate_netlist,$(TOP)) $(BUILD)/gate/$(TOP) || failed=1; \
-	dv/gate/run_gate.sh test $(call gate_netlist,$(TOP)) $(BUILD)/gate/top_tb gate_top_$(GATE_TEST) \
-	  +regtest=$(GATE_TEST) || failed=1; \
+	dv/gate/run_gate.sh reset $(TOP) $(GATE_NETLIST) $(BUILD)/gate/$(TOP) || failed=1; \
+	for test in $(GATE_REG_TESTS); do \
+	  $(GATE_RUN) gate_top_$$test +regtest=$$test || failed=1; \
+	done; \
+	$(call gate_stream,top_bd4_clean,BD4,clean,8,20000,); \
+	$(call gate_stream,top_backpressure,ARC,clean,12,20000,+ready_pct=30); \
+	$(call gate_stream,top_switch_frame,DVD4,switch_frame,15,30000,); \
+	$(call gate_stream,top_vit_bd2_noisy,BD2,vit_noisy,42,20000,+max_clocks=4000000 +ready_pct=40,measure); \
+	$(call gate_stream,top_dropout_BD2,BD2,dropout,52,20000,+max_clocks=4000000,measure); \
+	{ $(TOP_GEN) --scenario clean --row BD4 --seed 19 --bits 12000 \
+	    --out $(GATE_CASES)/top_reset_traffic_a >/dev/null && \
+	  $(TOP_GEN) --scenario clean --row DVD8 --seed 20 --bits 12000 \
+	    --out $(GATE_CASES)/top_reset_traffic_b >/dev/null && \
+	  $(GATE_RUN) gate_top_reset_traffic +case=$(GATE_CASES)/top_reset_traffic_a \
+	    +case2=$(GATE_CASES)/top_reset_traffic_b +reset_at=2500 +seed=19; } || failed=1; \
 	exit $$failed
 
 gate-units:

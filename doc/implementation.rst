@@ -206,3 +206,105 @@ HOLD and phase-error changes of this release. The run completed every step.
      - +0.057 ns
 
 No other unit was laid out.
+
+Gate-level checks
+-----------------
+
+We run the synthesized netlists (``1_2_yosys.v`` of ``make synth`` and ``make
+synth-units``, before the floorplan repair) in simulation in two ways. ``make gate``
+checks the whole block and ``make gate-units`` checks the units in ``GATE_UNITS``
+(``sw_timing_loop``, ``sw_defect`` and ``sw_out_fifo``). Both call ``dv/gate/run_gate.sh``
+and fail when a netlist is missing, so synthesis must run first.
+
+The reset check runs in Icarus with the PDK's own cell models (``-gno-specify``) and the
+PDK's functional model of the RAM macro. Nothing is initialized, so every flop starts at
+X. The inputs are known from time zero, and ``rst_ni`` is held low for 8 clocks with the
+clock running and then released. A harness per design (``dv/gate/tb_gate_<name>.sv``)
+then runs 64 idle clocks, random traffic, a reset in the middle of the traffic and more
+random traffic. At every falling clock edge from the second reset clock on, each control
+output must be 0 or 1. An X or Z fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Outputs that must be known
+     - Traffic
+   * - ``sw_prml_top``
+     - every output port (the interface defines ``tdata`` and ``prdata`` as zero when idle)
+     - random ADC words in 3 of 4 clocks, ``tready`` at 50 %, APB reads of status and
+       counters, every interrupt enabled, ``CTRL.DP_RESET`` pulses
+   * - ``sw_timing_loop``
+     - ``freq_valid``, ``kick_valid``, ``lock_state_o``, the three lock events,
+       ``phase_err_o.valid``
+     - random decisions, syncs, frame losses, hold requests and working-copy loads on
+       random mode entries
+   * - ``sw_defect``
+     - ``freeze``, ``active``, ``start``, ``stop``, and ``valid``, ``erase`` and ``tag`` of
+       ``detect_o``
+     - random words, with the samples at zero in one block of 200 clocks out of five
+   * - ``sw_out_fifo``
+     - ``tvalid``, ``tuser``, ``tlast``, ``overflow_o``
+     - random words in half the clocks, ``tready`` alternating between 30 % and 90 %
+
+The units' data outputs are counted but do not fail the check. Icarus cannot elaborate
+``sw_pkg``, so each harness carries its own copy of the port widths, and the script fails
+when one of them differs from the netlist. Each harness also takes ``+no_reset``, which
+leaves out the first reset. That run must fail, and we use it to show that the check sees
+the uninitialized state.
+
+The top-level tests build the top-level testbench on the netlist in Verilator. Icarus
+cannot run that testbench, because it uses classes, DPI-C and concurrent assertions.
+Yosys reads the typical-corner Liberty with ``-ignore_miss_func``, so that every cell
+becomes its Liberty function, then flattens the block and writes it out. The RAM macro
+is again the PDK's functional model. Verilator starts every flop at a random value, as
+in ``make test``. The build takes about 20 minutes on two cores and 9 GB of memory, and
+it is redone only when the netlist or the testbench changes. ``make gate`` then runs the
+register tests of ``GATE_REG_TESTS`` and six stream tests of ``make test`` with the same
+rows, seeds and plusargs, whose expected beats come from the bit-true model as usual.
+
+The netlists are simulated with zero delay. They are the Yosys output before the
+floorplan repair, so the repaired and placed netlists have not been simulated, and no
+timing checks or back-annotated delays are used.
+
+The following runs were made on the netlists of this release. The cell counts are those
+of the Yosys netlist, without the tie cells that the floorplan step adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Check
+     - Result
+   * - ``sw_prml_top``
+     - 595,676
+     - reset from X, 6,501 clocks, 451 stream beats
+     - pass, no output unknown in any clock
+   * - ``sw_prml_top``
+     - 595,676
+     - ``reg_reset``, ``reg_first_access``, ``reg_errors``, ``reg_switch_rules``,
+       ``reg_irq_w1c``
+     - pass
+   * - ``sw_prml_top``
+     - 595,676
+     - ``top_bd4_clean``, ``top_backpressure``, ``top_switch_frame``,
+       ``top_vit_bd2_noisy``, ``top_dropout_BD2``, ``top_reset_traffic``
+     - pass, every beat identical to the model, and both measured cases meet their targets
+   * - ``sw_timing_loop``
+     - 15,533
+     - reset from X, 8,079 clocks
+     - pass
+   * - ``sw_defect``
+     - 3,848
+     - reset from X, 8,079 clocks
+     - pass
+   * - ``sw_out_fifo``
+     - 3,392
+     - reset from X, 8,079 clocks
+     - pass
+
+No data output of the units was unknown in these runs either. With ``+no_reset`` every
+one of the four reset checks fails, as it should. The whole
+block then shows unknown outputs in 3,250 of its 6,501 clocks, up to the reset in the
+middle of the traffic.

@@ -33,6 +33,7 @@ if [ "$mode" = reset ]; then
   [ -f "$netlist" ] || fail "$top: no netlist $netlist (run synthesis first)"
   [ -f "$root/dv/gate/$harness.sv" ] || fail "$top: no harness dv/gate/$harness.sv"
   mkdir -p "$outdir"
+  outdir=$(cd "$outdir" && pwd)
 
   sources=("$cells/verilog/sg13g2_udp.v" "$cells/verilog/sg13g2_stdcell.v")
   if grep -q "$macro" "$netlist"; then
@@ -45,6 +46,12 @@ if [ "$mode" = reset ]; then
     tail -n 30 "$outdir/build.log"
     fail "$top: Icarus build failed, log $outdir/build.log"
   }
+
+  # The harness widths are copied from sw_pkg, so a port that does not match fails here
+  if grep -q 'expects .* bit(s), given' "$outdir/build.log"; then
+    grep 'expects .* bit(s), given' "$outdir/build.log"
+    fail "$top: harness port widths differ from the netlist"
+  fi
   set +e
   vvp -n "$outdir/$harness.vvp" 2>&1 | tee "$outdir/run.log"
   rc=${PIPESTATUS[0]}
@@ -67,6 +74,7 @@ command -v yosys >/dev/null || fail "$name: yosys not found"
 command -v verilator >/dev/null || fail "$name: verilator not found"
 [ -f "$netlist" ] || fail "$name: no netlist $netlist (run make synth first)"
 mkdir -p "$outdir"
+outdir=$(cd "$outdir" && pwd)
 
 flat=$outdir/sw_prml_top_flat.v
 if [ ! -f "$flat" ] || [ "$netlist" -nt "$flat" ]; then
@@ -88,12 +96,22 @@ $sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 $flat
 LIST
 
+# The build takes about 20 minutes on two cores, so it is redone only when the netlist or the
+# testbench changes
 cd "$root"
-VSIM_FLAGS="-DFUNCTIONAL -CFLAGS -I$root/sw/include -CFLAGS -I$root/dv/tb" \
-  dv/scripts/vsim.sh "$outdir" tb_sw_prml_top "$outdir/gate.f" \
-  dv/tb/sw_tb_if.sv dv/tb/sw_tb_pkg.sv dv/tb/tb_sw_prml_top.sv dv/tb/sw_tb_dpi.c \
-  dv/tb/sw_tb_regtests.c -- +build_only +name=gate_build >/dev/null || {
-  tail -n 30 "$outdir/build.log"
-  fail "$name: Verilator build failed, log $outdir/build.log"
-}
+binary=$outdir/obj/Vtb_sw_prml_top
+stale=0
+[ -x "$binary" ] || stale=1
+for source in "$flat" dv/tb/* sw/include/*.h; do
+  if [ "$source" -nt "$binary" ]; then stale=1; fi
+done
+if [ "$stale" -eq 1 ]; then
+  VSIM_FLAGS="-DFUNCTIONAL -CFLAGS -I$root/sw/include -CFLAGS -I$root/dv/tb" \
+    dv/scripts/vsim.sh "$outdir" tb_sw_prml_top "$outdir/gate.f" \
+    dv/tb/sw_tb_if.sv dv/tb/sw_tb_pkg.sv dv/tb/tb_sw_prml_top.sv dv/tb/sw_tb_dpi.c \
+    dv/tb/sw_tb_regtests.c -- +build_only +name=gate_build >/dev/null || {
+    tail -n 30 "$outdir/build.log"
+    fail "$name: Verilator build failed, log $outdir/build.log"
+  }
+fi
 dv/tb/run_top.sh "$outdir" "$name" "$@"

@@ -125,7 +125,8 @@ module tb_gate_defect;
   endtask
 
   initial begin
-    int seed = 1;
+    int seed;
+    seed = 1;
     void'($urandom(seed));
     $timeformat(-9, 1, " ns", 0);
 

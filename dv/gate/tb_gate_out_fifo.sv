@@ -97,7 +97,8 @@ module tb_gate_out_fifo;
   endtask
 
   initial begin
-    int seed = 1;
+    int seed;
+    seed = 1;
     void'($urandom(seed));
     $timeformat(-9, 1, " ns", 0);
 

@@ -168,7 +168,8 @@ module tb_gate_prml_top;
   endtask
 
   initial begin
-    int seed = 1;
+    int seed;
+    seed = 1;
     void'($urandom(seed));
     $timeformat(-9, 1, " ns", 0);
 

@@ -92,9 +92,12 @@ to `build/`.
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
 | `make pnr` | layout of every unit alone (outside CI) |
+| `make gate` | the whole block's synthesized netlist from X in Icarus, and the register tests and six stream tests on it in Verilator (outside CI, after `make synth`) |
+| `make gate-units` | the reset check from X on the netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo` (outside CI, after their synthesis) |
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with the slang front end, SymbiYosys, eqy,
-Python 3.11 with NumPy and SciPy, and OpenROAD-flow-scripts with the IHP SG13G2 kit.
+Tools: Verilator 5.052, Icarus Verilog 13, slang, Yosys 0.69 with the slang front end,
+SymbiYosys, eqy, Python 3.11 with NumPy and SciPy, and OpenROAD-flow-scripts with the
+IHP SG13G2 kit.
 
 ## Measured results
 
@@ -124,6 +127,9 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.5 % of branch arms, 8 of 8 cover points (the run stopped on a stale exclusion, since corrected; figures from its data) | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, whole block | 0 ns or better | -142.511 ns, 600,928 cells | `make synth` |
+| Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic | `make gate` |
+| Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model | `make gate` |
+| Synthesized netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo`, from X in Icarus | every control output known after reset | pass, 8,079 clocks each | `make gate-units` |
 | Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,821 cells, 0 DRC errors, setup +0.996 ns, hold +0.057 ns at both corners, on its RTL before this release's HOLD and phase-error changes | `make pnr` (its `sw_timing_loop` step) |
 
 ## Known issues
@@ -148,6 +154,6 @@ or a check not run, with its reason. The failing tests are listed in
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. |
 | `make pnr` incomplete | missed target | Only `sw_timing_loop` was laid out, from its RTL before the HOLD and phase-error changes of this release: routed with 0 DRC errors, +0.996 ns setup and +0.057 ns hold at both corners. The other units were not laid out. |
-| Gate-level check from X | not run | The synthesized netlist has not been run through a top-level test in Icarus. |
+| Gate-level simulation of the synthesized netlist only | weakness | `make gate` runs the whole block's netlist from X in Icarus and five register tests and six stream tests on it in Verilator, and `make gate-units` runs three units from X. All pass. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Repeated testbench code | weakness | The unit testbenches each carry their own file reader and driver loop; one shared include would serve them all. |
