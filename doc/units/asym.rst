@@ -221,7 +221,9 @@ We set ``BASELINE_SHIFT`` to 8 and ``CROSS_SHIFT`` to 7. Every value from 0 to 3
 in both fields. Shifts s below 8 are unsafe with or without the crossing term, as the
 figures with c = 0 below show. The crossing shift trades the speed of the step response
 against baseline noise. Below 6 the baseline noise alone breaks the band of 4 units on
-nearly every stream (up to 16.6 units at c = 4). Above 7 a DC step of 40 sample units is taken too slowly to hold lock.
+nearly every stream (up to 16.6 units at c = 4). Above 7 a DC step of 40 sample units is taken too slowly to hold lock. With c = 0 the
+digital-sum term never takes such a step, so c = 0 is unsafe wherever the signal can carry
+one.
 
 Because the term waits for TRACK, it can neither delay nor speed up the timing loop's
 first TRACK. The mark streams below lock at the same bit at every c as with c = 0, except

@@ -43,8 +43,9 @@ interrupt.
   target-aware zero-crossing phase detector, a proportional-integral filter with separate
   acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED
   state machine that coasts through defects and relocks on its own.
-- Baseline loop driven by the running digital sum of the decided bits, and a bypassable
-  limit equalizer for d = 1 codes.
+- Baseline loop driven by the running digital sum of the decided bits and, once the timing
+  loop tracks, by the signal's value at each zero crossing, and a bypassable limit
+  equalizer for d = 1 codes.
 - Threshold detector for PR(a,b,a) and PR(a,b,b,a) with the RLL-based bit correction
   of "A Robust PRML Read Channel with Digital Timing Recovery for Multi-Format Optical
   Disc" (ISCAS 2006) for d = 1 and d = 2.
@@ -110,15 +111,17 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 |---|---|---|---|
 | Lock from +2 %, CD1, CD8, CD24 | 4,000 bits | 1,021, 636, 729 bits, no slip | `make targets` |
 | Lock from -2 %, CD1, CD8, CD24 | 4,000 bits | 981, 717, 1,598 bits, no slip | `make targets` |
-| Lock from +2 %, DVD1, DVD4, DVD8 | 4,000 bits | 944, 1,146, 632 bits, no slip | `make targets` |
-| Lock from -2 %, DVD1, DVD4, DVD8 | 4,000 bits | 1,208, 1,226, 653 bits, no slip | `make targets` |
+| Lock from +2 %, DVD1, DVD4, DVD8 | 4,000 bits | 944, 1,146, 632 bits, no slip (also with the DVD sync tolerance of 0) | `make targets` |
+| Lock from -2 %, DVD1, DVD4, DVD8 | 4,000 bits | 1,208, 1,226, 653 bits, no slip (also with the DVD sync tolerance of 0) | `make targets` |
 | Lock from +2 %, BD1, BD2, BD4 | 4,000 bits | 664, 885, 889 bits, no slip | `make targets` |
 | Lock from -2 %, BD1, BD2, BD4 | 4,000 bits | 868, 1,249, 1,793 bits, no slip | `make targets` |
 | Lock from +2 % and -2 %, ARC, threshold detector | 4,000 bits, no unflagged error | 857 and 2,077 bits, no slip; 2 unflagged bit errors at +2 % | `make targets` |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, PR(a,b,b,a) (DVD8), ideal timing | within 0.5 dB | the model is 0.06 dB ahead (10.96 against 11.02 dB), 0.22 dB behind at the 95 % confidence limits, at least 100 errors per point around 1e-4 | `make targets-accuracy` |
 | Archive lock streams with the Viterbi selected, +2 % and -2 %, bit-true model | no unflagged error | 0 and 0 unflagged errors over one million bits each (measured before the identity FIR moved to tap 1) | `accuracy.py lock` (see the accuracy page) |
-| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row (the CD rows run before the CD sync tolerance moved to 0) | `make targets-defect` |
-| Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), CD1-CD8, CD1-DVD1 | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test`, `make targets` |
+| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row | `make targets-defect` |
+| Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), and the 16 pairs of `make targets` | no bit lost or duplicated | none lost or duplicated, bit-identical to the model, every pair run on this release | `make test`, `make targets` |
+| Asymmetry at the recommended `BASELINE_SHIFT` 8 and `CROSS_SHIFT` 7, DC step of 40 sample units over 200,000 bits (ARC) and 400,000 bits (DVD8) | lock kept, no unflagged error, baseline within 4 units | both hold lock through the step with no unflagged error; on the model the baseline stays within 3.6 units, and BD4 over 200,000 bits does the same | `make targets` (`top_asym_dc_step_*_cross_long`) |
+| Asymmetry streams at 20,000 bits, the same settings, BD2, BD4, ARC, DVD8 | lock within 4,000 bits, no unflagged error, baseline within 4 units from 2,000 bits | 6 of 9 meet every target; three miss (see Known issues) | `make test` (`top_asym_*_cross`) |
 | RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
 | Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
 | Model tests | all pass | 103 passed, 0 failed | `make model` |
@@ -143,7 +146,10 @@ or a check not run, with its reason. The failing tests are listed in
 | 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's update queue (287 loads, -6.276 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement step buffers such nets; with that step run by hand on the unplaced netlist (not part of `make synth`), `sw_interp` reached +0.52 ns. No placed figure exists for these units, so they stay misses. |
 | Size of the whole block | missed target | About 600,000 cells with ABC's buffers, against the 80,000 to 110,000 cells of the requirements; the front end, the equalizer and the Viterbi detector are 111,065, 161,081 and 145,474 cells alone. Not measured without ABC's buffers. |
 | Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
-| DC step of 40 sample units at `BASELINE_SHIFT` 8 (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`) | failing tests, data corruption | No shift brings the baseline back within 4 units of the stepped level. At shift 8 the loop loses lock after the step and the output stays erased, but over 200,000 bits ARC relocks with the slicer still off and 275 wrong bits and 2 misframed frames leave without a flag (on DVD8 over 400,000 bits, 33,141 and 69). The timing loop's lock detection or the erasure rule must catch a slicer that is off after a relock. This is a silent failure and is not fixed. |
+| DC step of 40 sample units without the crossing term (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`, all at `CROSS_SHIFT` 0) | failing tests, data corruption at an unsafe setting | The digital-sum term alone never takes the step: the loop loses lock after it and the output stays erased, and over 200,000 bits ARC relocks with the slicer still off and sends 275 wrong bits in 2 misframed frames without a flag. The asymmetry page now names `CROSS_SHIFT` 0 unsafe for such media; the same streams with the recommended `CROSS_SHIFT` 7 are the `_cross` tests below. |
+| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`) | failing test, data corruption | With `BASELINE_SHIFT` 8 and `CROSS_SHIFT` 7 the 20,000-bit archive stream loses lock before the crossing term has taken the 40-unit step, the term waits for TRACK, and the channel relocks at bit 12,648 with the baseline still 20 units off and 4 wrong bits unflagged. On the model 9 of 10 archive DC-step streams miss a target (one of them silently). The same step over 200,000 bits on ARC and 400,000 on DVD8 holds lock with no unflagged error. A relock with the slicer off is not detected by the loss-of-lock monitors. |
+| Short-mark streams at the recommended shifts (`top_asym_neg_limit_ARC_cross`, `top_asym_neg_bypass_DVD8_cross`) | failing tests | The baseline is 7.5 and 5.0 units from its level 2,000 bits after the start against a band of 4, because the timing loop reaches TRACK only near bit 2,200 to 2,500 and the crossing term waits for it. From 2,000 bits after TRACK it stays within the band on 34 of the 35 model streams that miss this way. No unflagged error. |
+| Lock on other seeds (`top_lock_short_BD2_30`, `_BD4_35`, `_ARC_33`) | failing tests, missed target | A model sweep of seeds on 20,000-bit lock streams (2 % offset, 26 dB) found BD2 locking at 15,997 bits, BD4 at 4,571 and ARC at 5,708 against 4,000, no slip and no unflagged error; the RTL matches beat for beat. The lock rows of `make targets` use seed 30 and pass. The cause was not found. |
 | ARC from +2 % with the threshold detector | missed target | 2 unflagged bit errors over one million bits in TRACK, threshold-detector errors at the archive density, not slips. With the Viterbi selected the model shows none; `top_vit_lock_ARC` shows none on the RTL over 60,000 bits. The lock rows run with the threshold detector, the default of the model's mode tables. |
 | Back-to-back dropouts at the recommended `HOLD_LIMIT` (`top_defect_back_expire_DVD8`) | weakness | Two 500-bit dropouts 40 bits apart hold the timing loop once for 1,104 bits, so the hold of 600 bits expires and valid bits resume 322 bits after the second dropout instead of about 70. The defect-recovery target covers one dropout of up to 500 bits, and the timing loop page explains why the limit stays at 600. At a limit of 1,200 the same pair resumes after 74 bits (`top_defect_back_DVD8`). |
 | Silent errors at legal but unsafe settings | weakness | With the Viterbi selected, `MU_SHIFT` below 7 drives the equalizer taps to saturation and wrong bits leave unflagged. A `BRIGHT_LEVEL` of 250 or more sees a bright defect late and leaves wrong bits unerased. The safe ranges are on the equalizer and defect pages; no hardware check guards them. |
