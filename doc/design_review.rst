@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before any design work, from the requirements and the plan alone.
 Each case below was worked step by step through the plan, and only faults that could be
 shown with a failing case were kept. A second review of the plan added six more cases,
-and a review of the NCO redesign (a time accumulator in place of the phase accumulator)
-added cases NCO-1 to NCO-5.
+a review of the NCO redesign (a time accumulator in place of the phase accumulator)
+added cases NCO-1 to NCO-5, and the baseline loop's crossing term added BASE-1 and BASE-2.
 The table gives each failing case, its severity, the fix that went into the
 specification, and the test or run that covers it. Test names are those of
 :doc:`test_plan`.
@@ -210,3 +210,23 @@ specification, and the test or run that covers it. Test names are those of
        that meet).
      - ``regs_directed``, ``top_switch_reset_after``, ``top_switch_reset_before``,
        ``top_switch_soft_reset``
+   * - BASE-1
+     - A DC step of 40 sample units lies inside the eye, flips no decision and leaves the
+       running digital sum where it was, so a baseline loop driven by the digital sum alone
+       never takes it. The timing loop loses lock within 330 to 1,250 bits, and over
+       200,000 bits ARC relocks with the slicer off and sends 275 wrong bits unflagged.
+     - high
+     - The loop adds the sum of the zero-crossing values of each word's transitions,
+       scaled by ``CROSS_SHIFT`` (:doc:`units/asym`, Baseline loop). The archive row's
+       20,000-bit DC step still relocks with 4 unflagged errors and is a known failure.
+     - ``asym_cross_step``, ``asym_cross_aba``, proof ``asym_baseline``,
+       ``top_asym_*_cross``, ``top_asym_dc_step_bypass_ARC_cross_long``,
+       ``top_asym_dc_step_bypass_DVD8_cross_long``
+   * - BASE-2
+     - Before the timing loop locks, the samples beside a decided transition are not at the
+       crossing, so the crossing term moves the baseline on timing error and delays
+       acquisition (11 of 80 model mark streams locked late at c = 7, one never).
+     - medium
+     - The crossing term steps only while the timing loop is in TRACK. The digital-sum term
+       runs in every state.
+     - ``asym_cross_track``, proof ``asym_baseline``, ``top_asym_*_cross``
