@@ -14,7 +14,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: ci all lint elab test formal mutants coverage synth synth-units pnr targets model clean
+.PHONY: ci all lint elab test formal mutants coverage synth synth-units synth-place pnr targets model clean
 
 all: lint elab test
 
@@ -55,6 +55,16 @@ synth-units:
 	failed=0; for unit in $(SYNTH_UNITS); do \
 	  list=$$(ls rtl/*/$$unit.f | head -n 1); \
 	  syn/synth.sh $$unit $$list $(BUILD)/syn/$$unit || failed=1; \
+	done; exit $$failed
+
+# The flow's placement and post-placement repair, timed like synth-units, for the units that
+# miss before placement
+PLACE_UNITS ?= sw_interp sw_adeq sw_viterbi
+
+synth-place:
+	failed=0; for unit in $(PLACE_UNITS); do \
+	  list=$$(ls rtl/*/$$unit.f | head -n 1); \
+	  syn/place.sh $$unit $$list $(BUILD)/place/$$unit || failed=1; \
 	done; exit $$failed
 
 # Layout of each unit from one config and SDC (the block is past 40,000 cells)
