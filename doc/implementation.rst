@@ -34,6 +34,30 @@ ripple chains before the flow's own adder mapping, and ``-booth`` maps every mul
 to a Booth multiplier. Without ``-booth`` each 10 x 10 product becomes a shift-and-add
 array and the front end alone grows past 120,000 cells.
 
+Timing after placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+Before placement, nets with hundreds of loads are still unbuffered, so a unit that misses
+there is taken on with ``syn/place.sh TOP FILELIST OUTDIR``. ``make synth-place`` runs it
+on the units in ``PLACE_UNITS`` (``sw_interp``, ``sw_adeq`` and ``sw_viterbi`` by
+default), one after the other. The script runs two stock targets of the flow with the
+layout configuration, so ABC's buffers are removed at the floorplan:
+
+* ``place`` runs timing-driven global placement, whose resizer buffers the high-fanout
+  nets, then ``repair_design`` and detailed placement (database ``3_5_place_dp``).
+* ``place_repair_timing`` runs the flow's ``repair_timing`` for setup and hold on that
+  placement and legalizes again (database ``3_6_place_repair_timing``).
+
+Both databases are timed by the synthesis timing script at the slow corner, with wire
+parasitics estimated from the placement with the platform's layer RC. The reset
+exclusion is kept so that the figures compare with synthesis, and ``reset_setup_slack``
+in the report gives the slack with the reset paths and recovery checks included. The
+target fails on a negative setup slack after ``place_repair_timing``.
+
+Note that the clock is still ideal at this point, and the hold repair of
+``place_repair_timing`` works to the 0.2 ns margin against it. Its hold buffers are
+counted in the cells, and they can lengthen a setup path (see the results).
+
 Constraints
 -----------
 
@@ -173,11 +197,72 @@ Before placement every failing path starts at a register with a very high fanout
 no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689
 loads), the front end's word valid (1,692 loads), the interpolator's frequency register
 (190 loads into the period product) and the word enables of the Viterbi detector, the
-equalizer and the framer's delay line. The flow's placement step buffers such nets
-(``repair_design``), and ``sw_interp`` reached +0.52 ns with that step run by hand on
-the unplaced netlist, outside ``make synth``. With the soft-reset net left
-out, the whole block's worst path is the front end's word valid at -70.8 ns. These are
-misses until a placed figure shows otherwise (see the README's known issues).
+equalizer and the framer's delay line. With the soft-reset net left out, the whole
+block's worst path is the front end's word valid at -70.8 ns. The placed figures below
+show that the flow's placement buffers these nets in the three failing units.
+
+After placement
+~~~~~~~~~~~~~~~
+
+The table gives the three units that miss before placement, each run by ``make
+synth-place`` with ``NUM_CORES=2``. Cells are counted on the placed database, after ABC's
+buffers were removed and the placer's own buffers added, so they are far below the
+synthesis counts above. The slack with reset paths included equals the setup slack in
+every row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells, placed
+     - Setup slack, placed
+     - Cells, repaired
+     - Setup slack, repaired
+   * - ``sw_interp``
+     - 40,971
+     - +0.139 ns
+     - 41,321
+     - +0.093 ns
+   * - ``sw_adeq``
+     - 94,464
+     - **-0.813 ns**
+     - 95,317
+     - **-0.879 ns**
+   * - ``sw_viterbi``
+     - 80,200
+     - **-0.201 ns**
+     - 82,524
+     - +0.097 ns
+
+No path through a former high-fanout net is critical any more. The worst path of every
+unit now starts at an input port, so 2.5 ns of its 12.5 ns are the SDC's input delay:
+
+* ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
+  through the choice of period set and the offset sums into the NCO operand register
+  ``u_nco.operands_q``, 41 cells with the buffers.
+* ``sw_viterbi`` runs from the lane 0 sample (``eq_word_i.sample``) through the branch
+  error, its clamp and the square into a branch-metric register of ``u_branch``, 34 cells
+  with the buffers. ``repair_timing`` closes it with two buffers and two pin swaps.
+* ``sw_adeq`` runs from ``mode_ctrl_i.load_active`` into a tap register of ``u_update``,
+  42 cells of which 11 are buffers. Paths from ``switch_now`` (-0.738 ns), from the
+  input word's valid and switch tag (-0.410 ns) and from the tap fields of both table
+  entries (-0.588 ns) end at the same registers. ``repair_timing`` reaches 0 ns, but the
+  hold repair that follows puts a chain of 32 buffers on the same path, so the unit ends
+  at -0.879 ns.
+
+We read the equalizer path as a product of Yosys resource sharing rather than of the
+RTL as written. In ``sw_adeq_update`` a load computes the leak constants with variable
+shifts by ``load_leak_shift_i``, and the tap update shifts by ``leak_shift_i`` and
+``mu_shift_i``. The two branches are never used in the same clock, so the ``share`` pass
+may build one shifter for both, with an input mux selected by the load strobe. The placed
+netlist does hold a timing path from the tap registers to ``leak_high_q`` and
+``leak_low_q`` (+7.38 ns), which the RTL does not have, so some logic is shared between
+the load and the tap update. The load strobe and the table fields then enter at the head
+of the tap update instead of at its final mux. Which operator is shared was not traced.
+The register-to-register paths of the unit meet (update queue into the gradient
++0.23 ns, working mode into the taps +0.55 ns after placement). Keeping the load's
+arithmetic apart from the tap update changes nothing at the ports, but it was not tried,
+so ``sw_adeq`` stays a miss (see the README's known issues).
 
 The whole block is about 600,000 cells with ABC's buffers, several times the 80,000 to
 110,000 cell budget of the requirements and the plan's estimate of about 150,000 cells
