@@ -137,7 +137,7 @@ or a check not run, with its reason. The failing tests are listed in
 | Item | Kind | Reason |
 |---|---|---|
 | 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's working shift settings (269 loads, -6.864 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement buffers such nets. With `make synth-place`, `sw_interp` (+0.093 ns), `sw_adeq` (+0.053 ns) and `sw_viterbi` (+0.097 ns) meet the clock after the flow's placement and `repair_timing`. The whole block, the front end and the framer have not been run through placement. |
-| Size of the whole block | missed target | About 600,000 cells with ABC's buffers, against the 80,000 to 110,000 cells of the requirements; the front end, the equalizer and the Viterbi detector are 111,065, 151,897 and 145,474 cells alone. Not measured without ABC's buffers. |
+| Size of the whole block | missed target | About 600,000 cells with ABC's buffers, against the 80,000 to 110,000 cells of the requirements; the front end, the equalizer and the Viterbi detector are 111,065, 151,897 and 145,474 cells alone. The whole block has not been measured without ABC's buffers. Placed without them (`make synth-place`), `sw_interp`, `sw_adeq` and `sw_viterbi` are 41,321, 85,176 and 82,524 cells. |
 | Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
 | DC step of 40 sample units at `BASELINE_SHIFT` 8 (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`) | failing tests, data corruption | No shift brings the baseline back within 4 units of the stepped level. At shift 8 the loop loses lock after the step and the output stays erased, but over 200,000 bits ARC relocks with the slicer still off and 275 wrong bits and 2 misframed frames leave without a flag (on DVD8 over 400,000 bits, 33,141 and 69). The timing loop's lock detection or the erasure rule must catch a slicer that is off after a relock. This is a silent failure and is not fixed. |
 | ARC from +2 % with the threshold detector | missed target | 2 unflagged bit errors over one million bits in TRACK, threshold-detector errors at the archive density, not slips. With the Viterbi selected the model shows none; `top_vit_lock_ARC` shows none on the RTL over 60,000 bits. The lock rows run with the threshold detector, the default of the model's mode tables. |
