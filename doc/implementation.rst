@@ -34,6 +34,30 @@ ripple chains before the flow's own adder mapping, and ``-booth`` maps every mul
 to a Booth multiplier. Without ``-booth`` each 10 x 10 product becomes a shift-and-add
 array and the front end alone grows past 120,000 cells.
 
+Timing after placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+Before placement, nets with hundreds of loads are still unbuffered, so a unit that misses
+there is taken on with ``syn/place.sh TOP FILELIST OUTDIR``. ``make synth-place`` runs it
+on the units in ``PLACE_UNITS`` (``sw_interp``, ``sw_adeq`` and ``sw_viterbi`` by
+default), one after the other. The script runs two stock targets of the flow with the
+layout configuration, so ABC's buffers are removed at the floorplan:
+
+* ``place`` runs timing-driven global placement, whose resizer buffers the high-fanout
+  nets, then ``repair_design`` and detailed placement (database ``3_5_place_dp``).
+* ``place_repair_timing`` runs the flow's ``repair_timing`` for setup and hold on that
+  placement and legalizes again (database ``3_6_place_repair_timing``).
+
+Both databases are timed by the synthesis timing script at the slow corner, with wire
+parasitics estimated from the placement with the platform's layer RC. The reset
+exclusion is kept so that the figures compare with synthesis, and ``reset_setup_slack``
+in the report gives the slack with the reset paths and recovery checks included. The
+target fails on a negative setup slack after ``place_repair_timing``.
+
+Note that the clock is still ideal at this point, and the hold repair of
+``place_repair_timing`` works to the 0.2 ns margin against it. Its hold buffers are
+counted in the cells, and they can lengthen a setup path (see the results).
+
 Constraints
 -----------
 
@@ -145,9 +169,9 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - +3.729 ns
      - ``soft_rst_i`` port into the filter
    * - ``sw_adeq``
-     - 161,081
-     - **-6.276 ns**
-     - update queue register (287 loads, unbuffered) into the gradient sum
+     - 151,897
+     - **-6.864 ns**
+     - working copy's shift register (269 loads, unbuffered) into a tap
    * - ``sw_viterbi``
      - 145,474
      - **-31.850 ns**
@@ -172,12 +196,76 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
 Before placement every failing path starts at a register with a very high fanout that
 no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689
 loads), the front end's word valid (1,692 loads), the interpolator's frequency register
-(190 loads into the period product) and the word enables of the Viterbi detector, the
-equalizer and the framer's delay line. The flow's placement step buffers such nets
-(``repair_design``), and ``sw_interp`` reached +0.52 ns with that step run by hand on
-the unplaced netlist, outside ``make synth``. With the soft-reset net left
-out, the whole block's worst path is the front end's word valid at -70.8 ns. These are
-misses until a placed figure shows otherwise (see the README's known issues).
+(190 loads into the period product), the equalizer's working shift settings (269 loads)
+and the word enables of the Viterbi detector and the framer's delay line. With the
+soft-reset net left out, the whole block's worst path is the front end's word valid at
+-70.8 ns. The ``sw_adeq`` row is from the RTL after the shifter change described under
+the placed figures, and the whole-block row is from the RTL before it. The placed
+figures below show that the flow's placement buffers these nets in the three failing
+units.
+
+After placement
+~~~~~~~~~~~~~~~
+
+The table gives the three units that miss before placement, each run by ``make
+synth-place`` with ``NUM_CORES=2``. Cells are counted on the placed database, after ABC's
+buffers were removed and the placer's own buffers added, so they are far below the
+synthesis counts above. The slack with reset paths included equals the setup slack in
+every row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells, placed
+     - Setup slack, placed
+     - Cells, repaired
+     - Setup slack, repaired
+   * - ``sw_interp``
+     - 40,971
+     - +0.139 ns
+     - 41,321
+     - +0.093 ns
+   * - ``sw_adeq``
+     - 84,424
+     - +0.119 ns
+     - 85,176
+     - +0.053 ns
+   * - ``sw_viterbi``
+     - 80,200
+     - **-0.201 ns**
+     - 82,524
+     - +0.097 ns
+
+No path through a former high-fanout net is critical any more. Two of the worst paths
+start at an input port, so 2.5 ns of their 12.5 ns are the SDC's input delay:
+
+* ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
+  through the choice of period set and the offset sums into the NCO operand register
+  ``u_nco.operands_q``, 41 cells with the buffers.
+* ``sw_viterbi`` runs from the lane 0 sample (``eq_word_i.sample``) through the branch
+  error, its clamp and the square into a branch-metric register of ``u_branch``, 34 cells
+  with the buffers. ``repair_timing`` closes it with two buffers and two pin swaps.
+* ``sw_adeq`` runs from the head of the update queue (``u_update.queue_q``) through the
+  exponent shift, the inversion and the five-term gradient sum into ``gradient_q``, 32
+  cells with the buffers.
+
+The slack after ``place_repair_timing`` can be lower than before it, because its hold
+repair on the ideal clock adds buffers (350 in ``sw_interp``, 752 in ``sw_adeq`` and 2,322
+in ``sw_viterbi``).
+
+The first placed run of ``sw_adeq`` missed by 0.813 ns after placement and 0.879 ns after
+the repair, on paths from ``mode_ctrl_i.load_active``, ``switch_now``, the input word and
+the table's tap fields into the tap registers. The ``share`` pass of Yosys had merged the
+variable shifts of the leak targets at a load (by ``load_leak_shift_i``) with the tap
+update's shifts by ``leak_shift_i`` and ``mu_shift_i``, because the two are never used in
+the same clock. The load strobe then selected the inputs of the tap update's shifters.
+``sw_adeq_update`` now forms the load's shift as a mux of fixed shifts, which Yosys does
+not share. The function is unchanged, and so is every latency at the ports. The eight
+``sw_adeq`` unit tests and the top-level tests ``top_adapt_limits`` and
+``top_vit_dvd4_noisy`` pass with the change, and the rest of ``make test`` was not run
+again. The table above is the run after it. The whole block, the front end and the
+framer have not been run through placement.
 
 The whole block is about 600,000 cells with ABC's buffers, several times the 80,000 to
 110,000 cell budget of the requirements and the plan's estimate of about 150,000 cells
