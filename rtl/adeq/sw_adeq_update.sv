@@ -89,18 +89,6 @@ module sw_adeq_update
     end
   end
 
-  // The load shifts its leak targets through a mux of fixed shifts. With a variable
-  // shifter here Yosys shares it with the tap update's shifters, and the load strobe and
-  // the table fields then start the tap update path.
-  function automatic leak_t shift_down(leak_t value, logic [4:0] amount);
-    leak_t result = '0;
-    for (int k = 0; k < 32; k++) begin
-      automatic leak_t shifted = value >>> k;
-      result = result | (shifted & {LEAK_W{amount == 5'(k)}});
-    end
-    return result;
-  endfunction
-
   // Step and leak constants, taken from the copy being loaded so that they are ready for
   // the first word after the load. They change only with the working copy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,7 +118,7 @@ module sw_adeq_update
         leak_t
         target = (leak_t'(load_init_i[tap]) <<< INIT_SHIFT) +
             (leak_t'(1) <<< (load_leak_shift_i - 1'b1));
-        leak_high_q[tap] <= leak_on ? shift_down(target, load_leak_shift_i) : leak_t'(0);
+        leak_high_q[tap] <= leak_on ? leak_t'(target >>> load_leak_shift_i) : leak_t'(0);
         leak_low_q[tap]  <= leak_on ? target & mask : '0;
       end
     end
