@@ -169,9 +169,9 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - +3.729 ns
      - ``soft_rst_i`` port into the filter
    * - ``sw_adeq``
-     - 151,897
-     - **-6.864 ns**
-     - working copy's shift register (269 loads, unbuffered) into a tap
+     - 161,081
+     - **-6.276 ns**
+     - update queue (287 loads, unbuffered) into a tap
    * - ``sw_viterbi``
      - 145,474
      - **-31.850 ns**
@@ -196,13 +196,11 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
 Before placement every failing path starts at a register with a very high fanout that
 no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689
 loads), the front end's word valid (1,692 loads), the interpolator's frequency register
-(190 loads into the period product), the equalizer's working shift settings (269 loads)
+(190 loads into the period product), the equalizer's update queue (287 loads)
 and the word enables of the Viterbi detector and the framer's delay line. With the
 soft-reset net left out, the whole block's worst path is the front end's word valid at
--70.8 ns. The ``sw_adeq`` row is from the RTL after the shifter change described under
-the placed figures, and the whole-block row is from the RTL before it. The placed
-figures below show that the flow's placement buffers these nets in the three failing
-units.
+-70.8 ns. The placed figures below show that the flow's placement buffers these nets in the
+three failing units.
 
 After placement
 ~~~~~~~~~~~~~~~
@@ -227,18 +225,18 @@ every row.
      - 41,321
      - +0.093 ns
    * - ``sw_adeq``
-     - 84,424
-     - +0.119 ns
-     - 85,176
-     - +0.053 ns
+     - not recorded
+     - **-0.813 ns**
+     - not recorded
+     - **-0.879 ns**
    * - ``sw_viterbi``
      - 80,200
      - **-0.201 ns**
      - 82,524
      - +0.097 ns
 
-No path through a former high-fanout net is critical any more. Two of the worst paths
-start at an input port, so 2.5 ns of their 12.5 ns are the SDC's input delay:
+No path through a former high-fanout net is critical any more. ``sw_interp`` and
+``sw_viterbi`` pass, and two of their worst paths start at an input port, so 2.5 ns of their 12.5 ns are the SDC's input delay:
 
 * ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
   through the choice of period set and the offset sums into the NCO operand register
@@ -246,26 +244,22 @@ start at an input port, so 2.5 ns of their 12.5 ns are the SDC's input delay:
 * ``sw_viterbi`` runs from the lane 0 sample (``eq_word_i.sample``) through the branch
   error, its clamp and the square into a branch-metric register of ``u_branch``, 34 cells
   with the buffers. ``repair_timing`` closes it with two buffers and two pin swaps.
-* ``sw_adeq`` runs from the head of the update queue (``u_update.queue_q``) through the
-  exponent shift, the inversion and the five-term gradient sum into ``gradient_q``, 32
-  cells with the buffers.
 
 The slack after ``place_repair_timing`` can be lower than before it, because its hold
-repair on the ideal clock adds buffers (350 in ``sw_interp``, 752 in ``sw_adeq`` and 2,322
-in ``sw_viterbi``).
+repair on the ideal clock adds buffers (350 in ``sw_interp`` and 2,322 in ``sw_viterbi``).
 
-The first placed run of ``sw_adeq`` missed by 0.813 ns after placement and 0.879 ns after
-the repair, on paths from ``mode_ctrl_i.load_active``, ``switch_now``, the input word and
-the table's tap fields into the tap registers. The ``share`` pass of Yosys had merged the
-variable shifts of the leak targets at a load (by ``load_leak_shift_i``) with the tap
-update's shifts by ``leak_shift_i`` and ``mu_shift_i``, because the two are never used in
-the same clock. The load strobe then selected the inputs of the tap update's shifters.
-``sw_adeq_update`` now forms the load's shift as a mux of fixed shifts, which Yosys does
-not share. The function is unchanged, and so is every latency at the ports. The eight
-``sw_adeq`` unit tests and the top-level tests ``top_adapt_limits`` and
-``top_vit_dvd4_noisy`` pass with the change, and the rest of ``make test`` was not run
-again. The table above is the run after it. The whole block, the front end and the
-framer have not been run through placement.
+``sw_adeq`` misses by 0.813 ns after placement and 0.879 ns after the repair, on paths
+from ``mode_ctrl_i.load_active``, ``switch_now``, the input word and the table's tap fields
+into the tap registers. The ``share`` pass of Yosys merges the variable shifts of the leak
+targets at a load (by ``load_leak_shift_i``) with the tap update's shifts by
+``leak_shift_i`` and ``mu_shift_i``, because the two are never used in the same clock, and
+the load strobe then selects the inputs of the tap update's shifters. Writing the load's
+shift as a mux of fixed shifts, which Yosys does not share, met timing (+0.053 ns after
+the repair), but we took that change out again because it works only by hiding the shifter
+from the tool. The fix we intend is to compute the leak targets a clock after the load from
+registered fields, which moves the load's effect on the taps by one clock and has to go
+through the unit page and the model. The whole block, the front end and the framer have
+not been run through placement.
 
 The whole block is about 600,000 cells with ABC's buffers, several times the 80,000 to
 110,000 cell budget of the requirements and the plan's estimate of about 150,000 cells
