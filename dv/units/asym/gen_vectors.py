@@ -19,10 +19,12 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import asym as project_asym  # noqa: E402
 from sw_model import fields, regs  # noqa: E402
 from sw_model.words import BitWord, DecisionWord, SwitchTag  # noqa: E402
+from unit_vectors import case_steps, control_fields, sample_hex, tag_field, write_vectors  # noqa: E402
 
 LANES = 4
 SAMPLE_MIN = -512
@@ -40,10 +42,6 @@ TRACK = LOCK_STATES["track"]
 
 def clamp(x, low=SAMPLE_MIN, high=SAMPLE_MAX):
     return max(low, min(high, x))
-
-
-def sample_hex(x):
-    return f"{x & 0x3FF:03x}"
 
 
 def signed(value, width):
@@ -175,12 +173,7 @@ def expand_case(lines, seed):
                 samples.append(shaped + state["offset"] + noise)
             word(samples)
 
-    for number, line in enumerate(lines, 1):
-        line = line.split("#")[0].strip()
-        if not line:
-            continue
-        tokens = line.split()
-        op, args = tokens[0], tokens[1:]
+    for number, op, args in case_steps(lines):
         if op == "active":
             state["active"] = parse_mode(args, state["active"])
         elif op == "pending":
@@ -479,39 +472,35 @@ def cross_check(clocks, rows):
     return problems
 
 
-def tag_field(tag):
-    return (tag["active"] << 4) | (tag["lane"] << 2) | tag["mode"]
-
-
 def write_files(clocks, rows, out_dir):
-    out_dir.mkdir(parents=True, exist_ok=True)
-    with open(out_dir / "stim.txt", "w") as stim_file, open(out_dir / "expect.txt", "w") as expect_file:
-        for stim, (decision, out, baseline) in zip(clocks, rows):
-            fields = [f"{stim['rst_n']:x}", f"{stim['soft_rst']:x}", f"{stim['load_active']:x}",
-                      f"{stim['switch_now']:x}"]
-            fields += [f"{w:08x}" for w in stim["active"].words()]
-            fields += [f"{w:08x}" for w in stim["pending"].words()]
-            fields += [f"{stim['soft_freeze']:x}", f"{stim['defect_freeze']:x}"]
-            fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
-            fields += [sample_hex(s) for s in stim["samples"]]
-            fields.append(f"{tag_field(stim['tag']):02x}")
-            if decision is None:
-                fields += ["0", "0"] + ["000"] * (2 * LANES)
-            else:
-                fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
-                fields += [sample_hex(s) for s in decision["samples"] + decision["midpoint"]]
-            fields.append(f"{stim['lock']:x}")
-            stim_file.write(" ".join(fields) + "\n")
+    stim_lines = []
+    expect_lines = []
+    for stim, (decision, out, baseline) in zip(clocks, rows):
+        fields = control_fields(stim)
+        fields += [f"{w:08x}" for w in stim["active"].words()]
+        fields += [f"{w:08x}" for w in stim["pending"].words()]
+        fields += [f"{stim['soft_freeze']:x}", f"{stim['defect_freeze']:x}"]
+        fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
+        fields += [sample_hex(s) for s in stim["samples"]]
+        fields.append(f"{tag_field(stim['tag']):02x}")
+        if decision is None:
+            fields += ["0", "0"] + ["000"] * (2 * LANES)
+        else:
+            fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
+            fields += [sample_hex(s) for s in decision["samples"] + decision["midpoint"]]
+        fields.append(f"{stim['lock']:x}")
+        stim_lines.append(" ".join(fields))
 
-            if out is None:
-                fields = ["0", "0000"] + ["000"] * (2 * LANES) + ["00"]
-            else:
-                fields = ["1", f"{out['index']:04x}"]
-                fields += [sample_hex(s) for s in out["corrected"]]
-                fields += [sample_hex(s) for s in out["limited"]["samples"]]
-                fields.append(f"{tag_field(out['tag']):02x}")
-            fields.append(sample_hex(baseline))
-            expect_file.write(" ".join(fields) + "\n")
+        if out is None:
+            fields = ["0", "0000"] + ["000"] * (2 * LANES) + ["00"]
+        else:
+            fields = ["1", f"{out['index']:04x}"]
+            fields += [sample_hex(s) for s in out["corrected"]]
+            fields += [sample_hex(s) for s in out["limited"]["samples"]]
+            fields.append(f"{tag_field(out['tag']):02x}")
+        fields.append(sample_hex(baseline))
+        expect_lines.append(" ".join(fields))
+    write_vectors(out_dir, stim_lines, expect_lines)
 
 
 def main():

@@ -7,8 +7,10 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / 'model'))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / 'common'))
 from sw_model import regs, timing_loop  # noqa: E402
 from sw_model.words import DecisionWord, SwitchTag, SyncEvent  # noqa: E402
+from unit_vectors import sample_hex, write_vectors  # noqa: E402
 
 FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
 DEFECT_DETECT_WORDS = 16
@@ -695,7 +697,7 @@ def render(script):
         seen = project.clock(len(expect), c, entries[0], entries[1])
         if seen != local and len(disagreements) < 5:
             disagreements.append((len(expect), seen, local))
-        lanes = lambda values: ' '.join(f"{v & 0x3ff:03x}" for v in values)
+        lanes = lambda values: ' '.join(sample_hex(v) for v in values)
         mask = lambda values: sum(b << i for i, b in enumerate(values))
         stim.append(
             "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {}".format(
@@ -722,9 +724,7 @@ def main():
     stim, expect, disagreements = render(script)
     for clock, seen, local in disagreements:
         print(f"clock {clock}: project model {seen}, local implementation {local}")
-    args.out.mkdir(parents=True, exist_ok=True)
-    (args.out / 'stim.txt').write_text('\n'.join(stim) + '\n')
-    (args.out / 'expect.txt').write_text('\n'.join(expect) + '\n')
+    write_vectors(args.out, stim, expect)
     states = [int(line.split()[4]) for line in expect]
     print(f"{args.case}: {len(expect)} clocks, states seen {sorted(set(states))}")
     if disagreements:

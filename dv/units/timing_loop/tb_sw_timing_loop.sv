@@ -4,6 +4,9 @@ module tb_sw_timing_loop;
   import sw_pkg::*;
 
   localparam int WATCHDOG_CLOCKS = 200000;
+  localparam int CONFIG_FIELDS = 3;
+  localparam int STIM_FIELDS = 20;
+  localparam int EXPECT_FIELDS = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -47,18 +50,7 @@ module tb_sw_timing_loop;
   assign cfg_active  = mode_decode(active_words);
   assign cfg_pending = mode_decode(pending_words);
 
-  string name;
-  string stim_path, expect_path;
-  int stim_fd, expect_fd;
-  int errors = 0;
-  int clocks = 0;
-
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CLOCKS) @(posedge clk);
-    $display("FAIL %s watchdog", name);
-    $finish;
-  end
+  `include "sw_unit_tb.svh"
 
   task automatic drive_idle();
     soft_rst = 1'b0;
@@ -69,29 +61,14 @@ module tb_sw_timing_loop;
     hold_req = 1'b0;
   endtask
 
-  initial begin
-    string kind;
-    int entry, word, count;
-    logic [31:0] value;
-    logic [3:0] f_soft, f_load, f_switch, f_hold, f_sync, f_first, f_lost, f_valid, f_tag;
-    logic [3:0] f_raw, f_bits;
-    logic [15:0] f_distance;
-    logic [9:0] f_sample[4], f_mid[4];
-    logic [3:0] e_fvalid, e_kvalid, e_state, e_acq, e_lost, e_exp, e_pvalid;
-    logic [23:0] e_freq, e_kick;
-    logic [15:0] e_phase;
+  string kind;
 
-    if (!$value$plusargs("name=%s", name)) name = "timing_loop";
-    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
-      $display("FAIL %s missing +stim or +expect", name);
-      $finish;
-    end
-    stim_fd   = $fopen(stim_path, "r");
-    expect_fd = $fopen(expect_path, "r");
-    if (stim_fd == 0 || expect_fd == 0) begin
-      $display("FAIL %s cannot open input files", name);
-      $finish;
-    end
+  function automatic bit read_kind();
+    return $fscanf(stim_fd, " %s", kind) == 1;
+  endfunction
+
+  initial begin
+    open_vectors("timing_loop", WATCHDOG_CLOCKS, STIM_FIELDS, EXPECT_FIELDS);
 
     active_words  = '0;
     pending_words = '0;
@@ -99,136 +76,63 @@ module tb_sw_timing_loop;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    while (!$feof(
-        stim_fd
-    )) begin
-      count = $fscanf(stim_fd, " %s", kind);
-      if (count != 1) break;
-
+    // Configuration lines C (entry, word, value) and clock lines K
+    while (read_kind()) begin
       if (kind == "C") begin
-        count = $fscanf(stim_fd, " %h %h %h", entry, word, value);
-        if (count != 3) begin
-          $display("ERROR unparsed config line");
-          errors++;
-          break;
-        end
-        if (entry == 0) active_words[word] = value;
-        else pending_words[word] = value;
+        if (!read_stim(CONFIG_FIELDS)) stop("unparsed configuration line");
+        if (stim[0] == 0) active_words[stim[1]] = stim[2][31:0];
+        else pending_words[stim[1]] = stim[2][31:0];
         continue;
       end
+      if (kind != "K") stop({"unknown line kind ", kind});
+      if (!read_stim(STIM_FIELDS)) stop("unparsed stimulus line");
+      if (!read_expected(EXPECT_FIELDS)) break;
 
-      if (kind != "K") begin
-        $display("ERROR unknown line kind %s", kind);
-        errors++;
-        break;
-      end
-
-      count = $fscanf(
-          stim_fd,
-          " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-          f_soft,
-          f_load,
-          f_switch,
-          f_hold,
-          f_sync,
-          f_first,
-          f_distance,
-          f_lost,
-          f_valid,
-          f_tag,
-          f_raw,
-          f_bits,
-          f_sample[0],
-          f_sample[1],
-          f_sample[2],
-          f_sample[3],
-          f_mid[0],
-          f_mid[1],
-          f_mid[2],
-          f_mid[3]
-      );
-      if (count != 20) begin
-        $display("ERROR unparsed stimulus line at clock %0d", clocks);
-        errors++;
-        break;
-      end
-
-      soft_rst = f_soft[0];
+      soft_rst = stim[0][0];
       mode_ctrl = '0;
-      mode_ctrl.load_active = f_load[0];
-      mode_ctrl.switch_now = f_switch[0];
-      hold_req = f_hold[0];
+      mode_ctrl.load_active = stim[1][0];
+      mode_ctrl.switch_now = stim[2][0];
+      hold_req = stim[3][0];
       sync = '0;
-      sync.valid = f_sync[0];
-      sync.first = f_first[0];
-      sync.distance = f_distance;
-      frame_lost = f_lost[0];
+      sync.valid = stim[4][0];
+      sync.first = stim[5][0];
+      sync.distance = stim[6][15:0];
+      frame_lost = stim[7][0];
       decision = '0;
-      decision.valid = f_valid[0];
-      decision.tag.active = f_tag[0];
-      decision.raw = f_raw;
-      decision.bits = f_bits;
+      decision.valid = stim[8][0];
+      decision.tag.active = stim[9][0];
+      decision.raw = stim[10][3:0];
+      decision.bits = stim[11][3:0];
       for (int lane = 0; lane < LANES; lane++) begin
-        decision.sample[lane]   = f_sample[lane];
-        decision.midpoint[lane] = f_mid[lane];
+        decision.sample[lane]   = stim[12+lane][SAMPLE_W-1:0];
+        decision.midpoint[lane] = stim[16+lane][SAMPLE_W-1:0];
       end
 
       // Outputs are registered, so they are checked in the middle of the clock
       @(negedge clk);
-      count = $fscanf(
-          expect_fd,
-          " %h %h %h %h %h %h %h %h %h %h",
-          e_fvalid,
-          e_freq,
-          e_kvalid,
-          e_kick,
-          e_state,
-          e_acq,
-          e_lost,
-          e_exp,
-          e_pvalid,
-          e_phase
-      );
-      if (count != 10) begin
-        $display("ERROR expected file ends at clock %0d", clocks);
-        errors++;
-        break;
-      end
-      if (nco_ctrl.freq_valid !== e_fvalid[0] || nco_ctrl.freq !== e_freq[FREQ_W-1:0] ||
-          nco_ctrl.kick_valid !== e_kvalid[0] || nco_ctrl.kick !== e_kick[KICK_W-1:0] ||
-          lock_state !== lock_state_e'(e_state[2:0]) || lock_acquired !== e_acq[0] ||
-          lock_lost !== e_lost[0] || hold_expired !== e_exp[0] || freq !== nco_ctrl.freq) begin
-        if (errors < 20) begin
-          $display("ERROR clock %0d: got %b %h %b %h %0d %b%b%b, expected %h %h %h %h %0d %h%h%h",
-                   clocks, nco_ctrl.freq_valid, nco_ctrl.freq, nco_ctrl.kick_valid, nco_ctrl.kick,
-                   lock_state, lock_acquired, lock_lost, hold_expired, e_fvalid, e_freq, e_kvalid,
-                   e_kick, e_state, e_acq, e_lost, e_exp);
-        end
-        errors++;
-      end
+      check("nco_ctrl.freq_valid", 32'(nco_ctrl.freq_valid), 32'(expected[0][0]));
+      check("nco_ctrl.freq", 32'(nco_ctrl.freq[FREQ_W-1:0]), 32'(expected[1][FREQ_W-1:0]));
+      check("nco_ctrl.kick_valid", 32'(nco_ctrl.kick_valid), 32'(expected[2][0]));
+      check("nco_ctrl.kick", 32'(nco_ctrl.kick[KICK_W-1:0]), 32'(expected[3][KICK_W-1:0]));
+      check("lock_state", 32'(lock_state), 32'(expected[4][2:0]));
+      check("lock_acquired", 32'(lock_acquired), 32'(expected[5][0]));
+      check("lock_lost", 32'(lock_lost), 32'(expected[6][0]));
+      check("hold_expired", 32'(hold_expired), 32'(expected[7][0]));
+      check("freq", 32'(freq), 32'(nco_ctrl.freq));
 
       // Phase error, its value only while valid
-      if (phase_err.valid !== e_pvalid[0] ||
-          (e_pvalid[0] && phase_err.error !== e_phase[PHASE_ERR_W-1:0])) begin
-        if (errors < 20) begin
-          $display("ERROR clock %0d: phase error got %b %h, expected %h %h", clocks,
-                   phase_err.valid, phase_err.error, e_pvalid, e_phase);
-        end
-        errors++;
+      check("phase_err.valid", 32'(phase_err.valid), 32'(expected[8][0]));
+      if (expected[8][0]) begin
+        check("phase_err.error", 32'(phase_err.error[PHASE_ERR_W-1:0]),
+              32'(expected[9][PHASE_ERR_W-1:0]));
       end
-      clocks++;
+      line++;
+
       @(posedge clk);
       #1;
     end
 
-    if (clocks == 0) begin
-      $display("ERROR no stimulus was read");
-      errors++;
-    end
-    $display("%0d clocks checked", clocks);
-    if (errors == 0) $display("PASS %s", name);
-    else $display("FAIL %s %0d errors", name, errors);
-    $finish;
+    report($sformatf(" (%0d clocks checked)", line));
   end
 
 endmodule
