@@ -41,7 +41,7 @@ if [ "$mode" = reset ]; then
   fi
   sources+=("$netlist" "$root/dv/gate/$harness.sv")
 
-  iverilog -g2012 -gno-specify -DFUNCTIONAL -s "$harness" \
+  iverilog -g2012 -gno-specify -DFUNCTIONAL -I"$root/dv/gate" -s "$harness" \
     -o "$outdir/$harness.vvp" "${sources[@]}" >"$outdir/build.log" 2>&1 || {
     tail -n 30 "$outdir/build.log"
     fail "$top: Icarus build failed, log $outdir/build.log"

@@ -4,16 +4,11 @@
 
 // Icarus cannot elaborate sw_pkg, so the port widths are written out here
 module tb_gate_prml_top;
-  localparam int ResetClocks = 8;
-  localparam int IdleClocks = 64;
-  localparam int TrafficClocks = 3000;
-  localparam int ReportLimit = 20;
+  `include "sw_gate_check.svh"
 
-  logic clk_i = 1'b0;
-  always #6.25 clk_i = ~clk_i;
+  localparam int TrafficClocks = 3000;
 
   // Inputs
-  logic rst_ni;
   logic adc_valid_i;
   logic [31:0] adc_data_i;
   logic m_axis_tready_i;
@@ -58,51 +53,30 @@ module tb_gate_prml_top;
       .irq_o          (irq_o)
   );
 
-  // Checks at the falling edge, from the second reset clock on
-  // Icarus 13 can report $isunknown wrongly on a concatenation, so X and Z are found by an
-  // XOR reduction instead
-  logic control_unknown;
-  logic data_unknown;
   assign control_unknown = (^{m_axis_tvalid_o, m_axis_tlast_o, m_axis_tuser_o, pready_o, pslverr_o, irq_o}) === 1'bx;
   assign data_unknown = (^{m_axis_tdata_o, prdata_o}) === 1'bx;
 
-  bit checking = 0;
-  int clocks = 0;
-  int errors = 0;
-  int control_clocks = 0;
-  int data_clocks = 0;
+  function automatic string control_text();
+    return $sformatf(
+        "tvalid %b tlast %b tuser %h pready %b pslverr %b irq %b",
+        m_axis_tvalid_o,
+        m_axis_tlast_o,
+        m_axis_tuser_o,
+        pready_o,
+        pslverr_o,
+        irq_o
+    );
+  endfunction
+
   int beats = 0;
   int irq_clocks = 0;
 
-  always @(negedge clk_i) begin
-    if (checking) begin
-      clocks++;
-      if (control_unknown) begin
-        control_clocks++;
-        report("control", $sformatf(
-               "tvalid %b tlast %b tuser %h pready %b pslverr %b irq %b",
-               m_axis_tvalid_o,
-               m_axis_tlast_o,
-               m_axis_tuser_o,
-               pready_o,
-               pslverr_o,
-               irq_o
-               ));
-      end
-
-      // The interface defines tdata and prdata as zero when idle, so they must be known too
-      if (data_unknown) begin
-        data_clocks++;
-        report("data", $sformatf("tdata %h prdata %h", m_axis_tdata_o, prdata_o));
-      end
-      if ((m_axis_tvalid_o & m_axis_tready_i) === 1'b1) beats++;
-      if (irq_o === 1'b1) irq_clocks++;
-    end
-  end
-
-  function automatic void report(string kind, string text);
-    errors++;
-    if (errors <= ReportLimit) $display("ERROR %t %s output unknown: %s", $realtime, kind, text);
+  function automatic void check_outputs();
+    // The interface defines tdata and prdata as zero when idle, so they must be known too
+    if (data_unknown)
+      report_unknown("data", $sformatf("tdata %h prdata %h", m_axis_tdata_o, prdata_o));
+    if ((m_axis_tvalid_o & m_axis_tready_i) === 1'b1) beats++;
+    if (irq_o === 1'b1) irq_clocks++;
   endfunction
 
   // APB transfers
@@ -120,7 +94,10 @@ module tb_gate_prml_top;
     penable_i <= 1'b0;
   endtask
 
-  task automatic apb_idle_inputs();
+  task automatic idle_inputs();
+    adc_valid_i <= 1'b0;
+    adc_data_i <= '0;
+    m_axis_tready_i <= 1'b0;
     psel_i <= 1'b0;
     penable_i <= 1'b0;
     pwrite_i <= 1'b0;
@@ -168,39 +145,15 @@ module tb_gate_prml_top;
   endtask
 
   initial begin
-    int seed;
-    seed = 1;
-    void'($urandom(seed));
-    $timeformat(-9, 1, " ns", 0);
+    reset_from_x();
 
-    // Every flop starts at X. Inputs are known from the start and rst_ni falls after 1 ns.
-    // With +no_reset the first reset is left out, which must fail the check.
-    rst_ni = 1'bx;
-    apb_idle_inputs();
-    adc_valid_i = 1'b0;
-    adc_data_i = '0;
-    m_axis_tready_i = 1'b0;
-    #1 rst_ni = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
-    @(posedge clk_i);
-    checking = 1;
-    repeat (ResetClocks - 1) @(posedge clk_i);
-    rst_ni <= 1'b1;
-
-    // Idle, then traffic, then a reset under traffic and traffic again
-    repeat (IdleClocks) @(posedge clk_i);
+    // Traffic, then a reset under traffic and traffic again
     traffic = 1;
     register_traffic();
     reset_block();
     repeat (IdleClocks) @(posedge clk_i);
     register_traffic();
-    @(negedge clk_i);
-
-    $display(
-        "INFO %0d clocks checked, %0d with a control output unknown, %0d with a data output unknown",
-        clocks, control_clocks, data_clocks);
-    $display("INFO %0d stream beats, %0d clocks with irq_o high", beats, irq_clocks);
-    if (errors == 0) $display("PASS gate_reset sw_prml_top");
-    else $display("FAIL gate_reset sw_prml_top %0d errors", errors);
-    $finish;
+    finish_check("sw_prml_top", $sformatf(
+                 "%0d stream beats, %0d clocks with irq_o high", beats, irq_clocks));
   end
 endmodule

@@ -1,0 +1,73 @@
+// Clock, reset from X and unknown-output check of the gate-level harnesses, included in the module body
+
+localparam int ResetClocks = 8;
+localparam int IdleClocks = 64;
+localparam int ReportLimit = 20;
+
+logic clk_i = 1'b0;
+always #6.25 clk_i = ~clk_i;
+
+logic rst_ni;
+
+// Each harness assigns these by an XOR reduction, because Icarus 13 can report $isunknown wrongly
+// on a concatenation
+logic control_unknown;
+logic data_unknown;
+
+bit   checking = 0;
+int   clocks = 0;
+int   errors = 0;
+int   control_clocks = 0;
+int   data_clocks = 0;
+
+function automatic void report_unknown(input string kind, input string text);
+  errors++;
+  if (errors <= ReportLimit) $display("ERROR %t %s output unknown: %s", $realtime, kind, text);
+endfunction
+
+// Control outputs fail the check, data outputs are counted, and the harness adds its own checks
+always @(negedge clk_i) begin
+  if (checking) begin
+    clocks++;
+    if (control_unknown) begin
+      control_clocks++;
+      report_unknown("control", control_text());
+    end
+    if (data_unknown) data_clocks++;
+    check_outputs();
+  end
+end
+
+function automatic logic [1023:0] random_bits(input int width);
+  logic [1023:0] bits;
+  for (int i = 0; i < width; i++) bits[i] = $urandom % 2;
+  return bits;
+endfunction
+
+// Every flop starts at X. Inputs are known from the start and rst_ni falls after 1 ns. With
+// +no_reset the first reset is left out, which must fail the check.
+task automatic reset_from_x();
+  int seed;
+  idle_inputs();
+  seed = 1;
+  void'($urandom(seed));
+  $timeformat(-9, 1, " ns", 0);
+  rst_ni = 1'bx;
+  #1 rst_ni = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
+  @(posedge clk_i);
+  checking = 1;
+  repeat (ResetClocks - 1) @(posedge clk_i);
+  rst_ni <= 1'b1;
+  repeat (IdleClocks) @(posedge clk_i);
+endtask
+
+task automatic finish_check(input string top, input string summary);
+  @(negedge clk_i);
+  $display(
+      "INFO %0d clocks checked, %0d with a control output unknown, %0d with a data output unknown",
+      clocks, control_clocks, data_clocks);
+  $display("INFO %s", summary);
+  if (errors == 0) $display("PASS gate_reset %s", top);
+  else $display("FAIL gate_reset %s %0d errors", top, errors);
+  $finish;
+endtask
