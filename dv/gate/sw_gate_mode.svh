@@ -3,7 +3,7 @@
 `include "sw_gate_unit.svh"
 
 localparam int ModeCtrlW = 6;
-localparam int ModeCfgW = 678;
+localparam int ModeCfgW = 683;
 
 logic soft_rst_i;
 logic [ModeCtrlW-1:0] mode_ctrl_i;
