@@ -1,4 +1,5 @@
-// Clock, reset from X and unknown-output check of the gate-level harnesses, included in the module body
+// Clock, reset from X and unknown-output check of the gate-level harnesses, included in a harness
+// that defines idle_inputs, control_text and check_outputs
 
 localparam int ResetClocks = 8;
 localparam int IdleClocks = 64;

@@ -1,4 +1,4 @@
-// Random traffic of the unit harnesses around a reset, included in the module body
+// Random traffic around a reset for the unit harnesses, included in a harness that defines traffic
 
 `include "sw_gate_check.svh"
 
