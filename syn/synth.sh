@@ -3,27 +3,11 @@
 # at the slow corner: synth.sh TOP FILELIST OUTDIR
 set -euo pipefail
 
-if [ "$#" -ne 3 ]; then
-  echo "usage: syn/synth.sh TOP FILELIST OUTDIR" >&2
-  exit 2
-fi
-
-top=$1
-root=$(cd "$(dirname "$0")/.." && pwd)
-filelist=$(cd "$(dirname "$2")" && pwd)/$(basename "$2")
-mkdir -p "$3"
-outdir=$(cd "$3" && pwd)
-
-for tool in yosys openroad; do
-  command -v "$tool" >/dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
-done
-[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
-[ -f "$filelist" ] || { echo "FAIL synth: no file list $filelist"; exit 1; }
+step=synth
+source "$(dirname "$0")/flow_setup.sh"
 
 # Yosys and the floorplan step through the flow, so that synthesis matches the layout runs. The
 # floorplan keeps ABC's buffers and lets the flow's own repair take out or resize what it needs.
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" DESIGN_NAME="$top"
-  FILELIST="$filelist" WORK_HOME="$outdir" FLOW_VARIANT=synth NUM_CORES="${NUM_CORES:-2}")
 "${flow[@]}" synth >"$outdir/synth.log" 2>&1 || {
   tail -n 30 "$outdir/synth.log"
   echo "FAIL synth: Yosys step failed, log $outdir/synth.log"
@@ -41,12 +25,7 @@ odb=$outdir/results/ihp-sg13g2/$top/synth/2_1_floorplan.odb
 }
 [ -f "$odb" ] || { echo "FAIL synth: no floorplan database $odb"; exit 1; }
 
-# Slow-corner libraries, with the RAM macro when the design holds it
-platform=$FLOW_HOME/platforms/ihp-sg13g2
-libs="$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
-if grep -q RM_IHPSG13_1P_1024x32_c2_bm_bist "$netlist"; then
-  libs="$libs $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x32_c2_bm_bist_slow_1p08V_125C.lib"
-fi
+libs=$(slow_libs "$netlist")
 
 SW_ODB=$odb SW_SDC=$root/syn/constraints.sdc SW_LIBS=$libs SW_REPORT=$outdir/timing.rpt \
   openroad -no_init -no_splash -exit "$root/syn/sta_floorplan.tcl" >"$outdir/sta.log" 2>&1 || {
