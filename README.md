@@ -132,8 +132,8 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and its `repair_timing`, units that miss before placement | 0 ns or better | `sw_interp` +0.093 ns, `sw_viterbi` +0.097 ns, `sw_adeq` **-0.879 ns**; the table is on the implementation page | `make synth-place` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, whole block | 0 ns or better | -142.511 ns, 600,928 cells | `make synth` |
-| Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic | `make gate` |
-| Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model | `make gate` |
+| Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic, on the netlist of the RTL before the baseline loop's crossing term (not rerun after it) | `make gate` |
+| Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model, on the same netlist | `make gate` |
 | Synthesized netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo`, from X in Icarus | every control output known after reset | pass, 8,079 clocks each | `make gate-units` |
 | Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,821 cells, 0 DRC errors, setup +0.996 ns, hold +0.057 ns at both corners, on its RTL before this release's HOLD and phase-error changes | `make pnr` (its `sw_timing_loop` step) |
 
