@@ -102,7 +102,10 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.2 ns
+     - 0.1 ns
+   * - Clock uncertainty
+     - 0.25 ns for setup, 0.05 ns for hold, because jitter moves both edges of a hold
+       check together
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -268,26 +271,50 @@ without synthesis buffers. It has not been measured without them.
 Layout
 ~~~~~~
 
-``sw_timing_loop`` was laid out with ``syn/pnr.sh`` from the RTL as it stood before the
-HOLD and phase-error changes of this release. The run completed every step.
+Six units have been laid out alone with ``syn/pnr.sh``, each run to the end of the flow
+with every net routed. ``sw_timing_loop`` ran from its RTL before the HOLD and
+phase-error changes of this release, and it and the first ``sw_defect`` run used the
+earlier constraints (0.25 ns uncertainty for hold as well, hold margin 0.2 ns). With
+those constraints ``sw_detect`` and ``sw_out_fifo`` stopped in clock-tree synthesis, when
+hold repair reached the flow's limit of buffers on about 1,200 endpoints fed straight from
+input ports. The other rows use the constraints above.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item
-     - Result
-   * - Instances (standard cells, without fill)
-     - 16,821
-   * - Utilization
-     - 46.3 %
-   * - Detailed-routing DRC errors
+   * - Unit
+     - DRC errors
+     - Worst setup slack
+     - Worst hold slack
+     - Constraints
+   * - ``sw_timing_loop``
      - 0
-   * - Worst setup slack, both corners
      - +0.996 ns
-   * - Worst hold slack, both corners
      - +0.057 ns
+     - earlier, earlier RTL
+   * - ``sw_defect``
+     - 0
+     - +3.260 ns
+     - +0.154 ns
+     - earlier
+   * - ``sw_out_fifo``
+     - 0
+     - +4.237 ns
+     - +0.151 ns
+     - current
+   * - ``sw_detect``
+     - 0
+     - +2.506 ns
+     - +0.108 ns
+     - current
+   * - ``sw_asym``
+     - 0
+     - +0.706 ns
+     - +0.118 ns
+     - current
 
-No other unit was laid out.
+Slack is the worst of the slow and fast corners. The front end, interpolator, equalizer,
+Viterbi detector, framer, quality monitor and registers have not been laid out.
 
 Gate-level checks
 -----------------

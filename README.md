@@ -135,7 +135,7 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic, on the netlist of the RTL before the baseline loop's crossing term (not rerun after it) | `make gate` |
 | Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model, on the same netlist | `make gate` |
 | Synthesized netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo`, from X in Icarus | every control output known after reset | pass, 8,079 clocks each | `make gate-units` |
-| Layout of `sw_timing_loop` at 80 MHz | routed, no DRC, no negative slack | 16,821 cells, 0 DRC errors, setup +0.996 ns, hold +0.057 ns at both corners, on its RTL before this release's HOLD and phase-error changes | `make pnr` (its `sw_timing_loop` step) |
+| Layout of units alone at 80 MHz, `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` | routed, no DRC, no negative slack | all five routed with 0 DRC errors; worst setup slack +0.706 ns (`sw_asym`), worst hold slack +0.057 ns (`sw_timing_loop`), at both corners; two of them ran on earlier constraints or RTL (implementation page) | `make pnr` (its steps for these units) |
 
 ## Known issues
 
@@ -160,7 +160,7 @@ or a check not run, with its reason. The failing tests are listed in
 | Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. The HOLD exit proof takes post-guards up to 63 bits and a word delay in place of the asymmetry unit and threshold detector; its top-level assertion covers the real path at every post-guard but only in the streams that the tests play. |
-| `make pnr` incomplete | missed target | Only `sw_timing_loop` was laid out, from its RTL before the HOLD and phase-error changes of this release: routed with 0 DRC errors, +0.996 ns setup and +0.057 ns hold at both corners. The other units were not laid out. |
+| `make pnr` incomplete | missed target | Five of twelve units are laid out (`sw_timing_loop` from its RTL before this release's HOLD and phase-error changes). The front end, interpolator, equalizer, Viterbi detector, framer, quality monitor and registers were not laid out. |
 | Gate-level simulation of the synthesized netlist only | weakness | `make gate` runs the whole block's netlist from X in Icarus and five register tests and six stream tests on it in Verilator, and `make gate-units` runs three units from X. All pass. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Repeated testbench code | weakness | The unit testbenches each carry their own file reader and driver loop; one shared include would serve them all. |
