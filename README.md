@@ -77,7 +77,7 @@ interrupt.
 
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`, in about
-40 minutes on eight cores. Every target runs from the repository root and writes
+30 minutes on eight cores. Every target runs from the repository root and writes
 to `build/`.
 
 | Target | What it does |
@@ -124,11 +124,11 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Asymmetry at the recommended `BASELINE_SHIFT` 8 and `CROSS_SHIFT` 7, DC step of 40 sample units over 200,000 bits (ARC) and 400,000 bits (DVD8) | lock kept, no unflagged error, baseline within 4 units | both hold lock through the step with no unflagged error; on the model the baseline stays within 3.6 units, and BD4 over 200,000 bits does the same | `make targets` (`top_asym_dc_step_*_cross_long`) |
 | Asymmetry streams at 20,000 bits, the same settings, BD2, BD4, ARC, DVD8 | lock within 4,000 bits, no unflagged error, baseline within 4 units from 2,000 bits | 6 of 9 meet every target; three miss (see Known issues) | `make test` (`top_asym_*_cross`) |
 | RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | 183 passed, 0 failed, 10 known failures (see Known issues) | `make test` |
-| Model tests | all pass | 103 passed, 0 failed | `make model` |
-| Proofs | all pass | 23 jobs: 22 of 22 pass in the last full run, and `hold_exit`, added after it, passes alone with `lock_fsm`, `defect_freeze` and `defect_erase` | `make formal`, `dv/scripts/run_formal.sh` |
+| Unit and top-level tests | all pass | 197 passed, 0 failed, 15 known failures (see Known issues) | `make test` |
+| Model tests | all pass | 111 passed, 0 failed | `make model` |
+| Proofs | all pass | 23 of 23 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 48 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.5 % of branch arms, 8 of 8 cover points (the run stopped on a stale exclusion, since corrected; figures from its data) | `make coverage` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.6 % of branch arms, 8 of 8 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and its `repair_timing`, units that miss before placement | 0 ns or better | `sw_interp` +0.093 ns, `sw_viterbi` +0.097 ns, `sw_adeq` **-0.879 ns**; the table is on the implementation page | `make synth-place` |
 | Slow-corner setup slack at 80 MHz after the flow's floorplan repair, whole block | 0 ns or better | -142.511 ns, 600,928 cells | `make synth` |
@@ -163,4 +163,6 @@ or a check not run, with its reason. The failing tests are listed in
 | `make pnr` incomplete | missed target | Five of twelve units are laid out (`sw_timing_loop` from its RTL before this release's HOLD and phase-error changes). The front end, interpolator, equalizer, Viterbi detector, framer, quality monitor and registers were not laid out. |
 | Gate-level simulation of the synthesized netlist only | weakness | `make gate` runs the whole block's netlist from X in Icarus and five register tests and six stream tests on it in Verilator, and `make gate-units` runs three units from X. All pass. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
-| Repeated testbench code | weakness | The unit testbenches each carry their own file reader and driver loop; one shared include would serve them all. |
+| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the gate-level harnesses carry the port widths and field positions by hand. A width change fails the run, but a field moved within the same width would not be seen. |
+| Model register reads with units unselected | weakness | The model runs the Viterbi detector, the equalizer and the quality monitor only when a case selects or programs them, while the RTL always runs them. A measured stream that does not select them cannot compare `QM_MARGIN`, `QM_STATUS` or `CNT_VIT_DIS_LO` with the model, so those tests read no registers back. |
+| Crossing term outside the default tables | weakness | The model's default mode tables keep `CROSS_SHIFT` 0, because two model tests assume the baseline loop off or asymmetry left in. Only the `_cross` tests run the recommended setting at the top level. |
