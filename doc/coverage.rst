@@ -125,12 +125,10 @@ Results
 -------
 
 The figures below come from ``make coverage`` in the last full run of ``.ci/run`` on a
-clean clone of this release. Every test passed except the ten known failures of
-``dv/known_failures.txt``, which are not counted. The run stopped on a stale exclusion
-(the constant function of ``sw_regs`` had moved to lines 98 to 103). With the exclusion
-corrected, the report on the same data gave
-``coverage: lines 99.7%, branches 97.5%, cover points 8/8``: 3,518 of 3,530 lines and 749
-of 768 branch arms. Every file not listed below is at 100 % of both.
+clean clone of this release. Every test passed except the 15 known failures of
+``dv/known_failures.txt``, which are not counted. The report gave
+``coverage: lines 99.7%, branches 97.6%, cover points 8/8``: 3,541 of 3,553 lines and 757
+of 776 branch arms. Every file not listed below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1

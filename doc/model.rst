@@ -699,8 +699,8 @@ the NCO either way.
 Results
 -------
 
-``make model`` runs 103 tests, and all of them passed in 98 s on this branch, on a
-shared machine.
+``make model`` runs 111 tests, and all of them passed in 91 s in the last full run of
+``.ci/run`` on this release.
 
 .. list-table:: Model tests
    :header-rows: 1

@@ -1087,16 +1087,12 @@ Design review cases
 Results
 -------
 
-The last run of ``make test`` on this release passed every test above: 183 passed, 0
-failed, and the 10 tests of ``dv/known_failures.txt`` failed as listed there (the
-asymmetry streams at ``BASELINE_SHIFT`` 2 and the DC steps at 8, and the back-to-back
-dropouts). Every top-level stream matched the model beat for beat, including the known
-failures, which miss a measured target, not the beat check.
-
-The read-back of ``QM_JITTER`` and the tests ``top_qmon_jitter_noisy`` and
-``timing_loop_phase`` came after that run. They were run on their own, together with
-every timing-loop unit test and every test of ``make test`` that reads the monitor back,
-and all of them passed. The full ``make test`` has not been rerun since.
+The last run of ``make test`` on this release, in ``.ci/run`` on a clean clone, passed
+every test above: 197 passed, 0 failed, and the 15 tests of ``dv/known_failures.txt``
+failed as listed there (the asymmetry streams at ``BASELINE_SHIFT`` 2, the DC steps at 8
+without the crossing term, three ``_cross`` streams and three lock streams on other seeds).
+Every top-level stream matched the model beat for beat, including the known failures,
+which miss a measured target, not the beat check.
 
 The lock figures of every row over one million bits come from ``make targets`` and are
 listed in the README, together with the accuracy, defect-recovery and mode-switching
