@@ -273,8 +273,7 @@ Layout
 
 Six units have been laid out alone with ``syn/pnr.sh``, each run to the end of the flow
 with every net routed. ``sw_timing_loop`` ran from its RTL before the HOLD and
-phase-error changes of this release, and it and the first ``sw_defect`` run used the
-earlier constraints (0.25 ns uncertainty for hold as well, hold margin 0.2 ns). With
+phase-error changes of this release, and it used the earlier constraints (0.25 ns uncertainty for hold as well, hold margin 0.2 ns). With
 those constraints ``sw_detect`` and ``sw_out_fifo`` stopped in clock-tree synthesis, when
 hold repair reached the flow's limit of buffers on about 1,200 endpoints fed straight from
 input ports. The other rows use the constraints above.
@@ -294,9 +293,9 @@ input ports. The other rows use the constraints above.
      - earlier, earlier RTL
    * - ``sw_defect``
      - 0
-     - +3.260 ns
-     - +0.154 ns
-     - earlier
+     - +3.289 ns
+     - +0.122 ns
+     - current (+3.260 and +0.154 ns with the earlier ones)
    * - ``sw_out_fifo``
      - 0
      - +4.237 ns

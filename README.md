@@ -135,7 +135,7 @@ fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and s
 | Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic, on the netlist of the RTL before the baseline loop's crossing term (not rerun after it) | `make gate` |
 | Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model, on the same netlist | `make gate` |
 | Synthesized netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo`, from X in Icarus | every control output known after reset | pass, 8,079 clocks each | `make gate-units` |
-| Layout of units alone at 80 MHz, `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` | routed, no DRC, no negative slack | all five routed with 0 DRC errors; worst setup slack +0.706 ns (`sw_asym`), worst hold slack +0.057 ns (`sw_timing_loop`), at both corners; two of them ran on earlier constraints or RTL (implementation page) | `make pnr` (its steps for these units) |
+| Layout of units alone at 80 MHz, `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` | routed, no DRC, no negative slack | all five routed with 0 DRC errors; worst setup slack +0.706 ns (`sw_asym`), worst hold slack +0.057 ns (`sw_timing_loop`), at both corners; `sw_timing_loop` ran on earlier constraints and RTL (implementation page) | `make pnr` (its steps for these units) |
 
 ## Known issues
 
