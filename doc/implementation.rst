@@ -314,7 +314,7 @@ input ports. The other rows use the constraints above.
 
 Slack is the worst of the slow and fast corners. A layout of ``sw_framer`` with the current
 constraints was stopped in detailed routing, which still had 12,719 violations after its
-third pass. The front end, interpolator, equalizer, Viterbi detector, framer, quality
+second pass. The front end, interpolator, equalizer, Viterbi detector, framer, quality
 monitor and registers have not been laid out.
 
 Gate-level checks

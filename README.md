@@ -160,7 +160,7 @@ or a check not run, with its reason. The failing tests are listed in
 | Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. The HOLD exit proof takes post-guards up to 63 bits and a word delay in place of the asymmetry unit and threshold detector; its top-level assertion covers the real path at every post-guard but only in the streams that the tests play. |
-| `make pnr` incomplete | missed target | Five of twelve units are laid out (`sw_timing_loop` from its RTL before this release's HOLD and phase-error changes). The front end, interpolator, equalizer, Viterbi detector, framer, quality monitor and registers were not laid out; a `sw_framer` run was stopped in detailed routing with 12,719 violations left after three passes. |
+| `make pnr` incomplete | missed target | Five of twelve units are laid out (`sw_timing_loop` from its RTL before this release's HOLD and phase-error changes). The front end, interpolator, equalizer, Viterbi detector, framer, quality monitor and registers were not laid out; a `sw_framer` run was stopped in detailed routing with 12,719 violations left after two passes. |
 | Gate-level simulation of the synthesized netlist only | weakness | `make gate` runs the whole block's netlist from X in Icarus and five register tests and six stream tests on it in Verilator, and `make gate-units` runs three units from X. All pass. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the gate-level harnesses carry the port widths and field positions by hand. A width change fails the run, but a field moved within the same width would not be seen. |
