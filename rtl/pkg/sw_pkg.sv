@@ -52,7 +52,7 @@ package sw_pkg;
   // Output stream
   localparam int AXIS_DATA_W = 32;
   localparam int COUNT_W = 6;
-  localparam int AXIS_USER_W = AXIS_DATA_W + 4 + COUNT_W;
+  localparam int AXIS_USER_W = AXIS_DATA_W + 5 + COUNT_W;
   localparam int OUT_FIFO_DEPTH = 16;
 
   // APB
@@ -71,6 +71,23 @@ package sw_pkg;
 
   // Lead of a frame-boundary switch ahead of the NCO, in bits
   localparam int SWITCH_LEAD_BITS = 128;
+
+  // Lock-quality check. A re-init takes effect this many bits after the word that caused
+  // it, which lies ahead of every adaptive unit's own position in the stream.
+  localparam int ERROR_W = 11;
+  localparam int PHASE_SUM_W = 15;
+  localparam int REINIT_LEAD_BITS = 128;
+  localparam int LQC_WINDOW_SHIFT_MIN = 3;
+  localparam int LQC_WINDOW_SHIFT_MAX = 5;
+  localparam int LQC_SETTLE_MIN = 1;
+  localparam int LQC_MEAN_LIMIT_MAX = 10;
+  localparam int LQC_MSQ_LIMIT_MAX = 64;
+  localparam int LQC_PHASE_LIMIT_MAX = 64;
+
+  // Safe ranges of single fields, clamped at write
+  localparam int EQ_MU_SHIFT_MIN = 7;
+  localparam int DEF_BRIGHT_LEVEL_MIN = 50;
+  localparam int DEF_BRIGHT_LEVEL_MAX = 225;
 
   // Enumerations
   typedef enum logic [1:0] {
@@ -163,6 +180,7 @@ package sw_pkg;
   // Output word, one AXI4-Stream beat
   typedef struct packed {
     logic [COUNT_W-1:0] count;
+    logic frame_error;
     logic discontinuity;
     logic slip;
     logic sync_found;
@@ -210,6 +228,42 @@ package sw_pkg;
     logic valid;
     logic signed [PHASE_ERR_W-1:0] error;
   } phase_err_t;
+
+  // Detector error against the reference level of the decided pattern, one word per
+  // valid word: the LMS error of the equalizer or the branch error of the Viterbi detector
+  typedef struct packed {
+    logic valid;
+    bit_index_t index;
+    logic signed [LANES-1:0][ERROR_W-1:0] error;
+    lane_mask_t used;
+  } detector_error_t;
+
+  // Timing-loop residuals of one decision word
+  typedef struct packed {
+    logic valid;
+    bit_index_t index;
+    lock_state_e lock_state;
+    logic signed [PHASE_SUM_W-1:0] phase_sum;
+    logic [2:0] phase_count;
+    logic [2:0] violations;
+  } timing_residual_t;
+
+  // Verdict of one lock-quality window: the bits after the previous verdict's last bit up
+  // to and including last
+  typedef struct packed {
+    logic valid;
+    bit_index_t last;
+    logic erase;
+  } quality_verdict_t;
+
+  // Re-initialization of the adaptive loops, applied from bit index on
+  typedef struct packed {
+    logic valid;
+    logic baseline;
+    logic taps;
+    logic levels;
+    bit_index_t index;
+  } adapt_reinit_t;
 
   // Defect detector state towards the adaptive loops and the registers
   typedef struct packed {
@@ -333,6 +387,8 @@ package sw_pkg;
   typedef struct packed {
     logic [4:0] baseline_shift;
     logic [4:0] cross_shift;
+    logic [4:0] acq_shift;
+    logic [7:0] acq_words;
     logic [SAMPLE_W-1:0] limit_level;
     logic signed [COEF_W-1:0] boost;
   } asym_cfg_t;
@@ -357,6 +413,15 @@ package sw_pkg;
   } defect_cfg_t;
 
   typedef struct packed {
+    logic [2:0] window_shift;
+    logic [3:0] settle_windows;
+    logic [7:0] viol_limit;
+    logic [7:0] mean_limit;
+    logic [7:0] msq_limit;
+    logic [7:0] phase_limit;
+  } lqc_cfg_t;
+
+  typedef struct packed {
     fe_cfg_t fe;
     nco_cfg_t nco;
     detect_cfg_t detect;
@@ -366,6 +431,7 @@ package sw_pkg;
     eq_cfg_t eq;
     vit_cfg_t vit;
     defect_cfg_t defect;
+    lqc_cfg_t lqc;
   } mode_cfg_t;
 
   // Mode entry as stored, one 32-bit register per word
@@ -396,6 +462,9 @@ package sw_pkg;
   localparam int MW_DEF_ENV = 48;
   localparam int MW_DEF_LEVEL = 49;
   localparam int MW_DEF_GUARD = 50;
+  localparam int MW_ASYM_ACQ = 51;
+  localparam int MW_LQC_CTRL = 52;
+  localparam int MW_LQC_LIMIT = 53;
 
   // Writable bits of each mode word; all other bits read as zero
   function automatic logic [APB_DATA_W-1:0] mode_word_mask(int word);
@@ -423,6 +492,9 @@ package sw_pkg;
     if (word == MW_DEF_ENV) return 32'h0000_1F1F;
     if (word == MW_DEF_LEVEL) return 32'h03FF_03FF;
     if (word == MW_DEF_GUARD) return 32'h000F_FFFF;
+    if (word == MW_ASYM_ACQ) return 32'h0000_FF1F;
+    if (word == MW_LQC_CTRL) return 32'h00FF_0F07;
+    if (word == MW_LQC_LIMIT) return 32'h00FF_FFFF;
     return '0;
   endfunction
 
@@ -481,6 +553,8 @@ package sw_pkg;
     c.asym.cross_shift = w[MW_ASYM_CTRL][12:8];
     c.asym.limit_level = w[MW_ASYM_CTRL][25:16];
     c.asym.boost = w[MW_LIMIT_EQ][COEF_W-1:0];
+    c.asym.acq_shift = w[MW_ASYM_ACQ][4:0];
+    c.asym.acq_words = w[MW_ASYM_ACQ][15:8];
 
     c.eq.mu_shift = w[MW_EQ_CTRL][4:0];
     c.eq.leak_shift = w[MW_EQ_CTRL][12:8];
@@ -496,6 +570,13 @@ package sw_pkg;
     c.defect.bright_level = w[MW_DEF_LEVEL][25:16];
     c.defect.pre_guard = w[MW_DEF_GUARD][7:0];
     c.defect.post_guard = w[MW_DEF_GUARD][19:8];
+
+    c.lqc.window_shift = w[MW_LQC_CTRL][2:0];
+    c.lqc.settle_windows = w[MW_LQC_CTRL][11:8];
+    c.lqc.viol_limit = w[MW_LQC_CTRL][23:16];
+    c.lqc.mean_limit = w[MW_LQC_LIMIT][7:0];
+    c.lqc.msq_limit = w[MW_LQC_LIMIT][15:8];
+    c.lqc.phase_limit = w[MW_LQC_LIMIT][23:16];
     return c;
   endfunction
 
@@ -523,7 +604,9 @@ package sw_pkg;
   localparam int IRQ_NCO_CLAMP = 11;
   localparam int IRQ_ADC_CLIP = 12;
   localparam int IRQ_CAPTURE_DONE = 13;
-  localparam int IRQ_COUNT = 14;
+  localparam int IRQ_QUALITY = 14;
+  localparam int IRQ_CFG_REFUSED = 15;
+  localparam int IRQ_COUNT = 16;
 
   // Hardware events, each a one-clock pulse unless named as a level
   typedef struct packed {
@@ -544,6 +627,9 @@ package sw_pkg;
     logic defect_end;
     logic capture_done;
     logic [LANE_W:0] vit_disagree;
+    logic quality_fail;
+    logic quality_reinit;
+    logic cfg_refused;
   } hw_events_t;
 
   // Levels reported in STATUS
@@ -553,6 +639,8 @@ package sw_pkg;
     logic nco_clamped;
     logic switch_in_flight;
     logic defect_active;
+    logic quality_ok;
+    logic frame_confirmed;
     logic [NCO_W-1:0] nco_period;
     logic signed [FREQ_W-1:0] freq;
     bit_index_t defect_first;
