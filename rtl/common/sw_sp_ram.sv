@@ -3,17 +3,17 @@
 `include "sw_assert.svh"
 
 module sw_sp_ram #(
-    parameter  int DEPTH = 1024,
-    parameter  int WIDTH = 32,
-    localparam int AddrW = $clog2(DEPTH)
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             req_i,
-    input  logic             we_i,
-    input  logic [AddrW-1:0] addr_i,
-    input  logic [WIDTH-1:0] wdata_i,
-    output logic [WIDTH-1:0] rdata_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef SW_SRAM_MACRO

@@ -1,16 +1,16 @@
 // Behavioural single-port RAM with the macro's timing: read data one clock after a read
 
 module sw_sp_ram_model #(
-    parameter  int DEPTH = 1024,
-    parameter  int WIDTH = 32,
-    localparam int AddrW = $clog2(DEPTH)
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic             clk_i,
-    input  logic             req_i,
-    input  logic             we_i,
-    input  logic [AddrW-1:0] addr_i,
-    input  logic [WIDTH-1:0] wdata_i,
-    output logic [WIDTH-1:0] rdata_o
+    input  logic              clk_i,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
   logic [WIDTH-1:0] memory_q[DEPTH];

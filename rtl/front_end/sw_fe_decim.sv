@@ -22,53 +22,53 @@ module sw_fe_decim
     output logic                switch_next_o
 );
 
-  localparam int PhaseW = 3;
-  localparam int PairW = SAMPLE_W + 1;
-  localparam int QuadW = SAMPLE_W + 2;
-  localparam int OctW = SAMPLE_W + 3;
-  localparam int PackLanes = LANES - 1;
+  localparam int PHASE_W = 3;
+  localparam int PAIR_W = SAMPLE_W + 1;
+  localparam int QUAD_W = SAMPLE_W + 2;
+  localparam int OCT_W = SAMPLE_W + 3;
+  localparam int PACK_LANES = LANES - 1;
 
-  logic        [   PhaseW-1:0] phase_q;
-  logic        [   PhaseW-1:0] phase_d;
-  logic        [   PhaseW-1:0] last_phase;
-  logic                        last_word;
-  logic signed [    QuadW-1:0] half_q;
-  logic signed [    QuadW-1:0] half_d;
-  sample_t     [PackLanes-1:0] pack_q;
-  sample_t     [PackLanes-1:0] pack_d;
-  logic                        group_switch_q;
-  logic                        group_switch_d;
-  logic                        out_valid_q;
-  sample_t     [    LANES-1:0] out_sample_q;
-  logic                        out_switch_q;
+  logic        [   PHASE_W-1:0] phase_q;
+  logic        [   PHASE_W-1:0] phase_d;
+  logic        [   PHASE_W-1:0] last_phase;
+  logic                         last_word;
+  logic signed [    QUAD_W-1:0] half_q;
+  logic signed [    QUAD_W-1:0] half_d;
+  sample_t     [PACK_LANES-1:0] pack_q;
+  sample_t     [PACK_LANES-1:0] pack_d;
+  logic                         group_switch_q;
+  logic                         group_switch_d;
+  logic                         out_valid_q;
+  sample_t     [     LANES-1:0] out_sample_q;
+  logic                         out_switch_q;
 
-  logic signed [    PairW-1:0] pair_low;
-  logic signed [    PairW-1:0] pair_high;
-  logic signed [    QuadW-1:0] quad;
-  logic signed [     OctW-1:0] oct;
-  sample_t                     average_low2;
-  sample_t                     average_high2;
-  sample_t                     average4;
-  sample_t                     average8;
-  sample_t     [    LANES-1:0] word;
+  logic signed [    PAIR_W-1:0] pair_low;
+  logic signed [    PAIR_W-1:0] pair_high;
+  logic signed [    QUAD_W-1:0] quad;
+  logic signed [     OCT_W-1:0] oct;
+  sample_t                      average_low2;
+  sample_t                      average_high2;
+  sample_t                      average4;
+  sample_t                      average8;
+  sample_t     [     LANES-1:0] word;
 
   // Sums and rounded averages
-  assign pair_low = PairW'(in_sample_i[0]) + PairW'(in_sample_i[1]);
-  assign pair_high = PairW'(in_sample_i[2]) + PairW'(in_sample_i[3]);
-  assign quad = QuadW'(pair_low) + QuadW'(pair_high);
-  assign oct = OctW'(half_q) + OctW'(quad);
+  assign pair_low = PAIR_W'(in_sample_i[0]) + PAIR_W'(in_sample_i[1]);
+  assign pair_high = PAIR_W'(in_sample_i[2]) + PAIR_W'(in_sample_i[3]);
+  assign quad = QUAD_W'(pair_low) + QUAD_W'(pair_high);
+  assign oct = OCT_W'(half_q) + OCT_W'(quad);
 
   // The averages fit the sample width, so the top bits of each rounded sum only repeat the sign
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    logic signed [PairW-1:0] rounded_low2;
-    logic signed [PairW-1:0] rounded_high2;
-    logic signed [QuadW-1:0] rounded4;
-    logic signed [ OctW-1:0] rounded8;
-    rounded_low2 = (pair_low + PairW'(1)) >>> 1;
-    rounded_high2 = (pair_high + PairW'(1)) >>> 1;
-    rounded4 = (quad + QuadW'(2)) >>> 2;
-    rounded8 = (oct + OctW'(4)) >>> 3;
+    logic signed [PAIR_W-1:0] rounded_low2;
+    logic signed [PAIR_W-1:0] rounded_high2;
+    logic signed [QUAD_W-1:0] rounded4;
+    logic signed [ OCT_W-1:0] rounded8;
+    rounded_low2 = (pair_low + PAIR_W'(1)) >>> 1;
+    rounded_high2 = (pair_high + PAIR_W'(1)) >>> 1;
+    rounded4 = (quad + QUAD_W'(2)) >>> 2;
+    rounded8 = (oct + OCT_W'(4)) >>> 3;
     average_low2 = rounded_low2[SAMPLE_W-1:0];
     average_high2 = rounded_high2[SAMPLE_W-1:0];
     average4 = rounded4[SAMPLE_W-1:0];
@@ -125,7 +125,7 @@ module sw_fe_decim
       phase_d = '0;
       group_switch_d = 1'b0;
     end else begin
-      phase_d = phase_q + PhaseW'(1);
+      phase_d = phase_q + PHASE_W'(1);
       group_switch_d = group_switch_q | in_switch_i;
     end
   end
@@ -171,10 +171,10 @@ module sw_fe_decim
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam int CountW = 8;
+  localparam int CHECK_COUNT_W = 8;
 
-  logic [CountW-1:0] in_count_q;
-  logic [CountW-1:0] out_count_q;
+  logic [CHECK_COUNT_W-1:0] in_count_q;
+  logic [CHECK_COUNT_W-1:0] out_count_q;
 
   // Word counts since the last clear, for the conservation check
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,8 +185,8 @@ module sw_fe_decim
       in_count_q  <= '0;
       out_count_q <= '0;
     end else begin
-      in_count_q  <= in_count_q + CountW'(in_valid_i);
-      out_count_q <= out_count_q + CountW'(out_valid_q);
+      in_count_q  <= in_count_q + CHECK_COUNT_W'(in_valid_i);
+      out_count_q <= out_count_q + CHECK_COUNT_W'(out_valid_q);
     end
   end
 `endif
@@ -197,7 +197,7 @@ module sw_fe_decim
   `SW_ASSERT(PhaseBelowD_A, phase_q <= last_phase)
   `SW_ASSERT(
       OneWordPerD_A,
-      CountW'((out_count_q + CountW'(out_valid_q)) << decim_i) + CountW'(phase_q) == in_count_q)
+      CHECK_COUNT_W'((out_count_q + CHECK_COUNT_W'(out_valid_q)) << decim_i) + CHECK_COUNT_W'(phase_q) == in_count_q)
   `SW_ASSERT(SwitchOnlyWithWord_A, !out_switch_o || out_valid_o)
   `SW_ASSERT(SwitchNextMatches_A, $past(switch_next_o) == out_switch_o)
 

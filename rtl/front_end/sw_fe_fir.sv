@@ -18,24 +18,24 @@ module sw_fe_fir
     output sample_word_t                            out_o
 );
 
-  localparam int HistoryLen = FIR_TAPS - 1;
-  localparam int WindowLen = HistoryLen + LANES;
-  localparam int ProductW = SAMPLE_W + COEF_W;
-  localparam int SumW = ProductW + 4;
-  localparam int FirShift = 8;
+  localparam int HISTORY_LEN = FIR_TAPS - 1;
+  localparam int WINDOW_LEN = HISTORY_LEN + LANES;
+  localparam int PRODUCT_W = SAMPLE_W + COEF_W;
+  localparam int SUM_W = PRODUCT_W + 4;
+  localparam int FIR_SHIFT = 8;
 
-  typedef logic signed [ProductW-1:0] product_t;
-  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
-  sample_t      [HistoryLen-1:0]               history_q;
-  sample_t      [ WindowLen-1:0]               window;
-  logic                                        product_valid_q;
-  product_t     [     LANES-1:0][FIR_TAPS-1:0] product_q;
-  logic                                        sum_valid_q;
-  sum_t         [     LANES-1:0]               sum_q;
-  sum_t         [     LANES-1:0]               sum_d;
-  sample_t      [     LANES-1:0]               rounded;
-  sample_word_t                                out_q;
+  sample_t      [HISTORY_LEN-1:0]               history_q;
+  sample_t      [ WINDOW_LEN-1:0]               window;
+  logic                                         product_valid_q;
+  product_t     [      LANES-1:0][FIR_TAPS-1:0] product_q;
+  logic                                         sum_valid_q;
+  sum_t         [      LANES-1:0]               sum_q;
+  sum_t         [      LANES-1:0]               sum_d;
+  sample_t      [      LANES-1:0]               rounded;
+  sample_word_t                                 out_q;
 
   // Window of the 14 older samples and the new word, oldest first
   assign window = {in_sample_i, history_q};
@@ -46,7 +46,7 @@ module sw_fe_fir
     end else if (clear_i) begin
       history_q <= '0;
     end else if (in_valid_i) begin
-      history_q <= window[WindowLen-1:LANES];
+      history_q <= window[WINDOW_LEN-1:LANES];
     end
   end
 
@@ -60,8 +60,8 @@ module sw_fe_fir
       if (in_valid_i) begin
         for (int lane = 0; lane < LANES; lane++) begin
           for (int tap = 0; tap < FIR_TAPS; tap++) begin
-            product_q[lane][tap] <= ProductW'($signed(window[HistoryLen+lane-tap])) *
-                ProductW'($signed(coef_i[tap]));
+            product_q[lane][tap] <= PRODUCT_W'($signed(window[HISTORY_LEN+lane-tap])) *
+                PRODUCT_W'($signed(coef_i[tap]));
           end
         end
       end
@@ -73,7 +73,7 @@ module sw_fe_fir
     sum_d = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
-        sum_d[lane] = sum_d[lane] + SumW'(product_q[lane][tap]);
+        sum_d[lane] = sum_d[lane] + SUM_W'(product_q[lane][tap]);
       end
     end
   end
@@ -93,8 +93,8 @@ module sw_fe_fir
   // Rounding and clamp
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     sw_fe_round_sat #(
-        .IN_W (SumW),
-        .SHIFT(FirShift)
+        .IN_W (SUM_W),
+        .SHIFT(FIR_SHIFT)
     ) u_round_sat (
         .value_i (sum_q[lane]),
         .sample_o(rounded[lane])
@@ -117,10 +117,10 @@ module sw_fe_fir
   // Assertions
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    logic signed [SumW:0] biased;
-    logic signed [SumW:0] unclamped;
-    assign biased = (SumW + 1)'(sum_q[lane]) + (SumW + 1)'(1 <<< (FirShift - 1));
-    assign unclamped = biased >>> FirShift;
+    logic signed [SUM_W:0] biased;
+    logic signed [SUM_W:0] unclamped;
+    assign biased = (SUM_W + 1)'(sum_q[lane]) + (SUM_W + 1)'(1 <<< (FIR_SHIFT - 1));
+    assign unclamped = biased >>> FIR_SHIFT;
     `SW_ASSERT(FirClampHigh_A, !sum_valid_q || unclamped < 511 || rounded[lane] == 10'sd511)
     `SW_ASSERT(FirClampLow_A, !sum_valid_q || unclamped > -512 || rounded[lane] == -10'sd512)
     `SW_ASSERT(FirInRange_A,

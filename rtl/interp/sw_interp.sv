@@ -33,7 +33,7 @@ module sw_interp #(
 
   `include "sw_assert.svh"
 
-  localparam int StreamLen = 2 * LANES + 2;
+  localparam int STREAM_LEN = 2 * LANES + 2;
 
   logic clear;
   logic word_valid;
@@ -225,7 +225,7 @@ module sw_interp #(
 
   // Windows of the last word's instants, selected when the next word arrives. The stream
   // runs from sample -4 (word w-1) to sample 5 (lane 1 of word w+1).
-  sample_t [StreamLen-1:0] stream;
+  sample_t [STREAM_LEN-1:0] stream;
   logic [LANES-1:0] window_valid_q;
   logic [LANES-1:0] window_tag_q;
   logic [LANES-1:0][MU_W-1:0] window_mu_q;

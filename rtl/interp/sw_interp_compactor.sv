@@ -20,12 +20,12 @@ module sw_interp_compactor (
 
   `include "sw_assert.svh"
 
-  localparam int Slots = 2 * LANES - 1;
-  localparam int Keep = LANES - 1;
+  localparam int SLOTS = 2 * LANES - 1;
+  localparam int KEEP = LANES - 1;
 
   logic [2:0] held_q;
-  sample_t [Keep-1:0] held_sample_q;
-  logic [Keep-1:0] held_boundary_q;
+  sample_t [KEEP-1:0] held_sample_q;
+  logic [KEEP-1:0] held_boundary_q;
   bit_index_t index_q;
 
   // Incoming samples packed in lane order
@@ -47,20 +47,20 @@ module sw_interp_compactor (
   end
 
   // Held samples first, then the new ones
-  sample_t [Slots-1:0] slot_sample;
-  logic [Slots-1:0] slot_boundary;
+  sample_t [SLOTS-1:0] slot_sample;
+  logic [SLOTS-1:0] slot_boundary;
   logic [3:0] total;
   logic emit;
 
   always_comb begin
     logic [2:0] offset;
-    for (int slot = 0; slot < Slots; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       slot_sample[slot] = '0;
       slot_boundary[slot] = 1'b0;
       offset = 3'(slot) - held_q;
       if (3'(slot) < held_q) begin
-        slot_sample[slot]   = held_sample_q[slot%Keep];
-        slot_boundary[slot] = held_boundary_q[slot%Keep];
+        slot_sample[slot]   = held_sample_q[slot%KEEP];
+        slot_boundary[slot] = held_boundary_q[slot%KEEP];
       end else if (offset < incoming) begin
         slot_sample[slot]   = packed_sample[offset[1:0]];
         slot_boundary[slot] = packed_boundary[offset[1:0]];
@@ -109,13 +109,13 @@ module sw_interp_compactor (
       if (emit) begin
         held_q  <= 3'(total - 4'(LANES));
         index_q <= index_q + INDEX_W'(LANES);
-        for (int slot = 0; slot < Keep; slot++) begin
+        for (int slot = 0; slot < KEEP; slot++) begin
           held_sample_q[slot]   <= slot_sample[slot+LANES];
           held_boundary_q[slot] <= slot_boundary[slot+LANES];
         end
       end else begin
         held_q <= total[2:0];
-        for (int slot = 0; slot < Keep; slot++) begin
+        for (int slot = 0; slot < KEEP; slot++) begin
           held_sample_q[slot]   <= slot_sample[slot];
           held_boundary_q[slot] <= slot_boundary[slot];
         end
@@ -127,7 +127,7 @@ module sw_interp_compactor (
 
   // Checks
   `SW_ASSERT(HeldBelowFour_A, held_q < 3'(LANES))
-  `SW_ASSERT(AtMostSeven_A, total <= 4'(Slots))
+  `SW_ASSERT(AtMostSeven_A, total <= 4'(SLOTS))
   `SW_ASSERT(OneBoundaryPerWord_A, $countones(slot_boundary[LANES-1:0]) <= 1 || !emit)
   `SW_ASSERT_KNOWN(WordKnown_A, word_o)
 

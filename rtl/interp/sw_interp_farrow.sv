@@ -17,60 +17,60 @@ module sw_interp_farrow (
 
   `include "sw_assert.svh"
 
-  localparam int DistanceW = MU_W + 1;
-  localparam int CurveW = SAMPLE_W + 2;
-  localparam int SlopeW = SAMPLE_W + 3;
-  localparam int InnerW = 24;
-  localparam int OuterW = 35;
-  localparam int SumW = SAMPLE_W + 4;
-  localparam int Shift = 21;
+  localparam int DISTANCE_W = MU_W + 1;
+  localparam int CURVE_W = SAMPLE_W + 2;
+  localparam int SLOPE_W = SAMPLE_W + 3;
+  localparam int INNER_W = 24;
+  localparam int OUTER_W = 35;
+  localparam int SUM_W = SAMPLE_W + 4;
+  localparam int SHIFT = 21;
 
   logic [2:0] valid_q;
   logic [2:0] boundary_q;
 
   // Stage 1: coefficients and inner product
-  logic signed [CurveW-1:0] curve;
-  logic signed [SlopeW-1:0] slope;
-  logic [DistanceW-1:0] distance;
-  logic signed [InnerW-1:0] inner_q;
-  logic [DistanceW-1:0] distance_q;
+  logic signed [CURVE_W-1:0] curve;
+  logic signed [SLOPE_W-1:0] slope;
+  logic [DISTANCE_W-1:0] distance;
+  logic signed [INNER_W-1:0] inner_q;
+  logic [DISTANCE_W-1:0] distance_q;
   sample_t base_q;
 
-  assign curve = CurveW'(window_i[3]) - CurveW'(window_i[2]) - CurveW'(window_i[1]) +
-      CurveW'(window_i[0]);
-  assign slope = -SlopeW'(window_i[3]) + 3 * SlopeW'(window_i[2]) - SlopeW'(window_i[1]) -
-      SlopeW'(window_i[0]);
-  assign distance = DistanceW'(mu_i);
+  assign curve = CURVE_W'(window_i[3]) - CURVE_W'(window_i[2]) - CURVE_W'(window_i[1]) +
+      CURVE_W'(window_i[0]);
+  assign slope = -SLOPE_W'(window_i[3]) + 3 * SLOPE_W'(window_i[2]) - SLOPE_W'(window_i[1]) -
+      SLOPE_W'(window_i[0]);
+  assign distance = DISTANCE_W'(mu_i);
 
   always_ff @(posedge clk_i) begin
-    inner_q <= $signed({1'b0, distance}) * InnerW'(curve) + (InnerW'(slope) <<< MU_W);
+    inner_q <= $signed({1'b0, distance}) * INNER_W'(curve) + (INNER_W'(slope) <<< MU_W);
     distance_q <= distance;
     base_q <= window_i[1];
   end
 
   // Stage 2: outer product
-  logic signed [OuterW-1:0] outer_q;
+  logic signed [OUTER_W-1:0] outer_q;
   sample_t base2_q;
 
   always_ff @(posedge clk_i) begin
-    outer_q <= $signed({1'b0, distance_q}) * OuterW'(inner_q);
+    outer_q <= $signed({1'b0, distance_q}) * OUTER_W'(inner_q);
     base2_q <= base_q;
   end
 
   // Stage 3: round, add the base sample and saturate
-  logic signed [OuterW-1:0] rounded;
-  logic signed [  SumW-1:0] sum;
+  logic signed [OUTER_W-1:0] rounded;
+  logic signed [  SUM_W-1:0] sum;
 
-  assign rounded = (outer_q + OuterW'(1 << (Shift - 1))) >>> Shift;
-  assign sum = SumW'(base2_q) + SumW'(rounded);
+  assign rounded = (outer_q + OUTER_W'(1 << (SHIFT - 1))) >>> SHIFT;
+  assign sum = SUM_W'(base2_q) + SUM_W'(rounded);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_o <= '0;
     end else if (valid_q[1]) begin
-      if (sum > SumW'(511)) begin
+      if (sum > SUM_W'(511)) begin
         sample_o <= 10'sd511;
-      end else if (sum < -SumW'(512)) begin
+      end else if (sum < -SUM_W'(512)) begin
         sample_o <= -10'sd512;
       end else begin
         sample_o <= sample_t'(sum);
@@ -95,7 +95,7 @@ module sw_interp_farrow (
   assign boundary_o = boundary_q[2];
 
   // Checks
-  `SW_ASSERT(RoundedFits_A, !valid_q[1] || (rounded < OuterW'(4096) && rounded > -OuterW'(4096)))
+  `SW_ASSERT(RoundedFits_A, !valid_q[1] || (rounded < OUTER_W'(4096) && rounded > -OUTER_W'(4096)))
   `SW_ASSERT_KNOWN(ValidKnown_A, valid_o)
   `SW_ASSERT(SampleKnown_A, !valid_o || !$isunknown(sample_o))
 

@@ -36,41 +36,41 @@ module sw_interp_nco (
 
   `include "sw_assert.svh"
 
-  localparam int ProductW = KICK_W + NCO_W + 1;
-  localparam int KickW = NCO_KICK_SUM_W;
-  localparam int TimeIntW = NCO_TIME_W - NCO_FRAC_W;
-  localparam logic signed [NCO_SUM_W-1:0] Four = NCO_SUM_W'(4 << NCO_FRAC_W);
-  localparam logic signed [KickW-1:0] KickMax = KickW'((1 << (KickW - 1)) - 1);
-  localparam logic signed [KickW-1:0] KickMin = -KickW'(1 << (KickW - 1));
+  localparam int PRODUCT_W = KICK_W + NCO_W + 1;
+  localparam int KICK_SUM_W = NCO_KICK_SUM_W;
+  localparam int TIME_INT_W = NCO_TIME_W - NCO_FRAC_W;
+  localparam logic signed [NCO_SUM_W-1:0] WORD_TIME = NCO_SUM_W'(4 << NCO_FRAC_W);
+  localparam logic signed [KICK_SUM_W-1:0] KICK_MAX = KICK_SUM_W'((1 << (KICK_SUM_W - 1)) - 1);
+  localparam logic signed [KICK_SUM_W-1:0] KICK_MIN = -KICK_SUM_W'(1 << (KICK_SUM_W - 1));
 
   logic armed_q;
   bit_index_t boundary_q;
   nco_operands_t operands_q;
   logic signed [NCO_TIME_W-1:0] time_q;
-  logic signed [KickW-1:0] kick_applied_q;
+  logic signed [KICK_SUM_W-1:0] kick_applied_q;
 
   // Kick in samples and its limit. Both outcomes of the word valid are formed, so the
   // late valid only picks one at the end.
-  logic signed [ProductW-1:0] kick_product_q;
-  logic signed [KickW-1:0] kick_sum_q;
-  logic signed [KickW-1:0] kick_step;
-  logic signed [KickW:0] held_total;
-  logic signed [KickW:0] fresh_total;
-  logic signed [KickW-1:0] held_sum;
-  logic signed [KickW-1:0] fresh_sum;
-  logic signed [KickW-1:0] kick_limit;
-  logic signed [KickW-1:0] held_applied;
-  logic signed [KickW-1:0] fresh_applied;
+  logic signed [PRODUCT_W-1:0] kick_product_q;
+  logic signed [KICK_SUM_W-1:0] kick_sum_q;
+  logic signed [KICK_SUM_W-1:0] kick_step;
+  logic signed [KICK_SUM_W:0] held_total;
+  logic signed [KICK_SUM_W:0] fresh_total;
+  logic signed [KICK_SUM_W-1:0] held_sum;
+  logic signed [KICK_SUM_W-1:0] fresh_sum;
+  logic signed [KICK_SUM_W-1:0] kick_limit;
+  logic signed [KICK_SUM_W-1:0] held_applied;
+  logic signed [KICK_SUM_W-1:0] fresh_applied;
 
-  function automatic logic signed [KickW-1:0] saturate(logic signed [KickW:0] value);
-    if (value > (KickW + 1)'(KickMax)) return KickMax;
-    if (value < (KickW + 1)'(KickMin)) return KickMin;
-    return KickW'(value);
+  function automatic logic signed [KICK_SUM_W-1:0] saturate(logic signed [KICK_SUM_W:0] value);
+    if (value > (KICK_SUM_W + 1)'(KICK_MAX)) return KICK_MAX;
+    if (value < (KICK_SUM_W + 1)'(KICK_MIN)) return KICK_MIN;
+    return KICK_SUM_W'(value);
   endfunction
 
-  assign kick_step = KickW'(kick_product_q >>> NCO_W);
-  assign held_total = (KickW + 1)'(kick_sum_q) - (KickW + 1)'(kick_step);
-  assign fresh_total = -(KickW + 1)'(kick_step);
+  assign kick_step = KICK_SUM_W'(kick_product_q >>> NCO_W);
+  assign held_total = (KICK_SUM_W + 1)'(kick_sum_q) - (KICK_SUM_W + 1)'(kick_step);
+  assign fresh_total = -(KICK_SUM_W + 1)'(kick_step);
   assign held_sum = saturate(held_total);
   assign fresh_sum = saturate(fresh_total);
 
@@ -97,7 +97,7 @@ module sw_interp_nco (
       kick_sum_q <= '0;
       kick_applied_q <= '0;
     end else begin
-      kick_product_q <= kick_valid_i ? ProductW'(kick_i) * $signed(
+      kick_product_q <= kick_valid_i ? PRODUCT_W'(kick_i) * $signed(
           {1'b0, NCO_W'(active_i.multiple[0])}
       ) : '0;
       kick_sum_q <= word_valid_i ? fresh_sum : held_sum;
@@ -112,12 +112,12 @@ module sw_interp_nco (
   logic signed [LANES:1][LANES-1:0][NCO_SUM_W-1:0] mixed;
 
   for (genvar j = 0; j < LANES; j++) begin : g_plain
-    assign plain_active[j] = $signed({1'b0, active_i.multiple[j]}) - Four;
-    assign plain_other[j]  = $signed({1'b0, other_i.multiple[j]}) - Four;
+    assign plain_active[j] = $signed({1'b0, active_i.multiple[j]}) - WORD_TIME;
+    assign plain_other[j]  = $signed({1'b0, other_i.multiple[j]}) - WORD_TIME;
   end
 
   assign switch_term = (phase_new_i ? NCO_SUM_W'(other_i.half) : '0) -
-      (phase_old_i ? NCO_SUM_W'(active_i.half) : '0) - Four;
+      (phase_old_i ? NCO_SUM_W'(active_i.half) : '0) - WORD_TIME;
 
   // Candidate j + 1 lies j + 1 - m periods of the new rate past bit B
   for (genvar m = 1; m <= LANES; m++) begin : g_mixed
@@ -161,11 +161,11 @@ module sw_interp_nco (
   logic signed [LANES-1:0][NCO_SUM_W-1:0] candidate;
   logic signed [LANES:0][NCO_SUM_W-1:0] advanced;
   logic [LANES-1:0] take;
-  logic signed [TimeIntW-1:0] time_whole;
+  logic signed [TIME_INT_W-1:0] time_whole;
 
   assign time_whole = time_q[NCO_TIME_W-1:NCO_FRAC_W];
-  assign take[0] = time_whole < TimeIntW'(4);
-  assign advanced[0] = NCO_SUM_W'(time_q) - Four + NCO_SUM_W'(kick_applied_q);
+  assign take[0] = time_whole < TIME_INT_W'(4);
+  assign advanced[0] = NCO_SUM_W'(time_q) - WORD_TIME + NCO_SUM_W'(kick_applied_q);
 
   for (genvar j = 0; j < LANES; j++) begin : g_candidate
     assign candidate[j]  = NCO_SUM_W'(time_q) + operands_q.offset[j];
@@ -258,7 +258,7 @@ module sw_interp_nco (
   assign operands_reset.position = 3'd0;
   assign operands_reset.clamped  = 1'b0;
   for (genvar j = 0; j < LANES; j++) begin : g_reset
-    assign operands_reset.offset[j] = NCO_SUM_W'((j + 1) * NCO_PERIOD_MIN) - Four;
+    assign operands_reset.offset[j] = NCO_SUM_W'((j + 1) * NCO_PERIOD_MIN) - WORD_TIME;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,12 +324,12 @@ module sw_interp_nco (
   end
 
   // Checks
-  localparam logic signed [NCO_TIME_W-1:0] TimeMax = NCO_TIME_W'(28 << NCO_FRAC_W);
+  localparam logic signed [NCO_TIME_W-1:0] TIME_MAX = NCO_TIME_W'(28 << NCO_FRAC_W);
 
   logic signed [NCO_SUM_W-1:0] gap_first;
   logic [LANES-1:0] offsets_rise;
 
-  assign gap_first = operands_q.offset[0] + Four;
+  assign gap_first = operands_q.offset[0] + WORD_TIME;
   for (genvar j = 0; j < LANES; j++) begin : g_rise
     if (j == 0) begin : g_first
       assign offsets_rise[j] = gap_first >= NCO_SUM_W'(NCO_GAP_MIN);
@@ -341,18 +341,18 @@ module sw_interp_nco (
 
   // Limit behind the other period's upper half, and the top product bits
   logic unused;
-  assign unused = ^{other_i.limit_upper, kick_product_q[ProductW-1:ProductW-2]};
+  assign unused = ^{other_i.limit_upper, kick_product_q[PRODUCT_W-1:PRODUCT_W-2]};
 
   bit_index_t arm_distance;
 
   assign arm_distance = boundary_i - index_o;
 
-  `SW_ASSERT(TimeInRange_A, time_q >= NCO_TIME_MIN && time_q < TimeMax)
+  `SW_ASSERT(TimeInRange_A, time_q >= NCO_TIME_MIN && time_q < TIME_MAX)
   `SW_ASSERT(OffsetsRise_A, &offsets_rise)
   `SW_ASSERT(
       TakeOrdered_A,
       take == 4'b0000 || take == 4'b0001 || take == 4'b0011 || take == 4'b0111 || take == 4'b1111)
-  `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TimeMax))
+  `SW_ASSERT(NextFits_A, time_next < NCO_SUM_W'(TIME_MAX))
   `SW_ASSERT(ArmFarAhead_A,
              !arm_i || (arm_distance > INDEX_W'(2 * LANES) && !arm_distance[INDEX_W-1]))
   `SW_ASSERT(ArmedAhead_A, !armed_q || (distance != '0 && !distance[INDEX_W-1]))
@@ -363,29 +363,29 @@ module sw_interp_nco (
   `SW_ASSERT(PositionInWord_A, operands_q.position <= 3'(LANES))
   `SW_ASSERT(IndexFollowsCount_A, word_valid_i && !clear_i |=> index_o == $past(index_o)
                                   + INDEX_W'($countones(lane_valid_o)))
-  `SW_ASSERT(KickLimited_A, kick_applied_q >= -KickW'(4 << NCO_FRAC_W))
+  `SW_ASSERT(KickLimited_A, kick_applied_q >= -KICK_SUM_W'(4 << NCO_FRAC_W))
   `SW_ASSERT_KNOWN(TimeKnown_A, time_q)
   `SW_ASSERT_KNOWN(LanesKnown_A, {lane_valid_o, lane_tag_o, clamp_o})
 
   // Gap behind the next instant, from a model of the last instant taken
-  localparam logic signed [NCO_SUM_W-1:0] LastFloor = -NCO_SUM_W'(32 << NCO_FRAC_W);
+  localparam logic signed [NCO_SUM_W-1:0] LAST_FLOOR = -NCO_SUM_W'(32 << NCO_FRAC_W);
 
 `ifndef SYNTHESIS
   logic signed [NCO_SUM_W-1:0] last_q;
   logic signed [NCO_SUM_W-1:0] last_d;
 
   always_comb begin
-    last_d = last_q - Four;
-    if (count == 3'd1) last_d = NCO_SUM_W'(time_q) - Four;
+    last_d = last_q - WORD_TIME;
+    if (count == 3'd1) last_d = NCO_SUM_W'(time_q) - WORD_TIME;
     else if (count > 3'd1) last_d = candidate[count-2];
-    if (last_d < LastFloor) last_d = LastFloor;
+    if (last_d < LAST_FLOOR) last_d = LAST_FLOOR;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= LastFloor;
+      last_q <= LAST_FLOOR;
     end else if (clear_i) begin
-      last_q <= LastFloor;
+      last_q <= LAST_FLOOR;
     end else if (word_valid_i) begin
       last_q <= last_d;
     end

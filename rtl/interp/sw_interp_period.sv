@@ -18,11 +18,11 @@ module sw_interp_period (
 
   `include "sw_assert.svh"
 
-  localparam int ProductW = NCO_W + FREQ_W;
-  localparam int RawW = NCO_W + 2;
+  localparam int PRODUCT_W = NCO_W + FREQ_W;
+  localparam int RAW_W = NCO_W + 2;
 
   // Frequency product
-  logic signed [ProductW-1:0] product_q;
+  logic signed [PRODUCT_W-1:0] product_q;
   logic [NCO_W-1:0] nominal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -33,18 +33,18 @@ module sw_interp_period (
       product_q <= '0;
       nominal_q <= '0;
     end else begin
-      product_q <= $signed({1'b0, nominal_i}) * ProductW'(freq_i);
+      product_q <= $signed({1'b0, nominal_i}) * PRODUCT_W'(freq_i);
       nominal_q <= nominal_i;
     end
   end
 
   // Corrected and clamped period
-  logic signed [RawW-1:0] raw;
+  logic signed [RAW_W-1:0] raw;
   logic [NCO_W-1:0] period_d;
   logic clamped_d;
   logic clamped_q;
 
-  assign raw = $signed({2'b00, nominal_q}) - RawW'(product_q >>> 24);
+  assign raw = $signed({2'b00, nominal_q}) - RAW_W'(product_q >>> 24);
 
   always_comb begin
     clamped_d = 1'b1;

@@ -5,11 +5,11 @@
 module sw_qmon_average
   import sw_qmon_pkg::*;
 #(
-    parameter int VALUE_W = 12,
-    parameter bit SQUARE = 1'b1,
-    parameter int OUT_W = 24,
-    localparam int TermW = SQUARE ? 2 * VALUE_W - 1 : VALUE_W,
-    localparam int SumW = TermW + (1 << LOG2_W) - 1
+    parameter  int VALUE_W = 12,
+    parameter  bit SQUARE  = 1'b1,
+    parameter  int OUT_W   = 24,
+    localparam int TERM_W  = SQUARE ? 2 * VALUE_W - 1 : VALUE_W,
+    localparam int SUM_W   = TERM_W + (1 << LOG2_W) - 1
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in their disable clause, which is not a flop.
@@ -33,11 +33,11 @@ module sw_qmon_average
   logic sample_valid_q;
   logic [VALUE_W-1:0] sample_q;
   logic term_valid_q;
-  logic [TermW-1:0] term_q;
-  logic [TermW-1:0] term;
-  logic [SumW-1:0] sum_q;
-  logic [SumW-1:0] sum_next;
-  logic [SumW-1:0] sum_shifted;
+  logic [TERM_W-1:0] term_q;
+  logic [TERM_W-1:0] term;
+  logic [SUM_W-1:0] sum_q;
+  logic [SUM_W-1:0] sum_next;
+  logic [SUM_W-1:0] sum_shifted;
   logic [WINDOW_COUNT_W-1:0] count_q;
   logic [WINDOW_COUNT_W-1:0] window_last;
   logic window_complete;
@@ -46,8 +46,8 @@ module sw_qmon_average
 
   // Input and square stages
   if (SQUARE) begin : g_square
-    // The square of the most negative value needs every bit of TermW, so no bit is dropped
-    assign term = TermW'($signed(sample_q) * $signed(sample_q));
+    // The square of the most negative value needs every bit of TERM_W, so no bit is dropped
+    assign term = TERM_W'($signed(sample_q) * $signed(sample_q));
   end else begin : g_plain
     assign term = sample_q;
   end
@@ -73,7 +73,7 @@ module sw_qmon_average
   // Window sum
   assign window_last = WINDOW_COUNT_W'((32'd1 << log2_i) - 32'd1);
   assign window_complete = term_valid_q && count_q == window_last;
-  assign sum_next = sum_q + SumW'(term_q);
+  assign sum_next = sum_q + SUM_W'(term_q);
   assign sum_shifted = sum_next >> log2_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -9,8 +9,8 @@ module sw_qmon_capture
   import sw_qmon_pkg::*;
 #(
     parameter  int DEPTH  = CAP_DEPTH,
-    localparam int AddrW  = $clog2(DEPTH),
-    localparam int CountW = AddrW + 1
+    localparam int ADDR_W = $clog2(DEPTH),
+    localparam int FILL_W = ADDR_W + 1
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in their disable clause, which is not a flop.
@@ -19,10 +19,10 @@ module sw_qmon_capture
     /* verilator lint_on SYNCASYNCNET */
 
     // Settings and commands from CAP_CTRL
-    input logic         [      2:0] tap_i,
-    input cap_trigger_e             trigger_i,
-    input logic         [AddrW-1:0] pre_count_i,
-    input cap_cmd_t                 cmd_i,
+    input logic         [       2:0] tap_i,
+    input cap_trigger_e              trigger_i,
+    input logic         [ADDR_W-1:0] pre_count_i,
+    input cap_cmd_t                  cmd_i,
 
     // Taps and trigger events; the defect flags and switch tags are not captured
     input adc_word_t    adc_i,
@@ -37,23 +37,23 @@ module sw_qmon_capture
     input logic         slip_i,
 
     // Window
-    input  logic             win_setup_i,
-    input  logic             win_access_i,
-    input  logic             win_write_i,
-    input  logic [AddrW-1:0] win_word_i,
-    output logic             win_error_o,
-    output logic [     31:0] win_rdata_o,
+    input  logic              win_setup_i,
+    input  logic              win_access_i,
+    input  logic              win_write_i,
+    input  logic [ADDR_W-1:0] win_word_i,
+    output logic              win_error_o,
+    output logic [      31:0] win_rdata_o,
 
     // Status
     output cap_state_e              state_o,
     output logic                    triggered_o,
-    output logic       [CountW-1:0] count_o,
+    output logic       [FILL_W-1:0] count_o,
     output logic                    capture_done_o
 );
 
   `include "sw_assert.svh"
 
-  localparam logic [CountW-1:0] FULL = CountW'(DEPTH);
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(DEPTH);
   localparam int SAMPLE_MSB = SAMPLE_W - 1;
   localparam int SAMPLE_LSB = SAMPLE_W - ADC_W;
 
@@ -98,7 +98,7 @@ module sw_qmon_capture
   // Trigger and take decisions
   cap_state_e state_q;
   logic triggered_q;
-  logic [CountW-1:0] post_left_q;
+  logic [FILL_W-1:0] post_left_q;
   logic capturing;
   logic blocked;
   logic arm;
@@ -107,7 +107,7 @@ module sw_qmon_capture
   logic trigger_take;
   logic take;
   logic last_written;
-  logic [CountW-1:0] post_words;
+  logic [FILL_W-1:0] post_words;
 
   assign capturing = state_q == CAP_ARMED || state_q == CAP_TRIGGERED;
   assign blocked = cmd_i.arm || cmd_i.stop;
@@ -128,7 +128,7 @@ module sw_qmon_capture
   assign take = tap_valid && !blocked
       && (state_q == CAP_ARMED || (state_q == CAP_TRIGGERED && post_left_q != '0));
   assign last_written = state_q == CAP_TRIGGERED && post_left_q == '0;
-  assign post_words = FULL - CountW'(pre_count_i);
+  assign post_words = FULL - FILL_W'(pre_count_i);
 
   // Capture state
   logic capture_done_q;
@@ -151,7 +151,7 @@ module sw_qmon_capture
       end else if (trigger_take) begin
         state_q <= CAP_TRIGGERED;
         triggered_q <= 1'b1;
-        post_left_q <= post_words - CountW'(take);
+        post_left_q <= post_words - FILL_W'(take);
       end else if (last_written) begin
         state_q <= CAP_DONE;
         capture_done_q <= 1'b1;
@@ -164,9 +164,9 @@ module sw_qmon_capture
   // Write stage and ring pointers
   logic write_q;
   logic [CAP_WORD_W-1:0] write_data_q;
-  logic [AddrW-1:0] write_ptr_q;
-  logic [AddrW-1:0] oldest_q;
-  logic [CountW-1:0] count_q;
+  logic [ADDR_W-1:0] write_ptr_q;
+  logic [ADDR_W-1:0] oldest_q;
+  logic [FILL_W-1:0] count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,9 +203,9 @@ module sw_qmon_capture
   logic read_launch;
   logic launched_q;
   logic refused_q;
-  logic [AddrW-1:0] read_addr;
+  logic [ADDR_W-1:0] read_addr;
   logic ram_req;
-  logic [AddrW-1:0] ram_addr;
+  logic [ADDR_W-1:0] ram_addr;
   logic [CAP_WORD_W-1:0] ram_rdata;
   logic word_held;
 
@@ -238,7 +238,7 @@ module sw_qmon_capture
       .rdata_o(ram_rdata)
   );
 
-  assign word_held = CountW'(win_word_i) < count_q;
+  assign word_held = FILL_W'(win_word_i) < count_q;
   assign win_error_o = win_access_i && (win_write_i || capturing || refused_q);
   assign win_rdata_o = (win_access_i && !win_error_o && launched_q && word_held) ? ram_rdata : '0;
 
@@ -249,8 +249,8 @@ module sw_qmon_capture
 
   // Words written since the trigger and the count they must reach
 `ifndef SYNTHESIS
-  logic [CountW-1:0] post_writes_q;
-  logic [CountW-1:0] post_target_q;
+  logic [FILL_W-1:0] post_writes_q;
+  logic [FILL_W-1:0] post_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -12,16 +12,16 @@ module front_end_decim_prop
     input logic                in_switch_i
 );
 
-  localparam int CountW = 8;
+  localparam int CHECK_COUNT_W = 8;
 
-  logic                 started_q = 1'b0;
-  decim_e               decim_q;
-  logic    [CountW-1:0] in_count_q;
-  logic    [CountW-1:0] out_count_q;
-  logic                 out_valid;
-  sample_t [ LANES-1:0] out_sample;
-  logic                 out_switch;
-  logic    [CountW-1:0] emitted;
+  logic                        started_q = 1'b0;
+  decim_e                      decim_q;
+  logic    [CHECK_COUNT_W-1:0] in_count_q;
+  logic    [CHECK_COUNT_W-1:0] out_count_q;
+  logic                        out_valid;
+  sample_t [        LANES-1:0] out_sample;
+  logic                        out_switch;
+  logic    [CHECK_COUNT_W-1:0] emitted;
 
   // Start in reset
   always_ff @(posedge clk_i) begin
@@ -65,17 +65,17 @@ module front_end_decim_prop
       in_count_q  <= '0;
       out_count_q <= '0;
     end else begin
-      in_count_q  <= in_count_q + CountW'(in_valid_i);
-      out_count_q <= out_count_q + CountW'(out_valid);
+      in_count_q  <= in_count_q + CHECK_COUNT_W'(in_valid_i);
+      out_count_q <= out_count_q + CHECK_COUNT_W'(out_valid);
     end
   end
 
-  assign emitted = out_count_q + CountW'(out_valid);
+  assign emitted = out_count_q + CHECK_COUNT_W'(out_valid);
 
   // Every D valid inputs give exactly one word, and the phase stays below D
   always_comb begin
     if (rst_ni && started_q) begin
-      assert (CountW'(emitted << decim_q) + CountW'(u_decim.phase_q) == in_count_q);
+      assert (CHECK_COUNT_W'(emitted << decim_q) + CHECK_COUNT_W'(u_decim.phase_q) == in_count_q);
       assert (u_decim.phase_q <= u_decim.last_phase);
       assert (!out_switch || out_valid);
     end

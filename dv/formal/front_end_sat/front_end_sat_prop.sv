@@ -10,9 +10,9 @@ module front_end_sat_prop
     input logic signed [        23:0] fir_sum_i
 );
 
-  localparam int FirSumW = 24;
-  localparam int FirShift = 8;
-  localparam int GainShift = 4;
+  localparam int FIR_SUM_W = 24;
+  localparam int FIR_SHIFT = 8;
+  localparam int GAIN_SHIFT = 4;
 
   sample_t gain_sample;
   sample_t fir_sample;
@@ -25,8 +25,8 @@ module front_end_sat_prop
   );
 
   sw_fe_round_sat #(
-      .IN_W (FirSumW),
-      .SHIFT(FirShift)
+      .IN_W (FIR_SUM_W),
+      .SHIFT(FIR_SHIFT)
   ) u_fir_round (
       .value_i (fir_sum_i),
       .sample_o(fir_sample)
@@ -45,8 +45,8 @@ module front_end_sat_prop
       {24'd0, code_i}
   ) - 32'sd128 - 32'(offset_i)) * $signed(
       {24'd0, gain_i}
-  )) + 32'sd8) >>> GainShift;
-  assign fir_exact = (32'(fir_sum_i) + 32'sd128) >>> FirShift;
+  )) + 32'sd8) >>> GAIN_SHIFT;
+  assign fir_exact = (32'(fir_sum_i) + 32'sd128) >>> FIR_SHIFT;
 
   // Clamped when out of range, exact otherwise
   always_comb begin

@@ -20,8 +20,8 @@ module nco_prop
     input logic                     cancel_i
 );
 
-  localparam logic signed [NCO_SUM_W-1:0] Four = NCO_SUM_W'(4 << NCO_FRAC_W);
-  localparam logic signed [NCO_SUM_W-1:0] LastFloor = -NCO_SUM_W'(32 << NCO_FRAC_W);
+  localparam logic signed [NCO_SUM_W-1:0] WORD_TIME = NCO_SUM_W'(4 << NCO_FRAC_W);
+  localparam logic signed [NCO_SUM_W-1:0] LAST_FLOOR = -NCO_SUM_W'(32 << NCO_FRAC_W);
 
   logic started_q = 1'b0;
 
@@ -127,7 +127,7 @@ module nco_prop
       if (lane_valid[lane]) begin
         taken = 3'(lane + 1);
         last_lane = (NCO_SUM_W'($signed(lane_position[lane])) <<< NCO_FRAC_W) +
-            (NCO_SUM_W'(lane_mu[lane]) <<< (NCO_FRAC_W - MU_W)) - Four;
+            (NCO_SUM_W'(lane_mu[lane]) <<< (NCO_FRAC_W - MU_W)) - WORD_TIME;
       end
     end
   end
@@ -136,7 +136,7 @@ module nco_prop
   logic signed [NCO_SUM_W-1:0] last_now;
   logic signed [NCO_SUM_W-1:0] last_aged;
 
-  assign last_aged = last_q - Four < LastFloor ? LastFloor : last_q - Four;
+  assign last_aged = last_q - WORD_TIME < LAST_FLOOR ? LAST_FLOOR : last_q - WORD_TIME;
   assign last_now  = !word_q ? last_q : taken != 3'd0 ? last_lane : last_aged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,12 +144,12 @@ module nco_prop
       role_q <= 1'b0;
       word_q <= 1'b0;
       index_before_q <= '0;
-      last_q <= LastFloor;
+      last_q <= LAST_FLOOR;
     end else if (clear_i) begin
       role_q <= 1'b0;
       word_q <= 1'b0;
       index_before_q <= '0;
-      last_q <= LastFloor;
+      last_q <= LAST_FLOOR;
     end else begin
       if (switch_hit) role_q <= !role_q;
       word_q <= word_valid_i;
@@ -177,7 +177,7 @@ module nco_prop
 `ifdef NCO_GAP
       assert (gap_behind >= NCO_SUM_W'(NCO_GAP_MIN));
       assert (last_now < 0);
-      assert (last_q >= LastFloor && last_q < 0);
+      assert (last_q >= LAST_FLOOR && last_q < 0);
 `endif
       for (int lane = 0; lane < LANES; lane++) begin
         assert (!lane_valid[lane] || $signed(lane_position[lane]) >= -3);

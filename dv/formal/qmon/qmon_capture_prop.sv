@@ -26,13 +26,13 @@ module qmon_capture_prop
 );
 
   localparam int DEPTH = 8;
-  localparam int CountW = 4;
+  localparam int CHECK_COUNT_W = 4;
 
   logic win_error;
   logic [31:0] win_rdata;
   cap_state_e state;
   logic triggered;
-  logic [CountW-1:0] count;
+  logic [CHECK_COUNT_W-1:0] count;
   logic capture_done;
 
   sw_qmon_capture #(
@@ -76,8 +76,8 @@ module qmon_capture_prop
   end
 
   // Words written since the trigger and the number the trigger asked for
-  logic [CountW-1:0] post_writes_q;
-  logic [CountW-1:0] post_target_q;
+  logic [CHECK_COUNT_W-1:0] post_writes_q;
+  logic [CHECK_COUNT_W-1:0] post_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,7 +85,7 @@ module qmon_capture_prop
       post_target_q <= '0;
     end else if (dut.trigger_take) begin
       post_writes_q <= '0;
-      post_target_q <= CountW'(DEPTH) - CountW'(pre_count_i);
+      post_target_q <= CHECK_COUNT_W'(DEPTH) - CHECK_COUNT_W'(pre_count_i);
     end else if (dut.write_q && state == CAP_TRIGGERED) begin
       post_writes_q <= post_writes_q + 1'b1;
     end
@@ -96,7 +96,7 @@ module qmon_capture_prop
   assert property (@(posedge clk_i) !rst_ni || !dut.write_q || dut.capturing);
   assert property (@(posedge clk_i) !rst_ni || !(win_access_i && dut.capturing) || win_error);
   assert property (@(posedge clk_i) !rst_ni || !win_error || win_rdata == '0);
-  assert property (@(posedge clk_i) !rst_ni || count <= CountW'(DEPTH));
+  assert property (@(posedge clk_i) !rst_ni || count <= CHECK_COUNT_W'(DEPTH));
   assert property (@(posedge clk_i) !rst_ni || !dut.last_written || dut.write_q);
   assert property (@(posedge clk_i) !rst_ni || !(dut.last_written && !dut.stop && !dut.arm)
                    || post_writes_q + 1'b1 == post_target_q);

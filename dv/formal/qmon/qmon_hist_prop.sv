@@ -11,13 +11,13 @@ module qmon_hist_prop
     input detect_word_t detect_i
 );
 
-  localparam int BinW = 3;
+  localparam int BIN_W = 3;
 
-  logic [HIST_BINS-1:0][BinW-1:0] mark_bins;
-  logic [HIST_BINS-1:0][BinW-1:0] space_bins;
+  logic [HIST_BINS-1:0][BIN_W-1:0] mark_bins;
+  logic [HIST_BINS-1:0][BIN_W-1:0] space_bins;
 
   sw_qmon_runs #(
-      .BIN_COUNT_W(BinW)
+      .BIN_COUNT_W(BIN_W)
   ) dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -41,8 +41,8 @@ module qmon_hist_prop
   // Bins and clear of the clock before
   logic running_q;
   logic cleared_q;
-  logic [HIST_BINS-1:0][BinW-1:0] mark_prev_q;
-  logic [HIST_BINS-1:0][BinW-1:0] space_prev_q;
+  logic [HIST_BINS-1:0][BIN_W-1:0] mark_prev_q;
+  logic [HIST_BINS-1:0][BIN_W-1:0] space_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

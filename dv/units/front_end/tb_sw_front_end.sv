@@ -6,8 +6,8 @@ module tb_sw_front_end;
 
   import sw_pkg::*;
 
-  localparam int MaxCycles = 200000;
-  localparam int MaxReports = 20;
+  localparam int MAX_CYCLES = 200000;
+  localparam int MAX_REPORTS = 20;
   localparam int ENTRY_FIELDS = 3 + FIR_TAPS;
   localparam int CLOCK_FIELDS = 10;
   localparam int EXPECT_FIELDS = 6;
@@ -79,7 +79,7 @@ module tb_sw_front_end;
       end
       if (mismatch) begin
         errors++;
-        if (errors <= MaxReports) begin
+        if (errors <= MAX_REPORTS) begin
           $display(
               "cycle %0d: got valid %0b samples %h %h %h %h clip %0d, expected %0h %h %h %h %h %0h",
               line, sample_o.valid, sample_o.sample[0], sample_o.sample[1], sample_o.sample[2],
@@ -96,7 +96,7 @@ module tb_sw_front_end;
     string   kind;
     fe_cfg_t entry;
 
-    open_vectors("front_end", MaxCycles, ENTRY_FIELDS, EXPECT_FIELDS);
+    open_vectors("front_end", MAX_CYCLES, ENTRY_FIELDS, EXPECT_FIELDS);
 
     while ($fscanf(
         stim_fd, "%s", kind

@@ -2,29 +2,29 @@
 
 module tb_sw_sp_ram;
 
-  localparam int Depth = 1024;
-  localparam int Width = 32;
-  localparam int AddrW = $clog2(Depth);
-  localparam int Accesses = 20000;
-  localparam int WatchdogClocks = 4 * Accesses;
+  localparam int RAM_DEPTH = 1024;
+  localparam int RAM_WIDTH = 32;
+  localparam int ADDR_W = $clog2(RAM_DEPTH);
+  localparam int ACCESSES = 20000;
+  localparam int WATCHDOG_CLOCKS = 4 * ACCESSES;
 
   logic clk;
   logic rst_n;
   logic req;
   logic we;
-  logic [AddrW-1:0] addr;
-  logic [Width-1:0] wdata;
-  logic [Width-1:0] rdata;
+  logic [ADDR_W-1:0] addr;
+  logic [RAM_WIDTH-1:0] wdata;
+  logic [RAM_WIDTH-1:0] rdata;
 
-  logic [Width-1:0] reference[Depth];
-  logic [Depth-1:0] written;
+  logic [RAM_WIDTH-1:0] reference[RAM_DEPTH];
+  logic [RAM_DEPTH-1:0] written;
   int errors;
   int reads;
   int clocks;
 
   sw_sp_ram #(
-      .DEPTH(Depth),
-      .WIDTH(Width)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
   ) dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
@@ -41,15 +41,15 @@ module tb_sw_sp_ram;
   // Cycle watchdog
   always @(posedge clk) begin
     clocks <= clocks + 1;
-    if (clocks > WatchdogClocks) begin
+    if (clocks > WATCHDOG_CLOCKS) begin
       $display("FAIL sp_ram watchdog after %0d clocks", clocks);
       $finish;
     end
   end
 
   // Drive one access on the falling edge, check a read one clock later
-  task automatic access (input logic write, input logic [AddrW-1:0] address,
-                         input logic [Width-1:0] data);
+  task automatic access (input logic write, input logic [ADDR_W-1:0] address,
+                         input logic [RAM_WIDTH-1:0] data);
     @(negedge clk);
     req   = 1'b1;
     we    = write;
@@ -72,7 +72,7 @@ module tb_sw_sp_ram;
 
   initial begin
     int seed;
-    logic [AddrW-1:0] address;
+    logic [ADDR_W-1:0] address;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -89,11 +89,11 @@ module tb_sw_sp_ram;
     @(posedge clk);
 
     // Fill, then random traffic with idle clocks
-    for (int word = 0; word < Depth; word++) begin
-      access (1'b1, AddrW'(word), $urandom);
+    for (int word = 0; word < RAM_DEPTH; word++) begin
+      access (1'b1, ADDR_W'(word), $urandom);
     end
-    for (int count = 0; count < Accesses; count++) begin
-      address = AddrW'($urandom_range(Depth - 1));
+    for (int count = 0; count < ACCESSES; count++) begin
+      address = ADDR_W'($urandom_range(RAM_DEPTH - 1));
       access ($urandom_range(1) == 1, address, $urandom);
       repeat ($urandom_range(1)) @(negedge clk);
     end
