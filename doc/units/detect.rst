@@ -305,7 +305,7 @@ checks them as well.
      - Depth
      - Property
    * - ``detect_runs``
-     - bounded, 32 clocks
+     - unbounded (PDR)
      - With a fixed mode and ``rll_enable`` = 1, every run after the first is legal for
        PR(a,b,a), and for either target a short run is closed by a flipped bit. With
        ``rll_enable`` = 0 the corrected bits equal the raw bits.

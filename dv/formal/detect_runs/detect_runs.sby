@@ -1,10 +1,9 @@
-# Run-length guarantees of the RLL corrector, bounded to 32 clocks
+# Run-length guarantees of the RLL corrector, unbounded (abc pdr)
 [options]
-mode bmc
-depth 32
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_detect_pkg.sv sw_word_delay.sv sw_detect_slicer.sv sw_detect_runs.sv sw_detect.sv detect_runs_prop.sv --top detect_runs_prop

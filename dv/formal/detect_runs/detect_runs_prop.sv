@@ -117,7 +117,7 @@ module detect_runs_prop
     end
   end
 
-  // Bounded proof, depth 32 clocks
+  // Run rules while the mode is fixed
   always_comb begin
     if (rst_n && decision.valid) begin
       // PR(a,b,a): every run after the first is legal
