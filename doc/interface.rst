@@ -49,7 +49,7 @@ Ports
      - 32 channel bits as transitions, bit 0 first
    * - ``m_axis_tuser_o``
      - out
-     - 42
+     - 43
      - Sideband flags, see below
    * - ``m_axis_tlast_o``
      - out
@@ -122,13 +122,44 @@ bit 0 of a new word. The sideband ``m_axis_tuser_o`` is laid out as ``axis_user_
    * - 35
      - ``discontinuity``
      - Words were lost or a datapath reset happened before this word
-   * - 41:36
+   * - 36
+     - ``frame_error``
+     - The frame that this word closes must be treated as erased. It is 0 on every word
+       without ``tlast``.
+   * - 42:37
      - ``count``
      - Number of valid bits, 1 to 32. It is meaningful on the word with ``tlast``
        (the bits above the count are zero). Every other word carries 32.
 
 ``m_axis_tlast_o`` marks the last word of a frame. A frame of 588 bits, for example, takes
 19 words, and the last one carries a count of 12 in bits 11:0.
+
+Erasures and frame errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bit leaves with its erase flag clear only when the channel has positive evidence that
+it is right. Besides the bits produced outside ``TRACK`` and the bits inside defects and
+their guards, two checks erase bits:
+
+- Framing confirmation. Once framing starts, every bit is erased until a sync is found
+  (not inserted, not slipped) exactly at the flywheel position. From that sync's first
+  bit on, this rule erases nothing until frame lock is lost, or until ``rst_ni``,
+  ``CTRL.DP_RESET`` or a command switch. A frame-boundary switch keeps the confirmation.
+- Lock quality. The lock-quality check judges the loop residuals over windows of
+  2^``WINDOW_SHIFT`` words and erases every bit of a failing window. After the timing
+  loop enters ``TRACK`` from acquisition, after a loss of lock, after a re-init issued by
+  the check and after any reset, bits stay erased until ``SETTLE_WINDOWS`` judged windows
+  in a row have passed, and those windows are erased too. The exact rules are on the
+  unit page :doc:`units/lqc` (Lock-quality check).
+
+``frame_error`` covers what the per-bit flags cannot. When the sync that closes a frame is
+missed while the timing loop is tracking (the flywheel inserts it outside ``HOLD``), is
+found off position (a slip) or is never found because frame lock is lost, the frame may
+be misaligned although none of its bits was erased. The framer then sets ``frame_error``
+on the frame's last word, the one with ``tlast``. The ECC must treat a frame whose last word carries ``frame_error`` as erased as
+a whole, from its ``frame_start`` word to its ``tlast`` word, whatever the per-bit flags
+say. A frame closed by a sync inserted during ``HOLD`` does not carry the flag, because
+its bits inside the defect are already erased.
 
 The port follows AXI4-Stream. Once ``tvalid`` is high, ``tvalid``, ``tdata``, ``tuser``
 and ``tlast`` hold until ``tready`` is high. The channel never stalls for the stream. Words
@@ -150,6 +181,7 @@ these cases:
   range 0x0600 to 0x0FFF;
 - a write to a read-only register;
 - a write refused by the mode-switch rules (see `Mode switching`_);
+- a write refused by the safe-setting rules (see `Safe settings`_);
 - any access to the capture window while a capture is running (see `Quality monitor`_).
 
 ``pstrb_i`` selects the bytes that a write changes. A write-one command bit acts only when
@@ -220,7 +252,7 @@ Global registers
      - RO
      - 0
      - ``LOCK_STATE`` [2:0], ``FRAME_LOCKED`` [4], ``NCO_CLAMPED`` [5],
-       ``DEFECT_ACTIVE`` [6]
+       ``DEFECT_ACTIVE`` [6], ``QUALITY_OK`` [7], ``FRAME_CONFIRMED`` [8]
    * - 0x018
      - ``NCO_PERIOD``
      - RO
@@ -236,12 +268,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - One bit per source [13:0], see `Interrupts`_
+     - One bit per source [15:0], see `Interrupts`_
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One bit per source [13:0]
+     - One bit per source [15:0]
    * - 0x030
      - ``CNT_CTRL``
      - W1
@@ -320,6 +352,16 @@ Global registers
      - RO
      - 0
      - Bits 47:32 [15:0], snapshot
+   * - 0x078
+     - ``CNT_QUALITY_FAIL``
+     - RO
+     - 0
+     - Judged lock-quality windows that failed
+   * - 0x07C
+     - ``CNT_QUALITY_REINIT``
+     - RO
+     - 0
+     - Re-inits of the adaptive loops issued by the lock-quality check
    * - 0x080
      - ``DEFECT_LAST``
      - RO
@@ -350,6 +392,9 @@ write-one command that reads as zero. W1C bits are cleared by writing one.
 
 ``LOCK_STATE`` reads the timing loop state: 0 ``FREQ_ACQ``, 1 ``PHASE_ACQ``, 2 ``TRACK``,
 3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` is high while the NCO step is clamped.
+``QUALITY_OK`` is high while the lock-quality check lets bits through . ``FRAME_CONFIRMED`` is high while the framer is framed and a
+sync has been found at the flywheel position since framing started. Both describe the
+units at the framer input, so they lead the output stream by the framer's delay.
 ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
 clock of delay.
 
@@ -418,6 +463,12 @@ Interrupts
    * - 13
      - ``CAPTURE_DONE``
      - A capture ended, with its last post-trigger word or by ``STOP``
+   * - 14
+     - ``QUALITY``
+     - A judged lock-quality window failed
+   * - 15
+     - ``CFG_REFUSED``
+     - A write was refused by a joint safe-setting rule (see `Safe settings`_)
 
 A status bit is set by its hardware event and stays set until software writes 1 to it.
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
@@ -559,10 +610,49 @@ Mode entries
 ------------
 
 Each mode entry holds every per-format field. Entry m starts at ``0x0100 + m x 0x100``
-and word w of it is at ``0x0100 + m x 0x100 + 4 w``. Every field is RW and resets to 0.
-The words below are mapped, and every other word of the entry is reserved (unmapped). The
-fields are decoded by ``mode_decode`` in ``sw_pkg``, and their meaning and format are on
-each unit page.
+and word w of it is at ``0x0100 + m x 0x100 + 4 w``. Every field is RW. The words below
+are mapped, and every other word of the entry is reserved (unmapped). The fields are
+decoded by ``mode_decode`` in ``sw_pkg``, and their meaning and format are on each unit
+page. The fields marked "clamped" are limited at write as described in `Safe settings`_.
+
+Every entry resets to the same values. They are 0 except in the words below, which are
+chosen inside the safe region because entry 0 is loaded at reset without any check. They
+are no recommended settings for a format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 18 50
+
+   * - Word
+     - Name
+     - Reset
+     - Fields at reset
+   * - 29
+     - ``SYNC_MASK``
+     - 0xFFFF_FFFF
+     - ``MASK`` all ones
+   * - 30
+     - ``FRAMER_CTRL``
+     - 0x0000_0020
+     - ``SYNC_LEN`` 32, ``TOLERANCE`` 0
+   * - 34
+     - ``EQ_CTRL``
+     - 0x0000_0007
+     - ``MU_SHIFT`` 7
+   * - 49
+     - ``DEF_LEVEL``
+     - 0x0032_0000
+     - ``BRIGHT_LEVEL`` 50
+   * - 52
+     - ``LQC_CTRL``
+     - 0x0000_0103
+     - ``WINDOW_SHIFT`` 3, ``SETTLE_WINDOWS`` 1, ``VIOL_LIMIT`` 0
+   * - 53
+     - ``LQC_LIMIT``
+     - 0x0001_0101
+     - ``MEAN_LIMIT``, ``MSQ_LIMIT`` and ``PHASE_LIMIT`` 1
+
+The mapped words:
 
 .. list-table::
    :header-rows: 1
@@ -652,7 +742,7 @@ each unit page.
      - :doc:`units/asym`
    * - 34
      - ``EQ_CTRL``
-     - ``MU_SHIFT`` [4:0], ``LEAK_SHIFT`` [12:8]
+     - ``MU_SHIFT`` [4:0] (clamped), ``LEAK_SHIFT`` [12:8]
      - :doc:`units/adeq`
    * - 35 to 45
      - ``EQ_TAP0`` to ``EQ_TAP10``
@@ -668,12 +758,25 @@ each unit page.
      - :doc:`units/defect`
    * - 49
      - ``DEF_LEVEL``
-     - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16]
+     - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16] (clamped)
      - :doc:`units/defect`
    * - 50
      - ``DEF_GUARD``
      - ``PRE_GUARD`` [7:0], ``POST_GUARD`` [19:8]
      - :doc:`units/defect`
+   * - 51
+     - ``ASYM_ACQ``
+     - ``BASELINE_ACQ_SHIFT`` [4:0], ``BASELINE_ACQ_WORDS`` [15:8]
+     - :doc:`units/asym`
+   * - 52
+     - ``LQC_CTRL``
+     - ``WINDOW_SHIFT`` [2:0] (clamped), ``SETTLE_WINDOWS`` [11:8] (clamped),
+       ``VIOL_LIMIT`` [23:16]
+     - :doc:`units/lqc`
+   * - 53
+     - ``LQC_LIMIT``
+     - ``MEAN_LIMIT`` [7:0], ``MSQ_LIMIT`` [15:8], ``PHASE_LIMIT`` [23:16], all clamped
+     - :doc:`units/lqc`
 
 Mode switching
 --------------
@@ -695,9 +798,192 @@ entry in the clock after the write, ``ACTIVE_MODE`` takes the value of ``NEXT_MO
 clock later, and the timing loop restarts acquisition. Words in flight are not flagged by
 the registers, and the units state what a command switch does to their output.
 
+Both kinds of switch are refused when the selected entry breaks a joint safe-setting rule
+(see `Safe settings`_).
+
 In a write to ``MODE_CTRL``, ``NEXT_MODE`` is updated first and a command bit in the same
 write acts on the new value. For example, writing 0x0000_0102 selects entry 2 and arms a
 frame-boundary switch to it.
+
+Safe settings
+-------------
+
+No setting may let a wrong bit leave without a flag. The registers enforce this in two
+ways. A field that is unsafe on its own is clamped when it is written, and a mode entry
+whose fields are unsafe only together is refused when it is about to become active.
+
+Clamps
+~~~~~~
+
+A write to a mode word is merged first: the bytes selected by ``pstrb_i`` take the write
+data, the others keep the stored value, and bits outside the word's fields are dropped.
+Each clamped field of the merged word is then limited to its range, and the limited value
+is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores and reads
+0x0000_0A07. A write whose strobes leave a field's bytes out keeps that field as stored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Field
+     - Lowest
+     - Highest
+     - Note
+   * - ``EQ_CTRL.MU_SHIFT``
+     - 7
+     - 31
+     - ``EQ_MU_SHIFT_MIN``
+   * - ``DEF_LEVEL.BRIGHT_LEVEL``
+     - 50
+     - 225
+     - Compared as a signed 10-bit value, so 0 and every negative value store 50
+       (``DEF_BRIGHT_LEVEL_MIN``, ``DEF_BRIGHT_LEVEL_MAX``)
+   * - ``LQC_CTRL.WINDOW_SHIFT``
+     - 3
+     - 5
+     - ``LQC_WINDOW_SHIFT_MIN``, ``LQC_WINDOW_SHIFT_MAX``
+   * - ``LQC_CTRL.SETTLE_WINDOWS``
+     - 1
+     - 15
+     - ``LQC_SETTLE_MIN``
+   * - ``LQC_LIMIT.MEAN_LIMIT``
+     - 1
+     - 10
+     - ``LQC_MEAN_LIMIT_MAX``
+   * - ``LQC_LIMIT.MSQ_LIMIT``
+     - 1
+     - 64
+     - ``LQC_MSQ_LIMIT_MAX``
+   * - ``LQC_LIMIT.PHASE_LIMIT``
+     - 1
+     - 64
+     - ``LQC_PHASE_LIMIT_MAX``
+
+The names are the constants of ``sw_pkg``. A value below the lowest stores the lowest and
+a value above the highest stores the highest.
+
+Joint rules
+~~~~~~~~~~~
+
+An entry is safe when both rules hold on its stored (clamped) fields. With
+L = min(``SYNC_LEN``, 32):
+
+1. popcount(``SYNC_MASK`` & (2^L - 1)) >= 8 x (``TOLERANCE`` + 1);
+2. ``VIOL_LIMIT`` <= 2^``WINDOW_SHIFT``.
+
+Rule 1 asks for at least eight care bits for every error that the correlators tolerate.
+For example, a 24-bit CD sync with all 24 care bits takes a ``TOLERANCE`` of 0 to 2, and
+12 care bits allow only 0. Rule 2 keeps the violation limit within one violation per word
+of the window.
+
+The rules are checked on the entry that would become active, in three writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Write
+     - Entry checked
+     - When the entry is not safe
+   * - ``MODE_CTRL`` with ``ARM_FRAME``
+     - the new ``NEXT_MODE``
+     - ``PSLVERR``, ``ARMED`` stays 0
+   * - ``MODE_CTRL`` with ``SWITCH_NOW``
+     - the new ``NEXT_MODE``
+     - ``PSLVERR``, no unit loads and ``ACTIVE_MODE`` is kept
+   * - ``CTRL`` that clears ``DP_RESET`` (with byte 0 enabled, ``DP_RESET`` 1 before)
+     - ``ACTIVE_MODE``
+     - ``PSLVERR``, ``DP_RESET`` stays 1 and no unit loads
+
+A refused write has no effect at all, ``NEXT_MODE`` included, except that
+``IRQ_STATUS.CFG_REFUSED`` is set at the end of its access phase. The joint rules are
+checked last. A write already refused by a mode-switch rule (see `Requests that meet`_)
+answers ``PSLVERR`` without setting ``CFG_REFUSED``, and a ``MODE_CTRL`` write with neither
+command bit is never checked. The reset load of entry 0 is not checked, and the reset
+values above are safe.
+
+Writes to an entry are always accepted, safe or not, so software can build an entry word
+by word in any order. Only the switch is refused. Note that a write to the active entry
+changes nothing in the datapath until the next load, which is checked.
+
+Each entry keeps a safe flag that the registers compute from the entry's new contents
+whenever a word of it is written, and store in the same clock edge as the word. The check
+in the arming write reads that flag. So an arm in the first transfer after a write to the
+pending entry, and any later one, sees the entry as written. For example, with entry 1 at
+its reset values, writing 0x0000_0310 (``SYNC_LEN`` 16, ``TOLERANCE`` 3) to its
+``FRAMER_CTRL`` leaves 16 care bits against the 32 needed. The next transfer, writing
+0x0000_0101 to ``MODE_CTRL``, answers ``PSLVERR`` and sets ``CFG_REFUSED``. After
+writing 0x0000_0110 (``TOLERANCE`` 1) the same arm is accepted.
+
+Safe regions
+~~~~~~~~~~~~
+
+Every field that can cause an unflagged wrong bit is listed here with its safe region and
+the response outside it. "Check" means that the lock-quality check (see
+:doc:`units/lqc`) or the framing confirmation erases the bits that the setting corrupts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 40 18
+
+   * - Field
+     - Safe region
+     - Reason
+     - Response
+   * - ``EQ_CTRL.MU_SHIFT``
+     - 7 and above
+     - A larger step drives the taps to their limits within a few frames. The Viterbi
+       detector then decides almost every bit wrong while the timing loop stays in
+       ``TRACK`` on the threshold decisions (:doc:`units/adeq`).
+     - clamped
+   * - ``DEF_LEVEL.BRIGHT_LEVEL``
+     - 50 to 225
+     - Above 225 a bright defect is seen after the pre-guard and its first bits leave in
+       error. Below 50 ordinary data crosses the level (:doc:`units/defect`). The clamp
+       also means that bright defects can no longer be turned off with 0.
+     - clamped
+   * - ``LQC_CTRL.WINDOW_SHIFT``
+     - 3 to 5
+     - A window is judged after its last word, while its first bits must still be in the
+       framer's 72-word delay line to be erased.
+     - clamped
+   * - ``LQC_CTRL.SETTLE_WINDOWS``
+     - 1 to 15
+     - With 0 the first window after a relock would leave unjudged.
+     - clamped
+   * - ``LQC_LIMIT.MEAN_LIMIT``
+     - 1 to 10
+     - A baseline 20 units off reads a mean error of about 20, which must fail. A limit
+       of 0 fails every window.
+     - clamped
+   * - ``LQC_LIMIT.MSQ_LIMIT``, ``LQC_LIMIT.PHASE_LIMIT``
+     - 1 to 64
+     - A larger limit passes a loop that tracks noise. A limit of 0 fails every window.
+     - clamped
+   * - ``SYNC_MASK``, ``SYNC_LEN``, ``TOLERANCE``
+     - joint rule 1
+     - With few care bits a tolerant correlator matches data often (about 0.07 per
+       position with 12 care bits and ``TOLERANCE`` 3), and a false match frames the
+       stream in the wrong place.
+     - refused
+   * - ``LQC_CTRL.VIOL_LIMIT``
+     - joint rule 2
+     - A limit above one violation per word passes a window of misread runs.
+     - refused
+   * - ``TOLERANCE`` on d = 2 formats
+     - 0
+     - Legal CD and DVD data lies one transition from their syncs, so a tolerance of 1
+       starts framing on data (:doc:`units/framer`).
+     - check (framing confirmation)
+   * - ``ASYM_CTRL.BASELINE_SHIFT``
+     - 8 and above
+     - A faster baseline loop follows the running digital sum and moves the decisions
+       (:doc:`units/asym`).
+     - check (mean error)
+   * - ``ASYM_CTRL.CROSS_SHIFT``
+     - not 0 where the signal can carry a DC step
+     - With 0 the baseline never takes a DC step, and a relock leaves it off by the step.
+     - check (mean error)
 
 Requests that meet
 ------------------
@@ -721,6 +1007,17 @@ Requests that meet
      - ``PSLVERR``, no effect
    * - ``ARM_FRAME`` and ``SWITCH_NOW`` in one write
      - ``PSLVERR``, no effect
+   * - ``ARM_FRAME`` or ``SWITCH_NOW`` to an entry that breaks a joint rule, no other
+       rule refusing the write
+     - ``PSLVERR``, no effect, ``CFG_REFUSED`` set
+   * - A ``MODE_CTRL`` write refused by one of the rules above whose entry also breaks a
+       joint rule
+     - ``PSLVERR``, no effect, ``CFG_REFUSED`` not set
+   * - Write to ``CTRL`` clearing ``DP_RESET`` while the active entry breaks a joint rule
+     - ``PSLVERR``, ``DP_RESET`` stays 1, ``CFG_REFUSED`` set
+   * - ``ARM_FRAME`` or ``SWITCH_NOW`` in the first transfer after a write to the entry
+       it selects
+     - Checked against the entry as written
    * - ``ARM_FRAME`` while ``CTRL.DP_RESET`` is 1
      - ``PSLVERR``, no effect
    * - ``SWITCH_NOW`` while ``CTRL.DP_RESET`` is 1
@@ -780,7 +1077,8 @@ ignored and no new word enters the output FIFO. Words already queued still leave
 stream under normal AXI handshaking. Registers, mode entries, status, counters,
 ``IRQ_STATUS`` and ``irq_o`` are untouched, and APB access continues. Setting it cancels a
 switch as above. In the clock after the write that clears it, every working copy loads
-from the active entry. The first word that enters the FIFO after it was cleared carries
+from the active entry. That write is refused when the active entry is not safe (see
+`Safe settings`_). The first word that enters the FIFO after it was cleared carries
 the discontinuity flag.
 
 Output FIFO overflow

@@ -14,7 +14,10 @@ address and the registers, and both are zero outside the access phase and during
 ``rst_ni`` itself, so it is low only while the block is in reset.
 
 The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
-read and every decode goes through that mask. ``cfg_active_o`` is ``mode_decode`` of the
+read and every decode goes through that mask. A write to a mode word forms one merged
+word (byte strobes, then the mask), passes it through the clamp of its word offset and
+stores it. The clamp is a handful of small comparators on one 32-bit word, selected by
+``paddr_i[7:2]``, so it costs the same for every entry. ``cfg_active_o`` is ``mode_decode`` of the
 entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` is the decode of the entry that
 ``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry reaches
 the decoded outputs in the next clock.
@@ -115,14 +118,39 @@ every clock edge:
 
 A ``switch_done`` pulse while ``ARMED`` is 0 is ignored.
 
+Safe flags
+~~~~~~~~~~
+
+Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
+stored words. We compute it from the entry's next value, not from the stored one. In a
+clock with an accepted write to entry m, ``safe_q[m]`` takes the rules evaluated on the
+merged and clamped words of that entry, and every other entry keeps its flag. The
+popcount sits between ``pwdata_i`` and a flop, and the arming decode only selects one of
+four flags, so ``pslverr_o`` never waits for it. Because flag and words change at the
+same edge, ``safe_q[m]`` equals the rules on ``entry_q[m]`` in every clock, and an arm
+never sees an old flag, however soon it follows the write. The flags reset to 1, which
+the reset values satisfy.
+
+The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
+
+- ``MODE_CTRL`` with ``ARM_FRAME`` or ``SWITCH_NOW``, not refused by a switch rule, and
+  ``safe_q[target]`` 0;
+- ``CTRL`` with byte 0 enabled and bit 0 clear, while ``DP_RESET`` is 1 and
+  ``safe_q[ACTIVE_MODE]`` is 0.
+
+Either answers ``PSLVERR`` and raises the internal event ``cfg_refused``, which sets
+``IRQ_STATUS.CFG_REFUSED``. The field ``events_i.cfg_refused`` of the shared event type
+is not used, because the refusal is decided here.
+
 Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each counter adds its event count (0 to 4 for ``adc_clip`` and ``rll_corrections``, 0 or
-1 for the others) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
+Each counter adds its event count (0 to 4 for ``adc_clip``, ``rll_corrections`` and
+``vit_disagree``, 0 or 1 for the others, among them ``quality_fail`` and
+``quality_reinit``) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
 write, and clamps the sum at the all-ones value of its width. ``IRQ_STATUS`` is updated
 as ``(status & ~w1c) | set`` where ``set`` holds the events of the clock, so a set always
-wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero. ``irq_o`` is a flop fed by
+wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero, ``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
 ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
 ``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_PERIOD``, ``FREQ``
