@@ -1,8 +1,9 @@
 // APB4 register block with the four mode tables, switch control, counters and interrupts.
 // Accesses complete with zero wait states and act at the edge that ends the access phase.
-// The mode entries are flops, decoded into the active and pending configurations, and the
-// switch logic turns register commands and the framer's switch_done into working-copy
-// loads. Hardware events feed saturating counters and the write-one-to-clear interrupts.
+// The mode entries are flops, clamped at write and decoded into the active and pending
+// configurations. The switch logic turns register commands and the framer's switch_done
+// into working-copy loads, and refuses any load of an entry that breaks a joint safe rule.
+// Hardware events feed saturating counters and the write-one-to-clear interrupts.
 
 module sw_regs
   import sw_pkg::*;
@@ -79,6 +80,8 @@ module sw_regs
   localparam addr_t ADDR_CNT_DEFECT = 16'h0068;
   localparam addr_t ADDR_CNT_VIT_DIS_LO = 16'h0070;
   localparam addr_t ADDR_CNT_VIT_DIS_HI = 16'h0074;
+  localparam addr_t ADDR_CNT_QUALITY_FAIL = 16'h0078;
+  localparam addr_t ADDR_CNT_QUALITY_REINIT = 16'h007C;
   localparam addr_t ADDR_DEFECT_LAST = 16'h0080;
   localparam addr_t ADDR_BASELINE = 16'h0084;
   localparam addr_t ADDR_EQ_TAP = 16'h00A0;
@@ -105,9 +108,89 @@ module sw_regs
 
   localparam mode_words_t WORD_MASK = build_word_masks();
 
+  // Entry 0 loads at reset without a check, so every entry resets inside the safe region
+  function automatic mode_words_t build_entry_reset();
+    mode_words_t words;
+    words = '0;
+    words[MW_SYNC_MASK] = '1;
+    words[MW_FRAMER_CTRL][5:0] = 6'd32;
+    words[MW_EQ_CTRL][4:0] = 5'(EQ_MU_SHIFT_MIN);
+    words[MW_DEF_LEVEL][25:16] = 10'(DEF_BRIGHT_LEVEL_MIN);
+    words[MW_LQC_CTRL][2:0] = 3'(LQC_WINDOW_SHIFT_MIN);
+    words[MW_LQC_CTRL][11:8] = 4'(LQC_SETTLE_MIN);
+    words[MW_LQC_LIMIT][7:0] = 8'd1;
+    words[MW_LQC_LIMIT][15:8] = 8'd1;
+    words[MW_LQC_LIMIT][23:16] = 8'd1;
+    return words;
+  endfunction
+
+  localparam mode_words_t ENTRY_RESET = build_entry_reset();
+
+  // Single-field clamps
+  function automatic logic [7:0] limit(logic [7:0] value, logic [7:0] low, logic [7:0] high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  localparam logic signed [SAMPLE_W-1:0] BRIGHT_MIN = SAMPLE_W'(DEF_BRIGHT_LEVEL_MIN);
+  localparam logic signed [SAMPLE_W-1:0] BRIGHT_MAX = SAMPLE_W'(DEF_BRIGHT_LEVEL_MAX);
+
+  function automatic logic [SAMPLE_W-1:0] limit_bright(logic signed [SAMPLE_W-1:0] value);
+    if (value < BRIGHT_MIN) return BRIGHT_MIN;
+    if (value > BRIGHT_MAX) return BRIGHT_MAX;
+    return value;
+  endfunction
+
+  function automatic word_t clamp_word(logic [5:0] word, word_t value);
+    word_t clamped;
+    clamped = value;
+    if (32'(word) == MW_EQ_CTRL) begin
+      clamped[4:0] = 5'(limit(8'(value[4:0]), 8'(EQ_MU_SHIFT_MIN), 8'd31));
+    end
+    if (32'(word) == MW_DEF_LEVEL) begin
+      clamped[25:16] = limit_bright(value[25:16]);
+    end
+    if (32'(word) == MW_LQC_CTRL) begin
+      clamped[2:0]  = 3'(limit(8'(value[2:0]), 8'(LQC_WINDOW_SHIFT_MIN), 8'(LQC_WINDOW_SHIFT_MAX)));
+      clamped[11:8] = 4'(limit(8'(value[11:8]), 8'(LQC_SETTLE_MIN), 8'd15));
+    end
+    if (32'(word) == MW_LQC_LIMIT) begin
+      clamped[7:0]   = limit(value[7:0], 8'd1, 8'(LQC_MEAN_LIMIT_MAX));
+      clamped[15:8]  = limit(value[15:8], 8'd1, 8'(LQC_MSQ_LIMIT_MAX));
+      clamped[23:16] = limit(value[23:16], 8'd1, 8'(LQC_PHASE_LIMIT_MAX));
+    end
+    return clamped;
+  endfunction
+
+  // Joint rules: enough sync care bits for the tolerance, violation limit within the window
+  function automatic logic entry_safe(mode_words_t words);
+    logic [5:0] sync_len;
+    logic [APB_DATA_W-1:0] care;
+    logic [7:0] care_count;
+    logic [7:0] care_needed;
+    logic [2:0] window_shift;
+    logic [8:0] viol_limit;
+    sync_len = words[MW_FRAMER_CTRL][5:0];
+    care = words[MW_SYNC_MASK];
+    if (sync_len < 6'd32) begin
+      care = care & ((32'd1 << sync_len) - 32'd1);
+    end
+    care_count = '0;
+    for (int position = 0; position < APB_DATA_W; position++) begin
+      care_count = care_count + 8'(care[position]);
+    end
+    care_needed  = {5'(words[MW_FRAMER_CTRL][11:8]) + 5'd1, 3'd0};
+    window_shift = words[MW_LQC_CTRL][2:0];
+    viol_limit   = 9'(words[MW_LQC_CTRL][23:16]);
+    return care_count >= care_needed && viol_limit <= 9'd1 << window_shift;
+  endfunction
+
   // State
   mode_words_t [MODES-1:0] entry_q;
   mode_words_t [MODES-1:0] entry_d;
+  logic [MODES-1:0] safe_q;
+  logic [MODES-1:0] safe_d;
   mode_t active_q;
   mode_t next_mode_q;
   logic armed_q;
@@ -153,6 +236,9 @@ module sw_regs
   logic decim_differs;
   logic mode_ctrl_refused;
   logic pending_entry_locked;
+  logic switch_unsafe;
+  logic release_unsafe;
+  logic cfg_refused;
 
   // Register updates
   logic write_ctrl;
@@ -162,6 +248,7 @@ module sw_regs
   logic write_cnt_ctrl;
   logic write_adapt_ctrl;
   logic write_entry;
+  word_t written_word;
   logic dp_reset_d;
   logic arm_accepted;
   logic now_accepted;
@@ -185,6 +272,8 @@ module sw_regs
   word_t defect_count;
   word_t vit_dis_count;
   logic [HIGH_W-1:0] vit_dis_high;
+  word_t quality_fail_count;
+  word_t quality_reinit_count;
 
   // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
   assign access = psel_i && penable_i && rst_ni;
@@ -238,6 +327,8 @@ module sw_regs
         global_rdata[4]   = status_q.frame_locked;
         global_rdata[5]   = status_q.nco_clamped;
         global_rdata[6]   = status_q.defect_active;
+        global_rdata[7]   = status_q.quality_ok;
+        global_rdata[8]   = status_q.frame_confirmed;
       end
       ADDR_NCO_PERIOD[7:0]: global_rdata[NCO_W-1:0] = status_q.nco_period;
       ADDR_FREQ[7:0]: global_rdata = word_t'(status_q.freq);
@@ -267,6 +358,8 @@ module sw_regs
       ADDR_CNT_DEFECT[7:0]: global_rdata = defect_count;
       ADDR_CNT_VIT_DIS_LO[7:0]: global_rdata = vit_dis_count;
       ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_high;
+      ADDR_CNT_QUALITY_FAIL[7:0]: global_rdata = quality_fail_count;
+      ADDR_CNT_QUALITY_REINIT[7:0]: global_rdata = quality_reinit_count;
       ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
       ADDR_BASELINE[7:0]: global_rdata = word_t'(status_q.baseline);
       default: begin
@@ -297,6 +390,13 @@ module sw_regs
       || (arm_command && decim_differs);
   assign pending_entry_locked = armed_q && addr_mode == next_mode_q;
 
+  // Joint rules, read from the per-entry flags so that no popcount sits in this path
+  assign switch_unsafe = (arm_command || now_command) && !safe_q[written_next_mode];
+  assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q && !safe_q[active_q];
+  assign cfg_refused = write_access
+      && ((paddr_i == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
+          || (paddr_i == ADDR_CTRL && release_unsafe));
+
   // Error response
   always_comb begin
     error = 1'b0;
@@ -307,7 +407,10 @@ module sw_regs
         error = 1'b1;
       end else if (pwrite_i && global_read_only) begin
         error = 1'b1;
-      end else if (pwrite_i && paddr_i == ADDR_MODE_CTRL && mode_ctrl_refused) begin
+      end else if (pwrite_i && paddr_i == ADDR_MODE_CTRL && (mode_ctrl_refused || switch_unsafe))
+      begin
+        error = 1'b1;
+      end else if (pwrite_i && paddr_i == ADDR_CTRL && release_unsafe) begin
         error = 1'b1;
       end
     end else if (is_mode) begin
@@ -367,22 +470,36 @@ module sw_regs
       && !switch_aborted;
 
   // Mode tables
+  assign written_word = clamp_word(
+      addr_word, ((mode_rdata & ~byte_mask) | (pwdata_i & byte_mask)) & WORD_MASK[addr_word]
+  );
+
   always_comb begin
     entry_d = entry_q;
     if (write_entry) begin
-      entry_d[addr_mode][addr_word] = (entry_q[addr_mode][addr_word] & ~byte_mask)
-          | (pwdata_i & byte_mask);
+      entry_d[addr_mode][addr_word] = written_word;
+    end
+  end
+
+  // The flag is computed from the entry's next value and stored at the same edge, so an
+  // arm right after a write never reads a flag older than the entry.
+  always_comb begin
+    safe_d = safe_q;
+    if (write_entry) begin
+      safe_d[addr_mode] = entry_safe(entry_d[addr_mode]);
     end
   end
 
   // Every bit outside the word masks gets a constant 0, so synthesis keeps only real fields.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
+      entry_q <= {MODES{ENTRY_RESET}};
+      safe_q  <= '1;
     end else begin
       for (int mode = 0; mode < MODES; mode++) begin
         entry_q[mode] <= entry_d[mode] & WORD_MASK;
       end
+      safe_q <= safe_d;
     end
   end
 
@@ -473,6 +590,8 @@ module sw_regs
     irq_set[IRQ_NCO_CLAMP] = events_i.nco_clamp;
     irq_set[IRQ_ADC_CLIP] = events_i.adc_clip != '0;
     irq_set[IRQ_CAPTURE_DONE] = events_i.capture_done;
+    irq_set[IRQ_QUALITY] = events_i.quality_fail;
+    irq_set[IRQ_CFG_REFUSED] = cfg_refused;
   end
 
   assign irq_clear = write_irq_status ? pwdata_i[IRQ_COUNT-1:0] & byte_mask[IRQ_COUNT-1:0] : '0;
@@ -594,6 +713,26 @@ module sw_regs
       .count_o   (defect_count),
       .high_o    ()
   );
+
+  sw_regs_counter u_quality_fail_counter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.quality_fail),
+      .snapshot_i(1'b0),
+      .count_o   (quality_fail_count),
+      .high_o    ()
+  );
+
+  sw_regs_counter u_quality_reinit_counter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.quality_reinit),
+      .snapshot_i(1'b0),
+      .count_o   (quality_reinit_count),
+      .high_o    ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   sw_regs_counter #(
@@ -610,11 +749,39 @@ module sw_regs
       .high_o    (vit_dis_high)
   );
 
+  // The refusal is decided here, so the shared event field stays unused
+  logic unused_cfg_refused;
+  assign unused_cfg_refused = events_i.cfg_refused;
+
   // Protocol and switch checks
 `ifndef SYNTHESIS
   mode_words_t pending_entry;
   assign pending_entry = entry_q[next_mode_q];
+
+  function automatic logic fields_in_range(mode_words_t words);
+    logic signed [SAMPLE_W-1:0] bright;
+    bright = words[MW_DEF_LEVEL][25:16];
+    return words[MW_EQ_CTRL][4:0] >= 5'(EQ_MU_SHIFT_MIN)
+        && bright >= BRIGHT_MIN && bright <= BRIGHT_MAX
+        && words[MW_LQC_CTRL][2:0] >= 3'(LQC_WINDOW_SHIFT_MIN)
+        && words[MW_LQC_CTRL][2:0] <= 3'(LQC_WINDOW_SHIFT_MAX)
+        && words[MW_LQC_CTRL][11:8] >= 4'(LQC_SETTLE_MIN)
+        && words[MW_LQC_LIMIT][7:0] >= 8'd1 && words[MW_LQC_LIMIT][7:0] <= 8'(LQC_MEAN_LIMIT_MAX)
+        && words[MW_LQC_LIMIT][15:8] >= 8'd1 && words[MW_LQC_LIMIT][15:8] <= 8'(LQC_MSQ_LIMIT_MAX)
+        && words[MW_LQC_LIMIT][23:16] >= 8'd1
+        && words[MW_LQC_LIMIT][23:16] <= 8'(LQC_PHASE_LIMIT_MAX);
+  endfunction
+
+  for (genvar mode = 0; mode < MODES; mode++) begin : g_entry_checks
+    `SW_ASSERT(FieldsInRange_A, fields_in_range(entry_q[mode]))
+    `SW_ASSERT(SafeFlagMatchesEntry_A, safe_q[mode] == entry_safe(entry_q[mode]))
+  end
 `endif
+
+  `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
+  `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
+  `SW_ASSERT(ReleaseOnlySafe_A, write_ctrl && pstrb_i[0] && !pwdata_i[0] |-> safe_q[active_q])
+  `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 
   `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)
   `SW_ASSERT(ErrorOnlyInAccess_A, pslverr_o |-> access)

@@ -1,0 +1,119 @@
+// Clamps and joint rules of the register block, against free APB traffic
+
+module regs_safe_prop
+  import sw_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    psel_i,
+    input logic                    penable_i,
+    input logic                    pwrite_i,
+    input logic [  APB_ADDR_W-1:0] paddr_i,
+    input logic [  APB_DATA_W-1:0] pwdata_i,
+    input logic [APB_DATA_W/8-1:0] pstrb_i,
+    input hw_events_t              events_i,
+    input hw_status_t              status_i,
+    input reg_rsp_t                qmon_rsp_i
+);
+
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  reg_req_t qmon_req;
+  adapt_ctrl_t adapt_ctrl;
+  mode_ctrl_t mode_ctrl;
+  mode_cfg_t cfg_active;
+  mode_cfg_t cfg_pending;
+  logic irq;
+
+  sw_regs dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (3'd0),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .events_i     (events_i),
+      .status_i     (status_i),
+      .qmon_req_o   (qmon_req),
+      .qmon_rsp_i   (qmon_rsp_i),
+      .adapt_ctrl_o (adapt_ctrl),
+      .mode_ctrl_o  (mode_ctrl),
+      .cfg_active_o (cfg_active),
+      .cfg_pending_o(cfg_pending),
+      .irq_o        (irq)
+  );
+
+  // Rules written again from the interface page, on decoded fields
+  function automatic logic in_range(mode_cfg_t cfg);
+    return cfg.eq.mu_shift >= 5'd7
+        && $signed(cfg.defect.bright_level) >= 10'sd50
+        && $signed(cfg.defect.bright_level) <= 10'sd225
+        && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5
+        && cfg.lqc.settle_windows >= 4'd1
+        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd10
+        && cfg.lqc.msq_limit >= 8'd1 && cfg.lqc.msq_limit <= 8'd64
+        && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64;
+  endfunction
+
+  function automatic logic joint_ok(mode_cfg_t cfg);
+    logic [31:0] care;
+    int count;
+    care = cfg.framer.sync_len >= 6'd32 ? cfg.framer.mask
+        : cfg.framer.mask & ~(32'hFFFF_FFFF << cfg.framer.sync_len);
+    count = $countones(care);
+    return count >= 8 * (int'(cfg.framer.tolerance) + 1)
+        && int'(cfg.lqc.viol_limit) <= (1 << cfg.lqc.window_shift);
+  endfunction
+
+  mode_cfg_t entry_cfg[MODES];
+
+  for (genvar mode = 0; mode < MODES; mode++) begin : g_decode
+    assign entry_cfg[mode] = mode_decode(dut.entry_q[mode]);
+  end
+
+  // Start in reset
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  // Every stored entry holds clamped fields, and its flag follows the joint rules
+  for (genvar mode = 0; mode < MODES; mode++) begin : g_entry
+    always_comb begin
+      if (!first_q) begin
+        assert (in_range(entry_cfg[mode]));
+        assert (dut.safe_q[mode] == joint_ok(entry_cfg[mode]));
+      end
+    end
+  end
+
+  // A load or an armed switch only ever uses a safe entry
+  always_comb begin
+    if (!first_q && rst_ni) begin
+      assert (!mode_ctrl.load_active || joint_ok(cfg_active));
+      assert (!mode_ctrl.switch_now || joint_ok(cfg_pending));
+      assert (!mode_ctrl.frame_switch_armed || joint_ok(cfg_pending));
+    end
+  end
+
+  // A clamped word reads back in range
+  always_comb begin
+    if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
+        && paddr_i == 16'h0100 + 16'(MW_LQC_LIMIT * 4)) begin
+      assert (prdata[7:0] >= 8'd1 && prdata[7:0] <= 8'd10);
+    end
+  end
+
+endmodule
