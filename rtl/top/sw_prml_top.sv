@@ -104,6 +104,18 @@ module sw_prml_top
 
   hw_events_t events;
   hw_status_t status;
+
+  // Lock-quality and framing-confirmation reports, tied off until sw_lqc and the framer
+  // drive them
+  logic quality_fail;
+  logic quality_reinit;
+  logic quality_ok;
+  logic frame_confirmed;
+
+  assign quality_fail = 1'b0;
+  assign quality_reinit = 1'b0;
+  assign quality_ok = 1'b0;
+  assign frame_confirmed = 1'b0;
   reg_req_t qmon_req;
   reg_rsp_t qmon_rsp;
   adapt_ctrl_t adapt_ctrl;
@@ -379,6 +391,8 @@ module sw_prml_top
     events.defect_end = defect.stop;
     events.vit_disagree = disagree_count;
     events.capture_done = capture_done;
+    events.quality_fail = quality_fail;
+    events.quality_reinit = quality_reinit;
   end
 
   always_comb begin
@@ -395,6 +409,8 @@ module sw_prml_top
     status.baseline = baseline;
     status.eq_tap = eq_tap;
     status.vit_level = vit_level;
+    status.quality_ok = quality_ok;
+    status.frame_confirmed = frame_confirmed;
   end
 
   // Output checks

@@ -40,6 +40,8 @@
 #define SW_PRML_CNT_DEFECT                               0x0068u
 #define SW_PRML_CNT_VIT_DIS_LO                           0x0070u
 #define SW_PRML_CNT_VIT_DIS_HI                           0x0074u
+#define SW_PRML_CNT_QUALITY_FAIL                         0x0078u
+#define SW_PRML_CNT_QUALITY_REINIT                       0x007Cu
 #define SW_PRML_DEFECT_LAST                              0x0080u
 #define SW_PRML_BASELINE                                 0x0084u
 #define SW_PRML_EQ_TAP(k)                                (0x00A0u + (uint32_t)(k) * 4u)
@@ -155,6 +157,10 @@
 #define SW_PRML_STATUS_NCO_CLAMPED_MASK                  0x00000020u
 #define SW_PRML_STATUS_DEFECT_ACTIVE_SHIFT               6u
 #define SW_PRML_STATUS_DEFECT_ACTIVE_MASK                0x00000040u
+#define SW_PRML_STATUS_QUALITY_OK_SHIFT                  7u
+#define SW_PRML_STATUS_QUALITY_OK_MASK                   0x00000080u
+#define SW_PRML_STATUS_FRAME_CONFIRMED_SHIFT             8u
+#define SW_PRML_STATUS_FRAME_CONFIRMED_MASK              0x00000100u
 #define SW_PRML_LOCK_FREQ_ACQ                            0u
 #define SW_PRML_LOCK_PHASE_ACQ                           1u
 #define SW_PRML_LOCK_TRACK                               2u
@@ -181,7 +187,9 @@
 #define SW_PRML_IRQ_NCO_CLAMP                            (1u << 11)
 #define SW_PRML_IRQ_ADC_CLIP                             (1u << 12)
 #define SW_PRML_IRQ_CAPTURE_DONE                         (1u << 13)
-#define SW_PRML_IRQ_ALL_MASK                             0x00003FFFu
+#define SW_PRML_IRQ_QUALITY                              (1u << 14)
+#define SW_PRML_IRQ_CFG_REFUSED                          (1u << 15)
+#define SW_PRML_IRQ_ALL_MASK                             0x0000FFFFu
 
 /* Counters */
 #define SW_PRML_CNT_CTRL_CLEAR_SHIFT                     0u
@@ -215,6 +223,9 @@
 #define SW_PRML_MW_DEF_ENV                               0x0C0u
 #define SW_PRML_MW_DEF_LEVEL                             0x0C4u
 #define SW_PRML_MW_DEF_GUARD                             0x0C8u
+#define SW_PRML_MW_ASYM_ACQ                              0x0CCu
+#define SW_PRML_MW_LQC_CTRL                              0x0D0u
+#define SW_PRML_MW_LQC_LIMIT                             0x0D4u
 
 /* Mode entry fields */
 #define SW_PRML_MW_FE_CTRL_GAIN_SHIFT                    0u
@@ -344,6 +355,46 @@
 #define SW_PRML_MW_DEF_GUARD_PRE_GUARD_MASK              0x000000FFu
 #define SW_PRML_MW_DEF_GUARD_POST_GUARD_SHIFT            8u
 #define SW_PRML_MW_DEF_GUARD_POST_GUARD_MASK             0x000FFF00u
+
+#define SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_SHIFT_SHIFT     0u
+#define SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_SHIFT_MASK      0x0000001Fu
+#define SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_WORDS_SHIFT     8u
+#define SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_WORDS_MASK      0x0000FF00u
+
+#define SW_PRML_MW_LQC_CTRL_WINDOW_SHIFT_SHIFT           0u
+#define SW_PRML_MW_LQC_CTRL_WINDOW_SHIFT_MASK            0x00000007u
+#define SW_PRML_MW_LQC_CTRL_SETTLE_WINDOWS_SHIFT         8u
+#define SW_PRML_MW_LQC_CTRL_SETTLE_WINDOWS_MASK          0x00000F00u
+#define SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_SHIFT             16u
+#define SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_MASK              0x00FF0000u
+
+#define SW_PRML_MW_LQC_LIMIT_MEAN_LIMIT_SHIFT            0u
+#define SW_PRML_MW_LQC_LIMIT_MEAN_LIMIT_MASK             0x000000FFu
+#define SW_PRML_MW_LQC_LIMIT_MSQ_LIMIT_SHIFT             8u
+#define SW_PRML_MW_LQC_LIMIT_MSQ_LIMIT_MASK              0x0000FF00u
+#define SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_SHIFT           16u
+#define SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_MASK            0x00FF0000u
+
+/* Mode entry words that do not reset to zero */
+#define SW_PRML_MW_SYNC_MASK_RESET                       0xFFFFFFFFu
+#define SW_PRML_MW_FRAMER_CTRL_RESET                     0x00000020u
+#define SW_PRML_MW_EQ_CTRL_RESET                         0x00000007u
+#define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320000u
+#define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
+#define SW_PRML_MW_LQC_LIMIT_RESET                       0x00010101u
+
+/* Clamp ranges applied at write; BRIGHT_LEVEL is compared as a signed 10-bit value */
+#define SW_PRML_EQ_MU_SHIFT_MIN                          7u
+#define SW_PRML_DEF_BRIGHT_LEVEL_MIN                     50u
+#define SW_PRML_DEF_BRIGHT_LEVEL_MAX                     225u
+#define SW_PRML_LQC_WINDOW_SHIFT_MIN                     3u
+#define SW_PRML_LQC_WINDOW_SHIFT_MAX                     5u
+#define SW_PRML_LQC_SETTLE_MIN                           1u
+#define SW_PRML_LQC_SETTLE_MAX                           15u
+#define SW_PRML_LQC_LIMIT_MIN                            1u
+#define SW_PRML_LQC_MEAN_LIMIT_MAX                       10u
+#define SW_PRML_LQC_MSQ_LIMIT_MAX                        64u
+#define SW_PRML_LQC_PHASE_LIMIT_MAX                      64u
 
 /* DECIM codes */
 #define SW_PRML_DECIM_1                                  0u
