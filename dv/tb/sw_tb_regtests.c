@@ -10,6 +10,13 @@
 #define ALL 0xFFFFFFFFu
 #define MODE_WORD(m, w) (SW_PRML_MODE_BASE(m) + (uint32_t)(w) * 4u)
 
+#define WORD_SYNC_MASK 29
+#define WORD_FRAMER_CTRL 30
+#define WORD_EQ_CTRL 34
+#define WORD_DEF_LEVEL 49
+#define WORD_LQC_CTRL 52
+#define WORD_LQC_LIMIT 53
+
 /* Mapped words of a mode entry and their writable bits */
 static const struct {
   int word;
@@ -66,9 +73,44 @@ static const struct {
     {48, SW_PRML_MW_DEF_ENV_ATTACK_SHIFT_MASK | SW_PRML_MW_DEF_ENV_DECAY_SHIFT_MASK},
     {49, SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK | SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_MASK},
     {50, SW_PRML_MW_DEF_GUARD_PRE_GUARD_MASK | SW_PRML_MW_DEF_GUARD_POST_GUARD_MASK},
+    {51, SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_SHIFT_MASK | SW_PRML_MW_ASYM_ACQ_BASELINE_ACQ_WORDS_MASK},
+    {52, SW_PRML_MW_LQC_CTRL_WINDOW_SHIFT_MASK | SW_PRML_MW_LQC_CTRL_SETTLE_WINDOWS_MASK |
+             SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_MASK},
+    {53, SW_PRML_MW_LQC_LIMIT_MEAN_LIMIT_MASK | SW_PRML_MW_LQC_LIMIT_MSQ_LIMIT_MASK |
+             SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_MASK},
 };
 
 #define MODE_WORD_COUNT ((int)(sizeof mode_words / sizeof mode_words[0]))
+
+/* Reset value of a mode word; the words not listed reset to zero */
+static uint32_t mode_reset(int word) {
+  switch (word) {
+    case WORD_SYNC_MASK: return SW_PRML_MW_SYNC_MASK_RESET;
+    case WORD_FRAMER_CTRL: return SW_PRML_MW_FRAMER_CTRL_RESET;
+    case WORD_EQ_CTRL: return SW_PRML_MW_EQ_CTRL_RESET;
+    case WORD_DEF_LEVEL: return SW_PRML_MW_DEF_LEVEL_RESET;
+    case WORD_LQC_CTRL: return SW_PRML_MW_LQC_CTRL_RESET;
+    case WORD_LQC_LIMIT: return SW_PRML_MW_LQC_LIMIT_RESET;
+    default: return 0;
+  }
+}
+
+/* Read-back after writing all ones: the writable bits with the clamped fields limited */
+static uint32_t mode_all_ones(int word, uint32_t mask) {
+  switch (word) {
+    case WORD_DEF_LEVEL:
+      return SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK |
+             (SW_PRML_DEF_BRIGHT_LEVEL_MIN << SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_SHIFT);
+    case WORD_LQC_CTRL:
+      return SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_MASK | SW_PRML_MW_LQC_CTRL_SETTLE_WINDOWS_MASK |
+             SW_PRML_LQC_WINDOW_SHIFT_MAX;
+    case WORD_LQC_LIMIT:
+      return SW_PRML_LQC_MEAN_LIMIT_MAX |
+             (SW_PRML_LQC_MSQ_LIMIT_MAX << SW_PRML_MW_LQC_LIMIT_MSQ_LIMIT_SHIFT) |
+             (SW_PRML_LQC_PHASE_LIMIT_MAX << SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_SHIFT);
+    default: return mask;
+  }
+}
 
 /* Global registers with their reset values */
 static const struct {
@@ -101,6 +143,8 @@ static const struct {
     {SW_PRML_CNT_DEFECT, 0, 1},
     {SW_PRML_CNT_VIT_DIS_LO, 0, 1},
     {SW_PRML_CNT_VIT_DIS_HI, 0, 1},
+    {SW_PRML_CNT_QUALITY_FAIL, 0, 1},
+    {SW_PRML_CNT_QUALITY_REINIT, 0, 1},
     {SW_PRML_DEFECT_LAST, 0, 1},
     {SW_PRML_BASELINE, 0, 1},
     {SW_PRML_EQ_TAP(0), 0, 1},
@@ -144,18 +188,25 @@ static void expect_field(uint32_t addr, uint32_t value, uint32_t mask) {
   sw_apb_read((int)addr, (int)value, (int)mask);
 }
 
+static void expect_mode_resets(void) {
+  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
+    for (int i = 0; i < MODE_WORD_COUNT; i++) {
+      expect(MODE_WORD(m, mode_words[i].word), mode_reset(mode_words[i].word));
+    }
+  }
+}
+
 static void reset_values(void) {
   for (int i = 0; i < GLOBAL_COUNT; i++) expect(globals[i].addr, globals[i].reset);
-  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
-    for (int i = 0; i < MODE_WORD_COUNT; i++) expect(MODE_WORD(m, mode_words[i].word), 0);
-  }
+  expect_mode_resets();
   sw_apb_expect_irq(0);
 
   /* Every writable bit set, then reset again */
   for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
     for (int i = 0; i < MODE_WORD_COUNT; i++) {
       sw_apb_write((int)MODE_WORD(m, mode_words[i].word), (int)ALL);
-      expect(MODE_WORD(m, mode_words[i].word), mode_words[i].mask);
+      expect(MODE_WORD(m, mode_words[i].word),
+             mode_all_ones(mode_words[i].word, mode_words[i].mask));
     }
   }
   sw_apb_write(SW_PRML_IRQ_ENABLE, (int)ALL);
@@ -168,9 +219,7 @@ static void reset_values(void) {
   expect(SW_PRML_MODE_CTRL, SW_PRML_MODE_CTRL_NEXT_MODE_MASK);
   sw_apb_reset(4);
   for (int i = 0; i < GLOBAL_COUNT; i++) expect(globals[i].addr, globals[i].reset);
-  for (int m = 0; m < (int)SW_PRML_MODE_COUNT; m++) {
-    for (int i = 0; i < MODE_WORD_COUNT; i++) expect(MODE_WORD(m, mode_words[i].word), 0);
-  }
+  expect_mode_resets();
 }
 
 /* The first setup phase meets the internal reset release, the later ones follow it */
@@ -188,13 +237,29 @@ static void first_access(void) {
     expect(MODE_WORD(3, 16), 0x654321);
     expect(SW_PRML_IRQ_ENABLE, 0);
   }
+
+  /* A clamped write and arms as the first access after a reset */
+  sw_apb_reset(3);
+  sw_apb_write((int)MODE_WORD(2, WORD_LQC_LIMIT), 0);
+  expect(MODE_WORD(2, WORD_LQC_LIMIT), SW_PRML_MW_LQC_LIMIT_RESET);
+  sw_apb_reset(3);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x101);
+  expect(SW_PRML_MODE_STATUS, SW_PRML_MODE_STATUS_ARMED_MASK);
+  sw_apb_reset(3);
+  sw_apb_write((int)MODE_WORD(1, WORD_FRAMER_CTRL), 0x310);
+  write_error(SW_PRML_MODE_CTRL, 0x101);
+  expect(SW_PRML_MODE_STATUS, 0);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_reset(3);
+  write_error(SW_PRML_MODE_CTRL, 0x300);
+  expect(SW_PRML_IRQ_STATUS, 0);
 }
 
 static void slave_errors(void) {
-  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0078,
-                                      0x007C, 0x0088, 0x009C, 0x00CC, 0x00F8, 0x00FC,
-                                      0x0540, 0x05FC, 0x0FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {26, 27, 47, 51, 63};
+  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0088,
+                                      0x009C, 0x00CC, 0x00F8, 0x00FC, 0x0540, 0x05FC,
+                                      0x0FFC, 0x2000, 0xFFFC};
+  static const int reserved_words[] = {26, 27, 47, 54, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);
@@ -236,6 +301,36 @@ static void slave_errors(void) {
   write_strobe(MODE_WORD(1, 16), 0x00ABCDEF, 0x0);
   expect(MODE_WORD(1, 16), 0x00AB0000);
 
+  /* Clamped fields read back limited, also after a merge of byte strobes */
+  sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A03);
+  expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A07);
+  sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
+  expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00E20078);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10078);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x02000078);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320078);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00310000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320000);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
+  write_strobe(MODE_WORD(2, WORD_DEF_LEVEL), 0, 0x4);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320000);
+  write_strobe(MODE_WORD(2, WORD_DEF_LEVEL), 0x01000000, 0x8);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0);
+  expect(MODE_WORD(3, WORD_LQC_CTRL), 0x0103);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00200F07);
+  expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00200F05);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
+  expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x0041410B);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040400A);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
+  write_strobe(MODE_WORD(3, WORD_LQC_LIMIT), 0x00000000, 0x6);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00010109);
+
   /* pprot is ignored */
   sw_apb_access(1, (int)SW_PRML_IRQ_ENABLE, 0x21, 0xF, 7, 0, 0);
   sw_apb_access(0, (int)SW_PRML_IRQ_ENABLE, 0x21, 0, 7, (int)ALL, 0);
@@ -244,6 +339,83 @@ static void slave_errors(void) {
   sw_apb_write(SW_PRML_CNT_CTRL, 1);
   expect(SW_PRML_CNT_CTRL, 0);
   expect(SW_PRML_CNT_ADC_CLIP_HI, 0);
+}
+
+/* Joint rules at arming and at the end of a soft reset */
+static void safe_rules(void) {
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write(SW_PRML_IRQ_ENABLE, (int)SW_PRML_IRQ_CFG_REFUSED);
+
+  /* 16 care bits with a tolerance of 3, armed in the next transfer */
+  sw_apb_write((int)MODE_WORD(1, WORD_FRAMER_CTRL), 0x310);
+  write_error(SW_PRML_MODE_CTRL, 0x101);
+  expect(SW_PRML_MODE_STATUS, 0);
+  expect(SW_PRML_MODE_CTRL, 0);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_expect_irq(1);
+  write_error(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 0);
+  expect(SW_PRML_MODE_CTRL, 0);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_idle(2);
+  sw_apb_expect_irq(0);
+
+  /* A tolerance of 1 is safe with 16 care bits, and the next transfer sees it */
+  sw_apb_write((int)MODE_WORD(1, WORD_FRAMER_CTRL), 0x110);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x101);
+  expect(SW_PRML_MODE_STATUS, SW_PRML_MODE_STATUS_ARMED_MASK);
+  sw_apb_write(SW_PRML_CTRL, 1);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+
+  /* Masked care bits do not count, and a mask outside SYNC_LEN is ignored */
+  sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0xFFFF7FFF);
+  write_error(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0xFFFF8000);
+  write_error(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_write((int)MODE_WORD(1, WORD_FRAMER_CTRL), 0x020);
+  sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0x00FF0000);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 1);
+
+  /* Violation limit above the window, refused when the soft reset ends */
+  sw_apb_write((int)MODE_WORD(1, WORD_LQC_CTRL), 0x00090003);
+  expect(MODE_WORD(1, WORD_LQC_CTRL), 0x00090103);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  write_error(SW_PRML_CTRL, 0);
+  expect(SW_PRML_CTRL, 1);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_write((int)MODE_WORD(1, WORD_LQC_CTRL), 0x00200005);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  expect(SW_PRML_CTRL, 0);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+
+  /* The active entry may be written unsafe; only its next load is refused */
+  sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  sw_apb_write(SW_PRML_CTRL, 1);
+  write_error(SW_PRML_CTRL, 0);
+  sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0xFF);
+  sw_apb_write(SW_PRML_CTRL, 0);
+  expect(SW_PRML_CTRL, 0);
+
+  /* A write refused by a switch rule does not report the joint rules */
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write((int)MODE_WORD(2, WORD_SYNC_MASK), 0);
+  write_error(SW_PRML_MODE_CTRL, 0x102);
+  write_error(SW_PRML_MODE_CTRL, 0x302);
+  expect(SW_PRML_IRQ_STATUS, 0);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x2);
+  expect(SW_PRML_MODE_CTRL, 0x2);
+  expect(SW_PRML_IRQ_STATUS, 0);
+  write_error(SW_PRML_MODE_CTRL, 0x202);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  expect(SW_PRML_MODE_CTRL, 0x2);
+  expect(SW_PRML_MODE_STATUS, 1);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write(SW_PRML_IRQ_ENABLE, 0);
 }
 
 static void switch_rules(void) {
@@ -297,6 +469,8 @@ static void switch_rules(void) {
   sw_apb_idle(2);
   expect(SW_PRML_MODE_STATUS, 0);
   expect(SW_PRML_MODE_CTRL, 0);
+
+  safe_rules();
 }
 
 static void irq_w1c(void) {

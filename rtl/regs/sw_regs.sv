@@ -780,7 +780,7 @@ module sw_regs
 
   `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
-  `SW_ASSERT(ReleaseOnlySafe_A, write_ctrl && pstrb_i[0] && !pwdata_i[0] |-> safe_q[active_q])
+  `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 
   `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)
