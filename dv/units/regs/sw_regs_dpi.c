@@ -44,6 +44,8 @@ static const struct named_offset global_registers[] = {
     {"CNT_VIT_DIS_HI", SW_PRML_CNT_VIT_DIS_HI},
     {"DEFECT_LAST", SW_PRML_DEFECT_LAST},
     {"BASELINE", SW_PRML_BASELINE},
+    {"CNT_QUALITY_FAIL", SW_PRML_CNT_QUALITY_FAIL},
+    {"CNT_QUALITY_REINIT", SW_PRML_CNT_QUALITY_REINIT},
 };
 
 static const struct named_offset mode_words[] = {
@@ -68,6 +70,9 @@ static const struct named_offset mode_words[] = {
     {"DEF_ENV", SW_PRML_MW_DEF_ENV},
     {"DEF_LEVEL", SW_PRML_MW_DEF_LEVEL},
     {"DEF_GUARD", SW_PRML_MW_DEF_GUARD},
+    {"ASYM_ACQ", SW_PRML_MW_ASYM_ACQ},
+    {"LQC_CTRL", SW_PRML_MW_LQC_CTRL},
+    {"LQC_LIMIT", SW_PRML_MW_LQC_LIMIT},
 };
 
 #define COUNT_OF(table) (sizeof(table) / sizeof((table)[0]))

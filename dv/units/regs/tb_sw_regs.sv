@@ -104,6 +104,9 @@ module tb_sw_regs;
       "defect_end": target.defect_end = value[0];
       "capture_done": target.capture_done = value[0];
       "vit_disagree": target.vit_disagree = value[LANE_W:0];
+      "quality_fail": target.quality_fail = value[0];
+      "quality_reinit": target.quality_reinit = value[0];
+      "cfg_refused": target.cfg_refused = value[0];
       default: begin
         $display("ERROR line %0d: unknown event %s", line, name);
         errors++;
@@ -118,6 +121,8 @@ module tb_sw_regs;
       "nco_clamped": status.nco_clamped = value[0];
       "switch_in_flight": status.switch_in_flight = value[0];
       "defect_active": status.defect_active = value[0];
+      "quality_ok": status.quality_ok = value[0];
+      "frame_confirmed": status.frame_confirmed = value[0];
       "nco_period": status.nco_period = value[NCO_W-1:0];
       "freq": status.freq = value[FREQ_W-1:0];
       "defect_first": status.defect_first = value[INDEX_W-1:0];
@@ -155,6 +160,18 @@ module tb_sw_regs;
       "act_coef14": expect_value(name, 64'(cfg_active.fe.coef[14]), 64'(value));
       "act_eq_tap10": expect_value(name, 64'(cfg_active.eq.tap_init[10]), 64'(value));
       "act_post_guard": expect_value(name, 64'(cfg_active.defect.post_guard), 64'(value));
+      "act_mu_shift": expect_value(name, 64'(cfg_active.eq.mu_shift), 64'(value));
+      "act_bright": expect_value(name, 64'(cfg_active.defect.bright_level), 64'(value));
+      "act_window_shift": expect_value(name, 64'(cfg_active.lqc.window_shift), 64'(value));
+      "act_settle": expect_value(name, 64'(cfg_active.lqc.settle_windows), 64'(value));
+      "act_viol_limit": expect_value(name, 64'(cfg_active.lqc.viol_limit), 64'(value));
+      "act_mean_limit": expect_value(name, 64'(cfg_active.lqc.mean_limit), 64'(value));
+      "act_msq_limit": expect_value(name, 64'(cfg_active.lqc.msq_limit), 64'(value));
+      "act_phase_limit": expect_value(name, 64'(cfg_active.lqc.phase_limit), 64'(value));
+      "act_acq_shift": expect_value(name, 64'(cfg_active.asym.acq_shift), 64'(value));
+      "act_acq_words": expect_value(name, 64'(cfg_active.asym.acq_words), 64'(value));
+      "act_sync_len": expect_value(name, 64'(cfg_active.framer.sync_len), 64'(value));
+      "pend_tolerance": expect_value(name, 64'(cfg_pending.framer.tolerance), 64'(value));
       default: begin
         $display("ERROR line %0d: unknown signal %s", line, name);
         errors++;
@@ -181,6 +198,10 @@ module tb_sw_regs;
       "slip": begin
         force u_dut.u_slip_counter.count_q = value[31:0];
         #1 release u_dut.u_slip_counter.count_q;
+      end
+      "quality_fail": begin
+        force u_dut.u_quality_fail_counter.count_q = value[31:0];
+        #1 release u_dut.u_quality_fail_counter.count_q;
       end
       default: begin
         $display("ERROR line %0d: unknown counter %s", line, name);
