@@ -243,6 +243,11 @@ rejects timing controls inside exported DPI tasks, which is why the C side only 
 names and the SystemVerilog side drives the bus. The saturation cases preset a counter
 flop with ``force`` because reaching 2^32 events in simulation is out of reach.
 
+The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
+the decoded fields and reads the stored entries and flags through hierarchical names. It
+assumes nothing about the APB master, so it also covers back-to-back access phases,
+which APB4 does not allow.
+
 The FIFO testbench compares every output in every clock with a reference queue written
 from the rules above. Its random case is generated at test time from a fixed seed.
 
@@ -257,7 +262,22 @@ from the rules above. Its random case is generated at test time from a fixed see
        ``PSLVERR`` case, W1C against a hardware set in the same clock, counters with clear,
        carry, snapshot and saturation, both switch kinds against a stub ``switch_done``,
        soft reset cancelling a switch and meeting ``switch_done``, ``rst_ni`` alone and an
-       access in the first clock after it
+       access in the first clock after it. Every clamp at both ends, after a byte-strobe
+       merge and in the decoded active entry. The joint rules at ``ARM_FRAME``,
+       ``SWITCH_NOW`` and the end of a soft reset, each checked in the transfer right after
+       the write that breaks or mends the entry, with the care count at exactly
+       8 x (``TOLERANCE`` + 1) and one below, masked care bits, ``SYNC_LEN`` 0 and above
+       32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
+       no switch rule refused first. The quality counters, ``QUALITY`` and the two new
+       ``STATUS`` bits. 819 case lines, 882 checks, all pass.
+   * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
+       ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
+     - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
+       reset values of every mode word, all-ones read-back with the clamps, clamps after
+       byte strobes, a refused arm and command switch answering ``PSLVERR`` with
+       ``CFG_REFUSED`` and ``irq_o``, a refused end of soft reset, and a clamped write, an
+       accepted arm and a refused arm as the first accesses after ``rst_ni``. All five
+       pass.
    * - ``make test-out_fifo_directed``
      - Overflow with ``tready`` held low, the discontinuity flag after a drop and after
        ``dp_reset_i``, ``dp_reset_i`` under backpressure with a beat presented, ``rst_ni``
@@ -267,5 +287,10 @@ from the rules above. Its random case is generated at test time from a fixed see
        resets under traffic (seed 3)
    * - ``dv/formal/cfg_shadow``
      - Load rules, k-induction, unbounded
+   * - ``dv/formal/regs_safe``
+     - Every clamped field of every entry in range, each safe flag equal to the joint
+       rules on its entry, and no ``load_active``, ``switch_now`` or armed switch on an
+       entry that breaks them, against free APB inputs without a protocol assumption.
+       k-induction at depth 3, unbounded, about two minutes
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded
