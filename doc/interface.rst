@@ -895,7 +895,7 @@ The rules are checked on the entry that would become active, in three writes:
      - ``ACTIVE_MODE``
      - ``PSLVERR``, ``DP_RESET`` stays 1 and no unit loads
 
-A refused write has no effect at all, ``NEXT_MODE`` included, except that
+A write refused by a joint rule has no effect, ``NEXT_MODE`` included, except that
 ``IRQ_STATUS.CFG_REFUSED`` is set at the end of its access phase. The joint rules are
 checked last. A write already refused by a mode-switch rule (see `Requests that meet`_)
 answers ``PSLVERR`` without setting ``CFG_REFUSED``, and a ``MODE_CTRL`` write with neither
@@ -903,13 +903,16 @@ command bit is never checked. The reset load of entry 0 is not checked, and the 
 values above are safe.
 
 Writes to an entry are always accepted, safe or not, so software can build an entry word
-by word in any order. Only the switch is refused. Note that a write to the active entry
+by word in any order. Only a load of the entry is refused. Note that a write to the active entry
 changes nothing in the datapath until the next load, which is checked.
 
-Each entry keeps a safe flag that the registers compute from the entry's new contents
-whenever a word of it is written, and store in the same clock edge as the word. The check
-in the arming write reads that flag. So an arm in the first transfer after a write to the
-pending entry, and any later one, sees the entry as written. For example, with entry 1 at
+Each entry keeps a safe flag, which the registers compute from the stored entry in the
+clock after a word of it is written. The checks read that flag. Because every APB4
+transfer has a setup phase, the access phase of the next transfer comes at least two
+clocks after the write, so an arm in the first transfer after a write to the pending
+entry, and any later one, sees the entry as written. A master that skipped the setup
+phase would meet a flag not yet updated, and the check then treats the entry as unsafe
+(``PSLVERR``, ``CFG_REFUSED``). For example, with entry 1 at
 its reset values, writing 0x0000_0310 (``SYNC_LEN`` 16, ``TOLERANCE`` 3) to its
 ``FRAMER_CTRL`` leaves 16 care bits against the 32 needed. The next transfer, writing
 0x0000_0101 to ``MODE_CTRL``, answers ``PSLVERR`` and sets ``CFG_REFUSED``. After

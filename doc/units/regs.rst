@@ -122,21 +122,22 @@ Safe flags
 ~~~~~~~~~~
 
 Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
-stored words. We compute it from the entry's next value, not from the stored one. In a
-clock with an accepted write to entry m, ``safe_q[m]`` takes the rules evaluated on the
-merged and clamped words of that entry, and every other entry keeps its flag. The
-popcount sits between ``pwdata_i`` and a flop, and the arming decode only selects one of
-four flags, so ``pslverr_o`` never waits for it. Because flag and words change at the
-same edge, ``safe_q[m]`` equals the rules on ``entry_q[m]`` in every clock, and an arm
-never sees an old flag, however soon it follows the write. The flags reset to 1, which
-the reset values satisfy.
+stored words. A write to entry m sets ``written_q`` and ``written_mode_q`` = m, and in the
+next clock ``safe_q[m]`` takes the rules evaluated on ``entry_q[m]``. The popcount is a
+tree of five small adders between flops, so it sits in no APB path, and the arming decode
+only selects one of four flags. The flags reset to 1, which the reset values satisfy.
+
+In the clock right after a write, the flag of the written entry is one clock old. APB4
+cannot start an access phase there, because every transfer has a setup phase. We still
+treat the entry as unsafe in that clock (``target_stale`` and ``active_stale``), so the
+rule holds for any sequence of inputs, which is what the proof below assumes.
 
 The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
 
 - ``MODE_CTRL`` with ``ARM_FRAME`` or ``SWITCH_NOW``, not refused by a switch rule, and
-  ``safe_q[target]`` 0;
+  ``safe_q[target]`` 0 or ``target_stale``;
 - ``CTRL`` with byte 0 enabled and bit 0 clear, while ``DP_RESET`` is 1 and
-  ``safe_q[ACTIVE_MODE]`` is 0.
+  ``safe_q[ACTIVE_MODE]`` is 0 or ``active_stale``.
 
 Either answers ``PSLVERR`` and raises the internal event ``cfg_refused``, which sets
 ``IRQ_STATUS.CFG_REFUSED``. The field ``events_i.cfg_refused`` of the shared event type
@@ -246,7 +247,7 @@ flop with ``force`` because reaching 2^32 events in simulation is out of reach.
 The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
 the decoded fields and reads the stored entries and flags through hierarchical names. It
 assumes nothing about the APB master, so it also covers back-to-back access phases,
-which APB4 does not allow.
+which APB4 does not allow and which only the stale-flag refusal handles.
 
 The FIFO testbench compares every output in every clock with a reference queue written
 from the rules above. Its random case is generated at test time from a fixed seed.
@@ -289,8 +290,9 @@ from the rules above. Its random case is generated at test time from a fixed see
      - Load rules, k-induction, unbounded
    * - ``dv/formal/regs_safe``
      - Every clamped field of every entry in range, each safe flag equal to the joint
-       rules on its entry, and no ``load_active``, ``switch_now`` or armed switch on an
-       entry that breaks them, against free APB inputs without a protocol assumption.
+       rules on its entry from the clock after its last write, and no ``load_active``,
+       ``switch_now`` or armed switch on an entry that breaks them, against free APB
+       inputs without a protocol assumption.
        k-induction at depth 3, unbounded, about two minutes
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

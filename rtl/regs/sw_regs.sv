@@ -163,6 +163,27 @@ module sw_regs
     return clamped;
   endfunction
 
+  // Adder tree, so that the count is five small adders deep
+  function automatic logic [5:0] count_ones(logic [APB_DATA_W-1:0] bits);
+    logic [15:0][1:0] pairs;
+    logic [ 7:0][2:0] quads;
+    logic [ 3:0][3:0] octets;
+    logic [ 1:0][4:0] halves;
+    for (int pair = 0; pair < 16; pair++) begin
+      pairs[pair] = 2'(bits[2*pair]) + 2'(bits[2*pair+1]);
+    end
+    for (int quad = 0; quad < 8; quad++) begin
+      quads[quad] = 3'(pairs[2*quad]) + 3'(pairs[2*quad+1]);
+    end
+    for (int octet = 0; octet < 4; octet++) begin
+      octets[octet] = 4'(quads[2*octet]) + 4'(quads[2*octet+1]);
+    end
+    for (int half = 0; half < 2; half++) begin
+      halves[half] = 5'(octets[2*half]) + 5'(octets[2*half+1]);
+    end
+    return 6'(halves[0]) + 6'(halves[1]);
+  endfunction
+
   // Joint rules: enough sync care bits for the tolerance, violation limit within the window
   function automatic logic entry_safe(mode_words_t words);
     logic [5:0] sync_len;
@@ -172,14 +193,10 @@ module sw_regs
     logic [2:0] window_shift;
     logic [8:0] viol_limit;
     sync_len = words[MW_FRAMER_CTRL][5:0];
-    care = words[MW_SYNC_MASK];
-    if (sync_len < 6'd32) begin
-      care = care & ((32'd1 << sync_len) - 32'd1);
-    end
-    care_count = '0;
     for (int position = 0; position < APB_DATA_W; position++) begin
-      care_count = care_count + 8'(care[position]);
+      care[position] = words[MW_SYNC_MASK][position] && 6'(position) < sync_len;
     end
+    care_count   = 8'(count_ones(care));
     care_needed  = {5'(words[MW_FRAMER_CTRL][11:8]) + 5'd1, 3'd0};
     window_shift = words[MW_LQC_CTRL][2:0];
     viol_limit   = 9'(words[MW_LQC_CTRL][23:16]);
@@ -190,7 +207,8 @@ module sw_regs
   mode_words_t [MODES-1:0] entry_q;
   mode_words_t [MODES-1:0] entry_d;
   logic [MODES-1:0] safe_q;
-  logic [MODES-1:0] safe_d;
+  logic written_q;
+  mode_t written_mode_q;
   mode_t active_q;
   mode_t next_mode_q;
   logic armed_q;
@@ -236,6 +254,8 @@ module sw_regs
   logic decim_differs;
   logic mode_ctrl_refused;
   logic pending_entry_locked;
+  logic target_stale;
+  logic active_stale;
   logic switch_unsafe;
   logic release_unsafe;
   logic cfg_refused;
@@ -390,9 +410,15 @@ module sw_regs
       || (arm_command && decim_differs);
   assign pending_entry_locked = armed_q && addr_mode == next_mode_q;
 
-  // Joint rules, read from the per-entry flags so that no popcount sits in this path
-  assign switch_unsafe = (arm_command || now_command) && !safe_q[written_next_mode];
-  assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q && !safe_q[active_q];
+  // Joint rules, read from the per-entry flags so that no popcount sits in this path. A
+  // flag is one clock behind its entry. APB4 never has two access phases in a row, and an
+  // entry written in the clock before counts as unsafe anyway.
+  assign target_stale = written_q && written_mode_q == written_next_mode;
+  assign active_stale = written_q && written_mode_q == active_q;
+  assign switch_unsafe = (arm_command || now_command)
+      && (!safe_q[written_next_mode] || target_stale);
+  assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q
+      && (!safe_q[active_q] || active_stale);
   assign cfg_refused = write_access
       && ((paddr_i == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
           || (paddr_i == ADDR_CTRL && release_unsafe));
@@ -481,25 +507,31 @@ module sw_regs
     end
   end
 
-  // The flag is computed from the entry's next value and stored at the same edge, so an
-  // arm right after a write never reads a flag older than the entry.
-  always_comb begin
-    safe_d = safe_q;
-    if (write_entry) begin
-      safe_d[addr_mode] = entry_safe(entry_d[addr_mode]);
-    end
-  end
-
   // Every bit outside the word masks gets a constant 0, so synthesis keeps only real fields.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= {MODES{ENTRY_RESET}};
-      safe_q  <= '1;
     end else begin
       for (int mode = 0; mode < MODES; mode++) begin
         entry_q[mode] <= entry_d[mode] & WORD_MASK;
       end
-      safe_q <= safe_d;
+    end
+  end
+
+  // Safe flags, evaluated on the stored entry in the clock after its write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_q <= '1;
+      written_q <= 1'b0;
+      written_mode_q <= '0;
+    end else begin
+      if (written_q) begin
+        safe_q[written_mode_q] <= entry_safe(entry_q[written_mode_q]);
+      end
+      written_q <= write_entry;
+      if (write_entry) begin
+        written_mode_q <= addr_mode;
+      end
     end
   end
 
@@ -774,13 +806,15 @@ module sw_regs
 
   for (genvar mode = 0; mode < MODES; mode++) begin : g_entry_checks
     `SW_ASSERT(FieldsInRange_A, fields_in_range(entry_q[mode]))
-    `SW_ASSERT(SafeFlagMatchesEntry_A, safe_q[mode] == entry_safe(entry_q[mode]))
+    `SW_ASSERT(SafeFlagMatchesEntry_A,
+               written_q && written_mode_q == mode || safe_q[mode] == entry_safe(entry_q[mode]))
   end
 `endif
 
-  `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
+  `SW_ASSERT(ArmOnlySafe_A,
+             arm_accepted || now_accepted |-> safe_q[written_next_mode] && !target_stale)
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
-  `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
+  `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q] && !active_stale)
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 
   `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)

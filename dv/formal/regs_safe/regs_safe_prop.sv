@@ -89,12 +89,14 @@ module regs_safe_prop
     if (first_q) assume (!rst_ni);
   end
 
-  // Every stored entry holds clamped fields, and its flag follows the joint rules
+  // Every stored entry holds clamped fields, and its flag follows the joint rules from the
+  // clock after the entry's last write
   for (genvar mode = 0; mode < MODES; mode++) begin : g_entry
     always_comb begin
       if (!first_q) begin
         assert (in_range(entry_cfg[mode]));
-        assert (dut.safe_q[mode] == joint_ok(entry_cfg[mode]));
+        assert ((dut.written_q && dut.written_mode_q == mode)
+                || dut.safe_q[mode] == joint_ok(entry_cfg[mode]));
       end
     end
   end
