@@ -156,9 +156,9 @@ their guards, two checks erase bits:
 missed while the timing loop is tracking (the flywheel inserts it outside ``HOLD``), is
 found off position (a slip) or is never found because frame lock is lost, the frame may
 be misaligned although none of its bits was erased. The framer then sets ``frame_error``
-on the frame's last word, the one with ``tlast``. The ECC must treat a frame whose last word carries ``frame_error`` as erased as
-a whole, from its ``frame_start`` word to its ``tlast`` word, whatever the per-bit flags
-say. A frame closed by a sync inserted during ``HOLD`` does not carry the flag, because
+on the frame's last word, the one with ``tlast``. The ECC must treat a frame whose last
+word carries ``frame_error`` as erased as a whole, from its ``frame_start`` word to its
+``tlast`` word, whatever the per-bit flags say. A frame closed by a sync inserted during ``HOLD`` does not carry the flag, because
 its bits inside the defect are already erased.
 
 The port follows AXI4-Stream. Once ``tvalid`` is high, ``tvalid``, ``tdata``, ``tuser``
@@ -392,9 +392,10 @@ write-one command that reads as zero. W1C bits are cleared by writing one.
 
 ``LOCK_STATE`` reads the timing loop state: 0 ``FREQ_ACQ``, 1 ``PHASE_ACQ``, 2 ``TRACK``,
 3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` is high while the NCO step is clamped.
-``QUALITY_OK`` is high while the lock-quality check lets bits through . ``FRAME_CONFIRMED`` is high while the framer is framed and a
-sync has been found at the flywheel position since framing started. Both describe the
-units at the framer input, so they lead the output stream by the framer's delay.
+``QUALITY_OK`` is high while the lock-quality check lets bits through. ``FRAME_CONFIRMED``
+is high while the framer is framed and a sync has been found at the flywheel position
+since framing started. Both describe the units at the framer input, so they lead the
+output stream by the framer's delay.
 ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
 clock of delay.
 
@@ -617,7 +618,7 @@ page. The fields marked "clamped" are limited at write as described in `Safe set
 
 Every entry resets to the same values. They are 0 except in the words below, which are
 chosen inside the safe region because entry 0 is loaded at reset without any check. They
-are no recommended settings for a format.
+are not recommended settings for any format.
 
 .. list-table::
    :header-rows: 1
@@ -903,8 +904,8 @@ command bit is never checked. The reset load of entry 0 is not checked, and the 
 values above are safe.
 
 Writes to an entry are always accepted, safe or not, so software can build an entry word
-by word in any order. Only a load of the entry is refused. Note that a write to the active entry
-changes nothing in the datapath until the next load, which is checked.
+by word in any order. Only a load of the entry is refused. Note that a write to the
+active entry changes nothing in the datapath until the next load, which is checked.
 
 Each entry keeps a safe flag, which the registers compute from the stored entry in the
 clock after a word of it is written. The checks read that flag. Because every APB4
@@ -912,11 +913,12 @@ transfer has a setup phase, the access phase of the next transfer comes at least
 clocks after the write, so an arm in the first transfer after a write to the pending
 entry, and any later one, sees the entry as written. A master that skipped the setup
 phase would meet a flag not yet updated, and the check then treats the entry as unsafe
-(``PSLVERR``, ``CFG_REFUSED``). For example, with entry 1 at
-its reset values, writing 0x0000_0310 (``SYNC_LEN`` 16, ``TOLERANCE`` 3) to its
-``FRAMER_CTRL`` leaves 16 care bits against the 32 needed. The next transfer, writing
-0x0000_0101 to ``MODE_CTRL``, answers ``PSLVERR`` and sets ``CFG_REFUSED``. After
-writing 0x0000_0110 (``TOLERANCE`` 1) the same arm is accepted.
+(``PSLVERR``, ``CFG_REFUSED``).
+
+For example, with entry 1 at its reset values, writing 0x0000_0310 (``SYNC_LEN`` 16,
+``TOLERANCE`` 3) to its ``FRAMER_CTRL`` leaves 16 care bits against the 32 needed. The
+next transfer, writing 0x0000_0101 to ``MODE_CTRL``, answers ``PSLVERR`` and sets
+``CFG_REFUSED``. After writing 0x0000_0110 (``TOLERANCE`` 1) the same arm is accepted.
 
 Safe regions
 ~~~~~~~~~~~~
