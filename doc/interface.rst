@@ -907,13 +907,10 @@ Writes to an entry are always accepted, safe or not, so software can build an en
 by word in any order. Only a load of the entry is refused. Note that a write to the
 active entry changes nothing in the datapath until the next load, which is checked.
 
-Each entry keeps a safe flag, which the registers compute from the stored entry in the
-clock after a word of it is written. The checks read that flag. Because every APB4
-transfer has a setup phase, the access phase of the next transfer comes at least two
-clocks after the write, so an arm in the first transfer after a write to the pending
-entry, and any later one, sees the entry as written. A master that skipped the setup
-phase would meet a flag not yet updated, and the check then treats the entry as unsafe
-(``PSLVERR``, ``CFG_REFUSED``).
+Each entry keeps a safe flag, which the registers compute from the words of the entry as
+they will be stored and update in the same clock edge as the word written. The checks read
+that flag, so an arm in the first transfer after a write to the pending entry, or in any
+later one, sees the entry as written.
 
 For example, with entry 1 at its reset values, writing 0x0000_0310 (``SYNC_LEN`` 16,
 ``TOLERANCE`` 3) to its ``FRAMER_CTRL`` leaves 16 care bits against the 32 needed. The

@@ -122,22 +122,21 @@ Safe flags
 ~~~~~~~~~~
 
 Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
-stored words. A write to entry m sets ``written_q`` and ``written_mode_q`` = m, and in the
-next clock ``safe_q[m]`` takes the rules evaluated on ``entry_q[m]``. The popcount is a
-tree of five small adders between flops, so it sits in no APB path, and the arming decode
-only selects one of four flags. The flags reset to 1, which the reset values satisfy.
-
-In the clock right after a write, the flag of the written entry is one clock old. APB4
-cannot start an access phase there, because every transfer has a setup phase. We still
-treat the entry as unsafe in that clock (``target_stale`` and ``active_stale``), so the
-rule holds for any sequence of inputs, which is what the proof below assumes.
+stored words, and it changes only in a clock with an accepted write to entry m. In that
+clock ``safe_q[m]`` takes ``written_safe``, the rules evaluated on the entry's
+``SYNC_MASK``, ``FRAMER_CTRL`` and ``LQC_CTRL`` as they will be stored. Those three words
+are merged and clamped again straight from the entry (``next_word``), not through the
+read mux, because a popcount behind the 256-word read mux would not fit the clock. The
+popcount is a tree of five small adders. So the flag and its entry change at the same
+edge, and the arming decode only selects one of four flags, which keeps ``pslverr_o``
+short. The flags reset to 1, which the reset values satisfy.
 
 The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
 
 - ``MODE_CTRL`` with ``ARM_FRAME`` or ``SWITCH_NOW``, not refused by a switch rule, and
-  ``safe_q[target]`` 0 or ``target_stale``;
+  ``safe_q[target]`` 0;
 - ``CTRL`` with byte 0 enabled and bit 0 clear, while ``DP_RESET`` is 1 and
-  ``safe_q[ACTIVE_MODE]`` is 0 or ``active_stale``.
+  ``safe_q[ACTIVE_MODE]`` is 0.
 
 Either answers ``PSLVERR`` and raises the internal event ``cfg_refused``, which sets
 ``IRQ_STATUS.CFG_REFUSED``. The field ``events_i.cfg_refused`` of the shared event type
@@ -246,8 +245,12 @@ flop with ``force`` because reaching 2^32 events in simulation is out of reach.
 
 The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
 the decoded fields and reads the stored entries and flags through hierarchical names. It
-assumes nothing about the APB master, so it also covers back-to-back access phases,
-which APB4 does not allow and which only the stale-flag refusal handles.
+assumes nothing about the APB master, so back-to-back access phases, which APB4 does not
+allow, are covered too. The joint rules are checked on the written entry, where
+``written_safe`` must equal them on ``entry_d``, and the flags are checked to change only
+with a write to their entry. A property with the popcount applied to every stored entry
+in every step made the induction run past ten minutes without a result, so the chain is
+split this way.
 
 The FIFO testbench compares every output in every clock with a reference queue written
 from the rules above. Its random case is generated at test time from a fixed seed.
@@ -289,10 +292,10 @@ from the rules above. Its random case is generated at test time from a fixed see
    * - ``dv/formal/cfg_shadow``
      - Load rules, k-induction, unbounded
    * - ``dv/formal/regs_safe``
-     - Every clamped field of every entry in range, each safe flag equal to the joint
-       rules on its entry from the clock after its last write, and no ``load_active``,
-       ``switch_now`` or armed switch on an entry that breaks them, against free APB
-       inputs without a protocol assumption.
-       k-induction at depth 3, unbounded, about two minutes
+     - Every clamped field of every entry in range, a clamped word read back in range,
+       ``written_safe`` equal to the joint rules on the written entry, each flag changing
+       only with a write to its entry, and no ``load_active``, ``switch_now`` or armed
+       switch on an entry whose flag is clear, against free APB inputs. k-induction at
+       depth 3, unbounded, 94 s
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

@@ -185,30 +185,35 @@ module sw_regs
   endfunction
 
   // Joint rules: enough sync care bits for the tolerance, violation limit within the window
-  function automatic logic entry_safe(mode_words_t words);
-    logic [5:0] sync_len;
+  function automatic logic rules_hold(word_t sync_mask, logic [5:0] sync_len, logic [3:0] tolerance,
+                                      logic [2:0] window_shift, logic [7:0] viol_limit);
     logic [APB_DATA_W-1:0] care;
     logic [7:0] care_count;
     logic [7:0] care_needed;
-    logic [2:0] window_shift;
-    logic [8:0] viol_limit;
-    sync_len = words[MW_FRAMER_CTRL][5:0];
     for (int position = 0; position < APB_DATA_W; position++) begin
-      care[position] = words[MW_SYNC_MASK][position] && 6'(position) < sync_len;
+      care[position] = sync_mask[position] && 6'(position) < sync_len;
     end
-    care_count   = 8'(count_ones(care));
-    care_needed  = {5'(words[MW_FRAMER_CTRL][11:8]) + 5'd1, 3'd0};
-    window_shift = words[MW_LQC_CTRL][2:0];
-    viol_limit   = 9'(words[MW_LQC_CTRL][23:16]);
-    return care_count >= care_needed && viol_limit <= 9'd1 << window_shift;
+    care_count  = 8'(count_ones(care));
+    care_needed = {5'(tolerance) + 5'd1, 3'd0};
+    return care_count >= care_needed && 9'(viol_limit) <= 9'd1 << window_shift;
+  endfunction
+
+  // Only the rule fields of each word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rules_hold_words(word_t sync_mask, word_t framer_ctrl, word_t lqc_ctrl);
+    return
+        rules_hold(sync_mask, framer_ctrl[5:0], framer_ctrl[11:8], lqc_ctrl[2:0], lqc_ctrl[23:16]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic entry_safe(mode_words_t words);
+    return rules_hold_words(words[MW_SYNC_MASK], words[MW_FRAMER_CTRL], words[MW_LQC_CTRL]);
   endfunction
 
   // State
   mode_words_t [MODES-1:0] entry_q;
   mode_words_t [MODES-1:0] entry_d;
   logic [MODES-1:0] safe_q;
-  logic written_q;
-  mode_t written_mode_q;
   mode_t active_q;
   mode_t next_mode_q;
   logic armed_q;
@@ -254,8 +259,6 @@ module sw_regs
   logic decim_differs;
   logic mode_ctrl_refused;
   logic pending_entry_locked;
-  logic target_stale;
-  logic active_stale;
   logic switch_unsafe;
   logic release_unsafe;
   logic cfg_refused;
@@ -410,15 +413,9 @@ module sw_regs
       || (arm_command && decim_differs);
   assign pending_entry_locked = armed_q && addr_mode == next_mode_q;
 
-  // Joint rules, read from the per-entry flags so that no popcount sits in this path. A
-  // flag is one clock behind its entry. APB4 never has two access phases in a row, and an
-  // entry written in the clock before counts as unsafe anyway.
-  assign target_stale = written_q && written_mode_q == written_next_mode;
-  assign active_stale = written_q && written_mode_q == active_q;
-  assign switch_unsafe = (arm_command || now_command)
-      && (!safe_q[written_next_mode] || target_stale);
-  assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q
-      && (!safe_q[active_q] || active_stale);
+  // Joint rules, read from the per-entry flags so that no popcount sits in this path
+  assign switch_unsafe = (arm_command || now_command) && !safe_q[written_next_mode];
+  assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q && !safe_q[active_q];
   assign cfg_refused = write_access
       && ((paddr_i == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
           || (paddr_i == ADDR_CTRL && release_unsafe));
@@ -518,20 +515,36 @@ module sw_regs
     end
   end
 
-  // Safe flags, evaluated on the stored entry in the clock after its write
+  // Safe flag of the written entry, from the three words the rules read as they will be
+  // stored. They are merged here straight from the entry, not through the read mux, to
+  // keep the popcount short of the APB inputs.
+  function automatic word_t next_word(int word, mode_words_t stored);
+    word_t value;
+    value = stored[word];
+    if (32'(addr_word) == word) begin
+      value =
+          clamp_word(addr_word, ((value & ~byte_mask) | (pwdata_i & byte_mask)) & WORD_MASK[word]);
+    end
+    return value;
+  endfunction
+
+  mode_words_t written_entry;
+  word_t next_sync_mask;
+  word_t next_framer_ctrl;
+  word_t next_lqc_ctrl;
+  logic written_safe;
+
+  assign written_entry = entry_q[addr_mode];
+  assign next_sync_mask = next_word(MW_SYNC_MASK, written_entry);
+  assign next_framer_ctrl = next_word(MW_FRAMER_CTRL, written_entry);
+  assign next_lqc_ctrl = next_word(MW_LQC_CTRL, written_entry);
+  assign written_safe = rules_hold_words(next_sync_mask, next_framer_ctrl, next_lqc_ctrl);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_q <= '1;
-      written_q <= 1'b0;
-      written_mode_q <= '0;
-    end else begin
-      if (written_q) begin
-        safe_q[written_mode_q] <= entry_safe(entry_q[written_mode_q]);
-      end
-      written_q <= write_entry;
-      if (write_entry) begin
-        written_mode_q <= addr_mode;
-      end
+    end else if (write_entry) begin
+      safe_q[addr_mode] <= written_safe;
     end
   end
 
@@ -806,15 +819,13 @@ module sw_regs
 
   for (genvar mode = 0; mode < MODES; mode++) begin : g_entry_checks
     `SW_ASSERT(FieldsInRange_A, fields_in_range(entry_q[mode]))
-    `SW_ASSERT(SafeFlagMatchesEntry_A,
-               written_q && written_mode_q == mode || safe_q[mode] == entry_safe(entry_q[mode]))
+    `SW_ASSERT(SafeFlagMatchesEntry_A, safe_q[mode] == entry_safe(entry_q[mode]))
   end
 `endif
 
-  `SW_ASSERT(ArmOnlySafe_A,
-             arm_accepted || now_accepted |-> safe_q[written_next_mode] && !target_stale)
+  `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
-  `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q] && !active_stale)
+  `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 
   `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)

@@ -89,24 +89,66 @@ module regs_safe_prop
     if (first_q) assume (!rst_ni);
   end
 
-  // Every stored entry holds clamped fields, and its flag follows the joint rules from the
-  // clock after the entry's last write
+  // History of the written entry and the flags
+  logic past_valid_q = 1'b0;
+  logic past_write_q;
+  mode_t past_mode_q;
+  logic past_written_safe_q;
+  logic [MODES-1:0] past_safe_q;
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= rst_ni;
+    past_write_q <= dut.write_entry;
+    past_mode_q <= dut.addr_mode;
+    past_written_safe_q <= dut.written_safe;
+    past_safe_q <= dut.safe_q;
+  end
+
+  // Stored entries hold clamped fields
   for (genvar mode = 0; mode < MODES; mode++) begin : g_entry
     always_comb begin
       if (!first_q) begin
         assert (in_range(entry_cfg[mode]));
-        assert ((dut.written_q && dut.written_mode_q == mode)
-                || dut.safe_q[mode] == joint_ok(entry_cfg[mode]));
+      end
+    end
+
+    // A flag changes only with a write to its entry, and then takes the written result
+    always_comb begin
+      if (past_valid_q && rst_ni) begin
+        if (past_write_q && past_mode_q == mode) begin
+          assert (dut.safe_q[mode] == past_written_safe_q);
+        end else begin
+          assert (dut.safe_q[mode] == past_safe_q[mode]);
+        end
       end
     end
   end
 
-  // A load or an armed switch only ever uses a safe entry
+  // The written result follows the rules on the words as they are stored at the same edge
+  mode_cfg_t written_cfg;
+
+  assign written_cfg = mode_decode(dut.entry_d[dut.addr_mode]);
+
+  always_comb begin
+    if (!first_q && rst_ni && dut.write_entry) begin
+      assert (dut.written_safe == joint_ok(written_cfg));
+    end
+  end
+
+  // Flags start true on safe reset values
+  always_comb begin
+    if (!first_q && !past_valid_q) begin
+      assert (dut.safe_q == '1);
+      for (int mode = 0; mode < MODES; mode++) assert (joint_ok(entry_cfg[mode]));
+    end
+  end
+
+  // A load or an armed switch only ever uses an entry whose flag is set
   always_comb begin
     if (!first_q && rst_ni) begin
-      assert (!mode_ctrl.load_active || joint_ok(cfg_active));
-      assert (!mode_ctrl.switch_now || joint_ok(cfg_pending));
-      assert (!mode_ctrl.frame_switch_armed || joint_ok(cfg_pending));
+      assert (!mode_ctrl.load_active || dut.safe_q[dut.active_q]);
+      assert (!mode_ctrl.switch_now || dut.safe_q[mode_ctrl.pending_mode]);
+      assert (!mode_ctrl.frame_switch_armed || dut.safe_q[mode_ctrl.pending_mode]);
     end
   end
 
