@@ -248,9 +248,9 @@ the decoded fields and reads the stored entries and flags through hierarchical n
 assumes nothing about the APB master, so back-to-back access phases, which APB4 does not
 allow, are covered too. The joint rules are checked on the written entry, where
 ``written_safe`` must equal them on ``entry_d``, and the flags are checked to change only
-with a write to their entry. A property with the popcount applied to every stored entry
-in every step made the induction run past ten minutes without a result, so the chain is
-split this way.
+with a write to their entry. Together with the entry flops, which take ``entry_d``, this
+makes every flag equal to the rules on its stored entry, while the popcount appears only
+once per step in the proof.
 
 The FIFO testbench compares every output in every clock with a reference queue written
 from the rules above. Its random case is generated at test time from a fixed seed.
@@ -296,6 +296,6 @@ from the rules above. Its random case is generated at test time from a fixed see
        ``written_safe`` equal to the joint rules on the written entry, each flag changing
        only with a write to its entry, and no ``load_active``, ``switch_now`` or armed
        switch on an entry whose flag is clear, against free APB inputs. k-induction at
-       depth 3, unbounded, 94 s
+       depth 3, unbounded, about 100 s
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

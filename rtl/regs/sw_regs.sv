@@ -516,8 +516,8 @@ module sw_regs
   end
 
   // Safe flag of the written entry, from the three words the rules read as they will be
-  // stored. They are merged here straight from the entry, not through the read mux, to
-  // keep the popcount short of the APB inputs.
+  // stored. They are merged here straight from the entry rather than through the read
+  // mux, which keeps the popcount path within the clock.
   function automatic word_t next_word(int word, mode_words_t stored);
     word_t value;
     value = stored[word];
