@@ -16,11 +16,17 @@ decision to the back as a boundary record, and the back marks each bit as kept, 
 the last bit of a packet or the first bit of a packet. The packer then cuts packets into
 words.
 
+A bit leaves without an erasure only on positive evidence. After framing starts, the back
+erases every bit until the front has found a sync exactly where the flywheel expected it,
+and it erases every bit that a failed lock-quality window covers or that no verdict covers
+yet. A frame whose closing sync was missed or off position carries ``frame_error`` on its
+last word, so the ECC can treat the whole frame as erased.
+
 The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_framer.f``.
 Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
 correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
-``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_packer`` (bit queue and
-word former), and the shared ``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
+quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared ``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
 
 Ports
 -----
@@ -61,6 +67,10 @@ Ports
      - in
      - ``lock_state_e``
      - timing loop state
+   * - ``verdict_i``
+     - in
+     - ``quality_verdict_t``
+     - verdict of one lock-quality window from ``sw_lqc``
    * - ``nco_index_i``
      - in
      - 16
@@ -89,6 +99,10 @@ Ports
      - out
      - 1
      - level, the framer is framed
+   * - ``frame_confirmed_o``
+     - out
+     - 1
+     - level, the framer is framed and confirmed (for ``STATUS``)
    * - ``sync_found_o``
      - out
      - 1
@@ -199,8 +213,8 @@ which reset to 0 and 1. For an accepted word with levels b[j] and erasures e[j]:
     b_prev := b[3]                e_prev := e[3]
 
 So the first transition after a reset or a command switch uses a previous level of 0 and
-is erased. The framer adds no erasure of its own apart from slip fill. Bits from outside
-TRACK arrive already erased from the detector.
+is erased. Bits from outside TRACK arrive already erased from the detector. The erasures
+that the framer adds (slip fill, confirmation and quality verdicts) are applied at the back.
 
 Sync correlators
 ----------------
@@ -380,13 +394,56 @@ next frame starts at 1585. A sync found at 1591 gives the 588 bits 1000 to 1587,
 1588 to 1590 are dropped, and the next frame starts at 1591. A sync at 1597 is outside
 the window, so the flywheel inserts a frame start at 1588.
 
+Confirmation
+~~~~~~~~~~~~
+
+A single match starts framing, and on data that happens to look like the sync it starts
+a frame in the wrong place. We therefore treat a new framing as unconfirmed until the
+flywheel agrees with the data. The front keeps a flag ``confirmed``. It is set by a sync
+accepted at d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
+``switch_now`` and every loss of frame lock. A framing start, a slip and an inserted sync
+leave it as it is, and so does a frame-boundary switch. ``frame_confirmed_o`` is high
+while the framer is framed and confirmed. It describes the front, so it leads the output
+by the delay line.
+
+Every record carries the value of ``confirmed`` that holds from its bit N on, and the back
+erases every bit of a packet whose record has ``confirmed`` = 0 (see "Erasures at the
+back"). The confirming sync's own record is the first with ``confirmed`` = 1, so the rule
+erases nothing from that sync's first bit on.
+
+For example, a CD framing (588-bit frames) starts at bit 1000. The sync at 1588 is found
+at d = 0, so bits 1000 to 1587 leave erased and bit 1588 on leave as the detector marked
+them. Had the sync at 1588 been missed, the flywheel would insert it, the frame 1588 to
+2175 would leave erased too, and confirmation would wait for a found sync at 2176. A
+false first match on data is never confirmed, because its flywheel positions hold no
+sync, so it runs into the miss limit with every bit erased.
+
+Frame errors
+~~~~~~~~~~~~
+
+The last word of a frame carries ``frame_error`` = 1 when the frame was closed by a
+missed sync in a tracking word, by a slip (d not 0), or by a loss of frame lock (its
+closing sync was never found). A sync inserted in a holding word sets no flag, because
+the bits of the defect are erased already and the sync could not have been seen. Every
+other word carries 0. The flag is the ``error`` field of the record that closes the
+frame.
+
+The decision that closes a frame must reach the back before the frame's last bit E - 1.
+The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
+E + w + L - 1. With the largest window (w = 255) and L = 32 that is bit E + 286, at most
+72 words after the word holding E - 1, which the 72-word delay line covers. The packer
+emits the last word only after it has taken bit E - 1, so the flag never needs to be
+added to a word already sent.
+
 Boundary records
 ~~~~~~~~~~~~~~~~
 
 Every framing decision that ends or starts a packet produces one record
-``(X, N, F, slip, framed, found)``. Kept bits before X belong to the old packet, the bits
-``X .. N - 1`` are dropped, F fill bits are added to the old packet, and bit N is the
-first bit of the new packet, which is a frame when ``framed`` is 1.
+``(X, N, F, slip, framed, found, error, confirmed)``. Kept bits before X belong to the old
+packet, the bits ``X .. N - 1`` are dropped, F fill bits are added to the old packet, and
+bit N is the first bit of the new packet, which is a frame when ``framed`` is 1. ``slip``
+and ``error`` flag the last word of the old packet, and ``confirmed`` holds for the new
+packet. In the table, C is the ``confirmed`` flag before the word.
 
 .. list-table::
    :header-rows: 1
@@ -398,6 +455,8 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - slip
      - framed
      - found
+     - error
+     - confirmed
    * - framing starts at s
      - s
      - s
@@ -405,12 +464,16 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 0
      - 1
      - 1
+     - 0
+     - 0
    * - sync accepted at d = 0
      - E
      - E
      - 0
      - 0
      - 1
+     - 1
+     - 0
      - 1
    * - sync accepted at d < 0
      - s
@@ -419,6 +482,8 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 1
      - 1
      - 1
+     - 1
+     - C
    * - sync accepted at d > 0
      - E
      - s
@@ -426,19 +491,34 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 1
      - 1
      - 1
-   * - sync inserted
+     - 1
+     - C
+   * - sync inserted in a tracking word
      - E
      - E
      - 0
      - 0
      - 1
      - 0
+     - 1
+     - C
+   * - sync inserted in a holding word
+     - E
+     - E
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - C
    * - frame lock lost
      - E
      - E
      - 0
      - 0
      - 0
+     - 0
+     - 1
      - 0
 
 Records are applied in order. At the back, lane j of a word (bit i = index + j) is
@@ -465,7 +545,7 @@ earliest. Words are emitted in order, at most one per clock. The last word of a 
 packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it
 (1 to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other
 word carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words.
-So unframed bits leave as full 32-bit words without flags, and the unframed run ends with
+So unframed bits leave as full 32-bit words without frame flags, and the unframed run ends with
 a short word with ``last`` = 1 when a frame starts.
 
 .. list-table::
@@ -474,13 +554,16 @@ a short word with ``last`` = 1 when a frame starts.
    * - Field
      - Value
    * - ``data[p]``, ``user.erase[p]``
-     - transition and its erasure, or 0 and 1 for fill
+     - transition and its erasure after the rules of "Erasures at the back", or 0 and 1
+       for fill
    * - ``user.frame_start``
      - first word of a frame
    * - ``user.sync_found``
      - first word of a frame whose record has ``found`` = 1
    * - ``user.slip``
      - last word of a packet closed by a record with ``slip`` = 1
+   * - ``user.frame_error``
+     - last word of a packet closed by a record with ``error`` = 1
    * - ``user.discontinuity``
      - first word emitted after a soft reset or a command switch
    * - ``user.count``
@@ -492,6 +575,63 @@ A frame therefore always holds exactly ``frame_len`` bits, counting fill and not
 dropped bits. Its words are ``ceil(frame_len / 32)``, and its last word has ``count =
 frame_len - 32 * (ceil(frame_len / 32) - 1)``. For a 588-bit CD frame that is 19 words,
 the last one with 12 bits.
+
+Erasures at the back
+--------------------
+
+The back adds two erasures to the one each bit brings from the detector (``te`` under
+"Transitions"). Both are decided per bit index, so the words and clocks in which records
+and verdicts arrive make no difference as long as they arrive in time.
+
+Confirmation
+~~~~~~~~~~~~
+
+The back keeps its own copy of ``confirmed``, which is 0 after ``rst_ni``, ``soft_rst_i``
+and ``switch_now``. When a record is applied at bit N, bit N and the later lanes of the
+word take the record's ``confirmed``, and the lanes before N keep the old value. A bit
+marked while the copy is 0 leaves erased, whether it is kept or becomes part of a fill.
+
+The first packet after a reset is unframed and unconfirmed, and so is every packet after a
+loss of frame lock, so every unframed bit leaves erased. Most of them are erased already,
+because bits outside TRACK arrive erased, but the tracking words in which the framer is
+still searching (for example while a match waits out its neighbours) arrive clean and are
+erased only by this rule.
+
+Quality verdicts
+~~~~~~~~~~~~~~~~
+
+``sw_lqc`` judges the input stream in windows and sends one verdict per window on
+``verdict_i`` (``valid``, ``last``, ``erase``). A verdict covers the bits after the
+previous verdict's ``last`` up to and including its own ``last``, and the first verdict
+after a reset covers every bit up to its ``last``. When ``erase`` is 1 every bit it covers
+leaves erased.
+
+Verdicts enter a queue of 16 in every clock in which ``verdict_i.valid`` is high and
+``soft_rst_i`` and ``switch_now`` are low. ``rst_ni``, ``soft_rst_i`` and ``switch_now``
+empty the queue, like the delay line. At the back, lane j of a word (bit i = index + j)
+is compared only with the oldest verdict H in the queue:
+
+- H covers bit i when ``sd(H.last, i) >= 0``.
+- A bit is uncovered when the queue is empty or when ``sd(H.last, i) < 0``.
+- H leaves the queue after the word when ``sd(H.last, index + 3) <= 0``, that is, when its
+  last bit lies in this word or before it.
+
+A covered bit leaves erased when ``H.erase`` is 1. An uncovered bit always leaves erased,
+so a missing or late verdict can never let a bit through unflagged. Dropped bits are
+compared too and leave nothing.
+
+The rules above are exact for any ``last``. For every bit to be covered, the producer must
+keep to three rules, which assertions check (``VerdictNoOverflow_A`` and
+``VerdictCovered_A`` in ``sw_framer_verdict``):
+
+- ``last`` increases from verdict to verdict, and at most one verdict ends in any word.
+  Windows of whole words end on lane 3, which meets this.
+- The verdict that covers a bit of input word k is presented no later than the clock in
+  which the framer accepts input word k + 64.
+- No more than 16 verdicts are waiting. Windows of at least 8 words give at most 11.
+
+``sw_lqc`` runs at the framer input with windows of at most 32 words, so its verdicts
+arrive at least 32 words before the bits they cover reach the back.
 
 Mode switching
 --------------
@@ -568,8 +708,9 @@ Resets and command switch
 transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the run
 counts (63), the framing state (searching, no guard, no previous event, no ``last_match``
 and no pending match), the pipeline, the delay line,
-the records, the bit queue and the packer. Words in flight are lost. A word presented in
-the clock of ``switch_now`` or while ``soft_rst_i`` is high is ignored.
+the records, the verdict queue, both copies of ``confirmed``, the bit queue and the packer.
+Words in flight are lost. A word or verdict presented in the clock of ``switch_now`` or
+while ``soft_rst_i`` is high is ignored.
 
 ``soft_rst_i`` and ``switch_now`` set the discontinuity flag, which goes on the next word
 emitted. ``rst_ni`` clears it. The working copies are not touched by ``soft_rst_i``. They
