@@ -10,28 +10,30 @@ module sw_framer
   import sw_pkg::*;
   import sw_framer_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         soft_rst_i,
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the framer fields and switch controls are used
-    input  mode_ctrl_t   mode_ctrl_i,
-    input  mode_cfg_t    cfg_active_i,
-    input  mode_cfg_t    cfg_pending_i,
+    input  mode_ctrl_t       mode_ctrl_i,
+    input  mode_cfg_t        cfg_active_i,
+    input  mode_cfg_t        cfg_pending_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  detect_word_t detect_i,
-    input  lock_state_e  lock_state_i,
-    input  bit_index_t   nco_index_i,
-    output switch_req_t  switch_req_o,
-    input  logic         switch_ack_i,
-    output logic         out_valid_o,
-    output out_word_t    out_word_o,
-    output sync_event_t  sync_o,
-    output logic         frame_locked_o,
-    output logic         sync_found_o,
-    output logic         sync_inserted_o,
-    output logic         frame_lost_o,
-    output logic         slip_o,
-    output logic         switch_done_o
+    input  detect_word_t     detect_i,
+    input  lock_state_e      lock_state_i,
+    input  quality_verdict_t verdict_i,
+    input  bit_index_t       nco_index_i,
+    output switch_req_t      switch_req_o,
+    input  logic             switch_ack_i,
+    output logic             out_valid_o,
+    output out_word_t        out_word_o,
+    output sync_event_t      sync_o,
+    output logic             frame_locked_o,
+    output logic             frame_confirmed_o,
+    output logic             sync_found_o,
+    output logic             sync_inserted_o,
+    output logic             frame_lost_o,
+    output logic             slip_o,
+    output logic             switch_done_o
 );
 
   localparam int DELAY_W = $bits(delay_word_t);
@@ -62,6 +64,10 @@ module sw_framer
   delay_word_t delay_out;
   logic delay_valid;
   mark_word_t mark;
+  lane_mask_t verdict_erase;
+  /* verilator lint_off UNUSEDSIGNAL */  // only read by the coverage proof
+  lane_mask_t uncovered;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic done;
 
   /* verilator lint_off UNUSEDSIGNAL */  // fill positions and held bits only feed the packer proof
@@ -143,26 +149,27 @@ module sw_framer
   );
 
   sw_framer_ctrl u_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .word_i         (corr),
-      .frame_i        (frame_used),
-      .copy_i         (frame_copy),
-      .armed_i        (mode_ctrl_i.frame_switch_armed),
-      .pending_mode_i (mode_ctrl_i.pending_mode),
-      .nco_index_i    (nco_index_i),
-      .switch_ack_i   (switch_ack_i),
-      .switch_done_i  (done),
-      .switch_req_o   (switch_req_o),
-      .record_valid_o (record_valid),
-      .record_o       (record),
-      .sync_o         (sync_o),
-      .frame_locked_o (frame_locked_o),
-      .sync_found_o   (sync_found_o),
-      .sync_inserted_o(sync_inserted_o),
-      .frame_lost_o   (frame_lost_o),
-      .slip_o         (slip_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .word_i           (corr),
+      .frame_i          (frame_used),
+      .copy_i           (frame_copy),
+      .armed_i          (mode_ctrl_i.frame_switch_armed),
+      .pending_mode_i   (mode_ctrl_i.pending_mode),
+      .nco_index_i      (nco_index_i),
+      .switch_ack_i     (switch_ack_i),
+      .switch_done_i    (done),
+      .switch_req_o     (switch_req_o),
+      .record_valid_o   (record_valid),
+      .record_o         (record),
+      .sync_o           (sync_o),
+      .frame_locked_o   (frame_locked_o),
+      .frame_confirmed_o(frame_confirmed_o),
+      .sync_found_o     (sync_found_o),
+      .sync_inserted_o  (sync_inserted_o),
+      .frame_lost_o     (frame_lost_o),
+      .slip_o           (slip_o)
   );
 
   // Delay line between decisions and bits
@@ -185,16 +192,28 @@ module sw_framer
       .out_data_o (delay_out)
   );
 
+  sw_framer_verdict u_verdict (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .verdict_i   (verdict_i),
+      .word_valid_i(delay_valid),
+      .word_index_i(delay_out.index),
+      .erase_o     (verdict_erase),
+      .uncovered_o (uncovered)
+  );
+
   sw_framer_mark u_mark (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush),
-      .record_valid_i(record_valid),
-      .record_i      (record),
-      .word_valid_i  (delay_valid),
-      .word_i        (delay_out),
-      .mark_o        (mark),
-      .switch_done_o (done)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .record_valid_i (record_valid),
+      .record_i       (record),
+      .word_valid_i   (delay_valid),
+      .word_i         (delay_out),
+      .verdict_erase_i(verdict_erase),
+      .mark_o         (mark),
+      .switch_done_o  (done)
   );
 
   sw_framer_packer u_packer (

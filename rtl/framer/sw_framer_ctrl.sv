@@ -32,6 +32,7 @@ module sw_framer_ctrl
     output boundary_t   record_o,
     output sync_event_t sync_o,
     output logic        frame_locked_o,
+    output logic        frame_confirmed_o,
     output logic        sync_found_o,
     output logic        sync_inserted_o,
     output logic        frame_lost_o,
@@ -48,6 +49,7 @@ module sw_framer_ctrl
 
   // Framing state
   logic framed_q, framed_d;
+  logic confirmed_q, confirmed_d;
   bit_index_t expect_q, expect_d;
   logic [MISS_W-1:0] misses_q, misses_d;
   logic guard_valid_q, guard_valid_d;
@@ -174,8 +176,9 @@ module sw_framer_ctrl
   assign pend_age = $signed((word_i.index + INDEX_W'(LANES - 1)) - pend_start_q);
   assign first_gap = $signed(stream_start[first_lane] - pend_start_q);
   assign first_near = pend_valid_q && stream_any && (first_gap < $signed({10'd0, pend_len_q}));
-  assign resolve = pend_valid_q && word_i.valid &&
-      (stream_any || (pend_age >= $signed({9'd0, pend_len_q, 1'b0}) - 16'sd2));
+  assign resolve = pend_valid_q && word_i.valid && (stream_any || (pend_age >= $signed(
+      {9'd0, pend_len_q, 1'b0}
+  ) - 16'sd2));
   assign act = resolve && !(pend_near_q || first_near);
   assign report_event = act && (pend_kind_q == PEND_REPORT);
   assign frame_start = act && (pend_kind_q == PEND_FRAME) && tracking && !framed_q &&
@@ -183,8 +186,9 @@ module sw_framer_ctrl
 
   assign before_last = stream_many ? stream_start[before_last_lane] : last_q;
   assign last_gap = $signed(stream_start[last_lane] - before_last);
-  assign new_near = (stream_many || last_valid_q) &&
-      (last_gap < $signed({10'd0, word_i.length[last_lane]}));
+  assign new_near = (stream_many || last_valid_q) && (last_gap < $signed(
+      {10'd0, word_i.length[last_lane]}
+  ));
 
   always_comb begin
     pend_valid_d = pend_valid_q;
@@ -223,6 +227,7 @@ module sw_framer_ctrl
   // Framing rules
   always_comb begin
     framed_d = framed_q;
+    confirmed_d = confirmed_q;
     expect_d = expect_q;
     misses_d = misses_q;
     guard_valid_d = guard_valid_q;
@@ -259,6 +264,7 @@ module sw_framer_ctrl
           record_d.next_start = pend_start_q;
           record_d.framed = 1'b1;
           record_d.found = 1'b1;
+          record_d.confirmed = confirmed_q;
         end
       end else if (holding) begin
         // Flywheel only, the bits of a defect accept no sync and count no miss
@@ -269,6 +275,7 @@ module sw_framer_ctrl
           record_d.first_out = expect_q;
           record_d.next_start = expect_q;
           record_d.framed = 1'b1;
+          record_d.confirmed = confirmed_q;
         end
       end else if (candidate != '0) begin
         event_valid = 1'b1;
@@ -281,7 +288,14 @@ module sw_framer_ctrl
         record_d.framed = 1'b1;
         record_d.found = 1'b1;
         record_d.slip = (offset[lowest_candidate] != 0);
+        record_d.error = record_d.slip;
         slip_d = record_d.slip;
+
+        // Only a sync found where the flywheel expects it confirms the framing
+        if (!record_d.slip) begin
+          confirmed_d = 1'b1;
+        end
+        record_d.confirmed = confirmed_d;
         if (offset[lowest_candidate] < 0) begin
           record_d.first_out = word_i.start[lowest_candidate];
           record_d.fill = FILL_W'(-offset[lowest_candidate]);
@@ -299,12 +313,15 @@ module sw_framer_ctrl
           record_d.first_out = expect_q;
           record_d.next_start = expect_q;
           record_d.framed = 1'b1;
+          record_d.error = 1'b1;
+          record_d.confirmed = confirmed_q;
         end
       end
 
       // Loss of frame lock, the open frame still ends at the expected start
       if (lost_d) begin
         framed_d = 1'b0;
+        confirmed_d = 1'b0;
         misses_d = '0;
         guard_valid_d = 1'b1;
         guard_d = expect_q + INDEX_W'(GUARD_BITS);
@@ -312,6 +329,7 @@ module sw_framer_ctrl
         record_d = '0;
         record_d.first_out = expect_q;
         record_d.next_start = expect_q;
+        record_d.error = 1'b1;
       end
     end
   end
@@ -377,6 +395,7 @@ module sw_framer_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       framed_q <= 1'b0;
+      confirmed_q <= 1'b0;
       expect_q <= '0;
       misses_q <= '0;
       guard_valid_q <= 1'b0;
@@ -402,6 +421,7 @@ module sw_framer_ctrl
       boundary_q <= '0;
     end else if (flush_i) begin
       framed_q <= 1'b0;
+      confirmed_q <= 1'b0;
       expect_q <= '0;
       misses_q <= '0;
       guard_valid_q <= 1'b0;
@@ -427,6 +447,7 @@ module sw_framer_ctrl
       boundary_q <= '0;
     end else begin
       framed_q <= framed_d;
+      confirmed_q <= confirmed_d;
       expect_q <= expect_d;
       misses_q <= misses_d;
       guard_valid_q <= guard_valid_d;
@@ -457,6 +478,7 @@ module sw_framer_ctrl
   assign record_o = record_q;
   assign sync_o = sync_q;
   assign frame_locked_o = framed_q;
+  assign frame_confirmed_o = framed_q && confirmed_q;
   assign sync_found_o = found_q;
   assign sync_inserted_o = inserted_q;
   assign frame_lost_o = lost_q;
@@ -477,12 +499,22 @@ module sw_framer_ctrl
   `SW_ASSERT_KNOWN(RequestKnown_A, switch_req_o.valid)
 
   // Framing starts only on a resolved match without a neighbour
-  `SW_ASSERT(FrameStartResolved_A,
-             found_d && !framed_q |-> resolve && !pend_near_q && !first_near &&
-             pend_kind_q == PEND_FRAME)
+  `SW_ASSERT(
+      FrameStartResolved_A,
+      found_d && !framed_q |-> resolve && !pend_near_q && !first_near && pend_kind_q == PEND_FRAME)
   `SW_ASSERT(NoBoundaryInHoldButInsert_A,
              word_i.valid && holding && framed_q |-> !found_d && !lost_d && !slip_d)
   `SW_ASSERT(HoldKeepsMisses_A, word_i.valid && holding && framed_q |-> misses_d == misses_q)
+  // Confirmation and frame errors
+  `SW_ASSERT(
+      ConfirmOnlyOnSync_A,
+      !confirmed_q && confirmed_d |-> word_i.valid && tracking && framed_q && candidate != '0 && offset[lowest_candidate] == 0)
+  `SW_ASSERT(ConfirmedOnlyFramed_A, confirmed_q |-> framed_q)
+  `SW_ASSERT(RecordConfirmFollowsState_A,
+             record_valid_q |-> record_q.confirmed == (framed_q && confirmed_q))
+  `SW_ASSERT(
+      ErrorOnlyOnMissOrSlip_A,
+      record_valid_q && record_q.error |-> record_q.slip || lost_q || (inserted_q && !record_q.found))
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && framed_q))
 
 endmodule

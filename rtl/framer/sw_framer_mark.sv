@@ -1,7 +1,8 @@
 // Boundary records applied to the delayed words.
 // Records wait in a small FIFO until the bits they describe come out of the delay line.
 // Each lane is compared with the oldest record to mark it kept, dropped, last of its
-// packet or first of the next one. A record retires on its first bit.
+// packet or first of the next one. A record retires on its first bit. Bits of a packet
+// that is not confirmed and bits that the quality verdicts erase leave erased.
 
 `include "sw_assert.svh"
 
@@ -16,6 +17,7 @@ module sw_framer_mark
     input  boundary_t   record_i,
     input  logic        word_valid_i,
     input  delay_word_t word_i,
+    input  lane_mask_t  verdict_erase_i,
     output mark_word_t  mark_o,
     output logic        switch_done_o
 );
@@ -37,6 +39,8 @@ module sw_framer_mark
   lane_mask_t last;
   lane_mask_t drop;
   lane_mask_t start;
+  lane_mask_t unconfirmed;
+  logic confirmed_q;
   mark_word_t mark_q;
   logic done_q;
 
@@ -91,17 +95,32 @@ module sw_framer_mark
 
   assign pop = (start != '0);
 
+  // Confirmation changes at the first bit of the new packet
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      unconfirmed[lane] = !confirmed_q;
+      for (int lower = 0; lower <= lane; lower++) begin
+        if (start[lower]) unconfirmed[lane] = !head.confirmed;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q <= '0;
       done_q <= 1'b0;
+      confirmed_q <= 1'b0;
     end else if (flush_i) begin
       mark_q <= '0;
       done_q <= 1'b0;
+      confirmed_q <= 1'b0;
     end else begin
+      if (pop) begin
+        confirmed_q <= head.confirmed;
+      end
       mark_q.valid <= word_valid_i;
       mark_q.data <= word_i.trans;
-      mark_q.erase <= word_i.erase;
+      mark_q.erase <= word_i.erase | verdict_erase_i | unconfirmed;
       mark_q.keep <= ~drop;
       mark_q.last <= last;
       mark_q.start <= start;
@@ -109,6 +128,7 @@ module sw_framer_mark
       mark_q.found <= head.found;
       mark_q.fill <= head.fill;
       mark_q.slip <= head.slip;
+      mark_q.error <= head.error;
       done_q <= word_valid_i && word_i.tag.active;
     end
   end

@@ -42,6 +42,7 @@ module sw_framer_packer
   typedef struct packed {
     logic [FILL_W-1:0] fill;
     logic              slip;
+    logic              error;
   } close_t;
 
   // Bit queue, entry 0 oldest
@@ -66,6 +67,7 @@ module sw_framer_packer
   logic [POS_W-1:0] pos_q, pos_d;
   logic [FILL_W-1:0] fill_left_q, fill_left_d;
   logic fill_slip_q, fill_slip_d;
+  logic fill_error_q, fill_error_d;
   logic framed_q, framed_d;
   logic found_q, found_d;
   logic first_q, first_d;
@@ -75,6 +77,7 @@ module sw_framer_packer
   logic emit;
   logic emit_last;
   logic emit_slip;
+  logic emit_error;
   logic [POS_W-1:0] emit_count;
   out_word_t emit_word;
   logic out_valid_q;
@@ -143,7 +146,7 @@ module sw_framer_packer
   // Close slots need no reset because close_used_q guards every read
   always_ff @(posedge clk_i) begin
     if (close_push) begin
-      closes_q[close_write_q] <= '{fill: mark_i.fill, slip: mark_i.slip};
+      closes_q[close_write_q] <= '{fill: mark_i.fill, slip: mark_i.slip, error: mark_i.error};
     end
   end
 
@@ -195,12 +198,14 @@ module sw_framer_packer
     pos_d = pos_q;
     fill_left_d = fill_left_q;
     fill_slip_d = fill_slip_q;
+    fill_error_d = fill_error_q;
     framed_d = framed_q;
     found_d = found_q;
     first_d = first_q;
     emit = 1'b0;
     emit_last = 1'b0;
     emit_slip = 1'b0;
+    emit_error = 1'b0;
     emit_count = POS_W'(WORD_BITS);
 
     if (fill_left_q != '0) begin
@@ -212,6 +217,7 @@ module sw_framer_packer
       if (fill_left_d == '0) begin
         emit_last  = 1'b1;
         emit_slip  = fill_slip_q;
+        emit_error = fill_error_q;
         emit_count = pos_d;
       end
     end else if (cut) begin
@@ -232,11 +238,13 @@ module sw_framer_packer
         emit = 1'b1;
         emit_last = 1'b1;
         emit_slip = close_head.slip;
+        emit_error = close_head.error;
         emit_count = pos_d;
       end else begin
         if (took_last) begin
-          fill_left_d = close_head.fill;
-          fill_slip_d = close_head.slip;
+          fill_left_d  = close_head.fill;
+          fill_slip_d  = close_head.slip;
+          fill_error_d = close_head.error;
         end
         emit = (pos_d == POS_W'(WORD_BITS));
       end
@@ -251,6 +259,7 @@ module sw_framer_packer
     emit_word.user.frame_start = framed_d && first_d;
     emit_word.user.sync_found = framed_d && first_d && found_d;
     emit_word.user.slip = emit_slip;
+    emit_word.user.frame_error = emit_error;
     emit_word.user.discontinuity = disc_q;
     emit_word.user.count = COUNT_W'(emit_count);
     emit_word.last = emit_last;
@@ -279,6 +288,7 @@ module sw_framer_packer
       pos_q <= '0;
       fill_left_q <= '0;
       fill_slip_q <= 1'b0;
+      fill_error_q <= 1'b0;
       framed_q <= 1'b0;
       found_q <= 1'b0;
       first_q <= 1'b1;
@@ -295,6 +305,7 @@ module sw_framer_packer
       pos_q <= '0;
       fill_left_q <= '0;
       fill_slip_q <= 1'b0;
+      fill_error_q <= 1'b0;
       framed_q <= 1'b0;
       found_q <= 1'b0;
       first_q <= 1'b1;
@@ -311,6 +322,7 @@ module sw_framer_packer
       pos_q <= emit ? '0 : pos_d;
       fill_left_q <= fill_left_d;
       fill_slip_q <= fill_slip_d;
+      fill_error_q <= fill_error_d;
       framed_q <= framed_d;
       found_q <= found_d;
       first_q <= emit ? 1'b0 : first_d;
@@ -364,6 +376,7 @@ module sw_framer_packer
   `SW_ASSERT(
       CountInRange_A,
       !out_valid_o || (out_word_o.user.count != '0 && out_word_o.user.count <= COUNT_W'(WORD_BITS)))
+  `SW_ASSERT(FrameErrorOnLast_A, !out_valid_o || !out_word_o.user.frame_error || out_word_o.last)
   `SW_ASSERT(FullUnlessLast_A,
              !out_valid_o || out_word_o.last || out_word_o.user.count == COUNT_W'(WORD_BITS))
   `SW_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)

@@ -7,6 +7,7 @@ package sw_framer_pkg;
   localparam int SYNC_MAX = 32;
   localparam int FILL_W = 8;
   localparam int DELAY_WORDS = 72;
+  localparam int VERDICTS = 16;
   localparam int GUARD_BITS = 8;
   localparam int MISS_W = 4;
   localparam int LEN_W = 6;
@@ -58,18 +59,18 @@ package sw_framer_pkg;
 
   // Correlated word entering the framing state
   typedef struct packed {
-    logic                   valid;
-    bit_index_t             index;
-    lane_mask_t             trans;
-    lane_mask_t             erase;
-    switch_tag_t            tag;
-    word_kind_e             kind;
-    lane_mask_t             match;
-    bit_index_t [LANES-1:0] start;
+    logic                        valid;
+    bit_index_t                  index;
+    lane_mask_t                  trans;
+    lane_mask_t                  erase;
+    switch_tag_t                 tag;
+    word_kind_e                  kind;
+    lane_mask_t                  match;
+    bit_index_t [LANES-1:0]      start;
     logic [LANES-1:0][LEN_W-1:0] length;
-    lane_mask_t             run_on;
-    lane_mask_t             run_match;
-    bit_index_t [LANES-1:0] run_start;
+    lane_mask_t                  run_on;
+    lane_mask_t                  run_match;
+    bit_index_t [LANES-1:0]      run_start;
   } corr_word_t;
 
   // Word held in the delay line
@@ -88,6 +89,8 @@ package sw_framer_pkg;
     logic              slip;
     logic              framed;
     logic              found;
+    logic              error;
+    logic              confirmed;
   } boundary_t;
 
   // Marked bits entering the packer
@@ -102,6 +105,7 @@ package sw_framer_pkg;
     logic              found;
     logic [FILL_W-1:0] fill;
     logic              slip;
+    logic              error;
   } mark_word_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // each function picks its own subset of the fields

@@ -91,6 +91,9 @@ module sw_prml_top
   logic framed_valid;
   out_word_t framed_word;
   logic frame_locked;
+  /* verilator lint_off UNUSEDSIGNAL */  // goes to STATUS once the lock-quality check is wired
+  logic frame_confirmed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sync_found;
   logic sync_inserted;
   logic frame_lost;
@@ -311,6 +314,7 @@ module sw_prml_top
       .cfg_pending_i  (cfg_pending),
       .detect_i       (framer_in),
       .lock_state_i   (lock_state),
+      .verdict_i      ('0),
       .nco_index_i    (nco_index),
       .switch_req_o   (switch_req),
       .switch_ack_i   (switch_ack),
@@ -318,6 +322,7 @@ module sw_prml_top
       .out_word_o     (framed_word),
       .sync_o         (sync_event),
       .frame_locked_o (frame_locked),
+      .frame_confirmed_o(frame_confirmed),
       .sync_found_o   (sync_found),
       .sync_inserted_o(sync_inserted),
       .frame_lost_o   (frame_lost),

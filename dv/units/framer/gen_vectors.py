@@ -80,6 +80,7 @@ class Front:
         self.history = [0] * 32
         self.seen = 0
         self.framed = False
+        self.confirmed = False
         self.expect = 0
         self.misses = 0
         self.guard_valid = False
@@ -182,6 +183,7 @@ class Front:
 
         events = []
         record = None
+        was_confirmed = self.confirmed
         if self.guard_valid and signed16(start[3] - self.guard) >= 0:
             self.guard_valid = False
         lost = False
@@ -201,11 +203,11 @@ class Front:
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
                 self.guard_valid = False
-                record = (s, s, 0, 0, 1, 1)
+                record = (s, s, 0, 0, 1, 1, 0, 0)
         elif kind == "hold":
             if signed16(start[3] - self.expect) >= frame.window:
                 events.append(("I",))
-                record = (self.expect, self.expect, 0, 0, 1, 0)
+                record = (self.expect, self.expect, 0, 0, 1, 0, 0, int(self.confirmed))
                 self.expect = (self.expect + frame.frame_len) & MASK16
         else:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
@@ -215,12 +217,15 @@ class Front:
                 lane = candidate.index(True)
                 s, d = start[lane], offsets[lane]
                 events += [("S", s), ("F",)]
+                if d == 0:
+                    self.confirmed = True
+                confirmed = int(self.confirmed)
                 if d < 0:
-                    record = (s, s, -d, 1, 1, 1)
+                    record = (s, s, -d, 1, 1, 1, 1, confirmed)
                 elif d == 0:
-                    record = (self.expect, s, 0, 0, 1, 1)
+                    record = (self.expect, s, 0, 0, 1, 1, 0, confirmed)
                 else:
-                    record = (self.expect, s, 0, 1, 1, 1)
+                    record = (self.expect, s, 0, 1, 1, 1, 1, confirmed)
                 if d != 0:
                     events.append(("P",))
                 self.expect = (s + frame.frame_len) & MASK16
@@ -231,16 +236,19 @@ class Front:
                     lost = True
                 else:
                     events.append(("I",))
-                    record = (self.expect, self.expect, 0, 0, 1, 0)
+                    record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
                     self.expect = (self.expect + frame.frame_len) & MASK16
         if lost:
             events.append(("L",))
-            record = (self.expect, self.expect, 0, 0, 0, 0)
+            record = (self.expect, self.expect, 0, 0, 0, 0, 1, 0)
             self.framed = False
+            self.confirmed = False
             self.misses = 0
             self.guard_valid = True
             self.guard = (self.expect + GUARD_BITS) & MASK16
 
+        if self.confirmed and not was_confirmed:
+            events.append(("C",))
         reported = []
         for event in events:
             if event[0] == "S":
@@ -261,6 +269,8 @@ class Back:
 
     def flush(self, disc):
         self.records = deque()
+        self.verdicts = deque()
+        self.confirmed = False
         self.bits = []
         self.framed = False
         self.found = False
@@ -268,7 +278,7 @@ class Back:
         self.disc = disc
         self.words = []
 
-    def emit(self, last, slip, time):
+    def emit(self, last, slip, error, time):
         count = len(self.bits)
         data = sum(bit[0] << pos for pos, bit in enumerate(self.bits))
         erase = sum(bit[1] << pos for pos, bit in enumerate(self.bits))
@@ -276,16 +286,19 @@ class Back:
         sync_found = int(self.framed and self.first and self.found)
         if self.words:
             time = max(time, self.words[-1][1] + 1)
-        self.words.append(((int(last), count, int(self.disc), int(slip), sync_found,
-                            frame_start, erase, data), time))
+        self.words.append(((int(last), count, int(self.disc), int(slip), int(error),
+                            sync_found, frame_start, erase, data), time))
         self.disc = False
         self.first = False
         self.bits = []
 
     def word(self, index, trans, trans_erase, time):
         retired = False
+        verdict = self.verdicts[0] if self.verdicts else None
         for lane in range(4):
             i = (index + lane) & MASK16
+            covered = verdict is not None and signed16(verdict[0] - i) >= 0
+            verdict_erase = int(not covered or verdict[1])
             last = drop = start = False
             head = self.records[0] if self.records and not retired else None
             if head is not None:
@@ -298,20 +311,26 @@ class Back:
             if start:
                 assert not self.bits, "start with an open word"
                 self.framed, self.found, self.first = bool(head[4]), bool(head[5]), True
+                self.confirmed = bool(head[7])
                 self.records.popleft()
                 retired = True
-            self.bits.append((trans[lane], trans_erase[lane]))
-            fill, slip = (head[2], head[3]) if last else (0, 0)
+            self.bits.append((trans[lane],
+                              trans_erase[lane] | verdict_erase | int(not self.confirmed)))
+            fill, slip, error = (head[2], head[3], head[6]) if last else (0, 0, 0)
             if len(self.bits) == 32:
-                self.emit(last and fill == 0, last and slip and fill == 0, time)
+                closes = last and fill == 0
+                self.emit(closes, slip and closes, error and closes, time)
             if last:
                 for remaining in range(fill, 0, -1):
                     time += 1
                     self.bits.append((0, 1))
                     if len(self.bits) == 32:
-                        self.emit(remaining == 1, slip and remaining == 1, time)
+                        self.emit(remaining == 1, slip and remaining == 1,
+                                  error and remaining == 1, time)
                 if self.bits:
-                    self.emit(True, slip, time + (1 if fill else 0))
+                    self.emit(True, slip, error, time + (1 if fill else 0))
+        if verdict is not None and signed16(verdict[0] - (index + 3)) <= 0:
+            self.verdicts.popleft()
 
 
 class Model:
@@ -370,7 +389,7 @@ class Model:
 
 EVENT_NAMES = {"sync": "S", "sync_found": "F", "slip": "P", "sync_inserted": "I",
                "frame_lost": "L"}
-EVENT_ORDER = "SFPIL"
+EVENT_ORDER = "SFPILC"
 PENDING_MODE = 1
 REPORTED = 5
 
@@ -420,7 +439,7 @@ class ProjectRun:
 
     def clock(self, clock, line):
         (rst_n, soft, switch_now, load_active, arm, valid, index, bits, erase, tag_active,
-         tag_lane, lock, nco) = (int(field, 16) for field in line.split())
+         tag_lane, lock, nco) = (int(field, 16) for field in line.split()[:13])
 
         # Armed flag as the testbench raises and drops it
         if clock - 1 in self.done:
@@ -466,8 +485,9 @@ class ProjectRun:
 
 def word_fields(word):
     user = word.user
-    return (word.last, user.count, user.discontinuity, user.slip, user.sync_found,
-            user.frame_start, user.erase, word.data)
+    return (word.last, user.count, user.discontinuity, user.slip,
+            getattr(user, "frame_error", 0), user.sync_found, user.frame_start, user.erase,
+            word.data)
 
 
 def compare(schedule):
@@ -558,6 +578,15 @@ class Schedule:
         self.expected_request = None
         self.later_requests = []
         self.switch_done = 0
+
+        # Quality windows of whole words, one verdict each on the clock after the window
+        self.window_rng = random.Random(seed + 1000)
+        self.window_sizes = (8, 16, 32)
+        self.erase_windows = set()
+        self.window_number = 0
+        self.window_fill = 0
+        self.window_size = self.window_rng.choice(self.window_sizes)
+        self.pending_verdict = None
         self.reset_pulse()
 
     def clock(self, valid=0, bits=(0, 0, 0, 0), erase=(0, 0, 0, 0), tag=None, track=1,
@@ -567,10 +596,20 @@ class Schedule:
         word_erase = sum(e << lane for lane, e in enumerate(erase))
         tag_active = 1 if tag is not None else 0
         tag_lane = tag if tag is not None else 0
+        flush = rst or soft or switch_now
+        verdict_valid, verdict_last, verdict_erase = 0, 0, 0
+        if self.pending_verdict is not None and not flush:
+            verdict_valid = 1
+            verdict_last, verdict_erase = self.pending_verdict
+            self.model.back.verdicts.append(self.pending_verdict)
+        self.pending_verdict = None
         self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
                           f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
                           f"{word_erase:x} {tag_active:x} {tag_lane:x} "
-                          f"{LOCK_OF_KIND[track]:x} {self.nco:04x}")
+                          f"{LOCK_OF_KIND[track]:x} {self.nco:04x} "
+                          f"{verdict_valid:x} {verdict_last:04x} {verdict_erase:x}")
+        if flush:
+            self.window_fill = 0
         if rst:
             self.model.reset(clock, soft=False)
             self.index = 0
@@ -588,6 +627,13 @@ class Schedule:
         if valid:
             self.model.accept(clock, self.index, list(bits), list(erase), tag,
                               KIND_OF_LOCK[LOCK_OF_KIND[track]], self.pending)
+            self.window_fill += 1
+            if self.window_fill == self.window_size:
+                erase_window = int(self.window_number in self.erase_windows)
+                self.pending_verdict = ((self.index + 3) & MASK16, erase_window)
+                self.window_number += 1
+                self.window_fill = 0
+                self.window_size = self.window_rng.choice(self.window_sizes)
             self.index = (self.index + 4) & MASK16
             self.nco = (self.index + NCO_AHEAD) & MASK16
 
@@ -633,8 +679,8 @@ class Schedule:
             f.write("\n".join(self.lines) + "\n")
         with open(out / f"{self.name}.out", "w") as f:
             for word in self.model.outputs:
-                last, count, disc, slip, found, start, erase, data = word
-                f.write(f"{last:x} {count:02x} {disc:x} {slip:x} {found:x} {start:x} "
+                last, count, disc, slip, error, found, start, erase, data = word
+                f.write(f"{last:x} {count:02x} {disc:x} {slip:x} {error:x} {found:x} {start:x} "
                         f"{erase:08x} {data:08x}\n")
         with open(out / f"{self.name}.evt", "w") as f:
             for _, event in self.model.events:
@@ -985,7 +1031,7 @@ def predicted_boundary(s, arm_clock, frame_len):
     clock = arm_clock + 2
     first_lead = None
     while True:
-        nco = int(s.lines[clock].split()[-1], 16)
+        nco = int(s.lines[clock].split()[12], 16)
         lead = signed16(boundary - nco)
         if first_lead is None:
             first_lead = lead

@@ -18,6 +18,7 @@ module tb_sw_framer;
   mode_cfg_t cfg_pending_i = '0;
   detect_word_t detect_i = '0;
   lock_state_e lock_state_i = LOCK_FREQ_ACQ;
+  quality_verdict_t verdict_i = '0;
   bit_index_t nco_index_i = '0;
   logic switch_ack_i;
   switch_req_t switch_req_o;
@@ -25,6 +26,7 @@ module tb_sw_framer;
   out_word_t out_word_o;
   sync_event_t sync_o;
   logic frame_locked_o;
+  logic frame_confirmed_o;
   logic sync_found_o;
   logic sync_inserted_o;
   logic frame_lost_o;
@@ -37,26 +39,28 @@ module tb_sw_framer;
   assign switch_ack_i = switch_req_o.valid;
 
   sw_framer dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .soft_rst_i     (soft_rst_i),
-      .mode_ctrl_i    (mode_ctrl_i),
-      .cfg_active_i   (cfg_active_i),
-      .cfg_pending_i  (cfg_pending_i),
-      .detect_i       (detect_i),
-      .lock_state_i   (lock_state_i),
-      .nco_index_i    (nco_index_i),
-      .switch_req_o   (switch_req_o),
-      .switch_ack_i   (switch_ack_i),
-      .out_valid_o    (out_valid_o),
-      .out_word_o     (out_word_o),
-      .sync_o         (sync_o),
-      .frame_locked_o (frame_locked_o),
-      .sync_found_o   (sync_found_o),
-      .sync_inserted_o(sync_inserted_o),
-      .frame_lost_o   (frame_lost_o),
-      .slip_o         (slip_o),
-      .switch_done_o  (switch_done_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .mode_ctrl_i      (mode_ctrl_i),
+      .cfg_active_i     (cfg_active_i),
+      .cfg_pending_i    (cfg_pending_i),
+      .detect_i         (detect_i),
+      .lock_state_i     (lock_state_i),
+      .verdict_i        (verdict_i),
+      .nco_index_i      (nco_index_i),
+      .switch_req_o     (switch_req_o),
+      .switch_ack_i     (switch_ack_i),
+      .out_valid_o      (out_valid_o),
+      .out_word_o       (out_word_o),
+      .sync_o           (sync_o),
+      .frame_locked_o   (frame_locked_o),
+      .frame_confirmed_o(frame_confirmed_o),
+      .sync_found_o     (sync_found_o),
+      .sync_inserted_o  (sync_inserted_o),
+      .frame_lost_o     (frame_lost_o),
+      .slip_o           (slip_o),
+      .switch_done_o    (switch_done_o)
   );
 
   string name;
@@ -79,6 +83,7 @@ module tb_sw_framer;
   logic armed_q = 1'b0;
   logic arm_last = 1'b0;
   logic done_last = 1'b0;
+  logic confirmed_last = 1'b0;
 
   task automatic report(string text);
     errors++;
@@ -119,8 +124,8 @@ module tb_sw_framer;
 
   // Output word against the next expected line
   task automatic check_word();
-    logic [31:0] field[8];
-    for (int i = 0; i < 8; i++) begin
+    logic [31:0] field[9];
+    for (int i = 0; i < 9; i++) begin
       if ($fscanf(out_fd, "%h", field[i]) != 1) begin
         report("output word beyond the expected stream");
         return;
@@ -130,15 +135,17 @@ module tb_sw_framer;
     if (trace) $display("word %0d at clock %0d", words_checked, cycles - 1);
     if (out_word_o.last !== field[0][0] || out_word_o.user.count !== field[1][COUNT_W-1:0]
         || out_word_o.user.discontinuity !== field[2][0] || out_word_o.user.slip !== field[3][0]
-        || out_word_o.user.sync_found !== field[4][0] || out_word_o.user.frame_start !== field[5][0]
-        || out_word_o.user.erase !== field[6] || out_word_o.data !== field[7]) begin
+        || out_word_o.user.frame_error !== field[4][0]
+        || out_word_o.user.sync_found !== field[5][0] || out_word_o.user.frame_start !== field[6][0]
+        || out_word_o.user.erase !== field[7] || out_word_o.data !== field[8]) begin
       report($sformatf(
-             "word %0d: got last %0d count %0d disc %0d slip %0d found %0d start %0d erase %08x data %08x, expected %0h %0h %0h %0h %0h %0h %08x %08x",
+             "word %0d: got last %0d count %0d disc %0d slip %0d error %0d found %0d start %0d erase %08x data %08x, expected %0h %0h %0h %0h %0h %0h %0h %08x %08x",
              words_checked,
              out_word_o.last,
              out_word_o.user.count,
              out_word_o.user.discontinuity,
              out_word_o.user.slip,
+             out_word_o.user.frame_error,
              out_word_o.user.sync_found,
              out_word_o.user.frame_start,
              out_word_o.user.erase,
@@ -150,7 +157,8 @@ module tb_sw_framer;
              field[4],
              field[5],
              field[6],
-             field[7]
+             field[7],
+             field[8]
              ));
     end
   endtask
@@ -190,6 +198,8 @@ module tb_sw_framer;
     if (slip_o) check_event("P", '0, '0, 1'b0);
     if (sync_inserted_o) check_event("I", '0, '0, 1'b0);
     if (frame_lost_o) check_event("L", '0, '0, 1'b0);
+    if (frame_confirmed_o && !confirmed_last) check_event("C", '0, '0, 1'b0);
+    confirmed_last = frame_confirmed_o;
     done_last = switch_done_o;
     if (switch_done_o) begin
       done_pulses++;
@@ -206,15 +216,15 @@ module tb_sw_framer;
   endtask
 
   // Clock line: rst_n soft switch_now load_active arm valid index bits erase tag_active
-  // tag_lane lock nco
+  // tag_lane lock nco verdict_valid verdict_last verdict_erase
   task automatic drive_clock(output logic done);
-    logic [31:0] field[13];
+    logic [31:0] field[16];
     done = 1'b0;
     if ($fscanf(stim_fd, "%h", field[0]) != 1) begin
       done = 1'b1;
       return;
     end
-    for (int i = 1; i < 13; i++) begin
+    for (int i = 1; i < 16; i++) begin
       if ($fscanf(stim_fd, "%h", field[i]) != 1) fail_now("bad clock line");
     end
     rst_ni = field[0][0];
@@ -233,6 +243,9 @@ module tb_sw_framer;
     detect_i.tag.mode = mode_t'(PendingMode);
     lock_state_i = lock_state_e'(field[11][2:0]);
     nco_index_i = field[12][15:0];
+    verdict_i.valid = field[13][0];
+    verdict_i.last = field[14][15:0];
+    verdict_i.erase = field[15][0];
     arm_last = field[4][0];
   endtask
 
