@@ -147,6 +147,10 @@ module packer_prop
   assert property (@(posedge clk_i) !rst_ni || !out_valid
                    || (out_word.user.erase & out_fill) == out_fill);
 
+  // The frame error goes on a packet's last word only
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || !out_word.user.frame_error
+                   || out_word.last);
+
   // Real bits first in a word, then fill, then unused positions
   assert property (@(posedge clk_i) !rst_ni || !out_valid
                    || ((out_fill >> real_in_word) << real_in_word) == out_fill);

@@ -1102,7 +1102,56 @@ def case_rearm(s):
     s.switch_done = 2
 
 
+def case_falsematch(s):
+    # Data that matches the sync 300 bits before every real frame start, in TRACK from the
+    # start. The false framing misses three syncs and is lost, then the real one confirms.
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 10, first=400)
+    place_sync(trans, 100, cfg)
+    s.send(levels(trans))
+
+
+def case_confirm(s):
+    # A slip and a miss before the first sync at d = 0, a slip after it, three misses that
+    # lose frame lock, reframing, and HOLD over a sync while confirmed
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 17, offsets={1: -2, 6: 3}, missing={2, 9, 10, 11})
+    erase = [0] * len(trans)
+    words = len(trans) // 4
+    track = ["track"] * words
+    for n in range(starts[14] - 30, starts[14] + 40):
+        erase[n] = 1
+        trans[n] = 0
+    for w in range((starts[14] - 30) // 4, (starts[14] + 40) // 4 + 1):
+        track[w] = "hold"
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+
+def case_verdict(s):
+    # Windows of 8 to 32 words, some failing, over framed and unframed bits
+    s.window_sizes = (8, 9, 12, 16, 32)
+    s.erase_windows = {2, 3, 7, 11, 12, 13, 20, 27}
+    trans, _ = frames(s.rng, s.active, 10, offsets={5: -3})
+    s.send(levels(trans))
+
+
+def case_window255(s):
+    # The widest window with a 32-bit sync: a miss and slips of 255 decided as late as the
+    # delay line allows
+    cfg = replace(CD, window=255, frame_len=700)
+    s.active = cfg
+    s.model.front.sync_copy = cfg
+    s.model.front.frame_copy = cfg
+    s.bubble_rate = 0.0
+    trans, _ = frames(s.rng, cfg, 10, offsets={3: 255, 5: -255}, missing={7})
+    s.send(levels(trans), bubbles=False)
+
+
 CASES = {
+    "framer_falsematch": (case_falsematch, CD, DVD),
+    "framer_confirm": (case_confirm, CD, DVD),
+    "framer_verdict": (case_verdict, CD, DVD),
+    "framer_window255": (case_window255, CD, DVD),
     "framer_neighbour": (case_neighbour, CD_REAL, CD_REAL),
     "framer_runs": (case_runs, DVD_RUNS, DVD_RUNS),
     "framer_hold": (case_hold, CD, DVD),

@@ -1,0 +1,123 @@
+// Confirmation and frame errors of the framing records
+
+module framer_confirm_prop
+  import sw_pkg::*;
+  import sw_framer_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   flush_i,
+    input logic                   valid_i,
+    input word_kind_e             kind_i,
+    input lane_mask_t             match_i,
+    input logic       [LEN_W-1:0] length_i,
+    input frame_cfg_t             frame_i
+);
+
+  corr_word_t word;
+  switch_req_t switch_req;
+  logic record_valid;
+  boundary_t record;
+  sync_event_t sync_event;
+  logic framed;
+  logic confirmed;
+  logic found;
+  logic inserted;
+  logic lost;
+  logic slip;
+
+  // Correlator words with consecutive indices, the run detector off
+  bit_index_t index_q;
+
+  always_comb begin
+    word = '0;
+    word.valid = valid_i;
+    word.index = index_q;
+    word.kind = kind_i;
+    word.match = valid_i ? match_i : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      word.length[lane] = length_i;
+      word.start[lane] = index_q + INDEX_W'(lane) + INDEX_W'(1) - INDEX_W'(length_i);
+    end
+  end
+
+  sw_framer_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .word_i           (word),
+      .frame_i          (frame_i),
+      .copy_i           (frame_i),
+      .armed_i          (1'b0),
+      .pending_mode_i   ('0),
+      .nco_index_i      ('0),
+      .switch_ack_i     (1'b0),
+      .switch_done_i    (1'b0),
+      .switch_req_o     (switch_req),
+      .record_valid_o   (record_valid),
+      .record_o         (record),
+      .sync_o           (sync_event),
+      .frame_locked_o   (framed),
+      .frame_confirmed_o(confirmed),
+      .sync_found_o     (found),
+      .sync_inserted_o  (inserted),
+      .frame_lost_o     (lost),
+      .slip_o           (slip)
+  );
+
+  // Start in reset, keep the sync length constant
+  logic first_q = 1'b1;
+  logic [LEN_W-1:0] length_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q  <= 1'b0;
+    length_q <= length_i;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    assume (length_i >= LEN_W'(4) && length_i <= LEN_W'(8));
+    assume (frame_i.frame_len >= 16'd24 && frame_i.frame_len <= 16'd40);
+    assume (frame_i.window <= 8'd4);
+    if (!first_q) assume (length_i == length_q);
+  end
+
+  // State before the word that made this clock's record
+  logic framed_q;
+  logic confirmed_q;
+  logic flush_q;
+  logic tracking_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      framed_q <= 1'b0;
+      confirmed_q <= 1'b0;
+      flush_q <= 1'b0;
+      tracking_q <= 1'b0;
+    end else begin
+      index_q <= flush_i ? '0 : (valid_i ? index_q + INDEX_W'(LANES) : index_q);
+      framed_q <= framed;
+      confirmed_q <= confirmed;
+      flush_q <= flush_i;
+      tracking_q <= valid_i && kind_i == WORD_TRACK;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      // Only a sync found at d = 0 while framed hands out the first confirmed record
+      assert (!record_valid || !record.confirmed || confirmed_q ||
+              (framed_q && record.framed && record.found && !record.slip));
+
+      // The status level rises with that sync and falls only with frame lock or a flush
+      assert (!(confirmed && !confirmed_q) || (found && !slip && framed_q));
+      assert (!(confirmed_q && !confirmed) || lost || flush_q);
+
+      // A frame is flagged when its closing sync was missed in TRACK, slipped or lost
+      assert (!record_valid ||
+              record.error == (record.slip || lost || (inserted && tracking_q)));
+    end
+  end
+
+endmodule
