@@ -767,12 +767,19 @@ Each clock it takes up to the next 32 bits, stopping after a last bit, or adds u
 fill bits, and emits at most one word. During a fill of 255 bits it emits 9 words in a
 row while up to 36 new bits wait in the queue.
 
+``sw_framer_verdict`` holds the verdict queue and compares the four lanes of the delayed
+word with the oldest entry, which is one 16-entry select and four 16-bit subtractions in
+front of the mark register. The mark stage keeps the back copy of ``confirmed`` and ORs
+both erasures into the word it registers, and the packer carries ``error`` beside
+``slip`` in its close FIFO.
+
 The neighbour rule adds one 16-bit compare per lane and the pending register to the
 framing clock, and the run detector adds two 6-bit run counts chained over the four
 lanes ahead of the correlator difference register, so neither adds a pipeline stage.
 
-``syn/synth.sh sw_framer`` (Yosys through the flow, OpenSTA at the slow corner on the
-synthesis netlist) gives 32,323 cells and a setup slack of +3.142 ns, against 31,440
+The synthesis figures in this paragraph were measured before the verdict queue and the
+confirmation flags were added and have not been measured again. ``syn/synth.sh sw_framer``
+(Yosys through the flow, OpenSTA at the slow corner on the synthesis netlist) gave 32,323 cells and a setup slack of +3.142 ns, against 31,440
 cells and +2.349 ns for the unit without the neighbour rule and the run detector. The
 flow's floorplan step, whose repair removes the synthesis buffers and does not buffer
 again, leaves 23,920 cells and -61.56 ns: the word valid of the correlator stage then
@@ -792,13 +799,19 @@ of the rules on this page that steps the framer one word at a time and the packe
 bit at a time. The script also replays every stimulus through the project model
 (``sw_model.framer``) and stops when the two disagree. That comparison is switched off
 for now (``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``), because the project model
-does not yet have the neighbour rule, the run detector and framing through HOLD, so the
-script's own implementation alone gives the expected values. The script writes, per test, the clock-by-clock stimulus, the two mode entries with the
+does not yet have the neighbour rule, the run detector, framing through HOLD,
+confirmation, ``frame_error`` and the verdict queue, so the script's own implementation
+alone gives the expected values. The script writes, per test, the clock-by-clock stimulus, the two mode entries with the
 expected switch boundary, the expected output words and the expected events. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
-It compares every output word, every ``sync_o`` event and framing pulse in order, the
-boundary of the switch request and the number of ``switch_done_o`` pulses. Resets and
+It compares every output word, every ``sync_o`` event and framing pulse in order, each
+rise of ``frame_confirmed_o``, the boundary of the switch request and the number of
+``switch_done_o`` pulses. Every test also gets quality verdicts from the script, one per
+window of 8, 16 or 32 words (drawn from the seed) on the clock after the window's last
+word, with ``erase`` = 0 unless the test says otherwise. No test leaves a bit uncovered,
+because ``VerdictCovered_A`` would stop it, so the erasure of uncovered bits is covered
+by the proof ``framer_verdict`` alone. Resets and
 command switches under traffic are placed where no output word is due within two
 clocks, so the words lost to them are exactly those still inside the unit.
 
@@ -823,7 +836,8 @@ clocks, so the words lost to them are exactly those still inside the unit.
        behind the guard
      - pass
    * - ``framer_slip``
-     - slips of +1, -1, +8 and -8 with a window of 8, syncs at +9 and -9 ignored
+     - slips of +1, -1, +8 and -8 with a window of 8 and ``frame_error`` on each slipped
+       frame, syncs at +9 and -9 ignored
      - pass
    * - ``framer_acq``
      - acquisition events with distances, framing at TRACK, loss when the lock leaves
@@ -865,6 +879,24 @@ clocks, so the words lost to them are exactly those still inside the unit.
    * - ``framer_hold``
      - HOLD over two sync positions (inserted, miss count kept), a HOLD ending inside a
        window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
+     - pass
+   * - ``framer_falsematch``
+     - a sync pattern in the data 300 bits before the real frame starts: the false
+       framing misses three syncs, every bit of it leaves erased and each of its frames
+       has ``frame_error``, then the real framing is confirmed at its second sync
+     - pass
+   * - ``framer_confirm``
+     - a slip and a miss before the first sync at d = 0 (both frames erased and flagged),
+       a slip while confirmed (flagged, not erased), three misses losing frame lock,
+       reframing and confirming again, and HOLD over a sync (inserted without a flag)
+     - pass
+   * - ``framer_verdict``
+     - windows of 8, 9, 12, 16 and 32 words, eight of them failing, over unframed,
+       unconfirmed and confirmed bits and a slip with fill
+     - pass
+   * - ``framer_window255``
+     - window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255 and a
+       miss, each flagged on the frame's last word, no bubbles
      - pass
 
 Until the project model takes up the rules of this page, their effect on lock was

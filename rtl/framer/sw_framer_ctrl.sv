@@ -513,8 +513,8 @@ module sw_framer_ctrl
   `SW_ASSERT(RecordConfirmFollowsState_A,
              record_valid_q |-> record_q.confirmed == (framed_q && confirmed_q))
   `SW_ASSERT(
-      ErrorOnlyOnMissOrSlip_A,
-      record_valid_q && record_q.error |-> record_q.slip || lost_q || (inserted_q && !record_q.found))
+      ErrorByRecordTable_A,
+      record_valid_d |-> record_d.error == (record_d.slip || lost_d || (inserted_d && tracking)))
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && framed_q))
 
 endmodule

@@ -28,6 +28,7 @@ rtl/common/sw_cfg_shadow.sv
 rtl/framer/sw_framer_copies.sv
 rtl/framer/sw_framer_corr.sv
 rtl/framer/sw_framer_ctrl.sv
+rtl/framer/sw_framer_verdict.sv
 rtl/framer/sw_framer_mark.sv
 rtl/framer/sw_framer_packer.sv
 rtl/framer/sw_framer.sv

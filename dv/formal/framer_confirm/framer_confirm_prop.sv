@@ -76,6 +76,7 @@ module framer_confirm_prop
 
   always_comb begin
     if (first_q) assume (!rst_ni);
+    assume (kind_i != word_kind_e'(2'd3));
     assume (length_i >= LEN_W'(4) && length_i <= LEN_W'(8));
     assume (frame_i.frame_len >= 16'd24 && frame_i.frame_len <= 16'd40);
     assume (frame_i.window <= 8'd4);

@@ -40,7 +40,8 @@ module framer_verdict_prop
     probe_q <= probe_i;
   end
 
-  // Verdicts in bit order, and never more than the queue holds
+  // Verdicts in bit order, within 1024 bits of the back as the delay line keeps them, and
+  // never more than the queue holds
   logic any_q;
   bit_index_t prev_last_q;
   logic [2:0] waiting_q;
@@ -54,6 +55,8 @@ module framer_verdict_prop
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (probe_i == probe_q);
     if (push && any_q) assume ($signed(verdict_i.last - prev_last_q) > 0);
+    if (push) assume ($signed(verdict_i.last - index_q) <= 16'sd1024);
+    if (push) assume ($signed(verdict_i.last - index_q) >= -16'sd1024);
     if (push && !pop) assume (waiting_q < 3'(Depth));
   end
 
