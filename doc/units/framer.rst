@@ -930,6 +930,9 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
        its own erasure flag, fill bits leave erased, and fill and unused positions follow
        the real bits
      - ``BitsConserved_A`` and ``FillErased_A`` in ``sw_framer_packer``
+   * - ``packer``
+     - ``frame_error`` is set only on a last word
+     - ``FrameErrorOnLast_A`` in ``sw_framer_packer``
    * - ``framer_shadow``
      - the working copies change only on ``load_active``, ``switch_now`` or the tagged
        word at their own stage, and then take the right entry
@@ -943,3 +946,21 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
        fails.
      - ``FrameStartResolved_A`` in ``sw_framer_ctrl`` (a framing start comes only from a
        resolved pending match of kind *frame* that is not near)
+   * - ``framer_confirm``
+     - on ``sw_framer_ctrl`` with the same correlator words, a window of at most 4 and
+       frames of 24 to 40 bits: a record that first hands out ``confirmed`` = 1 comes
+       from a sync found at d = 0 while framed, ``frame_confirmed_o`` rises only with such
+       a sync and falls only with frame lock or a flush, and every record's ``error``
+       follows the record table (bounded at 16 clocks, about 10 seconds). With
+       confirmation on a slip, or no ``error`` on a miss in a tracking word, the proof
+       fails.
+     - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
+       ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
+   * - ``framer_verdict``
+     - on ``sw_framer_verdict`` with a queue of 4, words of consecutive indices and
+       verdicts in bit order within 1024 bits of the back: a bit leaves without the
+       verdict erasure only when the verdict that covers it by the rule above has been
+       queued and has ``erase`` = 0 (bounded at 12 clocks, about 1 minute with
+       bitwuzla). Covering one bit past ``last`` makes the proof fail.
+     - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
+

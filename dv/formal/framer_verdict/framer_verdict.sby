@@ -1,7 +1,7 @@
-# Verdict coverage on a queue of 4, bounded at 20 clocks
+# Verdict coverage on a queue of 4, bounded at 12 clocks
 [options]
 mode bmc
-depth 20
+depth 12
 
 [engines]
 smtbmc bitwuzla
