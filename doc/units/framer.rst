@@ -631,7 +631,9 @@ keep to three rules, which assertions check (``VerdictNoOverflow_A`` and
 - No more than 16 verdicts are waiting. Windows of at least 8 words give at most 11.
 
 ``sw_lqc`` runs at the framer input with windows of at most 32 words, so its verdicts
-arrive at least 32 words before the bits they cover reach the back.
+arrive at least 32 words before the bits they cover reach the back. In the present top
+level ``verdict_i`` is still tied to zero, so there every bit leaves erased and
+``VerdictCovered_A`` fires until ``sw_lqc`` is connected.
 
 Mode switching
 --------------
@@ -817,7 +819,8 @@ clocks, so the words lost to them are exactly those still inside the unit.
 
 ``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another). Seeds
 2 and 3 of ``framer_random``, ``framer_acq``, ``framer_reset``, ``framer_neighbour``,
-``framer_runs`` and ``framer_hold`` were also run on the present RTL and pass.
+``framer_runs``, ``framer_hold``, ``framer_falsematch``, ``framer_confirm`` and
+``framer_verdict`` were also run on the present RTL and pass.
 
 .. list-table::
    :header-rows: 1
@@ -914,7 +917,9 @@ copy, not the project model, so the top-level tests still compare against the ol
 rules until the model follows.
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
-which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
+which every unit test runs, except the covering-verdict check of ``framer_verdict``,
+which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
+asserts the stronger condition that no bit reaches the back uncovered. The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
 unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
 output. The working-copy proof is unbounded (k-induction, depth 4).

@@ -3,6 +3,8 @@
 // and the framing state decides where packets start and end. Its decisions travel as
 // boundary records beside a 72-word delay line, long enough to wait out a full sync
 // window, and are applied to the delayed bits before the packer cuts them into words.
+// At the back, bits are erased until the framing is confirmed and wherever a quality
+// verdict fails them or none covers them yet.
 
 `include "sw_assert.svh"
 
