@@ -922,7 +922,10 @@ which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered
 asserts the stronger condition that no bit reaches the back uncovered. The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
 unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
-output. The working-copy proof is unbounded (k-induction, depth 4).
+output. k-induction at depth 12 does not close it: the induction step fails on the
+single-bit order properties from a state that the inputs cannot reach (two marked bits
+in the queue), so the packer proof stays bounded. The working-copy proof is unbounded
+(k-induction, depth 4).
 
 .. list-table::
    :header-rows: 1
