@@ -964,6 +964,14 @@ in the queue), so the packer proof stays bounded. The working-copy proof is unbo
        fails.
      - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
+   * - ``framer_mark``
+     - on ``sw_framer_mark`` with free records, erasures and words of consecutive
+       indices: a kept bit leaves unerased only when the record in force for it (the
+       one applied in its word at or before its lane, otherwise the previous one, and
+       none after a reset or flush) has ``confirmed`` = 1 (bounded at 20 clocks, about
+       30 seconds). Applying the new record's flag only after its first bit makes the
+       proof fail.
+     - ``UnconfirmedErased_A`` in ``sw_framer_mark``
    * - ``framer_verdict``
      - on ``sw_framer_verdict`` with a queue of 4, words of consecutive indices and
        verdicts in bit order within 1024 bits of the back: a bit leaves without the

@@ -136,6 +136,22 @@ module sw_framer_mark
   assign mark_o = mark_q;
   assign switch_done_o = done_q;
 
+`ifndef SYNTHESIS
+  // Lanes of an unconfirmed packet, as registered with the word
+  lane_mask_t unconfirmed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unconfirmed_q <= '0;
+    end else begin
+      unconfirmed_q <= flush_i ? '0 : unconfirmed;
+    end
+  end
+
+  `SW_ASSERT(UnconfirmedErased_A,
+             !mark_o.valid || (mark_o.keep & ~mark_o.erase & unconfirmed_q) == '0)
+`endif
+
   // Record FIFO bounds
   `SW_ASSERT(RecordNoOverflow_A, !(record_valid_i && used_q == (PTR_W + 1)'(RECORDS)))
   `SW_ASSERT(RecordFifoBound_A, used_q <= (PTR_W + 1)'(RECORDS))
