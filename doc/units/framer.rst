@@ -968,7 +968,7 @@ in the queue), so the packer proof stays bounded. The working-copy proof is unbo
      - on ``sw_framer_mark`` with free records, erasures and words of consecutive
        indices: a kept bit leaves unerased only when the record in force for it (the
        one applied in its word at or before its lane, otherwise the previous one, and
-       none after a reset or flush) has ``confirmed`` = 1 (bounded at 20 clocks, about
+       none after a reset or flush) has ``confirmed`` = 1 (bounded at 20 clocks, under
        30 seconds). Applying the new record's flag only after its first bit makes the
        proof fail.
      - ``UnconfirmedErased_A`` in ``sw_framer_mark``
@@ -977,6 +977,7 @@ in the queue), so the packer proof stays bounded. The working-copy proof is unbo
        verdicts in bit order within 1024 bits of the back: a bit leaves without the
        verdict erasure only when the verdict that covers it by the rule above has been
        queued and has ``erase`` = 0 (bounded at 12 clocks, about 1 minute with
-       bitwuzla). Covering one bit past ``last`` makes the proof fail.
+       bitwuzla). Covering one bit past ``last`` makes the proof fail. Depth 16 took 17
+       minutes, and an unbounded run with ``abc pdr`` did not finish in 15 minutes.
      - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
 
