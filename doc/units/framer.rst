@@ -779,19 +779,12 @@ The neighbour rule adds one 16-bit compare per lane and the pending register to 
 framing clock, and the run detector adds two 6-bit run counts chained over the four
 lanes ahead of the correlator difference register, so neither adds a pipeline stage.
 
-The synthesis figures in this paragraph were measured before the verdict queue and the
-confirmation flags were added and have not been measured again. ``syn/synth.sh sw_framer``
-(Yosys through the flow, OpenSTA at the slow corner on the synthesis netlist) gave 32,323 cells and a setup slack of +3.142 ns, against 31,440
-cells and +2.349 ns for the unit without the neighbour rule and the run detector. The
-flow's floorplan step, whose repair removes the synthesis buffers and does not buffer
-again, leaves 23,920 cells and -61.56 ns: the word valid of the correlator stage then
-drives 1,887 loads unbuffered, most of them the shift enable of the 72-word delay line.
-With OpenROAD's ``repair_design`` run on top of that step the worst path is -10.64 ns,
-from the packer's queue count through a take select with 261 loads that
-``repair_design`` leaves unbuffered. The unit without this change gives +0.638 ns after
-the same floorplan step, and there no register output drives more than 300 loads. Neither figure is a placed result. The 2,000
-enable loads go away if the delay line is kept as a circular buffer, with the word valid
-driving only a write pointer, instead of a shift register.
+``syn/synth.sh sw_framer`` (Yosys through the flow, the flow's floorplan step with its
+timing repair, then OpenSTA at the slow corner on data pins) gives 36,591 cells, a setup
+slack of +2.951 ns and a hold slack of +0.216 ns. This is not a placed result. The word
+valid of the correlator stage is the shift enable of every slot of the 72-word delay
+line, a net of about 1,900 loads that placement has to buffer. Keeping the delay line as
+a circular buffer, with the valid driving only a write pointer, would remove that net.
 
 Verification
 ------------
