@@ -12,8 +12,10 @@ module sw_vit_branch
     input  logic                                             advance_i,
     input  sample_t      [STEPS-1:0]                         sample_i,
     input  logic         [STEPS-1:0]                         use_initial_i,
+    input  logic         [STEPS-1:0]                         use_home_i,
     input  level_table_t                                     levels_i,
     input  level_table_t                                     initial_levels_i,
+    input  level_table_t                                     home_levels_i,
     output logic                                             valid_o,
     output logic         [STEPS-1:0][BRANCHES-1:0][BM_W-1:0] metric_o
 );
@@ -34,7 +36,9 @@ module sw_vit_branch
         logic signed [2*MAG_W-1:0] square;
         /* verilator lint_on UNUSEDSIGNAL */
         level_t level;
-        level = use_initial_i[step] ? initial_levels_i[branch] : levels_i[branch];
+        if (use_initial_i[step]) level = initial_levels_i[branch];
+        else if (use_home_i[step]) level = home_levels_i[branch];
+        else level = levels_i[branch];
         error = ERROR_W'(sample_i[step]) - ERROR_W'(level);
         error_short = error[MAG_W-1:0];
         outside = (error > ERROR_W'(MAG_MAX)) || (error < -ERROR_W'(MAG_MAX));

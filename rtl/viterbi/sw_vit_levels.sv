@@ -2,7 +2,8 @@
 // Each sample waits in a word-gated line until its decided bits arrive. Its decided
 // branch then adds the sample's error to that branch's accumulator, and a sum at or past
 // the threshold moves the level one LSB and clears the accumulator. A load writes the
-// initial levels and drops every sample that arrived before it.
+// initial levels, a re-init writes the levels of the last load again, and either drops
+// every sample that arrived before it. The per-lane errors also leave on error_o.
 
 `include "sw_assert.svh"
 
@@ -17,12 +18,16 @@ module sw_vit_levels
     input  logic                           reload_i,
     input  level_table_t                   reload_levels_i,
     input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                           reinit_i,
     input  logic                           freeze_i,
     input  sample_t      [      STEPS-1:0] sample_i,
     input  logic         [      STEPS-1:0] sample_ok_i,
     input  logic                           decided_valid_i,
     input  lane_mask_t                     decided_i,
-    output level_table_t                   levels_o
+    input  bit_index_t                     decided_index_i,
+    output level_table_t                   levels_o,
+    output level_table_t                   home_o,
+    output detector_error_t                error_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -38,6 +43,7 @@ module sw_vit_levels
   logic decided_prev_valid_q;
   lane_mask_t decided_q;
   lane_mask_t decided_prev_q;
+  bit_index_t decided_index_q;
 
   // Error sums
   logic [BRANCHES-1:0] hit_q;
@@ -45,19 +51,28 @@ module sw_vit_levels
   errsum_t [BRANCHES-1:0] errsum_q;
   errsum_t [BRANCHES-1:0] errsum_d;
 
+  // Errors of each step
+  logic [STEPS-1:0] step_used;
+  logic signed [STEPS-1:0][ERROR_W-1:0] step_error;
+  detector_error_t error_q;
+
   // Table
+  logic restart;
+  level_table_t home_q;
   logic [THRESHOLD_W-1:0] threshold_q;
   level_table_t level_q;
   level_table_t level_d;
   acc_t [BRANCHES-1:0] acc_q;
   acc_t [BRANCHES-1:0] acc_d;
 
+  assign restart = reload_i || reinit_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_ok_q <= '0;
     end else if (soft_rst_i) begin
       line_ok_q <= '0;
-    end else if (reload_i) begin
+    end else if (restart) begin
       line_ok_q <= '0;
       if (advance_i) line_ok_q[0] <= sample_ok_i;
     end else if (advance_i) begin
@@ -90,6 +105,7 @@ module sw_vit_levels
     if (advance_i && decided_valid_i) begin
       decided_q <= decided_i;
       decided_prev_q <= decided_q;
+      decided_index_q <= decided_index_i;
     end
   end
 
@@ -103,9 +119,16 @@ module sw_vit_levels
       int branch;
       pattern = {in_time[step+1], in_time[step+2], in_time[step+3], in_time[step+4]};
       branch  = branch_of(pattern);
+      step_used[step] = 1'b0;
+      step_error[step] = '0;
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
+        if (step_hit[step][index]) begin
+          step_used[step] = 1'b1;
+          step_error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
+              ERROR_W'(level_q[index]);
+        end
       end
     end
     for (int index = 0; index < BRANCHES; index++) begin
@@ -126,7 +149,7 @@ module sw_vit_levels
       hit_q <= '0;
     end else if (soft_rst_i) begin
       hit_q <= '0;
-    end else if (reload_i) begin
+    end else if (restart) begin
       hit_q <= '0;
     end else if (advance_i) begin
       hit_q <= hit_d;
@@ -166,16 +189,22 @@ module sw_vit_levels
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       threshold_q <= '0;
+      home_q <= '0;
       level_q <= '0;
       acc_q <= '0;
     end else if (soft_rst_i) begin
       threshold_q <= '0;
+      home_q <= '0;
       level_q <= '0;
       acc_q <= '0;
     end else if (reload_i) begin
       threshold_q <= reload_threshold_i;
+      home_q <= reload_levels_i;
       level_q <= reload_levels_i;
       acc_q <= '0;
+    end else if (reinit_i) begin
+      level_q <= home_q;
+      acc_q   <= '0;
     end else if (advance_i) begin
       level_q <= level_d;
       acc_q   <= acc_d;
@@ -183,6 +212,25 @@ module sw_vit_levels
   end
 
   assign levels_o = level_q;
+  assign home_o   = home_q;
+
+  // Branch errors, one word per decided word, with the index of the decided bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else if (soft_rst_i) begin
+      error_q <= '0;
+    end else begin
+      error_q.valid <= advance_i && decided_valid_q;
+      if (advance_i && decided_valid_q) begin
+        error_q.index <= decided_index_q;
+        error_q.error <= step_error;
+        error_q.used  <= step_used;
+      end
+    end
+  end
+
+  assign error_o = error_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
@@ -196,7 +244,7 @@ module sw_vit_levels
                {acc_q[index][ACC_W-1], acc_q[index]}) > -$signed({1'b0, limit_now})))
     `SW_ASSERT(level_moves_one_lsb,
                $past(
-                   advance_i && !reload_i && !soft_rst_i
+                   advance_i && !reload_i && !reinit_i && !soft_rst_i
                ) |-> (int'(level_q[index]) - int'($past(
                    level_q[index]
                )) <= 1 && int'($past(
@@ -204,7 +252,7 @@ module sw_vit_levels
                )) - int'(level_q[index]) <= 1))
     `SW_ASSERT(frozen_level_holds,
                $past(
-                   advance_i && freeze_i && !reload_i && !soft_rst_i
+                   advance_i && freeze_i && !reload_i && !reinit_i && !soft_rst_i
                ) |-> level_q[index] == $past(
                    level_q[index]
                ) && acc_q[index] == $past(
@@ -213,6 +261,12 @@ module sw_vit_levels
   end
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)
+  `SW_ASSERT_KNOWN(error_valid_known, error_o.valid)
+  `SW_ASSERT(reinit_restores_home, reinit_i && !reload_i && !soft_rst_i |=> levels_o == $past(
+             home_q) && acc_q == '0)
+  for (genvar lane = 0; lane < STEPS; lane++) begin : g_lane_check
+    `SW_ASSERT(unused_error_zero, !error_o.valid || error_o.used[lane] || error_o.error[lane] == '0)
+  end
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

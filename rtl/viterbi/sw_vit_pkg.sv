@@ -14,8 +14,7 @@ package sw_vit_pkg;
   localparam int STEPS = LANES;
   localparam int NO_BRANCH = BRANCHES;
 
-  // Branch metric
-  localparam int ERROR_W = VIT_LEVEL_W + 1;
+  // Branch metric, from an error of ERROR_W (sw_pkg) bits, which holds a sample minus a level
   localparam int MAG_W = 10;
   localparam int MAG_MAX = 511;
   localparam int BM_SHIFT = 6;

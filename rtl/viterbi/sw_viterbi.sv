@@ -3,7 +3,9 @@
 // sums and the add-compare-select run in word-gated stages, and the decided word is read
 // from the best state's 48-bit survivor exactly VIT_LAT_WORDS words plus VIT_LAT_CLOCKS
 // clocks after its input. The ten levels adapt from the decided branches and reload from
-// the mode entry at every load, exactly at bit B on a frame-boundary switch.
+// the mode entry at every load, exactly at bit B on a frame-boundary switch, and return to
+// the loaded values on a re-init request. The branch error of every decided step leaves
+// on error_o for the lock-quality check.
 
 `include "sw_assert.svh"
 
@@ -20,11 +22,13 @@ module sw_viterbi
     input  mode_cfg_t                                       cfg_pending_i,
     input  adapt_ctrl_t                                     adapt_ctrl_i,
     input  defect_state_t                                   defect_i,
+    input  adapt_reinit_t                                   reinit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bit_word_t                                       eq_word_i,
     output detect_word_t                                    detect_o,
     output vit_margin_t                                     margin_o,
-    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
+    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o,
+    output detector_error_t                                 error_o
 );
 
   logic advance;
@@ -36,6 +40,9 @@ module sw_viterbi
   level_table_t reload_levels;
   logic [THRESHOLD_W-1:0] reload_threshold;
   level_table_t levels;
+  level_table_t home_levels;
+  logic reinit_due;
+  logic reinit_word;
 
   logic switch_waiting_q;
   logic switch_second_q;
@@ -44,6 +51,7 @@ module sw_viterbi
   logic switch_word;
   sample_t [STEPS-1:0] step_sample;
   logic [STEPS-1:0] step_initial;
+  logic [STEPS-1:0] step_home;
   logic [STEPS-1:0] step_ok;
 
   logic [META_WORDS-1:0] meta_valid_q;
@@ -116,6 +124,20 @@ module sw_viterbi
     end
   end
 
+  // Level re-init request
+  sw_vit_reinit u_reinit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .soft_rst_i(soft_rst_i),
+      .clear_i   (mode_ctrl_i.switch_now),
+      .advance_i (advance),
+      .index_i   (eq_word_i.index),
+      .request_i (reinit_i),
+      .due_o     (reinit_due)
+  );
+
+  assign reinit_word = advance && reinit_due && !reload;
+
   // Steps and the lanes that meet the new table. The lane choice reads only registers,
   // so the input valid and the soft reset stay off the branch-metric path.
   assign switch_due = switch_waiting_q && !switch_second_q;
@@ -125,6 +147,7 @@ module sw_viterbi
       automatic logic after_switch = switch_due && (LANE_W'(step) >= switch_lane_q);
       step_sample[step] = eq_word_i.sample[step];
       step_initial[step] = after_switch;
+      step_home[step] = reinit_due;
       step_ok[step] = !command_load && (!switch_due || after_switch);
     end
   end
@@ -161,8 +184,10 @@ module sw_viterbi
       .advance_i       (advance),
       .sample_i        (step_sample),
       .use_initial_i   (step_initial),
+      .use_home_i      (step_home),
       .levels_i        (levels),
       .initial_levels_i(switch_levels_q),
+      .home_levels_i   (home_levels),
       .valid_o         (branch_valid),
       .metric_o        (branch_metric)
   );
@@ -224,12 +249,16 @@ module sw_viterbi
       .reload_i          (reload),
       .reload_levels_i   (reload_levels),
       .reload_threshold_i(reload_threshold),
+      .reinit_i          (reinit_word),
       .freeze_i          (adapt_ctrl_i.levels || defect_i.freeze),
       .sample_i          (step_sample),
       .sample_ok_i       (step_ok),
       .decided_valid_i   (meta_valid_q[META_WORDS-1]),
       .decided_i         (decided),
-      .levels_o          (levels)
+      .decided_index_i   (meta_data_q[META_WORDS-1].index),
+      .levels_o          (levels),
+      .home_o            (home_levels),
+      .error_o           (error_o)
   );
 
   assign levels_o = levels;

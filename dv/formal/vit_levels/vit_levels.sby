@@ -1,4 +1,4 @@
-# Accumulator bound, one-LSB level steps and freeze of the level adaptation, by induction
+# Accumulator bound, one-LSB level steps, freeze, and the table after a load or re-init, by induction
 [options]
 mode prove
 depth 3

@@ -1,5 +1,5 @@
 // Level adaptation: accumulators stay inside the threshold, levels step by one LSB and
-// hold while frozen
+// hold while frozen, and a load or re-init writes exactly the loaded levels
 
 module vit_levels_prop
   import sw_pkg::*;
@@ -11,11 +11,13 @@ module vit_levels_prop
     input logic                           reload_i,
     input level_table_t                   reload_levels_i,
     input logic         [THRESHOLD_W-1:0] reload_threshold_i,
+    input logic                           reinit_i,
     input logic                           freeze_i,
     input sample_t      [      STEPS-1:0] sample_i,
     input logic         [      STEPS-1:0] sample_ok_i,
     input logic                           decided_valid_i,
-    input lane_mask_t                     decided_i
+    input lane_mask_t                     decided_i,
+    input bit_index_t                     decided_index_i
 );
 
   // Reset in the first clock only
@@ -29,6 +31,8 @@ module vit_levels_prop
   assign rst_n = (start_q != 2'd0);
 
   level_table_t levels;
+  level_table_t home;
+  detector_error_t error;
 
   sw_vit_levels dut (
       .clk_i             (clk_i),
@@ -38,12 +42,16 @@ module vit_levels_prop
       .reload_i          (reload_i),
       .reload_levels_i   (reload_levels_i),
       .reload_threshold_i(reload_threshold_i),
+      .reinit_i          (reinit_i),
       .freeze_i          (freeze_i),
       .sample_i          (sample_i),
       .sample_ok_i       (sample_ok_i),
       .decided_valid_i   (decided_valid_i),
       .decided_i         (decided_i),
-      .levels_o          (levels)
+      .decided_index_i   (decided_index_i),
+      .levels_o          (levels),
+      .home_o            (home),
+      .error_o           (error)
   );
 
   // Previous clock
@@ -51,12 +59,31 @@ module vit_levels_prop
   logic plain_update_q;
   logic frozen_update_q;
   logic seen_q;
+  logic reload_q;
+  logic reinit_q;
+  level_table_t loaded_q;
 
   always_ff @(posedge clk_i) begin
     levels_q <= levels;
-    plain_update_q <= rst_n && !soft_rst_i && !reload_i;
-    frozen_update_q <= rst_n && !soft_rst_i && !reload_i && (freeze_i || !advance_i);
+    plain_update_q <= rst_n && !soft_rst_i && !reload_i && !reinit_i;
+    frozen_update_q <= rst_n && !soft_rst_i && !reload_i && !reinit_i && (freeze_i || !advance_i);
     seen_q <= rst_n;
+    reload_q <= rst_n && !soft_rst_i && reload_i;
+    reinit_q <= rst_n && !soft_rst_i && !reload_i && reinit_i;
+  end
+
+  // Our own copy of the last loaded table
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || soft_rst_i) loaded_q <= '0;
+    else if (reload_i) loaded_q <= reload_levels_i;
+  end
+
+  logic acc_clear;
+  always_comb begin
+    acc_clear = 1'b1;
+    for (int branch = 0; branch < BRANCHES; branch++) begin
+      acc_clear = acc_clear && (dut.acc_q[branch] == '0);
+    end
   end
 
   // Accumulators strictly inside the threshold, zero while it is zero
@@ -93,6 +120,9 @@ module vit_levels_prop
       assert (acc_ok);
       assert (!plain_update_q || step_ok);
       assert (!frozen_update_q || hold_ok);
+      // the home table is the last loaded one, and a load or re-init writes it whole
+      assert (home == loaded_q);
+      assert (!(reload_q || reinit_q) || (levels == loaded_q && acc_clear));
     end
   end
 

@@ -2,7 +2,7 @@
 
 VITERBI_TESTS := viterbi_clean_abba viterbi_clean_aba viterbi_noisy_abba viterbi_noisy_aba \
   viterbi_limits viterbi_freeze viterbi_reset viterbi_full_scale viterbi_switch viterbi_bubbles \
-  viterbi_long
+  viterbi_long viterbi_reinit
 VITERBI_SEED ?= 1
 
 UNIT_TESTS += $(VITERBI_TESTS)
