@@ -8,7 +8,8 @@ the peak and bottom envelopes of the samples, decides per word whether the word 
 defective, and reports each defect with the index of its first and last bit. While a
 defect or its post-guard lasts it raises ``freeze``, which puts the timing loop into HOLD
 and stops the equalizer taps, the Viterbi levels and the baseline loop. It also marks an
-erasure on every bit of the defect and its guards at the framer input.
+erasure on every bit of the defect and its guards at the framer input. The mid-point of the
+two envelopes goes to the asymmetry unit, which restarts its baseline from it on a re-init.
 
 The unit is ``sw_defect`` in ``rtl/defect`` with the file list ``rtl/defect/sw_defect.f``.
 Its submodules are ``sw_defect_env`` (envelope followers and the defect condition) and
@@ -64,6 +65,10 @@ Ports
      - out
      - ``detect_word_t``
      - ``detect_i`` with the defect erasures added, to the framer
+   * - ``envelope_mid_o``
+     - out
+     - ``sample_t``
+     - mid-point of the envelopes, to the asymmetry unit's ``envelope_mid_i``
 
 ``defect_o.freeze`` goes to the timing loop's ``hold_req_i``, to the adaptive equalizer,
 to the Viterbi detector and to the asymmetry unit. ``start`` and ``stop`` drive
@@ -173,6 +178,25 @@ once, and a shift above 18 leaves at most one fraction LSB of movement per word.
 example, with P = 200 * 256, a word whose largest sample is 20 and d = 2, dP = -46080
 and P' = 200 * 256 - 11520, which is 155 sample units.
 
+Envelope mid-point
+~~~~~~~~~~~~~~~~~~
+
+The mid-point of the envelopes after a word is their mean in sample units, rounded half
+up::
+
+    mid = (P' + B' + 256) >>> 9              (10-bit sample, -512 to 511)
+
+After a reset P + B = -256, so the mid-point of the reset envelopes is 0. For example,
+P' = 200.5 * 256 and B' = -180.25 * 256 give (51328 - 46144 + 256) >>> 9 = 10.
+
+``envelope_mid_o`` is defined by word order. In every clock it is the mid-point after the
+next-to-last bit word accepted before that clock, counted since the last ``rst_ni`` or soft
+reset, and 0 while fewer than two words have been accepted. In the clock in which bit word
+k arrives it is therefore the mid-point after word k - 2, whatever the spacing of the
+words. We need the word before last because at the full rate the envelopes of word k - 1
+are written only at the end of the clock of word k. The unit keeps the mid-points after the
+last two envelope updates and selects by whether the extremes stage holds a word.
+
 Defect condition
 ----------------
 
@@ -269,6 +293,9 @@ Timing and latency
    * - ``detect_i`` to ``detect_o``
      - 0
      - 1
+   * - bit word k to ``envelope_mid_o``, by word order as above
+     - 2
+     - 0
    * - marks of bit word k to the marking stage
      - 15
      - 8
@@ -299,8 +326,8 @@ Soft reset and mode switching
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
      - envelopes to full scale, no defect, R = 0, ``first`` = ``last`` = 0, mark line
-       empty, working copy 0, both outputs bubbles. No ``stop`` pulse is given for a
-       defect cut short.
+       empty, working copy 0, both outputs bubbles, ``envelope_mid_o`` 0. No ``stop``
+       pulse is given for a defect cut short.
    * - ``load_active``
      - working copy from the active entry
    * - ``switch_now``
@@ -371,7 +398,8 @@ same words delayed by 15 words plus 8 clocks, as at the top level, with random b
 some erasures of their own. The generator carries its own implementation of this page,
 which builds the erasures bit by bit from the defect intervals, replays every clock
 through the project model (``sw_model.defect``) and stops when the two disagree. The
-testbench compares every output in every clock.
+project model has no envelope mid-point yet, so ``envelope_mid_o`` is checked against the
+generator's own envelopes alone. The testbench compares every output in every clock.
 
 .. list-table::
    :header-rows: 1

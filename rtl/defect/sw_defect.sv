@@ -21,7 +21,8 @@ module sw_defect
     input  bit_word_t     bit_word_i,
     input  detect_word_t  detect_i,
     output defect_state_t defect_o,
-    output detect_word_t  detect_o
+    output detect_word_t  detect_o,
+    output sample_t       envelope_mid_o
 );
 
   logic in_valid;
@@ -73,7 +74,8 @@ module sw_defect
       .in_valid_i(in_valid),
       .bit_word_i(bit_word_i),
       .mode_i    (word_mode),
-      .cond_o    (cond)
+      .cond_o    (cond),
+      .mid_o     (envelope_mid_o)
   );
 
   sw_defect_mark u_mark (

@@ -2,7 +2,8 @@
 // Each valid word is reduced to its largest and smallest sample, the two envelopes move
 // towards them with the attack or decay gain, and the word is defective when the
 // amplitude is below the dropout level or the bottom is above the bright level. The mode
-// fields of each word travel with it, three clocks from input to condition.
+// fields of each word travel with it, three clocks from input to condition. The envelope
+// mid-point is offered by word order, for the word after the next one.
 
 `include "sw_assert.svh"
 
@@ -18,7 +19,8 @@ module sw_defect_env
     input  bit_word_t    bit_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  defect_mode_t mode_i,
-    output defect_cond_t cond_o
+    output defect_cond_t cond_o,
+    output sample_t      mid_o
 );
 
   localparam int DIFF_W = ENV_W + 1;
@@ -46,6 +48,11 @@ module sw_defect_env
   env_t bottom_q;
   env_t peak_d;
   env_t bottom_d;
+
+  // Mid-points after the last two envelope updates
+  sample_t mid_q;
+  sample_t mid_prev_q;
+  sample_t mid_d;
 
   defect_cond_t cond_d;
   defect_cond_t cond_q;
@@ -129,6 +136,30 @@ module sw_defect_env
       end
     end
   end
+
+  // Envelope mid-point, rounded half up
+  always_comb begin
+    logic signed [ENV_W:0] sum;
+    sum   = (ENV_W + 1)'(peak_d) + (ENV_W + 1)'(bottom_d) + (ENV_W + 1)'(1 << ENV_FRAC);
+    mid_d = sample_t'(sum >>> (ENV_FRAC + 1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_q <= '0;
+      mid_prev_q <= '0;
+    end else if (soft_rst_i) begin
+      mid_q <= '0;
+      mid_prev_q <= '0;
+    end else if (extreme_valid_q) begin
+      mid_q <= mid_d;
+      mid_prev_q <= mid_q;
+    end
+  end
+
+  // While a word waits in the extremes stage the envelopes still hold the one before it, so
+  // either register holds the mid-point after the next-to-last word accepted.
+  assign mid_o = extreme_valid_q ? mid_q : mid_prev_q;
 
   // Defect condition
   always_comb begin

@@ -66,6 +66,22 @@ def asr(x, shift):
     return x >> shift
 
 
+def envelope_step(peak, bottom, samples, mode):
+    """Both envelopes after one word, as the defect page gives them."""
+    top = max(samples) << ENV_FRAC
+    low = min(samples) << ENV_FRAC
+    diff = top - peak
+    peak += asr(diff, mode.attack if diff > 0 else mode.decay)
+    diff = low - bottom
+    bottom += asr(diff, mode.attack if diff < 0 else mode.decay)
+    return peak, bottom
+
+
+def mid_point(peak, bottom):
+    """(peak + bottom) / 2 in sample units, rounded half up."""
+    return (peak + bottom + (1 << ENV_FRAC)) >> (ENV_FRAC + 1)
+
+
 class Detector:
     """Envelopes, defect condition and defect state, one valid word at a time."""
 
@@ -270,10 +286,19 @@ def simulate(clocks, seed):
     updates = {}
     defect_out = {"freeze": 0, "active": 0, "start": 0, "stop": 0, "first": 0, "last": 0}
 
-    # Pass 1: defect state and intervals
+    # Pass 1: defect state and intervals, and the envelope mid-point after every word
     bit_words = []
+    mids = []
+    envelope = (PEAK_RESET, BOTTOM_RESET)
+    mid_at = []
     for c, stim in enumerate(clocks):
+        if stim["rst_n"] == 0:
+            mid_at.append(0)
+        else:
+            mid_at.append(mids[-2] if len(mids) >= 2 else mid_point(PEAK_RESET, BOTTOM_RESET))
         if c in reset_set:
+            mids = []
+            envelope = (PEAK_RESET, BOTTOM_RESET)
             detector = Detector()
             working = Mode().working()
             epoch += 1
@@ -298,6 +323,8 @@ def simulate(clocks, seed):
             unwrapped += (index - last_index) & 0xFFFF
         last_index = index
         bit_words.append({"epoch": epoch, "index": index, "bit": unwrapped, "tag": stim["tag"]})
+        envelope = envelope_step(*envelope, stim["samples"], mode)
+        mids.append(mid_point(*envelope))
         if not effective(c):
             continue
         defective, start, stop = detector.word(stim["samples"], mode, unwrapped)
@@ -357,6 +384,7 @@ def simulate(clocks, seed):
             detect_reg["erase"] = detect_in["erase"] | marks
         else:
             detect_reg = None
+        out_defect["mid"] = mid_at[c]
         rows.append((detect_in, out_defect, out_detect))
     return rows
 
@@ -435,6 +463,7 @@ def write_files(clocks, rows, out_dir):
         else:
             fields += ["1", f"{detect['index']:04x}", f"{detect['bits']:x}", f"{detect['erase']:x}",
                        f"{tag_field(detect['tag']):02x}"]
+        fields.append(sample_hex(defect["mid"]))
         expect_lines.append(" ".join(fields))
     write_vectors(out_dir, stim_lines, expect_lines)
 

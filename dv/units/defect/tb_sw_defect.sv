@@ -8,7 +8,7 @@ module tb_sw_defect;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
   localparam int STIM_FIELDS = 22;
-  localparam int EXPECT_FIELDS = 11;
+  localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,6 +20,7 @@ module tb_sw_defect;
   detect_word_t detect_in = '0;
   defect_state_t defect;
   detect_word_t detect_out;
+  sample_t envelope_mid;
 
   always #6.25 clk = !clk;
 
@@ -33,7 +34,8 @@ module tb_sw_defect;
       .bit_word_i   (bit_word),
       .detect_i     (detect_in),
       .defect_o     (defect),
-      .detect_o     (detect_out)
+      .detect_o      (detect_out),
+      .envelope_mid_o(envelope_mid)
   );
 
   `include "sw_unit_tb.svh"
@@ -86,6 +88,7 @@ module tb_sw_defect;
       check("defect.first", 32'(defect.first), expected[4]);
       check("defect.last", 32'(defect.last), expected[5]);
       check_detect("detect", detect_out, 6);
+      check("envelope_mid", 32'(envelope_mid) & 32'h3ff, expected[11]);
       line++;
     end
 
