@@ -8,13 +8,16 @@ every sample and moves the baseline with two terms taken from the corrected deci
 running digital sum, so that the detected stream stays DC-free, and the signal's value at
 each zero crossing, which shows an offset even where it flips no decision. It then sends the corrected word to
 the adaptive equalizer, and a second copy through the limit equalizer to the threshold
-detector. The limit equalizer is the boost filter used for BD: its neighbouring taps see
+detector. When the lock-quality check finds the detector's mean error off, it sends a
+re-init request, and the loop restarts from the mid-point of the defect detector's
+envelopes with a faster gain for a programmed number of words. The limit equalizer is the
+boost filter used for BD: its neighbouring taps see
 the sample clipped to a programmed level, so short marks get their boost without lifting
 the noise of long marks. It suits d = 1 codes and can be bypassed per mode.
 
 The unit is ``sw_asym`` in ``rtl/asym`` with the file list ``rtl/asym/sw_asym.f``. Its
-submodules are ``sw_asym_baseline`` (the loop) and ``sw_asym_limit`` (the limit
-equalizer and the word alignment).
+submodules are ``sw_asym_baseline`` (the loop), ``sw_asym_reinit`` (the pending re-init
+request) and ``sw_asym_limit`` (the limit equalizer and the word alignment).
 
 Ports
 -----
@@ -69,8 +72,16 @@ Ports
    * - ``decision_i``
      - in
      - ``decision_word_t``
-     - undelayed decision word of the threshold detector, ``valid``, ``bits``, ``sample``
-       and ``midpoint`` are used
+     - undelayed decision word of the threshold detector, ``valid``, ``index``, ``bits``,
+       ``sample`` and ``midpoint`` are used
+   * - ``reinit_i``
+     - in
+     - ``adapt_reinit_t``
+     - re-init request, ``valid``, ``baseline`` and ``index`` are used
+   * - ``envelope_mid_i``
+     - in
+     - ``sample_t``
+     - envelope mid-point from the defect detector (``envelope_mid_o``)
    * - ``corrected_o``
      - out
      - ``bit_word_t``
@@ -82,7 +93,7 @@ Ports
    * - ``baseline_o``
      - out
      - ``sample_t``
-     - baseline now subtracted, for the quality monitor
+     - baseline subtracted in this clock, for the quality monitor
 
 The loop uses ``bits``, the decisions after RLL correction. ``corrected`` in the decision
 word is the mask of flipped bits and is not used here.
@@ -117,9 +128,18 @@ Fields
      - ``DETECT_CTRL`` [4]
      - 1 bit
      - 1 sends the corrected word to the threshold detector unchanged
+   * - ``BASELINE_ACQ_SHIFT``
+     - ``ASYM_ACQ`` [4:0] (mode word 51)
+     - unsigned, 0 to 31
+     - digital-sum gain during the acquisition phase after a re-init, in place of
+       ``BASELINE_SHIFT``, with the same meaning of 0 and of 17 to 31
+   * - ``BASELINE_ACQ_WORDS``
+     - ``ASYM_ACQ`` [15:8]
+     - unsigned, 0 to 255
+     - decision words in the acquisition phase, 0 for no acquisition phase
 
 With ``BASELINE_SHIFT`` = 0 and ``BOOST`` = 0 both outputs equal the input word, delayed,
-so a mode entry that predates this unit keeps its behaviour.
+so a mode entry that predates this unit keeps its behaviour, re-init requests included.
 
 Baseline loop
 -------------
@@ -127,12 +147,15 @@ Baseline loop
 The loop keeps an accumulator A, a 26-bit two's complement value with 16 fraction bits
 in sample units. The baseline is its integer part, ``b = A >>> 16``, a 10-bit sample.
 A is 0 after ``rst_ni`` and after a soft reset. In every clock, with s the working
-copy's ``BASELINE_SHIFT`` and c its ``CROSS_SHIFT``:
+copy's ``BASELINE_SHIFT`` (``BASELINE_ACQ_SHIFT`` during an acquisition phase, see
+`Baseline re-init`_) and c its ``CROSS_SHIFT``:
 
-1. when s and c are both 0, A becomes 0;
+1. when s and c are both 0, or ``BASELINE_SHIFT`` and c are both 0, A becomes 0;
 2. otherwise, when a valid decision word arrives and neither ``adapt_ctrl_i.baseline``
    nor ``defect_i.freeze`` is high in that clock, A takes one step;
 3. otherwise A keeps its value.
+
+Outside a re-init these are the plain rules with s = ``BASELINE_SHIFT``.
 
 A step adds two terms. The digital-sum term is the imbalance of the word's four corrected
 bits, each counting +1 for a one and -1 for a zero. The crossing term is the sum of the
@@ -331,6 +354,54 @@ front-end offset under software control, which has not been tried with these str
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
+Baseline re-init
+----------------
+
+A re-init request (``reinit_i.valid`` with ``baseline`` set) restarts the loop from the
+envelope mid-point M that the defect detector tracks. The request carries a bit index, and
+the unit applies it to the first bit word it accepts whose lane-0 index i satisfies
+sd(i, index) >= 0, sd being the 16-bit modulo difference read as a signed number. We call
+that word the restart word W and its index i_W. The request is kept as follows:
+
+- A request is taken at the end of the clock in which it arrives, so it can apply to a word
+  of a later clock only.
+- It stays pending until it is applied. A new request replaces a pending one: the pending
+  ``baseline`` flag is ORed with the new one, and the index becomes the new index. A request
+  that arrives in the clock of the restart word of the pending one is pending on its own
+  afterwards.
+- ``rst_ni``, a soft reset and ``switch_now`` clear a pending request, including one that
+  arrives in that clock. ``load_active`` and a frame-boundary switch do not.
+
+In the clock of W, when the working copy's ``BASELINE_SHIFT`` and ``CROSS_SHIFT`` are not
+both 0:
+
+- W is corrected with b = M, and ``baseline_o`` shows M;
+- A is loaded with M * 2^16, and nothing else changes A in that clock (the decision word of
+  that clock belongs to an earlier bit word and takes no step, and a freeze does not hold
+  the load back);
+- the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
+  skipping.
+
+M is ``envelope_mid_i`` in the clock of W, which is the mid-point of the defect detector's
+envelopes after bit word W - 2 (see :doc:`defect`, Envelope mid-point). When both shifts
+are 0 the request is used up and changes nothing.
+
+After a restart, decision words whose index lies before i_W (sd < 0) are skipped. They are
+the decisions of bit words that were corrected with the old baseline, and they take no step
+and do not count. The first decision word at or past i_W ends the skipping. Every decision
+word that is not skipped counts, frozen or not, and decrements R while R is above 0. While
+R is above 0, s is ``BASELINE_ACQ_SHIFT``. The crossing term keeps ``CROSS_SHIFT`` and its
+TRACK gate. The acquisition phase therefore covers exactly the decision words with indices
+i_W to i_W + 4 (N - 1), N being ``BASELINE_ACQ_WORDS``, and N = 0 gives no acquisition
+phase. For example, with N = 20 and i_W = 0x0400, the decision words 0x0400 to 0x044C step
+at the acquisition shift and 0x0450 is the first at ``BASELINE_SHIFT`` again.
+
+``BASELINE_ACQ_SHIFT`` = 0 means what ``BASELINE_SHIFT`` = 0 means. The digital-sum term is
+dropped during the phase, and with ``CROSS_SHIFT`` = 0 as well rule 1 holds A at 0 from the
+clock after W to the end of the phase. A new restart during the phase starts it again. A
+mode load or switch keeps R and the skipping, and the phase then uses the new entry's
+fields.
+
 Limit equalizer
 ---------------
 
@@ -392,8 +463,9 @@ Soft reset and mode switching
    * - Event
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
-     - A = 0, the held word and the clipped history cleared, working copy 0, both outputs
-       bubbles. The word held at that moment is dropped.
+     - A = 0, R = 0, no skipping and no re-init request pending, the held word and the
+       clipped history cleared, working copy 0, both outputs bubbles. The word held at that
+       moment is dropped.
    * - ``load_active``
      - working copy from the active entry
    * - ``switch_now``
@@ -414,21 +486,32 @@ The RTL carries these concurrent assertions:
 
 - A never moves by more than (4 + 2048) * 2^15 in a clock, both terms at their largest,
   and never changes sign by wrapping;
-- A does not change in a clock with a freeze or without a valid decision word;
+- A does not change in a clock with a freeze, without a valid decision word or with a
+  skipped one, except at a restart;
 - A is 0 whenever both working shifts are 0;
+- a restart loads A with M * 2^16, only in a clock with a bit word;
+- a re-init request applies only while one is pending, and at most once;
 - the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
 - the lane-3 history holds the bit and mid-point of the last valid decision word and is
   clear after a soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
-among them, and shows the first three and the history by k-induction (unbounded, depth 4).
-It also keeps its own lane-3 history, forms both terms lane by lane for either target with
-the crossing term only in TRACK, and shows that every unfrozen step is exactly their
-saturated sum. Outside TRACK it shows separately that the step is the digital-sum term
-alone, which covers the gate from the ports. With the crossing term off it shows saturation at both
-limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
-at ``2^25 - 1`` and ``-2^25``, where A stays.
+and the restart among them, and shows the first four and the history by k-induction
+(unbounded, depth 4). It also keeps its own lane-3 history and its own restart state
+(skipping, restart index and R), forms both terms lane by lane for either target with
+the crossing term only in TRACK and s of the current phase, and shows that every unfrozen
+step of a counted decision word is exactly their saturated sum, that a restart loads
+exactly M * 2^16, and that a mode with both shifts at 0 ignores it. Outside TRACK it shows
+separately that the step is the digital-sum term alone, which covers the gate from the
+ports. With the crossing term off it shows saturation at both limits: an unfrozen word of
+all ones moves A up and one of all zeros moves it down, except at ``2^25 - 1`` and
+``-2^25``, where A stays.
+
+The proof ``asym_reinit`` runs on ``sw_asym_reinit`` with free requests, clears, resets
+and words, and shows by k-induction (unbounded, depth 3) that the pending flag and index
+follow the rules above, that a request applies exactly to the accepted words at or past its
+index while it is pending, and that it applies at most once.
 
 Tests
 -----
@@ -447,8 +530,11 @@ implementation of this page, replays every clock through the project model
 the baseline that the testbench compares with ``baseline_o`` in every clock. A case that
 sets ``CROSS_SHIFT`` is replayed only when the project model decodes that field, and the
 generator prints a line when it skips the replay. In the same way a case that leaves TRACK
-is replayed only when the project model takes the lock state with the decision word. A case
-can also ask that the baseline stays exactly where it is over a number of bits.
+is replayed only when the project model takes the lock state with the decision word, and a
+case that sends re-init requests only when the project model has the re-init, which it does
+not yet. The mid-point input is a slow random walk, or a fixed value where the case sets
+one. A case can also ask that the baseline stays exactly where it is over a number of bits,
+or within a band over a stretch of bits.
 
 .. list-table::
    :header-rows: 1
@@ -479,6 +565,12 @@ can also ask that the baseline stays exactly where it is over a number of bits.
      - samples pinned at -512 and 511, the baseline at both saturation limits
    * - ``asym_reset``
      - soft reset under traffic with bubbles and a word right after it
+   * - ``asym_reinit``
+     - restarts at the offset and after a DC step of -55 sample units, requests replaced,
+       already passed, sent while frozen, ignored with the loop off, cleared by
+       ``switch_now`` and by a soft reset, ``BASELINE_ACQ_SHIFT`` 0 with the crossing term
+       off, no acquisition phase, and random requests over a walking mid-point in every
+       lock state
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
 Every case, ``asym_cross_track`` included, is replayed through the project model. In

@@ -3,6 +3,8 @@
 // corrected decisions is subtracted from every sample of the bit word. The corrected word
 // goes to the adaptive equalizer, and a copy through the limit equalizer, or its bypass,
 // to the threshold detector. Both leave 1 word plus 2 clocks after the bit word, in step.
+// A re-init request restarts the baseline from the defect detector's envelope mid-point
+// at the first bit word at or past the request's index.
 
 `include "sw_assert.svh"
 
@@ -21,7 +23,9 @@ module sw_asym
     input  defect_state_t  defect_i,
     input  lock_state_e    lock_state_i,
     input  decision_word_t decision_i,
+    input  adapt_reinit_t  reinit_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  sample_t        envelope_mid_i,
     input  bit_word_t      bit_word_i,
     output bit_word_t      corrected_o,
     output bit_word_t      limited_o,
@@ -41,6 +45,8 @@ module sw_asym
   base_acc_t acc;
   /* verilator lint_on UNUSEDSIGNAL */
   sample_t baseline;
+  logic reinit_apply;
+  logic restart;
   bit_word_t corrected_word;
 
   assign in_valid = bit_word_i.valid && !soft_rst_i;
@@ -51,6 +57,8 @@ module sw_asym
     asym_mode_t mode;
     mode.baseline_shift = cfg.asym.baseline_shift;
     mode.cross_shift = cfg.asym.cross_shift;
+    mode.acq_shift = cfg.asym.acq_shift;
+    mode.acq_words = cfg.asym.acq_words;
     mode.target = cfg.detect.target;
     mode.limit_level = cfg.asym.limit_level;
     mode.boost = cfg.asym.boost;
@@ -89,6 +97,18 @@ module sw_asym
     end
   end
 
+  // Baseline re-init request
+  sw_asym_reinit u_reinit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .soft_rst_i(soft_rst_i),
+      .clear_i   (mode_ctrl_i.switch_now),
+      .advance_i (in_valid),
+      .index_i   (bit_word_i.index),
+      .request_i (reinit_i),
+      .apply_o   (reinit_apply)
+  );
+
   // Baseline loop
   sw_asym_baseline u_baseline (
       .clk_i           (clk_i),
@@ -96,17 +116,25 @@ module sw_asym
       .soft_rst_i      (soft_rst_i),
       .shift_i         (working_q.baseline_shift),
       .cross_shift_i   (working_q.cross_shift),
+      .acq_shift_i     (working_q.acq_shift),
+      .acq_words_i     (working_q.acq_words),
       .target_i        (working_q.target),
       .lock_state_i    (lock_state_i),
       .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
+      .restart_i       (reinit_apply),
+      .restart_value_i (envelope_mid_i),
+      .restart_index_i (bit_word_i.index),
       .decision_valid_i(decision_i.valid),
+      .decision_index_i(decision_i.index),
       .bits_i          (decision_i.bits),
       .sample_i        (decision_i.sample),
       .midpoint_i      (decision_i.midpoint),
+      .restart_o       (restart),
       .acc_o           (acc)
   );
 
-  assign baseline   = acc[ACC_W-1:BASE_FRAC];
+  // The restart word is corrected with the value it loads
+  assign baseline   = restart ? envelope_mid_i : acc[ACC_W-1:BASE_FRAC];
   assign baseline_o = baseline;
 
   // Baseline removal
@@ -139,6 +167,7 @@ module sw_asym
   `SW_ASSERT(
       loop_off_no_baseline, working_q.baseline_shift != '0 || working_q.cross_shift != '0 || $past
       (working_q.baseline_shift) != '0 || $past(working_q.cross_shift) != '0 || baseline_o == '0)
+  `SW_ASSERT(restart_only_on_word, !restart || in_valid)
   `SW_ASSERT_KNOWN(corrected_valid_known, corrected_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

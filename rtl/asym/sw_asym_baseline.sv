@@ -2,7 +2,9 @@
 // Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, and the sum of
 // the zero-crossing values at its transitions, scaled by 2^-c, to a saturating accumulator
 // whose integer part is the baseline. The crossing term waits for the timing loop to track.
-// A freeze stops the loop, and both shifts at 0 clear it.
+// A freeze stops the loop, and both shifts at 0 clear it. A restart loads the envelope
+// mid-point, skips the decision words of earlier bit words and runs the next acq_words
+// decision words at the acquisition shift.
 
 `include "sw_assert.svh"
 
@@ -15,13 +17,20 @@ module sw_asym_baseline
     input  logic                      soft_rst_i,
     input  logic        [SHIFT_W-1:0] shift_i,
     input  logic        [SHIFT_W-1:0] cross_shift_i,
+    input  logic        [SHIFT_W-1:0] acq_shift_i,
+    input  logic        [ACQ_W-1:0]   acq_words_i,
     input  target_e                   target_i,
     input  lock_state_e               lock_state_i,
     input  logic                      freeze_i,
+    input  logic                      restart_i,
+    input  sample_t                   restart_value_i,
+    input  bit_index_t                restart_index_i,
     input  logic                      decision_valid_i,
+    input  bit_index_t                decision_index_i,
     input  lane_mask_t                bits_i,
     input  sample_t     [  LANES-1:0] sample_i,
     input  sample_t     [  LANES-1:0] midpoint_i,
+    output logic                      restart_o,
     output base_acc_t                 acc_o
 );
 
@@ -39,6 +48,15 @@ module sw_asym_baseline
   logic prev_bit_q;
   sample_t prev_mid_q;
   logic loop_off;
+  logic mode_off;
+  logic restart;
+  logic restart_wait_q;
+  bit_index_t restart_index_q;
+  logic [ACQ_W-1:0] acq_left_q;
+  logic [SHIFT_W-1:0] loop_shift;
+  logic skip;
+  logic counted;
+  bit_index_t distance;
   logic track;
   logic signed [IMBALANCE_W-1:0] imbalance;
   lane_mask_t toggled;
@@ -49,8 +67,17 @@ module sw_asym_baseline
   logic signed [SUM_W-1:0] cross_step;
   logic signed [SUM_W-1:0] sum;
 
-  assign loop_off = shift_i == '0 && cross_shift_i == '0;
+  // A restart is ignored while the mode keeps the loop off
+  assign mode_off = shift_i == '0 && cross_shift_i == '0;
+  assign restart = restart_i && !mode_off;
+  assign loop_shift = (acq_left_q != '0) ? acq_shift_i : shift_i;
+  assign loop_off = mode_off || (loop_shift == '0 && cross_shift_i == '0);
   assign track = lock_state_i == LOCK_TRACK;
+
+  // Decision words of bit words before the restart word are skipped
+  assign distance = decision_index_i - restart_index_q;
+  assign skip = restart_wait_q && distance[INDEX_W-1];
+  assign counted = decision_valid_i && !skip;
 
   // Ones minus zeros of the word
   always_comb begin
@@ -82,11 +109,11 @@ module sw_asym_baseline
 
   // Gains 2^-s and 2^-c, with shifts past 16 acting as 16 and a shift of 0 dropping its term
   always_comb begin
-    shift = (shift_i > SHIFT_MAX) ? SHIFT_MAX : shift_i;
+    shift = (loop_shift > SHIFT_MAX) ? SHIFT_MAX : loop_shift;
     cross_shift = (cross_shift_i > SHIFT_MAX) ? SHIFT_MAX : cross_shift_i;
     step = '0;
     cross_step = '0;
-    if (shift_i != '0) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
+    if (loop_shift != '0) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
     if (cross_shift_i != '0 && track)
       cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
     sum = SUM_W'(acc_q) + step + cross_step;
@@ -94,9 +121,11 @@ module sw_asym_baseline
 
   always_comb begin
     acc_d = acc_q;
-    if (loop_off) begin
+    if (restart) begin
+      acc_d = {restart_value_i, BASE_FRAC'(0)};
+    end else if (loop_off) begin
       acc_d = '0;
-    end else if (decision_valid_i && !freeze_i) begin
+    end else if (counted && !freeze_i) begin
       if (sum > SUM_W'(ACC_MAX)) acc_d = ACC_MAX;
       else if (sum < SUM_W'(ACC_MIN)) acc_d = ACC_MIN;
       else acc_d = sum[ACC_W-1:0];
@@ -112,6 +141,28 @@ module sw_asym_baseline
       acc_q <= acc_d;
     end
   end
+
+  // Restart and acquisition phase, counted in decision words whether frozen or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_wait_q <= 1'b0;
+      restart_index_q <= '0;
+      acq_left_q <= '0;
+    end else if (soft_rst_i) begin
+      restart_wait_q <= 1'b0;
+      restart_index_q <= '0;
+      acq_left_q <= '0;
+    end else if (restart) begin
+      restart_wait_q <= 1'b1;
+      restart_index_q <= restart_index_i;
+      acq_left_q <= acq_words_i;
+    end else if (counted) begin
+      restart_wait_q <= 1'b0;
+      if (acq_left_q != '0) acq_left_q <= acq_left_q - 1'b1;
+    end
+  end
+
+  assign restart_o = restart;
 
   // Lane 3 of the last decision word, frozen or not
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,9 +188,13 @@ module sw_asym_baseline
   // A step never exceeds both largest terms together and never wraps the sign
   `SW_ASSERT(
       step_bounded,
-      soft_rst_i || loop_off || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(STEP_MAX) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(STEP_MAX)))
+      soft_rst_i || loop_off || restart || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(STEP_MAX) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(STEP_MAX)))
   `SW_ASSERT(frozen_holds,
-             soft_rst_i || loop_off || (decision_valid_i && !freeze_i) || acc_d == acc_q)
+             soft_rst_i || loop_off || restart || (counted && !freeze_i) || acc_d == acc_q)
+  `SW_ASSERT(restart_loads_mid, restart && !soft_rst_i |=> acc_q == {$past(restart_value_i),
+                                                                     BASE_FRAC'(0)})
+  `SW_ASSERT(skipped_word_still, !(decision_valid_i && skip) || restart || loop_off ||
+             acc_d == acc_q)
   `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || $past(cross_shift_i) != '0 || acc_q == '0)
   `SW_ASSERT(history_follows, !$past(rst_ni) || $past(soft_rst_i) || !$past(decision_valid_i)
              || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1]) && prev_mid_q == $past

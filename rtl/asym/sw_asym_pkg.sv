@@ -8,6 +8,7 @@ package sw_asym_pkg;
   localparam int BASE_FRAC = 16;
   localparam int ACC_W = SAMPLE_W + BASE_FRAC;
   localparam int SHIFT_W = 5;
+  localparam int ACQ_W = 8;
 
   // Sum of up to four crossing values
   localparam int CROSS_W = SAMPLE_W + 2;
@@ -26,6 +27,8 @@ package sw_asym_pkg;
   typedef struct packed {
     logic [SHIFT_W-1:0] baseline_shift;
     logic [SHIFT_W-1:0] cross_shift;
+    logic [SHIFT_W-1:0] acq_shift;
+    logic [ACQ_W-1:0] acq_words;
     target_e target;
     logic [SAMPLE_W-1:0] limit_level;
     boost_t boost;

@@ -1,4 +1,5 @@
-// Baseline loop accumulator: saturation, freeze, loop off and the crossing term with its gate
+// Baseline loop accumulator: saturation, freeze, loop off, the crossing term with its gate,
+// and the restart with its skipped words and acquisition shift
 
 module asym_baseline_prop
   import sw_pkg::*;
@@ -8,6 +9,12 @@ module asym_baseline_prop
     input logic                      soft_rst_i,
     input logic        [SHIFT_W-1:0] shift_i,
     input logic        [SHIFT_W-1:0] cross_shift_i,
+    input logic        [SHIFT_W-1:0] acq_shift_i,
+    input logic        [  ACQ_W-1:0] acq_words_i,
+    input logic                      restart_i,
+    input sample_t                   restart_value_i,
+    input bit_index_t                restart_index_i,
+    input bit_index_t                decision_index_i,
     input target_e                   target_i,
     input lock_state_e               lock_state_i,
     input logic                      freeze_i,
@@ -32,6 +39,7 @@ module asym_baseline_prop
   assign rst_n = (start_q != 2'd0);
 
   base_acc_t acc;
+  logic restarted;
 
   sw_asym_baseline dut (
       .clk_i           (clk_i),
@@ -39,15 +47,57 @@ module asym_baseline_prop
       .soft_rst_i      (soft_rst_i),
       .shift_i         (shift_i),
       .cross_shift_i   (cross_shift_i),
+      .acq_shift_i     (acq_shift_i),
+      .acq_words_i     (acq_words_i),
       .target_i        (target_i),
       .lock_state_i    (lock_state_i),
       .freeze_i        (freeze_i),
+      .restart_i       (restart_i),
+      .restart_value_i (restart_value_i),
+      .restart_index_i (restart_index_i),
       .decision_valid_i(decision_valid_i),
+      .decision_index_i(decision_index_i),
       .bits_i          (bits_i),
       .sample_i        (sample_i),
       .midpoint_i      (midpoint_i),
+      .restart_o       (restarted),
       .acc_o           (acc)
   );
+
+  // Own copy of the restart state
+  logic waiting_q;
+  bit_index_t restart_at_q;
+  logic [ACQ_W-1:0] left_q;
+  logic mode_off;
+  logic restart;
+  logic skip;
+  logic counted;
+  logic [SHIFT_W-1:0] loop_shift;
+  logic loop_off;
+  bit_index_t distance;
+
+  assign mode_off = shift_i == '0 && cross_shift_i == '0;
+  assign restart = restart_i && !mode_off;
+  assign distance = decision_index_i - restart_at_q;
+  assign skip = waiting_q && distance[INDEX_W-1];
+  assign counted = decision_valid_i && !skip;
+  assign loop_shift = (left_q != '0) ? acq_shift_i : shift_i;
+  assign loop_off = mode_off || (loop_shift == '0 && cross_shift_i == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || soft_rst_i) begin
+      waiting_q <= 1'b0;
+      restart_at_q <= '0;
+      left_q <= '0;
+    end else if (restart) begin
+      waiting_q <= 1'b1;
+      restart_at_q <= restart_index_i;
+      left_q <= acq_words_i;
+    end else if (counted) begin
+      waiting_q <= 1'b0;
+      if (left_q != '0) left_q <= left_q - 1'b1;
+    end
+  end
 
   // Own copy of the lane-3 history
   logic seen_q;
@@ -92,10 +142,10 @@ module asym_baseline_prop
     digital_term = '0;
     cross_term   = '0;
     for (int gain = 0; gain <= 15; gain++) begin
-      if (shift_i != '0 && 16 - int'(shift_i) == gain) digital_term = ones_minus_zeros <<< gain;
+      if (loop_shift != '0 && 16 - int'(loop_shift) == gain) digital_term = ones_minus_zeros <<< gain;
       if (cross_shift_i != '0 && 16 - int'(cross_shift_i) == gain) cross_term = crossings <<< gain;
     end
-    if (shift_i >= 16) digital_term = ones_minus_zeros;
+    if (loop_shift >= 16) digital_term = ones_minus_zeros;
     if (cross_shift_i >= 16) cross_term = crossings;
     if (lock_state_i != LOCK_TRACK) cross_term = '0;
     expected = WIDE_W'(acc) + digital_term + cross_term;
@@ -113,6 +163,9 @@ module asym_baseline_prop
   logic all_ones_q;
   logic all_zeros_q;
   logic digital_only_q;
+  logic restart_q;
+  logic mode_off_q;
+  base_acc_t loaded_q;
   base_acc_t digital_expected_q;
   logic signed [WIDE_W-1:0] digital_expected;
 
@@ -127,12 +180,15 @@ module asym_baseline_prop
     acc_q <= acc;
     expected_q <= expected[ACC_W-1:0];
     soft_q <= soft_rst_i;
-    off_q <= shift_i == '0 && cross_shift_i == '0;
-    still_q <= !decision_valid_i || freeze_i;
-    step_q <= decision_valid_i && !freeze_i;
-    all_ones_q <= decision_valid_i && !freeze_i && bits_i == '1 && cross_shift_i == '0;
-    all_zeros_q <= decision_valid_i && !freeze_i && bits_i == '0 && cross_shift_i == '0;
-    digital_only_q <= decision_valid_i && !freeze_i && lock_state_i != LOCK_TRACK;
+    restart_q <= restart;
+    mode_off_q <= mode_off;
+    loaded_q <= {restart_value_i, BASE_FRAC'(0)};
+    off_q <= loop_off && !restart;
+    still_q <= !restart && (!counted || freeze_i);
+    step_q <= !restart && counted && !freeze_i;
+    all_ones_q <= !restart && counted && !freeze_i && bits_i == '1 && cross_shift_i == '0;
+    all_zeros_q <= !restart && counted && !freeze_i && bits_i == '0 && cross_shift_i == '0;
+    digital_only_q <= !restart && counted && !freeze_i && lock_state_i != LOCK_TRACK;
     digital_expected_q <= digital_expected[ACC_W-1:0];
   end
 
@@ -146,6 +202,13 @@ module asym_baseline_prop
       // the history matches our own copy
       assert (dut.prev_ok_q == seen_q);
       assert (!seen_q || (dut.prev_bit_q == last_bit_q && dut.prev_mid_q == last_mid_q));
+      // the restart state matches our own copy
+      assert (dut.restart_wait_q == waiting_q);
+      assert (!waiting_q || dut.restart_index_q == restart_at_q);
+      assert (dut.acq_left_q == left_q);
+      // a restart loads the mid-point exactly, and never while the mode keeps the loop off
+      assert (!restart_q || acc == loaded_q);
+      assert (!mode_off_q || acc == '0);
       // a disabled loop is cleared
       assert (!off_q || acc == '0);
       // a frozen loop, or one without a decision word, keeps its value
@@ -155,7 +218,7 @@ module asym_baseline_prop
       // outside TRACK the crossing term adds nothing
       assert (off_q || !digital_only_q || acc == digital_expected_q);
       // no step is larger than both largest terms, so nothing wraps
-      assert (off_q || (change <= WIDE_W'(STEP_MAX) && change >= -WIDE_W'(STEP_MAX)));
+      assert (off_q || restart_q || (change <= WIDE_W'(STEP_MAX) && change >= -WIDE_W'(STEP_MAX)));
       // at the limits it saturates
       assert (off_q || !all_ones_q || acc_q != ACC_MAX || acc == ACC_MAX);
       assert (off_q || !all_zeros_q || acc_q != ACC_MIN || acc == ACC_MIN);

@@ -9,7 +9,8 @@ otherwise. A settling target or a held stretch given in the case is checked on t
 baseline, which the testbench compares with the RTL clock by clock. The same clocks are
 replayed through sw_model.asym, and any disagreement stops generation. A case that sets
 CROSS_SHIFT is replayed only once the project model decodes that field, and a case that
-leaves TRACK only once the project model takes the lock state.
+leaves TRACK only once the project model takes the lock state. A case that sends baseline
+re-init requests is not replayed, because the project model has no re-init yet.
 """
 
 import argparse
@@ -36,6 +37,7 @@ BOOST_FRAC = 9
 OUT_CLOCKS = 2
 DECISION_WORDS = 2
 DECISION_CLOCKS = 2
+INDEX_MASK = 0xFFFF
 LOCK_STATES = {"freq_acq": 0, "phase_acq": 1, "track": 2, "hold": 3, "hold_expired": 4}
 TRACK = LOCK_STATES["track"]
 
@@ -44,13 +46,18 @@ def clamp(x, low=SAMPLE_MIN, high=SAMPLE_MAX):
     return max(low, min(high, x))
 
 
+def index_before(index, limit):
+    """sd(index, limit) < 0 on the 16-bit index circle."""
+    return bool(((index - limit) & INDEX_MASK) & 0x8000)
+
+
 def signed(value, width):
     value &= (1 << width) - 1
     return value - (1 << width) if value >> (width - 1) else value
 
 
 class Mode:
-    FIELDS = ("shift", "cross", "target", "level", "boost", "bypass")
+    FIELDS = ("shift", "cross", "target", "level", "boost", "bypass", "acq_shift", "acq_words")
 
     def __init__(self, **values):
         for name in self.FIELDS:
@@ -65,6 +72,9 @@ class Mode:
         detect_ctrl = (self.target & 1) | ((self.bypass & 1) << 4)
         return asym_ctrl, limit_eq, detect_ctrl
 
+    def acq_word(self):
+        return (self.acq_shift & 0x1F) | ((self.acq_words & 0xFF) << 8)
+
     def working(self):
         mode = self.copy()
         mode.shift &= 0x1F
@@ -73,6 +83,8 @@ class Mode:
         mode.level &= 0x3FF
         mode.boost = signed(self.boost, 10)
         mode.bypass &= 1
+        mode.acq_shift &= 0x1F
+        mode.acq_words &= 0xFF
         return mode
 
 
@@ -98,6 +110,8 @@ def dc_free_levels(rng, count, shortest, longest):
 
 def expand_case(lines, seed):
     rng = random.Random(seed)
+    # A second generator for the re-init inputs leaves the streams of the other cases as they were
+    extra = random.Random(seed + 1)
     state = {
         "index": 0,
         "active": Mode(),
@@ -114,6 +128,10 @@ def expand_case(lines, seed):
         "lock": "track",
         "checks": [],
         "holds": [],
+        "windows": [],
+        "envelope": 0,
+        "envelope_walk": True,
+        "reinit_rate": 0.0,
     }
     clocks = []
 
@@ -121,6 +139,21 @@ def expand_case(lines, seed):
         if state["lock"] == "random":
             return rng.randint(0, len(LOCK_STATES) - 1)
         return LOCK_STATES[state["lock"]]
+
+    def envelope_mid():
+        # A slow random walk stands in for the defect detector's mid-point
+        if state["envelope_walk"]:
+            state["envelope"] = clamp(state["envelope"] + extra.randint(-3, 3), -100, 100)
+        return state["envelope"]
+
+    def request(ahead):
+        return {"valid": 1, "baseline": 1 if extra.random() < 0.7 else 0, "other": extra.randint(0, 3),
+                "index": (state["index"] + ahead) & INDEX_MASK}
+
+    def random_request():
+        if state["reinit_rate"] and extra.random() < state["reinit_rate"]:
+            return request(extra.randint(-16, 64))
+        return None
 
     def base_stim():
         return {
@@ -137,6 +170,8 @@ def expand_case(lines, seed):
             "tag": {"active": 0, "lane": 0, "mode": 0},
             "active": state["active"].copy(),
             "pending": state["pending"].copy(),
+            "envelope_mid": envelope_mid(),
+            "reinit": random_request(),
         }
 
     def bubbles():
@@ -186,6 +221,22 @@ def expand_case(lines, seed):
             stim = base_stim()
             stim["switch_now"] = 1
             clocks.append(stim)
+        elif op == "reinit":
+            # reinit AHEAD [baseline=0|1]: one request for the bit AHEAD bits past the next word
+            stim = base_stim()
+            stim["reinit"] = request(int(args[0]))
+            for item in args[1:]:
+                key, value = item.split("=")
+                stim["reinit"][key] = int(value)
+            clocks.append(stim)
+        elif op == "envelope":
+            # envelope VALUE, or walk for a slow random walk
+            state["envelope_walk"] = args[0] == "walk"
+            if not state["envelope_walk"]:
+                state["envelope"] = int(args[0])
+        elif op == "reinits":
+            # reinits RATE: random requests in that share of the clocks
+            state["reinit_rate"] = float(args[0])
         elif op == "tag_next":
             state["tag_next"] = int(args[0])
         elif op == "bubbles":
@@ -221,6 +272,9 @@ def expand_case(lines, seed):
         elif op == "settle":
             # settle BITS TARGET LIMIT: |baseline - TARGET| <= LIMIT once BITS bits have passed
             state["checks"].append((len(clocks), int(args[0]), int(args[1]), int(args[2])))
+        elif op == "within":
+            # within FROM TO TARGET LIMIT: |baseline - TARGET| <= LIMIT from bit FROM to bit TO after here
+            state["windows"].append((len(clocks), int(args[0]), int(args[1]), int(args[2]), int(args[3])))
         elif op == "hold":
             # hold BITS: the baseline does not move while the next BITS bits arrive
             state["holds"].append((len(clocks), int(args[0])))
@@ -236,7 +290,7 @@ def expand_case(lines, seed):
             state["index"] = 0
         else:
             raise ValueError(f"line {number}: unknown command {op}")
-    return clocks, state["checks"], state["holds"]
+    return clocks, state["checks"], state["holds"], state["windows"]
 
 
 class WordDelay:
@@ -270,7 +324,7 @@ def decide(word, following):
     midpoint = [(y[i] + y[i + 1]) >> 1 for i in range(LANES)]
     value = midpoint if word["target"] else y[:LANES]
     bits = [1 if v >= 0 else 0 for v in value]
-    return {"bits": bits, "samples": y[:LANES], "midpoint": midpoint}
+    return {"bits": bits, "samples": y[:LANES], "midpoint": midpoint, "index": word["index"]}
 
 
 def crossing_sum(decision, target, history):
@@ -292,10 +346,17 @@ def simulate(clocks):
     detector = WordDelay(DECISION_WORDS, DECISION_CLOCKS)
     rows = []
     baselines = []
+    pending, target = False, 0
+    waiting, restart_at, left = False, 0, 0
+    stats = {"requests": 0, "applied": 0, "restarts": 0}
 
     for c, stim in enumerate(clocks):
         reset = stim["rst_n"] == 0 or stim["soft_rst"]
-        baseline = acc >> BASE_FRAC
+        mode_off = working.shift == 0 and working.cross == 0
+        apply = (not reset and stim["valid"] and pending
+                 and not index_before(stim["index"], target))
+        restart = apply and not mode_off
+        baseline = stim["envelope_mid"] if restart else acc >> BASE_FRAC
 
         # Registered outputs seen in this clock
         if stim["rst_n"] == 0:
@@ -310,7 +371,11 @@ def simulate(clocks):
         leaving = detector.clock(out["limited"] if out else None)
         decision = decide(*leaving) if leaving is not None else None
 
+        request = stim["reinit"]
+        stats["requests"] += int(request is not None)
         if reset:
+            pending, target = False, 0
+            waiting, restart_at, left = False, 0, 0
             acc = 0
             history = (False, 0, 0)
             working = Mode().working()
@@ -321,17 +386,32 @@ def simulate(clocks):
             rows.append((decision, out, shown_baseline))
             continue
 
-        # Baseline loop, with the working copy of this clock
-        if working.shift == 0 and working.cross == 0:
-            acc = 0
-        elif decision is not None and not (stim["soft_freeze"] or stim["defect_freeze"]):
-            step = 0
-            if working.shift:
-                imbalance = sum(2 * b - 1 for b in decision["bits"])
-                step += imbalance << (BASE_FRAC - min(working.shift, 16))
-            if working.cross and stim["lock"] == TRACK:
-                step += crossing_sum(decision, working.target, history) << (BASE_FRAC - min(working.cross, 16))
-            acc = clamp(acc + step, ACC_MIN, ACC_MAX)
+        # Baseline loop, with the working copy of this clock and the shift of its phase
+        shift = working.acq_shift if left else working.shift
+        counted = decision is not None and not (waiting and index_before(decision["index"], restart_at))
+        if restart:
+            acc = baseline << BASE_FRAC
+            waiting, restart_at, left = True, stim["index"], working.acq_words
+            stats["restarts"] += 1
+        else:
+            if mode_off or (shift == 0 and working.cross == 0):
+                acc = 0
+            elif counted and not (stim["soft_freeze"] or stim["defect_freeze"]):
+                step = 0
+                if shift:
+                    imbalance = sum(2 * b - 1 for b in decision["bits"])
+                    step += imbalance << (BASE_FRAC - min(shift, 16))
+                if working.cross and stim["lock"] == TRACK:
+                    step += crossing_sum(decision, working.target, history) << (BASE_FRAC - min(working.cross, 16))
+                acc = clamp(acc + step, ACC_MIN, ACC_MAX)
+            if counted:
+                waiting = False
+                left = max(left - 1, 0)
+        stats["applied"] += int(apply)
+        pending = (not stim["switch_now"]
+                   and ((pending and not apply) or (request is not None and bool(request["baseline"]))))
+        if request is not None:
+            target = request["index"]
         if decision is not None:
             history = (True, decision["bits"][LANES - 1], decision["midpoint"][LANES - 1])
 
@@ -352,7 +432,8 @@ def simulate(clocks):
                     "index": held["index"],
                     "tag": held["tag"],
                     "corrected": held["y"],
-                    "limited": {"samples": limited, "target": held["mode"].target},
+                    "limited": {"samples": limited, "target": held["mode"].target,
+                                "index": held["index"]},
                 }
                 prev_clip = held["clip"][2:]
             else:
@@ -368,7 +449,7 @@ def simulate(clocks):
             working = stim["pending"].working()
 
         rows.append((decision, out, shown_baseline))
-    return rows, baselines
+    return rows, baselines, stats
 
 
 def check_settling(clocks, baselines, checks):
@@ -388,6 +469,29 @@ def check_settling(clocks, baselines, checks):
                 break
         else:
             failures.append(f"settling check at clock {position} ran out of stimulus")
+    return failures
+
+
+def check_windows(clocks, baselines, windows):
+    """The baseline stays near its target over a stretch of bits counted from the check."""
+    failures = []
+    for position, first, last, target, limit in windows:
+        seen = 0
+        worst = None
+        for c in range(position, len(clocks)):
+            if first <= seen < last:
+                distance = abs(baselines[c] - target)
+                worst = distance if worst is None else max(worst, distance)
+            if clocks[c]["valid"] and clocks[c]["rst_n"] and not clocks[c]["soft_rst"]:
+                seen += LANES
+            if seen >= last:
+                break
+        if worst is None or seen < last:
+            failures.append(f"window check at clock {position} ran out of stimulus")
+        elif worst > limit:
+            failures.append(f"baseline {worst} away from {target} from bit {first} to {last}, limit {limit}")
+        else:
+            print(f"window: baseline within {worst} of {target} from bit {first} to {last} (limit {limit})")
     return failures
 
 
@@ -489,6 +593,11 @@ def write_files(clocks, rows, out_dir):
             fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
             fields += [sample_hex(s) for s in decision["samples"] + decision["midpoint"]]
         fields.append(f"{stim['lock']:x}")
+        fields += [f"{stim['active'].acq_word():08x}", f"{stim['pending'].acq_word():08x}"]
+        request = stim["reinit"] or {"valid": 0, "baseline": 0, "other": 0, "index": 0}
+        fields += [f"{request['valid']:x}", f"{request['baseline']:x}", f"{request['other']:x}",
+                   f"{request['index']:04x}", sample_hex(stim["envelope_mid"])]
+        fields.append(f"{decision['index']:04x}" if decision is not None else "0000")
         stim_lines.append(" ".join(fields))
 
         if out is None:
@@ -509,11 +618,14 @@ def main():
     parser.add_argument("out_dir", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    clocks, checks, holds = expand_case(args.case.read_text().splitlines(), args.seed)
-    rows, baselines = simulate(clocks)
+    clocks, checks, holds, windows = expand_case(args.case.read_text().splitlines(), args.seed)
+    rows, baselines, stats = simulate(clocks)
     crossing = any(stim[copy].cross & 0x1F for stim in clocks for copy in ("active", "pending"))
     untracked = any(stim["lock"] != TRACK for stim in clocks)
-    if crossing and not hasattr(project_cfg(Mode()).asym, "cross_shift"):
+    if stats["requests"]:
+        print(f"{args.case.name}: the project model has no baseline re-init yet, so the replay is skipped")
+        problems = 0
+    elif crossing and not hasattr(project_cfg(Mode()).asym, "cross_shift"):
         print(f"{args.case.name}: the project model has no CROSS_SHIFT yet, so the replay is skipped")
         problems = 0
     elif untracked and not model_takes_lock_state():
@@ -525,8 +637,10 @@ def main():
         print(f"FAIL {args.case.name}: {problems} disagreements with the project model")
         return 1
     write_files(clocks, rows, args.out_dir)
-    print(f"{args.case.name}: {len(clocks)} clocks")
-    failures = check_settling(clocks, baselines, checks) + check_holds(clocks, baselines, holds)
+    print(f"{args.case.name}: {len(clocks)} clocks, {stats['requests']} re-init requests, "
+          f"{stats['applied']} applied, {stats['restarts']} restarts")
+    failures = (check_settling(clocks, baselines, checks) + check_holds(clocks, baselines, holds)
+                + check_windows(clocks, baselines, windows))
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0

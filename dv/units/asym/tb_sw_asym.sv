@@ -7,7 +7,7 @@ module tb_sw_asym;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
-  localparam int STIM_FIELDS = 30;
+  localparam int STIM_FIELDS = 38;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -20,6 +20,8 @@ module tb_sw_asym;
   defect_state_t defect = '0;
   lock_state_e lock_state = LOCK_TRACK;
   decision_word_t decision = '0;
+  adapt_reinit_t reinit = '0;
+  sample_t envelope_mid = '0;
   bit_word_t bit_word = '0;
   bit_word_t corrected;
   bit_word_t limited;
@@ -28,29 +30,32 @@ module tb_sw_asym;
   always #6.25 clk = !clk;
 
   sw_asym dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .soft_rst_i   (soft_rst),
-      .mode_ctrl_i  (mode_ctrl),
-      .cfg_active_i (cfg_active),
-      .cfg_pending_i(cfg_pending),
-      .adapt_ctrl_i (adapt_ctrl),
-      .defect_i     (defect),
-      .lock_state_i (lock_state),
-      .decision_i   (decision),
-      .bit_word_i   (bit_word),
-      .corrected_o  (corrected),
-      .limited_o    (limited),
-      .baseline_o   (baseline)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (soft_rst),
+      .mode_ctrl_i   (mode_ctrl),
+      .cfg_active_i  (cfg_active),
+      .cfg_pending_i (cfg_pending),
+      .adapt_ctrl_i  (adapt_ctrl),
+      .defect_i      (defect),
+      .lock_state_i  (lock_state),
+      .decision_i    (decision),
+      .reinit_i      (reinit),
+      .envelope_mid_i(envelope_mid),
+      .bit_word_i    (bit_word),
+      .corrected_o   (corrected),
+      .limited_o     (limited),
+      .baseline_o    (baseline)
   );
 
   `include "sw_unit_tb.svh"
 
-  // Mode entry words ASYM_CTRL, LIMIT_EQ and DETECT_CTRL into a configuration
+  // Mode entry words ASYM_CTRL, LIMIT_EQ, DETECT_CTRL and ASYM_ACQ into a configuration
   function automatic mode_cfg_t to_cfg(logic [31:0] asym_ctrl, logic [31:0] limit_eq,
-                                       logic [31:0] detect_ctrl);
+                                       logic [31:0] detect_ctrl, logic [31:0] asym_acq);
     mode_words_t words;
     words = '0;
+    words[MW_ASYM_ACQ] = asym_acq;
     words[MW_ASYM_CTRL] = asym_ctrl;
     words[MW_LIMIT_EQ] = limit_eq;
     words[MW_DETECT_CTRL] = detect_ctrl;
@@ -73,8 +78,15 @@ module tb_sw_asym;
       mode_ctrl = '0;
       mode_ctrl.load_active = stim[2][0];
       mode_ctrl.switch_now = stim[3][0];
-      cfg_active = to_cfg(stim[4], stim[5], stim[6]);
-      cfg_pending = to_cfg(stim[7], stim[8], stim[9]);
+      cfg_active = to_cfg(stim[4], stim[5], stim[6], stim[30]);
+      cfg_pending = to_cfg(stim[7], stim[8], stim[9], stim[31]);
+      reinit = '0;
+      reinit.valid = stim[32][0];
+      reinit.baseline = stim[33][0];
+      reinit.taps = stim[34][0];
+      reinit.levels = stim[34][1];
+      reinit.index = stim[35][INDEX_W-1:0];
+      envelope_mid = stim[36][SAMPLE_W-1:0];
       adapt_ctrl = '0;
       adapt_ctrl.baseline = stim[10][0];
       defect = '0;
@@ -87,6 +99,7 @@ module tb_sw_asym;
       bit_word.tag = stim[18][4:0];
       decision = '0;
       decision.valid = stim[19][0];
+      decision.index = stim[37][INDEX_W-1:0];
       decision.bits = stim[20][3:0];
       for (int lane = 0; lane < LANES; lane++) begin
         decision.sample[lane]   = stim[21+lane][SAMPLE_W-1:0];

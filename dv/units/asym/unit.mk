@@ -1,7 +1,7 @@
 # Asymmetry unit and limit equalizer tests, vectors from the cases in dv/tests/cases/asym
 
 ASYM_TESTS := asym_positive asym_negative asym_dc_step asym_cross_step asym_cross_aba asym_cross_track \
-  asym_limit asym_pinned asym_reset
+  asym_limit asym_pinned asym_reset asym_reinit
 ASYM_SEED ?= 1
 
 UNIT_TESTS += $(ASYM_TESTS)
