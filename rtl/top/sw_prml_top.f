@@ -32,6 +32,7 @@ rtl/framer/sw_framer_mark.sv
 rtl/framer/sw_framer_packer.sv
 rtl/framer/sw_framer.sv
 rtl/asym/sw_asym_pkg.sv
+rtl/asym/sw_asym_reinit.sv
 rtl/asym/sw_asym_baseline.sv
 rtl/asym/sw_asym_limit.sv
 rtl/asym/sw_asym.sv
@@ -46,6 +47,7 @@ rtl/viterbi/sw_vit_merge.sv
 rtl/viterbi/sw_vit_acs.sv
 rtl/viterbi/sw_vit_readout.sv
 rtl/viterbi/sw_vit_levels.sv
+rtl/viterbi/sw_vit_reinit.sv
 rtl/viterbi/sw_viterbi.sv
 rtl/top/sw_detect_select.sv
 rtl/defect/sw_defect_pkg.sv

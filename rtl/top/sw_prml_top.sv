@@ -64,6 +64,7 @@ module sw_prml_top
 
   bit_word_t corrected_word;
   sample_t baseline;
+  sample_t envelope_mid;
   bit_word_t limited_word;
   decision_word_t decision_word;
   detect_word_t threshold_word;
@@ -74,6 +75,9 @@ module sw_prml_top
   detect_word_t viterbi_word;
   vit_margin_t vit_margin;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the lock-quality check once it is wired
+  detector_error_t vit_error;
+  /* verilator lint_on UNUSEDSIGNAL */
   detect_word_t selected_word;
   lane_mask_t disagree;
   logic [LANE_W:0] disagree_count;
@@ -182,34 +186,37 @@ module sw_prml_top
 
   // Defect detector, which also marks erasures at the framer input
   sw_defect u_defect (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .soft_rst_i   (soft_rst),
-      .mode_ctrl_i  (mode_ctrl),
-      .cfg_active_i (cfg_active),
-      .cfg_pending_i(cfg_pending),
-      .bit_word_i   (bit_word),
-      .detect_i     (selected_word),
-      .defect_o     (defect),
-      .detect_o     (framer_in)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (soft_rst),
+      .mode_ctrl_i   (mode_ctrl),
+      .cfg_active_i  (cfg_active),
+      .cfg_pending_i (cfg_pending),
+      .bit_word_i    (bit_word),
+      .detect_i      (selected_word),
+      .defect_o      (defect),
+      .detect_o      (framer_in),
+      .envelope_mid_o(envelope_mid)
   );
 
   // Baseline loop and limit equalizer
   sw_asym u_asym (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .soft_rst_i   (soft_rst),
-      .mode_ctrl_i  (mode_ctrl),
-      .cfg_active_i (cfg_active),
-      .cfg_pending_i(cfg_pending),
-      .adapt_ctrl_i (adapt_ctrl),
-      .defect_i     (defect),
-      .lock_state_i (lock_state),
-      .decision_i   (decision_word),
-      .bit_word_i   (bit_word),
-      .corrected_o  (corrected_word),
-      .limited_o    (limited_word),
-      .baseline_o   (baseline)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (soft_rst),
+      .mode_ctrl_i   (mode_ctrl),
+      .cfg_active_i  (cfg_active),
+      .cfg_pending_i (cfg_pending),
+      .adapt_ctrl_i  (adapt_ctrl),
+      .defect_i      (defect),
+      .lock_state_i  (lock_state),
+      .decision_i    (decision_word),
+      .reinit_i      ('0),
+      .envelope_mid_i(envelope_mid),
+      .bit_word_i    (bit_word),
+      .corrected_o   (corrected_word),
+      .limited_o     (limited_word),
+      .baseline_o    (baseline)
   );
 
   // Threshold detector and RLL corrector
@@ -274,10 +281,12 @@ module sw_prml_top
       .cfg_pending_i(cfg_pending),
       .adapt_ctrl_i (adapt_ctrl),
       .defect_i     (defect),
+      .reinit_i     ('0),
       .eq_word_i    (eq_word),
       .detect_o     (viterbi_word),
       .margin_o     (vit_margin),
-      .levels_o     (vit_level)
+      .levels_o     (vit_level),
+      .error_o      (vit_error)
   );
 
   // Per-mode detector select
