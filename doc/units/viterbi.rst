@@ -10,13 +10,16 @@ matter. Four trellis steps are merged into one per word, the path metrics are ke
 exactly ``VIT_LAT_WORDS`` words plus ``VIT_LAT_CLOCKS`` clocks after its equalized word,
 so that it meets the threshold copy of the same word at the detector select. The levels
 follow the channel: each decided branch compares its level with the matching equalizer
-output and moves the level by one LSB when the accumulated error crosses a threshold.
+output and moves the level by one LSB when the accumulated error crosses a threshold. The
+error of every decided step leaves on ``error_o`` for the lock-quality check, and a re-init
+request from that check returns the levels to the values of the last mode load.
 
 The unit is ``sw_viterbi`` in ``rtl/viterbi`` with the file list ``rtl/viterbi/sw_viterbi.f``.
 Its submodules are ``sw_vit_branch`` (errors and branch metrics), ``sw_vit_merge``
 (four-step metrics and parallel paths), ``sw_vit_acs`` (add, compare, select and the
 survivor memory), ``sw_vit_readout`` (best state, decided word and margin) and
-``sw_vit_levels`` (level table and adaptation). Shared types and the trellis tables are in
+``sw_vit_levels`` (level table, adaptation and branch errors) and ``sw_vit_reinit`` (the
+pending re-init request). Shared types and the trellis tables are in
 ``sw_vit_pkg``. The detector select ``sw_detect_select`` is in ``rtl/top``.
 
 Ports
@@ -62,6 +65,10 @@ Ports
      - in
      - ``defect_state_t``
      - ``freeze`` freezes the level adaptation
+   * - ``reinit_i``
+     - in
+     - ``adapt_reinit_t``
+     - re-init request, ``valid``, ``levels`` and ``index`` are used
    * - ``eq_word_i``
      - in
      - ``bit_word_t``
@@ -78,6 +85,10 @@ Ports
      - out
      - 10 x ``VIT_LEVEL_W``
      - the level table in use, branch k in element k, for ``VIT_LEVELk``
+   * - ``error_o``
+     - out
+     - ``detector_error_t``
+     - branch error of every decided step, one word per decided word
 
 ``VIT_LEVEL_W`` is 10, the sample width, and ``VIT_MARGIN_W`` is 12.
 
@@ -424,6 +435,82 @@ already on their way are dropped. A word that arrives in the clock of a command 
 unusable as a whole. In the switch word the lanes before the switch lane are unusable and
 the lanes from it on are used.
 
+Branch errors
+-------------
+
+``error_o`` carries the error that the adaptation forms for every decided step, so the
+lock-quality check sees the same residual that moves the levels. One error word belongs to
+each decided word and has the same ``index`` J as that word on ``detect_o``. Lane i holds
+the error of the step that appends bit n = J + i::
+
+    error[i] = x - L[k]        (11-bit two's complement, ERROR_W)
+
+Here x = z[n + 4] is lane i of the equalized word with index J + 4, k is the decided branch
+(b[n-3], b[n-2], b[n-1], b[n]) taken from the decided words with indices J - 4 and J, and L
+is the level table in the clock in which the adaptation forms its error sums (see `Timing of
+the adaptation`_). The difference of a 10-bit sample and a 10-bit level always fits in 11
+bits, so the error is never saturated.
+
+``used[i]`` is 1 exactly when the adaptation would add this error to an accumulator,
+ignoring the freeze inputs: the sample arrived after the last load or re-init of the level
+table, the decided words J - 4 and J both came from words that arrived after the last
+reset, and the pattern is one of the ten branches. An unused lane carries an error of 0.
+Note that neither ``defect_i.freeze``, ``ADAPT_CTRL.LEVEL_FREEZE`` nor the defect flags of
+the word clear ``used``, so the receiver must leave out defect words itself (they carry
+``erase`` on ``detect_o``).
+
+For example, with the archive levels of the table above a PR(a,b,a) sample of 190 on a
+decided branch 0011 (level 200) gives an error of -10 in its lane.
+
+Let equalized word k carry index J + 4. Its samples meet their decided bits in clock
+A_{k+15}, and the error word is valid for one clock, in the clock after A_{k+15}. Counted
+from the equalized word that carries index J, the latency is 16 words plus 1 clock, against
+14 words plus 2 clocks for the same word on ``detect_o``. Every decided word gets its error
+word, except that a reset or soft reset before the two following words have arrived drops
+it. The first decided word after a reset has no used lane, because the word before it is
+missing.
+
+Level re-init
+-------------
+
+A re-init request (``reinit_i.valid`` with ``levels`` set) returns the level table to the
+initial levels of the last load, exactly as that load wrote them, and clears every
+accumulator. ``THRESHOLD`` keeps its working copy, and the path metrics and survivors carry
+on. The request carries a bit index, and the unit applies it to the first word it accepts
+whose lane-0 index i satisfies sd(i, index) >= 0, where sd is the 16-bit modulo difference
+read as a signed number. We call that word the re-init word. For example, a request with
+index 0x1040 that arrives while words 0x1000 and on are flowing is applied to word 0x1040,
+and one with index 0x0FF0 to the next word that arrives.
+
+These rules make the request exact:
+
+- A request is taken at the end of the clock in which it arrives, so it can apply to a word
+  of a later clock only.
+- It stays pending until it is applied. A new request replaces a pending one: the pending
+  ``levels`` flag is ORed with the new one, and the index becomes the new index. A request
+  with ``levels`` clear therefore moves the index of a pending one without adding its own.
+  A request that arrives in the clock of the re-init word of the pending one is pending on
+  its own afterwards.
+- ``rst_ni``, a soft reset and ``switch_now`` clear a pending request, including one that
+  arrives in that clock. ``load_active`` and a frame-boundary switch do not.
+- The unit decides one clock ahead whether the next word is the re-init word, from the index
+  of the word before it plus 4, so that the level choice on the branch-metric path reads
+  only registers. Consecutive words always differ by 4, and an assertion checks it. The
+  first word after ``rst_ni`` or a soft reset has no word before it and never applies a
+  request. A request due on it is applied to the word after it.
+
+In the re-init word all four steps form their branch metrics with the initial levels of the
+last load, and at the end of that clock the table is written with them. The word's own
+samples are used for the adaptation and every earlier sample is dropped, as for the lanes
+after the switch lane of a switch word. The freeze inputs do not hold the table back.
+
+When the re-init word is also a switch word, its lanes before the switch lane use the
+initial levels of the last load and the lanes from the switch lane on use the pending
+entry's, the switch load writes the table, and the request is used up. When a command
+load falls in the clock of the re-init word, the word's metrics still use the initial
+levels of the last load, the command load writes the table and the word's samples are
+dropped as usual. A ``load_active`` uses the request up, and a ``switch_now`` clears it.
+
 Amplitude margin
 ----------------
 
@@ -455,6 +542,9 @@ clocks after the clock in which input word k + n arrived.
    * - level update loop, word k's samples to the branch metrics of word k + 17
      - 17
      - 0
+   * - ``eq_word_i`` to ``error_o`` (the word with the same index)
+     - 16
+     - 1
 
 ``detect_o`` carries for word k its ``index``, its ``tag``, its ``defect`` flags in
 ``erase`` and the decided bits in ``bits``, lane i being bit I + i. A word on
@@ -472,7 +562,8 @@ Reset
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset value: path metrics 0,
 survivors as in the table above, levels and accumulators 0, ``THRESHOLD`` 0, no switch
-waiting, every pipeline stage and the decided bits empty. Words presented while
+waiting, no re-init request pending, every pipeline stage and the decided bits empty.
+Words presented while
 ``soft_rst_i`` is high are ignored, and words in flight never appear at an output. Note
 that the outputs are registers, so a word already on ``detect_o`` or ``margin_o`` in the
 clock in which ``soft_rst_i`` is high is still presented in that clock. ``rst_ni`` clears
@@ -495,7 +586,10 @@ path metrics, compares every pair of candidates of a state by subtraction in par
 multiplexers. ``sw_vit_readout`` finds the best state with another 15 comparisons and
 takes its oldest survivor word, for the output in every clock and for the adaptation at
 the next word. ``sw_vit_levels`` holds the sample line (15 words), the decided words, the
-error sums and the table.
+error sums, the table and the copy of the last loaded table that a re-init restores. The
+per-lane errors for ``error_o`` reuse the adaptation's decoded branch, so they add only a
+10-way level select per lane and one subtractor. ``sw_vit_reinit`` keeps the request and
+registers the re-init decision for the next word.
 
 Registers
 ---------
@@ -576,7 +670,7 @@ their valids and indices agree.
 Verification
 ------------
 
-Two proofs run under ``make formal``, and the RTL carries the same properties as
+Three proofs run under ``make formal``, and the RTL carries the same properties as
 concurrent assertions, so every unit test checks them too.
 
 .. list-table::
@@ -598,17 +692,31 @@ concurrent assertions, so every unit test checks them too.
      - unbounded, induction of depth 3, full size
      - ``sw_vit_levels`` with free inputs: each accumulator stays strictly between -T and
        T (and at 0 while T is 0), a level moves by at most one LSB per clock without a
-       load and never wraps, and a frozen or idle clock moves no level
+       load or re-init and never wraps, a frozen or idle clock moves no level, the table
+       that a re-init restores is the last loaded one, and after a load or a re-init
+       every level equals its loaded value and every accumulator is 0
+   * - ``vit_reinit``
+     - unbounded, induction of depth 4, full size
+     - ``sw_vit_reinit`` with free requests, clears, resets and words whose indices step
+       by 4: the pending flag and index follow the rules above, a request is never applied
+       to a word before its index, it is applied to the first accepted word at or past its
+       index (except the first word after a reset), nothing is applied without a pending
+       request, and a request is applied at most once
 
 The assertions in the RTL add the rest: one winner and one runner-up per state at every
 update, one best state, branch metrics at most ``BM_MAX``, the runner-up never below the
-winner, and at the detector select that both input words are in step.
+winner, an unused error lane at 0, consecutive word indices 4 apart, and at the detector
+select that both input words are in step.
 
 The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a case from
 ``dv/tests/cases/viterbi`` into one stimulus line and one expected line per clock. The
-expected lines come from the bit-true model (``dv/model/sw_model/viterbi.py``). The
-generator also runs its own reference of this page, with exact integer path metrics and
-an assertion on the spread bound, and stops when the two disagree on any line. The
+generator runs its own reference of this page, with exact integer path metrics and an
+assertion on the spread bound, and replays every line through the bit-true model
+(``dv/model/sw_model/viterbi.py``), stopping when the two disagree. The project model does
+not yet produce ``error_o`` or take re-init requests. Until it does, the generator compares
+only the columns that the model produces, takes the branch-error columns from its own
+reference, and skips the replay of a case that sends requests (it prints which of these
+it did). The
 testbench drives ``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy
 arriving in the clock of each decided word with a few bits flipped, and compares every
 output in every clock (data fields only while ``valid`` is high, levels always).
@@ -641,13 +749,20 @@ output in every clock (data fields only while ``valid`` is high, levels always).
    * - ``viterbi_long``
      - both targets, adaptation, freezes, switches, soft reset and ``rst_ni`` in one
        stream, the test of the mutant rows
+   * - ``viterbi_reinit``
+     - re-init requests against adapted levels: replaced, already passed, in the clock of
+       a soft reset, due inside a switch word, cleared by ``switch_now``, pending across
+       ``rst_ni`` and sent before the first word after it, and random requests (some in
+       the clock of the word they apply to) under freezes
 
 Results
 ~~~~~~~
 
 Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``, and
-both proofs pass. The six mutant rows drawn for ``rtl/viterbi`` are all killed by
-``viterbi_long``.
+the three proofs pass. Every test checks ``error_o`` in every clock. In ``viterbi_reinit``
+132 requests are sent and 77 applied. The six mutant rows drawn for ``rtl/viterbi`` were
+killed by ``viterbi_long`` before the branch errors and the re-init were added, and the
+mutant run has not been repeated since.
 
 ``syn/synth.sh sw_viterbi rtl/viterbi/sw_viterbi.f build/syn/sw_viterbi`` gives 143,086
 cells, about half of them ABC buffers, and reports a slack of -47.8 ns at the slow
