@@ -18,7 +18,7 @@ module sw_asym_baseline
     input  logic        [SHIFT_W-1:0] shift_i,
     input  logic        [SHIFT_W-1:0] cross_shift_i,
     input  logic        [SHIFT_W-1:0] acq_shift_i,
-    input  logic        [ACQ_W-1:0]   acq_words_i,
+    input  logic        [  ACQ_W-1:0] acq_words_i,
     input  target_e                   target_i,
     input  lock_state_e               lock_state_i,
     input  logic                      freeze_i,
@@ -50,6 +50,7 @@ module sw_asym_baseline
   logic loop_off;
   logic mode_off;
   logic restart;
+  base_acc_t restart_acc;
   logic restart_wait_q;
   bit_index_t restart_index_q;
   logic [ACQ_W-1:0] acq_left_q;
@@ -70,6 +71,7 @@ module sw_asym_baseline
   // A restart is ignored while the mode keeps the loop off
   assign mode_off = shift_i == '0 && cross_shift_i == '0;
   assign restart = restart_i && !mode_off;
+  assign restart_acc = {restart_value_i, BASE_FRAC'(0)};
   assign loop_shift = (acq_left_q != '0) ? acq_shift_i : shift_i;
   assign loop_off = mode_off || (loop_shift == '0 && cross_shift_i == '0);
   assign track = lock_state_i == LOCK_TRACK;
@@ -122,7 +124,7 @@ module sw_asym_baseline
   always_comb begin
     acc_d = acc_q;
     if (restart) begin
-      acc_d = {restart_value_i, BASE_FRAC'(0)};
+      acc_d = restart_acc;
     end else if (loop_off) begin
       acc_d = '0;
     end else if (counted && !freeze_i) begin
@@ -191,10 +193,9 @@ module sw_asym_baseline
       soft_rst_i || loop_off || restart || (SUM_W'(acc_d) - SUM_W'(acc_q) <= SUM_W'(STEP_MAX) && SUM_W'(acc_q) - SUM_W'(acc_d) <= SUM_W'(STEP_MAX)))
   `SW_ASSERT(frozen_holds,
              soft_rst_i || loop_off || restart || (counted && !freeze_i) || acc_d == acc_q)
-  `SW_ASSERT(restart_loads_mid, restart && !soft_rst_i |=> acc_q == {$past(restart_value_i),
-                                                                     BASE_FRAC'(0)})
-  `SW_ASSERT(skipped_word_still, !(decision_valid_i && skip) || restart || loop_off ||
-             acc_d == acc_q)
+  `SW_ASSERT(restart_loads_mid, restart && !soft_rst_i |=> acc_q == $past(restart_acc))
+  `SW_ASSERT(skipped_word_still,
+             !(decision_valid_i && skip) || restart || loop_off || acc_d == acc_q)
   `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || $past(cross_shift_i) != '0 || acc_q == '0)
   `SW_ASSERT(history_follows, !$past(rst_ni) || $past(soft_rst_i) || !$past(decision_valid_i)
              || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1]) && prev_mid_q == $past

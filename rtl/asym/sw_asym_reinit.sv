@@ -30,10 +30,10 @@ module sw_asym_reinit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-      index_q <= '0;
+      index_q   <= '0;
     end else if (soft_rst_i) begin
       pending_q <= 1'b0;
-      index_q <= '0;
+      index_q   <= '0;
     end else begin
       pending_q <= !clear_i && ((pending_q && !apply) || (request_i.valid && request_i.baseline));
       if (request_i.valid) index_q <= request_i.index;

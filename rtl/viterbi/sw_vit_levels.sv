@@ -11,23 +11,23 @@ module sw_vit_levels
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           soft_rst_i,
-    input  logic                           advance_i,
-    input  logic                           reload_i,
-    input  level_table_t                   reload_levels_i,
-    input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
-    input  logic                           reinit_i,
-    input  logic                           freeze_i,
-    input  sample_t      [      STEPS-1:0] sample_i,
-    input  logic         [      STEPS-1:0] sample_ok_i,
-    input  logic                           decided_valid_i,
-    input  lane_mask_t                     decided_i,
-    input  bit_index_t                     decided_index_i,
-    output level_table_t                   levels_o,
-    output level_table_t                   home_o,
-    output detector_error_t                error_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              soft_rst_i,
+    input  logic                              advance_i,
+    input  logic                              reload_i,
+    input  level_table_t                      reload_levels_i,
+    input  logic            [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                              reinit_i,
+    input  logic                              freeze_i,
+    input  sample_t         [      STEPS-1:0] sample_i,
+    input  logic            [      STEPS-1:0] sample_ok_i,
+    input  logic                              decided_valid_i,
+    input  lane_mask_t                        decided_i,
+    input  bit_index_t                        decided_index_i,
+    output level_table_t                      levels_o,
+    output level_table_t                      home_o,
+    output detector_error_t                   error_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -118,7 +118,7 @@ module sw_vit_levels
       pattern_t pattern;
       int branch;
       pattern = {in_time[step+1], in_time[step+2], in_time[step+3], in_time[step+4]};
-      branch  = branch_of(pattern);
+      branch = branch_of(pattern);
       step_used[step] = 1'b0;
       step_error[step] = '0;
       for (int index = 0; index < BRANCHES; index++) begin
@@ -235,8 +235,10 @@ module sw_vit_levels
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
 `ifndef SYNTHESIS
+  logic reinit_only;
   logic [ACC_W-1:0] limit_now;
-  assign limit_now = ACC_W'(threshold_q) << THRESHOLD_SHIFT;
+  assign reinit_only = reinit_i && !reload_i && !soft_rst_i;
+  assign limit_now   = ACC_W'(threshold_q) << THRESHOLD_SHIFT;
 
   for (genvar index = 0; index < BRANCHES; index++) begin : g_branch_check
     `SW_ASSERT(acc_inside_threshold, (threshold_q == '0) ? (acc_q[index] == '0) : ($signed(
@@ -262,8 +264,7 @@ module sw_vit_levels
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)
   `SW_ASSERT_KNOWN(error_valid_known, error_o.valid)
-  `SW_ASSERT(reinit_restores_home, reinit_i && !reload_i && !soft_rst_i |=> levels_o == $past(
-             home_q) && acc_q == '0)
+  `SW_ASSERT(reinit_restores_home, reinit_only |=> levels_o == $past(home_q) && acc_q == '0)
   for (genvar lane = 0; lane < STEPS; lane++) begin : g_lane_check
     `SW_ASSERT(unused_error_zero, !error_o.valid || error_o.used[lane] || error_o.error[lane] == '0)
   end

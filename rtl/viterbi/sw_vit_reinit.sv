@@ -82,10 +82,13 @@ module sw_vit_reinit
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
+`ifndef SYNTHESIS
+  logic reached;
+  assign reached = !index_before(index_i, index_q);
+`endif
   `SW_ASSERT(index_follows, !(advance_i && !soft_rst_i && known_q) || index_i == next_q)
   `SW_ASSERT(never_early, !(advance_i && due_q) || !index_before(index_i, index_q))
-  `SW_ASSERT(never_late, !(advance_i && known_q && pending_q && !index_before(index_i, index_q))
-             || due_q)
+  `SW_ASSERT(never_late, !(advance_i && known_q && pending_q && reached) || due_q)
   `SW_ASSERT(once, advance_i && due_q && !request_i.valid |=> !pending_q)
   `SW_ASSERT_KNOWN(due_known, due_o)
   /* verilator lint_on SYNCASYNCNET */
