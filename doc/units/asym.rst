@@ -498,8 +498,8 @@ The RTL carries these concurrent assertions:
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
 and the restart among them, and shows the first four and the history by k-induction
-(unbounded, depth 4). It also keeps its own lane-3 history and its own restart state
-(skipping, restart index and R), forms both terms lane by lane for either target with
+(unbounded, depth 4, bitwuzla). It also keeps its own lane-3 history and its own restart
+state (skipping, restart index and R), forms both terms lane by lane for either target with
 the crossing term only in TRACK and s of the current phase, and shows that every unfrozen
 step of a counted decision word is exactly their saturated sum, that a restart loads
 exactly M * 2^16, and that a mode with both shifts at 0 ignores it. Outside TRACK it shows
@@ -572,8 +572,16 @@ or within a band over a stretch of bits.
        off, no acquisition phase, and random requests over a walking mid-point in every
        lock state
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
-Every case, ``asym_cross_track`` included, is replayed through the project model. In
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``. Every case except
+``asym_reinit``, ``asym_cross_track`` included, is replayed through the project model. In
+``asym_reinit`` 51 requests are sent and 30 applied, 29 of them as restarts (one falls while
+the mode keeps the loop off and changes nothing). After the restart at a DC step to -30
+sample units the baseline stays within 3 units of the step over the next 1,000 bits, and
+with ``BASELINE_ACQ_SHIFT`` and ``CROSS_SHIFT`` both 0 it stays at 0 through the phase.
+
+Both proofs pass. ``asym_baseline`` runs on the bitwuzla engine, which decides it in
+about 15 seconds. With yices it did not finish within the 20 minutes that ``make formal``
+allows each proof, on the current loop and on the loop before the restart alike. In
 ``asym_cross_track`` the baseline stays at 0 and at 30 exactly over its two held stretches.
 The measured settling figures are in the table below. The generator run on the
 ``asym_cross_step`` stream with c = 0 leaves the baseline 40 units off, as the digital-sum

@@ -424,7 +424,8 @@ generator's own envelopes alone. The testbench compares every output in every cl
      - mode loads and a tagged word that changes the levels mid-stream
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the three
-proofs pass.
+proofs pass. ``hold_exit`` was run again with the mid-point registers in ``sw_defect``, and
+the two proofs on ``sw_defect_mark`` cover no changed file.
 
 Synthesis
 ---------

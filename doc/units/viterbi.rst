@@ -764,6 +764,11 @@ the three proofs pass. Every test checks ``error_o`` in every clock. In ``viterb
 killed by ``viterbi_long`` before the branch errors and the re-init were added, and the
 mutant run has not been repeated since.
 
+The figures below were measured before the branch errors and the level re-init were
+added, and synthesis has not been run since. The additions sit beside the adaptation (a
+level select and a subtractor per lane, a copy of the table and the request register), and
+the level choice of the branch metrics still reads only registers.
+
 ``syn/synth.sh sw_viterbi rtl/viterbi/sw_viterbi.f build/syn/sw_viterbi`` gives 143,086
 cells, about half of them ABC buffers, and reports a slack of -47.8 ns at the slow
 corner, so the script fails. Every failing path runs through one of the unbuffered
