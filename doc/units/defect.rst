@@ -430,7 +430,8 @@ the two proofs on ``sw_defect_mark`` cover no changed file.
 Synthesis
 ---------
 
-``syn/synth.sh sw_defect`` gives 3,848 cells and a setup slack of +4.19 ns at 12.5 ns at
-the slow corner, on the synthesis netlist before placement. The worst path runs from
-``bit_word_i`` through the word's largest and smallest sample into the extremes stage.
-The envelope step, the only loop, has more slack. Layout has not been run.
+``syn/synth.sh sw_defect rtl/defect/sw_defect.f build/syn/sw_defect`` gives 4,177 cells and
+a setup slack of +3.60 ns at 12.5 ns at the slow corner, on the synthesis netlist before
+placement. The worst path runs from ``bit_word_i`` through the word's largest and smallest
+sample into the extremes stage. The envelope step, the only loop, has more slack, and the
+mid-point adder behind it is registered. Layout has not been run.
