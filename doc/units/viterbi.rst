@@ -760,9 +760,10 @@ Results
 
 Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``, and
 the three proofs pass. Every test checks ``error_o`` in every clock. In ``viterbi_reinit``
-132 requests are sent and 77 applied. The six mutant rows drawn for ``rtl/viterbi`` were
-killed by ``viterbi_long`` before the branch errors and the re-init were added, and the
-mutant run has not been repeated since.
+132 requests are sent and 77 applied. The six mutant rows drawn for ``rtl/viterbi`` are
+killed by ``viterbi_long``. Of them, the two in ``sw_vit_levels`` (rows 49 and 50) were run
+again with ``dv/mutants/run.sh 49 50`` after the re-init was added, and the four in
+``sw_vit_readout`` and ``sw_vit_acs`` cover no changed line.
 
 The figures below were measured before the branch errors and the level re-init were
 added, and synthesis has not been run since. The additions sit beside the adaptation (a
