@@ -33,13 +33,16 @@ endef
 $(foreach test,reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c, \
   $(eval $(call top_register_test,$(test))))
 
+# Every stream test ends with a read-back of the monitor, the counters and IRQ_STATUS
+# against the model (+reads), whatever detector or monitor setting the case uses.
+
 # Generated stream: name, row, scenario, seed, bits, testbench plusargs
 define top_stream_test
 UNIT_TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
-	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) $(6)
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +reads $(6)
 endef
 
 # Bit-exact streams, d = 2 and d = 1, every decimation
@@ -73,7 +76,7 @@ UNIT_TESTS += top_$(1)
 test-top_$(1): top-tb
 	$$(TOP_GEN) --scenario $(1) --row $(2) --seed $(3) --bits 20000 --out $$(TOP_CASES)/top_$(1)
 	PYTHONPATH=dv/model $$(PYTHON) -m sw_model.damage $$(TOP_CASES)/top_$(1)
-	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) +seed=$(3)
+	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) +reads +seed=$(3)
 	$$(TOP_MEASURE) $$(TOP_CASES)/top_$(1)
 endef
 
@@ -86,7 +89,7 @@ UNIT_TESTS += top_sync_run_CD8
 .PHONY: test-top_sync_run_CD8
 test-top_sync_run_CD8: top-tb
 	$(TOP_GEN) --scenario sync_run --row CD8 --seed 30 --bits 30000 --out $(TOP_CASES)/top_sync_run_CD8
-	$(TOP_RUN) top_sync_run_CD8 +case=$(TOP_CASES)/top_sync_run_CD8 +seed=30
+	$(TOP_RUN) top_sync_run_CD8 +case=$(TOP_CASES)/top_sync_run_CD8 +reads +seed=30
 	$(TOP_MEASURE) $(TOP_CASES)/top_sync_run_CD8
 
 # Committed directed cases, expected beats from the model at test time
@@ -98,7 +101,7 @@ test-top_$(1): top-tb
 	mkdir -p $$(TOP_CASES)
 	cp -r dv/tests/cases/top/$(1) $$(TOP_CASES)/top_$(1)
 	PYTHONPATH=dv/model $$(PYTHON) -c "from sw_model import top; top.run_case('$$(TOP_CASES)/top_$(1)')"
-	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) $(2)
+	$$(TOP_RUN) top_$(1) +case=$$(TOP_CASES)/top_$(1) +reads $(2)
 endef
 
 $(eval $(call top_committed_test,full_scale,+seed=24 +ready_pct=50))
@@ -109,7 +112,7 @@ UNIT_TESTS += top_reset_traffic
 test-top_reset_traffic: top-tb
 	$(TOP_GEN) --scenario clean --row BD4 --seed 19 --bits 12000 --out $(TOP_CASES)/top_reset_traffic_a
 	$(TOP_GEN) --scenario clean --row DVD8 --seed 20 --bits 12000 --out $(TOP_CASES)/top_reset_traffic_b
-	$(TOP_RUN) top_reset_traffic +case=$(TOP_CASES)/top_reset_traffic_a \
+	$(TOP_RUN) top_reset_traffic +case=$(TOP_CASES)/top_reset_traffic_a +reads \
 	  +case2=$(TOP_CASES)/top_reset_traffic_b +reset_at=2500 +seed=19
 
 # Random configurations on fixed seeds
@@ -125,7 +128,7 @@ UNIT_TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
-	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +seed=$(4) +max_clocks=4000000
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +reads +seed=$(4) +max_clocks=4000000
 	$$(TOP_CHECK) $$(TOP_CASES)/$(1)
 endef
 
@@ -147,7 +150,7 @@ $(1) += top_$(3)_$(2)_$(4)
 .PHONY: test-top_$(3)_$(2)_$(4)
 test-top_$(3)_$(2)_$(4): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed 30 --bits $(5) --out $$(TOP_CASES)/top_$(3)_$(2)_$(4)
-	$$(TOP_RUN) top_$(3)_$(2)_$(4) +case=$$(TOP_CASES)/top_$(3)_$(2)_$(4) +seed=30 +max_clocks=400000000
+	$$(TOP_RUN) top_$(3)_$(2)_$(4) +case=$$(TOP_CASES)/top_$(3)_$(2)_$(4) +reads +seed=30 +max_clocks=400000000
 	$$(TOP_MEASURE) $$(TOP_CASES)/top_$(3)_$(2)_$(4)
 endef
 
@@ -209,7 +212,7 @@ UNIT_TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
-	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +seed=$(4) +max_clocks=4000000 $(6)
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +reads +seed=$(4) +max_clocks=4000000 $(6)
 	$$(TOP_MEASURE) $$(TOP_CASES)/$(1)
 endef
 
@@ -237,8 +240,7 @@ $(eval $(call top_measured_test,top_bright_BD4,BD4,bright,54,20000,))
 $(eval $(call top_measured_test,top_defect_sync_DVD8,DVD8,defect_sync,55,20000,))
 $(eval $(call top_measured_test,top_defect_long_BD2,BD2,defect_long,56,20000,))
 
-# Quality monitor, error injection and switch pairs. Each case ends with a read-back of
-# the monitor, the counters and IRQ_STATUS against the model (+reads).
+# Quality monitor programmed, error injection and switch pairs
 TOP_MONITOR := PYTHONPATH=dv/model $(PYTHON) dv/model/monitor_case.py
 TOP_INJECT := PYTHONPATH=dv/model $(PYTHON) dv/model/inject.py
 TOP_SWITCH := PYTHONPATH=dv/model $(PYTHON) dv/model/switch_case.py
@@ -372,7 +374,7 @@ DEFECT_TARGET_TESTS += top_defect_target_$(1)
 .PHONY: test-top_defect_target_$(1)
 test-top_defect_target_$(1): top-tb
 	$$(TOP_GEN) --scenario dropout --row $(1) --seed $(2) --bits 16000 --out $$(TOP_CASES)/top_defect_target_$(1)
-	$$(TOP_RUN) top_defect_target_$(1) +case=$$(TOP_CASES)/top_defect_target_$(1) +seed=$(2) +max_clocks=4000000
+	$$(TOP_RUN) top_defect_target_$(1) +case=$$(TOP_CASES)/top_defect_target_$(1) +reads +seed=$(2) +max_clocks=4000000
 	$$(TOP_MEASURE) $$(TOP_CASES)/top_defect_target_$(1)
 endef
 
@@ -418,7 +420,7 @@ TARGET_TESTS += $(ASYM_LONG_TEST)
 test-$(ASYM_LONG_TEST): top-tb
 	$(TOP_GEN) --scenario asym_dc_step_bypass_shift$(ASYM_SAFE_SHIFT) --row ARC --seed 77 --bits 200000 \
 	  --out $(TOP_CASES)/$(ASYM_LONG_TEST)
-	$(TOP_RUN) $(ASYM_LONG_TEST) +case=$(TOP_CASES)/$(ASYM_LONG_TEST) +seed=77 +max_clocks=4000000
+	$(TOP_RUN) $(ASYM_LONG_TEST) +case=$(TOP_CASES)/$(ASYM_LONG_TEST) +reads +seed=77 +max_clocks=4000000
 	$(TOP_MEASURE) $(TOP_CASES)/$(ASYM_LONG_TEST)
 
 targets: test-$(ASYM_LONG_TEST)
@@ -443,7 +445,7 @@ TARGET_TESTS += $(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario asym_dc_step_bypass_cross --row $(2) --seed $(3) --bits $(4) \
 	  --out $$(TOP_CASES)/$(1)
-	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +seed=$(3) +max_clocks=4000000
+	$$(TOP_RUN) $(1) +case=$$(TOP_CASES)/$(1) +reads +seed=$(3) +max_clocks=4000000
 	$$(TOP_MEASURE) $$(TOP_CASES)/$(1)
 
 targets: test-$(1)

@@ -93,12 +93,8 @@ def global_address(name):
 class Top:
     """One test case: config.txt applied as the testbench does, then the ADC stream."""
 
-    def __init__(self, config_lines, ready=None, full=False):
+    def __init__(self, config_lines, ready=None):
         self.config = regs.Config.parse(config_lines)
-        # The equalizer and the Viterbi detector reach the beats only through the select.
-        # When no entry selects the Viterbi we skip both, which saves most of the run time.
-        tables = self.config.tables
-        self.full = full or any(regs.decode(table).detect.detector for table in tables)
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
@@ -106,11 +102,6 @@ class Top:
         self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
         self.access_clock = -(1 << 20)
-        # The monitor taps the equalizer and the Viterbi margin, so a case that programs it
-        # runs them even with the threshold detector selected
-        names = [line[1] for line in self.config.setup if line[0] == "REG"]
-        names += [name for _, name, _ in self.config.timed]
-        self.full = self.full or any(name in regs.MONITOR for name in names)
         self._setup()
 
     # Register programming
@@ -242,9 +233,8 @@ class Top:
         elif kind == ASYM:
             corrected, limited = word
             self._schedule(self.detect.push(clock, limited), DECISION, clock)
-            if self.full:
-                freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
-                self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
+            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
@@ -293,8 +283,7 @@ class Top:
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
                            track=state == timing_loop.TRACK)
-        if self.full:
-            self.equalizer.reference(clock, word)
+        self.equalizer.reference(clock, word)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
             self.interp.nco_ctrl(ctrl_clock, ctrl)
@@ -303,9 +292,6 @@ class Top:
             self.trace.events.append(event)
 
     def _select(self, clock, threshold):
-        if not self.full:
-            self._schedule(self.defect.mark(clock, threshold), DETECT, clock)
-            return
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
             raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
