@@ -224,6 +224,11 @@ class Top:
 
     def _deliver(self, clock, kind, _, word, created):
         if not self._alive(kind, created, clock):
+            # The defect detector's output is a register, so its word in the first clock of
+            # a soft reset is still on the port, and the monitor, outside the soft reset,
+            # takes it. The framer ignores it.
+            if kind == DETECT and any(rise == clock > created for rise, _ in self.resets):
+                self.monitor.detect(clock, word.index, word.bits, word.erase)
             return
         if kind == EVENT:
             self._framer_event(clock, *word)
@@ -421,7 +426,8 @@ EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
 def counter_values(top, valid, codes):
     """Settled values of the global counters and IRQ_STATUS after one run."""
     names = [name for _, name, _ in top.trace.events]
-    clips = front_end.clip_counts(valid, codes)
+    # A bubble after the stream brings in the registered clip count of its last word
+    clips = front_end.clip_counts(np.append(valid, False), np.vstack([codes, codes[-1:]]))
     clipped = sum(int(clips[clock]) for clock in np.flatnonzero(clips) if not top._in_reset(int(clock) - 1))
     overflows = sum(1 for _, name, _ in top.fifo.events if name == "overflow")
     values = {counter: names.count(event) for counter, event in EVENT_COUNTERS.items()}
