@@ -158,10 +158,14 @@ def test_model_viterbi_within_half_a_db_of_the_float_mlse():
 
 def test_level_adaptation_holds_under_asymmetry():
     """A CI-sized point of the asymmetry sweep: on DVD8 at 11 dB with a quarter bit of
-    asymmetry, the adapted levels give at most a quarter of the errors of frozen ones."""
-    adaptive = accuracy.measure_stream("DVD8", 60_000, 11, 11.0, asymmetry=0.25, floats=False)
+    asymmetry, the adapted levels give at most a quarter of the errors of frozen ones.
+    The baseline loop runs slowly and without its crossing term, so the levels have to
+    take the asymmetry."""
+    fields = {"asym__baseline_shift": 10, "asym__cross_shift": 0}
+    adaptive = accuracy.measure_stream("DVD8", 60_000, 11, 11.0, asymmetry=0.25, floats=False,
+                                       fields=fields)
     frozen = accuracy.measure_stream("DVD8", 60_000, 11, 11.0, asymmetry=0.25,
-                                     freeze_levels=True, floats=False)
+                                     freeze_levels=True, floats=False, fields=fields)
     assert frozen["viterbi"].bits > 35_000 and frozen["viterbi"].errors >= 20
     assert 4 * adaptive["viterbi"].errors <= frozen["viterbi"].errors
 
