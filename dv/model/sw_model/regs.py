@@ -88,7 +88,7 @@ VERSION_VALUE = 0x0001_0000
 MODE_BASE = 0x0100
 MODE_STRIDE = 0x0100
 MODES = 4
-IRQ_MASK = 0x3FFF
+IRQ_MASK = 0xFFFF
 VIT_LEVELS = 10
 
 ADAPT_TAP_FREEZE = 1 << 0
@@ -111,6 +111,8 @@ IRQ_BITS = {
     "nco_clamp": 11,
     "adc_clip": 12,
     "capture_done": 13,
+    "quality_fail": 14,
+    "cfg_refused": 15,
 }
 
 # Counter name, event, width in bits
@@ -125,6 +127,8 @@ COUNTERS = [
     ("CNT_LOCK_LOST", "lock_lost", 32),
     ("CNT_DEFECT", "defect_start", 32),
     ("CNT_VIT_DIS", "vit_disagree", 48),
+    ("CNT_QUALITY_FAIL", "quality_fail", 32),
+    ("CNT_QUALITY_REINIT", "quality_reinit", 32),
 ]
 WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
 
@@ -154,6 +158,8 @@ GLOBALS = {
     "CNT_DEFECT": 0x068,
     "CNT_VIT_DIS_LO": 0x070,
     "CNT_VIT_DIS_HI": 0x074,
+    "CNT_QUALITY_FAIL": 0x078,
+    "CNT_QUALITY_REINIT": 0x07C,
     "DEFECT_LAST": 0x080,
     "BASELINE": 0x084,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
@@ -166,6 +172,61 @@ NAMES = {addr: name for name, addr in GLOBALS.items()}
 
 ARM_FRAME = 1 << 8
 SWITCH_NOW = 1 << 9
+
+# Safe settings. Every entry resets to these words and to 0 elsewhere.
+RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
+               F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0000,
+               F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101}
+
+EQ_MU_SHIFT_MIN = 7
+DEF_BRIGHT_LEVEL_MIN = 50
+DEF_BRIGHT_LEVEL_MAX = 225
+LQC_WINDOW_SHIFT_MIN = 3
+LQC_WINDOW_SHIFT_MAX = 5
+LQC_SETTLE_MIN = 1
+LQC_MEAN_LIMIT_MAX = 10
+LQC_MSQ_LIMIT_MAX = 64
+LQC_PHASE_LIMIT_MAX = 64
+
+# Fields clamped at write: word, lsb, width, signed, lowest, highest
+CLAMPS = [
+    (F.MW_EQ_CTRL, 0, 5, False, EQ_MU_SHIFT_MIN, 31),
+    (F.MW_DEF_LEVEL, 16, 10, True, DEF_BRIGHT_LEVEL_MIN, DEF_BRIGHT_LEVEL_MAX),
+    (F.MW_LQC_CTRL, 0, 3, False, LQC_WINDOW_SHIFT_MIN, LQC_WINDOW_SHIFT_MAX),
+    (F.MW_LQC_CTRL, 8, 4, False, LQC_SETTLE_MIN, 15),
+    (F.MW_LQC_LIMIT, 0, 8, False, 1, LQC_MEAN_LIMIT_MAX),
+    (F.MW_LQC_LIMIT, 8, 8, False, 1, LQC_MSQ_LIMIT_MAX),
+    (F.MW_LQC_LIMIT, 16, 8, False, 1, LQC_PHASE_LIMIT_MAX),
+]
+
+
+def reset_entry():
+    words = [0] * F.MODE_WORDS
+    for word, value in RESET_WORDS.items():
+        words[word] = value
+    return words
+
+
+def clamp(word, value):
+    """A merged mode word as stored: every clamped field limited to its range."""
+    for field_word, lsb, width, signed, lowest, highest in CLAMPS:
+        if field_word != word:
+            continue
+        raw = (value >> lsb) & ((1 << width) - 1)
+        number = F.sign(raw, width) if signed else raw
+        number = min(max(number, lowest), highest)
+        value = value & ~(((1 << width) - 1) << lsb) | (number & ((1 << width) - 1)) << lsb
+    return value
+
+
+def entry_safe(words):
+    """The joint rules on the stored words of one entry."""
+    length = min(words[F.MW_FRAMER_CTRL] & 0x3F, 32)
+    tolerance = (words[F.MW_FRAMER_CTRL] >> 8) & 0xF
+    care = bin(words[F.MW_SYNC_MASK] & ((1 << length) - 1)).count("1")
+    window_shift = words[F.MW_LQC_CTRL] & 7
+    viol_limit = (words[F.MW_LQC_CTRL] >> 16) & 0xFF
+    return care >= 8 * (tolerance + 1) and viol_limit <= 1 << window_shift
 
 
 @dataclass
@@ -206,7 +267,7 @@ class RegisterFile:
     """sw_regs stepped once per clock, from the first clock after the internal reset."""
 
     def __init__(self):
-        self.tables = [[0] * F.MODE_WORDS for _ in range(MODES)]
+        self.tables = [reset_entry() for _ in range(MODES)]
         self.dp_reset = False
         self.next_mode = 0
         self.active_mode = 0
@@ -217,7 +278,8 @@ class RegisterFile:
         self.counters = {name: 0 for name, _, _ in COUNTERS}
         self.snapshots = {name: 0 for name in WIDE_COUNTERS}
         self.status = {"lock_state": 0, "frame_locked": 0, "nco_clamped": 0,
-                       "switch_in_flight": 0, "defect_active": 0, "nco_period": 0x08_1F31,
+                       "switch_in_flight": 0, "defect_active": 0, "quality_ok": 0,
+                       "frame_confirmed": 0, "nco_period": 0x08_1F31,
                        "freq": 0, "defect_first": 0, "defect_last": 0, "baseline": 0,
                        "eq_taps": [0] * F.EQ_TAPS, "vit_levels": [0] * VIT_LEVELS}
         self.adapt_ctrl = 0
@@ -255,7 +317,7 @@ class RegisterFile:
         if name == "STATUS":
             s = self.status
             return (s["lock_state"] & 7 | s["frame_locked"] << 4 | s["nco_clamped"] << 5
-                    | s["defect_active"] << 6)
+                    | s["defect_active"] << 6 | s["quality_ok"] << 7 | s["frame_confirmed"] << 8)
         if name == "NCO_PERIOD":
             return self.status["nco_period"] & 0xFF_FFFF
         if name == "FREQ":
@@ -285,36 +347,49 @@ class RegisterFile:
 
     def _error(self, access):
         """PSLVERR of an access phase, from the state before the edge."""
+        return self._refusal(access) is not None
+
+    def _refusal(self, access):
+        """None for an accepted access, else "rule" or, for a write refused only by a
+        joint safe-setting rule, "unsafe"."""
         addr = access.addr & 0xFFFF
         if addr & 3:
-            return True
+            return "rule"
         location = mode_location(addr)
         if location is not None:
-            return access.write and self.armed and location[0] == self.next_mode
+            refused = access.write and self.armed and location[0] == self.next_mode
+            return "rule" if refused else None
         name = NAMES.get(addr)
         if name is None:
-            return True
+            return "rule"
         if not access.write:
-            return False
+            return None
         if name not in WRITABLE:
-            return True
-        if name != "MODE_CTRL":
-            return False
-        if self.armed:
-            return True
+            return "rule"
         data = access.data & byte_mask(access.strb)
+        if name == "CTRL":
+            release = access.strb & 1 and not data & 1 and self.dp_reset
+            unsafe = release and not entry_safe(self.tables[self.active_mode])
+            return "unsafe" if unsafe else None
+        if name != "MODE_CTRL":
+            return None
+        if self.armed:
+            return "rule"
         arm = bool(access.strb & 2 and data & ARM_FRAME)
         now = bool(access.strb & 2 and data & SWITCH_NOW)
+        target = data & 3 if access.strb & 1 else self.next_mode
         if arm and now:
-            return True
+            return "rule"
         if arm and self.dp_reset:
-            return True
+            return "rule"
         if arm:
-            target = data & 3 if access.strb & 1 else self.next_mode
             decim = (self.tables[target][F.MW_FE_CTRL] >> 16) & 3
             active = (self.tables[self.active_mode][F.MW_FE_CTRL] >> 16) & 3
-            return decim != active
-        return False
+            if decim != active:
+                return "rule"
+        if (arm or now) and not entry_safe(self.tables[target]):
+            return "unsafe"
+        return None
 
     def step(self, access=None, events=None, status=None):
         """One clock edge. Returns (prdata, pslverr) of the access phase, if any."""
@@ -337,7 +412,10 @@ class RegisterFile:
 
         # Access phase, decided on the state before the edge
         if access is not None:
-            error = self._error(access)
+            refusal = self._refusal(access)
+            error = refusal is not None
+            if refusal == "unsafe":
+                set_bits |= 1 << IRQ_BITS["cfg_refused"]
             addr = access.addr & 0xFFFF
             name = NAMES.get(addr)
             if not access.write and not error:
@@ -353,7 +431,7 @@ class RegisterFile:
                 if location is not None:
                     mode, word = location
                     old = self.tables[mode][word]
-                    self.tables[mode][word] = (old & ~mask | data) & F.word_mask(word)
+                    self.tables[mode][word] = clamp(word, (old & ~mask | data) & F.word_mask(word))
                 elif name == "CTRL" and access.strb & 1:
                     write_dp_reset = bool(data & 1)
                 elif name == "MODE_CTRL":
@@ -404,7 +482,7 @@ class RegisterFile:
 
         # Interrupt sources
         for source, bit in IRQ_BITS.items():
-            if source in ("switch_done", "switch_aborted"):
+            if source in ("switch_done", "switch_aborted", "cfg_refused"):
                 continue
             if events.get(source):
                 set_bits |= 1 << bit

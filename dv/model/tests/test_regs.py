@@ -1,0 +1,143 @@
+"""Register model against the clamps, joint rules and examples of the interface page."""
+
+from sw_model import fields as F
+from sw_model import regs
+
+
+def mode_addr(mode, word):
+    return regs.MODE_BASE + mode * regs.MODE_STRIDE + 4 * word
+
+
+def write(rf, addr, value, strb=0xF):
+    if isinstance(addr, str):
+        addr = regs.GLOBALS[addr]
+    return rf.step(regs.Access(True, addr, value, strb))
+
+
+def read(rf, addr):
+    if isinstance(addr, str):
+        addr = regs.GLOBALS[addr]
+    return rf.step(regs.Access(False, addr))
+
+
+def refused_bit():
+    return 1 << regs.IRQ_BITS["cfg_refused"]
+
+
+# Clamps
+
+
+def test_mu_shift_example():
+    rf = regs.RegisterFile()
+    assert write(rf, mode_addr(1, F.MW_EQ_CTRL), 0x0000_0A03) == (0, False)
+    assert read(rf, mode_addr(1, F.MW_EQ_CTRL)) == (0x0000_0A07, False)
+
+
+def test_bright_level_is_signed():
+    rf = regs.RegisterFile()
+    addr = mode_addr(0, F.MW_DEF_LEVEL)
+    for written, stored in ((0, 50), (0x3FF, 50), (0x200, 50), (49, 50), (50, 50),
+                            (128, 128), (225, 225), (226, 225), (300, 225), (0x1FF, 225)):
+        write(rf, addr, written << 16 | 120)
+        assert read(rf, addr)[0] == stored << 16 | 120, written
+
+
+def test_lock_quality_clamps():
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x00FF_0000)
+    assert read(rf, mode_addr(2, F.MW_LQC_CTRL))[0] == 0x00FF_0103
+    write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x0000_0F07)
+    assert read(rf, mode_addr(2, F.MW_LQC_CTRL))[0] == 0x0000_0F05
+    write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0x00FF_FFFF)
+    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0040_400A
+    write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0)
+    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0001_0101
+
+
+def test_strobes_keep_a_clamped_field():
+    rf = regs.RegisterFile()
+    addr = mode_addr(0, F.MW_LQC_CTRL)
+    write(rf, addr, 0x0000_0004)
+    write(rf, addr, 0x0008_0000, strb=0b0100)
+    assert read(rf, addr)[0] == 0x0008_0104
+
+
+def test_reset_values_are_safe():
+    rf = regs.RegisterFile()
+    for mode in range(regs.MODES):
+        assert regs.entry_safe(rf.tables[mode])
+        assert read(rf, mode_addr(mode, F.MW_FRAMER_CTRL))[0] == 0x20
+        assert read(rf, mode_addr(mode, F.MW_LQC_LIMIT))[0] == 0x0001_0101
+    assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0000
+
+
+# Joint rules
+
+
+def test_arm_refused_then_accepted():
+    """Entry 1 at its reset values with SYNC_LEN 16 and TOLERANCE 3 has 16 care bits
+    against 32."""
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(1, F.MW_FRAMER_CTRL), 0x0000_0310)
+    assert write(rf, "MODE_CTRL", 0x0000_0101) == (0, True)
+    assert rf.irq_status & refused_bit()
+    assert read(rf, "MODE_CTRL")[0] == 0 and not rf.armed
+    write(rf, mode_addr(1, F.MW_FRAMER_CTRL), 0x0000_0110)
+    assert write(rf, "MODE_CTRL", 0x0000_0101) == (0, False)
+    assert rf.armed and read(rf, "MODE_CTRL")[0] == 1
+
+
+def test_switch_now_refused_keeps_active_entry():
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x0009_0003)
+    assert write(rf, "MODE_CTRL", 0x0000_0202) == (0, True)
+    assert not rf.switch_now and rf.active_mode == 0 and rf.next_mode == 0
+    write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x0009_0004)
+    assert write(rf, "MODE_CTRL", 0x0000_0202) == (0, False)
+    assert rf.switch_now
+
+
+def test_release_of_unsafe_active_entry_refused():
+    rf = regs.RegisterFile()
+    write(rf, "CTRL", 1)
+    write(rf, mode_addr(0, F.MW_SYNC_MASK), 0x0000_00FF)
+    write(rf, mode_addr(0, F.MW_FRAMER_CTRL), 0x0000_0120)
+    assert write(rf, "CTRL", 0) == (0, True)
+    assert rf.dp_reset and not rf.load_active and rf.irq_status & refused_bit()
+    write(rf, mode_addr(0, F.MW_FRAMER_CTRL), 0x0000_0020)
+    assert write(rf, "CTRL", 0) == (0, False)
+    assert not rf.dp_reset and rf.load_active
+
+
+def test_switch_rule_comes_first():
+    """Both command bits at once are refused by the switch rules, so CFG_REFUSED stays
+    clear although the entry is unsafe too."""
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(1, F.MW_SYNC_MASK), 0)
+    assert write(rf, "MODE_CTRL", 0x0000_0301) == (0, True)
+    assert not rf.irq_status & refused_bit()
+    assert write(rf, "MODE_CTRL", 0x0000_0001) == (0, False)
+    assert not rf.irq_status & refused_bit() and rf.next_mode == 1
+
+
+def test_sync_length_above_32_counts_32_bits():
+    words = regs.reset_entry()
+    words[F.MW_FRAMER_CTRL] = 0x0000_033F
+    assert regs.entry_safe(words)
+    words[F.MW_SYNC_MASK] = 0x7FFF_FFFF
+    assert not regs.entry_safe(words)
+
+
+# Status and counters
+
+
+def test_quality_status_and_counters():
+    rf = regs.RegisterFile()
+    rf.step(events={"quality_fail": 1, "quality_reinit": 1},
+            status={"quality_ok": 1, "frame_confirmed": 1, "lock_state": 2})
+    assert read(rf, "STATUS")[0] == 0x182
+    assert read(rf, "CNT_QUALITY_FAIL")[0] == 1
+    assert read(rf, "CNT_QUALITY_REINIT")[0] == 1
+    assert rf.irq_status == 1 << regs.IRQ_BITS["quality_fail"]
+    write(rf, "IRQ_ENABLE", 0xFFFF_FFFF)
+    assert read(rf, "IRQ_ENABLE")[0] == 0xFFFF
