@@ -148,18 +148,22 @@ class Top:
         self.fe_switch_clock = None
         self._set_pending()
 
-        # DP_RESET was held during the setup, which the framer and the FIFO both remember
-        self.framer.soft_reset(-1)
-        self.fifo.now = -1
-        self.fifo.dp_reset(-1, 1)
-        self.fifo.dp_reset(0, 0)
-
         self.heap = []
         self.sequence = 0
         self.resets = []  # (rise, fall) clocks of soft_rst_i
         self.switches = []  # clocks of switch_now
         self.beats = []
         self.end = valid.size + tail
+
+        # DP_RESET was held during the setup, which the framer and the FIFO both remember.
+        # The registers refuse to release it when the active entry breaks a joint rule.
+        self.framer.soft_reset(-1)
+        self.fifo.now = -1
+        self.fifo.dp_reset(-1, 1)
+        if rf.dp_reset:
+            self.resets.append((-1, self.end))
+        else:
+            self.fifo.dp_reset(0, 0)
 
         # A timed write has its setup phase in its clock and its access phase in the next,
         # so the registers show it two clocks later

@@ -141,3 +141,20 @@ def test_quality_status_and_counters():
     assert rf.irq_status == 1 << regs.IRQ_BITS["quality_fail"]
     write(rf, "IRQ_ENABLE", 0xFFFF_FFFF)
     assert read(rf, "IRQ_ENABLE")[0] == 0xFFFF
+
+
+def test_top_stays_in_reset_when_release_is_refused():
+    """An active entry with too few care bits for its tolerance keeps DP_RESET set, so no
+    word leaves."""
+    import numpy as np
+
+    from sw_model import formats, top
+
+    config = regs.Config()
+    config.tables[0] = formats.mode_words("BD4", framer__mask=0xFF)
+    model = top.Top(config.lines())
+    assert model.registers.dp_reset
+    assert model.registers.irq_status & refused_bit()
+    valid = np.ones(400, dtype=bool)
+    codes = np.tile(np.array([[200, 200, 60, 60]], dtype=np.uint8), (400, 1))
+    assert model.run(valid, codes, tail=256) == []
