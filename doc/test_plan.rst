@@ -48,6 +48,32 @@ samples line c of ``adc.txt``, and the access phase on the next edge, where the 
 takes the value. Two timed writes therefore need at least two clocks between them, and
 the testbench fails a case whose timed write cannot start on time.
 
+Read-back after every stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test that plays a stream ends with a read-back (``+reads``). Once the
+stream has drained, the testbench reads each line of ``reads.txt`` over APB and compares
+the data under the line's mask and ``PSLVERR``. The model writes that file in the same
+run that writes ``expect.txt``. It holds the monitor registers (``QM_CTRL``, ``CAP_CTRL``,
+``CAP_STATUS``, ``QM_JITTER``, ``QM_MARGIN``, ``QM_STATUS``, the 30 histogram bins and
+the capture window), every global counter with ``_LO`` read before ``_HI`` and
+``IRQ_STATUS`` unless the case writes it during the stream. A case that does not program
+the monitor reads it at its reset settings.
+
+The RTL runs every unit whatever the mode entry selects, so the model does too. The
+equalizer, the Viterbi detector and the monitor run in every case, also when the
+threshold detector feeds the framer, and ``QM_MARGIN`` and ``CNT_VIT_DIS`` are compared in
+every stream. This roughly doubles the model's share of a test (``top_bd4_clean`` takes
+11 s instead of 5 s on one core).
+
+Two rules of the specification show up only in the read-back, and the model follows
+both. The defect detector's output is a register, so the word on it in the first clock of
+a soft reset still reaches the monitor, which is outside the soft reset, while the framer
+ignores it. It can close runs in the histograms (``top_soft_reset``,
+``top_vit_soft_reset``). ``clip_o`` is registered too, so the clips of the last ADC word
+of a stream are counted one clock after it (``top_full_scale``, whose last word holds
+four pinned codes).
+
 Port checks
 ~~~~~~~~~~~
 
@@ -130,11 +156,106 @@ Register tests
        a clear
      - every read and ``irq_o`` sample as expected
 
+Mode tables of the tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every generated case starts from the mode entries of ``dv/model/sw_model/formats.py``.
+They hold the recommended settings of the unit pages for every row, and the example
+tables of ``sw_prml_regs.h`` must hold the same values. The fields that are equal on
+every row are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 20 30
+
+   * - Field
+     - Value
+     - Word
+     - Source
+   * - ``BASELINE_SHIFT``, ``CROSS_SHIFT``
+     - 8, 7
+     - ``ASYM_CTRL`` 0x00C8_0708
+     - :doc:`units/asym`
+   * - ``BASELINE_ACQ_SHIFT``, ``BASELINE_ACQ_WORDS``
+     - 4, 64
+     - ``ASYM_ACQ`` 0x0000_4004
+     - no page value yet
+   * - ``MU_SHIFT``, ``LEAK_SHIFT``
+     - 10, 16
+     - ``EQ_CTRL`` 0x0000_100A
+     - :doc:`units/adeq`
+   * - ``ATTACK_SHIFT``, ``DECAY_SHIFT``
+     - 1, 2
+     - ``DEF_ENV`` 0x0000_0201
+     - :doc:`units/defect`
+   * - ``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``
+     - 120, 128
+     - ``DEF_LEVEL`` 0x0080_0078
+     - :doc:`units/defect`
+   * - ``PRE_GUARD``, ``POST_GUARD``
+     - 32, 64
+     - ``DEF_GUARD`` 0x0000_4020
+     - :doc:`units/defect`
+   * - ``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``
+     - 4, 2, 8
+     - ``LQC_CTRL`` 0x0008_0204
+     - no page value yet
+   * - ``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``
+     - 8, 64, 64
+     - ``LQC_LIMIT`` 0x0040_4008
+     - no page value yet
+
+The baseline acquisition and lock-quality values lie inside the clamps and joint rules of
+:doc:`interface` but have not been tuned on streams. They take no effect on the RTL of this
+release, which has no lock-quality check yet.
+
+A test of another setting programs it in its own scenario and leaves the tables alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Scenarios
+     - Fields programmed
+   * - ``asym_*`` except ``asym_*_cross``, and ``asym_*_shift<s>``
+     - ``BASELINE_SHIFT`` 2 or s with ``CROSS_SHIFT`` 0
+   * - ``asym_*_cross``
+     - ``BASELINE_SHIFT`` 8, ``CROSS_SHIFT`` 7
+   * - ``clean_frames``
+     - ``BASELINE_SHIFT`` 0, ``CROSS_SHIFT`` 0
+   * - ``adapt_limits``
+     - ``BASELINE_SHIFT`` 1, ``CROSS_SHIFT`` 0 and the equalizer and Viterbi fields at
+       their limits (``MU_SHIFT`` 0, which the registers store as 7)
+   * - ``dropout``, ``bright`` and the other defect scenarios
+     - the defect page's values with ``BRIGHT_LEVEL`` 200
+
+With these tables every top-level stream of ``make test`` matched the model on the RTL,
+beat for beat and in its read-back. Against the previous tables (``BASELINE_SHIFT`` 10,
+``CROSS_SHIFT`` 0, ``ATTACK_SHIFT`` 2, ``DECAY_SHIFT`` 8, ``DROPOUT_LEVEL`` 80,
+``BRIGHT_LEVEL`` 300) the expected beats changed in the streams with pinned codes or
+defects and in ``top_switch_command``, but no measured figure changed except the corner
+counts of the NCO cases (still above their targets) and one beat fewer in ``top_pinned``.
+Every known failure fails with the figures listed for it.
+
+Register model
+~~~~~~~~~~~~~~
+
+``dv/model/tests/test_regs.py`` (part of ``make model``) checks the register model against
+the safe-setting rules of :doc:`interface`: the clamp of every clamped field, with
+``BRIGHT_LEVEL`` compared as a signed value, the page's ``EQ_CTRL`` example, a strobed
+write that leaves a clamped field alone, the reset values of every entry, the joint rules
+at ``ARM_FRAME``, at ``SWITCH_NOW`` and at the write that clears ``DP_RESET``, the page's
+``FRAMER_CTRL`` example, a write refused by a switch rule that leaves ``CFG_REFUSED`` clear,
+and the new ``STATUS`` bits, counters and interrupt bits. One case runs the top model on an
+entry with 8 care bits at ``TOLERANCE`` 1, whose refused release keeps the datapath in
+reset, so no beat leaves.
+
 Stream tests
 ~~~~~~~~~~~~
 
 Each stream test passes when every beat matches ``expect.txt`` in order, no beat is extra
-or missing, and no port check fires.
+or missing, no port check fires and the read-back matches the model (see `Read-back after
+every stream`_).
 
 .. list-table::
    :header-rows: 1
@@ -841,13 +962,10 @@ under 10 seconds on the RTL, the CD1 row being the longest with 295,000 clocks.
 Monitor, error injection and switch pairs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests add a read-back to the beat check. Once the stream has drained, the testbench
-(``+reads``) reads every line of ``reads.txt`` over APB and compares the data and
-``PSLVERR`` with the model. The model writes that file with every case. It holds
-``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_JITTER``, ``QM_MARGIN``, both valid bits
-of ``QM_STATUS``, all 30 histogram bins, the capture window up to two words past
-``COUNT`` (or one refused read while the capture still runs), every global counter
-(``_LO`` before ``_HI``) and ``IRQ_STATUS``. It ends with five accesses that answer ``PSLVERR`` in every state: an
+These tests program the monitor during the stream, and their read-back covers what they
+program. The capture window is read up to two words past ``COUNT`` (or with one refused
+read while the capture still runs), and only both valid bits of ``QM_STATUS`` are
+compared. The read-back ends with five accesses that answer ``PSLVERR`` in every state: an
 unmapped and a misaligned monitor word, writes to ``QM_JITTER`` and ``CAP_STATUS`` and a
 write to the window. The monitor model is ``sw_model.qmon``, written from :doc:`units/qmon`.
 It takes each tap, the decided bits, the timing loop's phase errors and the event pulses
