@@ -351,12 +351,8 @@ class RegisterFile:
 
     def _refusal(self, access):
         """None for an accepted access, else "rule" or, for a write refused only by a
-        joint safe-setting rule, "unsafe".
-
-        The RTL also refuses a check in the clock right after a write to the checked entry,
-        whose safe flag is then one clock old. APB4 never puts an access phase there, and an
-        access given to step() is a whole transfer, so the model has no such case.
-        """
+        joint safe-setting rule, "unsafe". The rules are read on the entry as stored before
+        the edge, so a check sees every earlier write."""
         addr = access.addr & 0xFFFF
         if addr & 3:
             return "rule"
