@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before any design work, from the requirements and the plan alone.
-Each case below was worked step by step through the plan, and only faults that could be
-shown with a failing case were kept. A second review of the plan added six more cases,
-a review of the NCO redesign (a time accumulator in place of the phase accumulator)
-added cases NCO-1 to NCO-5, and the baseline loop's crossing term added BASE-1 and BASE-2.
-The table gives each failing case, its severity, the fix that went into the
-specification, and the test or run that covers it. Test names are those of
-:doc:`test_plan`.
+The plan was reviewed before any design work by reviewers who had only the requirements
+and the plan. They worked each case through the plan step by step and kept only faults
+they could show with a failing case. Later changes to the architecture were reviewed the
+same way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
+the baseline loop (BASE-1 and BASE-2) and the lock-quality check with its operating point
+and safe settings (LQ-1 to LQ-5). The table gives each failing case, its severity, the
+fix that went into the specification, and the test or run that covers it. Test names are
+those of :doc:`test_plan`.
 
 .. list-table::
    :header-rows: 1
@@ -230,3 +230,79 @@ specification, and the test or run that covers it. Test names are those of
      - The crossing term steps only while the timing loop is in TRACK. The digital-sum term
        runs in every state.
      - ``asym_cross_track``, proof ``asym_baseline``, ``top_asym_*_cross``
+   * - LQ-1
+     - Framing judged at the next sync comes a frame too late. On BD a false first match
+       frames 1,932 bits, and by the time the missing sync shows it, 411 of the frame's
+       483 words have left the 72-word delay line without a flag. Asking for a found sync
+       in every frame instead erases up to 1,900 good bits after a dropout over one sync,
+       against the 300-bit recovery target.
+     - high
+     - After framing starts, bits are erased until a sync is found at the flywheel
+       position (d = 0), so a false first match never leaves as data. Inserted syncs keep
+       framing as before. A frame closed by a missed or off-position sync outside a defect
+       carries ``frame_error`` on its last word, which the framer holds until the window
+       closes (:doc:`units/framer`, Confirmation, Frame errors and Erasures at the back).
+     - ``framer_falsematch``, ``framer_confirm``, ``framer_window255``, proofs
+       ``framer_confirm`` and ``framer_mark``, ``top_false_match_BD4`` and
+       ``top_false_match_ARC`` (pass on the model with every bit erased).
+       ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4`` and ``_ARC`` are known failures: no
+       silent failure, but the check erases every bit after the dropout (LQ-5).
+   * - LQ-2
+     - Feeding sync evidence into a rule of N failed windows in a row, then loss of lock,
+       loops through the framer. On DVD or BD the first confirming sync needs 372 to 483
+       words, four 64-word windows fail first, the loop returns to FREQ_ACQ and no good
+       bit is ever delivered.
+     - high
+     - Loss of lock comes only from timing evidence (phase-error mean, violation rate,
+       consecutive sync misses). The check's windows are separate, not sliding, and its
+       verdicts only erase (:doc:`units/lqc`, Windows and Judgement).
+     - proofs ``lqc_window`` and ``lqc_judge``, ``lqc_loss``, ``lqc_settle``. At the top
+       level not yet covered: no DVD or BD stream has been shown to deliver unerased bits
+       with the check in place.
+   * - LQ-3
+     - A count of wrong decisions misses a loop that is off but makes few errors. After
+       the archive DC step the baseline is 20 units off at good SNR, the errors stay below
+       any limit that is quiet at the operating point, and both detectors err the same
+       way, so their disagreements do not rise either.
+     - high
+     - The check tests the loop residuals per window: mean and mean square of the detector
+       error against its reference level, mean signed phase error and the raw violation
+       count. A 20-unit offset reads about 20 against a window spread near one unit. After
+       a relock, bits stay erased until ``SETTLE_WINDOWS`` judged windows pass
+       (:doc:`units/lqc`, Judgement and Settle count).
+     - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
+       ``lqc_random``, proof ``lqc_judge``. The archive DC step at the top level
+       (``top_asym_dc_step_bypass_ARC``) is a known failure on the model, with every bit
+       erased, and was not run on the RTL.
+   * - LQ-4
+     - Clamping each field alone cannot keep settings safe where fields interact. A sync
+       tolerance of 3 is safe with 32 care bits (a chance match of about 1.3e-6 per
+       position) but not with 12 (about 0.07), and the check's own limits depend on its
+       window.
+     - medium
+     - The specification states joint safe regions. A field unsafe on its own is clamped
+       at write. An entry outside a joint region is refused at arming with ``PSLVERR`` and
+       ``IRQ_STATUS.CFG_REFUSED`` (:doc:`interface`, Clamps, Joint rules and Safe
+       regions).
+     - ``regs_directed``, ``top_reg_reset``, ``top_reg_first_access``,
+       ``top_reg_switch_rules``, proof ``regs_safe``
+   * - LQ-5
+     - Answering every failed check with FREQ_ACQ restarts the timing loop, which was not
+       at fault, and leaves the baseline, taps and levels where they were. The relock
+       comes back with the baseline still off and the channel cycles with every bit
+       erased.
+     - high
+     - A residual out of range re-initializes its own loop (baseline from the envelope
+       mid-point at acquisition gain, taps and levels from the mode entry) and leaves
+       timing in TRACK. Any loss of lock re-initializes every adaptive loop
+       (:doc:`units/lqc`, Re-initialization).
+     - ``lqc_mean``, ``lqc_msq``, ``lqc_loss``, proof ``lqc_judge``, ``adeq_reinit``,
+       ``viterbi_reinit``, ``asym_reinit``. At the top level the fix is not yet shown to
+       work: on the model the tap re-init to ``tap_init`` fails every later window and
+       the baseline re-init breaks lock, so ``top_dropout_sync_*`` and
+       ``top_asym_dc_step_bypass_ARC`` leave every bit erased (known failures).
+
+The review of the lock-quality check also found that five seeds per row catch a late lock
+that occurs in one stream of twenty less than half the time, so the lock time is measured
+on at least ten seeds per row and sign of offset, with the starting phase varied
+(:doc:`test_plan`, Lock time).
