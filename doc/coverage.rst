@@ -5,9 +5,8 @@ Coverage
 Verilator's ``--coverage-line --coverage-user``. Each test writes its own data file, the
 files of the tests that pass are merged with ``verilator_coverage``, and
 ``dv/coverage/report.py`` turns the result into line and branch figures for every file
-under ``rtl/`` and a check of the test plan's cover points (:doc:`test_plan`, section
-"Cover points"). Testbenches and bind files are instrumented too, but only files under
-``rtl/`` are counted.
+under ``rtl/`` and a check of the cover points of :doc:`test_plan`. Testbenches and bind
+files are instrumented too, but only files under ``rtl/`` are counted.
 
 What Verilator measures
 -----------------------
@@ -63,9 +62,9 @@ testbench never replaces the ordinary one. The unit tests whose recipes write to
 
 When ``COVERAGE_DIR`` is set, ``dv/scripts/vsim.sh`` adds the two coverage options and
 ``+verilator+coverage+file+`` with a file named after the test (``COVERAGE_TEST``), and
-``dv/tb/run_top.sh`` does the same for each top-level test. Without it both scripts
-behave as before. Each test therefore writes ``data/<test>.vsim.dat`` or
-``data/<test>.top.dat``, and tests that run in parallel never share a file.
+``dv/tb/run_top.sh`` does the same for each top-level test. Each test therefore writes
+``data/<test>.vsim.dat`` or ``data/<test>.top.dat``, and tests that run in parallel never
+share a file.
 
 .. list-table::
    :header-rows: 1
@@ -124,11 +123,13 @@ only called to set the localparam ``WORD_MASK``.
 Results
 -------
 
-The figures below come from ``make coverage`` in the last full run of ``.ci/run`` on a
-clean clone of this release. Every test passed except the 15 known failures of
-``dv/known_failures.txt``, which are not counted. The report gave
+The figures below come from ``make coverage`` in a full run of ``.ci/run`` on a clean
+clone, made before framing confirmation and the lock-quality check joined the block. They
+have not been rerun since, so ``rtl/lqc``, the new framer files and the
+``axis_frame_error_c`` cover point are not in them. Every test passed except the 15 known
+failures of that run, which are not counted. The report gave
 ``coverage: lines 99.7%, branches 97.6%, cover points 8/8``: 3,541 of 3,553 lines and 757
-of 776 branch arms. Every file not listed below is at 100 % of both.
+of 776 branch arms. Every file not listed below was at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -168,20 +169,7 @@ of 776 branch arms. Every file not listed below is at 100 % of both.
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
 the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
-events that do not meet in one clock in any stream.
-
-Cover points and files not reached
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every cover point of the test plan is hit, ``axis_slip_c`` and ``axis_inserted_c`` among
-them now that the error-injection streams run at the top level. One file has no point.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - ``rtl/common/sw_sp_ram.sv``
-     - The wrapper only selects the model or the macro, so it holds no coverage point of
-       its own. The model is reached through the quality monitor's capture buffer.
+events that never meet in one clock in any stream. Every cover point was hit.
+``rtl/common/sw_sp_ram.sv`` has no point of its own, because the wrapper only selects the
+RAM model or the macro. The model is reached through the capture buffer of the quality
+monitor.
