@@ -3,8 +3,10 @@ Stanwood-PRML
 
 Stanwood-PRML is a multi-format PRML read channel for optical storage. It runs on one
 80 MHz clock, takes four ADC samples per clock, recovers timing by interpolation and
-delivers framed channel bits with per-bit erasure flags on AXI4-Stream. The pages below
-specify the block at its ports and inside, and record how it was verified.
+delivers framed channel bits with per-bit erasure flags on AXI4-Stream. A bit leaves
+without an erasure flag only when framing is confirmed and the loops' residuals are within
+their limits. :doc:`interface` specifies the block at its ports, the unit pages specify
+its inside, and the remaining pages record how it was verified.
 
 .. toctree::
    :maxdepth: 1
@@ -19,6 +21,7 @@ specify the block at its ports and inside, and record how it was verified.
    units/adeq
    units/viterbi
    units/defect
+   units/lqc
    units/framer
    units/qmon
    units/regs
