@@ -51,9 +51,9 @@ reset value), a decimal constant plus one, and the inversion of an ``if`` condit
 first match on the line is changed. For the n-th drawn row, the operator is number
 n modulo k among the k operators that apply to its line, so the list is used evenly.
 
-A unit that lands after the first draw adds its own rows by naming its folder, for
-example ``dv/mutants/draw.sh 2 2 rtl/qmon`` for two control and two data rows of the
-quality monitor. The seed and the rules stay the same.
+A unit that joins the top level after the first draw adds its own rows by naming its
+folder, for example ``dv/mutants/draw.sh 2 2 rtl/qmon`` for two control and two data rows
+of the quality monitor. The seed and the rules stay the same.
 
 The test for a row follows from its file: the unit's broadest test, or the test for
 that submodule where the unit has one (for example ``fe_decim`` for
@@ -67,12 +67,11 @@ the repository to ``build/mutants/<id>/``, replaces the line, and runs the test 
 Line numbers move as the RTL changes, so a line that no longer matches at its number is
 looked up by its exact old text. It is used when it occurs once in the file. Otherwise
 the occurrence nearest the drawn number is used, provided it lies within
-``MUTANT_DRIFT`` lines (8 by default) and no other one is equally near. The limit keeps
+``MUTANT_DRIFT`` lines (32 by default) and no other one is equally near. The limit keeps
 a rewritten block from moving the fault to another line with the same text. For
-example, row 10 was drawn at line 290 of ``sw_framer_ctrl.sv``, and after one line was
-added above it the text occurs at lines 274 (reset branch) and 291 (flush branch), so
-line 291 is taken. Before the rows, each named test is run once on a clean copy. The
-outcomes are:
+example, a fault drawn at line 290 whose text now occurs at lines 274 (reset branch) and
+291 (flush branch) goes to line 291. Before the rows, each named test is run once on a
+clean copy. The outcomes are:
 
 .. list-table::
    :header-rows: 1
@@ -134,60 +133,32 @@ too large for it and goes to ``abc pdr`` instead.
        ``first_clock_q`` is 1 exactly while the two reset values differ. One clock
        after reset ``dp_reset_prev_q`` holds the value of ``dp_reset_q`` in both.
 
-Results
--------
+Row 55 (``>`` to ``>=`` on the upper saturation of the baseline accumulator) is proved
+equivalent by ``dv/mutants/equiv/55.eqy`` as well, because a sum of exactly the limit
+saturates to the same value.
 
-The first run of all 30 rows, on the RTL as it stood when the table was drawn, killed 24
-and left rows 2, 7, 10, 14, 20 and 23 alive. Each survivor has since been given a test
-that kills it or a proof:
+Row 57 is the only waiver (``dv/mutants/waivers.tsv``). It sets the pending-match flag of
+``sw_framer_ctrl`` to 1 at reset with length 0 and kind none, which cannot make a
+neighbour and resolves on the first word with no effect. We believe it is equivalent, but
+an eqy proof did not close within 15 minutes.
 
-.. list-table::
-   :header-rows: 1
+Rows
+----
 
-   * - Row
-     - Fault
-     - Settled by
-   * - 7
-     - inverted ``!armed_i`` test in ``sw_framer_ctrl``
-     - ``framer_rearm``, because the request leaves WAIT_DISARM one clock late and takes
-       the next frame start
-   * - 10
-     - ``found_q`` set to 1 by the flush in ``sw_framer_ctrl``
-     - ``framer_reset``, through a spurious ``sync_found_o`` event and
-       ``RecordWithBoundaryEvent_A``
-   * - 14
-     - ``dp_reset_prev_q`` resets to 1 in ``sw_regs``
-     - eqy, ``dv/mutants/equiv/14.eqy``
-   * - 20
-     - ``<`` to ``<=`` in the slow-slip test of ``sw_tl_detector``
-     - ``timing_loop_slip``
-   * - 23
-     - ``-`` to ``+`` in the switch lead of ``sw_framer_ctrl``
-     - ``framer_highindex``, because the wrong lead moves B by many frames once the
-       NCO index passes 2^14
-
-The table then lost row 19, whose old text no longer occurs in ``sw_framer_ctrl.sv``
-after formatting, and one more data row (31) was drawn to keep 30 rows. Rows 1 to 3 had
-moved by about 24 lines in the rewritten ``sw_interp.sv``, so the runner's drift limit
-is 32 lines.
-
-The time-accumulator NCO removed the lines of rows 2, 27 and 31, the switch-completion
-rule of the registers rewrote the line of row 8, and rewrites in the equalizer, the
-defect detector and the asymmetry unit removed the lines of three rows drawn there, so
-those rows left the table together with the proofs of rows 31 and the first asymmetry
-row. The rows that are left keep their numbers.
-
-Each new unit then drew its own share with ``draw.sh`` limited to its folder, half in
-control logic, and these rows were appended in the order the units joined the top level:
+The table holds 51 rows. Row numbers are never reused, so a row that left because its
+line was rewritten or removed leaves a gap. The first 30 rows were drawn across the units
+of the first top level, and each later unit drew its own share, half in control logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
-     - Unit
+     - Units
+   * - 1 to 30 except 2, 8, 19 and 27
+     - interpolator, output FIFO, timing loop, threshold detector, framer, registers and
+       front end
    * - 32, 33
-     - interpolator (``rtl/interp``); its row 34 left when the operand register was
-       rewritten
+     - interpolator (``rtl/interp``)
    * - 35 to 38, 40, 60
      - adaptive equalizer (``rtl/adeq``)
    * - 42, 44, 55, 56
@@ -197,16 +168,40 @@ control logic, and these rows were appended in the order the units joined the to
    * - 49 to 54
      - Viterbi detector (``rtl/viterbi``)
    * - 57, 58, 59
-     - framer, timing loop and front end, for their new control lines
+     - framer, timing loop and front end
 
-Row 55 (``>`` to ``>=`` on the upper saturation of the baseline accumulator) is proved
-equivalent by ``dv/mutants/equiv/55.eqy``, because a sum of exactly the limit saturates to
-the same value. Row 57 is waived, the only waiver (``dv/mutants/waivers.tsv``). It sets
-the pending-match flag of ``sw_framer_ctrl`` to 1 at reset with length 0 and kind none,
-which cannot make a neighbour and resolves on the first word with no effect. We believe
-it is equivalent, but an eqy proof did not close within 15 minutes.
+The lock-quality check (``rtl/lqc``) has drawn no rows yet.
 
-The last full run of ``make mutants`` on a clean clone, on this release, gave:
+These rows are killed by a test other than the unit's broadest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Killed by
+   * - 7
+     - inverted ``!armed_i`` test in ``sw_framer_ctrl``
+     - ``framer_rearm``, because the request leaves WAIT_DISARM one clock late and takes
+       the next frame start
+   * - 10
+     - ``found_q`` set to 1 by the flush in ``sw_framer_ctrl``
+     - ``framer_reset``, through a spurious ``sync_found_o`` event and
+       ``RecordWithBoundaryEvent_A``
+   * - 20
+     - ``<`` to ``<=`` in the slow-slip test of ``sw_tl_detector``
+     - ``timing_loop_slip``
+   * - 23
+     - ``-`` to ``+`` in the switch lead of ``sw_framer_ctrl``
+     - ``framer_highindex``, because the wrong lead moves B by many frames once the
+       NCO index passes 2^14
+
+Results
+-------
+
+The last full run of ``make mutants`` on a clean clone was made before framing
+confirmation and the lock-quality check changed ``rtl/framer`` and has not been rerun
+since.
 
 .. list-table::
    :header-rows: 1
