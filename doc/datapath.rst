@@ -45,89 +45,23 @@ Supported formats and rates
 
 The channel rate, the decimation and the nominal step of each supported row are given
 below. Software picks the largest D that keeps the nominal step at or below 0.94. The
-lock target is measured at every row by ``make targets``. CI runs the rows marked in
-the test plan.
+lock target is measured at every row by ``make targets``, and CI runs the rows named in
+:doc:`test_plan`.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Format and speed
-     - Channel rate (Mb/s)
-     - D
-     - Nominal step r
-     - Runs (d, k)
-     - Frame (bits)
-   * - CD1
-     - CD 1x
-     - 4.3218
-     - 8
-     - 0.10804
-     - 2, 10
-     - 588
-   * - CD8
-     - CD 8x
-     - 34.574
-     - 8
-     - 0.86436
-     - 2, 10
-     - 588
-   * - CD24
-     - CD 24x
-     - 103.72
-     - 2
-     - 0.64827
-     - 2, 10
-     - 588
-   * - DVD1
-     - DVD 1x
-     - 26.16
-     - 8
-     - 0.65400
-     - 2, 10
-     - 1488
-   * - DVD4
-     - DVD 4x
-     - 104.64
-     - 2
-     - 0.65400
-     - 2, 10
-     - 1488
-   * - DVD8
-     - DVD 8x
-     - 209.28
-     - 1
-     - 0.65400
-     - 2, 10
-     - 1488
-   * - BD1
-     - BD 1x
-     - 66.0
-     - 4
-     - 0.82500
-     - 1, 7
-     - 1932
-   * - BD2
-     - BD 2x
-     - 132.0
-     - 2
-     - 0.82500
-     - 1, 7
-     - 1932
-   * - BD4
-     - BD 4x
-     - 264.0
-     - 1
-     - 0.82500
-     - 1, 7
-     - 1932
-   * - ARC
-     - Archive
-     - 300.0
-     - 1
-     - 0.93750
-     - 1, 7
-     - 1932
+====  =======  ===========  =  =======  ======  ============
+Row   Format   Rate (Mb/s)  D  Step r   (d, k)  Frame (bits)
+====  =======  ===========  =  =======  ======  ============
+CD1   CD 1x    4.3218       8  0.10804  2, 10   588
+CD8   CD 8x    34.574       8  0.86436  2, 10   588
+CD24  CD 24x   103.72       2  0.64827  2, 10   588
+DVD1  DVD 1x   26.16        8  0.65400  2, 10   1488
+DVD4  DVD 4x   104.64       2  0.65400  2, 10   1488
+DVD8  DVD 8x   209.28       1  0.65400  2, 10   1488
+BD1   BD 1x    66.0         4  0.82500  1, 7    1932
+BD2   BD 2x    132.0        2  0.82500  1, 7    1932
+BD4   BD 4x    264.0        1  0.82500  1, 7    1932
+ARC   Archive  300.0        1  0.93750  1, 7    1932
+====  =======  ===========  =  =======  ======  ============
 
 The mode field holds the nominal period, ``round(2^19 / r)``. CD and DVD use PR(a,b,b,a)
 and BD and the archive format use PR(a,b,a), although the target is a per-mode field.
@@ -139,8 +73,9 @@ The NCO counts every bit instant it produces from the datapath reset, and the co
 stamps each output word with the index of its lane 0. Every later unit carries that index
 with the data, so defect intervals, erasures and the mode-switch boundary share it. A
 clock with ``valid`` low is a bubble. It advances no state in any unit after the
-compactor, and it is passed on as a bubble. The other fields of a word whose ``valid`` is low carry no meaning, so every unit
-qualifies them with ``valid`` and none may rely on them being zero.
+compactor, and it is passed on as a bubble. The other fields of a word whose ``valid`` is
+low carry no meaning, so every unit qualifies them with ``valid`` and none may rely on
+them being zero.
 
 Detector paths
 --------------
@@ -157,10 +92,17 @@ equalized word is a ``bit_word_t`` whose samples are PR-shaped, in the same unit
 Viterbi levels.
 
 The select takes, per lane, the bits of the detector that the working copy names
-(``DETECTOR``), and the index, erasures and switch tag of the threshold copy, which follow
-the erasure rule below. At a frame-boundary switch the lanes from bit B on use the new
-entry's detector. The defect detector then adds its erasures, and the result is the
-framer's input word.
+(``DETECTOR``), and the index, erasures and switch tag of the threshold copy. At a
+frame-boundary switch the lanes from bit B on use the new entry's detector. The defect
+detector then adds its erasures, and the result is the framer's input word.
+
+The lock-quality check (:doc:`units/lqc`) sits beside the framer's input. It reads the
+framer's input word, one residual word per decision word from the timing loop
+(``timing_residual_t``) and the error words of the equalizer and the Viterbi detector
+(``detector_error_t``), delayed to meet the input word. It sends one verdict per window
+to the back of the framer, which erases the bits of a failed window while they are still
+in the 72-word delay line, and re-init requests (``adapt_reinit_t``) to the baseline
+loop, the equalizer and the Viterbi detector.
 
 The quality monitor taps the datapath without holding it. Every tap is wired straight to
 it, so a word, a phase error from the timing loop or a margin from the Viterbi detector
@@ -181,14 +123,21 @@ transitions (1 is a mark edge).
 Erasure rule
 ------------
 
-Every bit that may be wrong leaves the block flagged. A bit carries an erasure flag when
-any of the following holds:
+A bit leaves the block unflagged only on positive evidence that it is right. A bit
+carries an erasure flag when any of the following holds:
 
 - the timing loop was not in TRACK when the word holding it left the threshold detector;
 - it lies inside a defect interval or its guards;
-- it was filled by the framer after a slip.
+- it was filled by the framer after a slip;
+- the framer is not framed, or has framed but not yet found a sync at the flywheel
+  position (:doc:`units/framer`, Confirmation);
+- the lock-quality check failed or skipped its window, or has not yet seen
+  ``SETTLE_WINDOWS`` judged windows pass since the loop entered TRACK, lost lock, was
+  re-initialized or was reset (:doc:`units/lqc`).
 
-The words after a loss (FIFO overflow, soft reset, command switch) carry the
+A frame closed by a missed sync in a tracking word, by a slip or by a loss of frame lock
+carries ``frame_error`` on its last word, and the drive's ECC treats the whole frame as
+erased. The words after a loss (FIFO overflow, soft reset, command switch) carry the
 discontinuity flag instead.
 
 Mode switching
@@ -216,8 +165,7 @@ events:
 A frame-boundary switch proceeds as follows. The registers arm it, and it waits while the
 framer is not framed. The framer then picks the boundary B, the start index of a coming
 frame, adding whole frame lengths to its prediction until ``(B - nco_index) mod 2^16`` is
-at least ``SWITCH_LEAD_BITS`` (the NCO's current index plus the lead that the front end and
-the request path need). It sends B and the new mode to the interpolator. The NCO makes
+at least ``SWITCH_LEAD_BITS``, the lead that the front end and the request path need. It sends B and the new mode to the interpolator. The NCO makes
 the gap from bit B-1 to bit B ``T_old x (1 - phi_old) + T_new x phi_new``, where phi is
 the target's sampling position in the bit cell (1/2 for PR(a,b,a), 0 for PR(a,b,b,a)),
 and every later gap is T_new. The compactor tags the word holding B with the lane of
@@ -241,57 +189,28 @@ Latency table
 
 Each row is measured from a word entering the unit to the same data leaving it. A word
 latency of n means that the output for input word k appears c clocks after the clock in
-which input word k + n arrived. The unit pages give the exact rules, and these figures
-are copied from them.
+which input word k + n arrived. The unit pages give the exact rules.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit or loop
-     - Words
-     - Clocks
-   * - Front end, ADC word to sample word (at D > 1, from the last ADC word of the sample word)
-     - 0
-     - 6
-   * - Interpolator, sample word to its bits on the bit word (plus compaction)
-     - 1
-     - 5
-   * - Threshold detector, bit word to the decision word of the timing loop
-     - 2
-     - 2
-   * - Asymmetry and limit equalizer, bit word to the corrected and limited words
-     - 1
-     - 2
-   * - Threshold detector and delay line, limited word to the detector select
-     - 14
-     - 6
-   * - Adaptive equalizer, corrected word to the equalized word
-     - 0
-     - 4
-   * - Viterbi detector, equalized word to the detector select
-     - 14
-     - 2
-   * - Detector select and erasure marking, to the framer input
-     - 0
-     - 1
-   * - Timing loop, decision word to ``nco_ctrl_o``
-     - 0
-     - 2
-   * - Timing loop closed through the kick path, bit instant to the first moved instant
-     - 4
-     - 11
-   * - Timing loop closed through the frequency path
-     - 3
-     - 14
-   * - Framer, input word to sync event
-     - 0
-     - 4
-   * - Framer and packer, input word to output word
-     - 72
-     - 8
-   * - Output FIFO, in to ``tvalid``
-     - 0
-     - 1
+=====  ======  ================================================================================
+Words  Clocks  Unit or path
+=====  ======  ================================================================================
+0      6       Front end, ADC word to sample word (at D > 1 from the last ADC word of the
+               sample word)
+1      5       Interpolator, sample word to its bits on the bit word (plus compaction)
+2      2       Threshold detector, bit word to the decision word of the timing loop
+1      2       Asymmetry and limit equalizer, bit word to the corrected and limited words
+14     6       Threshold detector and delay line, limited word to the detector select
+0      4       Adaptive equalizer, corrected word to the equalized word
+14     2       Viterbi detector, equalized word to the detector select
+0      1       Detector select and erasure marking, to the framer input
+0      2       Timing loop, decision word to ``nco_ctrl_o`` and ``residual_o``
+4      11      Timing loop closed through the kick path, bit instant to the first moved instant
+3      14      Timing loop closed through the frequency path
+0      4       Lock-quality check, closing word at the framer input to its verdict and re-init
+0      4       Framer, input word to sync event
+72     8       Framer and packer, input word to output word
+0      1       Output FIFO, in to ``tvalid``
+=====  ======  ================================================================================
 
 At the top rate (3.84 bits per clock, about one word per clock) the kick path is about 16
 clocks with one clock of compaction, or 61 bits, inside the 64-bit budget of the timing
