@@ -570,10 +570,9 @@ listed with its reason and figures in ``dv/known_failures.txt``.
      - all seven rows pass, resuming 69 bits after the dropout (70 on ARC) with no slip
        and no unflagged error
    * - ``make targets``, capture and switch pairs
-     - all 16 capture pairs pass. All 16 switch pairs match the model, but
-       ``check_case.py`` fails CD1 with CD8 (1 lost bit, 2 slips, 16 unflagged errors) and
-       CD1 with DVD1 (1 lost bit, 2 slips, 10 unflagged errors), because bit B is placed
-       without the extra sample of delay of the CD1 low-pass FIR. Both are known failures.
+     - all 16 capture pairs pass, and all 16 switch pairs match the model beat for beat.
+       No ``check_case.py`` result of the two pairs with CD1 is recorded since the
+       recommended FIRs were given the same one-sample delay (:doc:`units/front_end`).
 
 On the model with the lock-quality check, every bit of the two ``top_false_match`` and
 the four ``top_dropout_sync`` streams leaves erased. All six meet the silent-failure
