@@ -16,79 +16,35 @@ and gain), ``sw_fe_decim`` (averaging and packing), ``sw_fe_fir`` (the FIR) and
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active`` and ``switch_now`` are used
-   * - ``cfg_active_i``
-     - in
-     - ``mode_cfg_t``
-     - active mode entry, field ``fe``
-   * - ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - pending mode entry, field ``fe``
-   * - ``adc_i``
-     - in
-     - ``adc_word_t``
-     - ADC word, lane 0 oldest
-   * - ``fe_switch_i``
-     - in
-     - 1
-     - pulse from the interpolator, switch gain, offset and FIR to the pending entry
-   * - ``sample_o``
-     - out
-     - ``sample_word_t``
-     - sample word at the decimated rate
-   * - ``clip_o``
-     - out
-     - 3
-     - lanes of one ADC word with a code of 0 or 255
-
-Clocks are counted as cycles. An input presented in clock t is sampled at the rising
-edge that ends it, and an output "in clock t+1" is the value seen during the next
-cycle.
+=================  ===  =================  ==================================================
+Port               Dir  Type               Meaning
+=================  ===  =================  ==================================================
+``clk_i``          in   1                  80 MHz clock
+``rst_ni``         in   1                  asynchronous reset, active low
+``soft_rst_i``     in   1                  datapath soft reset (``CTRL.DP_RESET``),
+                                           synchronous, level
+``mode_ctrl_i``    in   ``mode_ctrl_t``    ``load_active`` and ``switch_now`` are used
+``cfg_active_i``   in   ``mode_cfg_t``     active mode entry, field ``fe``
+``cfg_pending_i``  in   ``mode_cfg_t``     pending mode entry, field ``fe``
+``adc_i``          in   ``adc_word_t``     ADC word, lane 0 oldest
+``fe_switch_i``    in   1                  pulse from the interpolator, switch gain, offset
+                                           and FIR to the pending entry
+``sample_o``       out  ``sample_word_t``  sample word at the decimated rate
+``clip_o``         out  3                  lanes of one ADC word with a code of 0 or 255
+=================  ===  =================  ==================================================
 
 Per-mode fields
 ---------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field (``fe_cfg_t``)
-     - Format
-     - Meaning
-   * - ``gain``
-     - 8-bit unsigned, Q2.6
-     - 64 is a gain of 1.0, which gives 4 sample LSBs per ADC LSB
-   * - ``offset``
-     - 8-bit two's complement
-     - DC offset in ADC LSBs, subtracted before the gain
-   * - ``decim``
-     - ``decim_e``
-     - D = 1, 2, 4 or 8 (codes 0 to 3)
-   * - ``coef[k]``
-     - 10-bit two's complement, Q1.8
-     - FIR tap k, 256 is 1.0, k = 0 weights the newest sample
+====================  ======================  =======================================================
+Field (``fe_cfg_t``)  Format                  Meaning
+====================  ======================  =======================================================
+``gain``              8-bit unsigned, Q2.6    64 is a gain of 1.0, which gives 4 sample LSBs per ADC
+                                              LSB
+``offset``            8-bit two's complement  DC offset in ADC LSBs, subtracted before the gain
+``decim``             ``decim_e``             D = 1, 2, 4 or 8 (codes 0 to 3)
+``coef[k]``           10-bit signed, Q1.8     FIR tap k, 256 is 1.0, k = 0 weights the newest sample
+====================  ======================  =======================================================
 
 Arithmetic
 ----------
@@ -157,25 +113,13 @@ Working copies and restarts
 The unit works from its own copy of ``gain``, ``offset``, ``decim`` and ``coef``. The
 copies load on three events.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event in clock t
-     - Source
-     - Fields
-     - Effect on the data
-   * - ``mode_ctrl_i.load_active``
-     - active entry
-     - all
-     - restart
-   * - ``mode_ctrl_i.switch_now``
-     - pending entry
-     - all
-     - restart
-   * - ``fe_switch_i``
-     - pending entry
-     - ``gain``, ``offset``, ``coef``
-     - switch marker, no restart
+===========================  =============  ==============================  ==========================
+Event in clock t             Source         Fields                          Effect on the data
+===========================  =============  ==============================  ==========================
+``mode_ctrl_i.load_active``  active entry   all                             restart
+``mode_ctrl_i.switch_now``   pending entry  all                             restart
+``fe_switch_i``              pending entry  ``gain``, ``offset``, ``coef``  switch marker, no restart
+===========================  =============  ==============================  ==========================
 
 A restart in clock t empties the pipeline. Every word in flight is dropped, the partial
 average and packing state is cleared and the FIR history returns to zeros. The ADC
@@ -231,24 +175,17 @@ decimation.
 Latency
 -------
 
-The pipeline has six registers: the input register, the gain stage, the decimator
+An input presented in clock t is sampled at the rising edge that ends that clock. The
+pipeline has six registers: the input register, the gain stage, the decimator
 output, the FIR products, the lane sums and the output register.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Words
-     - Clocks
-   * - ADC word in clock t to its sample word, D = 1
-     - 0
-     - 6 (word on ``sample_o`` in clock t+6)
-   * - Sample word w at D > 1
-     - D valid ADC words per sample word
-     - 6 after the last of them (ADC word ``wD + D - 1``)
-   * - ADC word to ``clip_o``
-     - 0
-     - 1
+=============================================  ===========  ==================================================
+Case                                           Words        Clocks
+=============================================  ===========  ==================================================
+ADC word in clock t to its sample word, D = 1  0            6 (``sample_o`` in clock t+6)
+sample word w at D > 1                         D ADC words  6 after the last of them (ADC word ``wD + D - 1``)
+ADC word to ``clip_o``                         0            1
+=============================================  ===========  ==================================================
 
 Assertions
 ----------
@@ -289,28 +226,18 @@ and configuration lines that set the active and pending entries, and it compares
 ``sample_o`` and ``clip_o`` against the expected file in every clock. The expected
 values come from ``dv/units/front_end/gen_vectors.py``, written from this page.
 
-.. list-table::
-   :header-rows: 1
+==============  ===========================================================================
+Test            Content
+==============  ===========================================================================
+``fe_clip``     codes pinned at 0 and 255 at several gains and offsets, clip count, bubbles
+``fe_decim``    each D with random bubbles and random codes
+``fe_fir``      FIR impulse per lane position, random coefficients and data, saturating
+                sums
+``fe_switch``   ``fe_switch_i`` under traffic at every D, also in a bubble, then a command
+                switch
+``fe_reset``    soft reset and ``rst_ni`` under traffic, an ADC word in the first clock
+                after each, ``fe_switch_i`` cut short by a soft reset
+==============  ===========================================================================
 
-   * - Test
-     - Content
-     - Result (seed 1)
-   * - ``fe_clip``
-     - codes pinned at 0 and 255 at several gains and offsets, clip count, bubbles
-     - pass
-   * - ``fe_decim``
-     - each D with random bubbles and random codes
-     - pass
-   * - ``fe_fir``
-     - FIR impulse per lane position, random coefficients and data, saturating sums
-     - pass
-   * - ``fe_switch``
-     - ``fe_switch_i`` under traffic at every D, also in a bubble, then a command switch
-     - pass
-   * - ``fe_reset``
-     - soft reset and ``rst_ni`` under traffic, an ADC word in the first clock after
-       each, ``fe_switch_i`` cut short by a soft reset
-     - pass
-
-Each test runs with ``make test-<name>`` from the repository root. The two proofs run
-with ``make formal`` and both pass.
+Each test runs with ``make test-<name>`` at seed 1 and passes. The two proofs run with
+``make formal`` and both pass.
