@@ -18,73 +18,29 @@ operands and accumulator), ``sw_interp_farrow`` (one lane of interpolation) and
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset, synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active`` and ``switch_now`` are used
-   * - ``cfg_active_i``
-     - in
-     - ``mode_cfg_t``
-     - active entry, fields ``nco.period`` and ``detect.target``
-   * - ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - pending entry, same fields
-   * - ``sample_i``
-     - in
-     - ``sample_word_t``
-     - samples at the decimated rate, lane 0 oldest
-   * - ``nco_ctrl_i``
-     - in
-     - ``nco_ctrl_t``
-     - relative frequency and phase kick from the timing loop
-   * - ``switch_req_i``
-     - in
-     - ``switch_req_t``
-     - frame-boundary switch, bit B and mode, held until acknowledged
-   * - ``switch_ack_o``
-     - out
-     - 1
-     - pulse, the request has been taken
-   * - ``fe_switch_o``
-     - out
-     - 1
-     - pulse, the front end loads gain, offset and FIR from the pending entry
-   * - ``bit_word_o``
-     - out
-     - ``bit_word_t``
-     - dense word of four samples at bit instants
-   * - ``nco_index_o``
-     - out
-     - 16
-     - index of the bit at the next instant t
-   * - ``period_o``
-     - out
-     - 24
-     - period T of the pipeline in use
-   * - ``clamp_o``
-     - out
-     - 1
-     - pulse, a word was stepped with a clamped period
+=================  ===  =================  ====================================================
+Port               Dir  Type               Meaning
+=================  ===  =================  ====================================================
+``clk_i``          in   1                  80 MHz clock
+``rst_ni``         in   1                  asynchronous reset, active low
+``soft_rst_i``     in   1                  datapath soft reset, synchronous, level
+``mode_ctrl_i``    in   ``mode_ctrl_t``    ``load_active`` and ``switch_now`` are used
+``cfg_active_i``   in   ``mode_cfg_t``     active entry, fields ``nco.period`` and
+                                           ``detect.target``
+``cfg_pending_i``  in   ``mode_cfg_t``     pending entry, same fields
+``sample_i``       in   ``sample_word_t``  samples at the decimated rate, lane 0 oldest
+``nco_ctrl_i``     in   ``nco_ctrl_t``     relative frequency and phase kick from the timing
+                                           loop
+``switch_req_i``   in   ``switch_req_t``   frame-boundary switch, bit B and mode, held until
+                                           acknowledged
+``switch_ack_o``   out  1                  pulse, the request has been taken
+``fe_switch_o``    out  1                  pulse, the front end loads gain, offset and FIR from
+                                           the pending entry
+``bit_word_o``     out  ``bit_word_t``     dense word of four samples at bit instants
+``nco_index_o``    out  16                 index of the bit at the next instant t
+``period_o``       out  24                 period T of the pipeline in use
+``clamp_o``        out  1                  pulse, a word was stepped with a clamped period
+=================  ===  =================  ====================================================
 
 All outputs come from registers. ``bit_word_o.defect`` is always zero. The parameter
 ``FE_LEAD_BITS`` (default 32) sets the lead of ``fe_switch_o``.
@@ -93,43 +49,20 @@ Number formats
 --------------
 
 Times and periods are in input samples at the decimated rate. All of them share one
-fraction of 19 bits, so the LSB is 2^-19 sample.
+fraction of 19 bits, so the LSB is 2^-19 sample. A format i.f has i integer and f
+fraction bits.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Format
-     - Range
-     - Resolution
-   * - T_nom, mode field ``PERIOD``
-     - unsigned, 5 integer and 19 fraction bits
-     - 0 to 32 - 2^-19
-     - 1.8e-6 of T at T = 1.067
-   * - T, period in use
-     - as T_nom
-     - ``NCO_PERIOD_MIN`` to ``NCO_PERIOD_MAX``
-     - as T_nom
-   * - freq, relative correction from the timing loop
-     - signed 21 bits, units 2^-24
-     - -1/16 to 1/16
-     - 6e-8
-   * - t, time of the next instant
-     - signed, 6 integer and 19 fraction bits (25)
-     - -3 to 28
-     - 2^-19 sample
-   * - mu, interpolation phase
-     - unsigned 10 bits, units 2^-10 sample
-     - 0 to 1023
-     - 1/1024 sample
-   * - kick from the timing loop
-     - signed 22 bits, units 2^-24 bit
-     - -1/8 to 1/8 bit
-     - 6e-8 bit
-   * - S, kick in samples awaiting a word
-     - signed, 3 integer and 19 fraction bits (22)
-     - -4 to 4 - 2^-19
-     - 2^-19 sample
+============================  =========================  ==============================  =========================
+Quantity                      Format                     Range                           Resolution
+============================  =========================  ==============================  =========================
+T_nom, mode field ``PERIOD``  unsigned, 5.19 bits        0 to 32 - 2^-19                 1.8e-6 of T at T = 1.067
+T, period in use              as T_nom                   ``NCO_PERIOD_MIN`` to ``_MAX``  as T_nom
+freq, from the timing loop    signed 21 bits, 2^-24      -1/16 to 1/16                   6e-8
+t, time of the next instant   signed 6.19 bits (25)      -3 to 28                        2^-19 sample
+mu, interpolation phase       unsigned 10 bits, 2^-10    0 to 1023                       1/1024 sample
+kick from the timing loop     signed 22 bits, 2^-24 bit  -1/8 to 1/8 bit                 6e-8 bit
+S, kick awaiting a word       signed 3.19 bits (22)      -4 to 4 - 2^-19                 2^-19 sample
+============================  =========================  ==============================  =========================
 
 The clamp limits are ``NCO_PERIOD_MIN`` = 532273 (1.01523 samples per bit, the smallest
 value at or above 1/0.985) and ``NCO_PERIOD_MAX`` = 8388608 (16 samples per bit). The
@@ -243,21 +176,14 @@ clock it loads the set that belongs to the next word, from the multiples registe
 that clock. With the old period T_a (pipeline R) and the new period T_n (the other
 pipeline), the sets are:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - O_j
-     - Used when
-   * - plain R
-     - j T_a
-     - no switch near
-   * - plain X
-     - j T_n
-     - the word after the one that formed bit B
-   * - mixed m (m = 1 to 4)
-     - j T_a for j < m, m T_a + Delta + (j - m) T_n for j >= m
-     - a switch is armed and bit B is candidate m
+====================  ========================================================  ========================================
+Set                   O_j                                                       Used when
+====================  ========================================================  ========================================
+plain R               j T_a                                                     no switch near
+plain X               j T_n                                                     the word after the one that formed bit B
+mixed m (m = 1 to 4)  j T_a for j < m, m T_a + Delta + (j - m) T_n for j >= m   a switch is armed and bit B is candidate
+                                                                                m
+====================  ========================================================  ========================================
 
 The switch term is::
 
@@ -319,22 +245,14 @@ runs on plain R. A tag already carried into lane 0 is still given.
 Working copies
 ~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event in clock c
-     - Source
-     - Effect
-   * - ``load_active``
-     - active entry
-     - N of pipeline R and the target load at the end of c
-   * - ``switch_now``
-     - pending entry
-     - N of pipeline R and the target load at the end of c, Q, S and D cleared, armed
-       switch cancelled
-   * - word forming B
-     - pending entry
-     - R flips, target loads at the end of c
+=================  =============  ==============================================================
+Event in clock c   Source         Effect
+=================  =============  ==============================================================
+``load_active``    active entry   N of pipeline R and the target load at the end of c
+``switch_now``     pending entry  N of pipeline R and the target load at the end of c, Q, S and
+                                  D cleared, armed switch cancelled
+word forming B     pending entry  R flips, target loads at the end of c
+=================  =============  ==============================================================
 
 The other pipeline's N loads ``cfg_pending_i.nco.period`` at the end of every clock.
 After ``load_active`` or ``switch_now`` in clock c the new period reaches the multiples
@@ -381,24 +299,14 @@ take three clocks and their samples reach the compactor in ``c(w+1) + 4``. When 
 compactor completes a word in clock c, ``bit_word_o`` shows it in clock c+1 with
 ``valid`` high. In every other clock ``bit_word_o`` is zero.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - ``freq`` in clock c to the period of a sample word
-     - 0
-     - 5
-   * - kick in clock c to the word that applies it
-     - 0
-     - 2
-   * - kick in clock c to the first sample word whose instants move
-     - 1 input word
-     - 2
-   * - sample word stepped by the NCO to its bits in ``bit_word_o``
-     - 1 input word
-     - 5 plus compaction
+=============================================================  ============  =================
+Path                                                           Words         Clocks
+=============================================================  ============  =================
+``freq`` in clock c to the period of a sample word             0             5
+kick in clock c to the word that applies it                    0             2
+kick in clock c to the first sample word whose instants move   1 input word  2
+sample word stepped by the NCO to its bits in ``bit_word_o``   1 input word  5 plus compaction
+=============================================================  ============  =================
 
 At the top rate (D = 1) a kick reaches the bit words after 3 + 1 + 5 = 9 clocks, or about
 34 bits, plus up to one clock of compaction.
@@ -471,9 +379,9 @@ The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
 22 x 24 kick product small enough for the solver, and the gap proof also restricts the
 periods to steps of 1/128 sample so that it finishes in about 4 minutes. The gap proof
 was also run once with free periods, and it closed by induction at depth 4 in 13
-minutes. With free kicks the induction did not finish within 15 minutes. Both proofs let a switch be armed with B only 9 bits ahead, which the
-unit's own request rule (more than ``FE_LEAD_BITS`` ahead) covers, and which
-``ArmFarAhead_A`` checks.
+minutes. With free kicks the induction did not finish within 15 minutes. Both proofs let
+a switch be armed with B only 9 bits ahead, which the unit's own request rule (more than
+``FE_LEAD_BITS`` ahead) covers, and which ``ArmFarAhead_A`` checks.
 
 Timing
 ------
@@ -510,9 +418,8 @@ estimates and no placement.
 
 After repair the worst endpoints are the frequency products (+0.52 ns), the operand
 register (+0.95 ns), the kick product (+1.25 ns) and the Farrow inner products
-(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. The
-earlier NCO with a per-clock reciprocal measured -12.03 ns with 175,050 cells on the
-synthesis netlist. No layout of the unit has been run on this RTL.
+(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. No
+layout of the unit has been run on this RTL.
 
 Tests
 -----
@@ -524,26 +431,21 @@ Each run prints how often the corner cases occurred (instants per word, four ins
 then none, a fifth instant carried, instants in the previous word, kicks limited, t
 clamped at the history, switch gaps). The generator also replays its stimulus through
 the project model ``sw_model.interp`` and fails on the first clock where the two differ.
-It recognizes a project model that implements this page by ``NCO_PERIOD_MIN`` and
-``Interp.period``, and otherwise prints that the cross-check was not run.
+When the project model lacks ``NCO_PERIOD_MIN`` or ``Interp.period`` it prints that the
+cross-check was not run.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it drives
-   * - ``interp_burst``
-     - T near the clamp at D = 1 with continuous valid, four instants then none in
-       adjacent clocks, random valid patterns
-   * - ``interp_rates``
-     - every rate row, rate steps through ``freq`` to both clamps, kicks with bubbles, a
-       word in the first clock after reset, a command switch and a frame-boundary switch
-   * - ``interp_kick``
-     - negative kicks right after a word's advance, at the top rate and at CD 1x with
-       D = 8, up to the gap and history limits
-   * - ``interp_switch``
-     - frame-boundary switches with the same target and a period ratio of 3, a target
-       change and back at the top rate, a fifth instant carried
-   * - ``interp_reset``
-     - soft reset and ``rst_ni`` under traffic, with requests in flight and a sample
-       word in the first clock after each reset
+==================  ========================================================================
+Test                What it drives
+==================  ========================================================================
+``interp_burst``    T near the clamp at D = 1 with continuous valid, four instants then none
+                    in adjacent clocks, random valid patterns
+``interp_rates``    every rate row, rate steps through ``freq`` to both clamps, kicks with
+                    bubbles, a word in the first clock after reset, a command switch and a
+                    frame-boundary switch
+``interp_kick``     negative kicks right after a word's advance, at the top rate and at CD
+                    1x with D = 8, up to the gap and history limits
+``interp_switch``   frame-boundary switches with the same target and a period ratio of 3, a
+                    target change and back at the top rate, a fifth instant carried
+``interp_reset``    soft reset and ``rst_ni`` under traffic, with requests in flight and a
+                    sample word in the first clock after each reset
+==================  ========================================================================
