@@ -16,57 +16,24 @@ Its submodules are ``sw_detect_slicer`` (mid-points, raw decisions and rule A),
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active`` and ``switch_now`` are used
-   * - ``cfg_active_i``
-     - in
-     - ``mode_cfg_t``
-     - active mode entry, fields ``detect.target``, ``detect.rll``, ``detect.rll_enable``
-   * - ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - pending mode entry, same fields
-   * - ``bit_word_i``
-     - in
-     - ``bit_word_t``
-     - limited word from the asymmetry unit
-   * - ``lock_state_i``
-     - in
-     - ``lock_state_e``
-     - timing loop state, used for the erasure flags
-   * - ``decision_o``
-     - out
-     - ``decision_word_t``
-     - final decisions for the timing loop
-   * - ``detect_o``
-     - out
-     - ``detect_word_t``
-     - corrected bits and erasures for the framer
-   * - ``rll_corrections_o``
-     - out
-     - 3
-     - number of bits flipped in the word on ``decision_o`` (0 when it is not valid)
+=====================  ===  ===================  ==================================================
+Port                   Dir  Type                 Meaning
+=====================  ===  ===================  ==================================================
+``clk_i``              in   1                    80 MHz clock
+``rst_ni``             in   1                    asynchronous reset, active low
+``soft_rst_i``         in   1                    datapath soft reset (``CTRL.DP_RESET``),
+                                                 synchronous, level
+``mode_ctrl_i``        in   ``mode_ctrl_t``      ``load_active`` and ``switch_now`` are used
+``cfg_active_i``       in   ``mode_cfg_t``       active mode entry, fields ``detect.target``,
+                                                 ``detect.rll``, ``detect.rll_enable``
+``cfg_pending_i``      in   ``mode_cfg_t``       pending mode entry, same fields
+``bit_word_i``         in   ``bit_word_t``       limited word from the asymmetry unit
+``lock_state_i``       in   ``lock_state_e``     timing loop state, used for the erasure flags
+``decision_o``         out  ``decision_word_t``  final decisions for the timing loop
+``detect_o``           out  ``detect_word_t``    corrected bits and erasures for the framer
+``rll_corrections_o``  out  3                    number of bits flipped in the word on
+                                                 ``decision_o`` (0 when it is not valid)
+=====================  ===  ===================  ==================================================
 
 Notation
 --------
@@ -74,7 +41,7 @@ Notation
 Bits are numbered by their channel-bit index n. Lane i of a word with index I holds bit
 I + i, so bit n + 1 of lane 3 is lane 0 of the next valid word. Bubbles are not bits
 and are skipped. All arithmetic is two's complement. ``>>>`` is the arithmetic right
-shift, which rounds towards minus infinity.
+shift.
 
 The slicer function is ``s(x) = 1`` when ``x >= 0`` and ``s(x) = 0`` otherwise, so a
 value of exactly zero decides 1. Everywhere below a value "opposes" bit value b when
@@ -92,18 +59,12 @@ The target decides which value a bit is sliced on and which value lies between t
 The second column is the decision value v[n], the third is the zero-crossing value z[n]
 between bit n and bit n + 1.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - v[n]
-     - z[n]
-   * - PR(a,b,a)
-     - y[n]
-     - m[n]
-   * - PR(a,b,b,a)
-     - m[n]
-     - y[n+1]
+===========  ====  ======
+Target       v[n]  z[n]
+===========  ====  ======
+PR(a,b,a)    y[n]  m[n]
+PR(a,b,b,a)  m[n]  y[n+1]
+===========  ====  ======
 
 The raw decision is ``raw[n] = s(v[n])``. For example, with PR(a,b,b,a) and samples
 y = (40, -6, -30, 12), m[0] = 17 and m[1] = -18, so raw[0] = 1 and raw[1] = 0. The value
@@ -215,23 +176,16 @@ A bit is final once three later bits have taken their rule-B step, and rule A ne
 samples of two bits beyond the pair. The unit therefore emits a word on ``decision_o``
 when two more valid words have arrived after it.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field of ``decision_o``
-     - Value for the bit in lane i
-   * - ``index``, ``defect``, ``tag``
-     - as in the bit word
-   * - ``sample[i]``
-     - y[n]
-   * - ``midpoint[i]``
-     - m[n]
-   * - ``raw[i]``
-     - raw[n]
-   * - ``bits[i]``
-     - corrected bit
-   * - ``corrected[i]``
-     - ``raw[i] xor bits[i]``
+================================  ==============================
+Field of ``decision_o``           Value for the bit in lane i
+================================  ==============================
+``index``, ``defect``, ``tag``    as in the bit word
+``sample[i]``                     y[n]
+``midpoint[i]``                   m[n]
+``raw[i]``                        raw[n]
+``bits[i]``                       corrected bit
+``corrected[i]``                  ``raw[i] xor bits[i]``
+================================  ==============================
 
 The word for the framer is formed in the clock in which the word is on ``decision_o``::
 
@@ -246,21 +200,13 @@ Latency
 A latency of n words plus c clocks means that the output for input word k is valid c
 clocks after the clock in which input word k + n arrived.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - ``bit_word_i`` to ``decision_o`` and ``rll_corrections_o``
-     - 2
-     - 2
-   * - ``bit_word_i`` to ``detect_o`` (``VIT_PATH_WORDS``, ``VIT_PATH_CLOCKS``)
-     - 14
-     - 6
-   * - ``decision_o`` to ``detect_o`` (delay line)
-     - 12
-     - 4
+========================================================================  =====  ======
+Path                                                                      Words  Clocks
+========================================================================  =====  ======
+``bit_word_i`` to ``decision_o`` and ``rll_corrections_o``                2      2
+``bit_word_i`` to ``detect_o`` (``VIT_PATH_WORDS``, ``VIT_PATH_CLOCKS``)  14     6
+``decision_o`` to ``detect_o`` (delay line)                               12     4
+========================================================================  =====  ======
 
 A word on ``bit_word_i`` is accepted in every clock in which ``valid`` is high and
 ``soft_rst_i`` is low. Bubbles advance nothing. After a reset nothing appears on
@@ -287,8 +233,8 @@ The slicer registers y of the word before the newest one. When word k + 1 arrive
 computes m, raw, rule A and the magnitudes for word k, and registers them. One clock
 later ``sw_detect_runs`` takes the rule-B steps of word k over an eight-bit window that
 also holds word k - 1, which is still pending. Word k - 1 is then final and is
-registered on ``decision_o``. The left neighbour of bit n can only be bit n - 2 or bit n - 3, so
-the eight magnitude comparisons the walk can need are formed in parallel ahead of it,
+registered on ``decision_o``. The left neighbour of bit n can only be bit n - 2 or
+bit n - 3, so the eight magnitude comparisons the walk can need are formed in parallel ahead of it,
 and the four-step walk itself is only selection logic.
 
 Verification
@@ -321,28 +267,21 @@ high). The expected decisions come from the bit-true model (``dv/model/sw_model/
 The generator also holds its own implementation of this page and stops when the two
 disagree on any decision word.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Case
-   * - ``detect_straddle_d1``
-     - runs of one at and across word boundaries, d = 1, PR(a,b,a)
-   * - ``detect_straddle_d2``
-     - runs of one and two across word boundaries, d = 2, PR(a,b,b,a)
-   * - ``detect_rule_a``
-     - rule-A pairs, a pair across a boundary and a chain of qualifying pairs
-   * - ``detect_rules``
-     - noisy short-run streams for both targets and both d, correction on and off
-   * - ``detect_switch``
-     - frame-boundary switches at every tag lane, then a command switch
-   * - ``detect_reset``
-     - soft reset and ``rst_ni`` under traffic with bubbles, a word right after each
-   * - ``detect_bubbles``
-     - delay-line latency with random bubbles, lock-state erasures, defects, and a
-       baseline that the testbench subtracts before the detector
-   * - ``detect_long``
-     - 1,200 words with bubbles, switches, a lock change and a soft reset
+======================  ======================================================================
+Test                    Case
+======================  ======================================================================
+``detect_straddle_d1``  runs of one at and across word boundaries, d = 1, PR(a,b,a)
+``detect_straddle_d2``  runs of one and two across word boundaries, d = 2, PR(a,b,b,a)
+``detect_rule_a``       rule-A pairs, a pair across a boundary and a chain of qualifying pairs
+``detect_rules``        noisy short-run streams for both targets and both d, correction on and
+                        off
+``detect_switch``       frame-boundary switches at every tag lane, then a command switch
+``detect_reset``        soft reset and ``rst_ni`` under traffic with bubbles, a word right
+                        after each
+``detect_bubbles``      delay-line latency with random bubbles, lock-state erasures, defects,
+                        and a baseline that the testbench subtracts before the detector
+``detect_long``         1,200 words with bubbles, switches, a lock change and a soft reset
+======================  ======================================================================
 
 Every test above passes with ``+verilator+seed+1``, and both proofs pass. The vectors
 come from the case files and ``--seed 1``.
