@@ -24,74 +24,29 @@ while ``CTRL.DP_RESET`` is set it simply sees no valid words.
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 8 18 54
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``reg_req_i``
-     - in
-     - ``reg_req_t``
-     - access forwarded by ``sw_regs``, ``setup`` in the APB setup phase
-   * - ``reg_rsp_o``
-     - out
-     - ``reg_rsp_t``
-     - read data and error, combinational, meaningful while ``access`` is high
-   * - ``adc_i``
-     - in
-     - ``adc_word_t``
-     - ADC word at the block input (tap 0)
-   * - ``fe_i``
-     - in
-     - ``sample_word_t``
-     - front-end output (tap 1)
-   * - ``interp_i``
-     - in
-     - ``bit_word_t``
-     - interpolator output (tap 2)
-   * - ``eq_i``
-     - in
-     - ``bit_word_t``
-     - adaptive equalizer output (tap 3)
-   * - ``detect_i``
-     - in
-     - ``detect_word_t``
-     - decided bits at the framer input (tap 4 and the histograms)
-   * - ``phase_err_i``
-     - in
-     - ``phase_err_t``
-     - phase error of the timing loop (its ``phase_err_o``)
-   * - ``margin_i``
-     - in
-     - ``vit_margin_t``
-     - Viterbi margin, one per word
-   * - ``defect_start_i``
-     - in
-     - 1
-     - pulse, a defect began
-   * - ``lock_lost_i``
-     - in
-     - 1
-     - pulse, the timing loop lost lock
-   * - ``slip_i``
-     - in
-     - 1
-     - pulse, the framer detected a slip
-   * - ``capture_done_o``
-     - out
-     - 1
-     - pulse in the first clock of ``STATE`` done, to ``IRQ_STATUS.CAPTURE_DONE``
+==================  ===  =================  ====================================================
+Port                Dir  Type               Meaning
+==================  ===  =================  ====================================================
+``clk_i``           in   1                  80 MHz clock
+``rst_ni``          in   1                  asynchronous reset, active low
+``reg_req_i``       in   ``reg_req_t``      access forwarded by ``sw_regs``, ``setup`` in the
+                                            APB setup phase
+``reg_rsp_o``       out  ``reg_rsp_t``      read data and error, combinational, meaningful while
+                                            ``access`` is high
+``adc_i``           in   ``adc_word_t``     ADC word at the block input (tap 0)
+``fe_i``            in   ``sample_word_t``  front-end output (tap 1)
+``interp_i``        in   ``bit_word_t``     interpolator output (tap 2)
+``eq_i``            in   ``bit_word_t``     adaptive equalizer output (tap 3)
+``detect_i``        in   ``detect_word_t``  decided bits at the framer input (tap 4 and the
+                                            histograms)
+``phase_err_i``     in   ``phase_err_t``    phase error of the timing loop (its ``phase_err_o``)
+``margin_i``        in   ``vit_margin_t``   Viterbi margin, one per word
+``defect_start_i``  in   1                  pulse, a defect began
+``lock_lost_i``     in   1                  pulse, the timing loop lost lock
+``slip_i``          in   1                  pulse, the framer detected a slip
+``capture_done_o``  out  1                  pulse in the first clock of ``STATE`` done, to
+                                            ``IRQ_STATUS.CAPTURE_DONE``
+==================  ===  =================  ====================================================
 
 Register access
 ---------------
@@ -188,20 +143,14 @@ Capture buffer
 The buffer is the single-port RAM ``sw_sp_ram`` of 1024 words, used as a ring. The
 capture has four states.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - ``STATE``
-     - Meaning
-   * - 0 idle
-     - after reset, nothing captured, window reads allowed (zero)
-   * - 1 armed
-     - words are taken into the ring, waiting for a trigger
-   * - 2 triggered
-     - a trigger was taken, 1024 - ``PRE_COUNT`` words are taken from the trigger on
-   * - 3 done
-     - the capture ended, window reads allowed
+===========  ==============================================================================
+``STATE``    Meaning
+===========  ==============================================================================
+0 idle       after reset, nothing captured, window reads allowed (zero)
+1 armed      words are taken into the ring, waiting for a trigger
+2 triggered  a trigger was taken, 1024 - ``PRE_COUNT`` words are taken from the trigger on
+3 done       the capture ended, window reads allowed
+===========  ==============================================================================
 
 A word of the selected tap is taken in every clock in which it is valid and the state is
 armed, or triggered with post-trigger words still to take, unless that clock carries an
@@ -268,24 +217,16 @@ the two, after the RAM read was refused. A window read of word k with k at or ab
 Latency
 -------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 55 45
-
-   * - Path
-     - Clocks
-   * - ``phase_err_i`` or ``margin_i`` completing a window, to the new result read
-     - 3
-   * - ``detect_i`` closing a run, to the new bin read
-     - 4
-   * - Tap word taken, to its RAM write
-     - 1
-   * - Last post-trigger write, to ``capture_done_o``
-     - 1
-   * - ``STOP`` write, to ``capture_done_o``
-     - 1
-   * - Window read, setup phase to read data
-     - 1 (zero wait states)
+============================================================================  ====================
+Path                                                                          Clocks
+============================================================================  ====================
+``phase_err_i`` or ``margin_i`` completing a window, to the new result read   3
+``detect_i`` closing a run, to the new bin read                               4
+tap word taken, to its RAM write                                              1
+last post-trigger write, to ``capture_done_o``                                1
+``STOP`` write, to ``capture_done_o``                                         1
+window read, setup phase to read data                                         1 (zero wait states)
+============================================================================  ====================
 
 Reset
 -----
@@ -342,43 +283,35 @@ from the stimulus, and compares ``reg_rsp_o`` in every access phase and
 ``capture_done_o`` in every clock. Tap words, phase errors, margins and event pulses are
 random in every clock with a fixed seed.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Case
-   * - ``qmon_tap_adc`` and the other four ``qmon_tap_*``
-     - one tap with each trigger, pre-trigger counts 300, 0, 1023 and 512, unselected
-       events arriving at random, every window word read
-   * - ``qmon_pre_counts``
-     - pre-trigger counts 0, 1, 512 and 1023 with full rings and early triggers, a trigger
-       in the arming clock (not taken) and in the clock after it
-   * - ``qmon_stop``
-     - stop before and after a trigger, a trigger event and a stop in one clock, soft
-       trigger with stop, arm while armed and while triggered, arm with soft trigger,
-       arm with stop, commands outside a capture, taps 5 to 7, tap and trigger changed
-       mid-capture
-   * - ``qmon_window``
-     - reads and writes refused while armed and triggered, writes refused when done,
-       reads of the whole buffer when done, a read whose setup phase is the last capture
-       write and one a clock later, reads beyond ``COUNT``
-   * - ``qmon_hist_clean``
-     - d = 2 runs with long runs into the overflow bin, bubbles, ``CLEAR``
-   * - ``qmon_hist_noisy``
-     - runs of one and two across word boundaries, erasure bursts, index gaps, sparse
-       words, ``CLEAR`` mid-stream and a ``CLEAR`` with its byte disabled
-   * - ``qmon_hist_saturate``
-     - bins of 4 bits (``BIN_COUNT_W`` = 4) driven past saturation, then cleared
-   * - ``qmon_averages``
-     - windows of 2^0 to 2^15 values, a restart mid-window, ``CLEAR``, the largest square
-       and margin, byte strobes of ``QM_CTRL``
-   * - ``qmon_reset``
-     - ``rst_ni`` while armed, while triggered and mid-window, with a read, a window read
-       and an arming write in the first clock after reset
-   * - ``qmon_regs``
-     - unmapped and misaligned words, addresses outside both ranges, read-only writes,
-       byte strobes of ``CAP_CTRL``
+======================  ======================================================================
+Test                    Case
+======================  ======================================================================
+``qmon_tap_*`` (five)   one tap with each trigger, pre-trigger counts 300, 0, 1023 and 512,
+                        unselected events arriving at random, every window word read
+``qmon_pre_counts``     pre-trigger counts 0, 1, 512 and 1023 with full rings and early
+                        triggers, a trigger in the arming clock (not taken) and in the clock
+                        after it
+``qmon_stop``           stop before and after a trigger, a trigger event and a stop in one
+                        clock, soft trigger with stop, arm while armed and while triggered,
+                        arm with soft trigger, arm with stop, commands outside a capture, taps
+                        5 to 7, tap and trigger changed mid-capture
+``qmon_window``         reads and writes refused while armed and triggered, writes refused
+                        when done, reads of the whole buffer when done, a read whose setup
+                        phase is the last capture write and one a clock later, reads beyond
+                        ``COUNT``
+``qmon_hist_clean``     d = 2 runs with long runs into the overflow bin, bubbles, ``CLEAR``
+``qmon_hist_noisy``     runs of one and two across word boundaries, erasure bursts, index
+                        gaps, sparse words, ``CLEAR`` mid-stream and a ``CLEAR`` with its byte
+                        disabled
+``qmon_hist_saturate``  bins of 4 bits (``BIN_COUNT_W`` = 4) driven past saturation, then
+                        cleared
+``qmon_averages``       windows of 2^0 to 2^15 values, a restart mid-window, ``CLEAR``, the
+                        largest square and margin, byte strobes of ``QM_CTRL``
+``qmon_reset``          ``rst_ni`` while armed, while triggered and mid-window, with a read, a
+                        window read and an arming write in the first clock after reset
+``qmon_regs``           unmapped and misaligned words, addresses outside both ranges,
+                        read-only writes, byte strobes of ``CAP_CTRL``
+======================  ======================================================================
 
 Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``. Over
 these 14 tests every line and every branch arm of ``rtl/qmon`` is hit (Verilator line
@@ -387,40 +320,12 @@ saturation at the full 32 bits is not reached in simulation and rests on the
 ``qmon_hist`` proof and on ``qmon_hist_saturate``.
 
 At the top level ``QM_JITTER`` and ``JITTER_VALID`` are read back against the model after
-every stream of the monitor, error-injection and switch-pair tests (:doc:`../test_plan`,
-section Monitor, error injection and switch pairs). The model takes the timing loop's phase
-errors in the clock in which the loop gives them. Four of these tests set a jitter window
-of more than one value.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 12 48
-
-   * - Test
-     - Row
-     - ``JITTER_LOG2``
-     - Stream and restarts
-   * - ``top_qmon_hist_clean``
-     - DVD4
-     - 7
-     - clean, d = 2, no restart
-   * - ``top_qmon_hist_noisy``
-     - CD24
-     - 5
-     - noisy, d = 2, ``CLEAR`` at 40 % in a clock with a phase error at the monitor
-   * - ``top_qmon_window_busy``
-     - BD4
-     - 6
-     - clean, d = 1, no restart
-   * - ``top_qmon_jitter_noisy``
-     - ARC
-     - 4, 8, 4
-     - noisy, d = 1, a restart at 30 % that sets 8, then ``CLEAR`` with 4 at 70 % between
-       phase errors in two adjacent clocks
-
-A late or early phase error by one clock at the ``CLEAR`` of ``top_qmon_jitter_noisy``
-changes its result, and a late one also changes that of ``top_qmon_hist_noisy``. All four
-pass, and so does every other test that reads the monitor back.
+every stream of the monitor, error-injection and switch-pair tests, and four of them set
+a jitter window of more than one value (:doc:`../test_plan`, Monitor, error injection and
+switch pairs). The model takes the phase errors in the clock in which the loop gives
+them, so a phase error one clock early or late at the ``CLEAR`` of
+``top_qmon_jitter_noisy`` changes its result, and a late one also changes that of
+``top_qmon_hist_noisy``.
 
 The four mutant rows drawn from ``rtl/qmon`` (two in control logic) are all killed by
 their tests.
