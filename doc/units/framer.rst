@@ -3,9 +3,10 @@ Sync, framer and output packer
 
 The framer turns the decided NRZ levels into channel transitions, looks for the sync
 pattern in every bit position, tracks the frame structure once the timing loop is in
-TRACK, keeps it through HOLD, and packs the transitions into 32-bit output words for the output FIFO. It never
-stalls. Every input bit leaves in exactly one output word, except the surplus bits that a
-late slip drops, and the filled bits of an early slip are added as erased zeros.
+TRACK, keeps it through HOLD, and packs the transitions into 32-bit output words for the
+output FIFO. It never stalls. Every input bit leaves in exactly one output word, except
+the surplus bits that a late slip drops, and the filled bits of an early slip are added as
+erased zeros.
 
 We make every framing decision at the front of the unit, where the correlators see a sync
 as soon as its last transition arrives, and we apply the decisions at the back, after a
@@ -26,103 +27,50 @@ The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_f
 Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
 correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
 ``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
-quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared ``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared
+``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active``, ``switch_now``, ``frame_switch_armed`` and ``pending_mode`` are used
-   * - ``cfg_active_i``, ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - decoded entries, only the ``framer`` fields are used
-   * - ``detect_i``
-     - in
-     - ``detect_word_t``
-     - NRZ levels, per-lane erasures (threshold path and defect detector), index of lane 0
-       and switch tag
-   * - ``lock_state_i``
-     - in
-     - ``lock_state_e``
-     - timing loop state
-   * - ``verdict_i``
-     - in
-     - ``quality_verdict_t``
-     - verdict of one lock-quality window from ``sw_lqc``
-   * - ``nco_index_i``
-     - in
-     - 16
-     - index of the next bit the NCO will produce
-   * - ``switch_req_o``
-     - out
-     - ``switch_req_t``
-     - frame-boundary switch request, held until acknowledged
-   * - ``switch_ack_i``
-     - in
-     - 1
-     - the interpolator took the request
-   * - ``out_valid_o``
-     - out
-     - 1
-     - an output word is on ``out_word_o``, at most one per clock
-   * - ``out_word_o``
-     - out
-     - ``out_word_t``
-     - output word for the FIFO
-   * - ``sync_o``
-     - out
-     - ``sync_event_t``
-     - sync event for the timing loop, one clock per event
-   * - ``frame_locked_o``
-     - out
-     - 1
-     - level, the framer is framed
-   * - ``frame_confirmed_o``
-     - out
-     - 1
-     - level, the framer is framed and confirmed (for ``STATUS``)
-   * - ``sync_found_o``
-     - out
-     - 1
-     - pulse, a sync was accepted in TRACK
-   * - ``sync_inserted_o``
-     - out
-     - 1
-     - pulse, the flywheel inserted a missed sync
-   * - ``frame_lost_o``
-     - out
-     - 1
-     - pulse, frame lock was dropped
-   * - ``slip_o``
-     - out
-     - 1
-     - pulse, a sync was accepted off its expected position
-   * - ``switch_done_o``
-     - out
-     - 1
-     - pulse, the tagged word of a frame-boundary switch left the framer
+=====================  ===  =====================  ==================================================
+Port                   Dir  Type                   Meaning
+=====================  ===  =====================  ==================================================
+``clk_i``              in   1                      80 MHz clock
+``rst_ni``             in   1                      asynchronous reset, active low
+``soft_rst_i``         in   1                      datapath soft reset (``CTRL.DP_RESET``),
+                                                   synchronous, level
+``mode_ctrl_i``        in   ``mode_ctrl_t``        ``load_active``, ``switch_now``,
+                                                   ``frame_switch_armed`` and ``pending_mode`` are
+                                                   used
+``cfg_active_i``       in   ``mode_cfg_t``         decoded active entry, only the ``framer`` fields
+                                                   are used
+``cfg_pending_i``      in   ``mode_cfg_t``         decoded pending entry, only the ``framer`` fields
+                                                   are used
+``detect_i``           in   ``detect_word_t``      NRZ levels, per-lane erasures (threshold path and
+                                                   defect detector), index of lane 0 and switch tag
+``lock_state_i``       in   ``lock_state_e``       timing loop state
+``verdict_i``          in   ``quality_verdict_t``  verdict of one lock-quality window from ``sw_lqc``
+``nco_index_i``        in   16                     index of the next bit the NCO will produce
+``switch_req_o``       out  ``switch_req_t``       frame-boundary switch request, held until
+                                                   acknowledged
+``switch_ack_i``       in   1                      the interpolator took the request
+``out_valid_o``        out  1                      an output word is on ``out_word_o``, at most one
+                                                   per clock
+``out_word_o``         out  ``out_word_t``         output word for the FIFO
+``sync_o``             out  ``sync_event_t``       sync event for the timing loop, one clock per
+                                                   event
+``frame_locked_o``     out  1                      level, the framer is framed
+``frame_confirmed_o``  out  1                      level, the framer is framed and confirmed (for
+                                                   ``STATUS``)
+``sync_found_o``       out  1                      pulse, a sync was accepted in TRACK
+``sync_inserted_o``    out  1                      pulse, the flywheel inserted a missed sync
+``frame_lost_o``       out  1                      pulse, frame lock was dropped
+``slip_o``             out  1                      pulse, a sync was accepted off its expected
+                                                   position
+``switch_done_o``      out  1                      pulse, the tagged word of a frame-boundary switch
+                                                   left the framer
+=====================  ===  =====================  ==================================================
 
 Mode fields
 -----------
@@ -130,46 +78,26 @@ Mode fields
 The framer uses these fields of ``framer_cfg_t``. Each is held in a working copy, as
 described under "Mode switching" below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Width
-     - Use
-   * - ``pattern``
-     - 32
-     - sync transitions, bit 0 is the first transmitted transition of the sync
-   * - ``mask``
-     - 32
-     - bit j set means transition j of the sync is compared
-   * - ``sync_len``
-     - 6
-     - sync length L in transitions. 0 turns the correlators off, and values above 32
-       act as 32.
-   * - ``tolerance``
-     - 4
-     - largest Hamming distance that still matches
-   * - ``window``
-     - 8
-     - w, bits either side of the expected sync start where a sync is accepted
-   * - ``miss_limit``
-     - 4
-     - consecutive missed syncs that drop frame lock, 0 means never
-   * - ``frame_len``
-     - 16
-     - frame length in bits, from one sync start to the next
-   * - ``acq_run_a``
-     - 5
-     - a, first run of the acquisition run pair in bits, 0 turns the run detector off
-   * - ``acq_run_b``
-     - 5
-     - b, second run of the pair in bits
-   * - ``acq_run_tol``
-     - 2
-     - largest difference in bits between a measured run and a or b that still matches
-   * - ``acq_run_offset``
-     - 6
-     - bits from the sync start to the transition between the two runs
+==================  =====  ==================================================================
+Field               Width  Use
+==================  =====  ==================================================================
+``pattern``         32     sync transitions, bit 0 is the first transmitted transition of the
+                           sync
+``mask``            32     bit j set means transition j of the sync is compared
+``sync_len``        6      sync length L in transitions. 0 turns the correlators off, and
+                           values above 32 act as 32.
+``tolerance``       4      largest Hamming distance that still matches
+``window``          8      w, bits either side of the expected sync start where a sync is
+                           accepted
+``miss_limit``      4      consecutive missed syncs that drop frame lock, 0 means never
+``frame_len``       16     frame length in bits, from one sync start to the next
+``acq_run_a``       5      a, first run of the acquisition run pair in bits, 0 turns the run
+                           detector off
+``acq_run_b``       5      b, second run of the pair in bits
+``acq_run_tol``     2      largest difference in bits between a measured run and a or b that
+                           still matches
+``acq_run_offset``  6      bits from the sync start to the transition between the two runs
+==================  =====  ==================================================================
 
 The mode table must keep ``frame_len`` at least ``2 * window + 128``. Every supported
 format meets this with room to spare (the shortest frame is 588 bits). The unit does not
@@ -186,9 +114,9 @@ run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4 and 4 bits give
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
 acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run
-match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses
-a = 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits and
-ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
+match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses a
+= 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits
+and ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
 
 Bit indices
 -----------
@@ -542,11 +470,11 @@ at bit N.
 
 Each packet is cut into words of 32 bits from its first bit, bit 0 of a word being the
 earliest. Words are emitted in order, at most one per clock. The last word of a closed
-packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it
-(1 to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other
-word carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words.
-So unframed bits leave as full 32-bit words without frame flags, and the unframed run ends with
-a short word with ``last`` = 1 when a frame starts.
+packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it (1
+to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other word
+carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words. So
+unframed bits leave as full 32-bit words without frame flags, and the unframed run ends
+with a short word with ``last`` = 1 when a frame starts.
 
 .. list-table::
    :header-rows: 1
@@ -743,8 +671,8 @@ clocks after the clock in which input word k + n arrived.
      - 72
      - 6
 
-The output latency holds for the input word that completes an output word, when the
-packer is not still emitting earlier words. Fill and packet ends can make the packer emit several
+The output latency holds for the input word that completes an output word, when the packer
+is not still emitting earlier words. Fill and packet ends can make the packer emit several
 words in a row, at one per clock, and the words after them then leave up to 9 clocks
 later. Because the delay line is word-gated, the last 72 words of a stream stay in the
 unit until more words arrive.
@@ -791,13 +719,12 @@ Verification
 
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
-bit at a time. The script also replays every stimulus through the project model
-(``sw_model.framer``) and stops when the two disagree. That comparison is switched off
-for now (``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``), because the project model
-does not yet have the neighbour rule, the run detector, framing through HOLD,
-confirmation, ``frame_error`` and the verdict queue, so the script's own implementation
-alone gives the expected values. The script writes, per test, the clock-by-clock stimulus, the two mode entries with the
-expected switch boundary, the expected output words and the expected events. The
+bit at a time. The script can also replay every stimulus through the project model
+(``sw_model.framer``) and stop when the two disagree. That comparison is off
+(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) while the project model lacks
+some rules of this page, so the script's own implementation alone gives the expected
+values. The script writes, per test, the clock-by-clock stimulus, the two mode entries
+with the expected switch boundary, the expected output words and the expected events. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
 It compares every output word, every ``sync_o`` event and framing pulse in order, each
@@ -806,113 +733,70 @@ rise of ``frame_confirmed_o``, the boundary of the switch request and the number
 window of 8, 16 or 32 words (drawn from the seed) on the clock after the window's last
 word, with ``erase`` = 0 unless the test says otherwise. No test leaves a bit uncovered,
 because ``VerdictCovered_A`` would stop it, so the erasure of uncovered bits is covered
-by the proof ``framer_verdict`` alone. Resets and
-command switches under traffic are placed where no output word is due within two
-clocks, so the words lost to them are exactly those still inside the unit.
+by the proof ``framer_verdict`` alone. Resets and command switches under traffic are
+placed where no output word is due within two clocks, so the words lost to them are
+exactly those still inside the unit.
 
-``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another). Seeds
-2 and 3 of ``framer_random``, ``framer_acq``, ``framer_reset``, ``framer_neighbour``,
-``framer_runs``, ``framer_hold``, ``framer_falsematch``, ``framer_confirm`` and
-``framer_verdict`` were also run on the present RTL and pass.
+``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another), and
+every test below passes. Seeds 2 and 3 of ``framer_random``, ``framer_acq``,
+``framer_reset``, ``framer_neighbour``, ``framer_runs``, ``framer_hold``,
+``framer_falsematch``, ``framer_confirm`` and ``framer_verdict`` pass as well.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Covers
-     - Result
-   * - ``framer_tol``
-     - syncs with 0 and 2 errors (tolerance 2) found, 3 errors missed and inserted
-     - pass
-   * - ``framer_polarity``
-     - inverted levels, errors at and beyond the tolerance, soft reset between polarities
-     - pass
-   * - ``framer_flywheel``
-     - single and double misses inserted, three misses losing frame lock, reframing
-       behind the guard
-     - pass
-   * - ``framer_slip``
-     - slips of +1, -1, +8 and -8 with a window of 8 and ``frame_error`` on each slipped
-       frame, syncs at +9 and -9 ignored
-     - pass
-   * - ``framer_acq``
-     - acquisition events with distances, framing at TRACK, loss when the lock leaves
-       TRACK mid-frame and reframing
-     - pass
-   * - ``framer_defect``
-     - erasures starting inside a sync, and a dropout that wipes part of a sync
-     - pass
-   * - ``framer_bigslip``
-     - window 200, fill of 200 bits and drop of 200 bits, no bubbles
-     - pass
-   * - ``framer_switch``
-     - frame-boundary switch to a 1488-bit frame and another sync pattern at B
-     - pass
-   * - ``framer_latearm``
-     - arming at bit 560 of a 588-bit frame switches at the next predicted frame start
-     - pass
-   * - ``framer_reset``
-     - soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the first two
-       clocks after each reset
-     - pass
-   * - ``framer_random``
-     - 40 frames with random slips, errors, misses, lock drops, defects and 8 % bubbles
-     - pass
-   * - ``framer_short``
-     - 160-bit frames (the shortest the ``frame_len`` rule allows with a window of 16),
-       random slips and misses, so records and packet ends come close together
-     - pass
-   * - ``framer_neighbour``
-     - the CD sync (tolerance 0) with 11T runs before and after it, so pairs of exact
-       matches 11 bits apart, in acquisition and in TRACK: no event and no framing from a
-       pair, framing on the next clean sync, window acceptance beside a neighbour
-     - pass
-   * - ``framer_runs``
-     - a DVD-like entry with the run detector on: 14T and 4T runs stretched by -1 to +2
-       bits in acquisition and in HOLD while searching, pairs off by 2 dropped, then
-       framing by the correlators in TRACK
-     - pass
-   * - ``framer_hold``
-     - HOLD over two sync positions (inserted, miss count kept), a HOLD ending inside a
-       window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
-     - pass
-   * - ``framer_falsematch``
-     - a sync pattern in the data 300 bits before the real frame starts: the false
-       framing misses three syncs, every bit of it leaves erased and each of its frames
-       has ``frame_error``, then the real framing is confirmed at its second sync
-     - pass
-   * - ``framer_confirm``
-     - a slip and a miss before the first sync at d = 0 (both frames erased and flagged),
-       a slip while confirmed (flagged, not erased), three misses losing frame lock,
-       reframing and confirming again, and HOLD over a sync (inserted without a flag)
-     - pass
-   * - ``framer_verdict``
-     - windows of 8, 9, 12, 16 and 32 words, eight of them failing, over unframed,
-       unconfirmed and confirmed bits and a slip with fill
-     - pass
-   * - ``framer_window255``
-     - window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255 and a
-       miss, each flagged on the frame's last word, no bubbles
-     - pass
-
-Until the project model takes up the rules of this page, their effect on lock was
-measured on a copy of the project model changed to follow this page, with the DVD rows
-using the run detector (a = 14, b = 4, tolerance 1, offset 23). On that copy, DVD1 from
--2 % (the ``lock_slow`` stream of seed 30, 1,000,000 bits) locks after 2,118 bits, where
-the project model gives 8,706. All ten rows from +2 % and -2 % with seeds 30 to 33 on
-60,000-bit streams lock after 528 to 2,359 bits with no slip and no frame off its
-transmitted start, and only ARC from -2 % with seed 33 keeps the two silent threshold
-errors that the timing-loop page already lists. The ``sync_run`` stream of
-``top_sync_run_CD8`` gives no silent error and no misframed frame (lock after 824
-bits), and the RTL of the whole block matched that copy beat for beat in
-``top_sync_run_CD8`` and in the 21 stream tests of the top level. These runs used the
-copy, not the project model, so the top-level tests still compare against the old
-rules until the model follows.
+=====================  ========================================================================
+Test                   Covers
+=====================  ========================================================================
+``framer_tol``         syncs with 0 and 2 errors (tolerance 2) found, 3 errors missed and
+                       inserted
+``framer_polarity``    inverted levels, errors at and beyond the tolerance, soft reset between
+                       polarities
+``framer_flywheel``    single and double misses inserted, three misses losing frame lock,
+                       reframing behind the guard
+``framer_slip``        slips of +1, -1, +8 and -8 with a window of 8 and ``frame_error`` on
+                       each slipped frame, syncs at +9 and -9 ignored
+``framer_acq``         acquisition events with distances, framing at TRACK, loss when the lock
+                       leaves TRACK mid-frame and reframing
+``framer_defect``      erasures starting inside a sync, and a dropout that wipes part of a sync
+``framer_bigslip``     window 200, fill of 200 bits and drop of 200 bits, no bubbles
+``framer_switch``      frame-boundary switch to a 1488-bit frame and another sync pattern at B
+``framer_latearm``     arming at bit 560 of a 588-bit frame switches at the next predicted
+                       frame start
+``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
+                       first two clocks after each reset
+``framer_random``      40 frames with random slips, errors, misses, lock drops, defects and 8 %
+                       bubbles
+``framer_short``       160-bit frames (the shortest the ``frame_len`` rule allows with a window
+                       of 16), random slips and misses, so records and packet ends come close
+                       together
+``framer_neighbour``   the CD sync (tolerance 0) with 11T runs before and after it, so pairs of
+                       exact matches 11 bits apart, in acquisition and in TRACK: no event and
+                       no framing from a pair, framing on the next clean sync, window
+                       acceptance beside a neighbour
+``framer_runs``        a DVD-like entry with the run detector on: 14T and 4T runs stretched by
+                       -1 to +2 bits in acquisition and in HOLD while searching, pairs off by 2
+                       dropped, then framing by the correlators in TRACK
+``framer_hold``        HOLD over two sync positions (inserted, miss count kept), a HOLD ending
+                       inside a window, a slip after HOLD, and HOLD_EXPIRED dropping frame
+                       lock, then reframing
+``framer_falsematch``  a sync pattern in the data 300 bits before the real frame starts: the
+                       false framing misses three syncs, every bit of it leaves erased and each
+                       of its frames has ``frame_error``, then the real framing is confirmed at
+                       its second sync
+``framer_confirm``     a slip and a miss before the first sync at d = 0 (both frames erased and
+                       flagged), a slip while confirmed (flagged, not erased), three misses
+                       losing frame lock, reframing and confirming again, and HOLD over a sync
+                       (inserted without a flag)
+``framer_verdict``     windows of 8, 9, 12, 16 and 32 words, eight of them failing, over
+                       unframed, unconfirmed and confirmed bits and a slip with fill
+``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
+                       and a miss, each flagged on the frame's last word, no bubbles
+=====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
 which every unit test runs, except the covering-verdict check of ``framer_verdict``,
 which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
-asserts the stronger condition that no bit reaches the back uncovered. The packer proof runs the packer at 8-bit words and a 24-bit
+asserts the stronger condition that no bit reaches the back uncovered.
+
+The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
 unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
 output. k-induction at depth 12 does not close it: the induction step fails on the
