@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements
-and the plan. They worked each case through the plan step by step and kept only faults
-they could show with a failing case. Later changes to the architecture were reviewed the
-same way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
+The plan was reviewed before any design work, from the requirements and the plan alone.
+Each case was worked step by step through the plan, and only faults that could be shown
+with a failing case were kept. Later changes to the architecture were reviewed the same
+way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
 the baseline loop (BASE-1 and BASE-2) and the lock-quality check with its operating point
 and safe settings (LQ-1 to LQ-5). The table gives each failing case, its severity, the
 fix that went into the specification, and the test or run that covers it. Test names are
