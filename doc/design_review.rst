@@ -7,8 +7,8 @@ with a failing case were kept. Later changes to the architecture were reviewed t
 way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
 the baseline loop (BASE-1 and BASE-2) and the lock-quality check with its operating point
 and safe settings (LQ-1 to LQ-5). The table gives each failing case, its severity, the
-fix that went into the specification, and the test or run that covers it. Test names are
-those of :doc:`test_plan`.
+fix that went into the specification, and the test or run that covers it. A test runs
+with ``make test-<name>`` and a proof under ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +218,8 @@ those of :doc:`test_plan`.
      - high
      - The loop adds the sum of the zero-crossing values of each word's transitions,
        scaled by ``CROSS_SHIFT`` (:doc:`units/asym`, Baseline loop). The archive row's
-       20,000-bit DC step still relocks with 4 unflagged errors and is a known failure.
+       20,000-bit DC step is a known failure. With the lock-quality check the model erases
+       every bit after the step, so no bit leaves wrong, but the channel does not relock.
      - ``asym_cross_step``, ``asym_cross_aba``, proof ``asym_baseline``,
        ``top_asym_*_cross``, ``top_asym_dc_step_bypass_ARC_cross_long``,
        ``top_asym_dc_step_bypass_DVD8_cross_long``
