@@ -219,7 +219,7 @@ with ``make test-<name>`` and a proof under ``make formal``.
      - The loop adds the sum of the zero-crossing values of each word's transitions,
        scaled by ``CROSS_SHIFT`` (:doc:`units/asym`, Baseline loop). The archive row's
        20,000-bit DC step is a known failure. With the lock-quality check the model erases
-       every bit after the step, so no bit leaves wrong, but the channel does not relock.
+       every bit of that stream, so no wrong bit leaves unflagged, but there is no lock.
      - ``asym_cross_step``, ``asym_cross_aba``, proof ``asym_baseline``,
        ``top_asym_*_cross``, ``top_asym_dc_step_bypass_ARC_cross_long``,
        ``top_asym_dc_step_bypass_DVD8_cross_long``
