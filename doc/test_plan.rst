@@ -107,10 +107,11 @@ offset to the transmitted bits is the final offset and at least 80 % of its bits
 (threshold decisions at the operating point match about 88 % at the right offset and
 under 75 % at a wrong one).
 
-Beside it we report the first unflagged output bit. Framing confirmation erases every
-bit until the first sync is found at its flywheel position, so the first unflagged bit
-comes up to one frame after the lock (1,932 bits on BD). It can also come before the lock
-when the loop lost its first TRACK and the bits sent before that were right. The
+Beside it we report the first unflagged output bit. The first sync in TRACK starts
+framing, and framing confirmation erases every bit until a later sync is found at its
+flywheel position, so the first unflagged bit can come up to two frames after the lock
+(3,864 bits on BD). It can also come before the lock when the loop lost its first TRACK
+and the bits sent before that were right. The
 requirement's 4,000 bits apply to the lock time. ``lock_bits`` of ``measure.py``, which
 the RTL stream tests report, is the first unflagged bit.
 
