@@ -165,13 +165,11 @@ Name                      What it checks
 ========================  ======================================================================
 
 ``dv/model/tests/test_regs.py`` (part of ``make model``) checks the register model
-against the safe settings of :doc:`interface`: every clamp (``BRIGHT_LEVEL`` compared as a
-signed value), a strobed write that leaves a clamped field alone, the reset values of
-every entry, the joint rules at ``ARM_FRAME``, at ``SWITCH_NOW`` and at the write that
-clears ``DP_RESET``, a write refused by a switch rule that leaves ``CFG_REFUSED`` clear,
-and the new ``STATUS`` bits, counters and interrupts. One case runs the top model on an
-entry with 8 care bits at ``TOLERANCE`` 1, whose refused release keeps the datapath in
-reset, so no beat leaves.
+against the safe settings of :doc:`interface`: every clamp, a strobed write that leaves a
+clamped field alone, the reset values of every entry, the joint rules at ``ARM_FRAME``,
+``SWITCH_NOW`` and the release of ``DP_RESET``, and the new status bits, counters and
+interrupts. One case runs the top model on an entry that a joint rule refuses at release,
+so the datapath stays in reset and no beat leaves.
 
 Mode tables of the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -259,23 +257,20 @@ Damaged recordings
 ~~~~~~~~~~~~~~~~~~
 
 ``top_sync_miss``, ``top_slip_early`` and ``top_slip_late`` run at 30 dB with a 0.4 %
-offset over 20,000 bits, so the loop is in TRACK and framed several frames before the
-damage. ``sw_model.damage`` damages the recorded transitions of the first frame that
-starts at or after bit 10,000, before the optics, so the ADC stream and ``truth.txt``
-both show it:
-
-- ``sync_miss`` moves one or two edges of that frame's sync by one bit, keeping every run
-  legal, until the sync is two transitions beyond the tolerance at every shift within 16
-  bits, or as far as it gets, and never leaves a match. The margin comes to one
-  transition for the CD sync, two for DVD and three for BD.
-- ``slip_early`` removes one bit from the data run nearest the middle of the frame (a run
-  longer than d + 1), and ``slip_late`` adds one to a run shorter than k + 1.
+offset over 20,000 bits, so the loop is in TRACK and framed well before the damage.
+``sw_model.damage`` changes the recorded transitions of the first frame that starts at or
+after bit 10,000, before the optics, so the ADC stream and ``truth.txt`` both show it.
+``sync_miss`` moves one or two edges of that frame's sync by one bit, keeping every run
+legal. It takes the first move that puts the sync two transitions beyond the tolerance
+at every shift within 16 bits, or else the move that gets furthest, and never leaves a
+match. The margin comes to one transition for CD, two for DVD and three for BD. ``slip_early`` removes one bit from the data run nearest the
+middle of the frame, and ``slip_late`` adds one.
 
 With the window of 4 the framer inserts the broken sync at its expected place, fills the
-early frame with one erased bit and drops the one surplus bit of the late one. Besides
-every beat matching, a slip test needs exactly one word flagged ``slip`` and no inserted
-frame start, and the missed-sync test exactly one frame start without ``sync_found`` and
-no slip. All three need no silent error and no frame off a transmitted frame start.
+early frame with one erased bit and drops the one surplus bit of the late one. A slip
+test needs exactly one word flagged ``slip`` and no inserted frame start, and the
+missed-sync test exactly one frame start without ``sync_found`` and no slip. All three
+need no silent error and no frame off a transmitted frame start.
 
 NCO cases and sync aliases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
