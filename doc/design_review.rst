@@ -286,7 +286,8 @@ with ``make test-<name>`` and a proof under ``make formal``.
        ``IRQ_STATUS.CFG_REFUSED`` (:doc:`interface`, Clamps, Joint rules and Safe
        regions).
      - ``regs_directed``, ``top_reg_reset``, ``top_reg_first_access``,
-       ``top_reg_switch_rules``, proof ``regs_safe``
+       ``top_reg_switch_rules``, proof ``regs_safe``, and the register model in
+       ``dv/model/tests/test_regs.py`` (``make model``)
    * - LQ-5
      - Answering every failed check with FREQ_ACQ restarts the timing loop, which was not
        at fault, and leaves the baseline, taps and levels where they were. The relock
