@@ -141,13 +141,19 @@ takes them (:doc:`timing_loop`, Phase detector), but without the sign of the dir
 
     q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
     x  = sum of z over the transitions of the word          (12-bit, -2048 to 2044)
-    A' = sat26(A + [s != 0] * q * 2^(16 - min(s, 16))
+    A' = sat26(A + [s != 0] * [!freq] * q * 2^(16 - min(s, 16))
                  + [c != 0] * [track] * x * 2^(16 - min(c, 16)))
 
-``track`` is high when ``lock_state_i`` is TRACK in the clock in which the decision word
-arrives. Before the timing loop has locked the samples next to a transition are not at the
-crossing, so their sum is not an offset, and the crossing term waits for TRACK. The
-digital-sum term runs in every state.
+``track`` is high when ``lock_state_i`` is TRACK and ``freq`` is high when it is FREQ_ACQ,
+both in the clock in which the decision word arrives. Before the timing loop has locked
+the samples next to a transition are not at the crossing, so their sum is not an offset,
+and the crossing term waits for TRACK. The digital-sum term runs in every state except
+FREQ_ACQ. In FREQ_ACQ the decisions are taken at the wrong rate, so their imbalance says
+little about the offset, and a baseline that moves with it changes the run lengths that
+stage 1 of the frequency detector counts (:doc:`timing_loop`, Stage-1 frequency detector)
+and can delay frequency lock. A decision word in FREQ_ACQ therefore takes no step,
+and the digital-sum term starts with the first word in PHASE_ACQ. It also steps in HOLD
+and HOLD_EXPIRED when no freeze stops the loop, as in PHASE_ACQ and TRACK.
 
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0

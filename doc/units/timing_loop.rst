@@ -368,9 +368,25 @@ still sees many transitions with a large error. In PHASE_ACQ we take windows of
 poor (``|e| > phase_lock_level``) and the net count of slips, slow minus fast, is
 within ``LOCK_SLIP_LIMIT`` = 2 either way. A loop at the wrong frequency spreads its
 errors over the whole bit and keeps slipping in one direction, so it fails one test or
-both. A window that fails simply starts the next one. For example, a 16-word window with
+both. A window that fails starts the next one. For example, a 16-word window with
 20 transitions, 10 of them poor, and one slow slip locks. With 11 poor transitions, or
 with three slow slips and no fast one, it does not.
+
+Stage 1 can end FREQ_ACQ at the wrong frequency, because a loop that is slightly off can
+still see ``freq_lock_words`` quiet words in a row. Phase acquisition then fails window
+after window and would never recover on its own, so we count the failed lock tests in
+``fail_count``. The fourth failed test in one stay in PHASE_ACQ (``PHASE_ACQ_TRIES`` = 4,
+a constant of ``sw_tl_pkg``, not a register field) sends the loop back to FREQ_ACQ with that
+word. PHASE_ACQ therefore lasts at most ``PHASE_ACQ_TRIES * max(1, phase_lock_words)``
+processed words. The return is handled like any other state change: every monitor and
+the stage-1 window start again from 0, and ``quiet_count`` must build up again before
+stage 1 can end FREQ_ACQ. The integrator is kept as it is, neither cleared nor replaced
+by the HOLD copy, and the word's own kick and integrator step are taken with the
+acquisition gains as for any PHASE_ACQ word. Stage 2 is not touched. Its sum, snapshot and
+pipeline run on, and a result launched in PHASE_ACQ is still applied in FREQ_ACQ. This is
+not a loss of lock and ``lock_lost_o`` stays low, because the loop was never locked. The
+lock-quality check and the framer see a word in FREQ_ACQ after one in PHASE_ACQ, not after
+one in TRACK, and the bits were erased all along.
 
 In TRACK the same idea watches the phase. At the end of each loss window lock is lost
 when more than half of the window's transitions were big errors (``|e| >
@@ -420,8 +436,12 @@ first match wins.
        ``|slip_balance'| <= LOCK_SLIP_LIMIT``
      - TRACK, pulse ``lock_acquired_o``
    * - PHASE_ACQ
+     - ``lock_count' >= phase_lock_words`` and ``fail_count + 1 >= PHASE_ACQ_TRIES``
+     - FREQ_ACQ, I kept, no pulse
+   * - PHASE_ACQ
      - ``lock_count' >= phase_lock_words``
-     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0
+     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0,
+       ``fail_count = fail_count + 1``
    * - TRACK
      - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
        ``phase_balance' > 0``, or a frame loss arrives with the word and
@@ -454,6 +474,10 @@ not held.
      - PHASE_ACQ
      - + NSS - NFS
      - 11-bit signed
+   * - ``fail_count``
+     - PHASE_ACQ
+     - +1 at a lock window that fails
+     - 0 to 3
    * - ``loss_count``
      - PHASE_ACQ, TRACK
      - + NV
