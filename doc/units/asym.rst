@@ -423,6 +423,7 @@ The RTL carries these concurrent assertions:
 - A does not change in a clock with a freeze or without a valid decision word;
 - A is 0 whenever both working shifts are 0;
 - the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
+- the digital-sum term is 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
 - the lane-3 history holds the bit and mid-point of the last valid decision word and is
   clear after a soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
@@ -430,10 +431,11 @@ The RTL carries these concurrent assertions:
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
 among them, and shows the first three and the history by k-induction (unbounded, depth 4).
 It also keeps its own lane-3 history, forms both terms lane by lane for either target with
-the crossing term only in TRACK, and shows that every unfrozen step is exactly their
-saturated sum. Outside TRACK it shows separately that the step is the digital-sum term
-alone, which covers the gate from the ports. With the crossing term off it shows saturation at both
-limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
+the crossing term only in TRACK and the digital-sum term never in FREQ_ACQ, and shows that
+every unfrozen step is exactly their saturated sum. Outside TRACK it shows separately that
+the step is the digital-sum term alone, and in FREQ_ACQ that A does not move at all, which
+covers both gates from the ports. With the crossing term off and outside FREQ_ACQ it shows
+saturation at both limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
 at ``2^25 - 1`` and ``-2^25``, where A stays.
 
 Tests
@@ -478,6 +480,11 @@ can also ask that the baseline stays exactly where it is over a number of bits.
        units, held at 0 over 2,800 bits in PHASE_ACQ, taken in TRACK, held over 1,200 bits
        in HOLD while the offset goes away, then s = 8 and c = 6 with a new lock state in
        every clock, and a step to -20 in TRACK, within 4 from 2,000 bits after it
+   * - ``asym_sum_freq``
+     - PR(a,b,a), an offset of 20 sample units at s = 3 and c = 6 held at 0 over 1,200 bits
+       in FREQ_ACQ, a new lock state in every clock, then after a clear at s = 2 a step to
+       40 held over 2,800 bits in FREQ_ACQ, stepping in HOLD and taken in PHASE_ACQ, within
+       4 from 2,000 bits after PHASE_ACQ starts
    * - ``asym_limit``
      - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
        off, then a command switch to boost 0

@@ -853,7 +853,10 @@ Verification
        within the bound above and on the first word without a request, every word with
        a request leaves the machine in HOLD or HOLD_EXPIRED, and HOLD goes to TRACK only
        when it was entered from TRACK. ``hold_req_i`` is a free input, so the bound holds
-       whatever drives it, the defect detector included.
+       whatever drives it, the defect detector included. With a constant
+       ``phase_lock_words`` of at most 15, PHASE_ACQ lasts at most
+       ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words, and
+       ``lock_lost_o`` pulses only on a change from TRACK.
    * - ``hold_exit``
      - SymbiYosys, unbounded (abc pdr)
      - ``sw_defect`` drives ``hold_req_i`` of the whole ``sw_timing_loop`` as at the top,
@@ -873,6 +876,12 @@ Verification
      - Verilator, file driven
      - lock windows that fail and pass exactly at the balance and slip limits, and a
        phase balance that loses lock by one big error
+   * - ``timing_loop_retry``
+     - Verilator, file driven
+     - four failed lock windows back to FREQ_ACQ with I kept and no ``lock_lost_o``, three
+       failed windows and a fourth that locks, a count cleared by HOLD and by a return
+       through the violation limit, and a stage-2 result launched in PHASE_ACQ and applied
+       in FREQ_ACQ after the return
    * - ``timing_loop_slip``
      - Verilator, file driven
      - phase errors exactly at the slip level (no slip) and one LSB past it, both ways
@@ -909,8 +918,9 @@ Every test compares every output in every clock, ``phase_err_o.valid`` included,
 error value while it is valid. All ten tests pass.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
-``HoldToTrackOnlyFromTrack_A``) and run in every unit test, the bound only while
-``hold_limit`` is unchanged. Two more assertions check the rest of the HOLD rules in
+``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``) and run in
+every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
+``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
 ``sw_tl_filter`` (the word entering HOLD loads the HOLD copy, a held word gives no kick)
 and ``MonitorsClearOnHold_A`` in ``sw_tl_lock_fsm`` (every monitor counter is 0 after a

@@ -1,7 +1,8 @@
 // Baseline loop: integrates two terms taken from the corrected decisions.
 // Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, and the sum of
 // the zero-crossing values at its transitions, scaled by 2^-c, to a saturating accumulator
-// whose integer part is the baseline. The crossing term waits for the timing loop to track.
+// whose integer part is the baseline. The crossing term waits for the timing loop to track,
+// and the digital-sum term waits for it to leave frequency acquisition.
 // A freeze stops the loop, and both shifts at 0 clear it.
 
 `include "sw_assert.svh"
@@ -40,6 +41,7 @@ module sw_asym_baseline
   sample_t prev_mid_q;
   logic loop_off;
   logic track;
+  logic freq_acq;
   logic signed [IMBALANCE_W-1:0] imbalance;
   lane_mask_t toggled;
   cross_sum_t crossing_sum;
@@ -51,6 +53,7 @@ module sw_asym_baseline
 
   assign loop_off = shift_i == '0 && cross_shift_i == '0;
   assign track = lock_state_i == LOCK_TRACK;
+  assign freq_acq = lock_state_i == LOCK_FREQ_ACQ;
 
   // Ones minus zeros of the word
   always_comb begin
@@ -86,7 +89,7 @@ module sw_asym_baseline
     cross_shift = (cross_shift_i > SHIFT_MAX) ? SHIFT_MAX : cross_shift_i;
     step = '0;
     cross_step = '0;
-    if (shift_i != '0) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
+    if (shift_i != '0 && !freq_acq) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
     if (cross_shift_i != '0 && track)
       cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
     sum = SUM_W'(acc_q) + step + cross_step;
@@ -146,6 +149,7 @@ module sw_asym_baseline
              (midpoint_i[LANES-1])))
   `SW_ASSERT(history_cleared, !$past(soft_rst_i) || !prev_ok_q)
   `SW_ASSERT(cross_waits_for_track, track || cross_step == '0)
+  `SW_ASSERT(sum_waits_for_freq_lock, !freq_acq || step == '0)
   `SW_ASSERT_KNOWN(acc_known, acc_q)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -3,7 +3,8 @@
 // every freeze request and remembers the state it came from, so a short defect during
 // acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
 // Lock and loss of lock are decided on windows of words rather than single words, so a
-// noisy but locked loop still reaches TRACK and one that keeps slipping never does.
+// noisy but locked loop still reaches TRACK and one that keeps slipping never does. A loop
+// that fails PHASE_ACQ_TRIES lock windows goes back to FREQ_ACQ without a loss of lock.
 
 `include "sw_assert.svh"
 
@@ -56,6 +57,7 @@ module sw_tl_lock_fsm
   logic signed [BALANCE_W-1:0] slip_balance_q, slip_balance_d;
   logic signed [BALANCE_W-1:0] phase_balance_q, phase_balance_d;
   logic [4:0] settle_q, settle_d;
+  logic [TRIES_W-1:0] fail_count_q, fail_count_d;
   logic acquired_q, acquired_d;
   logic lost_q, lost_d;
   logic expired_q, expired_d;
@@ -69,6 +71,7 @@ module sw_tl_lock_fsm
   logic lock_pass;
   logic settled;
   logic phase_lost;
+  logic last_try;
 
   assign in_hold = (state_q == LOCK_HOLD) || (state_q == LOCK_HOLD_EXPIRED);
   assign held = in_hold || hold_req_i;
@@ -99,6 +102,7 @@ module sw_tl_lock_fsm
         slip_balance_next >= -BALANCE_W'(LOCK_SLIP_LIMIT);
     phase_lost = window_sat >= loss_window_i && phase_balance_next > 0;
     settled = settle_q == 5'(TRACK_SETTLE_WORDS);
+    last_try = fail_count_q >= TRIES_W'(PHASE_ACQ_TRIES - 1);
   end
 
   // Transitions
@@ -114,6 +118,7 @@ module sw_tl_lock_fsm
     slip_balance_d = slip_balance_q;
     phase_balance_d = phase_balance_q;
     settle_d = settle_q;
+    fail_count_d = fail_count_q;
     acquired_d = 1'b0;
     lost_d = 1'b0;
     expired_d = 1'b0;
@@ -159,10 +164,14 @@ module sw_tl_lock_fsm
               if (lock_pass) begin
                 state_d = LOCK_TRACK;
                 acquired_d = 1'b1;
+              end else if (last_try) begin
+                // Stage 1 probably stopped at the wrong frequency. The integrator is kept.
+                state_d = LOCK_FREQ_ACQ;
               end else begin
                 lock_d = '0;
                 lock_balance_d = '0;
                 slip_balance_d = '0;
+                fail_count_d = fail_count_q + 1'b1;
               end
             end
           end else begin
@@ -188,6 +197,7 @@ module sw_tl_lock_fsm
         slip_balance_d = '0;
         phase_balance_d = '0;
         settle_d = '0;
+        fail_count_d = '0;
       end else if (window_d >= loss_window_i) begin
         window_d = '0;
         loss_d = '0;
@@ -207,6 +217,7 @@ module sw_tl_lock_fsm
       slip_balance_d = '0;
       phase_balance_d = '0;
       settle_d = '0;
+      fail_count_d = '0;
     end
   end
 
@@ -223,6 +234,7 @@ module sw_tl_lock_fsm
       slip_balance_q <= '0;
       phase_balance_q <= '0;
       settle_q <= '0;
+      fail_count_q <= '0;
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
@@ -238,6 +250,7 @@ module sw_tl_lock_fsm
       slip_balance_q <= '0;
       phase_balance_q <= '0;
       settle_q <= '0;
+      fail_count_q <= '0;
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
@@ -253,6 +266,7 @@ module sw_tl_lock_fsm
       slip_balance_q <= slip_balance_d;
       phase_balance_q <= phase_balance_d;
       settle_q <= settle_d;
+      fail_count_q <= fail_count_d;
       acquired_q <= acquired_d;
       lost_q <= lost_d;
       expired_q <= expired_d;
@@ -267,15 +281,22 @@ module sw_tl_lock_fsm
   assign hold_expired_o = expired_q;
 
 `ifndef SYNTHESIS
-  // Bound and origin trackers for the HOLD properties
+  localparam int PHASE_WORDS_W = 11;
+
+  // Bound and origin trackers for the HOLD and PHASE_ACQ properties
   logic [HOLD_BITS_W-1:0] hold_words_q;
   lock_state_e entered_from_q;
   logic exit_due_q;
   logic [15:0] limit_q;
   logic [HOLD_BITS_W-1:0] hold_bound;
+  logic [PHASE_WORDS_W-1:0] phase_words_q;
+  logic [7:0] lock_words_q;
+  logic [PHASE_WORDS_W-1:0] phase_bound;
 
   assign hold_bound = (hold_limit_i <= 16'd8) ? HOLD_BITS_W'(1) :
       HOLD_BITS_W'((hold_limit_i + 16'd3) >> 2) - HOLD_BITS_W'(1);
+  assign phase_bound = PHASE_WORDS_W'(PHASE_ACQ_TRIES) *
+      ((phase_lock_words_i == 8'd0) ? PHASE_WORDS_W'(1) : PHASE_WORDS_W'(phase_lock_words_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,6 +304,8 @@ module sw_tl_lock_fsm
       entered_from_q <= LOCK_FREQ_ACQ;
       exit_due_q <= 1'b0;
       limit_q <= '0;
+      phase_words_q <= '0;
+      lock_words_q <= '0;
     end else begin
       // The bound holds for a constant limit, so a mode load restarts the count
       limit_q <= hold_limit_i;
@@ -293,6 +316,14 @@ module sw_tl_lock_fsm
       end
       if (state_d == LOCK_HOLD && state_q != LOCK_HOLD) entered_from_q <= state_q;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
+
+      // Words of the current PHASE_ACQ stay, restarted when the window length changes
+      lock_words_q <= phase_lock_words_i;
+      if (clear_i || state_d != LOCK_PHASE_ACQ || phase_lock_words_i != lock_words_q) begin
+        phase_words_q <= '0;
+      end else if (word_i && state_q == LOCK_PHASE_ACQ) begin
+        phase_words_q <= phase_words_q + 1'b1;
+      end
     end
   end
 
@@ -309,13 +340,16 @@ module sw_tl_lock_fsm
              word_i && (held || state_d != state_q) && !restart_i && !clear_i |=>
              quiet_q == '0 && lock_q == '0 && loss_q == '0 && window_q == '0 &&
              lock_balance_q == '0 && slip_balance_q == '0 && phase_balance_q == '0 &&
-             settle_q == '0)
+             settle_q == '0 && fail_count_q == '0)
   `SW_ASSERT_KNOWN(StateKnown_A, state_q)
   // A window sums at most 255 words of four transitions
   `SW_ASSERT(LockBalanceRange_A, lock_balance_q >= -1020 && lock_balance_q <= 1020)
   `SW_ASSERT(SlipBalanceRange_A, slip_balance_q >= -1020 && slip_balance_q <= 1020)
   `SW_ASSERT(PhaseBalanceRange_A, phase_balance_q >= -1020 && phase_balance_q <= 1020)
   `SW_ASSERT(SettleRange_A, settle_q <= 5'(TRACK_SETTLE_WORDS))
+  `SW_ASSERT(FailCountRange_A, fail_count_q < TRIES_W'(PHASE_ACQ_TRIES))
+  `SW_ASSERT(PhaseAcqBound_A, phase_lock_words_i == lock_words_q |-> phase_words_q < phase_bound)
+  `SW_ASSERT(RetryIsNoLoss_A, state_q != LOCK_TRACK |-> !lost_d)
 `endif
 
 endmodule

@@ -22,6 +22,9 @@ package sw_tl_pkg;
   localparam int BALANCE_W = 11;
   localparam int LOCK_SLIP_LIMIT = 2;
   localparam int TRACK_SETTLE_WORDS = 16;
+  // Failed lock windows in one stay in PHASE_ACQ before the loop returns to FREQ_ACQ
+  localparam int PHASE_ACQ_TRIES = 4;
+  localparam int TRIES_W = $clog2(PHASE_ACQ_TRIES + 1);
 
   // Working copy of the mode fields the loop uses
   typedef struct packed {

@@ -1,4 +1,4 @@
-# Baseline accumulator takes both terms exactly, the crossing term only in TRACK, saturates and never wraps, and a frozen or disabled loop never moves, unbounded by k-induction
+# Baseline accumulator takes both terms exactly, the crossing term only in TRACK and the digital-sum term never in FREQ_ACQ, saturates and never wraps, and a frozen or disabled loop never moves, unbounded by k-induction
 [options]
 mode prove
 depth 4

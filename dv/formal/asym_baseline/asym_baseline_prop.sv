@@ -1,4 +1,4 @@
-// Baseline loop accumulator: saturation, freeze, loop off and the crossing term with its gate
+// Baseline loop accumulator: saturation, freeze, loop off and both terms with their gates
 
 module asym_baseline_prop
   import sw_pkg::*;
@@ -96,6 +96,7 @@ module asym_baseline_prop
       if (cross_shift_i != '0 && 16 - int'(cross_shift_i) == gain) cross_term = crossings <<< gain;
     end
     if (shift_i >= 16) digital_term = ones_minus_zeros;
+    if (lock_state_i == LOCK_FREQ_ACQ) digital_term = '0;
     if (cross_shift_i >= 16) cross_term = crossings;
     if (lock_state_i != LOCK_TRACK) cross_term = '0;
     expected = WIDE_W'(acc) + digital_term + cross_term;
@@ -113,6 +114,7 @@ module asym_baseline_prop
   logic all_ones_q;
   logic all_zeros_q;
   logic digital_only_q;
+  logic freq_acq_q;
   base_acc_t digital_expected_q;
   logic signed [WIDE_W-1:0] digital_expected;
 
@@ -130,8 +132,11 @@ module asym_baseline_prop
     off_q <= shift_i == '0 && cross_shift_i == '0;
     still_q <= !decision_valid_i || freeze_i;
     step_q <= decision_valid_i && !freeze_i;
-    all_ones_q <= decision_valid_i && !freeze_i && bits_i == '1 && cross_shift_i == '0;
-    all_zeros_q <= decision_valid_i && !freeze_i && bits_i == '0 && cross_shift_i == '0;
+    all_ones_q <= decision_valid_i && !freeze_i && bits_i == '1 && cross_shift_i == '0 &&
+        lock_state_i != LOCK_FREQ_ACQ;
+    all_zeros_q <= decision_valid_i && !freeze_i && bits_i == '0 && cross_shift_i == '0 &&
+        lock_state_i != LOCK_FREQ_ACQ;
+    freq_acq_q <= lock_state_i == LOCK_FREQ_ACQ;
     digital_only_q <= decision_valid_i && !freeze_i && lock_state_i != LOCK_TRACK;
     digital_expected_q <= digital_expected[ACC_W-1:0];
   end
@@ -154,6 +159,8 @@ module asym_baseline_prop
       assert (off_q || !step_q || acc == expected_q);
       // outside TRACK the crossing term adds nothing
       assert (off_q || !digital_only_q || acc == digital_expected_q);
+      // in FREQ_ACQ neither term steps
+      assert (off_q || !freq_acq_q || acc == acc_q);
       // no step is larger than both largest terms, so nothing wraps
       assert (off_q || (change <= WIDE_W'(STEP_MAX) && change >= -WIDE_W'(STEP_MAX)));
       // at the limits it saturates

@@ -1,6 +1,7 @@
 // Lock state machine leaves HOLD within its bound, holds on every request and returns to
 // TRACK only from TRACK. hold_req_i is a free input, so the bound holds for any freeze
-// source, the defect detector included.
+// source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
+// lock windows, and only a loop that was in TRACK reports a loss of lock.
 
 module lock_fsm_prop
   import sw_pkg::*;
@@ -66,19 +67,23 @@ module lock_fsm_prop
       .hold_expired_o    (expired)
   );
 
-  // Start in reset, then keep a small constant hold limit
+  // Start in reset, then keep a small constant hold limit and lock window
   logic first_q = 1'b1;
   logic [15:0] limit_q;
+  logic [7:0] lock_words_q;
 
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     limit_q <= hold_limit_i;
+    lock_words_q <= phase_lock_words_i;
   end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
     assume (hold_limit_i <= 16'd16);
+    assume (phase_lock_words_i <= 8'd15);
     if (!first_q) assume (hold_limit_i == limit_q);
+    if (!first_q) assume (phase_lock_words_i == lock_words_q);
   end
 
   // History
@@ -89,9 +94,12 @@ module lock_fsm_prop
   logic exit_due_q;
   logic hold_due_q;
   logic [4:0] bound;
+  logic [6:0] phase_words_q;
+  logic [6:0] phase_bound;
 
   assign in_hold = state == LOCK_HOLD || state == LOCK_HOLD_EXPIRED;
   assign bound   = (hold_limit_i <= 16'd8) ? 5'd1 : 5'(((hold_limit_i + 16'd3) >> 2) - 16'd1);
+  assign phase_bound = 7'(PHASE_ACQ_TRIES) * ((phase_lock_words_i == '0) ? 7'd1 : 7'(phase_lock_words_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +108,7 @@ module lock_fsm_prop
       previous_q <= LOCK_FREQ_ACQ;
       exit_due_q <= 1'b0;
       hold_due_q <= 1'b0;
+      phase_words_q <= '0;
     end else begin
       if (state != LOCK_HOLD) begin
         hold_words_q <= '0;
@@ -110,6 +119,11 @@ module lock_fsm_prop
       previous_q <= clear_i ? LOCK_FREQ_ACQ : state;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
       hold_due_q <= word_i && hold_req_i && !clear_i && !restart_i;
+      if (clear_i || state_next != LOCK_PHASE_ACQ) begin
+        phase_words_q <= '0;
+      end else if (word_i && state == LOCK_PHASE_ACQ) begin
+        phase_words_q <= phase_words_q + 7'd1;
+      end
     end
   end
 
@@ -120,6 +134,8 @@ module lock_fsm_prop
       assert (!(previous_q == LOCK_HOLD && state == LOCK_TRACK) || entered_from_q == LOCK_TRACK);
       assert (!(previous_q == LOCK_HOLD_EXPIRED && state == LOCK_TRACK));
       assert (!hold_due_q || in_hold);
+      assert (phase_words_q < phase_bound);
+      assert (!lost || previous_q == LOCK_TRACK);
     end
   end
 

@@ -38,6 +38,7 @@ DECISION_WORDS = 2
 DECISION_CLOCKS = 2
 LOCK_STATES = {"freq_acq": 0, "phase_acq": 1, "track": 2, "hold": 3, "hold_expired": 4}
 TRACK = LOCK_STATES["track"]
+FREQ_ACQ = LOCK_STATES["freq_acq"]
 
 
 def clamp(x, low=SAMPLE_MIN, high=SAMPLE_MAX):
@@ -326,7 +327,7 @@ def simulate(clocks):
             acc = 0
         elif decision is not None and not (stim["soft_freeze"] or stim["defect_freeze"]):
             step = 0
-            if working.shift:
+            if working.shift and stim["lock"] != FREQ_ACQ:
                 imbalance = sum(2 * b - 1 for b in decision["bits"])
                 step += imbalance << (BASE_FRAC - min(working.shift, 16))
             if working.cross and stim["lock"] == TRACK:
@@ -421,10 +422,16 @@ def model_takes_lock_state():
     return "track" in inspect.signature(project_asym.Asym.decision).parameters
 
 
+def lock_arguments(lock):
+    """The lock state in whichever keywords the project model's decision() accepts."""
+    offered = {"track": lock == TRACK, "freq_acq": lock == FREQ_ACQ, "lock_state": lock}
+    accepted = inspect.signature(project_asym.Asym.decision).parameters
+    return {name: value for name, value in offered.items() if name in accepted}
+
+
 def cross_check(clocks, rows):
     """Replay the clocks and decisions through the project model and compare."""
     unit = project_asym.Asym(None)
-    lock = {"track": True} if model_takes_lock_state() else {}
     outputs = {}
     baselines = {}
     for c, stim in enumerate(clocks):
@@ -443,9 +450,7 @@ def cross_check(clocks, rows):
         if decision is not None:
             word = DecisionWord(valid=1, sample=tuple(decision["samples"]), midpoint=tuple(decision["midpoint"]),
                                 bits=sum(b << lane for lane, b in enumerate(decision["bits"])))
-            if lock:
-                lock["track"] = stim["lock"] == TRACK
-            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"], **lock)
+            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"], **lock_arguments(stim["lock"]))
         if stim["valid"]:
             tag = stim["tag"]
             word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,

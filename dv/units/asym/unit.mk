@@ -1,6 +1,6 @@
 # Asymmetry unit and limit equalizer tests, vectors from the cases in dv/tests/cases/asym
 
-ASYM_TESTS := asym_positive asym_negative asym_dc_step asym_cross_step asym_cross_aba asym_cross_track \
+ASYM_TESTS := asym_positive asym_negative asym_dc_step asym_cross_step asym_cross_aba asym_cross_track asym_sum_freq \
   asym_limit asym_pinned asym_reset
 ASYM_SEED ?= 1
 

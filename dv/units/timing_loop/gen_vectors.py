@@ -16,6 +16,7 @@ FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
 DEFECT_DETECT_WORDS = 16
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
+PHASE_ACQ_TRIES = 4
 
 # Mode-entry word offsets and field positions, as in the register map
 MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2 = 18, 20, 21, 22
@@ -81,6 +82,7 @@ class TimingLoop:
         self.hold_bits = 0
         self.quiet = self.lock = self.loss = self.window = 0
         self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
+        self.fails = 0
         # filter
         self.integ = 0
         self.fd1_acc = 0
@@ -100,6 +102,7 @@ class TimingLoop:
         self.hold_bits = 0
         self.quiet = self.lock = self.loss = self.window = 0
         self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
+        self.fails = 0
         self.prev_ok = self.last_ok = self.run_ok = False
         self.prev_bit = self.prev_mid = self.last_error = self.last_raw = self.run_len = 0
         self.fd1_acc = self.fd1_count = 0
@@ -217,6 +220,7 @@ class TimingLoop:
         quiet, lock, loss, window = self.quiet, self.lock, self.loss, self.window
         lock_balance, slip_balance = self.lock_balance, self.slip_balance
         phase_balance, settle = self.phase_balance, self.settle
+        fails = self.fails
         if s == HOLD:
             if not m['hold_req']:
                 nxt = self.stored
@@ -249,8 +253,11 @@ class TimingLoop:
                     if lock_balance <= 0 and abs(slip_balance) <= LOCK_SLIP_LIMIT:
                         nxt = TR
                         acquired = 1
+                    elif fails + 1 >= PHASE_ACQ_TRIES:
+                        nxt = FA
                     else:
                         lock = lock_balance = slip_balance = 0
+                        fails += 1
             else:
                 phase_balance += 2 * m['big'] - m['transitions']
                 settled = settle >= TRACK_SETTLE_WORDS
@@ -269,12 +276,13 @@ class TimingLoop:
 
         if held or nxt != s:
             quiet = lock = loss = window = 0
-            lock_balance = slip_balance = phase_balance = settle = 0
+            lock_balance = slip_balance = phase_balance = settle = fails = 0
         elif window >= cfg['loss_window']:
             window = loss = phase_balance = 0
         self.quiet, self.lock, self.loss, self.window = quiet, lock, loss, window
         self.lock_balance, self.slip_balance = lock_balance, slip_balance
         self.phase_balance, self.settle = phase_balance, settle
+        self.fails = fails
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
@@ -493,6 +501,33 @@ def case_lock(s):
     s.words(30)
 
 
+def case_retry(s):
+    s.start(base_words(phase_lock_words=5, freq_lock_words=6, loss_viol_limit=8))
+    sync = lambda distance, first=0: dict(distance=distance, first=first)
+    s.add(s.stream.word(sync=sync(0, 1)))
+    s.words(6)                                  # quiet words end FREQ_ACQ
+    s.words(20, error=70, spread=5)             # four failed windows, back to FREQ_ACQ
+    s.words(6)
+    s.words(15, error=70, spread=5)             # three failed windows
+    s.words(5, error=6, spread=3)               # the fourth window locks
+    s.words(30)
+    s.words(10, violation=True)                 # loss of lock
+    s.words(6)
+    s.words(10, error=70, spread=5)             # two failed windows
+    s.words(2, hold_req=1)                      # HOLD clears the count
+    s.words(15, error=70, spread=5)
+    s.words(3, error=70, spread=5)
+    s.add(s.stream.word(error=70, spread=5, sync=sync(1932 + 12)))
+    s.words(2, error=70, spread=5)              # fourth failure since HOLD, back to FREQ_ACQ
+    s.words(1, error=6, spread=3)               # stage 2 launched in PHASE_ACQ ends FREQ_ACQ
+    s.words(10, error=70, spread=5)             # two failed windows
+    s.words(9, error=70, spread=5, violation=True)  # violations, back to FREQ_ACQ
+    s.words(6)
+    s.words(15, error=70, spread=5)             # the count starts again
+    s.words(5, error=6, spread=3)
+    s.words(12)
+
+
 def case_slip(s):
     s.start(base_words(fd1_window=2, freq_lock_words=40, loss_phase_level=90))
     s.words(3)
@@ -630,7 +665,7 @@ def case_random(s, count=20000):
 
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
-             lock=case_lock, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
+             lock=case_lock, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
              random=case_random)
 
 
