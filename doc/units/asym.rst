@@ -493,8 +493,12 @@ can also ask that the baseline stays exactly where it is over a number of bits.
    * - ``asym_reset``
      - soft reset under traffic with bubbles and a word right after it
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes.
-Every case, ``asym_cross_track`` included, is replayed through the project model. In
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proof passes,
+except ``asym_sum_freq`` and ``asym_cross_track``. Their replay stops at the first FREQ_ACQ
+word on which the project model still takes a digital-sum step, so both are listed as
+known failures. Against the generator's own implementation of this page the RTL matches
+both in every clock, and the hold and settling checks of both pass. Every other case is
+replayed through the project model. In
 ``asym_cross_track`` the baseline stays at 0 and at 30 exactly over its two held stretches.
 The measured settling figures are in the table below. The generator run on the
 ``asym_cross_step`` stream with c = 0 leaves the baseline 40 units off, as the digital-sum
@@ -513,6 +517,8 @@ term alone cannot see a step inside the eye.
      - 1 sample unit
    * - ``asym_cross_track``
      - 1 sample unit
+   * - ``asym_sum_freq`` (from 2,000 bits after PHASE_ACQ starts)
+     - 3 sample units
 
 At the top level the nine asymmetry streams at the recommended shifts
 (``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL with the
@@ -523,6 +529,8 @@ and the archive DC step stand in
 ``dv/known_failures.txt``. The columns without the gate come from the model alone, before
 the change. The two long DC-step streams of ``make targets`` (ARC over 200,000 bits and
 DVD8 over 400,000) also match the model beat for beat on the RTL and meet every target.
+These top-level figures were measured before the digital-sum term stopped in FREQ_ACQ and
+have not been run again with that rule.
 
 .. list-table::
    :header-rows: 1

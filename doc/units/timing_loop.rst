@@ -756,7 +756,9 @@ for BD and ARC. The streams come from the model's channel generator with the ``l
 (+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal modulation over 50,000 bits
 and 26 dB SNR, 60,000 bits. Every run had 0 slips, 0 silent bit errors and no loss of
 lock. These are model runs only. The RTL has not been run closed-loop, and the
-one-million-bit slip target has not been measured.
+one-million-bit slip target has not been measured. The runs predate the return from
+PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed windows and the stop of the baseline's
+digital-sum term in FREQ_ACQ (:doc:`asym`), and have not been repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -915,7 +917,11 @@ Verification
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, and the
-error value while it is valid. All ten tests pass.
+error value while it is valid. Eight of the eleven tests pass. ``timing_loop_retry``,
+``_fd2`` and ``_random`` reach the return from PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed
+windows, which the project model does not make yet, so their generation stops there and
+they are listed as known failures. With expected values from the generator's own
+implementation instead, the RTL matches all three in every clock.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
 ``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``) and run in

@@ -304,8 +304,6 @@ module sw_tl_lock_fsm
       entered_from_q <= LOCK_FREQ_ACQ;
       exit_due_q <= 1'b0;
       limit_q <= '0;
-      phase_words_q <= '0;
-      lock_words_q <= '0;
     end else begin
       // The bound holds for a constant limit, so a mode load restarts the count
       limit_q <= hold_limit_i;
@@ -316,8 +314,15 @@ module sw_tl_lock_fsm
       end
       if (state_d == LOCK_HOLD && state_q != LOCK_HOLD) entered_from_q <= state_q;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
+    end
+  end
 
-      // Words of the current PHASE_ACQ stay, restarted when the window length changes
+  // Words of the current PHASE_ACQ stay, restarted when the window length changes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_words_q <= '0;
+      lock_words_q  <= '0;
+    end else begin
       lock_words_q <= phase_lock_words_i;
       if (clear_i || state_d != LOCK_PHASE_ACQ || phase_lock_words_i != lock_words_q) begin
         phase_words_q <= '0;
