@@ -435,8 +435,8 @@ the crossing term only in TRACK and the digital-sum term never in FREQ_ACQ, and 
 every unfrozen step is exactly their saturated sum. Outside TRACK it shows separately that
 the step is the digital-sum term alone, and in FREQ_ACQ that A does not move at all, which
 covers both gates from the ports. With the crossing term off and outside FREQ_ACQ it shows
-saturation at both limits: an unfrozen word of all ones moves A up and one of all zeros moves it down, except
-at ``2^25 - 1`` and ``-2^25``, where A stays.
+saturation at both limits: an unfrozen word of all ones moves A up and one of all zeros
+moves it down, except at ``2^25 - 1`` and ``-2^25``, where A stays.
 
 Tests
 -----

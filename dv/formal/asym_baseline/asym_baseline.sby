@@ -4,7 +4,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I . sw_pkg.sv sw_asym_pkg.sv sw_asym_baseline.sv asym_baseline_prop.sv --top asym_baseline_prop
