@@ -164,13 +164,19 @@ takes them (:doc:`timing_loop`, Phase detector), but without the sign of the dir
 
     q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
     x  = sum of z over the transitions of the word          (12-bit, -2048 to 2044)
-    A' = sat26(A + [s != 0] * q * 2^(16 - min(s, 16))
+    A' = sat26(A + [s != 0] * [!freq] * q * 2^(16 - min(s, 16))
                  + [c != 0] * [track] * x * 2^(16 - min(c, 16)))
 
-``track`` is high when ``lock_state_i`` is TRACK in the clock in which the decision word
-arrives. Before the timing loop has locked the samples next to a transition are not at the
-crossing, so their sum is not an offset, and the crossing term waits for TRACK. The
-digital-sum term runs in every state.
+``track`` is high when ``lock_state_i`` is TRACK and ``freq`` is high when it is FREQ_ACQ,
+both in the clock in which the decision word arrives. Before the timing loop has locked
+the samples next to a transition are not at the crossing, so their sum is not an offset,
+and the crossing term waits for TRACK. The digital-sum term runs in every state except
+FREQ_ACQ. In FREQ_ACQ the decisions are taken at the wrong rate, so their imbalance says
+little about the offset, and a baseline that moves with it changes the run lengths that
+stage 1 of the frequency detector counts (:doc:`timing_loop`, Stage-1 frequency detector)
+and can delay frequency lock. A decision word in FREQ_ACQ therefore takes no step,
+and the digital-sum term starts with the first word in PHASE_ACQ. It also steps in HOLD
+and HOLD_EXPIRED when no freeze stops the loop, as in PHASE_ACQ and TRACK.
 
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
@@ -492,6 +498,7 @@ The RTL carries these concurrent assertions:
 - a restart loads A with M * 2^16, only in a clock with a bit word;
 - a re-init request applies only while one is pending, and at most once;
 - the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
+- the digital-sum term is 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
 - the lane-3 history holds the bit and mid-point of the last valid decision word and is
   clear after a soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
@@ -500,11 +507,12 @@ The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the l
 and the restart among them, and shows the first four and the history by k-induction
 (unbounded, depth 4, bitwuzla). It also keeps its own lane-3 history and its own restart
 state (skipping, restart index and R), forms both terms lane by lane for either target with
-the crossing term only in TRACK and s of the current phase, and shows that every unfrozen
+the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the current
+phase, and shows that every unfrozen
 step of a counted decision word is exactly their saturated sum, that a restart loads
 exactly M * 2^16, and that a mode with both shifts at 0 ignores it. Outside TRACK it shows
-separately that the step is the digital-sum term alone, which covers the gate from the
-ports. With the crossing term off it shows saturation at both limits: an unfrozen word of
+separately that the step is the digital-sum term alone, and in FREQ_ACQ that A does not move
+except at a restart, which covers both gates from the ports. With the crossing term off it shows saturation at both limits: an unfrozen word of
 all ones moves A up and one of all zeros moves it down, except at ``2^25 - 1`` and
 ``-2^25``, where A stays.
 
@@ -558,6 +566,11 @@ or within a band over a stretch of bits.
        units, held at 0 over 2,800 bits in PHASE_ACQ, taken in TRACK, held over 1,200 bits
        in HOLD while the offset goes away, then s = 8 and c = 6 with a new lock state in
        every clock, and a step to -20 in TRACK, within 4 from 2,000 bits after it
+   * - ``asym_sum_freq``
+     - PR(a,b,a), an offset of 20 sample units at s = 3 and c = 6 held at 0 over 1,200 bits
+       in FREQ_ACQ, a new lock state in every clock, then after a clear at s = 2 a step to
+       40 held over 2,800 bits in FREQ_ACQ, stepping in HOLD and taken in PHASE_ACQ, within
+       4 from 2,000 bits after PHASE_ACQ starts
    * - ``asym_limit``
      - limit equalizer on, bypassed by a tagged switch, a negative boost with the loop
        off, then a command switch to boost 0
@@ -600,6 +613,8 @@ term alone cannot see a step inside the eye.
      - 1 sample unit
    * - ``asym_cross_track``
      - 1 sample unit
+   * - ``asym_sum_freq`` (from 2,000 bits after PHASE_ACQ starts)
+     - 3 sample units
 
 At the top level the nine asymmetry streams at the recommended shifts
 (``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL with the
@@ -610,6 +625,8 @@ and the archive DC step stand in
 ``dv/known_failures.txt``. The columns without the gate come from the model alone, before
 the change. The two long DC-step streams of ``make targets`` (ARC over 200,000 bits and
 DVD8 over 400,000) also match the model beat for beat on the RTL and meet every target.
+These top-level figures were measured before the digital-sum term stopped in FREQ_ACQ and
+have not been run again with that rule.
 
 .. list-table::
    :header-rows: 1
