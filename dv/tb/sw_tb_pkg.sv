@@ -360,6 +360,18 @@ package sw_tb_pkg;
       return -1;
     endfunction
 
+    // tuser field of a bit position, in the order of axis_user_t
+    static function string user_field(int position);
+      if (position < 0) return "none";
+      if (position < AXIS_DATA_W) return $sformatf("erase[%0d]", position);
+      if (position == AXIS_DATA_W) return "frame_start";
+      if (position == AXIS_DATA_W + 1) return "sync_found";
+      if (position == AXIS_DATA_W + 2) return "slip";
+      if (position == AXIS_DATA_W + 3) return "discontinuity";
+      if (position == AXIS_DATA_W + 4) return "frame_error";
+      return "count";
+    endfunction
+
     function void check(beat_t beat);
       beat_t want;
       if (received >= expected.size()) begin
@@ -373,7 +385,7 @@ package sw_tb_pkg;
       if (beat.data !== want.data || beat.user !== want.user || beat.last !== want.last) begin
         mismatches++;
         sw_tb_log::error($sformatf(
-                         "%s beat %0d: got %h %h %b, expected %h %h %b, first data bit %0d, first tuser bit %0d",
+                         "%s beat %0d: got %h %h %b, expected %h %h %b, first data bit %0d, first tuser field %s",
                          name,
                          received,
                          beat.data,
@@ -385,8 +397,10 @@ package sw_tb_pkg;
                          first_bit(
                              AXIS_USER_W'(beat.data ^ want.data)
                          ),
-                         first_bit(
-                             beat.user ^ want.user
+                         user_field(
+                             first_bit(
+                                 beat.user ^ want.user
+                             )
                          )
                          ));
       end

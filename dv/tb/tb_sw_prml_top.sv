@@ -398,6 +398,12 @@ module tb_sw_prml_top;
   assert property (@(posedge clk_i) disable iff (in_reset) bus.pready_o)
   else sw_tb_log::error("pready_o low");
 
+  // A frame error only appears on tlast
+  axis_frame_error_a :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !bus.m_axis_tvalid_o || bus.m_axis_tlast_o || !bus.m_axis_tuser_o[AXIS_DATA_W+4])
+  else sw_tb_log::error("frame_error on a word other than tlast");
+
   // A frame start begins a word and a count only appears on tlast
   axis_count_a :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -423,6 +429,10 @@ module tb_sw_prml_top;
   cover property (@(posedge clk_i) disable iff (in_reset)
       bus.m_axis_tvalid_o && bus.m_axis_tready_i && bus.m_axis_tuser_o[AXIS_DATA_W] &&
       !bus.m_axis_tuser_o[AXIS_DATA_W+1]);
+  axis_frame_error_c :
+  cover property (@(posedge clk_i) disable iff (in_reset)
+      bus.m_axis_tvalid_o && bus.m_axis_tready_i && bus.m_axis_tlast_o &&
+      bus.m_axis_tuser_o[AXIS_DATA_W+4]);
   apb_error_c :
   cover property (@(posedge clk_i) disable iff (in_reset)
       bus.psel_i && bus.penable_i && bus.pslverr_o);

@@ -63,7 +63,11 @@ def frame_copy(cfg):
 
 @dataclass
 class Record:
-    """Boundary record: keep bits before x, drop x .. n-1, add fill, new packet at n."""
+    """Boundary record: keep bits before x, drop x .. n-1, add fill, new packet at n.
+
+    ``error`` flags the closed packet (its closing sync was missed or off position), and
+    ``confirmed`` is the framing confirmation that holds from bit n on.
+    """
 
     x: int
     n: int
@@ -71,6 +75,8 @@ class Record:
     slip: int
     framed: int
     found: int
+    error: int = 0
+    confirmed: int = 0
 
 
 @dataclass
@@ -107,12 +113,15 @@ class MarkedBit:
     last: bool = False
     fill: int = 0
     slip: int = 0
+    error: int = 0
 
 
 class Framer:
     """sw_framer stepped once per accepted word. Clocks are those of the unit ports."""
 
-    def __init__(self, cfg=None):
+    def __init__(self, cfg=None, verdicts=False):
+        # Without verdicts the back runs as if sw_lqc let every bit through
+        self.verdicts = deque() if verdicts else None
         self.sync_fields = sync_copy(cfg)
         self.frame_fields = frame_copy(cfg)
         self.pending = None
@@ -134,6 +143,7 @@ class Framer:
         self.last_match = None
         self.pending_match = None
         self.framed = False
+        self.confirmed = False
         self.expected = 0
         self.misses = 0
         self.guard = None
@@ -145,6 +155,10 @@ class Framer:
         self.word_start = (0, 0)
         self.fill_left = 0
         self.packet_slip = 0
+        self.packet_error = 0
+        self.back_confirmed = 0
+        if self.verdicts is not None:
+            self.verdicts = deque()
         self.packer_clock = 0
         self.request = "IDLE"
 
@@ -163,6 +177,11 @@ class Framer:
     def soft_reset(self, clock):
         self._clear()
         self.discontinuity = True
+
+    def verdict(self, clock, verdict):
+        """verdict_i in this clock. Verdicts of a reset or switch_now clock are ignored."""
+        if self.verdicts is not None and clock != self.ignore_clock:
+            self.verdicts.append(verdict)
 
     def switch_ack(self, clock):
         if self.request == "REQUEST":
@@ -233,8 +252,9 @@ class Framer:
                                              first=int(first)))
 
     def _lose_frame(self, clock):
-        self.records.append(Record(self.expected, self.expected, 0, 0, 0, 0))
+        self.records.append(Record(self.expected, self.expected, 0, 0, 0, 0, error=1))
         self.framed = False
+        self.confirmed = False
         self.guard = (self.expected + GUARD_BITS) & INDEX_MASK
         self.misses = 0
         self._event(clock, "frame_lost")
@@ -295,6 +315,7 @@ class Framer:
                 start = resolved.start
                 self.records.append(Record(start, start, 0, 0, 1, 1))
                 self.framed = True
+                self.confirmed = False
                 self.expected = (start + frame.frame_len) & INDEX_MASK
                 self.misses = 0
                 self._event(pulse, "sync_found")
@@ -303,7 +324,8 @@ class Framer:
         elif holding:
             # The flywheel runs through HOLD, and no sync is taken from the defect
             if sd(last_start, self.expected) >= frame.window:
-                self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0))
+                self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0,
+                                           confirmed=int(self.confirmed)))
                 self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                 self._event(pulse, "sync_inserted")
 
@@ -313,12 +335,15 @@ class Framer:
                 start = lane.start
                 offset = sd(start, self.expected)
                 if lane.match and -frame.window <= offset <= frame.window:
+                    # Only a sync found exactly on the flywheel confirms the framing
+                    self.confirmed = self.confirmed or offset == 0
+                    confirmed = int(self.confirmed)
                     if offset < 0:
-                        record = Record(start, start, -offset, 1, 1, 1)
+                        record = Record(start, start, -offset, 1, 1, 1, 1, confirmed)
                     elif offset > 0:
-                        record = Record(self.expected, start, 0, 1, 1, 1)
+                        record = Record(self.expected, start, 0, 1, 1, 1, 1, confirmed)
                     else:
-                        record = Record(start, start, 0, 0, 1, 1)
+                        record = Record(start, start, 0, 0, 1, 1, 0, confirmed)
                     self.records.append(record)
                     self.expected = (start + frame.frame_len) & INDEX_MASK
                     self.misses = 0
@@ -333,7 +358,8 @@ class Framer:
                 if frame.miss_limit and self.misses >= frame.miss_limit:
                     self._lose_frame(pulse)
                 else:
-                    self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0))
+                    self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0, 1,
+                                               int(self.confirmed)))
                     self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                     self._event(pulse, "sync_inserted")
 
@@ -375,16 +401,27 @@ class Framer:
                     bit.last = True
                     bit.fill = record.fill
                     bit.slip = record.slip
+                    bit.error = record.error
                 elif (position - record.x) & INDEX_MASK < (record.n - record.x) & INDEX_MASK:
                     bit = None
                 if position == record.n:
                     bit.first = True
                     bit.framed = record.framed
                     bit.found = record.found
+                    self.back_confirmed = record.confirmed
                     self.records.popleft()
                     applied = True
+            if self.verdicts is not None:
+                covered = self.verdicts and sd(self.verdicts[0].last, position) >= 0
+                if not covered or self.verdicts[0].erase:
+                    if bit is not None:
+                        bit.erase = 1
             if bit is not None:
+                if not self.back_confirmed:
+                    bit.erase = 1
                 marked.append(bit)
+        if self.verdicts and sd(self.verdicts[0].last, (lanes[0].position + 3) & INDEX_MASK) <= 0:
+            self.verdicts.popleft()
         return marked
 
     # Packer: one word per clock at most
@@ -397,6 +434,7 @@ class Framer:
             erase |= flag << position
         framed, found = self.word_start
         user = AxisUser(count=count if last else WORD_BITS,
+                        frame_error=self.packet_error if last else 0,
                         discontinuity=int(self.discontinuity),
                         slip=self.packet_slip if last else 0,
                         sync_found=found, frame_start=framed, erase=erase)
@@ -406,6 +444,7 @@ class Framer:
         self.word_start = (0, 0)
         if last:
             self.packet_slip = 0
+            self.packet_error = 0
 
     def _can_act(self):
         if self.fill_left:
@@ -440,6 +479,7 @@ class Framer:
             self.word.append((bit.data, bit.erase))
             if bit.last:
                 self.packet_slip = bit.slip
+                self.packet_error = bit.error
                 if bit.fill:
                     self.fill_left = bit.fill
                     if len(self.word) == WORD_BITS:

@@ -143,6 +143,7 @@ class DetectWord(Packed):
 @dataclass(slots=True)
 class AxisUser(Packed):
     count: int = 0
+    frame_error: int = 0
     discontinuity: int = 0
     slip: int = 0
     sync_found: int = 0
@@ -150,6 +151,7 @@ class AxisUser(Packed):
     erase: int = 0
     LAYOUT = (
         ("count", 6, "u"),
+        ("frame_error", 1, "u"),
         ("discontinuity", 1, "u"),
         ("slip", 1, "u"),
         ("sync_found", 1, "u"),
