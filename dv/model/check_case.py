@@ -50,7 +50,8 @@ def main():
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
-                "lost_bits", "duplicated_bits", "frames", "misframed"):
+                "lost_bits", "duplicated_bits", "frames", "misframed", "misframed_unflagged",
+                "silent_windows", "silent_failures"):
         print(f"  {key:18} {result[key]}")
     for name, count in sorted(corners.items()):
         print(f"  corner {name:28} {count}")

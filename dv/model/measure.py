@@ -17,6 +17,9 @@ FIRST_SEARCH = 4096
 CLEAN_MATCH = 0.9
 DEFECT_GUARD = 600
 RESUME_RUN = 256
+# A silent failure window: this many unflagged errors within this many output bits
+SILENT_BURST = 4
+SILENT_SPAN = 256
 
 
 def defect_intervals(defect):
@@ -69,6 +72,36 @@ def output_bits(beats):
     return np.array(data, dtype=np.int8), np.array(erase, dtype=bool), np.array(beat_of, dtype=np.int64)
 
 
+def flagged_frames(beats):
+    """Per output bit, whether its packet ends in a word with frame_error. The ECC treats
+    such a frame as erased."""
+    flagged, packet = [], []
+    for word in beats:
+        count = word.user.count if word.last else 32
+        packet.append(32 if count == 0 else count)
+        if word.last:
+            flagged += [bool(word.user.frame_error)] * sum(packet)
+            packet = []
+    flagged += [False] * sum(packet)
+    return np.array(flagged, dtype=bool)
+
+
+def silent_windows(errors):
+    """Disjoint stretches of SILENT_SPAN output bits that start at an unflagged error and
+    hold at least SILENT_BURST of them."""
+    positions = np.flatnonzero(errors)
+    windows = []
+    k = 0
+    while k < positions.size:
+        inside = np.searchsorted(positions, positions[k] + SILENT_SPAN) - k
+        if inside >= SILENT_BURST:
+            windows.append((int(positions[k]), int(inside)))
+            k += inside
+        else:
+            k += 1
+    return windows
+
+
 def best_offset(truth, data, keep, first, size, low, high):
     """Offset d in [low, high] that makes data[k] match truth[k + d] most often."""
     x = np.where(keep[first : first + size], 2 * data[first : first + size] - 1, 0).astype(float)
@@ -97,8 +130,11 @@ def measure(truth, beats, sampled_bits=None):
     if sampled_bits is not None:
         transitions = transitions[:sampled_bits]
     data, erase, _ = output_bits(beats)
+    frame_flagged = flagged_frames(beats)
+    erase = erase | frame_flagged
     keep = ~erase
-    result = {"output_bits": int(data.size), "erased_fraction": float(erase.mean()) if data.size else 1.0}
+    result = {"output_bits": int(data.size), "erased_fraction": float(erase.mean()) if data.size else 1.0,
+              "frame_error_bits": int(np.count_nonzero(frame_flagged))}
 
     # Follow the alignment window by window. Words were lost before a word flagged as a
     # discontinuity, so the alignment is searched afresh there and the jump is no slip.
@@ -167,6 +203,7 @@ def measure(truth, beats, sampled_bits=None):
     # The bits the framer fills after an early sync are erased by rule, in the slipped frame's last word
     slipped = np.array([bool(word.user.slip) for word in beats] + [False], dtype=bool)
     expected |= slipped[beat_of] if data.size else expected
+    expected |= frame_flagged
     unexpected = erase & ~expected
     late = np.flatnonzero(unexpected)
     lock_position = int(late[-1]) + 1 if late.size else 0
@@ -209,6 +246,20 @@ def measure(truth, beats, sampled_bits=None):
     placed = [int(truth_index[k]) for k in firsts if k < data.size and aligned[k]]
     result["frames"] = len(placed)
     result["misframed"] = sum(1 for k in placed if k not in starts)
+
+    # Silent failures: a slip, a misframed frame that leaves any bit unflagged, or a window
+    # of unflagged errors too dense for the detector's own noise
+    lasts = [n for n, word in enumerate(beats) if word.last]
+    ends = [int(np.searchsorted(beat_of, lasts[int(np.searchsorted(lasts, beat_of[k]))] + 1))
+            if k < data.size and np.searchsorted(lasts, beat_of[k]) < len(lasts) else data.size
+            for k in firsts]
+    result["misframed_unflagged"] = sum(
+        1 for k, end in zip(firsts, ends)
+        if k < data.size and aligned[k] and int(truth_index[k]) not in starts and keep[k:end].any())
+    windows = silent_windows(errors & keep)
+    result["silent_windows"] = len(windows)
+    result["silent_window_starts"] = [position for position, _ in windows]
+    result["silent_failures"] = result["slips"] + result["misframed_unflagged"] + len(windows)
     return result
 
 
@@ -217,6 +268,9 @@ TARGET_TEXT = {
     "slips": "slips after lock",
     "silent_errors": "silent bit errors",
     "misframed": "frames off the transmitted frame start",
+    "misframed_unflagged": "frames off the transmitted frame start with unflagged bits",
+    "silent_windows": "windows of unflagged errors",
+    "silent_failures": "silent failures",
     "defect_resume_bits": "bits from a defect's end to unerased output",
     "defect_silent_errors": "unerased bit errors inside a defect",
     "defect_slips": "slips across a defect",
@@ -253,6 +307,7 @@ def main():
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
                 "erased_fraction", "erased_after_lock", "frames", "misframed",
+                "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
                 "defect_resume_last_bits", "baseline_error", "dc_excess"):
         if key in result:
