@@ -24,12 +24,12 @@ IDEAL_PHASE = {"DVD8": 0.62, "BD4": 0.31}
 
 
 class Recorder(top.Top):
-    """The full top model with the equalizer and the Viterbi detector always run. It keeps
-    the Viterbi and threshold words that meet at the detector select. With open_loop the
-    NCO control words are dropped, so the NCO runs free at the programmed period."""
+    """The top model that keeps the Viterbi and threshold words meeting at the detector
+    select. With open_loop the NCO control words are dropped, so the NCO runs free at the
+    programmed period."""
 
     def __init__(self, config_lines, ready=None, open_loop=False):
-        super().__init__(config_lines, ready, full=True)
+        super().__init__(config_lines, ready)
         self.open_loop = open_loop
 
     def run(self, valid, codes, tail=4096):
@@ -70,7 +70,7 @@ def lock_stream(scenario, row, seed, bits, detector):
 
 
 def _streams(chan, freeze_levels, loop="open"):
-    """Viterbi and threshold bits of the full top model on one stream, with the Viterbi
+    """Viterbi and threshold bits of the top model on one stream, with the Viterbi
     detector selected and the row's own mode table."""
     config = regs.Config()
     config.tables[0] = formats.mode_words(chan.row, detect__detector=1)

@@ -41,8 +41,9 @@ DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
 # between them (about 1,100 bits). This limit covers the pair, and at the recommended 600
 # the hold expires and the loop relocks.
 BACK_HOLD_LIMIT = 1200
-# Baseline loop at the asymmetry page's settling example, and the limit equalizer on
-BASELINE_ON = {"asym__baseline_shift": 2}
+# Baseline loop at the asymmetry page's settling example without the crossing term, and
+# the limit equalizer on
+BASELINE_ON = {"asym__baseline_shift": 2, "asym__cross_shift": 0}
 LIMIT_ON = {"detect__limit_eq_bypass": 0, "asym__limit_level": 64, "asym__boost": 64}
 VARIANTS = {
     "vit_clean": ("clean", VITERBI_ON),
@@ -55,7 +56,7 @@ VARIANTS = {
     "adapt_limits": ("noisy", {**VITERBI_ON, "eq__mu_shift": 0, "eq__leak_shift": 0,
                                "eq__tap_init": EXTREME_TAPS, "detect__level_a": 511,
                                "detect__level_b": 511, "vit__threshold": 1,
-                               "asym__baseline_shift": 1}),
+                               "asym__baseline_shift": 1, "asym__cross_shift": 0}),
     "adapt_freeze": ("noisy", {**VITERBI_ON, "eq__mu_shift": 8, "eq__leak_shift": 6,
                                "vit__threshold": 4, "asym__baseline_shift": 8}),
     "dropout": ("dropout", DEFECT_FIELDS),
@@ -73,7 +74,7 @@ VARIANTS = {
     "asym_dc_step_bypass": ("asym_dc_step", BASELINE_ON),
     "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
     "asym_clean_bypass": ("asym_clean", BASELINE_ON),
-    "clean_frames": ("clean_frames", {"asym__baseline_shift": 0}),
+    "clean_frames": ("clean_frames", {"asym__baseline_shift": 0, "asym__cross_shift": 0}),
 }
 # The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
 # at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross

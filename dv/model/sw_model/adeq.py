@@ -3,6 +3,8 @@
 from collections import deque
 from types import SimpleNamespace
 
+from .framer import sd
+from .lqc import ERROR_W, DetectorError, saturate
 from .words import BitWord, DecisionWord, SwitchTag
 
 LAT_WORDS = 0
@@ -70,9 +72,11 @@ class AdaptiveEqualizer:
         self.history = deque([0] * HISTORY, maxlen=HISTORY)
         self.outputs = deque()  # per word: number, equalized samples, defect, adapts
         self.decisions = {}  # corrected bits of each word number
+        self.errors = {}  # index -> DetectorError on error_o
         self.count = 0  # input words since the reset
         self.decision_count = 0
         self.first_of_copy = 0
+        self.reinit_pending = None
 
     def _load(self, cfg, first_word=None):
         self.mu_shift = cfg.eq.mu_shift
@@ -93,6 +97,11 @@ class AdaptiveEqualizer:
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
+
+    def reinit(self, clock, request):
+        """reinit_i in this clock. A newer request replaces a pending one."""
+        pending = self.reinit_pending
+        self.reinit_pending = request if pending is None else pending.merge(request)
 
     def soft_reset(self, clock):
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
@@ -118,6 +127,11 @@ class AdaptiveEqualizer:
         """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
         defect_i.freeze in this clock."""
         self.advance(clock)
+        pending = self.reinit_pending
+        if pending is not None and sd(word.index, pending.index) >= 0:
+            self.reinit_pending = None
+            if pending.taps:
+                self.taps = list(self.init)
 
         tagged = word.tag.active and self.pending_cfg is not None
         coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
@@ -133,6 +147,8 @@ class AdaptiveEqualizer:
         number = self.count
         self.count += 1
 
+        self._export(number - UPDATE_WORDS)
+
         # Taps at this arrival: a load, a freeze, or the step of word number - 7 and the leak
         if tagged:
             self._load(self.pending_cfg, first_word=number)
@@ -143,11 +159,32 @@ class AdaptiveEqualizer:
                 self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
 
         adapts = number >= self.first_of_copy + SETTLE_WORDS
-        self.outputs.append([number, tuple(samples), word.defect, adapts])
+        self.outputs.append([number, tuple(samples), word.defect, adapts, word.index])
         while self.outputs and self.outputs[0][0] < number - UPDATE_WORDS + 1:
             self.outputs.popleft()
 
         return [(clock + LAT_CLOCKS, BitWord(1, word.index, tuple(samples), word.defect, word.tag))]
+
+    def _export(self, j):
+        """LMS error of output word j before quantization, whether or not the taps step.
+        Lanes inside defects and the first words of a copy are not used."""
+        if j < 0 or not self.outputs or self.outputs[0][0] != j:
+            return
+        _, equalized, defect, adapts, index = self.outputs[0]
+        errors = [0] * LANES
+        used = 0
+        if adapts and j - 2 in self.decisions and j - 1 in self.decisions:
+            bits = []
+            for word in (j - 2, j - 1):
+                mask = self.decisions[word]
+                bits += [(mask >> lane) & 1 for lane in range(LANES)]
+            for lane in range(LANES):
+                q = bits[lane + 1 : lane + 5]
+                errors[lane] = saturate(equalized[lane] - reference(q, self.target, self.a, self.b),
+                                        ERROR_W)
+                if not (defect >> lane) & 1:
+                    used |= 1 << lane
+        self.errors[index] = DetectorError(1, index, tuple(errors), used)
 
     def _leak(self, k):
         if self.leak_shift == 0:
@@ -159,7 +196,7 @@ class AdaptiveEqualizer:
         zero = [0] * TAPS
         if j < 0 or not self.outputs or self.outputs[0][0] != j:
             return zero
-        _, equalized, defect, adapts = self.outputs[0]
+        _, equalized, defect, adapts, _ = self.outputs[0]
         if not adapts:
             return zero
         bits = []

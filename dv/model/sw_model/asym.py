@@ -4,6 +4,7 @@ from bisect import bisect_right
 from dataclasses import replace
 from types import SimpleNamespace
 
+from .framer import sd
 from .words import LANES
 
 ACCUM_W = 26
@@ -26,10 +27,13 @@ def sat10(value):
 
 def working_copy(cfg):
     if cfg is None:
-        return SimpleNamespace(shift=0, cross=0, target=0, level=0, boost=0, bypass=0)
+        return SimpleNamespace(shift=0, cross=0, acq_shift=0, acq_words=0, target=0, level=0,
+                               boost=0, bypass=0)
     return SimpleNamespace(
         shift=cfg.asym.baseline_shift,
         cross=cfg.asym.cross_shift,
+        acq_shift=cfg.asym.acq_shift,
+        acq_words=cfg.asym.acq_words,
         target=cfg.detect.target,
         level=cfg.asym.limit_level,
         boost=cfg.asym.boost,
@@ -46,6 +50,8 @@ class Asym:
 
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
+        self.envelope_midpoint = lambda: 0  # defect detector's (peak + bottom) / 2, accumulator units
+        self.reinits = []  # (clock, baseline re-init index) as applied, for traces
         self.copies = [(NEVER, working_copy(cfg))]  # (first clock in effect, copy)
         self.loads = {}  # clock -> (priority, cfg), a lower priority wins
         self._clear(NEVER)
@@ -56,6 +62,8 @@ class Asym:
         self.clipped = [0, 0]  # c of the two bits before the held word
         self.last_bit = None  # lane 3 of the last valid decision word, None before the first
         self.last_midpoint = 0
+        self.reinit_pending = None
+        self.acq_left = 0
 
     # Controls
 
@@ -68,6 +76,11 @@ class Asym:
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
+
+    def reinit(self, clock, request):
+        """reinit_i in this clock. A newer request replaces a pending one."""
+        pending = self.reinit_pending
+        self.reinit_pending = request if pending is None else pending.merge(request)
 
     def soft_reset(self, clock):
         """soft_rst_i high in this clock: the held word is dropped and A returns to 0."""
@@ -107,6 +120,9 @@ class Asym:
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
         whether lock_state_i shows TRACK in this clock."""
         copy = self.copy_at(clock)
+        if self.acq_left:
+            copy = SimpleNamespace(**{**vars(copy), "shift": copy.acq_shift})
+            self.acq_left -= 1
         value = self.accum_at(clock)
         crossing = self.crossing_sum(word, copy.target)
         if copy.shift == 0 and copy.cross == 0:
@@ -154,6 +170,16 @@ class Asym:
             copy = working_copy(self.pending_cfg)
             if clock not in self.loads:
                 self._set_copy(clock + 1, copy)
+
+        # Re-init before the first word at or after the request's index. With the loop off
+        # the accumulator stays at zero, so there is nothing to restart.
+        pending = self.reinit_pending
+        if pending is not None and sd(word.index, pending.index) >= 0:
+            self.reinit_pending = None
+            if pending.baseline and (copy.shift or copy.cross):
+                self._set_accum(clock, self.envelope_midpoint())
+                self.acq_left = copy.acq_words
+                self.reinits.append((clock, pending.index))
         base = self.baseline(clock)
         corrected = tuple(sat10(sample - base) for sample in word.sample)
         clipped = [clamp(value, -copy.level, copy.level) for value in corrected]

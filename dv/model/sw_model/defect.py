@@ -141,6 +141,11 @@ class Defect:
                             stop=int(stop), first=self.first, last=self.last)
         return [(clock + STATE_CLOCKS, state)]
 
+    def envelope_midpoint(self):
+        """(peak + bottom) / 2 rounded down, scaled to the baseline accumulator (16 fraction
+        bits against the envelopes' 8)."""
+        return ((self.peak + self.bottom) >> 1) << 8
+
     def _keep(self, index, mask):
         self.marks[index] = self.marks.get(index, 0) | mask
         self.marks.move_to_end(index)

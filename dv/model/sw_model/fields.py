@@ -28,6 +28,9 @@ MW_VIT_CTRL = 46
 MW_DEF_ENV = 48
 MW_DEF_LEVEL = 49
 MW_DEF_GUARD = 50
+MW_ASYM_ACQ = 51
+MW_LQC_CTRL = 52
+MW_LQC_LIMIT = 53
 
 # (group, field, word, lsb, width, signed)
 FIELDS = [
@@ -75,6 +78,8 @@ FIELDS = [
     ("asym", "cross_shift", MW_ASYM_CTRL, 8, 5, False),
     ("asym", "limit_level", MW_ASYM_CTRL, 16, 10, False),
     ("asym", "boost", MW_LIMIT_EQ, 0, 10, True),
+    ("asym", "acq_shift", MW_ASYM_ACQ, 0, 5, False),
+    ("asym", "acq_words", MW_ASYM_ACQ, 8, 8, False),
     ("eq", "mu_shift", MW_EQ_CTRL, 0, 5, False),
     ("eq", "leak_shift", MW_EQ_CTRL, 8, 5, False),
     ("vit", "threshold", MW_VIT_CTRL, 0, 8, False),
@@ -84,6 +89,12 @@ FIELDS = [
     ("defect", "bright_level", MW_DEF_LEVEL, 16, 10, True),
     ("defect", "pre_guard", MW_DEF_GUARD, 0, 8, False),
     ("defect", "post_guard", MW_DEF_GUARD, 8, 12, False),
+    ("lqc", "window_shift", MW_LQC_CTRL, 0, 3, False),
+    ("lqc", "settle_windows", MW_LQC_CTRL, 8, 4, False),
+    ("lqc", "viol_limit", MW_LQC_CTRL, 16, 8, False),
+    ("lqc", "mean_limit", MW_LQC_LIMIT, 0, 8, False),
+    ("lqc", "msq_limit", MW_LQC_LIMIT, 8, 8, False),
+    ("lqc", "phase_limit", MW_LQC_LIMIT, 16, 8, False),
 ]
 
 # (group, field, first word, count, width, signed)
@@ -92,7 +103,7 @@ ARRAYS = [
     ("eq", "tap_init", MW_EQ_TAP, EQ_TAPS, 10, True),
 ]
 
-GROUPS = ("fe", "nco", "detect", "tl", "framer", "asym", "eq", "vit", "defect")
+GROUPS = ("fe", "nco", "detect", "tl", "framer", "asym", "eq", "vit", "defect", "lqc")
 
 
 def word_mask(word):

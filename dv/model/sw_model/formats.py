@@ -119,6 +119,16 @@ LOWPASS_BELOW = 0.15
 # PR levels in sample LSBs (level_a, level_b) for a peak of about 400
 PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 
+# Baseline restart after a re-init of the lock-quality check. No unit page recommends
+# values yet, so these are a fast loop for 256 bits.
+BASELINE_ACQ_SHIFT = 4
+BASELINE_ACQ_WORDS = 64
+
+# Lock-quality check, windows of 16 words. These lie inside the clamps and the joint rule
+# (VIOL_LIMIT at most 2^WINDOW_SHIFT) and are not tuned on streams yet.
+LQC_VALUES = {"window_shift": 4, "settle_windows": 2, "viol_limit": 8, "mean_limit": 8,
+              "msq_limit": 64, "phase_limit": 64}
+
 
 def sync_word(fmt):
     """Sync pattern and care mask as register values, first bit in bit 0."""
@@ -187,17 +197,19 @@ def values(row, **overrides):
             **dict(zip(("acq_run_a", "acq_run_b", "acq_run_tol", "acq_run_offset"),
                        ACQ_RUNS.get(fmt.frame_len, (0, 0, 0, 0)))),
         },
-        "asym": {"baseline_shift": 10, "limit_level": 200, "boost": 0},
+        "asym": {"baseline_shift": 8, "cross_shift": 7, "limit_level": 200, "boost": 0,
+                 "acq_shift": BASELINE_ACQ_SHIFT, "acq_words": BASELINE_ACQ_WORDS},
         "eq": {"mu_shift": 10, "leak_shift": 16, "tap_init": [0] * 5 + [256] + [0] * 5},
         "vit": {"threshold": 32},
         "defect": {
-            "attack_shift": 2,
-            "decay_shift": 8,
-            "dropout_level": 80,
-            "bright_level": 300,
+            "attack_shift": 1,
+            "decay_shift": 2,
+            "dropout_level": 120,
+            "bright_level": 128,
             "pre_guard": 32,
             "post_guard": 64,
         },
+        "lqc": dict(LQC_VALUES),
     }
     for key, value in overrides.items():
         group, name = key.split("__", 1)

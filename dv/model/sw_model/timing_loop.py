@@ -5,6 +5,7 @@ from collections import deque
 from types import SimpleNamespace
 
 from . import regs
+from .lqc import PHASE_SUM_W, TimingResidual
 from .words import NcoCtrl
 
 FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED = range(5)
@@ -47,6 +48,7 @@ class TimingLoop:
         self.freqs = [(-(1 << 60), 0)]
         self.outputs = {}  # clock -> NcoCtrl on nco_ctrl_o
         self.phase_errors = {}  # clock -> error on phase_err_o
+        self.residuals = {}  # index -> TimingResidual on residual_o
         self.events = []
         self._reset_registers()
 
@@ -91,6 +93,7 @@ class TimingLoop:
         update of nco_ctrl_o and its pulses never appear.
         """
         self.controls = [c for c in self.controls if c[0] > clock]
+        self.residuals = {}
         self.copy = working_copy(None)
         self._reset_registers()
         self.states = [item for item in self.states if item[0] <= clock]
@@ -161,6 +164,7 @@ class TimingLoop:
         """A valid decision word arriving in this clock. Returns [(clock, NcoCtrl)]."""
         self._apply_controls(clock)
         if any(c[0] == clock for c in self.controls):
+            self.residuals[word.index] = TimingResidual(1, word.index, self.state)
             return []
         copy = self.copy
         if word.tag.active:
@@ -242,6 +246,9 @@ class TimingLoop:
             full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
 
+        self.residuals[word.index] = TimingResidual(
+            1, word.index, before, clamp(counts.error, PHASE_SUM_W), counts.transitions,
+            min(counts.violations, 7))
         self.integrator = next_integrator
         self.hold_history.append(self.integrator)
         self.processed += 1

@@ -8,7 +8,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs,
+from . import (adeq, asym, defect, detect, framer, front_end, interp, lqc, out_fifo, qmon, regs,
                timing_loop, viterbi)
 from .words import OutWord
 
@@ -93,12 +93,8 @@ def global_address(name):
 class Top:
     """One test case: config.txt applied as the testbench does, then the ADC stream."""
 
-    def __init__(self, config_lines, ready=None, full=False):
+    def __init__(self, config_lines, ready=None):
         self.config = regs.Config.parse(config_lines)
-        # The equalizer and the Viterbi detector reach the beats only through the select.
-        # When no entry selects the Viterbi we skip both, which saves most of the run time.
-        tables = self.config.tables
-        self.full = full or any(regs.decode(table).detect.detector for table in tables)
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
@@ -106,11 +102,6 @@ class Top:
         self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
         self.access_clock = -(1 << 20)
-        # The monitor taps the equalizer and the Viterbi margin, so a case that programs it
-        # runs them even with the threshold detector selected
-        names = [line[1] for line in self.config.setup if line[0] == "REG"]
-        names += [name for _, name, _ in self.config.timed]
-        self.full = self.full or any(name in regs.MONITOR for name in names)
         self._setup()
 
     # Register programming
@@ -147,10 +138,13 @@ class Top:
         self.equalizer = adeq.AdaptiveEqualizer(active)
         self.viterbi = viterbi.Viterbi(active)
         self.select = DetectorSelect(active)
-        self.framer = framer.Framer(active)
+        self.framer = framer.Framer(active, verdicts=True)
+        self.check = lqc.QualityCheck(active)
         self.fifo = out_fifo.OutFifo(self.ready)
         self.units = (self.interp, self.asym, self.defect, self.detect, self.loop, self.equalizer,
-                      self.viterbi, self.select, self.framer)
+                      self.viterbi, self.select, self.framer, self.check)
+        self.asym.envelope_midpoint = self.defect.envelope_midpoint
+        self.trace.missing_residuals = 0
         self.adapt = Timeline(rf.adapt_ctrl)
         self.defect_state = Timeline(defect.DefectState())
         self.decided = {}
@@ -242,9 +236,8 @@ class Top:
         elif kind == ASYM:
             corrected, limited = word
             self._schedule(self.detect.push(clock, limited), DECISION, clock)
-            if self.full:
-                freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
-                self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
+            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
@@ -293,8 +286,7 @@ class Top:
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
                            track=state == timing_loop.TRACK)
-        if self.full:
-            self.equalizer.reference(clock, word)
+        self.equalizer.reference(clock, word)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
             self.interp.nco_ctrl(ctrl_clock, ctrl)
@@ -303,16 +295,31 @@ class Top:
             self.trace.events.append(event)
 
     def _select(self, clock, threshold):
-        if not self.full:
-            self._schedule(self.defect.mark(clock, threshold), DETECT, clock)
-            return
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
             raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
                                "word of the same index at the detector select")
         word, disagree = self.select.select(clock, threshold, decided)
         self.trace.disagreements += bin(disagree).count("1")
+        self._quality(clock, threshold)
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
+
+    def _quality(self, clock, word):
+        """sw_lqc on the framer-input word. Its inputs of the same index are taken here, so
+        their latencies play no part as long as they arrive first."""
+        residual = self.loop.residuals.pop(word.index, None)
+        if residual is None:
+            self.trace.missing_residuals += 1
+            residual = lqc.TimingResidual(1, word.index, timing_loop.FREQ_ACQ)
+        adeq_error = self.equalizer.errors.pop(word.index, None)
+        vit_error = self.viterbi.errors.pop(word.index, None)
+        verdict, reinit = self.check.push(clock, word, residual, adeq_error, vit_error)
+        if verdict is not None:
+            self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
+        if reinit is not None:
+            self._schedule([(reinit[0], ("reinit", reinit[1]))], EVENT, clock)
+        for event in self.check.take_events():
+            self.trace.events.append(event)
 
     # Side channels
 
@@ -326,6 +333,13 @@ class Top:
                 self.framer.switch_ack(clock)
 
     def _framer_event(self, clock, name, value):
+        if name == "verdict":
+            self.framer.verdict(clock, value)
+            return
+        if name == "reinit":
+            for unit in (self.asym, self.equalizer, self.viterbi):
+                unit.reinit(clock, value)
+            return
         self.trace.events.append((clock, name, value))
         if name == "sync":
             self.loop.sync(clock, value)

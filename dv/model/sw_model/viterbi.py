@@ -2,6 +2,8 @@
 
 from collections import deque
 
+from .framer import sd
+from .lqc import ERROR_W, DetectorError, saturate
 from .words import DetectWord
 
 LAT_WORDS = 14
@@ -128,14 +130,18 @@ class Viterbi:
         self.words = deque()  # (clock, word) waiting for their decided bits
         self.decided = {}  # decided bit mask by word number
         self.records = {}  # per word number: samples and usable lanes
+        self.errors = {}  # index -> DetectorError on error_o
         self.margins = deque()
         self.sums = None  # error sums formed in this clock
         self.pending_sums = None  # error sums waiting for the update at the end of the clock
         self.switch = None  # (words to wait, switch lane) of a remembered tag
         self.count = 0
+        self.reinit_pending = None
+        self.initial = [0] * len(PATTERNS)
 
     def _load(self, cfg):
         self.levels = initial_levels(cfg.detect.target, cfg.detect.level_a, cfg.detect.level_b)
+        self.initial = list(self.levels)
         self.accumulator = [0] * len(PATTERNS)
         self.threshold = cfg.vit.threshold
         # Samples that arrived before a load are never used for the adaptation
@@ -153,6 +159,11 @@ class Viterbi:
     def set_pending(self, cfg):
         self.pending_cfg = cfg
 
+    def reinit(self, clock, request):
+        """reinit_i in this clock. A newer request replaces a pending one."""
+        pending = self.reinit_pending
+        self.reinit_pending = request if pending is None else pending.merge(request)
+
     def soft_reset(self, clock):
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
         self._reset()
@@ -169,6 +180,12 @@ class Viterbi:
         while self.loads and self.loads[0][0] < clock:
             self._load(self.loads.pop(0)[1])
             self.switch = None
+        pending = self.reinit_pending
+        if pending is not None and sd(word.index, pending.index) >= 0:
+            self.reinit_pending = None
+            if pending.levels:
+                self.levels = list(self.initial)
+                self.accumulator = [0] * len(PATTERNS)
         number = self.count
         usable = [True] * LANES
         tables = [self.levels] * LANES
@@ -216,9 +233,29 @@ class Viterbi:
         self.words.append((clock, word))
         if len(self.words) > LAT_WORDS:
             _, old = self.words.popleft()
+            self._export(number - LAT_WORDS, old)
             bits = self.decided[number - LAT_WORDS]
             return [(clock + LAT_CLOCKS, DetectWord(1, old.index, bits, old.defect, old.tag))]
         return []
+
+    def _export(self, k, word):
+        """Branch error of word k against the level table of this clock, on its detect_o.
+        Lanes inside defects and lanes without a branch are not used."""
+        errors = [0] * LANES
+        used = 0
+        record = self.records.get(k)
+        older, newer = self.decided.get(k - 2), self.decided.get(k - 1)
+        if record is not None and older is not None and newer is not None and k >= 2:
+            samples, usable = record
+            history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
+                (newer >> lane) & 1 for lane in range(LANES))
+            for step in range(LANES):
+                branch = BRANCH_OF.get(history[step : step + 4])
+                if branch is None or not usable[step] or (word.defect >> step) & 1:
+                    continue
+                errors[step] = saturate(samples[step] - self.levels[branch], ERROR_W)
+                used |= 1 << step
+        self.errors[word.index] = DetectorError(1, word.index, tuple(errors), used)
 
     @staticmethod
     def _initial(cfg):

@@ -81,7 +81,7 @@ def test_zero_entry_never_reports():
 
 
 def asym_cfg(**fields):
-    return formats.mode_cfg("BD4", **fields)
+    return formats.mode_cfg("BD4", **{"asym__cross_shift": 0, **fields})
 
 
 def test_baseline_step_example():

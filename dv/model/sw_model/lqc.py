@@ -1,0 +1,218 @@
+"""Lock-quality check: loop residuals judged in windows on the framer-input timeline."""
+
+from dataclasses import dataclass
+from types import SimpleNamespace
+
+from .framer import sd
+from .words import Packed
+
+LANES = 4
+INDEX_MASK = 0xFFFF
+ERROR_W = 11
+PHASE_SUM_W = 15
+ERROR_CLIP = 255
+MSQ_SCALE = 16
+REINIT_LEAD_BITS = 128
+SETTLE_RESET = 15
+VERDICT_CLOCKS = 4
+TRACK = 2
+HOLD = 3
+
+
+@dataclass(slots=True)
+class TimingResidual(Packed):
+    valid: int = 0
+    index: int = 0
+    lock_state: int = 0
+    phase_sum: int = 0
+    phase_count: int = 0
+    violations: int = 0
+    LAYOUT = (("valid", 1, "u"), ("index", 16, "u"), ("lock_state", 3, "u"),
+              ("phase_sum", PHASE_SUM_W, "s"), ("phase_count", 3, "u"), ("violations", 3, "u"))
+
+
+@dataclass(slots=True)
+class DetectorError(Packed):
+    valid: int = 0
+    index: int = 0
+    error: tuple = (0, 0, 0, 0)
+    used: int = 0
+    LAYOUT = (("valid", 1, "u"), ("index", 16, "u"), ("error", ERROR_W, "s4"), ("used", 4, "u"))
+
+
+@dataclass(slots=True)
+class QualityVerdict(Packed):
+    valid: int = 0
+    last: int = 0
+    erase: int = 0
+    LAYOUT = (("valid", 1, "u"), ("last", 16, "u"), ("erase", 1, "u"))
+
+
+@dataclass(slots=True)
+class AdaptReinit(Packed):
+    valid: int = 0
+    baseline: int = 0
+    taps: int = 0
+    levels: int = 0
+    index: int = 0
+    LAYOUT = (("valid", 1, "u"), ("baseline", 1, "u"), ("taps", 1, "u"), ("levels", 1, "u"),
+              ("index", 16, "u"))
+
+    def merge(self, newer):
+        """A newer request replaces a pending one: flags OR-ed, index of the newer."""
+        return AdaptReinit(1, self.baseline | newer.baseline, self.taps | newer.taps,
+                           self.levels | newer.levels, newer.index)
+
+
+def saturate(value, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return low if value < low else high if value > high else value
+
+
+def working_copy(cfg):
+    if cfg is None:
+        return SimpleNamespace(window_shift=0, settle_windows=0, viol_limit=0, mean_limit=0,
+                               msq_limit=0, phase_limit=0, detector=0)
+    return SimpleNamespace(**vars(cfg.lqc), detector=cfg.detect.detector)
+
+
+def tracking(state):
+    return state in (TRACK, HOLD)
+
+
+class QualityCheck:
+    """sw_lqc stepped once per framer-input word. Inputs of one word share its index."""
+
+    def __init__(self, cfg=None):
+        self.copy = working_copy(cfg)
+        self.pending_cfg = cfg
+        self.events = []
+        self.windows = []  # (first index, last index, judged, failed tests, erase) for traces
+        self._reset()
+
+    def _reset(self):
+        self.settle = SETTLE_RESET
+        self.previous_state = None
+        self.outstanding = None
+        self.quality_ok = 0
+        self._open()
+
+    def _open(self):
+        self.count = 0
+        self.first = None
+        self.acquiring = False
+        self.sums = [0] * 6  # S1, S2, N, P, Np, V
+
+    # Controls
+
+    def load(self, clock, cfg, restart=False):
+        """load_active, or switch_now with restart."""
+        self.copy = working_copy(cfg)
+        self.settle = self.copy.settle_windows
+        if restart:
+            self.previous_state = None
+            self.outstanding = None
+            self.quality_ok = 0
+            self._open()
+
+    def set_pending(self, cfg):
+        self.pending_cfg = cfg
+
+    def soft_reset(self, clock):
+        self._reset()
+
+    def take_events(self):
+        events, self.events = self.events, []
+        return events
+
+    # One word
+
+    def _lanes(self, word, adeq_error, vit_error):
+        old = self.copy.detector
+        new = self.pending_cfg.detect.detector if self.pending_cfg is not None else old
+        lanes = []
+        for lane in range(LANES):
+            after = word.tag.active and lane >= word.tag.lane
+            source = vit_error if (new if after else old) else adeq_error
+            if source is None or not (source.used >> lane) & 1:
+                continue
+            lanes.append(source.error[lane])
+        return lanes
+
+    def push(self, clock, word, residual, adeq_error, vit_error):
+        """Word k on detect_i in this clock. Returns the (clock, verdict) and
+        (clock, reinit) it gives, each or None."""
+        if word.tag.active:
+            self.copy = working_copy(self.pending_cfg)
+        copy = self.copy
+        out_clock = clock + VERDICT_CLOCKS
+        reinit = None
+
+        # Loss of lock
+        state = residual.lock_state
+        if self.previous_state is not None and tracking(self.previous_state) and state == 0:
+            reinit = AdaptReinit(1, 1, 1, 1, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+        self.previous_state = state
+        if not tracking(state):
+            self.settle = copy.settle_windows
+            self.acquiring = True
+
+        # Contributions
+        errors = self._lanes(word, adeq_error, vit_error)
+        clipped = [max(-ERROR_CLIP, min(ERROR_CLIP, e)) for e in errors]
+        contribution = (sum(errors), sum(e * e for e in clipped), len(errors),
+                        residual.phase_sum, residual.phase_count, residual.violations)
+        self.sums = [total + part for total, part in zip(self.sums, contribution)]
+        if self.first is None:
+            self.first = word.index
+        self.count += 1
+
+        verdict = None
+        if self.count >= 1 << copy.window_shift:
+            verdict, window_reinit = self._close(out_clock, word, copy)
+            reinit = reinit or window_reinit
+        if reinit is not None:
+            self.outstanding = reinit.index
+            self.settle = copy.settle_windows
+            self.events.append((out_clock, "quality_reinit", reinit))
+        return ((out_clock, verdict) if verdict else None,
+                (out_clock, reinit) if reinit else None)
+
+    def _close(self, clock, word, copy):
+        s1, s2, n, p, n_phase, violations = self.sums
+        width = 1 << copy.window_shift
+        blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
+        judged = not self.acquiring and not blind and n >= 2 * width
+        failed = []
+        reinit = None
+        if judged:
+            if self.outstanding is not None:
+                self.outstanding = None
+            if abs(s1) > copy.mean_limit * n:
+                failed.append("mean")
+            if s2 > MSQ_SCALE * copy.msq_limit * n:
+                failed.append("msq")
+            if n_phase > 0 and abs(p) > copy.phase_limit * n_phase:
+                failed.append("phase")
+            if violations > copy.viol_limit:
+                failed.append("violations")
+            if failed:
+                self.settle = copy.settle_windows
+                self.events.append((clock, "quality_fail", tuple(failed)))
+                if "mean" in failed or "msq" in failed:
+                    taps = int("msq" in failed)
+                    reinit = AdaptReinit(1, int("mean" in failed), taps, taps,
+                                         (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+                erase = 1
+            elif self.settle > 0:
+                self.settle -= 1
+                erase = 1
+            else:
+                erase = 0
+        else:
+            erase = 1
+        last = (word.index + 3) & INDEX_MASK
+        self.quality_ok = int(not erase)
+        self.windows.append((self.first, last, judged, tuple(failed), erase, tuple(self.sums)))
+        self._open()
+        return QualityVerdict(1, last, erase), reinit
