@@ -296,6 +296,7 @@ class Framer:
         pulse = clock + SYNC_CLOCKS
         frame = self.frame_fields
         was_framed = self.framed
+        was_confirmed = self.confirmed
         tracking = lock_state == LOCK_TRACK
         holding = lock_state == LOCK_HOLD
         acquisition = not tracking and not (holding and self.framed)
@@ -367,6 +368,8 @@ class Framer:
             self.guard = None
         if self.framed != was_framed:
             self._event(pulse, "frame_locked", int(self.framed))
+        if self.confirmed != was_confirmed:
+            self._event(pulse, "frame_confirmed", int(self.confirmed))
 
     # Frame-boundary switch request
     def _request(self, clock, mode_ctrl, nco_index):
