@@ -3,6 +3,7 @@
 
 import argparse
 import json
+from dataclasses import replace
 import sys
 from pathlib import Path
 
@@ -75,6 +76,7 @@ VARIANTS = {
     "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
     "asym_clean_bypass": ("asym_clean", BASELINE_ON),
     "clean_frames": ("clean_frames", {"asym__baseline_shift": 0, "asym__cross_shift": 0}),
+    "dropout_sync": ("dropout_sync", DEFECT_FIELDS),
 }
 # The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
 # at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross
@@ -93,6 +95,11 @@ DEFECT_BITS = 500
 # second one starts inside the post-guard of the first
 ACQUIRE_DEFECT_BIT = 200
 BACK_GAP_BITS = 40
+# A unit that has lost its signal leaves its errors unflagged in bursts, which no stream of
+# these tests may show
+SILENT_TARGETS = {"silent_failures": 0, "misframed_unflagged": 0}
+# Bits from the timing loop's TRACK entry to the copy of the sync in the false-match stream
+FALSE_MATCH_AFTER = 400
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
@@ -191,6 +198,23 @@ def switch_reset(name, row, seed, bits, chan, config, spec):
     return chan
 
 
+def false_match(row, bits, seed, chan, config, spec):
+    """A first model run gives the clock at which the timing loop enters TRACK, and the
+    copy of the sync goes FALSE_MATCH_AFTER bits after the channel bit sampled then."""
+    model = top.Top(config.lines())
+    model.run(chan.valid, chan.adc)
+    locks = [clock for clock, name, _ in model.trace.events if name == "lock_acquired"]
+    if not locks:
+        raise SystemExit("false_match: the plain stream never reaches TRACK")
+    valid_clocks = np.flatnonzero(chan.valid)
+    word = int(np.searchsorted(valid_clocks, locks[0]))
+    track_bit = int(np.searchsorted(chan.bit_time, 4 * word))
+    chan = damage.false_match(row, bits, seed, track_bit, after=FALSE_MATCH_AFTER,
+                              **spec["channel"])
+    spec["false_match"] = {"track_bit": track_bit, **chan.params["damage"]}
+    return chan
+
+
 def corners_of(model, spec):
     """Corner counts of the NCO and of the switch requests in one model run. A request
     whose B lies a frame beyond a frame start that was within SWITCH_LEAD_BITS of the NCO
@@ -272,7 +296,18 @@ def scenario(name, row, rng, bits):
         asymmetry = {"asym_pos": ASYMMETRY, "asym_neg": -ASYMMETRY}.get(name, 0.0)
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=asymmetry)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
-                           "baseline_error": ASYM_SETTLE_UNITS, "dc_excess": DC_EXCESS}
+                           "baseline_error": ASYM_SETTLE_UNITS, "dc_excess": DC_EXCESS,
+                           **SILENT_TARGETS}
+    elif name == "false_match":
+        # The first match in TRACK is a copy of the sync in the data, which must never
+        # leave as an unflagged frame
+        ch.update(freq_offset=0.004, snr_db=28.0)
+        spec["targets"] = {"silent_errors": 0, "slips": 0, **SILENT_TARGETS}
+    elif name == "dropout_sync":
+        # A dropout centred on a sync, which the flywheel must insert without losing the
+        # framing confirmation
+        ch.update(freq_offset=0.004, snr_db=28.0)
+        spec["targets"] = {**damage.DEFECT_TARGETS, **SILENT_TARGETS}
     elif name == "clean_frames":
         # The asym_clean stream with the baseline loop off, measured for frame starts too
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
@@ -309,7 +344,8 @@ def scenario(name, row, rng, bits):
     if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
                     "defect_long", "defect_sync", "defect_acquire", "defect_back",
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
-                    "asym_clean", "clean_frames") and name not in NCO_SWITCH:
+                    "asym_clean", "clean_frames", "false_match",
+                    "dropout_sync") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -354,6 +390,11 @@ def build(variant, row, seed, bits):
     elif name == "defect_sync":
         chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS,
                                      offset=SYNC_DEFECT_OFFSET, **spec["channel"])
+    elif name == "dropout_sync":
+        chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS,
+                                     offset=-(DEFECT_BITS // 2), **spec["channel"])
+    elif name == "false_match":
+        chan = false_match(row, bits, seed, chan, config, spec)
     elif name == "asym_dc_step":
         step_clock = bit_clock(chan, middle)
         raised = chan.adc[step_clock:].astype(np.int16) + DC_STEP_CODES
@@ -433,7 +474,8 @@ def main():
         "channel": chan.params,
         **{key: spec[key] for key in ("row", "targets") if key in spec},
         "switch_bit": spec.get("switch_bit"),
-        **{key: spec[key] for key in ("switches", "corner_targets", "reset_window") if key in spec},
+        **{key: spec[key] for key in ("switches", "corner_targets", "reset_window", "false_match")
+           if key in spec},
     }
     (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
 
@@ -443,6 +485,17 @@ def main():
         if name_of(args.scenario).startswith("asym_"):
             info["baseline"] = baseline_figures(model, chan, spec)
             (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
+        if name_of(args.scenario) == "false_match":
+            # The case only counts if the framer did take the copy
+            import measure
+            truth = channel.read_truth(out / "truth.txt")
+            # Erasures are ignored here, so that the alignment sees the erased frames too
+            plain = [replace(word, user=replace(word.user, erase=0, frame_error=0)) for word in words]
+            found = measure.measure(truth, plain, chan.sampled_bits)["misframed"]
+            info["false_match"]["misframed"] = found
+            (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")
+            if not found:
+                raise SystemExit(f"{out}: the framer never framed on the copy of the sync")
         if "corner_targets" in spec:
             info["corners"] = corners_of(model, spec)
             (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")

@@ -163,6 +163,46 @@ def defect_at_sync(row, bits, seed, after_bit, length, offset=0, kind="dropout",
     return chan
 
 
+def false_match(row, bits, seed, track_bit, after=400, **impairments):
+    """channel.generate with an exact copy of the sync placed in the data after track_bit,
+    so that it is the first match that the framer sees in TRACK. Real syncs from 400 bits
+    before track_bit up to the copy are broken, and the copy keeps clear of every other
+    sync by twice its length, so the neighbour rule does not drop it."""
+    fmt = FORMATS[row]
+    pattern = np.array([int(c) for c in fmt.sync], dtype=np.uint8)
+    record = {}
+    original = channel.framed_bits
+
+    def copied_bits(fmt_used, rng, total, *args, **kwargs):
+        transitions, starts = original(fmt_used, rng, total, *args, **kwargs)
+        edges = np.flatnonzero(transitions)
+        for position in edges[edges >= track_bit + after]:
+            end = position + pattern.size - 1
+            following = edges[edges > end]
+            if not following.size or end + fmt.run_max + 1 >= total:
+                break
+            if np.any(np.abs(starts - position) < 2 * pattern.size):
+                continue
+            trial = transitions.copy()
+            trial[position : end + 1] = pattern
+            if legal_runs(fmt, trial, position - fmt.run_max - 1, end + fmt.run_max + 1):
+                for start in starts[(starts >= track_bit - after) & (starts < position)]:
+                    trial = break_sync(fmt, trial, int(start))
+                record.update(kind="false_match", bit=int(position),
+                              broken=[int(x) for x in starts[(starts >= track_bit - after)
+                                                             & (starts < position)]])
+                return trial, starts
+        raise ValueError(f"no place for a copy of the sync after bit {track_bit}")
+
+    channel.framed_bits = copied_bits
+    try:
+        chan = channel.generate(row, bits, seed, **impairments)
+    finally:
+        channel.framed_bits = original
+    chan.params["damage"] = record
+    return chan
+
+
 def check_case(directory):
     """The model's beats hold the damage: one slipped frame for a slip, one inserted frame
     start and no slip for a missed sync. Returns a list of failures."""

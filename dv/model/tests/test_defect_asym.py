@@ -245,7 +245,9 @@ def test_crossing_waits_for_track():
 def test_crossing_gate_follows_lock_state_at_top():
     """At the top level with s = 0 and c = 7, every decision word moves A by its own crossing
     sum when lock_state_o shows TRACK in its clock and leaves A alone otherwise. The word
-    that takes the loop into TRACK and the one after it arrive before TRACK shows."""
+    that takes the loop into TRACK and the one after it arrive before TRACK shows. A word
+    after a baseline re-init of the lock-quality check also takes the DC term at the
+    acquisition shift."""
     import gen_case
     from sw_model import timing_loop, top
 
@@ -259,8 +261,10 @@ def test_crossing_gate_follows_lock_state_at_top():
     class Recorder(asym.Asym):
         def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True):
             before = self.accum_at(clock)
+            acquiring = self.acq_left > 0
             super().decision(clock, word, freeze, frozen_by_software, track)
-            seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1)))
+            seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1),
+                         acquiring))
 
     original = asym.Asym
     asym.Asym = Recorder
@@ -273,7 +277,8 @@ def test_crossing_gate_follows_lock_state_at_top():
     # BD4 is PR(a,b,a), so a transition into lane i takes the mid-point before it
     last_bit, last_midpoint = None, 0
     stepped = 0
-    for clock, word, frozen, before, after in seen:
+    acq_shift = formats.BASELINE_ACQ_SHIFT
+    for clock, word, frozen, before, after, acquiring in seen:
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
         between = [last_midpoint] + list(word.midpoint[:3])
         crossing = sum(between[lane] for lane in range(4)
@@ -281,6 +286,8 @@ def test_crossing_gate_follows_lock_state_at_top():
         last_bit, last_midpoint = bits[3], word.midpoint[3]
         track = model.loop.lock_state(clock) == timing_loop.TRACK
         expected = before + (crossing << 9 if track and not frozen else 0)
+        if acquiring and not frozen:
+            expected += sum(2 * bit - 1 for bit in bits) << (16 - acq_shift)
         assert after == expected, (clock, track, crossing)
         stepped += track and crossing != 0
 
@@ -288,4 +295,4 @@ def test_crossing_gate_follows_lock_state_at_top():
     entry = next(clock for clock, state in model.loop.states if state == timing_loop.TRACK)
     assert stepped > 100
     assert entry - 2 in [clock for clock, *_ in seen]
-    assert all(after == 0 for clock, _, _, _, after in seen if clock < entry)
+    assert all(after == 0 for clock, _, _, _, after, _ in seen if clock < entry)

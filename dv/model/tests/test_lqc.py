@@ -1,0 +1,80 @@
+"""The lock-quality check on the worked example of its page, with the sums set by hand."""
+
+from types import SimpleNamespace
+
+from sw_model import lqc
+from sw_model.words import DetectWord
+
+PHASE_ACQ, TRACK = 1, 2
+LIMITS = SimpleNamespace(window_shift=3, settle_windows=2, viol_limit=4, mean_limit=4,
+                         msq_limit=8, phase_limit=16)
+
+
+def config(detector=1):
+    return SimpleNamespace(lqc=LIMITS, detect=SimpleNamespace(detector=detector))
+
+
+def quiet_window():
+    """Eight words of S1 = 40, S2 = 2000, P = 30, Np = 20 and V = 1."""
+    errors = [(20, 20, 0, 0), (20, -20, 0, 0), (10, -10, 10, -10)] + [(0, 0, 0, 0)] * 5
+    phase = [(30, 4, 1)] + [(0, 4, 0)] * 4 + [(0, 0, 0)] * 3
+    return list(zip(errors, phase))
+
+
+def mean_window():
+    """S1 = 700 over 32 lanes. S2 is then at least 700^2 / 32, so the mean square fails too."""
+    errors = [(22, 22, 22, 22)] * 7 + [(22, 21, 21, 21)]
+    return [(error, (0, 4, 0)) for error in errors]
+
+
+def run(words, states):
+    check = lqc.QualityCheck(config())
+    check.set_pending(config())
+    verdicts, reinits = [], []
+    for k, ((errors, (phase, count, violations)), state) in enumerate(zip(words, states)):
+        index = 4 * k
+        word = DetectWord(1, index, 0, 0)
+        residual = lqc.TimingResidual(1, index, state, phase, count, violations)
+        vit = lqc.DetectorError(1, index, errors, 0xF)
+        verdict, reinit = check.push(10 * k, word, residual, None, vit)
+        if verdict:
+            verdicts.append((verdict[1].last, verdict[1].erase))
+        if reinit:
+            reinits.append((k, reinit[1]))
+    return check, verdicts, reinits
+
+
+def test_worked_example():
+    words = quiet_window() * 4 + mean_window() + quiet_window() * 5
+    states = [PHASE_ACQ] * 6 + [TRACK] * (len(words) - 6)
+    check, verdicts, reinits = run(words, states)
+
+    assert [last for last, _ in verdicts] == [32 * w + 31 for w in range(10)]
+    assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 1, 1, 1, 1]
+    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(39, 1, 1, 1, 284)]
+    judged = [window[2] for window in check.windows]
+    assert judged == [False, True, True, True, True, False, False, False, False, True]
+    assert check.windows[4][3] == ("mean", "msq")
+    assert check.settle == 1
+
+
+def test_loss_of_lock_reinit():
+    words = quiet_window() * 4
+    states = [PHASE_ACQ] * 6 + [TRACK] * 20 + [0] + [TRACK] * 5
+    check, verdicts, reinits = run(words, states)
+    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(26, 1, 1, 1, 232)]
+    assert [erase for _, erase in verdicts] == [1, 1, 1, 1]
+    assert not check.windows[3][2]
+    assert check.settle == 2
+
+
+def test_lane_selection_at_a_tag():
+    """In a tagged word the lanes from tag.lane on take the pending entry's detector."""
+    check = lqc.QualityCheck(config(detector=0))
+    check.set_pending(config(detector=1))
+    word = DetectWord(1, 0, 0, 0)
+    word.tag.active, word.tag.lane = 1, 2
+    adeq = lqc.DetectorError(1, 0, (1, 2, 3, 4), 0xF)
+    vit = lqc.DetectorError(1, 0, (10, 20, 30, 40), 0xF)
+    assert check._lanes(word, adeq, vit) == [1, 2, 30, 40]
+    assert check._lanes(word, None, vit) == [30, 40]
