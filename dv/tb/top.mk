@@ -454,3 +454,13 @@ $(eval $(call top_asym_long_test,top_asym_dc_step_bypass_DVD8_cross_long,DVD8,80
 
 # DVD data one transition from the sync; with a tolerance of 1 this seed framed on it
 $(eval $(call top_measured_test,top_dvd_sync_alias_85,DVD8,clean_frames,85,20000,))
+
+# Silent-failure cases of the lock-quality check: a copy of the sync in the data as the
+# first match in TRACK, which must leave erased, and a 500-bit dropout centred on a sync of
+# each format, which the flywheel must bridge with output resuming within 300 bits
+$(eval $(call top_measured_test,top_false_match_BD4,BD4,false_match,90,20000,))
+$(eval $(call top_measured_test,top_false_match_ARC,ARC,false_match,91,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_CD24,CD24,dropout_sync,92,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_DVD8,DVD8,dropout_sync,93,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_BD4,BD4,dropout_sync,94,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,))
