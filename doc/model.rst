@@ -1203,3 +1203,132 @@ the top level. The interface page now completes a switch whose bit B the front e
 passed when a soft reset comes (Mode switching), and ``top_switch_reset_after`` passes.
 The Viterbi page now takes the equalizer's cursor into account, which
 ``test_viterbi_and_threshold_copies_share_the_index`` checks.
+
+Lock-quality check in the model
+-------------------------------
+
+The model follows :doc:`units/lqc` and the confirmation, frame-error and verdict rules of
+:doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per word at
+the detector select, which is the framer-input timeline. For each word it takes four
+inputs of the same index: the word itself, the timing residual that the timing loop
+keeps per decision word (``TimingLoop.residuals``), the LMS error of the equalizer
+(``AdaptiveEqualizer.errors``) and the branch error of the Viterbi detector
+(``Viterbi.errors``). The page pairs these by word order with equal indices, so looking
+them up by index gives the same pairs. A missing residual never happens on the streams we
+run. If it did, the word would count in ``Top.trace.missing_residuals`` and read as
+FREQ_ACQ, which erases.
+
+Verdicts and re-init requests leave four clocks after their word and travel through the
+same event heap as the framer's events, so a soft reset drops them like any other word in
+flight. The framer's back keeps the verdict queue and the confirmation copy, and erases
+every bit that no verdict covers. The asymmetry unit, the equalizer and the Viterbi
+detector each keep one pending request (a newer one ORs its flags and takes its index) and
+apply it before the first word whose lane-0 index i has sd(i, index) >= 0. The equalizer
+and the Viterbi detector run in every case, because the check reads their errors.
+
+Where a page is silent we chose as follows, and the open questions list each choice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Model
+   * - residual of a word
+     - lock state with which the loop processed it, sum of its transition errors
+       saturated to 15 bits, its counted transitions, its short and long raw runs; zeros
+       for held, blank and ignored words
+   * - LMS error of a word
+     - output minus reference of equalizer output word j, saturated to 11 bits, tagged
+       with the index of input word j and formed whether or not the taps are frozen;
+       lanes with a defect flag and the first three words of a copy are not used
+   * - branch error of a word
+     - sample minus the level of the decided branch, from the table in the clock the word
+       leaves on ``detect_o``; lanes with a defect flag, without a branch, or before a
+       switch lane are not used
+   * - baseline re-init
+     - accumulator set to (peak + bottom) / 2 of the defect detector's envelopes after
+       the current word, rounded down, in the clock of the first bit word at or after the
+       index, then ``BASELINE_ACQ_WORDS`` decision words at ``BASELINE_ACQ_SHIFT`` in place
+       of ``BASELINE_SHIFT``; nothing happens while both shifts are 0
+   * - taps and levels re-init
+     - taps from the working copy's ``tap_init``, levels from its ``level_a`` and
+       ``level_b`` with the error accumulators cleared
+   * - outstanding re-init
+     - cleared by the first judged window with sd(F, X) >= 0
+
+Silent-failure judgement
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``measure.py`` treats every bit of a packet whose last word carries ``frame_error`` as
+erased, because the ECC discards such a frame. Those erasures count as expected, like the
+fill of a slipped frame, so they do not move ``lock_bits``. A stream then fails silently
+when any of the figures below is above zero. Isolated errors at the operating point are
+left to the accuracy target, which is why a window needs four errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - ``misframed_unflagged``
+     - frames whose first bit is not a transmitted frame start and which leave at least one
+       bit unerased
+   * - ``silent_windows``
+     - disjoint stretches of 256 output bits, each starting at an unerased error, that
+       hold at least 4 unerased errors
+   * - ``silent_failures``
+     - ``slips`` + ``misframed_unflagged`` + ``silent_windows``
+
+The asymmetry streams and the tests below carry the targets ``silent_failures`` = 0 and
+``misframed_unflagged`` = 0 besides their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+   * - ``top_false_match_BD4``, ``top_false_match_ARC``
+     - an exact copy of the sync placed in the data 400 bits after the channel bit that is
+       sampled when the timing loop enters TRACK (found by a first model run), with the
+       real syncs from 400 bits before that bit up to the copy broken, so that the copy is
+       the first match in TRACK; ``gen_case.py`` stops when the framer does not frame on it
+   * - ``top_dropout_sync_CD24``, ``top_dropout_sync_DVD8``, ``top_dropout_sync_BD4``,
+       ``top_dropout_sync_ARC``
+     - a 500-bit dropout centred on a sync in the middle of the stream, one per format
+       (588, 1,488 and 1,932-bit frames), with the defect-recovery targets
+
+Lock-quality results
+~~~~~~~~~~~~~~~~~~~~
+
+These figures come from the model half of each ``make test-NAME`` (``gen_case.py`` and
+``measure.py``) with the mode tables of ``formats.py``. No RTL run is in them. Every stream
+leaves with every bit erased, so the silent-failure targets hold and every target that
+needs unerased output fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Erased
+     - Silent failures
+     - Result
+   * - ``top_false_match_BD4``, ``top_false_match_ARC``
+     - 100 %
+     - 0
+     - pass
+   * - ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4``, ``_ARC``
+     - 100 %
+     - 0
+     - fail, no resume after the dropout
+   * - ``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_bypass_ARC_cross``
+     - 100 %
+     - 0
+     - fail, no lock, baseline 44 and 39 units from its level
+
+The cause is the response of the check, and it is open with the lock-quality and
+asymmetry pages. A mean-square failure re-initializes the taps to ``tap_init``, and the
+identity taps of the rows leave an LMS error far above the largest mean-square limit, so
+the next judged window after each re-init fails again. A mean failure re-initializes the
+baseline from the envelope mid-point, which with the rows' fast envelopes follows the
+data pattern rather than the offset, so the baseline lands far from its level and the
+timing loop loses lock.
