@@ -91,6 +91,7 @@ class QualityCheck:
         self._reset()
 
     def _reset(self):
+        self.switch = None  # (clock of switch_now, its entry, index of the switch word)
         self.settle = SETTLE_RESET
         self.previous_state = None
         self.outstanding = None
@@ -106,14 +107,27 @@ class QualityCheck:
     # Controls
 
     def load(self, clock, cfg, restart=False):
-        """load_active, or switch_now with restart."""
+        """load_active, or switch_now with restart. A command switch restarts the check
+        only at the switch word, which switch_word() names once the timing loop has it."""
+        if restart:
+            self.switch = [clock, cfg, None]
+            return
         self.copy = working_copy(cfg)
         self.settle = self.copy.settle_windows
-        if restart:
-            self.previous_state = None
-            self.outstanding = None
-            self.quality_ok = 0
-            self._open()
+
+    def switch_word(self, clock, index):
+        """A decision word reaching the timing loop in this clock."""
+        if self.switch is not None and self.switch[2] is None and clock >= self.switch[0]:
+            self.switch[2] = index
+
+    def _restart(self):
+        self.copy = working_copy(self.switch[1])
+        self.settle = self.copy.settle_windows
+        self.previous_state = None
+        self.outstanding = None
+        self.quality_ok = 0
+        self.switch = None
+        self._open()
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
@@ -142,6 +156,8 @@ class QualityCheck:
     def push(self, clock, word, residual, adeq_error, vit_error):
         """Word k on detect_i in this clock. Returns the (clock, verdict) and
         (clock, reinit) it gives, each or None."""
+        if self.switch is not None and self.switch[2] == word.index:
+            self._restart()
         if word.tag.active:
             self.copy = working_copy(self.pending_cfg)
         copy = self.copy

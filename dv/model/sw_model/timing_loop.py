@@ -164,7 +164,8 @@ class TimingLoop:
         """A valid decision word arriving in this clock. Returns [(clock, NcoCtrl)]."""
         self._apply_controls(clock)
         if any(c[0] == clock for c in self.controls):
-            self.residuals[word.index] = TimingResidual(1, word.index, self.state)
+            # The loop restarts with this word, which it ignores
+            self.residuals[word.index] = TimingResidual(1, word.index, FREQ_ACQ)
             return []
         copy = self.copy
         if word.tag.active:

@@ -282,6 +282,7 @@ class Top:
 
     def _decision(self, clock, word):
         self.trace.rll_corrections += detect.corrections(word)
+        self.check.switch_word(clock, word.index)
         freeze = self._freeze(clock)
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
