@@ -3,8 +3,7 @@
 from collections import deque
 from types import SimpleNamespace
 
-from .framer import sd
-from .lqc import ERROR_W, DetectorError, saturate
+from .lqc import ERROR_W, DetectorError, PendingReinit, saturate
 from .words import BitWord, DecisionWord, SwitchTag
 
 LAT_WORDS = 0
@@ -76,7 +75,7 @@ class AdaptiveEqualizer:
         self.count = 0  # input words since the reset
         self.decision_count = 0
         self.first_of_copy = 0
-        self.reinit_pending = None
+        self.request = PendingReinit()
 
     def _load(self, cfg, first_word=None):
         self.mu_shift = cfg.eq.mu_shift
@@ -94,14 +93,15 @@ class AdaptiveEqualizer:
     def load(self, clock, cfg, restart=False):
         """load_active, or switch_now with restart, in this clock."""
         self.loads.append((clock, cfg))
+        if restart:
+            self.request.clear(clock)
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
 
     def reinit(self, clock, request):
-        """reinit_i in this clock. A newer request replaces a pending one."""
-        pending = self.reinit_pending
-        self.reinit_pending = request if pending is None else pending.merge(request)
+        """reinit_i in this clock."""
+        self.request.offer(clock, request)
 
     def soft_reset(self, clock):
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
@@ -127,14 +127,14 @@ class AdaptiveEqualizer:
         """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
         defect_i.freeze in this clock."""
         self.advance(clock)
-        pending = self.reinit_pending
-        if pending is not None and sd(word.index, pending.index) >= 0:
-            self.reinit_pending = None
-            if pending.taps:
-                self.taps = list(self.init)
+        loading = any(when == clock for when, _ in self.loads)
+        request = self.request.take(clock, word.index, allowed=not loading)
+        reinit = request is not None and request.taps
 
         tagged = word.tag.active and self.pending_cfg is not None
         coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
+        if reinit and not tagged:
+            coef_taps = self.init
         coef = [tap >> COEF_SHIFT for tap in coef_taps]
         history = self.history
         samples = []
@@ -149,9 +149,15 @@ class AdaptiveEqualizer:
 
         self._export(number - UPDATE_WORDS)
 
-        # Taps at this arrival: a load, a freeze, or the step of word number - 7 and the leak
+        # Taps at this arrival: a load, a re-init, a freeze, or the step of word number - 7
+        # and the leak. A re-init acts as a load of the working copy.
         if tagged:
             self._load(self.pending_cfg, first_word=number)
+        elif reinit:
+            self.taps = list(self.init)
+            self.first_of_copy = number
+            for record in self.outputs:
+                record[3] = False
         else:
             if not freeze:
                 step = self._step(number - UPDATE_WORDS)
@@ -179,11 +185,14 @@ class AdaptiveEqualizer:
                 mask = self.decisions[word]
                 bits += [(mask >> lane) & 1 for lane in range(LANES)]
             for lane in range(LANES):
+                if (defect >> lane) & 1:
+                    continue
                 q = bits[lane + 1 : lane + 5]
                 errors[lane] = saturate(equalized[lane] - reference(q, self.target, self.a, self.b),
                                         ERROR_W)
-                if not (defect >> lane) & 1:
-                    used |= 1 << lane
+                used |= 1 << lane
+        # The reference of output word j ends four bits before its samples
+        index = (index - LANES) & 0xFFFF
         self.errors[index] = DetectorError(1, index, tuple(errors), used)
 
     def _leak(self, k):

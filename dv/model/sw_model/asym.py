@@ -5,6 +5,7 @@ from dataclasses import replace
 from types import SimpleNamespace
 
 from .framer import sd
+from .lqc import PendingReinit
 from .words import LANES
 
 ACCUM_W = 26
@@ -50,8 +51,8 @@ class Asym:
 
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
-        self.envelope_midpoint = lambda: 0  # defect detector's (peak + bottom) / 2, accumulator units
-        self.reinits = []  # (clock, baseline re-init index) as applied, for traces
+        self.envelope_mid = lambda: 0  # envelope_mid_i in the clock of the current bit word
+        self.reinits = []  # (clock, index of the restart word) as applied, for traces
         self.copies = [(NEVER, working_copy(cfg))]  # (first clock in effect, copy)
         self.loads = {}  # clock -> (priority, cfg), a lower priority wins
         self._clear(NEVER)
@@ -62,13 +63,17 @@ class Asym:
         self.clipped = [0, 0]  # c of the two bits before the held word
         self.last_bit = None  # lane 3 of the last valid decision word, None before the first
         self.last_midpoint = 0
-        self.reinit_pending = None
-        self.acq_left = 0
+        self.request = PendingReinit()
+        self.acq_left = 0  # R
+        self.skip_before = None  # index of the restart word while decisions before it are skipped
+        self.restart_clock = None
 
     # Controls
 
     def load(self, clock, cfg, restart=False):
         """load_active (restart False) or switch_now (restart True) in this clock."""
+        if restart:
+            self.request.clear(clock)
         priority = 1 if restart else 0
         if clock not in self.loads or priority < self.loads[clock][0]:
             self.loads[clock] = (priority, cfg)
@@ -78,9 +83,8 @@ class Asym:
         self.pending_cfg = cfg
 
     def reinit(self, clock, request):
-        """reinit_i in this clock. A newer request replaces a pending one."""
-        pending = self.reinit_pending
-        self.reinit_pending = request if pending is None else pending.merge(request)
+        """reinit_i in this clock."""
+        self.request.offer(clock, request)
 
     def soft_reset(self, clock):
         """soft_rst_i high in this clock: the held word is dropped and A returns to 0."""
@@ -120,12 +124,24 @@ class Asym:
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
         whether lock_state_i shows TRACK in this clock."""
         copy = self.copy_at(clock)
+        crossing = self.crossing_sum(word, copy.target)
+        value = self.accum_at(clock)
+
+        # After a restart the decisions of bit words corrected with the old baseline are
+        # skipped, and the next ones count down the acquisition phase
+        if self.restart_clock == clock:
+            self._set_accum(clock + 1, value)
+            return
+        if self.skip_before is not None:
+            if sd(word.index, self.skip_before) < 0:
+                self._set_accum(clock + 1, value)
+                return
+            self.skip_before = None
+        baseline_off = copy.shift == 0 and copy.cross == 0
         if self.acq_left:
             copy = SimpleNamespace(**{**vars(copy), "shift": copy.acq_shift})
             self.acq_left -= 1
-        value = self.accum_at(clock)
-        crossing = self.crossing_sum(word, copy.target)
-        if copy.shift == 0 and copy.cross == 0:
+        if baseline_off or (copy.shift == 0 and copy.cross == 0):
             value = 0
         elif not freeze and not frozen_by_software:
             value += self.step(word.bits, crossing if track else 0, copy)
@@ -171,15 +187,15 @@ class Asym:
             if clock not in self.loads:
                 self._set_copy(clock + 1, copy)
 
-        # Re-init before the first word at or after the request's index. With the loop off
-        # the accumulator stays at zero, so there is nothing to restart.
-        pending = self.reinit_pending
-        if pending is not None and sd(word.index, pending.index) >= 0:
-            self.reinit_pending = None
-            if pending.baseline and (copy.shift or copy.cross):
-                self._set_accum(clock, self.envelope_midpoint())
-                self.acq_left = copy.acq_words
-                self.reinits.append((clock, pending.index))
+        # Restart from the envelope mid-point at the first word at or past the request's
+        # index. With both shifts 0 the request is used up and changes nothing.
+        request = self.request.take(clock, word.index)
+        if request is not None and request.baseline and (copy.shift or copy.cross):
+            self._set_accum(clock, self.envelope_mid() << FRACTION_BITS)
+            self.acq_left = copy.acq_words
+            self.skip_before = word.index
+            self.restart_clock = clock
+            self.reinits.append((clock, word.index))
         base = self.baseline(clock)
         corrected = tuple(sat10(sample - base) for sample in word.sample)
         clipped = [clamp(value, -copy.level, copy.level) for value in corrected]

@@ -1,6 +1,6 @@
 """Defect detector: envelope followers, defect intervals, freeze and erasure marks."""
 
-from collections import OrderedDict
+from collections import OrderedDict, deque
 from dataclasses import dataclass, replace
 from types import SimpleNamespace
 
@@ -77,6 +77,7 @@ class Defect:
         self.first = 0
         self.last = 0
         self.marks = OrderedDict()  # word index -> four-bit mark mask
+        self.mids = deque(maxlen=3)  # mid-points after the last three words
 
     # Controls
 
@@ -116,6 +117,7 @@ class Defect:
         self.bottom = follow(self.bottom, min(samples), copy.attack, copy.decay, False)
         dropout = copy.dropout != 0 and self.peak - self.bottom < copy.dropout * FRACTION
         bright = copy.bright != 0 and self.bottom > copy.bright * FRACTION
+        self.mids.append((self.peak + self.bottom + 256) >> 9)
         defective = dropout or bright
 
         index = word.index & INDEX_MASK
@@ -141,10 +143,10 @@ class Defect:
                             stop=int(stop), first=self.first, last=self.last)
         return [(clock + STATE_CLOCKS, state)]
 
-    def envelope_midpoint(self):
-        """(peak + bottom) / 2 rounded down, scaled to the baseline accumulator (16 fraction
-        bits against the envelopes' 8)."""
-        return ((self.peak + self.bottom) >> 1) << 8
+    def envelope_mid(self):
+        """envelope_mid_o in the clock of the word just pushed: the mid-point after the word
+        before last, rounded half up, 0 until two words have been accepted."""
+        return self.mids[0] if len(self.mids) == 3 else 0
 
     def _keep(self, index, mask):
         self.marks[index] = self.marks.get(index, 0) | mask

@@ -64,6 +64,41 @@ class AdaptReinit(Packed):
                            self.levels | newer.levels, newer.index)
 
 
+class PendingReinit:
+    """The re-init request that an adaptive unit keeps. A request is taken at the end of its
+    clock, so it applies only to words of later clocks. A newer one replaces a pending one
+    with the flags OR-ed, and a clear drops both, also one arriving in the clock of the
+    clear."""
+
+    def __init__(self):
+        self.clear(None)
+
+    def clear(self, clock):
+        self.pending = None
+        self.arrived = None
+        self.cleared = clock
+
+    def offer(self, clock, request):
+        if clock == self.cleared:
+            return
+        self._promote(clock)
+        self.arrived = (clock, request)
+
+    def _promote(self, clock):
+        if self.arrived is not None and self.arrived[0] < clock:
+            request = self.arrived[1]
+            self.pending = request if self.pending is None else self.pending.merge(request)
+            self.arrived = None
+
+    def take(self, clock, index, allowed=True):
+        """The request applied to a word of this clock with lane-0 index ``index``, or None."""
+        self._promote(clock)
+        if allowed and self.pending is not None and sd(index, self.pending.index) >= 0:
+            request, self.pending = self.pending, None
+            return request
+        return None
+
+
 def saturate(value, width):
     low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
     return low if value < low else high if value > high else value

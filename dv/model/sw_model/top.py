@@ -2,6 +2,7 @@
 
 import heapq
 from bisect import bisect_right
+from collections import deque
 from dataclasses import replace
 from pathlib import Path
 from types import SimpleNamespace
@@ -17,6 +18,7 @@ from .words import OutWord
 # equalizer's output, VITERBI and THRESHOLD the two words at the detector select.
 EVENT, BIT, DECISION, ASYM, EQUALIZED, VITERBI, THRESHOLD, DETECT, OUT = range(9)
 NEVER = -(1 << 60)
+QUALITY_WAIT = 4
 
 
 class Timeline:
@@ -143,8 +145,9 @@ class Top:
         self.fifo = out_fifo.OutFifo(self.ready)
         self.units = (self.interp, self.asym, self.defect, self.detect, self.loop, self.equalizer,
                       self.viterbi, self.select, self.framer, self.check)
-        self.asym.envelope_midpoint = self.defect.envelope_midpoint
+        self.asym.envelope_mid = self.defect.envelope_mid
         self.trace.missing_residuals = 0
+        self.quality_queue = deque()
         self.adapt = Timeline(rf.adapt_ctrl)
         self.defect_state = Timeline(defect.DefectState())
         self.decided = {}
@@ -306,8 +309,20 @@ class Top:
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
 
     def _quality(self, clock, word):
-        """sw_lqc on the framer-input word. Its inputs of the same index are taken here, so
-        their latencies play no part as long as they arrive first."""
+        """sw_lqc on the framer-input word. Its inputs are paired by index, so their
+        latencies play no part. The Viterbi detector's branch error comes two words after
+        its word, so a word waits until both error words of its index exist, or until
+        QUALITY_WAIT later words have come, after which a missing one uses no lane."""
+        self.quality_queue.append((clock, word))
+        while self.quality_queue:
+            first_clock, first = self.quality_queue[0]
+            ready = first.index in self.equalizer.errors and first.index in self.viterbi.errors
+            if not ready and len(self.quality_queue) <= QUALITY_WAIT:
+                return
+            self.quality_queue.popleft()
+            self._quality_word(max(first_clock, clock), first)
+
+    def _quality_word(self, clock, word):
         residual = self.loop.residuals.pop(word.index, None)
         if residual is None:
             self.trace.missing_residuals += 1
@@ -374,6 +389,7 @@ class Top:
                 unit.soft_reset(start)
             self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
             self.defect_state.set(start + 1, defect.DefectState())
+            self.quality_queue.clear()
             self.fe_switch_clock = None
             self.fifo.dp_reset(start, 1)
         if rf.load_active:

@@ -2,8 +2,7 @@
 
 from collections import deque
 
-from .framer import sd
-from .lqc import ERROR_W, DetectorError, saturate
+from .lqc import ERROR_W, DetectorError, PendingReinit
 from .words import DetectWord
 
 LAT_WORDS = 14
@@ -136,7 +135,7 @@ class Viterbi:
         self.pending_sums = None  # error sums waiting for the update at the end of the clock
         self.switch = None  # (words to wait, switch lane) of a remembered tag
         self.count = 0
-        self.reinit_pending = None
+        self.request = PendingReinit()
         self.initial = [0] * len(PATTERNS)
 
     def _load(self, cfg):
@@ -153,16 +152,17 @@ class Viterbi:
     # Controls
 
     def load(self, clock, cfg, restart=False):
-        """load_active, or switch_now with restart, in this clock."""
+        """load_active, or switch_now with restart, in this clock. A load_active uses a
+        pending re-init up and switch_now clears it."""
         self.loads.append((clock, cfg))
+        self.request.clear(clock)
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
 
     def reinit(self, clock, request):
-        """reinit_i in this clock. A newer request replaces a pending one."""
-        pending = self.reinit_pending
-        self.reinit_pending = request if pending is None else pending.merge(request)
+        """reinit_i in this clock."""
+        self.request.offer(clock, request)
 
     def soft_reset(self, clock):
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
@@ -180,12 +180,15 @@ class Viterbi:
         while self.loads and self.loads[0][0] < clock:
             self._load(self.loads.pop(0)[1])
             self.switch = None
-        pending = self.reinit_pending
-        if pending is not None and sd(word.index, pending.index) >= 0:
-            self.reinit_pending = None
-            if pending.levels:
-                self.levels = list(self.initial)
-                self.accumulator = [0] * len(PATTERNS)
+        # The first word after a reset has no word before it to decide the re-init from
+        request = self.request.take(clock, word.index, allowed=self.count > 0)
+        if request is not None and request.levels:
+            self.levels = list(self.initial)
+            self.accumulator = [0] * len(PATTERNS)
+            for record in self.records.values():
+                record[1] = (False,) * LANES
+            self.sums = None
+            self.pending_sums = None
         number = self.count
         usable = [True] * LANES
         tables = [self.levels] * LANES
@@ -217,7 +220,7 @@ class Viterbi:
 
         if switch_lane is not None and self.pending_cfg is not None:
             self._load(self.pending_cfg)
-        self.records[number] = [tuple(word.sample), tuple(usable)]
+        self.records[number] = [tuple(word.sample), tuple(usable), word.index]
         self.records.pop(number - SUM_WORDS - 1, None)
         if word.tag.active:
             lane = word.tag.lane + 1
@@ -233,29 +236,9 @@ class Viterbi:
         self.words.append((clock, word))
         if len(self.words) > LAT_WORDS:
             _, old = self.words.popleft()
-            self._export(number - LAT_WORDS, old)
             bits = self.decided[number - LAT_WORDS]
             return [(clock + LAT_CLOCKS, DetectWord(1, old.index, bits, old.defect, old.tag))]
         return []
-
-    def _export(self, k, word):
-        """Branch error of word k against the level table of this clock, on its detect_o.
-        Lanes inside defects and lanes without a branch are not used."""
-        errors = [0] * LANES
-        used = 0
-        record = self.records.get(k)
-        older, newer = self.decided.get(k - 2), self.decided.get(k - 1)
-        if record is not None and older is not None and newer is not None and k >= 2:
-            samples, usable = record
-            history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
-                (newer >> lane) & 1 for lane in range(LANES))
-            for step in range(LANES):
-                branch = BRANCH_OF.get(history[step : step + 4])
-                if branch is None or not usable[step] or (word.defect >> step) & 1:
-                    continue
-                errors[step] = saturate(samples[step] - self.levels[branch], ERROR_W)
-                used |= 1 << step
-        self.errors[word.index] = DetectorError(1, word.index, tuple(errors), used)
 
     @staticmethod
     def _initial(cfg):
@@ -313,11 +296,16 @@ class Viterbi:
         """Error sums of the samples of word k from the table of this clock. Its four
         steps append the bits of words k - 2 (lanes 1 to 3) and k - 1."""
         self.sums = None
-        if k < 2 or k not in self.records:
+        if k not in self.records:
             return
-        samples, usable = self.records[k]
+        samples, usable, index = self.records[k]
         older, newer = self.decided.get(k - 2), self.decided.get(k - 1)
-        if older is None or newer is None:
+        # The branch error of decided word J leaves with the samples of index J + 4
+        errors = [0] * LANES
+        used = 0
+        error_index = (index - LANES) & 0xFFFF
+        if k < 2 or older is None or newer is None:
+            self.errors[error_index] = DetectorError(1, error_index, tuple(errors), used)
             return
         history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
             (newer >> lane) & 1 for lane in range(LANES))
@@ -328,7 +316,10 @@ class Viterbi:
             branch = BRANCH_OF.get(history[step : step + 4])
             if branch is None:
                 continue
+            errors[step] = samples[step] - self.levels[branch]
+            used |= 1 << step
             sums[branch] = sums.get(branch, 0) + samples[step] - self.levels[branch]
+        self.errors[error_index] = DetectorError(1, error_index, tuple(errors), used)
         self.sums = sums
 
     def _adaptation_update(self, freeze):

@@ -3,6 +3,7 @@
 import numpy as np
 
 from sw_model import asym, defect, formats
+from sw_model.framer import sd
 from sw_model.words import BitWord, DecisionWord, DetectWord, SwitchTag
 
 
@@ -261,10 +262,12 @@ def test_crossing_gate_follows_lock_state_at_top():
     class Recorder(asym.Asym):
         def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True):
             before = self.accum_at(clock)
-            acquiring = self.acq_left > 0
+            skipped = self.restart_clock == clock or (
+                self.skip_before is not None and sd(word.index, self.skip_before) < 0)
+            acquiring = self.acq_left > 0 and not skipped
             super().decision(clock, word, freeze, frozen_by_software, track)
             seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1),
-                         acquiring))
+                         acquiring, skipped))
 
     original = asym.Asym
     asym.Asym = Recorder
@@ -278,14 +281,14 @@ def test_crossing_gate_follows_lock_state_at_top():
     last_bit, last_midpoint = None, 0
     stepped = 0
     acq_shift = formats.BASELINE_ACQ_SHIFT
-    for clock, word, frozen, before, after, acquiring in seen:
+    for clock, word, frozen, before, after, acquiring, skipped in seen:
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
         between = [last_midpoint] + list(word.midpoint[:3])
         crossing = sum(between[lane] for lane in range(4)
                        if (bits[lane - 1] if lane else last_bit) not in (None, bits[lane]))
         last_bit, last_midpoint = bits[3], word.midpoint[3]
         track = model.loop.lock_state(clock) == timing_loop.TRACK
-        expected = before + (crossing << 9 if track and not frozen else 0)
+        expected = before + (crossing << 9 if track and not frozen and not skipped else 0)
         if acquiring and not frozen:
             expected += sum(2 * bit - 1 for bit in bits) << (16 - acq_shift)
         assert after == expected, (clock, track, crossing)
@@ -295,4 +298,4 @@ def test_crossing_gate_follows_lock_state_at_top():
     entry = next(clock for clock, state in model.loop.states if state == timing_loop.TRACK)
     assert stepped > 100
     assert entry - 2 in [clock for clock, *_ in seen]
-    assert all(after == 0 for clock, _, _, _, after, _ in seen if clock < entry)
+    assert all(after == 0 for clock, _, _, _, after, _, _ in seen if clock < entry)

@@ -78,3 +78,40 @@ def test_lane_selection_at_a_tag():
     vit = lqc.DetectorError(1, 0, (10, 20, 30, 40), 0xF)
     assert check._lanes(word, adeq, vit) == [1, 2, 30, 40]
     assert check._lanes(word, None, vit) == [30, 40]
+
+
+def test_pending_request_rules():
+    """Taken at the end of its clock, replaced with the flags OR-ed, cleared with a clear in
+    its own clock, and one arriving with the word it would apply to waits for the next."""
+    pending = lqc.PendingReinit()
+    pending.offer(10, lqc.AdaptReinit(1, 1, 0, 0, 420))
+    assert pending.take(10, 420) is None
+    pending.offer(11, lqc.AdaptReinit(1, 0, 1, 0, 440))
+    assert pending.take(12, 436) is None
+    request = pending.take(13, 440)
+    assert (request.baseline, request.taps, request.index) == (1, 1, 440)
+    assert pending.take(14, 444) is None
+
+    pending.offer(20, lqc.AdaptReinit(1, 0, 0, 1, 500))
+    pending.offer(21, lqc.AdaptReinit(1, 0, 0, 1, 600))
+    assert pending.take(21, 500).index == 500
+    assert pending.take(22, 600).index == 600
+
+    pending.offer(30, lqc.AdaptReinit(1, 1, 1, 1, 700))
+    pending.clear(31)
+    pending.offer(31, lqc.AdaptReinit(1, 1, 1, 1, 700))
+    assert pending.take(32, 704) is None
+
+
+def test_envelope_mid_point_example():
+    """P' = 200.5 * 256 and B' = -180.25 * 256 give 10, seen two words later."""
+    from sw_model import defect, formats
+    from sw_model.words import BitWord
+
+    unit = defect.Defect(formats.mode_cfg("BD4"))
+    unit.peak, unit.bottom = int(200.5 * 256), int(-180.25 * 256)
+    assert (unit.peak + unit.bottom + 256) >> 9 == 10
+    assert unit.envelope_mid() == 0
+    for k in range(3):
+        unit.push(k, BitWord(1, 4 * k, (0, 0, 0, 0)))
+    assert unit.envelope_mid() == unit.mids[0]
