@@ -1323,7 +1323,7 @@ needs unerased output fails.
    * - ``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_bypass_ARC_cross``
      - 100 %
      - 0
-     - fail, no lock, baseline 44 and 39 units from its level
+     - fail, no lock, baseline 108 and 97 units from its level
 
 The cause is the response of the check, and it is open with the lock-quality and
 asymmetry pages. A mean-square failure re-initializes the taps to ``tap_init``, and the
