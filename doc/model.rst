@@ -1218,15 +1218,18 @@ them up by index gives the same pairs. A missing residual never happens on the s
 run. If it did, the word would count in ``Top.trace.missing_residuals`` and read as
 FREQ_ACQ, which erases.
 
-Verdicts and re-init requests leave four clocks after their word and travel through the
-same event heap as the framer's events, so a soft reset drops them like any other word in
-flight. The framer's back keeps the verdict queue and the confirmation copy, and erases
-every bit that no verdict covers. The asymmetry unit, the equalizer and the Viterbi
-detector each keep one pending request (a newer one ORs its flags and takes its index) and
-apply it before the first word whose lane-0 index i has sd(i, index) >= 0. The equalizer
-and the Viterbi detector run in every case, because the check reads their errors.
+Verdicts and re-init requests leave four clocks after the check takes their word, and
+they travel through the same event heap as the framer's events, so a soft reset drops them
+like any other word in flight. The framer's back keeps the verdict queue and the
+confirmation copy, and erases every bit that no verdict covers. The asymmetry unit, the
+equalizer and the Viterbi detector each keep one pending request (a newer one ORs its
+flags and takes its index) and apply it before the first word whose lane-0 index i has
+sd(i, index) >= 0. The equalizer and the Viterbi detector run in every case, because the
+check reads their errors.
 
-Where a page is silent we chose as follows, and the open questions list each choice.
+The re-init rules of the equalizer, the Viterbi detector and the asymmetry unit, their
+error words and the envelope mid-point follow their own pages. Where a page is silent or
+two pages differ we chose as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1236,23 +1239,16 @@ Where a page is silent we chose as follows, and the open questions list each cho
    * - residual of a word
      - lock state with which the loop processed it, sum of its transition errors
        saturated to 15 bits, its counted transitions, its short and long raw runs; zeros
-       for held, blank and ignored words
-   * - LMS error of a word
-     - output minus reference of equalizer output word j, saturated to 11 bits, tagged
-       with the index of input word j and formed whether or not the taps are frozen;
-       lanes with a defect flag and the first three words of a copy are not used
-   * - branch error of a word
-     - sample minus the level of the decided branch, from the table in the clock the word
-       leaves on ``detect_o``; lanes with a defect flag, without a branch, or before a
-       switch lane are not used
-   * - baseline re-init
-     - accumulator set to (peak + bottom) / 2 of the defect detector's envelopes after
-       the current word, rounded down, in the clock of the first bit word at or after the
-       index, then ``BASELINE_ACQ_WORDS`` decision words at ``BASELINE_ACQ_SHIFT`` in place
-       of ``BASELINE_SHIFT``; nothing happens while both shifts are 0
-   * - taps and levels re-init
-     - taps from the working copy's ``tap_init``, levels from its ``level_a`` and
-       ``level_b`` with the error accumulators cleared
+       for held, blank and ignored words, and FREQ_ACQ for the word ignored at a command
+       switch
+   * - branch error timing
+     - the Viterbi page gives the error of word J two words after J leaves on
+       ``detect_o``, where the lock-quality page expects it in the same clock, so the model
+       holds a word at the check until both error words of its index exist, for at most 4
+       later words
+   * - branch error in defects
+     - as the Viterbi page, defect lanes stay used, so with the Viterbi detector selected
+       the check judges windows inside defects
    * - outstanding re-init
      - cleared by the first judged window with sd(F, X) >= 0
 
