@@ -1227,6 +1227,11 @@ flags and takes its index) and apply it before the first word whose lane-0 index
 sd(i, index) >= 0. The equalizer and the Viterbi detector run in every case, because the
 check reads their errors.
 
+An ``expect.txt`` line holds ``tdata`` (8 hex digits), ``tuser`` (11 hex digits, the 43
+bits of ``axis_user_t`` with ``frame_error`` between ``count`` and ``discontinuity``) and
+``tlast``. The testbench compares the whole of ``tuser`` on every beat and names the first
+field that differs.
+
 The re-init rules of the equalizer, the Viterbi detector and the asymmetry unit, their
 error words and the envelope mid-point follow their own pages. Where a page is silent or
 two pages differ we chose as follows.
