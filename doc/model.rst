@@ -1255,7 +1255,7 @@ two pages differ we chose as follows.
      - as the Viterbi page, defect lanes stay used, so with the Viterbi detector selected
        the check judges windows inside defects
    * - outstanding re-init
-     - cleared by the first judged window with sd(F, X) >= 0
+     - cleared by the first window that closes with sd(F, X) >= 0, judged or skipped
 
 Silent-failure judgement
 ~~~~~~~~~~~~~~~~~~~~~~~~

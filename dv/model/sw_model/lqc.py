@@ -14,6 +14,9 @@ ERROR_CLIP = 255
 MSQ_SCALE = 16
 REINIT_LEAD_BITS = 128
 SETTLE_RESET = 15
+WINDOW_SHIFT_MIN = 3
+WINDOW_SHIFT_MAX = 5
+SETTLE_MIN = 1
 VERDICT_CLOCKS = 4
 TRACK = 2
 HOLD = 3
@@ -105,10 +108,15 @@ def saturate(value, width):
 
 
 def working_copy(cfg):
-    if cfg is None:
-        return SimpleNamespace(window_shift=0, settle_windows=0, viol_limit=0, mean_limit=0,
-                               msq_limit=0, phase_limit=0, detector=0)
-    return SimpleNamespace(**vars(cfg.lqc), detector=cfg.detect.detector)
+    """The unit clamps the window and settle fields again at load, and starts from the
+    clamped zero entry."""
+    fields = vars(cfg.lqc) if cfg is not None else dict.fromkeys(
+        ("window_shift", "settle_windows", "viol_limit", "mean_limit", "msq_limit",
+         "phase_limit"), 0)
+    copy = SimpleNamespace(**fields, detector=cfg.detect.detector if cfg is not None else 0)
+    copy.window_shift = min(max(copy.window_shift, WINDOW_SHIFT_MIN), WINDOW_SHIFT_MAX)
+    copy.settle_windows = max(copy.settle_windows, SETTLE_MIN)
+    return copy
 
 
 def tracking(state):
@@ -126,7 +134,11 @@ class QualityCheck:
         self._reset()
 
     def _reset(self):
-        self.switch = None  # (clock of switch_now, its entry, index of the switch word)
+        # Command switches: the staged entry, the clock of a switch word still to be
+        # named, and the indices of the switch words on their way to the check
+        self.switch_cfg = None
+        self.switch_clock = None
+        self.switch_words = []
         self.settle = SETTLE_RESET
         self.previous_state = None
         self.outstanding = None
@@ -145,23 +157,24 @@ class QualityCheck:
         """load_active, or switch_now with restart. A command switch restarts the check
         only at the switch word, which switch_word() names once the timing loop has it."""
         if restart:
-            self.switch = [clock, cfg, None]
+            self.switch_cfg = cfg
+            self.switch_clock = clock
             return
         self.copy = working_copy(cfg)
         self.settle = self.copy.settle_windows
 
     def switch_word(self, clock, index):
         """A decision word reaching the timing loop in this clock."""
-        if self.switch is not None and self.switch[2] is None and clock >= self.switch[0]:
-            self.switch[2] = index
+        if self.switch_clock is not None and clock >= self.switch_clock:
+            self.switch_words.append(index)
+            self.switch_clock = None
 
     def _restart(self):
-        self.copy = working_copy(self.switch[1])
+        self.copy = working_copy(self.switch_cfg)
         self.settle = self.copy.settle_windows
         self.previous_state = None
         self.outstanding = None
         self.quality_ok = 0
-        self.switch = None
         self._open()
 
     def set_pending(self, cfg):
@@ -191,7 +204,8 @@ class QualityCheck:
     def push(self, clock, word, residual, adeq_error, vit_error):
         """Word k on detect_i in this clock. Returns the (clock, verdict) and
         (clock, reinit) it gives, each or None."""
-        if self.switch is not None and self.switch[2] == word.index:
+        if word.index in self.switch_words:
+            self.switch_words.remove(word.index)
             self._restart()
         if word.tag.active:
             self.copy = working_copy(self.pending_cfg)
@@ -233,12 +247,12 @@ class QualityCheck:
         s1, s2, n, p, n_phase, violations = self.sums
         width = 1 << copy.window_shift
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
+        if not blind:
+            self.outstanding = None
         judged = not self.acquiring and not blind and n >= 2 * width
         failed = []
         reinit = None
         if judged:
-            if self.outstanding is not None:
-                self.outstanding = None
             if abs(s1) > copy.mean_limit * n:
                 failed.append("mean")
             if s2 > MSQ_SCALE * copy.msq_limit * n:
