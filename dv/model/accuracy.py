@@ -69,11 +69,11 @@ def lock_stream(scenario, row, seed, bits, detector):
     return measure.measure(truth, words, chan.sampled_bits)
 
 
-def _streams(chan, freeze_levels, loop="open"):
+def _streams(chan, freeze_levels, loop="open", fields=None):
     """Viterbi and threshold bits of the top model on one stream, with the Viterbi
     detector selected and the row's own mode table."""
     config = regs.Config()
-    config.tables[0] = formats.mode_words(chan.row, detect__detector=1)
+    config.tables[0] = formats.mode_words(chan.row, detect__detector=1, **(fields or {}))
     if freeze_levels:
         config.regs.append(("ADAPT_CTRL", regs.ADAPT_LEVEL_FREEZE))
     model = Recorder(config.lines(), open_loop=loop == "open")
@@ -122,18 +122,19 @@ def errors_after_settle(bit_index, bits, nrz, offset, sampled):
 
 
 def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, floats=True,
-                   loop="open"):
+                   loop="open", fields=None):
     """Error counts of the bit-true Viterbi and threshold paths and of the float MLSE and
     float slicer on one stream. The open loop has no frequency offset and the ideal
-    phase, and the closed loop a 0.2 % offset."""
+    phase, and the closed loop a 0.2 % offset. fields overrides the row's mode entry."""
     if loop == "open":
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
                                 phase=IDEAL_PHASE[row])
     else:
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
                                 freq_offset=0.002, phase=0.3)
-    cfg = formats.mode_cfg(row)
-    (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, freeze_levels, loop)
+    cfg = formats.mode_cfg(row, **(fields or {}))
+    (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, freeze_levels, loop,
+                                                                            fields)
     nrz = chan.nrz
     result = {}
     if vit_index.size:

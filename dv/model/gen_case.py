@@ -76,7 +76,6 @@ VARIANTS = {
     "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
     "asym_clean_bypass": ("asym_clean", BASELINE_ON),
     "clean_frames": ("clean_frames", {"asym__baseline_shift": 0, "asym__cross_shift": 0}),
-    "dropout_sync": ("dropout_sync", DEFECT_FIELDS),
 }
 # The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
 # at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross
@@ -91,6 +90,8 @@ for stream in ASYM_STREAMS:
         VARIANTS[f"{stream}_shift{shift}"] = (base, {**fields, "asym__baseline_shift": shift})
     VARIANTS[f"{stream}_cross"] = (base, {**fields, **ASYM_CROSS})
 DEFECT_BITS = 500
+# A dropout centred on a sync, with the envelope settings of the defect streams
+VARIANTS["dropout_sync"] = ("dropout_sync", DEFECT_FIELDS)
 # A dropout early in the stream, before the framer can lock, and a pair of dropouts whose
 # second one starts inside the post-guard of the first
 ACQUIRE_DEFECT_BIT = 200
