@@ -67,6 +67,7 @@ class Asym:
         self.acq_left = 0  # R
         self.skip_before = None  # index of the restart word while decisions before it are skipped
         self.restart_clock = None
+        self.zero_from = None
 
     # Controls
 
@@ -130,17 +131,19 @@ class Asym:
         # After a restart the decisions of bit words corrected with the old baseline are
         # skipped, and the next ones count down the acquisition phase
         if self.restart_clock == clock:
-            self._set_accum(clock + 1, value)
             return
+        held = self.zero_from is not None and clock + 1 >= self.zero_from
         if self.skip_before is not None:
             if sd(word.index, self.skip_before) < 0:
-                self._set_accum(clock + 1, value)
+                self._set_accum(clock + 1, 0 if held else value)
                 return
             self.skip_before = None
         baseline_off = copy.shift == 0 and copy.cross == 0
         if self.acq_left:
             copy = SimpleNamespace(**{**vars(copy), "shift": copy.acq_shift})
             self.acq_left -= 1
+            if not self.acq_left:
+                self.zero_from = None
         if baseline_off or (copy.shift == 0 and copy.cross == 0):
             value = 0
         elif not freeze and not frozen_by_software:
@@ -192,6 +195,12 @@ class Asym:
         request = self.request.take(clock, word.index)
         if request is not None and request.baseline and (copy.shift or copy.cross):
             self._set_accum(clock, self.envelope_mid() << FRACTION_BITS)
+            # Rule 1 holds A at 0 through an acquisition phase without either term, seen
+            # from the second clock after W
+            self.zero_from = None
+            if copy.acq_words and copy.acq_shift == 0 and copy.cross == 0:
+                self.zero_from = clock + 2
+                self._set_accum(clock + 2, 0)
             self.acq_left = copy.acq_words
             self.skip_before = word.index
             self.restart_clock = clock
