@@ -21,6 +21,8 @@ CURVE_ROW = "DVD8"
 # the threshold detector's error rate at 11 dB is lowest (80,000 bits, seed 7) with the
 # recommended FIRs of one sample delay
 IDEAL_PHASE = {"DVD8": 0.62, "BD4": 0.31}
+CLOSED_OFFSET = 0.002
+MODULATION_PERIOD = 50_000
 
 
 class Recorder(top.Top):
@@ -122,16 +124,17 @@ def errors_after_settle(bit_index, bits, nrz, offset, sampled):
 
 
 def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, floats=True,
-                   loop="open"):
+                   loop="open", offset=CLOSED_OFFSET, modulation=0.0):
     """Error counts of the bit-true Viterbi and threshold paths and of the float MLSE and
     float slicer on one stream. The open loop has no frequency offset and the ideal
-    phase, and the closed loop a 0.2 % offset."""
+    phase, and the closed loop the given offset and sinusoidal rate modulation."""
     if loop == "open":
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
                                 phase=IDEAL_PHASE[row])
     else:
         chan = channel.generate(row, bits, seed, snr_db=snr_db, asymmetry=asymmetry,
-                                freq_offset=0.002, phase=0.3)
+                                freq_offset=offset, modulation=modulation,
+                                modulation_period=MODULATION_PERIOD, phase=0.3)
     cfg = formats.mode_cfg(row)
     (vit_index, vit_bits), (thr_index, thr_bits), detector, lock = _streams(chan, freeze_levels, loop)
     nrz = chan.nrz
@@ -156,7 +159,8 @@ def measure_stream(row, bits, seed, snr_db, asymmetry=0.0, freeze_levels=False, 
     return result
 
 
-def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None, loop="open"):
+def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None, loop="open",
+          offset=CLOSED_OFFSET, modulation=0.0):
     """Error counts against SNR. Streams of bits are added, with a new seed each, until
     MIN_ERRORS errors are seen by both detectors or max_bits is reached."""
     table = []
@@ -165,7 +169,8 @@ def curve(row, snrs, bits, seed, max_bits=None, asymmetry=0.0, report=None, loop
         used = 0
         run = 0
         while True:
-            result = measure_stream(row, bits, seed + run, snr, asymmetry, loop=loop)
+            result = measure_stream(row, bits, seed + run, snr, asymmetry, loop=loop,
+                                    offset=offset, modulation=modulation)
             for name in ("viterbi", "mlse", "threshold", "float_threshold"):
                 totals[name] = totals.get(name, mlse.Errors(0, 0)) + result[name]
             for name in ("locks", "losses"):
@@ -227,6 +232,10 @@ def main():
     parser.add_argument("--scenario", default="lock", help="gen_case.py stream for lock")
     parser.add_argument("--loop", choices=("open", "closed"), default="open",
                         help="free-running NCO at the ideal phase, or the timing loop closed")
+    parser.add_argument("--offset", type=float, default=CLOSED_OFFSET,
+                        help="frequency offset of the closed loop")
+    parser.add_argument("--modulation", type=float, default=0.0,
+                        help="sinusoidal rate modulation of the closed loop, period 50,000 bits")
     parser.add_argument("--json", help="write the figures to this file")
     args = parser.parse_args()
 
@@ -243,7 +252,7 @@ def main():
                                                      for k, v in totals.items()}})
 
         table = curve(args.row, args.snr, args.bits, args.seed, args.max_bits, report=report,
-                      loop=args.loop)
+                      loop=args.loop, offset=args.offset, modulation=args.modulation)
         margin, model, bound = margin_at_goal(table)
         figures.update(margin_db=margin, model_db=model, mlse_db=bound)
         if margin is None:

@@ -178,6 +178,25 @@ accuracy-curve:
 $(addprefix accuracy-sweep-,$(ACCURACY_ROWS)): accuracy-sweep-%:
 	$(ACCURACY) sweep --row $* --snr 11 --bits 200000 --json $(ACCURACY_DIR)/sweep_$*.json
 
+# Lock time of every row and sign over ten seeds, and the silent-failure sweep, on the model.
+# SWEEP_SIZE is the number of seeds per sweep point.
+SWEEP_DIR := $(BUILD)/sweep
+SWEEP_SIZE ?= 1
+LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
+
+.PHONY: targets-lock-seeds targets-sweep
+targets: targets-lock-seeds targets-sweep
+
+targets-lock-seeds:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) \
+	  --json $(SWEEP_DIR)/lock_seeds.json
+
+targets-sweep:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/silent_sweep.py --size $(SWEEP_SIZE) \
+	  --json $(SWEEP_DIR)/silent_sweep.json
+
 # The lock rows on the model alone and on more seeds, with no RTL run
 LOCK_SEEDS ?= 30 31
 LOCK_BITS ?= 1000000
