@@ -20,7 +20,7 @@ CURVE_ROW = "DVD8"
 # or bit centres (PR(a,b,a)): the centre of the range of phases, in steps of 0.02, where
 # the threshold detector's error rate at 11 dB is lowest (80,000 bits, seed 7) with the
 # recommended FIRs of one sample delay
-IDEAL_PHASE = {"DVD8": 0.62, "BD4": 0.31}
+IDEAL_PHASE = {"DVD8": 0.62, "BD4": 0.31, "ARC": 0.41}
 CLOSED_OFFSET = 0.002
 MODULATION_PERIOD = 50_000
 

@@ -16,6 +16,9 @@ from sw_model import channel, formats, timing_loop, top
 WINDOW = 256
 REACH = 4096
 LOCK_LIMIT = 4000
+# Threshold decisions at the operating point match about 88 % of the transitions of a
+# window at the right offset, and a window at a wrong offset matches under 75 %
+ALIGNED_MATCH = 0.8
 SCENARIOS = {"+": "lock", "-": "lock_slow"}
 
 
@@ -41,7 +44,7 @@ def track_entry(model):
 
 def aligned_from(decisions, transitions):
     """Channel bit from which every window of the loop's decisions sits at the final
-    offset with a clean match, and that offset from decision bit to channel bit."""
+    offset, and that offset from decision bit to channel bit."""
     _, nrz = accuracy.unroll([d[1] for d in decisions], [d[2] for d in decisions])
     data = np.concatenate([[0], np.diff(nrz.astype(np.int8)) != 0]).astype(np.int8)
     keep = np.ones(data.size, dtype=bool)
@@ -55,7 +58,7 @@ def aligned_from(decisions, transitions):
     final = windows[-1][1]
     start = None
     for first, offset, score in windows:
-        if offset != final or score < measure.CLEAN_MATCH:
+        if offset != final or score < ALIGNED_MATCH:
             start = None
         elif start is None:
             start = first

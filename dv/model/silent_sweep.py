@@ -14,10 +14,14 @@ from sw_model import channel, formats
 
 # SNR of BER 1e-4 for the bit-true Viterbi detector with ideal timing, per target. The
 # PR(a,b,b,a) rows take the DVD8 figure and the BD rows the BD4 one.
-OPERATING_DB = {"DVD8": 10.96, "BD4": 10.8, "ARC": 11.6}
+OPERATING_DB = {"DVD8": 10.96, "BD4": 10.41, "ARC": 11.74}
 REFERENCE_ROW = {"abba": "DVD8", "aba": "BD4"}
-SNR_STEPS = (-3, -2, -1, 0, 3, 6, None)
-STRESS_STEPS = (0, 3, None)
+# SNR steps in dB from the operating point, None for no noise, of the plain and the
+# stressed points
+GRIDS = {
+    "full": ((-3, -2, -1, 0, 3, 6, None), (0, 3, None)),
+    "reduced": ((-3, 0, 6, None), (0,)),
+}
 OFFSET = 0.02
 MODULATION = 0.005
 BURST_WINDOW = 256
@@ -31,18 +35,19 @@ def operating_point(row):
     return OPERATING_DB[REFERENCE_ROW[formats.find(row).target]]
 
 
-def conditions(row):
+def conditions(row, grid):
     """(name, SNR in dB or None for no noise, channel arguments, stress) of every point.
     The stressed points run from the +2 % offset with modulation."""
     point = operating_point(row)
     snr = lambda step: None if step is None else point + step
     moving = {"freq_offset": OFFSET, "modulation": MODULATION}
+    plain_steps, stress_steps = GRIDS[grid]
     items = []
-    for step in SNR_STEPS:
+    for step in plain_steps:
         items.append(("offset 0", snr(step), {}, None))
         items.append(("offset +2%", snr(step), moving, None))
         items.append(("offset -2%", snr(step), {**moving, "freq_offset": -OFFSET}, None))
-    for step in STRESS_STEPS:
+    for step in stress_steps:
         items.append(("marks long", snr(step), {**moving, "asymmetry": gen_case.ASYMMETRY}, None))
         items.append(("marks short", snr(step), {**moving, "asymmetry": -gen_case.ASYMMETRY}, None))
         for stress in ("DC step", "dropout", "bright"):
@@ -114,6 +119,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", nargs="+", default=list(formats.FORMATS))
     parser.add_argument("--size", type=int, default=1, help="seeds per point")
+    parser.add_argument("--grid", choices=sorted(GRIDS), default="full")
     parser.add_argument("--first-seed", type=int, default=100)
     parser.add_argument("--bits", type=int, default=20_000)
     parser.add_argument("--jobs", type=int, default=3)
@@ -122,7 +128,7 @@ def main():
 
     jobs = [(row, name, snr, channel_args, stress, seed, args.bits)
             for row in args.rows
-            for name, snr, channel_args, stress in conditions(row)
+            for name, snr, channel_args, stress in conditions(row, args.grid)
             for seed in range(args.first_seed, args.first_seed + args.size)]
 
     results = []

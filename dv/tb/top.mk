@@ -168,20 +168,32 @@ ACCURACY := PYTHONPATH=dv/model $(PYTHON) dv/model/accuracy.py
 ACCURACY_DIR := $(BUILD)/accuracy
 ACCURACY_ROWS := DVD8 BD4
 
-.PHONY: targets-accuracy accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
-targets-accuracy: accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+.PHONY: targets-accuracy accuracy-curve accuracy-curve-BD4 accuracy-curve-ARC \
+  $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+targets-accuracy: accuracy-curve accuracy-curve-BD4 accuracy-curve-ARC \
+  $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
 
 accuracy-curve:
 	$(ACCURACY) curve --row DVD8 --snr 9.5 10 10.5 11 11.5 --bits 200000 --max-bits 2000000 \
 	  --json $(ACCURACY_DIR)/curve_DVD8.json
 
+# Operating points of PR(a,b,a)
+accuracy-curve-BD4:
+	$(ACCURACY) curve --row BD4 --snr 9.5 10 10.5 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_BD4.json
+
+accuracy-curve-ARC:
+	$(ACCURACY) curve --row ARC --snr 11 11.5 12 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_ARC.json
+
 $(addprefix accuracy-sweep-,$(ACCURACY_ROWS)): accuracy-sweep-%:
 	$(ACCURACY) sweep --row $* --snr 11 --bits 200000 --json $(ACCURACY_DIR)/sweep_$*.json
 
 # Lock time of every row and sign over ten seeds, and the silent-failure sweep, on the model.
-# SWEEP_SIZE is the number of seeds per sweep point.
+# SWEEP_SIZE is the number of seeds per sweep point and SWEEP_GRID full or reduced.
 SWEEP_DIR := $(BUILD)/sweep
 SWEEP_SIZE ?= 1
+SWEEP_GRID ?= full
 LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
 
 .PHONY: targets-lock-seeds targets-sweep
@@ -194,7 +206,7 @@ targets-lock-seeds:
 
 targets-sweep:
 	mkdir -p $(SWEEP_DIR)
-	PYTHONPATH=dv/model $(PYTHON) dv/model/silent_sweep.py --size $(SWEEP_SIZE) \
+	PYTHONPATH=dv/model $(PYTHON) dv/model/silent_sweep.py --size $(SWEEP_SIZE) --grid $(SWEEP_GRID) \
 	  --json $(SWEEP_DIR)/silent_sweep.json
 
 # The lock rows on the model alone and on more seeds, with no RTL run
