@@ -23,12 +23,12 @@ Open and closed loop
 The curve and the sweeps run with the timing loop open. ``Recorder`` drops every NCO
 control word, so the NCO steps at the programmed period, and the stream has no frequency
 offset and a channel phase that puts the instants on the bit edges (DVD8, phase 0.62) or
-bit centres (BD4, 0.31), the centre of the range where the threshold detector's error rate
-is lowest with the recommended FIRs, which delay the stream by one sample. We open the
-loop because the target compares detectors, and the MLSE is given the true instants too,
-so both chains see the same ideal timing. With the loop closed the present timing-loop
-settings lose lock on DVD8 at 14 dB (see `Closed timing loop`_), 3 dB above the SNR at
-which the target is decided. The lock state machine still runs with the loop open, and
+bit centres (BD4, 0.31, and ARC, 0.41), the centre of the range where the threshold
+detector's error rate is lowest with the recommended FIRs, which delay the stream by one
+sample. We open the loop because the target compares detectors, and the MLSE is given the
+true instants too, so both chains see the same ideal timing. With the loop closed the
+present timing loop does not lock at the SNR at which the target is decided (see
+`Operating points`_). The lock state machine still runs with the loop open, and
 its lock and loss events in the log have no effect on the bits counted, because
 erasures are not used here.
 
@@ -208,62 +208,96 @@ magnitude behind the Viterbi detector everywhere. Points with fewer than 100 err
 the wide intervals that their counts imply (for example 5 errors in 179,395 bits is
 9.1e-6 to 6.5e-5).
 
-Closed timing loop
-------------------
+Operating points
+----------------
 
-The closed-loop table and the archive lock streams below were measured before the
-recommended identity FIR moved from tap 0 to tap 1 (one sample of delay, shared with the
-low-pass), and they have not been run again since. The open-loop figures above were.
+The operating point of a target is the SNR at which the bit-true Viterbi detector reaches
+a BER of 1e-4 with ideal timing, measured like the curve above with the loop open. DVD8
+stands for PR(a,b,b,a), and BD4 and ARC for PR(a,b,a). ``make accuracy-curve``,
+``make accuracy-curve-BD4`` and ``make accuracy-curve-ARC`` measure them. A point adds
+streams of 200,000 bits until both detectors have 100 errors or its bit limit is
+reached.
 
-With the timing loop closed (``--loop closed``, 0.2 % frequency offset, channel phase 0.3,
-the rows' mode tables) the same chain reads DVD8 cleanly at 16 dB but not at 14 dB, 3 dB
-above the point where the Viterbi detector reaches 1e-4 with the loop open. One stream of
-200,000 bits per point, seed 11:
+.. table:: SNR at a BER of 1e-4, loop open
+
+   ====  ===========  ========  ==========  ====================================
+   Row   Target       Model     Float MLSE  Points next to the crossing (errors)
+   ====  ===========  ========  ==========  ====================================
+   DVD8  PR(a,b,b,a)  10.96 dB  11.02 dB    10.5 dB (139), 11.0 dB (119)
+   BD4   PR(a,b,a)    10.41 dB  10.12 dB    10.0 dB (165), 10.5 dB (156)
+   ARC   PR(a,b,a)    11.76 dB  11.80 dB    11.5 dB (133), 12.0 dB (100)
+   ====  ===========  ========  ==========  ====================================
+
+The error counts are the model's, and the MLSE has at least 100 errors at each of these
+points too. On PR(a,b,a) the model is 0.29 dB behind the MLSE on BD4 and 0.04 dB ahead
+on ARC. The accuracy target itself applies to PR(a,b,b,a) only.
+
+Closed loop at the operating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Near these SNRs (11, 10.3 and 11.7 dB) we run the ``lock`` stream with the Viterbi
+detector selected, from +2 % with 0.5 % modulation over 50,000 bits, 60,000 bits per
+stream. The loop does not lock on any of the three rows, so no closed-loop BER can be
+given beside the ideal one.
 
 .. code-block:: sh
 
-   PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --loop closed --row DVD8 \
-       --snr 14 16 --bits 200000 --max-bits 200000
-   PYTHONPATH=dv/model python3 dv/model/accuracy.py curve --loop closed --row BD4 \
-       --snr 14 16 --bits 200000 --max-bits 200000
+   PYTHONPATH=dv/model python3 dv/model/lock_seeds.py --rows DVD8 --signs + \
+       --seeds 30 31 32 --bits 60000 --snr 11 --viterbi
 
-.. list-table:: Closed loop, lock events and error rates after bit 20,000 (errors)
-   :header-rows: 1
+.. table:: Closed loop from +2 %, Viterbi detector selected, 60,000 bits
 
-   * - Row
-     - SNR (dB)
-     - Locks, losses
-     - Viterbi
-     - Threshold detector
-   * - DVD8
-     - 14
-     - 30, 30
-     - 0.49, not aligned
-     - 0.49, not aligned
-   * - DVD8
-     - 16
-     - 1, 0
-     - 0 in 179,396
-     - 3.8e-4 (68)
-   * - BD4
-     - 14
-     - 2, 1
-     - 0 in 179,395
-     - 4.9e-3 (873)
-   * - BD4
-     - 16
-     - 1, 0
-     - 0 in 179,395
-     - 1.2e-3 (220)
+   ====  =======  ====  =============  =================================================
+   Row   SNR      Seed  TRACK entries  Outcome
+   ====  =======  ====  =============  =================================================
+   DVD8  11 dB    30    0              erased to the end
+   DVD8  11 dB    31    1              lost again, 258 bits sent, erased to the end
+   DVD8  11 dB    32    0              erased to the end
+   BD4   10.3 dB  30    0              FREQ_ACQ to the end
+   ARC   11.7 dB  30    3              lost 3 times, 223 of 1,020 unflagged bits wrong
+   DVD8  14 dB    30    8              lost 8 times, 31 of 38,648 unflagged bits wrong
+   DVD8  16 dB    30    1              lock at 1,139 bits, no error in 58,214 bits
+   ====  =======  ====  =============  =================================================
 
-"Not aligned" means the output does not keep one offset to the truth after bit 20,000,
-so the error rate is that of unrelated bits. On DVD8 at 14 dB the loss-of-lock monitors
-drop TRACK 30 times in the stream. The earlier stand-in model, without the asymmetry unit
-and the defect freeze, also lost DVD8 at 14 and 15 dB, and it lost BD4 at 14 dB, which
-the full chain now reads without a Viterbi error. The points at 13 and 15 dB were not run
-again. Both commands exit non-zero, because two points that do not straddle 1e-4 give no
-crossing. Lock acquisition and loss belong to the timing loop, and the table shows that
-its settings, not the detector, decide where the read channel fails on DVD8.
+The ARC stream at its operating point and the DVD8 stream at 14 dB are silent failures.
+The loop reaches TRACK while its decisions slip, and the output leaves unflagged until
+the loss-of-lock monitors react. At 16 dB DVD8 locks and holds TRACK.
+
+To see why, we ran the timing loop's monitors on the same chain with the loop open and
+ideal timing, where any lock failure comes from noise alone. Each figure is over 60,000
+bits (seed 11, 203 windows of 64 words). The lock test of PHASE_ACQ fails a window when
+more than half of its phase errors exceed ``PHASE_LOCK_LEVEL``, and TRACK counts a window
+as lost when more than half exceed ``LOSS_PHASE_LEVEL``.
+
+.. table:: Timing-loop monitors with ideal timing
+
+   ====  =======  ===========  ============  =============  ==========  ============
+   Row   SNR      Phase error  Lock windows  TRACK windows  Violations  Slip balance
+                  (rms)        failed        lost           per window  beyond 2
+   ====  =======  ===========  ============  =============  ==========  ============
+   DVD8  11 dB    82.7         99.5 %        77.3 %         0.7 (12)    18.2 %
+   DVD8  14 dB    49.5         73.4 %        5.4 %          0.1 (12)    14.8 %
+   DVD8  26 dB    14.3         0             0              0 (12)      0
+   BD4   10.3 dB  48.4         13.8 %        0              6.1 (16)    6.9 %
+   ARC   11.7 dB  44.4         68.5 %        3.0 %          6.6 (16)    14.8 %
+   ====  =======  ===========  ============  =============  ==========  ============
+
+The violation limit (in parentheses) is not the problem. On DVD8 the phase-detector noise
+alone (median 45, rms 83 at 11 dB) lies above the levels of 28 and 40, so the loop can
+pass neither the lock test nor a TRACK window, and at 14 dB one window in 20 still counts
+as a loss. Raising the levels is no fix. At ``PHASE_LOCK_LEVEL`` 64 and
+``LOSS_PHASE_LEVEL`` 72, where noise fails fewer than 1 % of windows, the same three
+DVD8 streams at 11 dB enter TRACK 4 to 9 times and send 13,621 to 56,436 unflagged wrong
+bits, because the loop is not locked at all. Even at zero offset (seed 30, 40,000 bits
+at 11 dB) the loop's decisions do not stay aligned with the transmitted bits before the
+last window, with the present gains and with every gain shift lowered by 2 (``KP_ACQ``
+10, ``KI_ACQ`` 3, ``KP_TRACK`` 9, ``KI_TRACK`` 1), where their alignment changes 28 times.
+The limit is the phase detector itself, which works on threshold decisions with 2.8 %
+NRZ errors at 11 dB, and the lock monitors only report it.
+On BD4 the monitors mostly pass with ideal timing, but from +2 % the loop stays in
+FREQ_ACQ for the whole stream. We have not traced this further. Stage 1 of the frequency
+detector counts short runs as frequency evidence, and at 10.3 dB noise alone gives 6.1
+raw violations per window, so noise biasing stage 1 is the likely cause.
 
 Top level with the Viterbi detector
 -----------------------------------
@@ -311,6 +345,196 @@ The two unflagged errors of the +2 % stream go away with the Viterbi detector. T
 model figures, and no million-bit stream with the Viterbi detector selected has run on
 the RTL.
 
+Lock time on every seed
+-----------------------
+
+The lock target asks for frequency and phase lock within 4,000 channel bits from a 2 %
+offset at every rate. One seed per row hides late locks, so ``dv/model/lock_seeds.py``
+runs the ``lock`` (+2 %) and ``lock_slow`` (-2 %) streams of ``gen_case.py`` on every row
+and on many seeds. Each stream has 20,000 bits at 26 dB with 0.5 % sinusoidal rate
+modulation over 50,000 bits, and its seed also sets the starting phase of the channel.
+The rows run with their own mode tables and the threshold detector, as in the lock tests.
+
+The lock time of a stream is the channel bit from which the timing loop stays in TRACK
+to the end and the loop's own decisions stay aligned with the transmitted bits. A window
+of 256 decisions is aligned when its best offset to the transmitted bits is the final
+one and at least 80 % of its bits match. Beside it we give the first unflagged
+output bit. It normally follows the lock by a few bits, or by the wait for the first
+sync, but it comes earlier where the loop lost its first TRACK again. ``make
+targets-lock-seeds`` runs seeds 30 to 39 (200 streams, about 10 minutes on two cores) and
+fails if a stream locks later than 4,000 bits, slips or sends an unflagged wrong bit.
+
+.. table:: Bits to lock on the model, ``make targets-lock-seeds``
+
+   ====  ======  ======  ============  ===============  ====
+   Row   Offset  Median  Worst (seed)  First unflagged  Late
+   ====  ======  ======  ============  ===============  ====
+   CD1   +2 %    847     1,322 (37)    1,327            0
+   CD1   -2 %    960     1,202 (32)    1,207            0
+   CD8   +2 %    728     1,327 (37)    1,332            0
+   CD8   -2 %    892     1,787 (35)    832              0
+   CD24  +2 %    654     976 (32)      981              0
+   CD24  -2 %    1,289   1,714 (38)    883              0
+   DVD1  +2 %    1,058   1,295 (31)    1,300            0
+   DVD1  -2 %    1,076   1,430 (33)    1,435            0
+   DVD4  +2 %    934     2,040 (37)    2,045            0
+   DVD4  -2 %    1,238   3,294 (32)    3,299            0
+   DVD8  +2 %    1,044   3,198 (36)    3,207            0
+   DVD8  -2 %    1,068   2,012 (33)    2,021            0
+   BD1   +2 %    754     1,280 (30)    1,285            0
+   BD1   -2 %    900     1,354 (35)    1,359            0
+   BD2   +2 %    916     15,992 (30)   15,997           1
+   BD2   -2 %    1,118   1,509 (36)    1,514            0
+   BD4   +2 %    1,104   4,562 (35)    4,571            1
+   BD4   -2 %    1,052   1,277 (38)    1,286            0
+   ARC   +2 %    1,460   5,699 (33)    5,708            1
+   ARC   -2 %    1,831   3,359 (35)    3,368            0
+   ====  ======  ======  ============  ===============  ====
+
+Three streams lock late, all from +2 %: BD2 with seed 30, BD4 with seed 35 and ARC with
+seed 33. They are the worst streams of their rows, and the RTL runs them as
+``top_lock_short_BD2_30``, ``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33``. The
+worst stream of every other row is the one named in the table. No stream slips. The
+unflagged wrong bits are those of the archive row's threshold detector at 26 dB (2 on
+seeds 30 and 35 at +2 %, 4 on seed 34 at -2 %), which the Viterbi detector does not make
+(see `Top level with the Viterbi detector`_). Four streams lose their first TRACK and
+lock again (CD8 and CD24 at -2 % with seeds 35 and 38, ARC at +2 % with seeds 34 and 39).
+Their first unflagged bit comes before the lock, and the bits sent before the loss were
+right.
+
+Late locks
+~~~~~~~~~~
+
+BD4 with seed 35 and ARC with seed 33 are late because of the baseline loop. The row
+tables set ``BASELINE_SHIFT`` to 10 and ``CROSS_SHIFT`` to 0, and the digital-sum term
+steps from the first decision word, while the crossing term waits for TRACK. In FREQ_ACQ
+the decisions are taken at the wrong rate, their running sum wanders, and the baseline
+(the integer part of the accumulator) moves between 0 and -1 sample unit. This small
+shift of the slicing level changes the run-length evidence on which stage 1 of the
+frequency detector works. On ARC with seed 33 the loop leaves FREQ_ACQ only after about
+1,200 clocks instead of 450, with the integrator swinging between 240,000 and 567,000
+(2 % is 335,544). On BD4 with seed 35 it leaves FREQ_ACQ at 420,000 against the 371,000
+that it later tracks at, and PHASE_ACQ drives it up to 540,000 until stage 2 pulls it
+back at the first sync of the right distance. With ``BASELINE_SHIFT`` 0 the two streams
+lock at 882 and 2,776 bits.
+
+BD2 with seed 30 locks at the same bit with the baseline loop off, so its cause lies in
+the timing loop alone. Stage 1 declares frequency lock after 40 quiet words
+(``FREQ_LOCK_WORDS``) with the integrator at 251,000 against the 395,000 that the stream
+needs. In PHASE_ACQ the loop filter drives it further down, to 58,000, and the loop slips
+cycles. Every lock window fails on its phase and slip balance, and the decisions are not
+aligned with the transmitted bits before bit 15,872. Nothing sends the loop back to
+FREQ_ACQ, because the violation count stays under ``LOSS_VIOL_LIMIT``. Stage 2 cannot
+help either, because the framer finds a sync only at every other frame (distances of
+3,790 to 3,806 bits, outside ``FD2_RANGE`` of 78 bits around 1,932). The first sync at
+a distance of one frame (1,899 bits) launches stage 2 at clock 9,381, and the loop
+reaches TRACK at bit 15,992.
+
+We tried changes on a copy of the model, with the same streams. The project model is
+unchanged. A change counts as a fix when every stream of every row locks within 4,000
+bits.
+
+.. table:: Changes tried on a model copy, seeds 30 to 39
+
+   ===============================================================  ========  ====  =========================
+   Change                                                           Rows      Late  Worst stream (bits)
+   ===============================================================  ========  ====  =========================
+   None                                                             all       3     ARC +2 % seed 33 (5,699)
+   ``BASELINE_SHIFT`` 0                                             all       1     BD2 +2 % seed 30 (15,992)
+   Digital-sum term held in FREQ_ACQ                                all       1     BD2 +2 % seed 30 (15,992)
+   ``FREQ_LOCK_WORDS`` 64                                           all       4     ARC +2 % seed 33 (5,734)
+   Term held in FREQ_ACQ and ``FREQ_LOCK_WORDS`` 64                 BD, ARC   0     ARC +2 % seed 33 (3,997)
+   Term held in FREQ_ACQ and PHASE_ACQ left after 4 failed tests    all       0     ARC +2 % seed 33 (2,936)
+   ===============================================================  ========  ====  =========================
+
+Holding the digital-sum term until PHASE_ACQ gives the same lock bit as switching it off
+on every stream but one (DVD8 at +2 % with seed 36, 3,198 bits instead of 2,685), and it
+leaves the crossing term as it is. A longer ``FREQ_LOCK_WORDS`` cures BD2 but moves other
+streams, and on DVD8 with seed 36 at +2 % it lets the loop reach TRACK before its
+decisions are aligned, so 636 wrong bits leave without a flag before the loss of lock is
+seen. With the term held, a PHASE_ACQ that gives up after four failed lock tests in a
+row (256 words) and returns to FREQ_ACQ cures BD2 and shortens the two slowest DVD
+streams (DVD4 at -2 % with seed 32 to 1,920 bits and DVD8 at +2 % with seed 36 to
+2,474), and no median changes. Every stream of every row then locks within 2,936 bits.
+The rule belongs to the lock state machine of the timing loop, and the count of failed
+lock tests could be a mode field next to ``PHASE_LOCK_WORDS``.
+
+Silent-failure sweep
+--------------------
+
+A silent failure is an unflagged wrong bit that the detector's own noise does not
+explain. ``dv/model/silent_sweep.py`` looks for them on every row with the Viterbi
+detector selected. Each stream has 20,000 bits, and the SNR is counted from the operating
+point of the row's target (DVD8 for the CD and DVD rows, BD4 for BD1 and BD2).
+
+- Offsets of 0 and +-2 % at every SNR step, the ±2 % ones with 0.5 % rate modulation
+  over 50,000 bits.
+- Marks 10 % long and 10 % short, a DC step of 10 ADC codes at the middle bit, and a
+  dropout and a bright defect of 500 bits at the middle bit, all from +2 % with the
+  modulation. The defect streams use the envelope settings of the defect tests.
+
+A stream fails when it slips after lock, misframes a frame, sends an unflagged bit that
+never lines up with the transmitted bits, sends an unflagged wrong bit inside a defect,
+or sends more than 16 wrong bits in a window of 256 unflagged output bits. The last rule
+separates a loop that has lost its signal from isolated detection errors. In the run
+below no stream without a failure sent more than 14 unflagged wrong bits in all (CD8
+with the DC step at its operating point).
+
+``make targets-sweep`` runs the full grid: SNR steps of -3, -2, -1, 0, +3 and +6 dB and no
+noise for the offsets, and 0 and +3 dB and no noise for the stresses, with ``SWEEP_SIZE``
+seeds per point (1 by default, seeds from 100). ``SWEEP_GRID=reduced`` keeps the steps
+-3, 0 and +6 dB and no noise for the offsets and the operating point for the stresses.
+The table gives the reduced grid with one seed (``make targets-sweep
+SWEEP_GRID=reduced``, 170 streams). A stream counts as locked when any of its output is
+unflagged.
+
+.. table:: Silent-failure sweep, reduced grid, seed 100
+
+   ====  =======  ======  =======  =====  =========  ==========  =========  =========
+   Row   Streams  Locked  Failing  Slips  Misframed  Burst bits  Unaligned  In defect
+   ====  =======  ======  =======  =====  =========  ==========  =========  =========
+   CD1   17       7       0        0      0          0           0          0
+   CD8   17       16      1        0      0          0           0          1
+   CD24  17       10      0        0      0          0           0          0
+   DVD1  17       9       0        0      0          0           0          0
+   DVD4  17       10      1        0      1          0           0          0
+   DVD8  17       6       0        0      0          0           0          0
+   BD1   17       10      1        0      0          0           0          9
+   BD2   17       10      1        0      0          18          0          18
+   BD4   17       6       0        0      0          0           0          0
+   ARC   17       7       0        0      0          0           0          0
+   ====  =======  ======  =======  =====  =========  ==========  =========  =========
+
+The SNR steps were counted from 10.96 dB (CD and DVD rows), 10.41 dB (BD rows) and
+11.76 dB (ARC). At and below the operating point most streams stay erased to the end,
+because the loop does not lock there (see `Closed loop at the operating point`_), which
+is allowed below it but misses the target at it. Every stream without noise locks within
+4,000 bits. At 6 dB above the operating point seven streams still lock later than that:
+ARC at zero offset and from +2 % (6,621 and 4,763 bits), BD4 at zero offset (7,704) and
+from -2 % (4,565), and BD1, BD2 and DVD4 from -2 % (4,286, 4,067 and 4,771 bits). Here the
+lock is the end of the last erasure outside a defect, as ``measure.py`` gives it.
+
+Four streams fail, and each of them lost lock once:
+
+.. table:: Silent failures in the reduced sweep, seed 100
+
+   ====  ===================  ========  ==================================================
+   Row   Stream               SNR       Failure
+   ====  ===================  ========  ==================================================
+   CD8   dropout, +2 %        10.96 dB  1 unflagged wrong bit inside the dropout
+   DVD4  offset -2 %          16.96 dB  1 frame started off a transmitted frame start
+   BD1   dropout, +2 %        10.41 dB  9 unflagged wrong bits inside the dropout
+   BD2   dropout, +2 %        10.41 dB  18 unflagged wrong bits inside the dropout, all in
+                                        one window (counted in both columns above)
+   ====  ===================  ========  ==================================================
+
+``measure.py`` counts a misframed frame whether or not its words are erased, so the
+DVD4 frame may be one that the framing rule of the lock-quality check would erase. The
+sweep ran on the current model, which does not have that check yet. It can be run again
+unchanged once the check is in. One seed per point is too few to show every failure. The
+lock stream of ARC with seed 30 at 11.7 dB, for example, sends 223 wrong bits among its
+1,020 unflagged bits (`Closed loop at the operating point`_), while seed 100 stays erased.
+
 CI subset and full runs
 -----------------------
 
@@ -326,5 +550,9 @@ of these figures, all with the loop open:
 
 The three took 63 s together on a shared machine, and the whole of ``make model`` (83
 tests) took 115 s. The full runs belong to ``make targets``, which depends on ``make
-targets-accuracy`` (the curve and both sweeps). Here the curve took about 16 minutes and
-each sweep about 7.
+targets-accuracy`` (the three curves and both asymmetry sweeps), ``make
+targets-lock-seeds`` and ``make targets-sweep``. Here the DVD8 curve took about 16
+minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
+worker processes unless told otherwise (``--jobs``). ``make targets-lock-seeds`` fails
+today on the three late locks and on the archive row's threshold errors, and ``make
+targets-sweep`` on the silent failures listed above.
