@@ -467,18 +467,19 @@ explain. ``dv/model/silent_sweep.py`` looks for them on every row with the Viter
 detector selected. Each stream has 20,000 bits, and the SNR is counted from the operating
 point of the row's target (DVD8 for the CD and DVD rows, BD4 for BD1 and BD2).
 
-- Offsets of 0 and +-2 % at every SNR step, the ±2 % ones with 0.5 % rate modulation
-  over 50,000 bits.
+- Offsets of 0, +2 % and -2 % at every SNR step, the last two with 0.5 % rate
+  modulation over 50,000 bits.
 - Marks 10 % long and 10 % short, a DC step of 10 ADC codes at the middle bit, and a
   dropout and a bright defect of 500 bits at the middle bit, all from +2 % with the
   modulation. The defect streams use the envelope settings of the defect tests.
 
 A stream fails when it slips after lock, misframes a frame, sends an unflagged bit that
 never lines up with the transmitted bits, sends an unflagged wrong bit inside a defect,
-or sends more than 16 wrong bits in a window of 256 unflagged output bits. The last rule
-separates a loop that has lost its signal from isolated detection errors. In the run
-below no stream without a failure sent more than 14 unflagged wrong bits in all (CD8
-with the DC step at its operating point).
+or sends more than 16 wrong bits in a window of 256 output bits (windows before the first
+clean alignment are judged at that alignment). The last rule separates a loop that has
+lost its signal from isolated detection errors. In the run below no stream without a
+failure sent more than 14 unflagged wrong bits in all (CD8 with the DC step at its
+operating point).
 
 ``make targets-sweep`` runs the full grid: SNR steps of -3, -2, -1, 0, +3 and +6 dB and no
 noise for the offsets, and 0 and +3 dB and no noise for the stresses, with ``SWEEP_SIZE``
@@ -497,7 +498,7 @@ unflagged.
    CD8   17       16      1        0      0          0           0          1
    CD24  17       10      0        0      0          0           0          0
    DVD1  17       9       0        0      0          0           0          0
-   DVD4  17       10      1        0      1          0           0          0
+   DVD4  17       10      1        0      1          341         0          0
    DVD8  17       6       0        0      0          0           0          0
    BD1   17       10      1        0      0          0           0          9
    BD2   17       10      1        0      0          18          0          18
@@ -522,15 +523,19 @@ Four streams fail, and each of them lost lock once:
    Row   Stream               SNR       Failure
    ====  ===================  ========  ==================================================
    CD8   dropout, +2 %        10.96 dB  1 unflagged wrong bit inside the dropout
-   DVD4  offset -2 %          16.96 dB  1 frame started off a transmitted frame start
+   DVD4  offset -2 %          16.96 dB  341 unflagged wrong bits and 1 frame started off a
+                                        transmitted frame start, before a loss of lock
    BD1   dropout, +2 %        10.41 dB  9 unflagged wrong bits inside the dropout
    BD2   dropout, +2 %        10.41 dB  18 unflagged wrong bits inside the dropout, all in
                                         one window (counted in both columns above)
    ====  ===================  ========  ==================================================
 
-``measure.py`` counts a misframed frame whether or not its words are erased, so the
-DVD4 frame may be one that the framing rule of the lock-quality check would erase. The
-sweep ran on the current model, which does not have that check yet. It can be run again
+The DVD4 stream reaches TRACK at clock 1,994 while its output is wrong, sends its first
+frames unflagged and loses lock at clock 2,782. In the BD1 and BD2 dropout
+streams the timing loop drops TRACK 6 and 12 clocks before the defect detector first
+flags the dropout, the defect flag then goes on and off every few clocks, and wrong bits
+inside the dropout leave without a flag. The CD8 stream was not traced. The sweep ran on
+the current model, which does not have the lock-quality check yet. It can be run again
 unchanged once the check is in. One seed per point is too few to show every failure. The
 lock stream of ARC with seed 30 at 11.7 dB, for example, sends 223 wrong bits among its
 1,020 unflagged bits (`Closed loop at the operating point`_), while seed 100 stays erased.

@@ -24,6 +24,8 @@ GRIDS = {
 }
 OFFSET = 0.02
 MODULATION = 0.005
+# More wrong unflagged bits than this in one window of output is a loop that has lost its
+# signal, not isolated detection errors
 BURST_WINDOW = 256
 BURST_ERRORS = 16
 DEFECT_BITS = 500
@@ -56,8 +58,9 @@ def conditions(row, grid):
 
 
 def window_errors(transitions, data, keep):
-    """Wrong unflagged bits in each window of the output, following its alignment."""
-    counts = []
+    """Wrong unflagged bits in each window of the output. A window takes the offset of its
+    last clean match, and windows before the first clean match take that one."""
+    windows = []
     offset = None
     for first in range(0, data.size, BURST_WINDOW):
         size = min(BURST_WINDOW, data.size - first)
@@ -66,13 +69,15 @@ def window_errors(transitions, data, keep):
         reach = (-measure.FIRST_SEARCH, measure.FIRST_SEARCH) if offset is None else (
             offset - measure.SEARCH, offset + measure.SEARCH)
         found, score = measure.best_offset(transitions, data, keep, first, size, *reach)
-        if found is None or score < measure.CLEAN_MATCH:
-            if offset is None:
-                continue
-        else:
+        if found is not None and score >= measure.CLEAN_MATCH:
             offset = found
-        counts.append(int(measure.mismatches(transitions, data, keep, first, size, offset).sum()))
-    return counts
+        windows.append((first, size, offset))
+    known = [offset for _, _, offset in windows if offset is not None]
+    if not known:
+        return [int(np.count_nonzero(keep[first : first + size])) for first, size, _ in windows]
+    return [int(measure.mismatches(transitions, data, keep, first, size,
+                                   known[0] if offset is None else offset).sum())
+            for first, size, offset in windows]
 
 
 def run_point(job):
