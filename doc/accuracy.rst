@@ -295,9 +295,13 @@ last window, with the present gains and with every gain shift lowered by 2 (``KP
 The limit is the phase detector itself, which works on threshold decisions with 2.8 %
 NRZ errors at 11 dB, and the lock monitors only report it.
 On BD4 the monitors mostly pass with ideal timing, but from +2 % the loop stays in
-FREQ_ACQ for the whole stream. We have not traced this further. Stage 1 of the frequency
-detector counts short runs as frequency evidence, and at 10.3 dB noise alone gives 6.1
-raw violations per window, so noise biasing stage 1 is the likely cause.
+FREQ_ACQ for the whole stream. Stage 1 of the frequency detector counts short runs as
+evidence of a slow clock, and at 10.3 dB noise alone makes them (6.1 raw violations per
+window with ideal timing). On the lock stream of seed 30 at 10.3 dB, FREQ_ACQ sees 404
+short runs against 9 long ones in 5,165 words, and the integrator runs to its limit of
+1,048,575 within 500 clocks and stays near it, where 2 % needs about 335,000. The
+frequency detector needs evidence that noise does not bias, or a noise floor under
+which it does not step.
 
 Top level with the Viterbi detector
 -----------------------------------
