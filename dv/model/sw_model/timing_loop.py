@@ -17,6 +17,7 @@ KICK_W = 22
 BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
+PHASE_ACQ_TRIES = 4
 TARGET_ABBA = 1
 
 
@@ -382,6 +383,13 @@ class TimingLoop:
             return after
         if lock_window_end:
             self.lock_count = self.lock_balance = self.slip_balance = 0
+            self.failed_tests += 1
+
+            # A loop stuck on a false phase lock starts over from frequency acquisition,
+            # quietly and with the integrator kept
+            if self.failed_tests >= PHASE_ACQ_TRIES:
+                self._clear_monitors()
+                return FREQ_ACQ
         if window_end and before in (PHASE_ACQ, TRACK):
             self.window_count = self.loss_count = self.phase_balance = 0
         return after
@@ -391,6 +399,7 @@ class TimingLoop:
         self.lock_balance = self.slip_balance = self.phase_balance = 0
         self.settle_count = 0
         self.fd1_accum = self.fd1_count = 0
+        self.failed_tests = 0
 
 
 def run(decisions, cfg, syncs=(), hold=None):

@@ -243,12 +243,27 @@ def test_crossing_waits_for_track():
     assert unit.accum_at(3) == (9 + 3) * 1024
 
 
+def test_digital_sum_waits_for_phase_acq():
+    """In FREQ_ACQ neither term steps. HOLD and PHASE_ACQ take the digital-sum term."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
+    unit.decision(10, crossing_word(0b0000), freeze=1)
+    unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
+    assert unit.accum_at(12) == 0
+    unit.decision(12, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
+    assert unit.accum_at(13) == 8192
+
+    # The word in FREQ_ACQ still leaves its lane-3 bit for the next crossing sum
+    unit.decision(13, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
+    unit.decision(14, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
+    assert unit.accum_at(15) == 8192 - 8192 + (-5 + 11 - 40) * 1024
+
+
 def test_crossing_gate_follows_lock_state_at_top():
     """At the top level with s = 0 and c = 7, every decision word moves A by its own crossing
     sum when lock_state_o shows TRACK in its clock and leaves A alone otherwise. The word
     that takes the loop into TRACK and the one after it arrive before TRACK shows. A word
     after a baseline re-init of the lock-quality check also takes the DC term at the
-    acquisition shift."""
+    acquisition shift, except in FREQ_ACQ."""
     import gen_case
     from sw_model import timing_loop, top
 
@@ -260,12 +275,13 @@ def test_crossing_gate_follows_lock_state_at_top():
     seen = []
 
     class Recorder(asym.Asym):
-        def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True):
+        def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True,
+                     freq_acq=False):
             before = self.accum_at(clock)
             skipped = self.restart_clock == clock or (
                 self.skip_before is not None and sd(word.index, self.skip_before) < 0)
             acquiring = self.acq_left > 0 and not skipped
-            super().decision(clock, word, freeze, frozen_by_software, track)
+            super().decision(clock, word, freeze, frozen_by_software, track, freq_acq)
             seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1),
                          acquiring, skipped))
 
@@ -287,9 +303,10 @@ def test_crossing_gate_follows_lock_state_at_top():
         crossing = sum(between[lane] for lane in range(4)
                        if (bits[lane - 1] if lane else last_bit) not in (None, bits[lane]))
         last_bit, last_midpoint = bits[3], word.midpoint[3]
-        track = model.loop.lock_state(clock) == timing_loop.TRACK
+        state = model.loop.lock_state(clock)
+        track = state == timing_loop.TRACK
         expected = before + (crossing << 9 if track and not frozen and not skipped else 0)
-        if acquiring and not frozen:
+        if acquiring and not frozen and state != timing_loop.FREQ_ACQ:
             expected += sum(2 * bit - 1 for bit in bits) << (16 - acq_shift)
         assert after == expected, (clock, track, crossing)
         stepped += track and crossing != 0

@@ -432,3 +432,44 @@ def test_flywheel_runs_through_hold():
     assert names.count("sync_inserted") == 1
     assert names.index("sync_inserted") < names.index("frame_lost")
     assert names.count("frame_lost") == 1
+
+
+def failed_lock_counts():
+    """Counts of a word whose two transitions both miss PHASE_LOCK_LEVEL."""
+    return SimpleNamespace(quiet=False, poor=2, transitions=2, slow=0, fast=0, big=0,
+                           violations=0)
+
+
+def run_phase_acq(loop, words, clock=100):
+    states = []
+    for number in range(words):
+        state = loop._state_machine(clock + number, loop.copy, timing_loop.PHASE_ACQ, False, 0,
+                                    failed_lock_counts(), False)
+        states.append(state)
+        if state != timing_loop.PHASE_ACQ:
+            break
+    return states
+
+
+def test_phase_acq_gives_up_after_failed_tests():
+    """The fourth failed lock test returns the loop to FREQ_ACQ without a lock_lost event."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("BD2"))
+    window = loop.copy.phase_lock_words
+    states = run_phase_acq(loop, 10 * window)
+    assert len(states) == timing_loop.PHASE_ACQ_TRIES * window
+    assert states[-1] == timing_loop.FREQ_ACQ
+    assert not loop.events
+    assert loop.failed_tests == 0 and loop.lock_count == 0
+
+
+def test_failed_tests_clear_at_state_change():
+    """Three failed tests, a held word and the return to PHASE_ACQ leave four more tries."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("BD2"))
+    window = loop.copy.phase_lock_words
+    assert run_phase_acq(loop, 3 * window)[-1] == timing_loop.PHASE_ACQ
+    assert loop.failed_tests == 3
+    assert loop._state_machine(500, loop.copy, timing_loop.PHASE_ACQ, True, 1,
+                               failed_lock_counts(), False) == timing_loop.HOLD
+    assert loop._state_machine(501, loop.copy, timing_loop.HOLD, True, 0,
+                               failed_lock_counts(), False) == timing_loop.PHASE_ACQ
+    assert len(run_phase_acq(loop, 10 * window)) == timing_loop.PHASE_ACQ_TRIES * window
