@@ -383,11 +383,11 @@ class TimingLoop:
             return after
         if lock_window_end:
             self.lock_count = self.lock_balance = self.slip_balance = 0
-            self.failed_tests += 1
+            self.fail_count += 1
 
             # A loop stuck on a false phase lock starts over from frequency acquisition,
             # quietly and with the integrator kept
-            if self.failed_tests >= PHASE_ACQ_TRIES:
+            if self.fail_count >= PHASE_ACQ_TRIES:
                 self._clear_monitors()
                 return FREQ_ACQ
         if window_end and before in (PHASE_ACQ, TRACK):
@@ -399,7 +399,7 @@ class TimingLoop:
         self.lock_balance = self.slip_balance = self.phase_balance = 0
         self.settle_count = 0
         self.fd1_accum = self.fd1_count = 0
-        self.failed_tests = 0
+        self.fail_count = 0
 
 
 def run(decisions, cfg, syncs=(), hold=None):

@@ -459,17 +459,30 @@ def test_phase_acq_gives_up_after_failed_tests():
     assert len(states) == timing_loop.PHASE_ACQ_TRIES * window
     assert states[-1] == timing_loop.FREQ_ACQ
     assert not loop.events
-    assert loop.failed_tests == 0 and loop.lock_count == 0
+    assert loop.fail_count == 0 and loop.lock_count == 0
 
 
-def test_failed_tests_clear_at_state_change():
+def test_fail_count_clears_at_state_change():
     """Three failed tests, a held word and the return to PHASE_ACQ leave four more tries."""
     loop = timing_loop.TimingLoop(formats.mode_cfg("BD2"))
     window = loop.copy.phase_lock_words
     assert run_phase_acq(loop, 3 * window)[-1] == timing_loop.PHASE_ACQ
-    assert loop.failed_tests == 3
+    assert loop.fail_count == 3
     assert loop._state_machine(500, loop.copy, timing_loop.PHASE_ACQ, True, 1,
                                failed_lock_counts(), False) == timing_loop.HOLD
     assert loop._state_machine(501, loop.copy, timing_loop.HOLD, True, 0,
                                failed_lock_counts(), False) == timing_loop.PHASE_ACQ
     assert len(run_phase_acq(loop, 10 * window)) == timing_loop.PHASE_ACQ_TRIES * window
+
+
+def test_fourth_lock_test_can_still_lock():
+    """Three failed tests and a passing fourth take the loop to TRACK."""
+    loop = timing_loop.TimingLoop(formats.mode_cfg("BD2"))
+    window = loop.copy.phase_lock_words
+    assert run_phase_acq(loop, 3 * window)[-1] == timing_loop.PHASE_ACQ
+    clean = SimpleNamespace(quiet=False, poor=0, transitions=2, slow=0, fast=0, big=0,
+                            violations=0)
+    states = [loop._state_machine(900 + number, loop.copy, timing_loop.PHASE_ACQ, False, 0,
+                                  clean, False) for number in range(window)]
+    assert states[-1] == timing_loop.TRACK and states[-2] == timing_loop.PHASE_ACQ
+    assert [event[1] for event in loop.events] == ["lock_acquired"]
