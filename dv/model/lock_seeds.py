@@ -25,6 +25,8 @@ SCENARIOS = {"+": "lock", "-": "lock_slow"}
 class Probe(top.Top):
     """The top model, keeping every decision word that reaches the timing loop."""
 
+    keep_reinit = True
+
     def run(self, valid, codes, tail=4096):
         self.decisions = []
         return super().run(valid, codes, tail)
@@ -32,6 +34,11 @@ class Probe(top.Top):
     def _decision(self, clock, word):
         self.decisions.append((clock, word.index, word.bits))
         super()._decision(clock, word)
+
+    def _framer_event(self, clock, name, value):
+        if name == "reinit" and not self.keep_reinit:
+            return
+        super()._framer_event(clock, name, value)
 
 
 def track_entry(model):
@@ -79,12 +86,13 @@ def first_unflagged(beats, transitions):
     return None if offset is None else first + offset
 
 
-def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None):
+def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None, reinit=True):
     chan, config, ready, spec = gen_case.build(SCENARIOS[sign], row, seed, bits)
     if snr is not None:
         chan = channel.generate(row, bits, seed, **{**spec["channel"], "snr_db": snr})
     config.tables[0] = formats.mode_words(row, detect__detector=detector, **(fields or {}))
     model = Probe(config.lines(), ready)
+    model.keep_reinit = reinit
     beats = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "nrz": chan.nrz,
              "frame_start": chan.frame_start, "defect": chan.defect}
@@ -155,11 +163,14 @@ def main():
     parser.add_argument("--viterbi", action="store_true", help="select the Viterbi detector")
     parser.add_argument("--set", type=override, nargs="*", default=[], metavar="FIELD=VALUE",
                         help="mode fields of every row, for example tl__kp_acq=11")
+    parser.add_argument("--no-reinit", action="store_true",
+                        help="drop the lock-quality check's re-inits; its verdicts still erase")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--json", help="write every stream and the summary to this file")
     args = parser.parse_args()
 
-    jobs = [(row, sign, seed, args.bits, args.snr, int(args.viterbi), dict(args.set))
+    jobs = [(row, sign, seed, args.bits, args.snr, int(args.viterbi), dict(args.set),
+             not args.no_reinit)
             for row in args.rows for sign in args.signs for seed in args.seeds]
     results = []
     with Pool(args.jobs) as pool:

@@ -199,13 +199,19 @@ SWEEP_SIZE ?= 1
 SWEEP_GRID ?= full
 LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
 
-.PHONY: targets-lock-seeds targets-sweep
+.PHONY: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
 targets: targets-lock-seeds targets-sweep
 
 targets-lock-seeds:
 	mkdir -p $(SWEEP_DIR)
 	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) \
 	  --json $(SWEEP_DIR)/lock_seeds.json
+
+# The same streams without the lock-quality check's re-inits, which the lock table keeps apart
+targets-lock-seeds-no-reinit:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) --no-reinit \
+	  --json $(SWEEP_DIR)/lock_seeds_no_reinit.json
 
 targets-sweep:
 	mkdir -p $(SWEEP_DIR)
@@ -239,7 +245,7 @@ $(eval $(call top_stream_test,top_vit_pinned,BD4,vit_pinned,51,12000,+seed=51))
 
 # Streams measured against the transmitted bits after the beat check
 define top_measured_test
-UNIT_TESTS += $(1)
+$(if $(7),$(7),UNIT_TESTS) += $(1)
 .PHONY: test-$(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
@@ -252,6 +258,28 @@ endef
 $(eval $(call top_measured_test,top_lock_short_BD2_30,BD2,lock,30,20000,))
 $(eval $(call top_measured_test,top_lock_short_BD4_35,BD4,lock,35,20000,))
 $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
+
+# The slowest seed of every other row and sign in make targets-lock-seeds-no-reinit, run under
+# make targets
+$(eval $(call top_measured_test,top_lock_short_CD1_37,CD1,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD1_32,CD1,lock_slow,32,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_CD8_37,CD8,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD8_35,CD8,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_CD24_37,CD24,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD24_38,CD24,lock_slow,38,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD1_31,DVD1,lock,31,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD1_31,DVD1,lock_slow,31,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD4_35,DVD4,lock,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD4_32,DVD4,lock_slow,32,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD8_36,DVD8,lock,36,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD8_35,DVD8,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_BD1_30,BD1,lock,30,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD1_35,BD1,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD2_37,BD2,lock_slow,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_BD4_39,BD4,lock,39,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD4_34,BD4,lock_slow,34,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_ARC_35,ARC,lock_slow,35,20000,,LOCK_WORST_TESTS))
+targets: $(addprefix test-,$(LOCK_WORST_TESTS))
 
 # Viterbi detector selected, measured against the transmitted bits
 $(eval $(call top_measured_test,top_vit_bd2_clean,BD2,vit_clean,41,20000,+ready_pct=40))
