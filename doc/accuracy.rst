@@ -362,106 +362,111 @@ The rows run with their own mode tables and the threshold detector, as in the lo
 The lock time of a stream is the channel bit from which the timing loop stays in TRACK
 to the end and the loop's own decisions stay aligned with the transmitted bits. A window
 of 256 decisions is aligned when its best offset to the transmitted bits is the final
-one and at least 80 % of its bits match. Beside it we give the first unflagged
-output bit. It normally follows the lock by a few bits, or by the wait for the first
-sync, but it comes earlier where the loop lost its first TRACK again. ``make
-targets-lock-seeds`` runs seeds 30 to 39 (200 streams, about 10 minutes on two cores) and
-fails if a stream locks later than 4,000 bits, slips or sends an unflagged wrong bit.
+one and at least 80 % of its bits match. Beside it we give the first unflagged output
+bit, which comes later than the lock by the settling windows of the lock-quality check
+and the wait for framing confirmation. ``make targets-lock-seeds`` runs seeds 30 to 39
+(200 streams, about 10 minutes with three workers) and fails if a stream locks later
+than 4,000 bits, slips or sends an unflagged wrong bit.
 
-.. table:: Bits to lock on the model, ``make targets-lock-seeds``
+Two rules of the timing loop and the baseline loop keep acquisition short. The
+digital-sum term of the baseline loop takes no step while the timing loop is in
+FREQ_ACQ (:doc:`units/asym`). The decisions of that state are taken at the wrong rate,
+and a baseline that follows their imbalance moves the slicing level by about one sample
+unit, which changes the run lengths that stage 1 of the frequency detector counts. In
+PHASE_ACQ the fourth failed lock test sends the loop back to FREQ_ACQ
+(:doc:`units/timing_loop`, ``PHASE_ACQ_TRIES``). Without it a loop that stage 1 released
+at the wrong frequency has no way back, because its violation count can stay under
+``LOSS_VIOL_LIMIT`` while every lock window fails. BD2 with seed 30 at +2 % is such a
+stream. Its framer finds a sync only at every other frame, so stage 2 cannot correct it
+either.
+
+With the lock-quality check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the full model only 32 of the 200 streams stay in TRACK to the end, and 174 lose
+lock at least once. The check's re-inits cause this. A loss of lock re-initializes every
+adaptive loop, the baseline restarts from the envelope mid-point, and the restart breaks
+lock again on most streams of the DVD, BD and archive rows. This is open with the
+lock-quality and asymmetry pages. No stream slips or sends an unflagged wrong bit, and
+169 streams send no unflagged bit at all.
+
+.. table:: Streams that lock, full model, ``make targets-lock-seeds``
+
+   ====  ======  ======  =============  =========  =============
+   Row   Offset  Locked  Within 4,000   Lost lock  Any unflagged
+   ====  ======  ======  =============  =========  =============
+   CD1   +2 %    3       2              8          3
+   CD1   -2 %    3       3              7          4
+   CD8   +2 %    7       6              4          8
+   CD8   -2 %    7       7              3          7
+   CD24  +2 %    4       3              7          4
+   CD24  -2 %    5       5              5          5
+   DVD1  +2 %    1       0              10         0
+   DVD1  -2 %    0       0              10         0
+   DVD4  +2 %    0       0              10         0
+   DVD4  -2 %    0       0              10         0
+   DVD8  +2 %    2       0              10         0
+   DVD8  -2 %    0       0              10         0
+   BD1   +2 %    0       0              10         0
+   BD1   -2 %    0       0              10         0
+   BD2   +2 %    0       0              10         0
+   BD2   -2 %    0       0              10         0
+   BD4   +2 %    0       0              10         0
+   BD4   -2 %    0       0              10         0
+   ARC   +2 %    0       0              10         0
+   ARC   -2 %    0       0              10         0
+   ====  ======  ======  =============  =========  =============
+
+Every row has ten streams. A stream that locks late on this table (CD1 at +2 % with seed
+36 at 12,772 bits, for example) has lost lock once or more before it.
+
+Timing loop without the re-inits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To measure the lock itself we run the same streams with the check's re-inits dropped
+(``lock_seeds.py --no-reinit``, ``make targets-lock-seeds-no-reinit``). The check still
+judges its windows and erases, so the first unflagged bit shows when it would first let
+bits through. Every stream of every row then locks within 4,000 bits. No stream slips or
+sends an unflagged wrong bit.
+
+.. table:: Bits to lock without the check's re-inits, ``make targets-lock-seeds-no-reinit``
 
    ====  ======  ======  ============  ===============  ====
    Row   Offset  Median  Worst (seed)  First unflagged  Late
    ====  ======  ======  ============  ===============  ====
-   CD1   +2 %    847     1,322 (37)    1,327            0
-   CD1   -2 %    960     1,202 (32)    1,207            0
-   CD8   +2 %    728     1,327 (37)    1,332            0
-   CD8   -2 %    892     1,787 (35)    832              0
-   CD24  +2 %    654     976 (32)      981              0
-   CD24  -2 %    1,289   1,714 (38)    883              0
-   DVD1  +2 %    1,058   1,295 (31)    1,300            0
-   DVD1  -2 %    1,076   1,430 (33)    1,435            0
-   DVD4  +2 %    934     2,040 (37)    2,045            0
-   DVD4  -2 %    1,238   3,294 (32)    3,299            0
-   DVD8  +2 %    1,044   3,198 (36)    3,207            0
-   DVD8  -2 %    1,068   2,012 (33)    2,021            0
-   BD1   +2 %    754     1,280 (30)    1,285            0
-   BD1   -2 %    900     1,354 (35)    1,359            0
-   BD2   +2 %    916     15,992 (30)   15,997           1
-   BD2   -2 %    1,118   1,509 (36)    1,514            0
-   BD4   +2 %    1,104   4,562 (35)    4,571            1
-   BD4   -2 %    1,052   1,277 (38)    1,286            0
-   ARC   +2 %    1,460   5,699 (33)    5,708            1
-   ARC   -2 %    1,831   3,359 (35)    3,368            0
+   CD1   +2 %    847     1,322 (37)    1,877            0
+   CD1   -2 %    887     1,202 (32)    2,283            0
+   CD8   +2 %    952     1,327 (37)    1,877            0
+   CD8   -2 %    976     1,531 (35)    2,434            0
+   CD24  +2 %    653     1,144 (37)    1,877            0
+   CD24  -2 %    1,097   1,714 (38)    2,516            0
+   DVD1  +2 %    1,053   1,295 (31)    7,171            0
+   DVD1  -2 %    1,032   1,460 (31)    4,792            0
+   DVD4  +2 %    886     2,056 (35)    17,936           0
+   DVD4  -2 %    1,110   1,920 (32)    none             0
+   DVD8  +2 %    1,044   2,474 (36)    13,782           0
+   DVD8  -2 %    1,032   1,729 (35)    11,189           0
+   BD1   +2 %    753     1,098 (30)    13,378           0
+   BD1   -2 %    882     1,354 (35)    13,946           0
+   BD2   +2 %    885     1,975 (30)    11,851           0
+   BD2   -2 %    1,118   1,474 (37)    10,042           0
+   BD4   +2 %    1,092   1,148 (39)    12,484           0
+   BD4   -2 %    1,068   1,627 (34)    18,423           0
+   ARC   +2 %    1,460   2,936 (33)    none             0
+   ARC   -2 %    1,814   2,506 (35)    none             0
    ====  ======  ======  ============  ===============  ====
 
-Three streams lock late, all from +2 %: BD2 with seed 30, BD4 with seed 35 and ARC with
-seed 33. They are the worst streams of their rows, and the RTL runs them as
-``top_lock_short_BD2_30``, ``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33``. The
-worst stream of every other row is the one named in the table. No stream slips. The
-unflagged wrong bits are those of the archive row's threshold detector at 26 dB (2 on
-seeds 30 and 35 at +2 %, 4 on seed 34 at -2 %), which the Viterbi detector does not make
-(see `Top level with the Viterbi detector`_). Four streams lose their first TRACK and
-lock again (CD8 and CD24 at -2 % with seeds 35 and 38, ARC at +2 % with seeds 34 and 39).
-Their first unflagged bit comes before the lock, and the bits sent before the loss were
-right.
+The slowest stream is ARC at +2 % with seed 33 (2,936 bits). BD2 with seed 30 locks at
+1,975 bits and BD4 with seed 35 at 882. Three streams lose their first TRACK and lock
+again (CD8 and CD24 at -2 % with seeds 35 and 38, ARC at +2 % with seed 39). On 31
+streams the check erases every bit to the end, all ten archive streams of each sign
+among them, so their first unflagged bit is given as none.
 
-Late locks
-~~~~~~~~~~
-
-BD4 with seed 35 and ARC with seed 33 are late because of the baseline loop. The row
-tables set ``BASELINE_SHIFT`` to 10 and ``CROSS_SHIFT`` to 0, and the digital-sum term
-steps from the first decision word, while the crossing term waits for TRACK. In FREQ_ACQ
-the decisions are taken at the wrong rate, their running sum wanders, and the baseline
-(the integer part of the accumulator) moves between 0 and -1 sample unit. This small
-shift of the slicing level changes the run-length evidence on which stage 1 of the
-frequency detector works. On ARC with seed 33 the loop leaves FREQ_ACQ only after about
-1,200 clocks instead of 450, with the integrator swinging between 240,000 and 567,000
-(2 % is 335,544). On BD4 with seed 35 it leaves FREQ_ACQ at 420,000 against the 371,000
-that it later tracks at, and PHASE_ACQ drives it up to 540,000 until stage 2 pulls it
-back at the first sync of the right distance. With ``BASELINE_SHIFT`` 0 the two streams
-lock at 882 and 2,776 bits.
-
-BD2 with seed 30 locks at the same bit with the baseline loop off, so its cause lies in
-the timing loop alone. Stage 1 declares frequency lock after 40 quiet words
-(``FREQ_LOCK_WORDS``) with the integrator at 251,000 against the 395,000 that the stream
-needs. In PHASE_ACQ the loop filter drives it further down, to 58,000, and the loop slips
-cycles. Every lock window fails on its phase and slip balance, and the decisions are not
-aligned with the transmitted bits before bit 15,872. Nothing sends the loop back to
-FREQ_ACQ, because the violation count stays under ``LOSS_VIOL_LIMIT``. Stage 2 cannot
-help either, because the framer finds a sync only at every other frame (distances of
-3,790 to 3,806 bits, outside ``FD2_RANGE`` of 78 bits around 1,932). The first sync at
-a distance of one frame (1,899 bits) launches stage 2 at clock 9,381, and the loop
-reaches TRACK at bit 15,992.
-
-We tried changes on a copy of the model, with the same streams. The project model is
-unchanged. A change counts as a fix when every stream of every row locks within 4,000
-bits.
-
-.. table:: Changes tried on a model copy, seeds 30 to 39
-
-   ===============================================================  ========  ====  =========================
-   Change                                                           Rows      Late  Worst stream (bits)
-   ===============================================================  ========  ====  =========================
-   None                                                             all       3     ARC +2 % seed 33 (5,699)
-   ``BASELINE_SHIFT`` 0                                             all       1     BD2 +2 % seed 30 (15,992)
-   Digital-sum term held in FREQ_ACQ                                all       1     BD2 +2 % seed 30 (15,992)
-   ``FREQ_LOCK_WORDS`` 64                                           all       4     ARC +2 % seed 33 (5,734)
-   Term held in FREQ_ACQ and ``FREQ_LOCK_WORDS`` 64                 BD, ARC   0     ARC +2 % seed 33 (3,997)
-   Term held in FREQ_ACQ and PHASE_ACQ left after 4 failed tests    all       0     ARC +2 % seed 33 (2,936)
-   ===============================================================  ========  ====  =========================
-
-Holding the digital-sum term until PHASE_ACQ gives the same lock bit as switching it off
-on every stream but one (DVD8 at +2 % with seed 36, 3,198 bits instead of 2,685), and it
-leaves the crossing term as it is. A longer ``FREQ_LOCK_WORDS`` cures BD2 but moves other
-streams, and on DVD8 with seed 36 at +2 % it lets the loop reach TRACK before its
-decisions are aligned, so 636 wrong bits leave without a flag before the loss of lock is
-seen. With the term held, a PHASE_ACQ that gives up after four failed lock tests in a
-row (256 words) and returns to FREQ_ACQ cures BD2 and shortens the two slowest DVD
-streams (DVD4 at -2 % with seed 32 to 1,920 bits and DVD8 at +2 % with seed 36 to
-2,474), and no median changes. Every stream of every row then locks within 2,936 bits.
-The rule belongs to the lock state machine of the timing loop, and the count of failed
-lock tests could be a mode field next to ``PHASE_LOCK_WORDS``.
+The worst stream of every row and sign runs on the RTL as a top-level test of 20,000
+bits under ``make targets`` (``top_lock_short_CD1_37`` or ``top_lock_slow_short_CD1_32``,
+for example), next to ``top_lock_short_BD2_30``, ``top_lock_short_BD4_35`` and
+``top_lock_short_ARC_33`` in the CI set. Their target is the lock of the measured output,
+the first aligned unflagged bit, so they fail while the check erases the stream.
 
 Silent-failure sweep
 --------------------
@@ -563,5 +568,5 @@ targets-accuracy`` (the three curves and both asymmetry sweeps), ``make
 targets-lock-seeds`` and ``make targets-sweep``. Here the DVD8 curve took about 16
 minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
 worker processes unless told otherwise (``--jobs``). ``make targets-lock-seeds`` fails
-today on the three late locks and on the archive row's threshold errors, and ``make
+today on the streams that the check's re-inits keep from locking, and ``make
 targets-sweep`` on the silent failures listed above.
