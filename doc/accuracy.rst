@@ -363,8 +363,8 @@ The lock time of a stream is the channel bit from which the timing loop stays in
 to the end and the loop's own decisions stay aligned with the transmitted bits. A window
 of 256 decisions is aligned when its best offset to the transmitted bits is the final
 one and at least 80 % of its bits match. Beside it we give the first unflagged output
-bit, which comes later than the lock by the settling windows of the lock-quality check
-and the wait for framing confirmation. ``make targets-lock-seeds`` runs seeds 30 to 39
+bit, which normally comes later than the lock by the settling windows of the
+lock-quality check and the wait for framing confirmation. ``make targets-lock-seeds`` runs seeds 30 to 39
 (200 streams, about 10 minutes with three workers) and fails if a stream locks later
 than 4,000 bits, slips or sends an unflagged wrong bit.
 
@@ -384,11 +384,12 @@ With the lock-quality check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On the full model only 32 of the 200 streams stay in TRACK to the end, and 174 lose
-lock at least once. The check's re-inits cause this. A loss of lock re-initializes every
-adaptive loop, the baseline restarts from the envelope mid-point, and the restart breaks
-lock again on most streams of the DVD, BD and archive rows. This is open with the
-lock-quality and asymmetry pages. No stream slips or sends an unflagged wrong bit, and
-169 streams send no unflagged bit at all.
+lock at least once. The check's re-inits cause this, because with them dropped (below)
+only three streams lose lock. A failed window re-initializes the baseline or the taps and
+levels, a loss of lock re-initializes all of them, and on most streams of the DVD, BD and
+archive rows the restarted loops break lock again. This is open with the lock-quality
+and asymmetry pages. No stream slips or sends an unflagged wrong bit, and 169 streams
+send no unflagged bit at all. The last column counts the streams with any unflagged bit.
 
 .. table:: Streams that lock, full model, ``make targets-lock-seeds``
 
