@@ -200,7 +200,7 @@ SWEEP_GRID ?= full
 LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
 
 .PHONY: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
-targets: targets-lock-seeds targets-sweep
+targets: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
 
 targets-lock-seeds:
 	mkdir -p $(SWEEP_DIR)
