@@ -566,7 +566,7 @@ of these figures, all with the loop open:
 The three took 63 s together on a shared machine, and the whole of ``make model`` (83
 tests) took 115 s. The full runs belong to ``make targets``, which depends on ``make
 targets-accuracy`` (the three curves and both asymmetry sweeps), ``make
-targets-lock-seeds`` and ``make targets-sweep``. Here the DVD8 curve took about 16
+targets-lock-seeds``, ``make targets-lock-seeds-no-reinit`` and ``make targets-sweep``. Here the DVD8 curve took about 16
 minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
 worker processes unless told otherwise (``--jobs``). ``make targets-lock-seeds`` fails
 today on the streams that the check's re-inits keep from locking, and ``make
