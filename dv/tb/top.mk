@@ -171,15 +171,52 @@ ACCURACY := PYTHONPATH=dv/model $(PYTHON) dv/model/accuracy.py
 ACCURACY_DIR := $(BUILD)/accuracy
 ACCURACY_ROWS := DVD8 BD4
 
-.PHONY: targets-accuracy accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
-targets-accuracy: accuracy-curve $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+.PHONY: targets-accuracy accuracy-curve accuracy-curve-BD4 accuracy-curve-ARC \
+  $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
+targets-accuracy: accuracy-curve accuracy-curve-BD4 accuracy-curve-ARC \
+  $(addprefix accuracy-sweep-,$(ACCURACY_ROWS))
 
 accuracy-curve:
 	$(ACCURACY) curve --row DVD8 --snr 9.5 10 10.5 11 11.5 --bits 200000 --max-bits 2000000 \
 	  --json $(ACCURACY_DIR)/curve_DVD8.json
 
+# Operating points of PR(a,b,a)
+accuracy-curve-BD4:
+	$(ACCURACY) curve --row BD4 --snr 9.5 10 10.5 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_BD4.json
+
+accuracy-curve-ARC:
+	$(ACCURACY) curve --row ARC --snr 11 11.5 12 --bits 200000 --max-bits 2000000 \
+	  --json $(ACCURACY_DIR)/curve_ARC.json
+
 $(addprefix accuracy-sweep-,$(ACCURACY_ROWS)): accuracy-sweep-%:
 	$(ACCURACY) sweep --row $* --snr 11 --bits 200000 --json $(ACCURACY_DIR)/sweep_$*.json
+
+# Lock time of every row and sign over ten seeds, and the silent-failure sweep, on the model.
+# SWEEP_SIZE is the number of seeds per sweep point and SWEEP_GRID full or reduced.
+SWEEP_DIR := $(BUILD)/sweep
+SWEEP_SIZE ?= 1
+SWEEP_GRID ?= full
+LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
+
+.PHONY: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
+targets: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
+
+targets-lock-seeds:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) \
+	  --json $(SWEEP_DIR)/lock_seeds.json
+
+# The same streams without the lock-quality check's re-inits, which the lock table keeps apart
+targets-lock-seeds-no-reinit:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) --no-reinit \
+	  --json $(SWEEP_DIR)/lock_seeds_no_reinit.json
+
+targets-sweep:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/silent_sweep.py --size $(SWEEP_SIZE) --grid $(SWEEP_GRID) \
+	  --json $(SWEEP_DIR)/silent_sweep.json
 
 # The lock rows on the model alone and on more seeds, with no RTL run
 LOCK_SEEDS ?= 30 31
@@ -208,7 +245,7 @@ $(eval $(call top_stream_test,top_vit_pinned,BD4,vit_pinned,51,12000,+seed=51))
 
 # Streams measured against the transmitted bits after the beat check
 define top_measured_test
-UNIT_TESTS += $(1)
+$(if $(7),$(7),UNIT_TESTS) += $(1)
 .PHONY: test-$(1)
 test-$(1): top-tb
 	$$(TOP_GEN) --scenario $(3) --row $(2) --seed $(4) --bits $(5) --out $$(TOP_CASES)/$(1)
@@ -221,6 +258,28 @@ endef
 $(eval $(call top_measured_test,top_lock_short_BD2_30,BD2,lock,30,20000,))
 $(eval $(call top_measured_test,top_lock_short_BD4_35,BD4,lock,35,20000,))
 $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
+
+# The slowest seed of every other row and sign in make targets-lock-seeds-no-reinit, run under
+# make targets
+$(eval $(call top_measured_test,top_lock_short_CD1_37,CD1,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD1_32,CD1,lock_slow,32,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_CD8_37,CD8,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD8_35,CD8,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_CD24_37,CD24,lock,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_CD24_38,CD24,lock_slow,38,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD1_31,DVD1,lock,31,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD1_31,DVD1,lock_slow,31,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD4_35,DVD4,lock,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD4_32,DVD4,lock_slow,32,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_DVD8_36,DVD8,lock,36,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_DVD8_35,DVD8,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_BD1_30,BD1,lock,30,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD1_35,BD1,lock_slow,35,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD2_37,BD2,lock_slow,37,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_short_BD4_39,BD4,lock,39,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_BD4_34,BD4,lock_slow,34,20000,,LOCK_WORST_TESTS))
+$(eval $(call top_measured_test,top_lock_slow_short_ARC_35,ARC,lock_slow,35,20000,,LOCK_WORST_TESTS))
+targets: $(addprefix test-,$(LOCK_WORST_TESTS))
 
 # Viterbi detector selected, measured against the transmitted bits
 $(eval $(call top_measured_test,top_vit_bd2_clean,BD2,vit_clean,41,20000,+ready_pct=40))
@@ -456,3 +515,13 @@ $(eval $(call top_asym_long_test,top_asym_dc_step_bypass_DVD8_cross_long,DVD8,80
 
 # DVD data one transition from the sync; with a tolerance of 1 this seed framed on it
 $(eval $(call top_measured_test,top_dvd_sync_alias_85,DVD8,clean_frames,85,20000,))
+
+# Silent-failure cases of the lock-quality check: a copy of the sync in the data as the
+# first match in TRACK, which must leave erased, and a 500-bit dropout centred on a sync of
+# each format, which the flywheel must bridge with output resuming within 300 bits
+$(eval $(call top_measured_test,top_false_match_BD4,BD4,false_match,90,20000,))
+$(eval $(call top_measured_test,top_false_match_ARC,ARC,false_match,91,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_CD24,CD24,dropout_sync,92,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_DVD8,DVD8,dropout_sync,93,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_BD4,BD4,dropout_sync,94,20000,))
+$(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,))

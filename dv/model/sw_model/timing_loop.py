@@ -5,6 +5,7 @@ from collections import deque
 from types import SimpleNamespace
 
 from . import regs
+from .lqc import PHASE_SUM_W, TimingResidual
 from .words import NcoCtrl
 
 FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED = range(5)
@@ -16,6 +17,7 @@ KICK_W = 22
 BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
+PHASE_ACQ_TRIES = 4
 TARGET_ABBA = 1
 
 
@@ -47,6 +49,7 @@ class TimingLoop:
         self.freqs = [(-(1 << 60), 0)]
         self.outputs = {}  # clock -> NcoCtrl on nco_ctrl_o
         self.phase_errors = {}  # clock -> error on phase_err_o
+        self.residuals = {}  # index -> TimingResidual on residual_o
         self.events = []
         self._reset_registers()
 
@@ -91,6 +94,7 @@ class TimingLoop:
         update of nco_ctrl_o and its pulses never appear.
         """
         self.controls = [c for c in self.controls if c[0] > clock]
+        self.residuals = {}
         self.copy = working_copy(None)
         self._reset_registers()
         self.states = [item for item in self.states if item[0] <= clock]
@@ -161,6 +165,8 @@ class TimingLoop:
         """A valid decision word arriving in this clock. Returns [(clock, NcoCtrl)]."""
         self._apply_controls(clock)
         if any(c[0] == clock for c in self.controls):
+            # The loop restarts with this word, which it ignores
+            self.residuals[word.index] = TimingResidual(1, word.index, FREQ_ACQ)
             return []
         copy = self.copy
         if word.tag.active:
@@ -242,6 +248,9 @@ class TimingLoop:
             full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
 
+        self.residuals[word.index] = TimingResidual(
+            1, word.index, before, clamp(counts.error, PHASE_SUM_W), counts.transitions,
+            min(counts.violations, 7))
         self.integrator = next_integrator
         self.hold_history.append(self.integrator)
         self.processed += 1
@@ -374,6 +383,13 @@ class TimingLoop:
             return after
         if lock_window_end:
             self.lock_count = self.lock_balance = self.slip_balance = 0
+            self.fail_count += 1
+
+            # A loop stuck on a false phase lock starts over from frequency acquisition,
+            # quietly and with the integrator kept
+            if self.fail_count >= PHASE_ACQ_TRIES:
+                self._clear_monitors()
+                return FREQ_ACQ
         if window_end and before in (PHASE_ACQ, TRACK):
             self.window_count = self.loss_count = self.phase_balance = 0
         return after
@@ -383,6 +399,7 @@ class TimingLoop:
         self.lock_balance = self.slip_balance = self.phase_balance = 0
         self.settle_count = 0
         self.fd1_accum = self.fd1_count = 0
+        self.fail_count = 0
 
 
 def run(decisions, cfg, syncs=(), hold=None):
