@@ -19,6 +19,7 @@ specify the block at its ports and inside, and record how it was verified.
    units/adeq
    units/viterbi
    units/defect
+   units/lqc
    units/framer
    units/qmon
    units/regs

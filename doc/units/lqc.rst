@@ -1,0 +1,567 @@
+Lock-quality check
+==================
+
+The lock-quality check decides, window by window, whether the bits leaving the detector
+can be trusted. TRACK alone does not prove that: a loop can relock with the baseline far
+off, or track noise at low SNR, and stay in TRACK while its decisions are wrong. So we
+measure the residuals of the loops over separate windows of W words on the framer-input
+timeline and let a bit leave unflagged only when its window passed and the check has
+settled. Per window the check forms the mean and the mean square of the selected
+detector's error, the mean signed phase error of the timing loop and the count of raw
+run-length violations. A window outside its limits erases the bits it covers at the back
+of the framer, and a mean or mean-square failure re-initializes the loop it belongs to.
+Every loss of lock re-initializes every adaptive loop.
+
+The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the three input streams
+together), ``sw_lqc_window`` (lane selection, per-word sums and the window accumulators)
+and ``sw_lqc_judge`` (limit products, comparisons, settle counter, re-init and verdict).
+
+Every rule below depends only on the order of the words and on their bit indices, never
+on clock timing, so a per-word model follows the unit bit for bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active entry, fields ``lqc`` and ``detect.detector``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending entry, same fields
+   * - ``detect_i``
+     - in
+     - ``detect_word_t``
+     - the delayed threshold word at the detector select (framer-input timeline),
+       ``valid``, ``index`` and ``tag`` are used
+   * - ``residual_i``
+     - in
+     - ``timing_residual_t``
+     - per decision word from ``sw_timing_loop``, undelayed
+   * - ``adeq_error_i``
+     - in
+     - ``detector_error_t``
+     - LMS error words from ``sw_adeq`` (threshold detector selected)
+   * - ``vit_error_i``
+     - in
+     - ``detector_error_t``
+     - branch error words from ``sw_viterbi`` (Viterbi detector selected)
+   * - ``verdict_o``
+     - out
+     - ``quality_verdict_t``
+     - one verdict per closed window, to the framer's ``verdict_i``
+   * - ``reinit_o``
+     - out
+     - ``adapt_reinit_t``
+     - re-init request to ``sw_asym``, ``sw_adeq`` and ``sw_viterbi``, valid for one clock
+   * - ``quality_fail_o``
+     - out
+     - 1
+     - pulse, a judged window failed (``IRQ_QUALITY``)
+   * - ``quality_reinit_o``
+     - out
+     - 1
+     - pulse, a re-init was issued
+   * - ``quality_ok_o``
+     - out
+     - 1
+     - level, the latest verdict let its bits through (``erase`` = 0)
+
+Registers
+---------
+
+The fields are per mode and live in the mode words ``LQC_CTRL`` and ``LQC_LIMIT`` (see
+:doc:`../interface`). The registers clamp them at write, so the unit assumes clamped
+values. Its arithmetic is still exact for every 8-bit value of the limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range after the clamp
+     - Use
+   * - ``window_shift``
+     - 3 to 5
+     - W = 2^window_shift words per window
+   * - ``settle_windows``
+     - 1 to 15
+     - judged windows that must pass in a row before bits leave unflagged (SETTLE)
+   * - ``viol_limit``
+     - 0 to W (joint rule at arming)
+     - fail when V > ``viol_limit``
+   * - ``mean_limit``
+     - 1 to ``LQC_MEAN_LIMIT_MAX`` (10)
+     - fail when abs(S1) > ``mean_limit`` * N
+   * - ``msq_limit``
+     - 1 to ``LQC_MSQ_LIMIT_MAX`` (64)
+     - fail when S2 > 16 * ``msq_limit`` * N
+   * - ``phase_limit``
+     - 1 to ``LQC_PHASE_LIMIT_MAX`` (64)
+     - fail when Np > 0 and abs(P) > ``phase_limit`` * Np
+
+The working copy holds these six fields and the detector select ``detect.detector``.
+
+Word stream
+-----------
+
+The check steps once per word of the framer-input timeline, that is once per valid word
+on ``detect_i``. Word k is the k-th such word since the last reset, and I(k) is its
+lane-0 index. For word k the check uses four inputs of the same index:
+
+- the framer-input word itself, for ``index`` and ``tag``;
+- the timing residual r(k) of decision word k;
+- the equalizer error word a(k);
+- the Viterbi error word v(k).
+
+All four are the same sequence of valid words with fixed latencies in words plus clocks,
+so the unit brings them together by word order, with word-gated delays on the residual
+and on the two error streams (see `Alignment`_). An assertion checks that the indices
+are equal. An error word that is missing when its framer-input word is processed gives
+no used lane.
+
+Timing residual
+~~~~~~~~~~~~~~~
+
+``sw_timing_loop`` gives one ``timing_residual_t`` per decision word that is not dropped
+by a soft reset (see :doc:`timing_loop`). For word k it carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``index``
+     - I(k)
+   * - ``lock_state``
+     - the state with which the loop processed the word
+   * - ``phase_sum``
+     - E of the word, the signed sum of its transition errors
+   * - ``phase_count``
+     - N of the word, its counted transitions (0 to 4)
+   * - ``violations``
+     - NS + NL, the raw run-length violations ended in the word
+
+A held, blank or ignored word carries 0 in the last three fields.
+
+Lane selection
+~~~~~~~~~~~~~~
+
+Lane i of word k takes its error e and its used flag u from one error word:
+
+- from a(k) when the lane's detector is the threshold detector, from v(k) when it is the
+  Viterbi detector;
+- the lane's detector is the working copy's ``detect.detector``, except in a word with
+  ``tag.active``, where lanes i >= ``tag.lane`` use the pending entry's detector, exactly
+  as the detector select does.
+
+u is the ``used`` bit of lane i in the chosen error word, or 0 when that error word is
+missing. The units that make the error words clear ``used`` on lanes inside defects and
+their guards, so those lanes contribute nothing.
+
+Per-word contributions
+~~~~~~~~~~~~~~~~~~~~~~
+
+With c(e) = e clipped to the range -255 to 255::
+
+    s1(k) = sum over used lanes of e            (13-bit signed)
+    s2(k) = sum over used lanes of c(e)^2       (18-bit, at most 4 * 65025)
+    n(k)  = number of used lanes                (0 to 4)
+    p(k)  = phase_sum of r(k)
+    np(k) = phase_count of r(k)
+    v(k)  = violations of r(k)
+
+Note that S1 sums e unclipped and only the square uses the clipped value.
+
+Windows
+-------
+
+A window is a run of consecutive words, separate from its neighbours, not sliding. The
+first word after a reset or a command switch opens a window, and the word after a closing
+word opens the next. Each window accumulates::
+
+    S1 = sum of s1    S2 = sum of s2    N  = sum of n
+    P  = sum of p     Np = sum of np    V  = sum of v
+
+It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
+words has a ``lock_state`` other than TRACK or HOLD.
+
+A window closes with the word at which its word count reaches W of that word's working
+copy (count >= W, so a frame-boundary switch that shrinks W closes a longer window at the
+tagged word). A closing word k gives one verdict with ``last`` = I(k) + 3 (mod 2^16).
+
+Judgement
+~~~~~~~~~
+
+A window is judged when all three hold:
+
+- A is 0 (every word in TRACK or HOLD);
+- it is not blind (see `Re-initialization`_);
+- N >= 2 * W.
+
+Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
+event and it leaves the settle count alone. Windows inside defects are skipped by the
+N rule, because their lanes are not used.
+
+A judged window fails when any of these holds, with the limits of the closing word's
+working copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fails when
+     - Response
+   * - mean
+     - abs(S1) > ``mean_limit`` * N
+     - erase, re-init ``baseline``
+   * - mean square
+     - S2 > 16 * ``msq_limit`` * N
+     - erase, re-init ``taps`` and ``levels``
+   * - phase
+     - Np > 0 and abs(P) > ``phase_limit`` * Np
+     - erase only
+   * - violations
+     - V > ``viol_limit``
+     - erase only
+
+Phase and violation failures erase only, because loss of lock stays with the timing
+loop's own monitors. Mean and mean square may fail together, and then one re-init
+carries all three flags.
+
+Settle count
+~~~~~~~~~~~~
+
+The settle count s runs from SETTLE (``settle_windows``) down to 0. s is set to SETTLE of
+the working copy
+
+- after a reset (``load_active``) and at a command switch,
+- by every word whose ``lock_state`` is not TRACK or HOLD,
+- when the check issues a re-init,
+- when a judged window fails.
+
+A judged window that passes with s > 0 has ``erase`` = 1 and decrements s. A judged
+window that passes with s = 0 has ``erase`` = 0. So after TRACK is entered from
+acquisition, after a loss of lock, after a re-init and after any reset, bits stay erased
+until SETTLE judged windows in a row have passed, and those windows are erased too.
+Skipped windows neither count nor break the run. A verdict never has ``erase`` = 0 while
+s is above zero.
+
+Re-initialization
+~~~~~~~~~~~~~~~~~
+
+A re-init is issued by a word, never by a clock, in two cases:
+
+- a judged window fails its mean or mean-square test, issued by its closing word;
+- loss of lock: a word whose ``lock_state`` is FREQ_ACQ follows a word whose
+  ``lock_state`` is TRACK or HOLD. It re-initializes the baseline, the taps and the
+  levels.
+
+The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
+word k. Each adaptive unit keeps it pending and applies it before the first word it
+accepts at or after that index. The first word after a reset or a command switch has no
+predecessor, so it is never a loss of lock. A word issues at most one request, with the
+flags OR-ed.
+
+After a re-init the check is blind until the re-init has taken effect. A re-init stays
+outstanding from the word that issues it, and X is the index of the latest one. While
+one is outstanding, a window whose first index F has sd(F, X) < 0 is blind and skipped
+(sd as on the :doc:`framer` page). The first window that closes with sd(F, X) >= 0 is
+judged as usual and clears the outstanding re-init. A reset or a command switch clears it
+too. Without this rule the windows between the request and its index would
+fail again and push the pending index ahead for ever. At W = 32 the blind period is one
+window, at W = 8 it is four.
+
+Processing order
+~~~~~~~~~~~~~~~~
+
+For each word k, in this order:
+
+1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
+2. the working copy, if the word is tagged;
+3. the loss-of-lock rule, which may issue a re-init;
+4. s = SETTLE if ``lock_state`` is not TRACK or HOLD;
+5. the word's contributions added to the open window;
+6. if the word closes the window, the judgement, the verdict, the settle update and any
+   re-init of the window.
+
+Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
+and the window is skipped.
+
+Verdicts, events and status
+---------------------------
+
+``verdict_o`` is valid for one clock per closed window. A verdict covers the bits after
+the previous verdict's ``last`` up to and including its own ``last``. The framer erases
+the covered bits when ``erase`` is 1, and it erases every bit that reaches its back
+before a verdict covers it. After a command switch the discarded window's bits are
+covered by the next verdict, which erases them because s = SETTLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - When
+   * - ``quality_fail_o``
+     - one clock with the verdict of every failing judged window
+   * - ``quality_reinit_o``
+     - one clock with every valid ``reinit_o``
+   * - ``quality_ok_o``
+     - level, 1 when the latest verdict had ``erase`` = 0, 0 after a reset or a command
+       switch until such a verdict
+
+In the top level ``quality_fail`` and ``quality_reinit`` go to ``hw_events_t`` and
+``quality_ok`` to ``hw_status_t``.
+
+Restarts and mode switching
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``rst_ni`` low or ``soft_rst_i`` high
+     - every register to its reset value, delay lines empty, no open window, no re-init,
+       s = 15, ``quality_ok_o`` = 0
+   * - ``load_active``
+     - working copy from the active entry, s = SETTLE
+   * - ``switch_now``
+     - restart at the switch word: working copy from the pending entry as it was at
+       ``switch_now``, the open window discarded, s = SETTLE, no re-init outstanding,
+       ``quality_ok_o`` = 0
+   * - word with ``tag.active``
+     - working copy from the pending entry for this word and every later one, the open
+       window continues
+
+The switch word is the decision word that arrives at the timing loop in the clock of
+``switch_now``, or the first one after it when none arrives in that clock. It is the word
+at which the timing loop restarts. Its residual carries FREQ_ACQ, and since it has no
+predecessor it is not a loss of lock. Windows after a command switch are skipped until
+the loop is back in TRACK, and SETTLE windows must pass after that.
+
+At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE, and
+its lanes take their detector as in `Lane selection`_. The pending entry is stable while
+the tag is between the detector select and the back of the framer, so reading it at the
+tagged word is safe.
+
+Alignment
+---------
+
+A latency of n words plus c clocks means that the output for input word k is valid c
+clocks after the clock in which input word k + n arrived. ``detect_i`` carries word k
+14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
+``VIT_PATH_CLOCKS``). The unit delays the other streams by parameters that the top
+level sets from the unit pages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Parameter
+     - Words
+     - Clocks
+   * - ``residual_i``
+     - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
+     - 12
+     - 2
+   * - ``adeq_error_i``
+     - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
+     - 13
+     - 1
+   * - ``vit_error_i``
+     - ``VIT_ERROR_WORDS``, ``VIT_ERROR_CLOCKS``
+     - 0
+     - 0
+
+The residual leaves the timing loop 2 clocks after decision word k, which the threshold
+detector gives 2 words plus 2 clocks after its input, so 12 words plus 2 clocks meet
+``detect_i``. The error delays assume an equalizer error word 1 word plus 5 clocks after
+the equalizer's input word and a Viterbi error word on the clock of its ``detect_o``. The
+assertion on the index flags any other latency in the first word.
+
+Arithmetic
+----------
+
+At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Per word
+     - Window bound
+     - Width
+   * - S1
+     - -4096 to 4092
+     - -131072 to 130944
+     - 18 bits signed
+   * - S2
+     - 0 to 260100
+     - 0 to 8323200 (below 2^23)
+     - 23 bits
+   * - N
+     - 0 to 4
+     - 0 to 128
+     - 8 bits
+   * - P
+     - -16384 to 16383
+     - -524288 to 524256
+     - 20 bits signed
+   * - Np, V
+     - 0 to 7
+     - 0 to 224
+     - 8 bits
+   * - window count
+     - 1
+     - 32
+     - 6 bits
+
+The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
+as 16-bit products, and 16 * ``msq_limit`` * N as 20 bits, so the comparisons are exact
+for any 8-bit field.
+
+Latency and margins
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - ``decision_i`` of the timing loop to ``residual_o``
+     - 0
+     - 2
+   * - closing word on ``detect_i`` to its ``verdict_o``
+     - 0
+     - 4
+   * - issuing word on ``detect_i`` to ``reinit_o`` and the events
+     - 0
+     - 4
+
+The four clocks are the lane selection and squares, the per-word sums and accumulation,
+the limit products, and the comparison with the settle and re-init logic. A multiply by
+N happens once per window, and windows close at most every 8 words, so the products
+could take more clocks, but one is enough.
+
+The framer's back is 72 words behind its front. The first bits of a window leave the back
+72 - W words after its closing word enters, at least 40 words at W = 32, and the verdict
+needs 4 clocks, at most 4 words. That leaves a margin of at least 36 words.
+
+The re-init index lies 32 words ahead of the issuing word. When ``reinit_o`` is valid,
+the Viterbi detector has accepted at most word k + 20 and the equalizer at most k + 24.
+The baseline loop, 1 word plus 2 clocks ahead of the equalizer, has accepted at most word
+k + 27, so every unit gets the request at least 4 words before the word it applies to.
+
+Worked example
+--------------
+
+Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
+``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and the Viterbi detector
+selected. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window
+has N = 32, so its limits are abs(S1) > 128, S2 > 4096 and abs(P) > 16 * Np.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Words
+     - F
+     - Sums
+     - Outcome
+     - s after
+     - ``last``
+     - ``erase``
+   * - 0
+     - 0 to 7
+     - 0
+     - A = 1
+     - skipped
+     - 2
+     - 31
+     - 1
+   * - 1
+     - 8 to 15
+     - 32
+     - S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1
+     - pass
+     - 1
+     - 63
+     - 1
+   * - 2
+     - 16 to 23
+     - 64
+     - as window 1
+     - pass
+     - 0
+     - 95
+     - 1
+   * - 3
+     - 24 to 31
+     - 96
+     - as window 1
+     - pass
+     - 0
+     - 127
+     - 0
+   * - 4
+     - 32 to 39
+     - 128
+     - S1 = 700
+     - mean fails, re-init
+     - 2
+     - 159
+     - 1
+   * - 5 to 8
+     - 40 to 71
+     - 160 to 256
+     - any
+     - blind, skipped
+     - 2
+     - 191 to 287
+     - 1
+   * - 9
+     - 72 to 79
+     - 288
+     - as window 1
+     - pass
+     - 1
+     - 319
+     - 1
+
+Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
+Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
+has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
+20 units off. Its closing word 39 issues a re-init with ``baseline`` = 1 and ``index`` =
+156 + 128 = 284, raises ``quality_fail_o`` and ``quality_reinit_o``, and sets s = 2.
+Windows 5 to 8 start before index 284, so they are blind. Window 9 starts at 288 and is
+judged again. If it and window 10 pass, window 11 is the next unflagged window.
+
+Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
+of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
+be skipped (A = 1) and its bits erased.
