@@ -31,7 +31,8 @@ module sw_timing_loop
     output logic                        lock_acquired_o,
     output logic                        lock_lost_o,
     output logic                        hold_expired_o,
-    output phase_err_t                  phase_err_o
+    output phase_err_t                  phase_err_o,
+    output timing_residual_t            residual_o
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // picks a few fields of the whole entry
@@ -62,6 +63,10 @@ module sw_timing_loop
   lock_state_e state, state_next;
   logic held, hold_entry;
   logic fd2_apply;
+
+  logic seen_q;
+  bit_index_t seen_index_q;
+  timing_residual_t residual_q;
 
   assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign word = decision_i.valid && !ignore;
@@ -194,6 +199,29 @@ module sw_timing_loop
     end
   end
 
+  // Residuals of every word, ignored ones included, with the state that processes them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+      seen_index_q <= '0;
+      residual_q <= '0;
+    end else if (soft_rst_i) begin
+      seen_q <= 1'b0;
+      seen_index_q <= '0;
+      residual_q <= '0;
+    end else begin
+      seen_q <= decision_i.valid;
+      seen_index_q <= decision_i.index;
+      residual_q.valid <= seen_q;
+      residual_q.index <= seen_index_q;
+      residual_q.lock_state <= state;
+      residual_q.phase_sum <= PHASE_SUM_W'(meas.error_sum);
+      residual_q.phase_count <= meas.transitions;
+      residual_q.violations <= meas.short_runs + meas.long_runs;
+    end
+  end
+
+  assign residual_o = residual_q;
   assign phase_err_o = phase_err_q;
   assign lock_state_o = state;
   assign freq_o = nco_ctrl_o.freq;
@@ -203,6 +231,9 @@ module sw_timing_loop
   `SW_ASSERT(PhaseErrorFits_A, !(meas.valid && meas.transitions == CNT3_W'(1))
                                || (meas.error_sum >= -(ESUM_W'(1) <<< (PHASE_ERR_W - 1))
                                    && meas.error_sum < (ESUM_W'(1) <<< (PHASE_ERR_W - 1))))
+  `SW_ASSERT(MeasuredWordSeen_A, !meas.valid || seen_q)
+  `SW_ASSERT(ResidualFits_A, !meas.valid || (meas.short_runs + meas.long_runs) <= CNT3_W'(LANES))
+  `SW_ASSERT_KNOWN(ResidualValidKnown_A, residual_o.valid)
   `SW_ASSERT_KNOWN(LockStateKnown_A, lock_state_o)
   `SW_ASSERT_KNOWN(NcoValidKnown_A, nco_ctrl_o.freq_valid)
 

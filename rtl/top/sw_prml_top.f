@@ -48,6 +48,11 @@ rtl/viterbi/sw_vit_readout.sv
 rtl/viterbi/sw_vit_levels.sv
 rtl/viterbi/sw_viterbi.sv
 rtl/top/sw_detect_select.sv
+rtl/lqc/sw_lqc_pkg.sv
+rtl/lqc/sw_lqc_align.sv
+rtl/lqc/sw_lqc_window.sv
+rtl/lqc/sw_lqc_judge.sv
+rtl/lqc/sw_lqc.sv
 rtl/defect/sw_defect_pkg.sv
 rtl/defect/sw_defect_env.sv
 rtl/defect/sw_defect_mark.sv

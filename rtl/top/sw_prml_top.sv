@@ -102,6 +102,15 @@ module sw_prml_top
   phase_err_t phase_err;
   logic capture_done;
 
+  timing_residual_t timing_residual;
+  detector_error_t adeq_error;
+  detector_error_t vit_error;
+  quality_verdict_t quality_verdict;
+  adapt_reinit_t adapt_reinit;
+  logic quality_fail;
+  logic quality_reinit;
+  logic quality_ok;
+
   hw_events_t events;
   hw_status_t status;
   reg_req_t qmon_req;
@@ -245,7 +254,8 @@ module sw_prml_top
       .lock_acquired_o (lock_acquired),
       .lock_lost_o     (lock_lost),
       .hold_expired_o  (hold_expired),
-      .phase_err_o     (phase_err)
+      .phase_err_o     (phase_err),
+      .residual_o      (timing_residual)
   );
 
   // Adaptive equalizer
@@ -292,6 +302,35 @@ module sw_prml_top
       .threshold_i  (threshold_word),
       .detect_o     (selected_word),
       .disagree_o   (disagree)
+  );
+
+  assign adeq_error = '0;
+  assign vit_error  = '0;
+
+  // Lock-quality check
+  sw_lqc #(
+      .RESIDUAL_WORDS   (12),
+      .RESIDUAL_CLOCKS  (2),
+      .ADEQ_ERROR_WORDS (13),
+      .ADEQ_ERROR_CLOCKS(1),
+      .VIT_ERROR_WORDS  (0),
+      .VIT_ERROR_CLOCKS (0)
+  ) u_lqc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .soft_rst_i      (soft_rst),
+      .mode_ctrl_i     (mode_ctrl),
+      .cfg_active_i    (cfg_active),
+      .cfg_pending_i   (cfg_pending),
+      .detect_i        (threshold_word),
+      .residual_i      (timing_residual),
+      .adeq_error_i    (adeq_error),
+      .vit_error_i     (vit_error),
+      .verdict_o       (quality_verdict),
+      .reinit_o        (adapt_reinit),
+      .quality_fail_o  (quality_fail),
+      .quality_reinit_o(quality_reinit),
+      .quality_ok_o    (quality_ok)
   );
 
   always_comb begin
@@ -379,6 +418,8 @@ module sw_prml_top
     events.defect_end = defect.stop;
     events.vit_disagree = disagree_count;
     events.capture_done = capture_done;
+    events.quality_fail = quality_fail;
+    events.quality_reinit = quality_reinit;
   end
 
   always_comb begin
@@ -390,6 +431,7 @@ module sw_prml_top
     status.nco_period = nco_period;
     status.freq = loop_freq;
     status.defect_active = defect.active;
+    status.quality_ok = quality_ok;
     status.defect_first = defect.first;
     status.defect_last = defect.last;
     status.baseline = baseline;

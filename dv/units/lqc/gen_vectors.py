@@ -1,0 +1,520 @@
+#!/usr/bin/env python3
+"""Stimulus and expected files for the lock-quality check unit tests, from doc/units/lqc.rst."""
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / 'common'))
+from unit_vectors import hex_field, write_vectors  # noqa: E402
+
+FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
+LANES = 4
+REINIT_LEAD_BITS = 128
+ERROR_W = 11
+PHASE_SUM_W = 15
+
+# Alignment the unit's default parameters expect, as on the unit page
+RESIDUAL_WORDS, RESIDUAL_CLOCKS = 12, 2
+ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 13, 1
+JUDGE_CLOCKS = 4
+TL_CLOCKS = 2
+
+MW_DETECT_CTRL, MW_LQC_CTRL, MW_LQC_LIMIT = 18, 52, 53
+
+
+def lqc_words(shift, settle, viol, mean, msq, phase, viterbi):
+    return {
+        MW_DETECT_CTRL: int(viterbi) << 3,
+        MW_LQC_CTRL: shift | (settle << 8) | (viol << 16),
+        MW_LQC_LIMIT: mean | (msq << 8) | (phase << 16),
+    }
+
+
+def decode(words):
+    ctrl = words.get(MW_LQC_CTRL, 0)
+    limit = words.get(MW_LQC_LIMIT, 0)
+    return dict(
+        viterbi=(words.get(MW_DETECT_CTRL, 0) >> 3) & 1,
+        shift=min(5, max(3, ctrl & 7)),
+        settle=max(1, (ctrl >> 8) & 0xF),
+        viol=(ctrl >> 16) & 0xFF,
+        mean=limit & 0xFF,
+        msq=(limit >> 8) & 0xFF,
+        phase=(limit >> 16) & 0xFF,
+    )
+
+
+RESET_CFG = decode({})
+
+
+def sd(a, b):
+    diff = (a - b) & 0xFFFF
+    return diff - 0x10000 if diff & 0x8000 else diff
+
+
+class Check:
+    """The check as the unit page states it, one call per word in word order."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.work = dict(RESET_CFG)
+        self.staged = dict(RESET_CFG)
+        self.settle = 15
+        self.open = False
+        self.outstanding = False
+        self.reinit_index = 0
+        self.prev_locked = False
+        self.ok = 0
+
+    def load(self, cfg):
+        self.work = dict(cfg)
+        self.settle = cfg['settle']
+
+    def word(self, w, pending):
+        """Events of word w: a verdict, a re-init and a failure, each None or a tuple."""
+        verdict = reinit = None
+        fail = False
+
+        # Working copy and lane detectors
+        if w['restart']:
+            cfg = dict(self.staged)
+            detectors = [cfg['viterbi']] * LANES
+        elif w['tag']:
+            cfg = dict(pending)
+            detectors = [pending['viterbi'] if lane >= w['tag_lane'] else self.work['viterbi']
+                         for lane in range(LANES)]
+        else:
+            cfg = self.work
+            detectors = [cfg['viterbi']] * LANES
+        self.work = cfg
+
+        if w['restart']:
+            self.settle = cfg['settle']
+            self.outstanding = False
+            self.prev_locked = False
+            self.ok = 0
+            self.open = False
+
+        # Loss of lock
+        index = w['index']
+        if self.prev_locked and w['lock'] == FA:
+            reinit = (1, 1, 1, (index + REINIT_LEAD_BITS) & 0xFFFF)
+            self.outstanding = True
+            self.reinit_index = reinit[3]
+            self.settle = cfg['settle']
+        locked = w['lock'] in (TR, HOLD)
+        if not locked:
+            self.settle = cfg['settle']
+
+        # Contributions
+        s1 = s2 = n = 0
+        for lane in range(LANES):
+            source = w['vit'] if detectors[lane] else w['adeq']
+            if source['used'][lane]:
+                e = source['error'][lane]
+                c = max(-255, min(255, e))
+                s1 += e
+                s2 += c * c
+                n += 1
+        if not self.open:
+            self.open = True
+            self.count = 0
+            self.sums = [0] * 6
+            self.first = index
+            self.acquiring = False
+        self.count += 1
+        for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'], w['violations'])):
+            self.sums[slot] += value
+        self.acquiring |= not locked
+
+        # Window close
+        size = 1 << cfg['shift']
+        if self.count >= size:
+            self.open = False
+            S1, S2, N, P, Np, V = self.sums
+            blind = self.outstanding and sd(self.first, self.reinit_index) < 0
+            if not blind:
+                self.outstanding = False
+            judged = not self.acquiring and not blind and N >= 2 * size
+            fail_mean = abs(S1) > cfg['mean'] * N
+            fail_msq = S2 > 16 * cfg['msq'] * N
+            fail_phase = Np > 0 and abs(P) > cfg['phase'] * Np
+            fail_viol = V > cfg['viol']
+            last = (index + 3) & 0xFFFF
+            if judged and (fail_mean or fail_msq or fail_phase or fail_viol):
+                erase = 1
+                fail = True
+                self.settle = cfg['settle']
+                if fail_mean or fail_msq:
+                    reinit = (int(fail_mean), int(fail_msq), int(fail_msq),
+                              (index + REINIT_LEAD_BITS) & 0xFFFF)
+                    self.outstanding = True
+                    self.reinit_index = reinit[3]
+            elif judged:
+                erase = int(self.settle > 0)
+                self.settle = max(0, self.settle - 1)
+            else:
+                erase = 1
+            verdict = (last, erase)
+            self.ok = 1 - erase
+
+        self.prev_locked = locked
+        return verdict, reinit, fail
+
+
+class Scenario:
+    """A run of segments, each started by a reset and loaded from the active entry."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.segments = []
+
+    def segment(self, words, reset='hard', gap=0.3, switches=(), configs=(), cut=None):
+        """words: the words of the check in order; switches: numbers of switch words;
+        configs: (word number or None, entry, mode words) applied in the clock of that word's
+        decision, None meaning the reset clock; cut: number of the word whose decision clock
+        starts the next segment's reset, with the traffic still running."""
+        self.segments.append(dict(words=words, reset=reset, gap=gap, switches=switches,
+                                  configs=configs, cut=cut))
+
+
+def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, phase_bias=0, phase_noise=3,
+              violations=0, tag=False, tag_lane=0, vit_offset=None, vit_noise=None):
+    def errors(bias, spread):
+        return [max(-1024, min(1023, bias + rng.randint(-spread, spread))) for _ in range(LANES)]
+
+    mask = [(used >> lane) & 1 for lane in range(LANES)]
+    count = rng.randint(0, 4) if any(mask) else 0
+    phase = sum(phase_bias + rng.randint(-phase_noise, phase_noise) for _ in range(count))
+    vit_bias = offset if vit_offset is None else vit_offset
+    vit_spread = noise if vit_noise is None else vit_noise
+    return dict(index=index & 0xFFFF, lock=lock, restart=False, tag=tag, tag_lane=tag_lane,
+                phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
+                violations=violations,
+                adeq=dict(error=errors(offset, noise), used=mask),
+                vit=dict(error=errors(vit_bias, vit_spread), used=list(mask)))
+
+
+def build(scenario):
+    """Clock-by-clock stimulus and expected lines of the scenario."""
+    rng = scenario.rng
+    clock_stim = {}
+    clock_config = {}
+    resets = {}
+    loads = set()
+    switch_clocks = set()
+    events = []
+    clock = 0
+
+    for seg in scenario.segments:
+        words = seg['words']
+        count = len(words) + RESIDUAL_WORDS
+        reset_at = clock
+        resets[reset_at] = seg['reset'] if clock else 'hard'
+        load_at = reset_at + 2
+        loads.add(load_at)
+
+        # Source clocks of the residual stream, with bubbles
+        source = []
+        at = load_at + 3
+        for _ in range(count):
+            source.append(at)
+            at += 1 + (rng.randint(1, 3) if rng.random() < seg['gap'] else 0)
+
+        # Trailing words carry the last judged ones through the delay lines
+        last = words[-1]
+        pad = [dict(last, index=(last['index'] + LANES * (1 + i)) & 0xFFFF, tag=False, restart=False)
+               for i in range(RESIDUAL_WORDS)]
+        stream = words + pad
+        # A cut needs the next segment's reset to end it
+        cut = seg['cut'] if seg is not scenario.segments[-1] else None
+        if cut is None:
+            end_clock = source[-1] + RESIDUAL_CLOCKS + JUDGE_CLOCKS + 3
+        else:
+            end_clock = source[cut] - TL_CLOCKS
+
+        # switch_now in the clock of the switch word's decision or in a clock just before
+        # it that has no decision
+        marks = set()
+        for number in seg['switches']:
+            decision_at = source[number] - TL_CLOCKS
+            earliest = source[number - 1] - TL_CLOCKS + 1 if number > 0 else decision_at
+            at = rng.choice(sorted({earliest, decision_at}))
+            if at >= end_clock:
+                continue
+            switch_clocks.add(at)
+            marks.add(number)
+            events.append((at, 0, 'switch', None))
+
+        for number, entry, change in seg['configs']:
+            at = reset_at if number is None else source[number] - TL_CLOCKS
+            clock_config.setdefault(at, []).append((entry, change))
+
+        for j, w in enumerate(stream):
+            w['restart'] = j in marks
+            if source[j] < end_clock:
+                clock_stim.setdefault(source[j], {})['residual'] = w
+            adeq_at = source[j - 1] + ADEQ_ERROR_CLOCKS if j > 0 else source[0] - 1
+            if adeq_at < end_clock:
+                clock_stim.setdefault(adeq_at, {})['adeq'] = w
+            if j < len(words):
+                detect_at = source[j + RESIDUAL_WORDS] + RESIDUAL_CLOCKS
+                if detect_at < end_clock:
+                    clock_stim.setdefault(detect_at, {})['detect'] = w
+                    events.append((detect_at, 1, 'word', w))
+        clock = end_clock
+
+    last_clock = clock + 2
+
+    # Model pass in clock order
+    check = Check()
+    entries = dict(active={}, pending={})
+    expect = {}
+    ok_changes = {}
+    by_clock = {}
+    for at, order, kind, w in sorted(events, key=lambda e: (e[0], e[1])):
+        by_clock.setdefault(at, []).append((kind, w))
+    for t in range(last_clock):
+        if t in resets:
+            check.reset()
+            hard = resets[t] == 'hard'
+            for later in list(expect):
+                if later > t or (hard and later == t):
+                    del expect[later]
+            for later in list(ok_changes):
+                if later > t:
+                    del ok_changes[later]
+            ok_changes[t if hard else t + 1] = 0
+        for entry, change in clock_config.get(t, []):
+            entries[entry].update(change)
+        if t in loads:
+            check.load(decode(entries['active']))
+        for kind, w in by_clock.get(t, []):
+            if kind == 'switch':
+                check.staged = decode(entries['pending'])
+                continue
+            verdict, reinit, fail = check.word(w, decode(entries['pending']))
+            out = expect.setdefault(t + JUDGE_CLOCKS, {})
+            out.update(verdict=verdict, reinit=reinit, fail=int(fail))
+            ok_changes[t + JUDGE_CLOCKS] = check.ok
+
+    # Lines
+    stim_lines, expect_lines = [], []
+    held = {}
+    for at, kind in resets.items():
+        held[at] = held[at + 1] = kind
+    ok = 0
+    for t in range(last_clock):
+        for entry, change in clock_config.get(t, []):
+            for mw, value in sorted(change.items()):
+                stim_lines.append(f"C {0 if entry == 'active' else 1} {mw:x} {value:x}")
+        stim = clock_stim.get(t, {})
+        fields = [int(held.get(t) != 'hard'), int(held.get(t) == 'soft'), int(t in loads),
+                  int(t in switch_clocks)]
+        r = stim.get('residual')
+        if r:
+            fields += [1, r['index'], r['lock'], hex_field(r['phase_sum'], PHASE_SUM_W),
+                       r['phase_count'], r['violations']]
+        else:
+            fields += [0] * 6
+        d = stim.get('detect')
+        fields += [1, d['index'], (int(d['tag']) << 4) | (d['tag_lane'] << 2)] if d else [0] * 3
+        for key, part in (('adeq', 'adeq'), ('detect', 'vit')):
+            source_word = stim.get(key)
+            if source_word:
+                e = source_word[part]
+                fields += [1, source_word['index'], sum(b << i for i, b in enumerate(e['used']))]
+                fields += [hex_field(x, ERROR_W) for x in e['error']]
+            else:
+                fields += [0] * 7
+        stim_lines.append("K " + " ".join(f if isinstance(f, str) else f"{f:x}" for f in fields))
+
+        if t in ok_changes:
+            ok = ok_changes[t]
+        out = expect.get(t, {})
+        verdict = out.get('verdict')
+        reinit = out.get('reinit')
+        values = [1, verdict[0], verdict[1]] if verdict else [0, 0, 0]
+        values += [1, *reinit] if reinit else [0] * 5
+        values += [out.get('fail', 0), int(reinit is not None), ok]
+        expect_lines.append(" ".join(f"{v:x}" for v in values))
+    return stim_lines, expect_lines
+
+
+# Cases
+
+BASE_CFG = dict(shift=3, settle=2, viol=4, mean=4, msq=8, phase=16)
+
+
+def entry(viterbi=True, **change):
+    cfg = dict(BASE_CFG, **change)
+    return lqc_words(cfg['shift'], cfg['settle'], cfg['viol'], cfg['mean'], cfg['msq'],
+                     cfg['phase'], viterbi)
+
+
+def run_words(rng, start, count, **kind):
+    return [make_word(rng, start + LANES * k, **kind) for k in range(count)]
+
+
+def case_clean(sc, rng):
+    words = run_words(rng, 0x0100, 120)
+    sc.segment(words, configs=[(None, 'active', entry(shift=3, settle=2))])
+    words = run_words(rng, 0xFF00, 200, noise=3)
+    sc.segment(words, reset='soft', gap=0.0, configs=[(None, 'active', entry(shift=5, settle=1))])
+
+
+def case_mean(sc, rng):
+    words = run_words(rng, 0x2000, 48) + run_words(rng, 0x2000 + 4 * 48, 16, offset=20)
+    words += run_words(rng, 0x2000 + 4 * 64, 100)
+    sc.segment(words, configs=[(None, 'active', entry())])
+    words = run_words(rng, 0x4000, 64) + run_words(rng, 0x4000 + 4 * 64, 40, offset=-9)
+    words += run_words(rng, 0x4000 + 4 * 104, 80)
+    sc.segment(words, reset='soft', configs=[(None, 'active', entry(shift=5, mean=6))])
+
+
+def case_msq(sc, rng):
+    words = run_words(rng, 0x3000, 48) + run_words(rng, 0x3000 + 4 * 48, 24, noise=60)
+    words += run_words(rng, 0x3000 + 4 * 72, 20, noise=400) + run_words(rng, 0x3000 + 4 * 92, 80)
+    sc.segment(words, configs=[(None, 'active', entry(msq=8))])
+
+
+def case_phase(sc, rng):
+    words = run_words(rng, 0x5000, 48) + run_words(rng, 0x5000 + 4 * 48, 24, phase_bias=40)
+    words += run_words(rng, 0x5000 + 4 * 72, 60)
+    sc.segment(words, configs=[(None, 'active', entry(phase=16))])
+
+
+def case_viol(sc, rng):
+    words = run_words(rng, 0x6000, 48)
+    words += [make_word(rng, 0x6000 + 4 * (48 + k), violations=rng.randint(0, 3)) for k in range(32)]
+    words += run_words(rng, 0x6000 + 4 * 80, 60, violations=0)
+    sc.segment(words, configs=[(None, 'active', entry(viol=4))])
+
+
+def case_settle(sc, rng):
+    words = run_words(rng, 0x7000, 21, lock=FA) + run_words(rng, 0x7000 + 4 * 21, 30, lock=PA)
+    words += run_words(rng, 0x7000 + 4 * 51, 60)
+    words += run_words(rng, 0x7000 + 4 * 111, 5, lock=HOLD, used=0)
+    words += run_words(rng, 0x7000 + 4 * 116, 9, lock=HE, used=0)
+    words += run_words(rng, 0x7000 + 4 * 125, 20, lock=PA) + run_words(rng, 0x7000 + 4 * 145, 70)
+    sc.segment(words, configs=[(None, 'active', entry(settle=3))])
+
+
+def case_loss(sc, rng):
+    words = run_words(rng, 0xFFC0, 60) + run_words(rng, 0xFFC0 + 4 * 60, 37, lock=FA)
+    words += run_words(rng, 0xFFC0 + 4 * 97, 20, lock=PA) + run_words(rng, 0xFFC0 + 4 * 117, 60)
+    words += run_words(rng, 0xFFC0 + 4 * 177, 3, lock=HOLD, used=0)
+    words += run_words(rng, 0xFFC0 + 4 * 180, 1, lock=FA) + run_words(rng, 0xFFC0 + 4 * 181, 60)
+    sc.segment(words, configs=[(None, 'active', entry(settle=1))])
+
+
+def case_defect(sc, rng):
+    words = run_words(rng, 0x8000, 40)
+    words += run_words(rng, 0x8000 + 4 * 40, 3, used=0b0011)
+    words += run_words(rng, 0x8000 + 4 * 43, 30, lock=HOLD, used=0)
+    words += run_words(rng, 0x8000 + 4 * 73, 7, used=0b1000)
+    words += run_words(rng, 0x8000 + 4 * 80, 60)
+    words += run_words(rng, 0x8000 + 4 * 140, 20, offset=30, used=0)
+    words += run_words(rng, 0x8000 + 4 * 160, 40)
+    sc.segment(words, configs=[(None, 'active', entry(shift=4))])
+
+
+def case_reset(sc, rng):
+    words = run_words(rng, 0x9000, 120)
+    sc.segment(words, configs=[(None, 'active', entry())], cut=57)
+    words = run_words(rng, 0x0000, 120, offset=2)
+    sc.segment(words, reset='soft', cut=83)
+    words = run_words(rng, 0x1234, 90, offset=30)
+    sc.segment(words, reset='hard', cut=44)
+    words = run_words(rng, 0x0040, 100)
+    sc.segment(words, reset='soft')
+
+
+def case_switch(sc, rng):
+    # Frame-boundary switch from the threshold to the Viterbi detector: the equalizer error
+    # is offset, the Viterbi error is clean, and W shrinks from 32 to 8 at the tag
+    start = 0xA000
+    words = run_words(rng, start, 50, offset=0, vit_offset=25)
+    words += [make_word(rng, start + 4 * 50, offset=0, vit_offset=25, tag=True, tag_lane=2)]
+    words += run_words(rng, start + 4 * 51, 70, offset=25, vit_offset=0)
+    configs = [(None, 'active', entry(viterbi=False, shift=5)),
+               (None, 'pending', entry(viterbi=True, shift=3, settle=1)),
+               (60, 'pending', entry(viterbi=False, shift=4, settle=3, mean=2))]
+    sc.segment(words, configs=configs)
+
+    # Command switches back to the threshold detector, once with traffic in acquisition
+    start = 0xB000
+    words = run_words(rng, start, 60, offset=25, vit_offset=0)
+    words += run_words(rng, start + 4 * 60, 10, lock=FA, offset=25, vit_offset=0)
+    words += run_words(rng, start + 4 * 70, 80, offset=0, vit_offset=25)
+    configs = [(None, 'active', entry(viterbi=True, shift=3)),
+               (None, 'pending', entry(viterbi=False, shift=4, settle=2))]
+    sc.segment(words, configs=configs, switches=(60,))
+
+    start = 0xC000
+    words = run_words(rng, start, 100, offset=0, vit_offset=25)
+    configs = [(None, 'active', entry(viterbi=False, shift=3)),
+               (None, 'pending', entry(viterbi=True, shift=3, settle=1))]
+    sc.segment(words, configs=configs, switches=(37,))
+
+
+def case_random(sc, rng):
+    for segment in range(6):
+        words = []
+        index = rng.randrange(1 << 16)
+        lock = TR
+        while len(words) < 300:
+            span = rng.randint(4, 40)
+            kind = rng.random()
+            if kind < 0.05:
+                lock = rng.choice((FA, PA, HE))
+            elif kind < 0.4:
+                lock = TR
+            calm = rng.random() < 0.7
+            params = dict(lock=lock, noise=rng.choice((1, 3, 3) if calm else (20, 90)),
+                          offset=0 if calm else rng.choice((3, -6, 15)),
+                          used=rng.choice((0xF, 0xF, 0xF, 0xF, 0, 0b0110)),
+                          phase_bias=0 if calm else rng.choice((5, -30)),
+                          violations=rng.choice((0, 0, 0, 1)),
+                          vit_offset=None if calm else rng.choice((0, 12)))
+            if params['used'] == 0 and lock == TR:
+                params['lock'] = HOLD
+            words += run_words(rng, index + 4 * len(words), span, **params)
+        if rng.random() < 0.5:
+            words[rng.randrange(20, 200)]['tag'] = True
+        cfg = dict(shift=rng.randint(3, 5), settle=rng.randint(1, 4), viol=rng.randint(2, 8),
+                   mean=rng.randint(1, 10), msq=rng.randint(1, 64), phase=rng.randint(1, 64))
+        pending = dict(shift=rng.randint(0, 7), settle=rng.randint(0, 15), viol=rng.randint(0, 8),
+                       mean=rng.randint(1, 10), msq=rng.randint(1, 64), phase=rng.randint(1, 64))
+        configs = [(None, 'active', entry(viterbi=rng.random() < 0.5, **cfg)),
+                   (None, 'pending', entry(viterbi=rng.random() < 0.5, **pending))]
+        switches = (rng.randrange(50, 250),) if rng.random() < 0.4 else ()
+        cut = rng.randrange(100, 300) if rng.random() < 0.3 else None
+        sc.segment(words, reset=rng.choice(('hard', 'soft')), gap=rng.choice((0.0, 0.3, 0.7)),
+                   configs=configs, switches=switches, cut=cut)
+
+
+CASES = dict(clean=case_clean, mean=case_mean, msq=case_msq, phase=case_phase, viol=case_viol,
+             settle=case_settle, loss=case_loss, defect=case_defect, reset=case_reset,
+             switch=case_switch, random=case_random)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('case', choices=sorted(CASES))
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--out', required=True)
+    args = parser.parse_args()
+    rng = random.Random(f"{args.case}-{args.seed}")
+    scenario = Scenario(rng.randrange(1 << 30))
+    CASES[args.case](scenario, rng)
+    stim, expect = build(scenario)
+    write_vectors(args.out, stim, expect)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,72 @@
+// Types shared inside the lock-quality check
+
+package sw_lqc_pkg;
+
+  import sw_pkg::*;
+
+  localparam int ERROR_CLIP = 255;
+  localparam int SQUARE_W = 16;
+  localparam int WORD_S1_W = ERROR_W + 2;
+  localparam int WORD_S2_W = SQUARE_W + 2;
+  localparam int S1_W = 18;
+  localparam int S2_W = 23;
+  localparam int LANE_COUNT_W = 8;
+  localparam int P_W = 20;
+  localparam int WORD_COUNT_W = 6;
+  localparam int BOUND_W = 16;
+  localparam int MSQ_BOUND_W = 20;
+  localparam int MSQ_SCALE_SHIFT = 4;
+
+  // Working copy: the check's fields and the detector select
+  typedef struct packed {
+    detector_e detector;
+    lqc_cfg_t lqc;
+  } lqc_work_t;
+
+  // One word after alignment and lane selection
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    bit_index_t index;
+    lock_state_e lock_state;
+    logic signed [PHASE_SUM_W-1:0] phase_sum;
+    logic [2:0] phase_count;
+    logic [2:0] violations;
+    logic signed [LANES-1:0][ERROR_W-1:0] error;
+    lane_mask_t used;
+    lqc_cfg_t cfg;
+  } lqc_word_t;
+
+  // One word after accumulation, with the window sums when it closes a window
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    logic close;
+    bit_index_t index;
+    lock_state_e lock_state;
+    lqc_cfg_t cfg;
+    bit_index_t first;
+    logic acquiring;
+    logic signed [S1_W-1:0] s1;
+    logic [S2_W-1:0] s2;
+    logic [LANE_COUNT_W-1:0] lanes;
+    logic signed [P_W-1:0] phase;
+    logic [LANE_COUNT_W-1:0] phase_count;
+    logic [LANE_COUNT_W-1:0] violations;
+  } lqc_sums_t;
+
+  // Clamps that keep the accumulators inside their widths whatever the registers hold
+  function automatic lqc_cfg_t clamp_cfg(input lqc_cfg_t cfg);
+    lqc_cfg_t clamped;
+    clamped = cfg;
+    if (cfg.window_shift < 3'(LQC_WINDOW_SHIFT_MIN)) clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MIN);
+    if (cfg.window_shift > 3'(LQC_WINDOW_SHIFT_MAX)) clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MAX);
+    if (cfg.settle_windows < 4'(LQC_SETTLE_MIN)) clamped.settle_windows = 4'(LQC_SETTLE_MIN);
+    return clamped;
+  endfunction
+
+  function automatic logic locked(input lock_state_e state);
+    return state == LOCK_TRACK || state == LOCK_HOLD;
+  endfunction
+
+endpackage

@@ -1,0 +1,158 @@
+// Lane sums and window accumulators of the lock-quality check.
+// The first stage clips and squares the selected errors of a word, the second adds the
+// word into the open window and closes the window when its count reaches W. A closing word
+// leaves with the window's sums, every other word with its own control fields only.
+
+`include "sw_assert.svh"
+
+module sw_lqc_window
+  import sw_pkg::*;
+  import sw_lqc_pkg::*;
+(
+    input  logic       clk_i,
+    // The assertion macros sample rst_ni in their disable clause, which is not a flop
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic       soft_rst_i,
+    input  lqc_word_t  word_i,
+    output lqc_sums_t  sums_o
+);
+
+  typedef logic [SQUARE_W-1:0] square_t;
+
+  lqc_word_t word_q;
+  square_t [LANES-1:0] square_q;
+
+  logic [WORD_COUNT_W-1:0] count_q;
+  logic signed [S1_W-1:0] s1_q;
+  logic [S2_W-1:0] s2_q;
+  logic [LANE_COUNT_W-1:0] lanes_q;
+  logic signed [P_W-1:0] phase_q;
+  logic [LANE_COUNT_W-1:0] phase_count_q;
+  logic [LANE_COUNT_W-1:0] violations_q;
+  bit_index_t first_q;
+  logic acquiring_q;
+  lqc_sums_t sums_q, sums_d;
+
+  logic fresh;
+  logic [WORD_COUNT_W-1:0] count_next;
+  logic [WORD_COUNT_W:0] window_words;
+  logic signed [WORD_S1_W-1:0] word_s1;
+  logic [WORD_S2_W-1:0] word_s2;
+  logic [LANE_W:0] word_lanes;
+
+  // Clip and square
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+      square_q <= '0;
+    end else if (soft_rst_i) begin
+      word_q <= '0;
+      square_q <= '0;
+    end else begin
+      word_q <= word_i;
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic logic signed [ERROR_W-1:0] error = $signed(word_i.error[lane]);
+        automatic logic [SQUARE_W/2-1:0] magnitude;
+        if (error > ERROR_W'(ERROR_CLIP) || error < -ERROR_W'(ERROR_CLIP)) begin
+          magnitude = (SQUARE_W / 2)'(ERROR_CLIP);
+        end else if (error < 0) begin
+          magnitude = (SQUARE_W / 2)'(-error);
+        end else begin
+          magnitude = (SQUARE_W / 2)'(error);
+        end
+        square_q[lane] <= square_t'(magnitude) * square_t'(magnitude);
+      end
+    end
+  end
+
+  // Word sums over used lanes
+  always_comb begin
+    word_s1 = '0;
+    word_s2 = '0;
+    word_lanes = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (word_q.used[lane]) begin
+        word_s1 = word_s1 + WORD_S1_W'($signed(word_q.error[lane]));
+        word_s2 = word_s2 + WORD_S2_W'(square_q[lane]);
+        word_lanes = word_lanes + 1'b1;
+      end
+    end
+  end
+
+  // Accumulate and close
+  assign fresh = word_q.restart || count_q == '0;
+  assign count_next = (fresh ? '0 : count_q) + 1'b1;
+  assign window_words = (WORD_COUNT_W + 1)'(1) << word_q.cfg.window_shift;
+
+  always_comb begin
+    sums_d = '0;
+    sums_d.valid = word_q.valid;
+    sums_d.restart = word_q.restart;
+    sums_d.close = word_q.valid && ((WORD_COUNT_W + 1)'(count_next) >= window_words);
+    sums_d.index = word_q.index;
+    sums_d.lock_state = word_q.lock_state;
+    sums_d.cfg = word_q.cfg;
+    sums_d.first = fresh ? word_q.index : first_q;
+    sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state);
+    sums_d.s1 = (fresh ? '0 : s1_q) + S1_W'(word_s1);
+    sums_d.s2 = (fresh ? '0 : s2_q) + S2_W'(word_s2);
+    sums_d.lanes = (fresh ? '0 : lanes_q) + LANE_COUNT_W'(word_lanes);
+    sums_d.phase = (fresh ? '0 : phase_q) + P_W'($signed(word_q.phase_sum));
+    sums_d.phase_count = (fresh ? '0 : phase_count_q) + LANE_COUNT_W'(word_q.phase_count);
+    sums_d.violations = (fresh ? '0 : violations_q) + LANE_COUNT_W'(word_q.violations);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      s1_q <= '0;
+      s2_q <= '0;
+      lanes_q <= '0;
+      phase_q <= '0;
+      phase_count_q <= '0;
+      violations_q <= '0;
+      first_q <= '0;
+      acquiring_q <= 1'b0;
+      sums_q <= '0;
+    end else if (soft_rst_i) begin
+      count_q <= '0;
+      s1_q <= '0;
+      s2_q <= '0;
+      lanes_q <= '0;
+      phase_q <= '0;
+      phase_count_q <= '0;
+      violations_q <= '0;
+      first_q <= '0;
+      acquiring_q <= 1'b0;
+      sums_q <= '0;
+    end else begin
+      sums_q <= sums_d;
+      if (word_q.valid) begin
+        count_q <= sums_d.close ? '0 : count_next;
+        s1_q <= sums_d.s1;
+        s2_q <= sums_d.s2;
+        lanes_q <= sums_d.lanes;
+        phase_q <= sums_d.phase;
+        phase_count_q <= sums_d.phase_count;
+        violations_q <= sums_d.violations;
+        first_q <= sums_d.first;
+        acquiring_q <= sums_d.acquiring;
+      end
+    end
+  end
+
+  assign sums_o = sums_q;
+
+  // The disable iff of the assertion macros reads rst_ni as a synchronous signal
+  /* verilator lint_off SYNCASYNCNET */
+  `SW_ASSERT(WindowNeverOverruns_A, count_q < WORD_COUNT_W'(2 ** LQC_WINDOW_SHIFT_MAX))
+  `SW_ASSERT(WindowShiftClamped_A, !word_q.valid
+             || (word_q.cfg.window_shift >= 3'(LQC_WINDOW_SHIFT_MIN)
+                 && word_q.cfg.window_shift <= 3'(LQC_WINDOW_SHIFT_MAX)))
+  `SW_ASSERT(LanesWithinWindow_A, !sums_q.valid || sums_q.lanes <= LANE_COUNT_W'(LANES * 32))
+  `SW_ASSERT_KNOWN(SumsValidKnown_A, sums_o.valid)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
