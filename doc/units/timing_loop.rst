@@ -95,6 +95,10 @@ Ports
      - out
      - ``phase_err_t``
      - phase error for the quality monitor's jitter estimate, see `Phase detector`_
+   * - ``residual_o``
+     - out
+     - ``timing_residual_t``
+     - residuals of every decision word for the lock-quality check, see `Residuals`_
 
 Registers
 ---------
@@ -281,6 +285,34 @@ Per-word counts
      - poor transitions, with ``|e| > phase_lock_level``
    * - quiet
      - ``NS + NL + NSS + NFS = 0``
+
+Residuals
+~~~~~~~~~
+
+The lock-quality check (:doc:`lqc`) gets one ``residual_o`` word for every valid decision
+word that arrives while ``soft_rst_i`` is low, ignored words included, in the order they
+arrive. It is valid 2 clocks after its decision word, like the other outputs, and a soft
+reset in either of those clocks drops it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``index``
+     - ``index`` of the decision word
+   * - ``lock_state``
+     - the state before the word's own update, which is the state the word is processed in
+   * - ``phase_sum``
+     - E of the word, sign-extended to 15 bits
+   * - ``phase_count``
+     - N of the word
+   * - ``violations``
+     - NS + NL of the word (at most 4)
+
+A held, blank or ignored word carries 0 in the last three fields. The word that arrives
+with ``switch_now`` is ignored and carries FREQ_ACQ, because the restart has already
+taken effect when its state is read.
 
 Loop filter
 ~~~~~~~~~~~

@@ -244,6 +244,7 @@ module sw_lqc_judge
                                  && dense_q && sums_q.index == prev_index_q + INDEX_W'(LANES))
                                || sums_q.first == last_q + 1'b1)
 `endif
+  `SW_ASSERT(SettleClamped_A, !sums_q.valid || sums_q.cfg.settle_windows >= 4'(LQC_SETTLE_MIN))
   `SW_ASSERT(NoPassWhileSettling_A, !(verdict_d.valid && !verdict_d.erase) || settle_close == '0)
   `SW_ASSERT(PassOnlyJudged_A, !(verdict_d.valid && !verdict_d.erase) || judged)
   `SW_ASSERT(FailErases_A, !fail_d || (verdict_d.valid && verdict_d.erase))

@@ -1,4 +1,4 @@
-# Verdict rules of the lock-quality check with undelayed streams, unbounded by abc pdr
+# Clamps of the lock-quality check on free mode entries, unbounded by abc pdr
 [options]
 mode prove
 
@@ -6,8 +6,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -I . sw_pkg.sv sw_lqc_pkg.sv sw_lqc_align.sv sw_lqc_window.sv sw_lqc_judge.sv sw_lqc.sv lqc_rules_prop.sv --top lqc_rules_prop
-prep -top lqc_rules_prop
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_lqc_pkg.sv sw_lqc_align.sv sw_lqc_window.sv sw_lqc_judge.sv sw_lqc.sv lqc_unit_prop.sv --top lqc_unit_prop
+prep -top lqc_unit_prop
 
 # Paths are relative to this directory, where the proof runs
 [files]
@@ -18,4 +18,4 @@ prep -top lqc_rules_prop
 ../../../rtl/lqc/sw_lqc_window.sv
 ../../../rtl/lqc/sw_lqc_judge.sv
 ../../../rtl/lqc/sw_lqc.sv
-lqc_rules_prop.sv
+lqc_unit_prop.sv
