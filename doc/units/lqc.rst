@@ -96,8 +96,11 @@ Registers
 ---------
 
 The fields are per mode and live in the mode words ``LQC_CTRL`` and ``LQC_LIMIT`` (see
-:doc:`../interface`). The registers clamp them at write, so the unit assumes clamped
-values. Its arithmetic is still exact for every 8-bit value of the limits.
+:doc:`../interface`). The registers clamp them at write. The unit clamps
+``window_shift`` and ``settle_windows`` once more when it loads them, and starts from the
+clamped zero entry (W = 8, SETTLE = 1) before the first load, so the accumulators keep
+their widths whatever a working copy holds. Its arithmetic is exact for every 8-bit value
+of the limits.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +367,11 @@ at which the timing loop restarts. Its residual carries FREQ_ACQ, and since it h
 predecessor it is not a loss of lock. Windows after a command switch are skipped until
 the loop is back in TRACK, and SETTLE windows must pass after that.
 
+The entry is staged at ``switch_now`` and applied when the switch word reaches the check,
+12 words later. A second command switch before that applies its own entry to both switch
+words. The words between them are in acquisition and erased either way, but the window
+boundaries then follow the second entry.
+
 At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE, and
 its lanes take their detector as in `Lane selection`_. The pending entry is stable while
 the tag is between the detector select and the back of the framer, so reading it at the
@@ -565,3 +573,125 @@ judged again. If it and window 10 pass, window 11 is the next unflagged window.
 Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
 of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
 be skipped (A = 1) and its bits erased.
+
+Verification
+------------
+
+The proofs run on each stage alone with free inputs, so they hold for any window sums and
+any word stream, and ``abc pdr`` closes them without a depth bound. Each property is also a
+concurrent assertion in the RTL that every simulation checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal``)
+     - Properties
+     - Time
+   * - ``dv/formal/lqc/lqc_judge.sby``
+     - no verdict with ``erase`` = 0 while s > 0, or from a failing, blind or skipped
+       window; a failing judged window raises ``quality_fail_o``; a re-init carries
+       I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
+       ``quality_ok_o`` follows the latest verdict
+     - 5 s
+   * - ``dv/formal/lqc/lqc_window.sby``
+     - a window starts at the word after the previous closing word or at a switch word,
+       so with dense indices verdicts cover adjoining ranges with no gap and no overlap;
+       a window closes at W words; no window runs past 32 words; a word outside TRACK and
+       HOLD marks its window
+     - 35 s
+   * - ``dv/formal/lqc/lqc_unit.sby``
+     - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
+       least 1, whatever the mode entries hold
+     - 6 s
+
+The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
+``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
+implementation of this page. It drives the residual, the two error streams and the
+framer-input words with the latencies in `Alignment`_ and random bubbles, and it checks
+every output in every clock. Each case is ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Clocks
+     - Verdicts
+     - Erased
+     - Re-inits
+   * - ``clean``
+     - W = 8 and W = 32, index wrap, a soft reset between
+     - 463
+     - 21
+     - 3
+     - 0
+   * - ``mean``
+     - a mean error of 20 and of -9, blind windows after each re-init
+     - 609
+     - 25
+     - 14
+     - 2
+   * - ``msq``
+     - noise of 60 and of 400 (clipped at 255)
+     - 308
+     - 21
+     - 14
+     - 2
+   * - ``phase``
+     - a phase bias of 40 per transition
+     - 249
+     - 16
+     - 7
+     - 0
+   * - ``viol``
+     - up to 3 violations per word
+     - 273
+     - 17
+     - 8
+     - 0
+   * - ``settle``
+     - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
+     - 383
+     - 26
+     - 18
+     - 0
+   * - ``loss``
+     - TRACK to FREQ_ACQ, and HOLD to FREQ_ACQ, across the index wrap
+     - 411
+     - 30
+     - 16
+     - 2
+   * - ``defect``
+     - partly and fully unused lanes, a window of offset errors inside a defect
+     - 337
+     - 12
+     - 5
+     - 0
+   * - ``reset``
+     - hard and soft resets in mid-traffic
+     - 519
+     - 28
+     - 9
+     - 1
+   * - ``switch``
+     - frame-boundary switch to the Viterbi detector at lane 2 with W from 32 to 8, and
+       command switches back to the threshold detector
+     - 683
+     - 29
+     - 20
+     - 4
+   * - ``random``
+     - six segments of mixed lock states, noise, offsets, defects, tags, switches and
+       resets, out-of-range entries included
+     - 2811
+     - 111
+     - 93
+     - 13
+
+``lqc_random`` also passed at ``LQC_SEED`` from 2 to 16, which CI does not run.
+
+In the top level the residual delay of 12 words plus 2 clocks was checked by the index
+assertion in ``top_bd4_clean``, ``top_switch_command`` and ``top_soft_reset``. The error
+streams of ``sw_adeq`` and ``sw_viterbi`` are not connected yet, so the error delays in
+`Alignment`_ have not been checked against the RTL, and at the top level every window is
+skipped and erased until they are.

@@ -169,6 +169,9 @@ module sw_lqc
 
   // Lane selection
   always_comb begin
+    logic after_tag;
+    detector_e detector;
+
     lane_word = '0;
     lane_word.valid = word;
     lane_word.restart = residual.restart;
@@ -179,10 +182,8 @@ module sw_lqc
     lane_word.violations = residual.residual.violations;
     lane_word.cfg = word_work.lqc;
     for (int lane = 0; lane < LANES; lane++) begin
-      automatic logic after_tag = detect_i.tag.active && !residual.restart &&
-          (LANE_W'(lane) >= detect_i.tag.lane);
-      automatic detector_e detector = (after_tag || residual.restart) ? word_work.detector :
-          work_q.detector;
+      after_tag = detect_i.tag.active && (LANE_W'(lane) >= detect_i.tag.lane);
+      detector  = (after_tag || residual.restart) ? word_work.detector : work_q.detector;
       if (detector == DET_VITERBI) begin
         lane_word.error[lane] = vit_error.error[lane];
         lane_word.used[lane]  = vit_valid && vit_error.used[lane];
@@ -217,10 +218,13 @@ module sw_lqc
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
-  `SW_ASSERT(ResidualMeetsWord_A, !word || (residual_valid && residual.residual.index == detect_i.index))
+  `SW_ASSERT(ResidualMeetsWord_A,
+             !word || (residual_valid && residual.residual.index == detect_i.index))
   `SW_ASSERT(WordMeetsResidual_A, !(residual_valid && !soft_rst_i) || detect_i.valid)
-  `SW_ASSERT(AdeqErrorMeetsWord_A, !(adeq_valid && !soft_rst_i) || (detect_i.valid && adeq_error.index == detect_i.index))
-  `SW_ASSERT(VitErrorMeetsWord_A, !(vit_valid && !soft_rst_i) || (detect_i.valid && vit_error.index == detect_i.index))
+  `SW_ASSERT(AdeqErrorMeetsWord_A,
+             !(adeq_valid && !soft_rst_i) || (detect_i.valid && adeq_error.index == detect_i.index))
+  `SW_ASSERT(VitErrorMeetsWord_A,
+             !(vit_valid && !soft_rst_i) || (detect_i.valid && vit_error.index == detect_i.index))
   `SW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_o.valid)
   `SW_ASSERT_KNOWN(ReinitValidKnown_A, reinit_o.valid)
   /* verilator lint_on SYNCASYNCNET */

@@ -9,20 +9,20 @@ module sw_lqc_judge
   import sw_pkg::*;
   import sw_lqc_pkg::*;
 (
-    input  logic             clk_i,
+    input  logic                   clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_ni,
+    input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             soft_rst_i,
-    input  logic             load_i,
-    input  logic [3:0]       load_settle_i,
-    input  lqc_sums_t        sums_i,
-    output quality_verdict_t verdict_o,
-    output adapt_reinit_t    reinit_o,
-    output logic             quality_fail_o,
-    output logic             quality_reinit_o,
-    output logic             quality_ok_o
+    input  logic                   soft_rst_i,
+    input  logic                   load_i,
+    input  logic             [3:0] load_settle_i,
+    input  lqc_sums_t              sums_i,
+    output quality_verdict_t       verdict_o,
+    output adapt_reinit_t          reinit_o,
+    output logic                   quality_fail_o,
+    output logic                   quality_reinit_o,
+    output logic                   quality_ok_o
 );
 
   typedef logic [3:0] settle_t;
@@ -240,17 +240,17 @@ module sw_lqc_judge
   end
 
   // Consecutive windows of dense words leave no bit uncovered and none twice
-  `SW_ASSERT(VerdictsAdjoin_A, !(sums_q.valid && sums_q.close && !sums_q.restart && have_last_q
-                                 && dense_q && sums_q.index == prev_index_q + INDEX_W'(LANES))
-                               || sums_q.first == last_q + 1'b1)
+  `SW_ASSERT(
+      VerdictsAdjoin_A,
+      !(sums_q.valid && sums_q.close && !sums_q.restart && have_last_q && dense_q && sums_q.index == prev_index_q + INDEX_W'(LANES)) || sums_q.first == last_q + 1'b1)
 `endif
   `SW_ASSERT(SettleClamped_A, !sums_q.valid || sums_q.cfg.settle_windows >= 4'(LQC_SETTLE_MIN))
   `SW_ASSERT(NoPassWhileSettling_A, !(verdict_d.valid && !verdict_d.erase) || settle_close == '0)
   `SW_ASSERT(PassOnlyJudged_A, !(verdict_d.valid && !verdict_d.erase) || judged)
   `SW_ASSERT(FailErases_A, !fail_d || (verdict_d.valid && verdict_d.erase))
   `SW_ASSERT(BlindNotJudged_A, !blind || !judged)
-  `SW_ASSERT(ReinitLeads_A, !reinit_d.valid
-             || reinit_d.index == sums_q.index + INDEX_W'(REINIT_LEAD_BITS))
+  `SW_ASSERT(ReinitLeads_A,
+             !reinit_d.valid || reinit_d.index == sums_q.index + INDEX_W'(REINIT_LEAD_BITS))
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)
   `SW_ASSERT(OkFollowsVerdict_A, !verdict_q.valid || quality_ok_o == !verdict_q.erase)
   `SW_ASSERT_KNOWN(FailKnown_A, quality_fail_o)

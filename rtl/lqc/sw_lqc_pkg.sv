@@ -20,7 +20,7 @@ package sw_lqc_pkg;
   // Working copy: the check's fields and the detector select
   typedef struct packed {
     detector_e detector;
-    lqc_cfg_t lqc;
+    lqc_cfg_t  lqc;
   } lqc_work_t;
 
   // One word after alignment and lane selection
@@ -59,8 +59,10 @@ package sw_lqc_pkg;
   function automatic lqc_cfg_t clamp_cfg(input lqc_cfg_t cfg);
     lqc_cfg_t clamped;
     clamped = cfg;
-    if (cfg.window_shift < 3'(LQC_WINDOW_SHIFT_MIN)) clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MIN);
-    if (cfg.window_shift > 3'(LQC_WINDOW_SHIFT_MAX)) clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MAX);
+    if (cfg.window_shift < 3'(LQC_WINDOW_SHIFT_MIN))
+      clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MIN);
+    if (cfg.window_shift > 3'(LQC_WINDOW_SHIFT_MAX))
+      clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MAX);
     if (cfg.settle_windows < 4'(LQC_SETTLE_MIN)) clamped.settle_windows = 4'(LQC_SETTLE_MIN);
     return clamped;
   endfunction

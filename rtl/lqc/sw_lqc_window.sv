@@ -9,20 +9,23 @@ module sw_lqc_window
   import sw_pkg::*;
   import sw_lqc_pkg::*;
 (
-    input  logic       clk_i,
+    input  logic      clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
     /* verilator lint_off SYNCASYNCNET */
-    input  logic       rst_ni,
+    input  logic      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       soft_rst_i,
-    input  lqc_word_t  word_i,
-    output lqc_sums_t  sums_o
+    input  logic      soft_rst_i,
+    input  lqc_word_t word_i,
+    output lqc_sums_t sums_o
 );
+
+  localparam int MAGNITUDE_W = SQUARE_W / 2;
 
   typedef logic [SQUARE_W-1:0] square_t;
 
   lqc_word_t word_q;
   square_t [LANES-1:0] square_q;
+  logic [LANES-1:0][MAGNITUDE_W-1:0] magnitude;
 
   logic [WORD_COUNT_W-1:0] count_q;
   logic signed [S1_W-1:0] s1_q;
@@ -43,26 +46,31 @@ module sw_lqc_window
   logic [LANE_W:0] word_lanes;
 
   // Clip and square
+  always_comb begin
+    logic signed [ERROR_W-1:0] error;
+    for (int lane = 0; lane < LANES; lane++) begin
+      error = $signed(word_i.error[lane]);
+      if (error > ERROR_W'(ERROR_CLIP) || error < -ERROR_W'(ERROR_CLIP)) begin
+        magnitude[lane] = MAGNITUDE_W'(ERROR_CLIP);
+      end else if (error < 0) begin
+        magnitude[lane] = MAGNITUDE_W'(-error);
+      end else begin
+        magnitude[lane] = MAGNITUDE_W'(error);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_q <= '0;
+      word_q   <= '0;
       square_q <= '0;
     end else if (soft_rst_i) begin
-      word_q <= '0;
+      word_q   <= '0;
       square_q <= '0;
     end else begin
       word_q <= word_i;
       for (int lane = 0; lane < LANES; lane++) begin
-        automatic logic signed [ERROR_W-1:0] error = $signed(word_i.error[lane]);
-        automatic logic [SQUARE_W/2-1:0] magnitude;
-        if (error > ERROR_W'(ERROR_CLIP) || error < -ERROR_W'(ERROR_CLIP)) begin
-          magnitude = (SQUARE_W / 2)'(ERROR_CLIP);
-        end else if (error < 0) begin
-          magnitude = (SQUARE_W / 2)'(-error);
-        end else begin
-          magnitude = (SQUARE_W / 2)'(error);
-        end
-        square_q[lane] <= square_t'(magnitude) * square_t'(magnitude);
+        square_q[lane] <= square_t'(magnitude[lane]) * square_t'(magnitude[lane]);
       end
     end
   end
@@ -148,9 +156,9 @@ module sw_lqc_window
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
   `SW_ASSERT(WindowNeverOverruns_A, count_q < WORD_COUNT_W'(2 ** LQC_WINDOW_SHIFT_MAX))
-  `SW_ASSERT(WindowShiftClamped_A, !word_q.valid
-             || (word_q.cfg.window_shift >= 3'(LQC_WINDOW_SHIFT_MIN)
-                 && word_q.cfg.window_shift <= 3'(LQC_WINDOW_SHIFT_MAX)))
+  `SW_ASSERT(
+      WindowShiftClamped_A,
+      !word_q.valid || (word_q.cfg.window_shift >= 3'(LQC_WINDOW_SHIFT_MIN) && word_q.cfg.window_shift <= 3'(LQC_WINDOW_SHIFT_MAX)))
   `SW_ASSERT(LanesWithinWindow_A, !sums_q.valid || sums_q.lanes <= LANE_COUNT_W'(LANES * 32))
   `SW_ASSERT_KNOWN(SumsValidKnown_A, sums_o.valid)
   /* verilator lint_on SYNCASYNCNET */

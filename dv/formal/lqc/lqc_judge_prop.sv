@@ -6,12 +6,12 @@ module lqc_judge_prop
   import sw_pkg::*;
   import sw_lqc_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       soft_rst_i,
-    input logic       load_i,
-    input logic [3:0] load_settle_i,
-    input lqc_sums_t  sums_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            soft_rst_i,
+    input logic            load_i,
+    input logic      [3:0] load_settle_i,
+    input lqc_sums_t       sums_i
 );
 
   quality_verdict_t verdict;

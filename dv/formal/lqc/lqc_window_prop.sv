@@ -46,13 +46,13 @@ module lqc_window_prop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
+      open_q  <= 1'b0;
       start_q <= '0;
       words_q <= '0;
     end else if (soft_rst_i) begin
       open_q <= 1'b0;
     end else if (sums.valid) begin
-      open_q <= !sums.close;
+      open_q  <= !sums.close;
       start_q <= fresh ? sums.index : start_q;
       words_q <= fresh ? (WORD_COUNT_W + 1)'(1) : words_q + 1'b1;
     end
@@ -72,8 +72,9 @@ module lqc_window_prop
                    || dut.count_q < WORD_COUNT_W'(2 ** LQC_WINDOW_SHIFT_MAX));
 
   // A word outside TRACK and HOLD marks its window
-  assert property (@(posedge clk_i) !(rst_ni && sums.valid && !locked(sums.lock_state))
-                   || sums.acquiring);
+  assert property (@(posedge clk_i) !(rst_ni && sums.valid && !locked(
+      sums.lock_state
+  )) || sums.acquiring);
 
   // Lanes of a window never exceed four per word
   assert property (@(posedge clk_i) !(rst_ni && sums.valid)

@@ -145,8 +145,9 @@ module tb_sw_lqc;
     end
 
     if (verdicts == 0) stop("no verdict checked");
-    report($sformatf(" (%0d clocks, %0d verdicts, %0d erased, %0d re-inits)", line, verdicts,
-                     erased, reinits));
+    report($sformatf(
+           " (%0d clocks, %0d verdicts, %0d erased, %0d re-inits)", line, verdicts, erased, reinits
+           ));
   end
 
 endmodule
