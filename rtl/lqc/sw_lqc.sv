@@ -49,13 +49,25 @@ module sw_lqc
   function automatic lqc_work_t work_from(input mode_cfg_t cfg);
     lqc_work_t work;
     work.detector = cfg.detect.detector;
-    work.lqc = clamp_cfg(cfg.lqc);
+    work.lqc.window_shift = clamp_shift(cfg.lqc.window_shift);
+    work.lqc.settle_windows = clamp_settle(cfg.lqc.settle_windows);
+    work.lqc.viol_limit = cfg.lqc.viol_limit;
+    work.lqc.mean_limit = cfg.lqc.mean_limit;
+    work.lqc.msq_limit = cfg.lqc.msq_limit;
+    work.lqc.phase_limit = cfg.lqc.phase_limit;
     return work;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Clamped even before the first load, so that no word ever sees a zero window or settle count
-  localparam lqc_work_t RESET_WORK = '{detector: DET_THRESHOLD, lqc: clamp_cfg('0)};
+  localparam lqc_work_t RESET_WORK = '{
+      detector: DET_THRESHOLD,
+      lqc: '{
+          window_shift: 3'(LQC_WINDOW_SHIFT_MIN),
+          settle_windows: 4'(LQC_SETTLE_MIN),
+          default: '0
+      }
+  };
 
   logic [1:0] switch_pipe_q;
   logic switch_pending_q;

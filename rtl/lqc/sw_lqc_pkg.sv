@@ -56,15 +56,14 @@ package sw_lqc_pkg;
   } lqc_sums_t;
 
   // Clamps that keep the accumulators inside their widths whatever the registers hold
-  function automatic lqc_cfg_t clamp_cfg(input lqc_cfg_t cfg);
-    lqc_cfg_t clamped;
-    clamped = cfg;
-    if (cfg.window_shift < 3'(LQC_WINDOW_SHIFT_MIN))
-      clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MIN);
-    if (cfg.window_shift > 3'(LQC_WINDOW_SHIFT_MAX))
-      clamped.window_shift = 3'(LQC_WINDOW_SHIFT_MAX);
-    if (cfg.settle_windows < 4'(LQC_SETTLE_MIN)) clamped.settle_windows = 4'(LQC_SETTLE_MIN);
-    return clamped;
+  function automatic logic [2:0] clamp_shift(input logic [2:0] shift);
+    if (shift < 3'(LQC_WINDOW_SHIFT_MIN)) return 3'(LQC_WINDOW_SHIFT_MIN);
+    if (shift > 3'(LQC_WINDOW_SHIFT_MAX)) return 3'(LQC_WINDOW_SHIFT_MAX);
+    return shift;
+  endfunction
+
+  function automatic logic [3:0] clamp_settle(input logic [3:0] settle);
+    return (settle < 4'(LQC_SETTLE_MIN)) ? 4'(LQC_SETTLE_MIN) : settle;
   endfunction
 
   function automatic logic locked(input lock_state_e state);

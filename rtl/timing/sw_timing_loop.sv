@@ -66,7 +66,7 @@ module sw_timing_loop
 
   logic seen_q;
   bit_index_t seen_index_q;
-  timing_residual_t residual_q;
+  timing_residual_t residual_q, residual_d;
 
   assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign word = decision_i.valid && !ignore;
@@ -200,6 +200,15 @@ module sw_timing_loop
   end
 
   // Residuals of every word, ignored ones included, with the state that processes them
+  always_comb begin
+    residual_d.valid = seen_q;
+    residual_d.index = seen_index_q;
+    residual_d.lock_state = state;
+    residual_d.phase_sum = PHASE_SUM_W'(meas.error_sum);
+    residual_d.phase_count = meas.transitions;
+    residual_d.violations = meas.short_runs + meas.long_runs;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
@@ -212,12 +221,7 @@ module sw_timing_loop
     end else begin
       seen_q <= decision_i.valid;
       seen_index_q <= decision_i.index;
-      residual_q.valid <= seen_q;
-      residual_q.index <= seen_index_q;
-      residual_q.lock_state <= state;
-      residual_q.phase_sum <= PHASE_SUM_W'(meas.error_sum);
-      residual_q.phase_count <= meas.transitions;
-      residual_q.violations <= meas.short_runs + meas.long_runs;
+      residual_q <= residual_d;
     end
   end
 
