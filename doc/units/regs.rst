@@ -14,7 +14,10 @@ address and the registers, and both are zero outside the access phase and during
 ``rst_ni`` itself, so it is low only while the block is in reset.
 
 The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
-read and every decode goes through that mask. ``cfg_active_o`` is ``mode_decode`` of the
+read and every decode goes through that mask. A write to a mode word forms one merged
+word (byte strobes, then the mask), passes it through the clamp of its word offset and
+stores it. The clamp is a handful of small comparators on one 32-bit word, selected by
+``paddr_i[7:2]``, so it costs the same for every entry. ``cfg_active_o`` is ``mode_decode`` of the
 entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` is the decode of the entry that
 ``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry reaches
 the decoded outputs in the next clock.
@@ -115,14 +118,39 @@ every clock edge:
 
 A ``switch_done`` pulse while ``ARMED`` is 0 is ignored.
 
+Safe flags
+~~~~~~~~~~
+
+Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
+stored words, and it changes only in a clock with an accepted write to entry m. In that
+clock ``safe_q[m]`` takes ``written_safe``, the rules evaluated on the entry's
+``SYNC_MASK``, ``FRAMER_CTRL`` and ``LQC_CTRL`` as they will be stored. Those three words
+are merged and clamped again straight from the entry (``next_word``), not through the
+read mux, because a popcount behind the 256-word read mux would not fit the clock. The
+popcount is a tree of five small adders. So the flag and its entry change at the same
+edge, and the arming decode only selects one of four flags, which keeps ``pslverr_o``
+short. The flags reset to 1, which the reset values satisfy.
+
+The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
+
+- ``MODE_CTRL`` with ``ARM_FRAME`` or ``SWITCH_NOW``, not refused by a switch rule, and
+  ``safe_q[target]`` 0;
+- ``CTRL`` with byte 0 enabled and bit 0 clear, while ``DP_RESET`` is 1 and
+  ``safe_q[ACTIVE_MODE]`` is 0.
+
+Either answers ``PSLVERR`` and raises the internal event ``cfg_refused``, which sets
+``IRQ_STATUS.CFG_REFUSED``. The field ``events_i.cfg_refused`` of the shared event type
+is not used, because the refusal is decided here.
+
 Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each counter adds its event count (0 to 4 for ``adc_clip`` and ``rll_corrections``, 0 or
-1 for the others) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
+Each counter adds its event count (0 to 4 for ``adc_clip``, ``rll_corrections`` and
+``vit_disagree``, 0 or 1 for the others, among them ``quality_fail`` and
+``quality_reinit``) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
 write, and clamps the sum at the all-ones value of its width. ``IRQ_STATUS`` is updated
 as ``(status & ~w1c) | set`` where ``set`` holds the events of the clock, so a set always
-wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero. ``irq_o`` is a flop fed by
+wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero, ``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
 ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
 ``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_PERIOD``, ``FREQ``
@@ -215,6 +243,15 @@ rejects timing controls inside exported DPI tasks, which is why the C side only 
 names and the SystemVerilog side drives the bus. The saturation cases preset a counter
 flop with ``force`` because reaching 2^32 events in simulation is out of reach.
 
+The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
+the decoded fields and reads the stored entries and flags through hierarchical names. It
+assumes nothing about the APB master, so back-to-back access phases, which APB4 does not
+allow, are covered too. The joint rules are checked on the written entry, where
+``written_safe`` must equal them on ``entry_d``, and the flags are checked to change only
+with a write to their entry. Together with the entry flops, which take ``entry_d``, this
+makes every flag equal to the rules on its stored entry, while the popcount appears only
+once per step in the proof.
+
 The FIFO testbench compares every output in every clock with a reference queue written
 from the rules above. Its random case is generated at test time from a fixed seed.
 
@@ -229,7 +266,22 @@ from the rules above. Its random case is generated at test time from a fixed see
        ``PSLVERR`` case, W1C against a hardware set in the same clock, counters with clear,
        carry, snapshot and saturation, both switch kinds against a stub ``switch_done``,
        soft reset cancelling a switch and meeting ``switch_done``, ``rst_ni`` alone and an
-       access in the first clock after it
+       access in the first clock after it. Every clamp at both ends, after a byte-strobe
+       merge and in the decoded active entry. The joint rules at ``ARM_FRAME``,
+       ``SWITCH_NOW`` and the end of a soft reset, each checked in the transfer right after
+       the write that breaks or mends the entry, with the care count at exactly
+       8 x (``TOLERANCE`` + 1) and one below, masked care bits, ``SYNC_LEN`` 0 and above
+       32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
+       no switch rule refused first. The quality counters, ``QUALITY`` and the two new
+       ``STATUS`` bits. 819 case lines, 882 checks, all pass.
+   * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
+       ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
+     - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
+       reset values of every mode word, all-ones read-back with the clamps, clamps after
+       byte strobes, a refused arm and command switch answering ``PSLVERR`` with
+       ``CFG_REFUSED`` and ``irq_o``, a refused end of soft reset, and a clamped write, an
+       accepted arm and a refused arm as the first accesses after ``rst_ni``. All five
+       pass.
    * - ``make test-out_fifo_directed``
      - Overflow with ``tready`` held low, the discontinuity flag after a drop and after
        ``dp_reset_i``, ``dp_reset_i`` under backpressure with a beat presented, ``rst_ni``
@@ -239,5 +291,11 @@ from the rules above. Its random case is generated at test time from a fixed see
        resets under traffic (seed 3)
    * - ``dv/formal/cfg_shadow``
      - Load rules, k-induction, unbounded
+   * - ``dv/formal/regs_safe``
+     - Every clamped field of every entry in range, a clamped word read back in range,
+       ``written_safe`` equal to the joint rules on the written entry, each flag changing
+       only with a write to its entry, and no ``load_active``, ``switch_now`` or armed
+       switch on an entry whose flag is clear, against free APB inputs. k-induction at
+       depth 3, unbounded, about 100 s
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

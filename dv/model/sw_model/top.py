@@ -93,12 +93,8 @@ def global_address(name):
 class Top:
     """One test case: config.txt applied as the testbench does, then the ADC stream."""
 
-    def __init__(self, config_lines, ready=None, full=False):
+    def __init__(self, config_lines, ready=None):
         self.config = regs.Config.parse(config_lines)
-        # The equalizer and the Viterbi detector reach the beats only through the select.
-        # When no entry selects the Viterbi we skip both, which saves most of the run time.
-        tables = self.config.tables
-        self.full = full or any(regs.decode(table).detect.detector for table in tables)
         self.registers = regs.RegisterFile()
         self.ready = ready
         self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
@@ -106,11 +102,6 @@ class Top:
         self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
         self.access_clock = -(1 << 20)
-        # The monitor taps the equalizer and the Viterbi margin, so a case that programs it
-        # runs them even with the threshold detector selected
-        names = [line[1] for line in self.config.setup if line[0] == "REG"]
-        names += [name for _, name, _ in self.config.timed]
-        self.full = self.full or any(name in regs.MONITOR for name in names)
         self._setup()
 
     # Register programming
@@ -157,18 +148,22 @@ class Top:
         self.fe_switch_clock = None
         self._set_pending()
 
-        # DP_RESET was held during the setup, which the framer and the FIFO both remember
-        self.framer.soft_reset(-1)
-        self.fifo.now = -1
-        self.fifo.dp_reset(-1, 1)
-        self.fifo.dp_reset(0, 0)
-
         self.heap = []
         self.sequence = 0
         self.resets = []  # (rise, fall) clocks of soft_rst_i
         self.switches = []  # clocks of switch_now
         self.beats = []
         self.end = valid.size + tail
+
+        # DP_RESET was held during the setup, which the framer and the FIFO both remember.
+        # The registers refuse to release it when the active entry breaks a joint rule.
+        self.framer.soft_reset(-1)
+        self.fifo.now = -1
+        self.fifo.dp_reset(-1, 1)
+        if rf.dp_reset:
+            self.resets.append((-1, self.end))
+        else:
+            self.fifo.dp_reset(0, 0)
 
         # A timed write has its setup phase in its clock and its access phase in the next,
         # so the registers show it two clocks later
@@ -233,6 +228,11 @@ class Top:
 
     def _deliver(self, clock, kind, _, word, created):
         if not self._alive(kind, created, clock):
+            # The defect detector's output is a register, so its word in the first clock of
+            # a soft reset is still on the port, and the monitor, outside the soft reset,
+            # takes it. The framer ignores it.
+            if kind == DETECT and any(rise == clock > created for rise, _ in self.resets):
+                self.monitor.detect(clock, word.index, word.bits, word.erase)
             return
         if kind == EVENT:
             self._framer_event(clock, *word)
@@ -242,9 +242,8 @@ class Top:
         elif kind == ASYM:
             corrected, limited = word
             self._schedule(self.detect.push(clock, limited), DECISION, clock)
-            if self.full:
-                freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
-                self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
+            freeze = bool(self.adapt(clock) & regs.ADAPT_TAP_FREEZE) or self._freeze(clock)
+            self._schedule(self.equalizer.push(clock, corrected, freeze), EQUALIZED, clock)
         elif kind == DECISION:
             self._decision(clock, word)
         elif kind == EQUALIZED:
@@ -293,8 +292,7 @@ class Top:
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
                            track=state == timing_loop.TRACK)
-        if self.full:
-            self.equalizer.reference(clock, word)
+        self.equalizer.reference(clock, word)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
             self.interp.nco_ctrl(ctrl_clock, ctrl)
@@ -303,9 +301,6 @@ class Top:
             self.trace.events.append(event)
 
     def _select(self, clock, threshold):
-        if not self.full:
-            self._schedule(self.defect.mark(clock, threshold), DETECT, clock)
-            return
         decided = self.decided.pop(clock, None)
         if decided is None or decided.index != threshold.index:
             raise RuntimeError(f"clock {clock}: threshold word {threshold.index} meets no Viterbi "
@@ -425,17 +420,19 @@ def read_expect(path):
 # Counters and interrupt bits fed by the events of one run
 EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_inserted",
                   "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
-                  "CNT_DEFECT": "defect_start"}
+                  "CNT_DEFECT": "defect_start", "CNT_QUALITY_FAIL": "quality_fail",
+                  "CNT_QUALITY_REINIT": "quality_reinit"}
 EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
               "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
               "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
-              "defect_end": "defect_end", "clamp": "nco_clamp"}
+              "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail"}
 
 
 def counter_values(top, valid, codes):
     """Settled values of the global counters and IRQ_STATUS after one run."""
     names = [name for _, name, _ in top.trace.events]
-    clips = front_end.clip_counts(valid, codes)
+    # A bubble after the stream brings in the registered clip count of its last word
+    clips = front_end.clip_counts(np.append(valid, False), np.vstack([codes, codes[-1:]]))
     clipped = sum(int(clips[clock]) for clock in np.flatnonzero(clips) if not top._in_reset(int(clock) - 1))
     overflows = sum(1 for _, name, _ in top.fifo.events if name == "overflow")
     values = {counter: names.count(event) for counter, event in EVENT_COUNTERS.items()}
