@@ -2,7 +2,8 @@
 // The threshold decisions arrive two clocks ahead of the filter output of the word they
 // pair with, so we delay them by two clocks and keep one word of history on both sides.
 // When output word j + 1 leaves the filter, the error of output word j is formed from its
-// samples and the corrected bits j - 2 and j - 1, and pushed towards the update queue.
+// samples and the corrected bits j - 2 and j - 1, and pushed towards the update queue. The
+// unquantized error is exported one clock later for the lock-quality check.
 
 `include "sw_assert.svh"
 
@@ -10,22 +11,23 @@ module sw_adeq_error
   import sw_pkg::*;
   import sw_adeq_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         soft_rst_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the tag is not needed here
-    input  bit_word_t                    eq_word_i,
+    input  bit_word_t                     eq_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         adapt_i,
+    input  logic                          adapt_i,
     /* verilator lint_off UNUSEDSIGNAL */  // index is only checked, samples are not used
-    input  decision_word_t               decision_i,
+    input  decision_word_t                decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         clear_i,
-    input  target_e                      target_i,
-    input  logic           [LEVEL_W-1:0] level_a_i,
-    input  logic           [LEVEL_W-1:0] level_b_i,
-    output logic                         push_o,
-    output word_error_t                  error_o
+    input  logic                          clear_i,
+    input  target_e                       target_i,
+    input  logic            [LEVEL_W-1:0] level_a_i,
+    input  logic            [LEVEL_W-1:0] level_b_i,
+    output logic                          push_o,
+    output word_error_t                   error_o,
+    output detector_error_t               export_o
 );
 
   localparam int DECISION_CLOCKS = 2;
@@ -33,6 +35,10 @@ module sw_adeq_error
 
   typedef logic signed [REF_W-1:0] reference_t;
   typedef logic signed [ERR_W-1:0] error_t;
+  typedef logic signed [ERROR_W-1:0] export_error_t;
+
+  localparam error_t EXPORT_MAX = error_t'(2 ** (ERROR_W - 1) - 1);
+  localparam error_t EXPORT_MIN = error_t'(-(2 ** (ERROR_W - 1)));
 
   logic [DECISION_CLOCKS-1:0] decision_valid_q;
   lane_mask_t [DECISION_CLOCKS-1:0] decision_bits_q;
@@ -41,7 +47,11 @@ module sw_adeq_error
   lane_mask_t held_defect_q;
   logic held_adapt_q;
   logic held_valid_q;
+  bit_index_t held_index_q;
   logic [BITS_SPAN-1:0] span;
+  export_error_t [LANES-1:0] clipped;
+  lane_mask_t used;
+  detector_error_t export_q;
   reference_t level_b;
   reference_t double_a;
   reference_t double_b;
@@ -68,15 +78,18 @@ module sw_adeq_error
       held_defect_q <= '0;
       held_adapt_q  <= 1'b0;
       held_valid_q  <= 1'b0;
+      held_index_q  <= '0;
     end else if (soft_rst_i) begin
       older_bits_q  <= '0;
       held_sample_q <= '0;
       held_defect_q <= '0;
       held_adapt_q  <= 1'b0;
       held_valid_q  <= 1'b0;
+      held_index_q  <= '0;
     end else if (eq_word_i.valid) begin
       older_bits_q  <= decision_bits_q[DECISION_CLOCKS-1][LANES-1:1];
       held_sample_q <= eq_word_i.sample;
+      held_index_q  <= eq_word_i.index;
       held_defect_q <= eq_word_i.defect;
       held_adapt_q  <= adapt_i && !clear_i;
       held_valid_q  <= 1'b1;
@@ -115,13 +128,43 @@ module sw_adeq_error
         if (magnitude[bit_pos]) exponent = EXP_W'(bit_pos);
       end
 
-      error_o[lane].active   = held_adapt_q && !held_defect_q[lane] && (error != '0) && !clear_i;
+      used[lane] = held_adapt_q && !held_defect_q[lane] && !clear_i;
+      error_o[lane].active = used[lane] && (error != '0);
       error_o[lane].negative = !error[ERR_W-1];
       error_o[lane].exponent = exponent;
+
+      if (!used[lane]) begin
+        clipped[lane] = '0;
+      end else if (error > EXPORT_MAX) begin
+        clipped[lane] = export_error_t'(EXPORT_MAX);
+      end else if (error < EXPORT_MIN) begin
+        clipped[lane] = export_error_t'(EXPORT_MIN);
+      end else begin
+        clipped[lane] = export_error_t'(error);
+      end
     end
   end
 
   assign push_o = eq_word_i.valid && held_valid_q;
+
+  // Exported error. Its bits are those of the word before the held one, in the sense of the
+  // target, so the index steps back one word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      export_q <= '0;
+    end else if (soft_rst_i) begin
+      export_q <= '0;
+    end else begin
+      export_q.valid <= push_o;
+      export_q.used  <= push_o ? used : '0;
+      if (push_o) begin
+        export_q.index <= held_index_q - bit_index_t'(LANES);
+        export_q.error <= clipped;
+      end
+    end
+  end
+
+  assign export_o = export_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */

@@ -88,15 +88,6 @@ package sw_adeq_pkg;
     logic [LEVEL_W-1:0] level_b;
   } eq_mode_t;
 
-  // Working copy held in the top level, the initial taps live in the update's leak terms
-  typedef struct packed {
-    logic [4:0] mu_shift;
-    logic [4:0] leak_shift;
-    target_e target;
-    logic [LEVEL_W-1:0] level_a;
-    logic [LEVEL_W-1:0] level_b;
-  } eq_copy_t;
-
   // Pipeline tag of a word inside the filter
   typedef struct packed {
     logic valid;

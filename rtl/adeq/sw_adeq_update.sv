@@ -16,13 +16,13 @@ module sw_adeq_update
     input  logic                                 in_valid_i,
     input  logic                                 push_i,
     input  word_error_t                          push_error_i,
-    input  logic                                 load_i,
-    input  tap_init_t   [EQ_TAPS-1:0]            load_init_i,
+    input  logic                                 restart_i,
+    input  tap_init_t   [EQ_TAPS-1:0]            restart_init_i,
+    input  logic                                 copy_load_i,
     input  logic                                 freeze_i,
     input  logic        [        4:0]            mu_shift_i,
     input  logic        [        4:0]            leak_shift_i,
-    input  logic        [        4:0]            load_mu_shift_i,
-    input  logic        [        4:0]            load_leak_shift_i,
+    input  tap_init_t   [EQ_TAPS-1:0]            tap_init_i,
     input  sample_t     [        3:0][LANES-1:0] grad_words_i,
     output tap_t        [EQ_TAPS-1:0]            tap_o
 );
@@ -39,6 +39,8 @@ module sw_adeq_update
   logic [QUEUE_FILL_W-1:0] write_entry;
   logic [POP_COUNT_W-1:0] arrived_q;
   logic pop;
+  logic settling_q;
+  logic update;
   sample_t [WINDOW-1:0] window;
   grad_t half_q;
   logic leak_on_q;
@@ -70,7 +72,7 @@ module sw_adeq_update
     end
   end
 
-  // A load idles every queued error but keeps the entries, so push and pop stay in step
+  // A restart idles every queued error but keeps the entries, so push and pop stay in step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_q <= '0;
@@ -80,7 +82,7 @@ module sw_adeq_update
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
         automatic word_error_t kept = queue_q[entry];
         if (pop) kept = (entry == QUEUE_DEPTH - 1) ? '0 : queue_q[entry+1];
-        if (load_i) begin
+        if (restart_i) begin
           for (int lane = 0; lane < LANES; lane++) kept[lane].active = 1'b0;
         end
         if (push_i && write_entry == QUEUE_FILL_W'(entry)) kept = push_error_i;
@@ -89,8 +91,8 @@ module sw_adeq_update
     end
   end
 
-  // Step and leak constants, taken from the copy being loaded so that they are ready for
-  // the first word after the load. They change only with the working copy.
+  // Step and leak constants follow the working copy one clock late. They are stale only in
+  // the clock after a load, where the update is held (see settling_q).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_q      <= '0;
@@ -104,23 +106,33 @@ module sw_adeq_update
       leak_mask_q <= '0;
       leak_high_q <= '0;
       leak_low_q  <= '0;
-    end else if (load_i) begin
-      automatic logic  leak_on = load_leak_shift_i != '0 && load_leak_shift_i < 5'(LEAK_ZERO_SHIFT);
-      automatic leak_t mask = (leak_t'(1) <<< load_leak_shift_i) - 1'b1;
+    end else begin
+      automatic logic  leak_on = leak_shift_i != '0 && leak_shift_i < 5'(LEAK_ZERO_SHIFT);
+      automatic leak_t mask = (leak_t'(1) <<< leak_shift_i) - 1'b1;
       half_q <= '0;
-      if (load_mu_shift_i != '0 && load_mu_shift_i < 5'(MU_ZERO_SHIFT)) begin
-        half_q <= grad_t'(1) <<< (load_mu_shift_i - 1'b1);
+      if (mu_shift_i != '0 && mu_shift_i < 5'(MU_ZERO_SHIFT)) begin
+        half_q <= grad_t'(1) <<< (mu_shift_i - 1'b1);
       end
       leak_on_q   <= leak_on;
       leak_mask_q <= leak_on ? mask : '0;
       for (int tap = 0; tap < EQ_TAPS; tap++) begin
         automatic
         leak_t
-        target = (leak_t'(load_init_i[tap]) <<< INIT_SHIFT) +
-            (leak_t'(1) <<< (load_leak_shift_i - 1'b1));
-        leak_high_q[tap] <= leak_on ? leak_t'(target >>> load_leak_shift_i) : leak_t'(0);
+        target = (leak_t'(tap_init_i[tap]) <<< INIT_SHIFT) + (leak_t'(1) <<< (leak_shift_i - 1'b1));
+        leak_high_q[tap] <= leak_on ? leak_t'(target >>> leak_shift_i) : leak_t'(0);
         leak_low_q[tap]  <= leak_on ? target & mask : '0;
       end
+    end
+  end
+
+  // The first update after a restart is zero anyway: its gradient holds no error and the
+  // taps sit on their initial values, where the leak rounds to zero. So in the clock after
+  // a load we hold the taps and drop the gradient instead of waiting for the constants.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settling_q <= 1'b0;
+    end else begin
+      settling_q <= copy_load_i && !soft_rst_i;
     end
   end
 
@@ -153,7 +165,7 @@ module sw_adeq_update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gradient_q <= '0;
-    end else if (soft_rst_i || load_i) begin
+    end else if (soft_rst_i || restart_i || settling_q) begin
       gradient_q <= '0;
     end else if (in_valid_i) begin
       gradient_q <= pop ? gradient : '0;
@@ -186,14 +198,18 @@ module sw_adeq_update
     end
   end
 
+  assign update = in_valid_i && !freeze_i && !settling_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_q <= '0;
     end else if (soft_rst_i) begin
       tap_q <= '0;
-    end else if (load_i) begin
-      for (int tap = 0; tap < EQ_TAPS; tap++) tap_q[tap] <= tap_t'(load_init_i[tap]) <<< INIT_SHIFT;
-    end else if (in_valid_i && !freeze_i) begin
+    end else if (restart_i) begin
+      for (int tap = 0; tap < EQ_TAPS; tap++) begin
+        tap_q[tap] <= tap_t'(restart_init_i[tap]) <<< INIT_SHIFT;
+      end
+    end else if (update) begin
       tap_q <= tap_next;
     end
   end
@@ -225,7 +241,7 @@ module sw_adeq_update
       soft_q <= 1'b0;
     end else begin
       tap_before_q <= tap_q;
-      updated_q <= !soft_rst_i && !load_i && in_valid_i && !freeze_i;
+      updated_q <= !soft_rst_i && !restart_i && update;
       soft_q <= soft_rst_i;
       for (int tap = 0; tap < EQ_TAPS; tap++) begin
         rising_q[tap]  <= increment[tap] > 0;

@@ -70,6 +70,9 @@ module sw_prml_top
   logic [LANE_W:0] rll_corrections;
 
   bit_word_t eq_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // reaches the lock-quality check when it is wired in
+  detector_error_t adeq_error;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_tap;
   detect_word_t viterbi_word;
   vit_margin_t vit_margin;
@@ -260,7 +263,9 @@ module sw_prml_top
       .defect_i     (defect),
       .bit_word_i   (corrected_word),
       .decision_i   (decision_word),
+      .reinit_i     ('0),
       .eq_word_o    (eq_word),
+      .error_o      (adeq_error),
       .tap_o        (eq_tap)
   );
 

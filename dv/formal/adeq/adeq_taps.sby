@@ -1,7 +1,7 @@
-# Tap register of the equalizer: no wrap, freeze, load and soft reset, unbounded by k-induction
+# Tap register of the equalizer: no wrap, freeze, restart and soft reset, unbounded by k-induction (each property is 1-inductive)
 [options]
 mode prove
-depth 4
+depth 2
 
 [engines]
 smtbmc bitwuzla

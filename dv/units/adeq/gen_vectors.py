@@ -25,7 +25,10 @@ DECISION_CLOCKS = 2
 UPDATE_WORDS = 7
 ADAPT_START = 3
 INIT_SHIFT = 6
+ERROR_MIN = -1024
+ERROR_MAX = 1023
 TARGETS = {"aba": 0, "abba": 1}
+REINIT_FLAGS = {"baseline": 1, "taps": 2, "levels": 4}
 
 
 def clamp(value, low, high):
@@ -66,6 +69,12 @@ def reference(mode, bits):
     return mode.a * (s[1] + s[3]) + mode.b * s[2]
 
 
+def signed_distance(a, b):
+    """sd(a, b): (a - b) mod 2^16 read as a 16-bit two's complement number."""
+    d = (a - b) & INDEX_MASK
+    return d - (1 << 16) if d & 0x8000 else d
+
+
 def quantize(error):
     """Sign g and exponent p of the page's quantizer, g = 0 for a zero error."""
     if error == 0:
@@ -90,6 +99,10 @@ class Model:
         self.new_words = 0
         self.last_load = -1
         self.due = {}
+        self.held = None
+        self.exports = {}
+        self.reinit_taps = False
+        self.reinit_index = 0
 
     def filter(self, word, coef):
         base = LANES * len(self.words)
@@ -127,12 +140,29 @@ class Model:
             return total
         return [(s + (1 << (mu - 1))) >> mu for s in total]
 
+    def export(self, out, restart):
+        """Error word of the held output word, formed when the next one leaves the filter."""
+        i = out["number"]
+        word = self.words[i]
+        used = word["adapt"] and self.last_load < word["clock"] and not restart
+        bits = [b for d in self.decisions for b in d]
+        errors = [0] * LANES
+        mask = 0
+        for lane in range(LANES):
+            if used and not word["defect"] >> lane & 1:
+                n = LANES * i + lane
+                error = word["y"][lane] - reference(self.working, bits[n - 7:n - 3])
+                errors[lane] = clamp(error, ERROR_MIN, ERROR_MAX)
+                mask |= 1 << lane
+        return {"index": (out["index"] - LANES) & INDEX_MASK, "error": errors, "used": mask}
+
     def clock(self, cycle, stim):
         if not stim["rst_n"]:
             self.reset()
-            return {"word": None, "taps": [0] * TAPS}
+            return {"word": None, "taps": [0] * TAPS, "error": None}
 
-        outputs = {"word": self.due.pop(cycle, None), "taps": list(self.taps)}
+        outputs = {"word": self.due.pop(cycle, None), "taps": list(self.taps),
+                   "error": self.exports.pop(cycle, None)}
         if stim["soft_rst"]:
             self.reset()
             return outputs
@@ -144,29 +174,42 @@ class Model:
         tag = valid and stim["tag"]["active"]
         command = stim["load_active"] or stim["switch_now"]
         freeze = stim["tap_freeze"] or stim["defect_freeze"]
+        apply = (valid and self.reinit_taps and not command
+                 and signed_distance(stim["index"], self.reinit_index) >= 0)
 
         # Arriving word, filtered with the taps before this clock's update
         if valid:
             self.samples.extend(stim["samples"])
             if tag:
                 coef = [4 * v for v in stim["pending"].init]
+            elif apply:
+                coef = [4 * v for v in self.working.init]
             else:
                 coef = [t >> 4 for t in self.taps]
             y = self.filter(stim, coef)
-            adapt = not tag and not command and self.new_words == ADAPT_START
+            adapt = not tag and not command and not apply and self.new_words == ADAPT_START
             self.words.append({"y": y, "adapt": adapt, "defect": stim["defect"], "clock": cycle})
             self.due[cycle + OUT_CLOCKS] = {
                 "index": stim["index"],
                 "sample": y,
                 "defect": stim["defect"],
                 "tag": stim["tag"],
+                "number": len(self.words) - 1,
             }
 
-        # Taps
+        # Error export of the word before the one leaving the filter
         load = command or tag
+        if outputs["word"] is not None:
+            if self.held is not None:
+                self.exports[cycle + 1] = self.export(self.held, load or apply)
+            self.held = outputs["word"]
+
+        # Taps
         if load:
             copy = stim["active"] if stim["load_active"] else stim["pending"]
             self.taps = [v << INIT_SHIFT for v in copy.init]
+        elif apply:
+            self.taps = [v << INIT_SHIFT for v in self.working.init]
         elif valid and not freeze:
             m = len(self.words) - 1
             step = self.step(m - UPDATE_WORDS) or [0] * TAPS
@@ -180,13 +223,25 @@ class Model:
         # Working copy and the words of the new copy
         if load:
             self.working = (stim["active"] if stim["load_active"] else stim["pending"]).copy()
+        if load or apply:
             self.last_load = cycle
         if command:
             self.new_words = 0
-        elif tag:
+        elif tag or apply:
             self.new_words = 1
         elif valid:
             self.new_words = min(self.new_words + 1, ADAPT_START)
+
+        # Re-init request, pending from the next clock
+        request = stim["reinit"]
+        if stim["switch_now"]:
+            self.reinit_taps = False
+            self.reinit_index = 0
+        elif request["valid"]:
+            self.reinit_taps = (self.reinit_taps and not apply) or bool(request["flags"] & REINIT_FLAGS["taps"])
+            self.reinit_index = request["index"]
+        elif apply:
+            self.reinit_taps = False
         return outputs
 
 
@@ -268,6 +323,7 @@ def blank_stim(state):
         "dec_valid": 0,
         "dec_index": 0,
         "dec_bits": 0,
+        "reinit": {"valid": 0, "flags": 0, "index": 0},
     }
 
 
@@ -285,6 +341,7 @@ def expand_case(lines, seed):
         "index": 0,
         "epoch_words": [],
         "expect_gain": None,
+        "reinit_used": False,
     }
     channel = Channel(rng)
     clocks = []
@@ -359,6 +416,19 @@ def expand_case(lines, seed):
                 emit(stim)
         elif op == "tag":
             word(blank_stim(state), int(args[0]))
+        elif op == "reinit":
+            # Request for the next word's index plus an offset, with the flags named
+            stim = blank_stim(state)
+            flags = sum(REINIT_FLAGS[name] for name in args[1:] if name in REINIT_FLAGS)
+            index = (state["index"] + int(args[0])) & INDEX_MASK
+            stim["reinit"] = {"valid": 1, "flags": flags, "index": index}
+            stim["switch_now"] = int("switch_now" in args)
+            stim["load_active"] = int("load" in args)
+            state["reinit_used"] = True
+            if "with_word" in args:
+                word(stim, int(args[args.index("with_tag") + 1]) if "with_tag" in args else None)
+            else:
+                emit(stim)
         elif op in ("soft_reset", "reset"):
             for _ in range(int(args[0])):
                 stim = blank_stim(state)
@@ -376,7 +446,7 @@ def expand_case(lines, seed):
         else:
             raise ValueError(f"unknown case step {op}")
     place_decisions(clocks, state["epoch_words"], None)
-    return clocks, state["expect_gain"]
+    return clocks, state["expect_gain"], state["reinit_used"]
 
 
 def place_decisions(clocks, epoch_words, reset_clock):
@@ -399,6 +469,8 @@ def stim_line(stim):
     fields += stim["active"].fields() + stim["pending"].fields()
     fields += [stim["valid"], stim["index"]] + [s & 0x3FF for s in stim["samples"]]
     fields += [stim["defect"], tag_field(stim["tag"]), stim["dec_valid"], stim["dec_index"], stim["dec_bits"]]
+    request = stim["reinit"]
+    fields += [request["valid"], request["flags"], request["index"]]
     return hex_line(fields)
 
 
@@ -409,7 +481,15 @@ def expect_line(out):
     else:
         fields = [1, word["index"]] + [s & 0x3FF for s in word["sample"]] + [word["defect"], tag_field(word["tag"])]
     fields += [t & 0xFFFF for t in out["taps"]]
+    error = out["error"]
+    if error is None:
+        fields += [0] * (3 + LANES)
+    else:
+        fields += [1, error["index"]] + [e & 0x7FF for e in error["error"]] + [error["used"]]
     return hex_line(fields)
+
+
+PROJECT_FIELDS = 8 + TAPS
 
 
 def main():
@@ -420,19 +500,25 @@ def main():
     args = parser.parse_args()
 
     with open(args.case) as handle:
-        clocks, expect_gain = expand_case(handle.readlines(), args.seed)
+        clocks, expect_gain, reinit_used = expand_case(handle.readlines(), args.seed)
     clocks += [blank_stim(clocks[-1]) for _ in range(8)]
 
     model = Model()
     stim_lines = [stim_line(stim) for stim in clocks]
     local_lines = [expect_line(model.clock(cycle, stim)) for cycle, stim in enumerate(clocks)]
-    expect_lines = replay(stim_lines)
-    for cycle, (local, project) in enumerate(zip(local_lines, expect_lines)):
-        if local != project:
-            sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
-    if len(expect_lines) != len(stim_lines):
-        sys.exit("the project model gives a different number of clocks")
-    write_vectors(args.out, stim_lines, expect_lines)
+
+    # The project model has neither the re-init nor the error export yet. Where a case has
+    # no re-init, its output words and taps must agree with the local lines.
+    if reinit_used:
+        print("re-init case: expected values from the local implementation only")
+    else:
+        project_lines = replay(stim_lines)
+        if len(project_lines) != len(stim_lines):
+            sys.exit("the project model gives a different number of clocks")
+        for cycle, (local, project) in enumerate(zip(local_lines, project_lines)):
+            if local.split()[:PROJECT_FIELDS] != project.split()[:PROJECT_FIELDS]:
+                sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
+    write_vectors(args.out, stim_lines, local_lines)
     print(f"{len(clocks)} clocks")
 
     # A convergence case must actually converge, or it checks little

@@ -7,13 +7,15 @@ module tb_sw_adeq;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 2_000_000;
-  localparam int STIM_FIELDS = 43;
-  localparam int EXPECT_FIELDS = 19;
+  localparam int STIM_FIELDS = 46;
+  localparam int EXPECT_FIELDS = 26;
   localparam int MODE_FIELDS = 13;
   localparam int ACTIVE_BASE = 6;
   localparam int PENDING_BASE = ACTIVE_BASE + MODE_FIELDS;
   localparam int WORD_BASE = PENDING_BASE + MODE_FIELDS;
+  localparam int REINIT_BASE = WORD_BASE + 11;
   localparam int TAP_BASE = 8;
+  localparam int ERROR_BASE = TAP_BASE + EQ_TAPS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,7 +27,9 @@ module tb_sw_adeq;
   defect_state_t defect = '0;
   bit_word_t bit_word = '0;
   decision_word_t decision = '0;
+  adapt_reinit_t reinit = '0;
   bit_word_t eq_word;
+  detector_error_t error;
   logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps;
 
   always #6.25 clk = !clk;
@@ -41,7 +45,9 @@ module tb_sw_adeq;
       .defect_i     (defect),
       .bit_word_i   (bit_word),
       .decision_i   (decision),
+      .reinit_i     (reinit),
       .eq_word_o    (eq_word),
+      .error_o      (error),
       .tap_o        (taps)
   );
 
@@ -92,6 +98,12 @@ module tb_sw_adeq;
       decision.valid = stim[WORD_BASE+8][0];
       decision.index = stim[WORD_BASE+9][INDEX_W-1:0];
       decision.bits = stim[WORD_BASE+10][LANES-1:0];
+      reinit = '0;
+      reinit.valid = stim[REINIT_BASE][0];
+      reinit.baseline = stim[REINIT_BASE+1][0];
+      reinit.taps = stim[REINIT_BASE+1][1];
+      reinit.levels = stim[REINIT_BASE+1][2];
+      reinit.index = stim[REINIT_BASE+2][INDEX_W-1:0];
 
       // Compare late in the same clock
       @(negedge clk);
@@ -107,6 +119,15 @@ module tb_sw_adeq;
       end
       for (int k = 0; k < EQ_TAPS; k++) begin
         check($sformatf("tap[%0d]", k), 32'(taps[k]) & 32'hffff, expected[TAP_BASE+k]);
+      end
+      check("error.valid", 32'(error.valid), expected[ERROR_BASE]);
+      if (expected[ERROR_BASE][0]) begin
+        check("error.index", 32'(error.index), expected[ERROR_BASE+1]);
+        for (int lane = 0; lane < LANES; lane++) begin
+          check($sformatf("error.error[%0d]", lane), 32'(error.error[lane]) & 32'h7ff,
+                expected[ERROR_BASE+2+lane]);
+        end
+        check("error.used", 32'(error.used), expected[ERROR_BASE+6]);
       end
       line++;
     end
