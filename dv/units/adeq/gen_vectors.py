@@ -88,6 +88,7 @@ class Model:
 
     def __init__(self):
         self.trace = []
+        self.applied = 0
         self.reset()
 
     def reset(self):
@@ -225,6 +226,7 @@ class Model:
             self.working = (stim["active"] if stim["load_active"] else stim["pending"]).copy()
         if load or apply:
             self.last_load = cycle
+        self.applied += int(apply)
         if command:
             self.new_words = 0
         elif tag or apply:
@@ -510,7 +512,7 @@ def main():
     # The project model has neither the re-init nor the error export yet. Where a case has
     # no re-init, its output words and taps must agree with the local lines.
     if reinit_used:
-        print("re-init case: expected values from the local implementation only")
+        print(f"re-init case, {model.applied} applied: expected values from the local implementation only")
     else:
         project_lines = replay(stim_lines)
         if len(project_lines) != len(stim_lines):

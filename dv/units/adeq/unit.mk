@@ -1,7 +1,7 @@
 # Adaptive equalizer unit tests, vectors from the cases in dv/tests/cases/adeq
 
 ADEQ_TESTS := adeq_converge_aba adeq_converge_abba adeq_freeze_leak adeq_limits adeq_bubbles \
-  adeq_reset adeq_switch adeq_long
+  adeq_reset adeq_switch adeq_long adeq_reinit
 ADEQ_SEED ?= 1
 
 UNIT_TESTS += $(ADEQ_TESTS)
