@@ -187,8 +187,9 @@ module sw_adeq_update
         borrow   = leak_low_q[tap] < (leak_t'(tap_q[tap]) & leak_mask_q);
       end
       increment[tap] = step + update_t'(leak_high_q[tap]) - update_t'(tap_high) - update_t'(borrow);
-      sum = update_t'(tap_q[tap]) + step + update_t'(leak_high_q[tap]) - update_t'(tap_high) -
-          update_t'(borrow);
+      // Yosys folds the single-use increment into one adder tree with the tap, and the
+      // proof sees the sum as tap plus increment
+      sum = update_t'(tap_q[tap]) + increment[tap];
       // The sum fits a tap when its bits above the tap's sign bit all equal that sign bit
       if (sum[UPDATE_W-1:EQ_TAP_W-1] == '0 || sum[UPDATE_W-1:EQ_TAP_W-1] == '1) begin
         tap_next[tap] = tap_t'(sum);
