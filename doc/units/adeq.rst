@@ -9,7 +9,9 @@ Recovery for Multi-Format Optical Disc", ISCAS 2006, section "Adaptive equalizer
 reference for the error is built from the RLL-corrected threshold decisions and the
 mode's target, the error is quantized to a signed power of two, and each tap update is
 then a shift of the tap's input sample. Freeze and leak controls keep the taps sane
-through defects and long runs without adaptation.
+through defects and long runs without adaptation. The lock-quality check reads the
+unquantized error of every word, and when the mean square of that error fails it sends a
+re-init that puts the taps back to their initial values at a given bit index.
 
 The unit is ``sw_adeq`` in ``rtl/adeq`` with the file list ``rtl/adeq/sw_adeq.f``. Its
 submodules are ``sw_adeq_fir`` (input history and filter), ``sw_adeq_error`` (reference
@@ -68,10 +70,18 @@ Ports
      - ``decision_word_t``
      - undelayed decision word of the threshold detector, ``valid`` and ``bits`` are used
        (``index`` is checked by an assertion)
+   * - ``reinit_i``
+     - in
+     - ``adapt_reinit_t``
+     - re-init request of the lock-quality check, ``valid``, ``taps`` and ``index`` are used
    * - ``eq_word_o``
      - out
      - ``bit_word_t``
      - equalized word for the Viterbi detector
+   * - ``error_o``
+     - out
+     - ``detector_error_t``
+     - LMS error of every output word for the lock-quality check
    * - ``tap_o``
      - out
      - ``EQ_TAPS`` x ``EQ_TAP_W``, signed
@@ -224,9 +234,11 @@ At the arrival of input word m the taps are updated once, in this order of prior
 
 1. A load in that clock (``load_active``, ``switch_now`` or a tagged word) sets every
    tap to ``64 * TAP_INIT`` of the copy it loads (see `Mode loads and resets`_).
-2. Otherwise, when ``adapt_ctrl_i.taps`` or ``defect_i.freeze`` is high in that clock, no
+2. Otherwise, a re-init applied to word m sets every tap to ``64 * TAP_INIT`` of the
+   working copy (see `Taps re-init`_).
+3. Otherwise, when ``adapt_ctrl_i.taps`` or ``defect_i.freeze`` is high in that clock, no
    tap changes. The step that was due is discarded, not postponed.
-3. Otherwise every tap takes ``c_k = clamp(c_k + D_k(m - 7) + L_k, -32768, 32767)``, where
+4. Otherwise every tap takes ``c_k = clamp(c_k + D_k(m - 7) + L_k, -32768, 32767)``, where
    D(m - 7) is the step of output word m - 7, or zero when that word gave no step.
 
 Apart from these and a reset the taps never change. They saturate and never wrap: a tap moves in the
@@ -244,9 +256,10 @@ Tap sets
 ~~~~~~~~
 
 Input word j is filtered with the taps as they are in the clock in which it arrives,
-before that clock's update or load, with one exception: a word carrying a switch tag is
-filtered with ``64 * TAP_INIT`` of the pending entry. So the update made at the arrival
-of word m is first seen by word m + 1.
+before that clock's update or load, with two exceptions. A word carrying a switch tag is
+filtered with ``64 * TAP_INIT`` of the pending entry, and otherwise a word to which a
+re-init is applied is filtered with ``64 * TAP_INIT`` of the working copy. So the update
+made at the arrival of word m is first seen by word m + 1.
 
 Mode loads and resets
 ---------------------
@@ -285,6 +298,73 @@ Words presented while ``soft_rst_i`` is high are ignored. The output is a regist
 word already on ``eq_word_o`` when ``soft_rst_i`` rises is still presented in that clock,
 and from the next clock the output is bubbles until the first new word comes through.
 
+Taps re-init
+------------
+
+The lock-quality check asks for new taps by sending ``reinit_i`` with ``valid`` and
+``taps`` high and a bit index X. The unit keeps the request pending and applies it to the
+first word that arrives in a later clock and whose index i has ``sd(i, X) >= 0``, where
+``sd(a, b)`` is ``(a - b) mod 2^16`` read as a 16-bit two's complement number, as on the
+framer page. Applying it to word k does exactly what a tagged word does, except that the
+working copy stays as it is:
+
+- word k is filtered with ``64 * TAP_INIT`` of the working copy, and the taps are set to
+  that value in the same clock instead of being updated;
+- every step not yet applied is discarded, and word k counts as the first word of a new
+  copy, so word j adapts again from j >= k + 3 and its first step reaches the taps at the
+  arrival of word k + 10.
+
+The request is then no longer pending. The rules for the request itself are these:
+
+- A request on ``reinit_i`` in clock t is pending from clock t + 1, so it never applies to
+  the word that arrives with it.
+- A new request (``valid`` high) replaces a pending one. The taps flags are ORed and the
+  new index is kept. A request without ``taps`` is therefore ignored when nothing is
+  pending, but it moves the index of a pending one. If the pending request is applied in
+  the clock in which the new one arrives, only the new one is pending afterwards.
+- ``rst_ni``, ``soft_rst_i`` and ``switch_now`` clear a pending request, and a request
+  that arrives together with one of them is dropped.
+- No request is applied to a word that arrives with ``load_active`` or ``switch_now``. With
+  ``load_active`` the request stays pending for the following words. A tagged word can
+  take a request, and since the tag loads the pending entry first, the taps are then the
+  new working copy's initial values either way.
+- Freeze does not hold a re-init back, just as it does not hold a load back.
+
+For example, let the words carry indices 400, 404, 408 and so on, one word every two
+clocks. The check sends a request with ``taps`` and X = 420 while word 404 arrives. Words
+408, 412 and 416 have ``sd(i, 420) < 0`` and are filtered and update the taps as usual.
+Word 420 is filtered with the initial taps and the taps take them in its clock. Words 420,
+424 and 428 give no error, word 432 is the first to give a step, and that step reaches
+the taps at the arrival of word 460. Had the check sent X = 380 instead, word 408 would
+have taken the request, since it is the first word after the request. Had a request with
+only ``baseline`` and X = 440 followed while the first was pending, the taps would have
+reloaded at word 440.
+
+Error export
+------------
+
+``error_o`` carries one word for every output word j, so the lock-quality check sees the
+LMS error of every word at the output rate. The error of lane l is
+``e[n] = y[n] - r[n]`` with n = 4j + l, as defined above and before the quantizer,
+saturated to ``clamp(e, -1024, 1023)`` (``ERROR_W`` = 11 bits). ``used[l]`` is high
+exactly when lane l would feed the update. That is the case when word j adapts (it is
+not among the first three words of a new copy or re-init), no load or re-init happens in
+any clock after its arrival up to and including the clock in which output word j + 1 is
+presented, and the lane's ``defect`` flag is clear. Lanes with a zero error are used.
+``error[l]`` is zero where ``used[l]`` is low.
+
+``index`` is the lane-0 index of output word j minus 4, with wrap. The reference of
+y[n] ends on bit n - 4, so ``error[l]`` belongs to bit ``index + l`` in the same sense in
+which the Viterbi detector reads the word. A word whose ``used`` mask is zero is still
+sent with ``valid`` high.
+
+The error of output word j is on ``error_o`` in the clock after output word j + 1 is
+presented on ``eq_word_o``, that is 1 word plus 1 clock after its own output word. The
+error of the last word before a gap waits for the next word. The error word of output
+word j is sent only when output word j + 1 is presented in a clock in which ``soft_rst_i``
+is low and no reset came between the two words. ``error_o`` is a bubble in every clock in which ``rst_ni`` is low and in the clock after
+each clock of ``soft_rst_i``.
+
 Decision alignment
 ------------------
 
@@ -307,6 +387,9 @@ Latency
      - 4
    * - Error of output word j to the taps (the update delay)
      - 7
+     - 1
+   * - ``eq_word_o`` of word j to its error on ``error_o``
+     - 1
      - 1
 
 The output for input word j is valid 4 clocks after the clock in which it arrived, and
@@ -360,19 +443,33 @@ m - 6 at the arrival of word m, because the output side runs 4 clocks behind the
 side and the queue holds at most five errors. The queue is a shift register whose
 oldest entry sits at a fixed place, so the gradient starts from a register and not from
 a read multiplexer. The gradient sum is registered at that arrival, and the taps take it
-at the next one. The queue never flushes at a load, because loads only clear the error
-flags of its entries, so push and pop stay in step by construction.
+at the next one. The queue never flushes at a load or re-init, because these only clear
+the error flags of its entries, so push and pop stay in step by construction.
 
 Each negative lane term of the gradient is added inverted, and the carries that complete
 the negations are added once per word, so each tap sum is a single carry-save tree. The
 rounding half of the step and the leak terms that depend only on the working copy are
-computed when the copy loads. The leak is then split as::
+registered from the working copy. The leak is then split as::
 
     (T - c) >>> lk = (T >>> lk) - (c >>> lk) - borrow,   T = 64 * TAP_INIT + 2^(lk - 1)
 
 where the borrow is 1 when the low lk bits of T are below those of c. This leaves one
 carry chain in the one-clock tap loop. The split is exact, so it does not change the
 formula of `The update`_.
+
+The constants T >>> lk, the low bits of T and the rounding half are computed in every
+clock from the registered working copy, so they are right from the second clock after a
+load on. Because they never come from the entry being loaded, no shifter can be shared
+between a load and the tap update, which would put the load strobe and the table fields
+in front of the tap loop. In the clock right after a load the constants
+are stale, so the unit holds the taps and clears the registered gradient in that clock.
+Both are exact and leave the formula of `The update`_ as it is, because the first
+update after any load is zero. Its step comes from an error that the load has idled,
+so D = (half) >>> mu = 0. Its taps sit on ``64 * TAP_INIT``, so
+L = 2^(lk - 1) >>> lk = 0. The first word that sees the new constants is the first word
+arriving two or more clocks after the load, and it gets the same taps and the same
+output as before the change. A re-init leaves the working copy alone, so its constants
+are never stale.
 
 Synthesis
 ~~~~~~~~~
@@ -390,7 +487,7 @@ been placed, so no figure with wires exists yet.
 Verification
 ------------
 
-Two proofs run under ``make formal``. Each property is also a concurrent assertion in the
+Three proofs run under ``make formal``. Each property is also a concurrent assertion in the
 RTL (named in the table), so every unit test checks it too.
 
 .. list-table::
@@ -404,10 +501,17 @@ RTL (named in the table), so every unit test checks it too.
      - unbounded (k-induction)
      - On ``sw_adeq_update`` with free inputs: after an unfrozen update each tap moves in
        the direction of its increment or stays at a limit, so it never wraps; a clock
-       without a word or with freeze changes no tap; a load sets ``64 * TAP_INIT``; a soft
-       reset sets zero.
+       without a word, with freeze or right after a load changes no tap; a load or re-init
+       sets ``64 * TAP_INIT``; a soft reset sets zero.
      - ``tap_moves_with_increment``, ``frozen_taps_hold``, ``load_sets_initial_taps``,
        ``soft_reset_clears_taps``
+   * - ``adeq_reinit``
+     - unbounded (k-induction)
+     - On the whole unit with free inputs, against a request and working copy kept from the
+       ports alone: a re-init is applied exactly at the word the rules of `Taps re-init`_
+       give, so never to a word with ``sd(i, X) < 0``, and in the next clock every tap is
+       ``64 * TAP_INIT`` of the working copy.
+     - ``reinit_never_early``, ``reinit_sets_initial_taps``
    * - ``adeq_queue``
      - unbounded (PDR)
      - On the whole unit with free inputs: ``eq_word_o.valid`` is the input valid exactly
@@ -417,10 +521,13 @@ RTL (named in the table), so every unit test checks it too.
 
 The unit tests are file driven. ``dv/units/adeq/gen_vectors.py`` expands a case from
 ``dv/tests/cases/adeq`` into one stimulus line and one expected line per clock, and the
-testbench compares the output word (data fields while ``valid`` is high) and all eleven
-taps in every clock. The expected lines come from the bit-true model
-(``dv/model/sw_model/adeq.py``). The generator also holds its own implementation of this
-page and stops when the two disagree in any clock. Its channel is a random NRZ stream with
+testbench compares the output word (data fields while ``valid`` is high), all eleven taps
+and the error word (data fields while ``valid`` is high) in every clock. The generator
+holds its own implementation of this page, which gives the expected lines. The bit-true
+model (``dv/model/sw_model/adeq.py``) has neither ``reinit_i`` nor ``error_o`` yet, so
+for every case without a re-init the generator also runs the model and stops when its
+output words or taps differ from the local ones in any clock. The re-init case is checked
+against the local implementation only. Its channel is a random NRZ stream with
 runs of 2 to 7 bits through a short pulse response sampled on the target's phase, with
 Gaussian noise, and the decision words carry the transmitted bits at the latency given in
 `Decision alignment`_. A convergence case stops unless the mean squared error of the last
@@ -451,7 +558,11 @@ fifth of its errors is at least four times below that of the first fifth.
        loads meeting a tagged word
    * - ``adeq_long``
      - 3,350 words mixing all of the above
+   * - ``adeq_reinit``
+     - re-init requests across the index wrap, with a passed index, without ``taps``,
+       replaced, cleared by ``switch_now`` and soft reset, meeting ``load_active``,
+       ``switch_now``, a tag, another request and freeze, with dense words and long
+       bubbles (14 re-inits applied with ``--seed 1``)
 
-With ``--seed 1`` every test above passes except ``adeq_reset``, whose expected file is not
-produced: in the clocks where ``rst_ni`` is low the model reports the taps from before the
-reset instead of zero (listed in ``dv/known_failures.txt``). Both proofs pass.
+With ``--seed 1`` all nine tests pass (``make test-adeq_<name>``), and the three proofs
+pass under ``dv/scripts/run_formal.sh dv/formal/adeq/*.sby`` in a few seconds each.
