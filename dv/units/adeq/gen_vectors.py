@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected files for the sw_adeq testbench, from the bit-true model of the equalizer."""
+"""Stimulus and expected files for the sw_adeq testbench, checked against the bit-true model."""
 
 import argparse
 import random
@@ -83,8 +83,8 @@ def quantize(error):
 
 
 class Model:
-    """A second implementation of the unit page, stepped once per clock. The expected file
-    comes from the project model, and generation stops where the two disagree."""
+    """A second implementation of the unit page, stepped once per clock. It gives the
+    expected file, and generation stops where the project model disagrees with it."""
 
     def __init__(self):
         self.trace = []
