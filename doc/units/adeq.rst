@@ -471,18 +471,30 @@ arriving two or more clocks after the load, and it gets the same taps and the sa
 output as before the change. A re-init leaves the working copy alone, so its constants
 are never stale.
 
-Synthesis
-~~~~~~~~~
+Synthesis and placement
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``syn/synth.sh sw_adeq rtl/adeq/sw_adeq.f build/syn/sw_adeq`` gives 159,874 cells and a
-slow-corner setup slack of -6.50 ns. That netlist still holds ABC's buffer chains and
-unbuffered nets with several hundred loads (the queue head drives every gradient shifter),
-so we also timed it with the buffers removed and the nets repaired by OpenROAD's
-``repair_design`` and ``repair_timing`` on the unplaced netlist, without wire load: 82,005
-cells and -0.21 ns. The worst path then starts at the ``soft_rst_i`` port (2.5 ns input
-delay, 604 loads) and ends at a tap register through the tap-loop adder. The gradient
-sum has +1.13 ns, the queue +2.31 ns and the filter at least +3.15 ns. The unit has not
-been placed, so no figure with wires exists yet.
+``make synth-place PLACE_UNITS=sw_adeq`` takes the unit through the flow's placement
+and ``repair_timing`` and times it at the slow corner with placement parasitics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cells
+     - Setup slack
+   * - after placement (``3_5_place_dp``)
+     - 86,368
+     - +0.540 ns
+   * - after ``repair_timing`` (``3_6_place_repair_timing``)
+     - 86,368
+     - +0.501 ns
+
+Hold slack is +0.327 ns against the ideal clock. The worst path runs from the working
+copy's ``MU_SHIFT`` through the step shift (D >>> mu) and the tap adder into a tap
+register, so it lies inside the tap loop and not on a load. No shifter of the update is
+shared with anything that a load drives. The synthesis-only figures of ``make
+synth-units`` were not taken again for this RTL.
 
 Verification
 ------------
