@@ -491,7 +491,7 @@ and ``repair_timing`` and times it at the slow corner with placement parasitics:
      - +0.501 ns
 
 Hold slack is +0.327 ns against the ideal clock. The worst path runs from the working
-copy's ``MU_SHIFT`` through the step shift (D >>> mu) and the tap adder into a tap
+copy's ``MU_SHIFT`` through the step shift by mu and the tap adder into a tap
 register, so it lies inside the tap loop and not on a load. No shifter of the update is
 shared with anything that a load drives. The synthesis-only figures of ``make
 synth-units`` were not taken again for this RTL.
