@@ -202,7 +202,7 @@ gives one quantized error, a sign g and an exponent p:
 
 - the lane is idle (g = 0) when e[n] = 0, when the lane's ``defect`` flag is set in the
   word, or when the word does not adapt (see `Mode loads and resets`_);
-- otherwise p = floor(log2 |e[n]|), from 0 to 11, and g = -1 when e[n] > 0 and g = +1 when
+- otherwise p = floor(log2 ``|e[n]|``), from 0 to 11, and g = -1 when e[n] > 0 and g = +1 when
   e[n] < 0, so the update moves against the error.
 
 For example, e = 37 gives g = -1 and p = 5, and e = -1 gives g = +1 and p = 0.
@@ -220,7 +220,7 @@ It is scaled by the step ``MU_SHIFT`` (mu) of the working copy with rounding::
     D_k(j) = S_k(j)                                   when mu = 0
     D_k(j) = (S_k(j) + 2^(mu - 1)) >>> mu             when mu >= 1
 
-|S| is at most 2^22, so for mu of 24 or more the step is always zero.
+The magnitude of S is at most 2^22, so for mu of 24 or more the step is always zero.
 
 The leak pulls each tap towards 64 times its initial value, at the rate ``LEAK_SHIFT``
 (lk) of the working copy::
