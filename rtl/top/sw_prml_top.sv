@@ -15,8 +15,8 @@ module sw_prml_top
     input logic rst_ni,
 
     // ADC
-    input logic                             adc_valid_i,
-    input logic [LANES-1:0][ADC_W-1:0]      adc_data_i,
+    input logic                        adc_valid_i,
+    input logic [LANES-1:0][ADC_W-1:0] adc_data_i,
 
     // AXI4-Stream master
     output logic                   m_axis_tvalid_o,
@@ -29,11 +29,11 @@ module sw_prml_top
     input  logic                    psel_i,
     input  logic                    penable_i,
     input  logic                    pwrite_i,
-    input  logic [APB_ADDR_W-1:0]   paddr_i,
-    input  logic [APB_DATA_W-1:0]   pwdata_i,
+    input  logic [  APB_ADDR_W-1:0] paddr_i,
+    input  logic [  APB_DATA_W-1:0] pwdata_i,
     input  logic [APB_DATA_W/8-1:0] pstrb_i,
-    input  logic [2:0]              pprot_i,
-    output logic [APB_DATA_W-1:0]   prdata_o,
+    input  logic [             2:0] pprot_i,
+    output logic [  APB_DATA_W-1:0] prdata_o,
     output logic                    pready_o,
     output logic                    pslverr_o,
 
@@ -71,16 +71,12 @@ module sw_prml_top
   logic [LANE_W:0] rll_corrections;
 
   bit_word_t eq_word;
-  /* verilator lint_off UNUSEDSIGNAL */  // reaches the lock-quality check when it is wired in
   detector_error_t adeq_error;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_tap;
   detect_word_t viterbi_word;
   vit_margin_t vit_margin;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the lock-quality check once it is wired
   detector_error_t vit_error;
-  /* verilator lint_on UNUSEDSIGNAL */
   detect_word_t selected_word;
   lane_mask_t disagree;
   logic [LANE_W:0] disagree_count;
@@ -98,9 +94,7 @@ module sw_prml_top
   logic framed_valid;
   out_word_t framed_word;
   logic frame_locked;
-  /* verilator lint_off UNUSEDSIGNAL */  // goes to STATUS once the lock-quality check is wired
   logic frame_confirmed;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic sync_found;
   logic sync_inserted;
   logic frame_lost;
@@ -113,8 +107,6 @@ module sw_prml_top
   logic capture_done;
 
   timing_residual_t timing_residual;
-  detector_error_t adeq_error;
-  detector_error_t vit_error;
   quality_verdict_t quality_verdict;
   adapt_reinit_t adapt_reinit;
   logic quality_fail;
@@ -124,17 +116,6 @@ module sw_prml_top
   hw_events_t events;
   hw_status_t status;
 
-  // Lock-quality and framing-confirmation reports, tied off until sw_lqc and the framer
-  // drive them
-  logic quality_fail;
-  logic quality_reinit;
-  logic quality_ok;
-  logic frame_confirmed;
-
-  assign quality_fail = 1'b0;
-  assign quality_reinit = 1'b0;
-  assign quality_ok = 1'b0;
-  assign frame_confirmed = 1'b0;
   reg_req_t qmon_req;
   reg_rsp_t qmon_rsp;
   adapt_ctrl_t adapt_ctrl;
@@ -177,7 +158,7 @@ module sw_prml_top
 
   // Front end
   assign adc_word.valid = adc_valid_i;
-  assign adc_word.code  = adc_data_i;
+  assign adc_word.code = adc_data_i;
 
   sw_front_end u_front_end (
       .clk_i        (clk_i),
@@ -238,7 +219,7 @@ module sw_prml_top
       .defect_i      (defect),
       .lock_state_i  (lock_state),
       .decision_i    (decision_word),
-      .reinit_i      ('0),
+      .reinit_i      (adapt_reinit),
       .envelope_mid_i(envelope_mid),
       .bit_word_i    (bit_word),
       .corrected_o   (corrected_word),
@@ -263,24 +244,24 @@ module sw_prml_top
 
   // Timing loop
   sw_timing_loop u_timing_loop (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .soft_rst_i      (soft_rst),
-      .mode_ctrl_i     (mode_ctrl),
-      .cfg_active_i    (cfg_active),
-      .cfg_pending_i   (cfg_pending),
-      .decision_i      (decision_word),
-      .sync_i          (sync_event),
-      .frame_lost_i    (frame_lost),
-      .hold_req_i      (defect.freeze),
-      .nco_ctrl_o      (nco_ctrl),
-      .lock_state_o    (lock_state),
-      .freq_o          (loop_freq),
-      .lock_acquired_o (lock_acquired),
-      .lock_lost_o     (lock_lost),
-      .hold_expired_o  (hold_expired),
-      .phase_err_o     (phase_err),
-      .residual_o      (timing_residual)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .soft_rst_i     (soft_rst),
+      .mode_ctrl_i    (mode_ctrl),
+      .cfg_active_i   (cfg_active),
+      .cfg_pending_i  (cfg_pending),
+      .decision_i     (decision_word),
+      .sync_i         (sync_event),
+      .frame_lost_i   (frame_lost),
+      .hold_req_i     (defect.freeze),
+      .nco_ctrl_o     (nco_ctrl),
+      .lock_state_o   (lock_state),
+      .freq_o         (loop_freq),
+      .lock_acquired_o(lock_acquired),
+      .lock_lost_o    (lock_lost),
+      .hold_expired_o (hold_expired),
+      .phase_err_o    (phase_err),
+      .residual_o     (timing_residual)
   );
 
   // Adaptive equalizer
@@ -295,7 +276,7 @@ module sw_prml_top
       .defect_i     (defect),
       .bit_word_i   (corrected_word),
       .decision_i   (decision_word),
-      .reinit_i     ('0),
+      .reinit_i     (adapt_reinit),
       .eq_word_o    (eq_word),
       .error_o      (adeq_error),
       .tap_o        (eq_tap)
@@ -311,7 +292,7 @@ module sw_prml_top
       .cfg_pending_i(cfg_pending),
       .adapt_ctrl_i (adapt_ctrl),
       .defect_i     (defect),
-      .reinit_i     ('0),
+      .reinit_i     (adapt_reinit),
       .eq_word_i    (eq_word),
       .detect_o     (viterbi_word),
       .margin_o     (vit_margin),
@@ -332,9 +313,6 @@ module sw_prml_top
       .detect_o     (selected_word),
       .disagree_o   (disagree)
   );
-
-  assign adeq_error = '0;
-  assign vit_error  = '0;
 
   // Lock-quality check
   sw_lqc #(
@@ -371,28 +349,28 @@ module sw_prml_top
 
   // Sync, framer and packer
   sw_framer u_framer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .soft_rst_i     (soft_rst),
-      .mode_ctrl_i    (mode_ctrl),
-      .cfg_active_i   (cfg_active),
-      .cfg_pending_i  (cfg_pending),
-      .detect_i       (framer_in),
-      .lock_state_i   (lock_state),
-      .verdict_i      ('0),
-      .nco_index_i    (nco_index),
-      .switch_req_o   (switch_req),
-      .switch_ack_i   (switch_ack),
-      .out_valid_o    (framed_valid),
-      .out_word_o     (framed_word),
-      .sync_o         (sync_event),
-      .frame_locked_o (frame_locked),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .detect_i         (framer_in),
+      .lock_state_i     (lock_state),
+      .verdict_i        (quality_verdict),
+      .nco_index_i      (nco_index),
+      .switch_req_o     (switch_req),
+      .switch_ack_i     (switch_ack),
+      .out_valid_o      (framed_valid),
+      .out_word_o       (framed_word),
+      .sync_o           (sync_event),
+      .frame_locked_o   (frame_locked),
       .frame_confirmed_o(frame_confirmed),
-      .sync_found_o   (sync_found),
-      .sync_inserted_o(sync_inserted),
-      .frame_lost_o   (frame_lost),
-      .slip_o         (slip),
-      .switch_done_o  (switch_done)
+      .sync_found_o     (sync_found),
+      .sync_inserted_o  (sync_inserted),
+      .frame_lost_o     (frame_lost),
+      .slip_o           (slip),
+      .switch_done_o    (switch_done)
   );
 
   // Output FIFO, outside the soft reset
@@ -462,7 +440,6 @@ module sw_prml_top
     status.nco_period = nco_period;
     status.freq = loop_freq;
     status.defect_active = defect.active;
-    status.quality_ok = quality_ok;
     status.defect_first = defect.first;
     status.defect_last = defect.last;
     status.baseline = baseline;
