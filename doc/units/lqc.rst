@@ -6,15 +6,20 @@ can be trusted. TRACK alone does not prove that: a loop can relock with the base
 off, or track noise at low SNR, and stay in TRACK while its decisions are wrong. So we
 measure the residuals of the loops over separate windows of W words on the framer-input
 timeline and let a bit leave unflagged only when its window passed and the check has
-settled. Per window the check forms the mean and the mean square of the selected
-detector's error, the mean signed phase error of the timing loop and the count of raw
+settled. Per window the check forms the mean and the mean square of the equalizer's LMS
+error, the mean signed phase error of the timing loop and the count of raw
 run-length violations. A window outside its limits erases the bits it covers at the back
 of the framer, and a mean or mean-square failure re-initializes the loop it belongs to.
 Every loss of lock re-initializes every adaptive loop.
 
+We take the LMS error whatever the detector select, because it separates a baseline
+offset and saturated taps from a healthy loop. The Viterbi branch error does not, since the
+adaptive levels follow both failures. The calibration behind the rules and values is in the
+model page (:doc:`../model`, section "Lock-quality calibration").
+
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
-submodules are ``sw_lqc_align`` (the word-gated delays that bring the three input streams
-together), ``sw_lqc_window`` (lane selection, per-word sums and the window accumulators)
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the error
+stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the window accumulators)
 and ``sw_lqc_judge`` (limit products, comparisons, settle counter, re-init and verdict).
 
 Every rule below depends only on the order of the words and on their bit indices, never
@@ -49,16 +54,16 @@ Ports
    * - ``cfg_active_i``
      - in
      - ``mode_cfg_t``
-     - active entry, fields ``lqc`` and ``detect.detector``
+     - active entry, field ``lqc``
    * - ``cfg_pending_i``
      - in
      - ``mode_cfg_t``
-     - pending entry, same fields
+     - pending entry, field ``lqc``
    * - ``detect_i``
      - in
      - ``detect_word_t``
-     - the delayed threshold word at the detector select (framer-input timeline),
-       ``valid``, ``index`` and ``tag`` are used
+     - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
+       ``tag`` and ``erase`` are used
    * - ``residual_i``
      - in
      - ``timing_residual_t``
@@ -66,11 +71,7 @@ Ports
    * - ``adeq_error_i``
      - in
      - ``detector_error_t``
-     - LMS error words from ``sw_adeq`` (threshold detector selected)
-   * - ``vit_error_i``
-     - in
-     - ``detector_error_t``
-     - branch error words from ``sw_viterbi`` (Viterbi detector selected)
+     - LMS error words from ``sw_adeq``, used whatever the detector
    * - ``verdict_o``
      - out
      - ``quality_verdict_t``
@@ -118,34 +119,32 @@ of the limits.
      - 0 to W (joint rule at arming)
      - fail when V > ``viol_limit``
    * - ``mean_limit``
-     - 1 to ``LQC_MEAN_LIMIT_MAX`` (10)
+     - 1 to ``LQC_MEAN_LIMIT_MAX`` (31)
      - fail when abs(S1) > ``mean_limit`` * N
    * - ``msq_limit``
-     - 1 to ``LQC_MSQ_LIMIT_MAX`` (64)
-     - fail when S2 > 16 * ``msq_limit`` * N
+     - 1 to ``LQC_MSQ_LIMIT_MAX`` (255)
+     - fail when S2 > 64 * ``msq_limit`` * N
    * - ``phase_limit``
      - 1 to ``LQC_PHASE_LIMIT_MAX`` (64)
      - fail when Np > 0 and abs(P) > ``phase_limit`` * Np
 
-The working copy holds these six fields and the detector select ``detect.detector``.
+The working copy holds these six fields.
 
 Word stream
 -----------
 
 The check steps once per word of the framer-input timeline, that is once per valid word
 on ``detect_i``. Word k is the k-th such word since the last reset, and I(k) is its
-lane-0 index. For word k the check uses four inputs of the same index:
+lane-0 index. For word k the check uses three inputs of the same index:
 
-- the framer-input word itself, for ``index`` and ``tag``;
+- the framer-input word d(k) itself, for ``index``, ``tag`` and ``erase``;
 - the timing residual r(k) of decision word k;
-- the equalizer error word a(k);
-- the Viterbi error word v(k).
+- the equalizer error word a(k).
 
-All four are the same sequence of valid words with fixed latencies in words plus clocks,
+All three are the same sequence of valid words with fixed latencies in words plus clocks,
 so the unit brings them together by word order, with word-gated delays on the residual
-and on the two error streams (see `Alignment`_). An assertion checks that the indices
-are equal. An error word that is missing when its framer-input word is processed gives
-no used lane.
+and on the error stream (see `Alignment`_). Assertions check that the indices are equal.
+An error word that is missing when its framer-input word is processed gives no used lane.
 
 Timing residual
 ~~~~~~~~~~~~~~~
@@ -171,20 +170,15 @@ by a soft reset (see :doc:`timing_loop`). For word k it carries:
 
 A held, blank or ignored word carries 0 in the last three fields.
 
-Lane selection
-~~~~~~~~~~~~~~
+Used lanes
+~~~~~~~~~~
 
-Lane i of word k takes its error e and its used flag u from one error word:
-
-- from a(k) when the lane's detector is the threshold detector, from v(k) when it is the
-  Viterbi detector;
-- the lane's detector is the working copy's ``detect.detector``, except in a word with
-  ``tag.active``, where lanes i >= ``tag.lane`` use the pending entry's detector, exactly
-  as the detector select does.
-
-u is the ``used`` bit of lane i in the chosen error word, or 0 when that error word is
-missing. The units that make the error words clear ``used`` on lanes inside defects and
-their guards, so those lanes contribute nothing.
+Lane i of word k takes its error e from a(k). It is used (u = 1) when the ``used`` bit i
+of a(k) is set and the ``erase`` bit i of d(k) is clear, and u = 0 when a(k) is missing.
+The defect detector erases every bit inside a defect and its guards at the framer input,
+and the threshold path erases bits of its own, so none of these lanes contribute. The
+equalizer alone does not clear ``used`` inside a dropout, which is why the check reads the
+erasures of the framer-input word.
 
 Per-word contributions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -227,8 +221,8 @@ A window is judged when all three hold:
 - N >= 2 * W.
 
 Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
-event and it leaves the settle count alone. Windows inside defects are skipped by the
-N rule, because their lanes are not used.
+event and it leaves the settle count alone. Windows inside defects and dropouts are
+skipped by the N rule, because their lanes are erased.
 
 A judged window fails when any of these holds, with the limits of the closing word's
 working copy:
@@ -243,7 +237,7 @@ working copy:
      - abs(S1) > ``mean_limit`` * N
      - erase, re-init ``baseline``
    * - mean square
-     - S2 > 16 * ``msq_limit`` * N
+     - S2 > 64 * ``msq_limit`` * N
      - erase, re-init ``taps`` and ``levels``
    * - phase
      - Np > 0 and abs(P) > ``phase_limit`` * Np
@@ -372,8 +366,8 @@ The entry is staged at ``switch_now`` and applied when the switch word reaches t
 words. The words between them are in acquisition and erased either way, but the window
 boundaries then follow the second entry.
 
-At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE, and
-its lanes take their detector as in `Lane selection`_. The pending entry is stable while
+At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE. The
+pending entry is stable while
 the tag is between the detector select and the back of the framer, so reading it at the
 tagged word is safe.
 
@@ -381,9 +375,10 @@ Alignment
 ---------
 
 A latency of n words plus c clocks means that the output for input word k is valid c
-clocks after the clock in which input word k + n arrived. ``detect_i`` carries word k
-14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
-``VIT_PATH_CLOCKS``). The unit delays the other streams by parameters that the top
+clocks after the clock in which input word k + n arrived. The detector select passes
+word k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
+``VIT_PATH_CLOCKS``), and ``sw_defect`` registers it once more, so ``detect_i`` carries
+word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the other streams by parameters that the top
 level sets from the unit pages:
 
 .. list-table::
@@ -396,21 +391,17 @@ level sets from the unit pages:
    * - ``residual_i``
      - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
      - 12
-     - 2
+     - 3
    * - ``adeq_error_i``
      - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
      - 13
-     - 1
-   * - ``vit_error_i``
-     - ``VIT_ERROR_WORDS``, ``VIT_ERROR_CLOCKS``
-     - 0
-     - 0
+     - 2
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
-detector gives 2 words plus 2 clocks after its input, so 12 words plus 2 clocks meet
-``detect_i``. The error delays assume an equalizer error word 1 word plus 5 clocks after
-the equalizer's input word and a Viterbi error word on the clock of its ``detect_o``. The
-assertion on the index flags any other latency in the first word.
+detector gives 2 words plus 2 clocks after its input, so 12 words plus 3 clocks meet
+``detect_i``. The equalizer gives its output word 4 clocks after its input word and the
+error word 1 word plus 1 clock after that, so 13 words plus 2 clocks meet ``detect_i``.
+The assertions on the index flag any other latency in the first word.
 
 Arithmetic
 ----------
@@ -450,7 +441,7 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - 6 bits
 
 The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
-as 16-bit products, and 16 * ``msq_limit`` * N as 20 bits, so the comparisons are exact
+as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so the comparisons are exact
 for any 8-bit field.
 
 Latency and margins
@@ -482,17 +473,44 @@ The framer's back is 72 words behind its front. The first bits of a window leave
 needs 4 clocks, at most 4 words. That leaves a margin of at least 36 words.
 
 The re-init index lies 32 words ahead of the issuing word. When ``reinit_o`` is valid,
-the Viterbi detector has accepted at most word k + 20 and the equalizer at most k + 24.
-The baseline loop, 1 word plus 2 clocks ahead of the equalizer, has accepted at most word
-k + 27, so every unit gets the request at least 4 words before the word it applies to.
+4 clocks after word k entered the check and so at most 4 words later, the Viterbi detector
+has accepted at most word k + 21 and the equalizer at most k + 25. The baseline loop,
+1 word plus 2 clocks ahead of the equalizer, has accepted at most word k + 28, so every
+unit gets the request at least 3 words before the word it applies to.
+
+Recommended settings
+--------------------
+
+Every format row of the model (``dv/model/sw_model/formats.py``) uses the same values,
+calibrated on the model's top-level streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``window_shift``
+     - 5 (W = 32 words)
+   * - ``settle_windows``
+     - 2
+   * - ``viol_limit``
+     - 8
+   * - ``mean_limit``
+     - 16
+   * - ``msq_limit``
+     - 200 (S2 > 12800 * N)
+   * - ``phase_limit``
+     - 48
+
+At W = 32 a re-init blinds the check for one window, and the bits of a window still have
+at least 36 words of margin in the framer (see `Latency and margins`_).
 
 Worked example
 --------------
 
 Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
-``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and the Viterbi detector
-selected. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window
-has N = 32, so its limits are abs(S1) > 128, S2 > 4096 and abs(P) > 16 * Np.
+``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window
+has N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
 .. list-table::
    :header-rows: 1
