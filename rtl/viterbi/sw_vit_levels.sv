@@ -3,7 +3,7 @@
 // branch then adds the sample's error to that branch's accumulator, and a sum at or past
 // the threshold moves the level one LSB and clears the accumulator. A load writes the
 // initial levels, a re-init writes the levels of the last load again, and either drops
-// every sample that arrived before it. The per-lane errors also leave on error_o.
+// every sample that arrived before it.
 
 `include "sw_assert.svh"
 
@@ -11,23 +11,21 @@ module sw_vit_levels
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              soft_rst_i,
-    input  logic                              advance_i,
-    input  logic                              reload_i,
-    input  level_table_t                      reload_levels_i,
-    input  logic            [THRESHOLD_W-1:0] reload_threshold_i,
-    input  logic                              reinit_i,
-    input  logic                              freeze_i,
-    input  sample_t         [      STEPS-1:0] sample_i,
-    input  logic            [      STEPS-1:0] sample_ok_i,
-    input  logic                              decided_valid_i,
-    input  lane_mask_t                        decided_i,
-    input  bit_index_t                        decided_index_i,
-    output level_table_t                      levels_o,
-    output level_table_t                      home_o,
-    output detector_error_t                   error_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           soft_rst_i,
+    input  logic                           advance_i,
+    input  logic                           reload_i,
+    input  level_table_t                   reload_levels_i,
+    input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                           reinit_i,
+    input  logic                           freeze_i,
+    input  sample_t      [      STEPS-1:0] sample_i,
+    input  logic         [      STEPS-1:0] sample_ok_i,
+    input  logic                           decided_valid_i,
+    input  lane_mask_t                     decided_i,
+    output level_table_t                   levels_o,
+    output level_table_t                   home_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -43,18 +41,12 @@ module sw_vit_levels
   logic decided_prev_valid_q;
   lane_mask_t decided_q;
   lane_mask_t decided_prev_q;
-  bit_index_t decided_index_q;
 
   // Error sums
   logic [BRANCHES-1:0] hit_q;
   logic [BRANCHES-1:0] hit_d;
   errsum_t [BRANCHES-1:0] errsum_q;
   errsum_t [BRANCHES-1:0] errsum_d;
-
-  // Errors of each step
-  logic [STEPS-1:0] step_used;
-  logic signed [STEPS-1:0][ERROR_W-1:0] step_error;
-  detector_error_t error_q;
 
   // Table
   logic restart;
@@ -105,7 +97,6 @@ module sw_vit_levels
     if (advance_i && decided_valid_i) begin
       decided_q <= decided_i;
       decided_prev_q <= decided_q;
-      decided_index_q <= decided_index_i;
     end
   end
 
@@ -118,17 +109,10 @@ module sw_vit_levels
       pattern_t pattern;
       int branch;
       pattern = {in_time[step+1], in_time[step+2], in_time[step+3], in_time[step+4]};
-      branch = branch_of(pattern);
-      step_used[step] = 1'b0;
-      step_error[step] = '0;
+      branch  = branch_of(pattern);
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
-        if (step_hit[step][index]) begin
-          step_used[step] = 1'b1;
-          step_error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
-              ERROR_W'(level_q[index]);
-        end
       end
     end
     for (int index = 0; index < BRANCHES; index++) begin
@@ -214,24 +198,6 @@ module sw_vit_levels
   assign levels_o = level_q;
   assign home_o   = home_q;
 
-  // Branch errors, one word per decided word, with the index of the decided bits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-    end else if (soft_rst_i) begin
-      error_q <= '0;
-    end else begin
-      error_q.valid <= advance_i && decided_valid_q;
-      if (advance_i && decided_valid_q) begin
-        error_q.index <= decided_index_q;
-        error_q.error <= step_error;
-        error_q.used  <= step_used;
-      end
-    end
-  end
-
-  assign error_o = error_q;
-
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
 `ifndef SYNTHESIS
@@ -263,11 +229,7 @@ module sw_vit_levels
   end
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)
-  `SW_ASSERT_KNOWN(error_valid_known, error_o.valid)
   `SW_ASSERT(reinit_restores_home, reinit_only |=> levels_o == $past(home_q) && acc_q == '0)
-  for (genvar lane = 0; lane < STEPS; lane++) begin : g_lane_check
-    `SW_ASSERT(unused_error_zero, !error_o.valid || error_o.used[lane] || error_o.error[lane] == '0)
-  end
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -4,8 +4,7 @@
 // from the best state's 48-bit survivor exactly VIT_LAT_WORDS words plus VIT_LAT_CLOCKS
 // clocks after its input. The ten levels adapt from the decided branches and reload from
 // the mode entry at every load, exactly at bit B on a frame-boundary switch, and return to
-// the loaded values on a re-init request. The branch error of every decided step leaves
-// on error_o for the lock-quality check.
+// the loaded values on a re-init request.
 
 `include "sw_assert.svh"
 
@@ -13,22 +12,21 @@ module sw_viterbi
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              soft_rst_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the target, levels, threshold and strobes are used
-    input  mode_ctrl_t                                        mode_ctrl_i,
-    input  mode_cfg_t                                         cfg_active_i,
-    input  mode_cfg_t                                         cfg_pending_i,
-    input  adapt_ctrl_t                                       adapt_ctrl_i,
-    input  defect_state_t                                     defect_i,
-    input  adapt_reinit_t                                     reinit_i,
+    input  mode_ctrl_t                                      mode_ctrl_i,
+    input  mode_cfg_t                                       cfg_active_i,
+    input  mode_cfg_t                                       cfg_pending_i,
+    input  adapt_ctrl_t                                     adapt_ctrl_i,
+    input  defect_state_t                                   defect_i,
+    input  adapt_reinit_t                                   reinit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bit_word_t                                         eq_word_i,
-    output detect_word_t                                      detect_o,
-    output vit_margin_t                                       margin_o,
-    output logic signed     [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o,
-    output detector_error_t                                   error_o
+    input  bit_word_t                                       eq_word_i,
+    output detect_word_t                                    detect_o,
+    output vit_margin_t                                     margin_o,
+    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
 );
 
   logic advance;
@@ -255,10 +253,8 @@ module sw_viterbi
       .sample_ok_i       (step_ok),
       .decided_valid_i   (meta_valid_q[META_WORDS-1]),
       .decided_i         (decided),
-      .decided_index_i   (meta_data_q[META_WORDS-1].index),
       .levels_o          (levels),
-      .home_o            (home_levels),
-      .error_o           (error_o)
+      .home_o            (home_levels)
   );
 
   assign levels_o = levels;

@@ -16,8 +16,7 @@ module vit_levels_prop
     input sample_t      [      STEPS-1:0] sample_i,
     input logic         [      STEPS-1:0] sample_ok_i,
     input logic                           decided_valid_i,
-    input lane_mask_t                     decided_i,
-    input bit_index_t                     decided_index_i
+    input lane_mask_t                     decided_i
 );
 
   // Reset in the first clock only
@@ -32,7 +31,6 @@ module vit_levels_prop
 
   level_table_t levels;
   level_table_t home;
-  detector_error_t error;
 
   sw_vit_levels dut (
       .clk_i             (clk_i),
@@ -48,10 +46,8 @@ module vit_levels_prop
       .sample_ok_i       (sample_ok_i),
       .decided_valid_i   (decided_valid_i),
       .decided_i         (decided_i),
-      .decided_index_i   (decided_index_i),
       .levels_o          (levels),
-      .home_o            (home),
-      .error_o           (error)
+      .home_o            (home)
   );
 
   // Previous clock

@@ -3,9 +3,9 @@
 
 The expected streams come from the bit-true model (dv/model/sw_model/viterbi.py). The
 generator also holds its own reference written from the Viterbi unit page, with exact
-integer path metrics, and stops when the two disagree on any line. Columns that the
-project model does not produce yet (the level re-init and the branch errors) come from
-the reference alone, and a case that sends re-init requests is then not replayed.
+integer path metrics, and stops when the two disagree on any line. The project model
+has no level re-init yet, so a case that sends re-init requests takes every column from
+the reference alone and is not replayed.
 """
 
 import argparse
@@ -34,9 +34,8 @@ SAMPLE_LINE_WORDS = 15
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
 SPREAD_MAX = 5 * ((MAG_MAX * MAG_MAX) >> 6)
-EXPECT_FIELDS = 30
+EXPECT_FIELDS = 23
 INDEX_MASK = 0xFFFF
-ERROR_MASK = 0x7FF
 
 
 # Switch tag as packed in switch_tag_t: active, lane, mode
@@ -124,8 +123,6 @@ class Viterbi:
         self.known = False
         self.next_index = 0
         self.due = False
-        self.indices = {}
-        self.error_at = {}
         self.metric = [0] * 6
         self.survivor = [self.reset_survivor(state) for state in range(6)]
         self.waiting = False
@@ -274,7 +271,6 @@ class Viterbi:
         self.samples[m] = list(inputs["sample"])
         self.ok[m] = ok
         self.meta[m] = (inputs["index"], inputs["defect"], tag)
-        self.indices[m] = inputs["index"]
         self.margin[m] = self.acs(metrics)
         if m >= 12:
             self.decided[m - 12] = self.oldest_word()
@@ -283,8 +279,6 @@ class Viterbi:
         due = self.pending_sum
         self.pending_sum = None
         word = m - 15
-        errors = [0] * LANES
-        used = 0
         if len(self.captured) >= 2 and word in self.samples:
             bits = self.captured[-2] + self.captured[-1]
             sums = {}
@@ -295,14 +289,8 @@ class Viterbi:
                 if branch is None:
                     continue
                 error = self.samples[word][lane] - self.levels[branch]
-                errors[lane] = error
-                used |= 1 << lane
                 sums[branch] = sums.get(branch, 0) + error
             self.pending_sum = sums or None
-        # Branch errors of the decided word of word m - 16, the bits before word m - 15
-        if self.captured:
-            self.error_at[line + 1] = (self.indices[m - 16], used, errors)
-        self.indices.pop(m - 16, None)
         # The update of word m - 16, after the sums of word m - 15 saw the old table
         if due is not None:
             freeze = inputs["freeze_levels"] or inputs["defect_freeze"]
@@ -345,8 +333,7 @@ class Viterbi:
     def outputs(self, line, inputs, in_reset=False):
         detect = None if in_reset else self.detect_at.pop(line, None)
         margin = None if in_reset else self.margin_at.pop(line, None)
-        error = None if in_reset else self.error_at.pop(line, None)
-        for table in (self.detect_at, self.margin_at, self.error_at):
+        for table in (self.detect_at, self.margin_at):
             for old in [key for key in table if key <= line]:
                 del table[old]
         levels = list(self.levels)
@@ -362,7 +349,7 @@ class Viterbi:
             select = (thr["index"], bits, thr["erase"], thr["tag"], (thr["bits"] ^ vit_bits) & 0xF)
         else:
             select = None
-        return detect, margin, levels, select, error
+        return detect, margin, levels, select
 
 
 class Channel:
@@ -426,7 +413,7 @@ def generate(case_path, seed):
              "defect_freeze": 0}
     stim = []
     expect = []
-    stats = {"words": 0, "errors": 0, "checked": 0, "error_words": 0, "requests": 0}
+    stats = {"words": 0, "errors": 0, "checked": 0, "requests": 0}
     sent = {}
     pending_tag = [None]
 
@@ -459,7 +446,7 @@ def generate(case_path, seed):
             thr = {"valid": 1, "index": index_due, "bits": true_bits ^ (rng.random() < 0.2) * rng.randint(1, 15),
                    "erase": rng.randint(0, 15) if rng.random() < 0.1 else 0, "tag": tag_due}
         inputs["thr"] = thr
-        detect, margin, levels, select, error = model.clock(line, inputs)
+        detect, margin, levels, select = model.clock(line, inputs)
         act, pend = inputs["active"], inputs["pending"]
         stim.append([inputs["rst_n"], soft, load_active, switch_now, act.target, act.a, act.b,
                      act.threshold, act.detector, pend.target, pend.a, pend.b, pend.threshold,
@@ -486,12 +473,6 @@ def generate(case_path, seed):
             row += [1, *select]
         else:
             row += [0, 0, 0, 0, 0, 0]
-        if error:
-            error_index, used, errors = error
-            row += [1, error_index, used, *[value & ERROR_MASK for value in errors]]
-            stats["error_words"] += 1
-        else:
-            row += [0] * 7
         if request["valid"]:
             stats["requests"] += 1
         expect.append(row)
@@ -590,12 +571,12 @@ def main():
     if len(model_lines) != len(local_lines):
         raise SystemExit(f"model gave {len(model_lines)} lines for {len(local_lines)} clocks")
     columns = min((len(line.split()) for line in model_lines), default=0)
-    if columns >= EXPECT_FIELDS:
+    if stats["requests"]:
+        columns = 0
+        print("not replayed: the project model has no level re-init yet")
+    elif columns >= EXPECT_FIELDS:
         columns = EXPECT_FIELDS
         print("replayed every column through the project model")
-    elif stats["requests"]:
-        columns = 0
-        print("not replayed: the project model has no level re-init or branch errors yet")
     else:
         print(f"replayed the first {columns} of {EXPECT_FIELDS} columns through the project model")
     for number, (model_line, local_line) in enumerate(zip(model_lines, local_lines)):
@@ -603,7 +584,7 @@ def main():
             raise SystemExit(f"line {number + 1}: model {model_line} and reference {local_line} disagree")
     write_vectors(options.out, stim_lines, local_lines)
     rate = stats["errors"] / stats["checked"] if stats["checked"] else 0.0
-    print(f"{len(stim)} clocks, {stats['words']} words, {stats['error_words']} error words, "
+    print(f"{len(stim)} clocks, {stats['words']} words, "
           f"{stats['requests']} re-init requests ({stats['model'].applied} applied), reference bit errors "
           f"{stats['errors']} of {stats['checked']} ({rate:.2e})")
 

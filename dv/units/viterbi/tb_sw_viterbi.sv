@@ -8,7 +8,7 @@ module tb_sw_viterbi;
 
   localparam int MAX_CLOCKS_DEFAULT = 2_000_000;
   localparam int STIM_FIELDS = 33;
-  localparam int EXPECT_FIELDS = 30;
+  localparam int EXPECT_FIELDS = 23;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -26,7 +26,6 @@ module tb_sw_viterbi;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels;
   detect_word_t selected;
   lane_mask_t disagree;
-  detector_error_t branch_error;
 
   always #6.25 clk = !clk;
 
@@ -43,8 +42,7 @@ module tb_sw_viterbi;
       .eq_word_i    (eq_word),
       .detect_o     (viterbi),
       .margin_o     (margin),
-      .levels_o     (levels),
-      .error_o      (branch_error)
+      .levels_o     (levels)
   );
 
   sw_detect_select u_select (
@@ -63,8 +61,6 @@ module tb_sw_viterbi;
   `include "sw_unit_tb.svh"
 
   int words_out = 0;
-  int error_words = 0;
-  int used_lanes = 0;
 
   function automatic mode_cfg_t mode_of(input logic [31:0] target, input logic [31:0] level_a,
                                         input logic [31:0] level_b, input logic [31:0] thresh,
@@ -128,17 +124,6 @@ module tb_sw_viterbi;
       end
       check_detect("select", selected, 17);
       check("disagree", 32'(disagree), expected[22]);
-      check("error.valid", 32'(branch_error.valid), expected[23]);
-      if (expected[23][0]) begin
-        error_words++;
-        check("error.index", 32'(branch_error.index), expected[24]);
-        check("error.used", 32'(branch_error.used), expected[25]);
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (expected[25][lane]) used_lanes++;
-          check($sformatf("error.error[%0d]", lane), 32'(branch_error.error[lane]) & 32'h7ff,
-                expected[26+lane]);
-        end
-      end
       line++;
     end
 
@@ -146,8 +131,7 @@ module tb_sw_viterbi;
       errors++;
       $display("no decided word expected");
     end
-    report($sformatf(" (%0d clocks, %0d decided words, %0d error words, %0d lanes used)", line,
-                     words_out, error_words, used_lanes));
+    report($sformatf(" (%0d clocks, %0d decided words)", line, words_out));
   end
 
 endmodule
