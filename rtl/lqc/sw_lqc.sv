@@ -1,6 +1,7 @@
 // Lock-quality check: windowed residuals of the loops decide which bits may leave unflagged.
-// The timing residual and the two detector error streams are delayed by word order onto the
-// framer-input timeline, and each lane takes the error of its detector. Windows of W words
+// The timing residual and the equalizer's LMS error are delayed by word order onto the
+// framer-input timeline, and a lane counts when its error is used and its bit is not erased
+// at the framer input. Windows of W words
 // are judged against the limits, a settle count keeps bits erased after every restart, and
 // failures and losses of lock send index-exact re-inits to the adaptive loops.
 
@@ -11,11 +12,9 @@ module sw_lqc
   import sw_lqc_pkg::*;
 #(
     parameter int RESIDUAL_WORDS    = 12,
-    parameter int RESIDUAL_CLOCKS   = 2,
+    parameter int RESIDUAL_CLOCKS   = 3,
     parameter int ADEQ_ERROR_WORDS  = 13,
-    parameter int ADEQ_ERROR_CLOCKS = 1,
-    parameter int VIT_ERROR_WORDS   = 0,
-    parameter int VIT_ERROR_CLOCKS  = 0
+    parameter int ADEQ_ERROR_CLOCKS = 2
 ) (
     input  logic             clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
@@ -23,7 +22,7 @@ module sw_lqc
     input  logic             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic             soft_rst_i,
-    // Only the load strobes, the check's fields and the detector select are used
+    // Only the load strobes and the check's fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  mode_ctrl_t       mode_ctrl_i,
     input  mode_cfg_t        cfg_active_i,
@@ -32,7 +31,6 @@ module sw_lqc
     /* verilator lint_on UNUSEDSIGNAL */
     input  timing_residual_t residual_i,
     input  detector_error_t  adeq_error_i,
-    input  detector_error_t  vit_error_i,
     output quality_verdict_t verdict_o,
     output adapt_reinit_t    reinit_o,
     output logic             quality_fail_o,
@@ -45,44 +43,37 @@ module sw_lqc
     timing_residual_t residual;
   } marked_residual_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // picks two fields of the whole entry
-  function automatic lqc_work_t work_from(input mode_cfg_t cfg);
-    lqc_work_t work;
-    work.detector = cfg.detect.detector;
-    work.lqc.window_shift = clamp_shift(cfg.lqc.window_shift);
-    work.lqc.settle_windows = clamp_settle(cfg.lqc.settle_windows);
-    work.lqc.viol_limit = cfg.lqc.viol_limit;
-    work.lqc.mean_limit = cfg.lqc.mean_limit;
-    work.lqc.msq_limit = cfg.lqc.msq_limit;
-    work.lqc.phase_limit = cfg.lqc.phase_limit;
+  /* verilator lint_off UNUSEDSIGNAL */  // reads one field of the whole entry
+  function automatic lqc_cfg_t work_from(input mode_cfg_t cfg);
+    lqc_cfg_t work;
+    work = cfg.lqc;
+    work.window_shift = clamp_shift(cfg.lqc.window_shift);
+    work.settle_windows = clamp_settle(cfg.lqc.settle_windows);
     return work;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Clamped even before the first load, so that no word ever sees a zero window or settle count
-  localparam lqc_work_t RESET_WORK = '{
-      detector: DET_THRESHOLD,
-      lqc: '{
-          window_shift: 3'(LQC_WINDOW_SHIFT_MIN),
-          settle_windows: 4'(LQC_SETTLE_MIN),
-          default: '0
-      }
+  localparam lqc_cfg_t RESET_WORK = '{
+      window_shift: 3'(LQC_WINDOW_SHIFT_MIN),
+      settle_windows: 4'(LQC_SETTLE_MIN),
+      default: '0
   };
 
   logic [1:0] switch_pipe_q;
   logic switch_pending_q;
   logic switch_word;
-  lqc_work_t staged_q;
-  lqc_work_t work_q;
-  lqc_work_t word_work;
-  lqc_work_t active_work;
+  lqc_cfg_t staged_q;
+  lqc_cfg_t work_q;
+  lqc_cfg_t word_work;
+  lqc_cfg_t active_work;
 
   marked_residual_t residual_in, residual;
   logic residual_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // valid travels beside the data
-  detector_error_t adeq_error, vit_error;
+  detector_error_t adeq_error;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic adeq_valid, vit_valid;
+  logic adeq_valid;
   logic word;
   lqc_word_t lane_word;
   lqc_sums_t sums;
@@ -140,20 +131,6 @@ module sw_lqc
       .out_data_o (adeq_error)
   );
 
-  sw_lqc_align #(
-      .WORDS (VIT_ERROR_WORDS),
-      .CLOCKS(VIT_ERROR_CLOCKS),
-      .WIDTH ($bits(detector_error_t))
-  ) u_vit_align (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .soft_rst_i (soft_rst_i),
-      .in_valid_i (vit_error_i.valid),
-      .in_data_i  (vit_error_i),
-      .out_valid_o(vit_valid),
-      .out_data_o (vit_error)
-  );
-
   assign word = detect_i.valid && !soft_rst_i;
   assign active_work = work_from(cfg_active_i);
 
@@ -179,11 +156,8 @@ module sw_lqc
     end
   end
 
-  // Lane selection
+  // Used lanes
   always_comb begin
-    logic after_tag;
-    detector_e detector;
-
     lane_word = '0;
     lane_word.valid = word;
     lane_word.restart = residual.restart;
@@ -192,18 +166,9 @@ module sw_lqc
     lane_word.phase_sum = residual.residual.phase_sum;
     lane_word.phase_count = residual.residual.phase_count;
     lane_word.violations = residual.residual.violations;
-    lane_word.cfg = word_work.lqc;
-    for (int lane = 0; lane < LANES; lane++) begin
-      after_tag = detect_i.tag.active && (LANE_W'(lane) >= detect_i.tag.lane);
-      detector  = (after_tag || residual.restart) ? word_work.detector : work_q.detector;
-      if (detector == DET_VITERBI) begin
-        lane_word.error[lane] = vit_error.error[lane];
-        lane_word.used[lane]  = vit_valid && vit_error.used[lane];
-      end else begin
-        lane_word.error[lane] = adeq_error.error[lane];
-        lane_word.used[lane]  = adeq_valid && adeq_error.used[lane];
-      end
-    end
+    lane_word.cfg = word_work;
+    lane_word.error = adeq_error.error;
+    lane_word.used = {LANES{adeq_valid}} & adeq_error.used & ~detect_i.erase;
   end
 
   sw_lqc_window u_window (
@@ -219,7 +184,7 @@ module sw_lqc
       .rst_ni          (rst_ni),
       .soft_rst_i      (soft_rst_i),
       .load_i          (mode_ctrl_i.load_active),
-      .load_settle_i   (active_work.lqc.settle_windows),
+      .load_settle_i   (active_work.settle_windows),
       .sums_i          (sums),
       .verdict_o       (verdict_o),
       .reinit_o        (reinit_o),
@@ -235,8 +200,6 @@ module sw_lqc
   `SW_ASSERT(WordMeetsResidual_A, !(residual_valid && !soft_rst_i) || detect_i.valid)
   `SW_ASSERT(AdeqErrorMeetsWord_A,
              !(adeq_valid && !soft_rst_i) || (detect_i.valid && adeq_error.index == detect_i.index))
-  `SW_ASSERT(VitErrorMeetsWord_A,
-             !(vit_valid && !soft_rst_i) || (detect_i.valid && vit_error.index == detect_i.index))
   `SW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_o.valid)
   `SW_ASSERT_KNOWN(ReinitValidKnown_A, reinit_o.valid)
   /* verilator lint_on SYNCASYNCNET */

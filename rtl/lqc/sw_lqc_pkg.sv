@@ -14,16 +14,10 @@ package sw_lqc_pkg;
   localparam int P_W = 20;
   localparam int WORD_COUNT_W = 6;
   localparam int BOUND_W = 16;
-  localparam int MSQ_BOUND_W = 20;
-  localparam int MSQ_SCALE_SHIFT = 4;
+  localparam int MSQ_BOUND_W = 21;
+  localparam int MSQ_SCALE_SHIFT = 6;
 
-  // Working copy: the check's fields and the detector select
-  typedef struct packed {
-    detector_e detector;
-    lqc_cfg_t  lqc;
-  } lqc_work_t;
-
-  // One word after alignment and lane selection
+  // One word after alignment, with its used lanes
   typedef struct packed {
     logic valid;
     logic restart;

@@ -80,8 +80,8 @@ package sw_pkg;
   localparam int LQC_WINDOW_SHIFT_MIN = 3;
   localparam int LQC_WINDOW_SHIFT_MAX = 5;
   localparam int LQC_SETTLE_MIN = 1;
-  localparam int LQC_MEAN_LIMIT_MAX = 10;
-  localparam int LQC_MSQ_LIMIT_MAX = 64;
+  localparam int LQC_MEAN_LIMIT_MAX = 31;
+  localparam int LQC_MSQ_LIMIT_MAX = 255;
   localparam int LQC_PHASE_LIMIT_MAX = 64;
 
   // Safe ranges of single fields, clamped at write

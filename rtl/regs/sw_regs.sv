@@ -803,6 +803,8 @@ module sw_regs
   mode_words_t pending_entry;
   assign pending_entry = entry_q[next_mode_q];
 
+  // MSQ_LIMIT has no upper test because LQC_MSQ_LIMIT_MAX is the largest 8-bit value, and
+  // the linter rejects a comparison that is always true.
   function automatic logic fields_in_range(mode_words_t words);
     logic signed [SAMPLE_W-1:0] bright;
     bright = words[MW_DEF_LEVEL][25:16];
@@ -812,7 +814,7 @@ module sw_regs
         && words[MW_LQC_CTRL][2:0] <= 3'(LQC_WINDOW_SHIFT_MAX)
         && words[MW_LQC_CTRL][11:8] >= 4'(LQC_SETTLE_MIN)
         && words[MW_LQC_LIMIT][7:0] >= 8'd1 && words[MW_LQC_LIMIT][7:0] <= 8'(LQC_MEAN_LIMIT_MAX)
-        && words[MW_LQC_LIMIT][15:8] >= 8'd1 && words[MW_LQC_LIMIT][15:8] <= 8'(LQC_MSQ_LIMIT_MAX)
+        && words[MW_LQC_LIMIT][15:8] >= 8'd1
         && words[MW_LQC_LIMIT][23:16] >= 8'd1
         && words[MW_LQC_LIMIT][23:16] <= 8'(LQC_PHASE_LIMIT_MAX);
   endfunction

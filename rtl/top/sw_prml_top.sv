@@ -76,7 +76,6 @@ module sw_prml_top
   detect_word_t viterbi_word;
   vit_margin_t vit_margin;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
-  detector_error_t vit_error;
   detect_word_t selected_word;
   lane_mask_t disagree;
   logic [LANE_W:0] disagree_count;
@@ -296,8 +295,7 @@ module sw_prml_top
       .eq_word_i    (eq_word),
       .detect_o     (viterbi_word),
       .margin_o     (vit_margin),
-      .levels_o     (vit_level),
-      .error_o      (vit_error)
+      .levels_o     (vit_level)
   );
 
   // Per-mode detector select
@@ -317,11 +315,9 @@ module sw_prml_top
   // Lock-quality check
   sw_lqc #(
       .RESIDUAL_WORDS   (12),
-      .RESIDUAL_CLOCKS  (2),
+      .RESIDUAL_CLOCKS  (3),
       .ADEQ_ERROR_WORDS (13),
-      .ADEQ_ERROR_CLOCKS(1),
-      .VIT_ERROR_WORDS  (0),
-      .VIT_ERROR_CLOCKS (0)
+      .ADEQ_ERROR_CLOCKS(2)
   ) u_lqc (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -329,10 +325,9 @@ module sw_prml_top
       .mode_ctrl_i     (mode_ctrl),
       .cfg_active_i    (cfg_active),
       .cfg_pending_i   (cfg_pending),
-      .detect_i        (threshold_word),
+      .detect_i        (framer_in),
       .residual_i      (timing_residual),
       .adeq_error_i    (adeq_error),
-      .vit_error_i     (vit_error),
       .verdict_o       (quality_verdict),
       .reinit_o        (adapt_reinit),
       .quality_fail_o  (quality_fail),

@@ -13,8 +13,7 @@ module lqc_unit_prop
     input mode_cfg_t        cfg_pending_i,
     input detect_word_t     detect_i,
     input timing_residual_t residual_i,
-    input detector_error_t  adeq_error_i,
-    input detector_error_t  vit_error_i
+    input detector_error_t  adeq_error_i
 );
 
   quality_verdict_t verdict;
@@ -27,9 +26,7 @@ module lqc_unit_prop
       .RESIDUAL_WORDS   (0),
       .RESIDUAL_CLOCKS  (0),
       .ADEQ_ERROR_WORDS (0),
-      .ADEQ_ERROR_CLOCKS(0),
-      .VIT_ERROR_WORDS  (0),
-      .VIT_ERROR_CLOCKS (0)
+      .ADEQ_ERROR_CLOCKS(0)
   ) dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -40,7 +37,6 @@ module lqc_unit_prop
       .detect_i        (detect_i),
       .residual_i      (residual_i),
       .adeq_error_i    (adeq_error_i),
-      .vit_error_i     (vit_error_i),
       .verdict_o       (verdict),
       .reinit_o        (reinit),
       .quality_fail_o  (quality_fail),

@@ -16,17 +16,16 @@ ERROR_W = 11
 PHASE_SUM_W = 15
 
 # Alignment the unit's default parameters expect, as on the unit page
-RESIDUAL_WORDS, RESIDUAL_CLOCKS = 12, 2
-ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 13, 1
+RESIDUAL_WORDS, RESIDUAL_CLOCKS = 12, 3
+ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 13, 2
 JUDGE_CLOCKS = 4
 TL_CLOCKS = 2
 
-MW_DETECT_CTRL, MW_LQC_CTRL, MW_LQC_LIMIT = 18, 52, 53
+MW_LQC_CTRL, MW_LQC_LIMIT = 52, 53
 
 
-def lqc_words(shift, settle, viol, mean, msq, phase, viterbi):
+def lqc_words(shift, settle, viol, mean, msq, phase):
     return {
-        MW_DETECT_CTRL: int(viterbi) << 3,
         MW_LQC_CTRL: shift | (settle << 8) | (viol << 16),
         MW_LQC_LIMIT: mean | (msq << 8) | (phase << 16),
     }
@@ -36,7 +35,6 @@ def decode(words):
     ctrl = words.get(MW_LQC_CTRL, 0)
     limit = words.get(MW_LQC_LIMIT, 0)
     return dict(
-        viterbi=(words.get(MW_DETECT_CTRL, 0) >> 3) & 1,
         shift=min(5, max(3, ctrl & 7)),
         settle=max(1, (ctrl >> 8) & 0xF),
         viol=(ctrl >> 16) & 0xFF,
@@ -79,17 +77,13 @@ class Check:
         verdict = reinit = None
         fail = False
 
-        # Working copy and lane detectors
+        # Working copy
         if w['restart']:
             cfg = dict(self.staged)
-            detectors = [cfg['viterbi']] * LANES
         elif w['tag']:
             cfg = dict(pending)
-            detectors = [pending['viterbi'] if lane >= w['tag_lane'] else self.work['viterbi']
-                         for lane in range(LANES)]
         else:
             cfg = self.work
-            detectors = [cfg['viterbi']] * LANES
         self.work = cfg
 
         if w['restart']:
@@ -113,9 +107,8 @@ class Check:
         # Contributions
         s1 = s2 = n = 0
         for lane in range(LANES):
-            source = w['vit'] if detectors[lane] else w['adeq']
-            if source['used'][lane]:
-                e = source['error'][lane]
+            if w['adeq']['used'][lane] and not w['erase'][lane]:
+                e = w['adeq']['error'][lane]
                 c = max(-255, min(255, e))
                 s1 += e
                 s2 += c * c
@@ -141,7 +134,7 @@ class Check:
                 self.outstanding = False
             judged = not self.acquiring and not blind and N >= 2 * size
             fail_mean = abs(S1) > cfg['mean'] * N
-            fail_msq = S2 > 16 * cfg['msq'] * N
+            fail_msq = S2 > 64 * cfg['msq'] * N
             fail_phase = Np > 0 and abs(P) > cfg['phase'] * Np
             fail_viol = V > cfg['viol']
             last = (index + 3) & 0xFFFF
@@ -182,21 +175,18 @@ class Scenario:
                                   configs=configs, cut=cut))
 
 
-def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, phase_bias=0, phase_noise=3,
-              violations=0, tag=False, tag_lane=0, vit_offset=None, vit_noise=None):
+def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_bias=0,
+              phase_noise=3, violations=0, tag=False, tag_lane=0):
     def errors(bias, spread):
         return [max(-1024, min(1023, bias + rng.randint(-spread, spread))) for _ in range(LANES)]
 
     mask = [(used >> lane) & 1 for lane in range(LANES)]
     count = rng.randint(0, 4) if any(mask) else 0
     phase = sum(phase_bias + rng.randint(-phase_noise, phase_noise) for _ in range(count))
-    vit_bias = offset if vit_offset is None else vit_offset
-    vit_spread = noise if vit_noise is None else vit_noise
     return dict(index=index & 0xFFFF, lock=lock, restart=False, tag=tag, tag_lane=tag_lane,
                 phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
-                violations=violations,
-                adeq=dict(error=errors(offset, noise), used=mask),
-                vit=dict(error=errors(vit_bias, vit_spread), used=list(mask)))
+                violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
+                adeq=dict(error=errors(offset, noise), used=mask))
 
 
 def build(scenario):
@@ -258,7 +248,7 @@ def build(scenario):
             w['restart'] = j in marks
             if source[j] < end_clock:
                 clock_stim.setdefault(source[j], {})['residual'] = w
-            adeq_at = source[j - 1] + ADEQ_ERROR_CLOCKS if j > 0 else source[0] - 1
+            adeq_at = (source[j - 1] if j > 0 else source[0] - 1) + RESIDUAL_CLOCKS - ADEQ_ERROR_CLOCKS
             if adeq_at < end_clock:
                 clock_stim.setdefault(adeq_at, {})['adeq'] = w
             if j < len(words):
@@ -322,15 +312,18 @@ def build(scenario):
         else:
             fields += [0] * 6
         d = stim.get('detect')
-        fields += [1, d['index'], (int(d['tag']) << 4) | (d['tag_lane'] << 2)] if d else [0] * 3
-        for key, part in (('adeq', 'adeq'), ('detect', 'vit')):
-            source_word = stim.get(key)
-            if source_word:
-                e = source_word[part]
-                fields += [1, source_word['index'], sum(b << i for i, b in enumerate(e['used']))]
-                fields += [hex_field(x, ERROR_W) for x in e['error']]
-            else:
-                fields += [0] * 7
+        if d:
+            fields += [1, d['index'], (int(d['tag']) << 4) | (d['tag_lane'] << 2),
+                       sum(b << i for i, b in enumerate(d['erase']))]
+        else:
+            fields += [0] * 4
+        a = stim.get('adeq')
+        if a:
+            e = a['adeq']
+            fields += [1, a['index'], sum(b << i for i, b in enumerate(e['used']))]
+            fields += [hex_field(x, ERROR_W) for x in e['error']]
+        else:
+            fields += [0] * 7
         stim_lines.append("K " + " ".join(f if isinstance(f, str) else f"{f:x}" for f in fields))
 
         if t in ok_changes:
@@ -350,10 +343,10 @@ def build(scenario):
 BASE_CFG = dict(shift=3, settle=2, viol=4, mean=4, msq=8, phase=16)
 
 
-def entry(viterbi=True, **change):
+def entry(**change):
     cfg = dict(BASE_CFG, **change)
     return lqc_words(cfg['shift'], cfg['settle'], cfg['viol'], cfg['mean'], cfg['msq'],
-                     cfg['phase'], viterbi)
+                     cfg['phase'])
 
 
 def run_words(rng, start, count, **kind):
@@ -420,6 +413,11 @@ def case_defect(sc, rng):
     words += run_words(rng, 0x8000 + 4 * 80, 60)
     words += run_words(rng, 0x8000 + 4 * 140, 20, offset=30, used=0)
     words += run_words(rng, 0x8000 + 4 * 160, 40)
+    # Dropout: the equalizer still marks its lanes used, the framer-input word erases them
+    words += run_words(rng, 0x8000 + 4 * 200, 24, offset=40, noise=200, erase=0xF)
+    words += run_words(rng, 0x8000 + 4 * 224, 6, erase=0b0101)
+    words += run_words(rng, 0x8000 + 4 * 230, 10, offset=30, used=0b0011, erase=0b1100)
+    words += run_words(rng, 0x8000 + 4 * 240, 40)
     sc.segment(words, configs=[(None, 'active', entry(shift=4))])
 
 
@@ -435,30 +433,31 @@ def case_reset(sc, rng):
 
 
 def case_switch(sc, rng):
-    # Frame-boundary switch from the threshold to the Viterbi detector: the equalizer error
-    # is offset, the Viterbi error is clean, and W shrinks from 32 to 8 at the tag
+    # Frame-boundary switch at lane 2: W shrinks from 32 to 8 and the mean limit from 4 to
+    # 2 at the tag, so the offset of 3 passes before it and fails after it
     start = 0xA000
-    words = run_words(rng, start, 50, offset=0, vit_offset=25)
-    words += [make_word(rng, start + 4 * 50, offset=0, vit_offset=25, tag=True, tag_lane=2)]
-    words += run_words(rng, start + 4 * 51, 70, offset=25, vit_offset=0)
-    configs = [(None, 'active', entry(viterbi=False, shift=5)),
-               (None, 'pending', entry(viterbi=True, shift=3, settle=1)),
-               (60, 'pending', entry(viterbi=False, shift=4, settle=3, mean=2))]
+    words = run_words(rng, start, 50, offset=3, noise=1)
+    words += [make_word(rng, start + 4 * 50, offset=3, noise=1, tag=True, tag_lane=2)]
+    words += run_words(rng, start + 4 * 51, 70, offset=3, noise=1)
+    configs = [(None, 'active', entry(shift=5)),
+               (None, 'pending', entry(shift=3, settle=1, mean=2)),
+               (80, 'pending', entry(shift=4, settle=3, mean=1))]
     sc.segment(words, configs=configs)
 
-    # Command switches back to the threshold detector, once with traffic in acquisition
+    # Command switches to a looser mean limit, once with traffic in acquisition, where the
+    # mean-square limit of 64 * 20 passes the offset of 25
     start = 0xB000
-    words = run_words(rng, start, 60, offset=25, vit_offset=0)
-    words += run_words(rng, start + 4 * 60, 10, lock=FA, offset=25, vit_offset=0)
-    words += run_words(rng, start + 4 * 70, 80, offset=0, vit_offset=25)
-    configs = [(None, 'active', entry(viterbi=True, shift=3)),
-               (None, 'pending', entry(viterbi=False, shift=4, settle=2))]
+    words = run_words(rng, start, 60, offset=25)
+    words += run_words(rng, start + 4 * 60, 10, lock=FA, offset=25)
+    words += run_words(rng, start + 4 * 70, 80, offset=25)
+    configs = [(None, 'active', entry(shift=3, msq=20)),
+               (None, 'pending', entry(shift=4, settle=2, mean=30, msq=20))]
     sc.segment(words, configs=configs, switches=(60,))
 
     start = 0xC000
-    words = run_words(rng, start, 100, offset=0, vit_offset=25)
-    configs = [(None, 'active', entry(viterbi=False, shift=3)),
-               (None, 'pending', entry(viterbi=True, shift=3, settle=1))]
+    words = run_words(rng, start, 100, offset=25)
+    configs = [(None, 'active', entry(shift=3, mean=30, msq=20)),
+               (None, 'pending', entry(shift=3, settle=1, msq=20))]
     sc.segment(words, configs=configs, switches=(37,))
 
 
@@ -478,20 +477,19 @@ def case_random(sc, rng):
             params = dict(lock=lock, noise=rng.choice((1, 3, 3) if calm else (20, 90)),
                           offset=0 if calm else rng.choice((3, -6, 15)),
                           used=rng.choice((0xF, 0xF, 0xF, 0xF, 0, 0b0110)),
+                          erase=rng.choice((0, 0, 0, 0, 0xF, 0b1001)),
                           phase_bias=0 if calm else rng.choice((5, -30)),
-                          violations=rng.choice((0, 0, 0, 1)),
-                          vit_offset=None if calm else rng.choice((0, 12)))
+                          violations=rng.choice((0, 0, 0, 1)))
             if params['used'] == 0 and lock == TR:
                 params['lock'] = HOLD
             words += run_words(rng, index + 4 * len(words), span, **params)
         if rng.random() < 0.5:
             words[rng.randrange(20, 200)]['tag'] = True
         cfg = dict(shift=rng.randint(3, 5), settle=rng.randint(1, 4), viol=rng.randint(2, 8),
-                   mean=rng.randint(1, 10), msq=rng.randint(1, 64), phase=rng.randint(1, 64))
+                   mean=rng.randint(1, 31), msq=rng.randint(1, 255), phase=rng.randint(1, 64))
         pending = dict(shift=rng.randint(0, 7), settle=rng.randint(0, 15), viol=rng.randint(0, 8),
-                       mean=rng.randint(1, 10), msq=rng.randint(1, 64), phase=rng.randint(1, 64))
-        configs = [(None, 'active', entry(viterbi=rng.random() < 0.5, **cfg)),
-                   (None, 'pending', entry(viterbi=rng.random() < 0.5, **pending))]
+                       mean=rng.randint(0, 255), msq=rng.randint(0, 255), phase=rng.randint(0, 255))
+        configs = [(None, 'active', entry(**cfg)), (None, 'pending', entry(**pending))]
         switches = (rng.randrange(50, 250),) if rng.random() < 0.4 else ()
         cut = rng.randrange(100, 300) if rng.random() < 0.3 else None
         sc.segment(words, reset=rng.choice(('hard', 'soft')), gap=rng.choice((0.0, 0.3, 0.7)),

@@ -5,7 +5,7 @@ module tb_sw_lqc;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 27;
+  localparam int STIM_FIELDS = 21;
   localparam int EXPECT_FIELDS = 11;
 
   logic clk = 1'b0;
@@ -17,7 +17,7 @@ module tb_sw_lqc;
   mode_cfg_t cfg_active, cfg_pending;
   detect_word_t detect;
   timing_residual_t residual;
-  detector_error_t adeq_error, vit_error;
+  detector_error_t adeq_error;
   quality_verdict_t verdict;
   adapt_reinit_t reinit;
   logic quality_fail, quality_reinit, quality_ok;
@@ -32,7 +32,6 @@ module tb_sw_lqc;
       .detect_i        (detect),
       .residual_i      (residual),
       .adeq_error_i    (adeq_error),
-      .vit_error_i     (vit_error),
       .verdict_o       (verdict),
       .reinit_o        (reinit),
       .quality_fail_o  (quality_fail),
@@ -53,7 +52,6 @@ module tb_sw_lqc;
     detect = '0;
     residual = '0;
     adeq_error = '0;
-    vit_error = '0;
   endtask
 
   function automatic detector_error_t error_word(input int base);
@@ -114,9 +112,9 @@ module tb_sw_lqc;
       detect.valid = stim[10][0];
       detect.index = stim[11][INDEX_W-1:0];
       detect.tag = stim[12][$bits(switch_tag_t)-1:0];
+      detect.erase = stim[13][LANES-1:0];
 
-      adeq_error = error_word(13);
-      vit_error = error_word(20);
+      adeq_error = error_word(14);
 
       // Outputs are registered, so they are checked in the middle of the clock
       @(negedge clk);
