@@ -13,7 +13,7 @@ module sw_lqc
 #(
     parameter int RESIDUAL_WORDS    = 12,
     parameter int RESIDUAL_CLOCKS   = 3,
-    parameter int ADEQ_ERROR_WORDS  = 13,
+    parameter int ADEQ_ERROR_WORDS  = 12,
     parameter int ADEQ_ERROR_CLOCKS = 2
 ) (
     input  logic             clk_i,
@@ -73,6 +73,8 @@ module sw_lqc
   /* verilator lint_off UNUSEDSIGNAL */  // valid travels beside the data
   detector_error_t adeq_error;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic adeq_started_q;
+  logic adeq_in_valid;
   logic adeq_valid;
   logic word;
   lqc_word_t lane_word;
@@ -99,8 +101,22 @@ module sw_lqc
     end
   end
 
+  // The equalizer's first error word after a reset carries the index of the word before the
+  // first framer-input word, so it is dropped to keep the two streams word for word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adeq_started_q <= 1'b0;
+    end else if (soft_rst_i) begin
+      adeq_started_q <= 1'b0;
+    end else if (adeq_error_i.valid) begin
+      adeq_started_q <= 1'b1;
+    end
+  end
+
+  assign adeq_in_valid = adeq_error_i.valid && adeq_started_q;
+
   // Alignment onto the framer-input timeline
-  assign residual_in.restart  = switch_word;
+  assign residual_in.restart = switch_word;
   assign residual_in.residual = residual_i;
 
   sw_lqc_align #(
@@ -125,7 +141,7 @@ module sw_lqc
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .soft_rst_i (soft_rst_i),
-      .in_valid_i (adeq_error_i.valid),
+      .in_valid_i (adeq_in_valid),
       .in_data_i  (adeq_error_i),
       .out_valid_o(adeq_valid),
       .out_data_o (adeq_error)

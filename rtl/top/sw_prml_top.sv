@@ -316,7 +316,7 @@ module sw_prml_top
   sw_lqc #(
       .RESIDUAL_WORDS   (12),
       .RESIDUAL_CLOCKS  (3),
-      .ADEQ_ERROR_WORDS (13),
+      .ADEQ_ERROR_WORDS (12),
       .ADEQ_ERROR_CLOCKS(2)
   ) u_lqc (
       .clk_i           (clk_i),

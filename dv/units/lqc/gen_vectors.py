@@ -17,7 +17,7 @@ PHASE_SUM_W = 15
 
 # Alignment the unit's default parameters expect, as on the unit page
 RESIDUAL_WORDS, RESIDUAL_CLOCKS = 12, 3
-ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 13, 2
+ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 12, 2
 JUDGE_CLOCKS = 4
 TL_CLOCKS = 2
 
@@ -244,11 +244,15 @@ def build(scenario):
             at = reset_at if number is None else source[number] - TL_CLOCKS
             clock_config.setdefault(at, []).append((entry, change))
 
+        # The error stream leads with the word before word 0, which the unit drops
+        first = stream[0]
+        lead = make_word(rng, first['index'] - LANES, offset=500, noise=500)
+        clock_stim.setdefault(source[0] - 1, {})['adeq'] = lead
         for j, w in enumerate(stream):
             w['restart'] = j in marks
             if source[j] < end_clock:
                 clock_stim.setdefault(source[j], {})['residual'] = w
-            adeq_at = (source[j - 1] if j > 0 else source[0] - 1) + RESIDUAL_CLOCKS - ADEQ_ERROR_CLOCKS
+            adeq_at = source[j] + RESIDUAL_CLOCKS - ADEQ_ERROR_CLOCKS
             if adeq_at < end_clock:
                 clock_stim.setdefault(adeq_at, {})['adeq'] = w
             if j < len(words):
