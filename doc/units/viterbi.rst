@@ -10,15 +10,15 @@ matter. Four trellis steps are merged into one per word, the path metrics are ke
 exactly ``VIT_LAT_WORDS`` words plus ``VIT_LAT_CLOCKS`` clocks after its equalized word,
 so that it meets the threshold copy of the same word at the detector select. The levels
 follow the channel: each decided branch compares its level with the matching equalizer
-output and moves the level by one LSB when the accumulated error crosses a threshold. The
-error of every decided step leaves on ``error_o`` for the lock-quality check, and a re-init
-request from that check returns the levels to the values of the last mode load.
+output and moves the level by one LSB when the accumulated error crosses a threshold. A
+re-init request from the lock-quality check returns the levels to the values of the last
+mode load.
 
 The unit is ``sw_viterbi`` in ``rtl/viterbi`` with the file list ``rtl/viterbi/sw_viterbi.f``.
 Its submodules are ``sw_vit_branch`` (errors and branch metrics), ``sw_vit_merge``
 (four-step metrics and parallel paths), ``sw_vit_acs`` (add, compare, select and the
 survivor memory), ``sw_vit_readout`` (best state, decided word and margin) and
-``sw_vit_levels`` (level table, adaptation and branch errors) and ``sw_vit_reinit`` (the
+``sw_vit_levels`` (level table and adaptation) and ``sw_vit_reinit`` (the
 pending re-init request). Shared types and the trellis tables are in
 ``sw_vit_pkg``. The detector select ``sw_detect_select`` is in ``rtl/top``.
 
@@ -85,10 +85,6 @@ Ports
      - out
      - 10 x ``VIT_LEVEL_W``
      - the level table in use, branch k in element k, for ``VIT_LEVELk``
-   * - ``error_o``
-     - out
-     - ``detector_error_t``
-     - branch error of every decided step, one word per decided word
 
 ``VIT_LEVEL_W`` is 10, the sample width, and ``VIT_MARGIN_W`` is 12.
 
@@ -435,41 +431,6 @@ already on their way are dropped. A word that arrives in the clock of a command 
 unusable as a whole. In the switch word the lanes before the switch lane are unusable and
 the lanes from it on are used.
 
-Branch errors
--------------
-
-``error_o`` carries the error that the adaptation forms for every decided step, so the
-lock-quality check sees the same residual that moves the levels. One error word belongs to
-each decided word and has the same ``index`` J as that word on ``detect_o``. Lane i holds
-the error of the step that appends bit n = J + i::
-
-    error[i] = x - L[k]        (11-bit two's complement, ERROR_W)
-
-Here x = z[n + 4] is lane i of the equalized word with index J + 4, k is the decided branch
-(b[n-3], b[n-2], b[n-1], b[n]) taken from the decided words with indices J - 4 and J, and L
-is the level table in the clock in which the adaptation forms its error sums (see `Timing of
-the adaptation`_). The difference of a 10-bit sample and a 10-bit level always fits in 11
-bits, so the error is never saturated.
-
-``used[i]`` is 1 exactly when the adaptation would add this error to an accumulator,
-ignoring the freeze inputs: the sample arrived after the last load or re-init of the level
-table, the decided words J - 4 and J both came from words that arrived after the last
-reset, and the pattern is one of the ten branches. An unused lane carries an error of 0.
-Note that neither ``defect_i.freeze``, ``ADAPT_CTRL.LEVEL_FREEZE`` nor the defect flags of
-the word clear ``used``, so the receiver must leave out defect words itself (they carry
-``erase`` on ``detect_o``).
-
-For example, with the archive levels of the table above a PR(a,b,a) sample of 190 on a
-decided branch 0011 (level 200) gives an error of -10 in its lane.
-
-Let equalized word k carry index J + 4. Its samples meet their decided bits in clock
-A_{k+15}, and the error word is valid for one clock, in the clock after A_{k+15}. Counted
-from the equalized word that carries index J, the latency is 16 words plus 1 clock, against
-14 words plus 2 clocks for the same word on ``detect_o``. Every decided word gets its error
-word, except that a reset or soft reset before the two following words have arrived drops
-it. The first decided word after a reset has no used lane, because the word before it is
-missing.
-
 Level re-init
 -------------
 
@@ -542,9 +503,6 @@ clocks after the clock in which input word k + n arrived.
    * - level update loop, word k's samples to the branch metrics of word k + 17
      - 17
      - 0
-   * - ``eq_word_i`` to ``error_o`` (the word with the same index)
-     - 16
-     - 1
 
 ``detect_o`` carries for word k its ``index``, its ``tag``, its ``defect`` flags in
 ``erase`` and the decided bits in ``bits``, lane i being bit I + i. A word on
@@ -586,9 +544,8 @@ path metrics, compares every pair of candidates of a state by subtraction in par
 multiplexers. ``sw_vit_readout`` finds the best state with another 15 comparisons and
 takes its oldest survivor word, for the output in every clock and for the adaptation at
 the next word. ``sw_vit_levels`` holds the sample line (15 words), the decided words, the
-error sums, the table and the copy of the last loaded table that a re-init restores. The
-per-lane errors for ``error_o`` reuse the adaptation's decoded branch, so they add only a
-10-way level select per lane and one subtractor. ``sw_vit_reinit`` keeps the request and
+error sums, the table and the copy of the last loaded table that a re-init restores.
+``sw_vit_reinit`` keeps the request and
 registers the re-init decision for the next word.
 
 Registers
@@ -705,7 +662,7 @@ concurrent assertions, so every unit test checks them too.
 
 The assertions in the RTL add the rest: one winner and one runner-up per state at every
 update, one best state, branch metrics at most ``BM_MAX``, the runner-up never below the
-winner, an unused error lane at 0, consecutive word indices 4 apart, and at the detector
+winner, consecutive word indices 4 apart, and at the detector
 select that both input words are in step.
 
 The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a case from
@@ -713,11 +670,8 @@ The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a ca
 generator runs its own reference of this page, with exact integer path metrics and an
 assertion on the spread bound, and replays every line through the bit-true model
 (``dv/model/sw_model/viterbi.py``), stopping when the two disagree. The project model does
-not yet produce ``error_o`` or take re-init requests. Until it does, the generator compares
-only the columns that the model produces, takes the branch-error columns from its own
-reference, and skips the replay of a case that sends requests (it prints which of these
-it did). The
-testbench drives ``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy
+not yet take re-init requests, so the generator skips the replay of a case that sends
+them and prints that it did. The testbench drives ``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy
 arriving in the clock of each decided word with a few bits flipped, and compares every
 output in every clock (data fields only while ``valid`` is high, levels always).
 
@@ -759,15 +713,15 @@ Results
 ~~~~~~~
 
 Every test above passes with ``+verilator+seed+1`` and the vectors of ``--seed 1``, and
-the three proofs pass. Every test checks ``error_o`` in every clock. In ``viterbi_reinit``
+the three proofs pass. In ``viterbi_reinit``
 132 requests are sent and 77 applied. The six mutant rows drawn for ``rtl/viterbi`` are
 killed by ``viterbi_long``. Of them, the two in ``sw_vit_levels`` (rows 49 and 50) were run
 again with ``dv/mutants/run.sh 49 50`` after the re-init was added, and the four in
 ``sw_vit_readout`` and ``sw_vit_acs`` cover no changed line.
 
-The figures below were measured before the branch errors and the level re-init were
-added, and synthesis has not been run since. The additions sit beside the adaptation (a
-level select and a subtractor per lane, a copy of the table and the request register), and
+The figures below were measured before the level re-init was added, and synthesis has
+not been run since. The addition sits beside the adaptation (a copy of the table and the
+request register), and
 the level choice of the branch metrics still reads only registers.
 
 ``syn/synth.sh sw_viterbi rtl/viterbi/sw_viterbi.f build/syn/sw_viterbi`` gives 143,086

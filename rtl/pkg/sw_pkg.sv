@@ -229,8 +229,8 @@ package sw_pkg;
     logic signed [PHASE_ERR_W-1:0] error;
   } phase_err_t;
 
-  // Detector error against the reference level of the decided pattern, one word per
-  // valid word: the LMS error of the equalizer or the branch error of the Viterbi detector
+  // LMS error of the equalizer against the reference of the decided pattern, one word per
+  // valid word
   typedef struct packed {
     logic valid;
     bit_index_t index;
