@@ -394,14 +394,17 @@ level sets from the unit pages:
      - 3
    * - ``adeq_error_i``
      - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
-     - 13
+     - 12
      - 2
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
 detector gives 2 words plus 2 clocks after its input, so 12 words plus 3 clocks meet
 ``detect_i``. The equalizer gives its output word 4 clocks after its input word and the
-error word 1 word plus 1 clock after that, so 13 words plus 2 clocks meet ``detect_i``.
-The assertions on the index flag any other latency in the first word.
+error word 1 word plus 1 clock after that. The error word of equalizer word j carries the
+index of word j - 1, so it must meet framer-input word j - 1, and 12 words plus 2 clocks
+do that. The first error word after a reset belongs to the word before the first
+framer-input word, so the unit drops it before the delay line. The assertions on the index
+flag any other latency in the first word.
 
 Arithmetic
 ----------
@@ -610,23 +613,24 @@ concurrent assertion in the RTL that every simulation checks.
        window; a failing judged window raises ``quality_fail_o``; a re-init carries
        I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
        ``quality_ok_o`` follows the latest verdict
-     - 5 s
+     - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
        so with dense indices verdicts cover adjoining ranges with no gap and no overlap;
        a window closes at W words; no window runs past 32 words; a word outside TRACK and
        HOLD marks its window
-     - 35 s
+     - 5 s
    * - ``dv/formal/lqc/lqc_unit.sby``
      - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
        least 1, whatever the mode entries hold
-     - 6 s
+     - 1 s
 
 The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
 ``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
-implementation of this page. It drives the residual, the two error streams and the
+implementation of this page. It drives the residual, the error stream and the
 framer-input words with the latencies in `Alignment`_ and random bubbles, and it checks
-every output in every clock. Each case is ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
+every output in every clock. Each error stream starts with the word before the first
+framer-input word, with large errors, so the unit fails the test unless it drops it. Each case is ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -639,77 +643,111 @@ every output in every clock. Each case is ``make test-lqc_NAME`` at ``LQC_SEED``
      - Re-inits
    * - ``clean``
      - W = 8 and W = 32, index wrap, a soft reset between
-     - 463
+     - 465
      - 21
      - 3
      - 0
    * - ``mean``
      - a mean error of 20 and of -9, blind windows after each re-init
-     - 609
+     - 613
      - 25
      - 14
      - 2
    * - ``msq``
      - noise of 60 and of 400 (clipped at 255)
-     - 308
+     - 309
      - 21
      - 14
      - 2
    * - ``phase``
      - a phase bias of 40 per transition
-     - 249
+     - 250
      - 16
      - 7
      - 0
    * - ``viol``
      - up to 3 violations per word
-     - 273
+     - 274
      - 17
      - 8
      - 0
    * - ``settle``
      - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
-     - 383
+     - 384
      - 26
      - 18
      - 0
    * - ``loss``
      - TRACK to FREQ_ACQ, and HOLD to FREQ_ACQ, across the index wrap
-     - 411
+     - 412
      - 30
      - 16
      - 2
    * - ``defect``
-     - partly and fully unused lanes, a window of offset errors inside a defect
-     - 337
-     - 12
-     - 5
-     - 0
+     - partly and fully unused lanes, offset errors inside a defect, a dropout whose
+       lanes the equalizer uses and the framer-input word erases, partly erased words
+     - 448
+     - 17
+     - 9
+     - 1
    * - ``reset``
      - hard and soft resets in mid-traffic
-     - 519
-     - 28
+     - 523
+     - 27
      - 9
      - 1
    * - ``switch``
-     - frame-boundary switch to the Viterbi detector at lane 2 with W from 32 to 8, and
-       command switches back to the threshold detector
-     - 683
+     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit, and
+       command switches to a looser one
+     - 687
+     - 33
      - 29
-     - 20
-     - 4
+     - 6
    * - ``random``
-     - six segments of mixed lock states, noise, offsets, defects, tags, switches and
-       resets, out-of-range entries included
-     - 2811
+     - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
+       switches and resets, out-of-range entries included
+     - 2449
+     - 123
      - 111
-     - 93
-     - 13
+     - 7
 
-``lqc_random`` also passed at ``LQC_SEED`` from 2 to 16, which CI does not run.
+``lqc_random`` also passed at ``LQC_SEED`` from 2 to 8, which CI does not run.
 
-In the top level the residual delay of 12 words plus 2 clocks was checked by the index
-assertion in ``top_bd4_clean``, ``top_switch_command`` and ``top_soft_reset``. The error
-streams of ``sw_adeq`` and ``sw_viterbi`` are not connected yet, so the error delays in
-`Alignment`_ have not been checked against the RTL, and at the top level every window is
-skipped and erased until they are.
+In the top level the index assertions held in the streams below, run against the model
+of the rules on this page. Every beat and every register read-back matched the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Clocks
+     - Beats
+     - Erased fraction
+     - Silent errors
+   * - ``top_bd4_clean``
+     - 6035
+     - 619
+     - not measured
+     - not measured
+   * - ``top_dvd8_noisy``
+     - 7682
+     - 619
+     - not measured
+     - not measured
+   * - ``top_vit_bd2_noisy``
+     - 12180
+     - 618
+     - 0.305
+     - 0
+   * - ``top_dropout_DVD8``
+     - 7614
+     - 620
+     - 0.166
+     - 0
+   * - ``top_lock_CD8_ci``
+     - 135426
+     - 1917
+     - 0.031
+     - 0
+
+The other top-level streams have not been run with these rules.
