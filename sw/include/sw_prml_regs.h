@@ -392,8 +392,8 @@
 #define SW_PRML_LQC_SETTLE_MIN                           1u
 #define SW_PRML_LQC_SETTLE_MAX                           15u
 #define SW_PRML_LQC_LIMIT_MIN                            1u
-#define SW_PRML_LQC_MEAN_LIMIT_MAX                       10u
-#define SW_PRML_LQC_MSQ_LIMIT_MAX                        64u
+#define SW_PRML_LQC_MEAN_LIMIT_MAX                       31u
+#define SW_PRML_LQC_MSQ_LIMIT_MAX                        255u
 #define SW_PRML_LQC_PHASE_LIMIT_MAX                      64u
 
 /* DECIM codes */
