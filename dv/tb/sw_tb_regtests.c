@@ -324,8 +324,8 @@ static void slave_errors(void) {
   expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00200F05);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
   expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
-  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x0041410B);
-  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040400A);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x0041FF20);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040FF1F);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   write_strobe(MODE_WORD(3, WORD_LQC_LIMIT), 0x00000000, 0x6);

@@ -57,8 +57,8 @@ module regs_safe_prop
         && $signed(cfg.defect.bright_level) <= 10'sd225
         && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5
         && cfg.lqc.settle_windows >= 4'd1
-        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd10
-        && cfg.lqc.msq_limit >= 8'd1 && cfg.lqc.msq_limit <= 8'd64
+        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd31
+        && cfg.lqc.msq_limit >= 8'd1
         && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64;
   endfunction
 
@@ -156,7 +156,7 @@ module regs_safe_prop
   always_comb begin
     if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
         && paddr_i == 16'h0100 + 16'(MW_LQC_LIMIT * 4)) begin
-      assert (prdata[7:0] >= 8'd1 && prdata[7:0] <= 8'd10);
+      assert (prdata[7:0] >= 8'd1 && prdata[7:0] <= 8'd31);
     end
   end
 
