@@ -18,9 +18,10 @@ adaptive levels follow both failures. The calibration behind the rules and value
 model page (:doc:`../model`, section "Lock-quality calibration").
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
-submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the error
-stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the window accumulators)
-and ``sw_lqc_judge`` (limit products, comparisons, settle counter, re-init and verdict).
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the
+error stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the
+window accumulators) and ``sw_lqc_judge`` (limit products, comparisons, settle counter,
+re-init and verdict).
 
 Every rule below depends only on the order of the words and on their bit indices, never
 on clock timing, so a per-word model follows the unit bit for bit.
@@ -367,19 +368,18 @@ words. The words between them are in acquisition and erased either way, but the 
 boundaries then follow the second entry.
 
 At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE. The
-pending entry is stable while
-the tag is between the detector select and the back of the framer, so reading it at the
-tagged word is safe.
+pending entry is stable while the tag is between the detector select and the back of the
+framer, so reading it at the tagged word is safe.
 
 Alignment
 ---------
 
 A latency of n words plus c clocks means that the output for input word k is valid c
-clocks after the clock in which input word k + n arrived. The detector select passes
-word k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
+clocks after the clock in which input word k + n arrived. The detector select passes word
+k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
 ``VIT_PATH_CLOCKS``), and ``sw_defect`` registers it once more, so ``detect_i`` carries
-word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the other streams by parameters that the top
-level sets from the unit pages:
+word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the
+other streams by parameters that the top level sets from the unit pages:
 
 .. list-table::
    :header-rows: 1
@@ -444,8 +444,8 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - 6 bits
 
 The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
-as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so the comparisons are exact
-for any 8-bit field.
+as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
+the comparisons are exact for any 8-bit field.
 
 Latency and margins
 -------------------
@@ -512,8 +512,9 @@ Worked example
 --------------
 
 Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
-``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window
-has N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
+``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words
+0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window has N = 32, so its
+limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
 .. list-table::
    :header-rows: 1
@@ -627,10 +628,11 @@ concurrent assertion in the RTL that every simulation checks.
 
 The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
 ``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
-implementation of this page. It drives the residual, the error stream and the
-framer-input words with the latencies in `Alignment`_ and random bubbles, and it checks
-every output in every clock. Each error stream starts with the word before the first
-framer-input word, with large errors, so the unit fails the test unless it drops it. Each case is ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
+implementation of this page. It drives the residual, the error stream and the framer-input
+words with the latencies in `Alignment`_ and random bubbles, and it checks every output in
+every clock. Each error stream starts with the word before the first framer-input word,
+with large errors, so the unit fails the test unless it drops it. Each case is ``make
+test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -750,4 +752,13 @@ of the rules on this page. Every beat and every register read-back matched the m
      - 0.031
      - 0
 
-The other top-level streams have not been run with these rules.
+The index assertions also held, and every beat and read-back matched the model, in
+``top_soft_reset``, ``top_switch_command``, ``top_switch_frame``, ``top_switch_soft_reset``,
+``top_vit_soft_reset``, ``top_reset_traffic``, ``top_bubbles``, ``top_adapt_limits``,
+``top_random_21``, ``top_defect_long_BD2``, ``top_dropout_BD2``, ``top_dropout_sync_DVD8``,
+``top_err_dropout``, ``top_lock_ARC_ci``, ``top_lock_slow_BD1_ci``, ``top_vit_lock_ARC``,
+``top_switch_pair_BD4_DVD8``, ``top_defect_back_DVD8``, ``top_bright_BD4``,
+``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_limit_BD4`` and
+``top_vit_switch_round_trip``. The last three miss their measured targets on the model
+too, as listed in ``dv/known_failures.txt``. The other top-level streams have not been run
+with these rules.
