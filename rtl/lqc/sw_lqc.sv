@@ -1,9 +1,9 @@
 // Lock-quality check: windowed residuals of the loops decide which bits may leave unflagged.
 // The timing residual and the equalizer's LMS error are delayed by word order onto the
 // framer-input timeline, and a lane counts when its error is used and its bit is not erased
-// at the framer input. Windows of W words
-// are judged against the limits, a settle count keeps bits erased after every restart, and
-// failures and losses of lock send index-exact re-inits to the adaptive loops.
+// at the framer input. Windows of W words are judged against the limits, a settle count
+// keeps bits erased after every restart, and failures and losses of lock send index-exact
+// re-inits to the adaptive loops.
 
 `include "sw_assert.svh"
 
