@@ -1,7 +1,8 @@
 // Lane sums and window accumulators of the lock-quality check.
-// The first stage clips and squares the errors of the used lanes of a word, the second adds the
-// word into the open window and closes the window when its count reaches W. A closing word
-// leaves with the window's sums, every other word with its own control fields only.
+// The first stage clips and squares the errors of the used lanes of a word, the second
+// adds the word into the open window and closes the window when its count reaches W. A
+// closing word leaves with the window's sums, every other word with its own control fields
+// only.
 
 `include "sw_assert.svh"
 
