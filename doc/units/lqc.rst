@@ -1,0 +1,764 @@
+Lock-quality check
+==================
+
+The lock-quality check decides, window by window, whether the bits leaving the detector
+can be trusted. TRACK alone does not prove that: a loop can relock with the baseline far
+off, or track noise at low SNR, and stay in TRACK while its decisions are wrong. So we
+measure the residuals of the loops over separate windows of W words on the framer-input
+timeline and let a bit leave unflagged only when its window passed and the check has
+settled. Per window the check forms the mean and the mean square of the equalizer's LMS
+error, the mean signed phase error of the timing loop and the count of raw
+run-length violations. A window outside its limits erases the bits it covers at the back
+of the framer, and a mean or mean-square failure re-initializes the loop it belongs to.
+Every loss of lock re-initializes every adaptive loop.
+
+We take the LMS error whatever the detector select, because it separates a baseline
+offset and saturated taps from a healthy loop. The Viterbi branch error does not, since the
+adaptive levels follow both failures. The calibration behind the rules and values is in the
+model page (:doc:`../model`, section "Lock-quality calibration").
+
+The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the
+error stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the
+window accumulators) and ``sw_lqc_judge`` (limit products, comparisons, settle counter,
+re-init and verdict).
+
+Every rule below depends only on the order of the words and on their bit indices, never
+on clock timing, so a per-word model follows the unit bit for bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``soft_rst_i``
+     - in
+     - 1
+     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+   * - ``mode_ctrl_i``
+     - in
+     - ``mode_ctrl_t``
+     - ``load_active`` and ``switch_now`` are used
+   * - ``cfg_active_i``
+     - in
+     - ``mode_cfg_t``
+     - active entry, field ``lqc``
+   * - ``cfg_pending_i``
+     - in
+     - ``mode_cfg_t``
+     - pending entry, field ``lqc``
+   * - ``detect_i``
+     - in
+     - ``detect_word_t``
+     - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
+       ``tag`` and ``erase`` are used
+   * - ``residual_i``
+     - in
+     - ``timing_residual_t``
+     - per decision word from ``sw_timing_loop``, undelayed
+   * - ``adeq_error_i``
+     - in
+     - ``detector_error_t``
+     - LMS error words from ``sw_adeq``, used whatever the detector
+   * - ``verdict_o``
+     - out
+     - ``quality_verdict_t``
+     - one verdict per closed window, to the framer's ``verdict_i``
+   * - ``reinit_o``
+     - out
+     - ``adapt_reinit_t``
+     - re-init request to ``sw_asym``, ``sw_adeq`` and ``sw_viterbi``, valid for one clock
+   * - ``quality_fail_o``
+     - out
+     - 1
+     - pulse, a judged window failed (``IRQ_QUALITY``)
+   * - ``quality_reinit_o``
+     - out
+     - 1
+     - pulse, a re-init was issued
+   * - ``quality_ok_o``
+     - out
+     - 1
+     - level, the latest verdict let its bits through (``erase`` = 0)
+
+Registers
+---------
+
+The fields are per mode and live in the mode words ``LQC_CTRL`` and ``LQC_LIMIT`` (see
+:doc:`../interface`). The registers clamp them at write. The unit clamps
+``window_shift`` and ``settle_windows`` once more when it loads them, and starts from the
+clamped zero entry (W = 8, SETTLE = 1) before the first load, so the accumulators keep
+their widths whatever a working copy holds. Its arithmetic is exact for every 8-bit value
+of the limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range after the clamp
+     - Use
+   * - ``window_shift``
+     - 3 to 5
+     - W = 2^window_shift words per window
+   * - ``settle_windows``
+     - 1 to 15
+     - judged windows that must pass in a row before bits leave unflagged (SETTLE)
+   * - ``viol_limit``
+     - 0 to W (joint rule at arming)
+     - fail when V > ``viol_limit``
+   * - ``mean_limit``
+     - 1 to ``LQC_MEAN_LIMIT_MAX`` (31)
+     - fail when abs(S1) > ``mean_limit`` * N
+   * - ``msq_limit``
+     - 1 to ``LQC_MSQ_LIMIT_MAX`` (255)
+     - fail when S2 > 64 * ``msq_limit`` * N
+   * - ``phase_limit``
+     - 1 to ``LQC_PHASE_LIMIT_MAX`` (64)
+     - fail when Np > 0 and abs(P) > ``phase_limit`` * Np
+
+The working copy holds these six fields.
+
+Word stream
+-----------
+
+The check steps once per word of the framer-input timeline, that is once per valid word
+on ``detect_i``. Word k is the k-th such word since the last reset, and I(k) is its
+lane-0 index. For word k the check uses three inputs of the same index:
+
+- the framer-input word d(k) itself, for ``index``, ``tag`` and ``erase``;
+- the timing residual r(k) of decision word k;
+- the equalizer error word a(k).
+
+All three are the same sequence of valid words with fixed latencies in words plus clocks,
+so the unit brings them together by word order, with word-gated delays on the residual
+and on the error stream (see `Alignment`_). Assertions check that the indices are equal.
+An error word that is missing when its framer-input word is processed gives no used lane.
+
+Timing residual
+~~~~~~~~~~~~~~~
+
+``sw_timing_loop`` gives one ``timing_residual_t`` per decision word that is not dropped
+by a soft reset (see :doc:`timing_loop`). For word k it carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``index``
+     - I(k)
+   * - ``lock_state``
+     - the state with which the loop processed the word
+   * - ``phase_sum``
+     - E of the word, the signed sum of its transition errors
+   * - ``phase_count``
+     - N of the word, its counted transitions (0 to 4)
+   * - ``violations``
+     - NS + NL, the raw run-length violations ended in the word
+
+A held, blank or ignored word carries 0 in the last three fields.
+
+Used lanes
+~~~~~~~~~~
+
+Lane i of word k takes its error e from a(k). It is used (u = 1) when the ``used`` bit i
+of a(k) is set and the ``erase`` bit i of d(k) is clear, and u = 0 when a(k) is missing.
+The defect detector erases every bit inside a defect and its guards at the framer input,
+and the threshold path erases bits of its own, so none of these lanes contribute. The
+equalizer alone does not clear ``used`` inside a dropout, which is why the check reads the
+erasures of the framer-input word.
+
+Per-word contributions
+~~~~~~~~~~~~~~~~~~~~~~
+
+With c(e) = e clipped to the range -255 to 255::
+
+    s1(k) = sum over used lanes of e            (13-bit signed)
+    s2(k) = sum over used lanes of c(e)^2       (18-bit, at most 4 * 65025)
+    n(k)  = number of used lanes                (0 to 4)
+    p(k)  = phase_sum of r(k)
+    np(k) = phase_count of r(k)
+    v(k)  = violations of r(k)
+
+Note that S1 sums e unclipped and only the square uses the clipped value.
+
+Windows
+-------
+
+A window is a run of consecutive words, separate from its neighbours, not sliding. The
+first word after a reset or a command switch opens a window, and the word after a closing
+word opens the next. Each window accumulates::
+
+    S1 = sum of s1    S2 = sum of s2    N  = sum of n
+    P  = sum of p     Np = sum of np    V  = sum of v
+
+It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
+words has a ``lock_state`` other than TRACK or HOLD.
+
+A window closes with the word at which its word count reaches W of that word's working
+copy (count >= W, so a frame-boundary switch that shrinks W closes a longer window at the
+tagged word). A closing word k gives one verdict with ``last`` = I(k) + 3 (mod 2^16).
+
+Judgement
+~~~~~~~~~
+
+A window is judged when all three hold:
+
+- A is 0 (every word in TRACK or HOLD);
+- it is not blind (see `Re-initialization`_);
+- N >= 2 * W.
+
+Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
+event and it leaves the settle count alone. Windows inside defects and dropouts are
+skipped by the N rule, because their lanes are erased.
+
+A judged window fails when any of these holds, with the limits of the closing word's
+working copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fails when
+     - Response
+   * - mean
+     - abs(S1) > ``mean_limit`` * N
+     - erase, re-init ``baseline``
+   * - mean square
+     - S2 > 64 * ``msq_limit`` * N
+     - erase, re-init ``taps`` and ``levels``
+   * - phase
+     - Np > 0 and abs(P) > ``phase_limit`` * Np
+     - erase only
+   * - violations
+     - V > ``viol_limit``
+     - erase only
+
+Phase and violation failures erase only, because loss of lock stays with the timing
+loop's own monitors. Mean and mean square may fail together, and then one re-init
+carries all three flags.
+
+Settle count
+~~~~~~~~~~~~
+
+The settle count s runs from SETTLE (``settle_windows``) down to 0. s is set to SETTLE of
+the working copy
+
+- after a reset (``load_active``) and at a command switch,
+- by every word whose ``lock_state`` is not TRACK or HOLD,
+- when the check issues a re-init,
+- when a judged window fails.
+
+A judged window that passes with s > 0 has ``erase`` = 1 and decrements s. A judged
+window that passes with s = 0 has ``erase`` = 0. So after TRACK is entered from
+acquisition, after a loss of lock, after a re-init and after any reset, bits stay erased
+until SETTLE judged windows in a row have passed, and those windows are erased too.
+Skipped windows neither count nor break the run. A verdict never has ``erase`` = 0 while
+s is above zero.
+
+Re-initialization
+~~~~~~~~~~~~~~~~~
+
+A re-init is issued by a word, never by a clock, in two cases:
+
+- a judged window fails its mean or mean-square test, issued by its closing word;
+- loss of lock: a word whose ``lock_state`` is FREQ_ACQ follows a word whose
+  ``lock_state`` is TRACK or HOLD. It re-initializes the baseline, the taps and the
+  levels.
+
+The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
+word k. Each adaptive unit keeps it pending and applies it before the first word it
+accepts at or after that index. The first word after a reset or a command switch has no
+predecessor, so it is never a loss of lock. A word issues at most one request, with the
+flags OR-ed.
+
+After a re-init the check is blind until the re-init has taken effect. A re-init stays
+outstanding from the word that issues it, and X is the index of the latest one. While
+one is outstanding, a window whose first index F has sd(F, X) < 0 is blind and skipped
+(sd as on the :doc:`framer` page). The first window that closes with sd(F, X) >= 0 is
+judged as usual and clears the outstanding re-init. A reset or a command switch clears it
+too. Without this rule the windows between the request and its index would
+fail again and push the pending index ahead for ever. At W = 32 the blind period is one
+window, at W = 8 it is four.
+
+Processing order
+~~~~~~~~~~~~~~~~
+
+For each word k, in this order:
+
+1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
+2. the working copy, if the word is tagged;
+3. the loss-of-lock rule, which may issue a re-init;
+4. s = SETTLE if ``lock_state`` is not TRACK or HOLD;
+5. the word's contributions added to the open window;
+6. if the word closes the window, the judgement, the verdict, the settle update and any
+   re-init of the window.
+
+Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
+and the window is skipped.
+
+Verdicts, events and status
+---------------------------
+
+``verdict_o`` is valid for one clock per closed window. A verdict covers the bits after
+the previous verdict's ``last`` up to and including its own ``last``. The framer erases
+the covered bits when ``erase`` is 1, and it erases every bit that reaches its back
+before a verdict covers it. After a command switch the discarded window's bits are
+covered by the next verdict, which erases them because s = SETTLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - When
+   * - ``quality_fail_o``
+     - one clock with the verdict of every failing judged window
+   * - ``quality_reinit_o``
+     - one clock with every valid ``reinit_o``
+   * - ``quality_ok_o``
+     - level, 1 when the latest verdict had ``erase`` = 0, 0 after a reset or a command
+       switch until such a verdict
+
+In the top level ``quality_fail`` and ``quality_reinit`` go to ``hw_events_t`` and
+``quality_ok`` to ``hw_status_t``.
+
+Restarts and mode switching
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``rst_ni`` low or ``soft_rst_i`` high
+     - every register to its reset value, delay lines empty, no open window, no re-init,
+       s = 15, ``quality_ok_o`` = 0
+   * - ``load_active``
+     - working copy from the active entry, s = SETTLE
+   * - ``switch_now``
+     - restart at the switch word: working copy from the pending entry as it was at
+       ``switch_now``, the open window discarded, s = SETTLE, no re-init outstanding,
+       ``quality_ok_o`` = 0
+   * - word with ``tag.active``
+     - working copy from the pending entry for this word and every later one, the open
+       window continues
+
+The switch word is the decision word that arrives at the timing loop in the clock of
+``switch_now``, or the first one after it when none arrives in that clock. It is the word
+at which the timing loop restarts. Its residual carries FREQ_ACQ, and since it has no
+predecessor it is not a loss of lock. Windows after a command switch are skipped until
+the loop is back in TRACK, and SETTLE windows must pass after that.
+
+The entry is staged at ``switch_now`` and applied when the switch word reaches the check,
+12 words later. A second command switch before that applies its own entry to both switch
+words. The words between them are in acquisition and erased either way, but the window
+boundaries then follow the second entry.
+
+At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE. The
+pending entry is stable while the tag is between the detector select and the back of the
+framer, so reading it at the tagged word is safe.
+
+Alignment
+---------
+
+A latency of n words plus c clocks means that the output for input word k is valid c
+clocks after the clock in which input word k + n arrived. The detector select passes word
+k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
+``VIT_PATH_CLOCKS``), and ``sw_defect`` registers it once more, so ``detect_i`` carries
+word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the
+other streams by parameters that the top level sets from the unit pages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Parameter
+     - Words
+     - Clocks
+   * - ``residual_i``
+     - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
+     - 12
+     - 3
+   * - ``adeq_error_i``
+     - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
+     - 12
+     - 2
+
+The residual leaves the timing loop 2 clocks after decision word k, which the threshold
+detector gives 2 words plus 2 clocks after its input, so 12 words plus 3 clocks meet
+``detect_i``. The equalizer gives its output word 4 clocks after its input word and the
+error word 1 word plus 1 clock after that. The error word of equalizer word j carries the
+index of word j - 1, so it must meet framer-input word j - 1, and 12 words plus 2 clocks
+do that. The first error word after a reset belongs to the word before the first
+framer-input word, so the unit drops it before the delay line. The assertions on the index
+flag any other latency in the first word.
+
+Arithmetic
+----------
+
+At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Per word
+     - Window bound
+     - Width
+   * - S1
+     - -4096 to 4092
+     - -131072 to 130944
+     - 18 bits signed
+   * - S2
+     - 0 to 260100
+     - 0 to 8323200 (below 2^23)
+     - 23 bits
+   * - N
+     - 0 to 4
+     - 0 to 128
+     - 8 bits
+   * - P
+     - -16384 to 16383
+     - -524288 to 524256
+     - 20 bits signed
+   * - Np, V
+     - 0 to 7
+     - 0 to 224
+     - 8 bits
+   * - window count
+     - 1
+     - 32
+     - 6 bits
+
+The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
+as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
+the comparisons are exact for any 8-bit field.
+
+Latency and margins
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Words
+     - Clocks
+   * - ``decision_i`` of the timing loop to ``residual_o``
+     - 0
+     - 2
+   * - closing word on ``detect_i`` to its ``verdict_o``
+     - 0
+     - 4
+   * - issuing word on ``detect_i`` to ``reinit_o`` and the events
+     - 0
+     - 4
+
+The four clocks are the lane selection and squares, the per-word sums and accumulation,
+the limit products, and the comparison with the settle and re-init logic. A multiply by
+N happens once per window, and windows close at most every 8 words, so the products
+could take more clocks, but one is enough.
+
+The framer's back is 72 words behind its front. The first bits of a window leave the back
+72 - W words after its closing word enters, at least 40 words at W = 32, and the verdict
+needs 4 clocks, at most 4 words. That leaves a margin of at least 36 words.
+
+The re-init index lies 32 words ahead of the issuing word. When ``reinit_o`` is valid,
+4 clocks after word k entered the check and so at most 4 words later, the Viterbi detector
+has accepted at most word k + 21 and the equalizer at most k + 25. The baseline loop,
+1 word plus 2 clocks ahead of the equalizer, has accepted at most word k + 28, so every
+unit gets the request at least 3 words before the word it applies to.
+
+Recommended settings
+--------------------
+
+Every format row of the model (``dv/model/sw_model/formats.py``) uses the same values,
+calibrated on the model's top-level streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``window_shift``
+     - 5 (W = 32 words)
+   * - ``settle_windows``
+     - 2
+   * - ``viol_limit``
+     - 8
+   * - ``mean_limit``
+     - 16
+   * - ``msq_limit``
+     - 200 (S2 > 12800 * N)
+   * - ``phase_limit``
+     - 48
+
+At W = 32 a re-init blinds the check for one window, and the bits of a window still have
+at least 36 words of margin in the framer (see `Latency and margins`_).
+
+Worked example
+--------------
+
+Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
+``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words
+0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window has N = 32, so its
+limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Words
+     - F
+     - Sums
+     - Outcome
+     - s after
+     - ``last``
+     - ``erase``
+   * - 0
+     - 0 to 7
+     - 0
+     - A = 1
+     - skipped
+     - 2
+     - 31
+     - 1
+   * - 1
+     - 8 to 15
+     - 32
+     - S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1
+     - pass
+     - 1
+     - 63
+     - 1
+   * - 2
+     - 16 to 23
+     - 64
+     - as window 1
+     - pass
+     - 0
+     - 95
+     - 1
+   * - 3
+     - 24 to 31
+     - 96
+     - as window 1
+     - pass
+     - 0
+     - 127
+     - 0
+   * - 4
+     - 32 to 39
+     - 128
+     - S1 = 700
+     - mean fails, re-init
+     - 2
+     - 159
+     - 1
+   * - 5 to 8
+     - 40 to 71
+     - 160 to 256
+     - any
+     - blind, skipped
+     - 2
+     - 191 to 287
+     - 1
+   * - 9
+     - 72 to 79
+     - 288
+     - as window 1
+     - pass
+     - 1
+     - 319
+     - 1
+
+Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
+Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
+has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
+20 units off. Its closing word 39 issues a re-init with ``baseline`` = 1 and ``index`` =
+156 + 128 = 284, raises ``quality_fail_o`` and ``quality_reinit_o``, and sets s = 2.
+Windows 5 to 8 start before index 284, so they are blind. Window 9 starts at 288 and is
+judged again. If it and window 10 pass, window 11 is the next unflagged window.
+
+Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
+of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
+be skipped (A = 1) and its bits erased.
+
+Verification
+------------
+
+The proofs run on each stage alone with free inputs, so they hold for any window sums and
+any word stream, and ``abc pdr`` closes them without a depth bound. Each property is also a
+concurrent assertion in the RTL that every simulation checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal``)
+     - Properties
+     - Time
+   * - ``dv/formal/lqc/lqc_judge.sby``
+     - no verdict with ``erase`` = 0 while s > 0, or from a failing, blind or skipped
+       window; a failing judged window raises ``quality_fail_o``; a re-init carries
+       I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
+       ``quality_ok_o`` follows the latest verdict
+     - 1 s
+   * - ``dv/formal/lqc/lqc_window.sby``
+     - a window starts at the word after the previous closing word or at a switch word,
+       so with dense indices verdicts cover adjoining ranges with no gap and no overlap;
+       a window closes at W words; no window runs past 32 words; a word outside TRACK and
+       HOLD marks its window
+     - 5 s
+   * - ``dv/formal/lqc/lqc_unit.sby``
+     - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
+       least 1, whatever the mode entries hold
+     - 1 s
+
+The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
+``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
+implementation of this page. It drives the residual, the error stream and the framer-input
+words with the latencies in `Alignment`_ and random bubbles, and it checks every output in
+every clock. Each error stream starts with the word before the first framer-input word,
+with large errors, so the unit fails the test unless it drops it. Each case is ``make
+test-lqc_NAME`` at ``LQC_SEED`` = 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Clocks
+     - Verdicts
+     - Erased
+     - Re-inits
+   * - ``clean``
+     - W = 8 and W = 32, index wrap, a soft reset between
+     - 465
+     - 21
+     - 3
+     - 0
+   * - ``mean``
+     - a mean error of 20 and of -9, blind windows after each re-init
+     - 613
+     - 25
+     - 14
+     - 2
+   * - ``msq``
+     - noise of 60 and of 400 (clipped at 255)
+     - 309
+     - 21
+     - 14
+     - 2
+   * - ``phase``
+     - a phase bias of 40 per transition
+     - 250
+     - 16
+     - 7
+     - 0
+   * - ``viol``
+     - up to 3 violations per word
+     - 274
+     - 17
+     - 8
+     - 0
+   * - ``settle``
+     - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
+     - 384
+     - 26
+     - 18
+     - 0
+   * - ``loss``
+     - TRACK to FREQ_ACQ, and HOLD to FREQ_ACQ, across the index wrap
+     - 412
+     - 30
+     - 16
+     - 2
+   * - ``defect``
+     - partly and fully unused lanes, offset errors inside a defect, a dropout whose
+       lanes the equalizer uses and the framer-input word erases, partly erased words
+     - 448
+     - 17
+     - 9
+     - 1
+   * - ``reset``
+     - hard and soft resets in mid-traffic
+     - 523
+     - 27
+     - 9
+     - 1
+   * - ``switch``
+     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit, and
+       command switches to a looser one
+     - 687
+     - 33
+     - 29
+     - 6
+   * - ``random``
+     - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
+       switches and resets, out-of-range entries included
+     - 2449
+     - 123
+     - 111
+     - 7
+
+``lqc_random`` also passed at ``LQC_SEED`` from 2 to 8, which CI does not run.
+
+In the top level the index assertions held in the streams below, run against the model
+of the rules on this page. Every beat and every register read-back matched the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Clocks
+     - Beats
+     - Erased fraction
+     - Silent errors
+   * - ``top_bd4_clean``
+     - 6035
+     - 619
+     - not measured
+     - not measured
+   * - ``top_dvd8_noisy``
+     - 7682
+     - 619
+     - not measured
+     - not measured
+   * - ``top_vit_bd2_noisy``
+     - 12180
+     - 618
+     - 0.305
+     - 0
+   * - ``top_dropout_DVD8``
+     - 7614
+     - 620
+     - 0.166
+     - 0
+   * - ``top_lock_CD8_ci``
+     - 135426
+     - 1917
+     - 0.031
+     - 0
+
+The index assertions also held, and every beat and read-back matched the model, in
+``top_soft_reset``, ``top_switch_command``, ``top_switch_frame``, ``top_switch_soft_reset``,
+``top_vit_soft_reset``, ``top_reset_traffic``, ``top_bubbles``, ``top_adapt_limits``,
+``top_random_21``, ``top_defect_long_BD2``, ``top_dropout_BD2``, ``top_dropout_sync_DVD8``,
+``top_err_dropout``, ``top_lock_ARC_ci``, ``top_lock_slow_BD1_ci``, ``top_vit_lock_ARC``,
+``top_switch_pair_BD4_DVD8``, ``top_defect_back_DVD8``, ``top_bright_BD4``,
+``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_limit_BD4`` and
+``top_vit_switch_round_trip``. The last three miss their measured targets on the model
+too, as listed in ``dv/known_failures.txt``. The other top-level streams have not been run
+with these rules.
