@@ -3,6 +3,7 @@
 from collections import deque
 from types import SimpleNamespace
 
+from .lqc import ERROR_W, DetectorError, PendingReinit, saturate
 from .words import BitWord, DecisionWord, SwitchTag
 
 LAT_WORDS = 0
@@ -70,9 +71,11 @@ class AdaptiveEqualizer:
         self.history = deque([0] * HISTORY, maxlen=HISTORY)
         self.outputs = deque()  # per word: number, equalized samples, defect, adapts
         self.decisions = {}  # corrected bits of each word number
+        self.errors = {}  # index -> DetectorError on error_o
         self.count = 0  # input words since the reset
         self.decision_count = 0
         self.first_of_copy = 0
+        self.request = PendingReinit()
 
     def _load(self, cfg, first_word=None):
         self.mu_shift = cfg.eq.mu_shift
@@ -90,9 +93,15 @@ class AdaptiveEqualizer:
     def load(self, clock, cfg, restart=False):
         """load_active, or switch_now with restart, in this clock."""
         self.loads.append((clock, cfg))
+        if restart:
+            self.request.clear(clock)
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
+
+    def reinit(self, clock, request):
+        """reinit_i in this clock."""
+        self.request.offer(clock, request)
 
     def soft_reset(self, clock):
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
@@ -118,9 +127,14 @@ class AdaptiveEqualizer:
         """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
         defect_i.freeze in this clock."""
         self.advance(clock)
+        loading = any(when == clock for when, _ in self.loads)
+        request = self.request.take(clock, word.index, allowed=not loading)
+        reinit = request is not None and request.taps
 
         tagged = word.tag.active and self.pending_cfg is not None
         coef_taps = [INIT_SCALE * value for value in self.pending_cfg.eq.tap_init] if tagged else self.taps
+        if reinit and not tagged:
+            coef_taps = self.init
         coef = [tap >> COEF_SHIFT for tap in coef_taps]
         history = self.history
         samples = []
@@ -133,9 +147,17 @@ class AdaptiveEqualizer:
         number = self.count
         self.count += 1
 
-        # Taps at this arrival: a load, a freeze, or the step of word number - 7 and the leak
+        self._export(number - UPDATE_WORDS)
+
+        # Taps at this arrival: a load, a re-init, a freeze, or the step of word number - 7
+        # and the leak. A re-init acts as a load of the working copy.
         if tagged:
             self._load(self.pending_cfg, first_word=number)
+        elif reinit:
+            self.taps = list(self.init)
+            self.first_of_copy = number
+            for record in self.outputs:
+                record[3] = False
         else:
             if not freeze:
                 step = self._step(number - UPDATE_WORDS)
@@ -143,11 +165,35 @@ class AdaptiveEqualizer:
                 self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
 
         adapts = number >= self.first_of_copy + SETTLE_WORDS
-        self.outputs.append([number, tuple(samples), word.defect, adapts])
+        self.outputs.append([number, tuple(samples), word.defect, adapts, word.index])
         while self.outputs and self.outputs[0][0] < number - UPDATE_WORDS + 1:
             self.outputs.popleft()
 
         return [(clock + LAT_CLOCKS, BitWord(1, word.index, tuple(samples), word.defect, word.tag))]
+
+    def _export(self, j):
+        """LMS error of output word j before quantization, whether or not the taps step.
+        Lanes inside defects and the first words of a copy are not used."""
+        if j < 0 or not self.outputs or self.outputs[0][0] != j:
+            return
+        _, equalized, defect, adapts, index = self.outputs[0]
+        errors = [0] * LANES
+        used = 0
+        if adapts and j - 2 in self.decisions and j - 1 in self.decisions:
+            bits = []
+            for word in (j - 2, j - 1):
+                mask = self.decisions[word]
+                bits += [(mask >> lane) & 1 for lane in range(LANES)]
+            for lane in range(LANES):
+                if (defect >> lane) & 1:
+                    continue
+                q = bits[lane + 1 : lane + 5]
+                errors[lane] = saturate(equalized[lane] - reference(q, self.target, self.a, self.b),
+                                        ERROR_W)
+                used |= 1 << lane
+        # The reference of output word j ends four bits before its samples
+        index = (index - LANES) & 0xFFFF
+        self.errors[index] = DetectorError(1, index, tuple(errors), used)
 
     def _leak(self, k):
         if self.leak_shift == 0:
@@ -159,7 +205,7 @@ class AdaptiveEqualizer:
         zero = [0] * TAPS
         if j < 0 or not self.outputs or self.outputs[0][0] != j:
             return zero
-        _, equalized, defect, adapts = self.outputs[0]
+        _, equalized, defect, adapts, _ = self.outputs[0]
         if not adapts:
             return zero
         bits = []

@@ -4,6 +4,8 @@ from bisect import bisect_right
 from dataclasses import replace
 from types import SimpleNamespace
 
+from .framer import sd
+from .lqc import PendingReinit
 from .words import LANES
 
 ACCUM_W = 26
@@ -26,10 +28,13 @@ def sat10(value):
 
 def working_copy(cfg):
     if cfg is None:
-        return SimpleNamespace(shift=0, cross=0, target=0, level=0, boost=0, bypass=0)
+        return SimpleNamespace(shift=0, cross=0, acq_shift=0, acq_words=0, target=0, level=0,
+                               boost=0, bypass=0)
     return SimpleNamespace(
         shift=cfg.asym.baseline_shift,
         cross=cfg.asym.cross_shift,
+        acq_shift=cfg.asym.acq_shift,
+        acq_words=cfg.asym.acq_words,
         target=cfg.detect.target,
         level=cfg.asym.limit_level,
         boost=cfg.asym.boost,
@@ -46,6 +51,8 @@ class Asym:
 
     def __init__(self, cfg=None):
         self.pending_cfg = cfg
+        self.envelope_mid = lambda: 0  # envelope_mid_i in the clock of the current bit word
+        self.reinits = []  # (clock, index of the restart word) as applied, for traces
         self.copies = [(NEVER, working_copy(cfg))]  # (first clock in effect, copy)
         self.loads = {}  # clock -> (priority, cfg), a lower priority wins
         self._clear(NEVER)
@@ -56,11 +63,18 @@ class Asym:
         self.clipped = [0, 0]  # c of the two bits before the held word
         self.last_bit = None  # lane 3 of the last valid decision word, None before the first
         self.last_midpoint = 0
+        self.request = PendingReinit()
+        self.acq_left = 0  # R
+        self.skip_before = None  # index of the restart word while decisions before it are skipped
+        self.restart_clock = None
+        self.zero_from = None
 
     # Controls
 
     def load(self, clock, cfg, restart=False):
         """load_active (restart False) or switch_now (restart True) in this clock."""
+        if restart:
+            self.request.clear(clock)
         priority = 1 if restart else 0
         if clock not in self.loads or priority < self.loads[clock][0]:
             self.loads[clock] = (priority, cfg)
@@ -68,6 +82,10 @@ class Asym:
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
+
+    def reinit(self, clock, request):
+        """reinit_i in this clock."""
+        self.request.offer(clock, request)
 
     def soft_reset(self, clock):
         """soft_rst_i high in this clock: the held word is dropped and A returns to 0."""
@@ -107,9 +125,26 @@ class Asym:
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
         whether lock_state_i shows TRACK in this clock."""
         copy = self.copy_at(clock)
-        value = self.accum_at(clock)
         crossing = self.crossing_sum(word, copy.target)
-        if copy.shift == 0 and copy.cross == 0:
+        value = self.accum_at(clock)
+
+        # After a restart the decisions of bit words corrected with the old baseline are
+        # skipped, and the next ones count down the acquisition phase
+        if self.restart_clock == clock:
+            return
+        held = self.zero_from is not None and clock + 1 >= self.zero_from
+        if self.skip_before is not None:
+            if sd(word.index, self.skip_before) < 0:
+                self._set_accum(clock + 1, 0 if held else value)
+                return
+            self.skip_before = None
+        baseline_off = copy.shift == 0 and copy.cross == 0
+        if self.acq_left:
+            copy = SimpleNamespace(**{**vars(copy), "shift": copy.acq_shift})
+            self.acq_left -= 1
+            if not self.acq_left:
+                self.zero_from = None
+        if baseline_off or (copy.shift == 0 and copy.cross == 0):
             value = 0
         elif not freeze and not frozen_by_software:
             value += self.step(word.bits, crossing if track else 0, copy)
@@ -154,6 +189,22 @@ class Asym:
             copy = working_copy(self.pending_cfg)
             if clock not in self.loads:
                 self._set_copy(clock + 1, copy)
+
+        # Restart from the envelope mid-point at the first word at or past the request's
+        # index. With both shifts 0 the request is used up and changes nothing.
+        request = self.request.take(clock, word.index)
+        if request is not None and request.baseline and (copy.shift or copy.cross):
+            self._set_accum(clock, self.envelope_mid() << FRACTION_BITS)
+            # Rule 1 holds A at 0 through an acquisition phase without either term, seen
+            # from the second clock after W
+            self.zero_from = None
+            if copy.acq_words and copy.acq_shift == 0 and copy.cross == 0:
+                self.zero_from = clock + 2
+                self._set_accum(clock + 2, 0)
+            self.acq_left = copy.acq_words
+            self.skip_before = word.index
+            self.restart_clock = clock
+            self.reinits.append((clock, word.index))
         base = self.baseline(clock)
         corrected = tuple(sat10(sample - base) for sample in word.sample)
         clipped = [clamp(value, -copy.level, copy.level) for value in corrected]
