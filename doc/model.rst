@@ -1333,3 +1333,304 @@ the next judged window after each re-init fails again. A mean failure re-initial
 baseline from the envelope mid-point, which with the rows' fast envelopes follows the
 data pattern rather than the offset, so the baseline lands far from its level and the
 timing loop loses lock.
+
+Lock-quality calibration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We calibrated the check on the model with ``dv/model/lqc_calib.py``, which runs the streams
+of the top-level tests (20,000 bits each) and records, for every window, the sums of both
+detectors' errors, the phase sums and the violations. It changes the rules only in a
+subclass of ``QualityCheck`` and, for the restart values, a patched copy of the asymmetry
+unit's ``push``, so the project model stays the baseline. A window is classed by its own
+decisions: we clear every erasure, align the output with ``measure.py`` and take the error
+rate of the bits from 256 bits before the window to its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Windows
+   * - healthy
+     - decisions under 1 % wrong, TRACK or HOLD, more than 600 bits from a defect
+   * - healthy, no crossing term
+     - as healthy, in the asymmetry and DC-step tests that run the baseline at shift 2
+       with ``cross_shift`` 0 (``asym_pos_limit``, ``asym_neg_limit``,
+       ``asym_dc_step_bypass``)
+   * - grey
+     - decisions 1 % wrong or more, mostly BD4 at 14 dB SNR with a 0.2 % offset
+   * - offset
+     - after a DC step of 20 or 40 units with the baseline loop off (both shifts 0)
+   * - broken
+     - ``adapt_limits`` on BD4 and ARC, taps loaded at saturation (``MU_SHIFT`` is clamped
+       to 7 and ``tap_init`` holds the extreme taps), no output bit lines up with the data
+
+The windows were recorded at W = 8 with re-inits off and summed into 16 and 32 words, so
+one run gives every W. Note that the BD4 stream at 14 dB, which erases every bit under the
+current rules, is not broken with re-inits off. Half of its windows are under 1 % wrong and
+the rest between 1 % and 10 %. The 53 % of right decisions seen before comes from the
+re-init cycle, not from the noise.
+
+Residuals per lane at W = 32 words
+''''''''''''''''''''''''''''''''''
+
+Command: ``lqc_calib.py --policy none --set lqc__window_shift=3 --json stats.json``, then
+``lqc_calib.py report stats.json``. Healthy classes give the 50th, 99th and 99.9th
+percentile and the maximum, the others the minimum, 1st percentile and median. "LMS" is the
+equalizer's error, "branch" the Viterbi detector's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Windows
+     - abs(S1)/N, LMS
+     - abs(S1)/N, branch
+     - S2/N, LMS
+     - S2/N, branch
+     - abs(P)/Np
+     - V
+   * - healthy
+     - 3165
+     - 1.3, 9.4, 16.9, 52.3
+     - 1.2, 7.3, 11.6, 53.8
+     - 1320, 4474, 6136, 13124
+     - 826, 2945, 4412, 17004
+     - 1.0, 11.9, 22.4, 29.5
+     - 0, 0, 1, 4
+   * - healthy, no crossing term
+     - 378
+     - 12.8, 53.8, 64.2, 67.2
+     - 8.2, 34.1, 36.3, 36.4
+     - 2952, 5252, 5631, 5642
+     - 1668, 3688, 4219, 4401
+     - 0.7, 10.9, 18.7, 18.9
+     - 0, 0, 0.6, 1
+   * - grey
+     - 128
+     - 0.1, 0.2, 4.3
+     - 0.0, 0.0, 2.7
+     - 1319, 1935, 4170
+     - 625, 1424, 2436
+     - 0.0, 0.1, 5.4
+     - 0, 0, 0
+   * - offset
+     - 79
+     - 16.3, 19.2, 28.4
+     - 0.8, 1.5, 11.6
+     - 971, 1230, 1895
+     - 534, 550, 855
+     - 0.0, 0.0, 0.6
+     - 0, 0, 0
+   * - broken
+     - 181
+     - 0.0, 1.4, 76.6
+     - 0.1, 0.2, 8.3
+     - 33772, 35891, 41311
+     - 3287, 3697, 8397
+     - 0.0, 0.1, 2.3
+     - 0, 0, 0
+
+At W = 16 the healthy maxima are 57.7 (mean, LMS) and 23,843 (mean square, LMS, one window
+across the frame-boundary switch of ``switch_frame``), and the broken minimum of the LMS
+mean square is 30,014. At W = 8 the offset class reaches down to 0.5 because its first
+windows still hold samples from before the step.
+
+Three things follow. The Viterbi branch error does not see either failure, because the
+adaptive levels follow both the offset and the saturated taps (broken minimum 3,287 against
+a healthy maximum of 17,004). The LMS error separates them by a factor of 2.5 in the mean
+square. Both the phase and the violation tests stay quiet on every class, so they catch
+none of these failures and are left to timing faults. The mean-square limit needs about
+12,800 per lane, which 16 * ``msq_limit`` with ``msq_limit`` at most 64 cannot reach.
+
+Proposed values
+'''''''''''''''
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field or rule
+     - Now
+     - Proposed
+   * - source of S1 and S2
+     - selected detector
+     - LMS error of ``sw_adeq`` whatever the detector, N counted on its used lanes
+   * - ``window_shift``
+     - 4 (W = 16)
+     - 5 (W = 32)
+   * - ``settle_windows``
+     - 2
+     - 2
+   * - ``mean_limit``, clamp maximum
+     - 8, 10
+     - 16, 31
+   * - mean-square test, ``msq_limit``, clamp maximum
+     - S2 > 16 * ``msq_limit`` * N, 64, 64
+     - S2 > 64 * ``msq_limit`` * N, 200, 255
+   * - ``phase_limit``
+     - 64
+     - 48
+   * - ``viol_limit``
+     - 8
+     - 8
+
+The product 64 * 255 * 128 needs 21 bits. With these values, on the windows above (from
+``lqc_calib.py report``, counted offline):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - W = 16, failing
+     - W = 32, failing
+     - Test that fails
+   * - healthy
+     - 0.17 %
+     - 0.16 %
+     - mean, a few mean square at the switch and after the DC step
+   * - healthy, no crossing term
+     - 41 %
+     - 42 %
+     - mean
+   * - grey
+     - 9.2 %
+     - 3.1 %
+     - mean
+   * - offset
+     - 97.5 %
+     - 100 %
+     - mean
+   * - broken
+     - 100 %
+     - 100 %
+     - mean square
+
+At W = 16 the same limits miss 2.5 % of the offset windows, which is why we propose W = 32.
+The tests with the baseline at shift 2 and no crossing term leave a true mean error of 13
+to 67 units, so they fail the mean test at any limit the clamp allows. Their bits are right,
+so this costs output, not safety, but those tests will not meet their lock figure unless
+they move to the crossing term.
+
+Re-init responses
+'''''''''''''''''
+
+Command: ``lqc_calib.py --proposed --set lqc__window_shift=5 --policy POLICY --json
+FILE``, then ``lqc_calib.py policies FILE``. Every run uses the proposed values above,
+except the first row, which is the project model with ``formats.py`` as it stands. Loss of
+lock re-initializes every loop in every row. There are 24 healthy and 7 damaged streams
+(the DC step at ``cross_shift`` 0, two BD4 streams at 14 dB, the two ``adapt_limits``
+streams and the two open-loop DC steps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Healthy erased, after lock
+     - Healthy silent failures (streams)
+     - Healthy lock within 4,000 bits
+     - Damaged erased
+     - Damaged silent failures (streams)
+     - Re-inits, healthy and damaged
+     - Resume after dropout (DVD8, BD4 bright)
+   * - current rules and values
+     - 100 %, 100 %
+     - 0
+     - 0
+     - 100 %
+     - 0
+     - 391, 230
+     - none, none
+   * - (a) page rules
+     - 37.3 %, 8.6 %
+     - 0
+     - 10
+     - 84.8 %
+     - 10 (1)
+     - 40, 80
+     - none, 507
+   * - (b) holdoff until a judged window passes
+     - 36.0 %, 16.7 %
+     - 0
+     - 10
+     - 79.6 %
+     - 22 (1)
+     - 21, 17
+     - none, none
+   * - (c) baseline restarts from its own value
+     - 37.8 %, 21.0 %
+     - 0
+     - 10
+     - 73.5 %
+     - 32 (2)
+     - 198, 212
+     - none, 251
+   * - (c) baseline restarts from zero
+     - 34.0 %, 12.7 %
+     - 0
+     - 10
+     - 72.7 %
+     - 32 (2)
+     - 121, 195
+     - none, 251
+   * - (c) baseline restarts from the 16-word mean mid-point
+     - 35.4 %, 4.4 %
+     - 0
+     - 10
+     - 84.8 %
+     - 10 (1)
+     - 41, 84
+     - none, 507
+   * - (d) erase only
+     - 31.5 %, 4.6 %
+     - 1 (1)
+     - 11
+     - 73.0 %
+     - 33 (3)
+     - 3, 5
+     - 252, 251
+   * - mean failures only, 16-word mean restart
+     - 32.8 %, 8.6 %
+     - 1 (1)
+     - 11
+     - 72.5 %
+     - 32 (3)
+     - 52, 167
+     - 380, 891
+
+Every silent failure of the damaged streams is in the two BD4 streams at 14 dB, which are
+noise-limited rather than broken, and the grey windows overlap the healthy ones in both
+the mean and the mean square, so no limit that keeps ARC quiet erases them. Erase only and
+the mean-only response also leave one silent failure (21 to 28 unflagged errors) at the
+40-unit DC step on ARC, with and without the crossing term. The restarts from the 16-word
+mean and from the envelope mid-point give the same damaged figures, and the 16-word mean
+halves the erasures after lock on the healthy streams.
+
+We recommend the proposed values with the page rules and one change to the baseline
+restart:
+
+    A baseline re-init loads the accumulator with M = S >> 4 (arithmetic shift), where S
+    is the sum of ``envelope_mid_i`` over the 16 words that the asymmetry unit accepted up
+    to and including the restart word, and then runs at ``BASELINE_ACQ_SHIFT`` for
+    ``BASELINE_ACQ_WORDS`` words as before.
+
+The model was run only where 16 words had passed since the last reset, which holds for
+every re-init on these streams.
+
+Two cases remain open with the recommended response. In ``dropout_dvd8`` the windows inside
+the 500-bit dropout keep 96 to 124 of 128 lanes used, so they are judged with an LMS mean
+square of 45,000 to 52,000. The mean-square failure re-initializes the taps in the middle of
+the dropout, the following mean failures restart the baseline, the timing loop leaves TRACK
+1,800 bits later and does not relock before the stream ends, so the output never resumes.
+With erase only the same stream resumes 252 bits after the dropout. The fix belongs to the
+``used`` flags of the error words inside defects. The BD4 streams at 14 dB keep 10 and 22
+unflagged errors in silent windows with erase only, the page rules and the 16-word restart,
+so noise that leaves the detector 1 % to 10 % wrong is not caught by any limit we measured.
+
+Not measured
+''''''''''''
+
+The lock time as the bit from which the timing loop stays in TRACK with aligned decisions
+was not measured, so no lock test is judged against 4,000 bits by it here. The healthy
+"lock within 4,000 bits" column uses ``lock_bits`` of ``measure.py``, which the check's own
+erasures move. Only two seeds of the 14 dB stream and one seed of the other streams were
+run, a baseline that relocks 20 units off was not produced directly (the open-loop DC steps
+stand in for it), and the combination of the holdoff with the 16-word restart was not run.

@@ -53,7 +53,7 @@ HEALTHY_ERROR_RATE = 0.01
 # Streams run with the baseline loop at shift 2 and no crossing term
 CROSS_OFF = ("asym_pos_bd2", "asym_neg_arc", "dc_step_arc")
 SUM_KEYS = ("t1", "t2", "tn", "v1", "v2", "vn", "p", "np", "v")
-POLICIES = ("page", "holdoff", "keep", "zero", "slow", "none")
+POLICIES = ("page", "holdoff", "keep", "zero", "slow", "none", "mean_only")
 SLOW_WORDS = 16
 
 
@@ -134,6 +134,11 @@ class Recorder(lqc.QualityCheck):
             return verdict, reinit
         if self.policy == "none":
             return verdict, None
+        if self.policy == "mean_only":
+            # Mean failures restart the baseline, mean-square failures erase only
+            if not reinit.baseline:
+                return verdict, None
+            reinit = lqc.AdaptReinit(1, 1, 0, 0, reinit.index)
         if self.policy == "holdoff":
             baseline = reinit.baseline and not self.held_off["baseline"]
             taps = reinit.taps and not self.held_off["taps"]
@@ -215,6 +220,8 @@ def run_one(job):
     lqc.QualityCheck = Recorder
     if policy in ("keep", "zero", "slow"):
         patch_asym(policy)
+    elif policy == "mean_only":
+        patch_asym("slow")
     chan, config, ready, spec = build(variant, row, seed)
     if overrides:
         from sw_model import formats
