@@ -1627,12 +1627,87 @@ With erase only the same stream resumes 252 bits after the dropout. The fix belo
 unflagged errors in silent windows with erase only, the page rules and the 16-word restart,
 so noise that leaves the detector 1 % to 10 % wrong is not caught by any limit we measured.
 
+Lock time
+'''''''''
+
+``lock_bits`` of ``measure.py`` is the bit after the last unexpected erasure, so the check's
+own erasures move it. We also took the lock as the later of two bits: the end of the last
+window with a word outside TRACK and HOLD, and the end of the last window whose decisions
+(erasures cleared) are 5 % wrong or more. Both come from the window records, so they are
+good to about one window (128 bits) plus the 256 bits over which a window's errors are
+counted. The runs use the proposed values and the 16-word restart (``lqc_calib.py
+--proposed --set lqc__window_shift=5 --policy slow --streams ...``, then ``lqc_calib.py lock
+FILE``). None of them issued a re-init from a window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Bits
+     - Stays in TRACK from
+     - Aligned from
+     - Lock
+     - First unflagged bit
+     - ``lock_bits``
+   * - ``top_lock_CD8_ci``
+     - 60,000
+     - 1,109
+     - 598
+     - 1,109
+     - 1,494
+     - 1,847
+   * - ``top_lock_slow_DVD8_ci``
+     - 60,000
+     - 1,134
+     - 749
+     - 1,134
+     - 1,516
+     - 3,154
+   * - ``top_lock_slow_BD1_ci``
+     - 60,000
+     - 980
+     - 595
+     - 980
+     - 1,365
+     - 4,082
+   * - ``top_lock_ARC_ci``
+     - 60,000
+     - 2,703
+     - 1,550
+     - 2,703
+     - 3,086
+     - 6,014
+   * - ``top_lock_short_BD2_30``
+     - 20,000
+     - 16,101
+     - 16,101
+     - 16,101
+     - 16,487
+     - 19,538
+   * - ``top_lock_short_BD4_35``
+     - 20,000
+     - 4,713
+     - 4,585
+     - 4,713
+     - 5,101
+     - 7,941
+   * - ``top_lock_short_ARC_33``
+     - 20,000
+     - 5,890
+     - 4,482
+     - 5,890
+     - 6,274
+     - 9,428
+
+With this definition the four CI lock tests meet 4,000 bits and the three short lock tests
+do not. Their late lock is the timing loop's, because the check issued no re-init in them.
+The first unflagged bit follows the lock by about 380 bits, that is the window that holds
+the lock bit and the two settle windows.
+
 Not measured
 ''''''''''''
 
-The lock time as the bit from which the timing loop stays in TRACK with aligned decisions
-was not measured, so no lock test is judged against 4,000 bits by it here. The healthy
-"lock within 4,000 bits" column uses ``lock_bits`` of ``measure.py``, which the check's own
-erasures move. Only two seeds of the 14 dB stream and one seed of the other streams were
+The lock rows of the target runs (ten rows, ``lock`` and ``lock_slow``, one million bits)
+were not run with the new definition. Only two seeds of the 14 dB stream and one seed of the other streams were
 run, a baseline that relocks 20 units off was not produced directly (the open-loop DC steps
 stand in for it), and the combination of the holdoff with the 16-word restart was not run.

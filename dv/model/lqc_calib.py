@@ -43,6 +43,12 @@ BROKEN = [
     ("dc20_open_bd4", "dc_open_5", "BD4", 82),
     ("dc40_open_arc", "dc_open_10", "ARC", 83),
 ]
+# The lock tests of CI, 60,000 bits each
+LOCK = [
+    ("lock_ci_cd8", "lock", "CD8", 30), ("lock_slow_ci_dvd8", "lock_slow", "DVD8", 30),
+    ("lock_slow_ci_bd1", "lock_slow", "BD1", 30), ("lock_ci_arc", "lock", "ARC", 30),
+]
+LOCK_BITS = 60000
 OPEN_LOOP = {"asym__baseline_shift": 0, "asym__cross_shift": 0}
 LOW_SNR = {"freq_offset": 0.002, "snr_db": 14.0}
 # Bits before a window's first word that its decisions may lie behind
@@ -50,10 +56,11 @@ LABEL_LEAD = 256
 PROPOSED_LIMITS = {"mean_limit": 16, "msq_limit": 200, "phase_limit": 48, "viol_limit": 8}
 PROPOSED_MSQ_SCALE = 64
 HEALTHY_ERROR_RATE = 0.01
+LOCK_ERROR_RATE = 0.05
 # Streams run with the baseline loop at shift 2 and no crossing term
 CROSS_OFF = ("asym_pos_bd2", "asym_neg_arc", "dc_step_arc")
 SUM_KEYS = ("t1", "t2", "tn", "v1", "v2", "vn", "p", "np", "v")
-POLICIES = ("page", "holdoff", "keep", "zero", "slow", "none", "mean_only")
+POLICIES = ("page", "holdoff", "keep", "zero", "slow", "none", "mean_only", "holdoff_slow")
 SLOW_WORDS = 16
 
 
@@ -67,7 +74,8 @@ def build(variant, row, seed):
         # The DC step with the baseline loop off, so the whole step stays in the samples
         gen_case.DC_STEP_CODES = int(variant.rsplit("_", 1)[1])
         gen_case.VARIANTS[variant] = ("asym_dc_step", OPEN_LOOP)
-    return gen_case.build(variant, row, seed, BITS)
+    bits = LOCK_BITS if (variant, row, seed) in [stream[1:] for stream in LOCK] else BITS
+    return gen_case.build(variant, row, seed, bits)
 
 
 class Recorder(lqc.QualityCheck):
@@ -139,7 +147,7 @@ class Recorder(lqc.QualityCheck):
             if not reinit.baseline:
                 return verdict, None
             reinit = lqc.AdaptReinit(1, 1, 0, 0, reinit.index)
-        if self.policy == "holdoff":
+        if self.policy in ("holdoff", "holdoff_slow"):
             baseline = reinit.baseline and not self.held_off["baseline"]
             taps = reinit.taps and not self.held_off["taps"]
             self.held_off["baseline"] |= bool(reinit.baseline)
@@ -220,7 +228,7 @@ def run_one(job):
     lqc.QualityCheck = Recorder
     if policy in ("keep", "zero", "slow"):
         patch_asym(policy)
-    elif policy == "mean_only":
+    elif policy in ("mean_only", "holdoff_slow"):
         patch_asym("slow")
     chan, config, ready, spec = build(variant, row, seed)
     if overrides:
@@ -319,9 +327,25 @@ def policy_report(path):
               f"fails {s['quality_fail']} reinits {s['quality_reinit']} relocks {s['relocks']}")
 
 
+def lock_report(path):
+    """Lock as the end of the last window with a word outside TRACK and HOLD, or of the last
+    window whose decisions are 5 % wrong or more, whichever is later, beside the first
+    window that leaves unflagged. The stream's last two windows have no aligned bits."""
+    for result in json.load(open(path)):
+        records = result["records"]
+        track = max([w["bit"] for w in records if w["acq"]], default=0)
+        wrong = [w["bit"] for w in records[:-2]
+                 if w["bit_error_rate"] is None or w["bit_error_rate"] >= LOCK_ERROR_RATE]
+        aligned = max(wrong, default=0)
+        unflagged = next((w["bit"] for w in records if not w["erase"]), None)
+        print(f"{result['name']:20s} track {track:6d} aligned {aligned:6d} lock {max(track, aligned):6d} "
+              f"first unflagged {unflagged} measure.py lock_bits {result['summary']['lock_bits']}")
+
+
 def main():
-    if len(sys.argv) == 3 and sys.argv[1] in ("report", "policies"):
-        (report if sys.argv[1] == "report" else policy_report)(sys.argv[2])
+    reports = {"report": report, "policies": policy_report, "lock": lock_report}
+    if len(sys.argv) == 3 and sys.argv[1] in reports:
+        reports[sys.argv[1]](sys.argv[2])
         return 0
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--policy", nargs="+", default=["none"], choices=POLICIES)
@@ -333,9 +357,11 @@ def main():
     parser.add_argument("--json", required=True)
     args = parser.parse_args()
     overrides = {item.split("=")[0]: int(item.split("=")[1]) for item in args.set}
-    streams = HEALTHY + BROKEN
+    streams = HEALTHY + BROKEN + LOCK
     if args.streams:
         streams = [s for s in streams if s[0] in args.streams]
+    else:
+        streams = HEALTHY + BROKEN
     limits = {**PROPOSED_LIMITS, **{item.split("=")[0]: int(item.split("=")[1]) for item in args.limits}}
     jobs = [(*stream, policy, overrides, limits if args.proposed else None) for policy in args.policy for stream in streams]
     # One job per worker, because the restart policies patch the asymmetry unit's class
