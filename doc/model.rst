@@ -1588,6 +1588,14 @@ streams and the two open-loop DC steps).
      - 33 (3)
      - 3, 5
      - 252, 251
+   * - (b) holdoff with the 16-word mean restart
+     - 30.8 %, 4.2 %
+     - 1 (1)
+     - 10
+     - 74.3 %
+     - 32 (2)
+     - 21, 16
+     - 1,020, 1,403
    * - mean failures only, 16-word mean restart
      - 32.8 %, 8.6 %
      - 1 (1)
@@ -1599,9 +1607,10 @@ streams and the two open-loop DC steps).
 
 Apart from the DC step below, every silent failure of the damaged streams is in the two
 BD4 streams at 14 dB, which are noise-limited rather than broken, and the grey windows overlap the healthy ones in both
-the mean and the mean square, so no limit that keeps ARC quiet erases them. Erase only and
-the mean-only response also leave one silent failure (21 to 28 unflagged errors) at the
-40-unit DC step on ARC, with and without the crossing term. The restarts from the 16-word
+the mean and the mean square, so no limit that keeps ARC quiet erases them. Erase only, the
+holdoff with the 16-word restart and the mean-only response also leave one silent failure
+(21 to 28 unflagged errors) at the 40-unit DC step on ARC, in the healthy stream with the
+crossing term and, for erase only and the mean-only response, also without it. The restarts from the 16-word
 mean and from the envelope mid-point give the same damaged figures, and the 16-word mean
 halves the erasures after lock on the healthy streams.
 
@@ -1708,6 +1717,5 @@ Not measured
 ''''''''''''
 
 The lock rows of the target runs (ten rows, ``lock`` and ``lock_slow``, one million bits)
-were not run with the new definition. Only two seeds of the 14 dB stream and one seed of the other streams were
-run, a baseline that relocks 20 units off was not produced directly (the open-loop DC steps
-stand in for it), and the combination of the holdoff with the 16-word restart was not run.
+were not run with the new definition. A baseline that relocks 20 units off was not
+produced directly, and the open-loop DC steps stand in for it. No RTL was run.

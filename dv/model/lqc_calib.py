@@ -352,6 +352,7 @@ def main():
     parser.add_argument("--set", nargs="*", default=[], help="lqc__field=value overrides")
     parser.add_argument("--proposed", action="store_true", help="the proposed limits and tests")
     parser.add_argument("--limits", nargs="*", default=[], help="field=value over the proposed limits")
+    parser.add_argument("--seed-offset", type=int, default=0, help="added to every stream's seed")
     parser.add_argument("--streams", nargs="*", default=None)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--json", required=True)
@@ -363,6 +364,7 @@ def main():
     else:
         streams = HEALTHY + BROKEN
     limits = {**PROPOSED_LIMITS, **{item.split("=")[0]: int(item.split("=")[1]) for item in args.limits}}
+    streams = [(name, variant, row, seed + args.seed_offset) for name, variant, row, seed in streams]
     jobs = [(*stream, policy, overrides, limits if args.proposed else None) for policy in args.policy for stream in streams]
     # One job per worker, because the restart policies patch the asymmetry unit's class
     with Pool(min(args.jobs, 3), maxtasksperchild=1) as pool:
