@@ -1614,6 +1614,43 @@ crossing term and, for erase only and the mean-only response, also without it. T
 mean and from the envelope mid-point give the same damaged figures, and the 16-word mean
 halves the erasures after lock on the healthy streams.
 
+We ran the four leading responses again with every seed raised by 100
+(``--seed-offset 100``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Healthy erased, after lock
+     - Healthy silent failures (streams)
+     - Damaged silent failures (streams)
+     - Resume after dropout (DVD8, BD4 bright)
+   * - (a) page rules
+     - 30.2 %, 16.9 %
+     - 1 (1)
+     - 6 (1)
+     - none, 508
+   * - (c) 16-word mean restart
+     - 26.1 %, 8.3 %
+     - 1 (1)
+     - 6 (1)
+     - none, 764
+   * - (d) erase only
+     - 26.2 %, 12.9 %
+     - 1 (1)
+     - 6 (1)
+     - 246, 252
+   * - (b) holdoff with the 16-word mean restart
+     - 27.2 %, 8.6 %
+     - 2 (2)
+     - 6 (1)
+     - 374, 636
+
+The healthy silent failure common to all four is one slip with no bit in error in
+``switch_command`` on BD4 (seed 117), which the check does not change. The holdoff adds one
+of 69 errors after the bright defect on BD4 (seed 154). The damaged ones are again the BD4
+stream at 14 dB. The DVD8 dropout again never resumes when a window re-initializes the taps.
+
 We recommend the proposed values with the page rules and one change to the baseline
 restart:
 
