@@ -1365,10 +1365,10 @@ rate of the bits from 256 bits before the window to its end.
        to 7 and ``tap_init`` holds the extreme taps), no output bit lines up with the data
 
 The windows were recorded at W = 8 with re-inits off and summed into 16 and 32 words, so
-one run gives every W. Note that the BD4 stream at 14 dB is not broken with re-inits off. About half of its
-windows are under 1 % wrong and the rest between 1 % and 10 %. Under the current rules and
-values about 40 % of its decisions are wrong, and that comes from the re-init cycle, not
-from the noise.
+one run gives every W. Note that the BD4 stream at 14 dB is not broken with re-inits off.
+About half of its windows are under 1 % wrong and the rest between 1 % and 10 %. Under the
+current rules and values about 40 % of its decisions are wrong, and that comes from the
+re-init cycle, not from the noise.
 
 Residuals per lane at W = 32 words
 ''''''''''''''''''''''''''''''''''
@@ -1517,8 +1517,8 @@ Command: ``lqc_calib.py --proposed --set lqc__window_shift=5 --policy POLICY --j
 FILE``, then ``lqc_calib.py policies FILE``. Every run uses the proposed values above,
 except the first row, which is the project model with ``formats.py`` as it stands. Loss of
 lock re-initializes every loop in every row, and a changed restart value applies to those
-re-inits too. There are 24 healthy and 7 damaged streams
-(the DC step at ``cross_shift`` 0, two BD4 streams at 14 dB, the two ``adapt_limits``
+re-inits too. There are 24 healthy and 7 damaged streams (the DC step at
+``cross_shift`` 0, two BD4 streams at 14 dB, the two ``adapt_limits``
 streams and the two open-loop DC steps).
 
 .. list-table::
@@ -1605,14 +1605,15 @@ streams and the two open-loop DC steps).
      - 52, 167
      - 380, 891
 
-Apart from the DC step below, every silent failure of the damaged streams is in the two
-BD4 streams at 14 dB, which are noise-limited rather than broken, and the grey windows overlap the healthy ones in both
-the mean and the mean square, so no limit that keeps ARC quiet erases them. Erase only, the
-holdoff with the 16-word restart and the mean-only response also leave one silent failure
-(21 to 28 unflagged errors) at the 40-unit DC step on ARC, in the healthy stream with the
-crossing term and, for erase only and the mean-only response, also without it. The restarts from the 16-word
-mean and from the envelope mid-point give the same damaged figures, and the 16-word mean
-halves the erasures after lock on the healthy streams.
+Apart from the DC step below, every silent failure of the damaged streams is in the two BD4
+streams at 14 dB, which are noise-limited rather than broken. Their grey windows overlap
+the healthy ones in both the mean and the mean square, so no limit that keeps ARC quiet
+erases them. Erase only, the holdoff with the 16-word restart and the mean-only response
+also leave one silent failure (21 to 28 unflagged errors) at the 40-unit DC step on ARC, in
+the healthy stream with the crossing term and, for erase only and the mean-only response,
+also without it. The restarts from the 16-word mean and from the envelope mid-point give
+the same damaged figures, and the 16-word mean halves the erasures after lock on the
+healthy streams.
 
 We ran the four leading responses again with every seed raised by 100
 (``--seed-offset 100``).
@@ -1662,16 +1663,17 @@ restart:
 The model was run only where 16 words had passed since the last reset, which holds for
 every re-init on these streams.
 
-Two cases remain open with the recommended response. In ``dropout_dvd8`` the windows inside
-the 500-bit dropout keep 96 to 128 of 128 lanes used, so they are judged with an LMS mean
-square of 45,000 to 52,000. The mean-square failure re-initializes the taps in the middle of
-the dropout, the following mean failures restart the baseline, and the timing loop leaves
-TRACK about 1,500 bits after the first failure and does not relock before the stream ends,
-so the output never resumes.
-With erase only the same stream resumes 252 bits after the dropout. The fix belongs to the
-``used`` flags of the error words inside defects. The BD4 streams at 14 dB keep 10 and 22
-unflagged errors in silent windows with erase only, the page rules and the 16-word restart,
-so noise that leaves the detector 1 % to 10 % wrong is not caught by any limit we measured.
+Two cases remain open with the recommended response. In ``top_dropout_DVD8`` the windows
+inside the 500-bit dropout keep 96 to 128 of 128 lanes used, so they are judged with an LMS
+mean square of 45,000 to 52,000. The mean-square failure re-initializes the taps in the
+middle of the dropout, the following mean failures restart the baseline, and the timing
+loop leaves TRACK about 1,500 bits after the first failure and does not relock before the
+stream ends, so the output never resumes. With erase only the same stream resumes 252 bits
+after the dropout. The fix belongs to the ``used`` flags of the error words inside defects.
+The BD4 stream at 14 dB leaves 10 silent windows (58 unflagged errors) with the page rules,
+the 16-word restart and erase only, and its second seed 22 (146 errors) with erase only and
+the holdoff, so noise that leaves the detector 1 % to 10 % wrong is not caught by any limit
+we measured.
 
 Lock time
 '''''''''
