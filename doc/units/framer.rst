@@ -3,9 +3,10 @@ Sync, framer and output packer
 
 The framer turns the decided NRZ levels into channel transitions, looks for the sync
 pattern in every bit position, tracks the frame structure once the timing loop is in
-TRACK, keeps it through HOLD, and packs the transitions into 32-bit output words for the output FIFO. It never
-stalls. Every input bit leaves in exactly one output word, except the surplus bits that a
-late slip drops, and the filled bits of an early slip are added as erased zeros.
+TRACK, keeps it through HOLD, and packs the transitions into 32-bit output words for the
+output FIFO. It never stalls. Every input bit leaves in exactly one output word, except
+the surplus bits that a late slip drops, and the filled bits of an early slip are added as
+erased zeros.
 
 We make every framing decision at the front of the unit, where the correlators see a sync
 as soon as its last transition arrives, and we apply the decisions at the back, after a
@@ -16,99 +17,60 @@ decision to the back as a boundary record, and the back marks each bit as kept, 
 the last bit of a packet or the first bit of a packet. The packer then cuts packets into
 words.
 
+A bit leaves without an erasure only on positive evidence. After framing starts, the back
+erases every bit until the front has found a sync exactly where the flywheel expected it,
+and it erases every bit that a failed lock-quality window covers or that no verdict covers
+yet. A frame whose closing sync was missed or off position carries ``frame_error`` on its
+last word, so the ECC can treat the whole frame as erased.
+
 The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_framer.f``.
 Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
 correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
-``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_packer`` (bit queue and
-word former), and the shared ``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
+quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared
+``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active``, ``switch_now``, ``frame_switch_armed`` and ``pending_mode`` are used
-   * - ``cfg_active_i``, ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - decoded entries, only the ``framer`` fields are used
-   * - ``detect_i``
-     - in
-     - ``detect_word_t``
-     - NRZ levels, per-lane erasures (threshold path and defect detector), index of lane 0
-       and switch tag
-   * - ``lock_state_i``
-     - in
-     - ``lock_state_e``
-     - timing loop state
-   * - ``nco_index_i``
-     - in
-     - 16
-     - index of the next bit the NCO will produce
-   * - ``switch_req_o``
-     - out
-     - ``switch_req_t``
-     - frame-boundary switch request, held until acknowledged
-   * - ``switch_ack_i``
-     - in
-     - 1
-     - the interpolator took the request
-   * - ``out_valid_o``
-     - out
-     - 1
-     - an output word is on ``out_word_o``, at most one per clock
-   * - ``out_word_o``
-     - out
-     - ``out_word_t``
-     - output word for the FIFO
-   * - ``sync_o``
-     - out
-     - ``sync_event_t``
-     - sync event for the timing loop, one clock per event
-   * - ``frame_locked_o``
-     - out
-     - 1
-     - level, the framer is framed
-   * - ``sync_found_o``
-     - out
-     - 1
-     - pulse, a sync was accepted in TRACK
-   * - ``sync_inserted_o``
-     - out
-     - 1
-     - pulse, the flywheel inserted a missed sync
-   * - ``frame_lost_o``
-     - out
-     - 1
-     - pulse, frame lock was dropped
-   * - ``slip_o``
-     - out
-     - 1
-     - pulse, a sync was accepted off its expected position
-   * - ``switch_done_o``
-     - out
-     - 1
-     - pulse, the tagged word of a frame-boundary switch left the framer
+=====================  ===  =====================  ==================================================
+Port                   Dir  Type                   Meaning
+=====================  ===  =====================  ==================================================
+``clk_i``              in   1                      80 MHz clock
+``rst_ni``             in   1                      asynchronous reset, active low
+``soft_rst_i``         in   1                      datapath soft reset (``CTRL.DP_RESET``),
+                                                   synchronous, level
+``mode_ctrl_i``        in   ``mode_ctrl_t``        ``load_active``, ``switch_now``,
+                                                   ``frame_switch_armed`` and ``pending_mode`` are
+                                                   used
+``cfg_active_i``       in   ``mode_cfg_t``         decoded active entry, only the ``framer`` fields
+                                                   are used
+``cfg_pending_i``      in   ``mode_cfg_t``         decoded pending entry, only the ``framer`` fields
+                                                   are used
+``detect_i``           in   ``detect_word_t``      NRZ levels, per-lane erasures (threshold path and
+                                                   defect detector), index of lane 0 and switch tag
+``lock_state_i``       in   ``lock_state_e``       timing loop state
+``verdict_i``          in   ``quality_verdict_t``  verdict of one lock-quality window from ``sw_lqc``
+``nco_index_i``        in   16                     index of the next bit the NCO will produce
+``switch_req_o``       out  ``switch_req_t``       frame-boundary switch request, held until
+                                                   acknowledged
+``switch_ack_i``       in   1                      the interpolator took the request
+``out_valid_o``        out  1                      an output word is on ``out_word_o``, at most one
+                                                   per clock
+``out_word_o``         out  ``out_word_t``         output word for the FIFO
+``sync_o``             out  ``sync_event_t``       sync event for the timing loop, one clock per
+                                                   event
+``frame_locked_o``     out  1                      level, the framer is framed
+``frame_confirmed_o``  out  1                      level, the framer is framed and confirmed (for
+                                                   ``STATUS``)
+``sync_found_o``       out  1                      pulse, a sync was accepted in TRACK
+``sync_inserted_o``    out  1                      pulse, the flywheel inserted a missed sync
+``frame_lost_o``       out  1                      pulse, frame lock was dropped
+``slip_o``             out  1                      pulse, a sync was accepted off its expected
+                                                   position
+``switch_done_o``      out  1                      pulse, the tagged word of a frame-boundary switch
+                                                   left the framer
+=====================  ===  =====================  ==================================================
 
 Mode fields
 -----------
@@ -116,46 +78,26 @@ Mode fields
 The framer uses these fields of ``framer_cfg_t``. Each is held in a working copy, as
 described under "Mode switching" below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Width
-     - Use
-   * - ``pattern``
-     - 32
-     - sync transitions, bit 0 is the first transmitted transition of the sync
-   * - ``mask``
-     - 32
-     - bit j set means transition j of the sync is compared
-   * - ``sync_len``
-     - 6
-     - sync length L in transitions. 0 turns the correlators off, and values above 32
-       act as 32.
-   * - ``tolerance``
-     - 4
-     - largest Hamming distance that still matches
-   * - ``window``
-     - 8
-     - w, bits either side of the expected sync start where a sync is accepted
-   * - ``miss_limit``
-     - 4
-     - consecutive missed syncs that drop frame lock, 0 means never
-   * - ``frame_len``
-     - 16
-     - frame length in bits, from one sync start to the next
-   * - ``acq_run_a``
-     - 5
-     - a, first run of the acquisition run pair in bits, 0 turns the run detector off
-   * - ``acq_run_b``
-     - 5
-     - b, second run of the pair in bits
-   * - ``acq_run_tol``
-     - 2
-     - largest difference in bits between a measured run and a or b that still matches
-   * - ``acq_run_offset``
-     - 6
-     - bits from the sync start to the transition between the two runs
+==================  =====  ==================================================================
+Field               Width  Use
+==================  =====  ==================================================================
+``pattern``         32     sync transitions, bit 0 is the first transmitted transition of the
+                           sync
+``mask``            32     bit j set means transition j of the sync is compared
+``sync_len``        6      sync length L in transitions. 0 turns the correlators off, and
+                           values above 32 act as 32.
+``tolerance``       4      largest Hamming distance that still matches
+``window``          8      w, bits either side of the expected sync start where a sync is
+                           accepted
+``miss_limit``      4      consecutive missed syncs that drop frame lock, 0 means never
+``frame_len``       16     frame length in bits, from one sync start to the next
+``acq_run_a``       5      a, first run of the acquisition run pair in bits, 0 turns the run
+                           detector off
+``acq_run_b``       5      b, second run of the pair in bits
+``acq_run_tol``     2      largest difference in bits between a measured run and a or b that
+                           still matches
+``acq_run_offset``  6      bits from the sync start to the transition between the two runs
+==================  =====  ==================================================================
 
 The mode table must keep ``frame_len`` at least ``2 * window + 128``. Every supported
 format meets this with room to spare (the shortest frame is 588 bits). The unit does not
@@ -172,9 +114,9 @@ run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4 and 4 bits give
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
 acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run
-match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses
-a = 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits and
-ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
+match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses a
+= 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits
+and ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
 
 Bit indices
 -----------
@@ -199,8 +141,8 @@ which reset to 0 and 1. For an accepted word with levels b[j] and erasures e[j]:
     b_prev := b[3]                e_prev := e[3]
 
 So the first transition after a reset or a command switch uses a previous level of 0 and
-is erased. The framer adds no erasure of its own apart from slip fill. Bits from outside
-TRACK arrive already erased from the detector.
+is erased. Bits from outside TRACK arrive already erased from the detector. The erasures
+that the framer adds (slip fill, confirmation and quality verdicts) are applied at the back.
 
 Sync correlators
 ----------------
@@ -380,13 +322,56 @@ next frame starts at 1585. A sync found at 1591 gives the 588 bits 1000 to 1587,
 1588 to 1590 are dropped, and the next frame starts at 1591. A sync at 1597 is outside
 the window, so the flywheel inserts a frame start at 1588.
 
+Confirmation
+~~~~~~~~~~~~
+
+A single match starts framing, and on data that happens to look like the sync it starts
+a frame in the wrong place. We therefore treat a new framing as unconfirmed until the
+flywheel agrees with the data. The front keeps a flag ``confirmed``. It is set by a sync
+accepted at d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
+``switch_now`` and every loss of frame lock. A framing start, a slip and an inserted sync
+leave it as it is, and so does a frame-boundary switch. ``frame_confirmed_o`` is high
+while the framer is framed and confirmed. It describes the front, so it leads the output
+by the delay line.
+
+Every record carries the value of ``confirmed`` that holds from its bit N on, and the back
+erases every bit of a packet whose record has ``confirmed`` = 0 (see "Erasures at the
+back"). The confirming sync's own record is the first with ``confirmed`` = 1, so the rule
+erases nothing from that sync's first bit on.
+
+For example, a CD framing (588-bit frames) starts at bit 1000. The sync at 1588 is found
+at d = 0, so bits 1000 to 1587 leave erased and bit 1588 on leave as the detector marked
+them. Had the sync at 1588 been missed, the flywheel would insert it, the frame 1588 to
+2175 would leave erased too, and confirmation would wait for a found sync at 2176. A
+false first match on data is never confirmed, because its flywheel positions hold no
+sync, so it runs into the miss limit with every bit erased.
+
+Frame errors
+~~~~~~~~~~~~
+
+The last word of a frame carries ``frame_error`` = 1 when the frame was closed by a
+missed sync in a tracking word, by a slip (d not 0), or by a loss of frame lock (its
+closing sync was never found). A sync inserted in a holding word sets no flag, because
+the bits of the defect are erased already and the sync could not have been seen. Every
+other word carries 0. The flag is the ``error`` field of the record that closes the
+frame.
+
+The decision that closes a frame must reach the back before the frame's last bit E - 1.
+The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
+E + w + L - 1. With the largest window (w = 255) and L = 32 that is bit E + 286, at most
+72 words after the word holding E - 1, which the 72-word delay line covers. The packer
+emits the last word only after it has taken bit E - 1, so the flag never needs to be
+added to a word already sent.
+
 Boundary records
 ~~~~~~~~~~~~~~~~
 
 Every framing decision that ends or starts a packet produces one record
-``(X, N, F, slip, framed, found)``. Kept bits before X belong to the old packet, the bits
-``X .. N - 1`` are dropped, F fill bits are added to the old packet, and bit N is the
-first bit of the new packet, which is a frame when ``framed`` is 1.
+``(X, N, F, slip, framed, found, error, confirmed)``. Kept bits before X belong to the old
+packet, the bits ``X .. N - 1`` are dropped, F fill bits are added to the old packet, and
+bit N is the first bit of the new packet, which is a frame when ``framed`` is 1. ``slip``
+and ``error`` flag the last word of the old packet, and ``confirmed`` holds for the new
+packet. In the table, C is the ``confirmed`` flag before the word.
 
 .. list-table::
    :header-rows: 1
@@ -398,6 +383,8 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - slip
      - framed
      - found
+     - error
+     - confirmed
    * - framing starts at s
      - s
      - s
@@ -405,12 +392,16 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 0
      - 1
      - 1
+     - 0
+     - 0
    * - sync accepted at d = 0
      - E
      - E
      - 0
      - 0
      - 1
+     - 1
+     - 0
      - 1
    * - sync accepted at d < 0
      - s
@@ -419,6 +410,8 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 1
      - 1
      - 1
+     - 1
+     - C
    * - sync accepted at d > 0
      - E
      - s
@@ -426,19 +419,34 @@ first bit of the new packet, which is a frame when ``framed`` is 1.
      - 1
      - 1
      - 1
-   * - sync inserted
+     - 1
+     - C
+   * - sync inserted in a tracking word
      - E
      - E
      - 0
      - 0
      - 1
      - 0
+     - 1
+     - C
+   * - sync inserted in a holding word
+     - E
+     - E
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - C
    * - frame lock lost
      - E
      - E
      - 0
      - 0
      - 0
+     - 0
+     - 1
      - 0
 
 Records are applied in order. At the back, lane j of a word (bit i = index + j) is
@@ -462,11 +470,11 @@ at bit N.
 
 Each packet is cut into words of 32 bits from its first bit, bit 0 of a word being the
 earliest. Words are emitted in order, at most one per clock. The last word of a closed
-packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it
-(1 to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other
-word carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words.
-So unframed bits leave as full 32-bit words without flags, and the unframed run ends with
-a short word with ``last`` = 1 when a frame starts.
+packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it (1
+to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other word
+carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words. So
+unframed bits leave as full 32-bit words without frame flags, and the unframed run ends
+with a short word with ``last`` = 1 when a frame starts.
 
 .. list-table::
    :header-rows: 1
@@ -474,13 +482,16 @@ a short word with ``last`` = 1 when a frame starts.
    * - Field
      - Value
    * - ``data[p]``, ``user.erase[p]``
-     - transition and its erasure, or 0 and 1 for fill
+     - transition and its erasure after the rules of "Erasures at the back", or 0 and 1
+       for fill
    * - ``user.frame_start``
      - first word of a frame
    * - ``user.sync_found``
      - first word of a frame whose record has ``found`` = 1
    * - ``user.slip``
      - last word of a packet closed by a record with ``slip`` = 1
+   * - ``user.frame_error``
+     - last word of a packet closed by a record with ``error`` = 1
    * - ``user.discontinuity``
      - first word emitted after a soft reset or a command switch
    * - ``user.count``
@@ -492,6 +503,65 @@ A frame therefore always holds exactly ``frame_len`` bits, counting fill and not
 dropped bits. Its words are ``ceil(frame_len / 32)``, and its last word has ``count =
 frame_len - 32 * (ceil(frame_len / 32) - 1)``. For a 588-bit CD frame that is 19 words,
 the last one with 12 bits.
+
+Erasures at the back
+--------------------
+
+The back adds two erasures to the one each bit brings from the detector (``te`` under
+"Transitions"). Both are decided per bit index, so the words and clocks in which records
+and verdicts arrive make no difference as long as they arrive in time.
+
+Confirmation
+~~~~~~~~~~~~
+
+The back keeps its own copy of ``confirmed``, which is 0 after ``rst_ni``, ``soft_rst_i``
+and ``switch_now``. When a record is applied at bit N, bit N and the later lanes of the
+word take the record's ``confirmed``, and the lanes before N keep the old value. A bit
+marked while the copy is 0 leaves erased, whether it is kept or becomes part of a fill.
+
+The first packet after a reset is unframed and unconfirmed, and so is every packet after a
+loss of frame lock, so every unframed bit leaves erased. Most of them are erased already,
+because bits outside TRACK arrive erased, but the tracking words in which the framer is
+still searching (for example while a match waits out its neighbours) arrive clean and are
+erased only by this rule.
+
+Quality verdicts
+~~~~~~~~~~~~~~~~
+
+``sw_lqc`` judges the input stream in windows and sends one verdict per window on
+``verdict_i`` (``valid``, ``last``, ``erase``). A verdict covers the bits after the
+previous verdict's ``last`` up to and including its own ``last``, and the first verdict
+after a reset covers every bit up to its ``last``. When ``erase`` is 1 every bit it covers
+leaves erased.
+
+Verdicts enter a queue of 16 in every clock in which ``verdict_i.valid`` is high and
+``soft_rst_i`` and ``switch_now`` are low. ``rst_ni``, ``soft_rst_i`` and ``switch_now``
+empty the queue, like the delay line. At the back, lane j of a word (bit i = index + j)
+is compared only with the oldest verdict H in the queue:
+
+- H covers bit i when ``sd(H.last, i) >= 0``.
+- A bit is uncovered when the queue is empty or when ``sd(H.last, i) < 0``.
+- H leaves the queue after the word when ``sd(H.last, index + 3) <= 0``, that is, when its
+  last bit lies in this word or before it.
+
+A covered bit leaves erased when ``H.erase`` is 1. An uncovered bit always leaves erased,
+so a missing or late verdict can never let a bit through unflagged. Dropped bits are
+compared too and leave nothing.
+
+The rules above are exact for any ``last``. For every bit to be covered, the producer must
+keep to three rules, which assertions check (``VerdictNoOverflow_A`` and
+``VerdictCovered_A`` in ``sw_framer_verdict``):
+
+- ``last`` increases from verdict to verdict, and at most one verdict ends in any word.
+  Windows of whole words end on lane 3, which meets this.
+- The verdict that covers a bit of input word k is presented no later than the clock in
+  which the framer accepts input word k + 64.
+- No more than 16 verdicts are waiting. Windows of at least 8 words give at most 11.
+
+``sw_lqc`` runs at the framer input with windows of at most 32 words, so its verdicts
+arrive at least 32 words before the bits they cover reach the back. In the present top
+level ``verdict_i`` is still tied to zero, so there every bit leaves erased and
+``VerdictCovered_A`` fires until ``sw_lqc`` is connected.
 
 Mode switching
 --------------
@@ -568,8 +638,9 @@ Resets and command switch
 transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the run
 counts (63), the framing state (searching, no guard, no previous event, no ``last_match``
 and no pending match), the pipeline, the delay line,
-the records, the bit queue and the packer. Words in flight are lost. A word presented in
-the clock of ``switch_now`` or while ``soft_rst_i`` is high is ignored.
+the records, the verdict queue, both copies of ``confirmed``, the bit queue and the packer.
+Words in flight are lost. A word or verdict presented in the clock of ``switch_now`` or
+while ``soft_rst_i`` is high is ignored.
 
 ``soft_rst_i`` and ``switch_now`` set the discontinuity flag, which goes on the next word
 emitted. ``rst_ni`` clears it. The working copies are not touched by ``soft_rst_i``. They
@@ -600,8 +671,8 @@ clocks after the clock in which input word k + n arrived.
      - 72
      - 6
 
-The output latency holds for the input word that completes an output word, when the
-packer is not still emitting earlier words. Fill and packet ends can make the packer emit several
+The output latency holds for the input word that completes an output word, when the packer
+is not still emitting earlier words. Fill and packet ends can make the packer emit several
 words in a row, at one per clock, and the words after them then leave up to 9 clocks
 later. Because the delay line is word-gated, the last 72 words of a stream stay in the
 unit until more words arrive.
@@ -626,125 +697,112 @@ Each clock it takes up to the next 32 bits, stopping after a last bit, or adds u
 fill bits, and emits at most one word. During a fill of 255 bits it emits 9 words in a
 row while up to 36 new bits wait in the queue.
 
+``sw_framer_verdict`` holds the verdict queue and compares the four lanes of the delayed
+word with the oldest entry, which is one 16-entry select and four 16-bit subtractions in
+front of the mark register. The mark stage keeps the back copy of ``confirmed`` and ORs
+both erasures into the word it registers, and the packer carries ``error`` beside
+``slip`` in its close FIFO.
+
 The neighbour rule adds one 16-bit compare per lane and the pending register to the
 framing clock, and the run detector adds two 6-bit run counts chained over the four
 lanes ahead of the correlator difference register, so neither adds a pipeline stage.
 
-``syn/synth.sh sw_framer`` (Yosys through the flow, OpenSTA at the slow corner on the
-synthesis netlist) gives 32,323 cells and a setup slack of +3.142 ns, against 31,440
-cells and +2.349 ns for the unit without the neighbour rule and the run detector. The
-flow's floorplan step, whose repair removes the synthesis buffers and does not buffer
-again, leaves 23,920 cells and -61.56 ns: the word valid of the correlator stage then
-drives 1,887 loads unbuffered, most of them the shift enable of the 72-word delay line.
-With OpenROAD's ``repair_design`` run on top of that step the worst path is -10.64 ns,
-from the packer's queue count through a take select with 261 loads that
-``repair_design`` leaves unbuffered. The unit without this change gives +0.638 ns after
-the same floorplan step, and there no register output drives more than 300 loads. Neither figure is a placed result. The 2,000
-enable loads go away if the delay line is kept as a circular buffer, with the word valid
-driving only a write pointer, instead of a shift register.
+``syn/synth.sh sw_framer`` (Yosys through the flow, the flow's floorplan step with its
+timing repair, then OpenSTA at the slow corner on data pins) gives 36,591 cells, a setup
+slack of +2.951 ns and a hold slack of +0.216 ns. This is not a placed result. The word
+valid of the correlator stage is the shift enable of every slot of the 72-word delay
+line, a net of about 1,900 loads that placement has to buffer. Keeping the delay line as
+a circular buffer, with the valid driving only a write pointer, would remove that net.
 
 Verification
 ------------
 
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
-bit at a time. The script also replays every stimulus through the project model
-(``sw_model.framer``) and stops when the two disagree. That comparison is switched off
-for now (``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``), because the project model
-does not yet have the neighbour rule, the run detector and framing through HOLD, so the
-script's own implementation alone gives the expected values. The script writes, per test, the clock-by-clock stimulus, the two mode entries with the
-expected switch boundary, the expected output words and the expected events. The
+bit at a time. The script can also replay every stimulus through the project model
+(``sw_model.framer``) and stop when the two disagree. That comparison is off
+(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) while the project model lacks
+some rules of this page, so the script's own implementation alone gives the expected
+values. The script writes, per test, the clock-by-clock stimulus, the two mode entries
+with the expected switch boundary, the expected output words and the expected events. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
-It compares every output word, every ``sync_o`` event and framing pulse in order, the
-boundary of the switch request and the number of ``switch_done_o`` pulses. Resets and
-command switches under traffic are placed where no output word is due within two
-clocks, so the words lost to them are exactly those still inside the unit.
+It compares every output word, every ``sync_o`` event and framing pulse in order, each
+rise of ``frame_confirmed_o``, the boundary of the switch request and the number of
+``switch_done_o`` pulses. Every test also gets quality verdicts from the script, one per
+window of 8, 16 or 32 words (drawn from the seed) on the clock after the window's last
+word, with ``erase`` = 0 unless the test says otherwise. No test leaves a bit uncovered,
+because ``VerdictCovered_A`` would stop it, so the erasure of uncovered bits is covered
+by the proof ``framer_verdict`` alone. Resets and command switches under traffic are
+placed where no output word is due within two clocks, so the words lost to them are
+exactly those still inside the unit.
 
-``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another). Seeds
-2 and 3 of ``framer_random``, ``framer_acq``, ``framer_reset``, ``framer_neighbour``,
-``framer_runs`` and ``framer_hold`` were also run on the present RTL and pass.
+``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another), and
+every test below passes. Seeds 2 and 3 of ``framer_random``, ``framer_acq``,
+``framer_reset``, ``framer_neighbour``, ``framer_runs``, ``framer_hold``,
+``framer_falsematch``, ``framer_confirm`` and ``framer_verdict`` pass as well.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Covers
-     - Result
-   * - ``framer_tol``
-     - syncs with 0 and 2 errors (tolerance 2) found, 3 errors missed and inserted
-     - pass
-   * - ``framer_polarity``
-     - inverted levels, errors at and beyond the tolerance, soft reset between polarities
-     - pass
-   * - ``framer_flywheel``
-     - single and double misses inserted, three misses losing frame lock, reframing
-       behind the guard
-     - pass
-   * - ``framer_slip``
-     - slips of +1, -1, +8 and -8 with a window of 8, syncs at +9 and -9 ignored
-     - pass
-   * - ``framer_acq``
-     - acquisition events with distances, framing at TRACK, loss when the lock leaves
-       TRACK mid-frame and reframing
-     - pass
-   * - ``framer_defect``
-     - erasures starting inside a sync, and a dropout that wipes part of a sync
-     - pass
-   * - ``framer_bigslip``
-     - window 200, fill of 200 bits and drop of 200 bits, no bubbles
-     - pass
-   * - ``framer_switch``
-     - frame-boundary switch to a 1488-bit frame and another sync pattern at B
-     - pass
-   * - ``framer_latearm``
-     - arming at bit 560 of a 588-bit frame switches at the next predicted frame start
-     - pass
-   * - ``framer_reset``
-     - soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the first two
-       clocks after each reset
-     - pass
-   * - ``framer_random``
-     - 40 frames with random slips, errors, misses, lock drops, defects and 8 % bubbles
-     - pass
-   * - ``framer_short``
-     - 160-bit frames (the shortest the ``frame_len`` rule allows with a window of 16),
-       random slips and misses, so records and packet ends come close together
-     - pass
-   * - ``framer_neighbour``
-     - the CD sync (tolerance 0) with 11T runs before and after it, so pairs of exact
-       matches 11 bits apart, in acquisition and in TRACK: no event and no framing from a
-       pair, framing on the next clean sync, window acceptance beside a neighbour
-     - pass
-   * - ``framer_runs``
-     - a DVD-like entry with the run detector on: 14T and 4T runs stretched by -1 to +2
-       bits in acquisition and in HOLD while searching, pairs off by 2 dropped, then
-       framing by the correlators in TRACK
-     - pass
-   * - ``framer_hold``
-     - HOLD over two sync positions (inserted, miss count kept), a HOLD ending inside a
-       window, a slip after HOLD, and HOLD_EXPIRED dropping frame lock, then reframing
-     - pass
-
-Until the project model takes up the rules of this page, their effect on lock was
-measured on a copy of the project model changed to follow this page, with the DVD rows
-using the run detector (a = 14, b = 4, tolerance 1, offset 23). On that copy, DVD1 from
--2 % (the ``lock_slow`` stream of seed 30, 1,000,000 bits) locks after 2,118 bits, where
-the project model gives 8,706. All ten rows from +2 % and -2 % with seeds 30 to 33 on
-60,000-bit streams lock after 528 to 2,359 bits with no slip and no frame off its
-transmitted start, and only ARC from -2 % with seed 33 keeps the two silent threshold
-errors that the timing-loop page already lists. The ``sync_run`` stream of
-``top_sync_run_CD8`` gives no silent error and no misframed frame (lock after 824
-bits), and the RTL of the whole block matched that copy beat for beat in
-``top_sync_run_CD8`` and in the 21 stream tests of the top level. These runs used the
-copy, not the project model, so the top-level tests still compare against the old
-rules until the model follows.
+=====================  ========================================================================
+Test                   Covers
+=====================  ========================================================================
+``framer_tol``         syncs with 0 and 2 errors (tolerance 2) found, 3 errors missed and
+                       inserted
+``framer_polarity``    inverted levels, errors at and beyond the tolerance, soft reset between
+                       polarities
+``framer_flywheel``    single and double misses inserted, three misses losing frame lock,
+                       reframing behind the guard
+``framer_slip``        slips of +1, -1, +8 and -8 with a window of 8 and ``frame_error`` on
+                       each slipped frame, syncs at +9 and -9 ignored
+``framer_acq``         acquisition events with distances, framing at TRACK, loss when the lock
+                       leaves TRACK mid-frame and reframing
+``framer_defect``      erasures starting inside a sync, and a dropout that wipes part of a sync
+``framer_bigslip``     window 200, fill of 200 bits and drop of 200 bits, no bubbles
+``framer_switch``      frame-boundary switch to a 1488-bit frame and another sync pattern at B
+``framer_latearm``     arming at bit 560 of a 588-bit frame switches at the next predicted
+                       frame start
+``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
+                       first two clocks after each reset
+``framer_random``      40 frames with random slips, errors, misses, lock drops, defects and 8 %
+                       bubbles
+``framer_short``       160-bit frames (the shortest the ``frame_len`` rule allows with a window
+                       of 16), random slips and misses, so records and packet ends come close
+                       together
+``framer_neighbour``   the CD sync (tolerance 0) with 11T runs before and after it, so pairs of
+                       exact matches 11 bits apart, in acquisition and in TRACK: no event and
+                       no framing from a pair, framing on the next clean sync, window
+                       acceptance beside a neighbour
+``framer_runs``        a DVD-like entry with the run detector on: 14T and 4T runs stretched by
+                       -1 to +2 bits in acquisition and in HOLD while searching, pairs off by 2
+                       dropped, then framing by the correlators in TRACK
+``framer_hold``        HOLD over two sync positions (inserted, miss count kept), a HOLD ending
+                       inside a window, a slip after HOLD, and HOLD_EXPIRED dropping frame
+                       lock, then reframing
+``framer_falsematch``  a sync pattern in the data 300 bits before the real frame starts: the
+                       false framing misses three syncs, every bit of it leaves erased and each
+                       of its frames has ``frame_error``, then the real framing is confirmed at
+                       its second sync
+``framer_confirm``     a slip and a miss before the first sync at d = 0 (both frames erased and
+                       flagged), a slip while confirmed (flagged, not erased), three misses
+                       losing frame lock, reframing and confirming again, and HOLD over a sync
+                       (inserted without a flag)
+``framer_verdict``     windows of 8, 9, 12, 16 and 32 words, eight of them failing, over
+                       unframed, unconfirmed and confirmed bits and a slip with fill
+``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
+                       and a miss, each flagged on the frame's last word, no bubbles
+=====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
-which every unit test runs. The packer proof runs the packer at 8-bit words and a 24-bit
+which every unit test runs, except the covering-verdict check of ``framer_verdict``,
+which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
+asserts the stronger condition that no bit reaches the back uncovered.
+
+The packer proof runs the packer at 8-bit words and a 24-bit
 queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
 unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
-output. The working-copy proof is unbounded (k-induction, depth 4).
+output. k-induction at depth 12 does not close it: the induction step fails on the
+single-bit order properties from a state that the inputs cannot reach (two marked bits
+in the queue), so the packer proof stays bounded. The working-copy proof is unbounded
+(k-induction, depth 4).
 
 .. list-table::
    :header-rows: 1
@@ -757,6 +815,9 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
        its own erasure flag, fill bits leave erased, and fill and unused positions follow
        the real bits
      - ``BitsConserved_A`` and ``FillErased_A`` in ``sw_framer_packer``
+   * - ``packer``
+     - ``frame_error`` is set only on a last word
+     - ``FrameErrorOnLast_A`` in ``sw_framer_packer``
    * - ``framer_shadow``
      - the working copies change only on ``load_active``, ``switch_now`` or the tagged
        word at their own stage, and then take the right entry
@@ -770,3 +831,30 @@ output. The working-copy proof is unbounded (k-induction, depth 4).
        fails.
      - ``FrameStartResolved_A`` in ``sw_framer_ctrl`` (a framing start comes only from a
        resolved pending match of kind *frame* that is not near)
+   * - ``framer_confirm``
+     - on ``sw_framer_ctrl`` with the same correlator words, a window of at most 4 and
+       frames of 24 to 40 bits: a record that first hands out ``confirmed`` = 1 comes
+       from a sync found at d = 0 while framed, ``frame_confirmed_o`` rises only with such
+       a sync and falls only with frame lock or a flush, and every record's ``error``
+       follows the record table (bounded at 16 clocks, about 10 seconds). With
+       confirmation on a slip, or no ``error`` on a miss in a tracking word, the proof
+       fails.
+     - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
+       ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
+   * - ``framer_mark``
+     - on ``sw_framer_mark`` with free records, erasures and words of consecutive
+       indices: a kept bit leaves unerased only when the record in force for it (the
+       one applied in its word at or before its lane, otherwise the previous one, and
+       none after a reset or flush) has ``confirmed`` = 1 (bounded at 20 clocks, under
+       30 seconds). Applying the new record's flag only after its first bit makes the
+       proof fail.
+     - ``UnconfirmedErased_A`` in ``sw_framer_mark``
+   * - ``framer_verdict``
+     - on ``sw_framer_verdict`` with a queue of 4, words of consecutive indices and
+       verdicts in bit order within 1024 bits of the back: a bit leaves without the
+       verdict erasure only when the verdict that covers it by the rule above has been
+       queued and has ``erase`` = 0 (bounded at 12 clocks, about 1 minute with
+       bitwuzla). Covering one bit past ``last`` makes the proof fail. Depth 16 took 17
+       minutes, and an unbounded run with ``abc pdr`` did not finish in 15 minutes.
+     - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
+
