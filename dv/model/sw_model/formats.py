@@ -124,10 +124,9 @@ PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 BASELINE_ACQ_SHIFT = 4
 BASELINE_ACQ_WORDS = 64
 
-# Lock-quality check, windows of 16 words. These lie inside the clamps and the joint rule
-# (VIOL_LIMIT at most 2^WINDOW_SHIFT) and are not tuned on streams yet.
-LQC_VALUES = {"window_shift": 4, "settle_windows": 2, "viol_limit": 8, "mean_limit": 8,
-              "msq_limit": 64, "phase_limit": 64}
+# Lock-quality check, windows of 32 words, as calibrated on the model's LMS error
+LQC_VALUES = {"window_shift": 5, "settle_windows": 2, "viol_limit": 8, "mean_limit": 16,
+              "msq_limit": 200, "phase_limit": 48}
 
 
 def sync_word(fmt):

@@ -11,7 +11,7 @@ INDEX_MASK = 0xFFFF
 ERROR_W = 11
 PHASE_SUM_W = 15
 ERROR_CLIP = 255
-MSQ_SCALE = 16
+MSQ_SCALE = 64
 REINIT_LEAD_BITS = 128
 SETTLE_RESET = 15
 WINDOW_SHIFT_MIN = 3
@@ -113,7 +113,7 @@ def working_copy(cfg):
     fields = vars(cfg.lqc) if cfg is not None else dict.fromkeys(
         ("window_shift", "settle_windows", "viol_limit", "mean_limit", "msq_limit",
          "phase_limit"), 0)
-    copy = SimpleNamespace(**fields, detector=cfg.detect.detector if cfg is not None else 0)
+    copy = SimpleNamespace(**fields)
     copy.window_shift = min(max(copy.window_shift, WINDOW_SHIFT_MIN), WINDOW_SHIFT_MAX)
     copy.settle_windows = max(copy.settle_windows, SETTLE_MIN)
     return copy
@@ -189,20 +189,15 @@ class QualityCheck:
 
     # One word
 
-    def _lanes(self, word, adeq_error, vit_error):
-        old = self.copy.detector
-        new = self.pending_cfg.detect.detector if self.pending_cfg is not None else old
-        lanes = []
-        for lane in range(LANES):
-            after = word.tag.active and lane >= word.tag.lane
-            source = vit_error if (new if after else old) else adeq_error
-            if source is None or not (source.used >> lane) & 1:
-                continue
-            lanes.append(source.error[lane])
-        return lanes
+    def _lanes(self, word, adeq_error):
+        """LMS error of the lanes that are used and not erased at the framer input."""
+        if adeq_error is None:
+            return []
+        used = adeq_error.used & ~word.erase
+        return [adeq_error.error[lane] for lane in range(LANES) if (used >> lane) & 1]
 
-    def push(self, clock, word, residual, adeq_error, vit_error):
-        """Word k on detect_i in this clock. Returns the (clock, verdict) and
+    def push(self, clock, word, residual, adeq_error):
+        """Framer-input word k in this clock. Returns the (clock, verdict) and
         (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
             self.switch_words.remove(word.index)
@@ -223,7 +218,7 @@ class QualityCheck:
             self.acquiring = True
 
         # Contributions
-        errors = self._lanes(word, adeq_error, vit_error)
+        errors = self._lanes(word, adeq_error)
         clipped = [max(-ERROR_CLIP, min(ERROR_CLIP, e)) for e in errors]
         contribution = (sum(errors), sum(e * e for e in clipped), len(errors),
                         residual.phase_sum, residual.phase_count, residual.violations)

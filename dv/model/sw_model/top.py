@@ -2,7 +2,6 @@
 
 import heapq
 from bisect import bisect_right
-from collections import deque
 from dataclasses import replace
 from pathlib import Path
 from types import SimpleNamespace
@@ -18,7 +17,6 @@ from .words import OutWord
 # equalizer's output, VITERBI and THRESHOLD the two words at the detector select.
 EVENT, BIT, DECISION, ASYM, EQUALIZED, VITERBI, THRESHOLD, DETECT, OUT = range(9)
 NEVER = -(1 << 60)
-QUALITY_WAIT = 4
 
 
 class Timeline:
@@ -99,7 +97,8 @@ class Top:
         self.config = regs.Config.parse(config_lines)
         self.registers = regs.RegisterFile()
         self.ready = ready
-        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0)
+        self.trace = SimpleNamespace(lock=[], nco=[], events=[], beats=[], disagreements=0,
+                                     decisions=[])
         self.monitor = qmon.QualityMonitor()
         self.trace.rll_corrections = 0
         self.registers.forward = self._monitor_access
@@ -147,7 +146,6 @@ class Top:
                       self.viterbi, self.select, self.framer, self.check)
         self.asym.envelope_mid = self.defect.envelope_mid
         self.trace.missing_residuals = 0
-        self.quality_queue = deque()
         self.adapt = Timeline(rf.adapt_ctrl)
         self.defect_state = Timeline(defect.DefectState())
         self.decided = {}
@@ -265,6 +263,7 @@ class Top:
             self._select(clock, word)
         elif kind == DETECT:
             self.monitor.detect(clock, word.index, word.bits, word.erase)
+            self._quality(clock, word)
             out = self.framer.push(
                 clock,
                 word,
@@ -314,31 +313,20 @@ class Top:
                                "word of the same index at the detector select")
         word, disagree = self.select.select(clock, threshold, decided)
         self.trace.disagreements += bin(disagree).count("1")
-        self._quality(clock, threshold)
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
 
     def _quality(self, clock, word):
-        """sw_lqc on the framer-input word. Its inputs are paired by index, so their
-        latencies play no part. The Viterbi detector's branch error comes two words after
-        its word, so a word waits until both error words of its index exist, or until
-        QUALITY_WAIT later words have come, after which a missing one uses no lane."""
-        self.quality_queue.append((clock, word))
-        while self.quality_queue:
-            first_clock, first = self.quality_queue[0]
-            ready = first.index in self.equalizer.errors and first.index in self.viterbi.errors
-            if not ready and len(self.quality_queue) <= QUALITY_WAIT:
-                return
-            self.quality_queue.popleft()
-            self._quality_word(max(first_clock, clock), first)
-
-    def _quality_word(self, clock, word):
+        """sw_lqc on the framer-input word, after the defect marks. Its inputs are paired by
+        index, and the LMS error of a word is exported long before the word reaches the
+        framer, so a missing one means the equalizer dropped it and the word uses no lane."""
         residual = self.loop.residuals.pop(word.index, None)
         if residual is None:
             self.trace.missing_residuals += 1
             residual = lqc.TimingResidual(1, word.index, timing_loop.FREQ_ACQ)
+        self.trace.decisions.append((word.index, residual.lock_state, word.bits))
         adeq_error = self.equalizer.errors.pop(word.index, None)
-        vit_error = self.viterbi.errors.pop(word.index, None)
-        verdict, reinit = self.check.push(clock, word, residual, adeq_error, vit_error)
+        self.viterbi.errors.pop(word.index, None)
+        verdict, reinit = self.check.push(clock, word, residual, adeq_error)
         if verdict is not None:
             self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
         if reinit is not None:
@@ -398,7 +386,6 @@ class Top:
                 unit.soft_reset(start)
             self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
             self.defect_state.set(start + 1, defect.DefectState())
-            self.quality_queue.clear()
             self.fe_switch_clock = None
             self.fifo.dp_reset(start, 1)
         if rf.load_active:
@@ -454,7 +441,21 @@ def run_case(directory, write=True):
             for word in words:
                 out.write(word.expect_line() + "\n")
         (directory / "reads.txt").write_text("\n".join(monitor_reads(top, valid, codes)) + "\n")
+        write_decisions(directory / "decisions.txt", top.trace.decisions)
     return top, words
+
+
+def write_decisions(path, decisions):
+    """Framer-input words: lane-0 index, the lock state with which the timing loop processed
+    the word, and its bits."""
+    with open(path, "w") as out:
+        for index, state, bits in decisions:
+            out.write(f"{index:04x} {state} {bits:x}\n")
+
+
+def read_decisions(path):
+    with open(path) as handle:
+        return [tuple(int(field, 16) for field in line.split()) for line in handle if line.strip()]
 
 
 def read_expect(path):

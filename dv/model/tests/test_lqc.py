@@ -10,8 +10,8 @@ LIMITS = SimpleNamespace(window_shift=3, settle_windows=2, viol_limit=4, mean_li
                          msq_limit=8, phase_limit=16)
 
 
-def config(detector=1):
-    return SimpleNamespace(lqc=LIMITS, detect=SimpleNamespace(detector=detector))
+def config():
+    return SimpleNamespace(lqc=LIMITS)
 
 
 def quiet_window():
@@ -22,7 +22,7 @@ def quiet_window():
 
 
 def mean_window():
-    """S1 = 700 over 32 lanes. S2 is then at least 700^2 / 32, so the mean square fails too."""
+    """S1 = 700 over 32 lanes. S2 = 15359 stays under 64 * 8 * 32, so only the mean fails."""
     errors = [(22, 22, 22, 22)] * 7 + [(22, 21, 21, 21)]
     return [(error, (0, 4, 0)) for error in errors]
 
@@ -35,8 +35,8 @@ def run(words, states):
         index = 4 * k
         word = DetectWord(1, index, 0, 0)
         residual = lqc.TimingResidual(1, index, state, phase, count, violations)
-        vit = lqc.DetectorError(1, index, errors, 0xF)
-        verdict, reinit = check.push(10 * k, word, residual, None, vit)
+        error = lqc.DetectorError(1, index, errors, 0xF)
+        verdict, reinit = check.push(10 * k, word, residual, error)
         if verdict:
             verdicts.append((verdict[1].last, verdict[1].erase))
         if reinit:
@@ -51,10 +51,10 @@ def test_worked_example():
 
     assert [last for last, _ in verdicts] == [32 * w + 31 for w in range(10)]
     assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 1, 1, 1, 1]
-    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(39, 1, 1, 1, 284)]
+    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(39, 1, 0, 0, 284)]
     judged = [window[2] for window in check.windows]
     assert judged == [False, True, True, True, True, False, False, False, False, True]
-    assert check.windows[4][3] == ("mean", "msq")
+    assert check.windows[4][3] == ("mean",)
     assert check.settle == 1
 
 
@@ -68,16 +68,28 @@ def test_loss_of_lock_reinit():
     assert check.settle == 2
 
 
-def test_lane_selection_at_a_tag():
-    """In a tagged word the lanes from tag.lane on take the pending entry's detector."""
-    check = lqc.QualityCheck(config(detector=0))
-    check.set_pending(config(detector=1))
-    word = DetectWord(1, 0, 0, 0)
-    word.tag.active, word.tag.lane = 1, 2
-    adeq = lqc.DetectorError(1, 0, (1, 2, 3, 4), 0xF)
-    vit = lqc.DetectorError(1, 0, (10, 20, 30, 40), 0xF)
-    assert check._lanes(word, adeq, vit) == [1, 2, 30, 40]
-    assert check._lanes(word, None, vit) == [30, 40]
+def test_lanes_used_and_not_erased():
+    """A lane counts when the LMS error word uses it and the framer-input word does not
+    erase it, whatever the detector select."""
+    check = lqc.QualityCheck(config())
+    word = DetectWord(1, 0, 0, 0b0100)
+    error = lqc.DetectorError(1, 0, (1, 2, 3, 4), 0b1101)
+    assert check._lanes(word, error) == [1, 4]
+    assert check._lanes(word, None) == []
+    assert check._lanes(DetectWord(1, 0, 0, 0xF), error) == []
+
+
+def test_mean_square_scale():
+    """S2 is judged against 64 * MSQ_LIMIT * N at full width."""
+    limits = SimpleNamespace(window_shift=3, settle_windows=1, viol_limit=32, mean_limit=31,
+                             msq_limit=255, phase_limit=64)
+    for value, fails in ((127, False), (128, True)):
+        check = lqc.QualityCheck(SimpleNamespace(lqc=limits))
+        for k in range(8):
+            residual = lqc.TimingResidual(1, 4 * k, TRACK)
+            error = lqc.DetectorError(1, 4 * k, (value, -value, value, -value), 0xF)
+            check.push(k, DetectWord(1, 4 * k, 0, 0), residual, error)
+        assert check.windows[0][3] == (("msq",) if fails else ())
 
 
 def test_pending_request_rules():

@@ -49,7 +49,7 @@ def test_lock_quality_clamps():
     write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x0000_0F07)
     assert read(rf, mode_addr(2, F.MW_LQC_CTRL))[0] == 0x0000_0F05
     write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0x00FF_FFFF)
-    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0040_400A
+    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0040_FF1F
     write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0)
     assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0001_0101
 
