@@ -66,7 +66,7 @@ def lock_stream(scenario, row, seed, bits, detector):
     words = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "nrz": chan.nrz, "frame_start": chan.frame_start,
              "defect": chan.defect}
-    return measure.measure(truth, words, chan.sampled_bits)
+    return measure.measure(truth, words, chan.sampled_bits, model.trace.decisions)
 
 
 def _streams(chan, freeze_levels, loop="open", fields=None):

@@ -38,7 +38,9 @@ def main():
     info = json.loads((case / "case.json").read_text())
     truth = channel.read_truth(case / "truth.txt")
     beats = top.read_expect(args.beats or case / "expect.txt")
-    result = measure.measure(truth, beats, info.get("sampled_bits"))
+    decisions = case / "decisions.txt"
+    result = measure.measure(truth, beats, info.get("sampled_bits"),
+                             top.read_decisions(decisions) if decisions.exists() else None)
     switches = [bit for _, bit in info.get("switches", [])]
     result["lost_bits"], result["duplicated_bits"] = switch_bits(result, switches)
     failures = measure.check(result, info.get("targets", {}))
@@ -49,8 +51,8 @@ def main():
             failures.append(f"corner {name} reached {corners.get(name, 0)} times, below {least}")
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
-    for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
-                "lost_bits", "duplicated_bits", "frames", "misframed", "misframed_unflagged",
+    for key in ("output_bits", "lock_bits", "first_unflagged_bits", "slips", "silent_errors",
+                "unaligned_bits", "lost_bits", "duplicated_bits", "frames", "misframed", "misframed_unflagged",
                 "silent_windows", "silent_failures"):
         print(f"  {key:18} {result[key]}")
     for name, count in sorted(corners.items()):

@@ -193,7 +193,7 @@ def switch_reset(name, row, seed, bits, chan, config, spec):
     spec["reset_window"]["reset"] = rise
     after = int(np.searchsorted(chan.frame_start, boundary))
     relock = chan.frame_start[min(after + 3, chan.frame_start.size - 1)]
-    spec["targets"] = {"silent_errors": 0, "misframed": 0, "lock_bits": int(relock)}
+    spec["targets"] = {"silent_errors": 0, "misframed": 0, "first_unflagged_bits": int(relock)}
     spec["corner_targets"] = {"reset_after_front_end_passed_b" if name == "switch_reset_after"
                               else "reset_before_front_end_passed_b": 1}
     return chan

@@ -99,7 +99,7 @@ class Recorder(lqc.QualityCheck):
         self.acc = {"t1": 0, "t2": 0, "tn": 0, "v1": 0, "v2": 0, "vn": 0, "p": 0, "np": 0, "v": 0,
                     "acq": False, "words": 0, "clock": None}
 
-    def push(self, clock, word, residual, adeq_error, vit_error):
+    def push(self, clock, word, residual, adeq_error, vit_error=None):
         acc = self.acc
         for key, source in (("t", adeq_error), ("v", vit_error)):
             if source is None:
@@ -118,7 +118,7 @@ class Recorder(lqc.QualityCheck):
         acc["words"] += 1
         acc["clock"] = acc["clock"] if acc["clock"] is not None else clock
         acc["first"] = acc.get("first", word.index)
-        verdict, reinit = super().push(clock, word, residual, adeq_error, vit_error)
+        verdict, reinit = super().push(clock, word, residual, adeq_error)
         if verdict is not None:
             entry = self.windows[-1]
             self.records.append({**acc, "last_clock": clock, "judged": entry[2],
@@ -240,7 +240,7 @@ def run_one(job):
     model = top.Top(config.lines(), ready)
     words = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "defect": chan.defect, "frame_start": chan.frame_start}
-    result = measure.measure(truth, words, chan.sampled_bits)
+    result = measure.measure(truth, words, chan.sampled_bits, model.trace.decisions)
     records = model.check.records
     label_windows(model, chan, truth, words, records)
     # Baseline distance from its level for the DC step stream

@@ -20,6 +20,11 @@ RESUME_RUN = 256
 # A silent failure window: this many unflagged errors within this many output bits
 SILENT_BURST = 4
 SILENT_SPAN = 256
+# Lock time: decision windows that match the transmitted bits at the final offset
+ALIGNED_MATCH = 0.8
+FINAL_TRIES = 16
+TRACK, HOLD = 2, 3
+INDEX_MASK = 0xFFFF
 
 
 def defect_intervals(defect):
@@ -125,7 +130,60 @@ def mismatches(truth, data, keep, first, size, offset):
     return wrong
 
 
-def measure(truth, beats, sampled_bits=None):
+def lock_time(nrz, decisions, defect):
+    """Channel bit from which the timing loop stays in TRACK or HOLD and the decided NRZ bits
+    at the framer input stay aligned with the transmitted ones, or None. Windows near a
+    defect are not judged."""
+    if not decisions:
+        return None
+    table = np.array(decisions, dtype=np.int64)
+    index, state, bits = table[:, 0], table[:, 1], table[:, 2]
+    data = ((bits[:, None] >> np.arange(4)) & 1).astype(np.int8).ravel()
+
+    # The index restarts at a reset or a command switch, and so does the lock
+    breaks = np.flatnonzero(((index[1:] - index[:-1]) & INDEX_MASK) != 4) + 1
+    start = 4 * int(breaks[-1]) if breaks.size else 0
+    outside = np.flatnonzero((state != TRACK) & (state != HOLD))
+    track_from = max(start, 4 * (int(outside[-1]) + 1) if outside.size else 0)
+
+    near = np.zeros(nrz.size, dtype=bool)
+    if defect.any():
+        near = np.convolve(defect.astype(int), np.ones(2 * DEFECT_GUARD + 1, dtype=int),
+                           mode="same")[: nrz.size] > 0
+    keep = np.ones(data.size, dtype=bool)
+    firsts = list(range(start, data.size - WINDOW + 1, WINDOW))
+
+    # Final offset and polarity from the last windows that match anywhere in the stream
+    offset = None
+    for first in firsts[::-1][:FINAL_TRIES]:
+        for candidate in (data, 1 - data):
+            found, score = best_offset(nrz, candidate, keep, first, WINDOW, -first, nrz.size)
+            if found is not None and score >= ALIGNED_MATCH:
+                offset, data = found, candidate
+                break
+        if offset is not None:
+            break
+    if offset is None:
+        return None
+
+    aligned_from = start
+    judged = False
+    for first in firsts:
+        low, high = first + offset, first + offset + WINDOW
+        if low < 0 or high > nrz.size or near[max(low, 0) : high].any():
+            continue
+        judged = True
+        found, _ = best_offset(nrz, data, keep, first, WINDOW, offset - SEARCH, offset + SEARCH)
+        match = 1.0 - mismatches(nrz, data, keep, first, WINDOW, offset).mean()
+        if found != offset or match < ALIGNED_MATCH:
+            aligned_from = first + WINDOW
+    lock = max(track_from, aligned_from)
+    if not judged or lock >= data.size - WINDOW:
+        return None
+    return int(lock + offset)
+
+
+def measure(truth, beats, sampled_bits=None, decisions=None):
     transitions = truth["transitions"].astype(np.int8)
     if sampled_bits is not None:
         transitions = transitions[:sampled_bits]
@@ -210,9 +268,12 @@ def measure(truth, beats, sampled_bits=None):
     locked = lock_position < data.size and aligned[lock_position:].any()
     if locked:
         first_aligned = lock_position + int(np.argmax(aligned[lock_position:]))
-        result["lock_bits"] = int(truth_index[first_aligned])
+        result["first_unflagged_bits"] = int(truth_index[first_aligned])
     else:
-        result["lock_bits"] = None
+        result["first_unflagged_bits"] = None
+    nrz = truth["nrz"] if "nrz" in truth else np.cumsum(truth["transitions"]) & 1
+    result["lock_bits"] = lock_time(np.asarray(nrz, dtype=np.int8)[: transitions.size], decisions,
+                                    truth["defect"][: transitions.size])
 
     result["slips"] = len([c for c in changes if c[0] >= lock_position])
     result["alignment_changes"] = [(int(p), int(a), int(b)) for p, a, b in changes]
@@ -265,6 +326,7 @@ def measure(truth, beats, sampled_bits=None):
 
 TARGET_TEXT = {
     "lock_bits": "bits to lock",
+    "first_unflagged_bits": "bits to the first unflagged output bit",
     "slips": "slips after lock",
     "silent_errors": "silent bit errors",
     "misframed": "frames off the transmitted frame start",
@@ -299,13 +361,15 @@ def main():
     info = json.loads((case / "case.json").read_text())
     truth = channel.read_truth(case / "truth.txt")
     beats = top.read_expect(args.beats or case / "expect.txt")
-    result = measure(truth, beats, info.get("sampled_bits"))
+    decisions = case / "decisions.txt"
+    result = measure(truth, beats, info.get("sampled_bits"),
+                     top.read_decisions(decisions) if decisions.exists() else None)
     if "baseline" in info:
         result["baseline_error"] = info["baseline"]["error"]
     failures = check(result, info.get("targets", {}))
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
-    for key in ("output_bits", "lock_bits", "slips", "silent_errors", "unaligned_bits",
+    for key in ("output_bits", "lock_bits", "first_unflagged_bits", "slips", "silent_errors", "unaligned_bits",
                 "erased_fraction", "erased_after_lock", "frames", "misframed",
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",

@@ -22,7 +22,7 @@ def run(scenario, row, seed, bits, field, value, extra=None):
     words = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "nrz": chan.nrz,
              "frame_start": chan.frame_start, "defect": chan.defect}
-    result = measure.measure(truth, words, chan.sampled_bits)
+    result = measure.measure(truth, words, chan.sampled_bits, model.trace.decisions)
     figures = {key: result[key] for key in FIGURES if key in result}
     if "baseline_error" in spec["targets"]:
         baseline = gen_case.baseline_figures(model, chan, spec)

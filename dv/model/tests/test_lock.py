@@ -6,11 +6,6 @@ import gen_case
 import measure
 from sw_model import top
 
-# The lock-quality check erases these streams whole: a mean-square failure re-inits the
-# taps to tap_init, whose LMS error fails every later window, and a baseline re-init from
-# the defect detector's envelope mid-point lands up to 100 units off and breaks lock
-ERASED_BY_CHECK = pytest.mark.xfail(
-    strict=True, reason="lock-quality re-init loop erases the stream (open on the lqc and asym pages)")
 
 
 def run_prefix(scenario, row, seed, bits, prefix):
@@ -25,11 +20,10 @@ def run_prefix(scenario, row, seed, bits, prefix):
     words = model.run(chan.valid[:last], chan.adc[:last])
     truth = {"transitions": chan.transitions, "nrz": chan.nrz,
              "frame_start": chan.frame_start, "defect": chan.defect}
-    result = measure.measure(truth, words, min(prefix, chan.sampled_bits))
+    result = measure.measure(truth, words, min(prefix, chan.sampled_bits), model.trace.decisions)
     return result, measure.check(result, spec["targets"])
 
 
-@ERASED_BY_CHECK
 def test_dvd1_slow_locks_in_budget():
     """The one-million-bit DVD1 stream from -2 % of make targets, seed 30."""
     result, failures = run_prefix("lock_slow", "DVD1", 30, 1_000_000, 20_000)
@@ -37,8 +31,7 @@ def test_dvd1_slow_locks_in_budget():
     assert result["misframed"] == 0
 
 
-@pytest.mark.parametrize("row,bits", [pytest.param("CD8", 30_000, marks=ERASED_BY_CHECK),
-                                      ("CD1", 60_000)])
+@pytest.mark.parametrize("row,bits", [("CD8", 30_000), ("CD1", 60_000)])
 def test_cd_sync_alias_is_not_framed(row, bits):
     """An 11T run beside the CD sync matches 11 bits off. CD8 is the stream of
     top_sync_run_CD8."""

@@ -41,3 +41,23 @@ def test_dropout_inside_sync_keeps_the_stream():
     assert frame in set(plain.frame_start.tolist()) and frame >= 6_000
     assert (chan.transitions == plain.transitions).all()
     assert measure.defect_intervals(chan.defect) == [(frame + 10, frame + 309)]
+
+
+def test_lock_time_from_decisions():
+    """The loop stays in TRACK from word 300 and the decisions are right from bit 2,048,
+    two bits behind the truth and inverted. HOLD through the defect keeps the lock."""
+    rng = np.random.default_rng(5)
+    nrz = rng.integers(0, 2, 9000).astype(np.int8)
+    defect = np.zeros(9000, dtype=bool)
+    defect[6000:6200] = True
+    decided = 1 - np.roll(nrz, -2)[:8000]
+    decided[:2048] = rng.integers(0, 2, 2048)
+    decided[6002:6202] = 0
+    words = decided.reshape(-1, 4)
+    states = [0] * 100 + [2] * 200 + [2] * 1200 + [3] * 60 + [2] * 440
+    decisions = [(4 * k & 0xFFFF, states[k], int(sum(int(b) << n for n, b in enumerate(word))))
+                 for k, word in enumerate(words)]
+    assert measure.lock_time(nrz, decisions, defect) == 2048 + 2
+    states[1800] = 4
+    decisions[1800] = (decisions[1800][0], 4, decisions[1800][2])
+    assert measure.lock_time(nrz, decisions, defect) == 4 * 1801 + 2

@@ -6,12 +6,6 @@ import pytest
 import measure
 from sw_model import channel, float_ref, formats, regs, top
 
-# The lock-quality check erases these streams whole: a mean-square failure re-inits the
-# taps to tap_init, whose LMS error fails every later window, and a baseline re-init from
-# the defect detector's envelope mid-point lands up to 100 units off and breaks lock
-ERASED_BY_CHECK = pytest.mark.xfail(
-    strict=True, reason="lock-quality re-init loop erases the stream (open on the lqc and asym pages)")
-
 # The bit-true error rate may exceed the float path's by this factor plus this offset
 BOUND_FACTOR = 2.0
 BOUND_OFFSET = 1e-3
@@ -29,14 +23,16 @@ def truth_of(chan):
             "defect": chan.defect}
 
 
-@ERASED_BY_CHECK
 def test_clean_stream_locks_without_errors():
     chan = channel.generate("BD4", 20_000, 8, freq_offset=0.004, phase=0.4)
     model, words = run_model(chan, "BD4")
-    result = measure.measure(truth_of(chan), words, chan.sampled_bits)
-    # Framing confirmation waits for the second sync, so output starts after one frame
+    result = measure.measure(truth_of(chan), words, chan.sampled_bits, model.trace.decisions)
+    # The first sync in TRACK starts framing and the next found one confirms it, so the
+    # first unflagged bit comes at most two frames after the lock
     frame_len = formats.FORMATS["BD4"].frame_len
-    assert result["lock_bits"] is not None and result["lock_bits"] < 1_000 + frame_len
+    assert result["lock_bits"] is not None and result["lock_bits"] < 1_000
+    assert result["first_unflagged_bits"] is not None
+    assert result["first_unflagged_bits"] < result["lock_bits"] + 2 * frame_len
     assert result["slips"] == 0
     assert result["silent_errors"] == 0
 
@@ -73,7 +69,6 @@ def test_command_switch_empties_framer():
     assert beats[first_new][0] > switch + 1
 
 
-@ERASED_BY_CHECK
 @pytest.mark.parametrize("row,snr_db", [("BD4", 17.0), ("DVD8", 16.0)])
 def test_bit_true_within_float_bound(row, snr_db):
     chan = channel.generate(row, 60_000, 7, snr_db=snr_db, freq_offset=0.004, phase=0.3)
