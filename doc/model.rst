@@ -588,10 +588,13 @@ slip.
    * - Figure
      - Definition
    * - ``lock_bits``
+     - lock time, the channel bit from which the timing loop stays in TRACK or HOLD and
+       its decisions stay aligned with the transmitted bits (see below)
+   * - ``first_unflagged_bits``
      - channel bit of the first output bit after the last erasure that no defect explains
        (a defect explains erasures within 600 bits of it)
    * - ``slips``
-     - offset changes after that bit
+     - offset changes after the first unflagged bit
    * - ``silent_errors``
      - non-erased output bits that differ from the truth, plus non-erased bits that never
        line up with it
@@ -600,6 +603,24 @@ slip.
    * - ``frames``, ``misframed``
      - output frames that line up with the truth, and those among them whose first bit
        is not a transmitted frame start
+
+The lock time needs the timing loop's state, which the output does not carry. So
+``top.run_case`` writes ``decisions.txt`` into the case directory beside ``expect.txt``,
+one line per framer-input word with its lane-0 index, the lock state with which the timing
+loop processed it (from its residual) and its four decided NRZ bits. The RTL matches the
+model beat for beat, so these states are also the RTL's. ``measure.py`` cuts the decisions
+into windows of 256 bits after the last index restart (a reset or a command switch), finds
+the final offset and polarity from the last window that matches at least 80 % anywhere in
+the stream, and calls a window aligned when its best offset within +/-48 bits is the final
+one and at least 80 % of its bits match there. Windows within 600 bits of a defect are not
+judged, so a HOLD through a dropout keeps the lock. The lock time is the later of the word
+after the last one outside TRACK and HOLD and the end of the last window that is not
+aligned. Without ``decisions.txt`` it is None, and a lock target then fails.
+
+The lock targets of the top-level tests (4,000 bits) apply to ``lock_bits``. The first
+unflagged bit is judged only where a test states its own figure (``top_switch_reset_after``
+and ``top_switch_reset_before``, the third frame start after the switch boundary), and the
+defect-recovery figures stay on unflagged output bits.
 
 A stream with defects in its truth also gets the figures of the defect-recovery target,
 taken per defect and reported for the worst one. A defect is a run of bits marked
@@ -1208,15 +1229,15 @@ Lock-quality check in the model
 -------------------------------
 
 The model follows :doc:`units/lqc` and the confirmation, frame-error and verdict rules of
-:doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per word at
-the detector select, which is the framer-input timeline. For each word it takes four
-inputs of the same index: the word itself, the timing residual that the timing loop
-keeps per decision word (``TimingLoop.residuals``), the LMS error of the equalizer
-(``AdaptiveEqualizer.errors``) and the branch error of the Viterbi detector
-(``Viterbi.errors``). The page pairs these by word order with equal indices, so looking
-them up by index gives the same pairs. A missing residual never happens on the streams we
-run. If it did, the word would count in ``Top.trace.missing_residuals`` and read as
-FREQ_ACQ, which erases.
+:doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per
+framer-input word, that is the word on ``detect_o`` of the defect detector with its
+erasure marks, one clock after the detector select. For each word it takes three inputs
+of the same index: the word itself, the timing residual that the timing loop keeps per
+decision word (``TimingLoop.residuals``) and the LMS error word of the equalizer
+(``AdaptiveEqualizer.errors``). The page pairs these by word order with equal indices, so
+looking them up by index gives the same pairs. A missing residual never happens on the
+streams we run. If it did, the word would count in ``Top.trace.missing_residuals`` and
+read as FREQ_ACQ, which erases.
 
 Verdicts and re-init requests leave four clocks after the check takes their word, and
 they travel through the same event heap as the framer's events, so a soft reset drops them
@@ -1224,8 +1245,7 @@ like any other word in flight. The framer's back keeps the verdict queue and the
 confirmation copy, and erases every bit that no verdict covers. The asymmetry unit, the
 equalizer and the Viterbi detector each keep one pending request (a newer one ORs its
 flags and takes its index) and apply it before the first word whose lane-0 index i has
-sd(i, index) >= 0. The equalizer and the Viterbi detector run in every case, because the
-check reads their errors.
+sd(i, index) >= 0. The equalizer runs in every case, because the check reads its errors.
 
 An ``expect.txt`` line holds ``tdata`` (8 hex digits), ``tuser`` (11 hex digits, the 43
 bits of ``axis_user_t`` with ``frame_error`` between ``count`` and ``discontinuity``) and
@@ -1246,14 +1266,13 @@ two pages differ we chose as follows.
        saturated to 15 bits, its counted transitions, its short and long raw runs; zeros
        for held, blank and ignored words, and FREQ_ACQ for the word ignored at a command
        switch
-   * - branch error timing
-     - the Viterbi page gives the error of word J two words after J leaves on
-       ``detect_o``, where the lock-quality page expects it in the same clock, so the model
-       holds a word at the check until both error words of its index exist, for at most 4
-       later words
-   * - branch error in defects
-     - as the Viterbi page, defect lanes stay used, so with the Viterbi detector selected
-       the check judges windows inside defects
+   * - used lanes
+     - lane i of a word counts when bit i of the LMS error word's ``used`` is set and bit
+       i of the framer-input word's ``erase`` is clear, whatever the detector select, so
+       lanes inside defects and their guards and every lane the threshold path erases
+       outside TRACK contribute nothing
+   * - mean-square test
+     - fails when S2 > 64 * ``msq_limit`` * N, with the product at full width
    * - outstanding re-init
      - cleared by the first window that closes with sd(F, X) >= 0, judged or skipped
 
@@ -1262,7 +1281,7 @@ Silent-failure judgement
 
 ``measure.py`` treats every bit of a packet whose last word carries ``frame_error`` as
 erased, because the ECC discards such a frame. Those erasures count as expected, like the
-fill of a slipped frame, so they do not move ``lock_bits``. A stream then fails silently
+fill of a slipped frame, so they do not move ``first_unflagged_bits``. A stream then fails silently
 when any of the figures below is above zero. Isolated errors at the operating point are
 left to the accuracy target, which is why a window needs four errors.
 
@@ -1301,38 +1320,127 @@ The asymmetry streams and the tests below carry the targets ``silent_failures`` 
 Lock-quality results
 ~~~~~~~~~~~~~~~~~~~~
 
-These figures come from the model half of each ``make test-NAME`` (``gen_case.py`` and
-``measure.py``) with the mode tables of ``formats.py``. No RTL run is in them. Every stream
-leaves with every bit erased, so the silent-failure targets hold and every target that
-needs unerased output fails.
+The check judges the equalizer's LMS error whatever detector is selected, because the
+Viterbi branch error follows an offset or a bad set of taps through its adaptive levels
+while the LMS error against the fixed target shows both. A lane counts only where the
+error word uses it and the framer-input word does not erase it, so a window inside a
+dropout has N = 0 and is skipped. The mean square fails when S2 > 64 * ``msq_limit`` * N.
+Every row of ``formats.py`` uses the values below, which lie inside the clamps
+(``LQC_MEAN_LIMIT_MAX`` = 31, ``LQC_MSQ_LIMIT_MAX`` = 255, ``LQC_PHASE_LIMIT_MAX`` = 64)
+and the joint rule.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Erased
-     - Silent failures
-     - Result
-   * - ``top_false_match_BD4``, ``top_false_match_ARC``
-     - 100 %
-     - 0
-     - pass
-   * - ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4``, ``_ARC``
-     - 100 %
-     - 0
-     - fail, no resume after the dropout
-   * - ``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_bypass_ARC_cross``
-     - 100 %
-     - 0
-     - fail, no lock, baseline 108 and 97 units from its level
+   * - Field
+     - Value
+   * - ``window_shift``
+     - 5 (W = 32 words)
+   * - ``settle_windows``
+     - 2
+   * - ``viol_limit``
+     - 8
+   * - ``mean_limit``
+     - 16
+   * - ``msq_limit``
+     - 200
+   * - ``phase_limit``
+     - 48
 
-The cause is the response of the check, and it is open with the lock-quality and
-asymmetry pages. A mean-square failure re-initializes the taps to ``tap_init``, and the
-identity taps of the rows leave an LMS error far above the largest mean-square limit, so
-the next judged window after each re-init fails again. A mean failure re-initializes the
-baseline from the envelope mid-point, which with the rows' fast envelopes follows the
-data pattern rather than the offset, so the baseline lands far from its level and the
-timing loop loses lock.
+The figures below come from the model half of each ``make test-NAME`` (``gen_case.py``,
+then ``measure.py`` or ``check_case.py``) with these values. No RTL run is in them. Of
+the 76 top-level tests that measure targets, 52 meet every target on the model and 24 do
+not. No stream leaves a slip, a misframed frame or a window of errors unflagged, with one
+exception in measurement only (``top_vit_switch_target`` below).
+
+.. list-table:: Lock, defect and framing streams that meet their targets
+   :header-rows: 1
+
+   * - Test
+     - Lock time
+     - First unflagged bit
+     - Resume after the defect
+   * - ``top_lock_CD8_ci``
+     - 984
+     - 1,847
+     -
+   * - ``top_lock_slow_DVD8_ci``
+     - 909
+     - 3,154
+     -
+   * - ``top_lock_slow_BD1_ci``
+     - 867
+     - 4,082
+     -
+   * - ``top_lock_ARC_ci``
+     - 2,483
+     - 6,014
+     -
+   * - ``top_vit_lock_ARC``
+     - 2,398
+     - 5,998
+     -
+   * - ``top_sync_run_CD8``
+     - 619
+     - 1,847
+     -
+   * - ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4``, ``_ARC``
+     - 448, 521, 603, 1,184
+     - 1,453, 2,911, 3,965, 4,741
+     - 101, 73, 88, 93
+   * - ``top_dropout_BD2``, ``top_dropout_DVD8``, ``top_bright_BD4``
+     - 452, 512, 955
+     - 3,796, 2,619, 4,474
+     - 124, 124, 123
+   * - ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``
+     - 636, 649
+     - 2,922, 2,906
+     - 70, 97 (the second of two dropouts)
+   * - ``top_false_match_BD4``, ``top_false_match_ARC``
+     - 8,599, 8,523
+     - 10,931, 11,084
+     -
+
+The first unflagged bit follows the lock by one to three frames, because framing
+confirmation waits for a sync found at its flywheel position after the first sync in
+TRACK, and two settle windows of 128 bits follow.
+
+.. list-table:: Streams that miss a target on the model
+   :header-rows: 1
+
+   * - Test
+     - Missed target
+     - Cause
+   * - ``top_lock_short_BD2_30``, ``_BD4_35``, ``_ARC_33``
+     - lock time 15,996, 4,566 and 5,703 against 4,000
+     - the timing loop locks late, the check issues no re-init
+   * - ``top_asym_*`` at ``BASELINE_SHIFT`` 2 (six tests), ``top_asym_*_shift8`` (seven of
+       nine), ``top_asym_dc_step_limit_BD4_cross``, ``top_asym_neg_limit_ARC_cross``,
+       ``top_asym_neg_bypass_DVD8_cross``, ``top_asym_dc_step_bypass_ARC_cross``
+     - lock time, baseline distance (5 to 118 units against 4) or both
+     - mean failures re-initialize the baseline from the envelope mid-point, which lands it
+       far from its level, so the mean fails again and lock is lost
+   * - ``top_switch_reset_after``
+     - first unflagged bit 18,701 against the test's 18,098
+     - five mean failures in a row after the relock
+   * - ``top_defect_acquire_BD2``
+     - no resume in 12,000 bits
+     - the loop stays in FREQ_ACQ after a dropout during acquisition
+   * - ``top_vit_switch_target``
+     - 294 unflagged errors as measured
+     - the window across the target switch fails mean and mean square, the re-inits break
+       lock and the output resumes 88 bits short after 13,500 erased bits, which is more
+       than ``measure.py`` follows (48 bits), so it counts correct bits as errors
+   * - ``top_vit_switch_round_trip``
+     - second switch never starts
+     - frame lock is lost after the first target switch
+
+The frame-boundary switches without the Viterbi detector (``top_switch_ratio``,
+``top_switch_round_trip``, ``top_switch_late_arm``, ``top_cd_sync_alias_37``) meet their
+targets with no lost or duplicated bit, but the check fails every window after the switch
+until the timing loop loses lock, and 52 % to 62 % of their output is erased. The
+``*_long`` asymmetry streams (200,000 and 400,000 bits) and the one-million-bit lock rows of
+``make targets`` were not run with these rules.
 
 Lock-quality calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1678,7 +1786,7 @@ we measured.
 Lock time
 '''''''''
 
-``lock_bits`` of ``measure.py`` is the bit after the last unexpected erasure, so the check's
+``first_unflagged_bits`` of ``measure.py`` is the bit after the last unexpected erasure, so the check's
 own erasures move it. We also took the lock as the later of two bits: the end of the last
 window with a word outside TRACK and HOLD, and the end of the last window whose decisions
 (erasures cleared) are 5 % wrong or more. Both come from the window records, so they are
@@ -1696,7 +1804,7 @@ FILE``). None of them issued a re-init from a window.
      - Aligned from
      - Lock
      - First unflagged bit
-     - ``lock_bits``
+     - ``first_unflagged_bits``
    * - ``top_lock_CD8_ci``
      - 60,000
      - 1,109

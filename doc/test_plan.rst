@@ -112,8 +112,9 @@ framing, and framing confirmation erases every bit until a later sync is found a
 flywheel position, so the first unflagged bit can come up to two frames after the lock
 (3,864 bits on BD). It can also come before the lock when the loop lost its first TRACK
 and the bits sent before that were right. The
-requirement's 4,000 bits apply to the lock time. ``lock_bits`` of ``measure.py``, which
-the RTL stream tests report, is the first unflagged bit.
+requirement's 4,000 bits apply to the lock time, which ``measure.py`` reports as
+``lock_bits`` from the timing loop's state per word in the case's ``decisions.txt``. The
+first unflagged bit is ``first_unflagged_bits``.
 
 One seed per row hides late locks, so the lock time is measured on at least ten seeds
 per row and sign of the offset, and the seed also sets the starting phase.
