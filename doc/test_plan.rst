@@ -189,12 +189,14 @@ Field                                                 Value      Word           
 ``ATTACK_SHIFT``, ``DECAY_SHIFT``                     1, 2       ``DEF_ENV`` 0x0000_0201     :doc:`units/defect`
 ``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   120, 128   ``DEF_LEVEL`` 0x0080_0078   :doc:`units/defect`
 ``PRE_GUARD``, ``POST_GUARD``                         32, 64     ``DEF_GUARD`` 0x0000_4020   :doc:`units/defect`
-``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  4, 2, 8    ``LQC_CTRL`` 0x0008_0204    no page value yet
-``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        8, 64, 64  ``LQC_LIMIT`` 0x0040_4008   no page value yet
+``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  5, 2, 8    ``LQC_CTRL`` 0x0008_0205    :doc:`model`
+``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        16, 200,   ``LQC_LIMIT`` 0x0030_C810   :doc:`model`
+                                                      48
 ====================================================  =========  ==========================  ====================
 
-The baseline acquisition and lock-quality values lie inside the clamps and joint rules of
-:doc:`interface` but have not been tuned on streams. A test of another setting programs
+The baseline acquisition values lie inside the clamps and joint rules of
+:doc:`interface` but have not been tuned on streams. The lock-quality values come from
+the calibration on the model. A test of another setting programs
 it in its own scenario and leaves the tables alone:
 
 ===================================  ==============================================================
