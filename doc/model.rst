@@ -1438,7 +1438,10 @@ TRACK, and two settle windows of 128 bits follow.
 The frame-boundary switches without the Viterbi detector (``top_switch_ratio``,
 ``top_switch_round_trip``, ``top_switch_late_arm``, ``top_cd_sync_alias_37``) meet their
 targets with no lost or duplicated bit, but the check fails every window after the switch
-until the timing loop loses lock, and 52 % to 62 % of their output is erased. The
+until the timing loop loses lock, and 52 % to 62 % of their output is erased. In
+``top_switch_ratio`` (CD2 to DVD1) the LMS error after the switch has an RMS of about 139
+against the 113 that ``msq_limit`` 200 allows, and the taps re-initialized to ``tap_init``
+do not bring it down before the next judged window. The
 ``*_long`` asymmetry streams (200,000 and 400,000 bits) and the one-million-bit lock rows of
 ``make targets`` were not run with these rules.
 
