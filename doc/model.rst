@@ -588,10 +588,13 @@ slip.
    * - Figure
      - Definition
    * - ``lock_bits``
+     - lock time, the channel bit from which the timing loop stays in TRACK or HOLD and
+       its decisions stay aligned with the transmitted bits (see below)
+   * - ``first_unflagged_bits``
      - channel bit of the first output bit after the last erasure that no defect explains
        (a defect explains erasures within 600 bits of it)
    * - ``slips``
-     - offset changes after that bit
+     - offset changes after the first unflagged bit
    * - ``silent_errors``
      - non-erased output bits that differ from the truth, plus non-erased bits that never
        line up with it
@@ -600,6 +603,24 @@ slip.
    * - ``frames``, ``misframed``
      - output frames that line up with the truth, and those among them whose first bit
        is not a transmitted frame start
+
+The lock time needs the timing loop's state, which the output does not carry. So
+``top.run_case`` writes ``decisions.txt`` into the case directory beside ``expect.txt``,
+one line per framer-input word with its lane-0 index, the lock state with which the timing
+loop processed it (from its residual) and its four decided NRZ bits. The RTL matches the
+model beat for beat, so these states are also the RTL's. ``measure.py`` cuts the decisions
+into windows of 256 bits after the last index restart (a reset or a command switch), finds
+the final offset and polarity from the last window that matches at least 80 % anywhere in
+the stream, and calls a window aligned when its best offset within +/-48 bits is the final
+one and at least 80 % of its bits match there. Windows within 600 bits of a defect are not
+judged, so a HOLD through a dropout keeps the lock. The lock time is the later of the word
+after the last one outside TRACK and HOLD and the end of the last window that is not
+aligned. Without ``decisions.txt`` it is None, and a lock target then fails.
+
+The lock targets of the top-level tests (4,000 bits) apply to ``lock_bits``. The first
+unflagged bit is judged only where a test states its own figure (``top_switch_reset_after``
+and ``top_switch_reset_before``, the third frame start after the switch boundary), and the
+defect-recovery figures stay on unflagged output bits.
 
 A stream with defects in its truth also gets the figures of the defect-recovery target,
 taken per defect and reported for the worst one. A defect is a run of bits marked
@@ -1208,15 +1229,15 @@ Lock-quality check in the model
 -------------------------------
 
 The model follows :doc:`units/lqc` and the confirmation, frame-error and verdict rules of
-:doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per word at
-the detector select, which is the framer-input timeline. For each word it takes four
-inputs of the same index: the word itself, the timing residual that the timing loop
-keeps per decision word (``TimingLoop.residuals``), the LMS error of the equalizer
-(``AdaptiveEqualizer.errors``) and the branch error of the Viterbi detector
-(``Viterbi.errors``). The page pairs these by word order with equal indices, so looking
-them up by index gives the same pairs. A missing residual never happens on the streams we
-run. If it did, the word would count in ``Top.trace.missing_residuals`` and read as
-FREQ_ACQ, which erases.
+:doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per
+framer-input word, that is the word on ``detect_o`` of the defect detector with its
+erasure marks, one clock after the detector select. For each word it takes three inputs
+of the same index: the word itself, the timing residual that the timing loop keeps per
+decision word (``TimingLoop.residuals``) and the LMS error word of the equalizer
+(``AdaptiveEqualizer.errors``). The page pairs these by word order with equal indices, so
+looking them up by index gives the same pairs. A missing residual never happens on the
+streams we run. If it did, the word would count in ``Top.trace.missing_residuals`` and
+read as FREQ_ACQ, which erases.
 
 Verdicts and re-init requests leave four clocks after the check takes their word, and
 they travel through the same event heap as the framer's events, so a soft reset drops them
@@ -1224,8 +1245,7 @@ like any other word in flight. The framer's back keeps the verdict queue and the
 confirmation copy, and erases every bit that no verdict covers. The asymmetry unit, the
 equalizer and the Viterbi detector each keep one pending request (a newer one ORs its
 flags and takes its index) and apply it before the first word whose lane-0 index i has
-sd(i, index) >= 0. The equalizer and the Viterbi detector run in every case, because the
-check reads their errors.
+sd(i, index) >= 0. The equalizer runs in every case, because the check reads its errors.
 
 An ``expect.txt`` line holds ``tdata`` (8 hex digits), ``tuser`` (11 hex digits, the 43
 bits of ``axis_user_t`` with ``frame_error`` between ``count`` and ``discontinuity``) and
@@ -1246,14 +1266,13 @@ two pages differ we chose as follows.
        saturated to 15 bits, its counted transitions, its short and long raw runs; zeros
        for held, blank and ignored words, and FREQ_ACQ for the word ignored at a command
        switch
-   * - branch error timing
-     - the Viterbi page gives the error of word J two words after J leaves on
-       ``detect_o``, where the lock-quality page expects it in the same clock, so the model
-       holds a word at the check until both error words of its index exist, for at most 4
-       later words
-   * - branch error in defects
-     - as the Viterbi page, defect lanes stay used, so with the Viterbi detector selected
-       the check judges windows inside defects
+   * - used lanes
+     - lane i of a word counts when bit i of the LMS error word's ``used`` is set and bit
+       i of the framer-input word's ``erase`` is clear, whatever the detector select, so
+       lanes inside defects and their guards and every lane the threshold path erases
+       outside TRACK contribute nothing
+   * - mean-square test
+     - fails when S2 > 64 * ``msq_limit`` * N, with the product at full width
    * - outstanding re-init
      - cleared by the first window that closes with sd(F, X) >= 0, judged or skipped
 
@@ -1262,7 +1281,7 @@ Silent-failure judgement
 
 ``measure.py`` treats every bit of a packet whose last word carries ``frame_error`` as
 erased, because the ECC discards such a frame. Those erasures count as expected, like the
-fill of a slipped frame, so they do not move ``lock_bits``. A stream then fails silently
+fill of a slipped frame, so they do not move ``first_unflagged_bits``. A stream then fails silently
 when any of the figures below is above zero. Isolated errors at the operating point are
 left to the accuracy target, which is why a window needs four errors.
 
@@ -1301,35 +1320,552 @@ The asymmetry streams and the tests below carry the targets ``silent_failures`` 
 Lock-quality results
 ~~~~~~~~~~~~~~~~~~~~
 
-These figures come from the model half of each ``make test-NAME`` (``gen_case.py`` and
-``measure.py``) with the mode tables of ``formats.py``. No RTL run is in them. Every stream
-leaves with every bit erased, so the silent-failure targets hold and every target that
-needs unerased output fails.
+The check judges the equalizer's LMS error whatever detector is selected, because the
+Viterbi branch error follows an offset or a bad set of taps through its adaptive levels
+while the LMS error against the fixed target shows both. A lane counts only where the
+error word uses it and the framer-input word does not erase it, so a window inside a
+dropout has N = 0 and is skipped. The mean square fails when S2 > 64 * ``msq_limit`` * N.
+Every row of ``formats.py`` uses the values below, which lie inside the clamps
+(``LQC_MEAN_LIMIT_MAX`` = 31, ``LQC_MSQ_LIMIT_MAX`` = 255, ``LQC_PHASE_LIMIT_MAX`` = 64)
+and the joint rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``window_shift``
+     - 5 (W = 32 words)
+   * - ``settle_windows``
+     - 2
+   * - ``viol_limit``
+     - 8
+   * - ``mean_limit``
+     - 16
+   * - ``msq_limit``
+     - 200
+   * - ``phase_limit``
+     - 48
+
+The figures below come from the model half of each ``make test-NAME`` (``gen_case.py``,
+then ``measure.py`` or ``check_case.py``) with these values. No RTL run is in them. Of
+the 76 top-level tests that measure targets, 52 meet every target on the model and 24 do
+not. No stream leaves a slip, a misframed frame or a window of errors unflagged, with one
+exception in measurement only (``top_vit_switch_target`` below).
+
+.. list-table:: Lock, defect and framing streams that meet their targets
+   :header-rows: 1
+
+   * - Test
+     - Lock time
+     - First unflagged bit
+     - Resume after the defect
+   * - ``top_lock_CD8_ci``
+     - 984
+     - 1,847
+     -
+   * - ``top_lock_slow_DVD8_ci``
+     - 909
+     - 3,154
+     -
+   * - ``top_lock_slow_BD1_ci``
+     - 867
+     - 4,082
+     -
+   * - ``top_lock_ARC_ci``
+     - 2,483
+     - 6,014
+     -
+   * - ``top_vit_lock_ARC``
+     - 2,398
+     - 5,998
+     -
+   * - ``top_sync_run_CD8``
+     - 619
+     - 1,847
+     -
+   * - ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4``, ``_ARC``
+     - 448, 521, 603, 1,184
+     - 1,453, 2,911, 3,965, 4,741
+     - 101, 73, 88, 93
+   * - ``top_dropout_BD2``, ``top_dropout_DVD8``, ``top_bright_BD4``
+     - 452, 512, 955
+     - 3,796, 2,619, 4,474
+     - 124, 124, 123
+   * - ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``
+     - 636, 649
+     - 2,922, 2,906
+     - 70, 97 (the second of two dropouts)
+   * - ``top_false_match_BD4``, ``top_false_match_ARC``
+     - 8,599, 8,523
+     - 10,931, 11,084
+     -
+
+The first unflagged bit follows the lock by one to three frames, because framing
+confirmation waits for a sync found at its flywheel position after the first sync in
+TRACK, and two settle windows of 128 bits follow.
+
+.. list-table:: Streams that miss a target on the model
+   :header-rows: 1
+
+   * - Test
+     - Missed target
+     - Cause
+   * - ``top_lock_short_BD2_30``, ``_BD4_35``, ``_ARC_33``
+     - lock time 15,996, 4,566 and 5,703 against 4,000
+     - the timing loop locks late, the check issues no re-init
+   * - ``top_asym_*`` at ``BASELINE_SHIFT`` 2 (six tests), ``top_asym_*_shift8`` (seven of
+       nine), ``top_asym_dc_step_limit_BD4_cross``, ``top_asym_neg_limit_ARC_cross``,
+       ``top_asym_neg_bypass_DVD8_cross``, ``top_asym_dc_step_bypass_ARC_cross``
+     - lock time, baseline distance (5 to 118 units against 4) or both
+     - mean failures re-initialize the baseline from the envelope mid-point, which lands it
+       far from its level, so the mean fails again and lock is lost
+   * - ``top_switch_reset_after``
+     - first unflagged bit 18,701 against the test's 18,098
+     - five mean failures in a row after the relock
+   * - ``top_defect_acquire_BD2``
+     - no resume in 12,000 bits
+     - the loop stays in FREQ_ACQ after a dropout during acquisition
+   * - ``top_vit_switch_target``
+     - 294 unflagged errors as measured
+     - the window across the target switch fails mean and mean square, the re-inits break
+       lock and the output resumes 88 bits short after 13,500 erased bits, which is more
+       than ``measure.py`` follows (48 bits), so it counts correct bits as errors
+   * - ``top_vit_switch_round_trip``
+     - second switch never starts
+     - frame lock is lost after the first target switch
+
+The frame-boundary switches without the Viterbi detector (``top_switch_ratio``,
+``top_switch_round_trip``, ``top_switch_late_arm``, ``top_cd_sync_alias_37``) meet their
+targets with no lost or duplicated bit, but the check fails every window after the switch
+until the timing loop loses lock, and 52 % to 62 % of their output is erased. In
+``top_switch_ratio`` (CD2 to DVD1) the LMS error after the switch has an RMS of about 139
+against the 113 that ``msq_limit`` 200 allows, and the taps re-initialized to ``tap_init``
+do not bring it down before the next judged window. The
+``*_long`` asymmetry streams (200,000 and 400,000 bits) and the one-million-bit lock rows of
+``make targets`` were not run with these rules.
+
+Lock-quality calibration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We calibrated the check on the model with ``dv/model/lqc_calib.py``, which runs the streams
+of the top-level tests (20,000 bits each) and records, for every window, the sums of both
+detectors' errors, the phase sums and the violations. It changes the rules only in a
+subclass of ``QualityCheck`` and, for the restart values, a patched copy of the asymmetry
+unit's ``push``, so the project model stays the baseline. A window is classed by its own
+decisions: we clear every erasure, align the output with ``measure.py`` and take the error
+rate of the bits from 256 bits before the window to its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Windows
+   * - healthy
+     - decisions under 1 % wrong, TRACK or HOLD, more than 600 bits from a defect
+   * - healthy, no crossing term
+     - as healthy, in the asymmetry and DC-step tests that run the baseline at shift 2
+       with ``cross_shift`` 0 (``asym_pos_limit``, ``asym_neg_limit``,
+       ``asym_dc_step_bypass``)
+   * - grey
+     - decisions 1 % wrong or more, mostly BD4 at 14 dB SNR with a 0.2 % offset
+   * - offset
+     - after a DC step of 20 or 40 units with the baseline loop off (both shifts 0)
+   * - broken
+     - ``adapt_limits`` on BD4 and ARC, taps loaded at saturation (``MU_SHIFT`` is clamped
+       to 7 and ``tap_init`` holds the extreme taps), no output bit lines up with the data
+
+The windows were recorded at W = 8 with re-inits off and summed into 16 and 32 words, so
+one run gives every W. Note that the BD4 stream at 14 dB is not broken with re-inits off.
+About half of its windows are under 1 % wrong and the rest between 1 % and 10 %. Under the
+current rules and values about 40 % of its decisions are wrong, and that comes from the
+re-init cycle, not from the noise.
+
+Residuals per lane at W = 32 words
+''''''''''''''''''''''''''''''''''
+
+Command: ``lqc_calib.py --policy none --set lqc__window_shift=3 --json stats.json``, then
+``lqc_calib.py report stats.json``. Healthy classes give the 50th, 99th and 99.9th
+percentile and the maximum, the others the minimum, 1st percentile and median. "LMS" is the
+equalizer's error, "branch" the Viterbi detector's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Windows
+     - abs(S1)/N, LMS
+     - abs(S1)/N, branch
+     - S2/N, LMS
+     - S2/N, branch
+     - abs(P)/Np
+     - V
+   * - healthy
+     - 3165
+     - 1.3, 9.4, 16.9, 52.3
+     - 1.2, 7.3, 11.6, 53.8
+     - 1320, 4474, 6136, 13124
+     - 826, 2945, 4412, 17004
+     - 1.0, 11.9, 22.4, 29.5
+     - 0, 0, 1, 4
+   * - healthy, no crossing term
+     - 378
+     - 12.8, 53.8, 64.2, 67.2
+     - 8.2, 34.1, 36.3, 36.4
+     - 2952, 5252, 5631, 5642
+     - 1668, 3688, 4219, 4401
+     - 0.7, 10.9, 18.7, 18.9
+     - 0, 0, 0.6, 1
+   * - grey
+     - 128
+     - 0.1, 0.2, 4.3
+     - 0.0, 0.0, 2.7
+     - 1319, 1935, 4170
+     - 625, 1424, 2436
+     - 0.0, 0.1, 5.4
+     - 0, 0, 0
+   * - offset
+     - 79
+     - 16.3, 19.2, 28.4
+     - 0.8, 1.5, 11.6
+     - 971, 1230, 1895
+     - 534, 550, 855
+     - 0.0, 0.0, 0.6
+     - 0, 0, 0
+   * - broken
+     - 181
+     - 0.0, 1.4, 76.6
+     - 0.1, 0.2, 8.3
+     - 33772, 35891, 41311
+     - 3287, 3697, 8397
+     - 0.0, 0.1, 2.3
+     - 0, 0, 0
+
+At W = 16 the healthy maxima are 57.7 (mean, LMS) and 23,843 (mean square, LMS, one window
+across the frame-boundary switch of ``switch_frame``), and the broken minimum of the LMS
+mean square is 30,014. At W = 8 the offset class reaches down to 0.5 because its first
+windows still hold samples from before the step.
+
+Three things follow. The Viterbi branch error does not see either failure, because the
+adaptive levels follow both the offset and the saturated taps (broken minimum 3,287 against
+a healthy maximum of 17,004). The LMS error separates them by a factor of 2.5 in the mean
+square. Both the phase and the violation tests stay quiet on every class, so they catch
+none of these failures and are left to timing faults. The mean-square limit needs about
+12,800 per lane, which 16 * ``msq_limit`` with ``msq_limit`` at most 64 cannot reach.
+
+Proposed values
+'''''''''''''''
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field or rule
+     - Now
+     - Proposed
+   * - source of S1 and S2
+     - selected detector
+     - LMS error of ``sw_adeq`` whatever the detector, N counted on its used lanes
+   * - ``window_shift``
+     - 4 (W = 16)
+     - 5 (W = 32)
+   * - ``settle_windows``
+     - 2
+     - 2
+   * - ``mean_limit``, clamp maximum
+     - 8, 10
+     - 16, 31
+   * - mean-square test, ``msq_limit``, clamp maximum
+     - S2 > 16 * ``msq_limit`` * N, 64, 64
+     - S2 > 64 * ``msq_limit`` * N, 200, 255
+   * - ``phase_limit``
+     - 64
+     - 48
+   * - ``viol_limit``
+     - 8
+     - 8
+
+The product 64 * 255 * 128 needs 21 bits. With these values, on the windows above (from
+``lqc_calib.py report``, counted offline):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - W = 16, failing
+     - W = 32, failing
+     - Test that fails
+   * - healthy
+     - 0.17 %
+     - 0.16 %
+     - mean, a few mean square at the switch and after the DC step
+   * - healthy, no crossing term
+     - 41 %
+     - 42 %
+     - mean
+   * - grey
+     - 9.2 %
+     - 3.1 %
+     - mean
+   * - offset
+     - 97.5 %
+     - 100 %
+     - mean
+   * - broken
+     - 100 %
+     - 100 %
+     - mean square
+
+At W = 16 the same limits miss 2.5 % of the offset windows, which is why we propose W = 32.
+The tests with the baseline at shift 2 and no crossing term leave a true mean error of 13
+to 67 units, so they fail the mean test at any limit the clamp allows. Their bits are right,
+so this costs output, not safety, but those tests will not meet their lock figure unless
+they move to the crossing term.
+
+Re-init responses
+'''''''''''''''''
+
+Command: ``lqc_calib.py --proposed --set lqc__window_shift=5 --policy POLICY --json
+FILE``, then ``lqc_calib.py policies FILE``. Every run uses the proposed values above,
+except the first row, which is the project model with ``formats.py`` as it stands. Loss of
+lock re-initializes every loop in every row, and a changed restart value applies to those
+re-inits too. There are 24 healthy and 7 damaged streams (the DC step at
+``cross_shift`` 0, two BD4 streams at 14 dB, the two ``adapt_limits``
+streams and the two open-loop DC steps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Healthy erased, after lock
+     - Healthy silent failures (streams)
+     - Healthy lock within 4,000 bits
+     - Damaged erased
+     - Damaged silent failures (streams)
+     - Re-inits, healthy and damaged
+     - Resume after dropout (DVD8, BD4 bright)
+   * - current rules and values
+     - 100 %, 100 %
+     - 0
+     - 0
+     - 100 %
+     - 0
+     - 391, 230
+     - none, none
+   * - (a) page rules
+     - 37.3 %, 8.6 %
+     - 0
+     - 10
+     - 84.8 %
+     - 10 (1)
+     - 40, 80
+     - none, 507
+   * - (b) holdoff until a judged window passes
+     - 36.0 %, 16.7 %
+     - 0
+     - 10
+     - 79.6 %
+     - 22 (1)
+     - 21, 17
+     - none, none
+   * - (c) baseline restarts from its own value
+     - 37.8 %, 21.0 %
+     - 0
+     - 10
+     - 73.5 %
+     - 32 (2)
+     - 198, 212
+     - none, 251
+   * - (c) baseline restarts from zero
+     - 34.0 %, 12.7 %
+     - 0
+     - 10
+     - 72.7 %
+     - 32 (2)
+     - 121, 195
+     - none, 251
+   * - (c) baseline restarts from the 16-word mean mid-point
+     - 35.4 %, 4.4 %
+     - 0
+     - 10
+     - 84.8 %
+     - 10 (1)
+     - 41, 84
+     - none, 507
+   * - (d) erase only
+     - 31.5 %, 4.6 %
+     - 1 (1)
+     - 11
+     - 73.0 %
+     - 33 (3)
+     - 3, 5
+     - 252, 251
+   * - (b) holdoff with the 16-word mean restart
+     - 30.8 %, 4.2 %
+     - 1 (1)
+     - 10
+     - 74.3 %
+     - 32 (2)
+     - 21, 16
+     - 1,020, 1,403
+   * - mean failures only, 16-word mean restart
+     - 32.8 %, 8.6 %
+     - 1 (1)
+     - 11
+     - 72.5 %
+     - 32 (3)
+     - 52, 167
+     - 380, 891
+
+Apart from the DC step below, every silent failure of the damaged streams is in the two BD4
+streams at 14 dB, which are noise-limited rather than broken. Their grey windows overlap
+the healthy ones in both the mean and the mean square, so no limit that keeps ARC quiet
+erases them. Erase only, the holdoff with the 16-word restart and the mean-only response
+also leave one silent failure (21 to 28 unflagged errors) at the 40-unit DC step on ARC, in
+the healthy stream with the crossing term and, for erase only and the mean-only response,
+also without it. The restarts from the 16-word mean and from the envelope mid-point give
+the same damaged figures, and the 16-word mean halves the erasures after lock on the
+healthy streams.
+
+We ran the four leading responses again with every seed raised by 100
+(``--seed-offset 100``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Healthy erased, after lock
+     - Healthy silent failures (streams)
+     - Damaged silent failures (streams)
+     - Resume after dropout (DVD8, BD4 bright)
+   * - (a) page rules
+     - 30.2 %, 16.9 %
+     - 1 (1)
+     - 6 (1)
+     - none, 508
+   * - (c) 16-word mean restart
+     - 26.1 %, 8.3 %
+     - 1 (1)
+     - 6 (1)
+     - none, 764
+   * - (d) erase only
+     - 26.2 %, 12.9 %
+     - 1 (1)
+     - 6 (1)
+     - 246, 252
+   * - (b) holdoff with the 16-word mean restart
+     - 27.2 %, 8.6 %
+     - 2 (2)
+     - 6 (1)
+     - 374, 636
+
+The healthy silent failure common to all four is one slip with no bit in error in
+``switch_command`` on BD4 (seed 117), which the check does not change. The holdoff adds one
+of 69 errors after the bright defect on BD4 (seed 154). The damaged ones are again the BD4
+stream at 14 dB. The DVD8 dropout again never resumes when a window re-initializes the taps.
+
+We recommend the proposed values with the page rules and one change to the baseline
+restart:
+
+    A baseline re-init loads the accumulator with M = S >> 4 (arithmetic shift), where S
+    is the sum of ``envelope_mid_i`` over the 16 words that the asymmetry unit accepted up
+    to and including the restart word, and then runs at ``BASELINE_ACQ_SHIFT`` for
+    ``BASELINE_ACQ_WORDS`` words as before.
+
+The model was run only where 16 words had passed since the last reset, which holds for
+every re-init on these streams.
+
+Two cases remain open with the recommended response. In ``top_dropout_DVD8`` the windows
+inside the 500-bit dropout keep 96 to 128 of 128 lanes used, so they are judged with an LMS
+mean square of 45,000 to 52,000. The mean-square failure re-initializes the taps in the
+middle of the dropout, the following mean failures restart the baseline, and the timing
+loop leaves TRACK about 1,500 bits after the first failure and does not relock before the
+stream ends, so the output never resumes. With erase only the same stream resumes 252 bits
+after the dropout. The fix belongs to the ``used`` flags of the error words inside defects.
+The BD4 stream at 14 dB leaves 10 silent windows (58 unflagged errors) with the page rules,
+the 16-word restart and erase only, and its second seed 22 (146 errors) with erase only and
+the holdoff, so noise that leaves the detector 1 % to 10 % wrong is not caught by any limit
+we measured.
+
+Lock time
+'''''''''
+
+``first_unflagged_bits`` of ``measure.py`` is the bit after the last unexpected erasure, so the check's
+own erasures move it. We also took the lock as the later of two bits: the end of the last
+window with a word outside TRACK and HOLD, and the end of the last window whose decisions
+(erasures cleared) are 5 % wrong or more. Both come from the window records, so they are
+good to about one window (128 bits) plus the 256 bits over which a window's errors are
+counted. The runs use the proposed values and the 16-word restart (``lqc_calib.py
+--proposed --set lqc__window_shift=5 --policy slow --streams ...``, then ``lqc_calib.py lock
+FILE``). None of them issued a re-init from a window.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Erased
-     - Silent failures
-     - Result
-   * - ``top_false_match_BD4``, ``top_false_match_ARC``
-     - 100 %
-     - 0
-     - pass
-   * - ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4``, ``_ARC``
-     - 100 %
-     - 0
-     - fail, no resume after the dropout
-   * - ``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_bypass_ARC_cross``
-     - 100 %
-     - 0
-     - fail, no lock, baseline 108 and 97 units from its level
+     - Bits
+     - Stays in TRACK from
+     - Aligned from
+     - Lock
+     - First unflagged bit
+     - ``first_unflagged_bits``
+   * - ``top_lock_CD8_ci``
+     - 60,000
+     - 1,109
+     - 598
+     - 1,109
+     - 1,494
+     - 1,847
+   * - ``top_lock_slow_DVD8_ci``
+     - 60,000
+     - 1,134
+     - 749
+     - 1,134
+     - 1,516
+     - 3,154
+   * - ``top_lock_slow_BD1_ci``
+     - 60,000
+     - 980
+     - 595
+     - 980
+     - 1,365
+     - 4,082
+   * - ``top_lock_ARC_ci``
+     - 60,000
+     - 2,703
+     - 1,550
+     - 2,703
+     - 3,086
+     - 6,014
+   * - ``top_lock_short_BD2_30``
+     - 20,000
+     - 16,101
+     - 16,101
+     - 16,101
+     - 16,487
+     - 19,538
+   * - ``top_lock_short_BD4_35``
+     - 20,000
+     - 4,713
+     - 4,585
+     - 4,713
+     - 5,101
+     - 7,941
+   * - ``top_lock_short_ARC_33``
+     - 20,000
+     - 5,890
+     - 4,482
+     - 5,890
+     - 6,274
+     - 9,428
 
-The cause is the response of the check, and it is open with the lock-quality and
-asymmetry pages. A mean-square failure re-initializes the taps to ``tap_init``, and the
-identity taps of the rows leave an LMS error far above the largest mean-square limit, so
-the next judged window after each re-init fails again. A mean failure re-initializes the
-baseline from the envelope mid-point, which with the rows' fast envelopes follows the
-data pattern rather than the offset, so the baseline lands far from its level and the
-timing loop loses lock.
+With this definition the four CI lock tests meet 4,000 bits and the three short lock tests
+do not. Their late lock is the timing loop's, because the check issued no re-init in them.
+The first unflagged bit follows the lock by about 380 bits, that is the window that holds
+the lock bit and the two settle windows.
+
+Not measured
+''''''''''''
+
+The lock rows of the target runs (ten rows, ``lock`` and ``lock_slow``, one million bits)
+were not run with the new definition. A baseline that relocks 20 units off was not
+produced directly, and the open-loop DC steps stand in for it. No RTL was run.
