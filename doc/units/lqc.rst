@@ -9,8 +9,8 @@ timeline and let a bit leave unflagged only when its window passed and the check
 settled. Per window the check forms the mean and the mean square of the equalizer's LMS
 error, the mean signed phase error of the timing loop and the count of raw
 run-length violations. A window outside its limits erases the bits it covers at the back
-of the framer, and a mean or mean-square failure re-initializes the loop it belongs to.
-Every loss of lock re-initializes every adaptive loop.
+of the framer, and a mean-square failure re-initializes the equalizer taps and the Viterbi
+levels. Every loss of lock re-initializes every adaptive loop.
 
 We take the LMS error whatever the detector select, because it separates a baseline
 offset and saturated taps from a healthy loop. The Viterbi branch error does not, since the
@@ -236,7 +236,7 @@ working copy:
      - Response
    * - mean
      - abs(S1) > ``mean_limit`` * N
-     - erase, re-init ``baseline``
+     - erase only
    * - mean square
      - S2 > 64 * ``msq_limit`` * N
      - erase, re-init ``taps`` and ``levels``
@@ -248,8 +248,11 @@ working copy:
      - erase only
 
 Phase and violation failures erase only, because loss of lock stays with the timing
-loop's own monitors. Mean and mean square may fail together, and then one re-init
-carries all three flags.
+loop's own monitors. A mean failure erases only as well. We tried restarting the baseline
+on it, from the envelope mid-point and from other values, and on the model the restarted
+baseline kept failing wherever the offset was real (marks 10 % long or short, frame-boundary
+switches) and broke lock, while the crossing term takes a true DC step by itself. The
+baseline is still restarted at a loss of lock.
 
 Settle count
 ~~~~~~~~~~~~
@@ -274,7 +277,8 @@ Re-initialization
 
 A re-init is issued by a word, never by a clock, in two cases:
 
-- a judged window fails its mean or mean-square test, issued by its closing word;
+- a judged window fails its mean-square test, issued by its closing word, which
+  re-initializes the taps and the levels;
 - loss of lock: a word whose ``lock_state`` is FREQ_ACQ follows a word whose
   ``lock_state`` is TRACK or HOLD. It re-initializes the baseline, the taps and the
   levels.
@@ -563,34 +567,43 @@ limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
      - 32 to 39
      - 128
      - S1 = 700
-     - mean fails, re-init
+     - mean fails
      - 2
      - 159
      - 1
-   * - 5 to 8
-     - 40 to 71
-     - 160 to 256
-     - any
-     - blind, skipped
-     - 2
-     - 191 to 287
-     - 1
-   * - 9
-     - 72 to 79
-     - 288
+   * - 5
+     - 40 to 47
+     - 160
      - as window 1
      - pass
      - 1
-     - 319
+     - 191
      - 1
+   * - 6
+     - 48 to 55
+     - 192
+     - as window 1
+     - pass
+     - 0
+     - 223
+     - 1
+   * - 7
+     - 56 to 63
+     - 224
+     - as window 1
+     - pass
+     - 0
+     - 255
+     - 0
 
 Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
 has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
-20 units off. Its closing word 39 issues a re-init with ``baseline`` = 1 and ``index`` =
-156 + 128 = 284, raises ``quality_fail_o`` and ``quality_reinit_o``, and sets s = 2.
-Windows 5 to 8 start before index 284, so they are blind. Window 9 starts at 288 and is
-judged again. If it and window 10 pass, window 11 is the next unflagged window.
+20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2, and it issues
+no re-init. Windows 5 and 6 pass and are erased while s counts down, and window 7 is the
+next unflagged window. Had window 4 also failed its mean-square test, word 39 would have
+issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows 5
+to 8 would have been blind.
 
 Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
 of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
@@ -650,11 +663,11 @@ test-lqc_NAME`` at ``LQC_SEED`` = 1.
      - 3
      - 0
    * - ``mean``
-     - a mean error of 20 and of -9, blind windows after each re-init
+     - a mean error of 20 and of -9, each failing window erased with no re-init
      - 613
      - 25
-     - 14
-     - 2
+     - 11
+     - 0
    * - ``msq``
      - noise of 60 and of 400 (clipped at 255)
      - 309
@@ -704,14 +717,14 @@ test-lqc_NAME`` at ``LQC_SEED`` = 1.
      - 687
      - 33
      - 29
-     - 6
+     - 0
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
        switches and resets, out-of-range entries included
      - 2449
      - 123
      - 111
-     - 7
+     - 5
 
 ``lqc_random`` also passed at ``LQC_SEED`` from 2 to 8, which CI does not run.
 

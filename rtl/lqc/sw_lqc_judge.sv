@@ -141,14 +141,15 @@ module sw_lqc_judge
           verdict_d.erase = 1'b1;
           fail_d = 1'b1;
           settle_d = sums_q.cfg.settle_windows;
-          if (fail_mean || fail_msq) begin
-            reinit_d.valid = 1'b1;
-            reinit_d.baseline = fail_mean;
-            reinit_d.taps = fail_msq;
-            reinit_d.levels = fail_msq;
-            reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
-            outstanding_d = 1'b1;
-            reinit_index_d = reinit_d.index;
+          // A mean failure only erases, because a baseline restarted on its own keeps
+          // failing where the offset is real (marks of the wrong length)
+          if (fail_msq) begin
+            reinit_d.valid  = 1'b1;
+            reinit_d.taps   = 1'b1;
+            reinit_d.levels = 1'b1;
+            reinit_d.index  = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
+            outstanding_d   = 1'b1;
+            reinit_index_d  = reinit_d.index;
           end
         end else if (judged) begin
           verdict_d.erase = settle_d != '0;

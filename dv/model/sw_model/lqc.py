@@ -259,10 +259,8 @@ class QualityCheck:
             if failed:
                 self.settle = copy.settle_windows
                 self.events.append((clock, "quality_fail", tuple(failed)))
-                if "mean" in failed or "msq" in failed:
-                    taps = int("msq" in failed)
-                    reinit = AdaptReinit(1, int("mean" in failed), taps, taps,
-                                         (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+                if "msq" in failed:
+                    reinit = AdaptReinit(1, 0, 1, 1, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
                 erase = 1
             elif self.settle > 0:
                 self.settle -= 1

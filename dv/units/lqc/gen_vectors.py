@@ -142,9 +142,8 @@ class Check:
                 erase = 1
                 fail = True
                 self.settle = cfg['settle']
-                if fail_mean or fail_msq:
-                    reinit = (int(fail_mean), int(fail_msq), int(fail_msq),
-                              (index + REINIT_LEAD_BITS) & 0xFFFF)
+                if fail_msq:
+                    reinit = (0, 1, 1, (index + REINIT_LEAD_BITS) & 0xFFFF)
                     self.outstanding = True
                     self.reinit_index = reinit[3]
             elif judged:
