@@ -69,7 +69,9 @@ class AdaptiveEqualizer:
         self.init = [0] * TAPS
         self.taps = [0] * TAPS
         self.history = deque([0] * HISTORY, maxlen=HISTORY)
-        self.outputs = deque()  # per word: number, equalized samples, defect, adapts
+        # per word: number, equalized samples, defect, adapts, index, presentation clock and
+        # whether its error is exported as used
+        self.outputs = deque()
         self.decisions = {}  # corrected bits of each word number
         self.errors = {}  # index -> DetectorError on error_o
         self.count = 0  # input words since the reset
@@ -77,7 +79,18 @@ class AdaptiveEqualizer:
         self.first_of_copy = 0
         self.request = PendingReinit()
 
-    def _load(self, cfg, first_word=None):
+    def _restart_records(self, clock):
+        """A load or re-init in this clock idles every queued update. Its error is still
+        exported as used for a word whose successor was presented by this clock, because
+        that export has already left."""
+        records = list(self.outputs)
+        for position, record in enumerate(records):
+            record[3] = False
+            following = records[position + 1][5] if position + 1 < len(records) else clock + 1
+            if following > clock:
+                record[6] = False
+
+    def _load(self, cfg, first_word=None, clock=None):
         self.mu_shift = cfg.eq.mu_shift
         self.leak_shift = cfg.eq.leak_shift
         self.target = cfg.detect.target
@@ -85,8 +98,7 @@ class AdaptiveEqualizer:
         self.init = [INIT_SCALE * value for value in cfg.eq.tap_init]
         self.taps = list(self.init)
         self.first_of_copy = self.count if first_word is None else first_word
-        for record in self.outputs:
-            record[3] = False
+        self._restart_records(clock)
 
     # Controls
 
@@ -121,7 +133,8 @@ class AdaptiveEqualizer:
     def advance(self, clock):
         """Apply the loads of the clocks before this one."""
         while self.loads and self.loads[0][0] < clock:
-            self._load(self.loads.pop(0)[1])
+            when, cfg = self.loads.pop(0)
+            self._load(cfg, clock=when)
 
     def push(self, clock, word, freeze=False):
         """One valid input word in this clock. freeze is adapt_ctrl_i.taps or
@@ -152,12 +165,11 @@ class AdaptiveEqualizer:
         # Taps at this arrival: a load, a re-init, a freeze, or the step of word number - 7
         # and the leak. A re-init acts as a load of the working copy.
         if tagged:
-            self._load(self.pending_cfg, first_word=number)
+            self._load(self.pending_cfg, first_word=number, clock=clock)
         elif reinit:
             self.taps = list(self.init)
             self.first_of_copy = number
-            for record in self.outputs:
-                record[3] = False
+            self._restart_records(clock)
         else:
             if not freeze:
                 step = self._step(number - UPDATE_WORDS)
@@ -165,7 +177,8 @@ class AdaptiveEqualizer:
                 self.taps = [clamp(self.taps[k] + step[k] + leak[k], TAP_MIN, TAP_MAX) for k in range(TAPS)]
 
         adapts = number >= self.first_of_copy + SETTLE_WORDS
-        self.outputs.append([number, tuple(samples), word.defect, adapts, word.index])
+        self.outputs.append([number, tuple(samples), word.defect, adapts, word.index,
+                             clock + LAT_CLOCKS, adapts])
         while self.outputs and self.outputs[0][0] < number - UPDATE_WORDS + 1:
             self.outputs.popleft()
 
@@ -176,7 +189,7 @@ class AdaptiveEqualizer:
         Lanes inside defects and the first words of a copy are not used."""
         if j < 0 or not self.outputs or self.outputs[0][0] != j:
             return
-        _, equalized, defect, adapts, index = self.outputs[0]
+        _, equalized, defect, _, index, _, adapts = self.outputs[0]
         errors = [0] * LANES
         used = 0
         if adapts and j - 2 in self.decisions and j - 1 in self.decisions:
@@ -205,7 +218,7 @@ class AdaptiveEqualizer:
         zero = [0] * TAPS
         if j < 0 or not self.outputs or self.outputs[0][0] != j:
             return zero
-        _, equalized, defect, adapts, _ = self.outputs[0]
+        _, equalized, defect, adapts, _, _, _ = self.outputs[0]
         if not adapts:
             return zero
         bits = []
