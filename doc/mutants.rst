@@ -145,7 +145,7 @@ an eqy proof did not close within 15 minutes.
 Rows
 ----
 
-The table holds 51 rows. Row numbers are never reused, so a row that left because its
+The table holds 55 rows. Row numbers are never reused, so a row that left because its
 line was rewritten or removed leaves a gap. The first 30 rows were drawn across the units
 of the first top level, and each later unit drew its own share, half in control logic.
 
@@ -169,8 +169,8 @@ of the first top level, and each later unit drew its own share, half in control 
      - Viterbi detector (``rtl/viterbi``)
    * - 57, 58, 59
      - framer, timing loop and front end
-
-The lock-quality check (``rtl/lqc``) has drawn no rows yet.
+   * - 61 to 64
+     - lock-quality check (``rtl/lqc``), drawn with ``dv/mutants/draw.sh 2 2 rtl/lqc``
 
 These rows are killed by a test other than the unit's broadest:
 
@@ -195,6 +195,9 @@ These rows are killed by a test other than the unit's broadest:
      - ``-`` to ``+`` in the switch lead of ``sw_framer_ctrl``
      - ``framer_highindex``, because the wrong lead moves B by many frames once the
        NCO index passes 2^14
+   * - 63
+     - ``>`` to ``>=`` in the mean-square test of ``sw_lqc_judge``
+     - ``lqc_msq``, whose errors of +-8 put the sum of squares exactly on the bound
 
 Results
 -------

@@ -669,10 +669,11 @@ test-lqc_NAME`` at ``LQC_SEED`` = 1.
      - 11
      - 0
    * - ``msq``
-     - noise of 60 and of 400 (clipped at 255)
-     - 309
-     - 21
-     - 14
+     - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
+       the bound at ``msq_limit`` 1, which must pass
+     - 476
+     - 31
+     - 16
      - 2
    * - ``phase``
      - a phase bias of 40 per transition

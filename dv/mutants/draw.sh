@@ -77,6 +77,7 @@ awk -f dv/mutants/apply.awk -v mode=mutate -v first_id="$next_id" "$work/drawn.t
       rtl/front_end/sw_front_end.sv) test=fe_switch ;;
       rtl/front_end/*) test=fe_clip ;;
       rtl/interp/*) test=interp_rates ;;
+      rtl/lqc/*) test=lqc_random ;;
       rtl/output/*) test=out_fifo_random ;;
       rtl/qmon/sw_qmon_average.sv) test=qmon_averages ;;
       rtl/qmon/sw_qmon_capture.sv) test=qmon_stop ;;

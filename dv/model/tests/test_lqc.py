@@ -50,12 +50,12 @@ def test_worked_example():
     check, verdicts, reinits = run(words, states)
 
     assert [last for last, _ in verdicts] == [32 * w + 31 for w in range(10)]
-    assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 1, 1, 1, 1]
-    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(39, 1, 0, 0, 284)]
+    assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 1, 0, 0, 0]
+    assert reinits == []
     judged = [window[2] for window in check.windows]
-    assert judged == [False, True, True, True, True, False, False, False, False, True]
+    assert judged == [False] + [True] * 9
     assert check.windows[4][3] == ("mean",)
-    assert check.settle == 1
+    assert check.settle == 0
 
 
 def test_loss_of_lock_reinit():

@@ -377,6 +377,12 @@ def case_msq(sc, rng):
     words += run_words(rng, 0x3000 + 4 * 72, 20, noise=400) + run_words(rng, 0x3000 + 4 * 92, 80)
     sc.segment(words, configs=[(None, 'active', entry(msq=8))])
 
+    # Errors of +-8 put S2 exactly on the bound 64 * N at MSQ_LIMIT 1, which must pass
+    words = run_words(rng, 0x3800, 80)
+    for word in words[16:64]:
+        word['adeq']['error'] = [8, -8, 8, -8]
+    sc.segment(words, reset='soft', configs=[(None, 'active', entry(msq=1))])
+
 
 def case_phase(sc, rng):
     words = run_words(rng, 0x5000, 48) + run_words(rng, 0x5000 + 4 * 48, 24, phase_bias=40)

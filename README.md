@@ -25,6 +25,9 @@ interrupt.
                       | defect      |-- freeze, erasures ------------------>| sync and framer, |
                       | detector    |                                       | packer           |
                       +-------------+                                       +------------------+
+                      | lock-quality|-- window verdicts -------------------------->^
+                      | check       |-- re-init of taps, levels, baseline
+                      +-------------+
                                                                                    |
  APB4 <--> registers, mode tables, quality monitor, capture buffer, interrupt      v
                                                     AXI4-Stream <-- output FIFO <--+
@@ -43,9 +46,9 @@ interrupt.
   target-aware zero-crossing phase detector, a proportional-integral filter with separate
   acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED
   state machine that coasts through defects and relocks on its own.
-- Baseline loop driven by the running digital sum of the decided bits and, once the timing
-  loop tracks, by the signal's value at each zero crossing, and a bypassable limit
-  equalizer for d = 1 codes.
+- Baseline loop driven by the running digital sum of the decided bits once the timing loop
+  has left frequency acquisition and, once it tracks, by the signal's value at each zero
+  crossing, and a bypassable limit equalizer for d = 1 codes.
 - Threshold detector for PR(a,b,a) and PR(a,b,b,a) with the RLL-based bit correction
   of "A Robust PRML Read Channel with Digital Timing Recovery for Multi-Format Optical
   Disc" (ISCAS 2006) for d = 1 and d = 2.
@@ -57,7 +60,17 @@ interrupt.
   every adaptive loop, and erasures with programmable guards.
 - Framer with four correlators, error tolerance, a neighbour rule against false matches,
   a sync window, a flywheel that runs through HOLD, slip realignment and conversion of
-  decided levels to transitions.
+  decided levels to transitions. Bits stay erased after framing starts until a sync is
+  found at the flywheel position, and a frame whose closing sync was missed or off
+  position carries a frame error flag on its last word.
+- Lock-quality check over windows of 8 to 32 words: the mean and mean square of the
+  equalizer's LMS error, the mean phase error and the raw run-length violations. A failing
+  window is erased in the framer's delay line, bits stay erased after a relock until the
+  residuals have settled, a mean-square failure reloads the equalizer taps and the Viterbi
+  levels, and a loss of lock restarts every adaptive loop.
+- Safe settings: fields that could cause a silent failure are clamped at write, and a
+  switch to an entry outside a joint safe region (sync tolerance against care bits,
+  violation limit against the window) is refused with `PSLVERR` and a status bit.
 - Quality monitor with jitter and margin averages, run-length histograms, counters and a
   1024 x 32 capture buffer on the IHP SG13G2 single-port RAM macro.
 - Four mode tables with working copies that switch at a frame boundary or on command.
@@ -89,7 +102,9 @@ to `build/`.
 | `make formal` | every SymbiYosys proof |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL over the test suite |
-| `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length (outside CI) |
+| `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length, the lock sweep over seeds and the silent-failure sweep (outside CI) |
+| `make targets-lock-seeds` | lock time at every row from both signs of a 2 % offset on seeds 30 to 39, on the model (outside CI) |
+| `make targets-sweep` | silent-failure sweep of the model over rows, SNR, offsets, marks, DC steps and defects (outside CI) |
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
 | `make synth-place` | the flow's placement and post-placement repair for the units that miss before placement, timed at the slow corner (outside CI) |
