@@ -244,10 +244,9 @@ with ``make test-<name>`` and a proof under ``make formal``.
        carries ``frame_error`` on its last word, which the framer holds until the window
        closes (:doc:`units/framer`, Confirmation, Frame errors and Erasures at the back).
      - ``framer_falsematch``, ``framer_confirm``, ``framer_window255``, proofs
-       ``framer_confirm`` and ``framer_mark``, ``top_false_match_BD4`` and
-       ``top_false_match_ARC`` (pass on the model with every bit erased).
-       ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4`` and ``_ARC`` are known failures: no
-       silent failure, but the check erases every bit after the dropout (LQ-5).
+       ``framer_confirm`` and ``framer_mark``, ``top_false_match_BD4``,
+       ``top_false_match_ARC``, and ``top_dropout_sync_CD24``, ``_DVD8``, ``_BD4`` and
+       ``_ARC``, which resume within 300 bits of a 500-bit dropout over a sync.
    * - LQ-2
      - Feeding sync evidence into a rule of N failed windows in a row, then loss of lock,
        loops through the framer. On DVD or BD the first confirming sync needs 372 to 483
@@ -257,9 +256,9 @@ with ``make test-<name>`` and a proof under ``make formal``.
      - Loss of lock comes only from timing evidence (phase-error mean, violation rate,
        consecutive sync misses). The check's windows are separate, not sliding, and its
        verdicts only erase (:doc:`units/lqc`, Windows and Judgement).
-     - proofs ``lqc_window`` and ``lqc_judge``, ``lqc_loss``, ``lqc_settle``. At the top
-       level not yet covered: no DVD or BD stream has been shown to deliver unerased bits
-       with the check in place.
+     - proofs ``lqc_window`` and ``lqc_judge``, ``lqc_loss``, ``lqc_settle``, and at the
+       top level ``top_lock_slow_DVD8_ci``, ``top_lock_slow_BD1_ci`` and the BD and DVD
+       stream tests, which deliver unerased bits after the first confirming sync.
    * - LQ-3
      - A count of wrong decisions misses a loop that is off but makes few errors. After
        the archive DC step the baseline is 20 units off at good SNR, the errors stay below
@@ -272,9 +271,11 @@ with ``make test-<name>`` and a proof under ``make formal``.
        a relock, bits stay erased until ``SETTLE_WINDOWS`` judged windows pass
        (:doc:`units/lqc`, Judgement and Settle count).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
-       ``lqc_random``, proof ``lqc_judge``. The archive DC step at the top level
-       (``top_asym_dc_step_bypass_ARC``) is a known failure on the model, with every bit
-       erased, and was not run on the RTL.
+       ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
+       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) now leaves no unflagged
+       bit but does not relock, and the same step at ``BASELINE_SHIFT`` 2
+       (``top_asym_dc_step_bypass_ARC``) still sends 27 wrong bits unflagged (known
+       failures).
    * - LQ-4
      - Clamping each field alone cannot keep settings safe where fields interact. A sync
        tolerance of 3 is safe with 32 care bits (a chance match of about 1.3e-6 per
@@ -294,15 +295,16 @@ with ``make test-<name>`` and a proof under ``make formal``.
        comes back with the baseline still off and the channel cycles with every bit
        erased.
      - high
-     - A residual out of range re-initializes its own loop (baseline from the envelope
-       mid-point at acquisition gain, taps and levels from the mode entry) and leaves
-       timing in TRACK. Any loss of lock re-initializes every adaptive loop
-       (:doc:`units/lqc`, Re-initialization).
+     - A mean-square failure reloads the taps and the levels from the mode entry and
+       leaves timing in TRACK. A mean failure erases only, because a baseline restarted
+       from the envelope mid-point kept failing where the offset was real and broke lock
+       on the model. Any loss of lock re-initializes every adaptive loop, the baseline
+       from the envelope mid-point at acquisition gain (:doc:`units/lqc`,
+       Re-initialization).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_loss``, proof ``lqc_judge``, ``adeq_reinit``,
-       ``viterbi_reinit``, ``asym_reinit``. At the top level the fix is not yet shown to
-       work: on the model the tap re-init to ``tap_init`` fails every later window and
-       the baseline re-init breaks lock, so ``top_dropout_sync_*`` and
-       ``top_asym_dc_step_bypass_ARC`` leave every bit erased (known failures).
+       ``viterbi_reinit``, ``asym_reinit``, and every top-level stream test. A dropout
+       during acquisition (``top_defect_acquire_BD2``) does not relock after the
+       loss-of-lock restart and is a known failure.
 
 The review of the lock-quality check also found that five seeds per row catch a late lock
 that occurs in one stream of twenty less than half the time, so the lock time is measured
