@@ -98,7 +98,7 @@ detector then adds its erasures, and the result is the framer's input word.
 
 The lock-quality check (:doc:`units/lqc`) sits beside the framer's input. It reads the
 framer's input word, one residual word per decision word from the timing loop
-(``timing_residual_t``) and the error words of the equalizer and the Viterbi detector
+(``timing_residual_t``) and the LMS error words of the equalizer
 (``detector_error_t``), delayed to meet the input word. It sends one verdict per window
 to the back of the framer, which erases the bits of a failed window while they are still
 in the 72-word delay line, and re-init requests (``adapt_reinit_t``) to the baseline

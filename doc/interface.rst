@@ -849,11 +849,11 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - ``LQC_SETTLE_MIN``
    * - ``LQC_LIMIT.MEAN_LIMIT``
      - 1
-     - 10
+     - 31
      - ``LQC_MEAN_LIMIT_MAX``
    * - ``LQC_LIMIT.MSQ_LIMIT``
      - 1
-     - 64
+     - 255
      - ``LQC_MSQ_LIMIT_MAX``
    * - ``LQC_LIMIT.PHASE_LIMIT``
      - 1
@@ -954,11 +954,17 @@ the response outside it. "Check" means that the lock-quality check (see
      - With 0 the first window after a relock would leave unjudged.
      - clamped
    * - ``LQC_LIMIT.MEAN_LIMIT``
-     - 1 to 10
-     - A baseline 20 units off reads a mean error of about 20, which must fail. A limit
-       of 0 fails every window.
+     - 1 to 31
+     - A baseline 20 units off reads a mean error of about 20, which fails at the
+       recommended 16. Note that values above 20 let such an offset pass the mean test.
+       A limit of 0 fails every window.
      - clamped
-   * - ``LQC_LIMIT.MSQ_LIMIT``, ``LQC_LIMIT.PHASE_LIMIT``
+   * - ``LQC_LIMIT.MSQ_LIMIT``
+     - 1 to 255
+     - The test is S2 > 64 x ``MSQ_LIMIT`` x N. Saturated taps read about 34,000 per lane,
+       and 255 still fails them. A limit of 0 fails every window.
+     - clamped
+   * - ``LQC_LIMIT.PHASE_LIMIT``
      - 1 to 64
      - A larger limit passes a loop that tracks noise. A limit of 0 fails every window.
      - clamped

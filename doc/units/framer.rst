@@ -559,9 +559,7 @@ keep to three rules, which assertions check (``VerdictNoOverflow_A`` and
 - No more than 16 verdicts are waiting. Windows of at least 8 words give at most 11.
 
 ``sw_lqc`` runs at the framer input with windows of at most 32 words, so its verdicts
-arrive at least 32 words before the bits they cover reach the back. In the present top
-level ``verdict_i`` is still tied to zero, so there every bit leaves erased and
-``VerdictCovered_A`` fires until ``sw_lqc`` is connected.
+arrive at least 32 words before the bits they cover reach the back.
 
 Mode switching
 --------------
