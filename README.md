@@ -118,65 +118,53 @@ IHP SG13G2 kit.
 
 ## Measured results
 
-Each figure names the make target that measured it, and every output beat of the RTL
-matched the bit-true model before `measure.py` or `check_case.py` judged it. The lock rows
-use 1,000,000-bit streams from the channel generator with a 2 % frequency offset (`lock`
-fast, `lock_slow` slow), 0.5 % sinusoidal rate modulation over 50,000 bits and seed 30.
+Each figure names the make target that measured it. Every output beat of the RTL, and every
+register read back at the end of a stream, matched the bit-true model before `measure.py`
+or `check_case.py` judged it. Lock time is the bit from which the timing loop stays in
+TRACK and its decisions stay aligned with the transmitted bits. The first unflagged bit
+comes later, because framing confirmation erases up to two frames after lock and the
+lock-quality check erases its settling windows.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from +2 %, CD1, CD8, CD24 | 4,000 bits | 1,021, 636, 729 bits, no slip | `make targets` |
-| Lock from -2 %, CD1, CD8, CD24 | 4,000 bits | 981, 717, 1,598 bits, no slip | `make targets` |
-| Lock from +2 %, DVD1, DVD4, DVD8 | 4,000 bits | 944, 1,146, 632 bits, no slip (also with the DVD sync tolerance of 0) | `make targets` |
-| Lock from -2 %, DVD1, DVD4, DVD8 | 4,000 bits | 1,208, 1,226, 653 bits, no slip (also with the DVD sync tolerance of 0) | `make targets` |
-| Lock from +2 %, BD1, BD2, BD4 | 4,000 bits | 664, 885, 889 bits, no slip | `make targets` |
-| Lock from -2 %, BD1, BD2, BD4 | 4,000 bits | 868, 1,249, 1,793 bits, no slip | `make targets` |
-| Lock from +2 % and -2 %, ARC, threshold detector | 4,000 bits, no unflagged error | 857 and 2,077 bits, no slip; 2 unflagged bit errors at +2 % | `make targets` |
-| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, PR(a,b,b,a) (DVD8), ideal timing | within 0.5 dB | the model is 0.06 dB ahead (10.96 against 11.02 dB), 0.22 dB behind at the 95 % confidence limits, at least 100 errors per point around 1e-4 | `make targets-accuracy` |
-| Archive lock streams with the Viterbi selected, +2 % and -2 %, bit-true model | no unflagged error | 0 and 0 unflagged errors over one million bits each (measured before the identity FIR moved to tap 1) | `accuracy.py lock` (see the accuracy page) |
-| Defect recovery after a 500-bit dropout, CD1, CD24, DVD1, DVD8, BD1, BD4, ARC | no slip, valid bits within 300 bits, every wrong bit erased | resume after 69 to 70 bits, no slip, no unflagged error at every row | `make targets-defect` |
-| Mode switching at a frame boundary, CI pairs BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), and the 16 pairs of `make targets` | no bit lost or duplicated | none lost or duplicated, bit-identical to the model, every pair run on this release | `make test`, `make targets` |
-| Asymmetry at the recommended `BASELINE_SHIFT` 8 and `CROSS_SHIFT` 7, DC step of 40 sample units over 200,000 bits (ARC) and 400,000 bits (DVD8) | lock kept, no unflagged error, baseline within 4 units | both hold lock through the step with no unflagged error; on the model the baseline stays within 3.6 units, and BD4 over 200,000 bits does the same | `make targets` (`top_asym_dc_step_*_cross_long`) |
-| Asymmetry streams at 20,000 bits, the same settings, BD2, BD4, ARC, DVD8 | lock within 4,000 bits, no unflagged error, baseline within 4 units from 2,000 bits | 6 of 9 meet every target; three miss (see Known issues) | `make test` (`top_asym_*_cross`) |
-| RTL against the bit-true model | bit-identical | every beat identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | 197 passed, 0 failed, 15 known failures (see Known issues) | `make test` |
-| Model tests | all pass | 111 passed, 0 failed | `make model` |
-| Proofs | all pass | 23 of 23 SymbiYosys jobs pass | `make formal` |
-| Mutants | killed or proved equivalent, at most two waived | 48 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 97.6 % of branch arms, 8 of 8 cover points | `make coverage` |
-| Slow-corner setup slack at 80 MHz after the flow's floorplan repair, units alone | 0 ns or better | 9 of 12 units pass; `sw_interp` -2.225 ns, `sw_adeq` -6.276 ns, `sw_viterbi` -31.850 ns; the table is on the implementation page | `make synth-units` |
-| Slow-corner setup slack at 80 MHz after the flow's placement and its `repair_timing`, units that miss before placement | 0 ns or better | `sw_interp` +0.093 ns, `sw_viterbi` +0.097 ns, `sw_adeq` **-0.879 ns**; the table is on the implementation page | `make synth-place` |
-| Slow-corner setup slack at 80 MHz after the flow's floorplan repair, whole block | 0 ns or better | -142.511 ns, 600,928 cells | `make synth` |
-| Synthesized netlist of the whole block, from X in Icarus | every control output known after reset | no output unknown in any of 6,501 clocks, with traffic and a reset in mid-traffic, on the netlist of the RTL before the baseline loop's crossing term (not rerun after it) | `make gate` |
-| Synthesized netlist of the whole block, top-level tests in Verilator | one top-level test passes | 5 register tests and 6 stream tests pass, every beat identical to the model, on the same netlist | `make gate` |
-| Synthesized netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo`, from X in Icarus | every control output known after reset | pass, 8,079 clocks each | `make gate-units` |
-| Layout of units alone at 80 MHz, `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` | routed, no DRC, no negative slack | all five routed with 0 DRC errors; worst setup slack +0.706 ns (`sw_asym`), worst hold slack +0.057 ns (`sw_timing_loop`), at both corners; `sw_timing_loop` ran on earlier constraints and RTL (implementation page) | `make pnr` (its steps for these units) |
+| Lock from 2 %, 20,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 1,847, 3,154, 4,082 and 6,014, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
+| Lock on the three seeds that locked late before the digital-sum gate and the PHASE_ACQ retry, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits (15,997, 4,571 and 5,708 before), no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,860 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 73 to 124 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| False first match in TRACK, BD4 and ARC | no misframed bit unflagged | every frame framed on the false match erased or flagged, no unflagged error | `make test` (`top_false_match_*`) |
+| Mode switching at a frame boundary, BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), round trip, late arm | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test` |
+| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB, BD4 10.41 against 10.12 dB, ARC 11.76 against 11.80 dB, measured before the lock-quality check joined the model and not rerun | `make targets-accuracy` |
+| RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
+| Unit and top-level tests | all pass | CI_TEST | `make test` |
+| Model tests | all pass | CI_MODEL | `make model` |
+| Proofs | all pass | CI_FORMAL | `make formal` |
+| Mutants | killed or proved equivalent, at most two waived | CI_MUTANTS | `make mutants` |
+| Line and branch coverage, cover points | 90 %, every cover point | CI_COVERAGE | `make coverage` |
+| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns | `make synth-place` |
+| Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | LAYOUT_REGS | `make pnr` (its step for this unit) |
+| Layout of `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` at 80 MHz | routed, no DRC, no negative slack | all five routed with 0 DRC errors and positive slack at both corners, on their RTL and constraints before this release (implementation page) | `make pnr` (its steps for these units) |
+| Gate-level reset check from X in Icarus | every control output known after reset | GATE_UNITS | `make gate-units` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a weakness found in review or by a probe,
-or a check not run, with its reason. The failing tests are listed in
-`dv/known_failures.txt`, so they are run and reported but do not fail CI.
+Each line is a failing test, a missed target, a weakness or a check not run, with its
+reason. The failing tests are listed in `dv/known_failures.txt`, so they are run and
+reported but do not fail CI.
 
 | Item | Kind | Reason |
 |---|---|---|
-| 80 MHz is not met before placement | missed target | Every failing path starts at a register with a very high fanout that no step before placement buffers: the soft reset (2,689 loads, -142.5 ns for the whole block), the front end's word valid (1,692 loads, -70.8 ns with the soft reset left out), the interpolator's frequency register (190 loads, -2.225 ns), the equalizer's update queue (287 loads, -6.276 ns), and the Viterbi detector's word enable (1,180 loads, -31.850 ns). The framer passes with ABC's buffers but fails by 61.56 ns on its delay-line enable (1,887 loads) when the floorplan removes them, as the layout configuration does. The flow's placement buffers such nets. With `make synth-place`, `sw_interp` (+0.093 ns) and `sw_viterbi` (+0.097 ns) meet the clock after the flow's placement and `repair_timing`. `sw_adeq` misses by 0.879 ns there, on a path that Yosys's resource sharing makes by merging the leak-target shift of a mode load with the tap update's shifters; a rewrite of that shift that hid it from the tool met timing and was taken out, and the intended fix (leak targets computed a clock after the load) is not made. The whole block, the front end and the framer have not been run through placement. |
-| Six asymmetry streams at `BASELINE_SHIFT` = 2 (`top_asym_*`, marks 10 % long or short, a 40-unit DC step, limit equalizer on and bypassed, BD2, BD4, ARC) | failing tests | At this gain the baseline swings 19 to 35 sample units, BD2 does not lock within 20,000 bits, ARC locks at 12,199 bits, and after the DC step on ARC 1,833 wrong bits leave without an erasure flag. The same streams lock with no unflagged error with the loop off or at shift 10. The asymmetry page now recommends shifts of 8 to 16, and the same streams at shift 8 pass, except the DC steps below. |
-| DC step of 40 sample units without the crossing term (`top_asym_dc_step_*_shift8`, BD4, ARC, DVD8, and the 200,000-bit ARC stream under `make targets`, all at `CROSS_SHIFT` 0) | failing tests, data corruption at an unsafe setting | The digital-sum term alone never takes the step: the loop loses lock after it and the output stays erased, and over 200,000 bits ARC relocks with the slicer still off and sends 275 wrong bits in 2 misframed frames without a flag. The asymmetry page now names `CROSS_SHIFT` 0 unsafe for such media; the same streams with the recommended `CROSS_SHIFT` 7 are the `_cross` tests below. |
-| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`) | failing test, data corruption | With `BASELINE_SHIFT` 8 and `CROSS_SHIFT` 7 the 20,000-bit archive stream loses lock before the crossing term has taken the 40-unit step, the term waits for TRACK, and the channel relocks at bit 12,648 with the baseline still 20 units off and 4 wrong bits unflagged. On the model 9 of 10 archive DC-step streams miss a target (one of them silently). The same step over 200,000 bits on ARC and 400,000 on DVD8 holds lock with no unflagged error. A relock with the slicer off is not detected by the loss-of-lock monitors. |
-| Short-mark streams at the recommended shifts (`top_asym_neg_limit_ARC_cross`, `top_asym_neg_bypass_DVD8_cross`) | failing tests | The baseline is 7.5 and 5.0 units from its level 2,000 bits after the start against a band of 4, because the timing loop reaches TRACK only near bit 2,200 to 2,500 and the crossing term waits for it. From 2,000 bits after TRACK it stays within the band on 34 of the 35 model streams that miss this way. No unflagged error. |
-| Lock on other seeds (`top_lock_short_BD2_30`, `_BD4_35`, `_ARC_33`) | failing tests, missed target | A model sweep of seeds on 20,000-bit lock streams (2 % offset, 26 dB) found BD2 locking at 15,997 bits, BD4 at 4,571 and ARC at 5,708 against 4,000, no slip and no unflagged error; the RTL matches beat for beat. The lock rows of `make targets` use seed 30 and pass. The cause was not found. |
-| ARC from +2 % with the threshold detector | missed target | 2 unflagged bit errors over one million bits in TRACK, threshold-detector errors at the archive density, not slips. With the Viterbi selected the model shows none; `top_vit_lock_ARC` shows none on the RTL over 60,000 bits. The lock rows run with the threshold detector, the default of the model's mode tables. |
-| Back-to-back dropouts at the recommended `HOLD_LIMIT` (`top_defect_back_expire_DVD8`) | weakness | Two 500-bit dropouts 40 bits apart hold the timing loop once for 1,104 bits, so the hold of 600 bits expires and valid bits resume 322 bits after the second dropout instead of about 70. The defect-recovery target covers one dropout of up to 500 bits, and the timing loop page explains why the limit stays at 600. At a limit of 1,200 the same pair resumes after 74 bits (`top_defect_back_DVD8`). |
-| Silent errors at legal but unsafe settings | weakness | With the Viterbi selected, `MU_SHIFT` below 7 drives the equalizer taps to saturation and wrong bits leave unflagged. A `BRIGHT_LEVEL` of 250 or more sees a bright defect late and leaves wrong bits unerased. The safe ranges are on the equalizer and defect pages; no hardware check guards them. |
-| Default mode tables of the model keep a slow defect detector | weakness | `formats.py` programs `DECAY_SHIFT` 8 and `BRIGHT_LEVEL` 300 for streams without a defect, outside the defect page's recommended range. The defect tests program the recommended values. Moving every row needs every top-level test run again. |
-| Closed-loop timing at low SNR | weakness | On the model, DVD8 loses lock at 14 dB, and BD4 at 14 dB with a 0.2 % offset stays in TRACK while its threshold decisions match the transmitted bits only about 53 % of the time, so its bits would leave unflagged. The loss-of-lock monitors do not see it. Not run on the RTL. |
-| Accuracy measured with ideal timing | weakness | The 0.5 dB comparison runs the NCO open at the true bit instants, because the floating-point MLSE samples there too and the closed loop does not hold DVD8 at 14 dB. The closed-loop figures on the accuracy page predate the one-sample FIRs and were not run again. |
+| DC step of 40 sample units at `BASELINE_SHIFT` 2 and `CROSS_SHIFT` 0 (`top_asym_dc_step_bypass_ARC`) | failing test, data corruption at an unsafe setting | 27 wrong bits leave without an erasure flag (1,833 before the lock-quality check). Why the check passes the windows that hold them was not traced. |
+| Asymmetry streams at `BASELINE_SHIFT` 2 or 8 with `CROSS_SHIFT` 0 (five `top_asym_*` streams at shift 2, six `top_asym_*_shift8` streams and the 200,000-bit `top_asym_dc_step_bypass_ARC_shift8_long` of `make targets`) | failing tests | Marks 10 % long or short or a DC step leave a real LMS mean error, so the check erases the stream after lock, or the loop relocks late. No unflagged wrong bit in any of them except the line above. Three of them (`top_asym_neg_bypass_BD2_shift8`, `top_asym_pos_bypass_ARC_shift8`, `top_asym_neg_limit_ARC_shift8`) passed before the check. The asymmetry page calls `CROSS_SHIFT` 0 unsafe on such media. |
+| DC step and short marks at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_neg_limit_ARC_cross`, `top_asym_neg_bypass_DVD8_cross`) | failing tests | The archive DC step breaks lock and the loop does not return to TRACK in 20,000 bits (every bit erased, none wrong). The short-mark streams lock at 6,585 bits or leave the baseline 5.5 units off against 4. |
+| Dropout during acquisition (`top_defect_acquire_BD2`) | failing test | The HOLD to FREQ_ACQ step after the dropout counts as a loss of lock, which restarts every adaptive loop, and the timing loop then stays in FREQ_ACQ. Every bit is erased, none wrong. It passed before the check and the late-lock changes. |
+| Erasure after some frame-boundary switches | weakness | After the CD2 to DVD1 switch (`top_switch_ratio`) the check erases the rest of the stream. The equalizer taps reload to the identity after a mean-square failure and do not reach the new format's response within the window. The test's switch targets pass. |
+| `MEAN_LIMIT` above 20 | weakness | The clamp allows up to 31, and a baseline 20 units off then passes the mean test. The recommended value is 16. |
+| Closed-loop timing at the operating point | missed target | The timing loop does not hold lock at the SNR where the Viterbi detector reaches a BER of 1e-4 (DVD8 11 dB, BD4 10.4 dB, ARC 11.8 dB): the phase detector's noise from threshold decisions exceeds the lock and loss levels, and stage 1 of the frequency detector counts noise runs (accuracy page). No closed-loop BER is given. |
+| `make targets` not run on this release | check not run | The million-bit lock rows, the lock sweep over seeds (`make targets-lock-seeds`, 18 worst-seed streams), the silent-failure sweep and the long asymmetry streams were last run before the lock-quality check's final rules. Their figures on the accuracy page say so. |
+| Equalizer and Viterbi model replays | weakness | The model tests that replay the unit generators' stimulus compare output words, taps and levels only, and leave out the re-init cases and the error export, which the model's replay does not read. The unit testbenches check both against the generators. |
+| `make pnr` incomplete | missed target | `sw_regs` is routed on this release (LAYOUT_REGS_SHORT). `sw_framer` was still in detailed routing when the release closed (LAYOUT_FRAMER). The front end, interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check were not laid out, and the five units laid out earlier were not rerun on this RTL. |
+| Whole block through placement | check not run | WHOLE_BLOCK |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, and the defect erasure proof runs on a 4-word line; each is unbounded at that size. The HOLD exit proof takes post-guards up to 63 bits and a word delay in place of the asymmetry unit and threshold detector; its top-level assertion covers the real path at every post-guard but only in the streams that the tests play. |
-| `make pnr` incomplete | missed target | Five of twelve units are laid out (`sw_timing_loop` from its RTL before this release's HOLD and phase-error changes). The front end, interpolator, equalizer, Viterbi detector, framer, quality monitor and registers were not laid out; a `sw_framer` run was stopped in detailed routing with 12,719 violations left after two passes. |
-| Gate-level simulation of the synthesized netlist only | weakness | `make gate` runs the whole block's netlist from X in Icarus and five register tests and six stream tests on it in Verilator, and `make gate-units` runs three units from X. All pass. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, and the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector. The packer proof is bounded at 9 clocks (k-induction fails from an unreachable state) and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
-| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the gate-level harnesses carry the port widths and field positions by hand. A width change fails the run, but a field moved within the same width would not be seen. |
-| Model register reads with units unselected | weakness | The model runs the Viterbi detector, the equalizer and the quality monitor only when a case selects or programs them, while the RTL always runs them. A measured stream that does not select them cannot compare `QM_MARGIN`, `QM_STATUS` or `CNT_VIT_DIS_LO` with the model, so those tests read no registers back. |
-| Crossing term outside the default tables | weakness | The model's default mode tables keep `CROSS_SHIFT` 0, because two model tests assume the baseline loop off or asymmetry left in. Only the `_cross` tests run the recommended setting at the top level. |
+| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the gate-level harnesses carry the port widths by hand. A width change fails the run, but a field moved within the same width would not be seen. |
