@@ -41,17 +41,23 @@ if [ "$mode" = reset ]; then
   fi
   sources+=("$netlist" "$root/dv/gate/$harness.sv")
 
-  iverilog -g2012 -gno-specify -DFUNCTIONAL -I"$root/dv/gate" -s "$harness" \
+  iverilog -g2012 -gno-specify -Wportbind -DFUNCTIONAL -I"$root/dv/gate" -s "$harness" \
     -o "$outdir/$harness.vvp" "${sources[@]}" >"$outdir/build.log" 2>&1 || {
     tail -n 30 "$outdir/build.log"
     fail "$top: Icarus build failed, log $outdir/build.log"
   }
 
-  # The harness widths are copied from sw_pkg, so a port that does not match fails here
+  # The harness widths are copied from sw_pkg, so a port that does not match fails here, and so
+  # does a netlist input that the harness leaves open
   if grep -q 'expects .* bit(s), given' "$outdir/build.log"; then
     grep 'expects .* bit(s), given' "$outdir/build.log"
     fail "$top: harness port widths differ from the netlist"
   fi
+  if grep -q "module $top with dangling input port" "$outdir/build.log"; then
+    grep "module $top with dangling input port" "$outdir/build.log"
+    fail "$top: the harness leaves a netlist input open"
+  fi
+
   set +e
   vvp -n "$outdir/$harness.vvp" 2>&1 | tee "$outdir/run.log"
   rc=${PIPESTATUS[0]}
@@ -61,6 +67,17 @@ if [ "$mode" = reset ]; then
     grep -q '^FAIL' "$outdir/run.log" || echo "FAIL gate_reset $top simulation did not finish"
     exit 1
   fi
+
+  # The same run without the first reset must see unknown control outputs, otherwise the
+  # harness does not watch the state that the reset sets
+  set +e
+  vvp -n "$outdir/$harness.vvp" +no_reset >"$outdir/no_reset.log" 2>&1
+  set -e
+  if ! grep -q "^FAIL gate_reset " "$outdir/no_reset.log" ||
+    ! grep -q 'control output unknown' "$outdir/no_reset.log"; then
+    fail "$top: the run without the first reset shows no unknown control output, log $outdir/no_reset.log"
+  fi
+  grep '^INFO .* clocks checked' "$outdir/no_reset.log" | sed 's/^INFO /INFO without the first reset: /'
   exit 0
 fi
 

@@ -1,9 +1,13 @@
 // Clock, reset from X and unknown-output check of the gate-level harnesses, included in a harness
 // that defines idle_inputs, control_text and check_outputs
 
-localparam int ResetClocks = 8;
-localparam int IdleClocks = 64;
-localparam int ReportLimit = 20;
+`include "sw_gate_widths.svh"
+
+localparam int RESET_CLOCKS = 8;
+localparam int IDLE_CLOCKS = 64;
+localparam int REPORT_LIMIT = 20;
+localparam int NO_RESET_CLOCKS = 1024;
+localparam int RANDOM_MAX_W = 1024;
 
 logic clk_i = 1'b0;
 always #6.25 clk_i = ~clk_i;
@@ -23,10 +27,17 @@ int   data_clocks = 0;
 
 function automatic void report_unknown(input string kind, input string text);
   errors++;
-  if (errors <= ReportLimit) $display("ERROR %t %s output unknown: %s", $realtime, kind, text);
+  if (errors <= REPORT_LIMIT) $display("ERROR %t %s output unknown: %s", $realtime, kind, text);
 endfunction
 
-// Control outputs fail the check, data outputs are counted, and the harness adds its own checks
+function automatic void report_counts();
+  $display(
+      "INFO %0d clocks checked, %0d with a control output unknown, %0d with a data output unknown",
+      clocks, control_clocks, data_clocks);
+endfunction
+
+// Control outputs fail the check, data outputs are counted, and the harness adds its own checks.
+// A run without the first reset only has to show the unknown state, so it stops early.
 always @(negedge clk_i) begin
   if (checking) begin
     clocks++;
@@ -36,11 +47,19 @@ always @(negedge clk_i) begin
     end
     if (data_unknown) data_clocks++;
     check_outputs();
+    if ($test$plusargs("no_reset") && clocks == NO_RESET_CLOCKS) begin
+      report_counts();
+      $display("FAIL gate_reset without the first reset, %0d errors", errors);
+      $finish;
+    end
   end
 end
 
-function automatic logic [1023:0] random_bits(input int width);
-  logic [1023:0] bits;
+function automatic logic [RANDOM_MAX_W-1:0] random_bits(input int width);
+  logic [RANDOM_MAX_W-1:0] bits;
+  if (width > RANDOM_MAX_W)
+    $fatal(1, "random_bits: %0d bits asked, %0d at most", width, RANDOM_MAX_W);
+  bits = '0;
   for (int i = 0; i < width; i++) bits[i] = $urandom % 2;
   return bits;
 endfunction
@@ -57,16 +76,14 @@ task automatic reset_from_x();
   #1 rst_ni = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
   @(posedge clk_i);
   checking = 1;
-  repeat (ResetClocks - 1) @(posedge clk_i);
+  repeat (RESET_CLOCKS - 1) @(posedge clk_i);
   rst_ni <= 1'b1;
-  repeat (IdleClocks) @(posedge clk_i);
+  repeat (IDLE_CLOCKS) @(posedge clk_i);
 endtask
 
 task automatic finish_check(input string top, input string summary);
   @(negedge clk_i);
-  $display(
-      "INFO %0d clocks checked, %0d with a control output unknown, %0d with a data output unknown",
-      clocks, control_clocks, data_clocks);
+  report_counts();
   $display("INFO %s", summary);
   if (errors == 0) $display("PASS gate_reset %s", top);
   else $display("FAIL gate_reset %s %0d errors", top, errors);

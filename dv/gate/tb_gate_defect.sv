@@ -2,19 +2,14 @@
 
 `timescale 1ns / 10ps
 
-// Icarus cannot elaborate sw_pkg, so the ports are flat here with the widths of sw_pkg
 module tb_gate_defect;
   `include "sw_gate_mode.svh"
 
-  localparam int BitWordW = 66;
-  localparam int DetectW = 30;
-  localparam int DefectW = 36;
+  logic [BIT_WORD_BITS-1:0] bit_word_i;
+  logic [DETECT_WORD_BITS-1:0] detect_i;
 
-  logic [BitWordW-1:0] bit_word_i;
-  logic [ DetectW-1:0] detect_i;
-
-  logic [ DefectW-1:0] defect_o;
-  logic [ DetectW-1:0] detect_o;
+  logic [DEFECT_STATE_BITS-1:0] defect_o;
+  logic [DETECT_WORD_BITS-1:0] detect_o;
 
   sw_defect dut (
       .clk_i        (clk_i),
@@ -29,18 +24,19 @@ module tb_gate_defect;
       .detect_o     (detect_o)
   );
 
-  // Flags of defect_state_t (freeze, active, start, stop) and of detect_word_t (valid,
-  // erase, tag)
+  // Control outputs: the flags of defect_state_t (freeze, active, start, stop) and the valid
+  // of detect_word_t in every clock, and the erase mask and switch tag of a valid word
   logic [3:0] defect_flags;
   logic detect_valid;
   logic [3:0] detect_erase;
   logic [4:0] detect_tag;
-  assign defect_flags = defect_o[DefectW-1-:4];
-  assign detect_valid = detect_o[DetectW-1];
-  assign detect_erase = detect_o[8:5];
-  assign detect_tag = detect_o[4:0];
+  assign defect_flags = defect_o[DEFECT_STATE_BITS-1-:4];
+  assign detect_valid = detect_o[DETECT_WORD_BITS-1];
+  assign detect_erase = detect_o[MASK_LSB+:LANES];
+  assign detect_tag = detect_o[TAG_W-1:0];
 
-  assign control_unknown = (^{defect_flags, detect_valid, detect_erase, detect_tag}) === 1'bx;
+  assign control_unknown = (^{defect_flags, detect_valid}) === 1'bx
+      || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx);
   assign data_unknown = (^{defect_o, detect_o}) === 1'bx;
 
   function automatic string control_text();
@@ -73,9 +69,9 @@ module tb_gate_defect;
     random_mode_entries();
     for (int clock = 0; clock < count; clock++) begin
       @(posedge clk_i);
-      bit_word_i <= random_bits(BitWordW);
+      bit_word_i <= random_tagged_word(BIT_WORD_BITS);
       if ((clock / 200) % 5 == 4) bit_word_i[48:9] <= '0;
-      detect_i <= random_bits(DetectW);
+      detect_i <= random_tagged_word(DETECT_WORD_BITS);
       random_mode_ctrl();
     end
   endtask

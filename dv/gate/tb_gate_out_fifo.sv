@@ -2,20 +2,17 @@
 
 `timescale 1ns / 10ps
 
-// Icarus cannot elaborate sw_pkg, so the ports are flat here with the widths of sw_pkg
 module tb_gate_out_fifo;
   `include "sw_gate_unit.svh"
 
-  localparam int WordW = 75;
-
   logic dp_reset_i;
   logic in_valid_i;
-  logic [WordW-1:0] in_word_i;
+  logic [OUT_WORD_BITS-1:0] in_word_i;
   logic m_axis_tready_i;
 
   logic m_axis_tvalid_o;
-  logic [31:0] m_axis_tdata_o;
-  logic [41:0] m_axis_tuser_o;
+  logic [AXIS_DATA_W-1:0] m_axis_tdata_o;
+  logic [AXIS_USER_W-1:0] m_axis_tuser_o;
   logic m_axis_tlast_o;
   logic overflow_o;
 
@@ -33,6 +30,8 @@ module tb_gate_out_fifo;
       .overflow_o     (overflow_o)
   );
 
+  // Control outputs: tvalid, tuser, tlast and the overflow flag in every clock, because these
+  // are ports of the block and the interface defines them as zero when idle
   assign control_unknown = (^{m_axis_tvalid_o, m_axis_tuser_o, m_axis_tlast_o, overflow_o}) === 1'bx;
   assign data_unknown = (^m_axis_tdata_o) === 1'bx;
 
@@ -67,7 +66,7 @@ module tb_gate_out_fifo;
     for (int clock = 0; clock < count; clock++) begin
       @(posedge clk_i);
       in_valid_i <= ($urandom % 2) != 0;
-      in_word_i <= random_bits(WordW);
+      in_word_i <= random_bits(OUT_WORD_BITS);
       m_axis_tready_i <= ($urandom % 10) < ((clock / 500) % 2 == 0 ? 3 : 9);
       dp_reset_i <= ($urandom % 1024) == 0;
     end

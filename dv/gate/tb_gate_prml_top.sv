@@ -2,32 +2,22 @@
 
 `timescale 1ns / 10ps
 
-// Icarus cannot elaborate sw_pkg, so the port widths are written out here
 module tb_gate_prml_top;
   `include "sw_gate_check.svh"
+  `include "sw_gate_apb.svh"
 
-  localparam int TrafficClocks = 3000;
+  localparam int TRAFFIC_CLOCKS = 3000;
 
   // Inputs
   logic adc_valid_i;
-  logic [31:0] adc_data_i;
+  logic [LANES*ADC_W-1:0] adc_data_i;
   logic m_axis_tready_i;
-  logic psel_i;
-  logic penable_i;
-  logic pwrite_i;
-  logic [15:0] paddr_i;
-  logic [31:0] pwdata_i;
-  logic [3:0] pstrb_i;
-  logic [2:0] pprot_i;
 
   // Outputs
   logic m_axis_tvalid_o;
-  logic [31:0] m_axis_tdata_o;
-  logic [41:0] m_axis_tuser_o;
+  logic [AXIS_DATA_W-1:0] m_axis_tdata_o;
+  logic [AXIS_USER_W-1:0] m_axis_tuser_o;
   logic m_axis_tlast_o;
-  logic [31:0] prdata_o;
-  logic pready_o;
-  logic pslverr_o;
   logic irq_o;
 
   sw_prml_top dut (
@@ -79,32 +69,11 @@ module tb_gate_prml_top;
     if (irq_o === 1'b1) irq_clocks++;
   endfunction
 
-  // APB transfers
-  task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] data);
-    @(posedge clk_i);
-    psel_i <= 1'b1;
-    penable_i <= 1'b0;
-    pwrite_i <= write;
-    paddr_i <= addr;
-    pwdata_i <= data;
-    @(posedge clk_i);
-    penable_i <= 1'b1;
-    do @(posedge clk_i); while (pready_o !== 1'b1);
-    psel_i <= 1'b0;
-    penable_i <= 1'b0;
-  endtask
-
   task automatic idle_inputs();
     adc_valid_i <= 1'b0;
     adc_data_i <= '0;
     m_axis_tready_i <= 1'b0;
-    psel_i <= 1'b0;
-    penable_i <= 1'b0;
-    pwrite_i <= 1'b0;
-    paddr_i <= '0;
-    pwdata_i <= '0;
-    pstrb_i <= '1;
-    pprot_i <= '0;
+    idle_apb();
   endtask
 
   // Random ADC words and backpressure while traffic runs
@@ -123,7 +92,7 @@ module tb_gate_prml_top;
 
   task automatic reset_block();
     rst_ni <= 1'b0;
-    repeat (ResetClocks) @(posedge clk_i);
+    repeat (RESET_CLOCKS) @(posedge clk_i);
     rst_ni <= 1'b1;
   endtask
 
@@ -140,7 +109,7 @@ module tb_gate_prml_top;
       repeat (20) @(posedge clk_i);
       apb_access(1'b1, 16'h0008, 32'h0);
       apb_access(1'b1, 16'h0020, 32'hFFFF_FFFF);
-      repeat (TrafficClocks / 4) @(posedge clk_i);
+      repeat (TRAFFIC_CLOCKS / 4) @(posedge clk_i);
     end
   endtask
 
@@ -151,7 +120,7 @@ module tb_gate_prml_top;
     traffic = 1;
     register_traffic();
     reset_block();
-    repeat (IdleClocks) @(posedge clk_i);
+    repeat (IDLE_CLOCKS) @(posedge clk_i);
     register_traffic();
     finish_check("sw_prml_top", $sformatf(
                  "%0d stream beats, %0d clocks with irq_o high", beats, irq_clocks));

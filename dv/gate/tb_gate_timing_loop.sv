@@ -2,29 +2,21 @@
 
 `timescale 1ns / 10ps
 
-// Icarus cannot elaborate sw_pkg, so the ports are flat here with the widths of sw_pkg
 module tb_gate_timing_loop;
   `include "sw_gate_mode.svh"
 
-  localparam int DecisionW = 118;
-  localparam int SyncW = 34;
-  localparam int NcoCtrlW = 45;
-  localparam int LockStateW = 3;
-  localparam int FreqW = 21;
-  localparam int PhaseErrW = 13;
-
-  logic [DecisionW-1:0] decision_i;
-  logic [SyncW-1:0] sync_i;
+  logic [DECISION_WORD_BITS-1:0] decision_i;
+  logic [SYNC_EVENT_BITS-1:0] sync_i;
   logic frame_lost_i;
   logic hold_req_i;
 
-  logic [NcoCtrlW-1:0] nco_ctrl_o;
-  logic [LockStateW-1:0] lock_state_o;
-  logic [FreqW-1:0] freq_o;
+  logic [NCO_CTRL_BITS-1:0] nco_ctrl_o;
+  logic [LOCK_STATE_W-1:0] lock_state_o;
+  logic [FREQ_W-1:0] freq_o;
   logic lock_acquired_o;
   logic lock_lost_o;
   logic hold_expired_o;
-  logic [PhaseErrW-1:0] phase_err_o;
+  logic [PHASE_ERR_BITS-1:0] phase_err_o;
 
   sw_timing_loop dut (
       .clk_i          (clk_i),
@@ -50,9 +42,9 @@ module tb_gate_timing_loop;
   logic freq_valid;
   logic kick_valid;
   logic phase_valid;
-  assign freq_valid = nco_ctrl_o[NcoCtrlW-1];
+  assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
   assign kick_valid = nco_ctrl_o[22];
-  assign phase_valid = phase_err_o[PhaseErrW-1];
+  assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
 
   assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid}) === 1'bx;
   assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o}) === 1'bx;
@@ -79,10 +71,10 @@ module tb_gate_timing_loop;
   endfunction
 
   // A sync event in one clock of 64
-  function automatic logic [SyncW-1:0] random_sync();
-    logic [SyncW-1:0] bits;
-    bits = random_bits(SyncW);
-    bits[SyncW-1] = ($urandom % 64) == 0;
+  function automatic logic [SYNC_EVENT_BITS-1:0] random_sync();
+    logic [SYNC_EVENT_BITS-1:0] bits;
+    bits = random_bits(SYNC_EVENT_BITS);
+    bits[SYNC_EVENT_BITS-1] = ($urandom % 64) == 0;
     return bits;
   endfunction
 
@@ -99,7 +91,7 @@ module tb_gate_timing_loop;
     random_mode_entries();
     repeat (count) begin
       @(posedge clk_i);
-      decision_i <= random_bits(DecisionW);
+      decision_i <= random_tagged_word(DECISION_WORD_BITS);
       sync_i <= random_sync();
       frame_lost_i <= ($urandom % 512) == 0;
       hold_req_i <= ($urandom % 1024) < 40;
