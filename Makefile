@@ -60,8 +60,9 @@ synth-units:
 
 # Gate-level checks on the netlists of make synth and make synth-units. The whole block runs
 # the reset check from X in Icarus, then the register tests and a few stream tests of the
-# top-level testbench on its netlist in Verilator; the units run the reset check alone.
-GATE_UNITS ?= sw_timing_loop sw_defect sw_out_fifo
+# top-level testbench on its netlist in Verilator; the units run the reset check alone, every
+# unit runs, and the target fails if any of them fails.
+GATE_UNITS ?= $(SYNTH_UNITS)
 GATE_REG_TESTS ?= reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c
 gate_netlist = $(BUILD)/syn/$(1)/results/ihp-sg13g2/$(1)/synth/1_2_yosys.v
 GATE_NETLIST := $(call gate_netlist,$(TOP))
