@@ -23,3 +23,10 @@ function automatic logic [RANDOM_MAX_W-1:0] random_tagged_word(input int width);
   word[TAG_W-1] = ($urandom % 64) == 0;
   return word;
 endfunction
+
+// Lock state that moves among its five values about every 100 clocks
+localparam int LOCK_STATES = 5;
+
+function automatic logic [LOCK_STATE_W-1:0] next_lock_state(input logic [LOCK_STATE_W-1:0] state);
+  return ($urandom % 100) == 0 ? LOCK_STATE_W'($urandom % LOCK_STATES) : state;
+endfunction

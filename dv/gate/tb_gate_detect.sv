@@ -75,14 +75,13 @@ module tb_gate_detect;
     lock_state_i <= '0;
   endtask
 
-  // Traffic: bit words in half the clocks and a lock state that moves among its five values
-  // about every 100 clocks, with rare working-copy loads
+  // Traffic: bit words in half the clocks, lock state changes and rare working-copy loads
   task automatic traffic(int count);
     random_mode_entries();
     repeat (count) begin
       @(posedge clk_i);
-      bit_word_i <= random_tagged_word(BIT_WORD_BITS);
-      if (($urandom % 100) == 0) lock_state_i <= LOCK_STATE_W'($urandom % 5);
+      bit_word_i   <= random_tagged_word(BIT_WORD_BITS);
+      lock_state_i <= next_lock_state(lock_state_i);
       random_mode_ctrl();
     end
   endtask

@@ -1,0 +1,30 @@
+// Loop controls of the adaptive-unit harnesses, included after sw_gate_mode.svh
+
+logic [ADAPT_CTRL_BITS-1:0] adapt_ctrl_i;
+logic [DEFECT_STATE_BITS-1:0] defect_i;
+
+task automatic idle_adapt();
+  adapt_ctrl_i <= '0;
+  defect_i <= '0;
+endtask
+
+// Freeze bits that change about every 500 clocks, and a defect that starts in about one
+// clock of 300 and lasts about 50 clocks, with its start and stop pulses. The defect fields
+// are in defect_state_t order (freeze, active, start, stop, first, last).
+bit defect_active = 0;
+
+task automatic random_adapt();
+  logic start;
+  logic stop;
+  start = 1'b0;
+  stop  = 1'b0;
+  if (($urandom % 500) == 0) adapt_ctrl_i <= ADAPT_CTRL_BITS'($urandom);
+  if (!defect_active && ($urandom % 300) == 0) begin
+    defect_active = 1;
+    start = 1'b1;
+  end else if (defect_active && ($urandom % 50) == 0) begin
+    defect_active = 0;
+    stop = 1'b1;
+  end
+  defect_i <= {defect_active, defect_active, start, stop, (2 * INDEX_W)'(random_bits(2 * INDEX_W))};
+endtask
