@@ -64,6 +64,7 @@ module sw_prml_top
 
   bit_word_t corrected_word;
   sample_t baseline;
+  sample_t envelope_mid;
   bit_word_t limited_word;
   decision_word_t decision_word;
   detect_word_t threshold_word;
@@ -74,6 +75,9 @@ module sw_prml_top
   detect_word_t viterbi_word;
   vit_margin_t vit_margin;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] vit_level;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the lock-quality check once it is wired
+  detector_error_t vit_error;
+  /* verilator lint_on UNUSEDSIGNAL */
   detect_word_t selected_word;
   lane_mask_t disagree;
   logic [LANE_W:0] disagree_count;
@@ -91,6 +95,9 @@ module sw_prml_top
   logic framed_valid;
   out_word_t framed_word;
   logic frame_locked;
+  /* verilator lint_off UNUSEDSIGNAL */  // goes to STATUS once the lock-quality check is wired
+  logic frame_confirmed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sync_found;
   logic sync_inserted;
   logic frame_lost;
@@ -104,6 +111,18 @@ module sw_prml_top
 
   hw_events_t events;
   hw_status_t status;
+
+  // Lock-quality and framing-confirmation reports, tied off until sw_lqc and the framer
+  // drive them
+  logic quality_fail;
+  logic quality_reinit;
+  logic quality_ok;
+  logic frame_confirmed;
+
+  assign quality_fail = 1'b0;
+  assign quality_reinit = 1'b0;
+  assign quality_ok = 1'b0;
+  assign frame_confirmed = 1'b0;
   reg_req_t qmon_req;
   reg_rsp_t qmon_rsp;
   adapt_ctrl_t adapt_ctrl;
@@ -182,34 +201,37 @@ module sw_prml_top
 
   // Defect detector, which also marks erasures at the framer input
   sw_defect u_defect (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .soft_rst_i   (soft_rst),
-      .mode_ctrl_i  (mode_ctrl),
-      .cfg_active_i (cfg_active),
-      .cfg_pending_i(cfg_pending),
-      .bit_word_i   (bit_word),
-      .detect_i     (selected_word),
-      .defect_o     (defect),
-      .detect_o     (framer_in)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (soft_rst),
+      .mode_ctrl_i   (mode_ctrl),
+      .cfg_active_i  (cfg_active),
+      .cfg_pending_i (cfg_pending),
+      .bit_word_i    (bit_word),
+      .detect_i      (selected_word),
+      .defect_o      (defect),
+      .detect_o      (framer_in),
+      .envelope_mid_o(envelope_mid)
   );
 
   // Baseline loop and limit equalizer
   sw_asym u_asym (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .soft_rst_i   (soft_rst),
-      .mode_ctrl_i  (mode_ctrl),
-      .cfg_active_i (cfg_active),
-      .cfg_pending_i(cfg_pending),
-      .adapt_ctrl_i (adapt_ctrl),
-      .defect_i     (defect),
-      .lock_state_i (lock_state),
-      .decision_i   (decision_word),
-      .bit_word_i   (bit_word),
-      .corrected_o  (corrected_word),
-      .limited_o    (limited_word),
-      .baseline_o   (baseline)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (soft_rst),
+      .mode_ctrl_i   (mode_ctrl),
+      .cfg_active_i  (cfg_active),
+      .cfg_pending_i (cfg_pending),
+      .adapt_ctrl_i  (adapt_ctrl),
+      .defect_i      (defect),
+      .lock_state_i  (lock_state),
+      .decision_i    (decision_word),
+      .reinit_i      ('0),
+      .envelope_mid_i(envelope_mid),
+      .bit_word_i    (bit_word),
+      .corrected_o   (corrected_word),
+      .limited_o     (limited_word),
+      .baseline_o    (baseline)
   );
 
   // Threshold detector and RLL corrector
@@ -274,10 +296,12 @@ module sw_prml_top
       .cfg_pending_i(cfg_pending),
       .adapt_ctrl_i (adapt_ctrl),
       .defect_i     (defect),
+      .reinit_i     ('0),
       .eq_word_i    (eq_word),
       .detect_o     (viterbi_word),
       .margin_o     (vit_margin),
-      .levels_o     (vit_level)
+      .levels_o     (vit_level),
+      .error_o      (vit_error)
   );
 
   // Per-mode detector select
@@ -311,6 +335,7 @@ module sw_prml_top
       .cfg_pending_i  (cfg_pending),
       .detect_i       (framer_in),
       .lock_state_i   (lock_state),
+      .verdict_i      ('0),
       .nco_index_i    (nco_index),
       .switch_req_o   (switch_req),
       .switch_ack_i   (switch_ack),
@@ -318,6 +343,7 @@ module sw_prml_top
       .out_word_o     (framed_word),
       .sync_o         (sync_event),
       .frame_locked_o (frame_locked),
+      .frame_confirmed_o(frame_confirmed),
       .sync_found_o   (sync_found),
       .sync_inserted_o(sync_inserted),
       .frame_lost_o   (frame_lost),
@@ -379,6 +405,8 @@ module sw_prml_top
     events.defect_end = defect.stop;
     events.vit_disagree = disagree_count;
     events.capture_done = capture_done;
+    events.quality_fail = quality_fail;
+    events.quality_reinit = quality_reinit;
   end
 
   always_comb begin
@@ -395,6 +423,8 @@ module sw_prml_top
     status.baseline = baseline;
     status.eq_tap = eq_tap;
     status.vit_level = vit_level;
+    status.quality_ok = quality_ok;
+    status.frame_confirmed = frame_confirmed;
   end
 
   // Output checks
