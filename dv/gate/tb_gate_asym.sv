@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_asym, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_asym;
   `include "sw_gate_mode.svh"
@@ -8,6 +9,7 @@ module tb_gate_asym;
 
   logic [LOCK_STATE_W-1:0] lock_state_i;
   logic [DECISION_WORD_BITS-1:0] decision_i;
+  logic [SAMPLE_W-1:0] envelope_mid_i;
   logic [BIT_WORD_BITS-1:0] bit_word_i;
 
   logic [BIT_WORD_BITS-1:0] corrected_o;
@@ -15,20 +17,22 @@ module tb_gate_asym;
   logic [SAMPLE_W-1:0] baseline_o;
 
   sw_asym dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .soft_rst_i   (soft_rst_i),
-      .mode_ctrl_i  (mode_ctrl_i),
-      .cfg_active_i (cfg_active_i),
-      .cfg_pending_i(cfg_pending_i),
-      .adapt_ctrl_i (adapt_ctrl_i),
-      .defect_i     (defect_i),
-      .lock_state_i (lock_state_i),
-      .decision_i   (decision_i),
-      .bit_word_i   (bit_word_i),
-      .corrected_o  (corrected_o),
-      .limited_o    (limited_o),
-      .baseline_o   (baseline_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .soft_rst_i    (soft_rst_i),
+      .mode_ctrl_i   (mode_ctrl_i),
+      .cfg_active_i  (cfg_active_i),
+      .cfg_pending_i (cfg_pending_i),
+      .adapt_ctrl_i  (adapt_ctrl_i),
+      .defect_i      (defect_i),
+      .lock_state_i  (lock_state_i),
+      .decision_i    (decision_i),
+      .reinit_i      (reinit_i),
+      .envelope_mid_i(envelope_mid_i),
+      .bit_word_i    (bit_word_i),
+      .corrected_o   (corrected_o),
+      .limited_o     (limited_o),
+      .baseline_o    (baseline_o)
   );
 
   // Control outputs: both word valids in every clock, and the defect mask and switch tag of
@@ -79,8 +83,9 @@ module tb_gate_asym;
     bit_word_i   <= '0;
   endtask
 
-  // Traffic: bit words and decision words in half the clocks each, lock state changes,
-  // freezes, defects and rare working-copy loads
+  // Traffic: bit words and decision words in half the clocks each, a random envelope
+  // mid-point, lock state changes, freezes, defects, re-init requests and rare working-copy
+  // loads
   task automatic traffic(int count);
     random_mode_entries();
     repeat (count) begin

@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_defect, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_defect;
   `include "sw_gate_mode.svh"
@@ -10,18 +11,20 @@ module tb_gate_defect;
 
   logic [DEFECT_STATE_BITS-1:0] defect_o;
   logic [DETECT_WORD_BITS-1:0] detect_o;
+  logic [SAMPLE_W-1:0] envelope_mid_o;
 
   sw_defect dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .soft_rst_i   (soft_rst_i),
-      .mode_ctrl_i  (mode_ctrl_i),
-      .cfg_active_i (cfg_active_i),
-      .cfg_pending_i(cfg_pending_i),
-      .bit_word_i   (bit_word_i),
-      .detect_i     (detect_i),
-      .defect_o     (defect_o),
-      .detect_o     (detect_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .soft_rst_i    (soft_rst_i),
+      .mode_ctrl_i   (mode_ctrl_i),
+      .cfg_active_i  (cfg_active_i),
+      .cfg_pending_i (cfg_pending_i),
+      .bit_word_i    (bit_word_i),
+      .detect_i      (detect_i),
+      .defect_o      (defect_o),
+      .detect_o      (detect_o),
+      .envelope_mid_o(envelope_mid_o)
   );
 
   // Control outputs: the flags of defect_state_t (freeze, active, start, stop) and the valid
@@ -37,7 +40,7 @@ module tb_gate_defect;
 
   assign control_unknown = (^{defect_flags, detect_valid}) === 1'bx
       || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx);
-  assign data_unknown = (^{defect_o, detect_o}) === 1'bx;
+  assign data_unknown = (^{defect_o, detect_o, envelope_mid_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(

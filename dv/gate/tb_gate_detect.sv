@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_detect, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_detect;
   `include "sw_gate_mode.svh"

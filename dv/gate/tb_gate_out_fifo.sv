@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_out_fifo, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_out_fifo;
   `include "sw_gate_unit.svh"

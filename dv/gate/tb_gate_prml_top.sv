@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_prml_top, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_prml_top;
   `include "sw_gate_check.svh"

@@ -1,6 +1,7 @@
 // Reset from X on the synthesized sw_viterbi, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
 module tb_gate_viterbi;
   `include "sw_gate_mode.svh"
@@ -11,6 +12,7 @@ module tb_gate_viterbi;
   logic [DETECT_WORD_BITS-1:0] detect_o;
   logic [VIT_MARGIN_BITS-1:0] margin_o;
   logic [VIT_LEVELS*VIT_LEVEL_W-1:0] levels_o;
+  logic [DETECTOR_ERROR_BITS-1:0] error_o;
 
   sw_viterbi dut (
       .clk_i        (clk_i),
@@ -21,34 +23,44 @@ module tb_gate_viterbi;
       .cfg_pending_i(cfg_pending_i),
       .adapt_ctrl_i (adapt_ctrl_i),
       .defect_i     (defect_i),
+      .reinit_i     (reinit_i),
       .eq_word_i    (eq_word_i),
       .detect_o     (detect_o),
       .margin_o     (margin_o),
-      .levels_o     (levels_o)
+      .levels_o     (levels_o),
+      .error_o      (error_o)
   );
 
-  // Control outputs: the detect and margin valids in every clock, and the erase mask and
-  // switch tag of a valid detect word. Index, bits, margin and levels are data.
+  // Control outputs: the detect, margin and error valids in every clock, the erase mask and
+  // switch tag of a valid detect word, and the lane mask of a valid error word. Indices, bits,
+  // margin, errors and levels are data.
   logic detect_valid;
   logic [LANES-1:0] detect_erase;
   logic [TAG_W-1:0] detect_tag;
   logic margin_valid;
+  logic error_valid;
+  logic [LANES-1:0] error_used;
   assign detect_valid = detect_o[DETECT_WORD_BITS-1];
   assign detect_erase = detect_o[MASK_LSB+:LANES];
   assign detect_tag = detect_o[TAG_W-1:0];
   assign margin_valid = margin_o[VIT_MARGIN_BITS-1];
+  assign error_valid = error_o[DETECTOR_ERROR_BITS-1];
+  assign error_used = error_o[LANES-1:0];
 
-  assign control_unknown = (^{detect_valid, margin_valid}) === 1'bx
-      || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx);
-  assign data_unknown = (^{detect_o, margin_o, levels_o}) === 1'bx;
+  assign control_unknown = (^{detect_valid, margin_valid, error_valid}) === 1'bx
+      || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx)
+      || (error_valid === 1'b1 && (^error_used) === 1'bx);
+  assign data_unknown = (^{detect_o, margin_o, levels_o, error_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "detect valid %b erase %b tag %b, margin valid %b",
+        "detect valid %b erase %b tag %b, margin valid %b, error valid %b used %b",
         detect_valid,
         detect_erase,
         detect_tag,
-        margin_valid
+        margin_valid,
+        error_valid,
+        error_used
     );
   endfunction
 
@@ -66,7 +78,8 @@ module tb_gate_viterbi;
     eq_word_i <= '0;
   endtask
 
-  // Traffic: equalized words in half the clocks, freezes, defects and rare working-copy loads
+  // Traffic: equalized words in half the clocks, freezes, defects, re-init requests and rare
+  // working-copy loads
   task automatic traffic(int count);
     random_mode_entries();
     repeat (count) begin
