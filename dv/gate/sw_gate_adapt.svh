@@ -4,6 +4,9 @@ logic [ADAPT_CTRL_BITS-1:0] adapt_ctrl_i;
 logic [DEFECT_STATE_BITS-1:0] defect_i;
 logic [ADAPT_REINIT_BITS-1:0] reinit_i;
 
+logic adapt_inputs_unknown;
+assign adapt_inputs_unknown = (^{adapt_ctrl_i, defect_i, reinit_i}) === 1'bx;
+
 task automatic idle_adapt();
   adapt_ctrl_i <= '0;
   defect_i <= '0;

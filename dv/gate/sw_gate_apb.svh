@@ -10,6 +10,9 @@ logic [APB_DATA_W-1:0] pwdata_i;
 logic [APB_DATA_W/8-1:0] pstrb_i;
 logic [2:0] pprot_i;
 
+logic apb_inputs_unknown;
+assign apb_inputs_unknown = (^{psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i}) === 1'bx;
+
 logic [APB_DATA_W-1:0] prdata_o;
 logic pready_o;
 logic pslverr_o;

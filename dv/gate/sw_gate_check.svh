@@ -15,9 +15,10 @@ always #6.25 clk_i = ~clk_i;
 logic rst_ni;
 
 // Each harness assigns these by an XOR reduction, because Icarus 13 can report $isunknown wrongly
-// on a concatenation
+// on a concatenation. An unknown input is a fault of the harness and fails the run too.
 logic control_unknown;
 logic data_unknown;
+logic input_unknown;
 
 bit   checking = 0;
 int   clocks = 0;
@@ -46,6 +47,10 @@ always @(negedge clk_i) begin
       report_unknown("control", control_text());
     end
     if (data_unknown) data_clocks++;
+    if (input_unknown) begin
+      errors++;
+      if (errors <= REPORT_LIMIT) $display("ERROR %t harness input unknown", $realtime);
+    end
     check_outputs();
     if ($test$plusargs("no_reset") && clocks == NO_RESET_CLOCKS) begin
       report_counts();

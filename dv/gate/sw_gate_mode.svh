@@ -7,6 +7,9 @@ logic [MODE_CTRL_BITS-1:0] mode_ctrl_i;
 logic [MODE_CFG_BITS-1:0] cfg_active_i;
 logic [MODE_CFG_BITS-1:0] cfg_pending_i;
 
+logic mode_inputs_unknown;
+assign mode_inputs_unknown = (^{soft_rst_i, mode_ctrl_i, cfg_active_i, cfg_pending_i}) === 1'bx;
+
 task automatic idle_mode();
   soft_rst_i <= 1'b0;
   mode_ctrl_i <= '0;

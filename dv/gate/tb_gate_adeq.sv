@@ -28,6 +28,8 @@ module tb_gate_adeq;
       .tap_o        (tap_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || adapt_inputs_unknown || (^{bit_word_i, decision_i}) === 1'bx;
+
   // Control outputs: the word valid in every clock, and the defect mask and switch tag of a
   // valid word. Index, samples and taps are data.
   logic eq_valid;

@@ -35,6 +35,8 @@ module tb_gate_asym;
       .baseline_o    (baseline_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || adapt_inputs_unknown || (^{lock_state_i, decision_i, envelope_mid_i, bit_word_i}) === 1'bx;
+
   // Control outputs: both word valids in every clock, and the defect mask and switch tag of
   // a valid word. Indices, samples and the baseline are data.
   logic corrected_valid;
@@ -79,8 +81,9 @@ module tb_gate_asym;
     idle_mode();
     idle_adapt();
     lock_state_i <= '0;
-    decision_i   <= '0;
-    bit_word_i   <= '0;
+    decision_i <= '0;
+    envelope_mid_i <= '0;
+    bit_word_i <= '0;
   endtask
 
   // Traffic: bit words and decision words in half the clocks each, a random envelope
@@ -90,8 +93,9 @@ module tb_gate_asym;
     random_mode_entries();
     repeat (count) begin
       @(posedge clk_i);
-      bit_word_i   <= random_tagged_word(BIT_WORD_BITS);
-      decision_i   <= random_tagged_word(DECISION_WORD_BITS);
+      bit_word_i <= random_tagged_word(BIT_WORD_BITS);
+      decision_i <= random_tagged_word(DECISION_WORD_BITS);
+      envelope_mid_i <= SAMPLE_W'($urandom);
       lock_state_i <= next_lock_state(lock_state_i);
       random_adapt();
       random_mode_ctrl();

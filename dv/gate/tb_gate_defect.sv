@@ -27,6 +27,8 @@ module tb_gate_defect;
       .envelope_mid_o(envelope_mid_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{bit_word_i, detect_i}) === 1'bx;
+
   // Control outputs: the flags of defect_state_t (freeze, active, start, stop) and the valid
   // of detect_word_t in every clock, and the erase mask and switch tag of a valid word
   logic [3:0] defect_flags;

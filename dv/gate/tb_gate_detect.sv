@@ -27,6 +27,8 @@ module tb_gate_detect;
       .rll_corrections_o(rll_corrections_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{bit_word_i, lock_state_i}) === 1'bx;
+
   // Control outputs: both valids and the correction count in every clock, and the defect or
   // erase mask and the switch tag of a word whose valid is set. The delay line to the framer
   // does not reset its payload, so those flags are unknown in idle words after a reset.

@@ -49,6 +49,8 @@ module tb_gate_framer;
       .switch_done_o    (switch_done_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{detect_i, lock_state_i, verdict_i, nco_index_i, switch_ack_i}) === 1'bx;
+
   // Control outputs: the switch request valid, the output valid, the sync event valid, the
   // framing levels and events in every clock, and the last flag and the whole sideband (flags,
   // count and erasures) of a valid output word. Indices, distances and data bits are data.

@@ -25,6 +25,8 @@ module tb_gate_front_end;
       .clip_o       (clip_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{adc_i, fe_switch_i}) === 1'bx;
+
   // Control outputs: the sample valid and the clipped-lane count
   logic sample_valid;
   assign sample_valid = sample_o[SAMPLE_WORD_BITS-1];

@@ -35,6 +35,8 @@ module tb_gate_interp;
       .clamp_o      (clamp_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{sample_i, nco_ctrl_i, switch_req_i}) === 1'bx;
+
   // Control outputs: the switch handshake, the word valid and the NCO clamp flag in every
   // clock, and the defect mask and switch tag of a valid word. The bit index, the samples and
   // the period are data.

@@ -31,6 +31,8 @@ module tb_gate_out_fifo;
       .overflow_o     (overflow_o)
   );
 
+  assign input_unknown = (^{dp_reset_i, in_valid_i, in_word_i, m_axis_tready_i}) === 1'bx;
+
   // Control outputs: tvalid, tuser, tlast and the overflow flag in every clock, because these
   // are ports of the block and the interface defines them as zero when idle
   assign control_unknown = (^{m_axis_tvalid_o, m_axis_tuser_o, m_axis_tlast_o, overflow_o}) === 1'bx;

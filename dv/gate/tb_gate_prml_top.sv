@@ -44,6 +44,8 @@ module tb_gate_prml_top;
       .irq_o          (irq_o)
   );
 
+  assign input_unknown = apb_inputs_unknown || (^{adc_valid_i, adc_data_i, m_axis_tready_i}) === 1'bx;
+
   assign control_unknown = (^{m_axis_tvalid_o, m_axis_tlast_o, m_axis_tuser_o, pready_o, pslverr_o, irq_o}) === 1'bx;
   assign data_unknown = (^{m_axis_tdata_o, prdata_o}) === 1'bx;
 

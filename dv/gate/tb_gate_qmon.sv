@@ -48,6 +48,8 @@ module tb_gate_qmon;
       .capture_done_o(capture_done_o)
   );
 
+  assign input_unknown = (^{reg_req_i, adc_i, fe_i, interp_i, eq_i, detect_i, phase_err_i, margin_i, defect_start_i, lock_lost_i, slip_i}) === 1'bx;
+
   // Control outputs: the access error and the capture-done pulse. The read data is data
   // here, and the top-level harness checks it as prdata.
   logic rsp_error;

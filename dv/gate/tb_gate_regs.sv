@@ -54,6 +54,8 @@ module tb_gate_regs;
       .irq_o        (irq_o)
   );
 
+  assign input_unknown = apb_inputs_unknown || (^{events_i, status_i, qmon_rsp_i}) === 1'bx;
+
   // Control outputs: the APB handshake and error, the interrupt, the forwarded access strobes,
   // the freeze bits, the mode controls and both mode entries. The entries count as control
   // because every unit takes its mode from them. The read data and the forwarded address,

@@ -39,6 +39,8 @@ module tb_gate_timing_loop;
       .phase_err_o    (phase_err_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, hold_req_i}) === 1'bx;
+
   // Valid flags of nco_ctrl_t and phase_err_t
   logic freq_valid;
   logic kick_valid;

@@ -31,6 +31,8 @@ module tb_gate_viterbi;
       .error_o      (error_o)
   );
 
+  assign input_unknown = mode_inputs_unknown || adapt_inputs_unknown || (^{eq_word_i}) === 1'bx;
+
   // Control outputs: the detect, margin and error valids in every clock, the erase mask and
   // switch tag of a valid detect word, and the lane mask of a valid error word. Indices, bits,
   // margin, errors and levels are data.
