@@ -368,9 +368,25 @@ still sees many transitions with a large error. In PHASE_ACQ we take windows of
 poor (``|e| > phase_lock_level``) and the net count of slips, slow minus fast, is
 within ``LOCK_SLIP_LIMIT`` = 2 either way. A loop at the wrong frequency spreads its
 errors over the whole bit and keeps slipping in one direction, so it fails one test or
-both. A window that fails simply starts the next one. For example, a 16-word window with
+both. A window that fails starts the next one. For example, a 16-word window with
 20 transitions, 10 of them poor, and one slow slip locks. With 11 poor transitions, or
 with three slow slips and no fast one, it does not.
+
+Stage 1 can end FREQ_ACQ at the wrong frequency, because a loop that is slightly off can
+still see ``freq_lock_words`` quiet words in a row. Phase acquisition then fails window
+after window and would never recover on its own, so we count the failed lock tests in
+``fail_count``. The fourth failed test in one stay in PHASE_ACQ (``PHASE_ACQ_TRIES`` = 4,
+a constant of ``sw_tl_pkg``, not a register field) sends the loop back to FREQ_ACQ with that
+word. PHASE_ACQ therefore lasts at most ``PHASE_ACQ_TRIES * max(1, phase_lock_words)``
+processed words. The return is handled like any other state change: every monitor and
+the stage-1 window start again from 0, and ``quiet_count`` must build up again before
+stage 1 can end FREQ_ACQ. The integrator is kept as it is, neither cleared nor replaced
+by the HOLD copy, and the word's own kick and integrator step are taken with the
+acquisition gains as for any PHASE_ACQ word. Stage 2 is not touched. Its sum, snapshot and
+pipeline run on, and a result launched in PHASE_ACQ is still applied in FREQ_ACQ. This is
+not a loss of lock and ``lock_lost_o`` stays low, because the loop was never locked. The
+lock-quality check and the framer see a word in FREQ_ACQ after one in PHASE_ACQ, not after
+one in TRACK, and the bits were erased all along.
 
 In TRACK the same idea watches the phase. At the end of each loss window lock is lost
 when more than half of the window's transitions were big errors (``|e| >
@@ -420,8 +436,12 @@ first match wins.
        ``|slip_balance'| <= LOCK_SLIP_LIMIT``
      - TRACK, pulse ``lock_acquired_o``
    * - PHASE_ACQ
+     - ``lock_count' >= phase_lock_words`` and ``fail_count + 1 >= PHASE_ACQ_TRIES``
+     - FREQ_ACQ, I kept, no pulse
+   * - PHASE_ACQ
      - ``lock_count' >= phase_lock_words``
-     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0
+     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0,
+       ``fail_count = fail_count + 1``
    * - TRACK
      - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
        ``phase_balance' > 0``, or a frame loss arrives with the word and
@@ -454,6 +474,10 @@ not held.
      - PHASE_ACQ
      - + NSS - NFS
      - 11-bit signed
+   * - ``fail_count``
+     - PHASE_ACQ
+     - +1 at a lock window that fails
+     - 0 to 3
    * - ``loss_count``
      - PHASE_ACQ, TRACK
      - + NV
@@ -732,7 +756,9 @@ for BD and ARC. The streams come from the model's channel generator with the ``l
 (+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal modulation over 50,000 bits
 and 26 dB SNR, 60,000 bits. Every run had 0 slips, 0 silent bit errors and no loss of
 lock. These are model runs only. The RTL has not been run closed-loop, and the
-one-million-bit slip target has not been measured.
+one-million-bit slip target has not been measured. The runs predate the return from
+PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed windows and the stop of the baseline's
+digital-sum term in FREQ_ACQ (:doc:`asym`), and have not been repeated with them.
 
 .. list-table::
    :header-rows: 1
@@ -829,7 +855,10 @@ Verification
        within the bound above and on the first word without a request, every word with
        a request leaves the machine in HOLD or HOLD_EXPIRED, and HOLD goes to TRACK only
        when it was entered from TRACK. ``hold_req_i`` is a free input, so the bound holds
-       whatever drives it, the defect detector included.
+       whatever drives it, the defect detector included. With a constant
+       ``phase_lock_words`` of at most 15, PHASE_ACQ lasts at most
+       ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words, and
+       ``lock_lost_o`` pulses only on a change from TRACK.
    * - ``hold_exit``
      - SymbiYosys, unbounded (abc pdr)
      - ``sw_defect`` drives ``hold_req_i`` of the whole ``sw_timing_loop`` as at the top,
@@ -849,6 +878,12 @@ Verification
      - Verilator, file driven
      - lock windows that fail and pass exactly at the balance and slip limits, and a
        phase balance that loses lock by one big error
+   * - ``timing_loop_retry``
+     - Verilator, file driven
+     - four failed lock windows back to FREQ_ACQ with I kept and no ``lock_lost_o``, three
+       failed windows and a fourth that locks, a count cleared by HOLD and by a return
+       through the violation limit, and a stage-2 result launched in PHASE_ACQ and applied
+       in FREQ_ACQ after the return
    * - ``timing_loop_slip``
      - Verilator, file driven
      - phase errors exactly at the slip level (no slip) and one LSB past it, both ways
@@ -882,11 +917,16 @@ Verification
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, and the
-error value while it is valid. All ten tests pass.
+error value while it is valid. Eight of the eleven tests pass. ``timing_loop_retry``,
+``_fd2`` and ``_random`` reach the return from PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed
+windows, which the project model does not make yet, so their generation stops there and
+they are listed as known failures. With expected values from the generator's own
+implementation instead, the RTL matches all three in every clock.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
-``HoldToTrackOnlyFromTrack_A``) and run in every unit test, the bound only while
-``hold_limit`` is unchanged. Two more assertions check the rest of the HOLD rules in
+``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``) and run in
+every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
+``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
 ``sw_tl_filter`` (the word entering HOLD loads the HOLD copy, a held word gives no kick)
 and ``MonitorsClearOnHold_A`` in ``sw_tl_lock_fsm`` (every monitor counter is 0 after a

@@ -1,4 +1,4 @@
-// Baseline loop accumulator: saturation, freeze, loop off, the crossing term with its gate,
+// Baseline loop accumulator: saturation, freeze, loop off, both terms with their gates,
 // and the restart with its skipped words and acquisition shift
 
 module asym_baseline_prop
@@ -142,10 +142,12 @@ module asym_baseline_prop
     digital_term = '0;
     cross_term   = '0;
     for (int gain = 0; gain <= 15; gain++) begin
-      if (loop_shift != '0 && 16 - int'(loop_shift) == gain) digital_term = ones_minus_zeros <<< gain;
+      if (loop_shift != '0 && 16 - int'(loop_shift) == gain)
+        digital_term = ones_minus_zeros <<< gain;
       if (cross_shift_i != '0 && 16 - int'(cross_shift_i) == gain) cross_term = crossings <<< gain;
     end
     if (loop_shift >= 16) digital_term = ones_minus_zeros;
+    if (lock_state_i == LOCK_FREQ_ACQ) digital_term = '0;
     if (cross_shift_i >= 16) cross_term = crossings;
     if (lock_state_i != LOCK_TRACK) cross_term = '0;
     expected = WIDE_W'(acc) + digital_term + cross_term;
@@ -166,6 +168,7 @@ module asym_baseline_prop
   logic restart_q;
   logic mode_off_q;
   base_acc_t loaded_q;
+  logic freq_acq_q;
   base_acc_t digital_expected_q;
   logic signed [WIDE_W-1:0] digital_expected;
 
@@ -186,8 +189,11 @@ module asym_baseline_prop
     off_q <= loop_off && !restart;
     still_q <= !restart && (!counted || freeze_i);
     step_q <= !restart && counted && !freeze_i;
-    all_ones_q <= !restart && counted && !freeze_i && bits_i == '1 && cross_shift_i == '0;
-    all_zeros_q <= !restart && counted && !freeze_i && bits_i == '0 && cross_shift_i == '0;
+    all_ones_q <= !restart && counted && !freeze_i && bits_i == '1 && cross_shift_i == '0 &&
+        lock_state_i != LOCK_FREQ_ACQ;
+    all_zeros_q <= !restart && counted && !freeze_i && bits_i == '0 && cross_shift_i == '0 &&
+        lock_state_i != LOCK_FREQ_ACQ;
+    freq_acq_q <= !restart && lock_state_i == LOCK_FREQ_ACQ;
     digital_only_q <= !restart && counted && !freeze_i && lock_state_i != LOCK_TRACK;
     digital_expected_q <= digital_expected[ACC_W-1:0];
   end
@@ -217,6 +223,8 @@ module asym_baseline_prop
       assert (off_q || !step_q || acc == expected_q);
       // outside TRACK the crossing term adds nothing
       assert (off_q || !digital_only_q || acc == digital_expected_q);
+      // in FREQ_ACQ neither term steps
+      assert (off_q || !freq_acq_q || acc == acc_q);
       // no step is larger than both largest terms, so nothing wraps
       assert (off_q || restart_q || (change <= WIDE_W'(STEP_MAX) && change >= -WIDE_W'(STEP_MAX)));
       // at the limits it saturates

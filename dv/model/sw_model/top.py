@@ -2,13 +2,14 @@
 
 import heapq
 from bisect import bisect_right
+from collections import deque
 from dataclasses import replace
 from pathlib import Path
 from types import SimpleNamespace
 
 import numpy as np
 
-from . import (adeq, asym, defect, detect, framer, front_end, interp, out_fifo, qmon, regs,
+from . import (adeq, asym, defect, detect, framer, front_end, interp, lqc, out_fifo, qmon, regs,
                timing_loop, viterbi)
 from .words import OutWord
 
@@ -17,6 +18,7 @@ from .words import OutWord
 # equalizer's output, VITERBI and THRESHOLD the two words at the detector select.
 EVENT, BIT, DECISION, ASYM, EQUALIZED, VITERBI, THRESHOLD, DETECT, OUT = range(9)
 NEVER = -(1 << 60)
+QUALITY_WAIT = 4
 
 
 class Timeline:
@@ -138,10 +140,14 @@ class Top:
         self.equalizer = adeq.AdaptiveEqualizer(active)
         self.viterbi = viterbi.Viterbi(active)
         self.select = DetectorSelect(active)
-        self.framer = framer.Framer(active)
+        self.framer = framer.Framer(active, verdicts=True)
+        self.check = lqc.QualityCheck(active)
         self.fifo = out_fifo.OutFifo(self.ready)
         self.units = (self.interp, self.asym, self.defect, self.detect, self.loop, self.equalizer,
-                      self.viterbi, self.select, self.framer)
+                      self.viterbi, self.select, self.framer, self.check)
+        self.asym.envelope_mid = self.defect.envelope_mid
+        self.trace.missing_residuals = 0
+        self.quality_queue = deque()
         self.adapt = Timeline(rf.adapt_ctrl)
         self.defect_state = Timeline(defect.DefectState())
         self.decided = {}
@@ -288,10 +294,12 @@ class Top:
 
     def _decision(self, clock, word):
         self.trace.rll_corrections += detect.corrections(word)
+        self.check.switch_word(clock, word.index)
         freeze = self._freeze(clock)
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
-                           track=state == timing_loop.TRACK)
+                           track=state == timing_loop.TRACK,
+                           freq_acq=state == timing_loop.FREQ_ACQ)
         self.equalizer.reference(clock, word)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)
         for ctrl_clock, ctrl in self.loop.push(clock, word, int(freeze)):
@@ -307,7 +315,37 @@ class Top:
                                "word of the same index at the detector select")
         word, disagree = self.select.select(clock, threshold, decided)
         self.trace.disagreements += bin(disagree).count("1")
+        self._quality(clock, threshold)
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
+
+    def _quality(self, clock, word):
+        """sw_lqc on the framer-input word. Its inputs are paired by index, so their
+        latencies play no part. The Viterbi detector's branch error comes two words after
+        its word, so a word waits until both error words of its index exist, or until
+        QUALITY_WAIT later words have come, after which a missing one uses no lane."""
+        self.quality_queue.append((clock, word))
+        while self.quality_queue:
+            first_clock, first = self.quality_queue[0]
+            ready = first.index in self.equalizer.errors and first.index in self.viterbi.errors
+            if not ready and len(self.quality_queue) <= QUALITY_WAIT:
+                return
+            self.quality_queue.popleft()
+            self._quality_word(max(first_clock, clock), first)
+
+    def _quality_word(self, clock, word):
+        residual = self.loop.residuals.pop(word.index, None)
+        if residual is None:
+            self.trace.missing_residuals += 1
+            residual = lqc.TimingResidual(1, word.index, timing_loop.FREQ_ACQ)
+        adeq_error = self.equalizer.errors.pop(word.index, None)
+        vit_error = self.viterbi.errors.pop(word.index, None)
+        verdict, reinit = self.check.push(clock, word, residual, adeq_error, vit_error)
+        if verdict is not None:
+            self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
+        if reinit is not None:
+            self._schedule([(reinit[0], ("reinit", reinit[1]))], EVENT, clock)
+        for event in self.check.take_events():
+            self.trace.events.append(event)
 
     # Side channels
 
@@ -321,6 +359,13 @@ class Top:
                 self.framer.switch_ack(clock)
 
     def _framer_event(self, clock, name, value):
+        if name == "verdict":
+            self.framer.verdict(clock, value)
+            return
+        if name == "reinit":
+            for unit in (self.asym, self.equalizer, self.viterbi):
+                unit.reinit(clock, value)
+            return
         self.trace.events.append((clock, name, value))
         if name == "sync":
             self.loop.sync(clock, value)
@@ -354,6 +399,7 @@ class Top:
                 unit.soft_reset(start)
             self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
             self.defect_state.set(start + 1, defect.DefectState())
+            self.quality_queue.clear()
             self.fe_switch_clock = None
             self.fifo.dp_reset(start, 1)
         if rf.load_active:
