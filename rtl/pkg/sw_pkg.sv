@@ -80,8 +80,8 @@ package sw_pkg;
   localparam int LQC_WINDOW_SHIFT_MIN = 3;
   localparam int LQC_WINDOW_SHIFT_MAX = 5;
   localparam int LQC_SETTLE_MIN = 1;
-  localparam int LQC_MEAN_LIMIT_MAX = 10;
-  localparam int LQC_MSQ_LIMIT_MAX = 64;
+  localparam int LQC_MEAN_LIMIT_MAX = 31;
+  localparam int LQC_MSQ_LIMIT_MAX = 255;
   localparam int LQC_PHASE_LIMIT_MAX = 64;
 
   // Safe ranges of single fields, clamped at write
@@ -229,8 +229,8 @@ package sw_pkg;
     logic signed [PHASE_ERR_W-1:0] error;
   } phase_err_t;
 
-  // Detector error against the reference level of the decided pattern, one word per
-  // valid word: the LMS error of the equalizer or the branch error of the Viterbi detector
+  // LMS error of the equalizer against the reference of the decided pattern, one word per
+  // valid word
   typedef struct packed {
     logic valid;
     bit_index_t index;
