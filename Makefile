@@ -47,7 +47,7 @@ coverage:
 # Synthesis, the flow's floorplan repair and slow-corner timing, for the whole block and for each
 # unit alone (every unit runs, and the target fails if any of them misses)
 SYNTH_UNITS ?= sw_regs sw_out_fifo sw_front_end sw_interp sw_asym sw_detect sw_timing_loop sw_adeq \
-  sw_viterbi sw_defect sw_framer sw_qmon
+  sw_viterbi sw_defect sw_framer sw_qmon sw_lqc
 
 synth:
 	syn/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/syn/$(TOP)

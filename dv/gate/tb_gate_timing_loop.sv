@@ -18,6 +18,7 @@ module tb_gate_timing_loop;
   logic lock_lost_o;
   logic hold_expired_o;
   logic [PHASE_ERR_BITS-1:0] phase_err_o;
+  logic [TIMING_RESIDUAL_BITS-1:0] residual_o;
 
   sw_timing_loop dut (
       .clk_i          (clk_i),
@@ -36,32 +37,42 @@ module tb_gate_timing_loop;
       .lock_acquired_o(lock_acquired_o),
       .lock_lost_o    (lock_lost_o),
       .hold_expired_o (hold_expired_o),
-      .phase_err_o    (phase_err_o)
+      .phase_err_o    (phase_err_o),
+      .residual_o     (residual_o)
   );
 
   assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, hold_req_i}) === 1'bx;
 
-  // Valid flags of nco_ctrl_t and phase_err_t
+  // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
+  // state and the three lock events in every clock, and the lock state carried in a valid
+  // residual word. Frequency, kick, phase error and the residual sums are data.
   logic freq_valid;
   logic kick_valid;
   logic phase_valid;
+  logic residual_valid;
+  logic [LOCK_STATE_W-1:0] residual_lock_state;
   assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
-  assign kick_valid = nco_ctrl_o[22];
+  assign kick_valid = nco_ctrl_o[KICK_W];
   assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
+  assign residual_valid = residual_o[TIMING_RESIDUAL_BITS-1];
+  assign residual_lock_state = residual_o[TIMING_RESIDUAL_BITS-1-INDEX_W-1-:LOCK_STATE_W];
 
-  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid}) === 1'bx;
-  assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o}) === 1'bx;
+  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid, residual_valid}) === 1'bx
+      || (residual_valid === 1'b1 && (^residual_lock_state) === 1'bx);
+  assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b phase_valid %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b phase_valid %b residual valid %b lock state %b",
         freq_valid,
         kick_valid,
         lock_state_o,
         lock_acquired_o,
         lock_lost_o,
         hold_expired_o,
-        phase_valid
+        phase_valid,
+        residual_valid,
+        residual_lock_state
     );
   endfunction
 
