@@ -86,43 +86,83 @@ module tb_gate_lqc;
     adeq_error_i <= '0;
   endtask
 
-  // One word stream drives all three inputs with the same running bit index, so that windows
-  // fill and are judged. Residuals carry a lock state that changes about every 100 clocks and
-  // small sums, and errors are small, so that windows both pass and fail. Fields in
-  // timing_residual_t order (valid, index, lock state, phase sum, phase count, violations)
-  // and detector_error_t order (valid, index, four errors, used lanes).
-  logic [INDEX_W-1:0] word_index = '0;
-  logic [LOCK_STATE_W-1:0] lock_state = '0;
+  // One word stream feeds all three inputs in the timing of the block. A residual word enters
+  // first, its error word one clock later, and the framer-input word with the same bit index
+  // leaves the check's 12-word, 3-clock residual line, so that every detect word meets its
+  // residual and error as the check requires. The first error word after a reset is dropped
+  // by the check, so one extra error word leads each stream. Either reset empties the lines,
+  // and the stream starts again.
+  localparam int ALIGN_WORDS = 12;
+  localparam int ALIGN_CLOCKS = 3;
 
+  logic [INDEX_W-1:0] next_index = '0;
+  logic [LOCK_STATE_W-1:0] lock_state = '0;
+  int stream_words = 0;
+  logic [ALIGN_CLOCKS-1:0] sent_valid = '0;
+  logic [ALIGN_CLOCKS-1:0] sent_leaves = '0;
+  logic [ALIGN_CLOCKS-1:0][INDEX_W-1:0] sent_index = '0;
+
+  // Fields in detector_error_t order after the index (four errors, used lanes), errors small
+  // so that windows both pass and fail
   function automatic logic [DETECTOR_ERROR_BITS-2-INDEX_W:0] random_errors();
     logic [LANES*ERROR_W-1:0] errors;
-    for (int lane = 0; lane < LANES; lane++)
-    errors[lane*ERROR_W+:ERROR_W] = ERROR_W'($signed(6'($urandom)));
+    for (int lane = 0; lane < LANES; lane++) begin
+      errors[lane*ERROR_W+:ERROR_W] = ERROR_W'($signed(6'($urandom)));
+    end
     return {errors, LANES'($urandom)};
+  endfunction
+
+  // Fields in timing_residual_t order (valid, index, lock state, phase sum, phase count,
+  // violations)
+  function automatic logic [TIMING_RESIDUAL_BITS-1:0] random_residual(
+      input logic valid, input logic [INDEX_W-1:0] index);
+    return {
+      valid,
+      index,
+      lock_state,
+      PHASE_SUM_W'($signed(8'($urandom))),
+      RESIDUAL_COUNT_W'($urandom),
+      RESIDUAL_COUNT_W'($urandom % 2)
+    };
   endfunction
 
   task automatic traffic(int count);
     logic [DETECT_WORD_BITS-1:0] word;
     logic valid;
+    logic first;
     random_mode_entries();
     repeat (count) begin
       @(posedge clk_i);
-      valid = ($urandom % 2) != 0;
+      if (rst_ni !== 1'b1 || soft_rst_i === 1'b1) begin
+        stream_words = 0;
+        sent_valid   = '0;
+        sent_leaves  = '0;
+      end
       lock_state = next_lock_state(lock_state);
+
+      // Residual word
+      valid = ($urandom % 2) != 0;
+      first = valid && stream_words == 0;
+      residual_i <= random_residual(valid, next_index);
+
+      // Error word of the residual one clock earlier, or the extra word ahead of a stream
+      if (first) adeq_error_i <= {1'b1, next_index - INDEX_W'(LANES), random_errors()};
+      else adeq_error_i <= {sent_valid[0], sent_index[0], random_errors()};
+
+      // Framer-input word of the residual that leaves the line now
       word = random_tagged_word(DETECT_WORD_BITS);
-      word[DETECT_WORD_BITS-1] = valid;
-      word[DETECT_WORD_BITS-2-:INDEX_W] = word_index;
+      word[DETECT_WORD_BITS-1] = sent_leaves[ALIGN_CLOCKS-1];
+      word[DETECT_WORD_BITS-2-:INDEX_W] =
+          sent_index[ALIGN_CLOCKS-1] - INDEX_W'(ALIGN_WORDS * LANES);
       detect_i <= word;
-      residual_i <= {
-        valid,
-        word_index,
-        lock_state,
-        PHASE_SUM_W'($signed(8'($urandom))),
-        RESIDUAL_COUNT_W'($urandom),
-        RESIDUAL_COUNT_W'($urandom % 2)
-      };
-      adeq_error_i <= {valid, word_index, random_errors()};
-      if (valid) word_index = word_index + INDEX_W'(LANES);
+
+      sent_valid  = {sent_valid[ALIGN_CLOCKS-2:0], valid};
+      sent_leaves = {sent_leaves[ALIGN_CLOCKS-2:0], valid && stream_words >= ALIGN_WORDS};
+      sent_index  = {sent_index[ALIGN_CLOCKS-2:0], next_index};
+      if (valid) begin
+        stream_words++;
+        next_index = next_index + INDEX_W'(LANES);
+      end
       random_mode_ctrl();
     end
   endtask
