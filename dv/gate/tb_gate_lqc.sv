@@ -96,20 +96,23 @@ module tb_gate_lqc;
   localparam int ALIGN_CLOCKS = 3;
 
   logic [INDEX_W-1:0] next_index = '0;
-  logic [LOCK_STATE_W-1:0] lock_state = '0;
+  localparam logic [LOCK_STATE_W-1:0] LOCK_TRACK = 3'd2;
+
+  logic [LOCK_STATE_W-1:0] lock_state = LOCK_TRACK;
   int stream_words = 0;
   logic [ALIGN_CLOCKS-1:0] sent_valid = '0;
   logic [ALIGN_CLOCKS-1:0] sent_leaves = '0;
   logic [ALIGN_CLOCKS-1:0][INDEX_W-1:0] sent_index = '0;
 
-  // Fields in detector_error_t order after the index (four errors, used lanes), errors small
-  // so that windows both pass and fail
+  // Fields in detector_error_t order after the index (four errors, used lanes). Errors are
+  // small, and lanes are used and not erased in most words, so that windows are judged and
+  // both pass and fail. The lock state stays in TRACK apart from rare excursions.
   function automatic logic [DETECTOR_ERROR_BITS-2-INDEX_W:0] random_errors();
     logic [LANES*ERROR_W-1:0] errors;
     for (int lane = 0; lane < LANES; lane++) begin
       errors[lane*ERROR_W+:ERROR_W] = ERROR_W'($signed(6'($urandom)));
     end
-    return {errors, LANES'($urandom)};
+    return {errors, ($urandom % 16) == 0 ? LANES'($urandom) : {LANES{1'b1}}};
   endfunction
 
   // Fields in timing_residual_t order (valid, index, lock state, phase sum, phase count,
@@ -138,7 +141,8 @@ module tb_gate_lqc;
         sent_valid   = '0;
         sent_leaves  = '0;
       end
-      lock_state = next_lock_state(lock_state);
+      if (($urandom % 1000) == 0) lock_state = LOCK_STATE_W'($urandom % LOCK_STATES);
+      else if (($urandom % 50) == 0) lock_state = LOCK_TRACK;
 
       // Residual word
       valid = ($urandom % 2) != 0;
@@ -152,6 +156,7 @@ module tb_gate_lqc;
       // Framer-input word of the residual that leaves the line now
       word = random_tagged_word(DETECT_WORD_BITS);
       word[DETECT_WORD_BITS-1] = sent_leaves[ALIGN_CLOCKS-1];
+      if (($urandom % 16) != 0) word[MASK_LSB+:LANES] = '0;
       word[DETECT_WORD_BITS-2-:INDEX_W] =
           sent_index[ALIGN_CLOCKS-1] - INDEX_W'(ALIGN_WORDS * LANES);
       detect_i <= word;
