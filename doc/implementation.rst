@@ -319,48 +319,117 @@ monitor and registers have not been laid out.
 Gate-level checks
 -----------------
 
-We run the synthesized netlists (``1_2_yosys.v`` of ``make synth`` and ``make
-synth-units``, before the floorplan repair) in simulation in two ways. ``make gate``
-checks the whole block and ``make gate-units`` checks the units in ``GATE_UNITS``
-(``sw_timing_loop``, ``sw_defect`` and ``sw_out_fifo``). Both call ``dv/gate/run_gate.sh``
-and fail when a netlist is missing, so synthesis must run first.
+We simulate the synthesized netlists (``1_2_yosys.v``, the flow's Yosys output that ``make
+synth`` and ``make synth-units`` write before the floorplan repair) in two ways. ``make
+gate`` checks the whole block and ``make gate-units`` checks every unit in ``GATE_UNITS``,
+which defaults to the ``SYNTH_UNITS`` list. Both call ``dv/gate/run_gate.sh``, run every
+design even after a failure, and fail when a netlist is missing, so synthesis must run
+first.
+
+Reset from X
+~~~~~~~~~~~~
 
 The reset check runs in Icarus with the PDK's own cell models (``-gno-specify``) and the
 PDK's functional model of the RAM macro. Nothing is initialized, so every flop starts at
 X. The inputs are known from time zero, and ``rst_ni`` is held low for 8 clocks with the
 clock running and then released. A harness per design (``dv/gate/tb_gate_<name>.sv``)
 then runs 64 idle clocks, random traffic, a reset in the middle of the traffic and more
-random traffic. At every falling clock edge from the second reset clock on, each control
-output must be 0 or 1. An X or Z fails the run.
+random traffic. For a unit that is 4,000 clocks, an 8-clock reset and 4,000 clocks, on a
+fixed seed. At every falling clock edge from the second reset clock on, the control
+outputs are checked, and an X or Z on one of them fails the run.
+
+Control outputs are the valids, handshakes, events, levels and interrupts, which must be
+known in every clock. The flags that travel inside a word (defect or erase mask, switch
+tag, lane mask of an error word, lock state of a residual, erase bit of a verdict, loop
+flags of a re-init) must be known whenever that word's valid is 1. We do not
+ask more of them, because the units keep no reset on their payload registers. For example
+the delay line of ``sw_detect`` to the framer leaves the erase mask and tag of its idle
+words at X for about 90 clocks after a reset, and every consumer qualifies them by the
+valid. Every output of the whole block, and ``tuser`` and ``tlast`` of ``sw_out_fifo``, are
+checked in every clock, because the interface defines ``tdata``, ``tuser``, ``tlast`` and
+``prdata`` as zero while idle. The other data outputs are counted and reported but do not
+fail the check.
 
 .. list-table::
    :header-rows: 1
 
    * - Design
-     - Outputs that must be known
+     - Control outputs
      - Traffic
    * - ``sw_prml_top``
-     - every output port (the interface defines ``tdata`` and ``prdata`` as zero when idle)
+     - every output port
      - random ADC words in 3 of 4 clocks, ``tready`` at 50 %, APB reads of status and
        counters, every interrupt enabled, ``CTRL.DP_RESET`` pulses
-   * - ``sw_timing_loop``
-     - ``freq_valid``, ``kick_valid``, ``lock_state_o``, the three lock events,
-       ``phase_err_o.valid``
-     - random decisions, syncs, frame losses, hold requests and working-copy loads on
-       random mode entries
-   * - ``sw_defect``
-     - ``freeze``, ``active``, ``start``, ``stop``, and ``valid``, ``erase`` and ``tag`` of
-       ``detect_o``
-     - random words, with the samples at zero in one block of 200 clocks out of five
+   * - ``sw_regs``
+     - ``pready``, ``pslverr``, ``irq_o``, the three access strobes of ``qmon_req_o``,
+       ``adapt_ctrl_o``, ``mode_ctrl_o``, both mode entries
+     - APB writes and reads over the global registers, the mode tables, the monitor range,
+       the capture window and unmapped addresses, random strobes, switch arming, random
+       events and status
    * - ``sw_out_fifo``
      - ``tvalid``, ``tuser``, ``tlast``, ``overflow_o``
-     - random words in half the clocks, ``tready`` alternating between 30 % and 90 %
+     - words in half the clocks, ``tready`` alternating between 30 % and 90 % in blocks of
+       500 clocks
+   * - ``sw_front_end``
+     - sample valid, ``clip_o``
+     - ADC words in 3 of 4 clocks, codes pinned at 0 or 255 in one block of 100 clocks out
+       of five, gain swaps
+   * - ``sw_interp``
+     - ``switch_ack_o``, ``fe_switch_o``, word valid, ``clamp_o``, defect mask and tag
+     - sample words in half the clocks, small frequency and phase corrections, switch
+       requests held until acknowledged
+   * - ``sw_asym``
+     - both word valids, their defect masks and tags
+     - bit and decision words, envelope mid-point, lock state, freezes, defects, re-init
+       requests
+   * - ``sw_detect``
+     - both word valids, ``rll_corrections_o``, defect and erase masks, tags
+     - bit words in half the clocks, lock state changes
+   * - ``sw_timing_loop``
+     - ``freq_valid``, ``kick_valid``, ``lock_state_o``, the three lock events, phase error
+       and residual valids, the lock state of a residual
+     - decision words, syncs in one clock of 64, frame losses, hold requests
+   * - ``sw_adeq``
+     - word and error valids, defect mask, tag, error lane mask
+     - bit and decision words, freezes, defects, re-init requests
+   * - ``sw_viterbi``
+     - detect and margin valids, erase mask and tag
+     - equalized words in half the clocks, freezes, defects, re-init requests
+   * - ``sw_defect``
+     - ``freeze``, ``active``, ``start``, ``stop``, detect valid, erase mask and tag
+     - random words, with the samples at zero in one block of 200 clocks out of five
+   * - ``sw_framer``
+     - switch request, output and sync valids, ``frame_locked_o``, ``frame_confirmed_o``,
+       the five framing events, ``last`` and ``tuser`` of a valid word
+     - detect words in half the clocks, window verdicts, lock state changes, switch
+       acknowledgements after a random delay
+   * - ``sw_qmon``
+     - the access error, ``capture_done_o``
+     - monitor accesses in about one clock of eight over every register, histogram bin,
+       capture word and unmapped addresses, capture arming, random stream words
+   * - ``sw_lqc``
+     - verdict and re-init valids, ``quality_fail_o``, ``quality_reinit_o``,
+       ``quality_ok_o``, the erase bit of a verdict, the loop flags of a re-init
+     - one word stream on all three inputs in the check's own alignment (residual first,
+       error one clock later, framer-input word 12 words and 3 clocks later), lanes mostly
+       used and not erased, lock state mostly in TRACK
 
-The units' data outputs are counted but do not fail the check. Icarus cannot elaborate
-``sw_pkg``, so each harness carries its own copy of the port widths, and the script fails
-when one of them differs from the netlist. Each harness also takes ``+no_reset``, which
-leaves out the first reset. That run must fail, and we use it to show that the check sees
-the uninitialized state.
+The harnesses of units with mode inputs load random mode entries at the start of each
+traffic run, pulse the soft reset in about one clock of 1,000, and drive a random mode
+control word (working-copy loads, switches, pending mode) in about one clock of 256. In
+random words the switch tag is active in one valid word of 64.
+
+Icarus cannot elaborate ``sw_pkg``, so ``dv/gate/sw_gate_widths.svh`` carries every port
+width of the package once, and the harnesses take their widths from it. A harness signal
+whose width differs from the netlist port, a netlist input that the harness leaves open,
+and a harness input that is unknown in a checked clock all fail the run. The positions of fields inside a port are written by hand and are not
+checked this way. After a passing run, the script runs the same harness again with
+``+no_reset``, which leaves out the first reset and stops after 1,024 clocks. That run
+must report an unknown control output, otherwise the check fails, because the harness
+would not be watching the state that the reset sets.
+
+Top-level tests on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The top-level tests build the top-level testbench on the netlist in Verilator. Icarus
 cannot run that testbench, because it uses classes, DPI-C and concurrent assertions.
@@ -376,44 +445,97 @@ The netlists are simulated with zero delay. They are the Yosys output before the
 floorplan repair, so the repaired and placed netlists have not been simulated, and no
 timing checks or back-annotated delays are used.
 
-The following runs were made on the netlists of this release. The cell counts are those
-of the Yosys netlist, without the tie cells that the floorplan step adds.
+Results
+~~~~~~~
+
+The unit runs below are those of ``make gate-units``, made unit by unit with the same
+``dv/gate/run_gate.sh`` command on netlists of the flow's Yosys step, synthesized from the
+current RTL. The cell counts are those of the Yosys netlist, without the tie cells that
+the floorplan step adds, and include the RAM macro of ``sw_qmon``. The last column gives
+the clocks with an unknown control output in the run without the first reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlist
      - Cells
-     - Check
+     - Clocks checked
      - Result
-   * - ``sw_prml_top``
-     - 595,676
-     - reset from X, 6,501 clocks, 451 stream beats
-     - pass, no output unknown in any clock
-   * - ``sw_prml_top``
-     - 595,676
-     - ``reg_reset``, ``reg_first_access``, ``reg_errors``, ``reg_switch_rules``,
-       ``reg_irq_w1c``
+     - Without the first reset
+   * - ``sw_regs``
+     - 20,119
+     - 8,087
      - pass
-   * - ``sw_prml_top``
-     - 595,676
-     - ``top_bd4_clean``, ``top_backpressure``, ``top_switch_frame``,
-       ``top_vit_bd2_noisy``, ``top_dropout_BD2``, ``top_reset_traffic``
-     - pass, every beat identical to the model, and both measured cases meet their targets
-   * - ``sw_timing_loop``
-     - 15,533
-     - reset from X, 8,079 clocks
-     - pass
-   * - ``sw_defect``
-     - 3,848
-     - reset from X, 8,079 clocks
-     - pass
+     - 1,024 of 1,024
    * - ``sw_out_fifo``
-     - 3,392
-     - reset from X, 8,079 clocks
+     - 3,433
+     - 8,079
      - pass
+     - 1,024 of 1,024
+   * - ``sw_front_end``
+     - 111,065
+     - 8,079
+     - pass
+     - 251 of 1,024
+   * - ``sw_interp``
+     - 73,194
+     - 8,079
+     - pass
+     - 231 of 1,024
+   * - ``sw_asym``
+     - 11,424
+     - 8,079
+     - pass
+     - 2 of 1,024
+   * - ``sw_detect``
+     - 4,351
+     - 8,079
+     - pass
+     - 28 of 1,024
+   * - ``sw_timing_loop``
+     - 15,467
+     - 8,079
+     - pass
+     - 154 of 1,024
+   * - ``sw_adeq``
+     - 153,912
+     - 8,079
+     - pass
+     - 144 of 1,024
+   * - ``sw_viterbi``
+     - 142,215
+     - 8,079
+     - pass
+     - 16 of 1,024
+   * - ``sw_defect``
+     - 4,177
+     - 8,079
+     - pass
+     - 1,024 of 1,024
+   * - ``sw_framer``
+     - 34,300
+     - 8,079
+     - pass
+     - 588 of 1,024
+   * - ``sw_qmon``
+     - 11,131
+     - 8,080
+     - pass
+     - 283 of 1,024
+   * - ``sw_lqc``
+     - 11,430
+     - 8,079
+     - pass
+     - 283 of 1,024
 
-No data output of the units was unknown in these runs either. With ``+no_reset`` every
-one of the four reset checks fails, as it should. The whole
-block then shows unknown outputs in 3,250 of its 6,501 clocks, up to the reset in the
-middle of the traffic.
+Every unit passed, with no control output unknown in any checked clock. Data outputs were
+unknown only in idle payload after a reset: in 90 clocks of ``sw_detect``, 95 of
+``sw_viterbi`` and 2 of ``sw_adeq``.
+
+The whole block was last checked by ``make gate`` on a netlist of an earlier RTL, before
+the baseline loop's crossing term and the lock-quality check, with the harness of that
+time. That run passed the reset check from X
+(6,501 clocks, 451 stream beats, no output unknown in any clock), the five register tests
+and the six stream tests, every beat identical to the model. Without the first reset the
+block showed unknown outputs in 3,250 of its 6,501 clocks. ``make gate`` has not been run
+on the current RTL.
