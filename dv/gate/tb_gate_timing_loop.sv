@@ -1,30 +1,24 @@
 // Reset from X on the synthesized sw_timing_loop, for Icarus
 
 `timescale 1ns / 10ps
+`default_nettype none
 
-// Icarus cannot elaborate sw_pkg, so the ports are flat here with the widths of sw_pkg
 module tb_gate_timing_loop;
   `include "sw_gate_mode.svh"
 
-  localparam int DecisionW = 118;
-  localparam int SyncW = 34;
-  localparam int NcoCtrlW = 45;
-  localparam int LockStateW = 3;
-  localparam int FreqW = 21;
-  localparam int PhaseErrW = 13;
-
-  logic [DecisionW-1:0] decision_i;
-  logic [SyncW-1:0] sync_i;
+  logic [DECISION_WORD_BITS-1:0] decision_i;
+  logic [SYNC_EVENT_BITS-1:0] sync_i;
   logic frame_lost_i;
   logic hold_req_i;
 
-  logic [NcoCtrlW-1:0] nco_ctrl_o;
-  logic [LockStateW-1:0] lock_state_o;
-  logic [FreqW-1:0] freq_o;
+  logic [NCO_CTRL_BITS-1:0] nco_ctrl_o;
+  logic [LOCK_STATE_W-1:0] lock_state_o;
+  logic [FREQ_W-1:0] freq_o;
   logic lock_acquired_o;
   logic lock_lost_o;
   logic hold_expired_o;
-  logic [PhaseErrW-1:0] phase_err_o;
+  logic [PHASE_ERR_BITS-1:0] phase_err_o;
+  logic [TIMING_RESIDUAL_BITS-1:0] residual_o;
 
   sw_timing_loop dut (
       .clk_i          (clk_i),
@@ -43,30 +37,42 @@ module tb_gate_timing_loop;
       .lock_acquired_o(lock_acquired_o),
       .lock_lost_o    (lock_lost_o),
       .hold_expired_o (hold_expired_o),
-      .phase_err_o    (phase_err_o)
+      .phase_err_o    (phase_err_o),
+      .residual_o     (residual_o)
   );
 
-  // Valid flags of nco_ctrl_t and phase_err_t
+  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, hold_req_i}) === 1'bx;
+
+  // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
+  // state and the three lock events in every clock, and the lock state carried in a valid
+  // residual word. Frequency, kick, phase error and the residual sums are data.
   logic freq_valid;
   logic kick_valid;
   logic phase_valid;
-  assign freq_valid = nco_ctrl_o[NcoCtrlW-1];
-  assign kick_valid = nco_ctrl_o[22];
-  assign phase_valid = phase_err_o[PhaseErrW-1];
+  logic residual_valid;
+  logic [LOCK_STATE_W-1:0] residual_lock_state;
+  assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
+  assign kick_valid = nco_ctrl_o[KICK_W];
+  assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
+  assign residual_valid = residual_o[TIMING_RESIDUAL_BITS-1];
+  assign residual_lock_state = residual_o[TIMING_RESIDUAL_BITS-1-INDEX_W-1-:LOCK_STATE_W];
 
-  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid}) === 1'bx;
-  assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o}) === 1'bx;
+  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid, residual_valid}) === 1'bx
+      || (residual_valid === 1'b1 && (^residual_lock_state) === 1'bx);
+  assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b phase_valid %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b phase_valid %b residual valid %b lock state %b",
         freq_valid,
         kick_valid,
         lock_state_o,
         lock_acquired_o,
         lock_lost_o,
         hold_expired_o,
-        phase_valid
+        phase_valid,
+        residual_valid,
+        residual_lock_state
     );
   endfunction
 
@@ -79,10 +85,10 @@ module tb_gate_timing_loop;
   endfunction
 
   // A sync event in one clock of 64
-  function automatic logic [SyncW-1:0] random_sync();
-    logic [SyncW-1:0] bits;
-    bits = random_bits(SyncW);
-    bits[SyncW-1] = ($urandom % 64) == 0;
+  function automatic logic [SYNC_EVENT_BITS-1:0] random_sync();
+    logic [SYNC_EVENT_BITS-1:0] bits;
+    bits = random_bits(SYNC_EVENT_BITS);
+    bits[SYNC_EVENT_BITS-1] = ($urandom % 64) == 0;
     return bits;
   endfunction
 
@@ -99,7 +105,7 @@ module tb_gate_timing_loop;
     random_mode_entries();
     repeat (count) begin
       @(posedge clk_i);
-      decision_i <= random_bits(DecisionW);
+      decision_i <= random_tagged_word(DECISION_WORD_BITS);
       sync_i <= random_sync();
       frame_lost_i <= ($urandom % 512) == 0;
       hold_req_i <= ($urandom % 1024) < 40;
