@@ -110,7 +110,7 @@ to `build/`.
 | `make synth-place` | the flow's placement and post-placement repair for the units that miss before placement, timed at the slow corner (outside CI) |
 | `make pnr` | layout of every unit alone (outside CI) |
 | `make gate` | the whole block's synthesized netlist from X in Icarus, and the register tests and six stream tests on it in Verilator (outside CI, after `make synth`) |
-| `make gate-units` | the reset check from X on the netlists of `sw_timing_loop`, `sw_defect` and `sw_out_fifo` (outside CI, after their synthesis) |
+| `make gate-units` | the reset check from X on the netlist of every unit in `GATE_UNITS` (the 13 units of `SYNTH_UNITS`), each followed by the same run without the first reset, which must show unknown control outputs (outside CI, after their synthesis) |
 
 Tools: Verilator 5.052, Icarus Verilog 13, slang, Yosys 0.69 with the slang front end,
 SymbiYosys, eqy, Python 3.11 with NumPy and SciPy, and OpenROAD-flow-scripts with the
@@ -143,7 +143,7 @@ lock-quality check erases its settling windows.
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns | `make synth-place` |
 | Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | LAYOUT_REGS | `make pnr` (its step for this unit) |
 | Layout of `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` at 80 MHz | routed, no DRC, no negative slack | all five routed with 0 DRC errors and positive slack at both corners, on their RTL and constraints before this release (implementation page) | `make pnr` (its steps for these units) |
-| Gate-level reset check from X in Icarus | every control output known after reset | GATE_UNITS | `make gate-units` |
+| Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,087 clocks each with a reset in mid-traffic, on netlists of this release's RTL (run unit by unit with `dv/gate/run_gate.sh reset`, the command of `make gate-units`) | `make gate-units` |
 
 ## Known issues
 
@@ -167,4 +167,5 @@ reported but do not fail CI.
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, and the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector. The packer proof is bounded at 9 clocks (k-induction fails from an unreachable state) and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
-| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the gate-level harnesses carry the port widths by hand. A width change fails the run, but a field moved within the same width would not be seen. |
+| Gate-level simulation of the synthesized netlist only | weakness | `make gate` ran the whole block's netlist from X and register and stream tests on it on an earlier RTL, and was not rerun on this one. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
+| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A width change, an open netlist input or an unknown harness input fails the run, but a field moved within the same width would not be seen. |
