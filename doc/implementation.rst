@@ -112,8 +112,18 @@ corner. A run can also be started by hand:
      - 20 um, so the power ring sits 20 um inside the die
    * - Front end
      - slang, ``SYNTH_ARGS = -noabc -booth``
+   * - Global routing capacity reserved
+     - Metal2 50 %, Metal3 30 %, Metal4 and Metal5 10 % (``syn/orfs/fastroute.tcl``)
 
 The block is past 40,000 cells, so layout is run unit by unit.
+
+The platform reserves only 5 % of every routing layer in global routing. On the
+flop-heavy units (``sw_regs``, ``sw_framer``) global routing then reported about 16 %
+usage with no overflow and put almost every wire on Metal2 and Metal3, while detailed
+routing failed on Metal2: ``sw_regs`` had 24,960 violations after its first pass, 10,833
+of them Metal2 spacing and 9,791 Metal2 shorts at pin access, with 42 mm of wire on
+Metal4 against 690 mm on Metal2. Reserving half of Metal2 and a third of Metal3 sends the
+longer wires up, and the same unit then routed with no violation.
 
 Capture buffer RAM
 ------------------
@@ -270,12 +280,11 @@ measured without them.
 Layout
 ~~~~~~
 
-Six units have been laid out alone with ``syn/pnr.sh``, each run to the end of the flow
-with every net routed. ``sw_timing_loop`` ran from its RTL before the HOLD and
-phase-error changes of this release, and it used the earlier constraints (0.25 ns uncertainty for hold as well, hold margin 0.2 ns). With
-those constraints ``sw_detect`` and ``sw_out_fifo`` stopped in clock-tree synthesis, when
-hold repair reached the flow's limit of buffers on about 1,200 endpoints fed straight from
-input ports. The other rows use the constraints above.
+The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
+with every net routed. Only ``sw_regs`` ran on this release's RTL and with the routing
+layer setting above. The other five ran on earlier RTL without that setting and were not
+rerun, and ``sw_timing_loop`` also used earlier constraints (0.25 ns uncertainty for hold
+as well, hold margin 0.2 ns).
 
 .. list-table::
    :header-rows: 1
@@ -310,11 +319,19 @@ input ports. The other rows use the constraints above.
      - +0.706 ns
      - +0.118 ns
      - current
+   * - ``sw_regs``
+     - 0
+     - +0.953 ns
+     - +0.140 ns
+     - current, this release's RTL before the lock-quality clamp maxima moved to 31 and
+       255; 21,801 cells, 440,046 um2
 
-Slack is the worst of the slow and fast corners. A layout of ``sw_framer`` with the current
-constraints was stopped in detailed routing, which still had 12,719 violations after its
-second pass. The front end, interpolator, equalizer, Viterbi detector, framer, quality
-monitor and registers have not been laid out.
+Slack is the worst of the slow and fast corners. ``sw_framer`` was laid out twice and
+missed both times: with the stock layer setting it still had 12,719 detailed-routing
+violations after two passes, and with the setting above 5,755 after three, when the run
+was stopped to leave the machine to the release's CI. The front end, interpolator,
+equalizer, Viterbi detector, quality monitor and lock-quality check have not been laid
+out.
 
 Gate-level checks
 -----------------

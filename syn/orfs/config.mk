@@ -45,3 +45,6 @@ export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Global routing with reserved capacity on the lower layers
+export FASTROUTE_TCL = $(SW_ROOT)/syn/orfs/fastroute.tcl

@@ -135,13 +135,13 @@ lock-quality check erases its settling windows.
 | Mode switching at a frame boundary, BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), round trip, late arm | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test` |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB, BD4 10.41 against 10.12 dB, ARC 11.76 against 11.80 dB, measured before the lock-quality check joined the model and not rerun | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | CI_TEST | `make test` |
-| Model tests | all pass | CI_MODEL | `make model` |
-| Proofs | all pass | CI_FORMAL | `make formal` |
-| Mutants | killed or proved equivalent, at most two waived | CI_MUTANTS | `make mutants` |
+| Unit and top-level tests | all pass | 222 passed, 0 failed, 16 known failures (see Known issues) | `make test` |
+| Model tests | all pass | 134 passed, 0 failed | `make model` |
+| Proofs | all pass | 33 of 33 SymbiYosys jobs pass | `make formal` |
+| Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | CI_COVERAGE | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns | `make synth-place` |
-| Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | LAYOUT_REGS | `make pnr` (its step for this unit) |
+| Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | routed, 0 DRC errors, worst setup slack +0.953 ns and hold slack +0.140 ns over both corners, 21,801 cells, 0.44 mm2 of cell area, on this release's RTL before the lock-quality clamp maxima moved to 31 and 255 | `make pnr` (its step for this unit) |
 | Layout of `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` at 80 MHz | routed, no DRC, no negative slack | all five routed with 0 DRC errors and positive slack at both corners, on their RTL and constraints before this release (implementation page) | `make pnr` (its steps for these units) |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,087 clocks each with a reset in mid-traffic, on netlists of this release's RTL (run unit by unit with `dv/gate/run_gate.sh reset`, the command of `make gate-units`) | `make gate-units` |
 
@@ -162,8 +162,8 @@ reported but do not fail CI.
 | Closed-loop timing at the operating point | missed target | The timing loop does not hold lock at the SNR where the Viterbi detector reaches a BER of 1e-4 (DVD8 11 dB, BD4 10.4 dB, ARC 11.8 dB): the phase detector's noise from threshold decisions exceeds the lock and loss levels, and stage 1 of the frequency detector counts noise runs (accuracy page). No closed-loop BER is given. |
 | `make targets` not run on this release | check not run | The million-bit lock rows, the lock sweep over seeds (`make targets-lock-seeds`, 18 worst-seed streams), the silent-failure sweep and the long asymmetry streams were last run before the lock-quality check's final rules. Their figures on the accuracy page say so. |
 | Equalizer and Viterbi model replays | weakness | The model tests that replay the unit generators' stimulus compare output words, taps and levels only, and leave out the re-init cases and the error export, which the model's replay does not read. The unit testbenches check both against the generators. |
-| `make pnr` incomplete | missed target | `sw_regs` is routed on this release (LAYOUT_REGS_SHORT). `sw_framer` was still in detailed routing when the release closed (LAYOUT_FRAMER). The front end, interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check were not laid out, and the five units laid out earlier were not rerun on this RTL. |
-| Whole block through placement | check not run | WHOLE_BLOCK |
+| `make pnr` incomplete | missed target | `sw_regs` is routed on this release with no DRC error and positive slack at both corners. A `sw_framer` layout with the same configuration was stopped in detailed routing with 5,755 violations left after three passes (12,719 after two passes with the stock global-routing layer adjustment), so the framer misses after two real attempts. The front end, interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check were not laid out, and the five units laid out earlier were not rerun on this RTL. |
+| Whole block through placement | check not run | Synthesis for placement finished in 50 minutes with 634,108 cells and 6.77 mm2 of cell area, and the run was stopped at the floorplan to leave the machine to the release's CI; placement and `repair_timing` of the whole block were not reached. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, and the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector. The packer proof is bounded at 9 clocks (k-induction fails from an unreachable state) and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
