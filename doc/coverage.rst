@@ -124,12 +124,9 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a full run of ``.ci/run`` on a clean
-clone, made before framing confirmation and the lock-quality check joined the block. They
-have not been rerun since, so ``rtl/lqc``, the new framer files and the
-``axis_frame_error_c`` cover point are not in them. Every test passed except the 15 known
-failures of that run, which are not counted. The report gave
-``coverage: lines 99.7%, branches 97.6%, cover points 8/8``: 3,541 of 3,553 lines and 757
-of 776 branch arms. Every file not listed below was at 100 % of both.
+clone of this release, with every test passing except the 16 known failures, which are not
+counted. The report gave ``coverage: lines 99.4%, branches 97.4%, cover points 9/9``: 4,152
+of 4,179 lines and 863 of 886 branch arms. Every file not listed below was at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -139,32 +136,39 @@ of 776 branch arms. Every file not listed below was at 100 % of both.
      - Lines
      - Branch arms
    * - ``asym/sw_asym_limit.sv``
-     - 77/77 (100 %)
-     - 4/6 (66.7 %)
+     - 77/77
+     - 4/6
    * - ``detect/sw_detect_runs.sv``
-     - 126/127 (99.2 %)
-     - 27/28 (96.4 %)
+     - 126/127
+     - 27/28
    * - ``framer/sw_framer_ctrl.sv``
-     - 241/245 (98.4 %)
-     - 41/42 (97.6 %)
+     - 255/259
+     - 43/44
    * - ``framer/sw_framer_packer.sv``
-     - 170/173 (98.3 %)
-     - 48/48 (100 %)
+     - 179/182
+     - 48/48
    * - ``interp/sw_interp_nco.sv``
-     - 125/125 (100 %)
-     - 44/46 (95.7 %)
+     - 125/125
+     - 44/46
+   * - ``regs/sw_regs.sv``
+     - 239/254
+     - 54/58
    * - ``timing/sw_tl_filter.sv``
-     - 156/159 (98.1 %)
-     - 32/36 (88.9 %)
+     - 156/159
+     - 32/36
    * - ``timing/sw_tl_lock_fsm.sv``
-     - 167/167 (100 %)
-     - 37/42 (88.1 %)
+     - 187/187
+     - 39/44
    * - ``viterbi/sw_vit_acs.sv``
-     - 96/97 (99.0 %)
-     - 14/16 (87.5 %)
+     - 96/97
+     - 14/16
    * - ``viterbi/sw_vit_levels.sv``
-     - 91/91 (100 %)
-     - 22/24 (91.7 %)
+     - 97/97
+     - 22/24
+
+In ``sw_regs`` most of the missed lines (112 to 124) are the constant function that sets
+the entries' reset values at elaboration, like the word-mask function that
+``dv/coverage/exclusions.txt`` already excludes. It is not excluded yet.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,

@@ -90,7 +90,7 @@ interrupt.
 
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`, in about
-30 minutes on eight cores. Every target runs from the repository root and writes
+38 minutes on eight cores. Every target runs from the repository root and writes
 to `build/`.
 
 | Target | What it does |
@@ -139,7 +139,7 @@ lock-quality check erases its settling windows.
 | Model tests | all pass | 134 passed, 0 failed | `make model` |
 | Proofs | all pass | 33 of 33 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | CI_COVERAGE | `make coverage` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.4 % of lines, 97.4 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns | `make synth-place` |
 | Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | routed, 0 DRC errors, worst setup slack +0.953 ns and hold slack +0.140 ns over both corners, 21,801 cells, 0.44 mm2 of cell area, on this release's RTL before the lock-quality clamp maxima moved to 31 and 255 | `make pnr` (its step for this unit) |
 | Layout of `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` at 80 MHz | routed, no DRC, no negative slack | all five routed with 0 DRC errors and positive slack at both corners, on their RTL and constraints before this release (implementation page) | `make pnr` (its steps for these units) |
