@@ -4,60 +4,177 @@ Test plan
 Stanwood-PRML is verified against one bit-true Python model (:doc:`model`). The model and
 every test are written from the specification (:doc:`datapath`, :doc:`interface` and the
 unit pages), and expected values come from the model or from the specification's own
-numbers, never from the RTL. Unit testbenches cover each unit's page, and the top-level
-testbench in ``dv/tb`` checks the whole block at its ports.
+numbers, never from the RTL. Unit testbenches cover each unit's page, SymbiYosys proves
+the properties that simulation misses most easily, and the top-level testbench in
+``dv/tb`` checks the whole block at its ports. Every test runs with ``make test-<name>``
+from the repository root and is part of ``make test`` unless the tables say otherwise.
+The design review cases and the tests that cover them are listed in :doc:`design_review`.
+
+Requirements and their tests
+----------------------------
+
+The targets of the requirements, their corner cases and their proof properties map to the
+tests below. `Target runs`_ gives the lengths and rows.
+
+==================  ==========================================================================
+Target              Tests
+==================  ==========================================================================
+Lock                lock from a 2 % offset within 4,000 bits at every rate, then no slip under
+                    0.5 % modulation over 50,000 bits: ``top_lock_*_ci`` and
+                    ``top_lock_short_*`` in CI, the million-bit rows, the worst seed of every
+                    row and sign, ``make targets-lock-seeds`` and ``make targets-model``
+Bit-true            every stream test, beat for beat, and its register read-back
+Accuracy            Viterbi within 0.5 dB of a floating-point MLSE at a BER of 1e-4 on
+                    PR(a,b,b,a): ``make targets-accuracy`` (:doc:`accuracy`), CI subset in
+                    ``test_detectors.py``
+Defect recovery     dropout up to 500 bits, no slip, valid bits within 300 bits, every wrong
+                    bit inside erased: ``top_dropout_*``, ``top_bright_BD4``,
+                    ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``, ``top_err_dropout``,
+                    ``top_defect_target_<row>`` (``make targets-defect``)
+Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_switch_frame``,
+                    ``top_switch_target``, ``top_switch_ratio``, ``top_cd_sync_alias_*``,
+                    ``top_switch_round_trip``, ``top_switch_late_arm``,
+                    ``top_vit_switch_round_trip``, ``top_switch_pair_*``
+Silent failure      no unflagged wrong bit that noise does not explain (:doc:`datapath`):
+                    ``top_false_match_*``, ``top_dropout_sync_*``, the asymmetry streams,
+                    ``make targets-sweep``
+==================  ==========================================================================
+
+==================  ==========================================================================
+Corner case         Tests
+==================  ==========================================================================
+NCO burst           four samples and then none in adjacent clocks: ``interp_burst``, the
+                    ``compactor`` proof, ``top_bubbles``
+Defect in a sync    ``top_defect_sync_DVD8`` (9 bits into a sync), ``top_dropout_sync_*``,
+                    ``defect_sync``
+Reset, switch       under traffic: ``top_reset_traffic``, ``top_soft_reset``,
+                    ``top_vit_soft_reset``, ``top_switch_command``, ``top_switch_soft_reset``,
+                    ``top_switch_reset_after``, ``top_switch_reset_before``, unit ``*_reset``
+First access        ``top_reg_first_access`` after ``rst_ni``, ``top_soft_reset_first_access``
+                    after ``DP_RESET``
+Full-scale codes    ADC codes pinned at 0 or 255: ``top_full_scale``, ``top_pinned``,
+                    ``top_vit_pinned``, ``top_err_pinned``, ``fe_clip``, ``asym_pinned``,
+                    ``viterbi_full_scale``
+Run of one          ``detect_straddle_d1``, ``detect_straddle_d2``, across a word boundary
+==================  ==========================================================================
+
+==================  ==========================================================================
+Property            Proof in ``dv/formal``
+==================  ==========================================================================
+Compactor           ``compactor``, count and order conserved
+Path metrics        ``vit_acs``, metrics stay in their modulo range
+HOLD exit           ``lock_fsm`` and ``hold_exit``, HOLD left within its stated bound, also
+                    bound into the top level as ``HoldExitAfterDefect_A``
+Shadow registers    ``cfg_shadow`` and ``framer_shadow``, no working copy changes mid-frame
+==================  ==========================================================================
+
+Every proof property is also written as concurrent SVA that runs in the Verilator tests.
+``make formal`` runs every ``.sby`` job under ``dv/formal``, and the unit pages state each
+proof's depth.
+
+Unit tests and proofs
+---------------------
+
+The file-driven unit testbenches include ``dv/units/common/sw_unit_tb.svh``, which reads
+one line of ``+stim`` and ``+expect`` (or of the ``+cases`` file) per clock, compares with
+``check``, stops past ``+max_clocks`` and prints the single ``PASS`` or ``FAIL`` line. A
+short line, or an expected file longer than the stimulus, is an error. Each unit page
+describes its cases.
+
+Unit tests are named after their unit (``framer_`` with ``tol`` is ``framer_tol``) and
+are listed in ``dv/units/<unit>/unit.mk``. The proofs are the folders of ``dv/formal``.
+
+============  ============================  ==================================================
+Unit          Proofs                        Tests
+============  ============================  ==================================================
+Front end     ``front_end_decim``,          ``fe_`` with ``clip``, ``decim``, ``fir``,
+              ``front_end_sat``             ``switch``, ``reset``
+Interpolator  ``compactor``, ``nco`` (two   ``interp_`` with ``burst``, ``rates``, ``kick``,
+              jobs)                         ``switch``, ``reset``
+Timing loop   ``lock_fsm``, ``hold_exit``   ``timing_loop_`` with ``hold``, ``hold_limit``,
+                                            ``acq_hold``, ``loss``, ``lock``, ``retry``,
+                                            ``slip``, ``fd2``, ``switch``, ``phase``,
+                                            ``random``
+Asymmetry     ``asym_baseline`` (two jobs)  ``asym_`` with ``positive``, ``negative``,
+                                            ``dc_step``, ``cross_step``, ``cross_aba``,
+                                            ``cross_track``, ``sum_freq``, ``limit``,
+                                            ``pinned``, ``reset``, ``reinit``
+Detector      ``detect_delay``,             ``detect_`` with ``straddle_d1``,
+              ``detect_runs``               ``straddle_d2``, ``rule_a``, ``rules``,
+                                            ``switch``, ``reset``, ``bubbles``, ``long``
+Equalizer     ``adeq`` (three jobs)         ``adeq_`` with ``converge_aba``,
+                                            ``converge_abba``, ``freeze_leak``, ``limits``,
+                                            ``bubbles``, ``reset``, ``switch``, ``long``,
+                                            ``reinit``
+Viterbi       ``vit_acs``, ``vit_levels``,  ``viterbi_`` with ``clean_abba``, ``clean_aba``,
+              ``vit_reinit``                ``noisy_abba``, ``noisy_aba``, ``limits``,
+                                            ``freeze``, ``reset``, ``full_scale``,
+                                            ``switch``, ``bubbles``, ``long``, ``reinit``
+Defect        ``defect_erase``,             ``defect_`` with ``dropout``, ``bright``,
+              ``defect_freeze``             ``sync``, ``back``, ``long``, ``guard_max``,
+                                            ``reset``, ``switch``
+Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity``,
+              ``framer_mark``,              ``flywheel``, ``slip``, ``acq``, ``defect``,
+              ``framer_neighbour``,         ``bigslip``, ``switch``, ``latearm``, ``reset``,
+              ``framer_shadow``,            ``random``, ``short``, ``highindex``, ``rearm``,
+              ``framer_verdict``,           ``neighbour``, ``runs``, ``hold``,
+              ``packer``                    ``falsematch``, ``confirm``, ``verdict``,
+                                            ``window255``
+Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
+                                            ``phase``, ``viol``, ``settle``, ``loss``,
+                                            ``defect``, ``reset``, ``switch``, ``random``
+Monitor       ``qmon`` (two jobs)           ``qmon_`` with ``tap_adc``, ``tap_fe``,
+                                            ``tap_interp``, ``tap_eq``, ``tap_decisions``,
+                                            ``pre_counts``, ``stop``, ``window``,
+                                            ``hist_clean``, ``hist_noisy``, ``averages``,
+                                            ``reset``, ``regs``, ``hist_saturate``
+Output FIFO   ``out_fifo``                  ``out_fifo_directed``, ``out_fifo_random``
+Registers     ``cfg_shadow``,               ``regs_directed``
+              ``regs_safe``
+RAM wrapper                                 ``sp_ram_random``
+============  ============================  ==================================================
 
 Top-level testbench
 -------------------
 
 ``tb_sw_prml_top`` drives ``sw_prml_top`` with an 80 MHz clock and starts from random
-initial state (``+verilator+rand+reset+2``). An APB4 requester runs the transfers that C
-code queues through ``sw_apb_write``, ``sw_apb_read`` and ``sw_apb_access``, in order and
-with no idle cycles between them. The C side only queues, because the simulator does not
-let an exported DPI task wait on the clock. ``sw_tb_dpi.c`` programs ``config.txt``
-through the offsets of ``sw/include/sw_prml_regs.h``, and ``sw_tb_regtests.c`` holds the
-directed register tests.
+initial state (``+verilator+rand+reset+2``). An APB4 requester runs, in order and back to
+back, the transfers that C code queues through ``sw_apb_write``, ``sw_apb_read`` and
+``sw_apb_access``. The C side only queues, because the simulator does not let an exported
+DPI task wait on the clock. ``sw_tb_dpi.c`` programs ``config.txt`` through the offsets of
+``sw/include/sw_prml_regs.h``, and ``sw_tb_regtests.c`` holds the register tests.
 
 An ADC driver plays ``adc.txt`` one line per clock. The AXI4-Stream sink drives random
-``tready`` (``+ready_pct``, default 70) or follows a ``ready.txt`` file with one 0 or 1 per
-stream clock. A scoreboard compares every beat (``tdata``, the whole of ``tuser``,
-``tlast``) with ``expect.txt`` in order and reports the first mismatches with the beat
-number and the first differing bit. A watchdog fails the test when no beat arrives for
-``+watchdog`` clocks (default 20,000) after the stream ends, or when the run exceeds
-``+max_clocks``. A test ends with exactly one line, ``PASS <name>`` or
-``FAIL <name> <n> errors``.
-
-Case files and timing
-~~~~~~~~~~~~~~~~~~~~~
+``tready`` (``+ready_pct``, default 70) or follows ``ready.txt``. A scoreboard compares
+every beat (``tdata``, the whole of ``tuser``, ``tlast``) with ``expect.txt`` in order and
+reports the first mismatches with the beat number and the first differing bit. A watchdog
+fails the test when no beat arrives for ``+watchdog`` clocks (default 20,000) after the
+stream ends, or when the run exceeds ``+max_clocks``. A test ends with exactly one line,
+``PASS <name>`` or ``FAIL <name> <n> errors``.
 
 A case is a directory with ``config.txt``, ``adc.txt`` and ``expect.txt``, and optionally
-``ready.txt``, ``truth.txt`` and ``reads.txt``, in the formats of :doc:`model`. The
-testbench writes ``CTRL`` = 1, then every ``MODE`` and ``REG`` line in file order, then
-``CTRL`` = 0, all back to back. Line 0 of ``adc.txt`` is sampled at the first rising edge
-after the one that completes the ``CTRL`` = 0 write.
-
-A ``TIMED c REG`` line puts the setup phase of its write on the rising edge that samples
-line c of ``adc.txt``, and the access phase on the next edge, where the register takes the
-value. Two timed writes therefore need at least two clocks between them, and the
-testbench fails a case whose timed write cannot start on time.
+``ready.txt``, ``truth.txt``, ``decisions.txt`` and ``reads.txt`` (:doc:`model`). The
+testbench writes ``CTRL`` = 1, every ``MODE`` and ``REG`` line in file order and
+``CTRL`` = 0, back to back, and samples line 0 of ``adc.txt`` at the first rising edge
+after the one that completes the last write. A ``TIMED c REG`` line puts the setup phase
+of its write on the edge that samples line c and the access phase on the next edge. Two
+timed writes therefore need at least two clocks between them, and a case whose timed write
+cannot start on time fails.
 
 Every stream test ends with a read-back (``+reads``). Once the stream has drained, the
-testbench reads each line of ``reads.txt``, which the model writes beside ``expect.txt``,
-and compares the data under the line's mask and ``PSLVERR``. The file holds the monitor
-registers (``QM_CTRL``, ``CAP_CTRL``, ``CAP_STATUS``, ``QM_JITTER``, ``QM_MARGIN``,
-``QM_STATUS``, the 30 histogram bins and the capture window), every global counter with
-``_LO`` read before ``_HI``, and ``IRQ_STATUS`` unless the case writes it. The RTL runs
-every unit whatever the mode entry selects, and so does the model, so ``QM_MARGIN`` and
-``CNT_VIT_DIS`` are compared in every stream.
+testbench reads each line of ``reads.txt`` and compares the data under the line's mask and
+``PSLVERR``. The file holds the monitor registers (``QM_CTRL``, ``CAP_CTRL``,
+``CAP_STATUS``, ``QM_JITTER``, ``QM_MARGIN``, ``QM_STATUS``, the 30 histogram bins and the
+capture window), every global counter with ``_LO`` read before ``_HI``, and
+``IRQ_STATUS`` unless the case writes it. Every unit runs whatever the mode entry selects,
+so ``QM_MARGIN`` and ``CNT_VIT_DIS`` are compared in every stream. Two rules show up only
+in the read-back. The defect detector's output word in the first clock of a soft reset
+still reaches the monitor, which is outside the soft reset, while the framer ignores it
+(``top_soft_reset``, ``top_vit_soft_reset``). ``clip_o`` is registered, so the clips of
+the last ADC word are counted one clock after it (``top_full_scale``).
 
-Two rules show up only in the read-back. The defect detector's output word in the first
-clock of a soft reset still reaches the monitor, which is outside the soft reset, while
-the framer ignores it (``top_soft_reset``, ``top_vit_soft_reset``). ``clip_o`` is
-registered, so the clips of the last ADC word are counted one clock after it
-(``top_full_scale``).
-
-Port checks
-~~~~~~~~~~~
+Port checks and cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ==================================  ============================================================
 Check                               Rule
@@ -72,65 +189,63 @@ Check                               Rule
 ``axis_count_a``                    a word without ``tlast`` carries a count of 32
 reset outputs                       every output, ``pready_o`` included, is low from ``rst_ni``
                                     falling until the second rising edge after it rises
+``HoldExitAfterDefect_A``           the timing loop meets its HOLD exit bound after every
+                                    defect (``sw_hold_exit_check.sv``, bound into
+                                    ``sw_prml_top``)
 ==================================  ============================================================
 
-``HoldExitAfterDefect_A`` (``sw_hold_exit_check.sv``) is bound into ``sw_prml_top`` as
-well. It holds the timing loop to its HOLD exit bound after every defect, as stated in
-:doc:`units/timing_loop` and proved by ``hold_exit``.
+The cover points are in the top-level testbench, and ``make coverage`` requires every one
+of them (:doc:`coverage`). An inserted sync is a ``frame_start`` without ``sync_found``.
 
-Unit testbenches
-~~~~~~~~~~~~~~~~
-
-The file-driven unit testbenches include ``dv/units/common/sw_unit_tb.svh``, which reads
-one line of ``+stim`` and ``+expect`` (or of the ``+cases`` file) per clock, compares with
-``check``, stops past ``+max_clocks`` and prints the single ``PASS`` or ``FAIL`` line. A
-short line, or an expected file longer than the stimulus, is an error. The unit tests and
-proofs are listed on their unit pages.
+========================================  ==================================================
+Cover point                               Property
+========================================  ==================================================
+beat held under backpressure              ``axis_stall_c``
+frame end with fewer than 32 valid bits   ``axis_short_last_c``
+discontinuity, slip, inserted sync        ``axis_discontinuity_c``, ``axis_slip_c``,
+                                          ``axis_inserted_c``
+frame closed with ``frame_error``         ``axis_frame_error_c``
+``PSLVERR`` answered                      ``apb_error_c``
+``irq_o`` rising                          ``irq_rise_c``
+ADC bubble                                ``adc_bubble_c``
+========================================  ==================================================
 
 Measurements
 ------------
 
 ``dv/model/measure.py`` lines up the output with ``truth.txt`` and reports the figures
-defined in :doc:`model` (Lock and slip measurement, Silent-failure judgement).
-``dv/model/check_case.py`` adds the bits lost or repeated within 256 bits of each switch
-and fails a case whose model run did not reach the corner it is meant for. A stream test
-that names a target passes only when every beat matches and its targets are met.
+defined in :doc:`model` (Lock and slip measurement, Silent-failure judgement), and
+``dv/model/check_case.py`` adds the bits lost or repeated at each switch and the corner
+check. A stream test that names a target passes only when every beat matches and its
+targets are met.
 
 Lock time
 ~~~~~~~~~
 
-The lock time of a stream is the channel bit from which the timing loop stays in TRACK to
-the end and its decisions stay aligned with the transmitted bits. It is the later of the
-bit at which the loop last enters TRACK and the first bit of the first 256-bit window of
-decisions from which every later window is aligned. A window is aligned when its best
-offset to the transmitted bits is the final offset and at least 80 % of its bits match
-(threshold decisions at the operating point match about 88 % at the right offset and
-under 75 % at a wrong one).
+The requirement's 4,000 bits apply to ``lock_bits``, the channel bit from which the
+timing loop stays in TRACK and its decisions stay aligned with the transmitted bits. A
+256-bit window of decisions counts as aligned at 80 % matching bits, because threshold
+decisions at the operating point match about 88 % at the right offset and under 75 % at
+a wrong one.
 
-Beside it we report the first unflagged output bit. The first sync in TRACK starts
-framing, and framing confirmation erases every bit until a later sync is found at its
-flywheel position, so the first unflagged bit can come up to two frames after the lock
+Beside it we report the first unflagged output bit (``first_unflagged_bits``). Framing
+confirmation erases every bit after the first sync in TRACK until a later sync is found at
+its flywheel position, so the first unflagged bit can come up to two frames after the lock
 (3,864 bits on BD). It can also come before the lock when the loop lost its first TRACK
-and the bits sent before that were right. The
-requirement's 4,000 bits apply to the lock time, which ``measure.py`` reports as
-``lock_bits`` from the timing loop's state per word in the case's ``decisions.txt``. The
-first unflagged bit is ``first_unflagged_bits``.
+and the bits sent before that were right.
 
-One seed per row hides late locks, so the lock time is measured on at least ten seeds
-per row and sign of the offset, and the seed also sets the starting phase.
-``make targets-lock-seeds`` runs seeds 30 to 39 of the ``lock`` (+2 %) and ``lock_slow``
-(-2 %) streams on every row on the model and fails on a lock after 4,000 bits, a slip or
-an unflagged wrong bit. The figures are on :doc:`accuracy`. The three late streams run on
-the RTL as ``top_lock_short_*``, and the worst streams of the other rows have not been run
-on the RTL.
+One seed per row hides late locks, so the lock time is measured on ten seeds per row and
+sign, and the seed also sets the starting phase. ``make targets-lock-seeds`` runs seeds 30
+to 39 of the ``lock`` (+2 %) and ``lock_slow`` (-2 %) streams on every row on the model and
+fails on a lock after 4,000 bits, a slip or an unflagged wrong bit (:doc:`accuracy`). The
+worst stream of every row and sign runs on the RTL as a ``top_lock_short_*`` or
+``top_lock_slow_short_*`` test.
 
-Tests
------
+Top-level tests
+---------------
 
-Every test runs with ``make test-<name>`` from the repository root and is part of
-``make test`` unless marked otherwise. Generated cases are written to ``build/top/<name>``
-by ``dv/model/gen_case.py`` with the seed shown. The scenarios are those of :doc:`model`
-(Test cases).
+Generated cases are written to ``build/top/<name>`` by ``dv/model/gen_case.py`` with the
+seed shown. The scenarios are those of :doc:`model` (Test cases).
 
 Register tests
 ~~~~~~~~~~~~~~
@@ -165,20 +280,17 @@ Name                      What it checks
                           ``irq_o`` alone, and a clear
 ========================  ======================================================================
 
-``dv/model/tests/test_regs.py`` (part of ``make model``) checks the register model
-against the safe settings of :doc:`interface`: every clamp, a strobed write that leaves a
-clamped field alone, the reset values of every entry, the joint rules at ``ARM_FRAME``,
-``SWITCH_NOW`` and the release of ``DP_RESET``, and the new status bits, counters and
-interrupts. One case runs the top model on an entry that a joint rule refuses at release,
-so the datapath stays in reset and no beat leaves.
+``dv/model/tests/test_regs.py`` (part of ``make model``) checks the register model against
+the clamps and joint rules of :doc:`interface`, and one of its cases runs the top model on
+an entry that a joint rule refuses at release, so the datapath stays in reset and no beat
+leaves.
 
 Mode tables of the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every generated case starts from the mode entries of ``dv/model/sw_model/formats.py``.
-They hold the recommended settings of the unit pages for every row, and the example
-tables of ``sw_prml_regs.h`` must hold the same values. These fields are equal on every
-row:
+Every generated case starts from the mode entries of ``dv/model/sw_model/formats.py``,
+which hold the recommended settings of the unit pages for every row. The example tables of
+``sw_prml_regs.h`` must hold the same values. These fields are equal on every row:
 
 ====================================================  =========  ==========================  ====================
 Field                                                 Value      Word                        Source
@@ -189,14 +301,13 @@ Field                                                 Value      Word           
 ``ATTACK_SHIFT``, ``DECAY_SHIFT``                     1, 2       ``DEF_ENV`` 0x0000_0201     :doc:`units/defect`
 ``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   120, 128   ``DEF_LEVEL`` 0x0080_0078   :doc:`units/defect`
 ``PRE_GUARD``, ``POST_GUARD``                         32, 64     ``DEF_GUARD`` 0x0000_4020   :doc:`units/defect`
-``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  5, 2, 8    ``LQC_CTRL`` 0x0008_0205    :doc:`model`
-``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        16, 200,   ``LQC_LIMIT`` 0x0030_C810   :doc:`model`
+``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  5, 2, 8    ``LQC_CTRL`` 0x0008_0205    :doc:`units/lqc`
+``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        16, 200,   ``LQC_LIMIT`` 0x0030_C810   :doc:`units/lqc`
                                                       48
 ====================================================  =========  ==========================  ====================
 
 The baseline acquisition values lie inside the clamps and joint rules of
-:doc:`interface` but have not been tuned on streams. The lock-quality values come from
-the calibration on the model. A test of another setting programs
+:doc:`interface` but have not been tuned on streams. A test of another setting programs
 it in its own scenario and leaves the tables alone:
 
 ===================================  ==============================================================
@@ -264,16 +375,17 @@ offset over 20,000 bits, so the loop is in TRACK and framed well before the dama
 ``sw_model.damage`` changes the recorded transitions of the first frame that starts at or
 after bit 10,000, before the optics, so the ADC stream and ``truth.txt`` both show it.
 ``sync_miss`` moves one or two edges of that frame's sync by one bit, keeping every run
-legal. It takes the first move that puts the sync two transitions beyond the tolerance
-at every shift within 16 bits, or else the move that gets furthest, and never leaves a
-match. The margin comes to one transition for CD, two for DVD and three for BD. ``slip_early`` removes one bit from the data run nearest the
-middle of the frame, and ``slip_late`` adds one.
+legal. It takes the first move that puts the sync two transitions beyond the tolerance at
+every shift within 16 bits, or else the move that gets furthest, and never leaves a match.
+The margin comes to one transition for CD, two for DVD and three for BD. ``slip_early``
+removes one bit from the data run nearest the middle of the frame, and ``slip_late`` adds
+one.
 
 With the window of 4 the framer inserts the broken sync at its expected place, fills the
-early frame with one erased bit and drops the one surplus bit of the late one. A slip
-test needs exactly one word flagged ``slip`` and no inserted frame start, and the
-missed-sync test exactly one frame start without ``sync_found`` and no slip. All three
-need no silent error and no frame off a transmitted frame start.
+early frame with one erased bit and drops the one surplus bit of the late one. A slip test
+needs exactly one word flagged ``slip`` and no inserted frame start, and the missed-sync
+test exactly one frame start without ``sync_found`` and no slip. All three need no silent
+error and no frame off a transmitted frame start.
 
 NCO cases and sync aliases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,11 +430,10 @@ Detectors, adaptive loops and defects
 These tests run with the Viterbi detector selected (``DETECT_CTRL.DETECTOR`` = 1) or with
 the defect detector set to react. Every test except ``top_adapt_limits`` and
 ``top_vit_pinned``, whose samples or taps are wrong by design, then runs ``measure.py``
-(``check_case.py`` for the round trip) with a target of no silent error. The defect
-tests use attack shift 1, decay shift 2, dropout level 120 and bright level 200, which see
-a full dropout within the HOLD copy of the timing loop. Their targets are those of the
-requirements for a dropout of up to 500 bits: no slip, unerased output within 300 bits of
-the defect's end, and no unerased bit in error inside it.
+(``check_case.py`` for the round trip) with a target of no silent error. The defect tests
+use attack shift 1, decay shift 2, dropout level 120 and bright level 200, which see a
+full dropout within the HOLD copy of the timing loop. Their targets are those of the
+requirements for a dropout of up to 500 bits.
 
 ===============================  ====  ==========================  ==========================================
 Name                             Row   Scenario, seed              What it covers
@@ -403,9 +514,6 @@ Stream                        Row   Seed  What it covers
 ``asym_dc_step_bypass_DVD8``  DVD8  80    the DC step, limit equalizer bypassed
 ============================  ====  ====  ==================================================
 
-Under ``make targets`` the DC step also runs over 200,000 bits on the archive row and
-400,000 bits on DVD8, with the step in the middle.
-
 Silent failures
 ~~~~~~~~~~~~~~~
 
@@ -435,14 +543,12 @@ Monitor, error injection and switch pairs
 These tests program the monitor during the stream, and their read-back covers what they
 program. The capture window is read up to two words past ``COUNT`` (or with one refused
 read while the capture still runs), only both valid bits of ``QM_STATUS`` are compared,
-and the read-back ends with five accesses that always answer ``PSLVERR``. The monitor
-model takes each tap and event in the clock in which the top model produces it, because
-:doc:`datapath` gives no latency from a unit to the monitor. ``dv/model/monitor_case.py``
-places the monitor writes at least 8 clocks from every other timed write, and its
-``--jitter-edge`` option moves the last ``QM_CTRL`` write next to phase errors to show
-that the top level delivers each error in the model's clock. ``dv/model/inject.py``
-damages the ADC stream of a clean case, and ``dv/model/switch_case.py`` writes the switch
-pairs.
+and the read-back ends with five accesses that always answer ``PSLVERR``.
+``dv/model/monitor_case.py`` places the monitor writes at least 8 clocks from every other
+timed write, and its ``--jitter-edge`` option moves the last ``QM_CTRL`` write next to
+phase errors to show that the top level delivers each error in the model's clock.
+``dv/model/inject.py`` damages the ADC stream of a clean case, and
+``dv/model/switch_case.py`` writes the switch pairs.
 
 ===============================  =====  ============================================================
 Name                             Row    What it covers
@@ -496,9 +602,9 @@ Target runs
 
 The lock tests run the ``lock`` (+2 %) or ``lock_slow`` (-2 %) scenario with 0.5 %
 sinusoidal rate modulation over 50,000 bits. They are checked beat for beat and then need
-lock within 4,000 channel bits and no cycle slip after it. ``make targets-defect`` runs a
-``dropout`` stream of 16,000 bits with a 500-bit dropout from bit 8,000 on the highest and
-lowest rate of every format, against the defect-recovery target.
+lock within 4,000 channel bits and no cycle slip after it. The defect targets run a
+``dropout`` stream with a 500-bit dropout from bit 8,000 on the highest and lowest rate of
+every format.
 
 =======================  =========  ============================================================
 Run                      Bits       Tests
@@ -506,74 +612,59 @@ Run                      Bits       Tests
 ``make test`` (CI)       60,000     ``top_lock_CD8_ci``, ``top_lock_slow_DVD8_ci``,
                                     ``top_lock_slow_BD1_ci``, ``top_lock_ARC_ci``
 ``make test`` (CI)       20,000     ``top_lock_short_BD2_30``, ``top_lock_short_BD4_35``,
-                                    ``top_lock_short_ARC_33``, the late-locking streams of
-                                    ``make targets-lock-seeds`` (known failures)
+                                    ``top_lock_short_ARC_33``
 ``make test`` (CI)       stream     ``top_qmon_tap<t>_trigger<g>`` for (0, 0), (1, 1), (3, 3)
                                     and (4, 2), and the switch pairs BD4 with DVD8, CD24 with
                                     BD2 and a target switch on ARC
 ``make targets``         1,000,000  ``top_lock_<row>_full`` and ``top_lock_slow_<row>_full`` for
                                     every row of the rate table, seed 30
+``make targets``         20,000     the slowest seed of every other row and sign in
+                                    ``make targets-lock-seeds-no-reinit``:
+                                    ``top_lock_short_<row>_<seed>`` and
+                                    ``top_lock_slow_short_<row>_<seed>``, 18 tests
 ``make targets-defect``  16,000     ``top_defect_target_<row>`` for CD1, CD24, DVD1, DVD8, BD1,
                                     BD4 and ARC (seeds 60 to 66), also run by ``make targets``
 ``make targets``         stream     the other 16 capture pairs, every other switch pair of one
                                     decimation and a target switch on every other row
 ``make targets``         200,000    ``top_asym_dc_step_bypass_ARC_shift8_long`` and
-                                    ``_cross_long``
+                                    ``top_asym_dc_step_bypass_ARC_cross_long``
 ``make targets``         400,000    ``top_asym_dc_step_bypass_DVD8_cross_long``
 =======================  =========  ============================================================
 
-``make targets-model`` runs the million-bit lock rows on the model alone at
-``LOCK_SEEDS`` (30 and 31 by default), and ``make targets-accuracy`` the accuracy curve and
-sweeps of :doc:`accuracy`.
-
-Cover points
-------------
-
-The cover points are in the top-level testbench. An inserted sync is a ``frame_start``
-without ``sync_found``.
-
-========================================  ==================================================
-Cover point                               Property
-========================================  ==================================================
-beat held under backpressure              ``axis_stall_c``
-frame end with fewer than 32 valid bits   ``axis_short_last_c``
-discontinuity, slip, inserted sync        ``axis_discontinuity_c``, ``axis_slip_c``,
-                                          ``axis_inserted_c``
-frame closed with ``frame_error``         ``axis_frame_error_c``
-``PSLVERR`` answered                      ``apb_error_c``
-``irq_o`` rising                          ``irq_rise_c``
-ADC bubble                                ``adc_bubble_c``
-========================================  ==================================================
-
-The design review cases and the tests that cover them are listed in
-:doc:`design_review`.
+``make targets`` also runs ``make targets-accuracy`` (the accuracy curves and sweeps of
+:doc:`accuracy`), ``make targets-lock-seeds``, ``make targets-lock-seeds-no-reinit`` and
+``make targets-sweep``, all on the model. ``make targets-model`` runs the million-bit lock
+rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default).
 
 Results
 -------
 
-The figures below were measured before framing confirmation and the lock-quality check
-joined the block and have not been rerun on the current design. Each known failure is
-listed with its reason and figures in ``dv/known_failures.txt``.
+In the CI run of this release ``make test`` gave 222 passed and 0 failed, and the 16 known
+failures of ``dv/known_failures.txt`` failed as listed there, each with its reason and
+figures. Every top-level stream matched the model beat for beat, the known failures
+included, which miss a measured target. ``make model`` passed 134 of 134 and ``make
+formal`` 33 of 33 jobs. ``make coverage`` and ``make mutants`` are on :doc:`coverage` and
+:doc:`mutants`.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
 
    * - Run
      - Result
-   * - ``make test`` in ``.ci/run`` on a clean clone
-     - 197 passed, 0 failed, and the 15 known failures failed as listed. Every top-level
-       stream matched the model beat for beat, the known failures included, which miss a
-       measured target.
+   * - ``make test``, defect recovery (``top_dropout_*``, ``top_bright_BD4``,
+       ``top_dropout_sync_*``)
+     - resume after 73 to 124 bits, no slip, no unflagged error
+   * - ``make test``, false first match (``top_false_match_*``)
+     - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
-     - all seven rows pass, resuming 69 bits after the dropout (70 on ARC) with no slip
-       and no unflagged error
+     - all seven rows pass, resuming 69 bits after the dropout (70 on ARC) with no slip and
+       no unflagged error, before framing confirmation and the lock-quality check joined
+       the block (not rerun)
    * - ``make targets``, capture and switch pairs
-     - all 16 capture pairs pass, and all 16 switch pairs match the model beat for beat.
-       No ``check_case.py`` result of the two pairs with CD1 is recorded since the
+     - all 16 capture pairs pass, and all 16 switch pairs match the model beat for beat,
+       before framing confirmation and the lock-quality check joined the block (not
+       rerun). No ``check_case.py`` result of the two pairs with CD1 is recorded since the
        recommended FIRs were given the same one-sample delay (:doc:`units/front_end`).
 
-On the model with the lock-quality check, every bit of the two ``top_false_match`` and
-the four ``top_dropout_sync`` streams leaves erased. All six meet the silent-failure
-targets, and the dropout streams miss the 300-bit resume and stand as known failures
-(:doc:`model`, Lock-quality results). They were not run on the RTL.
+The million-bit lock rows, the worst-seed lock tests and the long asymmetry streams of
+``make targets`` were not run on this release.
