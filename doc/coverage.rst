@@ -8,48 +8,37 @@ files of the tests that pass are merged with ``verilator_coverage``, and
 under ``rtl/`` and a check of the cover points of :doc:`test_plan`. Testbenches and bind
 files are instrumented too, but only files under ``rtl/`` are counted.
 
-What Verilator measures
------------------------
+What is counted
+---------------
 
-Verilator 5.052 records three kinds of point with these options:
+Verilator 5.052 records three kinds of point with these options.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Kind
-     - Where Verilator places a point
-   * - line
-     - the statements of an ``always`` block or function that sit outside its branches,
-       and every ``case`` item, ``default`` included
-   * - branch
-     - each arm of an ``if`` and of a ``?:`` inside procedural code. An ``if`` without
-       ``else`` still has two arms. Some arms of an ``if``-``else if`` chain are filed as
-       line points instead.
-   * - user
-     - every ``cover property`` (``--coverage-user``), counted once per clock in which
-       it matches
+========  ================================================================================
+Kind      Where Verilator places a point
+========  ================================================================================
+line      the statements of an ``always`` block or function that sit outside its branches,
+          and every ``case`` item, ``default`` included
+branch    each arm of an ``if`` and of a ``?:`` inside procedural code. An ``if`` without
+          ``else`` still has two arms. Some arms of an ``if``-``else if`` chain are filed as
+          line points instead.
+user      every ``cover property`` (``--coverage-user``), counted once per clock in which it
+          matches
+========  ================================================================================
 
 Continuous ``assign`` statements, port connections and assertions carry no point, so a
 file made only of those (``sw_fe_gain.sv``, the packages) is listed with "no points".
 Toggle, expression and state-machine coverage are not collected.
 
-The report counts source lines and branch arms as follows:
+A source line is covered when a line or branch point whose statements include that line
+was hit, as the ``DA`` records of ``verilator_coverage --write-info`` give it. A branch arm
+is one branch point, identified by file, line, column and arm (``if``, ``else``,
+``cond_then``, ``cond_else``), and it is hit when any instance in any test hit it. We read
+arms from the merged data file rather than from the ``BRDA`` records, because Verilator
+repeats an arm's ``BRDA`` record on every line of its body. A cover point of the test plan
+is hit when the points with its label, summed over instances, matched at least once.
 
-- A source line is covered when a line or branch point whose statements include that
-  line was hit. These are the ``DA`` records that ``verilator_coverage --write-info``
-  writes for the line and branch points, so a line reads as covered when any point on
-  it was hit.
-- A branch arm is one branch point, identified by file, line, column and arm (``if``,
-  ``else``, ``cond_then``, ``cond_else``). It is hit when any instance, in any test,
-  hit it. We read arms from the merged data file rather than from the ``BRDA`` records,
-  because Verilator repeats an arm's ``BRDA`` record on every line of its body.
-- A cover point of the test plan is hit when the points with its label, summed over
-  instances, matched at least once.
-
-Only tests that pass are counted. A failing test has not shown that the logic it
-reached works, so its data file is left out and the test is listed at the top of the
-report.
+Only tests that pass are counted. A failing test has not shown that the logic it reached
+works, so its data file is left out and the test is listed at the top of the report.
 
 Running it
 ----------
@@ -58,31 +47,21 @@ Running it
 does, and runs ``SUITE_JOBS`` of them at a time (4 unless set). It works in
 ``$(BUILD)/coverage`` (``COVERAGE_BUILD``), so the coverage build of the top-level
 testbench never replaces the ordinary one. The unit tests whose recipes write to a fixed
-``build/<unit>`` folder are rebuilt there with coverage.
+``build/<unit>`` folder are rebuilt there with coverage. When ``COVERAGE_DIR`` is set,
+``dv/scripts/vsim.sh`` and ``dv/tb/run_top.sh`` add the two coverage options and a data
+file named after the test, ``data/<test>.vsim.dat`` or ``data/<test>.top.dat``, so tests
+that run in parallel never share a file.
 
-When ``COVERAGE_DIR`` is set, ``dv/scripts/vsim.sh`` adds the two coverage options and
-``+verilator+coverage+file+`` with a file named after the test (``COVERAGE_TEST``), and
-``dv/tb/run_top.sh`` does the same for each top-level test. Each test therefore writes
-``data/<test>.vsim.dat`` or ``data/<test>.top.dat``, and tests that run in parallel never
-share a file.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - File in ``$(BUILD)/coverage``
-     - Contents
-   * - ``report.txt``
-     - the report printed by ``make coverage``
-   * - ``merged.dat``
-     - the merged data of every passing test
-   * - ``line.info``, ``branch.info``
-     - lcov files of the line and branch points, for any lcov viewer
-   * - ``annotate/``
-     - every source with its counts (``verilator_coverage --annotate``), uncovered
-       lines marked with ``%``
-   * - ``logs/<test>.log``
-     - the output of each ``make test-<test>``
+===============================  ===================================================================
+File in ``$(BUILD)/coverage``    Contents
+===============================  ===================================================================
+``report.txt``                   the report printed by ``make coverage``
+``merged.dat``                   the merged data of every passing test
+``line.info``, ``branch.info``   lcov files of the line and branch points, for any lcov viewer
+``annotate/``                    every source with its counts (``verilator_coverage --annotate``),
+                                 uncovered lines marked with ``%``
+``logs/<test>.log``              the output of each ``make test-<test>``
+===============================  ===================================================================
 
 Pass rule
 ---------
@@ -106,19 +85,17 @@ Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, a line or a range
-(``79-84``) and the reason. The points on those lines leave both the count and the
-total. We exclude only code that no input can reach, such as the ``default`` arm of a
-``case`` that lists every value of its selector or a constant function that runs at
-elaboration. Code that a test should reach is never excluded, even when the test is hard
-to write. Saturation arms of arithmetic, for example, stay in the count unless the widths
-themselves prove that the limit cannot be crossed.
+(``79-84``) and the reason. The points on those lines leave both the count and the total.
+We exclude only code that no input can reach, such as the ``default`` arm of a ``case``
+that lists every value of its selector or a constant function that runs at elaboration.
+Code that a test should reach is never excluded, even when the test is hard to write.
+Saturation arms of arithmetic, for example, stay in the count unless the widths
+themselves prove that the limit cannot be crossed. The report fails an exclusion whose
+lines hold no point, because the code has moved, and one whose points were hit, because
+that code is reachable after all.
 
-The report fails an exclusion whose lines hold no point, because the code has moved and
-the line numbers must be corrected. It also fails an exclusion whose points were hit,
-because that code is reachable after all.
-
-The list holds one entry at present: ``build_word_masks`` in ``sw_regs.sv``, which is
-only called to set the localparam ``WORD_MASK``.
+The list holds one entry: ``build_word_masks`` in ``sw_regs.sv``, which is only called to
+set the localparam ``WORD_MASK``.
 
 Results
 -------
@@ -128,52 +105,28 @@ clone of this release, with every test passing except the 16 known failures, whi
 counted. The report gave ``coverage: lines 99.4%, branches 97.4%, cover points 9/9``: 4,152
 of 4,179 lines and 863 of 886 branch arms. Every file not listed below was at 100 % of both.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - File (``rtl/``), below 100 %
-     - Lines
-     - Branch arms
-   * - ``asym/sw_asym_limit.sv``
-     - 77/77
-     - 4/6
-   * - ``detect/sw_detect_runs.sv``
-     - 126/127
-     - 27/28
-   * - ``framer/sw_framer_ctrl.sv``
-     - 255/259
-     - 43/44
-   * - ``framer/sw_framer_packer.sv``
-     - 179/182
-     - 48/48
-   * - ``interp/sw_interp_nco.sv``
-     - 125/125
-     - 44/46
-   * - ``regs/sw_regs.sv``
-     - 239/254
-     - 54/58
-   * - ``timing/sw_tl_filter.sv``
-     - 156/159
-     - 32/36
-   * - ``timing/sw_tl_lock_fsm.sv``
-     - 187/187
-     - 39/44
-   * - ``viterbi/sw_vit_acs.sv``
-     - 96/97
-     - 14/16
-   * - ``viterbi/sw_vit_levels.sv``
-     - 97/97
-     - 22/24
+==============================  =======  ===========
+File (``rtl/``), below 100 %    Lines    Branch arms
+==============================  =======  ===========
+``asym/sw_asym_limit.sv``       77/77    4/6
+``detect/sw_detect_runs.sv``    126/127  27/28
+``framer/sw_framer_ctrl.sv``    255/259  43/44
+``framer/sw_framer_packer.sv``  179/182  48/48
+``interp/sw_interp_nco.sv``     125/125  44/46
+``regs/sw_regs.sv``             239/254  54/58
+``timing/sw_tl_filter.sv``      156/159  32/36
+``timing/sw_tl_lock_fsm.sv``    187/187  39/44
+``viterbi/sw_vit_acs.sv``       96/97    14/16
+``viterbi/sw_vit_levels.sv``    97/97    22/24
+==============================  =======  ===========
 
 In ``sw_regs`` most of the missed lines (112 to 124) are the constant function that sets
-the entries' reset values at elaboration, like the word-mask function that
-``dv/coverage/exclusions.txt`` already excludes. It is not excluded yet.
+the entries' reset values at elaboration, like the word-mask function that is already
+excluded. It is not excluded yet.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
 the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
-events that never meet in one clock in any stream. Every cover point was hit.
-``rtl/common/sw_sp_ram.sv`` has no point of its own, because the wrapper only selects the
-RAM model or the macro. The model is reached through the capture buffer of the quality
-monitor.
+events that never meet in one clock in any stream. ``rtl/common/sw_sp_ram.sv`` has no
+point of its own, because the wrapper only selects the RAM model or the macro. The model
+is reached through the capture buffer of the quality monitor.
