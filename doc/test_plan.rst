@@ -245,7 +245,9 @@ Top-level tests
 ---------------
 
 Generated cases are written to ``build/top/<name>`` by ``dv/model/gen_case.py`` with the
-seed shown. The scenarios are those of :doc:`model` (Test cases).
+seed shown. The scenarios are those of :doc:`model` (Test cases). Where a table gives no
+scenario, it is the test name without ``top_`` and the row (``vit_clean`` for
+``top_vit_bd2_clean``).
 
 Register tests
 ~~~~~~~~~~~~~~
@@ -435,50 +437,41 @@ use attack shift 1, decay shift 2, dropout level 120 and bright level 200, which
 full dropout within the HOLD copy of the timing loop. Their targets are those of the
 requirements for a dropout of up to 500 bits.
 
-===============================  ====  ==========================  ==========================================
-Name                             Row   Scenario, seed              What it covers
-===============================  ====  ==========================  ==========================================
-``top_vit_bd2_clean``            BD2   vit_clean, 41               Viterbi on d = 1 PR(a,b,a), 40 %
-                                                                   ``tready``
-``top_vit_bd2_noisy``            BD2   vit_noisy, 42               the same at 24 dB with rate modulation
-``top_vit_dvd4_clean``           DVD4  vit_clean, 43               Viterbi on d = 2 PR(a,b,b,a), 40 %
-                                                                   ``tready``
-``top_vit_dvd4_noisy``           DVD4  vit_noisy, 44               the same at 24 dB with rate modulation
-``top_vit_switch_target``        BD2   vit_switch_target, 45       target switch to DVD4 with the Viterbi on
-                                                                   in both entries
-``top_vit_switch_round_trip``    ARC   vit_switch_round_trip, 46   as ``top_switch_round_trip`` with the
-                                                                   Viterbi
-``top_vit_lock_ARC``             ARC   vit_lock, 47                lock from +2 % with the Viterbi
-``top_adapt_limits``             BD4   adapt_limits, 48            taps from -512 and 511, ``MU_SHIFT`` 0, no
-                                                                   leak, levels from a = b = 511, level
-                                                                   threshold 1, baseline shift 1
-``top_adapt_freeze``             BD2   adapt_freeze, 49            ``ADAPT_CTRL`` written under traffic, with
-                                                                   ``MU_SHIFT`` 8, leak shift 6, level
-                                                                   threshold 4
-``top_vit_soft_reset``           BD4   vit_soft_reset, 50          soft reset with the Viterbi selected
-``top_vit_pinned``               BD4   vit_pinned, 51              ADC codes pinned at 0 and 255, Viterbi
-                                                                   selected
-``top_dropout_BD2``              BD2   dropout, 52                 a 500-bit dropout
-``top_dropout_DVD8``             DVD8  dropout, 53                 the same on a d = 2 row
-``top_bright_BD4``               BD4   bright, 54                  a 500-bit bright defect
-``top_defect_sync_DVD8``         DVD8  defect_sync, 55             a 500-bit dropout starting 9 bits into a
-                                                                   sync
-``top_defect_long_BD2``          BD2   defect_long, 56             a 2,000-bit dropout past the hold limit of
-                                                                   600, through HOLD_EXPIRED. Targets: no
-                                                                   silent error and no unerased error inside
-                                                                   it.
-``top_defect_acquire_BD2``       BD2   defect_acquire, 70          a 500-bit dropout from bit 200, before
-                                                                   frame lock. Unerased output within 4,000
-                                                                   bits of its end, no slip, no unerased
-                                                                   error.
-``top_defect_back_DVD8``         DVD8  defect_back, 71             two 500-bit dropouts 40 bits apart at
-                                                                   ``HOLD_LIMIT`` 1,200, one hold of 1,104
-                                                                   bits. Resume taken after the second.
-``top_defect_back_expire_DVD8``  DVD8  defect_back_expire, 71      the same at ``HOLD_LIMIT`` 600. The hold
-                                                                   expires and the loop relocks through
-                                                                   PHASE_ACQ, so the resume target is 4,000
-                                                                   bits. No misframed frame.
-===============================  ====  ==========================  ==========================================
+===============================  =========  ================================================
+Name                             Row, seed  What it covers
+===============================  =========  ================================================
+``top_vit_bd2_clean``            BD2, 41    Viterbi on d = 1 PR(a,b,a), 40 % ``tready``
+``top_vit_bd2_noisy``            BD2, 42    the same at 24 dB with rate modulation
+``top_vit_dvd4_clean``           DVD4, 43   Viterbi on d = 2 PR(a,b,b,a), 40 % ``tready``
+``top_vit_dvd4_noisy``           DVD4, 44   the same at 24 dB with rate modulation
+``top_vit_switch_target``        BD2, 45    target switch to DVD4 with the Viterbi on in
+                                            both entries
+``top_vit_switch_round_trip``    ARC, 46    as ``top_switch_round_trip`` with the Viterbi
+``top_vit_lock_ARC``             ARC, 47    lock from +2 % with the Viterbi
+``top_adapt_limits``             BD4, 48    taps from -512 and 511, ``MU_SHIFT`` 0, no leak,
+                                            levels from a = b = 511, level threshold 1,
+                                            baseline shift 1
+``top_adapt_freeze``             BD2, 49    ``ADAPT_CTRL`` written under traffic, with
+                                            ``MU_SHIFT`` 8, leak shift 6, level threshold 4
+``top_vit_soft_reset``           BD4, 50    soft reset with the Viterbi selected
+``top_vit_pinned``               BD4, 51    ADC codes pinned at 0 and 255, Viterbi selected
+``top_dropout_BD2``              BD2, 52    a 500-bit dropout
+``top_dropout_DVD8``             DVD8, 53   the same on a d = 2 row
+``top_bright_BD4``               BD4, 54    a 500-bit bright defect
+``top_defect_sync_DVD8``         DVD8, 55   a 500-bit dropout starting 9 bits into a sync
+``top_defect_long_BD2``          BD2, 56    a 2,000-bit dropout past the hold limit of 600,
+                                            through HOLD_EXPIRED. Targets: no silent error
+                                            and no unerased error inside it.
+``top_defect_acquire_BD2``       BD2, 70    a 500-bit dropout from bit 200, before frame
+                                            lock. Unerased output within 4,000 bits of its
+                                            end, no slip, no unerased error.
+``top_defect_back_DVD8``         DVD8, 71   two 500-bit dropouts 40 bits apart at
+                                            ``HOLD_LIMIT`` 1,200, one hold of 1,104 bits.
+                                            Resume taken after the second.
+``top_defect_back_expire_DVD8``  DVD8, 71   the same at ``HOLD_LIMIT`` 600. The hold expires
+                                            and the loop relocks through PHASE_ACQ, so the
+                                            resume target is 4,000 bits. No misframed frame.
+===============================  =========  ================================================
 
 Asymmetry
 ~~~~~~~~~
@@ -521,21 +514,20 @@ These streams carry the targets ``silent_failures`` = 0 and ``misframed_unflagge
 besides their own. ``measure.py`` counts every bit of a frame whose last word carries
 ``frame_error`` as erased.
 
-=========================  ====  ===================  ================================================
-Name                       Row   Scenario, seed       What it covers
-=========================  ====  ===================  ================================================
-``top_false_match_BD4``    BD4   false_match, 90      an exact copy of the sync in the data, 400 bits
-                                                      after the loop enters TRACK, with the real syncs
-                                                      before it broken, so the copy is the first match
-                                                      in TRACK and must leave erased
-``top_false_match_ARC``    ARC   false_match, 91      the same on the archive row
-``top_dropout_sync_CD24``  CD24  dropout_sync, 92     a 500-bit dropout centred on a sync, which the
-                                                      flywheel bridges, with the defect-recovery
-                                                      targets
-``top_dropout_sync_DVD8``  DVD8  dropout_sync, 93     the same on DVD
-``top_dropout_sync_BD4``   BD4   dropout_sync, 94     the same on BD
-``top_dropout_sync_ARC``   ARC   dropout_sync, 95     the same on the archive row
-=========================  ====  ===================  ================================================
+=========================  =========  ======================================================
+Name                       Row, seed  What it covers
+=========================  =========  ======================================================
+``top_false_match_BD4``    BD4, 90    an exact copy of the sync in the data, 400 bits after
+                                      the loop enters TRACK, with the real syncs before it
+                                      broken, so the copy is the first match in TRACK and
+                                      must leave erased
+``top_false_match_ARC``    ARC, 91    the same on the archive row
+``top_dropout_sync_CD24``  CD24, 92   a 500-bit dropout centred on a sync, which the
+                                      flywheel bridges, with the defect-recovery targets
+``top_dropout_sync_DVD8``  DVD8, 93   the same on DVD
+``top_dropout_sync_BD4``   BD4, 94    the same on BD
+``top_dropout_sync_ARC``   ARC, 95    the same on the archive row
+=========================  =========  ======================================================
 
 Monitor, error injection and switch pairs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
