@@ -16,8 +16,7 @@ runs a floating-point Viterbi detector with squared-error metrics and the ideal 
 a and b.
 
 The curves, sweeps and closed-loop runs on this page were measured before the lock-quality
-check joined the model and were not rerun. The lock tables over seeds were measured with
-an earlier form of the check, before its final rules, and were not rerun either.
+check joined the model and were not rerun.
 
 Open and closed loop
 --------------------

@@ -173,25 +173,24 @@ is 4 bits and ``miss_limit`` is 3. The fields that are equal on every row are li
 The CD and DVD rows take a sync tolerance of 0 because legal data can lie one transition
 from their syncs (runs of 8, 3 and 11 bits on CD, and 4, 5, 9, 5, 4 and 4 bits on DVD),
 and with 1 a lone match on such data starts a frame with no flag. In the data of the
-channel generator (200 seeds of 100,000 bits per format) such a window comes about once
-in 1,300 bits on CD and once in 62,000 bits on DVD. BD data never came within one
-transition of the BD sync (129 windows came within two), so the BD and archive rows keep
-1. For example, in the clean DVD8 stream of ``top_dvd_sync_alias_85`` the data at bit 723
-has runs of 4, 5, 9, 5, 4 and 4 bits against the sync's 4, 5, 14, 4 and 4. With a
-tolerance of 1 the framer framed there, 343 bits ahead of the first frame start, and the
-stream locked only at 5,749 bits with 3 misframed frames and no flag. The tolerance acts only on the correlators,
-so the DVD acquisition events still come from the framer's run detector.
+channel generator (200 seeds of 100,000 bits per format) such a window comes about once in
+1,300 bits on CD and once in 62,000 bits on DVD. BD data never came within one transition
+of the BD sync (129 windows came within two), so the BD and archive rows keep 1. For
+example, in the clean DVD8 stream of ``top_dvd_sync_alias_85`` the data at bit 723 has
+runs of 4, 5, 9, 5, 4 and 4 bits against the sync's 4, 5, 14, 4 and 4. With a tolerance of
+1 the framer framed there, 343 bits ahead of the first frame start, and the stream locked
+only at 5,749 bits with 3 misframed frames and no flag. The tolerance acts only on the
+correlators, so the DVD acquisition events still come from the framer's run detector.
 
 We compared the two tolerances on the model with ``sweep_field.py`` (for example
 ``--scenario asym_clean_bypass --row DVD8 --seed 85 --field framer__tolerance --values 1
 0``), on 20,000-bit ``clean`` and ``asym_clean_bypass`` streams with seeds 80 to 109 and
 ``lock`` and ``lock_slow`` streams with seeds 30 to 39. At 1, seeds 81 and 85 misframed 3
 frames each on DVD1, DVD4 and DVD8 (one of them did not on DVD8 with
-``asym_clean_bypass``),
-and at 0 no DVD run misframed. Every other DVD run locked at the same bit with both
-tolerances, no DVD run slipped or left a silent error, and no BD2, BD4 or ARC run
-misframed at either tolerance. These runs were made before the lock-quality check joined
-the model and were not repeated.
+``asym_clean_bypass``), and at 0 no DVD run misframed. Every other DVD run locked at the
+same bit with both tolerances, no DVD run slipped or left a silent error, and no BD2, BD4
+or ARC run misframed at either tolerance. These runs were made before the lock-quality
+check joined the model and were not repeated.
 
 Two fields give wrong bits without an erasure when they leave a safe range. We measured
 the ranges with ``sweep_field.py``, which runs one ``gen_case.py`` stream through the top
@@ -235,7 +234,7 @@ Model structure and API
 
 Every unit model is a class built from the decoded mode entry. It holds its own working
 copy and its own state, and it is stepped by ``push`` once per valid input word. Clocks
-are absolute: clock 0 is the first line of ``adc.txt``, which is the first clock after
+are absolute, and clock 0 is the first line of ``adc.txt``, which is the first clock after
 ``CTRL.DP_RESET`` is released. A word handed to ``push`` carries the clock at which it is
 present at the unit's input port, and every word returned carries the clock at which it
 is present at the unit's output port. A word-gated latency of n words means that an
