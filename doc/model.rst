@@ -1024,13 +1024,15 @@ targets`` were not run with the check.
 Lock-quality calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We calibrated the check on the model with ``dv/model/lqc_calib.py``, which runs the streams
-of the top-level tests (20,000 bits each) and records, for every window, the sums of both
-detectors' errors, the phase sums and the violations. It changes the rules only in a
-subclass of ``QualityCheck`` and, for the restart values, a patched copy of the asymmetry
-unit's ``push``, so the project model stays the baseline. A window is classed by its own
-decisions. We clear every erasure, align the output with ``measure.py`` and take the error
-rate of the bits from 256 bits before the window to its end.
+We calibrated the check on the model with ``dv/model/lqc_calib.py``, which runs the
+streams of the top-level tests (20,000 bits each) and records, for every window, the sums
+of both detectors' errors, the phase sums and the violations. It changes the rules only in
+a subclass of ``QualityCheck`` and, for the restart values, a patched copy of the
+asymmetry unit's ``push``, so the project model stays the baseline. A window is classed by
+its own decisions. We clear every erasure, align the output with ``measure.py`` and take
+the error rate of the bits from 256 bits before the window to its end. A baseline that
+relocks 20 units off was not produced directly, and the open-loop DC steps stand in for
+it. No RTL was run for the calibration.
 
 =========================  =================================================================
 Class                      Windows
