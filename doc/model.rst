@@ -395,13 +395,11 @@ largest candidate (``candidate_spread``), and ``test_detectors.py`` checks both.
 Top level
 ~~~~~~~~~
 
-``top.Top(config_lines, ready)`` applies a ``config.txt`` the way the testbench does. It
-writes ``CTRL.DP_RESET`` = 1, then the ``MODE`` and ``REG`` lines in file order, then
-``CTRL.DP_RESET`` = 0, so ``load_active`` is high in clock 0 and the first word out of
-the FIFO carries the discontinuity flag. A ``TIMED`` write at clock c has its setup phase
-in clock c and its access phase in clock c + 1, so its effect on ``soft_rst_i``,
-``load_active``, ``switch_now`` and ``ARMED`` starts in clock c + 2. ``ready`` is the
-optional ``ready.txt`` (``tready`` per stream clock, high after its end).
+``top.Top(config_lines, ready)`` applies a ``config.txt`` the way the testbench does
+(:doc:`test_plan`, Top-level testbench), so ``load_active`` is high in clock 0 and the
+first word out of the FIFO carries the discontinuity flag. A ``TIMED`` write at clock c
+acts on ``soft_rst_i``, ``load_active``, ``switch_now`` and ``ARMED`` from clock c + 2.
+``ready`` is the optional ``ready.txt`` (``tready`` per stream clock, high after its end).
 
 ``Top.run(valid, codes)`` computes the front end for the whole stream at once and steps
 the bit domain in global clock order. Bit-domain words wait in a heap keyed by the clock
@@ -452,12 +450,11 @@ model produces it, because :doc:`datapath` states no latency from a unit to the 
 An access counts from the clock of its access phase. Setup writes, which come before the
 stream, are placed two clocks apart at negative clocks.
 
-``reads.txt`` holds the settled monitor registers, the window, the global counters and
-``IRQ_STATUS``, one ``READ addr value mask error`` line each, which the testbench checks
-with ``+reads``. ``tests/test_qmon.py`` replays the stimulus of the monitor's unit
-generator through this model and compares every read and ``capture_done_o`` with that
-generator's own expectation, on every case except the mid-stream reset and the narrow
-bins.
+``reads.txt`` holds the read-back that the testbench checks with ``+reads``, one ``READ
+addr value mask error`` line per register. ``tests/test_qmon.py`` replays the stimulus of
+the monitor's unit generator through this model and compares every read and
+``capture_done_o`` with that generator's own expectation, on every case except the
+mid-stream reset and the narrow bins.
 
 Independent references
 ----------------------
