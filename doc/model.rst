@@ -1055,57 +1055,25 @@ stats.json``). Healthy classes give the 50th, 99th and 99.9th percentile and the
 the others the minimum, 1st percentile and median. "LMS" is the equalizer's error and
 "branch" the Viterbi detector's.
 
-.. list-table::
-   :header-rows: 1
+========================= ======= ====================== ====================== ======================
+Class                     Windows abs(S1)/N, LMS         abs(S1)/N, branch      abs(P)/Np
+========================= ======= ====================== ====================== ======================
+healthy                   3165    1.3, 9.4, 16.9, 52.3   1.2, 7.3, 11.6, 53.8   1.0, 11.9, 22.4, 29.5
+healthy, no crossing term 378     12.8, 53.8, 64.2, 67.2 8.2, 34.1, 36.3, 36.4  0.7, 10.9, 18.7, 18.9
+grey                      128     0.1, 0.2, 4.3          0.0, 0.0, 2.7          0.0, 0.1, 5.4
+offset                    79      16.3, 19.2, 28.4       0.8, 1.5, 11.6         0.0, 0.0, 0.6
+broken                    181     0.0, 1.4, 76.6         0.1, 0.2, 8.3          0.0, 0.1, 2.3
+========================= ======= ====================== ====================== ======================
 
-   * - Class
-     - Windows
-     - abs(S1)/N, LMS
-     - abs(S1)/N, branch
-     - S2/N, LMS
-     - S2/N, branch
-     - abs(P)/Np
-     - V
-   * - healthy
-     - 3165
-     - 1.3, 9.4, 16.9, 52.3
-     - 1.2, 7.3, 11.6, 53.8
-     - 1320, 4474, 6136, 13124
-     - 826, 2945, 4412, 17004
-     - 1.0, 11.9, 22.4, 29.5
-     - 0, 0, 1, 4
-   * - healthy, no crossing term
-     - 378
-     - 12.8, 53.8, 64.2, 67.2
-     - 8.2, 34.1, 36.3, 36.4
-     - 2952, 5252, 5631, 5642
-     - 1668, 3688, 4219, 4401
-     - 0.7, 10.9, 18.7, 18.9
-     - 0, 0, 0.6, 1
-   * - grey
-     - 128
-     - 0.1, 0.2, 4.3
-     - 0.0, 0.0, 2.7
-     - 1319, 1935, 4170
-     - 625, 1424, 2436
-     - 0.0, 0.1, 5.4
-     - 0, 0, 0
-   * - offset
-     - 79
-     - 16.3, 19.2, 28.4
-     - 0.8, 1.5, 11.6
-     - 971, 1230, 1895
-     - 534, 550, 855
-     - 0.0, 0.0, 0.6
-     - 0, 0, 0
-   * - broken
-     - 181
-     - 0.0, 1.4, 76.6
-     - 0.1, 0.2, 8.3
-     - 33772, 35891, 41311
-     - 3287, 3697, 8397
-     - 0.0, 0.1, 2.3
-     - 0, 0, 0
+========================= ======================== ======================== ============
+Class                     S2/N, LMS                S2/N, branch             V
+========================= ======================== ======================== ============
+healthy                   1320, 4474, 6136, 13124  826, 2945, 4412, 17004   0, 0, 1, 4
+healthy, no crossing term 2952, 5252, 5631, 5642   1668, 3688, 4219, 4401   0, 0, 0.6, 1
+grey                      1319, 1935, 4170         625, 1424, 2436          0, 0, 0
+offset                    971, 1230, 1895          534, 550, 855            0, 0, 0
+broken                    33772, 35891, 41311      3287, 3697, 8397         0, 0, 0
+========================= ======================== ======================== ============
 
 At W = 16 the healthy maxima are 57.7 (mean, LMS) and 23,843 (mean square, LMS, one window
 across the frame-boundary switch of ``switch_frame``), and the broken minimum of the LMS
