@@ -631,9 +631,9 @@ rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default).
 Results
 -------
 
-In the CI run of this release ``make test`` gave 222 passed and 0 failed, and the 16 known
-failures of ``dv/known_failures.txt`` failed as listed there, each with its reason and
-figures. Every top-level stream matched the model beat for beat, the known failures
+In the CI run of this release ``make test`` gave 222 passed and 0 failed, and its 16 known
+failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
+The file lists one more, a stream of ``make targets``. Every top-level stream matched the model beat for beat, the known failures
 included, which miss a measured target. ``make model`` passed 134 of 134 and ``make
 formal`` 33 of 33 jobs. ``make coverage`` and ``make mutants`` are on :doc:`coverage` and
 :doc:`mutants`.
