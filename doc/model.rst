@@ -62,33 +62,25 @@ and never next to the sync. The ``sync_run`` argument breaks that last rule on p
 places an 11T data run right before or right after a share of the syncs of the CD and DVD
 rows, on a side drawn per sync, so that the CD sync also appears 11 bits off.
 
-.. list-table::
-   :header-rows: 1
+.. table:: Sync patterns per row
 
-   * - Rows
-     - Sync (transitions, first bit first)
-     - Sync runs
-     - ``pattern``, ``mask``, ``sync_len``
-     - ``tolerance``
-     - Data runs
-   * - CD1, CD8, CD24
-     - ``100000000001000000000010``
-     - 11, 11
-     - 0x00400801, 0x00FFFFFF, 24
-     - 0
-     - 3 to 11
-   * - DVD1, DVD4, DVD8
-     - ``10001000010000000000000100010001``
-     - 4, 5, 14, 4, 4
-     - 0x88800211, 0xFFFFFFFF, 32
-     - 0
-     - 3 to 11
-   * - BD1, BD2, BD4, ARC
-     - ``10010000000010000000010010001001``
-     - 3, 9, 9, 3, 4, 3
-     - 0x91201009, 0xFFFFFFFF, 32
-     - 1
-     - 2 to 8
+   ==================  ====================================  ===================  =========
+   Rows                Sync (transitions, first bit first)   Sync runs            Data runs
+   ==================  ====================================  ===================  =========
+   CD1, CD8, CD24      ``100000000001000000000010``          11, 11               3 to 11
+   DVD1, DVD4, DVD8    ``10001000010000000000000100010001``  4, 5, 14, 4, 4       3 to 11
+   BD1, BD2, BD4, ARC  ``10010000000010000000010010001001``  3, 9, 9, 3, 4, 3     2 to 8
+   ==================  ====================================  ===================  =========
+
+.. table:: Framer fields of the sync per row
+
+   ==================  ===============  ===============  ============  =============
+   Rows                ``pattern``      ``mask``         ``sync_len``  ``tolerance``
+   ==================  ===============  ===============  ============  =============
+   CD1, CD8, CD24      0x00400801       0x00FFFFFF       24            0
+   DVD1, DVD4, DVD8    0x88800211       0xFFFFFFFF       32            0
+   BD1, BD2, BD4, ARC  0x91201009       0xFFFFFFFF       32            1
+   ==================  ===============  ===============  ============  =============
 
 Optics, noise and the ADC
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -145,11 +137,11 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
 
 A switch changes the rate at the left edge of bit B, as a disc does, because the cells
 before B keep their old length. The centres of bits B-1 and B are then half an old and
-half a new period apart. For example, from CD 2x to DVD 1x at D = 8 the gap is
-(37.02 + 12.23) / 2 = 24.63 ADC samples. If this switch were sampled at cell centres and
-the NCO placed B one old period after B-1, every later bit would come 1.55 samples (one
-whole DVD bit) late. The switch tests count the bits that such an error loses or repeats
-against ``truth.txt``, which holds every transmitted bit.
+half a new period apart. From CD 2x to DVD 1x at D = 8, for example, the gap is
+(37.02 + 12.23) / 2 = 24.63 ADC samples, and an NCO that sampled cell centres and placed B
+one old period after B-1 would put every later bit 1.55 samples (one whole DVD bit) late.
+The switch tests count the bits that such an error loses or repeats against
+``truth.txt``, which holds every transmitted bit.
 
 A bubble pauses the channel, so no bit is lost in it. Bubble clocks carry random codes,
 so a design that does not gate on ``valid`` fails at once. ``truth.txt`` has one line per
@@ -175,59 +167,20 @@ from their syncs (runs of 8, 3 and 11 bits on CD, and 4, 5, 9, 5, 4 and 4 bits o
 and with 1 a lone match on such data starts a frame with no flag. In the data of the
 channel generator (200 seeds of 100,000 bits per format) such a window comes about once in
 1,300 bits on CD and once in 62,000 bits on DVD. BD data never came within one transition
-of the BD sync (129 windows came within two), so the BD and archive rows keep 1. For
-example, in the clean DVD8 stream of ``top_dvd_sync_alias_85`` the data at bit 723 has
-runs of 4, 5, 9, 5, 4 and 4 bits against the sync's 4, 5, 14, 4 and 4. With a tolerance of
-1 the framer framed there, 343 bits ahead of the first frame start, and the stream locked
-only at 5,749 bits with 3 misframed frames and no flag. The tolerance acts only on the
-correlators, so the DVD acquisition events still come from the framer's run detector.
+of the BD sync (129 windows came within two), so the BD and archive rows keep 1. The
+tolerance acts only on the correlators, so the DVD acquisition events still come from the
+framer's run detector.
 
-We compared the two tolerances on the model with ``sweep_field.py`` (for example
-``--scenario asym_clean_bypass --row DVD8 --seed 85 --field framer__tolerance --values 1
-0``), on 20,000-bit ``clean`` and ``asym_clean_bypass`` streams with seeds 80 to 109 and
-``lock`` and ``lock_slow`` streams with seeds 30 to 39. At 1, seeds 81 and 85 misframed 3
-frames each on DVD1, DVD4 and DVD8 (one of them did not on DVD8 with
-``asym_clean_bypass``), and at 0 no DVD run misframed. Every other DVD run locked at the
-same bit with both tolerances, no DVD run slipped or left a silent error, and no BD2, BD4
-or ARC run misframed at either tolerance. These runs were made before the lock-quality
-check joined the model and were not repeated.
-
-Two fields give wrong bits without an erasure when they leave a safe range. We measured
-the ranges with ``sweep_field.py``, which runs one ``gen_case.py`` stream through the top
-model for each value of one field and prints the figures of ``measure.py`` (``--set``
-holds further fields at one value):
+``dv/model/sweep_field.py`` runs one ``gen_case.py`` stream through the top model for
+each value of one field and prints the figures of ``measure.py`` (``--set`` holds further
+fields at one value). The safe ranges of ``MU_SHIFT`` (:doc:`units/adeq`),
+``BRIGHT_LEVEL`` (:doc:`units/defect`) and the baseline shifts (:doc:`units/asym`) were
+measured with it, for example:
 
 .. code-block:: sh
 
-   PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario vit_noisy --row BD2 \
-       --seed 42 --field eq__mu_shift --values 3 4 5 6 7 8 10 12 14 16
    PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario bright --row BD4 \
        --seed 54 --field defect__bright_level --values 25 50 100 128 150 200 225 250 300
-
-.. table:: Safe ranges on the model, 20,000 bits
-
-   ================  ======================  ==========  ===========  ======================
-   Field             Streams                 Safe range  Recommended  Outside the range
-   ================  ======================  ==========  ===========  ======================
-   ``MU_SHIFT``      ``vit_noisy`` on BD2    7 to 16     10           from 6 down the taps
-                     and DVD4, Viterbi                                saturate, and most
-                     selected                                         Viterbi bits are wrong
-                                                                      and not erased
-   ``BRIGHT_LEVEL``  ``bright`` on BD4,      50 to 225   128          from 250 up a bright
-                     DVD8 and BD2                                     defect is seen past
-                                                                      the pre-guard and bits
-                                                                      in it leave unerased
-                                                                      (14 on BD4 at 300),
-                                                                      and at 25 ordinary
-                                                                      DVD8 data is erased
-                                                                      until bit 18,518
-   ================  ======================  ==========  ===========  ======================
-
-The ``BRIGHT_LEVEL`` range holds for long runs at about +/-256 sample units, which the
-default amplitude and gain give, and it scales with the amplitude. The defect streams of
-``gen_case.py`` run with ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2, ``DROPOUT_LEVEL`` 120 and
-``BRIGHT_LEVEL`` 200, which lie inside the ranges. The asymmetry page measures
-``BASELINE_SHIFT`` and ``CROSS_SHIFT`` in the same way.
 
 Model structure and API
 -----------------------
@@ -429,8 +382,6 @@ states, so the new entry is loaded when the reset ends.
 
 The FIFO model jumps over the clocks in which it is empty, and the NCO looks each period
 up once per clock and word and skips the kick limit when no negative kick is waiting.
-Before the lock-quality check joined the model, 100,000 bits took 11.9 s at CD 1x and
-9.0 s at the archive rate with every unit running. These times were not measured again.
 
 An ``expect.txt`` line holds ``tdata`` (8 hex digits), ``tuser`` (11 hex digits, the 43
 bits of ``axis_user_t`` with ``frame_error`` between ``count`` and ``discontinuity``) and
@@ -462,25 +413,13 @@ Independent references
 Floating-point bound
 ~~~~~~~~~~~~~~~~~~~~
 
-``sw_model.float_ref`` is an independent floating-point path: the front end in floating
-point with SciPy's ``lfilter``, the parabolic interpolator evaluated at the true bit
-instants of the truth (bit centres for PR(a,b,a), bit edges with decisions on mid-points
-for PR(a,b,b,a)) and a plain slicer. It has ideal timing and no RLL correction. The test
-``test_bit_true_within_float_bound`` requires the bit-true transition error rate among
-non-erased bits to stay within twice the float path's rate plus 1e-3 on 60,000-bit noisy
-streams, with no slip. The figures below were measured before the lock-quality check
-joined the model and were not rerun.
-
-.. table:: Error rates measured on 60,000 bits, seed 7, 0.4 % offset
-
-   ====  ========  ==========  ==============  ============
-   Row   SNR (dB)  Float path  Bit-true model  Bits to lock
-   ====  ========  ==========  ==============  ============
-   BD4   17        1.9e-3      1.1e-3          2,964
-   DVD8  16        6.7e-5      5.1e-4          9,112
-   CD8   14        0           0               867
-   BD1   17        3.0e-4      1.0e-4          553
-   ====  ========  ==========  ==============  ============
+``sw_model.float_ref`` is an independent floating-point path with the front end in
+floating point (SciPy's ``lfilter``), the parabolic interpolator evaluated at the true
+bit instants of the truth (bit centres for PR(a,b,a), bit edges with decisions on
+mid-points for PR(a,b,b,a)) and a plain slicer. It has ideal timing and no RLL
+correction. The test ``test_bit_true_within_float_bound`` requires the bit-true
+transition error rate among non-erased bits to stay within twice the float path's rate
+plus 1e-3 on 60,000-bit noisy streams, with no slip.
 
 Floating-point MLSE
 ~~~~~~~~~~~~~~~~~~~
@@ -557,11 +496,9 @@ its best offset within +/-48 bits is the final one and at least 80 % of its bits
 there. Windows within 600 bits of a defect are not judged, so a HOLD through a dropout
 keeps the lock. The lock time is the later of the word after the last one outside TRACK
 and HOLD and the end of the last window that is not aligned. Without ``decisions.txt`` it
-is None, and a lock target then fails.
-
-The lock targets of the top-level tests (4,000 bits) apply to ``lock_bits``. The first
-unflagged bit is judged only where a test states its own figure (``top_switch_reset_after``
-and ``top_switch_reset_before``, the third frame start after the switch boundary).
+is None, and a lock target then fails. The first unflagged bit is judged only where a
+test states its own figure (``top_switch_reset_after`` and ``top_switch_reset_before``,
+the third frame start after the switch boundary).
 
 A stream with defects in its truth also gets the figures of the defect-recovery target,
 taken per defect and reported for the worst one. A defect is a run of bits marked
@@ -602,9 +539,6 @@ Figure                   Definition
 ``silent_failures``      ``slips`` + ``misframed_unflagged`` + ``silent_windows``
 =======================  ===================================================================
 
-The asymmetry streams and the silent-failure tests of :doc:`test_plan` carry the targets
-``silent_failures`` = 0 and ``misframed_unflagged`` = 0 besides their own.
-
 Switch checks
 ~~~~~~~~~~~~~
 
@@ -622,75 +556,67 @@ Test cases
 
 .. table:: Scenarios of ``gen_case.py``
 
-   ===================================  ====================================================
+   ===================================  ========================================================
    Scenario                             Stream and programming
-   ===================================  ====================================================
+   ===================================  ========================================================
    ``clean``                            no noise, 0.4 % offset
    ``noisy``                            24 dB, -0.8 % offset, 0.3 % modulation
-   ``pinned``                           30 dB, amplitude 0.62 with offset, 0.3 % of codes
-                                        pinned at 0 or 255
+   ``pinned``                           30 dB, amplitude 0.62 with offset, 0.3 % of codes pinned
+                                        at 0 or 255
    ``gaps``                             30 dB, a quarter of the clocks are bubbles
-   ``overflow``                         30 dB, ``ready.txt`` holds ``tready`` low for 400
-                                        and 700 clocks
-   ``lock``, ``lock_slow``              +2 % or -2 % offset, 0.5 % modulation over
-                                        50,000 bits, 26 dB, lock targets
-   ``dropout``, ``bright``              28 dB, a 500-bit dropout or bright defect in the
-                                        middle, defect-recovery targets
+   ``overflow``                         30 dB, ``ready.txt`` holds ``tready`` low for 400 and
+                                        700 clocks
+   ``lock``, ``lock_slow``              +2 % or -2 % offset, 0.5 % modulation over 50,000 bits,
+                                        26 dB, lock targets
+   ``dropout``, ``bright``              28 dB, a 500-bit dropout or bright defect in the middle,
+                                        defect-recovery targets
    ``soft_reset``                       ``DP_RESET`` set at 40 % of the stream for 64 clocks
-   ``switch_frame``, ``switch_target``  entry 1 holds another row with the same D (with the
-                                        same or the other target), a frame-boundary switch
-                                        is armed about 450 bits ahead of a frame start past
-                                        the middle, and the stream changes row at that frame
+   ``switch_frame``, ``switch_target``  entry 1 holds another row with the same D (same or other
+                                        target), and a frame-boundary switch is armed about 450
+                                        bits ahead of a frame start past the middle, where the
+                                        stream changes row
    ``switch_command``                   a command switch to another D = 1 row in mid-stream,
                                         where the stream changes row
    ``switch_soft_reset``                a frame-boundary switch is armed and ``DP_RESET``
-                                        follows 40 clocks later, so the switch is cancelled
-                                        and the stream keeps its row
-   ``sync_run``                         the ``lock`` stream with an 11T data run next to
-                                        half of the syncs, lock targets and no misframed
-                                        frame (meant for the CD rows)
+                                        follows 40 clocks later, so the switch is cancelled and
+                                        the stream keeps its row
+   ``sync_run``                         the ``lock`` stream with an 11T data run next to half of
+                                        the syncs, lock targets and no misframed frame (CD rows)
    ``random``                           a random row (``--row random``), offset, modulation,
                                         noise, bubbles and asymmetry
-   ``kick``                             1 % offset, 0.5 % modulation over 20,000 bits, 26 dB
-                                        and 30 % bubbles. A kick reaches the NCO a fixed
-                                        number of clocks after the bits that caused it, so
-                                        without bubbles it never lands right after a word's
-                                        advance at CD 1x.
-   ``switch_ratio``                     entry 1 holds DVD1, a frame-boundary switch is armed
-                                        450 bits ahead of the first frame start past the
-                                        middle, and the stream changes row there (meant for
-                                        CD2, a period ratio of 3 with the same target)
-   ``switch_round_trip``                entry 1 holds the row with the other PR target and
-                                        its levels. The stream switches at a frame start a
-                                        third into it and back two frames later, with the
-                                        same rate.
-   ``switch_late_arm``                  the switch is armed when the ADC word holding the
-                                        bit 40 bits before a frame start arrives. That start
-                                        lies within ``SWITCH_LEAD_BITS`` of the NCO, so the
-                                        stream changes row one frame later.
-   ``switch_reset_*``                   (``_after`` and ``_before``) a frame-boundary switch
-                                        from DVD1 to CD8 and a soft reset of 64 clocks,
-                                        placed by a first model run between ``fe_switch``
-                                        and ``switch_done``, or between ``switch_ack`` and
-                                        ``fe_switch``. After it the stream keeps the new
-                                        row, or the old one because the switch was
-                                        cancelled.
-   ``vit_*``, ``adapt_*``               the streams above with the Viterbi detector
-                                        selected, or with the adaptive loops at their limits
-                                        or frozen under traffic (:doc:`test_plan`)
-   ``defect_*``, ``dropout_sync``       dropouts placed on a sync, back to back, past the
-                                        hold limit or during acquisition
+   ``kick``                             1 % offset, 0.5 % modulation over 20,000 bits, 26 dB and
+                                        30 % bubbles. Without bubbles a kick, which reaches the
+                                        NCO a fixed number of clocks after its bits, never lands
+                                        right after a word's advance at CD 1x.
+   ``switch_ratio``                     entry 1 holds DVD1, and the switch is armed 450 bits
+                                        ahead of the first frame start past the middle, where
+                                        the stream changes row (for CD2, a period ratio of 3)
+   ``switch_round_trip``                entry 1 holds the row with the other PR target and its
+                                        levels, and the stream switches at a frame start a third
+                                        into it and back two frames later, at the same rate
+   ``switch_late_arm``                  the switch is armed when the ADC word holding the bit 40
+                                        bits before a frame start arrives, within
+                                        ``SWITCH_LEAD_BITS`` of the NCO, so the stream changes
+                                        row one frame later
+   ``switch_reset_*``                   a frame-boundary switch from DVD1 to CD8 and a soft
+                                        reset of 64 clocks, placed by a first model run between
+                                        ``fe_switch`` and ``switch_done`` (``_after``, the new
+                                        row is kept) or between ``switch_ack`` and
+                                        ``fe_switch`` (``_before``, the switch is cancelled)
+   ``vit_*``, ``adapt_*``               the streams above with the Viterbi detector selected, or
+                                        with the adaptive loops at their limits or frozen under
+                                        traffic (:doc:`test_plan`)
+   ``defect_*``, ``dropout_sync``       dropouts on a sync, back to back, past the hold limit or
+                                        during acquisition
    ``asym_*``, ``clean_frames``         marks 10 % long or short and DC steps at several
-                                        baseline settings, and a clean stream with the
-                                        baseline loop off
-   ``false_match``                      an exact copy of the sync placed in the data
-                                        400 bits after the channel bit that is sampled when
-                                        the timing loop enters TRACK (found by a first model
-                                        run), with the real syncs from 400 bits before that
-                                        bit up to the copy broken, so that the copy is the
-                                        first match in TRACK. ``gen_case.py`` stops when the
-                                        framer does not frame on it.
-   ===================================  ====================================================
+                                        baseline settings, and a clean stream with the baseline
+                                        loop off
+   ``false_match``                      an exact copy of the sync 400 bits after the bit sampled
+                                        when the loop enters TRACK (found by a first model run),
+                                        with the real syncs from 400 bits before that bit up to
+                                        the copy broken. ``gen_case.py`` stops when the framer
+                                        does not frame on the copy.
+   ===================================  ========================================================
 
 ``dv/model/vit_cases.py`` writes Viterbi cases of its own in the same way (among them
 ``vit_backpressure``, ``vit_limits`` and ``vit_freeze_leak``). ``make test`` does not use
@@ -701,233 +627,114 @@ Model tests
 
 ``make model`` collects 134 tests, and in the CI run of this release all 134 passed.
 
-=======================  =====  ============================================================
+=======================  =====  ==============================================================
 File                     Tests  What they check
-=======================  =====  ============================================================
-``test_channel.py``      13     the generator: frames and run lengths, a unique sync, the
-                                ``sync_run`` placement, bubbles and switches at cell edges
+=======================  =====  ==============================================================
+``test_channel.py``      13     frames and run lengths, a unique sync, the ``sync_run``
+                                placement, bubbles and switches at cell edges
 ``test_units.py``        31     the field map against ``sw_pkg.sv`` and the worked examples
                                 and exact rules of the front end, threshold detector, timing
-                                loop and framer pages, among them the run detector, the
-                                neighbour rule, the flywheel through HOLD, the PHASE_ACQ
-                                retry limit and which words give the quality monitor a phase
-                                error
-``test_interp.py``       13     the latencies, kick limits, switch gaps and carried fifth
-                                instant of the interpolator page
-``test_defect_asym.py``  17     the defect and asymmetry examples, the interval rule of the
-                                defect page, and the crossing term with its TRACK gate and
-                                the digital-sum gate in FREQ_ACQ
+                                loop and framer pages (run detector, neighbour rule, flywheel
+                                through HOLD, PHASE_ACQ retry limit, phase errors to the
+                                quality monitor)
+``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
+                                instant
+``test_defect_asym.py``  17     the defect and asymmetry examples, the defect interval rule,
+                                the crossing term's TRACK gate and the digital-sum gate
 ``test_detectors.py``    16     the equalizer and Viterbi pages, both models against their
-                                unit generators, and the CI-sized accuracy figures of
-                                :doc:`accuracy`
+                                unit generators, and the CI subset of :doc:`accuracy`
 ``test_lqc.py``          6      the worked example of :doc:`units/lqc`, used lanes, the
-                                mean-square scale, pending re-init requests, the re-init at
-                                a loss of lock and the envelope mid-point
-``test_regs.py``         12     the register model against the clamps and joint rules of
-                                :doc:`interface`
-``test_measure.py``      4      the defect-recovery figures and the lock time of
-                                ``measure.py``
-``test_top.py``          5      the top model on a clean stream, determinism, the command
-                                switch and the float bound
-``test_qmon.py``         14     the quality monitor's examples and the cases of its unit
-                                generator
-``test_lock.py``         3      DVD1 from -2 % and the CD sync alias on CD8 and CD1
-=======================  =====  ============================================================
+                                mean-square scale, pending re-inits, the re-init at a loss of
+                                lock and the envelope mid-point
+``test_regs.py``         12     the clamps and joint rules of :doc:`interface`
+``test_measure.py``      4      the defect-recovery figures and the lock time
+``test_top.py``          5      a clean stream, determinism, the command switch and the float
+                                bound
+``test_qmon.py``         14     the quality monitor's examples and its unit generator's cases
+``test_lock.py``         3      DVD1 from -2 % (seed 30) and the CD sync alias on CD8 and CD1
+=======================  =====  ==============================================================
 
-The two streams of ``test_lock.py`` cover two framer rules. An exact 32-bit DVD sync
-rarely survives a 2 % rate error, so the framer's acquisition run detector finds the
-sync's 14T-4T run pair within one bit (DVD1 from -2 % with seed 30 in the lock table
-below). The neighbour rule drops both matches of an exact pair that lies 11 bits apart,
-which the CD sync makes next to an 11T data run, so stage 2 of the frequency detector
-never takes the distance from such an alias.
-
-Results on the model
---------------------
-
-The NCO and CD sync tests below ran on the RTL, and every beat matched the model. These
-figures come from before the lock-quality check and framing confirmation joined the block
-and were not rerun. The ARC and DVD4 rows come from the integration branch.
-
-.. table:: NCO and sync-alias tests against the transmitted stream
-
-   ===========================  =========  ===============  ============  ==================
-   Test                         Bits to    Lost,            Slips,        Corner reached
-                                lock       repeated bits    silent
-                                           at the switches  errors,
-                                                            misframed
-   ===========================  =========  ===============  ============  ==================
-   ``top_kick_behind_ARC``      846        no switch        0, 0, 0       6 kicks behind a
-                                                                          word's start
-   ``top_kick_behind_CD1``      918        no switch        0, 0, 0       3 kicks behind a
-                                                                          word's start
-   ``top_switch_ratio``         449        0, 0             0, 0, 0       bit B carried into
-                                                                          the next word
-   ``top_cd_sync_alias_37``     450        0, 0             0, 0, 0       bit B carried, CD
-                                                                          data one
-                                                                          transition from
-                                                                          the sync
-   ``top_cd_sync_alias_33``     706        0, 0             0, 0, 0       bit B carried, CD
-                                                                          data one
-                                                                          transition from
-                                                                          the sync
-   ``top_switch_round_trip``    902        0, 0 at both     0, 0, 0       junction gap below
-                                           switches                       one sample, a
-                                                                          fifth instant
-                                                                          carried
-   ``top_switch_late_arm``      711        0, 0             0, 0, 0       first frame start
-                                                                          skipped for lack
-                                                                          of lead
-   ``top_switch_reset_after``   16,975,    0, 0, switch     0, 0, 0       reset between
-                                after the  completed                      ``fe_switch`` and
-                                reset                                     ``switch_done``
-   ``top_switch_reset_before``  16,213,    switch           0, 0, 0       reset between
-                                after the  cancelled                      ``switch_ack`` and
-                                reset                                     ``fe_switch``
-   ===========================  =========  ===============  ============  ==================
-
-``make targets-model`` generates the one-million-bit stream of every lock row of
-``make targets`` for both signs of the offset and on the seeds in ``LOCK_SEEDS`` (30 and
-31), runs the model on it and measures the model's beats. It runs no RTL.
-
-.. code-block:: sh
-
-   nice make -j2 -k targets-model
-   cat build/model_targets/lock_slow_DVD1_31/measure.json
-
-.. table:: Lock target on the model, bits to lock, 1,000,000 bits, 0.5 % modulation over 50,000 bits, 26 dB
-
-   ====  =============  =============  =============  =============
-   Row   +2 %, seed 30  +2 %, seed 31  -2 %, seed 30  -2 %, seed 31
-   ====  =============  =============  =============  =============
-   CD1   1,021          900            1,175          1,222
-   CD8   933            665            857            1,021
-   CD24  886            860            717            797
-   DVD1  921            933            1,354          1,025
-   DVD4  963            840            977            1,300
-   DVD8  1,163          653            1,168          1,146
-   BD1   685            909            681            1,034
-   BD2   869            483            681            1,000
-   BD4   1,367          1,157          828            872
-   ARC   1,871          1,447          1,729          1,137
-   ====  =============  =============  =============  =============
-
-Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
-its million bits. ARC at +2 % (seeds 30 and 31) and at -2 % (seed 31) leaves 2 silent bit
-errors each, which are threshold decisions in TRACK at the archive density and not slips,
-and those three runs fail ``measure.py``. ``make targets`` (seed 30, RTL against this
-model) matched the model beat for beat in all 20 rows, so its figures are those of the
-seed-30 columns. Every row passed its measurement except ARC at +2 %. This table was
-measured with a sync tolerance of 1 on every row and before the lock-quality check,
-framing confirmation and the late-lock fixes, and it was not rerun.
-
-.. table:: ``sync_run`` on the model, seed 30, +2 %, 0.5 % modulation, 26 dB, 60,000 bits (30,000 for CD8)
-
-   ====  ============  ===============================
-   Row   Bits to lock  Slips, silent errors, misframed
-   ====  ============  ===============================
-   CD1   711           0, 0, 0
-   CD8   949           0, 0, 0
-   CD24  523           0, 0, 0
-   ====  ============  ===============================
-
-This table was measured with a sync tolerance of 1 and was not rerun. Without the
-neighbour rule CD8 locked at 5,696 bits with 82 silent bit errors and 6 misframed frames,
-because stage 2 took the distance from the alias of one sync to the next and the framer
-started frames on the alias.
+The ``test_lock.py`` streams cover two framer rules. An exact 32-bit DVD sync rarely survives a 2 %
+rate error, so the acquisition run detector finds the sync's 14T-4T run pair within one
+bit. The neighbour rule drops both matches of an exact pair 11 bits
+apart, which the CD sync makes next to an 11T data run, so stage 2 of the frequency
+detector never takes the distance from such an alias.
 
 Open points
 -----------
 
-Each entry gives the question and the choice the model makes where a page is silent or
-two pages differ.
+Where a page is silent or two pages differ, the model chooses as follows.
 
-1. **Switch request timing.** The framer page runs the request as a state machine that
-   steps every clock, but it does not say in which clock IDLE first sees the framing
-   state of a word. The model evaluates the request on the word that makes the framer
-   framed or that first sees ``frame_switch_armed``, takes ``nco_index_i`` of that word's
-   clock for every PREDICT step, and gives ``switch_req_o`` in clock
-   t + 4 + (PREDICT steps). Only a boundary that lies within a few bits of
-   ``SWITCH_LEAD_BITS`` ahead of the NCO could be chosen differently from the RTL. The
-   generated switch cases arm about 450 bits ahead, so they never come close.
-2. **``nco_index_o`` timing.** The model takes the value in clock t as the index after
-   every word stepped before clock t.
-3. **Timed writes.** The model assumes the testbench drives the setup phase of a
-   ``TIMED`` write in its clock, as ``dv/tb`` does, so effects start two clocks later.
+1. **Switch request timing.** The framer page does not say in which clock the request's
+   IDLE state first sees the framing state of a word. The model evaluates the request on
+   the word that makes the framer framed or first sees ``frame_switch_armed``, takes
+   ``nco_index_i`` of that word's clock for every PREDICT step, and gives
+   ``switch_req_o`` in clock t + 4 + (PREDICT steps). Only a boundary within a few bits of
+   ``SWITCH_LEAD_BITS`` ahead of the NCO could be chosen differently from the RTL, and the
+   generated switch cases arm about 450 bits ahead.
+2. **``nco_index_o`` timing.** The value in clock t is the index after every word stepped
+   before clock t.
+3. **Timed writes.** The testbench drives the setup phase of a ``TIMED`` write in its
+   clock, as ``dv/tb`` does, so effects start two clocks later.
 4. **Top-level registers.** :doc:`interface` gives no latency between the ports and the
-   units. The model connects ``adc_data_i`` straight to the front end, the framer
-   straight to the FIFO, and the FIFO to the port with its own one clock.
-5. **Loads meeting the tag.** The threshold detector page says ``load_active`` and
-   ``switch_now`` win over the tag in one clock. The model gives the tagged word's lanes
-   from ``tag.lane`` the pending fields and applies the load to later words.
-6. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
-   word-gated without saying whether held words advance them. The model advances them
-   on every processed word.
-7. **Clock 0 of the interpolator.** The interpolator page counts its pipeline from clock
-   0, the first clock after a reset, and makes the words of clocks 3 and 4 raise
-   ``clamp_o``. The model takes clock 0 as the clock of the first call that reaches the
-   unit after a reset, which at the top level is the ``load_active`` of that clock. So
-   ``clamp_o`` pulses after a reset only for sample words in clocks 3 and 4, which come at
-   D = 1 and D = 2 without bubbles.
+   units. ``adc_data_i`` goes straight to the front end and the framer straight to the
+   FIFO, and the FIFO adds its own one clock to the port.
+5. **Loads meeting the tag.** ``load_active`` and ``switch_now`` win over the tag in one
+   clock (threshold detector page). The tagged word's lanes from ``tag.lane`` take the
+   pending fields, and the load applies to later words.
+6. **Stage-2 pipeline and held words.** The stage-2 stages of the timing loop advance on
+   every processed word, held words included.
+7. **Clock 0 of the interpolator.** Clock 0 is the clock of the first call that reaches
+   the unit after a reset, which at the top level is the ``load_active`` of that clock.
+   ``clamp_o`` therefore pulses after a reset only for sample words in clocks 3 and 4,
+   which come at D = 1 and D = 2 without bubbles.
 8. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
 9. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
    detector can flag, so the ``pinned`` case has no silent-error target.
-10. **Distance of the first sync event.** The framer page gives no previous index for the
-    first event after a reset or command switch, whose ``first`` flag is set. The
-    timing-loop page ignores that distance. The model counts it from index 0, as the
-    framer's unit generator and the RTL do, so the first event carries its own index as
-    its distance. The framer page should state this.
-11. **Period of the kick.** The kick path multiplies the kick by ``T_R(c)``, and the same
-    paragraph reads ``T_R`` and ``T_X`` of the limit from the T field of the multiples
-    registers. The model uses that field for the product as well. It differs from the
-    pipeline's own T register only in the clock after a frequency update.
-12. **Pending period without a clock.** ``set_pending`` carries no clock. The model takes
-    the pending period as written in the clock of the next call to the unit, and the idle
-    pipeline's nominal register follows it one clock later. At the top level the pending
-    entry is locked from the arm onwards, so this only matters in the unit tests, which
-    call the unit in every clock.
+10. **Distance of the first sync event.** The first event after a reset or command switch
+    (``first`` set) has its distance counted from index 0, as in the framer's unit
+    generator and the RTL, so it carries its own index. The timing loop ignores it, and
+    the framer page does not state it.
+11. **Period of the kick.** The kick is multiplied by the T field of the multiples
+    registers, the same field the kick limit reads. It differs from the pipeline's own T
+    register only in the clock after a frequency update.
+12. **Pending period without a clock.** ``set_pending`` carries no clock, so the pending
+    period counts as written in the clock of the next call to the unit, and the idle
+    pipeline's nominal register follows one clock later. At the top level the pending
+    entry is locked from the arm onwards, so only the unit tests see this.
 13. **A frame match that resolves after framing started.** In the word in which a
     *frame* match starts framing, a new match of the same word becomes P with the kind
-    *frame*, because the kind follows the framing state before the word. The framer page
-    starts framing only while searching, so when that P resolves it does nothing. The
-    model drops it. It still counts as the previous match for the neighbour test of the
-    next one.
-14. **A frame match that resolves in a holding word.** The page starts framing in a
-    tracking word only. A *frame* match made in TRACK that resolves in the first word of
-    a HOLD is dropped, and framing waits for the next sync after the hold.
+    *frame*, because the kind follows the framing state before the word. When that P
+    resolves it does nothing, because framing starts only while searching. The model drops
+    it, and it still counts as the previous match for the neighbour test.
+14. **A frame match that resolves in a holding word.** A *frame* match made in TRACK that
+    resolves in the first word of a HOLD is dropped, and framing waits for the next sync
+    after the hold.
 15. **Tagged word with two match streams.** In the tagged word of a switch between a row
-    with the run detector and one without, the lanes below ``tag.lane`` and the lanes
-    from it may take their matches from different sources. The model takes each lane's
-    match from the source that its own ``acq_run_a`` selects.
+    with the run detector and one without, each lane takes its match from the source
+    that its own ``acq_run_a`` selects.
 16. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
-    is marked, by the defect or its post-guard. The pre-guard marks that a defect start
-    ORs into earlier words do not raise ``freeze`` again, because those words have
-    already been processed.
-17. **Tag and later words in the defect and asymmetry units.** Both pages say the tagged
-    word uses the pending entry for the whole word. As in the other units, the model
-    also loads the working copy from it for the words after, unless ``load_active`` or
-    ``switch_now`` comes in the same clock.
-18. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
-    working copy has both shifts zero. The model clears A from the clock after the copy
-    changes, so a bit word two clocks after the load is the first to see a baseline of 0.
-    The lane-3 bit and mid-point that the crossing term keeps for the next word are taken
-    from every valid decision word, also a frozen one and one that arrives while both
-    shifts are zero, because the page counts the transition into lane 0 whenever an
-    earlier decision word has arrived. The crossing term's TRACK is the state that the
-    model's timing loop shows on ``lock_state_o`` in the decision word's clock. That state
-    follows the word two clocks behind, so the word that takes the loop into TRACK, and
-    a word one clock after it, still step without the term.
-19. **Decided words of the level adaptation.** The Viterbi page says that word k's own
-    decided word is taken from the survivor memory in clock A_{k+15}, but the error sums of
-    word k's samples need the decided words of indices I - 8 and I - 4 (words k - 2 and
-    k - 1), and it forms them in that clock. The model forms the sums of word k at the
-    arrival of word k + 15 with the decided words of k - 2 and k - 1, read out after the
-    ACS of words k + 10 and k + 11, and updates at the arrival of word k + 16.
-20. **Loads meeting a word or a tag.** The equalizer and Viterbi pages let a load on
-    ``load_active`` or ``switch_now`` override the update or the tag in the same clock.
-    The models apply such a load before the next word, after the word of that clock,
-    which leaves the same taps and levels because the load overwrites them and makes
-    every earlier sample unusable.
+    is marked by the defect or its post-guard. Pre-guard marks ORed into earlier words do
+    not raise it again, because those words have already been processed.
+17. **Tag and later words in the defect and asymmetry units.** The tagged word uses the
+    pending entry, and the working copy is loaded from it for the words after, unless
+    ``load_active`` or ``switch_now`` comes in the same clock.
+18. **Baseline of a zero shift.** A is cleared from the clock after the working copy
+    changes to both shifts zero, so a bit word two clocks after the load is the first to
+    see a baseline of 0. The lane-3 bit and mid-point of the crossing term are taken from
+    every valid decision word, frozen or not and whatever the shifts. The crossing term's
+    TRACK is the state on ``lock_state_o`` in the decision word's clock, which follows the
+    word two clocks behind, so the word that takes the loop into TRACK and the word one
+    clock after it still step without the term.
+19. **Decided words of the level adaptation.** The error sums of word k need the decided
+    words of indices I - 8 and I - 4 (words k - 2 and k - 1). The model forms them at the
+    arrival of word k + 15, reading the decided words after the ACS of words k + 10 and
+    k + 11, and updates at the arrival of word k + 16.
+20. **Loads meeting a word or a tag.** A load on ``load_active`` or ``switch_now`` in the
+    clock of an equalizer or Viterbi update is applied after the word of that clock. The
+    taps and levels come out the same, because the load overwrites them and makes every
+    earlier sample unusable.
 
 Lock-quality check in the model
 -------------------------------
@@ -967,93 +774,41 @@ outstanding re-init  cleared by the first window that closes with sd(F, X) >= 0,
                      skipped
 ===================  =======================================================================
 
-Lock-quality results
-~~~~~~~~~~~~~~~~~~~~
-
-Every row uses the recommended values of :doc:`units/lqc` (Recommended settings). The
-first unflagged bit follows the lock by one to three frames, because framing
-confirmation waits for a sync found at its flywheel position after the first sync in
-TRACK, and two settle windows of 128 bits follow.
-
-The table below was measured on the model half of each ``make test-NAME`` before the late
-lock fixes and the erase-only mean test joined the model, and it was not rerun as a
-table. No stream in it leaves a slip, a misframed frame or a window of errors unflagged.
-In the CI run of this release (``make test``) the four CI lock tests gave the same lock
-times and first unflagged bits, ``top_vit_lock_ARC`` locked at 1,860 bits, and
-``top_lock_short_BD2_30``, ``_BD4_35`` and ``_ARC_33`` locked at 1,979, 886 and 2,940
-bits.
-
-.. table:: Lock, defect and framing streams on the model
-
-   =========================  =========  ===================  =======================
-   Test                       Lock time  First unflagged bit  Resume after the defect
-   =========================  =========  ===================  =======================
-   ``top_lock_CD8_ci``        984        1,847
-   ``top_lock_slow_DVD8_ci``  909        3,154
-   ``top_lock_slow_BD1_ci``   867        4,082
-   ``top_lock_ARC_ci``        2,483      6,014
-   ``top_vit_lock_ARC``       2,398      5,998
-   ``top_sync_run_CD8``       619        1,847
-   ``top_dropout_sync_CD24``  448        1,453                101
-   ``top_dropout_sync_DVD8``  521        2,911                73
-   ``top_dropout_sync_BD4``   603        3,965                88
-   ``top_dropout_sync_ARC``   1,184      4,741                93
-   ``top_dropout_BD2``        452        3,796                124
-   ``top_dropout_DVD8``       512        2,619                124
-   ``top_bright_BD4``         955        4,474                123
-   ``top_defect_sync_DVD8``   636        2,922                70
-   ``top_defect_back_DVD8``   649        2,906                97 (second dropout)
-   ``top_false_match_BD4``    8,599      10,931
-   ``top_false_match_ARC``    8,523      11,084
-   =========================  =========  ===================  =======================
-
-The streams that miss a target on the current design are listed with their causes and
-figures in ``dv/known_failures.txt``. The frame-boundary switches without the Viterbi
-detector (``top_switch_ratio``, ``top_switch_round_trip``, ``top_switch_late_arm``,
-``top_cd_sync_alias_37``) meet their targets with no lost or duplicated bit, but the
-check fails windows after the switch and erases much of their output (52 % to 62 % on the
-model before the erase-only mean test). In ``top_switch_ratio`` (CD2 to DVD1) the LMS
-error after the switch has an RMS of about 139 against the 113 that ``msq_limit`` 200
-allows, and the taps re-initialized to ``tap_init`` do not bring it down before the next
-judged window. The long asymmetry streams and the one-million-bit lock rows of ``make
-targets`` were not run with the check.
-
 Lock-quality calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We calibrated the check on the model with ``dv/model/lqc_calib.py``, which runs the
+We calibrated the check on the model alone with ``dv/model/lqc_calib.py``. It runs the
 streams of the top-level tests (20,000 bits each) and records, for every window, the sums
-of both detectors' errors, the phase sums and the violations. It changes the rules only in
-a subclass of ``QualityCheck`` and, for the restart values, a patched copy of the
-asymmetry unit's ``push``, so the project model stays the baseline. A window is classed by
-its own decisions. We clear every erasure, align the output with ``measure.py`` and take
-the error rate of the bits from 256 bits before the window to its end. A baseline that
-relocks 20 units off was not produced directly, and the open-loop DC steps stand in for
-it. No RTL was run for the calibration.
+of both detectors' errors, the phase sums and the violations. Rules are changed only in a
+subclass of ``QualityCheck`` and, for the restart values, in a patched copy of the
+asymmetry unit's ``push``, so the project model stays as it is. A window is classed by
+the error rate of its own decisions, taken with every erasure cleared and the output
+aligned by ``measure.py``, over the bits from 256 bits before the window to its end. The
+open-loop DC steps stand in for a baseline that relocks 20 units off, which was not
+produced directly.
 
 =========================  =================================================================
 Class                      Windows
 =========================  =================================================================
 healthy                    decisions under 1 % wrong, TRACK or HOLD, more than 600 bits from
                            a defect
-healthy, no crossing term  as healthy, in the asymmetry and DC-step tests that run the
-                           baseline at shift 2 with ``cross_shift`` 0 (``asym_pos_limit``,
-                           ``asym_neg_limit``, ``asym_dc_step_bypass``)
-grey                       decisions 1 % wrong or more, mostly BD4 at 14 dB SNR with a 0.2 %
+healthy, no crossing term  as healthy, in ``asym_pos_limit``, ``asym_neg_limit`` and
+                           ``asym_dc_step_bypass``, which run the baseline at shift 2 with
+                           ``cross_shift`` 0
+grey                       decisions 1 % wrong or more, mostly BD4 at 14 dB with a 0.2 %
                            offset
-offset                     after a DC step of 20 or 40 units with the baseline loop off
-                           (both shifts 0)
+offset                     after a DC step of 20 or 40 units with both baseline shifts 0
 broken                     ``adapt_limits`` on BD4 and ARC, taps loaded at saturation
-                           (``MU_SHIFT`` is clamped to 7 and ``tap_init`` holds the extreme
-                           taps), no output bit lines up with the data
+                           (``MU_SHIFT`` clamped to 7, ``tap_init`` at the extreme taps), no
+                           output bit lines up with the data
 =========================  =================================================================
 
 The windows were recorded at W = 8 with re-inits off and summed into 16 and 32 words, so
-one run gives every W. The table gives residuals per lane at W = 32 (``lqc_calib.py
+one run gives every W. The tables give residuals per lane at W = 32 (``lqc_calib.py
 --policy none --set lqc__window_shift=3 --json stats.json``, then ``lqc_calib.py report
-stats.json``). Healthy classes give the 50th, 99th and 99.9th percentile and the maximum,
-the others the minimum, 1st percentile and median. "LMS" is the equalizer's error and
-"branch" the Viterbi detector's.
+stats.json``), with the 50th, 99th and 99.9th percentile and the maximum for the healthy
+classes and the minimum, 1st percentile and median for the others. "LMS" is the
+equalizer's error and "branch" the Viterbi detector's.
 
 ========================= ======= ====================== ====================== ======================
 Class                     Windows abs(S1)/N, LMS         abs(S1)/N, branch      abs(P)/Np
@@ -1077,19 +832,19 @@ broken                    33772, 35891, 41311      3287, 3697, 8397         0, 0
 
 At W = 16 the healthy maxima are 57.7 (mean, LMS) and 23,843 (mean square, LMS, one window
 across the frame-boundary switch of ``switch_frame``), and the broken minimum of the LMS
-mean square is 30,014. At W = 8 the offset class reaches down to 0.5 because its first
-windows still hold samples from before the step. Note that the BD4 stream at 14 dB is not
-broken with re-inits off. About half of its windows are under 1 % wrong and the rest
-between 1 % and 10 %.
+mean square is 30,014. At W = 8 the offset class reaches down to 0.5, because its first
+windows still hold samples from before the step. The BD4 stream at 14 dB is not broken
+with re-inits off. About half of its windows are under 1 % wrong and the rest between 1 %
+and 10 %.
 
-Three things follow, and they set the design. The Viterbi branch error sees neither
-failure, because the adaptive levels follow both the offset and the saturated taps (broken
-minimum 3,287 against a healthy maximum of 17,004), so the check reads the LMS error of
+These figures set the rules of the check. The Viterbi branch error sees neither failure,
+because the adaptive levels follow both the offset and the saturated taps (broken minimum
+3,287 against a healthy maximum of 17,004), so the check reads the LMS error of
 ``sw_adeq`` whatever the detector. The LMS error separates them by a factor of 2.5 in the
 mean square, which needs a limit near 12,800 per lane, so the test is
-S2 > 64 * ``msq_limit`` * N and 64 * 255 * 128 needs 21 bits. The phase and violation tests
-stay quiet on every class, so they are left to timing faults. With the recommended values
-the windows fail as follows (counted offline by ``lqc_calib.py report``).
+S2 > 64 * ``msq_limit`` * N, and 64 * 255 * 128 needs 21 bits. The phase and violation
+tests stay quiet on every class and are left to timing faults. With the recommended
+values the windows fail as follows (``lqc_calib.py report``).
 
 =========================  ===============  ===============  ===============================
 Class                      W = 16, failing  W = 32, failing  Test that fails
@@ -1105,70 +860,101 @@ broken                     100 %            100 %            mean square
 At W = 16 the same limits miss 2.5 % of the offset windows, which is why W is 32. The
 streams with the baseline at shift 2 and no crossing term leave a true mean error of 13 to
 67 units, so they fail the mean test at any limit the clamp allows. Their bits are right,
-so this costs output and not safety.
+so this costs output and not safety. The grey windows of the BD4 streams at 14 dB overlap
+the healthy ones in both the mean and the mean square, so no limit that keeps ARC quiet
+erases them. Noise that leaves the detector 1 % to 10 % wrong is not caught by any limit
+we measured.
 
-We also compared responses to a failing window on 24 healthy and 7 damaged streams (the DC
-step at ``cross_shift`` 0, two BD4 streams at 14 dB, the two ``adapt_limits`` streams and
-the two open-loop DC steps), with ``lqc_calib.py --proposed --set lqc__window_shift=5
---policy POLICY`` and then ``lqc_calib.py policies FILE``. Loss of lock re-initialized
-every loop in every run.
+Lanes that the framer-input word erases are not counted (used lanes above). Counted, the
+windows inside the 500-bit dropout of ``top_dropout_DVD8`` keep 96 to 128 of 128 lanes
+used with an LMS mean square of 45,000 to 52,000, and a mean-square re-init in the middle
+of the dropout breaks lock. The response to a mean failure, which only erases, was not
+run through the calibration.
 
-==========  ================================================================================
-Response    Rule
-==========  ================================================================================
-a           the page rules of that time, with the baseline restarted from the envelope
-            mid-point on a mean failure
-b           a, with no further re-init until a judged window passes
-c1, c2, c3  a, with the baseline restarted from its own value, from zero, or from the mean
-            envelope mid-point of the last 16 words
-d           erase only
-e           b with the restart of c3
-f           c3 on mean failures only
-==========  ================================================================================
+Results on the model
+--------------------
 
-These runs predate the rule that a mean failure erases only, and that rule was not run
-through the calibration.
+Lock and defect streams
+~~~~~~~~~~~~~~~~~~~~~~~
 
-========  ==========  ==============  ===========  =============  =============  ===========
-Response  Healthy     Healthy lock    Damaged      Damaged        Re-inits,      Resume
-          erased,     within          erased       silent         healthy and    after
-          after lock  4,000 bits                   failures       damaged        dropout
-                                                   (streams)                     (DVD8, BD4
-                                                                                 bright)
-========  ==========  ==============  ===========  =============  =============  ===========
-a         37.3 %,     10              84.8 %       10 (1)         40, 80         none, 507
-          8.6 %
-b         36.0 %,     10              79.6 %       22 (1)         21, 17         none, none
-          16.7 %
-c1        37.8 %,     10              73.5 %       32 (2)         198, 212       none, 251
-          21.0 %
-c2        34.0 %,     10              72.7 %       32 (2)         121, 195       none, 251
-          12.7 %
-c3        35.4 %,     10              84.8 %       10 (1)         41, 84         none, 507
-          4.4 %
-d         31.5 %,     11              73.0 %       33 (3)         3, 5           252, 251
-          4.6 %
-e         30.8 %,     10              74.3 %       32 (2)         21, 16         1,020,
-          4.2 %                                                                  1,403
-f         32.8 %,     11              72.5 %       32 (3)         52, 167        380, 891
-          8.6 %
-========  ==========  ==============  ===========  =============  =============  ===========
+Every row uses the recommended values of :doc:`units/lqc` (Recommended settings). The
+first unflagged bit follows the lock by one to three frames, because framing confirmation
+waits for a sync found at its flywheel position after the first sync in TRACK, and two
+settle windows of 128 bits follow.
 
-No response left a silent failure on the healthy streams except d, e and f, which each
-left one (21 to 28 unflagged errors at the 40-unit DC step on ARC). Apart from that DC
-step, every silent failure of the damaged streams is in the two BD4 streams at 14 dB,
-which are noise-limited rather than broken. Their grey windows overlap the healthy ones in
-both the mean and the mean square, so no limit that keeps ARC quiet erases them, and noise
-that leaves the detector 1 % to 10 % wrong is not caught by any limit we measured.
+.. table:: Lock tests of ``make test``, CI run of this release
 
-With every seed raised by 100 (``--seed-offset 100``) we ran a, c3, d and e again. Each
-left one healthy silent failure, a slip with no bit in error in ``switch_command`` on BD4
-(seed 117) that the check does not change, and e added one of 69 errors after the bright
-defect on BD4 (seed 154). The damaged failures were again the BD4 stream at 14 dB, and the
-DVD8 dropout again never resumed when a window re-initialized the taps.
+   =========================  =========  ===================
+   Test                       Lock time  First unflagged bit
+   =========================  =========  ===================
+   ``top_lock_CD8_ci``        984        1,847
+   ``top_lock_slow_DVD8_ci``  909        3,154
+   ``top_lock_slow_BD1_ci``   867        4,082
+   ``top_lock_ARC_ci``        2,483      6,014
+   =========================  =========  ===================
 
-In these runs the windows of ``top_dropout_DVD8`` inside the 500-bit dropout kept 96 to
-128 of 128 lanes used, so they were judged with an LMS mean square of 45,000 to 52,000,
-and a mean-square re-init in the middle of the dropout broke lock. The check therefore
-counts only lanes that the framer-input word does not erase (see used lanes above), and
-with that rule the stream resumes 124 bits after the dropout (`Lock-quality results`_).
+In the same run ``top_vit_lock_ARC`` locked at 1,860 bits. The worst-seed lock tests of
+CI are given on :doc:`accuracy` (Lock time on every seed).
+
+The defect streams below were measured on the model and not rerun on the current
+design. In the CI run of this release every one of them meets its targets. No stream in
+the table leaves a slip, a misframed frame or a window of errors unflagged.
+
+.. table:: Resume after the defect on the model, bits
+
+   =========================  ====================  =========================  ========
+   Test                       Resume                Test                       Resume
+   =========================  ====================  =========================  ========
+   ``top_dropout_sync_CD24``  101                   ``top_dropout_BD2``        124
+   ``top_dropout_sync_DVD8``  73                    ``top_dropout_DVD8``       124
+   ``top_dropout_sync_BD4``   88                    ``top_bright_BD4``         123
+   ``top_dropout_sync_ARC``   93                    ``top_defect_sync_DVD8``   70
+   ``top_defect_back_DVD8``   97 (second dropout)
+   =========================  ====================  =========================  ========
+
+The frame-boundary switches without the Viterbi detector (``top_switch_ratio``,
+``top_switch_round_trip``, ``top_switch_late_arm``, ``top_cd_sync_alias_37``) meet their
+targets with no lost or duplicated bit, but the check fails windows after the switch and
+erases much of their output. In ``top_switch_ratio`` (CD2 to DVD1) the LMS error after the
+switch has an RMS of about 139 against the 113 that ``msq_limit`` 200 allows, and the taps
+re-initialized to ``tap_init`` do not bring it down before the next judged window. The
+streams that miss a target are listed with their causes and figures in
+``dv/known_failures.txt``.
+
+Lock target over one million bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make targets-model`` generates the one-million-bit stream of every lock row of
+``make targets`` for both signs of the offset and on the seeds in ``LOCK_SEEDS`` (30 and
+31), runs the model on it and measures the model's beats. It runs no RTL.
+
+.. code-block:: sh
+
+   nice make -j2 -k targets-model
+   cat build/model_targets/lock_slow_DVD1_31/measure.json
+
+The table was not rerun on the current design.
+
+.. table:: Bits to lock on the model, 1,000,000 bits, 0.5 % modulation over 50,000 bits, 26 dB
+
+   ====  =============  =============  =============  =============
+   Row   +2 %, seed 30  +2 %, seed 31  -2 %, seed 30  -2 %, seed 31
+   ====  =============  =============  =============  =============
+   CD1   1,021          900            1,175          1,222
+   CD8   933            665            857            1,021
+   CD24  886            860            717            797
+   DVD1  921            933            1,354          1,025
+   DVD4  963            840            977            1,300
+   DVD8  1,163          653            1,168          1,146
+   BD1   685            909            681            1,034
+   BD2   869            483            681            1,000
+   BD4   1,367          1,157          828            872
+   ARC   1,871          1,447          1,729          1,137
+   ====  =============  =============  =============  =============
+
+Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
+its million bits. ARC at +2 % (seeds 30 and 31) and at -2 % (seed 31) leaves 2 silent bit
+errors each, which are threshold decisions in TRACK at the archive density and not slips,
+and those three runs fail ``measure.py``. ``make targets`` (seed 30, RTL against this
+model) matched the model beat for beat in all 20 rows, so its figures are those of the
+seed-30 columns. Every row passed its measurement except ARC at +2 %.
