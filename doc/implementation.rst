@@ -117,13 +117,11 @@ corner. A run can also be started by hand:
 
 The block is past 40,000 cells, so layout is run unit by unit.
 
-The platform reserves only 5 % of every routing layer in global routing. On the
-flop-heavy units (``sw_regs``, ``sw_framer``) global routing then reported about 16 %
-usage with no overflow and put almost every wire on Metal2 and Metal3, while detailed
-routing failed on Metal2: ``sw_regs`` had 24,960 violations after its first pass, 10,833
-of them Metal2 spacing and 9,791 Metal2 shorts at pin access, with 42 mm of wire on
-Metal4 against 690 mm on Metal2. Reserving half of Metal2 and a third of Metal3 sends the
-longer wires up, and the same unit then routed with no violation.
+The platform reserves only 5 % of every routing layer in global routing, which puts
+almost every wire of the flop-heavy units (``sw_regs``, ``sw_framer``) on Metal2 and
+Metal3 and leaves detailed routing with thousands of Metal2 spacing violations and shorts
+at pin access. We reserve half of Metal2 and a third of Metal3 so that the longer wires
+go up.
 
 Capture buffer RAM
 ------------------
@@ -221,8 +219,8 @@ After placement
 The table gives the three units that miss before placement, each run by ``make
 synth-place`` with ``NUM_CORES=2``. Cells are counted on the placed database, after ABC's
 buffers were removed and the placer's own buffers added, so they are far below the
-synthesis counts above. The slack with reset paths included equals the setup slack in
-every row.
+synthesis counts above. For ``sw_interp`` and ``sw_viterbi`` the slack with reset paths
+included equals the setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -238,18 +236,19 @@ every row.
      - 41,321
      - +0.093 ns
    * - ``sw_adeq``
-     - not recorded
-     - **-0.813 ns**
-     - not recorded
-     - **-0.879 ns**
+     - 86,368
+     - +0.540 ns
+     - 86,368
+     - +0.501 ns
    * - ``sw_viterbi``
      - 80,200
      - **-0.201 ns**
      - 82,524
      - +0.097 ns
 
-No path through a former high-fanout net is critical any more. ``sw_interp`` and
-``sw_viterbi`` pass, and two of their worst paths start at an input port, so 2.5 ns of their 12.5 ns are the SDC's input delay:
+After placement no path through one of these high-fanout nets is critical, and all three
+units pass. The worst paths of ``sw_interp`` and ``sw_viterbi`` start at an input port,
+so 2.5 ns of their 12.5 ns are the SDC's input delay.
 
 * ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
   through the choice of period set and the offset sums into the NCO operand register
@@ -261,18 +260,11 @@ No path through a former high-fanout net is critical any more. ``sw_interp`` and
 The slack after ``place_repair_timing`` can be lower than before it, because its hold
 repair on the ideal clock adds buffers (350 in ``sw_interp`` and 2,322 in ``sw_viterbi``).
 
-``sw_adeq`` misses by 0.813 ns after placement and 0.879 ns after the repair, on paths
-from ``mode_ctrl_i.load_active``, ``switch_now``, the input word and the table's tap fields
-into the tap registers. The ``share`` pass of Yosys merges the variable shifts of the leak
-targets at a load (by ``load_leak_shift_i``) with the tap update's shifts by
-``leak_shift_i`` and ``mu_shift_i``, because the two are never used in the same clock, and
-the load strobe then selects the inputs of the tap update's shifters. Writing the load's
-shift as a mux of fixed shifts, which Yosys does not share, met timing (+0.053 ns after
-the repair), but we took that change out again because it works only by hiding the shifter
-from the tool. The fix we intend is to compute the leak targets a clock after the load from
-registered fields, which moves the load's effect on the taps by one clock and has to go
-through the unit page and the model. The whole block, the front end and the framer have
-not been run through placement.
+In ``sw_adeq`` the worst path runs from the working copy's ``MU_SHIFT`` through the step
+shift and the tap adder into a tap register, inside the tap loop, and hold slack is
++0.327 ns against the ideal clock. Its synthesis row above was not taken again for the
+current RTL. The whole block, the front end and the framer have not been run through
+placement.
 
 The whole block is 600,928 cells with ABC's buffers (``make synth``). It has not been
 measured without them.
@@ -281,10 +273,9 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. Only ``sw_regs`` ran on this release's RTL and with the routing
-layer setting above. The other five ran on earlier RTL without that setting and were not
-rerun, and ``sw_timing_loop`` also used earlier constraints (0.25 ns uncertainty for hold
-as well, hold margin 0.2 ns).
+with every net routed. Only ``sw_regs`` ran with the routing layer setting above. The
+other five ran on earlier RTL without that setting and were not rerun on the current
+design, and ``sw_timing_loop`` also ran with earlier constraints.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +289,7 @@ as well, hold margin 0.2 ns).
      - 0
      - +0.996 ns
      - +0.057 ns
-     - earlier, earlier RTL
+     - earlier
    * - ``sw_defect``
      - 0
      - +3.289 ns
@@ -323,15 +314,14 @@ as well, hold margin 0.2 ns).
      - 0
      - +0.953 ns
      - +0.140 ns
-     - current, this release's RTL before the lock-quality clamp maxima moved to 31 and
-       255; 21,801 cells, 440,046 um2
+     - current, on this release's RTL except the lock-quality clamp maxima of 31 and 255
+       (21,801 cells, 440,046 um2)
 
-Slack is the worst of the slow and fast corners. ``sw_framer`` was laid out twice and
-missed both times: with the stock layer setting it still had 12,719 detailed-routing
-violations after two passes, and with the setting above 5,755 after three, when the run
-was stopped to leave the machine to the release's CI. The front end, interpolator,
-equalizer, Viterbi detector, quality monitor and lock-quality check have not been laid
-out.
+Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
+setting above it had 5,755 detailed-routing violations left after three passes, when the
+run was stopped, and with the stock layer setting 12,719 after two. The front end,
+interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check have not
+been laid out.
 
 Gate-level checks
 -----------------
@@ -358,8 +348,8 @@ outputs are checked, and an X or Z on one of them fails the run.
 Control outputs are the valids, handshakes, events, levels and interrupts, which must be
 known in every clock. The flags that travel inside a word (defect or erase mask, switch
 tag, lane mask of an error word, lock state of a residual, erase bit of a verdict, loop
-flags of a re-init) must be known whenever that word's valid is 1. We do not
-ask more of them, because the units keep no reset on their payload registers. For example
+flags of a re-init) must be known whenever that word's valid is 1. We do not ask more of
+them, because the units keep no reset on their payload registers. For example
 the delay line of ``sw_detect`` to the framer leaves the erase mask and tag of its idle
 words at X for about 90 clocks after a reset, and every consumer qualifies them by the
 valid. Every output of the whole block, and ``tuser`` and ``tlast`` of ``sw_out_fifo``, are
@@ -439,11 +429,12 @@ random words the switch tag is active in one valid word of 64.
 Icarus cannot elaborate ``sw_pkg``, so ``dv/gate/sw_gate_widths.svh`` carries every port
 width of the package once, and the harnesses take their widths from it. A harness signal
 whose width differs from the netlist port, a netlist input that the harness leaves open,
-and a harness input that is unknown in a checked clock all fail the run. The positions of fields inside a port are written by hand and are not
-checked this way. After a passing run, the script runs the same harness again with
-``+no_reset``, which leaves out the first reset and stops after 1,024 clocks. That run
-must report an unknown control output, otherwise the check fails, because the harness
-would not be watching the state that the reset sets.
+and a harness input that is unknown in a checked clock all fail the run. The positions of
+fields inside a port are written by hand and are not checked this way. After a passing
+run, the script runs the same harness again with ``+no_reset``, which leaves out the first
+reset and stops after 1,024 clocks. That run must report an unknown control output,
+otherwise the check fails, because the harness would not be watching the state that the
+reset sets.
 
 Top-level tests on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -549,10 +540,8 @@ Every unit passed, with no control output unknown in any checked clock. Data out
 unknown only in idle payload after a reset: in 90 clocks of ``sw_detect``, 95 of
 ``sw_viterbi`` and 2 of ``sw_adeq``.
 
-The whole block was last checked by ``make gate`` on a netlist of an earlier RTL, before
-the baseline loop's crossing term and the lock-quality check, with the harness of that
-time. That run passed the reset check from X
-(6,501 clocks, 451 stream beats, no output unknown in any clock), the five register tests
-and the six stream tests, every beat identical to the model. Without the first reset the
-block showed unknown outputs in 3,250 of its 6,501 clocks. ``make gate`` has not been run
-on the current RTL.
+The whole block passed ``make gate`` on a netlist of an earlier RTL, which was not rerun
+on the current design. It passed the reset check from X (6,501 clocks, 451 stream beats,
+no output unknown in any clock), the five register tests and the six stream tests, every
+beat identical to the model. Without the first reset the block showed unknown outputs in
+3,250 of its 6,501 clocks.
