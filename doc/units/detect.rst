@@ -234,8 +234,8 @@ computes m, raw, rule A and the magnitudes for word k, and registers them. One c
 later ``sw_detect_runs`` takes the rule-B steps of word k over an eight-bit window that
 also holds word k - 1, which is still pending. Word k - 1 is then final and is
 registered on ``decision_o``. The left neighbour of bit n can only be bit n - 2 or
-bit n - 3, so the eight magnitude comparisons the walk can need are formed in parallel ahead of it,
-and the four-step walk itself is only selection logic.
+bit n - 3, so the eight magnitude comparisons the walk can need are formed in parallel
+ahead of it, and the four-step walk itself is only selection logic.
 
 Verification
 ------------
@@ -263,9 +263,9 @@ checks them as well.
 The unit tests are file driven. ``dv/units/detect/gen_vectors.py`` expands a case from
 ``dv/tests/cases/detect`` into one stimulus line and one expected line per clock, and
 the testbench compares every output in every clock (data fields only while ``valid`` is
-high). The expected decisions come from the bit-true model (``dv/model/sw_model/detect.py``).
-The generator also holds its own implementation of this page and stops when the two
-disagree on any decision word.
+high). The expected decisions come from the bit-true model
+(``dv/model/sw_model/detect.py``). The generator also holds its own implementation of
+this page and stops when the two disagree on any decision word.
 
 ======================  ======================================================================
 Test                    Case
