@@ -418,8 +418,9 @@ estimates and no placement.
 
 After repair the worst endpoints are the frequency products (+0.52 ns), the operand
 register (+0.95 ns), the kick product (+1.25 ns) and the Farrow inner products
-(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. No
-layout of the unit has been run on this RTL.
+(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. The
+figures after the flow's placement are on :doc:`../implementation` (After placement), and
+no layout of the unit has been run on this RTL.
 
 Tests
 -----

@@ -165,8 +165,8 @@ and ``defect_start_i``, ``lock_lost_i`` or ``slip_i`` when ``TRIGGER`` selects i
 word taken in the trigger clock, if any, is the trigger word and the first of the 1024 -
 ``PRE_COUNT`` post-trigger words. ``PRE_COUNT`` is read in the trigger clock, so a
 ``SOFT_TRIGGER`` uses the value held before its own write, and a later write affects the
-next capture only. When the last post-trigger word is written,
-the state becomes done at the end of that clock and ``capture_done_o`` pulses in the next.
+next capture only. When the last post-trigger word is written, the state becomes done at
+the end of that clock and ``capture_done_o`` pulses in the next.
 
 ``ARM`` in clock w empties the ring and enters armed at the end of clock w, from any
 state. A ``STOP`` while armed or triggered enters done at the end of its clock with the
@@ -264,15 +264,16 @@ in the RTL, so every unit test checks it as well.
      - Properties
    * - ``qmon_capture``
      - ``sw_qmon_capture`` at 8 words, reset free after the first clock
-     - no capture write and window read launch in one clock; every write falls in armed
-       or triggered; a window access in armed or triggered answers an error with zero
-       data; ``COUNT`` never exceeds 8; the last post-trigger clock always writes; a
-       capture that completes without ``STOP`` wrote exactly 8 - ``PRE_COUNT`` words from
-       its trigger; ``capture_done_o`` only in done
+     - A capture write and a window read launch never meet in one clock, and every write
+       falls in armed or triggered. A window access in armed or triggered answers an
+       error with zero data. ``COUNT`` never exceeds 8, and the last post-trigger clock
+       always writes. A capture that completes without ``STOP`` wrote exactly
+       8 - ``PRE_COUNT`` words from its trigger, and ``capture_done_o`` pulses only in
+       done.
    * - ``qmon_hist``
      - ``sw_qmon_runs`` with 3-bit bins, reset free after the first clock
-     - no bin is asked to add more than two in a clock; a bin never decreases except by
-       ``CLEAR`` or reset, so it never wraps; ``CLEAR`` leaves every bin at zero
+     - No bin is asked to add more than two in a clock. A bin never decreases except by
+       ``CLEAR`` or reset, so it never wraps, and ``CLEAR`` leaves every bin at zero.
 
 The unit tests are file driven. ``dv/units/qmon/gen_vectors.py`` reads a case from
 ``dv/tests/cases/qmon`` and writes one stimulus line and one expected line per clock.
