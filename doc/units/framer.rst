@@ -569,10 +569,9 @@ Working copies
 
 The framer keeps two working copies, both in ``sw_cfg_shadow``. The sync copy
 (``pattern``, ``mask``, ``sync_len``, ``tolerance`` and the four ``acq_run`` fields) is
-used by the correlators and the run detector. The
-frame copy (``window``, ``miss_limit``, ``frame_len``) is used by the framing rules. Both
-load from the active entry on ``load_active`` and from the pending entry on
-``switch_now``. Each loads from the pending entry when the tagged word of a frame-boundary
+used by the correlators and the run detector. The frame copy (``window``, ``miss_limit``,
+``frame_len``) is used by the framing rules. Both load from the active entry on
+``load_active`` and from the pending entry on ``switch_now``. Each loads from the pending entry when the tagged word of a frame-boundary
 switch passes its own stage, and only then. ``load_active`` wins over the other loads.
 
 ``load_active`` comes one clock after a reset ends, when no word is in flight. The new
@@ -635,8 +634,8 @@ Resets and command switch
 ``rst_ni``, ``soft_rst_i`` and ``switch_now`` clear the whole datapath of the unit: the
 transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the run
 counts (63), the framing state (searching, no guard, no previous event, no ``last_match``
-and no pending match), the pipeline, the delay line,
-the records, the verdict queue, both copies of ``confirmed``, the bit queue and the packer.
+and no pending match), the pipeline, the delay line, the records, the verdict queue, both
+copies of ``confirmed``, the bit queue and the packer.
 Words in flight are lost. A word or verdict presented in the clock of ``switch_now`` or
 while ``soft_rst_i`` is high is ignored.
 
@@ -705,9 +704,7 @@ The neighbour rule adds one 16-bit compare per lane and the pending register to 
 framing clock, and the run detector adds two 6-bit run counts chained over the four
 lanes ahead of the correlator difference register, so neither adds a pipeline stage.
 
-``syn/synth.sh sw_framer`` (Yosys through the flow, the flow's floorplan step with its
-timing repair, then OpenSTA at the slow corner on data pins) gives 36,591 cells, a setup
-slack of +2.951 ns and a hold slack of +0.216 ns. This is not a placed result. The word
+The synthesis figures of the unit are on :doc:`../implementation` (Results). The word
 valid of the correlator stage is the shift enable of every slot of the 72-word delay
 line, a net of about 1,900 loads that placement has to buffer. Keeping the delay line as
 a circular buffer, with the valid driving only a write pointer, would remove that net.
@@ -794,12 +791,11 @@ which every unit test runs, except the covering-verdict check of ``framer_verdic
 which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
 asserts the stronger condition that no bit reaches the back uncovered.
 
-The packer proof runs the packer at 8-bit words and a 24-bit
-queue (parameters ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among
-unmarked ones, and is bounded at 9 clocks, in which up to 24 input bits reach the
-output. k-induction at depth 12 does not close it: the induction step fails on the
-single-bit order properties from a state that the inputs cannot reach (two marked bits
-in the queue), so the packer proof stays bounded. The working-copy proof is unbounded
+The packer proof runs the packer at 8-bit words and a 24-bit queue (parameters
+``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among unmarked ones, and is
+bounded at 9 clocks, in which up to 24 input bits reach the output. k-induction at depth
+12 does not close it, because the induction step fails on the single-bit order
+properties from a state that the inputs cannot reach (two marked bits in the queue). The working-copy proof is unbounded
 (k-induction, depth 4).
 
 .. list-table::
