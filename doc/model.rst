@@ -105,35 +105,29 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
 
 .. table:: Arguments of ``channel.generate``
 
-   =====================================  ==========  ======================================
+   =====================================  ==========  ====================================================
    Argument                               Default     Meaning
-   =====================================  ==========  ======================================
-   ``freq_offset``                        0.0         relative channel-rate offset (0.02 is
-                                                      2 % fast)
-   ``modulation``, ``modulation_period``  0.0, 50000  peak relative rate modulation and its
-                                                      period in bits
+   =====================================  ==========  ====================================================
+   ``freq_offset``                        0.0         relative channel-rate offset (0.02 is 2 % fast)
+   ``modulation``, ``modulation_period``  0.0, 50000  peak relative rate modulation and its period in bits
    ``phase``                              0.0         bit position of the first sample
-   ``snr_db``                             None        long-run level over noise RMS at the
-                                                      ADC (None for no noise)
-   ``asymmetry``                          0.0         mark-length change in bits, half on
-                                                      each edge
-   ``amplitude``, ``dc``                  0.5, 0.0    long-run level and offset as fractions
-                                                      of the ADC half scale
-   ``defects``                            ()          ``(kind, start_bit, length_bits)``
-                                                      with kind ``"dropout"`` (signal falls
-                                                      to 10 %) or ``"bright"`` (signal falls
-                                                      to 30 % and moves to +1.3)
+   ``snr_db``                             None        long-run level over noise RMS at the ADC (None for
+                                                      no noise)
+   ``asymmetry``                          0.0         mark-length change in bits, half on each edge
+   ``amplitude``, ``dc``                  0.5, 0.0    long-run level and offset as fractions of the ADC
+                                                      half scale
+   ``defects``                            ()          ``(kind, start_bit, length_bits)`` with kind
+                                                      ``"dropout"`` (signal falls to 10 %) or ``"bright"``
+                                                      (signal falls to 30 % and moves to +1.3)
    ``valid_gaps``                         0.0         probability that a clock is a bubble
-   ``pinned``                             0.0         probability that a code is forced to 0
-                                                      or 255
-   ``switch``                             None        ``(row, bit)`` or a list of them. The
-                                                      stream changes to that row at that
-                                                      bit, which starts with the row's sync.
-                                                      The same row again stands for a change
+   ``pinned``                             0.0         probability that a code is forced to 0 or 255
+   ``switch``                             None        ``(row, bit)`` or a list of them. The stream changes
+                                                      to that row at that bit, which starts with the
+                                                      row's sync. The same row again stands for a change
                                                       of target alone.
-   ``sync_run``                           0.0         share of syncs with an 11T data run
-                                                      next to them (CD and DVD rows)
-   =====================================  ==========  ======================================
+   ``sync_run``                           0.0         share of syncs with an 11T data run next to them
+                                                      (CD and DVD rows)
+   =====================================  ==========  ====================================================
 
 A switch changes the rate at the left edge of bit B, as a disc does, because the cells
 before B keep their old length. The centres of bits B-1 and B are then half an old and
@@ -162,23 +156,24 @@ timing-loop fields are the recommended values of the timing-loop page, the frame
 is 4 bits and ``miss_limit`` is 3. The fields that are equal on every row are listed in
 :doc:`test_plan` (Mode tables of the tests).
 
-The CD and DVD rows take a sync tolerance of 0 because legal data can lie one transition
-from their syncs (runs of 8, 3 and 11 bits on CD, and 4, 5, 9, 5, 4 and 4 bits on DVD),
-and with 1 a lone match on such data starts a frame with no flag. In the data of the
-channel generator (200 seeds of 100,000 bits per format) such a window comes about once in
-1,300 bits on CD and once in 62,000 bits on DVD. BD data never came within one transition
-of the BD sync (129 windows came within two), so the BD and archive rows keep 1. The
-tolerance acts only on the correlators, so the DVD acquisition events still come from the
-framer's run detector.
+The CD and DVD rows take a sync tolerance of 0, because legal data can lie one transition
+from their syncs (:doc:`units/framer`, Mode fields). In the data of the channel generator
+(200 seeds of 100,000 bits per format) such a window comes about once in 1,300 bits on CD
+and once in 62,000 bits on DVD. BD data never came within one transition of the BD sync
+(129 windows came within two), so the BD and archive rows keep 1. The tolerance acts only
+on the correlators, so the DVD acquisition events still come from the framer's run
+detector.
 
 ``dv/model/sweep_field.py`` runs one ``gen_case.py`` stream through the top model for
 each value of one field and prints the figures of ``measure.py`` (``--set`` holds further
 fields at one value). The safe ranges of ``MU_SHIFT`` (:doc:`units/adeq`),
 ``BRIGHT_LEVEL`` (:doc:`units/defect`) and the baseline shifts (:doc:`units/asym`) were
-measured with it, for example:
+measured with it:
 
 .. code-block:: sh
 
+   PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario vit_noisy --row BD2 \
+       --seed 42 --field eq__mu_shift --values 3 4 5 6 7 8 10 12 14 16
    PYTHONPATH=dv/model python3 dv/model/sweep_field.py --scenario bright --row BD4 \
        --seed 54 --field defect__bright_level --values 25 50 100 128 150 200 225 250 300
 
