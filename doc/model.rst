@@ -677,8 +677,9 @@ Where a page is silent or two pages differ, the model chooses as follows.
 5. **Loads meeting the tag.** ``load_active`` and ``switch_now`` win over the tag in one
    clock (threshold detector page). The tagged word's lanes from ``tag.lane`` take the
    pending fields, and the load applies to later words.
-6. **Stage-2 pipeline and held words.** The stage-2 stages of the timing loop advance on
-   every processed word, held words included.
+6. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
+   word-gated without saying whether held words advance them. The model advances them on
+   every processed word.
 7. **Clock 0 of the interpolator.** Clock 0 is the clock of the first call that reaches
    the unit after a reset, which at the top level is the ``load_active`` of that clock.
    ``clamp_o`` therefore pulses after a reset only for sample words in clocks 3 and 4,
@@ -689,8 +690,8 @@ Where a page is silent or two pages differ, the model chooses as follows.
    detector can flag, so the ``pinned`` case has no silent-error target.
 10. **Distance of the first sync event.** The first event after a reset or command switch
     (``first`` set) has its distance counted from index 0, as in the framer's unit
-    generator and the RTL, so it carries its own index. The timing loop ignores it, and
-    the framer page does not state it.
+    generator and the RTL, so it carries its own index as its distance. The timing loop
+    ignores it, and the framer page does not state it.
 11. **Period of the kick.** The kick is multiplied by the T field of the multiples
     registers, the same field the kick limit reads. It differs from the pipeline's own T
     register only in the clock after a frequency update.
@@ -713,19 +714,22 @@ Where a page is silent or two pages differ, the model chooses as follows.
     is marked by the defect or its post-guard. Pre-guard marks ORed into earlier words do
     not raise it again, because those words have already been processed.
 17. **Tag and later words in the defect and asymmetry units.** The tagged word uses the
-    pending entry, and the working copy is loaded from it for the words after, unless
-    ``load_active`` or ``switch_now`` comes in the same clock.
-18. **Baseline of a zero shift.** A is cleared from the clock after the working copy
-    changes to both shifts zero, so a bit word two clocks after the load is the first to
-    see a baseline of 0. The lane-3 bit and mid-point of the crossing term are taken from
-    every valid decision word, frozen or not and whatever the shifts. The crossing term's
-    TRACK is the state on ``lock_state_o`` in the decision word's clock, which follows the
-    word two clocks behind, so the word that takes the loop into TRACK and the word one
-    clock after it still step without the term.
-19. **Decided words of the level adaptation.** The error sums of word k need the decided
-    words of indices I - 8 and I - 4 (words k - 2 and k - 1). The model forms them at the
-    arrival of word k + 15, reading the decided words after the ACS of words k + 10 and
-    k + 11, and updates at the arrival of word k + 16.
+    pending entry for the whole word, and the working copy is loaded from it for the
+    words after, unless ``load_active`` or ``switch_now`` comes in the same clock.
+18. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
+    working copy has both shifts zero. The model clears A from the clock after the copy
+    changes, so a bit word two clocks after the load is the first to see a baseline of 0.
+    The lane-3 bit and mid-point of the crossing term are taken from every valid decision
+    word, frozen or not and whatever the shifts, because the page counts the transition
+    into lane 0 whenever an earlier decision word has arrived. The crossing term's TRACK
+    is the state on ``lock_state_o`` in the decision word's clock, which follows the word
+    two clocks behind, so the word that takes the loop into TRACK and the word one clock
+    after it still step without the term.
+19. **Decided words of the level adaptation.** The Viterbi page takes word k's own decided
+    word from the survivor memory in clock A_{k+15}, but the error sums of word k need the
+    decided words of indices I - 8 and I - 4 (words k - 2 and k - 1). The model forms the
+    sums at the arrival of word k + 15, reading those decided words after the ACS of words
+    k + 10 and k + 11, and updates at the arrival of word k + 16.
 20. **Loads meeting a word or a tag.** A load on ``load_active`` or ``switch_now`` in the
     clock of an equalizer or Viterbi update is applied after the word of that clock. The
     taps and levels come out the same, because the load overwrites them and makes every
