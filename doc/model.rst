@@ -674,49 +674,43 @@ Where a page is silent or two pages differ, the model chooses as follows.
 4. **Top-level registers.** :doc:`interface` gives no latency between the ports and the
    units. ``adc_data_i`` goes straight to the front end and the framer straight to the
    FIFO, and the FIFO adds its own one clock to the port.
-5. **Loads meeting the tag.** ``load_active`` and ``switch_now`` win over the tag in one
-   clock (threshold detector page). The tagged word's lanes from ``tag.lane`` take the
-   pending fields, and the load applies to later words.
-6. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
+5. **Stage-2 pipeline and held words.** The timing-loop page calls the stage-2 stages
    word-gated without saying whether held words advance them. The model advances them on
    every processed word.
-7. **Clock 0 of the interpolator.** Clock 0 is the clock of the first call that reaches
+6. **Clock 0 of the interpolator.** Clock 0 is the clock of the first call that reaches
    the unit after a reset, which at the top level is the ``load_active`` of that clock.
    ``clamp_o`` therefore pulses after a reset only for sample words in clocks 3 and 4,
    which come at D = 1 and D = 2 without bubbles.
-8. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
+7. **Bubbles.** The generator pauses the channel during a bubble. A real ADC gap would
    lose samples, which no page covers.
-9. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
+8. **Pinned codes.** Codes pinned at full scale corrupt samples that only the defect
    detector can flag, so the ``pinned`` case has no silent-error target.
-10. **Distance of the first sync event.** The first event after a reset or command switch
-    (``first`` set) has its distance counted from index 0, as in the framer's unit
-    generator and the RTL, so it carries its own index as its distance. The timing loop
-    ignores it, and the framer page does not state it.
-11. **Period of the kick.** The kick is multiplied by the T field of the multiples
-    registers, the same field the kick limit reads. It differs from the pipeline's own T
-    register only in the clock after a frequency update.
-12. **Pending period without a clock.** ``set_pending`` carries no clock, so the pending
+9. **Distance of the first sync event.** The first event after a reset or command switch
+   (``first`` set) has its distance counted from index 0, as in the framer's unit
+   generator and the RTL, so it carries its own index as its distance. The timing loop
+   ignores it, and the framer page does not state it.
+10. **Pending period without a clock.** ``set_pending`` carries no clock, so the pending
     period counts as written in the clock of the next call to the unit, and the idle
     pipeline's nominal register follows one clock later. At the top level the pending
     entry is locked from the arm onwards, so only the unit tests see this.
-13. **A frame match that resolves after framing started.** In the word in which a
+11. **A frame match that resolves after framing started.** In the word in which a
     *frame* match starts framing, a new match of the same word becomes P with the kind
     *frame*, because the kind follows the framing state before the word. When that P
     resolves it does nothing, because framing starts only while searching. The model drops
     it, and it still counts as the previous match for the neighbour test.
-14. **A frame match that resolves in a holding word.** A *frame* match made in TRACK that
+12. **A frame match that resolves in a holding word.** A *frame* match made in TRACK that
     resolves in the first word of a HOLD is dropped, and framing waits for the next sync
     after the hold.
-15. **Tagged word with two match streams.** In the tagged word of a switch between a row
+13. **Tagged word with two match streams.** In the tagged word of a switch between a row
     with the run detector and one without, each lane takes its match from the source
     that its own ``acq_run_a`` selects.
-16. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
+14. **Freeze and the pre-guard.** ``freeze`` of a word is high when any of its own lanes
     is marked by the defect or its post-guard. Pre-guard marks ORed into earlier words do
     not raise it again, because those words have already been processed.
-17. **Tag and later words in the defect and asymmetry units.** The tagged word uses the
+15. **Tag and later words in the defect and asymmetry units.** The tagged word uses the
     pending entry for the whole word, and the working copy is loaded from it for the
     words after, unless ``load_active`` or ``switch_now`` comes in the same clock.
-18. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
+16. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
     working copy has both shifts zero. The model clears A from the clock after the copy
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
     The lane-3 bit and mid-point of the crossing term are taken from every valid decision
@@ -725,12 +719,12 @@ Where a page is silent or two pages differ, the model chooses as follows.
     is the state on ``lock_state_o`` in the decision word's clock, which follows the word
     two clocks behind, so the word that takes the loop into TRACK and the word one clock
     after it still step without the term.
-19. **Decided words of the level adaptation.** The Viterbi page takes word k's own decided
+17. **Decided words of the level adaptation.** The Viterbi page takes word k's own decided
     word from the survivor memory in clock A_{k+15}, but the error sums of word k need the
     decided words of indices I - 8 and I - 4 (words k - 2 and k - 1). The model forms the
     sums at the arrival of word k + 15, reading those decided words after the ACS of words
     k + 10 and k + 11, and updates at the arrival of word k + 16.
-20. **Loads meeting a word or a tag.** A load on ``load_active`` or ``switch_now`` in the
+18. **Loads meeting a word or a tag.** A load on ``load_active`` or ``switch_now`` in the
     clock of an equalizer or Viterbi update is applied after the word of that clock. The
     taps and levels come out the same, because the load overwrites them and makes every
     earlier sample unusable.
