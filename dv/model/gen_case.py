@@ -101,6 +101,22 @@ BACK_GAP_BITS = 40
 SILENT_TARGETS = {"silent_failures": 0, "misframed_unflagged": 0}
 # Bits from the timing loop's TRACK entry to the copy of the sync in the false-match stream
 FALSE_MATCH_AFTER = 400
+# SNR of BER 1e-4 for the bit-true Viterbi detector with ideal timing, per target row
+OPERATING_DB = {"DVD8": 10.96, "BD4": 10.41, "ARC": 11.76}
+OPERATING_OFFSET = 0.02
+OPERATING_MODULATION = 0.005
+# At the operating point the detector's own noise leaves isolated errors, so only slips,
+# misframed frames and dense windows of errors count against these streams. With ideal
+# timing and the check's re-inits held off, the bit-true Viterbi left at most 4 (DVD8),
+# 2 (BD4) and 8 (ARC) wrong transitions in any 256 of 179,395 bits (seed 11). We count 16
+# in 256 as a loop fault, twice the worst noise and far below the half of the bits that a
+# loop without its signal gets wrong.
+OPERATING_TARGETS = {"slips": 0, **SILENT_TARGETS}
+OPERATING_BURST = 16
+# The baseline is frozen a little ahead of a step of 5 ADC codes, which leaves it 20
+# sample units off for the rest of the stream
+BASELINE_FAULT_CODES = 5
+BASELINE_FREEZE_LEAD_BITS = 200
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
@@ -114,6 +130,24 @@ LONG_DEFECT_BITS = 2000
 SYNC_DEFECT_OFFSET = 9
 # ADAPT_CTRL under traffic: fractions of the stream and values written there
 FREEZE_STEPS = ((0.30, 0x7), (0.45, 0x0), (0.55, 0x1), (0.65, 0x2), (0.75, 0x4), (0.85, 0x0))
+
+# Operating point and lock-quality streams, all at the recommended baseline shifts
+VARIANTS["op_lock"] = ("op_lock", VITERBI_ON)
+VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
+VARIANTS["op_dropout"] = ("op_dropout", {**VITERBI_ON, **DEFECT_FIELDS})
+VARIANTS["lqc_baseline20_thr"] = ("lqc_baseline20", {})
+VARIANTS["lqc_baseline20_vit"] = ("lqc_baseline20", VITERBI_ON)
+VARIANTS["lqc_dc_step_thr"] = ("lqc_dc_step", {})
+VARIANTS["lqc_dc_step_vit"] = ("lqc_dc_step", VITERBI_ON)
+# The asymmetry streams at the recommended shifts with the Viterbi detector selected. A
+# DC step is judged by the relock after it, the mark streams by the lock from the start.
+ASYM_VIT_TARGETS = {"silent_errors": 0, "slips": 0, **SILENT_TARGETS}
+VARIANT_TARGETS = {}
+for stream in ASYM_STREAMS:
+    base, fields = VARIANTS[stream]
+    VARIANTS[f"{stream}_vit"] = (base, {**fields, **ASYM_CROSS, **VITERBI_ON})
+    reach = {"relock_bits": LOCK_TARGET_BITS} if base == "asym_dc_step" else {"lock_bits": LOCK_TARGET_BITS}
+    VARIANT_TARGETS[f"{stream}_vit"] = {**ASYM_VIT_TARGETS, **reach}
 
 
 def bit_clock(chan, bit):
@@ -299,6 +333,24 @@ def scenario(name, row, rng, bits):
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
                            "baseline_error": ASYM_SETTLE_UNITS, "dc_excess": DC_EXCESS,
                            **SILENT_TARGETS}
+    elif name in ("op_lock", "op_dropout"):
+        ch.update(freq_offset=OPERATING_OFFSET, modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, snr_db=OPERATING_DB[row])
+        spec["targets"] = {"lock_bits": LOCK_TARGET_BITS, **OPERATING_TARGETS}
+        spec["silent_burst"] = OPERATING_BURST
+        if name == "op_dropout":
+            ch["defects"] = [("dropout", bits // 2, DEFECT_BITS)]
+            spec["targets"] = {**OPERATING_TARGETS, "defect_slips": 0, "defect_silent_errors": 0,
+                               "defect_resume_bits": damage.DEFECT_TARGETS["defect_resume_bits"]}
+    elif name == "op_14db":
+        ch.update(freq_offset=0.002, snr_db=14.0)
+        spec["targets"] = dict(OPERATING_TARGETS)
+        spec["silent_burst"] = OPERATING_BURST
+    elif name in ("lqc_baseline20", "lqc_dc_step"):
+        ch.update(freq_offset=0.004, snr_db=30.0)
+        spec["targets"] = {"silent_errors": 0, "slips": 0, **SILENT_TARGETS}
+        if name == "lqc_dc_step":
+            spec["targets"]["relock_bits"] = LOCK_TARGET_BITS
     elif name == "false_match":
         # The first match in TRACK is a copy of the sync in the data, which must never
         # leave as an unflagged frame
@@ -346,7 +398,8 @@ def scenario(name, row, rng, bits):
                     "defect_long", "defect_sync", "defect_acquire", "defect_back",
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
-                    "dropout_sync") and name not in NCO_SWITCH:
+                    "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
+                    "lqc_dc_step") and name not in NCO_SWITCH:
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -357,6 +410,8 @@ def build(variant, row, seed, bits):
     if row == "random":
         row = str(rng.choice(sorted(formats.FORMATS)))
     spec = scenario(name, row, rng, bits)
+    if variant in VARIANT_TARGETS:
+        spec["targets"] = dict(VARIANT_TARGETS[variant])
     config = regs.Config()
     config.tables[0] = formats.mode_words(row, **overrides)
     other = spec["other"]
@@ -396,11 +451,15 @@ def build(variant, row, seed, bits):
                                      offset=-(DEFECT_BITS // 2), **spec["channel"])
     elif name == "false_match":
         chan = false_match(row, bits, seed, chan, config, spec)
-    elif name == "asym_dc_step":
+    elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20"):
+        codes = BASELINE_FAULT_CODES if name == "lqc_baseline20" else DC_STEP_CODES
         step_clock = bit_clock(chan, middle)
-        raised = chan.adc[step_clock:].astype(np.int16) + DC_STEP_CODES
+        raised = chan.adc[step_clock:].astype(np.int16) + codes
         chan.adc[step_clock:] = np.clip(raised, 0, 255).astype(np.uint8)
-        spec["dc_step"] = {"bit": middle, "clock": step_clock, "codes": DC_STEP_CODES}
+        spec["dc_step"] = {"bit": middle, "clock": step_clock, "codes": codes}
+        if name == "lqc_baseline20":
+            freeze = bit_clock(chan, middle - BASELINE_FREEZE_LEAD_BITS)
+            config.timed.append((freeze, "ADAPT_CTRL", regs.ADAPT_BASELINE_FREEZE))
     if variant == "adapt_freeze":
         for fraction, value in FREEZE_STEPS:
             config.timed.append((bit_clock(chan, int(bits * fraction)), "ADAPT_CTRL", value))
@@ -475,7 +534,8 @@ def main():
         "channel": chan.params,
         **{key: spec[key] for key in ("row", "targets") if key in spec},
         "switch_bit": spec.get("switch_bit"),
-        **{key: spec[key] for key in ("switches", "corner_targets", "reset_window", "false_match")
+        **{key: spec[key] for key in ("switches", "corner_targets", "reset_window", "false_match",
+                                      "dc_step", "silent_burst")
            if key in spec},
     }
     (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")

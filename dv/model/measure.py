@@ -91,15 +91,15 @@ def flagged_frames(beats):
     return np.array(flagged, dtype=bool)
 
 
-def silent_windows(errors):
+def silent_windows(errors, burst=SILENT_BURST):
     """Disjoint stretches of SILENT_SPAN output bits that start at an unflagged error and
-    hold at least SILENT_BURST of them."""
+    hold at least burst of them."""
     positions = np.flatnonzero(errors)
     windows = []
     k = 0
     while k < positions.size:
         inside = np.searchsorted(positions, positions[k] + SILENT_SPAN) - k
-        if inside >= SILENT_BURST:
+        if inside >= burst:
             windows.append((int(positions[k]), int(inside)))
             k += inside
         else:
@@ -183,7 +183,7 @@ def lock_time(nrz, decisions, defect):
     return int(lock + offset)
 
 
-def measure(truth, beats, sampled_bits=None, decisions=None):
+def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST):
     transitions = truth["transitions"].astype(np.int8)
     if sampled_bits is not None:
         transitions = transitions[:sampled_bits]
@@ -317,7 +317,7 @@ def measure(truth, beats, sampled_bits=None, decisions=None):
     result["misframed_unflagged"] = sum(
         1 for k, end in zip(firsts, ends)
         if k < data.size and aligned[k] and int(truth_index[k]) not in starts and keep[k:end].any())
-    windows = silent_windows(errors & keep)
+    windows = silent_windows(errors & keep, burst)
     result["silent_windows"] = len(windows)
     result["silent_window_starts"] = [position for position, _ in windows]
     result["silent_failures"] = result["slips"] + result["misframed_unflagged"] + len(windows)
@@ -339,6 +339,7 @@ TARGET_TEXT = {
     "defect_resume_last_bits": "bits from the last defect's end to unerased output",
     "baseline_error": "baseline distance in sample units from its level after settling",
     "dc_excess": "DC content of the output above that of the transmitted bits",
+    "relock_bits": "bits from the DC step to the lock",
 }
 
 
@@ -363,7 +364,12 @@ def main():
     beats = top.read_expect(args.beats or case / "expect.txt")
     decisions = case / "decisions.txt"
     result = measure(truth, beats, info.get("sampled_bits"),
-                     top.read_decisions(decisions) if decisions.exists() else None)
+                     top.read_decisions(decisions) if decisions.exists() else None,
+                     info.get("silent_burst", SILENT_BURST))
+    # A lock kept through the step counts as 0
+    if "dc_step" in info:
+        lock = result["lock_bits"]
+        result["relock_bits"] = None if lock is None else max(lock - info["dc_step"]["bit"], 0)
     if "baseline" in info:
         result["baseline_error"] = info["baseline"]["error"]
     failures = check(result, info.get("targets", {}))
@@ -373,7 +379,7 @@ def main():
                 "erased_fraction", "erased_after_lock", "frames", "misframed",
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
-                "defect_resume_last_bits", "baseline_error", "dc_excess"):
+                "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")

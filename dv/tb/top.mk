@@ -525,3 +525,31 @@ $(eval $(call top_measured_test,top_dropout_sync_CD24,CD24,dropout_sync,92,20000
 $(eval $(call top_measured_test,top_dropout_sync_DVD8,DVD8,dropout_sync,93,20000,))
 $(eval $(call top_measured_test,top_dropout_sync_BD4,BD4,dropout_sync,94,20000,))
 $(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,))
+
+# Operating point of each target row: the Viterbi detector at the SNR where it reaches a BER
+# of 1e-4 with ideal timing, from +2 % with 0.5 % modulation, and a 500-bit dropout there
+$(eval $(call top_measured_test,top_op_lock_DVD8,DVD8,op_lock,110,20000,))
+$(eval $(call top_measured_test,top_op_lock_BD4,BD4,op_lock,111,20000,))
+$(eval $(call top_measured_test,top_op_lock_ARC,ARC,op_lock,112,20000,))
+$(eval $(call top_measured_test,top_op_bd4_14db,BD4,op_14db,113,20000,))
+$(eval $(call top_measured_test,top_op_dropout_DVD8,DVD8,op_dropout,114,20000,))
+$(eval $(call top_measured_test,top_op_dropout_BD4,BD4,op_dropout,115,20000,))
+$(eval $(call top_measured_test,top_op_dropout_ARC,ARC,op_dropout,116,20000,))
+
+# Lock-quality faults with either detector: the archive baseline frozen 20 units off after
+# a step, and a DC step of 40 units on DVD8 that the baseline loop must take
+$(eval $(call top_measured_test,top_lqc_baseline20_thr,ARC,lqc_baseline20_thr,117,20000,))
+$(eval $(call top_measured_test,top_lqc_baseline20_vit,ARC,lqc_baseline20_vit,117,20000,))
+$(eval $(call top_measured_test,top_lqc_dc_step_thr,DVD8,lqc_dc_step_thr,118,20000,))
+$(eval $(call top_measured_test,top_lqc_dc_step_vit,DVD8,lqc_dc_step_vit,118,20000,))
+
+# The crossing-term asymmetry streams again with the Viterbi detector selected
+$(eval $(call top_measured_test,top_asym_pos_limit_BD2_vit,BD2,asym_pos_limit_vit,72,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_BD2_vit,BD2,asym_neg_bypass_vit,73,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_limit_BD4_vit,BD4,asym_dc_step_limit_vit,74,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_ARC_vit,ARC,asym_pos_bypass_vit,75,20000,))
+$(eval $(call top_measured_test,top_asym_neg_limit_ARC_vit,ARC,asym_neg_limit_vit,76,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_vit,ARC,asym_dc_step_bypass_vit,77,20000,))
+$(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_vit,DVD8,asym_pos_bypass_vit,78,20000,))
+$(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_vit,DVD8,asym_neg_bypass_vit,79,20000,))
+$(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_vit,DVD8,asym_dc_step_bypass_vit,80,20000,))
