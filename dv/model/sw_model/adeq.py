@@ -3,7 +3,7 @@
 from collections import deque
 from types import SimpleNamespace
 
-from .lqc import ERROR_W, DetectorError, PendingReinit, saturate
+from .lqc import ERROR_W, AdaptReinit, DetectorError, PendingReinit, saturate
 from .words import BitWord, DecisionWord, SwitchTag
 
 LAT_WORDS = 0
@@ -81,13 +81,13 @@ class AdaptiveEqualizer:
 
     def _restart_records(self, clock):
         """A load or re-init in this clock idles every queued update. Its error is still
-        exported as used for a word whose successor was presented by this clock, because
-        that export has already left."""
+        exported as used for a word whose successor was presented before this clock,
+        because that export has already left."""
         records = list(self.outputs)
         for position, record in enumerate(records):
             record[3] = False
             following = records[position + 1][5] if position + 1 < len(records) else clock + 1
-            if following > clock:
+            if following >= clock:
                 record[6] = False
 
     def _load(self, cfg, first_word=None, clock=None):
@@ -189,7 +189,19 @@ class AdaptiveEqualizer:
         Lanes inside defects and the first words of a copy are not used."""
         if j < 0 or not self.outputs or self.outputs[0][0] != j:
             return
-        _, equalized, defect, _, index, _, adapts = self.outputs[0]
+        error = self._error(self.outputs[0])
+        self.errors[error.index] = error
+
+    def error_of(self, number):
+        """The error word of output word number as it stands now, or None once its record
+        has left."""
+        for record in self.outputs:
+            if record[0] == number:
+                return self._error(record)
+        return None
+
+    def _error(self, record):
+        j, equalized, defect, _, index, _, adapts = record
         errors = [0] * LANES
         used = 0
         if adapts and j - 2 in self.decisions and j - 1 in self.decisions:
@@ -206,7 +218,7 @@ class AdaptiveEqualizer:
                 used |= 1 << lane
         # The reference of output word j ends four bits before its samples
         index = (index - LANES) & 0xFFFF
-        self.errors[index] = DetectorError(1, index, tuple(errors), used)
+        return DetectorError(1, index, tuple(errors), used)
 
     def _leak(self, k):
         if self.leak_shift == 0:
@@ -283,10 +295,13 @@ def _mode(fields):
 
 
 def replay(stim_lines):
-    """Expected lines of the unit testbench (output word and taps per clock) for a
-    stim.txt, from this model."""
+    """Expected lines of the unit testbench (output word, taps and error word per clock)
+    for a stim.txt, from this model. The error of output word j goes out in the clock
+    after output word j + 1 is presented, as the unit page times it."""
     unit = AdaptiveEqualizer()
     due = {}
+    held = None
+    errors_due = {}
     lines = []
     for clock, line in enumerate(stim_lines):
         fields = [int(value, 16) for value in line.split()]
@@ -297,14 +312,22 @@ def replay(stim_lines):
         valid, index = rest[0], rest[1]
         samples = tuple(_signed(value, SAMPLE_W) for value in rest[2:6])
         defect, tag, dec_valid, dec_index, dec_bits = rest[6:11]
+        request = None
+        if len(rest) > 13 and rest[11]:
+            flags = rest[12]
+            request = AdaptReinit(1, flags & 1, (flags >> 1) & 1, (flags >> 2) & 1, rest[13])
 
         # The taps on tap_o are the register before this clock's update, and rst_ni
         # clears them at once
         unit.advance(clock)
         taps = list(unit.taps) if rst_n else [0] * TAPS
+        number = errors_due.pop(clock, None)
+        error = unit.error_of(number) if number is not None and rst_n else None
         if not rst_n:
             unit = AdaptiveEqualizer()
             due = {}
+            held = None
+            errors_due = {}
         elif soft_rst:
             unit.soft_reset(clock)
             due = {key: word for key, word in due.items() if key <= clock}
@@ -312,20 +335,37 @@ def replay(stim_lines):
             unit.set_pending(pending)
             if dec_valid:
                 unit.reference(clock, DecisionWord(valid=1, index=dec_index, bits=dec_bits))
-            if valid:
-                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
-                for out_clock, out in unit.push(clock, word, bool(tap_freeze or defect_freeze)):
-                    due[out_clock] = out
+            # A load is staged before the word of its clock, which then takes no re-init
             if load_active:
                 unit.load(clock, active)
             elif switch_now:
                 unit.load(clock, pending, restart=True)
+            if valid:
+                word = BitWord(1, index, samples, defect, SwitchTag(tag >> 4, (tag >> 2) & 3, tag & 3))
+                for out_clock, out in unit.push(clock, word, bool(tap_freeze or defect_freeze)):
+                    due[out_clock] = (out, unit.count - 1)
+            if request is not None:
+                unit.reinit(clock, request)
 
-        out = due.pop(clock, None) if rst_n else None
-        if out is None:
+        presented = due.pop(clock, None) if rst_n else None
+        if presented is None:
             head = [0] * 8
         else:
+            out, out_number = presented
             tag_bits = (out.tag.active << 4) | (out.tag.lane << 2) | out.tag.mode
             head = [1, out.index] + [value & 0x3FF for value in out.sample] + [out.defect, tag_bits]
-        lines.append(" ".join(f"{value:x}" for value in head + [tap & 0xFFFF for tap in taps]))
+            # A word presented with a soft reset sends no error and holds none
+            if soft_rst:
+                held = None
+            else:
+                if held is not None:
+                    errors_due[clock + 1] = held
+                held = out_number
+        if soft_rst:
+            held = None
+        if error is None:
+            tail = [0] * (3 + LANES)
+        else:
+            tail = [1, error.index] + [value & 0x7FF for value in error.error] + [error.used]
+        lines.append(" ".join(f"{value:x}" for value in head + [tap & 0xFFFF for tap in taps] + tail))
     return lines

@@ -2,7 +2,7 @@
 
 from collections import deque
 
-from .lqc import ERROR_W, DetectorError, PendingReinit
+from .lqc import ERROR_W, AdaptReinit, DetectorError, PendingReinit
 from .words import DetectWord
 
 LAT_WORDS = 14
@@ -422,6 +422,9 @@ def replay(stim_lines):
         samples = tuple(value - 1024 if value & 0x200 else value for value in fields[18:22])
         defect, tag, thr_valid, thr_index, thr_bits, thr_erase, thr_tag = fields[22:29]
         threshold = DetectWord(1, thr_index, thr_bits, thr_erase, _tag(thr_tag)) if thr_valid else None
+        request = None
+        if len(fields) > 32 and fields[29]:
+            request = AdaptReinit(1, fields[31], 0, fields[30], fields[32])
 
         advance(unit, clock)
         if not rst_n:
@@ -450,6 +453,8 @@ def replay(stim_lines):
                 unit.load(clock, active)
             elif switch_now:
                 unit.load(clock, pending, restart=True)
+            if request is not None:
+                unit.reinit(clock, request)
         select.clock_edge(soft_rst, load_active, switch_now, threshold, active_detector, pending_detector)
 
         head = [0] * 5 if out is None else [1, out.index, out.bits, out.erase, out.tag.pack()]
