@@ -17,7 +17,8 @@ FIRST_SEARCH = 4096
 CLEAN_MATCH = 0.9
 DEFECT_GUARD = 600
 RESUME_RUN = 256
-# A silent failure window: this many unflagged errors within this many output bits
+# A silent failure window: this many unflagged errors within this many output bits. A case
+# at a noise-limited operating point gives its own count (silent_burst in case.json).
 SILENT_BURST = 4
 SILENT_SPAN = 256
 # Lock time: decision windows that match the transmitted bits at the final offset

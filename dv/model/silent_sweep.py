@@ -12,9 +12,8 @@ import gen_case
 import measure
 from sw_model import channel, formats
 
-# SNR of BER 1e-4 for the bit-true Viterbi detector with ideal timing, per target. The
-# PR(a,b,b,a) rows take the DVD8 figure and the BD rows the BD4 one.
-OPERATING_DB = {"DVD8": 10.96, "BD4": 10.41, "ARC": 11.76}
+# The PR(a,b,b,a) rows take the DVD8 operating point and the BD rows the BD4 one
+OPERATING_DB = gen_case.OPERATING_DB
 REFERENCE_ROW = {"abba": "DVD8", "aba": "BD4"}
 # SNR steps in dB from the operating point, None for no noise, of the plain and the
 # stressed points
