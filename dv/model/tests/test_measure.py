@@ -61,3 +61,13 @@ def test_lock_time_from_decisions():
     states[1800] = 4
     decisions[1800] = (decisions[1800][0], 4, decisions[1800][2])
     assert measure.lock_time(nrz, decisions, defect) == 4 * 1801 + 2
+
+
+def test_silent_window_count_of_a_noise_limited_case():
+    """Eight scattered errors in 256 bits are noise at an operating point but a loop fault
+    at the default count, and sixteen are a fault either way."""
+    errors = np.zeros(4096, dtype=bool)
+    errors[100:356:32] = True
+    errors[2000:2256:16] = True
+    assert len(measure.silent_windows(errors)) == 2
+    assert measure.silent_windows(errors, burst=16) == [(2000, 16)]
