@@ -636,6 +636,10 @@ are not recommended settings for any format.
      - ``FRAMER_CTRL``
      - 0x0000_0020
      - ``SYNC_LEN`` 32, ``TOLERANCE`` 0
+   * - 32
+     - ``ASYM_CTRL``
+     - 0x0000_0500
+     - ``BASELINE_SHIFT`` 0 (digital-sum term off), ``CROSS_SHIFT`` 5
    * - 34
      - ``EQ_CTRL``
      - 0x0000_0007
@@ -735,7 +739,8 @@ The mapped words:
      - :doc:`units/framer`
    * - 32
      - ``ASYM_CTRL``
-     - ``BASELINE_SHIFT`` [4:0], ``CROSS_SHIFT`` [12:8], ``LIMIT_LEVEL`` [25:16]
+     - ``BASELINE_SHIFT`` [4:0] (clamped), ``CROSS_SHIFT`` [12:8] (clamped),
+       ``LIMIT_LEVEL`` [25:16]
      - :doc:`units/asym`
    * - 33
      - ``LIMIT_EQ``
@@ -859,9 +864,22 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 1
      - 64
      - ``LQC_PHASE_LIMIT_MAX``
+   * - ``ASYM_CTRL.BASELINE_SHIFT``
+     - 8
+     - 31
+     - 0 is kept and turns the digital-sum term off, 1 to 7 store 8
+       (``ASYM_BASELINE_SHIFT_MIN``)
+   * - ``ASYM_CTRL.CROSS_SHIFT``
+     - 5
+     - 8
+     - ``ASYM_CROSS_SHIFT_MIN``, ``ASYM_CROSS_SHIFT_MAX``
 
 The names are the constants of ``sw_pkg``. A value below the lowest stores the lowest and
-a value above the highest stores the highest.
+a value above the highest stores the highest, with the one exception of
+``BASELINE_SHIFT`` 0. For example, writing 0x00C8_0002 to ``ASYM_CTRL`` stores and reads
+0x00C8_0508, and writing 0x0000_1F00 stores 0x0000_0800. Because ``CROSS_SHIFT`` is never
+0, a mode entry cannot turn the baseline loop off. Software that needs the baseline to
+stand still sets the freeze bit ``ADAPT_CTRL.BASELINE``.
 
 Joint rules
 ~~~~~~~~~~~
@@ -984,14 +1002,19 @@ the response outside it. "Check" means that the lock-quality check (see
        starts framing on data (:doc:`units/framer`).
      - check (framing confirmation)
    * - ``ASYM_CTRL.BASELINE_SHIFT``
-     - 8 and above
-     - A faster baseline loop follows the running digital sum and moves the decisions
-       (:doc:`units/asym`).
-     - check (mean error)
+     - 0, or 8 and above
+     - A faster digital-sum term follows the running digital sum of the data and moves the
+       decisions (:doc:`units/asym`). With 0 the term is off and the crossing term alone
+       holds the baseline.
+     - clamped
    * - ``ASYM_CTRL.CROSS_SHIFT``
-     - not 0 where the signal can carry a DC step
+     - 5 to 8
      - With 0 the baseline never takes a DC step, and a relock leaves it off by the step.
-     - check (mean error)
+       Above 8 the term takes a step of 40 sample units too slowly, and the baseline is
+       still 18 to 36 units off at the end of the lock target. Below 5 the loop is
+       underdamped or unstable, and its own noise moves the baseline by 16 units or more
+       (:doc:`units/asym`, Choosing the shifts).
+     - clamped
 
 Requests that meet
 ------------------

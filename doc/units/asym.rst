@@ -110,12 +110,12 @@ Fields
      - Meaning
    * - ``BASELINE_SHIFT``
      - ``ASYM_CTRL`` [4:0]
-     - unsigned, 0 to 31
+     - unsigned, 0 or 8 to 31 (clamped)
      - loop gain 2^-s, 0 turns the loop off, 17 to 31 act as 16
    * - ``CROSS_SHIFT``
      - ``ASYM_CTRL`` [12:8]
-     - unsigned, 0 to 31
-     - gain 2^-c of the crossing term, 0 turns the term off, 17 to 31 act as 16
+     - unsigned, 5 to 8 (clamped)
+     - gain 2^-c of the crossing term, 0 turns the term off
    * - ``LIMIT_LEVEL``
      - ``ASYM_CTRL`` [25:16]
      - unsigned sample units, 0 to 1023
@@ -138,8 +138,11 @@ Fields
      - unsigned, 0 to 255
      - decision words in the acquisition phase, 0 for no acquisition phase
 
-With ``BASELINE_SHIFT`` = 0 and ``BOOST`` = 0 both outputs equal the input word, delayed,
-so a mode entry that predates this unit keeps its behaviour, re-init requests included.
+The registers clamp both shifts at write (:doc:`../interface`, Safe settings), so the
+unit never sees ``BASELINE_SHIFT`` 1 to 7 or ``CROSS_SHIFT`` outside 5 to 8 at the top
+level. The unit itself takes every 5-bit value as stated here, and its own testbench and
+proofs use the full range. With both shifts 0 and ``BOOST`` = 0 both outputs equal the
+input word, delayed.
 
 Baseline loop
 -------------
@@ -246,13 +249,64 @@ section shows.
 Choosing the shifts
 ~~~~~~~~~~~~~~~~~~~
 
-We set ``BASELINE_SHIFT`` to 8 and ``CROSS_SHIFT`` to 7. Every value from 0 to 31 is legal
-in both fields. Shifts s below 8 are unsafe with or without the crossing term, as the
-figures with c = 0 below show. The crossing shift trades the speed of the step response
-against baseline noise. Below 6 the baseline noise alone breaks the band of 4 units on
-nearly every stream (up to 16.6 units at c = 4). Above 7 a DC step of 40 sample units is taken too slowly to hold lock. With c = 0 the
-digital-sum term never takes such a step, so c = 0 is unsafe wherever the signal can carry
-one.
+We set ``BASELINE_SHIFT`` to 8 and ``CROSS_SHIFT`` to 7. Shifts s from 1 to 7 are unsafe
+with or without the crossing term, as the figures with c = 0 below show, and s = 0 leaves
+the crossing term alone, which is safe. The crossing shift trades the speed of the step
+response against baseline noise. Below 6 the baseline noise alone breaks the band of 4
+units on nearly every stream (up to 16.6 units at c = 4). Above 7 a DC step of 40 sample
+units is taken too slowly to hold lock. With c = 0 the digital-sum term never takes such a
+step, so c = 0 is unsafe wherever the signal can carry one, and an archive disc can.
+
+The registers clamp s from 1 to 7 to 8 and c to the range 5 to 8. We call a value unsafe
+when the loop alone can leave the baseline 16 sample units or more from its level, which
+is the recommended ``MEAN_LIMIT`` and the size of baseline fault that the lock-quality check
+exists to catch. The time constant of the crossing term is about 2^c / N words against a
+loop latency of 3 words plus 5 clocks, so small shifts ring. On the DC-step streams at
+s = 8 (``sweep_field.py --field asym__cross_shift``, seeds 77, 74 and 80 on ARC, BD4 and
+DVD8) the model measured these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - c
+     - ARC, baseline error (lock)
+     - BD4, baseline error (lock)
+     - DVD8, baseline error (lock)
+   * - 1
+     - 40 (never)
+     - 389 (never)
+     - 40 (never)
+   * - 2
+     - 40 (never)
+     - 155 (never)
+     - 29.5 (448)
+   * - 3
+     - 25.5 (1,032)
+     - 25.3 (424)
+     - 13.5 (448)
+   * - 4
+     - 11.5 (1,032)
+     - not run
+     - 9.5 (448)
+   * - 8
+     - 7.0 (11,076)
+     - 4.9 (424)
+     - 7.3 (448)
+   * - 10
+     - 18.2 (never)
+     - 24.0 (424)
+     - 26.0 (448)
+   * - 16
+     - 18.4 (12,392)
+     - 5.5 (12,341)
+     - 7.8 (11,004)
+
+No stream sent an unflagged wrong bit at any c, because the lock-quality check erased every
+window in which the baseline was off. The lowest safe shift is 5 and not 4, because the
+five-seed sweep below found up to 16.6 units at c = 4. At c = 9 it found up to 36 units.
+At c = 16 all three streams lose lock at the step and relock at exactly the bit they do
+with c = 0, so there the term has no part in taking the step.
 
 Because the term waits for TRACK, it can neither delay nor speed up the timing loop's
 first TRACK. The mark streams below lock at the same bit at every c as with c = 0, except

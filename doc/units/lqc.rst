@@ -609,6 +609,45 @@ Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a
 of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
 be skipped (A = 1) and its bits erased.
 
+Passed windows before the archive DC step
+-----------------------------------------
+
+The archive DC-step stream (seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, a
+setting that the registers clamp, can look as if 27 wrong bits leave unflagged. We traced
+them on the model. All 27 lie in the framer-input window 9,728 to 9,855, which is judged
+in TRACK and passes every test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Window figure
+     - Limit
+   * - mean
+     - S1 = 1,239 over N = 128 lanes, 9.7 per lane
+     - 16
+   * - mean square
+     - S2 = 442,769
+     - 64 x 200 x 128 = 1,638,400
+   * - phase
+     - P = 76 over 34 phase errors, 2.2 each
+     - 48
+   * - violations
+     - 0
+     - 8
+
+The window passes because its bits are right. Bits 9,728 to 9,789 leave unflagged and
+match the transmitted bits exactly at the alignment of the preceding frames. The sync at
+9,790 opens the frame that the DC step at bit 10,000 breaks, that frame carries
+``frame_error``, and the next window (mean 33.5) fails. Every bit from 9,790 to 15,600 is
+erased, and after the relock the stream is aligned 15 bits later. The 62 unerased bits
+before 9,790 sit in a 256-bit measuring window with too few unerased bits to be aligned
+alone. Given the alignment found after the erased stretch, 27 of them differ from the
+shifted truth. ``measure.py`` therefore gives such a stretch the alignment of the nearer
+aligned neighbour on its own side of a discontinuity, and the stream then counts no
+unflagged wrong bit. The check is not at fault here, and the same windows pass, correctly,
+at a safe setting.
+
 Verification
 ------------
 

@@ -17,7 +17,10 @@ The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, 
 read and every decode goes through that mask. A write to a mode word forms one merged
 word (byte strobes, then the mask), passes it through the clamp of its word offset and
 stores it. The clamp is a handful of small comparators on one 32-bit word, selected by
-``paddr_i[7:2]``, so it costs the same for every entry. ``cfg_active_o`` is ``mode_decode`` of the
+``paddr_i[7:2]``, so it costs the same for every entry. The ranges are those of the
+interface page's Clamps table. ``ASYM_CTRL.BASELINE_SHIFT`` is the one field whose clamp
+passes a value below its lowest. A 0 turns the digital-sum term off and is stored as 0,
+and 1 to 7 store 8. ``cfg_active_o`` is ``mode_decode`` of the
 entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` is the decode of the entry that
 ``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry reaches
 the decoded outputs in the next clock.
