@@ -243,8 +243,16 @@ def measure(truth, beats, sampled_bits=None, decisions=None):
     missing = offsets == np.iinfo(np.int64).min
     if (~missing).any() and missing.any():
         known = np.flatnonzero(~missing)
-        nearest = known[np.clip(np.searchsorted(known, np.flatnonzero(missing)), 0, known.size - 1)]
-        offsets[missing] = offsets[nearest]
+        gaps = np.flatnonzero(missing)
+        after = known[np.clip(np.searchsorted(known, gaps), 0, known.size - 1)]
+        before = known[np.clip(np.searchsorted(known, gaps) - 1, 0, known.size - 1)]
+        # A stretch stays with the neighbour on its own side of a discontinuity, and
+        # otherwise with the nearer one. Taking the next aligned window alone hands the
+        # last unerased bits before a long erased stretch the alignment found after it.
+        segment = np.searchsorted(restarts, np.arange(data.size), side="right")
+        use_before = (np.abs(gaps - before) <= np.abs(after - gaps)) | (segment[after] != segment[gaps])
+        use_before &= segment[before] == segment[gaps]
+        offsets[gaps] = np.where(use_before, offsets[before], offsets[after])
         for position in np.flatnonzero(missing & keep):
             errors[position : position + 1] = mismatches(transitions, data, keep, position, 1, offsets[position])
 
