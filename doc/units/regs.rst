@@ -276,12 +276,13 @@ from the rules above. Its random case is generated at test time from a fixed see
        8 x (``TOLERANCE`` + 1) and one below, masked care bits, ``SYNC_LEN`` 0 and above
        32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
        no switch rule refused first. The quality counters, ``QUALITY`` and the two new
-       ``STATUS`` bits. 819 case lines, 882 checks, all pass.
+       ``STATUS`` bits. Both ``ASYM_CTRL`` shifts at and past each end of their clamps, and
+       ``BASELINE_SHIFT`` 0, with byte strobes. 844 case lines, 916 checks, all pass.
    * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
        ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
      - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
        reset values of every mode word, all-ones read-back with the clamps, clamps after
-       byte strobes, a refused arm and command switch answering ``PSLVERR`` with
+       byte strobes, every value of both ``ASYM_CTRL`` shifts, a refused arm and command switch answering ``PSLVERR`` with
        ``CFG_REFUSED`` and ``irq_o``, a refused end of soft reset, and a clamped write, an
        accepted arm and a refused arm as the first accesses after ``rst_ni``. All five
        pass.
@@ -296,9 +297,10 @@ from the rules above. Its random case is generated at test time from a fixed see
      - Load rules, k-induction, unbounded
    * - ``dv/formal/regs_safe``
      - Every clamped field of every entry in range, a clamped word read back in range,
+       each ``ASYM_CTRL`` write storing exactly the clamp of the merged shifts,
        ``written_safe`` equal to the joint rules on the written entry, each flag changing
        only with a write to its entry, and no ``load_active``, ``switch_now`` or armed
        switch on an entry whose flag is clear, against free APB inputs. k-induction at
-       depth 3, unbounded, about 100 s
+       depth 3, unbounded, about 200 s
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

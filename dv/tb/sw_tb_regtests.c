@@ -12,6 +12,7 @@
 
 #define WORD_SYNC_MASK 29
 #define WORD_FRAMER_CTRL 30
+#define WORD_ASYM_CTRL 32
 #define WORD_EQ_CTRL 34
 #define WORD_DEF_LEVEL 49
 #define WORD_LQC_CTRL 52
@@ -87,6 +88,7 @@ static uint32_t mode_reset(int word) {
   switch (word) {
     case WORD_SYNC_MASK: return SW_PRML_MW_SYNC_MASK_RESET;
     case WORD_FRAMER_CTRL: return SW_PRML_MW_FRAMER_CTRL_RESET;
+    case WORD_ASYM_CTRL: return SW_PRML_MW_ASYM_CTRL_RESET;
     case WORD_EQ_CTRL: return SW_PRML_MW_EQ_CTRL_RESET;
     case WORD_DEF_LEVEL: return SW_PRML_MW_DEF_LEVEL_RESET;
     case WORD_LQC_CTRL: return SW_PRML_MW_LQC_CTRL_RESET;
@@ -98,6 +100,9 @@ static uint32_t mode_reset(int word) {
 /* Read-back after writing all ones: the writable bits with the clamped fields limited */
 static uint32_t mode_all_ones(int word, uint32_t mask) {
   switch (word) {
+    case WORD_ASYM_CTRL:
+      return SW_PRML_MW_ASYM_CTRL_LIMIT_LEVEL_MASK | SW_PRML_MW_ASYM_CTRL_BASELINE_SHIFT_MASK |
+             (SW_PRML_ASYM_CROSS_SHIFT_MAX << SW_PRML_MW_ASYM_CTRL_CROSS_SHIFT_SHIFT);
     case WORD_DEF_LEVEL:
       return SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK |
              (SW_PRML_DEF_BRIGHT_LEVEL_MIN << SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_SHIFT);
@@ -330,6 +335,28 @@ static void slave_errors(void) {
   expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   write_strobe(MODE_WORD(3, WORD_LQC_LIMIT), 0x00000000, 0x6);
   expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00010109);
+
+  /* Baseline shifts 1 to 7 and crossing shifts outside 5 to 8, whole words and by byte */
+  for (uint32_t shift = 0; shift < 32; shift++) {
+    uint32_t baseline = (shift == 0 || shift >= SW_PRML_ASYM_BASELINE_SHIFT_MIN)
+                            ? shift
+                            : SW_PRML_ASYM_BASELINE_SHIFT_MIN;
+    uint32_t cross = shift < SW_PRML_ASYM_CROSS_SHIFT_MIN   ? SW_PRML_ASYM_CROSS_SHIFT_MIN
+                     : shift > SW_PRML_ASYM_CROSS_SHIFT_MAX ? SW_PRML_ASYM_CROSS_SHIFT_MAX
+                                                            : shift;
+    sw_apb_write((int)MODE_WORD(1, WORD_ASYM_CTRL), (int)(0x00C80000u | shift << 8 | shift));
+    expect(MODE_WORD(1, WORD_ASYM_CTRL), 0x00C80000u | cross << 8 | baseline);
+  }
+  sw_apb_write((int)MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80002);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80508);
+  write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00001F1F, 0x2);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80808);
+  write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000000, 0x1);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80800);
+  write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000301, 0x3);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80508);
+  write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000000, 0x4);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000508);
 
   /* pprot is ignored */
   sw_apb_access(1, (int)SW_PRML_IRQ_ENABLE, 0x21, 0xF, 7, 0, 0);

@@ -88,6 +88,9 @@ package sw_pkg;
   localparam int EQ_MU_SHIFT_MIN = 7;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
   localparam int DEF_BRIGHT_LEVEL_MAX = 225;
+  localparam int ASYM_BASELINE_SHIFT_MIN = 8;
+  localparam int ASYM_CROSS_SHIFT_MIN = 5;
+  localparam int ASYM_CROSS_SHIFT_MAX = 8;
 
   // Enumerations
   typedef enum logic [1:0] {

@@ -114,6 +114,7 @@ module sw_regs
     words = '0;
     words[MW_SYNC_MASK] = '1;
     words[MW_FRAMER_CTRL][5:0] = 6'd32;
+    words[MW_ASYM_CTRL][12:8] = 5'(ASYM_CROSS_SHIFT_MIN);
     words[MW_EQ_CTRL][4:0] = 5'(EQ_MU_SHIFT_MIN);
     words[MW_DEF_LEVEL][25:16] = 10'(DEF_BRIGHT_LEVEL_MIN);
     words[MW_LQC_CTRL][2:0] = 3'(LQC_WINDOW_SHIFT_MIN);
@@ -142,9 +143,20 @@ module sw_regs
     return value;
   endfunction
 
+  // A baseline shift of 0 turns the digital-sum term off and is safe, so only 1 to 7 move
+  function automatic logic [4:0] limit_baseline(logic [4:0] value);
+    if (value != '0 && value < 5'(ASYM_BASELINE_SHIFT_MIN)) return 5'(ASYM_BASELINE_SHIFT_MIN);
+    return value;
+  endfunction
+
   function automatic word_t clamp_word(logic [5:0] word, word_t value);
     word_t clamped;
     clamped = value;
+    if (32'(word) == MW_ASYM_CTRL) begin
+      clamped[4:0] = limit_baseline(value[4:0]);
+      clamped[12:8] =
+          5'(limit(8'(value[12:8]), 8'(ASYM_CROSS_SHIFT_MIN), 8'(ASYM_CROSS_SHIFT_MAX)));
+    end
     if (32'(word) == MW_EQ_CTRL) begin
       clamped[4:0] = 5'(limit(8'(value[4:0]), 8'(EQ_MU_SHIFT_MIN), 8'd31));
     end
@@ -807,7 +819,11 @@ module sw_regs
   // the linter rejects a comparison that is always true.
   function automatic logic fields_in_range(mode_words_t words);
     logic signed [SAMPLE_W-1:0] bright;
+    logic [4:0] baseline_shift;
+    logic [4:0] cross_shift;
     bright = words[MW_DEF_LEVEL][25:16];
+    baseline_shift = words[MW_ASYM_CTRL][4:0];
+    cross_shift = words[MW_ASYM_CTRL][12:8];
     return words[MW_EQ_CTRL][4:0] >= 5'(EQ_MU_SHIFT_MIN)
         && bright >= BRIGHT_MIN && bright <= BRIGHT_MAX
         && words[MW_LQC_CTRL][2:0] >= 3'(LQC_WINDOW_SHIFT_MIN)
@@ -816,7 +832,10 @@ module sw_regs
         && words[MW_LQC_LIMIT][7:0] >= 8'd1 && words[MW_LQC_LIMIT][7:0] <= 8'(LQC_MEAN_LIMIT_MAX)
         && words[MW_LQC_LIMIT][15:8] >= 8'd1
         && words[MW_LQC_LIMIT][23:16] >= 8'd1
-        && words[MW_LQC_LIMIT][23:16] <= 8'(LQC_PHASE_LIMIT_MAX);
+        && words[MW_LQC_LIMIT][23:16] <= 8'(LQC_PHASE_LIMIT_MAX)
+        && (baseline_shift == '0 || baseline_shift >= 5'(ASYM_BASELINE_SHIFT_MIN))
+        && cross_shift >= 5'(ASYM_CROSS_SHIFT_MIN)
+        && cross_shift <= 5'(ASYM_CROSS_SHIFT_MAX);
   endfunction
 
   for (genvar mode = 0; mode < MODES; mode++) begin : g_entry_checks

@@ -59,7 +59,9 @@ module regs_safe_prop
         && cfg.lqc.settle_windows >= 4'd1
         && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd31
         && cfg.lqc.msq_limit >= 8'd1
-        && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64;
+        && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64
+        && (cfg.asym.baseline_shift == 5'd0 || cfg.asym.baseline_shift >= 5'd8)
+        && cfg.asym.cross_shift >= 5'd5 && cfg.asym.cross_shift <= 5'd8;
   endfunction
 
   function automatic logic joint_ok(mode_cfg_t cfg);
@@ -157,6 +159,38 @@ module regs_safe_prop
     if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
         && paddr_i == 16'h0100 + 16'(MW_LQC_LIMIT * 4)) begin
       assert (prdata[7:0] >= 8'd1 && prdata[7:0] <= 8'd31);
+    end
+  end
+
+  always_comb begin
+    if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
+        && paddr_i[7:0] == 8'(MW_ASYM_CTRL * 4) && paddr_i >= 16'h0100 && paddr_i < 16'h0500) begin
+      assert (prdata[12:8] >= 5'd5 && prdata[12:8] <= 5'd8);
+      assert (prdata[4:0] == 5'd0 || prdata[4:0] >= 5'd8);
+    end
+  end
+
+  // Each write of an unsafe shift stores the clamp of the merged value
+  logic [4:0] merged_baseline;
+  logic [4:0] merged_cross;
+
+  assign merged_baseline = pstrb_i[0] ? pwdata_i[4:0] : dut.entry_q[dut.addr_mode][MW_ASYM_CTRL][4:0];
+  assign merged_cross = pstrb_i[1] ? pwdata_i[12:8] : dut.entry_q[dut.addr_mode][MW_ASYM_CTRL][12:8];
+
+  always_comb begin
+    if (!first_q && rst_ni && dut.write_entry && 32'(dut.addr_word) == MW_ASYM_CTRL) begin
+      if (merged_baseline >= 5'd1 && merged_baseline <= 5'd7) begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][4:0] == 5'd8);
+      end else begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][4:0] == merged_baseline);
+      end
+      if (merged_cross < 5'd5) begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd5);
+      end else if (merged_cross > 5'd8) begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd8);
+      end else begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == merged_cross);
+      end
     end
   end
 

@@ -175,6 +175,7 @@ SWITCH_NOW = 1 << 9
 
 # Safe settings. Every entry resets to these words and to 0 elsewhere.
 RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
+               F.MW_ASYM_CTRL: 0x0000_0500,
                F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0000,
                F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101}
 
@@ -187,6 +188,9 @@ LQC_SETTLE_MIN = 1
 LQC_MEAN_LIMIT_MAX = 31
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
+ASYM_BASELINE_SHIFT_MIN = 8
+ASYM_CROSS_SHIFT_MIN = 5
+ASYM_CROSS_SHIFT_MAX = 8
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest
 CLAMPS = [
@@ -197,6 +201,7 @@ CLAMPS = [
     (F.MW_LQC_LIMIT, 0, 8, False, 1, LQC_MEAN_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 8, 8, False, 1, LQC_MSQ_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 16, 8, False, 1, LQC_PHASE_LIMIT_MAX),
+    (F.MW_ASYM_CTRL, 8, 5, False, ASYM_CROSS_SHIFT_MIN, ASYM_CROSS_SHIFT_MAX),
 ]
 
 
@@ -216,6 +221,9 @@ def clamp(word, value):
         number = F.sign(raw, width) if signed else raw
         number = min(max(number, lowest), highest)
         value = value & ~(((1 << width) - 1) << lsb) | (number & ((1 << width) - 1)) << lsb
+    # A baseline shift of 0 turns the digital-sum term off and stays, 1 to 7 store the minimum
+    if word == F.MW_ASYM_CTRL and 0 < value & 0x1F < ASYM_BASELINE_SHIFT_MIN:
+        value = value & ~0x1F | ASYM_BASELINE_SHIFT_MIN
     return value
 
 

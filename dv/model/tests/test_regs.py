@@ -54,6 +54,28 @@ def test_lock_quality_clamps():
     assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0001_0101
 
 
+def test_asymmetry_shift_clamps():
+    rf = regs.RegisterFile()
+    addr = mode_addr(1, F.MW_ASYM_CTRL)
+    assert read(rf, addr)[0] == 0x0000_0500
+    write(rf, addr, 0x00C8_0002)
+    assert read(rf, addr)[0] == 0x00C8_0508
+    write(rf, addr, 0x0000_1F00)
+    assert read(rf, addr)[0] == 0x0000_0800
+    for shift in range(32):
+        write(rf, addr, shift << 8 | shift)
+        baseline = shift if shift == 0 or shift >= 8 else 8
+        cross = min(max(shift, 5), 8)
+        assert read(rf, addr)[0] == cross << 8 | baseline, shift
+
+
+def test_asymmetry_clamp_reaches_the_units():
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(0, F.MW_ASYM_CTRL), 0x00C8_0002)
+    active = rf.cfg_active().asym
+    assert (active.baseline_shift, active.cross_shift) == (8, 5)
+
+
 def test_strobes_keep_a_clamped_field():
     rf = regs.RegisterFile()
     addr = mode_addr(0, F.MW_LQC_CTRL)

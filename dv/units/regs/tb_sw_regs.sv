@@ -169,6 +169,8 @@ module tb_sw_regs;
       "act_msq_limit": expect_value(name, 64'(cfg_active.lqc.msq_limit), 64'(value));
       "act_phase_limit": expect_value(name, 64'(cfg_active.lqc.phase_limit), 64'(value));
       "act_acq_shift": expect_value(name, 64'(cfg_active.asym.acq_shift), 64'(value));
+      "act_baseline_shift": expect_value(name, 64'(cfg_active.asym.baseline_shift), 64'(value));
+      "act_cross_shift": expect_value(name, 64'(cfg_active.asym.cross_shift), 64'(value));
       "act_acq_words": expect_value(name, 64'(cfg_active.asym.acq_words), 64'(value));
       "act_sync_len": expect_value(name, 64'(cfg_active.framer.sync_len), 64'(value));
       "pend_tolerance": expect_value(name, 64'(cfg_pending.framer.tolerance), 64'(value));
