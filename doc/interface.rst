@@ -638,8 +638,8 @@ are not recommended settings for any format.
      - ``SYNC_LEN`` 32, ``TOLERANCE`` 0
    * - 32
      - ``ASYM_CTRL``
-     - 0x0000_0500
-     - ``BASELINE_SHIFT`` 0 (digital-sum term off), ``CROSS_SHIFT`` 5
+     - 0x0000_0600
+     - ``BASELINE_SHIFT`` 0 (digital-sum term off), ``CROSS_SHIFT`` 6
    * - 34
      - ``EQ_CTRL``
      - 0x0000_0007
@@ -870,14 +870,14 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 0 is kept and turns the digital-sum term off, 1 to 7 store 8
        (``ASYM_BASELINE_SHIFT_MIN``)
    * - ``ASYM_CTRL.CROSS_SHIFT``
-     - 5
+     - 6
      - 8
      - ``ASYM_CROSS_SHIFT_MIN``, ``ASYM_CROSS_SHIFT_MAX``
 
 The names are the constants of ``sw_pkg``. A value below the lowest stores the lowest and
 a value above the highest stores the highest, with the one exception of
 ``BASELINE_SHIFT`` 0. For example, writing 0x00C8_0002 to ``ASYM_CTRL`` stores and reads
-0x00C8_0508, and writing 0x0000_1F00 stores 0x0000_0800. Because ``CROSS_SHIFT`` is never
+0x00C8_0608, and writing 0x0000_1F00 stores 0x0000_0800. Because ``CROSS_SHIFT`` is never
 0, a mode entry cannot turn the baseline loop off. Software that needs the baseline to
 stand still sets the freeze bit ``ADAPT_CTRL.BASELINE``.
 
@@ -1008,12 +1008,12 @@ the response outside it. "Check" means that the lock-quality check (see
        holds the baseline.
      - clamped
    * - ``ASYM_CTRL.CROSS_SHIFT``
-     - 5 to 8
+     - 6 to 8
      - With 0 the baseline never takes a DC step, and a relock leaves it off by the step.
        Above 8 the term takes a step of 40 sample units too slowly, and the baseline is
-       still 18 to 36 units off at the end of the lock target. Below 5 the loop is
-       underdamped or unstable, and its own noise moves the baseline by 16 units or more
-       (:doc:`units/asym`, Choosing the shifts).
+       still 17 to 36 units off at the end of the lock target. Below 6 the loop's own
+       noise moves the baseline by up to 11.5 units, which the mean test does not see, and
+       below 4 the loop rings or is unstable (:doc:`units/asym`, Choosing the shifts).
      - clamped
 
 Requests that meet

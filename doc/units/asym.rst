@@ -114,7 +114,7 @@ Fields
      - loop gain 2^-s, 0 turns the loop off, 17 to 31 act as 16
    * - ``CROSS_SHIFT``
      - ``ASYM_CTRL`` [12:8]
-     - unsigned, 5 to 8 (clamped)
+     - unsigned, 6 to 8 (clamped)
      - gain 2^-c of the crossing term, 0 turns the term off
    * - ``LIMIT_LEVEL``
      - ``ASYM_CTRL`` [25:16]
@@ -139,7 +139,7 @@ Fields
      - decision words in the acquisition phase, 0 for no acquisition phase
 
 The registers clamp both shifts at write (:doc:`../interface`, Safe settings), so the
-unit never sees ``BASELINE_SHIFT`` 1 to 7 or ``CROSS_SHIFT`` outside 5 to 8 at the top
+unit never sees ``BASELINE_SHIFT`` 1 to 7 or ``CROSS_SHIFT`` outside 6 to 8 at the top
 level. The unit itself takes every 5-bit value as stated here, and its own testbench and
 proofs use the full range. With both shifts 0 and ``BOOST`` = 0 both outputs equal the
 input word, delayed.
@@ -257,13 +257,18 @@ units on nearly every stream (up to 16.6 units at c = 4). Above 7 a DC step of 4
 units is taken too slowly to hold lock. With c = 0 the digital-sum term never takes such a
 step, so c = 0 is unsafe wherever the signal can carry one, and an archive disc can.
 
-The registers clamp s from 1 to 7 to 8 and c to the range 5 to 8. We call a value unsafe
-when the loop alone can leave the baseline 16 sample units or more from its level, which
-is the recommended ``MEAN_LIMIT`` and the size of baseline fault that the lock-quality check
-exists to catch. The time constant of the crossing term is about 2^c / N words against a
-loop latency of 3 words plus 5 clocks, so small shifts ring. On the DC-step streams at
-s = 8 (``sweep_field.py --field asym__cross_shift``, seeds 77, 74 and 80 on ARC, BD4 and
-DVD8) the model measured these figures:
+The registers clamp s from 1 to 7 to 8 and c to the range 6 to 8. A value is unsafe when
+the loop alone can move the baseline by more than the decisions stand and the check does
+not see it. The time constant of the crossing term is about 2^c / N words against a loop
+latency of 3 words plus 5 clocks, so small shifts ring. Below 6 the loop's own noise
+leaves the baseline outside the band of 4 sample units on nearly every stream (4 of 80 mark
+streams meet the targets at c = 5, with up to 11.5 units). That offset stays under the
+recommended ``MEAN_LIMIT`` of 16, so the check lets it pass while it costs margin at the
+operating point. Above 8 the term takes the step too slowly, and the baseline is still
+17 to 36 units off at the end of the lock target. We measured the DC-step streams at
+s = 8 (seeds 77, 74 and 80 on ARC, BD4 and DVD8) with ``sweep_field.py --field
+asym__cross_shift`` on the model with the register clamp bypassed, because through the
+registers every c outside 6 to 8 is stored clamped:
 
 .. list-table::
    :header-rows: 1
@@ -289,10 +294,18 @@ DVD8) the model measured these figures:
      - 11.5 (1,032)
      - not run
      - 9.5 (448)
+   * - 5
+     - 7.5 (1,032)
+     - not run
+     - 6.5 (448)
    * - 8
      - 7.0 (11,076)
      - 4.9 (424)
      - 7.3 (448)
+   * - 9
+     - 17.2 (never)
+     - not run
+     - 17.1 (448)
    * - 10
      - 18.2 (never)
      - 24.0 (424)
@@ -303,10 +316,11 @@ DVD8) the model measured these figures:
      - 7.8 (11,004)
 
 No stream sent an unflagged wrong bit at any c, because the lock-quality check erased every
-window in which the baseline was off. The lowest safe shift is 5 and not 4, because the
-five-seed sweep below found up to 16.6 units at c = 4. At c = 9 it found up to 36 units.
-At c = 16 all three streams lose lock at the step and relock at exactly the bit they do
-with c = 0, so there the term has no part in taking the step.
+window in which the baseline was off by more than its mean limit. At c = 16 all three
+streams lose lock at the step and relock at exactly the bit they do with c = 0, so there the
+term has no part in taking the step. Note that a write of 0 stores 6. On 10 % short marks on DVD8 (seed 79) the baseline then
+sits 6.5 units from its level, where c = 0 holds it within 0.5 units but leaves any DC step
+in place.
 
 Because the term waits for TRACK, it can neither delay nor speed up the timing loop's
 first TRACK. The mark streams below lock at the same bit at every c as with c = 0, except
