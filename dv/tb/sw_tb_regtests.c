@@ -348,15 +348,15 @@ static void slave_errors(void) {
     expect(MODE_WORD(1, WORD_ASYM_CTRL), 0x00C80000u | cross << 8 | baseline);
   }
   sw_apb_write((int)MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80002);
-  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80508);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80608);
   write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00001F1F, 0x2);
   expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80808);
   write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000000, 0x1);
   expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80800);
   write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000301, 0x3);
-  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80508);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00C80608);
   write_strobe(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000000, 0x4);
-  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000508);
+  expect(MODE_WORD(2, WORD_ASYM_CTRL), 0x00000608);
 
   /* pprot is ignored */
   sw_apb_access(1, (int)SW_PRML_IRQ_ENABLE, 0x21, 0xF, 7, 0, 0);

@@ -89,7 +89,7 @@ package sw_pkg;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
   localparam int DEF_BRIGHT_LEVEL_MAX = 225;
   localparam int ASYM_BASELINE_SHIFT_MIN = 8;
-  localparam int ASYM_CROSS_SHIFT_MIN = 5;
+  localparam int ASYM_CROSS_SHIFT_MIN = 6;
   localparam int ASYM_CROSS_SHIFT_MAX = 8;
 
   // Enumerations

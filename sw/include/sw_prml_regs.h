@@ -378,7 +378,7 @@
 /* Mode entry words that do not reset to zero */
 #define SW_PRML_MW_SYNC_MASK_RESET                       0xFFFFFFFFu
 #define SW_PRML_MW_FRAMER_CTRL_RESET                     0x00000020u
-#define SW_PRML_MW_ASYM_CTRL_RESET                       0x00000500u
+#define SW_PRML_MW_ASYM_CTRL_RESET                       0x00000600u
 #define SW_PRML_MW_EQ_CTRL_RESET                         0x00000007u
 #define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320000u
 #define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
@@ -398,7 +398,7 @@
 #define SW_PRML_LQC_PHASE_LIMIT_MAX                      64u
 /* BASELINE_SHIFT 0 is kept, 1 to 7 store the minimum */
 #define SW_PRML_ASYM_BASELINE_SHIFT_MIN                  8u
-#define SW_PRML_ASYM_CROSS_SHIFT_MIN                     5u
+#define SW_PRML_ASYM_CROSS_SHIFT_MIN                     6u
 #define SW_PRML_ASYM_CROSS_SHIFT_MAX                     8u
 
 /* DECIM codes */

@@ -61,7 +61,7 @@ module regs_safe_prop
         && cfg.lqc.msq_limit >= 8'd1
         && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64
         && (cfg.asym.baseline_shift == 5'd0 || cfg.asym.baseline_shift >= 5'd8)
-        && cfg.asym.cross_shift >= 5'd5 && cfg.asym.cross_shift <= 5'd8;
+        && cfg.asym.cross_shift >= 5'd6 && cfg.asym.cross_shift <= 5'd8;
   endfunction
 
   function automatic logic joint_ok(mode_cfg_t cfg);
@@ -165,7 +165,7 @@ module regs_safe_prop
   always_comb begin
     if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
         && paddr_i[7:0] == 8'(MW_ASYM_CTRL * 4) && paddr_i >= 16'h0100 && paddr_i < 16'h0500) begin
-      assert (prdata[12:8] >= 5'd5 && prdata[12:8] <= 5'd8);
+      assert (prdata[12:8] >= 5'd6 && prdata[12:8] <= 5'd8);
       assert (prdata[4:0] == 5'd0 || prdata[4:0] >= 5'd8);
     end
   end
@@ -184,8 +184,8 @@ module regs_safe_prop
       end else begin
         assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][4:0] == merged_baseline);
       end
-      if (merged_cross < 5'd5) begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd5);
+      if (merged_cross < 5'd6) begin
+        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd6);
       end else if (merged_cross > 5'd8) begin
         assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd8);
       end else begin

@@ -175,7 +175,7 @@ SWITCH_NOW = 1 << 9
 
 # Safe settings. Every entry resets to these words and to 0 elsewhere.
 RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
-               F.MW_ASYM_CTRL: 0x0000_0500,
+               F.MW_ASYM_CTRL: 0x0000_0600,
                F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0000,
                F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101}
 
@@ -189,7 +189,7 @@ LQC_MEAN_LIMIT_MAX = 31
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
 ASYM_BASELINE_SHIFT_MIN = 8
-ASYM_CROSS_SHIFT_MIN = 5
+ASYM_CROSS_SHIFT_MIN = 6
 ASYM_CROSS_SHIFT_MAX = 8
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest

@@ -57,15 +57,15 @@ def test_lock_quality_clamps():
 def test_asymmetry_shift_clamps():
     rf = regs.RegisterFile()
     addr = mode_addr(1, F.MW_ASYM_CTRL)
-    assert read(rf, addr)[0] == 0x0000_0500
+    assert read(rf, addr)[0] == 0x0000_0600
     write(rf, addr, 0x00C8_0002)
-    assert read(rf, addr)[0] == 0x00C8_0508
+    assert read(rf, addr)[0] == 0x00C8_0608
     write(rf, addr, 0x0000_1F00)
     assert read(rf, addr)[0] == 0x0000_0800
     for shift in range(32):
         write(rf, addr, shift << 8 | shift)
         baseline = shift if shift == 0 or shift >= 8 else 8
-        cross = min(max(shift, 5), 8)
+        cross = min(max(shift, 6), 8)
         assert read(rf, addr)[0] == cross << 8 | baseline, shift
 
 
@@ -73,7 +73,7 @@ def test_asymmetry_clamp_reaches_the_units():
     rf = regs.RegisterFile()
     write(rf, mode_addr(0, F.MW_ASYM_CTRL), 0x00C8_0002)
     active = rf.cfg_active().asym
-    assert (active.baseline_shift, active.cross_shift) == (8, 5)
+    assert (active.baseline_shift, active.cross_shift) == (8, 6)
 
 
 def test_strobes_keep_a_clamped_field():
