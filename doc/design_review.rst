@@ -273,9 +273,10 @@ with ``make test-<name>`` and a proof under ``make formal``.
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
        ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
        recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) now leaves no unflagged
-       bit but does not relock, and the same step at ``BASELINE_SHIFT`` 2
-       (``top_asym_dc_step_bypass_ARC``) still sends 27 wrong bits unflagged (known
-       failures).
+       bit but does not relock. The same step written at ``BASELINE_SHIFT`` 2 and
+       ``CROSS_SHIFT`` 0, which the registers store as 8 and 6
+       (``top_asym_dc_step_bypass_ARC``), keeps lock and leaves no unflagged bit, but its
+       baseline ends 4.5 units off against 4 (known failures).
    * - LQ-4
      - Clamping each field alone cannot keep settings safe where fields interact. A sync
        tolerance of 3 is safe with 32 care bits (a chance match of about 1.3e-6 per

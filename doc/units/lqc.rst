@@ -614,7 +614,7 @@ Passed windows before the archive DC step
 
 The archive DC-step stream (seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, a
 setting that the registers clamp, can look as if 27 wrong bits leave unflagged. We traced
-them on the model. All 27 lie in the framer-input window 9,728 to 9,855, which is judged
+them on the model with the register clamp bypassed. All 27 lie in the framer-input window 9,728 to 9,855, which is judged
 in TRACK and passes every test:
 
 .. list-table::
