@@ -642,8 +642,12 @@ are not recommended settings for any format.
      - ``MU_SHIFT`` 7
    * - 49
      - ``DEF_LEVEL``
-     - 0x0032_0000
-     - ``BRIGHT_LEVEL`` 50
+     - 0x0032_0080
+     - ``DROPOUT_LEVEL`` 128, ``BRIGHT_LEVEL`` 50
+   * - 50
+     - ``DEF_GUARD``
+     - 0x0000_0038
+     - ``PRE_GUARD`` 56, ``POST_GUARD`` 0
    * - 52
      - ``LQC_CTRL``
      - 0x0000_0103
@@ -652,6 +656,10 @@ are not recommended settings for any format.
      - ``LQC_LIMIT``
      - 0x0001_0101
      - ``MEAN_LIMIT``, ``MSQ_LIMIT`` and ``PHASE_LIMIT`` 1
+   * - 54
+     - ``DEF_HYST``
+     - 0x0040_0060
+     - ``DROPOUT_HYST`` 96, ``BRIGHT_HYST`` 64
 
 The mapped words:
 
@@ -755,15 +763,15 @@ The mapped words:
      - :doc:`units/viterbi`
    * - 48
      - ``DEF_ENV``
-     - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8]
+     - ``ATTACK_SHIFT`` [4:0], ``DECAY_SHIFT`` [12:8] (clamped)
      - :doc:`units/defect`
    * - 49
      - ``DEF_LEVEL``
-     - ``DROPOUT_LEVEL`` [9:0], ``BRIGHT_LEVEL`` [25:16] (clamped)
+     - ``DROPOUT_LEVEL`` [9:0] (clamped), ``BRIGHT_LEVEL`` [25:16] (clamped)
      - :doc:`units/defect`
    * - 50
      - ``DEF_GUARD``
-     - ``PRE_GUARD`` [7:0], ``POST_GUARD`` [19:8]
+     - ``PRE_GUARD`` [7:0] (clamped), ``POST_GUARD`` [19:8]
      - :doc:`units/defect`
    * - 51
      - ``ASYM_ACQ``
@@ -778,6 +786,10 @@ The mapped words:
      - ``LQC_LIMIT``
      - ``MEAN_LIMIT`` [7:0], ``MSQ_LIMIT`` [15:8], ``PHASE_LIMIT`` [23:16], all clamped
      - :doc:`units/lqc`
+   * - 54
+     - ``DEF_HYST``
+     - ``DROPOUT_HYST`` [9:0], ``BRIGHT_HYST`` [25:16], both clamped
+     - :doc:`units/defect`
 
 Mode switching
 --------------
@@ -834,11 +846,31 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 7
      - 31
      - ``EQ_MU_SHIFT_MIN``
+   * - ``DEF_ENV.DECAY_SHIFT``
+     - 0
+     - 2
+     - ``DEF_DECAY_SHIFT_MAX``
+   * - ``DEF_LEVEL.DROPOUT_LEVEL``
+     - 128
+     - 1023
+     - ``DEF_DROPOUT_LEVEL_MIN``
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50
      - 225
      - Compared as a signed 10-bit value, so 0 and every negative value store 50
        (``DEF_BRIGHT_LEVEL_MIN``, ``DEF_BRIGHT_LEVEL_MAX``)
+   * - ``DEF_GUARD.PRE_GUARD``
+     - 56
+     - 255
+     - ``DEF_PRE_GUARD_MIN``. The defect detector uses at most 60.
+   * - ``DEF_HYST.DROPOUT_HYST``
+     - 96
+     - 1023
+     - ``DEF_DROPOUT_HYST_MIN``
+   * - ``DEF_HYST.BRIGHT_HYST``
+     - 64
+     - 1023
+     - ``DEF_BRIGHT_HYST_MIN``
    * - ``LQC_CTRL.WINDOW_SHIFT``
      - 3
      - 5
@@ -938,11 +970,40 @@ the response outside it. "Check" means that the lock-quality check (see
        detector then decides almost every bit wrong while the timing loop stays in
        ``TRACK`` on the threshold decisions (:doc:`units/adeq`).
      - clamped
+   * - ``DEF_ENV.DECAY_SHIFT``
+     - 0 to 2
+     - At 3 a defect can take 83 bits to be seen, more than the largest pre-guard of 60
+       reaches back, so its first bits would leave in error (:doc:`units/defect`).
+     - clamped
+   * - ``DEF_LEVEL.DROPOUT_LEVEL``
+     - 128 and above
+     - The envelope amplitude inside a dropout stays at about 120 to 170 at the operating
+       point, so a lower level sees a dropout late or never. The clamp also means that
+       dropouts can no longer be turned off with 0.
+     - clamped
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50 to 225
      - Above 225 a bright defect is seen after the pre-guard and its first bits leave in
        error. Below 50 ordinary data crosses the level (:doc:`units/defect`). The clamp
        also means that bright defects can no longer be turned off with 0.
+     - clamped
+   * - ``DEF_GUARD.PRE_GUARD``
+     - 56 and above
+     - The detector may see a defect up to 39 bits after its first bit, and the bits
+       just ahead of it can be decided wrong as well. A shorter pre-guard leaves them
+       unflagged.
+     - clamped
+   * - ``DEF_HYST.DROPOUT_HYST``
+     - 96 and above
+     - Inside a dropout the envelope amplitude rises up to about 110 sample units above its
+       median at the operating point. A narrower band lets the flag fall inside the
+       dropout, and the bits between two parts of it leave unflagged.
+     - clamped
+   * - ``DEF_HYST.BRIGHT_HYST``
+     - 64 and above
+     - Inside a bright defect the bottom envelope dips about 110 sample units below its
+       median at the operating point, and a narrower band lets the flag fall, as for
+       dropouts.
      - clamped
    * - ``LQC_CTRL.WINDOW_SHIFT``
      - 3 to 5

@@ -92,41 +92,95 @@ Fields
      - gain 2^-a of an envelope moving outwards
    * - ``DECAY_SHIFT``
      - ``DEF_ENV`` [12:8]
-     - unsigned, 0 to 31
+     - unsigned, 0 to 2 (clamped)
      - gain 2^-d of an envelope moving inwards
    * - ``DROPOUT_LEVEL``
      - ``DEF_LEVEL`` [9:0]
-     - unsigned sample units, 0 to 1023
-     - a word is a dropout when the amplitude is below this, 0 turns dropouts off
+     - unsigned sample units, 128 to 1023 (clamped)
+     - a dropout starts when the amplitude falls below this
    * - ``BRIGHT_LEVEL``
      - ``DEF_LEVEL`` [25:16]
-     - two's complement sample, -512 to 511
-     - a word is a bright defect when the bottom envelope is above this, 0 turns bright
-       defects off
+     - two's complement sample, 50 to 225 (clamped)
+     - a bright defect starts when the bottom envelope rises above this
+   * - ``DROPOUT_HYST``
+     - ``DEF_HYST`` [9:0]
+     - unsigned sample units, 96 to 1023 (clamped)
+     - a dropout ends when the amplitude is back above ``DROPOUT_LEVEL`` plus this
+   * - ``BRIGHT_HYST``
+     - ``DEF_HYST`` [25:16]
+     - unsigned sample units, 64 to 1023 (clamped)
+     - a bright defect ends when the bottom envelope is back below ``BRIGHT_LEVEL`` minus
+       this
    * - ``PRE_GUARD``
      - ``DEF_GUARD`` [7:0]
-     - unsigned bits, 0 to 255
-     - erased bits before the first defective bit, clamped to 60
+     - unsigned bits, 56 to 255 (clamped)
+     - erased bits before the first defective bit, used up to 60
    * - ``POST_GUARD``
      - ``DEF_GUARD`` [19:8]
      - unsigned bits, 0 to 4095
      - erased and frozen bits after the last defective bit
 
-A mode entry of zeros turns the detector off: no defect is ever reported and nothing is
+The clamps are applied by the registers when the word is written (see
+:doc:`../interface`). The unit itself takes any value, and a working copy of zeros, as
+after a soft reset, turns the detector off: no defect is ever reported and nothing is
 erased.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
 
-We recommend ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2, ``DROPOUT_LEVEL`` 120, ``PRE_GUARD``
-32, ``POST_GUARD`` 64 and ``BRIGHT_LEVEL`` 128 for every format, with the front-end gain
-putting long runs at about +/-256 sample units. ``BRIGHT_LEVEL`` must lie between 50 and
-225 at that amplitude. A bright defect moves the bottom envelope to about +256, and the
-closer the level lies to it, the later the defect is seen. At 300 the bright defect of
-the ``bright`` stream on BD4 is seen about 76 bits in, past the pre-guard, and 14 bits in
-error leave without an erasure. Below 50 the bottom envelope of ordinary data crosses
-the level now and then, and at 25 a DVD8 stream is erased so often that it locks at bit
-18,518 instead of 622.
+The front-end gain puts long runs at about +/-256 sample units, so the envelope
+amplitude of clean data is about 400 and that of a dropout about 140 at the operating
+point. We recommend these values, which are also the rows of the model's mode tables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ARC
+     - every other row
+   * - ``ATTACK_SHIFT``
+     - 1
+     - 1
+   * - ``DECAY_SHIFT``
+     - 2
+     - 2
+   * - ``DROPOUT_LEVEL``
+     - 176
+     - 192
+   * - ``DROPOUT_HYST``
+     - 96
+     - 96
+   * - ``BRIGHT_LEVEL``
+     - 128
+     - 128
+   * - ``BRIGHT_HYST``
+     - 64
+     - 64
+   * - ``PRE_GUARD``
+     - 60
+     - 60
+   * - ``POST_GUARD``
+     - 64
+     - 64
+
+The dropout level sits between the two amplitudes. At the operating point the envelope
+amplitude inside a dropout has a median of 121 (CD8) to 167 (BD4) and reaches 253 (BD4),
+while clean data never went below 181 on ARC and 211 on every other row, over three
+streams of 20,000 bits per row. ARC gets a lower level because its clean amplitude dips
+furthest. The dropout ends at 288 (272 on ARC), above every amplitude seen inside a
+dropout, so the flag stays up for the whole defect. On the same streams a level of 120
+without hysteresis broke every dropout into 8 to 21 short defects and missed one DVD8
+dropout entirely, and the recommended settings report each dropout and bright defect as
+one defect with no false defect in clean data.
+
+``BRIGHT_LEVEL`` must lie between 50 and 225 at that amplitude. A bright defect moves the
+bottom envelope to about +256, and the closer the level lies to it, the later the defect
+is seen. At 300 the bright defect of the ``bright`` stream on BD4 is seen about 76 bits
+in, past the pre-guard, and 14 bits in error leave without an erasure. Below 50 the
+bottom envelope of ordinary data crosses the level now and then, and at 25 a DVD8 stream
+is erased so often that it locks at bit 18,518 instead of 622. Inside a bright defect the
+bottom envelope dips to 122 (DVD8), so the flag needs the band of 64 below the level to
+stay up.
 
 .. list-table:: ``BRIGHT_LEVEL`` on the model, ``bright`` stream, seed 54, 20,000 bits, unflagged errors in the defect
    :header-rows: 1
@@ -155,6 +209,9 @@ the level now and then, and at 25 a DVD8 stream is erased so often that it locks
      - 14
      - 1
      - 4
+
+The ``BRIGHT_LEVEL`` table was measured without hysteresis, before ``DEF_HYST`` existed
+in the entry, and was not run again.
 
 Envelope followers
 ------------------
@@ -200,14 +257,25 @@ last two envelope updates and selects by whether the extremes stage holds a word
 Defect condition
 ----------------
 
-Word k is defective when ``c[k] = dropout or bright`` holds on the envelopes after the
-word, with L the dropout level and H the bright level (a two's complement sample)::
+The dropout flag D and the bright flag F are kept from word to word and are 0 after
+``rst_ni`` or a soft reset. Each flag rises at its level and falls only once the envelope
+has come back past the level by its hysteresis, so noise around the level does not make
+it toggle. With L the dropout level, H the bright level (a two's complement sample), Hd
+and Hb the two hysteresis fields, and the envelopes after word k::
 
-    dropout = (L != 0) and (P' - B' < L * 256)
-    bright  = (H != 0) and (B' > H * 256)
+    D[k] = (L != 0) and ( P' - B' < L * 256
+                          or (D[k-1] and P' - B' < (L + Hd) * 256) )
+    F[k] = (H != 0) and ( B' > H * 256
+                          or (F[k-1] and B' > (H - Hb) * 256) )
+    c[k] = D[k] or F[k]
 
-The difference P' - B' is signed, so a peak envelope that has fallen below the bottom
-envelope also counts as a dropout.
+Word k is defective when ``c[k]`` is 1. The difference P' - B' is signed, so a peak
+envelope that has fallen below the bottom envelope also counts as a dropout. L + Hd is
+formed in 11 bits and H - Hb as a 12-bit signed value, so neither wraps. For example,
+with L = 192 and Hd = 96 a dropout starts on the first word whose amplitude is below 192
+and lasts until a word brings it to 288 or more. A level of 0 clears its flag at once, and
+the flags use the fields of the word that is being decided, so a mode switch that changes
+a level or a band applies from the tagged word on.
 
 Defects and guards
 ------------------
@@ -306,15 +374,75 @@ defect state and the word's marks are registered at the end of t + 3. ``defect_o
 the result from clock t + 4 until the next valid word changes it. ``start`` and ``stop``
 are high for one clock.
 
-The detection latency of a defect adds the envelope's own response to this pipeline. A
-full dropout of a signal with amplitude A leaves an amplitude of about
-``A * (1 - 2^-d)^k`` after k words, because both envelopes decay towards zero, and the
-dropout is seen on the first word where that is below L. For example, with d = 2 and
-L = A / 4 it is seen on the fifth word of the dropout (20 bits). The timing loop
-restores its integrator from a copy taken 16 decision words before HOLD, and its decision
-word for bit word k arrives 3 words plus 4 clocks after the bit word, so the copy predates
-the defect when the envelope response is at most 19 words. Software must keep d, L and A
-within that, and ``DECAY_SHIFT`` of 3 or less meets it for every L above A / 8.
+Detection latency and pre-guard
+-------------------------------
+
+The pipeline above is counted in clocks, but what matters for the erasures is the
+detection latency in bits: from the first bit of a defect to ``first``, the lane 0 of the
+first defective word. It comes from the envelope's own response, because both envelopes
+move inwards at 2^-d per word. We bound it for defects that are deep enough to be told
+from data:
+
+- a dropout whose samples all lie within a band 64 sample units narrower than L;
+- a bright defect whose samples all lie at least 64 sample units above H.
+
+Take a dropout that starts at lane 1 of word w. Word w still carries clean samples, so the
+envelopes may hold anything up to full scale (P - B = 1023 sample units) after it. After j
+dropout words each envelope has closed on the band by ``(1 - 2^-d)^j``, so the amplitude is
+at most the band plus ``1023 * (1 - 2^-d)^j``, and the dropout is seen once that
+remainder is below 64. The arithmetic shift rounds an inward step of the peak up and one
+of the bottom down by less than one fraction LSB, which does not change the counts below.
+The bright defect is the same with the bottom envelope alone, which starts no lower than
+-512 and closes on a level at most H + 64 = 289.
+
+.. list-table:: Largest detection latency
+   :header-rows: 1
+
+   * - ``DECAY_SHIFT``
+     - Dropout words j
+     - Bright words j
+     - Latency in bits
+   * - 0
+     - 1
+     - 1
+     - 3
+   * - 1
+     - 4
+     - 4
+     - 15
+   * - 2 (recommended, largest allowed)
+     - 10
+     - 9
+     - 39
+
+The latency is 4 j - 1 bits, the worst case being a defect that starts at lane 1. The
+dropout count holds for every L, because the band is tied to L, and the bright count is
+largest at H = 225. With a clean amplitude of about 512 instead of full scale, the
+recommended settings see a dropout after at most 7 words (27 bits). A ``DECAY_SHIFT`` of
+3 would need 21 words (83 bits), more than the mark line can reach back, so the registers
+clamp the field to 2.
+
+The erasure must begin before the first bit whose decision the defect can spoil, which
+lies ahead of the defect's first bit. The PR(a,b,b,a) response reaches 3 bits back, and the
+Viterbi survivors of the bits just ahead of the defect merge only after some of its
+samples. The registers therefore clamp ``PRE_GUARD`` to at least 56 bits, which is the
+latency of 39 bits plus 17 bits ahead of the defect, and the unit uses at most 60. We
+chose the clamp over adding the latency inside the unit because the latency depends on
+fields of two other words, and a clamp keeps the unit's erasure rule as simple as the
+proofs state it. The pre-guard is taken from the mark line, which the framer input reaches
+15 words plus 8 clocks after the detector has seen the same bits, so no bit is buffered
+for it.
+
+The timing loop restores its integrator from a copy taken 16 decision words before HOLD,
+and its decision word for bit word k arrives 3 words plus 4 clocks after the bit word, so
+the copy predates the defect when the detection takes at most 19 words. The largest
+latency of 10 words meets that. A lock monitor that waits for the defect detector before
+it commits a verdict must allow the same 39 bits.
+
+The bound does not cover a shallow defect, one that leaves more amplitude than the band
+allows. Such a defect is seen late or not at all, and its bits are left to the
+lock-quality check. At the operating point a dropout of the channel model to 10 % of the
+signal meets the band at the recommended level (see `Recommended settings`_).
 
 Soft reset and mode switching
 -----------------------------
