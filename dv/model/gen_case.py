@@ -37,7 +37,7 @@ EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
 # detection latency): decay 2^-2 per word, and a level low enough that the 14T run of the
 # DVD sync does not collapse the envelopes below it
 DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
-                 "defect__dropout_level": 120, "defect__bright_level": 200}
+                 "defect__bright_level": 200}
 # Two dropouts 40 bits apart hold the loop as one defect, because the freeze stays high
 # between them (about 1,100 bits). This limit covers the pair, and at the recommended 600
 # the hold expires and the loop relocks.

@@ -41,7 +41,8 @@ class DefectState(Packed):
 
 def working_copy(cfg):
     if cfg is None:
-        return SimpleNamespace(attack=0, decay=0, dropout=0, bright=0, pre_guard=0, post_guard=0)
+        return SimpleNamespace(attack=0, decay=0, dropout=0, bright=0, pre_guard=0, post_guard=0,
+                               dropout_hyst=0, bright_hyst=0)
     fields = cfg.defect
     return SimpleNamespace(
         attack=fields.attack_shift,
@@ -50,6 +51,8 @@ def working_copy(cfg):
         bright=sign(fields.bright_level, LEVEL_W),
         pre_guard=min(fields.pre_guard, PRE_GUARD_MAX),
         post_guard=fields.post_guard,
+        dropout_hyst=fields.dropout_hyst,
+        bright_hyst=fields.bright_hyst,
     )
 
 
@@ -72,6 +75,8 @@ class Defect:
     def _clear(self):
         self.peak = PEAK_RESET
         self.bottom = BOTTOM_RESET
+        self.dropout = False
+        self.bright = False
         self.active = False
         self.remaining = 0
         self.first = 0
@@ -115,10 +120,15 @@ class Defect:
         samples = word.sample
         self.peak = follow(self.peak, max(samples), copy.attack, copy.decay, True)
         self.bottom = follow(self.bottom, min(samples), copy.attack, copy.decay, False)
-        dropout = copy.dropout != 0 and self.peak - self.bottom < copy.dropout * FRACTION
-        bright = copy.bright != 0 and self.bottom > copy.bright * FRACTION
+        amplitude = self.peak - self.bottom
+        self.dropout = copy.dropout != 0 and (
+            amplitude < copy.dropout * FRACTION
+            or (self.dropout and amplitude < (copy.dropout + copy.dropout_hyst) * FRACTION))
+        self.bright = copy.bright != 0 and (
+            self.bottom > copy.bright * FRACTION
+            or (self.bright and self.bottom > (copy.bright - copy.bright_hyst) * FRACTION))
         self.mids.append((self.peak + self.bottom + 256) >> 9)
-        defective = dropout or bright
+        defective = self.dropout or self.bright
 
         index = word.index & INDEX_MASK
         start = stop = False

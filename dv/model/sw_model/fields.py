@@ -31,6 +31,7 @@ MW_DEF_GUARD = 50
 MW_ASYM_ACQ = 51
 MW_LQC_CTRL = 52
 MW_LQC_LIMIT = 53
+MW_DEF_HYST = 54
 
 # (group, field, word, lsb, width, signed)
 FIELDS = [
@@ -89,6 +90,8 @@ FIELDS = [
     ("defect", "bright_level", MW_DEF_LEVEL, 16, 10, True),
     ("defect", "pre_guard", MW_DEF_GUARD, 0, 8, False),
     ("defect", "post_guard", MW_DEF_GUARD, 8, 12, False),
+    ("defect", "dropout_hyst", MW_DEF_HYST, 0, 10, False),
+    ("defect", "bright_hyst", MW_DEF_HYST, 16, 10, False),
     ("lqc", "window_shift", MW_LQC_CTRL, 0, 3, False),
     ("lqc", "settle_windows", MW_LQC_CTRL, 8, 4, False),
     ("lqc", "viol_limit", MW_LQC_CTRL, 16, 8, False),

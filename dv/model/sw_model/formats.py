@@ -124,6 +124,10 @@ PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 BASELINE_ACQ_SHIFT = 4
 BASELINE_ACQ_WORDS = 64
 
+# Defect dropout level in sample units. The archive row's clean envelope dips lowest at its
+# operating point, so it gets a lower level.
+DROPOUT_LEVEL = {"ARC": 176}
+
 # Lock-quality check, windows of 32 words, as calibrated on the model's LMS error
 LQC_VALUES = {"window_shift": 5, "settle_windows": 2, "viol_limit": 8, "mean_limit": 16,
               "msq_limit": 200, "phase_limit": 48}
@@ -203,10 +207,12 @@ def values(row, **overrides):
         "defect": {
             "attack_shift": 1,
             "decay_shift": 2,
-            "dropout_level": 120,
+            "dropout_level": DROPOUT_LEVEL.get(fmt.row, 192),
             "bright_level": 128,
-            "pre_guard": 32,
+            "pre_guard": 60,
             "post_guard": 64,
+            "dropout_hyst": 96,
+            "bright_hyst": 64,
         },
         "lqc": dict(LQC_VALUES),
     }

@@ -316,3 +316,30 @@ def test_crossing_gate_follows_lock_state_at_top():
     assert stepped > 100
     assert entry - 2 in [clock for clock, *_ in seen]
     assert all(after == 0 for clock, _, _, _, after, _, _ in seen if clock < entry)
+
+
+def test_dropout_hysteresis_holds_flag():
+    """Words whose swing wanders between 150 and 250 around a level of 192: without a band
+    the flag toggles, with a band of 96 it rises once and falls only on clean data."""
+    rng = np.random.default_rng(9)
+    swings = [300] * 30 + list(rng.integers(75, 126, size=120)) + [300] * 30
+    starts = {}
+    for band in (0, 96):
+        unit = defect.Defect(defect_cfg(attack_shift=0, decay_shift=0, dropout_level=192,
+                                        dropout_hyst=band, bright_level=0, post_guard=0))
+        states = [unit.push(k, bit_word(4 * k, (s, -s, s, -s)))[0][1] for k, s in enumerate(swings)]
+        starts[band] = sum(s.start for s in states)
+        if band:
+            assert [s.active for s in states].index(1) >= 30
+            assert not states[-1].active
+    assert starts[0] > 10 and starts[96] == 1
+
+
+def test_bright_hysteresis_band():
+    """The bright flag rises above the level and falls only below the level minus the band."""
+    unit = defect.Defect(defect_cfg(attack_shift=0, decay_shift=0, dropout_level=0,
+                                    bright_level=128, bright_hyst=64, post_guard=0))
+    bottoms = [-200, 140, 100, 70, 64, 63, 140]
+    states = [unit.push(k, bit_word(4 * k, (b, b + 300, b, b + 300)))[0][1]
+              for k, b in enumerate(bottoms)]
+    assert [s.active for s in states] == [0, 1, 1, 1, 0, 0, 1]

@@ -38,8 +38,24 @@ def test_bright_level_is_signed():
     addr = mode_addr(0, F.MW_DEF_LEVEL)
     for written, stored in ((0, 50), (0x3FF, 50), (0x200, 50), (49, 50), (50, 50),
                             (128, 128), (225, 225), (226, 225), (300, 225), (0x1FF, 225)):
-        write(rf, addr, written << 16 | 120)
-        assert read(rf, addr)[0] == stored << 16 | 120, written
+        write(rf, addr, written << 16 | 192)
+        assert read(rf, addr)[0] == stored << 16 | 192, written
+
+
+def test_defect_clamps():
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(1, F.MW_DEF_ENV), 0x0000_1F1F)
+    assert read(rf, mode_addr(1, F.MW_DEF_ENV))[0] == 0x0000_021F
+    write(rf, mode_addr(1, F.MW_DEF_LEVEL), 0x0080_007F)
+    assert read(rf, mode_addr(1, F.MW_DEF_LEVEL))[0] == 0x0080_0080
+    write(rf, mode_addr(1, F.MW_DEF_GUARD), 0x0004_0020)
+    assert read(rf, mode_addr(1, F.MW_DEF_GUARD))[0] == 0x0004_0038
+    write(rf, mode_addr(1, F.MW_DEF_GUARD), 0x0004_00FF)
+    assert read(rf, mode_addr(1, F.MW_DEF_GUARD))[0] == 0x0004_00FF
+    write(rf, mode_addr(1, F.MW_DEF_HYST), 0)
+    assert read(rf, mode_addr(1, F.MW_DEF_HYST))[0] == 0x0040_0060
+    write(rf, mode_addr(1, F.MW_DEF_HYST), 0x03FF_03FF)
+    assert read(rf, mode_addr(1, F.MW_DEF_HYST))[0] == 0x03FF_03FF
 
 
 def test_lock_quality_clamps():
@@ -68,7 +84,9 @@ def test_reset_values_are_safe():
         assert regs.entry_safe(rf.tables[mode])
         assert read(rf, mode_addr(mode, F.MW_FRAMER_CTRL))[0] == 0x20
         assert read(rf, mode_addr(mode, F.MW_LQC_LIMIT))[0] == 0x0001_0101
-    assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0000
+    assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0080
+    assert read(rf, mode_addr(3, F.MW_DEF_GUARD))[0] == 0x0000_0038
+    assert read(rf, mode_addr(3, F.MW_DEF_HYST))[0] == 0x0040_0060
 
 
 # Joint rules
