@@ -44,6 +44,8 @@ module sw_defect
     mode.pre_guard = (cfg.pre_guard > 8'(PRE_GUARD_MAX)) ? PRE_GUARD_W'(PRE_GUARD_MAX) :
         PRE_GUARD_W'(cfg.pre_guard);
     mode.post_guard = cfg.post_guard;
+    mode.dropout_hyst = cfg.dropout_hyst;
+    mode.bright_hyst = cfg.bright_hyst;
     return mode;
   endfunction
 

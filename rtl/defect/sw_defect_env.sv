@@ -1,9 +1,10 @@
 // Peak and bottom envelope followers and the per-word defect condition.
-// Each valid word is reduced to its largest and smallest sample, the two envelopes move
-// towards them with the attack or decay gain, and the word is defective when the
-// amplitude is below the dropout level or the bottom is above the bright level. The mode
-// fields of each word travel with it, three clocks from input to condition. The envelope
-// mid-point is offered by word order, for the word after the next one.
+// Each valid word is reduced to its largest and smallest sample, and the two envelopes move
+// towards them with the attack or decay gain. A dropout flag rises when the amplitude falls
+// below the dropout level and a bright flag when the bottom rises above the bright level,
+// and each falls only once its envelope is back past the level by its hysteresis. The mode
+// fields of each word travel with it, three clocks from input to condition, and the
+// envelope mid-point is offered by word order, for the word after the next one.
 
 `include "sw_assert.svh"
 
@@ -25,6 +26,7 @@ module sw_defect_env
 
   localparam int DIFF_W = ENV_W + 1;
   localparam int AMP_W = ENV_W + 1;
+  localparam int RELEASE_W = AMP_W + 1;
   localparam logic signed [ENV_W-1:0] PEAK_RESET = ENV_W'((2 ** (SAMPLE_W - 1) - 1) << ENV_FRAC);
   localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
 
@@ -53,6 +55,12 @@ module sw_defect_env
   sample_t mid_q;
   sample_t mid_prev_q;
   sample_t mid_d;
+
+  // Flags of the last word, for the hysteresis
+  logic dropout_q;
+  logic bright_q;
+  logic dropout_d;
+  logic bright_d;
 
   defect_cond_t cond_d;
   defect_cond_t cond_q;
@@ -162,22 +170,46 @@ module sw_defect_env
   assign mid_o = extreme_valid_q ? mid_q : mid_prev_q;
 
   // Defect condition
+  logic signed [AMP_W-1:0] amplitude;
+  logic signed [RELEASE_W-1:0] dropout_release;
+  logic signed [RELEASE_W-1:0] bright_release;
+
   always_comb begin
-    logic signed [AMP_W-1:0] amplitude;
     logic signed [AMP_W-1:0] dropout_limit;
     env_t bright_limit;
-    logic dropout;
-    logic bright;
+    logic [SAMPLE_W:0] dropout_end;
+    logic signed [SAMPLE_W+1:0] bright_end;
     amplitude = AMP_W'(peak_q) - AMP_W'(bottom_q);
     dropout_limit = AMP_W'({1'b0, env_mode_q.dropout_level, ENV_FRAC'(0)});
     bright_limit = env_t'(env_mode_q.bright_level) <<< ENV_FRAC;
-    dropout = (env_mode_q.dropout_level != '0) && (amplitude < dropout_limit);
-    bright = (env_mode_q.bright_level != '0) && (bottom_q > bright_limit);
+    dropout_end = (SAMPLE_W + 1)'(env_mode_q.dropout_level) +
+        (SAMPLE_W + 1)'(env_mode_q.dropout_hyst);
+    bright_end = (SAMPLE_W + 2)'(env_mode_q.bright_level) -
+        $signed((SAMPLE_W + 2)'(env_mode_q.bright_hyst));
+    dropout_release = RELEASE_W'({1'b0, dropout_end, ENV_FRAC'(0)});
+    bright_release = RELEASE_W'(bright_end) <<< ENV_FRAC;
+    dropout_d = (env_mode_q.dropout_level != '0) &&
+        ((amplitude < dropout_limit) || (dropout_q && (RELEASE_W'(amplitude) < dropout_release)));
+    bright_d = (env_mode_q.bright_level != '0) &&
+        ((bottom_q > bright_limit) || (bright_q && (RELEASE_W'(bottom_q) > bright_release)));
     cond_d.valid = env_valid_q;
     cond_d.index = env_index_q;
-    cond_d.defective = dropout || bright;
+    cond_d.defective = dropout_d || bright_d;
     cond_d.pre_guard = env_mode_q.pre_guard;
     cond_d.post_guard = env_mode_q.post_guard;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropout_q <= 1'b0;
+      bright_q  <= 1'b0;
+    end else if (soft_rst_i) begin
+      dropout_q <= 1'b0;
+      bright_q  <= 1'b0;
+    end else if (env_valid_q) begin
+      dropout_q <= dropout_d;
+      bright_q  <= bright_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,6 +242,13 @@ module sw_defect_env
   `SW_ASSERT(
       bottom_between,
       !extreme_valid_q || (bottom_d >= bottom_q && bottom_d <= smallest_env) || (bottom_d <= bottom_q && bottom_d >= smallest_env))
+  // A flag falls only outside its hysteresis band
+  `SW_ASSERT(
+      dropout_holds_in_band,
+      !(env_valid_q && dropout_q && !dropout_d) || env_mode_q.dropout_level == '0 || RELEASE_W'(amplitude) >= dropout_release)
+  `SW_ASSERT(
+      bright_holds_in_band,
+      !(env_valid_q && bright_q && !bright_d) || env_mode_q.bright_level == '0 || RELEASE_W'(bottom_q) <= bright_release)
   `SW_ASSERT_KNOWN(cond_valid_known, cond_q.valid)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -28,6 +28,8 @@ package sw_defect_pkg;
     sample_t bright_level;
     pre_guard_t pre_guard;
     post_guard_t post_guard;
+    logic [SAMPLE_W-1:0] dropout_hyst;
+    logic [SAMPLE_W-1:0] bright_hyst;
   } defect_mode_t;
 
   // Word condition from the envelope followers

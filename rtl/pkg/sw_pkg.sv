@@ -86,8 +86,13 @@ package sw_pkg;
 
   // Safe ranges of single fields, clamped at write
   localparam int EQ_MU_SHIFT_MIN = 7;
+  localparam int DEF_DECAY_SHIFT_MAX = 2;
+  localparam int DEF_DROPOUT_LEVEL_MIN = 128;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
   localparam int DEF_BRIGHT_LEVEL_MAX = 225;
+  localparam int DEF_PRE_GUARD_MIN = 56;
+  localparam int DEF_DROPOUT_HYST_MIN = 96;
+  localparam int DEF_BRIGHT_HYST_MIN = 64;
 
   // Enumerations
   typedef enum logic [1:0] {
@@ -410,6 +415,8 @@ package sw_pkg;
     logic signed [SAMPLE_W-1:0] bright_level;
     logic [7:0] pre_guard;
     logic [11:0] post_guard;
+    logic [SAMPLE_W-1:0] dropout_hyst;
+    logic [SAMPLE_W-1:0] bright_hyst;
   } defect_cfg_t;
 
   typedef struct packed {
@@ -465,6 +472,7 @@ package sw_pkg;
   localparam int MW_ASYM_ACQ = 51;
   localparam int MW_LQC_CTRL = 52;
   localparam int MW_LQC_LIMIT = 53;
+  localparam int MW_DEF_HYST = 54;
 
   // Writable bits of each mode word; all other bits read as zero
   function automatic logic [APB_DATA_W-1:0] mode_word_mask(int word);
@@ -495,6 +503,7 @@ package sw_pkg;
     if (word == MW_ASYM_ACQ) return 32'h0000_FF1F;
     if (word == MW_LQC_CTRL) return 32'h00FF_0F07;
     if (word == MW_LQC_LIMIT) return 32'h00FF_FFFF;
+    if (word == MW_DEF_HYST) return 32'h03FF_03FF;
     return '0;
   endfunction
 
@@ -570,6 +579,8 @@ package sw_pkg;
     c.defect.bright_level = w[MW_DEF_LEVEL][25:16];
     c.defect.pre_guard = w[MW_DEF_GUARD][7:0];
     c.defect.post_guard = w[MW_DEF_GUARD][19:8];
+    c.defect.dropout_hyst = w[MW_DEF_HYST][9:0];
+    c.defect.bright_hyst = w[MW_DEF_HYST][25:16];
 
     c.lqc.window_shift = w[MW_LQC_CTRL][2:0];
     c.lqc.settle_windows = w[MW_LQC_CTRL][11:8];

@@ -115,7 +115,11 @@ module sw_regs
     words[MW_SYNC_MASK] = '1;
     words[MW_FRAMER_CTRL][5:0] = 6'd32;
     words[MW_EQ_CTRL][4:0] = 5'(EQ_MU_SHIFT_MIN);
+    words[MW_DEF_LEVEL][9:0] = 10'(DEF_DROPOUT_LEVEL_MIN);
     words[MW_DEF_LEVEL][25:16] = 10'(DEF_BRIGHT_LEVEL_MIN);
+    words[MW_DEF_GUARD][7:0] = 8'(DEF_PRE_GUARD_MIN);
+    words[MW_DEF_HYST][9:0] = 10'(DEF_DROPOUT_HYST_MIN);
+    words[MW_DEF_HYST][25:16] = 10'(DEF_BRIGHT_HYST_MIN);
     words[MW_LQC_CTRL][2:0] = 3'(LQC_WINDOW_SHIFT_MIN);
     words[MW_LQC_CTRL][11:8] = 4'(LQC_SETTLE_MIN);
     words[MW_LQC_LIMIT][7:0] = 8'd1;
@@ -142,14 +146,30 @@ module sw_regs
     return value;
   endfunction
 
+  function automatic logic [SAMPLE_W-1:0] at_least(logic [SAMPLE_W-1:0] value,
+                                                   logic [SAMPLE_W-1:0] low);
+    return (value < low) ? low : value;
+  endfunction
+
   function automatic word_t clamp_word(logic [5:0] word, word_t value);
     word_t clamped;
     clamped = value;
     if (32'(word) == MW_EQ_CTRL) begin
       clamped[4:0] = 5'(limit(8'(value[4:0]), 8'(EQ_MU_SHIFT_MIN), 8'd31));
     end
+    if (32'(word) == MW_DEF_ENV) begin
+      clamped[12:8] = (value[12:8] > 5'(DEF_DECAY_SHIFT_MAX)) ? 5'(DEF_DECAY_SHIFT_MAX) : value[12:8];
+    end
     if (32'(word) == MW_DEF_LEVEL) begin
+      clamped[9:0]   = at_least(value[9:0], 10'(DEF_DROPOUT_LEVEL_MIN));
       clamped[25:16] = limit_bright(value[25:16]);
+    end
+    if (32'(word) == MW_DEF_GUARD) begin
+      clamped[7:0] = (value[7:0] < 8'(DEF_PRE_GUARD_MIN)) ? 8'(DEF_PRE_GUARD_MIN) : value[7:0];
+    end
+    if (32'(word) == MW_DEF_HYST) begin
+      clamped[9:0]   = at_least(value[9:0], 10'(DEF_DROPOUT_HYST_MIN));
+      clamped[25:16] = at_least(value[25:16], 10'(DEF_BRIGHT_HYST_MIN));
     end
     if (32'(word) == MW_LQC_CTRL) begin
       clamped[2:0]  = 3'(limit(8'(value[2:0]), 8'(LQC_WINDOW_SHIFT_MIN), 8'(LQC_WINDOW_SHIFT_MAX)));
@@ -810,6 +830,11 @@ module sw_regs
     bright = words[MW_DEF_LEVEL][25:16];
     return words[MW_EQ_CTRL][4:0] >= 5'(EQ_MU_SHIFT_MIN)
         && bright >= BRIGHT_MIN && bright <= BRIGHT_MAX
+        && words[MW_DEF_ENV][12:8] <= 5'(DEF_DECAY_SHIFT_MAX)
+        && words[MW_DEF_LEVEL][9:0] >= 10'(DEF_DROPOUT_LEVEL_MIN)
+        && words[MW_DEF_GUARD][7:0] >= 8'(DEF_PRE_GUARD_MIN)
+        && words[MW_DEF_HYST][9:0] >= 10'(DEF_DROPOUT_HYST_MIN)
+        && words[MW_DEF_HYST][25:16] >= 10'(DEF_BRIGHT_HYST_MIN)
         && words[MW_LQC_CTRL][2:0] >= 3'(LQC_WINDOW_SHIFT_MIN)
         && words[MW_LQC_CTRL][2:0] <= 3'(LQC_WINDOW_SHIFT_MAX)
         && words[MW_LQC_CTRL][11:8] >= 4'(LQC_SETTLE_MIN)

@@ -226,6 +226,7 @@
 #define SW_PRML_MW_ASYM_ACQ                              0x0CCu
 #define SW_PRML_MW_LQC_CTRL                              0x0D0u
 #define SW_PRML_MW_LQC_LIMIT                             0x0D4u
+#define SW_PRML_MW_DEF_HYST                              0x0D8u
 
 /* Mode entry fields */
 #define SW_PRML_MW_FE_CTRL_GAIN_SHIFT                    0u
@@ -375,18 +376,30 @@
 #define SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_SHIFT           16u
 #define SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_MASK            0x00FF0000u
 
+#define SW_PRML_MW_DEF_HYST_DROPOUT_HYST_SHIFT           0u
+#define SW_PRML_MW_DEF_HYST_DROPOUT_HYST_MASK            0x000003FFu
+#define SW_PRML_MW_DEF_HYST_BRIGHT_HYST_SHIFT            16u
+#define SW_PRML_MW_DEF_HYST_BRIGHT_HYST_MASK             0x03FF0000u
+
 /* Mode entry words that do not reset to zero */
 #define SW_PRML_MW_SYNC_MASK_RESET                       0xFFFFFFFFu
 #define SW_PRML_MW_FRAMER_CTRL_RESET                     0x00000020u
 #define SW_PRML_MW_EQ_CTRL_RESET                         0x00000007u
-#define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320000u
+#define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320080u
+#define SW_PRML_MW_DEF_GUARD_RESET                       0x00000038u
 #define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
 #define SW_PRML_MW_LQC_LIMIT_RESET                       0x00010101u
+#define SW_PRML_MW_DEF_HYST_RESET                        0x00400060u
 
 /* Clamp ranges applied at write; BRIGHT_LEVEL is compared as a signed 10-bit value */
 #define SW_PRML_EQ_MU_SHIFT_MIN                          7u
+#define SW_PRML_DEF_DECAY_SHIFT_MAX                      2u
+#define SW_PRML_DEF_DROPOUT_LEVEL_MIN                    128u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MIN                     50u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MAX                     225u
+#define SW_PRML_DEF_PRE_GUARD_MIN                        56u
+#define SW_PRML_DEF_DROPOUT_HYST_MIN                     96u
+#define SW_PRML_DEF_BRIGHT_HYST_MIN                      64u
 #define SW_PRML_LQC_WINDOW_SHIFT_MIN                     3u
 #define SW_PRML_LQC_WINDOW_SHIFT_MAX                     5u
 #define SW_PRML_LQC_SETTLE_MIN                           1u
