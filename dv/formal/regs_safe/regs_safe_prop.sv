@@ -55,6 +55,11 @@ module regs_safe_prop
     return cfg.eq.mu_shift >= 5'd7
         && $signed(cfg.defect.bright_level) >= 10'sd50
         && $signed(cfg.defect.bright_level) <= 10'sd225
+        && cfg.defect.decay_shift <= 5'd2
+        && cfg.defect.dropout_level >= 10'd128
+        && cfg.defect.pre_guard >= 8'd56
+        && cfg.defect.dropout_hyst >= 10'd96
+        && cfg.defect.bright_hyst >= 10'd64
         && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5
         && cfg.lqc.settle_windows >= 4'd1
         && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd31
