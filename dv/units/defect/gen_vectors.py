@@ -31,6 +31,9 @@ PRE_GUARD_MAX = 60
 PIPE_CLOCKS = 4
 PATH_WORDS = 15
 PATH_CLOCKS = 8
+# The erasure must reach this many bits ahead of a defect's first bit (the unit page's 56-bit
+# pre-guard against its largest detection latency of 39 bits)
+LEAD_BITS = 17
 
 
 def clamp(x):
@@ -38,7 +41,7 @@ def clamp(x):
 
 
 class Mode:
-    FIELDS = ("attack", "decay", "dropout", "bright", "pre", "post")
+    FIELDS = ("attack", "decay", "dropout", "bright", "pre", "post", "dhyst", "bhyst")
 
     def __init__(self, **values):
         for name in self.FIELDS:
@@ -51,7 +54,8 @@ class Mode:
         env = (self.attack & 0x1F) | ((self.decay & 0x1F) << 8)
         level = (self.dropout & 0x3FF) | ((self.bright & 0x3FF) << 16)
         guard = (self.pre & 0xFF) | ((self.post & 0xFFF) << 8)
-        return env, level, guard
+        hyst = (self.dhyst & 0x3FF) | ((self.bhyst & 0x3FF) << 16)
+        return env, level, guard, hyst
 
     def working(self):
         """Working copy as loaded: pre-guard clamped, bright level a signed sample."""
@@ -88,6 +92,8 @@ class Detector:
     def __init__(self):
         self.peak = PEAK_RESET
         self.bottom = BOTTOM_RESET
+        self.dropout = False
+        self.bright = False
         self.active = 0
         self.first = 0
         self.last = 0
@@ -101,9 +107,15 @@ class Detector:
         self.peak += asr(diff, mode.attack if diff > 0 else mode.decay)
         diff = low - self.bottom
         self.bottom += asr(diff, mode.attack if diff < 0 else mode.decay)
-        dropout = mode.dropout != 0 and (self.peak - self.bottom) < (mode.dropout << ENV_FRAC)
-        bright = mode.bright != 0 and self.bottom > (mode.bright << ENV_FRAC)
-        defective = dropout or bright
+        # Each flag rises at its level and falls past the level plus or minus its band
+        amplitude = self.peak - self.bottom
+        rise = amplitude < (mode.dropout << ENV_FRAC)
+        hold = self.dropout and amplitude < ((mode.dropout + mode.dhyst) << ENV_FRAC)
+        self.dropout = mode.dropout != 0 and (rise or hold)
+        rise = self.bottom > (mode.bright << ENV_FRAC)
+        hold = self.bright and self.bottom > ((mode.bright - mode.bhyst) << ENV_FRAC)
+        self.bright = mode.bright != 0 and (rise or hold)
+        defective = self.dropout or self.bright
 
         start = stop = 0
         if defective:
@@ -145,7 +157,7 @@ def rll_levels(rng, count, shortest=2, longest=8):
     return levels[:count]
 
 
-def expand_case(lines, seed):
+def expand_case(lines, seed, starts=None):
     rng = random.Random(seed)
     state = {
         "index": 0,
@@ -213,6 +225,9 @@ def expand_case(lines, seed):
             stim = base_stim()
             stim["switch_now"] = 1
             clocks.append(stim)
+        elif op == "starts":
+            if starts is not None:
+                starts.append(state["index"] + int(args[0]))
         elif op == "tag_next":
             state["tag_next"] = int(args[0])
         elif op == "bubbles":
@@ -386,12 +401,13 @@ def simulate(clocks, seed):
             detect_reg = None
         out_defect["mid"] = mid_at[c]
         rows.append((detect_in, out_defect, out_detect))
-    return rows
+    return rows, intervals
 
 
 def project_cfg(mode):
     words = [0] * fields.MODE_WORDS
-    words[fields.MW_DEF_ENV], words[fields.MW_DEF_LEVEL], words[fields.MW_DEF_GUARD] = mode.words()
+    (words[fields.MW_DEF_ENV], words[fields.MW_DEF_LEVEL], words[fields.MW_DEF_GUARD],
+     words[fields.MW_DEF_HYST]) = mode.words()
     return regs.decode(words)
 
 
@@ -439,6 +455,19 @@ def cross_check(clocks, rows):
     return problems
 
 
+def check_lead(starts, intervals):
+    """Every marked defect start is erased from LEAD_BITS ahead of it, within one epoch."""
+    spans = [span for epoch in intervals.values() for span in epoch]
+    problems = 0
+    for start in starts:
+        covered = any(low <= start - LEAD_BITS and (high is None or high >= start)
+                      for low, high in spans)
+        if not covered:
+            problems += 1
+            print(f"defect starting at bit {start} is not erased from {LEAD_BITS} bits ahead")
+    return problems
+
+
 def write_files(clocks, rows, out_dir):
     stim_lines = []
     expect_lines = []
@@ -474,9 +503,11 @@ def main():
     parser.add_argument("out_dir", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    clocks = expand_case(args.case.read_text().splitlines(), args.seed)
-    rows = simulate(clocks, args.seed)
+    starts = []
+    clocks = expand_case(args.case.read_text().splitlines(), args.seed, starts)
+    rows, intervals = simulate(clocks, args.seed)
     problems = cross_check(clocks, rows)
+    problems += check_lead(starts, intervals)
     if problems:
         print(f"FAIL {args.case.name}: {problems} disagreements with the project model")
         return 1

@@ -7,7 +7,7 @@ module tb_sw_defect;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
-  localparam int STIM_FIELDS = 22;
+  localparam int STIM_FIELDS = 24;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -40,13 +40,15 @@ module tb_sw_defect;
 
   `include "sw_unit_tb.svh"
 
-  // Mode entry words DEF_ENV, DEF_LEVEL and DEF_GUARD into a configuration
-  function automatic mode_cfg_t to_cfg(logic [31:0] env, logic [31:0] level, logic [31:0] guard);
+  // Mode entry words DEF_ENV, DEF_LEVEL, DEF_GUARD and DEF_HYST into a configuration
+  function automatic mode_cfg_t to_cfg(logic [31:0] env, logic [31:0] level, logic [31:0] guard,
+                                       logic [31:0] hyst);
     mode_words_t words;
     words = '0;
     words[MW_DEF_ENV] = env;
     words[MW_DEF_LEVEL] = level;
     words[MW_DEF_GUARD] = guard;
+    words[MW_DEF_HYST] = hyst;
     return mode_decode(words);
   endfunction
 
@@ -66,18 +68,18 @@ module tb_sw_defect;
       mode_ctrl = '0;
       mode_ctrl.load_active = stim[2][0];
       mode_ctrl.switch_now = stim[3][0];
-      cfg_active = to_cfg(stim[4], stim[5], stim[6]);
-      cfg_pending = to_cfg(stim[7], stim[8], stim[9]);
-      bit_word.valid = stim[10][0];
-      bit_word.index = stim[11][15:0];
-      for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = stim[12+lane][SAMPLE_W-1:0];
+      cfg_active = to_cfg(stim[4], stim[5], stim[6], stim[7]);
+      cfg_pending = to_cfg(stim[8], stim[9], stim[10], stim[11]);
+      bit_word.valid = stim[12][0];
+      bit_word.index = stim[13][15:0];
+      for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = stim[14+lane][SAMPLE_W-1:0];
       bit_word.defect = '0;
-      bit_word.tag = stim[16][4:0];
-      detect_in.valid = stim[17][0];
-      detect_in.index = stim[18][15:0];
-      detect_in.bits = stim[19][3:0];
-      detect_in.erase = stim[20][3:0];
-      detect_in.tag = stim[21][4:0];
+      bit_word.tag = stim[18][4:0];
+      detect_in.valid = stim[19][0];
+      detect_in.index = stim[20][15:0];
+      detect_in.bits = stim[21][3:0];
+      detect_in.erase = stim[22][3:0];
+      detect_in.tag = stim[23][4:0];
 
       // Compare late in the same clock
       @(negedge clk);
