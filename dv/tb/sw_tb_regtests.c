@@ -13,9 +13,12 @@
 #define WORD_SYNC_MASK 29
 #define WORD_FRAMER_CTRL 30
 #define WORD_EQ_CTRL 34
+#define WORD_DEF_ENV 48
 #define WORD_DEF_LEVEL 49
+#define WORD_DEF_GUARD 50
 #define WORD_LQC_CTRL 52
 #define WORD_LQC_LIMIT 53
+#define WORD_DEF_HYST 54
 
 /* Mapped words of a mode entry and their writable bits */
 static const struct {
@@ -78,6 +81,7 @@ static const struct {
              SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_MASK},
     {53, SW_PRML_MW_LQC_LIMIT_MEAN_LIMIT_MASK | SW_PRML_MW_LQC_LIMIT_MSQ_LIMIT_MASK |
              SW_PRML_MW_LQC_LIMIT_PHASE_LIMIT_MASK},
+    {54, SW_PRML_MW_DEF_HYST_DROPOUT_HYST_MASK | SW_PRML_MW_DEF_HYST_BRIGHT_HYST_MASK},
 };
 
 #define MODE_WORD_COUNT ((int)(sizeof mode_words / sizeof mode_words[0]))
@@ -89,6 +93,8 @@ static uint32_t mode_reset(int word) {
     case WORD_FRAMER_CTRL: return SW_PRML_MW_FRAMER_CTRL_RESET;
     case WORD_EQ_CTRL: return SW_PRML_MW_EQ_CTRL_RESET;
     case WORD_DEF_LEVEL: return SW_PRML_MW_DEF_LEVEL_RESET;
+    case WORD_DEF_GUARD: return SW_PRML_MW_DEF_GUARD_RESET;
+    case WORD_DEF_HYST: return SW_PRML_MW_DEF_HYST_RESET;
     case WORD_LQC_CTRL: return SW_PRML_MW_LQC_CTRL_RESET;
     case WORD_LQC_LIMIT: return SW_PRML_MW_LQC_LIMIT_RESET;
     default: return 0;
@@ -98,6 +104,9 @@ static uint32_t mode_reset(int word) {
 /* Read-back after writing all ones: the writable bits with the clamped fields limited */
 static uint32_t mode_all_ones(int word, uint32_t mask) {
   switch (word) {
+    case WORD_DEF_ENV:
+      return SW_PRML_MW_DEF_ENV_ATTACK_SHIFT_MASK |
+             (SW_PRML_DEF_DECAY_SHIFT_MAX << SW_PRML_MW_DEF_ENV_DECAY_SHIFT_SHIFT);
     case WORD_DEF_LEVEL:
       return SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK |
              (SW_PRML_DEF_BRIGHT_LEVEL_MIN << SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_SHIFT);
@@ -259,7 +268,7 @@ static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0088,
                                       0x009C, 0x00CC, 0x00F8, 0x00FC, 0x0540, 0x05FC,
                                       0x0FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {26, 27, 47, 54, 63};
+  static const int reserved_words[] = {26, 27, 47, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);
@@ -307,17 +316,35 @@ static void slave_errors(void) {
   sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
   expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00E20078);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10078);
-  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x02000078);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320078);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10080);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x020000C0);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x003200C0);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00310000);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320080);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10080);
   write_strobe(MODE_WORD(2, WORD_DEF_LEVEL), 0, 0x4);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00320080);
   write_strobe(MODE_WORD(2, WORD_DEF_LEVEL), 0x01000000, 0x8);
-  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10000);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10080);
+  write_strobe(MODE_WORD(2, WORD_DEF_LEVEL), 0, 0x1);
+  expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10080);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_ENV), 0x00000301);
+  expect(MODE_WORD(2, WORD_DEF_ENV), 0x00000201);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_ENV), 0x00000102);
+  expect(MODE_WORD(2, WORD_DEF_ENV), 0x00000102);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_GUARD), 0x00040020);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x00040038);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_GUARD), 0x0004003C);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x0004003C);
+  write_strobe(MODE_WORD(2, WORD_DEF_GUARD), 0x00000010, 0x1);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x00040038);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_HYST), 0);
+  expect(MODE_WORD(2, WORD_DEF_HYST), SW_PRML_MW_DEF_HYST_RESET);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_HYST), 0x00800070);
+  expect(MODE_WORD(2, WORD_DEF_HYST), 0x00800070);
+  write_strobe(MODE_WORD(2, WORD_DEF_HYST), 0x00200010, 0x5);
+  expect(MODE_WORD(2, WORD_DEF_HYST), 0x00400060);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0);
   expect(MODE_WORD(3, WORD_LQC_CTRL), 0x0103);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00200F07);
