@@ -70,6 +70,7 @@ static const struct named_offset mode_words[] = {
     {"DEF_ENV", SW_PRML_MW_DEF_ENV},
     {"DEF_LEVEL", SW_PRML_MW_DEF_LEVEL},
     {"DEF_GUARD", SW_PRML_MW_DEF_GUARD},
+    {"DEF_HYST", SW_PRML_MW_DEF_HYST},
     {"ASYM_ACQ", SW_PRML_MW_ASYM_ACQ},
     {"LQC_CTRL", SW_PRML_MW_LQC_CTRL},
     {"LQC_LIMIT", SW_PRML_MW_LQC_LIMIT},
