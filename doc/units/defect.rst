@@ -481,10 +481,14 @@ The RTL carries these concurrent assertions:
   while ``4 * (j - 1) < G``, the same property as the proof ``defect_freeze``;
 - the index leaving the mark line equals ``detect_i.index`` whenever both are valid;
 - ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock;
-- each envelope moves towards the word's extreme and never passes it.
+- each envelope moves towards the word's extreme and never passes it;
+- a raised dropout or bright flag does not fall while its envelope lies inside its
+  hysteresis band, the same property as the proof ``defect_hyst``.
 
-Two proofs run on ``sw_defect_mark`` with the defect condition as a free input, and a
-third runs the whole unit together with the timing loop.
+Two proofs run on ``sw_defect_mark`` with the defect condition as a free input, one on
+``sw_defect_env`` with free words and fields, and one runs the whole unit together with
+the timing loop. The clamps that bound the detection latency are proved with the other
+safe settings by ``regs_safe`` (see :doc:`regs`).
 
 .. list-table::
    :header-rows: 1
@@ -502,6 +506,12 @@ third runs the whole unit together with the timing loop.
        ``[first - P, last + G]`` of some defect or ``detect_i`` erased it
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
+   * - ``defect_hyst``
+     - the dropout and bright flags follow the rule of `Defect condition`_ word by word,
+       written again in 32-bit arithmetic on the envelopes, and a raised flag does not fall
+       while its envelope is inside the band
+     - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
+       (depth 8, smtbmc yices)
    * - ``hold_exit``
      - ``freeze`` drives the timing loop's ``hold_req_i`` as at the top, and the lock state
        machine leaves HOLD and HOLD_EXPIRED 6 clocks after clean bit word
@@ -550,10 +560,22 @@ generator's own envelopes alone. The testbench compares every output in every cl
      - a soft reset in the middle of a defect, and a word right after it
    * - ``defect_switch``
      - mode loads and a tagged word that changes the levels mid-stream
+   * - ``defect_noise_band``
+     - a signal faded to about the dropout level with noise, which gives 25 short defects
+       without a band and one defect with a band of 96
+   * - ``defect_lanes``
+     - dropouts starting at each lane at the recommended fields
+   * - ``defect_latency``
+     - the worst case of `Detection latency and pre-guard`_ for a dropout and a bright
+       defect, seen 35 bits after their first bits, against a pre-guard of 56
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the three
-proofs pass. ``hold_exit`` was run again with the mid-point registers in ``sw_defect``, and
-the two proofs on ``sw_defect_mark`` cover no changed file.
+The generator also checks the cases that mark a defect's first bit (``defect_lanes`` and
+``defect_latency``): each such bit must be erased from 17 bits ahead of it, which is the
+lead that the pre-guard of 56 leaves over the latency of 39.
+
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proofs
+``defect_hyst``, ``regs_safe`` and ``hold_exit`` pass. The two proofs on ``sw_defect_mark`` cover no
+changed file and were not run again.
 
 Synthesis
 ---------
@@ -561,5 +583,7 @@ Synthesis
 ``syn/synth.sh sw_defect rtl/defect/sw_defect.f build/syn/sw_defect`` gives 4,177 cells and
 a setup slack of +3.60 ns at 12.5 ns at the slow corner, on the synthesis netlist before
 placement. The worst path runs from ``bit_word_i`` through the word's largest and smallest
-sample into the extremes stage. The envelope step, the only loop, has more slack, and the
-mid-point adder behind it is registered. Layout has not been run.
+sample into the extremes stage. The envelope step has more slack, and the mid-point adder
+behind it is registered. These figures were taken before the hysteresis was added, which
+puts a second one-clock loop through the band compares into the condition stage, and
+synthesis was not run again. Layout has not been run.
