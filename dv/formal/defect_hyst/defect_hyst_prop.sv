@@ -44,12 +44,12 @@ module defect_hyst_prop
   logic hold_q;
 
   // Page rule on the envelopes of the word in the envelope stage
-  int amplitude;
-  int bottom;
-  int dropout_level;
-  int dropout_end;
-  int bright_level;
-  int bright_end;
+  int   amplitude;
+  int   bottom;
+  int   dropout_level;
+  int   dropout_end;
+  int   bright_level;
+  int   bright_end;
   logic dropout_now;
   logic bright_now;
   logic dropout_band;
