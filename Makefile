@@ -15,7 +15,7 @@ RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
 .PHONY: ci all lint elab test formal mutants coverage synth synth-units synth-place gate gate-units \
-  pnr targets model clean
+  pnr targets model defect-sweep clean
 
 all: lint elab test
 
@@ -119,6 +119,13 @@ pnr:
 
 model:
 	$(PYTHON) -m pytest -q dv/model/tests
+
+# Defects seen and unflagged wrong bits inside them, on the model at each row's operating
+# point and 3 dB above it, and the envelope statistics behind the defect levels
+defect-sweep:
+	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 0
+	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 3
+	cd dv/model && $(PYTHON) defect_sweep.py --envelopes
 
 clean:
 	rm -rf $(BUILD)

@@ -164,14 +164,13 @@ point. We recommend these values, which are also the rows of the model's mode ta
      - 64
 
 The dropout level sits between the two amplitudes. At the operating point the envelope
-amplitude inside a dropout has a median of 121 (CD8) to 167 (BD4) and reaches 253 (BD4),
-while clean data never went below 181 on ARC and 211 on every other row, over three
-streams of 20,000 bits per row. ARC gets a lower level because its clean amplitude dips
-furthest. The dropout ends at 288 (272 on ARC), above every amplitude seen inside a
-dropout, so the flag stays up for the whole defect. On the same streams a level of 120
-without hysteresis broke every dropout into 8 to 21 short defects and missed one DVD8
-dropout entirely, and the recommended settings report each dropout and bright defect as
-one defect with no false defect in clean data.
+amplitude inside a dropout has a median of 121 (CD8) to 170 (DVD8) and reaches 276
+(DVD8), while clean data never went below 181 on ARC and 211 on every other row, over
+three streams of 20,000 bits per row and kind (``make defect-sweep``, seeds 100 to 102,
+offset 0). ARC gets a lower level because its clean amplitude dips furthest. The dropout
+ends at 288 (272 on ARC), above every amplitude seen inside a dropout in those streams.
+With more streams a noise peak now and then reaches it, and the post-guard covers the
+short gap that follows (see `Results on the model`_).
 
 ``BRIGHT_LEVEL`` must lie between 50 and 225 at that amplitude. A bright defect moves the
 bottom envelope to about +256, and the closer the level lies to it, the later the defect
@@ -179,7 +178,7 @@ is seen. At 300 the bright defect of the ``bright`` stream on BD4 is seen about 
 in, past the pre-guard, and 14 bits in error leave without an erasure. Below 50 the
 bottom envelope of ordinary data crosses the level now and then, and at 25 a DVD8 stream
 is erased so often that it locks at bit 18,518 instead of 622. Inside a bright defect the
-bottom envelope dips to 122 (DVD8), so the flag needs the band of 64 below the level to
+bottom envelope dips to 123 (DVD8), so the flag needs the band of 64 below the level to
 stay up.
 
 .. list-table:: ``BRIGHT_LEVEL`` on the model, ``bright`` stream, seed 54, 20,000 bits, unflagged errors in the defect
@@ -436,13 +435,80 @@ for it.
 The timing loop restores its integrator from a copy taken 16 decision words before HOLD,
 and its decision word for bit word k arrives 3 words plus 4 clocks after the bit word, so
 the copy predates the defect when the detection takes at most 19 words. The largest
-latency of 10 words meets that. A lock monitor that waits for the defect detector before
-it commits a verdict must allow the same 39 bits.
+latency meets that, because the defect is seen at most 10 words after the word that holds
+its first bit. A lock monitor that waits for the defect detector before it commits a
+verdict must allow the same 39 bits.
 
 The bound does not cover a shallow defect, one that leaves more amplitude than the band
 allows. Such a defect is seen late or not at all, and its bits are left to the
-lock-quality check. At the operating point a dropout of the channel model to 10 % of the
-signal meets the band at the recommended level (see `Recommended settings`_).
+lock-quality check. Note that at the operating point the noise alone spreads the samples
+of a dropout wider than the band, so there the bound is not a proof. The envelope
+amplitude inside a dropout of the channel model to 10 % of the signal has a median of
+about 140 against the level of 192, so the dropout is seen on the first word that dips
+below the level, which is usually early (see `Results on the model`_). The detection
+latency at the operating point has not been measured bit by bit.
+
+Results on the model
+--------------------
+
+``make defect-sweep`` runs the top model with the recommended settings on streams of
+20,000 bits with one defect of 500 bits in the middle, a dropout to 10 % of the signal or a
+bright defect. Each row gets four seeds (100 to 103) at frequency offset 0 and four at +2 %
+with 0.5 % rate modulation, for each kind of defect, at its operating point and 3 dB
+above it.
+
+.. list-table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside all 16 defects
+   :header-rows: 1
+
+   * - Row
+     - Dropouts seen, operating point
+     - Unflagged, operating point
+     - Dropouts seen, +3 dB
+     - Unflagged, +3 dB
+   * - BD1
+     - 8
+     - 0
+     - 8
+     - 0
+   * - BD2
+     - 8
+     - 0
+     - 8
+     - 0
+   * - DVD8
+     - 11
+     - 0
+     - 8
+     - 0
+   * - BD4
+     - 11
+     - 0
+     - 8
+     - 0
+   * - ARC
+     - 9
+     - 0
+     - 11
+     - 0
+   * - CD8
+     - 8
+     - 0
+     - 8
+     - 0
+
+Every bright defect is seen as one defect, except on ARC (see below). In six dropout
+streams at the operating point (three DVD8, three BD4) the flag falls once inside the
+dropout, for 12 to 44 bits, because a noise peak lifts the amplitude past 288. The
+post-guard of 64 bits covers such a gap, so the erasure and the freeze go on without a
+break. The extra ARC defect at the operating point is a false dropout of 8 bits at bit
+5,792 (seed 101, +2 %) while the timing loop is still acquiring, on a stream whose output
+is erased throughout. The three extra ARC defects at +3 dB were not looked into.
+
+Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
+operating point. At the operating point only CD8 and two BD1 streams deliver unerased
+bits, and 3 dB above it all BD1, BD2 and CD8 streams, three BD4 and one DVD8. A stream
+that is erased throughout shows no unflagged bit whatever the detector does, so the
+``Dropouts seen`` columns are the measure of the detector there.
 
 Soft reset and mode switching
 -----------------------------

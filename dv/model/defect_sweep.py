@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Defects seen and unflagged wrong bits inside them, top model, one defect per stream."""
+
+import argparse
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+import gen_case
+import measure
+import silent_sweep
+from sw_model import channel, defect, formats
+
+ROWS = ("BD1", "BD2", "DVD8", "BD4", "ARC", "CD8")
+MOVING = {"freq_offset": silent_sweep.OFFSET, "modulation": silent_sweep.MODULATION}
+CONDITIONS = {"offset 0": {}, "offset +2%": MOVING}
+# A stream that is almost wholly erased has not locked and says little about the defect
+DELIVERING = 0.99
+
+
+def run_point(job):
+    row, name, snr, args, stress, seed, bits = job
+    rng = np.random.default_rng(seed)
+    params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": snr, **args,
+              "defects": [(stress, bits // 2, silent_sweep.DEFECT_BITS)]}
+    chan = channel.generate(row, bits, seed, **params)
+    config = gen_case.regs.Config()
+    config.tables[0] = formats.mode_words(row, detect__detector=1)
+    model = gen_case.top.Top(config.lines())
+    beats = model.run(chan.valid, chan.adc)
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
+             "frame_start": chan.frame_start, "defect": chan.defect}
+    result = measure.measure(truth, beats, chan.sampled_bits)
+    names = [event for _, event, _ in model.trace.events]
+    return {"row": row, "condition": name, "stress": stress, "snr": round(snr, 2), "seed": seed,
+            "defects": names.count("defect_start"),
+            "silent": result.get("defect_silent_errors", 0),
+            "erased": round(result["erased_fraction"], 3)}
+
+
+def word_extremes(job):
+    """Largest and smallest sample of every bit word the top model's defect detector gets,
+    on a stream with one defect or none at the operating point."""
+    row, stress, seed, bits = job
+    seen = []
+    push = defect.Defect.push
+
+    def recording(unit, clock, word):
+        seen.append((max(word.sample), min(word.sample)))
+        return push(unit, clock, word)
+
+    defect.Defect.push = recording
+    rng = np.random.default_rng(seed)
+    params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": silent_sweep.operating_point(row)}
+    if stress != "none":
+        params["defects"] = [(stress, bits // 2, silent_sweep.DEFECT_BITS)]
+    chan = channel.generate(row, bits, seed, **params)
+    config = gen_case.regs.Config()
+    config.tables[0] = formats.mode_words(row, detect__detector=1)
+    gen_case.top.Top(config.lines()).run(chan.valid, chan.adc)
+    defect.Defect.push = push
+    return row, stress, np.array(seen)
+
+
+def replay(extremes, attack, decay):
+    """Envelope amplitude and bottom in sample units after every word, by the page's rule."""
+    peak, bottom = defect.PEAK_RESET, defect.BOTTOM_RESET
+    amplitude, low = np.empty(len(extremes)), np.empty(len(extremes))
+    for k, (largest, smallest) in enumerate(extremes):
+        peak = defect.follow(peak, int(largest), attack, decay, True)
+        bottom = defect.follow(bottom, int(smallest), attack, decay, False)
+        amplitude[k], low[k] = (peak - bottom) / 256, bottom / 256
+    return amplitude, low
+
+
+def inside(extremes, kind, skip=200, lead=8):
+    """Words of the longest stretch where the word swing (dropout) or the smallest sample
+    (bright) marks the defect, less the first words of the envelope's response."""
+    swing = (extremes[:, 0] - extremes[:, 1]).astype(float)
+    if kind == "dropout":
+        smooth = np.convolve(swing, np.ones(9) / 9, "same")
+        mask = smooth < 0.7 * np.median(swing)
+    else:
+        mask = np.convolve(extremes[:, 1].astype(float), np.ones(9) / 9, "same") > 100
+    mask[:skip] = False
+    best, first = (0, 0, 0), None
+    for k, flag in enumerate(mask):
+        if not flag:
+            first = None
+            continue
+        first = k if first is None else first
+        if k - first + 1 > best[0]:
+            best = (k - first + 1, first, k)
+    return slice(best[1] + lead, best[2] - 2) if best[0] > 40 else slice(0, 0)
+
+
+def envelopes(args):
+    jobs = [(row, stress, seed, args.bits) for row in args.rows
+            for stress in ("none", "dropout", "bright")
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    found = {}
+    with Pool(args.jobs) as pool:
+        for row, stress, extremes in pool.imap(word_extremes, jobs):
+            found.setdefault((row, stress), []).append(extremes)
+    cfg = formats.mode_cfg(args.rows[0]).defect
+    print(f"envelopes at ATTACK_SHIFT {cfg.attack_shift}, DECAY_SHIFT {cfg.decay_shift}")
+    for row in args.rows:
+        clean = np.concatenate([replay(e, cfg.attack_shift, cfg.decay_shift)[0][200:]
+                                for e in found[(row, "none")]])
+        dropout, bright = [], []
+        for e in found[(row, "dropout")]:
+            dropout.append(replay(e, cfg.attack_shift, cfg.decay_shift)[0][inside(e, "dropout")])
+        for e in found[(row, "bright")]:
+            bright.append(replay(e, cfg.attack_shift, cfg.decay_shift)[1][inside(e, "bright")])
+        dropout, bright = np.concatenate(dropout), np.concatenate(bright)
+        if not dropout.size or not bright.size:
+            print(f"{row}: defect not found in the words")
+            continue
+        print(f"{row}: clean amplitude min {clean.min():.0f}, 0.1 % {np.percentile(clean, 0.1):.0f}; "
+              f"dropout amplitude median {np.median(dropout):.0f}, max {dropout.max():.0f}; "
+              f"bright bottom min {bright.min():.0f}, median {np.median(bright):.0f}")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rows", nargs="+", default=list(ROWS))
+    parser.add_argument("--stress", nargs="+", default=["dropout"], choices=["dropout", "bright"])
+    parser.add_argument("--step", type=float, default=0.0, help="dB above the operating point")
+    parser.add_argument("--seeds", type=int, default=4)
+    parser.add_argument("--first-seed", type=int, default=100)
+    parser.add_argument("--bits", type=int, default=20_000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--envelopes", action="store_true",
+                        help="envelope statistics of clean data, dropouts and bright defects instead")
+    args = parser.parse_args()
+    if args.envelopes:
+        args.seeds = min(args.seeds, 3)
+        return envelopes(args)
+
+    jobs = [(row, name, silent_sweep.operating_point(row) + args.step, channel_args, stress, seed,
+             args.bits)
+            for row in args.rows
+            for stress in args.stress
+            for name, channel_args in CONDITIONS.items()
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    totals = {}
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(run_point, jobs):
+            print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            seen, silent, delivering = totals.get(result["row"], (0, 0, 0))
+            totals[result["row"]] = (seen + result["defects"], silent + result["silent"],
+                                     delivering + (result["erased"] < DELIVERING))
+    for row, (seen, silent, delivering) in totals.items():
+        print(f"{row}: {len(jobs) // len(totals)} streams, {delivering} with unerased output, "
+              f"{seen} defects seen, {silent} unflagged wrong bits inside defects")
+    return 1 if any(silent for _, silent, _ in totals.values()) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
