@@ -504,6 +504,13 @@ break. The extra ARC defect at the operating point is a false dropout of 8 bits 
 5,792 (seed 101, +2 %) while the timing loop is still acquiring, on a stream whose output
 is erased throughout. The three extra ARC defects at +3 dB were not looked into.
 
+The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
+streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 43 to 96
+bits on 52 streams, so with a pre-guard of 60 every defect was seen within 17 bits of its
+first bit, and the model's ramp of 8 bits into the defect is erased as well.
+At the operating point the same holds on the 18 streams that qualify (16 CD8, 2 BD1),
+with 45 to 55 bits.
+
 Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
 operating point. At the operating point only CD8 and two BD1 streams deliver unerased
 bits, and 3 dB above it all BD1, BD2 and CD8 streams, three BD4 and one DVD8. A stream

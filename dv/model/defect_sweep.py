@@ -17,6 +17,8 @@ MOVING = {"freq_offset": silent_sweep.OFFSET, "modulation": silent_sweep.MODULAT
 CONDITIONS = {"offset 0": {}, "offset +2%": MOVING}
 # A stream that is almost wholly erased has not locked and says little about the defect
 DELIVERING = 0.99
+# Erasure leads are looked for this far ahead of a defect
+LEAD_REACH = 128
 
 
 def run_point(job):
@@ -31,12 +33,33 @@ def run_point(job):
     beats = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "nrz": chan.nrz,
              "frame_start": chan.frame_start, "defect": chan.defect}
+    seen = {}
+    recovery = measure.recovery
+
+    def recording(intervals, truth_index, erase, errors, changes):
+        seen.update(intervals=intervals, truth_index=truth_index, erase=erase)
+        return recovery(intervals, truth_index, erase, errors, changes)
+
+    measure.recovery = recording
     result = measure.measure(truth, beats, chan.sampled_bits)
+    measure.recovery = recovery
     names = [event for _, event, _ in model.trace.events]
     return {"row": row, "condition": name, "stress": stress, "snr": round(snr, 2), "seed": seed,
             "defects": names.count("defect_start"),
             "silent": result.get("defect_silent_errors", 0),
-            "erased": round(result["erased_fraction"], 3)}
+            "erased": round(result["erased_fraction"], 3), "lead": erasure_lead(seen)}
+
+
+def erasure_lead(seen):
+    """Erased bits right ahead of the defect's first bit up to the last unerased one, None
+    when no bit within LEAD_REACH ahead of it leaves unerased (the stream is not locked
+    there)."""
+    if not seen.get("intervals"):
+        return None
+    first = seen["intervals"][0][0]
+    index, keep = seen["truth_index"], ~seen["erase"]
+    ahead = index[keep & (index < first) & (index >= first - LEAD_REACH)]
+    return int(first - 1 - ahead.max()) if ahead.size else None
 
 
 def word_extremes(job):
@@ -146,15 +169,21 @@ def main():
             for name, channel_args in CONDITIONS.items()
             for seed in range(args.first_seed, args.first_seed + args.seeds)]
     totals = {}
+    leads = []
     with Pool(args.jobs) as pool:
         for result in pool.imap(run_point, jobs):
             print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            if result["lead"] is not None:
+                leads.append(result["lead"])
             seen, silent, delivering = totals.get(result["row"], (0, 0, 0))
             totals[result["row"]] = (seen + result["defects"], silent + result["silent"],
                                      delivering + (result["erased"] < DELIVERING))
     for row, (seen, silent, delivering) in totals.items():
         print(f"{row}: {len(jobs) // len(totals)} streams, {delivering} with unerased output, "
               f"{seen} defects seen, {silent} unflagged wrong bits inside defects")
+    if leads:
+        print(f"erasure ahead of the defect's first bit: {min(leads)} to {max(leads)} bits "
+              f"on {len(leads)} streams")
     return 1 if any(silent for _, silent, _ in totals.values()) else 0
 
 
