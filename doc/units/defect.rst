@@ -498,7 +498,7 @@ above it.
 
 Every bright defect is seen as one defect, except on ARC (see below). In six dropout
 streams at the operating point (three DVD8, three BD4) the flag falls once inside the
-dropout, for 12 to 44 bits, because a noise peak lifts the amplitude past 288. The
+dropout, for 12 to 44 bits, because the envelope amplitude reaches 288 there. The
 post-guard of 64 bits covers such a gap, so the erasure and the freeze go on without a
 break. The extra ARC defect at the operating point is a false dropout of 8 bits at bit
 5,792 (seed 101, +2 %) while the timing loop is still acquiring, on a stream whose output
@@ -512,8 +512,8 @@ At the operating point the same holds on the 18 streams that qualify (16 CD8, 2 
 with 45 to 55 bits.
 
 Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
-operating point. At the operating point only CD8 and two BD1 streams deliver unerased
-bits, and 3 dB above it all BD1, BD2 and CD8 streams, three BD4 and one DVD8. A stream
+operating point. There only CD8 and two BD1 streams deliver unerased bits, and 3 dB
+above it every BD1, BD2 and CD8 stream, six of the 16 BD4 streams and three DVD8. A stream
 that is erased throughout shows no unflagged bit whatever the detector does, so the
 ``Dropouts seen`` columns are the measure of the detector there.
 
