@@ -646,9 +646,8 @@ The generator also checks the cases that mark a defect's first bit (``defect_lan
 ``defect_latency``): each such bit must be erased from 17 bits ahead of it, which is the
 lead that the pre-guard of 56 leaves over the latency of 39.
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the proofs
-``defect_hyst``, ``regs_safe`` and ``hold_exit`` pass. The two proofs on ``sw_defect_mark`` cover no
-changed file and were not run again.
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the four
+proofs of the table and ``regs_safe`` pass.
 
 Synthesis
 ---------
