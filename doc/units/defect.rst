@@ -634,7 +634,7 @@ generator's own envelopes alone. The testbench compares every output in every cl
    * - ``defect_switch``
      - mode loads and a tagged word that changes the levels mid-stream
    * - ``defect_noise_band``
-     - a signal faded to about the dropout level with noise, which gives 25 short defects
+     - a signal faded to about the dropout level with noise, which gives 24 short defects
        without a band and one defect with a band of 96
    * - ``defect_lanes``
      - dropouts starting at each lane at the recommended fields
