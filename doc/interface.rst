@@ -268,12 +268,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - One bit per source [15:0], see `Interrupts`_
+     - One bit per source [17:0], see `Interrupts`_
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One bit per source [15:0]
+     - One bit per source [17:0]
    * - 0x030
      - ``CNT_CTRL``
      - W1
@@ -374,6 +374,11 @@ Global registers
      - 0
      - Baseline now subtracted by the asymmetry unit, a sample value sign-extended to
        32 bits (see :doc:`units/asym`)
+   * - 0x08C
+     - ``CNT_ACQ_RESTART``
+     - RO
+     - 0
+     - Restarts of acquisition by the timing loop's no-progress timer
    * - 0x0A0 + 4k
      - ``EQ_TAPk`` (k = 0 to 10)
      - RO
@@ -470,6 +475,10 @@ Interrupts
    * - 15
      - ``CFG_REFUSED``
      - A write was refused by a joint safe-setting rule (see `Safe settings`_)
+   * - 17
+     - ``ACQ_RESTART``
+     - The timing loop restarted acquisition from the nominal period because it made no
+       progress (see :doc:`units/timing_loop`)
 
 A status bit is set by its hardware event and stays set until software writes 1 to it.
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
@@ -628,6 +637,10 @@ are not recommended settings for any format.
      - Name
      - Reset
      - Fields at reset
+   * - 26
+     - ``TL_ACQ``
+     - 0x0000_1000
+     - ``ACQ_TIMEOUT`` 4096
    * - 29
      - ``SYNC_MASK``
      - 0xFFFF_FFFF
@@ -715,6 +728,10 @@ The mapped words:
    * - 25
      - ``TL_LOSS``
      - ``LOSS_VIOL_LIMIT`` [7:0], ``LOSS_WINDOW`` [15:8], ``LOSS_PHASE_LEVEL`` [23:16]
+     - :doc:`units/timing_loop`
+   * - 26
+     - ``TL_ACQ``
+     - ``ACQ_TIMEOUT`` [15:0] (clamped), in bits
      - :doc:`units/timing_loop`
    * - 28
      - ``SYNC_PATTERN``
@@ -859,6 +876,10 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 1
      - 64
      - ``LQC_PHASE_LIMIT_MAX``
+   * - ``TL_ACQ.ACQ_TIMEOUT``
+     - 4096
+     - 65535
+     - ``ACQ_TIMEOUT_MIN``
 
 The names are the constants of ``sw_pkg``. A value below the lowest stores the lowest and
 a value above the highest stores the highest.
@@ -967,6 +988,12 @@ the response outside it. "Check" means that the lock-quality check (see
    * - ``LQC_LIMIT.PHASE_LIMIT``
      - 1 to 64
      - A larger limit passes a loop that tracks noise. A limit of 0 fails every window.
+     - clamped
+   * - ``TL_ACQ.ACQ_TIMEOUT``
+     - 4096 and above
+     - A shorter timer fires before stage 2 has seen two syncs of a BD frame (3,864 bits,
+       about 3,942 at a 2 % offset). The loop then restarts from the nominal period and
+       re-initializes every adaptive loop over and over, and never locks.
      - clamped
    * - ``SYNC_MASK``, ``SYNC_LEN``, ``TOLERANCE``
      - joint rule 1

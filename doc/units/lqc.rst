@@ -168,8 +168,12 @@ by a soft reset (see :doc:`timing_loop`). For word k it carries:
      - N of the word, its counted transitions (0 to 4)
    * - ``violations``
      - NS + NL, the raw run-length violations ended in the word
+   * - ``lost``
+     - 1 on the word with which the loop leaves for FREQ_ACQ by a loss of lock, by its
+       no-progress timer or by a restart request
 
-A held, blank or ignored word carries 0 in the last three fields.
+A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
+``violations``.
 
 Used lanes
 ~~~~~~~~~~
@@ -279,14 +283,13 @@ A re-init is issued by a word, never by a clock, in two cases:
 
 - a judged window fails its mean-square test, issued by its closing word, which
   re-initializes the taps and the levels;
-- loss of lock: a word whose ``lock_state`` is FREQ_ACQ follows a word whose
-  ``lock_state`` is TRACK or HOLD. It re-initializes the baseline, the taps and the
-  levels.
+- loss of lock: a word whose residual has ``lost`` set. It re-initializes the baseline,
+  the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
+  state is not a loss of lock, because the timing loop does not set ``lost`` for it.
 
 The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
 word k. Each adaptive unit keeps it pending and applies it before the first word it
-accepts at or after that index. The first word after a reset or a command switch has no
-predecessor, so it is never a loss of lock. A word issues at most one request, with the
+accepts at or after that index. A word issues at most one request, with the
 flags OR-ed.
 
 After a re-init the check is blind until the re-init has taken effect. A re-init stays
@@ -305,14 +308,14 @@ For each word k, in this order:
 
 1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
 2. the working copy, if the word is tagged;
-3. the loss-of-lock rule, which may issue a re-init;
-4. s = SETTLE if ``lock_state`` is not TRACK or HOLD;
+3. the loss-of-lock rule, which may issue a re-init and set s = SETTLE;
+4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
 5. the word's contributions added to the open window;
 6. if the word closes the window, the judgement, the verdict, the settle update and any
    re-init of the window.
 
-Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
-and the window is skipped.
+Steps 3 and 6 never both issue a re-init, because the re-init of a loss-of-lock word is
+outstanding when its window closes, and the window is skipped.
 
 Verdicts, events and status
 ---------------------------
@@ -362,8 +365,8 @@ Restarts and mode switching
 
 The switch word is the decision word that arrives at the timing loop in the clock of
 ``switch_now``, or the first one after it when none arrives in that clock. It is the word
-at which the timing loop restarts. Its residual carries FREQ_ACQ, and since it has no
-predecessor it is not a loss of lock. Windows after a command switch are skipped until
+at which the timing loop restarts. Its residual carries FREQ_ACQ and ``lost`` = 0, so it
+is not a loss of lock. Windows after a command switch are skipped until
 the loop is back in TRACK, and SETTLE windows must pass after that.
 
 The entry is staged at ``switch_now`` and applied when the switch word reaches the check,
@@ -605,9 +608,9 @@ next unflagged window. Had window 4 also failed its mean-square test, word 39 wo
 issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows 5
 to 8 would have been blind.
 
-Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
-of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
-be skipped (A = 1) and its bits erased.
+Had the timing loop lost lock with word 25, its residual would carry ``lost`` = 1, and word
+25 would have issued a re-init of all three loops with ``index`` = 100 + 128 = 228 and set
+s = 2. Window 3 would then be blind and its bits erased.
 
 Verification
 ------------
@@ -694,7 +697,7 @@ test-lqc_NAME`` at ``LQC_SEED`` = 1.
      - 18
      - 0
    * - ``loss``
-     - TRACK to FREQ_ACQ, and HOLD to FREQ_ACQ, across the index wrap
+     - words with ``lost`` leaving TRACK and HOLD for FREQ_ACQ, across the index wrap
      - 412
      - 30
      - 16

@@ -8,7 +8,7 @@ filter. The integrator is a relative frequency that the NCO applies as a factor
 (1 + freq) to its nominal step, and the proportional part is a one-off phase kick. A
 state machine steps through frequency acquisition, phase acquisition and tracking,
 freezes the loop while the defect detector asks for it, and restarts acquisition on its
-own when lock is lost. A second frequency detector compares the distances between syncs
+own when lock is lost or when acquisition makes no progress. A second frequency detector compares the distances between syncs
 reported by the framer with the frame length and, during acquisition, sets the integrator
 from them.
 
@@ -63,6 +63,11 @@ Ports
      - in
      - 1
      - pulse, the framer lost frame lock (its ``frame_lost_o``)
+   * - ``restart_i``
+     - in
+     - 1
+     - pulse, restart acquisition from the nominal period (see `Restart from the nominal
+       period`_), tied to 0 at the top level
    * - ``hold_req_i``
      - in
      - 1
@@ -91,6 +96,10 @@ Ports
      - out
      - 1
      - pulse, HOLD to HOLD_EXPIRED
+   * - ``acq_restart_o``
+     - out
+     - 1
+     - pulse, the no-progress timer restarted acquisition
    * - ``phase_err_o``
      - out
      - ``phase_err_t``
@@ -157,6 +166,10 @@ works from a working copy of the fields below.
    * - ``loss_phase_level``
      - 8
      - phase error of a slip and of a big error, in sample LSBs
+   * - ``acq_timeout``
+     - 16
+     - bits of acquisition without an accepted stage-2 distance before a restart, at
+       least ``ACQ_TIMEOUT_MIN``
    * - ``detect.target``
      - 1
      - selects the phase detector convention
@@ -166,6 +179,10 @@ works from a working copy of the fields below.
 
 ``frame_recip`` is scaled by 2^25 rather than 2^32 so that it fits its 16-bit field. The
 scale needs ``frame_len`` of at least 513, which every row meets (588 is the shortest).
+
+The working copy resets to 0 in every field except ``acq_timeout``, which resets to
+``ACQ_TIMEOUT_MIN`` (4,096) like the mode entry, so the timer never runs with a shorter
+length.
 
 Word processing
 ---------------
@@ -309,8 +326,14 @@ reset in either of those clocks drops it.
      - N of the word
    * - ``violations``
      - NS + NL of the word (at most 4)
+   * - ``lost``
+     - 1 when the loop leaves for FREQ_ACQ with this word by a loss of lock, by the
+       no-progress timer or by ``restart_i``, else 0
 
-A held, blank or ignored word carries 0 in the last three fields. The word that arrives
+A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
+``violations``. A return from HOLD or HOLD_EXPIRED to FREQ_ACQ carries ``lost`` = 0, because
+the loop had not lost lock (a word with ``restart_i`` is the exception, see below). The
+lock-quality check re-initializes every adaptive loop on a word with ``lost`` set. The word that arrives
 with ``switch_now`` is ignored and carries FREQ_ACQ, because the restart has already
 taken effect when its state is read.
 
@@ -431,7 +454,8 @@ words before TRACK can still arrive in the first TRACK words. We ignore that ear
 A real frame loss needs several missed syncs, which takes far longer than 16 words.
 
 In the table, s is the state before the word. Conditions are tested top down and the
-first match wins.
+first match wins. A word that restarts acquisition changes the result as described in
+`Restart from the nominal period`_.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +477,7 @@ first match wins.
      - HOLD, ``hold_bits = hold_bits + 4``
    * - HOLD_EXPIRED
      - ``hold_req_i`` low
-     - PHASE_ACQ, I kept
+     - PHASE_ACQ when ``stored`` is TRACK, otherwise ``stored``, I kept
    * - FREQ_ACQ
      - a stage-2 result is applied with the word
      - PHASE_ACQ
@@ -534,9 +558,69 @@ loss_window``, the loss window ends and ``window_count``, ``loss_count`` and
 counter above and the stage-1 accumulator and count return to 0. The monitors therefore
 skip held words and start clean at HOLD entry and exit.
 
-Case 1 of the plan review is covered by ``stored``: a short defect during acquisition
-returns to the acquisition state it interrupted, so an unlocked loop never reaches TRACK
-and its bits stay erased. An expired hold always goes through PHASE_ACQ.
+A defect during acquisition returns the loop to the acquisition state it interrupted,
+whether the hold expired or not. An unlocked loop therefore never reaches TRACK through
+HOLD, and an acquisition that was going right carries on where it stopped. Only a loop
+that was tracking goes to PHASE_ACQ after an expired hold, because its frequency is still
+good but its phase may have drifted while it coasted. For example, BD4 from +2 % with a
+200-bit dropout in FREQ_ACQ goes back to FREQ_ACQ with the acquisition gains, and stage 1
+and stage 2 continue with the integrator restored from the HOLD copy.
+
+No-progress timer
+~~~~~~~~~~~~~~~~~
+
+Acquisition can stall without any monitor noticing, for example when stage 1 has pulled
+the integrator the wrong way on a DC imbalance and stage 2 discards every distance, or
+when FREQ_ACQ and PHASE_ACQ keep handing the loop back and forth. The timer ``acq_bits``
+catches this. It counts 4 for every processed word that is not held and whose state
+before the word is FREQ_ACQ or PHASE_ACQ. It keeps its value through HOLD and
+HOLD_EXPIRED, so a defect pauses it. It returns to 0 when
+
+- the word launches a stage-2 measurement (an accepted distance, `Stage-2 frequency
+  detector`_),
+- the state before or after the word is TRACK,
+- the word restarts acquisition, or the loop restarts through ``switch_now``, ``rst_ni`` or
+  ``soft_rst_i``.
+
+The timer expires on a word that it counts, that launches no measurement and that does
+not take the loop to TRACK, when ``acq_bits + 4 >= acq_timeout``. That word restarts
+acquisition from the nominal period and ``acq_restart_o`` pulses with the word's other
+outputs. With ``acq_timeout`` unchanged, FREQ_ACQ and PHASE_ACQ together last at most
+``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted distance, TRACK
+or restart. The proof ``lock_fsm`` shows this bound.
+
+The length must cover the stage-2 wait for two syncs, or the timer restarts an
+acquisition that was going right. A found sync can come up to one frame after the timer
+starts, and the distance that it launches one frame later, so the wait is two frames at
+the longest frame (2 x 1,932 = 3,864 bits for BD and ARC), or 3,942 processed bits at a
+2 % offset. ``ACQ_TIMEOUT_MIN`` is 4,096 and the registers clamp the field to it. The
+recommended values add one more frame, so that one sync missed during acquisition does
+not restart the loop.
+
+Restart from the nominal period
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word restarts acquisition from the nominal period when the timer expires on it or when
+a ``restart_i`` belongs to it (see `Events from the framer`_). The word's own update is
+replaced as follows.
+
+- The state becomes FREQ_ACQ and ``stored`` becomes FREQ_ACQ. When the word carries
+  ``hold_req_i`` the HOLD rows of the table still apply (an active defect always means
+  HOLD), and the later return from HOLD or HOLD_EXPIRED goes to FREQ_ACQ.
+- I becomes 0 and the kick is 0, so the NCO runs on its nominal period.
+- Every counter of the table above, ``fail_count``, the stage-1 accumulator and count,
+  ``acq_bits``, ``primed`` and the stage-2 pipeline return to 0. A stage-2 result due with
+  this word is dropped.
+- The HOLD copy is cleared to 0, so a defect soon after the restart cannot bring back an
+  integrator from before it.
+- ``lock_acquired_o`` stays low. ``lock_lost_o`` still pulses when the word also loses
+  lock in TRACK, and ``hold_expired_o`` when it expires a hold.
+
+S, ``S_snap``, the working copy and the detector's trackers (last bits, run length, last
+phase error) are kept. The trackers describe the bit stream rather than the loop, and S
+matters only once ``primed`` is set again by the next found sync. The residual of the
+word carries ``lost`` = 1, which makes the lock-quality check re-initialize every adaptive
+loop.
 
 With ``hold_limit`` unchanged, HOLD lasts at most ``max(1, ceil(hold_limit / 4) - 1)``
 words with s = HOLD, and HOLD or
@@ -556,9 +640,9 @@ drops it, and the next processed word ends HOLD instead.
 Events from the framer
 ----------------------
 
-``sync_i`` and ``frame_lost_i`` are clock events. Each one belongs to the first valid
-processed word that arrives in the same clock or later, and it is held in a pending
-register until then. A found sync feeds stage 2. A frame loss matters only in TRACK, as
+``sync_i``, ``frame_lost_i`` and ``restart_i`` are clock events. Each one belongs to the
+first valid processed word that arrives in the same clock or later, and it is held in a
+pending register until then. A found sync feeds stage 2. A frame loss matters only in TRACK, as
 described above. Events that belong to a held word are used only for the S snapshot.
 The framer reports at most one event per frame, so two never meet in one pending
 register. ``first`` marks a sync with no previous one, whose distance is meaningless.
@@ -578,11 +662,14 @@ Restarts and mode switching
      - working copy from the active entry
    * - ``switch_now``
      - working copy from the pending entry, then a restart: FREQ_ACQ with I kept
+   * - ``restart_i``, or the no-progress timer
+     - the word restarts acquisition from the nominal period, see `Restart from the
+       nominal period`_
    * - valid word with ``tag.active``
      - working copy from the pending entry for this word and every later one
 
-A restart returns every register to its reset value except I, S, ``S_snap``, the HOLD
-copy and the working copy. The state is FREQ_ACQ, and the trackers, counters, stage-2
+A restart by ``switch_now`` returns every register to its reset value except I, S,
+``S_snap``, the HOLD copy and the working copy. The state is FREQ_ACQ, and the trackers, counters, stage-2
 pipeline, ``primed`` and pending events are cleared in the clock of ``switch_now``, so an
 event in a later clock waits for the next word as usual. A word that arrived one clock
 before ``switch_now`` completes its update of I, the kick, S and the HOLD copy, and its
@@ -717,6 +804,11 @@ dropout.
      - 40
      - 40
      - 28
+   * - ``acq_timeout``
+     - 4096
+     - 4608
+     - 6144
+     - 6144
 
 ``fd2_range`` is about 4 % of the frame, twice the offset of the lock target. Stage 1 is
 deliberately strong (0.4 % per unit of evidence) because at a 2 % offset only a small

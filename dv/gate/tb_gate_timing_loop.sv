@@ -9,6 +9,7 @@ module tb_gate_timing_loop;
   logic [DECISION_WORD_BITS-1:0] decision_i;
   logic [SYNC_EVENT_BITS-1:0] sync_i;
   logic frame_lost_i;
+  logic restart_i;
   logic hold_req_i;
 
   logic [NCO_CTRL_BITS-1:0] nco_ctrl_o;
@@ -17,6 +18,7 @@ module tb_gate_timing_loop;
   logic lock_acquired_o;
   logic lock_lost_o;
   logic hold_expired_o;
+  logic acq_restart_o;
   logic [PHASE_ERR_BITS-1:0] phase_err_o;
   logic [TIMING_RESIDUAL_BITS-1:0] residual_o;
 
@@ -30,6 +32,7 @@ module tb_gate_timing_loop;
       .decision_i     (decision_i),
       .sync_i         (sync_i),
       .frame_lost_i   (frame_lost_i),
+      .restart_i      (restart_i),
       .hold_req_i     (hold_req_i),
       .nco_ctrl_o     (nco_ctrl_o),
       .lock_state_o   (lock_state_o),
@@ -37,42 +40,47 @@ module tb_gate_timing_loop;
       .lock_acquired_o(lock_acquired_o),
       .lock_lost_o    (lock_lost_o),
       .hold_expired_o (hold_expired_o),
+      .acq_restart_o  (acq_restart_o),
       .phase_err_o    (phase_err_o),
       .residual_o     (residual_o)
   );
 
-  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, hold_req_i}) === 1'bx;
+  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i}) === 1'bx;
 
   // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
-  // state and the three lock events in every clock, and the lock state carried in a valid
-  // residual word. Frequency, kick, phase error and the residual sums are data.
+  // state and the four lock events in every clock, and the lock state and loss flag carried in
+  // a valid residual word. Frequency, kick, phase error and the residual sums are data.
   logic freq_valid;
   logic kick_valid;
   logic phase_valid;
   logic residual_valid;
   logic [LOCK_STATE_W-1:0] residual_lock_state;
+  logic residual_lost;
   assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
   assign kick_valid = nco_ctrl_o[KICK_W];
   assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
   assign residual_valid = residual_o[TIMING_RESIDUAL_BITS-1];
   assign residual_lock_state = residual_o[TIMING_RESIDUAL_BITS-1-INDEX_W-1-:LOCK_STATE_W];
+  assign residual_lost = residual_o[0];
 
-  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, phase_valid, residual_valid}) === 1'bx
-      || (residual_valid === 1'b1 && (^residual_lock_state) === 1'bx);
+  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, acq_restart_o, phase_valid, residual_valid}) === 1'bx
+      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost}) === 1'bx);
   assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b phase_valid %b residual valid %b lock state %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b",
         freq_valid,
         kick_valid,
         lock_state_o,
         lock_acquired_o,
         lock_lost_o,
         hold_expired_o,
+        acq_restart_o,
         phase_valid,
         residual_valid,
-        residual_lock_state
+        residual_lock_state,
+        residual_lost
     );
   endfunction
 
@@ -97,6 +105,7 @@ module tb_gate_timing_loop;
     decision_i <= '0;
     sync_i <= '0;
     frame_lost_i <= 1'b0;
+    restart_i <= 1'b0;
     hold_req_i <= 1'b0;
   endtask
 
@@ -108,6 +117,7 @@ module tb_gate_timing_loop;
       decision_i <= random_tagged_word(DECISION_WORD_BITS);
       sync_i <= random_sync();
       frame_lost_i <= ($urandom % 512) == 0;
+      restart_i <= ($urandom % 2048) == 0;
       hold_req_i <= ($urandom % 1024) < 40;
       random_mode_ctrl();
     end

@@ -16,6 +16,7 @@
 #define WORD_DEF_LEVEL 49
 #define WORD_LQC_CTRL 52
 #define WORD_LQC_LIMIT 53
+#define WORD_TL_ACQ 26
 
 /* Mapped words of a mode entry and their writable bits */
 static const struct {
@@ -50,6 +51,7 @@ static const struct {
     {23, 0x00FFFFFFu},
     {24, 0xFFFFFFFFu},
     {25, 0x00FFFFFFu},
+    {26, SW_PRML_MW_TL_ACQ_ACQ_TIMEOUT_MASK},
     {28, 0xFFFFFFFFu},
     {29, 0xFFFFFFFFu},
     {30, 0x0FFF0F3Fu},
@@ -91,6 +93,7 @@ static uint32_t mode_reset(int word) {
     case WORD_DEF_LEVEL: return SW_PRML_MW_DEF_LEVEL_RESET;
     case WORD_LQC_CTRL: return SW_PRML_MW_LQC_CTRL_RESET;
     case WORD_LQC_LIMIT: return SW_PRML_MW_LQC_LIMIT_RESET;
+    case WORD_TL_ACQ: return SW_PRML_MW_TL_ACQ_RESET;
     default: return 0;
   }
 }
@@ -147,6 +150,7 @@ static const struct {
     {SW_PRML_CNT_QUALITY_REINIT, 0, 1},
     {SW_PRML_DEFECT_LAST, 0, 1},
     {SW_PRML_BASELINE, 0, 1},
+    {SW_PRML_CNT_ACQ_RESTART, 0, 1},
     {SW_PRML_EQ_TAP(0), 0, 1},
     {SW_PRML_EQ_TAP(1), 0, 1},
     {SW_PRML_EQ_TAP(2), 0, 1},
@@ -243,6 +247,9 @@ static void first_access(void) {
   sw_apb_write((int)MODE_WORD(2, WORD_LQC_LIMIT), 0);
   expect(MODE_WORD(2, WORD_LQC_LIMIT), SW_PRML_MW_LQC_LIMIT_RESET);
   sw_apb_reset(3);
+  sw_apb_write((int)MODE_WORD(2, WORD_TL_ACQ), SW_PRML_ACQ_TIMEOUT_MIN - 1u);
+  expect(MODE_WORD(2, WORD_TL_ACQ), SW_PRML_ACQ_TIMEOUT_MIN);
+  sw_apb_reset(3);
   sw_apb_write(SW_PRML_MODE_CTRL, 0x101);
   expect(SW_PRML_MODE_STATUS, SW_PRML_MODE_STATUS_ARMED_MASK);
   sw_apb_reset(3);
@@ -259,7 +266,7 @@ static void slave_errors(void) {
   static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0088,
                                       0x009C, 0x00CC, 0x00F8, 0x00FC, 0x0540, 0x05FC,
                                       0x0FFC, 0x2000, 0xFFFC};
-  static const int reserved_words[] = {26, 27, 47, 54, 63};
+  static const int reserved_words[] = {27, 47, 54, 58, 63};
 
   for (size_t i = 0; i < sizeof unmapped / sizeof unmapped[0]; i++) {
     read_error(unmapped[i]);
@@ -295,6 +302,8 @@ static void slave_errors(void) {
   write_strobe(SW_PRML_IRQ_ENABLE, 0, 0x2);
   expect(SW_PRML_IRQ_ENABLE, 0xFF);
   write_strobe(SW_PRML_IRQ_ENABLE, ALL, 0x2);
+  expect(SW_PRML_IRQ_ENABLE, 0xFFFF);
+  write_strobe(SW_PRML_IRQ_ENABLE, ALL, 0x4);
   expect(SW_PRML_IRQ_ENABLE, SW_PRML_IRQ_ALL_MASK);
   write_strobe(MODE_WORD(1, 16), 0x00ABCDEF, 0x4);
   expect(MODE_WORD(1, 16), 0x00AB0000);

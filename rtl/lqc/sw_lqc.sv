@@ -179,6 +179,7 @@ module sw_lqc
     lane_word.restart = residual.restart;
     lane_word.index = detect_i.index;
     lane_word.lock_state = residual.residual.lock_state;
+    lane_word.lost = residual.residual.lost;
     lane_word.phase_sum = residual.residual.phase_sum;
     lane_word.phase_count = residual.residual.phase_count;
     lane_word.violations = residual.residual.violations;

@@ -116,9 +116,10 @@ module sw_lqc_judge
         ok_d = 1'b0;
       end
 
-      // Loss of lock
-      loss = prev_locked_d && sums_q.lock_state == LOCK_FREQ_ACQ;
+      // Loss of lock or a restart of acquisition, as flagged by the timing loop
+      loss = sums_q.lost;
       if (loss) begin
+        settle_d = sums_q.cfg.settle_windows;
         reinit_d.valid = 1'b1;
         reinit_d.baseline = 1'b1;
         reinit_d.taps = 1'b1;

@@ -102,6 +102,7 @@ module sw_lqc_window
     sums_d.close = word_q.valid && ((WORD_COUNT_W + 1)'(count_next) >= window_words);
     sums_d.index = word_q.index;
     sums_d.lock_state = word_q.lock_state;
+    sums_d.lost = word_q.lost;
     sums_d.cfg = word_q.cfg;
     sums_d.first = fresh ? word_q.index : first_q;
     sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state);

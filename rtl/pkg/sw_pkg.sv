@@ -88,6 +88,8 @@ package sw_pkg;
   localparam int EQ_MU_SHIFT_MIN = 7;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
   localparam int DEF_BRIGHT_LEVEL_MAX = 225;
+  // Two syncs of the longest frame (2 x 1932 bits) at a 2 % offset, rounded up
+  localparam int ACQ_TIMEOUT_MIN = 4096;
 
   // Enumerations
   typedef enum logic [1:0] {
@@ -246,6 +248,7 @@ package sw_pkg;
     logic signed [PHASE_SUM_W-1:0] phase_sum;
     logic [2:0] phase_count;
     logic [2:0] violations;
+    logic lost;
   } timing_residual_t;
 
   // Verdict of one lock-quality window: the bits after the previous verdict's last bit up
@@ -368,6 +371,7 @@ package sw_pkg;
     logic [7:0] loss_viol_limit;
     logic [7:0] loss_window;
     logic [7:0] loss_phase_level;
+    logic [15:0] acq_timeout;
   } tl_cfg_t;
 
   typedef struct packed {
@@ -450,6 +454,7 @@ package sw_pkg;
   localparam int MW_TL_LOCK = 23;
   localparam int MW_TL_HOLD = 24;
   localparam int MW_TL_LOSS = 25;
+  localparam int MW_TL_ACQ = 26;
   localparam int MW_SYNC_PATTERN = 28;
   localparam int MW_SYNC_MASK = 29;
   localparam int MW_FRAMER_CTRL = 30;
@@ -480,6 +485,7 @@ package sw_pkg;
     if (word == MW_TL_LOCK) return 32'h00FF_FFFF;
     if (word == MW_TL_HOLD) return 32'hFFFF_FFFF;
     if (word == MW_TL_LOSS) return 32'h00FF_FFFF;
+    if (word == MW_TL_ACQ) return 32'h0000_FFFF;
     if (word == MW_SYNC_PATTERN) return 32'hFFFF_FFFF;
     if (word == MW_SYNC_MASK) return 32'hFFFF_FFFF;
     if (word == MW_FRAMER_CTRL) return 32'h0FFF_0F3F;
@@ -536,6 +542,7 @@ package sw_pkg;
     c.tl.loss_viol_limit = w[MW_TL_LOSS][7:0];
     c.tl.loss_window = w[MW_TL_LOSS][15:8];
     c.tl.loss_phase_level = w[MW_TL_LOSS][23:16];
+    c.tl.acq_timeout = w[MW_TL_ACQ][15:0];
 
     c.framer.pattern = w[MW_SYNC_PATTERN];
     c.framer.mask = w[MW_SYNC_MASK];
@@ -606,7 +613,8 @@ package sw_pkg;
   localparam int IRQ_CAPTURE_DONE = 13;
   localparam int IRQ_QUALITY = 14;
   localparam int IRQ_CFG_REFUSED = 15;
-  localparam int IRQ_COUNT = 16;
+  localparam int IRQ_ACQ_RESTART = 17;
+  localparam int IRQ_COUNT = 18;
 
   // Hardware events, each a one-clock pulse unless named as a level
   typedef struct packed {
@@ -618,6 +626,7 @@ package sw_pkg;
     logic lock_acquired;
     logic lock_lost;
     logic hold_expired;
+    logic acq_restart;
     logic sync_found;
     logic sync_inserted;
     logic frame_lost;

@@ -84,6 +84,7 @@ module sw_regs
   localparam addr_t ADDR_CNT_QUALITY_REINIT = 16'h007C;
   localparam addr_t ADDR_DEFECT_LAST = 16'h0080;
   localparam addr_t ADDR_BASELINE = 16'h0084;
+  localparam addr_t ADDR_CNT_ACQ_RESTART = 16'h008C;
   localparam addr_t ADDR_EQ_TAP = 16'h00A0;
   localparam addr_t ADDR_VIT_LEVEL = 16'h00D0;
 
@@ -121,6 +122,7 @@ module sw_regs
     words[MW_LQC_LIMIT][7:0] = 8'd1;
     words[MW_LQC_LIMIT][15:8] = 8'd1;
     words[MW_LQC_LIMIT][23:16] = 8'd1;
+    words[MW_TL_ACQ][15:0] = 16'(ACQ_TIMEOUT_MIN);
     return words;
   endfunction
 
@@ -159,6 +161,9 @@ module sw_regs
       clamped[7:0]   = limit(value[7:0], 8'd1, 8'(LQC_MEAN_LIMIT_MAX));
       clamped[15:8]  = limit(value[15:8], 8'd1, 8'(LQC_MSQ_LIMIT_MAX));
       clamped[23:16] = limit(value[23:16], 8'd1, 8'(LQC_PHASE_LIMIT_MAX));
+    end
+    if (32'(word) == MW_TL_ACQ && value[15:0] < 16'(ACQ_TIMEOUT_MIN)) begin
+      clamped[15:0] = 16'(ACQ_TIMEOUT_MIN);
     end
     return clamped;
   endfunction
@@ -297,6 +302,7 @@ module sw_regs
   logic [HIGH_W-1:0] vit_dis_high;
   word_t quality_fail_count;
   word_t quality_reinit_count;
+  word_t acq_restart_count;
 
   // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
   assign access = psel_i && penable_i && rst_ni;
@@ -385,6 +391,7 @@ module sw_regs
       ADDR_CNT_QUALITY_REINIT[7:0]: global_rdata = quality_reinit_count;
       ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
       ADDR_BASELINE[7:0]: global_rdata = word_t'(status_q.baseline);
+      ADDR_CNT_ACQ_RESTART[7:0]: global_rdata = acq_restart_count;
       default: begin
         if (is_eq_tap) begin
           global_rdata = word_t'($signed(status_q.eq_tap[tap_index]));
@@ -637,6 +644,7 @@ module sw_regs
     irq_set[IRQ_CAPTURE_DONE] = events_i.capture_done;
     irq_set[IRQ_QUALITY] = events_i.quality_fail;
     irq_set[IRQ_CFG_REFUSED] = cfg_refused;
+    irq_set[IRQ_ACQ_RESTART] = events_i.acq_restart;
   end
 
   assign irq_clear = write_irq_status ? pwdata_i[IRQ_COUNT-1:0] & byte_mask[IRQ_COUNT-1:0] : '0;
@@ -776,6 +784,16 @@ module sw_regs
       .inc_i     (events_i.quality_reinit),
       .snapshot_i(1'b0),
       .count_o   (quality_reinit_count),
+      .high_o    ()
+  );
+
+  sw_regs_counter u_acq_restart_counter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.acq_restart),
+      .snapshot_i(1'b0),
+      .count_o   (acq_restart_count),
       .high_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -1,7 +1,7 @@
 // Timing loop: phase and frequency detection, PI filter and lock state machine.
 // Decision words are measured in one clock and filtered in the next, so a word reaches
-// nco_ctrl_o two clocks after it arrives. Framer events (found syncs and frame losses)
-// wait in a pending register for the next processed word.
+// nco_ctrl_o two clocks after it arrives. Framer events (found syncs and frame losses) and
+// restart requests wait in a pending register for the next processed word.
 
 `include "sw_assert.svh"
 
@@ -24,6 +24,7 @@ module sw_timing_loop
     input  decision_word_t              decision_i,
     input  sync_event_t                 sync_i,
     input  logic                        frame_lost_i,
+    input  logic                        restart_i,
     input  logic                        hold_req_i,
     output nco_ctrl_t                   nco_ctrl_o,
     output lock_state_e                 lock_state_o,
@@ -31,6 +32,7 @@ module sw_timing_loop
     output logic                        lock_acquired_o,
     output logic                        lock_lost_o,
     output logic                        hold_expired_o,
+    output logic                        acq_restart_o,
     output phase_err_t                  phase_err_o,
     output timing_residual_t            residual_o
 );
@@ -45,24 +47,40 @@ module sw_timing_loop
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The timer starts at its clamp even before the first load, as the mode entry does
+  function automatic tl_work_t reset_work();
+    tl_work_t work;
+    work = '0;
+    work.tl.acq_timeout = 16'(ACQ_TIMEOUT_MIN);
+    return work;
+  endfunction
+
+  localparam tl_work_t RESET_WORK = reset_work();
+
   tl_work_t work_q, work_d;
   /* verilator lint_off UNUSEDSIGNAL */  // the detector stage needs only its own fields
   tl_work_t word_work;
   /* verilator lint_on UNUSEDSIGNAL */
   sync_event_t pending_sync_q, pending_sync_d;
   logic pending_lost_q, pending_lost_d;
+  logic pending_restart_q, pending_restart_d;
+  logic reacquire_req_q;
 
   logic ignore;
   logic word;
   logic restart;
   sync_event_t word_sync;
   logic word_lost;
+  logic word_restart;
 
   tl_meas_t meas;
   phase_err_t phase_err_q;
   lock_state_e state, state_next;
   logic held, hold_entry;
   logic fd2_apply;
+  logic fd2_launch;
+  logic reacquire;
+  logic lost;
 
   logic seen_q;
   bit_index_t seen_index_q;
@@ -91,34 +109,53 @@ module sw_timing_loop
   always_comb begin
     word_sync = sync_i.valid ? sync_i : pending_sync_q;
     word_lost = frame_lost_i || pending_lost_q;
+    word_restart = restart_i || pending_restart_q;
     pending_sync_d = pending_sync_q;
     pending_lost_d = pending_lost_q;
+    pending_restart_d = pending_restart_q;
     if (restart || word) begin
       pending_sync_d = '0;
       pending_lost_d = 1'b0;
+      pending_restart_d = 1'b0;
     end else begin
       if (sync_i.valid) pending_sync_d = sync_i;
       if (frame_lost_i) pending_lost_d = 1'b1;
+      if (restart_i) pending_restart_d = 1'b1;
     end
     if (!word) begin
       word_sync = '0;
       word_lost = 1'b0;
+      word_restart = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      work_q <= '0;
+      work_q <= RESET_WORK;
       pending_sync_q <= '0;
       pending_lost_q <= 1'b0;
+      pending_restart_q <= 1'b0;
     end else if (soft_rst_i) begin
-      work_q <= '0;
+      work_q <= RESET_WORK;
       pending_sync_q <= '0;
       pending_lost_q <= 1'b0;
+      pending_restart_q <= 1'b0;
     end else begin
       work_q <= work_d;
       pending_sync_q <= pending_sync_d;
       pending_lost_q <= pending_lost_d;
+      pending_restart_q <= pending_restart_d;
+    end
+  end
+
+  // Restart request of the word in the detector stage, cleared with it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reacquire_req_q <= 1'b0;
+    end else if (soft_rst_i || restart) begin
+      reacquire_req_q <= 1'b0;
+    end else begin
+      reacquire_req_q <= word_restart;
     end
   end
 
@@ -146,6 +183,7 @@ module sw_timing_loop
       .clear_i(soft_rst_i),
       .restart_i(restart),
       .word_i(meas.valid),
+      .reacquire_req_i(reacquire_req_q),
       .hold_req_i(meas.hold_req),
       .quiet_i(meas.short_runs == '0 && meas.long_runs == '0 &&
                meas.slow_slips == '0 && meas.fast_slips == '0),
@@ -157,18 +195,23 @@ module sw_timing_loop
       .fast_slips_i(meas.fast_slips),
       .frame_lost_i(meas.frame_lost),
       .fd2_apply_i(fd2_apply),
+      .fd2_launch_i(fd2_launch),
       .freq_lock_words_i(work_q.tl.freq_lock_words),
       .phase_lock_words_i(work_q.tl.phase_lock_words),
       .loss_viol_limit_i(work_q.tl.loss_viol_limit),
       .loss_window_i(work_q.tl.loss_window),
       .hold_limit_i(work_q.tl.hold_limit),
+      .acq_timeout_i(work_q.tl.acq_timeout),
       .state_o(state),
       .state_next_o(state_next),
       .held_o(held),
       .hold_entry_o(hold_entry),
       .lock_acquired_o(lock_acquired_o),
       .lock_lost_o(lock_lost_o),
-      .hold_expired_o(hold_expired_o)
+      .hold_expired_o(hold_expired_o),
+      .reacquire_o(reacquire),
+      .lost_o(lost),
+      .acq_restart_o(acq_restart_o)
   );
 
   sw_tl_filter u_filter (
@@ -181,8 +224,10 @@ module sw_timing_loop
       .state_next_i(state_next),
       .held_i      (held),
       .hold_entry_i(hold_entry),
+      .reacquire_i (reacquire),
       .work_i      (work_q),
       .fd2_apply_o (fd2_apply),
+      .fd2_launch_o(fd2_launch),
       .nco_ctrl_o  (nco_ctrl_o)
   );
 
@@ -207,6 +252,7 @@ module sw_timing_loop
     residual_d.phase_sum = PHASE_SUM_W'(meas.error_sum);
     residual_d.phase_count = meas.transitions;
     residual_d.violations = meas.short_runs + meas.long_runs;
+    residual_d.lost = lost;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,6 +282,7 @@ module sw_timing_loop
                                || (meas.error_sum >= -(ESUM_W'(1) <<< (PHASE_ERR_W - 1))
                                    && meas.error_sum < (ESUM_W'(1) <<< (PHASE_ERR_W - 1))))
   `SW_ASSERT(MeasuredWordSeen_A, !meas.valid || seen_q)
+  `SW_ASSERT(RequestWithWord_A, !reacquire_req_q || meas.valid)
   `SW_ASSERT(ResidualFits_A, !meas.valid || (meas.short_runs + meas.long_runs) <= CNT3_W'(LANES))
   `SW_ASSERT_KNOWN(ResidualValidKnown_A, residual_o.valid)
   `SW_ASSERT_KNOWN(LockStateKnown_A, lock_state_o)

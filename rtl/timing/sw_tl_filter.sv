@@ -24,10 +24,12 @@ module sw_tl_filter
     input  lock_state_e state_next_i,
     input  logic        held_i,
     input  logic        hold_entry_i,
+    input  logic        reacquire_i,
     /* verilator lint_off UNUSEDSIGNAL */  // detector and state machine fields are used elsewhere
     input  tl_work_t    work_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        fd2_apply_o,
+    output logic        fd2_launch_o,
     output nco_ctrl_t   nco_ctrl_o
 );
 
@@ -197,7 +199,13 @@ module sw_tl_filter
       end
     end
 
-    if (restart_i) begin
+    // Restart from the nominal period
+    if (word && reacquire_i) begin
+      integ_d = '0;
+      kick_d  = '0;
+    end
+
+    if (restart_i || (word && reacquire_i)) begin
       fd1_acc_d = '0;
       fd1_count_d = '0;
       primed_d = 1'b0;
@@ -266,7 +274,7 @@ module sw_tl_filter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int slot = 0; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= '0;
-    end else if (clear_i) begin
+    end else if (clear_i || (word && reacquire_i)) begin
       for (int slot = 0; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= '0;
     end else if (word) begin
       copy_q[0] <= integ_d;
@@ -278,6 +286,7 @@ module sw_tl_filter
 
   // Stage-2 result replaces the PI update of this word
   assign fd2_apply_o = word && !held_i && stage3_q && acquiring;
+  assign fd2_launch_o = launch;
 
   always_comb begin
     nco_ctrl_o.freq_valid = strobe_q;
@@ -290,9 +299,12 @@ module sw_tl_filter
   `SW_ASSERT(KickOnlyWithStrobe_A, strobe_q || kick_q == '0)
   `SW_ASSERT(NoKickWhenHeld_A, (word && held_i) |=> kick_q == '0)
   `SW_ASSERT(HoldEntryRestoresCopy_A,
-             word && hold_entry_i && !restart_i && !clear_i |=>
+             word && hold_entry_i && !reacquire_i && !restart_i && !clear_i |=>
              integ_q == $past(hold_copy))
   `SW_ASSERT(HeldKeepsIntegrator_A,
-             word && held_i && !hold_entry_i && !restart_i && !clear_i |=> $stable(integ_q))
+             word && held_i && !hold_entry_i && !reacquire_i && !restart_i && !clear_i |=>
+             $stable(integ_q))
+  `SW_ASSERT(ReacquireFromNominal_A,
+             word && reacquire_i && !clear_i |=> integ_q == '0 && kick_q == '0 && !primed_q)
 
 endmodule

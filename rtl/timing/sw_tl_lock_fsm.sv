@@ -1,10 +1,10 @@
 // Lock state machine of the timing loop.
 // It moves through FREQ_ACQ, PHASE_ACQ and TRACK on per-word evidence, enters HOLD on
-// every freeze request and remembers the state it came from, so a short defect during
+// every freeze request and remembers the state it came from, so a defect during
 // acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
 // Lock and loss of lock are decided on windows of words rather than single words, so a
-// noisy but locked loop still reaches TRACK and one that keeps slipping never does. A loop
-// that fails PHASE_ACQ_TRIES lock windows goes back to FREQ_ACQ without a loss of lock.
+// noisy but locked loop still reaches TRACK and one that keeps slipping never does. An
+// acquisition that makes no progress for acq_timeout bits restarts from the nominal period.
 
 `include "sw_assert.svh"
 
@@ -20,6 +20,7 @@ module sw_tl_lock_fsm
     input  logic                     clear_i,
     input  logic                     restart_i,
     input  logic                     word_i,
+    input  logic                     reacquire_req_i,
     input  logic                     hold_req_i,
     input  logic                     quiet_i,
     input  logic        [CNT3_W-1:0] transitions_i,
@@ -30,18 +31,23 @@ module sw_tl_lock_fsm
     input  logic        [CNT3_W-1:0] fast_slips_i,
     input  logic                     frame_lost_i,
     input  logic                     fd2_apply_i,
+    input  logic                     fd2_launch_i,
     input  logic        [       7:0] freq_lock_words_i,
     input  logic        [       7:0] phase_lock_words_i,
     input  logic        [       7:0] loss_viol_limit_i,
     input  logic        [       7:0] loss_window_i,
     input  logic        [      15:0] hold_limit_i,
+    input  logic        [      15:0] acq_timeout_i,
     output lock_state_e              state_o,
     output lock_state_e              state_next_o,
     output logic                     held_o,
     output logic                     hold_entry_o,
     output logic                     lock_acquired_o,
     output logic                     lock_lost_o,
-    output logic                     hold_expired_o
+    output logic                     hold_expired_o,
+    output logic                     reacquire_o,
+    output logic                     lost_o,
+    output logic                     acq_restart_o
 );
 
   localparam logic [HOLD_BITS_W-1:0] BITS_PER_WORD = HOLD_BITS_W'(LANES);
@@ -61,6 +67,8 @@ module sw_tl_lock_fsm
   logic acquired_q, acquired_d;
   logic lost_q, lost_d;
   logic expired_q, expired_d;
+  logic [HOLD_BITS_W-1:0] acq_bits_q, acq_bits_d;
+  logic acq_restart_q;
 
   logic in_hold;
   logic held;
@@ -72,10 +80,16 @@ module sw_tl_lock_fsm
   logic settled;
   logic phase_lost;
   logic last_try;
+  lock_state_e word_next;
+  logic [HOLD_BITS_W:0] acq_bits_next;
+  logic acq_counting;
+  logic timeout;
+  logic reacquire;
 
   assign in_hold = (state_q == LOCK_HOLD) || (state_q == LOCK_HOLD_EXPIRED);
   assign held = in_hold || hold_req_i;
   assign hold_bits_next = {1'b0, hold_bits_q} + {1'b0, BITS_PER_WORD};
+  assign acq_bits_next = {1'b0, acq_bits_q} + {1'b0, BITS_PER_WORD};
 
   // Counter candidates
   always_comb begin
@@ -122,7 +136,12 @@ module sw_tl_lock_fsm
     acquired_d = 1'b0;
     lost_d = 1'b0;
     expired_d = 1'b0;
+    acq_bits_d = acq_bits_q;
     hold_entry_o = 1'b0;
+    word_next = state_q;
+    acq_counting = 1'b0;
+    timeout = 1'b0;
+    reacquire = 1'b0;
 
     if (word_i) begin
       unique case (state_q)
@@ -139,7 +158,8 @@ module sw_tl_lock_fsm
         end
 
         LOCK_HOLD_EXPIRED: begin
-          if (!hold_req_i) state_d = LOCK_PHASE_ACQ;
+          // A loop that was tracking has lost its phase, an acquiring one carries on
+          if (!hold_req_i) state_d = (stored_q == LOCK_TRACK) ? LOCK_PHASE_ACQ : stored_q;
         end
 
         default: begin
@@ -187,8 +207,30 @@ module sw_tl_lock_fsm
         end
       endcase
 
+      // No-progress timer and restart from the nominal period
+      word_next = state_d;
+      acq_counting = !held && (state_q == LOCK_FREQ_ACQ || state_q == LOCK_PHASE_ACQ);
+      timeout = acq_counting && !fd2_launch_i && word_next != LOCK_TRACK &&
+          acq_bits_next >= {2'b00, acq_timeout_i};
+      reacquire = reacquire_req_i || timeout;
+      if (reacquire) begin
+        stored_d   = LOCK_FREQ_ACQ;
+        acquired_d = 1'b0;
+        // A freeze request still means HOLD, which then returns to FREQ_ACQ
+        if (!hold_req_i) begin
+          state_d = LOCK_FREQ_ACQ;
+          hold_bits_d = '0;
+        end
+      end
+
+      if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK || fd2_launch_i) begin
+        acq_bits_d = '0;
+      end else if (acq_counting) begin
+        acq_bits_d = acq_bits_next[HOLD_BITS_W-1:0];
+      end
+
       // Counters restart on held words and state changes
-      if (held || state_d != state_q) begin
+      if (held || reacquire || state_d != state_q) begin
         quiet_d = '0;
         lock_d = '0;
         loss_d = '0;
@@ -218,6 +260,7 @@ module sw_tl_lock_fsm
       phase_balance_d = '0;
       settle_d = '0;
       fail_count_d = '0;
+      acq_bits_d = '0;
     end
   end
 
@@ -238,6 +281,8 @@ module sw_tl_lock_fsm
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
+      acq_bits_q <= '0;
+      acq_restart_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= LOCK_FREQ_ACQ;
       stored_q <= LOCK_FREQ_ACQ;
@@ -254,6 +299,8 @@ module sw_tl_lock_fsm
       acquired_q <= 1'b0;
       lost_q <= 1'b0;
       expired_q <= 1'b0;
+      acq_bits_q <= '0;
+      acq_restart_q <= 1'b0;
     end else begin
       state_q <= state_d;
       stored_q <= stored_d;
@@ -270,6 +317,8 @@ module sw_tl_lock_fsm
       acquired_q <= acquired_d;
       lost_q <= lost_d;
       expired_q <= expired_d;
+      acq_bits_q <= acq_bits_d;
+      acq_restart_q <= timeout;
     end
   end
 
@@ -279,6 +328,9 @@ module sw_tl_lock_fsm
   assign lock_acquired_o = acquired_q;
   assign lock_lost_o = lost_q;
   assign hold_expired_o = expired_q;
+  assign reacquire_o = reacquire;
+  assign lost_o = lost_d || reacquire;
+  assign acq_restart_o = acq_restart_q;
 
 `ifndef SYNTHESIS
   localparam int PHASE_WORDS_W = 11;
@@ -332,6 +384,58 @@ module sw_tl_lock_fsm
     end
   end
 
+  // Return state of the current hold, and acquisition words since the timer last restarted
+  lock_state_e origin_q;
+  lock_state_e return_q;
+  logic return_due_q;
+  logic [15:0] timeout_q;
+  logic [HOLD_BITS_W-1:0] acq_words_q;
+  logic [HOLD_BITS_W-1:0] acq_bound;
+
+  assign acq_bound = (acq_timeout_i <= 16'd4) ? '0 :
+      HOLD_BITS_W'((17'(acq_timeout_i) + 17'd3) >> 2) - HOLD_BITS_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      origin_q <= LOCK_FREQ_ACQ;
+      return_q <= LOCK_FREQ_ACQ;
+      return_due_q <= 1'b0;
+    end else begin
+      if (clear_i || restart_i || (word_i && reacquire_req_i)) begin
+        origin_q <= LOCK_FREQ_ACQ;
+      end else if (state_d == LOCK_HOLD && state_q != LOCK_HOLD) begin
+        origin_q <= state_q;
+      end
+      return_due_q <= word_i && in_hold && !hold_req_i && !clear_i && !restart_i;
+      if (reacquire_req_i) begin
+        return_q <= LOCK_FREQ_ACQ;
+      end else if (state_q == LOCK_HOLD_EXPIRED && origin_q == LOCK_TRACK) begin
+        return_q <= LOCK_PHASE_ACQ;
+      end else begin
+        return_q <= origin_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q   <= '0;
+      acq_words_q <= '0;
+    end else begin
+      timeout_q <= acq_timeout_i;
+      if (clear_i || restart_i || state_q == LOCK_TRACK || acq_timeout_i != timeout_q) begin
+        acq_words_q <= '0;
+      end else if (word_i && (reacquire || fd2_launch_i || word_next == LOCK_TRACK)) begin
+        acq_words_q <= '0;
+      end else if (word_i && acq_counting && acq_words_q != '1) begin
+        acq_words_q <= acq_words_q + 1'b1;
+      end
+    end
+  end
+
+  `SW_ASSERT(HoldReturnsToOrigin_A, return_due_q |-> state_q == return_q)
+  `SW_ASSERT(AcqTimerBound_A, acq_timeout_i == timeout_q |-> acq_words_q <= acq_bound)
+  `SW_ASSERT(HoldReturnNotLost_A, word_i && in_hold && !reacquire_req_i |-> !lost_o)
   `SW_ASSERT(HoldBound_A, hold_limit_i == limit_q |-> hold_words_q <= hold_bound)
   `SW_ASSERT(HoldExitNow_A, exit_due_q |-> !in_hold)
   `SW_ASSERT(HoldToTrackOnlyFromTrack_A,

@@ -88,6 +88,7 @@ module sw_prml_top
   logic lock_acquired;
   logic lock_lost;
   logic hold_expired;
+  logic acq_restart;
 
   sync_event_t sync_event;
   logic framed_valid;
@@ -252,6 +253,7 @@ module sw_prml_top
       .decision_i     (decision_word),
       .sync_i         (sync_event),
       .frame_lost_i   (frame_lost),
+      .restart_i      (1'b0),
       .hold_req_i     (defect.freeze),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
@@ -259,6 +261,7 @@ module sw_prml_top
       .lock_acquired_o(lock_acquired),
       .lock_lost_o    (lock_lost),
       .hold_expired_o (hold_expired),
+      .acq_restart_o  (acq_restart),
       .phase_err_o    (phase_err),
       .residual_o     (timing_residual)
   );
@@ -413,6 +416,7 @@ module sw_prml_top
     events.lock_acquired = lock_acquired;
     events.lock_lost = lock_lost;
     events.hold_expired = hold_expired;
+    events.acq_restart = acq_restart;
     events.sync_found = sync_found;
     events.sync_inserted = sync_inserted;
     events.frame_lost = frame_lost;

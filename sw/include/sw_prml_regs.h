@@ -44,6 +44,7 @@
 #define SW_PRML_CNT_QUALITY_REINIT                       0x007Cu
 #define SW_PRML_DEFECT_LAST                              0x0080u
 #define SW_PRML_BASELINE                                 0x0084u
+#define SW_PRML_CNT_ACQ_RESTART                          0x008Cu
 #define SW_PRML_EQ_TAP(k)                                (0x00A0u + (uint32_t)(k) * 4u)
 #define SW_PRML_EQ_TAP_COUNT                             11u
 #define SW_PRML_VIT_LEVEL(k)                             (0x00D0u + (uint32_t)(k) * 4u)
@@ -189,7 +190,8 @@
 #define SW_PRML_IRQ_CAPTURE_DONE                         (1u << 13)
 #define SW_PRML_IRQ_QUALITY                              (1u << 14)
 #define SW_PRML_IRQ_CFG_REFUSED                          (1u << 15)
-#define SW_PRML_IRQ_ALL_MASK                             0x0000FFFFu
+#define SW_PRML_IRQ_ACQ_RESTART                          (1u << 17)
+#define SW_PRML_IRQ_ALL_MASK                             0x0003FFFFu
 
 /* Counters */
 #define SW_PRML_CNT_CTRL_CLEAR_SHIFT                     0u
@@ -210,6 +212,7 @@
 #define SW_PRML_MW_TL_LOCK                               0x05Cu
 #define SW_PRML_MW_TL_HOLD                               0x060u
 #define SW_PRML_MW_TL_LOSS                               0x064u
+#define SW_PRML_MW_TL_ACQ                                0x068u
 #define SW_PRML_MW_SYNC_PATTERN                          0x070u
 #define SW_PRML_MW_SYNC_MASK                             0x074u
 #define SW_PRML_MW_FRAMER_CTRL                           0x078u
@@ -308,6 +311,9 @@
 #define SW_PRML_MW_TL_LOSS_LOSS_PHASE_LEVEL_SHIFT        16u
 #define SW_PRML_MW_TL_LOSS_LOSS_PHASE_LEVEL_MASK         0x00FF0000u
 
+#define SW_PRML_MW_TL_ACQ_ACQ_TIMEOUT_SHIFT              0u
+#define SW_PRML_MW_TL_ACQ_ACQ_TIMEOUT_MASK               0x0000FFFFu
+
 #define SW_PRML_MW_FRAMER_CTRL_SYNC_LEN_SHIFT            0u
 #define SW_PRML_MW_FRAMER_CTRL_SYNC_LEN_MASK             0x0000003Fu
 #define SW_PRML_MW_FRAMER_CTRL_TOLERANCE_SHIFT           8u
@@ -382,6 +388,7 @@
 #define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320000u
 #define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
 #define SW_PRML_MW_LQC_LIMIT_RESET                       0x00010101u
+#define SW_PRML_MW_TL_ACQ_RESET                          0x00001000u
 
 /* Clamp ranges applied at write; BRIGHT_LEVEL is compared as a signed 10-bit value */
 #define SW_PRML_EQ_MU_SHIFT_MIN                          7u
@@ -395,6 +402,7 @@
 #define SW_PRML_LQC_MEAN_LIMIT_MAX                       31u
 #define SW_PRML_LQC_MSQ_LIMIT_MAX                        255u
 #define SW_PRML_LQC_PHASE_LIMIT_MAX                      64u
+#define SW_PRML_ACQ_TIMEOUT_MIN                          4096u
 
 /* DECIM codes */
 #define SW_PRML_DECIM_1                                  0u

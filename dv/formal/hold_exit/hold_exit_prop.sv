@@ -2,7 +2,8 @@
 // loop must leave HOLD and HOLD_EXPIRED a fixed number of words after a defect ends. The
 // decision words that reach the timing loop are the bit words delayed by 3 words plus 4
 // clocks, the latency of the asymmetry unit and the threshold detector together. Their
-// content, the samples, the mode entries and the framer events are free.
+// content, the samples, the mode entries, the framer events and the restart requests are
+// free.
 
 module hold_exit_prop
   import sw_pkg::*;
@@ -16,7 +17,8 @@ module hold_exit_prop
     input mode_cfg_t      cfg_pending_i,
     input decision_word_t decision_i,
     input sync_event_t    sync_i,
-    input logic           frame_lost_i
+    input logic           frame_lost_i,
+    input logic           restart_i
 );
 
   localparam int CLEAN_W = 5;
@@ -50,6 +52,7 @@ module hold_exit_prop
   logic lock_acquired;
   logic lock_lost;
   logic hold_expired;
+  logic acq_restart;
   phase_err_t phase_err;
 
   assign soft_rst = mode_ctrl_i.dp_reset;
@@ -96,6 +99,7 @@ module hold_exit_prop
       .decision_i     (decision),
       .sync_i         (sync_i),
       .frame_lost_i   (frame_lost_i),
+      .restart_i      (restart_i),
       .hold_req_i     (defect.freeze),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
@@ -103,6 +107,7 @@ module hold_exit_prop
       .lock_acquired_o(lock_acquired),
       .lock_lost_o    (lock_lost),
       .hold_expired_o (hold_expired),
+      .acq_restart_o  (acq_restart),
       .phase_err_o    (phase_err)
   );
 

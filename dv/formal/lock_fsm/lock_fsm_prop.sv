@@ -1,7 +1,8 @@
 // Lock state machine leaves HOLD within its bound, holds on every request and returns to
-// TRACK only from TRACK. hold_req_i is a free input, so the bound holds for any freeze
+// the state it came from. hold_req_i is a free input, so the bound holds for any freeze
 // source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
-// lock windows, and only a loop that was in TRACK reports a loss of lock.
+// lock windows, only a loop that was in TRACK reports a loss of lock, and acquisition
+// without an accepted stage-2 distance ends within the no-progress timer.
 
 module lock_fsm_prop
   import sw_pkg::*;
@@ -12,6 +13,7 @@ module lock_fsm_prop
     input logic              clear_i,
     input logic              restart_i,
     input logic              word_i,
+    input logic              reacquire_req_i,
     input logic              hold_req_i,
     input logic              quiet_i,
     input logic [CNT3_W-1:0] transitions_i,
@@ -22,11 +24,13 @@ module lock_fsm_prop
     input logic [CNT3_W-1:0] fast_slips_i,
     input logic              frame_lost_i,
     input logic              fd2_apply_i,
+    input logic              fd2_launch_i,
     input logic [       7:0] freq_lock_words_i,
     input logic [       7:0] phase_lock_words_i,
     input logic [       7:0] loss_viol_limit_i,
     input logic [       7:0] loss_window_i,
-    input logic [      15:0] hold_limit_i
+    input logic [      15:0] hold_limit_i,
+    input logic [      15:0] acq_timeout_i
 );
 
   lock_state_e state;
@@ -36,6 +40,9 @@ module lock_fsm_prop
   logic acquired;
   logic lost;
   logic expired;
+  logic reacquire;
+  logic flagged;
+  logic acq_restart;
 
   sw_tl_lock_fsm u_fsm (
       .clk_i             (clk_i),
@@ -43,6 +50,7 @@ module lock_fsm_prop
       .clear_i           (clear_i),
       .restart_i         (restart_i),
       .word_i            (word_i),
+      .reacquire_req_i   (reacquire_req_i),
       .hold_req_i        (hold_req_i),
       .quiet_i           (quiet_i),
       .transitions_i     (transitions_i),
@@ -53,37 +61,46 @@ module lock_fsm_prop
       .fast_slips_i      (fast_slips_i),
       .frame_lost_i      (frame_lost_i),
       .fd2_apply_i       (fd2_apply_i),
+      .fd2_launch_i      (fd2_launch_i),
       .freq_lock_words_i (freq_lock_words_i),
       .phase_lock_words_i(phase_lock_words_i),
       .loss_viol_limit_i (loss_viol_limit_i),
       .loss_window_i     (loss_window_i),
       .hold_limit_i      (hold_limit_i),
+      .acq_timeout_i     (acq_timeout_i),
       .state_o           (state),
       .state_next_o      (state_next),
       .held_o            (held),
       .hold_entry_o      (hold_entry),
       .lock_acquired_o   (acquired),
       .lock_lost_o       (lost),
-      .hold_expired_o    (expired)
+      .hold_expired_o    (expired),
+      .reacquire_o       (reacquire),
+      .lost_o            (flagged),
+      .acq_restart_o     (acq_restart)
   );
 
-  // Start in reset, then keep a small constant hold limit and lock window
+  // Start in reset, then keep a small constant hold limit, lock window and timer
   logic first_q = 1'b1;
   logic [15:0] limit_q;
   logic [7:0] lock_words_q;
+  logic [15:0] timeout_q;
 
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     limit_q <= hold_limit_i;
     lock_words_q <= phase_lock_words_i;
+    timeout_q <= acq_timeout_i;
   end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
     assume (hold_limit_i <= 16'd16);
     assume (phase_lock_words_i <= 8'd15);
+    assume (acq_timeout_i <= 16'd40);
     if (!first_q) assume (hold_limit_i == limit_q);
     if (!first_q) assume (phase_lock_words_i == lock_words_q);
+    if (!first_q) assume (acq_timeout_i == timeout_q);
   end
 
   // History
@@ -96,10 +113,55 @@ module lock_fsm_prop
   logic [4:0] bound;
   logic [6:0] phase_words_q;
   logic [6:0] phase_bound;
+  lock_state_e origin_q;
+  lock_state_e return_q;
+  logic return_due_q;
+  logic [4:0] acq_words_q;
+  logic [4:0] acq_bound;
+  logic counted;
 
   assign in_hold = state == LOCK_HOLD || state == LOCK_HOLD_EXPIRED;
   assign bound   = (hold_limit_i <= 16'd8) ? 5'd1 : 5'(((hold_limit_i + 16'd3) >> 2) - 16'd1);
   assign phase_bound = 7'(PHASE_ACQ_TRIES) * ((phase_lock_words_i == '0) ? 7'd1 : 7'(phase_lock_words_i));
+  assign acq_bound = (acq_timeout_i <= 16'd4) ? 5'd0 : 5'(((acq_timeout_i + 16'd3) >> 2) - 16'd1);
+  assign counted = word_i && !in_hold && !hold_req_i &&
+      (state == LOCK_FREQ_ACQ || state == LOCK_PHASE_ACQ);
+
+  // Origin of the current hold, FREQ_ACQ once a restart belongs to one of its words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      origin_q <= LOCK_FREQ_ACQ;
+      return_q <= LOCK_FREQ_ACQ;
+      return_due_q <= 1'b0;
+    end else begin
+      if (clear_i || restart_i || (word_i && reacquire_req_i)) begin
+        origin_q <= LOCK_FREQ_ACQ;
+      end else if (state_next == LOCK_HOLD && state != LOCK_HOLD) begin
+        origin_q <= state;
+      end
+      return_due_q <= word_i && in_hold && !hold_req_i && !clear_i && !restart_i;
+      if (reacquire_req_i) begin
+        return_q <= LOCK_FREQ_ACQ;
+      end else if (state == LOCK_HOLD_EXPIRED && origin_q == LOCK_TRACK) begin
+        return_q <= LOCK_PHASE_ACQ;
+      end else begin
+        return_q <= origin_q;
+      end
+    end
+  end
+
+  // Acquisition words outside HOLD since the last accepted distance, TRACK or restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_words_q <= '0;
+    end else if (clear_i || restart_i || state == LOCK_TRACK) begin
+      acq_words_q <= '0;
+    end else if (word_i && (reacquire || fd2_launch_i || state_next == LOCK_TRACK)) begin
+      acq_words_q <= '0;
+    end else if (counted && acq_words_q != '1) begin
+      acq_words_q <= acq_words_q + 5'd1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +198,11 @@ module lock_fsm_prop
       assert (!hold_due_q || in_hold);
       assert (phase_words_q < phase_bound);
       assert (!lost || previous_q == LOCK_TRACK);
+      assert (!return_due_q || state == return_q);
+      assert (acq_words_q <= acq_bound);
+      assert (!acq_restart || previous_q == LOCK_FREQ_ACQ || previous_q == LOCK_PHASE_ACQ);
     end
+    if (rst_ni && word_i && in_hold && !reacquire_req_i) assert (!flagged);
   end
 
 endmodule

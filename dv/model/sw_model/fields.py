@@ -16,6 +16,7 @@ MW_TL_FD2 = 22
 MW_TL_LOCK = 23
 MW_TL_HOLD = 24
 MW_TL_LOSS = 25
+MW_TL_ACQ = 26
 MW_SYNC_PATTERN = 28
 MW_SYNC_MASK = 29
 MW_FRAMER_CTRL = 30
@@ -63,6 +64,7 @@ FIELDS = [
     ("tl", "loss_viol_limit", MW_TL_LOSS, 0, 8, False),
     ("tl", "loss_window", MW_TL_LOSS, 8, 8, False),
     ("tl", "loss_phase_level", MW_TL_LOSS, 16, 8, False),
+    ("tl", "acq_timeout", MW_TL_ACQ, 0, 16, False),
     ("framer", "pattern", MW_SYNC_PATTERN, 0, 32, False),
     ("framer", "mask", MW_SYNC_MASK, 0, 32, False),
     ("framer", "sync_len", MW_FRAMER_CTRL, 0, 6, False),

@@ -103,6 +103,9 @@ EXTRA_FORMATS = {
 
 FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
 
+# No-progress timer in bits: three frames at a 2 % offset, so one missed sync is tolerated
+ACQ_TIMEOUT = {588: 4096, 1488: 4608, 1932: 6144}
+
 # Acquisition run pair (a, b, tolerance, offset) of the framer's run detector. Only DVD
 # uses it: its 14T run and the 4T run after it, which ends 27 bits into the sync.
 ACQ_RUNS = {1488: (14, 4, 1, 23)}
@@ -158,6 +161,7 @@ def timing_values(fmt):
         "loss_viol_limit": 12 if fmt.d == 2 else 16,
         "loss_window": 64,
         "loss_phase_level": 28 if archive else 40,
+        "acq_timeout": ACQ_TIMEOUT[fmt.frame_len],
     }
     return values
 

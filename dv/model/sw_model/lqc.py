@@ -30,8 +30,10 @@ class TimingResidual(Packed):
     phase_sum: int = 0
     phase_count: int = 0
     violations: int = 0
+    lost: int = 0
     LAYOUT = (("valid", 1, "u"), ("index", 16, "u"), ("lock_state", 3, "u"),
-              ("phase_sum", PHASE_SUM_W, "s"), ("phase_count", 3, "u"), ("violations", 3, "u"))
+              ("phase_sum", PHASE_SUM_W, "s"), ("phase_count", 3, "u"), ("violations", 3, "u"),
+              ("lost", 1, "u"))
 
 
 @dataclass(slots=True)
@@ -208,12 +210,12 @@ class QualityCheck:
         out_clock = clock + VERDICT_CLOCKS
         reinit = None
 
-        # Loss of lock
+        # Loss of lock or a restart of acquisition, as flagged by the timing loop
         state = residual.lock_state
-        if self.previous_state is not None and tracking(self.previous_state) and state == 0:
+        if residual.lost:
             reinit = AdaptReinit(1, 1, 1, 1, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
         self.previous_state = state
-        if not tracking(state):
+        if residual.lost or not tracking(state):
             self.settle = copy.settle_windows
             self.acquiring = True
 

@@ -88,7 +88,7 @@ VERSION_VALUE = 0x0001_0000
 MODE_BASE = 0x0100
 MODE_STRIDE = 0x0100
 MODES = 4
-IRQ_MASK = 0xFFFF
+IRQ_MASK = 0x3FFFF
 VIT_LEVELS = 10
 
 ADAPT_TAP_FREEZE = 1 << 0
@@ -113,6 +113,7 @@ IRQ_BITS = {
     "capture_done": 13,
     "quality_fail": 14,
     "cfg_refused": 15,
+    "acq_restart": 17,
 }
 
 # Counter name, event, width in bits
@@ -129,6 +130,7 @@ COUNTERS = [
     ("CNT_VIT_DIS", "vit_disagree", 48),
     ("CNT_QUALITY_FAIL", "quality_fail", 32),
     ("CNT_QUALITY_REINIT", "quality_reinit", 32),
+    ("CNT_ACQ_RESTART", "acq_restart", 32),
 ]
 WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
 
@@ -162,6 +164,7 @@ GLOBALS = {
     "CNT_QUALITY_REINIT": 0x07C,
     "DEFECT_LAST": 0x080,
     "BASELINE": 0x084,
+    "CNT_ACQ_RESTART": 0x08C,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
@@ -176,7 +179,8 @@ SWITCH_NOW = 1 << 9
 # Safe settings. Every entry resets to these words and to 0 elsewhere.
 RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
                F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0000,
-               F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101}
+               F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101,
+               F.MW_TL_ACQ: 0x0000_1000}
 
 EQ_MU_SHIFT_MIN = 7
 DEF_BRIGHT_LEVEL_MIN = 50
@@ -187,6 +191,7 @@ LQC_SETTLE_MIN = 1
 LQC_MEAN_LIMIT_MAX = 31
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
+ACQ_TIMEOUT_MIN = 4096
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest
 CLAMPS = [
@@ -197,6 +202,7 @@ CLAMPS = [
     (F.MW_LQC_LIMIT, 0, 8, False, 1, LQC_MEAN_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 8, 8, False, 1, LQC_MSQ_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 16, 8, False, 1, LQC_PHASE_LIMIT_MAX),
+    (F.MW_TL_ACQ, 0, 16, False, ACQ_TIMEOUT_MIN, 0xFFFF),
 ]
 
 

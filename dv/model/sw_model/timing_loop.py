@@ -33,7 +33,7 @@ def signed(value, width):
 
 def working_copy(cfg):
     if cfg is None:
-        cfg = regs.decode([])
+        cfg = regs.decode(regs.reset_entry())
     copy = SimpleNamespace(**vars(cfg.tl))
     copy.target = cfg.detect.target
     copy.frame_len = cfg.framer.frame_len
@@ -80,6 +80,7 @@ class TimingLoop:
         self.primed = 0
         self.pending_sync = []
         self.prev_hold_req = 0
+        self.acq_bits = 0
 
     def _show_state(self, clock):
         if self.states[-1][0] == clock:
@@ -138,6 +139,10 @@ class TimingLoop:
         """frame_lost_i in this clock."""
         self.pending_sync.append((clock, "lost", None))
 
+    def restart(self, clock):
+        """restart_i in this clock."""
+        self.pending_sync.append((clock, "restart", None))
+
     def lock_state(self, clock):
         self._apply_controls(clock)
         position = bisect_right(self.states, (clock, 99)) - 1
@@ -173,10 +178,13 @@ class TimingLoop:
             copy = self.copy = working_copy(self.pending_cfg)
 
         found = lost = None
+        restart_request = False
         for item in [e for e in self.pending_sync if e[0] <= clock]:
             self.pending_sync.remove(item)
             if item[1] == "found":
                 found = item[2]
+            elif item[1] == "restart":
+                restart_request = True
             else:
                 lost = True
 
@@ -243,20 +251,47 @@ class TimingLoop:
                 applied = True
 
         # Lock state machine
-        after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied)
+        out_clock = clock + LATENCY
+        self.word_lost = False
+        after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied,
+                                    restart_request)
         if after == HOLD and before != HOLD:
             full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
 
+        # No-progress timer
+        counting = not held and before in (FREQ_ACQ, PHASE_ACQ)
+        timer_next = self.acq_bits + 4
+        timeout = (counting and launch is None and after != TRACK
+                   and timer_next >= copy.acq_timeout)
+        reacquire = restart_request or timeout
+        if reacquire or after == TRACK or before == TRACK or launch is not None:
+            self.acq_bits = 0
+        elif counting:
+            self.acq_bits = timer_next
+
+        # Restart from the nominal period. A freeze request still means HOLD, left to FREQ_ACQ.
+        if reacquire:
+            self.stored = FREQ_ACQ
+            if not hold_req:
+                after = FREQ_ACQ
+                self.hold_bits = 0
+            self._clear_monitors()
+            next_integrator = kick = 0
+            self.hold_history.clear()
+            self.stage2 = []
+            self.primed = 0
+        if timeout:
+            self.events.append((out_clock, "acq_restart", 1))
+
         self.residuals[word.index] = TimingResidual(
             1, word.index, before, clamp(counts.error, PHASE_SUM_W), counts.transitions,
-            min(counts.violations, 7))
+            min(counts.violations, 7), int(self.word_lost or reacquire))
         self.integrator = next_integrator
         self.hold_history.append(self.integrator)
         self.processed += 1
         self.state = after
 
-        out_clock = clock + LATENCY
         if not held and counts.transitions == 1:
             self.phase_errors[out_clock] = counts.error
         self._show_state(out_clock)
@@ -322,7 +357,8 @@ class TimingLoop:
         counts.quiet = counts.short + counts.long + counts.slow + counts.fast == 0
         return counts
 
-    def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False):
+    def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False,
+                       restart_request=False):
         out_clock = clock + LATENCY
         if held:
             self._clear_monitors()
@@ -338,7 +374,10 @@ class TimingLoop:
                     return HOLD_EXPIRED
                 self.hold_bits = min(self.hold_bits + 4, (1 << 17) - 1)
                 return HOLD
-            return PHASE_ACQ if not hold_req else HOLD_EXPIRED
+            if hold_req:
+                return HOLD_EXPIRED
+            # A loop that was tracking has lost its phase, an acquiring one carries on
+            return PHASE_ACQ if self.stored == TRACK else self.stored
 
         sat = lambda value: min(value, 255)
         settled = self.settle_count == TRACK_SETTLE_WORDS
@@ -367,7 +406,8 @@ class TimingLoop:
         elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
             if self.lock_balance <= 0 and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
                 after = TRACK
-                self.events.append((out_clock, "lock_acquired", 1))
+                if not restart_request:
+                    self.events.append((out_clock, "lock_acquired", 1))
             else:
                 lock_window_end = True
         elif before == TRACK and (
@@ -376,6 +416,7 @@ class TimingLoop:
             or (lost and settled)
         ):
             after = FREQ_ACQ
+            self.word_lost = True
             self.events.append((out_clock, "lock_lost", 1))
 
         if after != before:

@@ -468,11 +468,12 @@ def read_expect(path):
 EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_inserted",
                   "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
                   "CNT_DEFECT": "defect_start", "CNT_QUALITY_FAIL": "quality_fail",
-                  "CNT_QUALITY_REINIT": "quality_reinit"}
+                  "CNT_QUALITY_REINIT": "quality_reinit", "CNT_ACQ_RESTART": "acq_restart"}
 EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
               "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
               "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
-              "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail"}
+              "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail",
+              "acq_restart": "acq_restart"}
 
 
 def counter_values(top, valid, codes):

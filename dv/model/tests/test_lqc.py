@@ -34,7 +34,9 @@ def run(words, states):
     for k, ((errors, (phase, count, violations)), state) in enumerate(zip(words, states)):
         index = 4 * k
         word = DetectWord(1, index, 0, 0)
-        residual = lqc.TimingResidual(1, index, state, phase, count, violations)
+        # The timing loop flags the word with which it leaves TRACK
+        lost = int(state == TRACK and k + 1 < len(states) and states[k + 1] == 0)
+        residual = lqc.TimingResidual(1, index, state, phase, count, violations, lost)
         error = lqc.DetectorError(1, index, errors, 0xF)
         verdict, reinit = check.push(10 * k, word, residual, error)
         if verdict:
@@ -62,7 +64,7 @@ def test_loss_of_lock_reinit():
     words = quiet_window() * 4
     states = [PHASE_ACQ] * 6 + [TRACK] * 20 + [0] + [TRACK] * 5
     check, verdicts, reinits = run(words, states)
-    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(26, 1, 1, 1, 232)]
+    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(25, 1, 1, 1, 228)]
     assert [erase for _, erase in verdicts] == [1, 1, 1, 1]
     assert not check.windows[3][2]
     assert check.settle == 2

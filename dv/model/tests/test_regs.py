@@ -140,7 +140,7 @@ def test_quality_status_and_counters():
     assert read(rf, "CNT_QUALITY_REINIT")[0] == 1
     assert rf.irq_status == 1 << regs.IRQ_BITS["quality_fail"]
     write(rf, "IRQ_ENABLE", 0xFFFF_FFFF)
-    assert read(rf, "IRQ_ENABLE")[0] == 0xFFFF
+    assert read(rf, "IRQ_ENABLE")[0] == 0x3FFFF
 
 
 def test_top_stays_in_reset_when_release_is_refused():

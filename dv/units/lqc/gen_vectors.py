@@ -93,9 +93,9 @@ class Check:
             self.ok = 0
             self.open = False
 
-        # Loss of lock
+        # Loss of lock, as flagged by the timing loop
         index = w['index']
-        if self.prev_locked and w['lock'] == FA:
+        if w['lost']:
             reinit = (1, 1, 1, (index + REINIT_LEAD_BITS) & 0xFFFF)
             self.outstanding = True
             self.reinit_index = reinit[3]
@@ -182,7 +182,7 @@ def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_b
     mask = [(used >> lane) & 1 for lane in range(LANES)]
     count = rng.randint(0, 4) if any(mask) else 0
     phase = sum(phase_bias + rng.randint(-phase_noise, phase_noise) for _ in range(count))
-    return dict(index=index & 0xFFFF, lock=lock, restart=False, tag=tag, tag_lane=tag_lane,
+    return dict(index=index & 0xFFFF, lock=lock, lost=0, restart=False, tag=tag, tag_lane=tag_lane,
                 phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
                 violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
                 adeq=dict(error=errors(offset, noise), used=mask))
@@ -249,6 +249,11 @@ def build(scenario):
         clock_stim.setdefault(source[0] - 1, {})['adeq'] = lead
         for j, w in enumerate(stream):
             w['restart'] = j in marks
+        # The timing loop flags the word with which it leaves TRACK or HOLD for FREQ_ACQ
+        for w, following in zip(stream, stream[1:]):
+            w['lost'] = int(w['lock'] in (TR, HOLD) and following['lock'] == FA
+                            and not following['restart'])
+        for j, w in enumerate(stream):
             if source[j] < end_clock:
                 clock_stim.setdefault(source[j], {})['residual'] = w
             adeq_at = source[j] + RESIDUAL_CLOCKS - ADEQ_ERROR_CLOCKS
@@ -311,9 +316,9 @@ def build(scenario):
         r = stim.get('residual')
         if r:
             fields += [1, r['index'], r['lock'], hex_field(r['phase_sum'], PHASE_SUM_W),
-                       r['phase_count'], r['violations']]
+                       r['phase_count'], r['violations'], r['lost']]
         else:
-            fields += [0] * 6
+            fields += [0] * 7
         d = stim.get('detect')
         if d:
             fields += [1, d['index'], (int(d['tag']) << 4) | (d['tag_lane'] << 2),

@@ -5,7 +5,7 @@ module tb_sw_lqc;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 21;
+  localparam int STIM_FIELDS = 22;
   localparam int EXPECT_FIELDS = 11;
 
   logic clk = 1'b0;
@@ -107,14 +107,15 @@ module tb_sw_lqc;
       residual.phase_sum = stim[7][PHASE_SUM_W-1:0];
       residual.phase_count = stim[8][2:0];
       residual.violations = stim[9][2:0];
+      residual.lost = stim[10][0];
 
       detect = '0;
-      detect.valid = stim[10][0];
-      detect.index = stim[11][INDEX_W-1:0];
-      detect.tag = stim[12][$bits(switch_tag_t)-1:0];
-      detect.erase = stim[13][LANES-1:0];
+      detect.valid = stim[11][0];
+      detect.index = stim[12][INDEX_W-1:0];
+      detect.tag = stim[13][$bits(switch_tag_t)-1:0];
+      detect.erase = stim[14][LANES-1:0];
 
-      adeq_error = error_word(14);
+      adeq_error = error_word(15);
 
       // Outputs are registered, so they are checked in the middle of the clock
       @(negedge clk);

@@ -46,6 +46,7 @@ static const struct named_offset global_registers[] = {
     {"BASELINE", SW_PRML_BASELINE},
     {"CNT_QUALITY_FAIL", SW_PRML_CNT_QUALITY_FAIL},
     {"CNT_QUALITY_REINIT", SW_PRML_CNT_QUALITY_REINIT},
+    {"CNT_ACQ_RESTART", SW_PRML_CNT_ACQ_RESTART},
 };
 
 static const struct named_offset mode_words[] = {
@@ -59,6 +60,7 @@ static const struct named_offset mode_words[] = {
     {"TL_LOCK", SW_PRML_MW_TL_LOCK},
     {"TL_HOLD", SW_PRML_MW_TL_HOLD},
     {"TL_LOSS", SW_PRML_MW_TL_LOSS},
+    {"TL_ACQ", SW_PRML_MW_TL_ACQ},
     {"SYNC_PATTERN", SW_PRML_MW_SYNC_PATTERN},
     {"SYNC_MASK", SW_PRML_MW_SYNC_MASK},
     {"FRAMER_CTRL", SW_PRML_MW_FRAMER_CTRL},

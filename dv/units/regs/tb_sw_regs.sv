@@ -95,6 +95,7 @@ module tb_sw_regs;
       "lock_acquired": target.lock_acquired = value[0];
       "lock_lost": target.lock_lost = value[0];
       "hold_expired": target.hold_expired = value[0];
+      "acq_restart": target.acq_restart = value[0];
       "sync_found": target.sync_found = value[0];
       "sync_inserted": target.sync_inserted = value[0];
       "frame_lost": target.frame_lost = value[0];

@@ -20,9 +20,11 @@ PHASE_ACQ_TRIES = 4
 
 # Mode-entry word offsets and field positions, as in the register map
 MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2 = 18, 20, 21, 22
-MW_TL_LOCK, MW_TL_HOLD, MW_TL_LOSS, MW_FRAMER_CTRL, MW_FRAME_LEN = 23, 24, 25, 30, 31
+MW_TL_LOCK, MW_TL_HOLD, MW_TL_LOSS, MW_TL_ACQ = 23, 24, 25, 26
+MW_FRAMER_CTRL, MW_FRAME_LEN = 30, 31
 TL_WORDS = (MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2, MW_TL_LOCK, MW_TL_HOLD,
-            MW_TL_LOSS, MW_FRAMER_CTRL, MW_FRAME_LEN)
+            MW_TL_LOSS, MW_TL_ACQ, MW_FRAMER_CTRL, MW_FRAME_LEN)
+ACQ_TIMEOUT_MIN = 4096
 
 
 def clamp(value, width):
@@ -48,12 +50,13 @@ def fields(words):
         phase_lock_words=f(MW_TL_LOCK, 16, 8),
         hold_limit=f(MW_TL_HOLD, 0, 16), frame_recip=f(MW_TL_HOLD, 16, 16),
         loss_viol_limit=f(MW_TL_LOSS, 0, 8), loss_window=f(MW_TL_LOSS, 8, 8),
-        loss_phase_level=f(MW_TL_LOSS, 16, 8),
+        loss_phase_level=f(MW_TL_LOSS, 16, 8), acq_timeout=f(MW_TL_ACQ, 0, 16),
         frame_len=f(MW_FRAME_LEN, 0, 16),
     )
 
 
-ZERO_CFG = fields({})
+# The working copy before the first load, zero except for the timer at its clamp
+RESET_CFG = fields({MW_TL_ACQ: ACQ_TIMEOUT_MIN})
 
 
 class TimingLoop:
@@ -63,9 +66,11 @@ class TimingLoop:
         self.reset()
 
     def reset(self):
-        self.work = dict(ZERO_CFG)
+        self.work = dict(RESET_CFG)
         self.pending_sync = None
         self.pending_lost = False
+        self.pending_restart = False
+        self.acq_bits = 0
         # detector trackers
         self.prev_ok = False
         self.prev_bit = 0
@@ -94,7 +99,7 @@ class TimingLoop:
         self.copy = [0] * DEFECT_DETECT_WORDS
         # outputs
         self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0,
-                        phase_valid=0, phase=0)
+                        phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
 
     def restart(self):
         self.state = FA
@@ -110,6 +115,8 @@ class TimingLoop:
         self.primed = False
         self.pending_sync = None
         self.pending_lost = False
+        self.pending_restart = False
+        self.acq_bits = 0
 
     # Detector stage
     def measure(self, word, cfg, held):
@@ -160,7 +167,7 @@ class TimingLoop:
             short=short, long=long, slow=slow, fast=fast,
             big=sum(abs(e) > level for e in errors),
             bad=sum(abs(e) > cfg['phase_lock_level'] for e in errors),
-            sync=word['sync'], lost=word['lost'])
+            sync=word['sync'], lost=word['lost'], restart=word['restart'])
 
     # Filter and state machine stage
     def update(self, m, cfg):
@@ -231,7 +238,7 @@ class TimingLoop:
                 self.hold_bits = min(self.hold_bits + 4, (1 << 17) - 1)
         elif s == HE:
             if not m['hold_req']:
-                nxt = PA
+                nxt = PA if self.stored == TR else self.stored
         elif m['hold_req']:
             nxt = HOLD
             self.stored = s
@@ -267,14 +274,35 @@ class TimingLoop:
                     nxt = FA
                     lost = 1
 
-        fd1_clear = held or nxt != s or s != FA or (s == FA and self.fd1_count + 1 >= cfg['fd1_window'])
+        # no-progress timer, and the restart from the nominal period
+        counting = not held and s in (FA, PA)
+        timeout = (counting and launch is None and nxt != TR
+                   and self.acq_bits + 4 >= cfg['acq_timeout'])
+        reacquire = m['restart'] or timeout
+        if reacquire or nxt == TR or s == TR or launch is not None:
+            self.acq_bits = 0
+        elif counting:
+            self.acq_bits += 4
+        if reacquire:
+            self.stored = FA
+            acquired = 0
+            if not m['hold_req']:
+                nxt = FA
+                self.hold_bits = 0
+            self.integ = kick = 0
+            self.stages = [None, None, None]
+            self.primed = False
+            self.copy = [0] * DEFECT_DETECT_WORDS
+
+        fd1_clear = (held or reacquire or nxt != s or s != FA
+                     or (s == FA and self.fd1_count + 1 >= cfg['fd1_window']))
         if fd1_clear:
             self.fd1_acc = self.fd1_count = 0
         else:
             self.fd1_acc += m['short'] + m['slow'] - m['long'] - m['fast']
             self.fd1_count += 1
 
-        if held or nxt != s:
+        if held or reacquire or nxt != s:
             quiet = lock = loss = window = 0
             lock_balance = slip_balance = phase_balance = settle = fails = 0
         elif window >= cfg['loss_window']:
@@ -286,7 +314,7 @@ class TimingLoop:
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
-        return kick, acquired, lost, expired
+        return kick, acquired, lost, expired, int(timeout), int(lost or reacquire)
 
     def clock(self, c, active, pending):
         """Apply the inputs of one clock; returns the outputs seen in that clock."""
@@ -296,10 +324,11 @@ class TimingLoop:
             return seen
 
         out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0,
-                   phase_valid=0, phase=0)
+                   phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
         if self.meas is not None:
-            kick, acquired, lost, expired = self.update(self.meas, self.work)
-            out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired)
+            kick, acquired, lost, expired, timeout, flagged = self.update(self.meas, self.work)
+            out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired,
+                       acq_restart=timeout, residual_lost=flagged)
 
             # A held or tagged word measures no transition, so one transition means neither
             if self.meas['transitions'] == 1:
@@ -314,15 +343,18 @@ class TimingLoop:
             cfg = pending if c['tag'] else self.work
             sync = c['sync'] if c['sync'] is not None else self.pending_sync
             lost = c['lost'] or self.pending_lost
+            restart = c['restart'] or self.pending_restart
             held = self.state in (HOLD, HE) or c['hold_req']
-            w = dict(c, sync=sync, lost=lost)
+            w = dict(c, sync=sync, lost=lost, restart=restart)
             self.meas = self.measure(w, cfg, held)
-            self.pending_sync, self.pending_lost = None, False
+            self.pending_sync, self.pending_lost, self.pending_restart = None, False, False
         elif not c['switch_now']:
             if c['sync'] is not None:
                 self.pending_sync = c['sync']
             if c['lost']:
                 self.pending_lost = True
+            if c['restart']:
+                self.pending_restart = True
 
         if c['load_active']:
             self.work = dict(active)
@@ -336,8 +368,8 @@ class TimingLoop:
 
 # Stimulus
 def idle(**kw):
-    c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, lost=0, valid=0, tag=0,
-             raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4)
+    c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, lost=0, restart=0, valid=0,
+             tag=0, raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4)
     c.update(kw)
     return c
 
@@ -385,7 +417,8 @@ def base_words(**over):
     f = dict(target=1, kp_acq=6, ki_acq=4, kp_track=5, ki_track=2, run_min=3, run_max=11,
              fd1_shift=10, fd1_window=4, fd2_range=40, fd2_shift=0, freq_lock_words=6,
              phase_lock_level=40, phase_lock_words=5, hold_limit=40, frame_recip=17368,
-             loss_viol_limit=3, loss_window=16, loss_phase_level=90, frame_len=1932)
+             loss_viol_limit=3, loss_window=16, loss_phase_level=90, acq_timeout=ACQ_TIMEOUT_MIN,
+             frame_len=1932)
     f.update(over)
     return {
         MW_DETECT_CTRL: f['target'],
@@ -395,6 +428,7 @@ def base_words(**over):
         MW_TL_LOCK: f['freq_lock_words'] | f['phase_lock_level'] << 8 | f['phase_lock_words'] << 16,
         MW_TL_HOLD: f['hold_limit'] | f['frame_recip'] << 16,
         MW_TL_LOSS: f['loss_viol_limit'] | f['loss_window'] << 8 | f['loss_phase_level'] << 16,
+        MW_TL_ACQ: f['acq_timeout'],
         MW_FRAME_LEN: f['frame_len'],
     }
 
@@ -676,7 +710,9 @@ class ProjectModel:
         self.unit = timing_loop.TimingLoop(None)
         self.controls = {}
         self.events = {}
+        self.flags = {}
         self.cut = set()
+        self.index = 0
 
     def clock(self, t, c, active_words, pending_words):
         unit = self.unit
@@ -685,6 +721,8 @@ class ProjectModel:
             unit.sync(t, SyncEvent(valid=1, distance=c['sync']['distance'], first=c['sync']['first']))
         if c['lost']:
             unit.frame_lost(t)
+        if c['restart']:
+            unit.restart(t)
         if c['soft']:
             unit.soft_reset(t)
             self.cut.add(t + 1)
@@ -696,9 +734,12 @@ class ProjectModel:
             word = DecisionWord(valid=1, sample=tuple(c['sample']), midpoint=tuple(c['mid']),
                                 raw=sum(b << i for i, b in enumerate(c['raw'])),
                                 bits=sum(b << i for i, b in enumerate(c['bits'])),
-                                tag=SwitchTag(active=c['tag']))
+                                tag=SwitchTag(active=c['tag']), index=self.index)
             for when, ctrl in unit.push(t, word, c['hold_req']):
                 self.controls[when] = ctrl
+            residual = unit.residuals.get(self.index)
+            self.flags[t + timing_loop.LATENCY] = residual.lost if residual else 0
+            self.index = (self.index + 4) & 0xFFFF
         for when, name, value in unit.take_events():
             self.events.setdefault(when, {})[name] = value
 
@@ -706,12 +747,14 @@ class ProjectModel:
         ctrl = self.controls.pop(t, None)
         events = self.events.pop(t, {})
         phase = unit.phase_error(t)
+        flagged = self.flags.pop(t, 0)
         if t in self.cut:
-            ctrl, events, phase = None, {}, None
+            ctrl, events, phase, flagged = None, {}, None, 0
         return dict(strobe=1 if ctrl else 0, freq=unit.freq(t), kick=ctrl.kick if ctrl else 0,
                     state=unit.lock_state(t), acquired=events.get('lock_acquired', 0),
                     lost=events.get('lock_lost', 0), expired=events.get('hold_expired', 0),
-                    phase_valid=int(phase is not None), phase=phase or 0)
+                    phase_valid=int(phase is not None), phase=phase or 0,
+                    acq_restart=events.get('acq_restart', 0), residual_lost=flagged)
 
 
 def render(script):
@@ -735,15 +778,15 @@ def render(script):
         lanes = lambda values: ' '.join(sample_hex(v) for v in values)
         mask = lambda values: sum(b << i for i, b in enumerate(values))
         stim.append(
-            "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {}".format(
+            "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {} {:x}".format(
                 c['soft'], c['load_active'], c['switch_now'], c['hold_req'],
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
-                lanes(c['sample']), lanes(c['mid'])))
-        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x}".format(
+                lanes(c['sample']), lanes(c['mid']), c['restart']))
+        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
             seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],
-            seen['phase'] & 0xfff))
+            seen['phase'] & 0xfff, seen['acq_restart'], seen['residual_lost']))
     return stim, expect, disagreements
 
 

@@ -5,8 +5,8 @@ module tb_sw_timing_loop;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 20;
-  localparam int EXPECT_FIELDS = 10;
+  localparam int STIM_FIELDS = 21;
+  localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,12 +18,14 @@ module tb_sw_timing_loop;
   decision_word_t decision;
   sync_event_t sync;
   logic frame_lost;
+  logic restart;
   logic hold_req;
   nco_ctrl_t nco_ctrl;
   lock_state_e lock_state;
   logic signed [FREQ_W-1:0] freq;
-  logic lock_acquired, lock_lost, hold_expired;
+  logic lock_acquired, lock_lost, hold_expired, acq_restart;
   phase_err_t phase_err;
+  timing_residual_t residual;
 
   sw_timing_loop u_dut (
       .clk_i          (clk),
@@ -35,6 +37,7 @@ module tb_sw_timing_loop;
       .decision_i     (decision),
       .sync_i         (sync),
       .frame_lost_i   (frame_lost),
+      .restart_i      (restart),
       .hold_req_i     (hold_req),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
@@ -42,7 +45,9 @@ module tb_sw_timing_loop;
       .lock_acquired_o(lock_acquired),
       .lock_lost_o    (lock_lost),
       .hold_expired_o (hold_expired),
-      .phase_err_o    (phase_err)
+      .acq_restart_o  (acq_restart),
+      .phase_err_o    (phase_err),
+      .residual_o     (residual)
   );
 
   always #5 clk = ~clk;
@@ -58,6 +63,7 @@ module tb_sw_timing_loop;
     decision = '0;
     sync = '0;
     frame_lost = 1'b0;
+    restart = 1'b0;
     hold_req = 1'b0;
   endtask
 
@@ -98,6 +104,7 @@ module tb_sw_timing_loop;
       sync.first = stim[5][0];
       sync.distance = stim[6][15:0];
       frame_lost = stim[7][0];
+      restart = stim[20][0];
       decision = '0;
       decision.valid = stim[8][0];
       decision.tag.active = stim[9][0];
@@ -119,6 +126,8 @@ module tb_sw_timing_loop;
       check("lock_lost", 32'(lock_lost), 32'(expected[6][0]));
       check("hold_expired", 32'(hold_expired), 32'(expected[7][0]));
       check("freq", 32'(freq), 32'(nco_ctrl.freq));
+      check("acq_restart", 32'(acq_restart), 32'(expected[10][0]));
+      check("residual.lost", 32'(residual.valid && residual.lost), 32'(expected[11][0]));
 
       // Phase error, its value only while valid
       check("phase_err.valid", 32'(phase_err.valid), 32'(expected[8][0]));
