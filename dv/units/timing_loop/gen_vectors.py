@@ -660,10 +660,66 @@ def case_phase(s):
     s.add(word([0, 0, 1, 1], mid=(0, 33, 0, 0)))
     s.idle(4)
 
+def case_acq_restart(s):
+    s.start(base_words(freq_lock_words=255, acq_timeout=64))
+    s.words(20)                       # the timer restarts acquisition on the 16th word
+    s.words(6, hold_req=1)            # HOLD pauses it
+    s.words(14)                       # and the 12th word after the hold restarts again
+
+    # Restart requests
+    s.start(base_words())
+    to_track(s)
+    s.add(s.stream.word(restart=1))   # in TRACK
+    to_track(s)
+    s.add(idle(restart=1))            # waits for the next word
+    s.idle(2)
+    s.words(3)
+    to_track(s)
+    s.words(2, hold_req=1)
+    s.add(s.stream.word(hold_req=1, restart=1))   # a held word stays in HOLD
+    s.words(2, hold_req=1)
+    s.words(8)                        # and HOLD returns to FREQ_ACQ
+    to_track(s)
+    s.words(2, hold_req=1)
+    s.add(s.stream.word(restart=1))   # on the word that leaves HOLD
+    s.words(4)
+    s.add(idle(restart=1))
+    s.add(idle(switch_now=1))         # a command switch drops a pending request
+    s.words(6)
+
+
+def case_acq_slow(s):
+    # Stage 2 accepts a distance every 40 words, inside the 50-word timer, while phase
+    # acquisition keeps failing, so the loop is never restarted and locks at the end
+    s.start(base_words(freq_lock_words=255, acq_timeout=200, frame_len=160, fd2_range=8))
+    sync = lambda distance, first=0: dict(distance=distance, first=first)
+    s.add(s.stream.word(sync=sync(0, 1)))
+    for k in range(6):
+        s.words(39, error=70, spread=5)
+        s.add(s.stream.word(error=70, spread=5, sync=sync(159 + k % 3)))
+    s.words(20, error=6, spread=3)
+
+
+def case_acq_expired(s):
+    s.start(base_words(hold_limit=24, freq_lock_words=255))
+    s.words(3)
+    s.words(10, hold_req=1)           # the hold expires in FREQ_ACQ
+    s.words(6)                        # and returns to FREQ_ACQ
+    s.start(base_words(hold_limit=24, phase_lock_words=12))
+    s.words(8)
+    s.words(3, error=70, spread=5)
+    s.words(10, hold_req=1)           # expires in PHASE_ACQ
+    s.words(3, error=70, spread=5)    # back to PHASE_ACQ
+    s.words(20, error=6, spread=3)
+    s.words(10, hold_req=1)           # expires in TRACK
+    s.words(3)                        # PHASE_ACQ
+
+
 def case_random(s, count=20000):
     rng = s.rng
     active = base_words(loss_viol_limit=6, freq_lock_words=10)
-    s.start(active, base_words(kp_acq=9, ki_acq=6, hold_limit=16, target=0, fd2_shift=1))
+    s.start(active, base_words(kp_acq=9, ki_acq=6, hold_limit=16, target=0, fd2_shift=1,
+                               acq_timeout=96))
     s.stream = Stream(rng, 2, 9)
     hold = 0
     last_sync = -100
@@ -680,6 +736,8 @@ def case_random(s, count=20000):
                 last_sync = clock
         if rng.random() < 0.005:
             kw['lost'] = 1
+        if rng.random() < 0.001:
+            kw['restart'] = 1
         special = rng.random()
         if special < 0.002:
             kw['switch_now'] = 1
@@ -700,7 +758,29 @@ def case_random(s, count=20000):
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
              lock=case_lock, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
+             acq_restart=case_acq_restart, acq_slow=case_acq_slow, acq_expired=case_acq_expired,
              random=case_random)
+
+
+# What a case must show, checked on its expected outputs: (state, acq_restart, lost flag)
+def shows_restarts(rows):
+    restarts = [k for k, row in enumerate(rows) if row[1]]
+    assert len(restarts) == 2 and restarts[1] - restarts[0] > 16, restarts
+    assert sum(row[2] for row in rows) == 2 + 4, "lost flags of two timer and four requested restarts"
+
+
+def shows_slow_lock(rows):
+    assert not any(row[1] for row in rows), "the slow acquisition was restarted"
+    first_track = next(k for k, row in enumerate(rows) if row[0] == TR)
+    assert first_track > 200, first_track
+
+
+def shows_expired_returns(rows):
+    exits = [rows[k + 1][0] for k in range(len(rows) - 1) if rows[k][0] == HE and rows[k + 1][0] != HE]
+    assert exits == [FA, PA, PA], exits
+
+
+CHECKS = dict(acq_restart=shows_restarts, acq_slow=shows_slow_lock, acq_expired=shows_expired_returns)
 
 
 class ProjectModel:
@@ -804,6 +884,9 @@ def main():
         print(f"clock {clock}: project model {seen}, local implementation {local}")
     write_vectors(args.out, stim, expect)
     states = [int(line.split()[4]) for line in expect]
+    if args.case in CHECKS:
+        rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16)) for f in (line.split() for line in expect)]
+        CHECKS[args.case](rows)
     print(f"{args.case}: {len(expect)} clocks, states seen {sorted(set(states))}")
     if disagreements:
         sys.exit(f"{args.case}: the project model and the local implementation disagree")
