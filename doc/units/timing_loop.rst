@@ -589,6 +589,13 @@ outputs. With ``acq_timeout`` unchanged, FREQ_ACQ and PHASE_ACQ together last at
 ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted distance, TRACK
 or restart. The proof ``lock_fsm`` shows this bound.
 
+So the loop has no state it cannot leave. HOLD and HOLD_EXPIRED last only while a defect
+is active, and every other path that does not reach TRACK ends in a restart from the
+nominal period within ``acq_timeout`` bits, unless stage 2 keeps accepting distances. An
+accepted distance sets the integrator to the measured frequency, so a loop that still
+fails phase acquisition then is not held up by its frequency, and a restart would not
+help it.
+
 The length must cover the stage-2 wait for two syncs, or the timer restarts an
 acquisition that was going right. A found sync can come up to one frame after the timer
 starts, and the distance that it launches one frame later, so the wait is two frames at
@@ -982,14 +989,19 @@ Verification
        whatever drives it, the defect detector included. With a constant
        ``phase_lock_words`` of at most 15, PHASE_ACQ lasts at most
        ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words, and
-       ``lock_lost_o`` pulses only on a change from TRACK.
+       ``lock_lost_o`` pulses only on a change from TRACK. HOLD and HOLD_EXPIRED return
+       to the state the hold came from (PHASE_ACQ from HOLD_EXPIRED only when that was
+       TRACK, FREQ_ACQ after a restart request), and such a return never sets ``lost``.
+       With a constant ``acq_timeout`` of at most 40, FREQ_ACQ and PHASE_ACQ last at most
+       ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted stage-2
+       distance, TRACK or restart, whatever the restart requests and distances do.
    * - ``hold_exit``
      - SymbiYosys, unbounded (abc pdr)
      - ``sw_defect`` drives ``hold_req_i`` of the whole ``sw_timing_loop`` as at the top,
        and the decision words follow the bit words by 3 words plus 4 clocks. Samples,
        mode entries, loads, soft resets, decision contents and framer events are free,
-       with post-guards up to 63. HOLD and HOLD_EXPIRED are left within the combined
-       bound above.
+       with post-guards up to 63, and so are the restart requests. HOLD and
+       HOLD_EXPIRED are left within the combined bound above.
    * - ``timing_loop_hold``, ``_hold_limit``, ``_acq_hold``
      - Verilator, file driven
      - HOLD entry and exit from each state, the hold limit and HOLD_EXPIRED, relock, and
@@ -1025,9 +1037,23 @@ Verification
        the word leaving HOLD, a tagged word, PR(a,b,a) across a word boundary, a soft
        reset with two words in flight, words in the clocks of ``load_active`` and
        ``switch_now``
+   * - ``timing_loop_acq_restart``
+     - Verilator, file driven
+     - a FREQ_ACQ without progress restarted twice by a 64-bit timer, the second time
+       across a hold that pauses it, and ``restart_i`` in TRACK, in an idle clock, on a
+       held word, on the word leaving HOLD and before a command switch that drops it
+   * - ``timing_loop_acq_slow``
+     - Verilator, file driven
+     - an acquisition of more than 200 words with a 50-word timer that is never restarted,
+       because stage 2 accepts a distance every 40 words, and that ends in TRACK
+   * - ``timing_loop_acq_expired``
+     - Verilator, file driven
+     - holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK and return to FREQ_ACQ,
+       PHASE_ACQ and PHASE_ACQ
    * - ``timing_loop_random``
      - Verilator, file driven
-     - 20,000 clocks of random words, gaps, holds, events, switches and resets
+     - 20,000 clocks of random words, gaps, holds, events, restart requests, switches and
+       resets, with a 96-bit timer in the pending entry
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
      - 15,724 cells, setup slack +3.771 ns at 12.5 ns on the synthesis netlist
@@ -1040,21 +1066,22 @@ Verification
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
-Every test compares every output in every clock, ``phase_err_o.valid`` included, and the
-error value while it is valid. Eight of the eleven tests pass. ``timing_loop_retry``,
-``_fd2`` and ``_random`` reach the return from PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed
-windows, which the project model does not make yet, so their generation stops there and
-they are listed as known failures. With expected values from the generator's own
-implementation instead, the RTL matches all three in every clock.
+Every test compares every output in every clock, ``phase_err_o.valid`` included, the
+error value while it is valid, ``acq_restart_o`` and the ``lost`` flag of every valid
+residual. The generator also checks that the three ``acq_`` cases show what the table
+says before it writes their vectors. All fourteen tests pass.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
-``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``) and run in
+``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``,
+``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``, ``AcqTimerBound_A``) and run in
 every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
 ``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
 ``sw_tl_filter`` (the word entering HOLD loads the HOLD copy, a held word gives no kick)
 and ``MonitorsClearOnHold_A`` in ``sw_tl_lock_fsm`` (every monitor counter is 0 after a
 held word and after a state change).
+``ReacquireFromNominal_A`` in ``sw_tl_filter`` checks that a restart leaves I, the kick
+and ``primed`` at 0.
 
 The combined bound of ``hold_exit`` is checked as ``HoldExitAfterDefect_A`` in every
 top-level test, on the real decision path and at any post-guard. It is bound into
