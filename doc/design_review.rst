@@ -6,7 +6,7 @@ Each case was worked step by step through the plan, and only faults that could b
 with a failing case were kept. Later changes to the architecture were reviewed the same
 way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
 the baseline loop (BASE-1 and BASE-2) and the lock-quality check with its operating point
-and safe settings (LQ-1 to LQ-5). The table gives each failing case, its severity, the
+and safe settings (LQ-1 to LQ-5), and timing at the operating point (OP-5). The table gives each failing case, its severity, the
 fix that went into the specification, and the test or run that covers it. A test runs
 with ``make test-<name>`` and a proof under ``make formal``.
 
@@ -300,11 +300,24 @@ with ``make test-<name>`` and a proof under ``make formal``.
        from the envelope mid-point kept failing where the offset was real and broke lock
        on the model. Any loss of lock re-initializes every adaptive loop, the baseline
        from the envelope mid-point at acquisition gain (:doc:`units/lqc`,
-       Re-initialization).
+       Re-initialization). The timing loop flags the word with which it loses lock
+       (``lost`` in its residual), so a return from HOLD to acquisition is not a loss.
      - ``lqc_mean``, ``lqc_msq``, ``lqc_loss``, proof ``lqc_judge``, ``adeq_reinit``,
-       ``viterbi_reinit``, ``asym_reinit``, and every top-level stream test. A dropout
-       during acquisition (``top_defect_acquire_BD2``) does not relock after the
-       loss-of-lock restart and is a known failure.
+       ``viterbi_reinit``, ``asym_reinit``, ``top_defect_acquire_BD2``, and every
+       top-level stream test
+   * - OP-5
+     - HOLD and the no-progress timer ignored acquisition. BD4 from +2 % with a 200-bit
+       dropout in FREQ_ACQ left for TRACK with an unconverged integrator, and a timer
+       shorter than the stage-2 wait for two syncs, or one that ran through HOLD,
+       restarted an acquisition that was going right.
+     - medium
+     - HOLD returns to the state it came from, and HOLD_EXPIRED leads to PHASE_ACQ only
+       from TRACK. The timer counts valid bits in FREQ_ACQ and PHASE_ACQ, pauses in HOLD,
+       restarts at each accepted stage-2 distance, and its length ``ACQ_TIMEOUT`` is
+       clamped to 4,096 bits (:doc:`units/timing_loop`, No-progress timer).
+     - proof ``lock_fsm``, ``timing_loop_acq_hold``, ``timing_loop_acq_expired``,
+       ``timing_loop_acq_restart``, ``timing_loop_acq_slow``, ``regs_directed``,
+       ``top_defect_acquire_BD2``
 
 The review of the lock-quality check also found that five seeds per row catch a late lock
 that occurs in one stream of twenty less than half the time, so the lock time is measured

@@ -210,7 +210,7 @@ word opens the next. Each window accumulates::
     P  = sum of p     Np = sum of np    V  = sum of v
 
 It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
-words has a ``lock_state`` other than TRACK or HOLD.
+words has a ``lock_state`` other than TRACK or HOLD or has ``lost`` set.
 
 A window closes with the word at which its word count reaches W of that word's working
 copy (count >= W, so a frame-boundary switch that shrinks W closes a longer window at the
@@ -314,8 +314,8 @@ For each word k, in this order:
 6. if the word closes the window, the judgement, the verdict, the settle update and any
    re-init of the window.
 
-Steps 3 and 6 never both issue a re-init, because the re-init of a loss-of-lock word is
-outstanding when its window closes, and the window is skipped.
+Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
+and the window is skipped.
 
 Verdicts, events and status
 ---------------------------

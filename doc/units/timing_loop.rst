@@ -566,6 +566,21 @@ good but its phase may have drifted while it coasted. For example, BD4 from +2 %
 200-bit dropout in FREQ_ACQ goes back to FREQ_ACQ with the acquisition gains, and stage 1
 and stage 2 continue with the integrator restored from the HOLD copy.
 
+With ``hold_limit`` unchanged, HOLD lasts at most ``max(1, ceil(hold_limit / 4) - 1)``
+words with s = HOLD, and HOLD or
+HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The proof
+``lock_fsm`` shows both.
+
+At the top level ``hold_req_i`` is the defect detector's ``freeze``, and the two sides
+combine into one bound. Let G be the post-guard that the defect ended with. HOLD or
+HOLD_EXPIRED is left 6 clocks after the defect detector receives clean bit word
+``ceil(G / 4) + 1`` counted from the last defective word. ``freeze`` falls 4 clocks
+after that word arrives, and in the same clock the decision word of the bit word three
+earlier reaches the timing loop, sees no request and ends HOLD two clocks later. With the
+recommended G of 64, for example, HOLD ends 6 clocks after the 17th clean word, whose
+last bit lies 68 bits past the defect. A ``load_active`` in the clock of that decision word
+drops it, and the next processed word ends HOLD instead.
+
 No-progress timer
 ~~~~~~~~~~~~~~~~~
 
@@ -601,8 +616,9 @@ acquisition that was going right. A found sync can come up to one frame after th
 starts, and the distance that it launches one frame later, so the wait is two frames at
 the longest frame (2 x 1,932 = 3,864 bits for BD and ARC), or 3,942 processed bits at a
 2 % offset. ``ACQ_TIMEOUT_MIN`` is 4,096 and the registers clamp the field to it. The
-recommended values add one more frame, so that one sync missed during acquisition does
-not restart the loop.
+recommended values (see `Recommended settings`_) add one more frame, so that one sync
+missed during acquisition does not restart the loop: 4,608 bits for DVD and 6,144 for BD
+and ARC. CD rows use the minimum, which already spans six CD frames.
 
 Restart from the nominal period
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,21 +644,6 @@ phase error) are kept. The trackers describe the bit stream rather than the loop
 matters only once ``primed`` is set again by the next found sync. The residual of the
 word carries ``lost`` = 1, which makes the lock-quality check re-initialize every adaptive
 loop.
-
-With ``hold_limit`` unchanged, HOLD lasts at most ``max(1, ceil(hold_limit / 4) - 1)``
-words with s = HOLD, and HOLD or
-HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The proof
-``lock_fsm`` shows both.
-
-At the top level ``hold_req_i`` is the defect detector's ``freeze``, and the two sides
-combine into one bound. Let G be the post-guard that the defect ended with. HOLD or
-HOLD_EXPIRED is left 6 clocks after the defect detector receives clean bit word
-``ceil(G / 4) + 1`` counted from the last defective word. ``freeze`` falls 4 clocks
-after that word arrives, and in the same clock the decision word of the bit word three
-earlier reaches the timing loop, sees no request and ends HOLD two clocks later. With the
-recommended G of 64, for example, HOLD ends 6 clocks after the 17th clean word, whose
-last bit lies 68 bits past the defect. A ``load_active`` in the clock of that decision word
-drops it, and the next processed word ends HOLD instead.
 
 Events from the framer
 ----------------------

@@ -105,7 +105,7 @@ module sw_lqc_window
     sums_d.lost = word_q.lost;
     sums_d.cfg = word_q.cfg;
     sums_d.first = fresh ? word_q.index : first_q;
-    sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state);
+    sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state) || word_q.lost;
     sums_d.s1 = (fresh ? '0 : s1_q) + S1_W'(word_s1);
     sums_d.s2 = (fresh ? '0 : s2_q) + S2_W'(word_s2);
     sums_d.lanes = (fresh ? '0 : lanes_q) + LANE_COUNT_W'(word_lanes);

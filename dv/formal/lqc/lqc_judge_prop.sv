@@ -42,10 +42,11 @@ module lqc_judge_prop
   end
 
   // The unit clamps the settle count, and the window marks a word outside TRACK and HOLD
+  // or with lost set
   always_comb begin
     if (first_q) assume (!rst_ni);
     assume (sums_i.cfg.settle_windows >= 4'(LQC_SETTLE_MIN));
-    assume (!sums_i.valid || locked(sums_i.lock_state) || sums_i.acquiring);
+    assume (!sums_i.valid || (locked(sums_i.lock_state) && !sums_i.lost) || sums_i.acquiring);
     assume (load_settle_i >= 4'(LQC_SETTLE_MIN));
   end
 

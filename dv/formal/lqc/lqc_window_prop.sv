@@ -71,10 +71,9 @@ module lqc_window_prop
   assert property (@(posedge clk_i) !rst_ni
                    || dut.count_q < WORD_COUNT_W'(2 ** LQC_WINDOW_SHIFT_MAX));
 
-  // A word outside TRACK and HOLD marks its window
-  assert property (@(posedge clk_i) !(rst_ni && sums.valid && !locked(
-      sums.lock_state
-  )) || sums.acquiring);
+  // A word outside TRACK and HOLD, or one with lost set, marks its window
+  assert property (@(posedge clk_i) !(rst_ni && sums.valid && (!locked(sums.lock_state)
+                                      || sums.lost)) || sums.acquiring);
 
   // Lanes of a window never exceed four per word
   assert property (@(posedge clk_i) !(rst_ni && sums.valid)

@@ -122,7 +122,7 @@ class Check:
         self.count += 1
         for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'], w['violations'])):
             self.sums[slot] += value
-        self.acquiring |= not locked
+        self.acquiring |= not locked or bool(w['lost'])
 
         # Window close
         size = 1 << cfg['shift']
