@@ -268,12 +268,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - One bit per source [15:0], see `Interrupts`_
+     - One bit per source [17:0], see `Interrupts`_
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One bit per source [15:0]
+     - One bit per source [17:0]
    * - 0x030
      - ``CNT_CTRL``
      - W1
@@ -374,6 +374,11 @@ Global registers
      - 0
      - Baseline now subtracted by the asymmetry unit, a sample value sign-extended to
        32 bits (see :doc:`units/asym`)
+   * - 0x088
+     - ``CNT_QUALITY_RESTART``
+     - RO
+     - 0
+     - Restarts of acquisition issued by the lock-quality check
    * - 0x0A0 + 4k
      - ``EQ_TAPk`` (k = 0 to 10)
      - RO
@@ -470,6 +475,10 @@ Interrupts
    * - 15
      - ``CFG_REFUSED``
      - A write was refused by a joint safe-setting rule (see `Safe settings`_)
+   * - 16
+     - ``QUALITY_RESTART``
+     - The lock-quality check restarted acquisition, because a residual stayed out of
+       range after its loop was re-initialized (see :doc:`units/lqc`)
 
 A status bit is set by its hardware event and stays set until software writes 1 to it.
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
@@ -849,7 +858,7 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - ``LQC_SETTLE_MIN``
    * - ``LQC_LIMIT.MEAN_LIMIT``
      - 1
-     - 31
+     - 12
      - ``LQC_MEAN_LIMIT_MAX``
    * - ``LQC_LIMIT.MSQ_LIMIT``
      - 1
@@ -954,10 +963,11 @@ the response outside it. "Check" means that the lock-quality check (see
      - With 0 the first window after a relock would leave unjudged.
      - clamped
    * - ``LQC_LIMIT.MEAN_LIMIT``
-     - 1 to 31
-     - A baseline 20 units off reads a mean error of about 20, which fails at the
-       recommended 16. Note that values above 20 let such an offset pass the mean test.
-       A limit of 0 fails every window.
+     - 1 to 12
+     - A baseline 20 units off reads a mean crossing value of 12.8 to 33 per transition
+       in every window with the threshold detector on the model, and 19 to 33 per lane in
+       the Viterbi's branch error until the levels absorb it. Above 12 some of those
+       windows pass (:doc:`units/lqc`, Calibration). A limit of 0 fails every window.
      - clamped
    * - ``LQC_LIMIT.MSQ_LIMIT``
      - 1 to 255

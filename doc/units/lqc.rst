@@ -6,22 +6,31 @@ can be trusted. TRACK alone does not prove that: a loop can relock with the base
 off, or track noise at low SNR, and stay in TRACK while its decisions are wrong. So we
 measure the residuals of the loops over separate windows of W words on the framer-input
 timeline and let a bit leave unflagged only when its window passed and the check has
-settled. Per window the check forms the mean and the mean square of the equalizer's LMS
-error, the mean signed phase error of the timing loop and the count of raw
-run-length violations. A window outside its limits erases the bits it covers at the back
-of the framer, and a mean-square failure re-initializes the equalizer taps and the Viterbi
-levels. Every loss of lock re-initializes every adaptive loop.
+settled. Per window the check forms the mean and the mean square of the selected
+detector's error against the reference of its decided pattern, the mean signed phase
+error of the timing loop and the count of raw run-length violations. A window outside its
+limits erases the bits it covers at the back of the framer.
 
-We take the LMS error whatever the detector select, because it separates a baseline
-offset and saturated taps from a healthy loop. The Viterbi branch error does not, since the
-adaptive levels follow both failures. The calibration behind the rules and values is in the
-model page (:doc:`../model`, section "Lock-quality calibration").
+The residual must separate a loop fault from a property of the medium. Marks 10 % long or
+short leave the decisions right, and so does an offset that the Viterbi levels have
+absorbed, while the equalizer's LMS error against fixed targets reads both as a large
+mean. So with the Viterbi selected both tests take its branch error against the adapted
+level of the decided branch. With the threshold detector selected the mean test takes the
+zero-crossing values of the decided transitions, which a slicing offset moves one for one
+and mark asymmetry does not once the baseline loop's crossing term has settled, and the
+mean square stays on the LMS error. The calibration is in `Calibration`_.
+
+After every load or re-init the check only erases for a settle time of
+``LQC_SETTLE_WORDS`` words, so the loops can converge on the worst medium that must pass.
+A residual still out of range after that re-initializes its own loop, and after the next
+settle time it restarts acquisition once through the timing loop. Every loss of lock
+re-initializes every adaptive loop.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
-submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the
-error stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the
-window accumulators) and ``sw_lqc_judge`` (limit products, comparisons, settle counter,
-re-init and verdict).
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the input streams onto
+the check's timeline), ``sw_lqc_window`` (per-word sums and the window accumulators) and
+``sw_lqc_judge`` (limit products, comparisons, settle count, settle time, re-init, restart
+and verdict).
 
 Every rule below depends only on the order of the words and on their bit indices, never
 on clock timing, so a per-word model follows the unit bit for bit.
@@ -65,6 +74,11 @@ Ports
      - ``detect_word_t``
      - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
        ``tag`` and ``erase`` are used
+   * - ``decision_i``
+     - in
+     - ``decision_word_t``
+     - threshold decision words as the timing loop receives them, ``valid``, ``bits``,
+       ``sample``, ``midpoint`` and ``tag`` are used
    * - ``residual_i``
      - in
      - ``timing_residual_t``
@@ -72,7 +86,11 @@ Ports
    * - ``adeq_error_i``
      - in
      - ``detector_error_t``
-     - LMS error words from ``sw_adeq``, used whatever the detector
+     - LMS error words from ``sw_adeq``
+   * - ``branch_error_i``
+     - in
+     - ``detector_error_t``
+     - branch error words from ``sw_viterbi`` (``error_o``)
    * - ``verdict_o``
      - out
      - ``quality_verdict_t``
@@ -81,6 +99,10 @@ Ports
      - out
      - ``adapt_reinit_t``
      - re-init request to ``sw_asym``, ``sw_adeq`` and ``sw_viterbi``, valid for one clock
+   * - ``restart_o``
+     - out
+     - 1
+     - pulse, restart acquisition, to ``restart_i`` of ``sw_timing_loop``
    * - ``quality_fail_o``
      - out
      - 1
@@ -89,6 +111,10 @@ Ports
      - out
      - 1
      - pulse, a re-init was issued
+   * - ``quality_restart_o``
+     - out
+     - 1
+     - pulse, a restart was issued (``IRQ_QUALITY_RESTART``, ``CNT_QUALITY_RESTART``)
    * - ``quality_ok_o``
      - out
      - 1
@@ -120,8 +146,8 @@ of the limits.
      - 0 to W (joint rule at arming)
      - fail when V > ``viol_limit``
    * - ``mean_limit``
-     - 1 to ``LQC_MEAN_LIMIT_MAX`` (31)
-     - fail when abs(S1) > ``mean_limit`` * N
+     - 1 to ``LQC_MEAN_LIMIT_MAX`` (12)
+     - fail when abs(S1) > ``mean_limit`` * M
    * - ``msq_limit``
      - 1 to ``LQC_MSQ_LIMIT_MAX`` (255)
      - fail when S2 > 64 * ``msq_limit`` * N
@@ -129,23 +155,30 @@ of the limits.
      - 1 to ``LQC_PHASE_LIMIT_MAX`` (64)
      - fail when Np > 0 and abs(P) > ``phase_limit`` * Np
 
-The working copy holds these six fields.
+The working copy holds these six fields and ``detect.detector`` of the same entry, which
+selects the residual. The settle time is the constant ``LQC_SETTLE_WORDS`` (512) of
+``sw_lqc_pkg``, not a register, because the loops converge in words on every row (see
+`Calibration`_).
 
 Word stream
 -----------
 
-The check steps once per word of the framer-input timeline, that is once per valid word
-on ``detect_i``. Word k is the k-th such word since the last reset, and I(k) is its
-lane-0 index. For word k the check uses three inputs of the same index:
+The check steps once per word of the framer-input timeline. Word k is the k-th valid
+word on ``detect_i`` since the last reset, and I(k) is its lane-0 index. The check steps
+word k in the clock in which word k + 2 arrives (``CHECK_WORDS``), because the Viterbi
+forms the branch error of a word's bits two words after the word has passed the detector
+select. For word k the check uses five inputs of the same index:
 
-- the framer-input word d(k) itself, for ``index``, ``tag`` and ``erase``;
+- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``;
 - the timing residual r(k) of decision word k;
-- the equalizer error word a(k).
+- the crossings x(k) of decision word k (see `Crossings`_);
+- the equalizer error word a(k);
+- the branch error word b(k).
 
-All three are the same sequence of valid words with fixed latencies in words plus clocks,
-so the unit brings them together by word order, with word-gated delays on the residual
-and on the error stream (see `Alignment`_). Assertions check that the indices are equal.
-An error word that is missing when its framer-input word is processed gives no used lane.
+All five are the same sequence of valid words with fixed latencies in words plus clocks,
+so the unit brings them together by word order, with word-gated delays (see
+`Alignment`_). Assertions check that the indices are equal. An error word that is missing
+when its word is stepped gives no used lane.
 
 Timing residual
 ~~~~~~~~~~~~~~~
@@ -171,29 +204,57 @@ by a soft reset (see :doc:`timing_loop`). For word k it carries:
 
 A held, blank or ignored word carries 0 in the last three fields.
 
+Crossings
+~~~~~~~~~
+
+The check takes the zero-crossing values of every decision word as the baseline loop's
+crossing term takes them (:doc:`asym`), without the sign of the direction. Lane i has a
+transition when its bit of ``bits`` differs from the bit before it, which for lane 0 is
+lane 3 of the previous valid decision word. After a reset the first word has no
+transition into lane 0. The value of a transition is ``sample[i]`` on PR(a,b,b,a) and the
+mid-point before it on PR(a,b,a), ``midpoint[i-1]``, or for lane 0 ``midpoint[3]`` of the
+previous valid decision word. The target is that of the check's decision-side copy, which
+loads the active entry at ``load_active``, the pending entry at ``switch_now`` and the
+pending entry at a decision word with ``tag.active``, each for that word on.
+
 Used lanes
 ~~~~~~~~~~
 
-Lane i of word k takes its error e from a(k). It is used (u = 1) when the ``used`` bit i
-of a(k) is set and the ``erase`` bit i of d(k) is clear, and u = 0 when a(k) is missing.
-The defect detector erases every bit inside a defect and its guards at the framer input,
-and the threshold path erases bits of its own, so none of these lanes contribute. The
-equalizer alone does not clear ``used`` inside a dropout, which is why the check reads the
-erasures of the framer-input word.
+The residual depends on the ``detect.detector`` field of the working copy of word k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - Mean lanes and their value
+     - Square lanes and their value
+   * - Viterbi
+     - the square lanes, with e
+     - ``used`` of b(k), with e the branch error of b(k)
+   * - threshold
+     - the transition lanes of x(k), with the crossing value
+     - ``used`` of a(k), with e the LMS error of a(k)
+
+A lane counts only when the ``erase`` bit i of d(k) is clear. The defect detector erases
+every bit inside a defect and its guards at the framer input, and the threshold path
+erases bits of its own, so none of these lanes contribute. The error words do not clear
+``used`` inside a dropout, which is why the check reads the erasures of the framer-input
+word.
 
 Per-word contributions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With c(e) = e clipped to the range -255 to 255::
+With y the value of a mean lane and c(e) = e clipped to the range -255 to 255::
 
-    s1(k) = sum over used lanes of e            (13-bit signed)
-    s2(k) = sum over used lanes of c(e)^2       (18-bit, at most 4 * 65025)
-    n(k)  = number of used lanes                (0 to 4)
+    s1(k) = sum over mean lanes of y            (13-bit signed)
+    m(k)  = number of mean lanes                (0 to 4)
+    s2(k) = sum over square lanes of c(e)^2     (18-bit, at most 4 * 65025)
+    n(k)  = number of square lanes              (0 to 4)
     p(k)  = phase_sum of r(k)
     np(k) = phase_count of r(k)
     v(k)  = violations of r(k)
 
-Note that S1 sums e unclipped and only the square uses the clipped value.
+Note that S1 sums its values unclipped and only the square uses the clipped value.
 
 Windows
 -------
@@ -202,7 +263,7 @@ A window is a run of consecutive words, separate from its neighbours, not slidin
 first word after a reset or a command switch opens a window, and the word after a closing
 word opens the next. Each window accumulates::
 
-    S1 = sum of s1    S2 = sum of s2    N  = sum of n
+    S1 = sum of s1    M  = sum of m     S2 = sum of s2    N  = sum of n
     P  = sum of p     Np = sum of np    V  = sum of v
 
 It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
@@ -235,11 +296,11 @@ working copy:
      - Fails when
      - Response
    * - mean
-     - abs(S1) > ``mean_limit`` * N
-     - erase only
+     - M > 0 and abs(S1) > ``mean_limit`` * M
+     - erase, escalate
    * - mean square
      - S2 > 64 * ``msq_limit`` * N
-     - erase, re-init ``taps`` and ``levels``
+     - erase, escalate
    * - phase
      - Np > 0 and abs(P) > ``phase_limit`` * Np
      - erase only
@@ -248,11 +309,8 @@ working copy:
      - erase only
 
 Phase and violation failures erase only, because loss of lock stays with the timing
-loop's own monitors. A mean failure erases only as well. We tried restarting the baseline
-on it, from the envelope mid-point and from other values, and on the model the restarted
-baseline kept failing wherever the offset was real (marks 10 % long or short, frame-boundary
-switches) and broke lock, while the crossing term takes a true DC step by itself. The
-baseline is still restarted at a loss of lock.
+loop's own monitors. A mean or mean-square failure is escalated as described in
+`Settle time and escalation`_.
 
 Settle count
 ~~~~~~~~~~~~
@@ -272,13 +330,55 @@ until SETTLE judged windows in a row have passed, and those windows are erased t
 Skipped windows neither count nor break the run. A verdict never has ``erase`` = 0 while
 s is above zero.
 
+Settle time and escalation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settle time H counts words down from ``LQC_SETTLE_WORDS`` (512) to 0. H is set to 512
+after a reset, by ``load_active``, at a command switch, and whenever the check issues a
+re-init or a restart. When a window closes and is not blind, H is lowered by the window's
+word count, but not below 0. The window is inside the settle time when H was above 0
+before that step.
+
+A judged window that fails its mean or mean-square test outside the settle time
+escalates. The escalation state E is one of three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - Response to a failure outside the settle time
+     - Next E
+   * - re-init
+     - re-init of the failing loop: ``baseline`` for the mean test, ``taps`` and
+       ``levels`` for the mean square, all three for both
+     - restart
+   * - restart
+     - ``restart_o`` and ``quality_restart_o`` for one clock, H = 512
+     - spent
+   * - spent
+     - none, the window only erases
+     - spent
+
+E returns to re-init after a reset, at ``load_active``, at a command switch, and with
+every verdict that has ``erase`` = 0. That verdict is the only rearming event in
+operation, so a restart is followed by another only after the check has let bits through
+again. A failure inside the settle time, a skipped window and a loss of lock leave E
+alone.
+
+The timing loop answers ``restart_i`` by leaving for FREQ_ACQ at its next decision word,
+and that word is a loss of lock, so every adaptive loop is re-initialized by the rule
+below. If the residual is still out of range after the restart, every later window fails
+or is skipped and E stays spent, so the bits stay erased and nothing is restarted again.
+This state is allowed and reported: ``CNT_QUALITY_RESTART`` and ``CNT_QUALITY_FAIL``
+keep counting, and ``STATUS.QUALITY_OK`` stays low. Software leaves it with a mode load or
+a soft reset.
+
 Re-initialization
 ~~~~~~~~~~~~~~~~~
 
 A re-init is issued by a word, never by a clock, in two cases:
 
-- a judged window fails its mean-square test, issued by its closing word, which
-  re-initializes the taps and the levels;
+- a judged window escalates with E = re-init, issued by its closing word;
 - loss of lock: a word whose ``lock_state`` is FREQ_ACQ follows a word whose
   ``lock_state`` is TRACK or HOLD. It re-initializes the baseline, the taps and the
   levels.
@@ -308,8 +408,9 @@ For each word k, in this order:
 3. the loss-of-lock rule, which may issue a re-init;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD;
 5. the word's contributions added to the open window;
-6. if the word closes the window, the judgement, the verdict, the settle update and any
-   re-init of the window.
+6. if the word closes the window, the blind test, the settle time, the judgement, the
+   verdict, the settle update and any escalation of the window;
+7. H = 512 if the word issued a re-init.
 
 Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
 and the window is skipped.
@@ -332,12 +433,15 @@ covered by the next verdict, which erases them because s = SETTLE.
      - one clock with the verdict of every failing judged window
    * - ``quality_reinit_o``
      - one clock with every valid ``reinit_o``
+   * - ``restart_o``, ``quality_restart_o``
+     - one clock with the verdict of a window that escalates with E = restart
    * - ``quality_ok_o``
      - level, 1 when the latest verdict had ``erase`` = 0, 0 after a reset or a command
        switch until such a verdict
 
-In the top level ``quality_fail`` and ``quality_reinit`` go to ``hw_events_t`` and
-``quality_ok`` to ``hw_status_t``.
+In the top level ``quality_fail``, ``quality_reinit`` and ``quality_restart`` go to
+``hw_events_t``, ``quality_ok`` to ``hw_status_t`` and ``restart_o`` to ``restart_i`` of
+the timing loop.
 
 Restarts and mode switching
 ---------------------------
@@ -349,13 +453,13 @@ Restarts and mode switching
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
      - every register to its reset value, delay lines empty, no open window, no re-init,
-       s = 15, ``quality_ok_o`` = 0
+       s = 15, H = 512, E = re-init, no crossing history, ``quality_ok_o`` = 0
    * - ``load_active``
-     - working copy from the active entry, s = SETTLE
+     - working copy from the active entry, s = SETTLE, H = 512, E = re-init
    * - ``switch_now``
      - restart at the switch word: working copy from the pending entry as it was at
-       ``switch_now``, the open window discarded, s = SETTLE, no re-init outstanding,
-       ``quality_ok_o`` = 0
+       ``switch_now``, the open window discarded, s = SETTLE, H = 512, E = re-init, no
+       re-init outstanding, ``quality_ok_o`` = 0
    * - word with ``tag.active``
      - working copy from the pending entry for this word and every later one, the open
        window continues
@@ -382,8 +486,10 @@ A latency of n words plus c clocks means that the output for input word k is val
 clocks after the clock in which input word k + n arrived. The detector select passes word
 k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
 ``VIT_PATH_CLOCKS``), and ``sw_defect`` registers it once more, so ``detect_i`` carries
-word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the
-other streams by parameters that the top level sets from the unit pages:
+word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays
+``detect_i`` by ``CHECK_WORDS`` (2) words and 0 clocks, so that word k is stepped in the
+clock in which word k + 2 arrives, and the other streams by parameters that the top level
+sets from the unit pages:
 
 .. list-table::
    :header-rows: 1
@@ -392,23 +498,33 @@ other streams by parameters that the top level sets from the unit pages:
      - Parameter
      - Words
      - Clocks
-   * - ``residual_i``
+   * - ``residual_i`` with the crossings
      - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
-     - 12
+     - 14
      - 3
    * - ``adeq_error_i``
      - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
-     - 12
+     - 14
+     - 2
+   * - ``branch_error_i``
+     - ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``
+     - 0
      - 2
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
-detector gives 2 words plus 2 clocks after its input, so 12 words plus 3 clocks meet
-``detect_i``. The equalizer gives its output word 4 clocks after its input word and the
-error word 1 word plus 1 clock after that. The error word of equalizer word j carries the
-index of word j - 1, so it must meet framer-input word j - 1, and 12 words plus 2 clocks
-do that. The first error word after a reset belongs to the word before the first
-framer-input word, so the unit drops it before the delay line. The assertions on the index
-flag any other latency in the first word.
+detector gives 2 words plus 2 clocks after its input, so 14 words plus 3 clocks meet the
+stepped word. The crossings are formed in the clock of the decision word and wait 2
+clocks to join the residual. The equalizer gives its output word 4 clocks after its input
+word and the error word 1 word plus 1 clock after that. The error word of equalizer word j
+carries the index of word j - 1, so it must meet stepped word j - 1, and 14 words plus 2
+clocks do that. The first error word after a reset belongs to the word before the first
+framer-input word, so the unit drops it before the delay line.
+
+The Viterbi gives the branch error of decided word j 1 clock after its input word j + 16
+(:doc:`viterbi`, Branch error), and the framer-input word j + 2 arrives 3 clocks after
+that input word, so 2 clocks meet the stepped word j. The Viterbi's branch error words
+that meet no stepped word, such as the first one after a reset, are ignored. The
+assertions on the index flag any other latency in the first word.
 
 Arithmetic
 ----------
@@ -426,6 +542,10 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - -4096 to 4092
      - -131072 to 130944
      - 18 bits signed
+   * - M
+     - 0 to 4
+     - 0 to 128
+     - 8 bits
    * - S2
      - 0 to 260100
      - 0 to 8323200 (below 2^23)
@@ -447,7 +567,7 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - 32
      - 6 bits
 
-The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
+The limit products are formed at full width: ``mean_limit`` * M and ``phase_limit`` * Np
 as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
 the comparisons are exact for any 8-bit field.
 
@@ -464,10 +584,10 @@ Latency and margins
      - 0
      - 2
    * - closing word on ``detect_i`` to its ``verdict_o``
-     - 0
+     - 2
      - 4
-   * - issuing word on ``detect_i`` to ``reinit_o`` and the events
-     - 0
+   * - issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events
+     - 2
      - 4
 
 The four clocks are the lane selection and squares, the per-word sums and accumulation,
@@ -477,13 +597,13 @@ could take more clocks, but one is enough.
 
 The framer's back is 72 words behind its front. The first bits of a window leave the back
 72 - W words after its closing word enters, at least 40 words at W = 32, and the verdict
-needs 4 clocks, at most 4 words. That leaves a margin of at least 36 words.
+needs 2 words plus 4 clocks, at most 6 words. That leaves a margin of at least 34 words.
 
 The re-init index lies 32 words ahead of the issuing word. When ``reinit_o`` is valid,
-4 clocks after word k entered the check and so at most 4 words later, the Viterbi detector
-has accepted at most word k + 21 and the equalizer at most k + 25. The baseline loop,
-1 word plus 2 clocks ahead of the equalizer, has accepted at most word k + 28, so every
-unit gets the request at least 3 words before the word it applies to.
+4 clocks after word k + 2 entered the check and so at most 6 words after word k, the
+Viterbi detector has accepted at most word k + 23 and the equalizer at most k + 27. The
+baseline loop, 1 word plus 2 clocks ahead of the equalizer, has accepted at most word
+k + 30, so every unit gets the request at least 1 word before the word it applies to.
 
 Recommended settings
 --------------------
@@ -503,22 +623,23 @@ calibrated on the model's top-level streams:
    * - ``viol_limit``
      - 8
    * - ``mean_limit``
-     - 16
+     - 12
    * - ``msq_limit``
      - 200 (S2 > 12800 * N)
    * - ``phase_limit``
      - 48
 
-At W = 32 a re-init blinds the check for one window, and the bits of a window still have
-at least 36 words of margin in the framer (see `Latency and margins`_).
+At W = 32 a re-init blinds the check for one window, the settle time covers 16 windows
+(2,048 bits), and the bits of a window still have at least 34 words of margin in the
+framer (see `Latency and margins`_).
 
 Worked example
 --------------
 
-Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
-``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words
-0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window has N = 32, so its
-limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
+Take the Viterbi selected, W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8,
+``phase_limit`` = 16 and ``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used
+and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full
+window has M = N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
 .. list-table::
    :header-rows: 1
@@ -599,11 +720,15 @@ limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
 has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
-20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2, and it issues
-no re-init. Windows 5 and 6 pass and are erased while s counts down, and window 7 is the
-next unflagged window. Had window 4 also failed its mean-square test, word 39 would have
-issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows 5
-to 8 would have been blind.
+20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2. The settle time
+still has 480 of its 512 words after the reset, so the window only erases. Windows 5 and
+6 pass and are erased while s counts down, and window 7 is the next unflagged window.
+
+Had the same failure come after the settle time, word 39 would have issued a re-init of
+the baseline with ``index`` = 156 + 128 = 284, windows 5 to 8 would have been blind, and H
+would have restarted at 512 with E = restart. A mean failure 512 words later, with no
+unflagged verdict in between, would then have raised ``restart_o``, and a third one only
+erases.
 
 Had word 26 been in FREQ_ACQ after word 25 in TRACK, word 26 would have issued a re-init
 of all three loops with ``index`` = 104 + 128 = 232 and set s = 2. Window 3 would then
@@ -626,7 +751,9 @@ concurrent assertion in the RTL that every simulation checks.
      - no verdict with ``erase`` = 0 while s > 0, or from a failing, blind or skipped
        window; a failing judged window raises ``quality_fail_o``; a re-init carries
        I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
-       ``quality_ok_o`` follows the latest verdict
+       ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
+       window issues no re-init and no restart; every re-init and restart loads H = 512;
+       at most one restart until an unflagged verdict, a load or a switch word rearms it
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,

@@ -81,6 +81,10 @@ Ports
      - out
      - ``vit_margin_t``
      - amplitude margin, one value per input word
+   * - ``error_o``
+     - out
+     - ``detector_error_t``
+     - branch error of each decided word, for the lock-quality check
    * - ``levels_o``
      - out
      - 10 x ``VIT_LEVEL_W``
@@ -390,6 +394,39 @@ metrics of word k + 17 and in the error sums of word k + 2. The sums of word k +
 therefore formed before the update of word k and may be added to an accumulator that this
 update cleared.
 
+Branch error
+~~~~~~~~~~~~
+
+The unit exports the errors that the adaptation forms, so that the lock-quality check
+can judge the detector against its adapted levels (:doc:`lqc`). In clock A_{k+15}, when
+the sums of word k are formed, ``error_o`` is loaded with one word that is valid from the
+next clock for one clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``index``
+     - the index of decided word k - 1, I(k) - 4
+   * - ``error[i]``
+     - x - L[b] of step i of word k, the sample z[I(k) + i] against the level in use of its
+       decided branch b, as an 11-bit signed value
+   * - ``used[i]``
+     - 1 when step i has a branch and its sample is usable for the adaptation
+
+Step i of word k appends bit I(k) + i - 4, so lane i of the error word belongs to bit
+``index`` + i, exactly as the lanes of a decided word. A lane without a branch (pattern
+``010`` or ``101``), an unusable sample and every lane in the clock of a re-init word have
+``used`` clear and ``error`` 0. A word is loaded in every clock A_m once a decided word
+has been taken, so the first one after a reset carries the index of decided word 0 with
+no used lane. A load does not clear the word of its own clock, because the load makes
+unusable only the samples of later clocks. The freeze inputs and a ``THRESHOLD`` of 0 do
+not affect the export.
+
+The error of decided word j is therefore valid 1 clock after the Viterbi input word
+j + 16, 2 words after its decided word left ``detect_o``.
+
 Mode loads and switches
 -----------------------
 
@@ -500,6 +537,9 @@ clocks after the clock in which input word k + n arrived.
    * - ``eq_word_i`` to ``margin_o``
      - 2
      - 3
+   * - ``eq_word_i`` of word k to ``error_o`` of decided word k
+     - 16
+     - 1
    * - level update loop, word k's samples to the branch metrics of word k + 17
      - 17
      - 0
