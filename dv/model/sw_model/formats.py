@@ -124,8 +124,8 @@ PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 BASELINE_ACQ_SHIFT = 4
 BASELINE_ACQ_WORDS = 64
 
-# Lock-quality check, windows of 32 words, as calibrated on the model's LMS error
-LQC_VALUES = {"window_shift": 5, "settle_windows": 2, "viol_limit": 8, "mean_limit": 16,
+# Lock-quality check, windows of 32 words, as calibrated on the selected detector's residuals
+LQC_VALUES = {"window_shift": 5, "settle_windows": 2, "viol_limit": 8, "mean_limit": 12,
               "msq_limit": 200, "phase_limit": 48}
 
 

@@ -20,6 +20,16 @@ SETTLE_MIN = 1
 VERDICT_CLOCKS = 4
 TRACK = 2
 HOLD = 3
+VITERBI = 1
+# Framer-input words that the check trails, so that the branch error of a word meets it
+CHECK_WORDS = 2
+TARGET_ABBA = 1
+# Words after a load, re-init or restart in which a failing window only erases
+SETTLE_WORDS = 512
+# Escalation of a failure after the settle time
+ESCALATE_REINIT = 0
+ESCALATE_RESTART = 1
+ESCALATE_SPENT = 2
 
 
 @dataclass(slots=True)
@@ -116,7 +126,25 @@ def working_copy(cfg):
     copy = SimpleNamespace(**fields)
     copy.window_shift = min(max(copy.window_shift, WINDOW_SHIFT_MIN), WINDOW_SHIFT_MAX)
     copy.settle_windows = max(copy.settle_windows, SETTLE_MIN)
+    copy.detector = cfg.detect.detector if cfg is not None else 0
     return copy
+
+
+def crossings(word, target, last_bit, last_midpoint):
+    """Transition mask and zero-crossing value of each lane of a decision word, taken as the
+    baseline loop's crossing term takes them, without the sign of the direction."""
+    mask, values = 0, [0] * LANES
+    for lane in range(LANES):
+        bit = (word.bits >> lane) & 1
+        before = (word.bits >> (lane - 1)) & 1 if lane else last_bit
+        if before is None or bit == before:
+            continue
+        mask |= 1 << lane
+        if target == TARGET_ABBA:
+            values[lane] = word.sample[lane]
+        else:
+            values[lane] = word.midpoint[lane - 1] if lane else last_midpoint
+    return mask, tuple(values)
 
 
 def tracking(state):
@@ -124,13 +152,15 @@ def tracking(state):
 
 
 class QualityCheck:
-    """sw_lqc stepped once per framer-input word. Inputs of one word share its index."""
+    """sw_lqc stepped once per framer-input word, CHECK_WORDS words after the word arrived.
+    Inputs of one word share its index."""
 
     def __init__(self, cfg=None):
         self.copy = working_copy(cfg)
+        self.target = cfg.detect.target if cfg is not None else 0
         self.pending_cfg = cfg
         self.events = []
-        self.windows = []  # (first index, last index, judged, failed tests, erase) for traces
+        self.windows = []  # (first index, last index, judged, failed tests, erase, sums)
         self._reset()
 
     def _reset(self):
@@ -140,28 +170,37 @@ class QualityCheck:
         self.switch_clock = None
         self.switch_words = []
         self.settle = SETTLE_RESET
+        self.hold = SETTLE_WORDS
+        self.escalation = ESCALATE_REINIT
         self.previous_state = None
         self.outstanding = None
         self.quality_ok = 0
+        self.trail = []
+        self.crossing = {}
+        self.last_bit = None
+        self.last_midpoint = 0
         self._open()
 
     def _open(self):
         self.count = 0
         self.first = None
         self.acquiring = False
-        self.sums = [0] * 6  # S1, S2, N, P, Np, V
+        self.sums = [0] * 7  # S1, S2, N, P, Np, V, M
 
     # Controls
 
     def load(self, clock, cfg, restart=False):
         """load_active, or switch_now with restart. A command switch restarts the check
         only at the switch word, which switch_word() names once the timing loop has it."""
+        self.target = cfg.detect.target if cfg is not None else 0
         if restart:
             self.switch_cfg = cfg
             self.switch_clock = clock
             return
         self.copy = working_copy(cfg)
         self.settle = self.copy.settle_windows
+        self.hold = SETTLE_WORDS
+        self.escalation = ESCALATE_REINIT
 
     def switch_word(self, clock, index):
         """A decision word reaching the timing loop in this clock."""
@@ -172,6 +211,8 @@ class QualityCheck:
     def _restart(self):
         self.copy = working_copy(self.switch_cfg)
         self.settle = self.copy.settle_windows
+        self.hold = SETTLE_WORDS
+        self.escalation = ESCALATE_REINIT
         self.previous_state = None
         self.outstanding = None
         self.quality_ok = 0
@@ -189,16 +230,41 @@ class QualityCheck:
 
     # One word
 
-    def _lanes(self, word, adeq_error):
-        """LMS error of the lanes that are used and not erased at the framer input."""
-        if adeq_error is None:
-            return []
-        used = adeq_error.used & ~word.erase
-        return [adeq_error.error[lane] for lane in range(LANES) if (used >> lane) & 1]
+    def decision(self, word):
+        """A threshold decision word reaching the timing loop. Its crossings wait for the
+        word's turn in the check."""
+        if word.tag.active and self.pending_cfg is not None:
+            self.target = self.pending_cfg.detect.target
+        self.crossing[word.index] = crossings(word, self.target, self.last_bit,
+                                              self.last_midpoint)
+        self.last_bit = (word.bits >> 3) & 1
+        self.last_midpoint = word.midpoint[3]
 
-    def push(self, clock, word, residual, adeq_error):
-        """Framer-input word k in this clock. Returns the (clock, verdict) and
-        (clock, reinit) it gives, each or None."""
+    def arrive(self, word):
+        """A framer-input word arrives. Returns the word that the check steps in this
+        clock, the one CHECK_WORDS words older, or None."""
+        self.trail.append(word)
+        return self.trail.pop(0) if len(self.trail) > CHECK_WORDS else None
+
+    def _lanes(self, word, adeq_error, branch_error, crossing, copy):
+        """Mean sum, mean count, squared sum and lane count of the word. A lane counts when
+        it is used and not erased at the framer input. With the Viterbi selected every term
+        comes from its branch error. With the threshold detector the mean is taken over the
+        zero-crossing values of the transitions and the square from the LMS error."""
+        source = branch_error if copy.detector == VITERBI else adeq_error
+        used = source.used & ~word.erase if source is not None else 0
+        errors = [source.error[lane] for lane in range(LANES) if (used >> lane) & 1]
+        square = sum(min(abs(error), ERROR_CLIP) ** 2 for error in errors)
+        if copy.detector == VITERBI:
+            return sum(errors), len(errors), square, len(errors)
+        mask, values = crossing if crossing is not None else (0, (0,) * LANES)
+        mask &= ~word.erase
+        values = [values[lane] for lane in range(LANES) if (mask >> lane) & 1]
+        return sum(values), len(values), square, len(errors)
+
+    def push(self, clock, word, residual, adeq_error, branch_error=None):
+        """Framer-input word k, in the clock of framer-input word k + CHECK_WORDS. Returns
+        the (clock, verdict) and (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
             self.switch_words.remove(word.index)
             self._restart()
@@ -218,10 +284,11 @@ class QualityCheck:
             self.acquiring = True
 
         # Contributions
-        errors = self._lanes(word, adeq_error)
-        clipped = [max(-ERROR_CLIP, min(ERROR_CLIP, e)) for e in errors]
-        contribution = (sum(errors), sum(e * e for e in clipped), len(errors),
-                        residual.phase_sum, residual.phase_count, residual.violations)
+        crossing = self.crossing.pop(word.index, None)
+        mean, mean_count, square, count = self._lanes(word, adeq_error, branch_error, crossing,
+                                                      copy)
+        contribution = (mean, square, count, residual.phase_sum, residual.phase_count,
+                        residual.violations, mean_count)
         self.sums = [total + part for total, part in zip(self.sums, contribution)]
         if self.first is None:
             self.first = word.index
@@ -234,21 +301,25 @@ class QualityCheck:
         if reinit is not None:
             self.outstanding = reinit.index
             self.settle = copy.settle_windows
+            self.hold = SETTLE_WORDS
             self.events.append((out_clock, "quality_reinit", reinit))
         return ((out_clock, verdict) if verdict else None,
                 (out_clock, reinit) if reinit else None)
 
     def _close(self, clock, word, copy):
-        s1, s2, n, p, n_phase, violations = self.sums
+        s1, s2, n, p, n_phase, violations, m = self.sums
         width = 1 << copy.window_shift
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
         if not blind:
             self.outstanding = None
         judged = not self.acquiring and not blind and n >= 2 * width
+        settling = self.hold > 0
+        if not blind:
+            self.hold = max(self.hold - self.count, 0)
         failed = []
         reinit = None
         if judged:
-            if abs(s1) > copy.mean_limit * n:
+            if abs(s1) > copy.mean_limit * m:
                 failed.append("mean")
             if s2 > MSQ_SCALE * copy.msq_limit * n:
                 failed.append("msq")
@@ -259,14 +330,16 @@ class QualityCheck:
             if failed:
                 self.settle = copy.settle_windows
                 self.events.append((clock, "quality_fail", tuple(failed)))
-                if "msq" in failed:
-                    reinit = AdaptReinit(1, 0, 1, 1, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+                residual = "mean" in failed or "msq" in failed
+                if residual and not settling:
+                    reinit = self._escalate(clock, word, failed)
                 erase = 1
             elif self.settle > 0:
                 self.settle -= 1
                 erase = 1
             else:
                 erase = 0
+                self.escalation = ESCALATE_REINIT
         else:
             erase = 1
         last = (word.index + 3) & INDEX_MASK
@@ -274,3 +347,18 @@ class QualityCheck:
         self.windows.append((self.first, last, judged, tuple(failed), erase, tuple(self.sums)))
         self._open()
         return QualityVerdict(1, last, erase), reinit
+
+    def _escalate(self, clock, word, failed):
+        """First failure after the settle time: the failing loop restarts. Second: the
+        timing loop restarts acquisition, whose loss of lock re-initializes every loop.
+        Later ones only erase until an unflagged window or a load re-arms."""
+        index = (word.index + REINIT_LEAD_BITS) & INDEX_MASK
+        if self.escalation == ESCALATE_REINIT:
+            self.escalation = ESCALATE_RESTART
+            mean, square = int("mean" in failed), int("msq" in failed)
+            return AdaptReinit(1, mean, square, square, index)
+        if self.escalation == ESCALATE_RESTART:
+            self.escalation = ESCALATE_SPENT
+            self.hold = SETTLE_WORDS
+            self.events.append((clock, "quality_restart", 1))
+        return None

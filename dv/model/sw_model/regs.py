@@ -88,7 +88,7 @@ VERSION_VALUE = 0x0001_0000
 MODE_BASE = 0x0100
 MODE_STRIDE = 0x0100
 MODES = 4
-IRQ_MASK = 0xFFFF
+IRQ_MASK = 0x3FFFF
 VIT_LEVELS = 10
 
 ADAPT_TAP_FREEZE = 1 << 0
@@ -113,6 +113,7 @@ IRQ_BITS = {
     "capture_done": 13,
     "quality_fail": 14,
     "cfg_refused": 15,
+    "quality_restart": 16,
 }
 
 # Counter name, event, width in bits
@@ -129,6 +130,7 @@ COUNTERS = [
     ("CNT_VIT_DIS", "vit_disagree", 48),
     ("CNT_QUALITY_FAIL", "quality_fail", 32),
     ("CNT_QUALITY_REINIT", "quality_reinit", 32),
+    ("CNT_QUALITY_RESTART", "quality_restart", 32),
 ]
 WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
 
@@ -162,6 +164,7 @@ GLOBALS = {
     "CNT_QUALITY_REINIT": 0x07C,
     "DEFECT_LAST": 0x080,
     "BASELINE": 0x084,
+    "CNT_QUALITY_RESTART": 0x088,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
@@ -184,7 +187,7 @@ DEF_BRIGHT_LEVEL_MAX = 225
 LQC_WINDOW_SHIFT_MIN = 3
 LQC_WINDOW_SHIFT_MAX = 5
 LQC_SETTLE_MIN = 1
-LQC_MEAN_LIMIT_MAX = 31
+LQC_MEAN_LIMIT_MAX = 12
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
 

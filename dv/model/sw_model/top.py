@@ -294,6 +294,7 @@ class Top:
     def _decision(self, clock, word):
         self.trace.rll_corrections += detect.corrections(word)
         self.check.switch_word(clock, word.index)
+        self.check.decision(word)
         freeze = self._freeze(clock)
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
@@ -316,18 +317,22 @@ class Top:
         self.trace.disagreements += bin(disagree).count("1")
         self._schedule(self.defect.mark(clock, word), DETECT, clock)
 
-    def _quality(self, clock, word):
-        """sw_lqc on the framer-input word, after the defect marks. Its inputs are paired by
-        index, and the LMS error of a word is exported long before the word reaches the
-        framer, so a missing one means the equalizer dropped it and the word uses no lane."""
+    def _quality(self, clock, arrived):
+        """sw_lqc on the framer-input word, after the defect marks. The check steps each word
+        when the word CHECK_WORDS later arrives, where the Viterbi's branch error of the word
+        has been formed. Its inputs are paired by index, and a missing error word means that
+        its unit dropped it and the word uses no lane."""
+        word = self.check.arrive(arrived)
+        if word is None:
+            return
         residual = self.loop.residuals.pop(word.index, None)
         if residual is None:
             self.trace.missing_residuals += 1
             residual = lqc.TimingResidual(1, word.index, timing_loop.FREQ_ACQ)
         self.trace.decisions.append((word.index, residual.lock_state, word.bits))
         adeq_error = self.equalizer.errors.pop(word.index, None)
-        self.viterbi.errors.pop(word.index, None)
-        verdict, reinit = self.check.push(clock, word, residual, adeq_error)
+        branch_error = self.viterbi.errors.pop(word.index, None)
+        verdict, reinit = self.check.push(clock, word, residual, adeq_error, branch_error)
         if verdict is not None:
             self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
         if reinit is not None:
@@ -468,11 +473,13 @@ def read_expect(path):
 EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_inserted",
                   "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
                   "CNT_DEFECT": "defect_start", "CNT_QUALITY_FAIL": "quality_fail",
-                  "CNT_QUALITY_REINIT": "quality_reinit"}
+                  "CNT_QUALITY_REINIT": "quality_reinit",
+                  "CNT_QUALITY_RESTART": "quality_restart"}
 EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
               "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
               "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
-              "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail"}
+              "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail",
+              "quality_restart": "quality_restart"}
 
 
 def counter_values(top, valid, codes):

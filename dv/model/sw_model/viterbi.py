@@ -304,7 +304,9 @@ class Viterbi:
         errors = [0] * LANES
         used = 0
         error_index = (index - LANES) & 0xFFFF
-        if k < 2 or older is None or newer is None:
+        if newer is None:
+            return
+        if k < 2 or older is None:
             self.errors[error_index] = DetectorError(1, error_index, tuple(errors), used)
             return
         history = tuple((older >> lane) & 1 for lane in range(1, LANES)) + tuple(
