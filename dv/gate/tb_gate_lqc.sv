@@ -11,31 +11,40 @@ module tb_gate_lqc;
   logic [DETECT_WORD_BITS-1:0] detect_i;
   logic [TIMING_RESIDUAL_BITS-1:0] residual_i;
   logic [DETECTOR_ERROR_BITS-1:0] adeq_error_i;
+  logic [DETECTOR_ERROR_BITS-1:0] branch_error_i;
+  logic [DECISION_WORD_BITS-1:0] decision_i;
 
   logic [QUALITY_VERDICT_BITS-1:0] verdict_o;
   logic [ADAPT_REINIT_BITS-1:0] reinit_o;
   logic quality_fail_o;
   logic quality_reinit_o;
+  logic quality_restart_o;
+  logic restart_o;
   logic quality_ok_o;
 
   sw_lqc dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .soft_rst_i      (soft_rst_i),
-      .mode_ctrl_i     (mode_ctrl_i),
-      .cfg_active_i    (cfg_active_i),
-      .cfg_pending_i   (cfg_pending_i),
-      .detect_i        (detect_i),
-      .residual_i      (residual_i),
-      .adeq_error_i    (adeq_error_i),
-      .verdict_o       (verdict_o),
-      .reinit_o        (reinit_o),
-      .quality_fail_o  (quality_fail_o),
-      .quality_reinit_o(quality_reinit_o),
-      .quality_ok_o    (quality_ok_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .mode_ctrl_i      (mode_ctrl_i),
+      .cfg_active_i     (cfg_active_i),
+      .cfg_pending_i    (cfg_pending_i),
+      .detect_i         (detect_i),
+      .decision_i       (decision_i),
+      .residual_i       (residual_i),
+      .adeq_error_i     (adeq_error_i),
+      .branch_error_i   (branch_error_i),
+      .verdict_o        (verdict_o),
+      .reinit_o         (reinit_o),
+      .restart_o        (restart_o),
+      .quality_fail_o   (quality_fail_o),
+      .quality_reinit_o (quality_reinit_o),
+      .quality_restart_o(quality_restart_o),
+      .quality_ok_o     (quality_ok_o)
   );
 
-  assign input_unknown = mode_inputs_unknown || (^{detect_i, residual_i, adeq_error_i}) === 1'bx;
+  assign input_unknown = mode_inputs_unknown
+      || (^{detect_i, decision_i, residual_i, adeq_error_i, branch_error_i}) === 1'bx;
 
   // Control outputs: the verdict and re-init valids and the three quality flags in every
   // clock, the erase bit of a valid verdict and the loop flags of a valid re-init. The bit
@@ -49,20 +58,22 @@ module tb_gate_lqc;
   assign reinit_valid = reinit_o[ADAPT_REINIT_BITS-1];
   assign reinit_loops = reinit_o[ADAPT_REINIT_BITS-2-:3];
 
-  assign control_unknown = (^{verdict_valid, reinit_valid, quality_fail_o, quality_reinit_o, quality_ok_o}) === 1'bx
+  assign control_unknown = (^{verdict_valid, reinit_valid, restart_o, quality_fail_o, quality_reinit_o, quality_restart_o, quality_ok_o}) === 1'bx
       || (verdict_valid === 1'b1 && (^verdict_erase) === 1'bx)
       || (reinit_valid === 1'b1 && (^reinit_loops) === 1'bx);
   assign data_unknown = (^{verdict_o, reinit_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "verdict valid %b erase %b, re-init valid %b loops %b, fail %b reinit %b ok %b",
+        "verdict valid %b erase %b, re-init valid %b loops %b, restart %b, fail %b reinit %b restart %b ok %b",
         verdict_valid,
         verdict_erase,
         reinit_valid,
         reinit_loops,
+        restart_o,
         quality_fail_o,
         quality_reinit_o,
+        quality_restart_o,
         quality_ok_o
     );
   endfunction
@@ -84,14 +95,16 @@ module tb_gate_lqc;
     detect_i <= '0;
     residual_i <= '0;
     adeq_error_i <= '0;
+    branch_error_i <= '0;
+    decision_i <= '0;
   endtask
 
-  // One word stream feeds all three inputs in the timing of the block. A residual word enters
-  // first, its error word one clock later, and the framer-input word with the same bit index
-  // leaves the check's 12-word, 3-clock residual line, so that every detect word meets its
-  // residual and error as the check requires. The first error word after a reset is dropped
-  // by the check, so one extra error word leads each stream. Either reset empties the lines,
-  // and the stream starts again.
+  // One word stream feeds every input in the timing of the block. A decision word enters two
+  // clocks ahead of its residual word and the LMS error one clock after it. The framer-input
+  // word arrives when the residual 12 words later enters the check's line, and the check
+  // judges it two words after that, where the branch error of the same index meets it. The
+  // first LMS error word after a reset is dropped by the check, so one extra error word leads
+  // each stream. Either reset empties the lines, and the stream starts again.
   localparam int ALIGN_WORDS = 12;
   localparam int ALIGN_CLOCKS = 3;
 
@@ -144,10 +157,16 @@ module tb_gate_lqc;
       if (($urandom % 1000) == 0) lock_state = LOCK_STATE_W'($urandom % LOCK_STATES);
       else if (($urandom % 50) == 0) lock_state = LOCK_TRACK;
 
-      // Residual word
+      // Residual word, and the decision word of the next one
       valid = ($urandom % 2) != 0;
       first = valid && stream_words == 0;
       residual_i <= random_residual(valid, next_index);
+      decision_i <= random_tagged_word(DECISION_WORD_BITS);
+
+      // Branch error of the word that the check judges two clocks from now
+      branch_error_i <= {
+        sent_leaves[0], sent_index[0] - INDEX_W'((ALIGN_WORDS + 2) * LANES), random_errors()
+      };
 
       // Error word of the residual one clock earlier, or the extra word ahead of a stream
       if (first) adeq_error_i <= {1'b1, next_index - INDEX_W'(LANES), random_errors()};

@@ -11,6 +11,7 @@ module tb_gate_viterbi;
 
   logic [DETECT_WORD_BITS-1:0] detect_o;
   logic [VIT_MARGIN_BITS-1:0] margin_o;
+  logic [DETECTOR_ERROR_BITS-1:0] error_o;
   logic [VIT_LEVELS*VIT_LEVEL_W-1:0] levels_o;
 
   sw_viterbi dut (
@@ -26,6 +27,7 @@ module tb_gate_viterbi;
       .eq_word_i    (eq_word_i),
       .detect_o     (detect_o),
       .margin_o     (margin_o),
+      .error_o      (error_o),
       .levels_o     (levels_o)
   );
 
@@ -37,22 +39,25 @@ module tb_gate_viterbi;
   logic [LANES-1:0] detect_erase;
   logic [TAG_W-1:0] detect_tag;
   logic margin_valid;
+  logic error_valid;
   assign detect_valid = detect_o[DETECT_WORD_BITS-1];
   assign detect_erase = detect_o[MASK_LSB+:LANES];
   assign detect_tag = detect_o[TAG_W-1:0];
   assign margin_valid = margin_o[VIT_MARGIN_BITS-1];
+  assign error_valid = error_o[DETECTOR_ERROR_BITS-1];
 
-  assign control_unknown = (^{detect_valid, margin_valid}) === 1'bx
+  assign control_unknown = (^{detect_valid, margin_valid, error_valid}) === 1'bx
       || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx);
-  assign data_unknown = (^{detect_o, margin_o, levels_o}) === 1'bx;
+  assign data_unknown = (^{detect_o, margin_o, error_o, levels_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "detect valid %b erase %b tag %b, margin valid %b",
+        "detect valid %b erase %b tag %b, margin valid %b, error valid %b",
         detect_valid,
         detect_erase,
         detect_tag,
-        margin_valid
+        margin_valid,
+        error_valid
     );
   endfunction
 

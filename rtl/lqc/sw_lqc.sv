@@ -1,9 +1,10 @@
 // Lock-quality check: windowed residuals of the loops decide which bits may leave unflagged.
-// The timing residual and the equalizer's LMS error are delayed by word order onto the
-// framer-input timeline, and a lane counts when its error is used and its bit is not erased
-// at the framer input. Windows of W words are judged against the limits, a settle count
-// keeps bits erased after every restart, and failures and losses of lock send index-exact
-// re-inits to the adaptive loops.
+// Each framer-input word is judged two words after it arrives, when the Viterbi's branch
+// error of its bits exists, and the timing residual and the LMS error are delayed by word
+// order to meet it. The selected detector decides the residual: the branch error with the
+// Viterbi, the decided bits and the LMS error with the threshold detector. Windows of W
+// words are judged against the limits, and a failure after the settle time re-initializes
+// its loop first and restarts acquisition once after that.
 
 `include "sw_assert.svh"
 
@@ -11,10 +12,12 @@ module sw_lqc
   import sw_pkg::*;
   import sw_lqc_pkg::*;
 #(
-    parameter int RESIDUAL_WORDS    = 12,
-    parameter int RESIDUAL_CLOCKS   = 3,
-    parameter int ADEQ_ERROR_WORDS  = 12,
-    parameter int ADEQ_ERROR_CLOCKS = 2
+    parameter int RESIDUAL_WORDS      = 14,
+    parameter int RESIDUAL_CLOCKS     = 3,
+    parameter int ADEQ_ERROR_WORDS    = 14,
+    parameter int ADEQ_ERROR_CLOCKS   = 2,
+    parameter int BRANCH_ERROR_WORDS  = 0,
+    parameter int BRANCH_ERROR_CLOCKS = 2
 ) (
     input  logic             clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
@@ -28,18 +31,23 @@ module sw_lqc
     input  mode_cfg_t        cfg_active_i,
     input  mode_cfg_t        cfg_pending_i,
     input  detect_word_t     detect_i,
+    input  decision_word_t   decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  timing_residual_t residual_i,
     input  detector_error_t  adeq_error_i,
+    input  detector_error_t  branch_error_i,
     output quality_verdict_t verdict_o,
     output adapt_reinit_t    reinit_o,
+    output logic             restart_o,
     output logic             quality_fail_o,
     output logic             quality_reinit_o,
+    output logic             quality_restart_o,
     output logic             quality_ok_o
 );
 
   typedef struct packed {
     logic restart;
+    crossing_t crossing;
     timing_residual_t residual;
   } marked_residual_t;
 
@@ -67,15 +75,32 @@ module sw_lqc
   lqc_cfg_t work_q;
   lqc_cfg_t word_work;
   lqc_cfg_t active_work;
+  detector_e staged_detector_q;
+  detector_e detector_q;
+  detector_e word_detector;
 
   marked_residual_t residual_in, residual;
+  target_e decision_target_q;
+  target_e decision_target;
+  logic last_bit_valid_q;
+  logic last_bit_q;
+  sample_t last_midpoint_q;
+  crossing_t crossing;
+  crossing_t [1:0] crossing_q;
   logic residual_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // valid travels beside the data
   detector_error_t adeq_error;
+  detector_error_t branch_error;
+  detect_word_t checked;
+  detector_error_t source;
   /* verilator lint_on UNUSEDSIGNAL */
   logic adeq_started_q;
   logic adeq_in_valid;
   logic adeq_valid;
+  logic branch_valid;
+  logic checked_valid;
+  logic viterbi;
+  logic source_valid;
   logic word;
   lqc_word_t lane_word;
   lqc_sums_t sums;
@@ -90,14 +115,19 @@ module sw_lqc
       switch_pipe_q <= '0;
       switch_pending_q <= 1'b0;
       staged_q <= RESET_WORK;
+      staged_detector_q <= DET_THRESHOLD;
     end else if (soft_rst_i) begin
       switch_pipe_q <= '0;
       switch_pending_q <= 1'b0;
       staged_q <= RESET_WORK;
+      staged_detector_q <= DET_THRESHOLD;
     end else begin
       switch_pipe_q <= {switch_pipe_q[0], mode_ctrl_i.switch_now};
       switch_pending_q <= (switch_pending_q || switch_pipe_q[1]) && !residual_i.valid;
-      if (mode_ctrl_i.switch_now) staged_q <= work_from(cfg_pending_i);
+      if (mode_ctrl_i.switch_now) begin
+        staged_q <= work_from(cfg_pending_i);
+        staged_detector_q <= cfg_pending_i.detect.detector;
+      end
     end
   end
 
@@ -115,8 +145,63 @@ module sw_lqc
 
   assign adeq_in_valid = adeq_error_i.valid && adeq_started_q;
 
-  // Alignment onto the framer-input timeline
+  // Zero-crossing values of the decision word, as the baseline loop's crossing term takes
+  // them, on the target of the entry that the word belongs to
+  always_comb begin
+    decision_target = decision_target_q;
+    if (mode_ctrl_i.load_active) begin
+      decision_target = cfg_active_i.detect.target;
+    end else if (mode_ctrl_i.switch_now || decision_i.tag.active) begin
+      decision_target = cfg_pending_i.detect.target;
+    end
+  end
+
+  always_comb begin
+    crossing = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic previous;
+      logic known;
+      previous = (lane == 0) ? last_bit_q : decision_i.bits[lane-1];
+      known = (lane == 0) ? last_bit_valid_q : 1'b1;
+      if (known && decision_i.bits[lane] != previous) begin
+        crossing.transition[lane] = 1'b1;
+        if (decision_target == TARGET_ABBA) begin
+          crossing.value[lane] = decision_i.sample[lane];
+        end else begin
+          crossing.value[lane] = (lane == 0) ? last_midpoint_q : decision_i.midpoint[lane-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_target_q <= TARGET_ABA;
+      last_bit_valid_q <= 1'b0;
+      last_bit_q <= 1'b0;
+      last_midpoint_q <= '0;
+      crossing_q <= '0;
+    end else if (soft_rst_i) begin
+      decision_target_q <= TARGET_ABA;
+      last_bit_valid_q <= 1'b0;
+      last_bit_q <= 1'b0;
+      last_midpoint_q <= '0;
+      crossing_q <= '0;
+    end else begin
+      decision_target_q <= decision_target;
+      crossing_q <= {crossing_q[0], crossing};
+      if (decision_i.valid) begin
+        last_bit_valid_q <= 1'b1;
+        last_bit_q <= decision_i.bits[LANES-1];
+        last_midpoint_q <= decision_i.midpoint[LANES-1];
+      end
+    end
+  end
+
+  // Alignment onto the framer-input timeline. The residual leaves the timing loop two
+  // clocks after its decision word, so the crossings wait two clocks to meet it.
   assign residual_in.restart = switch_word;
+  assign residual_in.crossing = crossing_q[1];
   assign residual_in.residual = residual_i;
 
   sw_lqc_align #(
@@ -147,44 +232,93 @@ module sw_lqc
       .out_data_o (adeq_error)
   );
 
-  assign word = detect_i.valid && !soft_rst_i;
+  sw_lqc_align #(
+      .WORDS (BRANCH_ERROR_WORDS),
+      .CLOCKS(BRANCH_ERROR_CLOCKS),
+      .WIDTH ($bits(detector_error_t))
+  ) u_branch_align (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .soft_rst_i (soft_rst_i),
+      .in_valid_i (branch_error_i.valid),
+      .in_data_i  (branch_error_i),
+      .out_valid_o(branch_valid),
+      .out_data_o (branch_error)
+  );
+
+  // The word judged in this clock arrived two framer-input words ago
+  sw_lqc_align #(
+      .WORDS (CHECK_WORDS),
+      .CLOCKS(0),
+      .WIDTH ($bits(detect_word_t))
+  ) u_word_align (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .soft_rst_i (soft_rst_i),
+      .in_valid_i (detect_i.valid),
+      .in_data_i  (detect_i),
+      .out_valid_o(checked_valid),
+      .out_data_o (checked)
+  );
+
+  assign word = checked_valid && !soft_rst_i;
   assign active_work = work_from(cfg_active_i);
 
   // Working copy: load_active over the switch word over the tag
   always_comb begin
     word_work = work_q;
+    word_detector = detector_q;
     if (residual.restart) begin
       word_work = staged_q;
-    end else if (detect_i.tag.active) begin
+      word_detector = staged_detector_q;
+    end else if (checked.tag.active) begin
       word_work = work_from(cfg_pending_i);
+      word_detector = cfg_pending_i.detect.detector;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       work_q <= RESET_WORK;
+      detector_q <= DET_THRESHOLD;
     end else if (soft_rst_i) begin
       work_q <= RESET_WORK;
+      detector_q <= DET_THRESHOLD;
     end else if (mode_ctrl_i.load_active) begin
       work_q <= active_work;
+      detector_q <= cfg_active_i.detect.detector;
     end else if (word) begin
       work_q <= word_work;
+      detector_q <= word_detector;
     end
   end
 
-  // Used lanes
+  // Residual of the selected detector
+  assign viterbi = word_detector == DET_VITERBI;
+  assign source = viterbi ? branch_error : adeq_error;
+  assign source_valid = viterbi ? branch_valid : adeq_valid;
+
   always_comb begin
     lane_word = '0;
     lane_word.valid = word;
     lane_word.restart = residual.restart;
-    lane_word.index = detect_i.index;
+    lane_word.index = checked.index;
     lane_word.lock_state = residual.residual.lock_state;
     lane_word.phase_sum = residual.residual.phase_sum;
     lane_word.phase_count = residual.residual.phase_count;
     lane_word.violations = residual.residual.violations;
     lane_word.cfg = word_work;
-    lane_word.error = adeq_error.error;
-    lane_word.used = {LANES{adeq_valid}} & adeq_error.used & ~detect_i.erase;
+    lane_word.error = source.error;
+    lane_word.used = {LANES{source_valid}} & source.used & ~checked.erase;
+    if (viterbi) begin
+      lane_word.mean = source.error;
+      lane_word.mean_used = lane_word.used;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_word.mean[lane] = ERROR_W'(residual.crossing.value[lane]);
+      end
+      lane_word.mean_used = residual.crossing.transition & ~checked.erase;
+    end
   end
 
   sw_lqc_window u_window (
@@ -202,20 +336,25 @@ module sw_lqc
       .load_i          (mode_ctrl_i.load_active),
       .load_settle_i   (active_work.settle_windows),
       .sums_i          (sums),
-      .verdict_o       (verdict_o),
-      .reinit_o        (reinit_o),
-      .quality_fail_o  (quality_fail_o),
-      .quality_reinit_o(quality_reinit_o),
-      .quality_ok_o    (quality_ok_o)
+      .verdict_o        (verdict_o),
+      .reinit_o         (reinit_o),
+      .restart_o        (restart_o),
+      .quality_fail_o   (quality_fail_o),
+      .quality_reinit_o (quality_reinit_o),
+      .quality_restart_o(quality_restart_o),
+      .quality_ok_o     (quality_ok_o)
   );
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
   `SW_ASSERT(ResidualMeetsWord_A,
-             !word || (residual_valid && residual.residual.index == detect_i.index))
-  `SW_ASSERT(WordMeetsResidual_A, !(residual_valid && !soft_rst_i) || detect_i.valid)
+             !word || (residual_valid && residual.residual.index == checked.index))
+  `SW_ASSERT(WordMeetsResidual_A, !(residual_valid && !soft_rst_i) || checked_valid)
   `SW_ASSERT(AdeqErrorMeetsWord_A,
-             !(adeq_valid && !soft_rst_i) || (detect_i.valid && adeq_error.index == detect_i.index))
+             !(adeq_valid && !soft_rst_i) || (checked_valid && adeq_error.index == checked.index))
+  `SW_ASSERT(BranchErrorMeetsWord_A,
+             !(word && branch_valid) || branch_error.index == checked.index)
+  `SW_ASSERT(WordHasBranchError_A, !(word && viterbi) || branch_valid)
   `SW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_o.valid)
   `SW_ASSERT_KNOWN(ReinitValidKnown_A, reinit_o.valid)
   /* verilator lint_on SYNCASYNCNET */

@@ -1,7 +1,8 @@
-// Judgement, settle count and re-init of the lock-quality check.
+// Judgement, settle count, re-init and restart of the lock-quality check.
 // The first stage forms the limit products of a closing window, the second runs the
 // per-word rules in word order: restart, loss of lock, settle, and for a closing word the
-// blind test, the four limits and the verdict. Outputs are registered.
+// blind test, the four limits, the escalation of a failure and the verdict. Outputs are
+// registered.
 
 `include "sw_assert.svh"
 
@@ -20,12 +21,15 @@ module sw_lqc_judge
     input  lqc_sums_t              sums_i,
     output quality_verdict_t       verdict_o,
     output adapt_reinit_t          reinit_o,
+    output logic                   restart_o,
     output logic                   quality_fail_o,
     output logic                   quality_reinit_o,
+    output logic                   quality_restart_o,
     output logic                   quality_ok_o
 );
 
   typedef logic [3:0] settle_t;
+  typedef logic [HOLD_W-1:0] hold_t;
 
   // Limit stage
   /* verilator lint_off UNUSEDSIGNAL */  // the lane count is used through its products
@@ -45,11 +49,15 @@ module sw_lqc_judge
   quality_verdict_t verdict_q, verdict_d;
   adapt_reinit_t reinit_q, reinit_d;
   logic fail_q, fail_d;
+  hold_t hold_q, hold_d;
+  escalation_e escalation_q, escalation_d;
+  logic restart_q, restart_d;
 
   logic loss;
   logic blind;
   logic judged;
   logic fail_mean, fail_msq, fail_phase, fail_viol;
+  logic settling;
   logic [S1_W-1:0] s1_magnitude;
   logic [P_W-1:0] phase_magnitude;
   settle_t settle_close;
@@ -76,7 +84,7 @@ module sw_lqc_judge
       enough_q <= 1'b0;
     end else begin
       sums_q <= sums_i;
-      mean_bound_q <= BOUND_W'(sums_i.cfg.mean_limit) * BOUND_W'(sums_i.lanes);
+      mean_bound_q <= BOUND_W'(sums_i.cfg.mean_limit) * BOUND_W'(sums_i.mean_lanes);
       msq_bound_q <= MSQ_BOUND_W'(BOUND_W'(sums_i.cfg.msq_limit) * BOUND_W'(sums_i.lanes))
           << MSQ_SCALE_SHIFT;
       phase_bound_q <= BOUND_W'(sums_i.cfg.phase_limit) * BOUND_W'(sums_i.phase_count);
@@ -103,6 +111,10 @@ module sw_lqc_judge
     verdict_d = '0;
     reinit_d = '0;
     fail_d = 1'b0;
+    hold_d = hold_q;
+    escalation_d = escalation_q;
+    restart_d = 1'b0;
+    settling = 1'b0;
     loss = 1'b0;
     blind = 1'b0;
     judged = 1'b0;
@@ -111,6 +123,8 @@ module sw_lqc_judge
     if (sums_q.valid) begin
       if (sums_q.restart) begin
         settle_d = sums_q.cfg.settle_windows;
+        hold_d = hold_t'(SETTLE_WORDS);
+        escalation_d = ESCALATE_REINIT;
         outstanding_d = 1'b0;
         prev_locked_d = 1'b0;
         ok_d = 1'b0;
@@ -135,31 +149,47 @@ module sw_lqc_judge
         blind = outstanding_d && is_before(sums_q.first, reinit_index_d);
         if (!blind) outstanding_d = 1'b0;
         judged = !sums_q.acquiring && !blind && enough_q;
+        settling = hold_d != '0;
+        if (!blind) begin
+          hold_d = (hold_d > hold_t'(sums_q.words)) ? hold_d - hold_t'(sums_q.words) : '0;
+        end
         verdict_d.valid = 1'b1;
         verdict_d.last = sums_q.index + INDEX_W'(LANES - 1);
         if (judged && (fail_mean || fail_msq || fail_phase || fail_viol)) begin
           verdict_d.erase = 1'b1;
           fail_d = 1'b1;
           settle_d = sums_q.cfg.settle_windows;
-          // A mean failure only erases, because a baseline restarted on its own keeps
-          // failing where the offset is real (marks of the wrong length)
-          if (fail_msq) begin
-            reinit_d.valid  = 1'b1;
-            reinit_d.taps   = 1'b1;
-            reinit_d.levels = 1'b1;
-            reinit_d.index  = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
-            outstanding_d   = 1'b1;
-            reinit_index_d  = reinit_d.index;
+
+          // A residual out of range after the settle time re-inits its own loop first and
+          // restarts acquisition next. The restart's re-init of every loop comes from the
+          // loss of lock that it causes.
+          if ((fail_mean || fail_msq) && !settling) begin
+            if (escalation_d == ESCALATE_REINIT) begin
+              reinit_d.valid = 1'b1;
+              reinit_d.baseline = fail_mean;
+              reinit_d.taps = fail_msq;
+              reinit_d.levels = fail_msq;
+              reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
+              outstanding_d = 1'b1;
+              reinit_index_d = reinit_d.index;
+              escalation_d = ESCALATE_RESTART;
+            end else if (escalation_d == ESCALATE_RESTART) begin
+              restart_d = 1'b1;
+              hold_d = hold_t'(SETTLE_WORDS);
+              escalation_d = ESCALATE_SPENT;
+            end
           end
         end else if (judged) begin
           verdict_d.erase = settle_d != '0;
           if (settle_d != '0) settle_d = settle_d - 1'b1;
+          else escalation_d = ESCALATE_REINIT;
         end else begin
           verdict_d.erase = 1'b1;
         end
         ok_d = !verdict_d.erase;
       end
 
+      if (reinit_d.valid) hold_d = hold_t'(SETTLE_WORDS);
       prev_locked_d = locked(sums_q.lock_state);
     end
   end
@@ -174,6 +204,9 @@ module sw_lqc_judge
       verdict_q <= '0;
       reinit_q <= '0;
       fail_q <= 1'b0;
+      hold_q <= hold_t'(SETTLE_WORDS);
+      escalation_q <= ESCALATE_REINIT;
+      restart_q <= 1'b0;
     end else if (soft_rst_i) begin
       settle_q <= '1;
       outstanding_q <= 1'b0;
@@ -183,8 +216,14 @@ module sw_lqc_judge
       verdict_q <= '0;
       reinit_q <= '0;
       fail_q <= 1'b0;
+      hold_q <= hold_t'(SETTLE_WORDS);
+      escalation_q <= ESCALATE_REINIT;
+      restart_q <= 1'b0;
     end else begin
       settle_q <= load_i ? load_settle_i : settle_d;
+      hold_q <= load_i ? hold_t'(SETTLE_WORDS) : hold_d;
+      escalation_q <= load_i ? ESCALATE_REINIT : escalation_d;
+      restart_q <= restart_d;
       outstanding_q <= outstanding_d;
       reinit_index_q <= reinit_index_d;
       prev_locked_q <= prev_locked_d;
@@ -199,6 +238,8 @@ module sw_lqc_judge
   assign reinit_o = reinit_q;
   assign quality_fail_o = fail_q;
   assign quality_reinit_o = reinit_q.valid;
+  assign restart_o = restart_q;
+  assign quality_restart_o = restart_q;
   assign quality_ok_o = ok_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
@@ -240,6 +281,23 @@ module sw_lqc_judge
     end
   end
 
+  // A restart since the last unflagged verdict, load or switch word
+  logic restarted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restarted_q <= 1'b0;
+    end else if (soft_rst_i || load_i) begin
+      restarted_q <= 1'b0;
+    end else if (restart_d) begin
+      restarted_q <= 1'b1;
+    end else if (sums_q.valid && (sums_q.restart || (verdict_d.valid && !verdict_d.erase))) begin
+      restarted_q <= 1'b0;
+    end
+  end
+
+  `SW_ASSERT(OneRestartUntilRearmed_A, !(restart_d && restarted_q))
+
   // Consecutive windows of dense words leave no bit uncovered and none twice
   `SW_ASSERT(
       VerdictsAdjoin_A,
@@ -253,6 +311,10 @@ module sw_lqc_judge
   `SW_ASSERT(ReinitLeads_A,
              !reinit_d.valid || reinit_d.index == sums_q.index + INDEX_W'(REINIT_LEAD_BITS))
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)
+  `SW_ASSERT(SettleNoReinit_A, !(reinit_d.valid && !loss) || !settling)
+  `SW_ASSERT(SettleNoRestart_A, !restart_d || !settling)
+  `SW_ASSERT(ReinitLoadsSettle_A,
+             !(reinit_d.valid || restart_d) || hold_d == hold_t'(SETTLE_WORDS))
   `SW_ASSERT(OkFollowsVerdict_A, !verdict_q.valid || quality_ok_o == !verdict_q.erase)
   `SW_ASSERT_KNOWN(FailKnown_A, quality_fail_o)
   /* verilator lint_on SYNCASYNCNET */

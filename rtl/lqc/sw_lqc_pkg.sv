@@ -16,6 +16,22 @@ package sw_lqc_pkg;
   localparam int BOUND_W = 16;
   localparam int MSQ_BOUND_W = 21;
   localparam int MSQ_SCALE_SHIFT = 6;
+  localparam int CHECK_WORDS = 2;
+  localparam int SETTLE_WORDS = 512;
+  localparam int HOLD_W = 10;
+
+  // What a failure after the settle time does next
+  typedef enum logic [1:0] {
+    ESCALATE_REINIT  = 2'd0,
+    ESCALATE_RESTART = 2'd1,
+    ESCALATE_SPENT   = 2'd2
+  } escalation_e;
+
+  // Zero-crossing values of one decision word, travelling with its timing residual
+  typedef struct packed {
+    lane_mask_t transition;
+    sample_t [LANES-1:0] value;
+  } crossing_t;
 
   // One word after alignment, with its used lanes
   typedef struct packed {
@@ -26,6 +42,8 @@ package sw_lqc_pkg;
     logic signed [PHASE_SUM_W-1:0] phase_sum;
     logic [2:0] phase_count;
     logic [2:0] violations;
+    logic signed [LANES-1:0][ERROR_W-1:0] mean;
+    lane_mask_t mean_used;
     logic signed [LANES-1:0][ERROR_W-1:0] error;
     lane_mask_t used;
     lqc_cfg_t cfg;
@@ -40,10 +58,12 @@ package sw_lqc_pkg;
     lock_state_e lock_state;
     lqc_cfg_t cfg;
     bit_index_t first;
+    logic [WORD_COUNT_W-1:0] words;
     logic acquiring;
     logic signed [S1_W-1:0] s1;
     logic [S2_W-1:0] s2;
     logic [LANE_COUNT_W-1:0] lanes;
+    logic [LANE_COUNT_W-1:0] mean_lanes;
     logic signed [P_W-1:0] phase;
     logic [LANE_COUNT_W-1:0] phase_count;
     logic [LANE_COUNT_W-1:0] violations;

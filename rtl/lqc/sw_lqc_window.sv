@@ -24,7 +24,9 @@ module sw_lqc_window
 
   typedef logic [SQUARE_W-1:0] square_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the errors go on as their squares
   lqc_word_t word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   square_t [LANES-1:0] square_q;
   logic [LANES-1:0][MAGNITUDE_W-1:0] magnitude;
 
@@ -32,6 +34,7 @@ module sw_lqc_window
   logic signed [S1_W-1:0] s1_q;
   logic [S2_W-1:0] s2_q;
   logic [LANE_COUNT_W-1:0] lanes_q;
+  logic [LANE_COUNT_W-1:0] mean_lanes_q;
   logic signed [P_W-1:0] phase_q;
   logic [LANE_COUNT_W-1:0] phase_count_q;
   logic [LANE_COUNT_W-1:0] violations_q;
@@ -45,6 +48,7 @@ module sw_lqc_window
   logic signed [WORD_S1_W-1:0] word_s1;
   logic [WORD_S2_W-1:0] word_s2;
   logic [LANE_W:0] word_lanes;
+  logic [LANE_W:0] word_mean_lanes;
 
   // Clip and square
   always_comb begin
@@ -81,9 +85,13 @@ module sw_lqc_window
     word_s1 = '0;
     word_s2 = '0;
     word_lanes = '0;
+    word_mean_lanes = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      if (word_q.mean_used[lane]) begin
+        word_s1 = word_s1 + WORD_S1_W'($signed(word_q.mean[lane]));
+        word_mean_lanes = word_mean_lanes + 1'b1;
+      end
       if (word_q.used[lane]) begin
-        word_s1 = word_s1 + WORD_S1_W'($signed(word_q.error[lane]));
         word_s2 = word_s2 + WORD_S2_W'(square_q[lane]);
         word_lanes = word_lanes + 1'b1;
       end
@@ -104,10 +112,12 @@ module sw_lqc_window
     sums_d.lock_state = word_q.lock_state;
     sums_d.cfg = word_q.cfg;
     sums_d.first = fresh ? word_q.index : first_q;
+    sums_d.words = count_next;
     sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state);
     sums_d.s1 = (fresh ? '0 : s1_q) + S1_W'(word_s1);
     sums_d.s2 = (fresh ? '0 : s2_q) + S2_W'(word_s2);
     sums_d.lanes = (fresh ? '0 : lanes_q) + LANE_COUNT_W'(word_lanes);
+    sums_d.mean_lanes = (fresh ? '0 : mean_lanes_q) + LANE_COUNT_W'(word_mean_lanes);
     sums_d.phase = (fresh ? '0 : phase_q) + P_W'($signed(word_q.phase_sum));
     sums_d.phase_count = (fresh ? '0 : phase_count_q) + LANE_COUNT_W'(word_q.phase_count);
     sums_d.violations = (fresh ? '0 : violations_q) + LANE_COUNT_W'(word_q.violations);
@@ -119,6 +129,7 @@ module sw_lqc_window
       s1_q <= '0;
       s2_q <= '0;
       lanes_q <= '0;
+      mean_lanes_q <= '0;
       phase_q <= '0;
       phase_count_q <= '0;
       violations_q <= '0;
@@ -130,6 +141,7 @@ module sw_lqc_window
       s1_q <= '0;
       s2_q <= '0;
       lanes_q <= '0;
+      mean_lanes_q <= '0;
       phase_q <= '0;
       phase_count_q <= '0;
       violations_q <= '0;
@@ -143,6 +155,7 @@ module sw_lqc_window
         s1_q <= sums_d.s1;
         s2_q <= sums_d.s2;
         lanes_q <= sums_d.lanes;
+        mean_lanes_q <= sums_d.mean_lanes;
         phase_q <= sums_d.phase;
         phase_count_q <= sums_d.phase_count;
         violations_q <= sums_d.violations;

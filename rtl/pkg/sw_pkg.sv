@@ -80,7 +80,7 @@ package sw_pkg;
   localparam int LQC_WINDOW_SHIFT_MIN = 3;
   localparam int LQC_WINDOW_SHIFT_MAX = 5;
   localparam int LQC_SETTLE_MIN = 1;
-  localparam int LQC_MEAN_LIMIT_MAX = 31;
+  localparam int LQC_MEAN_LIMIT_MAX = 12;
   localparam int LQC_MSQ_LIMIT_MAX = 255;
   localparam int LQC_PHASE_LIMIT_MAX = 64;
 
@@ -229,8 +229,8 @@ package sw_pkg;
     logic signed [PHASE_ERR_W-1:0] error;
   } phase_err_t;
 
-  // LMS error of the equalizer against the reference of the decided pattern, one word per
-  // valid word
+  // Error of a detector against the reference level of the decided pattern, one word per
+  // valid word: the equalizer's LMS error or the Viterbi's branch error
   typedef struct packed {
     logic valid;
     bit_index_t index;
@@ -606,7 +606,8 @@ package sw_pkg;
   localparam int IRQ_CAPTURE_DONE = 13;
   localparam int IRQ_QUALITY = 14;
   localparam int IRQ_CFG_REFUSED = 15;
-  localparam int IRQ_COUNT = 16;
+  localparam int IRQ_QUALITY_RESTART = 16;
+  localparam int IRQ_COUNT = 18;
 
   // Hardware events, each a one-clock pulse unless named as a level
   typedef struct packed {
@@ -629,6 +630,7 @@ package sw_pkg;
     logic [LANE_W:0] vit_disagree;
     logic quality_fail;
     logic quality_reinit;
+    logic quality_restart;
     logic cfg_refused;
   } hw_events_t;
 

@@ -84,6 +84,7 @@ module sw_regs
   localparam addr_t ADDR_CNT_QUALITY_REINIT = 16'h007C;
   localparam addr_t ADDR_DEFECT_LAST = 16'h0080;
   localparam addr_t ADDR_BASELINE = 16'h0084;
+  localparam addr_t ADDR_CNT_QUALITY_RESTART = 16'h0088;
   localparam addr_t ADDR_EQ_TAP = 16'h00A0;
   localparam addr_t ADDR_VIT_LEVEL = 16'h00D0;
 
@@ -297,6 +298,7 @@ module sw_regs
   logic [HIGH_W-1:0] vit_dis_high;
   word_t quality_fail_count;
   word_t quality_reinit_count;
+  word_t quality_restart_count;
 
   // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
   assign access = psel_i && penable_i && rst_ni;
@@ -383,6 +385,7 @@ module sw_regs
       ADDR_CNT_VIT_DIS_HI[7:0]: global_rdata[HIGH_W-1:0] = vit_dis_high;
       ADDR_CNT_QUALITY_FAIL[7:0]: global_rdata = quality_fail_count;
       ADDR_CNT_QUALITY_REINIT[7:0]: global_rdata = quality_reinit_count;
+      ADDR_CNT_QUALITY_RESTART[7:0]: global_rdata = quality_restart_count;
       ADDR_DEFECT_LAST[7:0]: global_rdata = {status_q.defect_last, status_q.defect_first};
       ADDR_BASELINE[7:0]: global_rdata = word_t'(status_q.baseline);
       default: begin
@@ -637,6 +640,7 @@ module sw_regs
     irq_set[IRQ_CAPTURE_DONE] = events_i.capture_done;
     irq_set[IRQ_QUALITY] = events_i.quality_fail;
     irq_set[IRQ_CFG_REFUSED] = cfg_refused;
+    irq_set[IRQ_QUALITY_RESTART] = events_i.quality_restart;
   end
 
   assign irq_clear = write_irq_status ? pwdata_i[IRQ_COUNT-1:0] & byte_mask[IRQ_COUNT-1:0] : '0;
@@ -776,6 +780,16 @@ module sw_regs
       .inc_i     (events_i.quality_reinit),
       .snapshot_i(1'b0),
       .count_o   (quality_reinit_count),
+      .high_o    ()
+  );
+
+  sw_regs_counter u_quality_restart_counter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (counter_clear),
+      .inc_i     (events_i.quality_restart),
+      .snapshot_i(1'b0),
+      .count_o   (quality_restart_count),
       .high_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

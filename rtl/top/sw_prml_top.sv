@@ -110,7 +110,10 @@ module sw_prml_top
   adapt_reinit_t adapt_reinit;
   logic quality_fail;
   logic quality_reinit;
+  logic quality_restart;
   logic quality_ok;
+  logic acq_restart;
+  detector_error_t branch_error;
 
   hw_events_t events;
   hw_status_t status;
@@ -295,6 +298,7 @@ module sw_prml_top
       .eq_word_i    (eq_word),
       .detect_o     (viterbi_word),
       .margin_o     (vit_margin),
+      .error_o      (branch_error),
       .levels_o     (vit_level)
   );
 
@@ -314,25 +318,31 @@ module sw_prml_top
 
   // Lock-quality check
   sw_lqc #(
-      .RESIDUAL_WORDS   (12),
-      .RESIDUAL_CLOCKS  (3),
-      .ADEQ_ERROR_WORDS (12),
-      .ADEQ_ERROR_CLOCKS(2)
+      .RESIDUAL_WORDS     (14),
+      .RESIDUAL_CLOCKS    (3),
+      .ADEQ_ERROR_WORDS   (14),
+      .ADEQ_ERROR_CLOCKS  (2),
+      .BRANCH_ERROR_WORDS (0),
+      .BRANCH_ERROR_CLOCKS(2)
   ) u_lqc (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .soft_rst_i      (soft_rst),
-      .mode_ctrl_i     (mode_ctrl),
-      .cfg_active_i    (cfg_active),
-      .cfg_pending_i   (cfg_pending),
-      .detect_i        (framer_in),
-      .residual_i      (timing_residual),
-      .adeq_error_i    (adeq_error),
-      .verdict_o       (quality_verdict),
-      .reinit_o        (adapt_reinit),
-      .quality_fail_o  (quality_fail),
-      .quality_reinit_o(quality_reinit),
-      .quality_ok_o    (quality_ok)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .detect_i         (framer_in),
+      .decision_i       (decision_word),
+      .residual_i       (timing_residual),
+      .adeq_error_i     (adeq_error),
+      .branch_error_i   (branch_error),
+      .verdict_o        (quality_verdict),
+      .reinit_o         (adapt_reinit),
+      .restart_o        (acq_restart),
+      .quality_fail_o   (quality_fail),
+      .quality_reinit_o (quality_reinit),
+      .quality_restart_o(quality_restart),
+      .quality_ok_o     (quality_ok)
   );
 
   always_comb begin
@@ -424,6 +434,7 @@ module sw_prml_top
     events.capture_done = capture_done;
     events.quality_fail = quality_fail;
     events.quality_reinit = quality_reinit;
+    events.quality_restart = quality_restart;
   end
 
   always_comb begin

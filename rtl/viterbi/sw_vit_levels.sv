@@ -24,8 +24,10 @@ module sw_vit_levels
     input  logic         [      STEPS-1:0] sample_ok_i,
     input  logic                           decided_valid_i,
     input  lane_mask_t                     decided_i,
+    input  bit_index_t                     decided_index_i,
     output level_table_t                   levels_o,
-    output level_table_t                   home_o
+    output level_table_t                   home_o,
+    output detector_error_t                error_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -41,12 +43,15 @@ module sw_vit_levels
   logic decided_prev_valid_q;
   lane_mask_t decided_q;
   lane_mask_t decided_prev_q;
+  bit_index_t decided_index_q;
 
   // Error sums
   logic [BRANCHES-1:0] hit_q;
   logic [BRANCHES-1:0] hit_d;
   errsum_t [BRANCHES-1:0] errsum_q;
   errsum_t [BRANCHES-1:0] errsum_d;
+  detector_error_t error_q;
+  detector_error_t error_d;
 
   // Table
   logic restart;
@@ -97,6 +102,7 @@ module sw_vit_levels
     if (advance_i && decided_valid_i) begin
       decided_q <= decided_i;
       decided_prev_q <= decided_q;
+      decided_index_q <= decided_index_i;
     end
   end
 
@@ -105,6 +111,9 @@ module sw_vit_levels
     logic [2*LANES-1:0] in_time;
     logic [STEPS-1:0][BRANCHES-1:0] step_hit;
     in_time = {decided_q, decided_prev_q};
+    error_d = '0;
+    error_d.valid = decided_valid_q;
+    error_d.index = decided_index_q;
     for (int step = 0; step < STEPS; step++) begin
       pattern_t pattern;
       int branch;
@@ -113,6 +122,11 @@ module sw_vit_levels
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
+        if (step_hit[step][index]) begin
+          error_d.used[step] = 1'b1;
+          error_d.error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
+              ERROR_W'(level_q[index]);
+        end
       end
     end
     for (int index = 0; index < BRANCHES; index++) begin
@@ -137,6 +151,19 @@ module sw_vit_levels
       hit_q <= '0;
     end else if (advance_i) begin
       hit_q <= hit_d;
+    end
+  end
+
+  // Branch error of the decided word, for the lock-quality check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else if (soft_rst_i) begin
+      error_q <= '0;
+    end else if (advance_i) begin
+      error_q <= error_d;
+    end else begin
+      error_q.valid <= 1'b0;
     end
   end
 
@@ -197,6 +224,7 @@ module sw_vit_levels
 
   assign levels_o = level_q;
   assign home_o   = home_q;
+  assign error_o  = error_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
@@ -229,6 +257,7 @@ module sw_vit_levels
   end
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)
+  `SW_ASSERT_KNOWN(error_valid_known, error_o.valid)
   `SW_ASSERT(reinit_restores_home, reinit_only |=> levels_o == $past(home_q) && acc_q == '0)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -26,6 +26,7 @@ module sw_viterbi
     input  bit_word_t                                       eq_word_i,
     output detect_word_t                                    detect_o,
     output vit_margin_t                                     margin_o,
+    output detector_error_t                                 error_o,
     output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
 );
 
@@ -41,6 +42,8 @@ module sw_viterbi
   level_table_t home_levels;
   logic reinit_due;
   logic reinit_word;
+  logic reinit_drop_q;
+  detector_error_t level_error;
 
   logic switch_waiting_q;
   logic switch_second_q;
@@ -253,9 +256,26 @@ module sw_viterbi
       .sample_ok_i       (step_ok),
       .decided_valid_i   (meta_valid_q[META_WORDS-1]),
       .decided_i         (decided),
+      .decided_index_i   (meta_data_q[META_WORDS-1].index),
       .levels_o          (levels),
-      .home_o            (home_levels)
+      .home_o            (home_levels),
+      .error_o           (level_error)
   );
+
+  // A re-init drops the samples of its own clock, also when a command load shares the clock,
+  // but a load alone drops only those of later clocks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reinit_drop_q <= 1'b0;
+    end else begin
+      reinit_drop_q <= advance && reinit_due;
+    end
+  end
+
+  always_comb begin
+    error_o = level_error;
+    if (reinit_drop_q) error_o.used = '0;
+  end
 
   assign levels_o = levels;
 

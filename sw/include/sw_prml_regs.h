@@ -44,6 +44,7 @@
 #define SW_PRML_CNT_QUALITY_REINIT                       0x007Cu
 #define SW_PRML_DEFECT_LAST                              0x0080u
 #define SW_PRML_BASELINE                                 0x0084u
+#define SW_PRML_CNT_QUALITY_RESTART                      0x0088u
 #define SW_PRML_EQ_TAP(k)                                (0x00A0u + (uint32_t)(k) * 4u)
 #define SW_PRML_EQ_TAP_COUNT                             11u
 #define SW_PRML_VIT_LEVEL(k)                             (0x00D0u + (uint32_t)(k) * 4u)
@@ -189,7 +190,8 @@
 #define SW_PRML_IRQ_CAPTURE_DONE                         (1u << 13)
 #define SW_PRML_IRQ_QUALITY                              (1u << 14)
 #define SW_PRML_IRQ_CFG_REFUSED                          (1u << 15)
-#define SW_PRML_IRQ_ALL_MASK                             0x0000FFFFu
+#define SW_PRML_IRQ_QUALITY_RESTART                      (1u << 16)
+#define SW_PRML_IRQ_ALL_MASK                             0x0003FFFFu
 
 /* Counters */
 #define SW_PRML_CNT_CTRL_CLEAR_SHIFT                     0u
@@ -392,7 +394,7 @@
 #define SW_PRML_LQC_SETTLE_MIN                           1u
 #define SW_PRML_LQC_SETTLE_MAX                           15u
 #define SW_PRML_LQC_LIMIT_MIN                            1u
-#define SW_PRML_LQC_MEAN_LIMIT_MAX                       31u
+#define SW_PRML_LQC_MEAN_LIMIT_MAX                       12u
 #define SW_PRML_LQC_MSQ_LIMIT_MAX                        255u
 #define SW_PRML_LQC_PHASE_LIMIT_MAX                      64u
 

@@ -1,6 +1,4 @@
-// Verdict rules of the check's judge on free window sums: no bit leaves unflagged while the
-// settle count runs or from a failing, blind or skipped window, and re-inits lead by
-// REINIT_LEAD_BITS and restart the settle count
+// Verdict rules of the check's judge on free window sums
 
 module lqc_judge_prop
   import sw_pkg::*;
@@ -18,6 +16,8 @@ module lqc_judge_prop
   adapt_reinit_t reinit;
   logic quality_fail;
   logic quality_reinit;
+  logic quality_restart;
+  logic restart;
   logic quality_ok;
 
   sw_lqc_judge dut (
@@ -28,11 +28,32 @@ module lqc_judge_prop
       .load_settle_i   (load_settle_i),
       .sums_i          (sums_i),
       .verdict_o       (verdict),
-      .reinit_o        (reinit),
-      .quality_fail_o  (quality_fail),
-      .quality_reinit_o(quality_reinit),
-      .quality_ok_o    (quality_ok)
+      .reinit_o         (reinit),
+      .restart_o        (restart),
+      .quality_fail_o   (quality_fail),
+      .quality_reinit_o (quality_reinit),
+      .quality_restart_o(quality_restart),
+      .quality_ok_o     (quality_ok)
   );
+
+  // A restart since the last re-arm: an unflagged verdict, a load, a switch word or a reset
+  logic restarted_q;
+  logic rearm;
+
+  assign rearm = dut.sums_q.valid
+      && (dut.sums_q.restart || (dut.verdict_d.valid && !dut.verdict_d.erase));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restarted_q <= 1'b0;
+    end else if (soft_rst_i || load_i) begin
+      restarted_q <= 1'b0;
+    end else if (dut.restart_d) begin
+      restarted_q <= 1'b1;
+    end else if (rearm) begin
+      restarted_q <= 1'b0;
+    end
+  end
 
   // Reset in the first clock, free afterwards
   logic first_q = 1'b1;
@@ -71,5 +92,20 @@ module lqc_judge_prop
                    || dut.settle_d == dut.sums_q.cfg.settle_windows);
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid) || dut.fail_d || dut.loss);
   assert property (@(posedge clk_i) !(rst_ni && quality_reinit) || reinit.valid);
+
+  // Inside the settle time a failing window re-inits nothing and restarts nothing
+  assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid && !dut.loss)
+                   || !dut.settling);
+  assert property (@(posedge clk_i) !(rst_ni && dut.restart_d) || !dut.settling);
+  assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid && dut.restart_d)
+                   || dut.loss);
+
+  // Every re-init and restart loads the settle time
+  assert property (@(posedge clk_i) !(rst_ni && (dut.reinit_d.valid || dut.restart_d))
+                   || dut.hold_d == HOLD_W'(SETTLE_WORDS));
+
+  // One restart at most until an unflagged window, a load or a switch re-arms it
+  assert property (@(posedge clk_i) !(rst_ni && dut.restart_d && restarted_q));
+  assert property (@(posedge clk_i) !(rst_ni && restart) || quality_restart);
 
 endmodule

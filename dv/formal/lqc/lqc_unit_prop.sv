@@ -12,36 +12,46 @@ module lqc_unit_prop
     input mode_cfg_t        cfg_active_i,
     input mode_cfg_t        cfg_pending_i,
     input detect_word_t     detect_i,
+    input decision_word_t   decision_i,
     input timing_residual_t residual_i,
-    input detector_error_t  adeq_error_i
+    input detector_error_t  adeq_error_i,
+    input detector_error_t  branch_error_i
 );
 
   quality_verdict_t verdict;
   adapt_reinit_t reinit;
   logic quality_fail;
   logic quality_reinit;
+  logic quality_restart;
+  logic restart;
   logic quality_ok;
 
   sw_lqc #(
-      .RESIDUAL_WORDS   (0),
-      .RESIDUAL_CLOCKS  (0),
-      .ADEQ_ERROR_WORDS (0),
-      .ADEQ_ERROR_CLOCKS(0)
+      .RESIDUAL_WORDS     (0),
+      .RESIDUAL_CLOCKS    (0),
+      .ADEQ_ERROR_WORDS   (0),
+      .ADEQ_ERROR_CLOCKS  (0),
+      .BRANCH_ERROR_WORDS (0),
+      .BRANCH_ERROR_CLOCKS(0)
   ) dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .soft_rst_i      (soft_rst_i),
-      .mode_ctrl_i     (mode_ctrl_i),
-      .cfg_active_i    (cfg_active_i),
-      .cfg_pending_i   (cfg_pending_i),
-      .detect_i        (detect_i),
-      .residual_i      (residual_i),
-      .adeq_error_i    (adeq_error_i),
-      .verdict_o       (verdict),
-      .reinit_o        (reinit),
-      .quality_fail_o  (quality_fail),
-      .quality_reinit_o(quality_reinit),
-      .quality_ok_o    (quality_ok)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .mode_ctrl_i      (mode_ctrl_i),
+      .cfg_active_i     (cfg_active_i),
+      .cfg_pending_i    (cfg_pending_i),
+      .detect_i         (detect_i),
+      .decision_i       (decision_i),
+      .residual_i       (residual_i),
+      .adeq_error_i     (adeq_error_i),
+      .branch_error_i   (branch_error_i),
+      .verdict_o        (verdict),
+      .reinit_o         (reinit),
+      .restart_o        (restart),
+      .quality_fail_o   (quality_fail),
+      .quality_reinit_o (quality_reinit),
+      .quality_restart_o(quality_restart),
+      .quality_ok_o     (quality_ok)
   );
 
   // Reset in the first clock, free afterwards

@@ -57,7 +57,7 @@ module regs_safe_prop
         && $signed(cfg.defect.bright_level) <= 10'sd225
         && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5
         && cfg.lqc.settle_windows >= 4'd1
-        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd31
+        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd12
         && cfg.lqc.msq_limit >= 8'd1
         && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64;
   endfunction

@@ -31,6 +31,7 @@ module vit_levels_prop
 
   level_table_t levels;
   level_table_t home;
+  detector_error_t error;
 
   sw_vit_levels dut (
       .clk_i             (clk_i),
@@ -46,8 +47,10 @@ module vit_levels_prop
       .sample_ok_i       (sample_ok_i),
       .decided_valid_i   (decided_valid_i),
       .decided_i         (decided_i),
+      .decided_index_i   ('0),
       .levels_o          (levels),
-      .home_o            (home)
+      .home_o            (home),
+      .error_o           (error)
   );
 
   // Previous clock

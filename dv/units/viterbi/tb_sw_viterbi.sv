@@ -23,6 +23,7 @@ module tb_sw_viterbi;
   detect_word_t threshold = '0;
   detect_word_t viterbi;
   vit_margin_t margin;
+  detector_error_t branch_error;
   logic signed [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels;
   detect_word_t selected;
   lane_mask_t disagree;
@@ -42,6 +43,7 @@ module tb_sw_viterbi;
       .eq_word_i    (eq_word),
       .detect_o     (viterbi),
       .margin_o     (margin),
+      .error_o      (branch_error),
       .levels_o     (levels)
   );
 
