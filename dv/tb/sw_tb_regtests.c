@@ -325,7 +325,9 @@ static void slave_errors(void) {
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
   expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x0041FF20);
-  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040FF1F);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040FF0C);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F0D);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F00u | SW_PRML_LQC_MEAN_LIMIT_MAX);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   write_strobe(MODE_WORD(3, WORD_LQC_LIMIT), 0x00000000, 0x6);

@@ -46,6 +46,7 @@ static const struct named_offset global_registers[] = {
     {"BASELINE", SW_PRML_BASELINE},
     {"CNT_QUALITY_FAIL", SW_PRML_CNT_QUALITY_FAIL},
     {"CNT_QUALITY_REINIT", SW_PRML_CNT_QUALITY_REINIT},
+    {"CNT_QUALITY_RESTART", SW_PRML_CNT_QUALITY_RESTART},
 };
 
 static const struct named_offset mode_words[] = {

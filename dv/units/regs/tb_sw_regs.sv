@@ -106,6 +106,7 @@ module tb_sw_regs;
       "vit_disagree": target.vit_disagree = value[LANE_W:0];
       "quality_fail": target.quality_fail = value[0];
       "quality_reinit": target.quality_reinit = value[0];
+      "quality_restart": target.quality_restart = value[0];
       "cfg_refused": target.cfg_refused = value[0];
       default: begin
         $display("ERROR line %0d: unknown event %s", line, name);
