@@ -335,9 +335,9 @@ Settle time and escalation
 
 The settle time H counts words down from ``LQC_SETTLE_WORDS`` (512) to 0. H is set to 512
 after a reset, by ``load_active``, at a command switch, and whenever the check issues a
-re-init or a restart. When a window closes and is not blind, H is lowered by the window's
-word count, but not below 0. The window is inside the settle time when H was above 0
-before that step.
+re-init or a restart. When a judged window closes, H is lowered by the window's word
+count, but not below 0, so acquisition, defects and blind windows do not use up the
+settle time. The window is inside the settle time when H was above 0 before that step.
 
 A judged window that fails its mean or mean-square test outside the settle time
 escalates. The escalation state E is one of three:
@@ -721,7 +721,8 @@ Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s 
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
 has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
 20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2. The settle time
-still has 480 of its 512 words after the reset, so the window only erases. Windows 5 and
+still has 488 of its 512 words after the reset, because only windows 1 to 3 were judged,
+so the window only erases. Windows 5 and
 6 pass and are erased while s counts down, and window 7 is the next unflagged window.
 
 Had the same failure come after the settle time, word 39 would have issued a re-init of

@@ -150,7 +150,7 @@ module sw_lqc_judge
         if (!blind) outstanding_d = 1'b0;
         judged = !sums_q.acquiring && !blind && enough_q;
         settling = hold_d != '0;
-        if (!blind) begin
+        if (judged) begin
           hold_d = (hold_d > hold_t'(sums_q.words)) ? hold_d - hold_t'(sums_q.words) : '0;
         end
         verdict_d.valid = 1'b1;

@@ -314,7 +314,7 @@ class QualityCheck:
             self.outstanding = None
         judged = not self.acquiring and not blind and n >= 2 * width
         settling = self.hold > 0
-        if not blind:
+        if judged:
             self.hold = max(self.hold - self.count, 0)
         failed = []
         reinit = None

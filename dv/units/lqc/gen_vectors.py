@@ -15,23 +15,35 @@ REINIT_LEAD_BITS = 128
 ERROR_W = 11
 PHASE_SUM_W = 15
 
-# Alignment the unit's default parameters expect, as on the unit page
-RESIDUAL_WORDS, RESIDUAL_CLOCKS = 12, 3
-ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 12, 2
+SAMPLE_W = 10
+SETTLE_WORDS = 512
+THRESHOLD, VITERBI = 0, 1
+ABA, ABBA = 0, 1
+
+# Alignment the unit's default parameters expect, as on the unit page. The framer-input
+# word arrives 12 words plus 3 clocks after its residual entered, and is stepped two words
+# later.
+RESIDUAL_WORDS, RESIDUAL_CLOCKS = 14, 3
+ADEQ_ERROR_WORDS, ADEQ_ERROR_CLOCKS = 14, 2
+BRANCH_ERROR_CLOCKS = 2
+CHECK_WORDS = 2
+DETECT_WORDS = RESIDUAL_WORDS - CHECK_WORDS
 JUDGE_CLOCKS = 4
 TL_CLOCKS = 2
 
-MW_LQC_CTRL, MW_LQC_LIMIT = 52, 53
+MW_DETECT_CTRL, MW_LQC_CTRL, MW_LQC_LIMIT = 18, 52, 53
 
 
-def lqc_words(shift, settle, viol, mean, msq, phase):
+def lqc_words(shift, settle, viol, mean, msq, phase, detector=VITERBI, target=ABBA):
     return {
+        MW_DETECT_CTRL: (detector << 3) | target,
         MW_LQC_CTRL: shift | (settle << 8) | (viol << 16),
         MW_LQC_LIMIT: mean | (msq << 8) | (phase << 16),
     }
 
 
 def decode(words):
+    detect = words.get(MW_DETECT_CTRL, 0)
     ctrl = words.get(MW_LQC_CTRL, 0)
     limit = words.get(MW_LQC_LIMIT, 0)
     return dict(
@@ -41,6 +53,8 @@ def decode(words):
         mean=limit & 0xFF,
         msq=(limit >> 8) & 0xFF,
         phase=(limit >> 16) & 0xFF,
+        detector=(detect >> 3) & 1,
+        target=detect & 1,
     )
 
 
@@ -53,7 +67,7 @@ def sd(a, b):
 
 
 class Check:
-    """The check as the unit page states it, one call per word in word order."""
+    """The check as the unit page states it, one call per stepped word in word order."""
 
     def __init__(self):
         self.reset()
@@ -62,20 +76,48 @@ class Check:
         self.work = dict(RESET_CFG)
         self.staged = dict(RESET_CFG)
         self.settle = 15
+        self.hold = SETTLE_WORDS
+        self.escalation = 'reinit'
         self.open = False
         self.outstanding = False
         self.reinit_index = 0
         self.prev_locked = False
         self.ok = 0
+        self.target = ABA
+        self.last_bit = None
+        self.last_midpoint = 0
 
     def load(self, cfg):
         self.work = dict(cfg)
         self.settle = cfg['settle']
+        self.hold = SETTLE_WORDS
+        self.escalation = 'reinit'
+        self.target = cfg['target']
+
+    def decision(self, w, pending):
+        """Crossings of decision word w, kept in the word for its step."""
+        if w['tag']:
+            self.target = pending['target']
+        dec = w['dec']
+        mask, values = 0, [0] * LANES
+        for lane in range(LANES):
+            bit = (dec['bits'] >> lane) & 1
+            before = (dec['bits'] >> (lane - 1)) & 1 if lane else self.last_bit
+            if before is None or before == bit:
+                continue
+            mask |= 1 << lane
+            if self.target == ABBA:
+                values[lane] = dec['sample'][lane]
+            else:
+                values[lane] = dec['midpoint'][lane - 1] if lane else self.last_midpoint
+        w['cross'] = (mask, values)
+        self.last_bit = (dec['bits'] >> 3) & 1
+        self.last_midpoint = dec['midpoint'][3]
 
     def word(self, w, pending):
-        """Events of word w: a verdict, a re-init and a failure, each None or a tuple."""
+        """Events of stepped word w: a verdict, a re-init, a failure and a restart."""
         verdict = reinit = None
-        fail = False
+        fail = restart = False
 
         # Working copy
         if w['restart']:
@@ -88,6 +130,8 @@ class Check:
 
         if w['restart']:
             self.settle = cfg['settle']
+            self.hold = SETTLE_WORDS
+            self.escalation = 'reinit'
             self.outstanding = False
             self.prev_locked = False
             self.ok = 0
@@ -105,22 +149,33 @@ class Check:
             self.settle = cfg['settle']
 
         # Contributions
-        s1 = s2 = n = 0
+        s1 = m = s2 = n = 0
+        erase = w['erase']
+        source = w['branch'] if cfg['detector'] == VITERBI else w['adeq']
         for lane in range(LANES):
-            if w['adeq']['used'][lane] and not w['erase'][lane]:
-                e = w['adeq']['error'][lane]
+            if source['used'][lane] and not erase[lane]:
+                e = source['error'][lane]
                 c = max(-255, min(255, e))
-                s1 += e
                 s2 += c * c
                 n += 1
+                if cfg['detector'] == VITERBI:
+                    s1 += e
+                    m += 1
+        if cfg['detector'] == THRESHOLD:
+            mask, values = w['cross']
+            for lane in range(LANES):
+                if (mask >> lane) & 1 and not erase[lane]:
+                    s1 += values[lane]
+                    m += 1
         if not self.open:
             self.open = True
             self.count = 0
-            self.sums = [0] * 6
+            self.sums = [0] * 7
             self.first = index
             self.acquiring = False
         self.count += 1
-        for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'], w['violations'])):
+        for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'],
+                                      w['violations'], m)):
             self.sums[slot] += value
         self.acquiring |= not locked
 
@@ -128,34 +183,49 @@ class Check:
         size = 1 << cfg['shift']
         if self.count >= size:
             self.open = False
-            S1, S2, N, P, Np, V = self.sums
+            S1, S2, N, P, Np, V, M = self.sums
             blind = self.outstanding and sd(self.first, self.reinit_index) < 0
             if not blind:
                 self.outstanding = False
             judged = not self.acquiring and not blind and N >= 2 * size
-            fail_mean = abs(S1) > cfg['mean'] * N
+            settling = self.hold > 0
+            if judged:
+                self.hold = max(0, self.hold - self.count)
+            fail_mean = M > 0 and abs(S1) > cfg['mean'] * M
             fail_msq = S2 > 64 * cfg['msq'] * N
             fail_phase = Np > 0 and abs(P) > cfg['phase'] * Np
             fail_viol = V > cfg['viol']
             last = (index + 3) & 0xFFFF
             if judged and (fail_mean or fail_msq or fail_phase or fail_viol):
-                erase = 1
+                erase_window = 1
                 fail = True
                 self.settle = cfg['settle']
-                if fail_msq:
-                    reinit = (0, 1, 1, (index + REINIT_LEAD_BITS) & 0xFFFF)
-                    self.outstanding = True
-                    self.reinit_index = reinit[3]
+                if (fail_mean or fail_msq) and not settling:
+                    if self.escalation == 'reinit':
+                        reinit = (int(fail_mean), int(fail_msq), int(fail_msq),
+                                  (index + REINIT_LEAD_BITS) & 0xFFFF)
+                        self.outstanding = True
+                        self.reinit_index = reinit[3]
+                        self.escalation = 'restart'
+                    elif self.escalation == 'restart':
+                        restart = True
+                        self.hold = SETTLE_WORDS
+                        self.escalation = 'spent'
             elif judged:
-                erase = int(self.settle > 0)
-                self.settle = max(0, self.settle - 1)
+                erase_window = int(self.settle > 0)
+                if self.settle:
+                    self.settle -= 1
+                else:
+                    self.escalation = 'reinit'
             else:
-                erase = 1
-            verdict = (last, erase)
-            self.ok = 1 - erase
+                erase_window = 1
+            verdict = (last, erase_window)
+            self.ok = 1 - erase_window
 
+        if reinit is not None:
+            self.hold = SETTLE_WORDS
         self.prev_locked = locked
-        return verdict, reinit, fail
+        return verdict, reinit, fail, restart
 
 
 class Scenario:
@@ -175,9 +245,13 @@ class Scenario:
 
 
 def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_bias=0,
-              phase_noise=3, violations=0, tag=False, tag_lane=0):
+              phase_noise=3, violations=0, tag=False, tag_lane=0, cross=0, cross_noise=4):
     def errors(bias, spread):
         return [max(-1024, min(1023, bias + rng.randint(-spread, spread))) for _ in range(LANES)]
+
+    def samples():
+        return [max(-512, min(511, cross + rng.randint(-cross_noise, cross_noise)))
+                for _ in range(LANES)]
 
     mask = [(used >> lane) & 1 for lane in range(LANES)]
     count = rng.randint(0, 4) if any(mask) else 0
@@ -185,7 +259,9 @@ def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_b
     return dict(index=index & 0xFFFF, lock=lock, restart=False, tag=tag, tag_lane=tag_lane,
                 phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
                 violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
-                adeq=dict(error=errors(offset, noise), used=mask))
+                adeq=dict(error=errors(offset, noise), used=mask),
+                branch=dict(error=errors(offset, noise), used=mask),
+                dec=dict(bits=rng.randrange(16), sample=samples(), midpoint=samples()))
 
 
 def build(scenario):
@@ -201,7 +277,8 @@ def build(scenario):
 
     for seg in scenario.segments:
         words = seg['words']
-        count = len(words) + RESIDUAL_WORDS
+        pad_words = RESIDUAL_WORDS
+        count = len(words) + pad_words
         reset_at = clock
         resets[reset_at] = seg['reset'] if clock else 'hard'
         load_at = reset_at + 2
@@ -216,8 +293,8 @@ def build(scenario):
 
         # Trailing words carry the last judged ones through the delay lines
         last = words[-1]
-        pad = [dict(last, index=(last['index'] + LANES * (1 + i)) & 0xFFFF, tag=False, restart=False)
-               for i in range(RESIDUAL_WORDS)]
+        pad = [make_word(rng, last['index'] + LANES * (1 + i), lock=last['lock'])
+               for i in range(pad_words)]
         stream = words + pad
         # A cut needs the next segment's reset to end it
         cut = seg['cut'] if seg is not scenario.segments[-1] else None
@@ -249,16 +326,26 @@ def build(scenario):
         clock_stim.setdefault(source[0] - 1, {})['adeq'] = lead
         for j, w in enumerate(stream):
             w['restart'] = j in marks
+            decision_at = source[j] - TL_CLOCKS
+            if decision_at < end_clock:
+                clock_stim.setdefault(decision_at, {})['decision'] = w
+                events.append((decision_at, 1, 'decision', w))
             if source[j] < end_clock:
                 clock_stim.setdefault(source[j], {})['residual'] = w
             adeq_at = source[j] + RESIDUAL_CLOCKS - ADEQ_ERROR_CLOCKS
             if adeq_at < end_clock:
                 clock_stim.setdefault(adeq_at, {})['adeq'] = w
-            if j < len(words):
-                detect_at = source[j + RESIDUAL_WORDS] + RESIDUAL_CLOCKS
+            if j < len(words) + CHECK_WORDS:
+                detect_at = source[j + DETECT_WORDS] + RESIDUAL_CLOCKS
                 if detect_at < end_clock:
                     clock_stim.setdefault(detect_at, {})['detect'] = w
-                    events.append((detect_at, 1, 'word', w))
+            if j < len(words):
+                step_at = source[j + RESIDUAL_WORDS] + RESIDUAL_CLOCKS
+                branch_at = step_at - BRANCH_ERROR_CLOCKS
+                if branch_at < end_clock:
+                    clock_stim.setdefault(branch_at, {})['branch'] = w
+                if step_at < end_clock:
+                    events.append((step_at, 2, 'word', w))
         clock = end_clock
 
     last_clock = clock + 2
@@ -289,10 +376,14 @@ def build(scenario):
         for kind, w in by_clock.get(t, []):
             if kind == 'switch':
                 check.staged = decode(entries['pending'])
+                check.target = check.staged['target']
                 continue
-            verdict, reinit, fail = check.word(w, decode(entries['pending']))
+            if kind == 'decision':
+                check.decision(w, decode(entries['pending']))
+                continue
+            verdict, reinit, fail, restart = check.word(w, decode(entries['pending']))
             out = expect.setdefault(t + JUDGE_CLOCKS, {})
-            out.update(verdict=verdict, reinit=reinit, fail=int(fail))
+            out.update(verdict=verdict, reinit=reinit, fail=int(fail), restart=int(restart))
             ok_changes[t + JUDGE_CLOCKS] = check.ok
 
     # Lines
@@ -327,6 +418,20 @@ def build(scenario):
             fields += [hex_field(x, ERROR_W) for x in e['error']]
         else:
             fields += [0] * 7
+        c = stim.get('decision')
+        if c:
+            dec = c['dec']
+            fields += [1, c['index'], dec['bits'], (int(c['tag']) << 4) | (c['tag_lane'] << 2)]
+            fields += [hex_field(x, SAMPLE_W) for x in dec['sample'] + dec['midpoint']]
+        else:
+            fields += [0] * 12
+        b = stim.get('branch')
+        if b:
+            e = b['branch']
+            fields += [1, b['index'], sum(bit << i for i, bit in enumerate(e['used']))]
+            fields += [hex_field(x, ERROR_W) for x in e['error']]
+        else:
+            fields += [0] * 7
         stim_lines.append("K " + " ".join(f if isinstance(f, str) else f"{f:x}" for f in fields))
 
         if t in ok_changes:
@@ -336,20 +441,21 @@ def build(scenario):
         reinit = out.get('reinit')
         values = [1, verdict[0], verdict[1]] if verdict else [0, 0, 0]
         values += [1, *reinit] if reinit else [0] * 5
-        values += [out.get('fail', 0), int(reinit is not None), ok]
+        values += [out.get('fail', 0), int(reinit is not None), ok, out.get('restart', 0)]
         expect_lines.append(" ".join(f"{v:x}" for v in values))
     return stim_lines, expect_lines
 
 
 # Cases
 
-BASE_CFG = dict(shift=3, settle=2, viol=4, mean=4, msq=8, phase=16)
+BASE_CFG = dict(shift=3, settle=2, viol=4, mean=4, msq=8, phase=16, detector=VITERBI,
+                target=ABBA)
 
 
 def entry(**change):
     cfg = dict(BASE_CFG, **change)
     return lqc_words(cfg['shift'], cfg['settle'], cfg['viol'], cfg['mean'], cfg['msq'],
-                     cfg['phase'])
+                     cfg['phase'], cfg['detector'], cfg['target'])
 
 
 def run_words(rng, start, count, **kind):
@@ -470,6 +576,46 @@ def case_switch(sc, rng):
     sc.segment(words, configs=configs, switches=(37,))
 
 
+def case_crossing(sc, rng):
+    # Threshold detector: the LMS error carries an offset that must not matter, and the
+    # crossing values move by 20, first on PR(a,b,b,a) samples, then on PR(a,b,a) mid-points
+    start = 0xD000
+    words = run_words(rng, start, 48, offset=30) + run_words(rng, start + 4 * 48, 16, cross=20)
+    words += run_words(rng, start + 4 * 64, 60, cross=-2)
+    sc.segment(words, configs=[(None, 'active', entry(detector=THRESHOLD, target=ABBA, mean=6))])
+    start = 0xE000
+    words = run_words(rng, start, 40) + run_words(rng, start + 4 * 40, 24, cross=-20, erase=0b0010)
+    words += run_words(rng, start + 4 * 64, 20, cross=-20, erase=0xF)
+    words += run_words(rng, start + 4 * 84, 50, cross=1, noise=60)
+    sc.segment(words, reset='soft',
+               configs=[(None, 'active', entry(detector=THRESHOLD, target=ABA, mean=6))])
+
+
+def case_escalate(sc, rng):
+    # Past the settle time a mean failure re-inits the baseline, a mean-square failure after
+    # the next settle time restarts acquisition, a third failure only erases, and an
+    # unflagged window rearms the escalation
+    start = 0x1000
+    words = run_words(rng, start, 600)
+    words += run_words(rng, start + 4 * 600, 24, offset=20)
+    words += run_words(rng, start + 4 * 624, 560)
+    words += run_words(rng, start + 4 * 1184, 16, noise=300)
+    words += run_words(rng, start + 4 * 1200, 560, offset=9)
+    words += run_words(rng, start + 4 * 1760, 40)
+    words += run_words(rng, start + 4 * 1800, 16, offset=-15)
+    words += run_words(rng, start + 4 * 1816, 40)
+    sc.segment(words, gap=0.1, configs=[(None, 'active', entry(settle=1))])
+
+    # The same on the threshold detector, with a loss of lock after the restart
+    start = 0x6000
+    words = run_words(rng, start, 560) + run_words(rng, start + 4 * 560, 24, cross=25)
+    words += run_words(rng, start + 4 * 584, 540, cross=25)
+    words += run_words(rng, start + 4 * 1124, 12, lock=FA, cross=25)
+    words += run_words(rng, start + 4 * 1136, 80, cross=25)
+    sc.segment(words, reset='soft', gap=0.0,
+               configs=[(None, 'active', entry(detector=THRESHOLD, settle=2, mean=8))])
+
+
 def case_random(sc, rng):
     for segment in range(6):
         words = []
@@ -495,9 +641,11 @@ def case_random(sc, rng):
         if rng.random() < 0.5:
             words[rng.randrange(20, 200)]['tag'] = True
         cfg = dict(shift=rng.randint(3, 5), settle=rng.randint(1, 4), viol=rng.randint(2, 8),
-                   mean=rng.randint(1, 31), msq=rng.randint(1, 255), phase=rng.randint(1, 64))
+                   mean=rng.randint(1, 31), msq=rng.randint(1, 255), phase=rng.randint(1, 64),
+                   detector=rng.randint(0, 1), target=rng.randint(0, 1))
         pending = dict(shift=rng.randint(0, 7), settle=rng.randint(0, 15), viol=rng.randint(0, 8),
-                       mean=rng.randint(0, 255), msq=rng.randint(0, 255), phase=rng.randint(0, 255))
+                       mean=rng.randint(0, 255), msq=rng.randint(0, 255), phase=rng.randint(0, 255),
+                       detector=rng.randint(0, 1), target=rng.randint(0, 1))
         configs = [(None, 'active', entry(**cfg)), (None, 'pending', entry(**pending))]
         switches = (rng.randrange(50, 250),) if rng.random() < 0.4 else ()
         cut = rng.randrange(100, 300) if rng.random() < 0.3 else None
@@ -507,7 +655,8 @@ def case_random(sc, rng):
 
 CASES = dict(clean=case_clean, mean=case_mean, msq=case_msq, phase=case_phase, viol=case_viol,
              settle=case_settle, loss=case_loss, defect=case_defect, reset=case_reset,
-             switch=case_switch, random=case_random)
+             switch=case_switch, crossing=case_crossing, escalate=case_escalate,
+             random=case_random)
 
 
 def main():

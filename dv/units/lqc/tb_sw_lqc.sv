@@ -5,8 +5,8 @@ module tb_sw_lqc;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 21;
-  localparam int EXPECT_FIELDS = 11;
+  localparam int STIM_FIELDS = 40;
+  localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -16,27 +16,34 @@ module tb_sw_lqc;
   mode_words_t active_words, pending_words;
   mode_cfg_t cfg_active, cfg_pending;
   detect_word_t detect;
+  decision_word_t decision;
   timing_residual_t residual;
   detector_error_t adeq_error;
+  detector_error_t branch_error;
   quality_verdict_t verdict;
   adapt_reinit_t reinit;
-  logic quality_fail, quality_reinit, quality_ok;
+  logic restart;
+  logic quality_fail, quality_reinit, quality_restart, quality_ok;
 
   sw_lqc u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .soft_rst_i      (soft_rst),
-      .mode_ctrl_i     (mode_ctrl),
-      .cfg_active_i    (cfg_active),
-      .cfg_pending_i   (cfg_pending),
-      .detect_i        (detect),
-      .residual_i      (residual),
-      .adeq_error_i    (adeq_error),
-      .verdict_o       (verdict),
-      .reinit_o        (reinit),
-      .quality_fail_o  (quality_fail),
-      .quality_reinit_o(quality_reinit),
-      .quality_ok_o    (quality_ok)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .detect_i         (detect),
+      .decision_i       (decision),
+      .residual_i       (residual),
+      .adeq_error_i     (adeq_error),
+      .branch_error_i   (branch_error),
+      .verdict_o        (verdict),
+      .reinit_o         (reinit),
+      .restart_o        (restart),
+      .quality_fail_o   (quality_fail),
+      .quality_reinit_o (quality_reinit),
+      .quality_restart_o(quality_restart),
+      .quality_ok_o     (quality_ok)
   );
 
   always #5 clk = ~clk;
@@ -50,8 +57,10 @@ module tb_sw_lqc;
     soft_rst = 1'b0;
     mode_ctrl = '0;
     detect = '0;
+    decision = '0;
     residual = '0;
     adeq_error = '0;
+    branch_error = '0;
   endtask
 
   function automatic detector_error_t error_word(input int base);
@@ -70,6 +79,7 @@ module tb_sw_lqc;
   int verdicts = 0;
   int erased = 0;
   int reinits = 0;
+  int restarts = 0;
 
   function automatic bit read_kind();
     return $fscanf(stim_fd, " %s", kind) == 1;
@@ -116,6 +126,18 @@ module tb_sw_lqc;
 
       adeq_error = error_word(14);
 
+      decision = '0;
+      decision.valid = stim[21][0];
+      decision.index = stim[22][INDEX_W-1:0];
+      decision.bits = stim[23][LANES-1:0];
+      decision.tag = stim[24][$bits(switch_tag_t)-1:0];
+      for (int lane = 0; lane < LANES; lane++) begin
+        decision.sample[lane] = stim[25+lane][SAMPLE_W-1:0];
+        decision.midpoint[lane] = stim[29+lane][SAMPLE_W-1:0];
+      end
+
+      branch_error = error_word(33);
+
       // Outputs are registered, so they are checked in the middle of the clock
       @(negedge clk);
       check("verdict.valid", 32'(verdict.valid), expected[0]);
@@ -136,6 +158,9 @@ module tb_sw_lqc;
       check("quality_fail", 32'(quality_fail), expected[8]);
       check("quality_reinit", 32'(quality_reinit), expected[9]);
       check("quality_ok", 32'(quality_ok), expected[10]);
+      check("restart", 32'(restart), expected[11]);
+      check("quality_restart", 32'(quality_restart), expected[11]);
+      restarts += int'(restart);
       line++;
 
       @(posedge clk);
@@ -144,7 +169,12 @@ module tb_sw_lqc;
 
     if (verdicts == 0) stop("no verdict checked");
     report($sformatf(
-           " (%0d clocks, %0d verdicts, %0d erased, %0d re-inits)", line, verdicts, erased, reinits
+           " (%0d clocks, %0d verdicts, %0d erased, %0d re-inits, %0d restarts)",
+           line,
+           verdicts,
+           erased,
+           reinits,
+           restarts
            ));
   end
 
