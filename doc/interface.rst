@@ -379,6 +379,11 @@ Global registers
      - RO
      - 0
      - Restarts of acquisition issued by the lock-quality check
+   * - 0x08C
+     - ``CNT_ACQ_RESTART``
+     - RO
+     - 0
+     - Restarts of acquisition by the timing loop's no-progress timer
    * - 0x0A0 + 4k
      - ``EQ_TAPk`` (k = 0 to 10)
      - RO
@@ -479,6 +484,10 @@ Interrupts
      - ``QUALITY_RESTART``
      - The lock-quality check restarted acquisition, because a residual stayed out of
        range after its loop was re-initialized (see :doc:`units/lqc`)
+   * - 17
+     - ``ACQ_RESTART``
+     - The timing loop restarted acquisition from the nominal period because it made no
+       progress (see :doc:`units/timing_loop`)
 
 A status bit is set by its hardware event and stays set until software writes 1 to it.
 When an event and a clearing write hit the same bit in the same clock, the bit stays set.
@@ -637,6 +646,10 @@ are not recommended settings for any format.
      - Name
      - Reset
      - Fields at reset
+   * - 26
+     - ``TL_ACQ``
+     - 0x0000_1000
+     - ``ACQ_TIMEOUT`` 4096
    * - 29
      - ``SYNC_MASK``
      - 0xFFFF_FFFF
@@ -724,6 +737,10 @@ The mapped words:
    * - 25
      - ``TL_LOSS``
      - ``LOSS_VIOL_LIMIT`` [7:0], ``LOSS_WINDOW`` [15:8], ``LOSS_PHASE_LEVEL`` [23:16]
+     - :doc:`units/timing_loop`
+   * - 26
+     - ``TL_ACQ``
+     - ``ACQ_TIMEOUT`` [15:0] (clamped), in bits
      - :doc:`units/timing_loop`
    * - 28
      - ``SYNC_PATTERN``
@@ -868,6 +885,10 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 1
      - 64
      - ``LQC_PHASE_LIMIT_MAX``
+   * - ``TL_ACQ.ACQ_TIMEOUT``
+     - 4096
+     - 65535
+     - ``ACQ_TIMEOUT_MIN``
 
 The names are the constants of ``sw_pkg``. A value below the lowest stores the lowest and
 a value above the highest stores the highest.
@@ -977,6 +998,12 @@ the response outside it. "Check" means that the lock-quality check (see
    * - ``LQC_LIMIT.PHASE_LIMIT``
      - 1 to 64
      - A larger limit passes a loop that tracks noise. A limit of 0 fails every window.
+     - clamped
+   * - ``TL_ACQ.ACQ_TIMEOUT``
+     - 4096 and above
+     - A shorter timer fires before stage 2 has seen two syncs of a BD frame (3,864 bits,
+       about 3,942 at a 2 % offset). The loop then restarts from the nominal period and
+       re-initializes every adaptive loop over and over, and never locks.
      - clamped
    * - ``SYNC_MASK``, ``SYNC_LEN``, ``TOLERANCE``
      - joint rule 1

@@ -88,6 +88,7 @@ module sw_prml_top
   logic lock_acquired;
   logic lock_lost;
   logic hold_expired;
+  logic acq_restart;
 
   sync_event_t sync_event;
   logic framed_valid;
@@ -112,7 +113,7 @@ module sw_prml_top
   logic quality_reinit;
   logic quality_restart;
   logic quality_ok;
-  logic acq_restart;
+  logic lqc_restart;
   detector_error_t branch_error;
 
   hw_events_t events;
@@ -255,6 +256,7 @@ module sw_prml_top
       .decision_i     (decision_word),
       .sync_i         (sync_event),
       .frame_lost_i   (frame_lost),
+      .restart_i      (lqc_restart),
       .hold_req_i     (defect.freeze),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
@@ -262,6 +264,7 @@ module sw_prml_top
       .lock_acquired_o(lock_acquired),
       .lock_lost_o    (lock_lost),
       .hold_expired_o (hold_expired),
+      .acq_restart_o  (acq_restart),
       .phase_err_o    (phase_err),
       .residual_o     (timing_residual)
   );
@@ -338,7 +341,7 @@ module sw_prml_top
       .branch_error_i   (branch_error),
       .verdict_o        (quality_verdict),
       .reinit_o         (adapt_reinit),
-      .restart_o        (acq_restart),
+      .restart_o        (lqc_restart),
       .quality_fail_o   (quality_fail),
       .quality_reinit_o (quality_reinit),
       .quality_restart_o(quality_restart),
@@ -423,6 +426,7 @@ module sw_prml_top
     events.lock_acquired = lock_acquired;
     events.lock_lost = lock_lost;
     events.hold_expired = hold_expired;
+    events.acq_restart = acq_restart;
     events.sync_found = sync_found;
     events.sync_inserted = sync_inserted;
     events.frame_lost = frame_lost;

@@ -62,12 +62,14 @@ module lqc_judge_prop
     first_q <= 1'b0;
   end
 
-  // The unit clamps the settle count, and the window marks a word outside TRACK and HOLD
+  // The unit clamps the settle count, the window marks a word outside TRACK and HOLD, and a
+  // window holds at most 32 words
   always_comb begin
     if (first_q) assume (!rst_ni);
     assume (sums_i.cfg.settle_windows >= 4'(LQC_SETTLE_MIN));
     assume (!sums_i.valid || locked(sums_i.lock_state) || sums_i.acquiring);
     assume (load_settle_i >= 4'(LQC_SETTLE_MIN));
+    assume (!sums_i.valid || 16'(sums_i.index - sums_i.first) < 16'(LANES * 32));
   end
 
   // Never unflagged while settling, and the output agrees

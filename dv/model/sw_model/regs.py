@@ -114,6 +114,7 @@ IRQ_BITS = {
     "quality_fail": 14,
     "cfg_refused": 15,
     "quality_restart": 16,
+    "acq_restart": 17,
 }
 
 # Counter name, event, width in bits
@@ -131,6 +132,7 @@ COUNTERS = [
     ("CNT_QUALITY_FAIL", "quality_fail", 32),
     ("CNT_QUALITY_REINIT", "quality_reinit", 32),
     ("CNT_QUALITY_RESTART", "quality_restart", 32),
+    ("CNT_ACQ_RESTART", "acq_restart", 32),
 ]
 WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
 
@@ -165,6 +167,7 @@ GLOBALS = {
     "DEFECT_LAST": 0x080,
     "BASELINE": 0x084,
     "CNT_QUALITY_RESTART": 0x088,
+    "CNT_ACQ_RESTART": 0x08C,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
 }
@@ -179,7 +182,8 @@ SWITCH_NOW = 1 << 9
 # Safe settings. Every entry resets to these words and to 0 elsewhere.
 RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
                F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0000,
-               F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101}
+               F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101,
+               F.MW_TL_ACQ: 0x0000_1000}
 
 EQ_MU_SHIFT_MIN = 7
 DEF_BRIGHT_LEVEL_MIN = 50
@@ -190,6 +194,7 @@ LQC_SETTLE_MIN = 1
 LQC_MEAN_LIMIT_MAX = 12
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
+ACQ_TIMEOUT_MIN = 4096
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest
 CLAMPS = [
@@ -200,6 +205,7 @@ CLAMPS = [
     (F.MW_LQC_LIMIT, 0, 8, False, 1, LQC_MEAN_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 8, 8, False, 1, LQC_MSQ_LIMIT_MAX),
     (F.MW_LQC_LIMIT, 16, 8, False, 1, LQC_PHASE_LIMIT_MAX),
+    (F.MW_TL_ACQ, 0, 16, False, ACQ_TIMEOUT_MIN, 0xFFFF),
 ]
 
 

@@ -339,6 +339,8 @@ class Top:
             self._schedule([(reinit[0], ("reinit", reinit[1]))], EVENT, clock)
         for event in self.check.take_events():
             self.trace.events.append(event)
+            if event[1] == "quality_restart":
+                self._schedule([(event[0], ("restart", 1))], EVENT, clock)
 
     # Side channels
 
@@ -358,6 +360,9 @@ class Top:
         if name == "reinit":
             for unit in (self.asym, self.equalizer, self.viterbi):
                 unit.reinit(clock, value)
+            return
+        if name == "restart":
+            self.loop.restart(clock)
             return
         self.trace.events.append((clock, name, value))
         if name == "sync":
@@ -474,12 +479,12 @@ EVENT_COUNTERS = {"CNT_SYNC_FOUND": "sync_found", "CNT_SYNC_INSERTED": "sync_ins
                   "CNT_SLIP": "slip", "CNT_FRAME_LOST": "frame_lost", "CNT_LOCK_LOST": "lock_lost",
                   "CNT_DEFECT": "defect_start", "CNT_QUALITY_FAIL": "quality_fail",
                   "CNT_QUALITY_REINIT": "quality_reinit",
-                  "CNT_QUALITY_RESTART": "quality_restart"}
+                  "CNT_QUALITY_RESTART": "quality_restart", "CNT_ACQ_RESTART": "acq_restart"}
 EVENT_IRQS = {"lock_acquired": "lock_acquired", "lock_lost": "lock_lost",
               "hold_expired": "hold_expired", "sync_inserted": "sync_inserted",
               "frame_lost": "frame_lost", "slip": "slip", "defect_start": "defect_start",
               "defect_end": "defect_end", "clamp": "nco_clamp", "quality_fail": "quality_fail",
-              "quality_restart": "quality_restart"}
+              "quality_restart": "quality_restart", "acq_restart": "acq_restart"}
 
 
 def counter_values(top, valid, codes):

@@ -10,8 +10,8 @@ LIMITS = SimpleNamespace(window_shift=3, settle_windows=2, viol_limit=4, mean_li
                          msq_limit=8, phase_limit=16)
 
 
-def config():
-    return SimpleNamespace(lqc=LIMITS)
+def config(detector=lqc.VITERBI, target=lqc.TARGET_ABBA):
+    return SimpleNamespace(lqc=LIMITS, detect=SimpleNamespace(detector=detector, target=target))
 
 
 def quiet_window():
@@ -34,9 +34,11 @@ def run(words, states):
     for k, ((errors, (phase, count, violations)), state) in enumerate(zip(words, states)):
         index = 4 * k
         word = DetectWord(1, index, 0, 0)
-        residual = lqc.TimingResidual(1, index, state, phase, count, violations)
+        # The timing loop flags the word with which it leaves TRACK
+        lost = int(state == TRACK and k + 1 < len(states) and states[k + 1] == 0)
+        residual = lqc.TimingResidual(1, index, state, phase, count, violations, lost)
         error = lqc.DetectorError(1, index, errors, 0xF)
-        verdict, reinit = check.push(10 * k, word, residual, error)
+        verdict, reinit = check.push(10 * k, word, residual, None, error)
         if verdict:
             verdicts.append((verdict[1].last, verdict[1].erase))
         if reinit:
@@ -62,21 +64,54 @@ def test_loss_of_lock_reinit():
     words = quiet_window() * 4
     states = [PHASE_ACQ] * 6 + [TRACK] * 20 + [0] + [TRACK] * 5
     check, verdicts, reinits = run(words, states)
-    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(26, 1, 1, 1, 232)]
+    assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(25, 1, 1, 1, 228)]
     assert [erase for _, erase in verdicts] == [1, 1, 1, 1]
     assert not check.windows[3][2]
     assert check.settle == 2
 
 
 def test_lanes_used_and_not_erased():
-    """A lane counts when the LMS error word uses it and the framer-input word does not
-    erase it, whatever the detector select."""
-    check = lqc.QualityCheck(config())
+    """A lane counts when its error word uses it and the framer-input word does not erase
+    it. The Viterbi takes both terms from its branch error, the threshold detector the mean
+    from the crossings and the square from the LMS error."""
+    viterbi = lqc.QualityCheck(config())
     word = DetectWord(1, 0, 0, 0b0100)
     error = lqc.DetectorError(1, 0, (1, 2, 3, 4), 0b1101)
-    assert check._lanes(word, error) == [1, 4]
-    assert check._lanes(word, None) == []
-    assert check._lanes(DetectWord(1, 0, 0, 0xF), error) == []
+    other = lqc.DetectorError(1, 0, (50, 50, 50, 50), 0xF)
+    crossing = (0b0110, (0, 7, 9, 0))
+    assert viterbi._lanes(word, other, error, crossing, viterbi.copy) == (5, 2, 17, 2)
+    assert viterbi._lanes(word, other, None, crossing, viterbi.copy) == (0, 0, 0, 0)
+    assert viterbi._lanes(DetectWord(1, 0, 0, 0xF), other, error, crossing, viterbi.copy) == (
+        0, 0, 0, 0)
+    threshold = lqc.QualityCheck(config(lqc.THRESHOLD))
+    assert threshold._lanes(word, error, other, crossing, threshold.copy) == (7, 1, 17, 2)
+
+
+def test_crossings_of_a_decision_word():
+    """Transitions against the previous word's lane 3, valued by the target."""
+    from sw_model.words import DecisionWord
+    word = DecisionWord(1, 0, (10, 20, 30, 40), (1, 2, 3, 4), 0, 0b0110)
+    assert lqc.crossings(word, lqc.TARGET_ABBA, None, 0) == (0b1010, (0, 20, 0, 40))
+    assert lqc.crossings(word, lqc.TARGET_ABBA, 1, 0) == (0b1011, (10, 20, 0, 40))
+    assert lqc.crossings(word, 0, 1, -5) == (0b1011, (-5, 1, 0, 3))
+
+
+def test_escalation(monkeypatch):
+    """After the settle time a mean failure re-inits the baseline and the next one restarts
+    acquisition. Later failures only erase until an unflagged window rearms."""
+    monkeypatch.setattr(lqc, "SETTLE_WORDS", 16)
+    words = quiet_window() * 3 + mean_window() + quiet_window() * 4 + mean_window() * 4
+    words += quiet_window() * 3 + mean_window()
+    states = [TRACK] * len(words)
+    check, verdicts, reinits = run(words, states)
+    restarts = [clock for clock, name, _ in check.events if name == "quality_restart"]
+    assert [(k, r.baseline, r.taps, r.levels) for k, r in reinits] == [(31, 1, 0, 0),
+                                                                        (127, 1, 0, 0)]
+    assert restarts == [10 * 87 + lqc.VERDICT_CLOCKS]
+    failed = [number for number, window in enumerate(check.windows) if window[3]]
+    assert failed == [3, 8, 9, 10, 11, 15]
+    assert [erase for _, erase in verdicts][12:15] == [1, 1, 0]
+    assert check.escalation == lqc.ESCALATE_RESTART
 
 
 def test_mean_square_scale():
@@ -84,11 +119,11 @@ def test_mean_square_scale():
     limits = SimpleNamespace(window_shift=3, settle_windows=1, viol_limit=32, mean_limit=31,
                              msq_limit=255, phase_limit=64)
     for value, fails in ((127, False), (128, True)):
-        check = lqc.QualityCheck(SimpleNamespace(lqc=limits))
+        check = lqc.QualityCheck(SimpleNamespace(lqc=limits, detect=config().detect))
         for k in range(8):
             residual = lqc.TimingResidual(1, 4 * k, TRACK)
             error = lqc.DetectorError(1, 4 * k, (value, -value, value, -value), 0xF)
-            check.push(k, DetectWord(1, 4 * k, 0, 0), residual, error)
+            check.push(k, DetectWord(1, 4 * k, 0, 0), residual, None, error)
         assert check.windows[0][3] == (("msq",) if fails else ())
 
 

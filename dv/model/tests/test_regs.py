@@ -49,7 +49,7 @@ def test_lock_quality_clamps():
     write(rf, mode_addr(2, F.MW_LQC_CTRL), 0x0000_0F07)
     assert read(rf, mode_addr(2, F.MW_LQC_CTRL))[0] == 0x0000_0F05
     write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0x00FF_FFFF)
-    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0040_FF1F
+    assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0040_FF0C
     write(rf, mode_addr(2, F.MW_LQC_LIMIT), 0)
     assert read(rf, mode_addr(2, F.MW_LQC_LIMIT))[0] == 0x0001_0101
 
@@ -140,7 +140,7 @@ def test_quality_status_and_counters():
     assert read(rf, "CNT_QUALITY_REINIT")[0] == 1
     assert rf.irq_status == 1 << regs.IRQ_BITS["quality_fail"]
     write(rf, "IRQ_ENABLE", 0xFFFF_FFFF)
-    assert read(rf, "IRQ_ENABLE")[0] == 0xFFFF
+    assert read(rf, "IRQ_ENABLE")[0] == 0x3FFFF
 
 
 def test_top_stays_in_reset_when_release_is_refused():
