@@ -52,6 +52,8 @@ module sw_vit_levels
   errsum_t [BRANCHES-1:0] errsum_d;
   detector_error_t error_q;
   detector_error_t error_d;
+  logic [STEPS-1:0] step_used;
+  logic signed [STEPS-1:0][ERROR_W-1:0] step_error;
 
   // Table
   logic restart;
@@ -111,9 +113,6 @@ module sw_vit_levels
     logic [2*LANES-1:0] in_time;
     logic [STEPS-1:0][BRANCHES-1:0] step_hit;
     in_time = {decided_q, decided_prev_q};
-    error_d = '0;
-    error_d.valid = decided_valid_q;
-    error_d.index = decided_index_q;
     for (int step = 0; step < STEPS; step++) begin
       pattern_t pattern;
       int branch;
@@ -122,11 +121,12 @@ module sw_vit_levels
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
-        if (step_hit[step][index]) begin
-          error_d.used[step] = 1'b1;
-          error_d.error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
-              ERROR_W'(level_q[index]);
-        end
+      end
+      step_used[step] = |step_hit[step];
+      step_error[step] = '0;
+      if (branch != NO_BRANCH) begin
+        step_error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
+            ERROR_W'(level_q[branch]);
       end
     end
     for (int index = 0; index < BRANCHES; index++) begin
@@ -154,16 +154,24 @@ module sw_vit_levels
     end
   end
 
-  // Branch error of the decided word, for the lock-quality check
+  // Branch error of the decided word, for the lock-quality check. The register is written
+  // whole in every clock. With field writes to it the Verilator top-level model decided
+  // wrong bits far from this unit (top_bd4_clean), so keep it that way.
+  always_comb begin
+    logic signed [STEPS-1:0][ERROR_W-1:0] used_error;
+    for (int step = 0; step < STEPS; step++) begin
+      used_error[step] = step_used[step] ? step_error[step] : '0;
+    end
+    error_d = '{valid: decided_valid_q, index: decided_index_q, error: used_error, used: step_used};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= '0;
-    end else if (soft_rst_i) begin
+    end else if (soft_rst_i || !advance_i) begin
       error_q <= '0;
-    end else if (advance_i) begin
-      error_q <= error_d;
     end else begin
-      error_q.valid <= 1'b0;
+      error_q <= error_d;
     end
   end
 

@@ -272,10 +272,12 @@ module sw_viterbi
     end
   end
 
-  always_comb begin
-    error_o = level_error;
-    if (reinit_drop_q) error_o.used = '0;
-  end
+  assign error_o = '{
+          valid: level_error.valid,
+          index: level_error.index,
+          error: level_error.error,
+          used: reinit_drop_q ? '0 : level_error.used
+      };
 
   assign levels_o = levels;
 
