@@ -636,6 +636,90 @@ At W = 32 a re-init blinds the check for one window, the settle time covers 16 w
 (2,048 bits), and the bits of a window still have at least 34 words of margin in the
 framer (see `Latency and margins`_).
 
+Calibration
+-----------
+
+We calibrated the residuals on the bit-true model with ``dv/model/lqc_residuals.py``. It
+runs 20,000-bit streams with either detector and records the sums of every window. The
+healthy set is the streams that must pass: marks 10 % long and 10 % short with the limit
+equalizer on and bypassed, at ``BASELINE_SHIFT`` 8 and ``CROSS_SHIFT`` 7, and clean and
+noisy streams, each on CD8, DVD4, DVD8, BD2, BD4 and ARC (36 streams). The faulty set is a
+baseline 20 units off (a DC step of 20 units at bit 10,000 with the baseline loop off) and
+a DC step of 40 units at good SNR with the loop at the recommended shifts, each on DVD8,
+BD4 and ARC. Commands: ``lqc_residuals.py --record-only --json FILE``, which turns the
+escalation off, then ``lqc_residuals.py report FILE``.
+
+Residuals per mean lane and per square lane at W = 32, healthy set, 5,135 judged windows
+per detector (50th, 99th and 99.9th percentile and maximum):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - abs(S1) / M
+     - S2 / N
+   * - threshold (crossings, LMS square)
+     - 1.4, 7.2, 12.5, 16.7
+     - 1,219, 4,141, 5,278, 5,581
+   * - Viterbi (branch error)
+     - 1.5, 8.5, 10.8, 12.9
+     - 739, 2,614, 3,555, 4,324
+
+The mean-square limit of the recommended settings, 12,800 per lane, stays more than twice
+the healthy maximum with either detector.
+
+With the baseline 20 units off, every judged window that lies wholly after the step reads
+a mean crossing value of at least 15.1 on DVD8, 16.3 on BD4 and 12.8 on ARC, 75 or 76
+windows per row, and the check erases the rest of each stream. With the Viterbi the first
+windows after the step read 19 to 33 per lane. The levels then absorb the offset, as they
+are meant to, and after 26 to 28 failing windows the branch error passes while the
+decisions are right. The DC step of 40 units fails 2 to 5 windows with either detector
+until the baseline loop has followed it. On ARC the step breaks lock with either detector,
+as it does without the check.
+
+Failing windows against ``mean_limit``, healthy set and the windows wholly after the
+20-unit fault (both detectors, 5,135 healthy windows each):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mean_limit``
+     - Healthy failing, threshold
+     - Healthy failing, Viterbi
+     - Fault windows passing, threshold
+   * - 10
+     - 15
+     - 15
+     - 0
+   * - 12
+     - 8
+     - 3
+     - 0
+   * - 14
+     - 2
+     - 0
+     - 3
+   * - 16
+     - 1
+     - 0
+     - 9
+
+So 12 is the largest limit at which every window of the 20-unit fault fails, and it is
+``LQC_MEAN_LIMIT_MAX`` and the recommended value. Its cost on healthy media is 11 windows
+in 10,270, which erase only.
+
+The settle time comes from the same streams with every adaptive loop re-initialized once
+near bit 10,000 while the timing loop stays in TRACK (``lqc_residuals.py --record-only
+--settle``). On the 56 runs that recovered, the first passing judged window ended 33 to 481
+words after the request on the streams with marks 10 % long or short, and at most 993 words
+on the noisy DVD4 stream, which lost lock twice on the way. 30 of the 72 runs lost lock,
+and 16 had no passing window in the 10,000 bits that followed, most of them with marks
+10 % short. So the first escalation re-initializes only the failing loop, and every loop
+is re-initialized together only through acquisition. ``LQC_SETTLE_WORDS`` = 512 covers
+the marks streams that recovered. Acquisition does not use it up, because only judged
+windows count. A re-init of the baseline alone or of the taps and levels alone was not
+measured this way.
+
 Worked example
 --------------
 
@@ -772,11 +856,13 @@ concurrent assertion in the RTL that every simulation checks.
 
 The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
 ``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
-implementation of this page. It drives the residual, the error stream and the framer-input
-words with the latencies in `Alignment`_ and random bubbles, and it checks every output in
-every clock. Each error stream starts with the word before the first framer-input word,
-with large errors, so the unit fails the test unless it drops it. Each case is ``make
-test-lqc_NAME`` at ``LQC_SEED`` = 1.
+implementation of this page. It drives the decision words, the residual, both error
+streams and the framer-input words with the latencies in `Alignment`_ and random bubbles,
+and it checks every output in every clock. Each LMS error stream starts with the word
+before the first framer-input word, with large errors, so the unit fails the test unless
+it drops it. The cases other than ``crossing`` and ``random`` run with the Viterbi
+selected, where the branch error carries the same offsets as the LMS error. Each case is
+``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
 .. list-table::
    :header-rows: 1

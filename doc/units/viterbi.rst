@@ -705,6 +705,10 @@ update, one best state, branch metrics at most ``BM_MAX``, the runner-up never b
 winner, consecutive word indices 4 apart, and at the detector
 select that both input words are in step.
 
+``error_o`` has no unit test of its own. The lock-quality check asserts that every branch
+error word meets the framer-input word of the same index, and the top-level tests compare
+every output beat, whose erasures depend on the branch error, with the model.
+
 The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a case from
 ``dv/tests/cases/viterbi`` into one stimulus line and one expected line per clock. The
 generator runs its own reference of this page, with exact integer path metrics and an
