@@ -353,8 +353,8 @@ escalates. The escalation state E is one of three:
      - Response to a failure outside the settle time
      - Next E
    * - re-init
-     - re-init of the failing loop: ``baseline`` for the mean test, ``taps`` and
-       ``levels`` for the mean square, all three for both
+     - re-init of ``taps`` and ``levels`` when the mean square failed, none for a mean
+       failure alone, and H = 512 in both cases
      - restart
    * - restart
      - ``restart_o`` and ``quality_restart_o`` for one clock, H = 512
@@ -369,6 +369,12 @@ operation, so a restart is followed by another only after the check has let bits
 again. A failure inside the settle time, a skipped window and a loss of lock leave E
 alone.
 
+A mean failure does not restart the baseline on its own. On the model a baseline restarted
+from the envelope mid-point with the timing loop in TRACK broke lock
+(``top_asym_pos_bypass_ARC`` lost lock 50 words after it), and so did a re-init of every
+loop in TRACK on 30 of 72 runs (see `Calibration`_). The baseline restarts only through
+acquisition, where every loop starts again.
+
 The timing loop answers ``restart_i`` by leaving for FREQ_ACQ at its next decision word,
 and that word is a loss of lock, so every adaptive loop is re-initialized by the rule
 below. If the residual is still out of range after the restart, every later window fails
@@ -382,7 +388,8 @@ Re-initialization
 
 A re-init is issued by a word, never by a clock, in two cases:
 
-- a judged window escalates with E = re-init, issued by its closing word;
+- a judged window that fails its mean-square test escalates with E = re-init, issued by
+  its closing word, which re-initializes the taps and the levels;
 - loss of lock: a word whose residual has ``lost`` set. It re-initializes the baseline,
   the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
   state is not a loss of lock, because the timing loop does not set ``lost`` for it.
@@ -714,8 +721,8 @@ near bit 10,000 while the timing loop stays in TRACK (``lqc_residuals.py --recor
 words after the request on the streams with marks 10 % long or short, and at most 993 words
 on the noisy DVD4 stream, which lost lock twice on the way. 30 of the 72 runs lost lock,
 and 16 had no passing window in the 10,000 bits that followed, most of them with marks
-10 % short. So the first escalation re-initializes only the failing loop, and every loop
-is re-initialized together only through acquisition. ``LQC_SETTLE_WORDS`` = 512 covers
+10 % short. So the first escalation re-initializes at most the taps and levels, and every
+loop is re-initialized together only through acquisition. ``LQC_SETTLE_WORDS`` = 512 covers
 the marks streams that recovered. Acquisition does not use it up, because only judged
 windows count. A re-init of the baseline alone or of the taps and levels alone was not
 measured this way.
@@ -812,11 +819,12 @@ still has 488 of its 512 words after the reset, because only windows 1 to 3 were
 so the window only erases. Windows 5 and
 6 pass and are erased while s counts down, and window 7 is the next unflagged window.
 
-Had the same failure come after the settle time, word 39 would have issued a re-init of
-the baseline with ``index`` = 156 + 128 = 284, windows 5 to 8 would have been blind, and H
-would have restarted at 512 with E = restart. A mean failure 512 words later, with no
-unflagged verdict in between, would then have raised ``restart_o``, and a third one only
-erases.
+Had the same failure come after the settle time, word 39 would have started the settle
+time again with E = restart and no re-init. A mean failure 512 judged words later, with
+no unflagged verdict in between, would then have raised ``restart_o``, and a third one
+only erases. Had window 4 failed its mean-square test instead, word 39 would also have
+issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows
+5 to 8 would have been blind.
 
 Had the timing loop lost lock with word 25, its residual would carry ``lost`` = 1, and word
 25 would have issued a re-init of all three loops with ``index`` = 100 + 128 = 228 and set

@@ -263,7 +263,7 @@ static void first_access(void) {
 }
 
 static void slave_errors(void) {
-  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0088,
+  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0090,
                                       0x009C, 0x00CC, 0x00F8, 0x00FC, 0x0540, 0x05FC,
                                       0x0FFC, 0x2000, 0xFFFC};
   static const int reserved_words[] = {27, 47, 54, 58, 63};

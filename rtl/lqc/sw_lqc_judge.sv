@@ -161,18 +161,21 @@ module sw_lqc_judge
           fail_d = 1'b1;
           settle_d = sums_q.cfg.settle_windows;
 
-          // A residual out of range after the settle time re-inits its own loop first and
-          // restarts acquisition next. The restart's re-init of every loop comes from the
-          // loss of lock that it causes.
+          // A residual out of range after the settle time re-inits the taps and levels
+          // first and restarts acquisition next. A mean failure alone leaves the baseline,
+          // because a baseline restarted with the timing loop in TRACK broke lock on the
+          // model. The restart's re-init of every loop comes from the loss of lock it causes.
           if ((fail_mean || fail_msq) && !settling) begin
             if (escalation_d == ESCALATE_REINIT) begin
-              reinit_d.valid = 1'b1;
-              reinit_d.baseline = fail_mean;
-              reinit_d.taps = fail_msq;
-              reinit_d.levels = fail_msq;
-              reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
-              outstanding_d = 1'b1;
-              reinit_index_d = reinit_d.index;
+              if (fail_msq) begin
+                reinit_d.valid = 1'b1;
+                reinit_d.taps = 1'b1;
+                reinit_d.levels = 1'b1;
+                reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
+                outstanding_d = 1'b1;
+                reinit_index_d = reinit_d.index;
+              end
+              hold_d = hold_t'(SETTLE_WORDS);
               escalation_d = ESCALATE_RESTART;
             end else if (escalation_d == ESCALATE_RESTART) begin
               restart_d = 1'b1;

@@ -352,14 +352,17 @@ class QualityCheck:
         return QualityVerdict(1, last, erase), reinit
 
     def _escalate(self, clock, word, failed):
-        """First failure after the settle time: the failing loop restarts. Second: the
-        timing loop restarts acquisition, whose loss of lock re-initializes every loop.
-        Later ones only erase until an unflagged window or a load re-arms."""
+        """First failure after the settle time: the taps and levels restart if the mean
+        square failed, and the settle time starts again. Second: the timing loop restarts
+        acquisition, whose loss of lock re-initializes every loop. Later ones only erase
+        until an unflagged window or a load rearms."""
         index = (word.index + REINIT_LEAD_BITS) & INDEX_MASK
         if self.escalation == ESCALATE_REINIT:
             self.escalation = ESCALATE_RESTART
-            mean, square = int("mean" in failed), int("msq" in failed)
-            return AdaptReinit(1, mean, square, square, index)
+            self.hold = SETTLE_WORDS
+            if "msq" in failed:
+                return AdaptReinit(1, 0, 1, 1, index)
+            return None
         if self.escalation == ESCALATE_RESTART:
             self.escalation = ESCALATE_SPENT
             self.hold = SETTLE_WORDS

@@ -97,20 +97,18 @@ def test_crossings_of_a_decision_word():
 
 
 def test_escalation(monkeypatch):
-    """After the settle time a mean failure re-inits the baseline and the next one restarts
-    acquisition. Later failures only erase until an unflagged window rearms."""
+    """After the settle time a mean failure only starts the settle time again, and the next
+    one restarts acquisition. Later failures only erase until an unflagged window rearms."""
     monkeypatch.setattr(lqc, "SETTLE_WORDS", 16)
-    words = quiet_window() * 3 + mean_window() + quiet_window() * 4 + mean_window() * 4
-    words += quiet_window() * 3 + mean_window()
+    words = quiet_window() * 3 + mean_window() * 7 + quiet_window() * 3 + mean_window()
     states = [TRACK] * len(words)
     check, verdicts, reinits = run(words, states)
     restarts = [clock for clock, name, _ in check.events if name == "quality_restart"]
-    assert [(k, r.baseline, r.taps, r.levels) for k, r in reinits] == [(31, 1, 0, 0),
-                                                                        (127, 1, 0, 0)]
-    assert restarts == [10 * 87 + lqc.VERDICT_CLOCKS]
+    assert reinits == []
+    assert restarts == [10 * 55 + lqc.VERDICT_CLOCKS]
     failed = [number for number, window in enumerate(check.windows) if window[3]]
-    assert failed == [3, 8, 9, 10, 11, 15]
-    assert [erase for _, erase in verdicts][12:15] == [1, 1, 0]
+    assert failed == [3, 4, 5, 6, 7, 8, 9, 13]
+    assert [erase for _, erase in verdicts][10:13] == [1, 1, 0]
     assert check.escalation == lqc.ESCALATE_RESTART
 
 

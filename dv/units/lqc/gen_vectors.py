@@ -202,10 +202,11 @@ class Check:
                 self.settle = cfg['settle']
                 if (fail_mean or fail_msq) and not settling:
                     if self.escalation == 'reinit':
-                        reinit = (int(fail_mean), int(fail_msq), int(fail_msq),
-                                  (index + REINIT_LEAD_BITS) & 0xFFFF)
-                        self.outstanding = True
-                        self.reinit_index = reinit[3]
+                        if fail_msq:
+                            reinit = (0, 1, 1, (index + REINIT_LEAD_BITS) & 0xFFFF)
+                            self.outstanding = True
+                            self.reinit_index = reinit[3]
+                        self.hold = SETTLE_WORDS
                         self.escalation = 'restart'
                     elif self.escalation == 'restart':
                         restart = True
@@ -597,9 +598,9 @@ def case_crossing(sc, rng):
 
 
 def case_escalate(sc, rng):
-    # Past the settle time a mean failure re-inits the baseline, a mean-square failure after
-    # the next settle time restarts acquisition, a third failure only erases, and an
-    # unflagged window rearms the escalation
+    # Past the settle time a mean failure starts the settle time again, an unflagged window
+    # rearms, a mean-square failure re-inits the taps and levels, the failures after the
+    # next settle time restart acquisition once and then only erase
     start = 0x1000
     words = run_words(rng, start, 600)
     words += run_words(rng, start + 4 * 600, 24, offset=20)
