@@ -881,123 +881,472 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - Verdicts
      - Erased
      - Re-inits
+     - Restarts
    * - ``clean``
      - W = 8 and W = 32, index wrap, a soft reset between
-     - 465
+     - 469
      - 21
      - 3
      - 0
+     - 0
    * - ``mean``
-     - a mean error of 20 and of -9, each failing window erased with no re-init
-     - 613
+     - a mean error of 20 and of -9, each failing window erased inside the settle time
+     - 641
      - 25
      - 11
+     - 0
      - 0
    * - ``msq``
      - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
        the bound at ``msq_limit`` 1, which must pass
-     - 476
+     - 491
      - 31
-     - 16
-     - 2
+     - 12
+     - 0
+     - 0
    * - ``phase``
      - a phase bias of 40 per transition
-     - 250
+     - 252
      - 16
      - 7
      - 0
+     - 0
    * - ``viol``
      - up to 3 violations per word
-     - 274
+     - 276
      - 17
      - 8
      - 0
+     - 0
    * - ``settle``
      - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
-     - 384
+     - 388
      - 26
      - 18
      - 0
+     - 0
    * - ``loss``
      - words with ``lost`` leaving TRACK and HOLD for FREQ_ACQ, across the index wrap
-     - 412
+     - 415
      - 30
      - 16
      - 2
+     - 0
    * - ``defect``
-     - partly and fully unused lanes, offset errors inside a defect, a dropout whose
-       lanes the equalizer uses and the framer-input word erases, partly erased words
-     - 448
+     - partly and fully unused lanes, offset errors inside a defect, a dropout whose lanes
+       the error words use and the framer-input word erases, partly erased words
+     - 452
      - 17
      - 9
-     - 1
+     - 0
+     - 0
    * - ``reset``
      - hard and soft resets in mid-traffic
-     - 523
-     - 27
+     - 503
+     - 26
      - 9
-     - 1
+     - 0
+     - 0
    * - ``switch``
      - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit, and
        command switches to a looser one
-     - 687
+     - 709
      - 33
      - 29
      - 0
+     - 0
+   * - ``crossing``
+     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off on
+       PR(a,b,b,a) samples and -20 off on PR(a,b,a) mid-points, partly and fully erased
+       lanes
+     - 490
+     - 31
+     - 23
+     - 0
+     - 0
+   * - ``escalate``
+     - past the settle time: a mean failure, a rearming pass, a mean-square re-init, one
+       restart and later failures that only erase, on both detectors, with a loss of lock
+       after the restart
+     - 3471
+     - 384
+     - 165
+     - 2
+     - 2
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
-       switches and resets, out-of-range entries included
-     - 2449
-     - 123
-     - 111
-     - 5
+       switches, resets and detectors, out-of-range entries included
+     - 3174
+     - 148
+     - 127
+     - 1
+     - 0
 
-``lqc_random`` also passed at ``LQC_SEED`` from 2 to 8, which CI does not run.
+The other seeds of ``lqc_random`` were not run with these rules.
 
-In the top level the index assertions held in the streams below, run against the model
-of the rules on this page. Every beat and every register read-back matched the model.
+The top-level streams below were run with these rules (the measured top-level tests, the
+register tests, the switch tests and the Viterbi tests), each against the model with every
+beat and register read-back compared and the index assertions on. Lock, first unflagged
+bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a measured
+target of the stream failed, and the switch tests check their own targets instead. Every
+stream matched the model except ``top_switch_command``,
+which stops on ``VerdictCovered_A`` of the framer after its command switch, as listed in
+``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Clocks
-     - Beats
-     - Erased fraction
-     - Silent errors
-   * - ``top_bd4_clean``
-     - 6035
-     - 619
-     - not measured
-     - not measured
-   * - ``top_dvd8_noisy``
-     - 7682
-     - 619
-     - not measured
-     - not measured
-   * - ``top_vit_bd2_noisy``
-     - 12180
-     - 618
-     - 0.305
+     - Matches the model
+     - Lock (bit)
+     - First unflagged bit
+     - Unflagged wrong bits
+     - Measured targets
+   * - ``top_asym_dc_step_bypass_ARC``
+     - yes
+     - none
+     - none
      - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_ARC_cross``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_ARC_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_DVD8_cross``
+     - yes
+     - 448
+     - 11,008
+     - 0
+     - met
+   * - ``top_asym_dc_step_bypass_DVD8_shift8``
+     - yes
+     - 19,606
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_limit_BD4``
+     - yes
+     - 13,694
+     - 17,922
+     - 0
+     - missed
+   * - ``top_asym_dc_step_limit_BD4_cross``
+     - yes
+     - 424
+     - 10,880
+     - 0
+     - met
+   * - ``top_asym_dc_step_limit_BD4_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_BD2``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_BD2_cross``
+     - yes
+     - 496
+     - 3,516
+     - 0
+     - met
+   * - ``top_asym_neg_bypass_BD2_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_DVD8_cross``
+     - yes
+     - 2,072
+     - 4,644
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_DVD8_shift8``
+     - yes
+     - 2,072
+     - 18,288
+     - 0
+     - met
+   * - ``top_asym_neg_limit_ARC``
+     - yes
+     - 9,981
+     - 14,417
+     - 0
+     - missed
+   * - ``top_asym_neg_limit_ARC_cross``
+     - yes
+     - 6,585
+     - 8,828
+     - 0
+     - missed
+   * - ``top_asym_neg_limit_ARC_shift8``
+     - yes
+     - 19,031
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_ARC``
+     - yes
+     - 18,855
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_ARC_cross``
+     - yes
+     - 1,168
+     - 3,219
+     - 0
+     - met
+   * - ``top_asym_pos_bypass_ARC_shift8``
+     - yes
+     - 19,550
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_DVD8_cross``
+     - yes
+     - 681
+     - 2,584
+     - 0
+     - met
+   * - ``top_asym_pos_bypass_DVD8_shift8``
+     - yes
+     - 681
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_limit_BD2``
+     - yes
+     - 17,687
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_limit_BD2_cross``
+     - yes
+     - 880
+     - 3,772
+     - 0
+     - met
+   * - ``top_asym_pos_limit_BD2_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_defect_acquire_BD2``
+     - yes
+     - 1,177
+     - 3,187
+     - 0
+     - met
+   * - ``top_defect_back_DVD8``
+     - yes
+     - 649
+     - 2,906
+     - 0
+     - met
+   * - ``top_defect_back_expire_DVD8``
+     - yes
+     - 11,361
+     - 14,810
+     - 0
+     - met
+   * - ``top_defect_long_BD2``
+     - yes
+     - 12,317
+     - 16,175
+     - 0
+     - met
+   * - ``top_defect_sync_DVD8``
+     - yes
+     - 636
+     - 2,922
+     - 0
+     - met
+   * - ``top_dropout_BD2``
+     - yes
+     - 452
+     - 3,796
+     - 0
+     - met
    * - ``top_dropout_DVD8``
-     - 7614
-     - 620
-     - 0.166
+     - yes
+     - 512
+     - 2,619
      - 0
+     - met
+   * - ``top_dropout_sync_ARC``
+     - yes
+     - 1,184
+     - 4,741
+     - 0
+     - met
+   * - ``top_dropout_sync_BD4``
+     - yes
+     - 623
+     - 3,965
+     - 0
+     - met
+   * - ``top_dropout_sync_CD24``
+     - yes
+     - 448
+     - 1,453
+     - 0
+     - met
+   * - ``top_dropout_sync_DVD8``
+     - yes
+     - 521
+     - 2,911
+     - 0
+     - met
+   * - ``top_false_match_ARC``
+     - yes
+     - none
+     - none
+     - 0
+     - met
+   * - ``top_false_match_BD4``
+     - yes
+     - none
+     - none
+     - 0
+     - met
+   * - ``top_lock_ARC_ci``
+     - yes
+     - 2,483
+     - 6,014
+     - 0
+     - met
    * - ``top_lock_CD8_ci``
-     - 135426
-     - 1917
-     - 0.031
+     - yes
+     - 984
+     - 1,847
      - 0
+     - met
+   * - ``top_lock_slow_BD1_ci``
+     - yes
+     - 867
+     - 4,082
+     - 0
+     - met
+   * - ``top_lock_slow_DVD8_ci``
+     - yes
+     - 909
+     - 3,154
+     - 0
+     - met
+   * - ``top_switch_late_arm``
+     - yes
+     - 448
+     - 17,152
+     - 0
+     - not measured
+   * - ``top_switch_pair_ARC_ARC``
+     - yes
+     - 4,536
+     - 6,548
+     - 0
+     - not measured
+   * - ``top_switch_pair_BD4_DVD8``
+     - yes
+     - 543
+     - 13,695
+     - 0
+     - not measured
+   * - ``top_switch_pair_CD24_BD2``
+     - yes
+     - 448
+     - 14,720
+     - 0
+     - not measured
+   * - ``top_switch_ratio``
+     - yes
+     - 448
+     - 16,128
+     - 0
+     - not measured
+   * - ``top_switch_reset_after``
+     - yes
+     - 16,973
+     - 17,510
+     - 0
+     - not measured
+   * - ``top_switch_reset_before``
+     - yes
+     - 15,955
+     - 18,702
+     - 0
+     - not measured
+   * - ``top_switch_round_trip``
+     - yes
+     - 1,156
+     - 4,000
+     - 0
+     - not measured
+   * - ``top_vit_bd2_clean``
+     - yes
+     - 616
+     - 3,220
+     - 0
+     - met
+   * - ``top_vit_bd2_noisy``
+     - yes
+     - 711
+     - 4,051
+     - 0
+     - met
+   * - ``top_vit_dvd4_clean``
+     - yes
+     - 448
+     - 2,251
+     - 0
+     - met
+   * - ``top_vit_dvd4_noisy``
+     - yes
+     - 723
+     - 2,488
+     - 0
+     - met
+   * - ``top_vit_lock_ARC``
+     - yes
+     - 1,860
+     - 4,066
+     - 0
+     - met
+   * - ``top_vit_soft_reset``
+     - yes
+     - 9,084
+     - 11,173
+     - 0
+     - met
+   * - ``top_vit_switch_round_trip``
+     - yes
+     - 733
+     - 11,521
+     - 0
+     - not measured
+   * - ``top_vit_switch_target``
+     - yes
+     - 436
+     - 16,256
+     - 0
+     - met
 
-The index assertions also held, and every beat and read-back matched the model, in
-``top_soft_reset``, ``top_switch_command``, ``top_switch_frame``, ``top_switch_soft_reset``,
-``top_vit_soft_reset``, ``top_reset_traffic``, ``top_bubbles``, ``top_adapt_limits``,
-``top_random_21``, ``top_defect_long_BD2``, ``top_dropout_BD2``, ``top_dropout_sync_DVD8``,
-``top_err_dropout``, ``top_lock_ARC_ci``, ``top_lock_slow_BD1_ci``, ``top_vit_lock_ARC``,
-``top_switch_pair_BD4_DVD8``, ``top_defect_back_DVD8``, ``top_bright_BD4``,
-``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_limit_BD4`` and
-``top_vit_switch_round_trip``. The last three miss their measured targets on the model
-too, as listed in ``dv/known_failures.txt``. The other top-level streams have not been run
-with these rules.
+
+``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset``,
+``top_reg_switch_rules``, ``top_switch_frame``, ``top_switch_soft_reset``,
+``top_switch_target`` and ``top_vit_pinned`` matched the model and measure no lock. The
+other top-level streams have not been run with these rules.

@@ -200,7 +200,7 @@ module sw_lqc
 
   // Alignment onto the framer-input timeline. The residual leaves the timing loop two
   // clocks after its decision word, so the crossings wait two clocks to meet it.
-  assign residual_in.restart = switch_word;
+  assign residual_in.restart  = switch_word;
   assign residual_in.crossing = crossing_q[1];
   assign residual_in.residual = residual_i;
 
@@ -331,12 +331,12 @@ module sw_lqc
   );
 
   sw_lqc_judge u_judge (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .soft_rst_i      (soft_rst_i),
-      .load_i          (mode_ctrl_i.load_active),
-      .load_settle_i   (active_work.settle_windows),
-      .sums_i          (sums),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .load_i           (mode_ctrl_i.load_active),
+      .load_settle_i    (active_work.settle_windows),
+      .sums_i           (sums),
       .verdict_o        (verdict_o),
       .reinit_o         (reinit_o),
       .restart_o        (restart_o),
@@ -353,8 +353,7 @@ module sw_lqc
   `SW_ASSERT(WordMeetsResidual_A, !(residual_valid && !soft_rst_i) || checked_valid)
   `SW_ASSERT(AdeqErrorMeetsWord_A,
              !(adeq_valid && !soft_rst_i) || (checked_valid && adeq_error.index == checked.index))
-  `SW_ASSERT(BranchErrorMeetsWord_A,
-             !(word && branch_valid) || branch_error.index == checked.index)
+  `SW_ASSERT(BranchErrorMeetsWord_A, !(word && branch_valid) || branch_error.index == checked.index)
   `SW_ASSERT(WordHasBranchError_A, !(word && viterbi) || branch_valid)
   `SW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_o.valid)
   `SW_ASSERT_KNOWN(ReinitValidKnown_A, reinit_o.valid)

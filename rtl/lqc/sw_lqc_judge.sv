@@ -149,13 +149,13 @@ module sw_lqc_judge
         settle_close = settle_d;
         blind = outstanding_d && is_before(sums_q.first, reinit_index_d);
         if (!blind) outstanding_d = 1'b0;
-        judged = !sums_q.acquiring && !blind && enough_q;
+        judged   = !sums_q.acquiring && !blind && enough_q;
         settling = hold_d != '0;
         if (judged) begin
           hold_d = (hold_d > hold_t'(sums_q.words)) ? hold_d - hold_t'(sums_q.words) : '0;
         end
         verdict_d.valid = 1'b1;
-        verdict_d.last = sums_q.index + INDEX_W'(LANES - 1);
+        verdict_d.last  = sums_q.index + INDEX_W'(LANES - 1);
         if (judged && (fail_mean || fail_msq || fail_phase || fail_viol)) begin
           verdict_d.erase = 1'b1;
           fail_d = 1'b1;
@@ -168,12 +168,12 @@ module sw_lqc_judge
           if ((fail_mean || fail_msq) && !settling) begin
             if (escalation_d == ESCALATE_REINIT) begin
               if (fail_msq) begin
-                reinit_d.valid = 1'b1;
-                reinit_d.taps = 1'b1;
+                reinit_d.valid  = 1'b1;
+                reinit_d.taps   = 1'b1;
                 reinit_d.levels = 1'b1;
-                reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
-                outstanding_d = 1'b1;
-                reinit_index_d = reinit_d.index;
+                reinit_d.index  = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
+                outstanding_d   = 1'b1;
+                reinit_index_d  = reinit_d.index;
               end
               hold_d = hold_t'(SETTLE_WORDS);
               escalation_d = ESCALATE_RESTART;
@@ -317,8 +317,7 @@ module sw_lqc_judge
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)
   `SW_ASSERT(SettleNoReinit_A, !(reinit_d.valid && !loss) || !settling)
   `SW_ASSERT(SettleNoRestart_A, !restart_d || !settling)
-  `SW_ASSERT(ReinitLoadsSettle_A,
-             !(reinit_d.valid || restart_d) || hold_d == hold_t'(SETTLE_WORDS))
+  `SW_ASSERT(ReinitLoadsSettle_A, !(reinit_d.valid || restart_d) || hold_d == hold_t'(SETTLE_WORDS))
   `SW_ASSERT(OkFollowsVerdict_A, !verdict_q.valid || quality_ok_o == !verdict_q.erase)
   `SW_ASSERT_KNOWN(FailKnown_A, quality_fail_o)
   /* verilator lint_on SYNCASYNCNET */

@@ -11,23 +11,23 @@ module sw_vit_levels
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           soft_rst_i,
-    input  logic                           advance_i,
-    input  logic                           reload_i,
-    input  level_table_t                   reload_levels_i,
-    input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
-    input  logic                           reinit_i,
-    input  logic                           freeze_i,
-    input  sample_t      [      STEPS-1:0] sample_i,
-    input  logic         [      STEPS-1:0] sample_ok_i,
-    input  logic                           decided_valid_i,
-    input  lane_mask_t                     decided_i,
-    input  bit_index_t                     decided_index_i,
-    output level_table_t                   levels_o,
-    output level_table_t                   home_o,
-    output detector_error_t                error_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              soft_rst_i,
+    input  logic                              advance_i,
+    input  logic                              reload_i,
+    input  level_table_t                      reload_levels_i,
+    input  logic            [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                              reinit_i,
+    input  logic                              freeze_i,
+    input  sample_t         [      STEPS-1:0] sample_i,
+    input  logic            [      STEPS-1:0] sample_ok_i,
+    input  logic                              decided_valid_i,
+    input  lane_mask_t                        decided_i,
+    input  bit_index_t                        decided_index_i,
+    output level_table_t                      levels_o,
+    output level_table_t                      home_o,
+    output detector_error_t                   error_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -122,7 +122,7 @@ module sw_vit_levels
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
       end
-      step_used[step] = |step_hit[step];
+      step_used[step]  = |step_hit[step];
       step_error[step] = '0;
       if (branch != NO_BRANCH) begin
         step_error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
@@ -162,7 +162,12 @@ module sw_vit_levels
     for (int step = 0; step < STEPS; step++) begin
       used_error[step] = step_used[step] ? step_error[step] : '0;
     end
-    error_d = '{valid: decided_valid_q, index: decided_index_q, error: used_error, used: step_used};
+    error_d = '{
+        valid: decided_valid_q,
+        index: decided_index_q,
+        error: used_error,
+        used: step_used
+    };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -12,22 +12,22 @@ module sw_viterbi
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            soft_rst_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the target, levels, threshold and strobes are used
-    input  mode_ctrl_t                                      mode_ctrl_i,
-    input  mode_cfg_t                                       cfg_active_i,
-    input  mode_cfg_t                                       cfg_pending_i,
-    input  adapt_ctrl_t                                     adapt_ctrl_i,
-    input  defect_state_t                                   defect_i,
-    input  adapt_reinit_t                                   reinit_i,
+    input  mode_ctrl_t                                        mode_ctrl_i,
+    input  mode_cfg_t                                         cfg_active_i,
+    input  mode_cfg_t                                         cfg_pending_i,
+    input  adapt_ctrl_t                                       adapt_ctrl_i,
+    input  defect_state_t                                     defect_i,
+    input  adapt_reinit_t                                     reinit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bit_word_t                                       eq_word_i,
-    output detect_word_t                                    detect_o,
-    output vit_margin_t                                     margin_o,
-    output detector_error_t                                 error_o,
-    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
+    input  bit_word_t                                         eq_word_i,
+    output detect_word_t                                      detect_o,
+    output vit_margin_t                                       margin_o,
+    output detector_error_t                                   error_o,
+    output logic signed     [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
 );
 
   logic advance;
