@@ -481,7 +481,7 @@ is not a loss of lock. Windows after a command switch are skipped until
 the loop is back in TRACK, and SETTLE windows must pass after that.
 
 The entry is staged at ``switch_now`` and applied when the switch word reaches the check,
-12 words later. A second command switch before that applies its own entry to both switch
+14 words later. A second command switch before that applies its own entry to both switch
 words. The words between them are in acquisition and erased either way, but the window
 boundaries then follow the second entry.
 
@@ -989,9 +989,12 @@ register tests, the switch tests and the Viterbi tests), each against the model 
 beat and register read-back compared and the index assertions on. Lock, first unflagged
 bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a measured
 target of the stream failed, and the switch tests check their own targets instead. Every
-stream matched the model except ``top_switch_command``,
-which stops on ``VerdictCovered_A`` of the framer after its command switch, as listed in
-``dv/known_failures.txt``.
+stream matched the model except ``top_switch_command``, which stops on
+``VerdictCovered_A`` of the framer after its command switch. Because the check steps each
+word two words late, the verdict of a window that closed before ``switch_now`` can reach
+the framer after its flush and stay at the head of the queue, as listed in
+``dv/known_failures.txt``. The framer erases the uncovered word, but the rule that every
+word is covered is broken, and this is not fixed yet.
 
 .. list-table::
    :header-rows: 1
