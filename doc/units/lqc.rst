@@ -469,10 +469,19 @@ Restarts and mode switching
    * - ``switch_now``
      - restart at the switch word: working copy from the pending entry as it was at
        ``switch_now``, the open window discarded, s = SETTLE, H = 512, E = re-init, no
-       re-init outstanding, ``quality_ok_o`` = 0
+       re-init outstanding, ``quality_ok_o`` = 0; no verdict of a window that closed on a word
+       that arrived at or before ``switch_now``
    * - word with ``tag.active``
      - working copy from the pending entry for this word and every later one, the open
        window continues
+
+The framer flushes its delay line at ``switch_now``, and the words that arrived at or
+before that clock leave no bit. The unit tags every word with an epoch that flips at
+``switch_now`` and drops, at ``verdict_o``, the verdict of a window whose closing word
+belongs to an older epoch. Without this a verdict of such a window, which the check gives
+two words after its closing word, would reach the framer after the flush, stay at the
+head of its queue and leave the next word uncovered. The window is still judged, and its
+events and settle update happen as usual.
 
 The switch word is the decision word that arrives at the timing loop in the clock of
 ``switch_now``, or the first one after it when none arrives in that clock. It is the word
@@ -989,12 +998,9 @@ register tests, the switch tests and the Viterbi tests), each against the model 
 beat and register read-back compared and the index assertions on. Lock, first unflagged
 bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a measured
 target of the stream failed, and the switch tests check their own targets instead. Every
-stream matched the model except ``top_switch_command``, which stops on
-``VerdictCovered_A`` of the framer after its command switch. Because the check steps each
-word two words late, the verdict of a window that closed before ``switch_now`` can reach
-the framer after its flush and stay at the head of the queue, as listed in
-``dv/known_failures.txt``. The framer erases the uncovered word, but the rule that every
-word is covered is broken, and this is not fixed yet.
+stream matched the model. ``top_switch_command`` and the switch streams were run again
+after the rule on flushed verdicts (`Restarts and mode switching`_), and the table shows
+those runs.
 
 .. list-table::
    :header-rows: 1
@@ -1350,6 +1356,7 @@ word is covered is broken, and this is not fixed yet.
 
 
 ``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset``,
-``top_reg_switch_rules``, ``top_switch_frame``, ``top_switch_soft_reset``,
-``top_switch_target`` and ``top_vit_pinned`` matched the model and measure no lock. The
+``top_reg_switch_rules``, ``top_switch_command``, ``top_switch_frame``,
+``top_switch_soft_reset``, ``top_switch_target`` and ``top_vit_pinned`` matched the model
+and measure no lock. The
 other top-level streams have not been run with these rules.

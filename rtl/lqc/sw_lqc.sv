@@ -51,6 +51,13 @@ module sw_lqc
     timing_residual_t residual;
   } marked_residual_t;
 
+  typedef struct packed {
+    logic epoch;
+    detect_word_t word;
+  } epoch_word_t;
+
+  localparam int VERDICT_CLOCKS = 4;
+
   /* verilator lint_off UNUSEDSIGNAL */  // reads one field of the whole entry
   function automatic lqc_cfg_t work_from(input mode_cfg_t cfg);
     lqc_cfg_t work;
@@ -92,6 +99,7 @@ module sw_lqc
   detector_error_t adeq_error;
   detector_error_t branch_error;
   detect_word_t checked;
+  epoch_word_t checked_epoch_word;
   detector_error_t source;
   /* verilator lint_on UNUSEDSIGNAL */
   logic adeq_started_q;
@@ -99,6 +107,10 @@ module sw_lqc
   logic adeq_valid;
   logic branch_valid;
   logic checked_valid;
+  epoch_word_t arriving;
+  logic epoch_q;
+  logic [VERDICT_CLOCKS-1:0] epoch_pipe_q;
+  quality_verdict_t judge_verdict;
   logic viterbi;
   logic source_valid;
   logic word;
@@ -250,16 +262,41 @@ module sw_lqc
   sw_lqc_align #(
       .WORDS (CHECK_WORDS),
       .CLOCKS(0),
-      .WIDTH ($bits(detect_word_t))
+      .WIDTH ($bits(epoch_word_t))
   ) u_word_align (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .soft_rst_i (soft_rst_i),
       .in_valid_i (detect_i.valid),
-      .in_data_i  (detect_i),
+      .in_data_i  (arriving),
       .out_valid_o(checked_valid),
-      .out_data_o (checked)
+      .out_data_o (checked_epoch_word)
   );
+
+  assign checked = checked_epoch_word.word;
+
+  // A command switch flushes the framer, so the verdict of a window that closed on a word
+  // that arrived before it would cover no bit that the framer still holds. Every word
+  // carries the epoch of its arrival, and such a verdict is dropped at the output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+      epoch_pipe_q <= '0;
+    end else if (soft_rst_i) begin
+      epoch_q <= 1'b0;
+      epoch_pipe_q <= '0;
+    end else begin
+      if (mode_ctrl_i.switch_now) epoch_q <= !epoch_q;
+      epoch_pipe_q <= {epoch_pipe_q[VERDICT_CLOCKS-2:0], checked_epoch_word.epoch};
+    end
+  end
+
+  assign arriving = '{epoch: epoch_q, word: detect_i};
+
+  always_comb begin
+    verdict_o = judge_verdict;
+    verdict_o.valid = judge_verdict.valid && epoch_pipe_q[VERDICT_CLOCKS-1] == epoch_q;
+  end
 
   assign word = checked_valid && !soft_rst_i;
   assign active_work = work_from(cfg_active_i);
@@ -337,7 +374,7 @@ module sw_lqc
       .load_i           (mode_ctrl_i.load_active),
       .load_settle_i    (active_work.settle_windows),
       .sums_i           (sums),
-      .verdict_o        (verdict_o),
+      .verdict_o        (judge_verdict),
       .reinit_o         (reinit_o),
       .restart_o        (restart_o),
       .quality_fail_o   (quality_fail_o),

@@ -179,6 +179,8 @@ class QualityCheck:
         self.outstanding = None
         self.quality_ok = 0
         self.trail = []
+        self.flushes = 0
+        self.flush_clock = None
         self.crossing = {}
         self.last_bit = None
         self.last_midpoint = 0
@@ -199,6 +201,8 @@ class QualityCheck:
         if restart:
             self.switch_cfg = cfg
             self.switch_clock = clock
+            self.flushes += 1
+            self.flush_clock = clock
             return
         self.copy = working_copy(cfg)
         self.settle = self.copy.settle_windows
@@ -243,10 +247,12 @@ class QualityCheck:
         self.last_bit = (word.bits >> 3) & 1
         self.last_midpoint = word.midpoint[3]
 
-    def arrive(self, word):
+    def arrive(self, clock, word):
         """A framer-input word arrives. Returns the word that the check steps in this
-        clock, the one CHECK_WORDS words older, or None."""
-        self.trail.append(word)
+        clock, the one CHECK_WORDS words older, with the number of command switches before
+        its arrival, or None. A word of the switch clock is flushed by the framer."""
+        flushes = self.flushes - int(clock == self.flush_clock)
+        self.trail.append((word, flushes))
         return self.trail.pop(0) if len(self.trail) > CHECK_WORDS else None
 
     def _lanes(self, word, adeq_error, branch_error, crossing, copy):
@@ -265,7 +271,7 @@ class QualityCheck:
         values = [values[lane] for lane in range(LANES) if (mask >> lane) & 1]
         return sum(values), len(values), square, len(errors)
 
-    def push(self, clock, word, residual, adeq_error, branch_error=None):
+    def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None):
         """Framer-input word k, in the clock of framer-input word k + CHECK_WORDS. Returns
         the (clock, verdict) and (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
@@ -301,6 +307,9 @@ class QualityCheck:
         if self.count >= 1 << copy.window_shift:
             verdict, window_reinit = self._close(out_clock, word, copy)
             reinit = reinit or window_reinit
+            # A window that closed on a word the framer has flushed covers no bit it holds
+            if flushes is not None and flushes != self.flushes:
+                verdict = None
         if reinit is not None:
             self.outstanding = reinit.index
             self.settle = copy.settle_windows

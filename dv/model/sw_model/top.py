@@ -322,9 +322,10 @@ class Top:
         when the word CHECK_WORDS later arrives, where the Viterbi's branch error of the word
         has been formed. Its inputs are paired by index, and a missing error word means that
         its unit dropped it and the word uses no lane."""
-        word = self.check.arrive(arrived)
-        if word is None:
+        stepped = self.check.arrive(clock, arrived)
+        if stepped is None:
             return
+        word, flushes = stepped
         residual = self.loop.residuals.pop(word.index, None)
         if residual is None:
             self.trace.missing_residuals += 1
@@ -332,7 +333,8 @@ class Top:
         self.trace.decisions.append((word.index, residual.lock_state, word.bits))
         adeq_error = self.equalizer.errors.pop(word.index, None)
         branch_error = self.viterbi.errors.pop(word.index, None)
-        verdict, reinit = self.check.push(clock, word, residual, adeq_error, branch_error)
+        verdict, reinit = self.check.push(clock, word, residual, adeq_error, branch_error,
+                                          flushes)
         if verdict is not None:
             self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
         if reinit is not None:

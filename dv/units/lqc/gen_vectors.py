@@ -343,6 +343,7 @@ def build(scenario):
                 clock_stim.setdefault(adeq_at, {})['adeq'] = w
             if j < len(words) + CHECK_WORDS:
                 detect_at = source[j + DETECT_WORDS] + RESIDUAL_CLOCKS
+                w['arrive_at'] = detect_at
                 if detect_at < end_clock:
                     clock_stim.setdefault(detect_at, {})['detect'] = w
             if j < len(words):
@@ -388,6 +389,10 @@ def build(scenario):
                 check.decision(w, decode(entries['pending']))
                 continue
             verdict, reinit, fail, restart = check.word(w, decode(entries['pending']))
+            # The framer has flushed the closing word when a command switch came between
+            # its arrival and the verdict, so the verdict is dropped
+            if any(w['arrive_at'] <= at < t + JUDGE_CLOCKS for at in switch_clocks):
+                verdict = None
             out = expect.setdefault(t + JUDGE_CLOCKS, {})
             out.update(verdict=verdict, reinit=reinit, fail=int(fail), restart=int(restart))
             ok_changes[t + JUDGE_CLOCKS] = check.ok
