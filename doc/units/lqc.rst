@@ -986,8 +986,8 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
        switches, resets and detectors, out-of-range entries included
      - 3174
-     - 148
-     - 127
+     - 147
+     - 126
      - 1
      - 0
 
@@ -1000,7 +1000,8 @@ bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a meas
 target of the stream failed, and the switch tests check their own targets instead. Every
 stream matched the model. ``top_switch_command`` and the switch streams were run again
 after the rule on flushed verdicts (`Restarts and mode switching`_), and the table shows
-those runs.
+those runs. The other streams were run before that rule, which acts only at a command
+switch, and were not run again.
 
 .. list-table::
    :header-rows: 1
