@@ -22,9 +22,10 @@ mean square stays on the LMS error. The calibration is in `Calibration`_.
 
 After every load or re-init the check only erases for a settle time of
 ``LQC_SETTLE_WORDS`` words, so the loops can converge on the worst medium that must pass.
-A residual still out of range after that re-initializes its own loop, and after the next
-settle time it restarts acquisition once through the timing loop. Every loss of lock
-re-initializes every adaptive loop.
+A residual still out of range after that starts the settle time again, re-initializing
+the taps and levels when the mean square failed, and after the next settle time it
+restarts acquisition once through the timing loop. Every loss of lock re-initializes every
+adaptive loop.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
 submodules are ``sw_lqc_align`` (the word-gated delays that bring the input streams onto
