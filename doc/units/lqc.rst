@@ -6,22 +6,32 @@ can be trusted. TRACK alone does not prove that: a loop can relock with the base
 off, or track noise at low SNR, and stay in TRACK while its decisions are wrong. So we
 measure the residuals of the loops over separate windows of W words on the framer-input
 timeline and let a bit leave unflagged only when its window passed and the check has
-settled. Per window the check forms the mean and the mean square of the equalizer's LMS
-error, the mean signed phase error of the timing loop and the count of raw
-run-length violations. A window outside its limits erases the bits it covers at the back
-of the framer, and a mean-square failure re-initializes the equalizer taps and the Viterbi
-levels. Every loss of lock re-initializes every adaptive loop.
+settled. Per window the check forms the mean and the mean square of the selected
+detector's error against the reference of its decided pattern, the mean signed phase
+error of the timing loop and the count of raw run-length violations. A window outside its
+limits erases the bits it covers at the back of the framer.
 
-We take the LMS error whatever the detector select, because it separates a baseline
-offset and saturated taps from a healthy loop. The Viterbi branch error does not, since the
-adaptive levels follow both failures. The calibration behind the rules and values is in the
-model page (:doc:`../model`, section "Lock-quality calibration").
+The residual must separate a loop fault from a property of the medium. Marks 10 % long or
+short leave the decisions right, and so does an offset that the Viterbi levels have
+absorbed, while the equalizer's LMS error against fixed targets reads both as a large
+mean. So with the Viterbi selected both tests take its branch error against the adapted
+level of the decided branch. With the threshold detector selected the mean test takes the
+zero-crossing values of the decided transitions, which a slicing offset moves one for one
+and mark asymmetry does not once the baseline loop's crossing term has settled, and the
+mean square stays on the LMS error. The calibration is in `Calibration`_.
+
+After every load or re-init the check only erases for a settle time of
+``LQC_SETTLE_WORDS`` words, so the loops can converge on the worst medium that must pass.
+A residual still out of range after that starts the settle time again, re-initializing
+the taps and levels when the mean square failed, and after the next settle time it
+restarts acquisition once through the timing loop. Every loss of lock re-initializes every
+adaptive loop.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
-submodules are ``sw_lqc_align`` (the word-gated delays that bring the residual and the
-error stream onto the framer-input timeline), ``sw_lqc_window`` (per-word sums and the
-window accumulators) and ``sw_lqc_judge`` (limit products, comparisons, settle counter,
-re-init and verdict).
+submodules are ``sw_lqc_align`` (the word-gated delays that bring the input streams onto
+the check's timeline), ``sw_lqc_window`` (per-word sums and the window accumulators) and
+``sw_lqc_judge`` (limit products, comparisons, settle count, settle time, re-init, restart
+and verdict).
 
 Every rule below depends only on the order of the words and on their bit indices, never
 on clock timing, so a per-word model follows the unit bit for bit.
@@ -65,6 +75,11 @@ Ports
      - ``detect_word_t``
      - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
        ``tag`` and ``erase`` are used
+   * - ``decision_i``
+     - in
+     - ``decision_word_t``
+     - threshold decision words as the timing loop receives them, ``valid``, ``bits``,
+       ``sample``, ``midpoint`` and ``tag`` are used
    * - ``residual_i``
      - in
      - ``timing_residual_t``
@@ -72,7 +87,11 @@ Ports
    * - ``adeq_error_i``
      - in
      - ``detector_error_t``
-     - LMS error words from ``sw_adeq``, used whatever the detector
+     - LMS error words from ``sw_adeq``
+   * - ``branch_error_i``
+     - in
+     - ``detector_error_t``
+     - branch error words from ``sw_viterbi`` (``error_o``)
    * - ``verdict_o``
      - out
      - ``quality_verdict_t``
@@ -81,6 +100,10 @@ Ports
      - out
      - ``adapt_reinit_t``
      - re-init request to ``sw_asym``, ``sw_adeq`` and ``sw_viterbi``, valid for one clock
+   * - ``restart_o``
+     - out
+     - 1
+     - pulse, restart acquisition, to ``restart_i`` of ``sw_timing_loop``
    * - ``quality_fail_o``
      - out
      - 1
@@ -89,6 +112,10 @@ Ports
      - out
      - 1
      - pulse, a re-init was issued
+   * - ``quality_restart_o``
+     - out
+     - 1
+     - pulse, a restart was issued (``IRQ_QUALITY_RESTART``, ``CNT_QUALITY_RESTART``)
    * - ``quality_ok_o``
      - out
      - 1
@@ -120,8 +147,8 @@ of the limits.
      - 0 to W (joint rule at arming)
      - fail when V > ``viol_limit``
    * - ``mean_limit``
-     - 1 to ``LQC_MEAN_LIMIT_MAX`` (31)
-     - fail when abs(S1) > ``mean_limit`` * N
+     - 1 to ``LQC_MEAN_LIMIT_MAX`` (12)
+     - fail when abs(S1) > ``mean_limit`` * M
    * - ``msq_limit``
      - 1 to ``LQC_MSQ_LIMIT_MAX`` (255)
      - fail when S2 > 64 * ``msq_limit`` * N
@@ -129,23 +156,30 @@ of the limits.
      - 1 to ``LQC_PHASE_LIMIT_MAX`` (64)
      - fail when Np > 0 and abs(P) > ``phase_limit`` * Np
 
-The working copy holds these six fields.
+The working copy holds these six fields and ``detect.detector`` of the same entry, which
+selects the residual. The settle time is the constant ``LQC_SETTLE_WORDS`` (512) of
+``sw_lqc_pkg``, not a register, because the loops converge in words on every row (see
+`Calibration`_).
 
 Word stream
 -----------
 
-The check steps once per word of the framer-input timeline, that is once per valid word
-on ``detect_i``. Word k is the k-th such word since the last reset, and I(k) is its
-lane-0 index. For word k the check uses three inputs of the same index:
+The check steps once per word of the framer-input timeline. Word k is the k-th valid
+word on ``detect_i`` since the last reset, and I(k) is its lane-0 index. The check steps
+word k in the clock in which word k + 2 arrives (``CHECK_WORDS``), because the Viterbi
+forms the branch error of a word's bits two words after the word has passed the detector
+select. For word k the check uses five inputs of the same index:
 
-- the framer-input word d(k) itself, for ``index``, ``tag`` and ``erase``;
+- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``;
 - the timing residual r(k) of decision word k;
-- the equalizer error word a(k).
+- the crossings x(k) of decision word k (see `Crossings`_);
+- the equalizer error word a(k);
+- the branch error word b(k).
 
-All three are the same sequence of valid words with fixed latencies in words plus clocks,
-so the unit brings them together by word order, with word-gated delays on the residual
-and on the error stream (see `Alignment`_). Assertions check that the indices are equal.
-An error word that is missing when its framer-input word is processed gives no used lane.
+All five are the same sequence of valid words with fixed latencies in words plus clocks,
+so the unit brings them together by word order, with word-gated delays (see
+`Alignment`_). Assertions check that the indices are equal. An error word that is missing
+when its word is stepped gives no used lane.
 
 Timing residual
 ~~~~~~~~~~~~~~~
@@ -175,29 +209,57 @@ by a soft reset (see :doc:`timing_loop`). For word k it carries:
 A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
 ``violations``.
 
+Crossings
+~~~~~~~~~
+
+The check takes the zero-crossing values of every decision word as the baseline loop's
+crossing term takes them (:doc:`asym`), without the sign of the direction. Lane i has a
+transition when its bit of ``bits`` differs from the bit before it, which for lane 0 is
+lane 3 of the previous valid decision word. After a reset the first word has no
+transition into lane 0. The value of a transition is ``sample[i]`` on PR(a,b,b,a) and the
+mid-point before it on PR(a,b,a), ``midpoint[i-1]``, or for lane 0 ``midpoint[3]`` of the
+previous valid decision word. The target is that of the check's decision-side copy, which
+loads the active entry at ``load_active``, the pending entry at ``switch_now`` and the
+pending entry at a decision word with ``tag.active``, each for that word on.
+
 Used lanes
 ~~~~~~~~~~
 
-Lane i of word k takes its error e from a(k). It is used (u = 1) when the ``used`` bit i
-of a(k) is set and the ``erase`` bit i of d(k) is clear, and u = 0 when a(k) is missing.
-The defect detector erases every bit inside a defect and its guards at the framer input,
-and the threshold path erases bits of its own, so none of these lanes contribute. The
-equalizer alone does not clear ``used`` inside a dropout, which is why the check reads the
-erasures of the framer-input word.
+The residual depends on the ``detect.detector`` field of the working copy of word k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - Mean lanes and their value
+     - Square lanes and their value
+   * - Viterbi
+     - the square lanes, with e
+     - ``used`` of b(k), with e the branch error of b(k)
+   * - threshold
+     - the transition lanes of x(k), with the crossing value
+     - ``used`` of a(k), with e the LMS error of a(k)
+
+A lane counts only when the ``erase`` bit i of d(k) is clear. The defect detector erases
+every bit inside a defect and its guards at the framer input, and the threshold path
+erases bits of its own, so none of these lanes contribute. The error words do not clear
+``used`` inside a dropout, which is why the check reads the erasures of the framer-input
+word.
 
 Per-word contributions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With c(e) = e clipped to the range -255 to 255::
+With y the value of a mean lane and c(e) = e clipped to the range -255 to 255::
 
-    s1(k) = sum over used lanes of e            (13-bit signed)
-    s2(k) = sum over used lanes of c(e)^2       (18-bit, at most 4 * 65025)
-    n(k)  = number of used lanes                (0 to 4)
+    s1(k) = sum over mean lanes of y            (13-bit signed)
+    m(k)  = number of mean lanes                (0 to 4)
+    s2(k) = sum over square lanes of c(e)^2     (18-bit, at most 4 * 65025)
+    n(k)  = number of square lanes              (0 to 4)
     p(k)  = phase_sum of r(k)
     np(k) = phase_count of r(k)
     v(k)  = violations of r(k)
 
-Note that S1 sums e unclipped and only the square uses the clipped value.
+Note that S1 sums its values unclipped and only the square uses the clipped value.
 
 Windows
 -------
@@ -206,7 +268,7 @@ A window is a run of consecutive words, separate from its neighbours, not slidin
 first word after a reset or a command switch opens a window, and the word after a closing
 word opens the next. Each window accumulates::
 
-    S1 = sum of s1    S2 = sum of s2    N  = sum of n
+    S1 = sum of s1    M  = sum of m     S2 = sum of s2    N  = sum of n
     P  = sum of p     Np = sum of np    V  = sum of v
 
 It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
@@ -239,11 +301,11 @@ working copy:
      - Fails when
      - Response
    * - mean
-     - abs(S1) > ``mean_limit`` * N
-     - erase only
+     - M > 0 and abs(S1) > ``mean_limit`` * M
+     - erase, escalate
    * - mean square
      - S2 > 64 * ``msq_limit`` * N
-     - erase, re-init ``taps`` and ``levels``
+     - erase, escalate
    * - phase
      - Np > 0 and abs(P) > ``phase_limit`` * Np
      - erase only
@@ -252,11 +314,8 @@ working copy:
      - erase only
 
 Phase and violation failures erase only, because loss of lock stays with the timing
-loop's own monitors. A mean failure erases only as well. We tried restarting the baseline
-on it, from the envelope mid-point and from other values, and on the model the restarted
-baseline kept failing wherever the offset was real (marks 10 % long or short, frame-boundary
-switches) and broke lock, while the crossing term takes a true DC step by itself. The
-baseline is still restarted at a loss of lock.
+loop's own monitors. A mean or mean-square failure is escalated as described in
+`Settle time and escalation`_.
 
 Settle count
 ~~~~~~~~~~~~
@@ -276,13 +335,62 @@ until SETTLE judged windows in a row have passed, and those windows are erased t
 Skipped windows neither count nor break the run. A verdict never has ``erase`` = 0 while
 s is above zero.
 
+Settle time and escalation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settle time H counts words down from ``LQC_SETTLE_WORDS`` (512) to 0. H is set to 512
+after a reset, by ``load_active``, at a command switch, and whenever the check issues a
+re-init or a restart. When a judged window closes, H is lowered by the window's word
+count, but not below 0, so acquisition, defects and blind windows do not use up the
+settle time. The window is inside the settle time when H was above 0 before that step.
+
+A judged window that fails its mean or mean-square test outside the settle time
+escalates. The escalation state E is one of three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - Response to a failure outside the settle time
+     - Next E
+   * - re-init
+     - re-init of ``taps`` and ``levels`` when the mean square failed, none for a mean
+       failure alone, and H = 512 in both cases
+     - restart
+   * - restart
+     - ``restart_o`` and ``quality_restart_o`` for one clock, H = 512
+     - spent
+   * - spent
+     - none, the window only erases
+     - spent
+
+E returns to re-init after a reset, at ``load_active``, at a command switch, and with
+every verdict that has ``erase`` = 0. That verdict is the only rearming event in
+operation, so a restart is followed by another only after the check has let bits through
+again. A failure inside the settle time, a skipped window and a loss of lock leave E
+alone.
+
+A mean failure does not restart the baseline on its own. On the model a baseline restarted
+from the envelope mid-point with the timing loop in TRACK broke lock
+(``top_asym_pos_bypass_ARC`` lost lock 50 words after it), and so did a re-init of every
+loop in TRACK on 30 of 72 runs (see `Calibration`_). The baseline restarts only through
+acquisition, where every loop starts again.
+
+The timing loop answers ``restart_i`` by leaving for FREQ_ACQ at its next decision word,
+and that word is a loss of lock, so every adaptive loop is re-initialized by the rule
+below. If the residual is still out of range after the restart, every later window fails
+or is skipped and E stays spent, so the bits stay erased and nothing is restarted again.
+This state is allowed and reported: ``CNT_QUALITY_RESTART`` and ``CNT_QUALITY_FAIL``
+keep counting, and ``STATUS.QUALITY_OK`` stays low. Software leaves it with a mode load or
+a soft reset.
+
 Re-initialization
 ~~~~~~~~~~~~~~~~~
 
 A re-init is issued by a word, never by a clock, in two cases:
 
-- a judged window fails its mean-square test, issued by its closing word, which
-  re-initializes the taps and the levels;
+- a judged window that fails its mean-square test escalates with E = re-init, issued by
+  its closing word, which re-initializes the taps and the levels;
 - loss of lock: a word whose residual has ``lost`` set. It re-initializes the baseline,
   the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
   state is not a loss of lock, because the timing loop does not set ``lost`` for it.
@@ -311,8 +419,9 @@ For each word k, in this order:
 3. the loss-of-lock rule, which may issue a re-init and set s = SETTLE;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
 5. the word's contributions added to the open window;
-6. if the word closes the window, the judgement, the verdict, the settle update and any
-   re-init of the window.
+6. if the word closes the window, the blind test, the settle time, the judgement, the
+   verdict, the settle update and any escalation of the window;
+7. H = 512 if the word issued a re-init.
 
 Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
 and the window is skipped.
@@ -335,12 +444,15 @@ covered by the next verdict, which erases them because s = SETTLE.
      - one clock with the verdict of every failing judged window
    * - ``quality_reinit_o``
      - one clock with every valid ``reinit_o``
+   * - ``restart_o``, ``quality_restart_o``
+     - one clock with the verdict of a window that escalates with E = restart
    * - ``quality_ok_o``
      - level, 1 when the latest verdict had ``erase`` = 0, 0 after a reset or a command
        switch until such a verdict
 
-In the top level ``quality_fail`` and ``quality_reinit`` go to ``hw_events_t`` and
-``quality_ok`` to ``hw_status_t``.
+In the top level ``quality_fail``, ``quality_reinit`` and ``quality_restart`` go to
+``hw_events_t``, ``quality_ok`` to ``hw_status_t`` and ``restart_o`` to ``restart_i`` of
+the timing loop.
 
 Restarts and mode switching
 ---------------------------
@@ -352,16 +464,25 @@ Restarts and mode switching
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
      - every register to its reset value, delay lines empty, no open window, no re-init,
-       s = 15, ``quality_ok_o`` = 0
+       s = 15, H = 512, E = re-init, no crossing history, ``quality_ok_o`` = 0
    * - ``load_active``
-     - working copy from the active entry, s = SETTLE
+     - working copy from the active entry, s = SETTLE, H = 512, E = re-init
    * - ``switch_now``
      - restart at the switch word: working copy from the pending entry as it was at
-       ``switch_now``, the open window discarded, s = SETTLE, no re-init outstanding,
-       ``quality_ok_o`` = 0
+       ``switch_now``, the open window discarded, s = SETTLE, H = 512, E = re-init, no
+       re-init outstanding, ``quality_ok_o`` = 0; no verdict of a window that closed on a word
+       that arrived at or before ``switch_now``
    * - word with ``tag.active``
      - working copy from the pending entry for this word and every later one, the open
        window continues
+
+The framer flushes its delay line at ``switch_now``, and the words that arrived at or
+before that clock leave no bit. The unit tags every word with an epoch that flips at
+``switch_now`` and drops, at ``verdict_o``, the verdict of a window whose closing word
+belongs to an older epoch. Without this a verdict of such a window, which the check gives
+two words after its closing word, would reach the framer after the flush, stay at the
+head of its queue and leave the next word uncovered. The window is still judged, and its
+events and settle update happen as usual.
 
 The switch word is the decision word that arrives at the timing loop in the clock of
 ``switch_now``, or the first one after it when none arrives in that clock. It is the word
@@ -370,7 +491,7 @@ is not a loss of lock. Windows after a command switch are skipped until
 the loop is back in TRACK, and SETTLE windows must pass after that.
 
 The entry is staged at ``switch_now`` and applied when the switch word reaches the check,
-12 words later. A second command switch before that applies its own entry to both switch
+14 words later. A second command switch before that applies its own entry to both switch
 words. The words between them are in acquisition and erased either way, but the window
 boundaries then follow the second entry.
 
@@ -385,8 +506,10 @@ A latency of n words plus c clocks means that the output for input word k is val
 clocks after the clock in which input word k + n arrived. The detector select passes word
 k 14 words plus 6 clocks after the equalizer's input word k (``VIT_PATH_WORDS``,
 ``VIT_PATH_CLOCKS``), and ``sw_defect`` registers it once more, so ``detect_i`` carries
-word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays the
-other streams by parameters that the top level sets from the unit pages:
+word k 14 words plus 7 clocks after the equalizer's input word k. The unit delays
+``detect_i`` by ``CHECK_WORDS`` (2) words and 0 clocks, so that word k is stepped in the
+clock in which word k + 2 arrives, and the other streams by parameters that the top level
+sets from the unit pages:
 
 .. list-table::
    :header-rows: 1
@@ -395,23 +518,33 @@ other streams by parameters that the top level sets from the unit pages:
      - Parameter
      - Words
      - Clocks
-   * - ``residual_i``
+   * - ``residual_i`` with the crossings
      - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
-     - 12
+     - 14
      - 3
    * - ``adeq_error_i``
      - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
-     - 12
+     - 14
+     - 2
+   * - ``branch_error_i``
+     - ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``
+     - 0
      - 2
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
-detector gives 2 words plus 2 clocks after its input, so 12 words plus 3 clocks meet
-``detect_i``. The equalizer gives its output word 4 clocks after its input word and the
-error word 1 word plus 1 clock after that. The error word of equalizer word j carries the
-index of word j - 1, so it must meet framer-input word j - 1, and 12 words plus 2 clocks
-do that. The first error word after a reset belongs to the word before the first
-framer-input word, so the unit drops it before the delay line. The assertions on the index
-flag any other latency in the first word.
+detector gives 2 words plus 2 clocks after its input, so 14 words plus 3 clocks meet the
+stepped word. The crossings are formed in the clock of the decision word and wait 2
+clocks to join the residual. The equalizer gives its output word 4 clocks after its input
+word and the error word 1 word plus 1 clock after that. The error word of equalizer word j
+carries the index of word j - 1, so it must meet stepped word j - 1, and 14 words plus 2
+clocks do that. The first error word after a reset belongs to the word before the first
+framer-input word, so the unit drops it before the delay line.
+
+The Viterbi gives the branch error of decided word j 1 clock after its input word j + 16
+(:doc:`viterbi`, Branch error), and the framer-input word j + 2 arrives 3 clocks after
+that input word, so 2 clocks meet the stepped word j. The Viterbi's branch error words
+that meet no stepped word, such as the first one after a reset, are ignored. The
+assertions on the index flag any other latency in the first word.
 
 Arithmetic
 ----------
@@ -429,6 +562,10 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - -4096 to 4092
      - -131072 to 130944
      - 18 bits signed
+   * - M
+     - 0 to 4
+     - 0 to 128
+     - 8 bits
    * - S2
      - 0 to 260100
      - 0 to 8323200 (below 2^23)
@@ -450,7 +587,7 @@ At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
      - 32
      - 6 bits
 
-The limit products are formed at full width: ``mean_limit`` * N and ``phase_limit`` * Np
+The limit products are formed at full width: ``mean_limit`` * M and ``phase_limit`` * Np
 as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
 the comparisons are exact for any 8-bit field.
 
@@ -467,10 +604,10 @@ Latency and margins
      - 0
      - 2
    * - closing word on ``detect_i`` to its ``verdict_o``
-     - 0
+     - 2
      - 4
-   * - issuing word on ``detect_i`` to ``reinit_o`` and the events
-     - 0
+   * - issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events
+     - 2
      - 4
 
 The four clocks are the lane selection and squares, the per-word sums and accumulation,
@@ -480,13 +617,13 @@ could take more clocks, but one is enough.
 
 The framer's back is 72 words behind its front. The first bits of a window leave the back
 72 - W words after its closing word enters, at least 40 words at W = 32, and the verdict
-needs 4 clocks, at most 4 words. That leaves a margin of at least 36 words.
+needs 2 words plus 4 clocks, at most 6 words. That leaves a margin of at least 34 words.
 
 The re-init index lies 32 words ahead of the issuing word. When ``reinit_o`` is valid,
-4 clocks after word k entered the check and so at most 4 words later, the Viterbi detector
-has accepted at most word k + 21 and the equalizer at most k + 25. The baseline loop,
-1 word plus 2 clocks ahead of the equalizer, has accepted at most word k + 28, so every
-unit gets the request at least 3 words before the word it applies to.
+4 clocks after word k + 2 entered the check and so at most 6 words after word k, the
+Viterbi detector has accepted at most word k + 23 and the equalizer at most k + 27. The
+baseline loop, 1 word plus 2 clocks ahead of the equalizer, has accepted at most word
+k + 30, so every unit gets the request at least 1 word before the word it applies to.
 
 Recommended settings
 --------------------
@@ -506,22 +643,107 @@ calibrated on the model's top-level streams:
    * - ``viol_limit``
      - 8
    * - ``mean_limit``
-     - 16
+     - 12
    * - ``msq_limit``
      - 200 (S2 > 12800 * N)
    * - ``phase_limit``
      - 48
 
-At W = 32 a re-init blinds the check for one window, and the bits of a window still have
-at least 36 words of margin in the framer (see `Latency and margins`_).
+At W = 32 a re-init blinds the check for one window, the settle time covers 16 windows
+(2,048 bits), and the bits of a window still have at least 34 words of margin in the
+framer (see `Latency and margins`_).
+
+Calibration
+-----------
+
+We calibrated the residuals on the bit-true model with ``dv/model/lqc_residuals.py``. It
+runs 20,000-bit streams with either detector and records the sums of every window. The
+healthy set is the streams that must pass: marks 10 % long and 10 % short with the limit
+equalizer on and bypassed, at ``BASELINE_SHIFT`` 8 and ``CROSS_SHIFT`` 7, and clean and
+noisy streams, each on CD8, DVD4, DVD8, BD2, BD4 and ARC (36 streams). The faulty set is a
+baseline 20 units off (a DC step of 20 units at bit 10,000 with the baseline loop off) and
+a DC step of 40 units at good SNR with the loop at the recommended shifts, each on DVD8,
+BD4 and ARC. Commands: ``lqc_residuals.py --record-only --json FILE``, which turns the
+escalation off, then ``lqc_residuals.py report FILE``.
+
+Residuals per mean lane and per square lane at W = 32, healthy set, 5,135 judged windows
+per detector (50th, 99th and 99.9th percentile and maximum):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - abs(S1) / M
+     - S2 / N
+   * - threshold (crossings, LMS square)
+     - 1.4, 7.2, 12.5, 16.7
+     - 1,219, 4,141, 5,278, 5,581
+   * - Viterbi (branch error)
+     - 1.5, 8.5, 10.8, 12.9
+     - 739, 2,614, 3,555, 4,324
+
+The mean-square limit of the recommended settings, 12,800 per lane, stays more than twice
+the healthy maximum with either detector.
+
+With the baseline 20 units off, every judged window that lies wholly after the step reads
+a mean crossing value of at least 15.1 on DVD8, 16.3 on BD4 and 12.8 on ARC, 75 or 76
+windows per row, and the check erases the rest of each stream. With the Viterbi the first
+windows after the step read 19 to 33 per lane. The levels then absorb the offset, as they
+are meant to, and after 26 to 28 failing windows the branch error passes while the
+decisions are right. The DC step of 40 units fails 2 to 5 windows with either detector
+until the baseline loop has followed it. On ARC the step breaks lock with either detector,
+as it does without the check.
+
+Failing windows against ``mean_limit``, healthy set and the windows wholly after the
+20-unit fault (both detectors, 5,135 healthy windows each):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mean_limit``
+     - Healthy failing, threshold
+     - Healthy failing, Viterbi
+     - Fault windows passing, threshold
+   * - 10
+     - 15
+     - 15
+     - 0
+   * - 12
+     - 8
+     - 3
+     - 0
+   * - 14
+     - 2
+     - 0
+     - 3
+   * - 16
+     - 1
+     - 0
+     - 9
+
+So 12 is the largest limit at which every window of the 20-unit fault fails, and it is
+``LQC_MEAN_LIMIT_MAX`` and the recommended value. Its cost on healthy media is 11 windows
+in 10,270, which erase only.
+
+The settle time comes from the same streams with every adaptive loop re-initialized once
+near bit 10,000 while the timing loop stays in TRACK (``lqc_residuals.py --record-only
+--settle``). On the 56 runs that recovered, the first passing judged window ended 33 to 481
+words after the request on the streams with marks 10 % long or short, and at most 993 words
+on the noisy DVD4 stream, which lost lock twice on the way. 30 of the 72 runs lost lock,
+and 16 had no passing window in the 10,000 bits that followed, most of them with marks
+10 % short. So the first escalation re-initializes at most the taps and levels, and every
+loop is re-initialized together only through acquisition. ``LQC_SETTLE_WORDS`` = 512 covers
+the marks streams that recovered. Acquisition does not use it up, because only judged
+windows count. A re-init of the baseline alone or of the taps and levels alone was not
+measured this way.
 
 Worked example
 --------------
 
-Take W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8, ``phase_limit`` = 16 and
-``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used and no bit erased. Words
-0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full window has N = 32, so its
-limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
+Take the Viterbi selected, W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` = 8,
+``phase_limit`` = 16 and ``viol_limit`` = 4, with I(k) = 4k after a reset, every lane used
+and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full
+window has M = N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
 .. list-table::
    :header-rows: 1
@@ -602,11 +824,17 @@ limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
 has a mean error of 700 / 32, about 22 per lane, the signature of a baseline that relocked
-20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2, and it issues
-no re-init. Windows 5 and 6 pass and are erased while s counts down, and window 7 is the
-next unflagged window. Had window 4 also failed its mean-square test, word 39 would have
-issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows 5
-to 8 would have been blind.
+20 units off. Its closing word 39 raises ``quality_fail_o`` and sets s = 2. The settle time
+still has 488 of its 512 words after the reset, because only windows 1 to 3 were judged,
+so the window only erases. Windows 5 and
+6 pass and are erased while s counts down, and window 7 is the next unflagged window.
+
+Had the same failure come after the settle time, word 39 would have started the settle
+time again with E = restart and no re-init. A mean failure 512 judged words later, with
+no unflagged verdict in between, would then have raised ``restart_o``, and a third one
+only erases. Had window 4 failed its mean-square test instead, word 39 would also have
+issued a re-init of the taps and the levels with ``index`` = 156 + 128 = 284, and windows
+5 to 8 would have been blind.
 
 Had the timing loop lost lock with word 25, its residual would carry ``lost`` = 1, and word
 25 would have issued a re-init of all three loops with ``index`` = 100 + 128 = 228 and set
@@ -668,7 +896,9 @@ concurrent assertion in the RTL that every simulation checks.
      - no verdict with ``erase`` = 0 while s > 0, or from a failing, blind or skipped
        window; a failing judged window raises ``quality_fail_o``; a re-init carries
        I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
-       ``quality_ok_o`` follows the latest verdict
+       ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
+       window issues no re-init and no restart; every re-init and restart loads H = 512;
+       at most one restart until an unflagged verdict, a load or a switch word rearms it
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
@@ -683,11 +913,13 @@ concurrent assertion in the RTL that every simulation checks.
 
 The unit testbench ``tb_sw_lqc`` reads stimulus and expected files that
 ``dv/units/lqc/gen_vectors.py`` writes. The generator is a separate per-word
-implementation of this page. It drives the residual, the error stream and the framer-input
-words with the latencies in `Alignment`_ and random bubbles, and it checks every output in
-every clock. Each error stream starts with the word before the first framer-input word,
-with large errors, so the unit fails the test unless it drops it. Each case is ``make
-test-lqc_NAME`` at ``LQC_SEED`` = 1.
+implementation of this page. It drives the decision words, the residual, both error
+streams and the framer-input words with the latencies in `Alignment`_ and random bubbles,
+and it checks every output in every clock. Each LMS error stream starts with the word
+before the first framer-input word, with large errors, so the unit fails the test unless
+it drops it. The cases other than ``crossing`` and ``random`` run with the Viterbi
+selected, where the branch error carries the same offsets as the LMS error. Each case is
+``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -698,123 +930,474 @@ test-lqc_NAME`` at ``LQC_SEED`` = 1.
      - Verdicts
      - Erased
      - Re-inits
+     - Restarts
    * - ``clean``
      - W = 8 and W = 32, index wrap, a soft reset between
-     - 465
+     - 469
      - 21
      - 3
      - 0
+     - 0
    * - ``mean``
-     - a mean error of 20 and of -9, each failing window erased with no re-init
-     - 613
+     - a mean error of 20 and of -9, each failing window erased inside the settle time
+     - 641
      - 25
      - 11
+     - 0
      - 0
    * - ``msq``
      - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
        the bound at ``msq_limit`` 1, which must pass
-     - 476
+     - 491
      - 31
-     - 16
-     - 2
+     - 12
+     - 0
+     - 0
    * - ``phase``
      - a phase bias of 40 per transition
-     - 250
+     - 252
      - 16
      - 7
      - 0
+     - 0
    * - ``viol``
      - up to 3 violations per word
-     - 274
+     - 276
      - 17
      - 8
      - 0
+     - 0
    * - ``settle``
      - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
-     - 384
+     - 388
      - 26
      - 18
      - 0
+     - 0
    * - ``loss``
      - words with ``lost`` leaving TRACK and HOLD for FREQ_ACQ, across the index wrap
-     - 412
+     - 415
      - 30
      - 16
      - 2
+     - 0
    * - ``defect``
-     - partly and fully unused lanes, offset errors inside a defect, a dropout whose
-       lanes the equalizer uses and the framer-input word erases, partly erased words
-     - 448
+     - partly and fully unused lanes, offset errors inside a defect, a dropout whose lanes
+       the error words use and the framer-input word erases, partly erased words
+     - 452
      - 17
      - 9
-     - 1
+     - 0
+     - 0
    * - ``reset``
      - hard and soft resets in mid-traffic
-     - 523
-     - 27
+     - 503
+     - 26
      - 9
-     - 1
+     - 0
+     - 0
    * - ``switch``
      - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit, and
        command switches to a looser one
-     - 687
+     - 709
      - 33
      - 29
      - 0
+     - 0
+   * - ``crossing``
+     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off on
+       PR(a,b,b,a) samples and -20 off on PR(a,b,a) mid-points, partly and fully erased
+       lanes
+     - 490
+     - 31
+     - 23
+     - 0
+     - 0
+   * - ``escalate``
+     - past the settle time: a mean failure, a rearming pass, a mean-square re-init, one
+       restart and later failures that only erase, on both detectors, with a loss of lock
+       after the restart
+     - 3471
+     - 384
+     - 165
+     - 2
+     - 2
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
-       switches and resets, out-of-range entries included
-     - 2449
-     - 123
-     - 111
-     - 5
+       switches, resets and detectors, out-of-range entries included
+     - 3174
+     - 147
+     - 126
+     - 1
+     - 0
 
-``lqc_random`` also passed at ``LQC_SEED`` from 2 to 8, which CI does not run.
+The other seeds of ``lqc_random`` were not run with these rules.
 
-In the top level the index assertions held in the streams below, run against the model
-of the rules on this page. Every beat and every register read-back matched the model.
+The top-level streams below were run with these rules (the measured top-level tests, the
+register tests, the switch tests and the Viterbi tests), each against the model with every
+beat and register read-back compared and the index assertions on. Lock, first unflagged
+bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a measured
+target of the stream failed, and the switch tests check their own targets instead. Every
+stream matched the model. ``top_switch_command`` and the switch streams were run again
+after the rule on flushed verdicts (`Restarts and mode switching`_), and the table shows
+those runs. The other streams were run before that rule, which acts only at a command
+switch, and were not run again.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Clocks
-     - Beats
-     - Erased fraction
-     - Silent errors
-   * - ``top_bd4_clean``
-     - 6035
-     - 619
-     - not measured
-     - not measured
-   * - ``top_dvd8_noisy``
-     - 7682
-     - 619
-     - not measured
-     - not measured
-   * - ``top_vit_bd2_noisy``
-     - 12180
-     - 618
-     - 0.305
+     - Matches the model
+     - Lock (bit)
+     - First unflagged bit
+     - Unflagged wrong bits
+     - Measured targets
+   * - ``top_asym_dc_step_bypass_ARC``
+     - yes
+     - none
+     - none
      - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_ARC_cross``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_ARC_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_bypass_DVD8_cross``
+     - yes
+     - 448
+     - 11,008
+     - 0
+     - met
+   * - ``top_asym_dc_step_bypass_DVD8_shift8``
+     - yes
+     - 19,606
+     - none
+     - 0
+     - missed
+   * - ``top_asym_dc_step_limit_BD4``
+     - yes
+     - 13,694
+     - 17,922
+     - 0
+     - missed
+   * - ``top_asym_dc_step_limit_BD4_cross``
+     - yes
+     - 424
+     - 10,880
+     - 0
+     - met
+   * - ``top_asym_dc_step_limit_BD4_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_BD2``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_BD2_cross``
+     - yes
+     - 496
+     - 3,516
+     - 0
+     - met
+   * - ``top_asym_neg_bypass_BD2_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_DVD8_cross``
+     - yes
+     - 2,072
+     - 4,644
+     - 0
+     - missed
+   * - ``top_asym_neg_bypass_DVD8_shift8``
+     - yes
+     - 2,072
+     - 18,288
+     - 0
+     - met
+   * - ``top_asym_neg_limit_ARC``
+     - yes
+     - 9,981
+     - 14,417
+     - 0
+     - missed
+   * - ``top_asym_neg_limit_ARC_cross``
+     - yes
+     - 6,585
+     - 8,828
+     - 0
+     - missed
+   * - ``top_asym_neg_limit_ARC_shift8``
+     - yes
+     - 19,031
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_ARC``
+     - yes
+     - 18,855
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_ARC_cross``
+     - yes
+     - 1,168
+     - 3,219
+     - 0
+     - met
+   * - ``top_asym_pos_bypass_ARC_shift8``
+     - yes
+     - 19,550
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_bypass_DVD8_cross``
+     - yes
+     - 681
+     - 2,584
+     - 0
+     - met
+   * - ``top_asym_pos_bypass_DVD8_shift8``
+     - yes
+     - 681
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_limit_BD2``
+     - yes
+     - 17,687
+     - none
+     - 0
+     - missed
+   * - ``top_asym_pos_limit_BD2_cross``
+     - yes
+     - 880
+     - 3,772
+     - 0
+     - met
+   * - ``top_asym_pos_limit_BD2_shift8``
+     - yes
+     - none
+     - none
+     - 0
+     - missed
+   * - ``top_defect_acquire_BD2``
+     - yes
+     - 1,177
+     - 3,187
+     - 0
+     - met
+   * - ``top_defect_back_DVD8``
+     - yes
+     - 649
+     - 2,906
+     - 0
+     - met
+   * - ``top_defect_back_expire_DVD8``
+     - yes
+     - 11,361
+     - 14,810
+     - 0
+     - met
+   * - ``top_defect_long_BD2``
+     - yes
+     - 12,317
+     - 16,175
+     - 0
+     - met
+   * - ``top_defect_sync_DVD8``
+     - yes
+     - 636
+     - 2,922
+     - 0
+     - met
+   * - ``top_dropout_BD2``
+     - yes
+     - 452
+     - 3,796
+     - 0
+     - met
    * - ``top_dropout_DVD8``
-     - 7614
-     - 620
-     - 0.166
+     - yes
+     - 512
+     - 2,619
      - 0
+     - met
+   * - ``top_dropout_sync_ARC``
+     - yes
+     - 1,184
+     - 4,741
+     - 0
+     - met
+   * - ``top_dropout_sync_BD4``
+     - yes
+     - 623
+     - 3,965
+     - 0
+     - met
+   * - ``top_dropout_sync_CD24``
+     - yes
+     - 448
+     - 1,453
+     - 0
+     - met
+   * - ``top_dropout_sync_DVD8``
+     - yes
+     - 521
+     - 2,911
+     - 0
+     - met
+   * - ``top_false_match_ARC``
+     - yes
+     - none
+     - none
+     - 0
+     - met
+   * - ``top_false_match_BD4``
+     - yes
+     - none
+     - none
+     - 0
+     - met
+   * - ``top_lock_ARC_ci``
+     - yes
+     - 2,483
+     - 6,014
+     - 0
+     - met
    * - ``top_lock_CD8_ci``
-     - 135426
-     - 1917
-     - 0.031
+     - yes
+     - 984
+     - 1,847
      - 0
+     - met
+   * - ``top_lock_slow_BD1_ci``
+     - yes
+     - 867
+     - 4,082
+     - 0
+     - met
+   * - ``top_lock_slow_DVD8_ci``
+     - yes
+     - 909
+     - 3,154
+     - 0
+     - met
+   * - ``top_switch_late_arm``
+     - yes
+     - 448
+     - 17,152
+     - 0
+     - not measured
+   * - ``top_switch_pair_ARC_ARC``
+     - yes
+     - 4,536
+     - 6,548
+     - 0
+     - not measured
+   * - ``top_switch_pair_BD4_DVD8``
+     - yes
+     - 543
+     - 13,695
+     - 0
+     - not measured
+   * - ``top_switch_pair_CD24_BD2``
+     - yes
+     - 448
+     - 14,720
+     - 0
+     - not measured
+   * - ``top_switch_ratio``
+     - yes
+     - 448
+     - 16,128
+     - 0
+     - not measured
+   * - ``top_switch_reset_after``
+     - yes
+     - 16,973
+     - 17,510
+     - 0
+     - not measured
+   * - ``top_switch_reset_before``
+     - yes
+     - 15,955
+     - 18,702
+     - 0
+     - not measured
+   * - ``top_switch_round_trip``
+     - yes
+     - 1,156
+     - 4,000
+     - 0
+     - not measured
+   * - ``top_vit_bd2_clean``
+     - yes
+     - 616
+     - 3,220
+     - 0
+     - met
+   * - ``top_vit_bd2_noisy``
+     - yes
+     - 711
+     - 4,051
+     - 0
+     - met
+   * - ``top_vit_dvd4_clean``
+     - yes
+     - 448
+     - 2,251
+     - 0
+     - met
+   * - ``top_vit_dvd4_noisy``
+     - yes
+     - 723
+     - 2,488
+     - 0
+     - met
+   * - ``top_vit_lock_ARC``
+     - yes
+     - 1,860
+     - 4,066
+     - 0
+     - met
+   * - ``top_vit_soft_reset``
+     - yes
+     - 9,084
+     - 11,173
+     - 0
+     - met
+   * - ``top_vit_switch_round_trip``
+     - yes
+     - 733
+     - 11,521
+     - 0
+     - not measured
+   * - ``top_vit_switch_target``
+     - yes
+     - 436
+     - 16,256
+     - 0
+     - met
 
-The index assertions also held, and every beat and read-back matched the model, in
-``top_soft_reset``, ``top_switch_command``, ``top_switch_frame``, ``top_switch_soft_reset``,
-``top_vit_soft_reset``, ``top_reset_traffic``, ``top_bubbles``, ``top_adapt_limits``,
-``top_random_21``, ``top_defect_long_BD2``, ``top_dropout_BD2``, ``top_dropout_sync_DVD8``,
-``top_err_dropout``, ``top_lock_ARC_ci``, ``top_lock_slow_BD1_ci``, ``top_vit_lock_ARC``,
-``top_switch_pair_BD4_DVD8``, ``top_defect_back_DVD8``, ``top_bright_BD4``,
-``top_asym_dc_step_bypass_ARC``, ``top_asym_dc_step_limit_BD4`` and
-``top_vit_switch_round_trip``. The last three miss their measured targets on the model
-too, as listed in ``dv/known_failures.txt``. The other top-level streams have not been run
-with these rules.
+
+``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset``,
+``top_reg_switch_rules``, ``top_switch_command``, ``top_switch_frame``,
+``top_switch_soft_reset``, ``top_switch_target`` and ``top_vit_pinned`` matched the model
+and measure no lock. The
+other top-level streams have not been run with these rules.

@@ -277,7 +277,7 @@ static void first_access(void) {
 }
 
 static void slave_errors(void) {
-  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0088,
+  static const uint32_t unmapped[] = {0x002C, 0x0034, 0x0038, 0x003C, 0x006C, 0x0090,
                                       0x009C, 0x00CC, 0x00F8, 0x00FC, 0x0540, 0x05FC,
                                       0x0FFC, 0x2000, 0xFFFC};
   static const int reserved_words[] = {27, 47, 58, 63};
@@ -366,7 +366,9 @@ static void slave_errors(void) {
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
   expect(MODE_WORD(3, WORD_LQC_CTRL), 0x00000204);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x0041FF20);
-  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040FF1F);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x0040FF0C);
+  sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F0D);
+  expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F00u | SW_PRML_LQC_MEAN_LIMIT_MAX);
   sw_apb_write((int)MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   expect(MODE_WORD(3, WORD_LQC_LIMIT), 0x00403F09);
   write_strobe(MODE_WORD(3, WORD_LQC_LIMIT), 0x00000000, 0x6);

@@ -11,21 +11,23 @@ module sw_vit_levels
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           soft_rst_i,
-    input  logic                           advance_i,
-    input  logic                           reload_i,
-    input  level_table_t                   reload_levels_i,
-    input  logic         [THRESHOLD_W-1:0] reload_threshold_i,
-    input  logic                           reinit_i,
-    input  logic                           freeze_i,
-    input  sample_t      [      STEPS-1:0] sample_i,
-    input  logic         [      STEPS-1:0] sample_ok_i,
-    input  logic                           decided_valid_i,
-    input  lane_mask_t                     decided_i,
-    output level_table_t                   levels_o,
-    output level_table_t                   home_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              soft_rst_i,
+    input  logic                              advance_i,
+    input  logic                              reload_i,
+    input  level_table_t                      reload_levels_i,
+    input  logic            [THRESHOLD_W-1:0] reload_threshold_i,
+    input  logic                              reinit_i,
+    input  logic                              freeze_i,
+    input  sample_t         [      STEPS-1:0] sample_i,
+    input  logic            [      STEPS-1:0] sample_ok_i,
+    input  logic                              decided_valid_i,
+    input  lane_mask_t                        decided_i,
+    input  bit_index_t                        decided_index_i,
+    output level_table_t                      levels_o,
+    output level_table_t                      home_o,
+    output detector_error_t                   error_o
 );
 
   typedef logic signed [ERRSUM_W-1:0] errsum_t;
@@ -41,12 +43,17 @@ module sw_vit_levels
   logic decided_prev_valid_q;
   lane_mask_t decided_q;
   lane_mask_t decided_prev_q;
+  bit_index_t decided_index_q;
 
   // Error sums
   logic [BRANCHES-1:0] hit_q;
   logic [BRANCHES-1:0] hit_d;
   errsum_t [BRANCHES-1:0] errsum_q;
   errsum_t [BRANCHES-1:0] errsum_d;
+  detector_error_t error_q;
+  detector_error_t error_d;
+  logic [STEPS-1:0] step_used;
+  logic signed [STEPS-1:0][ERROR_W-1:0] step_error;
 
   // Table
   logic restart;
@@ -97,6 +104,7 @@ module sw_vit_levels
     if (advance_i && decided_valid_i) begin
       decided_q <= decided_i;
       decided_prev_q <= decided_q;
+      decided_index_q <= decided_index_i;
     end
   end
 
@@ -113,6 +121,12 @@ module sw_vit_levels
       for (int index = 0; index < BRANCHES; index++) begin
         step_hit[step][index] = decided_prev_valid_q && line_ok_q[SAMPLE_LINE_WORDS-1][step] &&
             (branch == index);
+      end
+      step_used[step]  = |step_hit[step];
+      step_error[step] = '0;
+      if (branch != NO_BRANCH) begin
+        step_error[step] = ERROR_W'(line_sample_q[SAMPLE_LINE_WORDS-1][step]) -
+            ERROR_W'(level_q[branch]);
       end
     end
     for (int index = 0; index < BRANCHES; index++) begin
@@ -137,6 +151,32 @@ module sw_vit_levels
       hit_q <= '0;
     end else if (advance_i) begin
       hit_q <= hit_d;
+    end
+  end
+
+  // Branch error of the decided word, for the lock-quality check. The register is written
+  // whole in every clock. With field writes to it the Verilator top-level model decided
+  // wrong bits far from this unit (top_bd4_clean), so keep it that way.
+  always_comb begin
+    logic signed [STEPS-1:0][ERROR_W-1:0] used_error;
+    for (int step = 0; step < STEPS; step++) begin
+      used_error[step] = step_used[step] ? step_error[step] : '0;
+    end
+    error_d = '{
+        valid: decided_valid_q,
+        index: decided_index_q,
+        error: used_error,
+        used: step_used
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else if (soft_rst_i || !advance_i) begin
+      error_q <= '0;
+    end else begin
+      error_q <= error_d;
     end
   end
 
@@ -197,6 +237,7 @@ module sw_vit_levels
 
   assign levels_o = level_q;
   assign home_o   = home_q;
+  assign error_o  = error_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */
@@ -229,6 +270,7 @@ module sw_vit_levels
   end
 `endif
   `SW_ASSERT_KNOWN(levels_known, levels_o)
+  `SW_ASSERT_KNOWN(error_valid_known, error_o.valid)
   `SW_ASSERT(reinit_restores_home, reinit_only |=> levels_o == $past(home_q) && acc_q == '0)
   /* verilator lint_on SYNCASYNCNET */
 

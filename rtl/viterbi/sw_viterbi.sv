@@ -12,21 +12,22 @@ module sw_viterbi
   import sw_pkg::*;
   import sw_vit_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            soft_rst_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              soft_rst_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the target, levels, threshold and strobes are used
-    input  mode_ctrl_t                                      mode_ctrl_i,
-    input  mode_cfg_t                                       cfg_active_i,
-    input  mode_cfg_t                                       cfg_pending_i,
-    input  adapt_ctrl_t                                     adapt_ctrl_i,
-    input  defect_state_t                                   defect_i,
-    input  adapt_reinit_t                                   reinit_i,
+    input  mode_ctrl_t                                        mode_ctrl_i,
+    input  mode_cfg_t                                         cfg_active_i,
+    input  mode_cfg_t                                         cfg_pending_i,
+    input  adapt_ctrl_t                                       adapt_ctrl_i,
+    input  defect_state_t                                     defect_i,
+    input  adapt_reinit_t                                     reinit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bit_word_t                                       eq_word_i,
-    output detect_word_t                                    detect_o,
-    output vit_margin_t                                     margin_o,
-    output logic signed   [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
+    input  bit_word_t                                         eq_word_i,
+    output detect_word_t                                      detect_o,
+    output vit_margin_t                                       margin_o,
+    output detector_error_t                                   error_o,
+    output logic signed     [VIT_LEVELS-1:0][VIT_LEVEL_W-1:0] levels_o
 );
 
   logic advance;
@@ -41,6 +42,8 @@ module sw_viterbi
   level_table_t home_levels;
   logic reinit_due;
   logic reinit_word;
+  logic reinit_drop_q;
+  detector_error_t level_error;
 
   logic switch_waiting_q;
   logic switch_second_q;
@@ -253,9 +256,28 @@ module sw_viterbi
       .sample_ok_i       (step_ok),
       .decided_valid_i   (meta_valid_q[META_WORDS-1]),
       .decided_i         (decided),
+      .decided_index_i   (meta_data_q[META_WORDS-1].index),
       .levels_o          (levels),
-      .home_o            (home_levels)
+      .home_o            (home_levels),
+      .error_o           (level_error)
   );
+
+  // A re-init drops the samples of its own clock, also when a command load shares the clock,
+  // but a load alone drops only those of later clocks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reinit_drop_q <= 1'b0;
+    end else begin
+      reinit_drop_q <= advance && reinit_due;
+    end
+  end
+
+  assign error_o = '{
+          valid: level_error.valid,
+          index: level_error.index,
+          error: level_error.error,
+          used: reinit_drop_q ? '0 : level_error.used
+      };
 
   assign levels_o = levels;
 

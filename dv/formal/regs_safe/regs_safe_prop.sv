@@ -62,7 +62,7 @@ module regs_safe_prop
         && cfg.defect.bright_hyst >= 10'd64
         && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5
         && cfg.lqc.settle_windows >= 4'd1
-        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd31
+        && cfg.lqc.mean_limit >= 8'd1 && cfg.lqc.mean_limit <= 8'd12
         && cfg.lqc.msq_limit >= 8'd1
         && cfg.lqc.phase_limit >= 8'd1 && cfg.lqc.phase_limit <= 8'd64
         && (cfg.asym.baseline_shift == 5'd0 || cfg.asym.baseline_shift >= 5'd8)

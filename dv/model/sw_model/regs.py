@@ -113,6 +113,7 @@ IRQ_BITS = {
     "capture_done": 13,
     "quality_fail": 14,
     "cfg_refused": 15,
+    "quality_restart": 16,
     "acq_restart": 17,
 }
 
@@ -130,6 +131,7 @@ COUNTERS = [
     ("CNT_VIT_DIS", "vit_disagree", 48),
     ("CNT_QUALITY_FAIL", "quality_fail", 32),
     ("CNT_QUALITY_REINIT", "quality_reinit", 32),
+    ("CNT_QUALITY_RESTART", "quality_restart", 32),
     ("CNT_ACQ_RESTART", "acq_restart", 32),
 ]
 WIDE_COUNTERS = ("CNT_ADC_CLIP", "CNT_RLL_CORR", "CNT_VIT_DIS")
@@ -164,6 +166,7 @@ GLOBALS = {
     "CNT_QUALITY_REINIT": 0x07C,
     "DEFECT_LAST": 0x080,
     "BASELINE": 0x084,
+    "CNT_QUALITY_RESTART": 0x088,
     "CNT_ACQ_RESTART": 0x08C,
     **{f"EQ_TAP{k}": 0x0A0 + 4 * k for k in range(F.EQ_TAPS)},
     **{f"VIT_LEVEL{k}": 0x0D0 + 4 * k for k in range(VIT_LEVELS)},
@@ -195,7 +198,7 @@ DEF_BRIGHT_HYST_MIN = 64
 LQC_WINDOW_SHIFT_MIN = 3
 LQC_WINDOW_SHIFT_MAX = 5
 LQC_SETTLE_MIN = 1
-LQC_MEAN_LIMIT_MAX = 31
+LQC_MEAN_LIMIT_MAX = 12
 LQC_MSQ_LIMIT_MAX = 255
 LQC_PHASE_LIMIT_MAX = 64
 ASYM_BASELINE_SHIFT_MIN = 8
