@@ -6,9 +6,10 @@ Each case was worked step by step through the plan, and only faults that could b
 with a failing case were kept. Later changes to the architecture were reviewed the same
 way: the NCO redesign as a time accumulator (NCO-1 to NCO-5), the crossing term of
 the baseline loop (BASE-1 and BASE-2) and the lock-quality check with its operating point
-and safe settings (LQ-1 to LQ-5), and timing at the operating point (OP-5). The table gives each failing case, its severity, the
-fix that went into the specification, and the test or run that covers it. A test runs
-with ``make test-<name>`` and a proof under ``make formal``.
+and safe settings (LQ-1 to LQ-5), and timing at the operating point (OP-1 to OP-5). The
+table gives each failing case, its severity, the fix that went into the specification, or
+the reason why there is none yet, and the test or run that covers it. A test runs with
+``make test-<name>`` and a proof under ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +307,48 @@ with ``make test-<name>`` and a proof under ``make formal``.
      - ``lqc_mean``, ``lqc_msq``, ``lqc_loss``, proof ``lqc_judge``, ``adeq_reinit``,
        ``viterbi_reinit``, ``asym_reinit``, ``top_defect_acquire_BD2``, and every
        top-level stream test
+   * - OP-1
+     - A fallback to threshold decisions while the Viterbi levels settle slips at the
+       operating point. DVD8 at 11 dB in TRACK, then a frame-boundary switch or a level
+       re-init: the detector falls back, the loop slips and the framer fills or drops
+       bits.
+     - high
+     - Not built. The phase detector takes threshold decisions in every state, so the loop
+       does not hold lock at the operating point at all. The tentative-decision source
+       with no fallback is the intended fix (README, Known issues).
+     - ``top_op_lock_DVD8``, ``top_op_lock_BD4``, ``top_op_lock_ARC``, known failures
+   * - OP-2
+     - A re-init that fires again on every failing window never converges. Marks 10 %
+       long on DVD8 after a load: the residual starts out of range, each window reloads
+       levels and taps, and the stream stays erased though its bits are right.
+     - high
+     - After any load, switch, re-init or restart the check erases for
+       ``LQC_SETTLE_WORDS`` (512) judged words without escalating. The first failure after
+       that re-initializes the taps and levels on a mean-square failure, the next one
+       restarts acquisition once, and only a passing window re-arms it
+       (:doc:`units/lqc`, Settle time and escalation).
+     - ``lqc_escalate``, ``lqc_settle``, proof ``lqc_judge`` (no re-init or restart inside
+       the settle time, at most one restart until re-armed), ``top_asym_pos_bypass_DVD8_cross``,
+       ``top_asym_pos_bypass_ARC_cross``
+   * - OP-3
+     - The loss tests beat the defect flag. BD4 at 10.3 dB in TRACK, a 500-bit dropout:
+       raw violations pass their noise rate within one window before the envelope flag
+       rises, the window declares a loss and the loop reacquires instead of coasting.
+     - high
+     - Not built. Loss verdicts are not yet held back by the defect detector's latency.
+       At good SNR the defect flag comes first and the dropout tests pass.
+     - ``top_op_dropout_DVD8``, ``top_op_dropout_BD4``, ``top_op_dropout_ARC``, known
+       failures
+   * - OP-4
+     - A DC step is still a loss of lock. DVD8 at 11 dB in TRACK, a 40-unit step: spaces
+       fall below the minimum run in the raw slicer bits, the violation rate counts as
+       timing evidence, and in FREQ_ACQ stage 1 reads the imbalance as a clock error.
+     - high
+     - Not built. Violations are not yet counted for marks and spaces apart, so an
+       archive DC step at the recommended shifts breaks lock and stage 1 runs to the
+       clamp. Every bit after the step is erased.
+     - ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``, known
+       failures, and ``top_lqc_dc_step_thr``, ``top_lqc_dc_step_vit``
    * - OP-5
      - HOLD and the no-progress timer ignored acquisition. BD4 from +2 % with a 200-bit
        dropout in FREQ_ACQ left for TRACK with an unconverged integrator, and a timer
