@@ -273,9 +273,12 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. Only ``sw_regs`` ran with the routing layer setting above. The
-other five ran on earlier RTL without that setting and were not rerun on the current
-design, and ``sw_timing_loop`` also ran with earlier constraints.
+with every net routed. ``sw_qmon`` and ``sw_out_fifo`` ran on this release's RTL with the
+routing layer setting above. ``sw_regs`` ran with that setting on earlier RTL, the other
+four ran on earlier RTL without it, and ``sw_timing_loop`` also ran with earlier
+constraints. None of these five was rerun on the current design. Cells and area are
+counted after routing without filler cells, the area including the RAM macro where there
+is one.
 
 .. list-table::
    :header-rows: 1
@@ -285,43 +288,48 @@ design, and ``sw_timing_loop`` also ran with earlier constraints.
      - Worst setup slack
      - Worst hold slack
      - Constraints
+   * - ``sw_qmon`` with the RAM macro
+     - 0
+     - +0.837 ns
+     - +0.022 ns
+     - current constraints and RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is
+       the macro)
+   * - ``sw_out_fifo``
+     - 0
+     - +4.458 ns
+     - +0.151 ns
+     - current constraints and RTL (5,029 cells, 117,259 um2)
    * - ``sw_timing_loop``
      - 0
      - +0.996 ns
      - +0.057 ns
-     - earlier
+     - earlier constraints and RTL
    * - ``sw_defect``
      - 0
      - +3.289 ns
      - +0.122 ns
-     - current (+3.260 and +0.154 ns with the earlier ones)
-   * - ``sw_out_fifo``
-     - 0
-     - +4.237 ns
-     - +0.151 ns
-     - current
+     - current constraints, earlier RTL (+3.260 and +0.154 ns with the earlier
+       constraints)
    * - ``sw_detect``
      - 0
      - +2.506 ns
      - +0.108 ns
-     - current
+     - current constraints, earlier RTL
    * - ``sw_asym``
      - 0
      - +0.706 ns
      - +0.118 ns
-     - current
+     - current constraints, earlier RTL
    * - ``sw_regs``
      - 0
      - +0.953 ns
      - +0.140 ns
-     - current, on this release's RTL except the lock-quality clamp maxima of 31 and 255
-       (21,801 cells, 440,046 um2)
+     - current constraints, earlier RTL (21,801 cells, 440,046 um2)
 
 Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
 setting above it had 5,755 detailed-routing violations left after three passes, when the
 run was stopped, and with the stock layer setting 12,719 after two. The front end,
-interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check have not
-been laid out.
+interpolator, equalizer, Viterbi detector and lock-quality check have not been laid out.
 
 Gate-level checks
 -----------------
