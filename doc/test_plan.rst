@@ -30,14 +30,18 @@ Accuracy            Viterbi within 0.5 dB of a floating-point MLSE at a BER of 1
 Defect recovery     dropout up to 500 bits, no slip, valid bits within 300 bits, every wrong
                     bit inside erased: ``top_dropout_*``, ``top_bright_BD4``,
                     ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``, ``top_err_dropout``,
-                    ``top_defect_target_<row>`` (``make targets-defect``)
+                    ``top_defect_target_<row>`` (``make targets-defect``), and at the
+                    operating point ``top_op_dropout_*``
 Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_switch_frame``,
                     ``top_switch_target``, ``top_switch_ratio``, ``top_cd_sync_alias_*``,
                     ``top_switch_round_trip``, ``top_switch_late_arm``,
                     ``top_vit_switch_round_trip``, ``top_switch_pair_*``
 Silent failure      no unflagged wrong bit that noise does not explain (:doc:`datapath`):
                     ``top_false_match_*``, ``top_dropout_sync_*``, the asymmetry streams,
-                    ``make targets-sweep``
+                    ``top_lqc_*``, ``top_op_*``, ``make targets-sweep``
+Lock at the         lock and dropout recovery at each target row's operating point with the
+operating point     Viterbi selected: ``top_op_lock_*``, ``top_op_dropout_*``,
+                    ``top_op_bd4_14db``
 ==================  ==========================================================================
 
 ==================  ==========================================================================
@@ -65,6 +69,12 @@ Compactor           ``compactor``, count and order conserved
 Path metrics        ``vit_acs``, metrics stay in their modulo range
 HOLD exit           ``lock_fsm`` and ``hold_exit``, HOLD left within its stated bound, also
                     bound into the top level as ``HoldExitAfterDefect_A``
+Acquisition         ``lock_fsm``, FREQ_ACQ and PHASE_ACQ left within the no-progress bound
+progress            of ``ACQ_TIMEOUT``, and HOLD_EXPIRED goes to PHASE_ACQ only from TRACK
+Defect flags        ``defect_hyst``, dropout and bright flags follow the hysteresis rule of
+                    ``DEF_HYST`` word by word
+Safe settings       ``regs_safe``, every clamped field (``ASYM_CTRL`` shifts, defect fields,
+                    ``DEF_HYST``, ``MEAN_LIMIT``) reads back inside its range
 Shadow registers    ``cfg_shadow`` and ``framer_shadow``, no working copy changes mid-frame
 ==================  ==========================================================================
 
@@ -83,6 +93,37 @@ describes its cases.
 
 Unit tests are named after their unit (``framer_`` with ``tol`` is ``framer_tol``) and
 are listed in ``dv/units/<unit>/unit.mk``. The proofs are the folders of ``dv/formal``.
+The cases added with the no-progress timer, the defect hysteresis and the residuals of the
+selected detector are these:
+
+=============================  ===================================================================
+Test                           Stimulus and check
+=============================  ===================================================================
+``timing_loop_acq_restart``    FREQ_ACQ without progress, restarted twice by a 64-bit timer (the
+                               second time across a hold that pauses it), and ``restart_i`` in
+                               TRACK, in an idle clock, on a held word, on the word leaving HOLD
+                               and before a command switch that drops it
+``timing_loop_acq_slow``       an acquisition of more than 200 words with a 50-word timer that is
+                               never restarted, because stage 2 accepts a distance every 40 words
+``timing_loop_acq_expired``    holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK, which must
+                               return to FREQ_ACQ, PHASE_ACQ and PHASE_ACQ
+``defect_noise_band``          a signal faded to about the dropout level with noise, one defect
+                               with a band of 96 where no band gives 24 short ones
+``defect_lanes``               dropouts starting at each lane at the recommended fields
+``defect_latency``             the worst-case detection latency for a dropout and a bright defect
+                               against a pre-guard of 56. Each first defect bit must be erased
+                               from 17 bits ahead of it.
+``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
+                               crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
+                               partly or fully erased lanes
+``lqc_escalate``               past the settle time, a mean failure, a rearming pass, a
+                               mean-square re-init, one restart and later failures that only
+                               erase, on both detectors, with a loss of lock after the restart
+=============================  ===================================================================
+
+``defect_hyst`` runs by k-induction at depth 8 on the envelope followers, with free words
+and free mode fields. ``lock_fsm`` also carries the no-progress bound, proved for a constant
+``ACQ_TIMEOUT`` of at most 40.
 
 ============  ============================  ==================================================
 Unit          Proofs                        Tests
@@ -94,7 +135,8 @@ Interpolator  ``compactor``, ``nco`` (two   ``interp_`` with ``burst``, ``rates`
 Timing loop   ``lock_fsm``, ``hold_exit``   ``timing_loop_`` with ``hold``, ``hold_limit``,
                                             ``acq_hold``, ``loss``, ``lock``, ``retry``,
                                             ``slip``, ``fd2``, ``switch``, ``phase``,
-                                            ``random``
+                                            ``acq_restart``, ``acq_slow``,
+                                            ``acq_expired``, ``random``
 Asymmetry     ``asym_baseline`` (two jobs)  ``asym_`` with ``positive``, ``negative``,
                                             ``dc_step``, ``cross_step``, ``cross_aba``,
                                             ``cross_track``, ``sum_freq``, ``limit``,
@@ -111,8 +153,9 @@ Viterbi       ``vit_acs``, ``vit_levels``,  ``viterbi_`` with ``clean_abba``, ``
                                             ``freeze``, ``reset``, ``full_scale``,
                                             ``switch``, ``bubbles``, ``long``, ``reinit``
 Defect        ``defect_erase``,             ``defect_`` with ``dropout``, ``bright``,
-              ``defect_freeze``             ``sync``, ``back``, ``long``, ``guard_max``,
-                                            ``reset``, ``switch``
+              ``defect_freeze``,            ``sync``, ``back``, ``long``, ``guard_max``,
+              ``defect_hyst``               ``reset``, ``switch``, ``noise_band``,
+                                            ``lanes``, ``latency``
 Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity``,
               ``framer_mark``,              ``flywheel``, ``slip``, ``acq``, ``defect``,
               ``framer_neighbour``,         ``bigslip``, ``switch``, ``latearm``, ``reset``,
@@ -122,7 +165,8 @@ Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity
                                             ``window255``
 Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
                                             ``phase``, ``viol``, ``settle``, ``loss``,
-                                            ``defect``, ``reset``, ``switch``, ``random``
+                                            ``defect``, ``reset``, ``switch``,
+                                            ``crossing``, ``escalate``, ``random``
 Monitor       ``qmon`` (two jobs)           ``qmon_`` with ``tap_adc``, ``tap_fe``,
                                             ``tap_interp``, ``tap_eq``, ``tap_decisions``,
                                             ``pre_counts``, ``stop``, ``window``,
@@ -301,12 +345,18 @@ Field                                                 Value      Word           
 ``BASELINE_ACQ_SHIFT``, ``BASELINE_ACQ_WORDS``        4, 64      ``ASYM_ACQ`` 0x0000_4004    no page value yet
 ``MU_SHIFT``, ``LEAK_SHIFT``                          10, 16     ``EQ_CTRL`` 0x0000_100A     :doc:`units/adeq`
 ``ATTACK_SHIFT``, ``DECAY_SHIFT``                     1, 2       ``DEF_ENV`` 0x0000_0201     :doc:`units/defect`
-``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   120, 128   ``DEF_LEVEL`` 0x0080_0078   :doc:`units/defect`
-``PRE_GUARD``, ``POST_GUARD``                         32, 64     ``DEF_GUARD`` 0x0000_4020   :doc:`units/defect`
+``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   192, 128   ``DEF_LEVEL`` 0x0080_00C0   :doc:`units/defect`
+``PRE_GUARD``, ``POST_GUARD``                         60, 64     ``DEF_GUARD`` 0x0000_403C   :doc:`units/defect`
+``DROPOUT_HYST``, ``BRIGHT_HYST``                     96, 64     ``DEF_HYST`` 0x0040_0060    :doc:`units/defect`
 ``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  5, 2, 8    ``LQC_CTRL`` 0x0008_0205    :doc:`units/lqc`
-``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        16, 200,   ``LQC_LIMIT`` 0x0030_C810   :doc:`units/lqc`
+``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        12, 200,   ``LQC_LIMIT`` 0x0030_C80C   :doc:`units/lqc`
                                                       48
 ====================================================  =========  ==========================  ====================
+
+Two fields differ by row. The archive row uses ``DROPOUT_LEVEL`` 176 (``DEF_LEVEL``
+0x0080_00B0), because its clean envelope dips lowest at its operating point.
+``TL_ACQ.ACQ_TIMEOUT`` is three frames at a 2 % offset, so one missed sync is tolerated:
+4,096 bits for CD, 4,608 for DVD and 6,144 for BD and the archive row.
 
 The baseline acquisition values lie inside the clamps and joint rules of
 :doc:`interface` but have not been tuned on streams. A test of another setting programs
@@ -315,13 +365,14 @@ it in its own scenario and leaves the tables alone:
 ===================================  ==============================================================
 Scenarios                            Fields programmed
 ===================================  ==============================================================
-``asym_*``, ``asym_*_shift<s>``      ``BASELINE_SHIFT`` 2 or s, ``CROSS_SHIFT`` 0
-``asym_*_cross``                     ``BASELINE_SHIFT`` 8, ``CROSS_SHIFT`` 7
-``clean_frames``                     ``BASELINE_SHIFT`` 0, ``CROSS_SHIFT`` 0
-``adapt_limits``                     ``BASELINE_SHIFT`` 1, ``CROSS_SHIFT`` 0, and the equalizer and
-                                     Viterbi fields at their limits (``MU_SHIFT`` 0, which the
-                                     registers store as 7)
-defect scenarios                     the defect page's values with ``BRIGHT_LEVEL`` 200
+``asym_*``, ``asym_*_shift8``        ``BASELINE_SHIFT`` 2 or 8 and ``CROSS_SHIFT`` 0, which the
+                                     registers store as 8 and 6
+``asym_*_cross``, ``asym_*_vit``     ``BASELINE_SHIFT`` 8, ``CROSS_SHIFT`` 7
+``clean_frames``                     ``BASELINE_SHIFT`` 0 and ``CROSS_SHIFT`` 0, stored as 0 and 6
+``adapt_limits``                     ``BASELINE_SHIFT`` 1 and ``CROSS_SHIFT`` 0, stored as 8 and 6,
+                                     and the equalizer and Viterbi fields at their limits
+                                     (``MU_SHIFT`` 0, which the registers store as 7)
+defect scenarios, ``op_dropout``     ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2 and ``BRIGHT_LEVEL`` 200
 ===================================  ==============================================================
 
 Stream tests
@@ -433,8 +484,8 @@ These tests run with the Viterbi detector selected (``DETECT_CTRL.DETECTOR`` = 1
 the defect detector set to react. Every test except ``top_adapt_limits`` and
 ``top_vit_pinned``, whose samples or taps are wrong by design, then runs ``measure.py``
 (``check_case.py`` for the round trip) with a target of no silent error. The defect tests
-use attack shift 1, decay shift 2, dropout level 120 and bright level 200, which see a
-full dropout within the HOLD copy of the timing loop. Their targets are those of the
+use attack shift 1, decay shift 2, bright level 200 and the row's dropout level, which see
+a full dropout within the HOLD copy of the timing loop. Their targets are those of the
 requirements for a dropout of up to 500 bits.
 
 ===============================  =========  ================================================
@@ -489,9 +540,14 @@ start), and ``measure.py`` checks it:
 - the unerased output after lock carries no more DC than the transmitted bits, by at most
   0.01 in the fraction of ones of the NRZ level.
 
-Each stream runs at three settings with the same row and seed: ``BASELINE_SHIFT`` 2
-(``top_asym_<stream>``), 8 without the crossing term (``_shift8``) and 8 with
-``CROSS_SHIFT`` 7 (``_cross``). The DVD8 streams run only at the last two.
+Each stream runs with the same row and seed under four names. ``top_asym_<stream>`` is
+written with ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0 and ``_shift8`` with 8 and 0. The
+registers store both as 8 and 6, so a ``_shift8`` test runs the same entry as its base
+stream and neither runs without the crossing term. ``_cross`` uses the recommended 8 and 7.
+``_vit`` uses them too with the Viterbi selected, and needs no silent error, no slip and
+lock within 4,000 bits (for a DC step, TRACK regained within 4,000 bits of the step,
+``relock_bits``). It has no baseline or DC-content target. The DVD8 streams have no base
+stream.
 
 ============================  ====  ====  ==================================================
 Stream                        Row   Seed  What it covers
@@ -506,6 +562,45 @@ Stream                        Row   Seed  What it covers
 ``asym_neg_bypass_DVD8``      DVD8  79    marks 10 % shorter, limit equalizer bypassed
 ``asym_dc_step_bypass_DVD8``  DVD8  80    the DC step, limit equalizer bypassed
 ============================  ====  ====  ==================================================
+
+Operating point and lock quality
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The operating point of a target row is the SNR at which the bit-true Viterbi reaches a BER
+of 1e-4 with ideal timing. These streams run over 20,000 bits with the Viterbi selected.
+At that SNR the detector itself leaves isolated errors, so ``measure.py`` counts a silent
+window only at 16 unflagged errors in 256 bits (``silent_burst`` in ``case.json``). With
+ideal timing the model left at most 8 in any 256 bits, so 16 marks a loop fault. Their
+targets are no slip, ``silent_failures`` = 0 and ``misframed_unflagged`` = 0, plus those
+below.
+
+=============================  =========  ==============================================
+Name                           Row, seed  Stimulus and targets
+=============================  =========  ==============================================
+``top_op_lock_DVD8``           DVD8, 110  10.96 dB, +2 % with 0.5 % modulation over
+                                          50,000 bits, lock within 4,000 bits
+``top_op_lock_BD4``            BD4, 111   the same at 10.41 dB
+``top_op_lock_ARC``            ARC, 112   the same at 11.76 dB
+``top_op_bd4_14db``            BD4, 113   14 dB with a 0.2 % offset, no lock target
+``top_op_dropout_<row>``       114 to     a ``top_op_lock_<row>`` stream with a 500-bit
+                               116        dropout at bit 10,000 and the defect-recovery
+                                          targets
+=============================  =========  ==============================================
+
+The lock-quality streams run at 30 dB with a 0.4 % offset and need no silent error and no
+slip. Each runs with the threshold detector (``_thr``) and with the Viterbi (``_vit``).
+
+==================================  =========  ===========================================
+Name                                Row, seed  Stimulus and targets
+==================================  =========  ===========================================
+``top_lqc_baseline20_<detector>``   ARC, 117   a step of 5 ADC codes at bit 10,000 with
+                                               the baseline frozen by ``ADAPT_CTRL`` 200
+                                               bits earlier, so it stays 20 sample units
+                                               off to the end
+``top_lqc_dc_step_<detector>``      DVD8, 118  a DC step of 40 sample units at bit 10,000
+                                               that the baseline loop must follow, TRACK
+                                               within 4,000 bits of the step
+==================================  =========  ===========================================
 
 Silent failures
 ~~~~~~~~~~~~~~~
@@ -631,12 +726,19 @@ rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default).
 Results
 -------
 
-In the CI run of this release ``make test`` gave 222 passed and 0 failed, and its 16 known
+In the CI run of this release ``make test`` gave 246 passed and 0 failed, and its 20 known
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
-The file lists one more, a stream of ``make targets``. Every top-level stream matched the model beat for beat, the known failures
-included, which miss a measured target. ``make model`` passed 134 of 134 and ``make
-formal`` 33 of 33 jobs. ``make coverage`` and ``make mutants`` are on :doc:`coverage` and
-:doc:`mutants`.
+The file lists one more, a stream of ``make targets``. Every top-level stream matched the
+model beat for beat, the known failures included, which miss a measured target. ``make
+model`` passed 144 of 144. ``make formal`` holds 34 jobs, and the unit pages say which
+of them were run on this release. ``make coverage`` and ``make mutants`` are on
+:doc:`coverage` and :doc:`mutants`.
+
+Every ``top_op_lock_*`` and ``top_op_dropout_*`` test is a known failure, because the
+timing loop does not lock at the operating point (design review OP-1). So are the
+``_vit`` streams of the archive DC step and of short marks on the archive row, and the
+other asymmetry streams that miss their lock or baseline target. None of them leaves an
+unflagged wrong bit.
 
 .. list-table::
    :header-rows: 1
@@ -645,7 +747,9 @@ formal`` 33 of 33 jobs. ``make coverage`` and ``make mutants`` are on :doc:`cove
      - Result
    * - ``make test``, defect recovery (``top_dropout_*``, ``top_bright_BD4``,
        ``top_dropout_sync_*``)
-     - resume after 73 to 124 bits, no slip, no unflagged error
+     - targets met (resume within 300 bits, no slip, no unflagged error). The resume figures
+       of 73 to 124 bits were measured before the defect hysteresis and the recommended
+       defect fields of this release and not again.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
