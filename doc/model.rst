@@ -153,8 +153,12 @@ is below 0.15 (CD1) take the low-pass (64, 128, 64), and every other row the ide
 with tap 1 at 256. ``formats.find`` also knows CD2 (CD 2x at D = 8, r = 0.21609), which is
 no row of the rate table and serves the switch test with a period ratio of 3. The
 timing-loop fields are the recommended values of the timing-loop page, the framer window
-is 4 bits and ``miss_limit`` is 3. The fields that are equal on every row are listed in
-:doc:`test_plan` (Mode tables of the tests).
+is 4 bits and ``miss_limit`` is 3. ``ACQ_TIMEOUT`` is three frames at a 2 % offset (4,096
+bits on CD, 4,608 on DVD and 6,144 on BD and ARC), so one missed sync does not restart
+acquisition. The defect fields are ``DROPOUT_LEVEL`` 192 (176 on ARC, whose clean envelope
+dips lowest at its operating point), ``BRIGHT_LEVEL`` 128, ``PRE_GUARD`` 60, ``POST_GUARD``
+64, ``DROPOUT_HYST`` 96 and ``BRIGHT_HYST`` 64. The fields that are equal on every row are
+listed in :doc:`test_plan` (Mode tables of the tests).
 
 The CD and DVD rows take a sync tolerance of 0, because legal data can lie one transition
 from their syncs (:doc:`units/framer`, Mode fields). In the data of the channel generator
@@ -236,10 +240,11 @@ sign-extended.
      - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
-       ``frame_lost(clock)``, ``lock_state(clock)``, ``control(clock)``,
-       ``phase_error(clock)``
-     - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``, and
-       ``phase_errors`` (clock to error on ``phase_err_o``), ``residuals`` per word
+       ``frame_lost(clock)``, ``restart(clock)``, ``lock_state(clock)``,
+       ``control(clock)``, ``phase_error(clock)``
+     - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``,
+       ``acq_restart``, and ``phase_errors`` (clock to error on ``phase_err_o``),
+       ``residuals`` per word
    * - ``asym.Asym``
      - ``push(clock, BitWord)``, ``decision(clock, DecisionWord, freeze,
        frozen_by_software)``, ``baseline(clock)``
@@ -252,7 +257,7 @@ sign-extended.
    * - ``viterbi.Viterbi``
      - ``push(clock, BitWord, freeze=False)``, ``levels``, ``accumulator``
      - ``DetectWord`` of the word 14 words earlier, 2 clocks later, event ``margin``
-       (2 words and 3 clocks after its word)
+       (2 words and 3 clocks after its word), branch error words in ``errors``
    * - ``viterbi.DetectSelect``
      - ``output(threshold, decided, pending_detector)``, ``clock_edge(...)``
      - the framer's input word and the disagreement mask of one clock
@@ -267,7 +272,7 @@ sign-extended.
        ``sync_found``, ``frame_lost``, ``slip``, ``switch_done``, ``frame_locked``
    * - ``lqc.QualityCheck``
      - stepped once per framer-input word (`Lock-quality check in the model`_)
-     - verdicts and re-init requests
+     - verdicts, re-init requests and event ``quality_restart``
    * - ``out_fifo.OutFifo(ready)``
      - ``push(clock, OutWord)``, ``dp_reset(clock, level)``, ``drain()``
      - beats in AXI order as ``(clock, OutWord)``, event ``overflow``
@@ -321,11 +326,23 @@ filter stage. ``soft_reset`` returns the withdrawn ``(clock, NcoCtrl)`` pairs, a
 event in a clock after ``switch_now`` is kept for the next word, while one in the clock of
 ``switch_now`` or earlier is cleared with the restart.
 
+The no-progress timer counts 4 bits per processed word in FREQ_ACQ and PHASE_ACQ and is
+cleared by an accepted stage-2 distance, by TRACK and by a restart. When it reaches
+``ACQ_TIMEOUT`` the loop restarts from the nominal period in FREQ_ACQ and raises
+``acq_restart``. ``restart`` (``restart_i``) queues a request that the next processed word
+takes the same way. A word held by a freeze keeps its restart in HOLD and leaves HOLD to
+FREQ_ACQ. The residual of each word carries ``lost``, set on a loss of lock and on every
+restart. HOLD_EXPIRED returns to PHASE_ACQ only when the hold came from TRACK, and
+otherwise to the acquisition state it came from.
+
 The defect model keeps the marks of each word by its index until ``mark`` asks for them,
 and a defect start ORs its pre-guard into the marks of the words before it. The marking
 stage therefore depends only on each word being marked after the word that holds its last
 pre-guard bit has been pushed, which the latency of the defect page guarantees.
-``defect.erased_bits`` states the interval rule of the page on its own, for tests. The
+``defect.erased_bits`` states the interval rule of the page on its own, for tests. A
+raised dropout flag stays up while the envelope swing is below ``DROPOUT_LEVEL`` +
+``DROPOUT_HYST``, and a raised bright flag while the bottom envelope is above
+``BRIGHT_LEVEL`` - ``BRIGHT_HYST``. The
 asymmetry model keeps its working copy and its accumulator as histories of (first clock
 seen, value), because a decision word changes A at the end of its clock while a bit word
 of the same clock still sees the old baseline. The caller may hand the two in either order
@@ -357,6 +374,11 @@ verdicts and re-init requests) wait in the same heap until their clock. A word o
 made before a soft reset rose and due after it is dropped, as the reset empties every
 pipeline. A command switch empties only the framer and the front end, so framer words and
 events made before ``switch_now`` and due after it are dropped as well.
+A restart request of the lock-quality check travels through the heap like the other
+events and reaches the timing loop as ``restart_i``. ``quality_restart`` and
+``acq_restart`` feed ``CNT_QUALITY_RESTART``, ``CNT_ACQ_RESTART`` and interrupt bits 16
+and 17. ``regs`` applies the clamps of :doc:`interface` at write, so an entry written with
+``CROSS_SHIFT`` 0 is stored with 6.
 ``top.run_case(directory)`` reads the case files and writes ``expect.txt``,
 ``reads.txt`` and ``decisions.txt``. ``Top.trace`` keeps the NCO control words and every
 event with its clock.
@@ -455,8 +477,10 @@ with the transmitted transitions. It takes windows of 256 output bits, finds the
 of the first window by correlation over +/-4096 bits and follows it within +/-48 bits.
 A change of offset is a slip, placed at the split point with the fewest mismatches. After
 a beat with the discontinuity flag the offset is searched afresh and the jump is not a
-slip. Every bit of a packet whose last word carries ``frame_error`` counts as erased,
-because the ECC discards such a frame.
+slip. A window with under a quarter of its bits unerased is not aligned alone. Its
+unerased bits take the offset of the nearer aligned neighbour on their own side of a
+discontinuity. Every bit of a packet whose last word carries ``frame_error`` counts as
+erased, because the ECC discards such a frame.
 
 ==========================================  ================================================
 Figure                                      Definition
@@ -522,7 +546,9 @@ Silent-failure judgement
 
 A stream fails silently when any of the figures below is above zero. Isolated errors at
 the operating point are left to the accuracy target, which is why a window needs four
-errors.
+errors. A case may set its own count in ``case.json`` (``silent_burst``). The streams at
+a row's operating point use 16, because there the Viterbi with ideal timing already
+leaves up to 8 errors in 256 bits.
 
 =======================  ===================================================================
 Figure                   Definition
@@ -530,7 +556,7 @@ Figure                   Definition
 ``misframed_unflagged``  frames whose first bit is not a transmitted frame start and which
                          leave at least one bit unerased
 ``silent_windows``       disjoint stretches of 256 output bits, each starting at an unerased
-                         error, that hold at least 4 unerased errors
+                         error, that hold at least ``silent_burst`` unerased errors
 ``silent_failures``      ``slips`` + ``misframed_unflagged`` + ``silent_windows``
 =======================  ===================================================================
 
@@ -604,14 +630,30 @@ Test cases
    ``defect_*``, ``dropout_sync``       dropouts on a sync, back to back, past the hold limit or
                                         during acquisition
    ``asym_*``, ``clean_frames``         marks 10 % long or short and DC steps at several
-                                        baseline settings, and a clean stream with the baseline
-                                        loop off
+                                        baseline settings (``_vit`` with the Viterbi selected),
+                                        and a clean stream written with both baseline shifts 0,
+                                        which the registers store with ``CROSS_SHIFT`` 6
+   ``op_lock``, ``op_dropout``          the row's operating point (10.96 dB on DVD8, 10.41 on
+                                        BD4, 11.76 on ARC) with the Viterbi selected, +2 % and
+                                        0.5 % modulation, and for ``op_dropout`` a 500-bit
+                                        dropout in the middle
+   ``op_14db``                          14 dB with a 0.2 % offset and the Viterbi selected
+   ``lqc_baseline20``, ``lqc_dc_step``  30 dB, 0.4 % offset, either detector. A step of 5 codes
+                                        with the baseline frozen 200 bits ahead of it (20 units
+                                        off to the end), or a DC step of 10 codes that the
+                                        baseline must follow
    ``false_match``                      an exact copy of the sync 400 bits after the bit sampled
                                         when the loop enters TRACK (found by a first model run),
                                         with the real syncs from 400 bits before that bit up to
                                         the copy broken. ``gen_case.py`` stops when the framer
                                         does not frame on the copy.
    ===================================  ========================================================
+
+The defect streams (``dropout``, ``bright``, ``defect_*``, ``dropout_sync`` and
+``op_dropout``) program ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2 and ``BRIGHT_LEVEL`` 200,
+and ``defect_back`` also ``HOLD_LIMIT`` 1,200. They keep the row's dropout level,
+hysteresis and guards. A case of the operating point carries ``silent_burst`` 16 in
+``case.json``.
 
 ``dv/model/vit_cases.py`` writes Viterbi cases of its own in the same way (among them
 ``vit_backpressure``, ``vit_limits`` and ``vit_freeze_leak``). ``make test`` does not use
@@ -620,7 +662,7 @@ it.
 Model tests
 -----------
 
-``make model`` collects 134 tests, and in the CI run of this release all 134 passed.
+``make model`` collects 144 tests, and in the CI run of this release all 144 passed.
 
 =======================  =====  ==============================================================
 File                     Tests  What they check
@@ -634,15 +676,20 @@ File                     Tests  What they check
                                 quality monitor)
 ``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
                                 instant
-``test_defect_asym.py``  17     the defect and asymmetry examples, the defect interval rule,
-                                the crossing term's TRACK gate and the digital-sum gate
-``test_detectors.py``    16     the equalizer and Viterbi pages, both models against their
-                                unit generators, and the CI subset of :doc:`accuracy`
-``test_lqc.py``          6      the worked example of :doc:`units/lqc`, used lanes, the
+``test_defect_asym.py``  19     the defect and asymmetry examples, the defect interval rule,
+                                the dropout and bright hysteresis, the crossing term's TRACK
+                                gate and the digital-sum gate
+``test_detectors.py``    18     the equalizer and Viterbi pages, both models against their
+                                unit generators with their re-init requests, and the CI
+                                subset of :doc:`accuracy`
+``test_lqc.py``          8      the worked example of :doc:`units/lqc`, used lanes, the
                                 mean-square scale, pending re-inits, the re-init at a loss of
-                                lock and the envelope mid-point
-``test_regs.py``         12     the clamps and joint rules of :doc:`interface`
-``test_measure.py``      4      the defect-recovery figures and the lock time
+                                lock, the envelope mid-point, the crossings of a decision word
+                                and the escalation to one restart
+``test_regs.py``         15     the clamps and joint rules of :doc:`interface`, the defect and
+                                ``ASYM_CTRL`` clamps and their effect on the units
+``test_measure.py``      5      the defect-recovery figures, the lock time and the silent
+                                window count of a noise-limited case
 ``test_top.py``          5      a clean stream, determinism, the command switch and the float
                                 bound
 ``test_qmon.py``         14     the quality monitor's examples and its unit generator's cases
@@ -718,7 +765,8 @@ Where a page is silent or two pages differ, the model chooses as follows.
     into lane 0 whenever an earlier decision word has arrived. The crossing term's TRACK
     is the state on ``lock_state_o`` in the decision word's clock, which follows the word
     two clocks behind, so the word that takes the loop into TRACK and the word one clock
-    after it still step without the term.
+    after it still step without the term. Only the unit tests reach both shifts zero,
+    because the registers store ``CROSS_SHIFT`` 6 at least.
 17. **Decided words of the level adaptation.** The Viterbi page takes word k's own decided
     word from the survivor memory in clock A_{k+15}, but the error sums of word k need the
     decided words of indices I - 8 and I - 4 (words k - 2 and k - 1). The model forms the
@@ -735,13 +783,25 @@ Lock-quality check in the model
 The model follows :doc:`units/lqc` and the confirmation, frame-error and verdict rules of
 :doc:`units/framer`. ``sw_model/lqc.py`` holds ``QualityCheck``, stepped once per
 framer-input word, that is the word on ``detect_o`` of the defect detector with its
-erasure marks, one clock after the detector select. For each word it takes three inputs
-of the same index: the word itself, the timing residual that the timing loop keeps per
-decision word (``TimingLoop.residuals``) and the LMS error word of the equalizer
-(``AdaptiveEqualizer.errors``). The page pairs these by word order with equal indices, so
-looking them up by index gives the same pairs. A missing residual never happens on the
+erasure marks, one clock after the detector select. A word is stepped when the word two
+later arrives, because only then has the Viterbi formed its branch error. For each word
+the check takes the word itself, the timing residual that the timing loop keeps per
+decision word (``TimingLoop.residuals``), the LMS error word of the equalizer
+(``AdaptiveEqualizer.errors``), the branch error word of the Viterbi
+(``Viterbi.errors``) and the zero-crossing values of the threshold decision word of the
+same index. The page pairs these by word order with equal indices, so looking them up by
+index gives the same pairs. A missing residual never happens on the
 streams we run. If it did, the word would count in ``Top.trace.missing_residuals`` and
 read as FREQ_ACQ, which erases.
+
+With the Viterbi selected both the mean and the mean square come from the branch error.
+With the threshold detector the mean is taken over the zero-crossing values of the
+decided transitions and the mean square over the LMS error. After a load, re-init or
+restart a failing window only erases for 512 words. A failure after that time starts it
+again with a re-init (of the taps and levels only when the mean square failed), and the
+next one requests one acquisition restart (``quality_restart``). Later failures only
+erase until an unflagged verdict, a load or a switch word rearms the restart. A residual
+with ``lost`` set re-initializes every adaptive loop and holds the window as acquisition.
 
 Verdicts and re-init requests leave four clocks after the check takes their word and
 travel through the event heap, so a soft reset drops them like any other word in flight.
@@ -759,10 +819,12 @@ residual of a word   lock state with which the loop processed it, sum of its tra
                      errors saturated to 15 bits, its counted transitions, its short and
                      long raw runs. Held, blank and ignored words give zeros, and the word
                      ignored at a command switch gives FREQ_ACQ.
-used lanes           lane i of a word counts when bit i of the LMS error word's ``used`` is
-                     set and bit i of the framer-input word's ``erase`` is clear, whatever
-                     the detector select, so lanes inside defects and their guards and every
-                     lane the threshold path erases outside TRACK contribute nothing
+used lanes           lane i of a word counts when bit i of the selected source's ``used``
+                     (the branch error, or the LMS error for the mean square of the
+                     threshold path) is set and bit i of the framer-input word's ``erase``
+                     is clear, so lanes inside defects and their guards and every lane the
+                     threshold path erases outside TRACK contribute nothing. A crossing
+                     counts under the same ``erase`` mask.
 outstanding re-init  cleared by the first window that closes with sd(F, X) >= 0, judged or
                      skipped
 ===================  =======================================================================
@@ -770,99 +832,11 @@ outstanding re-init  cleared by the first window that closes with sd(F, X) >= 0,
 Lock-quality calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We calibrated the check on the model alone with ``dv/model/lqc_calib.py``. It runs the
-streams of the top-level tests (20,000 bits each) and records, for every window, the sums
-of both detectors' errors, the phase sums and the violations. Rules are changed only in a
-subclass of ``QualityCheck`` and, for the restart values, in a patched copy of the
-asymmetry unit's ``push``, so the project model stays as it is. A window is classed by
-the error rate of its own decisions, taken with every erasure cleared and the output
-aligned by ``measure.py``, over the bits from 256 bits before the window to its end. The
-open-loop DC steps stand in for a baseline that relocks 20 units off, which was not
-produced directly.
-
-=========================  =================================================================
-Class                      Windows
-=========================  =================================================================
-healthy                    decisions under 1 % wrong, TRACK or HOLD, more than 600 bits from
-                           a defect
-healthy, no crossing term  as healthy, in ``asym_pos_limit``, ``asym_neg_limit`` and
-                           ``asym_dc_step_bypass``, which run the baseline at shift 2 with
-                           ``cross_shift`` 0
-grey                       decisions 1 % wrong or more, mostly BD4 at 14 dB with a 0.2 %
-                           offset
-offset                     after a DC step of 20 or 40 units with both baseline shifts 0
-broken                     ``adapt_limits`` on BD4 and ARC, taps loaded at saturation
-                           (``MU_SHIFT`` clamped to 7, ``tap_init`` at the extreme taps), no
-                           output bit lines up with the data
-=========================  =================================================================
-
-The windows were recorded at W = 8 with re-inits off and summed into 16 and 32 words, so
-one run gives every W. The tables give residuals per lane at W = 32 (``lqc_calib.py
---policy none --set lqc__window_shift=3 --json stats.json``, then ``lqc_calib.py report
-stats.json``), with the 50th, 99th and 99.9th percentile and the maximum for the healthy
-classes and the minimum, 1st percentile and median for the others. "LMS" is the
-equalizer's error and "branch" the Viterbi detector's.
-
-========================= ======= ====================== ====================== ======================
-Class                     Windows abs(S1)/N, LMS         abs(S1)/N, branch      abs(P)/Np
-========================= ======= ====================== ====================== ======================
-healthy                   3165    1.3, 9.4, 16.9, 52.3   1.2, 7.3, 11.6, 53.8   1.0, 11.9, 22.4, 29.5
-healthy, no crossing term 378     12.8, 53.8, 64.2, 67.2 8.2, 34.1, 36.3, 36.4  0.7, 10.9, 18.7, 18.9
-grey                      128     0.1, 0.2, 4.3          0.0, 0.0, 2.7          0.0, 0.1, 5.4
-offset                    79      16.3, 19.2, 28.4       0.8, 1.5, 11.6         0.0, 0.0, 0.6
-broken                    181     0.0, 1.4, 76.6         0.1, 0.2, 8.3          0.0, 0.1, 2.3
-========================= ======= ====================== ====================== ======================
-
-========================= ======================== ======================== ============
-Class                     S2/N, LMS                S2/N, branch             V
-========================= ======================== ======================== ============
-healthy                   1320, 4474, 6136, 13124  826, 2945, 4412, 17004   0, 0, 1, 4
-healthy, no crossing term 2952, 5252, 5631, 5642   1668, 3688, 4219, 4401   0, 0, 0.6, 1
-grey                      1319, 1935, 4170         625, 1424, 2436          0, 0, 0
-offset                    971, 1230, 1895          534, 550, 855            0, 0, 0
-broken                    33772, 35891, 41311      3287, 3697, 8397         0, 0, 0
-========================= ======================== ======================== ============
-
-At W = 16 the healthy maxima are 57.7 (mean, LMS) and 23,843 (mean square, LMS, one window
-across the frame-boundary switch of ``switch_frame``), and the broken minimum of the LMS
-mean square is 30,014. At W = 8 the offset class reaches down to 0.5, because its first
-windows still hold samples from before the step. The BD4 stream at 14 dB is not broken
-with re-inits off. About half of its windows are under 1 % wrong and the rest between 1 %
-and 10 %.
-
-These figures set the rules of the check. The Viterbi branch error sees neither failure,
-because the adaptive levels follow both the offset and the saturated taps (broken minimum
-3,287 against a healthy maximum of 17,004), so the check reads the LMS error of
-``sw_adeq`` whatever the detector. The LMS error separates them by a factor of 2.5 in the
-mean square, which needs a limit near 12,800 per lane, so the test is
-S2 > 64 * ``msq_limit`` * N, and 64 * 255 * 128 needs 21 bits. The phase and violation
-tests stay quiet on every class and are left to timing faults. With the recommended
-values the windows fail as follows (``lqc_calib.py report``).
-
-=========================  ===============  ===============  ===============================
-Class                      W = 16, failing  W = 32, failing  Test that fails
-=========================  ===============  ===============  ===============================
-healthy                    0.17 %           0.16 %           mean, a few mean square at the
-                                                             switch and after the DC step
-healthy, no crossing term  41 %             42 %             mean
-grey                       9.2 %            3.1 %            mean
-offset                     97.5 %           100 %            mean
-broken                     100 %            100 %            mean square
-=========================  ===============  ===============  ===============================
-
-At W = 16 the same limits miss 2.5 % of the offset windows, which is why W is 32. The
-streams with the baseline at shift 2 and no crossing term leave a true mean error of 13 to
-67 units, so they fail the mean test at any limit the clamp allows. Their bits are right,
-so this costs output and not safety. The grey windows of the BD4 streams at 14 dB overlap
-the healthy ones in both the mean and the mean square, so no limit that keeps ARC quiet
-erases them. Noise that leaves the detector 1 % to 10 % wrong is not caught by any limit
-we measured.
-
-Lanes that the framer-input word erases are not counted (used lanes above). Counted, the
-windows inside the 500-bit dropout of ``top_dropout_DVD8`` keep 96 to 128 of 128 lanes
-used with an LMS mean square of 45,000 to 52,000, and a mean-square re-init in the middle
-of the dropout breaks lock. The response to a mean failure, which only erases, was not
-run through the calibration.
+The residuals of the selected detector were calibrated on the model with
+``dv/model/lqc_residuals.py``, which records every window of the top-level streams and
+reports them per class. The streams, classes, tables and the limits they give
+(``MEAN_LIMIT`` 12, ``MSQ_LIMIT`` 200, the settle time of 512 words) are on
+:doc:`units/lqc` (Calibration).
 
 Results on the model
 --------------------
@@ -908,9 +882,7 @@ the table leaves a slip, a misframed frame or a window of errors unflagged.
 The frame-boundary switches without the Viterbi detector (``top_switch_ratio``,
 ``top_switch_round_trip``, ``top_switch_late_arm``, ``top_cd_sync_alias_37``) meet their
 targets with no lost or duplicated bit, but the check fails windows after the switch and
-erases much of their output. In ``top_switch_ratio`` (CD2 to DVD1) the LMS error after the
-switch has an RMS of about 139 against the 113 that ``msq_limit`` 200 allows, and the taps
-re-initialized to ``tap_init`` do not bring it down before the next judged window. The
+erases much of their output (first unflagged bits on :doc:`units/lqc`, Verification). The
 streams that miss a target are listed with their causes and figures in
 ``dv/known_failures.txt``.
 
