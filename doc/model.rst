@@ -326,14 +326,14 @@ filter stage. ``soft_reset`` returns the withdrawn ``(clock, NcoCtrl)`` pairs, a
 event in a clock after ``switch_now`` is kept for the next word, while one in the clock of
 ``switch_now`` or earlier is cleared with the restart.
 
-The no-progress timer counts 4 bits per processed word in FREQ_ACQ and PHASE_ACQ and is
-cleared by an accepted stage-2 distance, by TRACK and by a restart. When it reaches
-``ACQ_TIMEOUT`` the loop restarts from the nominal period in FREQ_ACQ and raises
-``acq_restart``. ``restart`` (``restart_i``) queues a request that the next processed word
-takes the same way. A word held by a freeze keeps its restart in HOLD and leaves HOLD to
-FREQ_ACQ. The residual of each word carries ``lost``, set on a loss of lock and on every
-restart. HOLD_EXPIRED returns to PHASE_ACQ only when the hold came from TRACK, and
-otherwise to the acquisition state it came from.
+The no-progress timer counts 4 bits for every word that the loop processes in FREQ_ACQ or
+PHASE_ACQ without a hold, and an accepted stage-2 distance, TRACK or a restart clears it.
+When it reaches ``ACQ_TIMEOUT`` the loop restarts from the nominal period in FREQ_ACQ and
+raises ``acq_restart``. ``restart`` (``restart_i``) queues a request that the next
+processed word takes the same way. A restart that meets a freeze request leaves the loop
+in HOLD, and HOLD then returns to FREQ_ACQ. The residual of each word carries ``lost``,
+set on a loss of lock and on every restart. HOLD_EXPIRED returns to PHASE_ACQ only when
+the hold came from TRACK, and otherwise to the acquisition state it came from.
 
 The defect model keeps the marks of each word by its index until ``mark`` asks for them,
 and a defect start ORs its pre-guard into the marks of the words before it. The marking
