@@ -93,8 +93,8 @@ describes its cases.
 
 Unit tests are named after their unit (``framer_`` with ``tol`` is ``framer_tol``) and
 are listed in ``dv/units/<unit>/unit.mk``. The proofs are the folders of ``dv/formal``.
-The cases added with the no-progress timer, the defect hysteresis and the residuals of the
-selected detector are these:
+The cases of the no-progress timer, the defect hysteresis and the residuals of the
+selected detector check the following:
 
 =============================  ===================================================================
 Test                           Stimulus and check
