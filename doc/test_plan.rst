@@ -217,8 +217,8 @@ still reaches the monitor, which is outside the soft reset, while the framer ign
 (``top_soft_reset``, ``top_vit_soft_reset``). ``clip_o`` is registered, so the clips of
 the last ADC word are counted one clock after it (``top_full_scale``).
 
-Port checks and cover points
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Port checks
+~~~~~~~~~~~
 
 ==================================  ============================================================
 Check                               Rule
@@ -237,6 +237,9 @@ reset outputs                       every output, ``pready_o`` included, is low 
                                     defect (``sw_hold_exit_check.sv``, bound into
                                     ``sw_prml_top``)
 ==================================  ============================================================
+
+Cover points
+------------
 
 The cover points are in the top-level testbench, and ``make coverage`` requires every one
 of them (:doc:`coverage`). An inserted sync is a ``frame_start`` without ``sync_found``.
