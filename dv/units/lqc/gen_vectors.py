@@ -494,11 +494,19 @@ def case_msq(sc, rng):
     words += run_words(rng, 0x3000 + 4 * 72, 20, noise=400) + run_words(rng, 0x3000 + 4 * 92, 80)
     sc.segment(words, configs=[(None, 'active', entry(msq=8))])
 
-    # Errors of +-8 put S2 exactly on the bound 64 * N at MSQ_LIMIT 1, which must pass
+    # Errors of +-8 put S2 exactly on the bound 64 * N at MSQ_LIMIT 1, which must pass, on
+    # the branch error with the Viterbi selected and on the LMS error with the threshold
+    # detector
     words = run_words(rng, 0x3800, 80)
     for word in words[16:64]:
         word['adeq']['error'] = [8, -8, 8, -8]
+        word['branch']['error'] = [8, -8, 8, -8]
     sc.segment(words, reset='soft', configs=[(None, 'active', entry(msq=1))])
+
+    words = run_words(rng, 0x3C00, 80)
+    for word in words[16:64]:
+        word['adeq']['error'] = [8, -8, 8, -8]
+    sc.segment(words, reset='soft', configs=[(None, 'active', entry(detector=THRESHOLD, msq=1))])
 
 
 def case_phase(sc, rng):
