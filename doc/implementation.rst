@@ -273,10 +273,10 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. ``sw_qmon`` and ``sw_out_fifo`` ran on this release's RTL with the
-routing layer setting above. ``sw_regs`` ran with that setting on earlier RTL, the other
-four ran on earlier RTL without it, and ``sw_timing_loop`` also ran with earlier
-constraints. None of these five was rerun on the current design. Cells and area are
+with every net routed. ``sw_qmon``, ``sw_out_fifo`` and ``sw_detect`` ran on this
+release's RTL with the routing layer setting above. ``sw_regs`` ran with that setting on
+earlier RTL, the other three ran on earlier RTL without it, and ``sw_timing_loop`` also
+ran with earlier constraints. None of these four was rerun on the current design. Cells and area are
 counted after routing without filler cells, the area including the RAM macro where there
 is one.
 
@@ -299,6 +299,11 @@ is one.
      - +4.458 ns
      - +0.151 ns
      - current constraints and RTL (5,029 cells, 117,259 um2)
+   * - ``sw_detect``
+     - 0
+     - +2.626 ns
+     - +0.115 ns
+     - current constraints and RTL (4,998 cells, 90,029 um2)
    * - ``sw_timing_loop``
      - 0
      - +0.996 ns
@@ -310,11 +315,6 @@ is one.
      - +0.122 ns
      - current constraints, earlier RTL (+3.260 and +0.154 ns with the earlier
        constraints)
-   * - ``sw_detect``
-     - 0
-     - +2.506 ns
-     - +0.108 ns
-     - current constraints, earlier RTL
    * - ``sw_asym``
      - 0
      - +0.706 ns
