@@ -18,57 +18,26 @@ Its submodules are ``sw_defect_env`` (envelope followers and the defect conditio
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active`` and ``switch_now`` are used
-   * - ``cfg_active_i``
-     - in
-     - ``mode_cfg_t``
-     - active mode entry, the ``defect`` fields
-   * - ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - pending mode entry, the same fields
-   * - ``bit_word_i``
-     - in
-     - ``bit_word_t``
-     - bit word from the interpolator (``valid``, ``index``, ``sample``, ``tag`` are used)
-   * - ``detect_i``
-     - in
-     - ``detect_word_t``
-     - word from the detector select
-   * - ``defect_o``
-     - out
-     - ``defect_state_t``
-     - defect state towards the adaptive loops and the registers
-   * - ``detect_o``
-     - out
-     - ``detect_word_t``
-     - ``detect_i`` with the defect erasures added, to the framer
-   * - ``envelope_mid_o``
-     - out
-     - ``sample_t``
-     - mid-point of the envelopes, to the asymmetry unit's ``envelope_mid_i``
+==================  ===  ====================  =====================================================
+Port                Dir  Type or width         Meaning
+==================  ===  ====================  =====================================================
+``clk_i``           in   1                     80 MHz clock
+``rst_ni``          in   1                     asynchronous reset, active low
+``soft_rst_i``      in   1                     datapath soft reset (``CTRL.DP_RESET``), synchronous,
+                                               level
+``mode_ctrl_i``     in   ``mode_ctrl_t``       ``load_active`` and ``switch_now`` are used
+``cfg_active_i``    in   ``mode_cfg_t``        active mode entry, the ``defect`` fields
+``cfg_pending_i``   in   ``mode_cfg_t``        pending mode entry, the same fields
+``bit_word_i``      in   ``bit_word_t``        bit word from the interpolator (``valid``, ``index``,
+                                               ``sample``, ``tag`` are used)
+``detect_i``        in   ``detect_word_t``     word from the detector select
+``defect_o``        out  ``defect_state_t``    defect state towards the adaptive loops and the
+                                               registers
+``detect_o``        out  ``detect_word_t``     ``detect_i`` with the defect erasures added, to the
+                                               framer
+``envelope_mid_o``  out  ``sample_t``          mid-point of the envelopes, to the asymmetry unit's
+                                               ``envelope_mid_i``
+==================  ===  ====================  =====================================================
 
 ``defect_o.freeze`` goes to the timing loop's ``hold_req_i``, to the adaptive equalizer,
 to the Viterbi detector and to the asymmetry unit. ``start`` and ``stop`` drive
@@ -79,89 +48,52 @@ to the Viterbi detector and to the asymmetry unit. ``start`` and ``stop`` drive
 Fields
 ------
 
-.. list-table::
-   :header-rows: 1
+=================  ======================  ========================  ==================================
+Field              Word and bits           Format                    Meaning
+=================  ======================  ========================  ==================================
+``ATTACK_SHIFT``   ``DEF_ENV`` [4:0]       unsigned, 0 to 31         gain 2^-a of an envelope moving
+                                                                     outwards
+``DECAY_SHIFT``    ``DEF_ENV`` [12:8]      unsigned, clamped         gain 2^-d of an envelope moving
+                                                                     inwards
+``DROPOUT_LEVEL``  ``DEF_LEVEL`` [9:0]     unsigned sample units,    a dropout starts when the
+                                           clamped                   amplitude falls below this
+``BRIGHT_LEVEL``   ``DEF_LEVEL`` [25:16]   two's complement sample,  a bright defect starts when the
+                                           clamped                   bottom envelope rises above this
+``DROPOUT_HYST``   ``DEF_HYST`` [9:0]      unsigned sample units,    a dropout ends when the amplitude
+                                           clamped                   is back above ``DROPOUT_LEVEL``
+                                                                     plus this
+``BRIGHT_HYST``    ``DEF_HYST`` [25:16]    unsigned sample units,    a bright defect ends when the
+                                           clamped                   bottom envelope is back below
+                                                                     ``BRIGHT_LEVEL`` minus this
+``PRE_GUARD``      ``DEF_GUARD`` [7:0]     unsigned bits, clamped    erased bits before the first
+                                                                     defective bit, used up to 60
+``POST_GUARD``     ``DEF_GUARD`` [19:8]    unsigned bits, 0 to 4095  erased and frozen bits after the
+                                                                     last defective bit
+=================  ======================  ========================  ==================================
 
-   * - Field
-     - Word and bits
-     - Format
-     - Meaning
-   * - ``ATTACK_SHIFT``
-     - ``DEF_ENV`` [4:0]
-     - unsigned, 0 to 31
-     - gain 2^-a of an envelope moving outwards
-   * - ``DECAY_SHIFT``
-     - ``DEF_ENV`` [12:8]
-     - unsigned, 0 to 2 (clamped)
-     - gain 2^-d of an envelope moving inwards
-   * - ``DROPOUT_LEVEL``
-     - ``DEF_LEVEL`` [9:0]
-     - unsigned sample units, 128 to 1023 (clamped)
-     - a dropout starts when the amplitude falls below this
-   * - ``BRIGHT_LEVEL``
-     - ``DEF_LEVEL`` [25:16]
-     - two's complement sample, 50 to 225 (clamped)
-     - a bright defect starts when the bottom envelope rises above this
-   * - ``DROPOUT_HYST``
-     - ``DEF_HYST`` [9:0]
-     - unsigned sample units, 96 to 1023 (clamped)
-     - a dropout ends when the amplitude is back above ``DROPOUT_LEVEL`` plus this
-   * - ``BRIGHT_HYST``
-     - ``DEF_HYST`` [25:16]
-     - unsigned sample units, 64 to 1023 (clamped)
-     - a bright defect ends when the bottom envelope is back below ``BRIGHT_LEVEL`` minus
-       this
-   * - ``PRE_GUARD``
-     - ``DEF_GUARD`` [7:0]
-     - unsigned bits, 56 to 255 (clamped)
-     - erased bits before the first defective bit, used up to 60
-   * - ``POST_GUARD``
-     - ``DEF_GUARD`` [19:8]
-     - unsigned bits, 0 to 4095
-     - erased and frozen bits after the last defective bit
-
-The clamps are applied by the registers when the word is written (see
-:doc:`../interface`). The unit itself takes any value, and a working copy of zeros, as
-after a soft reset, turns the detector off: no defect is ever reported and nothing is
-erased.
+The registers clamp the fields when the word is written (:doc:`../interface`, Clamps).
+The unit itself takes any value, and a working copy of zeros, as after a soft reset,
+turns the detector off: no defect is ever reported and nothing is erased.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
 
 The front-end gain puts long runs at about +/-256 sample units, so the envelope
 amplitude of clean data is about 400 and that of a dropout about 140 at the operating
-point. We recommend these values, which are also the rows of the model's mode tables:
+point. These values are also the rows of the model's mode tables:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - ARC
-     - every other row
-   * - ``ATTACK_SHIFT``
-     - 1
-     - 1
-   * - ``DECAY_SHIFT``
-     - 2
-     - 2
-   * - ``DROPOUT_LEVEL``
-     - 176
-     - 192
-   * - ``DROPOUT_HYST``
-     - 96
-     - 96
-   * - ``BRIGHT_LEVEL``
-     - 128
-     - 128
-   * - ``BRIGHT_HYST``
-     - 64
-     - 64
-   * - ``PRE_GUARD``
-     - 60
-     - 60
-   * - ``POST_GUARD``
-     - 64
-     - 64
+==================  ===  ===============
+Field               ARC  every other row
+==================  ===  ===============
+``ATTACK_SHIFT``    1    1
+``DECAY_SHIFT``     2    2
+``DROPOUT_LEVEL``   176  192
+``DROPOUT_HYST``    96   96
+``BRIGHT_LEVEL``    128  128
+``BRIGHT_HYST``     64   64
+``PRE_GUARD``       60   60
+``POST_GUARD``      64   64
+==================  ===  ===============
 
 The dropout level sits between the two amplitudes. At the operating point the envelope
 amplitude inside a dropout has a median of 121 (CD8) to 170 (DVD8) and reaches 276
@@ -169,48 +101,30 @@ amplitude inside a dropout has a median of 121 (CD8) to 170 (DVD8) and reaches 2
 three streams of 20,000 bits per row and kind (``make defect-sweep``, seeds 100 to 102,
 offset 0). ARC gets a lower level because its clean amplitude dips furthest. The dropout
 ends at 288 (272 on ARC), above every amplitude seen inside a dropout in those streams.
-With more streams a noise peak now and then reaches it, and the post-guard covers the
-short gap that follows (see `Results on the model`_).
+Over more streams a noise peak sometimes reaches it, and the post-guard covers the short
+gap that follows (see `Results on the model`_).
 
 ``BRIGHT_LEVEL`` must lie between 50 and 225 at that amplitude. A bright defect moves the
 bottom envelope to about +256, and the closer the level lies to it, the later the defect
 is seen. At 300 the bright defect of the ``bright`` stream on BD4 is seen about 76 bits
 in, past the pre-guard, and 14 bits in error leave without an erasure. Below 50 the
-bottom envelope of ordinary data crosses the level now and then, and at 25 a DVD8 stream
-is erased so often that it locks at bit 18,518 instead of 622. Inside a bright defect the
+bottom envelope of ordinary data crosses the level at times, and at 25 a DVD8 stream is
+erased so often that it locks at bit 18,518 instead of 622. Inside a bright defect the
 bottom envelope dips to 123 (DVD8), so the flag needs the band of 64 below the level to
-stay up.
+stay up. The table was measured with no hysteresis band and has not been repeated with
+the bands above.
 
-.. list-table:: ``BRIGHT_LEVEL`` on the model, ``bright`` stream, seed 54, 20,000 bits, unflagged errors in the defect
-   :header-rows: 1
+.. table:: ``BRIGHT_LEVEL`` on the model, ``bright`` stream, seed 54, 20,000 bits, unflagged errors in the defect
 
-   * - ``BRIGHT_LEVEL``
-     - BD4
-     - DVD8
-     - BD2
-   * - 25
-     - 0
-     - 0 (lock at 18,518)
-     - 0
-   * - 50 to 225
-     - 0
-     - 0
-     - 0
-   * - 250
-     - 2
-     - 0
-     - 0
-   * - 275
-     - 8
-     - 1
-     - 4
-   * - 300
-     - 14
-     - 1
-     - 4
-
-The ``BRIGHT_LEVEL`` table was measured without hysteresis, before ``DEF_HYST`` existed
-in the entry, and was not run again.
+   ================  ===  ==================  ===
+   ``BRIGHT_LEVEL``  BD4  DVD8                BD2
+   ================  ===  ==================  ===
+   25                0    0 (lock at 18,518)  0
+   50 to 225         0    0                   0
+   250               2    0                   0
+   275               8    1                   4
+   300               14   1                   4
+   ================  ===  ==================  ===
 
 Envelope followers
 ------------------
@@ -218,10 +132,9 @@ Envelope followers
 The detector steps once per valid bit word. Let x0 to x3 be the four samples of word k,
 ``M = max(x0..x3)`` and ``m = min(x0..x3)``. The envelopes P (peak) and B (bottom) are
 18-bit two's complement values with 8 fraction bits, so one sample LSB is 256. After
-``rst_ni`` or a soft reset P = 511 * 256 and B = -512 * 256, which is a full-scale
-amplitude, so the detector never starts in a dropout. For each word, with ``>>>`` the
-arithmetic right shift (towards minus infinity), a the attack shift and d the decay
-shift::
+``rst_ni`` or a soft reset P = 511 * 256 and B = -512 * 256, a full-scale amplitude, so
+the detector never starts in a dropout. For each word, with ``>>>`` the arithmetic right
+shift (towards minus infinity), a the attack shift and d the decay shift::
 
     dP = M * 256 - P                      (19 bits)
     P' = P + (dP >>> a)  if dP > 0,   else  P + (dP >>> d)
@@ -249,7 +162,7 @@ P' = 200.5 * 256 and B' = -180.25 * 256 give (51328 - 46144 + 256) >>> 9 = 10.
 next-to-last bit word accepted before that clock, counted since the last ``rst_ni`` or soft
 reset, and 0 while fewer than two words have been accepted. In the clock in which bit word
 k arrives it is therefore the mid-point after word k - 2, whatever the spacing of the
-words. We need the word before last because at the full rate the envelopes of word k - 1
+words. The word before last is used because at the full rate the envelopes of word k - 1
 are written only at the end of the clock of word k. The unit keeps the mid-points after the
 last two envelope updates and selects by whether the extremes stage holds a word.
 
@@ -258,9 +171,9 @@ Defect condition
 
 The dropout flag D and the bright flag F are kept from word to word and are 0 after
 ``rst_ni`` or a soft reset. Each flag rises at its level and falls only once the envelope
-has come back past the level by its hysteresis, so noise around the level does not make
-it toggle. With L the dropout level, H the bright level (a two's complement sample), Hd
-and Hb the two hysteresis fields, and the envelopes after word k::
+has come back past the level by its hysteresis. With L the dropout level, H the bright
+level (a two's complement sample), Hd and Hb the two hysteresis fields, and the envelopes
+after word k::
 
     D[k] = (L != 0) and ( P' - B' < L * 256
                           or (D[k-1] and P' - B' < (L + Hd) * 256) )
@@ -272,8 +185,8 @@ Word k is defective when ``c[k]`` is 1. The difference P' - B' is signed, so a p
 envelope that has fallen below the bottom envelope also counts as a dropout. L + Hd is
 formed in 11 bits and H - Hb as a 12-bit signed value, so neither wraps. For example,
 with L = 192 and Hd = 96 a dropout starts on the first word whose amplitude is below 192
-and lasts until a word brings it to 288 or more. A level of 0 clears its flag at once, and
-the flags use the fields of the word that is being decided, so a mode switch that changes
+and lasts until a word brings it to 288 or more. A level of 0 clears its flag at once.
+The flags use the fields of the word that is being decided, so a mode switch that changes
 a level or a band applies from the tagged word on.
 
 Defects and guards
@@ -284,40 +197,30 @@ word, and its last bit is lane 3 of the last one. The unit keeps a count R of po
 bits still to come, 0 after reset. For every valid word k, with ``index`` the index of
 its lane 0 and G the post-guard:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Before
-     - c[k]
-     - Result
-   * - not active
-     - 1
-     - ``start`` pulse, ``active`` = 1, ``first`` = ``index``, lanes 0 to 3 marked
-   * - active
-     - 1
-     - lanes 0 to 3 marked
-   * - active
-     - 0
-     - ``stop`` pulse, ``active`` = 0, ``last`` = ``index - 1``, R = G, then lanes as
-       below
-   * - not active
-     - 0
-     - lanes as below
+===========  ====  ===============================================================================
+Before       c[k]  Result
+===========  ====  ===============================================================================
+not active   1     ``start`` pulse, ``active`` = 1, ``first`` = ``index``, lanes 0 to 3 marked
+active       1     lanes 0 to 3 marked
+active       0     ``stop`` pulse, ``active`` = 0, ``last`` = ``index - 1``, R = G, then lanes as
+                   below
+not active   0     lanes as below
+===========  ====  ===============================================================================
 
 In the last two rows lane i is marked when i < R, and then R = max(R - 4, 0). The
 ``freeze`` output is high when any lane of the word is marked. So ``freeze`` is high for
 every defective word and for the words that hold the first G bits after the defect, and
 it falls after exactly ``ceil(G / 4)`` clean words when G is above 0. A defect that starts
 inside the post-guard of the previous one is a new defect with its own ``start`` pulse,
-and ``freeze`` stays high between them. The timing loop then holds through both as one
-hold, and its hold limit counts the whole span (see :doc:`timing_loop`).
+and ``freeze`` stays high between them, so the timing loop holds through both as one hold
+and its hold limit counts the whole span (see :doc:`timing_loop`).
 
 The pre-guard marks the P bits before ``first``, where P is the programmed pre-guard
-clamped to 60. It is applied when the ``start`` pulse is given. Taken together, bit n
+clamped to 60, and is applied when the ``start`` pulse is given. Taken together, bit n
 carries a defect erasure exactly when it lies in ``[first - P, last + G]`` of some defect
-(modulo 2^16, and with ``last`` open while the defect lasts). Overlapping intervals simply
-merge. ``first`` and ``last`` are reported without guards, and ``last`` keeps the value of
-the previous defect until the current one ends.
+(modulo 2^16, and with ``last`` open while the defect lasts). Overlapping intervals merge.
+``first`` and ``last`` are reported without guards, and ``last`` keeps the value of the
+previous defect until the current one ends.
 
 The defect flags of the incoming bit word (``bit_word_i.defect``) are not used. The
 erasures that ``detect_i`` already carries are kept, and the defect marks are ORed into
@@ -331,41 +234,26 @@ of flags beside the data path and meet the same word at the framer input, where 
 ORed into ``detect_i.erase``. The line holds the 15 words before the one being decided, so
 a pre-guard can reach 60 bits back.
 
-The limit follows from the latency table of :doc:`../datapath`. A word leaves the
-asymmetry unit 1 word plus 2 clocks after the bit word, and the threshold copy reaches
-the detector select 14 words plus 6 clocks later, so the copy of bit word j reaches the
-marking stage 8 clocks after bit word j + 15 arrived at the defect detector. The Viterbi
-path has the same latency. The mark of word k is known 3 clocks after the word arrived,
-and at that time words k - 15 to k - 1 are still in the line whatever the rate. Because
-every latency is counted in words, the limit of 60 bits holds at every rate, and at the
-lowest rate (CD 1x at D = 8, about 74 clocks per word) the words are simply further
-apart in time. A larger ``PRE_GUARD`` is clamped to 60 when the working copy is loaded.
-
-A simulation assertion checks that the index of the word leaving the line equals the
-index of ``detect_i`` in the same clock, so a change of either path's latency is caught
-at once.
+The limit follows from the latency table of :doc:`../datapath`. The copy of bit word j
+reaches the marking stage 8 clocks after bit word j + 15 arrived at the defect detector,
+on the threshold path and on the Viterbi path alike. The mark of word k is known 3 clocks
+after the word arrived, and at that time words k - 15 to k - 1 are still in the line
+whatever the rate. Every latency is counted in words, so the limit of 60 bits holds at
+every rate. A larger ``PRE_GUARD`` is clamped to 60 when the working copy is loaded. A
+simulation assertion checks that the index of the word leaving the line equals the index
+of ``detect_i`` in the same clock.
 
 Timing and latency
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - bit word to ``defect_o`` (freeze, start, stop, first, last)
-     - 0
-     - 4
-   * - ``detect_i`` to ``detect_o``
-     - 0
-     - 1
-   * - bit word k to ``envelope_mid_o``, by word order as above
-     - 2
-     - 0
-   * - marks of bit word k to the marking stage
-     - 15
-     - 8
+=============================================================  =====  ======
+Path                                                           Words  Clocks
+=============================================================  =====  ======
+bit word to ``defect_o`` (freeze, start, stop, first, last)    0      4
+``detect_i`` to ``detect_o``                                   0      1
+bit word k to ``envelope_mid_o``, by word order as above       2      0
+marks of bit word k to the marking stage                       15     8
+=============================================================  =====  ======
 
 A bit word that arrives in clock t is reduced to M and m at the end of t, the envelopes
 update at the end of t + 1, the condition is registered at the end of t + 2, and the
@@ -376,11 +264,10 @@ are high for one clock.
 Detection latency and pre-guard
 -------------------------------
 
-The pipeline above is counted in clocks, but what matters for the erasures is the
-detection latency in bits: from the first bit of a defect to ``first``, the lane 0 of the
-first defective word. It comes from the envelope's own response, because both envelopes
-move inwards at 2^-d per word. We bound it for defects that are deep enough to be told
-from data:
+What matters for the erasures is the detection latency in bits, from the first bit of a
+defect to ``first``, the lane 0 of the first defective word. It comes from the envelope's
+own response, because both envelopes move inwards at 2^-d per word. We bound it for
+defects that are deep enough to be told from data:
 
 - a dropout whose samples all lie within a band 64 sample units narrower than L;
 - a bright defect whose samples all lie at least 64 sample units above H.
@@ -394,25 +281,15 @@ of the bottom down by less than one fraction LSB, which does not change the coun
 The bright defect is the same with the bottom envelope alone, which starts no lower than
 -512 and closes on a level at most H + 64 = 289.
 
-.. list-table:: Largest detection latency
-   :header-rows: 1
+.. table:: Largest detection latency
 
-   * - ``DECAY_SHIFT``
-     - Dropout words j
-     - Bright words j
-     - Latency in bits
-   * - 0
-     - 1
-     - 1
-     - 3
-   * - 1
-     - 4
-     - 4
-     - 15
-   * - 2 (recommended, largest allowed)
-     - 10
-     - 9
-     - 39
+   ==================================  ===============  ==============  ===============
+   ``DECAY_SHIFT``                     Dropout words j  Bright words j  Latency in bits
+   ==================================  ===============  ==============  ===============
+   0                                   1                1               3
+   1                                   4                4               15
+   2 (recommended, largest allowed)    10               9               39
+   ==================================  ===============  ==============  ===============
 
 The latency is 4 j - 1 bits, the worst case being a defect that starts at lane 1. The
 dropout count holds for every L, because the band is tied to L, and the bright count is
@@ -424,29 +301,24 @@ clamp the field to 2.
 The erasure must begin before the first bit whose decision the defect can spoil, which
 lies ahead of the defect's first bit. The PR(a,b,b,a) response reaches 3 bits back, and the
 Viterbi survivors of the bits just ahead of the defect merge only after some of its
-samples. The registers therefore clamp ``PRE_GUARD`` to at least 56 bits, which is the
-latency of 39 bits plus 17 bits ahead of the defect, and the unit uses at most 60. We
-chose the clamp over adding the latency inside the unit because the latency depends on
-fields of two other words, and a clamp keeps the unit's erasure rule as simple as the
-proofs state it. The pre-guard is taken from the mark line, which the framer input reaches
-15 words plus 8 clocks after the detector has seen the same bits, so no bit is buffered
-for it.
+samples. The registers therefore clamp ``PRE_GUARD`` to at least 56 bits, the latency of
+39 bits plus 17 bits ahead of the defect, and the unit uses at most 60.
 
-The timing loop restores its integrator from a copy taken 16 decision words before HOLD,
-and its decision word for bit word k arrives 3 words plus 4 clocks after the bit word, so
-the copy predates the defect when the detection takes at most 19 words. The largest
-latency meets that, because the defect is seen at most 10 words after the word that holds
-its first bit. A lock monitor that waits for the defect detector before it commits a
-verdict must allow the same 39 bits.
+The timing loop restores its integrator from its HOLD copy, taken 16 decision words
+before HOLD (:doc:`timing_loop`, HOLD copy), and its decision word for bit word k arrives
+3 words plus 4 clocks after the bit word, so the copy predates the defect when the
+detection takes at most 19 words. The largest latency of 10 words meets that. A lock
+monitor that waits for the defect detector before it commits a verdict must allow the
+same 39 bits.
 
 The bound does not cover a shallow defect, one that leaves more amplitude than the band
 allows. Such a defect is seen late or not at all, and its bits are left to the
-lock-quality check. Note that at the operating point the noise alone spreads the samples
-of a dropout wider than the band, so there the bound is not a proof. The envelope
-amplitude inside a dropout of the channel model to 10 % of the signal has a median of
-about 140 against the level of 192, so the dropout is seen on the first word that dips
-below the level, which is usually early (see `Results on the model`_). The detection
-latency at the operating point has not been measured bit by bit.
+lock-quality check. At the operating point the noise alone spreads the samples of a
+dropout wider than the band, so there the bound is not a proof. The envelope amplitude
+inside a dropout to 10 % of the signal has a median of about 140 against the level of
+192, so the dropout is usually seen early, on the first word that dips below the level
+(see `Results on the model`_). The detection latency at the operating point has not been
+measured bit by bit.
 
 Results on the model
 --------------------
@@ -457,59 +329,33 @@ bright defect. Each row gets four seeds (100 to 103) at frequency offset 0 and f
 with 0.5 % rate modulation, for each kind of defect, at its operating point and 3 dB
 above it.
 
-.. list-table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside all 16 defects
-   :header-rows: 1
+.. table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside all 16 defects
 
-   * - Row
-     - Dropouts seen, operating point
-     - Unflagged, operating point
-     - Dropouts seen, +3 dB
-     - Unflagged, +3 dB
-   * - BD1
-     - 8
-     - 0
-     - 8
-     - 0
-   * - BD2
-     - 8
-     - 0
-     - 8
-     - 0
-   * - DVD8
-     - 11
-     - 0
-     - 8
-     - 0
-   * - BD4
-     - 11
-     - 0
-     - 8
-     - 0
-   * - ARC
-     - 9
-     - 0
-     - 11
-     - 0
-   * - CD8
-     - 8
-     - 0
-     - 8
-     - 0
+   ====  ==============================  ==========================  ====================  ================
+   Row   Dropouts seen, operating point  Unflagged, operating point  Dropouts seen, +3 dB  Unflagged, +3 dB
+   ====  ==============================  ==========================  ====================  ================
+   BD1   8                               0                           8                     0
+   BD2   8                               0                           8                     0
+   DVD8  11                              0                           8                     0
+   BD4   11                              0                           8                     0
+   ARC   9                               0                           11                    0
+   CD8   8                               0                           8                     0
+   ====  ==============================  ==========================  ====================  ================
 
-Every bright defect is seen as one defect, except on ARC (see below). In six dropout
-streams at the operating point (three DVD8, three BD4) the flag falls once inside the
-dropout, for 12 to 44 bits, because the envelope amplitude reaches 288 there. The
-post-guard of 64 bits covers such a gap, so the erasure and the freeze go on without a
-break. The extra ARC defect at the operating point is a false dropout of 8 bits at bit
-5,792 (seed 101, +2 %) while the timing loop is still acquiring, on a stream whose output
-is erased throughout. The three extra ARC defects at +3 dB were not looked into.
+Every bright defect is seen as one defect, except on ARC. In six dropout streams at the
+operating point (three DVD8, three BD4) the flag falls once inside the dropout, for 12 to
+44 bits, because the envelope amplitude reaches 288 there. The post-guard of 64 bits
+covers such a gap, so the erasure and the freeze go on without a break. The extra ARC
+defect at the operating point is a false dropout of 8 bits at bit 5,792 (seed 101, +2 %)
+while the timing loop is still acquiring, on a stream whose output is erased throughout.
+The three extra ARC defects at +3 dB have not been analysed.
 
 The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
 streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 43 to 96
 bits on 52 streams, so with a pre-guard of 60 every defect was seen within 17 bits of its
-first bit, and the model's ramp of 8 bits into the defect is erased as well.
-At the operating point the same holds on the 18 streams that qualify (16 CD8, 2 BD1),
-with 45 to 55 bits.
+first bit, and the model's ramp of 8 bits into the defect is erased as well. At the
+operating point the same holds on the 18 streams that qualify (16 CD8, 2 BD1), with 45 to
+55 bits.
 
 Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
 operating point. There only CD8 and two BD1 streams deliver unerased bits, and 3 dB
@@ -520,21 +366,18 @@ that is erased throughout shows no unflagged bit whatever the detector does, so 
 Soft reset and mode switching
 -----------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Effect
-   * - ``rst_ni`` low or ``soft_rst_i`` high
-     - envelopes to full scale, no defect, R = 0, ``first`` = ``last`` = 0, mark line
-       empty, working copy 0, both outputs bubbles, ``envelope_mid_o`` 0. No ``stop``
-       pulse is given for a defect cut short.
-   * - ``load_active``
-     - working copy from the active entry
-   * - ``switch_now``
-     - working copy from the pending entry
-   * - valid word with ``tag.active``
-     - working copy from the pending entry, used for this whole word
+=========================================  ======================================================
+Event                                      Effect
+=========================================  ======================================================
+``rst_ni`` low or ``soft_rst_i`` high      envelopes to full scale, no defect, R = 0, ``first``
+                                           = ``last`` = 0, mark line empty, working copy 0, both
+                                           outputs bubbles, ``envelope_mid_o`` 0, no ``stop``
+                                           pulse for a defect cut short
+``load_active``                            working copy from the active entry
+``switch_now``                             working copy from the pending entry
+valid word with ``tag.active``             working copy from the pending entry, used for this
+                                           whole word
+=========================================  ======================================================
 
 A word uses the working copy as it is in the clock in which the word arrives, or the
 pending entry when the word carries ``tag.active``. The fields travel with the word
@@ -544,22 +387,20 @@ over the tag. A mode switch does not touch the envelopes or a defect in progress
 presented while ``soft_rst_i`` is high are ignored, and ``detect_o`` carries no word in
 the clock after.
 
+The synthesis figures of the unit are on :doc:`../implementation`.
+
 Assertions and proofs
 ---------------------
 
-The RTL carries these concurrent assertions:
-
-- ``active`` implies ``freeze``, and ``start`` and ``stop`` are never high together;
-- ``freeze`` is high after every defective word and after the j-th clean word exactly
-  while ``4 * (j - 1) < G``, the same property as the proof ``defect_freeze``;
-- the index leaving the mark line equals ``detect_i.index`` whenever both are valid;
-- ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock;
-- each envelope moves towards the word's extreme and never passes it;
-- a raised dropout or bright flag does not fall while its envelope lies inside its
-  hysteresis band, the same property as the proof ``defect_hyst``.
+The RTL asserts that ``active`` implies ``freeze``, that ``start`` and ``stop`` are never
+high together, that the index leaving the mark line equals ``detect_i.index`` whenever
+both are valid, that ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock,
+and that each envelope moves towards the word's extreme and never passes it. The
+properties of ``defect_freeze`` and ``defect_hyst`` below are concurrent assertions as
+well.
 
 Two proofs run on ``sw_defect_mark`` with the defect condition as a free input, one on
-``sw_defect_env`` with free words and fields, and one runs the whole unit together with
+``sw_defect_env`` with free words and fields, and one on the whole unit together with
 the timing loop. The clamps that bound the detection latency are proved with the other
 safe settings by ``regs_safe`` (see :doc:`regs`).
 
@@ -592,12 +433,10 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - ``sw_defect`` and ``sw_timing_loop`` whole, free samples and mode entries, G up to
        63, unbounded (abc pdr)
 
-The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound.
-HOLD is left on the first processed word without ``hold_req_i``, and ``freeze`` is low
-``ceil(G / 4)`` clean words after the envelopes recover. The proof ``hold_exit`` joins the
-two sides as they are wired at the top level. The erasure property is checked in
-simulation at full size by the testbench, which compares every erasure flag with a model
-that builds the intervals bit by bit rather than with a line.
+The falling edge of ``freeze`` is the defect side of the timing loop's HOLD exit bound,
+and ``hold_exit`` joins it to the loop side as they are wired at the top level. The
+erasure property is checked at full size in simulation, where the testbench compares every
+erasure flag with a model that builds the intervals bit by bit rather than with a line.
 
 Tests
 -----
@@ -607,55 +446,33 @@ that ``dv/units/defect/gen_vectors.py`` generates from the cases in
 ``dv/tests/cases/defect``. The bit words come from the case, and the detect words are the
 same words delayed by 15 words plus 8 clocks, as at the top level, with random bits and
 some erasures of their own. The generator carries its own implementation of this page,
-which builds the erasures bit by bit from the defect intervals, replays every clock
-through the project model (``sw_model.defect``) and stops when the two disagree. The
-project model has no envelope mid-point yet, so ``envelope_mid_o`` is checked against the
-generator's own envelopes alone. The testbench compares every output in every clock.
+which builds the erasures bit by bit from the defect intervals. It replays every clock
+through the project model (``sw_model.defect``) and stops when the two disagree on the
+defect state or an erasure. ``envelope_mid_o`` is checked against the generator's own
+envelopes only. The testbench compares every output in every clock. The generator also
+checks the cases that mark a defect's first bit (``defect_lanes`` and
+``defect_latency``): each such bit must be erased from 17 bits ahead of it, the lead that
+the pre-guard of 56 leaves over the latency of 39.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Case
-   * - ``defect_dropout``
-     - a dropout of 500 bits in a random d = 1 signal with bubbles
-   * - ``defect_bright``
-     - a bright defect, the bottom envelope rising over the level
-   * - ``defect_sync``
-     - defects starting at every lane and at every word position of a sync-like pattern
-   * - ``defect_back``
-     - back-to-back defects, one inside the post-guard of the other
-   * - ``defect_long``
-     - a defect of 5,000 bits, longer than both guards and the hold limit
-   * - ``defect_guard_max``
-     - the pre-guard at 255 (clamped to 60) and the post-guard at 4095
-   * - ``defect_reset``
-     - a soft reset in the middle of a defect, and a word right after it
-   * - ``defect_switch``
-     - mode loads and a tagged word that changes the levels mid-stream
-   * - ``defect_noise_band``
-     - a signal faded to about the dropout level with noise, which gives 24 short defects
-       without a band and one defect with a band of 96
-   * - ``defect_lanes``
-     - dropouts starting at each lane at the recommended fields
-   * - ``defect_latency``
-     - the worst case of `Detection latency and pre-guard`_ for a dropout and a bright
-       defect, seen 35 bits after their first bits, against a pre-guard of 56
-
-The generator also checks the cases that mark a defect's first bit (``defect_lanes`` and
-``defect_latency``): each such bit must be erased from 17 bits ahead of it, which is the
-lead that the pre-guard of 56 leaves over the latency of 39.
+======================  ========================================================================
+Test                    Case
+======================  ========================================================================
+``defect_dropout``      a dropout of 500 bits in a random d = 1 signal with bubbles
+``defect_bright``       a bright defect, the bottom envelope rising over the level
+``defect_sync``         defects starting at every lane and at every word position of a
+                        sync-like pattern
+``defect_back``         back-to-back defects, one inside the post-guard of the other
+``defect_long``         a defect of 5,000 bits, longer than both guards and the hold limit
+``defect_guard_max``    the pre-guard at 255 (clamped to 60) and the post-guard at 4095
+``defect_reset``        a soft reset in the middle of a defect, and a word right after it
+``defect_switch``       mode loads and a tagged word that changes the levels mid-stream
+``defect_noise_band``   a signal faded to about the dropout level with noise, which gives 24
+                        short defects without a band and one defect with a band of 96
+``defect_lanes``        dropouts starting at each lane at the recommended fields
+``defect_latency``      the worst case of `Detection latency and pre-guard`_ for a dropout and
+                        a bright defect, seen 35 bits after their first bits, against a
+                        pre-guard of 56
+======================  ========================================================================
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the four
 proofs of the table and ``regs_safe`` pass.
-
-Synthesis
----------
-
-``syn/synth.sh sw_defect rtl/defect/sw_defect.f build/syn/sw_defect`` gives 4,177 cells and
-a setup slack of +3.60 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from ``bit_word_i`` through the word's largest and smallest
-sample into the extremes stage. The envelope step has more slack, and the mid-point adder
-behind it is registered. These figures were taken before the hysteresis was added, which
-puts a second one-clock loop through the band compares into the condition stage, and
-synthesis was not run again. Layout has not been run.
