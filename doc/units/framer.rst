@@ -8,20 +8,18 @@ output FIFO. It never stalls. Every input bit leaves in exactly one output word,
 the surplus bits that a late slip drops, and the filled bits of an early slip are added as
 erased zeros.
 
-We make every framing decision at the front of the unit, where the correlators see a sync
-as soon as its last transition arrives, and we apply the decisions at the back, after a
-word-gated delay line of 72 words. The delay line is long enough that a decision about a
-bit always reaches the back before the bit does, even when the framer has to wait for the
-end of a 255-bit window to know whether a sync was late or missing. The front hands each
-decision to the back as a boundary record, and the back marks each bit as kept, dropped,
-the last bit of a packet or the first bit of a packet. The packer then cuts packets into
-words.
+Every framing decision is made at the front of the unit, where the correlators see a sync
+as soon as its last transition arrives, and applied at the back, after a word-gated delay
+line of 72 words. The delay line is long enough that a decision about a bit always
+reaches the back before the bit does, even when the framer has to wait for the end of a
+255-bit window to know whether a sync was late or missing. The front hands each decision
+to the back as a boundary record, and the back marks each bit as kept, dropped, the last
+bit of a packet or the first bit of a packet. The packer then cuts packets into words.
 
-A bit leaves without an erasure only on positive evidence. After framing starts, the back
-erases every bit until the front has found a sync exactly where the flywheel expected it,
-and it erases every bit that a failed lock-quality window covers or that no verdict covers
-yet. A frame whose closing sync was missed or off position carries ``frame_error`` on its
-last word, so the ECC can treat the whole frame as erased.
+A bit leaves without an erasure only on positive evidence: a confirmed framing (see
+`Confirmation`_) and a passed lock-quality verdict (see `Quality verdicts`_). A frame
+whose closing sync was missed or off position carries ``frame_error`` on its last word,
+so the ECC can treat the whole frame as erased.
 
 The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_framer.f``.
 Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
@@ -33,50 +31,41 @@ quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the sha
 Ports
 -----
 
-=====================  ===  =====================  ==================================================
+=====================  ===  =====================  ===========================================================
 Port                   Dir  Type                   Meaning
-=====================  ===  =====================  ==================================================
+=====================  ===  =====================  ===========================================================
 ``clk_i``              in   1                      80 MHz clock
 ``rst_ni``             in   1                      asynchronous reset, active low
-``soft_rst_i``         in   1                      datapath soft reset (``CTRL.DP_RESET``),
-                                                   synchronous, level
-``mode_ctrl_i``        in   ``mode_ctrl_t``        ``load_active``, ``switch_now``,
-                                                   ``frame_switch_armed`` and ``pending_mode`` are
-                                                   used
-``cfg_active_i``       in   ``mode_cfg_t``         decoded active entry, only the ``framer`` fields
-                                                   are used
-``cfg_pending_i``      in   ``mode_cfg_t``         decoded pending entry, only the ``framer`` fields
-                                                   are used
-``detect_i``           in   ``detect_word_t``      NRZ levels, per-lane erasures (threshold path and
-                                                   defect detector), index of lane 0 and switch tag
+``soft_rst_i``         in   1                      datapath soft reset (``CTRL.DP_RESET``), synchronous, level
+``mode_ctrl_i``        in   ``mode_ctrl_t``        ``load_active``, ``switch_now``, ``frame_switch_armed`` and
+                                                   ``pending_mode`` are used
+``cfg_active_i``       in   ``mode_cfg_t``         decoded active entry, the ``framer`` fields
+``cfg_pending_i``      in   ``mode_cfg_t``         decoded pending entry, the ``framer`` fields
+``detect_i``           in   ``detect_word_t``      NRZ levels, per-lane erasures (threshold path and defect
+                                                   detector), index of lane 0 and switch tag
 ``lock_state_i``       in   ``lock_state_e``       timing loop state
 ``verdict_i``          in   ``quality_verdict_t``  verdict of one lock-quality window from ``sw_lqc``
 ``nco_index_i``        in   16                     index of the next bit the NCO will produce
-``switch_req_o``       out  ``switch_req_t``       frame-boundary switch request, held until
-                                                   acknowledged
+``switch_req_o``       out  ``switch_req_t``       frame-boundary switch request, held until acknowledged
 ``switch_ack_i``       in   1                      the interpolator took the request
-``out_valid_o``        out  1                      an output word is on ``out_word_o``, at most one
-                                                   per clock
+``out_valid_o``        out  1                      an output word is on ``out_word_o``, at most one per clock
 ``out_word_o``         out  ``out_word_t``         output word for the FIFO
-``sync_o``             out  ``sync_event_t``       sync event for the timing loop, one clock per
-                                                   event
+``sync_o``             out  ``sync_event_t``       sync event for the timing loop, one clock per event
 ``frame_locked_o``     out  1                      level, the framer is framed
-``frame_confirmed_o``  out  1                      level, the framer is framed and confirmed (for
-                                                   ``STATUS``)
+``frame_confirmed_o``  out  1                      level, framed and confirmed (for ``STATUS``)
 ``sync_found_o``       out  1                      pulse, a sync was accepted in TRACK
 ``sync_inserted_o``    out  1                      pulse, the flywheel inserted a missed sync
 ``frame_lost_o``       out  1                      pulse, frame lock was dropped
-``slip_o``             out  1                      pulse, a sync was accepted off its expected
-                                                   position
-``switch_done_o``      out  1                      pulse, the tagged word of a frame-boundary switch
-                                                   left the framer
-=====================  ===  =====================  ==================================================
+``slip_o``             out  1                      pulse, a sync was accepted off its expected position
+``switch_done_o``      out  1                      pulse, the tagged word of a frame-boundary switch left
+                                                   the framer
+=====================  ===  =====================  ===========================================================
 
 Mode fields
 -----------
 
-The framer uses these fields of ``framer_cfg_t``. Each is held in a working copy, as
-described under "Mode switching" below.
+The framer uses these fields of ``framer_cfg_t``, each held in a working copy (see `Mode
+switching`_).
 
 ==================  =====  ==================================================================
 Field               Width  Use
@@ -100,38 +89,33 @@ Field               Width  Use
 ==================  =====  ==================================================================
 
 The mode table must keep ``frame_len`` at least ``2 * window + 128``. Every supported
-format meets this with room to spare (the shortest frame is 588 bits). The unit does not
-check the rule, and framing with shorter frames is not specified.
+format meets this (the shortest frame is 588 bits). The unit does not check the rule, and
+framing with shorter frames is not specified.
 
 For example, the CD frame sync is the transition sequence ``1 0000000000 1 0000000000 1 0``
-(24 bits). It is programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
-``sync_len`` = 24. The recommended CD ``tolerance`` is 0. Legal CD data can lie one
-transition from the sync (runs of 8, 3 and 11 bits give ``100000001001000000000010``), and
-with a tolerance of 1 a lone match on such data starts a frame without any flag. The
-recommended DVD ``tolerance`` is 0 for the same reason. Legal DVD data can split the 14T
-run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4 and 4 bits give
-``10001000010000000010000100010001``), which is one transition from the sync.
+(24 bits), programmed as ``pattern`` = 0x00400801, ``mask`` = 0x00FFFFFF and
+``sync_len`` = 24. The recommended CD ``tolerance`` is 0, because legal CD data can lie
+one transition from the sync (runs of 8, 3 and 11 bits give
+``100000001001000000000010``), and with a tolerance of 1 a lone match on such data starts
+a frame without any flag. The recommended DVD ``tolerance`` is 0 for the same reason:
+legal DVD data can split the 14T run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4
+and 4 bits give ``10001000010000000010000100010001``), one transition from the sync.
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
-acq_run_tol`` at most ``L - 1`` (L as defined under "Sync correlators"), so that every run
-match is seen within the sync's own length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses a
-= 14, b = 4, ``acq_run_tol`` = 1 and an offset of 23, because its 14T run starts 9 bits
-and ends 23 bits into the sync. CD, BD and the archive format leave the run detector off.
+acq_run_tol`` at most ``L - 1``, so that every run match is seen within the sync's own
+length. The DVD sync (runs 4T, 5T, 14T, 4T, 4T) uses a = 14, b = 4, ``acq_run_tol`` = 1
+and an offset of 23, because its 14T run starts 9 bits and ends 23 bits into the sync.
+CD, BD and the archive format leave the run detector off.
 
-Bit indices
------------
+Bit indices and transitions
+---------------------------
 
-Lane j of an input word holds bit ``n = index + j``. All index arithmetic is modulo 2^16.
-Below, ``sd(a, b)`` is ``(a - b) mod 2^16`` read as a 16-bit two's complement number, so
-``sd(a, b) >= 0`` means a is at or after b.
-
-Words are accepted in every clock in which ``detect_i.valid`` is high, ``soft_rst_i`` is
-low and ``mode_ctrl_i.switch_now`` is low. Bubbles advance nothing. The unit expects
-consecutive accepted words to carry consecutive indices (``index`` grows by 4), which the
-compactor guarantees.
-
-Transitions
------------
+Lane j of an input word holds bit ``n = index + j``. All index arithmetic is modulo 2^16,
+and ``sd(a, b)`` is ``(a - b) mod 2^16`` read as a 16-bit two's complement number, so
+``sd(a, b) >= 0`` means a is at or after b. Words are accepted in every clock in which
+``detect_i.valid`` is high and ``soft_rst_i`` and ``mode_ctrl_i.switch_now`` are low.
+Bubbles advance nothing. Consecutive accepted words must carry consecutive indices
+(``index`` grows by 4), which the compactor guarantees.
 
 The framer keeps the level and erasure of the last bit it saw, ``b_prev`` and ``e_prev``,
 which reset to 0 and 1. For an accepted word with levels b[j] and erasures e[j]::
@@ -147,9 +131,9 @@ that the framer adds (slip fill, confirmation and quality verdicts) are applied 
 Sync correlators
 ----------------
 
-There is one correlator per lane. The correlator of lane j asks whether a sync ends at
-bit n = index + j, that is, whether a sync starts at ``s = n - L + 1``. With
-``L = min(sync_len, 32)`` and pattern bit i compared with transition t[s + i]::
+The correlator of lane j asks whether a sync ends at bit n = index + j, that is, whether
+a sync starts at ``s = n - L + 1``. With ``L = min(sync_len, 32)`` and pattern bit i
+compared with transition t[s + i]::
 
     care  = mask & (2^L - 1)
     dist  = popcount( (pattern xor t[s .. s+L-1]) & care )
@@ -157,16 +141,15 @@ bit n = index + j, that is, whether a sync starts at ``s = n - L + 1``. With
 
 A window that reaches back before the first transition after a reset or command switch
 never matches. Erasures play no part in matching, because every bit outside TRACK is
-erased and acquisition must still find syncs. Because the pattern is made of
-transitions, a sync matches whatever the polarity of the recorded levels.
+erased and acquisition must still find syncs. A sync matches whatever the polarity of the
+recorded levels, because the pattern is made of transitions.
 
 Acquisition run detector
 ------------------------
 
-An exact pattern fails during acquisition whenever the loop gains or loses a bit inside
-the sync, which at a 2 % rate error happens on most 32-bit syncs. The run detector looks
-only for the sync's longest run and its neighbour, measured with a tolerance in length,
-so it still finds the sync while the frequency is off.
+At a 2 % rate error the loop gains or loses a bit inside most 32-bit syncs, so an exact
+pattern fails during acquisition. The run detector looks only for the sync's longest run
+and its neighbour, measured with a tolerance in length.
 
 It keeps two run lengths, ``run_cur`` (bits since the last transition, counting the bit
 of that transition) and ``run_prev`` (the run before it). Both are 6 bits, saturate at
@@ -223,23 +206,20 @@ accepted word, in this order:
 4. The kind of the new P is *report* when the word follows the acquisition rules,
    *frame* for a tracking word while searching, and *none* otherwise. It is eligible when
    there is no guard or ``sd(s, G) >= 0`` (the guard G is set when frame lock is lost,
-   see below).
+   see `Through a defect`_).
 
 So a match is resolved once every start up to ``P.start + P.L - 1`` has been correlated,
 or earlier at the next match. A resolved match that is not near acts by its kind: a
-*report* match gives an acquisition event, and a *frame* match starts framing (below).
-A near match, and every match of kind *none*, is dropped.
+*report* match gives an acquisition event, and a *frame* match starts framing. A near
+match, and every match of kind *none*, is dropped.
 
 Sync events
 -----------
 
-At most one event per word is reported on ``sync_o``, four clocks after the word:
-
-- an acquisition event, for a resolved *report* match that is not near,
-- a framing start (below),
-- a sync accepted in the window of a framed tracking word. Inserted syncs give none.
-
-These never meet in one word. An event carries ``index`` = the start s of its match,
+At most one event per word is reported on ``sync_o``, four clocks after the word: an
+acquisition event for a resolved *report* match that is not near, a framing start, or a
+sync accepted in the window of a framed tracking word. Inserted syncs give none. These
+never meet in one word. An event carries ``index`` = the start s of its match,
 ``distance`` = ``(s - s_prev) mod 2^16`` where ``s_prev`` is the index of the previous
 event, and ``first`` = 1 when there was no previous event since the last reset or command
 switch. Distances wrap after 65,535 bits, and the timing loop discards distances outside
@@ -251,10 +231,10 @@ Framing
 Normal operation
 ~~~~~~~~~~~~~~~~
 
-The framer is either searching or framed. It starts searching. The rules work on whole
-words after the neighbour steps above, and inside a word the lowest lane wins. For the
-window rules each lane j has its correlator start ``s_j = index + j - L + 1`` (with the L
-that applies to that lane).
+The framer is either searching or framed, and it starts searching. The rules work on
+whole words after the neighbour steps above, and inside a word the lowest lane wins. For
+the window rules each lane j has its correlator start ``s_j = index + j - L + 1`` (with
+the L that applies to that lane).
 
 While searching, framing starts in a tracking word in which a *frame* match P resolves,
 is not near and is eligible. The new frame starts at P.start, E (the expected start of
@@ -280,26 +260,23 @@ lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E gro
 Through a defect
 ~~~~~~~~~~~~~~~~
 
-A holding word while framed accepts no sync, because the bits of a defect cannot be
-trusted, but the flywheel keeps running. When ``sd(s_3, E) >= w`` the sync is inserted as
-above (record, E grows by ``frame_len``, ``sync_inserted_o`` pulses) and the miss count
-is left as it is. The first tracking word after HOLD takes up the window rules with the
-E and miss count that HOLD left, so a window that HOLD cut in two is still searched in its
-remaining part. The bits of the defect arrive erased from the defect detector and pass
-through unchanged.
+A holding word while framed accepts no sync, but the flywheel keeps running. When
+``sd(s_3, E) >= w`` the sync is inserted as above (record, E grows by ``frame_len``,
+``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
+after HOLD takes up the window rules with the E and miss count that HOLD left, so a
+window that HOLD cut in two is still searched in its remaining part. The bits of the
+defect arrive erased from the defect detector and pass through unchanged.
 
 Frame lock is lost in two cases: the miss limit above, and any acquisition word while
 framed (the lock left TRACK and HOLD, for example on HOLD_EXPIRED or a loss of lock).
 The frame in progress still ends at E, with no fill and no drop. The framer goes back
 to searching, sets the guard ``G = E + 8``, clears the miss count and pulses
-``frame_lost_o``.
-
-The guard is cleared after any word with ``sd(s_3, G) >= 0``. It keeps a new frame from
-starting within 8 bits of the end of the lost one, so the back of the unit never sees two
-packet boundaries in one word.
+``frame_lost_o``. The guard is cleared after any word with ``sd(s_3, G) >= 0``. It keeps
+a new frame from starting within 8 bits of the end of the lost one, so the back of the
+unit never sees two packet boundaries in one word.
 
 ``frame_locked_o`` is high while framed. The ``frame_len``, ``window`` and
-``miss_limit`` used for a word are those of its working copy (see "Mode switching").
+``miss_limit`` used for a word are those of its working copy.
 
 Slips
 ~~~~~
@@ -326,17 +303,17 @@ Confirmation
 ~~~~~~~~~~~~
 
 A single match starts framing, and on data that happens to look like the sync it starts
-a frame in the wrong place. We therefore treat a new framing as unconfirmed until the
-flywheel agrees with the data. The front keeps a flag ``confirmed``. It is set by a sync
-accepted at d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
-``switch_now`` and every loss of frame lock. A framing start, a slip and an inserted sync
-leave it as it is, and so does a frame-boundary switch. ``frame_confirmed_o`` is high
-while the framer is framed and confirmed. It describes the front, so it leads the output
-by the delay line.
+a frame in the wrong place, so a new framing stays unconfirmed until the flywheel agrees
+with the data. The front keeps a flag ``confirmed``. It is set by a sync accepted at
+d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
+``switch_now`` and every loss of frame lock. A framing start, a slip, an inserted sync
+and a frame-boundary switch leave it as it is. ``frame_confirmed_o`` is high while the
+framer is framed and confirmed. It describes the front, so it leads the output by the
+delay line.
 
 Every record carries the value of ``confirmed`` that holds from its bit N on, and the back
-erases every bit of a packet whose record has ``confirmed`` = 0 (see "Erasures at the
-back"). The confirming sync's own record is the first with ``confirmed`` = 1, so the rule
+erases every bit of a packet whose record has ``confirmed`` = 0 (see `Unconfirmed
+bits`_). The confirming sync's own record is the first with ``confirmed`` = 1, so the rule
 erases nothing from that sync's first bit on.
 
 For example, a CD framing (588-bit frames) starts at bit 1000. The sync at 1588 is found
@@ -350,11 +327,10 @@ Frame errors
 ~~~~~~~~~~~~
 
 The last word of a frame carries ``frame_error`` = 1 when the frame was closed by a
-missed sync in a tracking word, by a slip (d not 0), or by a loss of frame lock (its
-closing sync was never found). A sync inserted in a holding word sets no flag, because
-the bits of the defect are erased already and the sync could not have been seen. Every
-other word carries 0. The flag is the ``error`` field of the record that closes the
-frame.
+missed sync in a tracking word, by a slip (d not 0), or by a loss of frame lock. A sync
+inserted in a holding word sets no flag, because the bits of the defect are erased
+already. Every other word carries 0. The flag is the ``error`` field of the record that
+closes the frame.
 
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
@@ -373,81 +349,17 @@ bit N is the first bit of the new packet, which is a frame when ``framed`` is 1.
 and ``error`` flag the last word of the old packet, and ``confirmed`` holds for the new
 packet. In the table, C is the ``confirmed`` flag before the word.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Decision
-     - X
-     - N
-     - F
-     - slip
-     - framed
-     - found
-     - error
-     - confirmed
-   * - framing starts at s
-     - s
-     - s
-     - 0
-     - 0
-     - 1
-     - 1
-     - 0
-     - 0
-   * - sync accepted at d = 0
-     - E
-     - E
-     - 0
-     - 0
-     - 1
-     - 1
-     - 0
-     - 1
-   * - sync accepted at d < 0
-     - s
-     - s
-     - -d
-     - 1
-     - 1
-     - 1
-     - 1
-     - C
-   * - sync accepted at d > 0
-     - E
-     - s
-     - 0
-     - 1
-     - 1
-     - 1
-     - 1
-     - C
-   * - sync inserted in a tracking word
-     - E
-     - E
-     - 0
-     - 0
-     - 1
-     - 0
-     - 1
-     - C
-   * - sync inserted in a holding word
-     - E
-     - E
-     - 0
-     - 0
-     - 1
-     - 0
-     - 0
-     - C
-   * - frame lock lost
-     - E
-     - E
-     - 0
-     - 0
-     - 0
-     - 0
-     - 1
-     - 0
+==================================  ===  ===  ===  ====  ======  =====  =====  =========
+Decision                            X    N    F    slip  framed  found  error  confirmed
+==================================  ===  ===  ===  ====  ======  =====  =====  =========
+framing starts at s                 s    s    0    0     1       1      0      0
+sync accepted at d = 0              E    E    0    0     1       1      0      1
+sync accepted at d < 0              s    s    -d   1     1       1      1      C
+sync accepted at d > 0              E    s    0    1     1       1      1      C
+sync inserted in a tracking word    E    E    0    0     1       0      1      C
+sync inserted in a holding word     E    E    0    0     1       0      0      C
+frame lock lost                     E    E    0    0     0       0      1      0
+==================================  ===  ===  ===  ====  ======  =====  =====  =========
 
 Records are applied in order. At the back, lane j of a word (bit i = index + j) is
 compared with the oldest record that is not yet applied:
@@ -472,32 +384,23 @@ Each packet is cut into words of 32 bits from its first bit, bit 0 of a word bei
 earliest. Words are emitted in order, at most one per clock. The last word of a closed
 packet may be short. It carries ``last`` = 1 and ``count`` = the number of bits in it (1
 to 32), and its positions from ``count`` up hold data 0 and erasure 0. Every other word
-carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words. So
+carries ``count`` = 32 and ``last`` = 0. A packet in progress only emits full words, so
 unframed bits leave as full 32-bit words without frame flags, and the unframed run ends
 with a short word with ``last`` = 1 when a frame starts.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``data[p]``, ``user.erase[p]``
-     - transition and its erasure after the rules of "Erasures at the back", or 0 and 1
-       for fill
-   * - ``user.frame_start``
-     - first word of a frame
-   * - ``user.sync_found``
-     - first word of a frame whose record has ``found`` = 1
-   * - ``user.slip``
-     - last word of a packet closed by a record with ``slip`` = 1
-   * - ``user.frame_error``
-     - last word of a packet closed by a record with ``error`` = 1
-   * - ``user.discontinuity``
-     - first word emitted after a soft reset or a command switch
-   * - ``user.count``
-     - bits in the word, 32 unless ``last``
-   * - ``last``
-     - last word of a closed packet
+================================  =====================================================================
+Field                             Value
+================================  =====================================================================
+``data[p]``, ``user.erase[p]``    transition and its erasure after the rules of `Erasures at the
+                                  back`_, or 0 and 1 for fill
+``user.frame_start``              first word of a frame
+``user.sync_found``               first word of a frame whose record has ``found`` = 1
+``user.slip``                     last word of a packet closed by a record with ``slip`` = 1
+``user.frame_error``              last word of a packet closed by a record with ``error`` = 1
+``user.discontinuity``            first word emitted after a soft reset or a command switch
+``user.count``                    bits in the word, 32 unless ``last``
+``last``                          last word of a closed packet
+================================  =====================================================================
 
 A frame therefore always holds exactly ``frame_len`` bits, counting fill and not counting
 dropped bits. Its words are ``ceil(frame_len / 32)``, and its last word has ``count =
@@ -508,11 +411,11 @@ Erasures at the back
 --------------------
 
 The back adds two erasures to the one each bit brings from the detector (``te`` under
-"Transitions"). Both are decided per bit index, so the words and clocks in which records
-and verdicts arrive make no difference as long as they arrive in time.
+`Bit indices and transitions`_). Both are decided per bit index, so the words and clocks
+in which records and verdicts arrive make no difference as long as they arrive in time.
 
-Confirmation
-~~~~~~~~~~~~
+Unconfirmed bits
+~~~~~~~~~~~~~~~~
 
 The back keeps its own copy of ``confirmed``, which is 0 after ``rst_ni``, ``soft_rst_i``
 and ``switch_now``. When a record is applied at bit N, bit N and the later lanes of the
@@ -520,10 +423,9 @@ word take the record's ``confirmed``, and the lanes before N keep the old value.
 marked while the copy is 0 leaves erased, whether it is kept or becomes part of a fill.
 
 The first packet after a reset is unframed and unconfirmed, and so is every packet after a
-loss of frame lock, so every unframed bit leaves erased. Most of them are erased already,
-because bits outside TRACK arrive erased, but the tracking words in which the framer is
-still searching (for example while a match waits out its neighbours) arrive clean and are
-erased only by this rule.
+loss of frame lock, so every unframed bit leaves erased. Most of them arrive erased
+already, but the tracking words in which the framer is still searching (for example while
+a match waits out its neighbours) arrive clean and are erased only by this rule.
 
 Quality verdicts
 ~~~~~~~~~~~~~~~~
@@ -536,8 +438,8 @@ leaves erased.
 
 Verdicts enter a queue of 16 in every clock in which ``verdict_i.valid`` is high and
 ``soft_rst_i`` and ``switch_now`` are low. ``rst_ni``, ``soft_rst_i`` and ``switch_now``
-empty the queue, like the delay line. At the back, lane j of a word (bit i = index + j)
-is compared only with the oldest verdict H in the queue:
+empty the queue. At the back, lane j of a word (bit i = index + j) is compared only with
+the oldest verdict H in the queue:
 
 - H covers bit i when ``sd(H.last, i) >= 0``.
 - A bit is uncovered when the queue is empty or when ``sd(H.last, i) < 0``.
@@ -548,9 +450,9 @@ A covered bit leaves erased when ``H.erase`` is 1. An uncovered bit always leave
 so a missing or late verdict can never let a bit through unflagged. Dropped bits are
 compared too and leave nothing.
 
-The rules above are exact for any ``last``. For every bit to be covered, the producer must
-keep to three rules, which assertions check (``VerdictNoOverflow_A`` and
-``VerdictCovered_A`` in ``sw_framer_verdict``):
+These rules are exact for any ``last``. For every bit to be covered, the producer must
+keep to three rules, which ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in
+``sw_framer_verdict`` check:
 
 - ``last`` increases from verdict to verdict, and at most one verdict ends in any word.
   Windows of whole words end on lane 3, which meets this.
@@ -571,11 +473,11 @@ The framer keeps two working copies, both in ``sw_cfg_shadow``. The sync copy
 (``pattern``, ``mask``, ``sync_len``, ``tolerance`` and the four ``acq_run`` fields) is
 used by the correlators and the run detector. The frame copy (``window``, ``miss_limit``,
 ``frame_len``) is used by the framing rules. Both load from the active entry on
-``load_active`` and from the pending entry on ``switch_now``. Each loads from the pending entry when the tagged word of a frame-boundary
-switch passes its own stage, and only then. ``load_active`` wins over the other loads.
-
-``load_active`` comes one clock after a reset ends, when no word is in flight. The new
-copies apply to every word accepted from then on.
+``load_active`` and from the pending entry on ``switch_now``, and each loads from the
+pending entry when the tagged word of a frame-boundary switch passes its own stage, and
+only then. ``load_active`` wins over the other loads. It comes one clock after a reset
+ends, when no word is in flight, and the new copies apply to every word accepted from
+then on.
 
 Switch at bit B
 ~~~~~~~~~~~~~~~
@@ -591,42 +493,31 @@ word has been marked at the back of the delay line.
 Request
 ~~~~~~~
 
-The request runs in five states. It returns to IDLE on ``rst_ni``, ``soft_rst_i`` and
-``switch_now``.
+The request runs in five states and returns to IDLE on ``rst_ni``, ``soft_rst_i`` and
+``switch_now``. ``SWITCH_LEAD_BITS`` is 128 (``sw_pkg``).
 
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Action
-     - Next
-   * - IDLE
-     - none
-     - PREDICT with ``B = E`` when ``frame_switch_armed`` is high and the framer is framed
-   * - PREDICT
-     - one step per clock: if ``(B - nco_index_i) mod 2^16`` is at least
-       ``SWITCH_LEAD_BITS`` and below 2^15, B is final, otherwise B grows by
-       ``frame_len``
-     - IDLE when ``frame_switch_armed`` is low or the framer is searching, otherwise
-       REQUEST once B is final
-   * - REQUEST
-     - ``switch_req_o`` holds ``valid``, B and ``pending_mode``
-     - IDLE when ``frame_switch_armed`` is low, otherwise WAIT_TAG in the clock
-       ``switch_ack_i`` is high
-   * - WAIT_TAG
-     - none
-     - WAIT_DISARM when ``switch_done_o`` pulses
-   * - WAIT_DISARM
-     - none
-     - IDLE when ``frame_switch_armed`` is low
+=============  ===========================================  ===========================================
+State          Action                                       Next
+=============  ===========================================  ===========================================
+IDLE           none                                         PREDICT with ``B = E`` when
+                                                            ``frame_switch_armed`` is high and the
+                                                            framer is framed
+PREDICT        one step per clock: if                       IDLE when ``frame_switch_armed`` is low or
+               ``(B - nco_index_i) mod 2^16`` is at least   the framer is searching, otherwise REQUEST
+               ``SWITCH_LEAD_BITS`` and below 2^15, B is    once B is final
+               final, otherwise B grows by ``frame_len``
+REQUEST        ``switch_req_o`` holds ``valid``, B and      IDLE when ``frame_switch_armed`` is low,
+               ``pending_mode``                             otherwise WAIT_TAG in the clock
+                                                            ``switch_ack_i`` is high
+WAIT_TAG       none                                         WAIT_DISARM when ``switch_done_o`` pulses
+WAIT_DISARM    none                                         IDLE when ``frame_switch_armed`` is low
+=============  ===========================================  ===========================================
 
 While the framer is searching an armed switch waits in IDLE. WAIT_DISARM keeps the
-still-armed flag of the clock after ``switch_done`` from starting a second request.
-
-A late arm is safe. For example, armed while the front of the framer is at bit 560 of a
-588-bit CD frame, E is only about 28 bits ahead, which is behind the NCO, so PREDICT adds
-one or more frame lengths and the switch happens at a later frame start, never within a
-frame.
+still-armed flag of the clock after ``switch_done`` from starting a second request. A late
+arm is safe: armed while the front is at bit 560 of a 588-bit CD frame, E is only about
+28 bits ahead, which is behind the NCO, so PREDICT adds one or more frame lengths and the
+switch happens at a later frame start, never within a frame.
 
 Resets and command switch
 -------------------------
@@ -635,13 +526,13 @@ Resets and command switch
 transition history (``b_prev`` = 0, ``e_prev`` = 1), the correlator history, the run
 counts (63), the framing state (searching, no guard, no previous event, no ``last_match``
 and no pending match), the pipeline, the delay line, the records, the verdict queue, both
-copies of ``confirmed``, the bit queue and the packer.
-Words in flight are lost. A word or verdict presented in the clock of ``switch_now`` or
-while ``soft_rst_i`` is high is ignored.
+copies of ``confirmed``, the bit queue and the packer. Words in flight are lost. A word or
+verdict presented in the clock of ``switch_now`` or while ``soft_rst_i`` is high is
+ignored.
 
 ``soft_rst_i`` and ``switch_now`` set the discontinuity flag, which goes on the next word
-emitted. ``rst_ni`` clears it. The working copies are not touched by ``soft_rst_i``. They
-reset to zero on ``rst_ni`` and load from the active entry on ``load_active``.
+emitted, and ``rst_ni`` clears it. The working copies are not touched by ``soft_rst_i``.
+They reset to zero on ``rst_ni`` and load from the active entry on ``load_active``.
 
 Latency
 -------
@@ -649,45 +540,36 @@ Latency
 A latency of n words plus c clocks means that the output for input word k is valid c
 clocks after the clock in which input word k + n arrived.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - deciding word to ``sync_o`` and the framing pulses
-     - 0
-     - 4
-   * - word holding the last bit of a sync to the word that resolves it
-     - at most ``ceil((L - 1) / 4)``
-     - 0
-   * - ``detect_i`` to ``out_word_o``
-     - 72
-     - 8
-   * - ``detect_i`` (tagged word) to ``switch_done_o``
-     - 72
-     - 6
+===========================================================================  =============================  ======
+Path                                                                         Words                          Clocks
+===========================================================================  =============================  ======
+deciding word to ``sync_o`` and the framing pulses                           0                              4
+word holding the last bit of a sync to the word that resolves it             at most ``ceil((L - 1) / 4)``  0
+``detect_i`` to ``out_word_o``                                               72                             8
+``detect_i`` (tagged word) to ``switch_done_o``                              72                             6
+===========================================================================  =============================  ======
 
 The output latency holds for the input word that completes an output word, when the packer
 is not still emitting earlier words. Fill and packet ends can make the packer emit several
 words in a row, at one per clock, and the words after them then leave up to 9 clocks
-later. Because the delay line is word-gated, the last 72 words of a stream stay in the
-unit until more words arrive.
+later. The delay line is word-gated, so the last 72 words of a stream stay in the unit
+until more words arrive.
 
 Implementation
 --------------
 
 The front is a pipeline of three clocked stages (transitions, correlator difference,
-popcount and compare) followed by the framing state in ``sw_framer_ctrl``. The popcount
-of each lane is split from the masked XOR by a register to meet 80 MHz. The framing
-word then enters ``sw_word_delay`` with 72 slots and two output clocks. The mark stage
-and the packer queue add one clock each, and the output word is registered.
+popcount and compare) followed by the framing state in ``sw_framer_ctrl``. A register
+splits the popcount of each lane from the masked XOR to meet 80 MHz. The neighbour rule
+adds one 16-bit compare per lane and the pending register to the framing clock, and the
+run detector adds two 6-bit run counts chained over the four lanes ahead of the
+correlator difference register. The framing word then enters ``sw_word_delay`` with 72
+slots and two output clocks. The mark stage and the packer queue add one clock each, and
+the output word is registered.
 
-``sw_framer_mark`` holds up to four records, which is more than the ``frame_len`` rule
-lets the front produce within 72 words, and an assertion checks that it never
-overflows. A record is always made before the first bit it marks reaches the back. The
-worst case is a missed sync with ``w`` = 255 and L = 32, decided ``ceil((w + L) / 4)`` =
-72 words after the word holding E - 1.
+``sw_framer_mark`` holds up to four records, more than the ``frame_len`` rule lets the
+front produce within 72 words, and an assertion checks that it never overflows. A record
+is always made before the first bit it marks reaches the back (see `Frame errors`_).
 
 ``sw_framer_packer`` holds a 64-bit queue of marked bits and a word under construction.
 Each clock it takes up to the next 32 bits, stopping after a last bit, or adds up to 32
@@ -695,19 +577,15 @@ fill bits, and emits at most one word. During a fill of 255 bits it emits 9 word
 row while up to 36 new bits wait in the queue.
 
 ``sw_framer_verdict`` holds the verdict queue and compares the four lanes of the delayed
-word with the oldest entry, which is one 16-entry select and four 16-bit subtractions in
-front of the mark register. The mark stage keeps the back copy of ``confirmed`` and ORs
-both erasures into the word it registers, and the packer carries ``error`` beside
-``slip`` in its close FIFO.
-
-The neighbour rule adds one 16-bit compare per lane and the pending register to the
-framing clock, and the run detector adds two 6-bit run counts chained over the four
-lanes ahead of the correlator difference register, so neither adds a pipeline stage.
+word with the oldest entry, one 16-entry select and four 16-bit subtractions in front of
+the mark register. The mark stage keeps the back copy of ``confirmed`` and ORs both
+erasures into the word it registers, and the packer carries ``error`` beside ``slip`` in
+its close FIFO.
 
 The synthesis figures of the unit are on :doc:`../implementation` (Results). The word
 valid of the correlator stage is the shift enable of every slot of the 72-word delay
-line, a net of about 1,900 loads that placement has to buffer. Keeping the delay line as
-a circular buffer, with the valid driving only a write pointer, would remove that net.
+line, a net of about 1,900 loads that placement has to buffer. A circular buffer, with
+the valid driving only a write pointer, would remove that net.
 
 Verification
 ------------
@@ -715,22 +593,21 @@ Verification
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
 bit at a time. The script can also replay every stimulus through the project model
-(``sw_model.framer``) and stop when the two disagree. That comparison is off
-(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) while the project model lacks
-some rules of this page, so the script's own implementation alone gives the expected
-values. The script writes, per test, the clock-by-clock stimulus, the two mode entries
-with the expected switch boundary, the expected output words and the expected events. The
-testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
-``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
-It compares every output word, every ``sync_o`` event and framing pulse in order, each
-rise of ``frame_confirmed_o``, the boundary of the switch request and the number of
-``switch_done_o`` pulses. Every test also gets quality verdicts from the script, one per
-window of 8, 16 or 32 words (drawn from the seed) on the clock after the window's last
-word, with ``erase`` = 0 unless the test says otherwise. No test leaves a bit uncovered,
-because ``VerdictCovered_A`` would stop it, so the erasure of uncovered bits is covered
-by the proof ``framer_verdict`` alone. Resets and command switches under traffic are
-placed where no output word is due within two clocks, so the words lost to them are
-exactly those still inside the unit.
+(``sw_model.framer``) and stop when the two disagree, but that comparison is off
+(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) because the project model lacks
+the neighbour rule, the run detector and framing through HOLD. The script writes, per
+test, the clock-by-clock stimulus, the two mode entries with the expected switch boundary,
+the expected output words and the expected events. The testbench ``tb_sw_framer`` drives
+one stimulus line per clock, raises ``frame_switch_armed`` as the registers do and
+acknowledges a switch request at once. It compares every output word, every ``sync_o``
+event and framing pulse in order, each rise of ``frame_confirmed_o``, the boundary of the
+switch request and the number of ``switch_done_o`` pulses. Every test also gets quality
+verdicts from the script, one per window of 8, 16 or 32 words (drawn from the seed) on
+the clock after the window's last word, with ``erase`` = 0 unless the test says
+otherwise. No test leaves a bit uncovered, because ``VerdictCovered_A`` would stop it, so
+the erasure of uncovered bits is covered by the proof ``framer_verdict`` alone. Resets
+and command switches under traffic are placed where no output word is due within two
+clocks, so the words lost to them are exactly those still inside the unit.
 
 ``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another), and
 every test below passes. Seeds 2 and 3 of ``framer_random``, ``framer_acq``,
@@ -755,6 +632,10 @@ Test                   Covers
 ``framer_switch``      frame-boundary switch to a 1488-bit frame and another sync pattern at B
 ``framer_latearm``     arming at bit 560 of a 588-bit frame switches at the next predicted
                        frame start
+``framer_highindex``   a switch armed in the frame that holds index 2^15, so that B lies above
+                       it and the NCO index below
+``framer_rearm``       a second arm after the first switch is done, with the second boundary
+                       exactly ``SWITCH_LEAD_BITS`` ahead of the NCO at the first PREDICT step
 ``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
                        first two clocks after each reset
 ``framer_random``      40 frames with random slips, errors, misses, lock drops, defects and 8 %
@@ -789,14 +670,14 @@ Test                   Covers
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
 which every unit test runs, except the covering-verdict check of ``framer_verdict``,
 which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
-asserts the stronger condition that no bit reaches the back uncovered.
+asserts the stronger condition that no bit reaches the back uncovered. Where the table
+names a fault, the proof fails with that fault in the RTL.
 
 The packer proof runs the packer at 8-bit words and a 24-bit queue (parameters
 ``WORD_BITS`` and ``QUEUE_BITS``), feeds it one marked bit among unmarked ones, and is
 bounded at 9 clocks, in which up to 24 input bits reach the output. k-induction at depth
-12 does not close it, because the induction step fails on the single-bit order
-properties from a state that the inputs cannot reach (two marked bits in the queue). The working-copy proof is unbounded
-(k-induction, depth 4).
+12 does not close it, because the induction step fails on the single-bit order properties
+from a state that the inputs cannot reach (two marked bits in the queue).
 
 .. list-table::
    :header-rows: 1
@@ -806,23 +687,21 @@ properties from a state that the inputs cannot reach (two marked bits in the que
      - Assertion in the RTL
    * - ``packer``
      - every kept bit leaves once, in order, at the position its ordinal gives, with
-       its own erasure flag, fill bits leave erased, and fill and unused positions follow
-       the real bits
-     - ``BitsConserved_A`` and ``FillErased_A`` in ``sw_framer_packer``
-   * - ``packer``
-     - ``frame_error`` is set only on a last word
-     - ``FrameErrorOnLast_A`` in ``sw_framer_packer``
+       its own erasure flag, fill bits leave erased, fill and unused positions follow
+       the real bits, and ``frame_error`` is set only on a last word (bounded at 9 clocks)
+     - ``BitsConserved_A``, ``FillErased_A`` and ``FrameErrorOnLast_A`` in
+       ``sw_framer_packer``
    * - ``framer_shadow``
      - the working copies change only on ``load_active``, ``switch_now`` or the tagged
-       word at their own stage, and then take the right entry
+       word at their own stage, and then take the right entry (unbounded, k-induction at
+       depth 4)
      - ``SyncCopyOnlyOnLoad_A``, ``FrameCopyOnlyOnLoad_A``, ``TagTakesPending_A`` in
        ``sw_framer_copies``
    * - ``framer_neighbour``
      - on ``sw_framer_ctrl`` with correlator words of consecutive indices, a sync length
        of 4 to 8 and the run detector off: a frame never starts at a match that has
        another match within the sync length on either side (bounded at 12 clocks, about
-       1 minute with bitwuzla). With the neighbour test removed from the RTL the proof
-       fails.
+       1 minute with bitwuzla). Fault: the neighbour test removed.
      - ``FrameStartResolved_A`` in ``sw_framer_ctrl`` (a framing start comes only from a
        resolved pending match of kind *frame* that is not near)
    * - ``framer_confirm``
@@ -830,9 +709,8 @@ properties from a state that the inputs cannot reach (two marked bits in the que
        frames of 24 to 40 bits: a record that first hands out ``confirmed`` = 1 comes
        from a sync found at d = 0 while framed, ``frame_confirmed_o`` rises only with such
        a sync and falls only with frame lock or a flush, and every record's ``error``
-       follows the record table (bounded at 16 clocks, about 10 seconds). With
-       confirmation on a slip, or no ``error`` on a miss in a tracking word, the proof
-       fails.
+       follows the record table (bounded at 16 clocks, about 10 seconds). Faults:
+       confirmation on a slip, or no ``error`` on a miss in a tracking word.
      - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
    * - ``framer_mark``
@@ -840,15 +718,13 @@ properties from a state that the inputs cannot reach (two marked bits in the que
        indices: a kept bit leaves unerased only when the record in force for it (the
        one applied in its word at or before its lane, otherwise the previous one, and
        none after a reset or flush) has ``confirmed`` = 1 (bounded at 20 clocks, under
-       30 seconds). Applying the new record's flag only after its first bit makes the
-       proof fail.
+       30 seconds). Fault: the new record's flag applied only after its first bit.
      - ``UnconfirmedErased_A`` in ``sw_framer_mark``
    * - ``framer_verdict``
      - on ``sw_framer_verdict`` with a queue of 4, words of consecutive indices and
        verdicts in bit order within 1024 bits of the back: a bit leaves without the
        verdict erasure only when the verdict that covers it by the rule above has been
        queued and has ``erase`` = 0 (bounded at 12 clocks, about 1 minute with
-       bitwuzla). Covering one bit past ``last`` makes the proof fail. Depth 16 took 17
-       minutes, and an unbounded run with ``abc pdr`` did not finish in 15 minutes.
+       bitwuzla). Fault: covering one bit past ``last``. Depth 16 takes 17 minutes, and
+       an unbounded run with ``abc pdr`` does not finish in 15 minutes.
      - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
-
