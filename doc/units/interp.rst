@@ -120,16 +120,13 @@ at the end of their clock. A word in clock c applies D(c) to the time it leaves 
 next word, and the kick leaves S at the same time. The part of a negative kick beyond L
 is dropped.
 
-D never moves the next instant closer than ``NCO_GAP_MIN`` to the instant before it.
-After a word that took an instant, the gap behind the next one is T, or at a switch one
-of T_R, T_X and the switch gap T_R + Delta, and the switch gap is never below the upper
-half of T_R. After a word that took none, the next instant lay at or past sample 4 while
-the previous one lay before sample 0. The limit is formed in the period pipelines as
-``NCO_GAP_MIN - min(T, 4)`` and ``NCO_GAP_MIN - min(T - (T >> 1), 4)`` next to the
-multiples, so only one compare is left in the kick path.
-
-A kick in clock c is therefore applied by the first word presented in clock c+2 or
-later, and it first moves an instant of the word after that.
+D never moves the next instant closer than ``NCO_GAP_MIN`` to the instant before it,
+because the gap behind the next instant is T, or at a switch one of T_R, T_X and the
+switch gap T_R + Delta (never below the upper half of T_R), and after a word that took
+no instant the previous one lay before sample 0. The terms of G are formed in the period
+pipelines next to the multiples, so only one compare is left in the kick path. A kick in
+clock c is applied by the first word presented in clock c+2 or later, and it first moves
+an instant of the word after that.
 
 Accumulator
 -----------
@@ -160,13 +157,10 @@ For an instant at time c_j, with ``n = floor(c_j)`` (-3 to 3) and the fraction
 
     mu = floor((c_j - n) * 1024)                   (bits 18 to 9 of the fraction)
 
-The bits below mu are dropped. In the RTL, c_j - 4 is formed by one adder per candidate
-and the decision is its sign, so the loop is one adder and a five-way select deep. The
-new time adds D in the same adder through a carry-save stage.
-
-The clamp of t at ``NCO_TIME_MIN`` keeps every instant within the samples that the lanes
-reach. It acts only when negative kicks pile up at the top rate or right after a
-switch whose gap is short, and it then moves the next instant later.
+The bits below mu are dropped. The clamp of t at ``NCO_TIME_MIN`` keeps every instant
+within the samples that the lanes reach. It acts only when negative kicks pile up at the
+top rate or right after a switch whose gap is short, and it then moves the next instant
+later.
 
 Operands
 --------
@@ -334,22 +328,17 @@ processed normally. With N = 0 the pipeline in use computes the clamped minimum,
 words of clocks 3 and 4 raise ``clamp_o``. The registers assert ``load_active`` in clock
 0, so the programmed period is used from the word presented in clock 5.
 
-Assertions
-----------
+Assertions and proofs
+---------------------
 
-Every proof property below also runs as a concurrent assertion in the unit tests.
-``sw_interp_nco`` checks that t stays from ``NCO_TIME_MIN`` to below 28 samples, that the
-operands rise by at least ``NCO_GAP_MIN``, that the taken lanes form a prefix, that the
-index advances by the number of lanes taken, that at most one lane carries the tag, that
-a carried tag and a mixed set never meet, that a mixed set sits exactly at B and that B
-is ahead of the index while a switch is armed. A model of the last instant taken checks
-that t stays at least ``NCO_GAP_MIN`` behind it. ``sw_interp`` checks that every lane
-window lies within the stream, ``sw_interp_period`` that T stays in the clamp range, and
+Every proof property below also runs as a concurrent assertion in the unit tests, where
+``sw_interp_nco`` checks the gap against a model of the last instant taken. Beside them,
+``sw_interp_nco`` checks that the operands rise by at least ``NCO_GAP_MIN``, that a
+carried tag and a mixed set never meet, that a mixed set sits exactly at B and that B is
+ahead of the index while a switch is armed. ``sw_interp`` checks that every lane window
+lies within the stream, ``sw_interp_period`` that T stays in the clamp range, and
 ``sw_interp_compactor`` the held count, its conservation and the order of every 64th
 sample. The top also checks the request handshake and that outputs are known.
-
-Proofs
-------
 
 .. list-table::
    :header-rows: 1
@@ -377,11 +366,11 @@ Proofs
 
 The kicks are restricted to steps of 1/64 bit in the NCO proofs, which keeps the
 22 x 24 kick product small enough for the solver, and the gap proof also restricts the
-periods to steps of 1/128 sample so that it finishes in about 4 minutes. The gap proof
-was also run once with free periods, and it closed by induction at depth 4 in 13
-minutes. With free kicks the induction did not finish within 15 minutes. Both proofs let
-a switch be armed with B only 9 bits ahead, which the unit's own request rule (more than
-``FE_LEAD_BITS`` ahead) covers, and which ``ArmFarAhead_A`` checks.
+periods to steps of 1/128 sample so that it finishes in about 4 minutes. With free periods
+the gap proof closes by induction at depth 4 in 13 minutes, and with free kicks the
+induction does not finish within 15 minutes. Both proofs let a switch be armed with B
+only 9 bits ahead, which covers the unit's own request rule (more than ``FE_LEAD_BITS``
+ahead) that ``ArmFarAhead_A`` checks.
 
 Timing
 ------
@@ -393,34 +382,7 @@ at ``NCO_TIME_MIN`` on the integer bits. The distance to B is formed from regist
 the choice of the next set only waits for k. The operand sets themselves, the period
 pipelines and the kick are feed-forward and end in registers.
 
-``syn/synth.sh sw_interp rtl/interp/sw_interp.f build/syn/sw_interp`` gives the first
-row below. For the second row we ran the flow's floorplan step on that netlist, which
-removes the synthesis buffers, and then OpenROAD's ``repair_design`` and
-``repair_timing -setup`` on the floorplan database at the slow corner, with wire-load
-estimates and no placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Netlist
-     - Cells
-     - Setup slack
-     - Worst path
-   * - synthesis
-     - 73,194
-     - -2.31 ns
-     - ``freq_q`` (187 loads, unbuffered) through the frequency product into
-       ``product_q``
-   * - floorplan, after buffer removal and repair
-     - about 38,400 (37,313 buffers removed, 1,893 inserted)
-     - +0.52 ns
-     - ``freq_q`` through the frequency product into ``product_q``
-
-After repair the worst endpoints are the frequency products (+0.52 ns), the operand
-register (+0.95 ns), the kick product (+1.25 ns) and the Farrow inner products
-(+1.66 ns). The loop into t and the index is not among the 60 worst endpoints. The
-figures after the flow's placement are on :doc:`../implementation` (After placement), and
-no layout of the unit has been run on this RTL.
+The synthesis and placement figures of the unit are on :doc:`../implementation`.
 
 Tests
 -----
@@ -431,9 +393,8 @@ clock into the build folder, and ``tb_sw_interp`` compares every output in every
 Each run prints how often the corner cases occurred (instants per word, four instants
 then none, a fifth instant carried, instants in the previous word, kicks limited, t
 clamped at the history, switch gaps). The generator also replays its stimulus through
-the project model ``sw_model.interp`` and fails on the first clock where the two differ.
-When the project model lacks ``NCO_PERIOD_MIN`` or ``Interp.period`` it prints that the
-cross-check was not run.
+the project model ``sw_model.interp`` and fails when the two differ in any clock or when
+the model lacks the time accumulator (``NCO_PERIOD_MIN`` and ``Interp.period``).
 
 ==================  ========================================================================
 Test                What it drives
