@@ -65,9 +65,8 @@ Offset and gain, for each code ``c`` with the working ``gain`` and ``offset``:
 
 For example, with unity gain (64) and offset 0, code 129 gives ``(64 + 8) >>> 4 = 4``
 and code 127 gives ``(-64 + 8) >>> 4 = -4``. With gain 64 the code 0 maps to -512 and
-255 to 508. Pinned codes go through the same formula as every other code. The clamp
-takes over once the gain or offset pushes them past full scale, and the result never
-wraps.
+255 to 508. Pinned codes take the same formula, and the clamp keeps the result from
+wrapping once the gain or offset pushes them past full scale.
 
 Decimation by ``D = 2^e``, averaged sample ``m`` from gain outputs ``s``:
 
@@ -76,8 +75,7 @@ Decimation by ``D = 2^e``, averaged sample ``m`` from gain outputs ``s``:
    a[m] = (s[mD] + s[mD+1] + ... + s[mD+D-1] + D/2) >>> e       (D > 1)
    a[m] = s[m]                                                   (D = 1)
 
-The sum needs 13 bits at D = 8. The average of in-range samples is always in range,
-so no clamp is applied. Sample word ``w`` after a restart carries ``a[4w]`` to
+The sum needs 13 bits at D = 8, and the average needs no clamp. Sample word ``w`` after a restart carries ``a[4w]`` to
 ``a[4w+3]`` in lanes 0 to 3 and therefore holds exactly the gain outputs of valid ADC
 words ``wD`` to ``wD + D - 1``. At D = 2, for instance, ADC word 0 gives the averages
 of lanes 0 and 1 and of lanes 2 and 3, which become lanes 0 and 1 of the first sample
@@ -103,9 +101,8 @@ Valid gating
 ------------
 
 A clock with ``adc_i.valid`` low is a bubble. It changes no sample count, average, FIR
-history or switch marker, and it is not counted on ``clip_o``. Bubbles only stretch the
-time between sample words, so the sample values depend on the sequence of valid words
-alone.
+history or switch marker, and it is not counted on ``clip_o``, so the sample values
+depend on the sequence of valid words alone.
 
 Working copies and restarts
 ---------------------------
@@ -146,9 +143,8 @@ give every row a delay of one sample: the identity is tap 1 at 256, and the low-
 the slowest rows is 64, 128, 64 on taps 0 to 2.
 
 A second ``fe_switch_i`` must wait until the first has reached the FIR, that is, until
-at least four clocks after the last ADC word of sample word ``floor(j / D)``.
-Frame-boundary switches are at least one frame apart, which is far longer. An assertion
-checks the spacing. ``fe_switch_i`` in the same clock as a restart is ignored, because
+at least four clocks after the last ADC word of sample word ``floor(j / D)``, which an
+assertion checks. Frame-boundary switches are at least one frame apart, far longer. ``fe_switch_i`` in the same clock as a restart is ignored, because
 the restart already loads every field.
 
 Resets
@@ -175,8 +171,7 @@ decimation.
 Latency
 -------
 
-An input presented in clock t is sampled at the rising edge that ends that clock. The
-pipeline has six registers: the input register, the gain stage, the decimator
+The pipeline has six registers: the input register, the gain stage, the decimator
 output, the FIR products, the lane sums and the output register.
 
 =============================================  ===========  ==================================================
@@ -187,17 +182,15 @@ sample word w at D > 1                         D ADC words  6 after the last of 
 ADC word to ``clip_o``                         0            1
 =============================================  ===========  ==================================================
 
-Assertions
-----------
+Assertions and proofs
+---------------------
 
 Every module checks that its valid outputs are known and, where it clamps, that the
 result lies in -512 to 511 and equals the clamp value whenever the unclamped value is
 out of range. The decimator checks that its phase count stays below D and that it
 emits exactly one word per D valid input words. The top checks that ``fe_switch_i``
-does not arrive while a marker is in flight.
-
-Proofs
-------
+does not arrive while a marker is in flight. The two proofs below run under
+``make formal``, and their properties are concurrent assertions in the modules as well.
 
 .. list-table::
    :header-rows: 1
@@ -213,9 +206,6 @@ Proofs
      - ``sw_fe_round_sat`` and ``sw_fe_gain`` match the exact clamp formula for every
        input (range bound and clamp value)
      - combinational, depth 1
-
-The same properties are written as concurrent assertions in the modules and checked in
-every simulation.
 
 Verification
 ------------
@@ -239,5 +229,4 @@ Test            Content
                 after each, ``fe_switch_i`` cut short by a soft reset
 ==============  ===========================================================================
 
-Each test runs with ``make test-<name>`` at seed 1 and passes. The two proofs run with
-``make formal`` and both pass.
+Each test runs with ``make test-<name>`` at seed 1 and passes, and both proofs pass.
