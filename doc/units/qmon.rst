@@ -6,8 +6,7 @@ squared phase error of the timing loop and the amplitude margin of the Viterbi d
 counts the run lengths of the decided bits, and keeps a 1024 x 32 capture buffer of one
 selected tap around a trigger. Everything it holds is read over APB through the register
 block, which forwards the ranges 0x0500 to 0x05FF and 0x1000 to 0x1FFF to it. The register
-fields seen by software are in :doc:`../interface` (section Quality monitor), and this
-page gives the rules behind them clock by clock.
+fields are specified in :doc:`../interface` (section Quality monitor).
 
 The unit is ``sw_qmon`` in ``rtl/qmon`` with the file list ``rtl/qmon/sw_qmon.f``. It
 contains ``sw_qmon_regs`` (register decode and read data), two ``sw_qmon_average``
@@ -15,11 +14,9 @@ instances (jitter and margin), ``sw_qmon_runs`` (run lengths and histograms) and
 ``sw_qmon_capture`` (tap select, trigger, ring pointers and the window), which holds the
 RAM wrapper ``sw_sp_ram``. The types are in ``sw_qmon_pkg``.
 
-The parameter ``BIN_COUNT_W`` (32) sets the width of the histogram bins. Only the
-testbench narrows it, to reach saturation in simulation.
-
-The monitor is outside the soft reset, like the registers. ``rst_ni`` resets it, and
-while ``CTRL.DP_RESET`` is set it simply sees no valid words.
+The parameter ``BIN_COUNT_W`` (32) sets the width of the histogram bins, and only the
+testbench narrows it. The monitor is outside the soft reset, like the registers, so while
+``CTRL.DP_RESET`` is set it sees no valid words.
 
 Ports
 -----
@@ -51,8 +48,8 @@ Port                Dir  Type               Meaning
 Register access
 ---------------
 
-A register access acts at the edge that ends its access phase, and a read returns the
-value before that edge, as everywhere in the block. ``sw_qmon_regs`` answers an error
+An access acts at the edge that ends its access phase, and a read returns the value
+before that edge. ``sw_qmon_regs`` answers an error
 (``reg_rsp_o.error`` high, read data zero) for a misaligned address, an unmapped word of
 0x0500 to 0x05FF, a write to a read-only register, any write to the window, and a window
 read that the capture state refuses (see below). ``pstrb`` selects bytes as for every
@@ -69,22 +66,14 @@ the window is added, the result register takes the full sum shifted right by k, 
 truncates towards zero, and the sum and the count restart at zero. The new result and
 its valid bit read from clock n + 3.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 40
-
-   * - Average
-     - Input value
-     - Sum width
-     - Result
-   * - Jitter
-     - ``error * error``, 23 bits unsigned (at most 2^22)
-     - 38 bits
-     - ``QM_JITTER`` [23:0], never above 2^22, so it never saturates
-   * - Margin
-     - ``margin``, 12 bits unsigned
-     - 27 bits
-     - ``QM_MARGIN`` [11:0], never above 4095
+=======  ===================================  =========  =================================
+Average  Input value                          Sum width  Result
+=======  ===================================  =========  =================================
+Jitter   ``error * error``, 23 bits unsigned  38 bits    ``QM_JITTER`` [23:0], never above
+         (at most 2^22)                                  2^22, so it never saturates
+Margin   ``margin``, 12 bits unsigned         27 bits    ``QM_MARGIN`` [11:0], never above
+                                                         4095
+=======  ===================================  =========  =================================
 
 For example, with ``JITTER_LOG2`` = 2 and phase errors 3, -5, 0 and 7 the sum of squares
 is 83 and ``QM_JITTER`` reads 20.
@@ -115,8 +104,8 @@ arrives, and only when all of these hold:
 - the bit before the run and the bit that closes it are not erased;
 - the bit before the run arrived after the last reset, ``CLEAR`` or discontinuity.
 
-A run therefore spans bubbles and word boundaries freely, because bubbles carry no bits.
-An erased bit spoils the run it belongs to and the runs on either side of it. The first
+A run spans bubbles and word boundaries. An erased bit spoils the run it belongs to and
+the runs on either side of it. The first
 run after a reset, ``CLEAR`` or discontinuity is never counted, because its start was not
 seen. A discontinuity is a valid word whose index is not the index of the previous valid
 word plus 4 (modulo 2^16). The bit index restarts at zero after a soft reset, so a run
@@ -188,19 +177,12 @@ advances with every write into a full ring. The RAM has one port and one read re
 so a window read is launched in its APB setup phase and its data is on the RAM output in
 the access phase, with no wait state. The RAM port is used as follows.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - User
-     - Clock
-     - Condition
-   * - capture write
-     - the clock after a word is taken
-     - the state is armed or triggered in that clock
-   * - window read
-     - the APB setup phase
-     - the state is idle or done in that clock
+=============  ===============================  =============================================
+User           Clock                            Condition
+=============  ===============================  =============================================
+capture write  the clock after a word is taken  the state is armed or triggered in that clock
+window read    the APB setup phase              the state is idle or done in that clock
+=============  ===============================  =============================================
 
 A word is taken only in armed or triggered, and the state leaves triggered for done only
 at the end of the clock of the last write, while ``ARM`` and ``STOP`` take no word in
@@ -240,13 +222,12 @@ data. A reset in the middle of a capture ends it without ``capture_done_o``.
 Timing
 ------
 
-The unit alone synthesizes to 11,241 cells with the RAM macro and meets 80 MHz at the slow
-corner before placement with 2.219 ns of setup slack (``syn/synth.sh sw_qmon``). The worst
-paths run from the macro's data output, whose clock-to-output delay is 7.25 ns at the slow
-corner, through the read-data multiplexer to ``reg_rsp_o``. At the top level that path
-continues through the read multiplexer of ``sw_regs`` to ``prdata_o``, so the read data
-must stay a plain multiplexer. The square of the jitter average and every 32-bit bin adder
-sit in stages of their own.
+The worst paths run from the RAM macro's data output, whose clock-to-output delay is
+7.25 ns at the slow corner, through the read-data multiplexer to ``reg_rsp_o``. At the top
+level that path continues through the read multiplexer of ``sw_regs`` to ``prdata_o``, so
+the read data must stay a plain multiplexer. The square of the jitter average and every
+32-bit bin adder sit in stages of their own. The synthesis figures of the unit are on
+:doc:`../implementation`.
 
 Verification
 ------------
@@ -320,12 +301,10 @@ and branch coverage, run on the unit tests alone, not through ``make coverage``)
 saturation at the full 32 bits is not reached in simulation and rests on the
 ``qmon_hist`` proof and on ``qmon_hist_saturate``.
 
-At the top level ``QM_JITTER`` and ``JITTER_VALID`` are read back against the model after
-every stream of the monitor, error-injection and switch-pair tests, and four of them set
-a jitter window of more than one value (:doc:`../test_plan`, Monitor, error injection and
-switch pairs). The model takes the phase errors in the clock in which the loop gives
-them, so a phase error one clock early or late at the ``CLEAR`` of
-``top_qmon_jitter_noisy`` changes its result, and a late one also changes that of
+At the top level ``QM_JITTER`` and ``JITTER_VALID`` are read back against the model
+(:doc:`../test_plan`, Monitor, error injection and switch pairs). The model takes each
+phase error in the clock in which the loop gives it, so one clock of skew at the ``CLEAR``
+of ``top_qmon_jitter_noisy`` changes its result, and a late one also changes that of
 ``top_qmon_hist_noisy``.
 
 The four mutant rows drawn from ``rtl/qmon`` (two in control logic) are all killed by
