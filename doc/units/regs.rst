@@ -10,85 +10,51 @@ Register block
 
 ``sw_regs`` decodes APB in the access phase (``psel_i`` and ``penable_i`` high) and acts
 at the clock edge that ends it. Read data and ``pslverr_o`` are combinational from the
-address and the registers, and both are zero outside the access phase and during reset. ``pready_o`` is
-``rst_ni`` itself, so it is low only while the block is in reset.
+address and the registers, and both are zero outside the access phase and during reset.
+``pready_o`` is ``rst_ni`` itself, so it is low only while the block is in reset.
 
 The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
 read and every decode goes through that mask. A write to a mode word forms one merged
-word (byte strobes, then the mask), passes it through the clamp of its word offset and
-stores it. The clamp is a handful of small comparators on one 32-bit word, selected by
-``paddr_i[7:2]``, so it costs the same for every entry. The ranges are those of the
-interface page's Clamps table. ``ASYM_CTRL.BASELINE_SHIFT`` is the one field whose clamp
-passes a value below its lowest. A 0 turns the digital-sum term off and is stored as 0,
-and 1 to 7 store 8. ``cfg_active_o`` is ``mode_decode`` of the
-entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` is the decode of the entry that
-``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry reaches
-the decoded outputs in the next clock.
+word (byte strobes, then the mask), passes it through the clamp of its word offset
+(:doc:`../interface`, Clamps) and stores it. The clamp is a handful of small comparators
+on one 32-bit word, selected by ``paddr_i[7:2]``. ``cfg_active_o`` is ``mode_decode`` of
+the entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` the decode of the entry that
+``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry
+reaches the decoded outputs in the next clock.
 
-.. list-table:: Unit ports
-   :header-rows: 1
-   :widths: 22 8 20 50
-
-   * - Port
-     - Dir
-     - Type
-     - Meaning
-   * - ``clk_i``, ``rst_ni``
-     - in
-     - 1
-     - Clock, synchronized active-low reset
-   * - APB signals
-     -
-     -
-     - As at the top level
-   * - ``events_i``
-     - in
-     - ``hw_events_t``
-     - Event pulses for counters and interrupt status
-   * - ``status_i``
-     - in
-     - ``hw_status_t``
-     - Levels for ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``IN_FLIGHT``
-   * - ``mode_ctrl_o``
-     - out
-     - ``mode_ctrl_t``
-     - Working-copy loads and switch control
-   * - ``cfg_active_o``
-     - out
-     - ``mode_cfg_t``
-     - Decoded active entry
-   * - ``cfg_pending_o``
-     - out
-     - ``mode_cfg_t``
-     - Decoded entry selected by ``NEXT_MODE``
-   * - ``irq_o``
-     - out
-     - 1
-     - Registered interrupt
+=====================  ===  ===============  ===================================================
+Port                   Dir  Type             Meaning
+=====================  ===  ===============  ===================================================
+``clk_i``, ``rst_ni``  in   1                clock, synchronized active-low reset
+APB signals                                  as at the top level
+``events_i``           in   ``hw_events_t``  event pulses for counters and interrupt status
+``status_i``           in   ``hw_status_t``  levels for ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and
+                                             ``IN_FLIGHT``
+``mode_ctrl_o``        out  ``mode_ctrl_t``  working-copy loads and switch control
+``cfg_active_o``       out  ``mode_cfg_t``   decoded active entry
+``cfg_pending_o``      out  ``mode_cfg_t``   decoded entry selected by ``NEXT_MODE``
+``irq_o``              out  1                registered interrupt
+=====================  ===  ===============  ===================================================
 
 Mode control outputs
 ~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Field of ``mode_ctrl_o``
-     - Behaviour
-   * - ``load_active``
-     - High for one clock after ``rst_ni`` releases and for one clock after the write
-       that clears ``DP_RESET``. Every working copy loads from ``cfg_active_o``.
-   * - ``switch_now``
-     - High for one clock after an accepted ``SWITCH_NOW`` write while ``DP_RESET`` is 0.
-       Every working copy loads from ``cfg_pending_o``, and ``ACTIVE_MODE`` takes
-       ``NEXT_MODE`` at the end of that clock.
-   * - ``frame_switch_armed``
-     - ``MODE_STATUS.ARMED``, from the clock after an accepted ``ARM_FRAME`` write until
-       the clock after ``switch_done`` or the ``DP_RESET`` write
-   * - ``pending_mode``
-     - ``NEXT_MODE``
-   * - ``dp_reset``
-     - ``CTRL.DP_RESET``
+==========================  ===============================================================
+Field of ``mode_ctrl_o``    Behaviour
+==========================  ===============================================================
+``load_active``             high for one clock after ``rst_ni`` releases and for one clock
+                            after the write that clears ``DP_RESET``. Every working copy
+                            loads from ``cfg_active_o``.
+``switch_now``              high for one clock after an accepted ``SWITCH_NOW`` write while
+                            ``DP_RESET`` is 0. Every working copy loads from
+                            ``cfg_pending_o``, and ``ACTIVE_MODE`` takes ``NEXT_MODE`` at
+                            the end of that clock.
+``frame_switch_armed``      ``MODE_STATUS.ARMED``, from the clock after an accepted
+                            ``ARM_FRAME`` write until the clock after ``switch_done`` or the
+                            ``DP_RESET`` write
+``pending_mode``            ``NEXT_MODE``
+``dp_reset``                ``CTRL.DP_RESET``
+==========================  ===============================================================
 
 ``load_active`` and ``switch_now`` are never high in the same clock, because an APB
 write takes at least two clocks.
@@ -99,25 +65,15 @@ Switch state
 The switch state is the ``ARMED`` flop. It moves as follows, checked in this order at
 every clock edge:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Condition
-     - ``ARMED`` after
-     - Other effect
-   * - Accepted write to ``CTRL`` with ``DP_RESET`` 1 while ``ARMED``
-     - 0
-     - ``SWITCH_ABORTED`` set
-   * - ``events_i.switch_done`` while ``ARMED``
-     - 0
-     - ``ACTIVE_MODE`` := ``NEXT_MODE``, ``SWITCH_DONE`` set
-   * - Accepted ``ARM_FRAME``
-     - 1
-     -
-   * - Otherwise
-     - unchanged
-     -
+==============================================================  ===============  =================================
+Condition                                                       ``ARMED`` after  Other effect
+==============================================================  ===============  =================================
+accepted write to ``CTRL`` with ``DP_RESET`` 1 while ``ARMED``  0                ``SWITCH_ABORTED`` set
+``events_i.switch_done`` while ``ARMED``                        0                ``ACTIVE_MODE`` := ``NEXT_MODE``,
+                                                                                 ``SWITCH_DONE`` set
+accepted ``ARM_FRAME``                                          1
+otherwise                                                       unchanged
+==============================================================  ===============  =================================
 
 A ``switch_done`` pulse while ``ARMED`` is 0 is ignored.
 
@@ -125,14 +81,14 @@ Safe flags
 ~~~~~~~~~~
 
 Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
-stored words, and it changes only in a clock with an accepted write to entry m. In that
-clock ``safe_q[m]`` takes ``written_safe``, the rules evaluated on the entry's
-``SYNC_MASK``, ``FRAMER_CTRL`` and ``LQC_CTRL`` as they will be stored. Those three words
-are merged and clamped again straight from the entry (``next_word``), not through the
-read mux, because a popcount behind the 256-word read mux would not fit the clock. The
-popcount is a tree of five small adders. So the flag and its entry change at the same
-edge, and the arming decode only selects one of four flags, which keeps ``pslverr_o``
-short. The flags reset to 1, which the reset values satisfy.
+stored words. It changes only in a clock with an accepted write to entry m, and then
+takes ``written_safe``, the rules evaluated on the entry's ``SYNC_MASK``, ``FRAMER_CTRL``
+and ``LQC_CTRL`` as they will be stored. Those three words are merged and clamped again
+straight from the entry (``next_word``), not through the read mux, because a popcount
+behind the 256-word read mux would not fit the clock. The popcount is a tree of five
+small adders. The flag and its entry therefore change at the same edge, and the arming
+decode only selects one of four flags, which keeps ``pslverr_o`` short. The flags reset
+to 1, which the reset values satisfy.
 
 The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
 
@@ -149,15 +105,14 @@ Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each counter adds its event count (0 to 4 for ``adc_clip``, ``rll_corrections`` and
-``vit_disagree``, 0 or 1 for the others, among them ``quality_fail`` and
-``quality_reinit``) to its old value, or to zero in the clock of a ``CNT_CTRL.CLEAR``
-write, and clamps the sum at the all-ones value of its width. ``IRQ_STATUS`` is updated
-as ``(status & ~w1c) | set`` where ``set`` holds the events of the clock, so a set always
-wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero, ``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
-``|(IRQ_STATUS & IRQ_ENABLE)``.
-
-``status_i`` is registered once before it is read, so ``STATUS``, ``NCO_PERIOD``, ``FREQ``
-and ``IN_FLIGHT`` lag the datapath by one clock.
+``vit_disagree``, 0 or 1 for the others, among them ``quality_fail``, ``quality_reinit``
+and ``quality_restart``) to its old value, or to zero in the clock of a
+``CNT_CTRL.CLEAR`` write, and clamps the sum at the all-ones value of its width.
+``IRQ_STATUS`` is updated as ``(status & ~w1c) | set`` where ``set`` holds the events of
+the clock, so a set always wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero and
+``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
+``|(IRQ_STATUS & IRQ_ENABLE)``. ``status_i`` is registered once before it is read, so
+``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``IN_FLIGHT`` lag the datapath by one clock.
 
 Working copies
 --------------
@@ -167,46 +122,21 @@ Working copies
 holds in every other clock. It resets to zero. Each unit decides what drives
 ``load_pending_i`` (``switch_now``, or the tagged word in the bit domain).
 
-Proof ``dv/formal/cfg_shadow`` shows, for ``WIDTH`` = 8 and unbounded by k-induction, that
-the copy changes only at an edge where a load input was high, that it equals the active
-input after a ``load_active_i`` clock and the pending input after a clock with only
-``load_pending_i``. The same properties are concurrent
-assertions in the module.
-
 Output FIFO
 -----------
 
 ``sw_out_fifo`` is a 16-entry circular buffer of ``out_word_t`` in flops with 5-bit read
 and write pointers. It sits outside the soft reset.
 
-.. list-table:: Unit ports
-   :header-rows: 1
-   :widths: 22 8 20 50
-
-   * - Port
-     - Dir
-     - Type
-     - Meaning
-   * - ``clk_i``, ``rst_ni``
-     - in
-     - 1
-     - Clock, synchronized active-low reset
-   * - ``dp_reset_i``
-     - in
-     - 1
-     - ``CTRL.DP_RESET`` level
-   * - ``in_valid_i``, ``in_word_i``
-     - in
-     - 1, ``out_word_t``
-     - Word from the framer, never stalled
-   * - ``m_axis_*``
-     -
-     -
-     - AXI4-Stream master as at the top level
-   * - ``overflow_o``
-     - out
-     - 1
-     - Pulse in the clock after a word was dropped
+=============================  ===  ======================  ==============================================
+Port                           Dir  Type                    Meaning
+=============================  ===  ======================  ==============================================
+``clk_i``, ``rst_ni``          in   1                       clock, synchronized active-low reset
+``dp_reset_i``                 in   1                       ``CTRL.DP_RESET`` level
+``in_valid_i``, ``in_word_i``  in   1, ``out_word_t``       word from the framer, never stalled
+``m_axis_*``                                                AXI4-Stream master as at the top level
+``overflow_o``                 out  1                       pulse in the clock after a word was dropped
+=============================  ===  ======================  ==============================================
 
 Each clock does the following:
 
@@ -223,17 +153,8 @@ Each clock does the following:
 ``tvalid`` is high when the FIFO is not empty. ``tdata``, ``tuser`` and ``tlast`` are the
 head entry ANDed with ``tvalid``. A word accepted into an empty FIFO appears on the port in
 the next clock, which is the FIFO's latency of 0 words plus 1 clock. ``rst_ni`` empties
-the FIFO and clears ``lost``. The entries themselves are not reset because the output
+the FIFO and clears ``lost``. The entries themselves are not reset, because the output
 gating hides them.
-
-Proof ``dv/formal/out_fifo`` runs on a 4-entry instance (``DEPTH`` = 4) and is unbounded
-(abc pdr). A free input
-picks one accepted word, and the harness records the word as stored and the number of
-words ahead of it. It proves that the word leaves exactly when that count reaches zero and
-that it is unchanged, and that ``tvalid`` and the payload hold while ``tready`` is low. The
-stall properties are also concurrent assertions in the module. The tracker is written
-again with concurrent assertions in ``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which
-the FIFO testbench instantiates with a word picked at random.
 
 Verification
 ------------
@@ -241,22 +162,32 @@ Verification
 The register testbench reads ``dv/tests/cases/regs/directed.txt``, one APB transfer,
 hardware event, status level or port check per line. Register names in that file are
 turned into addresses by a small DPI function that includes ``sw/include/sw_prml_regs.h``,
-so an offset that differs between the header and the RTL fails the test. Verilator
-rejects timing controls inside exported DPI tasks, which is why the C side only resolves
-names and the SystemVerilog side drives the bus. The saturation cases preset a counter
-flop with ``force`` because reaching 2^32 events in simulation is out of reach.
+so an offset that differs between the header and the RTL fails the test. The C side only
+resolves names and the SystemVerilog side drives the bus, because Verilator rejects timing
+controls inside exported DPI tasks. The saturation cases preset a counter flop with
+``force``, because 2^32 events are out of reach in simulation.
 
 The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
 the decoded fields and reads the stored entries and flags through hierarchical names. It
 assumes nothing about the APB master, so back-to-back access phases, which APB4 does not
 allow, are covered too. The joint rules are checked on the written entry, where
 ``written_safe`` must equal them on ``entry_d``, and the flags are checked to change only
-with a write to their entry. Together with the entry flops, which take ``entry_d``, this
-makes every flag equal to the rules on its stored entry, while the popcount appears only
-once per step in the proof.
+with a write to their entry. With the entry flops taking ``entry_d``, this makes every
+flag equal to the rules on its stored entry, while the popcount appears only once per
+step in the proof.
 
-The FIFO testbench compares every output in every clock with a reference queue written
-from the rules above. Its random case is generated at test time from a fixed seed.
+Proof ``dv/formal/cfg_shadow`` runs at ``WIDTH`` = 8: the copy changes only at an edge
+where a load input was high, and it equals the active input after a ``load_active_i``
+clock and the pending input after a clock with only ``load_pending_i``. Proof
+``dv/formal/out_fifo`` runs on a 4-entry instance (``DEPTH`` = 4). A free input picks
+one accepted word, and the harness records the word as stored and the number of words
+ahead of it. It proves that the word leaves exactly when that count reaches zero and
+unchanged, and that ``tvalid`` and the payload hold while ``tready`` is low. The
+properties of both modules are concurrent assertions as well, and the tracker is written
+again in ``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which the FIFO testbench
+instantiates with a word picked at random. The FIFO testbench compares every output in
+every clock with a reference queue written from the rules above, and its random case is
+generated at test time from a fixed seed.
 
 .. list-table::
    :header-rows: 1
@@ -275,17 +206,18 @@ from the rules above. Its random case is generated at test time from a fixed see
        the write that breaks or mends the entry, with the care count at exactly
        8 x (``TOLERANCE`` + 1) and one below, masked care bits, ``SYNC_LEN`` 0 and above
        32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
-       no switch rule refused first. The quality counters, ``QUALITY`` and the two new
-       ``STATUS`` bits. Both ``ASYM_CTRL`` shifts at and past each end of their clamps, and
-       ``BASELINE_SHIFT`` 0, with byte strobes. 844 case lines, 916 checks, all pass.
+       no switch rule refused first. The quality counters, ``QUALITY`` and the ``STATUS``
+       bits ``QUALITY_OK`` and ``FRAME_CONFIRMED``. Both ``ASYM_CTRL`` shifts at and past
+       each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes. 844 case
+       lines, 916 checks, all pass.
    * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
        ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
      - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
        reset values of every mode word, all-ones read-back with the clamps, clamps after
-       byte strobes, every value of both ``ASYM_CTRL`` shifts, a refused arm and command switch answering ``PSLVERR`` with
-       ``CFG_REFUSED`` and ``irq_o``, a refused end of soft reset, and a clamped write, an
-       accepted arm and a refused arm as the first accesses after ``rst_ni``. All five
-       pass.
+       byte strobes, every value of both ``ASYM_CTRL`` shifts, a refused arm and command
+       switch answering ``PSLVERR`` with ``CFG_REFUSED`` and ``irq_o``, a refused end of
+       soft reset, and a clamped write, an accepted arm and a refused arm as the first
+       accesses after ``rst_ni``. All five pass.
    * - ``make test-out_fifo_directed``
      - Overflow with ``tready`` held low, the discontinuity flag after a drop and after
        ``dp_reset_i``, ``dp_reset_i`` under backpressure with a beat presented, ``rst_ni``
