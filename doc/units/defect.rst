@@ -239,7 +239,8 @@ reaches the marking stage 8 clocks after bit word j + 15 arrived at the defect d
 on the threshold path and on the Viterbi path alike. The mark of word k is known 3 clocks
 after the word arrived, and at that time words k - 15 to k - 1 are still in the line
 whatever the rate. Every latency is counted in words, so the limit of 60 bits holds at
-every rate. A larger ``PRE_GUARD`` is clamped to 60 when the working copy is loaded. A
+every rate, and at the lowest rate (CD 1x at D = 8, about 74 clocks per word) the words
+are only further apart in time. A larger ``PRE_GUARD`` is clamped to 60 when the working copy is loaded. A
 simulation assertion checks that the index of the word leaving the line equals the index
 of ``detect_i`` in the same clock.
 
@@ -412,8 +413,8 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - Size and engine
    * - ``defect_freeze``
      - ``freeze`` is high on every defective word and on every word that holds a
-       post-guard bit, falls after exactly ``ceil(G / 4)`` clean words, and is low when no
-       defect has been seen
+       post-guard bit (after the j-th clean word exactly while ``4 * (j - 1) < G``), falls
+       after exactly ``ceil(G / 4)`` clean words, and is low when no defect has been seen
      - full mark line, G up to 63, unbounded (abc pdr)
    * - ``defect_erase``
      - a bit picked by a free input leaves the marking stage erased exactly when it lies in
