@@ -335,7 +335,8 @@ closes the frame.
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
 E + w + L - 1. With the largest window (w = 255) and L = 32 that is bit E + 286, at most
-72 words after the word holding E - 1, which the 72-word delay line covers. The packer
+``ceil((w + L) / 4)`` = 72 words after the word holding E - 1, which the 72-word delay
+line covers. The packer
 emits the last word only after it has taken bit E - 1, so the flag never needs to be
 added to a word already sent.
 
