@@ -123,8 +123,9 @@ is dropped.
 D never moves the next instant closer than ``NCO_GAP_MIN`` to the instant before it,
 because the gap behind the next instant is T, or at a switch one of T_R, T_X and the
 switch gap T_R + Delta (never below the upper half of T_R), and after a word that took
-no instant the previous one lay before sample 0. The terms of G are formed in the period
-pipelines next to the multiples, so only one compare is left in the kick path. A kick in
+no instant the previous one lay before sample 0. The limits ``NCO_GAP_MIN - min(T, 4)``
+and ``NCO_GAP_MIN - min(T - (T >> 1), 4)`` are formed in the period pipelines next to
+the multiples, so only one compare is left in the kick path. A kick in
 clock c is applied by the first word presented in clock c+2 or later, and it first moves
 an instant of the word after that.
 
