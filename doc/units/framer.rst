@@ -595,8 +595,9 @@ Expected values come from ``dv/units/framer/gen_vectors.py``, a separate impleme
 of the rules on this page that steps the framer one word at a time and the packer one
 bit at a time. The script can also replay every stimulus through the project model
 (``sw_model.framer``) and stop when the two disagree, but that comparison is off
-(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) because the project model lacks
-the neighbour rule, the run detector and framing through HOLD. The script writes, per
+(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``). With it on, seed 1 of
+``framer_tol``, ``framer_neighbour``, ``framer_runs`` and ``framer_hold`` stops on a
+disagreement in the sync events, which has not been resolved. The script writes, per
 test, the clock-by-clock stimulus, the two mode entries with the expected switch boundary,
 the expected output words and the expected events. The testbench ``tb_sw_framer`` drives
 one stimulus line per clock, raises ``frame_switch_armed`` as the registers do and
