@@ -177,7 +177,7 @@ most t BM_MAX. The merged ACS computes exactly P_t at word boundaries. A candida
 P[i] + BM4(i, j) lies between m_{t-5} and m_{t-5} + 9 BM_MAX, so two candidates for one
 state are at most ``9 BM_MAX`` = 36720 apart, and the best-state search compares metrics
 at most 20400 apart. The smallest width W with 36720 < 2^(W-1) is 17. Note that the
-argument needs paths of exactly five steps: three or four steps do not join every pair of
+argument needs paths of exactly five steps. Three or four steps do not join every pair of
 states (the table above has zeros), so a bound of 3 BM_MAX or 4 BM_MAX would be wrong.
 
 The proof uses a form of the bound that holds from one word to the next. S0 and S1 have
