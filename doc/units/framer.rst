@@ -516,9 +516,9 @@ WAIT_DISARM    none                                         IDLE when ``frame_sw
 
 While the framer is searching an armed switch waits in IDLE. WAIT_DISARM keeps the
 still-armed flag of the clock after ``switch_done`` from starting a second request. A late
-arm is safe: armed while the front is at bit 560 of a 588-bit CD frame, E is only about
-28 bits ahead, which is behind the NCO, so PREDICT adds one or more frame lengths and the
-switch happens at a later frame start, never within a frame.
+arm is safe. Armed while the front is at bit 560 of a 588-bit CD frame, for example, E is
+only about 28 bits ahead, which is behind the NCO, so PREDICT adds one or more frame
+lengths and the switch happens at a later frame start, never within a frame.
 
 Resets and command switch
 -------------------------
