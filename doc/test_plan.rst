@@ -161,7 +161,7 @@ Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity
               ``framer_neighbour``,         ``bigslip``, ``switch``, ``latearm``, ``reset``,
               ``framer_shadow``,            ``random``, ``short``, ``highindex``, ``rearm``,
               ``framer_verdict``,           ``neighbour``, ``runs``, ``hold``,
-              ``packer``                    ``falsematch``, ``confirm``, ``verdict``,
+              ``packer``, ``flop_fifo``     ``falsematch``, ``confirm``, ``verdict``,
                                             ``window255``
 Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
                                             ``phase``, ``viol``, ``settle``, ``loss``,
@@ -733,7 +733,7 @@ In the CI run of this release ``make test`` gave 246 passed and 0 failed, and it
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
 The file lists one more, a stream of ``make targets``. Every top-level stream matched the
 model beat for beat, the known failures included, which miss a measured target. ``make
-model`` passed 144 of 144. ``make formal`` holds 34 jobs, and the unit pages say which
+model`` passed 144 of 144. ``make formal`` holds 35 jobs, and the unit pages say which
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 

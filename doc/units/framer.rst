@@ -28,7 +28,8 @@ Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (fo
 correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
 ``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
 quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared
-``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+``sw_word_delay``, ``sw_flop_fifo`` and ``sw_cfg_shadow`` from ``rtl/common``. The record
+FIFO of ``sw_framer_mark`` and the verdict queue are both ``sw_flop_fifo`` instances.
 
 Ports
 -----
@@ -787,8 +788,9 @@ Test                   Covers
 =====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
-which every unit test runs, except the covering-verdict check of ``framer_verdict``,
-which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
+which every unit test runs, except the covering-verdict check of ``framer_verdict`` and
+the order check of ``flop_fifo``, which need the proof's own record of the verdicts or of
+the tracked word. In the RTL, ``VerdictCovered_A``
 asserts the stronger condition that no bit reaches the back uncovered.
 
 The packer proof runs the packer at 8-bit words and a 24-bit queue (parameters
@@ -851,4 +853,13 @@ properties from a state that the inputs cannot reach (two marked bits in the que
        bitwuzla). Covering one bit past ``last`` makes the proof fail. Depth 16 took 17
        minutes, and an unbounded run with ``abc pdr`` did not finish in 15 minutes.
      - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
+   * - ``flop_fifo``
+     - on ``sw_flop_fifo`` at depth 4 with 8-bit words, free flushes, pushes into a full
+       FIFO only with a pop and pops only when it holds a word: the fill follows the
+       pushes and pops and never exceeds the depth, and any one pushed word reaches the
+       head unchanged after exactly the words queued ahead of it have left, so no word is
+       lost, doubled or reordered (unbounded, k-induction at depth 8, a few seconds).
+       Reading the head one slot past the read pointer makes the proof fail.
+     - ``FillBound_A`` and ``NoUnderflow_A`` in ``sw_flop_fifo``. The order property is
+       checked by the proof alone, because it needs the proof's tracked word.
 

@@ -2,6 +2,7 @@
 rtl/pkg/sw_pkg.sv
 rtl/framer/sw_framer_pkg.sv
 rtl/common/sw_cfg_shadow.sv
+rtl/common/sw_flop_fifo.sv
 rtl/common/sw_word_delay.sv
 rtl/framer/sw_framer_copies.sv
 rtl/framer/sw_framer_corr.sv

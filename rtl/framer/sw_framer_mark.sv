@@ -25,10 +25,7 @@ module sw_framer_mark
   localparam int RECORDS = 4;
   localparam int PTR_W = $clog2(RECORDS);
 
-  boundary_t [RECORDS-1:0] records_q;
-  logic [PTR_W-1:0] read_q;
-  logic [PTR_W-1:0] write_q;
-  logic [PTR_W:0] used_q;
+  logic [PTR_W:0] queued;
   logic pop;
   boundary_t head;
   logic head_valid;
@@ -45,35 +42,20 @@ module sw_framer_mark
   logic done_q;
 
   // Record FIFO
-  assign head = records_q[read_q];
-  assign head_valid = (used_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q  <= '0;
-      write_q <= '0;
-      used_q  <= '0;
-    end else if (flush_i) begin
-      read_q  <= '0;
-      write_q <= '0;
-      used_q  <= '0;
-    end else begin
-      if (record_valid_i) begin
-        write_q <= write_q + 1'b1;
-      end
-      if (pop) begin
-        read_q <= read_q + 1'b1;
-      end
-      used_q <= used_q + (PTR_W + 1)'(record_valid_i) - (PTR_W + 1)'(pop);
-    end
-  end
-
-  // Record slots need no reset because used_q guards every read
-  always_ff @(posedge clk_i) begin
-    if (record_valid_i) begin
-      records_q[write_q] <= record_i;
-    end
-  end
+  sw_flop_fifo #(
+      .DEPTH(RECORDS),
+      .WIDTH($bits(boundary_t))
+  ) u_records (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (record_valid_i),
+      .data_i (record_i),
+      .pop_i  (pop),
+      .head_o (head),
+      .valid_o(head_valid),
+      .fill_o (queued)
+  );
 
   // Lane marks
   always_comb begin
@@ -152,9 +134,8 @@ module sw_framer_mark
              !mark_o.valid || (mark_o.keep & ~mark_o.erase & unconfirmed_q) == '0)
 `endif
 
-  // Record FIFO bounds
-  `SW_ASSERT(RecordNoOverflow_A, !(record_valid_i && used_q == (PTR_W + 1)'(RECORDS)))
-  `SW_ASSERT(RecordFifoBound_A, used_q <= (PTR_W + 1)'(RECORDS))
+  // A record never arrives at a full FIFO
+  `SW_ASSERT(RecordNoOverflow_A, !(record_valid_i && queued == (PTR_W + 1)'(RECORDS)))
   `SW_ASSERT(DropNeverMarked_A,
              (mark_o.last & ~mark_o.keep) == '0 && (mark_o.start & ~mark_o.keep) == '0)
   `SW_ASSERT_KNOWN(MarkValidKnown_A, mark_o.valid)

@@ -28,10 +28,8 @@ module sw_framer_verdict
     logic       erase;
   } entry_t;
 
-  entry_t [DEPTH-1:0] entries_q;
-  logic [PTR_W-1:0] read_q;
-  logic [PTR_W-1:0] write_q;
-  logic [PTR_W:0] used_q;
+  entry_t entry;
+  logic [PTR_W:0] queued;
   logic push;
   logic pop;
   entry_t head;
@@ -44,35 +42,22 @@ module sw_framer_verdict
 
   // Verdict queue
   assign push = verdict_i.valid && !flush_i;
-  assign head = entries_q[read_q];
-  assign head_valid = (used_q != '0);
+  assign entry = '{last: verdict_i.last, erase: verdict_i.erase};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q  <= '0;
-      write_q <= '0;
-      used_q  <= '0;
-    end else if (flush_i) begin
-      read_q  <= '0;
-      write_q <= '0;
-      used_q  <= '0;
-    end else begin
-      if (push) begin
-        write_q <= write_q + 1'b1;
-      end
-      if (pop) begin
-        read_q <= read_q + 1'b1;
-      end
-      used_q <= used_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
-    end
-  end
-
-  // Entries need no reset because used_q guards every read
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      entries_q[write_q] <= '{last: verdict_i.last, erase: verdict_i.erase};
-    end
-  end
+  sw_flop_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_entries (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (push),
+      .data_i (entry),
+      .pop_i  (pop),
+      .head_o (head),
+      .valid_o(head_valid),
+      .fill_o (queued)
+  );
 
   // Lane coverage by the oldest verdict
   always_comb begin
@@ -90,9 +75,8 @@ module sw_framer_verdict
   assign erase_o = ~covered | {LANES{head.erase}};
   assign uncovered_o = word_valid_i ? ~covered : '0;
 
-  // Queue bounds and coverage
-  `SW_ASSERT(VerdictNoOverflow_A, !(push && !pop && used_q == (PTR_W + 1)'(DEPTH)))
-  `SW_ASSERT(VerdictQueueBound_A, used_q <= (PTR_W + 1)'(DEPTH))
+  // Queue bound and coverage
+  `SW_ASSERT(VerdictNoOverflow_A, !(push && !pop && queued == (PTR_W + 1)'(DEPTH)))
   `SW_ASSERT(VerdictCovered_A, uncovered_o == '0)
 
 endmodule

@@ -25,6 +25,7 @@ rtl/timing/sw_tl_filter.sv
 rtl/timing/sw_timing_loop.sv
 rtl/framer/sw_framer_pkg.sv
 rtl/common/sw_cfg_shadow.sv
+rtl/common/sw_flop_fifo.sv
 rtl/framer/sw_framer_copies.sv
 rtl/framer/sw_framer_corr.sv
 rtl/framer/sw_framer_ctrl.sv
