@@ -57,7 +57,15 @@ module sw_qmon_capture
   localparam int SAMPLE_MSB = SAMPLE_W - 1;
   localparam int SAMPLE_LSB = SAMPLE_W - ADC_W;
 
-  // Tap select and capture word format
+  // Tap select and capture word format. A sample tap keeps the top ADC_W bits of each
+  // sample, lane 0 in the low byte.
+  function automatic logic [CAP_WORD_W-1:0] sample_codes(sample_t [LANES-1:0] sample);
+    sample_codes = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sample_codes[lane*ADC_W+:ADC_W] = sample[lane][SAMPLE_MSB:SAMPLE_LSB];
+    end
+  endfunction
+
   logic tap_valid;
   logic [CAP_WORD_W-1:0] tap_data;
 
@@ -71,21 +79,15 @@ module sw_qmon_capture
       end
       TAP_FRONT_END: begin
         tap_valid = fe_i.valid;
-        for (int lane = 0; lane < LANES; lane++) begin
-          tap_data[lane*ADC_W+:ADC_W] = fe_i.sample[lane][SAMPLE_MSB:SAMPLE_LSB];
-        end
+        tap_data  = sample_codes(fe_i.sample);
       end
       TAP_INTERP: begin
         tap_valid = interp_i.valid;
-        for (int lane = 0; lane < LANES; lane++) begin
-          tap_data[lane*ADC_W+:ADC_W] = interp_i.sample[lane][SAMPLE_MSB:SAMPLE_LSB];
-        end
+        tap_data  = sample_codes(interp_i.sample);
       end
       TAP_EQUALIZER: begin
         tap_valid = eq_i.valid;
-        for (int lane = 0; lane < LANES; lane++) begin
-          tap_data[lane*ADC_W+:ADC_W] = eq_i.sample[lane][SAMPLE_MSB:SAMPLE_LSB];
-        end
+        tap_data  = sample_codes(eq_i.sample);
       end
       TAP_DECISIONS: begin
         tap_valid = detect_i.valid;
