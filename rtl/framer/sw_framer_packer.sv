@@ -52,10 +52,9 @@ module sw_framer_packer
   logic [QCOUNT_W-1:0] count_d;
 
   // Closing info of packets in the queue
-  close_t [CLOSES-1:0] closes_q;
-  logic [CPTR_W-1:0] close_read_q;
-  logic [CPTR_W-1:0] close_write_q;
-  logic [CPTR_W:0] close_used_q;
+  close_t close_in;
+  logic [CPTR_W:0] close_used;
+  logic close_valid;
   logic close_push;
   logic close_pop;
   close_t close_head;
@@ -121,34 +120,22 @@ module sw_framer_packer
 
   // Close FIFO
   assign close_push = mark_i.valid && ((mark_i.last & mark_i.keep) != '0);
-  assign close_head = closes_q[close_read_q];
+  assign close_in = '{fill: mark_i.fill, slip: mark_i.slip, error: mark_i.error};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_read_q  <= '0;
-      close_write_q <= '0;
-      close_used_q  <= '0;
-    end else if (flush_i) begin
-      close_read_q  <= '0;
-      close_write_q <= '0;
-      close_used_q  <= '0;
-    end else begin
-      if (close_push) begin
-        close_write_q <= close_write_q + 1'b1;
-      end
-      if (close_pop) begin
-        close_read_q <= close_read_q + 1'b1;
-      end
-      close_used_q <= close_used_q + (CPTR_W + 1)'(close_push) - (CPTR_W + 1)'(close_pop);
-    end
-  end
-
-  // Close slots need no reset because close_used_q guards every read
-  always_ff @(posedge clk_i) begin
-    if (close_push) begin
-      closes_q[close_write_q] <= '{fill: mark_i.fill, slip: mark_i.slip, error: mark_i.error};
-    end
-  end
+  sw_flop_fifo #(
+      .DEPTH(CLOSES),
+      .WIDTH($bits(close_t))
+  ) u_closes (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (close_push),
+      .data_i (close_in),
+      .pop_i  (close_pop),
+      .head_o (close_head),
+      .valid_o(close_valid),
+      .fill_o (close_used)
+  );
 
   // Where the next take must stop
   always_comb begin
@@ -370,8 +357,8 @@ module sw_framer_packer
   `SW_ASSERT(QueueTailClear_A, (queue_q >> ($bits(entry_t) * 32'(count_q))) == '0)
   `SW_ASSERT(QueueNoOverflow_A, 32'(count_q) - 32'(take) + 32'(incoming_count) <= QUEUE_BITS)
   `SW_ASSERT(CloseNoOverflow_A,
-             !(close_push && !close_pop && close_used_q == (CPTR_W + 1)'(CLOSES)))
-  `SW_ASSERT(CloseBeforeUse_A, !took_last || close_used_q != '0)
+             !(close_push && !close_pop && close_used == (CPTR_W + 1)'(CLOSES)))
+  `SW_ASSERT(CloseBeforeUse_A, !took_last || close_valid)
   `SW_ASSERT(WordNeverOverfills_A, emit || pos_d < POS_W'(WORD_BITS))
   `SW_ASSERT(
       CountInRange_A,

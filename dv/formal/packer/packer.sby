@@ -8,12 +8,13 @@ depth 9
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I . sw_pkg.sv sw_framer_pkg.sv sw_framer_packer.sv packer_prop.sv --top packer_prop
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_framer_pkg.sv sw_flop_fifo.sv sw_framer_packer.sv packer_prop.sv --top packer_prop
 prep -top packer_prop
 
 [files]
 ../../../rtl/include/sw_assert.svh
 ../../../rtl/pkg/sw_pkg.sv
 ../../../rtl/framer/sw_framer_pkg.sv
+../../../rtl/common/sw_flop_fifo.sv
 ../../../rtl/framer/sw_framer_packer.sv
 packer_prop.sv
