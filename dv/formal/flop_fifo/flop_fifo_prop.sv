@@ -44,35 +44,37 @@ module flop_fifo_prop (
     if (push_i && !pop_i) assume (fill < 3'(DEPTH));
   end
 
-  // Our own count and one tracked word
-  logic [2:0] count_q;
+  // Words pushed and popped since the last flush, modulo 8, and one tracked word with its
+  // own push number
+  logic [2:0] pushed_q;
+  logic [2:0] popped_q;
   logic tracking_q;
-  logic [2:0] ahead_q;
+  logic [2:0] number_q;
   logic [7:0] tracked_q;
+  logic [2:0] ahead;
+
+  assign ahead = number_q - popped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      pushed_q <= '0;
+      popped_q <= '0;
       tracking_q <= 1'b0;
-      ahead_q <= '0;
+      number_q <= '0;
       tracked_q <= '0;
     end else if (flush_i) begin
-      count_q <= '0;
+      pushed_q <= '0;
+      popped_q <= '0;
       tracking_q <= 1'b0;
     end else begin
-      count_q <= count_q + 3'(push_i) - 3'(pop_i);
-      if (!tracking_q) begin
-        if (push_i && track_i) begin
-          tracking_q <= 1'b1;
-          ahead_q <= count_q - 3'(pop_i);
-          tracked_q <= data_i;
-        end
-      end else if (pop_i) begin
-        if (ahead_q == '0) begin
-          tracking_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
+      pushed_q <= pushed_q + 3'(push_i);
+      popped_q <= popped_q + 3'(pop_i);
+      if (tracking_q && pop_i && ahead == '0) begin
+        tracking_q <= 1'b0;
+      end else if (!tracking_q && push_i && track_i) begin
+        tracking_q <= 1'b1;
+        number_q <= pushed_q;
+        tracked_q <= data_i;
       end
     end
   end
@@ -80,15 +82,15 @@ module flop_fifo_prop (
   always_comb begin
     if (rst_ni && !first_q) begin
       // Fill follows pushes and pops, within the depth
-      assert (fill == count_q && fill <= 3'(DEPTH));
+      assert (fill == pushed_q - popped_q && fill <= 3'(DEPTH));
       assert (valid == (fill != '0));
 
       // The tracked word stays queued and is at the head when its turn comes
-      assert (!tracking_q || ahead_q < fill);
-      assert (!tracking_q || ahead_q != '0 || head == tracked_q);
+      assert (!tracking_q || ahead < fill);
+      assert (!tracking_q || ahead != '0 || head == tracked_q);
 
       // Slot of the tracked word, which k-induction needs
-      assert (!tracking_q || u_fifo.slots_q[u_fifo.read_q + 2'(ahead_q)] == tracked_q);
+      assert (!tracking_q || u_fifo.slots_q[u_fifo.read_q + 2'(ahead)] == tracked_q);
       assert (u_fifo.write_q == u_fifo.read_q + 2'(fill));
     end
   end
