@@ -162,7 +162,7 @@ Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity
               ``framer_shadow``,            ``random``, ``short``, ``highindex``, ``rearm``,
               ``framer_verdict``,           ``neighbour``, ``runs``, ``hold``,
               ``packer``, ``flop_fifo``     ``falsematch``, ``confirm``, ``verdict``,
-                                            ``window255``
+                                            ``window255``, ``flush``
 Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
                                             ``phase``, ``viol``, ``settle``, ``loss``,
                                             ``defect``, ``reset``, ``switch``,

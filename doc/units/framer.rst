@@ -29,7 +29,8 @@ correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request)
 ``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
 quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared
 ``sw_word_delay``, ``sw_flop_fifo`` and ``sw_cfg_shadow`` from ``rtl/common``. The record
-FIFO of ``sw_framer_mark`` and the verdict queue are both ``sw_flop_fifo`` instances.
+FIFO of ``sw_framer_mark``, the verdict queue and the close FIFO of ``sw_framer_packer``
+are ``sw_flop_fifo`` instances.
 
 Ports
 -----
@@ -758,6 +759,9 @@ Test                   Covers
                        frame start
 ``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
                        first two clocks after each reset
+``framer_flush``       a soft reset in the clock in which a boundary record reaches the mark
+                       stage, and a command switch in the clock in which a verdict is
+                       presented, so the record and the verdict are both dropped
 ``framer_random``      40 frames with random slips, errors, misses, lock drops, defects and 8 %
                        bubbles
 ``framer_short``       160-bit frames (the shortest the ``frame_len`` rule allows with a window

@@ -341,6 +341,7 @@ class Model:
         self.events = []
         self.outputs = []
         self.timeline = []
+        self.record_count = 0
 
     def reset(self, clock, soft):
         """rst_ni (soft=False) or soft reset / command switch (soft=True) at clock."""
@@ -367,6 +368,7 @@ class Model:
             self.events.append((clock + EVENT_CLOCKS, event))
         if record is not None:
             self.back.records.append(record)
+            self.record_count += 1
         self.timeline.append((clock + EVENT_CLOCKS, self.front.framed, self.front.expect))
         self.segment.append((index, trans, trans_erase))
         if len(self.segment) > DELAY_WORDS:
@@ -587,6 +589,7 @@ class Schedule:
         self.window_fill = 0
         self.window_size = self.window_rng.choice(self.window_sizes)
         self.pending_verdict = None
+        self.verdict_in_flush = False
         self.reset_pulse()
 
     def clock(self, valid=0, bits=(0, 0, 0, 0), erase=(0, 0, 0, 0), tag=None, track=1,
@@ -598,10 +601,12 @@ class Schedule:
         tag_lane = tag if tag is not None else 0
         flush = rst or soft or switch_now
         verdict_valid, verdict_last, verdict_erase = 0, 0, 0
-        if self.pending_verdict is not None and not flush:
+        # A verdict shown in a flush clock is dropped by the framer
+        if self.pending_verdict is not None and (self.verdict_in_flush or not flush):
             verdict_valid = 1
             verdict_last, verdict_erase = self.pending_verdict
-            self.model.back.verdicts.append(self.pending_verdict)
+            if not flush:
+                self.model.back.verdicts.append(self.pending_verdict)
         self.pending_verdict = None
         self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
                           f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
@@ -975,6 +980,44 @@ def copy_model(s):
     return copy.deepcopy(s.model)
 
 
+def flush_on(s, lv, first_word, ready, idle, **flush):
+    """Send lv from its start up to the first word from first_word on after which
+    ready(schedule, records before the word) holds, and flush idle clocks after it. Ten
+    empty clocks ahead of that word keep the output words away from the flush."""
+
+    def lead_in(schedule, cut):
+        schedule.send(lv[:4 * (cut - 1)], bubbles=False)
+        for _ in range(10):
+            schedule.clock()
+        records = schedule.model.record_count
+        schedule.send(lv[4 * (cut - 1):4 * cut], bubbles=False)
+        return ready(schedule, records)
+
+    for cut in range(first_word, len(lv) // 4):
+        if not lead_in(copy.deepcopy(s), cut):
+            continue
+        lead_in(s, cut)
+        for _ in range(idle):
+            s.clock()
+        s.clock(**flush)
+        return
+    raise RuntimeError("no flush point")
+
+
+def case_flush(s):
+    # A soft reset in the clock in which a boundary record reaches the mark stage, then a
+    # command switch in the clock in which a verdict is presented
+    s.verdict_in_flush = True
+    trans, _ = frames(s.rng, CD, 8)
+    flush_on(s, levels(trans), 250, lambda trial, records: trial.model.record_count > records,
+             EVENT_CLOCKS - 1, soft=1)
+    trans, _ = frames(s.rng, CD, 8, first=30)
+    flush_on(s, levels(trans), 250, lambda trial, records: trial.pending_verdict is not None,
+             0, switch_now=1)
+    trans, _ = frames(s.rng, s.pending, 4, first=50)
+    s.send(levels(trans))
+
+
 def case_random(s):
     rng = s.rng
     cfg = s.active
@@ -1165,6 +1208,7 @@ CASES = {
     "framer_switch": (lambda s: case_switch(s, late=False), CD, DVD),
     "framer_latearm": (lambda s: case_switch(s, late=True), CD, DVD),
     "framer_reset": (case_reset, CD, DVD),
+    "framer_flush": (case_flush, CD, DVD),
     "framer_random": (case_random, CD, DVD),
     "framer_short": (case_short, CD, DVD),
     "framer_highindex": (case_highindex, CD, DVD),

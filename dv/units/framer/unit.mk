@@ -6,6 +6,7 @@ FRAMER_TESTS := framer_tol framer_polarity framer_flywheel framer_slip framer_ac
 FRAMER_TESTS += framer_highindex framer_rearm
 FRAMER_TESTS += framer_neighbour framer_runs framer_hold
 FRAMER_TESTS += framer_falsematch framer_confirm framer_verdict framer_window255
+FRAMER_TESTS += framer_flush
 FRAMER_SEED ?= 1
 # The project model has not yet taken up the neighbour rule, the run detector and framing
 # through HOLD, so the generator's own implementation of the page gives the expected values
