@@ -231,9 +231,10 @@ Proof ``dv/formal/out_fifo`` runs on a 4-entry instance (``DEPTH`` = 4) and is u
 picks one accepted word, and the harness records the word as stored and the number of
 words ahead of it. It proves that the word leaves exactly when that count reaches zero and
 that it is unchanged, and that ``tvalid`` and the payload hold while ``tready`` is low. The
-stall properties are also concurrent assertions in the module. The tracker is written
-again with concurrent assertions in ``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which
-the FIFO testbench instantiates with a word picked at random.
+stall properties are also concurrent assertions in the module. The tracker is the module
+``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which the harness instantiates as its
+reference. The FIFO testbench instantiates it too, with a word picked at random, and there
+its concurrent assertions check the same properties.
 
 Verification
 ------------

@@ -6,11 +6,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -I . sw_pkg.sv sw_out_fifo.sv out_fifo_prop.sv --top out_fifo_prop
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_out_fifo.sv sw_out_fifo_track_sva.sv out_fifo_prop.sv --top out_fifo_prop
 prep -top out_fifo_prop
 
 [files]
 ../../../rtl/include/sw_assert.svh
 ../../../rtl/pkg/sw_pkg.sv
 ../../../rtl/output/sw_out_fifo.sv
+../../units/out_fifo/sw_out_fifo_track_sva.sv
 out_fifo_prop.sv

@@ -13,7 +13,6 @@ module out_fifo_prop
 );
 
   localparam int DEPTH = 4;
-  localparam int LEVEL_W = 3;
 
   logic                        tvalid;
   logic      [AXIS_DATA_W-1:0] tdata;
@@ -51,61 +50,25 @@ module out_fifo_prop
     if (first_q) assume (!rst_ni);
   end
 
-  // Reference occupancy and loss flag
-  logic [LEVEL_W-1:0] level_q;
-  logic lost_q;
-  logic accept;
-  logic drop;
-  logic pop;
-  out_word_t expected_store;
-
-  assign pop = tvalid && tready_i;
-  assign accept = in_valid_i && !dp_reset_i && level_q < DEPTH;
-  assign drop = in_valid_i && !dp_reset_i && level_q == DEPTH;
-
-  always_comb begin
-    expected_store = in_word_i;
-    expected_store.user.discontinuity = in_word_i.user.discontinuity | lost_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      level_q <= '0;
-      lost_q  <= 1'b0;
-    end else begin
-      level_q <= level_q + LEVEL_W'(accept) - LEVEL_W'(pop);
-      if (dp_reset_i || drop) begin
-        lost_q <= 1'b1;
-      end else if (accept) begin
-        lost_q <= 1'b0;
-      end
-    end
-  end
-
-  // Tracked word
-  logic tracking_q;
-  logic [LEVEL_W-1:0] ahead_q;
-  out_word_t tracked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-      tracked_q <= '0;
-    end else if (!tracking_q) begin
-      if (accept && track_i) begin
-        tracking_q <= 1'b1;
-        ahead_q <= level_q - LEVEL_W'(pop);
-        tracked_q <= expected_store;
-      end
-    end else if (pop) begin
-      if (ahead_q == '0) begin
-        tracking_q <= 1'b0;
-      end else begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end
-  end
+  // Reference occupancy, loss flag and tracked word, shared with the FIFO testbench. Its
+  // concurrent assertions are left out under SYNTHESIS, so the properties below are the
+  // ones proven.
+  sw_out_fifo_track_sva #(
+      .DEPTH(DEPTH)
+  ) u_reference (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .dp_reset_i(dp_reset_i),
+      .in_valid_i(in_valid_i),
+      .in_word_i (in_word_i),
+      .tvalid_i  (tvalid),
+      .tready_i  (tready_i),
+      .tdata_i   (tdata),
+      .tuser_i   (tuser),
+      .tlast_i   (tlast),
+      .overflow_i(overflow),
+      .track_i   (track_i)
+  );
 
   // Stall and drop history
   logic stalled_q = 1'b0;
@@ -115,14 +78,16 @@ module out_fifo_prop
   always_ff @(posedge clk_i) begin
     stalled_q <= rst_ni && tvalid && !tready_i;
     stalled_word_q <= out_word;
-    dropped_q <= rst_ni && drop;
+    dropped_q <= rst_ni && u_reference.drop;
   end
 
   // Properties
-  assert property (@(posedge clk_i) !rst_ni || tvalid == (level_q != '0));
-  assert property (@(posedge clk_i) !rst_ni || !tracking_q || ahead_q < level_q);
-  assert property (@(posedge clk_i) !rst_ni || !(tracking_q && ahead_q == '0 && pop)
-                   || out_word == tracked_q);
+  assert property (@(posedge clk_i) !rst_ni || tvalid == (u_reference.level_q != '0));
+  assert property (@(posedge clk_i) !rst_ni || !u_reference.tracking_q ||
+                   u_reference.ahead_q < u_reference.level_q);
+  assert property (@(posedge clk_i) !rst_ni || !(u_reference.tracking_q &&
+                   u_reference.ahead_q == '0 && u_reference.pop) ||
+                   out_word == u_reference.tracked_q);
   assert property (@(posedge clk_i) !(rst_ni && stalled_q) || (tvalid && out_word == stalled_word_q));
   assert property (@(posedge clk_i) !rst_ni || overflow == dropped_q);
   assert property (@(posedge clk_i) !rst_ni || tvalid || out_word == '0);

@@ -1,4 +1,4 @@
-// Tracked-word checker for the output FIFO, the simulation twin of the formal harness
+// Tracked-word reference and checker for the output FIFO, shared with its formal harness
 
 module sw_out_fifo_track_sva
   import sw_pkg::*;
