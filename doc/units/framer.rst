@@ -26,7 +26,9 @@ Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (fo
 correlators), ``sw_framer_ctrl`` (framing state, sync events and switch request),
 ``sw_framer_mark`` (boundary records and bit marks), ``sw_framer_verdict`` (queue of
 quality verdicts), ``sw_framer_packer`` (bit queue and word former), and the shared
-``sw_word_delay`` and ``sw_cfg_shadow`` from ``rtl/common``.
+``sw_word_delay``, ``sw_flop_fifo`` and ``sw_cfg_shadow`` from ``rtl/common``. The record
+FIFO of ``sw_framer_mark``, the verdict queue and the close FIFO of ``sw_framer_packer``
+are ``sw_flop_fifo`` instances.
 
 Ports
 -----
@@ -640,6 +642,9 @@ Test                   Covers
                        exactly ``SWITCH_LEAD_BITS`` ahead of the NCO at the first PREDICT step
 ``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
                        first two clocks after each reset
+``framer_flush``       a soft reset in the clock in which a boundary record reaches the mark
+                       stage, and a command switch in the clock in which a verdict is
+                       presented, so the record and the verdict are both dropped
 ``framer_random``      40 frames with random slips, errors, misses, lock drops, defects and 8 %
                        bubbles
 ``framer_short``       160-bit frames (the shortest the ``frame_len`` rule allows with a window
@@ -670,8 +675,9 @@ Test                   Covers
 =====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
-which every unit test runs, except the covering-verdict check of ``framer_verdict``,
-which needs the proof's own record of the verdicts. In the RTL, ``VerdictCovered_A``
+which every unit test runs, except the covering-verdict check of ``framer_verdict`` and
+the order check of ``flop_fifo``, which need the proof's own record of the verdicts or of
+the tracked word. In the RTL, ``VerdictCovered_A``
 asserts the stronger condition that no bit reaches the back uncovered. Where the table
 names a fault, the proof fails with that fault in the RTL.
 
@@ -730,3 +736,13 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        bitwuzla). Fault: covering one bit past ``last``. Depth 16 takes 17 minutes, and
        an unbounded run with ``abc pdr`` does not finish in 15 minutes.
      - ``VerdictNoOverflow_A`` and ``VerdictCovered_A`` in ``sw_framer_verdict``
+   * - ``flop_fifo``
+     - on ``sw_flop_fifo`` at depth 4 with 8-bit words, free flushes, pushes into a full
+       FIFO only with a pop and pops only when it holds a word: the fill follows the
+       pushes and pops and never exceeds the depth, and any one pushed word reaches the
+       head unchanged after exactly the words queued ahead of it have left, so no word is
+       lost, doubled or reordered (unbounded, k-induction at depth 8, a few seconds).
+       Reading the head one slot past the read pointer makes the proof fail.
+     - ``FillBound_A`` and ``NoUnderflow_A`` in ``sw_flop_fifo``. The order property is
+       checked by the proof alone, because it needs the proof's tracked word.
+

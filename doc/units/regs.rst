@@ -183,9 +183,9 @@ clock and the pending input after a clock with only ``load_pending_i``. Proof
 one accepted word, and the harness records the word as stored and the number of words
 ahead of it. It proves that the word leaves exactly when that count reaches zero and
 unchanged, and that ``tvalid`` and the payload hold while ``tready`` is low. The
-properties of both modules are concurrent assertions as well, and the tracker is written
-again in ``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which the FIFO testbench
-instantiates with a word picked at random. The FIFO testbench compares every output in
+properties of both modules are concurrent assertions as well. The tracker is the module
+``dv/units/out_fifo/sw_out_fifo_track_sva.sv``, which the harness instantiates as its
+reference and the FIFO testbench instantiates with a word picked at random. The FIFO testbench compares every output in
 every clock with a reference queue written from the rules above, and its random case is
 generated at test time from a fixed seed.
 
