@@ -713,10 +713,9 @@ The unit tests are file driven. ``dv/units/viterbi/gen_vectors.py`` expands a ca
 ``dv/tests/cases/viterbi`` into one stimulus line and one expected line per clock. The
 generator runs its own reference of this page, with exact integer path metrics and an
 assertion on the spread bound, and replays every line through the bit-true model
-(``dv/model/sw_model/viterbi.py``), stopping when the two disagree. The project model does
-not yet take re-init requests, so the generator skips the replay of a case that sends them
-and prints that it did. The testbench drives ``sw_viterbi`` and ``sw_detect_select``
-together, the threshold copy arriving in the clock of each decided word with a few bits
+(``dv/model/sw_model/viterbi.py``), stopping when the two disagree in any column of any
+line. Cases with re-init requests are replayed like the others. The testbench drives
+``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy arriving in the clock of each decided word with a few bits
 flipped, and compares every output in every clock (data fields only while ``valid`` is
 high, levels always).
 

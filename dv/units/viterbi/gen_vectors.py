@@ -3,9 +3,8 @@
 
 The expected streams come from the bit-true model (dv/model/sw_model/viterbi.py). The
 generator also holds its own reference written from the Viterbi unit page, with exact
-integer path metrics, and stops when the two disagree on any line. The project model
-has no level re-init yet, so a case that sends re-init requests takes every column from
-the reference alone and is not replayed.
+integer path metrics, and stops when the two disagree on any column of any line,
+level re-init requests included.
 """
 
 import argparse
@@ -570,18 +569,10 @@ def main():
     model_lines = project_model.replay(stim_lines)
     if len(model_lines) != len(local_lines):
         raise SystemExit(f"model gave {len(model_lines)} lines for {len(local_lines)} clocks")
-    columns = min((len(line.split()) for line in model_lines), default=0)
-    if stats["requests"]:
-        columns = 0
-        print("not replayed: the project model has no level re-init yet")
-    elif columns >= EXPECT_FIELDS:
-        columns = EXPECT_FIELDS
-        print("replayed every column through the project model")
-    else:
-        print(f"replayed the first {columns} of {EXPECT_FIELDS} columns through the project model")
     for number, (model_line, local_line) in enumerate(zip(model_lines, local_lines)):
-        if model_line.split()[:columns] != local_line.split()[:columns]:
+        if len(model_line.split()) != EXPECT_FIELDS or model_line.split() != local_line.split():
             raise SystemExit(f"line {number + 1}: model {model_line} and reference {local_line} disagree")
+    print("replayed every column through the project model")
     write_vectors(options.out, stim_lines, local_lines)
     rate = stats["errors"] / stats["checked"] if stats["checked"] else 0.0
     print(f"{len(stim)} clocks, {stats['words']} words, "
