@@ -535,12 +535,11 @@ The unit tests are file driven. ``dv/units/adeq/gen_vectors.py`` expands a case 
 ``dv/tests/cases/adeq`` into one stimulus line and one expected line per clock, and the
 testbench compares the output word (data fields while ``valid`` is high), all eleven taps
 and the error word (data fields while ``valid`` is high) in every clock. The generator
-holds its own implementation of this page, which gives the expected lines. The bit-true
-model (``dv/model/sw_model/adeq.py``) has neither ``reinit_i`` nor ``error_o`` yet, so
-for every case without a re-init the generator also runs the model and stops when its
-output words or taps differ from the local ones in any clock. The re-init case is checked
-against the local implementation only. Its channel is a random NRZ stream with
-runs of 2 to 7 bits through a short pulse response sampled on the target's phase, with
+holds its own implementation of this page and replays every case, the re-init case
+included, through the bit-true model (``dv/model/sw_model/adeq.py``). It stops when the
+two differ in any field of any clock (output word, taps or error word). The channel is a
+random NRZ stream with runs of 2 to 7 bits through a short pulse response sampled on the
+target's phase, with
 Gaussian noise, and the decision words carry the transmitted bits at the latency given in
 `Decision alignment`_. A convergence case stops unless the mean squared error of the last
 fifth of its errors is at least four times below that of the first fifth.

@@ -491,9 +491,6 @@ def expect_line(out):
     return hex_line(fields)
 
 
-PROJECT_FIELDS = 8 + TAPS
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case")
@@ -509,17 +506,15 @@ def main():
     stim_lines = [stim_line(stim) for stim in clocks]
     local_lines = [expect_line(model.clock(cycle, stim)) for cycle, stim in enumerate(clocks)]
 
-    # The project model has neither the re-init nor the error export yet. Where a case has
-    # no re-init, its output words and taps must agree with the local lines.
-    if reinit_used:
-        print(f"re-init case, {model.applied} applied: expected values from the local implementation only")
-    else:
-        project_lines = replay(stim_lines)
-        if len(project_lines) != len(stim_lines):
-            sys.exit("the project model gives a different number of clocks")
-        for cycle, (local, project) in enumerate(zip(local_lines, project_lines)):
-            if local.split()[:PROJECT_FIELDS] != project.split()[:PROJECT_FIELDS]:
-                sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
+    # Every field, the re-init and the error export included, must agree with the project model
+    project_lines = replay(stim_lines)
+    if len(project_lines) != len(stim_lines):
+        sys.exit("the project model gives a different number of clocks")
+    for cycle, (local, project) in enumerate(zip(local_lines, project_lines)):
+        if local.split() != project.split():
+            sys.exit(f"clock {cycle}: the project model gives {project}, the local one {local}")
+    print("replayed every field through the project model"
+          + (f", {model.applied} re-inits applied" if reinit_used else ""))
     write_vectors(args.out, stim_lines, local_lines)
     print(f"{len(clocks)} clocks")
 
