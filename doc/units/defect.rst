@@ -608,9 +608,9 @@ that ``dv/units/defect/gen_vectors.py`` generates from the cases in
 same words delayed by 15 words plus 8 clocks, as at the top level, with random bits and
 some erasures of their own. The generator carries its own implementation of this page,
 which builds the erasures bit by bit from the defect intervals, replays every clock
-through the project model (``sw_model.defect``) and stops when the two disagree. The
-project model has no envelope mid-point yet, so ``envelope_mid_o`` is checked against the
-generator's own envelopes alone. The testbench compares every output in every clock.
+through the project model (``sw_model.defect``) and stops when the two disagree on the
+defect state, an erasure flag or ``envelope_mid_o`` in any clock. The testbench compares
+every output in every clock.
 
 .. list-table::
    :header-rows: 1

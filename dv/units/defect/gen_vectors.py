@@ -417,8 +417,12 @@ def cross_check(clocks, rows):
     unit = project_defect.Defect(None)
     states = {}
     marked = {}
+    mids = {}
     for c, stim in enumerate(clocks):
         unit.set_pending(project_cfg(stim["pending"]))
+
+        # envelope_mid_o seen in this clock: the mid-point after the word before last
+        mids[c] = (unit.mids[-2] if len(unit.mids) >= 2 else 0) if stim["rst_n"] else 0
         if c in reset_set:
             unit.soft_reset(c)
             continue
@@ -426,12 +430,19 @@ def cross_check(clocks, rows):
             unit.load(c, project_cfg(stim["active"]))
         elif stim["switch_now"]:
             unit.load(c, project_cfg(stim["pending"]), restart=True)
-        if stim["valid"] and all(c + k not in reset_set for k in range(PIPE_CLOCKS)):
+
+        # A word that a reset overtakes still moves the envelopes but gives no state
+        if stim["valid"]:
             tag = stim["tag"]
             word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
                            SwitchTag(tag["active"], tag["lane"], tag["mode"]))
-            for when, state in unit.push(c, word):
-                states[when] = state
+            pushed = unit.push(c, word)
+            if unit.envelope_mid() != mids[c]:
+                raise SystemExit(f"clock {c}: the project model's mid-point accessor gives "
+                                 f"{unit.envelope_mid()} against {mids[c]}")
+            if all(c + k not in reset_set for k in range(PIPE_CLOCKS)):
+                for when, state in pushed:
+                    states[when] = state
         detect_in = rows[c][0]
         if detect_in is not None:
             tag = detect_in["tag"]
@@ -452,6 +463,9 @@ def cross_check(clocks, rows):
         if detect is not None and marked.get(c) != detect["erase"]:
             problems += 1
             print(f"clock {c}: erase {detect['erase']:x} against the project model's {marked.get(c)}")
+        if defect["mid"] != mids[c]:
+            problems += 1
+            print(f"clock {c}: envelope mid-point {defect['mid']} against the project model's {mids[c]}")
     return problems
 
 
