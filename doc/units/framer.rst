@@ -714,11 +714,10 @@ Verification
 
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
-bit at a time. The script can also replay every stimulus through the project model
-(``sw_model.framer``) and stop when the two disagree. That comparison is off
-(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``) while the project model lacks
-some rules of this page, so the script's own implementation alone gives the expected
-values. The script writes, per test, the clock-by-clock stimulus, the two mode entries
+bit at a time. The script also replays every stimulus, verdicts included, through the
+project model (``sw_model.framer``) and stops when the two differ in any output word, sync
+event, framing pulse, rise of ``frame_confirmed_o``, switch request or ``switch_done_o``
+count. The script writes, per test, the clock-by-clock stimulus, the two mode entries
 with the expected switch boundary, the expected output words and the expected events. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.

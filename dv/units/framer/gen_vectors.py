@@ -13,6 +13,7 @@ from types import SimpleNamespace
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sw_model import framer as project_framer  # noqa: E402
+from sw_model.lqc import QualityVerdict  # noqa: E402
 from sw_model.regs import ModeCtrl  # noqa: E402
 from sw_model.words import DetectWord, SwitchTag  # noqa: E402
 
@@ -417,7 +418,7 @@ class ProjectRun:
         self._new_unit()
 
     def _new_unit(self):
-        self.unit = project_framer.Framer(None)
+        self.unit = project_framer.Framer(None, verdicts=True)
         self.unit.set_pending(self.pending)
 
     def _flush(self, keep_until):
@@ -428,7 +429,10 @@ class ProjectRun:
 
     def _collect(self):
         for when, name, value in self.unit.take_events():
-            if name in EVENT_NAMES:
+            if name == "frame_confirmed":
+                if value:
+                    self.events.append((when, "C", ()))
+            elif name in EVENT_NAMES:
                 kind = EVENT_NAMES[name]
                 detail = (value.index, value.distance, value.first) if kind == "S" else ()
                 self.events.append((when, kind, detail))
@@ -439,7 +443,8 @@ class ProjectRun:
 
     def clock(self, clock, line):
         (rst_n, soft, switch_now, load_active, arm, valid, index, bits, erase, tag_active,
-         tag_lane, lock, nco) = (int(field, 16) for field in line.split()[:13])
+         tag_lane, lock, nco, verdict_valid, verdict_last,
+         verdict_erase) = (int(field, 16) for field in line.split()[:16])
 
         # Armed flag as the testbench raises and drops it
         if clock - 1 in self.done:
@@ -467,6 +472,8 @@ class ProjectRun:
             if when == clock:
                 self.unit.switch_ack(clock)
 
+        if verdict_valid:
+            self.unit.verdict(clock, QualityVerdict(1, verdict_last, verdict_erase))
         if valid:
             word = DetectWord(valid=1, index=index, bits=bits, erase=erase,
                               tag=SwitchTag(active=tag_active, lane=tag_lane,
@@ -1177,8 +1184,6 @@ def main():
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--no-model-check", action="store_true",
-                        help="skip the comparison with sw_model.framer")
     args = parser.parse_args()
     build, active, pending = CASES[args.case]
     schedule = Schedule(args.case, active, pending, args.seed)
@@ -1187,15 +1192,14 @@ def main():
     words, events = schedule.write(args.out)
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
-    if args.no_model_check:
-        print(f"{args.case}: comparison with the project model skipped")
-        return
     problems = compare(schedule)
     for problem in problems[:REPORTED]:
         print(problem)
     if problems:
         sys.exit(f"{args.case}: the project model and the local implementation disagree "
                  f"({len(problems)} differences)")
+    print(f"{args.case}: every output word, event, request and switch_done agrees with the "
+          "project model")
 
 
 if __name__ == "__main__":

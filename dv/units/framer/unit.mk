@@ -7,9 +7,6 @@ FRAMER_TESTS += framer_highindex framer_rearm
 FRAMER_TESTS += framer_neighbour framer_runs framer_hold
 FRAMER_TESTS += framer_falsematch framer_confirm framer_verdict framer_window255
 FRAMER_SEED ?= 1
-# The project model has not yet taken up the neighbour rule, the run detector and framing
-# through HOLD, so the generator's own implementation of the page gives the expected values
-FRAMER_MODEL_CHECK ?= --no-model-check
 
 UNIT_TESTS += $(FRAMER_TESTS)
 
@@ -17,7 +14,6 @@ UNIT_TESTS += $(FRAMER_TESTS)
 
 $(addprefix test-,$(FRAMER_TESTS)): test-%:
 	mkdir -p $(BUILD)/framer/$*
-	python3 dv/units/framer/gen_vectors.py $* --seed $(FRAMER_SEED) --out $(BUILD)/framer/$* \
-	  $(FRAMER_MODEL_CHECK)
+	python3 dv/units/framer/gen_vectors.py $* --seed $(FRAMER_SEED) --out $(BUILD)/framer/$*
 	dv/scripts/vsim.sh $(BUILD)/framer/$* tb_sw_framer rtl/framer/sw_framer.f \
 	  dv/units/framer/tb_sw_framer.sv -- +name=$* +dir=$(BUILD)/framer/$*
