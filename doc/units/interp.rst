@@ -431,9 +431,8 @@ clock into the build folder, and ``tb_sw_interp`` compares every output in every
 Each run prints how often the corner cases occurred (instants per word, four instants
 then none, a fifth instant carried, instants in the previous word, kicks limited, t
 clamped at the history, switch gaps). The generator also replays its stimulus through
-the project model ``sw_model.interp`` and fails on the first clock where the two differ.
-When the project model lacks ``NCO_PERIOD_MIN`` or ``Interp.period`` it prints that the
-cross-check was not run.
+the project model ``sw_model.interp`` and fails when any field of any clock differs,
+printing the first five such clocks.
 
 ==================  ========================================================================
 Test                What it drives
