@@ -463,9 +463,10 @@ apart from this model, and also replays its stimulus through the matching class 
 model. It prints the first differences and stops when the two disagree, so a unit test
 runs only on expected values that both give. ``adeq.replay`` and ``viterbi.replay`` serve
 the equalizer and Viterbi generators, the Viterbi one including the detector select.
-Three parts are not replayed. The framer's comparison is off by default
-(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``), and the re-init cases and the
-error export of the equalizer and the Viterbi detector are left out of their replays.
+The equalizer, Viterbi, defect detector, framer and interpolator generators replay every
+output of every case, including the re-init cases, the equalizer's error export, the
+envelope mid-point and the framer's quality verdicts. The asymmetry generator still skips
+the replay of a case with baseline re-init requests, and prints that it did.
 ``test_equalizer_agrees_with_the_unit_generator`` and
 ``test_viterbi_agrees_with_the_unit_generator`` run the same comparison in ``make model``.
 
