@@ -539,9 +539,8 @@ holds its own implementation of this page and replays every case, the re-init ca
 included, through the bit-true model (``dv/model/sw_model/adeq.py``). It stops when the
 two differ in any field of any clock (output word, taps or error word). The channel is a
 random NRZ stream with runs of 2 to 7 bits through a short pulse response sampled on the
-target's phase, with
-Gaussian noise, and the decision words carry the transmitted bits at the latency given in
-`Decision alignment`_. A convergence case stops unless the mean squared error of the last
+target's phase, with Gaussian noise, and the decision words carry the transmitted bits at
+the latency given in `Decision alignment`_. A convergence case stops unless the mean squared error of the last
 fifth of its errors is at least four times below that of the first fifth.
 
 .. list-table::

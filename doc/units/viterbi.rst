@@ -715,8 +715,8 @@ generator runs its own reference of this page, with exact integer path metrics a
 assertion on the spread bound, and replays every line through the bit-true model
 (``dv/model/sw_model/viterbi.py``), stopping when the two disagree in any column of any
 line. Cases with re-init requests are replayed like the others. The testbench drives
-``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy arriving in the clock of each decided word with a few bits
-flipped, and compares every output in every clock (data fields only while ``valid`` is
+``sw_viterbi`` and ``sw_detect_select`` together, the threshold copy arriving in the
+clock of each decided word with a few bits flipped, and compares every output in every clock (data fields only while ``valid`` is
 high, levels always).
 
 .. list-table::
