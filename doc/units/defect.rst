@@ -447,13 +447,12 @@ that ``dv/units/defect/gen_vectors.py`` generates from the cases in
 ``dv/tests/cases/defect``. The bit words come from the case, and the detect words are the
 same words delayed by 15 words plus 8 clocks, as at the top level, with random bits and
 some erasures of their own. The generator carries its own implementation of this page,
-which builds the erasures bit by bit from the defect intervals. It replays every clock
+which builds the erasures bit by bit from the defect intervals, replays every clock
 through the project model (``sw_model.defect``) and stops when the two disagree on the
-defect state or an erasure. ``envelope_mid_o`` is checked against the generator's own
-envelopes only. The testbench compares every output in every clock. The generator also
-checks the cases that mark a defect's first bit (``defect_lanes`` and
-``defect_latency``): each such bit must be erased from 17 bits ahead of it, the lead that
-the pre-guard of 56 leaves over the latency of 39.
+defect state, an erasure flag or ``envelope_mid_o`` in any clock. The testbench compares
+every output in every clock. The generator also checks the cases that mark a defect's
+first bit (``defect_lanes`` and ``defect_latency``): each such bit must be erased from 17
+bits ahead of it, the lead that the pre-guard of 56 leaves over the latency of 39.
 
 ======================  ========================================================================
 Test                    Case

@@ -595,23 +595,22 @@ Verification
 
 Expected values come from ``dv/units/framer/gen_vectors.py``, a separate implementation
 of the rules on this page that steps the framer one word at a time and the packer one
-bit at a time. The script can also replay every stimulus through the project model
-(``sw_model.framer``) and stop when the two disagree, but that comparison is off
-(``FRAMER_MODEL_CHECK`` in ``dv/units/framer/unit.mk``). With it on, seed 1 of
-``framer_tol``, ``framer_neighbour``, ``framer_runs`` and ``framer_hold`` stops on a
-disagreement in the sync events, which has not been resolved. The script writes, per
-test, the clock-by-clock stimulus, the two mode entries with the expected switch boundary,
-the expected output words and the expected events. The testbench ``tb_sw_framer`` drives
-one stimulus line per clock, raises ``frame_switch_armed`` as the registers do and
-acknowledges a switch request at once. It compares every output word, every ``sync_o``
-event and framing pulse in order, each rise of ``frame_confirmed_o``, the boundary of the
-switch request and the number of ``switch_done_o`` pulses. Every test also gets quality
-verdicts from the script, one per window of 8, 16 or 32 words (drawn from the seed) on
-the clock after the window's last word, with ``erase`` = 0 unless the test says
-otherwise. No test leaves a bit uncovered, because ``VerdictCovered_A`` would stop it, so
-the erasure of uncovered bits is covered by the proof ``framer_verdict`` alone. Resets
-and command switches under traffic are placed where no output word is due within two
-clocks, so the words lost to them are exactly those still inside the unit.
+bit at a time. The script also replays every stimulus, verdicts included, through the
+project model (``sw_model.framer``) and stops when the two differ in any output word, sync
+event, framing pulse, rise of ``frame_confirmed_o``, switch request or ``switch_done_o``
+count. The script writes, per test, the clock-by-clock stimulus, the two mode entries
+with the expected switch boundary, the expected output words and the expected events. The
+testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
+``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
+It compares every output word, every ``sync_o`` event and framing pulse in order, each
+rise of ``frame_confirmed_o``, the boundary of the switch request and the number of
+``switch_done_o`` pulses. Every test also gets quality verdicts from the script, one per
+window of 8, 16 or 32 words (drawn from the seed) on the clock after the window's last
+word, with ``erase`` = 0 unless the test says otherwise. No test leaves a bit uncovered,
+because ``VerdictCovered_A`` would stop it, so the erasure of uncovered bits is covered
+by the proof ``framer_verdict`` alone. Resets and command switches under traffic are
+placed where no output word is due within two clocks, so the words lost to them are
+exactly those still inside the unit.
 
 ``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another), and
 every test below passes. Seeds 2 and 3 of ``framer_random``, ``framer_acq``,
