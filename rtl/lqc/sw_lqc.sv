@@ -339,6 +339,7 @@ module sw_lqc
     lane_word = '0;
     lane_word.valid = word;
     lane_word.restart = residual.restart;
+    lane_word.frame_switch = checked.tag.active;
     lane_word.index = checked.index;
     lane_word.lock_state = residual.residual.lock_state;
     lane_word.lost = residual.residual.lost;

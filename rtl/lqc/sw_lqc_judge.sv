@@ -130,6 +130,13 @@ module sw_lqc_judge
         ok_d = 1'b0;
       end
 
+      // A frame-boundary switch loads the taps and levels of the new entry, so the settle
+      // time starts again as after any other load
+      if (sums_q.frame_switch) begin
+        hold_d = hold_t'(SETTLE_WORDS);
+        escalation_d = ESCALATE_REINIT;
+      end
+
       // Loss of lock or a restart of acquisition, as flagged by the timing loop
       loss = sums_q.lost;
       if (loss) begin
@@ -285,7 +292,7 @@ module sw_lqc_judge
     end
   end
 
-  // A restart since the last unflagged verdict, load or switch word
+  // A restart since the last unflagged verdict, load, switch word or tagged word
   logic restarted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,7 +302,8 @@ module sw_lqc_judge
       restarted_q <= 1'b0;
     end else if (restart_d) begin
       restarted_q <= 1'b1;
-    end else if (sums_q.valid && (sums_q.restart || (verdict_d.valid && !verdict_d.erase))) begin
+    end else if (sums_q.valid && (sums_q.restart || sums_q.frame_switch
+                                  || (verdict_d.valid && !verdict_d.erase))) begin
       restarted_q <= 1'b0;
     end
   end
@@ -317,6 +325,9 @@ module sw_lqc_judge
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)
   `SW_ASSERT(SettleNoReinit_A, !(reinit_d.valid && !loss) || !settling)
   `SW_ASSERT(SettleNoRestart_A, !restart_d || !settling)
+  `SW_ASSERT(
+      FrameSwitchRearms_A,
+      !(sums_q.valid && sums_q.frame_switch) || (escalation_d == ESCALATE_REINIT && !restart_d && !(reinit_d.valid && !loss)))
   `SW_ASSERT(ReinitLoadsSettle_A, !(reinit_d.valid || restart_d) || hold_d == hold_t'(SETTLE_WORDS))
   `SW_ASSERT(OkFollowsVerdict_A, !verdict_q.valid || quality_ok_o == !verdict_q.erase)
   `SW_ASSERT_KNOWN(FailKnown_A, quality_fail_o)

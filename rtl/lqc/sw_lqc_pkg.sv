@@ -37,6 +37,7 @@ package sw_lqc_pkg;
   typedef struct packed {
     logic valid;
     logic restart;
+    logic frame_switch;
     bit_index_t index;
     lock_state_e lock_state;
     logic lost;
@@ -54,6 +55,7 @@ package sw_lqc_pkg;
   typedef struct packed {
     logic valid;
     logic restart;
+    logic frame_switch;
     logic close;
     bit_index_t index;
     lock_state_e lock_state;

@@ -107,6 +107,7 @@ module sw_lqc_window
     sums_d = '0;
     sums_d.valid = word_q.valid;
     sums_d.restart = word_q.restart;
+    sums_d.frame_switch = word_q.frame_switch;
     sums_d.close = word_q.valid && ((WORD_COUNT_W + 1)'(count_next) >= window_words);
     sums_d.index = word_q.index;
     sums_d.lock_state = word_q.lock_state;

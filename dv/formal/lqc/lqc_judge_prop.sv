@@ -36,12 +36,14 @@ module lqc_judge_prop
       .quality_ok_o     (quality_ok)
   );
 
-  // A restart since the last re-arm: an unflagged verdict, a load, a switch word or a reset
+  // A restart since the last re-arm: an unflagged verdict, a load, a switch word, a tagged
+  // word or a reset
   logic restarted_q;
   logic rearm;
 
   assign rearm = dut.sums_q.valid
-      && (dut.sums_q.restart || (dut.verdict_d.valid && !dut.verdict_d.erase));
+      && (dut.sums_q.restart || dut.sums_q.frame_switch
+          || (dut.verdict_d.valid && !dut.verdict_d.erase));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,6 +103,11 @@ module lqc_judge_prop
   assert property (@(posedge clk_i) !(rst_ni && dut.restart_d) || !dut.settling);
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid && dut.restart_d)
                    || dut.loss);
+
+  // A frame-boundary switch word starts the settle time, so it escalates nothing
+  assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.frame_switch)
+                   || (dut.escalation_d == ESCALATE_REINIT && !dut.restart_d
+                       && !(dut.reinit_d.valid && !dut.loss)));
 
   // Every re-init and restart loads the settle time
   assert property (@(posedge clk_i) !(rst_ni && (dut.reinit_d.valid || dut.restart_d))

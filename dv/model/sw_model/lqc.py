@@ -277,8 +277,12 @@ class QualityCheck:
         if word.index in self.switch_words:
             self.switch_words.remove(word.index)
             self._restart()
+        # A frame-boundary switch loads the taps and levels of the new entry, so the settle
+        # time starts again as after any other load
         if word.tag.active:
             self.copy = working_copy(self.pending_cfg)
+            self.hold = SETTLE_WORDS
+            self.escalation = ESCALATE_REINIT
         copy = self.copy
         out_clock = clock + VERDICT_CLOCKS
         reinit = None

@@ -3,7 +3,7 @@
 from types import SimpleNamespace
 
 from sw_model import lqc
-from sw_model.words import DetectWord
+from sw_model.words import DetectWord, SwitchTag
 
 PHASE_ACQ, TRACK = 1, 2
 LIMITS = SimpleNamespace(window_shift=3, settle_windows=2, viol_limit=4, mean_limit=4,
@@ -27,13 +27,13 @@ def mean_window():
     return [(error, (0, 4, 0)) for error in errors]
 
 
-def run(words, states):
+def run(words, states, tagged=()):
     check = lqc.QualityCheck(config())
     check.set_pending(config())
     verdicts, reinits = [], []
     for k, ((errors, (phase, count, violations)), state) in enumerate(zip(words, states)):
         index = 4 * k
-        word = DetectWord(1, index, 0, 0)
+        word = DetectWord(1, index, 0, 0, SwitchTag(int(k in tagged), 0, 0))
         # The timing loop flags the word with which it leaves TRACK
         lost = int(state == TRACK and k + 1 < len(states) and states[k + 1] == 0)
         residual = lqc.TimingResidual(1, index, state, phase, count, violations, lost)
@@ -110,6 +110,26 @@ def test_escalation(monkeypatch):
     assert failed == [3, 4, 5, 6, 7, 8, 9, 13]
     assert [erase for _, erase in verdicts][10:13] == [1, 1, 0]
     assert check.escalation == lqc.ESCALATE_RESTART
+
+
+def noisy_window():
+    """S2 = 32 * 100^2, far above 64 * 8 * 32, and S1 = 0."""
+    return [((100, -100, 100, -100), (0, 4, 0))] * 8
+
+
+def test_frame_boundary_switch_settles(monkeypatch):
+    """A tagged word loads the settle time, so a mean-square failure in the 16 words after
+    it only erases, where without the tag it re-inits the taps and levels."""
+    monkeypatch.setattr(lqc, "SETTLE_WORDS", 16)
+    words = quiet_window() * 3 + noisy_window() + quiet_window() * 3
+    states = [TRACK] * len(words)
+    check, verdicts, reinits = run(words, states)
+    assert [k for k, _ in reinits] == [31]
+    check, verdicts, reinits = run(words, states, tagged=(26,))
+    assert reinits == []
+    assert check.windows[3][3] == ("msq",)
+    assert check.escalation == lqc.ESCALATE_REINIT
+    assert verdicts[3][1] == 1
 
 
 def test_mean_square_scale():

@@ -137,6 +137,11 @@ class Check:
             self.ok = 0
             self.open = False
 
+        # A tagged word starts the settle time again, as a load does
+        if w['tag']:
+            self.hold = SETTLE_WORDS
+            self.escalation = 'reinit'
+
         # Loss of lock, as flagged by the timing loop
         index = w['index']
         if w['lost']:
@@ -593,6 +598,19 @@ def case_switch(sc, rng):
     configs = [(None, 'active', entry(shift=3, mean=30, msq=20)),
                (None, 'pending', entry(shift=3, settle=1, msq=20))]
     sc.segment(words, configs=configs, switches=(37,))
+
+    # A tagged word past the settle time starts it again, so a mean-square failure 40 words
+    # after it only erases, and the next one, past the new settle time, re-inits
+    start = 0x2000
+    words = run_words(rng, start, 560)
+    words += [make_word(rng, start + 4 * 560, tag=True, tag_lane=1)]
+    words += run_words(rng, start + 4 * 561, 39)
+    words += run_words(rng, start + 4 * 600, 16, noise=300)
+    words += run_words(rng, start + 4 * 616, 520)
+    words += run_words(rng, start + 4 * 1136, 16, noise=300)
+    words += run_words(rng, start + 4 * 1152, 40)
+    configs = [(None, 'active', entry(settle=1)), (None, 'pending', entry(settle=1))]
+    sc.segment(words, reset='soft', gap=0.1, configs=configs)
 
 
 def case_crossing(sc, rng):
