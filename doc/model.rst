@@ -797,11 +797,12 @@ read as FREQ_ACQ, which erases.
 With the Viterbi selected both the mean and the mean square come from the branch error.
 With the threshold detector the mean is taken over the zero-crossing values of the
 decided transitions and the mean square over the LMS error. After a load, re-init or
-restart a failing window only erases for 512 words. A failure after that time starts it
-again with a re-init (of the taps and levels only when the mean square failed), and the
-next one requests one acquisition restart (``quality_restart``). Later failures only
-erase until an unflagged verdict, a load or a switch word rearms the restart. A residual
-with ``lost`` set re-initializes every adaptive loop and holds the window as acquisition.
+restart, and after the tagged word of a frame-boundary switch, a failing window only
+erases for 512 words. A failure after that time starts it again with a re-init (of the
+taps and levels only when the mean square failed), and the next one requests one
+acquisition restart (``quality_restart``). Later failures only erase until an unflagged
+verdict, a load, a switch word or a tagged word rearms the restart. A residual with
+``lost`` set re-initializes every adaptive loop and holds the window as acquisition.
 
 Verdicts and re-init requests leave four clocks after the check takes their word and
 travel through the event heap, so a soft reset drops them like any other word in flight.
@@ -847,17 +848,19 @@ Lock and defect streams
 Every row uses the recommended values of :doc:`units/lqc` (Recommended settings). The
 first unflagged bit follows the lock by one to three frames, because framing confirmation
 waits for a sync found at its flywheel position after the first sync in TRACK, and two
-settle windows of 128 bits follow.
+settle windows of 128 bits follow. On CD8 and ARC it is set instead by short false dropout
+flags late in the stream, and bits leave unflagged from 1,847 and 6,014 before them (see
+:doc:`units/lqc`, Erasures after lock).
 
 .. table:: Lock tests of ``make test``, CI run of this release
 
    =========================  =========  ===================
    Test                       Lock time  First unflagged bit
    =========================  =========  ===================
-   ``top_lock_CD8_ci``        984        1,847
+   ``top_lock_CD8_ci``        984        8,977
    ``top_lock_slow_DVD8_ci``  909        3,154
    ``top_lock_slow_BD1_ci``   867        4,082
-   ``top_lock_ARC_ci``        2,483      6,014
+   ``top_lock_ARC_ci``        2,483      51,203
    =========================  =========  ===================
 
 In the same run ``top_vit_lock_ARC`` locked at 1,860 bits. The worst-seed lock tests of

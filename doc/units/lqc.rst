@@ -339,10 +339,11 @@ Settle time and escalation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The settle time H counts words down from ``LQC_SETTLE_WORDS`` (512) to 0. H is set to 512
-after a reset, by ``load_active``, at a command switch, and whenever the check issues a
-re-init or a restart. When a judged window closes, H is lowered by the window's word
-count, but not below 0, so acquisition, defects and blind windows do not use up the
-settle time. The window is inside the settle time when H was above 0 before that step.
+after a reset, by ``load_active``, at a command switch, at a word with ``tag.active`` and
+whenever the check issues a re-init or a restart. When a judged window closes, H is
+lowered by the window's word count, but not below 0, so acquisition, defects and blind
+windows do not use up the settle time. The window is inside the settle time when H was
+above 0 before that step.
 
 A judged window that fails its mean or mean-square test outside the settle time
 escalates. The escalation state E is one of three:
@@ -364,11 +365,11 @@ escalates. The escalation state E is one of three:
      - none, the window only erases
      - spent
 
-E returns to re-init after a reset, at ``load_active``, at a command switch, and with
-every verdict that has ``erase`` = 0. That verdict is the only rearming event in
-operation, so a restart is followed by another only after the check has let bits through
-again. A failure inside the settle time, a skipped window and a loss of lock leave E
-alone.
+E returns to re-init after a reset, at ``load_active``, at a command switch, at a word
+with ``tag.active`` and with every verdict that has ``erase`` = 0. That verdict is the
+only rearming event in operation without a mode change, so a restart is followed by
+another only after the check has let bits through again. A failure inside the settle time,
+a skipped window and a loss of lock leave E alone.
 
 A mean failure does not restart the baseline on its own. On the model a baseline restarted
 from the envelope mid-point with the timing loop in TRACK broke lock
@@ -415,7 +416,7 @@ Processing order
 For each word k, in this order:
 
 1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
-2. the working copy, if the word is tagged;
+2. the working copy, H = 512 and E = re-init, if the word is tagged;
 3. the loss-of-lock rule, which may issue a re-init and set s = SETTLE;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
 5. the word's contributions added to the open window;
@@ -473,8 +474,8 @@ Restarts and mode switching
        re-init outstanding, ``quality_ok_o`` = 0; no verdict of a window that closed on a word
        that arrived at or before ``switch_now``
    * - word with ``tag.active``
-     - working copy from the pending entry for this word and every later one, the open
-       window continues
+     - working copy from the pending entry for this word and every later one, H = 512,
+       E = re-init, the open window continues
 
 The framer flushes its delay line at ``switch_now``, and the words that arrived at or
 before that clock leave no bit. The unit tags every word with an epoch that flips at
@@ -498,6 +499,18 @@ boundaries then follow the second entry.
 At a frame-boundary switch the tagged word already uses the new W, limits and SETTLE. The
 pending entry is stable while the tag is between the detector select and the back of the
 framer, so reading it at the tagged word is safe.
+
+The equalizer and the Viterbi load their taps and levels from the new entry at the tagged
+word, so the check starts the settle time there as at any other load. A frame-boundary
+switch leaves s alone, because the loops keep their lock and the windows around the switch
+are judged as usual. Take ``top_switch_ratio``, a switch from CD2 to DVD1 at bit 15,528
+with the threshold detector selected. The equalizer converges on the new entry over about
+six windows, and meanwhile its LMS error has a mean square of 242 x 64 per lane in the
+window from bit 15,488 against the limit of 200 x 64, while no decision is wrong. Without
+the settle time this failure would re-initialize the taps and levels and start the
+convergence again, a blind window and a second failure (305 x 64) would follow, and bits
+would stay erased up to 16,127. With it the window only erases, the next two windows (173
+and 95) pass while s counts down, and bits leave unflagged again from 15,872.
 
 Alignment
 ---------
@@ -898,7 +911,8 @@ concurrent assertion in the RTL that every simulation checks.
        I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
        ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
        window issues no re-init and no restart; every re-init and restart loads H = 512;
-       at most one restart until an unflagged verdict, a load or a switch word rearms it
+       at most one restart until an unflagged verdict, a load, a switch word or a tagged
+       word rearms it; a tagged word escalates nothing
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
@@ -947,10 +961,11 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 0
    * - ``msq``
      - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
-       the bound at ``msq_limit`` 1, which must pass
-     - 491
-     - 31
-     - 12
+       the bound at ``msq_limit`` 1, which must pass, on the branch error and, with the
+       threshold detector, on the LMS error
+     - 664
+     - 41
+     - 14
      - 0
      - 0
    * - ``phase``
@@ -997,12 +1012,14 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 0
      - 0
    * - ``switch``
-     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit, and
-       command switches to a looser one
-     - 709
-     - 33
-     - 29
-     - 0
+     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit,
+       command switches to a looser one, and a frame-boundary switch past the settle time
+       followed by a mean-square failure that only erases and, 512 words later, one that
+       re-inits
+     - 2151
+     - 182
+     - 39
+     - 1
      - 0
    * - ``crossing``
      - threshold detector: an LMS offset of 30 that must pass, crossings 20 off on
@@ -1033,15 +1050,18 @@ selected, where the branch error carries the same offsets as the LMS error. Each
 
 The other seeds of ``lqc_random`` were not run with these rules.
 
-The top-level streams below were run with these rules (the measured top-level tests, the
-register tests, the switch tests and the Viterbi tests), each against the model with every
-beat and register read-back compared and the index assertions on. Lock, first unflagged
-bit and unflagged wrong bits are from ``measure.py``. "Missed" means that a measured
-target of the stream failed, and the switch tests check their own targets instead. Every
-stream matched the model. ``top_switch_command`` and the switch streams were run again
-after the rule on flushed verdicts (`Restarts and mode switching`_), and the table shows
-those runs. The other streams were run before that rule, which acts only at a command
-switch, and were not run again.
+The top-level streams below were run against the model with every beat and register
+read-back compared and the index assertions on. Lock, first unflagged bit and unflagged
+wrong bits are from ``measure.py``. Its first unflagged bit is the first aligned bit after
+the last erasure that no defect of the stream, slip fill or frame error explains, so one
+short erasure late in a stream sets it (see `Erasures after lock`_). "Missed" means that a
+measured target of the stream failed, and the switch tests check their own targets
+instead. Every stream matched the model. The rows of ``top_defect_back_DVD8``,
+``top_defect_back_expire_DVD8``, ``top_defect_long_BD2``, ``top_defect_sync_DVD8``,
+``top_false_match_ARC``, ``top_false_match_BD4``, ``top_vit_bd2_clean``,
+``top_vit_bd2_noisy``, ``top_vit_dvd4_clean``, ``top_vit_dvd4_noisy`` and
+``top_vit_soft_reset`` come from runs with earlier defect fields and check rules and were
+not run again. Every other row is from this release.
 
 .. list-table::
    :header-rows: 1
@@ -1054,8 +1074,8 @@ switch, and were not run again.
      - Measured targets
    * - ``top_asym_dc_step_bypass_ARC``
      - yes
-     - none
-     - none
+     - 1,032
+     - 10,624
      - 0
      - missed
    * - ``top_asym_dc_step_bypass_ARC_cross``
@@ -1066,8 +1086,8 @@ switch, and were not run again.
      - missed
    * - ``top_asym_dc_step_bypass_ARC_shift8``
      - yes
-     - none
-     - none
+     - 1,032
+     - 10,624
      - 0
      - missed
    * - ``top_asym_dc_step_bypass_DVD8_cross``
@@ -1078,14 +1098,14 @@ switch, and were not run again.
      - met
    * - ``top_asym_dc_step_bypass_DVD8_shift8``
      - yes
-     - 19,606
-     - none
+     - 448
+     - 10,624
      - 0
-     - missed
+     - met
    * - ``top_asym_dc_step_limit_BD4``
      - yes
-     - 13,694
-     - 17,922
+     - 424
+     - 10,496
      - 0
      - missed
    * - ``top_asym_dc_step_limit_BD4_cross``
@@ -1096,16 +1116,16 @@ switch, and were not run again.
      - met
    * - ``top_asym_dc_step_limit_BD4_shift8``
      - yes
-     - none
-     - none
+     - 424
+     - 10,496
      - 0
      - missed
    * - ``top_asym_neg_bypass_BD2``
      - yes
-     - none
-     - none
+     - 496
+     - 3,516
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_bypass_BD2_cross``
      - yes
      - 496
@@ -1114,10 +1134,10 @@ switch, and were not run again.
      - met
    * - ``top_asym_neg_bypass_BD2_shift8``
      - yes
-     - none
-     - none
+     - 496
+     - 3,516
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_bypass_DVD8_cross``
      - yes
      - 2,072
@@ -1127,13 +1147,13 @@ switch, and were not run again.
    * - ``top_asym_neg_bypass_DVD8_shift8``
      - yes
      - 2,072
-     - 18,288
+     - 4,644
      - 0
-     - met
+     - missed
    * - ``top_asym_neg_limit_ARC``
      - yes
-     - 9,981
-     - 14,417
+     - 6,585
+     - 8,828
      - 0
      - missed
    * - ``top_asym_neg_limit_ARC_cross``
@@ -1144,14 +1164,14 @@ switch, and were not run again.
      - missed
    * - ``top_asym_neg_limit_ARC_shift8``
      - yes
-     - 19,031
-     - none
+     - 6,585
+     - 8,828
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC``
      - yes
-     - 18,855
-     - none
+     - 1,168
+     - 3,219
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC_cross``
@@ -1162,28 +1182,28 @@ switch, and were not run again.
      - met
    * - ``top_asym_pos_bypass_ARC_shift8``
      - yes
-     - 19,550
-     - none
+     - 1,168
+     - 3,219
      - 0
      - missed
    * - ``top_asym_pos_bypass_DVD8_cross``
      - yes
      - 681
-     - 2,584
+     - 11,794
      - 0
      - met
    * - ``top_asym_pos_bypass_DVD8_shift8``
      - yes
      - 681
-     - none
+     - 11,794
      - 0
-     - missed
+     - met
    * - ``top_asym_pos_limit_BD2``
      - yes
-     - 17,687
-     - none
+     - 880
+     - 3,772
      - 0
-     - missed
+     - met
    * - ``top_asym_pos_limit_BD2_cross``
      - yes
      - 880
@@ -1192,13 +1212,13 @@ switch, and were not run again.
      - met
    * - ``top_asym_pos_limit_BD2_shift8``
      - yes
-     - none
-     - none
+     - 880
+     - 3,772
      - 0
-     - missed
+     - met
    * - ``top_defect_acquire_BD2``
      - yes
-     - 1,177
+     - 1,189
      - 3,187
      - 0
      - met
@@ -1253,13 +1273,13 @@ switch, and were not run again.
    * - ``top_dropout_sync_CD24``
      - yes
      - 448
-     - 1,453
+     - 9,423
      - 0
      - met
    * - ``top_dropout_sync_DVD8``
      - yes
      - 521
-     - 2,911
+     - 16,810
      - 0
      - met
    * - ``top_false_match_ARC``
@@ -1277,13 +1297,13 @@ switch, and were not run again.
    * - ``top_lock_ARC_ci``
      - yes
      - 2,483
-     - 6,014
+     - 51,203
      - 0
      - met
    * - ``top_lock_CD8_ci``
      - yes
      - 984
-     - 1,847
+     - 8,977
      - 0
      - met
    * - ``top_lock_slow_BD1_ci``
@@ -1301,7 +1321,7 @@ switch, and were not run again.
    * - ``top_switch_late_arm``
      - yes
      - 448
-     - 17,152
+     - 16,896
      - 0
      - not measured
    * - ``top_switch_pair_ARC_ARC``
@@ -1319,13 +1339,13 @@ switch, and were not run again.
    * - ``top_switch_pair_CD24_BD2``
      - yes
      - 448
-     - 14,720
+     - 24,597
      - 0
      - not measured
    * - ``top_switch_ratio``
      - yes
      - 448
-     - 16,128
+     - 15,872
      - 0
      - not measured
    * - ``top_switch_reset_after``
@@ -1385,19 +1405,48 @@ switch, and were not run again.
    * - ``top_vit_switch_round_trip``
      - yes
      - 733
-     - 11,521
+     - 11,009
      - 0
      - not measured
    * - ``top_vit_switch_target``
      - yes
      - 436
-     - 16,256
+     - 19,865
      - 0
      - met
 
 
-``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset``,
 ``top_reg_switch_rules``, ``top_switch_command``, ``top_switch_frame``,
-``top_switch_soft_reset``, ``top_switch_target`` and ``top_vit_pinned`` matched the model
-and measure no lock. The
-other top-level streams have not been run with these rules.
+``top_switch_soft_reset``, ``top_switch_target``, ``top_cd_sync_alias_33`` and
+``top_cd_sync_alias_37`` matched the model with these rules and measure no lock.
+``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset`` and
+``top_vit_pinned`` matched it with earlier rules and were not run again. The other
+top-level streams have not been run with these rules.
+
+Erasures after lock
+-------------------
+
+On two clean lock streams the first unflagged bit lies far behind the lock although the
+check passes them early. Both are at 26 dB with no defect, and no erased bit of either is
+wrong.
+
+On ``top_lock_ARC_ci`` every judged window from bit 2,816 on passes, and the framer
+confirms its framing one frame after the first sync, so bits leave unflagged from 6,014.
+Around bits 44,140 and 51,060 a long run of the shortest marks brings the envelope
+amplitude down to 160, under the row's dropout level of 176, and the defect detector flags
+a dropout of 16 bits each time. The pre-guard and post-guard erase 140 bits around each
+flag, and the windows that these erasures overlap keep 44, 56 and 60 used lanes, fewer
+than 2W = 64, so they are skipped and erased whole. That gives 185 and 256 erased bits,
+and the last of them sets the first unflagged bit to 51,203.
+
+``top_lock_CD8_ci`` leaves bits unflagged from 1,847. Three dropout flags of 4 bits at
+about 8,320, 8,580 and 8,910, each on a long mark where the amplitude falls to 184 to 191
+against the level of 192, erase 458 bits, and the first unflagged bit is 8,977.
+
+In both streams the check judges no window as failed. The erasures come from the defect
+levels (see :doc:`defect`), and the check skips a window with too few used lanes because
+its sums would be too small to judge. Late stretches of 133 to 169 erased bits, the length
+of such a flag with its guards, also set the first unflagged bit of
+``top_asym_pos_bypass_DVD8_cross``, ``top_dropout_sync_CD24``, ``top_dropout_sync_DVD8``,
+``top_switch_pair_CD24_BD2`` and ``top_vit_switch_target``. Only the first was traced, to a
+dropout flag of 12 bits at bit 11,716 of a stream without a defect.

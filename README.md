@@ -127,7 +127,7 @@ lock-quality check erases its settling windows.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from 2 %, 20,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 1,847, 3,154, 4,082 and 6,014, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
+| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 8,977, 3,154, 4,082 and 51,203 (on CD8 and ARC set by false dropout flags on clean data, with bits unflagged from 1,847 and 6,014 before them), no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
 | Lock on the three seeds that locked late before the digital-sum gate and the PHASE_ACQ retry, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits (15,997, 4,571 and 5,708 before), no slip, no unflagged error | `make test` (`top_lock_short_*`) |
 | Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,860 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 73 to 124 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
