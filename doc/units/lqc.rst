@@ -28,8 +28,8 @@ restarts acquisition once through the timing loop. Every loss of lock re-initial
 adaptive loop.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
-submodules are ``sw_lqc_align`` (the word-gated delays that bring the input streams onto
-the check's timeline), ``sw_lqc_window`` (per-word sums and the window accumulators) and
+submodules are ``sw_word_delay`` (the common word-gated delays, here with zero-length parts
+allowed, that bring the input streams onto the check's timeline), ``sw_lqc_window`` (per-word sums and the window accumulators) and
 ``sw_lqc_judge`` (limit products, comparisons, settle count, settle time, re-init, restart
 and verdict).
 

@@ -216,7 +216,7 @@ module sw_lqc
   assign residual_in.crossing = crossing_q[1];
   assign residual_in.residual = residual_i;
 
-  sw_lqc_align #(
+  sw_word_delay #(
       .WORDS (RESIDUAL_WORDS),
       .CLOCKS(RESIDUAL_CLOCKS),
       .WIDTH ($bits(marked_residual_t))
@@ -230,7 +230,7 @@ module sw_lqc
       .out_data_o (residual)
   );
 
-  sw_lqc_align #(
+  sw_word_delay #(
       .WORDS (ADEQ_ERROR_WORDS),
       .CLOCKS(ADEQ_ERROR_CLOCKS),
       .WIDTH ($bits(detector_error_t))
@@ -244,7 +244,7 @@ module sw_lqc
       .out_data_o (adeq_error)
   );
 
-  sw_lqc_align #(
+  sw_word_delay #(
       .WORDS (BRANCH_ERROR_WORDS),
       .CLOCKS(BRANCH_ERROR_CLOCKS),
       .WIDTH ($bits(detector_error_t))
@@ -259,7 +259,7 @@ module sw_lqc
   );
 
   // The word judged in this clock arrived two framer-input words ago
-  sw_lqc_align #(
+  sw_word_delay #(
       .WORDS (CHECK_WORDS),
       .CLOCKS(0),
       .WIDTH ($bits(epoch_word_t))

@@ -53,7 +53,6 @@ rtl/viterbi/sw_vit_reinit.sv
 rtl/viterbi/sw_viterbi.sv
 rtl/top/sw_detect_select.sv
 rtl/lqc/sw_lqc_pkg.sv
-rtl/lqc/sw_lqc_align.sv
 rtl/lqc/sw_lqc_window.sv
 rtl/lqc/sw_lqc_judge.sv
 rtl/lqc/sw_lqc.sv
