@@ -194,31 +194,43 @@ Defects and guards
 
 A defect is a run of defective words. Its first bit is lane 0 of the first defective
 word, and its last bit is lane 3 of the last one. The unit keeps a count R of post-guard
-bits still to come, 0 after reset. For every valid word k, with ``index`` the index of
-its lane 0 and G the post-guard:
+bits still owed from the current word on, 0 after reset. For every valid word k, with
+``index`` the index of its lane 0 and G the post-guard of the word:
 
 ===========  ====  ===============================================================================
 Before       c[k]  Result
 ===========  ====  ===============================================================================
 not active   1     ``start`` pulse, ``active`` = 1, ``first`` = ``index``, lanes 0 to 3 marked
 active       1     lanes 0 to 3 marked
-active       0     ``stop`` pulse, ``active`` = 0, ``last`` = ``index - 1``, R = G, then lanes as
-                   below
+active       0     ``stop`` pulse, ``active`` = 0, ``last`` = ``index - 1``, R = max(R, G), then
+                   lanes as below
 not active   0     lanes as below
 ===========  ====  ===============================================================================
 
-In the last two rows lane i is marked when i < R, and then R = max(R - 4, 0). The
-``freeze`` output is high when any lane of the word is marked. So ``freeze`` is high for
-every defective word and for the words that hold the first G bits after the defect, and
-it falls after exactly ``ceil(G / 4)`` clean words when G is above 0. A defect that starts
-inside the post-guard of the previous one is a new defect with its own ``start`` pulse,
-and ``freeze`` stays high between them, so the timing loop holds through both as one hold
-and its hold limit counts the whole span (see :doc:`timing_loop`).
+In the last two rows lane i is marked when i < R. After every valid word, defective or
+not, R = max(R - 4, 0). The ``freeze`` output is high when any lane of the word is marked.
 
-The pre-guard marks the P bits before ``first``, where P is the programmed pre-guard
-clamped to 60, and is applied when the ``start`` pulse is given. Taken together, bit n
-carries a defect erasure exactly when it lies in ``[first - P, last + G]`` of some defect
-(modulo 2^16, and with ``last`` open while the defect lasts). Overlapping intervals merge.
+R keeps counting down through a defect, and a stop keeps the larger of the new guard and
+the bits still owed. A later defect therefore never shortens the guard of an earlier one,
+even when a mode switch has lowered G in between. For example, a defect ending at bit 187
+with G = 40 is owed bits 188 to 227. If a tagged word then sets G to 16 and a second
+defect covers bits 192 to 199, its stop finds R = 28 (bits 200 to 227) and keeps it, so
+bits 216 to 227 stay erased.
+
+Let Rs be the count that a stop sets. ``freeze`` is high for every defective word and
+for the words that hold the next Rs bits, and it falls after exactly ``ceil(Rs / 4)``
+clean words when Rs is above 0. Rs is the stop word's G unless the guard of an earlier
+defect reaches further, and it never exceeds 4095. A defect that starts inside the
+post-guard of the previous one is a new defect with its own ``start`` pulse, and
+``freeze`` stays high between them, so the timing loop holds through both as one hold and
+its hold limit counts the whole span (see :doc:`timing_loop`).
+
+The pre-guard marks the P bits before ``first``, where P is the pre-guard of the first
+defective word clamped to 60. It is ORed into the marks of the earlier words when the
+``start`` pulse is given, so it never removes a mark either. Taken together, bit n carries
+a defect erasure exactly when it lies in ``[first - P, last + G]`` of some defect, with P
+taken from the defect's first word and G from its stop word (modulo 2^16, and with
+``last`` open while the defect lasts). Overlapping intervals merge.
 ``first`` and ``last`` are reported without guards, and ``last`` keeps the value of the
 previous defect until the current one ends.
 
@@ -413,12 +425,15 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - Size and engine
    * - ``defect_freeze``
      - ``freeze`` is high on every defective word and on every word that holds a
-       post-guard bit (after the j-th clean word exactly while ``4 * (j - 1) < G``), falls
-       after exactly ``ceil(G / 4)`` clean words, and is low when no defect has been seen
-     - full mark line, G up to 63, unbounded (abc pdr)
+       post-guard bit (after the j-th clean word exactly while ``4 * (j - 1) < Rs``), falls
+       after exactly ``ceil(Rs / 4)`` clean words, and is low when no defect has been seen.
+       Rs is counted from the guards of the earlier defects and the words since.
+     - full mark line, G free per word up to 63, unbounded (abc pdr)
    * - ``defect_erase``
      - a bit picked by a free input leaves the marking stage erased exactly when it lies in
-       ``[first - P, last + G]`` of some defect or ``detect_i`` erased it
+       ``[first - P, last + G]`` of some defect or ``detect_i`` erased it, and with P and G
+       free per word, a bit within the guards of a defect picked by another free input is
+       erased
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
    * - ``defect_hyst``
@@ -430,7 +445,7 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
    * - ``hold_exit``
      - ``freeze`` drives the timing loop's ``hold_req_i`` as at the top, and the lock state
        machine leaves HOLD and HOLD_EXPIRED 6 clocks after clean bit word
-       ``ceil(G / 4) + 1`` arrives (see :doc:`timing_loop`)
+       ``ceil(Rs / 4) + 1`` arrives (see :doc:`timing_loop`)
      - ``sw_defect`` and ``sw_timing_loop`` whole, free samples and mode entries, G up to
        63, unbounded (abc pdr)
 
@@ -454,25 +469,29 @@ every output in every clock. The generator also checks the cases that mark a def
 first bit (``defect_lanes`` and ``defect_latency``): each such bit must be erased from 17
 bits ahead of it, the lead that the pre-guard of 56 leaves over the latency of 39.
 
-======================  ========================================================================
-Test                    Case
-======================  ========================================================================
-``defect_dropout``      a dropout of 500 bits in a random d = 1 signal with bubbles
-``defect_bright``       a bright defect, the bottom envelope rising over the level
-``defect_sync``         defects starting at every lane and at every word position of a
-                        sync-like pattern
-``defect_back``         back-to-back defects, one inside the post-guard of the other
-``defect_long``         a defect of 5,000 bits, longer than both guards and the hold limit
-``defect_guard_max``    the pre-guard at 255 (clamped to 60) and the post-guard at 4095
-``defect_reset``        a soft reset in the middle of a defect, and a word right after it
-``defect_switch``       mode loads and a tagged word that changes the levels mid-stream
-``defect_noise_band``   a signal faded to about the dropout level with noise, which gives 24
-                        short defects without a band and one defect with a band of 96
-``defect_lanes``        dropouts starting at each lane at the recommended fields
-``defect_latency``      the worst case of `Detection latency and pre-guard`_ for a dropout and
-                        a bright defect, seen 35 bits after their first bits, against a
-                        pre-guard of 56
-======================  ========================================================================
+========================  ========================================================================
+Test                      Case
+========================  ========================================================================
+``defect_dropout``        a dropout of 500 bits in a random d = 1 signal with bubbles
+``defect_bright``         a bright defect, the bottom envelope rising over the level
+``defect_sync``           defects starting at every lane and at every word position of a
+                          sync-like pattern
+``defect_back``           back-to-back defects, one inside the post-guard of the other
+``defect_long``           a defect of 5,000 bits, longer than both guards and the hold limit
+``defect_guard_max``      the pre-guard at 255 (clamped to 60) and the post-guard at 4095
+``defect_reset``          a soft reset in the middle of a defect, and a word right after it
+``defect_switch``         mode loads and a tagged word that changes the levels mid-stream
+``defect_guard_switch``   the example of `Defects and guards`_, a tagged word that lowers the
+                          post-guard from 40 to 16 before a defect that ends inside the guard
+                          of the previous one
+``defect_noise_band``     a signal faded to about the dropout level with noise, which gives 24
+                          short defects without a band and one defect with a band of 96
+``defect_lanes``          dropouts starting at each lane at the recommended fields
+``defect_latency``        the worst case of `Detection latency and pre-guard`_ for a dropout and
+                          a bright defect, seen 35 bits after their first bits, against a
+                          pre-guard of 56
+========================  ========================================================================
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and the four
-proofs of the table and ``regs_safe`` pass.
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, ``defect_switch``
+also passes with ``--seed`` 2 to 6, and the four proofs of the table and ``regs_safe``
+pass.

@@ -572,14 +572,16 @@ HOLD_EXPIRED is left on the first processed word without ``hold_req_i``. The pro
 ``lock_fsm`` shows both.
 
 At the top level ``hold_req_i`` is the defect detector's ``freeze``, and the two sides
-combine into one bound. Let G be the post-guard that the defect ended with. HOLD or
-HOLD_EXPIRED is left 6 clocks after the defect detector receives clean bit word
-``ceil(G / 4) + 1`` counted from the last defective word. ``freeze`` falls 4 clocks
-after that word arrives, and in the same clock the decision word of the bit word three
-earlier reaches the timing loop, sees no request and ends HOLD two clocks later. With the
-recommended G of 64, for example, HOLD ends 6 clocks after the 17th clean word, whose
-last bit lies 68 bits past the defect. A ``load_active`` in the clock of that decision word
-drops it, and the next processed word ends HOLD instead.
+combine into one bound. Let Rs be the post-guard count that the defect's stop sets, its
+own post-guard unless the guard of an earlier defect reaches further (:doc:`defect`,
+Defects and guards). HOLD or HOLD_EXPIRED is left 6 clocks after the defect detector
+receives clean bit word ``ceil(Rs / 4) + 1`` counted from the last defective word.
+``freeze`` falls 4 clocks after that word arrives, and in the same clock the decision
+word of the bit word three earlier reaches the timing loop, sees no request and ends HOLD
+two clocks later. With the recommended post-guard of 64, for example, HOLD ends 6 clocks
+after the 17th clean word, whose last bit lies 68 bits past the defect. A ``load_active``
+in the clock of that decision word drops it, and the next processed word ends HOLD
+instead.
 
 No-progress timer
 ~~~~~~~~~~~~~~~~~

@@ -18,11 +18,14 @@ module sw_hold_exit_check
   localparam int CLEAN_W = 11;
   localparam logic [CLEAN_W-1:0] CLEAN_MAX = '1;
 
-  // Clean condition words since the last defective one, and the post-guard it ended with
+  // Clean condition words since the last defective one, and the post-guard its stop owes
   logic seen_q;
   logic was_defective_q;
   logic [CLEAN_W-1:0] clean_q;
+  logic [CLEAN_W-1:0] since_stop_q;
   post_guard_t guard_q;
+  logic [CLEAN_W+1:0] guard_spent;
+  logic [CLEAN_W+1:0] guard_left;
   logic [CLEAN_W-1:0] clean_next;
   post_guard_t guard_next;
   logic [CLEAN_W-1:0] exit_words;
@@ -30,7 +33,14 @@ module sw_hold_exit_check
   logic in_hold;
 
   assign clean_next = (clean_q == CLEAN_MAX) ? CLEAN_MAX : clean_q + 1'b1;
-  assign guard_next = was_defective_q ? cond_i.post_guard : guard_q;
+  assign guard_spent = {since_stop_q, 2'b00};
+  assign guard_left = ((CLEAN_W + 2)'(guard_q) > guard_spent) ?
+      (CLEAN_W + 2)'(guard_q) - guard_spent : '0;
+
+  // A stop owes its own G or what is left of the previous stop's guard, the larger
+  assign guard_next = !was_defective_q ? guard_q :
+      (guard_left > (CLEAN_W + 2)'(cond_i.post_guard)) ? POST_GUARD_W'(guard_left) :
+      cond_i.post_guard;
   assign exit_words = CLEAN_W'((13'(guard_next) + 13'd3) >> 2) + 1'b1;
   assign exit_due = cond_i.valid && !cond_i.defective && !soft_rst_i && seen_q &&
       clean_next >= exit_words;
@@ -41,13 +51,17 @@ module sw_hold_exit_check
       seen_q <= 1'b0;
       was_defective_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= CLEAN_MAX;
       guard_q <= '0;
     end else if (soft_rst_i) begin
       seen_q <= 1'b0;
       was_defective_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= CLEAN_MAX;
       guard_q <= '0;
     end else if (cond_i.valid) begin
+      if (!cond_i.defective && was_defective_q) since_stop_q <= CLEAN_W'(1);
+      else if (since_stop_q != CLEAN_MAX) since_stop_q <= since_stop_q + 1'b1;
       if (cond_i.defective) begin
         seen_q  <= 1'b1;
         clean_q <= '0;

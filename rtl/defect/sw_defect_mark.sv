@@ -69,15 +69,16 @@ module sw_defect_mark
     if (cond_i.valid) begin
       if (cond_i.defective) begin
         word_marks = '1;
-        remain_d   = '0;
         if (!active_q) begin
           start_d  = 1'b1;
           active_d = 1'b1;
           first_d  = cond_i.index;
         end
       end else begin
+        // The guard still owed to an earlier defect can outlast this one's, for example
+        // after a mode switch lowered G, so a stop keeps the larger count
         if (active_q) begin
-          guard = cond_i.post_guard;
+          if (cond_i.post_guard > remain_q) guard = cond_i.post_guard;
           stop_d = 1'b1;
           active_d = 1'b0;
           last_d = cond_i.index - 1'b1;
@@ -85,8 +86,8 @@ module sw_defect_mark
         for (int lane = 0; lane < LANES; lane++) begin
           word_marks[lane] = guard > POST_GUARD_W'(lane);
         end
-        remain_d = (guard > POST_GUARD_W'(LANES)) ? guard - POST_GUARD_W'(LANES) : '0;
       end
+      remain_d = (guard > POST_GUARD_W'(LANES)) ? guard - POST_GUARD_W'(LANES) : '0;
       freeze_d = word_marks != '0;
     end
   end
@@ -215,28 +216,43 @@ module sw_defect_mark
     stage_index_q <= {stage_index_q[LAST_STAGE-1:0], slot_index_q[LAST_SLOT]};
   end
 
-  // Clean words since the last defective one and the post-guard that defect ended with,
-  // for the freeze check that the proof defect_freeze also makes
+  // Clean words since the last defective one, and the guard that defect's stop owes: its
+  // own G or what is left of the previous stop's guard, for the freeze check that the
+  // proof defect_freeze also makes
   localparam int CLEAN_W = POST_GUARD_W + 1;
   logic seen_q;
   logic [CLEAN_W-1:0] clean_q;
+  logic [CLEAN_W-1:0] since_stop_q;
   post_guard_t guard_q;
+  logic [CLEAN_W+1:0] guard_spent;
+  logic [CLEAN_W+1:0] guard_left;
+
+  assign guard_spent = {since_stop_q, 2'b00};
+  assign guard_left = ((CLEAN_W + 2)'(guard_q) > guard_spent) ?
+      (CLEAN_W + 2)'(guard_q) - guard_spent : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q  <= 1'b0;
+      seen_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= '1;
       guard_q <= '0;
     end else if (soft_rst_i) begin
-      seen_q  <= 1'b0;
+      seen_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= '1;
       guard_q <= '0;
     end else if (cond_i.valid) begin
+      if (since_stop_q != '1) since_stop_q <= since_stop_q + 1'b1;
       if (cond_i.defective) begin
         seen_q  <= 1'b1;
         clean_q <= '0;
       end else begin
-        if (active_q) guard_q <= cond_i.post_guard;
+        if (active_q) begin
+          since_stop_q <= CLEAN_W'(1);
+          guard_q <= (guard_left > (CLEAN_W + 2)'(cond_i.post_guard)) ?
+              POST_GUARD_W'(guard_left) : cond_i.post_guard;
+        end
         if (clean_q != '1) clean_q <= clean_q + 1'b1;
       end
     end

@@ -1,4 +1,4 @@
-# Every bit from first minus the pre-guard to last plus the post-guard leaves erased, and no other, on a 4-word line with guards up to 16 and 63, unbounded by abc pdr
+# Every bit from first minus the pre-guard to last plus the post-guard leaves erased, and no other, on a 4-word line with guards up to 16 and 63, and with guards free per word every bit in the guards of a picked defect is erased, unbounded by abc pdr
 [options]
 mode prove
 

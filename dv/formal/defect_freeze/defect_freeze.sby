@@ -1,4 +1,4 @@
-# Defect freeze covers every defective word and its post-guard (up to 63 bits) and falls right after it, unbounded by abc pdr
+# Defect freeze covers every defective word and its post-guard (up to 63 bits, free per word) and falls right after it, unbounded by abc pdr
 [options]
 mode prove
 

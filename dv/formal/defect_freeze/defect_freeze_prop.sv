@@ -1,5 +1,5 @@
 // Freeze of the defect detector against an independent count of clean words, post-guard
-// up to 63 bits
+// free per word up to 63 bits
 
 module defect_freeze_prop
   import sw_pkg::*;
@@ -51,26 +51,40 @@ module defect_freeze_prop
       .detect_o  (detect)
   );
 
-  // Clean words since the last defective one, and the post-guard that defect ended with
+  // Clean words since the last defective one, and the guard owed at that defect's stop:
+  // its own G or what is left of the previous stop's guard after the words since
   logic seen_q;
   logic [CLEAN_W-1:0] clean_q;
+  logic [CLEAN_W-1:0] since_stop_q;
   post_guard_t guard_q;
+  logic [CLEAN_W+1:0] guard_spent;
+  logic [CLEAN_W+1:0] guard_left;
   logic was_defective_q;
+
+  assign guard_spent = {since_stop_q, 2'b00};
+  assign guard_left = ((CLEAN_W + 2)'(guard_q) > guard_spent) ?
+      (CLEAN_W + 2)'(guard_q) - guard_spent : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || soft_rst_i) begin
       index_q <= '0;
       seen_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= CLEAN_MAX;
       guard_q <= '0;
       was_defective_q <= 1'b0;
     end else if (valid_i) begin
       index_q <= index_q + bit_index_t'(LANES);
+      if (since_stop_q != CLEAN_MAX) since_stop_q <= since_stop_q + 1'b1;
       if (defective_i) begin
         seen_q  <= 1'b1;
         clean_q <= '0;
       end else begin
-        if (was_defective_q) guard_q <= post_guard_i;
+        if (was_defective_q) begin
+          since_stop_q <= CLEAN_W'(1);
+          guard_q <= (guard_left > (CLEAN_W + 2)'(post_guard_i)) ?
+              POST_GUARD_W'(guard_left) : post_guard_i;
+        end
         if (clean_q != CLEAN_MAX) clean_q <= clean_q + 1'b1;
       end
       was_defective_q <= defective_i;

@@ -1,4 +1,4 @@
-# The defect detector drives the lock state machine as at the top level, and HOLD is left 6 clocks after the clean word ceil(G / 4) + 1, post-guard up to 63, unbounded by abc pdr
+# The defect detector drives the lock state machine as at the top level, and HOLD is left 6 clocks after the clean word ceil(Rs / 4) + 1 with Rs the guard its stop owes, post-guard up to 63, unbounded by abc pdr
 [options]
 mode prove
 

@@ -111,12 +111,15 @@ module hold_exit_prop
       .phase_err_o    (phase_err)
   );
 
-  // Clean condition words since the last defective one, and the post-guard it ended with
+  // Clean condition words since the last defective one, and the post-guard its stop owes
   defect_cond_t cond;
   logic seen_q;
   logic was_defective_q;
   logic [CLEAN_W-1:0] clean_q;
+  logic [CLEAN_W-1:0] since_stop_q;
   post_guard_t guard_q;
+  logic [CLEAN_W+1:0] guard_spent;
+  logic [CLEAN_W+1:0] guard_left;
   logic [CLEAN_W-1:0] clean_next;
   post_guard_t guard_next;
   logic [CLEAN_W-1:0] exit_words;
@@ -124,9 +127,15 @@ module hold_exit_prop
 
   assign cond = u_defect.cond;
   assign clean_next = (clean_q == CLEAN_MAX) ? CLEAN_MAX : clean_q + 1'b1;
-  assign guard_next = was_defective_q ? cond.post_guard : guard_q;
+  assign guard_spent = {since_stop_q, 2'b00};
+  assign guard_left = ((CLEAN_W + 2)'(guard_q) > guard_spent) ?
+      (CLEAN_W + 2)'(guard_q) - guard_spent : '0;
 
-  // Freeze falls after the clean word ceil(G / 4) + 1
+  // A stop owes its own G or what is left of the previous stop's guard, the larger
+  assign guard_next = !was_defective_q ? guard_q :
+      (guard_left > (CLEAN_W + 2)'(cond.post_guard)) ? POST_GUARD_W'(guard_left) : cond.post_guard;
+
+  // Freeze falls after the clean word ceil(Rs / 4) + 1, Rs the guard the stop owes
   assign exit_words = CLEAN_W'((13'(guard_next) + 13'd3) >> 2) + 1'b1;
   assign exit_due = cond.valid && !cond.defective && !soft_rst && seen_q && clean_next >= exit_words;
 
@@ -135,8 +144,11 @@ module hold_exit_prop
       seen_q <= 1'b0;
       was_defective_q <= 1'b0;
       clean_q <= '0;
+      since_stop_q <= CLEAN_MAX;
       guard_q <= '0;
     end else if (cond.valid) begin
+      if (!cond.defective && was_defective_q) since_stop_q <= CLEAN_W'(1);
+      else if (since_stop_q != CLEAN_MAX) since_stop_q <= since_stop_q + 1'b1;
       if (cond.defective) begin
         seen_q  <= 1'b1;
         clean_q <= '0;

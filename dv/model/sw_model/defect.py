@@ -144,9 +144,10 @@ class Defect:
                 stop = True
                 self.active = False
                 self.last = (index - 1) & INDEX_MASK
-                self.remaining = copy.post_guard
+                # An earlier defect's guard may still reach further than this one's
+                self.remaining = max(self.remaining, copy.post_guard)
             mask = (1 << min(self.remaining, LANES)) - 1
-            self.remaining = max(self.remaining - LANES, 0)
+        self.remaining = max(self.remaining - LANES, 0)
 
         self._keep(index, mask)
         state = DefectState(freeze=int(mask != 0), active=int(self.active), start=int(start),

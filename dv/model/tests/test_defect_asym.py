@@ -72,6 +72,28 @@ def test_marks_follow_interval_rule():
     assert freeze == [int(any(4 * k + lane in frozen for lane in range(4))) for k in range(words)]
 
 
+def test_later_defect_keeps_owed_guard():
+    """The example of the defect page: a defect at bits 184 to 187 with G = 40, then a tagged
+    word that sets G = 16 and a second defect at 192 to 199. Bits 200 to 227 stay erased."""
+    fields = dict(attack_shift=0, decay_shift=0, dropout_level=50, dropout_hyst=0,
+                  bright_level=0, pre_guard=0)
+    unit = defect.Defect(defect_cfg(post_guard=40, **fields))
+    unit.set_pending(defect_cfg(post_guard=16, **fields))
+    clean, dark = (100, -100, 100, -100), (0, 0, 0, 0)
+    states = []
+    for number in range(64):
+        samples = dark if number in (46, 48, 49) else clean
+        tag = SwitchTag(1, 0, 1) if number == 48 else None
+        states.append(unit.push(number, bit_word(4 * number, samples, tag))[0][1])
+    marked = set()
+    for number in range(64):
+        mask = unit.mark(100 + number, DetectWord(1, 4 * number, 0, 0, SwitchTag()))[0][1].erase
+        marked |= {4 * number + lane for lane in range(4) if mask >> lane & 1}
+    assert [k for k, s in enumerate(states) if s.stop] == [47, 50]
+    assert marked == set(range(184, 228))
+    assert [k for k, s in enumerate(states) if s.freeze] == list(range(46, 57))
+
+
 def test_zero_entry_never_reports():
     unit = defect.Defect(formats.mode_cfg("BD4", defect__dropout_level=0, defect__bright_level=0))
     states = [unit.push(k, bit_word(4 * k, (0, 0, 0, 0)))[0][1] for k in range(50)]

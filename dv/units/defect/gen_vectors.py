@@ -118,22 +118,22 @@ class Detector:
         defective = self.dropout or self.bright
 
         start = stop = 0
+        # The post-guard still owed counts down through every word, and a stop keeps the
+        # larger of it and the stop word's own guard
         if defective:
             marks = [1] * LANES
-            self.remain = 0
             if not self.active:
                 start = 1
                 self.active = 1
                 self.first = index
         else:
-            guard = self.remain
             if self.active:
-                guard = mode.post
+                self.remain = max(self.remain, mode.post)
                 stop = 1
                 self.active = 0
                 self.last = index - 1
-            marks = [1 if lane < guard else 0 for lane in range(LANES)]
-            self.remain = max(guard - LANES, 0)
+            marks = [1 if lane < self.remain else 0 for lane in range(LANES)]
+        self.remain = max(self.remain - LANES, 0)
         self.freeze = 1 if any(marks) else 0
         return defective, start, stop
 
