@@ -154,8 +154,8 @@ Viterbi       ``vit_acs``, ``vit_levels``,  ``viterbi_`` with ``clean_abba``, ``
                                             ``switch``, ``bubbles``, ``long``, ``reinit``
 Defect        ``defect_erase``,             ``defect_`` with ``dropout``, ``bright``,
               ``defect_freeze``,            ``sync``, ``back``, ``long``, ``guard_max``,
-              ``defect_hyst``               ``reset``, ``switch``, ``noise_band``,
-                                            ``lanes``, ``latency``
+              ``defect_hyst``               ``reset``, ``switch``, ``guard_switch``,
+                                            ``noise_band``, ``lanes``, ``latency``
 Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity``,
               ``framer_mark``,              ``flywheel``, ``slip``, ``acq``, ``defect``,
               ``framer_neighbour``,         ``bigslip``, ``switch``, ``latearm``, ``reset``,
