@@ -224,8 +224,8 @@ sync accepted in the window of a framed tracking word. Inserted syncs give none.
 never meet in one word. An event carries ``index`` = the start s of its match,
 ``distance`` = ``(s - s_prev) mod 2^16`` where ``s_prev`` is the index of the previous
 event, and ``first`` = 1 when there was no previous event since the last reset or command
-switch. Distances wrap after 65,535 bits, and the timing loop discards distances outside
-its capture range.
+switch. With ``first`` = 1, ``s_prev`` is 0, so ``distance`` is s itself. Distances wrap
+after 65,535 bits, and the timing loop discards distances outside its capture range.
 
 Framing
 -------
