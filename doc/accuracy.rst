@@ -15,8 +15,10 @@ instants, fits an 11-tap equalizer to the target by least squares on the true bi
 runs a floating-point Viterbi detector with squared-error metrics and the ideal levels of
 a and b.
 
-The curves, sweeps and closed-loop runs on this page were measured before the lock-quality
-check joined the model and were not rerun.
+The accuracy curves, the asymmetry sweeps and the closed-loop runs at the operating point
+on this page were measured before the lock-quality check joined the model and were not
+rerun. The lock sweep over seeds, the silent-failure sweep and the long DC-step streams
+were run on this release's model.
 
 Open and closed loop
 --------------------
@@ -261,9 +263,14 @@ and on many seeds. Each stream has 20,000 bits at 26 dB with 0.5 % sinusoidal ra
 modulation over 50,000 bits, and its seed also sets the starting phase of the channel. The
 rows run with their own mode tables and the threshold detector, as in the lock tests. The
 lock time and the first unflagged bit are defined in :doc:`test_plan` (Lock time).
-``make targets-lock-seeds`` runs seeds 30 to 39 (200 streams, about 10 minutes with three
-workers) and fails if a stream locks later than 4,000 bits, slips or sends an unflagged
-wrong bit.
+``make targets-lock-seeds`` runs seeds 30 to 39 and fails if a stream locks later than
+4,000 bits, slips or sends an unflagged wrong bit. Its 200 streams took 13 minutes 30
+seconds with three workers on a shared machine:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/lock_seeds.py --seeds 30 31 32 33 34 35 36 37 38 39 \
+       --jobs 3 --json build/sweep/lock_seeds.json
 
 Two rules of the timing loop and the baseline loop keep acquisition short. The
 digital-sum term of the baseline loop takes no step while the timing loop is in FREQ_ACQ
@@ -276,97 +283,108 @@ its violation count under ``LOSS_VIOL_LIMIT`` while every lock window fails. BD2
 30 at +2 % is such a stream. Its framer finds a sync only at every other frame, so stage 2
 cannot correct it either.
 
-Both tables below were measured with an earlier form of the lock-quality check, before its
-final rules, and were not rerun.
-
 With the check's re-inits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the full model only 32 of the 200 streams stayed in TRACK to the end, and 174 lost lock
-at least once. The check's re-inits caused this, because with them dropped (below) only
-three streams lose lock. A failed window re-initialized the baseline or the taps and
-levels, a loss of lock re-initializes all of them, and on most streams of the DVD, BD and
-archive rows the restarted loops broke lock again. No stream slipped or sent an unflagged
-wrong bit, and 169 streams sent no unflagged bit at all. Every row has ten streams, and a
-stream that locks late here (CD1 at +2 % with seed 36 at 12,772 bits, for example) lost
-lock once or more before it.
+On the full model 153 of the 200 streams lock within 4,000 bits. No stream slips, sends an
+unflagged wrong bit or misframes a frame. Every BD stream locks in time (1,975 bits at
+worst, BD2 with seed 30), and the late ones are on the CD, DVD and archive rows. The table
+gives the lock as ``lock_seeds.py`` takes it, from the last entry to TRACK, with the first
+unerased bit of the slowest stream beside it.
 
-.. table:: Streams that lock, full model, ``make targets-lock-seeds``
+.. table:: Bits to lock, full model, ``make targets-lock-seeds``
 
-   ====  ======  ======  ============  =========  =============
-   Row   Offset  Locked  Within 4,000  Lost lock  Any unflagged
-   ====  ======  ======  ============  =========  =============
-   CD1   +2 %    3       2             8          3
-   CD1   -2 %    3       3             7          4
-   CD8   +2 %    7       6             4          8
-   CD8   -2 %    7       7             3          7
-   CD24  +2 %    4       3             7          4
-   CD24  -2 %    5       5             5          5
-   DVD1  +2 %    1       0             10         0
-   DVD1  -2 %    0       0             10         0
-   DVD4  +2 %    0       0             10         0
-   DVD4  -2 %    0       0             10         0
-   DVD8  +2 %    2       0             10         0
-   DVD8  -2 %    0       0             10         0
-   BD1   +2 %    0       0             10         0
-   BD1   -2 %    0       0             10         0
-   BD2   +2 %    0       0             10         0
-   BD2   -2 %    0       0             10         0
-   BD4   +2 %    0       0             10         0
-   BD4   -2 %    0       0             10         0
-   ARC   +2 %    0       0             10         0
-   ARC   -2 %    0       0             10         0
-   ====  ======  ======  ============  =========  =============
+   ====  ======  ============  ======  ===============  ===============  =========
+   Row   Offset  Within 4,000  Median  Worst (seed)     First unflagged  Lost lock
+   ====  ======  ============  ======  ===============  ===============  =========
+   CD1   +2 %    9             847     10,634 (37)      1,877            0
+   CD1   -2 %    7             1,009   10,634 (37)      1,877            0
+   CD8   +2 %    7             1,023   none (30)        1,847            0
+   CD8   -2 %    4             7,143   11,917 (34)      1,823            1
+   CD24  +2 %    8             655     18,796 (31)      1,509            0
+   CD24  -2 %    5             3,510   none (38)        none             1
+   DVD1  +2 %    7             1,210   13,053 (32)      2,797            0
+   DVD1  -2 %    6             1,340   17,178 (39)      2,942            0
+   DVD4  +2 %    4             6,814   19,631 (30)      3,154            0
+   DVD4  -2 %    7             1,202   16,891 (32)      4,285            0
+   DVD8  +2 %    5             2,792   16,891 (32)      2,797            0
+   DVD8  -2 %    8             1,068   17,066 (30)      3,154            0
+   BD1   +2 %    10            753     1,098 (30)       4,082            0
+   BD1   -2 %    10            882     1,354 (35)       4,077            0
+   BD2   +2 %    10            885     1,975 (30)       4,082            0
+   BD2   -2 %    10            1,118   1,474 (37)       4,185            0
+   BD4   +2 %    10            1,092   1,148 (39)       3,820            0
+   BD4   -2 %    10            1,068   1,627 (34)       4,000            0
+   ARC   +2 %    7             1,780   19,027 (39)      none             1
+   ARC   -2 %    9             1,814   17,018 (35)      6,009            0
+   ====  ======  ============  ======  ===============  ===============  =========
+
+We traced the slowest stream of each of the 14 late rows and signs. In 12 of them the loop
+locks within 2,514 bits and never loses lock, but the defect detector flags 4 to 16 bits of
+a stream that has no defect, and the loop coasts in HOLD for 68 to 80 bits and returns to
+TRACK. ``lock_seeds.py`` takes that return as the lock. Every flag falls in a 10T or 11T
+run that follows 3T runs on the d = 2 rows, or in a stretch of 2T runs on the archive row.
+No bit of these streams leaves wrong.
+
+.. table:: False defect flags on the slowest late streams, 26 dB, no defect in the channel
+
+   ====  ======  ====  ===========  ================  ==============================
+   Row   Offset  Seed  First TRACK  Flagged bits       Runs up to the flag
+   ====  ======  ====  ===========  ================  ==============================
+   CD1   +2 %    37    1,322        10,576 to 10,579  9T, 3T, 10T
+   CD1   -2 %    37    838          10,580 to 10,583  9T, 3T, 10T
+   CD8   +2 %    30    976          19,940 to 19,943  3T, 10T
+   CD8   -2 %    34    1,017        11,856 to 11,871  11T, 11T, 3T, 10T
+   CD24  +2 %    31    672          4,148 to 4,151    9T, 3T, 10T
+   DVD1  +2 %    32    1,249        12,992 to 12,995  3T, 3T, 3T, 11T
+   DVD1  -2 %    39    1,030        10,480 to 10,487  11T, 3T, 11T
+   DVD4  +2 %    30    883          19,572 to 19,575  3T, 10T
+   DVD4  -2 %    32    2,275        16,856 to 16,859  3T, 4T, 10T
+   DVD8  +2 %    32    983          16,828 to 16,831  10T, 3T, 11T
+   DVD8  -2 %    30    1,458        5,984 to 5,987    3T, 3T, 3T, 11T
+   ARC   -2 %    35    2,514        16,964 to 16,975  2T runs from bit 16,943
+   ====  ======  ====  ===========  ================  ==============================
+
+CD24 at +2 % (seed 31), DVD1 at -2 % (seed 39) and DVD8 at -2 % (seed 30) see a second
+flag later in the stream, DVD4 at -2 % (seed 32) one during acquisition at bit 1,532, and
+CD8 at +2 % (seed 30) ends in HOLD, so its lock is given as none.
+
+The other two lost lock. CD24 at -2 % with seed 38 reaches TRACK at bit 888, the check
+fails a window on the phase test at 1,340, and the loop loses lock at 1,396 and re-inits
+every adaptive loop. It never reaches TRACK again. PHASE_ACQ gives up at 3,672, the
+no-progress timer restarts acquisition at 6,728, 10,824, 14,920 and 19,016, each time with
+a full re-init, and every bit of the stream is erased. ARC at +2 % with seed 39 loses its
+first TRACK (1,535) at 1,791, stage 1 then drives the NCO period to its clamp from 2,327,
+and the loop returns to TRACK only at 19,035, so every bit is erased. One more stream
+lost lock, CD8 at -2 % with seed 35, which loses its first TRACK (593) at 849, locks again
+at 7,105 and is then held in HOLD by a false flag until 9,757.
+
+The slowest stream of every row and sign runs on the RTL as a 20,000-bit top-level test
+(``top_lock_short_<row>_<seed>`` and ``top_lock_slow_short_<row>_<seed>``, under ``make
+targets`` except ``top_lock_short_BD2_30`` in CI), checked beat for beat and then with the
+lock target of ``measure.py``, which counts HOLD as locked. All 20 matched the model beat
+for beat. 18 pass, among them the 12 streams held by a false flag, where ``measure.py``
+gives the first lock (672 to 2,510 bits) and a first unflagged bit after the erasure
+around the flag (up to 18,820 bits, and none on DVD4 with seed 30, whose flag comes at
+bit 19,572). The two that lost lock fail and are listed in ``dv/known_failures.txt``:
+``top_lock_slow_short_CD24_38`` with no lock and ``top_lock_short_ARC_39`` with a lock at
+19,031 bits. None of the 20 slips or sends an unflagged wrong bit. A test took 20 to 240
+seconds here on a loaded machine, so together they would add far more than two minutes
+to CI and run under ``make targets``.
 
 Timing loop without the re-inits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-To measure the lock itself we run the same streams with the check's re-inits dropped
-(``lock_seeds.py --no-reinit``, ``make targets-lock-seeds-no-reinit``). The check still
-judges its windows and erases, so the first unflagged bit shows when it would first let
-bits through. Every stream of every row then locks within 4,000 bits, and no stream slips
-or sends an unflagged wrong bit.
-
-.. table:: Bits to lock without the check's re-inits, ``make targets-lock-seeds-no-reinit``
-
-   ====  ======  ======  ============  ===============
-   Row   Offset  Median  Worst (seed)  First unflagged
-   ====  ======  ======  ============  ===============
-   CD1   +2 %    847     1,322 (37)    1,877
-   CD1   -2 %    887     1,202 (32)    2,283
-   CD8   +2 %    952     1,327 (37)    1,877
-   CD8   -2 %    976     1,531 (35)    2,434
-   CD24  +2 %    653     1,144 (37)    1,877
-   CD24  -2 %    1,097   1,714 (38)    2,516
-   DVD1  +2 %    1,053   1,295 (31)    7,171
-   DVD1  -2 %    1,032   1,460 (31)    4,792
-   DVD4  +2 %    886     2,056 (35)    17,936
-   DVD4  -2 %    1,110   1,920 (32)    none
-   DVD8  +2 %    1,044   2,474 (36)    13,782
-   DVD8  -2 %    1,032   1,729 (35)    11,189
-   BD1   +2 %    753     1,098 (30)    13,378
-   BD1   -2 %    882     1,354 (35)    13,946
-   BD2   +2 %    885     1,975 (30)    11,851
-   BD2   -2 %    1,118   1,474 (37)    10,042
-   BD4   +2 %    1,092   1,148 (39)    12,484
-   BD4   -2 %    1,068   1,627 (34)    18,423
-   ARC   +2 %    1,460   2,936 (33)    none
-   ARC   -2 %    1,814   2,506 (35)    none
-   ====  ======  ======  ============  ===============
-
-The slowest stream is ARC at +2 % with seed 33 (2,936 bits). BD2 with seed 30 locks at
-1,975 bits and BD4 with seed 35 at 882. Three streams lose their first TRACK and lock
-again (CD8 and CD24 at -2 % with seeds 35 and 38, ARC at +2 % with seed 39). On 31 streams
-the check erases every bit to the end, all ten archive streams of each sign among them,
-so their first unflagged bit is given as none.
-
-The worst stream of every row and sign runs on the RTL as a 20,000-bit top-level test under
-``make targets`` (``top_lock_short_CD1_37`` or ``top_lock_slow_short_CD1_32``, for
-example), next to ``top_lock_short_BD2_30``, ``top_lock_short_BD4_35`` and
-``top_lock_short_ARC_33`` in CI, each with the lock target of ``measure.py``. In the CI
-run of this release the three CI streams locked at 1,979, 886 and 2,940 bits with no slip
-and no unflagged error (``make test``). The other 18 were not run on this release.
-
+``make targets-lock-seeds-no-reinit`` runs the same streams with the check's re-inits
+dropped (``lock_seeds.py --no-reinit``). The check still judges its windows and erases, so
+the first unflagged bit shows when it would first let bits through. It was not run on
+this release, so this page gives no figures for it. Nine more top-level tests under
+``make targets`` take streams that it picked as the slowest of their row and sign
+(``top_lock_slow_short_CD1_32`` or ``top_lock_short_DVD8_36``, for example), next to
+``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33`` in CI. On the RTL all nine matched
+the model beat for beat with no slip and no unflagged wrong bit, and eight pass (locks at
+1,148 to 2,478 bits). ``top_lock_slow_short_CD8_35`` is the stream that lost lock above. It
+locks again at 7,109 bits and fails, and it is listed in ``dv/known_failures.txt``.
 Silent-failure sweep
 --------------------
 
@@ -386,66 +404,158 @@ A stream fails when it slips after lock, misframes a frame, sends an unflagged b
 never lines up with the transmitted bits, sends an unflagged wrong bit inside a defect, or
 sends more than 16 wrong bits in a window of 256 output bits (windows before the first
 clean alignment are judged at that alignment). The last rule separates a loop that has
-lost its signal from isolated detection errors. In the run below no stream without a
-failure sent more than 14 unflagged wrong bits in all (CD8 with the DC step at its
-operating point).
+lost its signal from isolated detection errors. From the operating point up, a stream
+also fails when it does not lock within 4,000 bits (``lock_bits`` of ``measure.py``).
+Note that the sweep counts every frame off a transmitted frame start, and the bits of a
+packet that ends in ``frame_error`` as unflagged, where ``measure.py`` counts them as
+erased. Every failing stream is also a top-level test (below), which ``measure.py`` judges.
 
 ``make targets-sweep`` runs the full grid: SNR steps of -3, -2, -1, 0, +3 and +6 dB and no
 noise for the offsets, and 0 and +3 dB and no noise for the stresses, with ``SWEEP_SIZE``
 seeds per point (1 by default, seeds from 100). ``SWEEP_GRID=reduced`` keeps the steps -3,
 0 and +6 dB and no noise for the offsets and the operating point for the stresses. The
-table gives the reduced grid with one seed (170 streams). A stream counts as locked when
-any of its output is unflagged.
+full grid with one seed (360 streams) took 40 minutes with two workers on a shared machine:
 
-.. table:: Silent-failure sweep, reduced grid, seed 100
+.. code-block:: sh
 
-   ====  =======  ======  =======  =====  =========  ==========  =========  =========
-   Row   Streams  Locked  Failing  Slips  Misframed  Burst bits  Unaligned  In defect
-   ====  =======  ======  =======  =====  =========  ==========  =========  =========
-   CD1   17       7       0        0      0          0           0          0
-   CD8   17       16      1        0      0          0           0          1
-   CD24  17       10      0        0      0          0           0          0
-   DVD1  17       9       0        0      0          0           0          0
-   DVD4  17       10      1        0      1          341         0          0
-   DVD8  17       6       0        0      0          0           0          0
-   BD1   17       10      1        0      0          0           0          9
-   BD2   17       10      1        0      0          18          0          18
-   BD4   17       6       0        0      0          0           0          0
-   ARC   17       7       0        0      0          0           0          0
-   ====  =======  ======  =======  =====  =========  ==========  =========  =========
+   PYTHONPATH=dv/model python3 dv/model/silent_sweep.py --size 1 --grid full --jobs 2 \
+       --json build/sweep/silent_sweep_full.json
 
-At and below the operating point most streams stay erased to the end, because the loop
-does not lock there (`Closed loop at the operating point`_), which is allowed below it but
-misses the target at it. Every stream without noise locks within 4,000 bits. At 6 dB above
-the operating point seven streams still lock later than that: ARC at zero offset and from
-+2 % (6,621 and 4,763 bits), BD4 at zero offset (7,704) and from -2 % (4,565), and BD1,
-BD2 and DVD4 from -2 % (4,286, 4,067 and 4,771 bits). Here the lock is the end of the last
-erasure outside a defect, as ``measure.py`` gives it.
+The reduced grid with seeds 101 and 102 was not run to the end on this release.
 
-Four streams fail, and each of them lost lock once:
+In the table a stream counts as unflagged when any of its output is unflagged, and judged
+when it runs at or above the operating point, where the lock target applies.
 
-.. table:: Silent failures in the reduced sweep, seed 100
+.. table:: Silent-failure sweep, full grid, seed 100
 
-   ====  ===================  ========  ==================================================
-   Row   Stream               SNR       Failure
-   ====  ===================  ========  ==================================================
-   CD8   dropout, +2 %        10.96 dB  1 unflagged wrong bit inside the dropout
-   DVD4  offset -2 %          16.96 dB  341 unflagged wrong bits and 1 frame started off a
-                                        transmitted frame start, before a loss of lock
-   BD1   dropout, +2 %        10.41 dB  9 unflagged wrong bits inside the dropout
-   BD2   dropout, +2 %        10.41 dB  18 unflagged wrong bits inside the dropout, all in
-                                        one window (counted in both columns above)
-   ====  ===================  ========  ==================================================
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
+   Row   Streams  Unflagged  Judged  Within 4,000  Silent   Slips  Misframed  Burst bits  In defect
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
+   CD1   36       15         27      11            1        0      2          28          0
+   CD8   36       26         27      21            1        0      3          168         0
+   CD24  36       19         27      17            1        0      5          682         0
+   DVD1  36       19         27      18            0        0      0          0           0
+   DVD4  36       17         27      16            0        0      0          0           0
+   DVD8  36       13         27      11            0        0      0          0           0
+   BD1   36       21         27      20            0        0      0          0           0
+   BD2   36       20         27      11            0        0      0          0           0
+   BD4   36       17         27      14            0        0      0          0           0
+   ARC   36       15         27      12            0        0      0          0           0
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
 
-The DVD4 stream reaches TRACK at clock 1,994 while its output is wrong, sends its first
-frames unflagged and loses lock at clock 2,782. In the BD1 and BD2 dropout streams the
-timing loop drops TRACK 6 and 12 clocks before the defect detector first flags the
-dropout, the defect flag then goes on and off every few clocks, and wrong bits inside the
-dropout leave without a flag. The CD8 stream was not traced. The sweep ran on a model
-without the lock-quality check and without framing confirmation, and it has not been run
-with them. One seed per point is too few to show every failure. The lock stream of ARC
-with seed 30 at 11.7 dB, for example, sends 223 wrong bits among its 1,020 unflagged bits
-(`Closed loop at the operating point`_), while seed 100 stays erased.
+No stream slips, sends an unflagged bit that never lines up or sends an unflagged wrong
+bit inside a defect. Below the operating point no stream sends a single unflagged bit. At
+and above it 151 of the 270 judged streams lock within 4,000 bits: 3 of 80 at the
+operating point, 43 of 80 at +3 dB, 28 of 30 at +6 dB and 77 of 80 without noise. Of the
+119 late streams, 88 (69 at the operating point and 19 at +3 dB) never hold TRACK and
+stay erased to the end, the missed target of `Closed loop at the operating point`_, which
+``top_op_lock_*`` and ``top_op_dropout_*`` already carry. The other 31 lock late or lose
+lock with some output unflagged. Each of them is a top-level test under ``make targets``,
+named ``top_sweep_<row>_<condition>_<step>_100`` after the ``gen_case.py`` scenario
+``sweep_<condition>_<step>`` (:doc:`model`, Test cases). All 31 matched the model beat for
+beat on the RTL, and all fail their targets and are listed in ``dv/known_failures.txt``.
+Isolated detection errors are rare: BD2 with marks 10 % short at the operating point sends
+2 unflagged wrong bits, and no other stream sends any outside the failures below.
+
+Three streams fail the silent-failure rules, and none of them sends a wrong bit. We lined
+up each 256-bit window of their output with the transmitted bits on its own:
+
+- CD8 from +2 % at the operating point (``top_sweep_CD8_plus_0_100``) holds TRACK from bit
+  3,104 and loses it at 10,272. It locks again at 18,154,
+  and after the erased stretch between the two its output lines up 102 bits away from
+  where it did before. At that alignment every unflagged bit and every frame start
+  matches. ``silent_sweep.py`` and ``measure.py`` follow the alignment only within 48 bits
+  of the last one, so they count the 168 unflagged bits after the relock as wrong and 3
+  frames (2 with unflagged bits) as misframed.
+- CD24 with the DC step at +3 dB (``top_sweep_CD24_dc_p3_100``) does the same. The step at
+  bit 10,000 breaks lock at 10,362, the loop locks again at 16,618, and the output moves
+  by 120 bits over the erased stretch. The 694 bits that ``measure.py`` counts as wrong and
+  the 5 misframed frames all match at the new alignment.
+- CD1 at zero offset at +3 dB (``top_sweep_CD1_zero_p3_100``) holds TRACK from 4,275 to
+  7,347 and from 14,527 to 15,295 and ends in FREQ_ACQ. Its 2 frames off a transmitted
+  frame start both close with ``frame_error``, and the 28 bits the sweep counts in a burst
+  are in those packets. ``measure.py`` finds no unflagged wrong bit.
+
+The late streams fall into a few kinds (figures from the top-level tests):
+
+.. table:: Late streams of the sweep that send output, seed 100
+
+   ====  =============  ========  ======  ===============  ================================================
+   Row   Stream         Step      Lock    First unflagged  TRACK (bits)
+   ====  =============  ========  ======  ===============  ================================================
+   CD1   +2 %           +3 dB     none    none             15,782 to 19,110
+   CD1   -2 %           +3 dB     none    none             1,665 to 10,369, 11,585 to 13,633, 15,779 to 19,107
+   CD1   DC step        +3 dB     none    none             12,253 to 14,045
+   CD8   offset 0       0 dB      none    none             4,023 to 11,191
+   CD8   marks long     0 dB      13,688  none             2,848 to 10,272, from 13,688
+   CD8   marks short    0 dB      4,282   7,170            from 4,282
+   CD8   DC step        0 dB      none    none             3,104 to 10,272
+   CD24  marks short    +3 dB     5,791   7,003            from 5,791
+   DVD1  -2 %           +3 dB     4,506   7,098            1,142 to 1,910, from 4,506
+   DVD4  marks short    +3 dB     5,030   7,618            from 5,030
+   DVD8  dropout        +3 dB     15,452  17,514           6,268 to 6,524, from 15,452
+   DVD8  bright defect  +3 dB     15,710  17,514           6,268 to 6,524, from 15,710
+   BD1   marks long     0 dB      12,471  15,009           from 12,471
+   BD2   +2 %           +3 dB     6,000   9,213            from 6,000
+   BD2   -2 %           +3 dB     4,324   7,281            from 4,324
+   BD2   -2 %           +6 dB     4,331   7,281            from 4,331
+   BD2   marks long     0 dB      15,655  18,873           from 15,655
+   BD2   marks short    0 dB      12,811  15,009           from 12,811
+   BD2   DC step        +3 dB     6,000   10,800           from 6,000
+   BD2   dropout        +3 dB     6,000   9,213            from 6,000
+   BD2   bright defect  +3 dB     6,000   9,213            from 6,000
+   BD2   marks long     no noise  4,070   7,281            from 4,070
+   BD4   offset 0       +6 dB     6,273   9,213            from 6,273
+   BD4   dropout        +3 dB     12,737  16,893           1,672 to 10,816, from 12,737
+   BD4   bright defect  +3 dB     15,671  18,873           1,672 to 10,816, from 15,671
+   ARC   DC step        +3 dB     none    none             3,824 to 10,224
+   ARC   marks long     no noise  5,015   7,281            from 5,015
+   ARC   DC step        no noise  none    none             2,822 to 10,246
+   ====  =============  ========  ======  ===============  ================================================
+
+On the d = 2 rows at the operating point and +3 dB the loop loses a TRACK it held for
+several thousand bits (CD8 at 10,272, CD1 at 10,369) and relocks late or not at all. On the
+BD rows and the archive row the loop stays in FREQ_ACQ or PHASE_ACQ past 4,000 bits with
+marks 10 % long or short, even without noise on BD2 (4,070 bits) and ARC (5,015), from
+-2 % on BD2 even at +6 dB (4,331), and at zero offset on BD4 at +6 dB (6,273). The DC
+step breaks lock on CD24 at +3 dB (at 10,362) and on the archive row at +3 dB and without
+noise (at 10,224 and 10,246), which does not lock again within the stream. On BD4 at
++3 dB the loop coasts through the dropout and the bright defect in HOLD, returns to TRACK
+and loses it at 10,816, and output resumes 4,509 and 8,373 bits after the defect against
+300 for the defect target. DVD8 at +3 dB had already lost lock when the defect came
+(TRACK from 6,268 to 6,524) and locks at 15,452 and 15,710.
+
+Streams run again by name
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DVD4 from -2 % at 16.96 dB with seed 100 (``gen_case.py --scenario sweep_minus_p6 --row
+DVD4 --seed 100``, then ``measure.py``) locks at 3,147 bits, sends its first unflagged bit
+at 5,610 and sends no unflagged wrong bit and no frame off a transmitted frame start. The
+sweep gives the same figures for it. The dropout streams at the operating point of CD8,
+BD1 and BD2 send no unflagged wrong bit either: CD8 locks at 3,104 bits, and BD1 and BD2
+stay erased to the end.
+
+The long DC-step streams of ``make targets`` ran on the model with ``gen_case.py`` and
+``measure.py`` (about 4, 4 and 6 minutes):
+
+.. table:: Long DC-step streams on the model, step of 10 codes at the middle bit
+
+   =============================================  =======  =====  ========  ===============  =========
+   Test                                           Bits     Lock   Baseline  First unflagged  Unflagged
+                                                                  (units)                    wrong bits
+   =============================================  =======  =====  ========  ===============  =========
+   ``top_asym_dc_step_bypass_ARC_shift8_long``    200,000  788    5.5       140,473          0
+   ``top_asym_dc_step_bypass_ARC_cross_long``     200,000  788    3.6       140,473          0
+   ``top_asym_dc_step_bypass_DVD8_cross_long``    400,000  448    3.5       380,544          0
+   =============================================  =======  =====  ========  ===============  =========
+
+Each keeps lock through the step without a slip. The first stream, written with
+``CROSS_SHIFT`` 0, leaves the baseline 5.5 units from its level against 4 and stays a known
+failure. The two at the recommended shifts meet their targets. In all three the
+lock-quality check erases 1.5 to 2.6 % of the output, the last of it up to bit 140,473 on
+ARC and 380,544 on DVD8. On the RTL all three matched the model beat for beat with the
+same figures (``make test-<name>``, 100, 137 and 230 seconds).
+
 
 CI subset and full runs
 -----------------------
@@ -464,6 +574,6 @@ The full runs belong to ``make targets``, which depends on ``make targets-accura
 three curves and both asymmetry sweeps), ``make targets-lock-seeds``, ``make
 targets-lock-seeds-no-reinit`` and ``make targets-sweep``. The DVD8 curve took about 16
 minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
-worker processes unless told otherwise (``--jobs``). When last run, ``make
-targets-lock-seeds`` failed on the streams that the check's re-inits kept from locking,
-and ``make targets-sweep`` on the silent failures listed above.
+worker processes unless told otherwise (``--jobs``). On this release ``make
+targets-lock-seeds`` fails on the 47 streams that lock after 4,000 bits by its rule, and
+``make targets-sweep`` on the 119 streams that miss a rule above.

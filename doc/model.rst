@@ -647,13 +647,21 @@ Test cases
                                         with the real syncs from 400 bits before that bit up to
                                         the copy broken. ``gen_case.py`` stops when the framer
                                         does not frame on the copy.
+   ``sweep_<condition>_<step>``         one point of the silent-failure sweep (:doc:`accuracy`),
+                                        with its channel, stress and mode fields. The condition
+                                        is ``zero``, ``plus`` or ``minus`` (offset 0, +2 % or
+                                        -2 %), ``long``, ``short``, ``dc``, ``dropout`` or
+                                        ``bright``, and the step is the SNR from the row's
+                                        operating point (``m3`` to ``p6`` dB, ``clean`` for no
+                                        noise). A stream of one seed is the sweep's stream of
+                                        that seed.
    ===================================  ========================================================
 
 The defect streams (``dropout``, ``bright``, ``defect_*``, ``dropout_sync`` and
 ``op_dropout``) program ``ATTACK_SHIFT`` 1, ``DECAY_SHIFT`` 2 and ``BRIGHT_LEVEL`` 200,
 and ``defect_back`` also ``HOLD_LIMIT`` 1,200. They keep the row's dropout level,
 hysteresis and guards. A case of the operating point carries ``silent_burst`` 16 in
-``case.json``.
+``case.json``, and a sweep case 17, because the sweep fails a window only above 16 errors.
 
 ``dv/model/vit_cases.py`` writes Viterbi cases of its own in the same way (among them
 ``vit_backpressure``, ``vit_limits`` and ``vit_freeze_leak``). ``make test`` does not use

@@ -38,7 +38,8 @@ Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_
                     ``top_vit_switch_round_trip``, ``top_switch_pair_*``
 Silent failure      no unflagged wrong bit that noise does not explain (:doc:`datapath`):
                     ``top_false_match_*``, ``top_dropout_sync_*``, the asymmetry streams,
-                    ``top_lqc_*``, ``top_op_*``, ``make targets-sweep``
+                    ``top_lqc_*``, ``top_op_*``, ``make targets-sweep`` and its failing
+                    streams ``top_sweep_*``
 Lock at the         lock and dropout recovery at each target row's operating point with the
 operating point     Viterbi selected: ``top_op_lock_*``, ``top_op_dropout_*``,
                     ``top_op_bd4_14db``
@@ -287,6 +288,13 @@ to 39 of the ``lock`` (+2 %) and ``lock_slow`` (-2 %) streams on every row on th
 fails on a lock after 4,000 bits, a slip or an unflagged wrong bit (:doc:`accuracy`). The
 worst stream of every row and sign runs on the RTL as a ``top_lock_short_*`` or
 ``top_lock_slow_short_*`` test.
+
+The two tools differ where the loop coasts. ``lock_seeds.py`` takes the lock from the last
+entry to TRACK, so a loop that holds through a defect flag and returns to TRACK locks again
+at its return, and it gives the first output bit that leaves unerased. ``measure.py``
+counts HOLD as locked and gives the first unflagged bit after the last erasure it does not
+expect. On such a stream the top-level test reports the first lock, and its first
+unflagged bit comes after the erasure around the flag.
 
 Top-level tests
 ---------------
@@ -708,10 +716,13 @@ Run                      Bits       Tests
                                     BD2 and a target switch on ARC
 ``make targets``         1,000,000  ``top_lock_<row>_full`` and ``top_lock_slow_<row>_full`` for
                                     every row of the rate table, seed 30
-``make targets``         20,000     the slowest seed of every other row and sign in
-                                    ``make targets-lock-seeds-no-reinit``:
+``make targets``         20,000     the slowest seed of every row and sign in ``make
+                                    targets-lock-seeds`` and in ``make
+                                    targets-lock-seeds-no-reinit``:
                                     ``top_lock_short_<row>_<seed>`` and
-                                    ``top_lock_slow_short_<row>_<seed>``, 18 tests
+                                    ``top_lock_slow_short_<row>_<seed>``, 28 tests
+``make targets``         20,000     every stream of ``make targets-sweep`` that fails it:
+                                    ``top_sweep_<row>_<condition>_<step>_<seed>``
 ``make targets-defect``  16,000     ``top_defect_target_<row>`` for CD1, CD24, DVD1, DVD8, BD1,
                                     BD4 and ARC (seeds 60 to 66), also run by ``make targets``
 ``make targets``         stream     the other 16 capture pairs, every other switch pair of one
@@ -731,8 +742,10 @@ Results
 
 In the CI run of this release ``make test`` gave 246 passed and 0 failed, and its 20 known
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
-The file lists one more, a stream of ``make targets``. Every top-level stream matched the
-model beat for beat, the known failures included, which miss a measured target. ``make
+The file also lists 34 streams of ``make targets``: the long archive DC step at
+``CROSS_SHIFT`` 0, two ``top_lock_*short_*`` streams that lose lock and the 31
+``top_sweep_*`` streams (:doc:`accuracy`). Every top-level stream matched the model beat
+for beat, the known failures included, which miss a measured target. ``make
 model`` passed 144 of 144. ``make formal`` holds 34 jobs, and the unit pages say which
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
@@ -765,5 +778,21 @@ unflagged wrong bit.
        rerun). No ``check_case.py`` result of the two pairs with CD1 is recorded since the
        recommended FIRs were given the same one-sample delay (:doc:`units/front_end`).
 
-The million-bit lock rows, the worst-seed lock tests and the long asymmetry streams of
-``make targets`` were not run on this release.
+   * - ``make targets``, slowest lock streams (``top_lock_short_*``,
+       ``top_lock_slow_short_*``)
+     - all 28 and ``top_lock_short_BD2_30`` match the model beat for beat with no slip and
+       no unflagged error. 26 pass. ``top_lock_slow_short_CD24_38`` (no lock),
+       ``top_lock_short_ARC_39`` (lock at 19,031 bits) and ``top_lock_slow_short_CD8_35``
+       (7,109 bits) fail as listed, after a loss of lock and a full re-init
+       (:doc:`accuracy`, Lock time on every seed).
+   * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
+     - all 31 match the model beat for beat and fail their lock or silent-failure targets
+       as listed in ``dv/known_failures.txt``. None sends an unflagged wrong bit at the
+       alignment of its own output (:doc:`accuracy`, Silent-failure sweep).
+   * - ``make targets``, long DC-step streams
+     - ``top_asym_dc_step_bypass_ARC_cross_long`` and
+       ``top_asym_dc_step_bypass_DVD8_cross_long`` pass (lock at 788 and 448 bits, baseline
+       3.6 and 3.5 units off, no unflagged error). ``top_asym_dc_step_bypass_ARC_shift8_long``
+       fails as listed (baseline 5.5 units off, no unflagged error).
+
+The million-bit lock rows of ``make targets`` were not run on this release.

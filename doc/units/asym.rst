@@ -392,7 +392,7 @@ unflagged error, but 11 lock late instead of 8.
 On the long streams the recommended shifts remove the silent failure of the digital-sum
 term alone. The DC step over 200,000 bits on ARC (seed 77) and over 400,000 bits on DVD8
 (seed 80), with the step at the middle bit and the limit equalizer bypassed, locks at
-793 and 449 bits, keeps lock through the step, sends no unflagged error and keeps the
+788 and 448 bits, keeps lock through the step, sends no unflagged error and keeps the
 baseline within 3.6 and 3.5 units of the step. On BD4 over 200,000 bits with the limit
 equalizer on (seed 74) the figures are 445 bits and 3.6 units. The first two are the
 tests ``top_asym_dc_step_bypass_ARC_cross_long`` and

@@ -150,6 +150,32 @@ for stream in ASYM_STREAMS:
     VARIANT_TARGETS[f"{stream}_vit"] = {**ASYM_VIT_TARGETS, **reach}
 
 
+# Points of the silent-failure sweep as top-level streams, sweep_<condition>_<step>, with the
+# step in dB from the row's operating point (m3 to p6, or clean for no noise). They take the
+# sweep's channel and mode fields, so a stream here is the sweep's stream of the same seed.
+SWEEP_CONDITIONS = {"zero": "offset 0", "plus": "offset +2%", "minus": "offset -2%",
+                    "long": "marks long", "short": "marks short", "dc": "DC step",
+                    "dropout": "dropout", "bright": "bright"}
+SWEEP_STEPS = {"m3": -3, "m2": -2, "m1": -1, "0": 0, "p3": 3, "p6": 6, "clean": None}
+for condition in SWEEP_CONDITIONS:
+    for step in SWEEP_STEPS:
+        fields = {**VITERBI_ON, **(DEFECT_FIELDS if condition in ("dropout", "bright") else {})}
+        VARIANTS[f"sweep_{condition}_{step}"] = (f"sweep_{condition}_{step}", fields)
+
+
+def sweep_point(name, row):
+    """SNR, channel arguments and stress of a sweep point, as silent_sweep.py runs it."""
+    import silent_sweep
+
+    _, condition, step = name.split("_")
+    step = SWEEP_STEPS[step]
+    wanted = None if step is None else silent_sweep.operating_point(row) + step
+    for label, snr, arguments, stress in silent_sweep.conditions(row, "full"):
+        if label == SWEEP_CONDITIONS[condition] and snr == wanted:
+            return snr, arguments, stress
+    raise SystemExit(f"{name} is no point of the silent-failure sweep")
+
+
 def bit_clock(chan, bit):
     """Stream clock in which the ADC word holding the sample of a channel bit is presented."""
     valid_clocks = np.flatnonzero(chan.valid)
@@ -366,6 +392,19 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
                            "misframed": 0}
+    elif name.startswith("sweep_"):
+        import silent_sweep
+
+        snr, arguments, stress = sweep_point(name, row)
+        ch.update(snr_db=snr, **arguments)
+        spec["targets"] = {"slips": 0, "misframed": 0, "unaligned_bits": 0, **SILENT_TARGETS}
+        # The sweep counts a window above BURST_ERRORS, measure.py one at silent_burst
+        spec["silent_burst"] = silent_sweep.BURST_ERRORS + 1
+        if stress in ("dropout", "bright"):
+            ch["defects"] = [(stress, bits // 2, silent_sweep.DEFECT_BITS)]
+            spec["targets"]["defect_silent_errors"] = 0
+        if snr is None or snr >= silent_sweep.operating_point(row) - 1e-9:
+            spec["targets"]["lock_bits"] = LOCK_TARGET_BITS
     elif name == "random":
         ch.update(
             freq_offset=float(rng.uniform(-0.02, 0.02)),
@@ -399,7 +438,7 @@ def scenario(name, row, rng, bits):
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
-                    "lqc_dc_step") and name not in NCO_SWITCH:
+                    "lqc_dc_step") and name not in NCO_SWITCH and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -451,7 +490,7 @@ def build(variant, row, seed, bits):
                                      offset=-(DEFECT_BITS // 2), **spec["channel"])
     elif name == "false_match":
         chan = false_match(row, bits, seed, chan, config, spec)
-    elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20"):
+    elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20") or name.startswith("sweep_dc_"):
         codes = BASELINE_FAULT_CODES if name == "lqc_baseline20" else DC_STEP_CODES
         step_clock = bit_clock(chan, middle)
         raised = chan.adc[step_clock:].astype(np.int16) + codes

@@ -28,6 +28,7 @@ MODULATION = 0.005
 BURST_WINDOW = 256
 BURST_ERRORS = 16
 DEFECT_BITS = 500
+LOCK_LIMIT = 4000
 
 
 def operating_point(row):
@@ -99,7 +100,7 @@ def run_point(job):
     beats = model.run(chan.valid, chan.adc)
     truth = {"transitions": chan.transitions, "nrz": chan.nrz,
              "frame_start": chan.frame_start, "defect": chan.defect}
-    result = measure.measure(truth, beats, chan.sampled_bits)
+    result = measure.measure(truth, beats, chan.sampled_bits, model.trace.decisions)
 
     transitions = chan.transitions[: chan.sampled_bits].astype(np.int8)
     data, erase, _ = measure.output_bits(beats)
@@ -108,9 +109,14 @@ def run_point(job):
     silent = (result["slips"] + result["misframed"] + burst + result["unaligned_bits"]
               + result.get("defect_silent_errors", 0))
     names = [event for _, event, _ in model.trace.events]
+    # The lock target holds from the operating point up
+    judged = snr is None or snr >= operating_point(row) - 1e-9
+    lock = result["lock_bits"]
+    late = judged and (lock is None or lock > LOCK_LIMIT)
     return {
         "row": row, "condition": name, "snr": snr, "seed": seed,
-        "lock": result["lock_bits"], "losses": names.count("lock_lost"),
+        "lock": lock, "first_unflagged": result["first_unflagged_bits"], "late": late,
+        "losses": names.count("lock_lost"),
         "slips": result["slips"], "misframed": result["misframed"],
         "burst_bits": burst, "unaligned_bits": result["unaligned_bits"],
         "defect_silent": result.get("defect_silent_errors", 0),
@@ -144,10 +150,22 @@ def main():
         with open(args.json, "w") as out:
             json.dump(results, out, indent=1)
 
-    failed = [r for r in results if r["silent"]]
-    print(f"{len(results)} streams, {len(failed)} with a silent failure")
+    print("row   streams  unflagged  judged  late  failing  slips  misframed  burst  unaligned  in defect")
+    for row in dict.fromkeys(r["row"] for r in results):
+        runs = [r for r in results if r["row"] == row]
+        total = lambda key: sum(r[key] for r in runs)
+        print(f"{row:5} {len(runs):8} {sum(r['first_unflagged'] is not None for r in runs):10} "
+              f"{sum(r['snr'] is None or r['snr'] >= operating_point(row) - 1e-9 for r in runs):7} "
+              f"{total('late'):5} {sum(bool(r['silent']) for r in runs):8} {total('slips'):6} "
+              f"{total('misframed'):10} {total('burst_bits'):6} {total('unaligned_bits'):10} "
+              f"{total('defect_silent'):10}")
+
+    failed = [r for r in results if r["silent"] or r["late"]]
+    print(f"{len(results)} streams, {sum(bool(r['silent']) for r in results)} with a silent failure, "
+          f"{sum(r['late'] for r in results)} locked late or never at or above the operating point")
     for r in failed:
-        print(f"  {r['row']} {r['condition']} {r['snr']} dB seed {r['seed']}: slips {r['slips']}, "
+        print(f"  {r['row']} {r['condition']} {r['snr']} dB seed {r['seed']}: lock {r['lock']}, "
+              f"first unflagged {r['first_unflagged']}, slips {r['slips']}, "
               f"misframed {r['misframed']}, burst bits {r['burst_bits']}, "
               f"unaligned {r['unaligned_bits']}, in defect {r['defect_silent']}")
     return 1 if failed else 0
