@@ -329,7 +329,7 @@ No bit of these streams leaves wrong.
 .. table:: False defect flags on the slowest late streams, 26 dB, no defect in the channel
 
    ====  ======  ====  ===========  ================  ==============================
-   Row   Offset  Seed  First TRACK  Flagged bits       Runs up to the flag
+   Row   Offset  Seed  First TRACK  Flagged bits      Runs up to the flag
    ====  ======  ====  ===========  ================  ==============================
    CD1   +2 %    37    1,322        10,576 to 10,579  9T, 3T, 10T
    CD1   -2 %    37    838          10,580 to 10,583  9T, 3T, 10T
@@ -385,6 +385,7 @@ this release, so this page gives no figures for it. Nine more top-level tests un
 the model beat for beat with no slip and no unflagged wrong bit, and eight pass (locks at
 1,148 to 2,478 bits). ``top_lock_slow_short_CD8_35`` is the stream that lost lock above. It
 locks again at 7,109 bits and fails, and it is listed in ``dv/known_failures.txt``.
+
 Silent-failure sweep
 --------------------
 
@@ -421,10 +422,9 @@ full grid with one seed (360 streams) took 40 minutes with two workers on a shar
    PYTHONPATH=dv/model python3 dv/model/silent_sweep.py --size 1 --grid full --jobs 2 \
        --json build/sweep/silent_sweep_full.json
 
-The reduced grid with seeds 101 and 102 was not run to the end on this release.
-
-In the table a stream counts as unflagged when any of its output is unflagged, and judged
-when it runs at or above the operating point, where the lock target applies.
+In the tables a stream counts as unflagged when any of its output is unflagged, and as
+judged when it runs at or above the operating point, where the lock target applies. The
+silent column counts the streams that fail a rule other than the lock.
 
 .. table:: Silent-failure sweep, full grid, seed 100
 
@@ -450,80 +450,142 @@ operating point, 43 of 80 at +3 dB, 28 of 30 at +6 dB and 77 of 80 without noise
 119 late streams, 88 (69 at the operating point and 19 at +3 dB) never hold TRACK and
 stay erased to the end, the missed target of `Closed loop at the operating point`_, which
 ``top_op_lock_*`` and ``top_op_dropout_*`` already carry. The other 31 lock late or lose
-lock with some output unflagged. Each of them is a top-level test under ``make targets``,
-named ``top_sweep_<row>_<condition>_<step>_100`` after the ``gen_case.py`` scenario
-``sweep_<condition>_<step>`` (:doc:`model`, Test cases). All 31 matched the model beat for
+lock with some output unflagged. Each of them, and each of the 18 such streams of seeds 101
+and 102 on the reduced grid, is a top-level test under ``make targets``, named
+``top_sweep_<row>_<condition>_<step>_<seed>`` after the ``gen_case.py`` scenario
+``sweep_<condition>_<step>`` (:doc:`model`, Test cases). All 49 matched the model beat for
 beat on the RTL, and all fail their targets and are listed in ``dv/known_failures.txt``.
 Isolated detection errors are rare: BD2 with marks 10 % short at the operating point sends
 2 unflagged wrong bits, and no other stream sends any outside the failures below.
 
-Three streams fail the silent-failure rules, and none of them sends a wrong bit. We lined
-up each 256-bit window of their output with the transmitted bits on its own:
+``make targets-sweep SWEEP_SIZE=3 SWEEP_GRID=reduced`` (510 streams) was run as the full
+grid's seed-100 streams at the reduced grid's points and a run of seeds 101 and 102 alone
+(340 streams, 28 minutes with two workers), which together hold the same 510 streams:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/silent_sweep.py --size 2 --first-seed 101 \
+       --grid reduced --jobs 2 --json build/sweep/silent_sweep_reduced_101.json
+
+.. table:: Silent-failure sweep, reduced grid, seeds 100 to 102
+
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
+   Row   Streams  Unflagged  Judged  Within 4,000  Silent   Slips  Misframed  Burst bits  In defect
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
+   CD1   51       18         42      18            0        0      0          0           0
+   CD8   51       39         42      21            4        0      11         1,102       0
+   CD24  51       18         42      17            0        0      0          0           0
+   DVD1  51       18         42      18            0        0      0          0           0
+   DVD4  51       18         42      18            0        0      0          0           0
+   DVD8  51       18         42      18            0        0      0          0           0
+   BD1   51       21         42      19            0        0      0          0           0
+   BD2   51       22         42      17            0        0      0          0           0
+   BD4   51       17         42      15            0        0      0          0           0
+   ARC   51       13         42      13            0        0      0          0           0
+   ====  =======  =========  ======  ============  =======  =====  =========  ==========  =========
+
+On the reduced grid 174 of the 420 judged streams lock within 4,000 bits: 5 of 240 at the
+operating point, 79 of 90 at +6 dB and all 90 without noise. Of the 246 late streams 218
+never hold TRACK and stay erased. Four streams fail the silent-failure rules, all on CD8 at
+the operating point (seed 100 from +2 %, and seed 102 from +2 %, from -2 % and with the
+bright defect). Below the operating point no stream sends an unflagged bit, and no stream
+slips or sends an unflagged wrong bit inside a defect.
+
+Six streams fail the silent-failure rules (three of the full grid and three more of seed
+102), and none of them sends a wrong bit. We lined up each 256-bit window of their output
+with the transmitted bits on its own:
 
 - CD8 from +2 % at the operating point (``top_sweep_CD8_plus_0_100``) holds TRACK from bit
-  3,104 and loses it at 10,272. It locks again at 18,154,
-  and after the erased stretch between the two its output lines up 102 bits away from
-  where it did before. At that alignment every unflagged bit and every frame start
-  matches. ``silent_sweep.py`` and ``measure.py`` follow the alignment only within 48 bits
-  of the last one, so they count the 168 unflagged bits after the relock as wrong and 3
-  frames (2 with unflagged bits) as misframed.
+  3,104 and loses it at 10,272. It locks again at 18,154, and after the erased stretch
+  between the two its output lines up 102 bits away from where it did before. At that
+  alignment all 524 unflagged bits after the relock and every frame start match.
+  ``silent_sweep.py`` and ``measure.py`` follow the alignment only within 48 bits of the
+  last one, so they count 168 of those bits as wrong and 3 frames (2 with unflagged bits)
+  as misframed.
 - CD24 with the DC step at +3 dB (``top_sweep_CD24_dc_p3_100``) does the same. The step at
   bit 10,000 breaks lock at 10,362, the loop locks again at 16,618, and the output moves
-  by 120 bits over the erased stretch. The 694 bits that ``measure.py`` counts as wrong and
-  the 5 misframed frames all match at the new alignment.
+  by 120 bits over the erased stretch. The 694 bits that ``measure.py`` counts as wrong,
+  among 2,084 unflagged bits after the relock, and the 5 misframed frames all match at the
+  new alignment.
 - CD1 at zero offset at +3 dB (``top_sweep_CD1_zero_p3_100``) holds TRACK from 4,275 to
   7,347 and from 14,527 to 15,295 and ends in FREQ_ACQ. Its 2 frames off a transmitted
   frame start both close with ``frame_error``, and the 28 bits the sweep counts in a burst
   are in those packets. ``measure.py`` finds no unflagged wrong bit.
+- CD8 from -2 % at the operating point with seed 102 (``top_sweep_CD8_minus_0_102``) is
+  the CD8 case again. TRACK from 2,661 is lost at 6,245, the loop locks again at 15,934,
+  and the output moves by 271 bits over the erased stretch. The 934 bits counted as wrong
+  and the 6 misframed frames (5 with unflagged bits) all match at the new alignment.
+- CD8 from +2 % and with the bright defect at the operating point with seed 102
+  (``top_sweep_CD8_plus_0_102`` and ``top_sweep_CD8_bright_0_102``) hold their first TRACK
+  only from 2,920 to 3,432, and the framer starts one frame there off a transmitted frame
+  start (bits 2,983 and 2,987). Every bit of that frame is erased. They lock again at
+  16,522 and 14,170.
 
 The late streams fall into a few kinds (figures from the top-level tests):
 
-.. table:: Late streams of the sweep that send output, seed 100
+.. table:: Late streams of the sweeps that send output
 
-   ====  =============  ========  ======  ===============  ================================================
-   Row   Stream         Step      Lock    First unflagged  TRACK (bits)
-   ====  =============  ========  ======  ===============  ================================================
-   CD1   +2 %           +3 dB     none    none             15,782 to 19,110
-   CD1   -2 %           +3 dB     none    none             1,665 to 10,369, 11,585 to 13,633, 15,779 to 19,107
-   CD1   DC step        +3 dB     none    none             12,253 to 14,045
-   CD8   offset 0       0 dB      none    none             4,023 to 11,191
-   CD8   marks long     0 dB      13,688  none             2,848 to 10,272, from 13,688
-   CD8   marks short    0 dB      4,282   7,170            from 4,282
-   CD8   DC step        0 dB      none    none             3,104 to 10,272
-   CD24  marks short    +3 dB     5,791   7,003            from 5,791
-   DVD1  -2 %           +3 dB     4,506   7,098            1,142 to 1,910, from 4,506
-   DVD4  marks short    +3 dB     5,030   7,618            from 5,030
-   DVD8  dropout        +3 dB     15,452  17,514           6,268 to 6,524, from 15,452
-   DVD8  bright defect  +3 dB     15,710  17,514           6,268 to 6,524, from 15,710
-   BD1   marks long     0 dB      12,471  15,009           from 12,471
-   BD2   +2 %           +3 dB     6,000   9,213            from 6,000
-   BD2   -2 %           +3 dB     4,324   7,281            from 4,324
-   BD2   -2 %           +6 dB     4,331   7,281            from 4,331
-   BD2   marks long     0 dB      15,655  18,873           from 15,655
-   BD2   marks short    0 dB      12,811  15,009           from 12,811
-   BD2   DC step        +3 dB     6,000   10,800           from 6,000
-   BD2   dropout        +3 dB     6,000   9,213            from 6,000
-   BD2   bright defect  +3 dB     6,000   9,213            from 6,000
-   BD2   marks long     no noise  4,070   7,281            from 4,070
-   BD4   offset 0       +6 dB     6,273   9,213            from 6,273
-   BD4   dropout        +3 dB     12,737  16,893           1,672 to 10,816, from 12,737
-   BD4   bright defect  +3 dB     15,671  18,873           1,672 to 10,816, from 15,671
-   ARC   DC step        +3 dB     none    none             3,824 to 10,224
-   ARC   marks long     no noise  5,015   7,281            from 5,015
-   ARC   DC step        no noise  none    none             2,822 to 10,246
-   ====  =============  ========  ======  ===============  ================================================
+   ====  =============  ========  ====  ======  ===============  ================================================
+   Row   Stream         Step      Seed  Lock    First unflagged  TRACK (bits)
+   ====  =============  ========  ====  ======  ===============  ================================================
+   CD1   +2 %           +3 dB     100   none    none             15,782 to 19,110
+   CD1   -2 %           +3 dB     100   none    none             1,665 to 10,369, 11,585 to 13,633, 15,779 to 19,107
+   CD1   DC step        +3 dB     100   none    none             12,253 to 14,045
+   CD8   offset 0       0 dB      100   none    none             4,023 to 11,191
+   CD8   marks long     0 dB      100   13,688  none             2,848 to 10,272, from 13,688
+   CD8   marks short    0 dB      100   4,282   7,170            from 4,282
+   CD8   DC step        0 dB      100   none    none             3,104 to 10,272
+   CD8   offset 0       0 dB      101   4,688   none             from 4,688
+   CD8   +2 %           0 dB      101   16,372  17,540           1,924 to 13,444, from 16,372
+   CD8   -2 %           0 dB      101   none    none             3,692 to 10,860
+   CD8   marks long     0 dB      101   none    none             2,256 to 10,448
+   CD8   marks short    0 dB      101   14,089  none             1,849 to 13,369, from 14,089
+   CD8   DC step        0 dB      101   16,372  17,540           1,924 to 13,444, from 16,372
+   CD8   dropout        0 dB      101   none    none             1,924 to 10,820
+   CD8   bright defect  0 dB      101   none    none             1,924 to 10,816
+   CD8   marks long     0 dB      102   6,782   16,054           from 6,782
+   CD8   marks short    0 dB      102   none    none             2,076 to 15,900
+   CD24  marks short    +3 dB     100   5,791   7,003            from 5,791
+   CD24  -2 %           +6 dB     101   4,358   4,902            from 4,358
+   DVD1  -2 %           +3 dB     100   4,506   7,098            1,142 to 1,910, from 4,506
+   DVD4  marks short    +3 dB     100   5,030   7,618            from 5,030
+   DVD8  dropout        +3 dB     100   15,452  17,514           6,268 to 6,524, from 15,452
+   DVD8  bright defect  +3 dB     100   15,710  17,514           6,268 to 6,524, from 15,710
+   BD1   marks long     0 dB      100   12,471  15,009           from 12,471
+   BD1   -2 %           +6 dB     101   4,860   8,338            from 4,860
+   BD2   +2 %           +3 dB     100   6,000   9,213            from 6,000
+   BD2   -2 %           +3 dB     100   4,324   7,281            from 4,324
+   BD2   -2 %           +6 dB     100   4,331   7,281            from 4,331
+   BD2   marks long     0 dB      100   15,655  18,873           from 15,655
+   BD2   marks short    0 dB      100   12,811  15,009           from 12,811
+   BD2   DC step        +3 dB     100   6,000   10,800           from 6,000
+   BD2   dropout        +3 dB     100   6,000   9,213            from 6,000
+   BD2   bright defect  +3 dB     100   6,000   9,213            from 6,000
+   BD2   marks long     no noise  100   4,070   7,281            from 4,070
+   BD2   +2 %           0 dB      102   11,172  14,388           from 11,172
+   BD2   marks long     0 dB      102   9,241   15,993           from 9,241
+   BD4   offset 0       +6 dB     100   6,273   9,213            from 6,273
+   BD4   dropout        +3 dB     100   12,737  16,893           1,672 to 10,816, from 12,737
+   BD4   bright defect  +3 dB     100   15,671  18,873           1,672 to 10,816, from 15,671
+   BD4   offset 0       +6 dB     102   11,222  14,388           from 11,222
+   ARC   DC step        +3 dB     100   none    none             3,824 to 10,224
+   ARC   marks long     no noise  100   5,015   7,281            from 5,015
+   ARC   DC step        no noise  100   none    none             2,822 to 10,246
+   ====  =============  ========  ====  ======  ===============  ================================================
 
 On the d = 2 rows at the operating point and +3 dB the loop loses a TRACK it held for
-several thousand bits (CD8 at 10,272, CD1 at 10,369) and relocks late or not at all. On the
-BD rows and the archive row the loop stays in FREQ_ACQ or PHASE_ACQ past 4,000 bits with
-marks 10 % long or short, even without noise on BD2 (4,070 bits) and ARC (5,015), from
--2 % on BD2 even at +6 dB (4,331), and at zero offset on BD4 at +6 dB (6,273). The DC
-step breaks lock on CD24 at +3 dB (at 10,362) and on the archive row at +3 dB and without
-noise (at 10,224 and 10,246), which does not lock again within the stream. On BD4 at
-+3 dB the loop coasts through the dropout and the bright defect in HOLD, returns to TRACK
-and loses it at 10,816, and output resumes 4,509 and 8,373 bits after the defect against
-300 for the defect target. DVD8 at +3 dB had already lost lock when the defect came
-(TRACK from 6,268 to 6,524) and locks at 15,452 and 15,710.
+several thousand bits (CD8 at 10,272 to 15,900, CD1 at 10,369) and relocks late or not at
+all. The BD rows, the archive row and CD24 stay in FREQ_ACQ or PHASE_ACQ past 4,000 bits on
+some streams: with marks 10 % long or short, even without noise on BD2 (4,070 bits) and ARC
+(5,015), from -2 % at +6 dB on BD2, BD1 and CD24 (4,331, 4,860 and 4,358), and at zero
+offset on BD4 at +6 dB (6,273 and 11,222). The DC step breaks lock on CD24 at +3 dB (at
+10,362) and on the archive row at +3 dB and without noise (at 10,224 and 10,246), which
+does not lock again within the stream. On BD4 at +3 dB the loop coasts through the dropout
+and the bright defect in HOLD, returns to TRACK and loses it at 10,816, and output resumes
+4,509 and 8,373 bits after the defect against 300 for the defect target. On CD8 at the
+operating point with seed 101 the loop loses lock just after the dropout and the bright
+defect (10,820 and 10,816) and no output resumes. DVD8 at +3 dB had already lost lock when
+the defect came (TRACK from 6,268 to 6,524) and locks at 15,452 and 15,710.
 
 Streams run again by name
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -549,7 +549,7 @@ $(eval $(call top_measured_test,top_op_dropout_DVD8,DVD8,op_dropout,114,20000,))
 $(eval $(call top_measured_test,top_op_dropout_BD4,BD4,op_dropout,115,20000,))
 $(eval $(call top_measured_test,top_op_dropout_ARC,ARC,op_dropout,116,20000,))
 
-# Streams of make targets-sweep (seed 100) that fail it and leave some output unflagged
+# Streams of make targets-sweep that fail it, as sweep_<condition>_<step> cases
 $(eval $(call top_measured_test,top_sweep_CD1_zero_p3_100,CD1,sweep_zero_p3,100,20000,,SWEEP_TESTS))
 $(eval $(call top_measured_test,top_sweep_CD1_plus_p3_100,CD1,sweep_plus_p3,100,20000,,SWEEP_TESTS))
 $(eval $(call top_measured_test,top_sweep_CD1_minus_p3_100,CD1,sweep_minus_p3,100,20000,,SWEEP_TESTS))
@@ -581,6 +581,24 @@ $(eval $(call top_measured_test,top_sweep_BD4_bright_p3_100,BD4,sweep_bright_p3,
 $(eval $(call top_measured_test,top_sweep_ARC_dc_p3_100,ARC,sweep_dc_p3,100,20000,,SWEEP_TESTS))
 $(eval $(call top_measured_test,top_sweep_ARC_long_clean_100,ARC,sweep_long_clean,100,20000,,SWEEP_TESTS))
 $(eval $(call top_measured_test,top_sweep_ARC_dc_clean_100,ARC,sweep_dc_clean,100,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_zero_0_101,CD8,sweep_zero_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_plus_0_101,CD8,sweep_plus_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_plus_0_102,CD8,sweep_plus_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_minus_0_101,CD8,sweep_minus_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_minus_0_102,CD8,sweep_minus_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_long_0_101,CD8,sweep_long_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_long_0_102,CD8,sweep_long_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_short_0_101,CD8,sweep_short_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_short_0_102,CD8,sweep_short_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_dc_0_101,CD8,sweep_dc_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_dropout_0_101,CD8,sweep_dropout_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_bright_0_101,CD8,sweep_bright_0,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD8_bright_0_102,CD8,sweep_bright_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_CD24_minus_p6_101,CD24,sweep_minus_p6,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_BD1_minus_p6_101,BD1,sweep_minus_p6,101,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_BD2_plus_0_102,BD2,sweep_plus_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_BD2_long_0_102,BD2,sweep_long_0,102,20000,,SWEEP_TESTS))
+$(eval $(call top_measured_test,top_sweep_BD4_zero_p6_102,BD4,sweep_zero_p6,102,20000,,SWEEP_TESTS))
 targets: $(addprefix test-,$(SWEEP_TESTS))
 
 # Lock-quality faults with either detector: the archive baseline frozen 20 units off after
