@@ -377,9 +377,49 @@ Timing loop without the re-inits
 
 ``make targets-lock-seeds-no-reinit`` runs the same streams with the check's re-inits
 dropped (``lock_seeds.py --no-reinit``). The check still judges its windows and erases, so
-the first unflagged bit shows when it would first let bits through. It was not run on
-this release, so this page gives no figures for it. Nine more top-level tests under
-``make targets`` take streams that it picked as the slowest of their row and sign
+the first unflagged bit shows when it would first let bits through. Its 200 streams took
+14 minutes 17 seconds with three workers:
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 dv/model/lock_seeds.py --seeds 30 31 32 33 34 35 36 37 38 39 \
+       --no-reinit --jobs 3 --json build/sweep/lock_seeds_no_reinit.json
+
+Here 156 of the 200 streams lock within 4,000 bits, and no stream slips, sends an unflagged
+wrong bit or misframes a frame. Only the three streams that lost lock above differ. They
+lose their first TRACK here too, but without the re-inits the loop locks again at 3,535
+bits (CD8 at -2 %, seed 35), 1,714 (CD24 at -2 %, seed 38) and 2,468 (ARC at +2 %, seed
+39), with the first unflagged bit at 2,434, 2,516 and 7,684. The other 44 late streams are
+the same as with the re-inits, with the same figures, held by the false defect flags.
+
+.. table:: Bits to lock without the check's re-inits, ``make targets-lock-seeds-no-reinit``
+
+   ====  ======  ============  ======  ===============  ===============  =========
+   Row   Offset  Within 4,000  Median  Worst (seed)     First unflagged  Lost lock
+   ====  ======  ============  ======  ===============  ===============  =========
+   CD1   +2 %    9             847     10,634 (37)      1,877            0
+   CD1   -2 %    7             1,009   10,634 (37)      1,877            0
+   CD8   +2 %    7             1,023   none (30)        1,847            0
+   CD8   -2 %    5             4,722   11,917 (34)      1,823            1
+   CD24  +2 %    8             655     18,796 (31)      1,509            0
+   CD24  -2 %    6             1,746   17,085 (31)      2,097            1
+   DVD1  +2 %    7             1,210   13,053 (32)      2,797            0
+   DVD1  -2 %    6             1,340   17,178 (39)      2,942            0
+   DVD4  +2 %    4             6,814   19,631 (30)      3,154            0
+   DVD4  -2 %    7             1,202   16,891 (32)      4,285            0
+   DVD8  +2 %    5             2,792   16,891 (32)      2,797            0
+   DVD8  -2 %    8             1,068   17,066 (30)      3,154            0
+   BD1   +2 %    10            753     1,098 (30)       4,082            0
+   BD1   -2 %    10            882     1,354 (35)       4,077            0
+   BD2   +2 %    10            885     1,975 (30)       4,082            0
+   BD2   -2 %    10            1,118   1,474 (37)       4,185            0
+   BD4   +2 %    10            1,092   1,148 (39)       3,820            0
+   BD4   -2 %    10            1,068   1,627 (34)       4,000            0
+   ARC   +2 %    8             1,780   17,019 (35)      4,077            1
+   ARC   -2 %    9             1,814   17,018 (35)      6,009            0
+   ====  ======  ============  ======  ===============  ===============  =========
+
+Nine more streams of these rows and seeds run as top-level tests under ``make targets``
 (``top_lock_slow_short_CD1_32`` or ``top_lock_short_DVD8_36``, for example), next to
 ``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33`` in CI. On the RTL all nine matched
 the model beat for beat with no slip and no unflagged wrong bit, and eight pass (locks at
@@ -637,5 +677,6 @@ three curves and both asymmetry sweeps), ``make targets-lock-seeds``, ``make
 targets-lock-seeds-no-reinit`` and ``make targets-sweep``. The DVD8 curve took about 16
 minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
 worker processes unless told otherwise (``--jobs``). On this release ``make
-targets-lock-seeds`` fails on the 47 streams that lock after 4,000 bits by its rule, and
-``make targets-sweep`` on the 119 streams that miss a rule above.
+targets-lock-seeds`` fails on the 47 streams that lock after 4,000 bits by its rule, ``make
+targets-lock-seeds-no-reinit`` on 44, and ``make targets-sweep`` on the 119 streams of the
+full grid that miss a rule above (246 of the reduced grid with three seeds).

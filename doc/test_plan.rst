@@ -717,8 +717,7 @@ Run                      Bits       Tests
 ``make targets``         1,000,000  ``top_lock_<row>_full`` and ``top_lock_slow_<row>_full`` for
                                     every row of the rate table, seed 30
 ``make targets``         20,000     the slowest seed of every row and sign in ``make
-                                    targets-lock-seeds`` and in ``make
-                                    targets-lock-seeds-no-reinit``:
+                                    targets-lock-seeds`` and nine more of its streams:
                                     ``top_lock_short_<row>_<seed>`` and
                                     ``top_lock_slow_short_<row>_<seed>``, 28 tests
 ``make targets``         20,000     every stream of ``make targets-sweep`` that fails it:

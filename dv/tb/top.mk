@@ -259,8 +259,8 @@ $(eval $(call top_measured_test,top_lock_short_BD2_30,BD2,lock,30,20000,))
 $(eval $(call top_measured_test,top_lock_short_BD4_35,BD4,lock,35,20000,))
 $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
 
-# The slowest seed of every other row and sign in make targets-lock-seeds-no-reinit, run under
-# make targets
+# Streams of make targets-lock-seeds under make targets: the slowest seed of every row and
+# sign, and nine more
 $(eval $(call top_measured_test,top_lock_short_CD1_37,CD1,lock,37,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_slow_short_CD1_32,CD1,lock_slow,32,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_short_CD8_37,CD8,lock,37,20000,,LOCK_WORST_TESTS))
@@ -279,9 +279,6 @@ $(eval $(call top_measured_test,top_lock_slow_short_BD2_37,BD2,lock_slow,37,2000
 $(eval $(call top_measured_test,top_lock_short_BD4_39,BD4,lock,39,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_slow_short_BD4_34,BD4,lock_slow,34,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_slow_short_ARC_35,ARC,lock_slow,35,20000,,LOCK_WORST_TESTS))
-
-# The slowest seed of every row and sign in make targets-lock-seeds, with the check's
-# re-inits, where it is not one of the streams above
 $(eval $(call top_measured_test,top_lock_slow_short_CD1_37,CD1,lock_slow,37,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_short_CD8_30,CD8,lock,30,20000,,LOCK_WORST_TESTS))
 $(eval $(call top_measured_test,top_lock_slow_short_CD8_34,CD8,lock_slow,34,20000,,LOCK_WORST_TESTS))
