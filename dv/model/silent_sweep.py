@@ -154,7 +154,7 @@ def main():
     for row in dict.fromkeys(r["row"] for r in results):
         runs = [r for r in results if r["row"] == row]
         total = lambda key: sum(r[key] for r in runs)
-        print(f"{row:5} {len(runs):8} {sum(r['first_unflagged'] is not None for r in runs):10} "
+        print(f"{row:5} {len(runs):8} {sum(r['erased'] < 1.0 for r in runs):10} "
               f"{sum(r['snr'] is None or r['snr'] >= operating_point(row) - 1e-9 for r in runs):7} "
               f"{total('late'):5} {sum(bool(r['silent']) for r in runs):8} {total('slips'):6} "
               f"{total('misframed'):10} {total('burst_bits'):6} {total('unaligned_bits'):10} "
