@@ -83,8 +83,11 @@ Detector paths
 The bit word from the interpolator feeds the defect detector directly and the asymmetry
 unit, which sends out two words in step: the baseline-corrected word (``bit_word_t``) for
 the adaptive equalizer, and the limited word (the limit equalizer's output or its bypass)
-for the threshold detector. The threshold detector's undelayed decision word drives the
-timing loop, the baseline loop and the equalizer's reference. Its delayed copy and the
+for the threshold detector. The threshold detector's undelayed decision word
+(``decision_word_t``) carries the raw and corrected bits, their samples and the
+zero-crossing value ahead of each bit, already selected by target (:doc:`units/detect`,
+Zero crossings). It drives the timing loop, the baseline loop, the lock-quality check and
+the equalizer's reference, and none of them forms a crossing of its own. Its delayed copy and the
 Viterbi detector's output reach the detector select in the same clock for the same word,
 because the equalizer and the Viterbi detector together take exactly as long as the
 threshold delay line (``VIT_PATH_WORDS`` and ``VIT_PATH_CLOCKS`` in ``sw_pkg``). The

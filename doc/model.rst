@@ -236,8 +236,10 @@ sign-extended.
        ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``, ``period(clock)``
      - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``, and ``corners``
    * - ``detect.Detect``
-     - ``push(clock, BitWord)``, ``delay(clock, DecisionWord, lock_state)``
-     - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
+     - ``push(clock, BitWord)``, ``crossings(DecisionWord)``,
+       ``delay(clock, DecisionWord, lock_state)``
+     - ``DecisionWord`` list from ``push``, the word as it leaves on ``decision_o`` from
+       ``crossings``, ``DetectWord`` list from ``delay``
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
        ``frame_lost(clock)``, ``restart(clock)``, ``lock_state(clock)``,
@@ -387,8 +389,10 @@ Between the interpolator and the framer the model follows the detector paths of
 :doc:`datapath`, and every unit runs whatever the mode entry selects, as in the RTL. The
 interpolator's word goes to the defect detector and to the asymmetry unit. The limited
 word feeds the threshold detector, and the corrected word the adaptive equalizer, whose
-output feeds the Viterbi detector. The undelayed decision word goes to the timing loop,
-the baseline loop and the equalizer's reference, and its delayed copy meets the Viterbi
+output feeds the Viterbi detector. The undelayed decision word takes its crossings in the
+clock in which it leaves (``Detect.crossings``, after the loads of that clock), and then
+goes to the timing loop, the baseline loop, the lock-quality check and the equalizer's
+reference, and its delayed copy meets the Viterbi
 word of the same index at the detector select. The model stops with an error when the two
 do not meet in one clock. The select's word then passes the defect detector's marking
 stage to the framer. The defect state and ``ADAPT_CTRL`` are kept as levels over clocks,
@@ -760,8 +764,8 @@ Where a page is silent or two pages differ, the model chooses as follows.
 16. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
     working copy has both shifts zero. The model clears A from the clock after the copy
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
-    The lane-3 bit and mid-point of the crossing term are taken from every valid decision
-    word, frozen or not and whatever the shifts, because the page counts the transition
+    The lane-3 bit of the crossing term is taken from every valid decision word, frozen
+    or not and whatever the shifts, because the page counts the transition
     into lane 0 whenever an earlier decision word has arrived. The crossing term's TRACK
     is the state on ``lock_state_o`` in the decision word's clock, which follows the word
     two clocks behind, so the word that takes the loop into TRACK and the word one clock

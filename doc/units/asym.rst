@@ -48,7 +48,7 @@ Ports
    * - ``cfg_active_i``
      - in
      - ``mode_cfg_t``
-     - active mode entry, fields ``asym``, ``detect.target`` and ``detect.limit_eq_bypass``
+     - active mode entry, fields ``asym`` and ``detect.limit_eq_bypass``
    * - ``cfg_pending_i``
      - in
      - ``mode_cfg_t``
@@ -72,8 +72,8 @@ Ports
    * - ``decision_i``
      - in
      - ``decision_word_t``
-     - undelayed decision word of the threshold detector, ``valid``, ``index``, ``bits``,
-       ``sample`` and ``midpoint`` are used
+     - undelayed decision word of the threshold detector, ``valid``, ``index``, ``bits``
+       and ``crossing`` are used
    * - ``reinit_i``
      - in
      - ``adapt_reinit_t``
@@ -184,10 +184,15 @@ and HOLD_EXPIRED when no freeze stops the loop, as in PHASE_ACQ and TRACK.
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
 counts only when such a word has arrived since ``rst_ni`` or the last soft reset. Every
-valid decision word records its lane-3 bit and mid-point for the next one, also when the
-loop is frozen, off or outside TRACK. The z of a transition is selected by the target as
-in the timing loop's table, but the timing loop's blank words play no part here. The
-target is the working copy's, in the clock in which the decision word arrives. The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
+valid decision word records its lane-3 bit for the next one, also when the loop is
+frozen, off or outside TRACK. The z of a transition into lane i is ``crossing[i]`` of the
+decision word, which the threshold detector has already taken on the target of the entry
+that the word belongs to (:doc:`detect`, Zero crossings), so the timing loop's phase
+detector sees the same value. The timing loop's blank words play no part here. Note that
+the unit's own working copy changes at a frame-boundary switch when the tagged bit word
+arrives, about three decision words ahead of the tagged decision word. The crossings of
+those words still follow the old target, while their step already uses the new shifts.
+The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
 -2^25 and 2^25 - 1, so the baseline stays within -512 to 511.
 
 For example, with s = 4 and bits 1101, q = 2 and the digital-sum term adds 8192, an
@@ -567,15 +572,15 @@ The RTL carries these concurrent assertions:
 - a re-init request applies only while one is pending, and at most once;
 - the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
 - the digital-sum term is 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
-- the lane-3 history holds the bit and mid-point of the last valid decision word and is
-  clear after a soft reset;
+- the lane-3 history holds the bit of the last valid decision word and is clear after a
+  soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
 and the restart among them, and shows the first four and the history by k-induction
-(unbounded, depth 4, bitwuzla). It also keeps its own lane-3 history and its own restart
-state (skipping, restart index and R), forms both terms lane by lane for either target with
-the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the current
+(unbounded, depth 4, bitwuzla). It also keeps its own lane-3 bit and its own restart
+state (skipping, restart index and R), forms both terms lane by lane from free crossing
+values with the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the current
 phase, and shows that every unfrozen
 step of a counted decision word is exactly their saturated sum, that a restart loads
 exactly M * 2^16, and that a mode with both shifts at 0 ignores it. Outside TRACK it shows
@@ -598,7 +603,8 @@ drives every port from them, ``lock_state_i`` included. The lock state is TRACK 
 case sets another one or a new random state in every clock. The generator closes the loop
 as the top level does. It slices the limited output at zero, on
 the samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and returns the decisions
-with their samples and mid-points 2 words plus 2 clocks later. Its signal is a DC-free
+2 words plus 2 clocks later with their samples and the crossings the detector sends, on
+the target each word was limited with. Its signal is a DC-free
 d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1) where the case asks for it, with
 asymmetry applied as a different gain for marks and spaces. It carries its own
 implementation of this page, replays every clock through the project model
@@ -608,7 +614,7 @@ sets ``CROSS_SHIFT`` is replayed only when the project model decodes that field,
 generator prints a line when it skips the replay. In the same way a case that leaves TRACK
 is replayed only when the project model takes the lock state with the decision word, and a
 case that sends re-init requests only when the project model has the re-init, which it does
-not yet. The mid-point input is a slow random walk, or a fixed value where the case sets
+not yet. The envelope mid-point input is a slow random walk, or a fixed value where the case sets
 one. A case can also ask that the baseline stays exactly where it is over a number of bits,
 or within a band over a stretch of bits.
 

@@ -3,8 +3,9 @@ Threshold detector and RLL corrector
 
 The threshold detector slices each bit word into NRZ decisions, repairs the decisions
 that break the code's minimum run length, and hands the result to two users. The timing
-loop gets the decisions with their samples and mid-points as soon as they are final. The
-framer gets the corrected bits with erasure flags through a word-gated delay line, so
+loop gets the decisions with their samples and the zero-crossing value ahead of every bit
+as soon as they are final, and the asymmetry unit, the equalizer and the lock-quality check
+read the same words. The framer gets the corrected bits with erasure flags through a word-gated delay line, so
 they arrive exactly when the Viterbi path would deliver the same bits and the detector
 select at the framer input stays a plain multiplexer.
 
@@ -29,7 +30,8 @@ Port                   Dir  Type                 Meaning
 ``cfg_pending_i``      in   ``mode_cfg_t``       pending mode entry, same fields
 ``bit_word_i``         in   ``bit_word_t``       limited word from the asymmetry unit
 ``lock_state_i``       in   ``lock_state_e``     timing loop state, used for the erasure flags
-``decision_o``         out  ``decision_word_t``  final decisions for the timing loop
+``decision_o``         out  ``decision_word_t``  final decisions and zero crossings for the
+                                                 timing loop and the adaptive loops
 ``detect_o``           out  ``detect_word_t``    corrected bits and erasures for the framer
 ``rll_corrections_o``  out  3                    number of bits flipped in the word on
                                                  ``decision_o`` (0 when it is not valid)
@@ -70,10 +72,9 @@ The raw decision is ``raw[n] = s(v[n])``. For example, with PR(a,b,b,a) and samp
 y = (40, -6, -30, 12), m[0] = 17 and m[1] = -18, so raw[0] = 1 and raw[1] = 0. The value
 between them is y[1] = -6.
 
-The timing loop uses the same convention. For two differing decisions at n and n + 1 its
-phase error is z[n], which is ``midpoint[n]`` in the decision word for PR(a,b,a) and the
-``sample`` of bit n + 1 for PR(a,b,b,a). When bit n is in lane 3, the value for
-PR(a,b,b,a) is lane 0 of the next valid word.
+The timing loop, the baseline loop and the lock-quality check use the same convention.
+For two differing decisions at n and n + 1 they take z[n], which the decision word that
+holds bit n + 1 carries (see `Zero crossings`_).
 
 RLL correction
 --------------
@@ -169,6 +170,44 @@ Each rule uses the fields of one bit: the slice of bit n uses the target of bit 
 pair (n, n+1) uses the target and ``rll_enable`` of bit n + 1, and the rule-B step of
 bit n uses d and ``rll_enable`` of bit n.
 
+Zero crossings
+--------------
+
+Every decision word carries the zero-crossing value ahead of each of its bits, so that its
+users need neither the mid-points nor the target. Lane i of the word that holds bit n
+carries z[n - 1], the value between bit n - 1 and bit n:
+
+===========  ==================================================================
+Target       ``crossing[i]``
+===========  ==================================================================
+PR(a,b,a)    m[n - 1], the mid-point of lane i - 1, or for lane 0 the mid-point
+             of lane 3 of the previous valid decision word
+PR(a,b,b,a)  y[n], the same value as ``sample[i]``
+===========  ==================================================================
+
+So on PR(a,b,a) the value between lane 3 of word k and lane 0 of word k + 1 travels in
+word k + 1, one word after the samples it is formed from. The unit keeps the lane-3
+mid-point of the last valid word on ``decision_o`` for it. After ``rst_ni`` or a soft
+reset that register is 0, so the first word after a reset carries 0 in lane 0 on
+PR(a,b,a). Its users count no transition into lane 0 of that word, because they have no
+bit before it.
+
+The target of the crossings is the target of the entry that the word belongs to, taken
+as a whole word. The unit keeps a decision-side copy of ``target`` for it, which loads the
+active entry in a clock with ``load_active``, and the pending entry in a clock with
+``switch_now`` or with a valid word carrying ``tag.active`` on ``decision_o``. The copy
+applies from the word on ``decision_o`` in that clock on, and it is PR(a,b,a) after a
+reset. It loads exactly as the timing loop's working copy does, so the two agree on every
+word that the loop measures. It differs from the targets the bits were sliced with in
+two places: in the tagged word, whose lanes before bit B were sliced on the old target,
+and in the words still in the unit at a command switch. The timing loop measures neither
+(the tagged word is blank there, and a command switch restarts it), and a rule-A pair
+always takes z from the slicing target of its second bit.
+
+For example, with PR(a,b,a), the first word after a reset with y = (10, 30, -10, 50) and
+the next word with y[0] = -70, the first word carries ``crossing`` = (0, 20, 10, 20). Its
+lane-3 mid-point is (50 - 70) >>> 1 = -10, so the next word carries -10 in lane 0.
+
 Outputs and erasures
 --------------------
 
@@ -181,11 +220,15 @@ Field of ``decision_o``           Value for the bit in lane i
 ================================  ==============================
 ``index``, ``defect``, ``tag``    as in the bit word
 ``sample[i]``                     y[n]
-``midpoint[i]``                   m[n]
+``crossing[i]``                   z[n - 1] (see `Zero crossings`_)
 ``raw[i]``                        raw[n]
 ``bits[i]``                       corrected bit
 ``corrected[i]``                  ``raw[i] xor bits[i]``
 ================================  ==============================
+
+Every field of ``decision_o`` is a register except ``crossing``, which is selected in the
+clock of the word from the registered mid-points and samples by the decision-side copy,
+so a load in that clock already applies to it.
 
 The word for the framer is formed in the clock in which the word is on ``decision_o``::
 
@@ -218,8 +261,9 @@ Reset
 -----
 
 ``rst_ni`` and ``soft_rst_i`` return every register to its reset state: the working copy
-is PR(a,b,a), d = 1 and ``rll_enable`` = 0, the pipeline and the delay line are empty,
-and the next bit is fresh. Words presented while ``soft_rst_i`` is high are ignored.
+is PR(a,b,a), d = 1 and ``rll_enable`` = 0, the decision-side copy is PR(a,b,a), the
+lane-3 mid-point is 0, the pipeline and the delay line are empty, and the next bit is
+fresh. Words presented while ``soft_rst_i`` is high are ignored.
 Words already in the pipeline or delay line are dropped and never appear at an output.
 Note that the outputs are registers, so a word already on ``decision_o`` or ``detect_o``
 in the clock in which ``soft_rst_i`` is high is still presented in that clock. A word on
@@ -236,6 +280,12 @@ also holds word k - 1, which is still pending. Word k - 1 is then final and is
 registered on ``decision_o``. The left neighbour of bit n can only be bit n - 2 or
 bit n - 3, so the eight magnitude comparisons the walk can need are formed in parallel
 ahead of it, and the four-step walk itself is only selection logic.
+
+``sw_detect_runs`` registers the PR(a,b,a) crossings with the word, the mid-points of
+lanes 0 to 2 and the lane-3 mid-point of the word before, and keeps the lane-3 mid-point of
+every word it registers as valid. ``sw_detect`` keeps the decision-side copy and replaces
+the crossings by the samples on PR(a,b,b,a). That select is the only logic between the
+registers and the users of ``decision_o``.
 
 Verification
 ------------

@@ -78,8 +78,8 @@ Ports
    * - ``decision_i``
      - in
      - ``decision_word_t``
-     - threshold decision words as the timing loop receives them, ``valid``, ``bits``,
-       ``sample``, ``midpoint`` and ``tag`` are used
+     - threshold decision words as the timing loop receives them, ``valid``, ``bits`` and
+       ``crossing`` are used
    * - ``residual_i``
      - in
      - ``timing_residual_t``
@@ -216,11 +216,10 @@ The check takes the zero-crossing values of every decision word as the baseline 
 crossing term takes them (:doc:`asym`), without the sign of the direction. Lane i has a
 transition when its bit of ``bits`` differs from the bit before it, which for lane 0 is
 lane 3 of the previous valid decision word. After a reset the first word has no
-transition into lane 0. The value of a transition is ``sample[i]`` on PR(a,b,b,a) and the
-mid-point before it on PR(a,b,a), ``midpoint[i-1]``, or for lane 0 ``midpoint[3]`` of the
-previous valid decision word. The target is that of the check's decision-side copy, which
-loads the active entry at ``load_active``, the pending entry at ``switch_now`` and the
-pending entry at a decision word with ``tag.active``, each for that word on.
+transition into lane 0. The value of a transition into lane i is ``crossing[i]`` of the
+word, the sample on PR(a,b,b,a) and the mid-point before the bit on PR(a,b,a), which the
+threshold detector selects on the target of the entry that the word belongs to
+(:doc:`detect`, Zero crossings).
 
 Used lanes
 ~~~~~~~~~~
@@ -1005,9 +1004,8 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 0
      - 0
    * - ``crossing``
-     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off on
-       PR(a,b,b,a) samples and -20 off on PR(a,b,a) mid-points, partly and fully erased
-       lanes
+     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off with
+       PR(a,b,b,a) selected and -20 off with PR(a,b,a), partly and fully erased lanes
      - 490
      - 31
      - 23

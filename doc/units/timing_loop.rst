@@ -46,7 +46,7 @@ Ports
    * - ``cfg_active_i``
      - in
      - ``mode_cfg_t``
-     - active entry, fields ``tl``, ``detect.target`` and ``framer.frame_len``
+     - active entry, fields ``tl`` and ``framer.frame_len``
    * - ``cfg_pending_i``
      - in
      - ``mode_cfg_t``
@@ -170,9 +170,6 @@ works from a working copy of the fields below.
      - 16
      - bits of acquisition without an accepted stage-2 distance before a restart, at
        least ``ACQ_TIMEOUT_MIN``
-   * - ``detect.target``
-     - 1
-     - selects the phase detector convention
    * - ``framer.frame_len``
      - 16
      - nominal distance between syncs, in bits
@@ -215,17 +212,12 @@ Phase detector
 
 The phase detector uses the corrected bits ``bits`` and the convention of
 :doc:`detect`. There is a transition between bits n - 1 and n when they differ, and its
-zero-crossing value is z[n - 1]:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - z[n - 1] for a transition into lane i
-   * - PR(a,b,a)
-     - ``midpoint`` of bit n - 1 (lane i - 1, or lane 3 of the previous word for i = 0)
-   * - PR(a,b,b,a)
-     - ``sample`` of bit n (lane i of this word)
+zero-crossing value z[n - 1] is ``crossing[i]`` of the word for a transition into lane i.
+The threshold detector has already selected it by target: it is the mid-point of bit
+n - 1 for PR(a,b,a), which for lane 0 comes from the previous word, and the sample of bit
+n for PR(a,b,b,a) (:doc:`detect`, Zero crossings). The detector takes the target on the
+same loads as the loop's working copy, so the loop keeps no target and no mid-point of
+its own.
 
 The error of a transition into lane i is signed by its direction::
 
@@ -243,7 +235,7 @@ The transition into lane 0 counts only when the previous processed word was not 
     N = number of transitions                                  (0..4)
 
 For example, with PR(a,b,b,a), previous lane-3 bit 1, ``bits`` = (0, 0, 1, 1) and
-``sample`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
+``sample`` and ``crossing`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
 lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample late.
 
 The quality monitor gets one phase error per word that holds exactly one counted

@@ -59,7 +59,6 @@ module sw_asym
     mode.cross_shift = cfg.asym.cross_shift;
     mode.acq_shift = cfg.asym.acq_shift;
     mode.acq_words = cfg.asym.acq_words;
-    mode.target = cfg.detect.target;
     mode.limit_level = cfg.asym.limit_level;
     mode.boost = cfg.asym.boost;
     mode.bypass = cfg.detect.limit_eq_bypass;
@@ -118,7 +117,6 @@ module sw_asym
       .cross_shift_i   (working_q.cross_shift),
       .acq_shift_i     (working_q.acq_shift),
       .acq_words_i     (working_q.acq_words),
-      .target_i        (working_q.target),
       .lock_state_i    (lock_state_i),
       .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
       .restart_i       (reinit_apply),
@@ -127,8 +125,7 @@ module sw_asym
       .decision_valid_i(decision_i.valid),
       .decision_index_i(decision_i.index),
       .bits_i          (decision_i.bits),
-      .sample_i        (decision_i.sample),
-      .midpoint_i      (decision_i.midpoint),
+      .crossing_i      (decision_i.crossing),
       .restart_o       (restart),
       .acc_o           (acc)
   );

@@ -20,7 +20,6 @@ module sw_asym_baseline
     input  logic        [SHIFT_W-1:0] cross_shift_i,
     input  logic        [SHIFT_W-1:0] acq_shift_i,
     input  logic        [  ACQ_W-1:0] acq_words_i,
-    input  target_e                   target_i,
     input  lock_state_e               lock_state_i,
     input  logic                      freeze_i,
     input  logic                      restart_i,
@@ -29,8 +28,7 @@ module sw_asym_baseline
     input  logic                      decision_valid_i,
     input  bit_index_t                decision_index_i,
     input  lane_mask_t                bits_i,
-    input  sample_t     [  LANES-1:0] sample_i,
-    input  sample_t     [  LANES-1:0] midpoint_i,
+    input  sample_t     [  LANES-1:0] crossing_i,
     output logic                      restart_o,
     output base_acc_t                 acc_o
 );
@@ -47,7 +45,6 @@ module sw_asym_baseline
   base_acc_t acc_d;
   logic prev_ok_q;
   logic prev_bit_q;
-  sample_t prev_mid_q;
   logic loop_off;
   logic mode_off;
   logic restart;
@@ -97,18 +94,11 @@ module sw_asym_baseline
     crossing_sum = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic previous_bit;
-      sample_t crossing;
 
       previous_bit  = (lane == 0) ? prev_bit_q : bits_i[lane-1];
       toggled[lane] = (bits_i[lane] != previous_bit) && (lane != 0 || prev_ok_q);
 
-      if (target_i == TARGET_ABBA) begin
-        crossing = sample_i[lane];
-      end else begin
-        crossing = (lane == 0) ? prev_mid_q : midpoint_i[lane-1];
-      end
-
-      if (toggled[lane]) crossing_sum = crossing_sum + CROSS_W'(crossing);
+      if (toggled[lane]) crossing_sum = crossing_sum + CROSS_W'(crossing_i[lane]);
     end
   end
 
@@ -174,15 +164,12 @@ module sw_asym_baseline
     if (!rst_ni) begin
       prev_ok_q  <= 1'b0;
       prev_bit_q <= 1'b0;
-      prev_mid_q <= '0;
     end else if (soft_rst_i) begin
       prev_ok_q  <= 1'b0;
       prev_bit_q <= 1'b0;
-      prev_mid_q <= '0;
     end else if (decision_valid_i) begin
       prev_ok_q  <= 1'b1;
       prev_bit_q <= bits_i[LANES-1];
-      prev_mid_q <= midpoint_i[LANES-1];
     end
   end
 
@@ -201,8 +188,7 @@ module sw_asym_baseline
              !(decision_valid_i && skip) || restart || loop_off || acc_d == acc_q)
   `SW_ASSERT(off_is_zero, $past(shift_i) != '0 || $past(cross_shift_i) != '0 || acc_q == '0)
   `SW_ASSERT(history_follows, !$past(rst_ni) || $past(soft_rst_i) || !$past(decision_valid_i)
-             || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1]) && prev_mid_q == $past
-             (midpoint_i[LANES-1])))
+             || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1])))
   `SW_ASSERT(history_cleared, !$past(soft_rst_i) || !prev_ok_q)
   `SW_ASSERT(cross_waits_for_track, track || cross_step == '0)
   `SW_ASSERT(sum_waits_for_freq_lock, !freq_acq || step == '0)

@@ -29,7 +29,6 @@ package sw_asym_pkg;
     logic [SHIFT_W-1:0] cross_shift;
     logic [SHIFT_W-1:0] acq_shift;
     logic [ACQ_W-1:0] acq_words;
-    target_e target;
     logic [SAMPLE_W-1:0] limit_level;
     boost_t boost;
     logic bypass;

@@ -1,8 +1,9 @@
 // Threshold detector, RLL corrector and word-gated delay line.
 // Bits are sliced on samples or mid-points by target, repaired by RLL rules A and B, and
-// sent undelayed to the timing loop. The framer copy carries erasures and goes through a
-// delay line so that it arrives VIT_PATH_WORDS words plus VIT_PATH_CLOCKS clocks after
-// the bit word came in, in step with the Viterbi path.
+// sent undelayed to the timing loop, each with the zero-crossing value ahead of it. The
+// framer copy carries erasures and goes through a delay line so that it arrives
+// VIT_PATH_WORDS words plus VIT_PATH_CLOCKS clocks after the bit word came in, in step with
+// the Viterbi path.
 
 `include "sw_assert.svh"
 
@@ -37,6 +38,8 @@ module sw_detect
   bit_mode_t [LANES-1:0] lane_mode;
   sliced_word_t sliced;
   decision_word_t decision;
+  target_e crossing_target_q;
+  target_e crossing_target;
   detect_word_t framer_word;
   logic [DETECT_W-1:0] delayed_data;
   logic delayed_valid;
@@ -114,7 +117,33 @@ module sw_detect
       .corrections_o(rll_corrections_o)
   );
 
-  assign decision_o = decision;
+  // Crossing target of the word on decision_o. It follows loads in the clock of the word,
+  // as the consumers' working copies do, so it can differ from the targets the bits were
+  // sliced with in a tagged word and in the words in flight at a command switch.
+  always_comb begin
+    crossing_target = crossing_target_q;
+    if (mode_ctrl_i.load_active) begin
+      crossing_target = active_mode.target;
+    end else if (mode_ctrl_i.switch_now || (decision.valid && decision.tag.active)) begin
+      crossing_target = pending_mode.target;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing_target_q <= TARGET_ABA;
+    end else if (soft_rst_i) begin
+      crossing_target_q <= TARGET_ABA;
+    end else begin
+      crossing_target_q <= crossing_target;
+    end
+  end
+
+  // Zero crossings, the sample of each bit on PR(a,b,b,a)
+  always_comb begin
+    decision_o = decision;
+    if (crossing_target == TARGET_ABBA) decision_o.crossing = decision.sample;
+  end
 
   // Framer word, erased outside TRACK
   always_comb begin

@@ -1,7 +1,8 @@
 // RLL rule B: lengthens runs shorter than d + 1 by flipping a neighbour.
 // Each sliced word is walked bit by bit over an eight-bit window whose lower half is the
 // previous word, still pending because a left flip can reach three bits back. After the
-// walk the pending word is final and leaves as the decision word.
+// walk the pending word is final and leaves as the decision word. Its crossing field holds
+// the mid-point ahead of each bit, the PR(a,b,a) value, which sw_detect replaces on PR(a,b,b,a).
 
 `include "sw_assert.svh"
 
@@ -41,6 +42,7 @@ module sw_detect_runs
   logic [2:0] corrections;
   decision_word_t decision_q;
   logic [2:0] corrections_q;
+  sample_t last_midpoint_q;
 
   function automatic logic [RUN_W-1:0] saturating_increment(logic [RUN_W-1:0] x);
     return (x == RUN_MAX) ? x : x + 1'b1;
@@ -158,20 +160,23 @@ module sw_detect_runs
     if (!rst_ni) begin
       decision_q <= '0;
       corrections_q <= '0;
+      last_midpoint_q <= '0;
     end else if (soft_rst_i) begin
       decision_q <= '0;
       corrections_q <= '0;
+      last_midpoint_q <= '0;
     end else begin
       decision_q.valid <= sliced_i.valid && pend_q.valid;
       decision_q.index <= pend_q.index;
       decision_q.sample <= pend_q.sample;
-      decision_q.midpoint <= pend_q.midpoint;
+      decision_q.crossing <= {pend_q.midpoint[LANES-2:0], last_midpoint_q};
       decision_q.raw <= pend_q.raw;
       decision_q.bits <= bits[LANES-1:0];
       decision_q.corrected <= pend_q.raw ^ bits[LANES-1:0];
       decision_q.defect <= pend_q.defect;
       decision_q.tag <= pend_q.tag;
       corrections_q <= (sliced_i.valid && pend_q.valid) ? corrections : '0;
+      if (sliced_i.valid && pend_q.valid) last_midpoint_q <= pend_q.midpoint[LANES-1];
     end
   end
 

@@ -87,11 +87,8 @@ module sw_lqc
   detector_e word_detector;
 
   marked_residual_t residual_in, residual;
-  target_e decision_target_q;
-  target_e decision_target;
   logic last_bit_valid_q;
   logic last_bit_q;
-  sample_t last_midpoint_q;
   crossing_t crossing;
   crossing_t [1:0] crossing_q;
   logic residual_valid;
@@ -157,17 +154,7 @@ module sw_lqc
 
   assign adeq_in_valid = adeq_error_i.valid && adeq_started_q;
 
-  // Zero-crossing values of the decision word, as the baseline loop's crossing term takes
-  // them, on the target of the entry that the word belongs to
-  always_comb begin
-    decision_target = decision_target_q;
-    if (mode_ctrl_i.load_active) begin
-      decision_target = cfg_active_i.detect.target;
-    end else if (mode_ctrl_i.switch_now || decision_i.tag.active) begin
-      decision_target = cfg_pending_i.detect.target;
-    end
-  end
-
+  // Zero-crossing values of the decision word's transitions, as the baseline loop takes them
   always_comb begin
     crossing = '0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -177,35 +164,25 @@ module sw_lqc
       known = (lane == 0) ? last_bit_valid_q : 1'b1;
       if (known && decision_i.bits[lane] != previous) begin
         crossing.transition[lane] = 1'b1;
-        if (decision_target == TARGET_ABBA) begin
-          crossing.value[lane] = decision_i.sample[lane];
-        end else begin
-          crossing.value[lane] = (lane == 0) ? last_midpoint_q : decision_i.midpoint[lane-1];
-        end
+        crossing.value[lane] = decision_i.crossing[lane];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decision_target_q <= TARGET_ABA;
       last_bit_valid_q <= 1'b0;
       last_bit_q <= 1'b0;
-      last_midpoint_q <= '0;
       crossing_q <= '0;
     end else if (soft_rst_i) begin
-      decision_target_q <= TARGET_ABA;
       last_bit_valid_q <= 1'b0;
       last_bit_q <= 1'b0;
-      last_midpoint_q <= '0;
       crossing_q <= '0;
     end else begin
-      decision_target_q <= decision_target;
       crossing_q <= {crossing_q[0], crossing};
       if (decision_i.valid) begin
         last_bit_valid_q <= 1'b1;
         last_bit_q <= decision_i.bits[LANES-1];
-        last_midpoint_q <= decision_i.midpoint[LANES-1];
       end
     end
   end

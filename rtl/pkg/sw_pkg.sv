@@ -165,12 +165,12 @@ package sw_pkg;
     switch_tag_t tag;
   } bit_word_t;
 
-  // Threshold decisions with their samples
+  // Threshold decisions with their samples and the zero-crossing value ahead of each bit
   typedef struct packed {
     logic valid;
     bit_index_t index;
     sample_t [LANES-1:0] sample;
-    sample_t [LANES-1:0] midpoint;
+    sample_t [LANES-1:0] crossing;
     lane_mask_t raw;
     lane_mask_t bits;
     lane_mask_t corrected;

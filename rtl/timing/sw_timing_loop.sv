@@ -41,7 +41,6 @@ module sw_timing_loop
   function automatic tl_work_t work_from(input mode_cfg_t cfg);
     tl_work_t work;
     work.tl = cfg.tl;
-    work.target = cfg.detect.target;
     work.frame_len = cfg.framer.frame_len;
     return work;
   endfunction
@@ -167,7 +166,6 @@ module sw_timing_loop
       .word_i      (word),
       .decision_i  (decision_i),
       .hold_req_i  (hold_req_i),
-      .target_i    (word_work.target),
       .run_min_i   (word_work.tl.run_min),
       .run_max_i   (word_work.tl.run_max),
       .slip_level_i(word_work.tl.loss_phase_level),

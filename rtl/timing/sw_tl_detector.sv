@@ -18,11 +18,10 @@ module sw_tl_detector
     input  logic                           clear_i,
     input  logic                           restart_i,
     input  logic                           word_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // index, corrected and defect flags are not used
+    /* verilator lint_off UNUSEDSIGNAL */  // index, samples, corrected and defect flags are not used
     input  decision_word_t                 decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           hold_req_i,
-    input  target_e                        target_i,
     input  logic           [RUN_LEN_W-1:0] run_min_i,
     input  logic           [RUN_LEN_W-1:0] run_max_i,
     input  logic           [          7:0] slip_level_i,
@@ -39,7 +38,6 @@ module sw_tl_detector
   // Tracker state
   logic prev_ok_q, prev_ok_d;
   logic prev_bit_q, prev_bit_d;
-  sample_t prev_mid_q, prev_mid_d;
   logic prev_hold_q, prev_hold_d;
   logic last_ok_q, last_ok_d;
   error_t last_error_q, last_error_d;
@@ -64,23 +62,16 @@ module sw_tl_detector
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic previous_bit;
-      sample_t crossing;
 
       previous_bit = (lane == 0) ? prev_bit_q : decision_i.bits[lane-1];
       toggled[lane] = !blank && (decision_i.bits[lane] != previous_bit) && (lane != 0 || prev_ok_q);
 
-      if (target_i == TARGET_ABBA) begin
-        crossing = decision_i.sample[lane];
-      end else begin
-        crossing = (lane == 0) ? prev_mid_q : decision_i.midpoint[lane-1];
-      end
-
       if (!toggled[lane]) begin
         error[lane] = '0;
       end else if (decision_i.bits[lane]) begin
-        error[lane] = error_t'(crossing);
+        error[lane] = error_t'(decision_i.crossing[lane]);
       end else begin
-        error[lane] = -error_t'(crossing);
+        error[lane] = -error_t'(decision_i.crossing[lane]);
       end
 
       big_error[lane]  = toggled[lane] && (error[lane] > slip_level || error[lane] < -slip_level);
@@ -168,12 +159,10 @@ module sw_tl_detector
   always_comb begin
     prev_ok_d   = prev_ok_q;
     prev_bit_d  = prev_bit_q;
-    prev_mid_d  = prev_mid_q;
     prev_hold_d = prev_hold_q;
     if (word_i) begin
       prev_ok_d   = !blank;
       prev_bit_d  = decision_i.bits[LANES-1];
-      prev_mid_d  = decision_i.midpoint[LANES-1];
       prev_hold_d = hold_req_i;
     end
   end
@@ -182,7 +171,6 @@ module sw_tl_detector
     if (!rst_ni) begin
       prev_ok_q <= 1'b0;
       prev_bit_q <= 1'b0;
-      prev_mid_q <= '0;
       prev_hold_q <= 1'b0;
       last_ok_q <= 1'b0;
       last_error_q <= '0;
@@ -193,7 +181,6 @@ module sw_tl_detector
     end else if (clear_i || restart_i) begin
       prev_ok_q <= 1'b0;
       prev_bit_q <= 1'b0;
-      prev_mid_q <= '0;
       prev_hold_q <= 1'b0;
       last_ok_q <= 1'b0;
       last_error_q <= '0;
@@ -206,7 +193,6 @@ module sw_tl_detector
       if (word_i) begin
         prev_ok_q <= prev_ok_d;
         prev_bit_q <= prev_bit_d;
-        prev_mid_q <= prev_mid_d;
         prev_hold_q <= prev_hold_d;
         last_ok_q <= last_ok_d;
         last_error_q <= last_error_d;

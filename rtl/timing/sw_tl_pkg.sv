@@ -29,7 +29,6 @@ package sw_tl_pkg;
   // Working copy of the mode fields the loop uses
   typedef struct packed {
     tl_cfg_t tl;
-    target_e target;
     logic [15:0] frame_len;
   } tl_work_t;
 

@@ -15,13 +15,11 @@ module asym_baseline_prop
     input sample_t                   restart_value_i,
     input bit_index_t                restart_index_i,
     input bit_index_t                decision_index_i,
-    input target_e                   target_i,
     input lock_state_e               lock_state_i,
     input logic                      freeze_i,
     input logic                      decision_valid_i,
     input lane_mask_t                bits_i,
-    input sample_t     [  LANES-1:0] sample_i,
-    input sample_t     [  LANES-1:0] midpoint_i
+    input sample_t     [  LANES-1:0] crossing_i
 );
 
   localparam int WIDE_W = ACC_W + 4;
@@ -49,7 +47,6 @@ module asym_baseline_prop
       .cross_shift_i   (cross_shift_i),
       .acq_shift_i     (acq_shift_i),
       .acq_words_i     (acq_words_i),
-      .target_i        (target_i),
       .lock_state_i    (lock_state_i),
       .freeze_i        (freeze_i),
       .restart_i       (restart_i),
@@ -58,8 +55,7 @@ module asym_baseline_prop
       .decision_valid_i(decision_valid_i),
       .decision_index_i(decision_index_i),
       .bits_i          (bits_i),
-      .sample_i        (sample_i),
-      .midpoint_i      (midpoint_i),
+      .crossing_i      (crossing_i),
       .restart_o       (restarted),
       .acc_o           (acc)
   );
@@ -102,23 +98,19 @@ module asym_baseline_prop
   // Own copy of the lane-3 history
   logic seen_q;
   logic last_bit_q;
-  sample_t last_mid_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || soft_rst_i) begin
       seen_q <= 1'b0;
       last_bit_q <= 1'b0;
-      last_mid_q <= '0;
     end else if (decision_valid_i) begin
       seen_q <= 1'b1;
       last_bit_q <= bits_i[LANES-1];
-      last_mid_q <= midpoint_i[LANES-1];
     end
   end
 
   // Both terms of the step, written out lane by lane
   logic [LANES:0] level;
-  sample_t [LANES-1:0] between;
   logic signed [WIDE_W-1:0] ones_minus_zeros;
   logic signed [WIDE_W-1:0] crossings;
   logic signed [WIDE_W-1:0] digital_term;
@@ -127,16 +119,12 @@ module asym_baseline_prop
 
   always_comb begin
     level = {bits_i, last_bit_q};
-    between[0] = (target_i == TARGET_ABBA) ? sample_i[0] : last_mid_q;
-    between[1] = (target_i == TARGET_ABBA) ? sample_i[1] : midpoint_i[0];
-    between[2] = (target_i == TARGET_ABBA) ? sample_i[2] : midpoint_i[1];
-    between[3] = (target_i == TARGET_ABBA) ? sample_i[3] : midpoint_i[2];
     ones_minus_zeros = '0;
     crossings = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       ones_minus_zeros += level[lane+1] ? WIDE_W'(1) : -WIDE_W'(1);
       if (level[lane+1] != level[lane] && (lane > 0 || seen_q)) begin
-        crossings += WIDE_W'(between[lane]);
+        crossings += WIDE_W'(crossing_i[lane]);
       end
     end
     digital_term = '0;
@@ -207,7 +195,7 @@ module asym_baseline_prop
     if (rst_n && start_q == 2'd2 && !soft_q) begin
       // the history matches our own copy
       assert (dut.prev_ok_q == seen_q);
-      assert (!seen_q || (dut.prev_bit_q == last_bit_q && dut.prev_mid_q == last_mid_q));
+      assert (!seen_q || dut.prev_bit_q == last_bit_q);
       // the restart state matches our own copy
       assert (dut.restart_wait_q == waiting_q);
       assert (!waiting_q || dut.restart_index_q == restart_at_q);

@@ -11,7 +11,6 @@ from .words import LANES
 ACCUM_W = 26
 FRACTION_BITS = 16
 SHIFT_MAX = 16
-TARGET_ABBA = 1
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 BOOST_FRACTION = 9
 OUT_CLOCKS = 2
@@ -28,14 +27,13 @@ def sat10(value):
 
 def working_copy(cfg):
     if cfg is None:
-        return SimpleNamespace(shift=0, cross=0, acq_shift=0, acq_words=0, target=0, level=0,
-                               boost=0, bypass=0)
+        return SimpleNamespace(shift=0, cross=0, acq_shift=0, acq_words=0, level=0, boost=0,
+                               bypass=0)
     return SimpleNamespace(
         shift=cfg.asym.baseline_shift,
         cross=cfg.asym.cross_shift,
         acq_shift=cfg.asym.acq_shift,
         acq_words=cfg.asym.acq_words,
-        target=cfg.detect.target,
         level=cfg.asym.limit_level,
         boost=cfg.asym.boost,
         bypass=cfg.detect.limit_eq_bypass,
@@ -62,7 +60,6 @@ class Asym:
         self.held = None  # (word, corrected samples, its copy, its clipped samples)
         self.clipped = [0, 0]  # c of the two bits before the held word
         self.last_bit = None  # lane 3 of the last valid decision word, None before the first
-        self.last_midpoint = 0
         self.request = PendingReinit()
         self.acq_left = 0  # R
         self.skip_before = None  # index of the restart word while decisions before it are skipped
@@ -125,7 +122,7 @@ class Asym:
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
         whether lock_state_i shows TRACK or FREQ_ACQ in this clock."""
         copy = self.copy_at(clock)
-        crossing = self.crossing_sum(word, copy.target)
+        crossing = self.crossing_sum(word)
         value = self.accum_at(clock)
 
         # After a restart the decisions of bit words corrected with the old baseline are
@@ -162,21 +159,17 @@ class Asym:
             total += crossing << (FRACTION_BITS - min(copy.cross, SHIFT_MAX))
         return total
 
-    def crossing_sum(self, word, target):
+    def crossing_sum(self, word):
         """x, the zero-crossing values of the word's transitions without their direction.
-        The lane-3 bit and mid-point of every valid decision word are kept, frozen or not."""
+        The lane-3 bit of every valid decision word is kept, frozen or not."""
         crossing = 0
         for lane in range(LANES):
             bit = (word.bits >> lane) & 1
             before = (word.bits >> (lane - 1)) & 1 if lane else self.last_bit
             if before is None or bit == before:
                 continue
-            if target == TARGET_ABBA:
-                crossing += word.sample[lane]
-            else:
-                crossing += word.midpoint[lane - 1] if lane else self.last_midpoint
+            crossing += word.crossing[lane]
         self.last_bit = (word.bits >> 3) & 1
-        self.last_midpoint = word.midpoint[3]
         return crossing
 
     # Correction and limit equalizer

@@ -1,6 +1,7 @@
 """Threshold detector, RLL corrector and the word-gated delay line to the framer."""
 
 from collections import deque
+from dataclasses import replace
 from types import SimpleNamespace
 
 from .words import DecisionWord, DetectWord
@@ -36,6 +37,7 @@ RESET_COPY = SimpleNamespace(target=0, d=1, rll_enable=0)
 class Detect:
     def __init__(self, cfg=None):
         self.copy = working_copy(cfg.detect) if cfg is not None else RESET_COPY
+        self.crossing_target = self.copy.target
         self.pending_cfg = cfg
         self.loads = []
         self._clear()
@@ -58,14 +60,17 @@ class Detect:
     # Controls
 
     def load(self, clock, cfg, restart=False):
-        """load_active or switch_now in this clock: words after this clock use cfg."""
+        """load_active or switch_now in this clock: words after this clock use cfg, and the
+        crossings of the word on decision_o in this clock already use its target."""
         self.loads.append((clock, cfg))
+        self.crossing_target = cfg.detect.target
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
 
     def soft_reset(self, clock):
         self.copy = RESET_COPY
+        self.crossing_target = RESET_COPY.target
         self.loads = [(c, cfg) for c, cfg in self.loads if c > clock]
         self._clear()
 
@@ -91,6 +96,16 @@ class Detect:
             _, old, first = self.words.popleft()
             out.append((clock + DECISION_CLOCKS, self._decision(old, first)))
         return out
+
+    def crossings(self, decision):
+        """The decision word as it leaves on decision_o: the zero-crossing value ahead of each
+        bit on the target of the entry that the word belongs to. A tagged word and every
+        word after it take the pending entry's."""
+        if decision.tag.active and self.pending_cfg is not None:
+            self.crossing_target = self.pending_cfg.detect.target
+        if self.crossing_target == TARGET_ABBA:
+            return replace(decision, crossing=decision.sample)
+        return decision
 
     def delay(self, clock, decision, lock_state):
         """A decision word on decision_o in this clock enters the delay line."""
@@ -178,7 +193,7 @@ class Detect:
             valid=1,
             index=word.index,
             sample=tuple(self.y[first : first + 4]),
-            midpoint=tuple(self.m[first : first + 4]),
+            crossing=tuple(self.m[n - 1] if n > 0 else 0 for n in range(first, first + 4)),
             raw=raw,
             bits=bits,
             corrected=raw ^ bits,
@@ -194,7 +209,7 @@ def run(bit_words, cfg, lock_state=LOCK_TRACK, pending=None):
     decisions, detects = [], []
     for clock, word in bit_words:
         for out_clock, decision in unit.push(clock, word):
-            decisions.append((out_clock, decision))
+            decisions.append((out_clock, unit.crossings(decision)))
     # The delay line is word-gated on decision words, so feed it in output order
     for out_clock, decision in decisions:
         state = lock_state(out_clock) if callable(lock_state) else lock_state

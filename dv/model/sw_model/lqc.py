@@ -133,7 +133,7 @@ def working_copy(cfg):
     return copy
 
 
-def crossings(word, target, last_bit, last_midpoint):
+def crossings(word, last_bit):
     """Transition mask and zero-crossing value of each lane of a decision word, taken as the
     baseline loop's crossing term takes them, without the sign of the direction."""
     mask, values = 0, [0] * LANES
@@ -143,10 +143,7 @@ def crossings(word, target, last_bit, last_midpoint):
         if before is None or bit == before:
             continue
         mask |= 1 << lane
-        if target == TARGET_ABBA:
-            values[lane] = word.sample[lane]
-        else:
-            values[lane] = word.midpoint[lane - 1] if lane else last_midpoint
+        values[lane] = word.crossing[lane]
     return mask, tuple(values)
 
 
@@ -160,7 +157,6 @@ class QualityCheck:
 
     def __init__(self, cfg=None):
         self.copy = working_copy(cfg)
-        self.target = cfg.detect.target if cfg is not None else 0
         self.pending_cfg = cfg
         self.events = []
         self.windows = []  # (first index, last index, judged, failed tests, erase, sums)
@@ -183,7 +179,6 @@ class QualityCheck:
         self.flush_clock = None
         self.crossing = {}
         self.last_bit = None
-        self.last_midpoint = 0
         self._open()
 
     def _open(self):
@@ -197,7 +192,6 @@ class QualityCheck:
     def load(self, clock, cfg, restart=False):
         """load_active, or switch_now with restart. A command switch restarts the check
         only at the switch word, which switch_word() names once the timing loop has it."""
-        self.target = cfg.detect.target if cfg is not None else 0
         if restart:
             self.switch_cfg = cfg
             self.switch_clock = clock
@@ -240,12 +234,8 @@ class QualityCheck:
     def decision(self, word):
         """A threshold decision word reaching the timing loop. Its crossings wait for the
         word's turn in the check."""
-        if word.tag.active and self.pending_cfg is not None:
-            self.target = self.pending_cfg.detect.target
-        self.crossing[word.index] = crossings(word, self.target, self.last_bit,
-                                              self.last_midpoint)
+        self.crossing[word.index] = crossings(word, self.last_bit)
         self.last_bit = (word.bits >> 3) & 1
-        self.last_midpoint = word.midpoint[3]
 
     def arrive(self, clock, word):
         """A framer-input word arrives. Returns the word that the check steps in this

@@ -18,7 +18,6 @@ BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
-TARGET_ABBA = 1
 
 
 def clamp(value, width):
@@ -35,7 +34,6 @@ def working_copy(cfg):
     if cfg is None:
         cfg = regs.decode(regs.reset_entry())
     copy = SimpleNamespace(**vars(cfg.tl))
-    copy.target = cfg.detect.target
     copy.frame_len = cfg.framer.frame_len
     return copy
 
@@ -72,7 +70,6 @@ class TimingLoop:
         self._clear_monitors()
         self.prev_ok = self.last_ok = self.run_ok = 0
         self.prev_bit = 0
-        self.prev_midpoint = 0
         self.last_error = 0
         self.last_raw = 0
         self.run_len = 0
@@ -317,10 +314,7 @@ class TimingLoop:
                     continue
                 if bits[lane] == before_bit:
                     continue
-                if copy.target == TARGET_ABBA:
-                    z = word.sample[lane]
-                else:
-                    z = word.midpoint[lane - 1] if lane else self.prev_midpoint
+                z = word.crossing[lane]
                 error = z if bits[lane] else -z
                 counts.error += error
                 counts.transitions += 1
@@ -350,7 +344,6 @@ class TimingLoop:
             self.prev_ok = 1
 
         self.prev_bit = bits[3]
-        self.prev_midpoint = word.midpoint[3]
         self.last_raw = raw[3]
         counts.evidence = counts.short + counts.slow - counts.long - counts.fast
         counts.violations = counts.short + counts.long

@@ -105,7 +105,7 @@ class DecisionWord(Packed):
     valid: int = 0
     index: int = 0
     sample: tuple = (0, 0, 0, 0)
-    midpoint: tuple = (0, 0, 0, 0)
+    crossing: tuple = (0, 0, 0, 0)
     raw: int = 0
     bits: int = 0
     corrected: int = 0
@@ -115,7 +115,7 @@ class DecisionWord(Packed):
         ("valid", 1, "u"),
         ("index", INDEX_W, "u"),
         ("sample", SAMPLE_W, "s4"),
-        ("midpoint", SAMPLE_W, "s4"),
+        ("crossing", SAMPLE_W, "s4"),
         ("raw", 4, "u"),
         ("bits", 4, "u"),
         ("corrected", 4, "u"),

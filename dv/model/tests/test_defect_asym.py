@@ -136,8 +136,9 @@ def test_limit_equalizer_bypass_and_tag():
 # Crossing term
 
 
-def crossing_word(bits, samples=(0, 0, 0, 0), midpoints=(0, 0, 0, 0)):
-    return DecisionWord(valid=1, bits=bits, sample=tuple(samples), midpoint=tuple(midpoints))
+def crossing_word(bits, crossings=(0, 0, 0, 0)):
+    """A decision word whose samples are its crossings, as the detector sends on PR(a,b,b,a)."""
+    return DecisionWord(valid=1, bits=bits, sample=tuple(crossings), crossing=tuple(crossings))
 
 
 def test_crossing_example():
@@ -162,12 +163,13 @@ def test_crossing_with_digital_sum():
     assert unit.accum_at(13) == 12 * 1024 + 8192 + (5 - 20 - 7) * 1024
 
 
-def test_crossing_aba_uses_midpoints():
-    """PR(a,b,a) takes the mid-point of the bit before each transition, for lane 0 the
-    lane-3 mid-point of the last decision word."""
+def test_crossing_aba_uses_word_crossings():
+    """PR(a,b,a) takes the crossing of each transition lane from the word, which holds the
+    mid-point of the bit before it, for lane 0 the lane-3 mid-point of the last word."""
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=16, detect__target=0))
-    unit.decision(0, crossing_word(0b1000, (0, 0, 0, 0), (1, 2, 3, 17)), freeze=1)
-    unit.decision(1, crossing_word(0b0110, (100, 100, 100, 100), (-4, 6, 30, 8)))
+    unit.decision(0, crossing_word(0b1000, (0, 1, 2, 3)), freeze=1)
+    unit.decision(1, DecisionWord(valid=1, bits=0b0110, sample=(100, 100, 100, 100),
+                                  crossing=(17, -4, 6, 30)))
     # Falls into lane 0 (z = 17), rises into lane 1 (z = -4), falls into lane 3 (z = 30)
     assert unit.accum_at(2) == 17 - 4 + 30
 
@@ -293,16 +295,15 @@ def test_crossing_gate_follows_lock_state_at_top():
         asym.Asym = original
     assert seen
 
-    # BD4 is PR(a,b,a), so a transition into lane i takes the mid-point before it
-    last_bit, last_midpoint = None, 0
+    # A transition into lane i takes the word's crossing of lane i
+    last_bit = None
     stepped = 0
     acq_shift = formats.BASELINE_ACQ_SHIFT
     for clock, word, frozen, before, after, acquiring, skipped in seen:
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
-        between = [last_midpoint] + list(word.midpoint[:3])
-        crossing = sum(between[lane] for lane in range(4)
+        crossing = sum(word.crossing[lane] for lane in range(4)
                        if (bits[lane - 1] if lane else last_bit) not in (None, bits[lane]))
-        last_bit, last_midpoint = bits[3], word.midpoint[3]
+        last_bit = bits[3]
         state = model.loop.lock_state(clock)
         track = state == timing_loop.TRACK
         expected = before + (crossing << 9 if track and not frozen and not skipped else 0)

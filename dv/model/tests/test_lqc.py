@@ -88,12 +88,11 @@ def test_lanes_used_and_not_erased():
 
 
 def test_crossings_of_a_decision_word():
-    """Transitions against the previous word's lane 3, valued by the target."""
+    """Transitions against the previous word's lane 3, valued by the word's crossings."""
     from sw_model.words import DecisionWord
-    word = DecisionWord(1, 0, (10, 20, 30, 40), (1, 2, 3, 4), 0, 0b0110)
-    assert lqc.crossings(word, lqc.TARGET_ABBA, None, 0) == (0b1010, (0, 20, 0, 40))
-    assert lqc.crossings(word, lqc.TARGET_ABBA, 1, 0) == (0b1011, (10, 20, 0, 40))
-    assert lqc.crossings(word, 0, 1, -5) == (0b1011, (-5, 1, 0, 3))
+    word = DecisionWord(1, 0, (10, 20, 30, 40), (-5, 1, 2, 3), 0, 0b0110)
+    assert lqc.crossings(word, None) == (0b1010, (0, 1, 0, 3))
+    assert lqc.crossings(word, 1) == (0b1011, (-5, 1, 0, 3))
 
 
 def test_escalation(monkeypatch):

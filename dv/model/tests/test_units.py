@@ -89,9 +89,31 @@ def decision_run(samples, target, d, enable=1):
 def test_abba_slicing_example():
     decisions = decision_run([40, -6, -30, 12] + [100] * 12, target=1, d=2, enable=0)
     first = decisions[0][1]
-    assert first.midpoint[:2] == (17, -18)
+    assert first.crossing[:2] == (40, -6)
     assert first.raw & 3 == 0b01
     assert decisions[0][0] == 10 + 8 + detect.DECISION_CLOCKS
+
+
+def test_aba_crossings_carry_the_previous_lane_3_midpoint():
+    """On PR(a,b,a) lane i carries m[n - 1], and lane 0 the mid-point of lane 3 of the
+    previous word, 0 for the first word after a reset."""
+    samples = [10, 30, -10, 50, -70, 0, 0, 0] + [0] * 8
+    decisions = decision_run(samples, target=0, d=1, enable=0)
+    assert decisions[0][1].crossing == (0, 20, 10, 20)
+    assert decisions[1][1].crossing[0] == -10
+
+
+def test_crossings_follow_the_tagged_word():
+    """The tagged word and the words after it take the pending entry's target as a whole."""
+    old = SimpleNamespace(detect=SimpleNamespace(target=0, rll=0, rll_enable=0))
+    new = SimpleNamespace(detect=SimpleNamespace(target=1, rll=0, rll_enable=0))
+    words = []
+    for number in range(4):
+        tag = SwitchTag(active=1, lane=2, mode=1) if number == 1 else SwitchTag()
+        words.append((10 + number, BitWord(1, 4 * number, (8, 4, -4, 6), 0, tag)))
+    decisions, _ = detect.run(words, old, pending=new)
+    assert decisions[0][1].crossing == (0, 6, 0, 1)
+    assert decisions[1][1].crossing == (8, 4, -4, 6)
 
 
 def test_rule_b_d2_example():
@@ -125,7 +147,8 @@ def test_phase_detector_example():
     cfg = formats.mode_cfg("DVD8")
     loop = timing_loop.TimingLoop(cfg)
     loop.push(10, quiet_word(0))
-    word = DecisionWord(1, 4, (-20, 7, 12, 30), (0, 0, 0, 0), 0b1100, 0b1100, 0, 0, SwitchTag())
+    word = DecisionWord(1, 4, (-20, 7, 12, 30), (-20, 7, 12, 30), 0b1100, 0b1100, 0, 0,
+                        SwitchTag())
     counts = loop._detector(word, loop.copy, blank=False)
     assert (counts.error, counts.transitions) == (32, 2)
 
@@ -180,7 +203,8 @@ def test_sync_after_switch_now_waits_for_next_word():
 def test_words_before_first_load_use_zero_copy():
     loop = timing_loop.TimingLoop(None)
     first = loop.push(10, quiet_word(0))
-    word = DecisionWord(1, 4, (0,) * 4, (0,) * 4, 0b1100, 0b1100, 0, 0, SwitchTag())
+    # PR(a,b,a): lane 0 takes the previous word's lane-3 mid-point, 50
+    word = DecisionWord(1, 4, (0,) * 4, (50, 0, 0, 0), 0b1100, 0b1100, 0, 0, SwitchTag())
     second = loop.push(11, word)
     assert [clock for clock, _ in first] == [12]
     assert (second[0][1].kick, second[0][1].freq) == (-50, -50)
@@ -190,7 +214,8 @@ def test_soft_reset_drops_word_in_flight():
     cfg = formats.mode_cfg("DVD8")
     loop = timing_loop.TimingLoop(cfg)
     loop.push(9, quiet_word(0))
-    word = DecisionWord(1, 4, (-20, 7, 12, 30), (0, 0, 0, 0), 0b1100, 0b1100, 0, 0, SwitchTag())
+    word = DecisionWord(1, 4, (-20, 7, 12, 30), (-20, 7, 12, 30), 0b1100, 0b1100, 0, 0,
+                        SwitchTag())
     loop.push(10, word)
     loop.push(11, quiet_word(8))
     withdrawn = loop.soft_reset(12)
@@ -201,8 +226,10 @@ def test_soft_reset_drops_word_in_flight():
 
 
 
-def phase_word(index, bits, sample=(0,) * 4, midpoint=(0,) * 4, tag=0):
-    return DecisionWord(1, index, sample, midpoint, bits, bits, 0, 0, SwitchTag(active=tag))
+def phase_word(index, bits, sample=(0,) * 4, crossing=None, tag=0):
+    """A decision word whose crossings are its samples, as on PR(a,b,b,a), unless given."""
+    crossing = sample if crossing is None else crossing
+    return DecisionWord(1, index, sample, crossing, bits, bits, 0, 0, SwitchTag(active=tag))
 
 
 def test_phase_error_not_exported_for_two_transitions():
@@ -225,17 +252,18 @@ def test_phase_error_of_one_transition_abba():
 
 
 def test_phase_error_of_one_transition_aba_into_lane_0():
-    """With PR(a,b,a) a transition into lane 0 uses lane 3 of the previous word's midpoints."""
+    """With PR(a,b,a) a transition into lane 0 uses the crossing of lane 0, which the
+    detector takes from lane 3 of the previous word's midpoints."""
     loop = timing_loop.TimingLoop(formats.mode_cfg("BD4"))
-    loop.push(10, phase_word(0, 0b0000, midpoint=(1, 2, 3, -6)))
-    loop.push(11, phase_word(4, 0b1111, midpoint=(40, 40, 40, 40)))
+    loop.push(10, phase_word(0, 0b0000, crossing=(0, 1, 2, 3)))
+    loop.push(11, phase_word(4, 0b1111, crossing=(-6, 40, 40, 40)))
     assert loop.phase_errors == {13: -6}
 
 
 def test_phase_error_skips_first_lane_after_blank_word():
     """The first word after a restart cannot count a transition into lane 0."""
     loop = timing_loop.TimingLoop(formats.mode_cfg("BD4"))
-    loop.push(10, phase_word(0, 0b1111, midpoint=(-7, 0, 0, 0)))
+    loop.push(10, phase_word(0, 0b1111, crossing=(-7, 0, 0, 0)))
     assert loop.phase_errors == {}
 
 

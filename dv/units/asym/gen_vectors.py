@@ -319,21 +319,25 @@ class WordDelay:
         return out
 
 
-def decide(word, following):
-    """Threshold decisions of a limited word, with the samples and mid-points they carry."""
+def decide(word, following, last_midpoint):
+    """Threshold decisions of a limited word, with the samples, the lane-3 mid-point and the
+    zero-crossing values the detector sends on the target the word was limited with: the
+    samples on PR(a,b,b,a), the mid-point before each bit on PR(a,b,a)."""
     y = word["samples"] + [following["samples"][0]]
     midpoint = [(y[i] + y[i + 1]) >> 1 for i in range(LANES)]
     value = midpoint if word["target"] else y[:LANES]
     bits = [1 if v >= 0 else 0 for v in value]
-    return {"bits": bits, "samples": y[:LANES], "midpoint": midpoint, "index": word["index"]}
+    crossing = y[:LANES] if word["target"] else [last_midpoint] + midpoint[:LANES - 1]
+    return {"bits": bits, "samples": y[:LANES], "last_midpoint": midpoint[LANES - 1],
+            "crossing": crossing, "index": word["index"]}
 
 
-def crossing_sum(decision, target, history):
+def crossing_sum(decision, history):
     """Zero-crossing values of the word's transitions, summed without their direction."""
-    ok, last_bit, last_midpoint = history
+    ok, last_bit, _ = history
     bits = [last_bit] + decision["bits"]
-    between = decision["samples"] if target else [last_midpoint] + decision["midpoint"][:LANES - 1]
-    return sum(between[i] for i in range(LANES) if bits[i + 1] != bits[i] and (i > 0 or ok))
+    return sum(decision["crossing"][i] for i in range(LANES)
+               if bits[i + 1] != bits[i] and (i > 0 or ok))
 
 
 def simulate(clocks):
@@ -370,7 +374,7 @@ def simulate(clocks):
 
         # Decision word from the threshold detector in this clock
         leaving = detector.clock(out["limited"] if out else None)
-        decision = decide(*leaving) if leaving is not None else None
+        decision = decide(*leaving, history[2]) if leaving is not None else None
 
         request = stim["reinit"]
         stats["requests"] += int(request is not None)
@@ -403,7 +407,7 @@ def simulate(clocks):
                     imbalance = sum(2 * b - 1 for b in decision["bits"])
                     step += imbalance << (BASE_FRAC - min(shift, 16))
                 if working.cross and stim["lock"] == TRACK:
-                    step += crossing_sum(decision, working.target, history) << (BASE_FRAC - min(working.cross, 16))
+                    step += crossing_sum(decision, history) << (BASE_FRAC - min(working.cross, 16))
                 acc = clamp(acc + step, ACC_MIN, ACC_MAX)
             if counted:
                 waiting = False
@@ -414,7 +418,7 @@ def simulate(clocks):
         if request is not None:
             target = request["index"]
         if decision is not None:
-            history = (True, decision["bits"][LANES - 1], decision["midpoint"][LANES - 1])
+            history = (True, decision["bits"][LANES - 1], decision["last_midpoint"])
 
         # Arriving word
         if stim["valid"]:
@@ -552,7 +556,7 @@ def cross_check(clocks, rows):
             unit.load(c, project_cfg(stim["pending"]), restart=True)
         decision = rows[c][0]
         if decision is not None:
-            word = DecisionWord(valid=1, sample=tuple(decision["samples"]), midpoint=tuple(decision["midpoint"]),
+            word = DecisionWord(valid=1, sample=tuple(decision["samples"]), crossing=tuple(decision["crossing"]),
                                 bits=sum(b << lane for lane, b in enumerate(decision["bits"])))
             unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"], **lock_arguments(stim["lock"]))
         if stim["valid"]:
@@ -596,7 +600,7 @@ def write_files(clocks, rows, out_dir):
             fields += ["0", "0"] + ["000"] * (2 * LANES)
         else:
             fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
-            fields += [sample_hex(s) for s in decision["samples"] + decision["midpoint"]]
+            fields += [sample_hex(s) for s in decision["samples"] + decision["crossing"]]
         fields.append(f"{stim['lock']:x}")
         fields += [f"{stim['active'].acq_word():08x}", f"{stim['pending'].acq_word():08x}"]
         request = stim["reinit"] or {"valid": 0, "baseline": 0, "other": 0, "index": 0}

@@ -103,7 +103,7 @@ module tb_sw_asym;
       decision.bits = stim[20][3:0];
       for (int lane = 0; lane < LANES; lane++) begin
         decision.sample[lane]   = stim[21+lane][SAMPLE_W-1:0];
-        decision.midpoint[lane] = stim[25+lane][SAMPLE_W-1:0];
+        decision.crossing[lane] = stim[25+lane][SAMPLE_W-1:0];
       end
 
       // Compare late in the same clock

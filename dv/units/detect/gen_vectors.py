@@ -152,6 +152,7 @@ class Model:
 
     def reset_state(self):
         self.working = Mode()
+        self.crossing_target = 0
         self.first = True
         self.stream = Stream()
         self.project = Detect()
@@ -167,8 +168,13 @@ class Model:
             return empty_outputs()
 
         outputs = empty_outputs()
+        self.project.set_pending(project_cfg(stim["pending"]))
+        if stim["load_active"]:
+            self.project.load(cycle, project_cfg(stim["active"]))
+        elif stim["switch_now"]:
+            self.project.load(cycle, project_cfg(stim["pending"]))
         if cycle in self.decision_due:
-            outputs["decision"] = self.decision_due.pop(cycle)
+            outputs["decision"] = self.crossings(cycle, stim, self.decision_due.pop(cycle))
         if cycle in self.detect_due:
             outputs["detect"] = self.detect_due.pop(cycle)
 
@@ -194,11 +200,6 @@ class Model:
                 self.detect_due[cycle + DELAY_CLOCKS] = self.delay_entries[-DELAY_WORDS - 1]
 
         # Arriving bit word
-        self.project.set_pending(project_cfg(stim["pending"]))
-        if stim["load_active"]:
-            self.project.load(cycle, project_cfg(stim["active"]))
-        elif stim["switch_now"]:
-            self.project.load(cycle, project_cfg(stim["pending"]))
         if stim["valid"]:
             tag = stim["tag"]
             modes = []
@@ -241,6 +242,21 @@ class Model:
             self.working = stim["pending"].copy()
         return outputs
 
+    def crossings(self, cycle, stim, decision):
+        """The crossing of each lane in the clock in which the word leaves: the sample on
+        PR(a,b,b,a) and the mid-point before the bit on PR(a,b,a), on the target of the
+        entry the word belongs to."""
+        if stim["load_active"]:
+            self.crossing_target = stim["active"].target
+        elif stim["switch_now"] or decision["tag"]["active"]:
+            self.crossing_target = stim["pending"].target
+        local = decision["sample"] if self.crossing_target == 1 else decision["midpoint_before"]
+        project = self.project.crossings(decision["project"])
+        if tuple(local) != tuple(project.crossing):
+            sys.exit(f"clock {cycle}: crossing is {project.crossing} in the project model and "
+                     f"{tuple(local)} locally")
+        return {**decision, "crossing": list(project.crossing)}
+
     def decision_word(self, k):
         s = self.stream
         bits = range(LANES * k, LANES * k + LANES)
@@ -250,7 +266,7 @@ class Model:
         return {
             "index": word["index"],
             "sample": [s.y[n] for n in bits],
-            "midpoint": [s.midpoint(n) for n in bits],
+            "midpoint_before": [s.midpoint(n - 1) if n > 0 else 0 for n in bits],
             "raw": raw,
             "bits": out,
             "corrected": [r ^ b for r, b in zip(raw, out)],
@@ -264,7 +280,7 @@ def agree(cycle, local, project):
     pairs = {
         "index": (local["index"], project.index),
         "sample": (tuple(local["sample"]), tuple(project.sample)),
-        "midpoint": (tuple(local["midpoint"]), tuple(project.midpoint)),
+        "crossing": (tuple(local["midpoint_before"]), tuple(project.crossing)),
         "raw": (mask(local["raw"]), project.raw),
         "bits": (mask(local["bits"]), project.bits),
         "corrected": (mask(local["corrected"]), project.corrected),
@@ -276,7 +292,8 @@ def agree(cycle, local, project):
     return {
         "index": project.index,
         "sample": list(project.sample),
-        "midpoint": list(project.midpoint),
+        "midpoint_before": list(local["midpoint_before"]),
+        "project": project,
         "raw": [(project.raw >> lane) & 1 for lane in range(LANES)],
         "bits": [(project.bits >> lane) & 1 for lane in range(LANES)],
         "corrected": [(project.corrected >> lane) & 1 for lane in range(LANES)],
@@ -471,7 +488,7 @@ def write_files(clocks, out_dir):
         else:
             fields += ["1", f"{decision['index']:04x}"]
             fields += [sample_hex(s) for s in decision["sample"]]
-            fields += [sample_hex(m) for m in decision["midpoint"]]
+            fields += [sample_hex(m) for m in decision["crossing"]]
             fields += [f"{mask(decision[k]):x}" for k in ("raw", "bits", "corrected", "defect")]
             fields += [f"{tag_field(decision['tag']):02x}"]
         if detect is None:

@@ -91,7 +91,7 @@ module tb_sw_detect;
         for (int lane = 0; lane < LANES; lane++) begin
           check($sformatf("decision.sample[%0d]", lane), 32'(decision.sample[lane]) & 32'h3ff,
                 expected[2+lane]);
-          check($sformatf("decision.midpoint[%0d]", lane), 32'(decision.midpoint[lane]) & 32'h3ff,
+          check($sformatf("decision.crossing[%0d]", lane), 32'(decision.crossing[lane]) & 32'h3ff,
                 expected[6+lane]);
         end
         check("decision.raw", 32'(decision.raw), expected[10]);

@@ -83,21 +83,16 @@ class Check:
         self.reinit_index = 0
         self.prev_locked = False
         self.ok = 0
-        self.target = ABA
         self.last_bit = None
-        self.last_midpoint = 0
 
     def load(self, cfg):
         self.work = dict(cfg)
         self.settle = cfg['settle']
         self.hold = SETTLE_WORDS
         self.escalation = 'reinit'
-        self.target = cfg['target']
 
-    def decision(self, w, pending):
+    def decision(self, w):
         """Crossings of decision word w, kept in the word for its step."""
-        if w['tag']:
-            self.target = pending['target']
         dec = w['dec']
         mask, values = 0, [0] * LANES
         for lane in range(LANES):
@@ -106,13 +101,9 @@ class Check:
             if before is None or before == bit:
                 continue
             mask |= 1 << lane
-            if self.target == ABBA:
-                values[lane] = dec['sample'][lane]
-            else:
-                values[lane] = dec['midpoint'][lane - 1] if lane else self.last_midpoint
+            values[lane] = dec['crossing'][lane]
         w['cross'] = (mask, values)
         self.last_bit = (dec['bits'] >> 3) & 1
-        self.last_midpoint = dec['midpoint'][3]
 
     def word(self, w, pending):
         """Events of stepped word w: a verdict, a re-init, a failure and a restart."""
@@ -262,7 +253,7 @@ def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_b
                 violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
                 adeq=dict(error=errors(offset, noise), used=mask),
                 branch=dict(error=errors(offset, noise), used=mask),
-                dec=dict(bits=rng.randrange(16), sample=samples(), midpoint=samples()))
+                dec=dict(bits=rng.randrange(16), sample=samples(), crossing=samples()))
 
 
 def build(scenario):
@@ -383,10 +374,9 @@ def build(scenario):
         for kind, w in by_clock.get(t, []):
             if kind == 'switch':
                 check.staged = decode(entries['pending'])
-                check.target = check.staged['target']
                 continue
             if kind == 'decision':
-                check.decision(w, decode(entries['pending']))
+                check.decision(w)
                 continue
             verdict, reinit, fail, restart = check.word(w, decode(entries['pending']))
             # The framer has flushed the closing word when a command switch came between
@@ -433,7 +423,7 @@ def build(scenario):
         if c:
             dec = c['dec']
             fields += [1, c['index'], dec['bits'], (int(c['tag']) << 4) | (c['tag_lane'] << 2)]
-            fields += [hex_field(x, SAMPLE_W) for x in dec['sample'] + dec['midpoint']]
+            fields += [hex_field(x, SAMPLE_W) for x in dec['sample'] + dec['crossing']]
         else:
             fields += [0] * 12
         b = stim.get('branch')

@@ -134,7 +134,7 @@ module tb_sw_lqc;
       decision.tag = stim[25][$bits(switch_tag_t)-1:0];
       for (int lane = 0; lane < LANES; lane++) begin
         decision.sample[lane] = stim[26+lane][SAMPLE_W-1:0];
-        decision.midpoint[lane] = stim[30+lane][SAMPLE_W-1:0];
+        decision.crossing[lane] = stim[30+lane][SAMPLE_W-1:0];
       end
 
       branch_error = error_word(34);

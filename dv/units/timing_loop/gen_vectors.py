@@ -74,7 +74,6 @@ class TimingLoop:
         # detector trackers
         self.prev_ok = False
         self.prev_bit = 0
-        self.prev_mid = 0
         self.last_ok = False
         self.last_error = 0
         self.run_ok = False
@@ -109,7 +108,7 @@ class TimingLoop:
         self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
         self.fails = 0
         self.prev_ok = self.last_ok = self.run_ok = False
-        self.prev_bit = self.prev_mid = self.last_error = self.last_raw = self.run_len = 0
+        self.prev_bit = self.last_error = self.last_raw = self.run_len = 0
         self.fd1_acc = self.fd1_count = 0
         self.stages = [None, None, None]
         self.primed = False
@@ -127,10 +126,7 @@ class TimingLoop:
             previous = self.prev_bit if lane == 0 else bits[lane - 1]
             if blank or bits[lane] == previous or (lane == 0 and not self.prev_ok):
                 continue
-            if cfg['target'] == 1:
-                crossing = word['sample'][lane]
-            else:
-                crossing = self.prev_mid if lane == 0 else word['mid'][lane - 1]
+            crossing = word['cross'][lane]
             errors.append(crossing if bits[lane] else -crossing)
 
         level = cfg['loss_phase_level']
@@ -160,7 +156,6 @@ class TimingLoop:
 
         self.prev_ok = not blank
         self.prev_bit = bits[3]
-        self.prev_mid = word['mid'][3]
 
         return dict(
             hold_req=word['hold_req'], error_sum=sum(errors), transitions=len(errors),
@@ -811,7 +806,7 @@ class ProjectModel:
         if c['switch_now']:
             unit.load(t, regs.decode([pending_words.get(w, 0) for w in range(64)]), restart=True)
         if c['valid'] and not c['soft']:
-            word = DecisionWord(valid=1, sample=tuple(c['sample']), midpoint=tuple(c['mid']),
+            word = DecisionWord(valid=1, sample=tuple(c['sample']), crossing=tuple(c['cross']),
                                 raw=sum(b << i for i, b in enumerate(c['raw'])),
                                 bits=sum(b << i for i, b in enumerate(c['bits'])),
                                 tag=SwitchTag(active=c['tag']), index=self.index)
@@ -837,9 +832,35 @@ class ProjectModel:
                     acq_restart=events.get('acq_restart', 0), residual_lost=flagged)
 
 
+class Crossings:
+    """The crossing field that the threshold detector puts into each decision word: the
+    sample on PR(a,b,b,a) and the mid-point before the bit on PR(a,b,a), lane 0 from lane 3
+    of the previous valid word, on the target of the entry that the word belongs to."""
+
+    def __init__(self):
+        self.target = 0
+        self.last_mid = 0
+
+    def clock(self, c, active, pending):
+        if c['load_active']:
+            self.target = active['target']
+        elif c['switch_now'] or (c['valid'] and c['tag']):
+            self.target = pending['target']
+        if self.target == 1:
+            cross = list(c['sample'])
+        else:
+            cross = [self.last_mid] + list(c['mid'][:3])
+        if c['valid']:
+            self.last_mid = c['mid'][3]
+        if c['soft']:
+            self.target = self.last_mid = 0
+        return cross
+
+
 def render(script):
     model = TimingLoop()
     project = ProjectModel()
+    crossings = Crossings()
     entries = [{}, {}]
     stim, expect = [], []
     disagreements = []
@@ -850,6 +871,7 @@ def render(script):
             stim.append(f"C {entry:x} {word:x} {value:08x}")
             continue
         c = line[1]
+        c['cross'] = crossings.clock(c, fields(entries[0]), fields(entries[1]))
         sync = c['sync']
         local = model.clock(c, fields(entries[0]), fields(entries[1]))
         seen = project.clock(len(expect), c, entries[0], entries[1])
@@ -862,7 +884,7 @@ def render(script):
                 c['soft'], c['load_active'], c['switch_now'], c['hold_req'],
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
-                lanes(c['sample']), lanes(c['mid']), c['restart']))
+                lanes(c['sample']), lanes(c['cross']), c['restart']))
         expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
             seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],

@@ -112,7 +112,7 @@ module tb_sw_timing_loop;
       decision.bits = stim[11][3:0];
       for (int lane = 0; lane < LANES; lane++) begin
         decision.sample[lane]   = stim[12+lane][SAMPLE_W-1:0];
-        decision.midpoint[lane] = stim[16+lane][SAMPLE_W-1:0];
+        decision.crossing[lane] = stim[16+lane][SAMPLE_W-1:0];
       end
 
       // Outputs are registered, so they are checked in the middle of the clock
