@@ -236,7 +236,7 @@ sign-extended.
        ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``, ``period(clock)``
      - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``, and ``corners``
    * - ``detect.Detect``
-     - ``push(clock, BitWord)``, ``crossings(DecisionWord)``,
+     - ``push(clock, BitWord)``, ``crossings(clock, DecisionWord)``,
        ``delay(clock, DecisionWord, lock_state)``
      - ``DecisionWord`` list from ``push``, the word as it leaves on ``decision_o`` from
        ``crossings``, ``DetectWord`` list from ``delay``

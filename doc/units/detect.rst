@@ -200,9 +200,9 @@ applies from the word on ``decision_o`` in that clock on, and it is PR(a,b,a) af
 reset. It loads exactly as the timing loop's working copy does, so the two agree on every
 word that the loop measures. It differs from the targets the bits were sliced with in
 two places: in the tagged word, whose lanes before bit B were sliced on the old target,
-and in the words still in the unit at a command switch. The timing loop measures neither
-(the tagged word is blank there, and a command switch restarts it), and a rule-A pair
-always takes z from the slicing target of its second bit.
+and in the two words still in the unit at a command switch. The timing loop gives the
+tagged word no phase error, because the word is blank there, and a rule-A pair always
+takes z from the slicing target of its second bit.
 
 For example, with PR(a,b,a), the first word after a reset with y = (10, 30, -10, 50) and
 the next word with y[0] = -70, the first word carries ``crossing`` = (0, 20, 10, 20). Its

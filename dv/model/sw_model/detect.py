@@ -38,6 +38,7 @@ class Detect:
     def __init__(self, cfg=None):
         self.copy = working_copy(cfg.detect) if cfg is not None else RESET_COPY
         self.crossing_target = self.copy.target
+        self.load_clock = None
         self.pending_cfg = cfg
         self.loads = []
         self._clear()
@@ -64,6 +65,7 @@ class Detect:
         crossings of the word on decision_o in this clock already use its target."""
         self.loads.append((clock, cfg))
         self.crossing_target = cfg.detect.target
+        self.load_clock = clock
 
     def set_pending(self, cfg):
         self.pending_cfg = cfg
@@ -97,11 +99,11 @@ class Detect:
             out.append((clock + DECISION_CLOCKS, self._decision(old, first)))
         return out
 
-    def crossings(self, decision):
-        """The decision word as it leaves on decision_o: the zero-crossing value ahead of each
-        bit on the target of the entry that the word belongs to. A tagged word and every
-        word after it take the pending entry's."""
-        if decision.tag.active and self.pending_cfg is not None:
+    def crossings(self, clock, decision):
+        """The decision word as it leaves on decision_o in this clock: the zero-crossing value
+        ahead of each bit on the target of the entry that the word belongs to. A tagged word
+        and every word after it take the pending entry's, unless a load comes in its clock."""
+        if decision.tag.active and self.pending_cfg is not None and self.load_clock != clock:
             self.crossing_target = self.pending_cfg.detect.target
         if self.crossing_target == TARGET_ABBA:
             return replace(decision, crossing=decision.sample)
@@ -209,7 +211,7 @@ def run(bit_words, cfg, lock_state=LOCK_TRACK, pending=None):
     decisions, detects = [], []
     for clock, word in bit_words:
         for out_clock, decision in unit.push(clock, word):
-            decisions.append((out_clock, unit.crossings(decision)))
+            decisions.append((out_clock, unit.crossings(out_clock, decision)))
     # The delay line is word-gated on decision words, so feed it in output order
     for out_clock, decision in decisions:
         state = lock_state(out_clock) if callable(lock_state) else lock_state

@@ -292,7 +292,7 @@ class Top:
             self._schedule([(out_clock, (corrected, limited))], ASYM, clock)
 
     def _decision(self, clock, word):
-        word = self.detect.crossings(word)
+        word = self.detect.crossings(clock, word)
         self.trace.rll_corrections += detect.corrections(word)
         self.check.switch_word(clock, word.index)
         self.check.decision(word)

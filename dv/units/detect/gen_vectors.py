@@ -173,6 +173,10 @@ class Model:
             self.project.load(cycle, project_cfg(stim["active"]))
         elif stim["switch_now"]:
             self.project.load(cycle, project_cfg(stim["pending"]))
+        if stim["load_active"]:
+            self.crossing_target = stim["active"].target
+        elif stim["switch_now"]:
+            self.crossing_target = stim["pending"].target
         if cycle in self.decision_due:
             outputs["decision"] = self.crossings(cycle, stim, self.decision_due.pop(cycle))
         if cycle in self.detect_due:
@@ -246,12 +250,10 @@ class Model:
         """The crossing of each lane in the clock in which the word leaves: the sample on
         PR(a,b,b,a) and the mid-point before the bit on PR(a,b,a), on the target of the
         entry the word belongs to."""
-        if stim["load_active"]:
-            self.crossing_target = stim["active"].target
-        elif stim["switch_now"] or decision["tag"]["active"]:
+        if decision["tag"]["active"] and not (stim["load_active"] or stim["switch_now"]):
             self.crossing_target = stim["pending"].target
         local = decision["sample"] if self.crossing_target == 1 else decision["midpoint_before"]
-        project = self.project.crossings(decision["project"])
+        project = self.project.crossings(cycle, decision["project"])
         if tuple(local) != tuple(project.crossing):
             sys.exit(f"clock {cycle}: crossing is {project.crossing} in the project model and "
                      f"{tuple(local)} locally")
