@@ -87,9 +87,9 @@ for the threshold detector. The threshold detector's undelayed decision word
 (``decision_word_t``) carries the raw and corrected bits, their samples and the
 zero-crossing value ahead of each bit, already selected by target (:doc:`units/detect`,
 Zero crossings). It drives the timing loop, the baseline loop, the lock-quality check and
-the equalizer's reference, and none of them forms a crossing of its own. Its delayed copy and the
-Viterbi detector's output reach the detector select in the same clock for the same word,
-because the equalizer and the Viterbi detector together take exactly as long as the
+the equalizer's reference, and none of them forms a crossing of its own. Its delayed copy
+and the Viterbi detector's output reach the detector select in the same clock for the same
+word, because the equalizer and the Viterbi detector together take exactly as long as the
 threshold delay line (``VIT_PATH_WORDS`` and ``VIT_PATH_CLOCKS`` in ``sw_pkg``). The
 equalized word is a ``bit_word_t`` whose samples are PR-shaped, in the same units as the
 Viterbi levels.

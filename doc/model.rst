@@ -392,14 +392,14 @@ word feeds the threshold detector, and the corrected word the adaptive equalizer
 output feeds the Viterbi detector. The undelayed decision word takes its crossings in the
 clock in which it leaves (``Detect.crossings``, after the loads of that clock), and then
 goes to the timing loop, the baseline loop, the lock-quality check and the equalizer's
-reference, and its delayed copy meets the Viterbi
-word of the same index at the detector select. The model stops with an error when the two
-do not meet in one clock. The select's word then passes the defect detector's marking
-stage to the framer. The defect state and ``ADAPT_CTRL`` are kept as levels over clocks,
-so the timing loop (``hold_req``), the equalizer, the Viterbi levels and the baseline loop
-each read them in the clock of their own update. A soft reset written after the NCO's
-front-end switch pulse of an armed switch completes the switch, as the interface page
-states, so the new entry is loaded when the reset ends.
+reference, and its delayed copy meets the Viterbi word of the same index at the detector
+select. The model stops with an error when the two do not meet in one clock. The select's
+word then passes the defect detector's marking stage to the framer. The defect state and
+``ADAPT_CTRL`` are kept as levels over clocks, so the timing loop (``hold_req``), the
+equalizer, the Viterbi levels and the baseline loop each read them in the clock of their
+own update. A soft reset written after the NCO's front-end switch pulse of an armed switch
+completes the switch, as the interface page states, so the new entry is loaded when the
+reset ends.
 
 The FIFO model jumps over the clocks in which it is empty, and the NCO looks each period
 up once per clock and word and skips the kick limit when no negative kick is waiting.

@@ -184,21 +184,21 @@ and HOLD_EXPIRED when no freeze stops the loop, as in PHASE_ACQ and TRACK.
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
 counts only when such a word has arrived since ``rst_ni`` or the last soft reset. Every
-valid decision word records its lane-3 bit for the next one, also when the loop is
-frozen, off or outside TRACK. The z of a transition into lane i is ``crossing[i]`` of the
-decision word, which the threshold detector has already taken on the target of the entry
-that the word belongs to (:doc:`detect`, Zero crossings), so the timing loop's phase
-detector sees the same value. The timing loop's blank words play no part here. Note that
-the unit's own working copy changes at a frame-boundary switch when the tagged bit word
-arrives, about three decision words ahead of the tagged decision word. The crossings of
-those words still follow the old target, while their step already uses the new shifts.
-The sum is formed wide enough that it never wraps, and ``sat26`` clamps it to
--2^25 and 2^25 - 1, so the baseline stays within -512 to 511.
+valid decision word records its lane-3 bit for the next one, also when the loop is frozen,
+off or outside TRACK. The z of a transition into lane i is ``crossing[i]`` of the decision
+word, which the threshold detector has already taken on the target of the entry that the
+word belongs to (:doc:`detect`, Zero crossings), so the timing loop's phase detector sees
+the same value. The timing loop's blank words play no part here. Note that the unit's own
+working copy changes at a frame-boundary switch when the tagged bit word arrives, about
+three decision words ahead of the tagged decision word. The crossings of those words still
+follow the old target, while their step already uses the new shifts. The sum is formed
+wide enough that it never wraps, and ``sat26`` clamps it to -2^25 and 2^25 - 1, so the
+baseline stays within -512 to 511.
 
 For example, with s = 4 and bits 1101, q = 2 and the digital-sum term adds 8192, an
 eighth of a sample LSB. With c = 6, PR(a,b,b,a), the previous lane-3 bit 0, bits 1100
-and samples (9, 60, 3, -70), the transitions are into lane 0 (z = 9) and lane 2 (z = 3),
-so x = 12 and the crossing term adds 12 * 1024, 0.19 sample units. An offset that pushes
+and samples (9, 60, 3, -70), which are also the crossings on this target, the transitions
+are into lane 0 (z = 9) and lane 2 (z = 3), so x = 12 and the crossing term adds 12 * 1024, 0.19 sample units. An offset that pushes
 the samples up gives more ones than zeros and positive crossing values, A grows, and the
 subtraction below pulls the samples down again.
 
@@ -578,16 +578,16 @@ The RTL carries these concurrent assertions:
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
 and the restart among them, and shows the first four and the history by k-induction
-(unbounded, depth 4, bitwuzla). It also keeps its own lane-3 bit and its own restart
-state (skipping, restart index and R), forms both terms lane by lane from free crossing
-values with the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the current
-phase, and shows that every unfrozen
-step of a counted decision word is exactly their saturated sum, that a restart loads
-exactly M * 2^16, and that a mode with both shifts at 0 ignores it. Outside TRACK it shows
-separately that the step is the digital-sum term alone, and in FREQ_ACQ that A does not move
-except at a restart, which covers both gates from the ports. With the crossing term off it shows saturation at both limits: an unfrozen word of
-all ones moves A up and one of all zeros moves it down, except at ``2^25 - 1`` and
-``-2^25``, where A stays.
+(unbounded, depth 4, bitwuzla). It also keeps its own lane-3 bit and its own restart state
+(skipping, restart index and R), forms both terms lane by lane from free crossing values
+with the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the
+current phase, and shows that every unfrozen step of a counted decision word is exactly
+their saturated sum, that a restart loads exactly M * 2^16, and that a mode with both
+shifts at 0 ignores it. Outside TRACK it shows separately that the step is the digital-sum
+term alone, and in FREQ_ACQ that A does not move except at a restart, which covers both
+gates from the ports. With the crossing term off it shows saturation at both limits: an
+unfrozen word of all ones moves A up and one of all zeros moves it down, except at ``2^25
+- 1`` and ``-2^25``, where A stays.
 
 The proof ``asym_reinit`` runs on ``sw_asym_reinit`` with free requests, clears, resets
 and words, and shows by k-induction (unbounded, depth 3) that the pending flag and index
@@ -601,22 +601,21 @@ The testbench ``dv/units/asym/tb_sw_asym.sv`` reads stimulus and expected files 
 ``dv/units/asym/gen_vectors.py`` generates from the cases in ``dv/tests/cases/asym``, and
 drives every port from them, ``lock_state_i`` included. The lock state is TRACK unless a
 case sets another one or a new random state in every clock. The generator closes the loop
-as the top level does. It slices the limited output at zero, on
-the samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and returns the decisions
-2 words plus 2 clocks later with their samples and the crossings the detector sends, on
-the target each word was limited with. Its signal is a DC-free
-d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1) where the case asks for it, with
-asymmetry applied as a different gain for marks and spaces. It carries its own
-implementation of this page, replays every clock through the project model
-(``sw_model.asym``) and stops when the two disagree, and it checks the settling figure on
-the baseline that the testbench compares with ``baseline_o`` in every clock. A case that
-sets ``CROSS_SHIFT`` is replayed only when the project model decodes that field, and the
-generator prints a line when it skips the replay. In the same way a case that leaves TRACK
-is replayed only when the project model takes the lock state with the decision word, and a
-case that sends re-init requests only when the project model has the re-init, which it does
-not yet. The envelope mid-point input is a slow random walk, or a fixed value where the case sets
-one. A case can also ask that the baseline stays exactly where it is over a number of bits,
-or within a band over a stretch of bits.
+as the top level does. It slices the limited output at zero, on the samples for PR(a,b,a)
+and on the mid-points for PR(a,b,b,a), and returns the decisions 2 words plus 2 clocks
+later with their samples and the crossings the detector sends, on the target each word was
+limited with. Its signal is a DC-free d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1)
+where the case asks for it, with asymmetry applied as a different gain for marks and
+spaces. It carries its own implementation of this page, replays every clock through the
+project model (``sw_model.asym``) and stops when the two disagree, and it checks the
+settling figure on the baseline that the testbench compares with ``baseline_o`` in every
+clock. A case that sets ``CROSS_SHIFT`` is replayed only when the project model decodes
+that field, and the generator prints a line when it skips the replay. In the same way a
+case that leaves TRACK is replayed only when the project model takes the lock state with
+the decision word, and a case that sends re-init requests only when the project model has
+the re-init, which it does not yet. The envelope mid-point input is a slow random walk, or
+a fixed value where the case sets one. A case can also ask that the baseline stays exactly
+where it is over a number of bits, or within a band over a stretch of bits.
 
 .. list-table::
    :header-rows: 1

@@ -1,13 +1,13 @@
 Threshold detector and RLL corrector
 ====================================
 
-The threshold detector slices each bit word into NRZ decisions, repairs the decisions
-that break the code's minimum run length, and hands the result to two users. The timing
-loop gets the decisions with their samples and the zero-crossing value ahead of every bit
-as soon as they are final, and the asymmetry unit, the equalizer and the lock-quality check
-read the same words. The framer gets the corrected bits with erasure flags through a word-gated delay line, so
-they arrive exactly when the Viterbi path would deliver the same bits and the detector
-select at the framer input stays a plain multiplexer.
+The threshold detector slices each bit word into NRZ decisions, repairs the decisions that
+break the code's minimum run length, and hands the result to two users. The timing loop
+gets the decisions with their samples and the zero-crossing value ahead of every bit as
+soon as they are final, and the asymmetry unit, the equalizer and the lock-quality check
+read the same words. The framer gets the corrected bits with erasure flags through a
+word-gated delay line, so they arrive exactly when the Viterbi path would deliver the same
+bits and the detector select at the framer input stays a plain multiplexer.
 
 The unit is ``sw_detect`` in ``rtl/detect`` with the file list ``rtl/detect/sw_detect.f``.
 Its submodules are ``sw_detect_slicer`` (mid-points, raw decisions and rule A),

@@ -235,8 +235,9 @@ The transition into lane 0 counts only when the previous processed word was not 
     N = number of transitions                                  (0..4)
 
 For example, with PR(a,b,b,a), previous lane-3 bit 1, ``bits`` = (0, 0, 1, 1) and
-``sample`` and ``crossing`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling, z = -20) and
-lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample late.
+``sample`` and ``crossing`` = (-20, 7, 12, 30), the transitions are into lane 0 (falling,
+z = -20) and lane 2 (rising, z = 12), so E = 20 + 12 = 32 and N = 2. Both say we sample
+late.
 
 The quality monitor gets one phase error per word that holds exactly one counted
 transition (N = 1) and is not held: ``phase_err_o`` carries E of that word, valid one

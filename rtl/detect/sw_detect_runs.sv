@@ -2,7 +2,8 @@
 // Each sliced word is walked bit by bit over an eight-bit window whose lower half is the
 // previous word, still pending because a left flip can reach three bits back. After the
 // walk the pending word is final and leaves as the decision word. Its crossing field holds
-// the mid-point ahead of each bit, the PR(a,b,a) value, which sw_detect replaces on PR(a,b,b,a).
+// the mid-point ahead of each bit, the PR(a,b,a) value, which sw_detect replaces by the
+// sample on PR(a,b,b,a).
 
 `include "sw_assert.svh"
 

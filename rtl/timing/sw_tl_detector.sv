@@ -18,7 +18,7 @@ module sw_tl_detector
     input  logic                           clear_i,
     input  logic                           restart_i,
     input  logic                           word_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // index, samples, corrected and defect flags are not used
+    /* verilator lint_off UNUSEDSIGNAL */  // only valid, bits, raw, crossing and tag are used
     input  decision_word_t                 decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           hold_req_i,
