@@ -168,13 +168,13 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - **-2.225 ns**
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
-     - 9,925
-     - +1.014 ns
+     - 10,889
+     - +1.872 ns
      - decision word through the crossing sum into the baseline accumulator
    * - ``sw_detect``
-     - 4,698
-     - +4.748 ns
-     - run-length register of the RLL corrector
+     - 4,824
+     - +4.971 ns
+     - magnitude of the sliced word through the rule-B walk into the pending word
    * - ``sw_timing_loop``
      - 15,534
      - +3.729 ns

@@ -762,13 +762,12 @@ these figures do not yet say whether the gate should stay.
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,327 cells and a
-setup slack of +0.80 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from ``decision_i`` through the transition compare, the
-crossing sum, its shift and the accumulator add into A, about 8.8 ns of logic behind the
-2.5 ns input budget. The slack was +1.09 ns before the re-init was added, which took
-0.29 ns of it, but the report does not show which of the new selects lies on the path. In
-the top level the decision word leaves a register of the threshold detector, so that path
-starts early in its budget. The crossing sum is therefore not registered, and the loop
-latency stays as stated above. The limit equalizer paths were not changed. Layout has not
-been run.
+``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,889 cells and a
+setup slack of +1.87 ns at 12.5 ns at the slow corner, on the synthesis netlist before
+placement. The worst path runs from the decided bits of ``decision_i`` through the
+transition compare, the crossing sum, its shift and the accumulator add into A, about
+7.7 ns of logic behind the 2.5 ns input budget. The crossings arrive already selected by
+the threshold detector, so the unit has no target select on this path. In the top level
+the bits leave a register of the threshold detector and the crossings one select after
+it, so the path starts early in its budget. The crossing sum is therefore not registered,
+and the loop latency stays as stated above. Layout has not been run on this RTL.
