@@ -176,9 +176,9 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - +4.971 ns
      - magnitude of the sliced word through the rule-B walk into the pending word
    * - ``sw_timing_loop``
-     - 15,534
-     - +3.729 ns
-     - ``soft_rst_i`` port into the filter
+     - 15,763
+     - +4.127 ns
+     - measurement register of the detector stage into the filter's HOLD copy
    * - ``sw_adeq``
      - 161,081
      - **-6.276 ns**

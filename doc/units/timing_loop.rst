@@ -1050,13 +1050,13 @@ Verification
        resets, with a 96-bit timer in the pending entry
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
-     - 15,724 cells, setup slack +3.771 ns at 12.5 ns on the synthesis netlist
+     - 15,763 cells and a setup slack of +4.127 ns at 12.5 ns after the flow's floorplan
+       repair (``make synth-units``), worst path from the measurement register of the
+       detector stage into the HOLD copy
    * - the flow's floorplan step (``FLOW_VARIANT=synth``), then ``repair_design``
      - OpenROAD, slow corner, no placement
-     - 13,370 cells and -3.604 ns after the floorplan step, whose repair does not
-       buffer (worst path from the unbuffered word valid of the detector stage into the
-       sum register). After ``repair_design`` 13,883 cells and +0.439 ns, worst path from
-       ``soft_rst_i``.
+     - run on an earlier RTL only: 13,370 cells and -3.604 ns after the floorplan step,
+       13,883 cells and +0.439 ns after ``repair_design``, worst path from ``soft_rst_i``
 
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
