@@ -666,18 +666,19 @@ it.
 Model tests
 -----------
 
-``make model`` collects 144 tests, and in the CI run of this release all 144 passed.
+``make model`` collects 146 tests, and on this release all 146 pass.
 
 =======================  =====  ==============================================================
 File                     Tests  What they check
 =======================  =====  ==============================================================
 ``test_channel.py``      13     frames and run lengths, a unique sync, the ``sync_run``
                                 placement, bubbles and switches at cell edges
-``test_units.py``        31     the field map against ``sw_pkg.sv`` and the worked examples
-                                and exact rules of the front end, threshold detector, timing
-                                loop and framer pages (run detector, neighbour rule, flywheel
-                                through HOLD, PHASE_ACQ retry limit, phase errors to the
-                                quality monitor)
+``test_units.py``        33     the field map against ``sw_pkg.sv`` and the worked examples
+                                and exact rules of the front end, threshold detector (with
+                                the zero crossings of a word and their target at a tagged
+                                word), timing loop and framer pages (run detector, neighbour
+                                rule, flywheel through HOLD, PHASE_ACQ retry limit, phase
+                                errors to the quality monitor)
 ``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
                                 instant
 ``test_defect_asym.py``  19     the defect and asymmetry examples, the defect interval rule,

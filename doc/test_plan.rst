@@ -733,7 +733,7 @@ In the CI run of this release ``make test`` gave 246 passed and 0 failed, and it
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
 The file lists one more, a stream of ``make targets``. Every top-level stream matched the
 model beat for beat, the known failures included, which miss a measured target. ``make
-model`` passed 144 of 144. ``make formal`` holds 34 jobs, and the unit pages say which
+model`` passed every test of :doc:`model`. ``make formal`` holds 34 jobs, and the unit pages say which
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 
