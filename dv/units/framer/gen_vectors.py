@@ -13,6 +13,7 @@ from types import SimpleNamespace
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from sw_model import framer as project_framer  # noqa: E402
+from sw_model.lqc import QualityVerdict  # noqa: E402
 from sw_model.regs import ModeCtrl  # noqa: E402
 from sw_model.words import DetectWord, SwitchTag  # noqa: E402
 
@@ -341,6 +342,7 @@ class Model:
         self.events = []
         self.outputs = []
         self.timeline = []
+        self.record_count = 0
 
     def reset(self, clock, soft):
         """rst_ni (soft=False) or soft reset / command switch (soft=True) at clock."""
@@ -367,6 +369,7 @@ class Model:
             self.events.append((clock + EVENT_CLOCKS, event))
         if record is not None:
             self.back.records.append(record)
+            self.record_count += 1
         self.timeline.append((clock + EVENT_CLOCKS, self.front.framed, self.front.expect))
         self.segment.append((index, trans, trans_erase))
         if len(self.segment) > DELAY_WORDS:
@@ -417,7 +420,7 @@ class ProjectRun:
         self._new_unit()
 
     def _new_unit(self):
-        self.unit = project_framer.Framer(None)
+        self.unit = project_framer.Framer(None, verdicts=True)
         self.unit.set_pending(self.pending)
 
     def _flush(self, keep_until):
@@ -428,7 +431,10 @@ class ProjectRun:
 
     def _collect(self):
         for when, name, value in self.unit.take_events():
-            if name in EVENT_NAMES:
+            if name == "frame_confirmed":
+                if value:
+                    self.events.append((when, "C", ()))
+            elif name in EVENT_NAMES:
                 kind = EVENT_NAMES[name]
                 detail = (value.index, value.distance, value.first) if kind == "S" else ()
                 self.events.append((when, kind, detail))
@@ -439,7 +445,8 @@ class ProjectRun:
 
     def clock(self, clock, line):
         (rst_n, soft, switch_now, load_active, arm, valid, index, bits, erase, tag_active,
-         tag_lane, lock, nco) = (int(field, 16) for field in line.split()[:13])
+         tag_lane, lock, nco, verdict_valid, verdict_last,
+         verdict_erase) = (int(field, 16) for field in line.split()[:16])
 
         # Armed flag as the testbench raises and drops it
         if clock - 1 in self.done:
@@ -467,6 +474,8 @@ class ProjectRun:
             if when == clock:
                 self.unit.switch_ack(clock)
 
+        if verdict_valid:
+            self.unit.verdict(clock, QualityVerdict(1, verdict_last, verdict_erase))
         if valid:
             word = DetectWord(valid=1, index=index, bits=bits, erase=erase,
                               tag=SwitchTag(active=tag_active, lane=tag_lane,
@@ -587,6 +596,7 @@ class Schedule:
         self.window_fill = 0
         self.window_size = self.window_rng.choice(self.window_sizes)
         self.pending_verdict = None
+        self.verdict_in_flush = False
         self.reset_pulse()
 
     def clock(self, valid=0, bits=(0, 0, 0, 0), erase=(0, 0, 0, 0), tag=None, track=1,
@@ -598,10 +608,12 @@ class Schedule:
         tag_lane = tag if tag is not None else 0
         flush = rst or soft or switch_now
         verdict_valid, verdict_last, verdict_erase = 0, 0, 0
-        if self.pending_verdict is not None and not flush:
+        # A verdict shown in a flush clock is dropped by the framer
+        if self.pending_verdict is not None and (self.verdict_in_flush or not flush):
             verdict_valid = 1
             verdict_last, verdict_erase = self.pending_verdict
-            self.model.back.verdicts.append(self.pending_verdict)
+            if not flush:
+                self.model.back.verdicts.append(self.pending_verdict)
         self.pending_verdict = None
         self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
                           f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
@@ -975,6 +987,44 @@ def copy_model(s):
     return copy.deepcopy(s.model)
 
 
+def flush_on(s, lv, first_word, ready, idle, **flush):
+    """Send lv from its start up to the first word from first_word on after which
+    ready(schedule, records before the word) holds, and flush idle clocks after it. Ten
+    empty clocks ahead of that word keep the output words away from the flush."""
+
+    def lead_in(schedule, cut):
+        schedule.send(lv[:4 * (cut - 1)], bubbles=False)
+        for _ in range(10):
+            schedule.clock()
+        records = schedule.model.record_count
+        schedule.send(lv[4 * (cut - 1):4 * cut], bubbles=False)
+        return ready(schedule, records)
+
+    for cut in range(first_word, len(lv) // 4):
+        if not lead_in(copy.deepcopy(s), cut):
+            continue
+        lead_in(s, cut)
+        for _ in range(idle):
+            s.clock()
+        s.clock(**flush)
+        return
+    raise RuntimeError("no flush point")
+
+
+def case_flush(s):
+    # A soft reset in the clock in which a boundary record reaches the mark stage, then a
+    # command switch in the clock in which a verdict is presented
+    s.verdict_in_flush = True
+    trans, _ = frames(s.rng, CD, 8)
+    flush_on(s, levels(trans), 250, lambda trial, records: trial.model.record_count > records,
+             EVENT_CLOCKS - 1, soft=1)
+    trans, _ = frames(s.rng, CD, 8, first=30)
+    flush_on(s, levels(trans), 250, lambda trial, records: trial.pending_verdict is not None,
+             0, switch_now=1)
+    trans, _ = frames(s.rng, s.pending, 4, first=50)
+    s.send(levels(trans))
+
+
 def case_random(s):
     rng = s.rng
     cfg = s.active
@@ -1165,6 +1215,7 @@ CASES = {
     "framer_switch": (lambda s: case_switch(s, late=False), CD, DVD),
     "framer_latearm": (lambda s: case_switch(s, late=True), CD, DVD),
     "framer_reset": (case_reset, CD, DVD),
+    "framer_flush": (case_flush, CD, DVD),
     "framer_random": (case_random, CD, DVD),
     "framer_short": (case_short, CD, DVD),
     "framer_highindex": (case_highindex, CD, DVD),
@@ -1177,8 +1228,6 @@ def main():
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--no-model-check", action="store_true",
-                        help="skip the comparison with sw_model.framer")
     args = parser.parse_args()
     build, active, pending = CASES[args.case]
     schedule = Schedule(args.case, active, pending, args.seed)
@@ -1187,15 +1236,14 @@ def main():
     words, events = schedule.write(args.out)
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
-    if args.no_model_check:
-        print(f"{args.case}: comparison with the project model skipped")
-        return
     problems = compare(schedule)
     for problem in problems[:REPORTED]:
         print(problem)
     if problems:
         sys.exit(f"{args.case}: the project model and the local implementation disagree "
                  f"({len(problems)} differences)")
+    print(f"{args.case}: every output word, event, request and switch_done agrees with the "
+          "project model")
 
 
 if __name__ == "__main__":
