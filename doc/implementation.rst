@@ -273,10 +273,11 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. ``sw_qmon``, ``sw_out_fifo`` and ``sw_detect`` ran on this
-release's RTL with the routing layer setting above. ``sw_regs`` ran with that setting on
-earlier RTL, the other three ran on earlier RTL without it, and ``sw_timing_loop`` also
-ran with earlier constraints. None of these four was rerun on the current design. Cells and area are
+with every net routed. ``sw_qmon`` and ``sw_out_fifo`` ran on this release's RTL with
+the routing layer setting above. ``sw_detect`` ran with that setting on the RTL before its
+decision word carried the zero crossings, and ``sw_regs`` on earlier RTL. The other three
+ran on earlier RTL without the setting, and ``sw_timing_loop`` also ran with earlier
+constraints. None of these five was rerun on the current design. Cells and area are
 counted after routing without filler cells, the area including the RAM macro where there
 is one.
 
@@ -303,7 +304,7 @@ is one.
      - 0
      - +2.626 ns
      - +0.115 ns
-     - current constraints and RTL (4,998 cells, 90,029 um2)
+     - current constraints, earlier RTL (4,998 cells, 90,029 um2)
    * - ``sw_timing_loop``
      - 0
      - +0.996 ns
@@ -465,8 +466,11 @@ Results
 ~~~~~~~
 
 The unit runs below are those of ``make gate-units``, made unit by unit with the same
-``dv/gate/run_gate.sh`` command on netlists of the flow's Yosys step, synthesized from the
-current RTL. The cell counts are those of the Yosys netlist, without the tie cells that
+``dv/gate/run_gate.sh`` command on netlists of the flow's Yosys step. The rows of
+``sw_asym``, ``sw_detect``, ``sw_timing_loop`` and ``sw_lqc`` were run on the RTL before the
+decision word carried the zero crossings and were not rerun, because the harnesses' copy
+of the ``mode_cfg_t`` width (751 bits) no longer matches the 771-bit port of the current
+netlists and ``run_gate.sh`` stops there. The cell counts are those of the Yosys netlist, without the tie cells that
 the floorplan step adds, and include the RAM macro of ``sw_qmon``. The last column gives
 the clocks with an unknown control output in the run without the first reset.
 
