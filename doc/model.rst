@@ -667,7 +667,7 @@ it.
 Model tests
 -----------
 
-``make model`` collects 146 tests, and on this release all 146 pass.
+``make model`` collects 147 tests, and on this release all 147 pass.
 
 =======================  =====  ==============================================================
 File                     Tests  What they check
@@ -688,10 +688,11 @@ File                     Tests  What they check
 ``test_detectors.py``    18     the equalizer and Viterbi pages, both models against their
                                 unit generators with their re-init requests, and the CI
                                 subset of :doc:`accuracy`
-``test_lqc.py``          8      the worked example of :doc:`units/lqc`, used lanes, the
+``test_lqc.py``          9      the worked example of :doc:`units/lqc`, used lanes, the
                                 mean-square scale, pending re-inits, the re-init at a loss of
-                                lock, the envelope mid-point, the crossings of a decision word
-                                and the escalation to one restart
+                                lock, the envelope mid-point, the crossings of a decision word,
+                                the escalation to one restart and the settle time after a
+                                frame-boundary switch
 ``test_regs.py``         15     the clamps and joint rules of :doc:`interface`, the defect and
                                 ``ASYM_CTRL`` clamps and their effect on the units
 ``test_measure.py``      5      the defect-recovery figures, the lock time and the silent
