@@ -164,7 +164,6 @@ reported but do not fail CI.
 | Equalizer and Viterbi model replays | weakness | The model tests that replay the unit generators' stimulus compare output words, taps and levels only, and leave out the re-init cases and the error export, which the model's replay does not read. The unit testbenches check both against the generators. |
 | `make pnr` incomplete | missed target | `sw_regs` is routed on this release with no DRC error and positive slack at both corners. A `sw_framer` layout with the same configuration was stopped in detailed routing with 5,755 violations left after three passes (12,719 after two passes with the stock global-routing layer adjustment), so the framer misses after two real attempts. The front end, interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check were not laid out, and the five units laid out earlier were not rerun on this RTL. |
 | Whole block through placement | check not run | Synthesis for placement finished in 50 minutes with 634,108 cells and 6.77 mm2 of cell area, and the run was stopped at the floorplan to leave the machine to the release's CI; placement and `repair_timing` of the whole block were not reached. |
-| Repeated logic | weakness | `sw_lqc_align` repeats the word-gated delay of `sw_word_delay` because that one takes no zero-length part. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, and the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector. The packer proof is bounded at 9 clocks (k-induction fails from an unreachable state) and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
