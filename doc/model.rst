@@ -667,7 +667,7 @@ it.
 Model tests
 -----------
 
-``make model`` collects 147 tests, and on this release all 147 pass.
+``make model`` collects 148 tests, and on this release all 148 pass.
 
 =======================  =====  ==============================================================
 File                     Tests  What they check
@@ -682,7 +682,7 @@ File                     Tests  What they check
                                 errors to the quality monitor)
 ``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
                                 instant
-``test_defect_asym.py``  19     the defect and asymmetry examples, the defect interval rule,
+``test_defect_asym.py``  20     the defect and asymmetry examples, the defect interval rule,
                                 the dropout and bright hysteresis, the crossing term's TRACK
                                 gate and the digital-sum gate
 ``test_detectors.py``    18     the equalizer and Viterbi pages, both models against their
