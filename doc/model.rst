@@ -236,8 +236,10 @@ sign-extended.
        ``switch_req(clock, SwitchReq)``, ``nco_index(clock)``, ``period(clock)``
      - ``BitWord`` list, events ``switch_ack``, ``fe_switch``, ``clamp``, and ``corners``
    * - ``detect.Detect``
-     - ``push(clock, BitWord)``, ``delay(clock, DecisionWord, lock_state)``
-     - ``DecisionWord`` list from ``push``, ``DetectWord`` list from ``delay``
+     - ``push(clock, BitWord)``, ``crossings(clock, DecisionWord)``,
+       ``delay(clock, DecisionWord, lock_state)``
+     - ``DecisionWord`` list from ``push``, the word as it leaves on ``decision_o`` from
+       ``crossings``, ``DetectWord`` list from ``delay``
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
        ``frame_lost(clock)``, ``restart(clock)``, ``lock_state(clock)``,
@@ -387,15 +389,17 @@ Between the interpolator and the framer the model follows the detector paths of
 :doc:`datapath`, and every unit runs whatever the mode entry selects, as in the RTL. The
 interpolator's word goes to the defect detector and to the asymmetry unit. The limited
 word feeds the threshold detector, and the corrected word the adaptive equalizer, whose
-output feeds the Viterbi detector. The undelayed decision word goes to the timing loop,
-the baseline loop and the equalizer's reference, and its delayed copy meets the Viterbi
-word of the same index at the detector select. The model stops with an error when the two
-do not meet in one clock. The select's word then passes the defect detector's marking
-stage to the framer. The defect state and ``ADAPT_CTRL`` are kept as levels over clocks,
-so the timing loop (``hold_req``), the equalizer, the Viterbi levels and the baseline loop
-each read them in the clock of their own update. A soft reset written after the NCO's
-front-end switch pulse of an armed switch completes the switch, as the interface page
-states, so the new entry is loaded when the reset ends.
+output feeds the Viterbi detector. The undelayed decision word takes its crossings in the
+clock in which it leaves (``Detect.crossings``, after the loads of that clock), and then
+goes to the timing loop, the baseline loop, the lock-quality check and the equalizer's
+reference, and its delayed copy meets the Viterbi word of the same index at the detector
+select. The model stops with an error when the two do not meet in one clock. The select's
+word then passes the defect detector's marking stage to the framer. The defect state and
+``ADAPT_CTRL`` are kept as levels over clocks, so the timing loop (``hold_req``), the
+equalizer, the Viterbi levels and the baseline loop each read them in the clock of their
+own update. A soft reset written after the NCO's front-end switch pulse of an armed switch
+completes the switch, as the interface page states, so the new entry is loaded when the
+reset ends.
 
 The FIFO model jumps over the clocks in which it is empty, and the NCO looks each period
 up once per clock and word and skips the kick limit when no negative kick is waiting.
@@ -671,30 +675,32 @@ it.
 Model tests
 -----------
 
-``make model`` collects 144 tests, and in the CI run of this release all 144 passed.
+``make model`` collects 148 tests, and on this release all 148 pass.
 
 =======================  =====  ==============================================================
 File                     Tests  What they check
 =======================  =====  ==============================================================
 ``test_channel.py``      13     frames and run lengths, a unique sync, the ``sync_run``
                                 placement, bubbles and switches at cell edges
-``test_units.py``        31     the field map against ``sw_pkg.sv`` and the worked examples
-                                and exact rules of the front end, threshold detector, timing
-                                loop and framer pages (run detector, neighbour rule, flywheel
-                                through HOLD, PHASE_ACQ retry limit, phase errors to the
-                                quality monitor)
+``test_units.py``        33     the field map against ``sw_pkg.sv`` and the worked examples
+                                and exact rules of the front end, threshold detector (with
+                                the zero crossings of a word and their target at a tagged
+                                word), timing loop and framer pages (run detector, neighbour
+                                rule, flywheel through HOLD, PHASE_ACQ retry limit, phase
+                                errors to the quality monitor)
 ``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
                                 instant
-``test_defect_asym.py``  19     the defect and asymmetry examples, the defect interval rule,
+``test_defect_asym.py``  20     the defect and asymmetry examples, the defect interval rule,
                                 the dropout and bright hysteresis, the crossing term's TRACK
                                 gate and the digital-sum gate
 ``test_detectors.py``    18     the equalizer and Viterbi pages, both models against their
                                 unit generators with their re-init requests, and the CI
                                 subset of :doc:`accuracy`
-``test_lqc.py``          8      the worked example of :doc:`units/lqc`, used lanes, the
+``test_lqc.py``          9      the worked example of :doc:`units/lqc`, used lanes, the
                                 mean-square scale, pending re-inits, the re-init at a loss of
-                                lock, the envelope mid-point, the crossings of a decision word
-                                and the escalation to one restart
+                                lock, the envelope mid-point, the crossings of a decision word,
+                                the escalation to one restart and the settle time after a
+                                frame-boundary switch
 ``test_regs.py``         15     the clamps and joint rules of :doc:`interface`, the defect and
                                 ``ASYM_CTRL`` clamps and their effect on the units
 ``test_measure.py``      5      the defect-recovery figures, the lock time and the silent
@@ -769,8 +775,8 @@ Where a page is silent or two pages differ, the model chooses as follows.
 16. **Baseline of a zero shift.** The asymmetry page sets A to 0 in every clock whose
     working copy has both shifts zero. The model clears A from the clock after the copy
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
-    The lane-3 bit and mid-point of the crossing term are taken from every valid decision
-    word, frozen or not and whatever the shifts, because the page counts the transition
+    The lane-3 bit of the crossing term is taken from every valid decision word, frozen
+    or not and whatever the shifts, because the page counts the transition
     into lane 0 whenever an earlier decision word has arrived. The crossing term's TRACK
     is the state on ``lock_state_o`` in the decision word's clock, which follows the word
     two clocks behind, so the word that takes the loop into TRACK and the word one clock

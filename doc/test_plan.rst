@@ -745,7 +745,7 @@ The file also lists 53 streams of ``make targets``: the long archive DC step at
 ``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lock late or lose lock and the
 49 ``top_sweep_*`` streams (:doc:`accuracy`). Every top-level stream matched the model beat
 for beat, the known failures included, which miss a measured target. ``make
-model`` passed 144 of 144. ``make formal`` holds 35 jobs, and the unit pages say which
+model`` passed every test of :doc:`model`. ``make formal`` holds 35 jobs, and the unit pages say which
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 
