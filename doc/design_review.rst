@@ -313,9 +313,11 @@ the reason why there is none yet, and the test or run that covers it. A test run
        re-init: the detector falls back, the loop slips and the framer fills or drops
        bits.
      - high
-     - Not built. The phase detector takes threshold decisions in every state, so the loop
-       does not hold lock at the operating point at all. The tentative-decision source
-       with no fallback is the intended fix (README, Known issues).
+     - Not in the design. The phase detector takes threshold decisions in every state, so
+       the loop does not hold lock at the operating point at all. A tentative-decision
+       source with no fallback was built and matched the model, but stage 1 of the
+       frequency detector still ran away on noise at the operating point, and the ARC lock
+       of ``top_vit_lock_ARC`` took 10,540 bits, so it was left out (README, Known issues).
      - ``top_op_lock_DVD8``, ``top_op_lock_BD4``, ``top_op_lock_ARC``, known failures
    * - OP-2
      - A re-init that fires again on every failing window never converges. Marks 10 %
@@ -344,9 +346,14 @@ the reason why there is none yet, and the test or run that covers it. A test run
        fall below the minimum run in the raw slicer bits, the violation rate counts as
        timing evidence, and in FREQ_ACQ stage 1 reads the imbalance as a clock error.
      - high
-     - Not built. Violations are not yet counted for marks and spaces apart, so an
-       archive DC step at the recommended shifts breaks lock and stage 1 runs to the
-       clamp. Every bit after the step is erased.
+     - Not in the design, so an archive DC step at the recommended shifts breaks lock and
+       stage 1 runs to the clamp. Every bit after the step is erased. Counting the
+       violations of marks and spaces apart, with their common part feeding stage 1 and
+       the loss test and an opposite excess restarting the baseline from a 64-word average
+       of the envelope mid-point, relocked that stream 2,647 bits after the step (model and
+       RTL). Its baseline restart also acted through a baseline frozen by software 20 units
+       off and let 10 wrong bits and one misframed frame leave unflagged on
+       ``top_lqc_baseline20_thr`` and ``_vit``, so it was left out.
      - ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``, known
        failures, and ``top_lqc_dc_step_thr``, ``top_lqc_dc_step_vit``
    * - OP-5
