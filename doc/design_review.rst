@@ -316,8 +316,10 @@ the reason why there is none yet, and the test or run that covers it. A test run
      - Not in the design. The phase detector takes threshold decisions in every state, so
        the loop does not hold lock at the operating point at all. A tentative-decision
        source with no fallback was built and matched the model, but stage 1 of the
-       frequency detector still ran away on noise at the operating point, and the ARC lock
-       of ``top_vit_lock_ARC`` took 10,540 bits, so it was left out (README, Known issues).
+       frequency detector still ran away on noise at the operating point, the ARC lock of
+       ``top_vit_lock_ARC`` took 10,540 bits, and the model's dropout stream at the DVD8
+       operating point sent 716 unflagged wrong bits, so it was left out (README, Known
+       issues).
      - ``top_op_lock_DVD8``, ``top_op_lock_BD4``, ``top_op_lock_ARC``, known failures
    * - OP-2
      - A re-init that fires again on every failing window never converges. Marks 10 %
