@@ -273,12 +273,12 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. ``sw_qmon``, ``sw_out_fifo`` and ``sw_detect`` ran on this
-release's RTL with the routing layer setting above. ``sw_regs`` ran with that setting on
-earlier RTL, the other three ran on earlier RTL without it, and ``sw_timing_loop`` also
-ran with earlier constraints. None of these four was rerun on the current design. Cells and area are
-counted after routing without filler cells, the area including the RAM macro where there
-is one.
+with every net routed. ``sw_qmon``, ``sw_out_fifo``, ``sw_detect`` and ``sw_lqc`` ran on
+this release's RTL with the routing layer setting above. ``sw_regs`` ran with that setting
+on earlier RTL, the other three ran on earlier RTL without it, and ``sw_timing_loop`` also
+ran with earlier constraints. None of these four has been laid out on the current design.
+Cells and area are counted after routing without filler cells, the area including the RAM
+macro where there is one.
 
 .. list-table::
    :header-rows: 1
@@ -304,6 +304,11 @@ is one.
      - +2.626 ns
      - +0.115 ns
      - current constraints and RTL (4,998 cells, 90,029 um2)
+   * - ``sw_lqc``
+     - 0
+     - +2.067 ns
+     - +0.105 ns
+     - current constraints and RTL (16,963 cells, 299,982 um2)
    * - ``sw_timing_loop``
      - 0
      - +0.996 ns
@@ -329,7 +334,15 @@ is one.
 Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
 setting above it had 5,755 detailed-routing violations left after three passes, when the
 run was stopped, and with the stock layer setting 12,719 after two. The front end,
-interpolator, equalizer, Viterbi detector and lock-quality check have not been laid out.
+interpolator, equalizer and Viterbi detector have not been laid out.
+
+In ``sw_lqc`` the worst setup path (+2.067 ns at the slow corner, +6.773 ns at the fast
+one) runs from the detector field of the pending mode entry (``cfg_pending_i``) through
+the choice of error source, the clip and the square into ``u_window.square_q``. Its worst
+hold slack is +0.105 ns at the fast corner and +0.229 ns at the slow one. The flow's
+fanout check lists 16 leaf buffers of its clock tree with up to 21 loads against the
+library's default limit of 8. Slew and capacitance are within their limits, and fanout is
+not one of the layout checks of ``syn/pnr.sh``.
 
 Gate-level checks
 -----------------
