@@ -273,13 +273,14 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed. ``sw_qmon`` and ``sw_out_fifo`` ran on this release's RTL with
-the routing layer setting above. ``sw_detect`` ran with that setting on the RTL before its
-decision word carried the zero crossings, and ``sw_regs`` on earlier RTL. The other three
-ran on earlier RTL without the setting, and ``sw_timing_loop`` also ran with earlier
-constraints. None of these five was rerun on the current design. Cells and area are
-counted after routing without filler cells, the area including the RAM macro where there
-is one.
+with every net routed, all with the routing layer setting above except ``sw_timing_loop``,
+``sw_defect`` and ``sw_asym``. Only ``sw_out_fifo`` ran on this release's RTL. ``sw_qmon``
+ran before its capture taps were packed by one function (a change that Yosys's ``equiv``
+proved equivalent), ``sw_lqc`` and ``sw_detect`` before the decision word carried the zero
+crossings and before the frame-boundary settle rule of the check, and ``sw_regs``,
+``sw_timing_loop``, ``sw_defect`` and ``sw_asym`` on earlier RTL, ``sw_timing_loop`` also
+with earlier constraints. Cells and area are counted after routing without filler cells,
+the area including the RAM macro where there is one.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +294,7 @@ is one.
      - 0
      - +0.837 ns
      - +0.022 ns
-     - current constraints and RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is
+     - current constraints, earlier RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is
        the macro)
    * - ``sw_out_fifo``
      - 0
@@ -305,6 +306,11 @@ is one.
      - +2.626 ns
      - +0.115 ns
      - current constraints, earlier RTL (4,998 cells, 90,029 um2)
+   * - ``sw_lqc``
+     - 0
+     - +2.067 ns
+     - +0.105 ns
+     - current constraints, earlier RTL (16,963 cells, 299,982 um2)
    * - ``sw_timing_loop``
      - 0
      - +0.996 ns
@@ -330,7 +336,20 @@ is one.
 Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
 setting above it had 5,755 detailed-routing violations left after three passes, when the
 run was stopped, and with the stock layer setting 12,719 after two. The front end,
-interpolator, equalizer, Viterbi detector and lock-quality check have not been laid out.
+interpolator, equalizer and Viterbi detector have not been laid out. A layout of
+``sw_timing_loop`` with the current constraints, on the RTL before the zero-crossing field,
+was stopped at the start of detailed routing. After global routing its worst setup slack
+was +0.008 ns at the slow corner (``u_detector.meas_o`` into ``u_filter.copy_q``) and its
+hold slack +0.079 ns, with 16,025 cells and 197,178 um2, so the unit may miss setup once
+routed.
+
+In ``sw_lqc`` the worst setup path (+2.067 ns at the slow corner, +6.773 ns at the fast
+one) runs from the detector field of the pending mode entry (``cfg_pending_i``) through
+the choice of error source, the clip and the square into ``u_window.square_q``. Its worst
+hold slack is +0.105 ns at the fast corner and +0.229 ns at the slow one. The flow's
+fanout check lists 16 leaf buffers of its clock tree with up to 21 loads against the
+library's default limit of 8. Slew and capacitance are within their limits, and fanout is
+not one of the layout checks of ``syn/pnr.sh``.
 
 Gate-level checks
 -----------------
