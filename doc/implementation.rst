@@ -143,6 +143,8 @@ Results
 The table gives every unit alone and the whole block, each synthesized by ``make
 synth-units`` or ``make synth`` and timed after the flow's floorplan repair at the slow
 corner. The cell counts include ABC's buffers and the tie cells of the floorplan step.
+The unit rows come from the current RTL. The whole-block row was synthesized from an
+earlier RTL, and ``make synth`` has not been run on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -152,13 +154,13 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - Setup slack (slow)
      - Worst path
    * - ``sw_regs``
-     - 18,384
-     - +4.686 ns
+     - 22,875
+     - +2.786 ns
      - APB address to the read mux
    * - ``sw_out_fifo``
-     - 4,591
-     - +7.860 ns
-     - read pointer to ``tdata``
+     - 4,648
+     - +7.841 ns
+     - read pointer to ``tuser``
    * - ``sw_front_end``
      - 111,065
      - +0.039 ns
@@ -168,50 +170,55 @@ corner. The cell counts include ABC's buffers and the tie cells of the floorplan
      - **-2.225 ns**
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
-     - 9,925
-     - +1.014 ns
+     - 11,424
+     - +1.672 ns
      - decision word through the crossing sum into the baseline accumulator
    * - ``sw_detect``
      - 4,698
      - +4.748 ns
      - run-length register of the RLL corrector
    * - ``sw_timing_loop``
-     - 15,534
-     - +3.729 ns
-     - ``soft_rst_i`` port into the filter
+     - 15,908
+     - +3.526 ns
+     - ``soft_rst_i`` port into the frequency detector's measurement
    * - ``sw_adeq``
-     - 161,081
-     - **-6.276 ns**
-     - update queue (287 loads, unbuffered) into a tap
+     - 155,144
+     - **-7.659 ns**
+     - working copy's ``MU_SHIFT`` (283 loads, unbuffered) through the step shift into a tap
    * - ``sw_viterbi``
-     - 145,474
-     - **-31.850 ns**
-     - soft reset and input valid into the word enable (1,180 loads, unbuffered)
+     - not finished
+     - not finished
+     - floorplan repair still running at the cut-off
    * - ``sw_defect``
-     - 3,848
-     - +4.188 ns
+     - 4,852
+     - +3.619 ns
      - input sample into the envelope follower
    * - ``sw_framer``
-     - 34,330
-     - +3.142 ns
-     - packer count register into the output word
+     - 36,591
+     - +2.951 ns
+     - pending entry's sync window into the sync event
    * - ``sw_qmon`` with the RAM macro
      - 11,241
      - +2.219 ns
      - RAM data output to the register read data
-   * - ``sw_prml_top`` (``make synth``)
+   * - ``sw_lqc``
+     - 16,224
+     - +4.101 ns
+     - pending entry's detector select into the window's squared error
+   * - ``sw_prml_top`` (``make synth``, earlier RTL)
      - 600,928
      - **-142.511 ns**
      - ``dp_reset_q`` soft reset (2,689 loads, unbuffered)
 
 Before placement every failing path starts at a register with a very high fanout that
-no step before placement buffers: the soft reset ``dp_reset_q`` of the registers (2,689
-loads), the front end's word valid (1,692 loads), the interpolator's frequency register
-(190 loads into the period product), the equalizer's update queue (287 loads)
-and the word enables of the Viterbi detector and the framer's delay line. With the
-soft-reset net left out, the whole block's worst path is the front end's word valid at
--70.8 ns. The placed figures below show that the flow's placement buffers these nets in the
-three failing units.
+no step before placement buffers: the interpolator's frequency register (190 loads into
+the period product) and the equalizer's working copy of ``MU_SHIFT`` (283 loads into the
+tap update). In the earlier whole-block
+netlist they were the soft reset ``dp_reset_q`` of the registers (2,689 loads), the front
+end's word valid (1,692 loads) and the word enables of the Viterbi detector and the
+framer's delay line. With the soft-reset net left out, that netlist's worst path is the
+front end's word valid at -70.8 ns. The placed figures below show that the flow's
+placement buffers these nets in the three units that miss before placement.
 
 After placement
 ~~~~~~~~~~~~~~~
@@ -262,12 +269,12 @@ repair on the ideal clock adds buffers (350 in ``sw_interp`` and 2,322 in ``sw_v
 
 In ``sw_adeq`` the worst path runs from the working copy's ``MU_SHIFT`` through the step
 shift and the tap adder into a tap register, inside the tap loop, and hold slack is
-+0.327 ns against the ideal clock. Its synthesis row above was not taken again for the
-current RTL. The whole block, the front end and the framer have not been run through
-placement.
++0.327 ns against the ideal clock. The placed rows were not taken again with the
+synthesis rows above. The whole block, the front end and the framer have not been run
+through placement.
 
-The whole block is 600,928 cells with ABC's buffers (``make synth``). It has not been
-measured without them.
+The earlier whole-block netlist is 600,928 cells with ABC's buffers (``make synth``). It
+has not been measured without them.
 
 Layout
 ~~~~~~
@@ -401,9 +408,9 @@ fail the check.
      - both word valids, ``rll_corrections_o``, defect and erase masks, tags
      - bit words in half the clocks, lock state changes
    * - ``sw_timing_loop``
-     - ``freq_valid``, ``kick_valid``, ``lock_state_o``, the three lock events, phase error
-       and residual valids, the lock state of a residual
-     - decision words, syncs in one clock of 64, frame losses, hold requests
+     - ``freq_valid``, ``kick_valid``, ``lock_state_o``, the four lock events, phase error
+       and residual valids, the lock state and loss flag of a residual
+     - decision words, syncs in one clock of 64, frame losses, restarts, hold requests
    * - ``sw_adeq``
      - word and error valids, defect mask, tag, error lane mask
      - bit and decision words, freezes, defects, re-init requests
@@ -423,11 +430,13 @@ fail the check.
      - monitor accesses in about one clock of eight over every register, histogram bin,
        capture word and unmapped addresses, capture arming, random stream words
    * - ``sw_lqc``
-     - verdict and re-init valids, ``quality_fail_o``, ``quality_reinit_o``,
-       ``quality_ok_o``, the erase bit of a verdict, the loop flags of a re-init
-     - one word stream on all three inputs in the check's own alignment (residual first,
-       error one clock later, framer-input word 12 words and 3 clocks later), lanes mostly
-       used and not erased, lock state mostly in TRACK
+     - verdict and re-init valids, ``restart_o``, ``quality_fail_o``,
+       ``quality_reinit_o``, ``quality_restart_o``, ``quality_ok_o``, the erase bit of a
+       verdict, the loop flags of a re-init
+     - one word stream on every input in the check's own alignment (residual first, LMS
+       error and the branch error of the judged word one clock later, framer-input word 12
+       words and 3 clocks later), lanes mostly used and not erased, lock state mostly in
+       TRACK, the loss flag in one residual word of 2,048
 
 The harnesses of units with mode inputs load random mode entries at the start of each
 traffic run, pulse the soft reset in about one clock of 1,000, and drive a random mode
@@ -464,11 +473,13 @@ timing checks or back-annotated delays are used.
 Results
 ~~~~~~~
 
-The unit runs below are those of ``make gate-units``, made unit by unit with the same
-``dv/gate/run_gate.sh`` command on netlists of the flow's Yosys step, synthesized from the
-current RTL. The cell counts are those of the Yosys netlist, without the tie cells that
-the floorplan step adds, and include the RAM macro of ``sw_qmon``. The last column gives
-the clocks with an unknown control output in the run without the first reset.
+The unit rows below were run by ``make gate-units``, one unit per call with
+``GATE_UNITS`` set on the make line. Each simulated netlist is the Yosys netlist
+``1_2_yosys.v`` that ``make synth-units`` wrote from the current RTL, the same run as the
+synthesis table above. The netlists after the floorplan repair were not simulated. The
+cell counts are those of the Yosys netlist, without the tie cells and repairs of the
+floorplan step, and include the RAM macro of ``sw_qmon``. The last column gives the
+clocks with an unknown control output in the run without the first reset.
 
 .. list-table::
    :header-rows: 1
@@ -479,8 +490,8 @@ the clocks with an unknown control output in the run without the first reset.
      - Result
      - Without the first reset
    * - ``sw_regs``
-     - 20,119
-     - 8,087
+     - 22,875
+     - 8,081
      - pass
      - 1,024 of 1,024
    * - ``sw_out_fifo``
@@ -492,12 +503,12 @@ the clocks with an unknown control output in the run without the first reset.
      - 111,065
      - 8,079
      - pass
-     - 251 of 1,024
+     - 357 of 1,024
    * - ``sw_interp``
      - 73,194
      - 8,079
      - pass
-     - 231 of 1,024
+     - 673 of 1,024
    * - ``sw_asym``
      - 11,424
      - 8,079
@@ -507,24 +518,24 @@ the clocks with an unknown control output in the run without the first reset.
      - 4,351
      - 8,079
      - pass
-     - 28 of 1,024
+     - 36 of 1,024
    * - ``sw_timing_loop``
-     - 15,467
+     - 15,907
      - 8,079
      - pass
-     - 154 of 1,024
+     - 1,024 of 1,024
    * - ``sw_adeq``
      - 153,912
      - 8,079
      - pass
-     - 144 of 1,024
+     - 77 of 1,024
    * - ``sw_viterbi``
-     - 142,215
-     - 8,079
-     - pass
-     - 16 of 1,024
+     - 151,930
+     - not finished
+     - not run to the end
+     - not run
    * - ``sw_defect``
-     - 4,177
+     - 4,852
      - 8,079
      - pass
      - 1,024 of 1,024
@@ -532,21 +543,22 @@ the clocks with an unknown control output in the run without the first reset.
      - 34,300
      - 8,079
      - pass
-     - 588 of 1,024
+     - 181 of 1,024
    * - ``sw_qmon``
      - 11,131
      - 8,080
      - pass
      - 283 of 1,024
    * - ``sw_lqc``
-     - 11,430
+     - 14,540
      - 8,079
      - pass
-     - 283 of 1,024
+     - 674 of 1,024
 
-Every unit passed, with no control output unknown in any checked clock. Data outputs were
-unknown only in idle payload after a reset: in 90 clocks of ``sw_detect``, 95 of
-``sw_viterbi`` and 2 of ``sw_adeq``.
+Every unit that ran to the end passed, with no control output unknown in any checked
+clock. Data outputs were unknown only in idle payload after a reset: in 91 clocks of
+``sw_detect`` and 2 of ``sw_adeq``. The ``sw_viterbi`` run did not finish in the time
+available, so it has no result.
 
 The whole block passed ``make gate`` on a netlist of an earlier RTL, which was not rerun
 on the current design. It passed the reset check from X (6,501 clocks, 451 stream beats,

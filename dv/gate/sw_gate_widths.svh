@@ -27,7 +27,7 @@ localparam int APB_DATA_W = 32;
 
 // Packed structs, $bits of each type
 localparam int MODE_CTRL_BITS = 6;
-localparam int MODE_CFG_BITS = 751;
+localparam int MODE_CFG_BITS = 771;
 localparam int ADAPT_CTRL_BITS = 3;
 localparam int ADC_WORD_BITS = 33;
 localparam int SAMPLE_WORD_BITS = 41;
@@ -43,7 +43,7 @@ localparam int PHASE_ERR_BITS = 13;
 localparam int DEFECT_STATE_BITS = 36;
 localparam int REG_REQ_BITS = 55;
 localparam int REG_RSP_BITS = 33;
-localparam int HW_EVENTS_BITS = 27;
+localparam int HW_EVENTS_BITS = 28;
 localparam int HW_STATUS_BITS = 372;
 localparam int DETECTOR_ERROR_BITS = 65;
 localparam int TIMING_RESIDUAL_BITS = 42;

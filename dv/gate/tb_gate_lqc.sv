@@ -129,7 +129,7 @@ module tb_gate_lqc;
   endfunction
 
   // Fields in timing_residual_t order (valid, index, lock state, phase sum, phase count,
-  // violations)
+  // violations, lost). The loss flag re-inits every loop, so it is set in one word of 2,048.
   function automatic logic [TIMING_RESIDUAL_BITS-1:0] random_residual(
       input logic valid, input logic [INDEX_W-1:0] index);
     return {
@@ -138,7 +138,8 @@ module tb_gate_lqc;
       lock_state,
       PHASE_SUM_W'($signed(8'($urandom))),
       RESIDUAL_COUNT_W'($urandom),
-      RESIDUAL_COUNT_W'($urandom % 2)
+      RESIDUAL_COUNT_W'($urandom % 2),
+      ($urandom % 2048) == 0
     };
   endfunction
 
