@@ -493,8 +493,9 @@ and ``repair_timing`` and times it at the slow corner with placement parasitics:
 Hold slack is +0.327 ns against the ideal clock. The worst path runs from the working
 copy's ``MU_SHIFT`` through the step shift by mu and the tap adder into a tap
 register, so it lies inside the tap loop and not on a load. No shifter of the update is
-shared with anything that a load drives. The synthesis-only figures of ``make
-synth-units`` were not taken again for this RTL.
+shared with anything that a load drives. Before placement, ``make synth-units`` gives
+155,144 cells and a setup slack of -7.659 ns after the floorplan repair, on the same
+path, because the working copy's ``MU_SHIFT`` drives 283 loads that are not yet buffered.
 
 Verification
 ------------

@@ -757,13 +757,11 @@ these figures do not yet say whether the gate should stay.
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,327 cells and a
-setup slack of +0.80 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from ``decision_i`` through the transition compare, the
-crossing sum, its shift and the accumulator add into A, about 8.8 ns of logic behind the
-2.5 ns input budget. The slack was +1.09 ns before the re-init was added, which took
-0.29 ns of it, but the report does not show which of the new selects lies on the path. In
-the top level the decision word leaves a register of the threshold detector, so that path
+``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 11,424 cells and a
+setup slack of +1.67 ns at 12.5 ns at the slow corner, after the floorplan repair and
+before placement. The worst path runs from ``decision_i`` through the transition compare,
+the crossing sum, its shift and the accumulator add into A, behind the 2.5 ns input
+budget. In the top level the decision word leaves a register of the threshold detector, so that path
 starts early in its budget. The crossing sum is therefore not registered, and the loop
 latency stays as stated above. The limit equalizer paths were not changed. Layout has not
 been run.

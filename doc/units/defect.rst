@@ -652,10 +652,8 @@ proofs of the table and ``regs_safe`` pass.
 Synthesis
 ---------
 
-``syn/synth.sh sw_defect rtl/defect/sw_defect.f build/syn/sw_defect`` gives 4,177 cells and
-a setup slack of +3.60 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from ``bit_word_i`` through the word's largest and smallest
-sample into the extremes stage. The envelope step has more slack, and the mid-point adder
-behind it is registered. These figures were taken before the hysteresis was added, which
-puts a second one-clock loop through the band compares into the condition stage, and
-synthesis was not run again. Layout has not been run.
+``syn/synth.sh sw_defect rtl/defect/sw_defect.f build/syn/sw_defect`` gives 4,852 cells and
+a setup slack of +3.62 ns at 12.5 ns at the slow corner, after the floorplan repair and
+before placement. The worst path runs from ``bit_word_i`` through the word's largest and
+smallest sample into the extremes stage. The envelope step has more slack, and the
+mid-point adder behind it is registered. Layout has not been run.
