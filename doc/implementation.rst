@@ -186,9 +186,9 @@ earlier RTL, and ``make synth`` has not been run on the current design.
      - **-7.659 ns**
      - working copy's ``MU_SHIFT`` (283 loads, unbuffered) through the step shift into a tap
    * - ``sw_viterbi``
-     - not finished
-     - not finished
-     - floorplan repair still running at the cut-off
+     - 154,334
+     - **-51.905 ns**
+     - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
      - 4,852
      - +3.619 ns
@@ -212,8 +212,9 @@ earlier RTL, and ``make synth`` has not been run on the current design.
 
 Before placement every failing path starts at a register with a very high fanout that
 no step before placement buffers: the interpolator's frequency register (190 loads into
-the period product) and the equalizer's working copy of ``MU_SHIFT`` (283 loads into the
-tap update). In the earlier whole-block
+the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads into the
+tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset with the
+input valid). In the earlier whole-block
 netlist they were the soft reset ``dp_reset_q`` of the registers (2,689 loads), the front
 end's word valid (1,692 loads) and the word enables of the Viterbi detector and the
 framer's delay line. With the soft-reset net left out, that netlist's worst path is the
@@ -531,9 +532,9 @@ clocks with an unknown control output in the run without the first reset.
      - 77 of 1,024
    * - ``sw_viterbi``
      - 151,930
-     - not finished
-     - not run to the end
-     - not run
+     - 8,079
+     - pass
+     - 26 of 1,024
    * - ``sw_defect``
      - 4,852
      - 8,079
@@ -555,10 +556,9 @@ clocks with an unknown control output in the run without the first reset.
      - pass
      - 674 of 1,024
 
-Every unit that ran to the end passed, with no control output unknown in any checked
-clock. Data outputs were unknown only in idle payload after a reset: in 91 clocks of
-``sw_detect`` and 2 of ``sw_adeq``. The ``sw_viterbi`` run did not finish in the time
-available, so it has no result.
+Every unit passed, with no control output unknown in any checked clock. Data outputs were
+unknown only in idle payload after a reset: in 91 clocks of ``sw_detect``, 92 of
+``sw_viterbi`` and 2 of ``sw_adeq``.
 
 The whole block passed ``make gate`` on a netlist of an earlier RTL, which was not rerun
 on the current design. It passed the reset check from X (6,501 clocks, 451 stream beats,

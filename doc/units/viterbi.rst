@@ -764,8 +764,10 @@ killed by ``viterbi_long``. Of them, the two in ``sw_vit_levels`` (rows 49 and 5
 again with ``dv/mutants/run.sh 49 50`` after the re-init was added, and the four in
 ``sw_vit_readout`` and ``sw_vit_acs`` cover no changed line.
 
-The figures below were measured before the level re-init was added, and synthesis has
-not been run since. The addition sits beside the adaptation (a copy of the table and the
+The figures below were measured before the level re-init was added. On the current RTL
+``make synth-units`` gives 154,334 cells and -51.905 ns after the floorplan repair, again
+on the unbuffered word enable (1,960 loads), and the repair-only steps below were not
+taken again. The addition sits beside the adaptation (a copy of the table and the
 request register), and
 the level choice of the branch metrics still reads only registers.
 
