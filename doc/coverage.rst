@@ -101,28 +101,31 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a full run of ``.ci/run`` on a clean
-clone of this release, with every test passing except the 16 known failures, which are not
-counted. The report gave ``coverage: lines 99.4%, branches 97.4%, cover points 9/9``: 4,152
-of 4,179 lines and 863 of 886 branch arms. Every file not listed below was at 100 % of both.
+clone of this release, with every test passing except the 20 known failures, which are not
+counted. The report gave ``coverage: lines 99.1%, branches 97.3%, cover points 9/9``: 4,360
+of 4,398 lines and 934 of 960 branch arms. Every file not listed below was at 100 % of both.
 
 ==============================  =======  ===========
 File (``rtl/``), below 100 %    Lines    Branch arms
 ==============================  =======  ===========
 ``asym/sw_asym_limit.sv``       77/77    4/6
-``detect/sw_detect_runs.sv``    126/127  27/28
+``detect/sw_detect_runs.sv``    129/130  29/30
 ``framer/sw_framer_ctrl.sv``    255/259  43/44
-``framer/sw_framer_packer.sv``  179/182  48/48
+``framer/sw_framer_packer.sv``  161/164  42/42
 ``interp/sw_interp_nco.sv``     125/125  44/46
-``regs/sw_regs.sv``             239/254  54/58
-``timing/sw_tl_filter.sv``      156/159  32/36
-``timing/sw_tl_lock_fsm.sv``    187/187  39/44
+``lqc/sw_lqc_judge.sv``         176/176  43/44
+``regs/sw_regs.sv``             266/287  71/76
+``timing/sw_timing_loop.sv``    85/90    16/16
+``timing/sw_tl_filter.sv``      159/162  34/38
+``timing/sw_tl_lock_fsm.sv``    244/244  56/62
 ``viterbi/sw_vit_acs.sv``       96/97    14/16
-``viterbi/sw_vit_levels.sv``    97/97    22/24
+``viterbi/sw_vit_levels.sv``    119/119  26/28
 ==============================  =======  ===========
 
-In ``sw_regs`` most of the missed lines (112 to 124) are the constant function that sets
+In ``sw_regs`` most of the missed lines (114 to 132) are the constant function that sets
 the entries' reset values at elaboration, like the word-mask function that is already
-excluded. It is not excluded yet.
+excluded, and in ``sw_timing_loop`` the five missed lines (50 to 54) are the function that
+gives the working copy its reset value. Neither is excluded yet.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,

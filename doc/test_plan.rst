@@ -739,13 +739,13 @@ rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default).
 Results
 -------
 
-In the CI run of this release ``make test`` gave 246 passed and 0 failed, and its 20 known
+In the CI run of this release ``make test`` gave 248 passed and 0 failed, and its 20 known
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
 The file also lists 53 streams of ``make targets``: the long archive DC step at
 ``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lock late or lose lock and the
 49 ``top_sweep_*`` streams (:doc:`accuracy`). Every top-level stream matched the model beat
 for beat, the known failures included, which miss a measured target. ``make
-model`` passed every test of :doc:`model`. ``make formal`` holds 35 jobs, and the unit pages say which
+model`` passed 148 of 148. ``make formal`` holds 35 jobs, and the unit pages say which
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 

@@ -45,7 +45,9 @@ interrupt.
   length, with an acquisition detector for the DVD sync's long run pair), a
   target-aware zero-crossing phase detector, a proportional-integral filter with separate
   acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED
-  state machine that coasts through defects and relocks on its own.
+  state machine that coasts through defects and relocks on its own. HOLD returns to the
+  state it interrupted, and an acquisition that makes no progress within `ACQ_TIMEOUT`
+  bits restarts from the nominal period with every adaptive loop re-initialized.
 - Baseline loop driven by the running digital sum of the decided bits once the timing loop
   has left frequency acquisition and, once it tracks, by the signal's value at each zero
   crossing, and a bypassable limit equalizer for d = 1 codes.
@@ -56,19 +58,26 @@ interrupt.
 - Six-state adaptive Viterbi detector serving both targets from one trellis, four steps
   per clock by lookahead, modulo path metrics, 48-step register-exchange survivors and
   ten adaptive reference levels.
-- Defect detector with envelope followers for dropouts and bright defects, freeze of
-  every adaptive loop, and erasures with programmable guards.
+- Defect detector with envelope followers for dropouts and bright defects, flags with
+  hysteresis, freeze of every adaptive loop, and erasures with programmable guards whose
+  pre-guard covers the detection latency. A later defect never shortens the post-guard
+  still owed to an earlier one.
 - Framer with four correlators, error tolerance, a neighbour rule against false matches,
   a sync window, a flywheel that runs through HOLD, slip realignment and conversion of
   decided levels to transitions. Bits stay erased after framing starts until a sync is
   found at the flywheel position, and a frame whose closing sync was missed or off
   position carries a frame error flag on its last word.
-- Lock-quality check over windows of 8 to 32 words: the mean and mean square of the
-  equalizer's LMS error, the mean phase error and the raw run-length violations. A failing
-  window is erased in the framer's delay line, bits stay erased after a relock until the
-  residuals have settled, a mean-square failure reloads the equalizer taps and the Viterbi
-  levels, and a loss of lock restarts every adaptive loop.
-- Safe settings: fields that could cause a silent failure are clamped at write, and a
+- Lock-quality check over windows of 8 to 32 words on the residuals of the selected
+  detector: the Viterbi branch error against its adapted levels, or with the threshold
+  detector the zero-crossing values of its decided transitions and the equalizer's LMS
+  error, plus the mean phase error and the raw run-length violations. A failing window is
+  erased in the framer's delay line, and bits stay erased after a relock until the
+  residuals have settled. After every load or re-init the check only erases for a settle
+  time of 512 words, then a failure reloads the equalizer taps and Viterbi levels, and the
+  next one restarts acquisition once. A loss of lock restarts every adaptive loop.
+- Safe settings: fields that could cause a silent failure are clamped at write (among
+  them `BASELINE_SHIFT`, `CROSS_SHIFT`, `MEAN_LIMIT`, the defect detector's decay,
+  level, hysteresis and pre-guard, and `ACQ_TIMEOUT`), and a
   switch to an entry outside a joint safe region (sync tolerance against care bits,
   violation limit against the window) is refused with `PSLVERR` and a status bit.
 - Quality monitor with jitter and margin averages, run-length histograms, counters and a
@@ -89,9 +98,9 @@ interrupt.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
-It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`, in about
-38 minutes on eight cores. Every target runs from the repository root and writes
-to `build/`.
+It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. The release
+run took 60 minutes on eight cores while layout and sweep jobs shared the machine. Every
+target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
 |---|---|
@@ -105,6 +114,7 @@ to `build/`.
 | `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length, the lock sweep over seeds and the silent-failure sweep (outside CI) |
 | `make targets-lock-seeds` | lock time at every row from both signs of a 2 % offset on seeds 30 to 39, on the model (outside CI) |
 | `make targets-sweep` | silent-failure sweep of the model over rows, SNR, offsets, marks, DC steps and defects (outside CI) |
+| `make defect-sweep` | defects seen and unflagged wrong bits inside them at each operating point and 3 dB above, on the model (outside CI) |
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
 | `make synth-place` | the flow's placement and post-placement repair for the units that miss before placement, timed at the slow corner (outside CI) |
@@ -128,44 +138,59 @@ lock-quality check erases its settling windows.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 8,977, 3,154, 4,082 and 51,203 (on CD8 and ARC set by false dropout flags on clean data, with bits unflagged from 1,847 and 6,014 before them), no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that locked late before the digital-sum gate and the PHASE_ACQ retry, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits (15,997, 4,571 and 5,708 before), no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | 153 of 200 within 4,000 bits, worst 19,631 bits (DVD4 +2 %, seed 30), one stream (CD24 -2 %, seed 38) never locks; no slip and no unflagged wrong bit in any stream | `make targets-lock-seeds` |
 | Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,860 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
-| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 73 to 124 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
+| BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,904 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
+| Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits | `make targets-sweep` |
+| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 81 to 124 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| Dropout during acquisition, BD2 | back in TRACK within 4,000 bits of its end, no unflagged error | lock at 1,189 bits, no slip, no unflagged error | `make test` (`top_defect_acquire_BD2`) |
+| Baseline held 20 units off, and a 40-unit DC step at 30 dB, each with either detector | every wrong bit erased | no unflagged wrong bit in any of the four streams | `make test` (`top_lqc_baseline20_*`, `top_lqc_dc_step_*`) |
+| 200,000-bit DC steps of 40 units at the recommended shifts, ARC and DVD8 | no unflagged wrong bit, baseline within 4 units | lock at 788 and 448 bits, kept through the step, baseline 3.6 and 3.5 units off, no unflagged wrong bit | `make targets` (`top_asym_dc_step_bypass_*_cross_long`) |
 | False first match in TRACK, BD4 and ARC | no misframed bit unflagged | every frame framed on the false match erased or flagged, no unflagged error | `make test` (`top_false_match_*`) |
 | Mode switching at a frame boundary, BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), round trip, late arm | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test` |
-| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB, BD4 10.41 against 10.12 dB, ARC 11.76 against 11.80 dB, measured before the lock-quality check joined the model and not rerun | `make targets-accuracy` |
+| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB, BD4 10.41 against 10.12 dB, ARC 11.76 against 11.80 dB, measured on an earlier release and not rerun | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | 222 passed, 0 failed, 16 known failures (see Known issues) | `make test` |
-| Model tests | all pass | 134 passed, 0 failed | `make model` |
-| Proofs | all pass | 33 of 33 SymbiYosys jobs pass | `make formal` |
+| Unit and top-level tests | all pass | 248 passed, 0 failed, 20 known failures (see Known issues) | `make test` |
+| Model tests | all pass | 148 passed, 0 failed | `make model` |
+| Proofs | all pass | 35 of 35 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.4 % of lines, 97.4 % of branch arms, 9 of 9 cover points | `make coverage` |
-| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns | `make synth-place` |
-| Layout of `sw_regs` alone at 80 MHz | routed, no DRC, no negative slack | routed, 0 DRC errors, worst setup slack +0.953 ns and hold slack +0.140 ns over both corners, 21,801 cells, 0.44 mm2 of cell area, on this release's RTL before the lock-quality clamp maxima moved to 31 and 255 | `make pnr` (its step for this unit) |
-| Layout of `sw_timing_loop`, `sw_defect`, `sw_out_fifo`, `sw_detect`, `sw_asym` at 80 MHz | routed, no DRC, no negative slack | all five routed with 0 DRC errors and positive slack at both corners, on their RTL and constraints before this release (implementation page) | `make pnr` (its steps for these units) |
-| Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,087 clocks each with a reset in mid-traffic, on netlists of this release's RTL (run unit by unit with `dv/gate/run_gate.sh reset`, the command of `make gate-units`) | `make gate-units` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.1 % of lines, 97.3 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release | `make synth-place` |
+| Layout at 80 MHz of `sw_out_fifo` on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +4.458 ns setup and +0.151 ns hold slack over both corners, 5,029 cells | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_qmon` (with the capture RAM macro), `sw_detect` and `sw_lqc` on the RTL before this release's last changes, and of `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL | routed, no DRC, no negative slack | all routed with 0 DRC errors and positive setup and hold slack over both corners (`sw_lqc` +2.067 and +0.105 ns, 16,963 cells), not rerun on this release's RTL (implementation page) | `make pnr` (its steps for these units) |
+| Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness or a check not run, with its
 reason. The failing tests are listed in `dv/known_failures.txt`, so they are run and
-reported but do not fail CI.
+reported but do not fail CI. No known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
-| DC step of 40 sample units at `BASELINE_SHIFT` 2 and `CROSS_SHIFT` 0 (`top_asym_dc_step_bypass_ARC`) | failing test, data corruption at an unsafe setting | 27 wrong bits leave without an erasure flag (1,833 before the lock-quality check). Why the check passes the windows that hold them was not traced. |
-| Asymmetry streams at `BASELINE_SHIFT` 2 or 8 with `CROSS_SHIFT` 0 (five `top_asym_*` streams at shift 2, six `top_asym_*_shift8` streams and the 200,000-bit `top_asym_dc_step_bypass_ARC_shift8_long` of `make targets`) | failing tests | Marks 10 % long or short or a DC step leave a real LMS mean error, so the check erases the stream after lock, or the loop relocks late. No unflagged wrong bit in any of them except the line above. Three of them (`top_asym_neg_bypass_BD2_shift8`, `top_asym_pos_bypass_ARC_shift8`, `top_asym_neg_limit_ARC_shift8`) passed before the check. The asymmetry page calls `CROSS_SHIFT` 0 unsafe on such media. |
-| DC step and short marks at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_neg_limit_ARC_cross`, `top_asym_neg_bypass_DVD8_cross`) | failing tests | The archive DC step breaks lock and the loop does not return to TRACK in 20,000 bits (every bit erased, none wrong). The short-mark streams lock at 6,585 bits or leave the baseline 5.5 units off against 4. |
-| Dropout during acquisition (`top_defect_acquire_BD2`) | failing test | The HOLD to FREQ_ACQ step after the dropout counts as a loss of lock, which restarts every adaptive loop, and the timing loop then stays in FREQ_ACQ. Every bit is erased, none wrong. It passed before the check and the late-lock changes. |
-| Erasure after some frame-boundary switches | weakness | After the CD2 to DVD1 switch (`top_switch_ratio`) the check erases the rest of the stream. The equalizer taps reload to the identity after a mean-square failure and do not reach the new format's response within the window. The test's switch targets pass. |
-| `MEAN_LIMIT` above 20 | weakness | The clamp allows up to 31, and a baseline 20 units off then passes the mean test. The recommended value is 16. |
-| Closed-loop timing at the operating point | missed target | The timing loop does not hold lock at the SNR where the Viterbi detector reaches a BER of 1e-4 (DVD8 11 dB, BD4 10.4 dB, ARC 11.8 dB): the phase detector's noise from threshold decisions exceeds the lock and loss levels, and stage 1 of the frequency detector counts noise runs (accuracy page). No closed-loop BER is given. |
-| `make targets` not run on this release | check not run | The million-bit lock rows, the lock sweep over seeds (`make targets-lock-seeds`, 18 worst-seed streams), the silent-failure sweep and the long asymmetry streams were last run before the lock-quality check's final rules. Their figures on the accuracy page say so. |
-| Equalizer and Viterbi model replays | weakness | The model tests that replay the unit generators' stimulus compare output words, taps and levels only, and leave out the re-init cases and the error export, which the model's replay does not read. The unit testbenches check both against the generators. |
-| `make pnr` incomplete | missed target | `sw_regs` is routed on this release with no DRC error and positive slack at both corners. A `sw_framer` layout with the same configuration was stopped in detailed routing with 5,755 violations left after three passes (12,719 after two passes with the stock global-routing layer adjustment), so the framer misses after two real attempts. The front end, interpolator, equalizer, Viterbi detector, quality monitor and lock-quality check were not laid out, and the five units laid out earlier were not rerun on this RTL. |
-| Whole block through placement | check not run | Synthesis for placement finished in 50 minutes with 634,108 cells and 6.77 mm2 of cell area, and the run was stopped at the floorplan to leave the machine to the release's CI; placement and `repair_timing` of the whole block were not reached. |
+| Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock tests count phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions for the phase detector (design review OP-1), loss verdicts held back by the defect latency (OP-3) and violations counted for marks and spaces apart (OP-4) are not built. |
+| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | failing tests | The step breaks lock, stage 1 reads the slicing offset as a clock error, and the no-progress restart does not bring the loop back to TRACK within 20,000 bits. Every bit after the step is erased, none is wrong. Counting violations for marks and spaces apart (design review OP-4) relocked the stream 2,647 bits after the step, but its baseline restart let 10 wrong bits leave unflagged with the baseline frozen 20 units off, so it is not in the design. |
+| Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
+| 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
+| False dropout flags on clean data (`top_lock_ARC_ci`, `top_lock_CD8_ci`, `top_asym_pos_bypass_DVD8_cross`) | weakness | At the recommended dropout levels (176 on the archive row, 192 on the others) a long run of the shortest marks pulls the envelope amplitude below the level on clean 26 dB streams (160 on ARC, 184 to 191 on CD8), so the defect detector flags dropouts of 4 to 16 bits that are not there. Their guards and the lock-quality windows they overlap erase stretches of 133 to 256 bits, which sets the first unflagged bit of `top_lock_ARC_ci` at 51,203 and of `top_lock_CD8_ci` at 8,977. No erased bit is wrong. The levels were not recalibrated. |
+| Late lock on some seeds (`make targets-lock-seeds`; `top_lock_slow_short_CD24_38`, `top_lock_short_ARC_39`, `top_lock_slow_short_CD8_35` of `make targets`) | missed target, failing tests | 47 of 200 lock-seed streams lock later than 4,000 bits. In 44 of them a false dropout flag (row above) sends the loop into HOLD for 68 to 80 bits after an earlier TRACK, and the stream counts as locked only from its last return. Three streams lose lock: on CD24 -2 % seed 38 a failed phase window's re-init of every loop leaves the loop unlocked to the end, and ARC +2 % seed 39 and CD8 -2 % seed 35 relock at 19,031 and 7,109 bits. No slip and no unflagged wrong bit. |
+| Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. Six streams break the sweep's silent rules only because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count bits of `frame_error` packets as unflagged; traced window by window, none sends a wrong bit unflagged. |
+| Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
+| Crossing residual at unsafe shifts | weakness | With the threshold detector the mean test reads the zero-crossing values of the decided transitions, which misses a slowly growing slicing fault where the LMS mean did. An intermediate rule let 109 wrong bits through on `top_asym_dc_step_limit_BD4` at shift 2 with `CROSS_SHIFT` 0. The final rules and the clamps on both shifts leave none, but the clamps carry that safety. |
+| Settle time | weakness | `LQC_SETTLE_WORDS` (512) covers the mark streams that recovered on the model (33 to 481 words), but 16 model runs never recovered within 10,000 bits after a forced re-init of every loop. |
+| Viterbi branch-error register written whole | weakness | With field-by-field writes to that register the Verilator top-level model decided wrong bits far from the unit (`top_bd4_clean`). The register is written whole in every clock, and the cause, in the RTL or in Verilator, was not found. |
+| Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
+| Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
+| Parts of `make targets` not run on this release | check not run | The million-bit lock rows (`make targets-model`) ran for CD1, CD8 and CD24 from both signs at seed 30 only (lock at 635 to 1,597 bits, no slip, no unflagged wrong bit); the other seven rows and seed 31 were not run. The accuracy curves and asymmetry sweeps (`make targets-accuracy`), `make targets-defect`, the capture and switch-pair streams and `make defect-sweep` were not run on this release. The lock seeds and the silent-failure sweep were run on the model, with 85 of their streams on the RTL. |
+| `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). The front end, interpolator, equalizer and Viterbi detector were not laid out. No unit was laid out on this release's final RTL except `sw_out_fifo`, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` only on earlier RTL. A layout of `sw_timing_loop` with the current constraints was stopped at detailed routing for lack of time, with +0.008 ns setup slack after global routing, so it may miss once routed. |
+| Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
+| Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
+| Coverage reruns the suite | weakness | `make coverage` builds the testbenches with coverage and runs every test again, which doubles the test time of `make ci`. |
+| Repeated logic | weakness | `sw_framer_ctrl` repeats its reset values in its flush branch, and the proof harnesses `asym_reinit` and `vit_reinit`, `framer_confirm` and `framer_neighbour`, and the equalizer's proofs share their setup code. |
+| Asymmetry generator without model replay of re-init cases | weakness | `dv/units/asym/gen_vectors.py` takes the expected values of its cases with baseline re-init requests from its own reference alone and does not replay them through the bit-true model, which has the re-init. Every other unit generator compares every output with the model. |
 | Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, and the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector. The packer proof is bounded at 9 clocks (k-induction fails from an unreachable state) and the framer verdict proof at 12 clocks. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
-| Gate-level simulation of the synthesized netlist only | weakness | `make gate` ran the whole block's netlist from X and register and stream tests on it on an earlier RTL, and was not rerun on this one. Only the Yosys netlist before the floorplan repair is simulated, with zero delay. No repaired, placed or routed netlist has been simulated, and no SDF timing is used. |
-| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A width change, an open netlist input or an unknown harness input fails the run, but a field moved within the same width would not be seen. |
+| Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
