@@ -140,6 +140,7 @@ lock-quality check erases its settling windows.
 | Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 8,977, 3,154, 4,082 and 51,203 (on CD8 and ARC set by false dropout flags on clean data, with bits unflagged from 1,847 and 6,014 before them), no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
 | Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
 | Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | 153 of 200 within 4,000 bits, worst 19,631 bits (DVD4 +2 %, seed 30), one stream (CD24 -2 %, seed 38) never locks; no slip and no unflagged wrong bit in any stream | `make targets-lock-seeds` |
+| No slip over one million bits from 2 %, every row, both signs, seed 30, on the model | no slip, no unflagged wrong bit | no slip in any of the 20 streams, lock at 627 to 1,788 bits; 2 unflagged wrong bits in each of the two archive streams (Known issues) | `make targets-model` |
 | Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,860 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,904 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
@@ -166,10 +167,12 @@ lock-quality check erases its settling windows.
 
 Each line is a failing test, a missed target, a weakness or a check not run, with its
 reason. The failing tests are listed in `dv/known_failures.txt`, so they are run and
-reported but do not fail CI. No known failure sends an unflagged wrong bit.
+reported but do not fail CI. Apart from the million-bit archive streams in the first line,
+no known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
+| Unflagged wrong bits on the million-bit archive lock streams (`model-lock_ARC_30`, `model-lock_slow_ARC_30` of `make targets-model`) | data corruption, failing tests | At 26 dB each stream sends 2 wrong bits without an erasure flag, the transmitted bits 513,303 and 513,304 in both (one transition moved by one bit), with no erasure within 64 bits of them, long after lock (852 and 1,620 bits) and with no slip. The other 18 million-bit streams (every other row, both signs, seed 30) lock at 627 to 1,788 bits with no slip and no unflagged wrong bit. The cause was not traced, so it is not known whether noise explains the pair. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock tests count phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions for the phase detector (design review OP-1), loss verdicts held back by the defect latency (OP-3) and violations counted for marks and spaces apart (OP-4) are not built. |
 | Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | failing tests | The step breaks lock, stage 1 reads the slicing offset as a clock error, and the no-progress restart does not bring the loop back to TRACK within 20,000 bits. Every bit after the step is erased, none is wrong. Counting violations for marks and spaces apart (design review OP-4) relocked the stream 2,647 bits after the step, but its baseline restart let 10 wrong bits leave unflagged with the baseline frozen 20 units off, so it is not in the design. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
@@ -183,7 +186,7 @@ reported but do not fail CI. No known failure sends an unflagged wrong bit.
 | Viterbi branch-error register written whole | weakness | With field-by-field writes to that register the Verilator top-level model decided wrong bits far from the unit (`top_bd4_clean`). The register is written whole in every clock, and the cause, in the RTL or in Verilator, was not found. |
 | Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
-| Parts of `make targets` not run on this release | check not run | The million-bit lock rows (`make targets-model`) ran for CD1, CD8 and CD24 from both signs at seed 30 only (lock at 635 to 1,597 bits, no slip, no unflagged wrong bit); the other seven rows and seed 31 were not run. The accuracy curves and asymmetry sweeps (`make targets-accuracy`), `make targets-defect`, the capture and switch-pair streams and `make defect-sweep` were not run on this release. The lock seeds and the silent-failure sweep were run on the model, with 85 of their streams on the RTL. |
+| Parts of `make targets` not run on this release | check not run | The million-bit lock rows (`make targets-model`) ran on every row from both signs at seed 30 only (seed 31 not run); the accuracy curves and asymmetry sweeps (`make targets-accuracy`), `make targets-defect`, the capture and switch-pair streams and `make defect-sweep` were not run on this release. The lock seeds and the silent-failure sweep were run on the model, with 85 of their streams on the RTL. |
 | `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). The front end, interpolator, equalizer and Viterbi detector were not laid out. No unit was laid out on this release's final RTL except `sw_out_fifo`, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` only on earlier RTL. A layout of `sw_timing_loop` with the current constraints was stopped at detailed routing for lack of time, with +0.008 ns setup slack after global routing, so it may miss once routed. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
