@@ -606,14 +606,11 @@ and on the mid-points for PR(a,b,b,a), and returns the decisions 2 words plus 2 
 later with their samples and the crossings the detector sends, on the target each word was
 limited with. Its signal is a DC-free d = 1 stream shaped by PR(1,3,3,1), or by PR(1,2,1)
 where the case asks for it, with asymmetry applied as a different gain for marks and
-spaces. It carries its own implementation of this page, replays every clock through the
-project model (``sw_model.asym``) and stops when the two disagree, and it checks the
-settling figure on the baseline that the testbench compares with ``baseline_o`` in every
-clock. A case that sets ``CROSS_SHIFT`` is replayed only when the project model decodes
-that field, and the generator prints a line when it skips the replay. In the same way a
-case that leaves TRACK is replayed only when the project model takes the lock state with
-the decision word, and a case that sends re-init requests only when the project model has
-the re-init, which it does not yet. The envelope mid-point input is a slow random walk, or
+spaces. It carries its own implementation of this page and checks the settling figure on
+the baseline that the testbench compares with ``baseline_o`` in every clock. It then
+replays the stimulus file through the project model (``sw_model.asym``), with the lock
+state, the re-init requests and the envelope mid-point of every clock, and stops when any
+field of any expected line differs. The envelope mid-point input is a slow random walk, or
 a fixed value where the case sets one. A case can also ask that the baseline stays exactly
 where it is over a number of bits, or within a band over a stretch of bits.
 
@@ -658,9 +655,9 @@ where it is over a number of bits, or within a band over a stretch of bits.
        off, no acquisition phase, and random requests over a walking mid-point in every
        lock state
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``. Every case except
-``asym_reinit``, ``asym_cross_track`` included, is replayed through the project model. In
-``asym_reinit`` 51 requests are sent and 30 applied, 29 of them as restarts (one falls while
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and every case, the
+re-init requests of ``asym_reinit`` included, agrees with the project model in every field
+of every clock. In ``asym_reinit`` 51 requests are sent and 30 applied, 29 of them as restarts (one falls while
 the mode keeps the loop off and changes nothing). After the restart at a DC step to -30
 sample units the baseline stays within 3 units of the step over the next 1,000 bits, and
 with ``BASELINE_ACQ_SHIFT`` and ``CROSS_SHIFT`` both 0 it stays at 0 through the phase.

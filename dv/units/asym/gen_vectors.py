@@ -6,15 +6,12 @@ samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and the decisions c
 with their samples and mid-points 2 words plus 2 clocks after the limited word, like the
 threshold detector's undelayed decision word. The lock state is TRACK unless the case says
 otherwise. A settling target or a held stretch given in the case is checked on the model's
-baseline, which the testbench compares with the RTL clock by clock. The same clocks are
-replayed through sw_model.asym, and any disagreement stops generation. A case that sets
-CROSS_SHIFT is replayed only once the project model decodes that field, and a case that
-leaves TRACK only once the project model takes the lock state. A case that sends baseline
-re-init requests is not replayed, because the project model has no re-init yet.
+baseline, which the testbench compares with the RTL clock by clock. The stimulus file is
+then replayed through sw_model.asym, re-init requests and the envelope mid-point included,
+and any field of the expected file that differs stops generation.
 """
 
 import argparse
-import inspect
 import random
 import sys
 from pathlib import Path
@@ -24,6 +21,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 
 from sw_model import asym as project_asym  # noqa: E402
 from sw_model import fields, regs  # noqa: E402
+from sw_model.lqc import AdaptReinit  # noqa: E402
 from sw_model.words import BitWord, DecisionWord, SwitchTag  # noqa: E402
 from unit_vectors import case_steps, control_fields, sample_hex, tag_field, write_vectors  # noqa: E402
 
@@ -520,105 +518,119 @@ def check_holds(clocks, baselines, holds):
     return failures
 
 
-def project_cfg(mode):
+def stim_line(stim, decision):
+    columns = control_fields(stim)
+    columns += [f"{w:08x}" for w in stim["active"].words()]
+    columns += [f"{w:08x}" for w in stim["pending"].words()]
+    columns += [f"{stim['soft_freeze']:x}", f"{stim['defect_freeze']:x}"]
+    columns += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
+    columns += [sample_hex(s) for s in stim["samples"]]
+    columns.append(f"{tag_field(stim['tag']):02x}")
+    if decision is None:
+        columns += ["0", "0"] + ["000"] * (2 * LANES)
+    else:
+        columns += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
+        columns += [sample_hex(s) for s in decision["samples"] + decision["crossing"]]
+    columns.append(f"{stim['lock']:x}")
+    columns += [f"{stim['active'].acq_word():08x}", f"{stim['pending'].acq_word():08x}"]
+    request = stim["reinit"] or {"valid": 0, "baseline": 0, "other": 0, "index": 0}
+    columns += [f"{request['valid']:x}", f"{request['baseline']:x}", f"{request['other']:x}",
+               f"{request['index']:04x}", sample_hex(stim["envelope_mid"])]
+    columns.append(f"{decision['index']:04x}" if decision is not None else "0000")
+    return " ".join(columns)
+
+
+def expect_line(index, corrected, limited, tag, baseline):
+    """One expected line, with index None for a clock without an output word."""
+    if index is None:
+        columns = ["0", "0000"] + ["000"] * (2 * LANES) + ["00"]
+    else:
+        columns = ["1", f"{index:04x}"] + [sample_hex(s) for s in list(corrected) + list(limited)]
+        columns.append(f"{tag:02x}")
+    columns.append(sample_hex(baseline))
+    return " ".join(columns)
+
+
+def local_lines(rows):
+    lines = []
+    for _, out, baseline in rows:
+        if out is None:
+            lines.append(expect_line(None, None, None, 0, baseline))
+        else:
+            lines.append(expect_line(out["index"], out["corrected"], out["limited"]["samples"],
+                                     tag_field(out["tag"]), baseline))
+    return lines
+
+
+def project_cfg(asym_ctrl, limit_eq, detect_ctrl, acq):
     words = [0] * fields.MODE_WORDS
-    words[fields.MW_ASYM_CTRL], words[fields.MW_LIMIT_EQ], words[fields.MW_DETECT_CTRL] = mode.words()
+    words[fields.MW_ASYM_CTRL] = asym_ctrl
+    words[fields.MW_LIMIT_EQ] = limit_eq
+    words[fields.MW_DETECT_CTRL] = detect_ctrl
+    words[fields.MW_ASYM_ACQ] = acq
     return regs.decode(words)
 
 
-def model_takes_lock_state():
-    return "track" in inspect.signature(project_asym.Asym.decision).parameters
+def unpack_tag(value):
+    return SwitchTag(value >> 4, (value >> 2) & 3, value & 3)
 
 
-def lock_arguments(lock):
-    """The lock state in whichever keywords the project model's decision() accepts."""
-    offered = {"track": lock == TRACK, "freq_acq": lock == FREQ_ACQ, "lock_state": lock}
-    accepted = inspect.signature(project_asym.Asym.decision).parameters
-    return {name: value for name, value in offered.items() if name in accepted}
-
-
-def cross_check(clocks, rows):
-    """Replay the clocks and decisions through the project model and compare."""
+def replay(stim_lines):
+    """Expected lines for a stim.txt of this generator, from the project model."""
     unit = project_asym.Asym(None)
     outputs = {}
-    baselines = {}
-    for c, stim in enumerate(clocks):
-        baselines[c] = unit.baseline(c)
-        unit.set_pending(project_cfg(stim["pending"]))
-        if stim["rst_n"] == 0 or stim["soft_rst"]:
-            # A reset empties the output pipeline, which the project model leaves to its caller
-            outputs = {when: item for when, item in outputs.items() if when <= c}
-            unit.soft_reset(c)
-            continue
-        if stim["load_active"]:
-            unit.load(c, project_cfg(stim["active"]))
-        elif stim["switch_now"]:
-            unit.load(c, project_cfg(stim["pending"]), restart=True)
-        decision = rows[c][0]
-        if decision is not None:
-            word = DecisionWord(valid=1, sample=tuple(decision["samples"]), crossing=tuple(decision["crossing"]),
-                                bits=sum(b << lane for lane, b in enumerate(decision["bits"])))
-            unit.decision(c, word, stim["defect_freeze"], stim["soft_freeze"], **lock_arguments(stim["lock"]))
-        if stim["valid"]:
-            tag = stim["tag"]
-            word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
-                           SwitchTag(tag["active"], tag["lane"], tag["mode"]))
-            for when, corrected, limited in unit.push(c, word):
-                outputs[when] = (corrected, limited)
+    lines = []
+    for clock, line in enumerate(stim_lines):
+        f = [int(value, 16) for value in line.split()]
+        rst_n, soft_rst, load_active, switch_now = f[0:4]
+        active = project_cfg(*f[4:7], f[30])
+        pending = project_cfg(*f[7:10], f[31])
+        soft_freeze, defect_freeze, valid, index = f[10:14]
+        samples = tuple(signed(value, 10) for value in f[14:18])
+        tag = unpack_tag(f[18])
+        dec_valid, dec_bits = f[19], f[20]
+        dec_samples = tuple(signed(value, 10) for value in f[21:25])
+        dec_crossing = tuple(signed(value, 10) for value in f[25:29])
+        lock = f[29]
+        req_valid, req_baseline, req_other, req_index = f[32:36]
+        envelope = signed(f[36], 10)
+        dec_index = f[37]
 
-    problems = 0
-    for c, (_, out, baseline) in enumerate(rows):
-        if clocks[c]["rst_n"] and baselines[c] != baseline:
-            problems += 1
-            print(f"clock {c}: baseline {baseline} against the project model's {baselines[c]}")
-        theirs = outputs.get(c)
-        if out is None or theirs is None:
-            if (out is None) != (theirs is None) and clocks[c]["rst_n"]:
-                problems += 1
-                print(f"clock {c}: output word present in only one model")
-            continue
-        corrected, limited = theirs
-        if (corrected.index != out["index"] or list(corrected.sample) != list(out["corrected"])
-                or list(limited.sample) != list(out["limited"]["samples"])):
-            problems += 1
-            print(f"clock {c}: output word differs from the project model's")
-    return problems
-
-
-def write_files(clocks, rows, out_dir):
-    stim_lines = []
-    expect_lines = []
-    for stim, (decision, out, baseline) in zip(clocks, rows):
-        fields = control_fields(stim)
-        fields += [f"{w:08x}" for w in stim["active"].words()]
-        fields += [f"{w:08x}" for w in stim["pending"].words()]
-        fields += [f"{stim['soft_freeze']:x}", f"{stim['defect_freeze']:x}"]
-        fields += [f"{stim['valid']:x}", f"{stim['index']:04x}"]
-        fields += [sample_hex(s) for s in stim["samples"]]
-        fields.append(f"{tag_field(stim['tag']):02x}")
-        if decision is None:
-            fields += ["0", "0"] + ["000"] * (2 * LANES)
+        unit.set_pending(pending)
+        if rst_n == 0 or soft_rst:
+            # The reset clock still shows the old baseline, and only rst_ni empties the outputs
+            # of this clock. Later outputs are dropped, which the project model leaves to its caller.
+            shown = unit.baseline(clock) if rst_n else 0
+            item = outputs.get(clock) if rst_n else None
+            outputs = {when: value for when, value in outputs.items() if when <= clock}
+            unit.soft_reset(clock)
         else:
-            fields += ["1", f"{sum(b << lane for lane, b in enumerate(decision['bits'])):x}"]
-            fields += [sample_hex(s) for s in decision["samples"] + decision["crossing"]]
-        fields.append(f"{stim['lock']:x}")
-        fields += [f"{stim['active'].acq_word():08x}", f"{stim['pending'].acq_word():08x}"]
-        request = stim["reinit"] or {"valid": 0, "baseline": 0, "other": 0, "index": 0}
-        fields += [f"{request['valid']:x}", f"{request['baseline']:x}", f"{request['other']:x}",
-                   f"{request['index']:04x}", sample_hex(stim["envelope_mid"])]
-        fields.append(f"{decision['index']:04x}" if decision is not None else "0000")
-        stim_lines.append(" ".join(fields))
+            if load_active:
+                unit.load(clock, active)
+            elif switch_now:
+                unit.load(clock, pending, restart=True)
+            if dec_valid:
+                word = DecisionWord(valid=1, index=dec_index, sample=dec_samples, crossing=dec_crossing,
+                                    bits=dec_bits)
+                unit.decision(clock, word, defect_freeze, soft_freeze, track=lock == TRACK,
+                              freq_acq=lock == FREQ_ACQ)
+            if valid:
+                unit.envelope_mid = lambda value=envelope: value
+                for when, corrected, limited in unit.push(clock, BitWord(1, index, samples, 0, tag)):
+                    outputs[when] = (corrected, limited)
+            if req_valid:
+                unit.reinit(clock, AdaptReinit(1, req_baseline, req_other & 1, req_other >> 1, req_index))
+            shown = unit.baseline(clock)
+            item = outputs.get(clock)
 
-        if out is None:
-            fields = ["0", "0000"] + ["000"] * (2 * LANES) + ["00"]
+        if item is None:
+            lines.append(expect_line(None, None, None, 0, shown))
         else:
-            fields = ["1", f"{out['index']:04x}"]
-            fields += [sample_hex(s) for s in out["corrected"]]
-            fields += [sample_hex(s) for s in out["limited"]["samples"]]
-            fields.append(f"{tag_field(out['tag']):02x}")
-        fields.append(sample_hex(baseline))
-        expect_lines.append(" ".join(fields))
-    write_vectors(out_dir, stim_lines, expect_lines)
+            corrected, limited = item
+            tag = corrected.tag
+            lines.append(expect_line(corrected.index, corrected.sample, limited.sample,
+                                     (tag.active << 4) | (tag.lane << 2) | tag.mode, shown))
+    return lines
 
 
 def main():
@@ -629,23 +641,22 @@ def main():
     args = parser.parse_args()
     clocks, checks, holds, windows = expand_case(args.case.read_text().splitlines(), args.seed)
     rows, baselines, stats = simulate(clocks)
-    crossing = any(stim[copy].cross & 0x1F for stim in clocks for copy in ("active", "pending"))
-    untracked = any(stim["lock"] != TRACK for stim in clocks)
-    if stats["requests"]:
-        print(f"{args.case.name}: the project model has no baseline re-init yet, so the replay is skipped")
-        problems = 0
-    elif crossing and not hasattr(project_cfg(Mode()).asym, "cross_shift"):
-        print(f"{args.case.name}: the project model has no CROSS_SHIFT yet, so the replay is skipped")
-        problems = 0
-    elif untracked and not model_takes_lock_state():
-        print(f"{args.case.name}: the project model does not take the lock state yet, so the replay is skipped")
-        problems = 0
-    else:
-        problems = cross_check(clocks, rows)
+    stim_lines = [stim_line(stim, row[0]) for stim, row in zip(clocks, rows)]
+    expect_lines = local_lines(rows)
+
+    # Every field of every clock must agree with the project model
+    project_lines = replay(stim_lines)
+    problems = 0
+    for clock, (local, project) in enumerate(zip(expect_lines, project_lines)):
+        if local.split() != project.split():
+            problems += 1
+            if problems <= 10:
+                print(f"clock {clock}: the project model gives {project}, the local one {local}")
     if problems:
-        print(f"FAIL {args.case.name}: {problems} disagreements with the project model")
+        print(f"FAIL {args.case.name}: {problems} clocks disagree with the project model")
         return 1
-    write_files(clocks, rows, args.out_dir)
+    print(f"{args.case.name}: replayed every field through the project model")
+    write_vectors(args.out_dir, stim_lines, expect_lines)
     print(f"{args.case.name}: {len(clocks)} clocks, {stats['requests']} re-init requests, "
           f"{stats['applied']} applied, {stats['restarts']} restarts")
     failures = (check_settling(clocks, baselines, checks) + check_holds(clocks, baselines, holds)
