@@ -768,14 +768,13 @@ unflagged wrong bit.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
-     - all seven rows pass, resuming 69 bits after the dropout (70 on ARC) with no slip and
-       no unflagged error, before framing confirmation and the lock-quality check joined
-       the block (not rerun)
+     - all seven rows match the model beat for beat and pass. Output resumes 76 to 101 bits
+       after the dropout (CD1 101, CD24 89, DVD1 89, DVD8 77, BD1 76, BD4 81, ARC 78), with
+       no slip and no unflagged error.
    * - ``make targets``, capture and switch pairs
-     - all 16 capture pairs pass, and all 16 switch pairs match the model beat for beat,
-       before framing confirmation and the lock-quality check joined the block (not
-       rerun). No ``check_case.py`` result of the two pairs with CD1 is recorded since the
-       recommended FIRs were given the same one-sample delay (:doc:`units/front_end`).
+     - all 16 capture pairs pass with every register read equal to the model. All 16 switch
+       pairs match the model beat for beat, and ``check_case.py`` finds no bit lost or
+       duplicated at any switch, the two pairs with CD1 included.
 
    * - ``make targets``, slowest lock streams (``top_lock_short_*``,
        ``top_lock_slow_short_*``)
