@@ -348,16 +348,20 @@ the reason why there is none yet, and the test or run that covers it. A test run
        fall below the minimum run in the raw slicer bits, the violation rate counts as
        timing evidence, and in FREQ_ACQ stage 1 reads the imbalance as a clock error.
      - high
-     - Not in the design, so an archive DC step at the recommended shifts breaks lock and
-       stage 1 runs to the clamp. Every bit after the step is erased. Counting the
-       violations of marks and spaces apart, with their common part feeding stage 1 and
-       the loss test and an opposite excess restarting the baseline from a 64-word average
-       of the envelope mid-point, relocked that stream 2,647 bits after the step (model and
-       RTL). Its baseline restart also acted through a baseline frozen by software 20 units
-       off and let 10 wrong bits and one misframed frame leave unflagged on
-       ``top_lqc_baseline20_thr`` and ``_vit``, so it was left out.
-     - ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``, known
-       failures, and ``top_lqc_dc_step_thr``, ``top_lqc_dc_step_vit``
+     - The detector pairs the violations of marks with those of spaces. Only pairs feed
+       stage 1, the quiet test and the loss test, and an unpaired opposite excess of 8 sets
+       an offset flag in the residual (:doc:`units/timing_loop`, Marks and spaces apart).
+       On that flag the lock-quality check restarts the baseline alone, unless software
+       has frozen it, and the bits across the restart are erased by its blind and settle
+       rules. Every baseline restart loads the envelope mid-point averaged over about 16
+       words, because a single mid-point swings by tens of units. On the archive stream at
+       30 dB the open eye leaves the run lengths almost untouched, so lock is still lost
+       there through the phase-error test, and it is the averaged restart of the loss
+       re-init that brings the loop back to TRACK 1,630 bits after the step.
+     - ``timing_loop_offset``, ``asym_reinit``, proof ``lqc_judge``,
+       ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
+       ``top_lqc_baseline20_thr``, ``top_lqc_baseline20_vit``, ``top_lqc_dc_step_thr``,
+       ``top_lqc_dc_step_vit``
    * - OP-5
      - HOLD and the no-progress timer ignored acquisition. BD4 from +2 % with a 200-bit
        dropout in FREQ_ACQ left for TRACK with an unconverged integrator, and a timer

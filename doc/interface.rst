@@ -361,7 +361,8 @@ Global registers
      - ``CNT_QUALITY_REINIT``
      - RO
      - 0
-     - Re-inits of the adaptive loops issued by the lock-quality check
+     - Re-inits of the adaptive loops issued by the lock-quality check, the baseline
+       restarts after a slicing offset included
    * - 0x080
      - ``DEFECT_LAST``
      - RO

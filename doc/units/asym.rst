@@ -430,6 +430,12 @@ the signal. Three relock between 12,056 and 12,648 bits, one of them (seed 77) w
 unflagged errors, and two stay erased to the end. The other 4 lock late before the step
 or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays with the
 front-end offset under software control, which has not been tried with these streams.
+These ten streams were measured with a restart from the single envelope mid-point and
+without the pairing of mark and space violations in the timing loop, and have not been
+repeated. With both, the seed-77 stream (``top_asym_dc_step_bypass_ARC_cross``) still loses
+lock at the step, through the timing loop's phase-error test. Its loss re-init restarts
+the baseline from the averaged mid-point, TRACK returns 1,630 bits after the step, and no
+bit leaves unflagged.
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -461,9 +467,15 @@ both 0:
 - the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
   skipping.
 
-M is ``envelope_mid_i`` in the clock of W, which is the mid-point of the defect detector's
-envelopes after bit word W - 2 (see :doc:`defect`, Envelope mid-point). When both shifts
-are 0 the request is used up and changes nothing.
+M is the envelope mid-point averaged over about 64 words. A single mid-point of the defect
+detector's envelopes swings by tens of sample units on noise (from -62 to +78 on the
+archive row at 30 dB with no offset), so a restart from it can leave the baseline further
+off than before. The unit keeps a 16-bit two's complement sum P, 0 after ``rst_ni`` and
+after a soft reset. Every valid bit word adds ``envelope_mid_i`` of its clock, which is the
+mid-point after the bit word two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts
+``P >>> 6``. Then ``M = P >>> 6``, with the word's own mid-point already added. P cannot
+wrap, because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
+up and changes nothing.
 
 After a restart, decision words whose index lies before i_W (sd < 0) are skipped. They are
 the decisions of bit words that were corrected with the old baseline, and they take no step

@@ -25,7 +25,8 @@ After every load or re-init the check only erases for a settle time of
 A residual still out of range after that starts the settle time again, re-initializing
 the taps and levels when the mean square failed, and after the next settle time it
 restarts acquisition once through the timing loop. Every loss of lock re-initializes every
-adaptive loop.
+adaptive loop. A slicing offset that the timing loop reports restarts the baseline alone,
+unless software has frozen it.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
 submodules are ``sw_word_delay`` (the common word-gated delays, here with zero-length parts
@@ -84,6 +85,10 @@ Ports
      - in
      - ``timing_residual_t``
      - per decision word from ``sw_timing_loop``, undelayed
+   * - ``adapt_ctrl_i``
+     - in
+     - ``adapt_ctrl_t``
+     - software freeze bits, ``baseline`` is used (see `Re-initialization`_)
    * - ``adeq_error_i``
      - in
      - ``detector_error_t``
@@ -394,6 +399,17 @@ A re-init is issued by a word, never by a clock, in two cases:
 - loss of lock: a word whose residual has ``lost`` set. It re-initializes the baseline,
   the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
   state is not a loss of lock, because the timing loop does not set ``lost`` for it.
+- a slicing offset: a word whose residual has ``offset`` set and ``lost`` clear, while
+  ``adapt_ctrl_i.baseline`` is low in the clock in which the check steps the word. It
+  re-initializes the baseline alone and sets s = SETTLE.
+
+The timing loop sets ``offset`` when the violations of marks and spaces move in opposite
+directions (:doc:`timing_loop`, Marks and spaces apart). Such a word is not a loss of lock,
+and the timing loop stays in its state. We leave a baseline that software has frozen
+alone, because a frozen baseline that is off is a fault this check must erase, and a
+restart would hide it. Bits decided across an offset restart are covered like those of
+any other re-init: the windows before the restart index are blind and erased, and the
+settle time follows. Every offset restart is counted in ``CNT_QUALITY_REINIT``.
 
 The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
 word k. Each adaptive unit keeps it pending and applies it before the first word it
@@ -416,7 +432,7 @@ For each word k, in this order:
 
 1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
 2. the working copy, H = 512 and E = re-init, if the word is tagged;
-3. the loss-of-lock rule, which may issue a re-init and set s = SETTLE;
+3. the loss-of-lock and offset rules, which may issue a re-init and set s = SETTLE;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
 5. the word's contributions added to the open window;
 6. if the word closes the window, the blind test, the settle time, the judgement, the

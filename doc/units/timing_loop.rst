@@ -159,7 +159,7 @@ works from a working copy of the fields below.
      - bits that may be held before HOLD_EXPIRED
    * - ``loss_viol_limit``
      - 8
-     - run-length violations in one loss window that mean loss of lock
+     - paired run-length violations in one loss window that mean loss of lock
    * - ``loss_window``
      - 8
      - loss monitor window, in words
@@ -273,6 +273,69 @@ A blank word sets ``run_ok = 0`` and ``last_raw = raw[3]``. The run limits must 
 outside the runs of the sync pattern (``run_max`` of 11 for CD, 14 for DVD, 9 for BD), so
 a correct sync never counts as long.
 
+A run of ones is a mark and a run of zeros a space. The word gives each polarity a signed
+count, +1 for every short run and -1 for every long run that ends in the word (Em for
+marks, Es for spaces).
+
+Marks and spaces apart
+~~~~~~~~~~~~~~~~~~~~~~
+
+A clock error shortens or lengthens marks and spaces alike, while a slicing offset
+lengthens one polarity and shortens the other. A DC step that lifts the signal, for
+example, turns the shortest spaces into runs below ``run_min`` and leaves the marks
+alone or makes them long. So we pair the violations of the two polarities and take only
+the pairs as timing evidence.
+
+Two signed counters, ``unpaired_marks`` (Um) and ``unpaired_spaces`` (Us), hold the
+violations not yet paired, and ``leak_count`` counts words. For every word that is not
+blank:
+
+1. ``m = Um + Em`` and ``s = Us + Es``;
+2. when m and s are both positive, ``c = min(m, s, PAIRS_PER_WORD)``, when both are
+   negative, ``c = -min(-m, -s, PAIRS_PER_WORD)``, otherwise c = 0, and then
+   ``m = m - c`` and ``s = s - c``;
+3. the word counts ``NS = 2c`` short runs when c > 0 and ``NL = -2c`` long runs when
+   c < 0;
+4. when ``|s - m| >= OFFSET_LIMIT`` the word carries an offset flag, and Um, Us and
+   ``leak_count`` return to 0;
+5. otherwise ``leak_count = (leak_count + 1) mod UNPAIRED_LEAK_WORDS``, and when it wraps
+   to 0 both m and s move one step towards 0. Um and Us then take m and s, clamped to
+   +-``UNPAIRED_MAX``.
+
+A blank word, a restart and a soft reset set Um, Us and ``leak_count`` to 0. The constants
+are parameters of ``sw_tl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Reason
+   * - ``PAIRS_PER_WORD``
+     - 2
+     - keeps NS + NL of a word at 4 or less
+   * - ``OFFSET_LIMIT``
+     - 8
+     - opposite excess that restarts the baseline
+   * - ``UNPAIRED_LEAK_WORDS``
+     - 16
+     - noise leaves single violations that must not add up to an offset
+   * - ``UNPAIRED_MAX``
+     - 15
+     - counter range, 5 bits signed
+
+For example, a word with a short mark and a short space while Um = Us = 0 gives c = 1,
+NS = 2, and both counters stay at 0. Five words that each end one short space, with no
+mark violation, give no timing evidence at all and leave Us = 5. Three more make
+s - m = 8, and the eighth word carries the offset flag. A short mark and a long space in
+one word give m = 1 and s = -1, which is no pair and moves the excess by 2.
+
+Only the pairs reach stage 1 (through V), the quiet test of FREQ_ACQ and the loss test
+(through NV), so a slicing offset is neither a clock error nor a loss of lock. The offset
+flag goes to the lock-quality check in the word's residual, and the check restarts the
+baseline from the envelope mid-point (:doc:`lqc`, Re-initialization). The flag is formed
+in every state, and the check decides whether to act on it.
+
 Per-word counts
 ~~~~~~~~~~~~~~~
 
@@ -282,7 +345,7 @@ Per-word counts
    * - Name
      - Value
    * - NS, NL
-     - short runs, long runs ended in the word
+     - paired short runs, paired long runs of the word (see `Marks and spaces apart`_)
    * - NSS, NFS
      - slow slips, fast slips in the word
    * - V
@@ -322,9 +385,11 @@ reset in either of those clocks drops it.
    * - ``lost``
      - 1 when the loop leaves for FREQ_ACQ with this word by a loss of lock, by the
        no-progress timer or by ``restart_i``, else 0
+   * - ``offset``
+     - the offset flag of the word (see `Marks and spaces apart`_)
 
-A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
-``violations``. A return from HOLD or HOLD_EXPIRED to FREQ_ACQ carries ``lost`` = 0, because
+A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count``,
+``violations`` and ``offset``. A return from HOLD or HOLD_EXPIRED to FREQ_ACQ carries ``lost`` = 0, because
 the loop had not lost lock (a word with ``restart_i`` is the exception, see below). The
 lock-quality check re-initializes every adaptive loop on a word with ``lost`` set. The word that arrives
 with ``switch_now`` is ignored and carries FREQ_ACQ, because the restart has already
@@ -438,7 +503,7 @@ one in TRACK, and the bits were erased all along.
 
 In TRACK the same idea watches the phase. At the end of each loss window lock is lost
 when more than half of the window's transitions were big errors (``|e| >
-loss_phase_level``). Lock is lost at once when the run-length violations of the current
+loss_phase_level``). Lock is lost at once when the paired run-length violations of the current
 window exceed ``loss_viol_limit``, and when the framer reports a frame loss after the
 loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer keeps
 its frame through HOLD and drops it only on a word from FREQ_ACQ, PHASE_ACQ or
@@ -1046,6 +1111,11 @@ Verification
      - Verilator, file driven
      - holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK and return to FREQ_ACQ,
        PHASE_ACQ and PHASE_ACQ
+   * - ``timing_loop_offset``
+     - Verilator, file driven
+     - raw decisions whose spaces are one bit short, as under a slicing offset: offset
+       flags in the residual and TRACK kept, then short marks and spaces together that lose
+       lock, and held words that clear the unpaired counts
    * - ``timing_loop_random``
      - Verilator, file driven
      - 20,000 clocks of random words, gaps, holds, events, restart requests, switches and
@@ -1063,9 +1133,10 @@ Verification
 Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, the
-error value while it is valid, ``acq_restart_o`` and the ``lost`` flag of every valid
+error value while it is valid, ``acq_restart_o`` and the ``lost`` and ``offset`` flags of every valid
 residual. The generator also checks that the three ``acq_`` cases show what the table
-says before it writes their vectors. All fourteen tests pass.
+says before it writes their vectors, and that the ``offset`` case raises offset flags
+in TRACK before its first loss of lock.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
 ``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``,
