@@ -451,6 +451,11 @@ def build(variant, row, seed, bits):
     spec = scenario(name, row, rng, bits)
     if variant in VARIANT_TARGETS:
         spec["targets"] = dict(VARIANT_TARGETS[variant])
+    # A DC step at the recommended shifts is judged by the lock before the step and by the
+    # return to TRACK after it, both against the lock target
+    if name == "asym_dc_step" and variant.endswith("_cross"):
+        spec["targets"].pop("lock_bits", None)
+        spec["targets"].update(step_lock_bits=LOCK_TARGET_BITS, relock_bits=LOCK_TARGET_BITS)
     config = regs.Config()
     config.tables[0] = formats.mode_words(row, **overrides)
     other = spec["other"]

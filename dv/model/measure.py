@@ -349,6 +349,7 @@ TARGET_TEXT = {
     "baseline_error": "baseline distance in sample units from its level after settling",
     "dc_excess": "DC content of the output above that of the transmitted bits",
     "relock_bits": "bits from the DC step to the lock",
+    "step_lock_bits": "bits to lock before the DC step",
 }
 
 
@@ -378,7 +379,13 @@ def main():
     # A lock kept through the step counts as 0
     if "dc_step" in info:
         lock = result["lock_bits"]
-        result["relock_bits"] = None if lock is None else max(lock - info["dc_step"]["bit"], 0)
+        step = info["dc_step"]["bit"]
+        result["relock_bits"] = None if lock is None else max(lock - step, 0)
+        if decisions.exists():
+            before = [item for item in top.read_decisions(decisions) if item[0] < step]
+            nrz = truth["nrz"] if "nrz" in truth else np.cumsum(truth["transitions"]) & 1
+            result["step_lock_bits"] = lock_time(np.asarray(nrz, dtype=np.int8)[:step], before,
+                                                 truth["defect"][:step])
     if "baseline" in info:
         result["baseline_error"] = info["baseline"]["error"]
     failures = check(result, info.get("targets", {}))
@@ -388,7 +395,8 @@ def main():
                 "erased_fraction", "erased_after_lock", "frames", "misframed",
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
-                "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits"):
+                "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits",
+                "step_lock_bits"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")

@@ -11,6 +11,9 @@ from .words import LANES
 ACCUM_W = 26
 FRACTION_BITS = 16
 SHIFT_MAX = 16
+# A restart loads the envelope mid-point averaged over about 16 words, because a single
+# mid-point swings by tens of sample units on noise
+MID_AVERAGE_SHIFT = 4
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 BOOST_FRACTION = 9
 OUT_CLOCKS = 2
@@ -61,6 +64,7 @@ class Asym:
         self.clipped = [0, 0]  # c of the two bits before the held word
         self.last_bit = None  # lane 3 of the last valid decision word, None before the first
         self.request = PendingReinit()
+        self.mid_accum = 0  # envelope mid-point averaged over about 2^MID_AVERAGE_SHIFT words
         self.acq_left = 0  # R
         self.skip_before = None  # index of the restart word while decisions before it are skipped
         self.restart_clock = None
@@ -186,8 +190,9 @@ class Asym:
         # Restart from the envelope mid-point at the first word at or past the request's
         # index. With both shifts 0 the request is used up and changes nothing.
         request = self.request.take(clock, word.index)
+        self.mid_accum += self.envelope_mid() - (self.mid_accum >> MID_AVERAGE_SHIFT)
         if request is not None and request.baseline and (copy.shift or copy.cross):
-            self._set_accum(clock, self.envelope_mid() << FRACTION_BITS)
+            self._set_accum(clock, (self.mid_accum >> MID_AVERAGE_SHIFT) << FRACTION_BITS)
             # Rule 1 holds A at 0 through an acquisition phase without either term, seen
             # from the second clock after W
             self.zero_from = None

@@ -42,9 +42,10 @@ class TimingResidual(Packed):
     phase_count: int = 0
     violations: int = 0
     lost: int = 0
+    offset: int = 0
     LAYOUT = (("valid", 1, "u"), ("index", 16, "u"), ("lock_state", 3, "u"),
               ("phase_sum", PHASE_SUM_W, "s"), ("phase_count", 3, "u"), ("violations", 3, "u"),
-              ("lost", 1, "u"))
+              ("lost", 1, "u"), ("offset", 1, "u"))
 
 
 @dataclass(slots=True)
@@ -261,7 +262,8 @@ class QualityCheck:
         values = [values[lane] for lane in range(LANES) if (mask >> lane) & 1]
         return sum(values), len(values), square, len(errors)
 
-    def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None):
+    def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None,
+             baseline_frozen=False):
         """Framer-input word k, in the clock of framer-input word k + CHECK_WORDS. Returns
         the (clock, verdict) and (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
@@ -281,6 +283,12 @@ class QualityCheck:
         state = residual.lock_state
         if residual.lost:
             reinit = AdaptReinit(1, 1, 1, 1, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+        elif residual.offset and not baseline_frozen:
+            # A slicing offset restarts the baseline alone. The window closing with this word
+            # is already blind to it, like every window before the restart index.
+            reinit = AdaptReinit(1, 1, 0, 0, (word.index + REINIT_LEAD_BITS) & INDEX_MASK)
+            self.outstanding = reinit.index
+            self.settle = copy.settle_windows
         self.previous_state = state
         if residual.lost or not tracking(state):
             self.settle = copy.settle_windows

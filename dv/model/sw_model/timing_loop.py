@@ -18,6 +18,12 @@ BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
+# Violations of marks and spaces that are not yet paired, and the opposite excess that
+# restarts the baseline
+UNPAIRED_MAX = 15
+PAIRS_PER_WORD = 2
+UNPAIRED_LEAK_WORDS = 16
+OFFSET_LIMIT = 8
 
 
 def clamp(value, width):
@@ -73,11 +79,16 @@ class TimingLoop:
         self.last_error = 0
         self.last_raw = 0
         self.run_len = 0
+        self._clear_unpaired()
         self.stage2 = []
         self.primed = 0
         self.pending_sync = []
         self.prev_hold_req = 0
         self.acq_bits = 0
+
+    def _clear_unpaired(self):
+        self.unpaired_marks = self.unpaired_spaces = 0
+        self.leak_count = 0
 
     def _show_state(self, clock):
         if self.states[-1][0] == clock:
@@ -283,7 +294,7 @@ class TimingLoop:
 
         self.residuals[word.index] = TimingResidual(
             1, word.index, before, clamp(counts.error, PHASE_SUM_W), counts.transitions,
-            min(counts.violations, 7), int(self.word_lost or reacquire))
+            min(counts.violations, 7), int(self.word_lost or reacquire), counts.offset)
         self.integrator = next_integrator
         self.hold_history.append(self.integrator)
         self.processed += 1
@@ -300,12 +311,13 @@ class TimingLoop:
 
     def _detector(self, word, copy, blank):
         counts = SimpleNamespace(
-            error=0, transitions=0, short=0, long=0, slow=0, fast=0, big=0, poor=0
+            error=0, transitions=0, short=0, long=0, slow=0, fast=0, big=0, poor=0, offset=0
         )
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
         raw = [(word.raw >> lane) & 1 for lane in range(4)]
         if blank:
             self.prev_ok = self.last_ok = self.run_ok = 0
+            self._clear_unpaired()
         else:
             level = copy.loss_phase_level
             for lane in range(4):
@@ -329,19 +341,23 @@ class TimingLoop:
                 if abs(error) > copy.phase_lock_level:
                     counts.poor += 1
 
+            # Signed evidence of each polarity, short minus long
+            marks = spaces = 0
             for lane in range(4):
                 previous = raw[lane - 1] if lane else self.last_raw
                 if raw[lane] == previous:
                     self.run_len = min(self.run_len + 1, 31)
                 else:
                     if self.run_ok:
-                        if self.run_len < copy.run_min:
-                            counts.short += 1
-                        if self.run_len > copy.run_max:
-                            counts.long += 1
+                        step = int(self.run_len < copy.run_min) - int(self.run_len > copy.run_max)
+                        if previous:
+                            marks += step
+                        else:
+                            spaces += step
                     self.run_len = 1
                     self.run_ok = 1
             self.prev_ok = 1
+            self._pair(counts, marks, spaces)
 
         self.prev_bit = bits[3]
         self.last_raw = raw[3]
@@ -349,6 +365,33 @@ class TimingLoop:
         counts.violations = counts.short + counts.long
         counts.quiet = counts.short + counts.long + counts.slow + counts.fast == 0
         return counts
+
+    def _pair(self, counts, marks, spaces):
+        """Pair the violations of marks with those of spaces. A pair of the same sign is a
+        clock error and counts as two short or two long runs. What stays unpaired with
+        opposite signs is a slicing offset."""
+        marks += self.unpaired_marks
+        spaces += self.unpaired_spaces
+        common = 0
+        if marks > 0 and spaces > 0:
+            common = min(marks, spaces, PAIRS_PER_WORD)
+        elif marks < 0 and spaces < 0:
+            common = -min(-marks, -spaces, PAIRS_PER_WORD)
+        marks -= common
+        spaces -= common
+        counts.short = 2 * max(common, 0)
+        counts.long = 2 * max(-common, 0)
+
+        if abs(spaces - marks) >= OFFSET_LIMIT:
+            counts.offset = 1
+            self._clear_unpaired()
+            return
+        self.leak_count = (self.leak_count + 1) % UNPAIRED_LEAK_WORDS
+        if self.leak_count == 0:
+            marks -= (marks > 0) - (marks < 0)
+            spaces -= (spaces > 0) - (spaces < 0)
+        self.unpaired_marks = max(min(marks, UNPAIRED_MAX), -UNPAIRED_MAX)
+        self.unpaired_spaces = max(min(spaces, UNPAIRED_MAX), -UNPAIRED_MAX)
 
     def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False,
                        restart_request=False):

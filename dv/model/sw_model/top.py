@@ -334,8 +334,10 @@ class Top:
         self.trace.decisions.append((word.index, residual.lock_state, word.bits))
         adeq_error = self.equalizer.errors.pop(word.index, None)
         branch_error = self.viterbi.errors.pop(word.index, None)
+        # The judge reads the freeze bit in the clock before its re-init request leaves
+        frozen = bool(self.adapt(clock + lqc.VERDICT_CLOCKS - 1) & regs.ADAPT_BASELINE_FREEZE)
         verdict, reinit = self.check.push(clock, word, residual, adeq_error, branch_error,
-                                          flushes)
+                                          flushes, frozen)
         if verdict is not None:
             self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
         if reinit is not None:
