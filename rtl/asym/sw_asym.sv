@@ -3,8 +3,8 @@
 // corrected decisions is subtracted from every sample of the bit word. The corrected word
 // goes to the adaptive equalizer, and a copy through the limit equalizer, or its bypass,
 // to the threshold detector. Both leave 1 word plus 2 clocks after the bit word, in step.
-// A re-init request restarts the baseline from the defect detector's envelope mid-point
-// at the first bit word at or past the request's index.
+// A re-init request restarts the baseline from the defect detector's envelope mid-point,
+// averaged over about 16 words, at the first bit word at or past the request's index.
 
 `include "sw_assert.svh"
 
@@ -48,8 +48,26 @@ module sw_asym
   logic reinit_apply;
   logic restart;
   bit_word_t corrected_word;
+  logic signed [MID_SUM_W-1:0] mid_sum_q, mid_sum_d;
+  sample_t mid_average;
 
   assign in_valid = bit_word_i.valid && !soft_rst_i;
+
+  // Averaged envelope mid-point, the word's own mid-point included
+  assign mid_sum_d = mid_sum_q + MID_SUM_W'(envelope_mid_i) - (mid_sum_q >>> MID_AVERAGE_SHIFT);
+  /* verilator lint_off WIDTHTRUNC */  // the average of a sample fits a sample
+  assign mid_average = sample_t'(mid_sum_d >>> MID_AVERAGE_SHIFT);
+  /* verilator lint_on WIDTHTRUNC */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_sum_q <= '0;
+    end else if (soft_rst_i) begin
+      mid_sum_q <= '0;
+    end else if (in_valid) begin
+      mid_sum_q <= mid_sum_d;
+    end
+  end
 
   // Working copy
   /* verilator lint_off UNUSEDSIGNAL */  // a unit reads only its own fields
@@ -120,7 +138,7 @@ module sw_asym
       .lock_state_i    (lock_state_i),
       .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
       .restart_i       (reinit_apply),
-      .restart_value_i (envelope_mid_i),
+      .restart_value_i (mid_average),
       .restart_index_i (bit_word_i.index),
       .decision_valid_i(decision_i.valid),
       .decision_index_i(decision_i.index),
@@ -131,7 +149,7 @@ module sw_asym
   );
 
   // The restart word is corrected with the value it loads
-  assign baseline   = restart ? envelope_mid_i : acc[ACC_W-1:BASE_FRAC];
+  assign baseline   = restart ? mid_average : acc[ACC_W-1:BASE_FRAC];
   assign baseline_o = baseline;
 
   // Baseline removal

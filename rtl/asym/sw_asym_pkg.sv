@@ -9,6 +9,10 @@ package sw_asym_pkg;
   localparam int ACC_W = SAMPLE_W + BASE_FRAC;
   localparam int SHIFT_W = 5;
   localparam int ACQ_W = 8;
+  // The restart value is the envelope mid-point averaged over about 2^MID_AVERAGE_SHIFT
+  // words, because a single mid-point swings by tens of sample units on noise
+  localparam int MID_AVERAGE_SHIFT = 4;
+  localparam int MID_SUM_W = SAMPLE_W + MID_AVERAGE_SHIFT + 2;
 
   // Sum of up to four crossing values
   localparam int CROSS_W = SAMPLE_W + 2;

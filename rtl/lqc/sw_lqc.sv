@@ -32,6 +32,7 @@ module sw_lqc
     input  mode_cfg_t        cfg_pending_i,
     input  detect_word_t     detect_i,
     input  decision_word_t   decision_i,
+    input  adapt_ctrl_t      adapt_ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  timing_residual_t residual_i,
     input  detector_error_t  adeq_error_i,
@@ -320,6 +321,7 @@ module sw_lqc
     lane_word.index = checked.index;
     lane_word.lock_state = residual.residual.lock_state;
     lane_word.lost = residual.residual.lost;
+    lane_word.offset = residual.residual.offset;
     lane_word.phase_sum = residual.residual.phase_sum;
     lane_word.phase_count = residual.residual.phase_count;
     lane_word.violations = residual.residual.violations;
@@ -352,6 +354,7 @@ module sw_lqc
       .load_i           (mode_ctrl_i.load_active),
       .load_settle_i    (active_work.settle_windows),
       .sums_i           (sums),
+      .baseline_frozen_i(adapt_ctrl_i.baseline),
       .verdict_o        (judge_verdict),
       .reinit_o         (reinit_o),
       .restart_o        (restart_o),

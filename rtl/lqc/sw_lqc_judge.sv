@@ -19,6 +19,7 @@ module sw_lqc_judge
     input  logic                   load_i,
     input  logic             [3:0] load_settle_i,
     input  lqc_sums_t              sums_i,
+    input  logic                   baseline_frozen_i,
     output quality_verdict_t       verdict_o,
     output adapt_reinit_t          reinit_o,
     output logic                   restart_o,
@@ -54,6 +55,7 @@ module sw_lqc_judge
   logic restart_q, restart_d;
 
   logic loss;
+  logic offset_reinit;
   logic blind;
   logic judged;
   logic fail_mean, fail_msq, fail_phase, fail_viol;
@@ -116,6 +118,7 @@ module sw_lqc_judge
     restart_d = 1'b0;
     settling = 1'b0;
     loss = 1'b0;
+    offset_reinit = 1'b0;
     blind = 1'b0;
     judged = 1'b0;
     settle_close = settle_q;
@@ -145,6 +148,18 @@ module sw_lqc_judge
         reinit_d.baseline = 1'b1;
         reinit_d.taps = 1'b1;
         reinit_d.levels = 1'b1;
+        reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
+        outstanding_d = 1'b1;
+        reinit_index_d = reinit_d.index;
+      end
+
+      // A slicing offset restarts the baseline alone. A baseline frozen by software is left
+      // as it is, because its fault must show in the mean test and be erased there.
+      offset_reinit = !loss && sums_q.offset && !baseline_frozen_i;
+      if (offset_reinit) begin
+        settle_d = sums_q.cfg.settle_windows;
+        reinit_d.valid = 1'b1;
+        reinit_d.baseline = 1'b1;
         reinit_d.index = sums_q.index + INDEX_W'(REINIT_LEAD_BITS);
         outstanding_d = 1'b1;
         reinit_index_d = reinit_d.index;
@@ -323,11 +338,13 @@ module sw_lqc_judge
   `SW_ASSERT(ReinitLeads_A,
              !reinit_d.valid || reinit_d.index == sums_q.index + INDEX_W'(REINIT_LEAD_BITS))
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)
-  `SW_ASSERT(SettleNoReinit_A, !(reinit_d.valid && !loss) || !settling)
+  `SW_ASSERT(SettleNoReinit_A, !(reinit_d.valid && !loss && !offset_reinit) || !settling)
+  `SW_ASSERT(OffsetReinitBlind_A, !(offset_reinit && sums_q.close) || blind)
+  `SW_ASSERT(FrozenBaselineKept_A, !(reinit_d.valid && reinit_d.baseline && !loss) || !baseline_frozen_i)
   `SW_ASSERT(SettleNoRestart_A, !restart_d || !settling)
   `SW_ASSERT(
       FrameSwitchRearms_A,
-      !(sums_q.valid && sums_q.frame_switch) || (escalation_d == ESCALATE_REINIT && !restart_d && !(reinit_d.valid && !loss)))
+      !(sums_q.valid && sums_q.frame_switch) || (escalation_d == ESCALATE_REINIT && !restart_d && !(reinit_d.valid && !loss && !offset_reinit)))
   `SW_ASSERT(ReinitLoadsSettle_A, !(reinit_d.valid || restart_d) || hold_d == hold_t'(SETTLE_WORDS))
   `SW_ASSERT(OkFollowsVerdict_A, !verdict_q.valid || quality_ok_o == !verdict_q.erase)
   `SW_ASSERT_KNOWN(FailKnown_A, quality_fail_o)

@@ -112,6 +112,7 @@ module sw_lqc_window
     sums_d.index = word_q.index;
     sums_d.lock_state = word_q.lock_state;
     sums_d.lost = word_q.lost;
+    sums_d.offset = word_q.offset;
     sums_d.cfg = word_q.cfg;
     sums_d.first = fresh ? word_q.index : first_q;
     sums_d.words = count_next;

@@ -257,6 +257,7 @@ package sw_pkg;
     logic [2:0] phase_count;
     logic [2:0] violations;
     logic lost;
+    logic offset;
   } timing_residual_t;
 
   // Verdict of one lock-quality window: the bits after the previous verdict's last bit up

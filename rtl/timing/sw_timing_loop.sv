@@ -251,6 +251,7 @@ module sw_timing_loop
     residual_d.phase_count = meas.transitions;
     residual_d.violations = meas.short_runs + meas.long_runs;
     residual_d.lost = lost;
+    residual_d.offset = meas.offset;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,8 +1,10 @@
 // Phase detector and frequency evidence of the timing loop.
 // Each decision word is turned into the signed sum of its transition errors and counts
 // of run-length violations, phase slips and large errors, registered one clock later.
-// Transitions, runs and slips are tracked across word boundaries, and a blank word
-// (held or tagged) restarts all three trackers so nothing is measured across it.
+// Violations of marks and spaces are paired, and only the pairs count as clock evidence,
+// while an opposite excess of the two is flagged as a slicing offset. Transitions, runs,
+// slips and pairs are tracked across word boundaries, and a blank word (held or tagged)
+// restarts every tracker so nothing is measured across it.
 
 `include "sw_assert.svh"
 
@@ -46,11 +48,20 @@ module sw_tl_detector
   logic [RUN_LEN_W-1:0] run_len_q, run_len_d;
   tl_meas_t meas_q, meas_d;
 
+  // Violations not yet paired, short minus long, per polarity
+  typedef logic signed [UNPAIRED_W+1:0] pair_sum_t;
+  logic signed [UNPAIRED_W-1:0] unpaired_marks_q, unpaired_marks_d;
+  logic signed [UNPAIRED_W-1:0] unpaired_spaces_q, unpaired_spaces_d;
+  logic [LEAK_W-1:0] leak_count_q, leak_count_d;
+  pair_sum_t pairs;
+  logic offset;
+
   logic held;
   logic blank;
   lane_mask_t toggled;
   error_t [LANES-1:0] error;
   lane_mask_t slow_slip, fast_slip, short_run, long_run, big_error, poor_error;
+  lane_mask_t mark_run;
   error_t slip_level, lock_level;
 
   assign held = hold_req_i | prev_hold_q;
@@ -112,6 +123,7 @@ module sw_tl_detector
     for (int lane = 0; lane < LANES; lane++) begin
       short_run[lane] = 1'b0;
       long_run[lane]  = 1'b0;
+      mark_run[lane]  = chain_raw;
       if (decision_i.raw[lane] == chain_raw) begin
         if (chain_len != '1) chain_len = chain_len + 1'b1;
       end else begin
@@ -125,6 +137,58 @@ module sw_tl_detector
     run_ok_d   = blank ? 1'b0 : chain_ok;
     run_len_d  = chain_len;
     last_raw_d = chain_raw;
+  end
+
+  // Pairing of mark and space violations
+  always_comb begin
+    pair_sum_t marks, spaces;
+    pair_sum_t excess;
+
+    marks  = pair_sum_t'(unpaired_marks_q);
+    spaces = pair_sum_t'(unpaired_spaces_q);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mark_run[lane]) begin
+        marks = marks + pair_sum_t'(short_run[lane]) - pair_sum_t'(long_run[lane]);
+      end else begin
+        spaces = spaces + pair_sum_t'(short_run[lane]) - pair_sum_t'(long_run[lane]);
+      end
+    end
+
+    pairs = '0;
+    if (blank) begin
+      pairs = '0;
+    end else if (marks > 0 && spaces > 0) begin
+      pairs = (marks < spaces) ? marks : spaces;
+      if (pairs > pair_sum_t'(PAIRS_PER_WORD)) pairs = pair_sum_t'(PAIRS_PER_WORD);
+    end else if (marks < 0 && spaces < 0) begin
+      pairs = (marks > spaces) ? marks : spaces;
+      if (pairs < -pair_sum_t'(PAIRS_PER_WORD)) pairs = -pair_sum_t'(PAIRS_PER_WORD);
+    end
+    marks  = marks - pairs;
+    spaces = spaces - pairs;
+
+    excess = spaces - marks;
+    offset = !blank && (excess >= pair_sum_t'(OFFSET_LIMIT) || excess <= -pair_sum_t'(OFFSET_LIMIT));
+
+    leak_count_d = leak_count_q + 1'b1;
+    if (leak_count_d == '0) begin
+      if (marks > 0) marks = marks - 1'b1;
+      else if (marks < 0) marks = marks + 1'b1;
+      if (spaces > 0) spaces = spaces - 1'b1;
+      else if (spaces < 0) spaces = spaces + 1'b1;
+    end
+    if (marks > pair_sum_t'(UNPAIRED_MAX)) marks = pair_sum_t'(UNPAIRED_MAX);
+    if (marks < -pair_sum_t'(UNPAIRED_MAX)) marks = -pair_sum_t'(UNPAIRED_MAX);
+    if (spaces > pair_sum_t'(UNPAIRED_MAX)) spaces = pair_sum_t'(UNPAIRED_MAX);
+    if (spaces < -pair_sum_t'(UNPAIRED_MAX)) spaces = -pair_sum_t'(UNPAIRED_MAX);
+    unpaired_marks_d  = UNPAIRED_W'(marks);
+    unpaired_spaces_d = UNPAIRED_W'(spaces);
+
+    if (blank || offset) begin
+      unpaired_marks_d  = '0;
+      unpaired_spaces_d = '0;
+      leak_count_d = '0;
+    end
   end
 
   // Per-word measurement
@@ -142,8 +206,9 @@ module sw_tl_detector
     meas_d.held = held;
     meas_d.error_sum = error_sum;
     meas_d.transitions = CNT3_W'($countones(toggled));
-    meas_d.short_runs = CNT3_W'($countones(short_run));
-    meas_d.long_runs = CNT3_W'($countones(long_run));
+    meas_d.short_runs = (pairs > 0) ? CNT3_W'(2 * pairs) : '0;
+    meas_d.long_runs = (pairs < 0) ? CNT3_W'(-2 * pairs) : '0;
+    meas_d.offset = offset;
     meas_d.slow_slips = CNT3_W'($countones(slow_slip));
     meas_d.fast_slips = CNT3_W'($countones(fast_slip));
     meas_d.big_errors = CNT3_W'($countones(big_error));
@@ -177,6 +242,9 @@ module sw_tl_detector
       run_ok_q <= 1'b0;
       last_raw_q <= 1'b0;
       run_len_q <= '0;
+      unpaired_marks_q <= '0;
+      unpaired_spaces_q <= '0;
+      leak_count_q <= '0;
       meas_q <= '0;
     end else if (clear_i || restart_i) begin
       prev_ok_q <= 1'b0;
@@ -187,6 +255,9 @@ module sw_tl_detector
       run_ok_q <= 1'b0;
       last_raw_q <= 1'b0;
       run_len_q <= '0;
+      unpaired_marks_q <= '0;
+      unpaired_spaces_q <= '0;
+      leak_count_q <= '0;
       meas_q <= '0;
     end else begin
       meas_q <= meas_d;
@@ -199,6 +270,9 @@ module sw_tl_detector
         run_ok_q <= run_ok_d;
         last_raw_q <= last_raw_d;
         run_len_q <= run_len_d;
+        unpaired_marks_q <= unpaired_marks_d;
+        unpaired_spaces_q <= unpaired_spaces_d;
+        leak_count_q <= leak_count_d;
       end
     end
   end
@@ -208,5 +282,11 @@ module sw_tl_detector
   `SW_ASSERT_KNOWN(MeasValidKnown_A, meas_q.valid)
   `SW_ASSERT(BlankQuiet_A, !(meas_q.valid && meas_q.held) || meas_q.transitions == '0)
   `SW_ASSERT(BlankNoRuns_A, !(meas_q.valid && meas_q.held) || meas_q.short_runs == '0)
+  `SW_ASSERT(PairsOneWay_A, meas_q.short_runs == '0 || meas_q.long_runs == '0)
+  `SW_ASSERT(PairsFitWord_A, meas_q.short_runs + meas_q.long_runs <= CNT3_W'(2 * PAIRS_PER_WORD))
+  `SW_ASSERT(UnpairedRange_A, pair_sum_t'(unpaired_marks_q) >= -pair_sum_t'(UNPAIRED_MAX)
+                              && pair_sum_t'(unpaired_spaces_q) >= -pair_sum_t'(UNPAIRED_MAX))
+  `SW_ASSERT(UnpairedOneWay_A, !(unpaired_marks_q > 0 && unpaired_spaces_q > 0)
+                               && !(unpaired_marks_q < 0 && unpaired_spaces_q < 0))
 
 endmodule

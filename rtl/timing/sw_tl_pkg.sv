@@ -26,6 +26,15 @@ package sw_tl_pkg;
   localparam int PHASE_ACQ_TRIES = 4;
   localparam int TRIES_W = $clog2(PHASE_ACQ_TRIES + 1);
 
+  // Pairing of mark and space violations. PAIRS_PER_WORD keeps the paired counts of a
+  // word within LANES, and the leak keeps single violations from noise from adding up.
+  localparam int UNPAIRED_W = 5;
+  localparam int UNPAIRED_MAX = 15;
+  localparam int PAIRS_PER_WORD = 2;
+  localparam int UNPAIRED_LEAK_WORDS = 16;
+  localparam int OFFSET_LIMIT = 8;
+  localparam int LEAK_W = $clog2(UNPAIRED_LEAK_WORDS);
+
   // Working copy of the mode fields the loop uses
   typedef struct packed {
     tl_cfg_t tl;
@@ -45,6 +54,7 @@ package sw_tl_pkg;
     logic [CNT3_W-1:0] fast_slips;
     logic [CNT3_W-1:0] big_errors;
     logic [CNT3_W-1:0] poor_errors;
+    logic offset;
     logic sync_found;
     logic sync_first;
     logic [INDEX_W-1:0] sync_distance;

@@ -336,6 +336,7 @@ module sw_prml_top
       .cfg_pending_i    (cfg_pending),
       .detect_i         (framer_in),
       .decision_i       (decision_word),
+      .adapt_ctrl_i     (adapt_ctrl),
       .residual_i       (timing_residual),
       .adeq_error_i     (adeq_error),
       .branch_error_i   (branch_error),

@@ -9,7 +9,8 @@ module lqc_judge_prop
     input logic            soft_rst_i,
     input logic            load_i,
     input logic      [3:0] load_settle_i,
-    input lqc_sums_t       sums_i
+    input lqc_sums_t       sums_i,
+    input logic            baseline_frozen_i
 );
 
   quality_verdict_t verdict;
@@ -27,6 +28,7 @@ module lqc_judge_prop
       .load_i          (load_i),
       .load_settle_i   (load_settle_i),
       .sums_i          (sums_i),
+      .baseline_frozen_i(baseline_frozen_i),
       .verdict_o       (verdict),
       .reinit_o         (reinit),
       .restart_o        (restart),
@@ -89,16 +91,19 @@ module lqc_judge_prop
                                       || dut.fail_phase || dut.fail_viol))
                    || dut.fail_d);
 
-  // Re-inits lead, restart the settle count, and fire only with a failure or a loss of lock
+  // Re-inits lead, restart the settle count, and fire only with a failure, a loss of lock
+  // or a slicing offset
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid)
                    || dut.reinit_d.index == dut.sums_q.index + INDEX_W'(REINIT_LEAD_BITS));
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid)
                    || dut.settle_d == dut.sums_q.cfg.settle_windows);
-  assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid) || dut.fail_d || dut.loss);
+  assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid) || dut.fail_d || dut.loss
+                   || dut.offset_reinit);
   assert property (@(posedge clk_i) !(rst_ni && quality_reinit) || reinit.valid);
 
   // Inside the settle time a failing window re-inits nothing and restarts nothing
-  assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid && !dut.loss)
+  assert property (@(posedge clk_i)
+                   !(rst_ni && dut.reinit_d.valid && !dut.loss && !dut.offset_reinit)
                    || !dut.settling);
   assert property (@(posedge clk_i) !(rst_ni && dut.restart_d) || !dut.settling);
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid && dut.restart_d)
@@ -107,7 +112,16 @@ module lqc_judge_prop
   // A frame-boundary switch word starts the settle time, so it escalates nothing
   assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.frame_switch)
                    || (dut.escalation_d == ESCALATE_REINIT && !dut.restart_d
-                       && !(dut.reinit_d.valid && !dut.loss)));
+                       && !(dut.reinit_d.valid && !dut.loss && !dut.offset_reinit)));
+
+  // An offset restarts the baseline only where software has not frozen it, and the window
+  // that closes with it is blind, so no bit decided before the restart passes
+  assert property (@(posedge clk_i)
+                   !(rst_ni && dut.reinit_d.valid && dut.reinit_d.baseline && !dut.loss)
+                   || !baseline_frozen_i);
+  assert property (@(posedge clk_i) !(rst_ni && dut.offset_reinit) || dut.reinit_d.baseline);
+  assert property (@(posedge clk_i) !(rst_ni && dut.offset_reinit && dut.sums_q.close)
+                   || (dut.blind && dut.verdict_d.erase));
 
   // Every re-init and restart loads the settle time
   assert property (@(posedge clk_i) !(rst_ni && (dut.reinit_d.valid || dut.restart_d))

@@ -13,6 +13,7 @@ module lqc_unit_prop
     input mode_cfg_t        cfg_pending_i,
     input detect_word_t     detect_i,
     input decision_word_t   decision_i,
+    input adapt_ctrl_t      adapt_ctrl_i,
     input timing_residual_t residual_i,
     input detector_error_t  adeq_error_i,
     input detector_error_t  branch_error_i
@@ -42,6 +43,7 @@ module lqc_unit_prop
       .cfg_pending_i    (cfg_pending_i),
       .detect_i         (detect_i),
       .decision_i       (decision_i),
+      .adapt_ctrl_i     (adapt_ctrl_i),
       .residual_i       (residual_i),
       .adeq_error_i     (adeq_error_i),
       .branch_error_i   (branch_error_i),

@@ -37,6 +37,7 @@ BOOST_FRAC = 9
 OUT_CLOCKS = 2
 DECISION_WORDS = 2
 DECISION_CLOCKS = 2
+MID_AVERAGE_SHIFT = 4
 INDEX_MASK = 0xFFFF
 LOCK_STATES = {"freq_acq": 0, "phase_acq": 1, "track": 2, "hold": 3, "hold_expired": 4}
 TRACK = LOCK_STATES["track"]
@@ -353,6 +354,7 @@ def simulate(clocks):
     baselines = []
     pending, target = False, 0
     waiting, restart_at, left = False, 0, 0
+    mid_sum = 0
     stats = {"requests": 0, "applied": 0, "restarts": 0}
 
     for c, stim in enumerate(clocks):
@@ -361,7 +363,12 @@ def simulate(clocks):
         apply = (not reset and stim["valid"] and pending
                  and not index_before(stim["index"], target))
         restart = apply and not mode_off
-        baseline = stim["envelope_mid"] if restart else acc >> BASE_FRAC
+        # A restart loads the mid-point averaged over the words, its own word included
+        mid_next = mid_sum
+        if not reset and stim["valid"]:
+            mid_next = mid_sum + stim["envelope_mid"] - (mid_sum >> MID_AVERAGE_SHIFT)
+        mid_sum = 0 if reset else mid_next
+        baseline = mid_next >> MID_AVERAGE_SHIFT if restart else acc >> BASE_FRAC
 
         # Registered outputs seen in this clock
         if stim["rst_n"] == 0:

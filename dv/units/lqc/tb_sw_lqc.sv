@@ -34,6 +34,7 @@ module tb_sw_lqc;
       .cfg_pending_i    (cfg_pending),
       .detect_i         (detect),
       .decision_i       (decision),
+      .adapt_ctrl_i     ('0),
       .residual_i       (residual),
       .adeq_error_i     (adeq_error),
       .branch_error_i   (branch_error),

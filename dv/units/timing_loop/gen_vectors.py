@@ -17,6 +17,10 @@ DEFECT_DETECT_WORDS = 16
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
+UNPAIRED_MAX = 15
+PAIRS_PER_WORD = 2
+UNPAIRED_LEAK_WORDS = 16
+OFFSET_LIMIT = 8
 
 # Mode-entry word offsets and field positions, as in the register map
 MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2 = 18, 20, 21, 22
@@ -79,6 +83,8 @@ class TimingLoop:
         self.run_ok = False
         self.last_raw = 0
         self.run_len = 0
+        self.unpaired = [0, 0]  # marks, spaces
+        self.leak = 0
         self.meas = None
         # state machine
         self.state = FA
@@ -98,7 +104,8 @@ class TimingLoop:
         self.copy = [0] * DEFECT_DETECT_WORDS
         # outputs
         self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0,
-                        phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
+                        phase_valid=0, phase=0, acq_restart=0, residual_lost=0,
+                        residual_offset=0)
 
     def restart(self):
         self.state = FA
@@ -109,6 +116,8 @@ class TimingLoop:
         self.fails = 0
         self.prev_ok = self.last_ok = self.run_ok = False
         self.prev_bit = self.last_error = self.last_raw = self.run_len = 0
+        self.unpaired = [0, 0]
+        self.leak = 0
         self.fd1_acc = self.fd1_count = 0
         self.stages = [None, None, None]
         self.primed = False
@@ -141,25 +150,47 @@ class TimingLoop:
         self.last_ok = ok and not blank
         self.last_error = previous_error
 
-        short = long = 0
+        # Signed violations per polarity (index 1 for a run of ones), then pairs of the same
+        # sign as clock evidence and an opposite excess as an offset
+        side = [0, 0]
         run_ok, last_raw, run_len = self.run_ok, self.last_raw, self.run_len
         for lane in range(4):
             if raw[lane] == last_raw:
                 run_len = min(run_len + 1, 31)
             else:
                 if run_ok and not blank:
-                    short += run_len < cfg['run_min']
-                    long += run_len > cfg['run_max']
+                    side[last_raw] += int(run_len < cfg['run_min']) - int(run_len > cfg['run_max'])
                 run_len, run_ok, last_raw = 1, True, raw[lane]
         self.run_ok = run_ok and not blank
         self.last_raw, self.run_len = last_raw, run_len
+
+        short = long = offset = 0
+        if blank:
+            self.unpaired, self.leak = [0, 0], 0
+        else:
+            marks, spaces = self.unpaired[0] + side[1], self.unpaired[1] + side[0]
+            pair = 0
+            if marks > 0 and spaces > 0:
+                pair = min(marks, spaces, PAIRS_PER_WORD)
+            elif marks < 0 and spaces < 0:
+                pair = max(marks, spaces, -PAIRS_PER_WORD)
+            marks, spaces = marks - pair, spaces - pair
+            short, long = 2 * max(pair, 0), 2 * max(-pair, 0)
+            if abs(spaces - marks) >= OFFSET_LIMIT:
+                offset = 1
+                self.unpaired, self.leak = [0, 0], 0
+            else:
+                self.leak = (self.leak + 1) % UNPAIRED_LEAK_WORDS
+                toward_zero = lambda v: v - (v > 0) + (v < 0) if self.leak == 0 else v
+                limit = lambda v: max(-UNPAIRED_MAX, min(UNPAIRED_MAX, v))
+                self.unpaired = [limit(toward_zero(marks)), limit(toward_zero(spaces))]
 
         self.prev_ok = not blank
         self.prev_bit = bits[3]
 
         return dict(
             hold_req=word['hold_req'], error_sum=sum(errors), transitions=len(errors),
-            short=short, long=long, slow=slow, fast=fast,
+            short=short, long=long, slow=slow, fast=fast, offset=offset,
             big=sum(abs(e) > level for e in errors),
             bad=sum(abs(e) > cfg['phase_lock_level'] for e in errors),
             sync=word['sync'], lost=word['lost'], restart=word['restart'])
@@ -319,11 +350,12 @@ class TimingLoop:
             return seen
 
         out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0,
-                   phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
+                   phase_valid=0, phase=0, acq_restart=0, residual_lost=0, residual_offset=0)
         if self.meas is not None:
             kick, acquired, lost, expired, timeout, flagged = self.update(self.meas, self.work)
             out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired,
-                       acq_restart=timeout, residual_lost=flagged)
+                       acq_restart=timeout, residual_lost=flagged,
+                       residual_offset=self.meas['offset'])
 
             # A held or tagged word measures no transition, so one transition means neither
             if self.meas['transitions'] == 1:
@@ -377,8 +409,11 @@ class Stream:
         self.run_min, self.run_max = run_min, run_max
         self.bit = 0
         self.left = rng.randint(run_min, run_max)
+        self.last = 0
 
-    def word(self, error=8, spread=4, violation=False, **kw):
+    def word(self, error=8, spread=4, violation=False, late_fall=False, **kw):
+        """late_fall moves every falling edge of the raw bits one bit later, as a slicing
+        level below the signal does: marks grow by one bit and spaces shrink by one."""
         bits = []
         for _ in range(4):
             if self.left == 0:
@@ -389,6 +424,10 @@ class Stream:
         raw = list(bits)
         if violation:
             raw[self.rng.randrange(4)] ^= 1
+        if late_fall:
+            raw = [1 if bits[lane] == 0 and (bits[lane - 1] if lane else self.last) else raw[lane]
+                   for lane in range(4)]
+        self.last = bits[3]
         # crossing values are signed so that a rising edge sees +error
         sample = [self.rng.randint(error - spread, error + spread) * (1 if b else -1) for b in bits]
         mid = [self.rng.randint(error - spread, error + spread) * (1 if b else -1) for b in bits]
@@ -511,6 +550,19 @@ def case_loss(s):
     s.words(12)
     s.add(idle(lost=1))               # ignored outside TRACK
     s.words(10)
+
+
+def case_offset(s):
+    s.start(base_words(loss_viol_limit=3, loss_window=16))
+    s.stream = Stream(s.rng, 3, 4)
+    to_track(s)
+    s.words(80, late_fall=True)       # short spaces alone: offset flags, TRACK kept
+    s.words(10)
+    s.words(6, violation=True)        # short marks and spaces together lose lock
+    to_track(s)
+    s.words(30, late_fall=True, hold_req=0)
+    s.words(3, hold_req=1, late_fall=True)  # held words clear the unpaired counts
+    s.words(30, late_fall=True)
 
 
 def case_lock(s):
@@ -754,10 +806,11 @@ def case_random(s, count=20000):
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
              lock=case_lock, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
              acq_restart=case_acq_restart, acq_slow=case_acq_slow, acq_expired=case_acq_expired,
-             random=case_random)
+             offset=case_offset, random=case_random)
 
 
-# What a case must show, checked on its expected outputs: (state, acq_restart, lost flag)
+# What a case must show, checked on its expected outputs: (state, acq_restart, lost flag,
+# offset flag)
 def shows_restarts(rows):
     restarts = [k for k, row in enumerate(rows) if row[1]]
     assert len(restarts) == 2 and restarts[1] - restarts[0] > 16, restarts
@@ -775,7 +828,18 @@ def shows_expired_returns(rows):
     assert exits == [FA, PA, PA], exits
 
 
-CHECKS = dict(acq_restart=shows_restarts, acq_slow=shows_slow_lock, acq_expired=shows_expired_returns)
+def shows_offset_kept(rows):
+    first_track = next(k for k, row in enumerate(rows) if row[0] == TR)
+    losses = [k for k in range(1, len(rows)) if rows[k - 1][0] == TR and rows[k][0] != TR
+              and rows[k][0] != HOLD]
+    offsets = [k for k, row in enumerate(rows) if row[3]]
+    assert len(offsets) >= 3, offsets
+    assert losses and all(k > offsets[1] for k in losses[:1]), (losses, offsets)
+    assert offsets[0] > first_track
+
+
+CHECKS = dict(acq_restart=shows_restarts, acq_slow=shows_slow_lock, acq_expired=shows_expired_returns,
+              offset=shows_offset_kept)
 
 
 class ProjectModel:
@@ -813,7 +877,7 @@ class ProjectModel:
             for when, ctrl in unit.push(t, word, c['hold_req']):
                 self.controls[when] = ctrl
             residual = unit.residuals.get(self.index)
-            self.flags[t + timing_loop.LATENCY] = residual.lost if residual else 0
+            self.flags[t + timing_loop.LATENCY] = (residual.lost, residual.offset) if residual else (0, 0)
             self.index = (self.index + 4) & 0xFFFF
         for when, name, value in unit.take_events():
             self.events.setdefault(when, {})[name] = value
@@ -822,14 +886,15 @@ class ProjectModel:
         ctrl = self.controls.pop(t, None)
         events = self.events.pop(t, {})
         phase = unit.phase_error(t)
-        flagged = self.flags.pop(t, 0)
+        flagged, offset = self.flags.pop(t, (0, 0))
         if t in self.cut:
-            ctrl, events, phase, flagged = None, {}, None, 0
+            ctrl, events, phase, flagged, offset = None, {}, None, 0, 0
         return dict(strobe=1 if ctrl else 0, freq=unit.freq(t), kick=ctrl.kick if ctrl else 0,
                     state=unit.lock_state(t), acquired=events.get('lock_acquired', 0),
                     lost=events.get('lock_lost', 0), expired=events.get('hold_expired', 0),
                     phase_valid=int(phase is not None), phase=phase or 0,
-                    acq_restart=events.get('acq_restart', 0), residual_lost=flagged)
+                    acq_restart=events.get('acq_restart', 0), residual_lost=flagged,
+                    residual_offset=offset)
 
 
 class Crossings:
@@ -885,10 +950,11 @@ def render(script):
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
                 lanes(c['sample']), lanes(c['cross']), c['restart']))
-        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x}".format(
+        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x} {:x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
             seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],
-            seen['phase'] & 0xfff, seen['acq_restart'], seen['residual_lost']))
+            seen['phase'] & 0xfff, seen['acq_restart'], seen['residual_lost'],
+            seen['residual_offset']))
     return stim, expect, disagreements
 
 
@@ -907,7 +973,8 @@ def main():
     write_vectors(args.out, stim, expect)
     states = [int(line.split()[4]) for line in expect]
     if args.case in CHECKS:
-        rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16)) for f in (line.split() for line in expect)]
+        rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16), int(f[12], 16))
+                for f in (line.split() for line in expect)]
         CHECKS[args.case](rows)
     print(f"{args.case}: {len(expect)} clocks, states seen {sorted(set(states))}")
     if disagreements:

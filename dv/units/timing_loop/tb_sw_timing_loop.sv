@@ -6,7 +6,7 @@ module tb_sw_timing_loop;
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
   localparam int STIM_FIELDS = 21;
-  localparam int EXPECT_FIELDS = 12;
+  localparam int EXPECT_FIELDS = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -128,6 +128,7 @@ module tb_sw_timing_loop;
       check("freq", 32'(freq), 32'(nco_ctrl.freq));
       check("acq_restart", 32'(acq_restart), 32'(expected[10][0]));
       check("residual.lost", 32'(residual.valid && residual.lost), 32'(expected[11][0]));
+      check("residual.offset", 32'(residual.valid && residual.offset), 32'(expected[12][0]));
 
       // Phase error, its value only while valid
       check("phase_err.valid", 32'(phase_err.valid), 32'(expected[8][0]));
