@@ -273,8 +273,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        (:doc:`units/lqc`, Judgement and Settle count).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
        ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
-       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) now leaves no unflagged
-       bit but does not relock. The same step written at ``BASELINE_SHIFT`` 2 and
+       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit
+       and returns to TRACK 1,630 bits after the step. The same step written at ``BASELINE_SHIFT`` 2 and
        ``CROSS_SHIFT`` 0, which the registers store as 8 and 6
        (``top_asym_dc_step_bypass_ARC``), keeps lock and leaves no unflagged bit, but its
        baseline ends 4.5 units off against 4 (known failures).

@@ -108,6 +108,9 @@ Test                           Stimulus and check
                                never restarted, because stage 2 accepts a distance every 40 words
 ``timing_loop_acq_expired``    holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK, which must
                                return to FREQ_ACQ, PHASE_ACQ and PHASE_ACQ
+``timing_loop_offset``         raw spaces one bit short in TRACK, which must raise offset flags
+                               and keep TRACK, then short marks and spaces together, which
+                               must lose lock
 ``defect_noise_band``          a signal faded to about the dropout level with noise, one defect
                                with a band of 96 where no band gives 24 short ones
 ``defect_lanes``               dropouts starting at each lane at the recommended fields
@@ -554,8 +557,10 @@ start), and ``measure.py`` checks it:
 Each stream runs with the same row and seed under four names. ``top_asym_<stream>`` is
 written with ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0 and ``_shift8`` with 8 and 0. The
 registers store both as 8 and 6, so a ``_shift8`` test runs the same entry as its base
-stream and neither runs without the crossing term. ``_cross`` uses the recommended 8 and 7.
-``_vit`` uses them too with the Viterbi selected, and needs no silent error, no slip and
+stream and neither runs without the crossing term. ``_cross`` uses the recommended 8 and 7,
+and its DC steps need lock within 4,000 bits before the step (``step_lock_bits``) and TRACK
+regained within 4,000 bits of it (``relock_bits``) in place of lock from the start of the
+stream. ``_vit`` uses them too with the Viterbi selected, and needs no silent error, no slip and
 lock within 4,000 bits (for a DC step, TRACK regained within 4,000 bits of the step,
 ``relock_bits``). It has no baseline or DC-content target. The DVD8 streams have no base
 stream.
@@ -596,6 +601,9 @@ Name                           Row, seed  Stimulus and targets
 ``top_op_dropout_<row>``       114 to     a ``top_op_lock_<row>`` stream with a 500-bit
                                116        dropout at bit 10,000 and the defect-recovery
                                           targets
+``top_op_dc_step_DVD8``        DVD8, 100  a ``top_op_lock_DVD8`` stream with a DC step of
+                                          40 sample units at bit 10,000, lock before the
+                                          step and within 4,000 bits after it
 =============================  =========  ==============================================
 
 The lock-quality streams run at 30 dB with a 0.4 % offset and need no silent error and no
@@ -749,10 +757,10 @@ model`` passed 148 of 148. ``make formal`` holds 35 jobs, and the unit pages say
 of them were run on this release. ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 
-Every ``top_op_lock_*`` and ``top_op_dropout_*`` test is a known failure, because the
-timing loop does not lock at the operating point (design review OP-1). So are the
-``_vit`` streams of the archive DC step and of short marks on the archive row, and the
-other asymmetry streams that miss their lock or baseline target. None of them leaves an
+Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
+known failures, because the timing loop does not lock at the operating point (design
+review OP-1). So are the ``_vit`` stream of short marks on the archive row and the other
+asymmetry streams that miss their lock or baseline target. None of them leaves an
 unflagged wrong bit.
 
 .. list-table::

@@ -672,8 +672,8 @@ where it is over a number of bits, or within a band over a stretch of bits.
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``. Every case except
 ``asym_reinit``, ``asym_cross_track`` included, is replayed through the project model. In
-``asym_reinit`` 51 requests are sent and 30 applied, 29 of them as restarts (one falls while
-the mode keeps the loop off and changes nothing). After the restart at a DC step to -30
+``asym_reinit`` 51 requests are sent and 29 applied, each as a restart. The case sets each
+mid-point well ahead of its restart, so that the average has settled. After the restart at a DC step to -30
 sample units the baseline stays within 3 units of the step over the next 1,000 bits, and
 with ``BASELINE_ACQ_SHIFT`` and ``CROSS_SHIFT`` both 0 it stays at 0 through the phase.
 
@@ -702,16 +702,16 @@ term alone cannot see a step inside the eye.
      - 3 sample units
 
 At the top level the nine asymmetry streams at the recommended shifts
-(``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL with the
-gate. The RTL agrees with the model beat for beat on all nine. The gate brings lock earlier
-on one stream, leaves two as they were and delays lock on the other six, and two streams
-that met every target without it now miss the baseline band of 4 sample units. Those two
-and the archive DC step stand in
-``dv/known_failures.txt``. The columns without the gate come from the model alone, before
-the change. The two long DC-step streams of ``make targets`` (ARC over 200,000 bits and
-DVD8 over 400,000) also match the model beat for beat on the RTL and meet every target.
-These top-level figures were measured before the digital-sum term stopped in FREQ_ACQ and
-have not been run again with that rule.
+(``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL of the
+current design, which agrees with the model beat for beat on all nine. The columns with
+the gate are from these runs. The columns without it come from the model alone, from an
+earlier design without the gate, the digital-sum stop in FREQ_ACQ, the pairing of
+violations and the averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline
+band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step and
+is back in TRACK 1,630 bits after it, which meets its target. The two long DC-step streams
+of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000) matched the model beat for
+beat on the RTL and met every target in an earlier run, and were not run with the current
+design.
 
 .. list-table::
    :header-rows: 1
@@ -722,47 +722,47 @@ have not been run again with that rule.
      - Lock (bits), without
      - Baseline error, without
    * - ``top_asym_pos_limit_BD2_cross``
-     - 881
+     - 880
      - 2.0
      - 701
      - 2.0
    * - ``top_asym_neg_bypass_BD2_cross``
-     - 497
+     - 496
      - 1.5
      - 497
      - 1.5
    * - ``top_asym_dc_step_limit_BD4_cross``
-     - 429
+     - 424
      - 2.9
      - 685
      - 2.9
    * - ``top_asym_pos_bypass_ARC_cross``
-     - 1,173
+     - 1,545
      - 3.0
      - 917
      - 3.0
    * - ``top_asym_neg_limit_ARC_cross``
-     - 2,449
+     - 4,837 (fails)
      - 7.5 (fails)
      - 2,036
      - 3.5
    * - ``top_asym_dc_step_bypass_ARC_cross``
-     - 12,648, 4 unflagged errors (fails)
-     - 20.3 (fails)
+     - 11,630
+     - 3.3
      - 11,642, 8 unflagged errors
      - 3.3
    * - ``top_asym_pos_bypass_DVD8_cross``
-     - 682
+     - 937
      - 2.5
      - 682
      - 2.5
    * - ``top_asym_neg_bypass_DVD8_cross``
-     - 2,099
-     - 5.0 (fails)
+     - 796
+     - 1.5
      - 728
      - 1.5
    * - ``top_asym_dc_step_bypass_DVD8_cross``
-     - 793
+     - 448
      - 2.5
      - 449
      - 2.5

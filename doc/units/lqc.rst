@@ -1094,10 +1094,10 @@ not run again. Every other row is from this release.
      - missed
    * - ``top_asym_dc_step_bypass_ARC_cross``
      - yes
-     - none
-     - none
+     - 11,630
+     - 15,586
      - 0
-     - missed
+     - met
    * - ``top_asym_dc_step_bypass_ARC_shift8``
      - yes
      - 1,032
@@ -1154,61 +1154,61 @@ not run again. Every other row is from this release.
      - met
    * - ``top_asym_neg_bypass_DVD8_cross``
      - yes
-     - 2,072
-     - 4,644
+     - 796
+     - 3,156
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_bypass_DVD8_shift8``
      - yes
-     - 2,072
-     - 4,644
+     - 796
+     - 3,156
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_limit_ARC``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_neg_limit_ARC_cross``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_neg_limit_ARC_shift8``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC_cross``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - met
    * - ``top_asym_pos_bypass_ARC_shift8``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - missed
    * - ``top_asym_pos_bypass_DVD8_cross``
      - yes
-     - 681
+     - 937
      - 11,794
      - 0
      - met
    * - ``top_asym_pos_bypass_DVD8_shift8``
      - yes
-     - 681
+     - 937
      - 11,794
      - 0
      - met
@@ -1310,8 +1310,8 @@ not run again. Every other row is from this release.
      - met
    * - ``top_lock_ARC_ci``
      - yes
-     - 2,483
-     - 51,203
+     - 1,515
+     - 51,144
      - 0
      - met
    * - ``top_lock_CD8_ci``

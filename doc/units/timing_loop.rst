@@ -949,8 +949,12 @@ for BD and ARC. The streams come from the model's channel generator with the ``l
 and 26 dB SNR, 60,000 bits. Every run had 0 slips, 0 silent bit errors and no loss of
 lock. These are model runs only. The RTL has not been run closed-loop, and the
 one-million-bit slip target has not been measured. The runs predate the return from
-PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed windows and the stop of the baseline's
-digital-sum term in FREQ_ACQ (:doc:`asym`), and have not been repeated with them.
+PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed windows, the stop of the baseline's
+digital-sum term in FREQ_ACQ (:doc:`asym`) and the pairing of mark and space violations,
+and have not been repeated with them. On the seven lock streams of ``make test`` the
+pairing leaves the lock bit of four as it was, brings ``top_lock_ARC_ci`` from 2,483 to
+1,515 bits and ``top_lock_short_ARC_33`` from 2,940 to 1,480, and delays
+``top_lock_short_BD4_35`` from 886 to 1,320 bits (``measure.py``, RTL and model alike).
 
 .. list-table::
    :header-rows: 1

@@ -545,6 +545,9 @@ $(eval $(call top_measured_test,top_op_bd4_14db,BD4,op_14db,113,20000,))
 $(eval $(call top_measured_test,top_op_dropout_DVD8,DVD8,op_dropout,114,20000,))
 $(eval $(call top_measured_test,top_op_dropout_BD4,BD4,op_dropout,115,20000,))
 $(eval $(call top_measured_test,top_op_dropout_ARC,ARC,op_dropout,116,20000,))
+# A DC step of 40 sample units at the DVD8 operating point, where the raw spaces fall below
+# the minimum run and the timing loop flags a slicing offset
+$(eval $(call top_measured_test,top_op_dc_step_DVD8,DVD8,sweep_dc_0,100,20000,))
 
 # Streams of make targets-sweep that fail it, as sweep_<condition>_<step> cases
 $(eval $(call top_measured_test,top_sweep_CD1_zero_p3_100,CD1,sweep_zero_p3,100,20000,,SWEEP_TESTS))
