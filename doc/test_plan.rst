@@ -123,6 +123,9 @@ Test                           Stimulus and check
 ``lqc_escalate``               past the settle time, a mean failure, a rearming pass, a
                                mean-square re-init, one restart and later failures that only
                                erase, on both detectors, with a loss of lock after the restart
+``lqc_offset``                 offset flags in TRACK and FREQ_ACQ that must restart the baseline
+                               alone with the windows before the restart erased, and a flag with
+                               the baseline frozen by software that must restart nothing
 =============================  ===================================================================
 
 ``defect_hyst`` runs by k-induction at depth 8 on the envelope followers, with free words

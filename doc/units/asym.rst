@@ -774,12 +774,12 @@ these figures do not yet say whether the gate should stay.
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,889 cells and a
-setup slack of +1.87 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from the decided bits of ``decision_i`` through the
-transition compare, the crossing sum, its shift and the accumulator add into A, about
-7.7 ns of logic behind the 2.5 ns input budget. The crossings arrive already selected by
-the threshold detector, so the unit has no target select on this path. In the top level
-the bits leave a register of the threshold detector and the crossings one select after
-it, so the path starts early in its budget. The crossing sum is therefore not registered,
-and the loop latency stays as stated above. Layout has not been run on this RTL.
+``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,609 cells and a
+setup slack of +0.83 ns at 12.5 ns at the slow corner, on the synthesis netlist before
+placement. The worst path runs from ``envelope_mid_i`` through the add of the averaged
+mid-point, the restart select of the baseline and its subtraction into the limit
+equalizer's sum register, about 8.7 ns of logic behind the 2.5 ns input budget. At the top
+level the mid-point leaves a register of the defect detector through one select, so the
+path starts early in its budget. The loop path from the decided bits of ``decision_i`` through the crossing sum
+into A comes next. The crossing sum is therefore not registered, and the loop latency stays
+as stated above. Layout has not been run on this RTL.

@@ -400,8 +400,8 @@ A re-init is issued by a word, never by a clock, in two cases:
   the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
   state is not a loss of lock, because the timing loop does not set ``lost`` for it.
 - a slicing offset: a word whose residual has ``offset`` set and ``lost`` clear, while
-  ``adapt_ctrl_i.baseline`` is low in the clock in which the check steps the word. It
-  re-initializes the baseline alone and sets s = SETTLE.
+  ``adapt_ctrl_i.baseline`` is low in the clock before the request leaves on ``reinit_o``.
+  It re-initializes the baseline alone and sets s = SETTLE.
 
 The timing loop sets ``offset`` when the violations of marks and spaces move in opposite
 directions (:doc:`timing_loop`, Marks and spaces apart). Such a word is not a loss of lock,
@@ -409,7 +409,9 @@ and the timing loop stays in its state. We leave a baseline that software has fr
 alone, because a frozen baseline that is off is a fault this check must erase, and a
 restart would hide it. Bits decided across an offset restart are covered like those of
 any other re-init: the windows before the restart index are blind and erased, and the
-settle time follows. Every offset restart is counted in ``CNT_QUALITY_REINIT``.
+settle time follows. Every offset restart is counted in ``CNT_QUALITY_REINIT``. Note that
+a freeze written after the request has left does not stop it, because the asymmetry unit
+applies a pending baseline request whatever the freeze (:doc:`asym`, Baseline re-init).
 
 The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
 word k. Each adaptive unit keeps it pending and applies it before the first word it
@@ -1053,6 +1055,15 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 165
      - 2
      - 2
+   * - ``offset``
+     - offset flags in TRACK and in FREQ_ACQ that restart the baseline alone, with the
+       windows before the restart index blind and erased, then a segment with the baseline
+       frozen by software, where the flag restarts nothing
+     - 721
+     - 48
+     - 26
+     - 4
+     - 0
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
        switches, resets and detectors, out-of-range entries included

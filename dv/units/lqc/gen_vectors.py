@@ -140,6 +140,12 @@ class Check:
             self.outstanding = True
             self.reinit_index = reinit[3]
             self.settle = cfg['settle']
+        elif w['slicing'] and not w['frozen']:
+            # A slicing offset restarts the baseline alone, unless software froze it
+            reinit = (1, 0, 0, (index + REINIT_LEAD_BITS) & 0xFFFF)
+            self.outstanding = True
+            self.reinit_index = reinit[3]
+            self.settle = cfg['settle']
         locked = w['lock'] in (TR, HOLD)
         if not locked:
             self.settle = cfg['settle']
@@ -232,17 +238,21 @@ class Scenario:
         self.rng = random.Random(seed)
         self.segments = []
 
-    def segment(self, words, reset='hard', gap=0.3, switches=(), configs=(), cut=None):
+    def segment(self, words, reset='hard', gap=0.3, switches=(), configs=(), cut=None, frozen=0):
         """words: the words of the check in order; switches: numbers of switch words;
         configs: (word number or None, entry, mode words) applied in the clock of that word's
         decision, None meaning the reset clock; cut: number of the word whose decision clock
-        starts the next segment's reset, with the traffic still running."""
+        starts the next segment's reset, with the traffic still running. frozen holds the
+        software baseline freeze over the whole segment."""
+        for w in words:
+            w['frozen'] = frozen
         self.segments.append(dict(words=words, reset=reset, gap=gap, switches=switches,
-                                  configs=configs, cut=cut))
+                                  configs=configs, cut=cut, frozen=frozen))
 
 
 def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_bias=0,
-              phase_noise=3, violations=0, tag=False, tag_lane=0, cross=0, cross_noise=4):
+              phase_noise=3, violations=0, tag=False, tag_lane=0, cross=0, cross_noise=4,
+              slicing=0):
     def errors(bias, spread):
         return [max(-1024, min(1023, bias + rng.randint(-spread, spread))) for _ in range(LANES)]
 
@@ -253,7 +263,8 @@ def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_b
     mask = [(used >> lane) & 1 for lane in range(LANES)]
     count = rng.randint(0, 4) if any(mask) else 0
     phase = sum(phase_bias + rng.randint(-phase_noise, phase_noise) for _ in range(count))
-    return dict(index=index & 0xFFFF, lock=lock, lost=0, restart=False, tag=tag, tag_lane=tag_lane,
+    return dict(index=index & 0xFFFF, lock=lock, lost=0, slicing=slicing, frozen=0, restart=False,
+                tag=tag, tag_lane=tag_lane,
                 phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
                 violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
                 adeq=dict(error=errors(offset, noise), used=mask),
@@ -269,6 +280,7 @@ def build(scenario):
     resets = {}
     loads = set()
     switch_clocks = set()
+    frozen_at = {}
     events = []
     clock = 0
 
@@ -316,6 +328,8 @@ def build(scenario):
         for number, entry, change in seg['configs']:
             at = reset_at if number is None else source[number] - TL_CLOCKS
             clock_config.setdefault(at, []).append((entry, change))
+        for at in range(reset_at, end_clock):
+            frozen_at[at] = seg['frozen']
 
         # The error stream leads with the word before word 0, which the unit drops
         first = stream[0]
@@ -438,6 +452,7 @@ def build(scenario):
             fields += [hex_field(x, ERROR_W) for x in e['error']]
         else:
             fields += [0] * 7
+        fields += [r['slicing'] if r else 0, frozen_at.get(t, 0)]
         stim_lines.append("K " + " ".join(f if isinstance(f, str) else f"{f:x}" for f in fields))
 
         if t in ok_changes:
@@ -466,6 +481,26 @@ def entry(**change):
 
 def run_words(rng, start, count, **kind):
     return [make_word(rng, start + LANES * k, **kind) for k in range(count)]
+
+
+def case_offset(sc, rng):
+    # Offsets flagged in TRACK and in FREQ_ACQ restart the baseline alone, and bits before
+    # the restart index are blind and erased
+    words = run_words(rng, 0x3000, 60)
+    words += [make_word(rng, 0x3000 + 4 * 60, slicing=1)]
+    words += run_words(rng, 0x3000 + 4 * 61, 70)
+    words += [make_word(rng, 0x3000 + 4 * 131, slicing=1)]
+    words += run_words(rng, 0x3000 + 4 * 132, 10, offset=30)
+    words += run_words(rng, 0x3000 + 4 * 142, 30, lock=FA)
+    words += [make_word(rng, 0x3000 + 4 * 172, lock=FA, slicing=1)]
+    words += run_words(rng, 0x3000 + 4 * 173, 80)
+    sc.segment(words, configs=[(None, 'active', entry(settle=1))])
+    # The same with the baseline frozen by software, where the flag restarts nothing
+    words = run_words(rng, 0x5000, 60)
+    words += [make_word(rng, 0x5000 + 4 * 60, slicing=1)]
+    words += run_words(rng, 0x5000 + 4 * 61, 40, offset=30)
+    words += run_words(rng, 0x5000 + 4 * 101, 40)
+    sc.segment(words, configs=[(None, 'active', entry(settle=1))], frozen=1)
 
 
 def case_clean(sc, rng):
@@ -683,7 +718,7 @@ def case_random(sc, rng):
 CASES = dict(clean=case_clean, mean=case_mean, msq=case_msq, phase=case_phase, viol=case_viol,
              settle=case_settle, loss=case_loss, defect=case_defect, reset=case_reset,
              switch=case_switch, crossing=case_crossing, escalate=case_escalate,
-             random=case_random)
+             offset=case_offset, random=case_random)
 
 
 def main():

@@ -5,7 +5,7 @@ module tb_sw_lqc;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 41;
+  localparam int STIM_FIELDS = 43;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -18,6 +18,7 @@ module tb_sw_lqc;
   detect_word_t detect;
   decision_word_t decision;
   timing_residual_t residual;
+  adapt_ctrl_t adapt_ctrl;
   detector_error_t adeq_error;
   detector_error_t branch_error;
   quality_verdict_t verdict;
@@ -34,7 +35,7 @@ module tb_sw_lqc;
       .cfg_pending_i    (cfg_pending),
       .detect_i         (detect),
       .decision_i       (decision),
-      .adapt_ctrl_i     ('0),
+      .adapt_ctrl_i     (adapt_ctrl),
       .residual_i       (residual),
       .adeq_error_i     (adeq_error),
       .branch_error_i   (branch_error),
@@ -60,6 +61,7 @@ module tb_sw_lqc;
     detect = '0;
     decision = '0;
     residual = '0;
+    adapt_ctrl = '0;
     adeq_error = '0;
     branch_error = '0;
   endtask
@@ -119,6 +121,9 @@ module tb_sw_lqc;
       residual.phase_count = stim[8][2:0];
       residual.violations = stim[9][2:0];
       residual.lost = stim[10][0];
+      residual.offset = stim[41][0];
+      adapt_ctrl = '0;
+      adapt_ctrl.baseline = stim[42][0];
 
       detect = '0;
       detect.valid = stim[11][0];
