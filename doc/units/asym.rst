@@ -430,6 +430,12 @@ the signal. Three relock between 12,056 and 12,648 bits, one of them (seed 77) w
 unflagged errors, and two stay erased to the end. The other 4 lock late before the step
 or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays with the
 front-end offset under software control, which has not been tried with these streams.
+These ten streams were measured with a restart from the single envelope mid-point and
+without the pairing of mark and space violations in the timing loop, and have not been
+repeated. With both, the seed-77 stream (``top_asym_dc_step_bypass_ARC_cross``) still loses
+lock at the step, through the timing loop's phase-error test. Its loss re-init restarts
+the baseline from the averaged mid-point, TRACK returns 1,630 bits after the step, and no
+bit leaves unflagged.
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -461,9 +467,15 @@ both 0:
 - the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
   skipping.
 
-M is ``envelope_mid_i`` in the clock of W, which is the mid-point of the defect detector's
-envelopes after bit word W - 2 (see :doc:`defect`, Envelope mid-point). When both shifts
-are 0 the request is used up and changes nothing.
+M is the envelope mid-point averaged over about 64 words. A single mid-point of the defect
+detector's envelopes swings by tens of sample units on noise (from -62 to +78 on the
+archive row at 30 dB with no offset), so a restart from it can leave the baseline further
+off than before. The unit keeps a 16-bit two's complement sum P, 0 after ``rst_ni`` and
+after a soft reset. Every valid bit word adds ``envelope_mid_i`` of its clock, which is the
+mid-point after the bit word two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts
+``P >>> 6``. Then ``M = P >>> 6``, with the word's own mid-point already added. P cannot
+wrap, because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
+up and changes nothing.
 
 After a restart, decision words whose index lies before i_W (sd < 0) are skipped. They are
 the decisions of bit words that were corrected with the old baseline, and they take no step
@@ -657,9 +669,9 @@ where it is over a number of bits, or within a band over a stretch of bits.
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and every case, the
 re-init requests of ``asym_reinit`` included, agrees with the project model in every field
-of every clock. In ``asym_reinit`` 51 requests are sent and 30 applied, 29 of them as restarts (one falls while
-the mode keeps the loop off and changes nothing). After the restart at a DC step to -30
-sample units the baseline stays within 3 units of the step over the next 1,000 bits, and
+of every clock. In ``asym_reinit`` 51 requests are sent and 29 applied, each as a restart.
+The case sets each mid-point well ahead of its restart, so that the average has settled.
+After the restart at a DC step to -30 sample units the baseline stays within 3 units of the step over the next 1,000 bits, and
 with ``BASELINE_ACQ_SHIFT`` and ``CROSS_SHIFT`` both 0 it stays at 0 through the phase.
 
 Both proofs pass. ``asym_baseline`` runs on the bitwuzla engine, which decides it in
@@ -687,16 +699,16 @@ term alone cannot see a step inside the eye.
      - 3 sample units
 
 At the top level the nine asymmetry streams at the recommended shifts
-(``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL with the
-gate. The RTL agrees with the model beat for beat on all nine. The gate brings lock earlier
-on one stream, leaves two as they were and delays lock on the other six, and two streams
-that met every target without it now miss the baseline band of 4 sample units. Those two
-and the archive DC step stand in
-``dv/known_failures.txt``. The columns without the gate come from the model alone, before
-the change. The two long DC-step streams of ``make targets`` (ARC over 200,000 bits and
-DVD8 over 400,000) also match the model beat for beat on the RTL and meet every target.
-These top-level figures were measured before the digital-sum term stopped in FREQ_ACQ and
-have not been run again with that rule.
+(``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL of the
+current design, which agrees with the model beat for beat on all nine. The columns with
+the gate are from these runs. The columns without it come from the model alone, from an
+earlier design without the gate, the digital-sum stop in FREQ_ACQ, the pairing of
+violations and the averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline
+band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step and
+is back in TRACK 1,630 bits after it, which meets its target. The two long DC-step streams
+of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000) matched the model beat for
+beat on the RTL and met every target in an earlier run, and were not run with the current
+design.
 
 .. list-table::
    :header-rows: 1
@@ -707,47 +719,47 @@ have not been run again with that rule.
      - Lock (bits), without
      - Baseline error, without
    * - ``top_asym_pos_limit_BD2_cross``
-     - 881
+     - 880
      - 2.0
      - 701
      - 2.0
    * - ``top_asym_neg_bypass_BD2_cross``
-     - 497
+     - 496
      - 1.5
      - 497
      - 1.5
    * - ``top_asym_dc_step_limit_BD4_cross``
-     - 429
+     - 424
      - 2.9
      - 685
      - 2.9
    * - ``top_asym_pos_bypass_ARC_cross``
-     - 1,173
+     - 1,545
      - 3.0
      - 917
      - 3.0
    * - ``top_asym_neg_limit_ARC_cross``
-     - 2,449
+     - 4,837 (fails)
      - 7.5 (fails)
      - 2,036
      - 3.5
    * - ``top_asym_dc_step_bypass_ARC_cross``
-     - 12,648, 4 unflagged errors (fails)
-     - 20.3 (fails)
+     - 11,630
+     - 3.3
      - 11,642, 8 unflagged errors
      - 3.3
    * - ``top_asym_pos_bypass_DVD8_cross``
-     - 682
+     - 937
      - 2.5
      - 682
      - 2.5
    * - ``top_asym_neg_bypass_DVD8_cross``
-     - 2,099
-     - 5.0 (fails)
+     - 796
+     - 1.5
      - 728
      - 1.5
    * - ``top_asym_dc_step_bypass_DVD8_cross``
-     - 793
+     - 448
      - 2.5
      - 449
      - 2.5
@@ -759,12 +771,12 @@ these figures do not yet say whether the gate should stay.
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,889 cells and a
-setup slack of +1.87 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from the decided bits of ``decision_i`` through the
-transition compare, the crossing sum, its shift and the accumulator add into A, about
-7.7 ns of logic behind the 2.5 ns input budget. The crossings arrive already selected by
-the threshold detector, so the unit has no target select on this path. In the top level
-the bits leave a register of the threshold detector and the crossings one select after
-it, so the path starts early in its budget. The crossing sum is therefore not registered,
-and the loop latency stays as stated above. Layout has not been run on this RTL.
+``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,609 cells and a
+setup slack of +0.83 ns at 12.5 ns at the slow corner, on the synthesis netlist before
+placement. The worst path runs from ``envelope_mid_i`` through the add of the averaged
+mid-point, the restart select of the baseline and its subtraction into the limit
+equalizer's sum register, about 8.7 ns of logic behind the 2.5 ns input budget. At the top
+level the mid-point leaves a register of the defect detector through one select, so the
+path starts early in its budget. The loop path from the decided bits of ``decision_i`` through the crossing sum
+into A comes next. The crossing sum is therefore not registered, and the loop latency stays
+as stated above. Layout has not been run on this RTL.

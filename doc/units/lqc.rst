@@ -25,7 +25,8 @@ After every load or re-init the check only erases for a settle time of
 A residual still out of range after that starts the settle time again, re-initializing
 the taps and levels when the mean square failed, and after the next settle time it
 restarts acquisition once through the timing loop. Every loss of lock re-initializes every
-adaptive loop.
+adaptive loop. A slicing offset that the timing loop reports restarts the baseline alone,
+unless software has frozen it.
 
 The unit is ``sw_lqc`` in ``rtl/lqc`` with the file list ``rtl/lqc/sw_lqc.f``. Its
 submodules are ``sw_word_delay`` (the common word-gated delays, here with zero-length parts
@@ -84,6 +85,10 @@ Ports
      - in
      - ``timing_residual_t``
      - per decision word from ``sw_timing_loop``, undelayed
+   * - ``adapt_ctrl_i``
+     - in
+     - ``adapt_ctrl_t``
+     - software freeze bits, ``baseline`` is used (see `Re-initialization`_)
    * - ``adeq_error_i``
      - in
      - ``detector_error_t``
@@ -394,6 +399,19 @@ A re-init is issued by a word, never by a clock, in two cases:
 - loss of lock: a word whose residual has ``lost`` set. It re-initializes the baseline,
   the taps and the levels, and sets s = SETTLE. A return from HOLD to an acquisition
   state is not a loss of lock, because the timing loop does not set ``lost`` for it.
+- a slicing offset: a word whose residual has ``offset`` set and ``lost`` clear, while
+  ``adapt_ctrl_i.baseline`` is low in the clock before the request leaves on ``reinit_o``.
+  It re-initializes the baseline alone and sets s = SETTLE.
+
+The timing loop sets ``offset`` when the violations of marks and spaces move in opposite
+directions (:doc:`timing_loop`, Marks and spaces apart). Such a word is not a loss of lock,
+and the timing loop stays in its state. We leave a baseline that software has frozen
+alone, because a frozen baseline that is off is a fault this check must erase, and a
+restart would hide it. Bits decided across an offset restart are covered like those of
+any other re-init: the windows before the restart index are blind and erased, and the
+settle time follows. Every offset restart is counted in ``CNT_QUALITY_REINIT``. Note that
+a freeze written after the request has left does not stop it, because the asymmetry unit
+applies a pending baseline request whatever the freeze (:doc:`asym`, Baseline re-init).
 
 The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
 word k. Each adaptive unit keeps it pending and applies it before the first word it
@@ -416,7 +434,7 @@ For each word k, in this order:
 
 1. at a reset or command switch, the restart (see `Restarts and mode switching`_);
 2. the working copy, H = 512 and E = re-init, if the word is tagged;
-3. the loss-of-lock rule, which may issue a re-init and set s = SETTLE;
+3. the loss-of-lock and offset rules, which may issue a re-init and set s = SETTLE;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
 5. the word's contributions added to the open window;
 6. if the word closes the window, the blind test, the settle time, the judgement, the
@@ -1037,6 +1055,15 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 165
      - 2
      - 2
+   * - ``offset``
+     - offset flags in TRACK and in FREQ_ACQ that restart the baseline alone, with the
+       windows before the restart index blind and erased, then a segment with the baseline
+       frozen by software, where the flag restarts nothing
+     - 721
+     - 48
+     - 26
+     - 4
+     - 0
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
        switches, resets and detectors, out-of-range entries included
@@ -1078,10 +1105,10 @@ not run again. Every other row is from this release.
      - missed
    * - ``top_asym_dc_step_bypass_ARC_cross``
      - yes
-     - none
-     - none
+     - 11,630
+     - 15,586
      - 0
-     - missed
+     - met
    * - ``top_asym_dc_step_bypass_ARC_shift8``
      - yes
      - 1,032
@@ -1138,61 +1165,61 @@ not run again. Every other row is from this release.
      - met
    * - ``top_asym_neg_bypass_DVD8_cross``
      - yes
-     - 2,072
-     - 4,644
+     - 796
+     - 3,156
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_bypass_DVD8_shift8``
      - yes
-     - 2,072
-     - 4,644
+     - 796
+     - 3,156
      - 0
-     - missed
+     - met
    * - ``top_asym_neg_limit_ARC``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_neg_limit_ARC_cross``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_neg_limit_ARC_shift8``
      - yes
-     - 6,585
-     - 8,828
+     - 4,837
+     - 6,896
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - missed
    * - ``top_asym_pos_bypass_ARC_cross``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - met
    * - ``top_asym_pos_bypass_ARC_shift8``
      - yes
-     - 1,168
-     - 3,219
+     - 1,545
+     - 5,151
      - 0
      - missed
    * - ``top_asym_pos_bypass_DVD8_cross``
      - yes
-     - 681
+     - 937
      - 11,794
      - 0
      - met
    * - ``top_asym_pos_bypass_DVD8_shift8``
      - yes
-     - 681
+     - 937
      - 11,794
      - 0
      - met
@@ -1294,8 +1321,8 @@ not run again. Every other row is from this release.
      - met
    * - ``top_lock_ARC_ci``
      - yes
-     - 2,483
-     - 51,203
+     - 1,515
+     - 51,144
      - 0
      - met
    * - ``top_lock_CD8_ci``
