@@ -28,9 +28,27 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Unit and top-level tests; known failures are listed in dv/known_failures.txt
+# Unit and top-level tests; known failures are listed in dv/known_failures.txt. When coverage
+# or ci is among the goals, the one run of the suite is built with coverage in its own folder
+# and make coverage only merges what the tests wrote.
+COVERAGE_BUILD ?= $(BUILD)/coverage
+
+ifneq ($(filter coverage ci,$(MAKECMDGOALS)),)
+test: coverage-suite
+	exit $$(cat $(COVERAGE_BUILD)/suite.result)
+else
 test: top-tb
 	dv/scripts/run_suite.sh $(UNIT_TESTS)
+endif
+
+# The suite's status is kept for make test, so that make coverage still reports after a failure
+.PHONY: coverage-suite
+coverage-suite:
+	mkdir -p $(COVERAGE_BUILD)
+	rm -f $(COVERAGE_BUILD)/suite.result
+	status=0; BUILD=$(COVERAGE_BUILD) COVERAGE_DIR=$(COVERAGE_BUILD)/data \
+	  dv/scripts/run_suite.sh $(UNIT_TESTS) || status=$$?; \
+	echo $$status >$(COVERAGE_BUILD)/suite.result
 
 formal:
 	dv/scripts/run_formal.sh $(FORMAL_JOBS)
@@ -38,10 +56,8 @@ formal:
 mutants:
 	dv/mutants/run.sh
 
-# Line, branch and cover-point coverage over the tests of make test, in a build folder of its own
-COVERAGE_BUILD ?= $(BUILD)/coverage
-
-coverage:
+# Line, branch and cover-point coverage over the passing tests of that run
+coverage: coverage-suite
 	BUILD=$(COVERAGE_BUILD) dv/coverage/run.sh $(UNIT_TESTS)
 
 # Synthesis, the flow's floorplan repair and slow-corner timing, for the whole block and for each

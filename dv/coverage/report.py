@@ -57,7 +57,7 @@ def parse_points(path, errors):
 
 
 def parse_exclusions(path, errors):
-    """Rows of file, first line, last line and reason."""
+    """Rows of file, place, reason and row number. A place is a line, a range or NAME()."""
     rows = []
     if not os.path.exists(path):
         errors.append(f"exclusion list {path} is missing")
@@ -68,14 +68,34 @@ def parse_exclusions(path, errors):
             if not text or text.startswith("#"):
                 continue
             parts = text.split(None, 2)
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
-            if len(parts) < 3 or not match:
-                errors.append(f"{path}:{number}: needs a file, a line or range and a reason")
+            if len(parts) < 3 or not re.fullmatch(r"\d+(-\d+)?|\w+\(\)", parts[1]):
+                errors.append(f"{path}:{number}: needs a file, a line, a range or a "
+                              f"function name with (), and a reason")
                 continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            rows.append((parts[0], first, last, parts[2], number))
+            rows.append((parts[0], parts[1], parts[2], number))
     return rows
+
+
+def find_lines(name, place):
+    """First and last line of a place in a source file, or an error text.
+
+    NAME() stands for the function or task of that name, from its header to its end, so
+    the row follows the code when lines above it are added or removed.
+    """
+    match = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+    if match:
+        return int(match.group(1)), int(match.group(2) or match.group(1)), None
+    routine = place[:-2]
+    source = open(name).read().splitlines()
+    header = re.compile(rf"^\s*(function|task)\b.*\b{routine}\s*\(")
+    starts = [index for index, text in enumerate(source) if header.search(text)]
+    if len(starts) != 1:
+        return 0, 0, f"{len(starts)} functions or tasks named {routine} in {name}"
+    kind = header.search(source[starts[0]]).group(1)
+    for index in range(starts[0] + 1, len(source)):
+        if re.match(rf"^\s*end{kind}\b", source[index]):
+            return starts[0] + 1, index + 1, None
+    return 0, 0, f"no end{kind} after {routine} in {name}"
 
 
 def plan_cover_points(path, errors):
@@ -123,6 +143,7 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--logs", default="")
     parser.add_argument("--failed", action="append", default=[])
+    parser.add_argument("--known", action="append", default=[])
     parser.add_argument("--filelist", action="append", default=[])
     parser.add_argument("--error", action="append", default=[])
     args = parser.parse_args()
@@ -142,10 +163,14 @@ def main():
 
     # Exclusions, checked against files that were measured at all
     excluded = []
-    for name, first, last, reason, number in parse_exclusions(args.exclusions, errors):
+    for name, place, reason, number in parse_exclusions(args.exclusions, errors):
         where = f"{args.exclusions}:{number}"
         if not os.path.exists(name):
             errors.append(f"{where}: {name} does not exist")
+            continue
+        first, last, problem = find_lines(name, place)
+        if problem:
+            errors.append(f"{where}: {problem}")
             continue
         if name not in lines and name not in branches:
             continue
@@ -159,7 +184,8 @@ def main():
                          {k[0] for k, c in arm_hits.items() if c})
         if reached:
             errors.append(f"{where}: excluded lines {ranges(reached)} of {name} were reached")
-        excluded.append(f"  {name} {first}-{last}: {len(line_hits)} lines, {len(arm_hits)} arms, "
+        label = f"{place} at {first}-{last}" if place.endswith("()") else f"{first}-{last}"
+        excluded.append(f"  {name} {label}: {len(line_hits)} lines, {len(arm_hits)} arms, "
                         f"{reason}")
 
     # Files of the shipped lists that no passing test simulated
@@ -184,7 +210,8 @@ def main():
     # Per-file table
     print("Tests not counted (failed or not run):" if args.failed else "Every test passed.")
     for name in args.failed:
-        print(f"  {name}  log {os.path.join(args.logs, name + '.log')}")
+        known = ", a known failure" if name in args.known else ""
+        print(f"  {name}  log {os.path.join(args.logs, name + '.log')}{known}")
     print()
     print(f"{'file':44} {'lines':>18} {'branches':>18}")
     line_hit = line_total = arm_hit = arm_total = 0

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
-# Coverage over the given tests: run.sh TEST...
+# Merge and report the coverage data of a coverage run of the suite: run.sh TEST...
 set -u
 
 build=${BUILD:-build/coverage}
 data_dir=$build/data
 log_dir=$build/logs
+known_file=dv/known_failures.txt
 
 if [ "$#" -eq 0 ]; then
   echo "no tests were found"
   echo "coverage: lines 0.0%, branches 0.0%, cover points 0/0"
   exit 1
 fi
-for tool in verilator verilator_coverage python3 make; do
+for tool in verilator_coverage python3; do
   command -v "$tool" >/dev/null || {
     echo "missing tool: $tool"
     echo "coverage: lines 0.0%, branches 0.0%, cover points 0/0"
@@ -19,48 +20,47 @@ for tool in verilator verilator_coverage python3 make; do
   }
 done
 
-# Fresh data and a top-level binary built with coverage
-rm -rf "$data_dir" "$log_dir" "$build/annotate"
-mkdir -p "$data_dir" "$log_dir"
-rm -f "$build/top_tb/obj/Vtb_sw_prml_top"
-export COVERAGE_DIR=$data_dir
+rm -rf "$build/annotate" "$build/merged.dat" "$build/line.info" "$build/branch.info"
+report_args=()
+[ -d "$data_dir" ] || report_args+=(--error "$data_dir is missing, the suite did not run with coverage")
 
-COVERAGE_TEST=top_build make --no-print-directory BUILD="$build" top-tb >"$log_dir/top_build.log" 2>&1
-echo "$?" >"$log_dir/top_build.result"
-
-export build
-dv/scripts/run_jobs.sh "${SUITE_JOBS:-4}" "$log_dir" \
-  'COVERAGE_TEST=$1 make --no-print-directory BUILD="$build" "test-$1"' "$@"
-
-# Only tests that pass count
+# Only tests that pass count. The suite's own run left a result and a log for each test.
 passed=()
 failed=()
+known=()
 for name in top_build "$@"; do
-  rc=1
-  [ -f "$log_dir/$name.result" ] && read -r rc _ <"$log_dir/$name.result"
+  if [ ! -f "$log_dir/$name.log" ]; then
+    report_args+=(--error "$name left no log in $log_dir")
+  fi
+  if [ ! -f "$log_dir/$name.result" ]; then
+    report_args+=(--error "$name left no result in $log_dir")
+    continue
+  fi
+  read -r rc _ <"$log_dir/$name.result"
   if [ "$rc" -eq 0 ]; then
     passed+=("$name")
   else
     failed+=("$name")
+    if [ -f "$known_file" ] && grep -q "^$name[[:space:]]" "$known_file"; then
+      known+=("$name")
+    fi
   fi
 done
 
 data_files=()
 list_files=()
-missing=()
-for name in "${passed[@]}"; do
+for name in ${passed[@]+"${passed[@]}"}; do
   found=0
   for file in "$data_dir/$name".*.dat; do
     [ -f "$file" ] && data_files+=("$file") && found=1
   done
-  [ "$found" = 1 ] || missing+=(--error "$name passed but wrote no coverage data")
+  [ "$found" = 1 ] || report_args+=(--error "$name passed but wrote no coverage data")
   for file in "$data_dir/$name".*.list; do
     [ -f "$file" ] && list_files+=("$file")
   done
 done
 
 # Merge, then lcov files of line and branch points and annotated sources
-report_args=(${missing[@]+"${missing[@]}"})
 if [ "${#data_files[@]}" -gt 0 ]; then
   verilator_coverage --write "$build/merged.dat" "${data_files[@]}" >"$log_dir/merge.log" 2>&1 &&
     verilator_coverage --filter-type line --write-info "$build/line.info" "$build/merged.dat" \
@@ -80,10 +80,13 @@ else
   report_args+=(--error "no passing test wrote coverage data")
 fi
 
-for name in "${failed[@]}"; do
+for name in ${failed[@]+"${failed[@]}"}; do
   report_args+=(--failed "$name")
 done
-for file in "${list_files[@]}"; do
+for name in ${known[@]+"${known[@]}"}; do
+  report_args+=(--known "$name")
+done
+for file in ${list_files[@]+"${list_files[@]}"}; do
   report_args+=(--filelist "$(cat "$file")")
 done
 

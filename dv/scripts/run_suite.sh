@@ -12,12 +12,26 @@ if [ "$#" -eq 0 ]; then
 fi
 
 rm -f "$log_dir"/*.result
-dv/scripts/run_jobs.sh "${SUITE_JOBS:-}" "$log_dir" 'make --no-print-directory "test-$1"' "$@"
+names=("$@")
+
+# Coverage run: fresh data, and the top-level testbench rebuilt with coverage before any
+# test starts, because parallel tests would otherwise each try to build it
+if [ -n "${COVERAGE_DIR:-}" ]; then
+  rm -rf "$COVERAGE_DIR"
+  mkdir -p "$COVERAGE_DIR"
+  rm -f "${BUILD:-build}/top_tb/obj/Vtb_sw_prml_top"
+  dv/scripts/run_jobs.sh 1 "$log_dir" 'COVERAGE_TEST=$1 make --no-print-directory top-tb' top_build
+  dv/scripts/run_jobs.sh "${SUITE_JOBS:-}" "$log_dir" \
+    'COVERAGE_TEST=$1 make --no-print-directory "test-$1"' "$@"
+  names=(top_build "$@")
+else
+  dv/scripts/run_jobs.sh "${SUITE_JOBS:-}" "$log_dir" 'make --no-print-directory "test-$1"' "$@"
+fi
 
 passed=0
 failed=0
 known=0
-for name in "$@"; do
+for name in "${names[@]}"; do
   if [ -f "$log_dir/$name.result" ]; then
     read -r rc seconds <"$log_dir/$name.result"
   else
