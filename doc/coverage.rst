@@ -1,12 +1,13 @@
 Coverage
 ========
 
-``make coverage`` runs every test of ``make test`` once more, on simulators built with
-Verilator's ``--coverage-line --coverage-user``. Each test writes its own data file, the
-files of the tests that pass are merged with ``verilator_coverage``, and
-``dv/coverage/report.py`` turns the result into line and branch figures for every file
-under ``rtl/`` and a check of the cover points of :doc:`test_plan`. Testbenches and bind
-files are instrumented too, but only files under ``rtl/`` are counted.
+Coverage is collected in the same run of the suite that gives the result of ``make test``,
+so no test runs twice. When ``coverage`` or ``ci`` is among the goals, every test of
+``make test`` is built with Verilator's ``--coverage-line --coverage-user`` and writes its
+own data file. ``make coverage`` then merges the files of the tests that passed with
+``verilator_coverage``, and ``dv/coverage/report.py`` turns the result into line and branch
+figures for every file under ``rtl/`` and a check of the cover points of :doc:`test_plan`.
+Testbenches and bind files are instrumented too, but only files under ``rtl/`` are counted.
 
 What is counted
 ---------------
@@ -38,19 +39,32 @@ repeats an arm's ``BRDA`` record on every line of its body. A cover point of the
 is hit when the points with its label, summed over instances, matched at least once.
 
 Only tests that pass are counted. A failing test has not shown that the logic it reached
-works, so its data file is left out and the test is listed at the top of the report.
+works, so its data file is left out and the test is listed at the top of the report. The
+known failures of ``dv/known_failures.txt`` are left out the same way and marked as such
+in that list.
 
 Running it
 ----------
 
-``make coverage`` takes the test names from ``UNIT_TESTS``, exactly as ``make test``
-does, and runs ``SUITE_JOBS`` of them at a time (4 unless set). It works in
-``$(BUILD)/coverage`` (``COVERAGE_BUILD``), so the coverage build of the top-level
-testbench never replaces the ordinary one. The unit tests whose recipes write to a fixed
-``build/<unit>`` folder are rebuilt there with coverage. When ``COVERAGE_DIR`` is set,
-``dv/scripts/vsim.sh`` and ``dv/tb/run_top.sh`` add the two coverage options and a data
-file named after the test, ``data/<test>.vsim.dat`` or ``data/<test>.top.dat``, so tests
-that run in parallel never share a file.
+``make ci`` and ``make coverage`` run the suite through the target ``coverage-suite``, which
+make runs once per invocation. ``make test`` then only returns the suite's status, and
+``make coverage`` runs ``dv/coverage/run.sh``, which merges and reports without starting a
+simulator. ``make coverage`` alone runs the instrumented suite first and reports even when
+a test fails, while ``make ci`` stops at ``make test`` as before. ``make test`` on its own
+builds nothing for coverage and works in ``$(BUILD)`` as always.
+
+The instrumented run takes the test names from ``UNIT_TESTS``, exactly as ``make test``
+does, and runs ``SUITE_JOBS`` of them at a time (one per core unless set). It works in
+``$(BUILD)/coverage`` (``COVERAGE_BUILD``), so the instrumented top-level testbench never
+replaces the ordinary one. ``dv/scripts/run_suite.sh`` clears the data folder and rebuilds
+that testbench first, logged as the test ``top_build``, because the tests that follow
+share it. With ``COVERAGE_DIR`` set, ``dv/scripts/vsim.sh`` and ``dv/tb/run_top.sh`` add
+the two coverage options and a data file named after the test, ``data/<test>.vsim.dat`` or
+``data/<test>.top.dat``, so tests that run in parallel never share a file.
+
+The instrumentation does not change what the testbenches check. Every test gives the same
+result and the same log, apart from the simulator's run-time lines, with and without it
+(see Results).
 
 ===============================  ===================================================================
 File in ``$(BUILD)/coverage``    Contents
@@ -60,7 +74,10 @@ File in ``$(BUILD)/coverage``    Contents
 ``line.info``, ``branch.info``   lcov files of the line and branch points, for any lcov viewer
 ``annotate/``                    every source with its counts (``verilator_coverage --annotate``),
                                  uncovered lines marked with ``%``
-``logs/<test>.log``              the output of each ``make test-<test>``
+``data/``                        the data file of each test and the file list of each build
+``logs/<test>.log``              the output of each ``make test-<test>``, with its exit status
+                                 and seconds in ``logs/<test>.result``
+``suite.result``                 the exit status of the suite, returned by ``make test``
 ===============================  ===================================================================
 
 Pass rule
@@ -72,8 +89,8 @@ Pass rule
 - Every cover point named in the test plan was hit.
 - Every ``.sv`` file of a shipped file list (``rtl/*/sw_*.f``) was simulated by a passing
   test, or holds no procedural code.
-- Every passing test wrote a data file, every tool ran, and every line of its output was
-  parsed.
+- Every test of the list, and the testbench build, left a log and a result, every passing
+  test wrote a data file, every tool ran, and every line of its output was parsed.
 - Every exclusion still points at a coverage point, and no excluded point was hit.
 
 The report lists the uncovered lines and branch arms of each file, then every failed
@@ -84,18 +101,34 @@ check, and ends with one line of this form::
 Exclusions
 ----------
 
-``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, a line or a range
-(``79-84``) and the reason. The points on those lines leave both the count and the total.
+``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, the place and the
+reason. The place is a function or task name followed by ``()``, which stands for the
+lines from its header to its ``endfunction`` or ``endtask``, or a line or a range
+(``79-84``). A name follows the code when other lines of the file are added or removed, so
+we use one wherever the excluded code is a whole function. The points on those lines leave
+both the count and the total.
+
 We exclude only code that no input can reach, such as the ``default`` arm of a ``case``
 that lists every value of its selector or a constant function that runs at elaboration.
 Code that a test should reach is never excluded, even when the test is hard to write.
 Saturation arms of arithmetic, for example, stay in the count unless the widths
 themselves prove that the limit cannot be crossed. The report fails an exclusion whose
-lines hold no point, because the code has moved, and one whose points were hit, because
-that code is reachable after all.
+lines hold no point, because the code has moved, one whose points were hit, because that
+code is reachable after all, and a name that is not found exactly once in its file.
 
-The list holds one entry: ``build_word_masks`` in ``sw_regs.sv``, which is only called to
-set the localparam ``WORD_MASK``.
+The list holds three constant functions. Each is called only to set a localparam, so
+Verilator evaluates it at elaboration and its line points can never be hit in simulation.
+
+==============================  ======================  ==================================
+File (``rtl/``)                 Function                Sets
+==============================  ======================  ==================================
+``regs/sw_regs.sv``             ``build_word_masks``    ``WORD_MASK``, the writable bits of
+                                                        every mode word
+``regs/sw_regs.sv``             ``build_entry_reset``   ``ENTRY_RESET``, the reset value of
+                                                        every mode entry
+``timing/sw_timing_loop.sv``    ``reset_work``          ``RESET_WORK``, the reset value of
+                                                        the loop's working copy
+==============================  ======================  ==================================
 
 Results
 -------
@@ -122,10 +155,11 @@ File (``rtl/``), below 100 %    Lines    Branch arms
 ``viterbi/sw_vit_levels.sv``    119/119  26/28
 ==============================  =======  ===========
 
-In ``sw_regs`` most of the missed lines (114 to 132) are the constant function that sets
-the entries' reset values at elaboration, like the word-mask function that is already
-excluded, and in ``sw_timing_loop`` the five missed lines (50 to 54) are the function that
-gives the working copy its reset value. Neither is excluded yet.
+That run had only ``build_word_masks`` excluded, so the table still counts the 19 lines of
+``build_entry_reset`` in ``sw_regs.sv`` and the 5 lines of ``reset_work`` in
+``sw_timing_loop.sv`` as missed. With them excluded, the same data gives 4,360 of 4,374
+lines (99.7 %), ``sw_regs.sv`` at 266/268 and ``sw_timing_loop.sv`` at 85/85. Neither
+function has a branch arm, so the branch figure stays as measured.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,

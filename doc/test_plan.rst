@@ -10,6 +10,11 @@ the properties that simulation misses most easily, and the top-level testbench i
 from the repository root and is part of ``make test`` unless the tables say otherwise.
 The design review cases and the tests that cover them are listed in :doc:`design_review`.
 
+``make ci`` runs the suite once. Its tests are built with coverage in ``build/coverage``,
+the result of ``make test`` is taken from that run, and ``make coverage`` only merges the
+data the passing tests wrote (:doc:`coverage`). ``make test`` on its own runs the same
+tests without the instrumentation in ``build``.
+
 Requirements and their tests
 ----------------------------
 
