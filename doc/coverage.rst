@@ -62,8 +62,8 @@ share it. With ``COVERAGE_DIR`` set, ``dv/scripts/vsim.sh`` and ``dv/tb/run_top.
 the two coverage options and a data file named after the test, ``data/<test>.vsim.dat`` or
 ``data/<test>.top.dat``, so tests that run in parallel never share a file.
 
-The instrumentation does not change what the testbenches check. Every test gives the same
-result and the same log, apart from the simulator's run-time lines, with and without it
+The instrumentation must not change what the testbenches see. The top-level tests, which
+compare every beat with the model, give the same results and logs with and without it
 (see Results).
 
 ===============================  ===================================================================
@@ -160,6 +160,17 @@ That run had only ``build_word_masks`` excluded, so the table still counts the 1
 ``sw_timing_loop.sv`` as missed. With them excluded, the same data gives 4,360 of 4,374
 lines (99.7 %), ``sw_regs.sv`` at 266/268 and ``sw_timing_loop.sv`` at 85/85. Neither
 function has a branch arm, so the branch figure stays as measured.
+
+We ran the 139 top-level tests of ``make test`` both ways side by side, one job each, with
+``make test`` and ``make coverage`` given ``UNIT_TESTS`` set to the ``top_`` tests and
+``SUITE_JOBS=1``. Every test gave the same result in both (119 passed, 20 known failures)
+and the same log apart from the simulator's wall-time and speed figures. The tests took
+2,876 s without coverage and 2,926 s with it (1.7 % more). The instrumented top-level
+testbench takes about twice as long to build, and six unit tests of ``sw_adeq``, which
+build their own testbench each, took about a third longer (109 s against 82 s on
+average). That run alone reported ``coverage: lines 99.6%, branches 95.9%, cover points
+9/9`` (4,353 of 4,372 lines, 921 of 960 arms) with the three exclusions above. It leaves
+out the unit tests, so it is not comparable with the full figures.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
