@@ -155,9 +155,9 @@ no row of the rate table and serves the switch test with a period ratio of 3. Th
 timing-loop fields are the recommended values of the timing-loop page, the framer window
 is 4 bits and ``miss_limit`` is 3. ``ACQ_TIMEOUT`` is three frames at a 2 % offset (4,096
 bits on CD, 4,608 on DVD and 6,144 on BD and ARC), so one missed sync does not restart
-acquisition. The defect fields are ``DROPOUT_LEVEL`` 192 (176 on ARC, whose clean envelope
-dips lowest at its operating point), ``BRIGHT_LEVEL`` 128, ``PRE_GUARD`` 60, ``POST_GUARD``
-64, ``DROPOUT_HYST`` 96 and ``BRIGHT_HYST`` 64. The fields that are equal on every row are
+acquisition. The defect fields are ``DROPOUT_LEVEL`` 168 and ``DROPOUT_HYST`` 120 (144 and 128
+on ARC, whose clean envelope dips lowest), ``BRIGHT_LEVEL`` 128, ``PRE_GUARD`` 60,
+``POST_GUARD`` 64 and ``BRIGHT_HYST`` 64. The fields that are equal on every row are
 listed in :doc:`test_plan` (Mode tables of the tests).
 
 The CD and DVD rows take a sync tolerance of 0, because legal data can lie one transition

@@ -356,16 +356,17 @@ Field                                                 Value      Word           
 ``BASELINE_ACQ_SHIFT``, ``BASELINE_ACQ_WORDS``        4, 64      ``ASYM_ACQ`` 0x0000_4004    no page value yet
 ``MU_SHIFT``, ``LEAK_SHIFT``                          10, 16     ``EQ_CTRL`` 0x0000_100A     :doc:`units/adeq`
 ``ATTACK_SHIFT``, ``DECAY_SHIFT``                     1, 2       ``DEF_ENV`` 0x0000_0201     :doc:`units/defect`
-``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   192, 128   ``DEF_LEVEL`` 0x0080_00C0   :doc:`units/defect`
+``DROPOUT_LEVEL``, ``BRIGHT_LEVEL``                   168, 128   ``DEF_LEVEL`` 0x0080_00A8   :doc:`units/defect`
 ``PRE_GUARD``, ``POST_GUARD``                         60, 64     ``DEF_GUARD`` 0x0000_403C   :doc:`units/defect`
-``DROPOUT_HYST``, ``BRIGHT_HYST``                     96, 64     ``DEF_HYST`` 0x0040_0060    :doc:`units/defect`
+``DROPOUT_HYST``, ``BRIGHT_HYST``                     120, 64    ``DEF_HYST`` 0x0040_0078    :doc:`units/defect`
 ``WINDOW_SHIFT``, ``SETTLE_WINDOWS``, ``VIOL_LIMIT``  5, 2, 8    ``LQC_CTRL`` 0x0008_0205    :doc:`units/lqc`
 ``MEAN_LIMIT``, ``MSQ_LIMIT``, ``PHASE_LIMIT``        12, 200,   ``LQC_LIMIT`` 0x0030_C80C   :doc:`units/lqc`
                                                       48
 ====================================================  =========  ==========================  ====================
 
-Two fields differ by row. The archive row uses ``DROPOUT_LEVEL`` 176 (``DEF_LEVEL``
-0x0080_00B0), because its clean envelope dips lowest at its operating point.
+Three fields differ by row. The archive row uses ``DROPOUT_LEVEL`` 144 and
+``DROPOUT_HYST`` 128 (``DEF_LEVEL`` 0x0080_0090, ``DEF_HYST`` 0x0040_0080), because its
+clean envelope dips lowest.
 ``TL_ACQ.ACQ_TIMEOUT`` is three frames at a 2 % offset, so one missed sync is tolerated:
 4,096 bits for CD, 4,608 for DVD and 6,144 for BD and the archive row.
 

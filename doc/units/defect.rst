@@ -87,22 +87,49 @@ Field               ARC  every other row
 ==================  ===  ===============
 ``ATTACK_SHIFT``    1    1
 ``DECAY_SHIFT``     2    2
-``DROPOUT_LEVEL``   176  192
-``DROPOUT_HYST``    96   96
+``DROPOUT_LEVEL``   144  168
+``DROPOUT_HYST``    128  120
 ``BRIGHT_LEVEL``    128  128
 ``BRIGHT_HYST``     64   64
 ``PRE_GUARD``       60   60
 ``POST_GUARD``      64   64
 ==================  ===  ===============
 
-The dropout level sits between the two amplitudes. At the operating point the envelope
-amplitude inside a dropout has a median of 121 (CD8) to 170 (DVD8) and reaches 276
-(DVD8), while clean data never went below 181 on ARC and 211 on every other row, over
-three streams of 20,000 bits per row and kind (``make defect-sweep``, seeds 100 to 102,
-offset 0). ARC gets a lower level because its clean amplitude dips furthest. The dropout
-ends at 288 (272 on ARC), above every amplitude seen inside a dropout in those streams.
-Over more streams a noise peak sometimes reaches it, and the post-guard covers the short
-gap that follows (see `Results on the model`_).
+The dropout level must sit below every amplitude that clean data reaches, and clean data
+dips lowest where there is little noise. With the decay of 2^-2 per word the envelopes
+follow a run of the shortest marks down within a few words, and a long mark right after
+such a run lifts the bottom envelope before the peak has recovered. On the clean lock
+streams at 26 dB this brings the amplitude down to 176 on ARC, 179 to 185 on the CD and
+DVD rows and 198 on the BD rows, and to 160 once in 60,000 bits on ARC
+(``top_lock_ARC_ci``). The levels lie 16 sample units under those minima on ARC and at
+least 11 on the other rows, and no word of the streams below dips under them.
+
+.. table:: Clean lock streams at 26 dB, two seeds from both signs of the 2 % offset with nominal, long and short marks, 20,000 bits each (``make defect-sweep``)
+
+   ====  ==================  =================  ===========================
+   Row   Smallest amplitude  ``DROPOUT_LEVEL``  Dips below the level      
+   ====  ==================  =================  ===========================
+   CD1   180                 168                0
+   CD8   182                 168                0
+   CD24  183                 168                0
+   DVD1  179                 168                0
+   DVD4  179                 168                0
+   DVD8  185                 168                0
+   BD1   198                 168                0
+   BD2   198                 168                0
+   BD4   199                 168                0
+   ARC   176                 144                0
+   ====  ==================  =================  ===========================
+
+At the operating point the noise lifts clean data to at least 181 on ARC and 211 on every
+other row, and the envelope amplitude inside a dropout has a median of 121 (CD8) to 170
+(DVD8) and reaches 276 (DVD8), over three streams of 20,000 bits per row and kind
+(``make defect-sweep``, seeds 100 to 102, offset 0). A lower level sees such a dropout a
+little later, on the first word that dips below it, and the latency bound of
+`Detection latency and pre-guard`_ does not change because its band is tied to the level.
+The band is chosen so that the dropout ends at 288 (272 on ARC), above every amplitude
+seen inside a dropout in those streams. Over more streams a noise peak sometimes reaches
+it, and the post-guard covers the short gap that follows (see `Results on the model`_).
 
 ``BRIGHT_LEVEL`` must lie between 50 and 225 at that amplitude. A bright defect moves the
 bottom envelope to about +256, and the closer the level lies to it, the later the defect
@@ -184,7 +211,7 @@ after word k::
 Word k is defective when ``c[k]`` is 1. The difference P' - B' is signed, so a peak
 envelope that has fallen below the bottom envelope also counts as a dropout. L + Hd is
 formed in 11 bits and H - Hb as a 12-bit signed value, so neither wraps. For example,
-with L = 192 and Hd = 96 a dropout starts on the first word whose amplitude is below 192
+with L = 168 and Hd = 120 a dropout starts on the first word whose amplitude is below 168
 and lasts until a word brings it to 288 or more. A level of 0 clears its flag at once.
 The flags use the fields of the word that is being decided, so a mode switch that changes
 a level or a band applies from the tagged word on.
@@ -328,8 +355,8 @@ The bound does not cover a shallow defect, one that leaves more amplitude than t
 allows. Such a defect is seen late or not at all, and its bits are left to the
 lock-quality check. At the operating point the noise alone spreads the samples of a
 dropout wider than the band, so there the bound is not a proof. The envelope amplitude
-inside a dropout to 10 % of the signal has a median of about 140 against the level of
-192, so the dropout is usually seen early, on the first word that dips below the level
+inside a dropout to 10 % of the signal has a median of about 140, close to the levels of
+144 and 168, so the dropout is usually seen early, on the first word that dips below the level
 (see `Results on the model`_). The detection latency at the operating point has not been
 measured bit by bit.
 
