@@ -19,6 +19,12 @@ CONDITIONS = {"offset 0": {}, "offset +2%": MOVING}
 DELIVERING = 0.99
 # Erasure leads are looked for this far ahead of a defect
 LEAD_REACH = 128
+# Clean streams of the lock targets, where the shortest marks pull the envelope down most
+CLEAN_SNR = 26.0
+CLEAN_MARKS = {"marks nominal": 0.0, "marks long": gen_case.ASYMMETRY,
+               "marks short": -gen_case.ASYMMETRY}
+# Words after reset before the envelopes have come down from full scale
+WARM_WORDS = 20
 
 
 def run_point(job):
@@ -64,8 +70,10 @@ def erasure_lead(seen):
 
 def word_extremes(job):
     """Largest and smallest sample of every bit word the top model's defect detector gets,
-    on a stream with one defect or none at the operating point."""
-    row, stress, seed, bits = job
+    on a stream with one defect or none at the operating point, or with extra channel
+    arguments instead of the operating point."""
+    row, stress, seed, bits = job[:4]
+    extra = job[4] if len(job) > 4 else None
     seen = []
     push = defect.Defect.push
 
@@ -76,11 +84,15 @@ def word_extremes(job):
     defect.Defect.push = recording
     rng = np.random.default_rng(seed)
     params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": silent_sweep.operating_point(row)}
+    detector = 1
+    if extra:
+        params.update(extra)
+        detector = params.pop("detector", detector)
     if stress != "none":
         params["defects"] = [(stress, bits // 2, silent_sweep.DEFECT_BITS)]
     chan = channel.generate(row, bits, seed, **params)
     config = gen_case.regs.Config()
-    config.tables[0] = formats.mode_words(row, detect__detector=1)
+    config.tables[0] = formats.mode_words(row, detect__detector=detector)
     gen_case.top.Top(config.lines()).run(chan.valid, chan.adc)
     defect.Defect.push = push
     return row, stress, np.array(seen)
@@ -146,6 +158,34 @@ def envelopes(args):
     return 0
 
 
+def clean_envelopes(args):
+    """Smallest envelope amplitude and dips below the dropout level on the clean lock streams
+    (26 dB, threshold detector, both signs of the offset) with nominal, long and short marks,
+    at each row's own recommended fields."""
+    jobs = [(row, "none", seed, args.bits,
+             {"snr_db": CLEAN_SNR, "detector": 0, "freq_offset": sign * silent_sweep.OFFSET,
+              "modulation": silent_sweep.MODULATION, "asymmetry": asymmetry})
+            for row in args.rows
+            for sign in (1, -1)
+            for asymmetry in CLEAN_MARKS.values()
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    found = {}
+    with Pool(args.jobs) as pool:
+        for row, _, extremes in pool.imap(word_extremes, jobs):
+            found.setdefault(row, []).append(extremes)
+    for row in args.rows:
+        cfg = formats.mode_cfg(row).defect
+        lowest, starts = None, 0
+        for extremes in found[row]:
+            amplitude = replay(extremes, cfg.attack_shift, cfg.decay_shift)[0][WARM_WORDS:]
+            below = amplitude < cfg.dropout_level
+            starts += int(np.count_nonzero(below[1:] & ~below[:-1]) + below[0])
+            lowest = amplitude.min() if lowest is None else min(lowest, amplitude.min())
+        print(f"{row}: {len(found[row])} clean streams at {CLEAN_SNR:.0f} dB, amplitude min "
+              f"{lowest:.0f} against DROPOUT_LEVEL {cfg.dropout_level}, {starts} dips below it")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", nargs="+", default=list(ROWS))
@@ -157,7 +197,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--envelopes", action="store_true",
                         help="envelope statistics of clean data, dropouts and bright defects instead")
+    parser.add_argument("--clean", action="store_true",
+                        help="envelope minimum and false dropout starts on clean 26 dB streams instead")
     args = parser.parse_args()
+    if args.clean:
+        return clean_envelopes(args)
     if args.envelopes:
         args.seeds = min(args.seeds, 3)
         return envelopes(args)

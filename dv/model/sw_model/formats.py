@@ -127,9 +127,13 @@ PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 BASELINE_ACQ_SHIFT = 4
 BASELINE_ACQ_WORDS = 64
 
-# Defect dropout level in sample units. The archive row's clean envelope dips lowest at its
-# operating point, so it gets a lower level.
-DROPOUT_LEVEL = {"ARC": 176}
+# Dropout level and band in sample units. Clean data at 26 dB dips to about 176 on the
+# archive row and 179 on CD and DVD, so the levels sit below that, and the band keeps the
+# release where it was (272 and 288) to avoid gaps inside a noisy dropout.
+DROPOUT_LEVEL = {"ARC": 144}
+DROPOUT_LEVEL_OTHER = 168
+DROPOUT_RELEASE = {"ARC": 272}
+DROPOUT_RELEASE_OTHER = 288
 
 # Lock-quality check, windows of 32 words, as calibrated on the selected detector's residuals
 LQC_VALUES = {"window_shift": 5, "settle_windows": 2, "viol_limit": 8, "mean_limit": 12,
@@ -211,11 +215,12 @@ def values(row, **overrides):
         "defect": {
             "attack_shift": 1,
             "decay_shift": 2,
-            "dropout_level": DROPOUT_LEVEL.get(fmt.row, 192),
+            "dropout_level": DROPOUT_LEVEL.get(fmt.row, DROPOUT_LEVEL_OTHER),
             "bright_level": 128,
             "pre_guard": 60,
             "post_guard": 64,
-            "dropout_hyst": 96,
+            "dropout_hyst": DROPOUT_RELEASE.get(fmt.row, DROPOUT_RELEASE_OTHER)
+            - DROPOUT_LEVEL.get(fmt.row, DROPOUT_LEVEL_OTHER),
             "bright_hyst": 64,
         },
         "lqc": dict(LQC_VALUES),
