@@ -130,6 +130,19 @@ def inside(extremes, kind, skip=200, lead=8):
     return slice(best[1] + lead, best[2] - 2) if best[0] > 40 else slice(0, 0)
 
 
+def longest_break(amplitude, level, band):
+    """Longest run of words without the dropout flag between two flagged words, by the
+    page's rule on the replayed amplitude."""
+    raised, last, longest = False, None, 0
+    for k, value in enumerate(amplitude):
+        raised = value < level or (raised and value < level + band)
+        if raised:
+            if last is not None:
+                longest = max(longest, k - last - 1)
+            last = k
+    return longest
+
+
 def envelopes(args):
     jobs = [(row, stress, seed, args.bits) for row in args.rows
             for stress in ("none", "dropout", "bright")
@@ -144,8 +157,12 @@ def envelopes(args):
         clean = np.concatenate([replay(e, cfg.attack_shift, cfg.decay_shift)[0][200:]
                                 for e in found[(row, "none")]])
         dropout, bright = [], []
+        fields = formats.mode_cfg(row).defect
+        longest = 0
         for e in found[(row, "dropout")]:
             dropout.append(replay(e, cfg.attack_shift, cfg.decay_shift)[0][inside(e, "dropout")])
+            longest = max(longest, longest_break(dropout[-1], fields.dropout_level,
+                                                 fields.dropout_hyst))
         for e in found[(row, "bright")]:
             bright.append(replay(e, cfg.attack_shift, cfg.decay_shift)[1][inside(e, "bright")])
         dropout, bright = np.concatenate(dropout), np.concatenate(bright)
@@ -154,7 +171,8 @@ def envelopes(args):
             continue
         print(f"{row}: clean amplitude min {clean.min():.0f}, 0.1 % {np.percentile(clean, 0.1):.0f}; "
               f"dropout amplitude median {np.median(dropout):.0f}, max {dropout.max():.0f}; "
-              f"bright bottom min {bright.min():.0f}, median {np.median(bright):.0f}")
+              f"bright bottom min {bright.min():.0f}, median {np.median(bright):.0f}; "
+              f"longest break of the dropout flag inside a dropout {4 * longest} bits")
     return 0
 
 
