@@ -1025,7 +1025,7 @@ the response outside it. "Check" means that the lock-quality check (see
      - clamped
    * - ``DEF_LEVEL.DROPOUT_LEVEL``
      - 128 and above
-     - The envelope amplitude inside a dropout stays at about 120 to 170 at the operating
+     - The envelope amplitude inside a dropout stays at about 120 to 180 at the operating
        point, so a lower level sees a dropout late or never. The clamp also means that
        dropouts can no longer be turned off with 0.
      - clamped
@@ -1043,7 +1043,7 @@ the response outside it. "Check" means that the lock-quality check (see
      - clamped
    * - ``DEF_HYST.DROPOUT_HYST``
      - 96 and above
-     - Inside a dropout the envelope amplitude rises up to about 110 sample units above its
+     - Inside a dropout the envelope amplitude rises up to about 125 sample units above its
        median at the operating point. A narrower band lets the flag fall inside the
        dropout, and the bits between two parts of it leave unflagged.
      - clamped

@@ -121,15 +121,15 @@ least 11 on the other rows, and no word of the streams below dips under them.
    ARC   176                 144                0
    ====  ==================  =================  ===========================
 
-At the operating point the noise lifts clean data to at least 181 on ARC and 211 on every
-other row, and the envelope amplitude inside a dropout has a median of 121 (CD8) to 170
-(DVD8) and reaches 276 (DVD8), over three streams of 20,000 bits per row and kind
-(``make defect-sweep``, seeds 100 to 102, offset 0). A lower level sees such a dropout a
-little later, on the first word that dips below it, and the latency bound of
-`Detection latency and pre-guard`_ does not change because its band is tied to the level.
-The band is chosen so that the dropout ends at 288 (272 on ARC), above every amplitude
-seen inside a dropout in those streams. Over more streams a noise peak sometimes reaches
-it, and the post-guard covers the short gap that follows (see `Results on the model`_).
+At the operating point the noise lifts clean data to at least 179 on ARC and 217 on every
+other row, and the envelope amplitude inside a dropout has a median of 121 (CD8) to 176
+(BD4) and reaches 294 (DVD8), over three streams of 20,000 bits per row and kind
+(``make defect-sweep``, seeds 100 to 102, offset 0). Such a dropout is seen on the first
+word that dips below the level, and the latency bound of `Detection latency and
+pre-guard`_ holds at any level because its band is tied to the level.
+The band is chosen so that the dropout ends at 288 (272 on ARC), above nearly every
+amplitude seen inside a dropout. A noise peak sometimes reaches it, and the post-guard
+covers the short break that follows (see `Results on the model`_).
 
 ``BRIGHT_LEVEL`` must lie between 50 and 225 at that amplitude. A bright defect moves the
 bottom envelope to about +256, and the closer the level lies to it, the later the defect
@@ -369,38 +369,38 @@ bright defect. Each row gets four seeds (100 to 103) at frequency offset 0 and f
 with 0.5 % rate modulation, for each kind of defect, at its operating point and 3 dB
 above it.
 
-.. table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside all 16 defects
+.. table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside them
 
    ====  ==============================  ==========================  ====================  ================
    Row   Dropouts seen, operating point  Unflagged, operating point  Dropouts seen, +3 dB  Unflagged, +3 dB
    ====  ==============================  ==========================  ====================  ================
    BD1   8                               0                           8                     0
    BD2   8                               0                           8                     0
-   DVD8  11                              0                           8                     0
-   BD4   11                              0                           8                     0
-   ARC   9                               0                           11                    0
+   DVD8  10                              0                           8                     0
+   BD4   13                              0                           8                     0
+   ARC   9                               0                           8                     0
    CD8   8                               0                           8                     0
    ====  ==============================  ==========================  ====================  ================
 
-Every bright defect is seen as one defect, except on ARC. In six dropout streams at the
-operating point (three DVD8, three BD4) the flag falls once inside the dropout, for 12 to
-44 bits, because the envelope amplitude reaches 288 there. The post-guard of 64 bits
-covers such a gap, so the erasure and the freeze go on without a break. The extra ARC
-defect at the operating point is a false dropout of 8 bits at bit 5,792 (seed 101, +2 %)
-while the timing loop is still acquiring, on a stream whose output is erased throughout.
-The three extra ARC defects at +3 dB have not been analysed.
+Every dropout is seen, and 3 dB above the operating point each one is seen as one defect.
+At the operating point the flag falls inside the dropout in seven streams (two DVD8, four
+BD4, one ARC), once or twice each, because a noise peak lifts the envelope amplitude to the
+release of 288 (272 on ARC). The post-guard of 64 bits covers such a break as long as it
+lasts at most 64 bits, so the erasure and the freeze go on without a gap. On the dropout streams
+of the envelope statistics above the longest break is 40 bits on BD4 and 28 on DVD8, and
+the other rows have none. The bright defect streams have not been run at the current dropout levels.
 
 The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
-streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 43 to 96
-bits on 52 streams, so with a pre-guard of 60 every defect was seen within 17 bits of its
-first bit, and the model's ramp of 8 bits into the defect is erased as well. At the
-operating point the same holds on the 18 streams that qualify (16 CD8, 2 BD1), with 45 to
-55 bits.
+streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 39 to 96
+bits on 26 streams, so with a pre-guard of 60 every dropout was seen within 21 bits of its
+first bit, well inside the bound of 39, and the model's ramp of 8 bits into the defect is
+erased as well. At the operating point it is 41 to 51 bits on the 8 streams that qualify
+(7 CD8, 1 BD1).
 
 Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
-operating point. There only CD8 and two BD1 streams deliver unerased bits, and 3 dB
-above it every BD1, BD2 and CD8 stream, six of the 16 BD4 streams and three DVD8. A stream
-that is erased throughout shows no unflagged bit whatever the detector does, so the
+operating point. There only CD8 and one BD1 and one BD2 stream deliver unerased bits, and
+3 dB above it every BD1, BD2 and CD8 stream, three of the BD4 streams and two DVD8. A
+stream that is erased throughout shows no unflagged bit whatever the detector does, so the
 ``Dropouts seen`` columns are the measure of the detector there.
 
 Soft reset and mode switching
