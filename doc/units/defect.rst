@@ -99,10 +99,10 @@ The dropout level must sit below every amplitude that clean data reaches, and cl
 dips lowest where there is little noise. With the decay of 2^-2 per word the envelopes
 follow a run of the shortest marks down within a few words, and a long mark right after
 such a run lifts the bottom envelope before the peak has recovered. On the clean lock
-streams at 26 dB this brings the amplitude down to 176 on ARC, 179 to 185 on the CD and
+streams at 26 dB this brings the amplitude down to 176 on ARC, 178 to 185 on the CD and
 DVD rows and 198 on the BD rows, and to 160 once in 60,000 bits on ARC
 (``top_lock_ARC_ci``). The levels lie 16 sample units under those minima on ARC and at
-least 11 on the other rows, and no word of the streams below dips under them.
+least 10 on the other rows, and no word of the streams below dips under them.
 
 .. table:: Clean lock streams at 26 dB, two seeds from both signs of the 2 % offset with nominal, long and short marks, 20,000 bits each (``make defect-sweep``)
 
@@ -110,9 +110,9 @@ least 11 on the other rows, and no word of the streams below dips under them.
    Row   Smallest amplitude  ``DROPOUT_LEVEL``  Dips below the level      
    ====  ==================  =================  ===========================
    CD1   180                 168                0
-   CD8   182                 168                0
+   CD8   178                 168                0
    CD24  183                 168                0
-   DVD1  179                 168                0
+   DVD1  178                 168                0
    DVD4  179                 168                0
    DVD8  185                 168                0
    BD1   198                 168                0
