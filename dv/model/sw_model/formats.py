@@ -127,9 +127,9 @@ PR_LEVELS = {"aba": (100, 200), "abba": (60, 150)}
 BASELINE_ACQ_SHIFT = 4
 BASELINE_ACQ_WORDS = 64
 
-# Dropout level and band in sample units. Clean data at 26 dB dips to about 176 on the
-# archive row and 179 on CD and DVD, so the levels sit below that, and the band keeps the
-# release where it was (272 and 288) to avoid gaps inside a noisy dropout.
+# Dropout level and release in sample units. Clean data at 26 dB dips to 176 on the
+# archive row and 178 on CD and DVD, so the levels sit below that. The release stays high
+# so that a noise peak inside a dropout rarely ends the flag.
 DROPOUT_LEVEL = {"ARC": 144}
 DROPOUT_LEVEL_OTHER = 168
 DROPOUT_RELEASE = {"ARC": 272}
