@@ -384,11 +384,12 @@ above it.
 
 Every dropout is seen, and 3 dB above the operating point each one is seen as one defect.
 At the operating point the flag falls inside the dropout in seven streams (two DVD8, four
-BD4, one ARC), once or twice each, because a noise peak lifts the envelope amplitude to the
-release of 288 (272 on ARC). The post-guard of 64 bits covers such a break as long as it
-lasts at most 64 bits, so the erasure and the freeze go on without a gap. On the dropout streams
-of the envelope statistics above the longest break is 40 bits on BD4 and 28 on DVD8, and
-the other rows have none. Every bright defect is seen as one defect at both points, and none leaves an unflagged wrong bit.
+BD4, one ARC), once or twice each, because a noise peak lifts the envelope amplitude to
+the release of 288 (272 on ARC). The post-guard of 64 bits covers such a break as long as
+it lasts at most 64 bits, so the erasure and the freeze go on without a gap. On the
+dropout streams of the envelope statistics above the longest break is 40 bits on BD4 and
+28 on DVD8, and the other rows have none. Every bright defect is seen as one defect at
+both points, and none leaves an unflagged wrong bit.
 
 The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
 streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 39 to 96
