@@ -118,10 +118,11 @@ Row  Fault                                  Why the ports cannot see it
      accumulator
 ===  =====================================  ==================================================
 
-Row 57 is the only waiver (``dv/mutants/waivers.tsv``). It sets the pending-match flag of
-``sw_framer_ctrl`` to 1 at reset with length 0 and kind none, which cannot make a
-neighbour and resolves on the first word with no effect. We believe it is equivalent, but
-an eqy proof did not close within 15 minutes.
+Row 57 is the only waiver (``dv/mutants/waivers.tsv``). It sets the pending-match flag in
+the reset state of ``sw_framer_ctrl`` (``CTRL_STATE_RESET``) to 1, so every reset and
+flush leaves a pending match of length 0 and kind none. Such a match gives no event and no
+frame start when it resolves, and the next match overwrites all of its fields. We believe
+the mutant is equivalent, but no equivalence proof of it has been run.
 
 Rows
 ----
@@ -152,8 +153,8 @@ Row  Fault                               Killed by
 7    inverted ``!armed_i`` test in       ``framer_rearm``, because the request leaves
      ``sw_framer_ctrl``                  WAIT_DISARM one clock late and takes the next frame
                                          start
-10   ``found_q`` set to 1 by the flush   ``framer_reset``, through a spurious
-     in ``sw_framer_ctrl``               ``sync_found_o`` event and
+10   ``found`` set to 1 in the reset     ``framer_reset``, through a spurious
+     state of ``sw_framer_ctrl``         ``sync_found_o`` event and
                                          ``RecordWithBoundaryEvent_A``
 20   ``<`` to ``<=`` in the slow-slip    ``timing_loop_slip``
      test of ``sw_tl_detector``

@@ -39,47 +39,38 @@ module sw_framer_ctrl
     output logic        slip_o
 );
 
-  typedef enum logic [2:0] {
-    REQ_IDLE,
-    REQ_PREDICT,
-    REQ_REQUEST,
-    REQ_WAIT_TAG,
-    REQ_WAIT_DISARM
-  } req_state_e;
+  ctrl_state_t state_q;
+  ctrl_state_t state_d;
 
   // Framing state
-  logic framed_q, framed_d;
-  logic confirmed_q, confirmed_d;
-  bit_index_t expect_q, expect_d;
-  logic [MISS_W-1:0] misses_q, misses_d;
-  logic guard_valid_q, guard_valid_d;
-  bit_index_t guard_q, guard_d;
-  logic have_prev_q, have_prev_d;
-  bit_index_t prev_q, prev_d;
+  logic framed_d;
+  logic confirmed_d;
+  bit_index_t expected_d;
+  logic [MISS_W-1:0] misses_d;
+  logic guard_valid_d;
+  bit_index_t guard_d;
+  logic have_prev_d;
+  bit_index_t prev_d;
 
   // Pending match and the last match of any stream
-  logic pend_valid_q, pend_valid_d;
-  bit_index_t pend_start_q, pend_start_d;
-  logic [LEN_W-1:0] pend_len_q, pend_len_d;
-  pend_kind_e pend_kind_q, pend_kind_d;
-  logic pend_near_q, pend_near_d;
-  logic pend_eligible_q, pend_eligible_d;
-  logic last_valid_q, last_valid_d;
-  bit_index_t last_q, last_d;
+  logic pend_valid_d;
+  bit_index_t pend_start_d;
+  logic [LEN_W-1:0] pend_len_d;
+  pend_kind_e pend_kind_d;
+  logic pend_near_d;
+  logic pend_eligible_d;
+  logic last_valid_d;
+  bit_index_t last_d;
 
   // Registered outputs
   logic record_valid_d;
   boundary_t record_d;
   sync_event_t sync_d;
   logic found_d, inserted_d, lost_d, slip_d;
-  logic record_valid_q;
-  boundary_t record_q;
-  sync_event_t sync_q;
-  logic found_q, inserted_q, lost_q, slip_q;
 
   // Switch request
-  req_state_e req_state_q, req_state_d;
-  bit_index_t boundary_q, boundary_d;
+  req_state_e req_state_d;
+  bit_index_t boundary_d;
 
   // Lane decisions
   logic signed [INDEX_W-1:0] offset[LANES];
@@ -120,7 +111,7 @@ module sw_framer_ctrl
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      offset[lane] = $signed(word_i.start[lane] - expect_q);
+      offset[lane] = $signed(word_i.start[lane] - state_q.expected);
       candidate[lane] = word_i.match[lane] &&
           ($signed({offset[lane][INDEX_W-1], offset[lane]}) >= -window) &&
           ($signed({offset[lane][INDEX_W-1], offset[lane]}) <= window);
@@ -152,7 +143,7 @@ module sw_framer_ctrl
   // Match stream, the run detector in acquisition when it is on
   assign tracking = word_i.kind == WORD_TRACK;
   assign holding = word_i.kind == WORD_HOLD;
-  assign acq_rules = (word_i.kind == WORD_ACQ) || (holding && !framed_q);
+  assign acq_rules = (word_i.kind == WORD_ACQ) || (holding && !state_q.framed);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -173,32 +164,34 @@ module sw_framer_ctrl
   assign stream_many = stream_any && ((stream & (stream - lane_mask_t'(1))) != '0);
 
   // Neighbours and resolution of the pending match
-  assign pend_age = $signed((word_i.index + INDEX_W'(LANES - 1)) - pend_start_q);
-  assign first_gap = $signed(stream_start[first_lane] - pend_start_q);
-  assign first_near = pend_valid_q && stream_any && (first_gap < $signed({10'd0, pend_len_q}));
-  assign resolve = pend_valid_q && word_i.valid && (stream_any || (pend_age >= $signed(
-      {9'd0, pend_len_q, 1'b0}
+  assign pend_age = $signed((word_i.index + INDEX_W'(LANES - 1)) - state_q.pend_start);
+  assign first_gap = $signed(stream_start[first_lane] - state_q.pend_start);
+  assign first_near = state_q.pend_valid && stream_any && (first_gap < $signed(
+      {10'd0, state_q.pend_len}
+  ));
+  assign resolve = state_q.pend_valid && word_i.valid && (stream_any || (pend_age >= $signed(
+      {9'd0, state_q.pend_len, 1'b0}
   ) - 16'sd2));
-  assign act = resolve && !(pend_near_q || first_near);
-  assign report_event = act && (pend_kind_q == PEND_REPORT);
-  assign frame_start = act && (pend_kind_q == PEND_FRAME) && tracking && !framed_q &&
-      pend_eligible_q;
+  assign act = resolve && !(state_q.pend_near || first_near);
+  assign report_event = act && (state_q.pend_kind == PEND_REPORT);
+  assign frame_start = act && (state_q.pend_kind == PEND_FRAME) && tracking && !state_q.framed &&
+      state_q.pend_eligible;
 
-  assign before_last = stream_many ? stream_start[before_last_lane] : last_q;
+  assign before_last = stream_many ? stream_start[before_last_lane] : state_q.last;
   assign last_gap = $signed(stream_start[last_lane] - before_last);
-  assign new_near = (stream_many || last_valid_q) && (last_gap < $signed(
+  assign new_near = (stream_many || state_q.last_valid) && (last_gap < $signed(
       {10'd0, word_i.length[last_lane]}
   ));
 
   always_comb begin
-    pend_valid_d = pend_valid_q;
-    pend_start_d = pend_start_q;
-    pend_len_d = pend_len_q;
-    pend_kind_d = pend_kind_q;
-    pend_near_d = pend_near_q || first_near;
-    pend_eligible_d = pend_eligible_q;
-    last_valid_d = last_valid_q;
-    last_d = last_q;
+    pend_valid_d = state_q.pend_valid;
+    pend_start_d = state_q.pend_start;
+    pend_len_d = state_q.pend_len;
+    pend_kind_d = state_q.pend_kind;
+    pend_near_d = state_q.pend_near || first_near;
+    pend_eligible_d = state_q.pend_eligible;
+    last_valid_d = state_q.last_valid;
+    last_d = state_q.last;
     if (resolve) begin
       pend_valid_d = 1'b0;
     end
@@ -207,10 +200,11 @@ module sw_framer_ctrl
       pend_start_d = stream_start[last_lane];
       pend_len_d = word_i.length[last_lane];
       pend_near_d = new_near;
-      pend_eligible_d = !guard_valid_q || ($signed(stream_start[last_lane] - guard_q) >= 0);
+      pend_eligible_d = !state_q.guard_valid ||
+          ($signed(stream_start[last_lane] - state_q.guard) >= 0);
       if (acq_rules) begin
         pend_kind_d = PEND_REPORT;
-      end else if (tracking && !framed_q) begin
+      end else if (tracking && !state_q.framed) begin
         pend_kind_d = PEND_FRAME;
       end else begin
         pend_kind_d = PEND_NONE;
@@ -220,18 +214,18 @@ module sw_framer_ctrl
     end
   end
   assign window_passed = $signed({offset[LANES-1][INDEX_W-1], offset[LANES-1]}) >= window;
-  assign guard_passed = $signed(word_i.start[LANES-1] - guard_q) >= 0;
-  assign misses_next = (misses_q == '1) ? misses_q : misses_q + 1'b1;
+  assign guard_passed = $signed(word_i.start[LANES-1] - state_q.guard) >= 0;
+  assign misses_next = (state_q.misses == '1) ? state_q.misses : state_q.misses + 1'b1;
   assign miss_lost = (frame_i.miss_limit != '0) && (misses_next >= frame_i.miss_limit);
 
   // Framing rules
   always_comb begin
-    framed_d = framed_q;
-    confirmed_d = confirmed_q;
-    expect_d = expect_q;
-    misses_d = misses_q;
-    guard_valid_d = guard_valid_q;
-    guard_d = guard_q;
+    framed_d = state_q.framed;
+    confirmed_d = state_q.confirmed;
+    expected_d = state_q.expected;
+    misses_d = state_q.misses;
+    guard_valid_d = state_q.guard_valid;
+    guard_d = state_q.guard;
     record_valid_d = 1'b0;
     record_d = '0;
     found_d = 1'b0;
@@ -239,49 +233,49 @@ module sw_framer_ctrl
     lost_d = 1'b0;
     slip_d = 1'b0;
     event_valid = 1'b0;
-    event_index = pend_start_q;
+    event_index = state_q.pend_start;
 
     if (word_i.valid) begin
-      if (guard_valid_q && guard_passed) begin
+      if (state_q.guard_valid && guard_passed) begin
         guard_valid_d = 1'b0;
       end
 
       if (word_i.kind == WORD_ACQ) begin
         event_valid = report_event;
-        if (framed_q) begin
+        if (state_q.framed) begin
           lost_d = 1'b1;
         end
-      end else if (!framed_q) begin
+      end else if (!state_q.framed) begin
         event_valid = report_event || frame_start;
         if (frame_start) begin
           found_d = 1'b1;
           framed_d = 1'b1;
-          expect_d = pend_start_q + frame_i.frame_len;
+          expected_d = state_q.pend_start + frame_i.frame_len;
           misses_d = '0;
           guard_valid_d = 1'b0;
           record_valid_d = 1'b1;
-          record_d.first_out = pend_start_q;
-          record_d.next_start = pend_start_q;
+          record_d.first_out = state_q.pend_start;
+          record_d.next_start = state_q.pend_start;
           record_d.framed = 1'b1;
           record_d.found = 1'b1;
-          record_d.confirmed = confirmed_q;
+          record_d.confirmed = state_q.confirmed;
         end
       end else if (holding) begin
         // Flywheel only, the bits of a defect accept no sync and count no miss
         if (window_passed) begin
           inserted_d = 1'b1;
-          expect_d = expect_q + frame_i.frame_len;
+          expected_d = state_q.expected + frame_i.frame_len;
           record_valid_d = 1'b1;
-          record_d.first_out = expect_q;
-          record_d.next_start = expect_q;
+          record_d.first_out = state_q.expected;
+          record_d.next_start = state_q.expected;
           record_d.framed = 1'b1;
-          record_d.confirmed = confirmed_q;
+          record_d.confirmed = state_q.confirmed;
         end
       end else if (candidate != '0) begin
         event_valid = 1'b1;
         event_index = word_i.start[lowest_candidate];
         found_d = 1'b1;
-        expect_d = word_i.start[lowest_candidate] + frame_i.frame_len;
+        expected_d = word_i.start[lowest_candidate] + frame_i.frame_len;
         misses_d = '0;
         record_valid_d = 1'b1;
         record_d.next_start = word_i.start[lowest_candidate];
@@ -300,7 +294,7 @@ module sw_framer_ctrl
           record_d.first_out = word_i.start[lowest_candidate];
           record_d.fill = FILL_W'(-offset[lowest_candidate]);
         end else begin
-          record_d.first_out = expect_q;
+          record_d.first_out = state_q.expected;
         end
       end else if (window_passed) begin
         misses_d = misses_next;
@@ -308,13 +302,13 @@ module sw_framer_ctrl
           lost_d = 1'b1;
         end else begin
           inserted_d = 1'b1;
-          expect_d = expect_q + frame_i.frame_len;
+          expected_d = state_q.expected + frame_i.frame_len;
           record_valid_d = 1'b1;
-          record_d.first_out = expect_q;
-          record_d.next_start = expect_q;
+          record_d.first_out = state_q.expected;
+          record_d.next_start = state_q.expected;
           record_d.framed = 1'b1;
           record_d.error = 1'b1;
-          record_d.confirmed = confirmed_q;
+          record_d.confirmed = state_q.confirmed;
         end
       end
 
@@ -324,11 +318,11 @@ module sw_framer_ctrl
         confirmed_d = 1'b0;
         misses_d = '0;
         guard_valid_d = 1'b1;
-        guard_d = expect_q + INDEX_W'(GUARD_BITS);
+        guard_d = state_q.expected + INDEX_W'(GUARD_BITS);
         record_valid_d = 1'b1;
         record_d = '0;
-        record_d.first_out = expect_q;
-        record_d.next_start = expect_q;
+        record_d.first_out = state_q.expected;
+        record_d.next_start = state_q.expected;
         record_d.error = 1'b1;
       end
     end
@@ -336,39 +330,39 @@ module sw_framer_ctrl
 
   // Sync events
   always_comb begin
-    have_prev_d = have_prev_q;
-    prev_d = prev_q;
+    have_prev_d = state_q.have_prev;
+    prev_d = state_q.prev;
     sync_d = '0;
     if (event_valid) begin
       sync_d.valid = 1'b1;
       sync_d.index = event_index;
-      sync_d.distance = event_index - prev_q;
-      sync_d.first = !have_prev_q;
+      sync_d.distance = event_index - state_q.prev;
+      sync_d.first = !state_q.have_prev;
       have_prev_d = 1'b1;
       prev_d = event_index;
     end
   end
 
   // Frame-boundary switch request
-  assign lead = $signed(boundary_q - nco_index_i);
+  assign lead = $signed(state_q.boundary - nco_index_i);
 
   always_comb begin
-    req_state_d = req_state_q;
-    boundary_d  = boundary_q;
-    unique case (req_state_q)
+    req_state_d = state_q.req_state;
+    boundary_d  = state_q.boundary;
+    unique case (state_q.req_state)
       REQ_IDLE: begin
-        if (armed_i && framed_q) begin
+        if (armed_i && state_q.framed) begin
           req_state_d = REQ_PREDICT;
-          boundary_d  = expect_q;
+          boundary_d  = state_q.expected;
         end
       end
       REQ_PREDICT: begin
-        if (!armed_i || !framed_q) begin
+        if (!armed_i || !state_q.framed) begin
           req_state_d = REQ_IDLE;
         end else if (lead >= $signed(INDEX_W'(SWITCH_LEAD_BITS))) begin
           req_state_d = REQ_REQUEST;
         end else begin
-          boundary_d = boundary_q + copy_i.frame_len;
+          boundary_d = state_q.boundary + copy_i.frame_len;
         end
       end
       REQ_REQUEST: begin
@@ -392,100 +386,57 @@ module sw_framer_ctrl
     endcase
   end
 
+  // Next state
+  assign state_d = '{
+          framed: framed_d,
+          confirmed: confirmed_d,
+          expected: expected_d,
+          misses: misses_d,
+          guard_valid: guard_valid_d,
+          guard: guard_d,
+          have_prev: have_prev_d,
+          prev: prev_d,
+          pend_valid: pend_valid_d,
+          pend_start: pend_start_d,
+          pend_len: pend_len_d,
+          pend_kind: pend_kind_d,
+          pend_near: pend_near_d,
+          pend_eligible: pend_eligible_d,
+          last_valid: last_valid_d,
+          last: last_d,
+          record_valid: record_valid_d,
+          record: record_d,
+          sync: sync_d,
+          found: found_d,
+          inserted: inserted_d,
+          lost: lost_d,
+          slip: slip_d,
+          req_state: req_state_d,
+          boundary: boundary_d
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      framed_q <= 1'b0;
-      confirmed_q <= 1'b0;
-      expect_q <= '0;
-      misses_q <= '0;
-      guard_valid_q <= 1'b0;
-      guard_q <= '0;
-      have_prev_q <= 1'b0;
-      prev_q <= '0;
-      pend_valid_q <= 1'b0;
-      pend_start_q <= '0;
-      pend_len_q <= '0;
-      pend_kind_q <= PEND_NONE;
-      pend_near_q <= 1'b0;
-      pend_eligible_q <= 1'b0;
-      last_valid_q <= 1'b0;
-      last_q <= '0;
-      record_valid_q <= 1'b0;
-      record_q <= '0;
-      sync_q <= '0;
-      found_q <= 1'b0;
-      inserted_q <= 1'b0;
-      lost_q <= 1'b0;
-      slip_q <= 1'b0;
-      req_state_q <= REQ_IDLE;
-      boundary_q <= '0;
+      state_q <= CTRL_STATE_RESET;
     end else if (flush_i) begin
-      framed_q <= 1'b0;
-      confirmed_q <= 1'b0;
-      expect_q <= '0;
-      misses_q <= '0;
-      guard_valid_q <= 1'b0;
-      guard_q <= '0;
-      have_prev_q <= 1'b0;
-      prev_q <= '0;
-      pend_valid_q <= 1'b0;
-      pend_start_q <= '0;
-      pend_len_q <= '0;
-      pend_kind_q <= PEND_NONE;
-      pend_near_q <= 1'b0;
-      pend_eligible_q <= 1'b0;
-      last_valid_q <= 1'b0;
-      last_q <= '0;
-      record_valid_q <= 1'b0;
-      record_q <= '0;
-      sync_q <= '0;
-      found_q <= 1'b0;
-      inserted_q <= 1'b0;
-      lost_q <= 1'b0;
-      slip_q <= 1'b0;
-      req_state_q <= REQ_IDLE;
-      boundary_q <= '0;
+      state_q <= CTRL_STATE_RESET;
     end else begin
-      framed_q <= framed_d;
-      confirmed_q <= confirmed_d;
-      expect_q <= expect_d;
-      misses_q <= misses_d;
-      guard_valid_q <= guard_valid_d;
-      guard_q <= guard_d;
-      have_prev_q <= have_prev_d;
-      prev_q <= prev_d;
-      pend_valid_q <= pend_valid_d;
-      pend_start_q <= pend_start_d;
-      pend_len_q <= pend_len_d;
-      pend_kind_q <= pend_kind_d;
-      pend_near_q <= pend_near_d;
-      pend_eligible_q <= pend_eligible_d;
-      last_valid_q <= last_valid_d;
-      last_q <= last_d;
-      record_valid_q <= record_valid_d;
-      record_q <= record_d;
-      sync_q <= sync_d;
-      found_q <= found_d;
-      inserted_q <= inserted_d;
-      lost_q <= lost_d;
-      slip_q <= slip_d;
-      req_state_q <= req_state_d;
-      boundary_q <= boundary_d;
+      state_q <= state_d;
     end
   end
 
-  assign record_valid_o = record_valid_q;
-  assign record_o = record_q;
-  assign sync_o = sync_q;
-  assign frame_locked_o = framed_q;
-  assign frame_confirmed_o = framed_q && confirmed_q;
-  assign sync_found_o = found_q;
-  assign sync_inserted_o = inserted_q;
-  assign frame_lost_o = lost_q;
-  assign slip_o = slip_q;
+  assign record_valid_o = state_q.record_valid;
+  assign record_o = state_q.record;
+  assign sync_o = state_q.sync;
+  assign frame_locked_o = state_q.framed;
+  assign frame_confirmed_o = state_q.framed && state_q.confirmed;
+  assign sync_found_o = state_q.found;
+  assign sync_inserted_o = state_q.inserted;
+  assign frame_lost_o = state_q.lost;
+  assign slip_o = state_q.slip;
 
-  assign switch_req_o.valid = (req_state_q == REQ_REQUEST);
-  assign switch_req_o.index = boundary_q;
+  assign switch_req_o.valid = (state_q.req_state == REQ_REQUEST);
+  assign switch_req_o.index = state_q.boundary;
   assign switch_req_o.mode = pending_mode_i;
 
   // Request handshake and pulses
@@ -493,28 +444,33 @@ module sw_framer_ctrl
       RequestHeldUntilAck_A,
       switch_req_o.valid && !switch_ack_i && armed_i && !flush_i |=> switch_req_o.valid && $stable
       (switch_req_o.index))
-  `SW_ASSERT(OnePacketEventPerWord_A, $onehot0({found_q && !slip_q, inserted_q, lost_q, slip_q}))
-  `SW_ASSERT(RecordWithBoundaryEvent_A, record_valid_q == (found_q || inserted_q || lost_q))
-  `SW_ASSERT(FillOnlyOnSlip_A, !record_valid_q || record_q.fill == '0 || record_q.slip)
+  `SW_ASSERT(OnePacketEventPerWord_A, $onehot0({state_q.found && !state_q.slip, state_q.inserted,
+                                                state_q.lost, state_q.slip}))
+  `SW_ASSERT(RecordWithBoundaryEvent_A,
+             state_q.record_valid == (state_q.found || state_q.inserted || state_q.lost))
+  `SW_ASSERT(FillOnlyOnSlip_A,
+             !state_q.record_valid || state_q.record.fill == '0 || state_q.record.slip)
   `SW_ASSERT_KNOWN(RequestKnown_A, switch_req_o.valid)
 
   // Framing starts only on a resolved match without a neighbour
   `SW_ASSERT(
       FrameStartResolved_A,
-      found_d && !framed_q |-> resolve && !pend_near_q && !first_near && pend_kind_q == PEND_FRAME)
+      found_d && !state_q.framed |-> resolve && !state_q.pend_near && !first_near && state_q.pend_kind == PEND_FRAME)
   `SW_ASSERT(NoBoundaryInHoldButInsert_A,
-             word_i.valid && holding && framed_q |-> !found_d && !lost_d && !slip_d)
-  `SW_ASSERT(HoldKeepsMisses_A, word_i.valid && holding && framed_q |-> misses_d == misses_q)
+             word_i.valid && holding && state_q.framed |-> !found_d && !lost_d && !slip_d)
+  `SW_ASSERT(HoldKeepsMisses_A,
+             word_i.valid && holding && state_q.framed |-> misses_d == state_q.misses)
   // Confirmation and frame errors
   `SW_ASSERT(
       ConfirmOnlyOnSync_A,
-      !confirmed_q && confirmed_d |-> word_i.valid && tracking && framed_q && candidate != '0 && offset[lowest_candidate] == 0)
-  `SW_ASSERT(ConfirmedOnlyFramed_A, confirmed_q |-> framed_q)
-  `SW_ASSERT(RecordConfirmFollowsState_A,
-             record_valid_q |-> record_q.confirmed == (framed_q && confirmed_q))
+      !state_q.confirmed && confirmed_d |-> word_i.valid && tracking && state_q.framed && candidate != '0 && offset[lowest_candidate] == 0)
+  `SW_ASSERT(ConfirmedOnlyFramed_A, state_q.confirmed |-> state_q.framed)
+  `SW_ASSERT(
+      RecordConfirmFollowsState_A,
+      state_q.record_valid |-> state_q.record.confirmed == (state_q.framed && state_q.confirmed))
   `SW_ASSERT(
       ErrorByRecordTable_A,
       record_valid_d |-> record_d.error == (record_d.slip || lost_d || (inserted_d && tracking)))
-  `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && framed_q))
+  `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && state_q.framed))
 
 endmodule

@@ -108,6 +108,73 @@ package sw_framer_pkg;
     logic              error;
   } mark_word_t;
 
+  // States of the frame-boundary switch request
+  typedef enum logic [2:0] {
+    REQ_IDLE,
+    REQ_PREDICT,
+    REQ_REQUEST,
+    REQ_WAIT_TAG,
+    REQ_WAIT_DISARM
+  } req_state_e;
+
+  // Registered state of the framing control
+  typedef struct packed {
+    logic              framed;
+    logic              confirmed;
+    bit_index_t        expected;
+    logic [MISS_W-1:0] misses;
+    logic              guard_valid;
+    bit_index_t        guard;
+    logic              have_prev;
+    bit_index_t        prev;
+    logic              pend_valid;
+    bit_index_t        pend_start;
+    logic [LEN_W-1:0]  pend_len;
+    pend_kind_e        pend_kind;
+    logic              pend_near;
+    logic              pend_eligible;
+    logic              last_valid;
+    bit_index_t        last;
+    logic              record_valid;
+    boundary_t         record;
+    sync_event_t       sync;
+    logic              found;
+    logic              inserted;
+    logic              lost;
+    logic              slip;
+    req_state_e        req_state;
+    bit_index_t        boundary;
+  } ctrl_state_t;
+
+  // Framing control after a reset or a flush
+  localparam ctrl_state_t CTRL_STATE_RESET = '{
+      framed: 1'b0,
+      confirmed: 1'b0,
+      expected: '0,
+      misses: '0,
+      guard_valid: 1'b0,
+      guard: '0,
+      have_prev: 1'b0,
+      prev: '0,
+      pend_valid: 1'b0,
+      pend_start: '0,
+      pend_len: '0,
+      pend_kind: PEND_NONE,
+      pend_near: 1'b0,
+      pend_eligible: 1'b0,
+      last_valid: 1'b0,
+      last: '0,
+      record_valid: 1'b0,
+      record: '0,
+      sync: '0,
+      found: 1'b0,
+      inserted: 1'b0,
+      lost: 1'b0,
+      slip: 1'b0,
+      req_state: REQ_IDLE,
+      boundary: '0
+  };
+
   /* verilator lint_off UNUSEDSIGNAL */  // each function picks its own subset of the fields
   function automatic sync_cfg_t sync_fields(framer_cfg_t cfg);
     sync_cfg_t fields;
