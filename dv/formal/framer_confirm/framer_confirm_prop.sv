@@ -14,7 +14,6 @@ module framer_confirm_prop
     input frame_cfg_t             frame_i
 );
 
-  corr_word_t word;
   switch_req_t switch_req;
   logic record_valid;
   boundary_t record;
@@ -26,20 +25,7 @@ module framer_confirm_prop
   logic lost;
   logic slip;
 
-  // Correlator words with consecutive indices, the run detector off
-  bit_index_t index_q;
-
-  always_comb begin
-    word = '0;
-    word.valid = valid_i;
-    word.index = index_q;
-    word.kind = kind_i;
-    word.match = valid_i ? match_i : '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      word.length[lane] = length_i;
-      word.start[lane] = index_q + INDEX_W'(lane) + INDEX_W'(1) - INDEX_W'(length_i);
-    end
-  end
+  `include "framer_words.svh"
 
   sw_framer_ctrl u_ctrl (
       .clk_i            (clk_i),
@@ -65,22 +51,11 @@ module framer_confirm_prop
       .slip_o           (slip)
   );
 
-  // Start in reset, keep the sync length constant
-  logic first_q = 1'b1;
-  logic [LEN_W-1:0] length_q;
-
-  always_ff @(posedge clk_i) begin
-    first_q  <= 1'b0;
-    length_q <= length_i;
-  end
-
+  // Defined word kinds, short frames and a narrow window
   always_comb begin
-    if (first_q) assume (!rst_ni);
     assume (kind_i != word_kind_e'(2'd3));
-    assume (length_i >= LEN_W'(4) && length_i <= LEN_W'(8));
     assume (frame_i.frame_len >= 16'd24 && frame_i.frame_len <= 16'd40);
     assume (frame_i.window <= 8'd4);
-    if (!first_q) assume (length_i == length_q);
   end
 
   // State before the word that made this clock's record
@@ -91,13 +66,11 @@ module framer_confirm_prop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q <= '0;
       framed_q <= 1'b0;
       confirmed_q <= 1'b0;
       flush_q <= 1'b0;
       tracking_q <= 1'b0;
     end else begin
-      index_q <= flush_i ? '0 : (valid_i ? index_q + INDEX_W'(LANES) : index_q);
       framed_q <= framed;
       confirmed_q <= confirmed;
       flush_q <= flush_i;

@@ -19,7 +19,6 @@ module framer_neighbour_prop
     input bit_index_t           probe_i
 );
 
-  corr_word_t word;
   switch_req_t switch_req;
   logic record_valid;
   boundary_t record;
@@ -30,20 +29,7 @@ module framer_neighbour_prop
   logic lost;
   logic slip;
 
-  // Correlator words with consecutive indices, the run detector off
-  bit_index_t index_q;
-
-  always_comb begin
-    word = '0;
-    word.valid = valid_i;
-    word.index = index_q;
-    word.kind = kind_i;
-    word.match = valid_i ? match_i : '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      word.length[lane] = length_i;
-      word.start[lane] = index_q + INDEX_W'(lane) + INDEX_W'(1) - INDEX_W'(length_i);
-    end
-  end
+  `include "framer_words.svh"
 
   sw_framer_ctrl u_ctrl (
       .clk_i          (clk_i),
@@ -68,22 +54,16 @@ module framer_neighbour_prop
       .slip_o         (slip)
   );
 
-  // Start in reset, keep the sync length and the probe constant
-  logic first_q = 1'b1;
-  logic [LEN_W-1:0] length_q;
+  // Long frames and a constant probe
   bit_index_t probe_q;
 
   always_ff @(posedge clk_i) begin
-    first_q  <= 1'b0;
-    length_q <= length_i;
-    probe_q  <= probe_i;
+    probe_q <= probe_i;
   end
 
   always_comb begin
-    if (first_q) assume (!rst_ni);
-    assume (length_i >= LEN_W'(4) && length_i <= LEN_W'(8));
     assume (frame_i.frame_len >= 16'd64);
-    if (!first_q) assume (length_i == length_q && probe_i == probe_q);
+    if (!first_q) assume (probe_i == probe_q);
   end
 
   // Every match within the sync length of the probe, seen since the last flush
@@ -104,15 +84,12 @@ module framer_neighbour_prop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q <= '0;
       near_seen_q <= 1'b0;
       framed_q <= 1'b0;
     end else if (flush_i) begin
-      index_q <= '0;
       near_seen_q <= 1'b0;
       framed_q <= 1'b0;
     end else begin
-      if (valid_i) index_q <= index_q + INDEX_W'(LANES);
       near_seen_q <= near_seen_q || (valid_i && near_now);
       framed_q <= framed;
     end

@@ -13,6 +13,7 @@ prep -top vit_reinit_prop
 # Paths are relative to this directory, where the proof runs
 [files]
 ../../../rtl/include/sw_assert.svh
+../common/reinit_start.svh
 ../../../rtl/pkg/sw_pkg.sv
 ../../../rtl/viterbi/sw_vit_reinit.sv
 vit_reinit_prop.sv
