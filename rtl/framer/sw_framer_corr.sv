@@ -70,11 +70,21 @@ module sw_framer_corr
   logic [LANES-1:0][5:0] filled;
   logic [HIST_W+LANES-1:0] recent;
 
-  trans_word_t stage_q;
-  logic [LANES-1:0][31:0] diff_q;
-  logic [LANES-1:0] off_q;
-  logic [LANES-1:0][3:0] tolerance_q;
-  bit_index_t [LANES-1:0] start_q;
+  // First pipeline stage
+  typedef struct packed {
+    trans_word_t                 word;
+    logic [LANES-1:0][31:0]      diff;
+    logic [LANES-1:0]            off;
+    logic [LANES-1:0][3:0]       tolerance;
+    bit_index_t [LANES-1:0]      start;
+    lane_mask_t                  run_on;
+    lane_mask_t                  run_hit;
+    bit_index_t [LANES-1:0]      run_from;
+    logic [LANES-1:0][LEN_W-1:0] length;
+  } stage_t;
+
+  stage_t stage_q;
+  stage_t stage_d;
 
   corr_word_t out_q;
   lane_mask_t match;
@@ -86,10 +96,6 @@ module sw_framer_corr
   logic [RUN_W-1:0] run_prev_next;
   lane_mask_t run_hit;
   bit_index_t [LANES-1:0] run_from;
-  lane_mask_t run_on_q;
-  lane_mask_t run_hit_q;
-  bit_index_t [LANES-1:0] run_from_q;
-  logic [LANES-1:0][LEN_W-1:0] length_q;
 
   assign copy_aligned = align(copy_i);
   assign pending_aligned = align(pending_i);
@@ -167,48 +173,36 @@ module sw_framer_corr
   end
 
   // Stage 1: masked difference
+  always_comb begin
+    stage_d.word = word_i;
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_d.diff[lane] = (recent[lane+1+:32] ^ lane_cfg[lane].pattern) & lane_cfg[lane].care;
+      stage_d.off[lane] = (lane_cfg[lane].length == 6'd0) || (filled[lane] < lane_cfg[lane].length);
+      stage_d.tolerance[lane] = lane_cfg[lane].tolerance;
+      stage_d.start[lane] = word_i.index + INDEX_W'(lane) + INDEX_W'(1) -
+          INDEX_W'(lane_cfg[lane].length);
+      stage_d.run_on[lane] = (lane_cfg[lane].run_a != '0);
+      stage_d.run_hit[lane] = word_i.valid && run_hit[lane];
+      stage_d.run_from[lane] = run_from[lane];
+      stage_d.length[lane] = lane_cfg[lane].length;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
-      diff_q <= '0;
-      off_q <= '0;
-      tolerance_q <= '0;
-      start_q <= '0;
-      run_on_q <= '0;
-      run_hit_q <= '0;
-      run_from_q <= '0;
-      length_q <= '0;
     end else if (flush_i) begin
       stage_q <= '0;
-      diff_q <= '0;
-      off_q <= '0;
-      tolerance_q <= '0;
-      start_q <= '0;
-      run_on_q <= '0;
-      run_hit_q <= '0;
-      run_from_q <= '0;
-      length_q <= '0;
     end else begin
-      stage_q <= word_i;
-      for (int lane = 0; lane < LANES; lane++) begin
-        diff_q[lane] <= (recent[lane+1+:32] ^ lane_cfg[lane].pattern) & lane_cfg[lane].care;
-        off_q[lane] <= (lane_cfg[lane].length == 6'd0) || (filled[lane] < lane_cfg[lane].length);
-        tolerance_q[lane] <= lane_cfg[lane].tolerance;
-        start_q[lane] <= word_i.index + INDEX_W'(lane) + INDEX_W'(1)
-                         - INDEX_W'(lane_cfg[lane].length);
-        run_on_q[lane] <= (lane_cfg[lane].run_a != '0);
-        run_hit_q[lane] <= word_i.valid && run_hit[lane];
-        run_from_q[lane] <= run_from[lane];
-        length_q[lane] <= lane_cfg[lane].length;
-      end
+      stage_q <= stage_d;
     end
   end
 
   // Stage 2: distance and compare
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      match[lane] = !off_q[lane] &&
-          (DIST_W'($countones(diff_q[lane])) <= DIST_W'(tolerance_q[lane]));
+      match[lane] = !stage_q.off[lane] &&
+          (DIST_W'($countones(stage_q.diff[lane])) <= DIST_W'(stage_q.tolerance[lane]));
     end
   end
 
@@ -218,18 +212,18 @@ module sw_framer_corr
     end else if (flush_i) begin
       out_q <= '0;
     end else begin
-      out_q.valid <= stage_q.valid;
-      out_q.index <= stage_q.index;
-      out_q.trans <= stage_q.trans;
-      out_q.erase <= stage_q.erase;
-      out_q.tag   <= stage_q.tag;
-      out_q.kind  <= stage_q.kind;
-      out_q.match <= stage_q.valid ? match : '0;
-      out_q.start <= start_q;
-      out_q.length <= length_q;
-      out_q.run_on <= run_on_q;
-      out_q.run_match <= stage_q.valid ? run_hit_q : '0;
-      out_q.run_start <= run_from_q;
+      out_q.valid <= stage_q.word.valid;
+      out_q.index <= stage_q.word.index;
+      out_q.trans <= stage_q.word.trans;
+      out_q.erase <= stage_q.word.erase;
+      out_q.tag   <= stage_q.word.tag;
+      out_q.kind  <= stage_q.word.kind;
+      out_q.match <= stage_q.word.valid ? match : '0;
+      out_q.start <= stage_q.start;
+      out_q.length <= stage_q.length;
+      out_q.run_on <= stage_q.run_on;
+      out_q.run_match <= stage_q.word.valid ? stage_q.run_hit : '0;
+      out_q.run_start <= stage_q.run_from;
     end
   end
 

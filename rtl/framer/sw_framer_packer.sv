@@ -45,10 +45,50 @@ module sw_framer_packer
     logic              error;
   } close_t;
 
+  // Registers of the queue, the word former and the output
+  typedef struct packed {
+    entry_t [QUEUE_BITS-1:0] entries;
+    logic [QCOUNT_W-1:0] count;
+    logic [WORD_BITS-1:0] word_data;
+    logic [WORD_BITS-1:0] word_erase;
+    logic [WORD_BITS-1:0] word_fill;
+    logic [POS_W-1:0] pos;
+    logic [FILL_W-1:0] fill_left;
+    logic fill_slip;
+    logic fill_error;
+    logic framed;
+    logic found;
+    logic first;
+    logic disc;
+    logic out_valid;
+    out_word_t out_word;
+    logic [AXIS_DATA_W-1:0] out_fill;
+  } packer_state_t;
+
+  localparam packer_state_t PACKER_RESET = '{
+      entries: '0,
+      count: '0,
+      word_data: '0,
+      word_erase: '0,
+      word_fill: '0,
+      pos: '0,
+      fill_left: '0,
+      fill_slip: 1'b0,
+      fill_error: 1'b0,
+      framed: 1'b0,
+      found: 1'b0,
+      first: 1'b1,
+      disc: 1'b0,
+      out_valid: 1'b0,
+      out_word: '0,
+      out_fill: '0
+  };
+
+  packer_state_t state_q;
+  packer_state_t state_d;
+
   // Bit queue, entry 0 oldest
-  entry_t [QUEUE_BITS-1:0] queue_q;
   entry_t [QUEUE_BITS-1:0] queue_d;
-  logic [QCOUNT_W-1:0] count_q;
   logic [QCOUNT_W-1:0] count_d;
 
   // Closing info of packets in the queue
@@ -60,17 +100,16 @@ module sw_framer_packer
   close_t close_head;
 
   // Word under construction
-  logic [WORD_BITS-1:0] word_data_q, built_data;
-  logic [WORD_BITS-1:0] word_erase_q, built_erase;
-  logic [WORD_BITS-1:0] word_fill_q, built_fill;
-  logic [POS_W-1:0] pos_q, pos_d;
-  logic [FILL_W-1:0] fill_left_q, fill_left_d;
-  logic fill_slip_q, fill_slip_d;
-  logic fill_error_q, fill_error_d;
-  logic framed_q, framed_d;
-  logic found_q, found_d;
-  logic first_q, first_d;
-  logic disc_q;
+  logic [WORD_BITS-1:0] built_data;
+  logic [WORD_BITS-1:0] built_erase;
+  logic [WORD_BITS-1:0] built_fill;
+  logic [POS_W-1:0] pos_d;
+  logic [FILL_W-1:0] fill_left_d;
+  logic fill_slip_d;
+  logic fill_error_d;
+  logic framed_d;
+  logic found_d;
+  logic first_d;
 
   // Emitted word
   logic emit;
@@ -79,9 +118,6 @@ module sw_framer_packer
   logic emit_error;
   logic [POS_W-1:0] emit_count;
   out_word_t emit_word;
-  logic out_valid_q;
-  out_word_t out_word_q;
-  logic [AXIS_DATA_W-1:0] out_fill_q;
 
   // Incoming kept bits, packed to the front
   entry_t [LANES-1:0] incoming;
@@ -142,85 +178,86 @@ module sw_framer_packer
     last_stop  = QCOUNT_W'(QUEUE_BITS);
     start_stop = QCOUNT_W'(QUEUE_BITS);
     for (int bit_pos = WORD_BITS - 1; bit_pos >= 0; bit_pos--) begin
-      if (QCOUNT_W'(bit_pos) < count_q && queue_q[bit_pos].last) begin
+      if (QCOUNT_W'(bit_pos) < state_q.count && state_q.entries[bit_pos].last) begin
         last_stop = QCOUNT_W'(bit_pos + 1);
       end
-      if (bit_pos > 0 && QCOUNT_W'(bit_pos) < count_q && queue_q[bit_pos].start) begin
+      if (bit_pos > 0 && QCOUNT_W'(bit_pos) < state_q.count && state_q.entries[bit_pos].start) begin
         start_stop = QCOUNT_W'(bit_pos);
       end
     end
   end
 
-  assign room = POS_W'(WORD_BITS) - pos_q;
-  assign cut  = (fill_left_q == '0) && (count_q != '0) && queue_q[0].start && (pos_q != '0);
+  assign room = POS_W'(WORD_BITS) - state_q.pos;
+  assign cut = (state_q.fill_left == '0) && (state_q.count != '0) && state_q.entries[0].start &&
+      (state_q.pos != '0);
 
   always_comb begin
-    take = count_q;
+    take = state_q.count;
     if (QCOUNT_W'(room) < take) take = QCOUNT_W'(room);
     if (last_stop < take) take = last_stop;
     if (start_stop < take) take = start_stop;
-    if (fill_left_q != '0 || cut) take = '0;
+    if (state_q.fill_left != '0 || cut) take = '0;
   end
 
   assign took_last = (take != '0) && (take == last_stop);
   assign close_pop = took_last;
-  assign fill_now  = (fill_left_q < FILL_W'(room)) ? fill_left_q : FILL_W'(room);
+  assign fill_now  = (state_q.fill_left < FILL_W'(room)) ? state_q.fill_left : FILL_W'(room);
 
   // Head of the queue and the masks placed at the word position
   always_comb begin
     for (int bit_pos = 0; bit_pos < WORD_BITS; bit_pos++) begin
-      head_data[bit_pos]  = queue_q[bit_pos].data;
-      head_erase[bit_pos] = queue_q[bit_pos].erase;
+      head_data[bit_pos]  = state_q.entries[bit_pos].data;
+      head_erase[bit_pos] = state_q.entries[bit_pos].erase;
     end
   end
 
   assign take_mask = ~({WORD_BITS{1'b1}} << take);
-  assign fill_mask = ~({WORD_BITS{1'b1}} << fill_now) << pos_q;
+  assign fill_mask = ~({WORD_BITS{1'b1}} << fill_now) << state_q.pos;
 
   // Word former
   always_comb begin
-    built_data = word_data_q;
-    built_erase = word_erase_q;
-    built_fill = word_fill_q;
-    pos_d = pos_q;
-    fill_left_d = fill_left_q;
-    fill_slip_d = fill_slip_q;
-    fill_error_d = fill_error_q;
-    framed_d = framed_q;
-    found_d = found_q;
-    first_d = first_q;
+    built_data = state_q.word_data;
+    built_erase = state_q.word_erase;
+    built_fill = state_q.word_fill;
+    pos_d = state_q.pos;
+    fill_left_d = state_q.fill_left;
+    fill_slip_d = state_q.fill_slip;
+    fill_error_d = state_q.fill_error;
+    framed_d = state_q.framed;
+    found_d = state_q.found;
+    first_d = state_q.first;
     emit = 1'b0;
     emit_last = 1'b0;
     emit_slip = 1'b0;
     emit_error = 1'b0;
     emit_count = POS_W'(WORD_BITS);
 
-    if (fill_left_q != '0) begin
-      built_erase = word_erase_q | fill_mask;
-      built_fill = word_fill_q | fill_mask;
-      pos_d = pos_q + POS_W'(fill_now);
-      fill_left_d = fill_left_q - fill_now;
+    if (state_q.fill_left != '0) begin
+      built_erase = state_q.word_erase | fill_mask;
+      built_fill = state_q.word_fill | fill_mask;
+      pos_d = state_q.pos + POS_W'(fill_now);
+      fill_left_d = state_q.fill_left - fill_now;
       emit = 1'b1;
       if (fill_left_d == '0) begin
         emit_last  = 1'b1;
-        emit_slip  = fill_slip_q;
-        emit_error = fill_error_q;
+        emit_slip  = state_q.fill_slip;
+        emit_error = state_q.fill_error;
         emit_count = pos_d;
       end
     end else if (cut) begin
       // A packet that lost its last mark closes where the next one starts
       emit = 1'b1;
       emit_last = 1'b1;
-      emit_count = pos_q;
+      emit_count = state_q.pos;
     end else begin
-      if (take != '0 && queue_q[0].start) begin
-        framed_d = queue_q[0].framed;
-        found_d  = queue_q[0].found;
+      if (take != '0 && state_q.entries[0].start) begin
+        framed_d = state_q.entries[0].framed;
+        found_d  = state_q.entries[0].found;
         first_d  = 1'b1;
       end
-      built_data = word_data_q | ((head_data & take_mask) << pos_q);
-      built_erase = word_erase_q | ((head_erase & take_mask) << pos_q);
-      pos_d = pos_q + POS_W'(take);
+      built_data = state_q.word_data | ((head_data & take_mask) << state_q.pos);
+      built_erase = state_q.word_erase | ((head_erase & take_mask) << state_q.pos);
+      pos_d = state_q.pos + POS_W'(take);
       if (took_last && close_head.fill == '0) begin
         emit = 1'b1;
         emit_last = 1'b1;
@@ -247,83 +284,60 @@ module sw_framer_packer
     emit_word.user.sync_found = framed_d && first_d && found_d;
     emit_word.user.slip = emit_slip;
     emit_word.user.frame_error = emit_error;
-    emit_word.user.discontinuity = disc_q;
+    emit_word.user.discontinuity = state_q.disc;
     emit_word.user.count = COUNT_W'(emit_count);
     emit_word.last = emit_last;
   end
 
   // Queue update: take from the front, append behind what is left. Entries at and above
-  // count_q are always zero, so the new bits can be ORed in.
+  // state_q.count are always zero, so the new bits can be ORed in.
   always_comb begin
     incoming_vector = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       incoming_vector[lane] = incoming[lane];
     end
-    shifted = queue_q >> ENTRY_W'({take, 2'b00} + {take, 1'b0});
-    count_d = count_q - take;
+    shifted = state_q.entries >> ENTRY_W'({take, 2'b00} + {take, 1'b0});
+    count_d = state_q.count - take;
     queue_d = shifted | (incoming_vector << ENTRY_W'({count_d, 2'b00} + {count_d, 1'b0}));
     count_d = count_d + QCOUNT_W'(incoming_count);
   end
 
+  // Next state
+  assign state_d = '{
+          entries: queue_d,
+          count: count_d,
+          word_data: emit ? '0 : built_data,
+          word_erase: emit ? '0 : built_erase,
+          word_fill: emit ? '0 : built_fill,
+          pos: emit ? '0 : pos_d,
+          fill_left: fill_left_d,
+          fill_slip: fill_slip_d,
+          fill_error: fill_error_d,
+          framed: framed_d,
+          found: found_d,
+          first: emit ? 1'b0 : first_d,
+          disc: emit ? 1'b0 : state_q.disc,
+          out_valid: emit,
+          out_word: emit ? emit_word : '0,
+          out_fill: emit ? AXIS_DATA_W'(built_fill) : '0
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_q <= '0;
-      count_q <= '0;
-      word_data_q <= '0;
-      word_erase_q <= '0;
-      word_fill_q <= '0;
-      pos_q <= '0;
-      fill_left_q <= '0;
-      fill_slip_q <= 1'b0;
-      fill_error_q <= 1'b0;
-      framed_q <= 1'b0;
-      found_q <= 1'b0;
-      first_q <= 1'b1;
-      disc_q <= 1'b0;
-      out_valid_q <= 1'b0;
-      out_word_q <= '0;
-      out_fill_q <= '0;
+      state_q <= PACKER_RESET;
     end else if (flush_i) begin
-      queue_q <= '0;
-      count_q <= '0;
-      word_data_q <= '0;
-      word_erase_q <= '0;
-      word_fill_q <= '0;
-      pos_q <= '0;
-      fill_left_q <= '0;
-      fill_slip_q <= 1'b0;
-      fill_error_q <= 1'b0;
-      framed_q <= 1'b0;
-      found_q <= 1'b0;
-      first_q <= 1'b1;
-      disc_q <= 1'b1;
-      out_valid_q <= 1'b0;
-      out_word_q <= '0;
-      out_fill_q <= '0;
+      // Only a flush marks the next word as a discontinuity, a reset does not
+      state_q <= PACKER_RESET;
+      state_q.disc <= 1'b1;
     end else begin
-      queue_q <= queue_d;
-      count_q <= count_d;
-      word_data_q <= emit ? '0 : built_data;
-      word_erase_q <= emit ? '0 : built_erase;
-      word_fill_q <= emit ? '0 : built_fill;
-      pos_q <= emit ? '0 : pos_d;
-      fill_left_q <= fill_left_d;
-      fill_slip_q <= fill_slip_d;
-      fill_error_q <= fill_error_d;
-      framed_q <= framed_d;
-      found_q <= found_d;
-      first_q <= emit ? 1'b0 : first_d;
-      disc_q <= emit ? 1'b0 : disc_q;
-      out_valid_q <= emit;
-      out_word_q <= emit ? emit_word : '0;
-      out_fill_q <= emit ? AXIS_DATA_W'(built_fill) : '0;
+      state_q <= state_d;
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_word_o = out_word_q;
-  assign out_fill_o = out_fill_q;
-  assign held_o = 8'(count_q) + 8'(pos_q) - 8'($countones(word_fill_q));
+  assign out_valid_o = state_q.out_valid;
+  assign out_word_o = state_q.out_word;
+  assign out_fill_o = state_q.out_fill;
+  assign held_o = 8'(state_q.count) + 8'(state_q.pos) - 8'($countones(state_q.word_fill));
 
 `ifndef SYNTHESIS
   // Kept bits in against real bits out, with what is still held
@@ -347,17 +361,17 @@ module sw_framer_packer
   end
 
   `SW_ASSERT(BitsConserved_A,
-             kept_total_q == real_out_q + 32'(count_q) + 32'(pos_q) - 32'($countones(word_fill_q)))
+             kept_total_q == real_out_q + 32'(state_q.count) + 32'(state_q.pos) - 32'($countones
+             (state_q.word_fill)))
 `endif
 
   // Queue and close bounds
   // Fill bits leave erased
   `SW_ASSERT(FillErased_A, !out_valid_o || (out_word_o.user.erase & out_fill_o) == out_fill_o)
 
-  `SW_ASSERT(QueueTailClear_A, (queue_q >> ($bits(entry_t) * 32'(count_q))) == '0)
-  `SW_ASSERT(QueueNoOverflow_A, 32'(count_q) - 32'(take) + 32'(incoming_count) <= QUEUE_BITS)
-  `SW_ASSERT(CloseNoOverflow_A,
-             !(close_push && !close_pop && close_used == (CPTR_W + 1)'(CLOSES)))
+  `SW_ASSERT(QueueTailClear_A, (state_q.entries >> ($bits(entry_t) * 32'(state_q.count))) == '0)
+  `SW_ASSERT(QueueNoOverflow_A, 32'(state_q.count) - 32'(take) + 32'(incoming_count) <= QUEUE_BITS)
+  `SW_ASSERT(CloseNoOverflow_A, !(close_push && !close_pop && close_used == (CPTR_W + 1)'(CLOSES)))
   `SW_ASSERT(CloseBeforeUse_A, !took_last || close_valid)
   `SW_ASSERT(WordNeverOverfills_A, emit || pos_d < POS_W'(WORD_BITS))
   `SW_ASSERT(
