@@ -53,24 +53,46 @@ module sw_tl_filter
     return delta_t'(value);
   endfunction
 
-  freq_t integ_q, integ_d;
-  logic signed [KICK_W-1:0] kick_q, kick_d;
-  logic strobe_q;
+  // Loop filter and detector registers, cleared together
+  typedef struct packed {
+    freq_t integ;
+    logic signed [KICK_W-1:0] kick;
+    logic strobe;
+    logic signed [FD1_ACC_W-1:0] fd1_acc;
+    logic [7:0] fd1_count;
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] snap;
+    logic primed;
+    logic stage1;
+    logic stage2;
+    logic stage3;
+    logic signed [FD2_DS_W-1:0] fd2_ds;
+    logic signed [DIST_W-1:0] fd2_de;
+    logic signed [FD2_DS_W+INDEX_W:0] fd2_pa;
+    logic signed [DIST_W+INDEX_W:0] fd2_pc;
+    freq_t fd2_target;
+  } filter_state_t;
 
-  logic signed [FD1_ACC_W-1:0] fd1_acc_q, fd1_acc_d;
-  logic [7:0] fd1_count_q, fd1_count_d;
+  filter_state_t state_q;
+  filter_state_t state_d;
 
-  logic [SUM_W-1:0] sum_q, sum_d;
-  logic [SUM_W-1:0] snap_q, snap_d;
-  logic primed_q, primed_d;
-  logic stage1_q, stage1_d;
-  logic stage2_q, stage2_d;
-  logic stage3_q, stage3_d;
-  logic signed [FD2_DS_W-1:0] fd2_ds_q, fd2_ds_d;
-  logic signed [DIST_W-1:0] fd2_de_q, fd2_de_d;
-  logic signed [FD2_DS_W+INDEX_W:0] fd2_pa_q, fd2_pa_d;
-  logic signed [DIST_W+INDEX_W:0] fd2_pc_q, fd2_pc_d;
-  freq_t fd2_target_q, fd2_target_d;
+  freq_t integ_d;
+  logic signed [KICK_W-1:0] kick_d;
+
+  logic signed [FD1_ACC_W-1:0] fd1_acc_d;
+  logic [7:0] fd1_count_d;
+
+  logic [SUM_W-1:0] sum_d;
+  logic [SUM_W-1:0] snap_d;
+  logic primed_d;
+  logic stage1_d;
+  logic stage2_d;
+  logic stage3_d;
+  logic signed [FD2_DS_W-1:0] fd2_ds_d;
+  logic signed [DIST_W-1:0] fd2_de_d;
+  logic signed [FD2_DS_W+INDEX_W:0] fd2_pa_d;
+  logic signed [DIST_W+INDEX_W:0] fd2_pc_d;
+  freq_t fd2_target_d;
 
   freq_t copy_q[DEFECT_DETECT_WORDS];
   freq_t hold_copy;
@@ -105,25 +127,26 @@ module sw_tl_filter
     logic signed [FD1_ACC_W-1:0] evidence;
     evidence = $signed(FD1_ACC_W'(meas_i.short_runs)) + $signed(FD1_ACC_W'(meas_i.slow_slips)) -
         $signed(FD1_ACC_W'(meas_i.long_runs)) - $signed(FD1_ACC_W'(meas_i.fast_slips));
-    fd1_sum = fd1_acc_q + evidence;
-    fd1_end = (state_i == LOCK_FREQ_ACQ) && (9'(fd1_count_q) + 9'd1 >= 9'(work_i.tl.fd1_window));
+    fd1_sum = state_q.fd1_acc + evidence;
+    fd1_end = (state_i == LOCK_FREQ_ACQ) &&
+        (9'(state_q.fd1_count) + 9'd1 >= 9'(work_i.tl.fd1_window));
     delta_f = fd1_end ? clamp_delta(WIDE_W'(fd1_sum) <<< work_i.tl.fd1_shift) : '0;
   end
 
   // Integrator update
   always_comb begin
     logic signed [DELTA_W:0] step;
-    integ_pi = clamp_freq(TARGET_W'(integ_q) + TARGET_W'(delta_i) + TARGET_W'(delta_f));
-    step = (DELTA_W + 1)'(fd2_target_q) - (DELTA_W + 1)'(integ_q);
-    integ_fd2 = clamp_freq(TARGET_W'(integ_q) + TARGET_W'(step >>> work_i.tl.fd2_shift));
+    integ_pi = clamp_freq(TARGET_W'(state_q.integ) + TARGET_W'(delta_i) + TARGET_W'(delta_f));
+    step = (DELTA_W + 1)'(state_q.fd2_target) - (DELTA_W + 1)'(state_q.integ);
+    integ_fd2 = clamp_freq(TARGET_W'(state_q.integ) + TARGET_W'(step >>> work_i.tl.fd2_shift));
   end
 
   // Stage 2 launch
   always_comb begin
-    sum_diff = $signed(sum_q - snap_q);
+    sum_diff = $signed(state_q.sum - state_q.snap);
     distance_error = $signed({1'b0, meas_i.sync_distance}) - $signed({1'b0, work_i.frame_len});
     distance_mag = distance_error[DIST_W-1] ? DIST_W'(-distance_error) : DIST_W'(distance_error);
-    launch = word && meas_i.sync_found && acquiring && !held_i && primed_q &&
+    launch = word && meas_i.sync_found && acquiring && !held_i && state_q.primed &&
         !meas_i.sync_first && distance_mag <= DIST_W'(work_i.tl.fd2_range);
   end
 
@@ -132,28 +155,28 @@ module sw_tl_filter
     logic signed [FD2_DS_W+INDEX_W:0] pa_shifted;
     logic signed [DIST_W+INDEX_W:0] pc_shifted;
 
-    integ_d = integ_q;
+    integ_d = state_q.integ;
     kick_d = '0;
-    fd1_acc_d = fd1_acc_q;
-    fd1_count_d = fd1_count_q;
-    sum_d = sum_q;
-    snap_d = snap_q;
-    primed_d = primed_q;
-    stage1_d = stage1_q;
-    stage2_d = stage2_q;
-    stage3_d = stage3_q;
-    fd2_ds_d = fd2_ds_q;
-    fd2_de_d = fd2_de_q;
-    fd2_pa_d = fd2_pa_q;
-    fd2_pc_d = fd2_pc_q;
-    fd2_target_d = fd2_target_q;
+    fd1_acc_d = state_q.fd1_acc;
+    fd1_count_d = state_q.fd1_count;
+    sum_d = state_q.sum;
+    snap_d = state_q.snap;
+    primed_d = state_q.primed;
+    stage1_d = state_q.stage1;
+    stage2_d = state_q.stage2;
+    stage3_d = state_q.stage3;
+    fd2_ds_d = state_q.fd2_ds;
+    fd2_de_d = state_q.fd2_de;
+    fd2_pa_d = state_q.fd2_pa;
+    fd2_pc_d = state_q.fd2_pc;
+    fd2_target_d = state_q.fd2_target;
 
     ds_shifted = sum_diff >>> FD2_DS_SHIFT;
-    pa_shifted = fd2_pa_q >>> FD2_AVG_SHIFT;
-    pc_shifted = fd2_pc_q >>> 1;
+    pa_shifted = state_q.fd2_pa >>> FD2_AVG_SHIFT;
+    pc_shifted = state_q.fd2_pc >>> 1;
 
     if (word) begin
-      sum_d = sum_q + SUM_W'(integ_q);
+      sum_d = state_q.sum + SUM_W'(state_q.integ);
 
       // Loop filter
       if (hold_entry_i) begin
@@ -169,17 +192,17 @@ module sw_tl_filter
         fd1_count_d = '0;
       end else begin
         fd1_acc_d   = fd1_sum;
-        fd1_count_d = fd1_count_q + 8'd1;
+        fd1_count_d = state_q.fd1_count + 8'd1;
       end
 
       // Stage 2 pipeline
       if (meas_i.sync_found) begin
-        snap_d   = sum_q;
+        snap_d   = state_q.sum;
         primed_d = 1'b1;
       end
       stage1_d = launch;
-      stage2_d = stage1_q;
-      stage3_d = stage2_q;
+      stage2_d = state_q.stage1;
+      stage3_d = state_q.stage2;
       if (launch) begin
         if (ds_shifted > SUM_W'(2 ** (FD2_DS_W - 1) - 1)) begin
           fd2_ds_d = FD2_DS_W'(2 ** (FD2_DS_W - 1) - 1);
@@ -190,11 +213,11 @@ module sw_tl_filter
         end
         fd2_de_d = distance_error;
       end
-      if (stage1_q) begin
-        fd2_pa_d = fd2_ds_q * $signed({1'b0, work_i.tl.frame_recip});
-        fd2_pc_d = fd2_de_q * $signed({1'b0, work_i.tl.frame_recip});
+      if (state_q.stage1) begin
+        fd2_pa_d = state_q.fd2_ds * $signed({1'b0, work_i.tl.frame_recip});
+        fd2_pc_d = state_q.fd2_de * $signed({1'b0, work_i.tl.frame_recip});
       end
-      if (stage2_q) begin
+      if (state_q.stage2) begin
         fd2_target_d = clamp_freq(TARGET_W'(pa_shifted) - TARGET_W'(pc_shifted));
       end
     end
@@ -215,58 +238,32 @@ module sw_tl_filter
     end
   end
 
+  assign state_d = '{
+          integ: integ_d,
+          kick: kick_d,
+          strobe: word,
+          fd1_acc: fd1_acc_d,
+          fd1_count: fd1_count_d,
+          sum: sum_d,
+          snap: snap_d,
+          primed: primed_d,
+          stage1: stage1_d,
+          stage2: stage2_d,
+          stage3: stage3_d,
+          fd2_ds: fd2_ds_d,
+          fd2_de: fd2_de_d,
+          fd2_pa: fd2_pa_d,
+          fd2_pc: fd2_pc_d,
+          fd2_target: fd2_target_d
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_q <= '0;
-      kick_q <= '0;
-      strobe_q <= 1'b0;
-      fd1_acc_q <= '0;
-      fd1_count_q <= '0;
-      sum_q <= '0;
-      snap_q <= '0;
-      primed_q <= 1'b0;
-      stage1_q <= 1'b0;
-      stage2_q <= 1'b0;
-      stage3_q <= 1'b0;
-      fd2_ds_q <= '0;
-      fd2_de_q <= '0;
-      fd2_pa_q <= '0;
-      fd2_pc_q <= '0;
-      fd2_target_q <= '0;
+      state_q <= '0;
     end else if (clear_i) begin
-      integ_q <= '0;
-      kick_q <= '0;
-      strobe_q <= 1'b0;
-      fd1_acc_q <= '0;
-      fd1_count_q <= '0;
-      sum_q <= '0;
-      snap_q <= '0;
-      primed_q <= 1'b0;
-      stage1_q <= 1'b0;
-      stage2_q <= 1'b0;
-      stage3_q <= 1'b0;
-      fd2_ds_q <= '0;
-      fd2_de_q <= '0;
-      fd2_pa_q <= '0;
-      fd2_pc_q <= '0;
-      fd2_target_q <= '0;
+      state_q <= '0;
     end else begin
-      integ_q <= integ_d;
-      kick_q <= kick_d;
-      strobe_q <= word;
-      fd1_acc_q <= fd1_acc_d;
-      fd1_count_q <= fd1_count_d;
-      sum_q <= sum_d;
-      snap_q <= snap_d;
-      primed_q <= primed_d;
-      stage1_q <= stage1_d;
-      stage2_q <= stage2_d;
-      stage3_q <= stage3_d;
-      fd2_ds_q <= fd2_ds_d;
-      fd2_de_q <= fd2_de_d;
-      fd2_pa_q <= fd2_pa_d;
-      fd2_pc_q <= fd2_pc_d;
-      fd2_target_q <= fd2_target_d;
+      state_q <= state_d;
     end
   end
 
@@ -285,26 +282,27 @@ module sw_tl_filter
   assign hold_copy = copy_q[DEFECT_DETECT_WORDS-1];
 
   // Stage-2 result replaces the PI update of this word
-  assign fd2_apply_o = word && !held_i && stage3_q && acquiring;
+  assign fd2_apply_o = word && !held_i && state_q.stage3 && acquiring;
   assign fd2_launch_o = launch;
 
   always_comb begin
-    nco_ctrl_o.freq_valid = strobe_q;
-    nco_ctrl_o.freq = integ_q;
-    nco_ctrl_o.kick_valid = strobe_q;
-    nco_ctrl_o.kick = kick_q;
+    nco_ctrl_o.freq_valid = state_q.strobe;
+    nco_ctrl_o.freq = state_q.integ;
+    nco_ctrl_o.kick_valid = state_q.strobe;
+    nco_ctrl_o.kick = state_q.kick;
   end
 
-  `SW_ASSERT_KNOWN(IntegKnown_A, integ_q)
-  `SW_ASSERT(KickOnlyWithStrobe_A, strobe_q || kick_q == '0)
-  `SW_ASSERT(NoKickWhenHeld_A, (word && held_i) |=> kick_q == '0)
+  `SW_ASSERT_KNOWN(IntegKnown_A, state_q.integ)
+  `SW_ASSERT(KickOnlyWithStrobe_A, state_q.strobe || state_q.kick == '0)
+  `SW_ASSERT(NoKickWhenHeld_A, (word && held_i) |=> state_q.kick == '0)
   `SW_ASSERT(HoldEntryRestoresCopy_A,
              word && hold_entry_i && !reacquire_i && !restart_i && !clear_i |=>
-             integ_q == $past(hold_copy))
+             state_q.integ == $past(hold_copy))
   `SW_ASSERT(HeldKeepsIntegrator_A,
              word && held_i && !hold_entry_i && !reacquire_i && !restart_i && !clear_i |=>
-             $stable(integ_q))
+             $stable(state_q.integ))
   `SW_ASSERT(ReacquireFromNominal_A,
-             word && reacquire_i && !clear_i |=> integ_q == '0 && kick_q == '0 && !primed_q)
+             word && reacquire_i && !clear_i |=>
+             state_q.integ == '0 && state_q.kick == '0 && !state_q.primed)
 
 endmodule
