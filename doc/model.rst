@@ -103,6 +103,11 @@ peak ``modulation`` and period ``modulation_period`` bits. Codes are
 of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into the
 +/-256 sample LSBs that the timing-loop page assumes.
 
+Note that the noise lives on the bit grid. Two streams of the same row and seed carry the
+same data and the same noise on every bit, whatever their offsets, so a noise error on
+the ``lock`` stream usually turns up on the ``lock_slow`` stream at the same bit.
+``noise_seed`` reads the same data through other noise.
+
 .. table:: Arguments of ``channel.generate``
 
    =====================================  ==========  ====================================================
@@ -127,6 +132,8 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
                                                       of target alone.
    ``sync_run``                           0.0         share of syncs with an 11T data run next to them
                                                       (CD and DVD rows)
+   ``noise_seed``                         None        seed of a generator of its own for the grid noise
+                                                      (None draws it from ``seed`` after the data)
    =====================================  ==========  ====================================================
 
 A switch changes the rate at the left edge of bit B, as a disc does, because the cells
@@ -502,6 +509,8 @@ Figure                                      Definition
 ``silent_errors``                           non-erased output bits that differ from the
                                             truth, plus non-erased bits that never line up
                                             with it
+``silent_error_bits``                       transmitted-bit index of the first 64 of those
+                                            wrong bits
 ``erased_fraction``, ``erased_after_lock``  share of erased output bits overall and after
                                             the lock bit
 ``frames``, ``misframed``                   output frames that line up with the truth, and

@@ -21,6 +21,8 @@ RESUME_RUN = 256
 # at a noise-limited operating point gives its own count (silent_burst in case.json).
 SILENT_BURST = 4
 SILENT_SPAN = 256
+# Transmitted-bit index of the first unflagged wrong bits, kept in measure.json
+SILENT_BITS_LISTED = 64
 # Lock time: decision windows that match the transmitted bits at the final offset
 ALIGNED_MATCH = 0.8
 FINAL_TRIES = 16
@@ -289,6 +291,8 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     # A non-erased bit that never lines up with the truth cannot be trusted either
     result["unaligned_bits"] = int(np.count_nonzero(keep & ~aligned))
     result["silent_errors"] = int(np.count_nonzero(errors & keep)) + result["unaligned_bits"]
+    wrong = np.flatnonzero(errors & keep)[:SILENT_BITS_LISTED]
+    result["silent_error_bits"] = [int(truth_index[k]) for k in wrong]
     after = slice(lock_position, data.size)
     result["erased_after_lock"] = float(erase[after].mean()) if lock_position < data.size else 1.0
 

@@ -239,6 +239,19 @@ $(foreach row,$(LOCK_ROWS),$(foreach seed,$(LOCK_SEEDS), \
 .PHONY: targets-model
 targets-model: $(MODEL_TARGETS)
 
+# Noise against a loop or detector fault at an unflagged wrong bit of a million-bit stream
+NOISE_CHECK := PYTHONPATH=dv/model $(PYTHON) dv/model/noise_check.py
+
+define noise_check_test
+.PHONY: model-noise-$(1)_$(2)_$(3)
+model-noise-$(1)_$(2)_$(3):
+	$$(NOISE_CHECK) --scenario $(1) --row $(2) --seed $(3) --bits $$(LOCK_BITS) --bit $(4) \
+	  --json $$(BUILD)/model_targets/noise_$(1)_$(2)_$(3).json
+endef
+
+$(eval $(call noise_check_test,lock,ARC,30,513303))
+$(eval $(call noise_check_test,lock,ARC,31,900243))
+
 # Adaptive loops at their limits and ADC codes pinned, beats only
 $(eval $(call top_stream_test,top_adapt_limits,BD4,adapt_limits,48,12000,+seed=48))
 $(eval $(call top_stream_test,top_vit_pinned,BD4,vit_pinned,51,12000,+seed=51))

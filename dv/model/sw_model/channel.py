@@ -258,13 +258,16 @@ def generate(
     afe_boost=None,
     switch=None,
     sync_run=0.0,
+    noise_seed=None,
 ):
     """switch = (row, bit) or a list of them: the stream changes to that row at that bit,
     which starts with the row's sync. The row may be the same one, for a switch of the
     PR target alone. sync_run is the share of CD and DVD syncs with an 11T data run right
-    before or after them."""
+    before or after them. noise_seed draws the grid noise from a generator of its own, so
+    that the same data can be read through other noise."""
     fmt = find_format(row)
     rng = np.random.default_rng(seed)
+    noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
     if lead_in is None:
         lead_in = int(rng.integers(fmt.run_min * 8, fmt.frame_len))
     switches = switch_list(switch)
@@ -283,10 +286,10 @@ def generate(
         frame_start = np.concatenate(starts)
     nrz = (np.cumsum(transitions) & 1).astype(np.uint8)
     boost = fmt.afe_boost if afe_boost is None else afe_boost
-    wave = optical_signal(fmt, nrz, rng, asymmetry, snr_db, list(defects), boost)
+    wave = optical_signal(fmt, nrz, noise_rng, asymmetry, snr_db, list(defects), boost)
     for (segment_fmt, first), end in zip(segments[1:], ends[1:]):
         boost_after = segment_fmt.afe_boost if afe_boost is None else afe_boost
-        wave_after = optical_signal(segment_fmt, nrz, rng, asymmetry, snr_db, list(defects),
+        wave_after = optical_signal(segment_fmt, nrz, noise_rng, asymmetry, snr_db, list(defects),
                                     boost_after)
         cells = slice(first * OVERSAMPLE, end * OVERSAMPLE)
         wave[cells] = wave_after[cells]
@@ -341,7 +344,7 @@ def generate(
         modulation_period=modulation_period, phase=phase, snr_db=snr_db, asymmetry=asymmetry,
         amplitude=amplitude, dc=dc, defects=list(defects), valid_gaps=valid_gaps, pinned=pinned,
         adc_noise=adc_noise, lead_in=lead_in, afe_boost=afe_boost, switch=switch,
-        sync_run=sync_run,
+        sync_run=sync_run, noise_seed=noise_seed,
     )
     return Channel(
         row=row,

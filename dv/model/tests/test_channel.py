@@ -114,3 +114,17 @@ def test_switch_and_back():
     assert {first, back} <= set(chan.frame_start.tolist())
     assert np.all(np.diff(chan.frame_start) == fmt.frame_len)
     assert np.allclose(np.diff(chan.bit_time[:chan.sampled_bits]), 1.0 / fmt.bits_per_adc_sample)
+
+
+def test_noise_seed_keeps_the_data():
+    """noise_seed redraws the noise alone, and the default draws it from the data's seed."""
+    plain = channel.generate("ARC", 6_000, 19, snr_db=20.0, freq_offset=0.02)
+    again = channel.generate("ARC", 6_000, 19, snr_db=20.0, freq_offset=0.02)
+    other = channel.generate("ARC", 6_000, 19, snr_db=20.0, freq_offset=0.02, noise_seed=5)
+    clean = channel.generate("ARC", 6_000, 19, freq_offset=0.02, noise_seed=5)
+    assert np.array_equal(plain.adc, again.adc)
+    assert np.array_equal(plain.transitions, other.transitions)
+    assert np.array_equal(plain.bit_time, other.bit_time)
+    assert not np.array_equal(plain.adc, other.adc)
+    assert np.abs(other.adc.astype(int) - clean.adc.astype(int)).max() > 0
+    assert np.array_equal(clean.adc, channel.generate("ARC", 6_000, 19, freq_offset=0.02).adc)
