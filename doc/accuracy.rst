@@ -251,7 +251,93 @@ on the seed of ``make targets`` and with the loop closed as in every top-level t
 
 The two unflagged errors of the +2 % stream go away with the Viterbi detector. These are
 model figures, and no million-bit stream with the Viterbi detector selected has run on
-the RTL.
+the RTL. The table was measured on an earlier model. On the current one the -2 % stream
+with the threshold detector sends the same pair as the +2 % stream, and the two lock at
+852 and 1,620 bits (``make targets-model``). The next section explains the pair.
+
+Noise errors of the threshold detector
+--------------------------------------
+
+The archive row is the densest format (cutoff 0.275 per bit) and has the strongest analog
+boost, so the threshold detector sees small margins at the ends of runs. At 26 dB the
+noise at the true bit instants is 10.4 sample units RMS, while the noise-free sample of a
+bit next to a transition can lie within 30 units of the slicing level. A wrong decision
+that leaves a run of one bit is repaired by the RLL corrector. A wrong decision on the
+first or last bit of a run of three or more moves one transition by one bit and leaves
+every run legal. Nothing can see it, so the pair of transitions leaves unflagged.
+
+The million-bit archive lock streams of seeds 30 and 31 each send one such pair. We check
+each with ``dv/model/noise_check.py``, which works on the stream's own ADC codes in two
+ways. At the true bit instants it runs the float slicer, the bit-true threshold detector
+with its corrector and the float MLSE, and it compares the samples with those of the same
+stream generated without noise. It also runs the top model on the codes from 20,000 bits
+before the bit to 10,000 bits after it, as generated, without noise, without the offset,
+with the Viterbi detector selected and with the noise redrawn from three other seeds
+(``noise_seed`` of the channel generator, which keeps the data). ``make
+model-noise-lock_ARC_30``, ``make model-noise-lock_ARC_31`` and ``make
+model-noise-lock_slow_ARC_31`` run it at the three bits.
+
+.. table:: The wrong bit of each stream, in sample units, ``make model-noise-*``
+
+   =======================================  ===============  ===============  ===============
+   Figure                                   Seed 30,         Seed 31,         Seed 31,
+                                            ``lock``         ``lock``         ``lock_slow``
+   =======================================  ===============  ===============  ===============
+   Wrong NRZ bit (transmitted level)        513,303 (mark)   900,243 (space)  321,625 (mark)
+   Noise-free sample at the true instant    +44.5            -46.9            +44.4
+   Sample with noise at the true instant    -2.6             -1.7             +5.0
+   Noise over its RMS at that position      -47.1 / 10.63    +45.2 / 10.63    -39.4 / 12.03
+   Bit-true detector at the true instant    wrong            right            right
+   Float MLSE                               right            right            right
+   Top model, window as generated           -1, wrong        -1, right        -2, wrong
+   =======================================  ===============  ===============  ===============
+
+In each case the noise alone moves the sample by 3.3 to 4.4 times its RMS, from about
+45 units to within 5 units of the slicing level. The timing and baseline loops then add
+their own small deviation from the true instants, about 3 units RMS if it is independent
+of the noise (from the RMS figures below). On the seed-31 ``lock_slow`` codes the window's
+sample is 7 units below the true instant's, and that carries it across. The full seed-31
+``lock`` stream decides bit 900,243 wrong (``make model-lock_ARC_31``), while the window
+run of the same codes starts from other loop states and decides it right at -1, 0.7 units
+from the true instant's sample. With the noise removed, with the Viterbi detector
+selected and without the offset, no window sends a wrong bit. With the noise redrawn from
+seeds 1, 2 and 3 the bit is right in every window, and one of those nine windows sends a
+pair of its own elsewhere (bit 325,185 with seed 3 on the seed-31 ``lock_slow`` data).
+
+Note that the channel generator draws its noise on the bit grid, so the ``lock`` and
+``lock_slow`` streams of one seed carry the same noise on every bit (:doc:`model`, Optics,
+noise and the ADC). The two seed-30 streams show one noise event, and the ``lock_slow``
+stream sends the same pair. On seed 31 the two
+streams sample that noise at other instants and each met a near miss of its own.
+
+The same tools give the rate of such errors over a whole stream. The noise RMS depends on
+where a bit lies between ADC samples, from 12.0 units on a sample to 9.2 units half way,
+because the interpolator averages two samples in between. The expected counts add up the
+Gaussian tail of each bit's noise-free margin at its own RMS. A float slicer error is
+hidden when every run around it stays legal, and only an end bit of a run of three or
+more can be hidden that way. In the closed loop the detector's samples spread 10.9 to
+11.0 units RMS about the noise-free ones after lock, against 10.4 to 10.6 at the true
+instants on the same bits, and the last column scales each bit's RMS by that ratio.
+
+.. table:: Threshold detector on the archive row at 26 dB, about 974,400 bits per stream
+
+   ======================  ============  ==========  ========  ====  ================
+   Stream                  Float slicer  Hidden      Bit-true  MLSE  Hidden expected,
+                           (expected)    (expected)  detector        closed loop
+   ======================  ============  ==========  ========  ====  ================
+   ``lock``, seed 30       9 (7.3)       1 (0.30)    1         0     0.58
+   ``lock``, seed 31       11 (7.4)      0 (0.29)    0         0     0.55
+   ``lock_slow``, seed 31  4 (7.2)       0 (0.27)    0         0     0.56
+   ======================  ============  ==========  ========  ====  ================
+
+So the threshold detector on the archive row at 26 dB leaves about one unflagged pair in
+1.7 million bits from noise in the closed loop, and the three noise events found on the
+four million-bit streams of seeds 30 and 31 are within what that rate gives. No loop state,
+corrector rule or setting is behind them. The erasure rule does not cover them, because
+the lock-quality check judges windows and a single shifted transition barely moves a
+window's residuals. The Viterbi detector and the float MLSE decide every one of these
+bits right. Where the ECC must not see such errors, the Viterbi detector has to be
+selected on the archive row.
 
 Lock time on every seed
 -----------------------

@@ -947,6 +947,8 @@ The table was not rerun on the current design.
 Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
 its million bits. ARC at +2 % (seeds 30 and 31) and at -2 % (seed 31) leaves 2 silent bit
 errors each, which are threshold decisions in TRACK at the archive density and not slips,
-and those three runs fail ``measure.py``. ``make targets`` (seed 30, RTL against this
+and those three runs fail ``measure.py``. On the current model all four ARC streams of
+seeds 30 and 31 send one such pair, and noise explains each of them (:doc:`accuracy`,
+Noise errors of the threshold detector). ``make targets`` (seed 30, RTL against this
 model) matched the model beat for beat in all 20 rows, so its figures are those of the
 seed-30 columns. Every row passed its measurement except ARC at +2 %.

@@ -734,7 +734,10 @@ Run                      Bits       Tests
 ``make targets`` also runs ``make targets-accuracy`` (the accuracy curves and sweeps of
 :doc:`accuracy`), ``make targets-lock-seeds``, ``make targets-lock-seeds-no-reinit`` and
 ``make targets-sweep``, all on the model. ``make targets-model`` runs the million-bit lock
-rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default).
+rows on the model alone at ``LOCK_SEEDS`` (30 and 31 by default). For an unflagged wrong
+bit of those rows, ``make model-noise-<scenario>_<row>_<seed>`` decides whether noise
+explains it (:doc:`accuracy`, Noise errors of the threshold detector). The Makefile
+defines it for the bits found so far.
 
 Results
 -------

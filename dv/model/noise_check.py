@@ -22,6 +22,7 @@ BEFORE_BITS = 20_000
 AFTER_BITS = 10_000
 NOISE_SEEDS = (1, 2, 3)
 PHASE_BINS = 4
+LOOP_SETTLE_BITS = 2_000
 # Bits each side of a wrong decision whose runs decide whether the RLL rules can see it
 RUN_REACH = 12
 ALIGN_REACH = 400
@@ -103,12 +104,15 @@ def ideal_figures(noisy, clean, cfg, run_min):
         "reference": reference,
         "mlse": decided,
         "bit_sigma": bit_sigma,
+        "margin": margin,
+        "movable": movable,
     }
 
 
-def window_run(chan, config, ready, bit):
+def window_run(chan, config, ready, bit, ideal=None):
     """Top model on the ADC codes around a bit, measured against the transmitted bits, with
-    the detector's own sample of that bit."""
+    the detector's own sample of that bit. Given the ideal figures of the same stream, the
+    spread of the detector's samples about the noise-free ones is taken after the lock too."""
     first = max(bit - BEFORE_BITS, 0)
     last = min(bit + AFTER_BITS, chan.sampled_bits)
     begin = int(chan.bit_time[first] // 4)
@@ -130,13 +134,20 @@ def window_run(chan, config, ready, bit):
                   if n >= ALIGN_REACH and n + ALIGN_REACH <= decided.size]
     matches = [np.mean(decided[n - ALIGN_REACH : n + ALIGN_REACH] == sent) for n in candidates]
     index = candidates[int(np.argmax(matches))]
-    return {
+    figures = {
         "lock_bits": result["lock_bits"],
         "slips": result["slips"],
         "silent_errors": result["silent_errors"],
         "silent_error_bits": [origin + k for k in result["silent_error_bits"]],
         "detector_sample": int(sample[index]),
     }
+    if ideal is not None and result["lock_bits"] is not None:
+        bits = np.arange(origin + result["lock_bits"] + LOOP_SETTLE_BITS, last - EDGE_BITS)
+        bits = bits[(bits - bit + index >= 0) & (bits - bit + index < sample.size)]
+        own = sample[bits - bit + index]
+        figures["loop_sigma"] = float(np.std(own - ideal["reference"][bits]))
+        figures["ideal_sigma"] = float(np.std(ideal["samples"][bits] - ideal["reference"][bits]))
+    return figures
 
 
 def main():
@@ -162,7 +173,7 @@ def main():
         "case": {"scenario": args.scenario, "row": args.row, "seed": args.seed, "bits": args.bits,
                  "bit": k},
         "ideal": {key: value for key, value in ideal.items()
-                  if key not in ("samples", "reference", "mlse", "bit_sigma")},
+                  if key not in ("samples", "reference", "mlse", "bit_sigma", "margin", "movable")},
         "bit": {"sent": int(noisy.nrz[k]), "noise_free_sample": float(ideal["reference"][k]),
                 "ideal_sample": float(ideal["samples"][k]), "sigma": float(sigma),
                 "noise_sigmas": noise / sigma,
@@ -178,7 +189,15 @@ def main():
     for noise_seed in NOISE_SEEDS:
         runs[f"noise seed {noise_seed}"] = case_stream(*case, noise_seed=noise_seed)
     for name, (chan, lines, stalls) in runs.items():
-        figures["windows"][name] = window_run(chan, lines, stalls, k)
+        figures["windows"][name] = window_run(chan, lines, stalls, k,
+                                              ideal if name == "stream" else None)
+
+    # The loop adds its own jitter and baseline wander to the noise of the ideal instants
+    stream = figures["windows"]["stream"]
+    if "loop_sigma" in stream:
+        scale = stream["loop_sigma"] / stream["ideal_sigma"]
+        figures["ideal"]["loop_expected_hidden"] = float(
+            stats.norm.sf(ideal["margin"] / (ideal["bit_sigma"] * scale))[ideal["movable"]].sum())
 
     ideal_part = figures["ideal"]
     print(f"{args.scenario} {args.row} seed {args.seed}, bit {k}")
@@ -197,6 +216,11 @@ def main():
         print(f"  top model, {name}: lock {window['lock_bits']}, slips {window['slips']}, "
               f"unflagged wrong {window['silent_error_bits']}, "
               f"detector sample {window['detector_sample']}")
+    stream = figures["windows"]["stream"]
+    if "loop_sigma" in stream:
+        print(f"  closed loop: detector noise {stream['loop_sigma']:.2f} against {stream['ideal_sigma']:.2f} "
+              f"at the true instants, expected hidden "
+              f"{figures['ideal']['loop_expected_hidden']:.2f} over the stream")
     if args.json:
         Path(args.json).parent.mkdir(parents=True, exist_ok=True)
         Path(args.json).write_text(json.dumps(figures, indent=1) + "\n")

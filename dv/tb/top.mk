@@ -251,6 +251,7 @@ endef
 
 $(eval $(call noise_check_test,lock,ARC,30,513303))
 $(eval $(call noise_check_test,lock,ARC,31,900243))
+$(eval $(call noise_check_test,lock_slow,ARC,31,321625))
 
 # Adaptive loops at their limits and ADC codes pinned, beats only
 $(eval $(call top_stream_test,top_adapt_limits,BD4,adapt_limits,48,12000,+seed=48))
