@@ -103,6 +103,11 @@ peak ``modulation`` and period ``modulation_period`` bits. Codes are
 of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into the
 +/-256 sample LSBs that the timing-loop page assumes.
 
+Note that the noise lives on the bit grid. Two streams of the same row and seed carry the
+same data and the same noise on every bit, whatever their offsets, so a noise error on
+the ``lock`` stream usually turns up on the ``lock_slow`` stream at the same bit.
+``noise_seed`` reads the same data through other noise.
+
 .. table:: Arguments of ``channel.generate``
 
    =====================================  ==========  ====================================================
@@ -127,6 +132,8 @@ of 0.5 puts long runs at about 64 codes, which the unity gain of 64 turns into t
                                                       of target alone.
    ``sync_run``                           0.0         share of syncs with an 11T data run next to them
                                                       (CD and DVD rows)
+   ``noise_seed``                         None        seed of a generator of its own for the grid noise
+                                                      (None draws it from ``seed`` after the data)
    =====================================  ==========  ====================================================
 
 A switch changes the rate at the left edge of bit B, as a disc does, because the cells
@@ -502,6 +509,8 @@ Figure                                      Definition
 ``silent_errors``                           non-erased output bits that differ from the
                                             truth, plus non-erased bits that never line up
                                             with it
+``silent_error_bits``                       transmitted-bit index of the first 64 of those
+                                            wrong bits
 ``erased_fraction``, ``erased_after_lock``  share of erased output bits overall and after
                                             the lock bit
 ``frames``, ``misframed``                   output frames that line up with the truth, and
@@ -938,6 +947,8 @@ The table was not rerun on the current design.
 Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
 its million bits. ARC at +2 % (seeds 30 and 31) and at -2 % (seed 31) leaves 2 silent bit
 errors each, which are threshold decisions in TRACK at the archive density and not slips,
-and those three runs fail ``measure.py``. ``make targets`` (seed 30, RTL against this
+and those three runs fail ``measure.py``. On the current model all four ARC streams of
+seeds 30 and 31 send one such pair, and noise explains each of them (:doc:`accuracy`,
+Noise errors of the threshold detector). ``make targets`` (seed 30, RTL against this
 model) matched the model beat for beat in all 20 rows, so its figures are those of the
 seed-30 columns. Every row passed its measurement except ARC at +2 %.
