@@ -167,33 +167,35 @@ lock-quality check erases its settling windows.
 
 Each line is a failing test, a missed target, a weakness or a check not run, with its
 reason. The failing tests are listed in `dv/known_failures.txt`, so they are run and
-reported but do not fail CI. Apart from the million-bit archive streams in the first line,
-no known failure sends an unflagged wrong bit.
+reported but do not fail CI. Apart from the noise errors of the threshold detector in the
+first line, no known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Unflagged wrong bits on the million-bit archive lock streams (`model-lock_ARC_30`, `model-lock_slow_ARC_30` of `make targets-model`) | data corruption, failing tests | At 26 dB each stream sends 2 wrong bits without an erasure flag, the transmitted bits 513,303 and 513,304 in both (one transition moved by one bit), with no erasure within 64 bits of them, long after lock (852 and 1,620 bits) and with no slip. The other 18 million-bit streams (every other row, both signs, seed 30) lock at 627 to 1,788 bits with no slip and no unflagged wrong bit. The cause was not traced, so it is not known whether noise explains the pair. |
-| Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock tests count phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions for the phase detector (design review OP-1), loss verdicts held back by the defect latency (OP-3) and violations counted for marks and spaces apart (OP-4) are not built. |
-| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | failing tests | The step breaks lock, stage 1 reads the slicing offset as a clock error, and the no-progress restart does not bring the loop back to TRACK within 20,000 bits. Every bit after the step is erased, none is wrong. Counting violations for marks and spaces apart (design review OP-4) relocked the stream 2,647 bits after the step, but its baseline restart let 10 wrong bits leave unflagged with the baseline frozen 20 units off, so it is not in the design. |
+| Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | failing tests | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
+| Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
-| False dropout flags on clean data (`top_lock_ARC_ci`, `top_lock_CD8_ci`, `top_asym_pos_bypass_DVD8_cross`) | weakness | At the recommended dropout levels (176 on the archive row, 192 on the others) a long run of the shortest marks pulls the envelope amplitude below the level on clean 26 dB streams (160 on ARC, 184 to 191 on CD8), so the defect detector flags dropouts of 4 to 16 bits that are not there. Their guards and the lock-quality windows they overlap erase stretches of 133 to 256 bits, which sets the first unflagged bit of `top_lock_ARC_ci` at 51,203 and of `top_lock_CD8_ci` at 8,977. No erased bit is wrong. The levels were not recalibrated. |
-| Late lock on some seeds (`make targets-lock-seeds`; `top_lock_slow_short_CD24_38`, `top_lock_short_ARC_39`, `top_lock_slow_short_CD8_35` of `make targets`) | missed target, failing tests | 47 of 200 lock-seed streams lock later than 4,000 bits. In 44 of them a false dropout flag (row above) sends the loop into HOLD for 68 to 80 bits after an earlier TRACK, and the stream counts as locked only from its last return. Three streams lose lock: on CD24 -2 % seed 38 a failed phase window's re-init of every loop leaves the loop unlocked to the end, and ARC +2 % seed 39 and CD8 -2 % seed 35 relock at 19,031 and 7,109 bits. No slip and no unflagged wrong bit. |
+| Late lock on some seeds (`make targets-lock-seeds`; `top_lock_slow_short_CD24_38`, `top_lock_short_ARC_39`, `top_lock_slow_short_CD8_35` of `make targets`) | missed target, failing tests | 197 of 200 lock-seed streams lock within 4,000 bits. Three lose lock after a re-init: on CD24 -2 % seed 38 a failed phase window's re-init of every loop leaves the loop unlocked to the end, and ARC +2 % seed 39 and CD8 -2 % seed 35 relock at 19,027 and 7,105 bits. No slip and no unflagged wrong bit. |
 | Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. Six streams break the sweep's silent rules only because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count bits of `frame_error` packets as unflagged; traced window by window, none sends a wrong bit unflagged. |
 | Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
 | Crossing residual at unsafe shifts | weakness | With the threshold detector the mean test reads the zero-crossing values of the decided transitions, which misses a slowly growing slicing fault where the LMS mean did. An intermediate rule let 109 wrong bits through on `top_asym_dc_step_limit_BD4` at shift 2 with `CROSS_SHIFT` 0. The final rules and the clamps on both shifts leave none, but the clamps carry that safety. |
 | Settle time | weakness | `LQC_SETTLE_WORDS` (512) covers the mark streams that recovered on the model (33 to 481 words), but 16 model runs never recovered within 10,000 bits after a forced re-init of every loop. |
 | Viterbi branch-error register written whole | weakness | With field-by-field writes to that register the Verilator top-level model decided wrong bits far from the unit (`top_bd4_clean`). The register is written whole in every clock, and the cause, in the RTL or in Verilator, was not found. |
 | Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
+| Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
+| Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 16-word average of the envelope mid-point still spreads about 17 units in TRACK (up to 55), a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
+| Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. |
+| Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
+| Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
+| Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on this release | check not run | The million-bit lock rows (`make targets-model`) ran on every row from both signs at seed 30 only (seed 31 not run); the accuracy curves and asymmetry sweeps (`make targets-accuracy`), `make targets-defect`, the capture and switch-pair streams and `make defect-sweep` were not run on this release. The lock seeds and the silent-failure sweep were run on the model, with 85 of their streams on the RTL. |
 | `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). The front end, interpolator, equalizer and Viterbi detector were not laid out. No unit was laid out on this release's final RTL except `sw_out_fifo`, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` only on earlier RTL. A layout of `sw_timing_loop` with the current constraints was stopped at detailed routing for lack of time, with +0.008 ns setup slack after global routing, so it may miss once routed. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
-| Coverage reruns the suite | weakness | `make coverage` builds the testbenches with coverage and runs every test again, which doubles the test time of `make ci`. |
-| Repeated logic | weakness | `sw_framer_ctrl` repeats its reset values in its flush branch, and the proof harnesses `asym_reinit` and `vit_reinit`, `framer_confirm` and `framer_neighbour`, and the equalizer's proofs share their setup code. |
-| Asymmetry generator without model replay of re-init cases | weakness | `dv/units/asym/gen_vectors.py` takes the expected values of its cases with baseline re-init requests from its own reference alone and does not replay them through the bit-true model, which has the re-init. Every other unit generator compares every output with the model. |
-| Mutant 57 waived | weakness | `pend_valid_q` set to 1 at reset in `sw_framer_ctrl` survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`); eqy did not close. |
+| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_lqc_judge`, `sw_lqc_window` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
+| Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks and the framer verdict proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
