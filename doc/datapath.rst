@@ -207,9 +207,13 @@ Words  Clocks  Unit or path
 14     2       Viterbi detector, equalized word to the detector select
 0      1       Detector select and erasure marking, to the framer input
 0      2       Timing loop, decision word to ``nco_ctrl_o`` and ``residual_o``
+12     7       Timing loop, decision word with a loss or no-progress verdict to the outputs
+               of the word it acts with (the first decision word that arrives 5 clocks
+               after decision word k + 12 or later)
 4      11      Timing loop closed through the kick path, bit instant to the first moved instant
 3      14      Timing loop closed through the frequency path
 0      4       Lock-quality check, closing word at the framer input to its verdict and re-init
+               (no wait of its own, the defect marks are final at the framer input)
 0      4       Framer, input word to sync event
 72     8       Framer and packer, input word to output word
 0      1       Output FIFO, in to ``tvalid``

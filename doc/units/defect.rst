@@ -37,6 +37,8 @@ Port                Dir  Type or width         Meaning
                                                framer
 ``envelope_mid_o``  out  ``sample_t``          mid-point of the envelopes, to the asymmetry unit's
                                                ``envelope_mid_i``
+``defect_mark_o``   out  1                     defect mark D of the ``detect_o`` word, 1 when the
+                                               defect marks of any of its lanes are set
 ==================  ===  ====================  =====================================================
 
 ``defect_o.freeze`` goes to the timing loop's ``hold_req_i``, to the adaptive equalizer,
@@ -236,7 +238,8 @@ previous defect until the current one ends.
 
 The defect flags of the incoming bit word (``bit_word_i.defect``) are not used. The
 erasures that ``detect_i`` already carries are kept, and the defect marks are ORed into
-them.
+them. ``defect_mark_o`` gives the defect marks alone, ORed over the word's lanes, so the
+monitors can tell a defect from the other erasures.
 
 Mark line and pre-guard limit
 -----------------------------
@@ -263,7 +266,7 @@ Timing and latency
 Path                                                           Words  Clocks
 =============================================================  =====  ======
 bit word to ``defect_o`` (freeze, start, stop, first, last)    0      4
-``detect_i`` to ``detect_o``                                   0      1
+``detect_i`` to ``detect_o`` and ``defect_mark_o``              0      1
 bit word k to ``envelope_mid_o``, by word order as above       2      0
 marks of bit word k to the marking stage                       15     8
 =============================================================  =====  ======
@@ -320,9 +323,10 @@ samples. The registers therefore clamp ``PRE_GUARD`` to at least 56 bits, the la
 The timing loop restores its integrator from its HOLD copy, taken 16 decision words
 before HOLD (:doc:`timing_loop`, HOLD copy), and its decision word for bit word k arrives
 3 words plus 4 clocks after the bit word, so the copy predates the defect when the
-detection takes at most 19 words. The largest latency of 10 words meets that. A lock
-monitor that waits for the defect detector before it commits a verdict must allow the
-same 39 bits.
+detection takes at most 19 words. The largest latency of 10 words meets that. The monitors
+of the timing loop and the lock-quality check wait for ``defect_mark_o`` of the last
+word they judged, which is final 15 words after that word, so they allow these 39 bits
+with 5 words to spare (:doc:`timing_loop`, Verdicts and the defect detector).
 
 The bound does not cover a shallow defect, one that leaves more amplitude than the band
 allows. Such a defect is seen late or not at all, and its bits are left to the

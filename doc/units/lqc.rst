@@ -75,6 +75,10 @@ Ports
      - ``detect_word_t``
      - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
        ``tag`` and ``erase`` are used
+   * - ``defect_mark_i``
+     - in
+     - 1
+     - the defect mark D of the ``detect_i`` word (``defect_mark_o`` of ``sw_defect``)
    * - ``decision_i``
      - in
      - ``decision_word_t``
@@ -170,7 +174,8 @@ word k in the clock in which word k + 2 arrives (``CHECK_WORDS``), because the V
 forms the branch error of a word's bits two words after the word has passed the detector
 select. For word k the check uses five inputs of the same index:
 
-- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``;
+- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``,
+  with its defect mark D(k);
 - the timing residual r(k) of decision word k;
 - the crossings x(k) of decision word k (see `Crossings`_);
 - the equalizer error word a(k);
@@ -270,8 +275,9 @@ word opens the next. Each window accumulates::
     S1 = sum of s1    M  = sum of m     S2 = sum of s2    N  = sum of n
     P  = sum of p     Np = sum of np    V  = sum of v
 
-It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
-words has a ``lock_state`` other than TRACK or HOLD or has ``lost`` set.
+It also keeps F, the lane-0 index of its first word, A, a flag set when any of its
+words has a ``lock_state`` other than TRACK or HOLD or has ``lost`` set, and G, a flag set
+when any of its words has D(k) = 1.
 
 A window closes with the word at which its word count reaches W of that word's working
 copy (count >= W, so a frame-boundary switch that shrinks W closes a longer window at the
@@ -280,15 +286,22 @@ tagged word). A closing word k gives one verdict with ``last`` = I(k) + 3 (mod 2
 Judgement
 ~~~~~~~~~
 
-A window is judged when all three hold:
+A window is judged when all four hold:
 
 - A is 0 (every word in TRACK or HOLD);
+- G is 0 (no bit of the window lies in a defect or its guards);
 - it is not blind (see `Re-initialization`_);
 - N >= 2 * W.
 
 Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
-event and it leaves the settle count alone. Windows inside defects and dropouts are
-skipped by the N rule, because their lanes are erased.
+event and it leaves the settle count alone. The G rule keeps a dropout from failing a
+window through the bits just ahead of its pre-guard, whose decisions it can already
+spoil, and so from issuing a re-init or a restart that the timing loop would then follow.
+The defect marks of a framer-input word are final, because the defect detector has taken
+bit word k + 15 when word k reaches the framer input, 5 words more than its largest
+detection latency (:doc:`defect`, Detection latency and pre-guard). The check therefore
+commits every verdict after the defect detector has passed the window's end plus that
+latency, with no delay of its own.
 
 A judged window fails when any of these holds, with the limits of the closing word's
 working copy:

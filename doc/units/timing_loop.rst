@@ -72,6 +72,14 @@ Ports
      - in
      - 1
      - freeze request from the defect detector, level
+   * - ``mark_valid_i``, ``mark_index_i``
+     - in
+     - 1, ``bit_index_t``
+     - a word at the framer input and its index (``detect_o`` of the defect detector)
+   * - ``defect_mark_i``
+     - in
+     - 1
+     - the defect mark D of that word (``defect_mark_o`` of the defect detector)
    * - ``nco_ctrl_o``
      - out
      - ``nco_ctrl_t``
@@ -320,12 +328,13 @@ reset in either of those clocks drops it.
    * - ``violations``
      - NS + NL of the word (at most 4)
    * - ``lost``
-     - 1 when the loop leaves for FREQ_ACQ with this word by a loss of lock, by the
-       no-progress timer or by ``restart_i``, else 0
+     - 1 when a loss of lock, a committed no-progress verdict or ``restart_i`` acts with
+       this word, else 0
 
 A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
 ``violations``. A return from HOLD or HOLD_EXPIRED to FREQ_ACQ carries ``lost`` = 0, because
-the loop had not lost lock (a word with ``restart_i`` is the exception, see below). The
+the loop had not lost lock. The exceptions are a word with ``restart_i`` or a committed
+verdict, which carries ``lost`` = 1 in HOLD as well. The
 lock-quality check re-initializes every adaptive loop on a word with ``lost`` set. The word that arrives
 with ``switch_now`` is ignored and carries FREQ_ACQ, because the restart has already
 taken effect when its state is read.
@@ -436,11 +445,14 @@ not a loss of lock and ``lock_lost_o`` stays low, because the loop was never loc
 lock-quality check and the framer see a word in FREQ_ACQ after one in PHASE_ACQ, not after
 one in TRACK, and the bits were erased all along.
 
-In TRACK the same idea watches the phase. At the end of each loss window lock is lost
-when more than half of the window's transitions were big errors (``|e| >
-loss_phase_level``). Lock is lost at once when the run-length violations of the current
-window exceed ``loss_viol_limit``, and when the framer reports a frame loss after the
-loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer keeps
+In TRACK the same idea watches the phase. At the end of each loss window the window gives
+a loss verdict when more than half of its transitions were big errors (``|e| >
+loss_phase_level``), and any word gives one as soon as the run-length violations of the
+current window exceed ``loss_viol_limit``. Such a verdict is not acted on at once. It waits
+until the defect detector has seen far enough past the window to tell whether a defect
+caused it (see `Verdicts and the defect detector`_). Lock is lost at once when the framer
+reports a frame loss after the loop has been in TRACK for ``TRACK_SETTLE_WORDS`` = 16
+words or more. The framer keeps
 its frame through HOLD and drops it only on a word from FREQ_ACQ, PHASE_ACQ or
 HOLD_EXPIRED, but its pulse comes four clocks after the word, so a pulse from the last
 words before TRACK can still arrive in the first TRACK words. We ignore that early pulse.
@@ -492,10 +504,13 @@ first match wins. A word that restarts acquisition changes the result as describ
      - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0,
        ``fail_count = fail_count + 1``
    * - TRACK
-     - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
-       ``phase_balance' > 0``, or a frame loss arrives with the word and
-       ``settle_count = TRACK_SETTLE_WORDS`` before it
+     - a committed loss verdict arrives with the word, or a frame loss arrives with the
+       word and ``settle_count = TRACK_SETTLE_WORDS`` before it
      - FREQ_ACQ, pulse ``lock_lost_o``
+   * - TRACK
+     - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
+       ``phase_balance' > 0``
+     - TRACK, the window ends, the word carries a loss verdict
 
 The primed counts are the values after this word, computed as follows for a word that is
 not held.
@@ -546,8 +561,8 @@ not held.
 
 A balance sums at most 255 words of four transitions, so it stays within +-1020 and
 needs no saturation. When the state does not change and ``window_count' >=
-loss_window``, the loss window ends and ``window_count``, ``loss_count`` and
-``phase_balance`` return to 0. Whenever the state changes, and on every held word, every
+loss_window``, or the word carries a loss verdict, the loss window ends and
+``window_count``, ``loss_count`` and ``phase_balance`` return to 0. Whenever the state changes, and on every held word, every
 counter above and the stage-1 accumulator and count return to 0. The monitors therefore
 skip held words and start clean at HOLD entry and exit.
 
@@ -576,6 +591,96 @@ after the 17th clean word, whose last bit lies 68 bits past the defect. A ``load
 in the clock of that decision word drops it, and the next processed word ends HOLD
 instead.
 
+Verdicts and the defect detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dropout makes run-length violations and big phase errors from its first bit on, while
+the defect detector flags it up to 39 bits later (:doc:`defect`, Detection latency and
+pre-guard). A verdict taken at once would call the dropout a loss of lock, re-initialize
+every loop and reacquire instead of coasting. So the loss verdicts and the no-progress
+verdict of the timer are queued with their word and committed only once the defect
+detector's marks of that word are final. A verdict is dropped when a defect with its
+guards overlaps the words it judged.
+
+The queue is a word-gated line (``sw_word_delay``) of ``VERDICT_WORDS`` words plus
+``VERDICT_CLOCKS`` clocks, parameters that the top level sets to 12 and 4. Every decision
+word that the residual stream carries enters it, ignored words included, with its
+``index``, its loss verdict L, its no-progress verdict T and a flag S that is 1 when the
+word is the first TRACK word of a loss window (a word that is counted in TRACK with
+``window_count = 0`` before it). A held or ignored word enters with L = T = S = 0.
+The word leaves the line in the clock in which the defect detector delivers the same word
+to the framer input, together with its defect mark D (``defect_mark_o`` of
+:doc:`defect`), which is 1 when any of its bits lies in ``[first - P, last + G]`` of some
+defect. The index of the mark word must equal the index of the word leaving the line,
+which an assertion checks.
+
+The mark of word k reaches the framer input after the defect detector has taken bit word
+k + 15. The largest detection latency is 10 words (39 bits), so every defect that starts
+in or before word k and is deep enough to be told from data has been flagged by then, and
+its pre-guard of at least 56 bits reaches back past its first bit. A defect that is not
+seen by then starts after word k, and its pre-guard, if it reaches word k, is in D too.
+
+A tracker O follows the words leaving the line. On a word with S = 1, O = D, and on any
+other word O = O | D, so O tells whether a defect or a guard touched the window so far.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict leaving the line
+     - Committed when
+     - Dropped when
+   * - loss (L = 1)
+     - O is 0 after the word
+     - O is 1 after the word
+   * - no progress (T = 1)
+     - D of the word is 0
+     - D of the word is 1
+
+A committed verdict is kept in a pending register and belongs to the first processed word
+that arrives in the clock of the commit or later, like an event from the framer. With the
+word the loss verdict acts as follows:
+
+- in TRACK the word goes to FREQ_ACQ as in the table above, pulses ``lock_lost_o`` and
+  its residual carries ``lost`` = 1;
+- in HOLD or HOLD_EXPIRED with ``stored`` = TRACK, ``stored`` becomes FREQ_ACQ,
+  ``lock_lost_o`` pulses and the residual carries ``lost`` = 1. The state stays HOLD while
+  ``hold_req_i`` is high and returns to FREQ_ACQ after it, also from HOLD_EXPIRED.
+
+The no-progress verdict restarts acquisition from the nominal period (`Restart from the
+nominal period`_), in HOLD as well.
+
+Each verdict belongs to one stretch of the loop. The line, the tracker and the pending
+register are emptied on every word that ends a tracking stretch or the count of the timer,
+so a verdict of an older stretch never acts on a newer one. Tracking means TRACK, or HOLD
+or HOLD_EXPIRED with ``stored`` = TRACK. The line is emptied
+
+- on a word after which tracking has begun or ended (lock acquired, loss of lock, frame
+  loss, HOLD_EXPIRED to PHASE_ACQ from TRACK),
+- on a word that launches a stage-2 measurement or restarts acquisition,
+- at ``switch_now``, ``rst_ni`` and ``soft_rst_i``.
+
+The emptying word's own verdict is dropped with the line. A frame-boundary switch changes
+nothing here. The tagged word is blank, so it adds nothing to the loss window, but it
+counts as one of its words, and the window around it goes on.
+
+For example, a 500-bit dropout on BD4 at 10.3 dB starts at bit 40,000 (word 10,000) while
+the loop tracks with 32-word loss windows. Its violations pass ``loss_viol_limit`` on word
+10,003, which gives a loss verdict and ends the window that began at word 9,984. The defect
+detector flags the dropout on bit word 10,009, and its pre-guard of 60 bits marks words
+9,994 to 10,008. When word 10,003 leaves the line, O is already 1 from word 9,994, so the
+verdict is dropped. The freeze of bit word 10,009 holds decision words from 10,006 on, and
+the loop coasts through the dropout.
+
+Latency of a verdict
+^^^^^^^^^^^^^^^^^^^^
+
+A verdict of decision word k leaves the line 5 clocks after decision word k + 12 arrives
+(12 words plus 4 clocks after its entry, which is 1 clock after the word arrives). It is
+committed in that clock and acts with the first processed word that arrives in it or
+later, whose outputs show the result 2 clocks after that word. At the top rate of about
+one word per clock that is about 17 words plus 2 clocks, or 70 bits, after word k. The
+lock and loss figures of the targets are far longer, so the wait costs nothing there.
+
 No-progress timer
 ~~~~~~~~~~~~~~~~~
 
@@ -593,9 +698,13 @@ HOLD_EXPIRED, so a defect pauses it. It returns to 0 when
   ``soft_rst_i``.
 
 The timer expires on a word that it counts, that launches no measurement and that does
-not take the loop to TRACK, when ``acq_bits + 4 >= acq_timeout``. That word restarts
-acquisition from the nominal period and ``acq_restart_o`` pulses with the word's other
-outputs. With ``acq_timeout`` unchanged, FREQ_ACQ and PHASE_ACQ together last at most
+not take the loop to TRACK, when ``acq_bits + 4 >= acq_timeout``. That word carries a
+no-progress verdict into the queue of `Verdicts and the defect detector`_, and the timer
+saturates at 2^17 - 1 rather than wrapping, so every later counted word expires as well.
+The word with which a committed verdict arrives restarts acquisition from the nominal
+period, and ``acq_restart_o`` pulses with its other outputs. A verdict of a word inside a
+defect or its guards is dropped, and the next clean expiring word gives another. With
+``acq_timeout`` unchanged, FREQ_ACQ and PHASE_ACQ together give the first verdict at most
 ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted distance, TRACK
 or restart. The proof ``lock_fsm`` shows this bound.
 
@@ -618,8 +727,8 @@ and ARC. CD rows use the minimum, which already spans six CD frames.
 Restart from the nominal period
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A word restarts acquisition from the nominal period when the timer expires on it or when
-a ``restart_i`` belongs to it (see `Events from the framer`_). The word's own update is
+A word restarts acquisition from the nominal period when a committed no-progress verdict
+or a ``restart_i`` belongs to it (see `Events from the framer`_). The word's own update is
 replaced as follows.
 
 - The state becomes FREQ_ACQ and ``stored`` becomes FREQ_ACQ. When the word carries
