@@ -177,6 +177,7 @@ class Defect:
     def mark(self, clock, word):
         """A valid detect word arriving in this clock, with the defect erasures ORed in."""
         mask = self.marks.pop(word.index & INDEX_MASK, 0)
+        self.last_mask = mask
         return [(clock + MARK_CLOCKS, replace(word, erase=word.erase | mask))]
 
 

@@ -185,6 +185,7 @@ class QualityCheck:
         self.count = 0
         self.first = None
         self.acquiring = False
+        self.defective = False
         self.sums = [0] * 7  # S1, S2, N, P, Np, V, M
 
     # Controls
@@ -261,7 +262,8 @@ class QualityCheck:
         values = [values[lane] for lane in range(LANES) if (mask >> lane) & 1]
         return sum(values), len(values), square, len(errors)
 
-    def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None):
+    def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None,
+             defect=0):
         """Framer-input word k, in the clock of framer-input word k + CHECK_WORDS. Returns
         the (clock, verdict) and (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
@@ -296,6 +298,7 @@ class QualityCheck:
         if self.first is None:
             self.first = word.index
         self.count += 1
+        self.defective = self.defective or bool(defect)
 
         verdict = None
         if self.count >= 1 << copy.window_shift:
@@ -318,7 +321,7 @@ class QualityCheck:
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
         if not blind:
             self.outstanding = None
-        judged = not self.acquiring and not blind and n >= 2 * width
+        judged = not self.acquiring and not self.defective and not blind and n >= 2 * width
         settling = self.hold > 0
         if judged:
             self.hold = max(self.hold - self.count, 0)

@@ -18,6 +18,9 @@ BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
+VERDICT_WORDS = 12
+VERDICT_CLOCKS = 4
+ACQ_BITS_MAX = (1 << 17) - 1
 
 
 def clamp(value, width):
@@ -49,6 +52,7 @@ class TimingLoop:
         self.phase_errors = {}  # clock -> error on phase_err_o
         self.residuals = {}  # index -> TimingResidual on residual_o
         self.events = []
+        self.marks = {}  # (index, clock at the framer input) -> defect mark D
         self._reset_registers()
 
     # Reset and restart
@@ -61,6 +65,12 @@ class TimingLoop:
         self.hold_history = deque(maxlen=DEFECT_DETECT_WORDS)
         self.processed = 0
         self.pending_sync = []
+        self.line = deque()  # verdict records in word order, see _enter
+        self.line_words = deque(maxlen=VERDICT_WORDS)
+        self.flushes = []
+        self.overlap = 0
+        self.overlap_clock = -(1 << 60)
+        self.pending_loss = self.pending_timeout = False
         self._restart()
 
     def _restart(self):
@@ -93,6 +103,7 @@ class TimingLoop:
         """
         self.controls = [c for c in self.controls if c[0] > clock]
         self.residuals = {}
+        self.marks = {}
         self.copy = working_copy(None)
         self._reset_registers()
         self.states = [item for item in self.states if item[0] <= clock]
@@ -122,9 +133,63 @@ class TimingLoop:
             self.copy = working_copy(cfg)
             if restart:
                 later = [item for item in self.pending_sync if item[0] > when]
+                self._resolve(when - 1)
+                self._flush(when)
                 self._restart()
                 self.pending_sync = later
                 self._show_state(when + 1)
+
+    # Verdict line
+
+    def defect_mark(self, clock, index, marked):
+        """The defect mark of the framer-input word of this index, in the clock in which
+        the defect detector delivers it."""
+        self.marks[(index, clock)] = int(bool(marked))
+        if len(self.marks) > 4096:
+            del self.marks[next(iter(self.marks))]
+
+    def _enter(self, clock, index, loss=0, timeout=0, start=0):
+        """Every decision word that the residual stream carries enters the line in the
+        clock after it arrives. It leaves when the word VERDICT_WORDS later enters, plus
+        VERDICT_CLOCKS."""
+        entry = clock + 1
+        if len(self.line_words) == VERDICT_WORDS:
+            self.line_words[0][1] = entry + VERDICT_CLOCKS
+        record = [index, None, entry, loss, timeout, start]
+        self.line_words.append(record)
+        self.line.append(record)
+
+    def _flush(self, clock):
+        self.flushes.append(clock)
+        self.pending_loss = self.pending_timeout = False
+
+    def _resolve(self, clock):
+        """Words that left the line up to this clock, joined with their defect marks."""
+        while self.line and self.line[0][1] is not None and self.line[0][1] <= clock:
+            index, leave, entry, loss, timeout, start = self.line.popleft()
+            if any(self.overlap_clock < f <= leave for f in self.flushes):
+                self.overlap = 0
+            self.overlap_clock = leave
+            key = (index, leave)
+            if any(entry <= f <= leave for f in self.flushes):
+                self.marks.pop(key, None)
+                continue
+            if key not in self.marks:
+                raise RuntimeError(f"clock {leave}: decision word {index} leaves the verdict "
+                                   "line with no defect mark of the same index")
+            mark = self.marks.pop(key)
+            self.overlap = mark if start else self.overlap | mark
+            if loss and not self.overlap:
+                self.pending_loss = True
+            if timeout and not mark:
+                self.pending_timeout = True
+            if any(f > leave for f in self.flushes):
+                self.pending_loss = self.pending_timeout = False
+        # Words that never reach the line's end are dropped by a later flush or reset
+        while self.line and self.line[0][1] is None and len(self.line) > VERDICT_WORDS:
+            self.line.popleft()
+        if len(self.flushes) > 64:
+            self.flushes = self.flushes[-64:]
 
     # Side inputs
 
@@ -169,7 +234,11 @@ class TimingLoop:
         if any(c[0] == clock for c in self.controls):
             # The loop restarts with this word, which it ignores
             self.residuals[word.index] = TimingResidual(1, word.index, FREQ_ACQ)
+            self._enter(clock, word.index)
             return []
+        self._resolve(clock)
+        loss_commit, timeout_commit = self.pending_loss, self.pending_timeout
+        self.pending_loss = self.pending_timeout = False
         copy = self.copy
         if word.tag.active:
             copy = self.copy = working_copy(self.pending_cfg)
@@ -188,6 +257,8 @@ class TimingLoop:
         before = self.state
         held = before in (HOLD, HOLD_EXPIRED) or bool(hold_req)
         blank = held or bool(word.tag.active)
+        tracking_before = self._tracking(before)
+        start = int(before == TRACK and not held and self.window_count == 0)
 
         # Stage-2 snapshot, on every word with a found sync
         launch = None
@@ -250,8 +321,22 @@ class TimingLoop:
         # Lock state machine
         out_clock = clock + LATENCY
         self.word_lost = False
+        self.loss_verdict = 0
         after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied,
                                     restart_request)
+
+        # A committed loss verdict, in TRACK or in a hold that came from TRACK
+        if loss_commit:
+            if not tracking_before:
+                raise RuntimeError(f"clock {clock}: loss verdict committed outside tracking")
+            if after in (HOLD, HOLD_EXPIRED):
+                self.stored = FREQ_ACQ
+            elif after != FREQ_ACQ:
+                after = FREQ_ACQ
+                self._clear_monitors()
+            if not self.word_lost:
+                self.word_lost = True
+                self.events.append((out_clock, "lock_lost", 1))
         if after == HOLD and before != HOLD:
             full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
@@ -261,11 +346,11 @@ class TimingLoop:
         timer_next = self.acq_bits + 4
         timeout = (counting and launch is None and after != TRACK
                    and timer_next >= copy.acq_timeout)
-        reacquire = restart_request or timeout
+        reacquire = restart_request or timeout_commit
         if reacquire or after == TRACK or before == TRACK or launch is not None:
             self.acq_bits = 0
         elif counting:
-            self.acq_bits = timer_next
+            self.acq_bits = min(timer_next, ACQ_BITS_MAX)
 
         # Restart from the nominal period. A freeze request still means HOLD, left to FREQ_ACQ.
         if reacquire:
@@ -278,8 +363,14 @@ class TimingLoop:
             self.hold_history.clear()
             self.stage2 = []
             self.primed = 0
-        if timeout:
+        if timeout_commit:
             self.events.append((out_clock, "acq_restart", 1))
+
+        # The word's verdicts join the line, which ends with every stretch of tracking and
+        # every restart of the timer
+        self._enter(clock, word.index, self.loss_verdict, int(timeout), start)
+        if self._tracking(after) != tracking_before or launch is not None or reacquire:
+            self._flush(clock + 1)
 
         self.residuals[word.index] = TimingResidual(
             1, word.index, before, clamp(counts.error, PHASE_SUM_W), counts.transitions,
@@ -403,14 +494,17 @@ class TimingLoop:
                     self.events.append((out_clock, "lock_acquired", 1))
             else:
                 lock_window_end = True
-        elif before == TRACK and (
-            self.loss_count > copy.loss_viol_limit
-            or (window_end and self.phase_balance > 0)
-            or (lost and settled)
-        ):
+        elif before == TRACK and lost and settled:
             after = FREQ_ACQ
             self.word_lost = True
             self.events.append((out_clock, "lock_lost", 1))
+        elif before == TRACK and (
+            self.loss_count > copy.loss_viol_limit
+            or (window_end and self.phase_balance > 0)
+        ):
+            # The verdict waits in the line, and the window ends with it
+            self.loss_verdict = 1
+            window_end = True
 
         if after != before:
             self._clear_monitors()
@@ -427,6 +521,9 @@ class TimingLoop:
         if window_end and before in (PHASE_ACQ, TRACK):
             self.window_count = self.loss_count = self.phase_balance = 0
         return after
+
+    def _tracking(self, state):
+        return state == TRACK or (state in (HOLD, HOLD_EXPIRED) and self.stored == TRACK)
 
     def _clear_monitors(self):
         self.quiet_count = self.lock_count = self.loss_count = self.window_count = 0

@@ -149,6 +149,7 @@ class Top:
         self.adapt = Timeline(rf.adapt_ctrl)
         self.defect_state = Timeline(defect.DefectState())
         self.decided = {}
+        self.defect_marks = {}
         self.fe_switch_clock = None
         self._set_pending()
 
@@ -316,7 +317,11 @@ class Top:
                                "word of the same index at the detector select")
         word, disagree = self.select.select(clock, threshold, decided)
         self.trace.disagreements += bin(disagree).count("1")
-        self._schedule(self.defect.mark(clock, word), DETECT, clock)
+        marked = self.defect.mark(clock, word)
+        for mark_clock, marked_word in marked:
+            self.defect_marks[marked_word.index] = int(self.defect.last_mask != 0)
+            self.loop.defect_mark(mark_clock, marked_word.index, self.defect.last_mask)
+        self._schedule(marked, DETECT, clock)
 
     def _quality(self, clock, arrived):
         """sw_lqc on the framer-input word, after the defect marks. The check steps each word
@@ -335,7 +340,7 @@ class Top:
         adeq_error = self.equalizer.errors.pop(word.index, None)
         branch_error = self.viterbi.errors.pop(word.index, None)
         verdict, reinit = self.check.push(clock, word, residual, adeq_error, branch_error,
-                                          flushes)
+                                          flushes, self.defect_marks.pop(word.index, 0))
         if verdict is not None:
             self._schedule([(verdict[0], ("verdict", verdict[1]))], EVENT, clock)
         if reinit is not None:
@@ -400,6 +405,7 @@ class Top:
                 unit.soft_reset(start)
             self.trace.nco = [item for item in self.trace.nco if item[0] <= start]
             self.defect_state.set(start + 1, defect.DefectState())
+            self.defect_marks = {}
             self.fe_switch_clock = None
             self.fifo.dp_reset(start, 1)
         if rf.load_active:
