@@ -22,7 +22,8 @@ module sw_defect
     input  detect_word_t  detect_i,
     output defect_state_t defect_o,
     output detect_word_t  detect_o,
-    output sample_t       envelope_mid_o
+    output sample_t       envelope_mid_o,
+    output logic          defect_mark_o
 );
 
   logic in_valid;
@@ -87,7 +88,8 @@ module sw_defect
       .cond_i    (cond),
       .detect_i  (detect_i),
       .defect_o  (defect_o),
-      .detect_o  (detect_o)
+      .detect_o  (detect_o),
+      .defect_mark_o(defect_mark_o)
   );
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal

@@ -20,7 +20,8 @@ module sw_defect_mark
     input  defect_cond_t  cond_i,
     input  detect_word_t  detect_i,
     output defect_state_t defect_o,
-    output detect_word_t  detect_o
+    output detect_word_t  detect_o,
+    output logic          defect_mark_o
 );
 
   localparam int LAST_SLOT = LINE_WORDS - 1;
@@ -53,6 +54,7 @@ module sw_defect_mark
 
   detect_word_t detect_d;
   detect_word_t detect_q;
+  logic defect_mark_q;
 
   // Defects and post-guard
   always_comb begin
@@ -184,14 +186,18 @@ module sw_defect_mark
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       detect_q <= '0;
+      defect_mark_q <= 1'b0;
     end else if (soft_rst_i) begin
       detect_q <= '0;
+      defect_mark_q <= 1'b0;
     end else begin
       detect_q <= detect_d;
+      defect_mark_q <= detect_i.valid && line_marks != '0;
     end
   end
 
   assign detect_o = detect_q;
+  assign defect_mark_o = defect_mark_q;
 
   // The disable iff of the assertion macros reads rst_ni as a synchronous signal
   /* verilator lint_off SYNCASYNCNET */

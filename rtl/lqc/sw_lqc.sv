@@ -31,6 +31,7 @@ module sw_lqc
     input  mode_cfg_t        cfg_active_i,
     input  mode_cfg_t        cfg_pending_i,
     input  detect_word_t     detect_i,
+    input  logic             defect_mark_i,
     input  decision_word_t   decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  timing_residual_t residual_i,
@@ -53,6 +54,7 @@ module sw_lqc
 
   typedef struct packed {
     logic epoch;
+    logic defect;
     detect_word_t word;
   } epoch_word_t;
 
@@ -268,7 +270,7 @@ module sw_lqc
     end
   end
 
-  assign arriving = '{epoch: epoch_q, word: detect_i};
+  assign arriving = '{epoch: epoch_q, defect: defect_mark_i, word: detect_i};
 
   always_comb begin
     verdict_o = judge_verdict;
@@ -317,6 +319,7 @@ module sw_lqc
     lane_word.valid = word;
     lane_word.restart = residual.restart;
     lane_word.frame_switch = checked.tag.active;
+    lane_word.defect = checked_epoch_word.defect;
     lane_word.index = checked.index;
     lane_word.lock_state = residual.residual.lock_state;
     lane_word.lost = residual.residual.lost;

@@ -156,7 +156,7 @@ module sw_lqc_judge
         settle_close = settle_d;
         blind = outstanding_d && is_before(sums_q.first, reinit_index_d);
         if (!blind) outstanding_d = 1'b0;
-        judged   = !sums_q.acquiring && !blind && enough_q;
+        judged   = !sums_q.acquiring && !sums_q.defect && !blind && enough_q;
         settling = hold_d != '0;
         if (judged) begin
           hold_d = (hold_d > hold_t'(sums_q.words)) ? hold_d - hold_t'(sums_q.words) : '0;
@@ -320,6 +320,7 @@ module sw_lqc_judge
   `SW_ASSERT(PassOnlyJudged_A, !(verdict_d.valid && !verdict_d.erase) || judged)
   `SW_ASSERT(FailErases_A, !fail_d || (verdict_d.valid && verdict_d.erase))
   `SW_ASSERT(BlindNotJudged_A, !blind || !judged)
+  `SW_ASSERT(DefectNotJudged_A, !(sums_q.close && sums_q.defect) || !judged)
   `SW_ASSERT(ReinitLeads_A,
              !reinit_d.valid || reinit_d.index == sums_q.index + INDEX_W'(REINIT_LEAD_BITS))
   `SW_ASSERT(ReinitSettles_A, !reinit_d.valid || settle_d == sums_q.cfg.settle_windows)

@@ -40,6 +40,7 @@ module sw_lqc_window
   logic [LANE_COUNT_W-1:0] violations_q;
   bit_index_t first_q;
   logic acquiring_q;
+  logic defect_q;
   lqc_sums_t sums_q, sums_d;
 
   logic fresh;
@@ -116,6 +117,7 @@ module sw_lqc_window
     sums_d.first = fresh ? word_q.index : first_q;
     sums_d.words = count_next;
     sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state) || word_q.lost;
+    sums_d.defect = (!fresh && defect_q) || word_q.defect;
     sums_d.s1 = (fresh ? '0 : s1_q) + S1_W'(word_s1);
     sums_d.s2 = (fresh ? '0 : s2_q) + S2_W'(word_s2);
     sums_d.lanes = (fresh ? '0 : lanes_q) + LANE_COUNT_W'(word_lanes);
@@ -137,6 +139,7 @@ module sw_lqc_window
       violations_q <= '0;
       first_q <= '0;
       acquiring_q <= 1'b0;
+      defect_q <= 1'b0;
       sums_q <= '0;
     end else if (soft_rst_i) begin
       count_q <= '0;
@@ -149,6 +152,7 @@ module sw_lqc_window
       violations_q <= '0;
       first_q <= '0;
       acquiring_q <= 1'b0;
+      defect_q <= 1'b0;
       sums_q <= '0;
     end else begin
       sums_q <= sums_d;
@@ -163,6 +167,7 @@ module sw_lqc_window
         violations_q <= sums_d.violations;
         first_q <= sums_d.first;
         acquiring_q <= sums_d.acquiring;
+        defect_q <= sums_d.defect;
       end
     end
   end

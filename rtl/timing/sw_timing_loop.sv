@@ -8,7 +8,10 @@
 module sw_timing_loop
   import sw_pkg::*;
   import sw_tl_pkg::*;
-(
+#(
+    parameter int VERDICT_WORDS  = 12,
+    parameter int VERDICT_CLOCKS = 4
+) (
     input  logic                        clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
     /* verilator lint_off SYNCASYNCNET */
@@ -26,6 +29,9 @@ module sw_timing_loop
     input  logic                        frame_lost_i,
     input  logic                        restart_i,
     input  logic                        hold_req_i,
+    input  logic                        mark_valid_i,
+    input  bit_index_t                  mark_index_i,
+    input  logic                        defect_mark_i,
     output nco_ctrl_t                   nco_ctrl_o,
     output lock_state_e                 lock_state_o,
     output logic signed    [FREQ_W-1:0] freq_o,
@@ -83,6 +89,12 @@ module sw_timing_loop
 
   logic seen_q;
   bit_index_t seen_index_q;
+  logic loss_verdict;
+  logic timeout_verdict;
+  logic window_start;
+  logic verdict_flush;
+  logic loss_pending;
+  logic timeout_pending;
   timing_residual_t residual_q, residual_d;
 
   assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
@@ -194,6 +206,8 @@ module sw_timing_loop
       .frame_lost_i(meas.frame_lost),
       .fd2_apply_i(fd2_apply),
       .fd2_launch_i(fd2_launch),
+      .loss_commit_i(loss_pending),
+      .timeout_commit_i(timeout_pending),
       .freq_lock_words_i(work_q.tl.freq_lock_words),
       .phase_lock_words_i(work_q.tl.phase_lock_words),
       .loss_viol_limit_i(work_q.tl.loss_viol_limit),
@@ -209,7 +223,33 @@ module sw_timing_loop
       .hold_expired_o(hold_expired_o),
       .reacquire_o(reacquire),
       .lost_o(lost),
-      .acq_restart_o(acq_restart_o)
+      .acq_restart_o(acq_restart_o),
+      .loss_verdict_o(loss_verdict),
+      .timeout_verdict_o(timeout_verdict),
+      .window_start_o(window_start),
+      .flush_o(verdict_flush)
+  );
+
+  // The switch word restarts the loop, so the queue empties with it
+  sw_tl_verdict_queue #(
+      .VERDICT_WORDS (VERDICT_WORDS),
+      .VERDICT_CLOCKS(VERDICT_CLOCKS)
+  ) u_verdicts (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (soft_rst_i),
+      .flush_i          (verdict_flush || restart),
+      .word_valid_i     (seen_q),
+      .word_index_i     (seen_index_q),
+      .loss_i           (loss_verdict),
+      .timeout_i        (timeout_verdict),
+      .start_i          (window_start),
+      .mark_valid_i     (mark_valid_i),
+      .mark_index_i     (mark_index_i),
+      .defect_mark_i    (defect_mark_i),
+      .take_i           (meas.valid),
+      .loss_pending_o   (loss_pending),
+      .timeout_pending_o(timeout_pending)
   );
 
   sw_tl_filter u_filter (

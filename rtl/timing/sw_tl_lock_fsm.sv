@@ -3,8 +3,9 @@
 // every freeze request and remembers the state it came from, so a defect during
 // acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
 // Lock and loss of lock are decided on windows of words rather than single words, so a
-// noisy but locked loop still reaches TRACK and one that keeps slipping never does. An
-// acquisition that makes no progress for acq_timeout bits restarts from the nominal period.
+// noisy but locked loop still reaches TRACK and one that keeps slipping never does. Loss and
+// no-progress verdicts leave with their word and act only once the verdict queue has
+// committed them, after the defect detector has had its say on the same words.
 
 `include "sw_assert.svh"
 
@@ -32,6 +33,8 @@ module sw_tl_lock_fsm
     input  logic                     frame_lost_i,
     input  logic                     fd2_apply_i,
     input  logic                     fd2_launch_i,
+    input  logic                     loss_commit_i,
+    input  logic                     timeout_commit_i,
     input  logic        [       7:0] freq_lock_words_i,
     input  logic        [       7:0] phase_lock_words_i,
     input  logic        [       7:0] loss_viol_limit_i,
@@ -47,7 +50,11 @@ module sw_tl_lock_fsm
     output logic                     hold_expired_o,
     output logic                     reacquire_o,
     output logic                     lost_o,
-    output logic                     acq_restart_o
+    output logic                     acq_restart_o,
+    output logic                     loss_verdict_o,
+    output logic                     timeout_verdict_o,
+    output logic                     window_start_o,
+    output logic                     flush_o
 );
 
   localparam logic [HOLD_BITS_W-1:0] BITS_PER_WORD = HOLD_BITS_W'(LANES);
@@ -85,11 +92,17 @@ module sw_tl_lock_fsm
   logic acq_counting;
   logic timeout;
   logic reacquire;
+  logic loss_verdict;
+  logic tracking_q;
+  logic tracking_d;
+  logic committed_loss;
 
   assign in_hold = (state_q == LOCK_HOLD) || (state_q == LOCK_HOLD_EXPIRED);
   assign held = in_hold || hold_req_i;
   assign hold_bits_next = {1'b0, hold_bits_q} + {1'b0, BITS_PER_WORD};
   assign acq_bits_next = {1'b0, acq_bits_q} + {1'b0, BITS_PER_WORD};
+  assign tracking_q = state_q == LOCK_TRACK || (in_hold && stored_q == LOCK_TRACK);
+  assign committed_loss = word_i && loss_commit_i;
 
   // Counter candidates
   always_comb begin
@@ -142,6 +155,7 @@ module sw_tl_lock_fsm
     acq_counting = 1'b0;
     timeout = 1'b0;
     reacquire = 1'b0;
+    loss_verdict = 1'b0;
 
     if (word_i) begin
       unique case (state_q)
@@ -199,20 +213,32 @@ module sw_tl_lock_fsm
             window_d = window_sat;
             phase_balance_d = phase_balance_next;
             settle_d = settled ? settle_q : settle_q + 5'd1;
-            if (loss_sat > loss_viol_limit_i || phase_lost || (frame_lost_i && settled)) begin
+            if (frame_lost_i && settled) begin
               state_d = LOCK_FREQ_ACQ;
               lost_d  = 1'b1;
+            end else if (loss_sat > loss_viol_limit_i || phase_lost) begin
+              loss_verdict = 1'b1;
             end
           end
         end
       endcase
+
+      // Committed loss of lock. In a hold that came from TRACK it changes only the return.
+      if (committed_loss) begin
+        lost_d = 1'b1;
+        if (state_d == LOCK_HOLD || state_d == LOCK_HOLD_EXPIRED) begin
+          stored_d = LOCK_FREQ_ACQ;
+        end else begin
+          state_d = LOCK_FREQ_ACQ;
+        end
+      end
 
       // No-progress timer and restart from the nominal period
       word_next = state_d;
       acq_counting = !held && (state_q == LOCK_FREQ_ACQ || state_q == LOCK_PHASE_ACQ);
       timeout = acq_counting && !fd2_launch_i && word_next != LOCK_TRACK &&
           acq_bits_next >= {2'b00, acq_timeout_i};
-      reacquire = reacquire_req_i || timeout;
+      reacquire = reacquire_req_i || timeout_commit_i;
       if (reacquire) begin
         stored_d   = LOCK_FREQ_ACQ;
         acquired_d = 1'b0;
@@ -226,7 +252,7 @@ module sw_tl_lock_fsm
       if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK || fd2_launch_i) begin
         acq_bits_d = '0;
       end else if (acq_counting) begin
-        acq_bits_d = acq_bits_next[HOLD_BITS_W-1:0];
+        acq_bits_d = acq_bits_next[HOLD_BITS_W] ? '1 : acq_bits_next[HOLD_BITS_W-1:0];
       end
 
       // Counters restart on held words and state changes
@@ -240,7 +266,7 @@ module sw_tl_lock_fsm
         phase_balance_d = '0;
         settle_d = '0;
         fail_count_d = '0;
-      end else if (window_d >= loss_window_i) begin
+      end else if (window_d >= loss_window_i || loss_verdict) begin
         window_d = '0;
         loss_d = '0;
         phase_balance_d = '0;
@@ -318,7 +344,7 @@ module sw_tl_lock_fsm
       lost_q <= lost_d;
       expired_q <= expired_d;
       acq_bits_q <= acq_bits_d;
-      acq_restart_q <= timeout;
+      acq_restart_q <= word_i && timeout_commit_i;
     end
   end
 
@@ -331,6 +357,15 @@ module sw_tl_lock_fsm
   assign reacquire_o = reacquire;
   assign lost_o = lost_d || reacquire;
   assign acq_restart_o = acq_restart_q;
+
+  // Verdicts of this word for the queue, which empties whenever tracking or the timer restarts
+  assign tracking_d = state_d == LOCK_TRACK ||
+      ((state_d == LOCK_HOLD || state_d == LOCK_HOLD_EXPIRED) && stored_d == LOCK_TRACK);
+  assign loss_verdict_o = loss_verdict;
+  assign timeout_verdict_o = timeout;
+  assign window_start_o = word_i && state_q == LOCK_TRACK && !held && window_q == '0;
+  assign flush_o = word_i && (tracking_d != tracking_q || (acq_counting && fd2_launch_i) ||
+                              reacquire);
 
 `ifndef SYNTHESIS
   localparam int PHASE_WORDS_W = 11;
@@ -401,13 +436,14 @@ module sw_tl_lock_fsm
       return_q <= LOCK_FREQ_ACQ;
       return_due_q <= 1'b0;
     end else begin
-      if (clear_i || restart_i || (word_i && reacquire_req_i)) begin
+      if (clear_i || restart_i || (word_i && (reacquire_req_i || timeout_commit_i)) ||
+          committed_loss) begin
         origin_q <= LOCK_FREQ_ACQ;
       end else if (state_d == LOCK_HOLD && state_q != LOCK_HOLD) begin
         origin_q <= state_q;
       end
       return_due_q <= word_i && in_hold && !hold_req_i && !clear_i && !restart_i;
-      if (reacquire_req_i) begin
+      if (reacquire_req_i || loss_commit_i || timeout_commit_i) begin
         return_q <= LOCK_FREQ_ACQ;
       end else if (state_q == LOCK_HOLD_EXPIRED && origin_q == LOCK_TRACK) begin
         return_q <= LOCK_PHASE_ACQ;
@@ -427,7 +463,7 @@ module sw_tl_lock_fsm
         acq_words_q <= '0;
       end else if (word_i && (reacquire || fd2_launch_i || word_next == LOCK_TRACK)) begin
         acq_words_q <= '0;
-      end else if (word_i && acq_counting && acq_words_q != '1) begin
+      end else if (word_i && acq_counting && !timeout && acq_words_q != '1) begin
         acq_words_q <= acq_words_q + 1'b1;
       end
     end
@@ -435,7 +471,10 @@ module sw_tl_lock_fsm
 
   `SW_ASSERT(HoldReturnsToOrigin_A, return_due_q |-> state_q == return_q)
   `SW_ASSERT(AcqTimerBound_A, acq_timeout_i == timeout_q |-> acq_words_q <= acq_bound)
-  `SW_ASSERT(HoldReturnNotLost_A, word_i && in_hold && !reacquire_req_i |-> !lost_o)
+  `SW_ASSERT(HoldReturnNotLost_A, word_i && in_hold && !reacquire_req_i && !loss_commit_i &&
+             !timeout_commit_i |-> !lost_o)
+  `SW_ASSERT(LossOnlyWhenTracking_A, committed_loss |-> tracking_q)
+  `SW_ASSERT(LossVerdictInTrack_A, loss_verdict_o |-> word_i && state_q == LOCK_TRACK && !held)
   `SW_ASSERT(HoldBound_A, hold_limit_i == limit_q |-> hold_words_q <= hold_bound)
   `SW_ASSERT(HoldExitNow_A, exit_due_q |-> !in_hold)
   `SW_ASSERT(HoldToTrackOnlyFromTrack_A,
@@ -458,7 +497,7 @@ module sw_tl_lock_fsm
   `SW_ASSERT(SettleRange_A, settle_q <= 5'(TRACK_SETTLE_WORDS))
   `SW_ASSERT(FailCountRange_A, fail_count_q < TRIES_W'(PHASE_ACQ_TRIES))
   `SW_ASSERT(PhaseAcqBound_A, phase_lock_words_i == lock_words_q |-> phase_words_q < phase_bound)
-  `SW_ASSERT(RetryIsNoLoss_A, state_q != LOCK_TRACK |-> !lost_d)
+  `SW_ASSERT(RetryIsNoLoss_A, !tracking_q |-> !lost_d)
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ rtl/detect/sw_detect.sv
 rtl/timing/sw_tl_pkg.sv
 rtl/timing/sw_tl_detector.sv
 rtl/timing/sw_tl_lock_fsm.sv
+rtl/timing/sw_tl_verdict_queue.sv
 rtl/timing/sw_tl_filter.sv
 rtl/timing/sw_timing_loop.sv
 rtl/framer/sw_framer_pkg.sv

@@ -82,6 +82,7 @@ module sw_prml_top
 
   defect_state_t defect;
   detect_word_t framer_in;
+  logic defect_mark;
 
   lock_state_e lock_state;
   logic signed [FREQ_W-1:0] loop_freq;
@@ -207,7 +208,8 @@ module sw_prml_top
       .detect_i      (selected_word),
       .defect_o      (defect),
       .detect_o      (framer_in),
-      .envelope_mid_o(envelope_mid)
+      .envelope_mid_o(envelope_mid),
+      .defect_mark_o (defect_mark)
   );
 
   // Baseline loop and limit equalizer
@@ -245,8 +247,12 @@ module sw_prml_top
       .rll_corrections_o(rll_corrections)
   );
 
-  // Timing loop
-  sw_timing_loop u_timing_loop (
+  // Timing loop. A decision word's defect mark reaches the framer input 5 clocks after
+  // decision word k + 12, 4 clocks after the word k + 12 enters the verdict queue.
+  sw_timing_loop #(
+      .VERDICT_WORDS (12),
+      .VERDICT_CLOCKS(4)
+  ) u_timing_loop (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .soft_rst_i     (soft_rst),
@@ -258,6 +264,9 @@ module sw_prml_top
       .frame_lost_i   (frame_lost),
       .restart_i      (lqc_restart),
       .hold_req_i     (defect.freeze),
+      .mark_valid_i   (framer_in.valid),
+      .mark_index_i   (framer_in.index),
+      .defect_mark_i  (defect_mark),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
       .freq_o         (loop_freq),
@@ -335,6 +344,7 @@ module sw_prml_top
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
       .detect_i         (framer_in),
+      .defect_mark_i    (defect_mark),
       .decision_i       (decision_word),
       .residual_i       (timing_residual),
       .adeq_error_i     (adeq_error),
