@@ -12,6 +12,7 @@ module tb_gate_defect;
   logic [DEFECT_STATE_BITS-1:0] defect_o;
   logic [DETECT_WORD_BITS-1:0] detect_o;
   logic [SAMPLE_W-1:0] envelope_mid_o;
+  logic defect_mark_o;
 
   sw_defect dut (
       .clk_i         (clk_i),
@@ -24,7 +25,8 @@ module tb_gate_defect;
       .detect_i      (detect_i),
       .defect_o      (defect_o),
       .detect_o      (detect_o),
-      .envelope_mid_o(envelope_mid_o)
+      .envelope_mid_o(envelope_mid_o),
+      .defect_mark_o (defect_mark_o)
   );
 
   assign input_unknown = mode_inputs_unknown || (^{bit_word_i, detect_i}) === 1'bx;
@@ -40,7 +42,7 @@ module tb_gate_defect;
   assign detect_erase = detect_o[MASK_LSB+:LANES];
   assign detect_tag = detect_o[TAG_W-1:0];
 
-  assign control_unknown = (^{defect_flags, detect_valid}) === 1'bx
+  assign control_unknown = (^{defect_flags, detect_valid, defect_mark_o}) === 1'bx
       || (detect_valid === 1'b1 && (^{detect_erase, detect_tag}) === 1'bx);
   assign data_unknown = (^{defect_o, detect_o, envelope_mid_o}) === 1'bx;
 

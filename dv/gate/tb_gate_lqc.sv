@@ -9,6 +9,7 @@ module tb_gate_lqc;
   localparam int RESIDUAL_COUNT_W = 3;
 
   logic [DETECT_WORD_BITS-1:0] detect_i;
+  logic defect_mark_i;
   logic [TIMING_RESIDUAL_BITS-1:0] residual_i;
   logic [DETECTOR_ERROR_BITS-1:0] adeq_error_i;
   logic [DETECTOR_ERROR_BITS-1:0] branch_error_i;
@@ -30,6 +31,7 @@ module tb_gate_lqc;
       .cfg_active_i     (cfg_active_i),
       .cfg_pending_i    (cfg_pending_i),
       .detect_i         (detect_i),
+      .defect_mark_i    (defect_mark_i),
       .decision_i       (decision_i),
       .residual_i       (residual_i),
       .adeq_error_i     (adeq_error_i),
@@ -44,7 +46,7 @@ module tb_gate_lqc;
   );
 
   assign input_unknown = mode_inputs_unknown
-      || (^{detect_i, decision_i, residual_i, adeq_error_i, branch_error_i}) === 1'bx;
+      || (^{detect_i, defect_mark_i, decision_i, residual_i, adeq_error_i, branch_error_i}) === 1'bx;
 
   // Control outputs: the verdict and re-init valids and the three quality flags in every
   // clock, the erase bit of a valid verdict and the loop flags of a valid re-init. The bit
@@ -93,6 +95,7 @@ module tb_gate_lqc;
   task automatic idle_inputs();
     idle_mode();
     detect_i <= '0;
+    defect_mark_i <= 1'b0;
     residual_i <= '0;
     adeq_error_i <= '0;
     branch_error_i <= '0;
@@ -180,6 +183,7 @@ module tb_gate_lqc;
       word[DETECT_WORD_BITS-2-:INDEX_W] =
           sent_index[ALIGN_CLOCKS-1] - INDEX_W'(ALIGN_WORDS * LANES);
       detect_i <= word;
+      defect_mark_i <= ($urandom % 16) == 0;
 
       sent_valid  = {sent_valid[ALIGN_CLOCKS-2:0], valid};
       sent_leaves = {sent_leaves[ALIGN_CLOCKS-2:0], valid && stream_words >= ALIGN_WORDS};

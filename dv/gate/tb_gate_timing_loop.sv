@@ -11,6 +11,9 @@ module tb_gate_timing_loop;
   logic frame_lost_i;
   logic restart_i;
   logic hold_req_i;
+  logic mark_valid_i;
+  logic [INDEX_W-1:0] mark_index_i;
+  logic defect_mark_i;
 
   logic [NCO_CTRL_BITS-1:0] nco_ctrl_o;
   logic [LOCK_STATE_W-1:0] lock_state_o;
@@ -34,6 +37,9 @@ module tb_gate_timing_loop;
       .frame_lost_i   (frame_lost_i),
       .restart_i      (restart_i),
       .hold_req_i     (hold_req_i),
+      .mark_valid_i   (mark_valid_i),
+      .mark_index_i   (mark_index_i),
+      .defect_mark_i  (defect_mark_i),
       .nco_ctrl_o     (nco_ctrl_o),
       .lock_state_o   (lock_state_o),
       .freq_o         (freq_o),
@@ -45,7 +51,8 @@ module tb_gate_timing_loop;
       .residual_o     (residual_o)
   );
 
-  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i}) === 1'bx;
+  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i,
+                                                            mark_valid_i, mark_index_i, defect_mark_i}) === 1'bx;
 
   // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
   // state and the four lock events in every clock, and the lock state and loss flag carried in
@@ -107,6 +114,9 @@ module tb_gate_timing_loop;
     frame_lost_i <= 1'b0;
     restart_i <= 1'b0;
     hold_req_i <= 1'b0;
+    mark_valid_i <= 1'b0;
+    mark_index_i <= '0;
+    defect_mark_i <= 1'b0;
   endtask
 
   // Traffic: random decisions and syncs, rare losses, hold requests and working-copy loads
@@ -119,6 +129,9 @@ module tb_gate_timing_loop;
       frame_lost_i <= ($urandom % 512) == 0;
       restart_i <= ($urandom % 2048) == 0;
       hold_req_i <= ($urandom % 1024) < 40;
+      mark_valid_i <= $urandom % 2;
+      mark_index_i <= INDEX_W'($urandom);
+      defect_mark_i <= ($urandom % 8) == 0;
       random_mode_ctrl();
     end
   endtask

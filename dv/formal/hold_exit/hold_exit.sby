@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -I . sw_pkg.sv sw_tl_pkg.sv sw_defect_pkg.sv sw_word_delay.sv sw_defect_env.sv sw_defect_mark.sv sw_defect.sv sw_tl_detector.sv sw_tl_lock_fsm.sv sw_tl_filter.sv sw_timing_loop.sv hold_exit_prop.sv --top hold_exit_prop
+read_slang -DSYNTHESIS -I . sw_pkg.sv sw_tl_pkg.sv sw_defect_pkg.sv sw_word_delay.sv sw_defect_env.sv sw_defect_mark.sv sw_defect.sv sw_tl_detector.sv sw_tl_lock_fsm.sv sw_tl_verdict_queue.sv sw_tl_filter.sv sw_timing_loop.sv hold_exit_prop.sv --top hold_exit_prop
 prep -top hold_exit_prop
 
 # Paths are relative to this directory, where the proof runs
@@ -21,6 +21,7 @@ prep -top hold_exit_prop
 ../../../rtl/defect/sw_defect.sv
 ../../../rtl/timing/sw_tl_detector.sv
 ../../../rtl/timing/sw_tl_lock_fsm.sv
+../../../rtl/timing/sw_tl_verdict_queue.sv
 ../../../rtl/timing/sw_tl_filter.sv
 ../../../rtl/timing/sw_timing_loop.sv
 hold_exit_prop.sv

@@ -18,7 +18,11 @@ module hold_exit_prop
     input decision_word_t decision_i,
     input sync_event_t    sync_i,
     input logic           frame_lost_i,
-    input logic           restart_i
+    input logic           restart_i,
+    // Free marks, so committed verdicts may meet the hold at any word
+    input logic           mark_valid_i,
+    input bit_index_t     mark_index_i,
+    input logic           defect_mark_i
 );
 
   localparam int CLEAN_W = 5;
@@ -43,6 +47,7 @@ module hold_exit_prop
   logic soft_rst;
   defect_state_t defect;
   detect_word_t framer_in;
+  logic framer_mark;
   logic decision_valid;
   logic decision_data;
   decision_word_t decision;
@@ -67,7 +72,8 @@ module hold_exit_prop
       .bit_word_i   (bit_word_i),
       .detect_i     ('0),
       .defect_o     (defect),
-      .detect_o     (framer_in)
+      .detect_o     (framer_in),
+      .defect_mark_o(framer_mark)
   );
 
   sw_word_delay #(
@@ -101,6 +107,9 @@ module hold_exit_prop
       .frame_lost_i   (frame_lost_i),
       .restart_i      (restart_i),
       .hold_req_i     (defect.freeze),
+      .mark_valid_i   (mark_valid_i),
+      .mark_index_i   (mark_index_i),
+      .defect_mark_i  (defect_mark_i),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
       .freq_o         (loop_freq),

@@ -1,8 +1,10 @@
 // Lock state machine leaves HOLD within its bound, holds on every request and returns to
 // the state it came from. hold_req_i is a free input, so the bound holds for any freeze
 // source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
-// lock windows, only a loop that was in TRACK reports a loss of lock, and acquisition
-// without an accepted stage-2 distance ends within the no-progress timer.
+// lock windows, only a loop that was tracking reports a loss of lock, loss verdicts leave
+// only TRACK words, and acquisition without an accepted stage-2 distance gives a
+// no-progress verdict within the timer.
+
 
 module lock_fsm_prop
   import sw_pkg::*;
@@ -25,6 +27,8 @@ module lock_fsm_prop
     input logic              frame_lost_i,
     input logic              fd2_apply_i,
     input logic              fd2_launch_i,
+    input logic              loss_commit_i,
+    input logic              timeout_commit_i,
     input logic [       7:0] freq_lock_words_i,
     input logic [       7:0] phase_lock_words_i,
     input logic [       7:0] loss_viol_limit_i,
@@ -43,6 +47,10 @@ module lock_fsm_prop
   logic reacquire;
   logic flagged;
   logic acq_restart;
+  logic loss_verdict;
+  logic timeout_verdict;
+  logic window_start;
+  logic flush;
 
   sw_tl_lock_fsm u_fsm (
       .clk_i             (clk_i),
@@ -62,6 +70,8 @@ module lock_fsm_prop
       .frame_lost_i      (frame_lost_i),
       .fd2_apply_i       (fd2_apply_i),
       .fd2_launch_i      (fd2_launch_i),
+      .loss_commit_i     (loss_commit_i),
+      .timeout_commit_i  (timeout_commit_i),
       .freq_lock_words_i (freq_lock_words_i),
       .phase_lock_words_i(phase_lock_words_i),
       .loss_viol_limit_i (loss_viol_limit_i),
@@ -77,7 +87,11 @@ module lock_fsm_prop
       .hold_expired_o    (expired),
       .reacquire_o       (reacquire),
       .lost_o            (flagged),
-      .acq_restart_o     (acq_restart)
+      .acq_restart_o     (acq_restart),
+      .loss_verdict_o    (loss_verdict),
+      .timeout_verdict_o (timeout_verdict),
+      .window_start_o    (window_start),
+      .flush_o           (flush)
   );
 
   // Start in reset, then keep a small constant hold limit, lock window and timer
@@ -119,6 +133,8 @@ module lock_fsm_prop
   logic [4:0] acq_words_q;
   logic [4:0] acq_bound;
   logic counted;
+  logic tracking;
+  logic was_tracking_q;
 
   assign in_hold = state == LOCK_HOLD || state == LOCK_HOLD_EXPIRED;
   assign bound   = (hold_limit_i <= 16'd8) ? 5'd1 : 5'(((hold_limit_i + 16'd3) >> 2) - 16'd1);
@@ -126,6 +142,14 @@ module lock_fsm_prop
   assign acq_bound = (acq_timeout_i <= 16'd4) ? 5'd0 : 5'(((acq_timeout_i + 16'd3) >> 2) - 16'd1);
   assign counted = word_i && !in_hold && !hold_req_i &&
       (state == LOCK_FREQ_ACQ || state == LOCK_PHASE_ACQ);
+  assign tracking = state == LOCK_TRACK || (in_hold && origin_q == LOCK_TRACK);
+
+  // The verdict queue empties whenever tracking begins or ends, so a committed loss verdict
+  // reaches only a tracking loop and a no-progress verdict only an acquiring one
+  always_comb begin
+    if (loss_commit_i) assume (tracking);
+    if (timeout_commit_i) assume (!tracking);
+  end
 
   // Origin of the current hold, FREQ_ACQ once a restart belongs to one of its words
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,13 +158,14 @@ module lock_fsm_prop
       return_q <= LOCK_FREQ_ACQ;
       return_due_q <= 1'b0;
     end else begin
-      if (clear_i || restart_i || (word_i && reacquire_req_i)) begin
+      if (clear_i || restart_i ||
+          (word_i && (reacquire_req_i || loss_commit_i || timeout_commit_i))) begin
         origin_q <= LOCK_FREQ_ACQ;
       end else if (state_next == LOCK_HOLD && state != LOCK_HOLD) begin
         origin_q <= state;
       end
       return_due_q <= word_i && in_hold && !hold_req_i && !clear_i && !restart_i;
-      if (reacquire_req_i) begin
+      if (reacquire_req_i || loss_commit_i || timeout_commit_i) begin
         return_q <= LOCK_FREQ_ACQ;
       end else if (state == LOCK_HOLD_EXPIRED && origin_q == LOCK_TRACK) begin
         return_q <= LOCK_PHASE_ACQ;
@@ -158,7 +183,7 @@ module lock_fsm_prop
       acq_words_q <= '0;
     end else if (word_i && (reacquire || fd2_launch_i || state_next == LOCK_TRACK)) begin
       acq_words_q <= '0;
-    end else if (counted && acq_words_q != '1) begin
+    end else if (counted && !timeout_verdict && acq_words_q != '1) begin
       acq_words_q <= acq_words_q + 5'd1;
     end
   end
@@ -168,6 +193,7 @@ module lock_fsm_prop
       hold_words_q <= '0;
       entered_from_q <= LOCK_FREQ_ACQ;
       previous_q <= LOCK_FREQ_ACQ;
+      was_tracking_q <= 1'b0;
       exit_due_q <= 1'b0;
       hold_due_q <= 1'b0;
       phase_words_q <= '0;
@@ -179,6 +205,7 @@ module lock_fsm_prop
       end
       if (state_next == LOCK_HOLD && state != LOCK_HOLD) entered_from_q <= state;
       previous_q <= clear_i ? LOCK_FREQ_ACQ : state;
+      was_tracking_q <= !clear_i && tracking;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
       hold_due_q <= word_i && hold_req_i && !clear_i && !restart_i;
       if (clear_i || state_next != LOCK_PHASE_ACQ) begin
@@ -197,12 +224,15 @@ module lock_fsm_prop
       assert (!(previous_q == LOCK_HOLD_EXPIRED && state == LOCK_TRACK));
       assert (!hold_due_q || in_hold);
       assert (phase_words_q < phase_bound);
-      assert (!lost || previous_q == LOCK_TRACK);
+      assert (!lost || was_tracking_q);
       assert (!return_due_q || state == return_q);
       assert (acq_words_q <= acq_bound);
-      assert (!acq_restart || previous_q == LOCK_FREQ_ACQ || previous_q == LOCK_PHASE_ACQ);
+      assert (!acq_restart || !was_tracking_q);
+      assert (!loss_verdict || (word_i && state == LOCK_TRACK && !in_hold && !hold_req_i));
+      assert (!window_start || (word_i && state == LOCK_TRACK));
     end
-    if (rst_ni && word_i && in_hold && !reacquire_req_i) assert (!flagged);
+    if (rst_ni && word_i && in_hold && !reacquire_req_i && !loss_commit_i && !timeout_commit_i)
+      assert (!flagged);
   end
 
 endmodule

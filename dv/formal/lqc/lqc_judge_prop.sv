@@ -89,6 +89,13 @@ module lqc_judge_prop
                                       || dut.fail_phase || dut.fail_viol))
                    || dut.fail_d);
 
+  // A window that a defect or its guards touched is skipped: it erases, fails nothing and
+  // escalates nothing, and only a loss of lock can re-init with it
+  assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.close
+                                      && dut.sums_q.defect)
+                   || (!dut.judged && !dut.fail_d && !dut.restart_d && dut.verdict_d.erase
+                       && !(dut.reinit_d.valid && !dut.loss)));
+
   // Re-inits lead, restart the settle count, and fire only with a failure or a loss of lock
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid)
                    || dut.reinit_d.index == dut.sums_q.index + INDEX_W'(REINIT_LEAD_BITS));

@@ -75,6 +75,22 @@ module lqc_window_prop
   assert property (@(posedge clk_i) !(rst_ni && sums.valid && (!locked(sums.lock_state)
                                       || sums.lost)) || sums.acquiring);
 
+  // A window that a defect mark touched stays marked up to its closing word
+  logic defect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defect_q <= 1'b0;
+    end else if (soft_rst_i) begin
+      defect_q <= 1'b0;
+    end else if (sums.valid) begin
+      defect_q <= sums.defect && !sums.close;
+    end
+  end
+
+  assert property (@(posedge clk_i) !(rst_ni && !soft_rst_i && sums.valid && !fresh && defect_q)
+                   || sums.defect);
+
   // Lanes of a window never exceed four per word
   assert property (@(posedge clk_i) !(rst_ni && sums.valid)
                    || sums.lanes <= LANE_COUNT_W'(LANES * 2 ** LQC_WINDOW_SHIFT_MAX));

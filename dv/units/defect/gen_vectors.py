@@ -397,6 +397,7 @@ def simulate(clocks, seed):
                 marks |= erased(detect_in["epoch"], detect_in["bit"] + lane) << lane
             detect_reg = dict(detect_in)
             detect_reg["erase"] = detect_in["erase"] | marks
+            detect_reg["mark"] = int(marks != 0)
         else:
             detect_reg = None
         out_defect["mid"] = mid_at[c]
@@ -507,6 +508,7 @@ def write_files(clocks, rows, out_dir):
             fields += ["1", f"{detect['index']:04x}", f"{detect['bits']:x}", f"{detect['erase']:x}",
                        f"{tag_field(detect['tag']):02x}"]
         fields.append(sample_hex(defect["mid"]))
+        fields.append(f"{detect['mark'] if detect is not None else 0:x}")
         expect_lines.append(" ".join(fields))
     write_vectors(out_dir, stim_lines, expect_lines)
 

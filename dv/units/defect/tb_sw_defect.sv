@@ -8,7 +8,7 @@ module tb_sw_defect;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
   localparam int STIM_FIELDS = 24;
-  localparam int EXPECT_FIELDS = 12;
+  localparam int EXPECT_FIELDS = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +21,7 @@ module tb_sw_defect;
   defect_state_t defect;
   detect_word_t detect_out;
   sample_t envelope_mid;
+  logic defect_mark;
 
   always #6.25 clk = !clk;
 
@@ -35,7 +36,8 @@ module tb_sw_defect;
       .detect_i     (detect_in),
       .defect_o     (defect),
       .detect_o      (detect_out),
-      .envelope_mid_o(envelope_mid)
+      .envelope_mid_o(envelope_mid),
+      .defect_mark_o (defect_mark)
   );
 
   `include "sw_unit_tb.svh"
@@ -91,6 +93,7 @@ module tb_sw_defect;
       check("defect.last", 32'(defect.last), expected[5]);
       check_detect("detect", detect_out, 6);
       check("envelope_mid", 32'(envelope_mid) & 32'h3ff, expected[11]);
+      check("defect_mark", 32'(defect_mark), expected[12]);
       line++;
     end
 

@@ -169,7 +169,9 @@ class Check:
             self.sums = [0] * 7
             self.first = index
             self.acquiring = False
+            self.defective = False
         self.count += 1
+        self.defective |= bool(w['defect'])
         for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'],
                                       w['violations'], m)):
             self.sums[slot] += value
@@ -183,7 +185,7 @@ class Check:
             blind = self.outstanding and sd(self.first, self.reinit_index) < 0
             if not blind:
                 self.outstanding = False
-            judged = not self.acquiring and not blind and N >= 2 * size
+            judged = not self.acquiring and not self.defective and not blind and N >= 2 * size
             settling = self.hold > 0
             if judged:
                 self.hold = max(0, self.hold - self.count)
@@ -242,7 +244,8 @@ class Scenario:
 
 
 def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_bias=0,
-              phase_noise=3, violations=0, tag=False, tag_lane=0, cross=0, cross_noise=4):
+              phase_noise=3, violations=0, tag=False, tag_lane=0, cross=0, cross_noise=4,
+              defect=0):
     def errors(bias, spread):
         return [max(-1024, min(1023, bias + rng.randint(-spread, spread))) for _ in range(LANES)]
 
@@ -256,6 +259,7 @@ def make_word(rng, index, lock=TR, noise=2, offset=0, used=0xF, erase=0, phase_b
     return dict(index=index & 0xFFFF, lock=lock, lost=0, restart=False, tag=tag, tag_lane=tag_lane,
                 phase_sum=max(-(1 << 14), min((1 << 14) - 1, phase)), phase_count=count,
                 violations=violations, erase=[(erase >> lane) & 1 for lane in range(LANES)],
+                defect=defect,
                 adeq=dict(error=errors(offset, noise), used=mask),
                 branch=dict(error=errors(offset, noise), used=mask),
                 dec=dict(bits=rng.randrange(16), sample=samples(), crossing=samples()))
@@ -417,6 +421,7 @@ def build(scenario):
                        sum(b << i for i, b in enumerate(d['erase']))]
         else:
             fields += [0] * 4
+        defect_mark = int(bool(d and d['defect']))
         a = stim.get('adeq')
         if a:
             e = a['adeq']
@@ -438,6 +443,7 @@ def build(scenario):
             fields += [hex_field(x, ERROR_W) for x in e['error']]
         else:
             fields += [0] * 7
+        fields.append(defect_mark)
         stim_lines.append("K " + " ".join(f if isinstance(f, str) else f"{f:x}" for f in fields))
 
         if t in ok_changes:
@@ -550,6 +556,19 @@ def case_defect(sc, rng):
     sc.segment(words, configs=[(None, 'active', entry(shift=4))])
 
 
+def case_defect_guard(sc, rng):
+    # Decisions spoiled just ahead of a dropout: the window that the defect's guard reaches is
+    # skipped, and the same errors with no defect fail their window
+    start = 0x4000
+    words = run_words(rng, start, 64)
+    words += run_words(rng, start + 4 * 64, 6, noise=90)
+    words += run_words(rng, start + 4 * 70, 10, noise=200, erase=0xF, defect=1)
+    words += run_words(rng, start + 4 * 80, 16)
+    words += run_words(rng, start + 4 * 96, 6, noise=90)
+    words += run_words(rng, start + 4 * 102, 42)
+    sc.segment(words, gap=0.0, configs=[(None, 'active', entry(settle=1))])
+
+
 def case_reset(sc, rng):
     words = run_words(rng, 0x9000, 120)
     sc.segment(words, configs=[(None, 'active', entry())], cut=57)
@@ -660,6 +679,7 @@ def case_random(sc, rng):
                           offset=0 if calm else rng.choice((3, -6, 15)),
                           used=rng.choice((0xF, 0xF, 0xF, 0xF, 0, 0b0110)),
                           erase=rng.choice((0, 0, 0, 0, 0xF, 0b1001)),
+                          defect=int(rng.random() < 0.1),
                           phase_bias=0 if calm else rng.choice((5, -30)),
                           violations=rng.choice((0, 0, 0, 1)))
             if params['used'] == 0 and lock == TR:
@@ -681,7 +701,8 @@ def case_random(sc, rng):
 
 
 CASES = dict(clean=case_clean, mean=case_mean, msq=case_msq, phase=case_phase, viol=case_viol,
-             settle=case_settle, loss=case_loss, defect=case_defect, reset=case_reset,
+             settle=case_settle, loss=case_loss, defect=case_defect, defect_guard=case_defect_guard,
+             reset=case_reset,
              switch=case_switch, crossing=case_crossing, escalate=case_escalate,
              random=case_random)
 
@@ -697,6 +718,9 @@ def main():
     CASES[args.case](scenario, rng)
     stim, expect = build(scenario)
     write_vectors(args.out, stim, expect)
+    if args.case == 'defect_guard':
+        failed = [int(f[1], 16) for f in (line.split() for line in expect) if f[8] == '1']
+        assert failed == [0x4000 + 4 * 103 + 3], [hex(last) for last in failed]
 
 
 if __name__ == '__main__':

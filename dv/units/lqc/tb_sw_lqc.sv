@@ -5,7 +5,7 @@ module tb_sw_lqc;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 41;
+  localparam int STIM_FIELDS = 42;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -16,6 +16,7 @@ module tb_sw_lqc;
   mode_words_t active_words, pending_words;
   mode_cfg_t cfg_active, cfg_pending;
   detect_word_t detect;
+  logic defect_mark;
   decision_word_t decision;
   timing_residual_t residual;
   detector_error_t adeq_error;
@@ -33,6 +34,7 @@ module tb_sw_lqc;
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
       .detect_i         (detect),
+      .defect_mark_i    (defect_mark),
       .decision_i       (decision),
       .residual_i       (residual),
       .adeq_error_i     (adeq_error),
@@ -57,6 +59,7 @@ module tb_sw_lqc;
     soft_rst = 1'b0;
     mode_ctrl = '0;
     detect = '0;
+    defect_mark = 1'b0;
     decision = '0;
     residual = '0;
     adeq_error = '0;
@@ -124,6 +127,7 @@ module tb_sw_lqc;
       detect.index = stim[12][INDEX_W-1:0];
       detect.tag = stim[13][$bits(switch_tag_t)-1:0];
       detect.erase = stim[14][LANES-1:0];
+      defect_mark = stim[41][0];
 
       adeq_error = error_word(15);
 

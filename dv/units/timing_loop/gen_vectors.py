@@ -25,6 +25,9 @@ MW_FRAMER_CTRL, MW_FRAME_LEN = 30, 31
 TL_WORDS = (MW_DETECT_CTRL, MW_TL_GAIN, MW_TL_FD1, MW_TL_FD2, MW_TL_LOCK, MW_TL_HOLD,
             MW_TL_LOSS, MW_TL_ACQ, MW_FRAMER_CTRL, MW_FRAME_LEN)
 ACQ_TIMEOUT_MIN = 4096
+VERDICT_WORDS, VERDICT_CLOCKS = 12, 4
+# A decision word's defect mark arrives this many clocks after decision word k + 12
+MARK_DELAY = VERDICT_CLOCKS + 1
 
 
 def clamp(value, width):
@@ -96,6 +99,14 @@ class TimingLoop:
         self.primed = False
         self.stages = [None, None, None]
         self.copy = [0] * DEFECT_DETECT_WORDS
+        # verdict queue
+        self.slots = [None] * VERDICT_WORDS
+        self.line_stages = [None] * VERDICT_CLOCKS
+        self.overlap = 0
+        self.loss_pending = self.timeout_pending = False
+        self.seen = None
+        self.clock_count = 0
+        self.verdicts = []
         # outputs
         self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0,
                         phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
@@ -169,6 +180,10 @@ class TimingLoop:
         s = self.state
         held = s in (HOLD, HE) or m['hold_req']
         acquiring = s in (FA, PA)
+        tracking = lambda state: state == TR or (state in (HOLD, HE) and self.stored == TR)
+        was_tracking = tracking(s)
+        start = int(s == TR and not held and self.window == 0)
+        verdict = 0
         integ_before = self.integ
         fd2_apply = self.stages[2] is not None and acquiring and not held
 
@@ -265,19 +280,30 @@ class TimingLoop:
                 settled = settle >= TRACK_SETTLE_WORDS
                 settle = min(settle + 1, TRACK_SETTLE_WORDS)
                 phase_lost = window >= cfg['loss_window'] and phase_balance > 0
-                if loss > cfg['loss_viol_limit'] or phase_lost or (m['lost'] and settled):
+                if m['lost'] and settled:
                     nxt = FA
                     lost = 1
+                elif loss > cfg['loss_viol_limit'] or phase_lost:
+                    verdict = 1
+
+        # a committed loss of lock, which in a hold only changes where the hold returns
+        if m['loss_commit']:
+            assert was_tracking, "loss verdict committed outside tracking"
+            lost = 1
+            if nxt in (HOLD, HE):
+                self.stored = FA
+            else:
+                nxt = FA
 
         # no-progress timer, and the restart from the nominal period
         counting = not held and s in (FA, PA)
         timeout = (counting and launch is None and nxt != TR
                    and self.acq_bits + 4 >= cfg['acq_timeout'])
-        reacquire = m['restart'] or timeout
+        reacquire = m['restart'] or m['timeout_commit']
         if reacquire or nxt == TR or s == TR or launch is not None:
             self.acq_bits = 0
         elif counting:
-            self.acq_bits += 4
+            self.acq_bits = min(self.acq_bits + 4, (1 << 17) - 1)
         if reacquire:
             self.stored = FA
             acquired = 0
@@ -300,7 +326,7 @@ class TimingLoop:
         if held or reacquire or nxt != s:
             quiet = lock = loss = window = 0
             lock_balance = slip_balance = phase_balance = settle = fails = 0
-        elif window >= cfg['loss_window']:
+        elif window >= cfg['loss_window'] or verdict:
             window = loss = phase_balance = 0
         self.quiet, self.lock, self.loss, self.window = quiet, lock, loss, window
         self.lock_balance, self.slip_balance = lock_balance, slip_balance
@@ -309,10 +335,42 @@ class TimingLoop:
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
-        return kick, acquired, lost, expired, int(timeout), int(lost or reacquire)
+        flush = tracking(nxt) != was_tracking or (counting and launch is not None) or reacquire
+        queued = dict(loss=verdict, timeout=int(timeout), start=start)
+        return (kick, acquired, lost, expired, int(m['timeout_commit']), int(lost or reacquire),
+                queued, flush)
+
+    def queue(self, c, entry, flush, take):
+        """One clock of the verdict queue: the word leaving the line meets its defect mark,
+        and a commit waits for the next processed word."""
+        leaving = self.line_stages[-1]
+        overlap = self.overlap
+        loss_commit = timeout_commit = False
+        if leaving is not None:
+            assert c['mark_valid'] and c['mark_index'] == leaving['index'], \
+                "a word leaves the verdict line without its own defect mark"
+            mark = c['mark_defect']
+            overlap = mark if leaving['start'] else overlap | mark
+            loss_commit = bool(leaving['loss']) and not overlap and not flush
+            timeout_commit = bool(leaving['timeout']) and not mark and not flush
+        if flush:
+            self.overlap = 0
+            self.loss_pending = self.timeout_pending = False
+            self.slots = [None] * VERDICT_WORDS
+            self.line_stages = [None] * VERDICT_CLOCKS
+            return
+        self.overlap = overlap
+        self.loss_pending = loss_commit or (self.loss_pending and not take)
+        self.timeout_pending = timeout_commit or (self.timeout_pending and not take)
+        if entry is not None:
+            self.line_stages = [self.slots[-1]] + self.line_stages[:-1]
+            self.slots = [entry] + self.slots[:-1]
+        else:
+            self.line_stages = [None] + self.line_stages[:-1]
 
     def clock(self, c, active, pending):
         """Apply the inputs of one clock; returns the outputs seen in that clock."""
+        self.clock_count += 1
         seen = dict(self.out)
         if c['soft']:
             self.reset()
@@ -320,14 +378,27 @@ class TimingLoop:
 
         out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0,
                    phase_valid=0, phase=0, acq_restart=0, residual_lost=0)
+        entry = None
+        if self.seen is not None:
+            entry = dict(index=self.seen, loss=0, timeout=0, start=0)
+        flush = bool(c['switch_now'])
+        take = self.meas is not None
         if self.meas is not None:
-            kick, acquired, lost, expired, timeout, flagged = self.update(self.meas, self.work)
+            m = dict(self.meas, loss_commit=self.loss_pending, timeout_commit=self.timeout_pending)
+            kick, acquired, lost, expired, timeout, flagged, queued, word_flush = \
+                self.update(m, self.work)
             out.update(strobe=1, kick=kick, acquired=acquired, lost=lost, expired=expired,
                        acq_restart=timeout, residual_lost=flagged)
+            entry.update(queued)
+            flush = flush or word_flush
+            if queued['loss'] or queued['timeout']:
+                self.verdicts.append(self.clock_count - 2)
 
             # A held or tagged word measures no transition, so one transition means neither
             if self.meas['transitions'] == 1:
                 out.update(phase_valid=1, phase=self.meas['error_sum'])
+        self.queue(c, entry, flush, take)
+        self.seen = c['index'] if c['valid'] else None
         if c['switch_now']:
             self.restart()
 
@@ -364,7 +435,8 @@ class TimingLoop:
 # Stimulus
 def idle(**kw):
     c = dict(soft=0, load_active=0, switch_now=0, hold_req=0, sync=None, lost=0, restart=0, valid=0,
-             tag=0, raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4)
+             tag=0, raw=[0] * 4, bits=[0] * 4, sample=[0] * 4, mid=[0] * 4, defect=0, index=0,
+             mark_valid=0, mark_index=0, mark_defect=0)
     c.update(kw)
     return c
 
@@ -433,6 +505,11 @@ class Script:
         self.rng = random.Random(seed)
         self.lines = []          # ('C', entry, word, value) or ('K', clock dict)
         self.stream = Stream(self.rng)
+        self.notes = {}
+
+    def note(self, name):
+        """Remember the clock of the next line under a name, for the case's check."""
+        self.notes[name] = sum(line[0] == 'K' for line in self.lines)
 
     def config(self, entry, words):
         for word, value in sorted(words.items()):
@@ -657,9 +734,9 @@ def case_phase(s):
 
 def case_acq_restart(s):
     s.start(base_words(freq_lock_words=255, acq_timeout=64))
-    s.words(20)                       # the timer restarts acquisition on the 16th word
-    s.words(6, hold_req=1)            # HOLD pauses it
-    s.words(14)                       # and the 12th word after the hold restarts again
+    s.words(32)                       # the verdict of the 16th word restarts acquisition
+    s.words(6, hold_req=1)            # HOLD pauses the timer
+    s.words(30)                       # and the verdict of the 12th word after it restarts again
 
     # Restart requests
     s.start(base_words())
@@ -681,6 +758,49 @@ def case_acq_restart(s):
     s.add(idle(restart=1))
     s.add(idle(switch_now=1))         # a command switch drops a pending request
     s.words(6)
+
+
+def case_loss_defect(s):
+    s.start(base_words(loss_viol_limit=3, loss_window=16))
+    to_track(s)
+    s.words(24)
+
+    # Violations that a dropout makes before its flag rises: the pre-guard marks their words,
+    # so the verdict is dropped and the loop coasts through the hold back to TRACK
+    s.note('dropout')
+    s.words(4, violation=True, defect=1)
+    s.words(6, violation=True, defect=1, hold_req=1)
+    s.words(4, defect=1, hold_req=1)
+    s.words(40)
+    s.note('dropout_end')
+
+    # The same violations with no defect lose lock a fixed latency after the verdict
+    s.note('clean')
+    s.words(6, violation=True)
+    s.words(30)
+    s.note('clean_end')
+
+    # A clean window's verdict committed in a hold that starts after the window and its
+    # pre-guard: the hold returns to FREQ_ACQ
+    to_track(s)
+    s.words(24)
+    s.note('hold')
+    s.words(6, violation=True)
+    s.words(2)
+    s.words(24, defect=1, hold_req=1)
+    s.words(12)
+    s.note('hold_end')
+
+
+def case_acq_defect(s):
+    # The timer expires inside a defect's marks: every verdict is dropped, and the first
+    # clean expiring word restarts acquisition
+    s.start(base_words(freq_lock_words=255, acq_timeout=64))
+    s.words(12)
+    s.note('marked')
+    s.words(20, defect=1)
+    s.note('clean')
+    s.words(30)
 
 
 def case_acq_slow(s):
@@ -745,19 +865,52 @@ def case_random(s, count=20000):
         if rng.random() < 0.75:
             c = s.stream.word(error=rng.choice([5, 20, 60, 110]), spread=rng.choice([3, 30, 100]),
                               violation=rng.random() < 0.05, hold_req=hold,
-                              tag=int(rng.random() < 0.01), **kw)
+                              tag=int(rng.random() < 0.01),
+                              defect=int(hold or rng.random() < 0.03), **kw)
         else:
             c = idle(hold_req=hold, **kw)
         s.add(c)
 
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
+             loss_defect=case_loss_defect, acq_defect=case_acq_defect,
              lock=case_lock, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
              acq_restart=case_acq_restart, acq_slow=case_acq_slow, acq_expired=case_acq_expired,
              random=case_random)
 
 
 # What a case must show, checked on its expected outputs: (state, acq_restart, lost flag)
+# A verdict of a word that arrives in clock t acts with the word of clock t + 17 when a
+# word arrives every clock, and that word's pulses show 2 clocks later
+VERDICT_TO_PULSE = VERDICT_WORDS + MARK_DELAY + 2
+
+
+def between(notes, start, end):
+    return range(notes[start], notes[end])
+
+
+def shows_loss_after_defect(rows, notes, verdicts):
+    lost = [k for k, row in enumerate(rows) if row[3]]
+    dropout = between(notes, 'dropout', 'dropout_end')
+    assert not [k for k in lost if k in dropout], "the dropout was taken for a loss of lock"
+    assert any(rows[k][0] == HOLD for k in dropout) and rows[notes['dropout_end']][0] == TR
+    clean = [k for k in lost if k in between(notes, 'clean', 'clean_end')]
+    first = min(v for v in verdicts if v >= notes['clean'])
+    assert clean == [first + VERDICT_TO_PULSE], (clean, first)
+    held = [k for k in lost if k in between(notes, 'hold', 'hold_end')]
+    first = min(v for v in verdicts if v >= notes['hold'])
+    assert held == [first + VERDICT_TO_PULSE] and rows[held[0]][0] in (HOLD, HE), held
+    exits = [rows[k + 1][0] for k in between(notes, 'hold', 'hold_end')
+             if rows[k][0] in (HOLD, HE) and rows[k + 1][0] not in (HOLD, HE)]
+    assert exits == [FA], exits
+
+
+def shows_acq_after_defect(rows, notes, verdicts):
+    restarts = [k for k, row in enumerate(rows) if row[1]]
+    first_clean = min(v for v in verdicts if v >= notes['clean'])
+    assert restarts == [first_clean + VERDICT_TO_PULSE], (restarts, first_clean)
+
+
 def shows_restarts(rows):
     restarts = [k for k, row in enumerate(rows) if row[1]]
     assert len(restarts) == 2 and restarts[1] - restarts[0] > 16, restarts
@@ -776,6 +929,7 @@ def shows_expired_returns(rows):
 
 
 CHECKS = dict(acq_restart=shows_restarts, acq_slow=shows_slow_lock, acq_expired=shows_expired_returns)
+NOTED_CHECKS = dict(loss_defect=shows_loss_after_defect, acq_defect=shows_acq_after_defect)
 
 
 class ProjectModel:
@@ -787,7 +941,6 @@ class ProjectModel:
         self.events = {}
         self.flags = {}
         self.cut = set()
-        self.index = 0
 
     def clock(self, t, c, active_words, pending_words):
         unit = self.unit
@@ -805,16 +958,17 @@ class ProjectModel:
             unit.load(t, regs.decode([active_words.get(w, 0) for w in range(64)]))
         if c['switch_now']:
             unit.load(t, regs.decode([pending_words.get(w, 0) for w in range(64)]), restart=True)
+        if c['mark_valid'] and not c['soft']:
+            unit.defect_mark(t, c['mark_index'], c['mark_defect'])
         if c['valid'] and not c['soft']:
             word = DecisionWord(valid=1, sample=tuple(c['sample']), crossing=tuple(c['cross']),
                                 raw=sum(b << i for i, b in enumerate(c['raw'])),
                                 bits=sum(b << i for i, b in enumerate(c['bits'])),
-                                tag=SwitchTag(active=c['tag']), index=self.index)
+                                tag=SwitchTag(active=c['tag']), index=c['index'])
             for when, ctrl in unit.push(t, word, c['hold_req']):
                 self.controls[when] = ctrl
-            residual = unit.residuals.get(self.index)
+            residual = unit.residuals.get(c['index'])
             self.flags[t + timing_loop.LATENCY] = residual.lost if residual else 0
-            self.index = (self.index + 4) & 0xFFFF
         for when, name, value in unit.take_events():
             self.events.setdefault(when, {})[name] = value
 
@@ -857,7 +1011,31 @@ class Crossings:
         return cross
 
 
+def schedule_marks(script):
+    """Index every decision word and give each its defect mark where the top level does, 5
+    clocks after decision word k + 12, both counted since the last soft reset."""
+    clocks = [line[1] for line in script.lines if line[0] == 'K']
+    index = 0
+    words = []
+    for t, c in enumerate(clocks):
+        if c['soft']:
+            words = []
+            continue
+        if not c['valid']:
+            continue
+        c['index'] = index
+        index = (index + 4) & 0xFFFF
+        words.append((t, c))
+        if len(words) > VERDICT_WORDS:
+            _, word = words[-1 - VERDICT_WORDS]
+            when = t + MARK_DELAY
+            if when < len(clocks) and not any(clocks[k]['soft'] for k in range(t, when + 1)):
+                clocks[when].update(mark_valid=1, mark_index=word['index'],
+                                    mark_defect=int(bool(word['defect'])))
+
+
 def render(script):
+    schedule_marks(script)
     model = TimingLoop()
     project = ProjectModel()
     crossings = Crossings()
@@ -880,16 +1058,18 @@ def render(script):
         lanes = lambda values: ' '.join(sample_hex(v) for v in values)
         mask = lambda values: sum(b << i for i, b in enumerate(values))
         stim.append(
-            "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {} {:x}".format(
+            "K {:x} {:x} {:x} {:x} {:x} {:x} {:04x} {:x} {:x} {:x} {:x} {:x} {} {} {:x} {:04x} {:x} "
+            "{:04x} {:x}".format(
                 c['soft'], c['load_active'], c['switch_now'], c['hold_req'],
                 int(sync is not None), sync['first'] if sync else 0, sync['distance'] if sync else 0,
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
-                lanes(c['sample']), lanes(c['cross']), c['restart']))
+                lanes(c['sample']), lanes(c['cross']), c['restart'], c['index'], c['mark_valid'],
+                c['mark_index'], c['mark_defect']))
         expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x}".format(
             seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
             seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],
             seen['phase'] & 0xfff, seen['acq_restart'], seen['residual_lost']))
-    return stim, expect, disagreements
+    return stim, expect, disagreements, model
 
 
 def main():
@@ -901,7 +1081,7 @@ def main():
 
     script = Script(args.seed)
     CASES[args.case](script)
-    stim, expect, disagreements = render(script)
+    stim, expect, disagreements, model = render(script)
     for clock, seen, local in disagreements:
         print(f"clock {clock}: project model {seen}, local implementation {local}")
     write_vectors(args.out, stim, expect)
@@ -909,6 +1089,10 @@ def main():
     if args.case in CHECKS:
         rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16)) for f in (line.split() for line in expect)]
         CHECKS[args.case](rows)
+    if args.case in NOTED_CHECKS:
+        rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16), int(f[6], 16))
+                for f in (line.split() for line in expect)]
+        NOTED_CHECKS[args.case](rows, script.notes, model.verdicts)
     print(f"{args.case}: {len(expect)} clocks, states seen {sorted(set(states))}")
     if disagreements:
         sys.exit(f"{args.case}: the project model and the local implementation disagree")

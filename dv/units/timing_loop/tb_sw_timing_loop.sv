@@ -5,7 +5,7 @@ module tb_sw_timing_loop;
 
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
-  localparam int STIM_FIELDS = 21;
+  localparam int STIM_FIELDS = 25;
   localparam int EXPECT_FIELDS = 12;
 
   logic clk = 1'b0;
@@ -20,6 +20,9 @@ module tb_sw_timing_loop;
   logic frame_lost;
   logic restart;
   logic hold_req;
+  logic mark_valid;
+  bit_index_t mark_index;
+  logic defect_mark;
   nco_ctrl_t nco_ctrl;
   lock_state_e lock_state;
   logic signed [FREQ_W-1:0] freq;
@@ -39,6 +42,9 @@ module tb_sw_timing_loop;
       .frame_lost_i   (frame_lost),
       .restart_i      (restart),
       .hold_req_i     (hold_req),
+      .mark_valid_i   (mark_valid),
+      .mark_index_i   (mark_index),
+      .defect_mark_i  (defect_mark),
       .nco_ctrl_o     (nco_ctrl),
       .lock_state_o   (lock_state),
       .freq_o         (freq),
@@ -65,6 +71,9 @@ module tb_sw_timing_loop;
     frame_lost = 1'b0;
     restart = 1'b0;
     hold_req = 1'b0;
+    mark_valid = 1'b0;
+    mark_index = '0;
+    defect_mark = 1'b0;
   endtask
 
   string kind;
@@ -107,6 +116,10 @@ module tb_sw_timing_loop;
       restart = stim[20][0];
       decision = '0;
       decision.valid = stim[8][0];
+      decision.index = stim[21][INDEX_W-1:0];
+      mark_valid = stim[22][0];
+      mark_index = stim[23][INDEX_W-1:0];
+      defect_mark = stim[24][0];
       decision.tag.active = stim[9][0];
       decision.raw = stim[10][3:0];
       decision.bits = stim[11][3:0];

@@ -1,7 +1,7 @@
 # Timing-loop unit tests, vectors generated at test time from fixed seeds
 
-TL_CASES := hold hold_limit acq_hold loss lock retry slip fd2 switch phase acq_restart acq_slow \
-  acq_expired random
+TL_CASES := hold hold_limit acq_hold loss loss_defect lock retry slip fd2 switch phase acq_restart \
+  acq_defect acq_slow acq_expired random
 TL_TESTS := $(addprefix timing_loop_,$(TL_CASES))
 TL_SEED ?= 1
 

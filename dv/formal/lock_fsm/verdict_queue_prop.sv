@@ -1,0 +1,156 @@
+// Verdict queue at a reduced line of 3 words plus 2 clocks, with free words, verdicts,
+// window starts, defect marks, flushes and takes. A reference line of plain registers
+// carries each word's verdict and whether a defect mark touched its window. A loss verdict
+// is committed exactly when its word leaves the line and its window is clean, and never
+// otherwise. A no-progress verdict is committed exactly when its own word is unmarked.
+
+module verdict_queue_prop
+  import sw_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       clear_i,
+    input logic       flush_i,
+    input logic       word_valid_i,
+    input bit_index_t word_index_i,
+    input logic       loss_i,
+    input logic       timeout_i,
+    input logic       start_i,
+    input logic       defect_i,
+    input logic       take_i
+);
+
+  localparam int WORDS = 3;
+  localparam int CLOCKS = 2;
+
+  typedef struct packed {
+    logic valid;
+    bit_index_t index;
+    logic defect;
+    logic loss_clean;
+    logic timeout_clean;
+  } reference_t;
+
+  // Marks travel beside the words, and a flush of the queue does not stop them
+  reference_t [WORDS-1:0] mark_slot_q;
+  reference_t [CLOCKS-1:0] mark_stage_q;
+
+  // The words that the queue should still hold
+  reference_t [WORDS-1:0] slot_q;
+  reference_t [CLOCKS-1:0] stage_q;
+
+  logic dirty_q;
+  logic dirty;
+  reference_t entering;
+  reference_t mark_word;
+  reference_t expected_word;
+  logic loss_pending;
+  logic timeout_pending;
+  logic loss_model_q;
+  logic timeout_model_q;
+
+  sw_tl_verdict_queue #(
+      .VERDICT_WORDS (WORDS),
+      .VERDICT_CLOCKS(CLOCKS)
+  ) dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .flush_i          (flush_i),
+      .word_valid_i     (word_valid_i),
+      .word_index_i     (word_index_i),
+      .loss_i           (loss_i),
+      .timeout_i        (timeout_i),
+      .start_i          (start_i),
+      .mark_valid_i     (mark_word.valid),
+      .mark_index_i     (mark_word.index),
+      .defect_mark_i    (mark_word.defect),
+      .take_i           (take_i),
+      .loss_pending_o   (loss_pending),
+      .timeout_pending_o(timeout_pending)
+  );
+
+  // Reset in the first clock, free afterwards
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  // Window state at entry: a start opens a new window, a flush or a clear ends every window
+  assign dirty = start_i ? defect_i : (dirty_q || defect_i);
+
+  always_comb begin
+    entering = '0;
+    entering.valid = word_valid_i;
+    entering.index = word_index_i;
+    entering.defect = defect_i;
+    entering.loss_clean = loss_i && !dirty;
+    entering.timeout_clean = timeout_i && !defect_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= 1'b0;
+      mark_slot_q <= '0;
+      mark_stage_q <= '0;
+      slot_q <= '0;
+      stage_q <= '0;
+    end else if (clear_i) begin
+      dirty_q <= 1'b0;
+      mark_slot_q <= '0;
+      mark_stage_q <= '0;
+      slot_q <= '0;
+      stage_q <= '0;
+    end else begin
+      if (flush_i) begin
+        dirty_q <= 1'b0;
+      end else if (word_valid_i) begin
+        dirty_q <= dirty;
+      end
+
+      // Word slots, then clock stages
+      mark_stage_q <= {mark_stage_q[CLOCKS-2:0], word_valid_i ? mark_slot_q[WORDS-1] : '0};
+      if (word_valid_i) mark_slot_q <= {mark_slot_q[WORDS-2:0], entering};
+      if (flush_i) begin
+        slot_q  <= '0;
+        stage_q <= '0;
+      end else begin
+        stage_q <= {stage_q[CLOCKS-2:0], word_valid_i ? slot_q[WORDS-1] : '0};
+        if (word_valid_i) slot_q <= {slot_q[WORDS-2:0], entering};
+      end
+    end
+  end
+
+  assign mark_word = mark_stage_q[CLOCKS-1];
+  assign expected_word = stage_q[CLOCKS-1];
+
+  // Pending flags as they should be
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_model_q <= 1'b0;
+      timeout_model_q <= 1'b0;
+    end else if (clear_i || flush_i) begin
+      loss_model_q <= 1'b0;
+      timeout_model_q <= 1'b0;
+    end else begin
+      loss_model_q <= (expected_word.valid && expected_word.loss_clean) ||
+          (loss_model_q && !take_i);
+      timeout_model_q <= (expected_word.valid && expected_word.timeout_clean) ||
+          (timeout_model_q && !take_i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (loss_pending == loss_model_q);
+      assert (timeout_pending == timeout_model_q);
+      assert (!expected_word.valid || (mark_word.valid && mark_word.index == expected_word.index));
+    end
+  end
+
+endmodule
