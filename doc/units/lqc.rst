@@ -924,13 +924,14 @@ concurrent assertion in the RTL that every simulation checks.
        ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
        window issues no re-init and no restart; every re-init and restart loads H = 512;
        at most one restart until an unflagged verdict, a load, a switch word or a tagged
-       word rearms it; a tagged word escalates nothing
+       word rearms it; a tagged word escalates nothing; a window with G = 1 is skipped and
+       fails, re-inits and restarts nothing
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
        so with dense indices verdicts cover adjoining ranges with no gap and no overlap;
        a window closes at W words; no window runs past 32 words; a word outside TRACK and
-       HOLD marks its window
+       HOLD marks its window; G, once set, stays set up to the closing word
      - 5 s
    * - ``dv/formal/lqc/lqc_unit.sby``
      - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
@@ -1016,6 +1017,15 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 9
      - 0
      - 0
+   * - ``defect_guard``
+     - W = 8, six words of noise 90 followed by two defect-marked words in one window,
+       which is skipped, and the same noise with no mark 32 words later, whose window
+       fails (the generator checks that exactly that window fails)
+     - 174
+     - 18
+     - 5
+     - 0
+     - 0
    * - ``reset``
      - hard and soft resets in mid-traffic
      - 503
@@ -1051,12 +1061,13 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 2
      - 2
    * - ``random``
-     - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
-       switches, resets and detectors, out-of-range entries included
-     - 3174
-     - 147
-     - 126
-     - 1
+     - six segments of mixed lock states, noise, offsets, defects, erasures, defect marks
+       on a tenth of the spans, tags, switches, resets and detectors, out-of-range entries
+       included
+     - 3386
+     - 136
+     - 110
+     - 3
      - 0
 
 The other seeds of ``lqc_random`` were not run with these rules.

@@ -769,11 +769,12 @@ Restarts and mode switching
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
      - every register to its reset value: FREQ_ACQ, I = 0, S = 0, the HOLD copy 0, the
-       working copy 0, no pending event
+       working copy 0, no pending event, the verdict queue empty
    * - ``load_active``
      - working copy from the active entry
    * - ``switch_now``
-     - working copy from the pending entry, then a restart: FREQ_ACQ with I kept
+     - working copy from the pending entry, then a restart: FREQ_ACQ with I kept, the
+       verdict queue emptied
    * - ``restart_i``, or the no-progress timer
      - the word restarts acquisition from the nominal period, see `Restart from the
        nominal period`_
@@ -1094,12 +1095,24 @@ Verification
        whatever drives it, the defect detector included. With a constant
        ``phase_lock_words`` of at most 15, PHASE_ACQ lasts at most
        ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words, and
-       ``lock_lost_o`` pulses only on a change from TRACK. HOLD and HOLD_EXPIRED return
+       ``lock_lost_o`` pulses only on a word that finds the loop tracking. HOLD and HOLD_EXPIRED return
        to the state the hold came from (PHASE_ACQ from HOLD_EXPIRED only when that was
-       TRACK, FREQ_ACQ after a restart request), and such a return never sets ``lost``.
-       With a constant ``acq_timeout`` of at most 40, FREQ_ACQ and PHASE_ACQ last at most
+       TRACK, FREQ_ACQ after a restart request or a committed verdict), and such a return
+       sets ``lost`` only with a committed verdict. With a constant ``acq_timeout`` of at
+       most 40, FREQ_ACQ and PHASE_ACQ give a no-progress verdict at most
        ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted stage-2
-       distance, TRACK or restart, whatever the restart requests and distances do.
+       distance, TRACK or restart, whatever the restart requests and distances do. Loss
+       verdicts leave only with TRACK words that are not held. The committed verdicts are
+       free inputs, with a loss only while tracking and a no-progress verdict only outside
+       it, as the queue guarantees.
+   * - ``verdict_queue``
+     - SymbiYosys, unbounded (abc pdr)
+     - on ``sw_tl_verdict_queue`` cut down to 3 words plus 2 clocks, with free words,
+       verdicts, window starts, defect marks, flushes and takes, against a line of plain
+       registers: a loss verdict is committed exactly when its word leaves the line and
+       no defect mark touched its window since the window's first word, and never
+       otherwise; a no-progress verdict is committed exactly when its own word is
+       unmarked; the word leaving meets the mark of its own index.
    * - ``hold_exit``
      - SymbiYosys, unbounded (abc pdr)
      - ``sw_defect`` drives ``hold_req_i`` of the whole ``sw_timing_loop`` as at the top,
@@ -1115,6 +1128,17 @@ Verification
      - Verilator, file driven
      - loss of lock by violations, by large phase errors and by a frame loss, a frame
        loss ignored in PHASE_ACQ and in the first 16 TRACK words, and relock
+   * - ``timing_loop_loss_defect``
+     - Verilator, file driven
+     - violations on words that a dropout's pre-guard marks, followed by a hold, give a
+       dropped verdict and the loop coasts back to TRACK; the same violations with no mark
+       lose lock 19 clocks after the verdict word (one word per clock); a clean window's
+       verdict committed in a hold that starts after it returns the hold to FREQ_ACQ. The
+       generator checks these outcomes and the latency.
+   * - ``timing_loop_acq_defect``
+     - Verilator, file driven
+     - the timer expires on words with defect marks, whose verdicts are dropped, and the
+       first clean expiring word restarts acquisition 19 clocks later
    * - ``timing_loop_lock``
      - Verilator, file driven
      - lock windows that fail and pass exactly at the balance and slip limits, and a
@@ -1144,8 +1168,8 @@ Verification
        ``switch_now``
    * - ``timing_loop_acq_restart``
      - Verilator, file driven
-     - a FREQ_ACQ without progress restarted twice by a 64-bit timer, the second time
-       across a hold that pauses it, and ``restart_i`` in TRACK, in an idle clock, on a
+     - a FREQ_ACQ without progress restarted twice by the verdicts of a 64-bit timer, the
+       second time across a hold that pauses it, and ``restart_i`` in TRACK, in an idle clock, on a
        held word, on the word leaving HOLD and before a command switch that drops it
    * - ``timing_loop_acq_slow``
      - Verilator, file driven
@@ -1158,7 +1182,8 @@ Verification
    * - ``timing_loop_random``
      - Verilator, file driven
      - 20,000 clocks of random words, gaps, holds, events, restart requests, switches and
-       resets, with a 96-bit timer in the pending entry
+       resets, with a 96-bit timer in the pending entry and defect marks on held words and
+       on 3 % of the others (45 losses of lock, 4 restarts by the timer)
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
      - 15,763 cells and a setup slack of +4.127 ns at 12.5 ns after the flow's floorplan
@@ -1174,11 +1199,13 @@ which also carries its own implementation of this page and stops when the two di
 Every test compares every output in every clock, ``phase_err_o.valid`` included, the
 error value while it is valid, ``acq_restart_o`` and the ``lost`` flag of every valid
 residual. The generator also checks that the three ``acq_`` cases show what the table
-says before it writes their vectors. All fourteen tests pass.
+says before it writes their vectors. The stimulus gives every decision word its defect mark
+5 clocks after decision word k + 12, as at the top level. All sixteen tests pass.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
 ``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``,
-``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``, ``AcqTimerBound_A``) and run in
+``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``, ``AcqTimerBound_A``,
+``LossOnlyWhenTracking_A``, ``LossVerdictInTrack_A``) and run in
 every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
 ``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in
