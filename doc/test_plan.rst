@@ -70,8 +70,11 @@ Compactor           ``compactor``, count and order conserved
 Path metrics        ``vit_acs``, metrics stay in their modulo range
 HOLD exit           ``lock_fsm`` and ``hold_exit``, HOLD left within its stated bound, also
                     bound into the top level as ``HoldExitAfterDefect_A``
-Acquisition         ``lock_fsm``, FREQ_ACQ and PHASE_ACQ left within the no-progress bound
-progress            of ``ACQ_TIMEOUT``, and HOLD_EXPIRED goes to PHASE_ACQ only from TRACK
+Acquisition         ``lock_fsm``, FREQ_ACQ and PHASE_ACQ give a no-progress verdict within
+progress            ``ACQ_TIMEOUT``, and HOLD_EXPIRED goes to PHASE_ACQ only from TRACK
+Verdicts and        ``verdict_queue``, a loss verdict is committed exactly when its word
+defects             leaves the queue and no defect mark touched its window, never otherwise;
+                    ``lqc_judge``, a window with a defect mark is never judged
 Defect flags        ``defect_hyst``, dropout and bright flags follow the hysteresis rule of
                     ``DEF_HYST`` word by word
 Safe settings       ``regs_safe``, every clamped field (``ASYM_CTRL`` shifts, defect fields,
@@ -100,14 +103,22 @@ selected detector check the following:
 =============================  ===================================================================
 Test                           Stimulus and check
 =============================  ===================================================================
-``timing_loop_acq_restart``    FREQ_ACQ without progress, restarted twice by a 64-bit timer (the
-                               second time across a hold that pauses it), and ``restart_i`` in
+``timing_loop_acq_restart``    FREQ_ACQ without progress, restarted twice by the verdicts of a
+                               64-bit timer (the second time across a hold that pauses it), and
+                               ``restart_i`` in
                                TRACK, in an idle clock, on a held word, on the word leaving HOLD
                                and before a command switch that drops it
 ``timing_loop_acq_slow``       an acquisition of more than 200 words with a 50-word timer that is
                                never restarted, because stage 2 accepts a distance every 40 words
 ``timing_loop_acq_expired``    holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK, which must
                                return to FREQ_ACQ, PHASE_ACQ and PHASE_ACQ
+``timing_loop_loss_defect``    violations on words that a dropout's guard marks give no loss, the
+                               same violations unmarked lose lock 19 clocks after the verdict
+                               word, and a verdict committed in a hold returns it to FREQ_ACQ
+``timing_loop_acq_defect``     timer verdicts on marked words are dropped, and the first clean
+                               one restarts acquisition 19 clocks after its word
+``lqc_defect_guard``           a window with a defect-marked word is skipped, and the same errors
+                               unmarked fail their window
 ``defect_noise_band``          a signal faded to about the dropout level with noise, one defect
                                with a band of 96 where no band gives 24 short ones
 ``defect_lanes``               dropouts starting at each lane at the recommended fields
@@ -133,11 +144,12 @@ Front end     ``front_end_decim``,          ``fe_`` with ``clip``, ``decim``, ``
               ``front_end_sat``             ``switch``, ``reset``
 Interpolator  ``compactor``, ``nco`` (two   ``interp_`` with ``burst``, ``rates``, ``kick``,
               jobs)                         ``switch``, ``reset``
-Timing loop   ``lock_fsm``, ``hold_exit``   ``timing_loop_`` with ``hold``, ``hold_limit``,
-                                            ``acq_hold``, ``loss``, ``lock``, ``retry``,
-                                            ``slip``, ``fd2``, ``switch``, ``phase``,
-                                            ``acq_restart``, ``acq_slow``,
-                                            ``acq_expired``, ``random``
+Timing loop   ``lock_fsm``, ``hold_exit``,  ``timing_loop_`` with ``hold``, ``hold_limit``,
+              ``verdict_queue``             ``acq_hold``, ``loss``, ``loss_defect``,
+                                            ``lock``, ``retry``, ``slip``, ``fd2``,
+                                            ``switch``, ``phase``, ``acq_restart``,
+                                            ``acq_defect``, ``acq_slow``, ``acq_expired``,
+                                            ``random``
 Asymmetry     ``asym_baseline`` (two jobs)  ``asym_`` with ``positive``, ``negative``,
                                             ``dc_step``, ``cross_step``, ``cross_aba``,
                                             ``cross_track``, ``sum_freq``, ``limit``,
@@ -166,8 +178,9 @@ Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity
                                             ``window255``, ``flush``
 Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
                                             ``phase``, ``viol``, ``settle``, ``loss``,
-                                            ``defect``, ``reset``, ``switch``,
-                                            ``crossing``, ``escalate``, ``random``
+                                            ``defect``, ``defect_guard``, ``reset``,
+                                            ``switch``, ``crossing``, ``escalate``,
+                                            ``random``
 Monitor       ``qmon`` (two jobs)           ``qmon_`` with ``tap_adc``, ``tap_fe``,
                                             ``tap_interp``, ``tap_eq``, ``tap_decisions``,
                                             ``pre_counts``, ``stop``, ``window``,
