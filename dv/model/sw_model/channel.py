@@ -119,19 +119,14 @@ def braat_hopkins(cutoff, oversample=OVERSAMPLE, span_bits=8):
     return response / response.sum()
 
 
-DROPOUT_DEPTH = 0.9
-
-
 def defect_envelope(bits, defects, ramp=8.0):
-    """Per-grid-cell weight (0 to 1) of each defect kind. A defect may carry a fourth
-    element, the depth of a dropout as a fraction of the signal (0.9 when absent)."""
+    """Per-grid-cell weight (0 to 1) of each defect kind."""
     grid = np.arange(bits * OVERSAMPLE, dtype=np.float64) / OVERSAMPLE
     envelopes = {"dropout": np.zeros(grid.size), "bright": np.zeros(grid.size)}
-    for kind, start, length, *depth in defects:
+    for kind, start, length in defects:
         rise = np.clip((grid - start) / ramp + 1.0, 0.0, 1.0)
         fall = np.clip((start + length - grid) / ramp + 1.0, 0.0, 1.0)
-        weight = np.minimum(rise, fall) * (depth[0] / DROPOUT_DEPTH if depth else 1.0)
-        envelopes[kind] = np.maximum(envelopes[kind], weight)
+        envelopes[kind] = np.maximum(envelopes[kind], np.minimum(rise, fall))
     return envelopes
 
 
@@ -157,7 +152,7 @@ def optical_signal(fmt, nrz, rng, asymmetry, snr_db, defects, boost):
 
     if defects:
         envelopes = defect_envelope(nrz.size, defects)
-        wave = wave * (1.0 - DROPOUT_DEPTH * envelopes["dropout"])
+        wave = wave * (1.0 - 0.9 * envelopes["dropout"])
         wave = wave * (1.0 - 0.7 * envelopes["bright"]) + 1.3 * envelopes["bright"]
 
     # The analog front end boosts short marks, as drives do ahead of the ADC
@@ -337,7 +332,7 @@ def generate(
         adc = words.copy()
 
     defect = np.zeros(bits, dtype=bool)
-    for _, start, length, *_ in defects:
+    for _, start, length in defects:
         defect[max(start, 0) : min(start + length, bits)] = True
 
     bit_time = timeline.bit_centres(bits)
