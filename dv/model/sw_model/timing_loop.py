@@ -53,7 +53,6 @@ class TimingLoop:
         self.residuals = {}  # index -> TimingResidual on residual_o
         self.events = []
         self.marks = {}  # (index, clock at the framer input) -> defect mark D
-        self.verdicts = []  # (index, "loss" or "timeout", committed) of every verdict leaving
         self._reset_registers()
 
     # Reset and restart
@@ -184,10 +183,7 @@ class TimingLoop:
                 self.pending_loss = True
             if timeout and not mark:
                 self.pending_timeout = True
-            if loss:
-                self.verdicts.append((index, "loss", not self.overlap))
-            if timeout:
-                self.verdicts.append((index, "timeout", not mark))
+
             if any(f > leave for f in self.flushes):
                 self.pending_loss = self.pending_timeout = False
         # Words that never reach the line's end are dropped by a later flush or reset
