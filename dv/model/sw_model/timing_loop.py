@@ -322,7 +322,6 @@ class TimingLoop:
         # Lock state machine
         out_clock = clock + LATENCY
         self.word_lost = False
-        self.loss_verdict = 0
         after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied,
                                     restart_request)
 
@@ -445,6 +444,7 @@ class TimingLoop:
     def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False,
                        restart_request=False):
         out_clock = clock + LATENCY
+        self.loss_verdict = 0
         if held:
             self._clear_monitors()
             if before in (FREQ_ACQ, PHASE_ACQ, TRACK):

@@ -333,14 +333,15 @@ def test_frame_loss_needs_settled_track():
 
 
 def test_phase_balance_at_loss_window_end():
-    """Half the transitions big is still locked, one more loses lock at the window end."""
+    """Half the transitions big is still locked, one more gives a loss verdict at the window
+    end, which waits in the queue while the loop stays in TRACK."""
     cfg = formats.mode_cfg("DVD8")
-    for big, expected in ((32, timing_loop.TRACK), (33, timing_loop.FREQ_ACQ)):
+    for big, verdict in ((32, 0), (33, 1)):
         loop = timing_loop.TimingLoop(cfg)
         loop.state = timing_loop.TRACK
         words = [(1, 0, 0, int(number < big)) for number in range(64)]
         states = run_states(loop, words)
-        assert states[62] == timing_loop.TRACK and states[63] == expected
+        assert states[63] == timing_loop.TRACK and loop.loss_verdict == verdict
 
 
 # Framer
