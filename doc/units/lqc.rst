@@ -76,6 +76,10 @@ Ports
      - ``detect_word_t``
      - the framer-input word (``detect_o`` of ``sw_defect``), ``valid``, ``index``,
        ``tag`` and ``erase`` are used
+   * - ``defect_mark_i``
+     - in
+     - 1
+     - the defect mark D of the ``detect_i`` word (``defect_mark_o`` of ``sw_defect``)
    * - ``decision_i``
      - in
      - ``decision_word_t``
@@ -175,7 +179,8 @@ word k in the clock in which word k + 2 arrives (``CHECK_WORDS``), because the V
 forms the branch error of a word's bits two words after the word has passed the detector
 select. For word k the check uses five inputs of the same index:
 
-- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``;
+- the framer-input word d(k) itself, for ``index``, ``bits``, ``tag`` and ``erase``,
+  with its defect mark D(k);
 - the timing residual r(k) of decision word k;
 - the crossings x(k) of decision word k (see `Crossings`_);
 - the equalizer error word a(k);
@@ -275,8 +280,9 @@ word opens the next. Each window accumulates::
     S1 = sum of s1    M  = sum of m     S2 = sum of s2    N  = sum of n
     P  = sum of p     Np = sum of np    V  = sum of v
 
-It also keeps F, the lane-0 index of its first word, and A, a flag set when any of its
-words has a ``lock_state`` other than TRACK or HOLD or has ``lost`` set.
+It also keeps F, the lane-0 index of its first word, A, a flag set when any of its
+words has a ``lock_state`` other than TRACK or HOLD or has ``lost`` set, and G, a flag set
+when any of its words has D(k) = 1.
 
 A window closes with the word at which its word count reaches W of that word's working
 copy (count >= W, so a frame-boundary switch that shrinks W closes a longer window at the
@@ -285,15 +291,22 @@ tagged word). A closing word k gives one verdict with ``last`` = I(k) + 3 (mod 2
 Judgement
 ~~~~~~~~~
 
-A window is judged when all three hold:
+A window is judged when all four hold:
 
 - A is 0 (every word in TRACK or HOLD);
+- G is 0 (no bit of the window lies in a defect or its guards);
 - it is not blind (see `Re-initialization`_);
 - N >= 2 * W.
 
 Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
-event and it leaves the settle count alone. Windows inside defects and dropouts are
-skipped by the N rule, because their lanes are erased.
+event and it leaves the settle count alone. The G rule keeps a dropout from failing a
+window through the bits just ahead of its pre-guard, whose decisions it can already
+spoil, and so from issuing a re-init or a restart that the timing loop would then follow.
+The defect marks of a framer-input word are final, because the defect detector has taken
+bit word k + 15 when word k reaches the framer input, 5 words more than its largest
+detection latency (:doc:`defect`, Detection latency and pre-guard). The check therefore
+commits every verdict after the defect detector has passed the window's end plus that
+latency, with no delay of its own.
 
 A judged window fails when any of these holds, with the limits of the closing word's
 working copy:
@@ -412,6 +425,14 @@ any other re-init: the windows before the restart index are blind and erased, an
 settle time follows. Every offset restart is counted in ``CNT_QUALITY_REINIT``. Note that
 a freeze written after the request has left does not stop it, because the asymmetry unit
 applies a pending baseline request whatever the freeze (:doc:`asym`, Baseline re-init).
+
+The offset rule does not read G. An offset flag on a word of a window that a defect or its
+guards touched restarts the baseline as anywhere else, and the window itself is skipped
+like every window with G set. The timing loop raises no offset flag on a held word and
+clears its mark and space counts there (:doc:`timing_loop`, Marks and spaces apart), so
+such a flag comes from the guard words before or after the freeze. We let it act because
+a needless restart only erases more bits, while a dropped flag would leave a real offset
+that meets a defect in place until the counts build up again.
 
 The request carries ``index`` = I(k) + ``REINIT_LEAD_BITS`` (128, mod 2^16) for the issuing
 word k. Each adaptive unit keeps it pending and applies it before the first word it
@@ -929,13 +950,14 @@ concurrent assertion in the RTL that every simulation checks.
        ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
        window issues no re-init and no restart; every re-init and restart loads H = 512;
        at most one restart until an unflagged verdict, a load, a switch word or a tagged
-       word rearms it; a tagged word escalates nothing
+       word rearms it; a tagged word escalates nothing; a window with G = 1 is skipped and
+       fails, re-inits and restarts nothing
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
        so with dense indices verdicts cover adjoining ranges with no gap and no overlap;
        a window closes at W words; no window runs past 32 words; a word outside TRACK and
-       HOLD marks its window
+       HOLD marks its window; G, once set, stays set up to the closing word
      - 5 s
    * - ``dv/formal/lqc/lqc_unit.sby``
      - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
@@ -1021,6 +1043,15 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 9
      - 0
      - 0
+   * - ``defect_guard``
+     - W = 8, six words of noise 90 followed by two defect-marked words in one window,
+       which is skipped, and the same noise with no mark 32 words later, whose window
+       fails (the generator checks that exactly that window fails)
+     - 174
+     - 18
+     - 5
+     - 0
+     - 0
    * - ``reset``
      - hard and soft resets in mid-traffic
      - 503
@@ -1065,12 +1096,13 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 4
      - 0
    * - ``random``
-     - six segments of mixed lock states, noise, offsets, defects, erasures, tags,
-       switches, resets and detectors, out-of-range entries included
-     - 3174
-     - 147
-     - 126
-     - 1
+     - six segments of mixed lock states, noise, offsets, defects, erasures, defect marks
+       on a tenth of the spans, tags, switches, resets and detectors, out-of-range entries
+       included
+     - 3386
+     - 136
+     - 110
+     - 3
      - 0
 
 The other seeds of ``lqc_random`` were not run with these rules.

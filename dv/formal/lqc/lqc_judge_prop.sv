@@ -91,6 +91,13 @@ module lqc_judge_prop
                                       || dut.fail_phase || dut.fail_viol))
                    || dut.fail_d);
 
+  // A window that a defect or its guards touched is skipped: it erases, fails nothing and
+  // escalates nothing. Only a loss of lock or a slicing offset can re-init with it.
+  assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.close
+                                      && dut.sums_q.defect)
+                   || (!dut.judged && !dut.fail_d && !dut.restart_d && dut.verdict_d.erase
+                       && !(dut.reinit_d.valid && !dut.loss && !dut.offset_reinit)));
+
   // Re-inits lead, restart the settle count, and fire only with a failure, a loss of lock
   // or a slicing offset
   assert property (@(posedge clk_i) !(rst_ni && dut.reinit_d.valid)
