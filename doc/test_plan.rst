@@ -135,8 +135,9 @@ Test                           Stimulus and check
                                mean-square re-init, one restart and later failures that only
                                erase, on both detectors, with a loss of lock after the restart
 ``lqc_offset``                 offset flags in TRACK and FREQ_ACQ that must restart the baseline
-                               alone with the windows before the restart erased, and a flag with
-                               the baseline frozen by software that must restart nothing
+                               alone with the windows before the restart erased, a flag with
+                               the baseline frozen by software that must restart nothing, and a
+                               flag on a defect-marked word that must restart the baseline
 =============================  ===================================================================
 
 ``defect_hyst`` runs by k-induction at depth 8 on the envelope followers, with free words

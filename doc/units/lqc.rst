@@ -946,12 +946,14 @@ concurrent assertion in the RTL that every simulation checks.
    * - ``dv/formal/lqc/lqc_judge.sby``
      - no verdict with ``erase`` = 0 while s > 0, or from a failing, blind or skipped
        window; a failing judged window raises ``quality_fail_o``; a re-init carries
-       I(k) + 128, sets s = SETTLE and comes only from a failure or a loss of lock;
-       ``quality_ok_o`` follows the latest verdict; inside the settle time a failing
-       window issues no re-init and no restart; every re-init and restart loads H = 512;
-       at most one restart until an unflagged verdict, a load, a switch word or a tagged
-       word rearms it; a tagged word escalates nothing; a window with G = 1 is skipped and
-       fails, re-inits and restarts nothing
+       I(k) + 128, sets s = SETTLE and comes only from a failure, a loss of lock or an
+       offset flag; an offset restarts the baseline only while software has not frozen
+       it, and the window closing with it is blind; ``quality_ok_o`` follows the latest
+       verdict; inside the settle time a failing window issues no re-init and no restart;
+       every re-init and restart loads H = 512; at most one restart until an unflagged
+       verdict, a load, a switch word or a tagged word rearms it; a tagged word escalates
+       nothing; a window with G = 1 is skipped, fails and restarts nothing, and re-inits
+       only through a loss of lock or an offset flag
      - 1 s
    * - ``dv/formal/lqc/lqc_window.sby``
      - a window starts at the word after the previous closing word or at a switch word,
@@ -1088,12 +1090,13 @@ selected, where the branch error carries the same offsets as the LMS error. Each
      - 2
    * - ``offset``
      - offset flags in TRACK and in FREQ_ACQ that restart the baseline alone, with the
-       windows before the restart index blind and erased, then a segment with the baseline
-       frozen by software, where the flag restarts nothing
-     - 721
-     - 48
-     - 26
-     - 4
+       windows before the restart index blind and erased, a segment with the baseline
+       frozen by software, where the flag restarts nothing, and a flag on a defect-marked
+       word, which restarts the baseline while its window is skipped
+     - 954
+     - 63
+     - 33
+     - 5
      - 0
    * - ``random``
      - six segments of mixed lock states, noise, offsets, defects, erasures, defect marks

@@ -46,7 +46,7 @@ localparam int REG_RSP_BITS = 33;
 localparam int HW_EVENTS_BITS = 28;
 localparam int HW_STATUS_BITS = 372;
 localparam int DETECTOR_ERROR_BITS = 65;
-localparam int TIMING_RESIDUAL_BITS = 42;
+localparam int TIMING_RESIDUAL_BITS = 43;
 localparam int QUALITY_VERDICT_BITS = 18;
 localparam int ADAPT_REINIT_BITS = 20;
 

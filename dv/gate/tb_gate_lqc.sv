@@ -10,6 +10,7 @@ module tb_gate_lqc;
 
   logic [DETECT_WORD_BITS-1:0] detect_i;
   logic defect_mark_i;
+  logic [ADAPT_CTRL_BITS-1:0] adapt_ctrl_i;
   logic [TIMING_RESIDUAL_BITS-1:0] residual_i;
   logic [DETECTOR_ERROR_BITS-1:0] adeq_error_i;
   logic [DETECTOR_ERROR_BITS-1:0] branch_error_i;
@@ -33,6 +34,7 @@ module tb_gate_lqc;
       .detect_i         (detect_i),
       .defect_mark_i    (defect_mark_i),
       .decision_i       (decision_i),
+      .adapt_ctrl_i     (adapt_ctrl_i),
       .residual_i       (residual_i),
       .adeq_error_i     (adeq_error_i),
       .branch_error_i   (branch_error_i),
@@ -46,7 +48,7 @@ module tb_gate_lqc;
   );
 
   assign input_unknown = mode_inputs_unknown
-      || (^{detect_i, defect_mark_i, decision_i, residual_i, adeq_error_i, branch_error_i}) === 1'bx;
+      || (^{detect_i, defect_mark_i, adapt_ctrl_i, decision_i, residual_i, adeq_error_i, branch_error_i}) === 1'bx;
 
   // Control outputs: the verdict and re-init valids and the three quality flags in every
   // clock, the erase bit of a valid verdict and the loop flags of a valid re-init. The bit
@@ -96,6 +98,7 @@ module tb_gate_lqc;
     idle_mode();
     detect_i <= '0;
     defect_mark_i <= 1'b0;
+    adapt_ctrl_i <= '0;
     residual_i <= '0;
     adeq_error_i <= '0;
     branch_error_i <= '0;
@@ -132,7 +135,8 @@ module tb_gate_lqc;
   endfunction
 
   // Fields in timing_residual_t order (valid, index, lock state, phase sum, phase count,
-  // violations, lost). The loss flag re-inits every loop, so it is set in one word of 2,048.
+  // violations, lost, offset). The loss flag re-inits every loop, so it is set in one word of
+  // 2,048, and the offset flag in one of 1,024.
   function automatic logic [TIMING_RESIDUAL_BITS-1:0] random_residual(
       input logic valid, input logic [INDEX_W-1:0] index);
     return {
@@ -142,7 +146,8 @@ module tb_gate_lqc;
       PHASE_SUM_W'($signed(8'($urandom))),
       RESIDUAL_COUNT_W'($urandom),
       RESIDUAL_COUNT_W'($urandom % 2),
-      ($urandom % 2048) == 0
+      ($urandom % 2048) == 0,
+      ($urandom % 1024) == 0
     };
   endfunction
 
@@ -184,6 +189,7 @@ module tb_gate_lqc;
           sent_index[ALIGN_CLOCKS-1] - INDEX_W'(ALIGN_WORDS * LANES);
       detect_i <= word;
       defect_mark_i <= ($urandom % 16) == 0;
+      if (($urandom % 500) == 0) adapt_ctrl_i <= ADAPT_CTRL_BITS'($urandom);
 
       sent_valid  = {sent_valid[ALIGN_CLOCKS-2:0], valid};
       sent_leaves = {sent_leaves[ALIGN_CLOCKS-2:0], valid && stream_words >= ALIGN_WORDS};

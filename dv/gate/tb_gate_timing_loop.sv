@@ -63,20 +63,22 @@ module tb_gate_timing_loop;
   logic residual_valid;
   logic [LOCK_STATE_W-1:0] residual_lock_state;
   logic residual_lost;
+  logic residual_offset;
   assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
   assign kick_valid = nco_ctrl_o[KICK_W];
   assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
   assign residual_valid = residual_o[TIMING_RESIDUAL_BITS-1];
   assign residual_lock_state = residual_o[TIMING_RESIDUAL_BITS-1-INDEX_W-1-:LOCK_STATE_W];
-  assign residual_lost = residual_o[0];
+  assign residual_lost = residual_o[1];
+  assign residual_offset = residual_o[0];
 
   assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, acq_restart_o, phase_valid, residual_valid}) === 1'bx
-      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost}) === 1'bx);
+      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost, residual_offset}) === 1'bx);
   assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b offset %b",
         freq_valid,
         kick_valid,
         lock_state_o,
@@ -87,7 +89,8 @@ module tb_gate_timing_loop;
         phase_valid,
         residual_valid,
         residual_lock_state,
-        residual_lost
+        residual_lost,
+        residual_offset
     );
   endfunction
 

@@ -505,6 +505,13 @@ def case_offset(sc, rng):
     words += run_words(rng, 0x5000 + 4 * 61, 40, offset=30)
     words += run_words(rng, 0x5000 + 4 * 101, 40)
     sc.segment(words, configs=[(None, 'active', entry(settle=1))], frozen=1)
+    # An offset flag on a defect-marked word still restarts the baseline, and its window is
+    # skipped
+    words = run_words(rng, 0x7000, 60)
+    words += run_words(rng, 0x7000 + 4 * 60, 3, defect=1)
+    words += [make_word(rng, 0x7000 + 4 * 63, slicing=1, defect=1)]
+    words += run_words(rng, 0x7000 + 4 * 64, 60)
+    sc.segment(words, configs=[(None, 'active', entry(settle=1))])
 
 
 def case_clean(sc, rng):
