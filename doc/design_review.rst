@@ -273,8 +273,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        (:doc:`units/lqc`, Judgement and Settle count).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
        ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
-       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit
-       and returns to TRACK 1,630 bits after the step. The same step written at ``BASELINE_SHIFT`` 2 and
+       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit,
+       but it returns to TRACK only 7,617 bits after the step (known failures). The same step written at ``BASELINE_SHIFT`` 2 and
        ``CROSS_SHIFT`` 0, which the registers store as 8 and 6
        (``top_asym_dc_step_bypass_ARC``), keeps lock and leaves no unflagged bit, but its
        baseline ends 4.5 units off against 4 (known failures).
@@ -367,8 +367,10 @@ the reason why there is none yet, and the test or run that covers it. A test run
        rules. Every baseline restart loads the envelope mid-point averaged over about 16
        words, because a single mid-point swings by tens of units. On the archive stream at
        30 dB the open eye leaves the run lengths almost untouched, so lock is still lost
-       there through the phase-error test, and it is the averaged restart of the loss
-       re-init that brings the loop back to TRACK 1,630 bits after the step.
+       there through the phase-error test. With the loss verdict held in the timing loop's
+       verdict queue, the loss acts 17 clocks later, acquisition makes no progress until
+       the no-progress timer restarts it, and TRACK returns 7,617 bits after the step
+       against 4,000 (known failures). No bit leaves unflagged.
      - ``timing_loop_offset``, ``asym_reinit``, proof ``lqc_judge``,
        ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
        ``top_lqc_baseline20_thr``, ``top_lqc_baseline20_vit``, ``top_lqc_dc_step_thr``,

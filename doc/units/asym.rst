@@ -434,8 +434,9 @@ These ten streams were measured with a restart from the single envelope mid-poin
 without the pairing of mark and space violations in the timing loop, and have not been
 repeated. With both, the seed-77 stream (``top_asym_dc_step_bypass_ARC_cross``) still loses
 lock at the step, through the timing loop's phase-error test. Its loss re-init restarts
-the baseline from the averaged mid-point, TRACK returns 1,630 bits after the step, and no
-bit leaves unflagged.
+the baseline from the averaged mid-point. With the verdict queue of the timing loop the
+loss takes effect 17 clocks later, TRACK returns only 7,617 bits after the step, and no
+bit leaves unflagged (see `Tests`_).
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -704,8 +705,12 @@ current design, which agrees with the model beat for beat on all nine. The colum
 the gate are from these runs. The columns without it come from the model alone, from an
 earlier design without the gate, the digital-sum stop in FREQ_ACQ, the pairing of
 violations and the averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline
-band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step and
-is back in TRACK 1,630 bits after it, which meets its target. The two long DC-step streams
+band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step.
+Its loss verdict now waits in the timing loop's verdict queue and takes effect 17 clocks
+later than it did without the queue. Acquisition then makes no progress until the
+no-progress timer restarts it, and TRACK returns 7,617 bits after the step against a target
+of 4,000, with every bit after the step erased. It stands in ``dv/known_failures.txt``, with
+``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams
 of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000) matched the model beat for
 beat on the RTL and met every target in an earlier run, and were not run with the current
 design.
@@ -744,8 +749,8 @@ design.
      - 2,036
      - 3.5
    * - ``top_asym_dc_step_bypass_ARC_cross``
-     - 11,630
-     - 3.3
+     - 17,617 (fails)
+     - 30.7 (fails)
      - 11,642, 8 unflagged errors
      - 3.3
    * - ``top_asym_pos_bypass_DVD8_cross``

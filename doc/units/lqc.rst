@@ -1116,8 +1116,7 @@ wrong bits are from ``measure.py``. Its first unflagged bit is the first aligned
 the last erasure that no defect of the stream, slip fill or frame error explains, so one
 short erasure late in a stream sets it (see `Erasures after lock`_). "Missed" means that a
 measured target of the stream failed, and the switch tests check their own targets
-instead. Every stream matched the model. The rows of ``top_defect_back_DVD8``,
-``top_defect_back_expire_DVD8``, ``top_defect_long_BD2``, ``top_defect_sync_DVD8``,
+instead. Every stream matched the model. The rows of
 ``top_false_match_ARC``, ``top_false_match_BD4``, ``top_vit_bd2_clean``,
 ``top_vit_bd2_noisy``, ``top_vit_dvd4_clean``, ``top_vit_dvd4_noisy`` and
 ``top_vit_soft_reset`` come from runs with earlier defect fields and check rules and were
@@ -1140,10 +1139,10 @@ not run again. Every other row is from this release.
      - missed
    * - ``top_asym_dc_step_bypass_ARC_cross``
      - yes
-     - 11,630
-     - 15,586
+     - 17,617
+     - none
      - 0
-     - met
+     - missed
    * - ``top_asym_dc_step_bypass_ARC_shift8``
      - yes
      - 1,032
@@ -1249,13 +1248,13 @@ not run again. Every other row is from this release.
    * - ``top_asym_pos_bypass_DVD8_cross``
      - yes
      - 937
-     - 11,794
+     - 11,905
      - 0
      - met
    * - ``top_asym_pos_bypass_DVD8_shift8``
      - yes
      - 937
-     - 11,794
+     - 11,905
      - 0
      - met
    * - ``top_asym_pos_limit_BD2``
@@ -1285,25 +1284,25 @@ not run again. Every other row is from this release.
    * - ``top_defect_back_DVD8``
      - yes
      - 649
-     - 2,906
+     - 12,801
      - 0
      - met
    * - ``top_defect_back_expire_DVD8``
      - yes
-     - 11,361
+     - 11,365
      - 14,810
      - 0
      - met
    * - ``top_defect_long_BD2``
      - yes
-     - 12,317
+     - 12,329
      - 16,175
      - 0
      - met
    * - ``top_defect_sync_DVD8``
      - yes
-     - 636
-     - 2,922
+     - 882
+     - 15,874
      - 0
      - met
    * - ``top_dropout_BD2``
@@ -1320,7 +1319,7 @@ not run again. Every other row is from this release.
      - met
    * - ``top_dropout_sync_ARC``
      - yes
-     - 1,184
+     - 1,360
      - 4,741
      - 0
      - met
@@ -1339,7 +1338,7 @@ not run again. Every other row is from this release.
    * - ``top_dropout_sync_DVD8``
      - yes
      - 521
-     - 16,810
+     - 16,897
      - 0
      - met
    * - ``top_false_match_ARC``
@@ -1357,13 +1356,13 @@ not run again. Every other row is from this release.
    * - ``top_lock_ARC_ci``
      - yes
      - 1,515
-     - 51,144
+     - 51,207
      - 0
      - met
    * - ``top_lock_CD8_ci``
      - yes
      - 984
-     - 8,977
+     - 9,092
      - 0
      - met
    * - ``top_lock_slow_BD1_ci``
