@@ -273,8 +273,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        (:doc:`units/lqc`, Judgement and Settle count).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
        ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
-       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit
-       and returns to TRACK 1,630 bits after the step. The same step written at ``BASELINE_SHIFT`` 2 and
+       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit,
+       but it returns to TRACK only 7,617 bits after the step (known failures). The same step written at ``BASELINE_SHIFT`` 2 and
        ``CROSS_SHIFT`` 0, which the registers store as 8 and 6
        (``top_asym_dc_step_bypass_ARC``), keeps lock and leaves no unflagged bit, but its
        baseline ends 4.5 units off against 4 (known failures).
@@ -344,10 +344,21 @@ the reason why there is none yet, and the test or run that covers it. A test run
        raw violations pass their noise rate within one window before the envelope flag
        rises, the window declares a loss and the loop reacquires instead of coasting.
      - high
-     - Not built. Loss verdicts are not yet held back by the defect detector's latency.
-       At good SNR the defect flag comes first and the dropout tests pass.
-     - ``top_op_dropout_DVD8``, ``top_op_dropout_BD4``, ``top_op_dropout_ARC``, known
-       failures
+     - The loss verdicts of the timing loop's lock state machine and its no-progress
+       verdicts wait in a word-gated queue of 12 words plus 4 clocks until the defect
+       detector delivers the defect marks of the same word, 15 words after the word and so
+       5 words past the largest detection latency of 39 bits. A loss verdict is dropped
+       when a defect with its guards touched any word of its window, and a no-progress
+       verdict when its own word is marked (:doc:`units/timing_loop`, Verdicts and the
+       defect detector). The lock-quality check skips every window that a defect mark
+       touches, and its marks are final at the framer input, so its verdicts need no wait
+       of their own (:doc:`units/lqc`, Judgement). At good SNR the freeze reaches the
+       timing loop 3 decision words before the dropout's own decisions, so the race needs
+       noise near the operating point, where the loop does not lock yet (OP-1).
+     - ``timing_loop_loss_defect``, ``timing_loop_acq_defect``, ``lqc_defect_guard``,
+       proofs ``verdict_queue``, ``lock_fsm``, ``lqc_judge``, ``lqc_window``;
+       ``top_op_dropout_DVD8``, ``top_op_dropout_BD4``, ``top_op_dropout_ARC`` remain
+       known failures because the loop does not lock at the operating point
    * - OP-4
      - A DC step is still a loss of lock. DVD8 at 11 dB in TRACK, a 40-unit step: spaces
        fall below the minimum run in the raw slicer bits, the violation rate counts as
@@ -361,8 +372,10 @@ the reason why there is none yet, and the test or run that covers it. A test run
        rules. Every baseline restart loads the envelope mid-point averaged over about 16
        words, because a single mid-point swings by tens of units. On the archive stream at
        30 dB the open eye leaves the run lengths almost untouched, so lock is still lost
-       there through the phase-error test, and it is the averaged restart of the loss
-       re-init that brings the loop back to TRACK 1,630 bits after the step.
+       there through the phase-error test. With the loss verdict held in the timing loop's
+       verdict queue, the loss acts 17 clocks later, acquisition makes no progress until
+       the no-progress timer restarts it, and TRACK returns 7,617 bits after the step
+       against 4,000 (known failures). No bit leaves unflagged.
      - ``timing_loop_offset``, ``asym_reinit``, proof ``lqc_judge``,
        ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
        ``top_lqc_baseline20_thr``, ``top_lqc_baseline20_vit``, ``top_lqc_dc_step_thr``,

@@ -11,6 +11,9 @@ module tb_gate_timing_loop;
   logic frame_lost_i;
   logic restart_i;
   logic hold_req_i;
+  logic mark_valid_i;
+  logic [INDEX_W-1:0] mark_index_i;
+  logic defect_mark_i;
 
   logic [NCO_CTRL_BITS-1:0] nco_ctrl_o;
   logic [LOCK_STATE_W-1:0] lock_state_o;
@@ -34,6 +37,9 @@ module tb_gate_timing_loop;
       .frame_lost_i   (frame_lost_i),
       .restart_i      (restart_i),
       .hold_req_i     (hold_req_i),
+      .mark_valid_i   (mark_valid_i),
+      .mark_index_i   (mark_index_i),
+      .defect_mark_i  (defect_mark_i),
       .nco_ctrl_o     (nco_ctrl_o),
       .lock_state_o   (lock_state_o),
       .freq_o         (freq_o),
@@ -45,7 +51,8 @@ module tb_gate_timing_loop;
       .residual_o     (residual_o)
   );
 
-  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i}) === 1'bx;
+  assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i,
+                                                            mark_valid_i, mark_index_i, defect_mark_i}) === 1'bx;
 
   // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
   // state and the four lock events in every clock, and the lock state and loss flag carried in
@@ -56,20 +63,22 @@ module tb_gate_timing_loop;
   logic residual_valid;
   logic [LOCK_STATE_W-1:0] residual_lock_state;
   logic residual_lost;
+  logic residual_offset;
   assign freq_valid = nco_ctrl_o[NCO_CTRL_BITS-1];
   assign kick_valid = nco_ctrl_o[KICK_W];
   assign phase_valid = phase_err_o[PHASE_ERR_BITS-1];
   assign residual_valid = residual_o[TIMING_RESIDUAL_BITS-1];
   assign residual_lock_state = residual_o[TIMING_RESIDUAL_BITS-1-INDEX_W-1-:LOCK_STATE_W];
-  assign residual_lost = residual_o[0];
+  assign residual_lost = residual_o[1];
+  assign residual_offset = residual_o[0];
 
   assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, acq_restart_o, phase_valid, residual_valid}) === 1'bx
-      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost}) === 1'bx);
+      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost, residual_offset}) === 1'bx);
   assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b offset %b",
         freq_valid,
         kick_valid,
         lock_state_o,
@@ -80,7 +89,8 @@ module tb_gate_timing_loop;
         phase_valid,
         residual_valid,
         residual_lock_state,
-        residual_lost
+        residual_lost,
+        residual_offset
     );
   endfunction
 
@@ -107,6 +117,9 @@ module tb_gate_timing_loop;
     frame_lost_i <= 1'b0;
     restart_i <= 1'b0;
     hold_req_i <= 1'b0;
+    mark_valid_i <= 1'b0;
+    mark_index_i <= '0;
+    defect_mark_i <= 1'b0;
   endtask
 
   // Traffic: random decisions and syncs, rare losses, hold requests and working-copy loads
@@ -119,6 +132,9 @@ module tb_gate_timing_loop;
       frame_lost_i <= ($urandom % 512) == 0;
       restart_i <= ($urandom % 2048) == 0;
       hold_req_i <= ($urandom % 1024) < 40;
+      mark_valid_i <= $urandom % 2;
+      mark_index_i <= INDEX_W'($urandom);
+      defect_mark_i <= ($urandom % 8) == 0;
       random_mode_ctrl();
     end
   endtask

@@ -186,6 +186,7 @@ class QualityCheck:
         self.count = 0
         self.first = None
         self.acquiring = False
+        self.defective = False
         self.sums = [0] * 7  # S1, S2, N, P, Np, V, M
 
     # Controls
@@ -263,7 +264,7 @@ class QualityCheck:
         return sum(values), len(values), square, len(errors)
 
     def push(self, clock, word, residual, adeq_error, branch_error=None, flushes=None,
-             baseline_frozen=False):
+             baseline_frozen=False, defect=0):
         """Framer-input word k, in the clock of framer-input word k + CHECK_WORDS. Returns
         the (clock, verdict) and (clock, reinit) it gives, each or None."""
         if word.index in self.switch_words:
@@ -304,6 +305,7 @@ class QualityCheck:
         if self.first is None:
             self.first = word.index
         self.count += 1
+        self.defective = self.defective or bool(defect)
 
         verdict = None
         if self.count >= 1 << copy.window_shift:
@@ -326,7 +328,7 @@ class QualityCheck:
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
         if not blind:
             self.outstanding = None
-        judged = not self.acquiring and not blind and n >= 2 * width
+        judged = not self.acquiring and not self.defective and not blind and n >= 2 * width
         settling = self.hold > 0
         if judged:
             self.hold = max(self.hold - self.count, 0)
