@@ -98,7 +98,9 @@ interrupt.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
-It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. The release
+It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
+the tests of `make test` run once, built with coverage in `build/coverage`, and `make
+coverage` merges the data they wrote. The release
 run took 60 minutes on eight cores while layout and sweep jobs shared the machine. Every
 target runs from the repository root and writes to `build/`.
 
@@ -110,7 +112,7 @@ target runs from the repository root and writes to `build/`.
 | `make model` | tests of the bit-true model, the channel generator and the accuracy subset |
 | `make formal` | every SymbiYosys proof |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
-| `make coverage` | line and branch coverage of the RTL over the test suite |
+| `make coverage` | line and branch coverage of the RTL from the tests' own coverage data (run alone, it runs the suite with coverage first) |
 | `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length, the lock sweep over seeds and the silent-failure sweep (outside CI) |
 | `make targets-lock-seeds` | lock time at every row from both signs of a 2 % offset on seeds 30 to 39, on the model (outside CI) |
 | `make targets-sweep` | silent-failure sweep of the model over rows, SNR, offsets, marks, DC steps and defects (outside CI) |
@@ -174,6 +176,7 @@ first line, no known failure sends an unflagged wrong bit.
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | failing tests | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
+| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Late lock on some seeds (`make targets-lock-seeds`; `top_lock_slow_short_CD24_38`, `top_lock_short_ARC_39`, `top_lock_slow_short_CD8_35` of `make targets`) | missed target, failing tests | 197 of 200 lock-seed streams lock within 4,000 bits. Three lose lock after a re-init: on CD24 -2 % seed 38 a failed phase window's re-init of every loop leaves the loop unlocked to the end, and ARC +2 % seed 39 and CD8 -2 % seed 35 relock at 19,027 and 7,105 bits. No slip and no unflagged wrong bit. |
