@@ -139,21 +139,24 @@ lock-quality check erases its settling windows.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 2,483 bits, first unflagged bit 8,977, 3,154, 4,082 and 51,203 (on CD8 and ARC set by false dropout flags on clean data, with bits unflagged from 1,847 and 6,014 before them), no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 886 and 2,940 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
-| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | 153 of 200 within 4,000 bits, worst 19,631 bits (DVD4 +2 %, seed 30), one stream (CD24 -2 %, seed 38) never locks; no slip and no unflagged wrong bit in any stream | `make targets-lock-seeds` |
-| No slip over one million bits from 2 %, every row, both signs, seed 30, on the model | no slip, no unflagged wrong bit | no slip in any of the 20 streams, lock at 627 to 1,788 bits; 2 unflagged wrong bits in each of the two archive streams (Known issues) | `make targets-model` |
-| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,860 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 1,515 bits, first unflagged bit 1,847, 3,154, 4,082 and 4,082, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 1,320 and 1,480 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | 200 of 200 within 4,000 bits, worst 2,830 bits (ARC -2 %, seed 39), first unflagged bit 4,082 to 5,752 at worst per row and sign, no slip and no unflagged wrong bit in any stream | `make targets-lock-seeds` |
+| No slip over one million bits from 2 %, every row, both signs, seeds 30 and 31, on the model | no slip, no unflagged wrong bit | no slip in any of the 40 streams, lock at 627 to 1,788 bits; one pair of wrong bits from noise in each of the four archive streams with the threshold detector (Known issues), none elsewhere; run on the model before the violation split, the verdict queue and the new dropout levels | `make targets-model` |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,296 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
-| BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,904 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
-| Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits | `make targets-sweep` |
-| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 81 to 124 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,911 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
+| Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
+| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 88 to 152 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| Defect recovery at every format's highest and lowest rate, 500-bit dropout after lock (CD1, CD24, DVD1, DVD8, BD1, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 76 to 101 bits, no slip, no unflagged error, every beat identical to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets-defect` |
+| Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams), and clean 26 dB streams of every row, both signs, nominal, long and short marks (120 streams) | every defect seen, no unflagged wrong bit inside it, no flag on clean data | every defect seen, no unflagged wrong bit, no envelope dip below the dropout level on any clean stream | `make defect-sweep` |
 | Dropout during acquisition, BD2 | back in TRACK within 4,000 bits of its end, no unflagged error | lock at 1,189 bits, no slip, no unflagged error | `make test` (`top_defect_acquire_BD2`) |
 | Baseline held 20 units off, and a 40-unit DC step at 30 dB, each with either detector | every wrong bit erased | no unflagged wrong bit in any of the four streams | `make test` (`top_lqc_baseline20_*`, `top_lqc_dc_step_*`) |
 | 200,000-bit DC steps of 40 units at the recommended shifts, ARC and DVD8 | no unflagged wrong bit, baseline within 4 units | lock at 788 and 448 bits, kept through the step, baseline 3.6 and 3.5 units off, no unflagged wrong bit | `make targets` (`top_asym_dc_step_bypass_*_cross_long`) |
 | False first match in TRACK, BD4 and ARC | no misframed bit unflagged | every frame framed on the false match erased or flagged, no unflagged error | `make test` (`top_false_match_*`) |
 | Mode switching at a frame boundary, BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), round trip, late arm | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test` |
-| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB, BD4 10.41 against 10.12 dB, ARC 11.76 against 11.80 dB, measured on an earlier release and not rerun | `make targets-accuracy` |
+| Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
+| Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
 | Unit and top-level tests | all pass | 248 passed, 0 failed, 20 known failures (see Known issues) | `make test` |
 | Model tests | all pass | 148 passed, 0 failed | `make model` |
