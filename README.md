@@ -182,7 +182,6 @@ first line, no known failure sends an unflagged wrong bit.
 | Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
-| Late lock on some seeds (`make targets-lock-seeds`; `top_lock_slow_short_CD24_38`, `top_lock_short_ARC_39`, `top_lock_slow_short_CD8_35` of `make targets`) | missed target, failing tests | 197 of 200 lock-seed streams lock within 4,000 bits. Three lose lock after a re-init: on CD24 -2 % seed 38 a failed phase window's re-init of every loop leaves the loop unlocked to the end, and ARC +2 % seed 39 and CD8 -2 % seed 35 relock at 19,027 and 7,105 bits. No slip and no unflagged wrong bit. |
 | Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. Six streams break the sweep's silent rules only because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count bits of `frame_error` packets as unflagged; traced window by window, none sends a wrong bit unflagged. |
 | Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
 | Crossing residual at unsafe shifts | weakness | With the threshold detector the mean test reads the zero-crossing values of the decided transitions, which misses a slowly growing slicing fault where the LMS mean did. An intermediate rule let 109 wrong bits through on `top_asym_dc_step_limit_BD4` at shift 2 with `CROSS_SHIFT` 0. The final rules and the clamps on both shifts leave none, but the clamps carry that safety. |
