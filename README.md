@@ -101,7 +101,7 @@ The test command is `make ci`, which `.ci/run` calls after installing SciPy and 
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
 coverage` merges the data they wrote. The release
-run took 60 minutes on eight cores while layout and sweep jobs shared the machine. Every
+run took 55 minutes on eight cores while layout and sweep jobs shared the machine. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
@@ -158,11 +158,11 @@ lock-quality check erases its settling windows.
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | 248 passed, 0 failed, 20 known failures (see Known issues) | `make test` |
-| Model tests | all pass | 148 passed, 0 failed | `make model` |
-| Proofs | all pass | 35 of 35 SymbiYosys jobs pass | `make formal` |
+| Unit and top-level tests | all pass | 256 passed, 0 failed, 19 known failures (see Known issues) | `make test` |
+| Model tests | all pass | 149 passed, 0 failed | `make model` |
+| Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.1 % of lines, 97.3 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.2 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +4.458 ns setup and +0.151 ns hold slack over both corners, 5,029 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_qmon` (with the capture RAM macro), `sw_detect` and `sw_lqc` on the RTL before this release's last changes, and of `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL | routed, no DRC, no negative slack | all routed with 0 DRC errors and positive setup and hold slack over both corners (`sw_lqc` +2.067 and +0.105 ns, 16,963 cells), not rerun on this release's RTL (implementation page) | `make pnr` (its steps for these units) |
