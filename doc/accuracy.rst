@@ -16,9 +16,11 @@ runs a floating-point Viterbi detector with squared-error metrics and the ideal 
 a and b.
 
 The accuracy curves, the asymmetry sweeps and the closed-loop runs at the operating point
-on this page were measured before the lock-quality check joined the model and were not
-rerun. The lock sweep over seeds, the silent-failure sweep and the long DC-step streams
-were run on this release's model.
+on this page come from a model without the lock-quality check. The lock sweep over seeds,
+the silent-failure sweep and the long DC-step streams come from a model with the check
+but without the current dropout levels (144 on the archive row, 168 elsewhere), the
+separate violation counts of marks and spaces and the verdict queue of the timing loop.
+None of these runs has been repeated on the current design.
 
 Open and closed loop
 --------------------
@@ -250,10 +252,10 @@ on the seed of ``make targets`` and with the loop closed as in every top-level t
    ======================  =========  ============  =====  =====================
 
 The two unflagged errors of the +2 % stream go away with the Viterbi detector. These are
-model figures, and no million-bit stream with the Viterbi detector selected has run on
-the RTL. The table was measured on an earlier model. On the current one the -2 % stream
-with the threshold detector sends the same pair as the +2 % stream, and the two lock at
-852 and 1,620 bits (``make targets-model``). The next section explains the pair.
+model figures from ``accuracy.py lock``, and no million-bit stream with the Viterbi
+detector selected has run on the RTL. On the model of ``make targets-model`` the -2 %
+stream with the threshold detector sends the same pair as the +2 % stream, and the two
+lock at 852 and 1,620 bits. The next section explains the pair.
 
 Noise errors of the threshold detector
 --------------------------------------
@@ -369,148 +371,60 @@ its violation count under ``LOSS_VIOL_LIMIT`` while every lock window fails. BD2
 30 at +2 % is such a stream. Its framer finds a sync only at every other frame, so stage 2
 cannot correct it either.
 
-With the check's re-inits
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Results
+~~~~~~~
 
-On the full model 153 of the 200 streams lock within 4,000 bits. No stream slips, sends an
-unflagged wrong bit or misframes a frame. Every BD stream locks in time (1,975 bits at
-worst, BD2 with seed 30), and the late ones are on the CD, DVD and archive rows. The table
-gives the lock as ``lock_seeds.py`` takes it, from the last entry to TRACK, with the first
-unerased bit of the slowest stream beside it.
+For each row and sign ``make targets-lock-seeds`` reports how many of the ten streams lock
+within 4,000 bits, the median and the worst lock with its seed, the first unerased bit of
+the slowest stream and the streams that lost lock. It takes the lock from the last entry
+to TRACK. The target has not been run on the current design, so this page gives no
+count for it.
 
-.. table:: Bits to lock, full model, ``make targets-lock-seeds``
+Clean data does not dip under the dropout level. At the recommended levels ``make
+defect-sweep`` finds no word under the level on 120 clean lock streams at 26 dB, twelve per
+row (:doc:`units/defect`, Recommended settings), so a late lock from a defect flag on a
+stream without a defect is not expected.
 
-   ====  ======  ============  ======  ===============  ===============  =========
-   Row   Offset  Within 4,000  Median  Worst (seed)     First unflagged  Lost lock
-   ====  ======  ============  ======  ===============  ===============  =========
-   CD1   +2 %    9             847     10,634 (37)      1,877            0
-   CD1   -2 %    7             1,009   10,634 (37)      1,877            0
-   CD8   +2 %    7             1,023   none (30)        1,847            0
-   CD8   -2 %    4             7,143   11,917 (34)      1,823            1
-   CD24  +2 %    8             655     18,796 (31)      1,509            0
-   CD24  -2 %    5             3,510   none (38)        none             1
-   DVD1  +2 %    7             1,210   13,053 (32)      2,797            0
-   DVD1  -2 %    6             1,340   17,178 (39)      2,942            0
-   DVD4  +2 %    4             6,814   19,631 (30)      3,154            0
-   DVD4  -2 %    7             1,202   16,891 (32)      4,285            0
-   DVD8  +2 %    5             2,792   16,891 (32)      2,797            0
-   DVD8  -2 %    8             1,068   17,066 (30)      3,154            0
-   BD1   +2 %    10            753     1,098 (30)       4,082            0
-   BD1   -2 %    10            882     1,354 (35)       4,077            0
-   BD2   +2 %    10            885     1,975 (30)       4,082            0
-   BD2   -2 %    10            1,118   1,474 (37)       4,185            0
-   BD4   +2 %    10            1,092   1,148 (39)       3,820            0
-   BD4   -2 %    10            1,068   1,627 (34)       4,000            0
-   ARC   +2 %    7             1,780   19,027 (39)      none             1
-   ARC   -2 %    9             1,814   17,018 (35)      6,009            0
-   ====  ======  ============  ======  ===============  ===============  =========
+Three streams of the seeds lose lock after a re-init of every adaptive loop, and they run
+on the RTL as top-level tests under ``make targets``:
 
-We traced the slowest stream of each of the 14 late rows and signs. In 12 of them the loop
-locks within 2,514 bits and never loses lock, but the defect detector flags 4 to 16 bits of
-a stream that has no defect, and the loop coasts in HOLD for 68 to 80 bits and returns to
-TRACK. ``lock_seeds.py`` takes that return as the lock. Every flag falls in a 10T or 11T
-run that follows 3T runs on the d = 2 rows, or in a stretch of 2T runs on the archive row.
-No bit of these streams leaves wrong.
+.. table:: Streams that lose lock, 20,000 bits at 26 dB, ``make targets``
 
-.. table:: False defect flags on the slowest late streams, 26 dB, no defect in the channel
+   ===============================  =============  =========  =================  ===============
+   Test                             First TRACK    Lost at    TRACK again        First unflagged
+   ===============================  =============  =========  =================  ===============
+   ``top_lock_slow_short_CD24_38``  888            1,396      never              none
+   ``top_lock_short_ARC_39``        1,535          1,791      19,031             none
+   ``top_lock_slow_short_CD8_35``   593            849        7,109              7,726
+   ===============================  =============  =========  =================  ===============
 
-   ====  ======  ====  ===========  ================  ==============================
-   Row   Offset  Seed  First TRACK  Flagged bits      Runs up to the flag
-   ====  ======  ====  ===========  ================  ==============================
-   CD1   +2 %    37    1,322        10,576 to 10,579  9T, 3T, 10T
-   CD1   -2 %    37    838          10,580 to 10,583  9T, 3T, 10T
-   CD8   +2 %    30    976          19,940 to 19,943  3T, 10T
-   CD8   -2 %    34    1,017        11,856 to 11,871  11T, 11T, 3T, 10T
-   CD24  +2 %    31    672          4,148 to 4,151    9T, 3T, 10T
-   DVD1  +2 %    32    1,249        12,992 to 12,995  3T, 3T, 3T, 11T
-   DVD1  -2 %    39    1,030        10,480 to 10,487  11T, 3T, 11T
-   DVD4  +2 %    30    883          19,572 to 19,575  3T, 10T
-   DVD4  -2 %    32    2,275        16,856 to 16,859  3T, 4T, 10T
-   DVD8  +2 %    32    983          16,828 to 16,831  10T, 3T, 11T
-   DVD8  -2 %    30    1,458        5,984 to 5,987    3T, 3T, 3T, 11T
-   ARC   -2 %    35    2,514        16,964 to 16,975  2T runs from bit 16,943
-   ====  ======  ====  ===========  ================  ==============================
-
-CD24 at +2 % (seed 31), DVD1 at -2 % (seed 39) and DVD8 at -2 % (seed 30) see a second
-flag later in the stream, DVD4 at -2 % (seed 32) one during acquisition at bit 1,532, and
-CD8 at +2 % (seed 30) ends in HOLD, so its lock is given as none.
-
-The other two lost lock. CD24 at -2 % with seed 38 reaches TRACK at bit 888, the check
-fails a window on the phase test at 1,340, and the loop loses lock at 1,396 and re-inits
-every adaptive loop. It never reaches TRACK again. PHASE_ACQ gives up at 3,672, the
-no-progress timer restarts acquisition at 6,728, 10,824, 14,920 and 19,016, each time with
-a full re-init, and every bit of the stream is erased. ARC at +2 % with seed 39 loses its
-first TRACK (1,535) at 1,791, stage 1 then drives the NCO period to its clamp from 2,327,
-and the loop returns to TRACK only at 19,035, so every bit is erased. One more stream
-lost lock, CD8 at -2 % with seed 35, which loses its first TRACK (593) at 849, locks again
-at 7,105 and is then held in HOLD by a false flag until 9,757.
-
-The slowest stream of every row and sign runs on the RTL as a 20,000-bit top-level test
-(``top_lock_short_<row>_<seed>`` and ``top_lock_slow_short_<row>_<seed>``, under ``make
-targets`` except ``top_lock_short_BD2_30`` in CI), checked beat for beat and then with the
-lock target of ``measure.py``, which counts HOLD as locked. All 20 matched the model beat
-for beat. 18 pass, among them the 12 streams held by a false flag, where ``measure.py``
-gives the first lock (672 to 2,510 bits) and a first unflagged bit after the erasure
-around the flag (up to 18,820 bits, and none on DVD4 with seed 30, whose flag comes at
-bit 19,572). The two that lost lock fail and are listed in ``dv/known_failures.txt``:
-``top_lock_slow_short_CD24_38`` with no lock and ``top_lock_short_ARC_39`` with a lock at
-19,031 bits. None of the 20 slips or sends an unflagged wrong bit. A test took 20 to 240
-seconds here on a loaded machine, so together they would add far more than two minutes
-to CI and run under ``make targets``.
-
-Timing loop without the re-inits
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+On CD24 at -2 % with seed 38 the check fails a window on the phase test at bit 1,340, and
+the loss of lock at 1,396 re-initializes every adaptive loop. PHASE_ACQ gives up at 3,672,
+and the no-progress timer restarts acquisition at 6,728, 10,824, 14,920 and 19,016, each
+time with a full re-init, so every bit of the stream is erased. On ARC at +2 % with seed 39
+stage 1 drives the NCO period to its clamp from bit 2,327 after the loss, and every bit is
+erased. None of the three slips or sends an unflagged wrong bit, and all three are listed
+in ``dv/known_failures.txt``.
 
 ``make targets-lock-seeds-no-reinit`` runs the same streams with the check's re-inits
-dropped (``lock_seeds.py --no-reinit``). The check still judges its windows and erases, so
-the first unflagged bit shows when it would first let bits through. Its 200 streams took
-14 minutes 17 seconds with three workers:
+dropped (``lock_seeds.py --no-reinit``). The check still judges its windows and erases,
+so the first unflagged bit shows when it would first let bits through. Without the
+re-inits these three streams lock again at 3,535 bits (CD8), 1,714 (CD24) and 2,468 (ARC),
+with the first unflagged bit at 2,434, 2,516 and 7,684. These figures also come from a
+model without the current dropout levels, violation counts and verdict queue.
 
 .. code-block:: sh
 
    PYTHONPATH=dv/model python3 dv/model/lock_seeds.py --seeds 30 31 32 33 34 35 36 37 38 39 \
        --no-reinit --jobs 3 --json build/sweep/lock_seeds_no_reinit.json
 
-Here 156 of the 200 streams lock within 4,000 bits, and no stream slips, sends an unflagged
-wrong bit or misframes a frame. Only the three streams that lost lock above differ. They
-lose their first TRACK here too, but without the re-inits the loop locks again at 3,535
-bits (CD8 at -2 %, seed 35), 1,714 (CD24 at -2 %, seed 38) and 2,468 (ARC at +2 %, seed
-39), with the first unflagged bit at 2,434, 2,516 and 7,684. The other 44 late streams are
-the same as with the re-inits, with the same figures, held by the false defect flags.
-
-.. table:: Bits to lock without the check's re-inits, ``make targets-lock-seeds-no-reinit``
-
-   ====  ======  ============  ======  ===============  ===============  =========
-   Row   Offset  Within 4,000  Median  Worst (seed)     First unflagged  Lost lock
-   ====  ======  ============  ======  ===============  ===============  =========
-   CD1   +2 %    9             847     10,634 (37)      1,877            0
-   CD1   -2 %    7             1,009   10,634 (37)      1,877            0
-   CD8   +2 %    7             1,023   none (30)        1,847            0
-   CD8   -2 %    5             4,722   11,917 (34)      1,823            1
-   CD24  +2 %    8             655     18,796 (31)      1,509            0
-   CD24  -2 %    6             1,746   17,085 (31)      2,097            1
-   DVD1  +2 %    7             1,210   13,053 (32)      2,797            0
-   DVD1  -2 %    6             1,340   17,178 (39)      2,942            0
-   DVD4  +2 %    4             6,814   19,631 (30)      3,154            0
-   DVD4  -2 %    7             1,202   16,891 (32)      4,285            0
-   DVD8  +2 %    5             2,792   16,891 (32)      2,797            0
-   DVD8  -2 %    8             1,068   17,066 (30)      3,154            0
-   BD1   +2 %    10            753     1,098 (30)       4,082            0
-   BD1   -2 %    10            882     1,354 (35)       4,077            0
-   BD2   +2 %    10            885     1,975 (30)       4,082            0
-   BD2   -2 %    10            1,118   1,474 (37)       4,185            0
-   BD4   +2 %    10            1,092   1,148 (39)       3,820            0
-   BD4   -2 %    10            1,068   1,627 (34)       4,000            0
-   ARC   +2 %    8             1,780   17,019 (35)      4,077            1
-   ARC   -2 %    9             1,814   17,018 (35)      6,009            0
-   ====  ======  ============  ======  ===============  ===============  =========
-
-Nine more streams of these rows and seeds run as top-level tests under ``make targets``
-(``top_lock_slow_short_CD1_32`` or ``top_lock_short_DVD8_36``, for example), next to
-``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33`` in CI. On the RTL all nine matched
-the model beat for beat with no slip and no unflagged wrong bit, and eight pass (locks at
-1,148 to 2,478 bits). ``top_lock_slow_short_CD8_35`` is the stream that lost lock above. It
-locks again at 7,109 bits and fails, and it is listed in ``dv/known_failures.txt``.
+Besides the slowest stream of every row and sign, nine more streams of these seeds run as
+top-level tests under ``make targets`` (``top_lock_slow_short_CD1_32`` or
+``top_lock_short_DVD8_36``, for example), and ``top_lock_short_BD2_30``,
+``top_lock_short_BD4_35`` and ``top_lock_short_ARC_33`` run in CI. Each is checked beat
+for beat and then with the lock target of ``measure.py``, which counts HOLD as locked.
+A test takes 20 to 240 seconds on a loaded machine, so the 28 of ``make targets`` would add
+far more than two minutes to CI.
 
 Silent-failure sweep
 --------------------
@@ -762,7 +676,6 @@ The full runs belong to ``make targets``, which depends on ``make targets-accura
 three curves and both asymmetry sweeps), ``make targets-lock-seeds``, ``make
 targets-lock-seeds-no-reinit`` and ``make targets-sweep``. The DVD8 curve took about 16
 minutes and each asymmetry sweep about 7. The lock and silent-failure sweeps use three
-worker processes unless told otherwise (``--jobs``). On this release ``make
-targets-lock-seeds`` fails on the 47 streams that lock after 4,000 bits by its rule, ``make
-targets-lock-seeds-no-reinit`` on 44, and ``make targets-sweep`` on the 119 streams of the
-full grid that miss a rule above (246 of the reduced grid with three seeds).
+worker processes unless told otherwise (``--jobs``). In its last run ``make
+targets-sweep`` failed on the 119 streams of the full grid that miss a rule above (246 of
+the reduced grid with three seeds).

@@ -872,9 +872,7 @@ Lock and defect streams
 Every row uses the recommended values of :doc:`units/lqc` (Recommended settings). The
 first unflagged bit follows the lock by one to three frames, because framing confirmation
 waits for a sync found at its flywheel position after the first sync in TRACK, and two
-settle windows of 128 bits follow. On CD8 and ARC it is set instead by short false dropout
-flags late in the stream, and bits leave unflagged from 1,847 and 6,014 before them (see
-:doc:`units/lqc`, Erasures after lock).
+settle windows of 128 bits follow (see :doc:`units/lqc`, Erasures after lock).
 
 .. table:: Lock tests of ``make test``, CI run of this release
 
@@ -925,7 +923,9 @@ Lock target over one million bits
    nice make -j2 -k targets-model
    cat build/model_targets/lock_slow_DVD1_31/measure.json
 
-The table was not rerun on the current design.
+The table comes from a model without the current dropout levels, the separate violation
+counts of marks and spaces and the verdict queue of the timing loop, and has not been
+rerun on the current design.
 
 .. table:: Bits to lock on the model, 1,000,000 bits, 0.5 % modulation over 50,000 bits, 26 dB
 
@@ -944,11 +944,10 @@ The table was not rerun on the current design.
    ARC   1,871          1,447          1,729          1,137
    ====  =============  =============  =============  =============
 
-Every run locks within the 4,000-bit budget and has no slip and no misframed frame in
-its million bits. ARC at +2 % (seeds 30 and 31) and at -2 % (seed 31) leaves 2 silent bit
-errors each, which are threshold decisions in TRACK at the archive density and not slips,
-and those three runs fail ``measure.py``. On the current model all four ARC streams of
-seeds 30 and 31 send one such pair, and noise explains each of them (:doc:`accuracy`,
-Noise errors of the threshold detector). ``make targets`` (seed 30, RTL against this
-model) matched the model beat for beat in all 20 rows, so its figures are those of the
-seed-30 columns. Every row passed its measurement except ARC at +2 %.
+Every run locks within the 4,000-bit budget and has no slip and no misframed frame in its
+million bits. With the threshold detector each archive stream of seeds 30 and 31 sends
+one pair of wrong bits without an erasure flag, a transition moved by one bit in TRACK.
+Noise explains each pair (:doc:`accuracy`, Noise errors of the threshold detector), and
+the four streams fail ``measure.py`` and are listed in ``dv/known_failures.txt``. In the
+run of the table ``make targets`` (seed 30, RTL against the same model) matched the model
+beat for beat in all 20 rows.

@@ -1051,100 +1051,13 @@ phase and one more.
 Measured lock
 ~~~~~~~~~~~~~
 
-The table gives the bits to lock measured by ``dv/model/measure.py`` (the last erasure
-outside a defect, so it includes the wait for the first frame) in closed-loop runs of the
-project model with the settings and state machine of this page and a sync tolerance of 1
-for BD and ARC. The streams come from the model's channel generator with the ``lock``
-(+2 %) and ``lock_slow`` (-2 %) scenarios, 0.5 % sinusoidal modulation over 50,000 bits
-and 26 dB SNR, 60,000 bits. Every run had 0 slips, 0 silent bit errors and no loss of
-lock. These are model runs only. The RTL has not been run closed-loop, and the
-one-million-bit slip target has not been measured. The runs predate the return from
-PHASE_ACQ after ``PHASE_ACQ_TRIES`` failed windows, the stop of the baseline's
-digital-sum term in FREQ_ACQ (:doc:`asym`) and the pairing of mark and space violations,
-and have not been repeated with them. On the seven lock streams of ``make test`` the
-pairing leaves the lock bit of four as it was, brings ``top_lock_ARC_ci`` from 2,483 to
-1,515 bits and ``top_lock_short_ARC_33`` from 2,940 to 1,480, and delays
-``top_lock_short_BD4_35`` from 886 to 1,320 bits (``measure.py``, RTL and model alike).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Seed
-     - +2 %
-     - -2 %
-   * - CD1
-     - 30
-     - 917
-     - 923
-   * - CD8
-     - 30
-     - 633
-     - 982
-   * - CD24
-     - 30
-     - 802
-     - 991
-   * - DVD1
-     - 30
-     - 1050
-     - 978
-   * - DVD4
-     - 30
-     - 546
-     - 652
-   * - DVD8
-     - 30
-     - 634
-     - 865
-   * - BD1
-     - 30
-     - 845
-     - 1276
-   * - BD2
-     - 30
-     - 1149
-     - 680
-   * - BD4
-     - 30, 31, 32
-     - 760, 821, 796
-     - 1105, 941, 1160
-   * - ARC
-     - 30, 31, 32
-     - 1666, 772, 2359
-     - 726, 1033, 1295
-
-Where a figure is well above 1,000 bits the loop itself was in TRACK much earlier and
-the rest is the wait for the first sync. For example, ARC at +2 % with seed 32 reaches
-TRACK after 908 bits, and its first sync starts at bit 1,685. With seeds 33 to 40 ARC
-locked at 772 to 2,264 bits at +2 % and at 1,038 to 3,415 bits at -2 %, with no slip.
-One of those runs (seed 33 at -2 %) has two silent bit errors. They are not slips, and
-the same stream gives them with the earlier ARC settings too.
-
-The ``noisy`` scenario (-0.8 %, 0.3 % modulation, 24 dB, 60,000 bits, seed 30) gave:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Bits to lock
-     - Slips
-     - Silent bit errors
-   * - DVD8
-     - 951
-     - 0
-     - 0
-   * - BD4
-     - 873
-     - 0
-     - 0
-   * - ARC
-     - 1764
-     - 0
-     - 2
-
-The two ARC errors are threshold decisions in TRACK, not slips. The same DVD8 stream at
-16 dB and +0.4 % (seed 7) reaches TRACK after about 3,500 clocks and stays there.
+The lock of the lock tests in CI, on the RTL against the model, is on :doc:`../model`
+(Lock and defect streams), and the lock on ten seeds of every row and sign is on
+:doc:`../accuracy` (Lock time on every seed). Both take the lock bit of ``measure.py``,
+the bit from which the loop stays in TRACK with its decisions aligned to the transmitted
+bits. The first unflagged bit follows one to three frames later, because the framer
+confirms its framing at a sync found at the flywheel position and the lock-quality check
+erases its settle windows.
 
 Verification
 ------------
