@@ -1027,14 +1027,14 @@ the response outside it. "Check" means that the lock-quality check (see
    * - ``DEF_LEVEL.DROPOUT_LEVEL``
      - 128 and above
      - The envelope amplitude inside a dropout stays at about 120 to 180 at the operating
-       point, so a lower level sees a dropout late or never. The clamp also means that
-       dropouts can no longer be turned off with 0.
+       point, so a lower level sees a dropout late or never. Note that dropouts cannot
+       be turned off with 0.
      - clamped
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50 to 225
      - Above 225 a bright defect is seen after the pre-guard and its first bits leave in
-       error. Below 50 ordinary data crosses the level (:doc:`units/defect`). The clamp
-       also means that bright defects can no longer be turned off with 0.
+       error. Below 50 ordinary data crosses the level (:doc:`units/defect`). Note that
+       bright defects cannot be turned off with 0.
      - clamped
    * - ``DEF_GUARD.PRE_GUARD``
      - 56 and above

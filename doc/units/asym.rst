@@ -702,18 +702,16 @@ term alone cannot see a step inside the eye.
 At the top level the nine asymmetry streams at the recommended shifts
 (``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL of the
 current design, which agrees with the model beat for beat on all nine. The columns with
-the gate are from these runs. The columns without it come from the model alone, from an
-earlier design without the gate, the digital-sum stop in FREQ_ACQ, the pairing of
-violations and the averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline
-band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step.
-Its loss verdict now waits in the timing loop's verdict queue and takes effect 17 clocks
-later than it did without the queue. Acquisition then makes no progress until the
-no-progress timer restarts it, and TRACK returns 7,617 bits after the step against a target
-of 4,000, with every bit after the step erased. It stands in ``dv/known_failures.txt``, with
-``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams
-of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000) matched the model beat for
-beat on the RTL and met every target in an earlier run, and were not run with the current
-design.
+the gate are from these runs. The columns without it come from the model alone, with
+neither the gate nor the digital-sum stop in FREQ_ACQ, the pairing of violations and the
+averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline band and stands in
+``dv/known_failures.txt``. The archive DC step loses lock at the step, and its loss
+verdict waits 17 clocks in the timing loop's verdict queue before it acts. Acquisition then makes no progress until the no-progress timer restarts
+it, and TRACK returns 7,617 bits after the step against a target of 4,000, with every bit
+after the step erased. It stands in ``dv/known_failures.txt``, with
+``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams of ``make targets`` (ARC
+over 200,000 bits and DVD8 over 400,000) have not been run on the current design. In
+their last run they matched the model beat for beat on the RTL and met every target.
 
 .. list-table::
    :header-rows: 1

@@ -195,29 +195,10 @@ Timing residual
 ~~~~~~~~~~~~~~~
 
 ``sw_timing_loop`` gives one ``timing_residual_t`` per decision word that is not dropped
-by a soft reset (see :doc:`timing_loop`). For word k it carries:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``index``
-     - I(k)
-   * - ``lock_state``
-     - the state with which the loop processed the word
-   * - ``phase_sum``
-     - E of the word, the signed sum of its transition errors
-   * - ``phase_count``
-     - N of the word, its counted transitions (0 to 4)
-   * - ``violations``
-     - NS + NL, the raw run-length violations ended in the word
-   * - ``lost``
-     - 1 on the word with which the loop leaves for FREQ_ACQ by a loss of lock, by its
-       no-progress timer or by a restart request
-
-A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
-``violations``.
+by a soft reset, with the fields of :doc:`timing_loop` (Residuals). The check reads
+``lock_state``, the phase sum E and count N of the word's transitions, the raw violations
+NS + NL, ``lost`` and ``offset``. A held, blank or ignored word carries 0 in all of them
+except ``lock_state`` and ``lost``.
 
 Crossings
 ~~~~~~~~~
@@ -891,44 +872,23 @@ Had the timing loop lost lock with word 25, its residual would carry ``lost`` = 
 25 would have issued a re-init of all three loops with ``index`` = 100 + 128 = 228 and set
 s = 2. Window 3 would then be blind and its bits erased.
 
-Passed windows before the archive DC step
------------------------------------------
+Passed windows before a DC step
+-------------------------------
 
-The archive DC-step stream (seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, a
-setting that the registers clamp, can look as if 27 wrong bits leave unflagged. We traced
-them on the model with the register clamp bypassed. All 27 lie in the framer-input window 9,728 to 9,855, which is judged
-in TRACK and passes every test:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Window figure
-     - Limit
-   * - mean
-     - S1 = 1,239 over N = 128 lanes, 9.7 per lane
-     - 16
-   * - mean square
-     - S2 = 442,769
-     - 64 x 200 x 128 = 1,638,400
-   * - phase
-     - P = 76 over 34 phase errors, 2.2 each
-     - 48
-   * - violations
-     - 0
-     - 8
-
-The window passes because its bits are right. Bits 9,728 to 9,789 leave unflagged and
-match the transmitted bits exactly at the alignment of the preceding frames. The sync at
-9,790 opens the frame that the DC step at bit 10,000 breaks, that frame carries
-``frame_error``, and the next window (mean 33.5) fails. Every bit from 9,790 to 15,600 is
-erased, and after the relock the stream is aligned 15 bits later. The 62 unerased bits
-before 9,790 sit in a 256-bit measuring window with too few unerased bits to be aligned
-alone. Given the alignment found after the erased stretch, 27 of them differ from the
-shifted truth. ``measure.py`` therefore gives such a stretch the alignment of the nearer
-aligned neighbour on its own side of a discontinuity, and the stream then counts no
-unflagged wrong bit. The check is not at fault here, and the same windows pass, correctly,
-at a safe setting.
+A window next to an erased relock can pass with every bit right and still look wrong
+when the stream is aligned from the far side of the relock. The archive DC-step stream
+(seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, run on the model with the
+register clamp bypassed, is such a case. Its framer-input window 9,728 to 9,855 is judged
+in TRACK and passes with a mean of 9.7 per lane (limit 12), S2 = 442,769 (limit
+1,638,400), a phase error of 2.2 per transition (limit 48) and no violation. Bits 9,728
+to 9,789 leave unflagged and match the transmitted bits at the alignment of the frames
+before them. The sync at 9,790 opens the frame that the step at bit 10,000 breaks, that
+frame carries ``frame_error``, and the next window (mean 33.5) fails. Every bit from
+9,790 to 15,600 is erased, and after the relock the output lines up 15 bits later. At
+that alignment 27 of the 62 unerased bits before 9,790 differ from the transmitted bits.
+So ``measure.py`` gives a stretch too short to be aligned alone the alignment of the
+nearer aligned neighbour on its own side of a discontinuity, and the stream then counts
+no unflagged wrong bit.
 
 Verification
 ------------
