@@ -314,17 +314,16 @@ the reason why there is none yet, and the test or run that covers it. A test run
        bits.
      - high
      - Not in the design. The phase detector takes threshold decisions in every state, so
-       the loop does not hold lock at the operating point at all. Two tentative-decision
-       sources with no fallback were built and matched the model, and both were left out.
-       The second took the survivor of the best state 12 steps deep (at that depth the
-       Viterbi detector made 11, 284 and 98 errors in about 79,400 bits on DVD8, BD4 and
-       ARC, against 11, 284 and 97 at full depth), re-derived the gains for the longer loop
-       (6 words plus 14 clocks) and locked ``top_vit_lock_ARC`` at 2,992 bits on the model.
-       At the operating points it still did not lock, because 69 % of the phase errors on
-       DVD8 at 11 dB lie above the lock test's level with the loop in phase, and stage 1 of
-       the frequency detector runs to the NCO clamp on noise. Its top-level RTL was not
-       finished, and a whole-bit slip is invisible to every loop residual of that source
-       until the framer's next sync (README, Known issues).
+       the loop does not hold lock at the operating point at all. A tentative-decision
+       source without a fallback does not fix that. Taken from the survivor of the best
+       state 12 steps deep (11, 284 and 98 errors in about 79,400 bits on DVD8, BD4 and
+       ARC, against 11, 284 and 97 at full depth) with the gains re-derived for the longer
+       loop (6 words plus 14 clocks), it locks ``top_vit_lock_ARC`` at 2,992 bits on the
+       model but not the operating-point streams. 69 % of the phase errors on DVD8 at 11 dB
+       lie above the lock test's level with the loop in phase, and stage 1 of the
+       frequency detector runs to the NCO clamp on noise. Such a source also hides a
+       whole-bit slip from every loop residual until the framer's next sync, so it is left
+       out (README, Known issues).
      - ``top_op_lock_DVD8``, ``top_op_lock_BD4``, ``top_op_lock_ARC``, known failures
    * - OP-2
      - A re-init that fires again on every failing window never converges. Marks 10 %
