@@ -936,137 +936,76 @@ it drops it. The cases other than ``crossing`` and ``random`` run with the Viter
 selected, where the branch error carries the same offsets as the LMS error. Each case is
 ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Stimulus
-     - Clocks
-     - Verdicts
-     - Erased
-     - Re-inits
-     - Restarts
-   * - ``clean``
-     - W = 8 and W = 32, index wrap, a soft reset between
-     - 469
-     - 21
-     - 3
-     - 0
-     - 0
-   * - ``mean``
-     - a mean error of 20 and of -9, each failing window erased inside the settle time
-     - 641
-     - 25
-     - 11
-     - 0
-     - 0
-   * - ``msq``
-     - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
-       the bound at ``msq_limit`` 1, which must pass, on the branch error and, with the
-       threshold detector, on the LMS error
-     - 664
-     - 41
-     - 14
-     - 0
-     - 0
-   * - ``phase``
-     - a phase bias of 40 per transition
-     - 252
-     - 16
-     - 7
-     - 0
-     - 0
-   * - ``viol``
-     - up to 3 violations per word
-     - 276
-     - 17
-     - 8
-     - 0
-     - 0
-   * - ``settle``
-     - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
-     - 388
-     - 26
-     - 18
-     - 0
-     - 0
-   * - ``loss``
-     - words with ``lost`` leaving TRACK and HOLD for FREQ_ACQ, across the index wrap
-     - 415
-     - 30
-     - 16
-     - 2
-     - 0
-   * - ``defect``
-     - partly and fully unused lanes, offset errors inside a defect, a dropout whose lanes
-       the error words use and the framer-input word erases, partly erased words
-     - 452
-     - 17
-     - 9
-     - 0
-     - 0
-   * - ``defect_guard``
-     - W = 8, six words of noise 90 followed by two defect-marked words in one window,
-       which is skipped, and the same noise with no mark 32 words later, whose window
-       fails (the generator checks that exactly that window fails)
-     - 174
-     - 18
-     - 5
-     - 0
-     - 0
-   * - ``reset``
-     - hard and soft resets in mid-traffic
-     - 503
-     - 26
-     - 9
-     - 0
-     - 0
-   * - ``switch``
-     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit,
-       command switches to a looser one, and a frame-boundary switch past the settle time
-       followed by a mean-square failure that only erases and, 512 words later, one that
-       re-inits
-     - 2151
-     - 182
-     - 39
-     - 1
-     - 0
-   * - ``crossing``
-     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off with
-       PR(a,b,b,a) selected and -20 off with PR(a,b,a), partly and fully erased lanes
-     - 490
-     - 31
-     - 23
-     - 0
-     - 0
-   * - ``escalate``
-     - past the settle time: a mean failure, a rearming pass, a mean-square re-init, one
-       restart and later failures that only erase, on both detectors, with a loss of lock
-       after the restart
-     - 3471
-     - 384
-     - 165
-     - 2
-     - 2
-   * - ``offset``
-     - offset flags in TRACK and in FREQ_ACQ that restart the baseline alone, with the
-       windows before the restart index blind and erased, a segment with the baseline
-       frozen by software, where the flag restarts nothing, and a flag on a defect-marked
-       word, which restarts the baseline while its window is skipped
-     - 954
-     - 63
-     - 33
-     - 5
-     - 0
-   * - ``random``
-     - six segments of mixed lock states, noise, offsets, defects, erasures, defect marks
-       on a tenth of the spans, tags, switches, resets and detectors, out-of-range entries
-       included
-     - 3386
-     - 136
-     - 110
-     - 3
-     - 0
+================  ======  ========  ======  ========  ========  ====================================
+Case              Clocks  Verdicts  Erased  Re-inits  Restarts  Stimulus
+================  ======  ========  ======  ========  ========  ====================================
+``clean``         469     21        3       0         0         W = 8 and W = 32, index wrap, a soft
+                                                                reset between
+``mean``          641     25        11      0         0         a mean error of 20 and of -9, each
+                                                                failing window erased inside the
+                                                                settle time
+``msq``           664     41        14      0         0         noise of 60 and of 400 (clipped at
+                                                                255), then errors of +-8 that put S2
+                                                                exactly on the bound at
+                                                                ``msq_limit`` 1, which must pass, on
+                                                                the branch error and, with the
+                                                                threshold detector, on the LMS error
+``phase``         252     16        7       0         0         a phase bias of 40 per transition
+``viol``          276     17        8       0         0         up to 3 violations per word
+``settle``        388     26        18      0         0         acquisition, HOLD, HOLD_EXPIRED and
+                                                                relock with SETTLE = 3
+``loss``          415     30        16      2         0         words with ``lost`` leaving TRACK
+                                                                and HOLD for FREQ_ACQ, across the
+                                                                index wrap
+``defect``        452     17        9       0         0         partly and fully unused lanes,
+                                                                offset errors inside a defect, a
+                                                                dropout whose lanes the error words
+                                                                use and the framer-input word
+                                                                erases, partly erased words
+``defect_guard``  174     18        5       0         0         W = 8, six words of noise 90
+                                                                followed by two defect-marked words
+                                                                in one window, which is skipped, and
+                                                                the same noise with no mark 32 words
+                                                                later, whose window fails (the
+                                                                generator checks that exactly that
+                                                                window fails)
+``reset``         503     26        9       0         0         hard and soft resets in mid-traffic
+``switch``        2151    182       39      1         0         frame-boundary switch at lane 2 with
+                                                                W from 32 to 8 and a tighter mean
+                                                                limit, command switches to a looser
+                                                                one, and a frame-boundary switch
+                                                                past the settle time followed by a
+                                                                mean-square failure that only erases
+                                                                and, 512 words later, one that
+                                                                re-inits
+``crossing``      490     31        23      0         0         threshold detector: an LMS offset of
+                                                                30 that must pass, crossings 20 off
+                                                                with PR(a,b,b,a) selected and -20
+                                                                off with PR(a,b,a), partly and fully
+                                                                erased lanes
+``escalate``      3471    384       165     2         2         past the settle time: a mean
+                                                                failure, a rearming pass, a
+                                                                mean-square re-init, one restart and
+                                                                later failures that only erase, on
+                                                                both detectors, with a loss of lock
+                                                                after the restart
+``offset``        954     63        33      5         0         offset flags in TRACK and in
+                                                                FREQ_ACQ that restart the baseline
+                                                                alone, with the windows before the
+                                                                restart index blind and erased, a
+                                                                segment with the baseline frozen by
+                                                                software, where the flag restarts
+                                                                nothing, and a flag on a
+                                                                defect-marked word, which restarts
+                                                                the baseline while its window is
+                                                                skipped
+``random``        3386    136       110     3         0         six segments of mixed lock states,
+                                                                noise, offsets, defects, erasures,
+                                                                defect marks on a tenth of the
+                                                                spans, tags, switches, resets and
+                                                                detectors, out-of-range entries
+                                                                included
+================  ======  ========  ======  ========  ========  ====================================
 
 The other seeds of ``lqc_random`` were not run with these rules.
 
