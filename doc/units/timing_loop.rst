@@ -919,74 +919,22 @@ must coast through such pairs on a steady disc can raise the limit. With 1,200 t
 pair returns from HOLD straight to TRACK and valid bits resume 74 bits after the second
 dropout.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - CD rows
-     - DVD rows
-     - BD rows
-     - ARC
-   * - ``kp_acq``, ``ki_acq``
-     - 12, 5
-     - 12, 5
-     - 12, 5
-     - 12, 5
-   * - ``kp_track``, ``ki_track``
-     - 11, 3
-     - 11, 3
-     - 11, 3
-     - 11, 3
-   * - ``run_min``, ``run_max``
-     - 3, 11
-     - 3, 14
-     - 2, 9
-     - 2, 9
-   * - ``fd1_shift``, ``fd1_window``
-     - 16, 4
-     - 16, 4
-     - 16, 4
-     - 16, 4
-   * - ``fd2_range``, ``fd2_shift``
-     - 24, 0
-     - 60, 0
-     - 78, 0
-     - 78, 0
-   * - ``frame_recip``
-     - 57065
-     - 22550
-     - 17368
-     - 17368
-   * - ``freq_lock_words``
-     - 48
-     - 48
-     - 40
-     - 40
-   * - ``phase_lock_level``, ``phase_lock_words``
-     - 28, 64
-     - 28, 64
-     - 28, 64
-     - 20, 64
-   * - ``hold_limit``
-     - 600
-     - 600
-     - 600
-     - 600
-   * - ``loss_viol_limit``, ``loss_window``
-     - 12, 64
-     - 12, 64
-     - 16, 64
-     - 16, 64
-   * - ``loss_phase_level``
-     - 40
-     - 40
-     - 40
-     - 28
-   * - ``acq_timeout``
-     - 4096
-     - 4608
-     - 6144
-     - 6144
+==========================================  =======  ========  =======  ======
+Field                                       CD rows  DVD rows  BD rows  ARC
+==========================================  =======  ========  =======  ======
+``kp_acq``, ``ki_acq``                      12, 5    12, 5     12, 5    12, 5
+``kp_track``, ``ki_track``                  11, 3    11, 3     11, 3    11, 3
+``run_min``, ``run_max``                    3, 11    3, 14     2, 9     2, 9
+``fd1_shift``, ``fd1_window``               16, 4    16, 4     16, 4    16, 4
+``fd2_range``, ``fd2_shift``                24, 0    60, 0     78, 0    78, 0
+``frame_recip``                             57065    22550     17368    17368
+``freq_lock_words``                         48       48        40       40
+``phase_lock_level``, ``phase_lock_words``  28, 64   28, 64    28, 64   20, 64
+``hold_limit``                              600      600       600      600
+``loss_viol_limit``, ``loss_window``        12, 64   12, 64    16, 64   16, 64
+``loss_phase_level``                        40       40        40       28
+``acq_timeout``                             4096     4608      6144     6144
+==========================================  =======  ========  =======  ======
 
 ``fd2_range`` is about 4 % of the frame, twice the offset of the lock target. Stage 1 is
 deliberately strong (0.4 % per unit of evidence) because at a 2 % offset only a small
@@ -1014,39 +962,14 @@ added to the others. Phase acquisition takes at least one lock window (256 bits
 with 64 words), and its budget leaves room for a first window spoiled by the settling
 phase and one more.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - Stage 1
-     - Stage 2 (parallel)
-     - Phase acquisition
-     - Margin
-     - Total
-   * - CD
-     - 1500
-     - 1176
-     - 1000
-     - 1500
-     - 4000
-   * - DVD
-     - 1500
-     - 2976
-     - 1000
-     - 1500
-     - 4000
-   * - BD
-     - 1500
-     - 3864
-     - 1000
-     - 1500
-     - 4000
-   * - ARC
-     - 1500
-     - 3864
-     - 1000
-     - 1500
-     - 4000
+======  =======  ==================  =================  ======  =====
+Format  Stage 1  Stage 2 (parallel)  Phase acquisition  Margin  Total
+======  =======  ==================  =================  ======  =====
+CD      1500     1176                1000               1500    4000
+DVD     1500     2976                1000               1500    4000
+BD      1500     3864                1000               1500    4000
+ARC     1500     3864                1000               1500    4000
+======  =======  ==================  =================  ======  =====
 
 Measured lock
 ~~~~~~~~~~~~~
