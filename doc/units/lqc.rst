@@ -543,25 +543,13 @@ word k 14 words plus 7 clocks after the equalizer's input word k. The unit delay
 clock in which word k + 2 arrives, and the other streams by parameters that the top level
 sets from the unit pages:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stream
-     - Parameter
-     - Words
-     - Clocks
-   * - ``residual_i`` with the crossings
-     - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
-     - 14
-     - 3
-   * - ``adeq_error_i``
-     - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
-     - 14
-     - 2
-   * - ``branch_error_i``
-     - ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``
-     - 0
-     - 2
+=================================  ===============================================  =====  ======
+Stream                             Parameter                                        Words  Clocks
+=================================  ===============================================  =====  ======
+``residual_i`` with the crossings  ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``          14     3
+``adeq_error_i``                   ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``      14     2
+``branch_error_i``                 ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``  0      2
+=================================  ===============================================  =====  ======
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
 detector gives 2 words plus 2 clocks after its input, so 14 words plus 3 clocks meet the
@@ -583,41 +571,17 @@ Arithmetic
 
 At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Sum
-     - Per word
-     - Window bound
-     - Width
-   * - S1
-     - -4096 to 4092
-     - -131072 to 130944
-     - 18 bits signed
-   * - M
-     - 0 to 4
-     - 0 to 128
-     - 8 bits
-   * - S2
-     - 0 to 260100
-     - 0 to 8323200 (below 2^23)
-     - 23 bits
-   * - N
-     - 0 to 4
-     - 0 to 128
-     - 8 bits
-   * - P
-     - -16384 to 16383
-     - -524288 to 524256
-     - 20 bits signed
-   * - Np, V
-     - 0 to 7
-     - 0 to 224
-     - 8 bits
-   * - window count
-     - 1
-     - 32
-     - 6 bits
+============  ===============  =========================  ==============
+Sum           Per word         Window bound               Width
+============  ===============  =========================  ==============
+S1            -4096 to 4092    -131072 to 130944          18 bits signed
+M             0 to 4           0 to 128                   8 bits
+S2            0 to 260100      0 to 8323200 (below 2^23)  23 bits
+N             0 to 4           0 to 128                   8 bits
+P             -16384 to 16383  -524288 to 524256          20 bits signed
+Np, V         0 to 7           0 to 224                   8 bits
+window count  1                32                         6 bits
+============  ===============  =========================  ==============
 
 The limit products are formed at full width: ``mean_limit`` * M and ``phase_limit`` * Np
 as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
@@ -626,21 +590,13 @@ the comparisons are exact for any 8-bit field.
 Latency and margins
 -------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - ``decision_i`` of the timing loop to ``residual_o``
-     - 0
-     - 2
-   * - closing word on ``detect_i`` to its ``verdict_o``
-     - 2
-     - 4
-   * - issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events
-     - 2
-     - 4
+==========================================================================  =====  ======
+Path                                                                        Words  Clocks
+==========================================================================  =====  ======
+``decision_i`` of the timing loop to ``residual_o``                         0      2
+closing word on ``detect_i`` to its ``verdict_o``                           2      4
+issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events  2      4
+==========================================================================  =====  ======
 
 The four clocks are the lane selection and squares, the per-word sums and accumulation,
 the limit products, and the comparison with the settle and re-init logic. A multiply by
@@ -663,23 +619,16 @@ Recommended settings
 Every format row of the model (``dv/model/sw_model/formats.py``) uses the same values,
 calibrated on the model's top-level streams:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``window_shift``
-     - 5 (W = 32 words)
-   * - ``settle_windows``
-     - 2
-   * - ``viol_limit``
-     - 8
-   * - ``mean_limit``
-     - 12
-   * - ``msq_limit``
-     - 200 (S2 > 12800 * N)
-   * - ``phase_limit``
-     - 48
+==================  ====================
+Field               Value
+==================  ====================
+``window_shift``    5 (W = 32 words)
+``settle_windows``  2
+``viol_limit``      8
+``mean_limit``      12
+``msq_limit``       200 (S2 > 12800 * N)
+``phase_limit``     48
+==================  ====================
 
 At W = 32 a re-init blinds the check for one window, the settle time covers 16 windows
 (2,048 bits), and the bits of a window still have at least 34 words of margin in the
@@ -701,18 +650,12 @@ escalation off, then ``lqc_residuals.py report FILE``.
 Residuals per mean lane and per square lane at W = 32, healthy set, 5,135 judged windows
 per detector (50th, 99th and 99.9th percentile and maximum):
 
-.. list-table::
-   :header-rows: 1
-
-   * - Detector
-     - abs(S1) / M
-     - S2 / N
-   * - threshold (crossings, LMS square)
-     - 1.4, 7.2, 12.5, 16.7
-     - 1,219, 4,141, 5,278, 5,581
-   * - Viterbi (branch error)
-     - 1.5, 8.5, 10.8, 12.9
-     - 739, 2,614, 3,555, 4,324
+=================================  ====================  ==========================
+Detector                           abs(S1) / M           S2 / N
+=================================  ====================  ==========================
+threshold (crossings, LMS square)  1.4, 7.2, 12.5, 16.7  1,219, 4,141, 5,278, 5,581
+Viterbi (branch error)             1.5, 8.5, 10.8, 12.9  739, 2,614, 3,555, 4,324
+=================================  ====================  ==========================
 
 The mean-square limit of the recommended settings, 12,800 per lane, stays more than twice
 the healthy maximum with either detector.
@@ -729,29 +672,15 @@ as it does without the check.
 Failing windows against ``mean_limit``, healthy set and the windows wholly after the
 20-unit fault (both detectors, 5,135 healthy windows each):
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``mean_limit``
-     - Healthy failing, threshold
-     - Healthy failing, Viterbi
-     - Fault windows passing, threshold
-   * - 10
-     - 15
-     - 15
-     - 0
-   * - 12
-     - 8
-     - 3
-     - 0
-   * - 14
-     - 2
-     - 0
-     - 3
-   * - 16
-     - 1
-     - 0
-     - 9
+==============  ==========================  ========================  ======================
+``mean_limit``  Healthy failing, threshold  Healthy failing, Viterbi  Fault windows passing,
+                                                                      threshold
+==============  ==========================  ========================  ======================
+10              15                          15                        0
+12              8                           3                         0
+14              2                           0                         3
+16              1                           0                         9
+==============  ==========================  ========================  ======================
 
 So 12 is the largest limit at which every window of the 20-unit fault fails, and it is
 ``LQC_MEAN_LIMIT_MAX`` and the recommended value. Its cost on healthy media is 11 windows
@@ -777,81 +706,18 @@ Take the Viterbi selected, W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` 
 and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full
 window has M = N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Window
-     - Words
-     - F
-     - Sums
-     - Outcome
-     - s after
-     - ``last``
-     - ``erase``
-   * - 0
-     - 0 to 7
-     - 0
-     - A = 1
-     - skipped
-     - 2
-     - 31
-     - 1
-   * - 1
-     - 8 to 15
-     - 32
-     - S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1
-     - pass
-     - 1
-     - 63
-     - 1
-   * - 2
-     - 16 to 23
-     - 64
-     - as window 1
-     - pass
-     - 0
-     - 95
-     - 1
-   * - 3
-     - 24 to 31
-     - 96
-     - as window 1
-     - pass
-     - 0
-     - 127
-     - 0
-   * - 4
-     - 32 to 39
-     - 128
-     - S1 = 700
-     - mean fails
-     - 2
-     - 159
-     - 1
-   * - 5
-     - 40 to 47
-     - 160
-     - as window 1
-     - pass
-     - 1
-     - 191
-     - 1
-   * - 6
-     - 48 to 55
-     - 192
-     - as window 1
-     - pass
-     - 0
-     - 223
-     - 1
-   * - 7
-     - 56 to 63
-     - 224
-     - as window 1
-     - pass
-     - 0
-     - 255
-     - 0
+======  ========  ===  ==========================================  ==========  =======  ========  =========
+Window  Words     F    Sums                                        Outcome     s after  ``last``  ``erase``
+======  ========  ===  ==========================================  ==========  =======  ========  =========
+0       0 to 7    0    A = 1                                       skipped     2        31        1
+1       8 to 15   32   S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1  pass        1        63        1
+2       16 to 23  64   as window 1                                 pass        0        95        1
+3       24 to 31  96   as window 1                                 pass        0        127       0
+4       32 to 39  128  S1 = 700                                    mean fails  2        159       1
+5       40 to 47  160  as window 1                                 pass        1        191       1
+6       48 to 55  192  as window 1                                 pass        0        223       1
+7       56 to 63  224  as window 1                                 pass        0        255       0
+======  ========  ===  ==========================================  ==========  =======  ========  =========
 
 Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
