@@ -875,402 +875,133 @@ Case              Clocks  Verdicts  Erased  Re-inits  Restarts  Stimulus
 
 The other seeds of ``lqc_random`` were not run with these rules.
 
-The top-level streams below were run against the model with every beat and register
-read-back compared and the index assertions on. Lock, first unflagged bit and unflagged
-wrong bits are from ``measure.py``. Its first unflagged bit is the first aligned bit after
-the last erasure that no defect of the stream, slip fill or frame error explains, so one
-short erasure late in a stream sets it (see `Erasures after lock`_). "Missed" means that a
-measured target of the stream failed, and the switch tests check their own targets
-instead. Every stream matched the model. The rows of
-``top_false_match_ARC``, ``top_false_match_BD4``, ``top_vit_bd2_clean``,
-``top_vit_bd2_noisy``, ``top_vit_dvd4_clean``, ``top_vit_dvd4_noisy`` and
-``top_vit_soft_reset`` come from runs with earlier defect fields and check rules and were
-not run again. Every other row is from this release.
+The top-level streams below ran in the CI run of ``make test`` on the current design, with
+every beat and register read-back compared against the model and the index assertions
+on, and every one matched the model. Lock, first unflagged bit and unflagged wrong bits
+are from ``measure.py``, or from ``check_case.py`` for the switch, alias and kick streams,
+which check their own targets and are marked "not measured". The first unflagged bit is
+the first aligned bit after the last erasure that no defect of the stream, slip fill or
+frame error explains (see `Erasures after lock`_). "Missed" means that a measured target
+of the stream failed, and each of those streams is listed in ``dv/known_failures.txt``.
+The error streams (``top_err_*``, ``top_slip_*``) carry their injected slip or overflow
+by design and check it against their own targets.
 
-.. list-table::
-   :header-rows: 1
+=======================================  ==========  ===================  ====================  ================
+Test                                     Lock (bit)  First unflagged bit  Unflagged wrong bits  Measured targets
+=======================================  ==========  ===================  ====================  ================
+``top_adapt_freeze``                     878         3,961                0                     met
+``top_asym_dc_step_bypass_ARC``          1,032       10,624               0                     missed
+``top_asym_dc_step_bypass_ARC_cross``    17,617      none                 0                     missed
+``top_asym_dc_step_bypass_ARC_shift8``   1,032       10,624               0                     missed
+``top_asym_dc_step_bypass_ARC_vit``      17,617      none                 0                     missed
+``top_asym_dc_step_bypass_DVD8_cross``   448         11,008               0                     met
+``top_asym_dc_step_bypass_DVD8_shift8``  448         10,624               0                     met
+``top_asym_dc_step_bypass_DVD8_vit``     448         11,008               0                     met
+``top_asym_dc_step_limit_BD4``           424         10,496               0                     missed
+``top_asym_dc_step_limit_BD4_cross``     424         10,880               0                     met
+``top_asym_dc_step_limit_BD4_shift8``    424         10,496               0                     missed
+``top_asym_dc_step_limit_BD4_vit``       424         10,880               0                     met
+``top_asym_neg_bypass_BD2``              496         3,516                0                     met
+``top_asym_neg_bypass_BD2_cross``        496         3,516                0                     met
+``top_asym_neg_bypass_BD2_shift8``       496         3,516                0                     met
+``top_asym_neg_bypass_BD2_vit``          496         3,516                0                     met
+``top_asym_neg_bypass_DVD8_cross``       796         3,156                0                     met
+``top_asym_neg_bypass_DVD8_shift8``      796         3,156                0                     met
+``top_asym_neg_bypass_DVD8_vit``         796         3,156                0                     met
+``top_asym_neg_limit_ARC``               4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_cross``         4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_shift8``        4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_vit``           4,997       6,896                0                     missed
+``top_asym_pos_bypass_ARC``              1,545       5,151                0                     missed
+``top_asym_pos_bypass_ARC_cross``        1,545       5,151                0                     met
+``top_asym_pos_bypass_ARC_shift8``       1,545       5,151                0                     missed
+``top_asym_pos_bypass_ARC_vit``          1,545       5,151                0                     met
+``top_asym_pos_bypass_DVD8_cross``       937         2,584                0                     met
+``top_asym_pos_bypass_DVD8_shift8``      937         2,584                0                     met
+``top_asym_pos_bypass_DVD8_vit``         937         2,584                0                     met
+``top_asym_pos_limit_BD2``               880         3,772                0                     met
+``top_asym_pos_limit_BD2_cross``         880         3,772                0                     met
+``top_asym_pos_limit_BD2_shift8``        880         3,772                0                     met
+``top_asym_pos_limit_BD2_vit``           880         3,772                0                     met
+``top_bright_BD4``                       955         4,474                0                     met
+``top_cd_sync_alias_33``                 448         15,616               0                     not measured
+``top_cd_sync_alias_37``                 705         15,745               0                     not measured
+``top_defect_acquire_BD2``               1,189       3,187                0                     met
+``top_defect_back_DVD8``                 649         2,906                0                     met
+``top_defect_back_expire_DVD8``          11,365      14,810               0                     met
+``top_defect_long_BD2``                  12,329      16,175               0                     met
+``top_defect_sync_DVD8``                 882         2,922                0                     met
+``top_dropout_BD2``                      452         3,796                0                     met
+``top_dropout_DVD8``                     512         2,619                0                     met
+``top_dropout_sync_ARC``                 1,360       4,741                0                     met
+``top_dropout_sync_BD4``                 623         3,965                0                     met
+``top_dropout_sync_CD24``                448         1,453                0                     met
+``top_dropout_sync_DVD8``                521         2,911                0                     met
+``top_dvd_sync_alias_85``                484         2,554                0                     met
+``top_err_dropout``                      448         2,251                0                     met
+``top_err_overflow``                     500         4,048                0                     met
+``top_err_slip_early``                   1,035       4,129                0                     met
+``top_err_stuck_valid``                  573         2,247                0                     met
+``top_err_sync_miss``                    448         3,142                0                     met
+``top_false_match_ARC``                  7,819       11,084               0                     met
+``top_false_match_BD4``                  7,319       10,931               0                     met
+``top_kick_behind_ARC``                  1,935       4,930                0                     not measured
+``top_kick_behind_CD1``                  866         1,695                0                     not measured
+``top_lock_ARC_ci``                      1,515       4,082                0                     met
+``top_lock_CD8_ci``                      984         1,847                0                     met
+``top_lock_short_ARC_33``                1,480       3,632                0                     met
+``top_lock_short_BD2_30``                1,979       4,082                0                     met
+``top_lock_short_BD4_35``                1,320       4,077                0                     met
+``top_lock_slow_BD1_ci``                 867         4,082                0                     met
+``top_lock_slow_DVD8_ci``                909         3,154                0                     met
+``top_lqc_baseline20_thr``               none        none                 0                     met
+``top_lqc_baseline20_vit``               none        none                 0                     met
+``top_lqc_dc_step_thr``                  573         11,009               0                     met
+``top_lqc_dc_step_vit``                  573         11,009               0                     met
+``top_op_bd4_14db``                      2,911       18,167               0                     met
+``top_op_dc_step_DVD8``                  none        none                 0                     missed
+``top_op_dropout_ARC``                   none        none                 0                     missed
+``top_op_dropout_BD4``                   none        none                 0                     missed
+``top_op_dropout_DVD8``                  none        none                 0                     missed
+``top_op_lock_ARC``                      none        none                 0                     missed
+``top_op_lock_BD4``                      none        none                 0                     missed
+``top_op_lock_DVD8``                     none        none                 0                     missed
+``top_slip_early``                       583         3,599                0                     met
+``top_slip_late``                        512         3,884                0                     met
+``top_switch_late_arm``                  448         16,896               0                     not measured
+``top_switch_pair_ARC_ARC``              1,541       4,616                0                     not measured
+``top_switch_pair_BD4_DVD8``             543         13,695               0                     not measured
+``top_switch_pair_CD24_BD2``             448         14,464               0                     not measured
+``top_switch_ratio``                     448         15,872               0                     not measured
+``top_switch_reset_after``               16,973      17,510               0                     not measured
+``top_switch_reset_before``              15,955      18,702               0                     not measured
+``top_switch_round_trip``                1,156       4,000                0                     not measured
+``top_sync_miss``                        460         2,250                0                     met
+``top_sync_run_CD8``                     996         1,847                0                     met
+``top_vit_bd2_clean``                    616         3,220                0                     met
+``top_vit_bd2_noisy``                    711         4,051                0                     met
+``top_vit_dvd4_clean``                   448         2,251                0                     met
+``top_vit_dvd4_noisy``                   723         2,488                0                     met
+``top_vit_lock_ARC``                     3,296       5,998                0                     met
+``top_vit_soft_reset``                   8,804       11,173               0                     met
+``top_vit_switch_round_trip``            733         11,009               0                     not measured
+``top_vit_switch_target``                436         15,872               0                     met
+=======================================  ==========  ===================  ====================  ================
 
-   * - Test
-     - Matches the model
-     - Lock (bit)
-     - First unflagged bit
-     - Unflagged wrong bits
-     - Measured targets
-   * - ``top_asym_dc_step_bypass_ARC``
-     - yes
-     - 1,032
-     - 10,624
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_ARC_cross``
-     - yes
-     - 17,617
-     - none
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_ARC_shift8``
-     - yes
-     - 1,032
-     - 10,624
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_DVD8_cross``
-     - yes
-     - 448
-     - 11,008
-     - 0
-     - met
-   * - ``top_asym_dc_step_bypass_DVD8_shift8``
-     - yes
-     - 448
-     - 10,624
-     - 0
-     - met
-   * - ``top_asym_dc_step_limit_BD4``
-     - yes
-     - 424
-     - 10,496
-     - 0
-     - missed
-   * - ``top_asym_dc_step_limit_BD4_cross``
-     - yes
-     - 424
-     - 10,880
-     - 0
-     - met
-   * - ``top_asym_dc_step_limit_BD4_shift8``
-     - yes
-     - 424
-     - 10,496
-     - 0
-     - missed
-   * - ``top_asym_neg_bypass_BD2``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_BD2_cross``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_BD2_shift8``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_DVD8_cross``
-     - yes
-     - 796
-     - 3,156
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_DVD8_shift8``
-     - yes
-     - 796
-     - 3,156
-     - 0
-     - met
-   * - ``top_asym_neg_limit_ARC``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_neg_limit_ARC_cross``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_neg_limit_ARC_shift8``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_ARC``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_ARC_cross``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - met
-   * - ``top_asym_pos_bypass_ARC_shift8``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_DVD8_cross``
-     - yes
-     - 937
-     - 11,905
-     - 0
-     - met
-   * - ``top_asym_pos_bypass_DVD8_shift8``
-     - yes
-     - 937
-     - 11,905
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2_cross``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2_shift8``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_defect_acquire_BD2``
-     - yes
-     - 1,189
-     - 3,187
-     - 0
-     - met
-   * - ``top_defect_back_DVD8``
-     - yes
-     - 649
-     - 12,801
-     - 0
-     - met
-   * - ``top_defect_back_expire_DVD8``
-     - yes
-     - 11,365
-     - 14,810
-     - 0
-     - met
-   * - ``top_defect_long_BD2``
-     - yes
-     - 12,329
-     - 16,175
-     - 0
-     - met
-   * - ``top_defect_sync_DVD8``
-     - yes
-     - 882
-     - 15,874
-     - 0
-     - met
-   * - ``top_dropout_BD2``
-     - yes
-     - 452
-     - 3,796
-     - 0
-     - met
-   * - ``top_dropout_DVD8``
-     - yes
-     - 512
-     - 2,619
-     - 0
-     - met
-   * - ``top_dropout_sync_ARC``
-     - yes
-     - 1,360
-     - 4,741
-     - 0
-     - met
-   * - ``top_dropout_sync_BD4``
-     - yes
-     - 623
-     - 3,965
-     - 0
-     - met
-   * - ``top_dropout_sync_CD24``
-     - yes
-     - 448
-     - 9,423
-     - 0
-     - met
-   * - ``top_dropout_sync_DVD8``
-     - yes
-     - 521
-     - 16,897
-     - 0
-     - met
-   * - ``top_false_match_ARC``
-     - yes
-     - none
-     - none
-     - 0
-     - met
-   * - ``top_false_match_BD4``
-     - yes
-     - none
-     - none
-     - 0
-     - met
-   * - ``top_lock_ARC_ci``
-     - yes
-     - 1,515
-     - 51,207
-     - 0
-     - met
-   * - ``top_lock_CD8_ci``
-     - yes
-     - 984
-     - 9,092
-     - 0
-     - met
-   * - ``top_lock_slow_BD1_ci``
-     - yes
-     - 867
-     - 4,082
-     - 0
-     - met
-   * - ``top_lock_slow_DVD8_ci``
-     - yes
-     - 909
-     - 3,154
-     - 0
-     - met
-   * - ``top_switch_late_arm``
-     - yes
-     - 448
-     - 16,896
-     - 0
-     - not measured
-   * - ``top_switch_pair_ARC_ARC``
-     - yes
-     - 4,536
-     - 6,548
-     - 0
-     - not measured
-   * - ``top_switch_pair_BD4_DVD8``
-     - yes
-     - 543
-     - 13,695
-     - 0
-     - not measured
-   * - ``top_switch_pair_CD24_BD2``
-     - yes
-     - 448
-     - 24,597
-     - 0
-     - not measured
-   * - ``top_switch_ratio``
-     - yes
-     - 448
-     - 15,872
-     - 0
-     - not measured
-   * - ``top_switch_reset_after``
-     - yes
-     - 16,973
-     - 17,510
-     - 0
-     - not measured
-   * - ``top_switch_reset_before``
-     - yes
-     - 15,955
-     - 18,702
-     - 0
-     - not measured
-   * - ``top_switch_round_trip``
-     - yes
-     - 1,156
-     - 4,000
-     - 0
-     - not measured
-   * - ``top_vit_bd2_clean``
-     - yes
-     - 616
-     - 3,220
-     - 0
-     - met
-   * - ``top_vit_bd2_noisy``
-     - yes
-     - 711
-     - 4,051
-     - 0
-     - met
-   * - ``top_vit_dvd4_clean``
-     - yes
-     - 448
-     - 2,251
-     - 0
-     - met
-   * - ``top_vit_dvd4_noisy``
-     - yes
-     - 723
-     - 2,488
-     - 0
-     - met
-   * - ``top_vit_lock_ARC``
-     - yes
-     - 1,860
-     - 4,066
-     - 0
-     - met
-   * - ``top_vit_soft_reset``
-     - yes
-     - 9,084
-     - 11,173
-     - 0
-     - met
-   * - ``top_vit_switch_round_trip``
-     - yes
-     - 733
-     - 11,009
-     - 0
-     - not measured
-   * - ``top_vit_switch_target``
-     - yes
-     - 436
-     - 19,865
-     - 0
-     - met
-
-
-``top_reg_switch_rules``, ``top_switch_command``, ``top_switch_frame``,
-``top_switch_soft_reset``, ``top_switch_target``, ``top_cd_sync_alias_33`` and
-``top_cd_sync_alias_37`` matched the model with these rules and measure no lock.
-``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset`` and
-``top_vit_pinned`` matched it with earlier rules and were not run again. The other
-top-level streams have not been run with these rules.
+The other top-level tests of ``make test`` (registers, resets, backpressure, bubbles,
+capture, command switches and random traffic) measure no lock, and they matched the model
+in the same run.
 
 Erasures after lock
 -------------------
 
-On two clean lock streams the first unflagged bit lies far behind the lock although the
-check passes them early. Both are at 26 dB with no defect, and no erased bit of either is
-wrong.
+On a clean stream the first unflagged bit follows the lock by one to three frames, the
+wait for framing confirmation plus the settle windows. ``top_lock_CD8_ci`` locks at bit
+984 and leaves bits unflagged from 1,847, and ``top_lock_ARC_ci`` locks at 1,515 and
+leaves them unflagged from 4,082. In both 60,000-bit streams at 26 dB the check then
+judges no window as failed and nothing is erased later.
 
-On ``top_lock_ARC_ci`` every judged window from bit 2,816 on passes, and the framer
-confirms its framing one frame after the first sync, so bits leave unflagged from 6,014.
-Around bits 44,140 and 51,060 a long run of the shortest marks brings the envelope
-amplitude down to 160, under the row's dropout level of 176, and the defect detector flags
-a dropout of 16 bits each time. The pre-guard and post-guard erase 140 bits around each
-flag, and the windows that these erasures overlap keep 44, 56 and 60 used lanes, fewer
-than 2W = 64, so they are skipped and erased whole. That gives 185 and 256 erased bits,
-and the last of them sets the first unflagged bit to 51,203.
-
-``top_lock_CD8_ci`` leaves bits unflagged from 1,847. Three dropout flags of 4 bits at
-about 8,320, 8,580 and 8,910, each on a long mark where the amplitude falls to 184 to 191
-against the level of 192, erase 458 bits, and the first unflagged bit is 8,977.
-
-In both streams the check judges no window as failed. The erasures come from the defect
-levels (see :doc:`defect`), and the check skips a window with too few used lanes because
-its sums would be too small to judge. Late stretches of 133 to 169 erased bits, the length
-of such a flag with its guards, also set the first unflagged bit of
-``top_asym_pos_bypass_DVD8_cross``, ``top_dropout_sync_CD24``, ``top_dropout_sync_DVD8``,
-``top_switch_pair_CD24_BD2`` and ``top_vit_switch_target``. Only the first was traced, to a
-dropout flag of 12 bits at bit 11,716 of a stream without a defect.
+A defect late in a stream moves the first unflagged bit past it. Its pre-guard and
+post-guard are erased, and the windows that the guards overlap keep fewer than 2W used
+lanes, so they are skipped and erased whole, because their sums would be too small to
+judge.
