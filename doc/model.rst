@@ -876,31 +876,34 @@ settle windows of 128 bits follow (see :doc:`units/lqc`, Erasures after lock).
 
 .. table:: Lock tests of ``make test``, CI run of this release
 
-   =========================  =========  ===================
-   Test                       Lock time  First unflagged bit
-   =========================  =========  ===================
-   ``top_lock_CD8_ci``        984        8,977
-   ``top_lock_slow_DVD8_ci``  909        3,154
-   ``top_lock_slow_BD1_ci``   867        4,082
-   ``top_lock_ARC_ci``        2,483      51,203
-   =========================  =========  ===================
+   ==========================  =========  ===================
+   Test                        Lock time  First unflagged bit
+   ==========================  =========  ===================
+   ``top_lock_CD8_ci``         984        1,847
+   ``top_lock_slow_DVD8_ci``   909        3,154
+   ``top_lock_slow_BD1_ci``    867        4,082
+   ``top_lock_ARC_ci``         1,515      4,082
+   ``top_lock_short_BD2_30``   1,979      4,082
+   ``top_lock_short_BD4_35``   1,320      4,077
+   ``top_lock_short_ARC_33``   1,480      3,632
+   ``top_vit_lock_ARC``        3,296      5,998
+   ==========================  =========  ===================
 
-In the same run ``top_vit_lock_ARC`` locked at 1,860 bits. The worst-seed lock tests of
-CI are given on :doc:`accuracy` (Lock time on every seed).
+The last four are the slow seeds of the lock sweep (:doc:`accuracy`, Lock time on every
+seed) and the archive lock stream with the Viterbi detector selected. Every defect stream
+below meets its targets in the same run, and none leaves a slip, a misframed frame or a
+window of errors unflagged. Resume is ``defect_resume_bits`` of ``measure.py``, the bits
+from the end of the defect to the first unerased output bit.
 
-The defect streams below were measured on the model and not rerun on the current
-design. In the CI run of this release every one of them meets its targets. No stream in
-the table leaves a slip, a misframed frame or a window of errors unflagged.
-
-.. table:: Resume after the defect on the model, bits
+.. table:: Resume after the defect, CI run of this release, bits
 
    =========================  ====================  =========================  ========
    Test                       Resume                Test                       Resume
    =========================  ====================  =========================  ========
    ``top_dropout_sync_CD24``  101                   ``top_dropout_BD2``        124
-   ``top_dropout_sync_DVD8``  73                    ``top_dropout_DVD8``       124
+   ``top_dropout_sync_DVD8``  152                   ``top_dropout_DVD8``       124
    ``top_dropout_sync_BD4``   88                    ``top_bright_BD4``         123
-   ``top_dropout_sync_ARC``   93                    ``top_defect_sync_DVD8``   70
+   ``top_dropout_sync_ARC``   94                    ``top_defect_sync_DVD8``   139
    ``top_defect_back_DVD8``   97 (second dropout)
    =========================  ====================  =========================  ========
 

@@ -773,15 +773,16 @@ defines it for the bits found so far.
 Results
 -------
 
-In the CI run of this release ``make test`` gave 248 passed and 0 failed, and its 20 known
+In the CI run of this release ``make test`` ran 274 tests. 255 passed, and its 19 known
 failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
-The file also lists 53 streams of ``make targets``: the long archive DC step at
-``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lock late or lose lock and the
-49 ``top_sweep_*`` streams (:doc:`accuracy`). Every top-level stream matched the model beat
-for beat, the known failures included, which miss a measured target. ``make
-model`` passed 148 of 148. ``make formal`` holds 35 jobs, and the unit pages say which
-of them were run on this release. ``make coverage`` and ``make mutants`` are on
-:doc:`coverage` and :doc:`mutants`.
+The file also lists streams of ``make targets`` and ``make targets-model``: the long
+archive DC step at ``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lose lock,
+the ``top_sweep_*`` streams (:doc:`accuracy`) and the four million-bit archive lock streams
+with their noise pairs. Every top-level stream of ``make test`` matched the model beat for
+beat, the known failures included, which miss a measured target. ``make model``,
+``make formal``, ``make mutants`` and ``make coverage`` run after the tests in the same CI
+run. The proofs are on the unit pages, and coverage and mutants on :doc:`coverage` and
+:doc:`mutants`.
 
 Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
 known failures, because the timing loop does not lock at the operating point (design
@@ -796,9 +797,8 @@ unflagged wrong bit.
      - Result
    * - ``make test``, defect recovery (``top_dropout_*``, ``top_bright_BD4``,
        ``top_dropout_sync_*``)
-     - targets met (resume within 300 bits, no slip, no unflagged error). The resume figures
-       of 73 to 124 bits were measured before the defect hysteresis and the recommended
-       defect fields of this release and not again.
+     - targets met (resume within 300 bits, no slip, no unflagged error), with output
+       resuming 88 to 152 bits after the defect (:doc:`model`, Lock and defect streams)
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
@@ -812,11 +812,11 @@ unflagged wrong bit.
 
    * - ``make targets``, slowest lock streams (``top_lock_short_*``,
        ``top_lock_slow_short_*``)
-     - all 28 and ``top_lock_short_BD2_30`` match the model beat for beat with no slip and
-       no unflagged error. 26 pass. ``top_lock_slow_short_CD24_38`` (no lock),
-       ``top_lock_short_ARC_39`` (lock at 19,031 bits) and ``top_lock_slow_short_CD8_35``
-       (7,109 bits) fail as listed, after a loss of lock and a full re-init
-       (:doc:`accuracy`, Lock time on every seed).
+     - not run on the current design. In their last run all 28 matched the model beat
+       for beat with no slip and no unflagged error, and ``top_lock_slow_short_CD24_38``
+       (no lock), ``top_lock_short_ARC_39`` (lock at 19,031 bits) and
+       ``top_lock_slow_short_CD8_35`` (7,109 bits) failed as listed, after a loss of lock
+       and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
      - all 31 match the model beat for beat and fail their lock or silent-failure targets
        as listed in ``dv/known_failures.txt``. None sends an unflagged wrong bit at the
@@ -827,4 +827,6 @@ unflagged wrong bit.
        3.6 and 3.5 units off, no unflagged error). ``top_asym_dc_step_bypass_ARC_shift8_long``
        fails as listed (baseline 5.5 units off, no unflagged error).
 
-The million-bit lock rows of ``make targets`` were not run on this release.
+The million-bit lock rows of ``make targets`` were not run on this release. ``make
+targets-model`` ran them on the model alone (:doc:`model`, Lock target over one million
+bits).
