@@ -802,14 +802,15 @@ unflagged wrong bit.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
-     - all seven rows match the model beat for beat and pass. Output resumes 76 to 101 bits
+     - not run on the current design. In its last run all seven rows matched the model
+       beat for beat and passed. Output resumed 76 to 101 bits
        after the dropout (CD1 101, CD24 89, DVD1 89, DVD8 77, BD1 76, BD4 81, ARC 78), with
        no slip and no unflagged error.
    * - ``make targets``, capture and switch pairs
-     - all 16 capture pairs pass with every register read equal to the model. All 16 switch
-       pairs match the model beat for beat, and ``check_case.py`` finds no bit lost or
-       duplicated at any switch, the two pairs with CD1 included.
-
+     - not run on the current design. In their last run all 16 capture pairs passed with
+       every register read equal to the model, all 16 switch pairs matched the model beat
+       for beat, and ``check_case.py`` found no bit lost or duplicated at any switch, the
+       two pairs with CD1 included.
    * - ``make targets``, slowest lock streams (``top_lock_short_*``,
        ``top_lock_slow_short_*``)
      - not run on the current design. In their last run all 28 matched the model beat
@@ -818,14 +819,17 @@ unflagged wrong bit.
        ``top_lock_slow_short_CD8_35`` (7,109 bits) failed as listed, after a loss of lock
        and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
-     - all 31 match the model beat for beat and fail their lock or silent-failure targets
-       as listed in ``dv/known_failures.txt``. None sends an unflagged wrong bit at the
-       alignment of its own output (:doc:`accuracy`, Silent-failure sweep).
+     - not run on the current design. In their last run all 31 matched the model beat for
+       beat and failed their lock or silent-failure targets as listed in
+       ``dv/known_failures.txt``. None sent an unflagged wrong bit at the alignment of its
+       own output (:doc:`accuracy`, Silent-failure sweep).
    * - ``make targets``, long DC-step streams
-     - ``top_asym_dc_step_bypass_ARC_cross_long`` and
-       ``top_asym_dc_step_bypass_DVD8_cross_long`` pass (lock at 788 and 448 bits, baseline
-       3.6 and 3.5 units off, no unflagged error). ``top_asym_dc_step_bypass_ARC_shift8_long``
-       fails as listed (baseline 5.5 units off, no unflagged error).
+     - not run on the current design. In their last run
+       ``top_asym_dc_step_bypass_ARC_cross_long`` and
+       ``top_asym_dc_step_bypass_DVD8_cross_long`` passed (lock at 788 and 448 bits,
+       baseline 3.6 and 3.5 units off, no unflagged error), and
+       ``top_asym_dc_step_bypass_ARC_shift8_long`` failed as listed (baseline 5.5 units off,
+       no unflagged error).
 
 The million-bit lock rows of ``make targets`` were not run on this release. ``make
 targets-model`` ran them on the model alone (:doc:`model`, Lock target over one million
