@@ -385,10 +385,11 @@ defect-sweep`` finds no word under the level on 120 clean lock streams at 26 dB,
 row (:doc:`units/defect`, Recommended settings), so a late lock from a defect flag on a
 stream without a defect is not expected.
 
-Three streams of the seeds lose lock after a re-init of every adaptive loop, and they run
-on the RTL as top-level tests under ``make targets``:
+Three streams of the seeds lose lock after a re-init of every adaptive loop. They run on
+the RTL as top-level tests under ``make targets``, which has not been run on the current
+design either, and the table gives their last run.
 
-.. table:: Streams that lose lock, 20,000 bits at 26 dB, ``make targets``
+.. table:: Streams that lose lock, 20,000 bits at 26 dB, last run of ``make targets``
 
    ===============================  =============  =========  =================  ===============
    Test                             First TRACK    Lost at    TRACK again        First unflagged
