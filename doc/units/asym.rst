@@ -432,11 +432,12 @@ or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays 
 front-end offset under software control, which has not been tried with these streams.
 These ten streams were measured with a restart from the single envelope mid-point and
 without the pairing of mark and space violations in the timing loop, and have not been
-repeated. With both, the seed-77 stream (``top_asym_dc_step_bypass_ARC_cross``) still loses
-lock at the step, through the timing loop's phase-error test. Its loss re-init restarts
-the baseline from the averaged mid-point. With the verdict queue of the timing loop the
-loss takes effect 17 clocks later, TRACK returns only 7,617 bits after the step, and no
-bit leaves unflagged (see `Tests`_).
+repeated on the current design. There the seed-77 stream
+(``top_asym_dc_step_bypass_ARC_cross``) loses lock at the step through the timing loop's
+phase-error test, and its loss re-init restarts the baseline from the averaged mid-point.
+The loss verdict waits 17 clocks in the verdict queue, acquisition then makes no progress
+until the no-progress timer restarts it, and TRACK returns 7,617 bits after the step with
+no bit unflagged (see `Tests`_).
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
