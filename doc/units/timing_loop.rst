@@ -20,102 +20,51 @@ run-length and slip evidence), ``sw_tl_lock_fsm`` (state machine and its counter
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Type or width
-     - Meaning
-   * - ``clk_i``
-     - in
-     - 1
-     - 80 MHz clock
-   * - ``rst_ni``
-     - in
-     - 1
-     - asynchronous reset, active low
-   * - ``soft_rst_i``
-     - in
-     - 1
-     - datapath soft reset (``CTRL.DP_RESET``), synchronous, level
-   * - ``mode_ctrl_i``
-     - in
-     - ``mode_ctrl_t``
-     - ``load_active`` and ``switch_now`` are used
-   * - ``cfg_active_i``
-     - in
-     - ``mode_cfg_t``
-     - active entry, fields ``tl`` and ``framer.frame_len``
-   * - ``cfg_pending_i``
-     - in
-     - ``mode_cfg_t``
-     - pending entry, same fields
-   * - ``decision_i``
-     - in
-     - ``decision_word_t``
-     - decisions from the threshold detector, undelayed
-   * - ``sync_i``
-     - in
-     - ``sync_event_t``
-     - sync found by the framer, one clock per event
-   * - ``frame_lost_i``
-     - in
-     - 1
-     - pulse, the framer lost frame lock (its ``frame_lost_o``)
-   * - ``restart_i``
-     - in
-     - 1
-     - pulse, restart acquisition from the nominal period (see `Restart from the nominal
-       period`_), tied to 0 at the top level
-   * - ``hold_req_i``
-     - in
-     - 1
-     - freeze request from the defect detector, level
-   * - ``mark_valid_i``, ``mark_index_i``
-     - in
-     - 1, ``bit_index_t``
-     - a word at the framer input and its index (``detect_o`` of the defect detector)
-   * - ``defect_mark_i``
-     - in
-     - 1
-     - the defect mark D of that word (``defect_mark_o`` of the defect detector)
-   * - ``nco_ctrl_o``
-     - out
-     - ``nco_ctrl_t``
-     - relative frequency and phase kick for the NCO
-   * - ``lock_state_o``
-     - out
-     - ``lock_state_e``
-     - state of the lock state machine
-   * - ``freq_o``
-     - out
-     - ``FREQ_W``
-     - the integrator, same value as ``nco_ctrl_o.freq``
-   * - ``lock_acquired_o``
-     - out
-     - 1
-     - pulse, PHASE_ACQ to TRACK
-   * - ``lock_lost_o``
-     - out
-     - 1
-     - pulse, TRACK to FREQ_ACQ through a loss-of-lock monitor or a frame loss
-   * - ``hold_expired_o``
-     - out
-     - 1
-     - pulse, HOLD to HOLD_EXPIRED
-   * - ``acq_restart_o``
-     - out
-     - 1
-     - pulse, the no-progress timer restarted acquisition
-   * - ``phase_err_o``
-     - out
-     - ``phase_err_t``
-     - phase error for the quality monitor's jitter estimate, see `Phase detector`_
-   * - ``residual_o``
-     - out
-     - ``timing_residual_t``
-     - residuals of every decision word for the lock-quality check, see `Residuals`_
+==================================  ===  =====================  ========================================
+Port                                Dir  Type or width          Meaning
+==================================  ===  =====================  ========================================
+``clk_i``                           in   1                      80 MHz clock
+``rst_ni``                          in   1                      asynchronous reset, active low
+``soft_rst_i``                      in   1                      datapath soft reset (``CTRL.DP_RESET``),
+                                                                synchronous, level
+``mode_ctrl_i``                     in   ``mode_ctrl_t``        ``load_active`` and ``switch_now`` are
+                                                                used
+``cfg_active_i``                    in   ``mode_cfg_t``         active entry, fields ``tl`` and
+                                                                ``framer.frame_len``
+``cfg_pending_i``                   in   ``mode_cfg_t``         pending entry, same fields
+``decision_i``                      in   ``decision_word_t``    decisions from the threshold detector,
+                                                                undelayed
+``sync_i``                          in   ``sync_event_t``       sync found by the framer, one clock per
+                                                                event
+``frame_lost_i``                    in   1                      pulse, the framer lost frame lock (its
+                                                                ``frame_lost_o``)
+``restart_i``                       in   1                      pulse, restart acquisition from the
+                                                                nominal period (see `Restart from the
+                                                                nominal period`_), tied to 0 at the top
+                                                                level
+``hold_req_i``                      in   1                      freeze request from the defect detector,
+                                                                level
+``mark_valid_i``, ``mark_index_i``  in   1, ``bit_index_t``     a word at the framer input and its index
+                                                                (``detect_o`` of the defect detector)
+``defect_mark_i``                   in   1                      the defect mark D of that word
+                                                                (``defect_mark_o`` of the defect
+                                                                detector)
+``nco_ctrl_o``                      out  ``nco_ctrl_t``         relative frequency and phase kick for
+                                                                the NCO
+``lock_state_o``                    out  ``lock_state_e``       state of the lock state machine
+``freq_o``                          out  ``FREQ_W``             the integrator, same value as
+                                                                ``nco_ctrl_o.freq``
+``lock_acquired_o``                 out  1                      pulse, PHASE_ACQ to TRACK
+``lock_lost_o``                     out  1                      pulse, TRACK to FREQ_ACQ through a
+                                                                loss-of-lock monitor or a frame loss
+``hold_expired_o``                  out  1                      pulse, HOLD to HOLD_EXPIRED
+``acq_restart_o``                   out  1                      pulse, the no-progress timer restarted
+                                                                acquisition
+``phase_err_o``                     out  ``phase_err_t``        phase error for the quality monitor's
+                                                                jitter estimate, see `Phase detector`_
+``residual_o``                      out  ``timing_residual_t``  residuals of every decision word for the
+                                                                lock-quality check, see `Residuals`_
+==================================  ===  =====================  ========================================
 
 Registers
 ---------
@@ -123,64 +72,33 @@ Registers
 Every field is per mode and lives in the mode entry (see :doc:`../interface`). The unit
 works from a working copy of the fields below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Width
-     - Use
-   * - ``kp_acq``, ``ki_acq``
-     - 5
-     - proportional and integral shift in FREQ_ACQ and PHASE_ACQ
-   * - ``kp_track``, ``ki_track``
-     - 5
-     - proportional and integral shift in TRACK
-   * - ``run_min``, ``run_max``
-     - 5
-     - a raw run shorter than ``run_min`` or longer than ``run_max`` is a violation
-   * - ``fd1_shift``
-     - 5
-     - stage-1 gain, the integrator moves by net evidence times 2^fd1_shift
-   * - ``fd1_window``
-     - 8
-     - stage-1 evidence is summed over this many words before it is applied
-   * - ``fd2_range``
-     - 12
-     - stage-2 capture range, in bits around ``frame_len``
-   * - ``fd2_shift``
-     - 5
-     - stage-2 step, 0 sets the integrator to the estimate
-   * - ``frame_recip``
-     - 16
-     - ``round(2^25 / frame_len)``
-   * - ``freq_lock_words``
-     - 8
-     - quiet words that end FREQ_ACQ
-   * - ``phase_lock_level``
-     - 8
-     - largest phase error of a good transition during PHASE_ACQ, in sample LSBs
-   * - ``phase_lock_words``
-     - 8
-     - length of the PHASE_ACQ lock window, in words
-   * - ``hold_limit``
-     - 16
-     - bits that may be held before HOLD_EXPIRED
-   * - ``loss_viol_limit``
-     - 8
-     - paired run-length violations in one loss window that mean loss of lock
-   * - ``loss_window``
-     - 8
-     - loss monitor window, in words
-   * - ``loss_phase_level``
-     - 8
-     - phase error of a slip and of a big error, in sample LSBs
-   * - ``acq_timeout``
-     - 16
-     - bits of acquisition without an accepted stage-2 distance before a restart, at
-       least ``ACQ_TIMEOUT_MIN``
-   * - ``framer.frame_len``
-     - 16
-     - nominal distance between syncs, in bits
+==========================  =====  =============================================================
+Field                       Width  Use
+==========================  =====  =============================================================
+``kp_acq``, ``ki_acq``      5      proportional and integral shift in FREQ_ACQ and PHASE_ACQ
+``kp_track``, ``ki_track``  5      proportional and integral shift in TRACK
+``run_min``, ``run_max``    5      a raw run shorter than ``run_min`` or longer than ``run_max``
+                                   is a violation
+``fd1_shift``               5      stage-1 gain, the integrator moves by net evidence times
+                                   2^fd1_shift
+``fd1_window``              8      stage-1 evidence is summed over this many words before it is
+                                   applied
+``fd2_range``               12     stage-2 capture range, in bits around ``frame_len``
+``fd2_shift``               5      stage-2 step, 0 sets the integrator to the estimate
+``frame_recip``             16     ``round(2^25 / frame_len)``
+``freq_lock_words``         8      quiet words that end FREQ_ACQ
+``phase_lock_level``        8      largest phase error of a good transition during PHASE_ACQ, in
+                                   sample LSBs
+``phase_lock_words``        8      length of the PHASE_ACQ lock window, in words
+``hold_limit``              16     bits that may be held before HOLD_EXPIRED
+``loss_viol_limit``         8      paired run-length violations in one loss window that mean
+                                   loss of lock
+``loss_window``             8      loss monitor window, in words
+``loss_phase_level``        8      phase error of a slip and of a big error, in sample LSBs
+``acq_timeout``             16     bits of acquisition without an accepted stage-2 distance
+                                   before a restart, at least ``ACQ_TIMEOUT_MIN``
+``framer.frame_len``        16     nominal distance between syncs, in bits
+==========================  =====  =============================================================
 
 ``frame_recip`` is scaled by 2^25 rather than 2^32 so that it fits its 16-bit field. The
 scale needs ``frame_len`` of at least 513, which every row meets (588 is the shortest).
@@ -313,24 +231,14 @@ blank:
 A blank word, a restart and a soft reset set Um, Us and ``leak_count`` to 0. The constants
 are parameters of ``sw_tl_pkg``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Constant
-     - Value
-     - Reason
-   * - ``PAIRS_PER_WORD``
-     - 2
-     - keeps NS + NL of a word at 4 or less
-   * - ``OFFSET_LIMIT``
-     - 8
-     - opposite excess that restarts the baseline
-   * - ``UNPAIRED_LEAK_WORDS``
-     - 16
-     - noise leaves single violations that must not add up to an offset
-   * - ``UNPAIRED_MAX``
-     - 15
-     - counter range, 5 bits signed
+=======================  =====  ================================================================
+Constant                 Value  Reason
+=======================  =====  ================================================================
+``PAIRS_PER_WORD``       2      keeps NS + NL of a word at 4 or less
+``OFFSET_LIMIT``         8      opposite excess that restarts the baseline
+``UNPAIRED_LEAK_WORDS``  16     noise leaves single violations that must not add up to an offset
+``UNPAIRED_MAX``         15     counter range, 5 bits signed
+=======================  =====  ================================================================
 
 For example, a word with a short mark and a short space while Um = Us = 0 gives c = 1,
 NS = 2, and both counters stay at 0. Five words that each end one short space, with no
@@ -347,25 +255,17 @@ in every state, and the check decides whether to act on it.
 Per-word counts
 ~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Name
-     - Value
-   * - NS, NL
-     - paired short runs, paired long runs of the word (see `Marks and spaces apart`_)
-   * - NSS, NFS
-     - slow slips, fast slips in the word
-   * - V
-     - evidence ``NS + NSS - NL - NFS`` (positive means the NCO is slow)
-   * - NV
-     - violations ``NS + NL``
-   * - NB
-     - big errors, transitions with ``|e| > loss_phase_level``
-   * - NP
-     - poor transitions, with ``|e| > phase_lock_level``
-   * - quiet
-     - ``NS + NL + NSS + NFS = 0``
+========  ===============================================================================
+Name      Value
+========  ===============================================================================
+NS, NL    paired short runs, paired long runs of the word (see `Marks and spaces apart`_)
+NSS, NFS  slow slips, fast slips in the word
+V         evidence ``NS + NSS - NL - NFS`` (positive means the NCO is slow)
+NV        violations ``NS + NL``
+NB        big errors, transitions with ``|e| > loss_phase_level``
+NP        poor transitions, with ``|e| > phase_lock_level``
+quiet     ``NS + NL + NSS + NFS = 0``
+========  ===============================================================================
 
 Residuals
 ~~~~~~~~~
@@ -375,26 +275,19 @@ word that arrives while ``soft_rst_i`` is low, ignored words included, in the or
 arrive. It is valid 2 clocks after its decision word, like the other outputs, and a soft
 reset in either of those clocks drops it.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``index``
-     - ``index`` of the decision word
-   * - ``lock_state``
-     - the state before the word's own update, which is the state the word is processed in
-   * - ``phase_sum``
-     - E of the word, sign-extended to 15 bits
-   * - ``phase_count``
-     - N of the word
-   * - ``violations``
-     - NS + NL of the word (at most 4)
-   * - ``lost``
-     - 1 when a loss of lock, a committed no-progress verdict or ``restart_i`` acts with
-       this word, else 0
-   * - ``offset``
-     - the offset flag of the word (see `Marks and spaces apart`_)
+===============  ============================================================================
+Field            Value
+===============  ============================================================================
+``index``        ``index`` of the decision word
+``lock_state``   the state before the word's own update, which is the state the word is
+                 processed in
+``phase_sum``    E of the word, sign-extended to 15 bits
+``phase_count``  N of the word
+``violations``   NS + NL of the word (at most 4)
+``lost``         1 when a loss of lock, a committed no-progress verdict or ``restart_i`` acts
+                 with this word, else 0
+``offset``       the offset flag of the word (see `Marks and spaces apart`_)
+===============  ============================================================================
 
 A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count``,
 ``violations`` and ``offset``. A return from HOLD or HOLD_EXPIRED to FREQ_ACQ carries
@@ -580,49 +473,19 @@ first match wins. A word that restarts acquisition changes the result as describ
 The primed counts are the values after this word, computed as follows for a word that is
 not held.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Counter
-     - Counted in
-     - Update per word
-     - Range
-   * - ``quiet_count``
-     - FREQ_ACQ
-     - +1 when quiet, else 0
-     - 0 to 255, saturating
-   * - ``lock_count``
-     - PHASE_ACQ
-     - +1
-     - 0 to 255, saturating
-   * - ``lock_balance``
-     - PHASE_ACQ
-     - + 2 NP - N
-     - 11-bit signed
-   * - ``slip_balance``
-     - PHASE_ACQ
-     - + NSS - NFS
-     - 11-bit signed
-   * - ``fail_count``
-     - PHASE_ACQ
-     - +1 at a lock window that fails
-     - 0 to 3
-   * - ``loss_count``
-     - PHASE_ACQ, TRACK
-     - + NV
-     - 0 to 255, saturating
-   * - ``window_count``
-     - PHASE_ACQ, TRACK
-     - +1
-     - 0 to 255, saturating
-   * - ``phase_balance``
-     - TRACK
-     - + 2 NB - N
-     - 11-bit signed
-   * - ``settle_count``
-     - TRACK
-     - +1
-     - 0 to 16, saturating
+=================  ================  ==============================  ====================
+Counter            Counted in        Update per word                 Range
+=================  ================  ==============================  ====================
+``quiet_count``    FREQ_ACQ          +1 when quiet, else 0           0 to 255, saturating
+``lock_count``     PHASE_ACQ         +1                              0 to 255, saturating
+``lock_balance``   PHASE_ACQ         + 2 NP - N                      11-bit signed
+``slip_balance``   PHASE_ACQ         + NSS - NFS                     11-bit signed
+``fail_count``     PHASE_ACQ         +1 at a lock window that fails  0 to 3
+``loss_count``     PHASE_ACQ, TRACK  + NV                            0 to 255, saturating
+``window_count``   PHASE_ACQ, TRACK  +1                              0 to 255, saturating
+``phase_balance``  TRACK             + 2 NB - N                      11-bit signed
+``settle_count``   TRACK             +1                              0 to 16, saturating
+=================  ================  ==============================  ====================
 
 A balance sums at most 255 words of four transitions, so it stays within +-1020 and
 needs no saturation. When the state does not change and ``window_count' >=
@@ -688,18 +551,12 @@ seen by then starts after word k, and its pre-guard, if it reaches word k, is in
 A tracker O follows the words leaving the line. On a word with S = 1, O = D, and on any
 other word O = O | D, so O tells whether a defect or a guard touched the window so far.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Verdict leaving the line
-     - Committed when
-     - Dropped when
-   * - loss (L = 1)
-     - O is 0 after the word
-     - O is 1 after the word
-   * - no progress (T = 1)
-     - D of the word is 0
-     - D of the word is 1
+========================  =====================  =====================
+Verdict leaving the line  Committed when         Dropped when
+========================  =====================  =====================
+loss (L = 1)              O is 0 after the word  O is 1 after the word
+no progress (T = 1)       D of the word is 0     D of the word is 1
+========================  =====================  =====================
 
 A committed verdict is kept in a pending register and belongs to the first processed word
 that arrives in the clock of the commit or later, like an event from the framer. With the
@@ -827,24 +684,20 @@ register. ``first`` marks a sync with no previous one, whose distance is meaning
 Restarts and mode switching
 ---------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Effect
-   * - ``rst_ni`` low or ``soft_rst_i`` high
-     - every register to its reset value: FREQ_ACQ, I = 0, S = 0, the HOLD copy 0, the
-       working copy 0, no pending event, the verdict queue empty
-   * - ``load_active``
-     - working copy from the active entry
-   * - ``switch_now``
-     - working copy from the pending entry, then a restart: FREQ_ACQ with I kept, the
-       verdict queue emptied
-   * - ``restart_i``, or the no-progress timer
-     - the word restarts acquisition from the nominal period, see `Restart from the
-       nominal period`_
-   * - valid word with ``tag.active``
-     - working copy from the pending entry for this word and every later one
+=======================================  =======================================================
+Event                                    Effect
+=======================================  =======================================================
+``rst_ni`` low or ``soft_rst_i`` high    every register to its reset value: FREQ_ACQ, I = 0, S =
+                                         0, the HOLD copy 0, the working copy 0, no pending
+                                         event, the verdict queue empty
+``load_active``                          working copy from the active entry
+``switch_now``                           working copy from the pending entry, then a restart:
+                                         FREQ_ACQ with I kept, the verdict queue emptied
+``restart_i``, or the no-progress timer  the word restarts acquisition from the nominal period,
+                                         see `Restart from the nominal period`_
+valid word with ``tag.active``           working copy from the pending entry for this word and
+                                         every later one
+=======================================  =======================================================
 
 A restart by ``switch_now`` returns every register to its reset value except I, S,
 ``S_snap``, the HOLD copy and the working copy. The state is FREQ_ACQ, and the trackers, counters, stage-2
@@ -868,24 +721,14 @@ clock only when the word gives a phase error.
 
 Around the whole loop a kick takes these steps:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - decision word to ``nco_ctrl_o`` (this unit)
-     - 0
-     - 2
-   * - kick to the phase of a sample word (:doc:`interp`)
-     - 0
-     - 1
-   * - sample word to its bits in a bit word (:doc:`interp`)
-     - 1 input word
-     - 5 plus compaction
-   * - bit word to ``decision_o`` (:doc:`detect`)
-     - 2
-     - 2
+=====================================================  ============  =================
+Path                                                   Words         Clocks
+=====================================================  ============  =================
+decision word to ``nco_ctrl_o`` (this unit)            0             2
+kick to the phase of a sample word (:doc:`interp`)     0             1
+sample word to its bits in a bit word (:doc:`interp`)  1 input word  5 plus compaction
+bit word to ``decision_o`` (:doc:`detect`)             2             2
+=====================================================  ============  =================
 
 That is 3 words plus 10 clocks and up to one clock of compaction. At the top rate a word
 arrives about every clock, so the loop takes about 14 clocks or 54 bits, inside the
