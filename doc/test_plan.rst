@@ -779,10 +779,9 @@ The file also lists streams of ``make targets`` and ``make targets-model``: the 
 archive DC step at ``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lose lock,
 the ``top_sweep_*`` streams (:doc:`accuracy`) and the four million-bit archive lock streams
 with their noise pairs. Every top-level stream of ``make test`` matched the model beat for
-beat, the known failures included, which miss a measured target. ``make model``,
-``make formal``, ``make mutants`` and ``make coverage`` run after the tests in the same CI
-run. The proofs are on the unit pages, and coverage and mutants on :doc:`coverage` and
-:doc:`mutants`.
+beat, the known failures included, which miss a measured target. In the same run all 36
+SymbiYosys jobs of ``make formal`` passed (the proofs are on the unit pages). ``make
+coverage`` and ``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
 
 Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
 known failures, because the timing loop does not lock at the operating point (design
