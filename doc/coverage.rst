@@ -133,48 +133,40 @@ File (``rtl/``)                 Function                Sets
 Results
 -------
 
-The figures below come from ``make coverage`` in a full run of ``.ci/run`` on a clean
-clone of this release, with every test passing except the 20 known failures, which are not
-counted. The report gave ``coverage: lines 99.1%, branches 97.3%, cover points 9/9``: 4,360
-of 4,398 lines and 934 of 960 branch arms. Every file not listed below was at 100 % of both.
+The figures below come from ``make coverage`` in the CI run of this release (``make ci``),
+with every test passing except the 19 known failures of ``make test``, which are not
+counted. The report gave ``coverage: lines 99.7%, branches 96.2%, cover points 9/9``: 4,286
+of 4,300 lines and 952 of 990 branch arms, with the three constant functions above
+excluded. Every file not listed below was at 100 % of both.
 
-==============================  =======  ===========
-File (``rtl/``), below 100 %    Lines    Branch arms
-==============================  =======  ===========
-``asym/sw_asym_limit.sv``       77/77    4/6
-``detect/sw_detect_runs.sv``    129/130  29/30
-``framer/sw_framer_ctrl.sv``    255/259  43/44
-``framer/sw_framer_packer.sv``  161/164  42/42
-``interp/sw_interp_nco.sv``     125/125  44/46
-``lqc/sw_lqc_judge.sv``         176/176  43/44
-``regs/sw_regs.sv``             266/287  71/76
-``timing/sw_timing_loop.sv``    85/90    16/16
-``timing/sw_tl_filter.sv``      159/162  34/38
-``timing/sw_tl_lock_fsm.sv``    244/244  56/62
-``viterbi/sw_vit_acs.sv``       96/97    14/16
-``viterbi/sw_vit_levels.sv``    119/119  26/28
-==============================  =======  ===========
+==================================  =======  ===========
+File (``rtl/``), below 100 %        Lines    Branch arms
+==================================  =======  ===========
+``asym/sw_asym_limit.sv``           77/77    4/6
+``detect/sw_detect_runs.sv``        129/130  29/30
+``framer/sw_framer_ctrl.sv``        183/187  44/44
+``framer/sw_framer_packer.sv``      117/120  25/26
+``interp/sw_interp_nco.sv``         125/125  44/46
+``lqc/sw_lqc_judge.sv``             185/185  45/46
+``regs/sw_regs.sv``                 266/266  71/76
+``timing/sw_tl_detector.sv``        159/161  39/50
+``timing/sw_tl_filter.sv``          114/117  34/38
+``timing/sw_tl_lock_fsm.sv``        254/254  61/68
+``viterbi/sw_vit_acs.sv``           96/97    14/16
+``viterbi/sw_vit_levels.sv``        119/119  26/28
+==================================  =======  ===========
 
-That run had only ``build_word_masks`` excluded, so the table still counts the 19 lines of
-``build_entry_reset`` in ``sw_regs.sv`` and the 5 lines of ``reset_work`` in
-``sw_timing_loop.sv`` as missed. With them excluded, the same data gives 4,360 of 4,374
-lines (99.7 %), ``sw_regs.sv`` at 266/268 and ``sw_timing_loop.sv`` at 85/85. Neither
-function has a branch arm, so the branch figure stays as measured.
-
-We ran the 139 top-level tests of ``make test`` both ways side by side, one job each, with
-``make test`` and ``make coverage`` given ``UNIT_TESTS`` set to the ``top_`` tests and
-``SUITE_JOBS=1``. Every test gave the same result in both (119 passed, 20 known failures)
-and the same log apart from the simulator's wall-time and speed figures. The tests took
-2,876 s without coverage and 2,926 s with it (1.7 % more). The instrumented top-level
-testbench takes about twice as long to build, and six unit tests of ``sw_adeq``, which
-build their own testbench each, took about a third longer (109 s against 82 s on
-average). That run alone reported ``coverage: lines 99.6%, branches 95.9%, cover points
-9/9`` (4,353 of 4,372 lines, 921 of 960 arms) with the three exclusions above. It leaves
-out the unit tests, so it is not comparable with the full figures.
+Instrumentation does not change the results. The top-level tests, run once with and once
+without coverage, gave the same result and the same log apart from the simulator's
+wall-time and speed figures, and took 1.7 % longer with coverage. The instrumented
+top-level testbench takes about twice as long to build.
 
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
 the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
-events that never meet in one clock in any stream. ``rtl/common/sw_sp_ram.sv`` has no
+events that never meet in one clock in any stream. The 11 arms of ``sw_tl_detector`` lie in
+the pairing of marks and spaces (:doc:`units/timing_loop`, Marks and spaces apart): no
+test pairs a long mark with a long space, so NL stays 0 in every test, and no test reaches
+the limit of two pairs per word or the clamp of an unpaired count at 15. ``rtl/common/sw_sp_ram.sv`` has no
 point of its own, because the wrapper only selects the RAM model or the macro. The model
 is reached through the capture buffer of the quality monitor.
