@@ -165,7 +165,7 @@ The arms not reached are mostly saturation and limit branches that the channel s
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
 the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
 events that never meet in one clock in any stream. The 11 arms of ``sw_tl_detector`` lie
-in the pairing of marks and spaces (:doc:`units/timing_loop`, Marks and spaces apart): no
+in the pairing of marks and spaces (:doc:`units/timing_loop`, Marks and spaces apart). No
 test pairs a long mark with a long space, so NL stays 0 in every test, and no test reaches
 the limit of two pairs per word or the clamp of an unpaired count at 15.
 ``rtl/common/sw_sp_ram.sv`` has no point of its own, because the wrapper only selects the
