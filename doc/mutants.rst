@@ -119,8 +119,9 @@ Row  Fault                                  Why the ports cannot see it
 ===  =====================================  ==================================================
 
 Row 57 is the only waiver (``dv/mutants/waivers.tsv``). It sets the pending-match flag in
-the reset state of ``sw_framer_ctrl`` (``CTRL_STATE_RESET``) to 1, so every reset and
-flush leaves a pending match of length 0 and kind none. Such a match gives no event and no
+``CTRL_STATE_RESET`` of ``sw_framer_pkg``, the state that ``sw_framer_ctrl`` loads at
+reset and at a flush, to 1, so every reset and flush leaves a pending match of length 0
+and kind none. Such a match gives no event and no
 frame start when it resolves, and the next match overwrites all of its fields. We believe
 the mutant is equivalent, but no equivalence proof of it has been run.
 
