@@ -432,11 +432,12 @@ or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays 
 front-end offset under software control, which has not been tried with these streams.
 These ten streams were measured with a restart from the single envelope mid-point and
 without the pairing of mark and space violations in the timing loop, and have not been
-repeated. With both, the seed-77 stream (``top_asym_dc_step_bypass_ARC_cross``) still loses
-lock at the step, through the timing loop's phase-error test. Its loss re-init restarts
-the baseline from the averaged mid-point. With the verdict queue of the timing loop the
-loss takes effect 17 clocks later, TRACK returns only 7,617 bits after the step, and no
-bit leaves unflagged (see `Tests`_).
+repeated on the current design. There the seed-77 stream
+(``top_asym_dc_step_bypass_ARC_cross``) loses lock at the step through the timing loop's
+phase-error test, and its loss re-init restarts the baseline from the averaged mid-point.
+The loss verdict waits 17 clocks in the verdict queue, acquisition then makes no progress
+until the no-progress timer restarts it, and TRACK returns 7,617 bits after the step with
+no bit unflagged (see `Tests`_).
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -702,18 +703,16 @@ term alone cannot see a step inside the eye.
 At the top level the nine asymmetry streams at the recommended shifts
 (``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL of the
 current design, which agrees with the model beat for beat on all nine. The columns with
-the gate are from these runs. The columns without it come from the model alone, from an
-earlier design without the gate, the digital-sum stop in FREQ_ACQ, the pairing of
-violations and the averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline
-band and stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step.
-Its loss verdict now waits in the timing loop's verdict queue and takes effect 17 clocks
-later than it did without the queue. Acquisition then makes no progress until the
-no-progress timer restarts it, and TRACK returns 7,617 bits after the step against a target
-of 4,000, with every bit after the step erased. It stands in ``dv/known_failures.txt``, with
-``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams
-of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000) matched the model beat for
-beat on the RTL and met every target in an earlier run, and were not run with the current
-design.
+the gate are from these runs. The columns without it come from the model alone, with
+neither the gate nor the digital-sum stop in FREQ_ACQ, the pairing of violations and the
+averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline band and stands in
+``dv/known_failures.txt``. The archive DC step loses lock at the step, and its loss
+verdict waits 17 clocks in the timing loop's verdict queue before it acts. Acquisition then makes no progress until the no-progress timer restarts
+it, and TRACK returns 7,617 bits after the step against a target of 4,000, with every bit
+after the step erased. It stands in ``dv/known_failures.txt``, with
+``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams of ``make targets`` (ARC
+over 200,000 bits and DVD8 over 400,000) have not been run on the current design. In
+their last run they matched the model beat for beat on the RTL and met every target.
 
 .. list-table::
    :header-rows: 1

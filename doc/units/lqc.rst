@@ -195,29 +195,10 @@ Timing residual
 ~~~~~~~~~~~~~~~
 
 ``sw_timing_loop`` gives one ``timing_residual_t`` per decision word that is not dropped
-by a soft reset (see :doc:`timing_loop`). For word k it carries:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``index``
-     - I(k)
-   * - ``lock_state``
-     - the state with which the loop processed the word
-   * - ``phase_sum``
-     - E of the word, the signed sum of its transition errors
-   * - ``phase_count``
-     - N of the word, its counted transitions (0 to 4)
-   * - ``violations``
-     - NS + NL, the raw run-length violations ended in the word
-   * - ``lost``
-     - 1 on the word with which the loop leaves for FREQ_ACQ by a loss of lock, by its
-       no-progress timer or by a restart request
-
-A held, blank or ignored word carries 0 in ``phase_sum``, ``phase_count`` and
-``violations``.
+by a soft reset, with the fields of :doc:`timing_loop` (Residuals). The check reads
+``lock_state``, the phase sum E and count N of the word's transitions, the raw violations
+NS + NL, ``lost`` and ``offset``. A held, blank or ignored word carries 0 in all of them
+except ``lock_state`` and ``lost``.
 
 Crossings
 ~~~~~~~~~
@@ -562,25 +543,13 @@ word k 14 words plus 7 clocks after the equalizer's input word k. The unit delay
 clock in which word k + 2 arrives, and the other streams by parameters that the top level
 sets from the unit pages:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stream
-     - Parameter
-     - Words
-     - Clocks
-   * - ``residual_i`` with the crossings
-     - ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``
-     - 14
-     - 3
-   * - ``adeq_error_i``
-     - ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``
-     - 14
-     - 2
-   * - ``branch_error_i``
-     - ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``
-     - 0
-     - 2
+=================================  ===============================================  =====  ======
+Stream                             Parameter                                        Words  Clocks
+=================================  ===============================================  =====  ======
+``residual_i`` with the crossings  ``RESIDUAL_WORDS``, ``RESIDUAL_CLOCKS``          14     3
+``adeq_error_i``                   ``ADEQ_ERROR_WORDS``, ``ADEQ_ERROR_CLOCKS``      14     2
+``branch_error_i``                 ``BRANCH_ERROR_WORDS``, ``BRANCH_ERROR_CLOCKS``  0      2
+=================================  ===============================================  =====  ======
 
 The residual leaves the timing loop 2 clocks after decision word k, which the threshold
 detector gives 2 words plus 2 clocks after its input, so 14 words plus 3 clocks meet the
@@ -602,41 +571,17 @@ Arithmetic
 
 At the largest window, W = 32 words or 128 lanes, no accumulator can overflow:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Sum
-     - Per word
-     - Window bound
-     - Width
-   * - S1
-     - -4096 to 4092
-     - -131072 to 130944
-     - 18 bits signed
-   * - M
-     - 0 to 4
-     - 0 to 128
-     - 8 bits
-   * - S2
-     - 0 to 260100
-     - 0 to 8323200 (below 2^23)
-     - 23 bits
-   * - N
-     - 0 to 4
-     - 0 to 128
-     - 8 bits
-   * - P
-     - -16384 to 16383
-     - -524288 to 524256
-     - 20 bits signed
-   * - Np, V
-     - 0 to 7
-     - 0 to 224
-     - 8 bits
-   * - window count
-     - 1
-     - 32
-     - 6 bits
+============  ===============  =========================  ==============
+Sum           Per word         Window bound               Width
+============  ===============  =========================  ==============
+S1            -4096 to 4092    -131072 to 130944          18 bits signed
+M             0 to 4           0 to 128                   8 bits
+S2            0 to 260100      0 to 8323200 (below 2^23)  23 bits
+N             0 to 4           0 to 128                   8 bits
+P             -16384 to 16383  -524288 to 524256          20 bits signed
+Np, V         0 to 7           0 to 224                   8 bits
+window count  1                32                         6 bits
+============  ===============  =========================  ==============
 
 The limit products are formed at full width: ``mean_limit`` * M and ``phase_limit`` * Np
 as 16-bit products, and 64 * ``msq_limit`` * N as 21 bits (64 * 255 * 128 = 2088960), so
@@ -645,21 +590,13 @@ the comparisons are exact for any 8-bit field.
 Latency and margins
 -------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Words
-     - Clocks
-   * - ``decision_i`` of the timing loop to ``residual_o``
-     - 0
-     - 2
-   * - closing word on ``detect_i`` to its ``verdict_o``
-     - 2
-     - 4
-   * - issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events
-     - 2
-     - 4
+==========================================================================  =====  ======
+Path                                                                        Words  Clocks
+==========================================================================  =====  ======
+``decision_i`` of the timing loop to ``residual_o``                         0      2
+closing word on ``detect_i`` to its ``verdict_o``                           2      4
+issuing word on ``detect_i`` to ``reinit_o``, ``restart_o`` and the events  2      4
+==========================================================================  =====  ======
 
 The four clocks are the lane selection and squares, the per-word sums and accumulation,
 the limit products, and the comparison with the settle and re-init logic. A multiply by
@@ -682,23 +619,16 @@ Recommended settings
 Every format row of the model (``dv/model/sw_model/formats.py``) uses the same values,
 calibrated on the model's top-level streams:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``window_shift``
-     - 5 (W = 32 words)
-   * - ``settle_windows``
-     - 2
-   * - ``viol_limit``
-     - 8
-   * - ``mean_limit``
-     - 12
-   * - ``msq_limit``
-     - 200 (S2 > 12800 * N)
-   * - ``phase_limit``
-     - 48
+==================  ====================
+Field               Value
+==================  ====================
+``window_shift``    5 (W = 32 words)
+``settle_windows``  2
+``viol_limit``      8
+``mean_limit``      12
+``msq_limit``       200 (S2 > 12800 * N)
+``phase_limit``     48
+==================  ====================
 
 At W = 32 a re-init blinds the check for one window, the settle time covers 16 windows
 (2,048 bits), and the bits of a window still have at least 34 words of margin in the
@@ -720,18 +650,12 @@ escalation off, then ``lqc_residuals.py report FILE``.
 Residuals per mean lane and per square lane at W = 32, healthy set, 5,135 judged windows
 per detector (50th, 99th and 99.9th percentile and maximum):
 
-.. list-table::
-   :header-rows: 1
-
-   * - Detector
-     - abs(S1) / M
-     - S2 / N
-   * - threshold (crossings, LMS square)
-     - 1.4, 7.2, 12.5, 16.7
-     - 1,219, 4,141, 5,278, 5,581
-   * - Viterbi (branch error)
-     - 1.5, 8.5, 10.8, 12.9
-     - 739, 2,614, 3,555, 4,324
+=================================  ====================  ==========================
+Detector                           abs(S1) / M           S2 / N
+=================================  ====================  ==========================
+threshold (crossings, LMS square)  1.4, 7.2, 12.5, 16.7  1,219, 4,141, 5,278, 5,581
+Viterbi (branch error)             1.5, 8.5, 10.8, 12.9  739, 2,614, 3,555, 4,324
+=================================  ====================  ==========================
 
 The mean-square limit of the recommended settings, 12,800 per lane, stays more than twice
 the healthy maximum with either detector.
@@ -748,29 +672,15 @@ as it does without the check.
 Failing windows against ``mean_limit``, healthy set and the windows wholly after the
 20-unit fault (both detectors, 5,135 healthy windows each):
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``mean_limit``
-     - Healthy failing, threshold
-     - Healthy failing, Viterbi
-     - Fault windows passing, threshold
-   * - 10
-     - 15
-     - 15
-     - 0
-   * - 12
-     - 8
-     - 3
-     - 0
-   * - 14
-     - 2
-     - 0
-     - 3
-   * - 16
-     - 1
-     - 0
-     - 9
+==============  ==========================  ========================  ======================
+``mean_limit``  Healthy failing, threshold  Healthy failing, Viterbi  Fault windows passing,
+                                                                      threshold
+==============  ==========================  ========================  ======================
+10              15                          15                        0
+12              8                           3                         0
+14              2                           0                         3
+16              1                           0                         9
+==============  ==========================  ========================  ======================
 
 So 12 is the largest limit at which every window of the 20-unit fault fails, and it is
 ``LQC_MEAN_LIMIT_MAX`` and the recommended value. Its cost on healthy media is 11 windows
@@ -796,81 +706,18 @@ Take the Viterbi selected, W = 8, SETTLE = 2, ``mean_limit`` = 4, ``msq_limit`` 
 and no bit erased. Words 0 to 5 are in PHASE_ACQ and every later word is in TRACK. A full
 window has M = N = 32, so its limits are abs(S1) > 128, S2 > 16384 and abs(P) > 16 * Np.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Window
-     - Words
-     - F
-     - Sums
-     - Outcome
-     - s after
-     - ``last``
-     - ``erase``
-   * - 0
-     - 0 to 7
-     - 0
-     - A = 1
-     - skipped
-     - 2
-     - 31
-     - 1
-   * - 1
-     - 8 to 15
-     - 32
-     - S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1
-     - pass
-     - 1
-     - 63
-     - 1
-   * - 2
-     - 16 to 23
-     - 64
-     - as window 1
-     - pass
-     - 0
-     - 95
-     - 1
-   * - 3
-     - 24 to 31
-     - 96
-     - as window 1
-     - pass
-     - 0
-     - 127
-     - 0
-   * - 4
-     - 32 to 39
-     - 128
-     - S1 = 700
-     - mean fails
-     - 2
-     - 159
-     - 1
-   * - 5
-     - 40 to 47
-     - 160
-     - as window 1
-     - pass
-     - 1
-     - 191
-     - 1
-   * - 6
-     - 48 to 55
-     - 192
-     - as window 1
-     - pass
-     - 0
-     - 223
-     - 1
-   * - 7
-     - 56 to 63
-     - 224
-     - as window 1
-     - pass
-     - 0
-     - 255
-     - 0
+======  ========  ===  ==========================================  ==========  =======  ========  =========
+Window  Words     F    Sums                                        Outcome     s after  ``last``  ``erase``
+======  ========  ===  ==========================================  ==========  =======  ========  =========
+0       0 to 7    0    A = 1                                       skipped     2        31        1
+1       8 to 15   32   S1 = 40, S2 = 2000, P = 30, Np = 20, V = 1  pass        1        63        1
+2       16 to 23  64   as window 1                                 pass        0        95        1
+3       24 to 31  96   as window 1                                 pass        0        127       0
+4       32 to 39  128  S1 = 700                                    mean fails  2        159       1
+5       40 to 47  160  as window 1                                 pass        1        191       1
+6       48 to 55  192  as window 1                                 pass        0        223       1
+7       56 to 63  224  as window 1                                 pass        0        255       0
+======  ========  ===  ==========================================  ==========  =======  ========  =========
 
 Window 0 is skipped because words 0 to 5 were in acquisition, and word 5 sets s = 2.
 Window 3 is the first unflagged one, and ``quality_ok_o`` rises with its verdict. Window 4
@@ -891,44 +738,23 @@ Had the timing loop lost lock with word 25, its residual would carry ``lost`` = 
 25 would have issued a re-init of all three loops with ``index`` = 100 + 128 = 228 and set
 s = 2. Window 3 would then be blind and its bits erased.
 
-Passed windows before the archive DC step
------------------------------------------
+Passed windows before a DC step
+-------------------------------
 
-The archive DC-step stream (seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, a
-setting that the registers clamp, can look as if 27 wrong bits leave unflagged. We traced
-them on the model with the register clamp bypassed. All 27 lie in the framer-input window 9,728 to 9,855, which is judged
-in TRACK and passes every test:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Window figure
-     - Limit
-   * - mean
-     - S1 = 1,239 over N = 128 lanes, 9.7 per lane
-     - 16
-   * - mean square
-     - S2 = 442,769
-     - 64 x 200 x 128 = 1,638,400
-   * - phase
-     - P = 76 over 34 phase errors, 2.2 each
-     - 48
-   * - violations
-     - 0
-     - 8
-
-The window passes because its bits are right. Bits 9,728 to 9,789 leave unflagged and
-match the transmitted bits exactly at the alignment of the preceding frames. The sync at
-9,790 opens the frame that the DC step at bit 10,000 breaks, that frame carries
-``frame_error``, and the next window (mean 33.5) fails. Every bit from 9,790 to 15,600 is
-erased, and after the relock the stream is aligned 15 bits later. The 62 unerased bits
-before 9,790 sit in a 256-bit measuring window with too few unerased bits to be aligned
-alone. Given the alignment found after the erased stretch, 27 of them differ from the
-shifted truth. ``measure.py`` therefore gives such a stretch the alignment of the nearer
-aligned neighbour on its own side of a discontinuity, and the stream then counts no
-unflagged wrong bit. The check is not at fault here, and the same windows pass, correctly,
-at a safe setting.
+A window next to an erased relock can pass with every bit right and still look wrong
+when the stream is aligned from the far side of the relock. The archive DC-step stream
+(seed 77) at ``BASELINE_SHIFT`` 2 and ``CROSS_SHIFT`` 0, run on the model with the
+register clamp bypassed, is such a case. Its framer-input window 9,728 to 9,855 is judged
+in TRACK and passes with a mean of 9.7 per lane (limit 12), S2 = 442,769 (limit
+1,638,400), a phase error of 2.2 per transition (limit 48) and no violation. Bits 9,728
+to 9,789 leave unflagged and match the transmitted bits at the alignment of the frames
+before them. The sync at 9,790 opens the frame that the step at bit 10,000 breaks, that
+frame carries ``frame_error``, and the next window (mean 33.5) fails. Every bit from
+9,790 to 15,600 is erased, and after the relock the output lines up 15 bits later. At
+that alignment 27 of the 62 unerased bits before 9,790 differ from the transmitted bits.
+So ``measure.py`` gives a stretch too short to be aligned alone the alignment of the
+nearer aligned neighbour on its own side of a discontinuity, and the stream then counts
+no unflagged wrong bit.
 
 Verification
 ------------
@@ -976,536 +802,206 @@ it drops it. The cases other than ``crossing`` and ``random`` run with the Viter
 selected, where the branch error carries the same offsets as the LMS error. Each case is
 ``make test-lqc_NAME`` at ``LQC_SEED`` = 1.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Stimulus
-     - Clocks
-     - Verdicts
-     - Erased
-     - Re-inits
-     - Restarts
-   * - ``clean``
-     - W = 8 and W = 32, index wrap, a soft reset between
-     - 469
-     - 21
-     - 3
-     - 0
-     - 0
-   * - ``mean``
-     - a mean error of 20 and of -9, each failing window erased inside the settle time
-     - 641
-     - 25
-     - 11
-     - 0
-     - 0
-   * - ``msq``
-     - noise of 60 and of 400 (clipped at 255), then errors of +-8 that put S2 exactly on
-       the bound at ``msq_limit`` 1, which must pass, on the branch error and, with the
-       threshold detector, on the LMS error
-     - 664
-     - 41
-     - 14
-     - 0
-     - 0
-   * - ``phase``
-     - a phase bias of 40 per transition
-     - 252
-     - 16
-     - 7
-     - 0
-     - 0
-   * - ``viol``
-     - up to 3 violations per word
-     - 276
-     - 17
-     - 8
-     - 0
-     - 0
-   * - ``settle``
-     - acquisition, HOLD, HOLD_EXPIRED and relock with SETTLE = 3
-     - 388
-     - 26
-     - 18
-     - 0
-     - 0
-   * - ``loss``
-     - words with ``lost`` leaving TRACK and HOLD for FREQ_ACQ, across the index wrap
-     - 415
-     - 30
-     - 16
-     - 2
-     - 0
-   * - ``defect``
-     - partly and fully unused lanes, offset errors inside a defect, a dropout whose lanes
-       the error words use and the framer-input word erases, partly erased words
-     - 452
-     - 17
-     - 9
-     - 0
-     - 0
-   * - ``defect_guard``
-     - W = 8, six words of noise 90 followed by two defect-marked words in one window,
-       which is skipped, and the same noise with no mark 32 words later, whose window
-       fails (the generator checks that exactly that window fails)
-     - 174
-     - 18
-     - 5
-     - 0
-     - 0
-   * - ``reset``
-     - hard and soft resets in mid-traffic
-     - 503
-     - 26
-     - 9
-     - 0
-     - 0
-   * - ``switch``
-     - frame-boundary switch at lane 2 with W from 32 to 8 and a tighter mean limit,
-       command switches to a looser one, and a frame-boundary switch past the settle time
-       followed by a mean-square failure that only erases and, 512 words later, one that
-       re-inits
-     - 2151
-     - 182
-     - 39
-     - 1
-     - 0
-   * - ``crossing``
-     - threshold detector: an LMS offset of 30 that must pass, crossings 20 off with
-       PR(a,b,b,a) selected and -20 off with PR(a,b,a), partly and fully erased lanes
-     - 490
-     - 31
-     - 23
-     - 0
-     - 0
-   * - ``escalate``
-     - past the settle time: a mean failure, a rearming pass, a mean-square re-init, one
-       restart and later failures that only erase, on both detectors, with a loss of lock
-       after the restart
-     - 3471
-     - 384
-     - 165
-     - 2
-     - 2
-   * - ``offset``
-     - offset flags in TRACK and in FREQ_ACQ that restart the baseline alone, with the
-       windows before the restart index blind and erased, a segment with the baseline
-       frozen by software, where the flag restarts nothing, and a flag on a defect-marked
-       word, which restarts the baseline while its window is skipped
-     - 954
-     - 63
-     - 33
-     - 5
-     - 0
-   * - ``random``
-     - six segments of mixed lock states, noise, offsets, defects, erasures, defect marks
-       on a tenth of the spans, tags, switches, resets and detectors, out-of-range entries
-       included
-     - 3386
-     - 136
-     - 110
-     - 3
-     - 0
+================  ======  ========  ======  ========  ========  ====================================
+Case              Clocks  Verdicts  Erased  Re-inits  Restarts  Stimulus
+================  ======  ========  ======  ========  ========  ====================================
+``clean``         469     21        3       0         0         W = 8 and W = 32, index wrap, a soft
+                                                                reset between
+``mean``          641     25        11      0         0         a mean error of 20 and of -9, each
+                                                                failing window erased inside the
+                                                                settle time
+``msq``           664     41        14      0         0         noise of 60 and of 400 (clipped at
+                                                                255), then errors of +-8 that put S2
+                                                                exactly on the bound at
+                                                                ``msq_limit`` 1, which must pass, on
+                                                                the branch error and, with the
+                                                                threshold detector, on the LMS error
+``phase``         252     16        7       0         0         a phase bias of 40 per transition
+``viol``          276     17        8       0         0         up to 3 violations per word
+``settle``        388     26        18      0         0         acquisition, HOLD, HOLD_EXPIRED and
+                                                                relock with SETTLE = 3
+``loss``          415     30        16      2         0         words with ``lost`` leaving TRACK
+                                                                and HOLD for FREQ_ACQ, across the
+                                                                index wrap
+``defect``        452     17        9       0         0         partly and fully unused lanes,
+                                                                offset errors inside a defect, a
+                                                                dropout whose lanes the error words
+                                                                use and the framer-input word
+                                                                erases, partly erased words
+``defect_guard``  174     18        5       0         0         W = 8, six words of noise 90
+                                                                followed by two defect-marked words
+                                                                in one window, which is skipped, and
+                                                                the same noise with no mark 32 words
+                                                                later, whose window fails (the
+                                                                generator checks that exactly that
+                                                                window fails)
+``reset``         503     26        9       0         0         hard and soft resets in mid-traffic
+``switch``        2151    182       39      1         0         frame-boundary switch at lane 2 with
+                                                                W from 32 to 8 and a tighter mean
+                                                                limit, command switches to a looser
+                                                                one, and a frame-boundary switch
+                                                                past the settle time followed by a
+                                                                mean-square failure that only erases
+                                                                and, 512 words later, one that
+                                                                re-inits
+``crossing``      490     31        23      0         0         threshold detector: an LMS offset of
+                                                                30 that must pass, crossings 20 off
+                                                                with PR(a,b,b,a) selected and -20
+                                                                off with PR(a,b,a), partly and fully
+                                                                erased lanes
+``escalate``      3471    384       165     2         2         past the settle time: a mean
+                                                                failure, a rearming pass, a
+                                                                mean-square re-init, one restart and
+                                                                later failures that only erase, on
+                                                                both detectors, with a loss of lock
+                                                                after the restart
+``offset``        954     63        33      5         0         offset flags in TRACK and in
+                                                                FREQ_ACQ that restart the baseline
+                                                                alone, with the windows before the
+                                                                restart index blind and erased, a
+                                                                segment with the baseline frozen by
+                                                                software, where the flag restarts
+                                                                nothing, and a flag on a
+                                                                defect-marked word, which restarts
+                                                                the baseline while its window is
+                                                                skipped
+``random``        3386    136       110     3         0         six segments of mixed lock states,
+                                                                noise, offsets, defects, erasures,
+                                                                defect marks on a tenth of the
+                                                                spans, tags, switches, resets and
+                                                                detectors, out-of-range entries
+                                                                included
+================  ======  ========  ======  ========  ========  ====================================
 
 The other seeds of ``lqc_random`` were not run with these rules.
 
-The top-level streams below were run against the model with every beat and register
-read-back compared and the index assertions on. Lock, first unflagged bit and unflagged
-wrong bits are from ``measure.py``. Its first unflagged bit is the first aligned bit after
-the last erasure that no defect of the stream, slip fill or frame error explains, so one
-short erasure late in a stream sets it (see `Erasures after lock`_). "Missed" means that a
-measured target of the stream failed, and the switch tests check their own targets
-instead. Every stream matched the model. The rows of
-``top_false_match_ARC``, ``top_false_match_BD4``, ``top_vit_bd2_clean``,
-``top_vit_bd2_noisy``, ``top_vit_dvd4_clean``, ``top_vit_dvd4_noisy`` and
-``top_vit_soft_reset`` come from runs with earlier defect fields and check rules and were
-not run again. Every other row is from this release.
+The top-level streams below ran in the CI run of ``make test`` on the current design, with
+every beat and register read-back compared against the model and the index assertions
+on, and every one matched the model. Lock, first unflagged bit and unflagged wrong bits
+are from ``measure.py``, or from ``check_case.py`` for the switch, alias and kick streams,
+which check their own targets and are marked "not measured". The first unflagged bit is
+the first aligned bit after the last erasure that no defect of the stream, slip fill or
+frame error explains (see `Erasures after lock`_). "Missed" means that a measured target
+of the stream failed, and each of those streams is listed in ``dv/known_failures.txt``.
+The error streams (``top_err_*``, ``top_slip_*``) carry their injected slip or overflow
+by design and check it against their own targets.
 
-.. list-table::
-   :header-rows: 1
+=======================================  ==========  ===================  ====================  ================
+Test                                     Lock (bit)  First unflagged bit  Unflagged wrong bits  Measured targets
+=======================================  ==========  ===================  ====================  ================
+``top_adapt_freeze``                     878         3,961                0                     met
+``top_asym_dc_step_bypass_ARC``          1,032       10,624               0                     missed
+``top_asym_dc_step_bypass_ARC_cross``    17,617      none                 0                     missed
+``top_asym_dc_step_bypass_ARC_shift8``   1,032       10,624               0                     missed
+``top_asym_dc_step_bypass_ARC_vit``      17,617      none                 0                     missed
+``top_asym_dc_step_bypass_DVD8_cross``   448         11,008               0                     met
+``top_asym_dc_step_bypass_DVD8_shift8``  448         10,624               0                     met
+``top_asym_dc_step_bypass_DVD8_vit``     448         11,008               0                     met
+``top_asym_dc_step_limit_BD4``           424         10,496               0                     missed
+``top_asym_dc_step_limit_BD4_cross``     424         10,880               0                     met
+``top_asym_dc_step_limit_BD4_shift8``    424         10,496               0                     missed
+``top_asym_dc_step_limit_BD4_vit``       424         10,880               0                     met
+``top_asym_neg_bypass_BD2``              496         3,516                0                     met
+``top_asym_neg_bypass_BD2_cross``        496         3,516                0                     met
+``top_asym_neg_bypass_BD2_shift8``       496         3,516                0                     met
+``top_asym_neg_bypass_BD2_vit``          496         3,516                0                     met
+``top_asym_neg_bypass_DVD8_cross``       796         3,156                0                     met
+``top_asym_neg_bypass_DVD8_shift8``      796         3,156                0                     met
+``top_asym_neg_bypass_DVD8_vit``         796         3,156                0                     met
+``top_asym_neg_limit_ARC``               4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_cross``         4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_shift8``        4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_vit``           4,997       6,896                0                     missed
+``top_asym_pos_bypass_ARC``              1,545       5,151                0                     missed
+``top_asym_pos_bypass_ARC_cross``        1,545       5,151                0                     met
+``top_asym_pos_bypass_ARC_shift8``       1,545       5,151                0                     missed
+``top_asym_pos_bypass_ARC_vit``          1,545       5,151                0                     met
+``top_asym_pos_bypass_DVD8_cross``       937         2,584                0                     met
+``top_asym_pos_bypass_DVD8_shift8``      937         2,584                0                     met
+``top_asym_pos_bypass_DVD8_vit``         937         2,584                0                     met
+``top_asym_pos_limit_BD2``               880         3,772                0                     met
+``top_asym_pos_limit_BD2_cross``         880         3,772                0                     met
+``top_asym_pos_limit_BD2_shift8``        880         3,772                0                     met
+``top_asym_pos_limit_BD2_vit``           880         3,772                0                     met
+``top_bright_BD4``                       955         4,474                0                     met
+``top_cd_sync_alias_33``                 448         15,616               0                     not measured
+``top_cd_sync_alias_37``                 705         15,745               0                     not measured
+``top_defect_acquire_BD2``               1,189       3,187                0                     met
+``top_defect_back_DVD8``                 649         2,906                0                     met
+``top_defect_back_expire_DVD8``          11,365      14,810               0                     met
+``top_defect_long_BD2``                  12,329      16,175               0                     met
+``top_defect_sync_DVD8``                 882         2,922                0                     met
+``top_dropout_BD2``                      452         3,796                0                     met
+``top_dropout_DVD8``                     512         2,619                0                     met
+``top_dropout_sync_ARC``                 1,360       4,741                0                     met
+``top_dropout_sync_BD4``                 623         3,965                0                     met
+``top_dropout_sync_CD24``                448         1,453                0                     met
+``top_dropout_sync_DVD8``                521         2,911                0                     met
+``top_dvd_sync_alias_85``                484         2,554                0                     met
+``top_err_dropout``                      448         2,251                0                     met
+``top_err_overflow``                     500         4,048                0                     met
+``top_err_slip_early``                   1,035       4,129                0                     met
+``top_err_stuck_valid``                  573         2,247                0                     met
+``top_err_sync_miss``                    448         3,142                0                     met
+``top_false_match_ARC``                  7,819       11,084               0                     met
+``top_false_match_BD4``                  7,319       10,931               0                     met
+``top_kick_behind_ARC``                  1,935       4,930                0                     not measured
+``top_kick_behind_CD1``                  866         1,695                0                     not measured
+``top_lock_ARC_ci``                      1,515       4,082                0                     met
+``top_lock_CD8_ci``                      984         1,847                0                     met
+``top_lock_short_ARC_33``                1,480       3,632                0                     met
+``top_lock_short_BD2_30``                1,979       4,082                0                     met
+``top_lock_short_BD4_35``                1,320       4,077                0                     met
+``top_lock_slow_BD1_ci``                 867         4,082                0                     met
+``top_lock_slow_DVD8_ci``                909         3,154                0                     met
+``top_lqc_baseline20_thr``               none        none                 0                     met
+``top_lqc_baseline20_vit``               none        none                 0                     met
+``top_lqc_dc_step_thr``                  573         11,009               0                     met
+``top_lqc_dc_step_vit``                  573         11,009               0                     met
+``top_op_bd4_14db``                      2,911       18,167               0                     met
+``top_op_dc_step_DVD8``                  none        none                 0                     missed
+``top_op_dropout_ARC``                   none        none                 0                     missed
+``top_op_dropout_BD4``                   none        none                 0                     missed
+``top_op_dropout_DVD8``                  none        none                 0                     missed
+``top_op_lock_ARC``                      none        none                 0                     missed
+``top_op_lock_BD4``                      none        none                 0                     missed
+``top_op_lock_DVD8``                     none        none                 0                     missed
+``top_slip_early``                       583         3,599                0                     met
+``top_slip_late``                        512         3,884                0                     met
+``top_switch_late_arm``                  448         16,896               0                     not measured
+``top_switch_pair_ARC_ARC``              1,541       4,616                0                     not measured
+``top_switch_pair_BD4_DVD8``             543         13,695               0                     not measured
+``top_switch_pair_CD24_BD2``             448         14,464               0                     not measured
+``top_switch_ratio``                     448         15,872               0                     not measured
+``top_switch_reset_after``               16,973      17,510               0                     not measured
+``top_switch_reset_before``              15,955      18,702               0                     not measured
+``top_switch_round_trip``                1,156       4,000                0                     not measured
+``top_sync_miss``                        460         2,250                0                     met
+``top_sync_run_CD8``                     996         1,847                0                     met
+``top_vit_bd2_clean``                    616         3,220                0                     met
+``top_vit_bd2_noisy``                    711         4,051                0                     met
+``top_vit_dvd4_clean``                   448         2,251                0                     met
+``top_vit_dvd4_noisy``                   723         2,488                0                     met
+``top_vit_lock_ARC``                     3,296       5,998                0                     met
+``top_vit_soft_reset``                   8,804       11,173               0                     met
+``top_vit_switch_round_trip``            733         11,009               0                     not measured
+``top_vit_switch_target``                436         15,872               0                     met
+=======================================  ==========  ===================  ====================  ================
 
-   * - Test
-     - Matches the model
-     - Lock (bit)
-     - First unflagged bit
-     - Unflagged wrong bits
-     - Measured targets
-   * - ``top_asym_dc_step_bypass_ARC``
-     - yes
-     - 1,032
-     - 10,624
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_ARC_cross``
-     - yes
-     - 17,617
-     - none
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_ARC_shift8``
-     - yes
-     - 1,032
-     - 10,624
-     - 0
-     - missed
-   * - ``top_asym_dc_step_bypass_DVD8_cross``
-     - yes
-     - 448
-     - 11,008
-     - 0
-     - met
-   * - ``top_asym_dc_step_bypass_DVD8_shift8``
-     - yes
-     - 448
-     - 10,624
-     - 0
-     - met
-   * - ``top_asym_dc_step_limit_BD4``
-     - yes
-     - 424
-     - 10,496
-     - 0
-     - missed
-   * - ``top_asym_dc_step_limit_BD4_cross``
-     - yes
-     - 424
-     - 10,880
-     - 0
-     - met
-   * - ``top_asym_dc_step_limit_BD4_shift8``
-     - yes
-     - 424
-     - 10,496
-     - 0
-     - missed
-   * - ``top_asym_neg_bypass_BD2``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_BD2_cross``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_BD2_shift8``
-     - yes
-     - 496
-     - 3,516
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_DVD8_cross``
-     - yes
-     - 796
-     - 3,156
-     - 0
-     - met
-   * - ``top_asym_neg_bypass_DVD8_shift8``
-     - yes
-     - 796
-     - 3,156
-     - 0
-     - met
-   * - ``top_asym_neg_limit_ARC``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_neg_limit_ARC_cross``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_neg_limit_ARC_shift8``
-     - yes
-     - 4,837
-     - 6,896
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_ARC``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_ARC_cross``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - met
-   * - ``top_asym_pos_bypass_ARC_shift8``
-     - yes
-     - 1,545
-     - 5,151
-     - 0
-     - missed
-   * - ``top_asym_pos_bypass_DVD8_cross``
-     - yes
-     - 937
-     - 11,905
-     - 0
-     - met
-   * - ``top_asym_pos_bypass_DVD8_shift8``
-     - yes
-     - 937
-     - 11,905
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2_cross``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_asym_pos_limit_BD2_shift8``
-     - yes
-     - 880
-     - 3,772
-     - 0
-     - met
-   * - ``top_defect_acquire_BD2``
-     - yes
-     - 1,189
-     - 3,187
-     - 0
-     - met
-   * - ``top_defect_back_DVD8``
-     - yes
-     - 649
-     - 12,801
-     - 0
-     - met
-   * - ``top_defect_back_expire_DVD8``
-     - yes
-     - 11,365
-     - 14,810
-     - 0
-     - met
-   * - ``top_defect_long_BD2``
-     - yes
-     - 12,329
-     - 16,175
-     - 0
-     - met
-   * - ``top_defect_sync_DVD8``
-     - yes
-     - 882
-     - 15,874
-     - 0
-     - met
-   * - ``top_dropout_BD2``
-     - yes
-     - 452
-     - 3,796
-     - 0
-     - met
-   * - ``top_dropout_DVD8``
-     - yes
-     - 512
-     - 2,619
-     - 0
-     - met
-   * - ``top_dropout_sync_ARC``
-     - yes
-     - 1,360
-     - 4,741
-     - 0
-     - met
-   * - ``top_dropout_sync_BD4``
-     - yes
-     - 623
-     - 3,965
-     - 0
-     - met
-   * - ``top_dropout_sync_CD24``
-     - yes
-     - 448
-     - 9,423
-     - 0
-     - met
-   * - ``top_dropout_sync_DVD8``
-     - yes
-     - 521
-     - 16,897
-     - 0
-     - met
-   * - ``top_false_match_ARC``
-     - yes
-     - none
-     - none
-     - 0
-     - met
-   * - ``top_false_match_BD4``
-     - yes
-     - none
-     - none
-     - 0
-     - met
-   * - ``top_lock_ARC_ci``
-     - yes
-     - 1,515
-     - 51,207
-     - 0
-     - met
-   * - ``top_lock_CD8_ci``
-     - yes
-     - 984
-     - 9,092
-     - 0
-     - met
-   * - ``top_lock_slow_BD1_ci``
-     - yes
-     - 867
-     - 4,082
-     - 0
-     - met
-   * - ``top_lock_slow_DVD8_ci``
-     - yes
-     - 909
-     - 3,154
-     - 0
-     - met
-   * - ``top_switch_late_arm``
-     - yes
-     - 448
-     - 16,896
-     - 0
-     - not measured
-   * - ``top_switch_pair_ARC_ARC``
-     - yes
-     - 4,536
-     - 6,548
-     - 0
-     - not measured
-   * - ``top_switch_pair_BD4_DVD8``
-     - yes
-     - 543
-     - 13,695
-     - 0
-     - not measured
-   * - ``top_switch_pair_CD24_BD2``
-     - yes
-     - 448
-     - 24,597
-     - 0
-     - not measured
-   * - ``top_switch_ratio``
-     - yes
-     - 448
-     - 15,872
-     - 0
-     - not measured
-   * - ``top_switch_reset_after``
-     - yes
-     - 16,973
-     - 17,510
-     - 0
-     - not measured
-   * - ``top_switch_reset_before``
-     - yes
-     - 15,955
-     - 18,702
-     - 0
-     - not measured
-   * - ``top_switch_round_trip``
-     - yes
-     - 1,156
-     - 4,000
-     - 0
-     - not measured
-   * - ``top_vit_bd2_clean``
-     - yes
-     - 616
-     - 3,220
-     - 0
-     - met
-   * - ``top_vit_bd2_noisy``
-     - yes
-     - 711
-     - 4,051
-     - 0
-     - met
-   * - ``top_vit_dvd4_clean``
-     - yes
-     - 448
-     - 2,251
-     - 0
-     - met
-   * - ``top_vit_dvd4_noisy``
-     - yes
-     - 723
-     - 2,488
-     - 0
-     - met
-   * - ``top_vit_lock_ARC``
-     - yes
-     - 1,860
-     - 4,066
-     - 0
-     - met
-   * - ``top_vit_soft_reset``
-     - yes
-     - 9,084
-     - 11,173
-     - 0
-     - met
-   * - ``top_vit_switch_round_trip``
-     - yes
-     - 733
-     - 11,009
-     - 0
-     - not measured
-   * - ``top_vit_switch_target``
-     - yes
-     - 436
-     - 19,865
-     - 0
-     - met
-
-
-``top_reg_switch_rules``, ``top_switch_command``, ``top_switch_frame``,
-``top_switch_soft_reset``, ``top_switch_target``, ``top_cd_sync_alias_33`` and
-``top_cd_sync_alias_37`` matched the model with these rules and measure no lock.
-``top_reg_errors``, ``top_reg_first_access``, ``top_reg_irq_w1c``, ``top_reg_reset`` and
-``top_vit_pinned`` matched it with earlier rules and were not run again. The other
-top-level streams have not been run with these rules.
+The other top-level tests of ``make test`` (registers, resets, backpressure, bubbles,
+capture, command switches and random traffic) measure no lock, and they matched the model
+in the same run.
 
 Erasures after lock
 -------------------
 
-On two clean lock streams the first unflagged bit lies far behind the lock although the
-check passes them early. Both are at 26 dB with no defect, and no erased bit of either is
-wrong.
+On a clean stream the first unflagged bit follows the lock by one to three frames, the
+wait for framing confirmation plus the settle windows. ``top_lock_CD8_ci`` locks at bit
+984 and leaves bits unflagged from 1,847, and ``top_lock_ARC_ci`` locks at 1,515 and
+leaves them unflagged from 4,082. In both 60,000-bit streams at 26 dB the check then
+judges no window as failed and nothing is erased later.
 
-On ``top_lock_ARC_ci`` every judged window from bit 2,816 on passes, and the framer
-confirms its framing one frame after the first sync, so bits leave unflagged from 6,014.
-Around bits 44,140 and 51,060 a long run of the shortest marks brings the envelope
-amplitude down to 160, under the row's dropout level of 176, and the defect detector flags
-a dropout of 16 bits each time. The pre-guard and post-guard erase 140 bits around each
-flag, and the windows that these erasures overlap keep 44, 56 and 60 used lanes, fewer
-than 2W = 64, so they are skipped and erased whole. That gives 185 and 256 erased bits,
-and the last of them sets the first unflagged bit to 51,203.
-
-``top_lock_CD8_ci`` leaves bits unflagged from 1,847. Three dropout flags of 4 bits at
-about 8,320, 8,580 and 8,910, each on a long mark where the amplitude falls to 184 to 191
-against the level of 192, erase 458 bits, and the first unflagged bit is 8,977.
-
-In both streams the check judges no window as failed. The erasures come from the defect
-levels (see :doc:`defect`), and the check skips a window with too few used lanes because
-its sums would be too small to judge. Late stretches of 133 to 169 erased bits, the length
-of such a flag with its guards, also set the first unflagged bit of
-``top_asym_pos_bypass_DVD8_cross``, ``top_dropout_sync_CD24``, ``top_dropout_sync_DVD8``,
-``top_switch_pair_CD24_BD2`` and ``top_vit_switch_target``. Only the first was traced, to a
-dropout flag of 12 bits at bit 11,716 of a stream without a defect.
+A defect late in a stream moves the first unflagged bit past it. Its pre-guard and
+post-guard are erased, and the windows that the guards overlap keep fewer than 2W used
+lanes, so they are skipped and erased whole, because their sums would be too small to
+judge.
