@@ -375,37 +375,50 @@ Results
 ~~~~~~~
 
 For each row and sign ``make targets-lock-seeds`` reports how many of the ten streams lock
-within 4,000 bits, the median and the worst lock with its seed, the first unerased bit of
-the slowest stream and the streams that lost lock. It takes the lock from the last entry
-to TRACK. The target has not been run on the current design, so this page gives no
-count for it.
+within 4,000 bits, the median and the worst lock with its seed, and the first unflagged bit
+of the slowest stream. It takes the lock from the last entry to TRACK. On the current model
+every one of the 200 streams locks within 4,000 bits, the worst at 2,830 bits (ARC at -2 %,
+seed 39). No stream loses lock, slips or sends an unflagged wrong bit.
+
+.. table:: Lock over seeds 30 to 39, 20,000 bits at 26 dB, ``make targets-lock-seeds``
+
+   ====  ======  =======  =============  =======  ===============
+   Row   Offset  Within   Worst (seed)   Median   First unflagged
+                 4,000                              (slowest)
+   ====  ======  =======  =============  =======  ===============
+   CD1   +2 %    10       1,009 (31)     980      2,097
+   CD1   -2 %    10       1,008 (35)     948      1,846
+   CD8   +2 %    10       1,105 (31)     982      2,097
+   CD8   -2 %    10       1,230 (38)     970      1,928
+   CD24  +2 %    10       1,613 (34)     968      2,437
+   CD24  -2 %    10       1,663 (37)     1,025    2,465
+   DVD1  +2 %    10       1,375 (31)     1,024    3,802
+   DVD1  -2 %    10       1,219 (38)     1,019    3,365
+   DVD4  +2 %    10       2,056 (35)     1,059    4,639
+   DVD4  -2 %    10       2,245 (32)     1,030    4,285
+   DVD8  +2 %    10       2,474 (36)     1,146    5,048
+   DVD8  -2 %    10       1,135 (35)     918      3,151
+   BD1   +2 %    10       926 (31)       754      2,998
+   BD1   -2 %    10       1,354 (35)     884      4,077
+   BD2   +2 %    10       1,975 (30)     920      4,082
+   BD2   -2 %    10       1,547 (36)     921      4,614
+   BD4   +2 %    10       1,316 (35)     1,100    4,077
+   BD4   -2 %    10       1,309 (34)     1,130    4,000
+   ARC   +2 %    10       1,999 (30)     1,510    4,082
+   ARC   -2 %    10       2,830 (39)     1,830    5,752
+   ====  ======  =======  =============  =======  ===============
 
 Clean data does not dip under the dropout level. At the recommended levels ``make
 defect-sweep`` finds no word under the level on 120 clean lock streams at 26 dB, twelve per
 row (:doc:`units/defect`, Recommended settings), so a late lock from a defect flag on a
 stream without a defect is not expected.
 
-Three streams of the seeds lose lock after a re-init of every adaptive loop. They run on
-the RTL as top-level tests under ``make targets``, which has not been run on the current
-design either, and the table gives their last run.
-
-.. table:: Streams that lose lock, 20,000 bits at 26 dB, last run of ``make targets``
-
-   ===============================  =============  =========  =================  ===============
-   Test                             First TRACK    Lost at    TRACK again        First unflagged
-   ===============================  =============  =========  =================  ===============
-   ``top_lock_slow_short_CD24_38``  888            1,396      never              none
-   ``top_lock_short_ARC_39``        1,535          1,791      19,031             none
-   ``top_lock_slow_short_CD8_35``   593            849        7,109              7,726
-   ===============================  =============  =========  =================  ===============
-
-On CD24 at -2 % with seed 38 the check fails a window on the phase test at bit 1,340, and
-the loss of lock at 1,396 re-initializes every adaptive loop. PHASE_ACQ gives up at 3,672,
-and the no-progress timer restarts acquisition at 6,728, 10,824, 14,920 and 19,016, each
-time with a full re-init, so every bit of the stream is erased. On ARC at +2 % with seed 39
-stage 1 drives the NCO period to its clamp from bit 2,327 after the loss, and every bit is
-erased. None of the three slips or sends an unflagged wrong bit, and all three are listed
-in ``dv/known_failures.txt``.
+Three streams of these seeds once lost lock after a re-init of every adaptive loop. They
+run on the RTL as top-level tests under ``make targets`` and now lock at 972 bits
+(``top_lock_slow_short_CD24_38``), 1,074 bits (``top_lock_short_ARC_39``) and 932 bits
+(``top_lock_slow_short_CD8_35``), with the first unflagged bit at 1,928, 3,820 and 1,846,
+no slip and no unflagged wrong bit. The other 28 streams of that group were not run on the
+current RTL.
 
 ``make targets-lock-seeds-no-reinit`` runs the same streams with the check's re-inits
 dropped (``lock_seeds.py --no-reinit``). The check still judges its windows and erases,
