@@ -174,17 +174,17 @@ on the current design.
      - **-2.225 ns**
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
-     - 10,889
-     - +1.872 ns
-     - decision word through the crossing sum into the baseline accumulator
+     - 10,609
+     - +0.830 ns
+     - envelope mid-point input through its average into the baseline subtraction
    * - ``sw_detect``
      - 4,824
      - +4.971 ns
      - magnitude of the sliced word through the rule-B walk into the pending word
    * - ``sw_timing_loop``
-     - 15,763
-     - +4.127 ns
-     - measurement register of the detector stage into the filter's HOLD copy
+     - 16,555
+     - +1.699 ns
+     - mode command input through the detector's clear into the pairing leak counter
    * - ``sw_adeq``
      - 155,144
      - **-7.659 ns**

@@ -158,7 +158,7 @@ lock-quality check erases its settling windows.
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included | `make test` |
-| Unit and top-level tests | all pass | 256 passed, 0 failed, 19 known failures (see Known issues) | `make test` |
+| Unit and top-level tests | all pass | 255 of 274 passed, 0 failed, 19 known failures (see Known issues) | `make test` |
 | Model tests | all pass | 149 passed, 0 failed | `make model` |
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
@@ -190,6 +190,8 @@ first line, no known failure sends an unflagged wrong bit.
 | Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
 | Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
 | Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 16-word average of the envelope mid-point still spreads about 17 units in TRACK (up to 55), a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
+| Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
+| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,296 bits, inside the 4,000-bit target but 1,436 bits later than before the violation split and the verdict queue. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
