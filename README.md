@@ -192,7 +192,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 16-word average of the envelope mid-point still spreads about 17 units in TRACK (up to 55), a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
 | Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
 | Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,296 bits, inside the 4,000-bit target but 1,436 bits later than before the violation split and the verdict queue. The cause was not traced. |
-| Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. |
+| Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
