@@ -147,6 +147,7 @@ lock-quality check erases its settling windows.
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,911 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
 | Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
+| Silent-failure sweep on the final model, reduced grid, one seed (170 streams, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise) | no slip, no misframed or wrong bit unflagged | no slip and no unflagged wrong bit in any stream; one stream (CD24 at zero offset at the operating point, never locked) counts 2 misframed frames by the sweep's rules, not traced; 70 streams at or above the operating point lock late or never | `make targets-sweep SWEEP_GRID=reduced` |
 | Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 88 to 152 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
 | Defect recovery at every format's highest and lowest rate, 500-bit dropout after lock (CD1, CD24, DVD1, DVD8, BD1, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 76 to 101 bits, no slip, no unflagged error, every beat identical to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets-defect` |
 | Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams), and clean 26 dB streams of every row, both signs, nominal, long and short marks (120 streams) | every defect seen, no unflagged wrong bit inside it, no flag on clean data | every defect seen, no unflagged wrong bit, no envelope dip below the dropout level on any clean stream | `make defect-sweep` |
@@ -183,6 +184,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. Six streams break the sweep's silent rules only because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count bits of `frame_error` packets as unflagged; traced window by window, none sends a wrong bit unflagged. These streams were not rerun after the violation split, the verdict queue and the new dropout levels. |
+| Misframed frames on the reduced sweep (CD24, zero offset, 10.96 dB, seed 100, `make targets-sweep SWEEP_GRID=reduced`) | weakness, not traced | The stream never locks and sends no unflagged wrong bit, but the sweep's rules count 2 misframed frames as a silent failure. It was found at the end of the work and is not yet a top-level test; whether the frames left with their bits erased or as a `frame_error` packet was not checked. |
 | Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
 | Crossing residual at unsafe shifts | weakness | With the threshold detector the mean test reads the zero-crossing values of the decided transitions, which misses a slowly growing slicing fault where the LMS mean did. An intermediate rule let 109 wrong bits through on `top_asym_dc_step_limit_BD4` at shift 2 with `CROSS_SHIFT` 0. The final rules and the clamps on both shifts leave none, but the clamps carry that safety. |
 | Settle time | weakness | `LQC_SETTLE_WORDS` (512) covers the mark streams that recovered on the model (33 to 481 words), but 16 model runs never recovered within 10,000 bits after a forced re-init of every loop. |
