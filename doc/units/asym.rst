@@ -469,13 +469,13 @@ both 0:
 - the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
   skipping.
 
-M is the envelope mid-point averaged over about 64 words. A single mid-point of the defect
+M is the envelope mid-point averaged over about 16 words (``MID_AVERAGE_SHIFT`` 4). A single mid-point of the defect
 detector's envelopes swings by tens of sample units on noise (from -62 to +78 on the
 archive row at 30 dB with no offset), so a restart from it can leave the baseline further
 off than before. The unit keeps a 16-bit two's complement sum P, 0 after ``rst_ni`` and
 after a soft reset. Every valid bit word adds ``envelope_mid_i`` of its clock, which is the
 mid-point after the bit word two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts
-``P >>> 6``. Then ``M = P >>> 6``, with the word's own mid-point already added. P cannot
+``P >>> 4``. Then ``M = P >>> 4``, with the word's own mid-point already added. P cannot
 wrap, because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
 up and changes nothing.
 
