@@ -286,12 +286,12 @@ Layout
 
 The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
 with every net routed, all with the routing layer setting above except ``sw_timing_loop``,
-``sw_defect`` and ``sw_asym``. Only ``sw_out_fifo`` ran on this release's RTL. ``sw_qmon``
-ran before its capture taps were packed by one function (a change that Yosys's ``equiv``
-proved equivalent), ``sw_lqc`` and ``sw_detect`` before the decision word carried the zero
-crossings and before the frame-boundary settle rule of the check, and ``sw_regs``,
-``sw_timing_loop``, ``sw_defect`` and ``sw_asym`` on earlier RTL, ``sw_timing_loop`` also
-with earlier constraints. Cells and area are counted after routing without filler cells,
+``sw_defect`` and ``sw_asym``. ``sw_out_fifo`` and ``sw_qmon`` ran on this release's RTL.
+``sw_lqc`` and ``sw_detect`` ran before the decision word carried the zero crossings, and
+``sw_regs``, ``sw_timing_loop``, ``sw_defect`` and ``sw_asym`` on earlier RTL,
+``sw_timing_loop`` also with earlier constraints. A layout of ``sw_interp`` on this
+release's RTL (about 41,000 placed cells) was stopped in detailed routing for lack of time,
+with 21,921 violations left after the first pass. Cells and area are counted after routing without filler cells,
 the area including the RAM macro where there is one.
 
 .. list-table::
@@ -306,8 +306,8 @@ the area including the RAM macro where there is one.
      - 0
      - +0.837 ns
      - +0.022 ns
-     - current constraints, earlier RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is
-       the macro)
+     - current constraints and RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is the
+       macro)
    * - ``sw_out_fifo``
      - 0
      - +4.458 ns

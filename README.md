@@ -166,7 +166,8 @@ lock-quality check erases its settling windows.
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.2 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +4.458 ns setup and +0.151 ns hold slack over both corners, 5,029 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_qmon` (with the capture RAM macro), `sw_detect` and `sw_lqc` on the RTL before this release's last changes, and of `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL | routed, no DRC, no negative slack | all routed with 0 DRC errors and positive setup and hold slack over both corners (`sw_lqc` +2.067 and +0.105 ns, 16,963 cells), not rerun on this release's RTL (implementation page) | `make pnr` (its steps for these units) |
+| Layout at 80 MHz of `sw_qmon` with the capture RAM macro on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.837 ns setup and +0.022 ns hold slack over both corners, 10,788 cells, 313,030 um2 with the macro | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_detect` and `sw_lqc` on the RTL before this release's last changes, and of `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL | routed, no DRC, no negative slack | all routed with 0 DRC errors and positive setup and hold slack over both corners (`sw_lqc` +2.067 and +0.105 ns, 16,963 cells), not rerun on this release's RTL (implementation page) | `make pnr` (its steps for these units) |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
 
 ## Known issues
@@ -200,7 +201,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams, the 49 `top_sweep_*` streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
-| `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). The front end, interpolator, equalizer and Viterbi detector were not laid out. No unit was laid out on this release's final RTL except `sw_out_fifo`, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` only on earlier RTL. A layout of `sw_timing_loop` with the current constraints was stopped at detailed routing for lack of time, with +0.008 ns setup slack after global routing, so it may miss once routed. |
+| `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). A layout of `sw_interp` on this release's RTL was stopped in detailed routing for lack of time with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector were not laid out. Only `sw_out_fifo` and `sw_qmon` were laid out on this release's RTL; `sw_detect` and `sw_lqc` ran on the RTL before the last changes, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_lqc_judge`, `sw_lqc_window` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
