@@ -76,24 +76,6 @@ module sw_tl_filter
   filter_state_t state_q;
   filter_state_t state_d;
 
-  freq_t integ_d;
-  logic signed [KICK_W-1:0] kick_d;
-
-  logic signed [FD1_ACC_W-1:0] fd1_acc_d;
-  logic [7:0] fd1_count_d;
-
-  logic [SUM_W-1:0] sum_d;
-  logic [SUM_W-1:0] snap_d;
-  logic primed_d;
-  logic stage1_d;
-  logic stage2_d;
-  logic stage3_d;
-  logic signed [FD2_DS_W-1:0] fd2_ds_d;
-  logic signed [DIST_W-1:0] fd2_de_d;
-  logic signed [FD2_DS_W+INDEX_W:0] fd2_pa_d;
-  logic signed [DIST_W+INDEX_W:0] fd2_pc_d;
-  freq_t fd2_target_d;
-
   freq_t copy_q[DEFECT_DETECT_WORDS];
   freq_t hold_copy;
 
@@ -155,107 +137,76 @@ module sw_tl_filter
     logic signed [FD2_DS_W+INDEX_W:0] pa_shifted;
     logic signed [DIST_W+INDEX_W:0] pc_shifted;
 
-    integ_d = state_q.integ;
-    kick_d = '0;
-    fd1_acc_d = state_q.fd1_acc;
-    fd1_count_d = state_q.fd1_count;
-    sum_d = state_q.sum;
-    snap_d = state_q.snap;
-    primed_d = state_q.primed;
-    stage1_d = state_q.stage1;
-    stage2_d = state_q.stage2;
-    stage3_d = state_q.stage3;
-    fd2_ds_d = state_q.fd2_ds;
-    fd2_de_d = state_q.fd2_de;
-    fd2_pa_d = state_q.fd2_pa;
-    fd2_pc_d = state_q.fd2_pc;
-    fd2_target_d = state_q.fd2_target;
+    state_d = state_q;
+    state_d.kick = '0;
+    state_d.strobe = word;
 
     ds_shifted = sum_diff >>> FD2_DS_SHIFT;
     pa_shifted = state_q.fd2_pa >>> FD2_AVG_SHIFT;
     pc_shifted = state_q.fd2_pc >>> 1;
 
     if (word) begin
-      sum_d = state_q.sum + SUM_W'(state_q.integ);
+      state_d.sum = state_q.sum + SUM_W'(state_q.integ);
 
       // Loop filter
       if (hold_entry_i) begin
-        integ_d = hold_copy;
+        state_d.integ = hold_copy;
       end else if (!held_i) begin
-        kick_d  = kick_wide;
-        integ_d = fd2_apply_o ? integ_fd2 : integ_pi;
+        state_d.kick  = kick_wide;
+        state_d.integ = fd2_apply_o ? integ_fd2 : integ_pi;
       end
 
       // Stage 1 accumulator
       if (held_i || state_next_i != state_i || state_i != LOCK_FREQ_ACQ || fd1_end) begin
-        fd1_acc_d   = '0;
-        fd1_count_d = '0;
+        state_d.fd1_acc   = '0;
+        state_d.fd1_count = '0;
       end else begin
-        fd1_acc_d   = fd1_sum;
-        fd1_count_d = state_q.fd1_count + 8'd1;
+        state_d.fd1_acc   = fd1_sum;
+        state_d.fd1_count = state_q.fd1_count + 8'd1;
       end
 
       // Stage 2 pipeline
       if (meas_i.sync_found) begin
-        snap_d   = state_q.sum;
-        primed_d = 1'b1;
+        state_d.snap   = state_q.sum;
+        state_d.primed = 1'b1;
       end
-      stage1_d = launch;
-      stage2_d = state_q.stage1;
-      stage3_d = state_q.stage2;
+      state_d.stage1 = launch;
+      state_d.stage2 = state_q.stage1;
+      state_d.stage3 = state_q.stage2;
       if (launch) begin
         if (ds_shifted > SUM_W'(2 ** (FD2_DS_W - 1) - 1)) begin
-          fd2_ds_d = FD2_DS_W'(2 ** (FD2_DS_W - 1) - 1);
+          state_d.fd2_ds = FD2_DS_W'(2 ** (FD2_DS_W - 1) - 1);
         end else if (ds_shifted < -SUM_W'(2 ** (FD2_DS_W - 1))) begin
-          fd2_ds_d = FD2_DS_W'(-(2 ** (FD2_DS_W - 1)));
+          state_d.fd2_ds = FD2_DS_W'(-(2 ** (FD2_DS_W - 1)));
         end else begin
-          fd2_ds_d = FD2_DS_W'(ds_shifted);
+          state_d.fd2_ds = FD2_DS_W'(ds_shifted);
         end
-        fd2_de_d = distance_error;
+        state_d.fd2_de = distance_error;
       end
       if (state_q.stage1) begin
-        fd2_pa_d = state_q.fd2_ds * $signed({1'b0, work_i.tl.frame_recip});
-        fd2_pc_d = state_q.fd2_de * $signed({1'b0, work_i.tl.frame_recip});
+        state_d.fd2_pa = state_q.fd2_ds * $signed({1'b0, work_i.tl.frame_recip});
+        state_d.fd2_pc = state_q.fd2_de * $signed({1'b0, work_i.tl.frame_recip});
       end
       if (state_q.stage2) begin
-        fd2_target_d = clamp_freq(TARGET_W'(pa_shifted) - TARGET_W'(pc_shifted));
+        state_d.fd2_target = clamp_freq(TARGET_W'(pa_shifted) - TARGET_W'(pc_shifted));
       end
     end
 
     // Restart from the nominal period
     if (word && reacquire_i) begin
-      integ_d = '0;
-      kick_d  = '0;
+      state_d.integ = '0;
+      state_d.kick  = '0;
     end
 
     if (restart_i || (word && reacquire_i)) begin
-      fd1_acc_d = '0;
-      fd1_count_d = '0;
-      primed_d = 1'b0;
-      stage1_d = 1'b0;
-      stage2_d = 1'b0;
-      stage3_d = 1'b0;
+      state_d.fd1_acc = '0;
+      state_d.fd1_count = '0;
+      state_d.primed = 1'b0;
+      state_d.stage1 = 1'b0;
+      state_d.stage2 = 1'b0;
+      state_d.stage3 = 1'b0;
     end
   end
-
-  assign state_d = '{
-          integ: integ_d,
-          kick: kick_d,
-          strobe: word,
-          fd1_acc: fd1_acc_d,
-          fd1_count: fd1_count_d,
-          sum: sum_d,
-          snap: snap_d,
-          primed: primed_d,
-          stage1: stage1_d,
-          stage2: stage2_d,
-          stage3: stage3_d,
-          fd2_ds: fd2_ds_d,
-          fd2_de: fd2_de_d,
-          fd2_pa: fd2_pa_d,
-          fd2_pc: fd2_pc_d,
-          fd2_target: fd2_target_d
-      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +225,7 @@ module sw_tl_filter
     end else if (clear_i || (word && reacquire_i)) begin
       for (int slot = 0; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= '0;
     end else if (word) begin
-      copy_q[0] <= integ_d;
+      copy_q[0] <= state_d.integ;
       for (int slot = 1; slot < DEFECT_DETECT_WORDS; slot++) copy_q[slot] <= copy_q[slot-1];
     end
   end
