@@ -126,8 +126,10 @@ transitions (1 is a mark edge).
 Erasure rule
 ------------
 
-A bit leaves the block unflagged only on positive evidence that it is right. A bit
-carries an erasure flag when any of the following holds:
+The erasure rule flags every bit that may be wrong for a reason other than the
+detector's own noise. Isolated noise errors at the detector's error rate leave unflagged
+for the ECC to correct (:doc:`interface`, Erasures and frame errors). A bit carries an
+erasure flag when any of the following holds:
 
 - the timing loop was not in TRACK when the word holding it left the threshold detector;
 - it lies inside a defect interval or its guards;
@@ -140,8 +142,8 @@ carries an erasure flag when any of the following holds:
 
 A frame closed by a missed sync in a tracking word, by a slip or by a loss of frame lock
 carries ``frame_error`` on its last word, and the drive's ECC treats the whole frame as
-erased. The words after a loss (FIFO overflow, soft reset, command switch) carry the
-discontinuity flag instead.
+erased. The first word after a loss (FIFO overflow, soft reset, command switch) carries
+the discontinuity flag instead, and the ECC treats a frame cut by the loss as erased too.
 
 Mode switching
 --------------

@@ -137,9 +137,12 @@ bit 0 of a new word. The sideband ``m_axis_tuser_o`` is laid out as ``axis_user_
 Erasures and frame errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bit leaves with its erase flag clear only when the channel has positive evidence that
-it is right. Besides the bits produced outside ``TRACK`` and the bits inside defects and
-their guards, two checks erase bits:
+Every wrong bit leaves erased or inside a frame that the ECC must treat as erased (see
+below), except the isolated errors of the detector's own noise. Near a row's operating
+point that noise moves an isolated transition by one bit at the detector's error rate
+(1e-4 at the operating point, see :doc:`accuracy`), and such a bit leaves unflagged for
+the ECC to correct. Besides the bits produced outside ``TRACK`` and the bits inside
+defects and their guards, two checks erase bits:
 
 - Framing confirmation. Once framing starts, every bit is erased until a sync is found
   (not inserted, not slipped) exactly at the flywheel position. From that sync's first
@@ -160,6 +163,11 @@ on the frame's last word, the one with ``tlast``. The ECC must treat a frame who
 word carries ``frame_error`` as erased as a whole, from its ``frame_start`` word to its
 ``tlast`` word, whatever the per-bit flags say. A frame closed by a sync inserted during ``HOLD`` does not carry the flag, because
 its bits inside the defect are already erased.
+
+A frame cut by lost words carries no flag of its own, and the ECC must treat it as erased
+like a frame with ``frame_error``. That holds for a frame in which a word after its
+``frame_start`` word carries ``discontinuity``, and for a frame whose ``frame_start`` word
+is not followed by its ``tlast`` word before the next word with ``discontinuity``.
 
 The port follows AXI4-Stream. Once ``tvalid`` is high, ``tvalid``, ``tdata``, ``tuser``
 and ``tlast`` hold until ``tready`` is high. The channel never stalls for the stream. Words
@@ -402,7 +410,10 @@ Access types: RO is read-only (a write answers ``PSLVERR``). RW is read-write. W
 write-one command that reads as zero. W1C bits are cleared by writing one.
 
 ``LOCK_STATE`` reads the timing loop state: 0 ``FREQ_ACQ``, 1 ``PHASE_ACQ``, 2 ``TRACK``,
-3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` is high while the NCO step is clamped.
+3 ``HOLD``, 4 ``HOLD_EXPIRED``. ``NCO_CLAMPED`` follows the interpolator's clamp flag,
+which is set for each word stepped with a clamped period. It reads 0 in clocks without a
+stepped word, even while the period in use is clamped, so software that must not miss a
+clamp uses ``IRQ_STATUS.NCO_CLAMP``.
 ``QUALITY_OK`` is high while the lock-quality check lets bits through. ``FRAME_CONFIRMED``
 is high while the framer is framed and a sync has been found at the flywheel position
 since framing started. Both describe the units at the framer input, so they lead the
@@ -718,8 +729,9 @@ The mapped words:
      - :doc:`units/framer`
    * - 18
      - ``DETECT_CTRL``
-     - ``TARGET`` [0], ``RLL`` [1], ``RLL_ENABLE`` [2], ``DETECTOR`` [3],
-       ``LIMIT_EQ_BYPASS`` [4]
+     - ``TARGET`` [0] with 0 for PR(a,b,a) and 1 for PR(a,b,b,a), ``RLL`` [1] with 0 for
+       d = 1 and 1 for d = 2, ``RLL_ENABLE`` [2], ``DETECTOR`` [3] with 0 for the
+       threshold detector and 1 for the Viterbi detector, ``LIMIT_EQ_BYPASS`` [4]
      - :doc:`units/detect`
    * - 19
      - ``PR_LEVELS``
@@ -823,6 +835,90 @@ The mapped words:
      - ``DROPOUT_HYST`` [9:0], ``BRIGHT_HYST`` [25:16], both clamped
      - :doc:`units/defect`
 
+Recommended entries
+~~~~~~~~~~~~~~~~~~~
+
+The measured results in the README were taken with the entries below. ``DECIM``,
+``NCO_PERIOD`` and ``FRAME_LEN`` follow :doc:`datapath` (Supported formats and rates),
+and the timing loop, baseline shifts, acquisition run pair, equalizer, defect detector
+and lock-quality check take the recommended values of their unit pages. FIR taps 3 to 14
+are 0. ``DETECT_CTRL`` selects the threshold detector with ``RLL_ENABLE`` set and the
+limit equalizer bypassed. The figures with the Viterbi detector selected set ``DETECTOR`` as
+well (0x1F and 0x1C), and the scenarios that program other values are listed in
+:doc:`test_plan` (Mode tables of the tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 10 8 8 7 11 11 10 8 7
+
+   * - Rows
+     - ``GAIN``, ``OFFSET``
+     - ``FIR_COEF0`` to ``FIR_COEF2``
+     - ``DETECT_CTRL``
+     - ``LEVEL_A``, ``LEVEL_B``
+     - ``THRESHOLD``
+     - ``SYNC_PATTERN``
+     - ``SYNC_MASK``
+     - ``SYNC_LEN``, ``TOLERANCE``, ``WINDOW``, ``MISS_LIMIT``
+     - ``LIMIT_LEVEL``, ``BOOST``
+     - ``BASELINE_ACQ_SHIFT``, ``BASELINE_ACQ_WORDS``
+   * - CD1
+     - 64, 0
+     - 64, 128, 64
+     - 0x17
+     - 60, 150
+     - 32
+     - 0x0040_0801
+     - 0x00FF_FFFF
+     - 24, 0, 4, 3
+     - 200, 0
+     - 4, 64
+   * - CD8, CD24
+     - 64, 0
+     - 0, 256, 0
+     - 0x17
+     - 60, 150
+     - 32
+     - 0x0040_0801
+     - 0x00FF_FFFF
+     - 24, 0, 4, 3
+     - 200, 0
+     - 4, 64
+   * - DVD1, DVD4, DVD8
+     - 64, 0
+     - 0, 256, 0
+     - 0x17
+     - 60, 150
+     - 32
+     - 0x8880_0211
+     - 0xFFFF_FFFF
+     - 32, 0, 4, 3
+     - 200, 0
+     - 4, 64
+   * - BD1, BD2, BD4, ARC
+     - 64, 0
+     - 0, 256, 0
+     - 0x14
+     - 100, 200
+     - 32
+     - 0x9120_1009
+     - 0xFFFF_FFFF
+     - 32, 1, 4, 3
+     - 200, 0
+     - 4, 64
+
+The defect levels and the limits of the timing loop and the lock-quality check are
+absolute sample values, so they hold only near the signal amplitude they were set for.
+Software must keep the signal inside that range with ``GAIN``. At ``GAIN`` 64 the
+channel model's signal puts long runs at about +/-256 sample units. On the model the
+lock and defect targets were met from ``GAIN`` 60 to 76, which puts long runs at about
++/-240 to +/-304 units, and that is the amplitude range we state. Outside it some streams
+locked late or never, and at half the nominal amplitude every bit was erased. No stream
+sent an unflagged wrong bit at any ``GAIN`` from 32 to 128. These are the ``lock`` and
+``dropout`` streams of CD8, DVD8, BD4 and ARC with seeds 30 and 31, run with
+``dv/model/sweep_field.py --field fe__gain`` (``BRIGHT_LEVEL`` 128 on the dropout
+streams).
+
 Mode switching
 --------------
 
@@ -853,9 +949,10 @@ frame-boundary switch to it.
 Safe settings
 -------------
 
-No setting may let a wrong bit leave without a flag. The registers enforce this in two
-ways. A field that is unsafe on its own is clamped when it is written, and a mode entry
-whose fields are unsafe only together is refused when it is about to become active.
+No setting may let a wrong bit that noise does not explain leave without a flag. The
+registers enforce this in two ways. A field that is unsafe on its own is clamped when it
+is written, and a mode entry whose fields are unsafe only together is refused when it is
+about to become active.
 
 Clamps
 ~~~~~~
@@ -1100,6 +1197,12 @@ the response outside it. "Check" means that the lock-quality check (see
      - Legal CD and DVD data lies one transition from their syncs, so a tolerance of 1
        starts framing on data (:doc:`units/framer`).
      - check (framing confirmation)
+   * - ``TOLERANCE`` on d = 1 formats
+     - 0 or 1
+     - Legal BD and archive data lies two transitions from their sync, so a tolerance of
+       2 can start framing on data and delay the confirmed framing by several frames
+       (:doc:`units/framer`).
+     - check (framing confirmation)
    * - ``ASYM_CTRL.BASELINE_SHIFT``
      - 0, or 8 and above
      - A faster digital-sum term follows the running digital sum of the data and moves the
@@ -1128,8 +1231,7 @@ Requests that meet
      - The bit stays set
    * - Counter event in the clock of a ``CNT_CTRL.CLEAR`` write
      - The counter holds the events of that clock
-   * - Write to ``MODE_CTRL`` while ``ARMED`` is 1 (a new ``NEXT_MODE``, a second
-       ``ARM_FRAME`` or a ``SWITCH_NOW``)
+   * - Any write to ``MODE_CTRL`` while ``ARMED`` is 1
      - ``PSLVERR``, no effect
    * - Write to any word of the entry that ``NEXT_MODE`` selects while ``ARMED`` is 1
      - ``PSLVERR``, no effect. Reads are allowed, and so are writes to the other entries.

@@ -118,7 +118,8 @@ the ``lock`` stream usually turns up on the ``lock_slow`` stream at the same bit
    ``phase``                              0.0         bit position of the first sample
    ``snr_db``                             None        long-run level over noise RMS at the ADC (None for
                                                       no noise)
-   ``asymmetry``                          0.0         mark-length change in bits, half on each edge
+   ``asymmetry``                          0.0         mark-length change in bits, half on each edge,
+                                                      rounded to 1/16 bit per edge
    ``amplitude``, ``dc``                  0.5, 0.0    long-run level and offset as fractions of the ADC
                                                       half scale
    ``defects``                            ()          ``(kind, start_bit, length_bits)`` with kind

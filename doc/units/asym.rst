@@ -340,11 +340,20 @@ of three archive streams, which c = 0 gives as well.
 The crossing shift was measured on the bit-true model with ``dv/model/sweep_field.py
 --field asym__cross_shift`` on the top-level asymmetry streams of ``gen_case.py``
 (scenarios ``asym_<stream>_shift8``, so s = 8). Each stream has 20,000 bits at 30 dB with
-a 0.4 % frequency offset. Marks are 10 % longer or 10 % shorter than the spaces, or a DC
+a 0.4 % frequency offset. Every mark is 0.125 bit longer or shorter than written, or a DC
 step of 40 sample units is added at the middle bit. The limit equalizer is on (clip level
 64, boost 64) or bypassed, on BD2, BD4, the archive row and DVD8, which gives 16 mark
 streams and 8 DC-step streams per seed. We ran five seeds per stream at c = 0 and 4 to 9,
 the DVD8 streams with their sync tolerance of 0.
+
+We give mark asymmetry in bits, as the change in the length of every mark, split equally
+between its two edges. The streams ask the channel generator for 0.1 bit, which it rounds
+to one point of its 1/16-bit grid at each edge, so every mark changes by 0.125 bit in
+all. The lock and silent-failure figures of the project are measured on symmetric marks
+and on marks 0.125 bit long or short, and they are stated for that range only. No
+closed-loop run has used more. The open-loop error rates up to 0.375 bit are on
+:doc:`../accuracy` (Asymmetry sweeps).
+
 A stream meets the targets when it locks within 4,000 bits, sends no unflagged bit in
 error, carries no more DC than the transmitted bits (0.01 at most in the fraction of ones
 of the NRZ level), and keeps its baseline within 4 sample units of its level from 2,000

@@ -102,6 +102,13 @@ one transition from the sync (runs of 8, 3 and 11 bits give
 a frame without any flag. The recommended DVD ``tolerance`` is 0 for the same reason:
 legal DVD data can split the 14T run of the sync into 9T and 5T (runs of 4, 5, 9, 5, 4
 and 4 bits give ``10001000010000000010000100010001``), one transition from the sync.
+The recommended BD and archive ``tolerance`` is 1. Joint rule 1 allows up to 3 with the
+32 care bits of their sync, but legal d = 1 data can lie two transitions from a sync of
+two 9T runs, so with 2 the framer can start framing on data. Such a framing is never
+confirmed, and the real syncs are ignored until the miss limit drops it. On the lock
+streams of BD4 and ARC (seeds 30 to 35, 20,000 bits, on the model) a tolerance of 2
+framed one BD4 stream on data (seed 30), and its first unflagged bit came at 11,810
+instead of 4,082.
 
 When the run detector is on, the mode table must keep ``acq_run_offset + acq_run_b +
 acq_run_tol`` at most ``L - 1``, so that every run match is seen within the sync's own

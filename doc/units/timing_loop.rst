@@ -752,15 +752,20 @@ high between the two (see :doc:`defect`), so the loop sees one hold and ``hold_b
 counts both defects and the gap. For example, two 500-bit dropouts 40 bits apart on DVD8
 hold the loop for bits 9,996 to 11,099 of its decision words, which is 1,104 bits. With a limit of
 600 the hold expires on word 10,592, the loop leaves HOLD_EXPIRED on word 11,100 and
-reaches TRACK one lock window later, on word 11,356, and valid bits resume 322 bits after
-the second dropout instead of about 70. The expiry is intended. Restarting the count on a
+reaches TRACK one lock window later, on word 11,356. Valid bits then resume 3,770 bits
+after the second dropout (``make test-top_defect_back_expire_DVD8``, seed 71), and 2,453
+to 3,770 bits over seeds 60 to 79 of the same stream on the model (``gen_case.py`` and
+``measure.py``). The return from HOLD_EXPIRED is an acquisition word, so the framer loses
+frame lock (:doc:`framer`, Through a defect) and the bits stay erased until a new framing
+is confirmed by a sync found at the flywheel position.
+The expiry is intended. Restarting the count on a
 new defect would let a train of defects hold the loop without bound, and a coasting loop
 does not follow the rate modulation of the lock target. At 0.5 % with a period of 50,000
 bits the rate changes by up to 6.3e-7 per bit, so after H held bits the phase is off by
 up to about 3.1e-7 H^2 bits, which is 0.11 bit at 600 and 0.38 bit at 1,104. A drive that
 must coast through such pairs on a steady disc can raise the limit. With 1,200 the same
-pair returns from HOLD straight to TRACK and valid bits resume 74 bits after the second
-dropout.
+pair returns from HOLD straight to TRACK and valid bits resume 97 bits after the second
+dropout (``make test-top_defect_back_DVD8``, seed 71).
 
 ==========================================  =======  ========  =======  ======
 Field                                       CD rows  DVD rows  BD rows  ARC

@@ -424,6 +424,14 @@
 #define SW_PRML_ASYM_CROSS_SHIFT_MAX                     8u
 #define SW_PRML_ACQ_TIMEOUT_MIN                          4096u
 
+/* DETECT_CTRL values */
+#define SW_PRML_TARGET_ABA                               0u
+#define SW_PRML_TARGET_ABBA                              1u
+#define SW_PRML_RLL_D1                                   0u
+#define SW_PRML_RLL_D2                                   1u
+#define SW_PRML_DETECTOR_THRESHOLD                       0u
+#define SW_PRML_DETECTOR_VITERBI                         1u
+
 /* DECIM codes */
 #define SW_PRML_DECIM_1                                  0u
 #define SW_PRML_DECIM_2                                  1u

@@ -135,7 +135,10 @@ register read back at the end of a stream, matched the bit-true model before `me
 or `check_case.py` judged it. Lock time is the bit from which the timing loop stays in
 TRACK and its decisions stay aligned with the transmitted bits. The first unflagged bit
 comes later, because framing confirmation erases up to two frames after lock and the
-lock-quality check erases its settling windows.
+lock-quality check erases its settling windows. On streams with long or short marks every
+mark is 0.125 bit longer or shorter, 1/16 bit at each edge, and the lock and
+silent-failure figures are stated for asymmetry up to that amount (asymmetry page,
+Choosing the shifts).
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -182,7 +185,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | failing tests | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
 | Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
-| Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
+| Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. Six streams break the sweep's silent rules only because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count bits of `frame_error` packets as unflagged; traced window by window, none sends a wrong bit unflagged. These streams were not rerun after the violation split, the verdict queue and the new dropout levels. |
 | Misframed frames on the reduced sweep (CD24, zero offset, 10.96 dB, seed 100, `make targets-sweep SWEEP_GRID=reduced`) | weakness, not traced | The stream never locks and sends no unflagged wrong bit, but the sweep's rules count 2 misframed frames as a silent failure. It was found at the end of the work and is not yet a top-level test; whether the frames left with their bits erased or as a `frame_error` packet was not checked. |
