@@ -407,8 +407,9 @@ write-one command that reads as zero. W1C bits are cleared by writing one.
 is high while the framer is framed and a sync has been found at the flywheel position
 since framing started. Both describe the units at the framer input, so they lead the
 output stream by the framer's delay.
-``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``MODE_STATUS.IN_FLIGHT`` follow the datapath with one
-clock of delay.
+``STATUS``, ``NCO_PERIOD`` and ``FREQ`` follow the datapath with one clock of delay.
+``MODE_STATUS.IN_FLIGHT`` rises two clocks after the framer requests a frame-boundary
+switch and falls together with ``ARMED`` (see `Mode switching`_).
 
 Counters
 ~~~~~~~~
@@ -832,9 +833,12 @@ The datapath runs from working copies of one mode entry, the active one
 
 A frame-boundary switch is started by writing 1 to ``ARM_FRAME``. ``MODE_STATUS.ARMED``
 goes high. The framer waits until it is framed, picks the start of a coming frame and
-passes the request down the datapath (``IN_FLIGHT`` is high from then on). When the tagged
+passes the request down the datapath. ``IN_FLIGHT`` is high from shortly after that
+request until ``ARMED`` falls, and it is never high while ``ARMED`` is low. When the tagged
 word leaves the framer, ``ACTIVE_MODE`` takes the value of ``NEXT_MODE``, ``ARMED`` falls
-and ``IRQ_STATUS.SWITCH_DONE`` is set. The stream loses and repeats no bit across the
+and ``IRQ_STATUS.SWITCH_DONE`` is set. For example, in a switch from entry 0 to entry 1,
+``MODE_STATUS`` reads 0x100 while the framer waits, 0x300 while the tagged word travels
+and 0x001 once the switch is done. The stream loses and repeats no bit across the
 boundary. Because the decimation cannot change under a running stream, the pending entry
 must have the same ``DECIM`` as the active one.
 
@@ -1203,7 +1207,8 @@ processed. All registers, mode entries and counters read their reset values, the
 FIFO is empty, and every working copy loads from entry 0 in that first clock.
 
 ``CTRL.DP_RESET`` is a soft reset of the datapath alone. While it is 1, the ADC input is
-ignored and no new word enters the output FIFO. Words already queued still leave on the
+ignored, by the quality monitor's capture of tap 0 as well, and no new word enters the
+output FIFO. Words already queued still leave on the
 stream under normal AXI handshaking. Registers, mode entries, status, counters,
 ``IRQ_STATUS`` and ``irq_o`` are untouched, and APB access continues. Setting it cancels a
 switch as above. In the clock after the write that clears it, every working copy loads

@@ -77,6 +77,13 @@ otherwise                                                       unchanged
 
 A ``switch_done`` pulse while ``ARMED`` is 0 is ignored.
 
+``IN_FLIGHT`` is a second flop, ``in_flight_q``. It clears at every edge where ``ARMED``
+is 0 before the edge or falls at it, and otherwise sets at an edge where the registered
+``switch_in_flight`` is high, so it rises two clocks after the request. The framer drops its request as soon as the
+interpolator takes it, so the flop is what keeps ``IN_FLIGHT`` high until the tagged word
+has left the framer. The top level feeds ``status_i.switch_in_flight`` from the framer's
+request valid.
+
 Safe flags
 ~~~~~~~~~~
 
@@ -112,7 +119,7 @@ and ``quality_restart``) to its old value, or to zero in the clock of a
 the clock, so a set always wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero and
 ``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
 ``|(IRQ_STATUS & IRQ_ENABLE)``. ``status_i`` is registered once before it is read, so
-``STATUS``, ``NCO_PERIOD``, ``FREQ`` and ``IN_FLIGHT`` lag the datapath by one clock.
+``STATUS``, ``NCO_PERIOD`` and ``FREQ`` lag the datapath by one clock.
 
 Working copies
 --------------
@@ -218,6 +225,15 @@ generated at test time from a fixed seed.
        switch answering ``PSLVERR`` with ``CFG_REFUSED`` and ``irq_o``, a refused end of
        soft reset, and a clamped write, an accepted arm and a refused arm as the first
        accesses after ``rst_ni``. All five pass.
+   * - ``make test-top_reg_in_flight``
+     - ``MODE_STATUS`` read every 64 clocks across a frame-boundary switch on DVD8 (seed
+       15, 12,000 bits). The expected values come from the model's request and
+       ``switch_done`` clocks, and no read lies within 8 clocks of an edge. ``IN_FLIGHT``
+       must stay high from the request until ``ARMED`` falls. Passes.
+   * - ``make test-top_qmon_tap0_soft_reset``
+     - A tap-0 capture armed before a 64-clock soft reset on BD4 and stopped after it
+       (seed 14, 6,000 bits). ``COUNT`` and every captured word are checked against the
+       model, which takes no ADC word while ``DP_RESET`` is 1. Passes.
    * - ``make test-out_fifo_directed``
      - Overflow with ``tready`` held low, the discontinuity flag after a drop and after
        ``dp_reset_i``, ``dp_reset_i`` under backpressure with a beat presented, ``rst_ni``

@@ -57,6 +57,8 @@ typedef struct {
   int timed_clock; /* -1 for a setup line */
   uint32_t addr;
   uint32_t value;
+  int read;      /* a timed read checks value under mask */
+  uint32_t mask;
 } config_line_t;
 
 static config_line_t lines[MAX_LINES];
@@ -117,7 +119,7 @@ int sw_tb_config_open(const char *path) {
     char *tokens[8];
     int count = 0;
     char *hash = strchr(text, '#');
-    config_line_t line = {-1, 0, 0};
+    config_line_t line = {-1, 0, 0, 0, 0};
     int ok = 0;
 
     number++;
@@ -144,6 +146,17 @@ int sw_tb_config_open(const char *path) {
         line.timed_clock = (int)clock;
         last_clock = (int)clock;
         ok = parse_reg(tokens + 3, count - 3, &line);
+      }
+    } else if (strcmp(tokens[0], "TIMED") == 0 && count == 6 && strcmp(tokens[2], "READ") == 0) {
+      /* TIMED <clock> READ <NAME> <value> <mask> */
+      long clock;
+      if (parse_dec(tokens[1], &clock) && clock >= 0 && clock >= last_clock &&
+          lookup_reg(tokens[3], &line.addr) && parse_hex(tokens[4], &line.value) &&
+          parse_hex(tokens[5], &line.mask)) {
+        line.timed_clock = (int)clock;
+        line.read = 1;
+        last_clock = (int)clock;
+        ok = 1;
       }
     }
 
@@ -176,7 +189,11 @@ void sw_tb_config_timed(int clock) {
       continue;
     }
     if (line->timed_clock > clock) break;
-    sw_apb_timed_write(line->timed_clock, (int)line->addr, (int)line->value);
+    if (line->read) {
+      sw_apb_access(0, (int)line->addr, (int)line->value, 0xF, 0, (int)line->mask, 0);
+    } else {
+      sw_apb_timed_write(line->timed_clock, (int)line->addr, (int)line->value);
+    }
     next_timed++;
   }
 }

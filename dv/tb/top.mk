@@ -33,6 +33,14 @@ endef
 $(foreach test,reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c, \
   $(eval $(call top_register_test,$(test))))
 
+# MODE_STATUS read every 64 clocks across a frame-boundary switch, IN_FLIGHT held to the end
+UNIT_TESTS += top_reg_in_flight
+.PHONY: test-top_reg_in_flight
+test-top_reg_in_flight: top-tb
+	$(TOP_GEN) --scenario switch_frame --row DVD8 --seed 15 --bits 12000 --out $(TOP_CASES)/top_reg_in_flight
+	PYTHONPATH=dv/model $(PYTHON) dv/model/switch_reads.py $(TOP_CASES)/top_reg_in_flight
+	$(TOP_RUN) top_reg_in_flight +case=$(TOP_CASES)/top_reg_in_flight +reads +seed=15
+
 # Every stream test ends with a read-back of the monitor, the counters and IRQ_STATUS
 # against the model (+reads), whatever detector or monitor setting the case uses.
 
@@ -357,6 +365,10 @@ $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_window_busy,BD4,clean,43,1200
   --qm-ctrl 0x0006 --tap 2 --trigger 3 --pre 100 --arm 0.3,))
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_stop,DVD8,clean,44,12000, \
   --tap 1 --trigger 1 --pre 900 --arm 0.2 --stop 0.5,))
+
+# A tap-0 capture running across a soft reset, which must take no ADC word while it lasts
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_tap0_soft_reset,BD4,soft_reset,14,6000, \
+  --tap 0 --trigger 0 --pre 0 --arm 0.3 --stop 0.5,))
 
 # Capture of each tap with each trigger. A soft trigger late in the stream stands behind
 # every event trigger, so a capture whose event never comes still completes.

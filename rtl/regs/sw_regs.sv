@@ -255,6 +255,7 @@ module sw_regs
   mode_t active_q;
   mode_t next_mode_q;
   logic armed_q;
+  logic in_flight_q;
   logic dp_reset_q;
   logic dp_reset_prev_q;
   logic first_clock_q;
@@ -383,7 +384,7 @@ module sw_regs
       ADDR_MODE_STATUS[7:0]: begin
         global_rdata[MODE_W-1:0] = active_q;
         global_rdata[8] = armed_q;
-        global_rdata[9] = status_q.switch_in_flight;
+        global_rdata[9] = in_flight_q;
       end
       ADDR_STATUS[7:0]: begin
         global_rdata[2:0] = status_q.lock_state;
@@ -596,6 +597,7 @@ module sw_regs
       active_q <= '0;
       next_mode_q <= '0;
       armed_q <= 1'b0;
+      in_flight_q <= 1'b0;
       apply_next_q <= 1'b0;
       fe_passed_q <= 1'b0;
       dp_reset_q <= 1'b0;
@@ -612,6 +614,14 @@ module sw_regs
         armed_q <= 1'b0;
       end else if (arm_accepted) begin
         armed_q <= 1'b1;
+      end
+
+      // The framer holds its request only until the interpolator takes it, so the flag is
+      // kept here until ARMED falls.
+      if (!armed_q || switch_aborted || switch_completed) begin
+        in_flight_q <= 1'b0;
+      end else if (status_q.switch_in_flight) begin
+        in_flight_q <= 1'b1;
       end
 
       if (switch_completed || apply_next_q) begin
@@ -903,6 +913,7 @@ module sw_regs
 
   `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
+  `SW_ASSERT(InFlightOnlyArmed_A, in_flight_q |-> armed_q)
   `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 

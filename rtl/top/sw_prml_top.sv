@@ -50,6 +50,7 @@ module sw_prml_top
   logic soft_rst;
 
   adc_word_t adc_word;
+  adc_word_t monitor_adc;
   sample_word_t sample_word;
   logic [LANE_W:0] adc_clip;
   logic fe_switch;
@@ -407,13 +408,19 @@ module sw_prml_top
       .overflow_o     (fifo_overflow)
   );
 
-  // Quality monitor and capture buffer, outside the soft reset like the registers
+  // Quality monitor and capture buffer, outside the soft reset like the registers. Its tap 0
+  // is taken before the front end, so the soft reset must hide the ADC words here.
+  always_comb begin
+    monitor_adc = adc_word;
+    monitor_adc.valid = adc_word.valid && !soft_rst;
+  end
+
   sw_qmon u_qmon (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .reg_req_i     (qmon_req),
       .reg_rsp_o     (qmon_rsp),
-      .adc_i         (adc_word),
+      .adc_i         (monitor_adc),
       .fe_i          (sample_word),
       .interp_i      (bit_word),
       .eq_i          (eq_word),

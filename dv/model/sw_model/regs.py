@@ -49,6 +49,7 @@ class Config:
     tables: list = field(default_factory=lambda: [[0] * F.MODE_WORDS for _ in range(4)])
     regs: list = field(default_factory=list)
     timed: list = field(default_factory=list)
+    reads: list = field(default_factory=list)  # (clock, name, value, mask), checked by the testbench
     setup: list = field(default_factory=list)  # MODE and REG lines in file order
 
     @classmethod
@@ -67,6 +68,9 @@ class Config:
                 config.setup.append(("REG", parts[1], int(parts[2], 16)))
             elif parts[0] == "TIMED" and len(parts) == 5 and parts[2] == "REG":
                 config.timed.append((int(parts[1]), parts[3], int(parts[4], 16)))
+            elif parts[0] == "TIMED" and len(parts) == 6 and parts[2] == "READ":
+                config.reads.append((int(parts[1]), parts[3], int(parts[4], 16),
+                                     int(parts[5], 16)))
             else:
                 raise ValueError(f"config line {number} not understood: {line.strip()}")
         return config
@@ -78,7 +82,10 @@ class Config:
                 if F.word_mask(offset):
                     out.append(f"MODE {mode} {offset} {value:x}")
         out += [f"REG {name} {value:x}" for name, value in self.regs]
-        out += [f"TIMED {clock} REG {name} {value:x}" for clock, name, value in self.timed]
+        timed = [(clock, f"TIMED {clock} REG {name} {value:x}") for clock, name, value in self.timed]
+        timed += [(clock, f"TIMED {clock} READ {name} {value:x} {mask:x}")
+                  for clock, name, value, mask in self.reads]
+        out += [line for _, line in sorted(timed, key=lambda item: item[0])]
         return out
 
 
@@ -300,6 +307,7 @@ class RegisterFile:
         self.next_mode = 0
         self.active_mode = 0
         self.armed = False
+        self.in_flight = False
         self.irq_status = 0
         self.irq_enable = 0
         self.irq = False
@@ -341,7 +349,7 @@ class RegisterFile:
         if name == "MODE_CTRL":
             return self.next_mode
         if name == "MODE_STATUS":
-            return self.active_mode | self.armed << 8 | self.status["switch_in_flight"] << 9
+            return self.active_mode | self.armed << 8 | self.in_flight << 9
         if name == "STATUS":
             s = self.status
             return (s["lock_state"] & 7 | s["frame_locked"] << 4 | s["nco_clamped"] << 5
@@ -479,6 +487,7 @@ class RegisterFile:
 
         # Switch state, in the order of the specification. A soft reset completes an armed
         # switch once the front end has passed bit B, and cancels it before that.
+        was_armed = self.armed
         if write_dp_reset and self.armed and self.front_end_passed:
             self.armed = False
             self.active_mode = self.next_mode
@@ -492,6 +501,12 @@ class RegisterFile:
             set_bits |= 1 << IRQ_BITS["switch_done"]
         elif arm:
             self.armed = True
+
+        # IN_FLIGHT holds from the framer's request until ARMED falls
+        if not (was_armed and self.armed):
+            self.in_flight = False
+        elif self.status["switch_in_flight"]:
+            self.in_flight = True
 
         # Command switch: the load pulse is in the next clock, ACTIVE_MODE follows at its end
         if self.active_pending is not None:

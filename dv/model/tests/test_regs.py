@@ -198,3 +198,23 @@ def test_top_stays_in_reset_when_release_is_refused():
     valid = np.ones(400, dtype=bool)
     codes = np.tile(np.array([[200, 200, 60, 60]], dtype=np.uint8), (400, 1))
     assert model.run(valid, codes, tail=256) == []
+
+
+def test_in_flight_holds_until_armed_falls():
+    """The framer's request lasts one clock, IN_FLIGHT stays high until the switch is done."""
+    rf = regs.RegisterFile()
+    write(rf, "MODE_CTRL", 0x0000_0101)
+    rf.step(status={"switch_in_flight": 1})
+    rf.step(status={"switch_in_flight": 0})
+    for _ in range(4):
+        rf.step()
+    assert read(rf, "MODE_STATUS")[0] == 0x300
+    rf.step(events={"switch_done": 1})
+    assert read(rf, "MODE_STATUS")[0] == 0x001
+
+
+def test_in_flight_never_without_armed():
+    rf = regs.RegisterFile()
+    rf.step(status={"switch_in_flight": 1})
+    rf.step()
+    assert read(rf, "MODE_STATUS")[0] == 0
