@@ -666,16 +666,16 @@ are not recommended settings for any format.
      - ``BASELINE_SHIFT`` 0 (digital-sum term off), ``CROSS_SHIFT`` 6
    * - 34
      - ``EQ_CTRL``
-     - 0x0000_0007
-     - ``MU_SHIFT`` 7
+     - 0x0000_0008
+     - ``MU_SHIFT`` 8
    * - 49
      - ``DEF_LEVEL``
      - 0x0032_0080
      - ``DROPOUT_LEVEL`` 128, ``BRIGHT_LEVEL`` 50
    * - 50
      - ``DEF_GUARD``
-     - 0x0000_0038
-     - ``PRE_GUARD`` 56, ``POST_GUARD`` 0
+     - 0x0000_4038
+     - ``PRE_GUARD`` 56, ``POST_GUARD`` 64
    * - 52
      - ``LQC_CTRL``
      - 0x0000_0103
@@ -728,7 +728,8 @@ The mapped words:
      - :doc:`units/detect`
    * - 20
      - ``TL_GAIN``
-     - ``KP_ACQ`` [4:0], ``KI_ACQ`` [12:8], ``KP_TRACK`` [20:16], ``KI_TRACK`` [28:24]
+     - ``KP_ACQ`` [4:0], ``KI_ACQ`` [12:8], ``KP_TRACK`` [20:16] (clamped),
+       ``KI_TRACK`` [28:24]
      - :doc:`units/timing_loop`
    * - 21
      - ``TL_FD1``
@@ -750,7 +751,8 @@ The mapped words:
      - :doc:`units/timing_loop`
    * - 25
      - ``TL_LOSS``
-     - ``LOSS_VIOL_LIMIT`` [7:0], ``LOSS_WINDOW`` [15:8], ``LOSS_PHASE_LEVEL`` [23:16]
+     - ``LOSS_VIOL_LIMIT`` [7:0], ``LOSS_WINDOW`` [15:8], ``LOSS_PHASE_LEVEL`` [23:16], all
+       clamped
      - :doc:`units/timing_loop`
    * - 26
      - ``TL_ACQ``
@@ -804,7 +806,7 @@ The mapped words:
      - :doc:`units/defect`
    * - 50
      - ``DEF_GUARD``
-     - ``PRE_GUARD`` [7:0] (clamped), ``POST_GUARD`` [19:8]
+     - ``PRE_GUARD`` [7:0] and ``POST_GUARD`` [19:8], both clamped
      - :doc:`units/defect`
    * - 51
      - ``ASYM_ACQ``
@@ -868,7 +870,7 @@ A write to a mode word is merged first: the bytes selected by ``pstrb_i`` take t
 data, the others keep the stored value, and bits outside the word's fields are dropped.
 Each clamped field of the merged word is then limited to its range, and the limited value
 is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores and reads
-0x0000_0A07. A write whose strobes leave a field's bytes out keeps that field as stored.
+0x0000_0A08. A write whose strobes leave a field's bytes out keeps that field as stored.
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +881,7 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - Highest
      - Note
    * - ``EQ_CTRL.MU_SHIFT``
-     - 7
+     - 8
      - 31
      - ``EQ_MU_SHIFT_MIN``
    * - ``DEF_ENV.DECAY_SHIFT``
@@ -899,6 +901,26 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 56
      - 255
      - ``DEF_PRE_GUARD_MIN``. The defect detector uses at most 60.
+   * - ``DEF_GUARD.POST_GUARD``
+     - 64
+     - 4095
+     - ``DEF_POST_GUARD_MIN``
+   * - ``TL_GAIN.KP_TRACK``
+     - 0
+     - 14
+     - ``TL_KP_TRACK_MAX``
+   * - ``TL_LOSS.LOSS_VIOL_LIMIT``
+     - 0
+     - 16
+     - ``TL_LOSS_VIOL_LIMIT_MAX``
+   * - ``TL_LOSS.LOSS_WINDOW``
+     - 0
+     - 64
+     - ``TL_LOSS_WINDOW_MAX``
+   * - ``TL_LOSS.LOSS_PHASE_LEVEL``
+     - 0
+     - 40
+     - ``TL_LOSS_PHASE_LEVEL_MAX``
    * - ``DEF_HYST.DROPOUT_HYST``
      - 96
      - 1023
@@ -1018,10 +1040,13 @@ the response outside it. "Check" means that the lock-quality check (see
      - Reason
      - Response
    * - ``EQ_CTRL.MU_SHIFT``
-     - 7 and above
+     - 8 and above
      - A larger step drives the taps to their limits within a few frames. The Viterbi
        detector then decides almost every bit wrong while the timing loop stays in
-       ``TRACK`` on the threshold decisions (:doc:`units/adeq`).
+       ``TRACK`` on the threshold decisions (:doc:`units/adeq`). At 7 the taps still
+       follow the noise on a channel of ideal PR(a,b,a) pulses with levels 64 and 128
+       (BD4 from 2 %, 1 code RMS of noise), and some frames leave with unflagged wrong
+       bits.
      - clamped
    * - ``DEF_ENV.DECAY_SHIFT``
      - 0 to 2
@@ -1046,7 +1071,29 @@ the response outside it. "Check" means that the lock-quality check (see
        just ahead of it can be decided wrong as well. A shorter pre-guard leaves them
        unflagged.
      - clamped
-   * - ``DEF_HYST.DROPOUT_HYST``
+   * - ``DEF_GUARD.POST_GUARD``
+     - 64 and above
+     - Bits shortly after a defect can still be decided wrong. With no post-guard a
+       bright defect of 150 to 300 bits can leave one or two wrong bits
+       85 to 100 bits after its end on a channel of ideal PR pulses at 0.5 code RMS of
+       noise. The post-guard counts from the end the detector sees, which lies after
+       the real end, so 64 covers them.
+     - clamped
+   * - ``TL_GAIN.KP_TRACK``
+     - 14 and below
+     - A larger proportional gain in ``TRACK`` makes the loop follow noise. From 16 the
+       model's CD1 streams at 0.5 code RMS of noise leave wrong bits in ``TRACK`` without
+       a flag (``make test-top_tl_unsafe_CD1`` writes 17). The clamp keeps one step below
+       the largest value that showed no such bit.
+     - clamped
+   * - ``TL_LOSS.LOSS_VIOL_LIMIT``, ``LOSS_WINDOW``, ``LOSS_PHASE_LEVEL``
+     - 16, 64 and 40 and below
+     - The loss test is the only way out of ``TRACK`` for a loop that slips. A slip level
+       above the phase detector's peak (about 44 LSBs on the archive row, 70 on CD)
+       never sees a big error, and a longer window or a higher violation limit keeps a
+       slipping loop in ``TRACK`` for hundreds of bits. The limits are the largest
+       recommended values (:doc:`units/timing_loop`).
+     - clamped   * - ``DEF_HYST.DROPOUT_HYST``
      - 96 and above
      - Inside a dropout the envelope amplitude rises up to about 125 sample units above its
        median at the operating point. A narrower band lets the flag fall inside the

@@ -215,8 +215,8 @@ generated at test time from a fixed seed.
        32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
        no switch rule refused first. The quality counters, ``QUALITY`` and the ``STATUS``
        bits ``QUALITY_OK`` and ``FRAME_CONFIRMED``. Both ``ASYM_CTRL`` shifts at and past
-       each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes. 844 case
-       lines, 916 checks, all pass.
+       each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes. 940 case
+       lines, 1,046 checks, all pass.
    * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
        ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
      - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
@@ -230,6 +230,10 @@ generated at test time from a fixed seed.
        15, 12,000 bits). The expected values come from the model's request and
        ``switch_done`` clocks, and no read lies within 8 clocks of an edge. ``IN_FLIGHT``
        must stay high from the request until ``ARMED`` falls. Passes.
+   * - ``make test-top_tl_unsafe_CD1``
+     - A CD1 stream (seed 1, 12,000 bits) whose entry is written with ``TL_GAIN``
+       0x0711_0105 and ``TL_LOSS`` 0x008A_833D. The registers store 0x070E_0105 and
+       0x0028_4010, and no wrong bit may leave unflagged. Passes.
    * - ``make test-top_qmon_tap0_soft_reset``
      - A tap-0 capture armed before a 64-clock soft reset on BD4 and stopped after it
        (seed 14, 6,000 bits). ``COUNT`` and every captured word are checked against the

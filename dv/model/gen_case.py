@@ -76,6 +76,10 @@ VARIANTS = {
     "asym_clean_limit": ("asym_clean", {**BASELINE_ON, **LIMIT_ON}),
     "asym_clean_bypass": ("asym_clean", BASELINE_ON),
     "clean_frames": ("clean_frames", {"asym__baseline_shift": 0, "asym__cross_shift": 0}),
+    # TL_GAIN 0x0711_0105 and TL_LOSS 0x008A_833D, which the registers store clamped
+    "tl_unsafe": ("clean", {"tl__kp_acq": 5, "tl__ki_acq": 1, "tl__kp_track": 17,
+                            "tl__ki_track": 7, "tl__loss_viol_limit": 61, "tl__loss_window": 131,
+                            "tl__loss_phase_level": 138}),
 }
 # The asymmetry streams again at another baseline shift, named asym_<stream>_shift<s>, and
 # at the asymmetry page's recommended shifts with the crossing term, asym_<stream>_cross

@@ -21,6 +21,8 @@
 #define WORD_LQC_LIMIT 53
 #define WORD_DEF_HYST 54
 #define WORD_TL_ACQ 26
+#define WORD_TL_GAIN 20
+#define WORD_TL_LOSS 25
 
 /* Mapped words of a mode entry and their writable bits */
 static const struct {
@@ -118,6 +120,14 @@ static uint32_t mode_all_ones(int word, uint32_t mask) {
     case WORD_DEF_LEVEL:
       return SW_PRML_MW_DEF_LEVEL_DROPOUT_LEVEL_MASK |
              (SW_PRML_DEF_BRIGHT_LEVEL_MIN << SW_PRML_MW_DEF_LEVEL_BRIGHT_LEVEL_SHIFT);
+    case WORD_TL_GAIN:
+      return SW_PRML_MW_TL_GAIN_KP_ACQ_MASK | SW_PRML_MW_TL_GAIN_KI_ACQ_MASK |
+             SW_PRML_MW_TL_GAIN_KI_TRACK_MASK |
+             (SW_PRML_TL_KP_TRACK_MAX << SW_PRML_MW_TL_GAIN_KP_TRACK_SHIFT);
+    case WORD_TL_LOSS:
+      return SW_PRML_TL_LOSS_VIOL_LIMIT_MAX |
+             (SW_PRML_TL_LOSS_WINDOW_MAX << SW_PRML_MW_TL_LOSS_LOSS_WINDOW_SHIFT) |
+             (SW_PRML_TL_LOSS_PHASE_LEVEL_MAX << SW_PRML_MW_TL_LOSS_LOSS_PHASE_LEVEL_SHIFT);
     case WORD_LQC_CTRL:
       return SW_PRML_MW_LQC_CTRL_VIOL_LIMIT_MASK | SW_PRML_MW_LQC_CTRL_SETTLE_WINDOWS_MASK |
              SW_PRML_LQC_WINDOW_SHIFT_MAX;
@@ -326,9 +336,25 @@ static void slave_errors(void) {
 
   /* Clamped fields read back limited, also after a merge of byte strobes */
   sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A03);
-  expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A07);
-  sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
   expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
+  sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A07);
+  expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A08);
+  sw_apb_write((int)MODE_WORD(1, WORD_EQ_CTRL), 0x0A09);
+  expect(MODE_WORD(1, WORD_EQ_CTRL), 0x0A09);
+  sw_apb_write((int)MODE_WORD(1, WORD_TL_GAIN), 0x07110105);
+  expect(MODE_WORD(1, WORD_TL_GAIN), 0x070E0105);
+  sw_apb_write((int)MODE_WORD(1, WORD_TL_GAIN), 0x0B0E0C05);
+  expect(MODE_WORD(1, WORD_TL_GAIN), 0x0B0E0C05);
+  write_strobe(MODE_WORD(1, WORD_TL_GAIN), 0x000F0000, 0x4);
+  expect(MODE_WORD(1, WORD_TL_GAIN), 0x0B0E0C05);
+  sw_apb_write((int)MODE_WORD(1, WORD_TL_LOSS), 0x008A833D);
+  expect(MODE_WORD(1, WORD_TL_LOSS), 0x00284010);
+  sw_apb_write((int)MODE_WORD(1, WORD_TL_LOSS), 0x00294111);
+  expect(MODE_WORD(1, WORD_TL_LOSS), 0x00284010);
+  sw_apb_write((int)MODE_WORD(1, WORD_TL_LOSS), 0x0028400C);
+  expect(MODE_WORD(1, WORD_TL_LOSS), 0x0028400C);
+  write_strobe(MODE_WORD(1, WORD_TL_LOSS), 0x00000011, 0x1);
+  expect(MODE_WORD(1, WORD_TL_LOSS), 0x00284010);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x00E20078);
   expect(MODE_WORD(2, WORD_DEF_LEVEL), 0x00E10080);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_LEVEL), 0x020000C0);
@@ -353,6 +379,12 @@ static void slave_errors(void) {
   expect(MODE_WORD(2, WORD_DEF_GUARD), 0x0004003C);
   write_strobe(MODE_WORD(2, WORD_DEF_GUARD), 0x00000010, 0x1);
   expect(MODE_WORD(2, WORD_DEF_GUARD), 0x00040038);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_GUARD), 0x00003F3C);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x0000403C);
+  sw_apb_write((int)MODE_WORD(2, WORD_DEF_GUARD), 0x0000413C);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x0000413C);
+  write_strobe(MODE_WORD(2, WORD_DEF_GUARD), 0, 0x2);
+  expect(MODE_WORD(2, WORD_DEF_GUARD), 0x0000403C);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_HYST), 0);
   expect(MODE_WORD(2, WORD_DEF_HYST), SW_PRML_MW_DEF_HYST_RESET);
   sw_apb_write((int)MODE_WORD(2, WORD_DEF_HYST), 0x00800070);

@@ -644,3 +644,7 @@ $(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_vit,ARC,asym_dc_step
 $(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_vit,DVD8,asym_pos_bypass_vit,78,20000,))
 $(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_vit,DVD8,asym_neg_bypass_vit,79,20000,))
 $(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_vit,DVD8,asym_dc_step_bypass_vit,80,20000,))
+
+# Timing-loop gains and loss test written far outside their safe region, which the registers
+# clamp; before the clamp this stream left unflagged wrong bits in TRACK
+$(eval $(call top_measured_test,top_tl_unsafe_CD1,CD1,tl_unsafe,1,12000,))

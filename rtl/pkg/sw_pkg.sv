@@ -85,7 +85,7 @@ package sw_pkg;
   localparam int LQC_PHASE_LIMIT_MAX = 64;
 
   // Safe ranges of single fields, clamped at write
-  localparam int EQ_MU_SHIFT_MIN = 7;
+  localparam int EQ_MU_SHIFT_MIN = 8;
   localparam int DEF_DECAY_SHIFT_MAX = 2;
   localparam int DEF_DROPOUT_LEVEL_MIN = 128;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
@@ -94,10 +94,18 @@ package sw_pkg;
   localparam int ASYM_CROSS_SHIFT_MIN = 6;
   localparam int ASYM_CROSS_SHIFT_MAX = 8;
   localparam int DEF_PRE_GUARD_MIN = 56;
+  localparam int DEF_POST_GUARD_MIN = 64;
   localparam int DEF_DROPOUT_HYST_MIN = 96;
   localparam int DEF_BRIGHT_HYST_MIN = 64;
   // Two syncs of the longest frame (2 x 1932 bits) at a 2 % offset, rounded up
   localparam int ACQ_TIMEOUT_MIN = 4096;
+  // Timing loop in TRACK
+  localparam int TL_KP_TRACK_MAX = 14;
+  localparam int TL_LOSS_VIOL_LIMIT_MAX = 16;
+  localparam int TL_LOSS_WINDOW_MAX = 64;
+  // Below the phase detector's lowest peak (about 44 LSBs on the archive row), so that the
+  // big-error test can fire at all
+  localparam int TL_LOSS_PHASE_LEVEL_MAX = 40;
 
   // Enumerations
   typedef enum logic [1:0] {

@@ -121,6 +121,7 @@ module sw_regs
     words[MW_DEF_LEVEL][9:0] = 10'(DEF_DROPOUT_LEVEL_MIN);
     words[MW_DEF_LEVEL][25:16] = 10'(DEF_BRIGHT_LEVEL_MIN);
     words[MW_DEF_GUARD][7:0] = 8'(DEF_PRE_GUARD_MIN);
+    words[MW_DEF_GUARD][19:8] = 12'(DEF_POST_GUARD_MIN);
     words[MW_DEF_HYST][9:0] = 10'(DEF_DROPOUT_HYST_MIN);
     words[MW_DEF_HYST][25:16] = 10'(DEF_BRIGHT_HYST_MIN);
     words[MW_LQC_CTRL][2:0] = 3'(LQC_WINDOW_SHIFT_MIN);
@@ -181,6 +182,15 @@ module sw_regs
     end
     if (32'(word) == MW_DEF_GUARD) begin
       clamped[7:0] = (value[7:0] < 8'(DEF_PRE_GUARD_MIN)) ? 8'(DEF_PRE_GUARD_MIN) : value[7:0];
+      clamped[19:8] = (value[19:8] < 12'(DEF_POST_GUARD_MIN)) ? 12'(DEF_POST_GUARD_MIN) : value[19:8];
+    end
+    if (32'(word) == MW_TL_GAIN) begin
+      clamped[20:16] = 5'(limit(8'(value[20:16]), 8'd0, 8'(TL_KP_TRACK_MAX)));
+    end
+    if (32'(word) == MW_TL_LOSS) begin
+      clamped[7:0]   = limit(value[7:0], 8'd0, 8'(TL_LOSS_VIOL_LIMIT_MAX));
+      clamped[15:8]  = limit(value[15:8], 8'd0, 8'(TL_LOSS_WINDOW_MAX));
+      clamped[23:16] = limit(value[23:16], 8'd0, 8'(TL_LOSS_PHASE_LEVEL_MAX));
     end
     if (32'(word) == MW_DEF_HYST) begin
       clamped[9:0]   = at_least(value[9:0], 10'(DEF_DROPOUT_HYST_MIN));
@@ -891,6 +901,11 @@ module sw_regs
         && words[MW_DEF_ENV][12:8] <= 5'(DEF_DECAY_SHIFT_MAX)
         && words[MW_DEF_LEVEL][9:0] >= 10'(DEF_DROPOUT_LEVEL_MIN)
         && words[MW_DEF_GUARD][7:0] >= 8'(DEF_PRE_GUARD_MIN)
+        && words[MW_DEF_GUARD][19:8] >= 12'(DEF_POST_GUARD_MIN)
+        && words[MW_TL_GAIN][20:16] <= 5'(TL_KP_TRACK_MAX)
+        && words[MW_TL_LOSS][7:0] <= 8'(TL_LOSS_VIOL_LIMIT_MAX)
+        && words[MW_TL_LOSS][15:8] <= 8'(TL_LOSS_WINDOW_MAX)
+        && words[MW_TL_LOSS][23:16] <= 8'(TL_LOSS_PHASE_LEVEL_MAX)
         && words[MW_DEF_HYST][9:0] >= 10'(DEF_DROPOUT_HYST_MIN)
         && words[MW_DEF_HYST][25:16] >= 10'(DEF_BRIGHT_HYST_MIN)
         && words[MW_LQC_CTRL][2:0] >= 3'(LQC_WINDOW_SHIFT_MIN)

@@ -393,21 +393,22 @@
 #define SW_PRML_MW_SYNC_MASK_RESET                       0xFFFFFFFFu
 #define SW_PRML_MW_FRAMER_CTRL_RESET                     0x00000020u
 #define SW_PRML_MW_ASYM_CTRL_RESET                       0x00000600u
-#define SW_PRML_MW_EQ_CTRL_RESET                         0x00000007u
+#define SW_PRML_MW_EQ_CTRL_RESET                         0x00000008u
 #define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320080u
-#define SW_PRML_MW_DEF_GUARD_RESET                       0x00000038u
+#define SW_PRML_MW_DEF_GUARD_RESET                       0x00004038u
 #define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
 #define SW_PRML_MW_LQC_LIMIT_RESET                       0x00010101u
 #define SW_PRML_MW_DEF_HYST_RESET                        0x00400060u
 #define SW_PRML_MW_TL_ACQ_RESET                          0x00001000u
 
 /* Clamp ranges applied at write; BRIGHT_LEVEL is compared as a signed 10-bit value */
-#define SW_PRML_EQ_MU_SHIFT_MIN                          7u
+#define SW_PRML_EQ_MU_SHIFT_MIN                          8u
 #define SW_PRML_DEF_DECAY_SHIFT_MAX                      2u
 #define SW_PRML_DEF_DROPOUT_LEVEL_MIN                    128u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MIN                     50u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MAX                     225u
 #define SW_PRML_DEF_PRE_GUARD_MIN                        56u
+#define SW_PRML_DEF_POST_GUARD_MIN                       64u
 #define SW_PRML_DEF_DROPOUT_HYST_MIN                     96u
 #define SW_PRML_DEF_BRIGHT_HYST_MIN                      64u
 #define SW_PRML_LQC_WINDOW_SHIFT_MIN                     3u
@@ -423,6 +424,10 @@
 #define SW_PRML_ASYM_CROSS_SHIFT_MIN                     6u
 #define SW_PRML_ASYM_CROSS_SHIFT_MAX                     8u
 #define SW_PRML_ACQ_TIMEOUT_MIN                          4096u
+#define SW_PRML_TL_KP_TRACK_MAX                          14u
+#define SW_PRML_TL_LOSS_VIOL_LIMIT_MAX                   16u
+#define SW_PRML_TL_LOSS_WINDOW_MAX                       64u
+#define SW_PRML_TL_LOSS_PHASE_LEVEL_MAX                  40u
 
 /* DECIM codes */
 #define SW_PRML_DECIM_1                                  0u

@@ -52,12 +52,17 @@ module regs_safe_prop
 
   // Rules written again from the interface page, on decoded fields
   function automatic logic in_range(mode_cfg_t cfg);
-    return cfg.eq.mu_shift >= 5'd7
+    return cfg.eq.mu_shift >= 5'd8
         && $signed(cfg.defect.bright_level) >= 10'sd50
         && $signed(cfg.defect.bright_level) <= 10'sd225
         && cfg.defect.decay_shift <= 5'd2
         && cfg.defect.dropout_level >= 10'd128
         && cfg.defect.pre_guard >= 8'd56
+        && cfg.defect.post_guard >= 12'd64
+        && cfg.tl.kp_track <= 5'd14
+        && cfg.tl.loss_viol_limit <= 8'd16
+        && cfg.tl.loss_window <= 8'd64
+        && cfg.tl.loss_phase_level <= 8'd40
         && cfg.defect.dropout_hyst >= 10'd96
         && cfg.defect.bright_hyst >= 10'd64
         && cfg.lqc.window_shift >= 3'd3 && cfg.lqc.window_shift <= 3'd5

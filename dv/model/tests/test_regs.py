@@ -30,7 +30,7 @@ def refused_bit():
 def test_mu_shift_example():
     rf = regs.RegisterFile()
     assert write(rf, mode_addr(1, F.MW_EQ_CTRL), 0x0000_0A03) == (0, False)
-    assert read(rf, mode_addr(1, F.MW_EQ_CTRL)) == (0x0000_0A07, False)
+    assert read(rf, mode_addr(1, F.MW_EQ_CTRL)) == (0x0000_0A08, False)
 
 
 def test_bright_level_is_signed():
@@ -107,8 +107,24 @@ def test_reset_values_are_safe():
         assert read(rf, mode_addr(mode, F.MW_FRAMER_CTRL))[0] == 0x20
         assert read(rf, mode_addr(mode, F.MW_LQC_LIMIT))[0] == 0x0001_0101
     assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0080
-    assert read(rf, mode_addr(3, F.MW_DEF_GUARD))[0] == 0x0000_0038
+    assert read(rf, mode_addr(3, F.MW_DEF_GUARD))[0] == 0x0000_4038
     assert read(rf, mode_addr(3, F.MW_DEF_HYST))[0] == 0x0040_0060
+    assert read(rf, mode_addr(3, F.MW_EQ_CTRL))[0] == 0x0000_0008
+    for mode in range(regs.MODES):
+        assert regs.clamp(F.MW_DEF_GUARD, rf.tables[mode][F.MW_DEF_GUARD]) == 0x0000_4038
+
+
+def test_timing_loop_clamps():
+    """The issue's settings store the largest safe gain and loss-test fields."""
+    rf = regs.RegisterFile()
+    write(rf, mode_addr(1, F.MW_TL_GAIN), 0x0711_0105)
+    assert read(rf, mode_addr(1, F.MW_TL_GAIN))[0] == 0x070E_0105
+    write(rf, mode_addr(1, F.MW_TL_LOSS), 0x008A_833D)
+    assert read(rf, mode_addr(1, F.MW_TL_LOSS))[0] == 0x0028_4010
+    write(rf, mode_addr(1, F.MW_TL_LOSS), 0x001C_400C)
+    assert read(rf, mode_addr(1, F.MW_TL_LOSS))[0] == 0x001C_400C
+    write(rf, mode_addr(1, F.MW_DEF_GUARD), 0x0000_3F3C)
+    assert read(rf, mode_addr(1, F.MW_DEF_GUARD))[0] == 0x0000_403C
 
 
 # Joint rules
