@@ -33,6 +33,14 @@ endef
 $(foreach test,reg_reset reg_first_access reg_errors reg_switch_rules reg_irq_w1c, \
   $(eval $(call top_register_test,$(test))))
 
+# MODE_STATUS read every 64 clocks across a frame-boundary switch, IN_FLIGHT held to the end
+UNIT_TESTS += top_reg_in_flight
+.PHONY: test-top_reg_in_flight
+test-top_reg_in_flight: top-tb
+	$(TOP_GEN) --scenario switch_frame --row DVD8 --seed 15 --bits 12000 --out $(TOP_CASES)/top_reg_in_flight
+	PYTHONPATH=dv/model $(PYTHON) dv/model/switch_reads.py $(TOP_CASES)/top_reg_in_flight
+	$(TOP_RUN) top_reg_in_flight +case=$(TOP_CASES)/top_reg_in_flight +reads +seed=15
+
 # Every stream test ends with a read-back of the monitor, the counters and IRQ_STATUS
 # against the model (+reads), whatever detector or monitor setting the case uses.
 
@@ -358,6 +366,10 @@ $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_window_busy,BD4,clean,43,1200
 $(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_stop,DVD8,clean,44,12000, \
   --tap 1 --trigger 1 --pre 900 --arm 0.2 --stop 0.5,))
 
+# A tap-0 capture running across a soft reset, which must take no ADC word while it lasts
+$(eval $(call top_monitor_test,UNIT_TESTS,top_qmon_tap0_soft_reset,BD4,soft_reset,14,6000, \
+  --tap 0 --trigger 0 --pre 0 --arm 0.3 --stop 0.5,))
+
 # Capture of each tap with each trigger. A soft trigger late in the stream stands behind
 # every event trigger, so a capture whose event never comes still completes.
 CAPTURE_0 := clean BD4
@@ -632,3 +644,7 @@ $(eval $(call top_measured_test,top_asym_dc_step_bypass_ARC_vit,ARC,asym_dc_step
 $(eval $(call top_measured_test,top_asym_pos_bypass_DVD8_vit,DVD8,asym_pos_bypass_vit,78,20000,))
 $(eval $(call top_measured_test,top_asym_neg_bypass_DVD8_vit,DVD8,asym_neg_bypass_vit,79,20000,))
 $(eval $(call top_measured_test,top_asym_dc_step_bypass_DVD8_vit,DVD8,asym_dc_step_bypass_vit,80,20000,))
+
+# Timing-loop gains and loss test written far outside their safe region, which the registers
+# clamp; before the clamp this stream left unflagged wrong bits in TRACK
+$(eval $(call top_measured_test,top_tl_unsafe_CD1,CD1,tl_unsafe,1,12000,))

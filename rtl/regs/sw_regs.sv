@@ -121,6 +121,7 @@ module sw_regs
     words[MW_DEF_LEVEL][9:0] = 10'(DEF_DROPOUT_LEVEL_MIN);
     words[MW_DEF_LEVEL][25:16] = 10'(DEF_BRIGHT_LEVEL_MIN);
     words[MW_DEF_GUARD][7:0] = 8'(DEF_PRE_GUARD_MIN);
+    words[MW_DEF_GUARD][19:8] = 12'(DEF_POST_GUARD_MIN);
     words[MW_DEF_HYST][9:0] = 10'(DEF_DROPOUT_HYST_MIN);
     words[MW_DEF_HYST][25:16] = 10'(DEF_BRIGHT_HYST_MIN);
     words[MW_LQC_CTRL][2:0] = 3'(LQC_WINDOW_SHIFT_MIN);
@@ -181,6 +182,15 @@ module sw_regs
     end
     if (32'(word) == MW_DEF_GUARD) begin
       clamped[7:0] = (value[7:0] < 8'(DEF_PRE_GUARD_MIN)) ? 8'(DEF_PRE_GUARD_MIN) : value[7:0];
+      clamped[19:8] = (value[19:8] < 12'(DEF_POST_GUARD_MIN)) ? 12'(DEF_POST_GUARD_MIN) : value[19:8];
+    end
+    if (32'(word) == MW_TL_GAIN) begin
+      clamped[20:16] = 5'(limit(8'(value[20:16]), 8'd0, 8'(TL_KP_TRACK_MAX)));
+    end
+    if (32'(word) == MW_TL_LOSS) begin
+      clamped[7:0]   = limit(value[7:0], 8'd0, 8'(TL_LOSS_VIOL_LIMIT_MAX));
+      clamped[15:8]  = limit(value[15:8], 8'd0, 8'(TL_LOSS_WINDOW_MAX));
+      clamped[23:16] = limit(value[23:16], 8'd0, 8'(TL_LOSS_PHASE_LEVEL_MAX));
     end
     if (32'(word) == MW_DEF_HYST) begin
       clamped[9:0]   = at_least(value[9:0], 10'(DEF_DROPOUT_HYST_MIN));
@@ -255,6 +265,7 @@ module sw_regs
   mode_t active_q;
   mode_t next_mode_q;
   logic armed_q;
+  logic in_flight_q;
   logic dp_reset_q;
   logic dp_reset_prev_q;
   logic first_clock_q;
@@ -383,7 +394,7 @@ module sw_regs
       ADDR_MODE_STATUS[7:0]: begin
         global_rdata[MODE_W-1:0] = active_q;
         global_rdata[8] = armed_q;
-        global_rdata[9] = status_q.switch_in_flight;
+        global_rdata[9] = in_flight_q;
       end
       ADDR_STATUS[7:0]: begin
         global_rdata[2:0] = status_q.lock_state;
@@ -596,6 +607,7 @@ module sw_regs
       active_q <= '0;
       next_mode_q <= '0;
       armed_q <= 1'b0;
+      in_flight_q <= 1'b0;
       apply_next_q <= 1'b0;
       fe_passed_q <= 1'b0;
       dp_reset_q <= 1'b0;
@@ -612,6 +624,14 @@ module sw_regs
         armed_q <= 1'b0;
       end else if (arm_accepted) begin
         armed_q <= 1'b1;
+      end
+
+      // The framer holds its request only until the interpolator takes it, so the flag is
+      // kept here until ARMED falls.
+      if (!armed_q || switch_aborted || switch_completed) begin
+        in_flight_q <= 1'b0;
+      end else if (status_q.switch_in_flight) begin
+        in_flight_q <= 1'b1;
       end
 
       if (switch_completed || apply_next_q) begin
@@ -881,6 +901,11 @@ module sw_regs
         && words[MW_DEF_ENV][12:8] <= 5'(DEF_DECAY_SHIFT_MAX)
         && words[MW_DEF_LEVEL][9:0] >= 10'(DEF_DROPOUT_LEVEL_MIN)
         && words[MW_DEF_GUARD][7:0] >= 8'(DEF_PRE_GUARD_MIN)
+        && words[MW_DEF_GUARD][19:8] >= 12'(DEF_POST_GUARD_MIN)
+        && words[MW_TL_GAIN][20:16] <= 5'(TL_KP_TRACK_MAX)
+        && words[MW_TL_LOSS][7:0] <= 8'(TL_LOSS_VIOL_LIMIT_MAX)
+        && words[MW_TL_LOSS][15:8] <= 8'(TL_LOSS_WINDOW_MAX)
+        && words[MW_TL_LOSS][23:16] <= 8'(TL_LOSS_PHASE_LEVEL_MAX)
         && words[MW_DEF_HYST][9:0] >= 10'(DEF_DROPOUT_HYST_MIN)
         && words[MW_DEF_HYST][25:16] >= 10'(DEF_BRIGHT_HYST_MIN)
         && words[MW_LQC_CTRL][2:0] >= 3'(LQC_WINDOW_SHIFT_MIN)
@@ -903,6 +928,7 @@ module sw_regs
 
   `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
+  `SW_ASSERT(InFlightOnlyArmed_A, in_flight_q |-> armed_q)
   `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 

@@ -49,6 +49,7 @@ class Config:
     tables: list = field(default_factory=lambda: [[0] * F.MODE_WORDS for _ in range(4)])
     regs: list = field(default_factory=list)
     timed: list = field(default_factory=list)
+    reads: list = field(default_factory=list)  # (clock, name, value, mask), checked by the testbench
     setup: list = field(default_factory=list)  # MODE and REG lines in file order
 
     @classmethod
@@ -67,6 +68,9 @@ class Config:
                 config.setup.append(("REG", parts[1], int(parts[2], 16)))
             elif parts[0] == "TIMED" and len(parts) == 5 and parts[2] == "REG":
                 config.timed.append((int(parts[1]), parts[3], int(parts[4], 16)))
+            elif parts[0] == "TIMED" and len(parts) == 6 and parts[2] == "READ":
+                config.reads.append((int(parts[1]), parts[3], int(parts[4], 16),
+                                     int(parts[5], 16)))
             else:
                 raise ValueError(f"config line {number} not understood: {line.strip()}")
         return config
@@ -78,7 +82,10 @@ class Config:
                 if F.word_mask(offset):
                     out.append(f"MODE {mode} {offset} {value:x}")
         out += [f"REG {name} {value:x}" for name, value in self.regs]
-        out += [f"TIMED {clock} REG {name} {value:x}" for clock, name, value in self.timed]
+        timed = [(clock, f"TIMED {clock} REG {name} {value:x}") for clock, name, value in self.timed]
+        timed += [(clock, f"TIMED {clock} READ {name} {value:x} {mask:x}")
+                  for clock, name, value, mask in self.reads]
+        out += [line for _, line in sorted(timed, key=lambda item: item[0])]
         return out
 
 
@@ -182,17 +189,18 @@ SWITCH_NOW = 1 << 9
 # Safe settings. Every entry resets to these words and to 0 elsewhere.
 RESET_WORDS = {F.MW_SYNC_MASK: 0xFFFF_FFFF, F.MW_FRAMER_CTRL: 0x0000_0020,
                F.MW_ASYM_CTRL: 0x0000_0600,
-               F.MW_EQ_CTRL: 0x0000_0007, F.MW_DEF_LEVEL: 0x0032_0080,
-               F.MW_DEF_GUARD: 0x0000_0038, F.MW_DEF_HYST: 0x0040_0060,
+               F.MW_EQ_CTRL: 0x0000_0008, F.MW_DEF_LEVEL: 0x0032_0080,
+               F.MW_DEF_GUARD: 0x0000_4038, F.MW_DEF_HYST: 0x0040_0060,
                F.MW_LQC_CTRL: 0x0000_0103, F.MW_LQC_LIMIT: 0x0001_0101,
                F.MW_TL_ACQ: 0x0000_1000}
 
-EQ_MU_SHIFT_MIN = 7
+EQ_MU_SHIFT_MIN = 8
 DEF_DECAY_SHIFT_MAX = 2
 DEF_DROPOUT_LEVEL_MIN = 128
 DEF_BRIGHT_LEVEL_MIN = 50
 DEF_BRIGHT_LEVEL_MAX = 225
 DEF_PRE_GUARD_MIN = 56
+DEF_POST_GUARD_MIN = 64
 DEF_DROPOUT_HYST_MIN = 96
 DEF_BRIGHT_HYST_MIN = 64
 LQC_WINDOW_SHIFT_MIN = 3
@@ -205,6 +213,10 @@ ASYM_BASELINE_SHIFT_MIN = 8
 ASYM_CROSS_SHIFT_MIN = 6
 ASYM_CROSS_SHIFT_MAX = 8
 ACQ_TIMEOUT_MIN = 4096
+TL_KP_TRACK_MAX = 14
+TL_LOSS_VIOL_LIMIT_MAX = 16
+TL_LOSS_WINDOW_MAX = 64
+TL_LOSS_PHASE_LEVEL_MAX = 40
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest
 CLAMPS = [
@@ -213,6 +225,11 @@ CLAMPS = [
     (F.MW_DEF_LEVEL, 0, 10, False, DEF_DROPOUT_LEVEL_MIN, 1023),
     (F.MW_DEF_LEVEL, 16, 10, True, DEF_BRIGHT_LEVEL_MIN, DEF_BRIGHT_LEVEL_MAX),
     (F.MW_DEF_GUARD, 0, 8, False, DEF_PRE_GUARD_MIN, 255),
+    (F.MW_DEF_GUARD, 8, 12, False, DEF_POST_GUARD_MIN, 0xFFF),
+    (F.MW_TL_GAIN, 16, 5, False, 0, TL_KP_TRACK_MAX),
+    (F.MW_TL_LOSS, 0, 8, False, 0, TL_LOSS_VIOL_LIMIT_MAX),
+    (F.MW_TL_LOSS, 8, 8, False, 0, TL_LOSS_WINDOW_MAX),
+    (F.MW_TL_LOSS, 16, 8, False, 0, TL_LOSS_PHASE_LEVEL_MAX),
     (F.MW_DEF_HYST, 0, 10, False, DEF_DROPOUT_HYST_MIN, 1023),
     (F.MW_DEF_HYST, 16, 10, False, DEF_BRIGHT_HYST_MIN, 1023),
     (F.MW_LQC_CTRL, 0, 3, False, LQC_WINDOW_SHIFT_MIN, LQC_WINDOW_SHIFT_MAX),
@@ -300,6 +317,7 @@ class RegisterFile:
         self.next_mode = 0
         self.active_mode = 0
         self.armed = False
+        self.in_flight = False
         self.irq_status = 0
         self.irq_enable = 0
         self.irq = False
@@ -341,7 +359,7 @@ class RegisterFile:
         if name == "MODE_CTRL":
             return self.next_mode
         if name == "MODE_STATUS":
-            return self.active_mode | self.armed << 8 | self.status["switch_in_flight"] << 9
+            return self.active_mode | self.armed << 8 | self.in_flight << 9
         if name == "STATUS":
             s = self.status
             return (s["lock_state"] & 7 | s["frame_locked"] << 4 | s["nco_clamped"] << 5
@@ -479,6 +497,7 @@ class RegisterFile:
 
         # Switch state, in the order of the specification. A soft reset completes an armed
         # switch once the front end has passed bit B, and cancels it before that.
+        was_armed = self.armed
         if write_dp_reset and self.armed and self.front_end_passed:
             self.armed = False
             self.active_mode = self.next_mode
@@ -492,6 +511,12 @@ class RegisterFile:
             set_bits |= 1 << IRQ_BITS["switch_done"]
         elif arm:
             self.armed = True
+
+        # IN_FLIGHT holds from the framer's request until ARMED falls
+        if not (was_armed and self.armed):
+            self.in_flight = False
+        elif self.status["switch_in_flight"]:
+            self.in_flight = True
 
         # Command switch: the load pulse is in the next clock, ACTIVE_MODE follows at its end
         if self.active_pending is not None:
