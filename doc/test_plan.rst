@@ -611,7 +611,10 @@ At that SNR the detector itself leaves isolated errors, so ``measure.py`` counts
 window only at 16 unflagged errors in 256 bits (``silent_burst`` in ``case.json``). With
 ideal timing the model left at most 8 in any 256 bits, so 16 marks a loop fault. Their
 targets are no slip, ``silent_failures`` = 0 and ``misframed_unflagged`` = 0, plus those
-below.
+below. ``top_op_bd4_14db`` lies 3.6 dB above the operating point and keeps the window of
+4. Its ``silent_errors`` may not exceed the errors of the bit-true Viterbi with ideal
+timing on the same data and noise, which are 0 (``IDEAL_14DB_ERRORS`` in ``gen_case.py``
+gives the command).
 
 =============================  =========  ==============================================
 Name                           Row, seed  Stimulus and targets
@@ -620,7 +623,8 @@ Name                           Row, seed  Stimulus and targets
                                           50,000 bits, lock within 4,000 bits
 ``top_op_lock_BD4``            BD4, 111   the same at 10.41 dB
 ``top_op_lock_ARC``            ARC, 112   the same at 11.76 dB
-``top_op_bd4_14db``            BD4, 113   14 dB with a 0.2 % offset, no lock target
+``top_op_bd4_14db``            BD4, 113   14 dB with a 0.2 % offset, no lock target,
+                                          ``silent_errors`` = 0
 ``top_op_dropout_<row>``       114 to     a ``top_op_lock_<row>`` stream with a 500-bit
                                116        dropout at bit 10,000 and the defect-recovery
                                           targets
@@ -770,16 +774,38 @@ bit of those rows, ``make model-noise-<scenario>_<row>_<seed>`` decides whether 
 explains it (:doc:`accuracy`, Noise errors of the threshold detector). The Makefile
 defines it for the bits found so far.
 
+Known failures
+--------------
+
+``make test`` runs every test through ``dv/scripts/run_suite.sh``. Each step that judges
+a test adds a line to the test's verdict file with the checks it failed: the testbench
+(``model_compare`` for a beat or register read that differs from the model, ``watchdog``,
+``assertion``, or ``testbench`` for any other failure), and ``measure.py`` or
+``check_case.py`` with the names of the ``case.json`` targets that were missed. A test in
+``dv/known_failures.txt`` counts as a known failure only if every check it failed is named
+in the second column of its line. These checks cannot be waived, so a listed test that
+fails one of them fails CI:
+
+* the testbench checks above;
+* ``silent_errors``, ``slips``, ``misframed``, ``misframed_unflagged``,
+  ``unaligned_bits``, ``silent_windows`` and ``silent_failures``;
+* ``defect_silent_errors``, ``defect_slips``, ``lost_bits`` and ``duplicated_bits``.
+
+A test that fails with no verdict naming a failed check (a crash, a build error, a time-out
+or a missing file) also fails. ``make targets`` and ``make targets-model`` run their tests
+through make alone, so for them the list only records the known failures.
+
 Results
 -------
 
 In the CI run of this release ``make test`` ran 274 tests. 255 passed, and its 19 known
-failures failed as listed in ``dv/known_failures.txt``, each with its reason and figures.
-The file also lists streams of ``make targets`` and ``make targets-model``: the long
-archive DC step at ``CROSS_SHIFT`` 0, three ``top_lock_*short_*`` streams that lose lock,
-the ``top_sweep_*`` streams (:doc:`accuracy`) and the four million-bit archive lock streams
-with their noise pairs. Every top-level stream of ``make test`` matched the model beat for
-beat, the known failures included, which miss a measured target. In the same run all 36
+failures failed only on the targets that their lines waive (``lock_bits``,
+``baseline_error``, ``relock_bits``, ``dc_excess`` or ``defect_resume_bits``). The file
+also lists streams of ``make targets`` and ``make targets-model``: the long archive DC step
+at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
+million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive
+nothing. Every top-level stream of ``make test`` matched the model beat for beat, the known
+failures included. In the same run all 36
 SymbiYosys jobs of ``make formal`` passed (the proofs are on the unit pages). ``make
 coverage`` and ``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
 
@@ -819,9 +845,9 @@ unflagged wrong bit.
        and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
      - not run on the current design. In their last run all 31 matched the model beat for
-       beat and failed their lock or silent-failure targets as listed in
-       ``dv/known_failures.txt``. None sent an unflagged wrong bit at the alignment of its
-       own output (:doc:`accuracy`, Silent-failure sweep).
+       beat and failed their lock targets, and six of them also ``misframed`` or
+       ``silent_failures``, which the list cannot waive. None sent an unflagged wrong bit
+       at the alignment of its own output (:doc:`accuracy`, Silent-failure sweep).
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and

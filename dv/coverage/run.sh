@@ -5,7 +5,6 @@ set -u
 build=${BUILD:-build/coverage}
 data_dir=$build/data
 log_dir=$build/logs
-known_file=dv/known_failures.txt
 
 if [ "$#" -eq 0 ]; then
   echo "no tests were found"
@@ -41,7 +40,7 @@ for name in top_build "$@"; do
     passed+=("$name")
   else
     failed+=("$name")
-    if [ -f "$known_file" ] && grep -q "^$name[[:space:]]" "$known_file"; then
+    if [ "$(cat "$log_dir/$name.status" 2>/dev/null)" = KNOWN ]; then
       known+=("$name")
     fi
   fi

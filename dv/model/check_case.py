@@ -43,12 +43,15 @@ def main():
                              top.read_decisions(decisions) if decisions.exists() else None)
     switches = [bit for _, bit in info.get("switches", [])]
     result["lost_bits"], result["duplicated_bits"] = switch_bits(result, switches)
-    failures = measure.check(result, info.get("targets", {}))
+    targets = info.get("targets", {})
+    failures = measure.check(result, targets)
+    failed = measure.missed(result, targets)
 
     corners = info.get("corners", {})
     for name, least in info.get("corner_targets", {}).items():
         if corners.get(name, 0) < least:
             failures.append(f"corner {name} reached {corners.get(name, 0)} times, below {least}")
+            failed.append(f"corner_{name}")
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "first_unflagged_bits", "slips", "silent_errors",
@@ -59,6 +62,7 @@ def main():
         print(f"  corner {name:28} {count}")
     print(f"  switch bits        {switches}")
     (case / "check.json").write_text(json.dumps(result, indent=1) + "\n")
+    measure.write_verdict("check", failed)
     for failure in failures:
         print(f"  FAIL {failure}")
     print(f"{'FAIL' if failures else 'PASS'} check {case.name}")

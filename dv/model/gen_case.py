@@ -113,6 +113,13 @@ OPERATING_MODULATION = 0.005
 # loop without its signal gets wrong.
 OPERATING_TARGETS = {"slips": 0, **SILENT_TARGETS}
 OPERATING_BURST = 16
+# The 14 dB stream is held to the errors of the bit-true Viterbi with ideal timing on the
+# same data and noise (BD4, seed 113, 20,000 bits), which were 0 of 18,393 bits after 1,000
+# settling bits:
+#   PYTHONPATH=dv/model python3 -c "import accuracy; accuracy.SETTLE_BITS = 1000;
+#     print(accuracy.measure_stream('BD4', 20000, 113, 14.0, floats=False)['viterbi'])"
+# The burst rule of the operating point does not apply there.
+IDEAL_14DB_ERRORS = 0
 # The baseline is frozen a little ahead of a step of 5 ADC codes, which leaves it 20
 # sample units off for the rest of the stream
 BASELINE_FAULT_CODES = 5
@@ -370,8 +377,7 @@ def scenario(name, row, rng, bits):
                                "defect_resume_bits": damage.DEFECT_TARGETS["defect_resume_bits"]}
     elif name == "op_14db":
         ch.update(freq_offset=0.002, snr_db=14.0)
-        spec["targets"] = dict(OPERATING_TARGETS)
-        spec["silent_burst"] = OPERATING_BURST
+        spec["targets"] = {**OPERATING_TARGETS, "silent_errors": IDEAL_14DB_ERRORS}
     elif name in ("lqc_baseline20", "lqc_dc_step"):
         ch.update(freq_offset=0.004, snr_db=30.0)
         spec["targets"] = {"silent_errors": 0, "slips": 0, **SILENT_TARGETS}

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import os
 import sys
 from pathlib import Path
 
@@ -357,13 +358,26 @@ TARGET_TEXT = {
 }
 
 
+def missed(result, targets):
+    """Names of the targets that the result misses. A figure that was not found misses."""
+    return [name for name, limit in targets.items()
+            if result.get(name) is None or result[name] > limit]
+
+
 def check(result, targets):
-    failures = []
-    for name, limit in targets.items():
-        value = result.get(name)
-        if value is None or value > limit:
-            failures.append(f"{TARGET_TEXT.get(name, name)} {value} above {limit}")
-    return failures
+    return [f"{TARGET_TEXT.get(name, name)} {result.get(name)} above {targets[name]}"
+            for name in missed(result, targets)]
+
+
+def write_verdict(step, failed):
+    """Add one line to the running test's verdict file for run_suite.sh: the step, PASS or
+    FAIL, and the name of every check it failed. Outside the suite nothing is written."""
+    folder, test = os.environ.get("VERDICT_DIR"), os.environ.get("TEST_NAME")
+    if not folder or not test:
+        return
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    with open(Path(folder) / f"{test}.verdict", "a") as out:
+        out.write(f"{step} FAIL {' '.join(failed)}\n" if failed else f"{step} PASS\n")
 
 
 def main():
@@ -392,7 +406,8 @@ def main():
                                                  truth["defect"][:step])
     if "baseline" in info:
         result["baseline_error"] = info["baseline"]["error"]
-    failures = check(result, info.get("targets", {}))
+    targets = info.get("targets", {})
+    failures = check(result, targets)
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "first_unflagged_bits", "slips", "silent_errors", "unaligned_bits",
@@ -404,6 +419,7 @@ def main():
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")
+    write_verdict("measure", missed(result, targets))
     for failure in failures:
         print(f"  FAIL {failure}")
     print(f"{'FAIL' if failures else 'PASS'} measure {case.name}")

@@ -26,6 +26,21 @@ set +e
 rc=${PIPESTATUS[0]}
 set -e
 
+failed=()
 if [ "$rc" -ne 0 ] || ! grep -q "^PASS $name\$" "$log" || grep -q '^FAIL' "$log"; then
-  exit 1
+  grep -q '^ERROR .*watchdog:' "$log" && failed+=(watchdog)
+  grep '^ERROR' "$log" | grep -qv 'watchdog:' && failed+=(model_compare)
+  grep -qi 'assertion failed' "$log" && failed+=(assertion)
+  [ "${#failed[@]}" -gt 0 ] || failed=(testbench)
 fi
+
+# Verdict line for run_suite.sh. None of these checks can be waived.
+if [ -n "${VERDICT_DIR:-}" ] && [ -n "${TEST_NAME:-}" ]; then
+  mkdir -p "$VERDICT_DIR"
+  if [ "${#failed[@]}" -gt 0 ]; then
+    echo "testbench FAIL ${failed[*]}" >>"$VERDICT_DIR/$TEST_NAME.verdict"
+  else
+    echo "testbench PASS" >>"$VERDICT_DIR/$TEST_NAME.verdict"
+  fi
+fi
+[ "${#failed[@]}" -eq 0 ]
