@@ -477,6 +477,34 @@ needs exactly one word flagged ``slip`` and no inserted frame start, and the mis
 test exactly one frame start without ``sync_found`` and no slip. All three need no silent
 error and no frame off a transmitted frame start.
 
+Framing faults
+~~~~~~~~~~~~~~
+
+These streams misframe a frame after lock and frame confirmation, at 0.5 ADC code of
+noise with a 0.4 % offset and 0.5 % rate modulation. The fault lies in the first frame
+that starts after bit 4,000 or three frames, whichever is later (``framing_fault`` in
+``gen_case.py``). Frames are made longer or shorter on the disc by adding or removing
+data bits near the frame's middle, one at a time as in ``slip_early`` and ``slip_late``.
+Every test needs no unflagged wrong bit and no misframed frame with unflagged bits.
+
+==============================  =========  ==================================================
+Name                            Row, seed  Stimulus
+==============================  =========  ==================================================
+``top_frame_jump_dropout_BD4``  BD4, 122   the sampling phase jumps by +0.68 bit in the
+                                           middle of the frame, and a 100-bit dropout starts
+                                           8 bits into its closing sync
+``top_frame_long_dropout_BD4``  BD4, 123   the frame is 8 bits long, and a 300-bit dropout
+                                           is centred on the sync that the flywheel expects
+                                           one frame after the missed one
+``top_frame_long_short_BD4``    BD4, 121   the frame is 8 bits long and the frame two frames
+                                           later 8 bits short
+``top_frame_short_run_CD24``    CD24, 124  the frame is 11 bits short and the next frame's
+                                           first data run is 11T, so the sync's neighbour
+                                           match lies where the frame should end
+``top_frame_long_run_CD24``     CD24, 125  the frame is 11 bits long and its last data run
+                                           is 11T
+==============================  =========  ==================================================
+
 NCO cases and sync aliases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
