@@ -872,10 +872,11 @@ unflagged wrong bit.
        ``top_lock_slow_short_CD8_35`` (7,109 bits) failed as listed, after a loss of lock
        and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
-     - not run on the current design. In their last run all 31 matched the model beat for
-       beat and failed their lock targets, and six of them also ``misframed`` or
-       ``silent_failures``, which the list cannot waive. None sent an unflagged wrong bit
-       at the alignment of its own output (:doc:`accuracy`, Silent-failure sweep).
+     - run through ``dv/scripts/run_suite.sh`` on the current design: all 49 matched the
+       model beat for beat, 17 passed, 29 failed only their lock targets, and three failed
+       ``misframed`` as well (one frame each, sent erased or under ``frame_error``), which
+       the list cannot waive. None sent an unflagged wrong bit or a misframed frame with
+       unflagged bits.
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and

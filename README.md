@@ -187,7 +187,7 @@ an unflagged wrong bit.
 | Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 10 % short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
-| Silent-failure sweep streams (49 `top_sweep_*` streams of `make targets`) | missed target, failing tests | At or above the operating point most streams lock later than 4,000 bits or not at all (the operating-point row above), and at 6 dB above it or without noise BD1, BD2 and CD24 from -2 % (4,860, 4,331 and 4,358 bits), BD4 at zero offset (6,273 and 11,222) and BD2 and ARC with long marks and no noise (4,070 and 5,015) lock late. The ARC DC step without noise never relocks, and after a dropout at 3 dB above the operating point BD4 resumes 4,509 and 8,373 bits after the defect against 300. The list waives `lock_bits` alone. Six streams (`top_sweep_CD1_zero_p3_100`, `CD8_plus_0_100`, `CD8_plus_0_102`, `CD8_minus_0_102`, `CD8_bright_0_102`, `CD24_dc_p3_100`) also fail `misframed` or `silent_failures`, which cannot be waived, because the checkers follow a realignment of more than 48 bits across an erased relock as wrong bits, or count frames sent with `frame_error` as misframed; traced window by window, none sends a wrong bit unflagged. These streams were not rerun after the violation split, the verdict queue and the new dropout levels. |
+| Silent-failure sweep streams (32 `top_sweep_*` streams of `make targets`) | missed target, failing tests | Run through `dv/scripts/run_suite.sh` on the current design, 29 of the streams that the sweep found fail only `lock_bits` (a lock later than 4,000 bits or none), and 17 more now pass and are no longer listed. Three (`top_sweep_CD1_minus_p3_100`, `top_sweep_CD8_plus_0_102`, `top_sweep_CD8_dc_0_101`) also count one frame off a transmitted frame start (`misframed`), which no line can waive, so they fail. In each of them that frame leaves with every bit erased or under `frame_error`, and no stream sends an unflagged wrong bit or a misframed frame with unflagged bits. Every stream matched the model beat for beat. The figures in the list's lines are those of the sweep's earlier run. |
 | Misframed frames on the reduced sweep (CD24, zero offset, 10.96 dB, seed 100, `make targets-sweep SWEEP_GRID=reduced`) | weakness, not traced | The stream never locks and sends no unflagged wrong bit, but the sweep's rules count 2 misframed frames as a silent failure. It was found at the end of the work and is not yet a top-level test; whether the frames left with their bits erased or as a `frame_error` packet was not checked. |
 | Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
 | Crossing residual at unsafe shifts | weakness | With the threshold detector the mean test reads the zero-crossing values of the decided transitions, which misses a slowly growing slicing fault where the LMS mean did. An intermediate rule let 109 wrong bits through on `top_asym_dc_step_limit_BD4` at shift 2 with `CROSS_SHIFT` 0. The final rules and the clamps on both shifts leave none, but the clamps carry that safety. |
@@ -203,7 +203,7 @@ an unflagged wrong bit.
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
-| Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams, the 49 `top_sweep_*` streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
+| Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
 | `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). A layout of `sw_interp` on this release's RTL was stopped in detailed routing for lack of time with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector were not laid out. Only `sw_out_fifo` and `sw_qmon` were laid out on this release's RTL; `sw_detect` and `sw_lqc` ran on the RTL before the last changes, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
