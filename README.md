@@ -159,7 +159,7 @@ lock-quality check erases its settling windows.
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
-| Unit and top-level tests | all pass | 255 of 274 passed, 0 failed, 19 known failures, each failing only on the targets its line waives (see Known issues); the five `top_frame_*` framing-fault tests added since fail on misframed frames, which no line can waive | `make test` |
+| Unit and top-level tests | all pass | 255 of 274 passed, 0 failed, 19 known failures, each failing only on the targets its line waives (see Known issues); the five `top_frame_*` framing-fault tests, not in that run, fail on misframed frames, which no line can waive | `make test` |
 | Model tests | all pass | 149 passed, 0 failed | `make model` |
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
@@ -176,8 +176,8 @@ Each line is a failing test, a missed target, a weakness or a check not run, wit
 reason. The failing tests are listed in `dv/known_failures.txt` with the targets that each
 line waives. A listed test still fails CI on any other target, and on a difference from the
 model, an unflagged wrong bit, a slip or a misframed frame, which no line can waive. Apart
-from the noise errors of the threshold detector in the first line, no known failure sends
-an unflagged wrong bit.
+from the noise errors of the threshold detector in the first line and the misframed frames
+of the framing-fault tests in the second, no known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
