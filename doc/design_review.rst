@@ -343,19 +343,21 @@ the reason why there is none yet, and the test or run that covers it. A test run
        raw violations pass their noise rate within one window before the envelope flag
        rises, the window declares a loss and the loop reacquires instead of coasting.
      - high
-     - The loss verdicts of the timing loop's lock state machine and its no-progress
-       verdicts wait in a word-gated queue of 12 words plus 4 clocks until the defect
-       detector delivers the defect marks of the same word, 15 words after the word and so
-       5 words past the largest detection latency of 39 bits. A loss verdict is dropped
-       when a defect with its guards touched any word of its window, and a no-progress
-       verdict when its own word is marked (:doc:`units/timing_loop`, Verdicts and the
-       defect detector). The lock-quality check skips every window that a defect mark
+     - The TRACK loss windows of the timing loop and its no-progress verdicts wait in a
+       word-gated queue of 12 words plus 4 clocks until the defect detector delivers the
+       defect marks of the same word, 15 words after the word and so 5 words past the
+       largest detection latency of 39 bits. A loss window is summed there over the words
+       that no defect or guard marks, so it skips a defect and stretches across it and a
+       dense train of short defects does not blind it. A no-progress verdict is dropped
+       when its own word is marked (:doc:`units/timing_loop`, Verdicts and the defect
+       detector). The lock-quality check skips every window that a defect mark
        touches, and its marks are final at the framer input, so its verdicts need no wait
        of their own (:doc:`units/lqc`, Judgement). At good SNR the freeze reaches the
        timing loop 3 decision words before the dropout's own decisions, so the race needs
        noise near the operating point, where the loop does not lock yet (OP-1).
      - ``timing_loop_loss_defect``, ``timing_loop_acq_defect``, ``lqc_defect_guard``,
-       proofs ``verdict_queue``, ``lock_fsm``, ``lqc_judge``, ``lqc_window``;
+       ``top_train_DVD4``, proofs ``verdict_queue``, ``lock_fsm``, ``lqc_judge``,
+       ``lqc_window``;
        ``top_op_dropout_DVD8``, ``top_op_dropout_BD4``, ``top_op_dropout_ARC`` remain
        known failures because the loop does not lock at the operating point
    * - OP-4

@@ -77,8 +77,8 @@ HOLD exit           ``lock_fsm`` and ``hold_exit``, HOLD left within its stated 
                     bound into the top level as ``HoldExitAfterDefect_A``
 Acquisition         ``lock_fsm``, FREQ_ACQ and PHASE_ACQ give a no-progress verdict within
 progress            ``ACQ_TIMEOUT``, and HOLD_EXPIRED goes to PHASE_ACQ only from TRACK
-Verdicts and        ``verdict_queue``, a loss verdict is committed exactly when its word
-defects             leaves the queue and no defect mark touched its window, never otherwise;
+Verdicts and        ``verdict_queue``, a loss verdict is committed exactly when the word
+defects             closing a failing window of unmarked TRACK words leaves the queue;
                     ``lqc_judge``, a window with a defect mark is never judged
 Defect flags        ``defect_hyst``, dropout and bright flags follow the hysteresis rule of
                     ``DEF_HYST`` word by word
@@ -121,8 +121,9 @@ Test                           Stimulus and check
                                and keep TRACK, then short marks and spaces together, which
                                must lose lock
 ``timing_loop_loss_defect``    violations on words that a dropout's guard marks give no loss, the
-                               same violations unmarked lose lock 19 clocks after the verdict
-                               word, and a verdict committed in a hold returns it to FREQ_ACQ
+                               same violations unmarked lose lock 19 clocks after the word that
+                               closes the window, and a verdict committed in a hold returns it
+                               to FREQ_ACQ
 ``timing_loop_acq_defect``     timer verdicts on marked words are dropped, and the first clean
                                one restarts acquisition 19 clocks after its word
 ``lqc_defect_guard``           a window with a defect-marked word is skipped, and the same errors
@@ -664,6 +665,10 @@ Name                       Row, seed  What it covers
 ``top_dropout_sync_DVD8``  DVD8, 93   the same on DVD
 ``top_dropout_sync_BD4``   BD4, 94    the same on BD
 ``top_dropout_sync_ARC``   ARC, 95    the same on the archive row
+``top_train_DVD4``         DVD4, 3    a rate step of 1 % in TRACK at bit 9,000 and twelve
+                                      34-bit dropouts 384 bits apart from 40 bits after it,
+                                      so every loss window touches a defect, with no
+                                      unflagged wrong bit and no silent failure
 =========================  =========  ======================================================
 
 Monitor, error injection and switch pairs

@@ -403,17 +403,16 @@ not a loss of lock and ``lock_lost_o`` stays low, because the loop was never loc
 lock-quality check and the framer see a word in FREQ_ACQ after one in PHASE_ACQ, not after
 one in TRACK, and the bits were erased all along.
 
-In TRACK the same idea watches the phase. At the end of each loss window the window gives
-a loss verdict when more than half of its transitions were big errors (``|e| >
-loss_phase_level``), and any word gives one as soon as the paired run-length violations of
-the current window exceed ``loss_viol_limit``. Such a verdict is not acted on at once. It
-waits until the defect detector has seen far enough past the window to tell whether a
-defect caused it (see `Verdicts and the defect detector`_). Lock is lost at once when the
-framer reports a frame loss after the loop has been in TRACK for ``TRACK_SETTLE_WORDS`` =
-16 words or more. The framer keeps
-its frame through HOLD and drops it only on a word from FREQ_ACQ, PHASE_ACQ or
-HOLD_EXPIRED, but its pulse comes four clocks after the word, so a pulse from the last
-words before TRACK can still arrive in the first TRACK words. We ignore that early pulse.
+In TRACK the same idea watches the phase. A loss window fails when more than half of its
+transitions were big errors (``|e| > loss_phase_level``), or as soon as its paired
+run-length violations exceed ``loss_viol_limit``. These windows are not summed here. They
+are summed in the verdict queue once the defect detector has marked their words, over the
+TRACK words that no defect or guard touches (see `Verdicts and the defect detector`_).
+Lock is lost at once when the framer reports a frame loss after the loop has been in
+TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer keeps its frame through
+HOLD and drops it only on a word from FREQ_ACQ, PHASE_ACQ or HOLD_EXPIRED, but its pulse
+comes four clocks after the word, so a pulse from the last words before TRACK can still
+arrive in the first TRACK words. We ignore that early pulse.
 A real frame loss needs several missed syncs, which takes far longer than 16 words.
 
 In the table, s is the state before the word. Conditions are tested top down and the
@@ -465,10 +464,6 @@ first match wins. A word that restarts acquisition changes the result as describ
      - a committed loss verdict arrives with the word, or a frame loss arrives with the
        word and ``settle_count = TRACK_SETTLE_WORDS`` before it
      - FREQ_ACQ, pulse ``lock_lost_o``
-   * - TRACK
-     - ``loss_count' > loss_viol_limit``, or ``window_count' >= loss_window`` and
-       ``phase_balance' > 0``
-     - TRACK, the window ends, the word carries a loss verdict
 
 The primed counts are the values after this word, computed as follows for a word that is
 not held.
@@ -481,18 +476,18 @@ Counter            Counted in        Update per word                 Range
 ``lock_balance``   PHASE_ACQ         + 2 NP - N                      11-bit signed
 ``slip_balance``   PHASE_ACQ         + NSS - NFS                     11-bit signed
 ``fail_count``     PHASE_ACQ         +1 at a lock window that fails  0 to 3
-``loss_count``     PHASE_ACQ, TRACK  + NV                            0 to 255, saturating
-``window_count``   PHASE_ACQ, TRACK  +1                              0 to 255, saturating
-``phase_balance``  TRACK             + 2 NB - N                      11-bit signed
+``loss_count``     PHASE_ACQ         + NV                            0 to 255, saturating
+``window_count``   PHASE_ACQ         +1                              0 to 255, saturating
 ``settle_count``   TRACK             +1                              0 to 16, saturating
 =================  ================  ==============================  ====================
 
 A balance sums at most 255 words of four transitions, so it stays within +-1020 and
 needs no saturation. When the state does not change and ``window_count' >=
-loss_window``, or the word carries a loss verdict, the loss window ends and
-``window_count``, ``loss_count`` and ``phase_balance`` return to 0. Whenever the state changes, and on every held word, every
-counter above and the stage-1 accumulator and count return to 0. The monitors therefore
-skip held words and start clean at HOLD entry and exit.
+loss_window``, the PHASE_ACQ loss window ends and ``window_count`` and ``loss_count``
+return to 0. Whenever the state changes, and on every held word, every counter above and
+the stage-1 accumulator and count return to 0. These monitors therefore skip held words
+and start clean at HOLD entry and exit. The TRACK loss windows of the verdict queue are
+not among them, because they already skip every marked word.
 
 A defect during acquisition returns the loop to the acquisition state it interrupted,
 whether the hold expired or not. An unlocked loop therefore never reaches TRACK through
@@ -524,23 +519,22 @@ Verdicts and the defect detector
 
 A dropout makes run-length violations and big phase errors from its first bit on, while
 the defect detector flags it up to 39 bits later (:doc:`defect`, Detection latency and
-pre-guard). A verdict taken at once would call the dropout a loss of lock, re-initialize
-every loop and reacquire instead of coasting. So the loss verdicts and the no-progress
-verdict of the timer are queued with their word and committed only once the defect
-detector's marks of that word are final. A verdict is dropped when a defect with its
-guards overlaps the words it judged.
+pre-guard). A loss window summed at once would call the dropout a loss of lock,
+re-initialize every loop and reacquire instead of coasting. So we sum the TRACK loss
+windows, and queue the no-progress verdicts of the timer, only once the defect detector's
+marks of the words are final, and every word that a defect or its guards touch is left
+out of its window.
 
 The queue is a word-gated line (``sw_word_delay``) of ``VERDICT_WORDS`` words plus
 ``VERDICT_CLOCKS`` clocks, parameters that the top level sets to 12 and 4. Every decision
 word that the residual stream carries enters it, ignored words included, with its
-``index``, its loss verdict L, its no-progress verdict T and a flag S that is 1 when the
-word is the first TRACK word of a loss window (a word that is counted in TRACK with
-``window_count = 0`` before it). A held or ignored word enters with L = T = S = 0.
-The word leaves the line in the clock in which the defect detector delivers the same word
-to the framer input, together with its defect mark D (``defect_mark_o`` of
-:doc:`defect`), which is 1 when any of its bits lies in ``[first - P, last + G]`` of some
-defect. The index of the mark word must equal the index of the word leaving the line,
-which an assertion checks.
+``index``, its no-progress verdict T, a flag C and its counts NV, NB and N. C is 1 when
+the word is counted, that is, processed in TRACK (state before the word) and not held. A
+held or ignored word enters with C = T = 0. The word leaves the line in the clock in
+which the defect detector delivers the same word to the framer input, together with its
+defect mark D (``defect_mark_o`` of :doc:`defect`), which is 1 when any of its bits lies
+in ``[first - P, last + G]`` of some defect. The index of the mark word must equal the
+index of the word leaving the line, which an assertion checks.
 
 The mark of word k reaches the framer input after the defect detector has taken bit word
 k + 15. The largest detection latency is 10 words (39 bits), so every defect that starts
@@ -548,15 +542,23 @@ in or before word k and is deep enough to be told from data has been flagged by 
 its pre-guard of at least 56 bits reaches back past its first bit. A defect that is not
 seen by then starts after word k, and its pre-guard, if it reaches word k, is in D too.
 
-A tracker O follows the words leaving the line. On a word with S = 1, O = D, and on any
-other word O = O | D, so O tells whether a defect or a guard touched the window so far.
+A word that leaves with C = 1 and D = 0 is a window word. The queue keeps the TRACK loss
+window in three registers and updates them with each window word only:
 
-========================  =====================  =====================
-Verdict leaving the line  Committed when         Dropped when
-========================  =====================  =====================
-loss (L = 1)              O is 0 after the word  O is 1 after the word
-no progress (T = 1)       D of the word is 0     D of the word is 1
-========================  =====================  =====================
+==================  ====================  ==============================
+Register            Update per word       Range
+==================  ====================  ==============================
+``window_words``    +1                    0 to ``loss_window - 1``
+``window_viol``     + NV                  0 to 255
+``window_balance``  + 2 NB - N            11-bit signed
+==================  ====================  ==============================
+
+The window fails on the word after which ``window_viol > loss_viol_limit``, or
+``window_words >= loss_window`` and ``window_balance > 0``. It ends on a failure and when
+``window_words >= loss_window``, and the three registers return to 0. A failure commits a
+loss verdict. Words with D = 1 or C = 0 change nothing, so a window never clears at a
+defect or a HOLD and simply stretches across them. The no-progress verdict leaves with
+its own word and is committed when D = 0 and dropped when D = 1.
 
 A committed verdict is kept in a pending register and belongs to the first processed word
 that arrives in the clock of the commit or later, like an event from the framer. With the
@@ -571,35 +573,46 @@ word the loss verdict acts as follows:
 The no-progress verdict restarts acquisition from the nominal period (`Restart from the
 nominal period`_), in HOLD as well.
 
-Each verdict belongs to one stretch of the loop. The line, the tracker and the pending
-register are emptied on every word that ends a tracking stretch or the count of the timer,
-so a verdict of an older stretch never acts on a newer one. Tracking means TRACK, or HOLD
-or HOLD_EXPIRED with ``stored`` = TRACK. The line is emptied
+Each verdict belongs to one stretch of the loop. The line, the window registers and the
+pending registers are emptied on every word that ends a tracking stretch or the count of
+the timer, so a verdict of an older stretch never acts on a newer one. Tracking means
+TRACK, or HOLD or HOLD_EXPIRED with ``stored`` = TRACK, so a HOLD that returns to TRACK
+keeps the window. The line is emptied
 
 - on a word after which tracking has begun or ended (lock acquired, loss of lock, frame
   loss, HOLD_EXPIRED to PHASE_ACQ from TRACK),
 - on a word that launches a stage-2 measurement or restarts acquisition,
 - at ``switch_now``, ``rst_ni`` and ``soft_rst_i``.
 
-The emptying word's own verdict is dropped with the line. A frame-boundary switch changes
-nothing here. The tagged word is blank, so it adds nothing to the loss window, but it
-counts as one of its words, and the window around it goes on.
+The emptying word's own counts and verdict are dropped with the line. A frame-boundary
+switch changes nothing here. The tagged word is blank, so it adds no transition or
+violation, but it is a window word like any other.
+
+Note that dropping the verdict of every window that a defect touches would blind the
+monitor in a dense train of short defects. For example, 34-bit dropouts 384 bits apart on
+DVD4 mark about 175 bits of every 384 with their guards, so every 64-word window touches
+one. The loop holds at each dropout with its frequency from before a rate step, slips
+while it tracks between them, and no verdict would ever be committed. Skipping the marked
+words instead gives one judged window about every 120 words there, and the loop loses
+lock on the slips (``top_train_DVD4``).
 
 For example, a 500-bit dropout on BD4 at 10.3 dB starts at bit 40,000 (word 10,000) while
-the loop tracks with 32-word loss windows. Its violations pass ``loss_viol_limit`` on word
-10,003, which gives a loss verdict and ends the window that began at word 9,984. The defect
-detector flags the dropout on bit word 10,009, and its pre-guard of 60 bits marks words
-9,994 to 10,008. When word 10,003 leaves the line, O is already 1 from word 9,994, so the
-verdict is dropped. The freeze of bit word 10,009 holds decision words from 10,006 on, and
-the loop coasts through the dropout.
+the loop tracks with 32-word loss windows. Its violations pass ``loss_viol_limit`` from
+word 10,003 on. The defect detector flags the dropout on bit word 10,009, and its pre-guard
+of 60 bits marks words 9,994 to 10,008. When words 9,994 to 10,008 leave the line they are
+marked and add nothing, so the window that began before the dropout is still short and
+has no violations. The freeze of bit word 10,009 holds decision words from 10,006 on, and
+the loop coasts through the dropout. The window goes on with the first unmarked word after
+the post-guard.
 
 Latency of a verdict
 ^^^^^^^^^^^^^^^^^^^^
 
-A verdict of decision word k leaves the line 5 clocks after decision word k + 12 arrives
-(12 words plus 4 clocks after its entry, which is 1 clock after the word arrives). It is
-committed in that clock and acts with the first processed word that arrives in it or
-later, whose outputs show the result 2 clocks after that word. At the top rate of about
+Decision word k leaves the line 5 clocks after decision word k + 12 arrives (12 words
+plus 4 clocks after its entry, which is 1 clock after the word arrives). A verdict of word
+k, from its own timer or from the window that it closes, is committed in that clock and
+acts with the first processed word that arrives in it or later, whose outputs show the
+result 2 clocks after that word. At the top rate of about
 one word per clock that is about 17 words plus 2 clocks, or 70 bits, after word k. The
 lock and loss figures of the targets are far longer, so the wait costs nothing there.
 
@@ -849,17 +862,18 @@ Verification
        sets ``lost`` only with a committed verdict. With a constant ``acq_timeout`` of at
        most 40, FREQ_ACQ and PHASE_ACQ give a no-progress verdict at most
        ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted stage-2
-       distance, TRACK or restart, whatever the restart requests and distances do. Loss
-       verdicts leave only with TRACK words that are not held. The committed verdicts are
+       distance, TRACK or restart, whatever the restart requests and distances do. Only
+       TRACK words that are not held enter the loss windows. The committed verdicts are
        free inputs, with a loss only while tracking and a no-progress verdict only outside
        it, as the queue guarantees.
    * - ``verdict_queue``
-     - SymbiYosys, unbounded (abc pdr)
+     - SymbiYosys, bounded at 12 clocks (smtbmc)
      - on ``sw_tl_verdict_queue`` cut down to 3 words plus 2 clocks, with free words,
-       verdicts, window starts, defect marks, flushes and takes, against a line of plain
-       registers: a loss verdict is committed exactly when its word leaves the line and
-       no defect mark touched its window since the window's first word, and never
-       otherwise; a no-progress verdict is committed exactly when its own word is
+       counts, verdicts, defect marks, flushes and takes, and constant loss windows and
+       violation limits up to 3, against a reference that sums each window over the
+       unmarked counted words as they enter and a line of plain registers: a loss verdict
+       is committed exactly when the word closing a failing window leaves the line, and
+       never otherwise; a no-progress verdict is committed exactly when its own word is
        unmarked; the word leaving meets the mark of its own index.
    * - ``hold_exit``
      - SymbiYosys, unbounded (abc pdr)
@@ -878,11 +892,11 @@ Verification
        loss ignored in PHASE_ACQ and in the first 16 TRACK words, and relock
    * - ``timing_loop_loss_defect``
      - Verilator, file driven
-     - violations on words that a dropout's pre-guard marks, followed by a hold, give a
-       dropped verdict and the loop coasts back to TRACK; the same violations with no mark
-       lose lock 19 clocks after the verdict word (one word per clock); a clean window's
-       verdict committed in a hold that starts after it returns the hold to FREQ_ACQ. The
-       generator checks these outcomes and the latency.
+     - violations on words that a dropout's pre-guard marks, followed by a hold, are left
+       out of the loss window and the loop coasts back to TRACK; the same violations with
+       no mark lose lock 19 clocks after the word that closes the window (one word per
+       clock); a clean window's verdict committed in a hold that starts after it returns
+       the hold to FREQ_ACQ. The generator checks these outcomes and the latency.
    * - ``timing_loop_acq_defect``
      - Verilator, file driven
      - the timer expires on words with defect marks, whose verdicts are dropped, and the
@@ -959,7 +973,7 @@ The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
 ``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``,
 ``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``, ``AcqTimerBound_A``,
-``LossOnlyWhenTracking_A``, ``LossVerdictInTrack_A``) and run in
+``LossOnlyWhenTracking_A``, ``CountedInTrack_A``) and run in
 every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
 ``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in

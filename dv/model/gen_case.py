@@ -117,6 +117,14 @@ OPERATING_BURST = 16
 # sample units off for the rest of the stream
 BASELINE_FAULT_CODES = 5
 BASELINE_FREEZE_LEAD_BITS = 200
+# A rate step in TRACK followed by a train of short dropouts, every loss window of the timing
+# loop touching one: train_<step> with the step in tenths of a percent
+TRAIN_STEPS = {"train_0": 0.0, "train_3": 0.003, "train_6": 0.006, "train_10": 0.01}
+TRAIN_STEP_BIT = 12_200
+TRAIN_DELAY_BITS = 40
+TRAIN_DROPOUTS = 12
+TRAIN_DROPOUT_BITS = 34
+TRAIN_SPACING_BITS = 384
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
@@ -387,6 +395,13 @@ def scenario(name, row, rng, bits):
         # framing confirmation
         ch.update(freq_offset=0.004, snr_db=28.0)
         spec["targets"] = {**damage.DEFECT_TARGETS, **SILENT_TARGETS}
+    elif name in TRAIN_STEPS:
+        step_bit = min(TRAIN_STEP_BIT, bits // 2)
+        first = step_bit + TRAIN_DELAY_BITS
+        ch.update(freq_offset=-0.02, adc_noise=0.5, rate_step=(step_bit, TRAIN_STEPS[name]),
+                  defects=[("dropout", first + k * TRAIN_SPACING_BITS, TRAIN_DROPOUT_BITS)
+                           for k in range(TRAIN_DROPOUTS)])
+        spec["targets"] = {"silent_errors": 0, **SILENT_TARGETS}
     elif name == "clean_frames":
         # The asym_clean stream with the baseline loop off, measured for frame starts too
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
@@ -438,7 +453,8 @@ def scenario(name, row, rng, bits):
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
-                    "lqc_dc_step") and name not in NCO_SWITCH and not name.startswith("sweep_"):
+                    "lqc_dc_step") and name not in NCO_SWITCH and name not in TRAIN_STEPS \
+            and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 

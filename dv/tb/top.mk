@@ -550,6 +550,21 @@ $(eval $(call top_measured_test,top_dropout_sync_DVD8,DVD8,dropout_sync,93,20000
 $(eval $(call top_measured_test,top_dropout_sync_BD4,BD4,dropout_sync,94,20000,))
 $(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,))
 
+# A rate step of 1 % in TRACK and, 40 bits after it, twelve 34-bit dropouts 384 bits apart,
+# so that every loss window of the timing loop touches a defect or its guards
+$(eval $(call top_measured_test,top_train_DVD4,DVD4,train_10,3,18000,))
+
+# The same trains on the model alone, at three steps and twelve seeds each
+.PHONY: targets-train
+targets-train:
+	status=0; for step in 3 6 10; do for seed in $$(seq 1 12); do \
+	  case=$(TOP_CASES)/train_$${step}_$${seed}; \
+	  $(TOP_GEN) --scenario train_$$step --row DVD4 --seed $$seed --bits 18000 --out $$case; \
+	  $(TOP_MEASURE) $$case || status=1; \
+	done; done; exit $$status
+
+targets: targets-train
+
 # Operating point of each target row: the Viterbi detector at the SNR where it reaches a BER
 # of 1e-4 with ideal timing, from +2 % with 0.5 % modulation, and a 500-bit dropout there
 $(eval $(call top_measured_test,top_op_lock_DVD8,DVD8,op_lock,110,20000,))

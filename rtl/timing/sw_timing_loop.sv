@@ -89,9 +89,8 @@ module sw_timing_loop
 
   logic seen_q;
   bit_index_t seen_index_q;
-  logic loss_verdict;
+  logic counted;
   logic timeout_verdict;
-  logic window_start;
   logic verdict_flush;
   logic loss_pending;
   logic timeout_pending;
@@ -199,7 +198,6 @@ module sw_timing_loop
                meas.slow_slips == '0 && meas.fast_slips == '0),
       .transitions_i(meas.transitions),
       .poor_errors_i(meas.poor_errors),
-      .big_errors_i(meas.big_errors),
       .violations_i({1'b0, meas.short_runs} + {1'b0, meas.long_runs}),
       .slow_slips_i(meas.slow_slips),
       .fast_slips_i(meas.fast_slips),
@@ -224,9 +222,8 @@ module sw_timing_loop
       .reacquire_o(reacquire),
       .lost_o(lost),
       .acq_restart_o(acq_restart_o),
-      .loss_verdict_o(loss_verdict),
+      .counted_o(counted),
       .timeout_verdict_o(timeout_verdict),
-      .window_start_o(window_start),
       .flush_o(verdict_flush)
   );
 
@@ -241,9 +238,13 @@ module sw_timing_loop
       .flush_i          (verdict_flush || restart),
       .word_valid_i     (seen_q),
       .word_index_i     (seen_index_q),
-      .loss_i           (loss_verdict),
+      .counted_i        (counted),
+      .violations_i     ({1'b0, meas.short_runs} + {1'b0, meas.long_runs}),
+      .big_errors_i     (meas.big_errors),
+      .transitions_i    (meas.transitions),
       .timeout_i        (timeout_verdict),
-      .start_i          (window_start),
+      .loss_viol_limit_i(work_q.tl.loss_viol_limit),
+      .loss_window_i    (work_q.tl.loss_window),
       .mark_valid_i     (mark_valid_i),
       .mark_index_i     (mark_index_i),
       .defect_mark_i    (defect_mark_i),

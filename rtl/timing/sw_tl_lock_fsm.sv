@@ -3,9 +3,9 @@
 // every freeze request and remembers the state it came from, so a defect during
 // acquisition returns to acquisition and only a loop that was tracking goes back to TRACK.
 // Lock and loss of lock are decided on windows of words rather than single words, so a
-// noisy but locked loop still reaches TRACK and one that keeps slipping never does. Loss and
-// no-progress verdicts leave with their word and act only once the verdict queue has
-// committed them, after the defect detector has had its say on the same words.
+// noisy but locked loop still reaches TRACK and one that keeps slipping never does. The loss
+// windows of TRACK are summed in the verdict queue, and loss and no-progress verdicts act
+// only once the queue has committed them, after the defect detector has marked the same words.
 
 `include "sw_assert.svh"
 
@@ -26,7 +26,6 @@ module sw_tl_lock_fsm
     input  logic                     quiet_i,
     input  logic        [CNT3_W-1:0] transitions_i,
     input  logic        [CNT3_W-1:0] poor_errors_i,
-    input  logic        [CNT3_W-1:0] big_errors_i,
     input  logic        [  CNT3_W:0] violations_i,
     input  logic        [CNT3_W-1:0] slow_slips_i,
     input  logic        [CNT3_W-1:0] fast_slips_i,
@@ -51,9 +50,8 @@ module sw_tl_lock_fsm
     output logic                     reacquire_o,
     output logic                     lost_o,
     output logic                     acq_restart_o,
-    output logic                     loss_verdict_o,
+    output logic                     counted_o,
     output logic                     timeout_verdict_o,
-    output logic                     window_start_o,
     output logic                     flush_o
 );
 
@@ -68,7 +66,6 @@ module sw_tl_lock_fsm
   logic [7:0] window_q, window_d;
   logic signed [BALANCE_W-1:0] lock_balance_q, lock_balance_d;
   logic signed [BALANCE_W-1:0] slip_balance_q, slip_balance_d;
-  logic signed [BALANCE_W-1:0] phase_balance_q, phase_balance_d;
   logic [4:0] settle_q, settle_d;
   logic [TRIES_W-1:0] fail_count_q, fail_count_d;
   logic acquired_q, acquired_d;
@@ -82,17 +79,15 @@ module sw_tl_lock_fsm
   logic [HOLD_BITS_W:0] hold_bits_next;
   logic [8:0] quiet_next, lock_next, loss_next, window_next;
   logic [7:0] quiet_sat, lock_sat, loss_sat, window_sat;
-  logic signed [BALANCE_W-1:0] lock_balance_next, slip_balance_next, phase_balance_next;
+  logic signed [BALANCE_W-1:0] lock_balance_next, slip_balance_next;
   logic lock_pass;
   logic settled;
-  logic phase_lost;
   logic last_try;
   lock_state_e word_next;
   logic [HOLD_BITS_W:0] acq_bits_next;
   logic acq_counting;
   logic timeout;
   logic reacquire;
-  logic loss_verdict;
   logic tracking_q;
   logic tracking_d;
   logic committed_loss;
@@ -117,17 +112,14 @@ module sw_tl_lock_fsm
     window_sat = window_next[8] ? 8'hFF : window_next[7:0];
   end
 
-  // Window balances, one step per transition
+  // Lock window balances, one step per transition
   always_comb begin
     lock_balance_next = lock_balance_q + $signed(BALANCE_W'({poor_errors_i, 1'b0})) -
         $signed(BALANCE_W'(transitions_i));
     slip_balance_next = slip_balance_q + $signed(BALANCE_W'(slow_slips_i)) -
         $signed(BALANCE_W'(fast_slips_i));
-    phase_balance_next = phase_balance_q + $signed(BALANCE_W'({big_errors_i, 1'b0})) -
-        $signed(BALANCE_W'(transitions_i));
     lock_pass = lock_balance_next <= 0 && slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
         slip_balance_next >= -BALANCE_W'(LOCK_SLIP_LIMIT);
-    phase_lost = window_sat >= loss_window_i && phase_balance_next > 0;
     settled = settle_q == 5'(TRACK_SETTLE_WORDS);
     last_try = fail_count_q >= TRIES_W'(PHASE_ACQ_TRIES - 1);
   end
@@ -143,7 +135,6 @@ module sw_tl_lock_fsm
     window_d = window_q;
     lock_balance_d = lock_balance_q;
     slip_balance_d = slip_balance_q;
-    phase_balance_d = phase_balance_q;
     settle_d = settle_q;
     fail_count_d = fail_count_q;
     acquired_d = 1'b0;
@@ -155,7 +146,6 @@ module sw_tl_lock_fsm
     acq_counting = 1'b0;
     timeout = 1'b0;
     reacquire = 1'b0;
-    loss_verdict = 1'b0;
 
     if (word_i) begin
       unique case (state_q)
@@ -209,15 +199,10 @@ module sw_tl_lock_fsm
               end
             end
           end else begin
-            loss_d = loss_sat;
-            window_d = window_sat;
-            phase_balance_d = phase_balance_next;
             settle_d = settled ? settle_q : settle_q + 5'd1;
             if (frame_lost_i && settled) begin
               state_d = LOCK_FREQ_ACQ;
               lost_d  = 1'b1;
-            end else if (loss_sat > loss_viol_limit_i || phase_lost) begin
-              loss_verdict = 1'b1;
             end
           end
         end
@@ -263,13 +248,11 @@ module sw_tl_lock_fsm
         window_d = '0;
         lock_balance_d = '0;
         slip_balance_d = '0;
-        phase_balance_d = '0;
         settle_d = '0;
         fail_count_d = '0;
-      end else if (window_d >= loss_window_i || loss_verdict) begin
+      end else if (window_d >= loss_window_i) begin
         window_d = '0;
-        loss_d = '0;
-        phase_balance_d = '0;
+        loss_d   = '0;
       end
     end
 
@@ -283,7 +266,6 @@ module sw_tl_lock_fsm
       window_d = '0;
       lock_balance_d = '0;
       slip_balance_d = '0;
-      phase_balance_d = '0;
       settle_d = '0;
       fail_count_d = '0;
       acq_bits_d = '0;
@@ -301,7 +283,6 @@ module sw_tl_lock_fsm
       window_q <= '0;
       lock_balance_q <= '0;
       slip_balance_q <= '0;
-      phase_balance_q <= '0;
       settle_q <= '0;
       fail_count_q <= '0;
       acquired_q <= 1'b0;
@@ -319,7 +300,6 @@ module sw_tl_lock_fsm
       window_q <= '0;
       lock_balance_q <= '0;
       slip_balance_q <= '0;
-      phase_balance_q <= '0;
       settle_q <= '0;
       fail_count_q <= '0;
       acquired_q <= 1'b0;
@@ -337,7 +317,6 @@ module sw_tl_lock_fsm
       window_q <= window_d;
       lock_balance_q <= lock_balance_d;
       slip_balance_q <= slip_balance_d;
-      phase_balance_q <= phase_balance_d;
       settle_q <= settle_d;
       fail_count_q <= fail_count_d;
       acquired_q <= acquired_d;
@@ -361,9 +340,8 @@ module sw_tl_lock_fsm
   // Verdicts of this word for the queue, which empties whenever tracking or the timer restarts
   assign tracking_d = state_d == LOCK_TRACK ||
       ((state_d == LOCK_HOLD || state_d == LOCK_HOLD_EXPIRED) && stored_d == LOCK_TRACK);
-  assign loss_verdict_o = loss_verdict;
+  assign counted_o = word_i && state_q == LOCK_TRACK && !held;
   assign timeout_verdict_o = timeout;
-  assign window_start_o = word_i && state_q == LOCK_TRACK && !held && window_q == '0;
   assign flush_o = word_i && (tracking_d != tracking_q || (acq_counting && fd2_launch_i) ||
                               reacquire);
 
@@ -474,7 +452,7 @@ module sw_tl_lock_fsm
   `SW_ASSERT(HoldReturnNotLost_A, word_i && in_hold && !reacquire_req_i && !loss_commit_i &&
              !timeout_commit_i |-> !lost_o)
   `SW_ASSERT(LossOnlyWhenTracking_A, committed_loss |-> tracking_q)
-  `SW_ASSERT(LossVerdictInTrack_A, loss_verdict_o |-> word_i && state_q == LOCK_TRACK && !held)
+  `SW_ASSERT(CountedInTrack_A, counted_o |-> word_i && state_q == LOCK_TRACK && !held)
   `SW_ASSERT(HoldBound_A, hold_limit_i == limit_q |-> hold_words_q <= hold_bound)
   `SW_ASSERT(HoldExitNow_A, exit_due_q |-> !in_hold)
   `SW_ASSERT(HoldToTrackOnlyFromTrack_A,
@@ -487,13 +465,12 @@ module sw_tl_lock_fsm
   `SW_ASSERT(MonitorsClearOnHold_A,
              word_i && (held || state_d != state_q) && !restart_i && !clear_i |=>
              quiet_q == '0 && lock_q == '0 && loss_q == '0 && window_q == '0 &&
-             lock_balance_q == '0 && slip_balance_q == '0 && phase_balance_q == '0 &&
-             settle_q == '0 && fail_count_q == '0)
+             lock_balance_q == '0 && slip_balance_q == '0 && settle_q == '0 &&
+             fail_count_q == '0)
   `SW_ASSERT_KNOWN(StateKnown_A, state_q)
   // A window sums at most 255 words of four transitions
   `SW_ASSERT(LockBalanceRange_A, lock_balance_q >= -1020 && lock_balance_q <= 1020)
   `SW_ASSERT(SlipBalanceRange_A, slip_balance_q >= -1020 && slip_balance_q <= 1020)
-  `SW_ASSERT(PhaseBalanceRange_A, phase_balance_q >= -1020 && phase_balance_q <= 1020)
   `SW_ASSERT(SettleRange_A, settle_q <= 5'(TRACK_SETTLE_WORDS))
   `SW_ASSERT(FailCountRange_A, fail_count_q < TRIES_W'(PHASE_ACQ_TRIES))
   `SW_ASSERT(PhaseAcqBound_A, phase_lock_words_i == lock_words_q |-> phase_words_q < phase_bound)

@@ -1,8 +1,8 @@
 // Lock state machine leaves HOLD within its bound, holds on every request and returns to
 // the state it came from. hold_req_i is a free input, so the bound holds for any freeze
 // source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
-// lock windows, only a loop that was tracking reports a loss of lock, loss verdicts leave
-// only TRACK words, and acquisition without an accepted stage-2 distance gives a
+// lock windows, only a loop that was tracking reports a loss of lock, only TRACK words
+// enter the loss windows, and acquisition without an accepted stage-2 distance gives a
 // no-progress verdict within the timer.
 
 
@@ -20,7 +20,6 @@ module lock_fsm_prop
     input logic              quiet_i,
     input logic [CNT3_W-1:0] transitions_i,
     input logic [CNT3_W-1:0] poor_errors_i,
-    input logic [CNT3_W-1:0] big_errors_i,
     input logic [  CNT3_W:0] violations_i,
     input logic [CNT3_W-1:0] slow_slips_i,
     input logic [CNT3_W-1:0] fast_slips_i,
@@ -47,9 +46,8 @@ module lock_fsm_prop
   logic reacquire;
   logic flagged;
   logic acq_restart;
-  logic loss_verdict;
+  logic loss_counted;
   logic timeout_verdict;
-  logic window_start;
   logic flush;
 
   sw_tl_lock_fsm u_fsm (
@@ -63,7 +61,6 @@ module lock_fsm_prop
       .quiet_i           (quiet_i),
       .transitions_i     (transitions_i),
       .poor_errors_i     (poor_errors_i),
-      .big_errors_i      (big_errors_i),
       .violations_i      (violations_i),
       .slow_slips_i      (slow_slips_i),
       .fast_slips_i      (fast_slips_i),
@@ -88,9 +85,8 @@ module lock_fsm_prop
       .reacquire_o       (reacquire),
       .lost_o            (flagged),
       .acq_restart_o     (acq_restart),
-      .loss_verdict_o    (loss_verdict),
+      .counted_o         (loss_counted),
       .timeout_verdict_o (timeout_verdict),
-      .window_start_o    (window_start),
       .flush_o           (flush)
   );
 
@@ -228,8 +224,7 @@ module lock_fsm_prop
       assert (!return_due_q || state == return_q);
       assert (acq_words_q <= acq_bound);
       assert (!acq_restart || !was_tracking_q);
-      assert (!loss_verdict || (word_i && state == LOCK_TRACK && !in_hold && !hold_req_i));
-      assert (!window_start || (word_i && state == LOCK_TRACK));
+      assert (!loss_counted || (word_i && state == LOCK_TRACK && !in_hold && !hold_req_i));
     end
     if (rst_ni && word_i && in_hold && !reacquire_req_i && !loss_commit_i && !timeout_commit_i)
       assert (!flagged);

@@ -1,7 +1,8 @@
-// Verdict queue at a reduced line of 3 words plus 2 clocks, with free words, verdicts,
-// window starts, defect marks, flushes and takes. A reference line of plain registers
-// carries each word's verdict and whether a defect mark touched its window. A loss verdict
-// is committed exactly when its word leaves the line and its window is clean, and never
+// Verdict queue at a reduced line of 3 words plus 2 clocks, with free words, loss counts,
+// verdicts, defect marks, flushes and takes, and loss windows of up to 3 words. The
+// reference sums each window as the words enter, where their marks are already known, and
+// a line of plain registers carries the outcome. A loss verdict is committed exactly when
+// the word that closes a failing window of unmarked TRACK words leaves the line, and never
 // otherwise. A no-progress verdict is committed exactly when its own word is unmarked.
 
 module verdict_queue_prop
@@ -13,9 +14,13 @@ module verdict_queue_prop
     input logic       flush_i,
     input logic       word_valid_i,
     input bit_index_t word_index_i,
-    input logic       loss_i,
+    input logic       counted_i,
+    input logic [3:0] violations_i,
+    input logic [2:0] big_errors_i,
+    input logic [2:0] transitions_i,
     input logic       timeout_i,
-    input logic       start_i,
+    input logic [7:0] loss_viol_limit_i,
+    input logic [7:0] loss_window_i,
     input logic       defect_i,
     input logic       take_i
 );
@@ -39,8 +44,15 @@ module verdict_queue_prop
   reference_t [WORDS-1:0] slot_q;
   reference_t [CLOCKS-1:0] stage_q;
 
-  logic dirty_q;
-  logic dirty;
+  logic [7:0] words_q;
+  logic [7:0] violations_q;
+  logic signed [10:0] balance_q;
+  logic [7:0] words_next;
+  logic [7:0] violations_next;
+  logic signed [10:0] balance_next;
+  logic window_word;
+  logic window_loss;
+  logic window_end;
   reference_t entering;
   reference_t mark_word;
   reference_t expected_word;
@@ -59,9 +71,13 @@ module verdict_queue_prop
       .flush_i          (flush_i),
       .word_valid_i     (word_valid_i),
       .word_index_i     (word_index_i),
-      .loss_i           (loss_i),
+      .counted_i        (counted_i),
+      .violations_i     (violations_i),
+      .big_errors_i     (big_errors_i),
+      .transitions_i    (transitions_i),
       .timeout_i        (timeout_i),
-      .start_i          (start_i),
+      .loss_viol_limit_i(loss_viol_limit_i),
+      .loss_window_i    (loss_window_i),
       .mark_valid_i     (mark_word.valid),
       .mark_index_i     (mark_word.index),
       .defect_mark_i    (mark_word.defect),
@@ -81,36 +97,66 @@ module verdict_queue_prop
     if (first_q) assume (!rst_ni);
   end
 
-  // Window state at entry: a start opens a new window, a flush or a clear ends every window
-  assign dirty = start_i ? defect_i : (dirty_q || defect_i);
+  // Short windows and limits, fixed for the run, and counts of at most four per word
+  logic [7:0] window_first_q;
+  logic [7:0] limit_first_q;
+
+  always_ff @(posedge clk_i) begin
+    window_first_q <= loss_window_i;
+    limit_first_q  <= loss_viol_limit_i;
+  end
+
+  always_comb begin
+    assume (loss_window_i <= 8'd3 && loss_viol_limit_i <= 8'd3);
+    assume (violations_i <= 4'd4 && big_errors_i <= 3'd4 && transitions_i <= 3'd4);
+    if (!first_q) assume (loss_window_i == window_first_q && loss_viol_limit_i == limit_first_q);
+  end
+
+  // Reference window at entry, where the mark of the word is already known
+  assign window_word = word_valid_i && counted_i && !defect_i;
+  assign words_next = words_q + 8'd1;
+  assign violations_next = violations_q + 8'(violations_i);
+  assign balance_next = balance_q + 11'(signed'({1'b0, big_errors_i, 1'b0})) -
+      11'(signed'({1'b0, transitions_i}));
+  assign window_loss = violations_next > loss_viol_limit_i ||
+      (words_next >= loss_window_i && balance_next > 0);
+  assign window_end = window_loss || words_next >= loss_window_i;
 
   always_comb begin
     entering = '0;
     entering.valid = word_valid_i;
     entering.index = word_index_i;
     entering.defect = defect_i;
-    entering.loss_clean = loss_i && !dirty;
+    entering.loss_clean = window_word && window_loss;
     entering.timeout_clean = timeout_i && !defect_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dirty_q <= 1'b0;
+      words_q <= '0;
+      violations_q <= '0;
+      balance_q <= '0;
       mark_slot_q <= '0;
       mark_stage_q <= '0;
       slot_q <= '0;
       stage_q <= '0;
     end else if (clear_i) begin
-      dirty_q <= 1'b0;
+      words_q <= '0;
+      violations_q <= '0;
+      balance_q <= '0;
       mark_slot_q <= '0;
       mark_stage_q <= '0;
       slot_q <= '0;
       stage_q <= '0;
     end else begin
-      if (flush_i) begin
-        dirty_q <= 1'b0;
-      end else if (word_valid_i) begin
-        dirty_q <= dirty;
+      if (flush_i || (window_word && window_end)) begin
+        words_q <= '0;
+        violations_q <= '0;
+        balance_q <= '0;
+      end else if (window_word) begin
+        words_q <= words_next;
+        violations_q <= violations_next;
+        balance_q <= balance_next;
       end
 
       // Word slots, then clock stages

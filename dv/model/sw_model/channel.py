@@ -259,12 +259,14 @@ def generate(
     switch=None,
     sync_run=0.0,
     noise_seed=None,
+    rate_step=None,
 ):
     """switch = (row, bit) or a list of them: the stream changes to that row at that bit,
     which starts with the row's sync. The row may be the same one, for a switch of the
     PR target alone. sync_run is the share of CD and DVD syncs with an 11T data run right
     before or after them. noise_seed draws the grid noise from a generator of its own, so
-    that the same data can be read through other noise."""
+    that the same data can be read through other noise. rate_step = (bit, fraction) raises
+    the rate by that fraction from the left edge of that bit on, with the data unchanged."""
     fmt = find_format(row)
     rng = np.random.default_rng(seed)
     noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
@@ -299,6 +301,11 @@ def generate(
     period_samples = modulation_period / step
     later = [fmt_k.bits_per_adc_sample * (1.0 + freq_offset) for fmt_k, _ in segments[1:]]
     edges = [bit for _, bit in segments[1:]]
+    if rate_step is not None:
+        step_bit, fraction = rate_step
+        if switches:
+            raise ValueError("a rate step and a switch in one stream")
+        edges, later = [step_bit], [step * (1.0 + fraction)]
     timeline = Timeline(step, modulation, period_samples, phase, edges, later)
     slowest, fastest = min(timeline.steps), max(timeline.steps)
     count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
@@ -344,7 +351,7 @@ def generate(
         modulation_period=modulation_period, phase=phase, snr_db=snr_db, asymmetry=asymmetry,
         amplitude=amplitude, dc=dc, defects=list(defects), valid_gaps=valid_gaps, pinned=pinned,
         adc_noise=adc_noise, lead_in=lead_in, afe_boost=afe_boost, switch=switch,
-        sync_run=sync_run, noise_seed=noise_seed,
+        sync_run=sync_run, noise_seed=noise_seed, rate_step=rate_step,
     )
     return Channel(
         row=row,

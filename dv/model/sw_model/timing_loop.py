@@ -74,8 +74,8 @@ class TimingLoop:
         self.line = deque()  # verdict records in word order, see _enter
         self.line_words = deque(maxlen=VERDICT_WORDS)
         self.flushes = []
-        self.overlap = 0
-        self.overlap_clock = -(1 << 60)
+        self.window_clock = -(1 << 60)
+        self._clear_window()
         self.pending_loss = self.pending_timeout = False
         self._restart()
 
@@ -159,16 +159,34 @@ class TimingLoop:
         if len(self.marks) > 4096:
             del self.marks[next(iter(self.marks))]
 
-    def _enter(self, clock, index, loss=0, timeout=0, start=0):
+    def _enter(self, clock, index, counts=None, timeout=0):
         """Every decision word that the residual stream carries enters the line in the
-        clock after it arrives. It leaves when the word VERDICT_WORDS later enters, plus
-        VERDICT_CLOCKS."""
+        clock after it arrives, with its loss counts (violations, big errors, transitions)
+        when it was counted in TRACK. It leaves when the word VERDICT_WORDS later enters,
+        plus VERDICT_CLOCKS."""
         entry = clock + 1
         if len(self.line_words) == VERDICT_WORDS:
             self.line_words[0][1] = entry + VERDICT_CLOCKS
-        record = [index, None, entry, loss, timeout, start]
+        record = [index, None, entry, counts, timeout]
         self.line_words.append(record)
         self.line.append(record)
+
+    def _clear_window(self):
+        self.window_words = self.window_violations = self.window_balance = 0
+
+    def _loss_window(self, counts):
+        """One unmarked TRACK word leaving the line. Returns 1 when the window gives a loss
+        verdict."""
+        violations, big, transitions = counts
+        self.window_words = min(self.window_words + 1, 255)
+        self.window_violations = min(self.window_violations + violations, 255)
+        self.window_balance = signed(self.window_balance + 2 * big - transitions, BALANCE_W)
+        full = self.window_words >= self.copy.loss_window
+        loss = (self.window_violations > self.copy.loss_viol_limit
+                or (full and self.window_balance > 0))
+        if loss or full:
+            self._clear_window()
+        return int(loss)
 
     def _flush(self, clock):
         self.flushes.append(clock)
@@ -177,10 +195,10 @@ class TimingLoop:
     def _resolve(self, clock):
         """Words that left the line up to this clock, joined with their defect marks."""
         while self.line and self.line[0][1] is not None and self.line[0][1] <= clock:
-            index, leave, entry, loss, timeout, start = self.line.popleft()
-            if any(self.overlap_clock < f <= leave for f in self.flushes):
-                self.overlap = 0
-            self.overlap_clock = leave
+            index, leave, entry, counts, timeout = self.line.popleft()
+            if any(self.window_clock < f <= leave for f in self.flushes):
+                self._clear_window()
+            self.window_clock = leave
             key = (index, leave)
             if any(entry <= f <= leave for f in self.flushes):
                 self.marks.pop(key, None)
@@ -189,8 +207,7 @@ class TimingLoop:
                 raise RuntimeError(f"clock {leave}: decision word {index} leaves the verdict "
                                    "line with no defect mark of the same index")
             mark = self.marks.pop(key)
-            self.overlap = mark if start else self.overlap | mark
-            if loss and not self.overlap:
+            if counts is not None and not mark and self._loss_window(counts):
                 self.pending_loss = True
             if timeout and not mark:
                 self.pending_timeout = True
@@ -270,7 +287,6 @@ class TimingLoop:
         held = before in (HOLD, HOLD_EXPIRED) or bool(hold_req)
         blank = held or bool(word.tag.active)
         tracking_before = self._tracking(before)
-        start = int(before == TRACK and not held and self.window_count == 0)
 
         # Stage-2 snapshot, on every word with a found sync
         launch = None
@@ -377,9 +393,11 @@ class TimingLoop:
         if timeout_commit:
             self.events.append((out_clock, "acq_restart", 1))
 
-        # The word's verdicts join the line, which ends with every stretch of tracking and
-        # every restart of the timer
-        self._enter(clock, word.index, self.loss_verdict, int(timeout), start)
+        # The word's loss counts and timer verdict join the line, which ends with every
+        # stretch of tracking and every restart of the timer
+        counted = before == TRACK and not held
+        loss_counts = (counts.violations, counts.big, counts.transitions) if counted else None
+        self._enter(clock, word.index, loss_counts, int(timeout))
         if self._tracking(after) != tracking_before or launch is not None or reacquire:
             self._flush(clock + 1)
 
@@ -487,7 +505,6 @@ class TimingLoop:
     def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False,
                        restart_request=False):
         out_clock = clock + LATENCY
-        self.loss_verdict = 0
         if held:
             self._clear_monitors()
             if before in (FREQ_ACQ, PHASE_ACQ, TRACK):
@@ -516,12 +533,9 @@ class TimingLoop:
             excess = 2 * counts.poor - counts.transitions
             self.lock_balance = signed(self.lock_balance + excess, BALANCE_W)
             self.slip_balance = signed(self.slip_balance + counts.slow - counts.fast, BALANCE_W)
-        if before in (PHASE_ACQ, TRACK):
             self.loss_count = sat(self.loss_count + counts.violations)
             self.window_count = sat(self.window_count + 1)
         if before == TRACK:
-            excess = 2 * counts.big - counts.transitions
-            self.phase_balance = signed(self.phase_balance + excess, BALANCE_W)
             self.settle_count = min(self.settle_count + 1, TRACK_SETTLE_WORDS)
         window_end = self.window_count >= copy.loss_window
 
@@ -542,13 +556,6 @@ class TimingLoop:
             after = FREQ_ACQ
             self.word_lost = True
             self.events.append((out_clock, "lock_lost", 1))
-        elif before == TRACK and (
-            self.loss_count > copy.loss_viol_limit
-            or (window_end and self.phase_balance > 0)
-        ):
-            # The verdict waits in the line, and the window ends with it
-            self.loss_verdict = 1
-            window_end = True
 
         if after != before:
             self._clear_monitors()
@@ -562,8 +569,8 @@ class TimingLoop:
             if self.fail_count >= PHASE_ACQ_TRIES:
                 self._clear_monitors()
                 return FREQ_ACQ
-        if window_end and before in (PHASE_ACQ, TRACK):
-            self.window_count = self.loss_count = self.phase_balance = 0
+        if window_end and before == PHASE_ACQ:
+            self.window_count = self.loss_count = 0
         return after
 
     def _tracking(self, state):
@@ -571,7 +578,7 @@ class TimingLoop:
 
     def _clear_monitors(self):
         self.quiet_count = self.lock_count = self.loss_count = self.window_count = 0
-        self.lock_balance = self.slip_balance = self.phase_balance = 0
+        self.lock_balance = self.slip_balance = 0
         self.settle_count = 0
         self.fd1_accum = self.fd1_count = 0
         self.fail_count = 0

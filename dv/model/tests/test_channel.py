@@ -128,3 +128,16 @@ def test_noise_seed_keeps_the_data():
     assert not np.array_equal(plain.adc, other.adc)
     assert np.abs(other.adc.astype(int) - clean.adc.astype(int)).max() > 0
     assert np.array_equal(clean.adc, channel.generate("ARC", 6_000, 19, freq_offset=0.02).adc)
+
+
+def test_rate_step_keeps_the_data():
+    """A rate step shortens every bit from its edge on and leaves the data and frames alone."""
+    fmt = formats.FORMATS["DVD4"]
+    plain = channel.generate("DVD4", 12_000, 20, freq_offset=-0.02)
+    chan = channel.generate("DVD4", 12_000, 20, freq_offset=-0.02, rate_step=(6_000, 0.01))
+    assert np.array_equal(plain.transitions, chan.transitions)
+    assert np.array_equal(plain.frame_start, chan.frame_start)
+    before = 1.0 / (fmt.bits_per_adc_sample * 0.98)
+    after = 1.0 / (fmt.bits_per_adc_sample * 0.98 * 1.01)
+    assert np.allclose(np.diff(chan.bit_time[1_000:5_999]), before)
+    assert np.allclose(np.diff(chan.bit_time[6_001:chan.sampled_bits]), after)

@@ -333,15 +333,32 @@ def test_frame_loss_needs_settled_track():
 
 
 def test_phase_balance_at_loss_window_end():
-    """Half the transitions big is still locked, one more gives a loss verdict at the window
-    end, which waits in the queue while the loop stays in TRACK."""
+    """Half the transitions big still passes, one more fails the window on its last word.
+    The window is summed over the unmarked TRACK words leaving the verdict queue."""
     cfg = formats.mode_cfg("DVD8")
     for big, verdict in ((32, 0), (33, 1)):
         loop = timing_loop.TimingLoop(cfg)
-        loop.state = timing_loop.TRACK
-        words = [(1, 0, 0, int(number < big)) for number in range(64)]
-        states = run_states(loop, words)
-        assert states[63] == timing_loop.TRACK and loop.loss_verdict == verdict
+        results = [loop._loss_window((0, int(number < big), 1)) for number in range(64)]
+        assert results[:63] == [0] * 63 and results[63] == verdict
+        assert loop.window_words == 0
+
+
+def test_loss_window_skips_marked_words():
+    """Words that a defect or its guards mark leave the queue without touching the window,
+    so it stretches across the defect."""
+    cfg = formats.mode_cfg("DVD8", tl__loss_window=4, tl__loss_viol_limit=3)
+    loop = timing_loop.TimingLoop(cfg)
+    marks = [0, 0, 1, 1, 1, 0, 0]
+    for number, mark in enumerate(marks):
+        loop._enter(100 + number, number * 4, (2 if mark else 0, 0, 1))
+    for number in range(len(marks), len(marks) + timing_loop.VERDICT_WORDS):
+        loop._enter(100 + number, number * 4)
+    for number, mark in enumerate(marks):
+        leave = 101 + number + timing_loop.VERDICT_WORDS + timing_loop.VERDICT_CLOCKS
+        loop.defect_mark(leave, number * 4, mark)
+    loop._resolve(200)
+    assert not loop.pending_loss and loop.window_words == 0
+    assert loop.window_violations == 0
 
 
 # Framer

@@ -94,7 +94,7 @@ class TimingLoop:
         self.stored = FA
         self.hold_bits = 0
         self.quiet = self.lock = self.loss = self.window = 0
-        self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
+        self.lock_balance = self.slip_balance = self.settle = 0
         self.fails = 0
         # filter
         self.integ = 0
@@ -108,7 +108,7 @@ class TimingLoop:
         # verdict queue
         self.slots = [None] * VERDICT_WORDS
         self.line_stages = [None] * VERDICT_CLOCKS
-        self.overlap = 0
+        self.window_words = self.window_violations = self.window_balance = 0
         self.loss_pending = self.timeout_pending = False
         self.seen = None
         self.clock_count = 0
@@ -123,7 +123,7 @@ class TimingLoop:
         self.stored = FA
         self.hold_bits = 0
         self.quiet = self.lock = self.loss = self.window = 0
-        self.lock_balance = self.slip_balance = self.phase_balance = self.settle = 0
+        self.lock_balance = self.slip_balance = self.settle = 0
         self.fails = 0
         self.prev_ok = self.last_ok = self.run_ok = False
         self.prev_bit = self.last_error = self.last_raw = self.run_len = 0
@@ -213,8 +213,6 @@ class TimingLoop:
         acquiring = s in (FA, PA)
         tracking = lambda state: state == TR or (state in (HOLD, HE) and self.stored == TR)
         was_tracking = tracking(s)
-        start = int(s == TR and not held and self.window == 0)
-        verdict = 0
         integ_before = self.integ
         fd2_apply = self.stages[2] is not None and acquiring and not held
 
@@ -267,7 +265,7 @@ class TimingLoop:
         acquired = lost = expired = 0
         quiet, lock, loss, window = self.quiet, self.lock, self.loss, self.window
         lock_balance, slip_balance = self.lock_balance, self.slip_balance
-        phase_balance, settle = self.phase_balance, self.settle
+        settle = self.settle
         fails = self.fails
         if s == HOLD:
             if not m['hold_req']:
@@ -288,34 +286,29 @@ class TimingLoop:
             quiet = min(quiet + 1, 255) if (m['short'] + m['long'] + m['slow'] + m['fast']) == 0 else 0
             if fd2_apply or quiet >= cfg['freq_lock_words']:
                 nxt = PA
-        else:
+        elif s == PA:
             loss = min(loss + m['short'] + m['long'], 255)
             window = min(window + 1, 255)
-            if s == PA:
-                lock = min(lock + 1, 255)
-                lock_balance += 2 * m['bad'] - m['transitions']
-                slip_balance += m['slow'] - m['fast']
-                if loss > cfg['loss_viol_limit']:
+            lock = min(lock + 1, 255)
+            lock_balance += 2 * m['bad'] - m['transitions']
+            slip_balance += m['slow'] - m['fast']
+            if loss > cfg['loss_viol_limit']:
+                nxt = FA
+            elif lock >= cfg['phase_lock_words']:
+                if lock_balance <= 0 and abs(slip_balance) <= LOCK_SLIP_LIMIT:
+                    nxt = TR
+                    acquired = 1
+                elif fails + 1 >= PHASE_ACQ_TRIES:
                     nxt = FA
-                elif lock >= cfg['phase_lock_words']:
-                    if lock_balance <= 0 and abs(slip_balance) <= LOCK_SLIP_LIMIT:
-                        nxt = TR
-                        acquired = 1
-                    elif fails + 1 >= PHASE_ACQ_TRIES:
-                        nxt = FA
-                    else:
-                        lock = lock_balance = slip_balance = 0
-                        fails += 1
-            else:
-                phase_balance += 2 * m['big'] - m['transitions']
-                settled = settle >= TRACK_SETTLE_WORDS
-                settle = min(settle + 1, TRACK_SETTLE_WORDS)
-                phase_lost = window >= cfg['loss_window'] and phase_balance > 0
-                if m['lost'] and settled:
-                    nxt = FA
-                    lost = 1
-                elif loss > cfg['loss_viol_limit'] or phase_lost:
-                    verdict = 1
+                else:
+                    lock = lock_balance = slip_balance = 0
+                    fails += 1
+        else:
+            settled = settle >= TRACK_SETTLE_WORDS
+            settle = min(settle + 1, TRACK_SETTLE_WORDS)
+            if m['lost'] and settled:
+                nxt = FA
+                lost = 1
 
         # a committed loss of lock, which in a hold only changes where the hold returns
         if m['loss_commit']:
@@ -356,41 +349,54 @@ class TimingLoop:
 
         if held or reacquire or nxt != s:
             quiet = lock = loss = window = 0
-            lock_balance = slip_balance = phase_balance = settle = fails = 0
-        elif window >= cfg['loss_window'] or verdict:
-            window = loss = phase_balance = 0
+            lock_balance = slip_balance = settle = fails = 0
+        elif window >= cfg['loss_window']:
+            window = loss = 0
         self.quiet, self.lock, self.loss, self.window = quiet, lock, loss, window
         self.lock_balance, self.slip_balance = lock_balance, slip_balance
-        self.phase_balance, self.settle = phase_balance, settle
+        self.settle = settle
         self.fails = fails
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
         flush = tracking(nxt) != was_tracking or (counting and launch is not None) or reacquire
-        queued = dict(loss=verdict, timeout=int(timeout), start=start)
+        counted = s == TR and not held
+        queued = dict(counted=int(counted), violations=m['short'] + m['long'], big=m['big'],
+                      transitions=m['transitions'], timeout=int(timeout),
+                      arrival=self.clock_count - 2)
         return (kick, acquired, lost, expired, int(m['timeout_commit']), int(lost or reacquire),
                 queued, flush)
 
     def queue(self, c, entry, flush, take):
         """One clock of the verdict queue: the word leaving the line meets its defect mark,
-        and a commit waits for the next processed word."""
+        an unmarked TRACK word adds to the loss window, and a commit waits for the next
+        processed word."""
         leaving = self.line_stages[-1]
-        overlap = self.overlap
         loss_commit = timeout_commit = False
         if leaving is not None:
             assert c['mark_valid'] and c['mark_index'] == leaving['index'], \
                 "a word leaves the verdict line without its own defect mark"
             mark = c['mark_defect']
-            overlap = mark if leaving['start'] else overlap | mark
-            loss_commit = bool(leaving['loss']) and not overlap and not flush
+            if leaving['counted'] and not mark:
+                words = self.window_words + 1
+                violations = self.window_violations + leaving['violations']
+                balance = self.window_balance + 2 * leaving['big'] - leaving['transitions']
+                full = words >= self.work['loss_window']
+                loss = violations > self.work['loss_viol_limit'] or (full and balance > 0)
+                if loss or full:
+                    words = violations = balance = 0
+                self.window_words, self.window_violations = words, violations
+                self.window_balance = balance
+                loss_commit = loss and not flush
+                if loss_commit:
+                    self.verdicts.append(leaving['arrival'])
             timeout_commit = bool(leaving['timeout']) and not mark and not flush
         if flush:
-            self.overlap = 0
+            self.window_words = self.window_violations = self.window_balance = 0
             self.loss_pending = self.timeout_pending = False
             self.slots = [None] * VERDICT_WORDS
             self.line_stages = [None] * VERDICT_CLOCKS
             return
-        self.overlap = overlap
         self.loss_pending = loss_commit or (self.loss_pending and not take)
         self.timeout_pending = timeout_commit or (self.timeout_pending and not take)
         if entry is not None:
@@ -411,7 +417,8 @@ class TimingLoop:
                    phase_valid=0, phase=0, acq_restart=0, residual_lost=0, residual_offset=0)
         entry = None
         if self.seen is not None:
-            entry = dict(index=self.seen, loss=0, timeout=0, start=0)
+            entry = dict(index=self.seen, counted=0, violations=0, big=0, transitions=0,
+                         timeout=0, arrival=None)
         flush = bool(c['switch_now'])
         take = self.meas is not None
         if self.meas is not None:
@@ -423,7 +430,7 @@ class TimingLoop:
                        residual_offset=self.meas['offset'])
             entry.update(queued)
             flush = flush or word_flush
-            if queued['loss'] or queued['timeout']:
+            if queued['timeout']:
                 self.verdicts.append(self.clock_count - 2)
 
             # A held or tagged word measures no transition, so one transition means neither

@@ -175,7 +175,8 @@ lock-quality check erases its settling windows.
 Each line is a failing test, a missed target, a weakness or a check not run, with its
 reason. The failing tests are listed in `dv/known_failures.txt`, so they are run and
 reported but do not fail CI. Apart from the noise errors of the threshold detector in the
-first line, no known failure sends an unflagged wrong bit.
+first line and the defect trains after a rate step, no known failure sends an unflagged
+wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -196,6 +197,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
 | Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,296 bits, inside the 4,000-bit target but 1,436 bits later than before the violation split and the verdict queue. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
+| Rate step under a train of short dropouts (`train_3`, `train_6` and `train_10` streams of `gen_case.py` on DVD4, 18,000 bits, seeds 1 to 12, on the model) | unflagged wrong bits | A rate step of 0.3, 0.6 or 1 % in TRACK with twelve 34-bit dropouts 384 bits apart from 40 bits after it still sends 9 to 186 unflagged wrong bits in one stream of twelve at each step. In the two streams traced, the loop slips inside one of the first dropouts, and the frame holding the slipped bits closes on a sync that the flywheel inserts in a holding word without `frame_error`, before a loss window fails. `top_train_DVD4` (1 %, seed 3) sends none (`make targets-train`). |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
@@ -206,6 +208,6 @@ first line, no known failure sends an unflagged wrong bit.
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_lqc_judge`, `sw_lqc_window` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks and the framer verdict proof at 12 clocks. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
