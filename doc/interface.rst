@@ -152,14 +152,17 @@ their guards, two checks erase bits:
   in a row have passed, and those windows are erased too. The exact rules are on the
   unit page :doc:`units/lqc` (Lock-quality check).
 
-``frame_error`` covers what the per-bit flags cannot. When the sync that closes a frame is
-missed while the timing loop is tracking (the flywheel inserts it outside ``HOLD``), is
-found off position (a slip) or is never found because frame lock is lost, the frame may
-be misaligned although none of its bits was erased. The framer then sets ``frame_error``
-on the frame's last word, the one with ``tlast``. The ECC must treat a frame whose last
-word carries ``frame_error`` as erased as a whole, from its ``frame_start`` word to its
-``tlast`` word, whatever the per-bit flags say. A frame closed by a sync inserted during ``HOLD`` does not carry the flag, because
-its bits inside the defect are already erased.
+``frame_error`` covers what the per-bit flags cannot. A frame may be misaligned although
+none of its bits was erased, so the framer sets ``frame_error`` on the frame's last word,
+the one with ``tlast``, unless the frame was closed by a sync found exactly at the flywheel
+position and opened where the flywheel position was already proven. The flag is therefore
+set on a frame closed by a slip, by a sync the flywheel inserted (in ``HOLD`` as well,
+because the bits before the defect cannot be judged) or by a loss of frame lock, and on
+the next frame after a framing start, a slip or a sync inserted outside ``HOLD``. A frame
+opened by a sync inserted in ``HOLD`` keeps the proof, so the bits after a defect can
+resume. The exact rule is on the unit page :doc:`units/framer` (Frame errors). The ECC
+must treat a frame whose last word carries ``frame_error`` as erased as a whole, from its
+``frame_start`` word to its ``tlast`` word, whatever the per-bit flags say.
 
 The port follows AXI4-Stream. Once ``tvalid`` is high, ``tvalid``, ``tdata``, ``tuser``
 and ``tlast`` hold until ``tready`` is high. The channel never stalls for the stream. Words

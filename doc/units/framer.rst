@@ -18,8 +18,8 @@ bit of a packet or the first bit of a packet. The packer then cuts packets into 
 
 A bit leaves without an erasure only on positive evidence: a confirmed framing (see
 `Confirmation`_) and a passed lock-quality verdict (see `Quality verdicts`_). A frame
-whose closing sync was missed or off position carries ``frame_error`` on its last word,
-so the ECC can treat the whole frame as erased.
+that the framing cannot prove aligned at both ends carries ``frame_error`` on its last
+word, so the ECC can treat the whole frame as erased.
 
 The unit is ``sw_framer`` in ``rtl/framer`` with the file list ``rtl/framer/sw_framer.f``.
 Its submodules are ``sw_framer_copies`` (working copies), ``sw_framer_corr`` (four
@@ -263,8 +263,8 @@ Through a defect
 ~~~~~~~~~~~~~~~~
 
 A holding word while framed accepts no sync, but the flywheel keeps running. When
-``sd(s_3, E) >= w`` the sync is inserted as above (record, E grows by ``frame_len``,
-``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
+``sd(s_3, E) >= w`` the sync is inserted as above (record with ``error``, E grows by
+``frame_len``, ``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
 after HOLD takes up the window rules with the E and miss count that HOLD left, so a
 window that HOLD cut in two is still searched in its remaining part. The bits of the
 defect arrive erased from the defect detector and pass through unchanged.
@@ -309,7 +309,8 @@ a frame in the wrong place, so a new framing stays unconfirmed until the flywhee
 with the data. The front keeps a flag ``confirmed``. It is set by a sync accepted at
 d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
 ``switch_now`` and every loss of frame lock. A framing start, a slip, an inserted sync
-and a frame-boundary switch leave it as it is. ``frame_confirmed_o`` is high while the
+and a frame-boundary switch leave it as it is. ``aligned`` (see `Frame errors`_) follows
+a stricter rule and decides the frame flag. ``frame_confirmed_o`` is high while the
 framer is framed and confirmed. It describes the front, so it leads the output by the
 delay line.
 
@@ -328,11 +329,40 @@ sync, so it runs into the miss limit with every bit erased.
 Frame errors
 ~~~~~~~~~~~~
 
-The last word of a frame carries ``frame_error`` = 1 when the frame was closed by a
-missed sync in a tracking word, by a slip (d not 0), or by a loss of frame lock. A sync
-inserted in a holding word sets no flag, because the bits of the defect are erased
-already. Every other word carries 0. The flag is the ``error`` field of the record that
-closes the frame.
+A frame can leave misaligned with none of its bits erased, so the last word of a frame
+carries ``frame_error`` whenever the framing gives no proof that the frame starts and ends
+where the data does. The flag is the ``error`` field of the record that closes the frame.
+Every other word carries 0.
+
+The front keeps a flag ``aligned``, which says that the flywheel position has been proven
+by a sync found exactly where it was expected and nothing has put it in doubt since. It is
+set by a sync accepted at d = 0 in a framed tracking word, and cleared by a framing start,
+a slip, a sync inserted in a tracking word, every loss of frame lock, ``rst_ni``,
+``soft_rst_i`` and ``switch_now``. A sync inserted in a holding word leaves it as it is,
+because the flywheel keeps its phase through a defect. A frame-boundary switch leaves it
+as it is too.
+
+A frame leaves without ``frame_error`` only when it is closed by a sync accepted at d = 0
+while ``aligned`` was already set. Every other close sets the flag:
+
+- a slip, because the frame did not end where the flywheel expected,
+- a sync inserted in a tracking word, because the sync was not found,
+- a sync inserted in a holding word, because the bits before the defect cannot be judged
+  (a slip of the loop just before the defect would go unseen),
+- a loss of frame lock,
+- a sync at d = 0 that closes a frame opened without proof, that is, by a framing start,
+  a slip or an inserted sync in a tracking word. A found end does not prove such a start,
+  because a frame transmitted 8 bits long after a missed sync and one 8 bits short later
+  bring the sync back to the flywheel position with the frame between 8 bits off.
+
+For example, a BD frame (1932 bits) whose closing sync is lost in a dropout leaves with
+``frame_error``, and the bits after the dropout belong to the next frame, which starts at
+the inserted sync, keeps ``aligned`` and leaves unflagged when its own sync is found at
+d = 0. What this costs is the frame before a defect that covers a sync position, and one
+more frame after every slip or missed sync outside a defect, which the ECC treats as
+erased. The bits after a defect resume as before. A frame length error that lies wholly
+inside a defect and is undone by the next frame is not seen, because the flywheel is
+trusted through the defect so that a dropout over one sync flags no bit after it.
 
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
@@ -350,19 +380,21 @@ Every framing decision that ends or starts a packet produces one record
 packet, the bits ``X .. N - 1`` are dropped, F fill bits are added to the old packet, and
 bit N is the first bit of the new packet, which is a frame when ``framed`` is 1. ``slip``
 and ``error`` flag the last word of the old packet, and ``confirmed`` holds for the new
-packet. In the table, C is the ``confirmed`` flag before the word.
+packet. C is the ``confirmed`` flag before the word.
 
 ==================================  ===  ===  ===  ====  ======  =====  =====  =========
 Decision                            X    N    F    slip  framed  found  error  confirmed
 ==================================  ===  ===  ===  ====  ======  =====  =====  =========
 framing starts at s                 s    s    0    0     1       1      0      0
-sync accepted at d = 0              E    E    0    0     1       1      0      1
+sync accepted at d = 0              E    E    0    0     1       1      not A  1
 sync accepted at d < 0              s    s    -d   1     1       1      1      C
 sync accepted at d > 0              E    s    0    1     1       1      1      C
 sync inserted in a tracking word    E    E    0    0     1       0      1      C
-sync inserted in a holding word     E    E    0    0     1       0      0      C
+sync inserted in a holding word     E    E    0    0     1       0      1      C
 frame lock lost                     E    E    0    0     0       0      1      0
 ==================================  ===  ===  ===  ====  ======  =====  =====  =========
+
+In the table, A is the ``aligned`` flag before the word.
 
 Records are applied in order. At the back, lane j of a word (bit i = index + j) is
 compared with the oldest record that is not yet applied:
@@ -666,7 +698,12 @@ Test                   Covers
 ``framer_confirm``     a slip and a miss before the first sync at d = 0 (both frames erased and
                        flagged), a slip while confirmed (flagged, not erased), three misses
                        losing frame lock, reframing and confirming again, and HOLD over a sync
-                       (inserted without a flag)
+                       (inserted and flagged)
+``framer_misalign``    a one-bit slip just before a defect over the closing sync, a frame 8 bits
+                       long then one 8 bits short, and a frame 8 bits long with a defect over
+                       the next expected sync (window 4): every frame that is not one
+                       transmitted frame is flagged, which the script checks against the data
+                       it sent
 ``framer_verdict``     windows of 8, 9, 12, 16 and 32 words, eight of them failing, over
                        unframed, unconfirmed and confirmed bits and a slip with fill
 ``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
@@ -717,7 +754,8 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        from a sync found at d = 0 while framed, ``frame_confirmed_o`` rises only with such
        a sync and falls only with frame lock or a flush, and every record's ``error``
        follows the record table (bounded at 16 clocks, about 10 seconds). Faults:
-       confirmation on a slip, or no ``error`` on a miss in a tracking word.
+       confirmation on a slip, or no ``error`` on a miss in a tracking word or on a sync
+       inserted in a holding word.
      - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
    * - ``framer_mark``

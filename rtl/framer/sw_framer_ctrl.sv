@@ -45,6 +45,7 @@ module sw_framer_ctrl
   // Framing state
   logic framed_d;
   logic confirmed_d;
+  logic aligned_d;
   bit_index_t expected_d;
   logic [MISS_W-1:0] misses_d;
   logic guard_valid_d;
@@ -222,6 +223,7 @@ module sw_framer_ctrl
   always_comb begin
     framed_d = state_q.framed;
     confirmed_d = state_q.confirmed;
+    aligned_d = state_q.aligned;
     expected_d = state_q.expected;
     misses_d = state_q.misses;
     guard_valid_d = state_q.guard_valid;
@@ -250,6 +252,7 @@ module sw_framer_ctrl
         if (frame_start) begin
           found_d = 1'b1;
           framed_d = 1'b1;
+          aligned_d = 1'b0;
           expected_d = state_q.pend_start + frame_i.frame_len;
           misses_d = '0;
           guard_valid_d = 1'b0;
@@ -261,7 +264,8 @@ module sw_framer_ctrl
           record_d.confirmed = state_q.confirmed;
         end
       end else if (holding) begin
-        // Flywheel only, the bits of a defect accept no sync and count no miss
+        // Flywheel only, the bits of a defect accept no sync and count no miss. The closed
+        // frame is flagged, because its bits before the defect were never judged.
         if (window_passed) begin
           inserted_d = 1'b1;
           expected_d = state_q.expected + frame_i.frame_len;
@@ -269,6 +273,7 @@ module sw_framer_ctrl
           record_d.first_out = state_q.expected;
           record_d.next_start = state_q.expected;
           record_d.framed = 1'b1;
+          record_d.error = 1'b1;
           record_d.confirmed = state_q.confirmed;
         end
       end else if (candidate != '0) begin
@@ -282,8 +287,9 @@ module sw_framer_ctrl
         record_d.framed = 1'b1;
         record_d.found = 1'b1;
         record_d.slip = (offset[lowest_candidate] != 0);
-        record_d.error = record_d.slip;
+        record_d.error = record_d.slip || !state_q.aligned;
         slip_d = record_d.slip;
+        aligned_d = !record_d.slip;
 
         // Only a sync found where the flywheel expects it confirms the framing
         if (!record_d.slip) begin
@@ -302,6 +308,7 @@ module sw_framer_ctrl
           lost_d = 1'b1;
         end else begin
           inserted_d = 1'b1;
+          aligned_d = 1'b0;
           expected_d = state_q.expected + frame_i.frame_len;
           record_valid_d = 1'b1;
           record_d.first_out = state_q.expected;
@@ -316,6 +323,7 @@ module sw_framer_ctrl
       if (lost_d) begin
         framed_d = 1'b0;
         confirmed_d = 1'b0;
+        aligned_d = 1'b0;
         misses_d = '0;
         guard_valid_d = 1'b1;
         guard_d = state_q.expected + INDEX_W'(GUARD_BITS);
@@ -390,6 +398,7 @@ module sw_framer_ctrl
   assign state_d = '{
           framed: framed_d,
           confirmed: confirmed_d,
+          aligned: aligned_d,
           expected: expected_d,
           misses: misses_d,
           guard_valid: guard_valid_d,
@@ -468,9 +477,10 @@ module sw_framer_ctrl
   `SW_ASSERT(
       RecordConfirmFollowsState_A,
       state_q.record_valid |-> state_q.record.confirmed == (state_q.framed && state_q.confirmed))
+  `SW_ASSERT(AlignedOnlyConfirmed_A, state_q.aligned |-> state_q.confirmed)
   `SW_ASSERT(
       ErrorByRecordTable_A,
-      record_valid_d |-> record_d.error == (record_d.slip || lost_d || (inserted_d && tracking)))
+      record_valid_d |-> record_d.error == (record_d.slip || lost_d || inserted_d || (found_d && state_q.framed && !state_q.aligned)))
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && state_q.framed))
 
 endmodule

@@ -121,6 +121,7 @@ package sw_framer_pkg;
   typedef struct packed {
     logic              framed;
     logic              confirmed;
+    logic              aligned;
     bit_index_t        expected;
     logic [MISS_W-1:0] misses;
     logic              guard_valid;
@@ -150,6 +151,7 @@ package sw_framer_pkg;
   localparam ctrl_state_t CTRL_STATE_RESET = '{
       framed: 1'b0,
       confirmed: 1'b0,
+      aligned: 1'b0,
       expected: '0,
       misses: '0,
       guard_valid: 1'b0,

@@ -63,6 +63,7 @@ module framer_confirm_prop
   logic confirmed_q;
   logic flush_q;
   logic tracking_q;
+  logic aligned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,11 +71,17 @@ module framer_confirm_prop
       confirmed_q <= 1'b0;
       flush_q <= 1'b0;
       tracking_q <= 1'b0;
+      aligned_q <= 1'b0;
     end else begin
       framed_q <= framed;
       confirmed_q <= confirmed;
       flush_q <= flush_i;
       tracking_q <= valid_i && kind_i == WORD_TRACK;
+      if (flush_i || lost || slip || (found && !framed_q) || (inserted && tracking_q)) begin
+        aligned_q <= 1'b0;
+      end else if (found && framed_q) begin
+        aligned_q <= 1'b1;
+      end
     end
   end
 
@@ -88,9 +95,9 @@ module framer_confirm_prop
       assert (!(confirmed && !confirmed_q) || (found && !slip && framed_q));
       assert (!(confirmed_q && !confirmed) || lost || flush_q);
 
-      // A frame is flagged when its closing sync was missed in TRACK, slipped or lost
+      // A frame is clean only when a sync at d = 0 closes it and the flywheel was aligned
       assert (!record_valid ||
-              record.error == (record.slip || lost || (inserted && tracking_q)));
+              record.error == (record.slip || lost || inserted || (found && framed_q && !aligned_q)));
     end
   end
 

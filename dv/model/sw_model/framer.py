@@ -65,7 +65,7 @@ def frame_copy(cfg):
 class Record:
     """Boundary record: keep bits before x, drop x .. n-1, add fill, new packet at n.
 
-    ``error`` flags the closed packet (its closing sync was missed or off position), and
+    ``error`` flags the closed packet (the framing cannot prove it aligned), and
     ``confirmed`` is the framing confirmation that holds from bit n on.
     """
 
@@ -144,6 +144,7 @@ class Framer:
         self.pending_match = None
         self.framed = False
         self.confirmed = False
+        self.aligned = False
         self.expected = 0
         self.misses = 0
         self.guard = None
@@ -255,6 +256,7 @@ class Framer:
         self.records.append(Record(self.expected, self.expected, 0, 0, 0, 0, error=1))
         self.framed = False
         self.confirmed = False
+        self.aligned = False
         self.guard = (self.expected + GUARD_BITS) & INDEX_MASK
         self.misses = 0
         self._event(clock, "frame_lost")
@@ -317,16 +319,18 @@ class Framer:
                 self.records.append(Record(start, start, 0, 0, 1, 1))
                 self.framed = True
                 self.confirmed = False
+                self.aligned = False
                 self.expected = (start + frame.frame_len) & INDEX_MASK
                 self.misses = 0
                 self._event(pulse, "sync_found")
                 self._report(pulse, start)
 
         elif holding:
-            # The flywheel runs through HOLD, and no sync is taken from the defect
+            # The flywheel runs through HOLD, and no sync is taken from the defect. The
+            # closed frame is flagged because its bits before the defect are unjudged.
             if sd(last_start, self.expected) >= frame.window:
-                self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0,
-                                           confirmed=int(self.confirmed)))
+                self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0, 1,
+                                           int(self.confirmed)))
                 self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                 self._event(pulse, "sync_inserted")
 
@@ -344,7 +348,9 @@ class Framer:
                     elif offset > 0:
                         record = Record(self.expected, start, 0, 1, 1, 1, 1, confirmed)
                     else:
-                        record = Record(start, start, 0, 0, 1, 1, 0, confirmed)
+                        record = Record(start, start, 0, 0, 1, 1, int(not self.aligned),
+                                        confirmed)
+                    self.aligned = offset == 0
                     self.records.append(record)
                     self.expected = (start + frame.frame_len) & INDEX_MASK
                     self.misses = 0
@@ -361,6 +367,7 @@ class Framer:
                 else:
                     self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0, 1,
                                                int(self.confirmed)))
+                    self.aligned = False
                     self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                     self._event(pulse, "sync_inserted")
 

@@ -82,6 +82,7 @@ class Front:
         self.seen = 0
         self.framed = False
         self.confirmed = False
+        self.aligned = False
         self.expect = 0
         self.misses = 0
         self.guard_valid = False
@@ -201,6 +202,7 @@ class Front:
                 s = resolved["start"]
                 events += [("S", s), ("F",)]
                 self.framed = True
+                self.aligned = False
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
                 self.guard_valid = False
@@ -208,7 +210,7 @@ class Front:
         elif kind == "hold":
             if signed16(start[3] - self.expect) >= frame.window:
                 events.append(("I",))
-                record = (self.expect, self.expect, 0, 0, 1, 0, 0, int(self.confirmed))
+                record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
                 self.expect = (self.expect + frame.frame_len) & MASK16
         else:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
@@ -224,9 +226,10 @@ class Front:
                 if d < 0:
                     record = (s, s, -d, 1, 1, 1, 1, confirmed)
                 elif d == 0:
-                    record = (self.expect, s, 0, 0, 1, 1, 0, confirmed)
+                    record = (self.expect, s, 0, 0, 1, 1, int(not self.aligned), confirmed)
                 else:
                     record = (self.expect, s, 0, 1, 1, 1, 1, confirmed)
+                self.aligned = d == 0
                 if d != 0:
                     events.append(("P",))
                 self.expect = (s + frame.frame_len) & MASK16
@@ -238,12 +241,14 @@ class Front:
                 else:
                     events.append(("I",))
                     record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
+                    self.aligned = False
                     self.expect = (self.expect + frame.frame_len) & MASK16
         if lost:
             events.append(("L",))
             record = (self.expect, self.expect, 0, 0, 0, 0, 1, 0)
             self.framed = False
             self.confirmed = False
+            self.aligned = False
             self.misses = 0
             self.guard_valid = True
             self.guard = (self.expect + GUARD_BITS) & MASK16
@@ -587,6 +592,7 @@ class Schedule:
         self.expected_request = None
         self.later_requests = []
         self.switch_done = 0
+        self.truth = None
 
         # Quality windows of whole words, one verdict each on the clock after the window
         self.window_rng = random.Random(seed + 1000)
@@ -1197,7 +1203,62 @@ def case_window255(s):
     s.send(levels(trans), bubbles=False)
 
 
+def case_misalign(s):
+    # Three ways for a frame to leave misaligned: a one-bit slip just before a defect over
+    # the closing sync, a frame 8 bits long then 8 bits short, and a frame 8 bits long
+    # with a defect over the next expected sync
+    cfg = s.active
+    offsets = {3: -1, 8: 8, 10: -8, 14: 8}
+    trans, starts = frames(s.rng, cfg, 24, offsets=offsets)
+    erase = [0] * len(trans)
+    words = len(trans) // 4
+    track = ["track"] * words
+
+    def defect(first, last):
+        for n in range(first, last):
+            erase[n] = 1
+            trans[n] = 0
+        for w in range(first // 4, last // 4 + 1):
+            track[w] = "hold"
+
+    defect(starts[3] + 21, starts[3] + 221)
+    defect(starts[15] - 150, starts[15] + 150)
+    s.truth = (list(trans), starts)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+
+def misaligned_frames(schedule):
+    """Unflagged frames that do not hold one transmitted frame, judged from the data sent."""
+    trans, starts = schedule.truth
+    frame_len = schedule.active.frame_len
+    proper = {t for t in starts if t + frame_len in starts}
+    problems = []
+    packet = []
+    framed = False
+    for word in schedule.model.outputs:
+        last, count, _, _, error, _, frame_start, erase, data = word
+        if frame_start:
+            framed = True
+        for position in range(count):
+            packet.append(((data >> position) & 1, (erase >> position) & 1))
+        if not last:
+            continue
+        kept = [(i, bit) for i, (bit, flag) in enumerate(packet) if not flag]
+        if kept and not framed:
+            problems.append(f"unframed packet of {len(packet)} bits with unerased bits")
+        elif kept and not error:
+            if not any(all(trans[t + i] == bit for i, bit in kept) for t in proper):
+                problems.append(f"frame of {len(packet)} bits with {len(kept)} unerased bits "
+                                "matches no transmitted frame and has no frame_error")
+        packet = []
+        framed = False
+    return problems
+
+
+MISALIGN = replace(CD, window=4, miss_limit=4)
+
 CASES = {
+    "framer_misalign": (case_misalign, MISALIGN, MISALIGN),
     "framer_falsematch": (case_falsematch, CD, DVD),
     "framer_confirm": (case_confirm, CD, DVD),
     "framer_verdict": (case_verdict, CD, DVD),
@@ -1237,6 +1298,8 @@ def main():
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
     problems = compare(schedule)
+    if schedule.truth is not None:
+        problems += misaligned_frames(schedule)
     for problem in problems[:REPORTED]:
         print(problem)
     if problems:
