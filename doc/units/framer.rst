@@ -219,8 +219,8 @@ Sync events
 -----------
 
 At most one event per word is reported on ``sync_o``, four clocks after the word: an
-acquisition event for a resolved *report* match that is not near, a framing start, or a
-sync accepted in the window of a framed tracking word. Inserted syncs give none. These
+acquisition event for a resolved *report* match that is not near, a framing start, a
+slip, or the acceptance of a held sync at d = 0. Inserted syncs give none. These
 never meet in one word. An event carries ``index`` = the start s of its match,
 ``distance`` = ``(s - s_prev) mod 2^16`` where ``s_prev`` is the index of the previous
 event, and ``first`` = 1 when there was no previous event since the last reset or command
@@ -248,10 +248,25 @@ when no other match lies within its own length on either side, which costs at mo
 While framed, lane j of a tracking word is a candidate when its correlator matches and
 ``d_j = sd(s_j, E)`` lies in ``[-w, w]``. The lowest candidate is accepted. Its sync
 starts the next frame, E becomes ``s_j + frame_len``, the miss count becomes 0,
-``sync_found_o`` pulses and an event is reported. If ``d_j`` is not 0 the sync is a slip
-and ``slip_o`` pulses. Matches outside the window are ignored. The supported rows use a
-window of 4 bits, so the neighbour match of an 11T run beside a CD sync (11 bits off)
-never reaches it.
+``sync_found_o`` pulses and an event is reported. If ``d_j`` is not 0 the sync is a slip,
+``slip_o`` pulses and the sync is accepted in the word that shows it. Matches outside the
+window are ignored.
+
+A candidate at d = 0 is held instead, until every start up to ``E + L - 1`` has been
+correlated, because a match within L bits on either side makes it ambiguous. For example,
+the CD sync followed by an 11T data run holds the transitions at E, E + 11, E + 22 and
+E + 33, and so does an 11T data run followed by the sync at E + 11. The same pattern
+appears when a frame 11 bits short puts the real sync at E - 11 and the next frame opens
+with an 11T run. The held sync is resolved like a pending match, using the correlator
+matches of every framed word. It becomes near when an earlier match of its word, or
+``last_match``, starts less than L bits before E, or when a later match starts less than
+L bits after E. It is resolved in the word that shows the next match after it, or in the
+word with ``sd(index + 3, E) >= 2 L - 2``, whichever comes first.
+While it is held the framer takes no other candidate, counts no miss and inserts no sync.
+When it resolves the sync at E is accepted as above with d = 0, in a tracking or a
+holding word. A near sync confirms nothing and closes its frame with ``frame_error``
+(see `Frame errors`_). An acquisition word before the resolution loses frame lock as
+usual.
 
 A framed tracking word without a candidate but with ``sd(s_3, E) >= w`` has seen every
 start in the window, so the sync is missed. The miss count is incremented (saturating at
@@ -262,7 +277,8 @@ lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E gro
 Through a defect
 ~~~~~~~~~~~~~~~~
 
-A holding word while framed accepts no sync, but the flywheel keeps running. When
+A holding word while framed accepts no new sync (a held one is still resolved), but the
+flywheel keeps running. When
 ``sd(s_3, E) >= w`` the sync is inserted as above (record with ``error``, E grows by
 ``frame_len``, ``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
 after HOLD takes up the window rules with the E and miss count that HOLD left, so a
@@ -307,7 +323,7 @@ Confirmation
 A single match starts framing, and on data that happens to look like the sync it starts
 a frame in the wrong place, so a new framing stays unconfirmed until the flywheel agrees
 with the data. The front keeps a flag ``confirmed``. It is set by a sync accepted at
-d = 0 in a framed tracking word, and cleared by ``rst_ni``, ``soft_rst_i``,
+d = 0 that is not near, and cleared by ``rst_ni``, ``soft_rst_i``,
 ``switch_now`` and every loss of frame lock. A framing start, a slip, an inserted sync
 and a frame-boundary switch leave it as it is. ``aligned`` (see `Frame errors`_) follows
 a stricter rule and decides the frame flag. ``frame_confirmed_o`` is high while the
@@ -336,23 +352,24 @@ Every other word carries 0.
 
 The front keeps a flag ``aligned``, which says that the flywheel position has been proven
 by a sync found exactly where it was expected and nothing has put it in doubt since. It is
-set by a sync accepted at d = 0 in a framed tracking word, and cleared by a framing start,
-a slip, a sync inserted in a tracking word, every loss of frame lock, ``rst_ni``,
+set by a sync accepted at d = 0 that is not near, and cleared by a framing start, a near
+sync, a slip, a sync inserted in a tracking word, every loss of frame lock, ``rst_ni``,
 ``soft_rst_i`` and ``switch_now``. A sync inserted in a holding word leaves it as it is,
 because the flywheel keeps its phase through a defect. A frame-boundary switch leaves it
 as it is too.
 
 A frame leaves without ``frame_error`` only when it is closed by a sync accepted at d = 0
-while ``aligned`` was already set. Every other close sets the flag:
+that is not near, while ``aligned`` was already set. Every other close sets the flag:
 
 - a slip, because the frame did not end where the flywheel expected,
 - a sync inserted in a tracking word, because the sync was not found,
 - a sync inserted in a holding word, because the bits before the defect cannot be judged
   (a slip of the loop just before the defect would go unseen),
 - a loss of frame lock,
+- a near sync at d = 0, because the real sync may be its neighbour,
 - a sync at d = 0 that closes a frame opened without proof, that is, by a framing start,
-  a slip or an inserted sync in a tracking word. A found end does not prove such a start,
-  because a frame transmitted 8 bits long after a missed sync and one 8 bits short later
+  a slip, a near sync or an inserted sync in a tracking word. A found end does not prove
+  such a start, because a frame transmitted 8 bits long after a missed sync and one 8 bits short later
   bring the sync back to the flywheel position with the frame between 8 bits off.
 
 For example, a BD frame (1932 bits) whose closing sync is lost in a dropout leaves with
@@ -360,17 +377,19 @@ For example, a BD frame (1932 bits) whose closing sync is lost in a dropout leav
 the inserted sync, keeps ``aligned`` and leaves unflagged when its own sync is found at
 d = 0. What this costs is the frame before a defect that covers a sync position, and one
 more frame after every slip or missed sync outside a defect, which the ECC treats as
-erased. The bits after a defect resume as before. A frame length error that lies wholly
-inside a defect and is undone by the next frame is not seen, because the flywheel is
-trusted through the defect so that a dropout over one sync flags no bit after it.
+erased. A sync with a neighbour match costs the two frames on either side of it. On CD
+that is every sync with an 11T data run next to it. The bits after a defect resume as
+before. A frame length error that lies wholly inside a defect and is undone by the next
+frame is not seen, because the flywheel is trusted through the defect so that a dropout
+over one sync flags no bit after it.
 
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
 E + w + L - 1. With the largest window (w = 255) and L = 32 that is bit E + 286, at most
 ``ceil((w + L) / 4)`` = 72 words after the word holding E - 1, which the 72-word delay
-line covers. The packer
-emits the last word only after it has taken bit E - 1, so the flag never needs to be
-added to a word already sent.
+line covers. A held sync at d = 0 is resolved by the word holding bit E + 2 L - 2, at most
+E + 62, which is earlier. The packer emits the last word only after it has taken bit
+E - 1, so the flag never needs to be added to a word already sent.
 
 Boundary records
 ~~~~~~~~~~~~~~~~
@@ -386,7 +405,7 @@ packet. C is the ``confirmed`` flag before the word.
 Decision                            X    N    F    slip  framed  found  error  confirmed
 ==================================  ===  ===  ===  ====  ======  =====  =====  =========
 framing starts at s                 s    s    0    0     1       1      0      0
-sync accepted at d = 0              E    E    0    0     1       1      not A  1
+sync accepted at d = 0              E    E    0    0     1       1      Z      Y
 sync accepted at d < 0              s    s    -d   1     1       1      1      C
 sync accepted at d > 0              E    s    0    1     1       1      1      C
 sync inserted in a tracking word    E    E    0    0     1       0      1      C
@@ -394,7 +413,8 @@ sync inserted in a holding word     E    E    0    0     1       0      1      C
 frame lock lost                     E    E    0    0     0       0      1      0
 ==================================  ===  ===  ===  ====  ======  =====  =====  =========
 
-In the table, A is the ``aligned`` flag before the word.
+In the table, Z is 0 for a sync that is not near while ``aligned`` was set and 1 otherwise,
+and Y is 1 for a sync that is not near and C otherwise.
 
 Records are applied in order. At the back, lane j of a word (bit i = index + j) is
 compared with the oldest record that is not yet applied:
@@ -598,9 +618,11 @@ popcount and compare) followed by the framing state in ``sw_framer_ctrl``. A reg
 splits the popcount of each lane from the masked XOR to meet 80 MHz. The neighbour rule
 adds one 16-bit compare per lane and the pending register to the framing clock, and the
 run detector adds two 6-bit run counts chained over the four lanes ahead of the
-correlator difference register. The framing word then enters ``sw_word_delay`` with 72
-slots and two output clocks. The mark stage and the packer queue add one clock each, and
-the output word is registered.
+correlator difference register. The held sync at d = 0 adds a register of 8 bits and,
+for every lane, compares with ``last_match`` and the other three lanes, which run in
+parallel with the window compares and are selected by the lowest candidate. The framing
+word then enters ``sw_word_delay`` with 72 slots and two output clocks. The mark stage
+and the packer queue add one clock each, and the output word is registered.
 
 ``sw_framer_mark`` holds up to four records, more than the ``frame_len`` rule lets the
 front produce within 72 words, and an assertion checks that it never overflows. A record
@@ -704,6 +726,10 @@ Test                   Covers
                        the next expected sync (window 4): every frame that is not one
                        transmitted frame is flagged, which the script checks against the data
                        it sent
+``framer_ambiguous``   the CD sync (tolerance 0, window 4) with frames 11 and 7 bits short
+                       before an 11T run, a frame 11 bits long after one, and in-place syncs
+                       with 11T runs on either side: every ambiguous sync and the frame after
+                       it flagged, checked against the data sent as above
 ``framer_verdict``     windows of 8, 9, 12, 16 and 32 words, eight of them failing, over
                        unframed, unconfirmed and confirmed bits and a slip with fill
 ``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
@@ -752,11 +778,12 @@ from a state that the inputs cannot reach (two marked bits in the queue).
      - on ``sw_framer_ctrl`` with the same correlator words, a window of at most 4 and
        frames of 24 to 40 bits: a record that first hands out ``confirmed`` = 1 comes
        from a sync found at d = 0 while framed, ``frame_confirmed_o`` rises only with such
-       a sync and falls only with frame lock or a flush, and every record's ``error``
-       follows the record table (bounded at 16 clocks, about 10 seconds). Faults:
-       confirmation on a slip, or no ``error`` on a miss in a tracking word or on a sync
-       inserted in a holding word.
-     - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``,
+       a sync and falls only with frame lock or a flush, every record's ``error`` follows
+       the record table, and no frame closes clean at a sync that has another match within
+       the sync length on either side (bounded at 16 clocks). Faults: confirmation on a
+       slip, no ``error`` on a miss in a tracking word or on a sync inserted in a holding
+       word, or a held sync taken as clean with a neighbour in its own word.
+     - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``, ``AlignedOnlyConfirmed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
    * - ``framer_mark``
      - on ``sw_framer_mark`` with free records, erasures and words of consecutive

@@ -2,7 +2,8 @@
 // Each correlated word is handled in one clock. The last match of a word waits as the
 // pending match until no other match can lie within its own length, and only a match
 // without such a neighbour gives an acquisition event or starts framing. Framed tracking
-// words accept a sync inside the window or pass the window end and insert or lose the
+// words accept a slip inside the window at once, hold a sync at the expected start the
+// same way until its neighbours are known, or pass the window end and insert or lose the
 // frame, and holding words keep the flywheel turning. Every decision that moves a packet
 // boundary leaves as a boundary record for the back of the delay line.
 
@@ -63,6 +64,11 @@ module sw_framer_ctrl
   logic last_valid_d;
   bit_index_t last_d;
 
+  // Sync at d = 0 held until its neighbours are known
+  logic held_d;
+  logic held_near_d;
+  logic [LEN_W-1:0] held_len_d;
+
   // Registered outputs
   logic record_valid_d;
   boundary_t record_d;
@@ -78,6 +84,15 @@ module sw_framer_ctrl
   logic signed [INDEX_W:0] window;
   lane_mask_t candidate;
   logic [LANE_W-1:0] lowest_candidate;
+  logic zero_candidate;
+  lane_mask_t lane_near;
+  logic signed [INDEX_W-1:0] near_limit;
+  logic signed [INDEX_W-1:0] pair_gap;
+  logic zero_near;
+  logic signed [INDEX_W-1:0] held_gap;
+  logic signed [INDEX_W-1:0] held_age;
+  logic held_resolve;
+  logic held_ambiguous;
 
   // Match stream and neighbours
   logic acq_rules;
@@ -140,6 +155,7 @@ module sw_framer_ctrl
   endfunction
 
   assign lowest_candidate = lowest(candidate);
+  assign zero_candidate = (candidate != '0) && (offset[lowest_candidate] == '0);
 
   // Match stream, the run detector in acquisition when it is on
   assign tracking = word_i.kind == WORD_TRACK;
@@ -214,6 +230,37 @@ module sw_framer_ctrl
       last_d = stream_start[last_lane];
     end
   end
+
+  // Neighbours of every lane in its own word and before it, for a candidate at d = 0
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      near_limit = $signed({10'd0, word_i.length[lane]});
+      lane_near[lane] = state_q.last_valid &&
+          ($signed(word_i.start[lane] - state_q.last) < near_limit);
+      for (int other = 0; other < LANES; other++) begin
+        if (other < lane) begin
+          pair_gap = $signed(word_i.start[lane] - word_i.start[other]);
+        end else begin
+          pair_gap = $signed(word_i.start[other] - word_i.start[lane]);
+        end
+        if (other != lane && word_i.match[other] && pair_gap < near_limit) begin
+          lane_near[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign zero_near = lane_near[lowest_candidate];
+
+  assign held_gap = $signed(stream_start[first_lane] - state_q.expected);
+  assign held_age = $signed((word_i.index + INDEX_W'(LANES - 1)) - state_q.expected);
+  assign held_resolve = state_q.held && word_i.valid && (stream_any || (held_age >= $signed(
+      {9'd0, state_q.held_len, 1'b0}
+  ) - 16'sd2));
+  assign held_ambiguous = state_q.held_near || (stream_any && (held_gap < $signed(
+      {10'd0, state_q.held_len}
+  )));
+
   assign window_passed = $signed({offset[LANES-1][INDEX_W-1], offset[LANES-1]}) >= window;
   assign guard_passed = $signed(word_i.start[LANES-1] - state_q.guard) >= 0;
   assign misses_next = (state_q.misses == '1) ? state_q.misses : state_q.misses + 1'b1;
@@ -228,6 +275,9 @@ module sw_framer_ctrl
     misses_d = state_q.misses;
     guard_valid_d = state_q.guard_valid;
     guard_d = state_q.guard;
+    held_d = state_q.held;
+    held_near_d = state_q.held_near;
+    held_len_d = state_q.held_len;
     record_valid_d = 1'b0;
     record_d = '0;
     found_d = 1'b0;
@@ -263,6 +313,28 @@ module sw_framer_ctrl
           record_d.found = 1'b1;
           record_d.confirmed = state_q.confirmed;
         end
+      end else if (state_q.held) begin
+        // Held sync at d = 0, accepted once no neighbour can follow it
+        held_near_d = held_ambiguous;
+        if (held_resolve) begin
+          held_d = 1'b0;
+          event_valid = 1'b1;
+          event_index = state_q.expected;
+          found_d = 1'b1;
+          expected_d = state_q.expected + frame_i.frame_len;
+          misses_d = '0;
+          aligned_d = !held_ambiguous;
+          if (!held_ambiguous) begin
+            confirmed_d = 1'b1;
+          end
+          record_valid_d = 1'b1;
+          record_d.first_out = state_q.expected;
+          record_d.next_start = state_q.expected;
+          record_d.framed = 1'b1;
+          record_d.found = 1'b1;
+          record_d.error = held_ambiguous || !state_q.aligned;
+          record_d.confirmed = confirmed_d;
+        end
       end else if (holding) begin
         // Flywheel only, the bits of a defect accept no sync and count no miss. The closed
         // frame is flagged, because its bits before the defect were never judged.
@@ -276,26 +348,25 @@ module sw_framer_ctrl
           record_d.error = 1'b1;
           record_d.confirmed = state_q.confirmed;
         end
+      end else if (zero_candidate) begin
+        held_d = 1'b1;
+        held_near_d = zero_near;
+        held_len_d = word_i.length[lowest_candidate];
       end else if (candidate != '0) begin
         event_valid = 1'b1;
         event_index = word_i.start[lowest_candidate];
         found_d = 1'b1;
         expected_d = word_i.start[lowest_candidate] + frame_i.frame_len;
         misses_d = '0;
+        aligned_d = 1'b0;
         record_valid_d = 1'b1;
         record_d.next_start = word_i.start[lowest_candidate];
         record_d.framed = 1'b1;
         record_d.found = 1'b1;
-        record_d.slip = (offset[lowest_candidate] != 0);
-        record_d.error = record_d.slip || !state_q.aligned;
-        slip_d = record_d.slip;
-        aligned_d = !record_d.slip;
-
-        // Only a sync found where the flywheel expects it confirms the framing
-        if (!record_d.slip) begin
-          confirmed_d = 1'b1;
-        end
-        record_d.confirmed = confirmed_d;
+        record_d.slip = 1'b1;
+        record_d.error = 1'b1;
+        record_d.confirmed = state_q.confirmed;
+        slip_d = 1'b1;
         if (offset[lowest_candidate] < 0) begin
           record_d.first_out = word_i.start[lowest_candidate];
           record_d.fill = FILL_W'(-offset[lowest_candidate]);
@@ -324,6 +395,7 @@ module sw_framer_ctrl
         framed_d = 1'b0;
         confirmed_d = 1'b0;
         aligned_d = 1'b0;
+        held_d = 1'b0;
         misses_d = '0;
         guard_valid_d = 1'b1;
         guard_d = state_q.expected + INDEX_W'(GUARD_BITS);
@@ -413,6 +485,9 @@ module sw_framer_ctrl
           pend_eligible: pend_eligible_d,
           last_valid: last_valid_d,
           last: last_d,
+          held: held_d,
+          held_near: held_near_d,
+          held_len: held_len_d,
           record_valid: record_valid_d,
           record: record_d,
           sync: sync_d,
@@ -465,14 +540,15 @@ module sw_framer_ctrl
   `SW_ASSERT(
       FrameStartResolved_A,
       found_d && !state_q.framed |-> resolve && !state_q.pend_near && !first_near && state_q.pend_kind == PEND_FRAME)
-  `SW_ASSERT(NoBoundaryInHoldButInsert_A,
-             word_i.valid && holding && state_q.framed |-> !found_d && !lost_d && !slip_d)
+  `SW_ASSERT(
+      NoBoundaryInHoldButInsert_A,
+      word_i.valid && holding && state_q.framed && !state_q.held |-> !found_d && !lost_d && !slip_d)
   `SW_ASSERT(HoldKeepsMisses_A,
              word_i.valid && holding && state_q.framed |-> misses_d == state_q.misses)
   // Confirmation and frame errors
   `SW_ASSERT(
       ConfirmOnlyOnSync_A,
-      !state_q.confirmed && confirmed_d |-> word_i.valid && tracking && state_q.framed && candidate != '0 && offset[lowest_candidate] == 0)
+      !state_q.confirmed && confirmed_d |-> word_i.valid && state_q.framed && held_resolve && !held_ambiguous)
   `SW_ASSERT(ConfirmedOnlyFramed_A, state_q.confirmed |-> state_q.framed)
   `SW_ASSERT(
       RecordConfirmFollowsState_A,
@@ -480,7 +556,8 @@ module sw_framer_ctrl
   `SW_ASSERT(AlignedOnlyConfirmed_A, state_q.aligned |-> state_q.confirmed)
   `SW_ASSERT(
       ErrorByRecordTable_A,
-      record_valid_d |-> record_d.error == (record_d.slip || lost_d || inserted_d || (found_d && state_q.framed && !state_q.aligned)))
+      record_valid_d |-> record_d.error == (record_d.slip || lost_d || inserted_d || (found_d && state_q.framed && (!state_q.aligned || held_ambiguous))))
+  `SW_ASSERT(HeldOnlyFramed_A, state_q.held |-> state_q.framed)
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && state_q.framed))
 
 endmodule

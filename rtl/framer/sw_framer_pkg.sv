@@ -136,6 +136,9 @@ package sw_framer_pkg;
     logic              pend_eligible;
     logic              last_valid;
     bit_index_t        last;
+    logic              held;
+    logic              held_near;
+    logic [LEN_W-1:0]  held_len;
     logic              record_valid;
     boundary_t         record;
     sync_event_t       sync;
@@ -166,6 +169,9 @@ package sw_framer_pkg;
       pend_eligible: 1'b0,
       last_valid: 1'b0,
       last: '0,
+      held: 1'b0,
+      held_near: 1'b0,
+      held_len: '0,
       record_valid: 1'b0,
       record: '0,
       sync: '0,

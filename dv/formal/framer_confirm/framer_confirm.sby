@@ -1,4 +1,5 @@
-# Confirmation only by a sync at d = 0 and frame errors by the record table, bounded at
+# Confirmation only by a sync at d = 0, frame errors by the record table and no clean close
+# at a sync with a neighbour, bounded at
 # 16 clocks with the sync length at most 8, a window of at most 4 and frames of 24 to 40 bits
 [options]
 mode bmc

@@ -11,7 +11,8 @@ module framer_confirm_prop
     input word_kind_e             kind_i,
     input lane_mask_t             match_i,
     input logic       [LEN_W-1:0] length_i,
-    input frame_cfg_t             frame_i
+    input frame_cfg_t             frame_i,
+    input bit_index_t             probe_i
 );
 
   switch_req_t switch_req;
@@ -58,6 +59,27 @@ module framer_confirm_prop
     assume (frame_i.window <= 8'd4);
   end
 
+  // Every match within the sync length of a constant probe index
+  bit_index_t probe_q;
+  logic near_seen_q;
+  logic near_now;
+
+  always_ff @(posedge clk_i) begin
+    probe_q <= probe_i;
+  end
+
+  always_comb begin
+    if (!first_q) assume (probe_i == probe_q);
+    near_now = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (word.match[lane] && word.start[lane] != probe_i &&
+          $signed(word.start[lane] - probe_i) < $signed({10'd0, length_i}) &&
+          $signed(probe_i - word.start[lane]) < $signed({10'd0, length_i})) begin
+        near_now = 1'b1;
+      end
+    end
+  end
+
   // State before the word that made this clock's record
   logic framed_q;
   logic confirmed_q;
@@ -72,7 +94,9 @@ module framer_confirm_prop
       flush_q <= 1'b0;
       tracking_q <= 1'b0;
       aligned_q <= 1'b0;
+      near_seen_q <= 1'b0;
     end else begin
+      near_seen_q <= !flush_i && (near_seen_q || (valid_i && near_now));
       framed_q <= framed;
       confirmed_q <= confirmed;
       flush_q <= flush_i;
@@ -95,9 +119,14 @@ module framer_confirm_prop
       assert (!(confirmed && !confirmed_q) || (found && !slip && framed_q));
       assert (!(confirmed_q && !confirmed) || lost || flush_q);
 
-      // A frame is clean only when a sync at d = 0 closes it and the flywheel was aligned
-      assert (!record_valid ||
-              record.error == (record.slip || lost || inserted || (found && framed_q && !aligned_q)));
+      // A frame is clean only when a sync at d = 0 closes it and the flywheel was aligned.
+      assert (!record_valid || !(record.slip || lost || inserted) || record.error);
+      assert (!record_valid || record.error || (found && (!framed_q || aligned_q)));
+      assert (!record_valid || framed_q || !found || !record.error);
+
+      // A sync with another match within its length never closes a frame clean
+      assert (!(framed_q && record_valid && record.found && !record.error &&
+                record.next_start == probe_q) || !near_seen_q);
     end
   end
 

@@ -142,6 +142,7 @@ class Framer:
         self.run_prev = RUN_SAT
         self.last_match = None
         self.pending_match = None
+        self.held = None
         self.framed = False
         self.confirmed = False
         self.aligned = False
@@ -257,6 +258,7 @@ class Framer:
         self.framed = False
         self.confirmed = False
         self.aligned = False
+        self.held = None
         self.guard = (self.expected + GUARD_BITS) & INDEX_MASK
         self.misses = 0
         self._event(clock, "frame_lost")
@@ -271,6 +273,8 @@ class Framer:
             elif lane.match:
                 stream.append(Match(lane.start, lane.length))
 
+        self.stream = stream
+        self.prior_match = self.last_match
         pending = self.pending_match
         resolved = None
         if pending is not None and stream and sd(stream[0].start, pending.start) < pending.length:
@@ -325,6 +329,16 @@ class Framer:
                 self._event(pulse, "sync_found")
                 self._report(pulse, start)
 
+        elif self.held is not None:
+            # A sync at d = 0 waits until no match within its length can follow it
+            held = self.held
+            stream = self.stream
+            if stream and sd(stream[0].start, self.expected) < held.length:
+                held.near = True
+            if stream or sd(word_index + 3, self.expected) >= 2 * held.length - 2:
+                self.held = None
+                self._accept_held(pulse, held.near)
+
         elif holding:
             # The flywheel runs through HOLD, and no sync is taken from the defect. The
             # closed frame is flagged because its bits before the defect are unjudged.
@@ -336,29 +350,32 @@ class Framer:
 
         else:
             accepted = False
-            for lane in lanes:
+            for number, lane in enumerate(lanes):
                 start = lane.start
                 offset = sd(start, self.expected)
                 if lane.match and -frame.window <= offset <= frame.window:
-                    # Only a sync found exactly on the flywheel confirms the framing
-                    self.confirmed = self.confirmed or offset == 0
+                    accepted = True
+                    if offset == 0:
+                        before = [other.start for other in lanes[:number] if other.match]
+                        after = [other.start for other in lanes[number + 1:] if other.match]
+                        if self.prior_match is not None:
+                            before.append(self.prior_match)
+                        near = any(sd(start, other) < lane.length for other in before) or any(
+                            sd(other, start) < lane.length for other in after)
+                        self.held = Match(start, lane.length, near=near)
+                        break
                     confirmed = int(self.confirmed)
                     if offset < 0:
                         record = Record(start, start, -offset, 1, 1, 1, 1, confirmed)
-                    elif offset > 0:
-                        record = Record(self.expected, start, 0, 1, 1, 1, 1, confirmed)
                     else:
-                        record = Record(start, start, 0, 0, 1, 1, int(not self.aligned),
-                                        confirmed)
-                    self.aligned = offset == 0
+                        record = Record(self.expected, start, 0, 1, 1, 1, 1, confirmed)
+                    self.aligned = False
                     self.records.append(record)
                     self.expected = (start + frame.frame_len) & INDEX_MASK
                     self.misses = 0
                     self._event(pulse, "sync_found")
-                    if offset:
-                        self._event(pulse, "slip")
+                    self._event(pulse, "slip")
                     self._report(pulse, start)
-                    accepted = True
                     break
             if not accepted and sd(last_start, self.expected) >= frame.window:
                 self.misses = min(self.misses + 1, MISS_MAX)
@@ -377,6 +394,18 @@ class Framer:
             self._event(pulse, "frame_locked", int(self.framed))
         if self.confirmed != was_confirmed:
             self._event(pulse, "frame_confirmed", int(self.confirmed))
+
+    def _accept_held(self, pulse, near):
+        # Only a sync at the flywheel position without a neighbour confirms and aligns
+        start = self.expected
+        self.confirmed = self.confirmed or not near
+        self.records.append(Record(start, start, 0, 0, 1, 1, int(near or not self.aligned),
+                                   int(self.confirmed)))
+        self.aligned = not near
+        self.expected = (start + self.frame_fields.frame_len) & INDEX_MASK
+        self.misses = 0
+        self._event(pulse, "sync_found")
+        self._report(pulse, start)
 
     # Frame-boundary switch request
     def _request(self, clock, mode_ctrl, nco_index):

@@ -93,6 +93,7 @@ class Front:
         self.run_prev = RUN_SAT
         self.last_match = None
         self.pend = None
+        self.held = None
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -161,6 +162,7 @@ class Front:
             elif match[lane]:
                 stream.append((start[lane], length[lane]))
         resolved = None
+        prior_last = self.last_match
         if self.pend is not None:
             if stream and signed16(stream[0][0] - self.pend["start"]) < self.pend["len"]:
                 self.pend["near"] = True
@@ -207,6 +209,20 @@ class Front:
                 self.misses = 0
                 self.guard_valid = False
                 record = (s, s, 0, 0, 1, 1, 0, 0)
+        elif self.held is not None:
+            if stream and signed16(stream[0][0] - self.expect) < self.held["len"]:
+                self.held["near"] = True
+            if stream or signed16(index + 3 - self.expect) >= 2 * self.held["len"] - 2:
+                near = self.held["near"]
+                self.held = None
+                s = self.expect
+                events += [("S", s), ("F",)]
+                if not near:
+                    self.confirmed = True
+                record = (s, s, 0, 0, 1, 1, int(near or not self.aligned), int(self.confirmed))
+                self.aligned = not near
+                self.expect = (s + frame.frame_len) & MASK16
+                self.misses = 0
         elif kind == "hold":
             if signed16(start[3] - self.expect) >= frame.window:
                 events.append(("I",))
@@ -216,22 +232,25 @@ class Front:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
             candidate = [match[lane] and -frame.window <= offsets[lane] <= frame.window
                          for lane in range(4)]
-            if any(candidate):
+            if any(candidate) and offsets[candidate.index(True)] == 0:
+                lane = candidate.index(True)
+                before = [start[k] for k in range(lane) if match[k]]
+                after = [start[k] for k in range(lane + 1, 4) if match[k]]
+                if prior_last is not None:
+                    before.append(prior_last)
+                near = any(signed16(start[lane] - k) < length[lane] for k in before)
+                near = near or any(signed16(k - start[lane]) < length[lane] for k in after)
+                self.held = {"len": length[lane], "near": near}
+            elif any(candidate):
                 lane = candidate.index(True)
                 s, d = start[lane], offsets[lane]
-                events += [("S", s), ("F",)]
-                if d == 0:
-                    self.confirmed = True
+                events += [("S", s), ("F",), ("P",)]
                 confirmed = int(self.confirmed)
                 if d < 0:
                     record = (s, s, -d, 1, 1, 1, 1, confirmed)
-                elif d == 0:
-                    record = (self.expect, s, 0, 0, 1, 1, int(not self.aligned), confirmed)
                 else:
                     record = (self.expect, s, 0, 1, 1, 1, 1, confirmed)
-                self.aligned = d == 0
-                if d != 0:
-                    events.append(("P",))
+                self.aligned = False
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
             elif offsets[3] >= frame.window:
@@ -249,6 +268,7 @@ class Front:
             self.framed = False
             self.confirmed = False
             self.aligned = False
+            self.held = None
             self.misses = 0
             self.guard_valid = True
             self.guard = (self.expect + GUARD_BITS) & MASK16
@@ -1255,10 +1275,28 @@ def misaligned_frames(schedule):
     return problems
 
 
+def case_ambiguous(s):
+    # The CD sync beside 11T data runs: early slips of 11 and 7 bits before a frame that
+    # opens with an 11T run, a late slip of 11 after a frame that ends with one, and syncs
+    # in place with an 11T run after and before them
+    cfg = s.active
+    offsets = {3: -11, 9: -7, 15: 11}
+    trans, starts = frames(s.rng, cfg, 28, offsets=offsets, run_min=3, run_max=9)
+    for k in (3, 9, 21):
+        start = starts[k]
+        trans[start + 23:start + 35] = [0] * 10 + [1, 0]
+    for k in (15, 24):
+        start = starts[k]
+        trans[start - 11:start] = [1] + [0] * 10
+    s.truth = (list(trans), starts)
+    s.send(levels(trans))
+
+
 MISALIGN = replace(CD, window=4, miss_limit=4)
 
 CASES = {
     "framer_misalign": (case_misalign, MISALIGN, MISALIGN),
+    "framer_ambiguous": (case_ambiguous, CD_REAL, CD_REAL),
     "framer_falsematch": (case_falsematch, CD, DVD),
     "framer_confirm": (case_confirm, CD, DVD),
     "framer_verdict": (case_verdict, CD, DVD),
