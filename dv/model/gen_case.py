@@ -117,6 +117,24 @@ OPERATING_BURST = 16
 # sample units off for the rest of the stream
 BASELINE_FAULT_CODES = 5
 BASELINE_FREEZE_LEAD_BITS = 200
+# Framing faults after lock and frame confirmation, noise of 0.5 ADC code. A phase jump
+# in mid-frame that the loop later takes as a slip, with a dropout 8 bits into the frame's
+# closing sync, and frames transmitted longer or shorter than the window of 4 reaches.
+# The CD frames put an 11T data run beside the next sync, so that its neighbour match lies
+# where the changed frame should have ended.
+FRAMING_FAULTS = {
+    "frame_jump_dropout": [],
+    "frame_long_dropout": [(0, 8, None)],
+    "frame_long_short": [(0, 8, None), (2, -8, None)],
+    "frame_short_run": [(0, -11, "next")],
+    "frame_long_run": [(0, 11, "last")],
+}
+FAULT_NOISE_CODES = 0.5
+FAULT_BIT = 4000
+PHASE_JUMP_BITS = 0.68
+JUMP_DROPOUT_AFTER = 8
+JUMP_DROPOUT_BITS = 100
+LONG_DROPOUT_BITS = 300
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
@@ -276,6 +294,29 @@ def false_match(row, bits, seed, chan, config, spec):
     return chan
 
 
+def framing_fault(name, row, bits, seed, spec):
+    """Stream of a framing-fault scenario, the fault in the first frame that starts after
+    FAULT_BIT or three frames, when the framing is confirmed."""
+    fmt = formats.find(row)
+    after = max(FAULT_BIT, 3 * fmt.frame_len)
+    plain = channel.generate(row, bits, seed, **spec["channel"])
+    first = frame_after(plain, after)
+    if name == "frame_jump_dropout":
+        dropout = first + fmt.frame_len + JUMP_DROPOUT_AFTER
+        chan = channel.generate(row, bits, seed, phase_jump=(first + fmt.frame_len // 2, PHASE_JUMP_BITS),
+                                defects=[("dropout", dropout, JUMP_DROPOUT_BITS)], **spec["channel"])
+    else:
+        defects = []
+        if name == "frame_long_dropout":
+            # Centred on the sync that the flywheel expects after the first missed one
+            expected = first + 2 * fmt.frame_len
+            defects = [("dropout", expected - LONG_DROPOUT_BITS // 2, LONG_DROPOUT_BITS)]
+        chan = damage.reframe(row, bits, seed, after, FRAMING_FAULTS[name], defects=defects,
+                              **spec["channel"])
+    spec["fault_frame"] = first
+    return chan
+
+
 def corners_of(model, spec):
     """Corner counts of the NCO and of the switch requests in one model run. A request
     whose B lies a frame beyond a frame start that was within SWITCH_LEAD_BITS of the NCO
@@ -392,6 +433,10 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
                            "misframed": 0}
+    elif name in FRAMING_FAULTS:
+        ch.update(freq_offset=0.004, modulation=OPERATING_MODULATION, modulation_period=50_000,
+                  adc_noise=FAULT_NOISE_CODES)
+        spec["targets"] = {"silent_errors": 0, "misframed_unflagged": 0}
     elif name.startswith("sweep_"):
         import silent_sweep
 
@@ -438,7 +483,8 @@ def scenario(name, row, rng, bits):
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
-                    "lqc_dc_step") and name not in NCO_SWITCH and not name.startswith("sweep_"):
+                    "lqc_dc_step") and name not in NCO_SWITCH and name not in FRAMING_FAULTS \
+            and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -495,6 +541,8 @@ def build(variant, row, seed, bits):
                                      offset=-(DEFECT_BITS // 2), **spec["channel"])
     elif name == "false_match":
         chan = false_match(row, bits, seed, chan, config, spec)
+    elif name in FRAMING_FAULTS:
+        chan = framing_fault(name, row, bits, seed, spec)
     elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20") or name.startswith("sweep_dc_"):
         codes = BASELINE_FAULT_CODES if name == "lqc_baseline20" else DC_STEP_CODES
         step_clock = bit_clock(chan, middle)
@@ -579,7 +627,7 @@ def main():
         **{key: spec[key] for key in ("row", "targets") if key in spec},
         "switch_bit": spec.get("switch_bit"),
         **{key: spec[key] for key in ("switches", "corner_targets", "reset_window", "false_match",
-                                      "dc_step", "silent_burst")
+                                      "dc_step", "silent_burst", "fault_frame")
            if key in spec},
     }
     (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")

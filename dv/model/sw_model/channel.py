@@ -178,17 +178,23 @@ class Timeline:
 
     A segment starts at a cell edge, as on a disc, so a new rate begins exactly at the
     left edge of its first bit. Segment k covers bits from edges[k] on and moves steps[k]
-    bits per sample, and the modulation runs on in the sample count across segments."""
+    bits per sample, and the modulation runs on in the sample count across segments.
+    A jump (bit, size) moves every sample from the one that reaches that bit on by size
+    bits, as a sudden sampling phase error."""
 
-    def __init__(self, step, modulation, period_samples, phase, edges=(), steps=()):
+    def __init__(self, step, modulation, period_samples, phase, edges=(), steps=(), jump=None):
         self.modulation = modulation
         self.period = period_samples
         self.edges = [float(phase)] + [float(edge) for edge in edges]
         self.steps = [step] + list(steps)
         self.starts = [0.0]
+        self.jump = None
         for k in range(1, len(self.edges)):
             first = self._invert(np.array([self.edges[k]]), k - 1)[0]
             self.starts.append(float(first))
+        if jump is not None:
+            bit, size = float(jump[0]), float(jump[1])
+            self.jump = (bit, size, float(np.ceil(self.sample_of([bit])[0])))
 
     def _swing(self, j):
         return self.modulation * self.period / (2.0 * np.pi) * (1.0 - np.cos(2.0 * np.pi * j / self.period))
@@ -207,6 +213,8 @@ class Timeline:
         for k in np.unique(segment):
             pick = segment == k
             out[pick] = self._in_segment(j[pick], int(k))
+        if self.jump is not None:
+            out[j >= self.jump[2]] += self.jump[1]
         return out
 
     def _invert(self, target, k):
@@ -218,6 +226,18 @@ class Timeline:
     def sample_of(self, positions):
         """Sample position (valid samples from the first) of bit positions."""
         positions = np.asarray(positions, dtype=np.float64)
+        if self.jump is not None:
+            bit, size, first = self.jump
+            after = positions >= bit + size
+            unmoved = positions.copy()
+            unmoved[after] -= size
+            out = self._sample_of(unmoved)
+            # Bits skipped by a forward jump have no sample of their own
+            out[(positions >= bit) & ~after] = first
+            return out
+        return self._sample_of(positions)
+
+    def _sample_of(self, positions):
         segment = np.searchsorted(np.array(self.edges[1:]), positions, side="right")
         out = np.empty(positions.shape)
         for k in np.unique(segment):
@@ -259,12 +279,14 @@ def generate(
     switch=None,
     sync_run=0.0,
     noise_seed=None,
+    phase_jump=None,
 ):
     """switch = (row, bit) or a list of them: the stream changes to that row at that bit,
     which starts with the row's sync. The row may be the same one, for a switch of the
     PR target alone. sync_run is the share of CD and DVD syncs with an 11T data run right
     before or after them. noise_seed draws the grid noise from a generator of its own, so
-    that the same data can be read through other noise."""
+    that the same data can be read through other noise. phase_jump = (bit, size) moves the
+    sampling instants by size bits from that bit on."""
     fmt = find_format(row)
     rng = np.random.default_rng(seed)
     noise_rng = rng if noise_seed is None else np.random.default_rng(noise_seed)
@@ -299,7 +321,7 @@ def generate(
     period_samples = modulation_period / step
     later = [fmt_k.bits_per_adc_sample * (1.0 + freq_offset) for fmt_k, _ in segments[1:]]
     edges = [bit for _, bit in segments[1:]]
-    timeline = Timeline(step, modulation, period_samples, phase, edges, later)
+    timeline = Timeline(step, modulation, period_samples, phase, edges, later, phase_jump)
     slowest, fastest = min(timeline.steps), max(timeline.steps)
     count = int((bits - 2.0 - phase) / (slowest * (1.0 + abs(modulation)))) // 4 * 4
     positions_end = timeline.positions(np.array([float(count)]))[0]
@@ -344,7 +366,7 @@ def generate(
         modulation_period=modulation_period, phase=phase, snr_db=snr_db, asymmetry=asymmetry,
         amplitude=amplitude, dc=dc, defects=list(defects), valid_gaps=valid_gaps, pinned=pinned,
         adc_noise=adc_noise, lead_in=lead_in, afe_boost=afe_boost, switch=switch,
-        sync_run=sync_run, noise_seed=noise_seed,
+        sync_run=sync_run, noise_seed=noise_seed, phase_jump=phase_jump,
     )
     return Channel(
         row=row,

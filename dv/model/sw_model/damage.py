@@ -149,6 +149,71 @@ def generate(kind, row, bits, seed, after_bit, **impairments):
     return chan
 
 
+def set_run(fmt, transitions, start, length, backward=False):
+    """Make the data run that starts at the edge at start (or, backward, ends at it) exactly
+    length bits, by moving edges inside the runs that follow (or precede) it. The runs
+    taken up keep their total, and what they leave is split into legal runs below 11T."""
+    edges = np.flatnonzero(transitions)
+    if backward:
+        taken = edges[edges < start][::-1]
+        distances = start - taken
+    else:
+        taken = edges[edges > start]
+        distances = taken - start
+    longest = min(fmt.run_max, 10)
+    total = next(int(d) for d in distances if d >= length + fmt.run_min)
+    rest = total - length
+    pieces = [rest] if rest <= longest else [rest // 2, rest - rest // 2]
+    changed = transitions.copy()
+    span = slice(start - total + 1, start) if backward else slice(start + 1, start + total)
+    changed[span] = 0
+    position = start
+    for piece in [length] + pieces[:-1]:
+        position += -piece if backward else piece
+        changed[position] = 1
+    return changed
+
+
+def reframe(row, bits, seed, after_bit, changes, **impairments):
+    """channel.generate with frames made longer or shorter on the disc. changes holds
+    (frame, bits, run) per frame, frame counted from the first frame start at or after
+    after_bit. Data bits are added or removed near the frame's middle, one at a time as
+    in the slip streams. run "last" then makes the frame's last data run 11T, and run
+    "next" the first data run of the frame after it, so that the sync's neighbour match
+    falls where the changed frame should have ended."""
+    fmt = FORMATS[row]
+    record = {}
+    original = channel.framed_bits
+
+    def changed_bits(fmt_used, rng, total, *args, **kwargs):
+        spare = sum(max(-change, 0) for _, change, _ in changes)
+        transitions, starts = original(fmt_used, rng, total + spare, *args, **kwargs)
+        first = int(np.searchsorted(starts, after_bit))
+        frames = []
+        for offset, change, run in changes:
+            frame = int(starts[first + offset])
+            for _ in range(abs(change)):
+                transitions, starts, _ = slip_bit(fmt, transitions, starts, frame,
+                                                  1 if change > 0 else -1)
+            if run == "last":
+                transitions = set_run(fmt, transitions, int(starts[first + offset + 1]), 11,
+                                      backward=True)
+            elif run == "next":
+                following = int(starts[first + offset + 1])
+                transitions = set_run(fmt, transitions, following + fmt.sync_span, 11)
+            frames.append({"frame": frame, "change": change, "run": run})
+        record.update(kind="reframe", frames=frames)
+        return transitions[:total], starts[starts < total]
+
+    channel.framed_bits = changed_bits
+    try:
+        chan = channel.generate(row, bits, seed, **impairments)
+    finally:
+        channel.framed_bits = original
+    chan.params["damage"] = record
+    return chan
+
+
 def defect_at_sync(row, bits, seed, after_bit, length, offset=0, kind="dropout", **impairments):
     """channel.generate with one defect of length bits that starts offset bits after the
     first frame start at or after after_bit, so an offset below the sync length starts it
