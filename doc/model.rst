@@ -567,8 +567,10 @@ leaves up to 8 errors in 256 bits.
 =======================  ===================================================================
 Figure                   Definition
 =======================  ===================================================================
-``misframed_unflagged``  frames whose first bit is not a transmitted frame start and which
-                         leave at least one bit unerased
+``misframed_unflagged``  closed frames that leave at least one bit unerased and either start
+                         off a transmitted frame start, hold an unerased bit of the next
+                         transmitted frame, or end before their transmitted frame without
+                         the ``slip`` flag
 ``silent_windows``       disjoint stretches of 256 output bits, each starting at an unerased
                          error, that hold at least ``silent_burst`` unerased errors
 ``silent_failures``      ``slips`` + ``misframed_unflagged`` + ``silent_windows``

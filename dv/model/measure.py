@@ -327,9 +327,29 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     ends = [int(np.searchsorted(beat_of, lasts[int(np.searchsorted(lasts, beat_of[k]))] + 1))
             if k < data.size and np.searchsorted(lasts, beat_of[k]) < len(lasts) else data.size
             for k in firsts]
+    # A frame with unerased bits is misframed when it starts off a transmitted frame start
+    # or closes in the wrong place: an unerased bit of it belongs to the next transmitted
+    # frame, or it ends before its transmitted frame does without the slip flag. A frame
+    # still open at the end of the stream has no tlast to carry its frame_error yet.
+    sent_starts = np.sort(truth["frame_start"])
+    sent_frame = np.searchsorted(sent_starts, truth_index, side="right")
+
+    def misframed_bits(k, end):
+        if not keep[k:end].any() or np.searchsorted(lasts, beat_of[k]) >= len(lasts):
+            return False
+        if int(truth_index[k]) not in starts:
+            return True
+        unerased = keep[k:end] & aligned[k:end]
+        if np.any(sent_frame[k:end][unerased] != sent_frame[k]):
+            return True
+        following = sent_starts[sent_frame[k]] if sent_frame[k] < sent_starts.size else None
+        if following is None or following >= transitions.size or slipped[beat_of[end - 1]] \
+                or not aligned[end - 1]:
+            return False
+        return bool(truth_index[end - 1] + 1 != following)
+
     result["misframed_unflagged"] = sum(
-        1 for k, end in zip(firsts, ends)
-        if k < data.size and aligned[k] and int(truth_index[k]) not in starts and keep[k:end].any())
+        1 for k, end in zip(firsts, ends) if k < data.size and aligned[k] and misframed_bits(k, end))
     windows = silent_windows(errors & keep, burst)
     result["silent_windows"] = len(windows)
     result["silent_window_starts"] = [position for position, _ in windows]
@@ -343,7 +363,7 @@ TARGET_TEXT = {
     "slips": "slips after lock",
     "silent_errors": "silent bit errors",
     "misframed": "frames off the transmitted frame start",
-    "misframed_unflagged": "frames off the transmitted frame start with unflagged bits",
+    "misframed_unflagged": "frames off a transmitted frame with unflagged bits",
     "silent_windows": "windows of unflagged errors",
     "silent_failures": "silent failures",
     "defect_resume_bits": "bits from a defect's end to unerased output",
