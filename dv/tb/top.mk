@@ -539,6 +539,7 @@ $(eval $(call top_asym_long_test,top_asym_dc_step_bypass_DVD8_cross_long,DVD8,80
 
 # Framing faults after frame confirmation: a phase jump that slips the loop, frames
 # longer or shorter than the window reaches, and a CD sync's neighbour match
+$(eval $(call top_measured_test,top_frame_jump_dropout_BD4,BD4,frame_jump_dropout,122,12000,))
 $(eval $(call top_measured_test,top_frame_long_dropout_BD4,BD4,frame_long_dropout,123,12000,))
 $(eval $(call top_measured_test,top_frame_long_short_BD4,BD4,frame_long_short,121,13000,))
 $(eval $(call top_measured_test,top_frame_short_run_CD24,CD24,frame_short_run,124,8000,))
