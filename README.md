@@ -65,8 +65,9 @@ interrupt.
 - Framer with four correlators, error tolerance, a neighbour rule against false matches,
   a sync window, a flywheel that runs through HOLD, slip realignment and conversion of
   decided levels to transitions. Bits stay erased after framing starts until a sync is
-  found at the flywheel position, and a frame whose closing sync was missed or off
-  position carries a frame error flag on its last word.
+  found at the flywheel position, and a frame that the flywheel cannot prove aligned at
+  both ends (a sync missed, inserted, slipped or with a neighbour match at either end)
+  carries a frame error flag on its last word.
 - Lock-quality check over windows of 8 to 32 words on the residuals of the selected
   detector: the Viterbi branch error against its adapted levels, or with the threshold
   detector the zero-crossing values of its decided transitions and the equalizer's LMS
