@@ -121,6 +121,7 @@ package sw_framer_pkg;
   typedef struct packed {
     logic              framed;
     logic              confirmed;
+    logic              aligned;
     bit_index_t        expected;
     logic [MISS_W-1:0] misses;
     logic              guard_valid;
@@ -135,6 +136,9 @@ package sw_framer_pkg;
     logic              pend_eligible;
     logic              last_valid;
     bit_index_t        last;
+    logic              held;
+    logic              held_near;
+    logic [LEN_W-1:0]  held_len;
     logic              record_valid;
     boundary_t         record;
     sync_event_t       sync;
@@ -150,6 +154,7 @@ package sw_framer_pkg;
   localparam ctrl_state_t CTRL_STATE_RESET = '{
       framed: 1'b0,
       confirmed: 1'b0,
+      aligned: 1'b0,
       expected: '0,
       misses: '0,
       guard_valid: 1'b0,
@@ -164,6 +169,9 @@ package sw_framer_pkg;
       pend_eligible: 1'b0,
       last_valid: 1'b0,
       last: '0,
+      held: 1'b0,
+      held_near: 1'b0,
+      held_len: '0,
       record_valid: 1'b0,
       record: '0,
       sync: '0,

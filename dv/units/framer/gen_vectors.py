@@ -82,6 +82,7 @@ class Front:
         self.seen = 0
         self.framed = False
         self.confirmed = False
+        self.aligned = False
         self.expect = 0
         self.misses = 0
         self.guard_valid = False
@@ -92,6 +93,7 @@ class Front:
         self.run_prev = RUN_SAT
         self.last_match = None
         self.pend = None
+        self.held = None
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -160,6 +162,7 @@ class Front:
             elif match[lane]:
                 stream.append((start[lane], length[lane]))
         resolved = None
+        prior_last = self.last_match
         if self.pend is not None:
             if stream and signed16(stream[0][0] - self.pend["start"]) < self.pend["len"]:
                 self.pend["near"] = True
@@ -201,34 +204,53 @@ class Front:
                 s = resolved["start"]
                 events += [("S", s), ("F",)]
                 self.framed = True
+                self.aligned = False
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
                 self.guard_valid = False
                 record = (s, s, 0, 0, 1, 1, 0, 0)
+        elif self.held is not None:
+            if stream and signed16(stream[0][0] - self.expect) < self.held["len"]:
+                self.held["near"] = True
+            if stream or signed16(index + 3 - self.expect) >= 2 * self.held["len"] - 2:
+                near = self.held["near"]
+                self.held = None
+                s = self.expect
+                events += [("S", s), ("F",)]
+                if not near:
+                    self.confirmed = True
+                record = (s, s, 0, 0, 1, 1, int(near or not self.aligned), int(self.confirmed))
+                self.aligned = not near
+                self.expect = (s + frame.frame_len) & MASK16
+                self.misses = 0
         elif kind == "hold":
             if signed16(start[3] - self.expect) >= frame.window:
                 events.append(("I",))
-                record = (self.expect, self.expect, 0, 0, 1, 0, 0, int(self.confirmed))
+                record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
                 self.expect = (self.expect + frame.frame_len) & MASK16
         else:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
             candidate = [match[lane] and -frame.window <= offsets[lane] <= frame.window
                          for lane in range(4)]
-            if any(candidate):
+            if any(candidate) and offsets[candidate.index(True)] == 0:
+                lane = candidate.index(True)
+                before = [start[k] for k in range(lane) if match[k]]
+                after = [start[k] for k in range(lane + 1, 4) if match[k]]
+                if prior_last is not None:
+                    before.append(prior_last)
+                near = any(signed16(start[lane] - k) < length[lane] for k in before)
+                near = near or any(signed16(k - start[lane]) < length[lane] for k in after)
+                self.held = {"len": length[lane], "near": near}
+            elif any(candidate):
                 lane = candidate.index(True)
                 s, d = start[lane], offsets[lane]
-                events += [("S", s), ("F",)]
-                if d == 0:
-                    self.confirmed = True
+                events += [("S", s), ("F",), ("P",)]
                 confirmed = int(self.confirmed)
                 if d < 0:
                     record = (s, s, -d, 1, 1, 1, 1, confirmed)
-                elif d == 0:
-                    record = (self.expect, s, 0, 0, 1, 1, 0, confirmed)
                 else:
                     record = (self.expect, s, 0, 1, 1, 1, 1, confirmed)
-                if d != 0:
-                    events.append(("P",))
+                self.aligned = False
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
             elif offsets[3] >= frame.window:
@@ -238,12 +260,15 @@ class Front:
                 else:
                     events.append(("I",))
                     record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
+                    self.aligned = False
                     self.expect = (self.expect + frame.frame_len) & MASK16
         if lost:
             events.append(("L",))
             record = (self.expect, self.expect, 0, 0, 0, 0, 1, 0)
             self.framed = False
             self.confirmed = False
+            self.aligned = False
+            self.held = None
             self.misses = 0
             self.guard_valid = True
             self.guard = (self.expect + GUARD_BITS) & MASK16
@@ -587,6 +612,7 @@ class Schedule:
         self.expected_request = None
         self.later_requests = []
         self.switch_done = 0
+        self.truth = None
 
         # Quality windows of whole words, one verdict each on the clock after the window
         self.window_rng = random.Random(seed + 1000)
@@ -1197,7 +1223,80 @@ def case_window255(s):
     s.send(levels(trans), bubbles=False)
 
 
+def case_misalign(s):
+    # Three ways for a frame to leave misaligned: a one-bit slip just before a defect over
+    # the closing sync, a frame 8 bits long then 8 bits short, and a frame 8 bits long
+    # with a defect over the next expected sync
+    cfg = s.active
+    offsets = {3: -1, 8: 8, 10: -8, 14: 8}
+    trans, starts = frames(s.rng, cfg, 24, offsets=offsets)
+    erase = [0] * len(trans)
+    words = len(trans) // 4
+    track = ["track"] * words
+
+    def defect(first, last):
+        for n in range(first, last):
+            erase[n] = 1
+            trans[n] = 0
+        for w in range(first // 4, last // 4 + 1):
+            track[w] = "hold"
+
+    defect(starts[3] + 21, starts[3] + 221)
+    defect(starts[15] - 150, starts[15] + 150)
+    s.truth = (list(trans), starts)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+
+def misaligned_frames(schedule):
+    """Unflagged frames that do not hold one transmitted frame, judged from the data sent."""
+    trans, starts = schedule.truth
+    frame_len = schedule.active.frame_len
+    proper = {t for t in starts if t + frame_len in starts}
+    problems = []
+    packet = []
+    framed = False
+    for word in schedule.model.outputs:
+        last, count, _, _, error, _, frame_start, erase, data = word
+        if frame_start:
+            framed = True
+        for position in range(count):
+            packet.append(((data >> position) & 1, (erase >> position) & 1))
+        if not last:
+            continue
+        kept = [(i, bit) for i, (bit, flag) in enumerate(packet) if not flag]
+        if kept and not framed:
+            problems.append(f"unframed packet of {len(packet)} bits with unerased bits")
+        elif kept and not error:
+            if not any(all(trans[t + i] == bit for i, bit in kept) for t in proper):
+                problems.append(f"frame of {len(packet)} bits with {len(kept)} unerased bits "
+                                "matches no transmitted frame and has no frame_error")
+        packet = []
+        framed = False
+    return problems
+
+
+def case_ambiguous(s):
+    # The CD sync beside 11T data runs: early slips of 11 and 7 bits before a frame that
+    # opens with an 11T run, a late slip of 11 after a frame that ends with one, and syncs
+    # in place with an 11T run after and before them
+    cfg = s.active
+    offsets = {3: -11, 9: -7, 15: 11}
+    trans, starts = frames(s.rng, cfg, 28, offsets=offsets, run_min=3, run_max=9)
+    for k in (3, 9, 21):
+        start = starts[k]
+        trans[start + 23:start + 35] = [0] * 10 + [1, 0]
+    for k in (15, 24):
+        start = starts[k]
+        trans[start - 11:start] = [1] + [0] * 10
+    s.truth = (list(trans), starts)
+    s.send(levels(trans))
+
+
+MISALIGN = replace(CD, window=4, miss_limit=4)
+
 CASES = {
+    "framer_misalign": (case_misalign, MISALIGN, MISALIGN),
+    "framer_ambiguous": (case_ambiguous, CD_REAL, CD_REAL),
     "framer_falsematch": (case_falsematch, CD, DVD),
     "framer_confirm": (case_confirm, CD, DVD),
     "framer_verdict": (case_verdict, CD, DVD),
@@ -1237,6 +1336,8 @@ def main():
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
     problems = compare(schedule)
+    if schedule.truth is not None:
+        problems += misaligned_frames(schedule)
     for problem in problems[:REPORTED]:
         print(problem)
     if problems:
