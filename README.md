@@ -180,14 +180,12 @@ Each line is a failing test, a missed target, a weakness or a check not run, wit
 reason. The failing tests are listed in `dv/known_failures.txt` with the targets that each
 line waives. A listed test still fails CI on any other target, and on a difference from the
 model, an unflagged wrong bit, a slip or a misframed frame, which no line can waive. Apart
-from the noise errors of the threshold detector in the first line, the misframed frames
-of the framing-fault tests in the second and the defect trains after a rate step, no known
-failure sends an unflagged wrong bit.
+from the noise errors of the threshold detector in the first line and the defect trains
+after a rate step, no known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | failing tests, not waivable | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
-| Misframed frames without `frame_error` (`top_frame_jump_dropout_BD4`, `top_frame_long_dropout_BD4`, `top_frame_long_short_BD4`, `top_frame_short_run_CD24`, `top_frame_long_run_CD24`) | failing tests, not waivable | A sync inserted in a holding word clears the frame's error bit, a frame opened by an inserted sync is trusted once its end is found, and while framed the window takes the neighbour match of a CD sync beside an 11T run at d = 0. Each stream leaves one frame of 588 to 1,932 bits without `frame_error` whose unflagged bits are off their transmitted frame (`dv/known_failures.txt` gives each figure). |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
 | Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
