@@ -376,9 +376,14 @@ Results
 
 For each row and sign ``make targets-lock-seeds`` reports how many of the ten streams lock
 within 4,000 bits, the median and the worst lock with its seed, and the first unflagged bit
-of the slowest stream. It takes the lock from the last entry to TRACK. On the current model
-every one of the 200 streams locks within 4,000 bits, the worst at 2,830 bits (ARC at -2 %,
-seed 39). No stream loses lock, slips or sends an unflagged wrong bit.
+of the slowest stream. It takes the lock from the last entry to TRACK. The table below is
+from the model before the lock margin of the timing loop and the baseline terms that start
+in PHASE_ACQ. There every one of the 200 streams locked within 4,000 bits, the worst at
+2,830 bits (ARC at -2 %, seed 39), and no stream lost lock, slipped or sent an unflagged
+wrong bit. On the current model only seeds 30 to 33 of every row but CD1 and DVD4 were run
+(64 streams). All lock within 4,000 bits, the worst at 2,415 bits (ARC at +2 %, seed 30),
+with no loss of lock, slip or unflagged wrong bit. Against the earlier model, 9 of the 48
+streams run on both lock 256 to 416 bits later, because a window inside the margin fails.
 
 .. table:: Lock over seeds 30 to 39, 20,000 bits at 26 dB, ``make targets-lock-seeds``
 

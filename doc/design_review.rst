@@ -229,8 +229,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        crossing, so the crossing term moves the baseline on timing error and delays
        acquisition (11 of 80 model mark streams locked late at c = 7, one never).
      - medium
-     - The crossing term steps only while the timing loop is in TRACK. The digital-sum term
-       runs in every state.
+     - Neither baseline term steps while the timing loop is in FREQ_ACQ. Both run from
+       PHASE_ACQ on, where the phase is close enough for the crossings to measure the offset.
      - ``asym_cross_track``, proof ``asym_baseline``, ``top_asym_*_cross``
    * - LQ-1
      - Framing judged at the next sync comes a frame too late. On BD a false first match
@@ -273,8 +273,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        (:doc:`units/lqc`, Judgement and Settle count).
      - ``lqc_mean``, ``lqc_msq``, ``lqc_phase``, ``lqc_viol``, ``lqc_settle``,
        ``lqc_random``, proof ``lqc_judge``. At the top level the archive DC step at the
-       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit,
-       but it returns to TRACK only 7,617 bits after the step (known failures). The same step written at ``BASELINE_SHIFT`` 2 and
+       recommended shifts (``top_asym_dc_step_bypass_ARC_cross``) leaves no unflagged bit
+       and returns to TRACK 1,616 bits after the step. The same step written at ``BASELINE_SHIFT`` 2 and
        ``CROSS_SHIFT`` 0, which the registers store as 8 and 6
        (``top_asym_dc_step_bypass_ARC``), keeps lock and leaves no unflagged bit, but its
        baseline ends 4.5 units off against 4 (known failures).
@@ -368,13 +368,13 @@ the reason why there is none yet, and the test or run that covers it. A test run
        an offset flag in the residual (:doc:`units/timing_loop`, Marks and spaces apart).
        On that flag the lock-quality check restarts the baseline alone, unless software
        has frozen it, and the bits across the restart are erased by its blind and settle
-       rules. Every baseline restart loads the envelope mid-point averaged over about 16
-       words, because a single mid-point swings by tens of units. On the archive stream at
-       30 dB the open eye leaves the run lengths almost untouched, so lock is still lost
-       there through the phase-error test. With the loss verdict held in the timing loop's
-       verdict queue, the loss acts 17 clocks later, acquisition makes no progress until
-       the no-progress timer restarts it, and TRACK returns 7,617 bits after the step
-       against 4,000 (known failures). No bit leaves unflagged.
+       rules. Every baseline restart loads the envelope mid-point averaged over about 64
+       words, because a single mid-point swings by tens of units and a 16-word average
+       still by about 17. On the archive stream at 30 dB the open eye leaves the run
+       lengths almost untouched, so lock is still lost there through the phase-error test.
+       The loss re-init restarts the baseline near the step, both baseline terms pull it in
+       from PHASE_ACQ on, and TRACK returns 1,616 bits after the step. No bit leaves
+       unflagged.
      - ``timing_loop_offset``, ``asym_reinit``, proof ``lqc_judge``,
        ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
        ``top_lqc_baseline20_thr``, ``top_lqc_baseline20_vit``, ``top_lqc_dc_step_thr``,
@@ -387,8 +387,10 @@ the reason why there is none yet, and the test or run that covers it. A test run
      - medium
      - HOLD returns to the state it came from, and HOLD_EXPIRED leads to PHASE_ACQ only
        from TRACK. The timer counts valid bits in FREQ_ACQ and PHASE_ACQ, pauses in HOLD,
-       restarts at each accepted stage-2 distance, and its length ``ACQ_TIMEOUT`` is
-       clamped to 4,096 bits (:doc:`units/timing_loop`, No-progress timer).
+       restarts at the first accepted stage-2 distance of an acquisition, so that one that
+       keeps measuring frames and failing its lock windows still ends, and its length
+       ``ACQ_TIMEOUT`` is clamped to 4,096 bits (:doc:`units/timing_loop`, No-progress
+       timer).
      - proof ``lock_fsm``, ``timing_loop_acq_hold``, ``timing_loop_acq_expired``,
        ``timing_loop_acq_restart``, ``timing_loop_acq_slow``, ``regs_directed``,
        ``top_defect_acquire_BD2``

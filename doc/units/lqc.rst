@@ -884,23 +884,27 @@ the first aligned bit after the last erasure that no defect of the stream, slip 
 frame error explains (see `Erasures after lock`_). "Missed" means that a measured target
 of the stream failed, and each of those streams is listed in ``dv/known_failures.txt``.
 The error streams (``top_err_*``, ``top_slip_*``) carry their injected slip or overflow
-by design and check it against their own targets.
+by design and check it against their own targets. The lock margin of the timing loop and
+the baseline terms that start in PHASE_ACQ came later, and with them only 30 of these
+streams were rerun (the asymmetry streams at the recommended shifts, the CI lock streams,
+the late-lock seeds and a set of defect, lock-quality and Viterbi streams). Every one of them matched the model,
+and the rows that changed are updated. The other rows are from the design before.
 
 =======================================  ==========  ===================  ====================  ================
 Test                                     Lock (bit)  First unflagged bit  Unflagged wrong bits  Measured targets
 =======================================  ==========  ===================  ====================  ================
 ``top_adapt_freeze``                     878         3,961                0                     met
 ``top_asym_dc_step_bypass_ARC``          1,032       10,624               0                     missed
-``top_asym_dc_step_bypass_ARC_cross``    17,617      none                 0                     missed
+``top_asym_dc_step_bypass_ARC_cross``    11,616      15,586               0                     met
 ``top_asym_dc_step_bypass_ARC_shift8``   1,032       10,624               0                     missed
-``top_asym_dc_step_bypass_ARC_vit``      17,617      none                 0                     missed
+``top_asym_dc_step_bypass_ARC_vit``      11,616      15,586               0                     met
 ``top_asym_dc_step_bypass_DVD8_cross``   448         11,008               0                     met
 ``top_asym_dc_step_bypass_DVD8_shift8``  448         10,624               0                     met
 ``top_asym_dc_step_bypass_DVD8_vit``     448         11,008               0                     met
 ``top_asym_dc_step_limit_BD4``           424         10,496               0                     missed
-``top_asym_dc_step_limit_BD4_cross``     424         10,880               0                     met
+``top_asym_dc_step_limit_BD4_cross``     680         10,880               0                     met
 ``top_asym_dc_step_limit_BD4_shift8``    424         10,496               0                     missed
-``top_asym_dc_step_limit_BD4_vit``       424         10,880               0                     met
+``top_asym_dc_step_limit_BD4_vit``       680         10,880               0                     met
 ``top_asym_neg_bypass_BD2``              496         3,516                0                     met
 ``top_asym_neg_bypass_BD2_cross``        496         3,516                0                     met
 ``top_asym_neg_bypass_BD2_shift8``       496         3,516                0                     met
@@ -909,9 +913,9 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_asym_neg_bypass_DVD8_shift8``      796         3,156                0                     met
 ``top_asym_neg_bypass_DVD8_vit``         796         3,156                0                     met
 ``top_asym_neg_limit_ARC``               4,837       6,896                0                     missed
-``top_asym_neg_limit_ARC_cross``         4,837       6,896                0                     missed
+``top_asym_neg_limit_ARC_cross``         4,268       6,896                0                     missed
 ``top_asym_neg_limit_ARC_shift8``        4,837       6,896                0                     missed
-``top_asym_neg_limit_ARC_vit``           4,997       6,896                0                     missed
+``top_asym_neg_limit_ARC_vit``           3,852       6,896                0                     met
 ``top_asym_pos_bypass_ARC``              1,545       5,151                0                     missed
 ``top_asym_pos_bypass_ARC_cross``        1,545       5,151                0                     met
 ``top_asym_pos_bypass_ARC_shift8``       1,545       5,151                0                     missed
@@ -949,11 +953,11 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_kick_behind_CD1``                  866         1,695                0                     not measured
 ``top_lock_ARC_ci``                      1,515       4,082                0                     met
 ``top_lock_CD8_ci``                      984         1,847                0                     met
-``top_lock_short_ARC_33``                1,480       3,632                0                     met
-``top_lock_short_BD2_30``                1,979       4,082                0                     met
+``top_lock_short_ARC_33``                1,896       5,564                0                     met
+``top_lock_short_BD2_30``                2,387       6,014                0                     met
 ``top_lock_short_BD4_35``                1,320       4,077                0                     met
 ``top_lock_slow_BD1_ci``                 867         4,082                0                     met
-``top_lock_slow_DVD8_ci``                909         3,154                0                     met
+``top_lock_slow_DVD8_ci``                1,165       3,154                0                     met
 ``top_lqc_baseline20_thr``               none        none                 0                     met
 ``top_lqc_baseline20_vit``               none        none                 0                     met
 ``top_lqc_dc_step_thr``                  573         11,009               0                     met

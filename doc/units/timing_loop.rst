@@ -95,8 +95,9 @@ Field                       Width  Use
                                    loss of lock
 ``loss_window``             8      loss monitor window, in words
 ``loss_phase_level``        8      phase error of a slip and of a big error, in sample LSBs
-``acq_timeout``             16     bits of acquisition without an accepted stage-2 distance
-                                   before a restart, at least ``ACQ_TIMEOUT_MIN``
+``acq_timeout``             16     bits of acquisition after its start or its first accepted
+                                   stage-2 distance before a restart, at least
+                                   ``ACQ_TIMEOUT_MIN``
 ``framer.frame_len``        16     nominal distance between syncs, in bits
 ==========================  =====  =============================================================
 
@@ -379,13 +380,20 @@ Lock state machine
 The state changes only on processed words and on restarts. Lock and loss of lock are
 judged over windows of words rather than single words, because at low SNR a locked loop
 still sees many transitions with a large error. In PHASE_ACQ we take windows of
-``phase_lock_words`` words. A window locks when at most half of its transitions are
-poor (``|e| > phase_lock_level``) and the net count of slips, slow minus fast, is
-within ``LOCK_SLIP_LIMIT`` = 2 either way. A loop at the wrong frequency spreads its
-errors over the whole bit and keeps slipping in one direction, so it fails one test or
-both. A window that fails starts the next one. For example, a 16-word window with
-20 transitions, 10 of them poor, and one slow slip locks. With 11 poor transitions, or
-with three slow slips and no fast one, it does not.
+``phase_lock_words`` words. A window locks when its poor transitions (``|e| >
+phase_lock_level``) fall short of half its transitions by at least ``LOCK_MARGIN`` / 2 = 4,
+and the net count of slips, slow minus fast, is within ``LOCK_SLIP_LIMIT`` = 2 either way.
+Both are constants of ``sw_tl_pkg``. A loop at the wrong frequency spreads its errors over
+the whole bit and keeps slipping in one direction, so it fails one test or both. A window
+that fails starts the next one. For example, a 16-word window with 20 transitions, 6 of
+them poor, and one slow slip locks. With 7 poor transitions, or with three slow slips and
+no fast one, it does not.
+
+The margin keeps a loop that only just passes out of TRACK. With windows passing at half
+the transitions poor, the archive row from +2 % at 0.4 ADC code of noise (seeds 22 and 47)
+entered TRACK with a balance of -2 and -6 and lost lock at the first loss window, 256 bits
+later, because the track gains let the phase spread past ``loss_phase_level``. With the
+margin those windows fail, the next one passes at -18 and -27, and TRACK holds.
 
 Stage 1 can end FREQ_ACQ at the wrong frequency, because a loop that is slightly off can
 still see ``freq_lock_words`` quiet words in a row. Phase acquisition then fails window
@@ -451,7 +459,7 @@ first match wins. A word that restarts acquisition changes the result as describ
      - ``loss_count' > loss_viol_limit``
      - FREQ_ACQ
    * - PHASE_ACQ
-     - ``lock_count' >= phase_lock_words``, ``lock_balance' <= 0`` and
+     - ``lock_count' >= phase_lock_words``, ``lock_balance' <= -LOCK_MARGIN`` and
        ``|slip_balance'| <= LOCK_SLIP_LIMIT``
      - TRACK, pulse ``lock_acquired_o``
    * - PHASE_ACQ
@@ -608,34 +616,38 @@ No-progress timer
 
 Acquisition can stall without any monitor noticing, for example when stage 1 has pulled
 the integrator the wrong way on a DC imbalance and stage 2 discards every distance, or
-when FREQ_ACQ and PHASE_ACQ keep handing the loop back and forth. The timer ``acq_bits``
-catches this. It counts 4 for every processed word that is not held and whose state
-before the word is FREQ_ACQ or PHASE_ACQ. It keeps its value through HOLD and
-HOLD_EXPIRED, so a defect pauses it. It returns to 0 when
+when FREQ_ACQ and PHASE_ACQ keep handing the loop back and forth while stage 2 keeps
+accepting distances. The timer ``acq_bits`` catches this. It counts 4 for every processed
+word that is not held and whose state before the word is FREQ_ACQ or PHASE_ACQ. It keeps
+its value through HOLD and HOLD_EXPIRED, so a defect pauses it. A flag ``acq_measured``
+records that the current acquisition has launched a stage-2 measurement. The timer
+returns to 0 and the flag is set when a counted word launches the first measurement
+(an accepted distance, `Stage-2 frequency detector`_) while the flag is clear. Both
+return to 0 when
 
-- the word launches a stage-2 measurement (an accepted distance, `Stage-2 frequency
-  detector`_),
 - the state before or after the word is TRACK,
 - the word restarts acquisition, or the loop restarts through ``switch_now``, ``rst_ni`` or
   ``soft_rst_i``.
 
-The timer expires on a word that it counts, that launches no measurement and that does
-not take the loop to TRACK, when ``acq_bits + 4 >= acq_timeout``. That word carries a
+Later distances do not restart the timer. An acquisition that measures a frame every
+1,932 bits and still fails its lock windows is restarted ``acq_timeout`` bits after its
+first measurement, rather than never.
+
+The timer expires on a word that it counts, that does not launch the first measurement and
+that does not take the loop to TRACK, when ``acq_bits + 4 >= acq_timeout``. That word carries a
 no-progress verdict into the queue of `Verdicts and the defect detector`_, and the timer
 saturates at 2^17 - 1 rather than wrapping, so every later counted word expires as well.
 The word with which a committed verdict arrives restarts acquisition from the nominal
 period, and ``acq_restart_o`` pulses with its other outputs. A verdict of a word inside a
 defect or its guards is dropped, and the next clean expiring word gives another. With
 ``acq_timeout`` unchanged, FREQ_ACQ and PHASE_ACQ together give the first verdict at most
-``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted distance, TRACK
-or restart. The proof ``lock_fsm`` shows this bound.
+``max(1, ceil(acq_timeout / 4))`` counted words after the first accepted distance, TRACK
+or restart, and at most twice that many after TRACK or a restart. The proof ``lock_fsm``
+shows both bounds.
 
 So the loop has no state it cannot leave. HOLD and HOLD_EXPIRED last only while a defect
 is active, and every other path that does not reach TRACK ends in a restart from the
-nominal period within ``acq_timeout`` bits, unless stage 2 keeps accepting distances. An
-accepted distance sets the integrator to the measured frequency, so a loop that still
-fails phase acquisition then is not held up by its frequency, and a restart would not
-help it.
+nominal period within ``2 * acq_timeout`` bits of acquisition.
 
 The length must cover the stage-2 wait for two syncs, or the timer restarts an
 acquisition that was going right. A found sync can come up to one frame after the timer
@@ -658,7 +670,7 @@ replaced as follows.
   HOLD), and the later return from HOLD or HOLD_EXPIRED goes to FREQ_ACQ.
 - I becomes 0 and the kick is 0, so the NCO runs on its nominal period.
 - Every counter of the table above, ``fail_count``, the stage-1 accumulator and count,
-  ``acq_bits``, ``primed`` and the stage-2 pipeline return to 0. A stage-2 result due with
+  ``acq_bits``, ``acq_measured``, ``primed`` and the stage-2 pipeline return to 0. A stage-2 result due with
   this word is dropped.
 - The HOLD copy is cleared to 0, so a defect soon after the restart cannot bring back an
   integrator from before it.
@@ -848,8 +860,9 @@ Verification
        TRACK, FREQ_ACQ after a restart request or a committed verdict), and such a return
        sets ``lost`` only with a committed verdict. With a constant ``acq_timeout`` of at
        most 40, FREQ_ACQ and PHASE_ACQ give a no-progress verdict at most
-       ``max(1, ceil(acq_timeout / 4))`` counted words after the last accepted stage-2
-       distance, TRACK or restart, whatever the restart requests and distances do. Loss
+       ``max(1, ceil(acq_timeout / 4))`` counted words after the first accepted stage-2
+       distance, TRACK or restart, and at most twice that after TRACK or a restart,
+       whatever the restart requests and distances do. Loss
        verdicts leave only with TRACK words that are not held. The committed verdicts are
        free inputs, with a loss only while tracking and a no-progress verdict only outside
        it, as the queue guarantees.
@@ -889,8 +902,9 @@ Verification
        first clean expiring word restarts acquisition 19 clocks later
    * - ``timing_loop_lock``
      - Verilator, file driven
-     - lock windows that fail and pass exactly at the balance and slip limits, and a
-       phase balance that loses lock by one big error
+     - lock windows that fail and pass exactly at the balance and slip limits, a window
+       at a balance of -6 that the margin fails and one at -8 that locks, and a phase
+       balance that loses lock by one big error
    * - ``timing_loop_retry``
      - Verilator, file driven
      - four failed lock windows back to FREQ_ACQ with I kept and no ``lock_lost_o``, three
@@ -921,8 +935,8 @@ Verification
        held word, on the word leaving HOLD and before a command switch that drops it
    * - ``timing_loop_acq_slow``
      - Verilator, file driven
-     - an acquisition of more than 200 words with a 50-word timer that is never restarted,
-       because stage 2 accepts a distance every 40 words, and that ends in TRACK
+     - an acquisition in which stage 2 accepts a distance every 40 words while the lock
+       windows fail, restarted by a 50-word timer that only the first distance restarts
    * - ``timing_loop_acq_expired``
      - Verilator, file driven
      - holds that expire in FREQ_ACQ, PHASE_ACQ and TRACK and return to FREQ_ACQ,

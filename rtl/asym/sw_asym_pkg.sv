@@ -10,8 +10,9 @@ package sw_asym_pkg;
   localparam int SHIFT_W = 5;
   localparam int ACQ_W = 8;
   // The restart value is the envelope mid-point averaged over about 2^MID_AVERAGE_SHIFT
-  // words, because a single mid-point swings by tens of sample units on noise
-  localparam int MID_AVERAGE_SHIFT = 4;
+  // words. A single mid-point swings by tens of sample units with the local run pattern, and
+  // a 16-word average still spreads by about 17 units on DC-free data.
+  localparam int MID_AVERAGE_SHIFT = 6;
   localparam int MID_SUM_W = SAMPLE_W + MID_AVERAGE_SHIFT + 2;
 
   // Sum of up to four crossing values

@@ -75,6 +75,7 @@ module sw_tl_lock_fsm
   logic lost_q, lost_d;
   logic expired_q, expired_d;
   logic [HOLD_BITS_W-1:0] acq_bits_q, acq_bits_d;
+  logic acq_measured_q, acq_measured_d;
   logic acq_restart_q;
 
   logic in_hold;
@@ -90,6 +91,7 @@ module sw_tl_lock_fsm
   lock_state_e word_next;
   logic [HOLD_BITS_W:0] acq_bits_next;
   logic acq_counting;
+  logic first_measure;
   logic timeout;
   logic reacquire;
   logic loss_verdict;
@@ -125,7 +127,8 @@ module sw_tl_lock_fsm
         $signed(BALANCE_W'(fast_slips_i));
     phase_balance_next = phase_balance_q + $signed(BALANCE_W'({big_errors_i, 1'b0})) -
         $signed(BALANCE_W'(transitions_i));
-    lock_pass = lock_balance_next <= 0 && slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
+    lock_pass = lock_balance_next <= -BALANCE_W'(LOCK_MARGIN) &&
+        slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
         slip_balance_next >= -BALANCE_W'(LOCK_SLIP_LIMIT);
     phase_lost = window_sat >= loss_window_i && phase_balance_next > 0;
     settled = settle_q == 5'(TRACK_SETTLE_WORDS);
@@ -150,9 +153,11 @@ module sw_tl_lock_fsm
     lost_d = 1'b0;
     expired_d = 1'b0;
     acq_bits_d = acq_bits_q;
+    acq_measured_d = acq_measured_q;
     hold_entry_o = 1'b0;
     word_next = state_q;
     acq_counting = 1'b0;
+    first_measure = 1'b0;
     timeout = 1'b0;
     reacquire = 1'b0;
     loss_verdict = 1'b0;
@@ -233,10 +238,13 @@ module sw_tl_lock_fsm
         end
       end
 
-      // No-progress timer and restart from the nominal period
+      // No-progress timer and restart from the nominal period. Only the first accepted
+      // stage-2 distance restarts the timer, because an acquisition that cycles between
+      // FREQ_ACQ and PHASE_ACQ keeps measuring frames.
       word_next = state_d;
       acq_counting = !held && (state_q == LOCK_FREQ_ACQ || state_q == LOCK_PHASE_ACQ);
-      timeout = acq_counting && !fd2_launch_i && word_next != LOCK_TRACK &&
+      first_measure = acq_counting && fd2_launch_i && !acq_measured_q;
+      timeout = acq_counting && !first_measure && word_next != LOCK_TRACK &&
           acq_bits_next >= {2'b00, acq_timeout_i};
       reacquire = reacquire_req_i || timeout_commit_i;
       if (reacquire) begin
@@ -249,8 +257,12 @@ module sw_tl_lock_fsm
         end
       end
 
-      if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK || fd2_launch_i) begin
+      if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK) begin
         acq_bits_d = '0;
+        acq_measured_d = 1'b0;
+      end else if (first_measure) begin
+        acq_bits_d = '0;
+        acq_measured_d = 1'b1;
       end else if (acq_counting) begin
         acq_bits_d = acq_bits_next[HOLD_BITS_W] ? '1 : acq_bits_next[HOLD_BITS_W-1:0];
       end
@@ -287,6 +299,7 @@ module sw_tl_lock_fsm
       settle_d = '0;
       fail_count_d = '0;
       acq_bits_d = '0;
+      acq_measured_d = 1'b0;
     end
   end
 
@@ -308,6 +321,7 @@ module sw_tl_lock_fsm
       lost_q <= 1'b0;
       expired_q <= 1'b0;
       acq_bits_q <= '0;
+      acq_measured_q <= 1'b0;
       acq_restart_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= LOCK_FREQ_ACQ;
@@ -326,6 +340,7 @@ module sw_tl_lock_fsm
       lost_q <= 1'b0;
       expired_q <= 1'b0;
       acq_bits_q <= '0;
+      acq_measured_q <= 1'b0;
       acq_restart_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -344,6 +359,7 @@ module sw_tl_lock_fsm
       lost_q <= lost_d;
       expired_q <= expired_d;
       acq_bits_q <= acq_bits_d;
+      acq_measured_q <= acq_measured_d;
       acq_restart_q <= word_i && timeout_commit_i;
     end
   end
@@ -364,8 +380,7 @@ module sw_tl_lock_fsm
   assign loss_verdict_o = loss_verdict;
   assign timeout_verdict_o = timeout;
   assign window_start_o = word_i && state_q == LOCK_TRACK && !held && window_q == '0;
-  assign flush_o = word_i && (tracking_d != tracking_q || (acq_counting && fd2_launch_i) ||
-                              reacquire);
+  assign flush_o = word_i && (tracking_d != tracking_q || first_measure || reacquire);
 
 `ifndef SYNTHESIS
   localparam int PHASE_WORDS_W = 11;
@@ -461,7 +476,7 @@ module sw_tl_lock_fsm
       timeout_q <= acq_timeout_i;
       if (clear_i || restart_i || state_q == LOCK_TRACK || acq_timeout_i != timeout_q) begin
         acq_words_q <= '0;
-      end else if (word_i && (reacquire || fd2_launch_i || word_next == LOCK_TRACK)) begin
+      end else if (word_i && (reacquire || first_measure || word_next == LOCK_TRACK)) begin
         acq_words_q <= '0;
       end else if (word_i && acq_counting && !timeout && acq_words_q != '1) begin
         acq_words_q <= acq_words_q + 1'b1;

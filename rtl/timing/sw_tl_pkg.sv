@@ -21,6 +21,8 @@ package sw_tl_pkg;
   localparam int RUN_LEN_W = 5;
   localparam int BALANCE_W = 11;
   localparam int LOCK_SLIP_LIMIT = 2;
+  // A window that passes by less than this was often lost again at the first loss window
+  localparam int LOCK_MARGIN = 8;
   localparam int TRACK_SETTLE_WORDS = 16;
   // Failed lock windows in one stay in PHASE_ACQ before the loop returns to FREQ_ACQ
   localparam int PHASE_ACQ_TRIES = 4;

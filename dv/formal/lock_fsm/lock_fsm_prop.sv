@@ -2,8 +2,8 @@
 // the state it came from. hold_req_i is a free input, so the bound holds for any freeze
 // source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
 // lock windows, only a loop that was tracking reports a loss of lock, loss verdicts leave
-// only TRACK words, and acquisition without an accepted stage-2 distance gives a
-// no-progress verdict within the timer.
+// only TRACK words, and acquisition gives a no-progress verdict within the timer of its
+// start or of its first accepted stage-2 distance, whatever distances follow.
 
 
 module lock_fsm_prop
@@ -131,7 +131,10 @@ module lock_fsm_prop
   lock_state_e return_q;
   logic return_due_q;
   logic [4:0] acq_words_q;
+  logic [4:0] acq_total_q;
   logic [4:0] acq_bound;
+  logic measured_q;
+  logic first_measure;
   logic counted;
   logic tracking;
   logic was_tracking_q;
@@ -143,6 +146,7 @@ module lock_fsm_prop
   assign counted = word_i && !in_hold && !hold_req_i &&
       (state == LOCK_FREQ_ACQ || state == LOCK_PHASE_ACQ);
   assign tracking = state == LOCK_TRACK || (in_hold && origin_q == LOCK_TRACK);
+  assign first_measure = counted && fd2_launch_i && !measured_q;
 
   // The verdict queue empties whenever tracking begins or ends, so a committed loss verdict
   // reaches only a tracking loop and a no-progress verdict only an acquiring one
@@ -175,16 +179,29 @@ module lock_fsm_prop
     end
   end
 
-  // Acquisition words outside HOLD since the last accepted distance, TRACK or restart
+  // Acquisition words outside HOLD since the first accepted distance, TRACK or restart, and
+  // since TRACK or restart alone
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      measured_q <= 1'b0;
       acq_words_q <= '0;
+      acq_total_q <= '0;
     end else if (clear_i || restart_i || state == LOCK_TRACK) begin
+      measured_q <= 1'b0;
       acq_words_q <= '0;
-    end else if (word_i && (reacquire || fd2_launch_i || state_next == LOCK_TRACK)) begin
+      acq_total_q <= '0;
+    end else if (word_i && (reacquire || state_next == LOCK_TRACK)) begin
+      measured_q <= 1'b0;
       acq_words_q <= '0;
-    end else if (counted && !timeout_verdict && acq_words_q != '1) begin
-      acq_words_q <= acq_words_q + 5'd1;
+      acq_total_q <= '0;
+    end else begin
+      if (first_measure) begin
+        measured_q  <= 1'b1;
+        acq_words_q <= '0;
+      end else if (counted && !timeout_verdict && acq_words_q != '1) begin
+        acq_words_q <= acq_words_q + 5'd1;
+      end
+      if (counted && !timeout_verdict && acq_total_q != '1) acq_total_q <= acq_total_q + 5'd1;
     end
   end
 
@@ -227,6 +244,7 @@ module lock_fsm_prop
       assert (!lost || was_tracking_q);
       assert (!return_due_q || state == return_q);
       assert (acq_words_q <= acq_bound);
+      assert (acq_total_q <= 5'd2 * acq_bound + 5'd2);
       assert (!acq_restart || !was_tracking_q);
       assert (!loss_verdict || (word_i && state == LOCK_TRACK && !in_hold && !hold_req_i));
       assert (!window_start || (word_i && state == LOCK_TRACK));

@@ -16,6 +16,8 @@ FREQ_W = 21
 KICK_W = 22
 BALANCE_W = 11
 LOCK_SLIP_LIMIT = 2
+# A window that passes by less than this was often lost again at the first loss window
+LOCK_MARGIN = 8
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
 # Violations of marks and spaces that are not yet paired, and the opposite excess that
@@ -95,6 +97,7 @@ class TimingLoop:
         self.pending_sync = []
         self.prev_hold_req = 0
         self.acq_bits = 0
+        self.acq_measured = 0
 
     def _clear_unpaired(self):
         self.unpaired_marks = self.unpaired_spaces = 0
@@ -352,14 +355,20 @@ class TimingLoop:
             full = len(self.hold_history) == DEFECT_DETECT_WORDS
             next_integrator = self.hold_history[0] if full else 0
 
-        # No-progress timer
+        # No-progress timer. Only the first accepted stage-2 distance restarts it, because an
+        # acquisition that cycles between FREQ_ACQ and PHASE_ACQ keeps measuring frames.
         counting = not held and before in (FREQ_ACQ, PHASE_ACQ)
+        first_measure = launch is not None and not self.acq_measured
         timer_next = self.acq_bits + 4
-        timeout = (counting and launch is None and after != TRACK
+        timeout = (counting and not first_measure and after != TRACK
                    and timer_next >= copy.acq_timeout)
         reacquire = restart_request or timeout_commit
-        if reacquire or after == TRACK or before == TRACK or launch is not None:
+        if reacquire or after == TRACK or before == TRACK:
             self.acq_bits = 0
+            self.acq_measured = 0
+        elif first_measure:
+            self.acq_bits = 0
+            self.acq_measured = 1
         elif counting:
             self.acq_bits = min(timer_next, ACQ_BITS_MAX)
 
@@ -380,7 +389,7 @@ class TimingLoop:
         # The word's verdicts join the line, which ends with every stretch of tracking and
         # every restart of the timer
         self._enter(clock, word.index, self.loss_verdict, int(timeout), start)
-        if self._tracking(after) != tracking_before or launch is not None or reacquire:
+        if self._tracking(after) != tracking_before or first_measure or reacquire:
             self._flush(clock + 1)
 
         self.residuals[word.index] = TimingResidual(
@@ -532,7 +541,7 @@ class TimingLoop:
         elif before == PHASE_ACQ and self.loss_count > copy.loss_viol_limit:
             after = FREQ_ACQ
         elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
-            if self.lock_balance <= 0 and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
+            if self.lock_balance <= -LOCK_MARGIN and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
                 after = TRACK
                 if not restart_request:
                     self.events.append((out_clock, "lock_acquired", 1))

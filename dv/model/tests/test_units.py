@@ -316,9 +316,9 @@ def lock_window(poor, slow):
 
 
 def test_lock_window_example():
-    assert lock_window(poor=10, slow=1) == timing_loop.TRACK
-    assert lock_window(poor=11, slow=1) == timing_loop.PHASE_ACQ
-    assert lock_window(poor=10, slow=3) == timing_loop.PHASE_ACQ
+    assert lock_window(poor=6, slow=1) == timing_loop.TRACK
+    assert lock_window(poor=7, slow=1) == timing_loop.PHASE_ACQ
+    assert lock_window(poor=6, slow=3) == timing_loop.PHASE_ACQ
 
 
 def test_frame_loss_needs_settled_track():

@@ -15,6 +15,7 @@ from unit_vectors import sample_hex, write_vectors  # noqa: E402
 FA, PA, TR, HOLD, HE = 0, 1, 2, 3, 4
 DEFECT_DETECT_WORDS = 16
 LOCK_SLIP_LIMIT = 2
+LOCK_MARGIN = 8
 TRACK_SETTLE_WORDS = 16
 PHASE_ACQ_TRIES = 4
 UNPAIRED_MAX = 15
@@ -78,6 +79,7 @@ class TimingLoop:
         self.pending_lost = False
         self.pending_restart = False
         self.acq_bits = 0
+        self.measured = False
         # detector trackers
         self.prev_ok = False
         self.prev_bit = 0
@@ -136,6 +138,7 @@ class TimingLoop:
         self.pending_lost = False
         self.pending_restart = False
         self.acq_bits = 0
+        self.measured = False
 
     # Detector stage
     def measure(self, word, cfg, held):
@@ -298,7 +301,7 @@ class TimingLoop:
                 if loss > cfg['loss_viol_limit']:
                     nxt = FA
                 elif lock >= cfg['phase_lock_words']:
-                    if lock_balance <= 0 and abs(slip_balance) <= LOCK_SLIP_LIMIT:
+                    if lock_balance <= -LOCK_MARGIN and abs(slip_balance) <= LOCK_SLIP_LIMIT:
                         nxt = TR
                         acquired = 1
                     elif fails + 1 >= PHASE_ACQ_TRIES:
@@ -326,13 +329,19 @@ class TimingLoop:
             else:
                 nxt = FA
 
-        # no-progress timer, and the restart from the nominal period
+        # no-progress timer, restarted by the first accepted distance only, and the restart
+        # from the nominal period
         counting = not held and s in (FA, PA)
-        timeout = (counting and launch is None and nxt != TR
+        first = counting and launch is not None and not self.measured
+        timeout = (counting and not first and nxt != TR
                    and self.acq_bits + 4 >= cfg['acq_timeout'])
         reacquire = m['restart'] or m['timeout_commit']
-        if reacquire or nxt == TR or s == TR or launch is not None:
+        if reacquire or nxt == TR or s == TR:
             self.acq_bits = 0
+            self.measured = False
+        elif first:
+            self.acq_bits = 0
+            self.measured = True
         elif counting:
             self.acq_bits = min(self.acq_bits + 4, (1 << 17) - 1)
         if reacquire:
@@ -366,7 +375,7 @@ class TimingLoop:
         self.state = nxt
 
         self.copy = [self.integ] + self.copy[:-1]
-        flush = tracking(nxt) != was_tracking or (counting and launch is not None) or reacquire
+        flush = tracking(nxt) != was_tracking or first or reacquire
         queued = dict(loss=verdict, timeout=int(timeout), start=start)
         return (kick, acquired, lost, expired, int(m['timeout_commit']), int(lost or reacquire),
                 queued, flush)
@@ -648,7 +657,10 @@ def case_lock(s):
     s.words(6)                        # quiet words end FREQ_ACQ
     edges = lambda errors: [s.add(s.stream.edge(e)) for e in errors]
     edges([50] * 9 + [10] * 7)        # one bad transition too many
-    edges([50] * 8 + [10] * 8)        # half bad and half good passes
+    s.note('margin')
+    edges([50] * 5 + [10] * 11)       # a balance of -6 falls short of the margin
+    s.note('pass')
+    edges([50] * 4 + [10] * 12)       # -8 passes
     edges([8] * 16)
     edges([95] * 8 + [6] * 8)         # loss window at the limit
     edges([95] * 9 + [6] * 7)         # one big error too many loses lock
@@ -856,12 +868,14 @@ def case_acq_defect(s):
 
 
 def case_acq_slow(s):
-    # Stage 2 accepts a distance every 40 words, inside the 50-word timer, while phase
-    # acquisition keeps failing, so the loop is never restarted and locks at the end
+    # Stage 2 accepts a distance every 40 words while phase acquisition keeps failing. The
+    # first distance restarts the 50-word timer and the later ones do not, so the loop is
+    # restarted about 50 words after it.
     s.start(base_words(freq_lock_words=255, acq_timeout=200, frame_len=160, fd2_range=8))
     sync = lambda distance, first=0: dict(distance=distance, first=first)
     s.add(s.stream.word(sync=sync(0, 1)))
     for k in range(6):
+        s.note(f'sync{k}')
         s.words(39, error=70, spread=5)
         s.add(s.stream.word(error=70, spread=5, sync=sync(159 + k % 3)))
     s.words(20, error=6, spread=3)
@@ -970,10 +984,17 @@ def shows_restarts(rows):
     assert sum(row[2] for row in rows) == 2 + 4, "lost flags of two timer and four requested restarts"
 
 
-def shows_slow_lock(rows):
-    assert not any(row[1] for row in rows), "the slow acquisition was restarted"
-    first_track = next(k for k, row in enumerate(rows) if row[0] == TR)
-    assert first_track > 200, first_track
+def shows_slow_lock(rows, notes, verdicts):
+    restarts = [k for k, row in enumerate(rows) if row[1]]
+    first_distance = notes['sync1']
+    assert restarts, "an acquisition that kept measuring frames was never restarted"
+    assert restarts[0] - first_distance <= 50 + 40 + VERDICT_TO_PULSE, (restarts, first_distance)
+
+
+def shows_lock_margin(rows, notes, verdicts):
+    short = rows[notes['margin']:notes['pass'] + 4]
+    assert not any(row[0] == TR for row in short), "a window inside the margin locked"
+    assert any(row[0] == TR for row in rows[notes['pass'] + 4:notes['pass'] + 24]), "no lock at -8"
 
 
 def shows_expired_returns(rows):
@@ -991,9 +1012,10 @@ def shows_offset_kept(rows):
     assert offsets[0] > first_track
 
 
-CHECKS = dict(acq_restart=shows_restarts, acq_slow=shows_slow_lock, acq_expired=shows_expired_returns,
+CHECKS = dict(acq_restart=shows_restarts, acq_expired=shows_expired_returns,
               offset=shows_offset_kept)
-NOTED_CHECKS = dict(loss_defect=shows_loss_after_defect, acq_defect=shows_acq_after_defect)
+NOTED_CHECKS = dict(loss_defect=shows_loss_after_defect, acq_defect=shows_acq_after_defect,
+                    acq_slow=shows_slow_lock, lock=shows_lock_margin)
 
 
 class ProjectModel:
