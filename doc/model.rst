@@ -880,12 +880,12 @@ settle windows of 128 bits follow (see :doc:`units/lqc`, Erasures after lock).
    Test                        Lock time  First unflagged bit
    ==========================  =========  ===================
    ``top_lock_CD8_ci``         984        1,847
-   ``top_lock_slow_DVD8_ci``   909        3,154
+   ``top_lock_slow_DVD8_ci``   1,165      3,154
    ``top_lock_slow_BD1_ci``    867        4,082
    ``top_lock_ARC_ci``         1,515      4,082
-   ``top_lock_short_BD2_30``   1,979      4,082
+   ``top_lock_short_BD2_30``   2,387      6,014
    ``top_lock_short_BD4_35``   1,320      4,077
-   ``top_lock_short_ARC_33``   1,480      3,632
+   ``top_lock_short_ARC_33``   1,896      5,564
    ``top_vit_lock_ARC``        3,296      5,998
    ==========================  =========  ===================
 

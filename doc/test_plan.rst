@@ -742,6 +742,8 @@ Run                      Bits       Tests
                                     ``top_lock_slow_BD1_ci``, ``top_lock_ARC_ci``
 ``make test`` (CI)       20,000     ``top_lock_short_BD2_30``, ``top_lock_short_BD4_35``,
                                     ``top_lock_short_ARC_33``
+``make test`` (CI)       4,000      ``top_lock_noise_ARC_97``, ARC from +2 % with 0.4 ADC
+                                    codes of noise, no loss of lock (``CNT_LOCK_LOST`` 0)
 ``make test`` (CI)       stream     ``top_qmon_tap<t>_trigger<g>`` for (0, 0), (1, 1), (3, 3)
                                     and (4, 2), and the switch pairs BD4 with DVD8, CD24 with
                                     BD2 and a target switch on ARC

@@ -885,7 +885,7 @@ frame error explains (see `Erasures after lock`_). "Missed" means that a measure
 of the stream failed, and each of those streams is listed in ``dv/known_failures.txt``.
 The error streams (``top_err_*``, ``top_slip_*``) carry their injected slip or overflow
 by design and check it against their own targets. The lock margin of the timing loop and
-the baseline terms that start in PHASE_ACQ came later, and with them only 30 of these
+the baseline terms that start in PHASE_ACQ came later, and with them only 31 of these
 streams were rerun (the asymmetry streams at the recommended shifts, the CI lock streams,
 the late-lock seeds and a set of defect, lock-quality and Viterbi streams). Every one of them matched the model,
 and the rows that changed are updated. The other rows are from the design before.
@@ -954,6 +954,7 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_lock_ARC_ci``                      1,515       4,082                0                     met
 ``top_lock_CD8_ci``                      984         1,847                0                     met
 ``top_lock_short_ARC_33``                1,896       5,564                0                     met
+``top_lock_noise_ARC_97``                2,632       none                 0                     met
 ``top_lock_short_BD2_30``                2,387       6,014                0                     met
 ``top_lock_short_BD4_35``                1,320       4,077                0                     met
 ``top_lock_slow_BD1_ci``                 867         4,082                0                     met

@@ -321,6 +321,11 @@ def scenario(name, row, rng, bits):
         offset = 0.02 if name == "lock" else -0.02
         ch.update(freq_offset=offset, modulation=0.005, modulation_period=50_000, snr_db=26.0)
         spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0}
+    elif name == "lock_noise":
+        # Plain ADC noise, where a lock window that only just passed used to let the loop
+        # into a TRACK that it lost at the first loss window
+        ch.update(freq_offset=0.02, modulation=0.005, modulation_period=50_000, adc_noise=0.4)
+        spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0, "lock_losses": 0}
     elif name == "sync_run":
         # Half the syncs get an 11T data run next to them, so the CD sync also matches 11
         # bits off with no error at all
@@ -433,7 +438,7 @@ def scenario(name, row, rng, bits):
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
-    if name not in ("lock", "lock_slow", "sync_run", "pinned", "dropout", "bright", "kick",
+    if name not in ("lock", "lock_slow", "lock_noise", "sync_run", "pinned", "dropout", "bright", "kick",
                     "defect_long", "defect_sync", "defect_acquire", "defect_back",
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",

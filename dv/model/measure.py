@@ -9,7 +9,7 @@ from pathlib import Path
 import numpy as np
 from scipy import signal
 
-from sw_model import channel, top
+from sw_model import channel, regs, top
 
 WINDOW = 256
 SEARCH = 48
@@ -354,6 +354,7 @@ TARGET_TEXT = {
     "dc_excess": "DC content of the output above that of the transmitted bits",
     "relock_bits": "bits from the DC step to the lock",
     "step_lock_bits": "bits to lock before the DC step",
+    "lock_losses": "losses of lock",
 }
 
 
@@ -392,6 +393,13 @@ def main():
                                                  truth["defect"][:step])
     if "baseline" in info:
         result["baseline_error"] = info["baseline"]["error"]
+    # The final register reads, which the testbench has checked against the RTL
+    reads = case / "reads.txt"
+    if reads.exists():
+        for line in reads.read_text().split("\n"):
+            fields = line.split()
+            if len(fields) >= 3 and int(fields[1], 16) == regs.GLOBALS["CNT_LOCK_LOST"]:
+                result["lock_losses"] = int(fields[2], 16)
     failures = check(result, info.get("targets", {}))
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
@@ -400,7 +408,7 @@ def main():
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
                 "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits",
-                "step_lock_bits"):
+                "step_lock_bits", "lock_losses"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")

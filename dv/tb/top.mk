@@ -273,6 +273,10 @@ $(eval $(call top_measured_test,top_lock_short_BD2_30,BD2,lock,30,20000,))
 $(eval $(call top_measured_test,top_lock_short_BD4_35,BD4,lock,35,20000,))
 $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
 
+# ADC noise of 0.4 codes from +2 %, where a lock window that only just passed let the loop
+# into a TRACK that it lost at the first loss window
+$(eval $(call top_measured_test,top_lock_noise_ARC_97,ARC,lock_noise,97,4000,))
+
 # Streams of make targets-lock-seeds under make targets: the slowest seed of every row and
 # sign, and nine more
 $(eval $(call top_measured_test,top_lock_short_CD1_37,CD1,lock,37,20000,,LOCK_WORST_TESTS))
