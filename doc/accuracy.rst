@@ -34,7 +34,9 @@ sample. The target compares detectors, and the MLSE is given the true instants t
 both chains see the same ideal timing. With the loop closed the timing loop does not lock
 at the SNR at which the target is decided (`Operating points`_). The lock state machine
 still runs with the loop open, and its events have no effect on the bits counted, because
-erasures are not used here.
+erasures are not used here. Its no-progress verdicts are dropped, though. The open loop
+never reaches TRACK, and each restart would re-initialize the baseline and the Viterbi
+levels every few thousand bits (13 times in the 100,000-bit DVD8 stream of the CI test).
 
 The first 20,000 bits, where the equalizer and the levels settle, and the last 600 bits
 are not counted. Each detector's output is lined up with the truth by the best match over
@@ -377,13 +379,13 @@ Results
 For each row and sign ``make targets-lock-seeds`` reports how many of the ten streams lock
 within 4,000 bits, the median and the worst lock with its seed, and the first unflagged bit
 of the slowest stream. It takes the lock from the last entry to TRACK. The table below is
-from the model before the lock margin of the timing loop and the baseline terms that start
-in PHASE_ACQ. There every one of the 200 streams locked within 4,000 bits, the worst at
+from the model before the lock margin of the timing loop and the 64-word restart average
+of the baseline. There every one of the 200 streams locked within 4,000 bits, the worst at
 2,830 bits (ARC at -2 %, seed 39), and no stream lost lock, slipped or sent an unflagged
-wrong bit. On the current model only seeds 30 to 33 of every row but CD1 and DVD4 were run
-(64 streams). All lock within 4,000 bits, the worst at 2,415 bits (ARC at +2 %, seed 30),
-with no loss of lock, slip or unflagged wrong bit. Against the earlier model, 9 of the 48
-streams run on both lock 256 to 416 bits later, because a window inside the margin fails.
+wrong bit. On the current model only seeds 30 to 33 of ARC, DVD8, BD2 and BD4 were run
+(32 streams). All lock within 4,000 bits, the worst at 2,415 bits (ARC at +2 %, seed 30),
+with no loss of lock, slip or unflagged wrong bit. Against the earlier model, 8 of them
+lock 256 to 416 bits later, because a window inside the margin fails.
 
 .. table:: Lock over seeds 30 to 39, 20,000 bits at 26 dB, ``make targets-lock-seeds``
 

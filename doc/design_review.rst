@@ -229,8 +229,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        crossing, so the crossing term moves the baseline on timing error and delays
        acquisition (11 of 80 model mark streams locked late at c = 7, one never).
      - medium
-     - Neither baseline term steps while the timing loop is in FREQ_ACQ. Both run from
-       PHASE_ACQ on, where the phase is close enough for the crossings to measure the offset.
+     - The crossing term steps only while the timing loop is in TRACK. The digital-sum term
+       runs in every state.
      - ``asym_cross_track``, proof ``asym_baseline``, ``top_asym_*_cross``
    * - LQ-1
      - Framing judged at the next sync comes a frame too late. On BD a false first match
@@ -372,9 +372,8 @@ the reason why there is none yet, and the test or run that covers it. A test run
        words, because a single mid-point swings by tens of units and a 16-word average
        still by about 17. On the archive stream at 30 dB the open eye leaves the run
        lengths almost untouched, so lock is still lost there through the phase-error test.
-       The loss re-init restarts the baseline near the step, both baseline terms pull it in
-       from PHASE_ACQ on, and TRACK returns 1,616 bits after the step. No bit leaves
-       unflagged.
+       The loss re-init restarts the baseline near the step, and TRACK returns 1,616 bits
+       after the step. No bit leaves unflagged.
      - ``timing_loop_offset``, ``asym_reinit``, proof ``lqc_judge``,
        ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
        ``top_lqc_baseline20_thr``, ``top_lqc_baseline20_vit``, ``top_lqc_dc_step_thr``,

@@ -699,9 +699,9 @@ File                     Tests  What they check
                                 errors to the quality monitor)
 ``test_interp.py``       13     latencies, kick limits, switch gaps and the carried fifth
                                 instant
-``test_defect_asym.py``  19     the defect and asymmetry examples, the defect interval rule,
-                                the dropout and bright hysteresis, and the FREQ_ACQ gate of
-                                both baseline terms
+``test_defect_asym.py``  20     the defect and asymmetry examples, the defect interval rule,
+                                the dropout and bright hysteresis, the crossing term's TRACK
+                                gate and the digital-sum gate
 ``test_detectors.py``    18     the equalizer and Viterbi pages, both models against their
                                 unit generators with their re-init requests, and the CI
                                 subset of :doc:`accuracy`
@@ -786,10 +786,10 @@ Where a page is silent or two pages differ, the model chooses as follows.
     changes, so a bit word two clocks after the load is the first to see a baseline of 0.
     The lane-3 bit of the crossing term is taken from every valid decision word, frozen
     or not and whatever the shifts, because the page counts the transition
-    into lane 0 whenever an earlier decision word has arrived. The FREQ_ACQ gate of both
-    terms reads the state on ``lock_state_o`` in the decision word's clock, which follows
-    the word two clocks behind, so the word that takes the loop out of FREQ_ACQ and the
-    word one clock after it still take no step. Only the unit tests reach both shifts zero,
+    into lane 0 whenever an earlier decision word has arrived. The crossing term's TRACK
+    is the state on ``lock_state_o`` in the decision word's clock, which follows the word
+    two clocks behind, so the word that takes the loop into TRACK and the word one clock
+    after it still step without the term. Only the unit tests reach both shifts zero,
     because the registers store ``CROSS_SHIFT`` 6 at least.
 17. **Decided words of the level adaptation.** The Viterbi page takes word k's own decided
     word from the survivor memory in clock A_{k+15}, but the error sums of word k need the
@@ -883,10 +883,10 @@ settle windows of 128 bits follow (see :doc:`units/lqc`, Erasures after lock).
    ``top_lock_slow_DVD8_ci``   1,165      3,154
    ``top_lock_slow_BD1_ci``    867        4,082
    ``top_lock_ARC_ci``         1,515      4,082
-   ``top_lock_short_BD2_30``   2,387      6,014
+   ``top_lock_short_BD2_30``   1,979      4,082
    ``top_lock_short_BD4_35``   1,320      4,077
    ``top_lock_short_ARC_33``   1,896      5,564
-   ``top_vit_lock_ARC``        3,296      5,998
+   ``top_vit_lock_ARC``        3,552      5,998
    ==========================  =========  ===================
 
 The last four are the slow seeds of the lock sweep (:doc:`accuracy`, Lock time on every

@@ -167,27 +167,25 @@ takes them (:doc:`timing_loop`, Phase detector), but without the sign of the dir
 
     q  = sum over lanes of (2 * bits[i] - 1)                (-4 to +4)
     x  = sum of z over the transitions of the word          (12-bit, -2048 to 2044)
-    A' = sat26(A + [!freq] * ([s != 0] * q * 2^(16 - min(s, 16))
-                            + [c != 0] * x * 2^(16 - min(c, 16))))
+    A' = sat26(A + [s != 0] * [!freq] * q * 2^(16 - min(s, 16))
+                 + [c != 0] * [track] * x * 2^(16 - min(c, 16)))
 
-``freq`` is high when ``lock_state_i`` is FREQ_ACQ in the clock in which the decision word
-arrives. A decision word in FREQ_ACQ takes no step, and both terms start with the first
-word in PHASE_ACQ. They also step in HOLD and HOLD_EXPIRED when no freeze stops the loop.
-In FREQ_ACQ the decisions are taken at the wrong rate, so their imbalance says little
-about the offset, and a baseline that moves with it changes the run lengths that stage 1
-of the frequency detector counts (:doc:`timing_loop`, Stage-1 frequency detector). The
-crossing values are no better there. The sampling phase sweeps through the bit, and their
-sum is biased as well as noisy. On the archive row from +2 % (lock stream, seed 30) the
-crossing term alone took the baseline to -19 units in FREQ_ACQ and delayed TRACK from
-2,091 to 4,306 bits. In PHASE_ACQ the phase is close enough for the crossings to measure
-the offset, and a baseline restarted off its level is pulled in before the lock test
-decides, instead of only once TRACK is reached.
+``track`` is high when ``lock_state_i`` is TRACK and ``freq`` is high when it is FREQ_ACQ,
+both in the clock in which the decision word arrives. Before the timing loop has locked
+the samples next to a transition are not at the crossing, so their sum is not an offset,
+and the crossing term waits for TRACK. The digital-sum term runs in every state except
+FREQ_ACQ. In FREQ_ACQ the decisions are taken at the wrong rate, so their imbalance says
+little about the offset, and a baseline that moves with it changes the run lengths that
+stage 1 of the frequency detector counts (:doc:`timing_loop`, Stage-1 frequency detector)
+and can delay frequency lock. A decision word in FREQ_ACQ therefore takes no step,
+and the digital-sum term starts with the first word in PHASE_ACQ. It also steps in HOLD
+and HOLD_EXPIRED when no freeze stops the loop, as in PHASE_ACQ and TRACK.
 
 There is a transition into lane i when ``bits[i]`` differs from the bit before it. For
 lane 0 that is lane 3 of the previous valid decision word, and the transition into lane 0
 counts only when such a word has arrived since ``rst_ni`` or the last soft reset. Every
 valid decision word records its lane-3 bit for the next one, also when the loop is frozen,
-off or in FREQ_ACQ. The z of a transition into lane i is ``crossing[i]`` of the decision
+off or outside TRACK. The z of a transition into lane i is ``crossing[i]`` of the decision
 word, which the threshold detector has already taken on the target of the entry that the
 word belongs to (:doc:`detect`, Zero crossings), so the timing loop's phase detector sees
 the same value. The timing loop's blank words play no part here. Note that the unit's own
@@ -246,8 +244,8 @@ For example, a step of 40 sample units (10 ADC LSBs) needs at least 2,560 words
 takes half of the step within 388 bits on BD4 and 454 on DVD8, and the baseline stays
 within 4 sample units of the step from 1,219 and 1,379 bits after it (the DC-step streams
 of seeds 74 and 80 in the next section). On ARC (seed 77) the step breaks lock before the
-term has taken it. The loss re-init restarts the baseline at 35 units, the term runs again
-from PHASE_ACQ, and TRACK returns 1,696 bits after the step. The unit test
+term has taken it. The loss re-init restarts the baseline at 35 units, the term waits for
+TRACK, and TRACK returns 1,616 bits after the step. The unit test
 ``asym_dc_step`` drives the unit alone at s = 2 with a DC-free d = 1 stream of amplitude
 200 shaped by PR(1,3,3,1), and there the baseline stays within 4 sample units (one ADC LSB)
 of the step from 2,000 bits after it. In the full channel s = 2 is not safe, as the next
@@ -329,13 +327,18 @@ term has no part in taking the step. Note that a write of 0 stores 6. On 10 % sh
 sits 6.5 units from its level, where c = 0 holds it within 0.5 units but leaves any DC step
 in place.
 
-The figures of this section up to the long streams were measured while the crossing term
-still waited for TRACK, and the sweep has not been repeated with the term running from
-PHASE_ACQ. With that gate the mark streams locked at the same bit at every c as with
-c = 0, except one archive stream at c = 7 (3,858 bits instead of 3,186). Without any gate,
-c = 7 locked 11 mark streams late (one never) and let one DVD8 mark stream send 58
-unflagged errors, so the term stays off in FREQ_ACQ. The lock streams of the
-requirements with the term running from PHASE_ACQ are given under `Tests`_.
+Because the term waits for TRACK, it can neither delay nor speed up the timing loop's
+first TRACK. The mark streams below lock at the same bit at every c as with c = 0, except
+one archive stream at c = 7 (3,858 bits instead of 3,186), so the late locks are those of
+c = 0. Without the gate, c = 7 locked 11 mark streams late (one never) but met every
+target on more streams (59 mark and 34 DC-step streams against 45 and 31 below, measured
+before the DVD rows took a sync tolerance of 0), because the term had settled the
+baseline by 2,000 bits. It also let one DVD8 mark stream send 58
+unflagged errors. With the gate the only unflagged errors on mark streams are the 2 each
+of three archive streams, which c = 0 gives as well. Starting the term in PHASE_ACQ
+instead does not bring the archive DC step back any sooner (the seed-77 stream returns to
+TRACK at the same bit), and on DVD8 at 10.5 dB with the ideal phase it moved the baseline
+by up to 19 units in PHASE_ACQ, against 1 unit with the gate.
 
 The crossing shift was measured on the bit-true model with ``dv/model/sweep_field.py
 --field asym__cross_shift`` on the top-level asymmetry streams of ``gen_case.py``
@@ -384,8 +387,8 @@ bits after the start or the step.
 
 At every c from 6 to 9 the mark streams send unflagged errors exactly where they do at
 c = 0. Their misses of the baseline target come from the settling window. The
-term started at TRACK, which these streams reached between about 1,800 and 17,350 bits, and then
-moved the baseline by about 13 units to the crossing level, so the baseline is still
+term starts at TRACK, which these streams reach between about 1,800 and 17,350 bits, and then
+moves the baseline by about 13 units to the crossing level, so the baseline is still
 moving at 2,000 bits. Measured from 2,000 bits after the first TRACK instead, 34 of the 35
 mark streams that miss at c = 7 stay within 4 units. The 35th reaches TRACK at 17,350 bits.
 We keep the target as it is and count these streams as misses.
@@ -430,13 +433,13 @@ the signal. Three relock between 12,056 and 12,648 bits, one of them (seed 77) w
 unflagged errors, and two stay erased to the end. The other 4 lock late before the step
 or send 2 unflagged errors, as they do at c = 6. Removing so large a step stays with the
 front-end offset under software control, which has not been tried with these streams.
-These ten streams were measured with a restart from the single envelope mid-point, with
-the crossing term waiting for TRACK and without the pairing of mark and space violations
-in the timing loop, and have not been repeated on the current design. There the seed-77
-stream (``top_asym_dc_step_bypass_ARC_cross``) loses lock at the step through the timing
-loop's phase-error test, its loss re-init restarts the baseline at 35 units from the
-averaged mid-point, both terms pull it to the step from PHASE_ACQ on, and TRACK returns
-1,696 bits after the step (see `Tests`_).
+These ten streams were measured with a restart from the single envelope mid-point and
+without the pairing of mark and space violations in the timing loop, and have not been
+repeated on the current design. There the seed-77 stream
+(``top_asym_dc_step_bypass_ARC_cross``) loses lock at the step through the timing loop's
+phase-error test, its loss re-init restarts the baseline at 35 units from the averaged
+mid-point, and TRACK returns 1,616 bits after the step with no bit unflagged (see
+`Tests`_).
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -473,23 +476,23 @@ single mid-point of the defect detector's envelopes swings by tens of sample uni
 the local run pattern (from -62 to +78 on the archive row at 30 dB with no offset), so a
 restart from it can leave the baseline further off than before. Over 16 words the average
 still spreads by 16.7 units (standard deviation) on the DC-free archive stream of seed 77,
-and a restart 30 units off kept acquisition from ever reaching TRACK. Over 64 words the
-spread is 9.5 units, and the average follows a DC step within about 256 bits, which is
-before a step breaks lock. Longer averages lag the step (256 words left the seed-77
-restart at 8 units against a step of 40). The unit keeps an 18-bit two's complement sum
-P, 0 after ``rst_ni`` and after a soft reset. Every valid bit word adds
-``envelope_mid_i`` of its clock, which is the mid-point after the bit word two words
-earlier (see :doc:`defect`, Envelope mid-point), and subtracts ``P >>> 6``. Then
-``M = P >>> 6``, with the word's own mid-point already added. P cannot wrap, because the
-mid-point is a 10-bit sample. When both shifts are 0 the request is used
+and a restart 30 units off kept acquisition from reaching TRACK until the no-progress
+timer restarted it. Over 64 words the spread is 9.5 units, and the average follows a DC
+step within about 256 bits, which is before a step breaks lock. Longer averages lag the
+step (256 words left the seed-77 restart at 8 units against a step of 40). The unit keeps
+an 18-bit two's complement sum P, 0 after ``rst_ni`` and after a soft reset. Every valid
+bit word adds ``envelope_mid_i`` of its clock, which is the mid-point after the bit word
+two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts ``P >>> 6``.
+Then ``M = P >>> 6``, with the word's own mid-point already added. P cannot wrap,
+because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
 up and changes nothing.
 
 After a restart, decision words whose index lies before i_W (sd < 0) are skipped. They are
 the decisions of bit words that were corrected with the old baseline, and they take no step
 and do not count. The first decision word at or past i_W ends the skipping. Every decision
 word that is not skipped counts, frozen or not, and decrements R while R is above 0. While
-R is above 0, s is ``BASELINE_ACQ_SHIFT``. The crossing term keeps ``CROSS_SHIFT``, and
-both terms keep their FREQ_ACQ gate. The acquisition phase therefore covers exactly the decision words with indices
+R is above 0, s is ``BASELINE_ACQ_SHIFT``. The crossing term keeps ``CROSS_SHIFT`` and its
+TRACK gate. The acquisition phase therefore covers exactly the decision words with indices
 i_W to i_W + 4 (N - 1), N being ``BASELINE_ACQ_WORDS``, and N = 0 gives no acquisition
 phase. For example, with N = 20 and i_W = 0x0400, the decision words 0x0400 to 0x044C step
 at the acquisition shift and 0x0450 is the first at ``BASELINE_SHIFT`` again.
@@ -589,7 +592,8 @@ The RTL carries these concurrent assertions:
 - A is 0 whenever both working shifts are 0;
 - a restart loads A with M * 2^16, only in a clock with a bit word;
 - a re-init request applies only while one is pending, and at most once;
-- both terms are 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
+- the crossing term is 0 in every clock in which ``lock_state_i`` is not TRACK;
+- the digital-sum term is 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
 - the lane-3 history holds the bit of the last valid decision word and is clear after a
   soft reset;
 - the two outputs are valid in the same clocks with the same index and tag.
@@ -598,11 +602,12 @@ The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the l
 and the restart among them, and shows the first four and the history by k-induction
 (unbounded, depth 4, bitwuzla). It also keeps its own lane-3 bit and its own restart state
 (skipping, restart index and R), forms both terms lane by lane from free crossing values
-with neither term in FREQ_ACQ and s of the current phase, and shows that every unfrozen
-step of a counted decision word is exactly their saturated sum, that a restart loads
-exactly M * 2^16, and that a mode with both shifts at 0 ignores it. It shows separately
-that in FREQ_ACQ A does not move except at a restart, which covers the gate from the
-ports. With the crossing term off it shows saturation at both limits: an
+with the crossing term only in TRACK, the digital-sum term never in FREQ_ACQ and s of the
+current phase, and shows that every unfrozen step of a counted decision word is exactly
+their saturated sum, that a restart loads exactly M * 2^16, and that a mode with both
+shifts at 0 ignores it. Outside TRACK it shows separately that the step is the digital-sum
+term alone, and in FREQ_ACQ that A does not move except at a restart, which covers both
+gates from the ports. With the crossing term off it shows saturation at both limits: an
 unfrozen word of all ones moves A up and one of all zeros moves it down, except at ``2^25
 - 1`` and ``-2^25``, where A stays.
 
@@ -650,10 +655,9 @@ where it is over a number of bits, or within a band over a stretch of bits.
        and a soft reset, then a DC step of -30 sample units, within 4 from 2,000 bits after it
    * - ``asym_cross_track``
      - the crossing term alone (s = 0, c = 5) on PR(a,b,b,a) with an offset of 30 sample
-       units, held at 0 over 2,800 bits in FREQ_ACQ, taken in PHASE_ACQ, held over 1,200
-       bits in HOLD with a defect freeze while the offset goes away, then s = 8 and c = 6
-       with a new lock state in every clock, and a step to -20 in TRACK, within 4 from
-       2,000 bits after it
+       units, held at 0 over 2,800 bits in PHASE_ACQ, taken in TRACK, held over 1,200 bits
+       in HOLD while the offset goes away, then s = 8 and c = 6 with a new lock state in
+       every clock, and a step to -20 in TRACK, within 4 from 2,000 bits after it
    * - ``asym_sum_freq``
      - PR(a,b,a), an offset of 20 sample units at s = 3 and c = 6 held at 0 over 1,200 bits
        in FREQ_ACQ, a new lock state in every clock, then after a clear at s = 2 a step to
@@ -700,32 +704,31 @@ term alone cannot see a step inside the eye.
    * - ``asym_cross_aba``
      - 1 sample unit
    * - ``asym_cross_track``
-     - 0 sample units
+     - 1 sample unit
    * - ``asym_sum_freq`` (from 2,000 bits after PHASE_ACQ starts)
      - 3 sample units
 
 At the top level the nine asymmetry streams at the recommended shifts
 (``top_asym_*_cross``, 20,000 bits, seeds as in the test plan) were run on the RTL of the
-current design, which agrees with the model beat for beat on all nine. The first two
-columns are from these runs. The columns without a gate come from the model alone, with
-neither term stopped in FREQ_ACQ and without the pairing of violations and the averaged
-restart. ``top_asym_neg_limit_ARC_cross`` locks late and misses the baseline band, and
-stands in ``dv/known_failures.txt``. The archive DC step loses lock at the step, the loss
-re-init restarts the baseline at 35 units, both terms pull it to the step from PHASE_ACQ
-on, and TRACK returns 1,616 bits after the step (``measure.py``, against 4,000), with no
-unflagged wrong bit. ``top_asym_dc_step_bypass_ARC_vit`` gives the same figures. The two
-long DC-step streams of ``make targets`` (ARC over 200,000 bits and DVD8 over 400,000)
-have not been run on the current design. In their last run they matched the model beat for
-beat on the RTL and met every target.
+current design, which agrees with the model beat for beat on all nine. The columns with
+the gate are from these runs. The columns without it come from the model alone, with
+neither the gate nor the digital-sum stop in FREQ_ACQ, the pairing of violations and the
+averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline band and stands in
+``dv/known_failures.txt``. The archive DC step loses lock at the step, the loss re-init
+restarts the baseline at 35 units, and TRACK returns 1,616 bits after the step against a
+target of 4,000 (``measure.py``), with no unflagged wrong bit.
+``top_asym_dc_step_bypass_ARC_vit`` gives the same figures. The two long DC-step streams of ``make targets`` (ARC
+over 200,000 bits and DVD8 over 400,000) have not been run on the current design. In
+their last run they matched the model beat for beat on the RTL and met every target.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Lock (bits)
-     - Baseline error
-     - Lock (bits), no gate
-     - Baseline error, no gate
+     - Lock (bits), with gate
+     - Baseline error, with gate
+     - Lock (bits), without
+     - Baseline error, without
    * - ``top_asym_pos_limit_BD2_cross``
      - 880
      - 2.0
@@ -747,8 +750,8 @@ beat on the RTL and met every target.
      - 917
      - 3.0
    * - ``top_asym_neg_limit_ARC_cross``
-     - 4,268 (fails)
-     - 7.0 (fails)
+     - 4,837 (fails)
+     - 7.5 (fails)
      - 2,036
      - 3.5
    * - ``top_asym_dc_step_bypass_ARC_cross``
@@ -773,7 +776,8 @@ beat on the RTL and met every target.
      - 2.5
 
 The baseline error is the largest distance in sample units from the level, from 2,000 bits
-after the start or the step, as ``measure.py`` gives it. Only one seed per stream was run.
+after the start or the step, as ``measure.py`` gives it. Only one seed per stream was run, so
+these figures do not yet say whether the gate should stay.
 
 Synthesis
 ---------

@@ -885,10 +885,11 @@ frame error explains (see `Erasures after lock`_). "Missed" means that a measure
 of the stream failed, and each of those streams is listed in ``dv/known_failures.txt``.
 The error streams (``top_err_*``, ``top_slip_*``) carry their injected slip or overflow
 by design and check it against their own targets. The lock margin of the timing loop and
-the baseline terms that start in PHASE_ACQ came later, and with them only 31 of these
+the 64-word restart average of the baseline came later, and with them only 31 of these
 streams were rerun (the asymmetry streams at the recommended shifts, the CI lock streams,
-the late-lock seeds and a set of defect, lock-quality and Viterbi streams). Every one of them matched the model,
-and the rows that changed are updated. The other rows are from the design before.
+the late-lock seeds and a set of defect, lock-quality and Viterbi streams). Every one of
+them matched the model, and the rows that changed are updated. The other rows are from
+the design before.
 
 =======================================  ==========  ===================  ====================  ================
 Test                                     Lock (bit)  First unflagged bit  Unflagged wrong bits  Measured targets
@@ -913,9 +914,9 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_asym_neg_bypass_DVD8_shift8``      796         3,156                0                     met
 ``top_asym_neg_bypass_DVD8_vit``         796         3,156                0                     met
 ``top_asym_neg_limit_ARC``               4,837       6,896                0                     missed
-``top_asym_neg_limit_ARC_cross``         4,268       6,896                0                     missed
+``top_asym_neg_limit_ARC_cross``         4,837       6,896                0                     missed
 ``top_asym_neg_limit_ARC_shift8``        4,837       6,896                0                     missed
-``top_asym_neg_limit_ARC_vit``           3,852       6,896                0                     met
+``top_asym_neg_limit_ARC_vit``           6,225       8,828                0                     missed
 ``top_asym_pos_bypass_ARC``              1,545       5,151                0                     missed
 ``top_asym_pos_bypass_ARC_cross``        1,545       5,151                0                     met
 ``top_asym_pos_bypass_ARC_shift8``       1,545       5,151                0                     missed
@@ -955,7 +956,7 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_lock_CD8_ci``                      984         1,847                0                     met
 ``top_lock_short_ARC_33``                1,896       5,564                0                     met
 ``top_lock_noise_ARC_97``                2,632       none                 0                     met
-``top_lock_short_BD2_30``                2,387       6,014                0                     met
+``top_lock_short_BD2_30``                1,979       4,082                0                     met
 ``top_lock_short_BD4_35``                1,320       4,077                0                     met
 ``top_lock_slow_BD1_ci``                 867         4,082                0                     met
 ``top_lock_slow_DVD8_ci``                1,165       3,154                0                     met
@@ -987,7 +988,7 @@ Test                                     Lock (bit)  First unflagged bit  Unflag
 ``top_vit_bd2_noisy``                    711         4,051                0                     met
 ``top_vit_dvd4_clean``                   448         2,251                0                     met
 ``top_vit_dvd4_noisy``                   723         2,488                0                     met
-``top_vit_lock_ARC``                     3,296       5,998                0                     met
+``top_vit_lock_ARC``                     3,552       5,998                0                     met
 ``top_vit_soft_reset``                   8,804       11,173               0                     met
 ``top_vit_switch_round_trip``            733         11,009               0                     not measured
 ``top_vit_switch_target``                436         15,872               0                     met

@@ -393,7 +393,7 @@ The margin keeps a loop that only just passes out of TRACK. With windows passing
 the transitions poor, the archive row from +2 % at 0.4 ADC code of noise (seeds 22 and 47)
 entered TRACK with a balance of -2 and -6 and lost lock at the first loss window, 256 bits
 later, because the track gains let the phase spread past ``loss_phase_level``. With the
-margin those windows fail, the next one passes at -18 and -27, and TRACK holds. The
+margin those windows fail, the next one passes at -16 and -29, and TRACK holds. The
 top-level test ``top_lock_noise_ARC_97`` runs such a stream (4,000 bits) and requires lock
 within 4,000 bits with no loss of lock.
 

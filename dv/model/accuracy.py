@@ -8,7 +8,7 @@ from pathlib import Path
 
 import numpy as np
 
-from sw_model import channel, formats, mlse, regs, top
+from sw_model import channel, formats, mlse, regs, timing_loop, top
 
 GOAL_BER = 1e-4
 MARGIN_DB = 0.5
@@ -50,7 +50,14 @@ class Recorder(top.Top):
     def _decision(self, clock, word):
         if self.open_loop:
             self.interp.nco_ctrl = lambda *_: None
+            # A loop without control of the NCO never reaches TRACK, and its no-progress
+            # timer would restart every adaptive loop each few thousand bits, so its verdicts
+            # are dropped
+            self.loop._enter = self._enter_without_timeout
         super()._decision(clock, word)
+
+    def _enter_without_timeout(self, clock, index, loss=0, timeout=0, start=0):
+        timing_loop.TimingLoop._enter(self.loop, clock, index, loss, 0, start)
 
 
 ViterbiTop = Recorder

@@ -1,10 +1,11 @@
 // Baseline loop: integrates two terms taken from the corrected decisions.
 // Each decision word adds its imbalance of ones over zeros, scaled by 2^-s, and the sum of
 // the zero-crossing values at its transitions, scaled by 2^-c, to a saturating accumulator
-// whose integer part is the baseline. Both terms wait for the timing loop to leave
-// frequency acquisition. A freeze stops the loop, and both shifts at 0 clear it. A restart
-// loads the envelope mid-point, skips the decision words of earlier bit words and runs the
-// next acq_words decision words at the acquisition shift.
+// whose integer part is the baseline. The crossing term waits for the timing loop to track,
+// and the digital-sum term waits for it to leave frequency acquisition. A freeze stops the
+// loop, and both shifts at 0 clear it. A restart loads the envelope mid-point, skips the
+// decision words of earlier bit words and runs the next acq_words decision words at the
+// acquisition shift.
 
 `include "sw_assert.svh"
 
@@ -55,6 +56,7 @@ module sw_asym_baseline
   logic skip;
   logic counted;
   bit_index_t distance;
+  logic track;
   logic freq_acq;
   logic signed [IMBALANCE_W-1:0] imbalance;
   lane_mask_t toggled;
@@ -71,6 +73,7 @@ module sw_asym_baseline
   assign restart_acc = {restart_value_i, BASE_FRAC'(0)};
   assign loop_shift = (acq_left_q != '0) ? acq_shift_i : shift_i;
   assign loop_off = mode_off || (loop_shift == '0 && cross_shift_i == '0);
+  assign track = lock_state_i == LOCK_TRACK;
   assign freq_acq = lock_state_i == LOCK_FREQ_ACQ;
 
   // Decision words of bit words before the restart word are skipped
@@ -106,8 +109,7 @@ module sw_asym_baseline
     step = '0;
     cross_step = '0;
     if (loop_shift != '0 && !freq_acq) step = SUM_W'(imbalance) <<< (SHIFT_MAX - shift);
-    // Crossings sampled at a drifting phase do not cancel, so FREQ_ACQ keeps this term off
-    if (cross_shift_i != '0 && !freq_acq)
+    if (cross_shift_i != '0 && track)
       cross_step = SUM_W'(crossing_sum) <<< (SHIFT_MAX - cross_shift);
     sum = SUM_W'(acc_q) + step + cross_step;
   end
@@ -188,7 +190,7 @@ module sw_asym_baseline
   `SW_ASSERT(history_follows, !$past(rst_ni) || $past(soft_rst_i) || !$past(decision_valid_i)
              || (prev_ok_q && prev_bit_q == $past(bits_i[LANES-1])))
   `SW_ASSERT(history_cleared, !$past(soft_rst_i) || !prev_ok_q)
-  `SW_ASSERT(cross_waits_for_freq_lock, !freq_acq || cross_step == '0)
+  `SW_ASSERT(cross_waits_for_track, track || cross_step == '0)
   `SW_ASSERT(sum_waits_for_freq_lock, !freq_acq || step == '0)
   `SW_ASSERT_KNOWN(acc_known, acc_q)
   /* verilator lint_on SYNCASYNCNET */

@@ -137,7 +137,7 @@ module asym_baseline_prop
     if (loop_shift >= 16) digital_term = ones_minus_zeros;
     if (lock_state_i == LOCK_FREQ_ACQ) digital_term = '0;
     if (cross_shift_i >= 16) cross_term = crossings;
-    if (lock_state_i == LOCK_FREQ_ACQ) cross_term = '0;
+    if (lock_state_i != LOCK_TRACK) cross_term = '0;
     expected = WIDE_W'(acc) + digital_term + cross_term;
     if (expected > WIDE_W'(ACC_MAX)) expected = WIDE_W'(ACC_MAX);
     if (expected < WIDE_W'(ACC_MIN)) expected = WIDE_W'(ACC_MIN);
@@ -152,10 +152,20 @@ module asym_baseline_prop
   logic step_q;
   logic all_ones_q;
   logic all_zeros_q;
+  logic digital_only_q;
   logic restart_q;
   logic mode_off_q;
   base_acc_t loaded_q;
   logic freq_acq_q;
+  base_acc_t digital_expected_q;
+  logic signed [WIDE_W-1:0] digital_expected;
+
+  // Outside TRACK the step is the digital-sum term alone
+  always_comb begin
+    digital_expected = WIDE_W'(acc) + digital_term;
+    if (digital_expected > WIDE_W'(ACC_MAX)) digital_expected = WIDE_W'(ACC_MAX);
+    if (digital_expected < WIDE_W'(ACC_MIN)) digital_expected = WIDE_W'(ACC_MIN);
+  end
 
   always_ff @(posedge clk_i) begin
     acc_q <= acc;
@@ -172,6 +182,8 @@ module asym_baseline_prop
     all_zeros_q <= !restart && counted && !freeze_i && bits_i == '0 && cross_shift_i == '0 &&
         lock_state_i != LOCK_FREQ_ACQ;
     freq_acq_q <= !restart && lock_state_i == LOCK_FREQ_ACQ;
+    digital_only_q <= !restart && counted && !freeze_i && lock_state_i != LOCK_TRACK;
+    digital_expected_q <= digital_expected[ACC_W-1:0];
   end
 
   logic signed [WIDE_W-1:0] change;
@@ -197,6 +209,8 @@ module asym_baseline_prop
       assert (off_q || !still_q || acc == acc_q);
       // every step is both terms, saturated
       assert (off_q || !step_q || acc == expected_q);
+      // outside TRACK the crossing term adds nothing
+      assert (off_q || !digital_only_q || acc == digital_expected_q);
       // in FREQ_ACQ neither term steps
       assert (off_q || !freq_acq_q || acc == acc_q);
       // no step is larger than both largest terms, so nothing wraps

@@ -123,9 +123,9 @@ class Asym:
 
     # Baseline loop
 
-    def decision(self, clock, word, freeze=0, frozen_by_software=0, freq_acq=False):
+    def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True, freq_acq=False):
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
-        whether lock_state_i shows FREQ_ACQ in this clock."""
+        whether lock_state_i shows TRACK or FREQ_ACQ in this clock."""
         copy = self.copy_at(clock)
         crossing = self.crossing_sum(word)
         value = self.accum_at(clock)
@@ -149,17 +149,15 @@ class Asym:
         if baseline_off or (copy.shift == 0 and copy.cross == 0):
             value = 0
         elif not freeze and not frozen_by_software:
-            value += self.step(word.bits, crossing, copy, not freq_acq)
+            value += self.step(word.bits, crossing if track else 0, copy, not freq_acq)
             value = clamp(value, -(1 << (ACCUM_W - 1)), (1 << (ACCUM_W - 1)) - 1)
         self._set_accum(clock + 1, value)
 
     @staticmethod
-    def step(bits, crossing, copy, locking=True):
-        """Both terms of one step, in accumulator units. Neither runs in FREQ_ACQ."""
+    def step(bits, crossing, copy, digital_sum=True):
+        """Both terms of one step, in accumulator units."""
         total = 0
-        if not locking:
-            return total
-        if copy.shift:
+        if copy.shift and digital_sum:
             imbalance = sum(2 * ((bits >> lane) & 1) - 1 for lane in range(LANES))
             total += imbalance << (FRACTION_BITS - min(copy.shift, SHIFT_MAX))
         if copy.cross:

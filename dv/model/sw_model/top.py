@@ -300,6 +300,7 @@ class Top:
         freeze = self._freeze(clock)
         state = self.loop.lock_state(clock)
         self.asym.decision(clock, word, freeze, self.adapt(clock) & regs.ADAPT_BASELINE_FREEZE,
+                           track=state == timing_loop.TRACK,
                            freq_acq=state == timing_loop.FREQ_ACQ)
         self.equalizer.reference(clock, word)
         self._schedule(self.detect.delay(clock, word, state), THRESHOLD, clock)

@@ -246,33 +246,48 @@ def test_crossing_keeps_loop_on():
     assert unit.accum_at(7) == 64 * 64 and unit.accum_at(8) == 0
 
 
-def test_crossing_waits_for_phase_acq():
-    """In FREQ_ACQ neither term steps, and the word still leaves its lane-3 bit for the next
-    one. Every other state takes both."""
+def test_crossing_waits_for_track():
+    """Outside TRACK only the digital-sum term steps, and the word still leaves its lane-3 bit
+    and mid-point for the next one."""
     unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
     unit.decision(10, crossing_word(0b0000), freeze=1)
-    unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), freq_acq=True)
-    assert unit.accum_at(12) == 0
+    unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
+    assert unit.accum_at(12) == 8192
 
     # Lane 3 of 1101 is 1, so 0010 has transitions into lanes 0, 2 and 3
-    unit.decision(12, crossing_word(0b0100, (-5, 7, 11, -40)))
-    assert unit.accum_at(13) == -8192 + (-5 + 11 - 40) * 1024
+    unit.decision(12, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
+    assert unit.accum_at(13) == 8192 - 8192 + (-5 + 11 - 40) * 1024
 
-    # With s = 0 a word in FREQ_ACQ leaves A where it is
+    # With s = 0 a word outside TRACK leaves A where it is
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=6, detect__target=1))
-    unit.decision(0, crossing_word(0b0000), freq_acq=True)
-    unit.decision(1, crossing_word(0b0011, (9, 60, 3, -70)), freq_acq=True)
+    unit.decision(0, crossing_word(0b0000), track=False)
+    unit.decision(1, crossing_word(0b0011, (9, 60, 3, -70)), track=False)
     assert unit.accum_at(2) == 0
-    unit.decision(2, crossing_word(0b0011, (9, 60, 3, -70)))
+    unit.decision(2, crossing_word(0b0011, (9, 60, 3, -70)), track=True)
     assert unit.accum_at(3) == (9 + 3) * 1024
+
+
+def test_digital_sum_waits_for_phase_acq():
+    """In FREQ_ACQ neither term steps. HOLD and PHASE_ACQ take the digital-sum term."""
+    unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
+    unit.decision(10, crossing_word(0b0000), freeze=1)
+    unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
+    assert unit.accum_at(12) == 0
+    unit.decision(12, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
+    assert unit.accum_at(13) == 8192
+
+    # The word in FREQ_ACQ still leaves its lane-3 bit for the next crossing sum
+    unit.decision(13, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
+    unit.decision(14, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
+    assert unit.accum_at(15) == 8192 - 8192 + (-5 + 11 - 40) * 1024
 
 
 def test_crossing_gate_follows_lock_state_at_top():
     """At the top level with s = 0 and c = 7, every decision word moves A by its own crossing
-    sum when lock_state_o shows a state other than FREQ_ACQ in its clock and leaves A alone
-    otherwise. The word that takes the loop out of FREQ_ACQ and the one after it arrive
-    before PHASE_ACQ shows. A word after a baseline re-init of the lock-quality check also
-    takes the DC term at the acquisition shift, except in FREQ_ACQ."""
+    sum when lock_state_o shows TRACK in its clock and leaves A alone otherwise. The word
+    that takes the loop into TRACK and the one after it arrive before TRACK shows. A word
+    after a baseline re-init of the lock-quality check also takes the DC term at the
+    acquisition shift, except in FREQ_ACQ."""
     import gen_case
     from sw_model import timing_loop, top
 
@@ -284,12 +299,13 @@ def test_crossing_gate_follows_lock_state_at_top():
     seen = []
 
     class Recorder(asym.Asym):
-        def decision(self, clock, word, freeze=0, frozen_by_software=0, freq_acq=False):
+        def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True,
+                     freq_acq=False):
             before = self.accum_at(clock)
             skipped = self.restart_clock == clock or (
                 self.skip_before is not None and sd(word.index, self.skip_before) < 0)
             acquiring = self.acq_left > 0 and not skipped
-            super().decision(clock, word, freeze, frozen_by_software, freq_acq)
+            super().decision(clock, word, freeze, frozen_by_software, track, freq_acq)
             seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1),
                          acquiring, skipped))
 
@@ -311,15 +327,15 @@ def test_crossing_gate_follows_lock_state_at_top():
                        if (bits[lane - 1] if lane else last_bit) not in (None, bits[lane]))
         last_bit = bits[3]
         state = model.loop.lock_state(clock)
-        locking = state != timing_loop.FREQ_ACQ
-        expected = before + (crossing << 9 if locking and not frozen and not skipped else 0)
-        if acquiring and not frozen and locking:
+        track = state == timing_loop.TRACK
+        expected = before + (crossing << 9 if track and not frozen and not skipped else 0)
+        if acquiring and not frozen and state != timing_loop.FREQ_ACQ:
             expected += sum(2 * bit - 1 for bit in bits) << (16 - acq_shift)
-        assert after == expected, (clock, state, crossing)
-        stepped += locking and crossing != 0
+        assert after == expected, (clock, track, crossing)
+        stepped += track and crossing != 0
 
-    # PHASE_ACQ shows two clocks after the word that reached it
-    entry = next(clock for clock, state in model.loop.states if state != timing_loop.FREQ_ACQ)
+    # TRACK shows two clocks after the word that reached it
+    entry = next(clock for clock, state in model.loop.states if state == timing_loop.TRACK)
     assert stepped > 100
     assert entry - 2 in [clock for clock, *_ in seen]
     assert all(after == 0 for clock, _, _, _, after, _, _ in seen if clock < entry)

@@ -38,6 +38,7 @@ DECISION_CLOCKS = 2
 MID_AVERAGE_SHIFT = 6
 INDEX_MASK = 0xFFFF
 LOCK_STATES = {"freq_acq": 0, "phase_acq": 1, "track": 2, "hold": 3, "hold_expired": 4}
+TRACK = LOCK_STATES["track"]
 FREQ_ACQ = LOCK_STATES["freq_acq"]
 
 
@@ -410,7 +411,7 @@ def simulate(clocks):
                 if shift and stim["lock"] != FREQ_ACQ:
                     imbalance = sum(2 * b - 1 for b in decision["bits"])
                     step += imbalance << (BASE_FRAC - min(shift, 16))
-                if working.cross and stim["lock"] != FREQ_ACQ:
+                if working.cross and stim["lock"] == TRACK:
                     step += crossing_sum(decision, history) << (BASE_FRAC - min(working.cross, 16))
                 acc = clamp(acc + step, ACC_MIN, ACC_MAX)
             if counted:
@@ -618,7 +619,8 @@ def replay(stim_lines):
             if dec_valid:
                 word = DecisionWord(valid=1, index=dec_index, sample=dec_samples, crossing=dec_crossing,
                                     bits=dec_bits)
-                unit.decision(clock, word, defect_freeze, soft_freeze, freq_acq=lock == FREQ_ACQ)
+                unit.decision(clock, word, defect_freeze, soft_freeze, track=lock == TRACK,
+                              freq_acq=lock == FREQ_ACQ)
             if valid:
                 unit.envelope_mid = lambda value=envelope: value
                 for when, corrected, limited in unit.push(clock, BitWord(1, index, samples, 0, tag)):

@@ -48,9 +48,9 @@ interrupt.
   state machine that coasts through defects and relocks on its own. HOLD returns to the
   state it interrupted, and an acquisition that makes no progress within `ACQ_TIMEOUT`
   bits restarts from the nominal period with every adaptive loop re-initialized.
-- Baseline loop driven, once the timing loop has left frequency acquisition, by the running
-  digital sum of the decided bits and by the signal's value at each zero crossing, and a
-  bypassable limit equalizer for d = 1 codes.
+- Baseline loop driven by the running digital sum of the decided bits once the timing loop
+  has left frequency acquisition and, once it tracks, by the signal's value at each zero
+  crossing, and a bypassable limit equalizer for d = 1 codes.
 - Threshold detector for PR(a,b,a) and PR(a,b,b,a) with the RLL-based bit correction
   of "A Robust PRML Read Channel with Digital Timing Recovery for Multi-Format Optical
   Disc" (ISCAS 2006) for d = 1 and d = 2.
@@ -140,10 +140,10 @@ lock-quality check erases its settling windows.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 1,165, 867 and 1,515 bits, first unflagged bit 1,847, 3,154, 4,082 and 4,082, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 2,387, 1,320 and 1,896 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
-| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | On the current design a reduced set was run: 64 streams (every row but CD1 and DVD4, seeds 30 to 33), all within 4,000 bits, worst 2,415 bits (ARC +2 %, seed 30), first unflagged bit up to 6,014, no slip and no unflagged wrong bit. The full 200 streams were last run before the lock margin, with a worst of 2,830 bits. | `make targets-lock-seeds` |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 1,320 and 1,896 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | On the current design a reduced set was run: 32 streams (ARC, DVD8, BD2 and BD4, seeds 30 to 33), all within 4,000 bits, worst 2,415 bits (ARC +2 %, seed 30), first unflagged bit up to 6,014, no slip and no unflagged wrong bit. The full 200 streams were last run before the lock margin, with a worst of 2,830 bits. | `make targets-lock-seeds` |
 | No slip over one million bits from 2 %, every row, both signs, seeds 30 and 31, on the model | no slip, no unflagged wrong bit | no slip in any of the 40 streams, lock at 627 to 1,788 bits; one pair of wrong bits from noise in each of the four archive streams with the threshold detector (Known issues), none elsewhere; run on the model before the violation split, the verdict queue and the new dropout levels | `make targets-model` |
-| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,296 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,552 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure | lock at 2,911 bits, no slip, no silent failure | `make test` (`top_op_bd4_14db`) |
 | Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
@@ -193,7 +193,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
 | Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 64-word average of the envelope mid-point still spreads about 9.5 units (up to 27) on the DC-free archive stream, a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
 | Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
-| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,296 bits, inside the 4,000-bit target but 1,436 bits later than before the violation split and the verdict queue. The cause was not traced. |
+| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,552 bits, inside the 4,000-bit target but 1,692 bits later than before the violation split, the verdict queue and the lock margin. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
