@@ -244,8 +244,8 @@ For example, a step of 40 sample units (10 ADC LSBs) needs at least 2,560 words
 takes half of the step within 388 bits on BD4 and 454 on DVD8, and the baseline stays
 within 4 sample units of the step from 1,219 and 1,379 bits after it (the DC-step streams
 of seeds 74 and 80 in the next section). On ARC (seed 77) the step breaks lock before the
-term has taken it. The term then waits for TRACK, and the model takes half of the step
-only 2,742 bits after it and stays within 4 units from 3,604 bits. The unit test
+term has taken it. The loss re-init restarts the baseline at 35 units, the term waits for
+TRACK, and TRACK returns 1,616 bits after the step. The unit test
 ``asym_dc_step`` drives the unit alone at s = 2 with a DC-free d = 1 stream of amplitude
 200 shaped by PR(1,3,3,1), and there the baseline stays within 4 sample units (one ADC LSB)
 of the step from 2,000 bits after it. In the full channel s = 2 is not safe, as the next
@@ -335,7 +335,10 @@ target on more streams (59 mark and 34 DC-step streams against 45 and 31 below, 
 before the DVD rows took a sync tolerance of 0), because the term had settled the
 baseline by 2,000 bits. It also let one DVD8 mark stream send 58
 unflagged errors. With the gate the only unflagged errors on mark streams are the 2 each
-of three archive streams, which c = 0 gives as well.
+of three archive streams, which c = 0 gives as well. Starting the term in PHASE_ACQ
+instead does not bring the archive DC step back any sooner (the seed-77 stream returns to
+TRACK at the same bit), and on DVD8 at 10.5 dB with the ideal phase it moved the baseline
+by up to 19 units in PHASE_ACQ, against 1 unit with the gate.
 
 The crossing shift was measured on the bit-true model with ``dv/model/sweep_field.py
 --field asym__cross_shift`` on the top-level asymmetry streams of ``gen_case.py``
@@ -443,10 +446,9 @@ These ten streams were measured with a restart from the single envelope mid-poin
 without the pairing of mark and space violations in the timing loop, and have not been
 repeated on the current design. There the seed-77 stream
 (``top_asym_dc_step_bypass_ARC_cross``) loses lock at the step through the timing loop's
-phase-error test, and its loss re-init restarts the baseline from the averaged mid-point.
-The loss verdict waits 17 clocks in the verdict queue, acquisition then makes no progress
-until the no-progress timer restarts it, and TRACK returns 7,617 bits after the step with
-no bit unflagged (see `Tests`_).
+phase-error test, its loss re-init restarts the baseline at 35 units from the averaged
+mid-point, and TRACK returns 1,616 bits after the step with no bit unflagged (see
+`Tests`_).
 Every figure in this section comes from the model. The top-level tests with these shifts
 (``top_asym_*_cross``) and their results on the RTL are given under `Tests`_.
 
@@ -478,14 +480,20 @@ both 0:
 - the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
   skipping.
 
-M is the envelope mid-point averaged over about 16 words (``MID_AVERAGE_SHIFT`` 4). A single mid-point of the defect
-detector's envelopes swings by tens of sample units on noise (from -62 to +78 on the
-archive row at 30 dB with no offset), so a restart from it can leave the baseline further
-off than before. The unit keeps a 16-bit two's complement sum P, 0 after ``rst_ni`` and
-after a soft reset. Every valid bit word adds ``envelope_mid_i`` of its clock, which is the
-mid-point after the bit word two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts
-``P >>> 4``. Then ``M = P >>> 4``, with the word's own mid-point already added. P cannot
-wrap, because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
+M is the envelope mid-point averaged over about 64 words (``MID_AVERAGE_SHIFT`` 6). A
+single mid-point of the defect detector's envelopes swings by tens of sample units with
+the local run pattern (from -62 to +78 on the archive row at 30 dB with no offset), so a
+restart from it can leave the baseline further off than before. Over 16 words the average
+still spreads by 16.7 units (standard deviation) on the DC-free archive stream of seed 77,
+and a restart 30 units off kept acquisition from reaching TRACK until the no-progress
+timer restarted it. Over 64 words the spread is 9.5 units, and the average follows a DC
+step within about 256 bits, which is before a step breaks lock. Longer averages lag the
+step (256 words left the seed-77 restart at 8 units against a step of 40). The unit keeps
+an 18-bit two's complement sum P, 0 after ``rst_ni`` and after a soft reset. Every valid
+bit word adds ``envelope_mid_i`` of its clock, which is the mid-point after the bit word
+two words earlier (see :doc:`defect`, Envelope mid-point), and subtracts ``P >>> 6``.
+Then ``M = P >>> 6``, with the word's own mid-point already added. P cannot wrap,
+because the mid-point is a 10-bit sample. When both shifts are 0 the request is used
 up and changes nothing.
 
 After a restart, decision words whose index lies before i_W (sd < 0) are skipped. They are
@@ -715,11 +723,10 @@ current design, which agrees with the model beat for beat on all nine. The colum
 the gate are from these runs. The columns without it come from the model alone, with
 neither the gate nor the digital-sum stop in FREQ_ACQ, the pairing of violations and the
 averaged restart. ``top_asym_neg_limit_ARC_cross`` misses the baseline band and stands in
-``dv/known_failures.txt``. The archive DC step loses lock at the step, and its loss
-verdict waits 17 clocks in the timing loop's verdict queue before it acts. Acquisition then makes no progress until the no-progress timer restarts
-it, and TRACK returns 7,617 bits after the step against a target of 4,000, with every bit
-after the step erased. It stands in ``dv/known_failures.txt``, with
-``top_asym_dc_step_bypass_ARC_vit``. The two long DC-step streams of ``make targets`` (ARC
+``dv/known_failures.txt``. The archive DC step loses lock at the step, the loss re-init
+restarts the baseline at 35 units, and TRACK returns 1,616 bits after the step against a
+target of 4,000 (``measure.py``), with no unflagged wrong bit.
+``top_asym_dc_step_bypass_ARC_vit`` gives the same figures. The two long DC-step streams of ``make targets`` (ARC
 over 200,000 bits and DVD8 over 400,000) have not been run on the current design. In
 their last run they matched the model beat for beat on the RTL and met every target.
 
@@ -742,7 +749,7 @@ their last run they matched the model beat for beat on the RTL and met every tar
      - 497
      - 1.5
    * - ``top_asym_dc_step_limit_BD4_cross``
-     - 424
+     - 680
      - 2.9
      - 685
      - 2.9
@@ -757,8 +764,8 @@ their last run they matched the model beat for beat on the RTL and met every tar
      - 2,036
      - 3.5
    * - ``top_asym_dc_step_bypass_ARC_cross``
-     - 17,617 (fails)
-     - 30.7 (fails)
+     - 11,616 (1,616 after the step)
+     - 3.3
      - 11,642, 8 unflagged errors
      - 3.3
    * - ``top_asym_pos_bypass_DVD8_cross``

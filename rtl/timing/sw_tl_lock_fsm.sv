@@ -72,6 +72,7 @@ module sw_tl_lock_fsm
   logic lost_q, lost_d;
   logic expired_q, expired_d;
   logic [HOLD_BITS_W-1:0] acq_bits_q, acq_bits_d;
+  logic acq_measured_q, acq_measured_d;
   logic acq_restart_q;
 
   logic in_hold;
@@ -86,6 +87,7 @@ module sw_tl_lock_fsm
   lock_state_e word_next;
   logic [HOLD_BITS_W:0] acq_bits_next;
   logic acq_counting;
+  logic first_measure;
   logic timeout;
   logic reacquire;
   logic tracking_q;
@@ -118,7 +120,8 @@ module sw_tl_lock_fsm
         $signed(BALANCE_W'(transitions_i));
     slip_balance_next = slip_balance_q + $signed(BALANCE_W'(slow_slips_i)) -
         $signed(BALANCE_W'(fast_slips_i));
-    lock_pass = lock_balance_next <= 0 && slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
+    lock_pass = lock_balance_next <= -BALANCE_W'(LOCK_MARGIN) &&
+        slip_balance_next <= BALANCE_W'(LOCK_SLIP_LIMIT) &&
         slip_balance_next >= -BALANCE_W'(LOCK_SLIP_LIMIT);
     settled = settle_q == 5'(TRACK_SETTLE_WORDS);
     last_try = fail_count_q >= TRIES_W'(PHASE_ACQ_TRIES - 1);
@@ -141,9 +144,11 @@ module sw_tl_lock_fsm
     lost_d = 1'b0;
     expired_d = 1'b0;
     acq_bits_d = acq_bits_q;
+    acq_measured_d = acq_measured_q;
     hold_entry_o = 1'b0;
     word_next = state_q;
     acq_counting = 1'b0;
+    first_measure = 1'b0;
     timeout = 1'b0;
     reacquire = 1'b0;
 
@@ -218,10 +223,13 @@ module sw_tl_lock_fsm
         end
       end
 
-      // No-progress timer and restart from the nominal period
+      // No-progress timer and restart from the nominal period. Only the first accepted
+      // stage-2 distance restarts the timer, because an acquisition that cycles between
+      // FREQ_ACQ and PHASE_ACQ keeps measuring frames.
       word_next = state_d;
       acq_counting = !held && (state_q == LOCK_FREQ_ACQ || state_q == LOCK_PHASE_ACQ);
-      timeout = acq_counting && !fd2_launch_i && word_next != LOCK_TRACK &&
+      first_measure = acq_counting && fd2_launch_i && !acq_measured_q;
+      timeout = acq_counting && !first_measure && word_next != LOCK_TRACK &&
           acq_bits_next >= {2'b00, acq_timeout_i};
       reacquire = reacquire_req_i || timeout_commit_i;
       if (reacquire) begin
@@ -234,8 +242,12 @@ module sw_tl_lock_fsm
         end
       end
 
-      if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK || fd2_launch_i) begin
+      if (reacquire || word_next == LOCK_TRACK || state_q == LOCK_TRACK) begin
         acq_bits_d = '0;
+        acq_measured_d = 1'b0;
+      end else if (first_measure) begin
+        acq_bits_d = '0;
+        acq_measured_d = 1'b1;
       end else if (acq_counting) begin
         acq_bits_d = acq_bits_next[HOLD_BITS_W] ? '1 : acq_bits_next[HOLD_BITS_W-1:0];
       end
@@ -269,6 +281,7 @@ module sw_tl_lock_fsm
       settle_d = '0;
       fail_count_d = '0;
       acq_bits_d = '0;
+      acq_measured_d = 1'b0;
     end
   end
 
@@ -289,6 +302,7 @@ module sw_tl_lock_fsm
       lost_q <= 1'b0;
       expired_q <= 1'b0;
       acq_bits_q <= '0;
+      acq_measured_q <= 1'b0;
       acq_restart_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= LOCK_FREQ_ACQ;
@@ -306,6 +320,7 @@ module sw_tl_lock_fsm
       lost_q <= 1'b0;
       expired_q <= 1'b0;
       acq_bits_q <= '0;
+      acq_measured_q <= 1'b0;
       acq_restart_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -323,6 +338,7 @@ module sw_tl_lock_fsm
       lost_q <= lost_d;
       expired_q <= expired_d;
       acq_bits_q <= acq_bits_d;
+      acq_measured_q <= acq_measured_d;
       acq_restart_q <= word_i && timeout_commit_i;
     end
   end
@@ -342,8 +358,7 @@ module sw_tl_lock_fsm
       ((state_d == LOCK_HOLD || state_d == LOCK_HOLD_EXPIRED) && stored_d == LOCK_TRACK);
   assign counted_o = word_i && state_q == LOCK_TRACK && !held;
   assign timeout_verdict_o = timeout;
-  assign flush_o = word_i && (tracking_d != tracking_q || (acq_counting && fd2_launch_i) ||
-                              reacquire);
+  assign flush_o = word_i && (tracking_d != tracking_q || first_measure || reacquire);
 
 `ifndef SYNTHESIS
   localparam int PHASE_WORDS_W = 11;
@@ -439,7 +454,7 @@ module sw_tl_lock_fsm
       timeout_q <= acq_timeout_i;
       if (clear_i || restart_i || state_q == LOCK_TRACK || acq_timeout_i != timeout_q) begin
         acq_words_q <= '0;
-      end else if (word_i && (reacquire || fd2_launch_i || word_next == LOCK_TRACK)) begin
+      end else if (word_i && (reacquire || first_measure || word_next == LOCK_TRACK)) begin
         acq_words_q <= '0;
       end else if (word_i && acq_counting && !timeout && acq_words_q != '1) begin
         acq_words_q <= acq_words_q + 1'b1;

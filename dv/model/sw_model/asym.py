@@ -11,9 +11,10 @@ from .words import LANES
 ACCUM_W = 26
 FRACTION_BITS = 16
 SHIFT_MAX = 16
-# A restart loads the envelope mid-point averaged over about 16 words, because a single
-# mid-point swings by tens of sample units on noise
-MID_AVERAGE_SHIFT = 4
+# A restart loads the envelope mid-point averaged over about 64 words. A single mid-point
+# swings by tens of sample units with the local run pattern, and 16 words still leave a
+# spread of about 17 units on DC-free data.
+MID_AVERAGE_SHIFT = 6
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 BOOST_FRACTION = 9
 OUT_CLOCKS = 2

@@ -143,11 +143,11 @@ Choosing the shifts).
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 909, 867 and 1,515 bits, first unflagged bit 1,847, 3,154, 4,082 and 4,082, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 1,320 and 1,480 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
-| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | 200 of 200 within 4,000 bits, worst 2,830 bits (ARC -2 %, seed 39), first unflagged bit 4,082 to 5,752 at worst per row and sign, no slip and no unflagged wrong bit in any stream | `make targets-lock-seeds` |
+| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 1,165, 867 and 1,515 bits, first unflagged bit 1,847, 3,154, 4,082 and 4,082, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 1,320 and 1,896 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | On the current design a reduced set was run: 32 streams (ARC, DVD8, BD2 and BD4, seeds 30 to 33), all within 4,000 bits, worst 2,415 bits (ARC +2 %, seed 30), first unflagged bit up to 6,014, no slip and no unflagged wrong bit. The full 200 streams were last run before the lock margin, with a worst of 2,830 bits. | `make targets-lock-seeds` |
 | No slip over one million bits from 2 %, every row, both signs, seeds 30 and 31, on the model | no slip, no unflagged wrong bit | no slip in any of the 40 streams, lock at 627 to 1,788 bits; one pair of wrong bits from noise in each of the four archive streams with the threshold detector (Known issues), none elsewhere; run on the model before the violation split, the verdict queue and the new dropout levels | `make targets-model` |
-| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,296 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,552 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure, no more unflagged wrong bits than the Viterbi with ideal timing leaves on the same stream (0) | lock at 2,911 bits, no slip, no unflagged wrong bit | `make test` (`top_op_bd4_14db`) |
 | Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
@@ -187,7 +187,6 @@ after a rate step, no known failure sends an unflagged wrong bit.
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | failing tests, not waivable | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
-| Archive DC step at the recommended shifts (`top_asym_dc_step_bypass_ARC_cross`, `top_asym_dc_step_bypass_ARC_vit`) | missed target, failing tests | The step breaks lock, and the loss verdict now acts 17 clocks later, after the defect marks of its words. In FREQ_ACQ stage 1 then runs the frequency to its limit with the slicing offset still in place, and only the no-progress restart brings the loop back, so TRACK returns 7,617 bits after the step against 4,000. Without the verdict queue the loop happened to recover after 1,630 bits, so that figure was not robust. Every bit after the step is erased, none is wrong. The offset flag of the violation split did not fire on this 30 dB stream. |
 | Baseline band of 4 units on asymmetric media (twelve `top_asym_*` streams, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Silent-failure sweep streams (32 `top_sweep_*` streams of `make targets`) | missed target, failing tests | Run through `dv/scripts/run_suite.sh` on the current design, 29 of the streams that the sweep found fail only `lock_bits` (a lock later than 4,000 bits or none), and 17 more now pass and are no longer listed. Three (`top_sweep_CD1_minus_p3_100`, `top_sweep_CD8_plus_0_102`, `top_sweep_CD8_dc_0_101`) also count one frame off a transmitted frame start (`misframed`), which no line can waive, so they fail. In each of them that frame leaves with every bit erased or under `frame_error`, and no stream sends an unflagged wrong bit or a misframed frame with unflagged bits. Every stream matched the model beat for beat. The figures in the list's lines are those of the sweep's earlier run. |
@@ -198,9 +197,9 @@ after a rate step, no known failure sends an unflagged wrong bit.
 | Viterbi branch-error register written whole | weakness | With field-by-field writes to that register the Verilator top-level model decided wrong bits far from the unit (`top_bd4_clean`). The register is written whole in every clock, and the cause, in the RTL or in Verilator, was not found. |
 | Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
 | Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
-| Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 16-word average of the envelope mid-point still spreads about 17 units in TRACK (up to 55), a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
+| Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 64-word average of the envelope mid-point still spreads about 9.5 units (up to 27) on the DC-free archive stream, a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
 | Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
-| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,296 bits, inside the 4,000-bit target but 1,436 bits later than before the violation split and the verdict queue. The cause was not traced. |
+| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,552 bits, inside the 4,000-bit target but 1,692 bits later than before the violation split, the verdict queue and the lock margin. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Rate step under a train of short dropouts (`train_3`, `train_6` and `train_10` streams of `gen_case.py` on DVD4, 18,000 bits, seeds 1 to 12, on the model) | unflagged wrong bits | A rate step of 0.3, 0.6 or 1 % in TRACK with twelve 34-bit dropouts 384 bits apart from 40 bits after it still sends 9 to 186 unflagged wrong bits in one stream of twelve at each step. In the 0.6 % stream (seed 2) the loop slips inside the first dropout, and the frame holding the slipped bits closes on a sync that the flywheel inserts without `frame_error` before a loss window fails. In the 1 % stream (seed 6) the wrong bits come after the relock, in a frame placed off the transmitted frame start, and the 0.3 % stream (seed 3) sends 9 wrong bits near its end; neither was traced further. `top_train_DVD4` (1 %, seed 3) sends none (`make targets-train`). |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
