@@ -141,6 +141,7 @@ model:
 defect-sweep:
 	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 0
 	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 3
+	cd dv/model && $(PYTHON) defect_sweep.py --short
 	cd dv/model && $(PYTHON) defect_sweep.py --envelopes
 	cd dv/model && $(PYTHON) defect_sweep.py --clean --seeds 2 --first-seed 30 \
 	  --rows CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC

@@ -1028,7 +1028,9 @@ the response outside it. "Check" means that the lock-quality check (see
      - 128 and above
      - The envelope amplitude inside a dropout stays at about 120 to 180 at the operating
        point, so a lower level sees a dropout late or never. Note that dropouts cannot
-       be turned off with 0.
+       be turned off with 0. The level also sets the quiet level of the word test, eight
+       times its excess over 128, so at 128 dropouts shorter than about 24 bits are not
+       seen (:doc:`units/defect`, Word test).
      - clamped
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50 to 225

@@ -133,6 +133,8 @@ Test                           Stimulus and check
 ``defect_latency``             the worst-case detection latency for a dropout and a bright defect
                                against a pre-guard of 56. Each first defect bit must be erased
                                from 17 bits ahead of it.
+``defect_short``               dropouts and bright defects of two and three words, seen by the
+                               word test alone and erased from 17 bits ahead
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes
@@ -550,6 +552,13 @@ Name                             Row, seed  What it covers
 ``top_defect_long_BD2``          BD2, 56    a 2,000-bit dropout past the hold limit of 600,
                                             through HOLD_EXPIRED. Targets: no silent error
                                             and no unerased error inside it.
+``top_defect_short_BD2``         BD2, 121   a 9-bit dropout at bit 9,900, locked, 0.5 code,
+                                            Viterbi. Targets: no silent error, no unerased
+                                            error inside it.
+``top_dropout_short_BD2``        BD2, 120   twenty dropouts of 4 to 23 bits, 300 bits
+                                            apart, with the same targets
+``top_bright_short_BD4``         BD4, 120   twenty bright defects of 4 to 30 bits, with the
+                                            same targets
 ``top_defect_acquire_BD2``       BD2, 70    a 500-bit dropout from bit 200, before frame
                                             lock. Unerased output within 4,000 bits of its
                                             end, no slip, no unerased error.

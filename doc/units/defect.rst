@@ -5,7 +5,9 @@ The defect detector watches the bit word from the interpolator for the two kinds
 damage an optical disc shows: a dropout, where the signal amplitude collapses, and a
 bright defect, where the whole signal moves up because less light is absorbed. It follows
 the peak and bottom envelopes of the samples, decides per word whether the word is
-defective, and reports each defect with the index of its first and last bit. While a
+defective, and reports each defect with the index of its first and last bit. The
+envelopes take several words to follow a defect, so a word test beside them compares
+every word with a slow reference and catches defects of a few bits. While a
 defect or its post-guard lasts it raises ``freeze``, which puts the timing loop into HOLD
 and stops the equalizer taps, the Viterbi levels and the baseline loop. It also marks an
 erasure on every bit of the defect and its guards at the framer input. The mid-point of the
@@ -210,13 +212,51 @@ after word k::
                           or (F[k-1] and B' > (H - Hb) * 256) )
     c[k] = D[k] or F[k]
 
-Word k is defective when ``c[k]`` is 1. The difference P' - B' is signed, so a peak
+Word k is defective when ``c[k]`` is 1, or when the word test below flags it. The difference P' - B' is signed, so a peak
 envelope that has fallen below the bottom envelope also counts as a dropout. L + Hd is
 formed in 11 bits and H - Hb as a 12-bit signed value, so neither wraps. For example,
 with L = 168 and Hd = 120 a dropout starts on the first word whose amplitude is below 168
 and lasts until a word brings it to 288 or more. A level of 0 clears its flag at once.
 The flags use the fields of the word that is being decided, so a mode switch that changes
 a level or a band applies from the tagged word on.
+
+Word test
+~~~~~~~~~
+
+With a decay of 2^-2 per word the envelopes need five to ten words to fall below
+``DROPOUT_LEVEL`` or rise past ``BRIGHT_LEVEL``, so a defect shorter than about 24 bits
+passes them unseen. The word test judges each word against a slow reference S instead,
+which follows the envelope mid-point at 2^-6 per word and so stays near the DC level of
+the signal. S has the format of the envelopes, is 0
+after ``rst_ni`` or a soft reset, and for word k, with P and B the envelopes before the
+word::
+
+    S' = S + ((((P + B) >>> 1) - S) >>> 6)
+
+The word uses S, the value before this step. Its deviation is the sum of the distances
+of its four samples from S, ``V = |x0 * 256 - S| + ... + |x3 * 256 - S|`` (20 bits), and
+it is low when ``m * 256 - S > (H + Hb) * 256`` and high when
+``M * 256 - S > (H + 224) * 256``. Word k is flagged when it and word k - 1 are a quiet pair
+or a lifted pair:
+
+- quiet: ``L > 128`` and ``V[k] + V[k-1] < (L - 128) * 8 * 256``;
+- lifted: ``H != 0``, both words low and at least one of them high.
+
+The pair needs two words, so the first word after a reset is never flagged by the test,
+and a dropout is seen once two adjacent words lie mostly inside it. A dropout of 4 bits
+with the 8-bit ramps of the channel model does that. The fields are those of word k. For example, the recommended ``DROPOUT_LEVEL`` of 168
+makes two words quiet when their eight samples lie within 320 sample units of S in sum,
+about 40 each, while clean d = 1 data at the operating point keeps the sum above 400. A
+bright defect lifts the signal to between +256 and +410, and a pair of words whose
+samples all lie above ``BRIGHT_LEVEL + BRIGHT_HYST`` (192) with one sample above
+``BRIGHT_LEVEL + 224`` (352) is flagged. Clean data reaches 352 only in a long mark with
+noise on it (see `Short defects`_).
+
+The quiet level is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own. Clean
+archive data has the weakest short marks of any row (a pair sum down to 177 at the
+operating point), which its lower level of 144 (a quiet level of 128) respects, while
+the other rows need about 300 to see a 4-bit dropout. At ``DROPOUT_LEVEL`` 128 (the reset
+value and the clamp) the quiet test is off and only the envelopes see a dropout.
 
 Defects and guards
 ------------------
@@ -355,6 +395,11 @@ of the timing loop and the lock-quality check wait for ``defect_mark_o`` of the 
 word they judged, which is final 15 words after that word, so they allow these 39 bits
 with 5 words to spare (:doc:`timing_loop`, Verdicts and the defect detector).
 
+The word test can only add defective words, so it never delays a defect that the
+envelopes see, and the bound above holds with it. A defect that it sees alone is flagged
+on the second word of its quiet or lifted pair, a few words after its first bit and well
+inside the pre-guard.
+
 The bound does not cover a shallow defect, one that leaves more amplitude than the band
 allows. Such a defect is seen late or not at all, and its bits are left to the
 lock-quality check. At the operating point the noise alone spreads the samples of a
@@ -407,6 +452,37 @@ operating point. There only CD8 and one BD1 and one BD2 stream deliver unerased 
 3 dB above it every BD1, BD2 and CD8 stream, three of the BD4 streams and two DVD8. A
 stream that is erased throughout shows no unflagged bit whatever the detector does, so the
 ``Dropouts seen`` columns are the measure of the detector there.
+
+Short defects
+~~~~~~~~~~~~~
+
+``make defect-sweep`` also runs the word test on one stream per row and kind, from a
+0.4 % offset and locked by bit 6,000, with sixteen defects of 4 to 34 bits (even lengths)
+700 bits apart. A defect counts as seen when a word within one word of it is defective.
+The same run counts defect starts on the clean streams of every row: six at 26 dB (both
+signs of the 2 % offset with 0.5 % modulation, nominal, long and short marks) and one at
+the operating point, 20,000 bits each, seed 100.
+
+.. table:: Short defects missed, and unflagged wrong bits inside them (``make defect-sweep``)
+
+   ===================  ========================  ==========================  ===================
+   Row                  Dropouts, 0.5 code        Dropouts, 26 dB             Bright, both noises
+   ===================  ========================  ==========================  ===================
+   CD1, CD24, DVD, BD   none missed, 0            none missed, 0              none missed, 0
+   CD8                  none missed, 0            none missed, 0              4 bits missed, 0
+   ARC                  4 and 6 bits missed, 5    4 to 12 bits missed, 13     none missed, 0
+   ===================  ========================  ==========================  ===================
+
+No clean 26 dB stream of any row gains a defect. At the operating point the clean CD8
+stream shows one defect start and the clean DVD1 stream two, each a lifted pair inside a
+long mark where a noise peak passes 352. Such a start erases and holds like any other
+defect, and no bit leaves unflagged because of it, but it is a false start, and the
+lifted test is not yet calibrated against the d = 2 long marks at that noise. ARC keeps a
+quiet level of 128 because its clean pairs fall to 177 at the operating point, so its
+dropouts below about 14 bits are left to the envelopes and the lock-quality check. At the
+operating point a dropout of a few bits cannot be told from the noise by amplitude (the
+noise is about 0.3 of the long-run level there), and most streams of that point do not
+lock in the model, so the sweep gives no figure for it.
 
 Soft reset and mode switching
 -----------------------------
@@ -469,9 +545,10 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
    * - ``defect_hyst``
-     - the dropout and bright flags follow the rule of `Defect condition`_ word by word,
-       written again in 32-bit arithmetic on the envelopes, and a raised flag does not fall
-       while its envelope is inside the band
+     - the dropout and bright flags and the word test follow `Defect condition`_ and
+       `Word test`_ word by word, written again in 32-bit arithmetic on the envelopes and
+       the samples, the reference follows its rule, and a raised flag does not fall while
+       its envelope is inside the band
      - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
        (depth 8, smtbmc yices)
    * - ``hold_exit``
@@ -522,7 +599,14 @@ Test                      Case
 ``defect_latency``        the worst case of `Detection latency and pre-guard`_ for a dropout and
                           a bright defect, seen 35 bits after their first bits, against a
                           pre-guard of 56
+``defect_short``          dropouts and bright defects of two and three words at the recommended
+                          fields, with and without bubbles, which only the word test sees
 ========================  ========================================================================
+
+At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
+``top_dropout_short_BD2`` (twenty dropouts of 4 to 23 bits) and ``top_bright_short_BD4``
+(twenty bright defects of 4 to 30 bits) run locked streams at 0.5 code with the Viterbi
+selected and require no unflagged wrong bit inside a defect.
 
 Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, ``defect_switch``
 also passes with ``--seed`` 2 to 6, and the four proofs of the table and ``regs_safe``

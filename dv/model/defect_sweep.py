@@ -25,6 +25,13 @@ CLEAN_MARKS = {"marks nominal": 0.0, "marks long": gen_case.ASYMMETRY,
                "marks short": -gen_case.ASYMMETRY}
 # Words after reset before the envelopes have come down from full scale
 WARM_WORDS = 20
+# Short defects of the word test: one stream per row, kind and noise, with defects of 4 to
+# 34 bits spaced so that each has its own guards, after the loop has locked
+SHORT_LENGTHS = tuple(range(4, 36, 2))
+SHORT_FIRST = 6000
+SHORT_SPACING = 700
+SHORT_NOISE = {"0.5 code": 42.0, "26 dB": CLEAN_SNR, "operating point": None}
+ROWS_ALL = ("CD1", "CD8", "CD24", "DVD1", "DVD4", "DVD8", "BD1", "BD2", "BD4", "ARC")
 
 
 def run_point(job):
@@ -204,6 +211,78 @@ def clean_envelopes(args):
     return 0
 
 
+def short_point(job):
+    """Defect starts and unflagged wrong bits of one stream, with the defective words by
+    index. stress is None for a clean stream."""
+    row, name, snr, args, stress, seed, bits = job
+    rng = np.random.default_rng(seed)
+    params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": snr, **args}
+    if stress:
+        params["defects"] = [(stress, SHORT_FIRST + SHORT_SPACING * k, length)
+                             for k, length in enumerate(SHORT_LENGTHS)]
+    chan = channel.generate(row, bits, seed, **params)
+    config = gen_case.regs.Config()
+    config.tables[0] = formats.mode_words(row, detect__detector=1)
+    flagged = []
+    push = defect.Defect.push
+
+    def recording(unit, clock, word):
+        states = push(unit, clock, word)
+        if unit.dropout or unit.bright or states[0][1].active:
+            flagged.append(word.index)
+        return states
+
+    defect.Defect.push = recording
+    model = gen_case.top.Top(config.lines())
+    beats = model.run(chan.valid, chan.adc)
+    defect.Defect.push = push
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
+             "frame_start": chan.frame_start, "defect": chan.defect}
+    result = measure.measure(truth, beats, chan.sampled_bits)
+    names = [event for _, event, _ in model.trace.events]
+    missed = []
+    if stress:
+        # The index runs with the channel bit once the loop tracks, so a defect is seen
+        # when a word within a word of it is defective
+        words = np.unwrap(np.array(flagged, dtype=float), period=1 << 16) if flagged else np.array([])
+        for k, length in enumerate(SHORT_LENGTHS):
+            first = SHORT_FIRST + SHORT_SPACING * k
+            if not np.any((words >= first - 4) & (words <= first + length + 4)):
+                missed.append(length)
+    return {"row": row, "condition": name, "stress": stress or "clean", "seed": seed,
+            "defects": names.count("defect_start"), "missed": missed,
+            "silent": result.get("defect_silent_errors", 0),
+            "erased": round(result["erased_fraction"], 3)}
+
+
+def short_defects(args):
+    """Word test: short dropouts and bright defects at 0.5 code, 26 dB and the operating
+    point, and defect starts on clean streams (26 dB from both signs of the 2 % offset with
+    nominal, long and short marks, and the operating point)."""
+    rows = args.rows if args.rows != list(ROWS) else list(ROWS_ALL)
+    bits = SHORT_FIRST + SHORT_SPACING * len(SHORT_LENGTHS)
+    jobs = []
+    for row in rows:
+        for noise, snr in SHORT_NOISE.items():
+            snr = silent_sweep.operating_point(row) if snr is None else snr
+            for stress in ("dropout", "bright"):
+                jobs.append((row, noise, snr, {"freq_offset": 0.004}, stress, args.first_seed, bits))
+        for sign in (1, -1):
+            for marks, asymmetry in CLEAN_MARKS.items():
+                jobs.append((row, f"26 dB {sign * 2:+d} % {marks}", CLEAN_SNR,
+                             {**MOVING, "freq_offset": sign * silent_sweep.OFFSET,
+                              "asymmetry": asymmetry}, None, args.first_seed, args.bits))
+        jobs.append((row, "operating point", silent_sweep.operating_point(row), MOVING, None,
+                     args.first_seed, args.bits))
+    failed = False
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(short_point, jobs):
+            print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            if result["stress"] == "clean" and result["defects"]:
+                failed = True
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", nargs="+", default=list(ROWS))
@@ -217,7 +296,11 @@ def main():
                         help="envelope statistics of clean data, dropouts and bright defects instead")
     parser.add_argument("--clean", action="store_true",
                         help="envelope minimum and false dropout starts on clean 26 dB streams instead")
+    parser.add_argument("--short", action="store_true",
+                        help="short defects of 4 to 34 bits and defect starts on clean streams instead")
     args = parser.parse_args()
+    if args.short:
+        return short_defects(args)
     if args.clean:
         return clean_envelopes(args)
     if args.envelopes:

@@ -133,6 +133,20 @@ FREEZE_STEPS = ((0.30, 0x7), (0.45, 0x0), (0.55, 0x1), (0.65, 0x2), (0.75, 0x4),
 
 # Operating point and lock-quality streams, all at the recommended baseline shifts
 VARIANTS["op_lock"] = ("op_lock", VITERBI_ON)
+# Short defects in a locked stream at 0.5 code of noise, at the recommended settings: one
+# 9-bit dropout, twenty dropouts of 4 to 23 bits, and twenty bright defects of 4 to 30 bits
+SHORT_SNR_DB = 42.1
+SHORT_FIRST_BIT = 5000
+SHORT_SPACING_BITS = 300
+SHORT_DEFECTS = {
+    "short_dropout": [("dropout", 9900, 9)],
+    "short_dropouts": [("dropout", SHORT_FIRST_BIT + SHORT_SPACING_BITS * k, 4 + k)
+                       for k in range(20)],
+    "short_bright": [("bright", SHORT_FIRST_BIT + SHORT_SPACING_BITS * k, 4 + (26 * k + 9) // 19)
+                     for k in range(20)],
+}
+for short in SHORT_DEFECTS:
+    VARIANTS[short] = (short, VITERBI_ON)
 VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
 VARIANTS["op_dropout"] = ("op_dropout", {**VITERBI_ON, **DEFECT_FIELDS})
 VARIANTS["lqc_baseline20_thr"] = ("lqc_baseline20", {})
@@ -392,6 +406,9 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, snr_db=30.0, asymmetry=0.0)
         spec["targets"] = {"silent_errors": 0, "lock_bits": LOCK_TARGET_BITS, "slips": 0,
                            "misframed": 0}
+    elif name in SHORT_DEFECTS:
+        ch.update(freq_offset=0.004, snr_db=SHORT_SNR_DB, defects=SHORT_DEFECTS[name])
+        spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0}
     elif name.startswith("sweep_"):
         import silent_sweep
 
@@ -438,7 +455,7 @@ def scenario(name, row, rng, bits):
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
-                    "lqc_dc_step") and name not in NCO_SWITCH and not name.startswith("sweep_"):
+                    "lqc_dc_step") and name not in NCO_SWITCH and name not in SHORT_DEFECTS and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 

@@ -322,6 +322,10 @@ $(eval $(call top_measured_test,top_dropout_DVD8,DVD8,dropout,53,20000,))
 $(eval $(call top_measured_test,top_bright_BD4,BD4,bright,54,20000,))
 $(eval $(call top_measured_test,top_defect_sync_DVD8,DVD8,defect_sync,55,20000,))
 $(eval $(call top_measured_test,top_defect_long_BD2,BD2,defect_long,56,20000,))
+# Short defects in a locked stream at 0.5 code of noise, which only the word test sees
+$(eval $(call top_measured_test,top_defect_short_BD2,BD2,short_dropout,121,11000,))
+$(eval $(call top_measured_test,top_dropout_short_BD2,BD2,short_dropouts,120,11500,))
+$(eval $(call top_measured_test,top_bright_short_BD4,BD4,short_bright,120,11500,))
 
 # Quality monitor programmed, error injection and switch pairs
 TOP_MONITOR := PYTHONPATH=dv/model $(PYTHON) dv/model/monitor_case.py

@@ -1,10 +1,9 @@
 // Peak and bottom envelope followers and the per-word defect condition.
-// Each valid word is reduced to its largest and smallest sample, and the two envelopes move
-// towards them with the attack or decay gain. A dropout flag rises when the amplitude falls
-// below the dropout level and a bright flag when the bottom rises above the bright level,
-// and each falls only once its envelope is back past the level by its hysteresis. The mode
-// fields of each word travel with it, three clocks from input to condition, and the
-// envelope mid-point is offered by word order, for the word after the next one.
+// The envelopes move towards each word's largest and smallest sample with the attack or
+// decay gain, and the dropout and bright flags rise at their levels and fall only past
+// their hysteresis bands. A word test beside them flags a pair of words that is quiet or
+// lifted against a slow reference, for defects too short for the envelopes. The mode
+// fields travel with each word, three clocks from input to condition.
 
 `include "sw_assert.svh"
 
@@ -29,6 +28,10 @@ module sw_defect_env
   localparam int RELEASE_W = AMP_W + 1;
   localparam logic signed [ENV_W-1:0] PEAK_RESET = ENV_W'((2 ** (SAMPLE_W - 1) - 1) << ENV_FRAC);
   localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
+  localparam int DISTANCE_W = ENV_W;
+  localparam int DEVIATION_W = DISTANCE_W + 2;
+  localparam int PAIR_W = DEVIATION_W + 1;
+  localparam int LIFT_W = ENV_W + 3;
 
   typedef logic signed [ENV_W-1:0] env_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -38,7 +41,23 @@ module sw_defect_env
   bit_index_t extreme_index_q;
   sample_t largest_q;
   sample_t smallest_q;
+  sample_t [LANES-1:0] samples_q;
   defect_mode_t extreme_mode_q;
+
+  // Word test: slow reference, and the results of this word and the one before
+  env_t reference_q;
+  env_t reference_d;
+  logic [DEVIATION_W-1:0] deviation;
+  logic [DEVIATION_W-1:0] deviation_q;
+  logic [DEVIATION_W-1:0] previous_deviation_q;
+  logic seen_q;
+  logic previous_seen_q;
+  logic low;
+  logic high;
+  logic low_q;
+  logic high_q;
+  logic previous_low_q;
+  logic previous_high_q;
 
   // Envelope stage
   logic env_valid_q;
@@ -84,12 +103,14 @@ module sw_defect_env
       extreme_index_q <= '0;
       largest_q <= '0;
       smallest_q <= '0;
+      samples_q <= '0;
       extreme_mode_q <= '0;
     end else if (soft_rst_i) begin
       extreme_valid_q <= 1'b0;
       extreme_index_q <= '0;
       largest_q <= '0;
       smallest_q <= '0;
+      samples_q <= '0;
       extreme_mode_q <= '0;
     end else begin
       extreme_valid_q <= in_valid_i;
@@ -97,6 +118,7 @@ module sw_defect_env
         extreme_index_q <= bit_word_i.index;
         largest_q <= largest;
         smallest_q <= smallest;
+        samples_q <= bit_word_i.sample;
         extreme_mode_q <= mode_i;
       end
     end
@@ -145,6 +167,77 @@ module sw_defect_env
     end
   end
 
+  // Word deviation and lift against the reference
+  logic [DISTANCE_W-1:0] magnitude[LANES];
+
+  always_comb begin
+    diff_t distance;
+    for (int lane = 0; lane < LANES; lane++) begin
+      distance = (diff_t'($signed(samples_q[lane])) <<< ENV_FRAC) - diff_t'(reference_q);
+      magnitude[lane] = distance[DIFF_W-1] ? DISTANCE_W'(-distance) : DISTANCE_W'(distance);
+    end
+  end
+
+  assign deviation = (DEVIATION_W'(magnitude[0]) + DEVIATION_W'(magnitude[1])) +
+      (DEVIATION_W'(magnitude[2]) + DEVIATION_W'(magnitude[3]));
+
+  always_comb begin
+    logic signed [LIFT_W-1:0] top;
+    logic signed [LIFT_W-1:0] bottom;
+    logic signed [LIFT_W-1:0] low_limit;
+    logic signed [LIFT_W-1:0] high_limit;
+    top = (LIFT_W'(largest_q) <<< ENV_FRAC) - LIFT_W'(reference_q);
+    bottom = (LIFT_W'(smallest_q) <<< ENV_FRAC) - LIFT_W'(reference_q);
+    low_limit = (LIFT_W'(extreme_mode_q.bright_level) + LIFT_W'({1'b0, extreme_mode_q.bright_hyst}))
+        <<< ENV_FRAC;
+    high_limit = (LIFT_W'(extreme_mode_q.bright_level) + LIFT_W'(PEAK_MARGIN)) <<< ENV_FRAC;
+    low = (extreme_mode_q.bright_level != '0) && (bottom > low_limit);
+    high = top > high_limit;
+  end
+
+  // The reference steps towards the mid-point of the envelopes before this word
+  always_comb begin
+    logic signed [ENV_W:0] middle;
+    diff_t offset;
+    middle = ((ENV_W + 1)'(peak_q) + (ENV_W + 1)'(bottom_q)) >>> 1;
+    offset = (diff_t'(middle) - diff_t'(reference_q)) >>> REFERENCE_SHIFT;
+    reference_d = env_t'(diff_t'(reference_q) + offset);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reference_q <= '0;
+      deviation_q <= '0;
+      previous_deviation_q <= '0;
+      seen_q <= 1'b0;
+      previous_seen_q <= 1'b0;
+      low_q <= 1'b0;
+      high_q <= 1'b0;
+      previous_low_q <= 1'b0;
+      previous_high_q <= 1'b0;
+    end else if (soft_rst_i) begin
+      reference_q <= '0;
+      deviation_q <= '0;
+      previous_deviation_q <= '0;
+      seen_q <= 1'b0;
+      previous_seen_q <= 1'b0;
+      low_q <= 1'b0;
+      high_q <= 1'b0;
+      previous_low_q <= 1'b0;
+      previous_high_q <= 1'b0;
+    end else if (extreme_valid_q) begin
+      reference_q <= reference_d;
+      deviation_q <= deviation;
+      previous_deviation_q <= deviation_q;
+      seen_q <= 1'b1;
+      previous_seen_q <= seen_q;
+      low_q <= low;
+      high_q <= high;
+      previous_low_q <= low_q;
+      previous_high_q <= high_q;
+    end
+  end
+
   // Envelope mid-point, rounded half up
   always_comb begin
     logic signed [ENV_W:0] sum;
@@ -173,12 +266,15 @@ module sw_defect_env
   logic signed [AMP_W-1:0] amplitude;
   logic signed [RELEASE_W-1:0] dropout_release;
   logic signed [RELEASE_W-1:0] bright_release;
+  logic quiet_d;
+  logic lifted_d;
 
   always_comb begin
     logic signed [AMP_W-1:0] dropout_limit;
     env_t bright_limit;
     logic [SAMPLE_W:0] dropout_end;
     logic signed [SAMPLE_W+1:0] bright_end;
+    logic [PAIR_W-1:0] quiet_limit;
     amplitude = AMP_W'(peak_q) - AMP_W'(bottom_q);
     dropout_limit = AMP_W'({1'b0, env_mode_q.dropout_level, ENV_FRAC'(0)});
     bright_limit = env_t'(env_mode_q.bright_level) <<< ENV_FRAC;
@@ -192,9 +288,14 @@ module sw_defect_env
         ((amplitude < dropout_limit) || (dropout_q && (RELEASE_W'(amplitude) < dropout_release)));
     bright_d = (env_mode_q.bright_level != '0) &&
         ((bottom_q > bright_limit) || (bright_q && (RELEASE_W'(bottom_q) > bright_release)));
+    quiet_limit = (env_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE)) ?
+        PAIR_W'(env_mode_q.dropout_level - SAMPLE_W'(QUIET_BASE)) << (QUIET_SHIFT + ENV_FRAC) : '0;
+    quiet_d = previous_seen_q &&
+        (PAIR_W'(deviation_q) + PAIR_W'(previous_deviation_q) < quiet_limit);
+    lifted_d = low_q && previous_low_q && (high_q || previous_high_q);
     cond_d.valid = env_valid_q;
     cond_d.index = env_index_q;
-    cond_d.defective = dropout_d || bright_d;
+    cond_d.defective = dropout_d || bright_d || quiet_d || lifted_d;
     cond_d.pre_guard = env_mode_q.pre_guard;
     cond_d.post_guard = env_mode_q.post_guard;
   end

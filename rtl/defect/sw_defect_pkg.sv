@@ -11,6 +11,14 @@ package sw_defect_pkg;
   localparam int PRE_GUARD_W = 6;
   localparam int POST_GUARD_W = 12;
 
+  // Word test: reference gain 2^-6 per word, and a quiet pair lies within eight times the
+  // dropout level's excess over QUIET_BASE of it. A lifted word's largest sample lies
+  // PEAK_MARGIN sample units above the bright level.
+  localparam int REFERENCE_SHIFT = 6;
+  localparam int QUIET_BASE = 128;
+  localparam int QUIET_SHIFT = 3;
+  localparam int PEAK_MARGIN = 224;
+
   // Marks travel this many words beside the detector path, so the pre-guard can reach
   // back as many words
   localparam int MARK_WORDS = 15;

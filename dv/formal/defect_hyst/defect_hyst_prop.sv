@@ -1,5 +1,5 @@
-// Dropout and bright flags of the envelope followers against the page's rule, written
-// again in 32-bit arithmetic
+// Dropout and bright flags of the envelope followers and the word test against the page's
+// rule, written again in 32-bit arithmetic
 
 module defect_hyst_prop
   import sw_pkg::*;
@@ -55,6 +55,61 @@ module defect_hyst_prop
   logic dropout_band;
   logic bright_band;
 
+  // Word test on the word in the extremes stage, and the history it needs
+  int   reference_q;
+  int   deviation_now;
+  logic low_now;
+  logic high_now;
+  int   deviation_q;
+  int   previous_deviation_q;
+  logic low_q;
+  logic high_q;
+  logic previous_low_q;
+  logic previous_high_q;
+  logic [1:0] words_q;
+  logic quiet_now;
+  logic lifted_now;
+
+  always_comb begin
+    int distance;
+    int bright_level_now;
+    deviation_now = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      distance = int'($signed(dut.samples_q[lane])) * 256 - reference_q;
+      deviation_now += (distance < 0) ? -distance : distance;
+    end
+    bright_level_now = int'(dut.extreme_mode_q.bright_level);
+    low_now = bright_level_now != 0 && int'(dut.smallest_q) * 256 - reference_q >
+        (bright_level_now + int'(dut.extreme_mode_q.bright_hyst)) * 256;
+    high_now = int'(dut.largest_q) * 256 - reference_q > (bright_level_now + 224) * 256;
+    quiet_now = words_q == 2'd2 && dropout_level > 128 &&
+        deviation_q + previous_deviation_q < (dropout_level - 128) * 8 * 256;
+    lifted_now = low_q && previous_low_q && (high_q || previous_high_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || soft_rst_i) begin
+      reference_q <= 0;
+      deviation_q <= 0;
+      previous_deviation_q <= 0;
+      low_q <= 1'b0;
+      high_q <= 1'b0;
+      previous_low_q <= 1'b0;
+      previous_high_q <= 1'b0;
+      words_q <= 2'd0;
+    end else if (dut.extreme_valid_q) begin
+      reference_q <= reference_q +
+          ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
+      deviation_q <= deviation_now;
+      previous_deviation_q <= deviation_q;
+      low_q <= low_now;
+      high_q <= high_now;
+      previous_low_q <= low_q;
+      previous_high_q <= high_q;
+      if (words_q != 2'd2) words_q <= words_q + 1'b1;
+    end
+  end
+
   always_comb begin
     amplitude = int'(dut.peak_q) - int'(dut.bottom_q);
     bottom = int'(dut.bottom_q);
@@ -81,7 +136,7 @@ module defect_hyst_prop
       if (dut.env_valid_q) begin
         dropout_q <= dropout_now;
         bright_q <= bright_now;
-        expect_defective_q <= dropout_now || bright_now;
+        expect_defective_q <= dropout_now || bright_now || quiet_now || lifted_now;
         hold_q <= (dropout_q && dropout_band) || (bright_q && bright_band);
       end
     end
@@ -91,6 +146,13 @@ module defect_hyst_prop
     if (rst_n && start_q == 2'd2 && !soft_rst_i) begin
       // the flags follow the rule word by word
       assert (dut.dropout_q == dropout_q);
+      assert (int'(dut.reference_q) == reference_q);
+      assert (int'(dut.deviation_q) == deviation_q);
+      assert (int'(dut.previous_deviation_q) == previous_deviation_q);
+      assert (dut.low_q == low_q && dut.previous_low_q == previous_low_q);
+      assert (dut.high_q == high_q && dut.previous_high_q == previous_high_q);
+      assert (words_q != 2'd3);
+      assert (dut.previous_seen_q == (words_q == 2'd2) && dut.seen_q == (words_q != 2'd0));
       assert (dut.bright_q == bright_q);
       assert (cond.valid == expect_valid_q);
       assert (!cond.valid || cond.defective == expect_defective_q);

@@ -15,6 +15,14 @@ PRE_GUARD_MAX = 60
 STATE_CLOCKS = 4
 MARK_CLOCKS = 1
 LEVEL_W = 10
+# Word test: the reference follows the envelope mid-point at 2^-6 per word. Two words are
+# quiet when the distances of their eight samples from it add up to less than eight times
+# the dropout level's excess over QUIET_BASE, and a lifted word's largest sample lies
+# PEAK_MARGIN above the bright level.
+REFERENCE_SHIFT = 6
+QUIET_BASE = 128
+QUIET_SHIFT = 3
+PEAK_MARGIN = 224
 
 # Marks are kept by word index until the marking stage asks for them. We keep more than
 # the 15 words of the line because the model may step the two paths far apart.
@@ -77,6 +85,10 @@ class Defect:
         self.bottom = BOTTOM_RESET
         self.dropout = False
         self.bright = False
+        self.reference = 0
+        self.deviation = None  # none before the first word
+        self.low = False
+        self.high = False
         self.active = False
         self.remaining = 0
         self.first = 0
@@ -118,6 +130,7 @@ class Defect:
                 self.copy = copy
 
         samples = word.sample
+        short = self._word_test(samples, copy)
         self.peak = follow(self.peak, max(samples), copy.attack, copy.decay, True)
         self.bottom = follow(self.bottom, min(samples), copy.attack, copy.decay, False)
         amplitude = self.peak - self.bottom
@@ -128,7 +141,7 @@ class Defect:
             self.bottom > copy.bright * FRACTION
             or (self.bright and self.bottom > (copy.bright - copy.bright_hyst) * FRACTION))
         self.mids.append((self.peak + self.bottom + 256) >> 9)
-        defective = self.dropout or self.bright
+        defective = self.dropout or self.bright or short
 
         index = word.index & INDEX_MASK
         start = stop = False
@@ -153,6 +166,23 @@ class Defect:
         state = DefectState(freeze=int(mask != 0), active=int(self.active), start=int(start),
                             stop=int(stop), first=self.first, last=self.last)
         return [(clock + STATE_CLOCKS, state)]
+
+    def _word_test(self, samples, copy):
+        """Quiet and lifted pairs of words against the slow reference, which then takes
+        one step towards the mid-point of the envelopes before this word."""
+        reference = self.reference
+        largest, smallest = max(samples), min(samples)
+        top = largest * FRACTION - reference
+        bottom = smallest * FRACTION - reference
+        deviation = sum(abs(sample * FRACTION - reference) for sample in samples)
+        quiet = (copy.dropout > QUIET_BASE and self.deviation is not None
+                 and deviation + self.deviation < ((copy.dropout - QUIET_BASE) << QUIET_SHIFT) * FRACTION)
+        low = copy.bright != 0 and bottom > (copy.bright + copy.bright_hyst) * FRACTION
+        high = top > (copy.bright + PEAK_MARGIN) * FRACTION
+        short = quiet or (low and self.low and (high or self.high))
+        self.deviation, self.low, self.high = deviation, low, high
+        self.reference = reference + ((((self.peak + self.bottom) >> 1) - reference) >> REFERENCE_SHIFT)
+        return short
 
     def envelope_mid(self):
         """envelope_mid_o in the clock of the word just pushed: the mid-point after the word

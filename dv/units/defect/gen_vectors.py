@@ -34,6 +34,10 @@ PATH_CLOCKS = 8
 # The erasure must reach this many bits ahead of a defect's first bit (the unit page's 56-bit
 # pre-guard against its largest detection latency of 39 bits)
 LEAD_BITS = 17
+# Word test of the defect page
+REFERENCE_SHIFT = 6
+QUIET_BASE = 128
+PEAK_MARGIN = 224
 
 
 def clamp(x):
@@ -99,8 +103,28 @@ class Detector:
         self.last = 0
         self.remain = 0
         self.freeze = 0
+        self.reference = 0
+        self.history = []  # (deviation, low, high) of the words so far, latest last
+
+    def word_test(self, samples, mode):
+        """Quiet or lifted pair ending with this word, then the reference step."""
+        reference = self.reference
+        deviation = sum(abs((x << ENV_FRAC) - reference) for x in samples)
+        low = mode.bright != 0 and (min(samples) << ENV_FRAC) - reference > (mode.bright + mode.bhyst) << ENV_FRAC
+        high = (max(samples) << ENV_FRAC) - reference > (mode.bright + PEAK_MARGIN) << ENV_FRAC
+        quiet = lifted = False
+        if self.history:
+            before, low_before, high_before = self.history[-1]
+            limit = max(mode.dropout - QUIET_BASE, 0) * 8 * (1 << ENV_FRAC)
+            quiet = deviation + before < limit
+            lifted = low and low_before and (high or high_before)
+        self.history = [(deviation, low, high)]
+        middle = (self.peak + self.bottom) // 2
+        self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
+        return quiet or lifted
 
     def word(self, samples, mode, index):
+        short = self.word_test(samples, mode)
         top = max(samples) << ENV_FRAC
         low = min(samples) << ENV_FRAC
         diff = top - self.peak
@@ -115,7 +139,7 @@ class Detector:
         rise = self.bottom > (mode.bright << ENV_FRAC)
         hold = self.bright and self.bottom > ((mode.bright - mode.bhyst) << ENV_FRAC)
         self.bright = mode.bright != 0 and (rise or hold)
-        defective = self.dropout or self.bright
+        defective = self.dropout or self.bright or short
 
         start = stop = 0
         # The post-guard still owed counts down through every word, and a stop keeps the
