@@ -400,3 +400,116 @@ The review of the lock-quality check also found that five seeds per row catch a 
 that occurs in one stream of twenty less than half the time, so the lock time is measured
 on at least ten seeds per row and sign of offset, with the starting phase varied
 (:doc:`test_plan`, Lock time).
+
+Faults found in the built design
+--------------------------------
+
+A check of the built design against the requirements and the specification found the
+faults below, each with a stream that sent wrong bits without a flag, stalled a relock or
+read back a wrong register. The mends changed the framer's frame-error rule, the loss
+windows of the timing loop and its lock test, so they touch the architecture, and they
+were not reviewed again by a reviewer outside the work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 30 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - CHK-1
+     - BD4 locked and confirmed, a phase jump of +0.68 bit slips the loop by one bit, and a
+       dropout then covers the frame's closing sync. The sync was inserted in a holding
+       word with no frame error, and about 200 of the frame's unflagged bits were one bit
+       off. A frame 8 bits long followed by a dropout over the next sync, or by a frame 8
+       bits short, left a whole frame 8 bits off without ``frame_error``.
+     - high
+     - The framer keeps an aligned flag, set only by a sync accepted at d = 0 with no
+       neighbour match and cleared by a framing start, a slip, a sync inserted in TRACK
+       and an ambiguous sync. A frame leaves without ``frame_error`` only when it closes
+       on such a sync while the flag was already set. A sync inserted during HOLD keeps
+       the flag but flags the frame it closes, because that frame's bits before the defect
+       were never judged (:doc:`units/framer`, Frame errors). The bits after the defect
+       are in the next frame, so the recovery target holds.
+     - ``framer_misalign``, proof ``framer_confirm``, ``top_frame_jump_dropout_BD4``,
+       ``top_frame_long_dropout_BD4``, ``top_frame_long_short_BD4``
+   * - CHK-2
+     - DVD4 locked, a rate step of 0.3 to 1 % and then twelve 34-bit dropouts 384 bits
+       apart. Every 64-word loss window touched a defect and its verdict was dropped, so
+       the loss monitor went blind while the phase drifted, and a frame left 112 wrong
+       bits unflagged.
+     - high
+     - The TRACK loss windows are summed in the verdict queue over the words that no
+       defect or guard marks, so a window skips each defect and stretches across it
+       (:doc:`units/timing_loop`, Verdicts and the defect detector). On the model one
+       stream of twelve at each step of 0.3, 0.6 and 1 % still sends wrong bits unflagged
+       (README, Known issues).
+     - ``top_train_DVD4``, ``timing_loop_loss_defect``, proof ``verdict_queue``,
+       ``make targets-train``
+   * - CHK-3
+     - BD2 locked with the Viterbi selected, one 9-bit dropout. The envelope followers
+       cannot fall below ``DROPOUT_LEVEL`` within a few words, no defect was flagged and
+       two transitions left wrong. Short bright defects passed the same way.
+     - high
+     - A word test runs beside the followers and flags two adjacent words whose samples
+       sit near a slow mid-point reference, or all lie above the bright level
+       (:doc:`units/defect`, Word test). It adds defect words only, and the latency bound that
+       ``PRE_GUARD`` covers is unchanged. Archive dropouts of 4 to 12 bits are still
+       missed at 26 dB (README, Known issues).
+     - ``defect_short``, proof ``defect_hyst``, ``top_defect_short_BD2``,
+       ``top_dropout_short_BD2``, ``top_bright_short_BD4``, ``make defect-sweep``
+   * - CHK-4
+     - CD24 locked, a frame 11 bits short and the next frame's first data run 11T. The
+       sync's second 11T run and the data run form the pattern exactly at d = 0, and the
+       slipped frame left as 588 unflagged bits without ``slip`` or ``frame_error``.
+     - high
+     - A sync at d = 0 is held until every start within its own length on both sides has
+       been correlated. With a match beside it the sync is still taken, but it confirms
+       nothing, flags its frame and clears the aligned flag (:doc:`units/framer`, Frame
+       errors).
+     - ``framer_ambiguous``, proof ``framer_confirm``, ``top_frame_short_run_CD24``,
+       ``top_frame_long_run_CD24``
+   * - CHK-5
+     - The registers accepted ``MU_SHIFT`` 7 (the reset value), ``POST_GUARD`` 0 (the
+       reset value), a track gain ``KP_TRACK`` of 17 and loss-test limits that let the
+       phase wander in TRACK, each with frames of unflagged wrong bits.
+     - high
+     - ``MU_SHIFT`` is clamped to 8 or more, ``POST_GUARD`` to 64 or more, ``KP_TRACK`` to
+       14 or less and the loss-test limit, window and phase level to 16, 64 and 40 or
+       less, and the reset entry lies inside these ranges (:doc:`interface`, Safe
+       settings).
+     - ``regs_directed``, proof ``regs_safe``, ``top_tl_unsafe_CD1``
+   * - CHK-6
+     - ARC from +2 % at 0.4 code entered TRACK, lost it a few hundred bits later and did
+       not relock, and the archive DC step returned to TRACK 7,617 bits after the step.
+       The baseline restarted tens of units off on DC-free data, and every accepted
+       stage-2 distance restarted the no-progress timer, so an acquisition that cycled
+       between FREQ_ACQ and PHASE_ACQ never ended.
+     - high
+     - The restart averages the envelope mid-point over 64 words, only the first accepted
+       stage-2 distance of an acquisition restarts the timer, and a lock window must pass
+       with a margin of 8 (:doc:`units/timing_loop`, Lock state machine and No-progress timer). The
+       crossing term of the baseline stays gated by TRACK, because outside TRACK it moved
+       the baseline the wrong way on the model.
+     - ``timing_loop_lock``, ``timing_loop_acq_slow``, proof ``lock_fsm``,
+       ``top_lock_noise_ARC_97``, ``top_asym_dc_step_bypass_ARC_cross``,
+       ``top_asym_dc_step_bypass_ARC_vit``
+   * - CHK-7
+     - A tap-0 capture counted the ADC words of clocks with ``CTRL.DP_RESET`` 1, and
+       ``MODE_STATUS.IN_FLIGHT`` fell when the interpolator took the request, long before
+       ``ARMED``.
+     - medium
+     - The monitor's ADC valid is gated by the soft reset, and ``IN_FLIGHT`` is held in
+       the registers from the request until ``ARMED`` falls.
+     - ``top_qmon_tap0_soft_reset``, ``top_reg_in_flight``, ``regs_directed``
+   * - CHK-8
+     - Every unit port had 2.5 ns of input and output delay, so between two units the
+       driver could use 9.75 ns while the receiver assumed arrival at 2.5 ns, and the unit
+       results did not bound the block. The hold margin had been cut to 0.1 ns.
+     - medium
+     - Each internal connection has a driver share and a receiver arrival that add up to
+       one period less the uncertainty, and hold keeps an early derate with its stated
+       value (:doc:`implementation`, Constraints).
+     - ``make synth-units``, ``make pnr``

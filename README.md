@@ -46,8 +46,11 @@ interrupt.
   target-aware zero-crossing phase detector, a proportional-integral filter with separate
   acquisition and tracking gains, and a FREQ_ACQ, PHASE_ACQ, TRACK, HOLD, HOLD_EXPIRED
   state machine that coasts through defects and relocks on its own. HOLD returns to the
-  state it interrupted, and an acquisition that makes no progress within `ACQ_TIMEOUT`
-  bits restarts from the nominal period with every adaptive loop re-initialized.
+  state it interrupted, a lock window must pass with a margin, the loss windows count
+  only the words outside defects and their guards and stretch across them, and an
+  acquisition that makes no progress within `ACQ_TIMEOUT` bits of its start or of its
+  first frame measurement restarts from the nominal period with every adaptive loop
+  re-initialized.
 - Baseline loop driven by the running digital sum of the decided bits once the timing loop
   has left frequency acquisition and, once it tracks, by the signal's value at each zero
   crossing, and a bypassable limit equalizer for d = 1 codes.
@@ -58,8 +61,8 @@ interrupt.
 - Six-state adaptive Viterbi detector serving both targets from one trellis, four steps
   per clock by lookahead, modulo path metrics, 48-step register-exchange survivors and
   ten adaptive reference levels.
-- Defect detector with envelope followers for dropouts and bright defects, flags with
-  hysteresis, freeze of every adaptive loop, and erasures with programmable guards whose
+- Defect detector with envelope followers for dropouts and bright defects and a word test
+  for short ones, flags with hysteresis, freeze of every adaptive loop, and erasures with programmable guards whose
   pre-guard covers the detection latency. A later defect never shortens the post-guard
   still owed to an earlier one.
 - Framer with four correlators, error tolerance, a neighbour rule against false matches,
@@ -77,8 +80,9 @@ interrupt.
   time of 512 words, then a failure reloads the equalizer taps and Viterbi levels, and the
   next one restarts acquisition once. A loss of lock restarts every adaptive loop.
 - Safe settings: fields that could cause a silent failure are clamped at write (among
-  them `BASELINE_SHIFT`, `CROSS_SHIFT`, `MEAN_LIMIT`, the defect detector's decay,
-  level, hysteresis and pre-guard, and `ACQ_TIMEOUT`), and a
+  them `BASELINE_SHIFT`, `CROSS_SHIFT`, `MEAN_LIMIT`, the equalizer's `MU_SHIFT`, the
+  defect detector's decay, level, hysteresis and guards, the tracking gain `KP_TRACK`, the
+  loss-test limits and `ACQ_TIMEOUT`), and a
   switch to an entry outside a joint safe region (sync tolerance against care bits,
   violation limit against the window) is refused with `PSLVERR` and a status bit.
 - Quality monitor with jitter and margin averages, run-length histograms, counters and a
