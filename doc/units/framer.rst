@@ -16,8 +16,8 @@ reaches the back before the bit does, even when the framer has to wait for the e
 to the back as a boundary record, and the back marks each bit as kept, dropped, the last
 bit of a packet or the first bit of a packet. The packer then cuts packets into words.
 
-A bit leaves without an erasure only on positive evidence: a confirmed framing (see
-`Confirmation`_) and a passed lock-quality verdict (see `Quality verdicts`_). A frame
+The framer erases every bit unless the framing is confirmed (see `Confirmation`_) and
+the lock-quality verdict of its window has passed (see `Quality verdicts`_). A frame
 that the framing cannot prove aligned at both ends carries ``frame_error`` on its last
 word, so the ECC can treat the whole frame as erased.
 
