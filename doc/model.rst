@@ -504,8 +504,10 @@ Figure                                      Definition
 ``first_unflagged_bits``                    channel bit of the first output bit after the
                                             last erasure that no defect explains (a defect
                                             explains erasures within 600 bits of it). The
-                                            erasures of a ``frame_error`` packet and the
-                                            fill of a slipped frame count as explained.
+                                            unerased bits of a ``frame_error`` packet and
+                                            the fill of a slipped frame count as
+                                            explained, but erased bits inside a
+                                            ``frame_error`` packet do not.
 ``slips``                                   offset changes after the first unflagged bit
 ``silent_errors``                           non-erased output bits that differ from the
                                             truth, plus non-erased bits that never line up

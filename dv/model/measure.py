@@ -191,9 +191,9 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     transitions = truth["transitions"].astype(np.int8)
     if sampled_bits is not None:
         transitions = transitions[:sampled_bits]
-    data, erase, _ = output_bits(beats)
+    data, bit_erase, _ = output_bits(beats)
     frame_flagged = flagged_frames(beats)
-    erase = erase | frame_flagged
+    erase = bit_erase | frame_flagged
     keep = ~erase
     result = {"output_bits": int(data.size), "erased_fraction": float(erase.mean()) if data.size else 1.0,
               "frame_error_bits": int(np.count_nonzero(frame_flagged))}
@@ -273,7 +273,9 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     # The bits the framer fills after an early sync are erased by rule, in the slipped frame's last word
     slipped = np.array([bool(word.user.slip) for word in beats] + [False], dtype=bool)
     expected |= slipped[beat_of] if data.size else expected
-    expected |= frame_flagged
+    # A frame_error packet's unerased bits do not delay the lock, but its erased bits count
+    # like any other, so an erased relock inside such a frame still ends before the lock
+    expected |= frame_flagged & ~bit_erase
     unexpected = erase & ~expected
     late = np.flatnonzero(unexpected)
     lock_position = int(late[-1]) + 1 if late.size else 0
