@@ -387,7 +387,8 @@ Both are constants of ``sw_tl_pkg``. A loop at the wrong frequency spreads its e
 the whole bit and keeps slipping in one direction, so it fails one test or both. A window
 that fails starts the next one. For example, a 16-word window with 20 transitions, 6 of
 them poor, and one slow slip locks. With 7 poor transitions, or with three slow slips and
-no fast one, it does not.
+no fast one, it does not. A window of n words holds at most 4n / ``run_min`` + 1
+transitions, so with ``run_min`` = 3 a window shorter than 6 words can never lock.
 
 The margin keeps a loop that only just passes out of TRACK. With windows passing at half
 the transitions poor, the archive row from +2 % at 0.4 ADC code of noise (seeds 22 and 47)
@@ -986,9 +987,10 @@ Expected outputs come from the project model through ``dv/units/timing_loop/gen_
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, the
 error value while it is valid, ``acq_restart_o`` and the ``lost`` and ``offset`` flags of every valid
-residual. The generator also checks that the three ``acq_`` cases show what the table
-says before it writes their vectors, and that the ``offset`` case raises offset flags
-in TRACK before its first loss of lock. The stimulus gives every decision word its defect
+residual. The generator also checks that the three ``acq_`` cases and the ``lock``,
+``retry`` and ``loss_defect`` cases show what the table says before it writes their
+vectors, that the ``offset`` case raises offset flags in TRACK before its first loss of
+lock, and that every directed step meant to reach TRACK does reach it. The stimulus gives every decision word its defect
 mark 5 clocks after decision word k + 12, as at the top level.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,

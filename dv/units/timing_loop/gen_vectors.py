@@ -536,9 +536,11 @@ class Stream:
 
 def base_words(**over):
     """Register words of a small, fast-moving configuration for directed tests."""
+    # Lock windows of 8 words, because runs of 3 bits or more give at most 7 transitions in
+    # 5 words and LOCK_MARGIN asks for 8 more good transitions than poor ones
     f = dict(target=1, kp_acq=6, ki_acq=4, kp_track=5, ki_track=2, run_min=3, run_max=11,
              fd1_shift=10, fd1_window=4, fd2_range=40, fd2_shift=0, freq_lock_words=6,
-             phase_lock_level=40, phase_lock_words=5, hold_limit=40, frame_recip=17368,
+             phase_lock_level=40, phase_lock_words=8, hold_limit=40, frame_recip=17368,
              loss_viol_limit=3, loss_window=16, loss_phase_level=90, acq_timeout=ACQ_TIMEOUT_MIN,
              frame_len=1932)
     f.update(over)
@@ -561,6 +563,7 @@ class Script:
         self.lines = []          # ('C', entry, word, value) or ('K', clock dict)
         self.stream = Stream(self.rng)
         self.notes = {}
+        self.tracked = []        # clocks that end a to_track(), which TRACK must meet
 
     def note(self, name):
         """Remember the clock of the next line under a name, for the case's check."""
@@ -583,6 +586,16 @@ class Script:
             for _ in range(gap if gap >= 0 else self.rng.randint(0, -gap)):
                 self.add(idle(hold_req=kw.get('hold_req', 0)))
 
+    def dense(self, n, **kw):
+        """Words on runs of run_min bits, which carry enough transitions for a lock window of
+        phase_lock_words words to pass LOCK_MARGIN."""
+        stream = self.stream
+        longest = stream.run_max
+        stream.run_max = stream.run_min
+        stream.left = min(stream.left, stream.run_max)
+        self.words(n, **kw)
+        stream.run_max = longest
+
     def start(self, active, pending=None):
         self.config(0, active)
         self.config(1, pending or active)
@@ -592,8 +605,9 @@ class Script:
 
 
 def to_track(s):
-    s.words(12)                       # quiet words end FREQ_ACQ
-    s.words(10, error=6, spread=3)    # good words end PHASE_ACQ
+    s.dense(12)                       # quiet words end FREQ_ACQ
+    s.dense(10, error=6, spread=3)    # good words end PHASE_ACQ
+    s.tracked.append(sum(line[0] == 'K' for line in s.lines))
 
 
 def case_hold(s):
@@ -610,7 +624,7 @@ def case_hold_limit(s):
     to_track(s)
     s.words(12, hold_req=1)
     s.words(6, hold_req=1, gap=-3)
-    s.words(20)
+    s.dense(20)
     s.start(base_words(hold_limit=0))
     s.words(3, hold_req=1)
     s.words(4)
@@ -622,19 +636,21 @@ def case_acq_hold(s):
     s.words(3, hold_req=1)            # from FREQ_ACQ
     s.words(4, violation=True)
     s.words(12)
-    s.words(4, error=6, spread=3)
+    s.dense(4, error=6, spread=3)
     s.words(3, hold_req=1)            # from PHASE_ACQ
-    s.words(12, error=6, spread=3)
+    s.dense(12, error=6, spread=3)
     s.words(30, hold_req=1)           # expires, then PHASE_ACQ
-    s.words(20, error=6, spread=3)
+    s.dense(20, error=6, spread=3)
 
 
 def case_loss(s):
     s.start(base_words())
     to_track(s)
     s.words(10, violation=True)       # violations lose lock
+    s.words(12)                       # wait out the verdict latency
     to_track(s)
     s.words(20, error=140, spread=10)  # large phase errors lose lock
+    s.words(12)                       # wait out the verdict latency
     to_track(s)
     s.words(5)
     s.add(idle(lost=1))               # too soon after TRACK entry, ignored
@@ -679,29 +695,33 @@ def case_lock(s):
 
 
 def case_retry(s):
-    s.start(base_words(phase_lock_words=5, freq_lock_words=6, loss_viol_limit=8))
+    s.start(base_words(phase_lock_words=8, freq_lock_words=6))
     sync = lambda distance, first=0: dict(distance=distance, first=first)
     s.add(s.stream.word(sync=sync(0, 1)))
     s.words(6)                                  # quiet words end FREQ_ACQ
-    s.words(20, error=70, spread=5)             # four failed windows, back to FREQ_ACQ
+    s.words(32, error=70, spread=5)             # four failed windows, back to FREQ_ACQ
+    s.note('second')
     s.words(6)
-    s.words(15, error=70, spread=5)             # three failed windows
-    s.words(5, error=6, spread=3)               # the fourth window locks
+    s.words(24, error=70, spread=5)             # three failed windows
+    s.dense(8, error=6, spread=3)               # the fourth window locks
+    s.note('locked')
     s.words(30)
-    s.words(10, violation=True)                 # loss of lock
+    s.words(14, violation=True)                 # loss of lock
+    s.words(12)                                 # wait out the verdict latency
     s.words(6)
-    s.words(10, error=70, spread=5)             # two failed windows
+    s.words(16, error=70, spread=5)             # two failed windows
     s.words(2, hold_req=1)                      # HOLD clears the count
-    s.words(15, error=70, spread=5)
-    s.words(3, error=70, spread=5)
+    s.words(30, error=70, spread=5)
     s.add(s.stream.word(error=70, spread=5, sync=sync(1932 + 12)))
-    s.words(2, error=70, spread=5)              # fourth failure since HOLD, back to FREQ_ACQ
+    s.words(1, error=70, spread=5)              # fourth failure since HOLD, back to FREQ_ACQ
     s.words(1, error=6, spread=3)               # stage 2 launched in PHASE_ACQ ends FREQ_ACQ
-    s.words(10, error=70, spread=5)             # two failed windows
+    s.words(24, error=70, spread=5)             # three failed windows
     s.words(9, error=70, spread=5, violation=True)  # violations, back to FREQ_ACQ
-    s.words(6)
-    s.words(15, error=70, spread=5)             # the count starts again
-    s.words(5, error=6, spread=3)
+    s.note('again')
+    s.words(4)
+    s.words(24, error=70, spread=5)             # the count starts again
+    s.dense(8, error=6, spread=3)
+    s.note('end')
     s.words(12)
 
 
@@ -898,7 +918,7 @@ def case_acq_expired(s):
     s.words(3, error=70, spread=5)
     s.words(10, hold_req=1)           # expires in PHASE_ACQ
     s.words(3, error=70, spread=5)    # back to PHASE_ACQ
-    s.words(20, error=6, spread=3)
+    s.dense(20, error=6, spread=3)
     s.words(10, hold_req=1)           # expires in TRACK
     s.words(3)                        # PHASE_ACQ
 
@@ -1004,6 +1024,14 @@ def shows_lock_margin(rows, notes, verdicts):
     assert any(row[0] == TR for row in rows[notes['pass'] + 4:notes['pass'] + 24]), "no lock at -8"
 
 
+def shows_retries(rows, notes, verdicts):
+    entries = [k for k in range(1, len(rows)) if rows[k][0] == TR and rows[k - 1][0] != TR]
+    assert len(entries) == 2, entries
+    assert notes['second'] < entries[0] <= notes['locked'] + 4, (entries, notes)
+    assert notes['again'] < entries[1] <= notes['end'] + 4, (entries, notes)
+    assert sum(row[3] for row in rows) == 1, "a failed lock window was taken for a loss of lock"
+
+
 def shows_expired_returns(rows):
     exits = [rows[k + 1][0] for k in range(len(rows) - 1) if rows[k][0] == HE and rows[k + 1][0] != HE]
     assert exits == [FA, PA, PA], exits
@@ -1022,7 +1050,7 @@ def shows_offset_kept(rows):
 CHECKS = dict(acq_restart=shows_restarts, acq_expired=shows_expired_returns,
               offset=shows_offset_kept)
 NOTED_CHECKS = dict(loss_defect=shows_loss_after_defect, acq_defect=shows_acq_after_defect,
-                    acq_slow=shows_slow_lock, lock=shows_lock_margin)
+                    acq_slow=shows_slow_lock, lock=shows_lock_margin, retry=shows_retries)
 
 
 class ProjectModel:
@@ -1181,6 +1209,8 @@ def main():
         print(f"clock {clock}: project model {seen}, local implementation {local}")
     write_vectors(args.out, stim, expect)
     states = [int(line.split()[4]) for line in expect]
+    missed = [k for k in script.tracked if TR not in states[k - 8:k + 3]]
+    assert not missed, f"to_track() ended outside TRACK at clocks {missed}"
     if args.case in CHECKS:
         rows = [(int(f[4], 16), int(f[10], 16), int(f[11], 16), int(f[12], 16))
                 for f in (line.split() for line in expect)]
