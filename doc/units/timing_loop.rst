@@ -972,7 +972,7 @@ Verification
      - Verilator, file driven
      - 20,000 clocks of random words, gaps, holds, events, restart requests, switches and
        resets, with a 96-bit timer in the pending entry and defect marks on held words and
-       on 3 % of the others (45 losses of lock, 4 restarts by the timer)
+       on 3 % of the others (63 losses of lock, 45 restarts by the timer)
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
      - 15,763 cells and a setup slack of +4.127 ns at 12.5 ns after the flow's floorplan

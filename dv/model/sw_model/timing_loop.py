@@ -353,7 +353,7 @@ class TimingLoop:
         out_clock = clock + LATENCY
         self.word_lost = False
         after = self._state_machine(clock, copy, before, held, hold_req, counts, lost, applied,
-                                    restart_request)
+                                    restart_request or timeout_commit)
 
         # A committed loss verdict, in TRACK or in a hold that came from TRACK
         if loss_commit:
@@ -512,7 +512,7 @@ class TimingLoop:
         self.unpaired_spaces = max(min(spaces, UNPAIRED_MAX), -UNPAIRED_MAX)
 
     def _state_machine(self, clock, copy, before, held, hold_req, counts, lost, applied=False,
-                       restart_request=False):
+                       reacquire=False):
         out_clock = clock + LATENCY
         if held:
             self._clear_monitors()
@@ -557,7 +557,7 @@ class TimingLoop:
         elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
             if self.lock_balance <= -LOCK_MARGIN and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
                 after = TRACK
-                if not restart_request:
+                if not reacquire:
                     self.events.append((out_clock, "lock_acquired", 1))
             else:
                 lock_window_end = True

@@ -924,11 +924,13 @@ def case_acq_expired(s):
 
 
 def case_random(s, count=20000):
+    # Short runs and a lock level above most of the drawn errors, so that lock windows still
+    # pass LOCK_MARGIN often enough for the loop to track, lose lock and time out
     rng = s.rng
-    active = base_words(loss_viol_limit=6, freq_lock_words=10)
+    active = base_words(loss_viol_limit=6, freq_lock_words=10, phase_lock_level=120)
     s.start(active, base_words(kp_acq=9, ki_acq=6, hold_limit=16, target=0, fd2_shift=1,
-                               acq_timeout=96))
-    s.stream = Stream(rng, 2, 9)
+                               acq_timeout=96, phase_lock_level=120))
+    s.stream = Stream(rng, 2, 5)
     hold = 0
     last_sync = -100
     for clock in range(count):
