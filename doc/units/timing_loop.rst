@@ -387,7 +387,8 @@ Both are constants of ``sw_tl_pkg``. A loop at the wrong frequency spreads its e
 the whole bit and keeps slipping in one direction, so it fails one test or both. A window
 that fails starts the next one. For example, a 16-word window with 20 transitions, 6 of
 them poor, and one slow slip locks. With 7 poor transitions, or with three slow slips and
-no fast one, it does not.
+no fast one, it does not. A window of n words holds at most 4n / ``run_min`` + 1
+transitions, so with ``run_min`` = 3 a window shorter than 6 words can never lock.
 
 The margin keeps a loop that only just passes out of TRACK. With windows passing at half
 the transitions poor, the archive row from +2 % at 0.4 ADC code of noise (seeds 22 and 47)
@@ -971,7 +972,7 @@ Verification
      - Verilator, file driven
      - 20,000 clocks of random words, gaps, holds, events, restart requests, switches and
        resets, with a 96-bit timer in the pending entry and defect marks on held words and
-       on 3 % of the others (45 losses of lock, 4 restarts by the timer)
+       on 3 % of the others (63 losses of lock, 45 restarts by the timer)
    * - ``syn/synth.sh sw_timing_loop``
      - Yosys and OpenSTA, slow corner
      - 15,763 cells and a setup slack of +4.127 ns at 12.5 ns after the flow's floorplan
@@ -986,9 +987,10 @@ Expected outputs come from the project model through ``dv/units/timing_loop/gen_
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, the
 error value while it is valid, ``acq_restart_o`` and the ``lost`` and ``offset`` flags of every valid
-residual. The generator also checks that the three ``acq_`` cases show what the table
-says before it writes their vectors, and that the ``offset`` case raises offset flags
-in TRACK before its first loss of lock. The stimulus gives every decision word its defect
+residual. The generator also checks that the three ``acq_`` cases and the ``lock``,
+``retry`` and ``loss_defect`` cases show what the table says before it writes their
+vectors, that the ``offset`` case raises offset flags in TRACK before its first loss of
+lock, and that every directed step meant to reach TRACK does reach it. The stimulus gives every decision word its defect
 mark 5 clocks after decision word k + 12, as at the top level.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
