@@ -183,9 +183,10 @@ Choosing the shifts).
 Each line is a failing test, a missed target, a weakness or a check not run, with its
 reason. The failing tests are listed in `dv/known_failures.txt` with the targets that each
 line waives. A listed test still fails CI on any other target, and on a difference from the
-model, an unflagged wrong bit, a slip or a misframed frame, which no line can waive. Apart
-from the noise errors of the threshold detector in the first line and the defect trains
-after a rate step, no known failure sends an unflagged wrong bit.
+model, an unflagged wrong bit, a slip or a misframed frame, which no line can waive. The
+noise errors of the threshold detector in the first line, the short archive dropouts and
+the defect trains after a rate step send unflagged wrong bits, and no other known failure
+does.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -206,16 +207,22 @@ after a rate step, no known failure sends an unflagged wrong bit.
 | Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,552 bits, inside the 4,000-bit target but 1,692 bits later than before the violation split, the verdict queue and the lock margin. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Rate step under a train of short dropouts (`make targets-train`: `train_3`, `train_6` and `train_10` streams of `gen_case.py` on DVD4, 18,000 bits, seeds 1 to 12, on the model) | unflagged wrong bits, failing target | A rate step of 0.3, 0.6 or 1 % in TRACK with twelve 34-bit dropouts 384 bits apart from 40 bits after it failed in one stream of twelve at each step on the model with the loss windows that stretch across defects alone. With the framer's alignment rule as well, those three were rerun: the 0.6 % (seed 2) and 1 % (seed 6) streams now pass, and the 0.3 % stream (seed 3) still sends 9 unflagged wrong bits among the last 40 bits of the stream, inside a frame that is still open when the stream ends, so whether its `frame_error` would cover them is not known. It was not traced further, and the other 33 streams were not rerun after the framer change. `top_train_DVD4` (1 %, seed 3) sends none. |
+| Short dropouts on the archive row (`make defect-sweep`, its `defect_sweep.py --short` step) | unflagged wrong bits, failing target | The word test calls a pair of words quiet below eight times the excess of `DROPOUT_LEVEL` over 128, which is 128 at the archive row's level of 144, because its clean short marks sum down to 177 at the operating point. On the model, archive dropouts of 4 to 12 bits are missed at 26 dB (13 unflagged wrong bits over the sweep) and of 4 to 6 bits at 0.5 code (5). A quiet level of its own per row, which would fix this, was not built. At the operating point a dropout of a few bits cannot be told from noise by amplitude. |
+| False bright starts at the operating point (`make defect-sweep`, its `defect_sweep.py --short` step) | weakness, failing target | The lifted test of the word test raises 1 or 2 false defect starts in 20,000 bits on clean CD8, DVD1 and CD1 streams at the operating point, on noise peaks in long marks. They only erase and hold, and no bit leaves unflagged, but the step fails on them. A test on the word's mean that removed them let 6-bit bright defects on BD4 and ARC leave one wrong bit each, so it was not kept. |
+| Frame before a dropout over a sync | weakness | A sync inserted during HOLD flags the frame it closes, because its bits before the defect were never judged, so a dropout over one sync now sends the frame before it with `frame_error` (1,122 to 1,517 unerased bits on DVD, BD and the archive row, 171 on CD24), where the architecture erases nothing beyond the defect interval. The bits after the dropout resume as before. A frame-length error hidden wholly under a defect and undone by the next frame is still not seen. With the neighbour rule every CD frame that closes on a sync with an 11T data run beside it carries `frame_error` as well. |
+| Loss windows across defects | weakness | The architecture clears the loss monitors' windows at HOLD entry and exit. The TRACK loss windows now run across defects and HOLD, counting only unmarked words, so that a dense train of defects cannot blind them. This change was not reviewed by a reviewer outside the work. |
+| Relock cases of the design check | weakness | The reported stalls (ARC from +2 % at 0.4 code, DVD8 from -2 % at 0.5 code) were not reproduced on the model over about 90 seeds, so `top_lock_noise_ARC_97`, a stream that lost TRACK and never regained it before the mends, stands in for them. BD2 with four damaged syncs in a row was not run. Marks 0.3 bit short on BD2 (asymmetry -0.3, seed 3) lock at 12,227 bits against 4,000, later than the 6,776 before the lock margin, and the 64-word restart average still spreads 9.5 units on DC-free archive data. The baseline's crossing term still waits for TRACK, because outside TRACK it moved the baseline the wrong way. |
+| Safe settings not judged on every field | weakness | The minimums of `MU_SHIFT` (8) and `POST_GUARD` (64) rest on streams with ideal PR pulses, and on the project's channel `MU_SHIFT` 4 to 8 and `POST_GUARD` 0 to 64 showed no fault. The gain, offset and decimation of `FE_CTRL`, the FIR coefficients, `NCO_PERIOD`, `TARGET`, `RLL`, `DETECTOR`, `PR_LEVELS`, the initial equalizer taps, `LIMIT_LEVEL`, `BOOST`, `ASYM_ACQ` and `ATTACK_SHIFT` were not judged against the safe-settings rule. |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
-| Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
+| Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry, and at that level the word test's quiet pairs are off, so short dropouts are not flagged with it. |
 | Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
 | `make pnr` incomplete | missed target | `sw_framer` did not route after two attempts (5,755 detailed-routing violations after three passes at best). A layout of `sw_interp` on this release's RTL was stopped in detailed routing for lack of time with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector were not laid out. Only `sw_out_fifo` and `sw_qmon` were laid out on this release's RTL; `sw_detect` and `sw_lqc` ran on the RTL before the last changes, and `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_lqc_judge`, `sw_lqc_window` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
