@@ -56,8 +56,8 @@ class Recorder(top.Top):
             self.loop._enter = self._enter_without_timeout
         super()._decision(clock, word)
 
-    def _enter_without_timeout(self, clock, index, loss=0, timeout=0, start=0):
-        timing_loop.TimingLoop._enter(self.loop, clock, index, loss, 0, start)
+    def _enter_without_timeout(self, clock, index, counts=None, timeout=0):
+        timing_loop.TimingLoop._enter(self.loop, clock, index, counts, 0)
 
 
 ViterbiTop = Recorder
