@@ -113,6 +113,20 @@ def slip_bit(fmt, transitions, starts, start, change):
     return transitions, starts, position
 
 
+def generate_with(framed_bits, record, row, bits, seed, **impairments):
+    """One channel stream with the generator's framed bits taken from framed_bits. The
+    generator has no hook between its framed bits and the optics, so we swap its
+    framed_bits for this one call, and its random draws stay as they were."""
+    original = channel.framed_bits
+    channel.framed_bits = framed_bits
+    try:
+        chan = channel.generate(row, bits, seed, **impairments)
+    finally:
+        channel.framed_bits = original
+    chan.params["damage"] = record
+    return chan
+
+
 def generate(kind, row, bits, seed, after_bit, **impairments):
     """channel.generate with the frame that starts first at or after after_bit damaged.
     The damage is made to the recorded transitions before the optics, so the ADC stream,
@@ -138,15 +152,7 @@ def generate(kind, row, bits, seed, after_bit, **impairments):
         record.update(kind=kind, frame=frame, bit=position)
         return transitions[:total], starts[starts < total]
 
-    # The generator has no hook between its framed bits and the optics, so we swap its
-    # framed_bits for this one call. Its random draws stay as they were.
-    channel.framed_bits = damaged_bits
-    try:
-        chan = channel.generate(row, bits, seed, **impairments)
-    finally:
-        channel.framed_bits = original
-    chan.params["damage"] = record
-    return chan
+    return generate_with(damaged_bits, record, row, bits, seed, **impairments)
 
 
 def set_run(fmt, transitions, start, length, backward=False):
@@ -205,13 +211,7 @@ def reframe(row, bits, seed, after_bit, changes, **impairments):
         record.update(kind="reframe", frames=frames)
         return transitions[:total], starts[starts < total]
 
-    channel.framed_bits = changed_bits
-    try:
-        chan = channel.generate(row, bits, seed, **impairments)
-    finally:
-        channel.framed_bits = original
-    chan.params["damage"] = record
-    return chan
+    return generate_with(changed_bits, record, row, bits, seed, **impairments)
 
 
 def defect_at_sync(row, bits, seed, after_bit, length, offset=0, kind="dropout", **impairments):
@@ -259,13 +259,7 @@ def false_match(row, bits, seed, track_bit, after=400, **impairments):
                 return trial, starts
         raise ValueError(f"no place for a copy of the sync after bit {track_bit}")
 
-    channel.framed_bits = copied_bits
-    try:
-        chan = channel.generate(row, bits, seed, **impairments)
-    finally:
-        channel.framed_bits = original
-    chan.params["damage"] = record
-    return chan
+    return generate_with(copied_bits, record, row, bits, seed, **impairments)
 
 
 def check_case(directory):
