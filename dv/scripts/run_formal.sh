@@ -13,7 +13,8 @@ fi
 prove() {
   local name
   name=$(basename "$1" .sby)
-  cd "$(dirname "$1")" && timeout 1200 sby -f -d "$OLDPWD/$work/$name" "$name.sby"
+  # hold_exit takes about 19 minutes of abc pdr since the defect detector's word test
+  cd "$(dirname "$1")" && timeout 2400 sby -f -d "$OLDPWD/$work/$name" "$name.sby"
 }
 export -f prove
 export work
