@@ -224,6 +224,6 @@ does.
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
-| Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes about 19 minutes of abc pdr (1,129 s in the last CI run, 157 s before the word test), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
+| Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes about 19 minutes of abc pdr (1,129 s in a local `make ci`, 157 s before the word test), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
