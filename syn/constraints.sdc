@@ -4,12 +4,18 @@ set clk_name clk_i
 set clk_period 12.5
 set setup_uncertainty 0.25
 # A hold check launches and captures on the same edge, so jitter drops out of it. We keep
-# 0.1 ns for variation between clock branches, because the flow sets no early derate.
+# 0.1 ns for skew between clock branches beyond what the propagated clocks show.
 set hold_uncertainty 0.1
 
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks $clk_name]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks $clk_name]
+
+# Early data paths are taken 10 % faster, which is the hold margin on top of the uncertainty.
+# The flow's fixed 0.2 ns repair margin asked for a buffer on nearly every enabled flop,
+# whose own Q to D loop has about 0.11 ns of slack at the fast corner, and ran into the
+# resizer's buffer limit.
+set_timing_derate -early -data 0.9
 
 # Block ports, in ns after the clock edge at the block boundary
 set block_input_max 2.5
@@ -34,13 +40,16 @@ set qmon_req_share 5.5
 set qmon_rsp_share 8.3
 
 # Outputs that the mode inputs reach through logic in the same clock
-set decision_share 4.5
+set decision_share 4.0
 set switch_req_share 3.5
 
+# Outputs that only the status flops of sw_regs take, such as the NCO period, which leaves
+# sw_interp through the period product
+set status_share 10.0
+
 # Every unit output holds its old value until hold_share after the edge and every unit
-# input relies on it. A unit laid out alone captures its port-fed flops through its own
-# clock tree (about 0.5 ns), so a smaller value turns into hold buffers on every such flop.
-set hold_share 0.7
+# input relies on it, as for the block's own inputs
+set hold_share 0.5
 
 # Every data port must be named exactly once in the tables below
 set budgeted {}
@@ -108,7 +117,8 @@ switch -exact -- [current_design] {
   sw_regs {
     block_inputs {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
     block_outputs {prdata_o pready_o pslverr_o irq_o}
-    unit_inputs $register_share {rst_ni status_i}
+    unit_inputs $register_share {rst_ni}
+    unit_inputs $status_share {status_i}
     unit_inputs $glue_share {events_i}
     unit_inputs $qmon_rsp_share {qmon_rsp_i}
     unit_outputs $register_share {mode_ctrl_o cfg_active_o cfg_pending_o adapt_ctrl_o}
@@ -136,8 +146,8 @@ switch -exact -- [current_design] {
   sw_interp {
     unit_inputs $register_share [concat $mode_inputs {sample_i nco_ctrl_i}]
     unit_inputs $switch_req_share {switch_req_i}
-    unit_outputs $register_share {switch_ack_o fe_switch_o bit_word_o nco_index_o period_o
-      clamp_o}
+    unit_outputs $register_share {switch_ack_o fe_switch_o bit_word_o nco_index_o clamp_o}
+    unit_outputs $status_share {period_o}
   }
   sw_defect {
     unit_inputs $register_share [concat $mode_inputs {bit_word_i}]
@@ -148,7 +158,8 @@ switch -exact -- [current_design] {
     unit_inputs $register_share [concat $mode_inputs {adapt_ctrl_i defect_i lock_state_i
       reinit_i envelope_mid_i bit_word_i}]
     unit_inputs $decision_share {decision_i}
-    unit_outputs $register_share {corrected_o limited_o baseline_o}
+    unit_outputs $register_share {corrected_o limited_o}
+    unit_outputs $status_share {baseline_o}
   }
   sw_detect {
     unit_inputs $register_share [concat $mode_inputs {bit_word_i lock_state_i}]

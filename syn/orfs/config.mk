@@ -37,7 +37,7 @@ export REMOVE_ABC_BUFFERS = 1
 
 # Corners and hold margin
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN ?= 0.2
+export HOLD_SLACK_MARGIN ?= 0.05
 export SETUP_SLACK_MARGIN ?= 0.0
 
 # Floorplan, the ring sits 20 um inside the die
