@@ -61,24 +61,129 @@ counted in the cells, and they can lengthen a setup path (see the results).
 Constraints
 -----------
 
+One SDC, ``syn/constraints.sdc``, serves the top and every unit. It looks up the design
+being timed and applies that design's own port table. A design without a table, a port
+without a budget and a port with two budgets all stop the run, so a new port cannot go
+unconstrained.
+
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Value
    * - Clock ``clk_i``
-     - 12.5 ns (80 MHz), uncertainty 0.25 ns
-   * - Input delay, every input except ``clk_i``
-     - max 2.5 ns, min 0.5 ns
-   * - Output delay, every output
-     - max 2.5 ns, min 0.0 ns
-   * - Input drive
+     - 12.5 ns (80 MHz)
+   * - Setup uncertainty
+     - 0.25 ns
+   * - Hold uncertainty
+     - 0.1 ns
+   * - Early derate of data paths
+     - 0.9
+   * - Hold repair margin (``HOLD_SLACK_MARGIN``)
+     - 0.05 ns
+   * - Input drive, every data input
      - ``sg13g2_buf_4``
-   * - Output load
+   * - Output load, every output
      - 10 fF
 
-The SDC holds no timing exception. The reset exclusion above is made by the synthesis
-timing script, not by the SDC.
+Jitter does not enter a hold check, because launch and capture use the same edge, so the
+hold uncertainty stands only for skew between clock branches beyond what the propagated
+clocks show. The margin for delay variation is the early derate: every cell and wire of a
+data path counts 10 % faster in a hold check. Sign-off asks for zero hold slack with both,
+and the flow's hold repair aims 0.05 ns above that so that routing does not undo it.
+
+We do not use a fixed 0.2 ns repair margin. Nearly every flop with an enable holds its
+value through a multiplexer from its own Q to its D, a loop that has about 0.11 ns of hold
+slack at the fast corner. A 0.2 ns margin asks for a hold buffer on each of them. After clock
+tree synthesis the repair found 1,223 endpoints below the margin in ``sw_out_fifo`` (1,284
+clock sinks) and 1,053 in ``sw_detect`` (1,067), and the resizer stopped at its buffer
+limit in both. The FIFO entries that it was still working through are such loops, not
+flops fed from a port. The derate leaves these loops at about 0.09 ns.
+
+Block ports
+~~~~~~~~~~~
+
+The block's own ports keep budgets stated at the block boundary. They apply wherever the
+port reaches a unit, for example the ADC word at ``sw_front_end`` and ``sw_qmon``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Max delay
+     - Min delay
+   * - ``adc_valid_i``, ``adc_data_i``, APB inputs, ``m_axis_tready_i``, ``rst_ni``
+     - 2.5 ns input
+     - 0.5 ns input
+   * - ``m_axis_t*_o``, ``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``
+     - 2.5 ns output
+     - 0.0 ns output
+
+Unit ports
+~~~~~~~~~~
+
+Inside the block every unit output has a share: the time after the clock edge by which its
+driver must have it valid. The driver is timed with an output delay of 12.5 - 0.25 - share
+and every receiver with an input delay of the share, so the two halves of a connection add
+up to the period less the uncertainty, and timing each unit alone bounds the connection.
+For example, ``decision_o`` of ``sw_detect`` has a share of 4.0 ns. The threshold detector
+must deliver it by 4.0 ns (output delay 8.25 ns), and ``sw_timing_loop``, ``sw_asym``,
+``sw_adeq`` and ``sw_lqc`` see it arrive at 4.0 ns, which leaves each of them 8.25 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Value
+     - Outputs
+   * - Register
+     - 2.5 ns
+     - every unit output not listed below, each straight from a flop or from a flop
+       through a small multiplexer (the decoded mode entries of ``sw_regs``)
+   * - Switch request
+     - 3.5 ns
+     - ``switch_req_o`` of ``sw_framer``, which ``mode_ctrl_i`` reaches through logic
+   * - Glue
+     - 3.5 ns
+     - the register share plus 1.0 ns for the detector select and the disagreement
+       count in the top, which no unit run times (``detect_i`` of ``sw_defect`` and
+       ``events_i`` of ``sw_regs``)
+   * - Decision
+     - 4.0 ns
+     - ``decision_o`` of ``sw_detect``, which the mode inputs reach through the working
+       copy's multiplexer
+   * - Status
+     - 10.0 ns
+     - outputs that only the status flops of ``sw_regs`` take (``status_i``) and that
+       leave their unit through logic: ``period_o`` of ``sw_interp``, through the period
+       product, and ``baseline_o`` of ``sw_asym``
+   * - Monitor request
+     - 5.5 ns
+     - ``qmon_req_o`` of ``sw_regs``, from the APB address through the range decode
+   * - Monitor response
+     - 8.3 ns
+     - ``reg_rsp_o`` of ``sw_qmon``, from the request or the RAM through the read
+       multiplexer
+
+The monitor's register read is the one path that crosses three units. It starts at the
+APB address (2.5 ns), decodes the monitor range in ``sw_regs`` (share 5.5 ns), reads in
+``sw_qmon`` (share 8.3 ns) and returns through the read multiplexer of ``sw_regs`` to
+``prdata_o``, which must leave by 9.75 ns.
+
+For hold, every unit output keeps its old value until 0.4 ns after the edge, and every
+unit input relies on that. The driver is timed with a minimum output delay of 0.1 - 0.4 ns
+and the receiver with a minimum input delay of 0.4 ns, so the hold uncertainty is also
+paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.44 ns after
+the edge at the fast corner (0.22 ns of it in the clock tree). With 0.5 ns, the hold repair
+had to buffer 150 outputs, and one of them still missed by 0.058 ns after detailed routing.
+
+The budgets leave out the wires between units, and each unit's own clock tree stands in
+for the block's. The hold budget therefore assumes that the clock reaches two connected
+units with about the same skew in the block as in their own layouts. The whole block must
+still be timed after placement, which has not been done (see the README's known issues).
+
+The SDC holds no timing exception. The reset exclusion of the synthesis timing is made by
+``syn/sta_floorplan.tcl``, not by the SDC.
 
 Layout
 ------
@@ -102,10 +207,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.1 ns
-   * - Clock uncertainty
-     - 0.25 ns for setup, 0.05 ns for hold, because jitter moves both edges of a hold
-       check together
+     - 0.2 ns
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin

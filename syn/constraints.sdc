@@ -48,8 +48,9 @@ set switch_req_share 3.5
 set status_share 10.0
 
 # Every unit output holds its old value until hold_share after the edge and every unit
-# input relies on it, as for the block's own inputs
-set hold_share 0.5
+# input relies on it. An output straight from a flop reaches its port about 0.44 ns after
+# the edge at the fast corner, so a larger value asks for a hold buffer on most outputs.
+set hold_share 0.4
 
 # Every data port must be named exactly once in the tables below
 set budgeted {}
