@@ -170,12 +170,14 @@ APB address (2.5 ns), decodes the monitor range in ``sw_regs`` (share 5.5 ns), r
 ``sw_qmon`` (share 8.3 ns) and returns through the read multiplexer of ``sw_regs`` to
 ``prdata_o``, which must leave by 9.75 ns.
 
-For hold, every unit output keeps its old value until 0.4 ns after the edge, and every
-unit input relies on that. The driver is timed with a minimum output delay of 0.1 - 0.4 ns
-and the receiver with a minimum input delay of 0.4 ns, so the hold uncertainty is also
-paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.44 ns after
-the edge at the fast corner (0.22 ns of it in the clock tree). With 0.5 ns, the hold repair
-had to buffer 150 outputs, and one of them still missed by 0.058 ns after detailed routing.
+For hold, every unit output keeps its old value until 0.3 ns after the edge, and every
+unit input relies on that. The driver is timed with a minimum output delay of 0.1 - 0.3 ns
+and the receiver with a minimum input delay of 0.3 ns, so the hold uncertainty is also
+paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.37 ns after
+the edge at the fast corner with the derate, 0.22 ns of it in the clock tree. With a
+larger share the hold repair buffers most outputs, and detailed routing, which makes
+these short paths faster than global routing estimates, still left 88 of them failing by
+up to 0.030 ns at 0.4 ns.
 
 The budgets leave out the wires between units, and each unit's own clock tree stands in
 for the block's. The hold budget therefore assumes that the clock reaches two connected
@@ -242,15 +244,10 @@ macro's Metal4 pins up to TopMetal1.
 Results
 -------
 
-The table gives every unit alone and the whole block, each synthesized by ``make
-synth-units`` or ``make synth`` and timed after the flow's floorplan repair at the slow
-corner. The cell counts include ABC's buffers and the tie cells of the floorplan step.
-The rows of ``sw_asym``, ``sw_detect`` and ``sw_timing_loop`` come from the current RTL.
-The other unit rows come from the RTL before the frame-boundary settle rule and the
-zero-crossing field of ``sw_lqc``, the shared flop FIFO of ``sw_framer``, the post-guard
-rule of ``sw_defect`` and the capture-tap packing of ``sw_qmon``, and were not taken again.
-The whole-block row was synthesized from an earlier RTL, and ``make synth`` has not been run
-on the current design.
+The table gives every unit alone, synthesized by ``make synth-units`` on the current RTL
+and constraints and timed after the flow's floorplan repair at the slow corner, with two
+units per call. The cell counts include ABC's buffers and the tie cells of the floorplan
+step. The whole block has not been synthesized on this RTL (``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -261,12 +258,12 @@ on the current design.
      - Worst path
    * - ``sw_regs``
      - 22,875
-     - +2.786 ns
-     - APB address to the read mux
+     - +0.014 ns
+     - APB address through the monitor range decode to ``qmon_req_o``
    * - ``sw_out_fifo``
      - 4,648
-     - +7.841 ns
-     - read pointer to ``tuser``
+     - +2.228 ns
+     - overflow flag to ``overflow_o``
    * - ``sw_front_end``
      - 111,065
      - +0.039 ns
@@ -277,16 +274,16 @@ on the current design.
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
      - 10,609
-     - +0.830 ns
-     - envelope mid-point input through its average into the baseline subtraction
+     - **-0.132 ns**
+     - ``decision_i`` into the baseline accumulator
    * - ``sw_detect``
-     - 4,824
-     - +4.971 ns
-     - magnitude of the sliced word through the rule-B walk into the pending word
+     - 4,795
+     - +0.202 ns
+     - ``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``
    * - ``sw_timing_loop``
-     - 16,555
-     - +1.699 ns
-     - mode command input through the detector's clear into the pairing leak counter
+     - 16,656
+     - +0.016 ns
+     - ``decision_i`` through the pairing into the unpaired space count
    * - ``sw_adeq``
      - 155,144
      - **-7.659 ns**
@@ -296,36 +293,37 @@ on the current design.
      - **-51.905 ns**
      - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
-     - 4,852
-     - +3.619 ns
-     - input sample into the envelope follower
+     - 4,940
+     - +1.349 ns
+     - envelope follower to ``envelope_mid_o``
    * - ``sw_framer``
-     - 36,591
-     - +2.951 ns
-     - pending entry's sync window into the sync event
+     - 36,776
+     - +0.875 ns
+     - ``mode_ctrl_i`` through the switch logic to ``switch_req_o``
    * - ``sw_qmon`` with the RAM macro
      - 11,241
-     - +2.219 ns
-     - RAM data output to the register read data
+     - +0.070 ns
+     - ``reg_req_i`` through the read multiplexer to ``reg_rsp_o``
    * - ``sw_lqc``
-     - 16,224
-     - +4.101 ns
-     - pending entry's detector select into the window's squared error
-   * - ``sw_prml_top`` (``make synth``, earlier RTL)
-     - 600,928
-     - **-142.511 ns**
-     - ``dp_reset_q`` soft reset (2,689 loads, unbuffered)
+     - 16,058
+     - +1.881 ns
+     - verdict epoch to ``verdict_o``
 
-Before placement every failing path starts at a register with a very high fanout that
-no step before placement buffers: the interpolator's frequency register (190 loads into
-the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads into the
-tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset with the
-input valid). In the earlier whole-block
-netlist they were the soft reset ``dp_reset_q`` of the registers (2,689 loads), the front
-end's word valid (1,692 loads) and the word enables of the Viterbi detector and the
-framer's delay line. With the soft-reset net left out, that netlist's worst path is the
-front end's word valid at -70.8 ns. The placed figures below show that the flow's
-placement buffers these nets in the three units that miss before placement.
+The budgets close with almost no room on three crossings. The monitor's register read
+leaves +0.014 ns in ``sw_regs`` before the monitor, +0.070 ns in ``sw_qmon`` and +0.040 ns
+in ``sw_regs`` after it (``qmon_rsp_i`` to ``prdata_o``). The decision word arrives in
+``sw_detect`` at 3.80 ns of its 4.0 ns share, while ``sw_asym`` would need it by 3.87 ns
+and ``sw_timing_loop`` has +0.016 ns, so no split of that crossing closes before placement.
+The pending mode entry leaves ``sw_regs`` with +0.548 ns in the register share, but in
+``sw_interp`` the path from ``cfg_pending_i`` into the NCO operands misses by 1.059 ns
+before placement, as does ``nco_ctrl_i`` into the kick product by 1.166 ns.
+
+Before placement every failing path inside a unit starts at a register with a very high
+fanout that no step before placement buffers: the interpolator's frequency register (190
+loads into the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads
+into the tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset
+with the input valid). The placed figures below show that placement buffers these nets.
+
 
 After placement
 ~~~~~~~~~~~~~~~

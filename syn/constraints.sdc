@@ -48,9 +48,10 @@ set switch_req_share 3.5
 set status_share 10.0
 
 # Every unit output holds its old value until hold_share after the edge and every unit
-# input relies on it. An output straight from a flop reaches its port about 0.44 ns after
-# the edge at the fast corner, so a larger value asks for a hold buffer on most outputs.
-set hold_share 0.4
+# input relies on it. An output straight from a flop reaches its port about 0.37 ns after
+# the edge at the fast corner, so a larger value asks for a hold buffer on most outputs,
+# and detailed routing can still undo them.
+set hold_share 0.3
 
 # Every data port must be named exactly once in the tables below
 set budgeted {}

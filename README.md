@@ -164,10 +164,9 @@ lock-quality check erases its settling windows.
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.2 % of branch arms, 9 of 9 cover points | `make coverage` |
-| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release | `make synth-place` |
-| Layout at 80 MHz of `sw_out_fifo` on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +4.458 ns setup and +0.151 ns hold slack over both corners, 5,029 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_qmon` with the capture RAM macro on this release's RTL | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.837 ns setup and +0.022 ns hold slack over both corners, 10,788 cells, 313,030 um2 with the macro | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_detect` and `sw_lqc` on the RTL before this release's last changes, and of `sw_regs`, `sw_timing_loop`, `sw_defect` and `sw_asym` on earlier RTL | routed, no DRC, no negative slack | all routed with 0 DRC errors and positive setup and hold slack over both corners (`sw_lqc` +2.067 and +0.105 ns, 16,963 cells), not rerun on this release's RTL (implementation page) | `make pnr` (its steps for these units) |
+| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
+| Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.006 ns hold slack over both corners, 5,084 cells | `make pnr` (its step for this unit) |
+LAYOUT_ROWS| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp`, with the current port budgets | 0 ns or better | +0.149 ns, 41,073 cells, worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share | `make synth-place` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
 
 ## Known issues
