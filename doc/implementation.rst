@@ -328,11 +328,10 @@ with the input valid). The placed figures below show that placement buffers thes
 After placement
 ~~~~~~~~~~~~~~~
 
-The table gives the three units that miss before placement, each run by ``make
-synth-place`` with ``NUM_CORES=2``. Cells are counted on the placed database, after ABC's
-buffers were removed and the placer's own buffers added, so they are far below the
-synthesis counts above. For ``sw_interp`` and ``sw_viterbi`` the slack with reset paths
-included equals the setup slack.
+``make synth-place`` with ``NUM_CORES=2`` takes a unit through the flow's placement and
+``repair_timing``. Cells are counted on the placed database, after ABC's buffers were
+removed and the placer's own buffers added, so they are far below the synthesis counts
+above. The slack with reset paths included equals the setup slack in every row.
 
 .. list-table::
    :header-rows: 1
@@ -343,10 +342,42 @@ included equals the setup slack.
      - Cells, repaired
      - Setup slack, repaired
    * - ``sw_interp``
-     - 40,971
-     - +0.139 ns
-     - 41,321
-     - +0.093 ns
+     - 40,932
+     - +0.186 ns
+     - 41,073
+     - +0.149 ns
+   * - ``sw_asym``
+     - 11,048
+     - **-1.237 ns**
+     - 11,376
+     - **-1.418 ns**
+
+In ``sw_interp`` two paths from input ports are the worst, both at their register share
+of 2.5 ns: ``nco_ctrl_i`` from the timing loop into the NCO's kick product (+0.150 ns
+repaired) and ``cfg_pending_i`` from ``sw_regs`` through the choice of period set and the
+offset sums into the NCO operand register ``u_nco.operands_q`` (+0.149 ns). The slack
+after ``place_repair_timing`` is lower than before it, because its hold repair on the
+ideal clock adds buffers.
+
+In ``sw_asym`` the decision word (``decision_i``, share 4.0 ns) runs into the baseline
+accumulator ``u_baseline.acc_o`` and misses by 1.418 ns. ``sw_detect`` needs 3.80 ns of
+the period for the same word before placement, so this crossing cannot close by any split
+of the budget. The bit word from the interpolator into the limit equalizer's sum
+(``bit_word_i`` to ``u_limit.sum_q``) misses by 0.044 ns at its register share.
+
+The rows of ``sw_adeq`` and ``sw_viterbi`` below were run with the earlier constraints,
+which gave every unit port 2.5 ns, and were not taken again. Their register-share inputs
+see the same 2.5 ns today, but ``decision_i`` of ``sw_adeq`` now arrives at 4.0 ns and
+every output of both must be valid by its share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells, placed
+     - Setup slack, placed
+     - Cells, repaired
+     - Setup slack, repaired
    * - ``sw_adeq``
      - 86,368
      - +0.540 ns
@@ -358,110 +389,51 @@ included equals the setup slack.
      - 82,524
      - +0.097 ns
 
-After placement no path through one of these high-fanout nets is critical, and all three
-units pass. The worst paths of ``sw_interp`` and ``sw_viterbi`` start at an input port,
-so 2.5 ns of their 12.5 ns are the SDC's input delay.
-
-* ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
-  through the choice of period set and the offset sums into the NCO operand register
-  ``u_nco.operands_q``, 41 cells with the buffers.
-* ``sw_viterbi`` runs from the lane 0 sample (``eq_word_i.sample``) through the branch
-  error, its clamp and the square into a branch-metric register of ``u_branch``, 34 cells
-  with the buffers. ``repair_timing`` closes it with two buffers and two pin swaps.
-
-The slack after ``place_repair_timing`` can be lower than before it, because its hold
-repair on the ideal clock adds buffers (350 in ``sw_interp`` and 2,322 in ``sw_viterbi``).
-
-In ``sw_adeq`` the worst path runs from the working copy's ``MU_SHIFT`` through the step
-shift and the tap adder into a tap register, inside the tap loop, and hold slack is
-+0.327 ns against the ideal clock. The placed rows were not taken again with the
-synthesis rows above. The whole block, the front end and the framer have not been run
-through placement.
-
-The earlier whole-block netlist is 600,928 cells with ABC's buffers (``make synth``). It
-has not been measured without them.
+The whole block, the front end and the framer have not been run through placement.
 
 Layout
 ~~~~~~
 
-The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed, all with the routing layer setting above except ``sw_timing_loop``,
-``sw_defect`` and ``sw_asym``. ``sw_out_fifo`` and ``sw_qmon`` ran on this release's RTL.
-``sw_lqc`` and ``sw_detect`` ran before the decision word carried the zero crossings, and
-``sw_regs``, ``sw_timing_loop``, ``sw_defect`` and ``sw_asym`` on earlier RTL,
-``sw_timing_loop`` also with earlier constraints. A layout of ``sw_interp`` on this
-release's RTL (about 41,000 placed cells) was stopped in detailed routing for lack of time,
-with 21,921 violations left after the first pass. Cells and area are counted after routing without filler cells,
-the area including the RAM macro where there is one.
+The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a, with the port budgets above but a hold
+share of 0.4 ns. Cells and area are counted after routing without filler cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Routed
      - DRC errors
-     - Worst setup slack
-     - Worst hold slack
-     - Constraints
-   * - ``sw_qmon`` with the RAM macro
-     - 0
-     - +0.837 ns
-     - +0.022 ns
-     - current constraints and RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is the
-       macro)
+     - Setup slack, slow and fast
+     - Hold slack, slow and fast
+     - Cells
+     - Area
    * - ``sw_out_fifo``
+     - yes
      - 0
-     - +4.458 ns
-     - +0.151 ns
-     - current constraints and RTL (5,029 cells, 117,259 um2)
+     - +1.495 and +2.071 ns
+     - +0.150 and +0.006 ns
+     - 5,084
+     - 118,083 um2
    * - ``sw_detect``
+     - yes
      - 0
-     - +2.626 ns
-     - +0.115 ns
-     - current constraints, earlier RTL (4,998 cells, 90,029 um2)
-   * - ``sw_lqc``
-     - 0
-     - +2.067 ns
-     - +0.105 ns
-     - current constraints, earlier RTL (16,963 cells, 299,982 um2)
-   * - ``sw_timing_loop``
-     - 0
-     - +0.996 ns
-     - +0.057 ns
-     - earlier constraints and RTL
-   * - ``sw_defect``
-     - 0
-     - +3.289 ns
-     - +0.122 ns
-     - current constraints, earlier RTL (+3.260 and +0.154 ns with the earlier
-       constraints)
-   * - ``sw_asym``
-     - 0
-     - +0.706 ns
-     - +0.118 ns
-     - current constraints, earlier RTL
-   * - ``sw_regs``
-     - 0
-     - +0.953 ns
-     - +0.140 ns
-     - current constraints, earlier RTL (21,801 cells, 440,046 um2)
+     - +0.101 and +0.904 ns
+     - +0.112 and **-0.030 ns**
+     - 5,071
+     - 92,003 um2
 
-Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
-setting above it had 5,755 detailed-routing violations left after three passes, when the
-run was stopped, and with the stock layer setting 12,719 after two. The front end,
-interpolator, equalizer and Viterbi detector have not been laid out. A layout of
-``sw_timing_loop`` with the current constraints, on the RTL before the zero-crossing field,
-was stopped at the start of detailed routing. After global routing its worst setup slack
-was +0.008 ns at the slow corner (``u_detector.meas_o`` into ``u_filter.copy_q``) and its
-hold slack +0.079 ns, with 16,025 cells and 197,178 um2, so the unit may miss setup once
-routed.
+``sw_detect`` misses hold at the fast corner on 88 outputs straight from a flop (for
+example ``detect_o[6]``, 0.37 ns against 0.40 ns), which passed after global routing
+(+0.050 ns) and lost their margin in detailed routing. Its worst setup path runs from
+``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``. Both units
+have their worst setup path at an output, so their figures are set by the budgets.
 
-In ``sw_lqc`` the worst setup path (+2.067 ns at the slow corner, +6.773 ns at the fast
-one) runs from the detector field of the pending mode entry (``cfg_pending_i``) through
-the choice of error source, the clip and the square into ``u_window.square_q``. Its worst
-hold slack is +0.105 ns at the fast corner and +0.229 ns at the slow one. The flow's
-fanout check lists 16 leaf buffers of its clock tree with up to 21 loads against the
-library's default limit of 8. Slew and capacitance are within their limits, and fanout is
-not one of the layout checks of ``syn/pnr.sh``.
+No other unit has been laid out with the current port budgets. With the earlier
+constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
+three passes with the layer setting above), and a layout of ``sw_interp`` was stopped in
+detailed routing with 21,921 violations after the first pass. The front end, equalizer
+and Viterbi detector have never been laid out.
 
 Gate-level checks
 -----------------
@@ -599,8 +571,8 @@ Results
 ~~~~~~~
 
 The unit rows below were run by ``make gate-units``, one unit per call with
-``GATE_UNITS`` set on the make line, on the Yosys netlists ``1_2_yosys.v`` of the synthesis
-run above. Every netlist is of the RTL before this release's last changes: the zero-crossing
+``GATE_UNITS`` set on the make line, on the Yosys netlists ``1_2_yosys.v`` of an earlier
+synthesis run. Every netlist is of the RTL before this release's last changes: the zero-crossing
 field of the decision word (``sw_asym``, ``sw_detect``, ``sw_timing_loop``, ``sw_lqc``), the
 frame-boundary settle rule of the lock-quality check, the shared flop FIFO of the framer,
 the post-guard rule of the defect detector and the capture-tap packing of the monitor. The
