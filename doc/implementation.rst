@@ -175,9 +175,9 @@ unit input relies on that. The driver is timed with a minimum output delay of 0.
 and the receiver with a minimum input delay of 0.3 ns, so the hold uncertainty is also
 paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.37 ns after
 the edge at the fast corner with the derate, 0.22 ns of it in the clock tree. With a
-larger share the hold repair buffers most outputs, and detailed routing, which makes
-these short paths faster than global routing estimates, still left 88 of them failing by
-up to 0.030 ns at 0.4 ns.
+larger share the hold repair buffers most outputs. At 0.4 ns detailed routing, which
+makes these short paths faster than global routing estimates, still left 88 hold
+endpoints failing by up to 0.030 ns (see the layout results).
 
 The budgets leave out the wires between units, and each unit's own clock tree stands in
 for the block's. The hold budget therefore assumes that the clock reaches two connected
@@ -246,7 +246,7 @@ Results
 
 The table gives every unit alone, synthesized by ``make synth-units`` on the current RTL
 and constraints and timed after the flow's floorplan repair at the slow corner, with two
-units per call. The cell counts include ABC's buffers and the tie cells of the floorplan
+calls running at a time. The cell counts include ABC's buffers and the tie cells of the floorplan
 step. The whole block has not been synthesized on this RTL (``make synth``).
 
 .. list-table::
@@ -423,9 +423,9 @@ share of 0.4 ns. Cells and area are counted after routing without filler cells.
      - 5,071
      - 92,003 um2
 
-``sw_detect`` misses hold at the fast corner on 88 outputs straight from a flop (for
-example ``detect_o[6]``, 0.37 ns against 0.40 ns), which passed after global routing
-(+0.050 ns) and lost their margin in detailed routing. Its worst setup path runs from
+``sw_detect`` misses hold at the fast corner on 88 endpoints. The worst is an output
+straight from a flop (``detect_o[6]``, 0.37 ns against 0.40 ns), and the unit passed hold
+after global routing (+0.050 ns) and lost the margin in detailed routing. Its worst setup path runs from
 ``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``. Both units
 have their worst setup path at an output, so their figures are set by the budgets.
 
