@@ -35,11 +35,12 @@ set glue_delay 1.0
 set glue_share [expr {$register_share + $glue_delay}]
 
 # The monitor's register read runs from the APB address through sw_regs, sw_qmon and back
-# through the read multiplexer of sw_regs to PRDATA, so it is split across all three.
+# through the read multiplexer of sw_regs to PRDATA, so its period is split three ways.
 set qmon_req_share 5.5
 set qmon_rsp_share 8.3
 
-# Outputs that the mode inputs reach through logic in the same clock
+# Outputs that the mode inputs reach through logic in the same clock. The decision word
+# into the baseline accumulator of sw_asym needs more than the period with any split.
 set decision_share 4.0
 set switch_req_share 3.5
 
