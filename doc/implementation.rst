@@ -351,6 +351,11 @@ above. The slack with reset paths included equals the setup slack in every row.
      - **-1.237 ns**
      - 11,376
      - **-1.418 ns**
+   * - ``sw_regs``
+     - 21,733
+     - **-1.211 ns**
+     - 22,364
+     - **-0.040 ns**
 
 In ``sw_interp`` two paths from input ports are the worst, both at their register share
 of 2.5 ns: ``nco_ctrl_i`` from the timing loop into the NCO's kick product (+0.150 ns
@@ -364,6 +369,11 @@ accumulator ``u_baseline.acc_o`` and misses by 1.418 ns. ``sw_detect`` needs 3.8
 the period for the same word before placement, so this crossing cannot close by any split
 of the budget. The bit word from the interpolator into the limit equalizer's sum
 (``bit_word_i`` to ``u_limit.sum_q``) misses by 0.044 ns at its register share.
+
+In ``sw_regs`` after the repair the monitor's read data misses by 0.040 ns on its way from
+``qmon_rsp_i`` to ``prdata_o``, and an APB write from ``paddr_i`` into a mode table entry
+by 0.002 ns. The decoded mode entries leave at their register share with +0.066 ns
+(``cfg_pending_o``) and +0.074 ns (``cfg_active_o``), and ``qmon_req_o`` with +0.086 ns.
 
 The rows of ``sw_adeq`` and ``sw_viterbi`` below were run with the earlier constraints,
 which gave every unit port 2.5 ns, and were not taken again. Their register-share inputs
