@@ -405,8 +405,9 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a, with the port budgets above but a hold
-share of 0.4 ns. Cells and area are counted after routing without filler cells.
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the port budgets above. The row
+of ``sw_out_fifo`` ran with a hold share of 0.4 ns and was not taken again with 0.3 ns.
+Cells and area are counted after routing without filler cells.
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +419,13 @@ share of 0.4 ns. Cells and area are counted after routing without filler cells.
      - Hold slack, slow and fast
      - Cells
      - Area
+   * - ``sw_detect``
+     - yes
+     - 0
+     - +0.095 and +0.900 ns
+     - +0.056 and +0.053 ns
+     - 5,092
+     - 92,346 um2
    * - ``sw_out_fifo``
      - yes
      - 0
@@ -425,19 +433,12 @@ share of 0.4 ns. Cells and area are counted after routing without filler cells.
      - +0.150 and +0.006 ns
      - 5,084
      - 118,083 um2
-   * - ``sw_detect``
-     - yes
-     - 0
-     - +0.101 and +0.904 ns
-     - +0.112 and **-0.030 ns**
-     - 5,071
-     - 92,003 um2
 
-``sw_detect`` misses hold at the fast corner on 88 endpoints. The worst is an output
-straight from a flop (``detect_o[6]``, 0.37 ns against 0.40 ns), and the unit passed hold
-after global routing (+0.050 ns) and lost the margin in detailed routing. Its worst setup path runs from
-``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``. Both units
-have their worst setup path at an output, so their figures are set by the budgets.
+The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
+copy's multiplexer to ``decision_o``, and that of ``sw_out_fifo`` to ``overflow_o``, so
+both figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
+by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
+(``detect_o[6]``, 0.37 ns against 0.40 ns).
 
 No other unit has been laid out with the current port budgets. With the earlier
 constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
