@@ -405,8 +405,7 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the port budgets above. The row
-of ``sw_out_fifo`` ran with a hold share of 0.4 ns and was not taken again with 0.3 ns.
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above.
 Cells and area are counted after routing without filler cells.
 
 .. list-table::
@@ -430,9 +429,9 @@ Cells and area are counted after routing without filler cells.
      - yes
      - 0
      - +1.495 and +2.071 ns
-     - +0.150 and +0.006 ns
-     - 5,084
-     - 118,083 um2
+     - +0.182 and +0.086 ns
+     - 5,099
+     - 118,339 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, and that of ``sw_out_fifo`` to ``overflow_o``, so
