@@ -61,24 +61,131 @@ counted in the cells, and they can lengthen a setup path (see the results).
 Constraints
 -----------
 
+One SDC, ``syn/constraints.sdc``, serves the top and every unit. It looks up the design
+being timed and applies that design's own port table. A design without a table, a port
+without a budget and a port with two budgets all stop the run, so a new port cannot go
+unconstrained.
+
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Value
    * - Clock ``clk_i``
-     - 12.5 ns (80 MHz), uncertainty 0.25 ns
-   * - Input delay, every input except ``clk_i``
-     - max 2.5 ns, min 0.5 ns
-   * - Output delay, every output
-     - max 2.5 ns, min 0.0 ns
-   * - Input drive
+     - 12.5 ns (80 MHz)
+   * - Setup uncertainty
+     - 0.25 ns
+   * - Hold uncertainty
+     - 0.1 ns
+   * - Early derate of data paths
+     - 0.9
+   * - Hold repair margin (``HOLD_SLACK_MARGIN``)
+     - 0.05 ns
+   * - Input drive, every data input
      - ``sg13g2_buf_4``
-   * - Output load
+   * - Output load, every output
      - 10 fF
 
-The SDC holds no timing exception. The reset exclusion above is made by the synthesis
-timing script, not by the SDC.
+Jitter does not enter a hold check, because launch and capture use the same edge, so the
+hold uncertainty stands only for skew between clock branches beyond what the propagated
+clocks show. The margin for delay variation is the early derate: every cell and wire of a
+data path counts 10 % faster in a hold check. Sign-off asks for zero hold slack with both,
+and the flow's hold repair aims 0.05 ns above that so that routing does not undo it.
+
+We do not use a fixed 0.2 ns repair margin. Nearly every flop with an enable holds its
+value through a multiplexer from its own Q to its D, a loop that has about 0.11 ns of hold
+slack at the fast corner. A 0.2 ns margin asks for a hold buffer on each of them. After clock
+tree synthesis the repair found 1,223 endpoints below the margin in ``sw_out_fifo`` (1,284
+clock sinks) and 1,053 in ``sw_detect`` (1,067), and the resizer stopped at its buffer
+limit in both. The FIFO entries that it was still working through are such loops, not
+flops fed from a port. The derate leaves these loops at about 0.09 ns.
+
+Block ports
+~~~~~~~~~~~
+
+The block's own ports keep budgets stated at the block boundary. They apply wherever the
+port reaches a unit, for example the ADC word at ``sw_front_end`` and ``sw_qmon``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Max delay
+     - Min delay
+   * - ``adc_valid_i``, ``adc_data_i``, APB inputs, ``m_axis_tready_i``, ``rst_ni``
+     - 2.5 ns input
+     - 0.5 ns input
+   * - ``m_axis_t*_o``, ``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``
+     - 2.5 ns output
+     - 0.0 ns output
+
+Unit ports
+~~~~~~~~~~
+
+Inside the block every unit output has a share: the time after the clock edge by which its
+driver must have it valid. The driver is timed with an output delay of 12.5 - 0.25 - share
+and every receiver with an input delay of the share, so the two halves of a connection add
+up to the period less the uncertainty, and timing each unit alone bounds the connection.
+For example, ``decision_o`` of ``sw_detect`` has a share of 4.0 ns. The threshold detector
+must deliver it by 4.0 ns (output delay 8.25 ns), and ``sw_timing_loop``, ``sw_asym``,
+``sw_adeq`` and ``sw_lqc`` see it arrive at 4.0 ns, which leaves each of them 8.25 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Value
+     - Outputs
+   * - Register
+     - 2.5 ns
+     - every unit output not listed below, each straight from a flop or from a flop
+       through a small multiplexer (the decoded mode entries of ``sw_regs``)
+   * - Switch request
+     - 3.5 ns
+     - ``switch_req_o`` of ``sw_framer``, which ``mode_ctrl_i`` reaches through logic
+   * - Glue
+     - 3.5 ns
+     - the register share plus 1.0 ns for the detector select and the disagreement
+       count in the top, which no unit run times (``detect_i`` of ``sw_defect`` and
+       ``events_i`` of ``sw_regs``)
+   * - Decision
+     - 4.0 ns
+     - ``decision_o`` of ``sw_detect``, which the mode inputs reach through the working
+       copy's multiplexer
+   * - Status
+     - 10.0 ns
+     - outputs that only the status flops of ``sw_regs`` take (``status_i``) and that
+       leave their unit through logic: ``period_o`` of ``sw_interp``, through the period
+       product, and ``baseline_o`` of ``sw_asym``
+   * - Monitor request
+     - 5.5 ns
+     - ``qmon_req_o`` of ``sw_regs``, from the APB address through the range decode
+   * - Monitor response
+     - 8.3 ns
+     - ``reg_rsp_o`` of ``sw_qmon``, from the request or the RAM through the read
+       multiplexer
+
+The monitor's register read is the one path that crosses three units. It starts at the
+APB address (2.5 ns), decodes the monitor range in ``sw_regs`` (share 5.5 ns), reads in
+``sw_qmon`` (share 8.3 ns) and returns through the read multiplexer of ``sw_regs`` to
+``prdata_o``, which must leave by 9.75 ns.
+
+For hold, every unit output keeps its old value until 0.3 ns after the edge, and every
+unit input relies on that. The driver is timed with a minimum output delay of 0.1 - 0.3 ns
+and the receiver with a minimum input delay of 0.3 ns, so the hold uncertainty is also
+paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.37 ns after
+the edge at the fast corner with the derate, 0.22 ns of it in the clock tree. With a
+larger share the hold repair buffers most outputs. At 0.4 ns detailed routing, which
+makes these short paths faster than global routing estimates, still left 88 hold
+endpoints failing by up to 0.030 ns (see the layout results).
+
+The budgets leave out the wires between units, and each unit's own clock tree stands in
+for the block's. The hold budget therefore assumes that the clock reaches two connected
+units with about the same skew in the block as in their own layouts. The whole block must
+still be timed after placement, which has not been done (see the README's known issues).
+
+The SDC holds no timing exception. The reset exclusion of the synthesis timing is made by
+``syn/sta_floorplan.tcl``, not by the SDC.
 
 Layout
 ------
@@ -102,10 +209,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.1 ns
-   * - Clock uncertainty
-     - 0.25 ns for setup, 0.05 ns for hold, because jitter moves both edges of a hold
-       check together
+     - 0.2 ns
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -140,15 +244,10 @@ macro's Metal4 pins up to TopMetal1.
 Results
 -------
 
-The table gives every unit alone and the whole block, each synthesized by ``make
-synth-units`` or ``make synth`` and timed after the flow's floorplan repair at the slow
-corner. The cell counts include ABC's buffers and the tie cells of the floorplan step.
-The rows of ``sw_asym``, ``sw_detect`` and ``sw_timing_loop`` come from the current RTL.
-The other unit rows come from the RTL before the frame-boundary settle rule and the
-zero-crossing field of ``sw_lqc``, the shared flop FIFO of ``sw_framer``, the post-guard
-rule of ``sw_defect`` and the capture-tap packing of ``sw_qmon``, and were not taken again.
-The whole-block row was synthesized from an earlier RTL, and ``make synth`` has not been run
-on the current design.
+The table gives every unit alone, synthesized by ``make synth-units`` on the current RTL
+and constraints and timed after the flow's floorplan repair at the slow corner, with two
+calls running at a time. The cell counts include ABC's buffers and the tie cells of the floorplan
+step. The whole block has not been synthesized on this RTL (``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -159,12 +258,12 @@ on the current design.
      - Worst path
    * - ``sw_regs``
      - 22,875
-     - +2.786 ns
-     - APB address to the read mux
+     - +0.014 ns
+     - APB address through the monitor range decode to ``qmon_req_o``
    * - ``sw_out_fifo``
      - 4,648
-     - +7.841 ns
-     - read pointer to ``tuser``
+     - +2.228 ns
+     - overflow flag to ``overflow_o``
    * - ``sw_front_end``
      - 111,065
      - +0.039 ns
@@ -175,16 +274,16 @@ on the current design.
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
      - 10,609
-     - +0.830 ns
-     - envelope mid-point input through its average into the baseline subtraction
+     - **-0.132 ns**
+     - ``decision_i`` into the baseline accumulator
    * - ``sw_detect``
-     - 4,824
-     - +4.971 ns
-     - magnitude of the sliced word through the rule-B walk into the pending word
+     - 4,795
+     - +0.202 ns
+     - ``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``
    * - ``sw_timing_loop``
-     - 16,555
-     - +1.699 ns
-     - mode command input through the detector's clear into the pairing leak counter
+     - 16,656
+     - +0.016 ns
+     - ``decision_i`` through the pairing into the unpaired space count
    * - ``sw_adeq``
      - 155,144
      - **-7.659 ns**
@@ -194,45 +293,45 @@ on the current design.
      - **-51.905 ns**
      - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
-     - 4,852
-     - +3.619 ns
-     - input sample into the envelope follower
+     - 4,940
+     - +1.349 ns
+     - envelope follower to ``envelope_mid_o``
    * - ``sw_framer``
-     - 36,591
-     - +2.951 ns
-     - pending entry's sync window into the sync event
+     - 36,776
+     - +0.875 ns
+     - ``mode_ctrl_i`` through the switch logic to ``switch_req_o``
    * - ``sw_qmon`` with the RAM macro
      - 11,241
-     - +2.219 ns
-     - RAM data output to the register read data
+     - +0.070 ns
+     - ``reg_req_i`` through the read multiplexer to ``reg_rsp_o``
    * - ``sw_lqc``
-     - 16,224
-     - +4.101 ns
-     - pending entry's detector select into the window's squared error
-   * - ``sw_prml_top`` (``make synth``, earlier RTL)
-     - 600,928
-     - **-142.511 ns**
-     - ``dp_reset_q`` soft reset (2,689 loads, unbuffered)
+     - 16,058
+     - +1.881 ns
+     - verdict epoch to ``verdict_o``
 
-Before placement every failing path starts at a register with a very high fanout that
-no step before placement buffers: the interpolator's frequency register (190 loads into
-the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads into the
-tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset with the
-input valid). In the earlier whole-block
-netlist they were the soft reset ``dp_reset_q`` of the registers (2,689 loads), the front
-end's word valid (1,692 loads) and the word enables of the Viterbi detector and the
-framer's delay line. With the soft-reset net left out, that netlist's worst path is the
-front end's word valid at -70.8 ns. The placed figures below show that the flow's
-placement buffers these nets in the three units that miss before placement.
+The budgets close with almost no room on three crossings. The monitor's register read
+leaves +0.014 ns in ``sw_regs`` before the monitor, +0.070 ns in ``sw_qmon`` and +0.040 ns
+in ``sw_regs`` after it (``qmon_rsp_i`` to ``prdata_o``). The decision word arrives in
+``sw_detect`` at 3.80 ns of its 4.0 ns share, while ``sw_asym`` would need it by 3.87 ns
+and ``sw_timing_loop`` has +0.016 ns, so no split of that crossing closes before placement.
+The pending mode entry leaves ``sw_regs`` with +0.548 ns in the register share, but in
+``sw_interp`` the path from ``cfg_pending_i`` into the NCO operands misses by 1.059 ns
+before placement, as does ``nco_ctrl_i`` into the kick product by 1.166 ns.
+
+Before placement every failing path inside a unit starts at a register with a very high
+fanout that no step before placement buffers: the interpolator's frequency register (190
+loads into the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads
+into the tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset
+with the input valid). The placed figures below show that placement buffers these nets.
+
 
 After placement
 ~~~~~~~~~~~~~~~
 
-The table gives the three units that miss before placement, each run by ``make
-synth-place`` with ``NUM_CORES=2``. Cells are counted on the placed database, after ABC's
-buffers were removed and the placer's own buffers added, so they are far below the
-synthesis counts above. For ``sw_interp`` and ``sw_viterbi`` the slack with reset paths
-included equals the setup slack.
+``make synth-place`` with ``NUM_CORES=2`` takes a unit through the flow's placement and
+``repair_timing``. Cells are counted on the placed database, after ABC's buffers were
+removed and the placer's own buffers added, so they are far below the synthesis counts
+above. The slack with reset paths included equals the setup slack in every row.
 
 .. list-table::
    :header-rows: 1
@@ -243,10 +342,52 @@ included equals the setup slack.
      - Cells, repaired
      - Setup slack, repaired
    * - ``sw_interp``
-     - 40,971
-     - +0.139 ns
-     - 41,321
-     - +0.093 ns
+     - 40,932
+     - +0.186 ns
+     - 41,073
+     - +0.149 ns
+   * - ``sw_asym``
+     - 11,048
+     - **-1.237 ns**
+     - 11,376
+     - **-1.418 ns**
+   * - ``sw_regs``
+     - 21,733
+     - **-1.211 ns**
+     - 22,364
+     - **-0.040 ns**
+
+In ``sw_interp`` two paths from input ports are the worst, both at their register share
+of 2.5 ns: ``nco_ctrl_i`` from the timing loop into the NCO's kick product (+0.150 ns
+repaired) and ``cfg_pending_i`` from ``sw_regs`` through the choice of period set and the
+offset sums into the NCO operand register ``u_nco.operands_q`` (+0.149 ns). The slack
+after ``place_repair_timing`` is lower than before it, because its hold repair on the
+ideal clock adds buffers.
+
+In ``sw_asym`` the decision word (``decision_i``, share 4.0 ns) runs into the baseline
+accumulator ``u_baseline.acc_o`` and misses by 1.418 ns. ``sw_detect`` needs 3.80 ns of
+the period for the same word before placement, so this crossing cannot close by any split
+of the budget. The bit word from the interpolator into the limit equalizer's sum
+(``bit_word_i`` to ``u_limit.sum_q``) misses by 0.044 ns at its register share.
+
+In ``sw_regs`` after the repair the monitor's read data misses by 0.040 ns on its way from
+``qmon_rsp_i`` to ``prdata_o``, and an APB write from ``paddr_i`` into a mode table entry
+by 0.002 ns. The decoded mode entries leave at their register share with +0.066 ns
+(``cfg_pending_o``) and +0.074 ns (``cfg_active_o``), and ``qmon_req_o`` with +0.086 ns.
+
+The rows of ``sw_adeq`` and ``sw_viterbi`` below were run with the earlier constraints,
+which gave every unit port 2.5 ns, and were not taken again. Their register-share inputs
+see the same 2.5 ns today, but ``decision_i`` of ``sw_adeq`` now arrives at 4.0 ns and
+every output of both must be valid by its share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells, placed
+     - Setup slack, placed
+     - Cells, repaired
+     - Setup slack, repaired
    * - ``sw_adeq``
      - 86,368
      - +0.540 ns
@@ -258,110 +399,51 @@ included equals the setup slack.
      - 82,524
      - +0.097 ns
 
-After placement no path through one of these high-fanout nets is critical, and all three
-units pass. The worst paths of ``sw_interp`` and ``sw_viterbi`` start at an input port,
-so 2.5 ns of their 12.5 ns are the SDC's input delay.
-
-* ``sw_interp`` runs from the pending entry's target (``cfg_pending_i.detect.target``)
-  through the choice of period set and the offset sums into the NCO operand register
-  ``u_nco.operands_q``, 41 cells with the buffers.
-* ``sw_viterbi`` runs from the lane 0 sample (``eq_word_i.sample``) through the branch
-  error, its clamp and the square into a branch-metric register of ``u_branch``, 34 cells
-  with the buffers. ``repair_timing`` closes it with two buffers and two pin swaps.
-
-The slack after ``place_repair_timing`` can be lower than before it, because its hold
-repair on the ideal clock adds buffers (350 in ``sw_interp`` and 2,322 in ``sw_viterbi``).
-
-In ``sw_adeq`` the worst path runs from the working copy's ``MU_SHIFT`` through the step
-shift and the tap adder into a tap register, inside the tap loop, and hold slack is
-+0.327 ns against the ideal clock. The placed rows were not taken again with the
-synthesis rows above. The whole block, the front end and the framer have not been run
-through placement.
-
-The earlier whole-block netlist is 600,928 cells with ABC's buffers (``make synth``). It
-has not been measured without them.
+The whole block, the front end and the framer have not been run through placement.
 
 Layout
 ~~~~~~
 
-The rows below were laid out alone with ``syn/pnr.sh`` and run to the end of the flow
-with every net routed, all with the routing layer setting above except ``sw_timing_loop``,
-``sw_defect`` and ``sw_asym``. ``sw_out_fifo`` and ``sw_qmon`` ran on this release's RTL.
-``sw_lqc`` and ``sw_detect`` ran before the decision word carried the zero crossings, and
-``sw_regs``, ``sw_timing_loop``, ``sw_defect`` and ``sw_asym`` on earlier RTL,
-``sw_timing_loop`` also with earlier constraints. A layout of ``sw_interp`` on this
-release's RTL (about 41,000 placed cells) was stopped in detailed routing for lack of time,
-with 21,921 violations left after the first pass. Cells and area are counted after routing without filler cells,
-the area including the RAM macro where there is one.
+The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above.
+Cells and area are counted after routing without filler cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Routed
      - DRC errors
-     - Worst setup slack
-     - Worst hold slack
-     - Constraints
-   * - ``sw_qmon`` with the RAM macro
-     - 0
-     - +0.837 ns
-     - +0.022 ns
-     - current constraints and RTL (10,788 cells, 313,030 um2, of which 140,183 um2 is the
-       macro)
-   * - ``sw_out_fifo``
-     - 0
-     - +4.458 ns
-     - +0.151 ns
-     - current constraints and RTL (5,029 cells, 117,259 um2)
+     - Setup slack, slow and fast
+     - Hold slack, slow and fast
+     - Cells
+     - Area
    * - ``sw_detect``
+     - yes
      - 0
-     - +2.626 ns
-     - +0.115 ns
-     - current constraints, earlier RTL (4,998 cells, 90,029 um2)
-   * - ``sw_lqc``
+     - +0.095 and +0.900 ns
+     - +0.056 and +0.053 ns
+     - 5,092
+     - 92,346 um2
+   * - ``sw_out_fifo``
+     - yes
      - 0
-     - +2.067 ns
-     - +0.105 ns
-     - current constraints, earlier RTL (16,963 cells, 299,982 um2)
-   * - ``sw_timing_loop``
-     - 0
-     - +0.996 ns
-     - +0.057 ns
-     - earlier constraints and RTL
-   * - ``sw_defect``
-     - 0
-     - +3.289 ns
-     - +0.122 ns
-     - current constraints, earlier RTL (+3.260 and +0.154 ns with the earlier
-       constraints)
-   * - ``sw_asym``
-     - 0
-     - +0.706 ns
-     - +0.118 ns
-     - current constraints, earlier RTL
-   * - ``sw_regs``
-     - 0
-     - +0.953 ns
-     - +0.140 ns
-     - current constraints, earlier RTL (21,801 cells, 440,046 um2)
+     - +1.495 and +2.071 ns
+     - +0.182 and +0.086 ns
+     - 5,099
+     - 118,339 um2
 
-Slack is the worst of the slow and fast corners. ``sw_framer`` does not route. With the
-setting above it had 5,755 detailed-routing violations left after three passes, when the
-run was stopped, and with the stock layer setting 12,719 after two. The front end,
-interpolator, equalizer and Viterbi detector have not been laid out. A layout of
-``sw_timing_loop`` with the current constraints, on the RTL before the zero-crossing field,
-was stopped at the start of detailed routing. After global routing its worst setup slack
-was +0.008 ns at the slow corner (``u_detector.meas_o`` into ``u_filter.copy_q``) and its
-hold slack +0.079 ns, with 16,025 cells and 197,178 um2, so the unit may miss setup once
-routed.
+The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
+copy's multiplexer to ``decision_o``, and that of ``sw_out_fifo`` to ``overflow_o``, so
+both figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
+by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
+(``detect_o[6]``, 0.37 ns against 0.40 ns).
 
-In ``sw_lqc`` the worst setup path (+2.067 ns at the slow corner, +6.773 ns at the fast
-one) runs from the detector field of the pending mode entry (``cfg_pending_i``) through
-the choice of error source, the clip and the square into ``u_window.square_q``. Its worst
-hold slack is +0.105 ns at the fast corner and +0.229 ns at the slow one. The flow's
-fanout check lists 16 leaf buffers of its clock tree with up to 21 loads against the
-library's default limit of 8. Slew and capacitance are within their limits, and fanout is
-not one of the layout checks of ``syn/pnr.sh``.
+No other unit has been laid out with the current port budgets. With the earlier
+constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
+three passes with the layer setting above), and a layout of ``sw_interp`` was stopped in
+detailed routing with 21,921 violations after the first pass. The front end, equalizer
+and Viterbi detector have never been laid out.
 
 Gate-level checks
 -----------------
@@ -499,8 +581,8 @@ Results
 ~~~~~~~
 
 The unit rows below were run by ``make gate-units``, one unit per call with
-``GATE_UNITS`` set on the make line, on the Yosys netlists ``1_2_yosys.v`` of the synthesis
-run above. Every netlist is of the RTL before this release's last changes: the zero-crossing
+``GATE_UNITS`` set on the make line, on the Yosys netlists ``1_2_yosys.v`` of an earlier
+synthesis run. Every netlist is of the RTL before this release's last changes: the zero-crossing
 field of the decision word (``sw_asym``, ``sw_detect``, ``sw_timing_loop``, ``sw_lqc``), the
 frame-boundary settle rule of the lock-quality check, the shared flop FIFO of the framer,
 the post-guard rule of the defect detector and the capture-tap packing of the monitor. The
