@@ -217,7 +217,7 @@ does.
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry, and at that level the word test's quiet pairs are off, so short dropouts are not flagged with it. |
-| Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
+| Parts of `make targets` not run on the final design | check not run | None of `make targets` ran on the design as merged. The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. Each mend was checked on its own branch: the 49 `top_sweep_*` streams before the framer, defect and timing-loop mends, the lock seeds on a reduced set of 32 streams with the timing-loop mends alone, `make defect-sweep` with the defect mend alone, and three of the 36 defect-train streams on the merged model. |
 | `make pnr` incomplete | missed target | Only `sw_detect` and `sw_out_fifo` have been laid out with the current port budgets. With the earlier constraints `sw_framer` did not route (5,755 detailed-routing violations after three passes at best), and a layout of `sw_interp` was stopped in detailed routing with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector have never been laid out. |
 | Port budgets that do not close | missed target | Timed alone with the budgets that add up to one period on every connection, the decision word from `sw_detect` (3.80 ns before placement of its 4.0 ns share) to `sw_asym` (-1.418 ns after placement, into the baseline accumulator) needs more than the period, so it must be mended in the RTL. The monitor's register read through `sw_regs` and `sw_qmon` closes before placement with +0.014 to +0.070 ns in each part, and its last part in `sw_regs` misses by 0.040 ns after placement. `sw_interp` closes after placement with +0.149 ns from the pending mode entry, which `sw_regs` drives through the entry multiplexer with +0.066 ns left (`make synth-units`, `make synth-place`, implementation page). The wires between units are in no unit figure, and the whole block has not been timed after placement. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
