@@ -160,6 +160,11 @@ Choosing the shifts).
 | Defect recovery at every format's highest and lowest rate, 500-bit dropout after lock (CD1, CD24, DVD1, DVD8, BD1, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 76 to 101 bits, no slip, no unflagged error, every beat identical to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets-defect` |
 | Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams), and clean 26 dB streams of every row, both signs, nominal, long and short marks (120 streams) | every defect seen, no unflagged wrong bit inside it, no flag on clean data | every defect seen, no unflagged wrong bit, no envelope dip below the dropout level on any clean stream | `make defect-sweep` |
 | Dropout during acquisition, BD2 | back in TRACK within 4,000 bits of its end, no unflagged error | lock at 1,189 bits, no slip, no unflagged error | `make test` (`top_defect_acquire_BD2`) |
+| Short defects after lock: one 9-bit dropout (BD2, Viterbi selected), 20 dropouts of 4 to 23 bits (BD2), 20 bright defects of 4 to 30 bits (BD4) | every wrong bit inside a defect erased | every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_defect_short_BD2`, `top_dropout_short_BD2`, `top_bright_short_BD4`) |
+| Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
+| Relock after a loss of lock: ARC from +2 % at 0.4 code, and the archive DC step of 40 units at the recommended shifts with either detector | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 2,632 bits with no loss on the first; TRACK 1,616 bits after the step on both DC-step streams, every bit after the step until then erased, none wrong | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_cross`, `_vit`) |
+| A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 11,321 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
+| The track gain and loss-test values that let the phase wander (CD1), written to the registers | no unflagged wrong bit | clamped at write, lock at 729 bits, no unflagged wrong bit | `make test` (`top_tl_unsafe_CD1`) |
 | Baseline held 20 units off, and a 40-unit DC step at 30 dB, each with either detector | every wrong bit erased | no unflagged wrong bit in any of the four streams | `make test` (`top_lqc_baseline20_*`, `top_lqc_dc_step_*`) |
 | 200,000-bit DC steps of 40 units at the recommended shifts, ARC and DVD8 | no unflagged wrong bit, baseline within 4 units | lock at 788 and 448 bits, kept through the step, baseline 3.6 and 3.5 units off, no unflagged wrong bit | `make targets` (`top_asym_dc_step_bypass_*_cross_long`) |
 | False first match in TRACK, BD4 and ARC | no misframed bit unflagged | every frame framed on the false match erased or flagged, no unflagged error | `make test` (`top_false_match_*`) |
