@@ -133,10 +133,10 @@ File (``rtl/``)                 Function                Sets
 Results
 -------
 
-The figures below come from ``make coverage`` in the CI run of this release (``make ci``),
-with every test passing except the 19 known failures of ``make test``, which are not
-counted. The report gave ``coverage: lines 99.7%, branches 96.2%, cover points 9/9``: 4,286
-of 4,300 lines and 952 of 990 branch arms, with the three constant functions above
+The figures below come from ``make coverage`` in a local run of ``make ci`` on this
+release, with every test passing except the 17 known failures of ``make test``, which are
+not counted. The report gave ``coverage: lines 99.7%, branches 96.4%, cover points 9/9``:
+4,413 of 4,425 lines and 976 of 1,012 branch arms, with the three constant functions above
 excluded. Every file not listed below was at 100 % of both.
 
 ==================================  =======  ===========
@@ -144,14 +144,15 @@ File (``rtl/``), below 100 %        Lines    Branch arms
 ==================================  =======  ===========
 ``asym/sw_asym_limit.sv``           77/77    4/6
 ``detect/sw_detect_runs.sv``        129/130  29/30
-``framer/sw_framer_ctrl.sv``        183/187  44/44
+``framer/sw_framer_ctrl.sv``        225/229  49/50
 ``framer/sw_framer_packer.sv``      117/120  25/26
 ``interp/sw_interp_nco.sv``         125/125  44/46
 ``lqc/sw_lqc_judge.sv``             185/185  45/46
-``regs/sw_regs.sv``                 266/266  71/76
-``timing/sw_tl_detector.sv``        159/161  39/50
-``timing/sw_tl_filter.sv``          114/117  34/38
-``timing/sw_tl_lock_fsm.sv``        254/254  61/68
+``regs/sw_regs.sv``                 278/278  79/84
+``timing/sw_tl_detector.sv``        161/161  43/50
+``timing/sw_tl_filter.sv``          102/105  34/38
+``timing/sw_tl_lock_fsm.sv``        250/250  61/68
+``timing/sw_tl_verdict_queue.sv``   38/38    5/6
 ``viterbi/sw_vit_acs.sv``           96/97    14/16
 ``viterbi/sw_vit_levels.sv``        119/119  26/28
 ==================================  =======  ===========
@@ -164,10 +165,11 @@ top-level testbench takes about twice as long to build.
 The arms not reached are mostly saturation and limit branches that the channel streams do
 not drive (the limit equalizer's clip of a negative level, the kick-sum limits of the NCO,
 the loop filter's integrator clamps, the ACS metric guards) and lock-state branches for
-events that never meet in one clock in any stream. The 11 arms of ``sw_tl_detector`` lie
+events that never meet in one clock in any stream. The 7 arms of ``sw_tl_detector`` lie
 in the pairing of marks and spaces (:doc:`units/timing_loop`, Marks and spaces apart). No
-test pairs a long mark with a long space, so NL stays 0 in every test, and no test reaches
-the limit of two pairs per word or the clamp of an unpaired count at 15.
+test reaches the limit of two pairs per word or the clamp of an unpaired count at 15, and
+where long marks pair with long spaces every word has at least as many long-mark as
+long-space violations.
 ``rtl/common/sw_sp_ram.sv`` has no point of its own, because the wrapper only selects the
 RAM model or the macro. The model is reached through the capture buffer of the quality
 monitor.

@@ -105,8 +105,9 @@ interrupt.
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
-coverage` merges the data they wrote. The release
-run took 55 minutes on eight cores while layout and sweep jobs shared the machine. Every
+coverage` merges the data they wrote. A local run
+of `.ci/run` on this release took 42 minutes on eight cores while layout jobs shared the
+machine. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
@@ -172,11 +173,11 @@ Choosing the shifts).
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
-| Unit and top-level tests | all pass | 255 of 274 passed, 0 failed, 19 known failures, each failing only on the targets its line waives (see Known issues); the five `top_frame_*` framing-fault tests, not in that run, fail on misframed frames, which no line can waive | `make test` |
-| Model tests | all pass | 149 passed, 0 failed | `make model` |
+| Unit and top-level tests | all pass | 274 passed, 0 failed, 17 known failures, each failing only on the targets its line waives (see Known issues) | `make test` |
+| Model tests | all pass | 154 passed, 0 failed | `make model` |
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.2 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_detect` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.095 ns setup and +0.053 ns hold slack over both corners, 5,092 cells | `make pnr` (its step for this unit) |
@@ -208,7 +209,7 @@ does.
 | Defect latency bound | weakness | The 39-bit detection latency that `PRE_GUARD` of at least 56 covers holds for defect samples inside a band 64 units below the level. At the operating point noise spreads them wider, and in 6 of 48 model dropout streams the flag fell once inside the dropout for 12 to 44 bits, covered there by the post-guard only. No joint rule ties the band or the post-guard to the level. |
 | Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
 | Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 64-word average of the envelope mid-point still spreads about 9.5 units (up to 27) on the DC-free archive stream, a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
-| Mark and space pairing partly exercised | weakness | The tests reach 39 of the 50 branch arms of `sw_tl_detector` (`make coverage`). No test pairs a long mark with a long space, and none reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps. |
+| Mark and space pairing partly exercised | weakness | The tests reach 43 of the 50 branch arms of `sw_tl_detector` (`make coverage`). None reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps, and where long marks pair with long spaces only words with at least as many long-mark as long-space violations occur. |
 | Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,552 bits, inside the 4,000-bit target but 1,692 bits later than before the violation split, the verdict queue and the lock margin. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Rate step under a train of short dropouts (`make targets-train`: `train_3`, `train_6` and `train_10` streams of `gen_case.py` on DVD4, 18,000 bits, seeds 1 to 12, on the model) | unflagged wrong bits, failing target | A rate step of 0.3, 0.6 or 1 % in TRACK with twelve 34-bit dropouts 384 bits apart from 40 bits after it failed in one stream of twelve at each step on the model with the loss windows that stretch across defects alone. With the framer's alignment rule as well, those three were rerun: the 0.6 % (seed 2) and 1 % (seed 6) streams now pass, and the 0.3 % stream (seed 3) still sends 9 unflagged wrong bits among the last 40 bits of the stream, inside a frame that is still open when the stream ends, so whether its `frame_error` would cover them is not known. It was not traced further, and the other 33 streams were not rerun after the framer change. `top_train_DVD4` (1 %, seed 3) sends none. |
