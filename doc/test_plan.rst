@@ -842,9 +842,9 @@ through make alone, so for them the list only records the known failures.
 Results
 -------
 
-In the CI run of this release ``make test`` ran 274 tests. 255 passed, and its 19 known
-failures failed only on the targets that their lines waive (``lock_bits``,
-``baseline_error``, ``relock_bits``, ``dc_excess`` or ``defect_resume_bits``). The file
+In a local run of ``make ci`` on this release ``make test`` ran 290 tests. 273 passed,
+and its 17 known failures failed only on the targets that their lines waive
+(``lock_bits``, ``baseline_error`` or ``defect_resume_bits``). The file
 also lists streams of ``make targets`` and ``make targets-model``: the long archive DC step
 at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
 million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive
