@@ -432,10 +432,17 @@ Cells and area are counted after routing without filler cells.
      - +0.182 and +0.086 ns
      - 5,099
      - 118,339 um2
+   * - ``sw_lqc``
+     - yes
+     - 0
+     - +1.003 and +1.852 ns
+     - +0.250 and +0.040 ns
+     - 17,133
+     - 304,761 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
-copy's multiplexer to ``decision_o``, and that of ``sw_out_fifo`` to ``overflow_o``, so
-both figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
+copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
+``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
 

@@ -166,6 +166,7 @@ lock-quality check erases its settling windows.
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.2 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_lqc` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.003 ns setup and +0.040 ns hold slack over both corners, 17,133 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_detect` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.095 ns setup and +0.053 ns hold slack over both corners, 5,092 cells | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` **-1.418 ns** (11,376 cells), from `decision_i` into the baseline accumulator; `sw_regs` **-0.040 ns** (22,364 cells), from `qmon_rsp_i` to `prdata_o` | `make synth-place` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
@@ -201,7 +202,7 @@ first line, no known failure sends an unflagged wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 128, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, `make defect-sweep`, the capture and switch-pair streams, the 49 `top_sweep_*` streams and the 200,000-bit DC steps ran before the violation split, the verdict queue or the new dropout levels, or not at all on this release. The DVD8 and BD4 accuracy curves and the asymmetry sweeps were not run. The lock seeds ran on the final model, and their three former losses on the RTL. |
-| `make pnr` incomplete | missed target | Only `sw_detect` and `sw_out_fifo` have been laid out with the current port budgets. With the earlier constraints `sw_framer` did not route (5,755 detailed-routing violations after three passes at best), and a layout of `sw_interp` was stopped in detailed routing with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector have never been laid out. |
+| `make pnr` incomplete | missed target | Only `sw_detect`, `sw_out_fifo` and `sw_lqc` have been laid out with the current port budgets. With the earlier constraints `sw_framer` did not route (5,755 detailed-routing violations after three passes at best), and a layout of `sw_interp` was stopped in detailed routing with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector have never been laid out. |
 | Port budgets that do not close | missed target | Timed alone with the budgets that add up to one period on every connection, the decision word from `sw_detect` (3.80 ns before placement of its 4.0 ns share) to `sw_asym` (-1.418 ns after placement, into the baseline accumulator) needs more than the period, so it must be mended in the RTL. The monitor's register read through `sw_regs` and `sw_qmon` closes before placement with +0.014 to +0.070 ns in each part, and its last part in `sw_regs` misses by 0.040 ns after placement. `sw_interp` closes after placement with +0.149 ns from the pending mode entry, which `sw_regs` drives through the entry multiplexer with +0.066 ns left (`make synth-units`, `make synth-place`, implementation page). The wires between units are in no unit figure, and the whole block has not been timed after placement. |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
