@@ -227,6 +227,7 @@ does.
 | Parts of `make targets` not run on the final design | check not run | None of `make targets` ran on the design as merged. The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. Each mend was checked on its own branch: the 49 `top_sweep_*` streams before the framer, defect and timing-loop mends, the lock seeds on a reduced set of 32 streams with the timing-loop mends alone, `make defect-sweep` with the defect mend alone, and three of the 36 defect-train streams on the merged model. |
 | `make pnr` incomplete | missed target | Only `sw_detect`, `sw_out_fifo` and `sw_lqc` have been laid out with the current port budgets. With the earlier constraints `sw_framer` did not route (5,755 detailed-routing violations after three passes at best), and a layout of `sw_interp` was stopped in detailed routing with 21,921 violations after the first pass. The front end, equalizer and Viterbi detector have never been laid out. |
 | Port budgets that do not close | missed target | Timed alone with the budgets that add up to one period on every connection, the decision word from `sw_detect` (3.80 ns before placement of its 4.0 ns share) to `sw_asym` (-1.418 ns after placement, into the baseline accumulator) needs more than the period, so it must be mended in the RTL. The monitor's register read through `sw_regs` and `sw_qmon` closes before placement with +0.014 to +0.070 ns in each part, and its last part in `sw_regs` misses by 0.040 ns after placement. `sw_interp` closes after placement with +0.149 ns from the pending mode entry, which `sw_regs` drives through the entry multiplexer with +0.066 ns left (`make synth-units`, `make synth-place`, implementation page). The wires between units are in no unit figure, and the whole block has not been timed after placement. |
+| Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
 | Whole block through placement | check not run | Synthesis for placement reached 634,108 cells and 6.77 mm2 of cell area on an earlier release. Placement and `repair_timing` of the whole block were not run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
