@@ -495,6 +495,16 @@ unerased bits take the offset of the nearer aligned neighbour on their own side 
 discontinuity. Every bit of a packet whose last word carries ``frame_error`` counts as
 erased, because the ECC discards such a frame.
 
+A frame whose ``tlast`` word has not left when the stream ends has no verdict yet, and
+the ECC must hold a frame until its last word says whether to discard it (:doc:`interface`,
+Erasures and frame errors). So the unerased bits of that one open frame are aligned but
+not judged. They are counted as ``open_bits`` and left out of ``silent_errors``,
+``unaligned_bits``, the silent windows and the frame counts. An open packet that is not a
+frame is judged as usual, because the framer erases every bit outside a frame. For
+example, ``top_train_3_DVD4`` ends with 32 unerased bits of a frame opened by a sync found
+at d = 0. They are too few to be aligned alone, and the offset from before the relock,
+13 bits away, would make 9 of them read as wrong.
+
 ==========================================  ================================================
 Figure                                      Definition
 ==========================================  ================================================
@@ -516,6 +526,8 @@ Figure                                      Definition
                                             wrong bits
 ``erased_fraction``, ``erased_after_lock``  share of erased output bits overall and after
                                             the lock bit
+``open_bits``                               unerased bits of a frame still open at the end
+                                            of the stream, which are not judged
 ``frames``, ``misframed``                   output frames that line up with the truth, and
                                             those among them whose first bit is not a
                                             transmitted frame start

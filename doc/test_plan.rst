@@ -710,6 +710,9 @@ Name                       Row, seed  What it covers
                                       34-bit dropouts 384 bits apart from 40 bits after it,
                                       so every loss window touches a defect, with no
                                       unflagged wrong bit and no silent failure
+``top_train_3_DVD4``       DVD4, 3    the same with a step of 0.3 %, whose stream ends
+                                      inside a frame opened after the relock, so its
+                                      unerased bits are counted as ``open_bits``
 =========================  =========  ======================================================
 
 Monitor, error injection and switch pairs

@@ -198,9 +198,19 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     result = {"output_bits": int(data.size), "erased_fraction": float(erase.mean()) if data.size else 1.0,
               "frame_error_bits": int(np.count_nonzero(frame_flagged))}
 
+    # A frame whose tlast word has not left by the end of the stream has no verdict yet, and
+    # the ECC holds a frame until its tlast word, so its bits are aligned but not judged.
+    # An open packet that is no frame is judged, because the framer erases it whole.
+    _, _, beat_of = output_bits(beats)
+    lasts = [n for n, word in enumerate(beats) if word.last]
+    tail = lasts[-1] + 1 if lasts else 0
+    open_from = int(np.searchsorted(beat_of, tail)) \
+        if tail < len(beats) and beats[tail].user.frame_start else data.size
+    judged = np.arange(data.size) < open_from
+    result["open_bits"] = int(np.count_nonzero(keep & ~judged))
+
     # Follow the alignment window by window. Words were lost before a word flagged as a
     # discontinuity, so the alignment is searched afresh there and the jump is no slip.
-    _, _, beat_of = output_bits(beats)
     restarts = [0] + [
         int(np.searchsorted(beat_of, number))
         for number, word in enumerate(beats)
@@ -292,7 +302,8 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     result["slips"] = len([c for c in changes if c[0] >= lock_position])
     result["alignment_changes"] = [(int(p), int(a), int(b)) for p, a, b in changes]
     # A non-erased bit that never lines up with the truth cannot be trusted either
-    result["unaligned_bits"] = int(np.count_nonzero(keep & ~aligned))
+    errors &= judged
+    result["unaligned_bits"] = int(np.count_nonzero(keep & ~aligned & judged))
     result["silent_errors"] = int(np.count_nonzero(errors & keep)) + result["unaligned_bits"]
     wrong = np.flatnonzero(errors & keep)[:SILENT_BITS_LISTED]
     result["silent_error_bits"] = [int(truth_index[k]) for k in wrong]
@@ -320,25 +331,24 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     # Frames whose first bit is not a transmitted frame start
     starts = set(int(k) for k in truth["frame_start"])
     firsts = np.searchsorted(beat_of, [n for n, word in enumerate(beats) if word.user.frame_start])
-    placed = [int(truth_index[k]) for k in firsts if k < data.size and aligned[k]]
+    firsts = firsts[firsts < open_from]
+    placed = [int(truth_index[k]) for k in firsts if aligned[k]]
     result["frames"] = len(placed)
     result["misframed"] = sum(1 for k in placed if k not in starts)
 
     # Silent failures: a slip, a misframed frame that leaves any bit unflagged, or a window
     # of unflagged errors too dense for the detector's own noise
-    lasts = [n for n, word in enumerate(beats) if word.last]
     ends = [int(np.searchsorted(beat_of, lasts[int(np.searchsorted(lasts, beat_of[k]))] + 1))
             if k < data.size and np.searchsorted(lasts, beat_of[k]) < len(lasts) else data.size
             for k in firsts]
     # A frame with unerased bits is misframed when it starts off a transmitted frame start
     # or closes in the wrong place: an unerased bit of it belongs to the next transmitted
-    # frame, or it ends before its transmitted frame does without the slip flag. A frame
-    # still open at the end of the stream has no tlast to carry its frame_error yet.
+    # frame, or it ends before its transmitted frame does without the slip flag.
     sent_starts = np.sort(truth["frame_start"])
     sent_frame = np.searchsorted(sent_starts, truth_index, side="right")
 
     def misframed_bits(k, end):
-        if not keep[k:end].any() or np.searchsorted(lasts, beat_of[k]) >= len(lasts):
+        if not keep[k:end].any():
             return False
         if int(truth_index[k]) not in starts:
             return True
@@ -441,7 +451,7 @@ def main():
 
     print(f"case {case.name} row {info.get('row')} scenario {info.get('scenario')}")
     for key in ("output_bits", "lock_bits", "first_unflagged_bits", "slips", "silent_errors", "unaligned_bits",
-                "erased_fraction", "erased_after_lock", "frames", "misframed",
+                "open_bits", "erased_fraction", "erased_after_lock", "frames", "misframed",
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
                 "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits",

@@ -581,6 +581,8 @@ $(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,)
 # A rate step of 1 % in TRACK and, 40 bits after it, twelve 34-bit dropouts 384 bits apart,
 # so that every loss window of the timing loop touches a defect or its guards
 $(eval $(call top_measured_test,top_train_DVD4,DVD4,train_10,3,18000,))
+# The 0.3 % step of seed 3, whose last frame is still open when the stream ends
+$(eval $(call top_measured_test,top_train_3_DVD4,DVD4,train_3,3,18000,))
 
 # The same trains on the model alone, at three steps and twelve seeds each
 .PHONY: targets-train

@@ -71,3 +71,31 @@ def test_silent_window_count_of_a_noise_limited_case():
     errors[2000:2256:16] = True
     assert len(measure.silent_windows(errors)) == 2
     assert measure.silent_windows(errors, burst=16) == [(2000, 16)]
+
+
+def test_open_frame_is_not_judged():
+    """Two closed frames of 1,024 bits and one word of a third whose tlast has not left. Its
+    wrong bits count once the frame closes without frame_error, and not before."""
+    from sw_model.words import AxisUser, OutWord
+
+    rng = np.random.default_rng(8)
+    transitions = rng.integers(0, 2, 3000).astype(np.int8)
+    truth = {"transitions": transitions, "frame_start": np.array([0, 1024, 2048]),
+             "defect": np.zeros(3000, dtype=bool)}
+    sent = transitions[:2080].copy()
+    sent[2048:] ^= 1
+
+    def beats(tail_closed):
+        words = []
+        for number in range(65):
+            data = sum(int(bit) << k for k, bit in enumerate(sent[32 * number : 32 * number + 32]))
+            last = number in (31, 63) or (number == 64 and tail_closed)
+            user = AxisUser(frame_start=int(number in (0, 32, 64)), sync_found=int(number in (0, 32, 64)))
+            words.append(OutWord(last=int(last), user=user, data=data))
+        return words
+
+    result = measure.measure(truth, beats(False))
+    assert result["silent_errors"] == 0 and result["open_bits"] == 32
+    assert result["frames"] == 2 and result["misframed"] == 0
+    result = measure.measure(truth, beats(True))
+    assert result["silent_errors"] == 32 and result["open_bits"] == 0
