@@ -462,14 +462,18 @@ BD4, and 11.76 dB for ARC). The streams are:
   dropout and a bright defect of 500 bits at the middle bit, all from +2 % with the
   modulation and with the envelope settings of the defect tests.
 
-A stream fails when it slips after lock, misframes a frame, sends an unflagged bit that
-never lines up with the transmitted bits, sends an unflagged wrong bit inside a defect, or
+A stream fails when it slips after lock, sends a frame off a transmitted frame start with
+a bit neither erased nor under ``frame_error`` (``misframed_unflagged``), sends an
+unflagged bit that never lines up with the transmitted bits, sends an unflagged wrong bit inside a defect, or
 sends more than 16 wrong bits in a window of 256 output bits (windows before the first
 clean alignment are judged at that alignment). The last rule separates a loop that has
 lost its signal from isolated detection errors. From the operating point up, a stream
 also fails when it does not lock within 4,000 bits (``lock_bits`` of ``measure.py``).
-Note that the sweep counts every frame off a transmitted frame start, and the bits of a
-packet that ends in ``frame_error`` as unflagged, where ``measure.py`` counts them as
+A frame wholly erased or under ``frame_error`` does not fail, because the ECC discards
+it (:doc:`interface`, Erasures and frame errors), and ``measure.py`` has none of its bits
+to line up, so it can only place such a frame by the offset of its neighbours. The
+``top_sweep_*`` streams carry the same rule. Note that the burst rule counts the bits of
+a packet that ends in ``frame_error`` as unflagged, where ``measure.py`` counts them as
 erased. Every failing stream is also a top-level test (below), which ``measure.py`` judges.
 
 ``make targets-sweep`` runs the full grid: SNR steps of -3, -2, -1, 0, +3 and +6 dB and no

@@ -891,11 +891,14 @@ unflagged wrong bit.
        ``top_lock_slow_short_CD8_35`` (7,109 bits) failed as listed, after a loss of lock
        and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
-     - run through ``dv/scripts/run_suite.sh`` on the current design: all 49 matched the
+     - run through ``dv/scripts/run_suite.sh`` on an earlier design: all 49 matched the
        model beat for beat, 17 passed, 29 failed only their lock targets, and three failed
-       ``misframed`` as well (one frame each, sent erased or under ``frame_error``), which
-       the list cannot waive. None sent an unflagged wrong bit or a misframed frame with
-       unflagged bits.
+       ``misframed`` as well (one frame each, sent erased or under ``frame_error``). None
+       sent an unflagged wrong bit or a misframed frame with unflagged bits. These streams
+       now take ``misframed_unflagged`` in place of ``misframed`` (:doc:`accuracy`,
+       Silent-failure sweep), and on the current design those three
+       (``top_sweep_CD1_minus_p3_100``, ``top_sweep_CD8_plus_0_102`` and
+       ``top_sweep_CD8_dc_0_101``) fail only ``lock_bits``.
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and

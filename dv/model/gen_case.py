@@ -489,7 +489,10 @@ def scenario(name, row, rng, bits):
 
         snr, arguments, stress = sweep_point(name, row)
         ch.update(snr_db=snr, **arguments)
-        spec["targets"] = {"slips": 0, "misframed": 0, "unaligned_bits": 0, **SILENT_TARGETS}
+        # A frame off a transmitted frame start fails only with a bit left unflagged, because
+        # the ECC discards a frame_error frame whole and an erased one carries nothing. Such a
+        # frame has no bit to line up, so measure.py places it by its neighbours' offset.
+        spec["targets"] = {"slips": 0, "unaligned_bits": 0, **SILENT_TARGETS}
         # The sweep counts a window above BURST_ERRORS, measure.py one at silent_burst
         spec["silent_burst"] = silent_sweep.BURST_ERRORS + 1
         if stress in ("dropout", "bright"):

@@ -106,7 +106,7 @@ def run_point(job):
     data, erase, _ = measure.output_bits(beats)
     counts = window_errors(transitions, data, ~erase)
     burst = sum(count for count in counts if count > BURST_ERRORS)
-    silent = (result["slips"] + result["misframed"] + burst + result["unaligned_bits"]
+    silent = (result["slips"] + result["misframed_unflagged"] + burst + result["unaligned_bits"]
               + result.get("defect_silent_errors", 0))
     names = [event for _, event, _ in model.trace.events]
     # The lock target holds from the operating point up
@@ -118,6 +118,7 @@ def run_point(job):
         "lock": lock, "first_unflagged": result["first_unflagged_bits"], "late": late,
         "losses": names.count("lock_lost"),
         "slips": result["slips"], "misframed": result["misframed"],
+        "misframed_unflagged": result["misframed_unflagged"],
         "burst_bits": burst, "unaligned_bits": result["unaligned_bits"],
         "defect_silent": result.get("defect_silent_errors", 0),
         "isolated": sum(counts) - burst, "erased": result["erased_fraction"],
@@ -166,7 +167,8 @@ def main():
     for r in failed:
         print(f"  {r['row']} {r['condition']} {r['snr']} dB seed {r['seed']}: lock {r['lock']}, "
               f"first unflagged {r['first_unflagged']}, slips {r['slips']}, "
-              f"misframed {r['misframed']}, burst bits {r['burst_bits']}, "
+              f"misframed {r['misframed']} ({r['misframed_unflagged']} unflagged), "
+              f"burst bits {r['burst_bits']}, "
               f"unaligned {r['unaligned_bits']}, in defect {r['defect_silent']}")
     return 1 if failed else 0
 
