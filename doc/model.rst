@@ -501,9 +501,19 @@ Erasures and frame errors). So the unerased bits of that one open frame are alig
 not judged. They are counted as ``open_bits`` and left out of ``silent_errors``,
 ``unaligned_bits``, the silent windows and the frame counts. An open packet that is not a
 frame is judged as usual, because the framer erases every bit outside a frame. For
-example, ``top_train_3_DVD4`` ends with 32 unerased bits of a frame opened by a sync found
+example, ``top_train_3_DVD4_3`` ends with 32 unerased bits of a frame opened by a sync found
 at d = 0. They are too few to be aligned alone, and the offset from before the relock,
 13 bits away, would make 9 of them read as wrong.
+
+A loop that loses lock and locks again moves the output by some bits, and the framer frames
+afresh. An offset change counts as no slip when an unframed packet (frame lock lost) lies
+between the last unflagged bit before it and the first one after it. The frame in
+progress at the loss closed with ``frame_error``, the new framing is erased until it is
+confirmed, and every frame on either side is judged by ``misframed_unflagged``. Without this
+rule the count would depend on whether the relock's erasures fall within 600 bits of a
+defect. In ``top_train_3_DVD4_7`` the loop loses lock inside the dropout train and frames
+again 4 bits away, and every bit between the two alignments is erased or under
+``frame_error``.
 
 ==========================================  ================================================
 Figure                                      Definition
@@ -518,7 +528,9 @@ Figure                                      Definition
                                             the fill of a slipped frame count as
                                             explained, but erased bits inside a
                                             ``frame_error`` packet do not.
-``slips``                                   offset changes after the first unflagged bit
+``slips``                                   offset changes after the first unflagged bit,
+                                            except a change across a loss of frame lock
+                                            (below)
 ``silent_errors``                           non-erased output bits that differ from the
                                             truth, plus non-erased bits that never line up
                                             with it

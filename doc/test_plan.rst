@@ -710,9 +710,12 @@ Name                       Row, seed  What it covers
                                       34-bit dropouts 384 bits apart from 40 bits after it,
                                       so every loss window touches a defect, with no
                                       unflagged wrong bit and no silent failure
-``top_train_3_DVD4``       DVD4, 3    the same with a step of 0.3 %, whose stream ends
+``top_train_3_DVD4_3``     DVD4, 3    the same with a step of 0.3 %, whose stream ends
                                       inside a frame opened after the relock, so its
                                       unerased bits are counted as ``open_bits``
+``top_train_3_DVD4_7``     DVD4, 7    the same step, where the loop loses lock in the
+                                      train and frames again 4 bits away, which is no
+                                      slip because frame lock was lost between
 =========================  =========  ======================================================
 
 Monitor, error injection and switch pairs

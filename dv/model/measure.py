@@ -299,7 +299,19 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
     result["lock_bits"] = lock_time(np.asarray(nrz, dtype=np.int8)[: transitions.size], decisions,
                                     truth["defect"][: transitions.size])
 
-    result["slips"] = len([c for c in changes if c[0] >= lock_position])
+    # An offset change across a loss of frame lock is a new framing, not a slip. The frame in
+    # progress closed with frame_error, the framer started again from an unframed packet,
+    # and the frames on either side are judged by misframed_unflagged.
+    packet_beats = [0] + [n + 1 for n in lasts if n + 1 < len(beats)]
+    unframed = [int(np.searchsorted(beat_of, n)) for n in packet_beats if not beats[n].user.frame_start]
+    unflagged = np.flatnonzero(keep)
+
+    def reframed(position):
+        before = unflagged[unflagged < position]
+        after = unflagged[unflagged >= position]
+        return before.size > 0 and after.size > 0 and any(before[-1] < start < after[0] for start in unframed)
+
+    result["slips"] = len([c for c in changes if c[0] >= lock_position and not reframed(c[0])])
     result["alignment_changes"] = [(int(p), int(a), int(b)) for p, a, b in changes]
     # A non-erased bit that never lines up with the truth cannot be trusted either
     errors &= judged

@@ -581,8 +581,10 @@ $(eval $(call top_measured_test,top_dropout_sync_ARC,ARC,dropout_sync,95,20000,)
 # A rate step of 1 % in TRACK and, 40 bits after it, twelve 34-bit dropouts 384 bits apart,
 # so that every loss window of the timing loop touches a defect or its guards
 $(eval $(call top_measured_test,top_train_DVD4,DVD4,train_10,3,18000,))
-# The 0.3 % step of seed 3, whose last frame is still open when the stream ends
-$(eval $(call top_measured_test,top_train_3_DVD4,DVD4,train_3,3,18000,))
+# The 0.3 % step: seed 3 ends inside a frame still open, and seed 7 relocks and frames
+# again 4 bits away while the erasures are still inside the train's guards
+$(eval $(call top_measured_test,top_train_3_DVD4_3,DVD4,train_3,3,18000,))
+$(eval $(call top_measured_test,top_train_3_DVD4_7,DVD4,train_3,7,18000,))
 
 # The same trains on the model alone, at three steps and twelve seeds each
 .PHONY: targets-train

@@ -99,3 +99,33 @@ def test_open_frame_is_not_judged():
     assert result["frames"] == 2 and result["misframed"] == 0
     result = measure.measure(truth, beats(True))
     assert result["silent_errors"] == 32 and result["open_bits"] == 0
+
+
+def test_new_framing_after_frame_loss_is_no_slip():
+    """A clean frame, 1,024 erased bits inside a defect, then a clean frame 3 bits further
+    on. Across an unframed packet, where frame lock was lost, the move is a new framing.
+    Across an erased frame it is a slip."""
+    from sw_model.words import AxisUser, OutWord
+
+    rng = np.random.default_rng(9)
+    transitions = rng.integers(0, 2, 4000).astype(np.int8)
+    defect = np.zeros(4000, dtype=bool)
+    defect[1024:2048] = True
+    truth = {"transitions": transitions, "frame_start": np.array([0, 1024, 2051, 3075]),
+             "defect": defect}
+    sent = np.concatenate([transitions[:2048], transitions[2051:3075]])
+
+    def beats(middle_framed):
+        words = []
+        for number in range(96):
+            data = sum(int(bit) << k for k, bit in enumerate(sent[32 * number : 32 * number + 32]))
+            start = number in (0, 64) or (number == 32 and middle_framed)
+            user = AxisUser(frame_start=int(start), sync_found=int(start),
+                            erase=0xFFFFFFFF if 32 <= number < 64 else 0)
+            words.append(OutWord(last=int(number in (31, 63, 95)), user=user, data=data))
+        return words
+
+    result = measure.measure(truth, beats(False))
+    assert result["alignment_changes"] and result["slips"] == 0 and result["silent_errors"] == 0
+    assert result["misframed_unflagged"] == 0
+    assert measure.measure(truth, beats(True))["slips"] == 1
