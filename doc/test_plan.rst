@@ -710,6 +710,12 @@ Name                       Row, seed  What it covers
                                       34-bit dropouts 384 bits apart from 40 bits after it,
                                       so every loss window touches a defect, with no
                                       unflagged wrong bit and no silent failure
+``top_train_3_DVD4_3``     DVD4, 3    the same with a step of 0.3 %, whose stream ends
+                                      inside a frame opened after the relock, so its
+                                      unerased bits are counted as ``open_bits``
+``top_train_3_DVD4_7``     DVD4, 7    the same step, where the loop loses lock in the
+                                      train and frames again 4 bits away, which is no
+                                      slip because frame lock was lost between
 =========================  =========  ======================================================
 
 Monitor, error injection and switch pairs
@@ -888,11 +894,14 @@ unflagged wrong bit.
        ``top_lock_slow_short_CD8_35`` (7,109 bits) failed as listed, after a loss of lock
        and a full re-init (:doc:`accuracy`, Lock time on every seed).
    * - ``make targets``, silent-failure sweep streams (``top_sweep_*``)
-     - run through ``dv/scripts/run_suite.sh`` on the current design: all 49 matched the
+     - run through ``dv/scripts/run_suite.sh`` on an earlier design: all 49 matched the
        model beat for beat, 17 passed, 29 failed only their lock targets, and three failed
-       ``misframed`` as well (one frame each, sent erased or under ``frame_error``), which
-       the list cannot waive. None sent an unflagged wrong bit or a misframed frame with
-       unflagged bits.
+       ``misframed`` as well (one frame each, sent erased or under ``frame_error``). None
+       sent an unflagged wrong bit or a misframed frame with unflagged bits. These streams
+       now take ``misframed_unflagged`` in place of ``misframed`` (:doc:`accuracy`,
+       Silent-failure sweep), and on the current design those three
+       (``top_sweep_CD1_minus_p3_100``, ``top_sweep_CD8_plus_0_102`` and
+       ``top_sweep_CD8_dc_0_101``) fail only ``lock_bits``.
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and
