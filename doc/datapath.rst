@@ -204,6 +204,9 @@ Words  Clocks  Unit or path
 1      5       Interpolator, sample word to its bits on the bit word (plus compaction)
 2      2       Threshold detector, bit word to the decision word of the timing loop
 1      2       Asymmetry and limit equalizer, bit word to the corrected and limited words
+3      6       Baseline loop closed through the threshold detector, bit word to the first bit
+               word corrected with its step (the decision word is registered at the
+               asymmetry unit's input)
 14     6       Threshold detector and delay line, limited word to the detector select
 0      4       Adaptive equalizer, corrected word to the equalized word
 14     2       Viterbi detector, equalized word to the detector select

@@ -149,13 +149,16 @@ Baseline loop
 
 The loop keeps an accumulator A, a 26-bit two's complement value with 16 fraction bits
 in sample units. The baseline is its integer part, ``b = A >>> 16``, a 10-bit sample.
-A is 0 after ``rst_ni`` and after a soft reset. In every clock, with s the working
-copy's ``BASELINE_SHIFT`` (``BASELINE_ACQ_SHIFT`` during an acquisition phase, see
-`Baseline re-init`_) and c its ``CROSS_SHIFT``:
+A is 0 after ``rst_ni`` and after a soft reset. The unit registers every decision word
+at its input, together with ``lock_state_i`` and the freeze (``adapt_ctrl_i.baseline`` or
+``defect_i.freeze``) of the clock in which the word arrives, and the loop takes the word
+in the next clock. We call that the word's step clock. In every clock, with s the
+working copy's ``BASELINE_SHIFT`` (``BASELINE_ACQ_SHIFT`` during an acquisition phase,
+see `Baseline re-init`_) and c its ``CROSS_SHIFT``, both of this clock:
 
 1. when s and c are both 0, or ``BASELINE_SHIFT`` and c are both 0, A becomes 0;
-2. otherwise, when a valid decision word arrives and neither ``adapt_ctrl_i.baseline``
-   nor ``defect_i.freeze`` is high in that clock, A takes one step;
+2. otherwise, when this is the step clock of a valid decision word and the freeze of the
+   word's arrival clock was low, A takes one step;
 3. otherwise A keeps its value.
 
 Outside a re-init these are the plain rules with s = ``BASELINE_SHIFT``.
@@ -171,7 +174,7 @@ takes them (:doc:`timing_loop`, Phase detector), but without the sign of the dir
                  + [c != 0] * [track] * x * 2^(16 - min(c, 16)))
 
 ``track`` is high when ``lock_state_i`` is TRACK and ``freq`` is high when it is FREQ_ACQ,
-both in the clock in which the decision word arrives. Before the timing loop has locked
+both in the clock in which the decision word arrives, as registered with it. Before the timing loop has locked
 the samples next to a transition are not at the crossing, so their sum is not an offset,
 and the crossing term waits for TRACK. The digital-sum term runs in every state except
 FREQ_ACQ. In FREQ_ACQ the decisions are taken at the wrong rate, so their imbalance says
@@ -220,12 +223,17 @@ which the word arrives, and clamped::
 Loop latency and settling
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A decision word that arrives in clock d changes A at the end of d, so a bit word arriving
-in clock d + 1 or later is corrected with it. The decision word of bit word k arrives
-3 words plus 4 clocks after the bit word (1 word plus 2 clocks here, 2 words plus
-2 clocks in the threshold detector), so the loop latency is 3 words plus 5 clocks. Both
-terms are formed in the clock in which the decision word arrives, so the crossing term
-adds no latency.
+A decision word that arrives in clock d steps A in clock d + 1 and changes it at the
+end of that clock, so a bit word arriving in clock d + 2 or later is corrected with it.
+The decision word of bit word k arrives 3 words plus 4 clocks after the bit word (1 word
+plus 2 clocks here, 2 words plus 2 clocks in the threshold detector), so the loop latency
+is 3 words plus 6 clocks. Both terms are formed in the step clock, so the crossing term
+adds no latency of its own.
+
+The input register is there for timing. The decision word leaves the threshold detector
+late in its clock, and the imbalance count, the crossing sum, the shifts, the three-way
+sum and the saturation behind it do not fit in the rest of the period. From the register
+they have the whole period.
 
 The digital-sum term moves the baseline by at most 4 * 2^-s sample units per word, and it
 sees an offset only through the decisions that the offset flips. It settles fastest where
@@ -265,7 +273,7 @@ step, so c = 0 is unsafe wherever the signal can carry one, and an archive disc 
 The registers clamp s from 1 to 7 to 8 and c to the range 6 to 8. A value is unsafe when
 the loop alone can move the baseline by more than the decisions stand and the check does
 not see it. The time constant of the crossing term is about 2^c / N words against a loop
-latency of 3 words plus 5 clocks, so small shifts ring. Below 6 the loop's own noise
+latency of 3 words plus 6 clocks, so small shifts ring. Below 6 the loop's own noise
 leaves the baseline outside the band of 4 sample units on nearly every stream (4 of 80 mark
 streams meet the targets at c = 5, with up to 11.5 units). That offset stays under the
 recommended ``MEAN_LIMIT`` of 16, so the check lets it pass while it costs margin at the
@@ -474,9 +482,9 @@ In the clock of W, when the working copy's ``BASELINE_SHIFT`` and ``CROSS_SHIFT`
 both 0:
 
 - W is corrected with b = M, and ``baseline_o`` shows M;
-- A is loaded with M * 2^16, and nothing else changes A in that clock (the decision word of
-  that clock belongs to an earlier bit word and takes no step, and a freeze does not hold
-  the load back);
+- A is loaded with M * 2^16, and nothing else changes A in that clock (the decision word
+  whose step clock it is belongs to an earlier bit word and takes no step, and a freeze
+  does not hold the load back);
 - the acquisition count R is loaded with ``BASELINE_ACQ_WORDS`` and the loop starts
   skipping.
 
@@ -559,10 +567,19 @@ Timing and latency
 ------------------
 
 Lanes 2 and 3 of word k need two bits of word k + 1, so the unit holds one word back.
-When word k + 1 arrives in clock t, word k is clipped and summed at the end of t, the
-product, rounding and saturation are registered at the end of t + 1, and both outputs
+When word k + 1 arrives in clock t, it is corrected and clipped at the end of t, and the
+taps of word k that lie inside word k and the two bits before it are summed. In clock
+t + 1 the taps on the first two bits of word k + 1 are added from the registered clips,
+and the product, rounding and saturation are registered at the end of t + 1. Both outputs
 carry word k in clock t + 2. The latency is 1 word plus 2 clocks. Bubbles advance
 nothing, and both outputs are bubbles in every clock without a word.
+
+Two details keep the bit word's input path short without changing a result. The
+restart word is corrected with both baselines, the loop's and M, and the restart selects
+after the subtraction and saturation, so the index compare of the re-init request runs
+beside the subtraction rather than in front of it. The mid-point sum is kept in its
+register as P - (P >>> 6), the part that survives the next word, so the arriving
+mid-point passes a single adder before the restart correction.
 
 Soft reset and mode switching
 -----------------------------
@@ -573,9 +590,10 @@ Soft reset and mode switching
    * - Event
      - Effect
    * - ``rst_ni`` low or ``soft_rst_i`` high
-     - A = 0, R = 0, no skipping and no re-init request pending, the held word and the
-       clipped history cleared, working copy 0, both outputs bubbles. The word held at that
-       moment is dropped.
+     - A = 0, R = 0, no skipping and no re-init request pending, the held word, the
+       registered decision word and the clipped history cleared, working copy 0, both
+       outputs bubbles. The held word and a decision word that arrived in the clock before
+       are dropped.
    * - ``load_active``
      - working copy from the active entry
    * - ``switch_now``
@@ -585,7 +603,7 @@ Soft reset and mode switching
 
 A bit word uses the working copy as it is in the clock in which the word arrives, or the
 pending entry when the word carries ``tag.active``, for its clip level, boost and bypass.
-The loop uses the working copy of the clock in which the decision word arrives. If several
+The loop uses the working copy of the decision word's step clock. If several
 loads meet in one clock, ``load_active`` wins over ``switch_now``, which wins over the
 tag. A mode switch keeps A. Words presented while ``soft_rst_i`` is high are ignored.
 
@@ -605,6 +623,7 @@ The RTL carries these concurrent assertions:
 - the digital-sum term is 0 in every clock in which ``lock_state_i`` is FREQ_ACQ;
 - the lane-3 history holds the bit of the last valid decision word and is clear after a
   soft reset;
+- the registered decision word is the word of the clock before, except after a reset;
 - the two outputs are valid in the same clocks with the same index and tag.
 
 The proof ``asym_baseline`` runs on ``sw_asym_baseline`` with free inputs, the lock state
@@ -713,7 +732,7 @@ term alone cannot see a step inside the eye.
    * - ``asym_cross_aba``
      - 1 sample unit
    * - ``asym_cross_track``
-     - 1 sample unit
+     - 0 sample units
    * - ``asym_sum_freq`` (from 2,000 bits after PHASE_ACQ starts)
      - 3 sample units
 
@@ -770,7 +789,7 @@ their last run they matched the model beat for beat on the RTL and met every tar
      - 3.3
    * - ``top_asym_pos_bypass_DVD8_cross``
      - 937
-     - 2.5
+     - 2.0
      - 682
      - 2.5
    * - ``top_asym_neg_bypass_DVD8_cross``
@@ -791,12 +810,27 @@ these figures do not yet say whether the gate should stay.
 Synthesis
 ---------
 
-``syn/synth.sh sw_asym rtl/asym/sw_asym.f build/syn/sw_asym`` gives 10,609 cells and a
-setup slack of +0.83 ns at 12.5 ns at the slow corner, on the synthesis netlist before
-placement. The worst path runs from ``envelope_mid_i`` through the add of the averaged
-mid-point, the restart select of the baseline and its subtraction into the limit
-equalizer's sum register, about 8.7 ns of logic behind the 2.5 ns input budget. At the top
-level the mid-point leaves a register of the defect detector through one select, so the
-path starts early in its budget. The loop path from the decided bits of ``decision_i`` through the crossing sum
-into A comes next. The crossing sum is therefore not registered, and the loop latency stays
-as stated above. Layout has not been run on this RTL.
+The unit is timed alone under the port budgets of the constraints, where ``decision_i``
+arrives at 4.0 ns and every other input at 2.5 ns. ``make synth-place
+PLACE_UNITS=sw_asym`` places it and runs the flow's timing repair. After repair it has
+11,237 cells and a worst setup slack of +0.889 ns at the slow corner, the same with the
+reset paths timed. The worst path runs from ``envelope_mid_i`` through the mid-point add,
+the restart correction and the clip into the held clips of the limit equalizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup slack after repair
+   * - ``envelope_mid_i`` to the held clips
+     - +0.889 ns
+   * - decision register to A (count, crossing sum, shifts, three-way sum)
+     - +0.971 ns
+   * - held clips to the limited output register (boost stage)
+     - +1.048 ns
+   * - ``bit_word_i`` to the held clips
+     - +2.080 ns
+   * - ``decision_i`` to the decision register
+     - +7.705 ns
+
+Before placement the unit has 11,712 cells and +2.063 ns (``make synth-units``).

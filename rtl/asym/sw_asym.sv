@@ -3,8 +3,9 @@
 // corrected decisions is subtracted from every sample of the bit word. The corrected word
 // goes to the adaptive equalizer, and a copy through the limit equalizer, or its bypass,
 // to the threshold detector. Both leave 1 word plus 2 clocks after the bit word, in step.
+// The decision word is registered at the input and steps the baseline one clock later.
 // A re-init request restarts the baseline from the defect detector's envelope mid-point,
-// averaged over about 16 words, at the first bit word at or past the request's index.
+// averaged over about 64 words, at the first bit word at or past the request's index.
 
 `include "sw_assert.svh"
 
@@ -44,28 +45,50 @@ module sw_asym
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction bits stay inside the loop
   base_acc_t acc;
   /* verilator lint_on UNUSEDSIGNAL */
-  sample_t baseline;
+  sample_t loop_baseline;
   logic reinit_apply;
   logic restart;
   bit_word_t corrected_word;
-  logic signed [MID_SUM_W-1:0] mid_sum_q, mid_sum_d;
+  loop_word_t loop_word_q;
+  logic signed [MID_SUM_W-1:0] mid_keep_q, mid_keep_d;
+  logic signed [MID_SUM_W-1:0] mid_sum;
   sample_t mid_average;
 
   assign in_valid = bit_word_i.valid && !soft_rst_i;
 
-  // Averaged envelope mid-point, the word's own mid-point included
-  assign mid_sum_d = mid_sum_q + MID_SUM_W'(envelope_mid_i) - (mid_sum_q >>> MID_AVERAGE_SHIFT);
+  // Averaged envelope mid-point, the word's own mid-point included. The register keeps the
+  // sum less its decay, so the arriving mid-point passes one adder on its way to the restart
+  // correction.
+  assign mid_sum = mid_keep_q + MID_SUM_W'(envelope_mid_i);
+  assign mid_keep_d = mid_sum - (mid_sum >>> MID_AVERAGE_SHIFT);
   /* verilator lint_off WIDTHTRUNC */  // the average of a sample fits a sample
-  assign mid_average = sample_t'(mid_sum_d >>> MID_AVERAGE_SHIFT);
+  assign mid_average = sample_t'(mid_sum >>> MID_AVERAGE_SHIFT);
   /* verilator lint_on WIDTHTRUNC */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mid_sum_q <= '0;
+      mid_keep_q <= '0;
     end else if (soft_rst_i) begin
-      mid_sum_q <= '0;
+      mid_keep_q <= '0;
     end else if (in_valid) begin
-      mid_sum_q <= mid_sum_d;
+      mid_keep_q <= mid_keep_d;
+    end
+  end
+
+  // Decision word register, for timing. The freeze and the lock state of the word's own
+  // clock travel with it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_word_q <= '0;
+    end else if (soft_rst_i) begin
+      loop_word_q <= '0;
+    end else begin
+      loop_word_q.valid <= decision_i.valid;
+      loop_word_q.index <= decision_i.index;
+      loop_word_q.bits <= decision_i.bits;
+      loop_word_q.crossing <= decision_i.crossing;
+      loop_word_q.freeze <= adapt_ctrl_i.baseline || defect_i.freeze;
+      loop_word_q.lock_state <= lock_state_i;
     end
   end
 
@@ -135,33 +158,41 @@ module sw_asym
       .cross_shift_i   (working_q.cross_shift),
       .acq_shift_i     (working_q.acq_shift),
       .acq_words_i     (working_q.acq_words),
-      .lock_state_i    (lock_state_i),
-      .freeze_i        (adapt_ctrl_i.baseline || defect_i.freeze),
+      .lock_state_i    (loop_word_q.lock_state),
+      .freeze_i        (loop_word_q.freeze),
       .restart_i       (reinit_apply),
       .restart_value_i (mid_average),
       .restart_index_i (bit_word_i.index),
-      .decision_valid_i(decision_i.valid),
-      .decision_index_i(decision_i.index),
-      .bits_i          (decision_i.bits),
-      .crossing_i      (decision_i.crossing),
+      .decision_valid_i(loop_word_q.valid),
+      .decision_index_i(loop_word_q.index),
+      .bits_i          (loop_word_q.bits),
+      .crossing_i      (loop_word_q.crossing),
       .restart_o       (restart),
       .acc_o           (acc)
   );
 
   // The restart word is corrected with the value it loads
-  assign baseline   = restart ? mid_average : acc[ACC_W-1:BASE_FRAC];
-  assign baseline_o = baseline;
+  assign loop_baseline = acc[ACC_W-1:BASE_FRAC];
+  assign baseline_o = restart ? mid_average : loop_baseline;
 
-  // Baseline removal
+  function automatic sample_t remove_baseline(sample_t sample, sample_t baseline);
+    logic signed [DIFF_W-1:0] difference;
+    difference = DIFF_W'(sample) - DIFF_W'(baseline);
+    if (difference > DIFF_W'(SAMPLE_MAX)) return sample_t'(SAMPLE_MAX);
+    if (difference < DIFF_W'(SAMPLE_MIN)) return sample_t'(SAMPLE_MIN);
+    return difference[SAMPLE_W-1:0];
+  endfunction
+
+  // Baseline removal. Both baselines are subtracted and the restart selects afterwards,
+  // which keeps the index compare of the re-init out of the subtraction.
   always_comb begin
     corrected_word = bit_word_i;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [DIFF_W-1:0] difference;
-      difference = DIFF_W'(bit_word_i.sample[lane]) - DIFF_W'(baseline);
-      if (difference > DIFF_W'(SAMPLE_MAX)) corrected_word.sample[lane] = sample_t'(SAMPLE_MAX);
-      else if (difference < DIFF_W'(SAMPLE_MIN))
-        corrected_word.sample[lane] = sample_t'(SAMPLE_MIN);
-      else corrected_word.sample[lane] = difference[SAMPLE_W-1:0];
+      if (restart) begin
+        corrected_word.sample[lane] = remove_baseline(bit_word_i.sample[lane], mid_average);
+      end else begin
+        corrected_word.sample[lane] = remove_baseline(bit_word_i.sample[lane], loop_baseline);
+      end
     end
   end
 
@@ -183,6 +214,8 @@ module sw_asym
       loop_off_no_baseline, working_q.baseline_shift != '0 || working_q.cross_shift != '0 || $past
       (working_q.baseline_shift) != '0 || $past(working_q.cross_shift) != '0 || baseline_o == '0)
   `SW_ASSERT(restart_only_on_word, !restart || in_valid)
+  `SW_ASSERT(loop_word_follows, !$past(rst_ni) || $past(soft_rst_i) || (loop_word_q.valid == $past
+             (decision_i.valid) && loop_word_q.index == $past(decision_i.index)))
   `SW_ASSERT_KNOWN(corrected_valid_known, corrected_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

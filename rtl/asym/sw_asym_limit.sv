@@ -1,7 +1,7 @@
 // Limit equalizer with taps (-K, K, 1, K, -K) whose neighbouring taps see clipped samples.
 // The unit holds one word back, because lanes 2 and 3 need the first two bits of the next
-// word. When that word arrives the held word is clipped and summed, and one clock later
-// the product is rounded, added to the sample and saturated.
+// word. When that word arrives the held word is summed, and one clock later the taps on the
+// next word are added and the product is rounded, added to the sample and saturated.
 
 `include "sw_assert.svh"
 
@@ -39,6 +39,7 @@ module sw_asym_limit
 
   sample_t [LANES-1:0] new_clip;
   sample_t [WINDOW-1:0] clip;
+  sample_t [WINDOW-1:0] late_clip;
 
   // Sum stage
   logic sum_valid_q;
@@ -46,6 +47,7 @@ module sw_asym_limit
   boost_mode_t sum_mode_q;
   tap_sum_t [LANES-1:0] sum_q;
   tap_sum_t [LANES-1:0] sum_d;
+  tap_sum_t [LANES-1:0] tap_sum;
 
   // Output stage
   bit_word_t corrected_q;
@@ -70,12 +72,24 @@ module sw_asym_limit
     end
   end
 
-  // Bits n - 2 to n + 2 around every lane of the held word
+  // Bits n - 2 to n + 2 around every lane of the held word, without the next word's bits.
+  // Those are added in the next clock from held_clip_q, so the clip of the arriving word
+  // ends in a register and does not run on into the tap sum.
   always_comb begin
-    clip = {new_clip[1:0], held_clip_q, prev_clip_q};
+    clip = {sample_t'(0), sample_t'(0), held_clip_q, prev_clip_q};
     for (int lane = 0; lane < LANES; lane++) begin
       sum_d[lane] = tap_sum_t'(clip[lane+1]) + tap_sum_t'(clip[lane+3]) -
           tap_sum_t'(clip[lane]) - tap_sum_t'(clip[lane+4]);
+    end
+  end
+
+  // Taps on the first two bits of the next word, now held
+  always_comb begin
+    late_clip = '0;
+    late_clip[WINDOW-1:WINDOW-2] = held_clip_q[1:0];
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_sum[lane] = sum_q[lane] + tap_sum_t'(late_clip[lane+1]) + tap_sum_t'(late_clip[lane+3])
+          - tap_sum_t'(late_clip[lane]) - tap_sum_t'(late_clip[lane+4]);
     end
   end
 
@@ -134,7 +148,7 @@ module sw_asym_limit
       logic signed [ROUND_W-1:0] rounded;
       /* verilator lint_on UNUSEDSIGNAL */
       logic signed [OUT_W-1:0] boosted;
-      product = product_t'(sum_q[lane]) * product_t'(sum_mode_q.boost);
+      product = product_t'(tap_sum[lane]) * product_t'(sum_mode_q.boost);
       rounded = (ROUND_W'(product) + ROUND_W'(1 << (BOOST_FRAC - 1))) >>> BOOST_FRAC;
       boosted = OUT_W'(sum_word_q.sample[lane]) + OUT_W'(rounded);
       if (sum_mode_q.bypass) limited_d.sample[lane] = sum_word_q.sample[lane];

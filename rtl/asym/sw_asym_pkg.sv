@@ -28,6 +28,16 @@ package sw_asym_pkg;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
   typedef logic signed [COEF_W-1:0] boost_t;
 
+  // Decision word with the freeze and lock state of its clock, as the loop takes it
+  typedef struct packed {
+    logic valid;
+    bit_index_t index;
+    lane_mask_t bits;
+    sample_t [LANES-1:0] crossing;
+    logic freeze;
+    lock_state_e lock_state;
+  } loop_word_t;
+
   // Working copy
   typedef struct packed {
     logic [SHIFT_W-1:0] baseline_shift;

@@ -18,6 +18,7 @@ MID_AVERAGE_SHIFT = 6
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 BOOST_FRACTION = 9
 OUT_CLOCKS = 2
+DECISION_CLOCKS = 1  # input register of the decision word
 NEVER = -(1 << 60)
 
 
@@ -125,7 +126,9 @@ class Asym:
 
     def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True, freq_acq=False):
         """A valid decision word in this clock, with defect_i.freeze, ADAPT_CTRL.BASELINE and
-        whether lock_state_i shows TRACK or FREQ_ACQ in this clock."""
+        whether lock_state_i shows TRACK or FREQ_ACQ in this clock. The unit registers all of
+        them at its input and steps A with them in the next clock."""
+        clock += DECISION_CLOCKS
         copy = self.copy_at(clock)
         crossing = self.crossing_sum(word)
         value = self.accum_at(clock)

@@ -110,15 +110,15 @@ def asym_cfg(**fields):
 def test_baseline_step_example():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=4))
     unit.decision(10, DecisionWord(valid=1, bits=0b1011))
-    assert unit.accum_at(10) == 0 and unit.accum_at(11) == 8192
+    assert unit.accum_at(11) == 0 and unit.accum_at(12) == 8192
 
 
 def test_baseline_freeze_and_off():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=1))
     for clock in range(10):
         unit.decision(clock, DecisionWord(valid=1, bits=0b1111), freeze=clock >= 5)
-    assert unit.accum_at(10) == 5 * 4 * (1 << 15)
-    assert unit.baseline(10) == 10
+    assert unit.accum_at(11) == 5 * 4 * (1 << 15)
+    assert unit.baseline(11) == 10
     unit.load(20, asym_cfg(asym__baseline_shift=0))
     assert unit.accum_at(21) == 5 * 4 * (1 << 15) and unit.accum_at(22) == 0
 
@@ -168,9 +168,9 @@ def test_crossing_example():
     (9, 60, 3, -70): x = 9 + 3 and the step is 12 * 1024."""
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=6, detect__target=1))
     unit.decision(10, crossing_word(0b0000, (-40, -40, -40, -40)), freeze=1)
-    assert unit.accum_at(11) == 0
+    assert unit.accum_at(12) == 0
     unit.decision(11, crossing_word(0b0011, (9, 60, 3, -70)))
-    assert unit.accum_at(12) == 12 * 1024
+    assert unit.accum_at(13) == 12 * 1024
 
 
 def test_crossing_with_digital_sum():
@@ -179,10 +179,10 @@ def test_crossing_with_digital_sum():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
     unit.decision(10, crossing_word(0b0000), freeze=1)
     unit.decision(11, crossing_word(0b0011, (9, 60, 3, -70)))
-    assert unit.accum_at(12) == 12 * 1024
+    assert unit.accum_at(13) == 12 * 1024
     # Lane 3 of the last word is 0, so 1101 has transitions into lanes 0, 2 and 3
     unit.decision(12, crossing_word(0b1011, (5, 50, -20, -7)))
-    assert unit.accum_at(13) == 12 * 1024 + 8192 + (5 - 20 - 7) * 1024
+    assert unit.accum_at(14) == 12 * 1024 + 8192 + (5 - 20 - 7) * 1024
 
 
 def test_crossing_aba_uses_word_crossings():
@@ -193,7 +193,7 @@ def test_crossing_aba_uses_word_crossings():
     unit.decision(1, DecisionWord(valid=1, bits=0b0110, sample=(100, 100, 100, 100),
                                   crossing=(17, -4, 6, 30)))
     # Falls into lane 0 (z = 17), rises into lane 1 (z = -4), falls into lane 3 (z = 30)
-    assert unit.accum_at(2) == 17 - 4 + 30
+    assert unit.accum_at(3) == 17 - 4 + 30
 
 
 def test_crossing_first_word_and_soft_reset():
@@ -202,13 +202,13 @@ def test_crossing_first_word_and_soft_reset():
     cfg = asym_cfg(asym__baseline_shift=0, asym__cross_shift=16, detect__target=1)
     unit = asym.Asym(cfg)
     unit.decision(0, crossing_word(0b1111, (40, 50, 60, 70)))
-    assert unit.accum_at(1) == 0
+    assert unit.accum_at(2) == 0
     unit.decision(1, crossing_word(0b0000, (-40, 50, 60, 70)))
-    assert unit.accum_at(2) == -40
+    assert unit.accum_at(3) == -40
     unit.soft_reset(5)
     unit.load(6, cfg)
     unit.decision(8, crossing_word(0b1111, (40, 50, 60, 70)))
-    assert unit.accum_at(9) == 0
+    assert unit.accum_at(10) == 0
 
 
 def test_crossing_saturation():
@@ -218,20 +218,20 @@ def test_crossing_saturation():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=1, detect__target=1))
     unit.decision(0, crossing_word(0b1010), freeze=1)
     unit.decision(1, crossing_word(0b1010, (511,) * 4))
-    assert unit.accum_at(2) == high and unit.baseline(2) == 511
+    assert unit.accum_at(3) == high and unit.baseline(3) == 511
     unit.decision(2, crossing_word(0b1010, (511,) * 4))
-    assert unit.accum_at(3) == high
+    assert unit.accum_at(4) == high
     unit.decision(3, crossing_word(0b1010, (-512,) * 4))
-    assert unit.accum_at(4) == low and unit.baseline(4) == -512
+    assert unit.accum_at(5) == low and unit.baseline(5) == -512
     unit.decision(4, crossing_word(0b1010, (-512,) * 4))
-    assert unit.accum_at(5) == low
+    assert unit.accum_at(6) == low
 
     for field in (16, 17, 31):
         unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=field,
                                   detect__target=1))
         unit.decision(0, crossing_word(0b1010), freeze=1)
         unit.decision(1, crossing_word(0b1010, (511,) * 4))
-        assert unit.accum_at(2) == 2044
+        assert unit.accum_at(3) == 2044
 
 
 def test_crossing_keeps_loop_on():
@@ -239,7 +239,7 @@ def test_crossing_keeps_loop_on():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=10, detect__target=1))
     unit.decision(0, crossing_word(0b0000), freeze=1)
     unit.decision(1, crossing_word(0b0001, (64, 0, 0, 0)))
-    assert unit.accum_at(2) == 64 * 64
+    assert unit.accum_at(3) == 64 * 64
     unit.load(3, asym_cfg(asym__baseline_shift=4, asym__cross_shift=0))
     assert unit.accum_at(5) == 64 * 64
     unit.load(6, asym_cfg(asym__baseline_shift=0, asym__cross_shift=0))
@@ -252,19 +252,19 @@ def test_crossing_waits_for_track():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
     unit.decision(10, crossing_word(0b0000), freeze=1)
     unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
-    assert unit.accum_at(12) == 8192
+    assert unit.accum_at(13) == 8192
 
     # Lane 3 of 1101 is 1, so 0010 has transitions into lanes 0, 2 and 3
     unit.decision(12, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
-    assert unit.accum_at(13) == 8192 - 8192 + (-5 + 11 - 40) * 1024
+    assert unit.accum_at(14) == 8192 - 8192 + (-5 + 11 - 40) * 1024
 
     # With s = 0 a word outside TRACK leaves A where it is
     unit = asym.Asym(asym_cfg(asym__baseline_shift=0, asym__cross_shift=6, detect__target=1))
     unit.decision(0, crossing_word(0b0000), track=False)
     unit.decision(1, crossing_word(0b0011, (9, 60, 3, -70)), track=False)
-    assert unit.accum_at(2) == 0
+    assert unit.accum_at(3) == 0
     unit.decision(2, crossing_word(0b0011, (9, 60, 3, -70)), track=True)
-    assert unit.accum_at(3) == (9 + 3) * 1024
+    assert unit.accum_at(4) == (9 + 3) * 1024
 
 
 def test_digital_sum_waits_for_phase_acq():
@@ -272,14 +272,14 @@ def test_digital_sum_waits_for_phase_acq():
     unit = asym.Asym(asym_cfg(asym__baseline_shift=4, asym__cross_shift=6, detect__target=1))
     unit.decision(10, crossing_word(0b0000), freeze=1)
     unit.decision(11, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
-    assert unit.accum_at(12) == 0
+    assert unit.accum_at(13) == 0
     unit.decision(12, crossing_word(0b1011, (9, 60, 3, -70)), track=False)
-    assert unit.accum_at(13) == 8192
+    assert unit.accum_at(14) == 8192
 
     # The word in FREQ_ACQ still leaves its lane-3 bit for the next crossing sum
     unit.decision(13, crossing_word(0b1011, (9, 60, 3, -70)), track=False, freq_acq=True)
     unit.decision(14, crossing_word(0b0100, (-5, 7, 11, -40)), track=True)
-    assert unit.accum_at(15) == 8192 - 8192 + (-5 + 11 - 40) * 1024
+    assert unit.accum_at(16) == 8192 - 8192 + (-5 + 11 - 40) * 1024
 
 
 def test_crossing_gate_follows_lock_state_at_top():
@@ -301,12 +301,13 @@ def test_crossing_gate_follows_lock_state_at_top():
     class Recorder(asym.Asym):
         def decision(self, clock, word, freeze=0, frozen_by_software=0, track=True,
                      freq_acq=False):
-            before = self.accum_at(clock)
-            skipped = self.restart_clock == clock or (
+            # The unit steps A with the word one clock after it arrives
+            before = self.accum_at(clock + 1)
+            skipped = self.restart_clock == clock + 1 or (
                 self.skip_before is not None and sd(word.index, self.skip_before) < 0)
             acquiring = self.acq_left > 0 and not skipped
             super().decision(clock, word, freeze, frozen_by_software, track, freq_acq)
-            seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 1),
+            seen.append((clock, word, freeze or frozen_by_software, before, self.accum_at(clock + 2),
                          acquiring, skipped))
 
     original = asym.Asym

@@ -4,7 +4,8 @@
 The loop is closed as at the top level: the limited output is sliced at zero, on the
 samples for PR(a,b,a) and on the mid-points for PR(a,b,b,a), and the decisions come back
 with their samples and mid-points 2 words plus 2 clocks after the limited word, like the
-threshold detector's undelayed decision word. The lock state is TRACK unless the case says
+threshold detector's undelayed decision word. The loop takes each decision word one clock
+after it arrives, with the freeze and lock state of its arrival clock. The lock state is TRACK unless the case says
 otherwise. A settling target or a held stretch given in the case is checked on the model's
 baseline, which the testbench compares with the RTL clock by clock. The stimulus file is
 then replayed through sw_model.asym, re-init requests and the envelope mid-point included,
@@ -333,7 +334,7 @@ def decide(word, following, last_midpoint):
 
 def crossing_sum(decision, history):
     """Zero-crossing values of the word's transitions, summed without their direction."""
-    ok, last_bit, _ = history
+    ok, last_bit = history
     bits = [last_bit] + decision["bits"]
     return sum(decision["crossing"][i] for i in range(LANES)
                if bits[i + 1] != bits[i] and (i > 0 or ok))
@@ -342,7 +343,9 @@ def crossing_sum(decision, history):
 def simulate(clocks):
     """Closed-loop model, clock by clock. Returns the decision stimulus and the outputs."""
     acc = 0
-    history = (False, 0, 0)
+    history = (False, 0)
+    last_midpoint = 0
+    registered = None
     working = Mode().working()
     held = None
     prev_clip = [0, 0]
@@ -379,7 +382,16 @@ def simulate(clocks):
 
         # Decision word from the threshold detector in this clock
         leaving = detector.clock(out["limited"] if out else None)
-        decision = decide(*leaving, history[2]) if leaving is not None else None
+        decision = decide(*leaving, last_midpoint) if leaving is not None else None
+
+        # The unit registers the decision word with the freeze and lock state of its clock
+        # and takes it in the next clock
+        taken = registered
+        registered = None
+        if decision is not None:
+            last_midpoint = decision["last_midpoint"]
+            registered = {"decision": decision, "lock": stim["lock"],
+                          "freeze": stim["soft_freeze"] or stim["defect_freeze"]}
 
         request = stim["reinit"]
         stats["requests"] += int(request is not None)
@@ -387,7 +399,9 @@ def simulate(clocks):
             pending, target = False, 0
             waiting, restart_at, left = False, 0, 0
             acc = 0
-            history = (False, 0, 0)
+            history = (False, 0)
+            last_midpoint = 0
+            registered = None
             working = Mode().working()
             held = None
             prev_clip = [0, 0]
@@ -398,7 +412,7 @@ def simulate(clocks):
 
         # Baseline loop, with the working copy of this clock and the shift of its phase
         shift = working.acq_shift if left else working.shift
-        counted = decision is not None and not (waiting and index_before(decision["index"], restart_at))
+        counted = taken is not None and not (waiting and index_before(taken["decision"]["index"], restart_at))
         if restart:
             acc = baseline << BASE_FRAC
             waiting, restart_at, left = True, stim["index"], working.acq_words
@@ -406,13 +420,13 @@ def simulate(clocks):
         else:
             if mode_off or (shift == 0 and working.cross == 0):
                 acc = 0
-            elif counted and not (stim["soft_freeze"] or stim["defect_freeze"]):
+            elif counted and not taken["freeze"]:
                 step = 0
-                if shift and stim["lock"] != FREQ_ACQ:
-                    imbalance = sum(2 * b - 1 for b in decision["bits"])
+                if shift and taken["lock"] != FREQ_ACQ:
+                    imbalance = sum(2 * b - 1 for b in taken["decision"]["bits"])
                     step += imbalance << (BASE_FRAC - min(shift, 16))
-                if working.cross and stim["lock"] == TRACK:
-                    step += crossing_sum(decision, history) << (BASE_FRAC - min(working.cross, 16))
+                if working.cross and taken["lock"] == TRACK:
+                    step += crossing_sum(taken["decision"], history) << (BASE_FRAC - min(working.cross, 16))
                 acc = clamp(acc + step, ACC_MIN, ACC_MAX)
             if counted:
                 waiting = False
@@ -422,8 +436,8 @@ def simulate(clocks):
                    and ((pending and not apply) or (request is not None and bool(request["baseline"]))))
         if request is not None:
             target = request["index"]
-        if decision is not None:
-            history = (True, decision["bits"][LANES - 1], decision["last_midpoint"])
+        if taken is not None:
+            history = (True, taken["decision"]["bits"][LANES - 1])
 
         # Arriving word
         if stim["valid"]:
