@@ -82,7 +82,7 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - 1 whenever the block is out of reset (zero wait states), 0 during reset
+     - Transfer complete. Low during reset and in the wait states below.
    * - ``pslverr_o``
      - out
      - 1
@@ -182,9 +182,32 @@ are zero.
 Register access
 ---------------
 
-The APB4 slave answers with zero wait states. Addresses are byte addresses and every
-register is a 32-bit word. An access answers ``PSLVERR`` (read data zero, no effect) in
-these cases:
+Addresses are byte addresses and every register is a 32-bit word. The slave takes the
+address in the setup phase, and ``paddr_i``, ``pwrite_i``, ``pwdata_i`` and ``pstrb_i``
+must stay stable until ``pready_o`` ends the access, as APB4 requires. The access phase
+lasts as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Transfer
+     - Wait states
+   * - Global registers, mode entries and unmapped addresses outside the monitor ranges
+     - 0
+   * - Quality monitor range 0x0500 to 0x05FF and capture window 0x1000 to 0x1FFF
+     - 2
+   * - Any transfer whose setup phase fell in reset (see `Resets`_)
+     - 1 more
+
+A monitor access takes four clocks from its setup phase. For example, a read of
+``CAP_STATUS`` with its setup phase in clock c has ``pready_o`` low in clocks c + 1 and
+c + 2 and ends at the edge after clock c + 3. The monitor sees the access in clock c + 2,
+so a write acts on the monitor at the edge that ends that clock, one clock before the
+transfer ends, and a read returns the monitor's value in clock c + 2. A driver must
+therefore wait for ``pready_o`` on every transfer.
+
+An access answers ``PSLVERR`` (read data zero, no effect) in these cases:
 
 - the address is not word aligned (``paddr_i[1:0]`` not zero);
 - the address is unmapped, which includes every word not listed below, the reserved words
@@ -617,8 +640,8 @@ and sets ``CAPTURE_DONE`` too. ``STOP`` in idle or done and ``SOFT_TRIGGER`` out
 do nothing. A soft reset leaves the capture running, and the datapath simply delivers no
 words while it lasts. ``rst_ni`` ends a capture without ``CAPTURE_DONE``.
 
-The window answers ``PSLVERR`` to a read when ``STATE`` is armed or triggered in its setup
-phase or in its access phase, so capture writes and APB reads never share the RAM. Every
+The window answers ``PSLVERR`` to a read when ``STATE`` is armed or triggered in either
+of its two wait states, so capture writes and APB reads never share the RAM. Every
 write to the window answers ``PSLVERR``. A window read in the idle or done state reads
 zero beyond ``COUNT``.
 
@@ -1357,7 +1380,8 @@ Resets
 low, including ``pready_o``, so an APB transfer started during reset waits. The internal
 reset is released at the second rising clock edge after ``rst_ni`` rises. From the first
 clock after that release, APB accesses complete normally and the first ADC word is
-processed. All registers, mode entries and counters read their reset values, the output
+processed. A transfer whose setup phase fell in reset has its address taken in its first
+access clock after the release, which adds one wait state. All registers, mode entries and counters read their reset values, the output
 FIFO is empty, and every working copy loads from entry 0 in that first clock.
 
 ``CTRL.DP_RESET`` is a soft reset of the datapath alone. While it is 1, the ADC input is

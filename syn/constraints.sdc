@@ -34,10 +34,10 @@ set register_share 2.5
 set glue_delay 1.0
 set glue_share [expr {$register_share + $glue_delay}]
 
-# The monitor's register read runs from the APB address through sw_regs, sw_qmon and back
-# through the read multiplexer of sw_regs to PRDATA, so its period is split three ways.
-set qmon_req_share 5.5
-set qmon_rsp_share 8.3
+# The monitor's request leaves sw_regs from flops. Its answer runs from the capture RAM
+# through the read multiplexer of sw_qmon, and sw_regs only registers it, so it may come late.
+set qmon_req_share $register_share
+set qmon_rsp_share 10.0
 
 # Outputs that the mode inputs reach through logic in the same clock. The decision word
 # into the baseline accumulator of sw_asym needs more than the period with any split.

@@ -26,8 +26,8 @@ Port                Dir  Type               Meaning
 ==================  ===  =================  ====================================================
 ``clk_i``           in   1                  80 MHz clock
 ``rst_ni``          in   1                  asynchronous reset, active low
-``reg_req_i``       in   ``reg_req_t``      access forwarded by ``sw_regs``, ``setup`` in the
-                                            APB setup phase
+``reg_req_i``       in   ``reg_req_t``      access forwarded by ``sw_regs`` from flops,
+                                            ``setup`` one clock before ``access``
 ``reg_rsp_o``       out  ``reg_rsp_t``      read data and error, combinational, meaningful while
                                             ``access`` is high
 ``adc_i``           in   ``adc_word_t``     ADC word at the block input (tap 0)
@@ -223,9 +223,9 @@ Timing
 ------
 
 The worst paths run from the RAM macro's data output, whose clock-to-output delay is
-7.25 ns at the slow corner, through the read-data multiplexer to ``reg_rsp_o``. At the top
-level that path continues through the read multiplexer of ``sw_regs`` to ``prdata_o``, so
-the read data must stay a plain multiplexer. The square of the jitter average and every
+7.25 ns at the slow corner, through the read-data multiplexer to ``reg_rsp_o``. The
+register block takes the answer straight into a flop, so the read data must stay a plain
+multiplexer but has most of the clock. The square of the jitter average and every
 32-bit bin adder sit in stages of their own. The synthesis figures of the unit are on
 :doc:`../implementation`.
 

@@ -8,16 +8,27 @@ working-copy register ``sw_cfg_shadow`` that every datapath unit uses, and the o
 Register block
 --------------
 
-``sw_regs`` decodes APB in the access phase (``psel_i`` and ``penable_i`` high) and acts
-at the clock edge that ends it. Read data and ``pslverr_o`` are combinational from the
-address and the registers, and both are zero outside the access phase and during reset.
-``pready_o`` is ``rst_ni`` itself, so it is low only while the block is in reset.
+``sw_regs`` takes ``paddr_i`` into ``addr_q`` in the clock in which a transfer is
+selected and not yet captured, which is its setup phase, and decodes everything from that
+register. An access acts at the clock edge that ends it. Read data and ``pslverr_o`` are
+combinational from ``addr_q`` and the registers, and both are zero outside the clock that
+ends the access and during reset. The capture flag ``captured_q`` is set from then until
+that edge. When the setup phase fell in reset the flag is still 0 in the first access
+clock, so ``pready_o`` is low there and the address is taken instead.
+
+Accesses to the monitor ranges are passed on to ``sw_qmon`` through flops, so that no
+path runs from the APB address through both units. ``qmon_req_o.setup`` is high in the
+first access clock and ``qmon_req_o.access`` in the second, and ``pready_o`` is low in
+both. At the end of the second the monitor's answer is taken into ``qmon_rsp_q``, which
+gives ``prdata_o`` and ``pslverr_o`` in the third clock, the one that ends the transfer.
+A flop ``out_of_reset_q``, low in reset and in the first clock after it, holds
+``pready_o`` low, so every APB output is low in reset.
 
 The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
 read and every decode goes through that mask. A write to a mode word forms one merged
 word (byte strobes, then the mask), passes it through the clamp of its word offset
 (:doc:`../interface`, Clamps) and stores it. The clamp is a handful of small comparators
-on one 32-bit word, selected by ``paddr_i[7:2]``. ``cfg_active_o`` is ``mode_decode`` of
+on one 32-bit word, selected by ``addr_q[7:2]``. ``cfg_active_o`` is ``mode_decode`` of
 the entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` the decode of the entry that
 ``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry
 reaches the decoded outputs in the next clock.
@@ -30,6 +41,8 @@ APB signals                                  as at the top level
 ``events_i``           in   ``hw_events_t``  event pulses for counters and interrupt status
 ``status_i``           in   ``hw_status_t``  levels for ``STATUS``, ``NCO_PERIOD``, ``FREQ`` and
                                              ``IN_FLIGHT``
+``qmon_req_o``         out  ``reg_req_t``    monitor-range access, from flops
+``qmon_rsp_i``         in   ``reg_rsp_t``    the monitor's answer, taken in ``qmon_rsp_q``
 ``mode_ctrl_o``        out  ``mode_ctrl_t``  working-copy loads and switch control
 ``cfg_active_o``       out  ``mode_cfg_t``   decoded active entry
 ``cfg_pending_o``      out  ``mode_cfg_t``   decoded entry selected by ``NEXT_MODE``

@@ -23,7 +23,8 @@ def free_clock(timed, clock):
 
 def align_to_phase_errors(case, config, offsets):
     """Move the last QM_CTRL write to where the model has phase errors at the monitor in
-    the given clocks relative to its access phase w.
+    the given clocks relative to the monitor's access clock w, one clock after the access
+    phase of the write begins.
 
     The averages keep only values from clock w + 1 on, so a phase error in w and one in
     w + 1 show a top level that delivers them one clock late or early.
@@ -40,7 +41,7 @@ def align_to_phase_errors(case, config, offsets):
         clock = free_clock(others, clock)
         if clock > max(phase, default=0):
             sys.exit(f"{case}: no phase errors at offsets {offsets} after clock {last[0]}")
-        access = clock + 1
+        access = clock + 1 + regs.MONITOR_DELAY
         if all(access + offset in phase for offset in offsets):
             break
         clock += 1

@@ -394,9 +394,31 @@ module tb_sw_prml_top;
         $sformatf(
         "prdata_o %h or pslverr_o %b outside the access phase", bus.prdata_o, bus.pslverr_o));
 
-  apb_ready_a :
-  assert property (@(posedge clk_i) disable iff (in_reset) bus.pready_o)
-  else sw_tb_log::error("pready_o low");
+  // Wait states: two on the monitor ranges, and one more for a transfer whose setup phase
+  // fell in reset. Nothing else may hold PREADY low.
+  function automatic bit monitor_range(logic [APB_ADDR_W-1:0] addr);
+    return (addr >= 16'h0500 && addr <= 16'h05FF) || (addr >= 16'h1000 && addr <= 16'h1FFF);
+  endfunction
+
+  bit apb_setup_in_reset;
+  int apb_waits;
+
+  always @(posedge clk_i) begin
+    if (bus.psel_i === 1'b1 && bus.penable_i === 1'b0) begin
+      apb_setup_in_reset <= in_reset;
+      apb_waits <= 0;
+    end else if (bus.psel_i === 1'b1 && bus.penable_i === 1'b1 && !in_reset) begin
+      if (bus.pready_o !== 1'b1) begin
+        apb_waits <= apb_waits + 1;
+      end else begin
+        apb_ready_a :
+        assert (apb_waits == 2 * int'(monitor_range(bus.paddr_i)) + int'(apb_setup_in_reset))
+        else
+          sw_tb_log::error($sformatf("APB access to %h took %0d wait states", bus.paddr_i, apb_waits
+                           ));
+      end
+    end
+  end
 
   // A frame error only appears on tlast
   axis_frame_error_a :

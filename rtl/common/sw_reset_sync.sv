@@ -6,7 +6,10 @@ module sw_reset_sync (
     output logic rst_sync_no
 );
 
+  // The synchronized reset drives every unit, whose assertion macros read it in disable iff
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,7 @@
 // APB4 register block with the four mode tables, switch control, counters and interrupts.
-// Accesses complete with zero wait states and act at the edge that ends the access phase.
+// The address is taken into a register in the setup phase and every decode works from it.
+// Accesses act at the edge that ends the access phase, with zero wait states except on the
+// monitor ranges, whose request leaves from flops and whose answer is registered here.
 // The mode entries are flops, clamped at write and decoded into the active and pending
 // configurations. The switch logic turns register commands and the framer's switch_done
 // into working-copy loads, and refuses any load of an entry that breaks a joint safe rule.
@@ -278,6 +280,13 @@ module sw_regs
 
   // APB decode
   logic access;
+  logic complete;
+  logic ready;
+  logic captured_q;
+  logic out_of_reset_q;
+  addr_t addr_q;
+  reg_req_t qmon_req_q;
+  reg_rsp_t qmon_rsp_q;
   logic write_access;
   logic read_access;
   word_t byte_mask;
@@ -349,10 +358,26 @@ module sw_regs
   word_t quality_restart_count;
   word_t acq_restart_count;
 
-  // Gated by rst_ni so that a transfer during reset gets neither data nor an error.
-  assign access = psel_i && penable_i && rst_ni;
-  assign write_access = access && pwrite_i;
-  assign read_access = access && !pwrite_i;
+  assign access = psel_i && penable_i;
+  assign complete = access && ready;
+  assign write_access = complete && pwrite_i;
+  assign read_access = complete && !pwrite_i;
+
+  // Address capture. A transfer whose setup phase fell in reset is captured in its first
+  // access clock instead, and that clock becomes a wait state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
+      addr_q <= '0;
+    end else begin
+      captured_q <= psel_i && !complete;
+      out_of_reset_q <= 1'b1;
+      if (psel_i && !captured_q) begin
+        addr_q <= paddr_i;
+      end
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
@@ -360,12 +385,17 @@ module sw_regs
     end
   end
 
-  assign is_global = paddr_i[APB_ADDR_W-1:8] == '0;
-  assign is_mode = paddr_i >= MODE_FIRST && paddr_i <= MODE_LAST;
-  assign addr_mode = mode_t'(paddr_i[10:8] - 3'd1);
-  assign addr_word = paddr_i[7:2];
-  assign is_qmon = (paddr_i >= QMON_FIRST && paddr_i <= QMON_LAST)
-      || (paddr_i >= CAPTURE_FIRST && paddr_i <= CAPTURE_LAST);
+  assign is_global = addr_q[APB_ADDR_W-1:8] == '0;
+  assign is_mode   = addr_q >= MODE_FIRST && addr_q <= MODE_LAST;
+  assign addr_mode = mode_t'(addr_q[10:8] - 3'd1);
+  assign addr_word = addr_q[7:2];
+
+  function automatic logic in_monitor_range(addr_t address);
+    return (address >= QMON_FIRST && address <= QMON_LAST)
+        || (address >= CAPTURE_FIRST && address <= CAPTURE_LAST);
+  endfunction
+
+  assign is_qmon = in_monitor_range(addr_q);
 
   // Equalizer taps and Viterbi levels, one read-only word each
   assign tap_offset = addr_word - ADDR_EQ_TAP[7:2];
@@ -380,7 +410,7 @@ module sw_regs
     global_hit = 1'b1;
     global_read_only = 1'b1;
     global_rdata = '0;
-    unique case (paddr_i[7:0])
+    unique case (addr_q[7:0])
       ADDR_ID[7:0]: global_rdata = ID_VALUE;
       ADDR_VERSION[7:0]: global_rdata = VERSION_VALUE;
       ADDR_CTRL[7:0]: begin
@@ -470,23 +500,23 @@ module sw_regs
   assign switch_unsafe = (arm_command || now_command) && !safe_q[written_next_mode];
   assign release_unsafe = pstrb_i[0] && !pwdata_i[0] && dp_reset_q && !safe_q[active_q];
   assign cfg_refused = write_access
-      && ((paddr_i == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
-          || (paddr_i == ADDR_CTRL && release_unsafe));
+      && ((addr_q == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
+          || (addr_q == ADDR_CTRL && release_unsafe));
 
   // Error response
   always_comb begin
     error = 1'b0;
-    if (paddr_i[1:0] != 2'b00) begin
+    if (addr_q[1:0] != 2'b00) begin
       error = 1'b1;
     end else if (is_global) begin
       if (!global_hit) begin
         error = 1'b1;
       end else if (pwrite_i && global_read_only) begin
         error = 1'b1;
-      end else if (pwrite_i && paddr_i == ADDR_MODE_CTRL && (mode_ctrl_refused || switch_unsafe))
+      end else if (pwrite_i && addr_q == ADDR_MODE_CTRL && (mode_ctrl_refused || switch_unsafe))
       begin
         error = 1'b1;
-      end else if (pwrite_i && paddr_i == ADDR_CTRL && release_unsafe) begin
+      end else if (pwrite_i && addr_q == ADDR_CTRL && release_unsafe) begin
         error = 1'b1;
       end
     end else if (is_mode) begin
@@ -496,7 +526,7 @@ module sw_regs
         error = 1'b1;
       end
     end else if (is_qmon) begin
-      error = qmon_rsp_i.error;
+      error = qmon_rsp_q.error;
     end else begin
       error = 1'b1;
     end
@@ -505,28 +535,49 @@ module sw_regs
   assign accepted_write = write_access && !error;
   assign accepted_read = read_access && !error;
 
-  assign pready_o = rst_ni;
-  assign pslverr_o = access && error;
+  // A monitor access waits in the monitor's setup and access clocks, so that its request and
+  // its answer each cross between the units from a flop. out_of_reset_q keeps every APB
+  // output low in reset, so that a transfer during reset gets neither data nor an error.
+  assign ready = out_of_reset_q && !qmon_req_q.setup && !qmon_req_q.access
+      && (captured_q || !penable_i);
+
+  assign pready_o = ready;
+  assign pslverr_o = complete && error;
   assign prdata_o = !accepted_read ? '0
       : is_mode ? mode_rdata
-      : is_qmon ? qmon_rsp_i.rdata
+      : is_qmon ? qmon_rsp_q.rdata
       : global_rdata;
 
-  // Forwarded to the quality monitor, which decodes its own range and answers in the same clock
-  assign qmon_req_o.setup = psel_i && !penable_i && rst_ni && is_qmon;
-  assign qmon_req_o.access = access && is_qmon;
-  assign qmon_req_o.write = pwrite_i;
-  assign qmon_req_o.addr = paddr_i;
-  assign qmon_req_o.wdata = pwdata_i;
-  assign qmon_req_o.strb = pstrb_i;
+  // Monitor request, setup in the clock after the capture and access in the one after that.
+  // The answer is taken at the end of the monitor's access clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qmon_req_q <= '0;
+      qmon_rsp_q <= '0;
+    end else begin
+      if (qmon_req_q.access) begin
+        qmon_rsp_q <= qmon_rsp_i;
+      end
+      qmon_req_q.setup  <= psel_i && !captured_q && in_monitor_range(paddr_i);
+      qmon_req_q.access <= qmon_req_q.setup && psel_i && penable_i;
+      if (psel_i && !captured_q) begin
+        qmon_req_q.write <= pwrite_i;
+        qmon_req_q.addr  <= paddr_i;
+        qmon_req_q.wdata <= pwdata_i;
+        qmon_req_q.strb  <= pstrb_i;
+      end
+    end
+  end
+
+  assign qmon_req_o = qmon_req_q;
 
   // Write strobes
-  assign write_ctrl = accepted_write && paddr_i == ADDR_CTRL;
-  assign write_mode_ctrl = accepted_write && paddr_i == ADDR_MODE_CTRL;
-  assign write_irq_status = accepted_write && paddr_i == ADDR_IRQ_STATUS;
-  assign write_irq_enable = accepted_write && paddr_i == ADDR_IRQ_ENABLE;
-  assign write_cnt_ctrl = accepted_write && paddr_i == ADDR_CNT_CTRL;
-  assign write_adapt_ctrl = accepted_write && paddr_i == ADDR_ADAPT_CTRL && pstrb_i[0];
+  assign write_ctrl = accepted_write && addr_q == ADDR_CTRL;
+  assign write_mode_ctrl = accepted_write && addr_q == ADDR_MODE_CTRL;
+  assign write_irq_status = accepted_write && addr_q == ADDR_IRQ_STATUS;
+  assign write_irq_enable = accepted_write && addr_q == ADDR_IRQ_ENABLE;
+  assign write_cnt_ctrl = accepted_write && addr_q == ADDR_CNT_CTRL;
+  assign write_adapt_ctrl = accepted_write && addr_q == ADDR_ADAPT_CTRL && pstrb_i[0];
   assign write_entry = accepted_write && is_mode;
 
   assign dp_reset_d = write_ctrl && pstrb_i[0] ? pwdata_i[0] : dp_reset_q;
@@ -732,7 +783,7 @@ module sw_regs
       .rst_ni    (rst_ni),
       .clear_i   (counter_clear),
       .inc_i     (events_i.adc_clip),
-      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_ADC_CLIP_LO),
+      .snapshot_i(accepted_read && addr_q == ADDR_CNT_ADC_CLIP_LO),
       .count_o   (clip_count),
       .high_o    (clip_high)
   );
@@ -746,7 +797,7 @@ module sw_regs
       .rst_ni    (rst_ni),
       .clear_i   (counter_clear),
       .inc_i     (events_i.rll_corrections),
-      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_RLL_CORR_LO),
+      .snapshot_i(accepted_read && addr_q == ADDR_CNT_RLL_CORR_LO),
       .count_o   (rll_count),
       .high_o    (rll_high)
   );
@@ -873,7 +924,7 @@ module sw_regs
       .rst_ni    (rst_ni),
       .clear_i   (counter_clear),
       .inc_i     (events_i.vit_disagree),
-      .snapshot_i(accepted_read && paddr_i == ADDR_CNT_VIT_DIS_LO),
+      .snapshot_i(accepted_read && addr_q == ADDR_CNT_VIT_DIS_LO),
       .count_o   (vit_dis_count),
       .high_o    (vit_dis_high)
   );
@@ -932,8 +983,10 @@ module sw_regs
   `SW_ASSERT(ReleaseOnlySafe_A, dp_reset_q && !dp_reset_d |-> safe_q[active_q])
   `SW_ASSERT(RefusalAnswersError_A, cfg_refused |-> pslverr_o)
 
-  `SW_ASSERT(ReadyWhileOutOfReset_A, pready_o)
-  `SW_ASSERT(ErrorOnlyInAccess_A, pslverr_o |-> access)
+  `SW_ASSERT(WaitOnlyInAccess_A,
+             out_of_reset_q && !ready |-> psel_i && penable_i && (!captured_q || is_qmon))
+  `SW_ASSERT(MonitorAnswerNextClock_A, qmon_req_o.access |=> ready)
+  `SW_ASSERT(ErrorOnlyInAccess_A, pslverr_o |-> complete)
   `SW_ASSERT(ErrorReadsZero_A, pslverr_o |-> prdata_o == '0)
   `SW_ASSERT(NoArmInSoftReset_A, !(armed_q && dp_reset_q))
   `SW_ASSERT(LoadsExclusive_A, !(mode_ctrl_o.load_active && mode_ctrl_o.switch_now))
@@ -946,8 +999,8 @@ module sw_regs
   `SW_ASSERT_KNOWN(ApbKnown_A, {pready_o, pslverr_o, prdata_o})
   `SW_ASSERT_KNOWN(ModeCtrlKnown_A, mode_ctrl_o)
   `SW_ASSERT_KNOWN(IrqKnown_A, irq_o)
-  `SW_ASSERT(ForwardOnlyInRange_A, qmon_req_o.access |-> is_qmon && access)
+  `SW_ASSERT(ForwardOnlyInRange_A, qmon_req_o.access |-> is_qmon && access && captured_q)
   `SW_ASSERT(TapAndLevelReadOnly_A,
-             access && pwrite_i && (is_eq_tap || is_vit_level) && is_global |-> pslverr_o)
+             complete && pwrite_i && (is_eq_tap || is_vit_level) && is_global |-> pslverr_o)
 
 endmodule

@@ -164,17 +164,18 @@ module regs_safe_prop
     end
   end
 
-  // A clamped word reads back in range
+  // A clamped word reads back in range. The address is the one taken in the setup phase.
   always_comb begin
-    if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
-        && paddr_i == 16'h0100 + 16'(MW_LQC_LIMIT * 4)) begin
+    if (!first_q && rst_ni && dut.complete && !pwrite_i && !pslverr
+        && dut.addr_q == 16'h0100 + 16'(MW_LQC_LIMIT * 4)) begin
       assert (prdata[7:0] >= 8'd1 && prdata[7:0] <= 8'd31);
     end
   end
 
   always_comb begin
-    if (!first_q && rst_ni && psel_i && penable_i && !pwrite_i && !pslverr
-        && paddr_i[7:0] == 8'(MW_ASYM_CTRL * 4) && paddr_i >= 16'h0100 && paddr_i < 16'h0500) begin
+    if (!first_q && rst_ni && dut.complete && !pwrite_i && !pslverr
+        && dut.addr_q[7:0] == 8'(MW_ASYM_CTRL * 4) && dut.addr_q >= 16'h0100
+        && dut.addr_q < 16'h0500) begin
       assert (prdata[12:8] >= 5'd6 && prdata[12:8] <= 5'd8);
       assert (prdata[4:0] == 5'd0 || prdata[4:0] >= 5'd8);
     end

@@ -183,6 +183,11 @@ MONITOR = {"QM_CTRL": qmon.QM_CTRL, "QM_JITTER": qmon.QM_JITTER, "QM_MARGIN": qm
 WRITABLE = {"CTRL", "MODE_CTRL", "IRQ_STATUS", "IRQ_ENABLE", "CNT_CTRL", "ADAPT_CTRL"}
 NAMES = {addr: name for name, addr in GLOBALS.items()}
 
+# A monitor-range access holds PREADY low for two clocks. The monitor sees its setup in the
+# first access clock and its access in the second, and the answer leaves in the third.
+MONITOR_WAIT_STATES = 2
+MONITOR_DELAY = 1
+
 ARM_FRAME = 1 << 8
 SWITCH_NOW = 1 << 9
 
@@ -442,7 +447,9 @@ class RegisterFile:
         """One clock edge. Returns (prdata, pslverr) of the access phase, if any."""
         if access is not None and self.forward is not None and qmon.in_range(access.addr):
             response = self.forward(access)
-            self.step(None, events, status)
+            for _ in range(1 + MONITOR_WAIT_STATES):
+                self.step(None, events, status)
+                events = None
             return response
         events = events or {}
         irq_next = bool(self.irq_status & self.irq_enable)

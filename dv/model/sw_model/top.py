@@ -430,10 +430,11 @@ class Top:
     # Quality monitor
 
     def _monitor_access(self, access):
-        """An access forwarded by the registers, in the access-phase clock of the write.
-        Setup lines come before the stream, two clocks apart."""
-        clock = self.access_clock
-        self.access_clock += 2
+        """An access forwarded by the registers. The monitor sees it one clock after the
+        access phase of the write begins. Setup lines come before the stream, four clocks
+        apart."""
+        clock = self.access_clock + regs.MONITOR_DELAY
+        self.access_clock += 2 + regs.MONITOR_WAIT_STATES
         self.monitor.access(clock, access.write, access.addr, access.data, access.strb)
         return 0, False
 

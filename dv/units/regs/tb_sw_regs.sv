@@ -74,6 +74,7 @@ module tb_sw_regs;
   `include "sw_unit_tb.svh"
 
   int   checks = 0;
+  int   wait_states = 0;
   logic release_on_access = 1'b0;
 
   function automatic void expect_value(string what, logic [63:0] seen, logic [63:0] expected);
@@ -152,6 +153,7 @@ module tb_sw_regs;
       "adapt": expect_value(name, 64'(adapt_ctrl), 64'(value));
       "qmon_write": expect_value(name, 64'(qmon_last_write), 64'(value));
       "pready": expect_value(name, 64'(pready), 64'(value));
+      "waits": expect_value(name, 64'(wait_states), 64'(value));
       "act_period": expect_value(name, 64'(cfg_active.nco.period), 64'(value));
       "pend_period": expect_value(name, 64'(cfg_pending.nco.period), 64'(value));
       "act_decim": expect_value(name, 64'(cfg_active.fe.decim), 64'(value));
@@ -214,8 +216,8 @@ module tb_sw_regs;
     endcase
   endtask
 
-  // One APB transfer. Setup and access phases each take one clock, and the task
-  // returns at the falling edge after the edge that ends the access.
+  // One APB transfer, with its wait states counted. The task returns at the falling edge
+  // after the edge that ends the access.
   task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
                               input logic [APB_DATA_W-1:0] data,
                               input logic [APB_DATA_W/8-1:0] strobe,
@@ -236,7 +238,9 @@ module tb_sw_regs;
     events = access_events;
     access_events = '0;
     #1;
+    wait_states = 0;
     while (!pready) begin
+      wait_states++;
       @(negedge clk);
       #1;
     end
@@ -347,6 +351,8 @@ module tb_sw_regs;
             errors++;
             continue;
           end
+          // PREADY follows PENABLE combinationally, so let the outputs settle first
+          #1;
           check_signal(item, first_value);
         end
         "C": begin
