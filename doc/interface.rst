@@ -1096,16 +1096,23 @@ stand still sets the freeze bit ``ADAPT_CTRL.BASELINE``.
 Joint rules
 ~~~~~~~~~~~
 
-An entry is safe when both rules hold on its stored (clamped) fields. With
-L = min(``SYNC_LEN``, 32):
+An entry is safe when all three rules hold on its stored (clamped) fields. With
+L = min(``SYNC_LEN``, 32), and with the peak P = 2 ``LEVEL_A`` + ``LEVEL_B`` for
+PR(a,b,a) (``TARGET`` 0) and P = 2 ``LEVEL_A`` + 2 ``LEVEL_B`` for PR(a,b,b,a):
 
 1. popcount(``SYNC_MASK`` & (2^L - 1)) >= 8 x (``TOLERANCE`` + 1);
-2. ``VIOL_LIMIT`` <= 2^``WINDOW_SHIFT``.
+2. ``VIOL_LIMIT`` <= 2^``WINDOW_SHIFT``;
+3. when ``DETECTOR`` is 1, ``LEVEL_B`` >= ``LEVEL_A`` and 128 <= P <= 511
+   (``VIT_PEAK_MIN``, ``VIT_PEAK_MAX``).
 
 Rule 1 asks for at least eight care bits for every error that the correlators tolerate.
 For example, a 24-bit CD sync with all 24 care bits takes a ``TOLERANCE`` of 0 to 2, and
 12 care bits allow only 0. Rule 2 keeps the violation limit within one violation per word
-of the window.
+of the window. Rule 3 keeps the Viterbi target inside the level range and well above the
+resolution of the branch metric. For example, the recommended a = 60 and b = 150 give
+P = 420 on PR(a,b,b,a), and a = 100 and b = 200 give P = 400 on PR(a,b,a). With a = 60 on
+PR(a,b,b,a), ``LEVEL_B`` may be 60 to 195. The threshold detector never reads the levels
+in a decision, so rule 3 does not apply to it.
 
 The rules are checked on the entry that would become active, in three writes:
 
@@ -1296,6 +1303,79 @@ the response outside it. "Check" means that the lock-quality check (see
        noise moves the baseline by up to 11.5 units, which the mean test does not see, and
        below 4 the loop rings or is unstable (:doc:`units/asym`, Choosing the shifts).
      - clamped
+   * - ``LEVEL_A``, ``LEVEL_B`` with the Viterbi selected
+     - joint rule 3
+     - The equalizer is trained to the target and the levels adapt to its output, so the
+       branch error stays small even where the target cannot separate the branches. On the
+       ``noisy`` streams (12,000 bits, seeds 30 and 31) with the Viterbi, DVD8 with
+       ``LEVEL_B`` 0 and ``LEVEL_A`` 30 to 90 left up to 170 unflagged wrong bits in five
+       of six streams, BD4 with a peak of 40 or less (a = 0 and b = 20 or 40, a = 5 and
+       b = 10) left 4 to 124, and peaks above the level range (BD4 a = 200 and b = 400,
+       DVD8 a = 120 and b = 200) left 6 to 64. None of the 32 points inside the rule left
+       any.
+     - refused
+
+The fields below have no unsafe value. Each was set to the values given on the model's
+streams with seeds 30 and 31 (12,000 bits, ``dv/model/sweep_field.py``), and none left an
+unflagged wrong bit. Every value either runs like the recommended one or keeps the loop out
+of ``TRACK`` or the check failing, so the bits stay erased.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Reason
+   * - ``FE_CTRL.GAIN``
+     - At 0, 16, 200 and 255 no ``lock`` or ``dropout`` stream of BD4 and DVD8 reached
+       ``TRACK``, and 32 to 128 left no wrong bit (`Recommended entries`_).
+   * - ``FE_CTRL.OFFSET``
+     - An offset is a DC step, which the baseline loop removes and the mean test sees.
+       At -32, 32 and 64 codes the ``noisy`` BD4 and DVD8 streams locked with more bits
+       erased, and at -128, -64 and 127 they never reached ``TRACK``.
+   * - ``FE_CTRL.DECIM``
+     - A rate that does not match ``NCO_PERIOD`` lies far outside the capture range. On
+       the ``lock`` streams of CD8, DVD8 and BD4 each code locked only on its own row.
+   * - ``FIR_COEF0`` to ``FIR_COEF14``
+     - The timing loop takes any delay and the channel bits are transitions, so a shifted
+       or inverted response reads as before. All zero, a gain of 1/4, a difference filter
+       and alternating extremes never reached ``TRACK``, and a gain of 2 locked late on
+       DVD8 with most bits erased and never on BD4.
+   * - ``NCO_PERIOD``
+     - A period beyond the capture range never locks. Of 0.5 to 2 times the nominal
+       period on the ``lock`` streams only 0.95 reached ``TRACK``, and it read correctly.
+   * - ``DETECT_CTRL.TARGET``
+     - The wrong target only moves the sampling phase and the reference, and the check
+       erases what that breaks (BD4 on PR(a,b,b,a), DVD8 and CD24 on PR(a,b,a), with
+       either detector).
+   * - ``DETECT_CTRL.RLL``
+     - d = 2 on d = 1 data lengthens every 2T run, and the violations keep the loop out of
+       ``TRACK`` (BD4, ARC). d = 1 on d = 2 data only corrects less, which the check
+       judges like noise (DVD8, CD24).
+   * - ``DETECT_CTRL.DETECTOR``
+     - Both detectors are normal operation, and the check judges the selected one (BD4,
+       DVD8, CD24 and ARC with each).
+   * - ``LEVEL_A``, ``LEVEL_B`` with the threshold detector
+     - The levels reach only the equalizer, whose output the threshold path does not use
+       (a = b = 0, b = 0 and peaks of 20 to 2044 on BD4 and DVD8, also across a DC step).
+   * - ``EQ_TAP0`` to ``EQ_TAP10``
+     - The taps adapt from their initial values, and a set that cannot converge keeps the
+       check failing (zero, inverted, doubled, shifted, small and alternating extreme
+       taps with the Viterbi on BD4 and DVD8).
+   * - ``ASYM_CTRL.LIMIT_LEVEL``, ``LIMIT_EQ.BOOST``
+     - Levels 0, 64 and 1023 with boosts of -512, -128, 128 and 511 on BD4 and DVD8 ran
+       normally or never reached ``TRACK``.
+   * - ``ASYM_ACQ``
+     - The acquisition phase follows a restart of the baseline, which comes only with a
+       relock or a re-init, so its first windows are erased. Shifts of 0, 1, 2, 4 and 31
+       with 0, 64 and 255 words gave no wrong bit on the ``lqc_dc_step`` and
+       ``asym_dc_step`` streams of ARC, DVD8 and BD4 (20,000 bits, either detector, on ARC
+       with seeds 32 to 37 as well).
+   * - ``DEF_ENV.ATTACK_SHIFT``
+     - From 4 on the envelopes cannot follow the data, so the detector flags it as a
+       defect and every bit is erased. At 2 DVD8 stays erased and BD4 reads with more bits
+       erased, and at 0 the ``dropout`` and ``bright`` streams of DVD8 and BD4 read as at
+       the recommended 1.
 
 Requests that meet
 ------------------

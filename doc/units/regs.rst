@@ -102,8 +102,9 @@ Safe flags
 
 Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
 stored words. It changes only in a clock with an accepted write to entry m, and then
-takes ``written_safe``, the rules evaluated on the entry's ``SYNC_MASK``, ``FRAMER_CTRL``
-and ``LQC_CTRL`` as they will be stored. Those three words are merged and clamped again
+takes ``written_safe``, the rules evaluated on the entry's ``SYNC_MASK``, ``FRAMER_CTRL``,
+``LQC_CTRL``, ``DETECT_CTRL`` and ``PR_LEVELS`` as they will be stored. Those five words are
+merged and clamped again
 straight from the entry (``next_word``), not through the read mux, because a popcount
 behind the 256-word read mux would not fit the clock. The popcount is a tree of five
 small adders. The flag and its entry therefore change at the same edge, and the arming

@@ -18,7 +18,7 @@ SCENARIOS = {
     "vit_switch_target": ("switch_target", {}, {}),
     "vit_soft_reset": ("soft_reset", {}, {}),
     "vit_pinned": ("pinned", {}, {}),
-    "vit_limits": ("noisy", {"detect__level_a": 511, "detect__level_b": 511, "eq__mu_shift": 0,
+    "vit_limits": ("noisy", {"detect__level_a": 127, "detect__level_b": 127, "eq__mu_shift": 0,
                              "eq__tap_init": [-512, 511] * 5 + [511], "vit__threshold": 1}, {}),
     "vit_freeze_leak": ("noisy", {"eq__mu_shift": 6, "eq__leak_shift": 6, "vit__threshold": 2},
                         {"adapt": ((0.3, 0x3), (0.45, 0x1), (0.6, 0x0))}),

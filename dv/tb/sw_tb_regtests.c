@@ -10,6 +10,8 @@
 #define ALL 0xFFFFFFFFu
 #define MODE_WORD(m, w) (SW_PRML_MODE_BASE(m) + (uint32_t)(w) * 4u)
 
+#define WORD_DETECT_CTRL 18
+#define WORD_PR_LEVELS 19
 #define WORD_SYNC_MASK 29
 #define WORD_FRAMER_CTRL 30
 #define WORD_ASYM_CTRL 32
@@ -497,6 +499,26 @@ static void safe_rules(void) {
   sw_apb_write((int)MODE_WORD(1, WORD_SYNC_MASK), 0xFF);
   sw_apb_write(SW_PRML_CTRL, 0);
   expect(SW_PRML_CTRL, 0);
+
+  /* With the Viterbi on PR(a,b,b,a), a = 60 takes b up to 195, so that the peak stays at
+     or below SW_PRML_VIT_PEAK_MAX */
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write((int)MODE_WORD(3, WORD_DETECT_CTRL),
+               (int)(SW_PRML_MW_DETECT_CTRL_TARGET_MASK | SW_PRML_MW_DETECT_CTRL_DETECTOR_MASK));
+  sw_apb_write((int)MODE_WORD(3, WORD_PR_LEVELS),
+               (int)(60u | ((SW_PRML_VIT_PEAK_MAX - 119u) / 2u) << SW_PRML_MW_PR_LEVELS_LEVEL_B_SHIFT));
+  write_error(SW_PRML_MODE_CTRL, 0x203);
+  expect(SW_PRML_IRQ_STATUS, SW_PRML_IRQ_CFG_REFUSED);
+  sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);
+  sw_apb_write((int)MODE_WORD(3, WORD_PR_LEVELS),
+               (int)(60u | ((SW_PRML_VIT_PEAK_MAX - 121u) / 2u) << SW_PRML_MW_PR_LEVELS_LEVEL_B_SHIFT));
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x203);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 3);
+  expect(SW_PRML_IRQ_STATUS, 0);
+  sw_apb_write(SW_PRML_MODE_CTRL, 0x201);
+  sw_apb_idle(2);
+  expect(SW_PRML_MODE_STATUS, 1);
 
   /* A write refused by a switch rule does not report the joint rules */
   sw_apb_write(SW_PRML_IRQ_STATUS, (int)SW_PRML_IRQ_ALL_MASK);

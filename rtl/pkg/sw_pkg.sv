@@ -106,6 +106,9 @@ package sw_pkg;
   // Below the phase detector's lowest peak (about 44 LSBs on the archive row), so that the
   // big-error test can fire at all
   localparam int TL_LOSS_PHASE_LEVEL_MAX = 40;
+  // Joint rule 3, the peak of the Viterbi target in sample LSBs
+  localparam int VIT_PEAK_MIN = 128;
+  localparam int VIT_PEAK_MAX = 511;
 
   // Enumerations
   typedef enum logic [1:0] {

@@ -248,16 +248,37 @@ module sw_regs
     return care_count >= care_needed && 9'(viol_limit) <= 9'd1 << window_shift;
   endfunction
 
+  // Joint rule on the Viterbi target: b at least a, and a peak 2a + b (PR(a,b,a)) or
+  // 2a + 2b (PR(a,b,b,a)) inside the level range and clear of the metric's resolution
+  function automatic logic levels_hold(logic target, logic viterbi, logic [8:0] level_a,
+                                       logic [8:0] level_b);
+    logic [10:0] peak;
+    peak = (11'(level_a) << 1) + (target ? 11'(level_b) << 1 : 11'(level_b));
+    return !viterbi || (level_b >= level_a && peak >= 11'(VIT_PEAK_MIN)
+        && peak <= 11'(VIT_PEAK_MAX));
+  endfunction
+
   // Only the rule fields of each word are read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic rules_hold_words(word_t sync_mask, word_t framer_ctrl, word_t lqc_ctrl);
-    return
+  function automatic logic rules_hold_words(word_t sync_mask, word_t framer_ctrl, word_t lqc_ctrl,
+                                            word_t detect_ctrl, word_t pr_levels);
+    logic framing_ok;
+    logic levels_ok;
+    framing_ok =
         rules_hold(sync_mask, framer_ctrl[5:0], framer_ctrl[11:8], lqc_ctrl[2:0], lqc_ctrl[23:16]);
+    levels_ok = levels_hold(detect_ctrl[0], detect_ctrl[3], pr_levels[8:0], pr_levels[24:16]);
+    return framing_ok && levels_ok;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic entry_safe(mode_words_t words);
-    return rules_hold_words(words[MW_SYNC_MASK], words[MW_FRAMER_CTRL], words[MW_LQC_CTRL]);
+    return rules_hold_words(
+        words[MW_SYNC_MASK],
+        words[MW_FRAMER_CTRL],
+        words[MW_LQC_CTRL],
+        words[MW_DETECT_CTRL],
+        words[MW_PR_LEVELS]
+    );
   endfunction
 
   // State
@@ -619,7 +640,7 @@ module sw_regs
     end
   end
 
-  // Safe flag of the written entry, from the three words the rules read as they will be
+  // Safe flag of the written entry, from the five words the rules read as they will be
   // stored. They are merged here straight from the entry rather than through the read
   // mux, which keeps the popcount path within the clock.
   function automatic word_t next_word(int word, mode_words_t stored);
@@ -636,13 +657,19 @@ module sw_regs
   word_t next_sync_mask;
   word_t next_framer_ctrl;
   word_t next_lqc_ctrl;
+  word_t next_detect_ctrl;
+  word_t next_pr_levels;
   logic written_safe;
 
   assign written_entry = entry_q[addr_mode];
   assign next_sync_mask = next_word(MW_SYNC_MASK, written_entry);
   assign next_framer_ctrl = next_word(MW_FRAMER_CTRL, written_entry);
   assign next_lqc_ctrl = next_word(MW_LQC_CTRL, written_entry);
-  assign written_safe = rules_hold_words(next_sync_mask, next_framer_ctrl, next_lqc_ctrl);
+  assign next_detect_ctrl = next_word(MW_DETECT_CTRL, written_entry);
+  assign next_pr_levels = next_word(MW_PR_LEVELS, written_entry);
+  assign written_safe = rules_hold_words(
+      next_sync_mask, next_framer_ctrl, next_lqc_ctrl, next_detect_ctrl, next_pr_levels
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -429,6 +429,11 @@
 #define SW_PRML_TL_LOSS_WINDOW_MAX                       64u
 #define SW_PRML_TL_LOSS_PHASE_LEVEL_MAX                  40u
 
+/* Joint rule 3, with the Viterbi selected: LEVEL_B >= LEVEL_A and the target's peak
+   2 LEVEL_A + LEVEL_B (PR(a,b,a)) or 2 LEVEL_A + 2 LEVEL_B (PR(a,b,b,a)) in this range */
+#define SW_PRML_VIT_PEAK_MIN                             128u
+#define SW_PRML_VIT_PEAK_MAX                             511u
+
 /* DETECT_CTRL values */
 #define SW_PRML_TARGET_ABA                               0u
 #define SW_PRML_TARGET_ABBA                              1u

@@ -77,11 +77,16 @@ module regs_safe_prop
   function automatic logic joint_ok(mode_cfg_t cfg);
     logic [31:0] care;
     int count;
+    int peak;
     care = cfg.framer.sync_len >= 6'd32 ? cfg.framer.mask
         : cfg.framer.mask & ~(32'hFFFF_FFFF << cfg.framer.sync_len);
     count = $countones(care);
+    peak = 2 * int'(cfg.detect.level_a)
+        + (cfg.detect.target == TARGET_ABBA ? 2 : 1) * int'(cfg.detect.level_b);
     return count >= 8 * (int'(cfg.framer.tolerance) + 1)
-        && int'(cfg.lqc.viol_limit) <= (1 << cfg.lqc.window_shift);
+        && int'(cfg.lqc.viol_limit) <= (1 << cfg.lqc.window_shift)
+        && (cfg.detect.detector != DET_VITERBI
+            || (cfg.detect.level_b >= cfg.detect.level_a && peak >= 128 && peak <= 511));
   endfunction
 
   mode_cfg_t entry_cfg[MODES];

@@ -222,6 +222,8 @@ TL_KP_TRACK_MAX = 14
 TL_LOSS_VIOL_LIMIT_MAX = 16
 TL_LOSS_WINDOW_MAX = 64
 TL_LOSS_PHASE_LEVEL_MAX = 40
+VIT_PEAK_MIN = 128
+VIT_PEAK_MAX = 511
 
 # Fields clamped at write: word, lsb, width, signed, lowest, highest
 CLAMPS = [
@@ -276,7 +278,13 @@ def entry_safe(words):
     care = bin(words[F.MW_SYNC_MASK] & ((1 << length) - 1)).count("1")
     window_shift = words[F.MW_LQC_CTRL] & 7
     viol_limit = (words[F.MW_LQC_CTRL] >> 16) & 0xFF
-    return care >= 8 * (tolerance + 1) and viol_limit <= 1 << window_shift
+    target = words[F.MW_DETECT_CTRL] & 1
+    viterbi = words[F.MW_DETECT_CTRL] >> 3 & 1
+    level_a = words[F.MW_PR_LEVELS] & 0x1FF
+    level_b = words[F.MW_PR_LEVELS] >> 16 & 0x1FF
+    peak = 2 * level_a + (2 if target else 1) * level_b
+    levels = not viterbi or (level_b >= level_a and VIT_PEAK_MIN <= peak <= VIT_PEAK_MAX)
+    return care >= 8 * (tolerance + 1) and viol_limit <= 1 << window_shift and levels
 
 
 @dataclass

@@ -184,6 +184,22 @@ def test_sync_length_above_32_counts_32_bits():
     assert not regs.entry_safe(words)
 
 
+def test_viterbi_target_rule():
+    words = regs.reset_entry()
+    assert regs.entry_safe(words)
+    words[F.MW_DETECT_CTRL] = 0x9
+    for levels, safe in ((0x0096_003C, True), (0x0000_001E, False), (0x00C4_003C, False),
+                         (0x00C3_003C, True), (0x0014_000A, False)):
+        words[F.MW_PR_LEVELS] = levels
+        assert regs.entry_safe(words) == safe
+    words[F.MW_DETECT_CTRL] = 0x8
+    words[F.MW_PR_LEVELS] = 0x00C8_0064
+    assert regs.entry_safe(words)
+    words[F.MW_DETECT_CTRL] = 0x1
+    words[F.MW_PR_LEVELS] = 0x0000_001E
+    assert regs.entry_safe(words)
+
+
 # Status and counters
 
 
