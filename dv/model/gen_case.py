@@ -154,6 +154,12 @@ TRAIN_DELAY_BITS = 40
 TRAIN_DROPOUTS = 12
 TRAIN_DROPOUT_BITS = 34
 TRAIN_SPACING_BITS = 384
+# Relock streams at 0.5 % rate modulation: four broken syncs in a row after lock, which lose
+# frame lock and then lock, and marks 0.3 bit short read with 1.5 ADC codes of noise
+SYNCS_MISSED = 4
+SYNCS_MISSED_BIT = 8000
+SHORT_MARKS = -0.3
+SHORT_MARKS_NOISE_CODES = 1.5
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
 DC_STEP_CODES = 10
@@ -400,6 +406,14 @@ def scenario(name, row, rng, bits):
         # into a TRACK that it lost at the first loss window
         ch.update(freq_offset=0.02, modulation=0.005, modulation_period=50_000, adc_noise=0.4)
         spec["targets"] = {"lock_bits": 4000, "slips": 0, "silent_errors": 0, "lock_losses": 0}
+    elif name == "syncs_missed":
+        ch.update(freq_offset=0.02, modulation=0.005, modulation_period=50_000,
+                  adc_noise=FAULT_NOISE_CODES)
+        spec["targets"] = {"slips": 0, "silent_errors": 0, "misframed_unflagged": 0}
+    elif name == "marks_short":
+        ch.update(freq_offset=0.004, modulation=0.005, modulation_period=50_000,
+                  adc_noise=SHORT_MARKS_NOISE_CODES, asymmetry=SHORT_MARKS)
+        spec["targets"] = {"lock_bits": LOCK_TARGET_BITS, "slips": 0, "silent_errors": 0}
     elif name == "sync_run":
         # Half the syncs get an 11T data run next to them, so the CD sync also matches 11
         # bits off with no error at all
@@ -525,7 +539,7 @@ def scenario(name, row, rng, bits):
     else:
         raise SystemExit(f"unknown scenario {name}")
     # Pinned codes and defects corrupt samples, and only the defect detector can flag them
-    if name not in ("lock", "lock_slow", "lock_noise", "sync_run", "pinned", "dropout", "bright", "kick",
+    if name not in ("lock", "lock_slow", "lock_noise", "syncs_missed", "marks_short", "sync_run", "pinned", "dropout", "bright", "kick",
                     "defect_long", "defect_sync", "defect_acquire", "defect_back",
                     "defect_back_expire", "asym_pos", "asym_neg", "asym_dc_step",
                     "asym_clean", "clean_frames", "false_match",
@@ -581,6 +595,11 @@ def build(variant, row, seed, bits):
     elif name in damage.KINDS:
         chan = damage.generate(name, row, bits, seed, middle, **spec["channel"])
         spec["targets"] = damage.TARGETS[name]
+    elif name == "syncs_missed":
+        # Lock must be back within the lock target of the last broken sync
+        chan = damage.break_syncs(row, bits, seed, SYNCS_MISSED_BIT, SYNCS_MISSED,
+                                  **spec["channel"])
+        spec["targets"]["lock_bits"] = chan.params["damage"]["bit"] + LOCK_TARGET_BITS
     elif name == "defect_sync":
         chan = damage.defect_at_sync(row, bits, seed, middle, DEFECT_BITS,
                                      offset=SYNC_DEFECT_OFFSET, **spec["channel"])

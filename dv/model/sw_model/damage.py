@@ -155,6 +155,24 @@ def generate(kind, row, bits, seed, after_bit, **impairments):
     return generate_with(damaged_bits, record, row, bits, seed, **impairments)
 
 
+def break_syncs(row, bits, seed, after_bit, count, **impairments):
+    """channel.generate with the syncs of count frames in a row broken, from the first frame
+    start at or after after_bit."""
+    fmt = FORMATS[row]
+    record = {}
+    original = channel.framed_bits
+
+    def damaged_bits(fmt_used, rng, total, *args, **kwargs):
+        transitions, starts = original(fmt_used, rng, total, *args, **kwargs)
+        frames = [int(start) for start in starts[starts >= after_bit][:count]]
+        for frame in frames:
+            transitions = break_sync(fmt, transitions, frame)
+        record.update(kind="syncs_missed", frames=frames, bit=frames[-1])
+        return transitions, starts
+
+    return generate_with(damaged_bits, record, row, bits, seed, **impairments)
+
+
 def set_run(fmt, transitions, start, length, backward=False):
     """Make the data run that starts at the edge at start (or, backward, ends at it) exactly
     length bits, by moving edges inside the runs that follow (or precede) it. The runs
