@@ -174,15 +174,26 @@ out, because their single errors are not kept apart in E. A soft reset clears th
 Slips
 ~~~~~
 
-A slip is a jump of the phase error by about one bit between two consecutive
-transitions. Let L = ``loss_phase_level`` and p the error of the previous transition
-(within the word, or carried from earlier words while ``last_ok`` is set). A transition
-with error e is a
+A slip is a jump of the phase error by about one bit between two transitions of the same
+direction. We compare a rising transition with the last rising one and a falling
+transition with the last falling one, because marks that are short or long move the two
+edges of a mark in opposite directions, so the errors of neighbouring transitions differ
+by twice that shift even at the right frequency. A clock error moves both directions
+alike and still shows as a slip in each. With one chain over every transition, the
+stream of ``top_marks_short_BD2`` (marks 0.3 bit short, 0.4 % offset, 1.5 ADC codes of
+noise) gave 120 slips in the first 3,700 bits of FREQ_ACQ, slow and fast about alike,
+and stage 1 walked the integrator between +1.5 % and +2.8 % without ever seeing its
+quiet words.
 
-- slow slip when ``last_ok``, p > L and e < -L (the NCO fell a bit behind),
-- fast slip when ``last_ok``, p < -L and e > L.
+Let L = ``loss_phase_level``. For each direction d (rising or falling) the detector keeps
+the error p[d] of the last transition of that direction (within the word, or carried from
+earlier words while ``last_ok[d]`` is set). A transition of direction d with error e is a
 
-After each transition p = e and ``last_ok`` = 1. A blank word clears ``last_ok``.
+- slow slip when ``last_ok[d]``, p[d] > L and e < -L (the NCO fell a bit behind),
+- fast slip when ``last_ok[d]``, p[d] < -L and e > L.
+
+After each transition p[d] = e and ``last_ok[d]`` = 1. A blank word clears both
+``last_ok`` flags.
 
 Run lengths
 ~~~~~~~~~~~
@@ -818,10 +829,10 @@ part of the slips shows up as a violation or a detected slip.
 
 Note that at ARC, the densest row, the phase detector curve is close to a sine. A slip
 then moves the error smoothly through zero rather than in one jump, and the slip test
-(a change of more than twice ``loss_phase_level`` between two transitions) only fires
-when the level sits well below the peak. With a level of 32, almost three quarters of
-the 44-LSB peak, noise makes about as many slips in the wrong direction as the offset
-makes in the right one, and stage 1 is left with little more than the runs of one that
+(a change of more than twice ``loss_phase_level`` between two transitions of one
+direction) only fires when the level sits well below the peak. With a level of 32,
+almost three quarters of the 44-LSB peak, noise makes about as many slips in the wrong
+direction as the offset makes in the right one, and stage 1 is left with little more than the runs of one that
 appear whenever the phase is off. At 28 the detected slips follow the offset, and
 ARC uses the full stage-1 gain like the other rows. Raw runs of one are rare once the
 loop is locked (about one in 10,000 words at ARC).
@@ -935,7 +946,9 @@ Verification
        in FREQ_ACQ after the return
    * - ``timing_loop_slip``
      - Verilator, file driven
-     - phase errors exactly at the slip level (no slip) and one LSB past it, both ways
+     - phase errors exactly at the slip level (no slip) and one LSB past it, both ways, a
+       slow slip in each direction, and neighbouring transitions that alternate across the
+       level (no slip)
    * - ``timing_loop_fd2``
      - Verilator, file driven
      - stage-2 corrections with ``fd2_shift`` of 0 and 2, a discarded distance, and a

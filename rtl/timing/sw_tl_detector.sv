@@ -41,8 +41,9 @@ module sw_tl_detector
   logic prev_ok_q, prev_ok_d;
   logic prev_bit_q, prev_bit_d;
   logic prev_hold_q, prev_hold_d;
-  logic last_ok_q, last_ok_d;
-  error_t last_error_q, last_error_d;
+  // Last transition of each direction, index 1 for rising
+  logic [1:0] last_ok_q, last_ok_d;
+  error_t [1:0] last_error_q, last_error_d;
   logic run_ok_q, run_ok_d;
   logic last_raw_q, last_raw_d;
   logic [RUN_LEN_W-1:0] run_len_q, run_len_d;
@@ -90,25 +91,33 @@ module sw_tl_detector
     end
   end
 
-  // Slip chain
+  // Slip chains, one per direction. Short or long marks move rising and falling edges
+  // apart, so each transition is compared with the last one of its own direction.
   always_comb begin
-    logic   chain_ok;
-    error_t chain_error;
+    logic   [1:0] direction_ok;
+    error_t [1:0] direction_error;
 
-    chain_ok = last_ok_q;
-    chain_error = last_error_q;
+    direction_ok = last_ok_q;
+    direction_error = last_error_q;
     for (int lane = 0; lane < LANES; lane++) begin
+      logic   rising;
+      logic   chain_ok;
+      error_t chain_error;
+
+      rising = decision_i.bits[lane];
+      chain_ok = direction_ok[rising];
+      chain_error = direction_error[rising];
       slow_slip[lane] = 1'b0;
       fast_slip[lane] = 1'b0;
       if (toggled[lane]) begin
         slow_slip[lane] = chain_ok && chain_error > slip_level && error[lane] < -slip_level;
         fast_slip[lane] = chain_ok && chain_error < -slip_level && error[lane] > slip_level;
-        chain_ok = 1'b1;
-        chain_error = error[lane];
+        direction_ok[rising] = 1'b1;
+        direction_error[rising] = error[lane];
       end
     end
-    last_ok_d = blank ? 1'b0 : chain_ok;
-    last_error_d = chain_error;
+    last_ok_d = blank ? 2'b00 : direction_ok;
+    last_error_d = direction_error;
   end
 
   // Run-length chain on raw decisions
@@ -237,7 +246,7 @@ module sw_tl_detector
       prev_ok_q <= 1'b0;
       prev_bit_q <= 1'b0;
       prev_hold_q <= 1'b0;
-      last_ok_q <= 1'b0;
+      last_ok_q <= '0;
       last_error_q <= '0;
       run_ok_q <= 1'b0;
       last_raw_q <= 1'b0;
@@ -250,7 +259,7 @@ module sw_tl_detector
       prev_ok_q <= 1'b0;
       prev_bit_q <= 1'b0;
       prev_hold_q <= 1'b0;
-      last_ok_q <= 1'b0;
+      last_ok_q <= '0;
       last_error_q <= '0;
       run_ok_q <= 1'b0;
       last_raw_q <= 1'b0;

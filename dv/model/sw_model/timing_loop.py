@@ -86,9 +86,10 @@ class TimingLoop:
         self.stored = FREQ_ACQ
         self.hold_bits = 0
         self._clear_monitors()
-        self.prev_ok = self.last_ok = self.run_ok = 0
+        self.prev_ok = self.run_ok = 0
+        self.last_ok = [0, 0]  # per direction, falling and rising
         self.prev_bit = 0
-        self.last_error = 0
+        self.last_error = [0, 0]
         self.last_raw = 0
         self.run_len = 0
         self._clear_unpaired()
@@ -434,7 +435,8 @@ class TimingLoop:
         bits = [(word.bits >> lane) & 1 for lane in range(4)]
         raw = [(word.raw >> lane) & 1 for lane in range(4)]
         if blank:
-            self.prev_ok = self.last_ok = self.run_ok = 0
+            self.prev_ok = self.run_ok = 0
+            self.last_ok = [0, 0]
             self._clear_unpaired()
         else:
             level = copy.loss_phase_level
@@ -448,12 +450,16 @@ class TimingLoop:
                 error = z if bits[lane] else -z
                 counts.error += error
                 counts.transitions += 1
-                if self.last_ok and self.last_error > level and error < -level:
+
+                # Slips against the last transition of the same direction
+                rising = bits[lane]
+                last = self.last_error[rising]
+                if self.last_ok[rising] and last > level and error < -level:
                     counts.slow += 1
-                if self.last_ok and self.last_error < -level and error > level:
+                if self.last_ok[rising] and last < -level and error > level:
                     counts.fast += 1
-                self.last_error = error
-                self.last_ok = 1
+                self.last_error[rising] = error
+                self.last_ok[rising] = 1
                 if abs(error) > level:
                     counts.big += 1
                 if abs(error) > copy.phase_lock_level:

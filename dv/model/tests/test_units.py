@@ -321,6 +321,31 @@ def test_lock_window_example():
     assert lock_window(poor=6, slow=3) == timing_loop.PHASE_ACQ
 
 
+def slip_counts(errors):
+    """Slow and fast slips of one-transition words with these phase errors, the transitions
+    alternating in direction as they must."""
+    cfg = formats.mode_cfg("BD2", tl__loss_phase_level=40)
+    loop = timing_loop.TimingLoop(cfg)
+    slow = fast = 0
+    bit = 0
+    for error in errors:
+        bits = [bit, bit, 1 - bit, 1 - bit]
+        crossing = (0, 0, error if bits[2] else -error, 0)
+        value = sum(b << lane for lane, b in enumerate(bits))
+        word = DecisionWord(valid=1, crossing=crossing, raw=value, bits=value, corrected=value)
+        counts = loop._detector(word, loop.copy, False)
+        slow, fast = slow + counts.slow, fast + counts.fast
+        bit = 1 - bit
+    return slow, fast
+
+
+def test_slips_compare_each_direction():
+    # Neighbours alternating across the level, as short marks give, are no slip
+    assert slip_counts([60, -60] * 6) == (0, 0)
+    assert slip_counts([60, 5, -60, 5, 60, 5]) == (1, 1)
+    assert slip_counts([60, 60, -60, -60]) == (2, 0)
+
+
 def test_frame_loss_needs_settled_track():
     cfg = formats.mode_cfg("DVD8")
     early = timing_loop.TimingLoop(cfg)

@@ -83,8 +83,8 @@ class TimingLoop:
         # detector trackers
         self.prev_ok = False
         self.prev_bit = 0
-        self.last_ok = False
-        self.last_error = 0
+        self.last_ok = [False, False]  # falling, rising
+        self.last_error = [0, 0]
         self.run_ok = False
         self.last_raw = 0
         self.run_len = 0
@@ -127,8 +127,10 @@ class TimingLoop:
         self.quiet = self.lock = self.loss = self.window = 0
         self.lock_balance = self.slip_balance = self.settle = 0
         self.fails = 0
-        self.prev_ok = self.last_ok = self.run_ok = False
-        self.prev_bit = self.last_error = self.last_raw = self.run_len = 0
+        self.prev_ok = self.run_ok = False
+        self.last_ok = [False, False]
+        self.last_error = [0, 0]
+        self.prev_bit = self.last_raw = self.run_len = 0
         self.unpaired = [0, 0]
         self.leak = 0
         self.fd1_acc = self.fd1_count = 0
@@ -150,19 +152,20 @@ class TimingLoop:
             if blank or bits[lane] == previous or (lane == 0 and not self.prev_ok):
                 continue
             crossing = word['cross'][lane]
-            errors.append(crossing if bits[lane] else -crossing)
+            errors.append((crossing if bits[lane] else -crossing, bits[lane]))
 
         level = cfg['loss_phase_level']
         slow = fast = 0
-        ok, previous_error = self.last_ok, self.last_error
-        for error in errors:
-            if ok and previous_error > level and error < -level:
+        for error, direction in errors:
+            previous_error = self.last_error[direction]
+            if self.last_ok[direction] and previous_error > level and error < -level:
                 slow += 1
-            if ok and previous_error < -level and error > level:
+            if self.last_ok[direction] and previous_error < -level and error > level:
                 fast += 1
-            ok, previous_error = True, error
-        self.last_ok = ok and not blank
-        self.last_error = previous_error
+            self.last_ok[direction], self.last_error[direction] = True, error
+        if blank:
+            self.last_ok = [False, False]
+        errors = [error for error, _ in errors]
 
         # Signed violations per polarity (index 1 for a run of ones), then pairs of the same
         # sign as clock evidence and an opposite excess as an offset
@@ -688,9 +691,9 @@ def case_lock(s):
     edges([95] * 8 + [6] * 8)         # loss window at the limit
     edges([95] * 9 + [6] * 7)         # one big error too many loses lock
     s.words(6)
-    edges([100, -100, 5] * 3 + [5] * 7)   # three slow slips fail the window
-    edges([100, -100, 5] * 2 + [5] * 10)  # two are allowed
-    edges([-100, 100, 5] * 2 + [5] * 10)
+    edges([100, 100, -100, -100, 5, 5, 100, 5, -100] + [5] * 7)  # three slow slips fail
+    edges([100, 100, -100, -100] + [5] * 12)  # two are allowed
+    edges([-100, -100, 100, 100] + [5] * 12)
     s.words(30)
 
 
@@ -729,10 +732,11 @@ def case_slip(s):
     s.start(base_words(fd1_window=2, freq_lock_words=40, loss_phase_level=90))
     s.words(3)
     edges = lambda errors: [s.add(s.stream.edge(e)) for e in errors]
-    edges([100, -90, 5, 100, -90, 5])   # at the slip level, no slip
-    edges([-100, 90, 5, -100, 90, 5])
-    edges([100, -91, 5, -100, 91, 5])   # just past it, one slip each way
-    edges([91, -91, -91, 91, 90, -91])
+    # Edges alternate in direction, so a slip compares every second edge
+    edges([100, 5, -90, 5, -100, 5, 90, 5])   # at the slip level, no slip
+    edges([100, 5, -91, 5, -100, 5, 91, 5])   # just past it, one slip each way
+    edges([91, 91, -91, -91, 90, 5, -91, 5])  # one slow slip in each direction
+    edges([100, -100, 100, -100, 100, -100])  # neighbours alternate, as short marks give
     s.words(6)
 
 
