@@ -155,10 +155,11 @@ TRAIN_DROPOUTS = 12
 TRAIN_DROPOUT_BITS = 34
 TRAIN_SPACING_BITS = 384
 # Relock streams at 0.5 % rate modulation: four broken syncs in a row after lock, which lose
-# frame lock and then lock, and marks 0.3 bit short read with 1.5 ADC codes of noise
+# frame lock and then lock, and marks 0.3 bit short (0.2 on the archive row) read with 1.5
+# ADC codes of noise
 SYNCS_MISSED = 4
 SYNCS_MISSED_BIT = 8000
-SHORT_MARKS = -0.3
+SHORT_MARKS = {"BD2": -0.3, "ARC": -0.2}
 SHORT_MARKS_NOISE_CODES = 1.5
 # Mark asymmetry of the asymmetry streams, and a DC step of ADC codes (4 sample units each)
 ASYMMETRY = 0.1
@@ -412,7 +413,7 @@ def scenario(name, row, rng, bits):
         spec["targets"] = {"slips": 0, "silent_errors": 0, "misframed_unflagged": 0}
     elif name == "marks_short":
         ch.update(freq_offset=0.004, modulation=0.005, modulation_period=50_000,
-                  adc_noise=SHORT_MARKS_NOISE_CODES, asymmetry=SHORT_MARKS)
+                  adc_noise=SHORT_MARKS_NOISE_CODES, asymmetry=SHORT_MARKS[row])
         spec["targets"] = {"lock_bits": LOCK_TARGET_BITS, "slips": 0, "silent_errors": 0}
     elif name == "sync_run":
         # Half the syncs get an 11T data run next to them, so the CD sync also matches 11

@@ -285,9 +285,11 @@ $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
 # into a TRACK that it lost at the first loss window
 $(eval $(call top_measured_test,top_lock_noise_ARC_97,ARC,lock_noise,97,4000,))
 
-# Relock after four broken syncs in a row, and lock with marks 0.3 bit short
+# Relock after four broken syncs in a row, and lock with marks 0.3 bit short (0.2 on ARC)
 $(eval $(call top_measured_test,top_syncs_missed_BD2,BD2,syncs_missed,3,22000,))
 $(eval $(call top_measured_test,top_marks_short_BD2,BD2,marks_short,3,8000,))
+$(eval $(call top_measured_test,top_marks_short_ARC,ARC,marks_short,3,12000,))
+$(eval $(call top_measured_test,top_marks_short_ARC_4,ARC,marks_short,4,12000,))
 
 # Streams of make targets-lock-seeds under make targets: the slowest seed of every row and
 # sign, and nine more
