@@ -378,14 +378,9 @@ Results
 
 For each row and sign ``make targets-lock-seeds`` reports how many of the ten streams lock
 within 4,000 bits, the median and the worst lock with its seed, and the first unflagged bit
-of the slowest stream. It takes the lock from the last entry to TRACK. The table below is
-from the model before the lock margin of the timing loop and the 64-word restart average
-of the baseline. There every one of the 200 streams locked within 4,000 bits, the worst at
-2,830 bits (ARC at -2 %, seed 39), and no stream lost lock, slipped or sent an unflagged
-wrong bit. On the current model only seeds 30 to 33 of ARC, DVD8, BD2 and BD4 were run
-(32 streams). All lock within 4,000 bits, the worst at 2,415 bits (ARC at +2 %, seed 30),
-with no loss of lock, slip or unflagged wrong bit. Against the earlier model, 8 of them
-lock 256 to 416 bits later, because a window inside the margin fails.
+of the slowest stream. It takes the lock from the last entry to TRACK. On the current model
+every one of the 200 streams locks within 4,000 bits, the worst at 3,062 bits (ARC at +2 %,
+seed 31), and no stream loses lock, slips or sends an unflagged wrong bit.
 
 .. table:: Lock over seeds 30 to 39, 20,000 bits at 26 dB, ``make targets-lock-seeds``
 
@@ -393,26 +388,26 @@ lock 256 to 416 bits later, because a window inside the margin fails.
    Row   Offset  Within   Worst (seed)   Median   First unflagged
                  4,000                              (slowest)
    ====  ======  =======  =============  =======  ===============
-   CD1   +2 %    10       1,009 (31)     980      2,097
-   CD1   -2 %    10       1,008 (35)     948      1,846
-   CD8   +2 %    10       1,105 (31)     982      2,097
-   CD8   -2 %    10       1,230 (38)     970      1,928
-   CD24  +2 %    10       1,613 (34)     968      2,437
-   CD24  -2 %    10       1,663 (37)     1,025    2,465
-   DVD1  +2 %    10       1,375 (31)     1,024    3,802
-   DVD1  -2 %    10       1,219 (38)     1,019    3,365
-   DVD4  +2 %    10       2,056 (35)     1,059    4,639
-   DVD4  -2 %    10       2,245 (32)     1,030    4,285
-   DVD8  +2 %    10       2,474 (36)     1,146    5,048
-   DVD8  -2 %    10       1,135 (35)     918      3,151
-   BD1   +2 %    10       926 (31)       754      2,998
-   BD1   -2 %    10       1,354 (35)     884      4,077
-   BD2   +2 %    10       1,975 (30)     920      4,082
-   BD2   -2 %    10       1,547 (36)     921      4,614
-   BD4   +2 %    10       1,316 (35)     1,100    4,077
-   BD4   -2 %    10       1,309 (34)     1,130    4,000
-   ARC   +2 %    10       1,999 (30)     1,510    4,082
-   ARC   -2 %    10       2,830 (39)     1,830    5,752
+   CD1   +2 %    10       888 (37)       629      1,877
+   CD1   -2 %    10       893 (35)       758      1,846
+   CD8   +2 %    10       847 (31)       649      1,509
+   CD8   -2 %    10       786 (32)       611      1,695
+   CD24  +2 %    10       694 (30)       562      1,259
+   CD24  -2 %    10       852 (31)       607      1,509
+   DVD1  +2 %    10       887 (32)       716      2,797
+   DVD1  -2 %    10       1,124 (36)     742      3,560
+   DVD4  +2 %    10       879 (34)       774      3,092
+   DVD4  -2 %    10       1,061 (34)     644      3,092
+   DVD8  +2 %    10       1,453 (37)     688      3,233
+   DVD8  -2 %    10       1,361 (31)     694      3,802
+   BD1   +2 %    10       790 (35)       584      4,077
+   BD1   -2 %    10       840 (37)       677      4,185
+   BD2   +2 %    10       1,055 (35)     720      4,077
+   BD2   -2 %    10       1,081 (38)     737      4,357
+   BD4   +2 %    10       966 (34)       802      4,000
+   BD4   -2 %    10       865 (38)       608      4,357
+   ARC   +2 %    10       3,062 (31)     2,114    4,930
+   ARC   -2 %    10       1,449 (38)     1,134    4,357
    ====  ======  =======  =============  =======  ===============
 
 Clean data does not dip under the dropout level. At the recommended levels ``make
