@@ -939,14 +939,15 @@ well (0x1F and 0x1C), and the scenarios that program other values are listed in
 The defect levels and the limits of the timing loop and the lock-quality check are
 absolute sample values, so they hold only near the signal amplitude they were set for.
 Software must keep the signal inside that range with ``GAIN``. At ``GAIN`` 64 the
-channel model's signal puts long runs at about +/-256 sample units. On the model the
-lock and defect targets were met from ``GAIN`` 60 to 76, which puts long runs at about
-+/-240 to +/-304 units, and that is the amplitude range we state. Outside it some streams
-locked late or never, and at half the nominal amplitude every bit was erased. No stream
-sent an unflagged wrong bit at any ``GAIN`` from 32 to 128. These are the ``lock`` and
-``dropout`` streams of CD8, DVD8, BD4 and ARC with seeds 30 and 31, run with
-``dv/model/sweep_field.py --field fe__gain`` (``BRIGHT_LEVEL`` 128 on the dropout
-streams).
+channel model's signal puts long runs at about +/-256 sample units. On the model every
+stream met its lock and defect targets from ``GAIN`` 60 to 68, which puts long runs at
+about +/-240 to +/-272 units, and that is the amplitude range we state. At 72 and 76 the
+ARC ``lock`` stream with seed 31 locked at 4,728 and 4,710 bits, further out more streams
+locked late or never, and from 32 down every bit was erased. No stream sent an unflagged
+wrong bit at any of the values tried (0, 16, 32, 48, 56, 60 to 80 in steps of 4, 96, 128,
+200 and 255). These are the 12,000-bit ``lock`` and ``dropout`` streams of CD8, DVD8, BD4
+and ARC with seeds 30 and 31, run with ``dv/model/sweep_field.py --field fe__gain``
+(``BRIGHT_LEVEL`` 128 on the dropout streams).
 
 Mode switching
 --------------
@@ -1176,7 +1177,11 @@ the response outside it. "Check" means that the lock-quality check (see
        ``TRACK`` on the threshold decisions (:doc:`units/adeq`). At 7 the taps still
        follow the noise on a channel of ideal PR(a,b,a) pulses with levels 64 and 128
        (BD4 from 2 %, 1 code RMS of noise), and some frames leave with unflagged wrong
-       bits.
+       bits. The channel generator does not make such pulses, so that run cannot be
+       repeated from the repository. On the generator's ``vit_lock`` and ``vit_noisy``
+       streams of BD4 (``sweep_field.py``, seeds 30 and 31, clamp switched off), 4 and 5
+       never locked, 6 locked at 4,866 to 11,518 bits with 99 % or more of the bits
+       erased, and 7 ran like 8.
      - clamped
    * - ``DEF_ENV.DECAY_SHIFT``
      - 0 to 2
@@ -1209,7 +1214,10 @@ the response outside it. "Check" means that the lock-quality check (see
        bright defect of 150 to 300 bits can leave one or two wrong bits
        85 to 100 bits after its end on a channel of ideal PR pulses at 0.5 code RMS of
        noise. The post-guard counts from the end the detector sees, which lies after
-       the real end, so 64 covers them.
+       the real end, so 64 covers them. As for ``MU_SHIFT``, that channel is not in the
+       repository. On the generator's ``bright`` streams of CD24, DVD8, ARC and BD4
+       (``sweep_field.py``, seeds 30 to 37, clamp switched off), post-guards of 0, 32 and
+       64 left no unflagged wrong bit.
      - clamped
    * - ``TL_GAIN.KP_TRACK``
      - 14 and below
@@ -1225,7 +1233,8 @@ the response outside it. "Check" means that the lock-quality check (see
        never sees a big error, and a longer window or a higher violation limit keeps a
        slipping loop in ``TRACK`` for hundreds of bits. The limits are the largest
        recommended values (:doc:`units/timing_loop`).
-     - clamped   * - ``DEF_HYST.DROPOUT_HYST``
+     - clamped
+   * - ``DEF_HYST.DROPOUT_HYST``
      - 96 and above
      - Inside a dropout the envelope amplitude rises up to about 125 sample units above its
        median at the operating point. A narrower band lets the flag fall inside the
@@ -1307,75 +1316,123 @@ the response outside it. "Check" means that the lock-quality check (see
      - joint rule 3
      - The equalizer is trained to the target and the levels adapt to its output, so the
        branch error stays small even where the target cannot separate the branches. On the
-       ``noisy`` streams (12,000 bits, seeds 30 and 31) with the Viterbi, DVD8 with
-       ``LEVEL_B`` 0 and ``LEVEL_A`` 30 to 90 left up to 170 unflagged wrong bits in five
-       of six streams, BD4 with a peak of 40 or less (a = 0 and b = 20 or 40, a = 5 and
-       b = 10) left 4 to 124, and peaks above the level range (BD4 a = 200 and b = 400,
-       DVD8 a = 120 and b = 200) left 6 to 64. None of the 32 points inside the rule left
-       any.
+       ``vit_noisy`` streams (12,000 bits, seeds 30 and 31), DVD8 with ``LEVEL_B`` 0 and
+       ``LEVEL_A`` 30, 60 and 90 left 10 to 152 unflagged wrong bits in five of six
+       streams, BD4 with a peak of 40 or less (a = 0 and b = 20 or 40, a = 5 and b = 10)
+       left 4 to 94 in four of six, and peaks above the level range (BD4 a = 200 and
+       b = 400, DVD8 a = 120 and b = 200) left 6 to 61 in three of four. None of the 32
+       streams at 16 points inside the rule left any. The registers refuse the points
+       outside the rule, so these runs of ``sweep_field.py`` were made with the rule
+       check (``regs.entry_safe``) switched off in the register model.
      - refused
 
-The fields below have no unsafe value. Each was set to the values given on the model's
-streams with seeds 30 and 31 (12,000 bits, ``dv/model/sweep_field.py``), and none left an
-unflagged wrong bit. Every value either runs like the recommended one or keeps the loop out
-of ``TRACK`` or the check failing, so the bits stay erased.
+The fields below have no unsafe value. Each was swept on the bit-true model with
+``dv/model/sweep_field.py`` over the values in its row, on 12,000-bit streams of
+``gen_case.py`` with seeds 30 and 31 unless the row says otherwise. No run left an
+unflagged wrong bit or a slip, and no misframed frame left an unflagged bit. Every
+value either ran like the recommended one, or kept the loop out of ``TRACK`` or the check
+failing, so the bits stayed erased. "Never locked" below means that the stream had no lock
+point and every bit left erased.
+
+The command line takes one integer per field. The FIR coefficients and the initial
+equalizer taps are lists, so those runs call the script's ``run`` function instead, as in
+the second command:
+
+.. code-block:: sh
+
+   cd dv/model
+   python3 sweep_field.py --scenario noisy --row BD4 --seed 30 --bits 12000 \
+       --field fe__offset --values -128 -64 -32 0 32 64 127
+   python3 -c "import sweep_field; print(sweep_field.run('noisy', 'BD4', 30, 12000, \
+       'fe__coef', [0, 64] + [0] * 13))"
+
+The runs above with a clamp or a joint rule switched off (``MU_SHIFT``, ``POST_GUARD``
+and ``LEVEL_A``, ``LEVEL_B`` with the Viterbi) call ``run`` in the same way after
+replacing ``regs.CLAMPS`` or ``regs.entry_safe`` of the register model.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 76
 
    * - Field
-     - Reason
+     - Reason and runs
    * - ``FE_CTRL.GAIN``
-     - At 0, 16, 200 and 255 no ``lock`` or ``dropout`` stream of BD4 and DVD8 reached
-       ``TRACK``, and 32 to 128 left no wrong bit (`Recommended entries`_).
+     - At 0, 16 and 32 no ``lock`` or ``dropout`` stream of CD8, DVD8, BD4 and ARC
+       locked. At 200 and 255 those of DVD8, BD4 and ARC never locked, and CD8 locked at
+       2,068 to 9,211 bits or never, with 89 to 100 % of the bits erased. The values in
+       between are under `Recommended entries`_.
    * - ``FE_CTRL.OFFSET``
-     - An offset is a DC step, which the baseline loop removes and the mean test sees.
-       At -32, 32 and 64 codes the ``noisy`` BD4 and DVD8 streams locked with more bits
-       erased, and at -128, -64 and 127 they never reached ``TRACK``.
+     - An offset is a DC step, which the baseline loop removes and the mean test sees. On
+       the ``noisy`` streams of BD4 and DVD8, -32 and 32 codes locked at 1,235 to 2,362
+       bits against 547 to 842 at 0. At 64 DVD8 locked at 2,883 and 2,946 bits, and BD4
+       locked at 11,121 bits or never, with every bit erased. At -128, -64 and 127 no
+       stream locked.
    * - ``FE_CTRL.DECIM``
      - A rate that does not match ``NCO_PERIOD`` lies far outside the capture range. On
-       the ``lock`` streams of CD8, DVD8 and BD4 each code locked only on its own row.
+       the ``lock`` streams of CD8, DVD8 and BD4 each of the four codes locked only on its
+       own row.
    * - ``FIR_COEF0`` to ``FIR_COEF14``
      - The timing loop takes any delay and the channel bits are transitions, so a shifted
-       or inverted response reads as before. All zero, a gain of 1/4, a difference filter
-       and alternating extremes never reached ``TRACK``, and a gain of 2 locked late on
-       DVD8 with most bits erased and never on BD4.
+       or inverted response reads as before. On the ``lock`` and ``noisy`` streams of BD4
+       and DVD8 the identity moved two taps later and the inverted identity both locked
+       like the recommended FIR. All zero, a gain of 1/4, a difference filter
+       (256, -256) and alternating extremes never locked. A gain of about 2 (511 on the
+       centre tap) locked on DVD8 at 1,370 to 4,202 bits with 76 to 81 % of the bits
+       erased, and never on BD4.
    * - ``NCO_PERIOD``
-     - A period beyond the capture range never locks. Of 0.5 to 2 times the nominal
-       period on the ``lock`` streams only 0.95 reached ``TRACK``, and it read correctly.
+     - A period beyond the capture range never locks. On the ``lock`` streams of CD8,
+       DVD8 and BD4, which run 2 % fast, 0.95, 0.98 and 1.02 times the nominal period
+       locked like the nominal one. At 0.5, 0.75, 0.9, 1.05, 1.1, 1.5 and 2 times no
+       stream locked.
    * - ``DETECT_CTRL.TARGET``
      - The wrong target only moves the sampling phase and the reference, and the check
-       erases what that breaks (BD4 on PR(a,b,b,a), DVD8 and CD24 on PR(a,b,a), with
-       either detector).
+       erases what that breaks. BD4 on PR(a,b,b,a) and DVD8 and CD24 on PR(a,b,a)
+       locked on the ``lock`` and ``noisy`` streams with either detector. With the
+       Viterbi selected, BD4's recommended levels on PR(a,b,b,a) give a peak of 600, so
+       joint rule 3 refuses that entry, and it was run with a = 60 and b = 150.
    * - ``DETECT_CTRL.RLL``
-     - d = 2 on d = 1 data lengthens every 2T run, and the violations keep the loop out of
-       ``TRACK`` (BD4, ARC). d = 1 on d = 2 data only corrects less, which the check
-       judges like noise (DVD8, CD24).
+     - d = 2 on d = 1 data lengthens every 2T run, and the violations keep the loop out
+       of ``TRACK``, so BD4 and ARC never locked. d = 1 on d = 2 data only corrects less,
+       which the check judges like noise, and DVD8 and CD24 ran as with d = 2 (``lock``
+       and ``noisy`` streams).
    * - ``DETECT_CTRL.DETECTOR``
-     - Both detectors are normal operation, and the check judges the selected one (BD4,
-       DVD8, CD24 and ARC with each).
+     - Both detectors are normal operation, and the check judges the selected one. BD4,
+       DVD8, CD24 and ARC ran with each on the ``lock`` and ``noisy`` streams.
    * - ``LEVEL_A``, ``LEVEL_B`` with the threshold detector
-     - The levels reach only the equalizer, whose output the threshold path does not use
-       (a = b = 0, b = 0 and peaks of 20 to 2044 on BD4 and DVD8, also across a DC step).
+     - The levels reach only the equalizer, whose output the threshold path does not use.
+       On the ``lock``, ``noisy`` and ``lqc_dc_step`` streams of BD4 and DVD8, the pairs
+       (a, b) of (0, 0), (60, 0), (100, 0), (0, 10), (5, 10), (0, 20) and (120, 200) ran
+       like the recommended levels, with more bits erased on DVD8 at (120, 200).
+       (200, 400) and (511, 511) locked at 5,903 to 7,531 bits or never, with every bit
+       erased.
    * - ``EQ_TAP0`` to ``EQ_TAP10``
      - The taps adapt from their initial values, and a set that cannot converge keeps the
-       check failing (zero, inverted, doubled, shifted, small and alternating extreme
-       taps with the Viterbi on BD4 and DVD8).
+       check failing. With the Viterbi on the ``vit_lock`` and ``vit_noisy`` streams of
+       BD4 and DVD8, zero, inverted, doubled (511 on the centre tap), shifted and small
+       (16) taps ran like the recommended taps. Alternating extremes ran like them on
+       the BD4 ``vit_lock`` stream with seed 30, and the other seven streams locked at
+       5,960 to 10,045 bits with 83 to 100 % of the bits erased. Four of those counted 2
+       or 3 misframed frames, none of them with an unflagged bit.
    * - ``ASYM_CTRL.LIMIT_LEVEL``, ``LIMIT_EQ.BOOST``
-     - Levels 0, 64 and 1023 with boosts of -512, -128, 128 and 511 on BD4 and DVD8 ran
-       normally or never reached ``TRACK``.
+     - With the limit equalizer switched in (``LIMIT_EQ_BYPASS`` 0), levels 0, 64 and
+       1023 with boosts of -512, -128, 128 and 511 on the ``lock`` and ``noisy`` streams
+       of BD4 and DVD8 ran normally or never locked. The exception was DVD8 at level
+       1023 and boost -128, which locked at 8,857 to 11,458 bits with 91 to 100 % of the
+       bits erased. One of its streams counted 3 misframed frames, none of them with an
+       unflagged bit.
    * - ``ASYM_ACQ``
      - The acquisition phase follows a restart of the baseline, which comes only with a
        relock or a re-init, so its first windows are erased. Shifts of 0, 1, 2, 4 and 31
-       with 0, 64 and 255 words gave no wrong bit on the ``lqc_dc_step`` and
-       ``asym_dc_step`` streams of ARC, DVD8 and BD4 (20,000 bits, either detector, on ARC
-       with seeds 32 to 37 as well).
+       with 0, 64 and 255 words ran on the ``lqc_dc_step`` and ``asym_dc_step`` streams
+       of ARC, DVD8 and BD4 (20,000 bits, either detector, on ARC with seeds 32 to 37 as
+       well). Every stream gave the same figures at all 15 settings, except the ARC
+       stream with seed 30, which locks for good only at 10,848 bits. There only the
+       baseline's final error changed (3.6 or 5.4 units).
    * - ``DEF_ENV.ATTACK_SHIFT``
-     - From 4 on the envelopes cannot follow the data, so the detector flags it as a
-       defect and every bit is erased. At 2 DVD8 stays erased and BD4 reads with more bits
-       erased, and at 0 the ``dropout`` and ``bright`` streams of DVD8 and BD4 read as at
-       the recommended 1.
+     - From 3 on the envelopes cannot follow the data, so the detector flags it as a
+       defect and every bit is erased (3, 4, 8 and 31 on the ``dropout`` and ``bright``
+       streams of DVD8 and BD4). At 2 DVD8 stays erased and BD4 reads with slightly more
+       bits erased, and at 0 both read as at the recommended 1.
 
 Requests that meet
 ------------------

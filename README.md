@@ -219,7 +219,7 @@ does.
 | Frame before a dropout over a sync | weakness | A sync inserted during HOLD flags the frame it closes, because its bits before the defect were never judged, so a dropout over one sync now sends the frame before it with `frame_error` (1,122 to 1,517 unerased bits on DVD, BD and the archive row, 171 on CD24), where the architecture erases nothing beyond the defect interval. The bits after the dropout resume as before. A frame-length error hidden wholly under a defect and undone by the next frame is still not seen. With the neighbour rule every CD frame that closes on a sync with an 11T data run beside it carries `frame_error` as well. |
 | Loss windows across defects | weakness | The architecture clears the loss monitors' windows at HOLD entry and exit. The TRACK loss windows now run across defects and HOLD, counting only unmarked words, so that a dense train of defects cannot blind them. This change was not reviewed by a reviewer outside the work. |
 | Relock cases of the design check | weakness | The reported stalls (ARC from +2 % at 0.4 code, DVD8 from -2 % at 0.5 code) were not reproduced on the model over about 90 seeds, so `top_lock_noise_ARC_97`, a stream that lost TRACK and never regained it before the mends, stands in for them. BD2 with four damaged syncs in a row was not run. Marks 0.3 bit short on BD2 (asymmetry -0.3, seed 3) lock at 12,227 bits against 4,000, later than the 6,776 before the lock margin, and the 64-word restart average still spreads 9.5 units on DC-free archive data. The baseline's crossing term still waits for TRACK, because outside TRACK it moved the baseline the wrong way. |
-| Safe settings not judged on every field | weakness | The minimums of `MU_SHIFT` (8) and `POST_GUARD` (64) rest on streams with ideal PR pulses, and on the project's channel `MU_SHIFT` 4 to 8 and `POST_GUARD` 0 to 64 showed no fault. The gain, offset and decimation of `FE_CTRL`, the FIR coefficients, `NCO_PERIOD`, `TARGET`, `RLL`, `DETECTOR`, `PR_LEVELS`, the initial equalizer taps, `LIMIT_LEVEL`, `BOOST`, `ASYM_ACQ` and `ATTACK_SHIFT` were not judged against the safe-settings rule. |
+| Safe-setting minimums of `MU_SHIFT` and `POST_GUARD` | weakness | The clamps at 8 and 64 rest on faults seen on a channel of ideal PR pulses, which the channel generator does not make, so those runs cannot be repeated from the repository. On the generator's streams, with the clamps switched off in the register model, `MU_SHIFT` 4 to 8 and `POST_GUARD` 0, 32 and 64 left no unflagged wrong bit (interface page, Safe regions). |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
