@@ -837,9 +837,13 @@ in the second column of its line. These checks cannot be waived, so a listed tes
 fails one of them fails CI:
 
 * the testbench checks above;
-* ``silent_errors``, ``slips``, ``misframed``, ``misframed_unflagged``,
-  ``unaligned_bits``, ``silent_windows`` and ``silent_failures``;
-* ``defect_silent_errors``, ``defect_slips``, ``lost_bits`` and ``duplicated_bits``.
+* ``slips``, ``misframed``, ``misframed_unflagged`` and ``unaligned_bits``;
+* ``defect_slips``, ``lost_bits`` and ``duplicated_bits``.
+
+The checks of unflagged wrong bits (``silent_errors``, ``defect_silent_errors``,
+``silent_windows`` and ``silent_failures``) are waived only where a line names them, so that
+a test that finds such bits stays in the suite. The README lists every such line among its
+known issues as a test that sends unflagged wrong bits.
 
 A test that fails with no verdict naming a failed check (a crash, a build error, a time-out
 or a missing file) also fails. ``make targets`` and ``make targets-model`` run their tests

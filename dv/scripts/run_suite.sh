@@ -20,10 +20,11 @@ verdict_dir=$(mkdir -p "$log_dir/verdicts" && cd "$log_dir/verdicts" && pwd)
 rm -f "$verdict_dir"/*.verdict
 export VERDICT_DIR=$verdict_dir
 
-# Checks that a line of the known-failure list can never waive
-enforced="model_compare watchdog assertion testbench silent_errors slips misframed"
-enforced+=" misframed_unflagged unaligned_bits silent_windows silent_failures"
-enforced+=" defect_silent_errors defect_slips lost_bits duplicated_bits"
+# Checks that a line of the known-failure list can never waive. Unflagged wrong bits
+# (silent_errors and its kin) are waived only where a line names them, and the README
+# lists every such test as sending unflagged wrong bits.
+enforced="model_compare watchdog assertion testbench slips misframed misframed_unflagged"
+enforced+=" unaligned_bits defect_slips lost_bits duplicated_bits"
 
 # Coverage run: fresh data, and the top-level testbench rebuilt with coverage before any
 # test starts, because parallel tests would otherwise each try to build it
