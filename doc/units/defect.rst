@@ -225,38 +225,66 @@ Word test
 
 With a decay of 2^-2 per word the envelopes need five to ten words to fall below
 ``DROPOUT_LEVEL`` or rise past ``BRIGHT_LEVEL``, so a defect shorter than about 24 bits
-passes them unseen. The word test judges each word against a slow reference S instead,
-which follows the envelope mid-point at 2^-6 per word and so stays near the DC level of
-the signal. S has the format of the envelopes, is 0
-after ``rst_ni`` or a soft reset, and for word k, with P and B the envelopes before the
-word::
+passes them unseen. The word test judges every sample against a slow reference S instead,
+and flags a word on two or three samples in a row, so that a defect of a few bits is seen
+wherever it falls within or across words and whatever its edges. S follows the envelope
+mid-point at 2^-6 per word and so stays near the DC level of the signal. S has the format
+of the envelopes, is 0 after ``rst_ni`` or a soft reset, and for word k, with P and B the
+envelopes before the word::
 
     S' = S + ((((P + B) >>> 1) - S) >>> 6)
 
-The word uses S, the value before this step. Its deviation is the sum of the distances
-of its four samples from S, ``V = |x0 * 256 - S| + ... + |x3 * 256 - S|`` (20 bits), and
-it is low when ``m * 256 - S > (H + Hb) * 256`` and high when
-``M * 256 - S > (H + 224) * 256``. Word k is flagged when it and word k - 1 are a quiet pair
-or a lifted pair:
+Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 and x-1 the
+samples in lanes 2 and 3 of the valid word before it. With L the dropout level, H the
+bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
 
-- quiet: ``L > 128`` and ``V[k] + V[k-1] < (L - 128) * 8 * 256``;
-- lifted: ``H != 0``, both words low and at least one of them high.
+- sample i is quiet when ``|e_i| < Q * 256`` and near when ``|e_i| < (Q + 8) * 256``;
+- the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet, or
+  three samples in a row among x-2 to x3 are near;
+- the word is lifted when ``H != 0`` and a sample lies above ``S + (H + 256) * 256``, or
+  two samples in a row among x-1 to x3 differ by more than ``H + 256``;
+- the word is low when ``m * 256 - S > (H + Hb) * 256`` and high when
+  ``M * 256 - S > (H + 224) * 256``, and it is a lifted pair when ``H != 0``, it and the
+  word before are both low and at least one of them is high.
 
-The pair needs two words, so the first word after a reset is never flagged by the test,
-and a dropout is seen once two adjacent words lie mostly inside it. A dropout of 4 bits
-with the 8-bit ramps of the channel model does that. The fields are those of word k. For example, the recommended ``DROPOUT_LEVEL`` of 168
-makes two words quiet when their eight samples lie within 320 sample units of S in sum,
-about 40 each, while clean d = 1 data at the operating point keeps the sum above 400. A
-bright defect lifts the signal to between +256 and +410, and a pair of words whose
-samples all lie above ``BRIGHT_LEVEL + BRIGHT_HYST`` (192) with one sample above
-``BRIGHT_LEVEL + 224`` (352) is flagged. Clean data reaches 352 only in a long mark with
-noise on it (see `Short defects`_).
+Word k is a hit when it is quiet, lifted or a lifted pair. The quiet and near flags of x-2
+and x-1 are those that word k - 1 computed with its own S and fields. After ``rst_ni`` or a
+soft reset there is no word before the first one: its x-2 and x-1 count as neither quiet
+nor near, its difference to x-1 is not taken, and it is not low. The fields are those of
+word k.
 
-The quiet level is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own. Clean
-archive data has the weakest short marks of any row (a pair sum down to 177 at the
-operating point), which its lower level of 144 (a quiet level of 128) respects, while
-the other rows need about 300 to see a 4-bit dropout. At ``DROPOUT_LEVEL`` 128 (the reset
-value and the clamp) the quiet test is off and only the envelopes see a dropout.
+A hit flags the word unless the noise gate is shut. The gate counts the hits that start
+after at least 16 words without one (events) in a register G, 0 after ``rst_ni`` or a soft
+reset, with C the number of words since the last hit (16 after a reset, saturating at 16)::
+
+    short[k] = hit[k] and G < 1536
+    G'       = G - (G >> 8) + (1024 if hit[k] and C >= 16 else 0)
+    C'       = 0 if hit[k] else min(C + 1, 16)
+
+G is 16 bits wide and cannot wrap: it stays below 1024 / (1 - (255/256)^17), about 15,930.
+A single event leaves G at 1024 and the gate open, so each defect of a stream whose defects
+lie at least about 90 words apart is flagged. Events at more than about one in 90 words,
+as noise makes them at the operating point, hold G above 1536 and shut the gate, and it
+opens again about 110 words after the last of them. The hits of one defect form one
+event, because they lie within 16 words of each other. While the gate is shut the envelopes
+alone see a defect, within the latency bound of `Detection latency and pre-guard`_.
+
+For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
+within 40 sample units of S, or three within 48, make a word quiet. A dropout to a tenth of
+the signal leaves its samples within about 36 units of S (the long-run level of about 330
+times 0.1, plus noise), while the samples of clean data never come within 54 units of S
+two in a row on the BD rows, 62 on DVD and 98 on CD, and three in a row within 67, 91
+and 118, at 26 dB and above (`Short defects`_). On the archive row, whose shortest marks are
+the weakest of any row, the level of 144 gives Q = 16 and Q + 8 = 24, under its clean
+minimum of 11.5 for two samples in a row and 28 for three. A bright defect lifts the signal
+by some 300 to 500 units: a sample lands above S + 384 at the recommended ``BRIGHT_LEVEL`` of 128, or
+the jump onto or off the lifted samples exceeds 384, while clean data reaches 369 (on the
+archive row, 330 on BD) and jumps by at most 333 between neighbouring samples.
+
+The quiet band is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own, and the
+registers clamp ``DROPOUT_LEVEL`` to at least 144, so that the band is never narrower than
+16 sample units and the test is never off (:doc:`../interface`, Clamps). The unit itself
+takes any level, and at 128 or less the quiet test is off.
 
 Defects and guards
 ------------------

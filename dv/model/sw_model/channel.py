@@ -119,11 +119,23 @@ def braat_hopkins(cutoff, oversample=OVERSAMPLE, span_bits=8):
     return response / response.sum()
 
 
-def defect_envelope(bits, defects, ramp=8.0):
-    """Per-grid-cell weight (0 to 1) of each defect kind."""
+# Edge ramp of a defect in bits, unless the defect gives its own
+DEFECT_RAMP = 8.0
+# A lift defect adds this much to the optical signal, whose long runs lie at +/-1 and reach
+# about +/-256 sample units after the front end: 480 sample units
+LIFT = 480.0 / 256.0
+# Shortest ramp: one grid cell, an abrupt edge
+RAMP_MIN = 1.0 / OVERSAMPLE
+
+
+def defect_envelope(bits, defects):
+    """Per-grid-cell weight (0 to 1) of each defect kind. A defect is (kind, first bit,
+    length) or (kind, first bit, length, ramp in bits); a ramp of 0 is an abrupt edge."""
     grid = np.arange(bits * OVERSAMPLE, dtype=np.float64) / OVERSAMPLE
-    envelopes = {"dropout": np.zeros(grid.size), "bright": np.zeros(grid.size)}
-    for kind, start, length in defects:
+    envelopes = {"dropout": np.zeros(grid.size), "bright": np.zeros(grid.size),
+                 "lift": np.zeros(grid.size)}
+    for kind, start, length, *rest in defects:
+        ramp = max(rest[0] if rest else DEFECT_RAMP, RAMP_MIN)
         rise = np.clip((grid - start) / ramp + 1.0, 0.0, 1.0)
         fall = np.clip((start + length - grid) / ramp + 1.0, 0.0, 1.0)
         envelopes[kind] = np.maximum(envelopes[kind], np.minimum(rise, fall))
@@ -154,6 +166,7 @@ def optical_signal(fmt, nrz, rng, asymmetry, snr_db, defects, boost):
         envelopes = defect_envelope(nrz.size, defects)
         wave = wave * (1.0 - 0.9 * envelopes["dropout"])
         wave = wave * (1.0 - 0.7 * envelopes["bright"]) + 1.3 * envelopes["bright"]
+        wave = wave + LIFT * envelopes["lift"]
 
     # The analog front end boosts short marks, as drives do ahead of the ADC
     if boost:
@@ -364,7 +377,7 @@ def generate(
         adc = words.copy()
 
     defect = np.zeros(bits, dtype=bool)
-    for _, start, length in defects:
+    for _, start, length, *_ in defects:
         defect[max(start, 0) : min(start + length, bits)] = True
 
     bit_time = timeline.bit_centres(bits)
