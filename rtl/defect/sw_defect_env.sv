@@ -1,9 +1,9 @@
 // Peak and bottom envelope followers and the per-word defect condition.
 // The envelopes move towards each word's largest and smallest sample with the attack or
 // decay gain, and the dropout and bright flags rise at their levels and fall only past
-// their hysteresis bands. A word test beside them flags a pair of words that is quiet or
-// lifted against a slow reference, for defects too short for the envelopes. The mode
-// fields travel with each word, three clocks from input to condition.
+// their hysteresis bands. Beside them a word test judges every sample against a slow
+// reference, for defects too short for the envelopes, and a noise gate holds its hits
+// back while they come too often.
 
 `include "sw_assert.svh"
 
@@ -28,13 +28,15 @@ module sw_defect_env
   localparam int RELEASE_W = AMP_W + 1;
   localparam logic signed [ENV_W-1:0] PEAK_RESET = ENV_W'((2 ** (SAMPLE_W - 1) - 1) << ENV_FRAC);
   localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
-  localparam int DISTANCE_W = ENV_W;
-  localparam int DEVIATION_W = DISTANCE_W + 2;
-  localparam int PAIR_W = DEVIATION_W + 1;
-  localparam int LIFT_W = ENV_W + 3;
+  localparam int TEST_W = ENV_W + 3;
+  localparam int JUMP_W = SAMPLE_W + 2;
+  localparam int SINCE_W = $clog2(GATE_QUIET_WORDS + 1);
+  localparam int PREVIOUS_NEAR = 2;
 
   typedef logic signed [ENV_W-1:0] env_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [TEST_W-1:0] test_t;
+  typedef logic signed [JUMP_W-1:0] jump_t;
 
   // Extremes stage
   logic extreme_valid_q;
@@ -44,20 +46,28 @@ module sw_defect_env
   sample_t [LANES-1:0] samples_q;
   defect_mode_t extreme_mode_q;
 
-  // Word test: slow reference, and the results of this word and the one before
+  // Word test: reference, hit, and what the next word needs of this one
   env_t reference_q;
   env_t reference_d;
-  logic [DEVIATION_W-1:0] deviation;
-  logic [DEVIATION_W-1:0] deviation_q;
-  logic [DEVIATION_W-1:0] previous_deviation_q;
-  logic seen_q;
-  logic previous_seen_q;
+  logic hit;
+  logic hit_q;
   logic low;
   logic high;
-  logic low_q;
-  logic high_q;
+  logic [LANES-1:0] quiet;
+  logic [LANES-1:0] near;
+  logic previous_seen_q;
+  logic previous_quiet_q;
+  logic [PREVIOUS_NEAR-1:0] previous_near_q;
+  sample_t previous_sample_q;
   logic previous_low_q;
   logic previous_high_q;
+
+  // Noise gate
+  logic [GATE_W-1:0] gate_q;
+  logic [GATE_W-1:0] gate_d;
+  logic [SINCE_W-1:0] since_hit_q;
+  logic [SINCE_W-1:0] since_hit_d;
+  logic short_d;
 
   // Envelope stage
   logic env_valid_q;
@@ -167,32 +177,68 @@ module sw_defect_env
     end
   end
 
-  // Word deviation and lift against the reference
-  logic [DISTANCE_W-1:0] magnitude[LANES];
+  // Sample flags against the reference
+  test_t quiet_limit;
+  test_t near_limit;
+  test_t lift_limit;
+  test_t low_limit;
+  test_t high_limit;
+  jump_t jump_limit;
+  logic [LANES-1:0] above;
+  logic [LANES-1:0] jump;
 
   always_comb begin
-    diff_t distance;
+    test_t quiet_units;
+    quiet_units = test_t'({1'b0, extreme_mode_q.dropout_level}) - test_t'(QUIET_BASE);
+    quiet_limit = quiet_units <<< ENV_FRAC;
+    near_limit = (quiet_units + test_t'(NEAR_MARGIN)) <<< ENV_FRAC;
+    lift_limit = (test_t'(extreme_mode_q.bright_level) + test_t'(LIFT_MARGIN)) <<< ENV_FRAC;
+    low_limit = (test_t'(extreme_mode_q.bright_level) + test_t'({1'b0, extreme_mode_q.bright_hyst}))
+        <<< ENV_FRAC;
+    high_limit = (test_t'(extreme_mode_q.bright_level) + test_t'(PEAK_MARGIN)) <<< ENV_FRAC;
+    jump_limit = jump_t'(extreme_mode_q.bright_level) + jump_t'(LIFT_MARGIN);
+  end
+
+  // A band |e| < limit is taken as two compares, and a limit of 0 or less is empty
+  always_comb begin
+    test_t error;
+    jump_t step;
     for (int lane = 0; lane < LANES; lane++) begin
-      distance = (diff_t'($signed(samples_q[lane])) <<< ENV_FRAC) - diff_t'(reference_q);
-      magnitude[lane] = distance[DIFF_W-1] ? DISTANCE_W'(-distance) : DISTANCE_W'(distance);
+      error = (test_t'(samples_q[lane]) <<< ENV_FRAC) - test_t'(reference_q);
+      quiet[lane] = (error < quiet_limit) && (error > -quiet_limit);
+      near[lane] = (error < near_limit) && (error > -near_limit);
+      above[lane] = error > lift_limit;
+    end
+    step = jump_t'(samples_q[0]) - jump_t'(previous_sample_q);
+    jump[0] = previous_seen_q && ((step > jump_limit) || (step < -jump_limit));
+    for (int lane = 1; lane < LANES; lane++) begin
+      step = jump_t'(samples_q[lane]) - jump_t'(samples_q[lane-1]);
+      jump[lane] = (step > jump_limit) || (step < -jump_limit);
     end
   end
 
-  assign deviation = (DEVIATION_W'(magnitude[0]) + DEVIATION_W'(magnitude[1])) +
-      (DEVIATION_W'(magnitude[2]) + DEVIATION_W'(magnitude[3]));
-
+  // Word flags, runs counted across the boundary with the word before
   always_comb begin
-    logic signed [LIFT_W-1:0] top;
-    logic signed [LIFT_W-1:0] bottom;
-    logic signed [LIFT_W-1:0] low_limit;
-    logic signed [LIFT_W-1:0] high_limit;
-    top = (LIFT_W'(largest_q) <<< ENV_FRAC) - LIFT_W'(reference_q);
-    bottom = (LIFT_W'(smallest_q) <<< ENV_FRAC) - LIFT_W'(reference_q);
-    low_limit = (LIFT_W'(extreme_mode_q.bright_level) + LIFT_W'({1'b0, extreme_mode_q.bright_hyst}))
-        <<< ENV_FRAC;
-    high_limit = (LIFT_W'(extreme_mode_q.bright_level) + LIFT_W'(PEAK_MARGIN)) <<< ENV_FRAC;
-    low = (extreme_mode_q.bright_level != '0) && (bottom > low_limit);
+    logic [LANES:0] quiet_run;
+    logic [LANES+1:0] near_run;
+    logic quiet_word;
+    logic lifted_word;
+    logic lifted_pair;
+    test_t top;
+    test_t bottom;
+    top = (test_t'(largest_q) <<< ENV_FRAC) - test_t'(reference_q);
+    bottom = (test_t'(smallest_q) <<< ENV_FRAC) - test_t'(reference_q);
+    low = bottom > low_limit;
     high = top > high_limit;
+    quiet_run = {quiet, previous_quiet_q};
+    near_run = {near, previous_near_q};
+    quiet_word = (extreme_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE)) &&
+        ((|(quiet_run[LANES:1] & quiet_run[LANES-1:0])) ||
+         (|(near_run[LANES+1:2] & near_run[LANES:1] & near_run[LANES-1:0])));
+    lifted_word = (extreme_mode_q.bright_level != '0) && ((|above) || (|jump));
+    lifted_pair = (extreme_mode_q.bright_level != '0) && low && previous_low_q &&
+        (high || previous_high_q);
+    hit = quiet_word || lifted_word || lifted_pair;
   end
 
   // The reference steps towards the mid-point of the envelopes before this word
@@ -207,34 +253,31 @@ module sw_defect_env
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reference_q <= '0;
-      deviation_q <= '0;
-      previous_deviation_q <= '0;
-      seen_q <= 1'b0;
+      hit_q <= 1'b0;
       previous_seen_q <= 1'b0;
-      low_q <= 1'b0;
-      high_q <= 1'b0;
+      previous_quiet_q <= 1'b0;
+      previous_near_q <= '0;
+      previous_sample_q <= '0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (soft_rst_i) begin
       reference_q <= '0;
-      deviation_q <= '0;
-      previous_deviation_q <= '0;
-      seen_q <= 1'b0;
+      hit_q <= 1'b0;
       previous_seen_q <= 1'b0;
-      low_q <= 1'b0;
-      high_q <= 1'b0;
+      previous_quiet_q <= 1'b0;
+      previous_near_q <= '0;
+      previous_sample_q <= '0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (extreme_valid_q) begin
       reference_q <= reference_d;
-      deviation_q <= deviation;
-      previous_deviation_q <= deviation_q;
-      seen_q <= 1'b1;
-      previous_seen_q <= seen_q;
-      low_q <= low;
-      high_q <= high;
-      previous_low_q <= low_q;
-      previous_high_q <= high_q;
+      hit_q <= hit;
+      previous_seen_q <= 1'b1;
+      previous_quiet_q <= quiet[LANES-1];
+      previous_near_q <= near[LANES-1:LANES-PREVIOUS_NEAR];
+      previous_sample_q <= samples_q[LANES-1];
+      previous_low_q <= low;
+      previous_high_q <= high;
     end
   end
 
@@ -262,19 +305,40 @@ module sw_defect_env
   // either register holds the mid-point after the next-to-last word accepted.
   assign mid_o = extreme_valid_q ? mid_q : mid_prev_q;
 
+  // Noise gate, stepped with the word in the condition stage
+  always_comb begin
+    logic gate_event;
+    gate_event = hit_q && (since_hit_q >= SINCE_W'(GATE_QUIET_WORDS));
+    gate_d = gate_q - (gate_q >> GATE_SHIFT) + (gate_event ? GATE_W'(GATE_EVENT) : '0);
+    if (hit_q) since_hit_d = '0;
+    else if (since_hit_q >= SINCE_W'(GATE_QUIET_WORDS)) since_hit_d = SINCE_W'(GATE_QUIET_WORDS);
+    else since_hit_d = since_hit_q + 1'b1;
+    short_d = hit_q && (gate_q < GATE_W'(GATE_LIMIT));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= '0;
+      since_hit_q <= SINCE_W'(GATE_QUIET_WORDS);
+    end else if (soft_rst_i) begin
+      gate_q <= '0;
+      since_hit_q <= SINCE_W'(GATE_QUIET_WORDS);
+    end else if (env_valid_q) begin
+      gate_q <= gate_d;
+      since_hit_q <= since_hit_d;
+    end
+  end
+
   // Defect condition
   logic signed [AMP_W-1:0] amplitude;
   logic signed [RELEASE_W-1:0] dropout_release;
   logic signed [RELEASE_W-1:0] bright_release;
-  logic quiet_d;
-  logic lifted_d;
 
   always_comb begin
     logic signed [AMP_W-1:0] dropout_limit;
     env_t bright_limit;
     logic [SAMPLE_W:0] dropout_end;
     logic signed [SAMPLE_W+1:0] bright_end;
-    logic [PAIR_W-1:0] quiet_limit;
     amplitude = AMP_W'(peak_q) - AMP_W'(bottom_q);
     dropout_limit = AMP_W'({1'b0, env_mode_q.dropout_level, ENV_FRAC'(0)});
     bright_limit = env_t'(env_mode_q.bright_level) <<< ENV_FRAC;
@@ -288,14 +352,9 @@ module sw_defect_env
         ((amplitude < dropout_limit) || (dropout_q && (RELEASE_W'(amplitude) < dropout_release)));
     bright_d = (env_mode_q.bright_level != '0) &&
         ((bottom_q > bright_limit) || (bright_q && (RELEASE_W'(bottom_q) > bright_release)));
-    quiet_limit = (env_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE)) ?
-        PAIR_W'(env_mode_q.dropout_level - SAMPLE_W'(QUIET_BASE)) << (QUIET_SHIFT + ENV_FRAC) : '0;
-    quiet_d = previous_seen_q &&
-        (PAIR_W'(deviation_q) + PAIR_W'(previous_deviation_q) < quiet_limit);
-    lifted_d = low_q && previous_low_q && (high_q || previous_high_q);
     cond_d.valid = env_valid_q;
     cond_d.index = env_index_q;
-    cond_d.defective = dropout_d || bright_d || quiet_d || lifted_d;
+    cond_d.defective = dropout_d || bright_d || short_d;
     cond_d.pre_guard = env_mode_q.pre_guard;
     cond_d.post_guard = env_mode_q.post_guard;
   end
@@ -350,6 +409,8 @@ module sw_defect_env
   `SW_ASSERT(
       bright_holds_in_band,
       !(env_valid_q && bright_q && !bright_d) || env_mode_q.bright_level == '0 || RELEASE_W'(bottom_q) <= bright_release)
+  // G + 61 C never exceeds 16,531. The bound is inductive and keeps G far from wrapping.
+  `SW_ASSERT(gate_bounded, 32'(gate_q) + 32'(61) * 32'(since_hit_q) <= 32'(16531))
   `SW_ASSERT_KNOWN(cond_valid_known, cond_q.valid)
   /* verilator lint_on SYNCASYNCNET */
 

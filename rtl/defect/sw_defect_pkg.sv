@@ -11,13 +11,19 @@ package sw_defect_pkg;
   localparam int PRE_GUARD_W = 6;
   localparam int POST_GUARD_W = 12;
 
-  // Word test: reference gain 2^-6 per word, and a quiet pair lies within eight times the
-  // dropout level's excess over QUIET_BASE of it. A lifted word's largest sample lies
-  // PEAK_MARGIN sample units above the bright level.
+  // Word test, reference gain 2^-6 per word and limits in sample units
   localparam int REFERENCE_SHIFT = 6;
   localparam int QUIET_BASE = 128;
-  localparam int QUIET_SHIFT = 3;
+  localparam int NEAR_MARGIN = 8;
+  localparam int LIFT_MARGIN = 256;
   localparam int PEAK_MARGIN = 224;
+
+  // Noise gate, G decays by 2^-GATE_SHIFT per word
+  localparam int GATE_W = 16;
+  localparam int GATE_EVENT = 1024;
+  localparam int GATE_SHIFT = 8;
+  localparam int GATE_LIMIT = 1536;
+  localparam int GATE_QUIET_WORDS = 16;
 
   // Marks travel this many words beside the detector path, so the pre-guard can reach
   // back as many words

@@ -1,5 +1,5 @@
-// Dropout and bright flags of the envelope followers and the word test against the page's
-// rule, written again in 32-bit arithmetic
+// Dropout and bright flags of the envelope followers, the word test and its noise gate
+// against the page's rule, written again in 32-bit arithmetic
 
 module defect_hyst_prop
   import sw_pkg::*;
@@ -57,56 +57,99 @@ module defect_hyst_prop
 
   // Word test on the word in the extremes stage, and the history it needs
   int   reference_q;
-  int   deviation_now;
+  logic hit_now;
+  logic hit_q;
   logic low_now;
   logic high_now;
-  int   deviation_q;
-  int   previous_deviation_q;
-  logic low_q;
-  logic high_q;
+  logic [LANES-1:0] quiet_now;
+  logic [LANES-1:0] near_now;
+  logic previous_seen_q;
+  logic previous_quiet_q;
+  logic [1:0] previous_near_q;
+  int   previous_sample_q;
   logic previous_low_q;
   logic previous_high_q;
-  logic [1:0] words_q;
-  logic quiet_now;
-  logic lifted_now;
+
+  // Noise gate on the word in the envelope stage
+  int   gate_q;
+  int   since_hit_q;
+  logic short_now;
 
   always_comb begin
-    int distance;
-    int bright_level_now;
-    deviation_now = 0;
+    int   level;
+    int   bright;
+    int   quiet_band;
+    int   error;
+    int   value;
+    int   earlier;
+    logic lifted_sample;
+    logic jump_seen;
+    logic quiet_pair;
+    logic near_triple;
+    logic quiet_word;
+    logic lifted_word;
+    logic lifted_pair;
+    level = int'(dut.extreme_mode_q.dropout_level);
+    bright = int'(dut.extreme_mode_q.bright_level);
+    quiet_band = level - 128;
+    lifted_sample = 1'b0;
+    jump_seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      distance = int'($signed(dut.samples_q[lane])) * 256 - reference_q;
-      deviation_now += (distance < 0) ? -distance : distance;
+      value = int'(dut.samples_q[lane]);
+      error = value * 256 - reference_q;
+      quiet_now[lane] = ((error < 0) ? -error : error) < quiet_band * 256;
+      near_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 8) * 256;
+      if (error > (bright + 256) * 256) lifted_sample = 1'b1;
+      earlier = (lane == 0) ? previous_sample_q : int'(dut.samples_q[lane-1]);
+      if ((lane != 0 || previous_seen_q) &&
+          ((value - earlier < 0) ? earlier - value : value - earlier) > bright + 256)
+        jump_seen = 1'b1;
     end
-    bright_level_now = int'(dut.extreme_mode_q.bright_level);
-    low_now = bright_level_now != 0 && int'(dut.smallest_q) * 256 - reference_q >
-        (bright_level_now + int'(dut.extreme_mode_q.bright_hyst)) * 256;
-    high_now = int'(dut.largest_q) * 256 - reference_q > (bright_level_now + 224) * 256;
-    quiet_now = words_q == 2'd2 && dropout_level > 128 &&
-        deviation_q + previous_deviation_q < (dropout_level - 128) * 8 * 256;
-    lifted_now = low_q && previous_low_q && (high_q || previous_high_q);
+    quiet_pair = (previous_quiet_q && quiet_now[0]) || (quiet_now[0] && quiet_now[1]) ||
+        (quiet_now[1] && quiet_now[2]) || (quiet_now[2] && quiet_now[3]);
+    near_triple = (previous_near_q[0] && previous_near_q[1] && near_now[0]) ||
+        (previous_near_q[1] && near_now[0] && near_now[1]) ||
+        (near_now[0] && near_now[1] && near_now[2]) || (near_now[1] && near_now[2] && near_now[3]);
+    quiet_word = level > 128 && (quiet_pair || near_triple);
+    low_now = int'(dut.smallest_q) * 256 - reference_q >
+        (bright + int'(dut.extreme_mode_q.bright_hyst)) * 256;
+    high_now = int'(dut.largest_q) * 256 - reference_q > (bright + 224) * 256;
+    lifted_word = bright != 0 && (lifted_sample || jump_seen);
+    lifted_pair = bright != 0 && low_now && previous_low_q && (high_now || previous_high_q);
+    hit_now = quiet_word || lifted_word || lifted_pair;
+    short_now = hit_q && gate_q < 1536;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || soft_rst_i) begin
       reference_q <= 0;
-      deviation_q <= 0;
-      previous_deviation_q <= 0;
-      low_q <= 1'b0;
-      high_q <= 1'b0;
+      hit_q <= 1'b0;
+      previous_seen_q <= 1'b0;
+      previous_quiet_q <= 1'b0;
+      previous_near_q <= 2'b00;
+      previous_sample_q <= 0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
-      words_q <= 2'd0;
     end else if (dut.extreme_valid_q) begin
       reference_q <= reference_q +
           ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
-      deviation_q <= deviation_now;
-      previous_deviation_q <= deviation_q;
-      low_q <= low_now;
-      high_q <= high_now;
-      previous_low_q <= low_q;
-      previous_high_q <= high_q;
-      if (words_q != 2'd2) words_q <= words_q + 1'b1;
+      hit_q <= hit_now;
+      previous_seen_q <= 1'b1;
+      previous_quiet_q <= quiet_now[3];
+      previous_near_q <= near_now[3:2];
+      previous_sample_q <= int'(dut.samples_q[3]);
+      previous_low_q <= low_now;
+      previous_high_q <= high_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || soft_rst_i) begin
+      gate_q <= 0;
+      since_hit_q <= 16;
+    end else if (dut.env_valid_q) begin
+      gate_q <= gate_q - (gate_q >>> 8) + ((hit_q && since_hit_q >= 16) ? 1024 : 0);
+      since_hit_q <= hit_q ? 0 : (since_hit_q < 16 ? since_hit_q + 1 : 16);
     end
   end
 
@@ -136,7 +179,7 @@ module defect_hyst_prop
       if (dut.env_valid_q) begin
         dropout_q <= dropout_now;
         bright_q <= bright_now;
-        expect_defective_q <= dropout_now || bright_now || quiet_now || lifted_now;
+        expect_defective_q <= dropout_now || bright_now || short_now;
         hold_q <= (dropout_q && dropout_band) || (bright_q && bright_band);
       end
     end
@@ -147,12 +190,14 @@ module defect_hyst_prop
       // the flags follow the rule word by word
       assert (dut.dropout_q == dropout_q);
       assert (int'(dut.reference_q) == reference_q);
-      assert (int'(dut.deviation_q) == deviation_q);
-      assert (int'(dut.previous_deviation_q) == previous_deviation_q);
-      assert (dut.low_q == low_q && dut.previous_low_q == previous_low_q);
-      assert (dut.high_q == high_q && dut.previous_high_q == previous_high_q);
-      assert (words_q != 2'd3);
-      assert (dut.previous_seen_q == (words_q == 2'd2) && dut.seen_q == (words_q != 2'd0));
+      assert (dut.hit_q == hit_q);
+      assert (dut.previous_seen_q == previous_seen_q);
+      assert (dut.previous_quiet_q == previous_quiet_q && dut.previous_near_q == previous_near_q);
+      assert (int'(dut.previous_sample_q) == previous_sample_q);
+      assert (dut.previous_low_q == previous_low_q && dut.previous_high_q == previous_high_q);
+      assert (int'(dut.gate_q) == gate_q && int'(dut.since_hit_q) == since_hit_q);
+      // G + 61 C <= 16,531 is inductive, so G never wraps in 16 bits
+      assert (gate_q + 61 * since_hit_q <= 16531);
       assert (dut.bright_q == bright_q);
       assert (cond.valid == expect_valid_q);
       assert (!cond.valid || cond.defective == expect_defective_q);
