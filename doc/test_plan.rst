@@ -136,6 +136,9 @@ Test                           Stimulus and check
                                from 17 bits ahead of it.
 ``defect_short``               dropouts and bright defects of two and three words, seen by the
                                word test alone and erased from 17 bits ahead
+``defect_word``                word test hits one at a time and in a burst that shuts the noise
+                               gate, its reopening and a soft reset under a shut gate. Every hit
+                               that the gate passes must be erased from 17 bits ahead.
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

@@ -629,6 +629,10 @@ Test                      Case
                           pre-guard of 56
 ``defect_short``          dropouts and bright defects of two and three words at the recommended
                           fields, with and without bubbles, which only the word test sees
+``defect_word``           4-bit dropouts at each lane, a lifted sample, jumps onto and off lifted
+                          samples within and across words, a lifted pair, a burst of hits 20 words
+                          apart that shuts the noise gate after two, its reopening, and a soft reset
+                          that opens it
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),

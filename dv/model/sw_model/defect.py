@@ -15,14 +15,17 @@ PRE_GUARD_MAX = 60
 STATE_CLOCKS = 4
 MARK_CLOCKS = 1
 LEVEL_W = 10
-# Word test: the reference follows the envelope mid-point at 2^-6 per word. Two words are
-# quiet when the distances of their eight samples from it add up to less than eight times
-# the dropout level's excess over QUIET_BASE, and a lifted word's largest sample lies
-# PEAK_MARGIN above the bright level.
+# Word test
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
-QUIET_SHIFT = 3
+NEAR_MARGIN = 8
+LIFT_MARGIN = 256
 PEAK_MARGIN = 224
+# Noise gate
+GATE_EVENT = 1024
+GATE_SHUT = 1536
+GATE_SHIFT = 8
+GATE_QUIET_WORDS = 16
 
 # Marks are kept by word index until the marking stage asks for them. We keep more than
 # the 15 words of the line because the model may step the two paths far apart.
@@ -86,9 +89,10 @@ class Defect:
         self.dropout = False
         self.bright = False
         self.reference = 0
-        self.deviation = None  # none before the first word
-        self.low = False
-        self.high = False
+        self.before = None  # lanes 2 and 3 of the word before, none after a reset
+        self.gate = 0
+        self.since_hit = GATE_QUIET_WORDS
+        self.hit = False  # word test of the last word, before the gate
         self.active = False
         self.remaining = 0
         self.first = 0
@@ -168,20 +172,51 @@ class Defect:
         return [(clock + STATE_CLOCKS, state)]
 
     def _word_test(self, samples, copy):
-        """Quiet and lifted pairs of words against the slow reference, which then takes
-        one step towards the mid-point of the envelopes before this word."""
+        """Samples against the slow reference, through the noise gate. The reference then
+        takes one step towards the mid-point of the envelopes before this word."""
         reference = self.reference
-        largest, smallest = max(samples), min(samples)
-        top = largest * FRACTION - reference
-        bottom = smallest * FRACTION - reference
-        deviation = sum(abs(sample * FRACTION - reference) for sample in samples)
-        quiet = (copy.dropout > QUIET_BASE and self.deviation is not None
-                 and deviation + self.deviation < ((copy.dropout - QUIET_BASE) << QUIET_SHIFT) * FRACTION)
-        low = copy.bright != 0 and bottom > (copy.bright + copy.bright_hyst) * FRACTION
+        band = (copy.dropout - QUIET_BASE) * FRACTION
+        errors = [sample * FRACTION - reference for sample in samples]
+        quiet = [abs(error) < band for error in errors]
+        near = [abs(error) < band + NEAR_MARGIN * FRACTION for error in errors]
+        top = max(samples) * FRACTION - reference
+        bottom = min(samples) * FRACTION - reference
+        low = bottom > (copy.bright + copy.bright_hyst) * FRACTION
         high = top > (copy.bright + PEAK_MARGIN) * FRACTION
-        short = quiet or (low and self.low and (high or self.high))
-        self.deviation, self.low, self.high = deviation, low, high
+
+        # Lanes 2 and 3 of the word before lead the runs
+        before = self.before
+        if before is None:
+            quiet_run = [False] + quiet
+            near_run = [False, False] + near
+            sample_run = list(samples)
+            low_before = high_before = False
+        else:
+            quiet_run = [before.quiet[1]] + quiet
+            near_run = list(before.near) + near
+            sample_run = [before.sample] + list(samples)
+            low_before, high_before = before.low, before.high
+
+        quiet_word = copy.dropout > QUIET_BASE and (
+            any(quiet_run[i] and quiet_run[i + 1] for i in range(len(quiet_run) - 1))
+            or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2)))
+        jump = copy.bright + LIFT_MARGIN
+        lifted = copy.bright != 0 and (
+            any(error > jump * FRACTION for error in errors)
+            or any(abs(sample_run[i + 1] - sample_run[i]) > jump for i in range(len(sample_run) - 1)))
+        lifted_pair = copy.bright != 0 and low and low_before and (high or high_before)
+        hit = quiet_word or lifted or lifted_pair
+
+        # Noise gate
+        short = hit and self.gate < GATE_SHUT
+        event = GATE_EVENT if hit and self.since_hit >= GATE_QUIET_WORDS else 0
+        self.gate = self.gate - (self.gate >> GATE_SHIFT) + event
+        self.since_hit = 0 if hit else min(self.since_hit + 1, GATE_QUIET_WORDS)
+
+        self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], sample=samples[3], low=low,
+                                      high=high)
         self.reference = reference + ((((self.peak + self.bottom) >> 1) - reference) >> REFERENCE_SHIFT)
+        self.hit = hit
         return short
 
     def envelope_mid(self):

@@ -34,11 +34,16 @@ PATH_CLOCKS = 8
 # The erasure must reach this many bits ahead of a defect's first bit (the unit page's 56-bit
 # pre-guard against its largest detection latency of 39 bits)
 LEAD_BITS = 17
-# Word test of the defect page
+# Word test and noise gate of the defect page
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
-PEAK_MARGIN = 224
-
+NEAR_EXTRA = 8
+JUMP_EXTRA = 256
+HIGH_EXTRA = 224
+GATE_STEP = 1024
+GATE_LIMIT = 1536
+GATE_LEAK = 8
+GATE_GAP = 16
 
 def clamp(x):
     return max(SAMPLE_MIN, min(SAMPLE_MAX, x))
@@ -90,6 +95,22 @@ def mid_point(peak, bottom):
     return (peak + bottom + (1 << ENV_FRAC)) >> (ENV_FRAC + 1)
 
 
+class NoiseGate:
+    """Events are hits after a gap of GATE_GAP words, and G leaks by 1/256 per word."""
+
+    def __init__(self):
+        self.level = 0
+        self.gap = GATE_GAP
+
+    def word(self, hit):
+        passed = hit and self.level < GATE_LIMIT
+        self.level -= self.level >> GATE_LEAK
+        if hit and self.gap >= GATE_GAP:
+            self.level += GATE_STEP
+        self.gap = 0 if hit else min(self.gap + 1, GATE_GAP)
+        return passed
+
+
 class Detector:
     """Envelopes, defect condition and defect state, one valid word at a time."""
 
@@ -104,24 +125,49 @@ class Detector:
         self.remain = 0
         self.freeze = 0
         self.reference = 0
-        self.history = []  # (deviation, low, high) of the words so far, latest last
+        self.tail = None  # flags and last sample of the previous word, none after a reset
+        self.gate = NoiseGate()
 
     def word_test(self, samples, mode):
-        """Quiet or lifted pair ending with this word, then the reference step."""
+        """Hit of this word against the reference before it, passed through the gate."""
         reference = self.reference
-        deviation = sum(abs((x << ENV_FRAC) - reference) for x in samples)
-        low = mode.bright != 0 and (min(samples) << ENV_FRAC) - reference > (mode.bright + mode.bhyst) << ENV_FRAC
-        high = (max(samples) << ENV_FRAC) - reference > (mode.bright + PEAK_MARGIN) << ENV_FRAC
-        quiet = lifted = False
-        if self.history:
-            before, low_before, high_before = self.history[-1]
-            limit = max(mode.dropout - QUIET_BASE, 0) * 8 * (1 << ENV_FRAC)
-            quiet = deviation + before < limit
-            lifted = low and low_before and (high or high_before)
-        self.history = [(deviation, low, high)]
+        scaled = [x << ENV_FRAC for x in samples]
+        quiet_limit = (mode.dropout - QUIET_BASE) << ENV_FRAC
+        near_limit = (mode.dropout - QUIET_BASE + NEAR_EXTRA) << ENV_FRAC
+
+        # Flags as bit vectors, bit 0 the oldest sample: x-1 to x3 quiet, x-2 to x3 near
+        quiet = near = 0
+        for lane, value in enumerate(scaled):
+            distance = abs(value - reference)
+            if distance < quiet_limit:
+                quiet |= 1 << lane
+            if distance < near_limit:
+                near |= 1 << lane
+        if self.tail is None:
+            quiet_seq = quiet << 1
+            near_seq = near << 2
+            pairs = list(zip(samples, samples[1:]))
+            low_before = high_before = False
+        else:
+            quiet_seq = (quiet << 1) | (self.tail["quiet"] >> 1)
+            near_seq = (near << 2) | self.tail["near"]
+            pairs = list(zip((self.tail["x3"],) + tuple(samples), samples))
+            low_before, high_before = self.tail["low"], self.tail["high"]
+        quiet_hit = mode.dropout > QUIET_BASE and (
+            (quiet_seq & (quiet_seq >> 1)) != 0 or (near_seq & (near_seq >> 1) & (near_seq >> 2)) != 0)
+
+        lift_limit = mode.bright + JUMP_EXTRA
+        lifted = mode.bright != 0 and (
+            max(scaled) > reference + (lift_limit << ENV_FRAC)
+            or any(abs(b - a) > lift_limit for a, b in pairs))
+        low = min(scaled) - reference > (mode.bright + mode.bhyst) << ENV_FRAC
+        high = max(scaled) - reference > (mode.bright + HIGH_EXTRA) << ENV_FRAC
+        lifted_pair = mode.bright != 0 and low and low_before and (high or high_before)
+
+        self.tail = {"quiet": quiet >> 2, "near": near >> 2, "x3": samples[3], "low": low, "high": high}
         middle = (self.peak + self.bottom) // 2
         self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
-        return quiet or lifted
+        return self.gate.word(quiet_hit or lifted or lifted_pair)
 
     def word(self, samples, mode, index):
         short = self.word_test(samples, mode)
