@@ -139,6 +139,14 @@ Test                           Stimulus and check
 ``defect_word``                word test hits one at a time and in a burst that shuts the noise
                                gate, its reopening and a soft reset under a shut gate. Every hit
                                that the gate passes must be erased from 17 bits ahead.
+``defect_word_boundary``       one-word and 4-bit dropouts across the word boundary, quiet and
+                               near, from lanes 1 to 3, and a near pair that must not be flagged
+``defect_word_gate``           a burst that shuts the noise gate and probes that find its reopening,
+                               about 120 words after the last event in the second burst
+``defect_word_reset``          a soft reset must clear G, C and the flags kept from the word before,
+                               checked against the same words without a reset
+``defect_word_off``            ``DROPOUT_LEVEL`` 128 turns the quiet test off and ``BRIGHT_LEVEL`` 0
+                               the lift tests, each checked against a level that turns it on
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

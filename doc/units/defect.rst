@@ -368,7 +368,9 @@ marks of bit word k to the marking stage                       15     8
 
 A bit word that arrives in clock t is reduced to M and m at the end of t, the envelopes
 update at the end of t + 1, the condition is registered at the end of t + 2, and the
-defect state and the word's marks are registered at the end of t + 3. ``defect_o`` shows
+defect state and the word's marks are registered at the end of t + 3. The word test runs
+beside the envelopes. Its per-sample flags and its hit are formed in t + 1 and registered with
+the envelopes, and the gate is applied to the hit in t + 2, so the test adds no latency. ``defect_o`` shows
 the result from clock t + 4 until the next valid word changes it. ``start`` and ``stop``
 are high for one clock.
 
@@ -544,7 +546,10 @@ Assertions and proofs
 The RTL asserts that ``active`` implies ``freeze``, that ``start`` and ``stop`` are never
 high together, that the index leaving the mark line equals ``detect_i.index`` whenever
 both are valid, that ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock,
-and that each envelope moves towards the word's extreme and never passes it. The
+that each envelope moves towards the word's extreme and never passes it, and that the
+noise gate keeps G + 61 C at or below 16,531. That bound is inductive, so G never comes
+near a wrap of its 16 bits. The largest reachable G is 16,030, a little above the figure in
+`Word test`_ because ``G >> 8`` rounds the leak down. The
 properties of ``defect_freeze`` and ``defect_hyst`` below are concurrent assertions as
 well.
 
@@ -573,10 +578,10 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
    * - ``defect_hyst``
-     - the dropout and bright flags and the word test follow `Defect condition`_ and
-       `Word test`_ word by word, written again in 32-bit arithmetic on the envelopes and
-       the samples, the reference follows its rule, and a raised flag does not fall while
-       its envelope is inside the band
+     - the dropout and bright flags, the word test and its noise gate follow `Defect
+       condition`_ and `Word test`_ word by word, written again in 32-bit arithmetic on the
+       envelopes and the samples, the reference follows its rule, G + 61 C stays at or below
+       16,531, and a raised flag does not fall while its envelope is inside the band
      - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
        (depth 8, smtbmc yices)
    * - ``hold_exit``
@@ -603,8 +608,9 @@ which builds the erasures bit by bit from the defect intervals, replays every cl
 through the project model (``sw_model.defect``) and stops when the two disagree on the
 defect state, an erasure flag or ``envelope_mid_o`` in any clock. The testbench compares
 every output in every clock. The generator also checks the cases that mark a defect's
-first bit (``defect_lanes`` and ``defect_latency``): each such bit must be erased from 17
-bits ahead of it, the lead that the pre-guard of 56 leaves over the latency of 39.
+first bit (``defect_lanes``, ``defect_latency``, ``defect_short`` and the ``defect_word``
+cases): each such bit must be erased from 17 bits ahead of it, the lead that the pre-guard
+of 56 leaves over the latency of 39.
 
 ========================  ========================================================================
 Test                      Case
@@ -633,6 +639,21 @@ Test                      Case
                           samples within and across words, a lifted pair, a burst of hits 20 words
                           apart that shuts the noise gate after two, its reopening, and a soft reset
                           that opens it
+``defect_word_boundary``  a dropout filling exactly one word, 4-bit dropouts of near samples and of
+                          quiet samples straddling the word boundary from lanes 1, 2 and 3, a quiet
+                          pair across the boundary, and two near samples across it that are not
+                          flagged
+``defect_word_gate``      a burst of events 17 words apart that shuts the gate after two, with
+                          probes 12 words apart until it opens, and three events that leave G just
+                          above the limit and hold the probes back for about 120 words
+``defect_word_reset``     a soft reset under a shut gate 5 words after a hit, after which the first
+                          hit is an event and the third is held back, and soft resets after a quiet,
+                          a near, a jumping and a low word, which the next word must not pair with,
+                          followed by the same words without a reset, which are flagged
+``defect_word_off``       ``DROPOUT_LEVEL`` 128 with samples inside the near band of 8, which gives no
+                          defect, and 129, which does, then ``BRIGHT_LEVEL`` 0 against a lifted
+                          sample, jumps and a lifted pair, which gives none, and 128, which flags
+                          each
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
