@@ -238,19 +238,23 @@ Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 a
 samples in lanes 2 and 3 of the valid word before it. With L the dropout level, H the
 bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
 
-- sample i is quiet when ``|e_i| < Q * 256`` and near when ``|e_i| < (Q + 8) * 256``;
-- the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet, or
-  three samples in a row among x-2 to x3 are near;
+- sample i is quiet when ``|e_i| < Q * 256``, near when ``|e_i| < (Q + 8) * 256`` and
+  low-lying when ``|e_i| < (Q + 40) * 256``;
+- the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet,
+  three samples in a row among x-2 to x3 are near, or three samples in a row among x-2 to
+  x3 are low-lying and flat, which means that each of the two differences between them
+  (``x_i - x_(i-1)``) is less than 16 in magnitude;
 - the word is lifted when ``H != 0`` and a sample lies above ``S + (H + 256) * 256``, or
   two samples in a row among x-1 to x3 differ by more than ``H + 256``;
 - the word is low when ``m * 256 - S > (H + Hb) * 256`` and high when
   ``M * 256 - S > (H + 224) * 256``, and it is a lifted pair when ``H != 0``, it and the
   word before are both low and at least one of them is high.
 
-Word k is a hit when it is quiet, lifted or a lifted pair. The quiet and near flags of x-2
-and x-1 are those that word k - 1 computed with its own S and fields. After ``rst_ni`` or a
-soft reset there is no word before the first one: its x-2 and x-1 count as neither quiet
-nor near, its difference to x-1 is not taken, and it is not low. The fields are those of
+Word k is a hit when it is quiet, lifted or a lifted pair. The quiet, near and low-lying
+flags of x-2 and x-1 are those that word k - 1 computed with its own S and fields. After
+``rst_ni`` or a soft reset there is no word before the first one: its x-2 and x-1 count as
+neither quiet, near nor low-lying, its differences to them are not taken, and it is not
+low. The fields are those of
 word k.
 
 A hit flags the word unless the noise gate is shut. The gate counts the hits that start
@@ -262,21 +266,28 @@ reset, with C the number of words since the last hit (16 after a reset, saturati
     C'       = 0 if hit[k] else min(C + 1, 16)
 
 G is 16 bits wide and cannot wrap: it stays below 1024 / (1 - (255/256)^17), about 15,930.
-A single event leaves G at 1024 and the gate open, so each defect of a stream whose defects
-lie at least about 90 words apart is flagged. Events at more than about one in 90 words,
-as noise makes them at the operating point, hold G above 1536 and shut the gate, and it
-opens again about 110 words after the last of them. The hits of one defect form one
+A single event leaves G at 1024 and the gate open, and events 131 words or more apart never
+shut it, so every defect of a stream whose defects lie at least 524 bits apart is flagged.
+Events that come more often, as noise makes them at the operating point, raise G past 1536
+and shut the gate. It opens again 256 ln(G / 1536) words after the last event, for example
+about 560 words after a run of events 20 words apart. The hits of one defect form one
 event, because they lie within 16 words of each other. While the gate is shut the envelopes
 alone see a defect, within the latency bound of `Detection latency and pre-guard`_.
 
 For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
-within 40 sample units of S, or three within 48, make a word quiet. A dropout to a tenth of
+within 40 sample units of S, three within 48, or three within 80 that move by less than 16
+from one to the next, make a word quiet. The last run catches a dropout over a long run,
+whose samples sit still at a tenth of the long-run level, while clean samples that close
+to S lie on a transition and move fast. A dropout to a tenth of
 the signal leaves its samples within about 36 units of S (the long-run level of about 330
 times 0.1, plus noise), while the samples of clean data never come within 54 units of S
 two in a row on the BD rows, 62 on DVD and 98 on CD, and three in a row within 67, 91
 and 118, at 26 dB and above (`Short defects`_). On the archive row, whose shortest marks are
-the weakest of any row, the level of 144 gives Q = 16 and Q + 8 = 24, under its clean
-minimum of 11.5 for two samples in a row and 28 for three. A bright defect lifts the signal
+the weakest of any row, the level of 144 gives Q = 16 and Q + 8 = 24. Its clean 2T runs
+bring two samples in a row within 11.5 units of S and three within 28, so the pair band of
+16 reaches over that minimum and can flag a clean word now and then, while a dropout over
+its long runs leaves samples at about 36 units, outside both bands, which the flat run
+of three within 56 catches. A bright defect lifts the signal
 by some 300 to 500 units: a sample lands above S + 384 at the recommended ``BRIGHT_LEVEL`` of 128, or
 the jump onto or off the lifted samples exceeds 384, while clean data reaches 369 (on the
 archive row, 330 on BD) and jumps by at most 333 between neighbouring samples.
