@@ -129,7 +129,7 @@ Test                           Stimulus and check
 ``lqc_defect_guard``           a window with a defect-marked word is skipped, and the same errors
                                unmarked fail their window
 ``defect_noise_band``          a signal faded to about the dropout level with noise, one defect
-                               with a band of 96 where no band gives 24 short ones
+                               with a band of 96 where no band gives 22 short ones
 ``defect_lanes``               dropouts starting at each lane at the recommended fields
 ``defect_latency``             the worst-case detection latency for a dropout and a bright defect
                                against a pre-guard of 56. Each first defect bit must be erased
@@ -147,6 +147,11 @@ Test                           Stimulus and check
                                checked against the same words without a reset
 ``defect_word_off``            ``DROPOUT_LEVEL`` 128 turns the quiet test off and ``BRIGHT_LEVEL`` 0
                                the lift tests, each checked against a level that turns it on
+``defect_word_flat``           dropouts to a tenth over long runs of 330 at the archive level, seen
+                               by the flat run alone, runs from lanes 2 and 3 of the word before,
+                               a step of 16 and a transition in steps of 75 that must not be
+                               flagged, the band and step edges on the first word after a soft
+                               reset, and a soft reset that drops the flat samples before it
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

@@ -19,6 +19,8 @@ LEVEL_W = 10
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
 NEAR_MARGIN = 8
+LOW_MARGIN = 40
+FLAT_STEP = 16
 LIFT_MARGIN = 256
 PEAK_MARGIN = 224
 # Noise gate
@@ -179,6 +181,7 @@ class Defect:
         errors = [sample * FRACTION - reference for sample in samples]
         quiet = [abs(error) < band for error in errors]
         near = [abs(error) < band + NEAR_MARGIN * FRACTION for error in errors]
+        low_lying = [abs(error) < band + LOW_MARGIN * FRACTION for error in errors]
         top = max(samples) * FRACTION - reference
         bottom = min(samples) * FRACTION - reference
         low = bottom > (copy.bright + copy.bright_hyst) * FRACTION
@@ -189,17 +192,30 @@ class Defect:
         if before is None:
             quiet_run = [False] + quiet
             near_run = [False, False] + near
+            low_run = [False, False] + low_lying
             sample_run = list(samples)
+            flat_samples = [0, 0] + list(samples)
             low_before = high_before = False
         else:
             quiet_run = [before.quiet[1]] + quiet
             near_run = list(before.near) + near
-            sample_run = [before.sample] + list(samples)
+            low_run = list(before.low_lying) + low_lying
+            sample_run = [before.samples[1]] + list(samples)
+            flat_samples = list(before.samples) + list(samples)
             low_before, high_before = before.low, before.high
+
+        # The two placeholder samples after a reset are never low-lying, so no step to them
+        # is taken
+        flat_run = any(
+            all(low_run[i:i + 3])
+            and abs(flat_samples[i + 1] - flat_samples[i]) < FLAT_STEP
+            and abs(flat_samples[i + 2] - flat_samples[i + 1]) < FLAT_STEP
+            for i in range(len(low_run) - 2))
 
         quiet_word = copy.dropout > QUIET_BASE and (
             any(quiet_run[i] and quiet_run[i + 1] for i in range(len(quiet_run) - 1))
-            or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2)))
+            or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2))
+            or flat_run)
         jump = copy.bright + LIFT_MARGIN
         lifted = copy.bright != 0 and (
             any(error > jump * FRACTION for error in errors)
@@ -213,8 +229,8 @@ class Defect:
         self.gate = self.gate - (self.gate >> GATE_SHIFT) + event
         self.since_hit = 0 if hit else min(self.since_hit + 1, GATE_QUIET_WORDS)
 
-        self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], sample=samples[3], low=low,
-                                      high=high)
+        self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
+                                      samples=tuple(samples[2:]), low=low, high=high)
         self.reference = reference + ((((self.peak + self.bottom) >> 1) - reference) >> REFERENCE_SHIFT)
         self.hit = hit
         return short

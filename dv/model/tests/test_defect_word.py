@@ -217,3 +217,112 @@ def test_first_word_after_reset_takes_no_jump():
     unit = defect.Defect(recommended())
     unit.push(0, BitWord(1, 0, (250, 250, 250, 250), 0, SwitchTag()))
     assert unit.push(1, BitWord(1, 4, (-250, -250, -250, -250), 0, SwitchTag()))[0][1].start
+
+
+# Flat runs
+
+# Runs of twelve at the long-run level of 330 with one-sample transitions, seven words long
+LONG_PATTERN = [330] * 12 + [165, -165] + [-330] * 12 + [-165, 165]
+ARCHIVE_LEVEL = 144
+
+
+def clean_long(count):
+    return [LONG_PATTERN[n % len(LONG_PATTERN)] for n in range(count)]
+
+
+def first_word(samples, level=168):
+    """Word test of the first word after a reset, where S is 0."""
+    unit = defect.Defect(recommended(dropout_level=level))
+    unit.push(0, BitWord(1, 0, tuple(samples), 0, SwitchTag()))
+    return unit.hit
+
+
+@pytest.mark.parametrize("sign", [1, -1])
+def test_dropout_over_long_run_at_archive_level(sign):
+    """A dropout to a tenth over a run of marks or spaces, at Q = 16. Its samples lie 31 to 36
+    from S, outside the near band of 24, and only the flat run within 56 sees them. Word 70
+    holds two of them and words 71 and 72 a run of three."""
+    samples = clean_long(4 * 140)
+    start = 4 * 70 + 2
+    samples[start : start + 8] = [sign * x for x in (34, 31, 35, 33, 36, 32, 34, 35)]
+    assert defects(run(samples, defect.Defect(recommended(dropout_level=ARCHIVE_LEVEL)))) == [(284, 291)]
+
+
+def test_dropout_with_large_steps_is_not_flat():
+    """The same dropout with steps of 16 between its samples is left to the envelopes."""
+    samples = clean_long(4 * 140)
+    start = 4 * 70 + 2
+    samples[start : start + 8] = [26, 42, 26, 42, 26, 42, 26, 42]
+    assert defects(run(samples, defect.Defect(recommended(dropout_level=ARCHIVE_LEVEL)))) == []
+
+
+@pytest.mark.parametrize("level", [ARCHIVE_LEVEL, 168])
+def test_clean_long_runs_are_never_flagged(level):
+    states = run(clean_long(4 * 700), defect.Defect(recommended(dropout_level=level)))
+    assert not any(state.start or state.freeze for state in states)
+
+
+def test_transition_through_reference_is_not_flat():
+    """At Q = 40 a transition in steps of 75 has three low-lying samples in a row, 75, 0
+    and -75, but only 0 is quiet and none of the steps is flat."""
+    samples = clean(4 * 80)
+    start = 4 * CLEAN_WORDS + 1
+    samples[start - 1 : start + 6] = [250, 150, 75, 0, -75, -150, -250]
+    assert defects(run(samples)) == []
+
+
+@pytest.mark.parametrize("samples, hit", [
+    ((79, 64, 79, 300), True),
+    ((-79, -64, -79, -300), True),
+    ((80, 80, 80, 300), False),
+    ((79, 63, 79, 300), False),
+    ((300, 70, 70, 70), True),
+])
+def test_flat_run_edges(samples, hit):
+    """Low-lying is below 80 at Q = 40 and flat is a step below 16, on a first word where S
+    is 0. No sample is near, so only the flat run can hit."""
+    assert first_word(samples) == hit
+
+
+@pytest.mark.parametrize("offset", [-2, -1, 0, 1])
+def test_flat_run_across_boundary(offset):
+    """Three samples at about 61 starting at lanes 2 and 3 of word 39 or lanes 0 and 1 of
+    word 40: the word that holds the third one is flagged, always word 40."""
+    samples = clean(4 * 80)
+    start = 4 * CLEAN_WORDS + offset
+    samples[start : start + 3] = [60, 62, 61]
+    word = 4 * CLEAN_WORDS
+    assert defects(run(samples)) == [(word, word + 3)]
+
+
+def test_flags_before_keep_their_own_fields():
+    """Lanes 2 and 3 of a word at the archive level are not low-lying at 70, and they stay
+    so for the next word, which runs at 168 where 70 would be."""
+    unit = defect.Defect(recommended(dropout_level=ARCHIVE_LEVEL))
+    unit.push(0, BitWord(1, 0, (200, 150, 70, 70), 0, SwitchTag()))
+    unit.load(0, recommended())
+    unit.push(1, BitWord(1, 4, (70, 200, 250, 200), 0, SwitchTag()))
+    assert not unit.hit
+
+    unit = defect.Defect(recommended())
+    unit.push(0, BitWord(1, 0, (200, 150, 70, 70), 0, SwitchTag()))
+    unit.push(1, BitWord(1, 4, (70, 200, 250, 200), 0, SwitchTag()))
+    assert unit.hit
+
+
+def test_soft_reset_forgets_flat_samples_before():
+    """Two flat low-lying samples end the last word before a soft reset. The first word
+    after it starts with a third, which makes no run, and the same words without the reset
+    do."""
+    words = [(200, 150, 60, 62), (61, 200, 250, 200)]
+    unit = defect.Defect(recommended())
+    unit.push(0, BitWord(1, 0, words[0], 0, SwitchTag()))
+    unit.soft_reset(1)
+    unit.load(1, recommended())
+    unit.push(2, BitWord(1, 0, words[1], 0, SwitchTag()))
+    assert not unit.hit
+
+    unit = defect.Defect(recommended())
+    unit.push(0, BitWord(1, 0, words[0], 0, SwitchTag()))
+    unit.push(1, BitWord(1, 4, words[1], 0, SwitchTag()))
+    assert unit.hit

@@ -38,6 +38,8 @@ LEAD_BITS = 17
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
 NEAR_EXTRA = 8
+LOW_LYING_EXTRA = 40
+FLAT_LIMIT = 16
 JUMP_EXTRA = 256
 HIGH_EXTRA = 224
 GATE_STEP = 1024
@@ -134,27 +136,46 @@ class Detector:
         scaled = [x << ENV_FRAC for x in samples]
         quiet_limit = (mode.dropout - QUIET_BASE) << ENV_FRAC
         near_limit = (mode.dropout - QUIET_BASE + NEAR_EXTRA) << ENV_FRAC
+        lying_limit = (mode.dropout - QUIET_BASE + LOW_LYING_EXTRA) << ENV_FRAC
 
-        # Flags as bit vectors, bit 0 the oldest sample: x-1 to x3 quiet, x-2 to x3 near
-        quiet = near = 0
+        # Flags as bit vectors, bit 0 the oldest sample: x-1 to x3 quiet, x-2 to x3 near and
+        # low-lying
+        quiet = near = lying = 0
         for lane, value in enumerate(scaled):
             distance = abs(value - reference)
             if distance < quiet_limit:
                 quiet |= 1 << lane
             if distance < near_limit:
                 near |= 1 << lane
+            if distance < lying_limit:
+                lying |= 1 << lane
+
+        # Bit j of steady is set when positions j and j + 1 of x-2 to x3 differ by less than
+        # the flat limit, and the steps to x-2 and x-1 exist only with a word before
+        steady = 0
+        for lane in range(1, LANES):
+            if abs(samples[lane] - samples[lane - 1]) < FLAT_LIMIT:
+                steady |= 1 << (lane + 1)
         if self.tail is None:
             quiet_seq = quiet << 1
             near_seq = near << 2
+            lying_seq = lying << 2
             pairs = list(zip(samples, samples[1:]))
             low_before = high_before = False
         else:
             quiet_seq = (quiet << 1) | (self.tail["quiet"] >> 1)
             near_seq = (near << 2) | self.tail["near"]
+            lying_seq = (lying << 2) | self.tail["lying"]
+            if abs(self.tail["x3"] - self.tail["x2"]) < FLAT_LIMIT:
+                steady |= 1
+            if abs(samples[0] - self.tail["x3"]) < FLAT_LIMIT:
+                steady |= 2
             pairs = list(zip((self.tail["x3"],) + tuple(samples), samples))
             low_before, high_before = self.tail["low"], self.tail["high"]
+        flat = lying_seq & (lying_seq >> 1) & (lying_seq >> 2) & steady & (steady >> 1)
         quiet_hit = mode.dropout > QUIET_BASE and (
-            (quiet_seq & (quiet_seq >> 1)) != 0 or (near_seq & (near_seq >> 1) & (near_seq >> 2)) != 0)
+            (quiet_seq & (quiet_seq >> 1)) != 0 or (near_seq & (near_seq >> 1) & (near_seq >> 2)) != 0
+            or flat != 0)
 
         lift_limit = mode.bright + JUMP_EXTRA
         lifted = mode.bright != 0 and (
@@ -164,7 +185,8 @@ class Detector:
         high = max(scaled) - reference > (mode.bright + HIGH_EXTRA) << ENV_FRAC
         lifted_pair = mode.bright != 0 and low and low_before and (high or high_before)
 
-        self.tail = {"quiet": quiet >> 2, "near": near >> 2, "x3": samples[3], "low": low, "high": high}
+        self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2, "x2": samples[2],
+                     "x3": samples[3], "low": low, "high": high}
         middle = (self.peak + self.bottom) // 2
         self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
         return self.gate.word(quiet_hit or lifted or lifted_pair)
