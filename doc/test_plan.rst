@@ -43,8 +43,8 @@ Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_
                     ``top_vit_switch_round_trip``, ``top_switch_pair_*``
 Silent failure      no unflagged wrong bit that noise does not explain (:doc:`datapath`):
                     ``top_false_match_*``, ``top_dropout_sync_*``, the asymmetry streams,
-                    ``top_lqc_*``, ``top_op_*``, ``make targets-sweep`` and its failing
-                    streams ``top_sweep_*``
+                    ``top_lqc_*``, ``top_op_*``, ``top_abrupt_*``, ``make targets-sweep`` and
+                    its failing streams ``top_sweep_*``
 Lock at the         lock and dropout recovery at each target row's operating point with the
 operating point     Viterbi selected: ``top_op_lock_*``, ``top_op_dropout_*``,
                     ``top_op_bd4_14db``
@@ -599,6 +599,52 @@ Name                             Row, seed  What it covers
                                             resume target is 4,000 bits. No misframed frame.
 ===============================  =========  ================================================
 
+Short defects with abrupt edges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These streams follow a drive's report of short defects that left wrong bits without an
+erasure flag. Each one is RLL data with syncs from a 2 % offset, whose sign the seed
+draws, with 0.5 % sinusoidal rate modulation over 50,000 bits and white noise of 0.5 or 1.5
+ADC codes RMS on the samples (``adc_noise``, about 42.1 and 32.5 dB). Every mode entry
+keeps its recommended settings. A dropout multiplies the signal by 0.1 and a lift adds
+480 sample units, both with abrupt edges (a ramp of 0 bits in ``channel.generate``). The
+first defect starts at bit 6,000, after lock and frame confirmation, and each later one
+starts 700 to 1,500 bits after the one before. The seed draws the kinds, lengths and gaps
+until the most defects of the set are placed or the next one would come within 1,000 bits
+of the end. The targets are lock within 4,000 bits, no slip, no silent failure, and no
+unflagged wrong bit inside a defect or anywhere else. Note that the resume distance is
+measured but is no target of these streams.
+
+The names read ``top_abrupt_<set>_<row>_<detector>_<noise>_<seed>``. The set is
+``dropout`` (up to 20 dropouts of 4 to 12 bits), ``lift`` (up to 20 lifts of 4 to 30 bits)
+or ``mixed`` (up to 16 of either kind, 4 to 30 bits). The detector is ``thr`` or ``vit``
+and the noise ``n05`` or ``n15``.
+
+======================================  =========  =========================================
+Name                                    Row, seed  What it covers
+======================================  =========  =========================================
+``top_abrupt_dropout_9_BD4``            BD4, 4     one dropout over bits 12,251 to 12,259
+                                                   from -2 %, threshold detector, 0.5 code,
+                                                   16,000 bits, the stream of the report
+``top_abrupt_dropout_BD4_thr_n05_301``  BD4, 301   12 dropouts in 20,000 bits
+``top_abrupt_lift_BD4_thr_n05_302``     BD4, 302   13 lifts in 20,000 bits
+``top_abrupt_mixed_CD8_thr_n05_301``    CD8, 301   11 defects of either kind in 20,000 bits
+``top_abrupt_dropout_ARC_thr_n05_303``  ARC, 303   12 dropouts in 20,000 bits
+``top_abrupt_mixed_BD2_vit_n15_302``    BD2, 302   11 defects, Viterbi, 1.5 codes
+``top_abrupt_mixed_DVD4_vit_n05_303``   DVD4, 303  12 defects, Viterbi, on PR(a,b,b,a)
+======================================  =========  =========================================
+
+``make targets-short`` runs the wider draws through ``dv/scripts/run_suite.sh``, and
+``make targets`` runs it too. It holds 41 streams:
+
+* ``mixed``, 30,000 bits and 16 defects, on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with
+  either detector and either noise (seeds 201 to 228);
+* ``lift``, 36,000 bits and 20 lifts, on BD4 with either detector and noise (seeds 241 to
+  244);
+* ``dropout``, 36,000 bits and 20 dropouts, on ARC with either detector and noise, two
+  seeds each (251 to 258);
+* ``top_abrupt_dropout_9_BD4_vit``, the stream of the report with the Viterbi selected.
+
 Asymmetry
 ~~~~~~~~~
 
@@ -814,6 +860,8 @@ Run                      Bits       Tests
 ``make targets``         200,000    ``top_asym_dc_step_bypass_ARC_shift8_long`` and
                                     ``top_asym_dc_step_bypass_ARC_cross_long``
 ``make targets``         400,000    ``top_asym_dc_step_bypass_DVD8_cross_long``
+``make targets-short``   30,000,    ``top_abrupt_*`` outside CI (`Short defects with abrupt
+                         36,000     edges`_), also run by ``make targets``
 =======================  =========  ============================================================
 
 ``make targets`` also runs ``make targets-accuracy`` (the accuracy curves and sweeps of

@@ -192,6 +192,56 @@ SHORT_DEFECTS = {
 for short in SHORT_DEFECTS:
     VARIANTS[short] = (short, VITERBI_ON)
 VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
+# Short defects with abrupt edges in locked streams, as a drive met them: RLL data from a
+# 2 % offset with 0.5 % rate modulation over 50,000 bits, white ADC noise of 0.5 or 1.5 codes
+# RMS and the recommended settings. A dropout leaves 10 % of the signal and a lift adds 480
+# sample units. abrupt_dropout_9 is one 9-bit dropout at a fixed place from -2 %, and
+# abrupt_draw_<set>_<noise> draws kinds, lengths and gaps from the seed.
+ABRUPT_NOISE = {"n05": 0.5, "n15": 1.5}
+ABRUPT_OFFSET = 0.02
+ABRUPT_RAMP = 0
+ABRUPT_CASES = {"abrupt_dropout_9": (-ABRUPT_OFFSET, "n05", [("dropout", 12_251, 9, ABRUPT_RAMP)])}
+# Drawn sets: most defects per stream, kinds, shortest and longest length in bits
+ABRUPT_SETS = {
+    "mixed": (16, ("dropout", "lift"), 4, 30),
+    "lift": (20, ("lift",), 4, 30),
+    "dropout": (20, ("dropout",), 4, 12),
+}
+# The first defect comes after lock and frame confirmation, the gaps run from one defect's
+# first bit to the next one's, and the last defect leaves room for the post-guard and the
+# resume run that measure.py looks for
+ABRUPT_FIRST_BIT = 6000
+ABRUPT_GAP_BITS = (700, 1500)
+ABRUPT_TAIL_BITS = 1000
+ABRUPT_TARGETS = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0, "slips": 0,
+                  "lock_bits": LOCK_TARGET_BITS, **SILENT_TARGETS}
+for case in ABRUPT_CASES:
+    VARIANTS[f"{case}_vit"] = (case, VITERBI_ON)
+for draw in ABRUPT_SETS:
+    for noise in ABRUPT_NOISE:
+        VARIANTS[f"abrupt_draw_{draw}_{noise}_vit"] = (f"abrupt_draw_{draw}_{noise}", VITERBI_ON)
+
+
+def abrupt_draw(name, rng, bits):
+    """Offset, noise and defects of a drawn abrupt stream, from the scenario's generator."""
+    _, _, draw, noise = name.split("_")
+    if draw not in ABRUPT_SETS or noise not in ABRUPT_NOISE:
+        raise SystemExit(f"unknown scenario {name}")
+    most, kinds, shortest, longest = ABRUPT_SETS[draw]
+    offset = ABRUPT_OFFSET * float(rng.choice([-1.0, 1.0]))
+    defects = []
+    start = ABRUPT_FIRST_BIT
+    while len(defects) < most:
+        length = int(rng.integers(shortest, longest + 1))
+        if start + length + ABRUPT_TAIL_BITS > bits:
+            break
+        defects.append((str(rng.choice(kinds)), start, length, ABRUPT_RAMP))
+        start += int(rng.integers(ABRUPT_GAP_BITS[0], ABRUPT_GAP_BITS[1] + 1))
+    if not defects:
+        raise SystemExit(f"{name}: {bits} bits hold no defect")
+    return offset, ABRUPT_NOISE[noise], defects
+
+
 VARIANTS["op_dropout"] = ("op_dropout", {**VITERBI_ON, **DEFECT_FIELDS})
 VARIANTS["lqc_baseline20_thr"] = ("lqc_baseline20", {})
 VARIANTS["lqc_baseline20_vit"] = ("lqc_baseline20", VITERBI_ON)
@@ -496,6 +546,15 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, modulation=OPERATING_MODULATION, modulation_period=50_000,
                   adc_noise=FAULT_NOISE_CODES)
         spec["targets"] = {"silent_errors": 0, "misframed_unflagged": 0}
+    elif name in ABRUPT_CASES or name.startswith("abrupt_draw_"):
+        if name in ABRUPT_CASES:
+            offset, noise, defects = ABRUPT_CASES[name]
+            noise = ABRUPT_NOISE[noise]
+        else:
+            offset, noise, defects = abrupt_draw(name, rng, bits)
+        ch.update(freq_offset=offset, modulation=OPERATING_MODULATION, modulation_period=50_000,
+                  adc_noise=noise, defects=defects)
+        spec["targets"] = dict(ABRUPT_TARGETS)
     elif name in SHORT_DEFECTS:
         ch.update(freq_offset=0.004, snr_db=SHORT_SNR_DB, defects=SHORT_DEFECTS[name])
         spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0}
@@ -550,6 +609,7 @@ def scenario(name, row, rng, bits):
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
                     "lqc_dc_step") and name not in NCO_SWITCH and name not in FRAMING_FAULTS \
             and name not in TRAIN_STEPS and name not in SHORT_DEFECTS \
+            and name not in ABRUPT_CASES and not name.startswith("abrupt_draw_") \
             and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec

@@ -345,6 +345,67 @@ $(eval $(call top_measured_test,top_defect_short_BD2,BD2,short_dropout,121,11000
 $(eval $(call top_measured_test,top_dropout_short_BD2,BD2,short_dropouts,120,11500,))
 $(eval $(call top_measured_test,top_bright_short_BD4,BD4,short_bright,120,11500,))
 
+# Short defects with abrupt edges in locked streams from a 2 % offset: the 9-bit dropout at
+# bit 12,251 from -2 % as a drive reported it, and drawn streams of dropouts (4 to 12 bits)
+# and of lifts or mixed defects (4 to 30 bits), 700 to 1,500 bits apart
+$(eval $(call top_measured_test,top_abrupt_dropout_9_BD4,BD4,abrupt_dropout_9,4,16000,))
+$(eval $(call top_measured_test,top_abrupt_dropout_BD4_thr_n05_301,BD4,abrupt_draw_dropout_n05,301,20000,))
+$(eval $(call top_measured_test,top_abrupt_lift_BD4_thr_n05_302,BD4,abrupt_draw_lift_n05,302,20000,))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD8_thr_n05_301,CD8,abrupt_draw_mixed_n05,301,20000,))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n05_303,ARC,abrupt_draw_dropout_n05,303,20000,))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD2_vit_n15_302,BD2,abrupt_draw_mixed_n15_vit,302,20000,))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD4_vit_n05_303,DVD4,abrupt_draw_mixed_n05_vit,303,20000,))
+
+# The wider draws outside CI, under make targets-short: sixteen defects on every row of the
+# report with either detector and noise, twenty lifts on BD4 and twenty dropouts on ARC
+$(eval $(call top_measured_test,top_abrupt_dropout_9_BD4_vit,BD4,abrupt_dropout_9_vit,4,16000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD1_thr_n05_201,BD1,abrupt_draw_mixed_n05,201,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD1_thr_n15_202,BD1,abrupt_draw_mixed_n15,202,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD1_vit_n05_203,BD1,abrupt_draw_mixed_n05_vit,203,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD1_vit_n15_204,BD1,abrupt_draw_mixed_n15_vit,204,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD2_thr_n05_205,BD2,abrupt_draw_mixed_n05,205,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD2_thr_n15_206,BD2,abrupt_draw_mixed_n15,206,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD2_vit_n05_207,BD2,abrupt_draw_mixed_n05_vit,207,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD2_vit_n15_208,BD2,abrupt_draw_mixed_n15_vit,208,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD4_thr_n05_209,BD4,abrupt_draw_mixed_n05,209,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD4_thr_n15_210,BD4,abrupt_draw_mixed_n15,210,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD4_vit_n05_211,BD4,abrupt_draw_mixed_n05_vit,211,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_BD4_vit_n15_212,BD4,abrupt_draw_mixed_n15_vit,212,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD4_thr_n05_213,DVD4,abrupt_draw_mixed_n05,213,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD4_thr_n15_214,DVD4,abrupt_draw_mixed_n15,214,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD4_vit_n05_215,DVD4,abrupt_draw_mixed_n05_vit,215,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD4_vit_n15_216,DVD4,abrupt_draw_mixed_n15_vit,216,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD8_thr_n05_217,DVD8,abrupt_draw_mixed_n05,217,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD8_thr_n15_218,DVD8,abrupt_draw_mixed_n15,218,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD8_vit_n05_219,DVD8,abrupt_draw_mixed_n05_vit,219,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_DVD8_vit_n15_220,DVD8,abrupt_draw_mixed_n15_vit,220,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD8_thr_n05_221,CD8,abrupt_draw_mixed_n05,221,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD8_thr_n15_222,CD8,abrupt_draw_mixed_n15,222,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD8_vit_n05_223,CD8,abrupt_draw_mixed_n05_vit,223,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD8_vit_n15_224,CD8,abrupt_draw_mixed_n15_vit,224,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD24_thr_n05_225,CD24,abrupt_draw_mixed_n05,225,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD24_thr_n15_226,CD24,abrupt_draw_mixed_n15,226,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD24_vit_n05_227,CD24,abrupt_draw_mixed_n05_vit,227,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_mixed_CD24_vit_n15_228,CD24,abrupt_draw_mixed_n15_vit,228,30000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_lift_BD4_thr_n05_241,BD4,abrupt_draw_lift_n05,241,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_lift_BD4_thr_n15_242,BD4,abrupt_draw_lift_n15,242,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_lift_BD4_vit_n05_243,BD4,abrupt_draw_lift_n05_vit,243,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_lift_BD4_vit_n15_244,BD4,abrupt_draw_lift_n15_vit,244,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n05_251,ARC,abrupt_draw_dropout_n05,251,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n05_252,ARC,abrupt_draw_dropout_n05,252,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n15_253,ARC,abrupt_draw_dropout_n15,253,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n15_254,ARC,abrupt_draw_dropout_n15,254,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n05_255,ARC,abrupt_draw_dropout_n05_vit,255,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n05_256,ARC,abrupt_draw_dropout_n05_vit,256,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_257,ARC,abrupt_draw_dropout_n15_vit,257,36000,,ABRUPT_TESTS))
+$(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_258,ARC,abrupt_draw_dropout_n15_vit,258,36000,,ABRUPT_TESTS))
+
+.PHONY: targets-short
+targets-short: top-tb
+	dv/scripts/run_suite.sh $(ABRUPT_TESTS)
+
+targets: targets-short
+
 # Quality monitor programmed, error injection and switch pairs
 TOP_MONITOR := PYTHONPATH=dv/model $(PYTHON) dv/model/monitor_case.py
 TOP_INJECT := PYTHONPATH=dv/model $(PYTHON) dv/model/inject.py
