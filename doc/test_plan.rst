@@ -953,6 +953,23 @@ unflagged wrong bit.
        Silent-failure sweep), and on the current design those three
        (``top_sweep_CD1_minus_p3_100``, ``top_sweep_CD8_plus_0_102`` and
        ``top_sweep_CD8_dc_0_101``) fail only ``lock_bits``.
+   * - ``make test``, short abrupt defects (the seven ``top_abrupt_*`` tests of CI)
+     - all seven match the model beat for beat and six pass. In ``top_abrupt_dropout_9_BD4``
+       the dropout is erased and no wrong bit leaves unflagged.
+       ``top_abrupt_dropout_ARC_thr_n05_303`` sends 2 unflagged wrong bits at a 6-bit
+       dropout that the detector does not report, because on the archive row the quiet band
+       is 16 sample units and a tenth of the signal swings by about 30. It is a known
+       failure that the list cannot waive.
+   * - ``make targets-short``
+     - all 41 match the model beat for beat and 38 pass, with no slip.
+       ``top_abrupt_dropout_ARC_vit_n05_256``, ``top_abrupt_dropout_ARC_vit_n15_258`` and
+       ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 16 and 2 unflagged wrong bits at
+       dropouts of 4 to 11 bits that the detector does not report. The resume distance is
+       no target here. Output resumes within 300 bits of every defect in 20 of the 48
+       streams of both runs, and up to 6,589 bits after a defect in the others. In the two
+       streams examined (``top_abrupt_mixed_BD2_vit_n15_208`` and
+       ``top_abrupt_mixed_DVD8_thr_n05_217``) the long erasures are frames that close with
+       ``frame_error`` after the flywheel inserted a sync near a defect.
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and
