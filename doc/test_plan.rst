@@ -966,10 +966,12 @@ unflagged wrong bit.
        ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 16 and 2 unflagged wrong bits at
        dropouts of 4 to 11 bits that the detector does not report. The resume distance is
        no target here. Output resumes within 300 bits of every defect in 20 of the 48
-       streams of both runs, and up to 6,589 bits after a defect in the others. In the two
-       streams examined (``top_abrupt_mixed_BD2_vit_n15_208`` and
-       ``top_abrupt_mixed_DVD8_thr_n05_217``) the long erasures are frames that close with
-       ``frame_error`` after the flywheel inserted a sync near a defect.
+       streams of both runs, and up to 6,589 bits after a defect in the others. In the seven
+       streams examined, the frame that holds such a defect either closes with
+       ``frame_error`` or stays erased from the defect to its end. In
+       ``top_abrupt_mixed_BD2_vit_n15_208`` and ``top_abrupt_mixed_DVD8_thr_n05_217`` the
+       flagged frames close on a sync that the flywheel inserted near a defect. The cause
+       of the others has not been traced.
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and
