@@ -191,7 +191,7 @@ SHORT_DEFECTS = {
 }
 for short in SHORT_DEFECTS:
     VARIANTS[short] = (short, VITERBI_ON)
-VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
+
 # Short defects with abrupt edges in locked streams, as a drive met them: RLL data from a
 # 2 % offset with 0.5 % rate modulation over 50,000 bits, white ADC noise of 0.5 or 1.5 codes
 # RMS and the recommended settings. A dropout leaves 10 % of the signal and a lift adds 480
@@ -242,6 +242,7 @@ def abrupt_draw(name, rng, bits):
     return offset, ABRUPT_NOISE[noise], defects
 
 
+VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
 VARIANTS["op_dropout"] = ("op_dropout", {**VITERBI_ON, **DEFECT_FIELDS})
 VARIANTS["lqc_baseline20_thr"] = ("lqc_baseline20", {})
 VARIANTS["lqc_baseline20_vit"] = ("lqc_baseline20", VITERBI_ON)
