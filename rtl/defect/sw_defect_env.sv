@@ -31,7 +31,7 @@ module sw_defect_env
   localparam int TEST_W = ENV_W + 3;
   localparam int JUMP_W = SAMPLE_W + 2;
   localparam int SINCE_W = $clog2(GATE_QUIET_WORDS + 1);
-  localparam int PREVIOUS_NEAR = 2;
+  localparam int PREVIOUS_LANES = 2;
 
   typedef logic signed [ENV_W-1:0] env_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -55,10 +55,12 @@ module sw_defect_env
   logic high;
   logic [LANES-1:0] quiet;
   logic [LANES-1:0] near;
+  logic [LANES-1:0] low_lying;
   logic previous_seen_q;
   logic previous_quiet_q;
-  logic [PREVIOUS_NEAR-1:0] previous_near_q;
-  sample_t previous_sample_q;
+  logic [PREVIOUS_LANES-1:0] previous_near_q;
+  logic [PREVIOUS_LANES-1:0] previous_low_lying_q;
+  sample_t [PREVIOUS_LANES-1:0] previous_samples_q;
   logic previous_low_q;
   logic previous_high_q;
 
@@ -180,18 +182,22 @@ module sw_defect_env
   // Sample flags against the reference
   test_t quiet_limit;
   test_t near_limit;
+  test_t lying_limit;
   test_t lift_limit;
   test_t low_limit;
   test_t high_limit;
   jump_t jump_limit;
   logic [LANES-1:0] above;
   logic [LANES-1:0] jump;
+  sample_t [LANES+PREVIOUS_LANES-1:0] run_samples;
+  logic [LANES:0] flat_step;
 
   always_comb begin
     test_t quiet_units;
     quiet_units = test_t'({1'b0, extreme_mode_q.dropout_level}) - test_t'(QUIET_BASE);
     quiet_limit = quiet_units <<< ENV_FRAC;
     near_limit = (quiet_units + test_t'(NEAR_MARGIN)) <<< ENV_FRAC;
+    lying_limit = (quiet_units + test_t'(FLAT_MARGIN)) <<< ENV_FRAC;
     lift_limit = (test_t'(extreme_mode_q.bright_level) + test_t'(LIFT_MARGIN)) <<< ENV_FRAC;
     low_limit = (test_t'(extreme_mode_q.bright_level) + test_t'({1'b0, extreme_mode_q.bright_hyst}))
         <<< ENV_FRAC;
@@ -207,9 +213,10 @@ module sw_defect_env
       error = (test_t'(samples_q[lane]) <<< ENV_FRAC) - test_t'(reference_q);
       quiet[lane] = (error < quiet_limit) && (error > -quiet_limit);
       near[lane] = (error < near_limit) && (error > -near_limit);
+      low_lying[lane] = (error < lying_limit) && (error > -lying_limit);
       above[lane] = error > lift_limit;
     end
-    step = jump_t'(samples_q[0]) - jump_t'(previous_sample_q);
+    step = jump_t'(samples_q[0]) - jump_t'(previous_samples_q[PREVIOUS_LANES-1]);
     jump[0] = previous_seen_q && ((step > jump_limit) || (step < -jump_limit));
     for (int lane = 1; lane < LANES; lane++) begin
       step = jump_t'(samples_q[lane]) - jump_t'(samples_q[lane-1]);
@@ -217,10 +224,22 @@ module sw_defect_env
     end
   end
 
+  // Flat steps from x-2 to x3
+  assign run_samples = {samples_q, previous_samples_q};
+
+  always_comb begin
+    jump_t step;
+    for (int position = 0; position <= LANES; position++) begin
+      step = jump_t'(run_samples[position+1]) - jump_t'(run_samples[position]);
+      flat_step[position] = (step < jump_t'(FLAT_STEP)) && (step > -jump_t'(FLAT_STEP));
+    end
+  end
+
   // Word flags, runs counted across the boundary with the word before
   always_comb begin
     logic [LANES:0] quiet_run;
     logic [LANES+1:0] near_run;
+    logic [LANES+1:0] lying_run;
     logic quiet_word;
     logic lifted_word;
     logic lifted_pair;
@@ -232,9 +251,12 @@ module sw_defect_env
     high = top > high_limit;
     quiet_run = {quiet, previous_quiet_q};
     near_run = {near, previous_near_q};
+    lying_run = {low_lying, previous_low_lying_q};
     quiet_word = (extreme_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE)) &&
         ((|(quiet_run[LANES:1] & quiet_run[LANES-1:0])) ||
-         (|(near_run[LANES+1:2] & near_run[LANES:1] & near_run[LANES-1:0])));
+         (|(near_run[LANES+1:2] & near_run[LANES:1] & near_run[LANES-1:0])) ||
+         (|(lying_run[LANES+1:2] & lying_run[LANES:1] & lying_run[LANES-1:0] &
+            flat_step[LANES:1] & flat_step[LANES-1:0])));
     lifted_word = (extreme_mode_q.bright_level != '0) && ((|above) || (|jump));
     lifted_pair = (extreme_mode_q.bright_level != '0) && low && previous_low_q &&
         (high || previous_high_q);
@@ -257,7 +279,8 @@ module sw_defect_env
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= '0;
-      previous_sample_q <= '0;
+      previous_low_lying_q <= '0;
+      previous_samples_q <= '0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (soft_rst_i) begin
@@ -266,7 +289,8 @@ module sw_defect_env
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= '0;
-      previous_sample_q <= '0;
+      previous_low_lying_q <= '0;
+      previous_samples_q <= '0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (extreme_valid_q) begin
@@ -274,8 +298,9 @@ module sw_defect_env
       hit_q <= hit;
       previous_seen_q <= 1'b1;
       previous_quiet_q <= quiet[LANES-1];
-      previous_near_q <= near[LANES-1:LANES-PREVIOUS_NEAR];
-      previous_sample_q <= samples_q[LANES-1];
+      previous_near_q <= near[LANES-1:LANES-PREVIOUS_LANES];
+      previous_low_lying_q <= low_lying[LANES-1:LANES-PREVIOUS_LANES];
+      previous_samples_q <= samples_q[LANES-1:LANES-PREVIOUS_LANES];
       previous_low_q <= low;
       previous_high_q <= high;
     end

@@ -17,6 +17,8 @@ package sw_defect_pkg;
   localparam int NEAR_MARGIN = 8;
   localparam int LIFT_MARGIN = 256;
   localparam int PEAK_MARGIN = 224;
+  localparam int FLAT_MARGIN = 40;
+  localparam int FLAT_STEP = 16;
 
   // Noise gate, G decays by 2^-GATE_SHIFT per word
   localparam int GATE_W = 16;

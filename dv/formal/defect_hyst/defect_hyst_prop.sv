@@ -63,10 +63,13 @@ module defect_hyst_prop
   logic high_now;
   logic [LANES-1:0] quiet_now;
   logic [LANES-1:0] near_now;
+  logic [LANES-1:0] lying_now;
   logic previous_seen_q;
   logic previous_quiet_q;
   logic [1:0] previous_near_q;
-  int   previous_sample_q;
+  logic [1:0] previous_lying_q;
+  int   previous_lane2_q;
+  int   previous_lane3_q;
   logic previous_low_q;
   logic previous_high_q;
 
@@ -86,6 +89,9 @@ module defect_hyst_prop
     logic jump_seen;
     logic quiet_pair;
     logic near_triple;
+    logic flat_triple;
+    int   run[6];
+    logic [5:0] run_lying;
     logic quiet_word;
     logic lifted_word;
     logic lifted_pair;
@@ -99,8 +105,9 @@ module defect_hyst_prop
       error = value * 256 - reference_q;
       quiet_now[lane] = ((error < 0) ? -error : error) < quiet_band * 256;
       near_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 8) * 256;
+      lying_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 40) * 256;
       if (error > (bright + 256) * 256) lifted_sample = 1'b1;
-      earlier = (lane == 0) ? previous_sample_q : int'(dut.samples_q[lane-1]);
+      earlier = (lane == 0) ? previous_lane3_q : int'(dut.samples_q[lane-1]);
       if ((lane != 0 || previous_seen_q) &&
           ((value - earlier < 0) ? earlier - value : value - earlier) > bright + 256)
         jump_seen = 1'b1;
@@ -110,7 +117,22 @@ module defect_hyst_prop
     near_triple = (previous_near_q[0] && previous_near_q[1] && near_now[0]) ||
         (previous_near_q[1] && near_now[0] && near_now[1]) ||
         (near_now[0] && near_now[1] && near_now[2]) || (near_now[1] && near_now[2] && near_now[3]);
-    quiet_word = level > 128 && (quiet_pair || near_triple);
+    // x-2 to x3 in order, for the flat run
+    run[0] = previous_lane2_q;
+    run[1] = previous_lane3_q;
+    run_lying[1:0] = previous_lying_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      run[lane+2] = int'(dut.samples_q[lane]);
+      run_lying[lane+2] = lying_now[lane];
+    end
+    flat_triple = 1'b0;
+    for (int last = 2; last < 6; last++) begin
+      if (run_lying[last] && run_lying[last-1] && run_lying[last-2] &&
+          ((run[last] - run[last-1] < 0) ? run[last-1] - run[last] : run[last] - run[last-1]) < 16 &&
+          ((run[last-1] - run[last-2] < 0) ? run[last-2] - run[last-1] : run[last-1] - run[last-2]) < 16)
+        flat_triple = 1'b1;
+    end
+    quiet_word = level > 128 && (quiet_pair || near_triple || flat_triple);
     low_now = int'(dut.smallest_q) * 256 - reference_q >
         (bright + int'(dut.extreme_mode_q.bright_hyst)) * 256;
     high_now = int'(dut.largest_q) * 256 - reference_q > (bright + 224) * 256;
@@ -127,7 +149,9 @@ module defect_hyst_prop
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= 2'b00;
-      previous_sample_q <= 0;
+      previous_lying_q <= 2'b00;
+      previous_lane2_q <= 0;
+      previous_lane3_q <= 0;
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (dut.extreme_valid_q) begin
@@ -137,7 +161,9 @@ module defect_hyst_prop
       previous_seen_q <= 1'b1;
       previous_quiet_q <= quiet_now[3];
       previous_near_q <= near_now[3:2];
-      previous_sample_q <= int'(dut.samples_q[3]);
+      previous_lying_q <= lying_now[3:2];
+      previous_lane2_q <= int'(dut.samples_q[2]);
+      previous_lane3_q <= int'(dut.samples_q[3]);
       previous_low_q <= low_now;
       previous_high_q <= high_now;
     end
@@ -193,7 +219,9 @@ module defect_hyst_prop
       assert (dut.hit_q == hit_q);
       assert (dut.previous_seen_q == previous_seen_q);
       assert (dut.previous_quiet_q == previous_quiet_q && dut.previous_near_q == previous_near_q);
-      assert (int'(dut.previous_sample_q) == previous_sample_q);
+      assert (dut.previous_low_lying_q == previous_lying_q);
+      assert (int'(dut.previous_samples_q[0]) == previous_lane2_q &&
+              int'(dut.previous_samples_q[1]) == previous_lane3_q);
       assert (dut.previous_low_q == previous_low_q && dut.previous_high_q == previous_high_q);
       assert (int'(dut.gate_q) == gate_q && int'(dut.since_hit_q) == since_hit_q);
       // G + 61 C <= 16,531 is inductive, so G never wraps in 16 bits
