@@ -152,6 +152,11 @@ Test                           Stimulus and check
                                a step of 16 and a transition in steps of 75 that must not be
                                flagged, the band and step edges on the first word after a soft
                                reset, and a soft reset that drops the flat samples before it
+``defect_word_crossing``       dropouts to a tenth over long runs of 330 at the archive level,
+                               28 to 48 from S, in one word, across the boundary and with a step
+                               of 15, and clean transitions through S that must not be flagged:
+                               a fast crossing, three low-lying samples in steps of 20 and 40,
+                               steps of exactly 16, and a step of 16 beside a flat one
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

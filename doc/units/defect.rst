@@ -665,6 +665,17 @@ Test                      Case
                           defect, and 129, which does, then ``BRIGHT_LEVEL`` 0 against a lifted
                           sample, jumps and a lifted pair, which gives none, and 128, which flags
                           each
+``defect_word_flat``      dropouts to a tenth over runs of marks and of spaces at 330, seen by
+                          the flat run alone, flat runs across the boundary from lanes 2 and 3, a
+                          step of exactly 16 and steps of 15 that leave the low-lying band, the
+                          band edge of 56 and steps of 15 on the first word after a soft reset,
+                          and a dropout to a fifth and a transition in steps of 75 at the
+                          recommended level
+``defect_word_crossing``  dropouts over long runs of 330 on the archive row with samples 28 to
+                          48 from S, in one word, across the boundary from lanes 1 to 3 and with a
+                          step of 15, then clean crossings of S that must not be flagged (a fast
+                          one, three low-lying samples in steps of 20 and 40, steps of exactly 16,
+                          and a step of 16 beside a flat one) and flat samples before a soft reset
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
