@@ -934,10 +934,15 @@ unflagged wrong bit.
 
    * - Run
      - Result
-   * - ``make test``, defect recovery (``top_dropout_*``, ``top_bright_BD4``,
-       ``top_dropout_sync_*``)
-     - targets met (resume within 300 bits, no slip, no unflagged error), with output
-       resuming 88 to 152 bits after the defect (:doc:`model`, Lock and defect streams)
+   * - ``make test``, defect recovery (``top_dropout_BD2``, ``top_dropout_DVD8``,
+       ``top_bright_BD4``, ``top_dropout_sync_*``)
+     - all seven match the model beat for beat. The six dropout streams meet their targets
+       (resume within 300 bits, no slip, no unflagged error), with output resuming 88 to
+       217 bits after the defect (:doc:`model`, Lock and defect streams).
+       ``top_bright_BD4`` resumes only 5,566 bits after its defect, with no unflagged error.
+       After the lift S falls back at 2^-6 per word, so clean samples near it
+       make quiet pairs and the word test flags clean words for about 440 bits, which
+       keeps the hold going. It is a known failure on ``defect_resume_bits``.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
@@ -970,14 +975,17 @@ unflagged wrong bit.
      - all seven match the model beat for beat and six pass. In ``top_abrupt_dropout_9_BD4``
        the dropout is erased and no wrong bit leaves unflagged.
        ``top_abrupt_dropout_ARC_thr_n05_303`` sends 2 unflagged wrong bits at a 6-bit
-       dropout that the detector does not report, because on the archive row the quiet band
-       is 16 sample units and a tenth of the signal swings by about 30. It is a known
-       failure that the list cannot waive.
+       dropout that the detector does not report. Five of its samples in a row are
+       low-lying (within 56 of S), but they step by 27 to 84 from one to the next, so no
+       three of them are flat, and only one is quiet or near. It is a known failure that
+       the list cannot waive.
    * - ``make targets-short``
      - all 41 match the model beat for beat and 38 pass, with no slip.
        ``top_abrupt_dropout_ARC_vit_n05_256``, ``top_abrupt_dropout_ARC_vit_n15_258`` and
-       ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 16 and 2 unflagged wrong bits at
-       dropouts of 4 to 11 bits that the detector does not report. The resume distance is
+       ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 6 and 2 unflagged wrong bits at
+       dropouts of 4 and 5 bits that the detector does not report. Their samples step by
+       more than 16 or lie outside the low-lying band, as the known-failure lines give
+       them. The resume distance is
        no target here. Output resumes within 300 bits of every defect in 20 of the 48
        streams of both runs, and up to 6,589 bits after a defect in the others. In the seven
        streams examined, the frame that holds such a defect either closes with
