@@ -234,6 +234,10 @@ envelopes before the word::
 
     S' = S + ((((P + B) >>> 1) - S) >>> 6)
 
+S holds instead (S' = S) when the envelopes before the word already stand in a defect, that
+is when ``L != 0`` and ``P - B < L * 256``, or ``H != 0`` and ``B > H * 256``, with the
+fields of word k. Otherwise a long bright defect would drag S up towards its lifted
+mid-point, and the clean samples after it would sit near S and keep the defect going.
 Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 and x-1 the
 samples in lanes 2 and 3 of the valid word before it. With L the dropout level, H the
 bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
