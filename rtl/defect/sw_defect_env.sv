@@ -263,13 +263,27 @@ module sw_defect_env
     hit = quiet_word || lifted_word || lifted_pair;
   end
 
-  // The reference steps towards the mid-point of the envelopes before this word
+  // The reference steps towards the mid-point of the envelopes before this word. It holds
+  // while those envelopes stand past a defect level, because a long bright defect would
+  // otherwise drag it up and the clean samples after the defect would sit near it.
+  logic reference_hold;
+
   always_comb begin
     logic signed [ENV_W:0] middle;
+    logic signed [ENV_W:0] spread;
+    logic signed [ENV_W:0] dropout_limit;
+    env_t bright_limit;
     diff_t offset;
     middle = ((ENV_W + 1)'(peak_q) + (ENV_W + 1)'(bottom_q)) >>> 1;
     offset = (diff_t'(middle) - diff_t'(reference_q)) >>> REFERENCE_SHIFT;
-    reference_d = env_t'(diff_t'(reference_q) + offset);
+
+    spread = (ENV_W + 1)'(peak_q) - (ENV_W + 1)'(bottom_q);
+    dropout_limit = (ENV_W + 1)'({1'b0, extreme_mode_q.dropout_level, ENV_FRAC'(0)});
+    bright_limit = env_t'(extreme_mode_q.bright_level) <<< ENV_FRAC;
+    reference_hold = ((extreme_mode_q.dropout_level != '0) && (spread < dropout_limit)) ||
+        ((extreme_mode_q.bright_level != '0) && (bottom_q > bright_limit));
+
+    reference_d = reference_hold ? reference_q : env_t'(diff_t'(reference_q) + offset);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -72,6 +72,7 @@ module defect_hyst_prop
   int   previous_lane3_q;
   logic previous_low_q;
   logic previous_high_q;
+  logic reference_hold;
 
   // Noise gate on the word in the envelope stage
   int   gate_q;
@@ -140,6 +141,8 @@ module defect_hyst_prop
     lifted_pair = bright != 0 && low_now && previous_low_q && (high_now || previous_high_q);
     hit_now = quiet_word || lifted_word || lifted_pair;
     short_now = hit_q && gate_q < 1536;
+    reference_hold = (level != 0 && int'(dut.peak_q) - int'(dut.bottom_q) < level * 256) ||
+        (bright != 0 && int'(dut.bottom_q) > bright * 256);
   end
 
   always_ff @(posedge clk_i) begin
@@ -155,8 +158,9 @@ module defect_hyst_prop
       previous_low_q <= 1'b0;
       previous_high_q <= 1'b0;
     end else if (dut.extreme_valid_q) begin
-      reference_q <= reference_q +
-          ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
+      if (!reference_hold)
+        reference_q <= reference_q +
+            ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
       hit_q <= hit_now;
       previous_seen_q <= 1'b1;
       previous_quiet_q <= quiet_now[3];
