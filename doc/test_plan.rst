@@ -157,6 +157,8 @@ Test                           Stimulus and check
                                of 15, and clean transitions through S that must not be flagged:
                                a fast crossing, three low-lying samples in steps of 20 and 40,
                                steps of exactly 16, and a step of 16 beside a flat one
+``defect_word_hold``           a bright defect and a dropout with a DC step, 500 bits each, that
+                               must end with their post-guard, which needs S held through them
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

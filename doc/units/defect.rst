@@ -680,6 +680,9 @@ Test                      Case
                           step of 15, then clean crossings of S that must not be flagged (a fast
                           one, three low-lying samples in steps of 20 and 40, steps of exactly 16,
                           and a step of 16 beside a flat one) and flat samples before a soft reset
+``defect_word_hold``      a bright defect lifted by 300 and a dropout to a tenth with a DC step of
+                          -100, 500 bits each at the recommended fields, which must end within
+                          their post-guard because S held through them
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),

@@ -175,7 +175,8 @@ class Defect:
 
     def _word_test(self, samples, copy):
         """Samples against the slow reference, through the noise gate. The reference then
-        takes one step towards the mid-point of the envelopes before this word."""
+        takes one step towards the mid-point of the envelopes before this word, or holds
+        while those envelopes stand in a defect."""
         reference = self.reference
         band = (copy.dropout - QUIET_BASE) * FRACTION
         errors = [sample * FRACTION - reference for sample in samples]
@@ -231,7 +232,13 @@ class Defect:
 
         self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
                                       samples=tuple(samples[2:]), low=low, high=high)
-        self.reference = reference + ((((self.peak + self.bottom) >> 1) - reference) >> REFERENCE_SHIFT)
+        # A long defect must not drag the reference to its own mid-point, or the clean
+        # samples after it would sit near the reference and keep the defect going
+        standing = (
+            (copy.dropout != 0 and self.peak - self.bottom < copy.dropout * FRACTION)
+            or (copy.bright != 0 and self.bottom > copy.bright * FRACTION))
+        if not standing:
+            self.reference = reference + ((((self.peak + self.bottom) >> 1) - reference) >> REFERENCE_SHIFT)
         self.hit = hit
         return short
 

@@ -326,3 +326,121 @@ def test_soft_reset_forgets_flat_samples_before():
     unit.push(0, BitWord(1, 0, words[0], 0, SwitchTag()))
     unit.push(1, BitWord(1, 4, words[1], 0, SwitchTag()))
     assert unit.hit
+
+
+# Reference hold
+
+
+def step_reference(reference, peak, bottom):
+    return reference + ((((peak + bottom) >> 1) - reference) >> defect.REFERENCE_SHIFT)
+
+
+def trace(samples, unit=None):
+    """Push the samples four to a word and keep, per word, the envelopes and S before it, S
+    after it and the defect state."""
+    unit = unit or defect.Defect(recommended())
+    rows = []
+    for number in range(len(samples) // 4):
+        before = (unit.peak, unit.bottom, unit.reference)
+        word = BitWord(1, 4 * number, tuple(samples[4 * number : 4 * number + 4]), 0, SwitchTag())
+        state = unit.push(number, word)[0][1]
+        rows.append((before, unit.reference, state))
+    return rows
+
+
+def standing(peak, bottom, dropout=168, bright=128):
+    return ((dropout != 0 and peak - bottom < dropout * defect.FRACTION)
+            or (bright != 0 and bottom > bright * defect.FRACTION))
+
+
+def check_reference(rows):
+    """S follows its rule on every word, and the number of words on which it held."""
+    held = 0
+    for (peak, bottom, reference), after, _ in rows:
+        if standing(peak, bottom):
+            assert after == reference
+            held += 1
+        else:
+            assert after == step_reference(reference, peak, bottom)
+    return held
+
+
+def last_freeze(rows):
+    return max(number for number, row in enumerate(rows) if row[2].freeze)
+
+
+def frozen_span(rows):
+    """First and last frozen word, with freeze high on every word between them."""
+    frozen = [number for number, row in enumerate(rows) if row[2].freeze]
+    assert frozen == list(range(frozen[0], frozen[-1] + 1))
+    return frozen[0], frozen[-1]
+
+
+DEFECT_WORDS = 125  # 500 bits
+AFTER_WORDS = 200
+
+
+def test_reference_holds_in_long_bright_defect():
+    """A 500-bit bright defect at half the amplitude lifted by 300. Were S to follow the
+    lifted mid-point of 300 it would pass 250 by the end, and the clean marks after it
+    would be quiet. Held, S stays near 0 and freeze falls within the post-guard of 64 bits
+    plus the envelope's own release."""
+    samples = clean(4 * CLEAN_WORDS)
+    samples += [x // 2 + 300 for x in clean(4 * DEFECT_WORDS)]
+    samples += clean(4 * AFTER_WORDS)
+    rows = trace(samples)
+    assert check_reference(rows) >= DEFECT_WORDS - 5
+    end = CLEAN_WORDS + DEFECT_WORDS
+    assert max(abs(after) for _, after, _ in rows) < 20 * defect.FRACTION
+    assert last_freeze(rows) < end + 75
+    assert frozen_span(rows) == (CLEAN_WORDS, last_freeze(rows))
+
+
+def test_reference_holds_in_long_dropout():
+    """A 500-bit dropout to a tenth with a DC step of -100 on it. S holds once the
+    amplitude is below 168, so it ends where the clean signal left it."""
+    samples = clean(4 * CLEAN_WORDS)
+    samples += [x // 10 - 100 for x in clean(4 * DEFECT_WORDS)]
+    samples += clean(4 * AFTER_WORDS)
+    rows = trace(samples)
+    assert check_reference(rows) >= DEFECT_WORDS - 10
+    end = CLEAN_WORDS + DEFECT_WORDS
+    assert abs(rows[end][0][2]) < 10 * defect.FRACTION
+    assert last_freeze(rows) < end + 75
+    assert frozen_span(rows) == (CLEAN_WORDS, last_freeze(rows))
+
+
+def test_reference_follows_clean_data():
+    """Clean data with a DC offset of 60 never holds S, which climbs towards 60."""
+    rows = trace([x + 60 for x in clean(4 * 400)])
+    assert check_reference(rows) == 0
+    assert rows[-1][1] > 50 * defect.FRACTION
+    assert not any(row[2].freeze for row in rows)
+
+
+def settled_unit(samples, cfg, pending):
+    unit = defect.Defect(cfg)
+    unit.set_pending(pending)
+    for number in range(len(samples) // 4):
+        unit.push(number, BitWord(1, 4 * number, tuple(samples[4 * number : 4 * number + 4]), 0,
+                                  SwitchTag()))
+    return unit, len(samples) // 4
+
+
+@pytest.mark.parametrize("working, tagged, held", [
+    (168, 240, True),
+    (240, 168, False),
+    (240, 0, False),
+])
+def test_hold_takes_fields_of_word(working, tagged, held):
+    """Envelopes settled at an amplitude of 200 with a DC offset of 60, which stand in a
+    dropout at the level of 240 and not at 168. A tagged word brings the pending level, and
+    that level decides whether S holds on the tagged word itself."""
+    samples = [160, 160, -40, -40] * 60
+    unit, number = settled_unit(samples, recommended(dropout_level=working),
+                                recommended(dropout_level=tagged))
+    peak, bottom, reference = unit.peak, unit.bottom, unit.reference
+    assert 190 * defect.FRACTION < peak - bottom < 210 * defect.FRACTION
+    assert step_reference(reference, peak, bottom) != reference
+    unit.push(number, BitWord(1, 4 * number, (160, 160, 160, 160), 0, SwitchTag(1, 0, 1)))
+    assert (unit.reference == reference) == held

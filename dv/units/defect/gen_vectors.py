@@ -187,8 +187,12 @@ class Detector:
 
         self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2, "x2": samples[2],
                      "x3": samples[3], "low": low, "high": high}
-        middle = (self.peak + self.bottom) // 2
-        self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
+        # Reference frozen while the envelopes before the word lie past a level
+        inside_dropout = mode.dropout != 0 and self.peak - self.bottom < (mode.dropout << ENV_FRAC)
+        inside_bright = mode.bright != 0 and self.bottom > (mode.bright << ENV_FRAC)
+        if not (inside_dropout or inside_bright):
+            middle = (self.peak + self.bottom) // 2
+            self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
         return self.gate.word(quiet_hit or lifted or lifted_pair)
 
     def word(self, samples, mode, index):
