@@ -159,6 +159,8 @@ Test                           Stimulus and check
                                steps of exactly 16, and a step of 16 beside a flat one
 ``defect_word_hold``           a bright defect and a dropout with a DC step, 500 bits each, that
                                must end with their post-guard, which needs S held through them
+``defect_word_tail``           clean long marks at 250 right after a 500-bit bright defect, near
+                               where a following S would stand, none of which may be flagged
 ``lqc_crossing``               threshold detector with an LMS offset of 30 that must pass,
                                crossings 20 off on PR(a,b,b,a) and -20 off on PR(a,b,a), and
                                partly or fully erased lanes

@@ -683,6 +683,10 @@ Test                      Case
 ``defect_word_hold``      a bright defect lifted by 300 and a dropout to a tenth with a DC step of
                           -100, 500 bits each at the recommended fields, which must end within
                           their post-guard because S held through them
+``defect_word_tail``      a bright defect of 500 bits lifted by 300 and followed at once by clean
+                          long marks at 250, near the 257 that S would have reached by following
+                          the lifted mid-point. S holds at 16, so no clean word after the defect
+                          is flagged, where a following S would flag about 20 of the next 36 words.
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
