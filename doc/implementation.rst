@@ -293,8 +293,8 @@ step. The whole block has not been synthesized on this RTL (``make synth``).
      - **-51.905 ns**
      - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
-     - 4,940
-     - +1.349 ns
+     - 8,659
+     - +1.402 ns
      - envelope follower to ``envelope_mid_o``
    * - ``sw_framer``
      - 36,776

@@ -450,6 +450,16 @@ module sw_defect_env
       !(env_valid_q && bright_q && !bright_d) || env_mode_q.bright_level == '0 || RELEASE_W'(bottom_q) <= bright_release)
   // G + 61 C never exceeds 16,531. The bound is inductive and keeps G far from wrapping.
   `SW_ASSERT(gate_bounded, 32'(gate_q) + 32'(61) * 32'(since_hit_q) <= 32'(16531))
+  // The reference holds on a word whose envelopes before it stand past a defect level
+  logic reference_frozen;
+
+  assign reference_frozen = extreme_valid_q && !soft_rst_i &&
+      ((extreme_mode_q.dropout_level != '0 &&
+        int'(peak_q) - int'(bottom_q) < int'(extreme_mode_q.dropout_level) * 256) ||
+       (extreme_mode_q.bright_level != '0 &&
+        int'(bottom_q) > int'(extreme_mode_q.bright_level) * 256));
+
+  `SW_ASSERT(reference_held, !$past(reference_frozen) || reference_q == $past(reference_q))
   `SW_ASSERT_KNOWN(cond_valid_known, cond_q.valid)
   /* verilator lint_on SYNCASYNCNET */
 
