@@ -225,38 +225,81 @@ Word test
 
 With a decay of 2^-2 per word the envelopes need five to ten words to fall below
 ``DROPOUT_LEVEL`` or rise past ``BRIGHT_LEVEL``, so a defect shorter than about 24 bits
-passes them unseen. The word test judges each word against a slow reference S instead,
-which follows the envelope mid-point at 2^-6 per word and so stays near the DC level of
-the signal. S has the format of the envelopes, is 0
-after ``rst_ni`` or a soft reset, and for word k, with P and B the envelopes before the
-word::
+passes them unseen. The word test judges every sample against a slow reference S instead,
+and flags a word on two or three samples in a row, so that a defect of a few bits is seen
+wherever it falls within or across words and whatever its edges. S follows the envelope
+mid-point at 2^-6 per word and so stays near the DC level of the signal. S has the format
+of the envelopes, is 0 after ``rst_ni`` or a soft reset, and for word k, with P and B the
+envelopes before the word::
 
     S' = S + ((((P + B) >>> 1) - S) >>> 6)
 
-The word uses S, the value before this step. Its deviation is the sum of the distances
-of its four samples from S, ``V = |x0 * 256 - S| + ... + |x3 * 256 - S|`` (20 bits), and
-it is low when ``m * 256 - S > (H + Hb) * 256`` and high when
-``M * 256 - S > (H + 224) * 256``. Word k is flagged when it and word k - 1 are a quiet pair
-or a lifted pair:
+S holds instead (S' = S) when the envelopes before the word already stand in a defect, that
+is when ``L != 0`` and ``P - B < L * 256``, or ``H != 0`` and ``B > H * 256``, with the
+fields of word k. Otherwise a long bright defect would drag S up towards its lifted
+mid-point, and the clean samples after it would sit near S and keep the defect going.
+Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 and x-1 the
+samples in lanes 2 and 3 of the valid word before it. With L the dropout level, H the
+bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
 
-- quiet: ``L > 128`` and ``V[k] + V[k-1] < (L - 128) * 8 * 256``;
-- lifted: ``H != 0``, both words low and at least one of them high.
+- sample i is quiet when ``|e_i| < Q * 256``, near when ``|e_i| < (Q + 8) * 256`` and
+  low-lying when ``|e_i| < (Q + 40) * 256``;
+- the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet,
+  three samples in a row among x-2 to x3 are near, or three samples in a row among x-2 to
+  x3 are low-lying and flat, which means that each of the two differences between them
+  (``x_i - x_(i-1)``) is less than 16 in magnitude;
+- the word is lifted when ``H != 0`` and a sample lies above ``S + (H + 256) * 256``, or
+  two samples in a row among x-1 to x3 differ by more than ``H + 256``;
+- the word is low when ``m * 256 - S > (H + Hb) * 256`` and high when
+  ``M * 256 - S > (H + 224) * 256``, and it is a lifted pair when ``H != 0``, it and the
+  word before are both low and at least one of them is high.
 
-The pair needs two words, so the first word after a reset is never flagged by the test,
-and a dropout is seen once two adjacent words lie mostly inside it. A dropout of 4 bits
-with the 8-bit ramps of the channel model does that. The fields are those of word k. For example, the recommended ``DROPOUT_LEVEL`` of 168
-makes two words quiet when their eight samples lie within 320 sample units of S in sum,
-about 40 each, while clean d = 1 data at the operating point keeps the sum above 400. A
-bright defect lifts the signal to between +256 and +410, and a pair of words whose
-samples all lie above ``BRIGHT_LEVEL + BRIGHT_HYST`` (192) with one sample above
-``BRIGHT_LEVEL + 224`` (352) is flagged. Clean data reaches 352 only in a long mark with
-noise on it (see `Short defects`_).
+Word k is a hit when it is quiet, lifted or a lifted pair. The quiet, near and low-lying
+flags of x-2 and x-1 are those that word k - 1 computed with its own S and fields. After
+``rst_ni`` or a soft reset there is no word before the first one: its x-2 and x-1 count as
+neither quiet, near nor low-lying, its differences to them are not taken, and it is not
+low. The fields are those of
+word k.
 
-The quiet level is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own. Clean
-archive data has the weakest short marks of any row (a pair sum down to 177 at the
-operating point), which its lower level of 144 (a quiet level of 128) respects, while
-the other rows need about 300 to see a 4-bit dropout. At ``DROPOUT_LEVEL`` 128 (the reset
-value and the clamp) the quiet test is off and only the envelopes see a dropout.
+A hit flags the word unless the noise gate is shut. The gate counts the hits that start
+after at least 16 words without one (events) in a register G, 0 after ``rst_ni`` or a soft
+reset, with C the number of words since the last hit (16 after a reset, saturating at 16)::
+
+    short[k] = hit[k] and G < 1536
+    G'       = G - (G >> 8) + (1024 if hit[k] and C >= 16 else 0)
+    C'       = 0 if hit[k] else min(C + 1, 16)
+
+G is 16 bits wide and cannot wrap: it stays below 1024 / (1 - (255/256)^17), about 15,930.
+A single event leaves G at 1024 and the gate open, and events 131 words or more apart never
+shut it, so every defect of a stream whose defects lie at least 524 bits apart is flagged.
+Events that come more often, as noise makes them at the operating point, raise G past 1536
+and shut the gate. It opens again 256 ln(G / 1536) words after the last event, for example
+about 560 words after a run of events 20 words apart. The hits of one defect form one
+event, because they lie within 16 words of each other. While the gate is shut the envelopes
+alone see a defect, within the latency bound of `Detection latency and pre-guard`_.
+
+For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
+within 40 sample units of S, three within 48, or three within 80 that move by less than 16
+from one to the next, make a word quiet. The last run catches a dropout over a long run,
+whose samples sit still at a tenth of the long-run level, while clean samples that close
+to S lie on a transition and move fast. A dropout to a tenth of
+the signal leaves its samples within about 36 units of S (the long-run level of about 330
+times 0.1, plus noise), while the samples of clean data never come within 54 units of S
+two in a row on the BD rows, 62 on DVD and 98 on CD, and three in a row within 67, 91
+and 118, at 26 dB and above (`Short defects`_). On the archive row, whose shortest marks are
+the weakest of any row, the level of 144 gives Q = 16 and Q + 8 = 24. Its clean 2T runs
+bring two samples in a row within 11.5 units of S and three within 28, so the pair band of
+16 reaches over that minimum and can flag a clean word now and then, while a dropout over
+its long runs leaves samples at about 36 units, outside both bands, which the flat run
+of three within 56 catches. A bright defect lifts the signal
+by some 300 to 500 units: a sample lands above S + 384 at the recommended ``BRIGHT_LEVEL`` of 128, or
+the jump onto or off the lifted samples exceeds 384, while clean data reaches 369 (on the
+archive row, 330 on BD) and jumps by at most 333 between neighbouring samples.
+
+The quiet band is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own, and the
+registers clamp ``DROPOUT_LEVEL`` to at least 144, so that the band is never narrower than
+16 sample units and the test is never off (:doc:`../interface`, Clamps). The unit itself
+takes any level, and at 128 or less the quiet test is off.
 
 Defects and guards
 ------------------
@@ -340,7 +383,9 @@ marks of bit word k to the marking stage                       15     8
 
 A bit word that arrives in clock t is reduced to M and m at the end of t, the envelopes
 update at the end of t + 1, the condition is registered at the end of t + 2, and the
-defect state and the word's marks are registered at the end of t + 3. ``defect_o`` shows
+defect state and the word's marks are registered at the end of t + 3. The word test runs
+beside the envelopes. Its per-sample flags and its hit are formed in t + 1 and registered with
+the envelopes, and the gate is applied to the hit in t + 2, so the test adds no latency. ``defect_o`` shows
 the result from clock t + 4 until the next valid word changes it. ``start`` and ``stop``
 are high for one clock.
 
@@ -516,7 +561,11 @@ Assertions and proofs
 The RTL asserts that ``active`` implies ``freeze``, that ``start`` and ``stop`` are never
 high together, that the index leaving the mark line equals ``detect_i.index`` whenever
 both are valid, that ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock,
-and that each envelope moves towards the word's extreme and never passes it. The
+that each envelope moves towards the word's extreme and never passes it, that S holds on a
+word whose envelopes before it stand past a level, and that the noise gate keeps G + 61 C
+at or below 16,531. That bound is inductive, so G never comes
+near a wrap of its 16 bits. The largest reachable G is 16,030, a little above the figure in
+`Word test`_ because ``G >> 8`` rounds the leak down. The
 properties of ``defect_freeze`` and ``defect_hyst`` below are concurrent assertions as
 well.
 
@@ -545,10 +594,10 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
    * - ``defect_hyst``
-     - the dropout and bright flags and the word test follow `Defect condition`_ and
-       `Word test`_ word by word, written again in 32-bit arithmetic on the envelopes and
-       the samples, the reference follows its rule, and a raised flag does not fall while
-       its envelope is inside the band
+     - the dropout and bright flags, the word test and its noise gate follow `Defect
+       condition`_ and `Word test`_ word by word, written again in 32-bit arithmetic on the
+       envelopes and the samples, the reference follows its rule, G + 61 C stays at or below
+       16,531, and a raised flag does not fall while its envelope is inside the band
      - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
        (depth 8, smtbmc yices)
    * - ``hold_exit``
@@ -575,8 +624,9 @@ which builds the erasures bit by bit from the defect intervals, replays every cl
 through the project model (``sw_model.defect``) and stops when the two disagree on the
 defect state, an erasure flag or ``envelope_mid_o`` in any clock. The testbench compares
 every output in every clock. The generator also checks the cases that mark a defect's
-first bit (``defect_lanes`` and ``defect_latency``): each such bit must be erased from 17
-bits ahead of it, the lead that the pre-guard of 56 leaves over the latency of 39.
+first bit (``defect_lanes``, ``defect_latency``, ``defect_short`` and the ``defect_word``
+cases): each such bit must be erased from 17 bits ahead of it, the lead that the pre-guard
+of 56 leaves over the latency of 39.
 
 ========================  ========================================================================
 Test                      Case
@@ -601,6 +651,43 @@ Test                      Case
                           pre-guard of 56
 ``defect_short``          dropouts and bright defects of two and three words at the recommended
                           fields, with and without bubbles, which only the word test sees
+``defect_word``           4-bit dropouts at each lane, a lifted sample, jumps onto and off lifted
+                          samples within and across words, a lifted pair, a burst of hits 20 words
+                          apart that shuts the noise gate after two, its reopening, and a soft reset
+                          that opens it
+``defect_word_boundary``  a dropout filling exactly one word, 4-bit dropouts of near samples and of
+                          quiet samples straddling the word boundary from lanes 1, 2 and 3, a quiet
+                          pair across the boundary, and two near samples across it that are not
+                          flagged
+``defect_word_gate``      a burst of events 17 words apart that shuts the gate after two, with
+                          probes 12 words apart until it opens, and three events that leave G just
+                          above the limit and hold the probes back for about 120 words
+``defect_word_reset``     a soft reset under a shut gate 5 words after a hit, after which the first
+                          hit is an event and the third is held back, and soft resets after a quiet,
+                          a near, a jumping and a low word, which the next word must not pair with,
+                          followed by the same words without a reset, which are flagged
+``defect_word_off``       ``DROPOUT_LEVEL`` 128 with samples inside the near band of 8, which gives no
+                          defect, and 129, which does, then ``BRIGHT_LEVEL`` 0 against a lifted
+                          sample, jumps and a lifted pair, which gives none, and 128, which flags
+                          each
+``defect_word_flat``      dropouts to a tenth over runs of marks and of spaces at 330, seen by
+                          the flat run alone, flat runs across the boundary from lanes 2 and 3, a
+                          step of exactly 16 and steps of 15 that leave the low-lying band, the
+                          band edge of 56 and steps of 15 on the first word after a soft reset,
+                          and a dropout to a fifth and a transition in steps of 75 at the
+                          recommended level
+``defect_word_crossing``  dropouts over long runs of 330 on the archive row with samples 28 to
+                          48 from S, in one word, across the boundary from lanes 1 to 3 and with a
+                          step of 15, then clean crossings of S that must not be flagged (a fast
+                          one, three low-lying samples in steps of 20 and 40, steps of exactly 16,
+                          and a step of 16 beside a flat one) and flat samples before a soft reset
+``defect_word_hold``      a bright defect lifted by 300 and a dropout to a tenth with a DC step of
+                          -100, 500 bits each at the recommended fields, which must end within
+                          their post-guard because S held through them
+``defect_word_tail``      a bright defect of 500 bits lifted by 300 and followed at once by clean
+                          long marks at 250, near the 257 that S would have reached by following
+                          the lifted mid-point. S holds at 16, so no clean word after the defect
+                          is flagged, where a following S would flag about 20 of the next 36 words.
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
