@@ -919,16 +919,18 @@ through make alone, so for them the list only records the known failures.
 Results
 -------
 
-In a local run of ``make ci`` on this release ``make test`` ran 290 tests. 273 passed,
-and its 17 known failures failed only on the targets that their lines waive
-(``lock_bits``, ``baseline_error`` or ``defect_resume_bits``). The file
-also lists streams of ``make targets`` and ``make targets-model``: the long archive DC step
-at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
-million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive
-nothing. Every top-level stream of ``make test`` matched the model beat for beat, the known
-failures included. In the same run all 36
-SymbiYosys jobs of ``make formal`` passed (the proofs are on the unit pages). ``make
-coverage`` and ``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
+In a local run of ``make ci`` on an earlier design, before the word test's reference held
+through a defect, ``make test`` ran 290 tests. 273 passed, and its 17 known failures
+failed only on the targets that their lines waive (``lock_bits``, ``baseline_error`` or
+``defect_resume_bits``). After the hold we ran again only the defect unit tests, which all
+pass, and the top-level streams of the first two rows below, of the short abrupt defects
+and of ``make targets-short``. The file also lists streams of ``make targets`` and ``make
+targets-model``: the long archive DC step at ``CROSS_SHIFT`` 0, the ``top_sweep_*``
+streams (:doc:`accuracy`) and the four million-bit archive lock streams, whose noise pairs
+are ``silent_errors`` and waive nothing. Every top-level stream of ``make test`` matched
+the model beat for beat, the known failures included. In the same run all 36 SymbiYosys
+jobs of ``make formal`` passed (the proofs are on the unit pages). ``make coverage`` and
+``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
 
 Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
 known failures, because the timing loop does not lock at the operating point (design
@@ -943,13 +945,20 @@ unflagged wrong bit.
      - Result
    * - ``make test``, defect recovery (``top_dropout_BD2``, ``top_dropout_DVD8``,
        ``top_bright_BD4``, ``top_dropout_sync_*``)
-     - all seven match the model beat for beat. The six dropout streams meet their targets
-       (resume within 300 bits, no slip, no unflagged error), with output resuming 88 to
-       217 bits after the defect (:doc:`model`, Lock and defect streams).
-       ``top_bright_BD4`` resumes only 5,566 bits after its defect, with no unflagged error.
-       After the lift S falls back at 2^-6 per word, so clean samples near it
-       make quiet pairs and the word test flags clean words for about 440 bits, which
-       keeps the hold going. It is a known failure on ``defect_resume_bits``.
+     - all seven match the model beat for beat and meet their targets (resume within 300
+       bits, no slip, no unflagged error). Output resumes 88 to 217 bits after a dropout
+       (:doc:`model`, Lock and defect streams) and 123 bits after the bright defect of
+       ``top_bright_BD4``, which locks at 959 bits.
+   * - ``make test``, other streams near the defect detector (``top_defect_short_BD2``,
+       ``top_dropout_short_BD2``, ``top_bright_short_BD4``, ``top_defect_acquire_BD2``,
+       ``top_train_DVD4``, ``top_op_bd4_14db``, the four ``top_lock_*_ci``, the four
+       ``top_lqc_dc_step_*`` and ``top_lqc_baseline20_*``, and
+       ``top_asym_dc_step_bypass_ARC_cross`` and ``_vit``)
+     - all 16 match the model beat for beat, with no slip and no unflagged error, and 15
+       pass. ``top_asym_dc_step_bypass_ARC_cross`` locks again 792 bits after the DC step
+       but erases every bit after that lock, so its DC check has no unflagged output to
+       measure and fails. It is a known failure on ``dc_excess``, and the cause of the
+       erasure has not been traced.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
