@@ -924,13 +924,13 @@ through a defect, ``make test`` ran 290 tests. 273 passed, and its 17 known fail
 failed only on the targets that their lines waive (``lock_bits``, ``baseline_error`` or
 ``defect_resume_bits``). After the hold we ran again only the defect unit tests, which all
 pass, and the top-level streams of the first two rows below, of the short abrupt defects
-and of ``make targets-short``. The file also lists streams of ``make targets`` and ``make
-targets-model``: the long archive DC step at ``CROSS_SHIFT`` 0, the ``top_sweep_*``
-streams (:doc:`accuracy`) and the four million-bit archive lock streams, whose noise pairs
-are ``silent_errors`` and waive nothing. Every top-level stream of ``make test`` matched
-the model beat for beat, the known failures included. In the same run all 36 SymbiYosys
-jobs of ``make formal`` passed (the proofs are on the unit pages). ``make coverage`` and
-``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
+and of ``make targets-short``. The known-failure list also holds streams of ``make
+targets`` and ``make targets-model``: the long archive DC step at ``CROSS_SHIFT`` 0, the
+``top_sweep_*`` streams (:doc:`accuracy`) and the four million-bit archive lock streams,
+whose noise pairs are ``silent_errors`` and waive nothing. Every top-level stream of
+``make test`` matched the model beat for beat, the known failures included. In the same
+run all 36 SymbiYosys jobs of ``make formal`` passed (the proofs are on the unit pages).
+``make coverage`` and ``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
 
 Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
 known failures, because the timing loop does not lock at the operating point (design
@@ -1016,6 +1016,13 @@ unflagged wrong bit.
        baseline 3.6 and 3.5 units off, no unflagged error), and
        ``top_asym_dc_step_bypass_ARC_shift8_long`` failed as listed (baseline 5.5 units off,
        no unflagged error).
+   * - ``make defect-sweep``, the 500-bit defect streams at both points and the short
+       defects (the envelope statistics and the clean envelope minima were not run)
+     - no 500-bit dropout or bright defect leaves an unflagged wrong bit in 192 streams.
+       At 0.5 code and 26 dB every short defect is seen with no unflagged bit, and the
+       six clean 26 dB streams of ARC gain 13 false defect starts, which fails the sweep.
+       At the operating point the CD8 and BD1 streams let 28 and 38 unflagged wrong bits
+       out of short defects they miss (:doc:`units/defect`, Short defects).
 
 The million-bit lock rows of ``make targets`` were not run on this release. ``make
 targets-model`` ran them on the model alone (:doc:`model`, Lock target over one million

@@ -463,71 +463,89 @@ bright defect. Each row gets four seeds (100 to 103) at frequency offset 0 and f
 with 0.5 % rate modulation, for each kind of defect, at its operating point and 3 dB
 above it.
 
-.. table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside them
+.. table:: Defect starts in 8 streams of each kind, and streams with unerased output out of 16 (``make defect-sweep``)
 
-   ====  ==============================  ==========================  ====================  ================
-   Row   Dropouts seen, operating point  Unflagged, operating point  Dropouts seen, +3 dB  Unflagged, +3 dB
-   ====  ==============================  ==========================  ====================  ================
-   BD1   8                               0                           8                     0
-   BD2   8                               0                           8                     0
-   DVD8  10                              0                           8                     0
-   BD4   13                              0                           8                     0
-   ARC   9                               0                           8                     0
-   CD8   8                               0                           8                     0
-   ====  ==============================  ==========================  ====================  ================
+   ====  ==================  =================  ================  ===============  =================  ===============
+   Row   Dropout, op. point  Bright, op. point  Dropout, +3 dB    Bright, +3 dB    Unerased, op.      Unerased, +3 dB
+   ====  ==================  =================  ================  ===============  =================  ===============
+   BD1   43                  43                 50                49               16                 16
+   BD2   45                  45                 37                37               15                 16
+   DVD8  55                  50                 36                35               0                  3
+   BD4   140                 164                31                31               0                  16
+   ARC   40                  39                 38                39               0                  6
+   CD8   126                 115                22                23               14                 16
+   ====  ==================  =================  ================  ===============  =================  ===============
 
-Every dropout is seen, and 3 dB above the operating point each one is seen as one defect.
-At the operating point the flag falls inside the dropout in seven streams (two DVD8, four
-BD4, one ARC), once or twice each, because a noise peak lifts the envelope amplitude to
-the release of 288 (272 on ARC). The post-guard of 64 bits covers such a break as long as
-it lasts at most 64 bits, so the erasure and the freeze go on without a gap. On the
-dropout streams of the envelope statistics above the longest break is 40 bits on BD4 and
-28 on DVD8, and the other rows have none. Every bright defect is seen as one defect at
-both points, and none leaves an unflagged wrong bit.
+No stream of either kind leaves an unflagged wrong bit inside its defect, at either point.
+The starts are counted over the whole stream, and the dropout and the bright stream of one
+seed give nearly the same count, so most of them lie outside the 500-bit defect. The sweep
+does not say where they fall, and it no longer tells how often the defect itself is seen
+or broken up. A noise peak inside a dropout can lift the envelope amplitude to the release
+of 288 (272 on ARC), and the post-guard of 64 bits covers such a break as long as it lasts
+at most 64 bits, so the erasure and the freeze go on without a gap. On the dropout streams
+of the envelope statistics above the longest break is 40 bits on BD4 and 28 on DVD8.
 
 The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
-streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 39 to 96
-bits on 26 streams, so with a pre-guard of 60 every dropout was seen within 21 bits of its
-first bit, well inside the bound of 39, and the model's ramp of 8 bits into the defect is
-erased as well. At the operating point it is 41 to 51 bits on the 8 streams that qualify
-(7 CD8, 1 BD1).
+streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 45 to 48
+bits on 4 BD4 streams, so with a pre-guard of 60 those defects were seen within 15 bits
+of their first bit, inside the bound of 39. At the operating point one BD1 stream
+qualifies, at 41 bits.
 
-Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
-operating point. There only CD8 and one BD1 and one BD2 stream deliver unerased bits, and
-3 dB above it every BD1, BD2 and CD8 stream, three of the BD4 streams and two DVD8. A
-stream that is erased throughout shows no unflagged bit whatever the detector does, so the
-``Dropouts seen`` columns are the measure of the detector there.
+A stream that is erased throughout shows no unflagged bit whatever the detector does. At
+the operating point the timing loop of the model delivers unerased bits on the BD1, BD2
+and CD8 streams only, so the other rows are measured there by their erasures alone.
 
 Short defects
 ~~~~~~~~~~~~~
 
 ``make defect-sweep`` also runs the word test on one stream per row and kind, from a
-0.4 % offset and locked by bit 6,000, with sixteen defects of 4 to 34 bits (even lengths)
-700 bits apart. A defect counts as seen when a word within one word of it is defective.
-The same run counts defect starts on the clean streams of every row: six at 26 dB (both
-signs of the 2 % offset with 0.5 % modulation, nominal, long and short marks) and one at
-the operating point, 20,000 bits each, seed 100.
+0.4 % offset, with sixteen defects of 4 to 34 bits (even lengths) 700 bits apart, at 0.5
+code of noise, at 26 dB and at the operating point. A defect counts as seen when a word
+within one word of it is defective. The same run counts defect starts on the clean streams
+of every row: six at 26 dB (both signs of the 2 % offset with 0.5 % modulation, nominal,
+long and short marks) and one at the operating point, 20,000 bits each, seed 100.
 
-.. table:: Short defects missed, and unflagged wrong bits inside them (``make defect-sweep``)
+At 0.5 code and at 26 dB every short dropout and every short bright defect of every row is
+seen, and none leaves an unflagged wrong bit. The clean streams give these defect starts:
 
-   ===================  ========================  ==========================  ===================
-   Row                  Dropouts, 0.5 code        Dropouts, 26 dB             Bright, both noises
-   ===================  ========================  ==========================  ===================
-   CD1, CD24, DVD, BD   none missed, 0            none missed, 0              none missed, 0
-   CD8                  none missed, 0            none missed, 0              4 bits missed, 0
-   ARC                  4 and 6 bits missed, 5    4 to 12 bits missed, 13     none missed, 0
-   ===================  ========================  ==========================  ===================
+.. table:: Defect starts on clean streams, seed 100 (``make defect-sweep``)
 
-No clean 26 dB stream of any row gains a defect. At the operating point the clean CD8
-stream shows one defect start and the clean DVD1 stream two, each a lifted pair inside a
-long mark where a noise peak passes 352. Such a start erases and holds like any other
-defect, and no bit leaves unflagged because of it, but it is a false start, and the
-lifted test is not yet calibrated against the d = 2 long marks at that noise. ARC keeps a
-quiet level of 128 because its clean pairs fall to 177 at the operating point, so its
-dropouts below about 14 bits are left to the envelopes and the lock-quality check. At the
-operating point a dropout of a few bits cannot be told from the noise by amplitude (the
-noise is about 0.3 of the long-run level there), and most streams of that point do not
-lock in the model, so the sweep gives no figure for it.
+   =====================================  ==========================  ===============
+   Row                                    26 dB, six streams          Operating point
+   =====================================  ==========================  ===============
+   CD1                                    0                           5
+   CD8                                    0                           12
+   CD24                                   0                           2
+   DVD1                                   0                           3
+   DVD4                                   0                           4
+   DVD8                                   0                           5
+   BD1                                    0                           3
+   BD2                                    0                           2
+   BD4                                    0                           14
+   ARC                                    13 (1 to 3 in each)         2
+   =====================================  ==========================  ===============
+
+The clean 26 dB streams of ARC gain a defect start, so the short-defect sweep fails on
+that row. Such a start erases and holds like any other defect and sends no bit
+unflagged, but it is a false start, and where on the archive streams it falls has not been
+traced. The operating-point starts come with an erased fraction of 37 % to 100 % in those
+streams, and they have not been traced either.
+
+At the operating point only the CD8 and BD1 streams lock, and the others are erased
+throughout (94 % for the BD2 bright stream), so the sweep has no figure for them. On the
+two that lock, short defects are missed and leave unflagged wrong bits:
+
+.. table:: Short defects at the operating point (``make defect-sweep``)
+
+   ====  ===============================  ==========  ==========================  ==========
+   Row   Dropouts missed                  Unflagged   Bright defects missed       Unflagged
+   ====  ===============================  ==========  ==========================  ==========
+   CD8   6 (4 to 10, 14 and 16 bits)      28          4 (4 to 10 bits)            2
+   BD1   10 (4 to 16, 20, 26, 30 bits)    28          5 (4 to 10, 14 bits)        10
+   ====  ===============================  ==========  ==========================  ==========
+
+A dropout of a few bits cannot be told from the noise by amplitude at that point, where
+the noise is about 0.3 of the long-run level.
 
 Soft reset and mode switching
 -----------------------------
