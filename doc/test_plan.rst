@@ -1021,7 +1021,7 @@ unflagged wrong bit.
      - no 500-bit dropout or bright defect leaves an unflagged wrong bit in 192 streams.
        At 0.5 code and 26 dB every short defect is seen with no unflagged bit, and the
        six clean 26 dB streams of ARC gain 13 false defect starts, which fails the sweep.
-       At the operating point the CD8 and BD1 streams let 28 and 38 unflagged wrong bits
+       At the operating point the CD8 and BD1 streams let 30 and 38 unflagged wrong bits
        out of short defects they miss (:doc:`units/defect`, Short defects).
 
 The million-bit lock rows of ``make targets`` were not run on this release. ``make
