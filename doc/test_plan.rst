@@ -922,15 +922,16 @@ Results
 In a local run of ``make ci`` on an earlier design, before the word test's reference held
 through a defect, ``make test`` ran 290 tests. 273 passed, and its 17 known failures
 failed only on the targets that their lines waive (``lock_bits``, ``baseline_error`` or
-``defect_resume_bits``). After the hold we ran again only the defect unit tests, which all
-pass, and the top-level streams of the first two rows below, of the short abrupt defects
-and of ``make targets-short``. The known-failure list also holds streams of ``make
-targets`` and ``make targets-model``: the long archive DC step at ``CROSS_SHIFT`` 0, the
-``top_sweep_*`` streams (:doc:`accuracy`) and the four million-bit archive lock streams,
-whose noise pairs are ``silent_errors`` and waive nothing. Every top-level stream of
-``make test`` matched the model beat for beat, the known failures included. In the same
-run all 36 SymbiYosys jobs of ``make formal`` passed (the proofs are on the unit pages).
-``make coverage`` and ``make mutants`` are on :doc:`coverage` and :doc:`mutants`.
+``defect_resume_bits``). After the hold we ran again only the defect unit tests and the
+four proofs of the defect page, which all pass, and the top-level streams of the first two
+rows below, of the short abrupt defects and of ``make targets-short``. The known-failure
+list also holds streams of ``make targets`` and ``make targets-model``: the long archive
+DC step at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
+million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive
+nothing. Every top-level stream of ``make test`` matched the model beat for beat, the
+known failures included. In the same run all 36 SymbiYosys jobs of ``make formal`` passed
+(the proofs are on the unit pages). ``make coverage`` and ``make mutants`` are on
+:doc:`coverage` and :doc:`mutants`.
 
 Every ``top_op_lock_*`` and ``top_op_dropout_*`` test and ``top_op_dc_step_DVD8`` are
 known failures, because the timing loop does not lock at the operating point (design

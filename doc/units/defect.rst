@@ -708,6 +708,6 @@ At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
 (twenty bright defects of 4 to 30 bits) run locked streams at 0.5 code with the Viterbi
 selected and require no unflagged wrong bit inside a defect.
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, ``defect_switch``
-also passes with ``--seed`` 2 to 6, and the four proofs of the table and ``regs_safe``
-pass.
+Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and ``defect_switch``
+also passes with ``--seed`` 2 to 6. The four proofs of the table pass. ``regs_safe`` was
+not run again after the reference hold, which does not change the registers.
