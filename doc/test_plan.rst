@@ -981,8 +981,8 @@ unflagged wrong bit.
    * - ``make targets-short``
      - all 41 match the model beat for beat and 38 pass, with no slip.
        ``top_abrupt_dropout_ARC_vit_n05_256``, ``top_abrupt_dropout_ARC_vit_n15_258`` and
-       ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 16 and 2 unflagged wrong bits at
-       dropouts of 4 to 11 bits that the detector does not report. The resume distance is
+       ``top_abrupt_mixed_DVD4_vit_n05_215`` send 8, 6 and 2 unflagged wrong bits at
+       dropouts of 4 and 5 bits that the detector does not report. The resume distance is
        no target here. Output resumes within 300 bits of every defect in 20 of the 48
        streams of both runs, and up to 6,589 bits after a defect in the others. In the seven
        streams examined, the frame that holds such a defect either closes with
