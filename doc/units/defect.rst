@@ -641,15 +641,16 @@ Test                      Case
                           that opens it
 ``defect_word_boundary``  a dropout filling exactly one word, 4-bit dropouts of near samples and of
                           quiet samples straddling the word boundary from lanes 1, 2 and 3, a quiet
-                          pair across the boundary, and two near samples across it that are not
-                          flagged
+                          pair and 3-bit runs of near samples from lanes 2 and 3 across the
+                          boundary, and two near samples across it that are not flagged
 ``defect_word_gate``      a burst of events 17 words apart that shuts the gate after two, with
                           probes 12 words apart until it opens, and three events that leave G just
                           above the limit and hold the probes back for about 120 words
-``defect_word_reset``     a soft reset under a shut gate 5 words after a hit, after which the first
-                          hit is an event and the third is held back, and soft resets after a quiet,
-                          a near, a jumping and a low word, which the next word must not pair with,
-                          followed by the same words without a reset, which are flagged
+``defect_word_reset``     a soft reset under a shut gate 5 words after a hit, after which a hit 5
+                          words on is an event and the third hit is held back, and soft resets
+                          after a quiet, a near, a jumping and a low word, which the next word must
+                          not pair with, followed by the same words without a reset, which are
+                          flagged
 ``defect_word_off``       ``DROPOUT_LEVEL`` 128 with samples inside the near band of 8, which gives no
                           defect, and 129, which does, then ``BRIGHT_LEVEL`` 0 against a lifted
                           sample, jumps and a lifted pair, which gives none, and 128, which flags
