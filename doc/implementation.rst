@@ -293,9 +293,9 @@ step. The whole block has not been synthesized on this RTL (``make synth``).
      - **-51.905 ns**
      - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
-     - 4,940
-     - +1.349 ns
-     - envelope follower to ``envelope_mid_o``
+     - 7,775
+     - +1.138 ns
+     - extremes-stage valid through the mid-point select to ``envelope_mid_o``
    * - ``sw_framer``
      - 36,776
      - +0.875 ns
