@@ -439,12 +439,24 @@ Cells and area are counted after routing without filler cells.
      - +0.250 and +0.040 ns
      - 17,133
      - 304,761 um2
+   * - ``sw_defect``
+     - yes
+     - 0
+     - +0.533 and +1.682 ns
+     - +0.081 and +0.054 ns
+     - 7,940
+     - 101,263 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
 ``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
+
+``sw_defect`` was laid out later in the same way, with ``NUM_CORES=2`` on the RTL of commit
+02b2f46. Its worst setup path ends at ``envelope_mid_o``, also a budget, and its worst hold
+path at the fast corner runs between two flops of the mark line. Detailed routing began
+with 4,282 violations and ended with none.
 
 No other unit has been laid out with the current port budgets. With the earlier
 constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
