@@ -13,7 +13,7 @@ fi
 prove() {
   local name
   name=$(basename "$1" .sby)
-  # hold_exit takes about 19 minutes of abc pdr since the defect detector's word test
+  # hold_exit takes about 13 minutes of abc pdr on a loaded machine
   cd "$(dirname "$1")" && timeout 2400 sby -f -d "$OLDPWD/$work/$name" "$name.sby"
 }
 export -f prove
