@@ -137,14 +137,15 @@ model:
 	$(PYTHON) -m pytest -q dv/model/tests
 
 # Defects seen and unflagged wrong bits inside them, on the model at each row's operating
-# point and 3 dB above it, and the envelope statistics behind the defect levels
+# point and 3 dB above it, the envelope statistics behind the defect levels, and the short
+# defects and false starts of the word test
 defect-sweep:
 	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 0
 	cd dv/model && $(PYTHON) defect_sweep.py --stress dropout bright --step 3
-	cd dv/model && $(PYTHON) defect_sweep.py --short
 	cd dv/model && $(PYTHON) defect_sweep.py --envelopes
 	cd dv/model && $(PYTHON) defect_sweep.py --clean --seeds 2 --first-seed 30 \
 	  --rows CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC
+	cd dv/model && $(PYTHON) defect_sweep.py --short
 
 clean:
 	rm -rf $(BUILD)

@@ -103,31 +103,31 @@ The dropout level must sit below every amplitude that clean data reaches, and cl
 dips lowest where there is little noise. With the decay of 2^-2 per word the envelopes
 follow a run of the shortest marks down within a few words, and a long mark right after
 such a run lifts the bottom envelope before the peak has recovered. On the clean lock
-streams at 26 dB this brings the amplitude down to 176 on ARC, 178 to 185 on the CD and
-DVD rows and 198 on the BD rows, and to 160 once in 60,000 bits on ARC
+streams at 26 dB this brings the amplitude down to 175 on ARC, 177 to 185 on the CD and
+DVD rows and 201 to 208 on the BD rows, and to 160 once in 60,000 bits on ARC
 (``top_lock_ARC_ci``). The levels lie 16 sample units under those minima on ARC and at
-least 10 on the other rows, and no word of the streams below dips under them.
+least 9 on the other rows, and no word of the streams below dips under them.
 
 .. table:: Clean lock streams at 26 dB, two seeds from both signs of the 2 % offset with nominal, long and short marks, 20,000 bits each (``make defect-sweep``)
 
    ====  ==================  =================  ===========================
    Row   Smallest amplitude  ``DROPOUT_LEVEL``  Dips below the level      
    ====  ==================  =================  ===========================
-   CD1   180                 168                0
-   CD8   178                 168                0
-   CD24  183                 168                0
-   DVD1  178                 168                0
-   DVD4  179                 168                0
+   CD1   184                 168                0
+   CD8   182                 168                0
+   CD24  177                 168                0
+   DVD1  183                 168                0
+   DVD4  182                 168                0
    DVD8  185                 168                0
-   BD1   198                 168                0
-   BD2   198                 168                0
-   BD4   199                 168                0
-   ARC   176                 144                0
+   BD1   208                 168                0
+   BD2   201                 168                0
+   BD4   206                 168                0
+   ARC   175                 144                0
    ====  ==================  =================  ===========================
 
-At the operating point the noise lifts clean data to at least 179 on ARC and 217 on every
+At the operating point the noise lifts clean data to at least 171 on ARC and 214 on every
 other row, and the envelope amplitude inside a dropout has a median of 121 (CD8) to 176
-(BD4) and reaches 294 (DVD8), over three streams of 20,000 bits per row and kind
+(DVD8) and reaches 264 (DVD8), over three streams of 20,000 bits per row and kind
 (``make defect-sweep``, seeds 100 to 102, offset 0). Such a dropout is seen on the first
 word that dips below the level, and the latency bound of `Detection latency and
 pre-guard`_ holds at any level because its band is tied to the level.
@@ -262,12 +262,17 @@ reset, with C the number of words since the last hit (16 after a reset, saturati
     C'       = 0 if hit[k] else min(C + 1, 16)
 
 G is 16 bits wide and cannot wrap: it stays below 1024 / (1 - (255/256)^17), about 15,930.
-A single event leaves G at 1024 and the gate open, so each defect of a stream whose defects
-lie at least about 90 words apart is flagged. Events at more than about one in 90 words,
-as noise makes them at the operating point, hold G above 1536 and shut the gate, and it
-opens again about 110 words after the last of them. The hits of one defect form one
-event, because they lie within 16 words of each other. While the gate is shut the envelopes
-alone see a defect, within the latency bound of `Detection latency and pre-guard`_.
+A single event leaves G at 1024 and the gate open. Events 140 words apart or more never
+shut it, so each defect of a stream whose defects lie that far apart is flagged. Closer
+events, as noise makes them at the operating point, build G up past 1536 and shut the gate
+(at one event in 90 words, from the fourth event on). It opens again 229 words after the
+last of a train of events 90 words apart, and 620 words after a train 17 words apart. The
+hits of one defect form one event, because they lie within 16 words of each other. Note
+that the event is added to G before the later hits of the defect are judged, so these are
+flagged only when G was below about 512 before the first hit. Otherwise the word test
+flags the first hit word alone, and the post-guard and the envelopes cover the rest. While
+the gate is shut the envelopes alone see a defect, within the latency bound of
+`Detection latency and pre-guard`_.
 
 For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
 within 40 sample units of S, or three within 48, make a word quiet. A dropout to a tenth of
@@ -425,8 +430,9 @@ with 5 words to spare (:doc:`timing_loop`, Verdicts and the defect detector).
 
 The word test can only add defective words, so it never delays a defect that the
 envelopes see, and the bound above holds with it. A defect that it sees alone is flagged
-on the second word of its quiet or lifted pair, a few words after its first bit and well
-inside the pre-guard.
+on the word that holds its second quiet sample, its third near sample, its first lifted
+sample or the jump onto it. When its samples pass the test from the first one on, that is
+the word of its first bit or the next, well inside the pre-guard.
 
 The bound does not cover a shallow defect, one that leaves more amplitude than the band
 allows. Such a defect is seen late or not at all, and its bits are left to the
@@ -442,75 +448,135 @@ Results on the model
 
 ``make defect-sweep`` runs the top model with the recommended settings on streams of
 20,000 bits with one defect of 500 bits in the middle, a dropout to 10 % of the signal or a
-bright defect. Each row gets four seeds (100 to 103) at frequency offset 0 and four at +2 %
-with 0.5 % rate modulation, for each kind of defect, at its operating point and 3 dB
-above it.
+bright defect, both with the channel's ramp of 8 bits. Each row gets four seeds (100 to
+103) at frequency offset 0 and four at +2 % with 0.5 % rate modulation, for each kind of
+defect, at its operating point and 3 dB above it. A defect counts as seen when a defect
+starts within 128 bits of it by the bit index, which runs with the channel bit only while
+the loop tracks. Every other start in the stream is counted apart.
 
-.. table:: Defects seen in 8 dropout streams, and unflagged wrong bits inside them
+.. table:: 500-bit defects, 8 streams per row and kind, at the operating point / 3 dB above it
 
-   ====  ==============================  ==========================  ====================  ================
-   Row   Dropouts seen, operating point  Unflagged, operating point  Dropouts seen, +3 dB  Unflagged, +3 dB
-   ====  ==============================  ==========================  ====================  ================
-   BD1   8                               0                           8                     0
-   BD2   8                               0                           8                     0
-   DVD8  10                              0                           8                     0
-   BD4   13                              0                           8                     0
-   ARC   9                               0                           8                     0
-   CD8   8                               0                           8                     0
-   ====  ==============================  ==========================  ====================  ================
+   ====  =======  ======================  ============  ================  ====================
+   Row   Kind     Streams with unerased   Defects seen  Starts elsewhere  Unflagged wrong bits
+                  output                                                  inside defects
+   ====  =======  ======================  ============  ================  ====================
+   BD1   dropout  8 / 8                   8 / 8         35 / 43           0 / 0
+   BD1   bright   8 / 8                   8 / 8         35 / 40           0 / 0
+   BD2   dropout  8 / 8                   8 / 8         37 / 29           0 / 0
+   BD2   bright   8 / 8                   8 / 8         37 / 28           0 / 0
+   DVD8  dropout  0 / 2                   8 / 8         45 / 28           0 / 0
+   DVD8  bright   0 / 1                   8 / 8         42 / 27           0 / 0
+   BD4   dropout  0 / 8                   8 / 8         127 / 23          0 / 0
+   BD4   bright   0 / 8                   8 / 8         133 / 23          0 / 0
+   ARC   dropout  0 / 3                   8 / 8         27 / 40           0 / 0
+   ARC   bright   0 / 3                   8 / 8         27 / 36           0 / 0
+   CD8   dropout  7 / 8                   8 / 8         113 / 13          0 / 0
+   CD8   bright   7 / 8                   8 / 8         97 / 29           0 / 0
+   ====  =======  ======================  ============  ================  ====================
 
-Every dropout is seen, and 3 dB above the operating point each one is seen as one defect.
-At the operating point the flag falls inside the dropout in seven streams (two DVD8, four
-BD4, one ARC), once or twice each, because a noise peak lifts the envelope amplitude to
-the release of 288 (272 on ARC). The post-guard of 64 bits covers such a break as long as
-it lasts at most 64 bits, so the erasure and the freeze go on without a gap. On the
-dropout streams of the envelope statistics above the longest break is 40 bits on BD4 and
-28 on DVD8, and the other rows have none. Every bright defect is seen as one defect at
-both points, and none leaves an unflagged wrong bit.
+Every defect is seen at both points, and no wrong bit inside one leaves without a flag. A
+stream that is erased throughout shows no unflagged bit whatever the detector does, so
+there the ``Defects seen`` column is the measure of the detector. At the operating point
+the timing loop of the model delivers unerased bits on every BD1 and BD2 stream and on seven
+of the CD8 streams, and on none of DVD8, BD4 and ARC.
+
+Some defects start more than once: at the operating point 10 starts fall on the 8 DVD8
+dropouts, 12 and 11 on the BD4 dropouts and bright defects, 9 on the ARC dropouts and 11
+and 10 on CD8, and 3 dB above it 9 on the CD8 dropouts and 23 on the CD8 bright defects.
+In the streams we traced there are two causes. A noise peak can lift the envelope
+amplitude to the release of 288 (272 on ARC), so the flag falls inside the dropout for a
+few words (DVD8 at the operating point, offset 0, seed 103, a break of 36 bits). The
+post-guard of 64 bits covers such a break as long as it lasts at most 64 bits, so the
+erasure and the freeze go on without a gap. On the three dropout streams per row of the
+envelope statistics above the flag never falls inside the dropout. The second cause
+follows a bright defect. During its 500 bits S follows the lifted envelope mid-point up to
+about +250, and for some 50 words after it the marks of clean data lie near S and pass the
+quiet test (CD8 at +3 dB, offset 0, seed 100: ten short defects from bit 10,552 to 10,732,
+all within one gate event). They erase good bits but leave none unflagged.
+
+The starts elsewhere are false starts of the word test on noise, between 13 and 133 per 8
+streams. Each erases and holds like any other defect, which costs good bits. `Short defects`_ counts them on clean streams.
 
 The sweep also reports how far ahead of the defect's first bit the erasure begins, on the
-streams that leave an unerased bit within 128 bits ahead of it. At +3 dB that is 39 to 96
-bits on 26 streams, so with a pre-guard of 60 every dropout was seen within 21 bits of its
-first bit, well inside the bound of 39, and the model's ramp of 8 bits into the defect is
-erased as well. At the operating point it is 41 to 51 bits on the 8 streams that qualify
-(7 CD8, 1 BD1).
-
-Note that the timing loop of the model reaches ``TRACK`` on few of these streams at the
-operating point. There only CD8 and one BD1 and one BD2 stream deliver unerased bits, and
-3 dB above it every BD1, BD2 and CD8 stream, three of the BD4 streams and two DVD8. A
-stream that is erased throughout shows no unflagged bit whatever the detector does, so the
-``Dropouts seen`` columns are the measure of the detector there.
+streams that leave an unerased bit within 128 bits ahead of it. Few streams qualify,
+because the erasure of a false start often reaches the defect: one at the operating point,
+with a lead of 41 bits, and two at +3 dB, with 48 bits each. With a pre-guard of 60 the
+dropout was seen within 19 bits of its first bit there, inside the bound of 39.
 
 Short defects
 ~~~~~~~~~~~~~
 
-``make defect-sweep`` also runs the word test on one stream per row and kind, from a
-0.4 % offset and locked by bit 6,000, with sixteen defects of 4 to 34 bits (even lengths)
-700 bits apart. A defect counts as seen when a word within one word of it is defective.
-The same run counts defect starts on the clean streams of every row: six at 26 dB (both
-signs of the 2 % offset with 0.5 % modulation, nominal, long and short marks) and one at
-the operating point, 20,000 bits each, seed 100.
+``make defect-sweep`` also runs the word test on one stream per row, kind, edge and noise,
+seed 100, from a 0.4 % offset, with sixteen defects of 4 to 34 bits (even lengths) from bit
+6,000 on, 700 bits apart. That is 175 words, more than the 140 at which the noise gate
+stays open between defects. Defects with abrupt edges (no ramp) are dropouts to 10 % of the
+signal, bright defects and lifts of 480 sample units, at noises of 0.5 and 1.5 codes (42.1
+and 32.5 dB). Dropouts and bright defects with the channel's ramp of 8 bits run at 0.5
+code, 26 dB and the operating point. A defect counts as seen when a word within one word of
+it is defective.
 
 .. table:: Short defects missed, and unflagged wrong bits inside them (``make defect-sweep``)
 
-   ===================  ========================  ==========================  ===================
-   Row                  Dropouts, 0.5 code        Dropouts, 26 dB             Bright, both noises
-   ===================  ========================  ==========================  ===================
-   CD1, CD24, DVD, BD   none missed, 0            none missed, 0              none missed, 0
-   CD8                  none missed, 0            none missed, 0              4 bits missed, 0
-   ARC                  4 and 6 bits missed, 5    4 to 12 bits missed, 13     none missed, 0
-   ===================  ========================  ==========================  ===================
+   ==========================  ========================  =======================  ===========================
+   Row                         Abrupt, 0.5 and 1.5 code  Ramp 8, 0.5 code, 26 dB  Ramp 8, operating point
+   ==========================  ========================  =======================  ===========================
+   CD1, DVD, BD2, BD4, ARC     none missed, 0            none missed, 0           no figure, the loop does not
+                                                                                  lock
+   CD24                        bright of 10 bits         none missed, 0           no figure
+                               missed, 0
+   CD8                         none missed, 0            none missed, 0           dropouts of 4 to 10, 14 and
+                                                                                  16 bits missed, 28; bright
+                                                                                  of 4 to 10 missed, 2
+   BD1                         none missed, 0            none missed, 0           dropouts of 4 to 16, 20, 26
+                                                                                  and 30 missed, 28; bright
+                                                                                  of 4 to 10 and 14 missed, 10
+   ==========================  ========================  =======================  ===========================
 
-No clean 26 dB stream of any row gains a defect. At the operating point the clean CD8
-stream shows one defect start and the clean DVD1 stream two, each a lifted pair inside a
-long mark where a noise peak passes 352. Such a start erases and holds like any other
-defect, and no bit leaves unflagged because of it, but it is a false start, and the
-lifted test is not yet calibrated against the d = 2 long marks at that noise. ARC keeps a
-quiet level of 128 because its clean pairs fall to 177 at the operating point, so its
-dropouts below about 14 bits are left to the envelopes and the lock-quality check. At the
-operating point a dropout of a few bits cannot be told from the noise by amplitude (the
-noise is about 0.3 of the long-run level there), and most streams of that point do not
-lock in the model, so the sweep gives no figure for it.
+Every stream at 0.5 and 1.5 codes and at 26 dB delivers unerased bits. The bright defect
+that CD24 misses falls on a long mark, where at 0.5 code its samples reach S + 376 and its
+largest step between neighbours is 334, both under 384. At the operating point only the CD8
+and BD1 streams deliver unerased bits, with 6 % of the bits of the BD2 bright stream, and the
+other streams are erased throughout. There the noise makes word test events far more often
+than one in 140 words, so the gate is shut for most of the stream and the envelopes alone
+see the short defects. The CD8 and BD1 streams leave 68 unflagged wrong bits inside short
+defects that the envelopes do not see. These are not noise errors, and they are the open
+problem of the word test at the operating point.
+
+The hits of one defect are not all flagged. With defects 175 words apart G is about 1,000
+before each, so the event of the first hit lifts it past 1536 and the later hits of the
+same defect are blocked (`Word test`_). Each defect is then flagged on its first hit word,
+and the envelopes start a second defect on the longer ones. This is the main reason why
+these streams show 19 to 30 defect starts for their 16 defects. The post-guard covers the words between.
+
+The same run counts defect starts on clean streams of every row, from both signs of the 2 %
+offset with 0.5 % modulation and with nominal, long and short marks, 20,000 bits each, seed
+100. Every start on them comes from the word test. The starts within the first 20 words
+after reset, where the first words can already pass the test (the first word of the ARC
+streams carries a sample of about 400), are given in parentheses.
+
+.. table:: Defect starts on six clean streams per row and noise (``make defect-sweep``)
+
+   ====  =======  ========  =========  ===============
+   Row   26 dB    20 dB     +3 dB      Operating point
+   ====  =======  ========  =========  ===============
+   CD1   0        0         26 (5)     46 (3)
+   CD8   0        0         16         67 (1)
+   CD24  0        0         57         22 (3)
+   DVD1  0        9 (1)     35 (6)     22 (10)
+   DVD4  0        10        40 (10)    25 (14)
+   DVD8  0        28 (1)    19 (11)    43 (9)
+   BD1   0        9         27         20 (1)
+   BD2   0        11        25         22 (1)
+   BD4   0        36        19 (4)     112 (12)
+   ARC   13 (4)   68 (6)    29 (6)     14 (6)
+   ====  =======  ========  =========  ===============
+
+No clean 26 dB stream of a CD, DVD or BD row gains a defect. The archive row does, nine
+times after start-up over its six streams, because its clean data puts two samples in a
+row within 16 units of S (in one stream a pair lay 13.2 and 10.8 units from it), and
+``make defect-sweep`` fails on them. At 20 dB the DVD, BD and archive rows gain false starts
+as well, and 3 dB above the operating point and at it every row does, up to about one per
+1,100 bits (BD4 at the operating point). They erase and hold like any other defect.
 
 Soft reset and mode switching
 -----------------------------
@@ -640,6 +706,8 @@ At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
 (twenty bright defects of 4 to 30 bits) run locked streams at 0.5 code with the Viterbi
 selected and require no unflagged wrong bit inside a defect.
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, ``defect_switch``
-also passes with ``--seed`` 2 to 6, and the four proofs of the table and ``regs_safe``
-pass.
+The current RTL does not yet flag the defects that only the word test of this page sees,
+so ``defect_bright``, ``defect_noise_band``, ``defect_lanes``, ``defect_latency``,
+``defect_short`` and ``defect_word`` fail on it and are listed as known failures. The other
+unit tests above pass with ``+verilator+seed+1`` and ``--seed 1``, ``defect_switch`` also
+passes with ``--seed`` 2 to 6, and the four proofs of the table and ``regs_safe`` pass.

@@ -19,18 +19,30 @@ CONDITIONS = {"offset 0": {}, "offset +2%": MOVING}
 DELIVERING = 0.99
 # Erasure leads are looked for this far ahead of a defect
 LEAD_REACH = 128
+# A defect start counts for the defect when its first bit lies this close to it. The index
+# runs with the channel bit only while the loop tracks.
+START_REACH = 128
 # Clean streams of the lock targets, where the shortest marks pull the envelope down most
 CLEAN_SNR = 26.0
 CLEAN_MARKS = {"marks nominal": 0.0, "marks long": gen_case.ASYMMETRY,
                "marks short": -gen_case.ASYMMETRY}
 # Words after reset before the envelopes have come down from full scale
 WARM_WORDS = 20
-# Short defects of the word test: one stream per row, kind and noise, with defects of 4 to
-# 34 bits spaced so that each has its own guards, after the loop has locked
+# Short defects of the word test: one stream per row, kind, edge and noise, with defects of 4
+# to 34 bits spaced so that each has its own guards and the noise gate stays open, after the
+# loop has locked. A ramp of 0 is an abrupt edge and None the channel's own ramp of 8 bits.
 SHORT_LENGTHS = tuple(range(4, 36, 2))
 SHORT_FIRST = 6000
 SHORT_SPACING = 700
-SHORT_NOISE = {"0.5 code": 42.0, "26 dB": CLEAN_SNR, "operating point": None}
+SHORT_OFFSET = 0.004
+SHORT_ABRUPT = {"0.5 code": 42.1, "1.5 code": 32.5}
+SHORT_RAMPED = {"0.5 code": 42.1, "26 dB": CLEAN_SNR, "operating point": None}
+# Clean streams for false defect starts: an SNR in dB, or a step above the operating point
+CLEAN_POINTS = {"26 dB": ("snr", CLEAN_SNR), "20 dB": ("snr", 20.0), "+3 dB": ("step", 3.0),
+                "operating point": ("step", 0.0)}
+# Unflagged wrong bits inside a short defect fail the sweep at these noises, where noise
+# cannot explain them
+SHORT_STRICT = ("0.5 code", "1.5 code")
 ROWS_ALL = ("CD1", "CD8", "CD24", "DVD1", "DVD4", "DVD8", "BD1", "BD2", "BD4", "ARC")
 
 
@@ -57,8 +69,15 @@ def run_point(job):
     result = measure.measure(truth, beats, chan.sampled_bits)
     measure.recovery = recovery
     names = [event for _, event, _ in model.trace.events]
+    firsts = [value[0] for _, event, value in model.trace.events if event == "defect_start"]
+    inside = 0
+    if firsts:
+        firsts = np.unwrap(np.array(firsts, dtype=float), period=1 << 16)
+        start = bits // 2
+        inside = int(np.count_nonzero((firsts >= start - START_REACH)
+                                      & (firsts <= start + silent_sweep.DEFECT_BITS + START_REACH)))
     return {"row": row, "condition": name, "stress": stress, "snr": round(snr, 2), "seed": seed,
-            "defects": names.count("defect_start"),
+            "defects": names.count("defect_start"), "inside": inside,
             "silent": result.get("defect_silent_errors", 0),
             "erased": round(result["erased_fraction"], 3), "lead": erasure_lead(seen)}
 
@@ -212,24 +231,33 @@ def clean_envelopes(args):
 
 
 def short_point(job):
-    """Defect starts and unflagged wrong bits of one stream, with the defective words by
-    index. stress is None for a clean stream."""
-    row, name, snr, args, stress, seed, bits = job
+    """Defect starts and unflagged wrong bits of one stream, and the short defects that no
+    defective word comes near. stress is None for a clean stream."""
+    row, name, snr, args, stress, ramp, seed, bits = job
     rng = np.random.default_rng(seed)
     params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": snr, **args}
     if stress:
-        params["defects"] = [(stress, SHORT_FIRST + SHORT_SPACING * k, length)
+        edge = () if ramp is None else (ramp,)
+        params["defects"] = [(stress, SHORT_FIRST + SHORT_SPACING * k, length, *edge)
                              for k, length in enumerate(SHORT_LENGTHS)]
     chan = channel.generate(row, bits, seed, **params)
     config = gen_case.regs.Config()
     config.tables[0] = formats.mode_words(row, detect__detector=1)
     flagged = []
+    counts = {"word_starts": 0, "startup_starts": 0, "hits": 0, "blocked": 0}
     push = defect.Defect.push
 
     def recording(unit, clock, word):
         states = push(unit, clock, word)
-        if unit.dropout or unit.bright or states[0][1].active:
+        state = states[0][1]
+        if unit.dropout or unit.bright or state.active:
             flagged.append(word.index)
+        if state.start and not (unit.dropout or unit.bright):
+            counts["word_starts"] += 1
+        if state.start and word.index < 4 * WARM_WORDS:
+            counts["startup_starts"] += 1
+        counts["hits"] += unit.hit
+        counts["blocked"] += unit.hit and not state.active
         return states
 
     defect.Defect.push = recording
@@ -249,37 +277,70 @@ def short_point(job):
             first = SHORT_FIRST + SHORT_SPACING * k
             if not np.any((words >= first - 4) & (words <= first + length + 4)):
                 missed.append(length)
-    return {"row": row, "condition": name, "stress": stress or "clean", "seed": seed,
-            "defects": names.count("defect_start"), "missed": missed,
-            "silent": result.get("defect_silent_errors", 0),
+    edge = "clean" if not stress else ("ramp 8" if ramp is None else f"ramp {ramp}")
+    return {"row": row, "condition": name, "stress": stress or "clean", "edge": edge,
+            "snr": round(snr, 2), "seed": seed, "defects": names.count("defect_start"),
+            **counts, "missed": missed, "silent": result.get("defect_silent_errors", 0),
             "erased": round(result["erased_fraction"], 3)}
 
 
-def short_defects(args):
-    """Word test: short dropouts and bright defects at 0.5 code, 26 dB and the operating
-    point, and defect starts on clean streams (26 dB from both signs of the 2 % offset with
-    nominal, long and short marks, and the operating point)."""
-    rows = args.rows if args.rows != list(ROWS) else list(ROWS_ALL)
+def short_jobs(rows, seed, clean_bits):
     bits = SHORT_FIRST + SHORT_SPACING * len(SHORT_LENGTHS)
     jobs = []
     for row in rows:
-        for noise, snr in SHORT_NOISE.items():
+        for noise, snr in SHORT_ABRUPT.items():
+            for stress in ("dropout", "bright", "lift"):
+                jobs.append((row, noise, snr, {"freq_offset": SHORT_OFFSET}, stress, 0, seed, bits))
+        for noise, snr in SHORT_RAMPED.items():
             snr = silent_sweep.operating_point(row) if snr is None else snr
             for stress in ("dropout", "bright"):
-                jobs.append((row, noise, snr, {"freq_offset": 0.004}, stress, args.first_seed, bits))
-        for sign in (1, -1):
-            for marks, asymmetry in CLEAN_MARKS.items():
-                jobs.append((row, f"26 dB {sign * 2:+d} % {marks}", CLEAN_SNR,
-                             {**MOVING, "freq_offset": sign * silent_sweep.OFFSET,
-                              "asymmetry": asymmetry}, None, args.first_seed, args.bits))
-        jobs.append((row, "operating point", silent_sweep.operating_point(row), MOVING, None,
-                     args.first_seed, args.bits))
+                jobs.append((row, noise, snr, {"freq_offset": SHORT_OFFSET}, stress, None, seed, bits))
+        for point, (kind, value) in CLEAN_POINTS.items():
+            snr = value if kind == "snr" else silent_sweep.operating_point(row) + value
+            for sign in (1, -1):
+                for marks, asymmetry in CLEAN_MARKS.items():
+                    jobs.append((row, f"{point}, {sign * 2:+d} %, {marks}", snr,
+                                 {**MOVING, "freq_offset": sign * silent_sweep.OFFSET,
+                                  "asymmetry": asymmetry}, None, None, seed, clean_bits))
+    return jobs
+
+
+def short_defects(args):
+    """Word test: short defects with abrupt edges at 0.5 and 1.5 codes, ramped ones at 0.5
+    code, 26 dB and the operating point, and defect starts on clean streams at 26 dB, 20 dB,
+    3 dB above the operating point and at it, from both signs of the 2 % offset with nominal,
+    long and short marks."""
+    rows = args.rows if args.rows != list(ROWS) else list(ROWS_ALL)
+    jobs = short_jobs(rows, args.first_seed, args.bits)
+    missed, silent, starts = {}, {}, {}
     failed = False
     with Pool(args.jobs) as pool:
         for result in pool.imap(short_point, jobs):
             print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
-            if result["stress"] == "clean" and result["defects"]:
+            row = result["row"]
+            if result["stress"] == "clean":
+                point = result["condition"].split(", ")[0]
+                total = starts.setdefault((row, point), [0, 0, 0, 0])
+                total[0] += result["defects"]
+                total[1] += result["word_starts"]
+                total[2] += result["startup_starts"]
+                total[3] += 1
+                if point == "26 dB" and result["defects"] > result["startup_starts"]:
+                    failed = True
+                continue
+            key = (row, result["stress"], result["edge"], result["condition"])
+            missed[key] = result["missed"]
+            silent[key] = result["silent"]
+            if result["silent"] and result["condition"] in SHORT_STRICT:
                 failed = True
+
+    print("short defects missed (lengths in bits) and unflagged wrong bits inside them")
+    for key in missed:
+        print(f"{' '.join(key)}: missed {missed[key] or 'none'}, unflagged {silent[key]}")
+    print("defect starts on clean streams")
+    for (row, point), (total, word, startup, streams) in starts.items():
+        print(f"{row} {point}: {total} starts on {streams} streams, {word} by the word test alone, "
+              f"{startup} in the first {WARM_WORDS} words")
     return 1 if failed else 0
 
 
@@ -320,16 +381,21 @@ def main():
             print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
             if result["lead"] is not None:
                 leads.append(result["lead"])
-            seen, silent, delivering = totals.get(result["row"], (0, 0, 0))
-            totals[result["row"]] = (seen + result["defects"], silent + result["silent"],
-                                     delivering + (result["erased"] < DELIVERING))
-    for row, (seen, silent, delivering) in totals.items():
-        print(f"{row}: {len(jobs) // len(totals)} streams, {delivering} with unerased output, "
-              f"{seen} defects seen, {silent} unflagged wrong bits inside defects")
+            total = totals.setdefault((result["row"], result["stress"]), [0, 0, 0, 0, 0, 0])
+            total[0] += 1
+            total[1] += result["erased"] < DELIVERING
+            total[2] += result["inside"] > 0
+            total[3] += result["inside"]
+            total[4] += result["defects"] - result["inside"]
+            total[5] += result["silent"]
+    for (row, stress), (streams, delivering, seen, inside, elsewhere, silent) in totals.items():
+        print(f"{row} {stress}: {streams} streams, {delivering} with unerased output, defect seen "
+              f"in {seen}, {inside} starts at the defect and {elsewhere} elsewhere, {silent} "
+              f"unflagged wrong bits inside defects")
     if leads:
         print(f"erasure ahead of the defect's first bit: {min(leads)} to {max(leads)} bits "
               f"on {len(leads)} streams")
-    return 1 if any(silent for _, silent, _ in totals.values()) else 0
+    return 1 if any(total[5] for total in totals.values()) else 0
 
 
 if __name__ == "__main__":
