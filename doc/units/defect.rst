@@ -704,7 +704,9 @@ Test                      Case
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
 ``top_dropout_short_BD2`` (twenty dropouts of 4 to 23 bits) and ``top_bright_short_BD4``
 (twenty bright defects of 4 to 30 bits) run locked streams at 0.5 code with the Viterbi
-selected and require no unflagged wrong bit inside a defect.
+selected and require no unflagged wrong bit inside a defect. Their expected streams come from the
+model of the word test above, which the current RTL does not yet follow, so the three fail
+on it and are listed as known failures.
 
 The current RTL does not yet flag the defects that only the word test of this page sees,
 so ``defect_bright``, ``defect_noise_band``, ``defect_lanes``, ``defect_latency``,
