@@ -453,12 +453,15 @@ were not reviewed again by a reviewer outside the work.
        cannot fall below ``DROPOUT_LEVEL`` within a few words, no defect was flagged and
        two transitions left wrong. Short bright defects passed the same way.
      - high
-     - A word test runs beside the followers and flags two adjacent words whose samples
-       sit near a slow mid-point reference, or all lie above the bright level
-       (:doc:`units/defect`, Word test). It adds defect words only, and the latency bound that
-       ``PRE_GUARD`` covers is unchanged. Archive dropouts of 4 to 12 bits are still
-       missed at 26 dB (README, Known issues).
-     - ``defect_short``, proof ``defect_hyst``, ``top_defect_short_BD2``,
+     - A word test runs beside the followers and judges every sample against a slow
+       mid-point reference. Two quiet or three near samples in a row, a lifted sample, a
+       jump onto or off lifted samples, or a lifted pair of words flag a word, unless a
+       noise gate that counts such events has shut (:doc:`units/defect`, Word test). It
+       adds defect words only, and the latency bound that ``PRE_GUARD`` covers is
+       unchanged. At the operating point the gate is shut for most of a stream, and short
+       dropouts on CD8 and BD1 still leave wrong bits unflagged (:doc:`units/defect`,
+       Short defects).
+     - ``defect_short``, ``defect_word``, proof ``defect_hyst``, ``top_defect_short_BD2``,
        ``top_dropout_short_BD2``, ``top_bright_short_BD4``, ``make defect-sweep``
    * - CHK-4
      - CD24 locked, a frame 11 bits short and the next frame's first data run 11T. The

@@ -1187,9 +1187,9 @@ the response outside it. "Check" means that the lock-quality check (see
      - 128 and above
      - The envelope amplitude inside a dropout stays at about 120 to 180 at the operating
        point, so a lower level sees a dropout late or never. Note that dropouts cannot
-       be turned off with 0. The level also sets the quiet level of the word test, eight
-       times its excess over 128, so at 128 dropouts shorter than about 24 bits are not
-       seen (:doc:`units/defect`, Word test).
+       be turned off with 0. The level also sets the quiet band of the word test, its
+       excess over 128, so at 128 the quiet test is off and dropouts shorter than about
+       24 bits are not seen (:doc:`units/defect`, Word test).
      - clamped
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50 to 225
