@@ -542,7 +542,7 @@ see the short defects. The CD8 and BD1 streams leave 68 unflagged wrong bits ins
 defects that the envelopes do not see. These are not noise errors, and they are the open
 problem of the word test at the operating point.
 
-The hits of one defect are not all flagged. With defects 175 words apart G is about 1,000
+The hits of one defect are not all flagged. With defects 175 words apart G is about 1,180
 before each, so the event of the first hit lifts it past 1536 and the later hits of the
 same defect are blocked (`Word test`_). Each defect is then flagged on its first hit word,
 and the envelopes start a second defect on the longer ones. This is the main reason why
