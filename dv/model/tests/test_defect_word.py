@@ -217,3 +217,16 @@ def test_first_word_after_reset_takes_no_jump():
     unit = defect.Defect(recommended())
     unit.push(0, BitWord(1, 0, (250, 250, 250, 250), 0, SwitchTag()))
     assert unit.push(1, BitWord(1, 4, (-250, -250, -250, -250), 0, SwitchTag()))[0][1].start
+
+
+@pytest.mark.parametrize("gap, flagged_words", [(100, 1), (300, 3)])
+def test_event_of_first_hit_blocks_later_hits(gap, flagged_words):
+    """A lifted sample, then a dropout over three words. G has leaked to about 690 after 100
+    words, so the dropout's own event shuts the gate behind its first word. After 300 words
+    G is under 512 and all three words are flagged."""
+    total = CLEAN_WORDS + gap + 40
+    samples = hits_at({CLEAN_WORDS}, total)
+    word = 4 * (CLEAN_WORDS + gap)
+    samples[word : word + 12] = [x // 10 for x in samples[word : word + 12]]
+    spans = defects(run(samples))
+    assert spans[1:] == [(word, word + 4 * flagged_words - 1)]
