@@ -444,3 +444,16 @@ def test_hold_takes_fields_of_word(working, tagged, held):
     assert step_reference(reference, peak, bottom) != reference
     unit.push(number, BitWord(1, 4 * number, (160, 160, 160, 160), 0, SwitchTag(1, 0, 1)))
     assert (unit.reference == reference) == held
+
+
+@pytest.mark.parametrize("gap, flagged_words", [(100, 1), (300, 3)])
+def test_event_of_first_hit_blocks_later_hits(gap, flagged_words):
+    """A lifted sample, then a dropout over three words. G has leaked to about 690 after 100
+    words, so the dropout's own event shuts the gate behind its first word. After 300 words
+    G is under 512 and all three words are flagged."""
+    total = CLEAN_WORDS + gap + 40
+    samples = hits_at({CLEAN_WORDS}, total)
+    word = 4 * (CLEAN_WORDS + gap)
+    samples[word : word + 12] = [x // 10 for x in samples[word : word + 12]]
+    spans = defects(run(samples))
+    assert spans[1:] == [(word, word + 4 * flagged_words - 1)]
