@@ -707,8 +707,8 @@ are not recommended settings for any format.
      - ``MU_SHIFT`` 8
    * - 49
      - ``DEF_LEVEL``
-     - 0x0032_0080
-     - ``DROPOUT_LEVEL`` 128, ``BRIGHT_LEVEL`` 50
+     - 0x0032_0090
+     - ``DROPOUT_LEVEL`` 144, ``BRIGHT_LEVEL`` 50
    * - 50
      - ``DEF_GUARD``
      - 0x0000_4038
@@ -1012,7 +1012,7 @@ is stored and reads back. For example, writing 0x0000_0A03 to ``EQ_CTRL`` stores
      - 2
      - ``DEF_DECAY_SHIFT_MAX``
    * - ``DEF_LEVEL.DROPOUT_LEVEL``
-     - 128
+     - 144
      - 1023
      - ``DEF_DROPOUT_LEVEL_MIN``
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
@@ -1184,12 +1184,13 @@ the response outside it. "Check" means that the lock-quality check (see
        reaches back, so its first bits would leave in error (:doc:`units/defect`).
      - clamped
    * - ``DEF_LEVEL.DROPOUT_LEVEL``
-     - 128 and above
+     - 144 and above
      - The envelope amplitude inside a dropout stays at about 120 to 180 at the operating
        point, so a lower level sees a dropout late or never. Note that dropouts cannot
-       be turned off with 0. The level also sets the quiet level of the word test, eight
-       times its excess over 128, so at 128 dropouts shorter than about 24 bits are not
-       seen (:doc:`units/defect`, Word test).
+       be turned off with 0. The level also sets the quiet band of the word test
+       (Q = ``DROPOUT_LEVEL`` - 128 sample units per sample). At 128 or below the quiet
+       test is off and dropouts shorter than about 24 bits pass unflagged. At the lowest
+       stored level of 144 the band is 16 units wide (:doc:`units/defect`, Word test).
      - clamped
    * - ``DEF_LEVEL.BRIGHT_LEVEL``
      - 50 to 225

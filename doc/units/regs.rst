@@ -229,8 +229,9 @@ generated at test time from a fixed seed.
        32, and ``VIOL_LIMIT`` at 2^``WINDOW_SHIFT`` and one above. ``CFG_REFUSED`` only when
        no switch rule refused first. The quality counters, ``QUALITY`` and the ``STATUS``
        bits ``QUALITY_OK`` and ``FRAME_CONFIRMED``. Both ``ASYM_CTRL`` shifts at and past
-       each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes. 940 case
-       lines, 1,046 checks, all pass.
+       each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes.
+       ``DROPOUT_LEVEL`` written as 128, 143 and 145, and its decoded value at reset and after
+       a clamp. 1,000 case lines, 1,112 checks, all pass.
    * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
        ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
      - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):

@@ -87,7 +87,7 @@ package sw_pkg;
   // Safe ranges of single fields, clamped at write
   localparam int EQ_MU_SHIFT_MIN = 8;
   localparam int DEF_DECAY_SHIFT_MAX = 2;
-  localparam int DEF_DROPOUT_LEVEL_MIN = 128;
+  localparam int DEF_DROPOUT_LEVEL_MIN = 144;
   localparam int DEF_BRIGHT_LEVEL_MIN = 50;
   localparam int DEF_BRIGHT_LEVEL_MAX = 225;
   localparam int ASYM_BASELINE_SHIFT_MIN = 8;

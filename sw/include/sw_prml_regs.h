@@ -394,7 +394,7 @@
 #define SW_PRML_MW_FRAMER_CTRL_RESET                     0x00000020u
 #define SW_PRML_MW_ASYM_CTRL_RESET                       0x00000600u
 #define SW_PRML_MW_EQ_CTRL_RESET                         0x00000008u
-#define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320080u
+#define SW_PRML_MW_DEF_LEVEL_RESET                       0x00320090u
 #define SW_PRML_MW_DEF_GUARD_RESET                       0x00004038u
 #define SW_PRML_MW_LQC_CTRL_RESET                        0x00000103u
 #define SW_PRML_MW_LQC_LIMIT_RESET                       0x00010101u
@@ -404,7 +404,7 @@
 /* Clamp ranges applied at write; BRIGHT_LEVEL is compared as a signed 10-bit value */
 #define SW_PRML_EQ_MU_SHIFT_MIN                          8u
 #define SW_PRML_DEF_DECAY_SHIFT_MAX                      2u
-#define SW_PRML_DEF_DROPOUT_LEVEL_MIN                    128u
+#define SW_PRML_DEF_DROPOUT_LEVEL_MIN                    144u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MIN                     50u
 #define SW_PRML_DEF_BRIGHT_LEVEL_MAX                     225u
 #define SW_PRML_DEF_PRE_GUARD_MIN                        56u

@@ -56,7 +56,7 @@ module regs_safe_prop
         && $signed(cfg.defect.bright_level) >= 10'sd50
         && $signed(cfg.defect.bright_level) <= 10'sd225
         && cfg.defect.decay_shift <= 5'd2
-        && cfg.defect.dropout_level >= 10'd128
+        && cfg.defect.dropout_level >= 10'd144
         && cfg.defect.pre_guard >= 8'd56
         && cfg.defect.post_guard >= 12'd64
         && cfg.tl.kp_track <= 5'd14

@@ -46,8 +46,10 @@ def test_defect_clamps():
     rf = regs.RegisterFile()
     write(rf, mode_addr(1, F.MW_DEF_ENV), 0x0000_1F1F)
     assert read(rf, mode_addr(1, F.MW_DEF_ENV))[0] == 0x0000_021F
-    write(rf, mode_addr(1, F.MW_DEF_LEVEL), 0x0080_007F)
-    assert read(rf, mode_addr(1, F.MW_DEF_LEVEL))[0] == 0x0080_0080
+    for written, stored in ((0, 144), (0x7F, 144), (128, 144), (143, 144), (144, 144),
+                            (145, 145), (0x3FF, 0x3FF)):
+        write(rf, mode_addr(1, F.MW_DEF_LEVEL), 0x0080_0000 | written)
+        assert read(rf, mode_addr(1, F.MW_DEF_LEVEL))[0] == 0x0080_0000 | stored, written
     write(rf, mode_addr(1, F.MW_DEF_GUARD), 0x0004_0020)
     assert read(rf, mode_addr(1, F.MW_DEF_GUARD))[0] == 0x0004_0038
     write(rf, mode_addr(1, F.MW_DEF_GUARD), 0x0004_00FF)
@@ -106,7 +108,7 @@ def test_reset_values_are_safe():
         assert regs.entry_safe(rf.tables[mode])
         assert read(rf, mode_addr(mode, F.MW_FRAMER_CTRL))[0] == 0x20
         assert read(rf, mode_addr(mode, F.MW_LQC_LIMIT))[0] == 0x0001_0101
-    assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0080
+    assert read(rf, mode_addr(3, F.MW_DEF_LEVEL))[0] == 0x0032_0090
     assert read(rf, mode_addr(3, F.MW_DEF_GUARD))[0] == 0x0000_4038
     assert read(rf, mode_addr(3, F.MW_DEF_HYST))[0] == 0x0040_0060
     assert read(rf, mode_addr(3, F.MW_EQ_CTRL))[0] == 0x0000_0008

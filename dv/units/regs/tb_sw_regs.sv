@@ -166,6 +166,7 @@ module tb_sw_regs;
       "act_post_guard": expect_value(name, 64'(cfg_active.defect.post_guard), 64'(value));
       "act_mu_shift": expect_value(name, 64'(cfg_active.eq.mu_shift), 64'(value));
       "act_bright": expect_value(name, 64'(cfg_active.defect.bright_level), 64'(value));
+      "act_dropout": expect_value(name, 64'(cfg_active.defect.dropout_level), 64'(value));
       "act_window_shift": expect_value(name, 64'(cfg_active.lqc.window_shift), 64'(value));
       "act_settle": expect_value(name, 64'(cfg_active.lqc.settle_windows), 64'(value));
       "act_viol_limit": expect_value(name, 64'(cfg_active.lqc.viol_limit), 64'(value));
