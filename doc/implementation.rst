@@ -405,7 +405,8 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above.
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above. The
+``sw_regs`` row was taken on the RTL of commit 266db16 with ``NUM_CORES=2``.
 Cells and area are counted after routing without filler cells.
 
 .. list-table::
@@ -439,12 +440,28 @@ Cells and area are counted after routing without filler cells.
      - +0.250 and +0.040 ns
      - 17,133
      - 304,761 um2
+   * - ``sw_regs``
+     - yes
+     - 0
+     - **-0.196** and +1.324 ns
+     - +0.318 and +0.066 ns
+     - 23,249
+     - 511,033 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
 ``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
+
+``sw_regs`` misses setup at the slow corner on 634 endpoints (total -34.3 ns), every one
+of them a bit of ``cfg_active_o`` (worst -0.196 ns) or ``cfg_pending_o`` (-0.19 ns). The
+worst path starts at the mode select ``active_q[0]``, runs through five levels of buffers
+that fan it out to the entry multiplexers, then through one ``mux4`` and the output buffer
+to ``cfg_active_o[151]``, arriving at 2.696 ns against the 2.5 ns register share. The
+clock insertion delay of the launching flop (0.777 ns) counts against that share, because
+the output delay is measured from an ideal clock edge. Hold and the reset recovery checks
+are met at both corners.
 
 No other unit has been laid out with the current port budgets. With the earlier
 constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
