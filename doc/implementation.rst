@@ -405,8 +405,9 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above, and
-``sw_defect`` the same way with ``NUM_CORES=2`` on the RTL of commit 68707e8.
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above,
+``sw_defect`` the same way with ``NUM_CORES=2`` on the RTL of commit 68707e8, and
+``sw_regs`` with ``NUM_CORES=2`` on the RTL of commit 266db16.
 Cells and area are counted after routing without filler cells.
 
 .. list-table::
@@ -447,6 +448,13 @@ Cells and area are counted after routing without filler cells.
      - +0.107 and +0.056 ns
      - 8,340
      - 105,248 um2
+   * - ``sw_regs``
+     - yes
+     - 0
+     - **-0.196** and +1.324 ns
+     - +0.318 and +0.066 ns
+     - 23,249
+     - 511,033 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o``, that of
@@ -454,6 +462,15 @@ copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o``,
 figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
+
+``sw_regs`` misses setup at the slow corner on 634 endpoints (total -34.3 ns), every one
+of them a bit of ``cfg_active_o`` (worst -0.196 ns) or ``cfg_pending_o`` (-0.19 ns). The
+worst path starts at the mode select ``active_q[0]``, runs through five levels of buffers
+that fan it out to the entry multiplexers, then through one ``mux4`` and the output buffer
+to ``cfg_active_o[151]``, arriving at 2.696 ns against the 2.5 ns register share. The
+clock insertion delay of the launching flop (0.777 ns) counts against that share, because
+the output delay is measured from an ideal clock edge. Hold and the reset recovery checks
+are met at both corners.
 
 No other unit has been laid out with the current port budgets. With the earlier
 constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
