@@ -269,14 +269,18 @@ reset, with C the number of words since the last hit (16 after a reset, saturati
     G'       = G - (G >> 8) + (1024 if hit[k] and C >= 16 else 0)
     C'       = 0 if hit[k] else min(C + 1, 16)
 
-G is 16 bits wide and cannot wrap: it stays below 1024 / (1 - (255/256)^17), about 15,930.
-A single event leaves G at 1024 and the gate open, and events 131 words or more apart never
-shut it, so every defect of a stream whose defects lie at least 524 bits apart is flagged.
-Events that come more often, as noise makes them at the operating point, raise G past 1536
-and shut the gate. It opens again 256 ln(G / 1536) words after the last event, for example
-about 560 words after a run of events 20 words apart. The hits of one defect form one
-event, because they lie within 16 words of each other. While the gate is shut the envelopes
-alone see a defect, within the latency bound of `Detection latency and pre-guard`_.
+G is 16 bits wide and cannot wrap. Because ``G >> 8`` rounds the leak down, G never falls
+below 255 once it has passed it, and it stays below 16,030. A single event leaves G at 1024
+and the gate open. Events 140 words apart or more never shut it, so each defect of a
+stream whose defects lie that far apart is flagged. Closer events, as noise makes them at
+the operating point, build G up past 1536 and shut the gate (at one event in 90 words, from
+the fourth event on). It opens again 229 words after the last of a train of events 90 words
+apart, and 620 words after a train 17 words apart. The hits of one defect form one event,
+because they lie within 16 words of each other. Note that the event is added to G before
+the later hits of the defect are judged, so these are flagged only when G was below about
+512 before the first hit. Otherwise the word test flags the first hit word alone, and the
+post-guard and the envelopes cover the rest. While the gate is shut the envelopes alone see
+a defect, within the latency bound of `Detection latency and pre-guard`_.
 
 For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
 within 40 sample units of S, three within 48, or three within 80 that move by less than 16
@@ -498,54 +502,57 @@ and CD8 streams only, so the other rows are measured there by their erasures alo
 Short defects
 ~~~~~~~~~~~~~
 
-``make defect-sweep`` also runs the word test on one stream per row and kind, from a
-0.4 % offset, with sixteen defects of 4 to 34 bits (even lengths) 700 bits apart, at 0.5
-code of noise, at 26 dB and at the operating point. A defect counts as seen when a word
-within one word of it is defective. The same run counts defect starts on the clean streams
-of every row: six at 26 dB (both signs of the 2 % offset with 0.5 % modulation, nominal,
-long and short marks) and one at the operating point, 20,000 bits each, seed 100.
+``make defect-sweep`` also runs the word test on one stream per row, kind, edge and noise,
+seed 100, from a 0.4 % offset, with sixteen defects of 4 to 34 bits (even lengths) from bit
+6,000 on, 700 bits apart, which is 175 words and more than the 140 at which the noise gate
+stays open between defects. Dropouts to 10 % of the signal, bright defects and lifts of
+480 sample units run with abrupt edges at noises of 0.5 and 1.5 codes (42.1 and 32.5 dB),
+and dropouts and bright defects with the channel's ramp of 8 bits at 0.5 code, 26 dB and the
+operating point. A defect counts as seen when a word within one word of it is defective.
 
-At 0.5 code and at 26 dB every short dropout and every short bright defect of every row is
-seen, and none leaves an unflagged wrong bit. The clean streams give these defect starts:
+With abrupt edges at either noise, and with ramps at 0.5 code and 26 dB, every short
+defect of every row is seen and none leaves an unflagged wrong bit, except one abrupt
+bright defect of 10 bits on CD24, missed at both noises without an unflagged bit. At the
+operating point the noise keeps the gate shut for most of each stream, so the short
+defects are left to the envelopes, which miss most of them. Only the CD8 and BD1 streams
+lock there, and on them the missed defects leave unflagged wrong bits:
 
-.. table:: Defect starts on clean streams, seed 100 (``make defect-sweep``)
+.. table:: Short defects with ramps at the operating point, on the streams that lock (``make defect-sweep``)
 
-   =====================================  ==========================  ===============
-   Row                                    26 dB, six streams          Operating point
-   =====================================  ==========================  ===============
-   CD1                                    0                           5
-   CD8                                    0                           12
-   CD24                                   0                           2
-   DVD1                                   0                           3
-   DVD4                                   0                           4
-   DVD8                                   0                           5
-   BD1                                    0                           3
-   BD2                                    0                           2
-   BD4                                    0                           14
-   ARC                                    13 (1 to 3 in each)         2
-   =====================================  ==========================  ===============
-
-The clean 26 dB streams of ARC gain a defect start, so the short-defect sweep fails on
-that row. Such a start erases and holds like any other defect and sends no bit
-unflagged, but it is a false start, and where on the archive streams it falls has not been
-traced. The operating-point starts come with an erased fraction of 37 % to 100 % in those
-streams, and they have not been traced either.
-
-At the operating point only the CD8 and BD1 streams lock, and the others are erased
-throughout (94 % for the BD2 bright stream), so the sweep has no figure for them. On the
-two that lock, short defects are missed and leave unflagged wrong bits:
-
-.. table:: Short defects at the operating point (``make defect-sweep``)
-
-   ====  ===============================  ==========  ==========================  ==========
-   Row   Dropouts missed                  Unflagged   Bright defects missed       Unflagged
-   ====  ===============================  ==========  ==========================  ==========
-   CD8   6 (4 to 10, 14 and 16 bits)      28          4 (4 to 10 bits)            2
-   BD1   10 (4 to 16, 20, 26, 30 bits)    28          5 (4 to 10, 14 bits)        10
-   ====  ===============================  ==========  ==========================  ==========
+   ====  ================================  =========  =========================  =========
+   Row   Dropouts missed (bits)            Unflagged  Bright defects missed      Unflagged
+   ====  ================================  =========  =========================  =========
+   CD8   4 to 10, 14 and 16                28         4 to 10                    2
+   BD1   4 to 16, 20, 26 and 30            28         4 to 10 and 14             10
+   ====  ================================  =========  =========================  =========
 
 A dropout of a few bits cannot be told from the noise by amplitude at that point, where
-the noise is about 0.3 of the long-run level.
+the noise is about 0.3 of the long-run level. The same run counts defect starts on clean
+streams of 20,000 bits, six per row and noise (both signs of the 2 % offset with 0.5 %
+modulation, nominal, long and short marks):
+
+.. table:: Defect starts on six clean streams per row, seed 100 (``make defect-sweep``)
+
+   ====  ======  ======  ==============  ===============
+   Row   26 dB   20 dB   +3 dB over op.  Operating point
+   ====  ======  ======  ==============  ===============
+   CD1   0       0       26              46
+   CD8   0       0       16              67
+   CD24  0       0       57              22
+   DVD1  0       9       35              23
+   DVD4  0       10      39              25
+   DVD8  0       28      19              43
+   BD1   0       9       28              20
+   BD2   0       11      25              22
+   BD4   0       36      19              119
+   ARC   13      73      22              16
+   ====  ======  ======  ==============  ===============
+
+Every start comes from the word test. Only ARC gains starts at 26 dB, where its clean 2T
+runs bring two samples in a row within the pair band of 16, so the short-defect step of
+``make defect-sweep`` fails on that row. Between 20 dB and the operating point every row
+gains starts on noise peaks, fewest where the gate has shut. Each start erases and holds
+like any other defect and sends no bit unflagged.
 
 Soft reset and mode switching
 -----------------------------
