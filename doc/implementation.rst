@@ -405,7 +405,8 @@ Layout
 ~~~~~~
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above.
+unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above, and
+``sw_defect`` with ``NUM_CORES=2`` on the RTL of commit cb8d486.
 Cells and area are counted after routing without filler cells.
 
 .. list-table::
@@ -439,10 +440,20 @@ Cells and area are counted after routing without filler cells.
      - +0.250 and +0.040 ns
      - 17,133
      - 304,761 um2
+   * - ``sw_defect``
+     - yes
+     - 0
+     - +0.744 and +1.765 ns
+     - +0.110 and +0.048 ns
+     - 8,364
+     - 104,568 um2
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
-copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
-``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
+copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o``, that of
+``sw_lqc`` to ``verdict_o`` and that of ``sw_defect`` to ``envelope_mid_o``, so all four
+figures are set by the budgets. The worst path of ``sw_defect`` between registers ends in
+the envelope mid-point with +1.87 ns at the slow corner.
+With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
 
