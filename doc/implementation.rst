@@ -406,8 +406,8 @@ Layout
 
 The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
 unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above,
-``sw_defect`` the same way with ``NUM_CORES=2`` on the RTL of commit 68707e8, and
-``sw_regs`` with ``NUM_CORES=2`` on the RTL of commit 266db16.
+``sw_defect`` with ``NUM_CORES=2`` on the RTL of commit cb8d486, and ``sw_regs`` with
+``NUM_CORES=2`` on the RTL of commit 266db16.
 Cells and area are counted after routing without filler cells.
 
 .. list-table::
@@ -444,10 +444,10 @@ Cells and area are counted after routing without filler cells.
    * - ``sw_defect``
      - yes
      - 0
-     - +0.615 and +1.728 ns
-     - +0.107 and +0.056 ns
-     - 8,340
-     - 105,248 um2
+     - +0.744 and +1.765 ns
+     - +0.110 and +0.048 ns
+     - 8,364
+     - 104,568 um2
    * - ``sw_regs``
      - yes
      - 0
@@ -459,7 +459,9 @@ Cells and area are counted after routing without filler cells.
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o``, that of
 ``sw_lqc`` to ``verdict_o`` and that of ``sw_defect`` to ``envelope_mid_o``, so all four
-figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
+figures are set by the budgets. The worst path of ``sw_defect`` between registers ends in
+the envelope mid-point with +1.87 ns at the slow corner.
+With a hold share of 0.4 ns ``sw_detect`` missed hold
 by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
 (``detect_o[6]``, 0.37 ns against 0.40 ns).
 
