@@ -589,8 +589,7 @@ both are valid, that ``detect_o.erase`` contains ``detect_i.erase`` of the previ
 that each envelope moves towards the word's extreme and never passes it, that S holds on a
 word whose envelopes before it stand past a level, and that the noise gate keeps G + 61 C
 at or below 16,531. That bound is inductive, so G never comes
-near a wrap of its 16 bits. The largest reachable G is 16,030, a little above the figure in
-`Word test`_ because ``G >> 8`` rounds the leak down. The
+near a wrap of its 16 bits. The
 properties of ``defect_freeze`` and ``defect_hyst`` below are concurrent assertions as
 well.
 
