@@ -157,18 +157,15 @@ must deliver it by 4.0 ns (output delay 8.25 ns), and ``sw_timing_loop``, ``sw_a
      - outputs that only the status flops of ``sw_regs`` take (``status_i``) and that
        leave their unit through logic: ``period_o`` of ``sw_interp``, through the period
        product, and ``baseline_o`` of ``sw_asym``
-   * - Monitor request
-     - 5.5 ns
-     - ``qmon_req_o`` of ``sw_regs``, from the APB address through the range decode
    * - Monitor response
-     - 8.3 ns
+     - 10.0 ns
      - ``reg_rsp_o`` of ``sw_qmon``, from the request or the RAM through the read
-       multiplexer
+       multiplexer, which ``sw_regs`` takes straight into ``qmon_rsp_q``
 
-The monitor's register read is the one path that crosses three units. It starts at the
-APB address (2.5 ns), decodes the monitor range in ``sw_regs`` (share 5.5 ns), reads in
-``sw_qmon`` (share 8.3 ns) and returns through the read multiplexer of ``sw_regs`` to
-``prdata_o``, which must leave by 9.75 ns.
+The monitor's register read is split by flops in ``sw_regs``. The request
+(``qmon_req_o``) leaves from flops at the register share, and the answer only has to
+reach ``qmon_rsp_q``, so ``sw_qmon`` has until 10.0 ns after the edge for its read
+multiplexer and ``sw_regs`` keeps 2.25 ns for the wire and the flop.
 
 For hold, every unit output keeps its old value until 0.3 ns after the edge, and every
 unit input relies on that. The driver is timed with a minimum output delay of 0.1 - 0.3 ns
@@ -177,7 +174,7 @@ paid once. In ``sw_detect`` an output straight from a flop reaches its port 0.37
 the edge at the fast corner with the derate, 0.22 ns of it in the clock tree. With a
 larger share the hold repair buffers most outputs. At 0.4 ns detailed routing, which
 makes these short paths faster than global routing estimates, still left 88 hold
-endpoints failing by up to 0.030 ns (see the layout results).
+endpoints failing by up to 0.030 ns in ``sw_detect``.
 
 The budgets leave out the wires between units, and each unit's own clock tree stands in
 for the block's. The hold budget therefore assumes that the clock reaches two connected
@@ -209,7 +206,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.2 ns
+     - 0.05 ns
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -244,10 +241,11 @@ macro's Metal4 pins up to TopMetal1.
 Results
 -------
 
-The table gives every unit alone, synthesized by ``make synth-units`` on the current RTL
-and constraints and timed after the flow's floorplan repair at the slow corner, with two
-calls running at a time. The cell counts include ABC's buffers and the tie cells of the floorplan
-step. The whole block has not been synthesized on this RTL (``make synth``).
+The table gives every unit alone, synthesized by ``make synth-units`` and timed after the
+flow's floorplan repair at the slow corner, with two calls running at a time. The cell
+counts include ABC's buffers and the tie cells of the floorplan step. A row marked not run
+is a unit whose RTL or port budgets changed after its last run and which has not been
+synthesized again. The whole block has not been synthesized on this RTL (``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -257,9 +255,9 @@ step. The whole block has not been synthesized on this RTL (``make synth``).
      - Setup slack (slow)
      - Worst path
    * - ``sw_regs``
-     - 22,875
-     - +0.014 ns
-     - APB address through the monitor range decode to ``qmon_req_o``
+     - not run
+     - not run
+     - RTL changed
    * - ``sw_out_fifo``
      - 4,648
      - +2.228 ns
@@ -273,17 +271,17 @@ step. The whole block has not been synthesized on this RTL (``make synth``).
      - **-2.225 ns**
      - ``freq_q`` (190 loads, unbuffered) into the period product
    * - ``sw_asym``
-     - 10,609
-     - **-0.132 ns**
-     - ``decision_i`` into the baseline accumulator
+     - 11,712
+     - +2.063 ns
+     - not recorded
    * - ``sw_detect``
      - 4,795
      - +0.202 ns
      - ``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``
    * - ``sw_timing_loop``
-     - 16,656
-     - +0.016 ns
-     - ``decision_i`` through the pairing into the unpaired space count
+     - not run
+     - not run
+     - RTL changed
    * - ``sw_adeq``
      - 155,144
      - **-7.659 ns**
@@ -293,30 +291,29 @@ step. The whole block has not been synthesized on this RTL (``make synth``).
      - **-51.905 ns**
      - soft reset and input valid into the word enable (1,960 loads, unbuffered)
    * - ``sw_defect``
-     - 4,940
-     - +1.349 ns
-     - envelope follower to ``envelope_mid_o``
+     - not run
+     - not run
+     - RTL changed
    * - ``sw_framer``
-     - 36,776
-     - +0.875 ns
-     - ``mode_ctrl_i`` through the switch logic to ``switch_req_o``
+     - not run
+     - not run
+     - RTL changed
    * - ``sw_qmon`` with the RAM macro
-     - 11,241
-     - +0.070 ns
-     - ``reg_req_i`` through the read multiplexer to ``reg_rsp_o``
+     - not run
+     - not run
+     - monitor shares changed
    * - ``sw_lqc``
      - 16,058
      - +1.881 ns
      - verdict epoch to ``verdict_o``
 
-The budgets close with almost no room on three crossings. The monitor's register read
-leaves +0.014 ns in ``sw_regs`` before the monitor, +0.070 ns in ``sw_qmon`` and +0.040 ns
-in ``sw_regs`` after it (``qmon_rsp_i`` to ``prdata_o``). The decision word arrives in
-``sw_detect`` at 3.80 ns of its 4.0 ns share, while ``sw_asym`` would need it by 3.87 ns
-and ``sw_timing_loop`` has +0.016 ns, so no split of that crossing closes before placement.
-The pending mode entry leaves ``sw_regs`` with +0.548 ns in the register share, but in
+The decision word leaves ``sw_detect`` at 3.80 ns of its 4.0 ns share. ``sw_asym`` takes
+it straight into a register, so that end of the crossing has most of the period left.
+``sw_timing_loop`` still takes it through its detector logic in the same clock, and that
+path misses after global routing (see the layout results). In
 ``sw_interp`` the path from ``cfg_pending_i`` into the NCO operands misses by 1.059 ns
-before placement, as does ``nco_ctrl_i`` into the kick product by 1.166 ns.
+before placement, as does ``nco_ctrl_i`` into the kick product by 1.166 ns. Both close
+after placement.
 
 Before placement every failing path inside a unit starts at a register with a very high
 fanout that no step before placement buffers: the interpolator's frequency register (190
@@ -347,15 +344,10 @@ above. The slack with reset paths included equals the setup slack in every row.
      - 41,073
      - +0.149 ns
    * - ``sw_asym``
-     - 11,048
-     - **-1.237 ns**
-     - 11,376
-     - **-1.418 ns**
-   * - ``sw_regs``
-     - 21,733
-     - **-1.211 ns**
-     - 22,364
-     - **-0.040 ns**
+     - not recorded
+     - not recorded
+     - 11,237
+     - +0.889 ns
 
 In ``sw_interp`` two paths from input ports are the worst, both at their register share
 of 2.5 ns: ``nco_ctrl_i`` from the timing loop into the NCO's kick product (+0.150 ns
@@ -364,16 +356,13 @@ offset sums into the NCO operand register ``u_nco.operands_q`` (+0.149 ns). The 
 after ``place_repair_timing`` is lower than before it, because its hold repair on the
 ideal clock adds buffers.
 
-In ``sw_asym`` the decision word (``decision_i``, share 4.0 ns) runs into the baseline
-accumulator ``u_baseline.acc_o`` and misses by 1.418 ns. ``sw_detect`` needs 3.80 ns of
-the period for the same word before placement, so this crossing cannot close by any split
-of the budget. The bit word from the interpolator into the limit equalizer's sum
-(``bit_word_i`` to ``u_limit.sum_q``) misses by 0.044 ns at its register share.
-
-In ``sw_regs`` after the repair the monitor's read data misses by 0.040 ns on its way from
-``qmon_rsp_i`` to ``prdata_o``, and an APB write from ``paddr_i`` into a mode table entry
-by 0.002 ns. The decoded mode entries leave at their register share with +0.066 ns
-(``cfg_pending_o``) and +0.074 ns (``cfg_active_o``), and ``qmon_req_o`` with +0.086 ns.
+``sw_asym`` takes the decision word into a register at its input, so ``decision_i``
+arrives at its 4.0 ns share with +7.705 ns to spare after the repair, and the register
+steps the baseline accumulator one clock later with +0.971 ns. The worst path runs from
+``envelope_mid_i`` through the mid-point add, the restart correction and the clip into
+the held clips of the limit equalizer (+0.889 ns). The asymmetry unit page gives these
+figures of ``make synth-place PLACE_UNITS=sw_asym``, which kept only the repaired
+database's numbers.
 
 The rows of ``sw_adeq`` and ``sw_viterbi`` below were run with the earlier constraints,
 which gave every unit port 2.5 ns, and were not taken again. Their register-share inputs
@@ -399,14 +388,20 @@ every output of both must be valid by its share.
      - 82,524
      - +0.097 ns
 
-The whole block, the front end and the framer have not been run through placement.
+The whole block and the framer have not been run through placement.
 
 Layout
 ~~~~~~
 
-The rows below were laid out alone with ``syn/pnr.sh`` (the step of ``make pnr`` for one
-unit, ``NUM_CORES=3``) on the RTL of commit 132a38a with the constraints above.
-Cells and area are counted after routing without filler cells.
+Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, which runs
+``syn/pnr.sh`` with ``NUM_CORES=2``, on the current RTL and constraints. ``sw_detect``,
+``sw_out_fifo`` and ``sw_lqc`` ran with ``NUM_CORES=3`` on commit 132a38a, and their RTL
+has not changed since. Routing, DRC errors and the cell and area counts are the flow's
+final metrics, with cells and area counted without filler cells. The flow's metrics give
+only the worst slack over both corners, so the slack of each corner was read from the
+final database and its extracted parasitics with OpenSTA (``worst_slack -corner``). The
+runtime is wall-clock time with two layouts running at once on a machine shared with
+other jobs, and was not recorded for the earlier rows.
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +413,7 @@ Cells and area are counted after routing without filler cells.
      - Hold slack, slow and fast
      - Cells
      - Area
+     - Runtime
    * - ``sw_detect``
      - yes
      - 0
@@ -425,6 +421,7 @@ Cells and area are counted after routing without filler cells.
      - +0.056 and +0.053 ns
      - 5,092
      - 92,346 um2
+     - not recorded
    * - ``sw_out_fifo``
      - yes
      - 0
@@ -432,6 +429,7 @@ Cells and area are counted after routing without filler cells.
      - +0.182 and +0.086 ns
      - 5,099
      - 118,339 um2
+     - not recorded
    * - ``sw_lqc``
      - yes
      - 0
@@ -439,18 +437,65 @@ Cells and area are counted after routing without filler cells.
      - +0.250 and +0.040 ns
      - 17,133
      - 304,761 um2
+     - not recorded
+   * - ``sw_asym``
+     - yes
+     - 0
+     - +0.753 and +2.017 ns
+     - +0.206 and +0.055 ns
+     - 11,423
+     - 135,579 um2
+     - 95 min
+   * - ``sw_qmon`` with the RAM macro
+     - yes
+     - 0
+     - +1.062 and +2.021 ns
+     - **-0.014 and -0.058 ns**
+     - 10,932
+     - 315,675 um2
+     - 91 min
+   * - ``sw_timing_loop``
+     - no, stopped in detailed routing
+     - not measured
+     - **-0.018 ns** after global routing, both corners
+     - +0.054 ns after global routing, both corners
+     - 17,927
+     - 227,230 um2
+     - stopped after 40 min
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
-``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. With a hold share of 0.4 ns ``sw_detect`` missed hold
-by 0.030 ns at the fast corner on 88 endpoints, the worst an output straight from a flop
-(``detect_o[6]``, 0.37 ns against 0.40 ns).
+``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. In ``sw_asym`` it
+runs from ``envelope_mid_i`` through the mid-point add, the restart correction and the clip
+into the held clips of the limit equalizer (``u_limit.clip``), the same path as after
+placement, and a hold delay cell on that input takes 0.6 ns of it at the slow corner. In ``sw_qmon`` the worst setup path runs from
+the RAM macro through the read multiplexer to ``reg_rsp_o``.
 
-No other unit has been laid out with the current port budgets. With the earlier
-constraints ``sw_framer`` did not route (5,755 detailed-routing violations left after
-three passes with the layer setting above), and a layout of ``sw_interp`` was stopped in
-detailed routing with 21,921 violations after the first pass. The front end, equalizer
-and Viterbi detector have never been laid out.
+``sw_qmon`` misses hold on the inputs of its RAM macro. At the fast corner 12 pins fail
+by up to 0.058 ns (address bits 0 to 3 and eight data-in bits), and at the slow corner two
+address bits fail by 0.014 ns. The macro asks for 0.29 ns of hold at the fast corner, and
+its address runs from ``u_capture.oldest_q`` through two gates in about 0.3 ns. After
+global routing the worst hold slack was still +0.052 ns, which is the last point where the
+flow repairs hold, so the detailed routes took the margin. A pipeline stage in the RTL
+would not fix this, because the path is too short and not too long. The fix belongs in the
+flow: a larger hold margin on the macro pins, or a hold repair after detailed routing.
+
+The layout of ``sw_timing_loop`` was stopped in the first pass of detailed routing, so its
+row gives the flow's metrics after global routing, where cells, area and slack are worst
+over both corners. It misses setup by 0.018 ns from ``decision_i``, which arrives at its
+4.0 ns share, through the run lengths, the pairing of mark and space violations and the
+offset test to the clear of the leak counter ``u_detector.leak_count_q``. About 8.8 ns of
+logic follow the port. A register on the decision word at the unit's input, as in
+``sw_asym``, would give that logic the whole period and fix the path. It adds one clock to
+the timing loop's latency, which the loop's latency budget and the bit-true model would
+have to follow.
+A layout of ``sw_front_end`` by the same target was stopped in global routing. After
+clock tree synthesis it had 63,498 cells and 706,194 um2, with +0.392 ns of setup slack and
++0.052 ns of hold slack over both corners, so the front end has not been routed.
+
+No other unit has been laid out on the current RTL. The layouts of ``sw_regs`` and
+``sw_defect`` are still to be added, and ``sw_interp``, ``sw_framer``, the equalizer and
+the Viterbi detector have not been laid out.
 
 Gate-level checks
 -----------------
@@ -592,8 +637,9 @@ The unit rows below were run by ``make gate-units``, one unit per call with
 synthesis run. Every netlist is of the RTL before this release's last changes: the zero-crossing
 field of the decision word (``sw_asym``, ``sw_detect``, ``sw_timing_loop``, ``sw_lqc``), the
 frame-boundary settle rule of the lock-quality check, the shared flop FIFO of the framer,
-the post-guard rule of the defect detector and the capture-tap packing of the monitor. The
-netlists after the floorplan repair were not simulated. The cell counts are those of the
+the post-guard rule of the defect detector, the capture-tap packing of the monitor and
+every later change, among them the registered decision word of ``sw_asym`` and the
+registered APB decode of ``sw_regs``. The netlists after the floorplan repair were not simulated. The cell counts are those of the
 Yosys netlist, without the tie cells and repairs of the floorplan step, and include the RAM
 macro of ``sw_qmon``. The last column gives the clocks with an unknown control output in the
 run without the first reset.

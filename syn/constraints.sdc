@@ -39,8 +39,7 @@ set glue_share [expr {$register_share + $glue_delay}]
 set qmon_req_share $register_share
 set qmon_rsp_share 10.0
 
-# Outputs that the mode inputs reach through logic in the same clock. The decision word
-# into the baseline accumulator of sw_asym needs more than the period with any split.
+# Outputs that the mode inputs reach through logic in the same clock
 set decision_share 4.0
 set switch_req_share 3.5
 
