@@ -456,12 +456,12 @@ other jobs, and was not recorded for the earlier rows.
      - 91 min
    * - ``sw_timing_loop``
      - no, stopped in detailed routing
-     - not measured
+     - 4,152 after the first pass
      - **-0.018 ns** after global routing, both corners
      - +0.054 ns after global routing, both corners
      - 17,927
      - 227,230 um2
-     - stopped after 40 min
+     - stopped after 35 min
 
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
 copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
@@ -480,7 +480,7 @@ flow repairs hold, so the detailed routes took the margin. A pipeline stage in t
 would not fix this, because the path is too short and not too long. The fix belongs in the
 flow: a larger hold margin on the macro pins, or a hold repair after detailed routing.
 
-The layout of ``sw_timing_loop`` was stopped in the first pass of detailed routing, so its
+The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
 row gives the flow's metrics after global routing, where cells, area and slack are worst
 over both corners. It misses setup by 0.018 ns from ``decision_i``, which arrives at its
 4.0 ns share, through the run lengths, the pairing of mark and space violations and the
@@ -489,9 +489,11 @@ logic follow the port. A register on the decision word at the unit's input, as i
 ``sw_asym``, would give that logic the whole period and fix the path. It adds one clock to
 the timing loop's latency, which the loop's latency budget and the bit-true model would
 have to follow.
-A layout of ``sw_front_end`` by the same target was stopped in global routing. After
-clock tree synthesis it had 63,498 cells and 706,194 um2, with +0.392 ns of setup slack and
-+0.052 ns of hold slack over both corners, so the front end has not been routed.
+A layout of ``sw_front_end`` by the same target was stopped after 31 minutes, at the start
+of detailed routing, so the front end has not been routed. After global routing it had
+63,533 cells and 706,417 um2, with +0.289 ns of setup slack and +0.049 ns of hold slack
+over both corners. Its worst setup path runs from the flop of ``clip_o`` to the port, so it
+is set by the budget.
 
 No other unit has been laid out on the current RTL. The layouts of ``sw_regs`` and
 ``sw_defect`` are still to be added, and ``sw_interp``, ``sw_framer``, the equalizer and
