@@ -468,8 +468,9 @@ copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` 
 ``sw_lqc`` to ``verdict_o``, so all three figures are set by the budgets. In ``sw_asym`` it
 runs from ``envelope_mid_i`` through the mid-point add, the restart correction and the clip
 into the held clips of the limit equalizer (``u_limit.clip``), the same path as after
-placement, and a hold delay cell on that input takes 0.6 ns of it at the slow corner. In ``sw_qmon`` the worst setup path runs from
-the RAM macro through the read multiplexer to ``reg_rsp_o``.
+placement, and a hold delay cell on that input takes 0.6 ns of it at the slow corner. In
+``sw_qmon`` the worst setup path runs from the RAM macro through the read multiplexer to
+``reg_rsp_o``.
 
 ``sw_qmon`` misses hold on the inputs of its RAM macro. At the fast corner 12 pins fail
 by up to 0.058 ns (address bits 0 to 3 and eight data-in bits), and at the slow corner two
@@ -481,14 +482,15 @@ would not fix this, because the path is too short and not too long. The fix belo
 flow: a larger hold margin on the macro pins, or a hold repair after detailed routing.
 
 The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
-row gives the flow's metrics after global routing, where cells, area and slack are worst
-over both corners. It misses setup by 0.018 ns from ``decision_i``, which arrives at its
+row gives the flow's metrics after global routing, where each slack is the worst over
+both corners. It misses setup by 0.018 ns from ``decision_i``, which arrives at its
 4.0 ns share, through the run lengths, the pairing of mark and space violations and the
 offset test to the clear of the leak counter ``u_detector.leak_count_q``. About 8.8 ns of
 logic follow the port. A register on the decision word at the unit's input, as in
 ``sw_asym``, would give that logic the whole period and fix the path. It adds one clock to
 the timing loop's latency, which the loop's latency budget and the bit-true model would
 have to follow.
+
 A layout of ``sw_front_end`` by the same target was stopped after 31 minutes, at the start
 of detailed routing, so the front end has not been routed. After global routing it had
 63,533 cells and 706,417 um2, with +0.289 ns of setup slack and +0.049 ns of hold slack
