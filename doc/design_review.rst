@@ -516,3 +516,32 @@ were not reviewed again by a reviewer outside the work.
        one period less the uncertainty, and hold keeps an early derate with its stated
        value (:doc:`implementation`, Constraints).
      - ``make synth-units``, ``make pnr``
+   * - CHK-9
+     - BD4 from -2 % locked and confirmed, threshold detector, 0.5 code, one dropout with
+       abrupt edges over bits 12,251 to 12,259. The one word wholly inside it deviated by
+       58 in sum and the word before by 298, the pair missed the quiet limit of 320, and the
+       frame left with 4 wrong bits and no erasure or ``frame_error``. Abrupt dropouts of 4
+       to 9 bits and bright defects of 4 to 10 bits passed the same way on every row, and
+       on the archive row the quiet limit followed ``DROPOUT_LEVEL`` down to 128.
+     - high
+     - The word test judges every sample against the reference: two quiet or three near
+       samples in a row, three low-lying samples that move by less than 16, a lifted sample
+       or a jump, across the word boundary, behind a noise gate, and the reference holds
+       while the envelopes stand in a defect (:doc:`units/defect`, Word test). The registers
+       clamp ``DROPOUT_LEVEL`` to at least 144 so the quiet band is never off. Three abrupt
+       archive dropouts of 4 to 6 bits and one 4-bit DVD4 dropout still pass unflagged, and
+       at the operating point the gate leaves short defects to the envelopes (README, Known
+       issues).
+     - ``top_abrupt_dropout_9_BD4``, the other ``top_abrupt_*`` tests, ``make
+       targets-short``, ``defect_word_*``, proof ``defect_hyst``, ``regs_directed``, proof
+       ``regs_safe``, ``make defect-sweep``
+   * - CHK-10
+     - With the port budgets adding up to one period, only ``sw_detect``, ``sw_out_fifo``
+       and ``sw_lqc`` had a layout of their current RTL, and the whole block had never been
+       timed after placement.
+     - medium
+     - ``sw_defect``, ``sw_regs``, ``sw_asym`` and ``sw_qmon`` were laid out and the whole
+       block was placed and repaired (:doc:`implementation`, After placement and Layout).
+       ``sw_regs`` misses setup and ``sw_qmon`` hold after routing, and the other layouts
+       are not done (README, Known issues).
+     - ``make pnr``, ``syn/place.sh sw_prml_top``
