@@ -180,7 +180,9 @@ detector.
 each value of one field and prints the figures of ``measure.py`` (``--set`` holds further
 fields at one value). The safe ranges of ``MU_SHIFT`` (:doc:`units/adeq`),
 ``BRIGHT_LEVEL`` (:doc:`units/defect`) and the baseline shifts (:doc:`units/asym`) were
-measured with it:
+measured with it. It writes through the register model, so a value below a clamp is
+stored clamped (``MU_SHIFT`` 3 to 7 all run as 8), and the runs below a clamp were made
+with the clamp switched off in the register model (:doc:`interface`, Safe regions):
 
 .. code-block:: sh
 
