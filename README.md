@@ -211,7 +211,7 @@ known failure sends an unflagged wrong bit.
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | unflagged wrong bits, failing tests outside CI | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Short dropouts with abrupt edges the word test misses (`top_abrupt_dropout_ARC_thr_n05_303` of `make test`; `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258` and `top_abrupt_mixed_DVD4_vit_n05_215` of `make targets-short`) | unflagged wrong bits, missed target, failing tests | Dropouts to a tenth of the signal of 4 to 6 bits with abrupt edges send 2, 8, 6 and 2 wrong bits without an erasure flag, in frames without `frame_error`. Through the front-end FIR their edges ring, so their samples lie 25 to 114 units from the reference and step by 15 to 84 from one to the next. On the archive row, whose clean 2T runs come within 11.5 units of the reference two samples in a row and within 28 three in a row, no amplitude band tells them from clean data, and the DVD4 dropout inside a 9T mark leaves only one sample within 40. The word test never fires on them and the envelopes are too slow. A test on the residuals of the decisions would be needed, and was not built. RTL and model agree beat for beat. |
 | Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the two rows whose streams lock there, dropouts of 4 to 16 bits and bright defects of 4 to 14 bits are missed and leave 28 and 2 (CD8) and 28 and 10 (BD1) wrong bits unflagged. A dropout of a few bits cannot be told from noise by amplitude there. |
-| False defect starts on clean data (`make defect-sweep`, its `--short` step; `top_asym_dc_step_bypass_ARC_cross`) | weakness, failing target, failing test | The word test starts defects on clean streams: 13 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (9 to 73 per six streams at 20 dB on DVD, BD and ARC, none on CD). Each start only erases and holds. On `top_asym_dc_step_bypass_ARC_cross` five one-word starts come with a relock after which every bit is erased, so its DC check has no unflagged output to measure (waived `dc_excess`, no unflagged wrong bit, not traced further). |
+| False defect starts on clean data (`make defect-sweep`, its `--short` step; nine archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 13 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (9 to 73 per six streams at 20 dB on DVD, BD and ARC, none on CD). Each start only erases and holds. On `top_asym_dc_step_bypass_ARC_cross` five one-word starts come with a relock after which every bit is erased, so its DC check has no unflagged output to measure. With marks 10 % long or short the archive row's 2T runs come closer still, and the starts erase and hold so often that eight more archive `top_asym_*` streams fail: marks 10 % short lock at 4,083 bits against 4,000 (36 % erased), and with long marks or the DC step so few bits leave unflagged that their DC check fails (waived `lock_bits` and `dc_excess`, no unflagged wrong bit in any). A pair band of 8 (`QUIET_BASE` 136) restored them on the model but let two more short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
 | Output resumes late after short defects (`make targets-short`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After the short abrupt defects output resumes within 300 bits of every defect in only 20 of the 48 streams, and up to 6,589 bits after a defect in the others. In the streams examined the frame that holds the defect closes with `frame_error` or stays erased, in two of them on a sync that the flywheel inserted near the defect. No unflagged bit results. |
 | Bright defects against `HOLD_LIMIT` | weakness | On the model's 500-bit bright streams at `POST_GUARD` 64 several seeds (CD24, DVD8, BD4) lose lock and regain it at about 6,870 to 6,908 bits, and not at 0 or 32, probably because the defect and both guards outrun the hold limit of 600 bits. No wrong bit results. Found by the safe-settings sweep and not traced. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
