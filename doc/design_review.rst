@@ -530,8 +530,9 @@ were not reviewed again by a reviewer outside the work.
        while the envelopes stand in a defect (:doc:`units/defect`, Word test). The registers
        clamp ``DROPOUT_LEVEL`` to at least 144 so the quiet band is never off. Three abrupt
        archive dropouts of 4 to 6 bits and one 4-bit DVD4 dropout still pass unflagged, and
-       at the operating point the gate leaves short defects to the envelopes (README, Known
-       issues).
+       at the operating point the gate leaves short defects to the envelopes. On the archive
+       row the pair band of 16 starts false defects on weak 2T runs, which now fail nine
+       asymmetry streams on lock or DC without an unflagged bit (README, Known issues).
      - ``top_abrupt_dropout_9_BD4``, the other ``top_abrupt_*`` tests, ``make
        targets-short``, ``defect_word_*``, proof ``defect_hyst``, ``regs_directed``, proof
        ``regs_safe``, ``make defect-sweep``
