@@ -925,12 +925,10 @@ through make alone, so for them the list only records the known failures.
 Results
 -------
 
-In a local run of ``make ci`` on an earlier design, before the word test's reference held
-through a defect, ``make test`` ran 290 tests. 273 passed, and its 17 known failures
-failed only on the targets that their lines waive (``lock_bits``, ``baseline_error`` or
-``defect_resume_bits``). After the hold we ran again only the defect unit tests and the
-four proofs of the defect page, which all pass, and the top-level streams of the first two
-rows below, of the short abrupt defects and of ``make targets-short``. The known-failure
+In a local run of ``make ci`` on this release ``make test`` ran 313 tests. 291 passed, and
+its 22 known failures failed only on the targets that their lines waive (``lock_bits``,
+``baseline_error``, ``dc_excess`` or ``defect_resume_bits``, and for
+``top_abrupt_dropout_ARC_thr_n05_303`` the unflagged-bit checks its line names). The known-failure
 list also holds streams of ``make targets`` and ``make targets-model``: the long archive
 DC step at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
 million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive

@@ -180,8 +180,8 @@ Choosing the shifts).
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
-| Unit and top-level tests | all pass | 273 of 290 passed, 0 failed, 17 known failures, each failing only on the targets its line waives (see Known issues) | `make test` |
-| Model tests | all pass | 154 passed, 0 failed | `make model` |
+| Unit and top-level tests | all pass | 291 of 313 passed, 0 failed, 22 known failures, each failing only on the targets its line waives, one of them (`top_abrupt_dropout_ARC_thr_n05_303`) with unflagged wrong bits (see Known issues) | `make test` |
+| Model tests | all pass | 201 passed, 0 failed | `make model` |
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
