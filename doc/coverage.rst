@@ -134,22 +134,23 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a local run of ``make ci`` on this
-release, with every test passing except the 17 known failures of ``make test``, which are
-not counted. The report gave ``coverage: lines 99.7%, branches 96.4%, cover points 9/9``:
-4,413 of 4,425 lines and 976 of 1,012 branch arms, with the three constant functions above
+release, with every test passing except the 22 known failures of ``make test``, which are
+not counted. The report gave ``coverage: lines 99.7%, branches 96.3%, cover points 9/9``:
+4,534 of 4,546 lines and 990 of 1,028 branch arms, with the three constant functions above
 excluded. Every file not listed below was at 100 % of both.
 
 ==================================  =======  ===========
 File (``rtl/``), below 100 %        Lines    Branch arms
 ==================================  =======  ===========
-``asym/sw_asym_limit.sv``           77/77    4/6
+``asym/sw_asym.sv``                 63/63    12/14
+``asym/sw_asym_limit.sv``           83/83    4/6
 ``detect/sw_detect_runs.sv``        129/130  29/30
 ``framer/sw_framer_ctrl.sv``        225/229  49/50
 ``framer/sw_framer_packer.sv``      117/120  25/26
 ``interp/sw_interp_nco.sv``         125/125  44/46
 ``lqc/sw_lqc_judge.sv``             185/185  45/46
-``regs/sw_regs.sv``                 278/278  79/84
-``timing/sw_tl_detector.sv``        161/161  43/50
+``regs/sw_regs.sv``                 318/318  89/94
+``timing/sw_tl_detector.sv``        167/167  43/50
 ``timing/sw_tl_filter.sv``          102/105  34/38
 ``timing/sw_tl_lock_fsm.sv``        250/250  61/68
 ``timing/sw_tl_verdict_queue.sv``   38/38    5/6

@@ -107,8 +107,8 @@ The test command is `make ci`, which `.ci/run` calls after installing SciPy and 
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
 coverage` merges the data they wrote. A local run
-of `.ci/run` on this release took 42 minutes on eight cores while layout jobs shared the
-machine. Every
+of `.ci/run` on this release, from a clean clone with an empty HOME, took 24 minutes on
+eight cores while a layout job shared the machine. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
@@ -184,7 +184,7 @@ Choosing the shifts).
 | Model tests | all pass | 201 passed, 0 failed | `make model` |
 | Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.3 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_lqc` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.003 ns setup and +0.040 ns hold slack over both corners, 17,133 cells | `make pnr` (its step for this unit) |
@@ -246,6 +246,6 @@ known failure sends an unflagged wrong bit.
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
-| Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes about 19 minutes of abc pdr (1,129 s in a local `make ci`, 157 s before the word test), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
+| Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
