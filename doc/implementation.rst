@@ -389,10 +389,10 @@ every output of both must be valid by its share.
      - +0.097 ns
 
 The whole block ran through the same two steps with ``syn/place.sh sw_prml_top
-rtl/top/sw_prml_top.f`` (``NUM_CORES=3``) on the RTL of commit 4014960, before the defect
-detector's word test and the dropout-level clamp of this release, and took 1 hour 47
-minutes. Its clock is still ideal at this point, so the figures include the wires between
-units but no clock tree.
+rtl/top/sw_prml_top.f`` (``NUM_CORES=3``), once on the RTL of commit 4014960, before the
+defect detector's word test and the dropout-level clamp of this release, and once on the
+RTL of this release (commit 95dab71), each in about 1 hour 50 minutes. The clock is still
+ideal at this point, so the figures include the wires between units but no clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -403,14 +403,24 @@ units but no clock tree.
      - Cells, repaired
      - Setup slack, repaired
      - Hold slack, repaired
-   * - ``sw_prml_top``
+   * - ``sw_prml_top``, this release
+     - 359,967
+     - **-0.498 ns**
+     - 359,974
+     - **-0.039 ns**
+     - +0.137 ns
+   * - ``sw_prml_top``, commit 4014960
      - 361,240
      - **-0.434 ns**
      - 361,255
      - +0.044 ns
      - +0.088 ns
 
-Before the repair the worst paths run inside ``sw_asym`` from the decision register
+On this release's RTL the repair leaves -0.039 ns (total -0.51 ns) inside ``sw_regs``, from
+the APB address register ``addr_q`` into the mode entries and from ``pstrb_i`` into the
+Viterbi disagreement counter, and before it the worst path ran from the soft-reset
+register of ``sw_regs`` into the equalizer's update queue (-0.498 ns). It was not mended.
+On the earlier RTL, before the repair the worst paths run inside ``sw_asym`` from the decision register
 ``loop_word_q`` into the baseline accumulator (-0.434 ns), which ``repair_timing`` closes.
 After it the worst paths start at the APB input ``pstrb_i``, at its port budget, and end
 in the Viterbi disagreement counter of ``sw_regs`` (+0.044 ns). The framer alone has not

@@ -193,7 +193,7 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_regs` and `sw_qmon` with the current port budgets | routed, no DRC, no negative slack | both routed with 0 DRC errors; `sw_regs` **-0.196 ns** setup at the slow corner (hold +0.066 ns), `sw_qmon` **-0.058 ns** hold at the fast corner (setup +1.062 ns) (Known issues) | `make pnr` (its step for each unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
-| Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock, on the RTL before this release's word test and clamp | 0 ns or better | +0.044 ns setup and +0.088 ns hold, 361,255 cells (-0.434 ns before the repair, in `sw_asym`'s baseline accumulator); the worst path runs from `pstrb_i` at its port budget into a counter of `sw_regs` (implementation page, After placement) | `syn/place.sh sw_prml_top` |
+| Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | on the RTL of this release **-0.039 ns** setup (TNS -0.51 ns) and +0.137 ns hold, 359,974 cells (-0.498 ns before the repair), the worst paths inside `sw_regs` from the APB address register into the mode entries and from `pstrb_i` into a counter (Known issues); on the RTL before this release's word test and clamp +0.044 ns | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
 
 ## Known issues
@@ -239,9 +239,9 @@ known failure sends an unflagged wrong bit.
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short`, `make targets-train` and `make defect-sweep` ran on the design as merged; `make targets-lock-seeds` ran on the model before the word test of this release. The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
 | `make pnr` incomplete | missed target | Laid out on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_defect` and `sw_asym`, which close, and `sw_regs` and `sw_qmon`, which route but miss (next line). The layouts of `sw_timing_loop` (4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), `sw_framer` did not route with the earlier constraints (5,755 violations after three passes), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
-| Timing after routing | missed target | `sw_regs` misses setup by 0.196 ns at the slow corner on 634 bits of `cfg_active_o` and `cfg_pending_o`: the mode select fans out through five buffer levels, and the launching flop's clock insertion delay of 0.777 ns counts against the 2.5 ns register share, because the output delay is measured from an ideal clock edge. `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns; the fix belongs in the flow's hold margin on the macro pins. Neither was repaired. The whole block closes after placement with +0.044 ns on an ideal clock, on the RTL before this release's word test, and has no clock tree or routing (implementation page). |
+| Timing after routing | missed target | `sw_regs` misses setup by 0.196 ns at the slow corner on 634 bits of `cfg_active_o` and `cfg_pending_o`: the mode select fans out through five buffer levels, and the launching flop's clock insertion delay of 0.777 ns counts against the 2.5 ns register share, because the output delay is measured from an ideal clock edge. `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns; the fix belongs in the flow's hold margin on the macro pins. Neither was repaired. The whole block misses by 0.039 ns after placement on an ideal clock (next line), and has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
-| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block ran on the RTL of the release before this one's word test and dropout-level clamp (361,255 cells, +0.044 ns); a rerun on the final RTL was started but is not in these results. `make synth` was not rerun on this release. |
+| Whole block through placement | missed target, check not run in full | Placement and `repair_timing` of the whole block on the RTL of this release end at -0.039 ns (TNS -0.51 ns) on paths inside `sw_regs` (APB address register to the mode entries, `pstrb_i` to the Viterbi disagreement counter), where the release before closed at +0.044 ns; one attempt on this RTL, not repaired in the RTL. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
