@@ -208,7 +208,6 @@ module sw_defect_env
   // A band |e| < limit is taken as two compares, and a limit of 0 or less is empty
   always_comb begin
     test_t error;
-    jump_t step;
     for (int lane = 0; lane < LANES; lane++) begin
       error = (test_t'(samples_q[lane]) <<< ENV_FRAC) - test_t'(reference_q);
       quiet[lane] = (error < quiet_limit) && (error > -quiet_limit);
@@ -216,15 +215,10 @@ module sw_defect_env
       low_lying[lane] = (error < lying_limit) && (error > -lying_limit);
       above[lane] = error > lift_limit;
     end
-    step = jump_t'(samples_q[0]) - jump_t'(previous_samples_q[PREVIOUS_LANES-1]);
-    jump[0] = previous_seen_q && ((step > jump_limit) || (step < -jump_limit));
-    for (int lane = 1; lane < LANES; lane++) begin
-      step = jump_t'(samples_q[lane]) - jump_t'(samples_q[lane-1]);
-      jump[lane] = (step > jump_limit) || (step < -jump_limit);
-    end
   end
 
-  // Flat steps from x-2 to x3
+  // Steps between neighbours from x-2 to x3, each taken once for the flat runs and the jumps.
+  // Step k runs into sample k - 1, so steps 1 to 4 end on lanes 0 to 3.
   assign run_samples = {samples_q, previous_samples_q};
 
   always_comb begin
@@ -232,7 +226,9 @@ module sw_defect_env
     for (int position = 0; position <= LANES; position++) begin
       step = jump_t'(run_samples[position+1]) - jump_t'(run_samples[position]);
       flat_step[position] = (step < jump_t'(FLAT_STEP)) && (step > -jump_t'(FLAT_STEP));
+      if (position > 0) jump[position-1] = (step > jump_limit) || (step < -jump_limit);
     end
+    jump[0] = jump[0] && previous_seen_q;
   end
 
   // Word flags, runs counted across the boundary with the word before

@@ -194,16 +194,16 @@ class Defect:
             quiet_run = [False] + quiet
             near_run = [False, False] + near
             low_run = [False, False] + low_lying
-            sample_run = list(samples)
             flat_samples = [0, 0] + list(samples)
             low_before = high_before = False
         else:
             quiet_run = [before.quiet[1]] + quiet
             near_run = list(before.near) + near
             low_run = list(before.low_lying) + low_lying
-            sample_run = [before.samples[1]] + list(samples)
             flat_samples = list(before.samples) + list(samples)
             low_before, high_before = before.low, before.high
+        # Jumps start at x-1, and only when there is a word before
+        sample_run = flat_samples[1:] if before is not None else flat_samples[2:]
 
         # The two placeholder samples after a reset are never low-lying, so no step to them
         # is taken
