@@ -215,6 +215,8 @@ Words  Clocks  Unit or path
 12     7       Timing loop, decision word with a loss or no-progress verdict to the outputs
                of the word it acts with (the first decision word that arrives 5 clocks
                after decision word k + 12 or later)
+12     5       Timing loop, decision word to its kind on ``word_kind_o``, which the framer
+               takes with the same word at its input
 4      11      Timing loop closed through the kick path, bit instant to the first moved instant
 3      14      Timing loop closed through the frequency path
 0      4       Lock-quality check, closing word at the framer input to its verdict and re-init

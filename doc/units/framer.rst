@@ -45,7 +45,10 @@ Port                   Dir  Type                   Meaning
 ``cfg_pending_i``      in   ``mode_cfg_t``         decoded pending entry, the ``framer`` fields
 ``detect_i``           in   ``detect_word_t``      NRZ levels, per-lane erasures (threshold path and defect
                                                    detector), index of lane 0 and switch tag
-``lock_state_i``       in   ``lock_state_e``       timing loop state
+``word_kind_valid_i``  in   1                      a kind comes with the word on ``detect_i``, high only with
+                                                   a valid word
+``word_kind_i``        in   ``lock_state_e``       kind of that word, the lock state after the timing loop's
+                                                   step for it
 ``verdict_i``          in   ``quality_verdict_t``  verdict of one lock-quality window from ``sw_lqc``
 ``nco_index_i``        in   16                     index of the next bit the NCO will produce
 ``switch_req_o``       out  ``switch_req_t``       frame-boundary switch request, held until acknowledged
@@ -178,11 +181,28 @@ same start as the correlator gives.
 Word kinds
 ----------
 
-The framer samples ``lock_state_i`` in the clock in which a word is accepted and keeps
-that value with the word. A word accepted in LOCK_TRACK is a tracking word, one accepted
-in LOCK_HOLD is a holding word, and one accepted in any other state (FREQ_ACQ, PHASE_ACQ
-or HOLD_EXPIRED) is an acquisition word. Below, "searching" and "framed" always mean the
-framing state before the word.
+Every word is judged by the lock state that held for that word. The timing loop steps its
+state machine once per decision word and sends the state after that step, restarts
+included, down a word-gated line of its own beside the decisions (:doc:`timing_loop`, Word
+kinds). The kind therefore arrives on ``word_kind_i`` with ``word_kind_valid_i`` high in
+the clock in which the defect detector delivers the same word on ``detect_i``, and the
+framer keeps it with the word through its pipeline. Nothing in the framer reads the
+loop's present state.
+
+A word of kind LOCK_TRACK is a tracking word, one of kind LOCK_HOLD is a holding word,
+and one of any other kind (FREQ_ACQ, PHASE_ACQ or HOLD_EXPIRED) is an acquisition word.
+A word that arrives without a kind is an acquisition word as well. At the top level that
+happens only to the first 12 words after ``rst_ni`` or ``soft_rst_i``, while the loop's
+line is still empty. A restart or a command switch does not empty the line, so the words
+already in flight keep their kinds.
+
+For example, with the Viterbi detector selected the decisions reach the framer tens of
+bits after the timing loop processed the same samples. If the loop holds decision words
+10,006 to 10,140 through a dropout, exactly those words are holding words here and word
+10,141 is a tracking word again, although the loop left HOLD long before word 10,141
+reaches the framer.
+
+Below, "searching" and "framed" always mean the framing state before the word.
 
 A word follows the acquisition rules when it is an acquisition word, or a holding word
 while searching. Its match stream is the run detector's matches when ``acq_run_a`` is not
@@ -661,6 +681,7 @@ project model (``sw_model.framer``) and stops when the two differ in any output 
 event, framing pulse, rise of ``frame_confirmed_o``, switch request or ``switch_done_o``
 count. The script writes, per test, the clock-by-clock stimulus, the two mode entries
 with the expected switch boundary, the expected output words and the expected events. The
+stimulus gives every word a kind, as the timing loop sends it, or none. The
 testbench ``tb_sw_framer`` drives one stimulus line per clock, raises
 ``frame_switch_armed`` as the registers do and acknowledges a switch request at once.
 It compares every output word, every ``sync_o`` event and framing pulse in order, each
@@ -701,8 +722,8 @@ Test                   Covers
                        it and the NCO index below
 ``framer_rearm``       a second arm after the first switch is done, with the second boundary
                        exactly ``SWITCH_LEAD_BITS`` ahead of the NCO at the first PREDICT step
-``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words in the
-                       first two clocks after each reset
+``framer_reset``       soft reset, ``rst_ni`` and ``switch_now`` under traffic, words without a
+                       kind in the first two clocks after each reset
 ``framer_flush``       a soft reset in the clock in which a boundary record reaches the mark
                        stage, and a command switch in the clock in which a verdict is
                        presented, so the record and the verdict are both dropped
@@ -742,6 +763,11 @@ Test                   Covers
                        unframed, unconfirmed and confirmed bits and a slip with fill
 ``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
                        and a miss, each flagged on the frame's last word, no bubbles
+``framer_holdwindow``  a missed sync whose window ends in the first holding word after
+                       tracking words, and a dropout ending 18 bits into a sync whose hold runs
+                       on over a 64-bit post-guard: both syncs are inserted in holding words
+                       with the miss count kept, and the frames after them close clean at the
+                       next syncs found at d = 0
 =====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,
@@ -793,6 +819,14 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        word, or a held sync taken as clean with a neighbour in its own word.
      - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``, ``AlignedOnlyConfirmed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
+   * - ``framer_kind``
+     - on the whole ``sw_framer`` with free inputs: every accepted word reaches
+       ``sw_framer_ctrl`` three clocks later with its own index and the class of the kind
+       that came with it (TRACK a tracking word, HOLD a holding word, any other kind or none
+       an acquisition word), unless a flush drops it on the way (unbounded, k-induction at
+       depth 5, a few seconds). Fault: LOCK_HOLD classed as an acquisition word.
+     - ``KindReachesFraming_A`` and ``KindOnlyWithWord_A`` in ``sw_framer`` (the class
+       itself is checked by every unit test against the script)
    * - ``framer_mark``
      - on ``sw_framer_mark`` with free records, erasures and words of consecutive
        indices: a kept bit leaves unerased only when the record in force for it (the

@@ -21,7 +21,8 @@ module sw_framer
     input  mode_cfg_t        cfg_pending_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  detect_word_t     detect_i,
-    input  lock_state_e      lock_state_i,
+    input  logic             word_kind_valid_i,
+    input  lock_state_e      word_kind_i,
     input  quality_verdict_t verdict_i,
     input  bit_index_t       nco_index_i,
     output switch_req_t      switch_req_o,
@@ -80,12 +81,16 @@ module sw_framer
   assign flush  = soft_rst_i || mode_ctrl_i.switch_now;
   assign accept = detect_i.valid && !flush;
 
+  // Word kind from the lock state after the word's own step, acquisition when none came
   always_comb begin
-    unique case (lock_state_i)
-      LOCK_TRACK: word_kind = WORD_TRACK;
-      LOCK_HOLD: word_kind = WORD_HOLD;
-      default: word_kind = WORD_ACQ;
-    endcase
+    word_kind = WORD_ACQ;
+    if (word_kind_valid_i) begin
+      unique case (word_kind_i)
+        LOCK_TRACK: word_kind = WORD_TRACK;
+        LOCK_HOLD: word_kind = WORD_HOLD;
+        default: word_kind = WORD_ACQ;
+      endcase
+    end
   end
 
   // NRZ to transitions
@@ -233,6 +238,11 @@ module sw_framer
 
   // The tag reaches the frame copy exactly two clocks after the sync copy
   `SW_ASSERT(TagOrder_A, sync_tag_load && !flush |=> ##1 (frame_tag_load || $past(flush)))
+  // A kind comes only with a word, and every accepted word reaches the framing state with it
+  `SW_ASSERT(KindOnlyWithWord_A, !word_kind_valid_i || detect_i.valid || flush)
+  `SW_ASSERT(KindReachesFraming_A,
+             accept ##1 !flush ##1 !flush |=> corr.valid && corr.index == $past(detect_i.index, 3)
+             && corr.kind == $past(word_kind, 3))
   `SW_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `SW_ASSERT_KNOWN(SyncValidKnown_A, sync_o.valid)
   `SW_ASSERT_KNOWN(PulsesKnown_A, {frame_locked_o, sync_found_o, sync_inserted_o, frame_lost_o,

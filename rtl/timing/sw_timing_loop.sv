@@ -1,7 +1,8 @@
 // Timing loop: phase and frequency detection, PI filter and lock state machine.
 // Decision words are measured in one clock and filtered in the next, so a word reaches
 // nco_ctrl_o two clocks after it arrives. Framer events (found syncs and frame losses) and
-// restart requests wait in a pending register for the next processed word.
+// restart requests wait in a pending register for the next processed word. The lock state
+// after each word's step travels with the word to the framer input as its kind.
 
 `include "sw_assert.svh"
 
@@ -12,35 +13,37 @@ module sw_timing_loop
     parameter int VERDICT_WORDS  = 12,
     parameter int VERDICT_CLOCKS = 4
 ) (
-    input  logic                        clk_i,
+    input  logic                          clk_i,
     // The assertion macros sample rst_ni in their disable clause, which is not a flop
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_ni,
+    input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                        soft_rst_i,
+    input  logic                          soft_rst_i,
     // Only load_active, switch_now and a few mode fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mode_ctrl_t                  mode_ctrl_i,
-    input  mode_cfg_t                   cfg_active_i,
-    input  mode_cfg_t                   cfg_pending_i,
+    input  mode_ctrl_t                    mode_ctrl_i,
+    input  mode_cfg_t                     cfg_active_i,
+    input  mode_cfg_t                     cfg_pending_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  decision_word_t              decision_i,
-    input  sync_event_t                 sync_i,
-    input  logic                        frame_lost_i,
-    input  logic                        restart_i,
-    input  logic                        hold_req_i,
-    input  logic                        mark_valid_i,
-    input  bit_index_t                  mark_index_i,
-    input  logic                        defect_mark_i,
-    output nco_ctrl_t                   nco_ctrl_o,
-    output lock_state_e                 lock_state_o,
-    output logic signed    [FREQ_W-1:0] freq_o,
-    output logic                        lock_acquired_o,
-    output logic                        lock_lost_o,
-    output logic                        hold_expired_o,
-    output logic                        acq_restart_o,
-    output phase_err_t                  phase_err_o,
-    output timing_residual_t            residual_o
+    input  decision_word_t                decision_i,
+    input  sync_event_t                   sync_i,
+    input  logic                          frame_lost_i,
+    input  logic                          restart_i,
+    input  logic                          hold_req_i,
+    input  logic                          mark_valid_i,
+    input  bit_index_t                    mark_index_i,
+    input  logic                          defect_mark_i,
+    output nco_ctrl_t                     nco_ctrl_o,
+    output lock_state_e                   lock_state_o,
+    output logic signed      [FREQ_W-1:0] freq_o,
+    output logic                          lock_acquired_o,
+    output logic                          lock_lost_o,
+    output logic                          hold_expired_o,
+    output logic                          acq_restart_o,
+    output phase_err_t                    phase_err_o,
+    output timing_residual_t              residual_o,
+    output logic                          word_kind_valid_o,
+    output lock_state_e                   word_kind_o
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // picks a few fields of the whole entry
@@ -95,6 +98,15 @@ module sw_timing_loop
   logic loss_pending;
   logic timeout_pending;
   timing_residual_t residual_q, residual_d;
+
+  typedef struct packed {
+    bit_index_t  index;
+    lock_state_e kind;
+  } kind_entry_t;
+
+  kind_entry_t kind_in;
+  kind_entry_t kind_out;
+  logic kind_valid;
 
   assign ignore = soft_rst_i | mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign word = decision_i.valid && !ignore;
@@ -311,6 +323,27 @@ module sw_timing_loop
     end
   end
 
+  // Word kinds. The line is timed like the verdict queue but emptied only by the resets,
+  // because the words already in flight keep their kinds through a restart or a switch.
+  assign kind_in = '{index: seen_index_q, kind: state_next};
+
+  sw_word_delay #(
+      .WORDS (VERDICT_WORDS),
+      .CLOCKS(VERDICT_CLOCKS),
+      .WIDTH ($bits(kind_entry_t))
+  ) u_kinds (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .soft_rst_i (soft_rst_i),
+      .in_valid_i (seen_q),
+      .in_data_i  (kind_in),
+      .out_valid_o(kind_valid),
+      .out_data_o (kind_out)
+  );
+
+  assign word_kind_valid_o = kind_valid;
+  assign word_kind_o = kind_out.kind;
+
   assign residual_o = residual_q;
   assign phase_err_o = phase_err_q;
   assign lock_state_o = state;
@@ -318,14 +351,18 @@ module sw_timing_loop
 
   `SW_ASSERT(HeldMatchesInput_A, !meas.valid || (held == meas.held))
   `SW_ASSERT(OnePendingSync_A, !(pending_sync_q.valid && sync_i.valid))
-  `SW_ASSERT(PhaseErrorFits_A, !(meas.valid && meas.transitions == CNT3_W'(1))
-                               || (meas.error_sum >= -(ESUM_W'(1) <<< (PHASE_ERR_W - 1))
-                                   && meas.error_sum < (ESUM_W'(1) <<< (PHASE_ERR_W - 1))))
+  `SW_ASSERT(
+      PhaseErrorFits_A,
+      !(meas.valid && meas.transitions == CNT3_W'(1)) || (meas.error_sum >= -(ESUM_W'(1) <<< (PHASE_ERR_W - 1)) && meas.error_sum < (ESUM_W'(1) <<< (PHASE_ERR_W - 1))))
   `SW_ASSERT(MeasuredWordSeen_A, !meas.valid || seen_q)
   `SW_ASSERT(RequestWithWord_A, !reacquire_req_q || meas.valid)
   `SW_ASSERT(ResidualFits_A, !meas.valid || (meas.short_runs + meas.long_runs) <= CNT3_W'(LANES))
   `SW_ASSERT_KNOWN(ResidualValidKnown_A, residual_o.valid)
   `SW_ASSERT_KNOWN(LockStateKnown_A, lock_state_o)
+  `SW_ASSERT_KNOWN(KindValidKnown_A, word_kind_valid_o)
+  // The mark inputs carry the framer input word, so a kind must leave with its own word
+  `SW_ASSERT(KindWithItsWord_A,
+             !word_kind_valid_o || soft_rst_i || (mark_valid_i && kind_out.index == mark_index_i))
   `SW_ASSERT_KNOWN(NcoValidKnown_A, nco_ctrl_o.freq_valid)
 
 endmodule

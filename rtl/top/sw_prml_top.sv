@@ -86,6 +86,8 @@ module sw_prml_top
   logic defect_mark;
 
   lock_state_e lock_state;
+  logic word_kind_valid;
+  lock_state_e word_kind;
   logic signed [FREQ_W-1:0] loop_freq;
   logic lock_acquired;
   logic lock_lost;
@@ -248,35 +250,37 @@ module sw_prml_top
       .rll_corrections_o(rll_corrections)
   );
 
-  // Timing loop. A decision word's defect mark reaches the framer input 5 clocks after
-  // decision word k + 12, 4 clocks after the word k + 12 enters the verdict queue.
+  // Timing loop. A decision word's defect mark and its kind reach the framer input 5 clocks
+  // after decision word k + 12, 4 clocks after the word k + 12 enters the verdict queue.
   sw_timing_loop #(
       .VERDICT_WORDS (12),
       .VERDICT_CLOCKS(4)
   ) u_timing_loop (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .soft_rst_i     (soft_rst),
-      .mode_ctrl_i    (mode_ctrl),
-      .cfg_active_i   (cfg_active),
-      .cfg_pending_i  (cfg_pending),
-      .decision_i     (decision_word),
-      .sync_i         (sync_event),
-      .frame_lost_i   (frame_lost),
-      .restart_i      (lqc_restart),
-      .hold_req_i     (defect.freeze),
-      .mark_valid_i   (framer_in.valid),
-      .mark_index_i   (framer_in.index),
-      .defect_mark_i  (defect_mark),
-      .nco_ctrl_o     (nco_ctrl),
-      .lock_state_o   (lock_state),
-      .freq_o         (loop_freq),
-      .lock_acquired_o(lock_acquired),
-      .lock_lost_o    (lock_lost),
-      .hold_expired_o (hold_expired),
-      .acq_restart_o  (acq_restart),
-      .phase_err_o    (phase_err),
-      .residual_o     (timing_residual)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .decision_i       (decision_word),
+      .sync_i           (sync_event),
+      .frame_lost_i     (frame_lost),
+      .restart_i        (lqc_restart),
+      .hold_req_i       (defect.freeze),
+      .mark_valid_i     (framer_in.valid),
+      .mark_index_i     (framer_in.index),
+      .defect_mark_i    (defect_mark),
+      .nco_ctrl_o       (nco_ctrl),
+      .lock_state_o     (lock_state),
+      .freq_o           (loop_freq),
+      .lock_acquired_o  (lock_acquired),
+      .lock_lost_o      (lock_lost),
+      .hold_expired_o   (hold_expired),
+      .acq_restart_o    (acq_restart),
+      .phase_err_o      (phase_err),
+      .residual_o       (timing_residual),
+      .word_kind_valid_o(word_kind_valid),
+      .word_kind_o      (word_kind)
   );
 
   // Adaptive equalizer
@@ -376,7 +380,8 @@ module sw_prml_top
       .cfg_active_i     (cfg_active),
       .cfg_pending_i    (cfg_pending),
       .detect_i         (framer_in),
-      .lock_state_i     (lock_state),
+      .word_kind_valid_i(word_kind_valid),
+      .word_kind_i      (word_kind),
       .verdict_i        (quality_verdict),
       .nco_index_i      (nco_index),
       .switch_req_o     (switch_req),

@@ -60,7 +60,8 @@ DVD = FramerCfg(pattern=0x02244001, mask=0x0FFFFFFF, sync_len=28, tolerance=1, w
 ZERO = FramerCfg(0, 0, 0, 0, 0, 0, 0)
 RUN_SAT = 63
 
-# Lock states on the stimulus lines, by the word kind the tests ask for
+# Kinds on the stimulus lines as lock states, by the word kind the tests ask for. A word
+# sent with None has no kind, as right after a reset.
 LOCK_OF_KIND = {0: 1, 1: 2, "acq": 1, "track": 2, "hold": 3, "expired": 4}
 KIND_OF_LOCK = {0: "acq", 1: "acq", 2: "track", 3: "hold", 4: "acq"}
 
@@ -94,6 +95,7 @@ class Front:
         self.last_match = None
         self.pend = None
         self.held = None
+        self.inserted = []
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -225,6 +227,7 @@ class Front:
                 self.misses = 0
         elif kind == "hold":
             if signed16(start[3] - self.expect) >= frame.window:
+                self.inserted.append((kind, self.misses))
                 events.append(("I",))
                 record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
                 self.expect = (self.expect + frame.frame_len) & MASK16
@@ -258,6 +261,7 @@ class Front:
                 if frame.miss_limit != 0 and self.misses >= frame.miss_limit:
                     lost = True
                 else:
+                    self.inserted.append((kind, self.misses))
                     events.append(("I",))
                     record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
                     self.aligned = False
@@ -470,8 +474,11 @@ class ProjectRun:
 
     def clock(self, clock, line):
         (rst_n, soft, switch_now, load_active, arm, valid, index, bits, erase, tag_active,
-         tag_lane, lock, nco, verdict_valid, verdict_last,
-         verdict_erase) = (int(field, 16) for field in line.split()[:16])
+         tag_lane, lock, nco, verdict_valid, verdict_last, verdict_erase,
+         kind_valid) = (int(field, 16) for field in line.split()[:17])
+        # A word without a kind is an acquisition word
+        if not kind_valid:
+            lock = 0
 
         # Armed flag as the testbench raises and drops it
         if clock - 1 in self.done:
@@ -613,6 +620,7 @@ class Schedule:
         self.later_requests = []
         self.switch_done = 0
         self.truth = None
+        self.checks = []
 
         # Quality windows of whole words, one verdict each on the clock after the window
         self.window_rng = random.Random(seed + 1000)
@@ -641,11 +649,14 @@ class Schedule:
             if not flush:
                 self.model.back.verdicts.append(self.pending_verdict)
         self.pending_verdict = None
+        kind_valid = int(bool(valid) and track is not None)
+        lock = LOCK_OF_KIND[track] if kind_valid else 0
         self.lines.append(f"{int(not rst):x} {soft:x} {switch_now:x} {load_active:x} {arm:x} "
                           f"{valid:x} {self.index if valid else 0:04x} {word_bits:x} "
                           f"{word_erase:x} {tag_active:x} {tag_lane:x} "
-                          f"{LOCK_OF_KIND[track]:x} {self.nco:04x} "
-                          f"{verdict_valid:x} {verdict_last:04x} {verdict_erase:x}")
+                          f"{lock:x} {self.nco:04x} "
+                          f"{verdict_valid:x} {verdict_last:04x} {verdict_erase:x} "
+                          f"{kind_valid:x}")
         if flush:
             self.window_fill = 0
         if rst:
@@ -664,7 +675,7 @@ class Schedule:
             self.model.front.frame_copy = self.active
         if valid:
             self.model.accept(clock, self.index, list(bits), list(erase), tag,
-                              KIND_OF_LOCK[LOCK_OF_KIND[track]], self.pending)
+                              KIND_OF_LOCK[lock], self.pending)
             self.window_fill += 1
             if self.window_fill == self.window_size:
                 erase_window = int(self.window_number in self.erase_windows)
@@ -971,9 +982,10 @@ def case_reset(s):
     s.clock(soft=1)
     trans, _ = frames(s.rng, CD, 6, first=30)
     lv = levels(trans)
-    # Words in the first two clocks after the soft reset, with load_active in the second
-    s.clock(valid=1, bits=tuple(lv[0:4]))
-    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1)
+    # Words in the first two clocks after the soft reset, with load_active in the second,
+    # without a kind because the timing loop's kind line is empty then
+    s.clock(valid=1, bits=tuple(lv[0:4]), track=None)
+    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1, track=None)
     lv = lv[8:]
     cut = safe_cut(s, lv, 450)
     s.send(lv[:4 * cut], bubbles=False)
@@ -981,9 +993,9 @@ def case_reset(s):
     s.clock(rst=1)
     trans, _ = frames(s.rng, CD, 6, first=10)
     lv = levels(trans)
-    # Words in the first two clocks after rst_ni, before and with load_active
-    s.clock(valid=1, bits=tuple(lv[0:4]))
-    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1)
+    # Words in the first two clocks after rst_ni, before and with load_active, without a kind
+    s.clock(valid=1, bits=tuple(lv[0:4]), track=None)
+    s.clock(valid=1, bits=tuple(lv[4:8]), load_active=1, track=None)
     lv = lv[8:]
     cut = safe_cut(s, lv, 400)
     s.send(lv[:4 * cut], bubbles=False)
@@ -1292,6 +1304,44 @@ def case_ambiguous(s):
     s.send(levels(trans))
 
 
+def defect_over(trans, erase, track, first, last, hold_first=None, hold_last=None):
+    """A dropout over bits first to last - 1, erased, and holding words over hold_first to
+    hold_last - 1 (the dropout itself unless given)."""
+    for n in range(first, last):
+        erase[n] = 1
+        trans[n] = 0
+    hold_first = first if hold_first is None else hold_first
+    hold_last = last if hold_last is None else hold_last
+    for n in range(hold_first, hold_last):
+        erase[n] = 1
+    for w in range(hold_first // 4, (hold_last - 1) // 4 + 1):
+        track[w] = "hold"
+
+
+def case_holdwindow(s):
+    # A missed sync whose window ends in the first holding word after TRACK words, and a
+    # dropout that ends 18 bits into a sync with its hold running on through a post-guard of
+    # 64 bits. Both syncs are inserted in holding words with the miss count kept, and the
+    # frames after them close clean at the next syncs found at d = 0.
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 12, errors={3: 3})
+    erase = [0] * len(trans)
+    track = ["track"] * (len(trans) // 4)
+    window_end = starts[3] + cfg.window + min(cfg.sync_len, 32) - 1
+    defect_over(trans, erase, track, window_end & ~3, (window_end & ~3) + 60)
+    defect_over(trans, erase, track, starts[7] - 180, starts[7] + 18,
+                hold_last=starts[7] + 18 + 64)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+    def inserted_in_hold(schedule):
+        assert schedule.model.front.inserted[:2] == [("hold", 0), ("hold", 0)], \
+            schedule.model.front.inserted
+        # Frame k starts at sync k, and the packet before frame 0 is unframed
+        errors = [word[4] for word in schedule.model.outputs if word[0]][1:]
+        assert errors[2:8] == [1, 0, 0, 0, 1, 0], f"frame_error of frames 2 to 7: {errors[2:8]}"
+    s.checks.append(inserted_in_hold)
+
+
 MISALIGN = replace(CD, window=4, miss_limit=4)
 
 CASES = {
@@ -1319,6 +1369,7 @@ CASES = {
     "framer_short": (case_short, CD, DVD),
     "framer_highindex": (case_highindex, CD, DVD),
     "framer_rearm": (case_rearm, CD, DVD),
+    "framer_holdwindow": (case_holdwindow, CD, DVD),
 }
 
 
@@ -1335,6 +1386,8 @@ def main():
     words, events = schedule.write(args.out)
     print(f"{args.case}: {len(schedule.lines)} clocks, {words} words, {events} events")
 
+    for check in schedule.checks:
+        check(schedule)
     problems = compare(schedule)
     if schedule.truth is not None:
         problems += misaligned_frames(schedule)

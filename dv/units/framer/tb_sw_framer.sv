@@ -17,7 +17,8 @@ module tb_sw_framer;
   mode_cfg_t cfg_active_i = '0;
   mode_cfg_t cfg_pending_i = '0;
   detect_word_t detect_i = '0;
-  lock_state_e lock_state_i = LOCK_FREQ_ACQ;
+  logic word_kind_valid_i = 1'b0;
+  lock_state_e word_kind_i = LOCK_FREQ_ACQ;
   quality_verdict_t verdict_i = '0;
   bit_index_t nco_index_i = '0;
   logic switch_ack_i;
@@ -46,7 +47,8 @@ module tb_sw_framer;
       .cfg_active_i     (cfg_active_i),
       .cfg_pending_i    (cfg_pending_i),
       .detect_i         (detect_i),
-      .lock_state_i     (lock_state_i),
+      .word_kind_valid_i(word_kind_valid_i),
+      .word_kind_i      (word_kind_i),
       .verdict_i        (verdict_i),
       .nco_index_i      (nco_index_i),
       .switch_req_o     (switch_req_o),
@@ -216,15 +218,15 @@ module tb_sw_framer;
   endtask
 
   // Clock line: rst_n soft switch_now load_active arm valid index bits erase tag_active
-  // tag_lane lock nco verdict_valid verdict_last verdict_erase
+  // tag_lane kind nco verdict_valid verdict_last verdict_erase kind_valid
   task automatic drive_clock(output logic done);
-    logic [31:0] field[16];
+    logic [31:0] field[17];
     done = 1'b0;
     if ($fscanf(stim_fd, "%h", field[0]) != 1) begin
       done = 1'b1;
       return;
     end
-    for (int i = 1; i < 16; i++) begin
+    for (int i = 1; i < 17; i++) begin
       if ($fscanf(stim_fd, "%h", field[i]) != 1) fail_now("bad clock line");
     end
     rst_ni = field[0][0];
@@ -241,7 +243,8 @@ module tb_sw_framer;
     detect_i.tag.active = field[9][0];
     detect_i.tag.lane = field[10][LANE_W-1:0];
     detect_i.tag.mode = mode_t'(PendingMode);
-    lock_state_i = lock_state_e'(field[11][2:0]);
+    word_kind_valid_i = field[16][0];
+    word_kind_i = lock_state_e'(field[11][2:0]);
     nco_index_i = field[12][15:0];
     verdict_i.valid = field[13][0];
     verdict_i.last = field[14][15:0];

@@ -115,10 +115,13 @@ class TimingLoop:
         self.seen = None
         self.clock_count = 0
         self.verdicts = []
+        # kind line, emptied by the resets alone
+        self.kind_slots = [None] * VERDICT_WORDS
+        self.kind_stages = [None] * VERDICT_CLOCKS
         # outputs
         self.out = dict(strobe=0, freq=0, kick=0, state=FA, acquired=0, lost=0, expired=0,
                         phase_valid=0, phase=0, acq_restart=0, residual_lost=0,
-                        residual_offset=0)
+                        residual_offset=0, kind_valid=0, kind=0)
 
     def restart(self):
         self.state = FA
@@ -417,6 +420,19 @@ class TimingLoop:
         else:
             self.line_stages = [None] + self.line_stages[:-1]
 
+    def kinds(self, c, entry):
+        """One clock of the kind line: the kind leaving in this clock belongs to the word at
+        the framer input, and the word stepped in this clock enters with its new state."""
+        leaving = self.kind_stages[-1]
+        if leaving is not None:
+            assert c['mark_valid'] and c['mark_index'] == leaving['index'], \
+                "a kind leaves without its own word at the framer input"
+        if entry is not None:
+            self.kind_stages = [self.kind_slots[-1]] + self.kind_stages[:-1]
+            self.kind_slots = [entry] + self.kind_slots[:-1]
+        else:
+            self.kind_stages = [None] + self.kind_stages[:-1]
+
     def clock(self, c, active, pending):
         """Apply the inputs of one clock; returns the outputs seen in that clock."""
         self.clock_count += 1
@@ -426,7 +442,10 @@ class TimingLoop:
             return seen
 
         out = dict(strobe=0, freq=self.integ, kick=0, state=self.state, acquired=0, lost=0, expired=0,
-                   phase_valid=0, phase=0, acq_restart=0, residual_lost=0, residual_offset=0)
+                   phase_valid=0, phase=0, acq_restart=0, residual_lost=0, residual_offset=0,
+                   kind_valid=0, kind=0)
+        stepped = self.seen
+        held_word = self.meas is not None and self.meas['hold_req']
         entry = None
         if self.seen is not None:
             entry = dict(index=self.seen, counted=0, violations=0, big=0, transitions=0,
@@ -452,6 +471,17 @@ class TimingLoop:
         self.seen = c['index'] if c['valid'] else None
         if c['switch_now']:
             self.restart()
+
+        # The kind of a word is the state after its step, a restart in the same clock included
+        kind_entry = None
+        if stepped is not None:
+            kind_entry = dict(index=stepped, kind=self.state)
+            assert not held_word or c['switch_now'] or self.state in (HOLD, HE), \
+                "a word with a freeze request is not a holding word"
+        self.kinds(c, kind_entry)
+        leaving = self.kind_stages[-1]
+        if leaving is not None:
+            out.update(kind_valid=1, kind=leaving['kind'])
 
         ignore = c['load_active'] or c['switch_now']
         word = c['valid'] and not ignore
@@ -1181,8 +1211,9 @@ def render(script):
         sync = c['sync']
         local = model.clock(c, fields(entries[0]), fields(entries[1]))
         seen = project.clock(len(expect), c, entries[0], entries[1])
-        if seen != local and len(disagreements) < 5:
-            disagreements.append((len(expect), seen, local))
+        shared = {name: local[name] for name in seen}
+        if seen != shared and len(disagreements) < 5:
+            disagreements.append((len(expect), seen, shared))
         lanes = lambda values: ' '.join(sample_hex(v) for v in values)
         mask = lambda values: sum(b << i for i, b in enumerate(values))
         stim.append(
@@ -1193,11 +1224,14 @@ def render(script):
                 c['lost'], c['valid'], c['tag'], mask(c['raw']), mask(c['bits']),
                 lanes(c['sample']), lanes(c['cross']), c['restart'], c['index'], c['mark_valid'],
                 c['mark_index'], c['mark_defect']))
-        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x} {:x}".format(
-            seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'], seen['kick'] & 0x3fffff,
-            seen['state'], seen['acquired'], seen['lost'], seen['expired'], seen['phase_valid'],
-            seen['phase'] & 0xfff, seen['acq_restart'], seen['residual_lost'],
-            seen['residual_offset']))
+        # The project model has no kind line, so the kinds come from the local implementation
+        expect.append("{:x} {:06x} {:x} {:06x} {:x} {:x} {:x} {:x} {:x} {:03x} {:x} {:x} {:x} "
+                      "{:x} {:x}".format(
+                          seen['strobe'], seen['freq'] & 0x1fffff, seen['strobe'],
+                          seen['kick'] & 0x3fffff, seen['state'], seen['acquired'], seen['lost'],
+                          seen['expired'], seen['phase_valid'], seen['phase'] & 0xfff,
+                          seen['acq_restart'], seen['residual_lost'], seen['residual_offset'],
+                          local['kind_valid'], local['kind']))
     return stim, expect, disagreements, model
 
 

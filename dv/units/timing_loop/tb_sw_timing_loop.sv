@@ -6,7 +6,7 @@ module tb_sw_timing_loop;
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int CONFIG_FIELDS = 3;
   localparam int STIM_FIELDS = 25;
-  localparam int EXPECT_FIELDS = 13;
+  localparam int EXPECT_FIELDS = 15;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -29,31 +29,35 @@ module tb_sw_timing_loop;
   logic lock_acquired, lock_lost, hold_expired, acq_restart;
   phase_err_t phase_err;
   timing_residual_t residual;
+  logic word_kind_valid;
+  lock_state_e word_kind;
 
   sw_timing_loop u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .soft_rst_i     (soft_rst),
-      .mode_ctrl_i    (mode_ctrl),
-      .cfg_active_i   (cfg_active),
-      .cfg_pending_i  (cfg_pending),
-      .decision_i     (decision),
-      .sync_i         (sync),
-      .frame_lost_i   (frame_lost),
-      .restart_i      (restart),
-      .hold_req_i     (hold_req),
-      .mark_valid_i   (mark_valid),
-      .mark_index_i   (mark_index),
-      .defect_mark_i  (defect_mark),
-      .nco_ctrl_o     (nco_ctrl),
-      .lock_state_o   (lock_state),
-      .freq_o         (freq),
-      .lock_acquired_o(lock_acquired),
-      .lock_lost_o    (lock_lost),
-      .hold_expired_o (hold_expired),
-      .acq_restart_o  (acq_restart),
-      .phase_err_o    (phase_err),
-      .residual_o     (residual)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .soft_rst_i       (soft_rst),
+      .mode_ctrl_i      (mode_ctrl),
+      .cfg_active_i     (cfg_active),
+      .cfg_pending_i    (cfg_pending),
+      .decision_i       (decision),
+      .sync_i           (sync),
+      .frame_lost_i     (frame_lost),
+      .restart_i        (restart),
+      .hold_req_i       (hold_req),
+      .mark_valid_i     (mark_valid),
+      .mark_index_i     (mark_index),
+      .defect_mark_i    (defect_mark),
+      .nco_ctrl_o       (nco_ctrl),
+      .lock_state_o     (lock_state),
+      .freq_o           (freq),
+      .lock_acquired_o  (lock_acquired),
+      .lock_lost_o      (lock_lost),
+      .hold_expired_o   (hold_expired),
+      .acq_restart_o    (acq_restart),
+      .phase_err_o      (phase_err),
+      .residual_o       (residual),
+      .word_kind_valid_o(word_kind_valid),
+      .word_kind_o      (word_kind)
   );
 
   always #5 clk = ~clk;
@@ -142,6 +146,10 @@ module tb_sw_timing_loop;
       check("acq_restart", 32'(acq_restart), 32'(expected[10][0]));
       check("residual.lost", 32'(residual.valid && residual.lost), 32'(expected[11][0]));
       check("residual.offset", 32'(residual.valid && residual.offset), 32'(expected[12][0]));
+
+      // Kind of the word at the framer input, its value only while valid
+      check("word_kind_valid", 32'(word_kind_valid), 32'(expected[13][0]));
+      if (expected[13][0]) check("word_kind", 32'(word_kind), 32'(expected[14][2:0]));
 
       // Phase error, its value only while valid
       check("phase_err.valid", 32'(phase_err.valid), 32'(expected[8][0]));
