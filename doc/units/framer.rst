@@ -304,8 +304,9 @@ lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E gro
 Through a defect
 ~~~~~~~~~~~~~~~~
 
-A holding word while framed accepts no new sync (a held one is still resolved), but the
-flywheel keeps running. When
+A holding word while framed accepts no new sync, but the flywheel keeps running. A sync
+held at d = 0 is still resolved, and when it is accepted the miss count becomes 0 as in a
+tracking word. When
 ``sd(s_3, E) >= w`` the sync is inserted as above (record with ``error``, E grows by
 ``frame_len``, ``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
 after HOLD takes up the window rules with the E and miss count that HOLD left, so a
@@ -763,6 +764,10 @@ Test                   Covers
                        unframed, unconfirmed and confirmed bits and a slip with fill
 ``framer_window255``   window 255 with a 32-bit sync and 700-bit frames: slips of +255 and -255
                        and a miss, each flagged on the frame's last word, no bubbles
+``framer_holdmiss``    a sync at d = 0 held in a tracking word and resolved in the holding word
+                       of an 85-bit dropout, once after one missed sync and once after two,
+                       with a miss limit of 3: each accepted sync clears the miss count, so
+                       the miss after it keeps the frame
 ``framer_holdwindow``  a missed sync whose window ends in the first holding word after
                        tracking words, and a dropout ending 18 bits into a sync whose hold runs
                        on over a 64-bit post-guard: both syncs are inserted in holding words
@@ -827,6 +832,18 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        depth 5, a few seconds). Fault: LOCK_HOLD classed as an acquisition word.
      - ``KindReachesFraming_A`` and ``KindOnlyWithWord_A`` in ``sw_framer`` (the class
        itself is checked by every unit test against the script)
+   * - ``framer_misses``
+     - on ``sw_framer_ctrl`` with the correlator words of ``framer_neighbour`` and free
+       frame fields: after a holding word while framed the miss count is unchanged, or 0
+       when that word accepted a held sync (unbounded, k-induction at depth 3, a few
+       seconds). Fault: a held sync accepted in a holding word keeps the count.
+     - ``HoldKeepsMisses_A`` in ``sw_framer_ctrl``
+   * - ``framer_misses_cover``
+     - the same harness in cover mode, with frames of 16 to 24 bits, a window of at most 2
+       and a miss limit of 3: a held sync is accepted in a holding word after a missed sync
+       (step 11), and a sync is inserted in a holding word right after a tracking word (step
+       6), with the miss property asserted on the way (depth 24, under 20 seconds)
+     - none, the reached cases are run by ``framer_holdmiss`` and ``framer_holdwindow``
    * - ``framer_mark``
      - on ``sw_framer_mark`` with free records, erasures and words of consecutive
        indices: a kept bit leaves unerased only when the record in force for it (the

@@ -543,8 +543,10 @@ module sw_framer_ctrl
   `SW_ASSERT(
       NoBoundaryInHoldButInsert_A,
       word_i.valid && holding && state_q.framed && !state_q.held |-> !found_d && !lost_d && !slip_d)
-  `SW_ASSERT(HoldKeepsMisses_A,
-             word_i.valid && holding && state_q.framed |-> misses_d == state_q.misses)
+  // A held sync accepted in a holding word clears the miss count like any accepted sync
+  `SW_ASSERT(
+      HoldKeepsMisses_A,
+      word_i.valid && holding && state_q.framed |-> misses_d == ((state_q.held && held_resolve) ? '0 : state_q.misses))
   // Confirmation and frame errors
   `SW_ASSERT(
       ConfirmOnlyOnSync_A,

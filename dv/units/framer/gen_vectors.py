@@ -95,6 +95,7 @@ class Front:
         self.last_match = None
         self.pend = None
         self.held = None
+        self.resolved = []
         self.inserted = []
 
     @staticmethod
@@ -217,6 +218,7 @@ class Front:
             if stream or signed16(index + 3 - self.expect) >= 2 * self.held["len"] - 2:
                 near = self.held["near"]
                 self.held = None
+                self.resolved.append((kind, self.misses))
                 s = self.expect
                 events += [("S", s), ("F",)]
                 if not near:
@@ -1318,6 +1320,28 @@ def defect_over(trans, erase, track, first, last, hold_first=None, hold_last=Non
         track[w] = "hold"
 
 
+def case_holdmiss(s):
+    # Missed syncs, then a sync at d = 0 that is held in a tracking word and resolved in the
+    # holding word of an 85-bit dropout 40 bits after its start. The accepted sync clears the
+    # miss count, so with a miss limit of 3 the two misses before it and the one after it
+    # keep the frame.
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 16, errors={4: 3, 9: 3, 10: 3, 12: 3})
+    erase = [0] * len(trans)
+    track = ["track"] * (len(trans) // 4)
+    for k in (5, 11):
+        defect_over(trans, erase, track, starts[k] + 40, starts[k] + 125)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+    def resolved_in_hold(schedule):
+        front = schedule.model.front
+        held = [misses for kind, misses in front.resolved if kind == "hold"]
+        assert held == [1, 2], f"held syncs resolved in holding words after misses: {held}"
+        assert [misses for _, misses in front.inserted[:4]] == [1, 1, 2, 1], front.inserted
+        assert not any(event[0] == "L" for _, event in schedule.model.events), "frame lock lost"
+    s.checks.append(resolved_in_hold)
+
+
 def case_holdwindow(s):
     # A missed sync whose window ends in the first holding word after TRACK words, and a
     # dropout that ends 18 bits into a sync with its hold running on through a post-guard of
@@ -1369,6 +1393,7 @@ CASES = {
     "framer_short": (case_short, CD, DVD),
     "framer_highindex": (case_highindex, CD, DVD),
     "framer_rearm": (case_rearm, CD, DVD),
+    "framer_holdmiss": (case_holdmiss, CD, DVD),
     "framer_holdwindow": (case_holdwindow, CD, DVD),
 }
 
