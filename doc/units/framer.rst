@@ -183,7 +183,7 @@ Word kinds
 
 Every word is judged by the lock state that held for that word. The timing loop steps its
 state machine once per decision word and sends the state after that step, restarts
-included, down a word-gated line of its own beside the decisions (:doc:`timing_loop`, Word
+included, down a word-gated line beside the decisions (:doc:`timing_loop`, Word
 kinds). The kind therefore arrives on ``word_kind_i`` with ``word_kind_valid_i`` high in
 the clock in which the defect detector delivers the same word on ``detect_i``, and the
 framer keeps it with the word through its pipeline. Nothing in the framer reads the
@@ -842,7 +842,7 @@ from a state that the inputs cannot reach (two marked bits in the queue).
      - the same harness in cover mode, with frames of 16 to 24 bits, a window of at most 2
        and a miss limit of 3: a held sync is accepted in a holding word after a missed sync
        (step 11), and a sync is inserted in a holding word right after a tracking word (step
-       6), with the miss property asserted on the way (depth 24, under 20 seconds)
+       6), with the miss property asserted on the way (depth 24, about 30 seconds)
      - none, the reached cases are run by ``framer_holdmiss`` and ``framer_holdwindow``
    * - ``framer_mark``
      - on ``sw_framer_mark`` with free records, erasures and words of consecutive

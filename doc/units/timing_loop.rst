@@ -437,8 +437,8 @@ TRACK words that no defect or guard touches (see `Verdicts and the defect detect
 Lock is lost at once when the framer reports a frame loss after the loop has been in
 TRACK for ``TRACK_SETTLE_WORDS`` = 16 words or more. The framer keeps its frame through
 HOLD and drops it only on a word of kind FREQ_ACQ, PHASE_ACQ or HOLD_EXPIRED (see `Word
-kinds`_). That word reaches the framer 12 words plus 5 clocks after it was processed here
-and the pulse comes four clocks later, so a pulse from the words before TRACK can still
+kinds`_). That word reaches the framer 12 words plus 5 clocks after it arrives here and
+the pulse comes four clocks later, so a pulse from the words before TRACK can still
 arrive in the first TRACK words. We ignore that early pulse.
 A real frame loss needs several missed syncs, which takes far longer than 16 words.
 
@@ -726,7 +726,7 @@ HOLD_EXPIRED, the first word after a hold has the state the hold returns to, and
 that commits a loss of lock in TRACK has FREQ_ACQ. A word that the loop ignores (one that
 arrives with ``load_active`` or ``switch_now``) gets the state after its clock as well.
 
-Each word enters a line of its own with its kind and index in the clock after it arrives,
+Each word enters a separate line with its kind and index in the clock after it arrives,
 like the verdict queue, and the line is an ``sw_word_delay`` with the same
 ``VERDICT_WORDS`` and ``VERDICT_CLOCKS``. The kind of decision word k therefore leaves on
 ``word_kind_valid_o`` and ``word_kind_o`` 5 clocks after decision word k + 12 arrives, in
@@ -737,11 +737,8 @@ kinds. After a reset the first 12 words reach the framer without a kind, and the
 takes them as acquisition words (:doc:`framer`, Word kinds). ``KindWithItsWord_A`` checks
 that a leaving kind's index equals ``mark_index_i``, the index of the framer input word.
 
-For example, take a dropout that the loop holds from decision word 10,006 to 10,140 with
-the Viterbi detector selected. Words 10,006 to 10,140 reach the framer as holding words
-and word 10,141 as a tracking word, whatever the loop's state in the clocks in which they
-arrive there. The other users of the state (the threshold detector, the asymmetry unit,
-``STATUS.LOCK_STATE`` and the residuals) still take ``lock_state_o``.
+The other users of the state (the threshold detector, the asymmetry unit,
+``STATUS.LOCK_STATE`` and the residuals) still take ``lock_state_o``, the present state.
 
 Events from the framer
 ----------------------
@@ -1035,11 +1032,11 @@ Expected outputs come from the project model through ``dv/units/timing_loop/gen_
 which also carries its own implementation of this page and stops when the two disagree.
 Every test compares every output in every clock, ``phase_err_o.valid`` included, the
 error value while it is valid, ``acq_restart_o`` and the ``lost`` and ``offset`` flags of every valid
-residual. ``word_kind_valid_o`` and ``word_kind_o`` are compared with the generator's own
-implementation alone, because the project model has no kind line. The generator also
-checks that every leaving kind meets the mark of its own word and that a word with a
-freeze request leaves as HOLD or HOLD_EXPIRED unless ``switch_now`` restarts the loop in
-its clock, and ``KindWithItsWord_A`` checks the first of these in the RTL. The generator also checks that the three ``acq_`` cases and the ``lock``,
+residual. ``word_kind_valid_o`` and ``word_kind_o`` are compared with the generator's
+implementation alone, because the project model has no kind line. The generator checks
+that every leaving kind meets the mark of its word (``KindWithItsWord_A`` checks the same
+in the RTL) and that a word with a freeze request leaves as HOLD or HOLD_EXPIRED unless
+``switch_now`` restarts the loop in its clock. It also checks that the three ``acq_`` cases and the ``lock``,
 ``retry`` and ``loss_defect`` cases show what the table says before it writes their
 vectors, that the ``offset`` case raises offset flags in TRACK before its first loss of
 lock, and that every directed step meant to reach TRACK does reach it. The stimulus gives every decision word its defect
