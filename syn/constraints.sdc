@@ -173,7 +173,7 @@ switch -exact -- [current_design] {
       mark_valid_i mark_index_i defect_mark_i}]
     unit_inputs $decision_share {decision_i}
     unit_outputs $register_share {nco_ctrl_o lock_state_o freq_o lock_acquired_o lock_lost_o
-      hold_expired_o acq_restart_o phase_err_o residual_o}
+      hold_expired_o acq_restart_o phase_err_o residual_o word_kind_valid_o word_kind_o}
   }
   sw_adeq {
     unit_inputs $register_share [concat $mode_inputs {adapt_ctrl_i defect_i bit_word_i
@@ -194,8 +194,8 @@ switch -exact -- [current_design] {
       quality_reinit_o quality_restart_o quality_ok_o}
   }
   sw_framer {
-    unit_inputs $register_share [concat $mode_inputs {detect_i lock_state_i verdict_i
-      nco_index_i switch_ack_i}]
+    unit_inputs $register_share [concat $mode_inputs {detect_i word_kind_valid_i word_kind_i
+      verdict_i nco_index_i switch_ack_i}]
     unit_outputs $register_share {out_valid_o out_word_o sync_o frame_locked_o frame_confirmed_o
       sync_found_o sync_inserted_o frame_lost_o slip_o switch_done_o}
     unit_outputs $switch_req_share {switch_req_o}

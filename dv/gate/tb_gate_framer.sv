@@ -7,7 +7,8 @@ module tb_gate_framer;
   `include "sw_gate_mode.svh"
 
   logic [DETECT_WORD_BITS-1:0] detect_i;
-  logic [LOCK_STATE_W-1:0] lock_state_i;
+  logic word_kind_valid_i;
+  logic [LOCK_STATE_W-1:0] word_kind_i;
   logic [QUALITY_VERDICT_BITS-1:0] verdict_i;
   logic [INDEX_W-1:0] nco_index_i;
   logic switch_ack_i;
@@ -32,7 +33,8 @@ module tb_gate_framer;
       .cfg_active_i     (cfg_active_i),
       .cfg_pending_i    (cfg_pending_i),
       .detect_i         (detect_i),
-      .lock_state_i     (lock_state_i),
+      .word_kind_valid_i(word_kind_valid_i),
+      .word_kind_i      (word_kind_i),
       .verdict_i        (verdict_i),
       .nco_index_i      (nco_index_i),
       .switch_req_o     (switch_req_o),
@@ -49,7 +51,7 @@ module tb_gate_framer;
       .switch_done_o    (switch_done_o)
   );
 
-  assign input_unknown = mode_inputs_unknown || (^{detect_i, lock_state_i, verdict_i, nco_index_i, switch_ack_i}) === 1'bx;
+  assign input_unknown = mode_inputs_unknown || (^{detect_i, word_kind_valid_i, word_kind_i, verdict_i, nco_index_i, switch_ack_i}) === 1'bx;
 
   // Control outputs: the switch request valid, the output valid, the sync event valid, the
   // framing levels and events in every clock, and the last flag and the whole sideband (flags,
@@ -106,13 +108,14 @@ module tb_gate_framer;
   task automatic idle_inputs();
     idle_mode();
     detect_i <= '0;
-    lock_state_i <= '0;
+    word_kind_valid_i <= 1'b0;
+    word_kind_i <= '0;
     verdict_i <= '0;
     nco_index_i <= '0;
   endtask
 
   // Traffic: detect words in half the clocks, window verdicts, an NCO index that runs ahead of
-  // them, lock state changes, switch acknowledgements and rare working-copy loads
+  // them, word kinds, switch acknowledgements and rare working-copy loads
   task automatic traffic(int count);
     random_mode_entries();
     repeat (count) begin
@@ -120,7 +123,8 @@ module tb_gate_framer;
       detect_i <= random_tagged_word(DETECT_WORD_BITS);
       verdict_i <= random_verdict();
       nco_index_i <= nco_index_i + INDEX_W'($urandom % (LANES + 1));
-      lock_state_i <= next_lock_state(lock_state_i);
+      word_kind_valid_i <= ($urandom % 8) != 0;
+      word_kind_i <= next_lock_state(word_kind_i);
       random_mode_ctrl();
     end
   endtask

@@ -24,31 +24,35 @@ module tb_gate_timing_loop;
   logic acq_restart_o;
   logic [PHASE_ERR_BITS-1:0] phase_err_o;
   logic [TIMING_RESIDUAL_BITS-1:0] residual_o;
+  logic word_kind_valid_o;
+  logic [LOCK_STATE_W-1:0] word_kind_o;
 
   sw_timing_loop dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .soft_rst_i     (soft_rst_i),
-      .mode_ctrl_i    (mode_ctrl_i),
-      .cfg_active_i   (cfg_active_i),
-      .cfg_pending_i  (cfg_pending_i),
-      .decision_i     (decision_i),
-      .sync_i         (sync_i),
-      .frame_lost_i   (frame_lost_i),
-      .restart_i      (restart_i),
-      .hold_req_i     (hold_req_i),
-      .mark_valid_i   (mark_valid_i),
-      .mark_index_i   (mark_index_i),
-      .defect_mark_i  (defect_mark_i),
-      .nco_ctrl_o     (nco_ctrl_o),
-      .lock_state_o   (lock_state_o),
-      .freq_o         (freq_o),
-      .lock_acquired_o(lock_acquired_o),
-      .lock_lost_o    (lock_lost_o),
-      .hold_expired_o (hold_expired_o),
-      .acq_restart_o  (acq_restart_o),
-      .phase_err_o    (phase_err_o),
-      .residual_o     (residual_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_rst_i       (soft_rst_i),
+      .mode_ctrl_i      (mode_ctrl_i),
+      .cfg_active_i     (cfg_active_i),
+      .cfg_pending_i    (cfg_pending_i),
+      .decision_i       (decision_i),
+      .sync_i           (sync_i),
+      .frame_lost_i     (frame_lost_i),
+      .restart_i        (restart_i),
+      .hold_req_i       (hold_req_i),
+      .mark_valid_i     (mark_valid_i),
+      .mark_index_i     (mark_index_i),
+      .defect_mark_i    (defect_mark_i),
+      .nco_ctrl_o       (nco_ctrl_o),
+      .lock_state_o     (lock_state_o),
+      .freq_o           (freq_o),
+      .lock_acquired_o  (lock_acquired_o),
+      .lock_lost_o      (lock_lost_o),
+      .hold_expired_o   (hold_expired_o),
+      .acq_restart_o    (acq_restart_o),
+      .phase_err_o      (phase_err_o),
+      .residual_o       (residual_o),
+      .word_kind_valid_o(word_kind_valid_o),
+      .word_kind_o      (word_kind_o)
   );
 
   assign input_unknown = mode_inputs_unknown || (^{decision_i, sync_i, frame_lost_i, restart_i, hold_req_i,
@@ -56,7 +60,8 @@ module tb_gate_timing_loop;
 
   // Control outputs: the valids of nco_ctrl_t, phase_err_t and timing_residual_t, the lock
   // state and the four lock events in every clock, and the lock state and loss flag carried in
-  // a valid residual word. Frequency, kick, phase error and the residual sums are data.
+  // a valid residual word, and the kind of a valid kind word. Frequency, kick, phase error and
+  // the residual sums are data.
   logic freq_valid;
   logic kick_valid;
   logic phase_valid;
@@ -72,13 +77,14 @@ module tb_gate_timing_loop;
   assign residual_lost = residual_o[1];
   assign residual_offset = residual_o[0];
 
-  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, acq_restart_o, phase_valid, residual_valid}) === 1'bx
-      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost, residual_offset}) === 1'bx);
+  assign control_unknown = (^{freq_valid, kick_valid, lock_state_o, lock_acquired_o, lock_lost_o, hold_expired_o, acq_restart_o, phase_valid, residual_valid, word_kind_valid_o}) === 1'bx
+      || (residual_valid === 1'b1 && (^{residual_lock_state, residual_lost, residual_offset}) === 1'bx)
+      || (word_kind_valid_o === 1'b1 && (^word_kind_o) === 1'bx);
   assign data_unknown = (^{nco_ctrl_o, freq_o, phase_err_o, residual_o}) === 1'bx;
 
   function automatic string control_text();
     return $sformatf(
-        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b offset %b",
+        "freq_valid %b kick_valid %b lock_state %b acquired %b lost %b hold_expired %b acq_restart %b phase_valid %b residual valid %b lock state %b lost %b offset %b word kind valid %b kind %b",
         freq_valid,
         kick_valid,
         lock_state_o,
@@ -90,7 +96,9 @@ module tb_gate_timing_loop;
         residual_valid,
         residual_lock_state,
         residual_lost,
-        residual_offset
+        residual_offset,
+        word_kind_valid_o,
+        word_kind_o
     );
   endfunction
 
