@@ -253,7 +253,7 @@ sign-extended.
    * - ``timing_loop.TimingLoop``
      - ``push(clock, DecisionWord, hold_req=0)``, ``sync(clock, SyncEvent)``,
        ``frame_lost(clock)``, ``restart(clock)``, ``lock_state(clock)``,
-       ``control(clock)``, ``phase_error(clock)``
+       ``word_kind(index)``, ``control(clock)``, ``phase_error(clock)``
      - ``NcoCtrl`` list, events ``lock_acquired``, ``lock_lost``, ``hold_expired``,
        ``acq_restart``, and ``phase_errors`` (clock to error on ``phase_err_o``),
        ``residuals`` per word
@@ -327,8 +327,11 @@ the cases the NCO tests aim at:
 The threshold detector is split in two calls because the erasure flag of a word depends
 on the lock state in the clock in which the word leaves on ``decision_o``. ``top.Top``
 calls ``delay`` in that clock with ``TimingLoop.lock_state`` of that clock. The
-``lock_state``, ``nco_index`` and ``mode_ctrl`` (a ``regs.ModeCtrl``) handed to the framer
-are the values on its ports in the clock of the word.
+``lock_state`` handed to the framer is the kind of the word, the state that the timing
+loop reached with the same decision word. ``TimingLoop.word_kind`` gives the kinds in word
+order and checks that each belongs to the framer's word, and a word that finds no kind
+after a reset is an acquisition word. The ``nco_index`` and ``mode_ctrl`` (a
+``regs.ModeCtrl``) are the values on the framer's ports in the clock of the word.
 
 Built with ``cfg`` of ``None``, the timing loop works from an all-zero working copy, as
 the unit does until its first load. A soft reset in clock t withdraws the NCO update and

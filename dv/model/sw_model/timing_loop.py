@@ -61,6 +61,7 @@ class TimingLoop:
         self.residuals = {}  # index -> TimingResidual on residual_o
         self.events = []
         self.marks = {}  # (index, clock at the framer input) -> defect mark D
+        self.kinds = deque()  # (index, state after the word's step), oldest first
         self._reset_registers()
 
     # Reset and restart
@@ -119,6 +120,7 @@ class TimingLoop:
         self.controls = [c for c in self.controls if c[0] > clock]
         self.residuals = {}
         self.marks = {}
+        self.kinds.clear()
         self.copy = working_copy(None)
         self._reset_registers()
         self.states = [item for item in self.states if item[0] <= clock]
@@ -238,6 +240,17 @@ class TimingLoop:
         """restart_i in this clock."""
         self.pending_sync.append((clock, "restart", None))
 
+    def word_kind(self, index):
+        """Kind of the framer-input word of this index, from the word line. None when the
+        line is empty, which only happens in the words right after a reset."""
+        if not self.kinds:
+            return None
+        expected, kind = self.kinds.popleft()
+        if expected != index:
+            raise RuntimeError(f"framer word {index:#06x} meets the kind of decision word "
+                               f"{expected:#06x}")
+        return kind
+
     def lock_state(self, clock):
         self._apply_controls(clock)
         position = bisect_right(self.states, (clock, 99)) - 1
@@ -268,6 +281,8 @@ class TimingLoop:
             # The loop restarts with this word, which it ignores
             self.residuals[word.index] = TimingResidual(1, word.index, FREQ_ACQ)
             self._enter(clock, word.index)
+            restart = any(c[0] == clock and c[1] for c in self.controls)
+            self.kinds.append((word.index, FREQ_ACQ if restart else self.state))
             return []
         self._resolve(clock)
         loss_commit, timeout_commit = self.pending_loss, self.pending_timeout
@@ -418,6 +433,7 @@ class TimingLoop:
         self.hold_history.append(self.integrator)
         self.processed += 1
         self.state = after
+        self.kinds.append((word.index, after))
 
         if not held and counts.transitions == 1:
             self.phase_errors[out_clock] = counts.error

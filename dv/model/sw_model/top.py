@@ -265,10 +265,11 @@ class Top:
         elif kind == DETECT:
             self.monitor.detect(clock, word.index, word.bits, word.erase)
             self._quality(clock, word)
+            word_kind = self.loop.word_kind(word.index)
             out = self.framer.push(
                 clock,
                 word,
-                self.loop.lock_state(clock),
+                timing_loop.FREQ_ACQ if word_kind is None else word_kind,
                 self.interp.nco_index(clock),
                 self.registers.mode_ctrl(),
             )
