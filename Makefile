@@ -15,7 +15,7 @@ RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
 .PHONY: ci all lint elab test formal mutants coverage synth synth-units synth-place gate gate-units \
-  pnr targets model defect-sweep clean
+  pnr targets model defect-sweep hold-spans clean
 
 all: lint elab test
 
@@ -146,6 +146,11 @@ defect-sweep:
 	cd dv/model && $(PYTHON) defect_sweep.py --clean --seeds 2 --first-seed 30 \
 	  --rows CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC
 	cd dv/model && $(PYTHON) defect_sweep.py --short
+
+# Held span of 500-bit defects on every row from both offsets, with either detector, against
+# the recommended hold limit
+hold-spans:
+	cd dv/model && $(PYTHON) defect_sweep.py --hold --seeds 8 --first-seed 1
 
 clean:
 	rm -rf $(BUILD)

@@ -782,26 +782,54 @@ the front-end settings of the model's rows. With them the phase detector has a s
 160 to 185 sample LSBs per bit at every row, and its error peaks at about 70 LSBs for CD,
 60 for DVD and BD and 44 for ARC. The slip level (``loss_phase_level``) sits at 55 to 67 %
 of that peak and the phase lock level at 40 to 47 %, which is why ARC has its own
-column. ``hold_limit`` is 600 bits, above the 500-bit
-dropout of the defect target. On DVD8 such a dropout holds the loop for 556 bits, from the
-decision word before the dropout to the end of the 64-bit post-guard.
+column.
+
+``hold_limit`` must let every defect of up to 500 bits pass without expiry, whatever its
+edges. The hold starts with the first defective word and ends as given under `Lock state
+machine`_, so it covers the defect itself, the detection latency at its start and at its
+end, and the 64-bit post-guard with the 4 bits of the word that ends HOLD. The fixed part
+is 568 bits for a 500-bit defect. We measured the whole span, from the first word that
+leaves the loop in HOLD to the first word after the hold, with ``make hold-spans``
+(``defect_sweep.py --hold``). It runs a 500-bit dropout, lift (480 sample units) or bright
+defect in mid-stream on every row, with abrupt edges and with the generator's 8-bit ramps,
+from +2 % and -2 % with 0.5 % modulation, at 0.5 ADC code of noise, with either detector
+and seeds 1 to 8. The streams run with ``hold_limit`` at 65,535, so that no expiry cuts a
+span short.
+
+=========  ============  ===================  ==============
+Rows       Longest span  Latency, both ends   ``hold_limit``
+=========  ============  ===================  ==============
+CD rows    592           24                   640
+DVD rows   624           56                   672
+BD rows    584           16                   640
+ARC        580           12                   640
+=========  ============  ===================  ==============
+
+The longest spans come from dropouts, whose end the envelopes see last, and DVD8 is the
+worst row. Each limit is the smallest multiple of 32 bits at least 48 bits above the
+longest span of its rows, so a defect that the envelopes see a little later than any we
+ran still does not expire. HOLD expires when a held word would bring ``hold_bits`` to the
+limit, so a span of 624 bits passes a limit of 672 with 12 words to spare. A coasting
+loop does not follow the rate modulation of the lock target. At 0.5 % with a period of
+50,000 bits the rate changes by up to 6.3e-7 per bit, so after H held bits the phase is
+off by up to about 3.1e-7 H^2 bits, which is 0.13 bit at 640 and 0.14 bit at 672.
 
 Note that a defect starting inside the post-guard of the previous one keeps ``hold_req_i``
 high between the two (see :doc:`defect`), so the loop sees one hold and ``hold_bits``
 counts both defects and the gap. For example, two 500-bit dropouts 40 bits apart on DVD8
-hold the loop for bits 9,996 to 11,099 of its decision words, which is 1,104 bits. With a limit of
-600 the hold expires on word 10,592, the loop leaves HOLD_EXPIRED on word 11,100 and
-reaches TRACK one lock window later, on word 11,356. Valid bits then resume 3,770 bits
-after the second dropout (``make test-top_defect_back_expire_DVD8``, seed 71), and 2,453
-to 3,770 bits over seeds 60 to 79 of the same stream on the model (``gen_case.py`` and
-``measure.py``). The return from HOLD_EXPIRED is an acquisition word, so the framer loses
-frame lock (:doc:`framer`, Through a defect) and the bits stay erased until a new framing
-is confirmed by a sync found at the flywheel position.
+hold the loop for bits 9,984 to 11,103 of its decision words, which is 1,120 bits. With
+the limit of 672 the hold expires on word 10,652, the loop leaves HOLD_EXPIRED on word
+11,104 and reaches TRACK one lock window later, on word 11,360. Valid bits then resume
+3,770 bits after the second dropout on the model's stream of
+``make test-top_defect_back_expire_DVD8`` (seed 71), and 2,630 to 4,020 bits over seeds 60
+to 79 of the same stream on the model (``gen_case.py`` and ``measure.py``), where seed 79
+misses the 4,000 bits that the test allows. The return
+from HOLD_EXPIRED is an acquisition word, so the framer loses frame lock (:doc:`framer`,
+Through a defect) and the bits stay erased until a new framing is confirmed by a sync
+found at the flywheel position.
 The expiry is intended. Restarting the count on a
-new defect would let a train of defects hold the loop without bound, and a coasting loop
-does not follow the rate modulation of the lock target. At 0.5 % with a period of 50,000
-bits the rate changes by up to 6.3e-7 per bit, so after H held bits the phase is off by
-up to about 3.1e-7 H^2 bits, which is 0.11 bit at 600 and 0.38 bit at 1,104. A drive that
+new defect would let a train of defects hold the loop without bound, and after 1,120 held
+bits the phase may be 0.39 bit off. A drive that
 must coast through such pairs on a steady disc can raise the limit. With 1,200 the same
 pair returns from HOLD straight to TRACK and valid bits resume 97 bits after the second
 dropout (``make test-top_defect_back_DVD8``, seed 71).
@@ -817,7 +845,7 @@ Field                                       CD rows  DVD rows  BD rows  ARC
 ``frame_recip``                             57065    22550     17368    17368
 ``freq_lock_words``                         48       48        40       40
 ``phase_lock_level``, ``phase_lock_words``  28, 64   28, 64    28, 64   20, 64
-``hold_limit``                              600      600       600      600
+``hold_limit``                              640      672       640      640
 ``loss_viol_limit``, ``loss_window``        12, 64   12, 64    16, 64   16, 64
 ``loss_phase_level``                        40       40        40       28
 ``acq_timeout``                             4096     4608      6144     6144

@@ -10,7 +10,7 @@ import numpy as np
 import gen_case
 import measure
 import silent_sweep
-from sw_model import channel, defect, formats
+from sw_model import channel, defect, formats, timing_loop
 
 ROWS = ("BD1", "BD2", "DVD8", "BD4", "ARC", "CD8")
 MOVING = {"freq_offset": silent_sweep.OFFSET, "modulation": silent_sweep.MODULATION}
@@ -44,6 +44,18 @@ CLEAN_POINTS = {"26 dB": ("snr", CLEAN_SNR), "20 dB": ("snr", 20.0), "+3 dB": ("
 # cannot explain them
 SHORT_STRICT = ("0.5 code", "1.5 code")
 ROWS_ALL = ("CD1", "CD8", "CD24", "DVD1", "DVD4", "DVD8", "BD1", "BD2", "BD4", "ARC")
+# Held span of a 500-bit defect in a locked stream at 0.5 code of noise from +2 % and -2 %
+# with 0.5 % modulation. The streams run with a hold limit far above any span, so that an
+# expiry does not cut the hold short, and the recommended limit is the smallest multiple of
+# HOLD_STEP at least HOLD_MARGIN above the worst span of its row.
+HOLD_FIRST = 7005
+HOLD_BITS = 9000
+HOLD_NOISE = 0.5
+HOLD_KINDS = ("dropout", "lift", "bright")
+HOLD_RAMPS = (0, None)
+HOLD_OPEN_LIMIT = 0xFFFF
+HOLD_STEP = 32
+HOLD_MARGIN = 48
 
 
 def run_point(job):
@@ -344,6 +356,88 @@ def short_defects(args):
     return 1 if failed else 0
 
 
+def hold_point(job):
+    """Held spans of one stream with one 500-bit defect: from the first word whose kind is
+    HOLD to the first word after it that is neither HOLD nor HOLD_EXPIRED, in bits."""
+    row, kind, ramp, sign, detector, seed = job
+    rng = np.random.default_rng(seed)
+    edge = () if ramp is None else (ramp,)
+    params = {"phase": float(rng.uniform(0.0, 1.0)), "adc_noise": HOLD_NOISE, **MOVING,
+              "freq_offset": sign * silent_sweep.OFFSET,
+              "defects": [(kind, HOLD_FIRST, silent_sweep.DEFECT_BITS, *edge)]}
+    chan = channel.generate(row, HOLD_BITS, seed, **params)
+    config = gen_case.regs.Config()
+    config.tables[0] = formats.mode_words(row, detect__detector=detector,
+                                          tl__hold_limit=HOLD_OPEN_LIMIT)
+    kinds = []
+    push = timing_loop.TimingLoop.push
+
+    def recording(unit, clock, word, hold_req=0):
+        before = unit.state
+        out = push(unit, clock, word, hold_req)
+        kinds.append((word.index, before, unit.state))
+        return out
+
+    timing_loop.TimingLoop.push = recording
+    model = gen_case.top.Top(config.lines())
+    model.run(chan.valid, chan.adc)
+    timing_loop.TimingLoop.push = push
+
+    held = (timing_loop.HOLD, timing_loop.HOLD_EXPIRED)
+    index = np.unwrap(np.array([item[0] for item in kinds], dtype=float), period=1 << 16)
+    spans, start, tracked = [], None, False
+    for position, (_, before, after) in enumerate(kinds):
+        if after in held and start is None:
+            start, tracked = position, before == timing_loop.TRACK
+        elif after not in held and start is not None:
+            spans.append((int(index[position] - index[start]), tracked))
+            start = None
+    starts = [value[0] for _, event, value in model.trace.events if event == "defect_start"]
+    longest = max(spans) if spans else (None, False)
+    return {"row": row, "kind": kind, "edge": "ramp 8" if ramp is None else f"ramp {ramp}",
+            "offset": f"{sign * 2:+d} %", "detector": "viterbi" if detector else "threshold",
+            "seed": seed, "holds": len(spans), "span": longest[0], "from_track": longest[1],
+            "defect_starts": len(starts), "expired": any(event == "hold_expired"
+                                                         for _, event, _ in model.trace.events)}
+
+
+def hold_spans(args):
+    """Held span of every row for 500-bit dropouts, lifts and bright defects with abrupt
+    and ramped edges, and the hold limit that covers the worst one with the margin."""
+    rows = args.rows if args.rows != list(ROWS) else list(ROWS_ALL)
+    jobs = [(row, kind, ramp, sign, detector, seed)
+            for row in rows
+            for kind in HOLD_KINDS
+            for ramp in HOLD_RAMPS
+            for sign in (1, -1)
+            for detector in (0, 1)
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    worst = {}
+    failed = False
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(hold_point, jobs):
+            print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            if result["span"] is None or not result["from_track"]:
+                failed = True
+                continue
+            key = (result["row"], result["kind"], result["edge"])
+            worst[key] = max(worst.get(key, 0), result["span"])
+    print(f"longest held span in bits, and the hold limit that leaves {HOLD_MARGIN} bits above it")
+    for row in rows:
+        spans = {key[1:]: value for key, value in worst.items() if key[0] == row}
+        if not spans:
+            print(f"{row}: no hold entered from TRACK")
+            continue
+        largest = max(spans.values())
+        limit = -(-(largest + HOLD_MARGIN) // HOLD_STEP) * HOLD_STEP
+        listed = ", ".join(f"{kind} {edge} {value}" for (kind, edge), value in sorted(spans.items()))
+        print(f"{row}: {listed}; worst {largest}, hold_limit {limit}, "
+              f"recommended {formats.mode_cfg(row).tl.hold_limit}")
+        if limit > formats.mode_cfg(row).tl.hold_limit:
+            failed = True
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", nargs="+", default=list(ROWS))
@@ -359,7 +453,11 @@ def main():
                         help="envelope minimum and false dropout starts on clean 26 dB streams instead")
     parser.add_argument("--short", action="store_true",
                         help="short defects of 4 to 34 bits and defect starts on clean streams instead")
+    parser.add_argument("--hold", action="store_true",
+                        help="held spans of 500-bit defects against the hold limit instead")
     args = parser.parse_args()
+    if args.hold:
+        return hold_spans(args)
     if args.short:
         return short_defects(args)
     if args.clean:

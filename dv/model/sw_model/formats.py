@@ -106,6 +106,9 @@ FD2_RANGE = {588: 24, 1488: 60, 1932: 78}
 # No-progress timer in bits: three frames at a 2 % offset, so one missed sync is tolerated
 ACQ_TIMEOUT = {588: 4096, 1488: 4608, 1932: 6144}
 
+# Hold limit in bits, the timing-loop page's recommended setting per format
+HOLD_LIMIT = {588: 640, 1488: 672, 1932: 640}
+
 # Acquisition run pair (a, b, tolerance, offset) of the framer's run detector. Only DVD
 # uses it: its 14T run and the 4T run after it, which ends 27 bits into the sync.
 ACQ_RUNS = {1488: (14, 4, 1, 23)}
@@ -165,7 +168,7 @@ def timing_values(fmt):
         "freq_lock_words": 48 if fmt.d == 2 else 40,
         "phase_lock_level": 20 if archive else 28,
         "phase_lock_words": 64,
-        "hold_limit": 600,
+        "hold_limit": HOLD_LIMIT[fmt.frame_len],
         "loss_viol_limit": 12 if fmt.d == 2 else 16,
         "loss_window": 64,
         "loss_phase_level": 28 if archive else 40,
