@@ -35,8 +35,11 @@ Accuracy            Viterbi within 0.5 dB of a floating-point MLSE at a BER of 1
 Defect recovery     dropout up to 500 bits, no slip, valid bits within 300 bits, every wrong
                     bit inside erased: ``top_dropout_*``, ``top_bright_BD4``,
                     ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``, ``top_err_dropout``,
-                    ``top_defect_target_<row>`` (``make targets-defect``), and at the
-                    operating point ``top_op_dropout_*``
+                    ``top_defect_target_<row>`` (``make targets-defect``), defects
+                    beside a sync (``top_abrupt_sync_end_*``,
+                    ``top_abrupt_after_sync_BD4_vit``), a 500-bit dropout against the
+                    hold limit (``top_abrupt_hold_500_DVD8``, ``make hold-spans``), and at
+                    the operating point ``top_op_dropout_*``
 Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_switch_frame``,
                     ``top_switch_target``, ``top_switch_ratio``, ``top_cd_sync_alias_*``,
                     ``top_switch_round_trip``, ``top_switch_late_arm``,
@@ -56,7 +59,8 @@ Corner case         Tests
 NCO burst           four samples and then none in adjacent clocks: ``interp_burst``, the
                     ``compactor`` proof, ``top_bubbles``
 Defect in a sync    ``top_defect_sync_DVD8`` (9 bits into a sync), ``top_dropout_sync_*``,
-                    ``defect_sync``
+                    ``defect_sync``, and defects ending in a sync,
+                    ``top_abrupt_sync_end_*``
 Reset, switch       under traffic: ``top_reset_traffic``, ``top_soft_reset``,
                     ``top_vit_soft_reset``, ``top_switch_command``, ``top_switch_soft_reset``,
                     ``top_switch_reset_after``, ``top_switch_reset_before``, unit ``*_reset``
@@ -603,9 +607,9 @@ Name                             Row, seed  What it covers
 ``top_dropout_DVD8``             DVD8, 53   the same on a d = 2 row
 ``top_bright_BD4``               BD4, 54    a 500-bit bright defect
 ``top_defect_sync_DVD8``         DVD8, 55   a 500-bit dropout starting 9 bits into a sync
-``top_defect_long_BD2``          BD2, 56    a 2,000-bit dropout past the hold limit of 600,
-                                            through HOLD_EXPIRED. Targets: no silent error
-                                            and no unerased error inside it.
+``top_defect_long_BD2``          BD2, 56    a 2,000-bit dropout past the recommended hold
+                                            limit, through HOLD_EXPIRED. Targets: no silent
+                                            error and no unerased error inside it.
 ``top_defect_short_BD2``         BD2, 121   a 9-bit dropout at bit 9,900, locked, 0.5 code,
                                             Viterbi. Targets: no silent error, no unerased
                                             error inside it.
@@ -617,11 +621,12 @@ Name                             Row, seed  What it covers
                                             lock. Unerased output within 4,000 bits of its
                                             end, no slip, no unerased error.
 ``top_defect_back_DVD8``         DVD8, 71   two 500-bit dropouts 40 bits apart at
-                                            ``HOLD_LIMIT`` 1,200, one hold of 1,104 bits.
+                                            ``HOLD_LIMIT`` 1,200, one hold of 1,120 bits.
                                             Resume taken after the second.
-``top_defect_back_expire_DVD8``  DVD8, 71   the same at ``HOLD_LIMIT`` 600. The hold expires
-                                            and the loop relocks through PHASE_ACQ, so the
-                                            resume target is 4,000 bits. No misframed frame.
+``top_defect_back_expire_DVD8``  DVD8, 71   the same at the recommended ``HOLD_LIMIT``.
+                                            The hold expires and the loop relocks through
+                                            PHASE_ACQ, so the resume target is 4,000 bits.
+                                            No misframed frame.
 ===============================  =========  ================================================
 
 Short defects with abrupt edges
@@ -669,6 +674,43 @@ Name                                    Row, seed  What it covers
 * ``dropout``, 36,000 bits and 20 dropouts, on ARC with either detector and noise, two
   seeds each (251 to 258);
 * ``top_abrupt_dropout_9_BD4_vit``, the stream of the report with the Viterbi selected.
+
+Defects beside a sync and the hold limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four more streams of the same kind repeat a drive's report of valid bits that resumed a
+frame late after a defect. They take the channel above (0.5 code, abrupt edges, 0.5 %
+modulation, recommended settings) with the offset sign fixed, 13,000 bits, and a lead-in
+that places the frame starts where the report had them. A lead-in of one frame puts the BD
+and archive syncs at multiples of 1,932 bits, so a sync starts at 9,660 and at 11,592. The
+report gives no DVD8 frame start, only a dropout in the middle of a frame, so a lead-in of
+558 bits places the frame 6,510 to 7,997 around it. Besides the targets of the abrupt
+streams, valid bits must resume within 300 bits of the end of every defect.
+
+The framer judges each word by the state that the timing loop reached with the same word
+(:doc:`units/framer`, Word kinds). A word is therefore a holding word only when it lies in
+the defect or its post-guard, where every bit is erased. A dropout that ends inside a sync
+has that sync inserted in a holding word, which keeps ``aligned``, so the frame after it
+closes without ``frame_error`` at its own sync and its bits leave after the post-guard. The
+clean words ahead of a defect are tracking words, so a sync found there starts its frame as
+usual. The 500-bit dropout holds the loop for less than the recommended ``hold_limit``
+(:doc:`units/timing_loop`, Recommended settings), so the hold never expires and the loop
+returns to TRACK.
+
+==================================  =========  ===============================================
+Name                                Row, seed  What it covers
+==================================  =========  ===============================================
+``top_abrupt_sync_end_ARC_vit``     ARC, 1     from +2 %, Viterbi, a dropout over bits 9,499
+                                               to 9,678, ending 18 bits into the sync at 9,660
+``top_abrupt_after_sync_BD4_vit``   BD4, 1     from -2 %, Viterbi, dropouts over 10,754 to
+                                               10,783 and 11,675 to 11,691, the second 83 bits
+                                               after the sync at 11,592
+``top_abrupt_sync_end_263_BD4``     BD4, 2     from -2 %, threshold detector, a dropout over
+                                               9,421 to 9,683, ending in the sync at 9,660
+``top_abrupt_hold_500_DVD8``        DVD8, 2    from +2 %, threshold detector, a 500-bit
+                                               dropout over 7,005 to 7,504 in mid-frame, which
+                                               the defect detector reports from 7,004 to 7,547
+==================================  =========  ===============================================
 
 Asymmetry
 ~~~~~~~~~
@@ -1000,6 +1042,10 @@ unflagged wrong bit.
        low-lying (within 56 of S), but they step by 27 to 84 from one to the next, so no
        three of them are flat, and only one is quiet or near. It is a known failure that
        the list cannot waive.
+   * - ``make test``, defects beside a sync and the hold limit (the four tests of
+       `Defects beside a sync and the hold limit`_)
+     - not run on the RTL. On the model all four meet their targets. Valid bits resume 80
+       to 178 bits after every defect, with no slip and no unflagged wrong bit.
    * - ``make targets-short``
      - all 41 match the model beat for beat and 38 pass, with no slip.
        ``top_abrupt_dropout_ARC_vit_n05_256``, ``top_abrupt_dropout_ARC_vit_n15_258`` and

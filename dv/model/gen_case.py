@@ -39,7 +39,7 @@ EXTREME_TAPS = [-512, 511, -512, 511, -512, 511, 511, -512, 511, -512, 511]
 DEFECT_FIELDS = {"defect__attack_shift": 1, "defect__decay_shift": 2,
                  "defect__bright_level": 200}
 # Two dropouts 40 bits apart hold the loop as one defect, because the freeze stays high
-# between them (about 1,100 bits). This limit covers the pair, and at the recommended 600
+# between them (about 1,100 bits). This limit covers the pair, and at the recommended limit
 # the hold expires and the loop relocks.
 BACK_HOLD_LIMIT = 1200
 # Baseline loop at the asymmetry page's settling example without the crossing term, and
@@ -201,6 +201,18 @@ ABRUPT_NOISE = {"n05": 0.5, "n15": 1.5}
 ABRUPT_OFFSET = 0.02
 ABRUPT_RAMP = 0
 ABRUPT_CASES = {"abrupt_dropout_9": (-ABRUPT_OFFSET, "n05", [("dropout", 12_251, 9, ABRUPT_RAMP)])}
+# Defects near a sync and a 500-bit dropout, at the bits where a drive met them. A lead-in of
+# one frame puts the BD and archive syncs at multiples of 1,932 bits (9,660 and 11,592), and
+# one of 558 bits puts the DVD8 frame 6,510 to 7,997 around the 500-bit dropout.
+ABRUPT_LEAD_IN = {"abrupt_sync_end": 1932, "abrupt_sync_end_263": 1932,
+                  "abrupt_after_sync": 1932, "abrupt_hold_500": 558}
+ABRUPT_CASES.update({
+    "abrupt_sync_end": (ABRUPT_OFFSET, "n05", [("dropout", 9_499, 180, ABRUPT_RAMP)]),
+    "abrupt_sync_end_263": (-ABRUPT_OFFSET, "n05", [("dropout", 9_421, 263, ABRUPT_RAMP)]),
+    "abrupt_after_sync": (-ABRUPT_OFFSET, "n05", [("dropout", 10_754, 30, ABRUPT_RAMP),
+                                                  ("dropout", 11_675, 17, ABRUPT_RAMP)]),
+    "abrupt_hold_500": (ABRUPT_OFFSET, "n05", [("dropout", 7_005, 500, ABRUPT_RAMP)]),
+})
 # Drawn sets: most defects per stream, kinds, shortest and longest length in bits
 ABRUPT_SETS = {
     "mixed": (16, ("dropout", "lift"), 4, 30),
@@ -215,6 +227,9 @@ ABRUPT_GAP_BITS = (700, 1500)
 ABRUPT_TAIL_BITS = 1000
 ABRUPT_TARGETS = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0, "slips": 0,
                   "lock_bits": LOCK_TARGET_BITS, **SILENT_TARGETS}
+# The fixed cases near a sync and the 500-bit dropout are also held to the resume target
+RESUME_TARGETS = {**ABRUPT_TARGETS,
+                  "defect_resume_bits": damage.DEFECT_TARGETS["defect_resume_bits"]}
 for case in ABRUPT_CASES:
     VARIANTS[f"{case}_vit"] = (case, VITERBI_ON)
 for draw in ABRUPT_SETS:
@@ -556,6 +571,9 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=offset, modulation=OPERATING_MODULATION, modulation_period=50_000,
                   adc_noise=noise, defects=defects)
         spec["targets"] = dict(ABRUPT_TARGETS)
+        if name in ABRUPT_LEAD_IN:
+            ch["lead_in"] = ABRUPT_LEAD_IN[name]
+            spec["targets"] = dict(RESUME_TARGETS)
     elif name in SHORT_DEFECTS:
         ch.update(freq_offset=0.004, snr_db=SHORT_SNR_DB, defects=SHORT_DEFECTS[name])
         spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0}

@@ -356,6 +356,14 @@ $(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n05_303,ARC,abrupt_dr
 $(eval $(call top_measured_test,top_abrupt_mixed_BD2_vit_n15_302,BD2,abrupt_draw_mixed_n15_vit,302,20000,))
 $(eval $(call top_measured_test,top_abrupt_mixed_DVD4_vit_n05_303,DVD4,abrupt_draw_mixed_n05_vit,303,20000,))
 
+# Defects beside a sync and a 500-bit dropout at the bits of a drive's report, also held to
+# the resume target: a dropout ending 18 or 23 bits into a sync, two short dropouts the
+# second 83 bits after a sync, and a 500-bit dropout in mid-frame at the recommended hold limit
+$(eval $(call top_measured_test,top_abrupt_sync_end_ARC_vit,ARC,abrupt_sync_end_vit,1,13000,))
+$(eval $(call top_measured_test,top_abrupt_after_sync_BD4_vit,BD4,abrupt_after_sync_vit,1,13000,))
+$(eval $(call top_measured_test,top_abrupt_sync_end_263_BD4,BD4,abrupt_sync_end_263,2,13000,))
+$(eval $(call top_measured_test,top_abrupt_hold_500_DVD8,DVD8,abrupt_hold_500,2,13000,))
+
 # The wider draws outside CI, under make targets-short: sixteen defects on every row of the
 # report with either detector and noise, twenty lifts on BD4 and twenty dropouts on ARC
 $(eval $(call top_measured_test,top_abrupt_dropout_9_BD4_vit,BD4,abrupt_dropout_9_vit,4,16000,,ABRUPT_TESTS))
