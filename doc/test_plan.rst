@@ -684,8 +684,9 @@ modulation, recommended settings) with the offset sign fixed, 13,000 bits, and a
 that places the frame starts where the report had them. A lead-in of one frame puts the BD
 and archive syncs at multiples of 1,932 bits, so a sync starts at 9,660 and at 11,592. The
 report gives no DVD8 frame start, only a dropout in the middle of a frame, so a lead-in of
-558 bits places the frame 6,510 to 7,997 around it. Besides the targets of the abrupt
-streams, valid bits must resume within 300 bits of the end of every defect.
+558 bits places the frame 6,510 to 7,997 around it. The report gives no offset for the
+drawn BD4 case either, which runs from -2 %. Besides the targets of the abrupt streams,
+valid bits must resume within 300 bits of the end of every defect.
 
 The framer judges each word by the state that the timing loop reached with the same word
 (:doc:`units/framer`, Word kinds). A word is therefore a holding word only when it lies in

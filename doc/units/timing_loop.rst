@@ -785,16 +785,16 @@ of that peak and the phase lock level at 40 to 47 %, which is why ARC has its ow
 column.
 
 ``hold_limit`` must let every defect of up to 500 bits pass without expiry, whatever its
-edges. The hold starts with the first defective word and ends as given under `Lock state
-machine`_, so it covers the defect itself, the detection latency at its start and at its
-end, and the 64-bit post-guard with the 4 bits of the word that ends HOLD. The fixed part
-is 568 bits for a 500-bit defect. We measured the whole span, from the first word that
-leaves the loop in HOLD to the first word after the hold, with ``make hold-spans``
-(``defect_sweep.py --hold``). It runs a 500-bit dropout, lift (480 sample units) or bright
-defect in mid-stream on every row, with abrupt edges and with the generator's 8-bit ramps,
-from +2 % and -2 % with 0.5 % modulation, at 0.5 ADC code of noise, with either detector
-and seeds 1 to 8. The streams run with ``hold_limit`` at 65,535, so that no expiry cuts a
-span short.
+edges. The hold starts when the defect detector reports the defect and ends as given under
+`Lock state machine`_, so it covers the defect itself, the detection latency at its start
+and at its end, and the 64-bit post-guard with the 4 bits of the word that ends HOLD. The
+fixed part is 568 bits for a 500-bit defect. We measured the whole span, from the first
+word whose step leaves the loop in HOLD to the first word after the hold, with
+``make hold-spans`` (``defect_sweep.py --hold``). It runs a 500-bit dropout, lift (480
+sample units) or bright defect in mid-stream on every row, with abrupt edges and with the
+generator's 8-bit ramps, from +2 % and -2 % with 0.5 % modulation, at 0.5 ADC code of
+noise, with either detector and seeds 1 to 8. The streams run with ``hold_limit`` at
+65,535, so that no expiry cuts a span short.
 
 =========  ============  ===================  ==============
 Rows       Longest span  Latency, both ends   ``hold_limit``
