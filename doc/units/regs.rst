@@ -10,9 +10,11 @@ Register block
 
 ``sw_regs`` takes ``paddr_i`` into ``addr_q`` in the clock in which a transfer is
 selected and not yet captured, which is its setup phase, and decodes everything from that
-register. An access acts at the clock edge that ends it. Read data and ``pslverr_o`` are
-combinational from ``addr_q`` and the registers, and both are zero outside the clock that
-ends the access and during reset. The capture flag ``captured_q`` is set from then until
+register. A read, and a write to a control register, act at the clock edge that ends the
+access. Read data and ``pslverr_o`` are combinational from ``addr_q`` and the registers,
+and both are zero outside the clock that ends the access and during reset. The error is
+formed in two parts, so that the checks of a read and of a mode-word write never wait for
+the control-register rules, which look at ``pwdata_i`` and ``pstrb_i``. The capture flag ``captured_q`` is set from then until
 that edge. When the setup phase fell in reset the flag is still 0 in the first access
 clock, so ``pready_o`` is low there and the address is taken instead.
 
@@ -25,13 +27,26 @@ A flop ``out_of_reset_q``, low in reset and in the first clock after it, holds
 ``pready_o`` low, so every APB output is low in reset.
 
 The four mode entries are flops. Only the bits set in ``mode_word_mask`` exist, and every
-read and every decode goes through that mask. A write to a mode word forms one merged
-word (byte strobes, then the mask), passes it through the clamp of its word offset
-(:doc:`../interface`, Clamps) and stores it. The clamp is a handful of small comparators
-on one 32-bit word, selected by ``addr_q[7:2]``. ``cfg_active_o`` is ``mode_decode`` of
-the entry that ``ACTIVE_MODE`` selects and ``cfg_pending_o`` the decode of the entry that
-``NEXT_MODE`` selects. Both are plain multiplexers of flops, so a write to an entry
-reaches the decoded outputs in the next clock.
+read and every decode goes through that mask. A write to a mode word is posted. At the edge
+that ends the access, the merged word (byte strobes over the stored word, then the mask),
+its mode and its word offset are registered (``merged_q``, ``write_mode_q``,
+``write_word_q``). In the next clock the word passes through the clamp of its offset
+(:doc:`../interface`, Clamps) and is stored, and the entry's safe flag is updated at the
+same edge. The clamp is a handful of small comparators on one 32-bit word. APB keeps at
+least one clock between the end of one access and the end of the next, so no access ends
+in the clock in which a posted write lands, and every later read and refusal check sees
+the stored word. ``pready_o`` is not affected.
+
+``cfg_active_o`` and ``cfg_pending_o`` come straight from flops. They hold ``mode_decode``
+of the entry that ``ACTIVE_MODE`` selects and of the entry that ``NEXT_MODE`` selects, and
+they are loaded from the next select and the next entry values, so they change at the same
+edge as ``ACTIVE_MODE``, ``NEXT_MODE`` and the stored entries. A change of ``ACTIVE_MODE``
+or ``NEXT_MODE`` reaches them in the clock after the edge that makes it. A mode word
+reaches them in the second clock after its access, one clock after a control register
+would. No unit samples them in that clock. The working copies load only on
+``load_active`` and ``switch_now``, which follow a control-register write and so come at
+least two clocks after any mode-word write, and on a tagged word of an armed switch, whose
+pending entry refuses writes. The assertion ``PostedWriteAlone_A`` checks this.
 
 =====================  ===  ===============  ===================================================
 Port                   Dir  Type             Meaning
@@ -101,15 +116,13 @@ Safe flags
 ~~~~~~~~~~
 
 Each entry has a flop ``safe_q[m]`` holding the joint rules of the interface page for its
-stored words. It changes only in a clock with an accepted write to entry m, and then
+stored words. It changes only at the edge where a posted write to entry m lands, and then
 takes ``written_safe``, the rules evaluated on the entry's ``SYNC_MASK``, ``FRAMER_CTRL``,
-``LQC_CTRL``, ``DETECT_CTRL`` and ``PR_LEVELS`` as they will be stored. Those five words are
-merged and clamped again
-straight from the entry (``next_word``), not through the read mux, because a popcount
-behind the 256-word read mux would not fit the clock. The popcount is a tree of five
-small adders. The flag and its entry therefore change at the same edge, and the arming
-decode only selects one of four flags, which keeps ``pslverr_o`` short. The flags reset
-to 1, which the reset values satisfy.
+``LQC_CTRL``, ``DETECT_CTRL`` and ``PR_LEVELS`` as they will be stored. The written word is
+the clamped ``merged_q``, and the other four come straight from the entry (``next_word``).
+The popcount is a tree of five small adders. The flag and its entry therefore change at
+the same edge, and the arming decode only selects one of four flags, which keeps
+``pslverr_o`` short. The flags reset to 1, which the reset values satisfy.
 
 The refusals use the flag as follows, with ``target`` the ``NEXT_MODE`` after the write:
 
@@ -128,7 +141,9 @@ Counters and interrupts
 Each counter adds its event count (0 to 4 for ``adc_clip``, ``rll_corrections`` and
 ``vit_disagree``, 0 or 1 for the others, among them ``quality_fail``, ``quality_reinit``
 and ``quality_restart``) to its old value, or to zero in the clock of a
-``CNT_CTRL.CLEAR`` write, and clamps the sum at the all-ones value of its width.
+``CNT_CTRL.CLEAR`` write, and clamps the sum at the all-ones value of its width. The clear
+selects the event count after the adder, so that the write decode reaches the counter
+through one multiplexer and not through the 48-bit carry.
 ``IRQ_STATUS`` is updated as ``(status & ~w1c) | set`` where ``set`` holds the events of
 the clock, so a set always wins. ``ADC_CLIP`` is set when ``adc_clip`` is not zero and
 ``QUALITY`` by ``quality_fail``. ``irq_o`` is a flop fed by
@@ -191,11 +206,12 @@ controls inside exported DPI tasks. The saturation cases preset a counter flop w
 The proof ``dv/formal/regs_safe`` writes the clamp ranges and the joint rules again on
 the decoded fields and reads the stored entries and flags through hierarchical names. It
 assumes nothing about the APB master, so back-to-back access phases, which APB4 does not
-allow, are covered too. The joint rules are checked on the written entry, where
-``written_safe`` must equal them on ``entry_d``, and the flags are checked to change only
-with a write to their entry. With the entry flops taking ``entry_d``, this makes every
-flag equal to the rules on its stored entry, while the popcount appears only once per
-step in the proof.
+allow, are covered too. The joint rules are checked on the written entry in the clock in
+which a posted write lands, where ``written_safe`` must equal them on ``entry_d``, and the
+flags are checked to change only with a write to their entry. With the entry flops taking
+``entry_d``, this makes every flag equal to the rules on its stored entry, while the
+popcount appears only once per step in the proof. The decoded outputs are checked against
+the entries that the selects name in every clock.
 
 Proof ``dv/formal/cfg_shadow`` runs at ``WIDTH`` = 8: the copy changes only at an edge
 where a load input was high, and it equals the active input after a ``load_active_i``
@@ -231,7 +247,9 @@ generated at test time from a fixed seed.
        bits ``QUALITY_OK`` and ``FRAME_CONFIRMED``. Both ``ASYM_CTRL`` shifts at and past
        each end of their clamps, and ``BASELINE_SHIFT`` 0, with byte strobes.
        ``DROPOUT_LEVEL`` written as 128, 143 and 145, and its decoded value at reset and after
-       a clamp. 1,000 case lines, 1,112 checks, all pass.
+       a clamp. The decoded active entry keeps its old value in the clock after a
+       mode-word access and shows the write one clock later. 1,007 case lines, 1,115
+       checks, all pass.
    * - ``make test-top_reg_reset``, ``test-top_reg_first_access``, ``test-top_reg_errors``,
        ``test-top_reg_switch_rules``, ``test-top_reg_irq_w1c``
      - The same rules at the block ports through the C header (``dv/tb/sw_tb_regtests.c``):
@@ -266,8 +284,8 @@ generated at test time from a fixed seed.
      - Every clamped field of every entry in range, a clamped word read back in range,
        each ``ASYM_CTRL`` write storing exactly the clamp of the merged shifts,
        ``written_safe`` equal to the joint rules on the written entry, each flag changing
-       only with a write to its entry, and no ``load_active``, ``switch_now`` or armed
-       switch on an entry whose flag is clear, against free APB inputs. k-induction at
-       depth 3, unbounded, about 200 s
+       only with a write to its entry, both decoded outputs equal to the selected entries,
+       and no ``load_active``, ``switch_now`` or armed switch on an entry whose flag is
+       clear, against free APB inputs. k-induction at depth 3, unbounded, about 100 s
    * - ``dv/formal/out_fifo``
      - Order, loss, duplication, overflow pulse and stall stability, abc pdr, unbounded

@@ -1,11 +1,8 @@
 // APB4 register block with the four mode tables, switch control, counters and interrupts.
 // The address is taken into a register in the setup phase and every decode works from it.
-// Accesses act at the edge that ends the access phase, with zero wait states except on the
-// monitor ranges, whose request leaves from flops and whose answer is registered here.
-// The mode entries are flops, clamped at write and decoded into the active and pending
-// configurations. The switch logic turns register commands and the framer's switch_done
-// into working-copy loads, and refuses any load of an entry that breaks a joint safe rule.
-// Hardware events feed saturating counters and the write-one-to-clear interrupts.
+// Control registers act at the edge that ends the access phase. A mode-word write is posted:
+// the merged word is registered there and clamped and stored one clock later, and the
+// decoded active and pending entries leave from their own flops.
 
 module sw_regs
   import sw_pkg::*;
@@ -284,6 +281,10 @@ module sw_regs
   // State
   mode_words_t [MODES-1:0] entry_q;
   mode_words_t [MODES-1:0] entry_d;
+  mode_cfg_t cfg_active_q;
+  mode_cfg_t cfg_pending_q;
+  mode_t active_d;
+  mode_t next_mode_d;
   logic [MODES-1:0] safe_q;
   mode_t active_q;
   mode_t next_mode_q;
@@ -327,6 +328,8 @@ module sw_regs
   word_t global_rdata;
   word_t mode_rdata;
   logic mode_word_mapped;
+  logic address_error;
+  logic write_refused;
   logic error;
   logic accepted_write;
   logic accepted_read;
@@ -350,6 +353,10 @@ module sw_regs
   logic write_cnt_ctrl;
   logic write_adapt_ctrl;
   logic write_entry;
+  logic entry_write_q;
+  mode_t write_mode_q;
+  logic [5:0] write_word_q;
+  word_t merged_q;
   word_t written_word;
   logic dp_reset_d;
   logic arm_accepted;
@@ -524,37 +531,42 @@ module sw_regs
       && ((addr_q == ADDR_MODE_CTRL && !mode_ctrl_refused && switch_unsafe)
           || (addr_q == ADDR_CTRL && release_unsafe));
 
-  // Error response
+  // Error response, split so that reads and mode-word writes do not wait for the control
+  // register checks, which depend on the write data and strobes
   always_comb begin
-    error = 1'b0;
+    address_error = 1'b0;
     if (addr_q[1:0] != 2'b00) begin
-      error = 1'b1;
+      address_error = 1'b1;
     end else if (is_global) begin
-      if (!global_hit) begin
-        error = 1'b1;
-      end else if (pwrite_i && global_read_only) begin
-        error = 1'b1;
-      end else if (pwrite_i && addr_q == ADDR_MODE_CTRL && (mode_ctrl_refused || switch_unsafe))
-      begin
-        error = 1'b1;
-      end else if (pwrite_i && addr_q == ADDR_CTRL && release_unsafe) begin
-        error = 1'b1;
-      end
+      address_error = !global_hit;
     end else if (is_mode) begin
-      if (!mode_word_mapped) begin
-        error = 1'b1;
-      end else if (pwrite_i && pending_entry_locked) begin
-        error = 1'b1;
-      end
+      address_error = !mode_word_mapped;
     end else if (is_qmon) begin
-      error = qmon_rsp_q.error;
+      address_error = qmon_rsp_q.error;
     end else begin
-      error = 1'b1;
+      address_error = 1'b1;
     end
   end
 
+  always_comb begin
+    write_refused = 1'b0;
+    if (is_global) begin
+      if (global_read_only) begin
+        write_refused = 1'b1;
+      end else if (addr_q == ADDR_MODE_CTRL && (mode_ctrl_refused || switch_unsafe)) begin
+        write_refused = 1'b1;
+      end else if (addr_q == ADDR_CTRL && release_unsafe) begin
+        write_refused = 1'b1;
+      end
+    end else if (is_mode) begin
+      write_refused = pending_entry_locked;
+    end
+  end
+
+  assign error = address_error || (pwrite_i && write_refused);
+
   assign accepted_write = write_access && !error;
-  assign accepted_read = read_access && !error;
+  assign accepted_read = read_access && !address_error;
 
   // A monitor access waits in the monitor's setup and access clocks, so that its request and
   // its answer each cross between the units from a flop. out_of_reset_q keeps every APB
@@ -599,7 +611,7 @@ module sw_regs
   assign write_irq_enable = accepted_write && addr_q == ADDR_IRQ_ENABLE;
   assign write_cnt_ctrl = accepted_write && addr_q == ADDR_CNT_CTRL;
   assign write_adapt_ctrl = accepted_write && addr_q == ADDR_ADAPT_CTRL && pstrb_i[0];
-  assign write_entry = accepted_write && is_mode;
+  assign write_entry = write_access && is_mode && !address_error && !pending_entry_locked;
 
   assign dp_reset_d = write_ctrl && pstrb_i[0] ? pwdata_i[0] : dp_reset_q;
   assign arm_accepted = write_mode_ctrl && arm_command;
@@ -617,15 +629,34 @@ module sw_regs
   assign switch_completed = armed_q && (events_i.switch_done || (soft_reset_start && fe_passed_q))
       && !switch_aborted;
 
-  // Mode tables
-  assign written_word = clamp_word(
-      addr_word, ((mode_rdata & ~byte_mask) | (pwdata_i & byte_mask)) & WORD_MASK[addr_word]
-  );
+  // Posted mode-word write. The byte merge is done in the access clock, and the clamp, the
+  // store and the safe flag one clock later. No access can end in that clock, so every
+  // read and every check sees the stored word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_write_q <= 1'b0;
+      write_mode_q <= '0;
+      write_word_q <= '0;
+      merged_q <= '0;
+    end else begin
+      entry_write_q <= write_entry;
+      if (write_entry) begin
+        write_mode_q <= addr_mode;
+        write_word_q <= addr_word;
+        merged_q <= ((mode_rdata & ~byte_mask) | (pwdata_i & byte_mask)) & WORD_MASK[addr_word];
+      end
+    end
+  end
+
+  assign written_word = clamp_word(write_word_q, merged_q);
 
   always_comb begin
     entry_d = entry_q;
-    if (write_entry) begin
-      entry_d[addr_mode][addr_word] = written_word;
+    if (entry_write_q) begin
+      entry_d[write_mode_q][write_word_q] = written_word;
+    end
+    for (int mode = 0; mode < MODES; mode++) begin
+      entry_d[mode] = entry_d[mode] & WORD_MASK;
     end
   end
 
@@ -634,21 +665,18 @@ module sw_regs
     if (!rst_ni) begin
       entry_q <= {MODES{ENTRY_RESET}};
     end else begin
-      for (int mode = 0; mode < MODES; mode++) begin
-        entry_q[mode] <= entry_d[mode] & WORD_MASK;
-      end
+      entry_q <= entry_d;
     end
   end
 
   // Safe flag of the written entry, from the five words the rules read as they will be
-  // stored. They are merged here straight from the entry rather than through the read
-  // mux, which keeps the popcount path within the clock.
+  // stored. Only the written word goes through a clamp, and the other four come straight
+  // from the entry, which keeps the popcount path within the clock.
   function automatic word_t next_word(int word, mode_words_t stored);
     word_t value;
     value = stored[word];
-    if (32'(addr_word) == word) begin
-      value =
-          clamp_word(addr_word, ((value & ~byte_mask) | (pwdata_i & byte_mask)) & WORD_MASK[word]);
+    if (32'(write_word_q) == word) begin
+      value = clamp_word(write_word_q, merged_q);
     end
     return value;
   endfunction
@@ -661,7 +689,7 @@ module sw_regs
   word_t next_pr_levels;
   logic written_safe;
 
-  assign written_entry = entry_q[addr_mode];
+  assign written_entry = entry_q[write_mode_q];
   assign next_sync_mask = next_word(MW_SYNC_MASK, written_entry);
   assign next_framer_ctrl = next_word(MW_FRAMER_CTRL, written_entry);
   assign next_lqc_ctrl = next_word(MW_LQC_CTRL, written_entry);
@@ -674,8 +702,8 @@ module sw_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_q <= '1;
-    end else if (write_entry) begin
-      safe_q[addr_mode] <= written_safe;
+    end else if (entry_write_q) begin
+      safe_q[write_mode_q] <= written_safe;
     end
   end
 
@@ -692,9 +720,7 @@ module sw_regs
       dp_reset_prev_q <= 1'b0;
       first_clock_q <= 1'b1;
     end else begin
-      if (write_mode_ctrl) begin
-        next_mode_q <= written_next_mode;
-      end
+      next_mode_q <= next_mode_d;
 
       if (switch_aborted) begin
         armed_q <= 1'b0;
@@ -712,9 +738,7 @@ module sw_regs
         in_flight_q <= 1'b1;
       end
 
-      if (switch_completed || apply_next_q) begin
-        active_q <= next_mode_q;
-      end
+      active_q <= active_d;
 
       if (!armed_q || switch_completed) begin
         fe_passed_q <= 1'b0;
@@ -735,8 +759,23 @@ module sw_regs
   assign mode_ctrl_o.pending_mode = next_mode_q;
   assign mode_ctrl_o.dp_reset = dp_reset_q;
 
-  assign cfg_active_o = mode_decode(entry_q[active_q]);
-  assign cfg_pending_o = mode_decode(entry_q[next_mode_q]);
+  assign next_mode_d = write_mode_ctrl ? written_next_mode : next_mode_q;
+  assign active_d = switch_completed || apply_next_q ? next_mode_q : active_q;
+
+  // Decoded entries, loaded with the selects and entries of the next clock so that they
+  // change at the same edge as the stored state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_active_q  <= mode_decode(ENTRY_RESET);
+      cfg_pending_q <= mode_decode(ENTRY_RESET);
+    end else begin
+      cfg_active_q  <= mode_decode(entry_d[active_d]);
+      cfg_pending_q <= mode_decode(entry_d[next_mode_d]);
+    end
+  end
+
+  assign cfg_active_o  = cfg_active_q;
+  assign cfg_pending_o = cfg_pending_q;
 
   // Software freeze bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1002,8 +1041,16 @@ module sw_regs
     `SW_ASSERT(FieldsInRange_A, fields_in_range(entry_q[mode]))
     `SW_ASSERT(SafeFlagMatchesEntry_A, safe_q[mode] == entry_safe(entry_q[mode]))
   end
+
+  `SW_ASSERT(ActiveCfgMatchesEntry_A, cfg_active_o == mode_decode(entry_q[active_q]))
+  `SW_ASSERT(PendingCfgMatchesEntry_A, cfg_pending_o == mode_decode(entry_q[next_mode_q]))
 `endif
 
+  // A posted write lands in a clock in which no access ends, no working copy loads and
+  // no armed switch can take the written entry
+  `SW_ASSERT(PostedWriteAlone_A, entry_write_q |-> !complete && !mode_ctrl_o.load_active)
+  `SW_ASSERT(PostedWriteUnused_A,
+             entry_write_q |-> !mode_ctrl_o.switch_now && !(armed_q && write_mode_q == next_mode_q))
   `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
   `SW_ASSERT(InFlightOnlyArmed_A, in_flight_q |-> armed_q)

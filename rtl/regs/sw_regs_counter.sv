@@ -25,16 +25,17 @@ module sw_regs_counter #(
   `include "sw_assert.svh"
 
   logic [WIDTH-1:0] count_q;
-  logic [WIDTH-1:0] base;
   logic [  WIDTH:0] sum;
 
-  // Events of the clearing clock still count
-  assign base = clear_i ? '0 : count_q;
-  assign sum  = {1'b0, base} + (WIDTH + 1)'(inc_i);
+  assign sum = {1'b0, count_q} + (WIDTH + 1)'(inc_i);
 
+  // The clear selects after the adder, so that the APB write path into the counter is a
+  // single multiplexer. Events of the clearing clock still count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= WIDTH'(inc_i);
     end else if (sum[WIDTH]) begin
       count_q <= '1;
     end else begin

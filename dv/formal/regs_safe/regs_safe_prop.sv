@@ -115,8 +115,8 @@ module regs_safe_prop
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= rst_ni;
-    past_write_q <= dut.write_entry;
-    past_mode_q <= dut.addr_mode;
+    past_write_q <= dut.entry_write_q;
+    past_mode_q <= dut.write_mode_q;
     past_written_safe_q <= dut.written_safe;
     past_safe_q <= dut.safe_q;
   end
@@ -144,11 +144,19 @@ module regs_safe_prop
   // The written result follows the rules on the words as they are stored at the same edge
   mode_cfg_t written_cfg;
 
-  assign written_cfg = mode_decode(dut.entry_d[dut.addr_mode]);
+  assign written_cfg = mode_decode(dut.entry_d[dut.write_mode_q]);
 
   always_comb begin
-    if (!first_q && rst_ni && dut.write_entry) begin
+    if (!first_q && rst_ni && dut.entry_write_q) begin
       assert (dut.written_safe == joint_ok(written_cfg));
+    end
+  end
+
+  // The decoded outputs are the entries that the selects name
+  always_comb begin
+    if (!first_q && rst_ni) begin
+      assert (cfg_active == entry_cfg[dut.active_q]);
+      assert (cfg_pending == entry_cfg[dut.next_mode_q]);
     end
   end
 
@@ -186,26 +194,40 @@ module regs_safe_prop
     end
   end
 
-  // Each write of an unsafe shift stores the clamp of the merged value
+  // Each write of an unsafe shift stores the clamp of the merged value. The write is posted,
+  // so the merge is taken from the bus in the access clock and the stored value checked in
+  // the next one.
   logic [4:0] merged_baseline;
   logic [4:0] merged_cross;
+  logic asym_write_q = 1'b0;
+  mode_t asym_mode_q;
+  logic [4:0] asym_baseline_q;
+  logic [4:0] asym_cross_q;
 
   assign merged_baseline = pstrb_i[0] ? pwdata_i[4:0] : dut.entry_q[dut.addr_mode][MW_ASYM_CTRL][4:0];
   assign merged_cross = pstrb_i[1] ? pwdata_i[12:8] : dut.entry_q[dut.addr_mode][MW_ASYM_CTRL][12:8];
 
+  always_ff @(posedge clk_i) begin
+    asym_write_q <= rst_ni && dut.write_entry && 32'(dut.addr_word) == MW_ASYM_CTRL;
+    asym_mode_q <= dut.addr_mode;
+    asym_baseline_q <= merged_baseline;
+    asym_cross_q <= merged_cross;
+  end
+
   always_comb begin
-    if (!first_q && rst_ni && dut.write_entry && 32'(dut.addr_word) == MW_ASYM_CTRL) begin
-      if (merged_baseline >= 5'd1 && merged_baseline <= 5'd7) begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][4:0] == 5'd8);
+    if (!first_q && rst_ni && asym_write_q) begin
+      assert (dut.entry_write_q && dut.write_mode_q == asym_mode_q);
+      if (asym_baseline_q >= 5'd1 && asym_baseline_q <= 5'd7) begin
+        assert (dut.entry_d[asym_mode_q][MW_ASYM_CTRL][4:0] == 5'd8);
       end else begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][4:0] == merged_baseline);
+        assert (dut.entry_d[asym_mode_q][MW_ASYM_CTRL][4:0] == asym_baseline_q);
       end
-      if (merged_cross < 5'd6) begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd6);
-      end else if (merged_cross > 5'd8) begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == 5'd8);
+      if (asym_cross_q < 5'd6) begin
+        assert (dut.entry_d[asym_mode_q][MW_ASYM_CTRL][12:8] == 5'd6);
+      end else if (asym_cross_q > 5'd8) begin
+        assert (dut.entry_d[asym_mode_q][MW_ASYM_CTRL][12:8] == 5'd8);
       end else begin
-        assert (dut.entry_d[dut.addr_mode][MW_ASYM_CTRL][12:8] == merged_cross);
+        assert (dut.entry_d[asym_mode_q][MW_ASYM_CTRL][12:8] == asym_cross_q);
       end
     end
   end
