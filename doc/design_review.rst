@@ -489,16 +489,24 @@ were not reviewed again by a reviewer outside the work.
        not relock, and the archive DC step returned to TRACK 7,617 bits after the step.
        The baseline restarted tens of units off on DC-free data, and every accepted
        stage-2 distance restarted the no-progress timer, so an acquisition that cycled
-       between FREQ_ACQ and PHASE_ACQ never ended.
+       between FREQ_ACQ and PHASE_ACQ never ended. Archive streams from +2 % at 0.5 code
+       with long runs at about +/-272 units locked after 4,000 bits in 6 of 200 cases.
+       Their lock windows failed back to FREQ_ACQ twice, and the TRACK reached after that
+       was lost within about 400 bits.
      - high
      - The restart averages the envelope mid-point over 64 words, only the first accepted
        stage-2 distance of an acquisition restarts the timer, and a lock window must pass
        with a margin of 8 (:doc:`units/timing_loop`, Lock state machine and No-progress timer). The
        crossing term of the baseline stays gated by TRACK, because outside TRACK it moved
-       the baseline the wrong way on the model.
+       the baseline the wrong way on the model. The archive row acquires with
+       ``ki_acq`` 4, because at 5 its acquisition loop rings (:doc:`units/timing_loop`,
+       Recommended settings). One stream of those 200 still locks late, on a stage-2
+       step late in a lock window, and a stage-1 hand-over about 0.4 % off is not pulled
+       in (``top_lock_noise_ARC_263``, a known failure).
      - ``timing_loop_lock``, ``timing_loop_acq_slow``, proof ``lock_fsm``,
-       ``top_lock_noise_ARC_97``, ``top_asym_dc_step_bypass_ARC_cross``,
-       ``top_asym_dc_step_bypass_ARC_vit``
+       ``top_lock_noise_ARC_97``, ``top_lock_noise_ARC_154``, ``top_lock_noise_ARC_263``,
+       ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
+       ``make targets-lock-seeds-archive``
    * - CHK-7
      - A tap-0 capture counted the ADC words of clocks with ``CTRL.DP_RESET`` 1, and
        ``MODE_STATUS.IN_FLIGHT`` fell when the interpolator took the request, long before

@@ -809,7 +809,7 @@ dropout (``make test-top_defect_back_DVD8``, seed 71).
 ==========================================  =======  ========  =======  ======
 Field                                       CD rows  DVD rows  BD rows  ARC
 ==========================================  =======  ========  =======  ======
-``kp_acq``, ``ki_acq``                      12, 5    12, 5     12, 5    12, 5
+``kp_acq``, ``ki_acq``                      12, 5    12, 5     12, 5    12, 4
 ``kp_track``, ``ki_track``                  11, 3    11, 3     11, 3    11, 3
 ``run_min``, ``run_max``                    3, 11    3, 14     2, 9     2, 9
 ``fd1_shift``, ``fd1_window``               16, 4    16, 4     16, 4    16, 4
@@ -836,6 +836,29 @@ direction as the offset makes in the right one, and stage 1 is left with little 
 appear whenever the phase is off. At 28 the detected slips follow the offset, and
 ARC uses the full stage-1 gain like the other rows. Raw runs of one are rare once the
 loop is locked (about one in 10,000 words at ARC).
+
+ARC also acquires with a weaker integral gain, ``ki_acq`` 4 against 5 on the other rows.
+At 3.75 bits per clock the loop delay of 3 words plus 10 clocks is about 50 bits there,
+the longest of any row, and with ``ki_acq`` 5 the acquisition loop is underdamped. In
+PHASE_ACQ its phase then swings through 30 to 50 LSBs over a few hundred bits, so a lock
+window finds about half of its transitions above the level of 20 and fails, and after
+four such windows the loop goes back to FREQ_ACQ. A window that does pass while the
+swing crosses zero can hand TRACK an integrator about 0.13 % off. The track gains take
+about 100 words to pull that in, while the phase sits past ``loss_phase_level``, so the
+first loss window fails. Over the streams of ``make targets-lock-seeds-archive`` from
++2 %, 100 PHASE_ACQ stays fell back to FREQ_ACQ with ``ki_acq`` 5 and 3 streams lost
+their first TRACK, against 23 and 1 with 4. The proportional gain is no way out. On
+streams of the same kind the loop is unstable at ``kp_acq`` 13 and most of them never
+lock, and at 11 more of them lock late than at 12.
+
+Two causes of a late archive lock remain. Stage 1 can end FREQ_ACQ about 0.4 % off,
+which the acquisition loop does not pull in at this delay, so that stay fails all four
+of its windows and costs 1,024 bits (``top_lock_noise_ARC_263``, stage 1 ended 0.40 % and
+0.39 % fast). A stage-2 result applied in the last words of a lock window that then
+passes can also hand TRACK a wrong integrator. It averages I over a frame in which the
+loop was still slipping, and seed 9 of the archive streams from +2 % set I to 1.97 % on
+bit 2,916, about 0.15 % below the rate, entered TRACK 36 bits later and lost it at bit
+3,528.
 
 The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
 channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
@@ -868,6 +891,23 @@ the bit from which the loop stays in TRACK with its decisions aligned to the tra
 bits. The first unflagged bit follows one to three frames later, because the framer
 confirms its framing at a sync found at the flywheel position and the lock-quality check
 erases its settle windows.
+
+The archive row is also measured on 200 streams from each sign with white ADC noise of
+0.5 code and long runs at about +/-272 units, 8,000 bits each, with the threshold
+detector (``make targets-lock-seeds-archive``). A retry is a return from PHASE_ACQ to
+FREQ_ACQ after four failed lock windows.
+
+======  ==========================  ======  ==========  =======  ==============
+Offset  Worst lock (seed)           Median  Over 4,000  Retries  Losses of lock
+======  ==========================  ======  ==========  =======  ==============
++2 %    4,815 bits (9)              1,022   1           23       1
+-2 %    3,904 bits (40)             914     0           10       0
+======  ==========================  ======  ==========  =======  ==============
+
+The target misses on seed 9 from +2 %, for the second cause in `Recommended settings`_.
+On ``lock_noise`` streams at 0.4 code from +2 % (seeds 0 to 399, 8,000 bits, on the
+model), one stream locks late (seed 263 at 5,230 bits, ``top_lock_noise_ARC_263``, a
+known failure), and ``top_lock_noise_ARC_154`` locks at 783 bits.
 
 Verification
 ------------

@@ -42,11 +42,18 @@ class Probe(top.Top):
 
 
 def track_entry(model):
-    """Clock from which the loop state stays TRACK to the end, or None."""
+    """Clock from which the loop state stays TRACK or HOLD to the end, or None. A hold
+    that returns to TRACK is no loss of lock, as in measure.py."""
     states = model.loop.states
-    if states[-1][1] != timing_loop.TRACK:
+    if states[-1][1] not in (timing_loop.TRACK, timing_loop.HOLD):
         return None
-    return states[-1][0]
+    entry = None
+    for clock, state in states:
+        if state not in (timing_loop.TRACK, timing_loop.HOLD):
+            entry = None
+        elif entry is None and state == timing_loop.TRACK:
+            entry = clock
+    return entry
 
 
 def aligned_from(decisions, transitions):
@@ -86,10 +93,13 @@ def first_unflagged(beats, transitions):
     return None if offset is None else first + offset
 
 
-def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None, reinit=True):
+def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None, reinit=True,
+               adc_noise=None, amplitude=None):
     chan, config, ready, spec = gen_case.build(SCENARIOS[sign], row, seed, bits)
-    if snr is not None:
-        chan = channel.generate(row, bits, seed, **{**spec["channel"], "snr_db": snr})
+    if snr is not None or adc_noise is not None or amplitude is not None:
+        noise = {"snr_db": snr} if adc_noise is None else {"snr_db": None, "adc_noise": adc_noise}
+        level = {} if amplitude is None else {"amplitude": amplitude}
+        chan = channel.generate(row, bits, seed, **{**spec["channel"], **noise, **level})
     config.tables[0] = formats.mode_words(row, detect__detector=detector, **(fields or {}))
     model = Probe(config.lines(), ready)
     model.keep_reinit = reinit
@@ -109,6 +119,9 @@ def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None, reinit=
         track = 4 * word + offset
     lock = None if track is None or aligned is None else max(track, aligned)
     names = [name for _, name, _ in model.trace.events]
+    states = [state for _, state in model.loop.states]
+    retries = sum(1 for before, after in zip(states, states[1:])
+                  if before == timing_loop.PHASE_ACQ and after == timing_loop.FREQ_ACQ)
     counted = result["output_bits"] * (1.0 - result["erased_fraction"])
     return {
         "row": row, "sign": sign, "seed": seed, "snr": snr, "detector": detector,
@@ -116,6 +129,7 @@ def run_stream(row, sign, seed, bits, snr=None, detector=0, fields=None, reinit=
         "first_unflagged": first_unflagged(beats, transitions),
         "unflagged_from": result["lock_bits"],
         "locks": names.count("lock_acquired"), "losses": names.count("lock_lost"),
+        "retries": retries,
         "slips": result["slips"], "silent_errors": result["silent_errors"],
         "misframed": result["misframed"], "unflagged_bits": int(counted),
         "erased_after_lock": result["erased_after_lock"],
@@ -141,6 +155,8 @@ def summary(results):
                 "worst": worst["lock"], "worst_seed": worst["seed"],
                 "median": float(np.median(locks)),
                 "late": sum(1 for value in locks if value > LOCK_LIMIT),
+                "retries": sum(r["retries"] for r in runs),
+                "losses": sum(r["losses"] for r in runs),
                 "worst_first_unflagged": worst["first_unflagged"],
                 "slips": sum(r["slips"] for r in runs),
                 "silent_errors": sum(r["silent_errors"] for r in runs),
@@ -160,6 +176,11 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=list(range(30, 40)))
     parser.add_argument("--bits", type=int, default=20_000)
     parser.add_argument("--snr", type=float, help="SNR in dB instead of the scenario's 26 dB")
+    parser.add_argument("--adc-noise", type=float,
+                        help="white ADC noise in codes RMS instead of the scenario's SNR")
+    parser.add_argument("--amplitude", type=float,
+                        help="signal scale of the channel generator (0.5 puts long runs at "
+                             "about +/-256 sample units)")
     parser.add_argument("--viterbi", action="store_true", help="select the Viterbi detector")
     parser.add_argument("--set", type=override, nargs="*", default=[], metavar="FIELD=VALUE",
                         help="mode fields of every row, for example tl__kp_acq=11")
@@ -170,7 +191,7 @@ def main():
     args = parser.parse_args()
 
     jobs = [(row, sign, seed, args.bits, args.snr, int(args.viterbi), dict(args.set),
-             not args.no_reinit)
+             not args.no_reinit, args.adc_noise, args.amplitude)
             for row in args.rows for sign in args.signs for seed in args.seeds]
     results = []
     with Pool(args.jobs) as pool:
@@ -179,11 +200,13 @@ def main():
             print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
 
     table = summary(results)
-    print("row   sign streams  worst (seed)  median  late  first unflagged  slips  silent")
+    print("row   sign streams  worst (seed)  median  late  retries  losses  first unflagged  slips  "
+          "silent")
     for line in table:
         print(f"{line['row']:5} {line['sign']:>4} {line['streams']:7} {line['worst']!s:>6} "
-              f"({line['worst_seed']})  {line['median']:7.0f} {line['late']:5} "
-              f"{line['worst_first_unflagged']!s:>16} {line['slips']:6} {line['silent_errors']:7}")
+              f"({line['worst_seed']})  {line['median']:7.0f} {line['late']:5} {line['retries']:8} "
+              f"{line['losses']:7} {line['worst_first_unflagged']!s:>16} {line['slips']:6} "
+              f"{line['silent_errors']:7}")
     if args.json:
         with open(args.json, "w") as out:
             json.dump({"streams": results, "summary": table}, out, indent=1)

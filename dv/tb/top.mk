@@ -207,8 +207,8 @@ SWEEP_SIZE ?= 1
 SWEEP_GRID ?= full
 LOCK_SWEEP_SEEDS ?= 30 31 32 33 34 35 36 37 38 39
 
-.PHONY: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
-targets: targets-lock-seeds targets-lock-seeds-no-reinit targets-sweep
+.PHONY: targets-lock-seeds targets-lock-seeds-no-reinit targets-lock-seeds-archive targets-sweep
+targets: targets-lock-seeds targets-lock-seeds-no-reinit targets-lock-seeds-archive targets-sweep
 
 targets-lock-seeds:
 	mkdir -p $(SWEEP_DIR)
@@ -220,6 +220,15 @@ targets-lock-seeds-no-reinit:
 	mkdir -p $(SWEEP_DIR)
 	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) --no-reinit \
 	  --json $(SWEEP_DIR)/lock_seeds_no_reinit.json
+
+# The archive row from both signs over 200 seeds, with white ADC noise of 0.5 code and long
+# runs at about +/-272 units, where the acquisition gains matter most
+ARCHIVE_LOCK_SEEDS ?= $(shell seq 0 199)
+targets-lock-seeds-archive:
+	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --rows ARC --seeds $(ARCHIVE_LOCK_SEEDS) \
+	  --bits 8000 --adc-noise 0.5 --amplitude 0.53125 --jobs 2 \
+	  --json $(SWEEP_DIR)/lock_seeds_archive.json
 
 targets-sweep:
 	mkdir -p $(SWEEP_DIR)
@@ -284,6 +293,12 @@ $(eval $(call top_measured_test,top_lock_short_ARC_33,ARC,lock,33,20000,))
 # ADC noise of 0.4 codes from +2 %, where a lock window that only just passed let the loop
 # into a TRACK that it lost at the first loss window
 $(eval $(call top_measured_test,top_lock_noise_ARC_97,ARC,lock_noise,97,4000,))
+
+# The same noise on a seed whose lock windows failed back to FREQ_ACQ, and whose TRACK was
+# lost again about 320 bits later, while the acquisition loop rang at KI_ACQ 5
+$(eval $(call top_measured_test,top_lock_noise_ARC_154,ARC,lock_noise,154,8000,))
+# A seed on which stage 1 hands over about 0.4 % fast twice, beyond the acquisition pull-in
+$(eval $(call top_measured_test,top_lock_noise_ARC_263,ARC,lock_noise,263,8000,))
 
 # Relock after four broken syncs in a row, and lock with marks 0.3 bit short (0.2 on ARC)
 $(eval $(call top_measured_test,top_syncs_missed_BD2,BD2,syncs_missed,3,22000,))

@@ -152,7 +152,7 @@ def timing_values(fmt):
     archive = fmt.row == "ARC"
     values = {
         "kp_acq": 12,
-        "ki_acq": 5,
+        "ki_acq": 4 if archive else 5,
         "kp_track": 11,
         "ki_track": 3,
         "run_min": fmt.run_min,
