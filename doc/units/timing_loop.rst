@@ -845,20 +845,22 @@ window finds about half of its transitions above the level of 20 and fails, and 
 four such windows the loop goes back to FREQ_ACQ. A window that does pass while the
 swing crosses zero can hand TRACK an integrator about 0.13 % off. The track gains take
 about 100 words to pull that in, while the phase sits past ``loss_phase_level``, so the
-first loss window fails. Over the streams of ``make targets-lock-seeds-archive`` from
-+2 %, 100 PHASE_ACQ stays fell back to FREQ_ACQ with ``ki_acq`` 5 and 3 streams lost
-their first TRACK, against 23 and 1 with 4. The proportional gain is no way out. On
-streams of the same kind the loop is unstable at ``kp_acq`` 13 and most of them never
-lock, and at 11 more of them lock late than at 12.
+first loss window fails. On the 0.5-code streams of ``make targets-lock-seeds-archive``
+from +2 %, 100 PHASE_ACQ stays fell back to FREQ_ACQ with ``ki_acq`` 5 and 3 streams lost
+their first TRACK, against 23 and 1 with 4. At 26 dB ``ki_acq`` 5 left 7 of its 200
+streams from +2 % and 1 from -2 % locking after 4,000 bits (worst 6,032 and 4,517), and
+with 4 none does (`Measured lock`_). The proportional gain is no way out. On streams of
+the same kind the loop is unstable at ``kp_acq`` 13 and most of them never lock, and at
+11 more of them lock late than at 12.
 
 Two causes of a late archive lock remain. Stage 1 can end FREQ_ACQ about 0.4 % off,
 which the acquisition loop does not pull in at this delay, so that stay fails all four
 of its windows and costs 1,024 bits (``top_lock_noise_ARC_263``, stage 1 ended 0.40 % and
 0.39 % fast). A stage-2 result applied in the last words of a lock window that then
 passes can also hand TRACK a wrong integrator. It averages I over a frame in which the
-loop was still slipping, and seed 9 of the archive streams from +2 % set I to 1.97 % on
-bit 2,916, about 0.15 % below the rate, entered TRACK 36 bits later and lost it at bit
-3,528.
+loop was still slipping, and seed 9 of the 0.5-code archive streams from +2 % set I to
+1.97 % on bit 2,916, about 0.15 % below the rate, entered TRACK 36 bits later and lost
+it at bit 3,528.
 
 The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
 channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
@@ -892,22 +894,27 @@ bits. The first unflagged bit follows one to three frames later, because the fra
 confirms its framing at a sync found at the flywheel position and the lock-quality check
 erases its settle windows.
 
-The archive row is also measured on 200 streams from each sign with white ADC noise of
-0.5 code and long runs at about +/-272 units, 8,000 bits each, with the threshold
-detector (``make targets-lock-seeds-archive``). A retry is a return from PHASE_ACQ to
-FREQ_ACQ after four failed lock windows.
+The archive row is also measured on 200 streams (seeds 0 to 199) from each sign, 8,000
+bits each, with the threshold detector, once at the 26 dB of the lock streams and once
+with white ADC noise of 0.5 code and long runs at about +/-272 units
+(``make targets-lock-seeds-archive``). A retry is a return from PHASE_ACQ to FREQ_ACQ
+after four failed lock windows.
 
-======  ==========================  ======  ==========  =======  ==============
-Offset  Worst lock (seed)           Median  Over 4,000  Retries  Losses of lock
-======  ==========================  ======  ==========  =======  ==============
-+2 %    4,815 bits (9)              1,022   1           23       1
--2 %    3,904 bits (40)             914     0           10       0
-======  ==========================  ======  ==========  =======  ==============
+===========  ======  ===============  ======  ==========  =======  ==============
+Noise        Offset  Worst lock       Median  Over 4,000  Retries  Losses of lock
+===========  ======  ===============  ======  ==========  =======  ==============
+26 dB        +2 %    3,769 (seed 28)  1,044   0           28       0
+26 dB        -2 %    3,413 (seed 132)   980   0           15       0
+0.5 code     +2 %    4,815 (seed 9)   1,022   1           23       1
+0.5 code     -2 %    3,904 (seed 40)    914   0           10       0
+===========  ======  ===============  ======  ==========  =======  ==============
 
-The target misses on seed 9 from +2 %, for the second cause in `Recommended settings`_.
-On ``lock_noise`` streams at 0.4 code from +2 % (seeds 0 to 399, 8,000 bits, on the
-model), one stream locks late (seed 263 at 5,230 bits, ``top_lock_noise_ARC_263``, a
-known failure), and ``top_lock_noise_ARC_154`` locks at 783 bits.
+The target misses on seed 9 from +2 % at 0.5 code, for the second cause in
+`Recommended settings`_.
+Two ``lock_noise`` streams at 0.4 code from +2 % are kept in ``make test``.
+``top_lock_noise_ARC_154`` locks at 783 bits with no loss of lock, and
+``top_lock_noise_ARC_263`` at 5,230 bits for the first cause (a known failure), both on
+the model.
 
 Verification
 ------------

@@ -221,11 +221,14 @@ targets-lock-seeds-no-reinit:
 	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --seeds $(LOCK_SWEEP_SEEDS) --no-reinit \
 	  --json $(SWEEP_DIR)/lock_seeds_no_reinit.json
 
-# The archive row from both signs over 200 seeds, with white ADC noise of 0.5 code and long
-# runs at about +/-272 units, where the acquisition gains matter most
+# The archive row from both signs over 200 seeds, at the lock streams' 26 dB and with white
+# ADC noise of 0.5 code and long runs at about +/-272 units, where the acquisition gains
+# matter most
 ARCHIVE_LOCK_SEEDS ?= $(shell seq 0 199)
 targets-lock-seeds-archive:
 	mkdir -p $(SWEEP_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --rows ARC --seeds $(ARCHIVE_LOCK_SEEDS) \
+	  --bits 8000 --jobs 2 --json $(SWEEP_DIR)/lock_seeds_archive_26db.json
 	PYTHONPATH=dv/model $(PYTHON) dv/model/lock_seeds.py --rows ARC --seeds $(ARCHIVE_LOCK_SEEDS) \
 	  --bits 8000 --adc-noise 0.5 --amplitude 0.53125 --jobs 2 \
 	  --json $(SWEEP_DIR)/lock_seeds_archive.json
