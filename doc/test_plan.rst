@@ -89,6 +89,10 @@ Defect flags        ``defect_hyst``, dropout and bright flags follow the hystere
 Safe settings       ``regs_safe``, every clamped field (``ASYM_CTRL`` shifts, defect fields,
                     ``DEF_HYST``, ``MEAN_LIMIT``) reads back inside its range
 Shadow registers    ``cfg_shadow`` and ``framer_shadow``, no working copy changes mid-frame
+Word kinds          ``framer_kind``, the framer classes each word by the kind that travels
+                    with it; ``framer_misses``, a holding word keeps the miss count unless
+                    it accepts a held sync, which clears it (``framer_misses_cover`` reaches
+                    both)
 ==================  ==========================================================================
 
 Every proof property is also written as concurrent SVA that runs in the Verilator tests.
@@ -218,8 +222,9 @@ Framer        ``framer_confirm``,           ``framer_`` with ``tol``, ``polarity
               ``framer_neighbour``,         ``bigslip``, ``switch``, ``latearm``, ``reset``,
               ``framer_shadow``,            ``random``, ``short``, ``highindex``, ``rearm``,
               ``framer_verdict``,           ``neighbour``, ``runs``, ``hold``,
-              ``packer``, ``flop_fifo``     ``falsematch``, ``confirm``, ``verdict``,
-                                            ``window255``, ``flush``
+              ``framer_kind``,              ``falsematch``, ``confirm``, ``verdict``,
+              ``framer_misses``,            ``window255``, ``flush``, ``holdmiss``,
+              ``packer``, ``flop_fifo``     ``holdwindow``
 Lock quality  ``lqc`` (three jobs)          ``lqc_`` with ``clean``, ``mean``, ``msq``,
                                             ``phase``, ``viol``, ``settle``, ``loss``,
                                             ``defect``, ``defect_guard``, ``reset``,
