@@ -35,8 +35,9 @@ Accuracy            Viterbi within 0.5 dB of a floating-point MLSE at a BER of 1
 Defect recovery     dropout up to 500 bits, no slip, valid bits within 300 bits, every wrong
                     bit inside erased: ``top_dropout_*``, ``top_bright_BD4``,
                     ``top_defect_sync_DVD8``, ``top_defect_back_DVD8``, ``top_err_dropout``,
-                    ``top_defect_target_<row>`` (``make targets-defect``), and at the
-                    operating point ``top_op_dropout_*``
+                    ``top_defect_target_<row>`` (``make targets-defect``),
+                    ``top_held_sync_hold_*``, and at the operating point
+                    ``top_op_dropout_*``
 Mode switching      no bit lost or duplicated at a frame-boundary switch: ``top_switch_frame``,
                     ``top_switch_target``, ``top_switch_ratio``, ``top_cd_sync_alias_*``,
                     ``top_switch_round_trip``, ``top_switch_late_arm``,
@@ -61,7 +62,8 @@ Reset, switch       under traffic: ``top_reset_traffic``, ``top_soft_reset``,
                     ``top_vit_soft_reset``, ``top_switch_command``, ``top_switch_soft_reset``,
                     ``top_switch_reset_after``, ``top_switch_reset_before``, unit ``*_reset``
 First access        ``top_reg_first_access`` after ``rst_ni``, ``top_soft_reset_first_access``
-                    after ``DP_RESET``
+                    after ``DP_RESET``, and no defect on the first words of a clean stream:
+                    ``top_reset_clean_*``
 Full-scale codes    ADC codes pinned at 0 or 255: ``top_full_scale``, ``top_pinned``,
                     ``top_vit_pinned``, ``top_err_pinned``, ``fe_clip``, ``asym_pinned``,
                     ``viterbi_full_scale``
@@ -505,6 +507,26 @@ needs exactly one word flagged ``slip`` and no inserted frame start, and the mis
 test exactly one frame start without ``sync_found`` and no slip. All three need no silent
 error and no frame off a transmitted frame start.
 
+The held-sync streams break a sync the same way on BD2 from +2 % with 0.5 % rate
+modulation, 0.5 code of noise and the threshold detector, in the first frame that starts
+at or after bit 8,000, when the framing is confirmed. The flywheel inserts it in a
+tracking word (miss count 1), and the next sync is found at d = 0 and held
+(:doc:`units/framer`, Framing). A dropout of 85 bits with abrupt edges then starts a few
+dozen bits after that sync, so that the word which resolves the held sync is a holding
+word, and the sync must be accepted there with the miss count back at 0. Both streams
+carry the defect-recovery targets and no silent failure, over 14,000 bits with seed 1.
+
+Which dropout start makes the resolving word (the one holding bit 62 of the frame at the
+latest) a holding word depends on how far the framer's view of the lock state trails the
+timing loop, so two starts are kept:
+
+==============================  =========  ==================================================
+Name                            Row, seed  Dropout start after the held sync's first bit
+==============================  =========  ==================================================
+``top_held_sync_hold_110_BD2``  BD2, 1     110 bits
+``top_held_sync_hold_40_BD2``   BD2, 1     40 bits, just after the sync
+==============================  =========  ==================================================
+
 Framing faults
 ~~~~~~~~~~~~~~
 
@@ -657,10 +679,28 @@ Name                                    Row, seed  What it covers
 ``top_abrupt_dropout_ARC_thr_n05_303``  ARC, 303   12 dropouts in 20,000 bits
 ``top_abrupt_mixed_BD2_vit_n15_302``    BD2, 302   11 defects, Viterbi, 1.5 codes
 ``top_abrupt_mixed_DVD4_vit_n05_303``   DVD4, 303  12 defects, Viterbi, on PR(a,b,b,a)
+``top_abrupt_train_12_DVD4_vit``        DVD4, 8    twelve dropouts from -2 %, Viterbi, 0.5
+                                                   code, 15,000 bits (see below)
+``top_abrupt_lift_20_BD4``              BD4, 41    twenty lifts from +2 %, threshold
+                                                   detector, 0.5 code, 36,000 bits (see
+                                                   below)
 ======================================  =========  =========================================
 
+Two of these streams keep some defects where a drive reported them and draw the others
+from the seed. In ``top_abrupt_train_12_DVD4_vit`` the first seven dropouts cover bits
+9,501 to 9,524, 9,613 to 9,622, 9,828 to 9,851, 10,134 to 10,147, 10,364 to 10,390,
+10,472 to 10,479 and 10,652 to 10,659. Five more of 4 to 30 bits follow, each starting 100
+to 500 bits after the one before. This puts the defects closer together than the noise
+gate of the word test lets pass (:doc:`units/defect`, Word test). In
+``top_abrupt_lift_20_BD4`` one lift covers bits 23,119 to 23,126. The seed draws 19 gaps of
+700 to 1,500 bits and 19 lengths of 4 to 30 bits, and as many lifts as fit after bit 6,000
+go ahead of the fixed one, the rest after it.
+
+The set ``train`` draws up to 20 defects of either kind, 4 to 30 bits long and 100 to 500
+bits apart, over 16,000 bits. It runs under ``make targets-short`` only.
+
 ``make targets-short`` runs the wider draws through ``dv/scripts/run_suite.sh``, and
-``make targets`` runs it too. It holds 41 streams:
+``make targets`` runs it too. It holds 55 streams:
 
 * ``mixed``, 30,000 bits and 16 defects, on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with
   either detector and either noise (seeds 201 to 228);
@@ -668,7 +708,32 @@ Name                                    Row, seed  What it covers
   244);
 * ``dropout``, 36,000 bits and 20 dropouts, on ARC with either detector and noise, two
   seeds each (251 to 258);
-* ``top_abrupt_dropout_9_BD4_vit``, the stream of the report with the Viterbi selected.
+* ``top_abrupt_dropout_9_BD4_vit``, the stream of the report with the Viterbi selected;
+* ``train``, 16,000 bits and 20 defects, on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with
+  either detector at 0.5 code (``top_abrupt_train_<row>_<detector>_n05_<seed>``, seeds 261
+  to 267 with the threshold detector and 271 to 277 with the Viterbi).
+
+Clean streams after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean stream must never start a defect, and the first word after ``CTRL.DP_RESET`` is
+the one most likely to, because the envelopes, S and the front end all start from their
+reset values there. These streams are read from the first clock after the release, as
+every stream is, but their first sample lies 16 to 48 bits into the data (drawn from the
+seed) rather than on the rise of the first mark. They carry a 2 % offset with 0.5 %
+sinusoidal rate modulation over 50,000 bits, white ADC noise, the threshold detector and
+the recommended entry, over 8,000 bits. ``measure.py`` takes ``defect_starts`` from the
+``CNT_DEFECT`` read-back and ``defect_start_irq`` from ``IRQ_STATUS.DEFECT_START``, which
+the testbench has checked against the RTL, and both must be 0. A missing read counts as
+missed. No unflagged wrong bit and no slip are allowed either.
+
+==================================  =========  ============================================
+Name                                Row, seed  Stream
+==================================  =========  ============================================
+``top_reset_clean_DVD8_thr_n06_3``  DVD8, 3    from -2 %, 0.6 code
+``top_reset_clean_BD4_thr_n05_3``   BD4, 3     from +2 %, 0.5 code
+``top_reset_clean_CD24_thr_n15_7``  CD24, 7    from -2 %, 1.5 codes
+==================================  =========  ============================================
 
 Asymmetry
 ~~~~~~~~~
@@ -885,7 +950,7 @@ Run                      Bits       Tests
 ``make targets``         200,000    ``top_asym_dc_step_bypass_ARC_shift8_long`` and
                                     ``top_asym_dc_step_bypass_ARC_cross_long``
 ``make targets``         400,000    ``top_asym_dc_step_bypass_DVD8_cross_long``
-``make targets-short``   30,000,    ``top_abrupt_*`` outside CI (`Short defects with abrupt
+``make targets-short``   16,000 to  ``top_abrupt_*`` outside CI (`Short defects with abrupt
                          36,000     edges`_), also run by ``make targets``
 =======================  =========  ============================================================
 

@@ -206,16 +206,28 @@ ABRUPT_SETS = {
     "mixed": (16, ("dropout", "lift"), 4, 30),
     "lift": (20, ("lift",), 4, 30),
     "dropout": (20, ("dropout",), 4, 12),
+    "train": (20, ("dropout", "lift"), 4, 30),
 }
 # The first defect comes after lock and frame confirmation, the gaps run from one defect's
 # first bit to the next one's, and the last defect leaves room for the post-guard and the
-# resume run that measure.py looks for
+# resume run that measure.py looks for. A train, as a scratch leaves it, has its defects
+# closer together than the noise gate of the word test can pass.
 ABRUPT_FIRST_BIT = 6000
 ABRUPT_GAP_BITS = (700, 1500)
+ABRUPT_SET_GAPS = {"train": (100, 500)}
 ABRUPT_TAIL_BITS = 1000
+# Streams of the report with some defects fixed and the rest drawn from the seed: a train
+# of twelve dropouts on DVD4 from -2 %, the first seven as reported, and twenty lifts on BD4
+# from +2 % around the 8-bit one that was reported
+TRAIN_FIXED = [(9_501, 24), (9_613, 10), (9_828, 24), (10_134, 14), (10_364, 27),
+               (10_472, 8), (10_652, 8)]
+TRAIN_DRAWN = 5
+LIFT_FIXED = (23_119, 8)
+LIFT_COUNT = 20
 ABRUPT_TARGETS = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0, "slips": 0,
                   "lock_bits": LOCK_TARGET_BITS, **SILENT_TARGETS}
-for case in ABRUPT_CASES:
+ABRUPT_REPORTED = ("abrupt_train_12", "abrupt_lift_20")
+for case in (*ABRUPT_CASES, *ABRUPT_REPORTED):
     VARIANTS[f"{case}_vit"] = (case, VITERBI_ON)
 for draw in ABRUPT_SETS:
     for noise in ABRUPT_NOISE:
@@ -228,6 +240,7 @@ def abrupt_draw(name, rng, bits):
     if draw not in ABRUPT_SETS or noise not in ABRUPT_NOISE:
         raise SystemExit(f"unknown scenario {name}")
     most, kinds, shortest, longest = ABRUPT_SETS[draw]
+    gaps = ABRUPT_SET_GAPS.get(draw, ABRUPT_GAP_BITS)
     offset = ABRUPT_OFFSET * float(rng.choice([-1.0, 1.0]))
     defects = []
     start = ABRUPT_FIRST_BIT
@@ -236,10 +249,72 @@ def abrupt_draw(name, rng, bits):
         if start + length + ABRUPT_TAIL_BITS > bits:
             break
         defects.append((str(rng.choice(kinds)), start, length, ABRUPT_RAMP))
-        start += int(rng.integers(ABRUPT_GAP_BITS[0], ABRUPT_GAP_BITS[1] + 1))
+        start += int(rng.integers(gaps[0], gaps[1] + 1))
     if not defects:
         raise SystemExit(f"{name}: {bits} bits hold no defect")
     return offset, ABRUPT_NOISE[noise], defects
+
+
+def abrupt_reported(name, rng, bits):
+    """Offset, noise and defects of a reported stream whose other defects are drawn."""
+    _, _, shortest, longest = ABRUPT_SETS["train"]
+    if name == "abrupt_train_12":
+        low, high = ABRUPT_SET_GAPS["train"]
+        defects = [("dropout", start, length, ABRUPT_RAMP) for start, length in TRAIN_FIXED]
+        start = TRAIN_FIXED[-1][0]
+        for _ in range(TRAIN_DRAWN):
+            start += int(rng.integers(low, high + 1))
+            defects.append(("dropout", start, int(rng.integers(shortest, longest + 1)), ABRUPT_RAMP))
+        offset = -ABRUPT_OFFSET
+    else:
+        # As many lifts ahead of the reported one as fit after ABRUPT_FIRST_BIT, the rest after it
+        low, high = ABRUPT_GAP_BITS
+        gaps = [int(rng.integers(low, high + 1)) for _ in range(LIFT_COUNT - 1)]
+        lengths = [int(rng.integers(shortest, longest + 1)) for _ in range(LIFT_COUNT)]
+        ahead = 0
+        while ahead < len(gaps) and LIFT_FIXED[0] - sum(gaps[: ahead + 1]) >= ABRUPT_FIRST_BIT:
+            ahead += 1
+        starts = [LIFT_FIXED[0] - sum(gaps[:k]) for k in range(ahead, 0, -1)] + [LIFT_FIXED[0]]
+        for gap in gaps[ahead:]:
+            starts.append(starts[-1] + gap)
+        lengths[ahead] = LIFT_FIXED[1]
+        defects = [("lift", start, length, ABRUPT_RAMP) for start, length in zip(starts, lengths)]
+        offset = ABRUPT_OFFSET
+    last, length = defects[-1][1], defects[-1][2]
+    if last + length + ABRUPT_TAIL_BITS > bits:
+        raise SystemExit(f"{name}: the last defect ends at {last + length - 1}, too close to {bits}")
+    return offset, ABRUPT_NOISE["n05"], defects
+
+
+# Clean streams read from the first clock after CTRL.DP_RESET is released, named
+# reset_clean_<sign>_<noise>, with a 2 % offset of either sign and ADC noise in codes RMS.
+# No defect may be counted on them. The first sample lies somewhere in the data, as on a
+# drive, and not at the stream's first bit, where the signal rises from nothing into a mark.
+RESET_NOISE = {"n05": 0.5, "n06": 0.6, "n15": 1.5}
+RESET_OFFSET = {"plus": 0.02, "minus": -0.02}
+RESET_FIRST_BITS = (16.0, 48.0)
+# A sync missed and inserted after frame confirmation, then the next sync found at d = 0 and
+# held, with a dropout of HELD_DROPOUT_BITS from held_sync_hold_<after> bits after that sync's
+# first bit, so that the word resolving the held sync is a holding word
+HELD_DAMAGE_BIT = 8000
+HELD_DROPOUT_BITS = 85
+HELD_NOISE_CODES = 0.5
+
+
+def held_sync(name, row, bits, seed, spec):
+    """The held_sync_hold stream: the first sync at or after HELD_DAMAGE_BIT broken, and a
+    dropout placed after the sync that follows it. Defects draw nothing from the generator's
+    random stream, so the second call gives the same data and noise."""
+    after = int(name.split("_")[-1])
+    plain = damage.generate("sync_miss", row, bits, seed, HELD_DAMAGE_BIT, **spec["channel"])
+    broken = int(plain.params["damage"]["frame"])
+    held = int(plain.frame_start[plain.frame_start > broken][0])
+    dropout = ("dropout", held + after, HELD_DROPOUT_BITS, ABRUPT_RAMP)
+    chan = damage.generate("sync_miss", row, bits, seed, HELD_DAMAGE_BIT, defects=[dropout],
+                           **spec["channel"])
+    spec["held_sync"] = {"broken": broken, "held": held, "dropout_first": dropout[1],
+                         "dropout_last": dropout[1] + dropout[2] - 1}
+    return chan
 
 
 VARIANTS["op_14db"] = ("op_14db", VITERBI_ON)
@@ -547,15 +622,30 @@ def scenario(name, row, rng, bits):
         ch.update(freq_offset=0.004, modulation=OPERATING_MODULATION, modulation_period=50_000,
                   adc_noise=FAULT_NOISE_CODES)
         spec["targets"] = {"silent_errors": 0, "misframed_unflagged": 0}
-    elif name in ABRUPT_CASES or name.startswith("abrupt_draw_"):
+    elif name in ABRUPT_CASES or name in ABRUPT_REPORTED or name.startswith("abrupt_draw_"):
         if name in ABRUPT_CASES:
             offset, noise, defects = ABRUPT_CASES[name]
             noise = ABRUPT_NOISE[noise]
+        elif name in ABRUPT_REPORTED:
+            offset, noise, defects = abrupt_reported(name, rng, bits)
         else:
             offset, noise, defects = abrupt_draw(name, rng, bits)
         ch.update(freq_offset=offset, modulation=OPERATING_MODULATION, modulation_period=50_000,
                   adc_noise=noise, defects=defects)
         spec["targets"] = dict(ABRUPT_TARGETS)
+    elif name.startswith("reset_clean_"):
+        _, _, sign, noise = name.split("_")
+        if sign not in RESET_OFFSET or noise not in RESET_NOISE:
+            raise SystemExit(f"unknown scenario {name}")
+        ch.update(freq_offset=RESET_OFFSET[sign], modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, adc_noise=RESET_NOISE[noise],
+                  phase=float(rng.uniform(*RESET_FIRST_BITS)))
+        spec["targets"] = {"defect_starts": 0, "defect_start_irq": 0, "silent_errors": 0,
+                           "slips": 0}
+    elif name.startswith("held_sync_hold_"):
+        ch.update(freq_offset=ABRUPT_OFFSET, modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, adc_noise=HELD_NOISE_CODES)
+        spec["targets"] = {**damage.DEFECT_TARGETS, **SILENT_TARGETS}
     elif name in SHORT_DEFECTS:
         ch.update(freq_offset=0.004, snr_db=SHORT_SNR_DB, defects=SHORT_DEFECTS[name])
         spec["targets"] = {"silent_errors": 0, "defect_silent_errors": 0, "defect_slips": 0}
@@ -610,7 +700,9 @@ def scenario(name, row, rng, bits):
                     "dropout_sync", "op_lock", "op_dropout", "op_14db", "lqc_baseline20",
                     "lqc_dc_step") and name not in NCO_SWITCH and name not in FRAMING_FAULTS \
             and name not in TRAIN_STEPS and name not in SHORT_DEFECTS \
-            and name not in ABRUPT_CASES and not name.startswith("abrupt_draw_") \
+            and name not in ABRUPT_CASES and name not in ABRUPT_REPORTED \
+            and not name.startswith("abrupt_draw_") and not name.startswith("reset_clean_") \
+            and not name.startswith("held_sync_hold_") \
             and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
@@ -673,6 +765,8 @@ def build(variant, row, seed, bits):
                                      offset=-(DEFECT_BITS // 2), **spec["channel"])
     elif name == "false_match":
         chan = false_match(row, bits, seed, chan, config, spec)
+    elif name.startswith("held_sync_hold_"):
+        chan = held_sync(name, row, bits, seed, spec)
     elif name in FRAMING_FAULTS:
         chan = framing_fault(name, row, bits, seed, spec)
     elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20") or name.startswith("sweep_dc_"):
@@ -759,7 +853,7 @@ def main():
         **{key: spec[key] for key in ("row", "targets") if key in spec},
         "switch_bit": spec.get("switch_bit"),
         **{key: spec[key] for key in ("switches", "corner_targets", "reset_window", "false_match",
-                                      "dc_step", "silent_burst", "fault_frame")
+                                      "dc_step", "silent_burst", "fault_frame", "held_sync")
            if key in spec},
     }
     (out / "case.json").write_text(json.dumps(info, indent=1, default=str) + "\n")

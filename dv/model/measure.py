@@ -400,6 +400,8 @@ TARGET_TEXT = {
     "relock_bits": "bits from the DC step to the lock",
     "step_lock_bits": "bits to lock before the DC step",
     "lock_losses": "losses of lock",
+    "defect_starts": "defects counted (CNT_DEFECT)",
+    "defect_start_irq": "IRQ_STATUS.DEFECT_START",
 }
 
 
@@ -456,8 +458,15 @@ def main():
     if reads.exists():
         for line in reads.read_text().split("\n"):
             fields = line.split()
-            if len(fields) >= 3 and int(fields[1], 16) == regs.GLOBALS["CNT_LOCK_LOST"]:
-                result["lock_losses"] = int(fields[2], 16)
+            if len(fields) < 3 or fields[0] != "READ":
+                continue
+            address, value = int(fields[1], 16), int(fields[2], 16)
+            if address == regs.GLOBALS["CNT_LOCK_LOST"]:
+                result["lock_losses"] = value
+            elif address == regs.GLOBALS["CNT_DEFECT"]:
+                result["defect_starts"] = value
+            elif address == regs.GLOBALS["IRQ_STATUS"]:
+                result["defect_start_irq"] = (value >> regs.IRQ_BITS["defect_start"]) & 1
     targets = info.get("targets", {})
     failures = check(result, targets)
 
@@ -467,7 +476,7 @@ def main():
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
                 "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits",
-                "step_lock_bits", "lock_losses"):
+                "step_lock_bits", "lock_losses", "defect_starts", "defect_start_irq"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")

@@ -356,6 +356,25 @@ $(eval $(call top_measured_test,top_abrupt_dropout_ARC_thr_n05_303,ARC,abrupt_dr
 $(eval $(call top_measured_test,top_abrupt_mixed_BD2_vit_n15_302,BD2,abrupt_draw_mixed_n15_vit,302,20000,))
 $(eval $(call top_measured_test,top_abrupt_mixed_DVD4_vit_n05_303,DVD4,abrupt_draw_mixed_n05_vit,303,20000,))
 
+# A train of twelve dropouts 100 to 500 bits apart from bit 9,501 on DVD4 from -2 %, Viterbi
+# selected, the first seven as a drive reported them
+$(eval $(call top_measured_test,top_abrupt_train_12_DVD4_vit,DVD4,abrupt_train_12_vit,8,15000,))
+# Twenty lifts 700 to 1,500 bits apart on BD4 from +2 %, threshold detector, with the 8-bit
+# one of the report over bits 23,119 to 23,126
+$(eval $(call top_measured_test,top_abrupt_lift_20_BD4,BD4,abrupt_lift_20,41,36000,))
+
+# Clean streams from the first clock after DP_RESET is released, which must count no defect
+$(eval $(call top_measured_test,top_reset_clean_DVD8_thr_n06_3,DVD8,reset_clean_minus_n06,3,8000,))
+$(eval $(call top_measured_test,top_reset_clean_BD4_thr_n05_3,BD4,reset_clean_plus_n05,3,8000,))
+$(eval $(call top_measured_test,top_reset_clean_CD24_thr_n15_7,CD24,reset_clean_minus_n15,7,8000,))
+
+# A held sync at d = 0 after a missed one, resolved in a holding word: a dropout 110 bits
+# after the held sync's first bit holds the framer's words from before the resolution while
+# the loop is told of the defect late, and one 40 bits after it holds the resolving word
+# once each word carries the loop state that held for it
+$(eval $(call top_measured_test,top_held_sync_hold_110_BD2,BD2,held_sync_hold_110,1,14000,))
+$(eval $(call top_measured_test,top_held_sync_hold_40_BD2,BD2,held_sync_hold_40,1,14000,))
+
 # The wider draws outside CI, under make targets-short: sixteen defects on every row of the
 # report with either detector and noise, twenty lifts on BD4 and twenty dropouts on ARC
 $(eval $(call top_measured_test,top_abrupt_dropout_9_BD4_vit,BD4,abrupt_dropout_9_vit,4,16000,,ABRUPT_TESTS))
@@ -400,9 +419,26 @@ $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n05_256,ARC,abrupt_dr
 $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_257,ARC,abrupt_draw_dropout_n15_vit,257,36000,,ABRUPT_TESTS))
 $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_258,ARC,abrupt_draw_dropout_n15_vit,258,36000,,ABRUPT_TESTS))
 
+# Trains of short defects 100 to 500 bits apart, as a scratch leaves them, closer than the
+# noise gate of the word test passes: one stream on each of seven rows with either detector
+$(eval $(call top_measured_test,top_abrupt_train_BD1_thr_n05_261,BD1,abrupt_draw_train_n05,261,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_BD2_thr_n05_262,BD2,abrupt_draw_train_n05,262,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_BD4_thr_n05_263,BD4,abrupt_draw_train_n05,263,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_DVD4_thr_n05_264,DVD4,abrupt_draw_train_n05,264,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_DVD8_thr_n05_265,DVD8,abrupt_draw_train_n05,265,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_CD8_thr_n05_266,CD8,abrupt_draw_train_n05,266,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_CD24_thr_n05_267,CD24,abrupt_draw_train_n05,267,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_BD1_vit_n05_271,BD1,abrupt_draw_train_n05_vit,271,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_BD2_vit_n05_272,BD2,abrupt_draw_train_n05_vit,272,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_BD4_vit_n05_273,BD4,abrupt_draw_train_n05_vit,273,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_DVD4_vit_n05_274,DVD4,abrupt_draw_train_n05_vit,274,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_DVD8_vit_n05_275,DVD8,abrupt_draw_train_n05_vit,275,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_CD8_vit_n05_276,CD8,abrupt_draw_train_n05_vit,276,16000,,ABRUPT_TRAIN_TESTS))
+$(eval $(call top_measured_test,top_abrupt_train_CD24_vit_n05_277,CD24,abrupt_draw_train_n05_vit,277,16000,,ABRUPT_TRAIN_TESTS))
+
 .PHONY: targets-short
 targets-short: top-tb
-	dv/scripts/run_suite.sh $(ABRUPT_TESTS)
+	dv/scripts/run_suite.sh $(ABRUPT_TESTS) $(ABRUPT_TRAIN_TESTS)
 
 targets: targets-short
 
