@@ -37,15 +37,17 @@ LEAD_BITS = 17
 # Word test and noise gate of the defect page
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
+QUIET_MARGIN = 8
 NEAR_EXTRA = 8
 LOW_LYING_EXTRA = 40
 FLAT_LIMIT = 16
 JUMP_EXTRA = 256
 HIGH_EXTRA = 224
+SETTLE_WORDS = 4
 GATE_STEP = 1024
 GATE_LIMIT = 1536
-GATE_LEAK = 8
-GATE_GAP = 16
+GATE_LEAK = 9
+GATE_MAX = 1 << 19
 
 def clamp(x):
     return max(SAMPLE_MIN, min(SAMPLE_MAX, x))
@@ -98,18 +100,23 @@ def mid_point(peak, bottom):
 
 
 class NoiseGate:
-    """Events are hits after a gap of GATE_GAP words, and G leaks by 1/256 per word."""
+    """G counts a near miss one word later, unless the word before or after it is a hit, and
+    leaks by 1/512 per word."""
 
     def __init__(self):
         self.level = 0
-        self.gap = GATE_GAP
+        self.armed = False
+        self.hit_before = False
 
-    def word(self, hit):
+    def word(self, hit, miss):
         passed = hit and self.level < GATE_LIMIT
         self.level -= self.level >> GATE_LEAK
-        if hit and self.gap >= GATE_GAP:
+        if self.armed and not hit:
             self.level += GATE_STEP
-        self.gap = 0 if hit else min(self.gap + 1, GATE_GAP)
+        if self.level > GATE_MAX:
+            raise SystemExit(f"noise gate at {self.level}, above its bound of {GATE_MAX}")
+        self.armed = miss and not self.hit_before
+        self.hit_before = hit
         return passed
 
 
@@ -128,13 +135,14 @@ class Detector:
         self.freeze = 0
         self.reference = 0
         self.tail = None  # flags and last sample of the previous word, none after a reset
+        self.settling = SETTLE_WORDS
         self.gate = NoiseGate()
 
     def word_test(self, samples, mode):
         """Hit of this word against the reference before it, passed through the gate."""
         reference = self.reference
         scaled = [x << ENV_FRAC for x in samples]
-        quiet_limit = (mode.dropout - QUIET_BASE) << ENV_FRAC
+        quiet_limit = (mode.dropout - QUIET_BASE - QUIET_MARGIN) << ENV_FRAC
         near_limit = (mode.dropout - QUIET_BASE + NEAR_EXTRA) << ENV_FRAC
         lying_limit = (mode.dropout - QUIET_BASE + LOW_LYING_EXTRA) << ENV_FRAC
 
@@ -184,16 +192,29 @@ class Detector:
         low = min(scaled) - reference > (mode.bright + mode.bhyst) << ENV_FRAC
         high = max(scaled) - reference > (mode.bright + HIGH_EXTRA) << ENV_FRAC
         lifted_pair = mode.bright != 0 and low and low_before and (high or high_before)
+        hit = quiet_hit or lifted or lifted_pair
 
-        self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2, "x2": samples[2],
-                     "x3": samples[3], "low": low, "high": high}
+        # Near misses feed the gate: a near pair among x-1 to x3, or a sample as deep below S
+        # as a lifted one lies above it
+        near_pair = (near_seq & (near_seq >> 1) & 0b11110) != 0
+        deep = min(scaled) - reference < -(lift_limit << ENV_FRAC)
+        miss = not hit and ((mode.dropout > QUIET_BASE and near_pair) or (mode.bright != 0 and deep))
+
+        # The words right after a reset carry the zero history of the front end, so they are
+        # neither judged nor kept as the word before
+        if self.settling:
+            self.settling -= 1
+            hit = miss = False
+        else:
+            self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2,
+                         "x2": samples[2], "x3": samples[3], "low": low, "high": high}
         # Reference frozen while the envelopes before the word lie past a level
         inside_dropout = mode.dropout != 0 and self.peak - self.bottom < (mode.dropout << ENV_FRAC)
         inside_bright = mode.bright != 0 and self.bottom > (mode.bright << ENV_FRAC)
         if not (inside_dropout or inside_bright):
             middle = (self.peak + self.bottom) // 2
             self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
-        return self.gate.word(quiet_hit or lifted or lifted_pair)
+        return self.gate.word(hit, miss)
 
     def word(self, samples, mode, index):
         short = self.word_test(samples, mode)
