@@ -138,15 +138,28 @@ Test                           Stimulus and check
                                from 17 bits ahead of it.
 ``defect_short``               dropouts and bright defects of two and three words, seen by the
                                word test alone and erased from 17 bits ahead
-``defect_word``                word test hits one at a time and in a burst that shuts the noise
-                               gate, its reopening and a soft reset under a shut gate. Every hit
-                               that the gate passes must be erased from 17 bits ahead.
+``defect_word``                word test hits one at a time and in a burst 20 words apart, which
+                               never shuts the noise gate, and near misses that shut it until a
+                               soft reset. Every hit that the gate passes must be erased from 17
+                               bits ahead.
 ``defect_word_boundary``       one-word and 4-bit dropouts across the word boundary, quiet and
                                near, from lanes 1 to 3, and a near pair that must not be flagged
-``defect_word_gate``           a burst that shuts the noise gate and probes that find its reopening,
-                               about 120 words after the last event in the second burst
-``defect_word_reset``          a soft reset must clear G, C and the flags kept from the word before,
-                               checked against the same words without a reset
+``defect_word_gate``           probes (hits) 12 words apart that never feed the gate, near misses 20
+                               words apart that shut it, near misses beside a probe that add
+                               nothing, and samples 400 below S that count as near misses
+``defect_word_gate_edges``     a near miss from G at rest (511) that leaves G at 1535 and a probe
+                               right after it that must pass, near misses in two words in a row
+                               that shut the gate at once, loads, a command switch, a tagged word
+                               and bubbles among the settling words, and deep samples at
+                               ``BRIGHT_LEVEL`` 0 that are no near misses
+``defect_word_reset``          a soft reset must clear G, A, P and the flags kept from the word
+                               before, and the four words after it are not judged, checked
+                               against the same words without a reset
+``defect_word_settle``         zero-history words after ``rst_ni`` and a soft reset that must not be
+                               flagged, the fifth word not paired with the fourth, and a dropout
+                               right after the settling words that must be seen
+``defect_word_train``          36 short dropouts and lifts 12 to 25 words apart, each erased from
+                               17 bits ahead, because hits never feed the gate
 ``defect_word_off``            ``DROPOUT_LEVEL`` 128 turns the quiet test off and ``BRIGHT_LEVEL`` 0
                                the lift tests, each checked against a level that turns it on
 ``defect_word_flat``           dropouts to a tenth over long runs of 330 at the archive level, seen

@@ -6,6 +6,9 @@ DEFECT_TESTS := defect_dropout defect_bright defect_sync defect_back defect_long
   defect_word_flat defect_word_crossing defect_word_hold defect_word_tail
 DEFECT_SEED ?= 1
 
+# Corners of the noise gate and of the words after a reset
+DEFECT_TESTS += defect_word_gate_edges
+
 UNIT_TESTS += $(DEFECT_TESTS)
 
 .PHONY: $(addprefix test-,$(DEFECT_TESTS))
