@@ -494,7 +494,9 @@ A change of offset is a slip, placed at the split point with the fewest mismatch
 a beat with the discontinuity flag the offset is searched afresh and the jump is not a
 slip. A window with under a quarter of its bits unerased is not aligned alone. Its
 unerased bits take the offset of the nearer aligned neighbour on their own side of a
-discontinuity. Every bit of a packet whose last word carries ``frame_error`` counts as
+discontinuity. The last window before the end or a discontinuity can be short, and one of
+under 64 bits keeps the offset it has, because a few bits also match at other offsets by
+chance. Its mismatches count as errors, so a slip there is not lost. Every bit of a packet whose last word carries ``frame_error`` counts as
 erased, because the ECC discards such a frame.
 
 A frame whose ``tlast`` word has not left when the stream ends has no verdict yet, and

@@ -13,6 +13,7 @@ from scipy import signal
 from sw_model import channel, regs, top
 
 WINDOW = 256
+ALIGN_MIN = 64
 SEARCH = 48
 FIRST_SEARCH = 4096
 CLEAN_MATCH = 0.9
@@ -225,6 +226,12 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
         for first in range(begin, end, WINDOW):
             size = min(WINDOW, end - first)
             if np.count_nonzero(keep[first : first + size]) < max(size // 4, 1):
+                continue
+            # A few bits at the end of a stretch match some other offset by chance, so a window
+            # shorter than ALIGN_MIN keeps the alignment it has and counts its mismatches
+            if offset is not None and size < ALIGN_MIN:
+                errors[first : first + size] = mismatches(transitions, data, keep, first, size, offset)
+                offsets[first : first + size] = offset
                 continue
             low, high = (-FIRST_SEARCH, FIRST_SEARCH) if offset is None else (offset - SEARCH, offset + SEARCH)
             found, score = best_offset(transitions, data, keep, first, size, low, high)

@@ -129,3 +129,34 @@ def test_new_framing_after_frame_loss_is_no_slip():
     assert result["alignment_changes"] and result["slips"] == 0 and result["silent_errors"] == 0
     assert result["misframed_unflagged"] == 0
     assert measure.measure(truth, beats(True))["slips"] == 1
+
+
+
+def test_short_last_window_keeps_the_alignment():
+    """1,028 clean output bits two bits behind the truth. The last window holds 4 bits, which
+    also match at other offsets, and must neither slip nor count an error. With the same 4
+    bits taken one bit later they count as errors instead of a slip."""
+    from sw_model.words import AxisUser, OutWord
+
+    rng = np.random.default_rng(1)
+    transitions = rng.integers(0, 2, 1100).astype(np.int8)
+    truth = {"transitions": transitions, "frame_start": np.array([2]),
+             "defect": np.zeros(1100, dtype=bool)}
+
+    def beats(tail_shift):
+        sent = np.concatenate([transitions[2:1026], transitions[1026 + tail_shift : 1030 + tail_shift]])
+        words = []
+        for number in range(33):
+            bits = sent[32 * number : 32 * number + 32]
+            data = sum(int(bit) << k for k, bit in enumerate(bits))
+            user = AxisUser(frame_start=int(number == 0), sync_found=int(number == 0),
+                            count=len(bits) % 32)
+            words.append(OutWord(last=int(number == 32), user=user, data=data))
+        return words
+
+    result = measure.measure(truth, beats(0))
+    assert result["output_bits"] == 1028
+    assert result["slips"] == 0 and result["alignment_changes"] == []
+    assert result["silent_errors"] == 0
+    moved = measure.measure(truth, beats(1))
+    assert moved["slips"] == 0 and moved["silent_errors"] > 0
