@@ -703,8 +703,7 @@ Two of these streams keep some defects where a drive reported them and draw the 
 from the seed. In ``top_abrupt_train_12_DVD4_vit`` the first seven dropouts cover bits
 9,501 to 9,524, 9,613 to 9,622, 9,828 to 9,851, 10,134 to 10,147, 10,364 to 10,390,
 10,472 to 10,479 and 10,652 to 10,659. Five more of 4 to 30 bits follow, each starting 100
-to 500 bits after the one before. This puts the defects closer together than the noise
-gate of the word test lets pass (:doc:`units/defect`, Word test). In
+to 500 bits after the one before, 25 to 125 words apart, as a scratch leaves them. In
 ``top_abrupt_lift_20_BD4`` one lift covers bits 23,119 to 23,126. The seed draws 19 gaps of
 700 to 1,500 bits and 19 lengths of 4 to 30 bits, and as many lifts as fit after bit 6,000
 go ahead of the fixed one, the rest after it.

@@ -210,8 +210,8 @@ ABRUPT_SETS = {
 }
 # The first defect comes after lock and frame confirmation, the gaps run from one defect's
 # first bit to the next one's, and the last defect leaves room for the post-guard and the
-# resume run that measure.py looks for. A train, as a scratch leaves it, has its defects
-# closer together than the noise gate of the word test can pass.
+# resume run that measure.py looks for. A train has its defects 100 to 500 bits apart, as
+# a scratch leaves them.
 ABRUPT_FIRST_BIT = 6000
 ABRUPT_GAP_BITS = (700, 1500)
 ABRUPT_SET_GAPS = {"train": (100, 500)}

@@ -419,8 +419,8 @@ $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n05_256,ARC,abrupt_dr
 $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_257,ARC,abrupt_draw_dropout_n15_vit,257,36000,,ABRUPT_TESTS))
 $(eval $(call top_measured_test,top_abrupt_dropout_ARC_vit_n15_258,ARC,abrupt_draw_dropout_n15_vit,258,36000,,ABRUPT_TESTS))
 
-# Trains of short defects 100 to 500 bits apart, as a scratch leaves them, closer than the
-# noise gate of the word test passes: one stream on each of seven rows with either detector
+# Trains of short defects 100 to 500 bits apart, as a scratch leaves them: one stream on
+# each of seven rows with either detector
 $(eval $(call top_measured_test,top_abrupt_train_BD1_thr_n05_261,BD1,abrupt_draw_train_n05,261,16000,,ABRUPT_TRAIN_TESTS))
 $(eval $(call top_measured_test,top_abrupt_train_BD2_thr_n05_262,BD2,abrupt_draw_train_n05,262,16000,,ABRUPT_TRAIN_TESTS))
 $(eval $(call top_measured_test,top_abrupt_train_BD4_thr_n05_263,BD4,abrupt_draw_train_n05,263,16000,,ABRUPT_TRAIN_TESTS))
