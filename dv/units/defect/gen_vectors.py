@@ -37,7 +37,7 @@ LEAD_BITS = 17
 # Word test and noise gate of the defect page
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
-QUIET_MARGIN = 8
+PAIR_OFFSET = 12
 NEAR_EXTRA = 8
 LOW_LYING_EXTRA = 40
 FLAT_LIMIT = 16
@@ -142,7 +142,9 @@ class Detector:
         """Hit of this word against the reference before it, passed through the gate."""
         reference = self.reference
         scaled = [x << ENV_FRAC for x in samples]
-        quiet_limit = (mode.dropout - QUIET_BASE - QUIET_MARGIN) << ENV_FRAC
+        # The pair band grows by a quarter of Q less PAIR_OFFSET, and is empty for Q up to 10
+        q = mode.dropout - QUIET_BASE
+        quiet_limit = (q + (q >> 2) - PAIR_OFFSET) << ENV_FRAC
         near_limit = (mode.dropout - QUIET_BASE + NEAR_EXTRA) << ENV_FRAC
         lying_limit = (mode.dropout - QUIET_BASE + LOW_LYING_EXTRA) << ENV_FRAC
 
