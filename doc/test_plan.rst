@@ -150,8 +150,10 @@ Test                           Stimulus and check
 ``defect_word_gate_edges``     a near miss from G at rest (511) that leaves G at 1535 and a probe
                                right after it that must pass, near misses in two words in a row
                                that shut the gate at once, loads, a command switch, a tagged word
-                               and bubbles among the settling words, and deep samples at
-                               ``BRIGHT_LEVEL`` 0 that are no near misses
+                               and bubbles among the settling words, deep samples at
+                               ``BRIGHT_LEVEL`` 0 that are no near misses, and at
+                               ``DROPOUT_LEVEL`` 200 a pair inside the near-miss band of 88 but
+                               outside the near band of 80
 ``defect_word_reset``          a soft reset must clear G, A, P and the flags kept from the word
                                before, and the four words after it are not judged, checked
                                against the same words without a reset

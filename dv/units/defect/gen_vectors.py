@@ -37,7 +37,7 @@ LEAD_BITS = 17
 # Word test and noise gate of the defect page
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
-PAIR_OFFSET = 12
+MISS_OFFSET = 2
 NEAR_EXTRA = 8
 LOW_LYING_EXTRA = 40
 FLAT_LIMIT = 16
@@ -142,15 +142,16 @@ class Detector:
         """Hit of this word against the reference before it, passed through the gate."""
         reference = self.reference
         scaled = [x << ENV_FRAC for x in samples]
-        # The pair band grows by a quarter of Q less PAIR_OFFSET, and is empty for Q up to 10
-        q = mode.dropout - QUIET_BASE
-        quiet_limit = (q + (q >> 2) - PAIR_OFFSET) << ENV_FRAC
+        quiet_limit = (mode.dropout - QUIET_BASE) << ENV_FRAC
         near_limit = (mode.dropout - QUIET_BASE + NEAR_EXTRA) << ENV_FRAC
         lying_limit = (mode.dropout - QUIET_BASE + LOW_LYING_EXTRA) << ENV_FRAC
+        # The near-miss band grows by a quarter of Q less MISS_OFFSET, empty for Q up to 2
+        q = mode.dropout - QUIET_BASE
+        close_limit = (q + (q >> 2) - MISS_OFFSET) << ENV_FRAC
 
-        # Flags as bit vectors, bit 0 the oldest sample: x-1 to x3 quiet, x-2 to x3 near and
-        # low-lying
-        quiet = near = lying = 0
+        # Flags as bit vectors, bit 0 the oldest sample: x-1 to x3 quiet and close, x-2 to x3
+        # near and low-lying
+        quiet = near = lying = close = 0
         for lane, value in enumerate(scaled):
             distance = abs(value - reference)
             if distance < quiet_limit:
@@ -159,6 +160,8 @@ class Detector:
                 near |= 1 << lane
             if distance < lying_limit:
                 lying |= 1 << lane
+            if distance < close_limit:
+                close |= 1 << lane
 
         # Bit j of steady is set when positions j and j + 1 of x-2 to x3 differ by less than
         # the flat limit, and the steps to x-2 and x-1 exist only with a word before
@@ -168,12 +171,14 @@ class Detector:
                 steady |= 1 << (lane + 1)
         if self.tail is None:
             quiet_seq = quiet << 1
+            close_seq = close << 1
             near_seq = near << 2
             lying_seq = lying << 2
             pairs = list(zip(samples, samples[1:]))
             low_before = high_before = False
         else:
             quiet_seq = (quiet << 1) | (self.tail["quiet"] >> 1)
+            close_seq = (close << 1) | (self.tail["close"] >> 1)
             near_seq = (near << 2) | self.tail["near"]
             lying_seq = (lying << 2) | self.tail["lying"]
             if abs(self.tail["x3"] - self.tail["x2"]) < FLAT_LIMIT:
@@ -196,11 +201,11 @@ class Detector:
         lifted_pair = mode.bright != 0 and low and low_before and (high or high_before)
         hit = quiet_hit or lifted or lifted_pair
 
-        # Near misses feed the gate: a near pair among x-1 to x3, or a sample as deep below S
-        # as a lifted one lies above it
-        near_pair = (near_seq & (near_seq >> 1) & 0b11110) != 0
+        # Near misses feed the gate: two close samples in a row among x-1 to x3, or a sample as
+        # deep below S as a lifted one lies above it
+        close_pair = (close_seq & (close_seq >> 1)) != 0
         deep = min(scaled) - reference < -(lift_limit << ENV_FRAC)
-        miss = not hit and ((mode.dropout > QUIET_BASE and near_pair) or (mode.bright != 0 and deep))
+        miss = not hit and ((mode.dropout > QUIET_BASE and close_pair) or (mode.bright != 0 and deep))
 
         # The words right after a reset carry the zero history of the front end, so they are
         # neither judged nor kept as the word before
@@ -209,7 +214,8 @@ class Detector:
             hit = miss = False
         else:
             self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2,
-                         "x2": samples[2], "x3": samples[3], "low": low, "high": high}
+                         "close": close >> 2, "x2": samples[2], "x3": samples[3], "low": low,
+                         "high": high}
         # Reference frozen while the envelopes before the word lie past a level
         inside_dropout = mode.dropout != 0 and self.peak - self.bottom < (mode.dropout << ENV_FRAC)
         inside_bright = mode.bright != 0 and self.bottom > (mode.bright << ENV_FRAC)
