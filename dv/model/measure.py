@@ -13,6 +13,7 @@ from scipy import signal
 from sw_model import channel, regs, top
 
 WINDOW = 256
+ALIGN_MIN = 64
 SEARCH = 48
 FIRST_SEARCH = 4096
 CLEAN_MATCH = 0.9
@@ -226,6 +227,12 @@ def measure(truth, beats, sampled_bits=None, decisions=None, burst=SILENT_BURST)
             size = min(WINDOW, end - first)
             if np.count_nonzero(keep[first : first + size]) < max(size // 4, 1):
                 continue
+            # A few bits at the end of a stretch match some other offset by chance, so a window
+            # shorter than ALIGN_MIN keeps the alignment it has and counts its mismatches
+            if offset is not None and size < ALIGN_MIN:
+                errors[first : first + size] = mismatches(transitions, data, keep, first, size, offset)
+                offsets[first : first + size] = offset
+                continue
             low, high = (-FIRST_SEARCH, FIRST_SEARCH) if offset is None else (offset - SEARCH, offset + SEARCH)
             found, score = best_offset(transitions, data, keep, first, size, low, high)
             if found is None:
@@ -400,6 +407,8 @@ TARGET_TEXT = {
     "relock_bits": "bits from the DC step to the lock",
     "step_lock_bits": "bits to lock before the DC step",
     "lock_losses": "losses of lock",
+    "defect_starts": "defects counted (CNT_DEFECT)",
+    "defect_start_irq": "IRQ_STATUS.DEFECT_START",
 }
 
 
@@ -456,8 +465,15 @@ def main():
     if reads.exists():
         for line in reads.read_text().split("\n"):
             fields = line.split()
-            if len(fields) >= 3 and int(fields[1], 16) == regs.GLOBALS["CNT_LOCK_LOST"]:
-                result["lock_losses"] = int(fields[2], 16)
+            if len(fields) < 3 or fields[0] != "READ":
+                continue
+            address, value = int(fields[1], 16), int(fields[2], 16)
+            if address == regs.GLOBALS["CNT_LOCK_LOST"]:
+                result["lock_losses"] = value
+            elif address == regs.GLOBALS["CNT_DEFECT"]:
+                result["defect_starts"] = value
+            elif address == regs.GLOBALS["IRQ_STATUS"]:
+                result["defect_start_irq"] = (value >> regs.IRQ_BITS["defect_start"]) & 1
     targets = info.get("targets", {})
     failures = check(result, targets)
 
@@ -467,7 +483,7 @@ def main():
                 "misframed_unflagged", "frame_error_bits", "silent_windows", "silent_failures",
                 "defect_length", "defect_resume_bits", "defect_silent_errors", "defect_slips",
                 "defect_resume_last_bits", "baseline_error", "dc_excess", "relock_bits",
-                "step_lock_bits", "lock_losses"):
+                "step_lock_bits", "lock_losses", "defect_starts", "defect_start_irq"):
         if key in result:
             print(f"  {key:20} {result[key]}")
     (case / "measure.json").write_text(json.dumps(result, indent=1) + "\n")
