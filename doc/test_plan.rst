@@ -1006,7 +1006,13 @@ unflagged wrong bit.
        pass. ``top_asym_dc_step_bypass_ARC_cross`` locks again 792 bits after the DC step
        but erases every bit after that lock, so its DC check has no unflagged output to
        measure and fails. It is a known failure on ``dc_excess``, and the cause of the
-       erasure has not been traced.
+       erasure has not been traced. On the current model, where every framer word carries
+       its own kind, two of them fail and are known failures (not run on the RTL).
+       ``top_dropout_short_BD2`` sends 4 unflagged wrong bits at a 7-bit dropout that the
+       word test does not report, in a frame that now closes unflagged at its found sync.
+       ``top_defect_acquire_BD2`` gives its first unflagged bit 4,419 bits after the
+       dropout against 4,000, because its first sync in TRACK lies in acquisition words
+       and framing starts one frame later.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
