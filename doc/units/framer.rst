@@ -304,14 +304,25 @@ lost. Otherwise the flywheel inserts the sync: the next frame starts at E, E gro
 Through a defect
 ~~~~~~~~~~~~~~~~
 
-A holding word while framed accepts no new sync, but the flywheel keeps running. A sync
-held at d = 0 is still resolved, and when it is accepted the miss count becomes 0 as in a
-tracking word. When
-``sd(s_3, E) >= w`` the sync is inserted as above (record with ``error``, E grows by
-``frame_len``, ``sync_inserted_o`` pulses) and the miss count is left as it is. The first tracking word
-after HOLD takes up the window rules with the E and miss count that HOLD left, so a
-window that HOLD cut in two is still searched in its remaining part. The bits of the
-defect arrive erased from the defect detector and pass through unchanged.
+A holding word while framed takes no slip, but the flywheel keeps running. A candidate at
+d = 0 is still held as in a tracking word, and a held sync is resolved in tracking and
+holding words alike. When it is accepted the miss count becomes 0. We need this because
+the timing loop can start its hold a few words before the first defective bit reaches the
+decisions, so a clean sync just ahead of a dropout may end in a holding word. In
+``top_held_sync_hold_40_BD2`` the hold starts 11 bits ahead of the dropout, over the last
+bits of a sync at d = 0. That sync is the only proof of the flywheel position after a
+missed sync, and without it the frame after the dropout would leave with ``frame_error``.
+Noise inside the defect that matches within L bits of the expected start only makes the
+held sync near, which flags the frames on both sides of it. A noise match exactly at E
+without a neighbour is as unlikely as a data match there in TRACK, and it misleads only
+when the flywheel is off as well.
+
+When no sync is held and ``sd(s_3, E) >= w``, the sync is inserted as above (record with
+``error``, E grows by ``frame_len``, ``sync_inserted_o`` pulses) and the miss count is
+left as it is. The first tracking word after HOLD takes up the window rules with the E
+and miss count that HOLD left, so a window that HOLD cut in two is still searched in its
+remaining part. The bits of the defect arrive erased from the defect detector and pass
+through unchanged.
 
 Frame lock is lost in two cases: the miss limit above, and any acquisition word while
 framed (the lock left TRACK and HOLD, for example on HOLD_EXPIRED or a loss of lock).
@@ -403,13 +414,16 @@ that is not near, while ``aligned`` was already set. Every other close sets the 
 For example, a BD frame (1932 bits) whose closing sync is lost in a dropout leaves with
 ``frame_error``, and the bits after the dropout belong to the next frame, which starts at
 the inserted sync, keeps ``aligned`` and leaves unflagged when its own sync is found at
-d = 0. What this costs is the frame before a defect that covers a sync position, and one
-more frame after every slip or missed sync outside a defect, which the ECC treats as
-erased. A sync with a neighbour match costs the two frames on either side of it. On CD
-that is every sync with an 11T data run next to it. The bits after a defect resume as
-before. A frame length error that lies wholly inside a defect and is undone by the next
-frame is not seen, because the flywheel is trusted through the defect so that a dropout
-over one sync flags no bit after it.
+d = 0. A sync that is still found at d = 0 in the holding words closes its frame as in
+TRACK. That happens under a dropout to 0.1 of the signal which the detector still slices
+(``top_dropout_sync_BD4``), or to a sync whose transitions the dropout changes no more
+than the tolerance allows. What this costs is the frame before a defect that hides a
+sync, and one more frame after every slip or missed sync outside a defect, which the ECC
+treats as erased. A sync with a neighbour match costs the two frames on either side of
+it. On CD that is every sync with an 11T data run next to it. The bits after a defect
+resume as before. A frame length error that lies wholly inside a defect and is undone by
+the next frame is not seen, because the flywheel is trusted through the defect so that a
+dropout over one sync flags no bit after it.
 
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
@@ -769,10 +783,16 @@ Test                   Covers
                        with a miss limit of 3: each accepted sync clears the miss count, so
                        the miss after it keeps the frame
 ``framer_holdwindow``  a missed sync whose window ends in the first holding word after
-                       tracking words, and a dropout ending 18 bits into a sync whose hold runs
-                       on over a 64-bit post-guard: both syncs are inserted in holding words
-                       with the miss count kept, and the frames after them close clean at the
-                       next syncs found at d = 0
+                       tracking words, and dropouts ending 23 and 18 bits into a sync whose
+                       hold runs on over a 64-bit post-guard: the missed sync and the one cut
+                       by 23 bits are inserted in holding words with the miss count kept, and
+                       the frames after them close clean at the next syncs found at d = 0. The
+                       sync cut by 18 bits still matches within the tolerance of 2, so it is
+                       held and accepted in holding words and both frames beside it close clean
+``framer_holdsync``    holding words that start 20 bits into a clean sync ahead of an 85-bit
+                       dropout: after a missed sync the sync at d = 0 is held and accepted
+                       there, so the frame it opens closes clean, and a sync one bit late in
+                       such words is inserted, not slipped, with both frames beside it flagged
 =====================  ========================================================================
 
 The proofs are in ``dv/formal``. Each property is also a concurrent assertion in the RTL,

@@ -4,8 +4,9 @@
 // without such a neighbour gives an acquisition event or starts framing. Framed tracking
 // words accept a slip inside the window at once, hold a sync at the expected start the
 // same way until its neighbours are known, or pass the window end and insert or lose the
-// frame, and holding words keep the flywheel turning. Every decision that moves a packet
-// boundary leaves as a boundary record for the back of the delay line.
+// frame. Holding words hold a sync at the expected start too, but take no slip and
+// otherwise keep the flywheel turning. Every decision that moves a packet boundary leaves
+// as a boundary record for the back of the delay line.
 
 `include "sw_assert.svh"
 
@@ -335,8 +336,14 @@ module sw_framer_ctrl
           record_d.error = held_ambiguous || !state_q.aligned;
           record_d.confirmed = confirmed_d;
         end
+      end else if (zero_candidate) begin
+        // Holding words too. The loop can hold a few words of clean bits before a defect,
+        // and a sync found there proves the flywheel position.
+        held_d = 1'b1;
+        held_near_d = zero_near;
+        held_len_d = word_i.length[lowest_candidate];
       end else if (holding) begin
-        // Flywheel only, the bits of a defect accept no sync and count no miss. The closed
+        // Flywheel only, the bits of a defect take no slip and count no miss. The closed
         // frame is flagged, because its bits before the defect were never judged.
         if (window_passed) begin
           inserted_d = 1'b1;
@@ -348,10 +355,6 @@ module sw_framer_ctrl
           record_d.error = 1'b1;
           record_d.confirmed = state_q.confirmed;
         end
-      end else if (zero_candidate) begin
-        held_d = 1'b1;
-        held_near_d = zero_near;
-        held_len_d = word_i.length[lowest_candidate];
       end else if (candidate != '0) begin
         event_valid = 1'b1;
         event_index = word_i.start[lowest_candidate];

@@ -340,30 +340,29 @@ class Framer:
                 self._accept_held(pulse, held.near)
 
         elif holding:
-            # The flywheel runs through HOLD, and no sync is taken from the defect. The
-            # closed frame is flagged because its bits before the defect are unjudged.
-            if sd(last_start, self.expected) >= frame.window:
+            # The flywheel runs through HOLD and takes no slip from the defect. A sync at
+            # d = 0 is held as in TRACK, because the loop can hold a few words of clean bits
+            # before the defect. An inserted sync flags the closed frame, whose bits before
+            # the defect are unjudged.
+            lowest = self._lowest_candidate(lanes)
+            if lowest is not None and sd(lanes[lowest].start, self.expected) == 0:
+                self._hold(lanes, lowest)
+            elif sd(last_start, self.expected) >= frame.window:
                 self.records.append(Record(self.expected, self.expected, 0, 0, 1, 0, 1,
                                            int(self.confirmed)))
                 self.expected = (self.expected + frame.frame_len) & INDEX_MASK
                 self._event(pulse, "sync_inserted")
 
         else:
-            accepted = False
-            for number, lane in enumerate(lanes):
+            lowest = self._lowest_candidate(lanes)
+            accepted = lowest is not None
+            if accepted:
+                lane = lanes[lowest]
                 start = lane.start
                 offset = sd(start, self.expected)
-                if lane.match and -frame.window <= offset <= frame.window:
-                    accepted = True
-                    if offset == 0:
-                        before = [other.start for other in lanes[:number] if other.match]
-                        after = [other.start for other in lanes[number + 1:] if other.match]
-                        if self.prior_match is not None:
-                            before.append(self.prior_match)
-                        near = any(sd(start, other) < lane.length for other in before) or any(
-                            sd(other, start) < lane.length for other in after)
-                        self.held = Match(start, lane.length, near=near)
-                        break
+                if offset == 0:
+                    self._hold(lanes, lowest)
+                else:
                     confirmed = int(self.confirmed)
                     if offset < 0:
                         record = Record(start, start, -offset, 1, 1, 1, 1, confirmed)
@@ -376,7 +375,6 @@ class Framer:
                     self._event(pulse, "sync_found")
                     self._event(pulse, "slip")
                     self._report(pulse, start)
-                    break
             if not accepted and sd(last_start, self.expected) >= frame.window:
                 self.misses = min(self.misses + 1, MISS_MAX)
                 if frame.miss_limit and self.misses >= frame.miss_limit:
@@ -394,6 +392,24 @@ class Framer:
             self._event(pulse, "frame_locked", int(self.framed))
         if self.confirmed != was_confirmed:
             self._event(pulse, "frame_confirmed", int(self.confirmed))
+
+    def _lowest_candidate(self, lanes):
+        window = self.frame_fields.window
+        for number, lane in enumerate(lanes):
+            if lane.match and -window <= sd(lane.start, self.expected) <= window:
+                return number
+        return None
+
+    def _hold(self, lanes, number):
+        lane = lanes[number]
+        start = lane.start
+        before = [other.start for other in lanes[:number] if other.match]
+        after = [other.start for other in lanes[number + 1:] if other.match]
+        if self.prior_match is not None:
+            before.append(self.prior_match)
+        near = any(sd(start, other) < lane.length for other in before) or any(
+            sd(other, start) < lane.length for other in after)
+        self.held = Match(start, lane.length, near=near)
 
     def _accept_held(self, pulse, near):
         # Only a sync at the flywheel position without a neighbour confirms and aligns

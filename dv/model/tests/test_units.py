@@ -479,16 +479,17 @@ def test_neighbour_match_drops_cd_alias_pair():
         assert found == [lone], (state, found, alias)
 
 
-def test_flywheel_runs_through_hold():
-    """Framed in TRACK, a HOLD across the next sync inserts it and keeps the frame, and
-    HOLD_EXPIRED drops it."""
+def hold_names(third_sync):
+    """Framing events of four CD frames, framed in TRACK, with HOLD from inside the second
+    frame to inside the third and HOLD_EXPIRED after it. third_sync gives the runs at the
+    start of the third frame."""
     cfg = formats.mode_cfg("CD8")
     frame_len = cfg.framer.frame_len
     sync = data_runs([11, 11])
     body = data_runs(([4, 5, 3, 7, 6, 4, 3, 5, 8, 4, 6, 3] * 20))[: frame_len - 22]
     lead = data_runs([4, 6, 5, 7, 3, 6, 9, 4])
-    stream = lead + (sync + body) * 4 + data_runs([4] * 40)
-    words = detect_words(stream)
+    stream = lead + (sync + body) * 2 + data_runs(third_sync) + body + sync + body
+    words = detect_words(stream + data_runs([4] * 40))
     first_hold = (len(lead) + frame_len + 300) // 4
     expire = (len(lead) + 2 * frame_len + 300) // 4
 
@@ -497,11 +498,24 @@ def test_flywheel_runs_through_hold():
             return timing_loop.TRACK
         return timing_loop.HOLD if number < expire else timing_loop.HOLD_EXPIRED
 
-    events = sync_events(words, cfg, states)
-    names = [name for _, name, _ in events]
+    return [name for _, name, _ in sync_events(words, cfg, states)]
+
+
+def test_flywheel_runs_through_hold():
+    """A HOLD across a sync position whose sync the defect wiped inserts it and keeps the
+    frame, and HOLD_EXPIRED drops it."""
+    names = hold_names([4, 7, 6, 5])
     assert names.count("sync_found") == 2
     assert names.count("sync_inserted") == 1
     assert names.index("sync_inserted") < names.index("frame_lost")
+    assert names.count("frame_lost") == 1
+
+
+def test_clean_sync_at_flywheel_found_in_hold():
+    """A clean sync at d = 0 inside the HOLD is held and accepted, not inserted."""
+    names = hold_names([11, 11])
+    assert names.count("sync_found") == 3
+    assert names.count("sync_inserted") == 0
     assert names.count("frame_lost") == 1
 
 

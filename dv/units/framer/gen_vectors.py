@@ -97,6 +97,7 @@ class Front:
         self.held = None
         self.resolved = []
         self.inserted = []
+        self.held_in = []
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -227,17 +228,12 @@ class Front:
                 self.aligned = not near
                 self.expect = (s + frame.frame_len) & MASK16
                 self.misses = 0
-        elif kind == "hold":
-            if signed16(start[3] - self.expect) >= frame.window:
-                self.inserted.append((kind, self.misses))
-                events.append(("I",))
-                record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
-                self.expect = (self.expect + frame.frame_len) & MASK16
         else:
             offsets = [signed16(start[lane] - self.expect) for lane in range(4)]
             candidate = [match[lane] and -frame.window <= offsets[lane] <= frame.window
                          for lane in range(4)]
             if any(candidate) and offsets[candidate.index(True)] == 0:
+                # Tracking and holding words alike hold a sync at d = 0
                 lane = candidate.index(True)
                 before = [start[k] for k in range(lane) if match[k]]
                 after = [start[k] for k in range(lane + 1, 4) if match[k]]
@@ -246,6 +242,13 @@ class Front:
                 near = any(signed16(start[lane] - k) < length[lane] for k in before)
                 near = near or any(signed16(k - start[lane]) < length[lane] for k in after)
                 self.held = {"len": length[lane], "near": near}
+                self.held_in.append(kind)
+            elif kind == "hold":
+                if offsets[3] >= frame.window:
+                    self.inserted.append((kind, self.misses))
+                    events.append(("I",))
+                    record = (self.expect, self.expect, 0, 0, 1, 0, 1, int(self.confirmed))
+                    self.expect = (self.expect + frame.frame_len) & MASK16
             elif any(candidate):
                 lane = candidate.index(True)
                 s, d = start[lane], offsets[lane]
@@ -1343,31 +1346,66 @@ def case_holdmiss(s):
 
 
 def case_holdwindow(s):
-    # A missed sync whose window ends in the first holding word after TRACK words, and a
-    # dropout that ends 18 bits into a sync with its hold running on through a post-guard of
-    # 64 bits. Both syncs are inserted in holding words with the miss count kept, and the
-    # frames after them close clean at the next syncs found at d = 0.
+    # A missed sync whose window ends in the first holding word after TRACK words, and
+    # dropouts that end 23 and 18 bits into a sync with the hold running on through a
+    # post-guard of 64 bits. The first two syncs are inserted in holding words with the miss
+    # count kept, and the frames after them close clean at the next syncs found at d = 0.
+    # The sync cut by 18 bits loses two transitions, so it still matches with a tolerance of
+    # 2 and is held and accepted in the holding words, and the frame it closes is clean.
     cfg = s.active
     trans, starts = frames(s.rng, cfg, 12, errors={3: 3})
     erase = [0] * len(trans)
     track = ["track"] * (len(trans) // 4)
     window_end = starts[3] + cfg.window + min(cfg.sync_len, 32) - 1
     defect_over(trans, erase, track, window_end & ~3, (window_end & ~3) + 60)
-    defect_over(trans, erase, track, starts[7] - 180, starts[7] + 18,
-                hold_last=starts[7] + 18 + 64)
+    for k, cut in ((9, 23), (7, 18)):
+        defect_over(trans, erase, track, starts[k] - 180, starts[k] + cut,
+                    hold_last=starts[k] + cut + 64)
+    s.truth = (list(trans), starts)
     s.send(levels(trans), erase_bits=erase, track=track)
 
     def inserted_in_hold(schedule):
         front = schedule.model.front
         assert front.inserted[:2] == [("hold", 0), ("hold", 0)], front.inserted
+        assert front.held_in.count("hold") == 1, front.held_in
         # Frame k starts at sync k, and the packet before frame 0 is unframed. The frame after
         # each insertion is clean unless a data match lies beside its closing sync.
         errors = [word[4] for word in schedule.model.outputs if word[0]][1:]
         near = {start: close_near for _, _, close_near, start in front.resolved}
-        for k in (3, 7):
+        for k in (3, 9):
             assert errors[k - 1] == 1, f"frame {k - 1} closed by an insertion without frame_error"
             assert errors[k] == int(near[starts[k + 1] & MASK16]), f"frame_error of frame {k}"
+        for k in (6, 7):
+            assert errors[k] == int(near[starts[k + 1] & MASK16]), f"frame_error of frame {k}"
     s.checks.append(inserted_in_hold)
+
+
+def case_holdsync(s):
+    # Holding words that start over the clean end of a sync, as when the loop holds a few
+    # words before a dropout. After a missed sync the sync at d = 0 is held and accepted in
+    # holding words, so the frame it opens closes clean. A sync one bit late in such words
+    # is no slip, and its frame must still leave flagged.
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 12, errors={3: 3}, offsets={8: 1})
+    erase = [0] * len(trans)
+    track = ["track"] * (len(trans) // 4)
+    for k in (4, 8):
+        defect_over(trans, erase, track, starts[k] + 40, starts[k] + 125,
+                    hold_first=starts[k] + 20)
+    s.truth = (list(trans), starts)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+    def held_in_hold(schedule):
+        front = schedule.model.front
+        assert front.held_in.count("hold") == 1, front.held_in
+        assert ("hold", 0) in front.inserted, front.inserted
+        # Frame k starts at sync k, and the packet before frame 0 is unframed
+        errors = [word[4] for word in schedule.model.outputs if word[0]][1:]
+        near = {start: close_near for _, _, close_near, start in front.resolved}
+        assert errors[3] == 1, "frame 3 closed by a sync after a miss without frame_error"
+        assert errors[4] == int(near[starts[5] & MASK16]), "frame_error of frame 4"
+        assert errors[7] == 1 and errors[8] == 1, "frames beside the late sync not flagged"
+    s.checks.append(held_in_hold)
 
 
 MISALIGN = replace(CD, window=4, miss_limit=4)
@@ -1399,6 +1437,7 @@ CASES = {
     "framer_rearm": (case_rearm, CD, DVD),
     "framer_holdmiss": (case_holdmiss, CD, DVD),
     "framer_holdwindow": (case_holdwindow, CD, DVD),
+    "framer_holdsync": (case_holdsync, CD, DVD),
 }
 
 
