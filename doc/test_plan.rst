@@ -773,12 +773,14 @@ drawn BD4 case either, which runs from -2 %. Besides the targets of the abrupt s
 valid bits must resume within 300 bits of the end of every defect.
 
 The framer judges each word by the state that the timing loop reached with the same word
-(:doc:`units/framer`, Word kinds). A word is therefore a holding word only when it lies in
-the defect or its post-guard, where every bit is erased. A dropout that ends inside a sync
-has that sync inserted in a holding word, which keeps ``aligned``, so the frame after it
-closes without ``frame_error`` at its own sync and its bits leave after the post-guard. The
-clean words ahead of a defect are tracking words, so a sync found there starts its frame as
-usual. The 500-bit dropout holds the loop for less than the recommended ``hold_limit``
+(:doc:`units/framer`, Word kinds). A word is a holding word when the loop held on it, which
+covers the defect, its post-guard and the few clean words before the defect that the loop
+already holds on (11 bits in ``top_held_sync_hold_40_BD2``). A dropout that ends inside a
+sync has that sync inserted in a holding word, which keeps ``aligned``, so the frame after
+it closes without ``frame_error`` at its own sync and its bits leave after the post-guard.
+A clean sync at d = 0 in holding words is held and accepted as in tracking words. The
+clean words further ahead of a defect are tracking words, so a sync found there starts its
+frame as usual. The 500-bit dropout holds the loop for less than the recommended ``hold_limit``
 (:doc:`units/timing_loop`, Recommended settings), so the hold never expires and the loop
 returns to TRACK.
 
