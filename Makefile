@@ -146,6 +146,7 @@ defect-sweep:
 	cd dv/model && $(PYTHON) defect_sweep.py --clean --seeds 2 --first-seed 30 \
 	  --rows CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC
 	cd dv/model && $(PYTHON) defect_sweep.py --short
+	cd dv/model && $(PYTHON) defect_sweep.py --train --seeds 1
 
 clean:
 	rm -rf $(BUILD)

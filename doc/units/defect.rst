@@ -239,11 +239,12 @@ is when ``L != 0`` and ``P - B < L * 256``, or ``H != 0`` and ``B > H * 256``, w
 fields of word k. Otherwise a long bright defect would drag S up towards its lifted
 mid-point, and the clean samples after it would sit near S and keep the defect going.
 Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 and x-1 the
-samples in lanes 2 and 3 of the valid word before it. With L the dropout level, H the
-bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
+samples in lanes 2 and 3 of the word before. With L the dropout level, H the bright level
+and Hb the bright band of word k, Q = L - 128, ``e_i = x_i * 256 - S`` and ``>>`` an
+arithmetic shift:
 
-- sample i is quiet when ``|e_i| < Q * 256``, near when ``|e_i| < (Q + 8) * 256`` and
-  low-lying when ``|e_i| < (Q + 40) * 256``;
+- sample i is quiet when ``|e_i| < (Q + (Q >> 2) - 12) * 256``, near when
+  ``|e_i| < (Q + 8) * 256`` and low-lying when ``|e_i| < (Q + 40) * 256``;
 - the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet,
   three samples in a row among x-2 to x3 are near, or three samples in a row among x-2 to
   x3 are low-lying and flat, which means that each of the two differences between them
@@ -255,55 +256,73 @@ bright level and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256
   word before are both low and at least one of them is high.
 
 Word k is a hit when it is quiet, lifted or a lifted pair. The quiet, near and low-lying
-flags of x-2 and x-1 are those that word k - 1 computed with its own S and fields. After
-``rst_ni`` or a soft reset there is no word before the first one: its x-2 and x-1 count as
-neither quiet, near nor low-lying, its differences to them are not taken, and it is not
-low. The fields are those of
-word k.
+flags of x-2 and x-1 are those that word k - 1 computed with its own S and fields. The fields
+are those of word k.
 
-A hit flags the word unless the noise gate is shut. The gate counts the hits that start
-after at least 16 words without one (events) in a register G, 0 after ``rst_ni`` or a soft
-reset, with C the number of words since the last hit (16 after a reset, saturating at 16)::
+The first four valid words after ``rst_ni`` or a soft reset are not judged. They are no hit
+and no near miss, and they do not count as the word before, so the fifth word is judged
+like a first word: its x-2 and x-1 count as neither quiet, near nor low-lying, its
+differences to them are not taken, and it is not low. Everything else (envelopes, flags and
+S) runs on these words as usual. We skip them because they are built from the zero history
+of the front end and the interpolator. The 15-tap FIR can put its zeros into its outputs 0
+to 13 after a restart, and a bit at instant c is interpolated from samples ``floor(c) - 1``
+to ``floor(c) + 2``, so only bits before sample 15 can touch them. After a reset the NCO
+starts at t = 0 with a period of at least ``NCO_PERIOD_MIN`` (1.01523 samples per bit) and
+no kick reaches these instants, so bits 0 to 14 are the only ones, and they lie in bit words
+0 to 3 at every rate. The first word used to be quiet on most clean streams, because its
+first sample is 0 and S is 0.
+
+Noise gate
+^^^^^^^^^^
+
+A hit flags the word unless the noise gate is shut. The gate measures the noise, not the
+defects. It counts near misses, which noise at the operating point gives often and clean data
+at 26 dB and above gives almost never, and it counts none of the hits. Word k is a near miss
+when it is no hit and either ``L > 128`` and two samples in a row among x-1 to x3 are near,
+or ``H != 0`` and one of x0 to x3 lies below ``S - (H + 256) * 256``, as far below S as a
+lifted sample lies above it. A near miss is counted one word late and only when the words on
+both sides of it are no hit, so that the edges of a defect never count. With G (20 bits), A
+and R all 0 after ``rst_ni`` or a soft reset, every valid word steps::
 
     short[k] = hit[k] and G < 1536
-    G'       = G - (G >> 8) + (1024 if hit[k] and C >= 16 else 0)
-    C'       = 0 if hit[k] else min(C + 1, 16)
+    G'       = G - (G >> 9) + (1024 if A and not hit[k] else 0)
+    A'       = miss[k] and not R
+    R'       = hit[k]
 
-G is 16 bits wide and cannot wrap. Because ``G >> 8`` rounds the leak down, G never falls
-below 255 once it has passed it, and it stays below 16,030. A single event leaves G at 1024
-and the gate open. Events 140 words apart or more never shut it, so each defect of a
-stream whose defects lie that far apart is flagged. Closer events, as noise makes them at
-the operating point, build G up past 1536 and shut the gate (at one event in 90 words, from
-the fourth event on). It opens again 229 words after the last of a train of events 90 words
-apart, and 620 words after a train 17 words apart. The hits of one defect form one event,
-because they lie within 16 words of each other. Note that the event is added to G before
-the later hits of the defect are judged, so these are flagged only when G was below about
-512 before the first hit. Otherwise the word test flags the first hit word alone, and the
-post-guard and the envelopes cover the rest. While the gate is shut the envelopes alone see
-a defect, within the latency bound of `Detection latency and pre-guard`_.
+G never exceeds its fixed point 2^19, so it cannot wrap. The leak stops at 511 because
+``G >> 9`` is 0 below 512, so a single near miss (at most 1,535) never shuts the gate, and
+two within about 150 words do. With near misses 20 words apart the gate is shut from the
+second word after the second one, and it opens again 166 words after the last of two, 387
+after the last of three and 647 after the last of five. A train of defects does not move G at all, so every hit of every defect is flagged
+however close the defects are. While the gate is shut the envelopes alone see a defect,
+within the latency bound of `Detection latency and pre-guard`_.
 
 For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
-within 40 sample units of S, three within 48, or three within 80 that move by less than 16
-from one to the next, make a word quiet. The last run catches a dropout over a long run,
-whose samples sit still at a tenth of the long-run level, while clean samples that close
-to S lie on a transition and move fast. A dropout to a tenth of
-the signal leaves its samples within about 36 units of S (the long-run level of about 330
-times 0.1, plus noise), while the samples of clean data never come within 54 units of S
-two in a row on the BD rows, 62 on DVD and 98 on CD, and three in a row within 67, 91
-and 118, at 26 dB and above (`Short defects`_). On the archive row, whose shortest marks are
-the weakest of any row, the level of 144 gives Q = 16 and Q + 8 = 24. Its clean 2T runs
-bring two samples in a row within 11.5 units of S and three within 28, so the pair band of
-16 reaches over that minimum and can flag a clean word now and then, while a dropout over
-its long runs leaves samples at about 36 units, outside both bands, which the flat run
-of three within 56 catches. A bright defect lifts the signal
-by some 300 to 500 units: a sample lands above S + 384 at the recommended ``BRIGHT_LEVEL`` of 128, or
-the jump onto or off the lifted samples exceeds 384, while clean data reaches 369 (on the
-archive row, 330 on BD) and jumps by at most 333 between neighbouring samples.
+within 38 sample units of S, three within 48, or three within 80 that move by less than 16
+from one to the next, make a word quiet, and two within 48 make a near miss. A dropout to a
+tenth of the signal leaves its samples within about 36 units of S (the long-run level of
+about 330 times 0.1, plus noise), while the samples of clean data never come within 54 units
+of S two in a row on the BD rows, 62 on DVD and 98 on CD, and three in a row within 67, 91
+and 118, at 26 dB and above. The flat run catches a dropout over a long run, whose samples
+sit still at a tenth of the long-run level, while clean samples that close to S lie on a
+transition and move fast. A bright defect lifts the signal by some 300 to 500 units: a
+sample lands above S + 384 at the recommended ``BRIGHT_LEVEL`` of 128, or the jump onto or
+off the lifted samples exceeds 384, while clean data reaches 369 (on the archive row, 330 on
+BD) and jumps by at most 333 between neighbouring samples. Clean data reaches 374 below S
+on the archive row at 26 dB, so the deep sample of a near miss lies outside it too.
 
-The quiet band is tied to ``DROPOUT_LEVEL`` rather than set by a field of its own, and the
-registers clamp ``DROPOUT_LEVEL`` to at least 144, so that the band is never narrower than
-16 sample units and the test is never off (:doc:`../interface`, Clamps). The unit itself
-takes any level, and at 128 or less the quiet test is off.
+The archive row is the hard case. Its level of 144 gives Q = 16, and its clean 2T runs bring
+two samples in a row within 10.6 units of S at 26 dB with marks 10 % long or short, and
+three within 23. The pair band grows with a quarter of Q so that it is 8 on that row, below
+those pairs, and 38 on the others, close to the 40 that catches the shortest dropouts there.
+The near band of 24 still meets the clean 2T runs now and then, so the archive row keeps a
+few false starts at 26 dB (`Short defects`_), and its near misses on clean data shut the gate
+now and then.
+
+The bands are tied to ``DROPOUT_LEVEL`` rather than set by fields of their own, and the
+registers clamp ``DROPOUT_LEVEL`` to at least 144, so that the quiet test is never off
+(:doc:`../interface`, Clamps). The unit itself takes any level. At 128 or less the quiet
+test and the near pair are off, and at 138 or less the pair band is empty.
 
 Defects and guards
 ------------------
@@ -563,7 +582,8 @@ Event                                      Effect
 ``rst_ni`` low or ``soft_rst_i`` high      envelopes to full scale, no defect, R = 0, ``first``
                                            = ``last`` = 0, mark line empty, working copy 0, both
                                            outputs bubbles, ``envelope_mid_o`` 0, no ``stop``
-                                           pulse for a defect cut short
+                                           pulse for a defect cut short, S and the gate at 0, no
+                                           word before, and the next four words not judged
 ``load_active``                            working copy from the active entry
 ``switch_now``                             working copy from the pending entry
 valid word with ``tag.active``             working copy from the pending entry, used for this
@@ -587,11 +607,9 @@ The RTL asserts that ``active`` implies ``freeze``, that ``start`` and ``stop`` 
 high together, that the index leaving the mark line equals ``detect_i.index`` whenever
 both are valid, that ``detect_o.erase`` contains ``detect_i.erase`` of the previous clock,
 that each envelope moves towards the word's extreme and never passes it, that S holds on a
-word whose envelopes before it stand past a level, and that the noise gate keeps G + 61 C
-at or below 16,531. That bound is inductive, so G never comes
-near a wrap of its 16 bits. The
-properties of ``defect_freeze`` and ``defect_hyst`` below are concurrent assertions as
-well.
+word whose envelopes before it stand past a level, and that G stays at or below 2^19, the
+fixed point of its leak, so its 20 bits never wrap. The properties of ``defect_freeze`` and
+``defect_hyst`` below are concurrent assertions as well.
 
 Two proofs run on ``sw_defect_mark`` with the defect condition as a free input, one on
 ``sw_defect_env`` with free words and fields, and one on the whole unit together with
@@ -618,10 +636,11 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - mark line cut down to 4 words and 2 clocks, P up to 16, G up to 63, unbounded
        (abc pdr)
    * - ``defect_hyst``
-     - the dropout and bright flags, the word test and its noise gate follow `Defect
-       condition`_ and `Word test`_ word by word, written again in 32-bit arithmetic on the
-       envelopes and the samples, the reference follows its rule, G + 61 C stays at or below
-       16,531, and a raised flag does not fall while its envelope is inside the band
+     - the dropout and bright flags, the word test, its near misses and its noise gate follow
+       `Defect condition`_ and `Word test`_ word by word, written again in 32-bit arithmetic
+       on the envelopes and the samples, the reference follows its rule, G stays at or below
+       2^19, none of the first four words after a reset is flagged by the word test, and a
+       raised flag does not fall while its envelope is inside the band
      - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
        (depth 8, smtbmc yices)
    * - ``hold_exit``
@@ -677,19 +696,20 @@ Test                      Case
                           fields, with and without bubbles, which only the word test sees
 ``defect_word``           4-bit dropouts at each lane, a lifted sample, jumps onto and off lifted
                           samples within and across words, a lifted pair, a burst of hits 20 words
-                          apart that shuts the noise gate after two, its reopening, and a soft reset
-                          that opens it
+                          apart that all pass, and near misses that shut the gate until a soft
+                          reset opens it
 ``defect_word_boundary``  a dropout filling exactly one word, 4-bit dropouts of near samples and of
                           quiet samples straddling the word boundary from lanes 1, 2 and 3, a quiet
                           pair across the boundary, and two near samples across it that are not
                           flagged
-``defect_word_gate``      a burst of events 17 words apart that shuts the gate after two, with
-                          probes 12 words apart until it opens, and three events that leave G just
-                          above the limit and hold the probes back for about 120 words
-``defect_word_reset``     a soft reset under a shut gate 5 words after a hit, after which the first
-                          hit is an event and the third is held back, and soft resets after a quiet,
-                          a near, a jumping and a low word, which the next word must not pair with,
-                          followed by the same words without a reset, which are flagged
+``defect_word_gate``      hits 12 words apart that all pass, three near misses that shut the gate
+                          with probes 30 words apart until it opens, near misses beside each probe
+                          that do not count, and deep samples, of which one leaves the gate open
+                          and two shut it
+``defect_word_reset``     a soft reset under a gate shut by near misses, after which hits pass, and
+                          soft resets after a quiet, a near, a jumping and a low word, which the
+                          first judged word must not pair with, followed by the same words without
+                          a reset, which are flagged
 ``defect_word_off``       ``DROPOUT_LEVEL`` 128 with samples inside the near band of 8, which gives no
                           defect, and 129, which does, then ``BRIGHT_LEVEL`` 0 against a lifted
                           sample, jumps and a lifted pair, which gives none, and 128, which flags
@@ -697,7 +717,8 @@ Test                      Case
 ``defect_word_flat``      dropouts to a tenth over runs of marks and of spaces at 330, seen by
                           the flat run alone, flat runs across the boundary from lanes 2 and 3, a
                           step of exactly 16 and steps of 15 that leave the low-lying band, the
-                          band edge of 56 and steps of 15 on the first word after a soft reset,
+                          band edge of 56 and steps of 15 on the first judged word after a soft
+                          reset,
                           and a dropout to a fifth and a transition in steps of 75 at the
                           recommended level
 ``defect_word_crossing``  dropouts over long runs of 330 on the archive row with samples 28 to
@@ -712,6 +733,11 @@ Test                      Case
                           long marks at 250, near the 257 that S would have reached by following
                           the lifted mid-point. S holds at 16, so no clean word after the defect
                           is flagged, where a following S would flag about 20 of the next 36 words.
+``defect_word_settle``    words of zeros and ramps from zero after ``rst_ni`` and the soft reset,
+                          which give no defect, a fifth word that does not pair with the fourth,
+                          and a 4-bit dropout right after the four words that are not judged
+``defect_word_train``     36 dropouts to a tenth and lifts of 480, of one to three words and 12 to
+                          25 words apart, each flagged from its first word
 ========================  ========================================================================
 
 At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
@@ -719,6 +745,13 @@ At the top level, ``top_defect_short_BD2`` (one 9-bit dropout at bit 9,900),
 (twenty bright defects of 4 to 30 bits) run locked streams at 0.5 code with the Viterbi
 selected and require no unflagged wrong bit inside a defect.
 
-Every test above passes with ``+verilator+seed+1`` and ``--seed 1``, and ``defect_switch``
-also passes with ``--seed`` 2 to 6. The four proofs of the table pass. ``regs_safe`` was
-not run again after the reference hold, which does not change the registers.
+The RTL matches the project model on every case above with ``+verilator+seed+1`` and
+``--seed 1``, checked with a generator whose own implementation follows this page. The
+generator in the tree still implements the earlier word test and gate, so ``defect_lanes``,
+``defect_latency``, ``defect_noise_band``, ``defect_short`` and the ``defect_word`` cases
+other than ``defect_word_hold``, ``defect_word_off`` and ``defect_word_tail`` stop on a
+disagreement with the project model until it follows this page (see the known failures).
+The other tests pass as they are. ``defect_hyst`` passes. ``defect_freeze``, ``defect_erase``
+and ``hold_exit`` were not run again after the settling words and the near-miss gate, which
+change neither the mark line nor the freeze rule, and ``regs_safe`` was not run again
+because the registers are unchanged.

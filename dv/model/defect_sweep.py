@@ -44,6 +44,11 @@ CLEAN_POINTS = {"26 dB": ("snr", CLEAN_SNR), "20 dB": ("snr", 20.0), "+3 dB": ("
 # cannot explain them
 SHORT_STRICT = ("0.5 code", "1.5 code")
 ROWS_ALL = ("CD1", "CD8", "CD24", "DVD1", "DVD4", "DVD8", "BD1", "BD2", "BD4", "ARC")
+# Trains of short defects as a scratch makes them: 4 to 30 bits long and 100 to 500 bits
+# apart, drawn from the seed, from bit 6,000 on in a stream of 20,000 bits
+TRAIN_LENGTHS = (4, 30)
+TRAIN_GAPS = (100, 500)
+TRAIN_BITS = 20_000
 
 
 def run_point(job):
@@ -284,6 +289,71 @@ def short_point(job):
             "erased": round(result["erased_fraction"], 3)}
 
 
+def train_point(job):
+    """Short defects missed and unflagged wrong bits in one train."""
+    row, noise, snr, kind, detector, seed = job
+    rng = np.random.default_rng(seed)
+    defects, first = [], SHORT_FIRST
+    while first + TRAIN_LENGTHS[1] + SHORT_SPACING < TRAIN_BITS:
+        length = int(rng.integers(TRAIN_LENGTHS[0], TRAIN_LENGTHS[1] + 1))
+        defects.append((kind, first, length, 0))
+        first += int(rng.integers(TRAIN_GAPS[0], TRAIN_GAPS[1] + 1))
+    params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": snr, "freq_offset": SHORT_OFFSET,
+              "defects": defects}
+    chan = channel.generate(row, TRAIN_BITS, seed, **params)
+    config = gen_case.regs.Config()
+    config.tables[0] = formats.mode_words(row, detect__detector=detector)
+    flagged = []
+    push = defect.Defect.push
+
+    def recording(unit, clock, word):
+        states = push(unit, clock, word)
+        if states[0][1].active:
+            flagged.append(word.index)
+        return states
+
+    defect.Defect.push = recording
+    model = gen_case.top.Top(config.lines())
+    beats = model.run(chan.valid, chan.adc)
+    defect.Defect.push = push
+    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
+             "frame_start": chan.frame_start, "defect": chan.defect}
+    result = measure.measure(truth, beats, chan.sampled_bits)
+    words = np.unwrap(np.array(flagged, dtype=float), period=1 << 16) if flagged else np.array([])
+    missed = [length for _, first, length, _ in defects
+              if not np.any((words >= first - 4) & (words <= first + length + 4))]
+    return {"row": row, "noise": noise, "kind": kind, "detector": detector, "seed": seed,
+            "defects": len(defects), "missed": missed,
+            "silent": result.get("defect_silent_errors", 0),
+            "erased": round(result["erased_fraction"], 3)}
+
+
+def trains(args):
+    """Trains of short defects at 0.5 and 1.5 codes with either detector, abrupt edges."""
+    rows = args.rows if args.rows != list(ROWS) else list(ROWS_ALL)
+    jobs = [(row, noise, snr, kind, detector, seed)
+            for row in rows
+            for noise, snr in SHORT_ABRUPT.items()
+            for kind in ("dropout", "bright", "lift")
+            for detector in (0, 1)
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    totals = {}
+    failed = False
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(train_point, jobs):
+            print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            total = totals.setdefault(result["row"], [0, 0, 0, 0])
+            total[0] += result["defects"]
+            total[1] += len(result["missed"])
+            total[2] += result["silent"]
+            total[3] += result["silent"] > 0
+            failed |= result["silent"] > 0
+    for row, (count, missed, silent, streams) in totals.items():
+        print(f"{row} trains: {count} defects, {missed} missed, {silent} unflagged wrong bits "
+              f"in {streams} streams")
+    return 1 if failed else 0
+
+
 def short_jobs(rows, seed, clean_bits):
     bits = SHORT_FIRST + SHORT_SPACING * len(SHORT_LENGTHS)
     jobs = []
@@ -359,7 +429,11 @@ def main():
                         help="envelope minimum and false dropout starts on clean 26 dB streams instead")
     parser.add_argument("--short", action="store_true",
                         help="short defects of 4 to 34 bits and defect starts on clean streams instead")
+    parser.add_argument("--train", action="store_true",
+                        help="trains of short defects 100 to 500 bits apart instead")
     args = parser.parse_args()
+    if args.train:
+        return trains(args)
     if args.short:
         return short_defects(args)
     if args.clean:

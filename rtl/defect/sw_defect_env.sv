@@ -2,8 +2,8 @@
 // The envelopes move towards each word's largest and smallest sample with the attack or
 // decay gain, and the dropout and bright flags rise at their levels and fall only past
 // their hysteresis bands. Beside them a word test judges every sample against a slow
-// reference, for defects too short for the envelopes, and a noise gate holds its hits
-// back while they come too often.
+// reference, for defects too short for the envelopes. A noise gate holds its hits back
+// while near misses, which noise gives and clean data or a defect does not, come too often.
 
 `include "sw_assert.svh"
 
@@ -30,7 +30,7 @@ module sw_defect_env
   localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
   localparam int TEST_W = ENV_W + 3;
   localparam int JUMP_W = SAMPLE_W + 2;
-  localparam int SINCE_W = $clog2(GATE_QUIET_WORDS + 1);
+  localparam int SETTLE_W = $clog2(SETTLE_WORDS + 1);
   localparam int PREVIOUS_LANES = 2;
 
   typedef logic signed [ENV_W-1:0] env_t;
@@ -51,6 +51,10 @@ module sw_defect_env
   env_t reference_d;
   logic hit;
   logic hit_q;
+  logic miss;
+  logic miss_q;
+  logic [SETTLE_W-1:0] settle_q;
+  logic settled;
   logic low;
   logic high;
   logic [LANES-1:0] quiet;
@@ -67,8 +71,9 @@ module sw_defect_env
   // Noise gate
   logic [GATE_W-1:0] gate_q;
   logic [GATE_W-1:0] gate_d;
-  logic [SINCE_W-1:0] since_hit_q;
-  logic [SINCE_W-1:0] since_hit_d;
+  logic armed_q;
+  logic armed_d;
+  logic last_hit_q;
   logic short_d;
 
   // Envelope stage
@@ -188,6 +193,7 @@ module sw_defect_env
   test_t high_limit;
   jump_t jump_limit;
   logic [LANES-1:0] above;
+  logic [LANES-1:0] deep;
   logic [LANES-1:0] jump;
   sample_t [LANES+PREVIOUS_LANES-1:0] run_samples;
   logic [LANES:0] flat_step;
@@ -195,7 +201,7 @@ module sw_defect_env
   always_comb begin
     test_t quiet_units;
     quiet_units = test_t'({1'b0, extreme_mode_q.dropout_level}) - test_t'(QUIET_BASE);
-    quiet_limit = quiet_units <<< ENV_FRAC;
+    quiet_limit = (quiet_units + (quiet_units >>> 2) - test_t'(PAIR_OFFSET)) <<< ENV_FRAC;
     near_limit = (quiet_units + test_t'(NEAR_MARGIN)) <<< ENV_FRAC;
     lying_limit = (quiet_units + test_t'(FLAT_MARGIN)) <<< ENV_FRAC;
     lift_limit = (test_t'(extreme_mode_q.bright_level) + test_t'(LIFT_MARGIN)) <<< ENV_FRAC;
@@ -214,6 +220,7 @@ module sw_defect_env
       near[lane] = (error < near_limit) && (error > -near_limit);
       low_lying[lane] = (error < lying_limit) && (error > -lying_limit);
       above[lane] = error > lift_limit;
+      deep[lane] = error < -lift_limit;
     end
   end
 
@@ -232,10 +239,14 @@ module sw_defect_env
   end
 
   // Word flags, runs counted across the boundary with the word before
+  assign settled = (settle_q == SETTLE_W'(SETTLE_WORDS));
+
   always_comb begin
     logic [LANES:0] quiet_run;
     logic [LANES+1:0] near_run;
     logic [LANES+1:0] lying_run;
+    logic testing;
+    logic near_pair;
     logic quiet_word;
     logic lifted_word;
     logic lifted_pair;
@@ -248,7 +259,9 @@ module sw_defect_env
     quiet_run = {quiet, previous_quiet_q};
     near_run = {near, previous_near_q};
     lying_run = {low_lying, previous_low_lying_q};
-    quiet_word = (extreme_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE)) &&
+    testing = (extreme_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE));
+    near_pair = testing && (|(near_run[LANES+1:2] & near_run[LANES:1]));
+    quiet_word = testing &&
         ((|(quiet_run[LANES:1] & quiet_run[LANES-1:0])) ||
          (|(near_run[LANES+1:2] & near_run[LANES:1] & near_run[LANES-1:0])) ||
          (|(lying_run[LANES+1:2] & lying_run[LANES:1] & lying_run[LANES-1:0] &
@@ -256,7 +269,8 @@ module sw_defect_env
     lifted_word = (extreme_mode_q.bright_level != '0) && ((|above) || (|jump));
     lifted_pair = (extreme_mode_q.bright_level != '0) && low && previous_low_q &&
         (high || previous_high_q);
-    hit = quiet_word || lifted_word || lifted_pair;
+    hit = settled && (quiet_word || lifted_word || lifted_pair);
+    miss = settled && (near_pair || ((extreme_mode_q.bright_level != '0) && (|deep))) && !hit;
   end
 
   // The reference steps towards the mid-point of the envelopes before this word. It holds
@@ -286,6 +300,8 @@ module sw_defect_env
     if (!rst_ni) begin
       reference_q <= '0;
       hit_q <= 1'b0;
+      miss_q <= 1'b0;
+      settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= '0;
@@ -296,6 +312,8 @@ module sw_defect_env
     end else if (soft_rst_i) begin
       reference_q <= '0;
       hit_q <= 1'b0;
+      miss_q <= 1'b0;
+      settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= '0;
@@ -306,13 +324,20 @@ module sw_defect_env
     end else if (extreme_valid_q) begin
       reference_q <= reference_d;
       hit_q <= hit;
-      previous_seen_q <= 1'b1;
-      previous_quiet_q <= quiet[LANES-1];
-      previous_near_q <= near[LANES-1:LANES-PREVIOUS_LANES];
-      previous_low_lying_q <= low_lying[LANES-1:LANES-PREVIOUS_LANES];
-      previous_samples_q <= samples_q[LANES-1:LANES-PREVIOUS_LANES];
-      previous_low_q <= low;
-      previous_high_q <= high;
+      miss_q <= miss;
+      // The first words after a reset may hold the zero history, so none of them leads the
+      // runs of the next word
+      if (settled) begin
+        previous_seen_q <= 1'b1;
+        previous_quiet_q <= quiet[LANES-1];
+        previous_near_q <= near[LANES-1:LANES-PREVIOUS_LANES];
+        previous_low_lying_q <= low_lying[LANES-1:LANES-PREVIOUS_LANES];
+        previous_samples_q <= samples_q[LANES-1:LANES-PREVIOUS_LANES];
+        previous_low_q <= low;
+        previous_high_q <= high;
+      end else begin
+        settle_q <= settle_q + 1'b1;
+      end
     end
   end
 
@@ -340,27 +365,29 @@ module sw_defect_env
   // either register holds the mid-point after the next-to-last word accepted.
   assign mid_o = extreme_valid_q ? mid_q : mid_prev_q;
 
-  // Noise gate, stepped with the word in the condition stage
+  // Noise gate, stepped with the word in the condition stage. A near miss is counted one
+  // word late, once neither word beside it is a hit, so the edges of a defect never count.
   always_comb begin
     logic gate_event;
-    gate_event = hit_q && (since_hit_q >= SINCE_W'(GATE_QUIET_WORDS));
+    gate_event = armed_q && !hit_q;
     gate_d = gate_q - (gate_q >> GATE_SHIFT) + (gate_event ? GATE_W'(GATE_EVENT) : '0);
-    if (hit_q) since_hit_d = '0;
-    else if (since_hit_q >= SINCE_W'(GATE_QUIET_WORDS)) since_hit_d = SINCE_W'(GATE_QUIET_WORDS);
-    else since_hit_d = since_hit_q + 1'b1;
+    armed_d = miss_q && !last_hit_q;
     short_d = hit_q && (gate_q < GATE_W'(GATE_LIMIT));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_q <= '0;
-      since_hit_q <= SINCE_W'(GATE_QUIET_WORDS);
+      armed_q <= 1'b0;
+      last_hit_q <= 1'b0;
     end else if (soft_rst_i) begin
       gate_q <= '0;
-      since_hit_q <= SINCE_W'(GATE_QUIET_WORDS);
+      armed_q <= 1'b0;
+      last_hit_q <= 1'b0;
     end else if (env_valid_q) begin
       gate_q <= gate_d;
-      since_hit_q <= since_hit_d;
+      armed_q <= armed_d;
+      last_hit_q <= hit_q;
     end
   end
 
@@ -444,8 +471,8 @@ module sw_defect_env
   `SW_ASSERT(
       bright_holds_in_band,
       !(env_valid_q && bright_q && !bright_d) || env_mode_q.bright_level == '0 || RELEASE_W'(bottom_q) <= bright_release)
-  // G + 61 C never exceeds 16,531. The bound is inductive and keeps G far from wrapping.
-  `SW_ASSERT(gate_bounded, 32'(gate_q) + 32'(61) * 32'(since_hit_q) <= 32'(16531))
+  // G never exceeds GATE_EVENT << GATE_SHIFT, the fixed point of the leak
+  `SW_ASSERT(gate_bounded, 32'(gate_q) <= 32'(GATE_MAX))
   // The reference holds on a word whose envelopes before it stand past a defect level
   logic reference_frozen;
 

@@ -14,18 +14,23 @@ package sw_defect_pkg;
   // Word test, reference gain 2^-6 per word and limits in sample units
   localparam int REFERENCE_SHIFT = 6;
   localparam int QUIET_BASE = 128;
+  localparam int PAIR_OFFSET = 12;
   localparam int NEAR_MARGIN = 8;
   localparam int LIFT_MARGIN = 256;
   localparam int PEAK_MARGIN = 224;
   localparam int FLAT_MARGIN = 40;
   localparam int FLAT_STEP = 16;
 
-  // Noise gate, G decays by 2^-GATE_SHIFT per word
-  localparam int GATE_W = 16;
+  // Noise gate, G decays by 2^-GATE_SHIFT per word and never exceeds GATE_EVENT << GATE_SHIFT
   localparam int GATE_EVENT = 1024;
-  localparam int GATE_SHIFT = 8;
+  localparam int GATE_SHIFT = 9;
   localparam int GATE_LIMIT = 1536;
-  localparam int GATE_QUIET_WORDS = 16;
+  localparam int GATE_MAX = GATE_EVENT << GATE_SHIFT;
+  localparam int GATE_W = $clog2(GATE_MAX + 1);
+
+  // Words after a reset whose samples can still hold the zero history of the front end
+  // and the interpolator
+  localparam int SETTLE_WORDS = 4;
 
   // Marks travel this many words beside the detector path, so the pre-guard can reach
   // back as many words

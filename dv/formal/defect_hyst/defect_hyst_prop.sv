@@ -59,6 +59,10 @@ module defect_hyst_prop
   int   reference_q;
   logic hit_now;
   logic hit_q;
+  logic miss_now;
+  logic miss_q;
+  int   settle_q;
+  int   seen_q;
   logic low_now;
   logic high_now;
   logic [LANES-1:0] quiet_now;
@@ -74,10 +78,12 @@ module defect_hyst_prop
   logic previous_high_q;
   logic reference_hold;
 
-  // Noise gate on the word in the envelope stage
+  // Noise gate on the word in the envelope stage, and the words it has judged since reset
   int   gate_q;
-  int   since_hit_q;
+  logic armed_q;
+  logic last_hit_q;
   logic short_now;
+  int   judged_q;
 
   always_comb begin
     int   level;
@@ -87,8 +93,10 @@ module defect_hyst_prop
     int   value;
     int   earlier;
     logic lifted_sample;
+    logic deep_sample;
     logic jump_seen;
     logic quiet_pair;
+    logic near_pair;
     logic near_triple;
     logic flat_triple;
     int   run[6];
@@ -100,14 +108,16 @@ module defect_hyst_prop
     bright = int'(dut.extreme_mode_q.bright_level);
     quiet_band = level - 128;
     lifted_sample = 1'b0;
+    deep_sample = 1'b0;
     jump_seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       value = int'(dut.samples_q[lane]);
       error = value * 256 - reference_q;
-      quiet_now[lane] = ((error < 0) ? -error : error) < quiet_band * 256;
+      quiet_now[lane] = ((error < 0) ? -error : error) < (quiet_band + (quiet_band >>> 2) - 12) * 256;
       near_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 8) * 256;
       lying_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 40) * 256;
       if (error > (bright + 256) * 256) lifted_sample = 1'b1;
+      if (error < -(bright + 256) * 256) deep_sample = 1'b1;
       earlier = (lane == 0) ? previous_lane3_q : int'(dut.samples_q[lane-1]);
       if ((lane != 0 || previous_seen_q) &&
           ((value - earlier < 0) ? earlier - value : value - earlier) > bright + 256)
@@ -115,6 +125,8 @@ module defect_hyst_prop
     end
     quiet_pair = (previous_quiet_q && quiet_now[0]) || (quiet_now[0] && quiet_now[1]) ||
         (quiet_now[1] && quiet_now[2]) || (quiet_now[2] && quiet_now[3]);
+    near_pair = (previous_near_q[1] && near_now[0]) || (near_now[0] && near_now[1]) ||
+        (near_now[1] && near_now[2]) || (near_now[2] && near_now[3]);
     near_triple = (previous_near_q[0] && previous_near_q[1] && near_now[0]) ||
         (previous_near_q[1] && near_now[0] && near_now[1]) ||
         (near_now[0] && near_now[1] && near_now[2]) || (near_now[1] && near_now[2] && near_now[3]);
@@ -139,7 +151,9 @@ module defect_hyst_prop
     high_now = int'(dut.largest_q) * 256 - reference_q > (bright + 224) * 256;
     lifted_word = bright != 0 && (lifted_sample || jump_seen);
     lifted_pair = bright != 0 && low_now && previous_low_q && (high_now || previous_high_q);
-    hit_now = quiet_word || lifted_word || lifted_pair;
+    hit_now = settle_q >= 4 && (quiet_word || lifted_word || lifted_pair);
+    miss_now = settle_q >= 4 && ((level > 128 && near_pair) || (bright != 0 && deep_sample)) &&
+        !hit_now;
     short_now = hit_q && gate_q < 1536;
     reference_hold = (level != 0 && int'(dut.peak_q) - int'(dut.bottom_q) < level * 256) ||
         (bright != 0 && int'(dut.bottom_q) > bright * 256);
@@ -149,6 +163,9 @@ module defect_hyst_prop
     if (!rst_n || soft_rst_i) begin
       reference_q <= 0;
       hit_q <= 1'b0;
+      miss_q <= 1'b0;
+      settle_q <= 0;
+      seen_q <= 0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_near_q <= 2'b00;
@@ -162,24 +179,34 @@ module defect_hyst_prop
         reference_q <= reference_q +
             ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
       hit_q <= hit_now;
-      previous_seen_q <= 1'b1;
-      previous_quiet_q <= quiet_now[3];
-      previous_near_q <= near_now[3:2];
-      previous_lying_q <= lying_now[3:2];
-      previous_lane2_q <= int'(dut.samples_q[2]);
-      previous_lane3_q <= int'(dut.samples_q[3]);
-      previous_low_q <= low_now;
-      previous_high_q <= high_now;
+      miss_q <= miss_now;
+      if (seen_q < 5) seen_q <= seen_q + 1;
+      if (settle_q < 4) begin
+        settle_q <= settle_q + 1;
+      end else begin
+        previous_seen_q <= 1'b1;
+        previous_quiet_q <= quiet_now[3];
+        previous_near_q <= near_now[3:2];
+        previous_lying_q <= lying_now[3:2];
+        previous_lane2_q <= int'(dut.samples_q[2]);
+        previous_lane3_q <= int'(dut.samples_q[3]);
+        previous_low_q <= low_now;
+        previous_high_q <= high_now;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || soft_rst_i) begin
       gate_q <= 0;
-      since_hit_q <= 16;
+      armed_q <= 1'b0;
+      last_hit_q <= 1'b0;
+      judged_q <= 0;
     end else if (dut.env_valid_q) begin
-      gate_q <= gate_q - (gate_q >>> 8) + ((hit_q && since_hit_q >= 16) ? 1024 : 0);
-      since_hit_q <= hit_q ? 0 : (since_hit_q < 16 ? since_hit_q + 1 : 16);
+      gate_q <= gate_q - (gate_q >>> 9) + ((armed_q && !hit_q) ? 1024 : 0);
+      armed_q <= miss_q && !last_hit_q;
+      last_hit_q <= hit_q;
+      if (judged_q < 5) judged_q <= judged_q + 1;
     end
   end
 
@@ -227,9 +254,17 @@ module defect_hyst_prop
       assert (int'(dut.previous_samples_q[0]) == previous_lane2_q &&
               int'(dut.previous_samples_q[1]) == previous_lane3_q);
       assert (dut.previous_low_q == previous_low_q && dut.previous_high_q == previous_high_q);
-      assert (int'(dut.gate_q) == gate_q && int'(dut.since_hit_q) == since_hit_q);
-      // G + 61 C <= 16,531 is inductive, so G never wraps in 16 bits
-      assert (gate_q + 61 * since_hit_q <= 16531);
+      assert (dut.miss_q == miss_q && int'(dut.settle_q) == settle_q);
+      assert (int'(dut.gate_q) == gate_q && dut.armed_q == armed_q && dut.last_hit_q == last_hit_q);
+      // G <= 2^19 is inductive, so G never wraps in its 20 bits
+      assert (gate_q >= 0 && gate_q <= 524288);
+      // words counted in both stages, and no hit among the first four
+      assert (seen_q >= 0 && seen_q <= 5 && judged_q >= 0 && judged_q <= 5);
+      assert (settle_q == ((seen_q < 4) ? seen_q : 4));
+      assert (seen_q == ((judged_q + int'(dut.env_valid_q) < 5) ? judged_q + int'(dut.env_valid_q) : 5));
+      assert (!(hit_q || miss_q) || seen_q == 5);
+      // the word test flags none of the first four words after a reset
+      assert (!(cond.valid && judged_q <= 4) || !cond.defective || dropout_q || bright_q);
       assert (dut.bright_q == bright_q);
       assert (cond.valid == expect_valid_q);
       assert (!cond.valid || cond.defective == expect_defective_q);

@@ -18,6 +18,8 @@ LEVEL_W = 10
 # Word test
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
+# The pair band is Q + Q / 4 - PAIR_OFFSET, narrower than Q at the archive level
+PAIR_OFFSET = 12
 NEAR_MARGIN = 8
 LOW_MARGIN = 40
 FLAT_STEP = 16
@@ -26,8 +28,10 @@ PEAK_MARGIN = 224
 # Noise gate
 GATE_EVENT = 1024
 GATE_SHUT = 1536
-GATE_SHIFT = 8
-GATE_QUIET_WORDS = 16
+GATE_SHIFT = 9
+# Words after a reset whose samples can still come from the zeros in the front-end FIR and
+# interpolator history
+SETTLE_WORDS = 4
 
 # Marks are kept by word index until the marking stage asks for them. We keep more than
 # the 15 words of the line because the model may step the two paths far apart.
@@ -92,8 +96,9 @@ class Defect:
         self.bright = False
         self.reference = 0
         self.before = None  # lanes 2 and 3 of the word before, none after a reset
+        self.settle = 0  # words seen since the reset, up to SETTLE_WORDS
         self.gate = 0
-        self.since_hit = GATE_QUIET_WORDS
+        self.armed = False  # the word before was a near miss and the one before it no hit
         self.hit = False  # word test of the last word, before the gate
         self.active = False
         self.remaining = 0
@@ -180,7 +185,9 @@ class Defect:
         reference = self.reference
         band = (copy.dropout - QUIET_BASE) * FRACTION
         errors = [sample * FRACTION - reference for sample in samples]
-        quiet = [abs(error) < band for error in errors]
+        quiet_units = copy.dropout - QUIET_BASE
+        pair_band = (quiet_units + (quiet_units >> 2) - PAIR_OFFSET) * FRACTION
+        quiet = [abs(error) < pair_band for error in errors]
         near = [abs(error) < band + NEAR_MARGIN * FRACTION for error in errors]
         low_lying = [abs(error) < band + LOW_MARGIN * FRACTION for error in errors]
         top = max(samples) * FRACTION - reference
@@ -213,25 +220,38 @@ class Defect:
             and abs(flat_samples[i + 2] - flat_samples[i + 1]) < FLAT_STEP
             for i in range(len(low_run) - 2))
 
-        quiet_word = copy.dropout > QUIET_BASE and (
+        testing = copy.dropout > QUIET_BASE
+        quiet_word = testing and (
             any(quiet_run[i] and quiet_run[i + 1] for i in range(len(quiet_run) - 1))
             or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2))
             or flat_run)
+        near_pair = testing and any(near_run[i] and near_run[i + 1] for i in range(1, len(near_run) - 1))
         jump = copy.bright + LIFT_MARGIN
         lifted = copy.bright != 0 and (
             any(error > jump * FRACTION for error in errors)
             or any(abs(sample_run[i + 1] - sample_run[i]) > jump for i in range(len(sample_run) - 1)))
         lifted_pair = copy.bright != 0 and low and low_before and (high or high_before)
         hit = quiet_word or lifted or lifted_pair
+        # A sample as far below S as a lifted one lies above it is noise, as is a near pair
+        deep = copy.bright != 0 and any(error < -jump * FRACTION for error in errors)
 
-        # Noise gate
+        # The first words after a reset may hold samples of the zero history. They are not
+        # judged and do not lead the runs of the next word.
+        settled = self.settle >= SETTLE_WORDS
+        self.settle = min(self.settle + 1, SETTLE_WORDS)
+        if not settled:
+            hit = near_pair = deep = False
+
+        # Noise gate. A near miss counts once the words on both sides of it are no hit.
+        miss = (near_pair or deep) and not hit
         short = hit and self.gate < GATE_SHUT
-        event = GATE_EVENT if hit and self.since_hit >= GATE_QUIET_WORDS else 0
+        event = GATE_EVENT if self.armed and not hit else 0
         self.gate = self.gate - (self.gate >> GATE_SHIFT) + event
-        self.since_hit = 0 if hit else min(self.since_hit + 1, GATE_QUIET_WORDS)
+        self.armed = miss and not self.hit
 
-        self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
-                                      samples=tuple(samples[2:]), low=low, high=high)
+        if settled:
+            self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
+                                          samples=tuple(samples[2:]), low=low, high=high)
         # A long defect must not drag the reference to its own mid-point, or the clean
         # samples after it would sit near the reference and keep the defect going
         standing = (

@@ -147,76 +147,144 @@ def hits_at(words, total):
     return samples
 
 
-def gate_levels(hits, total):
-    """G before every word for a set of hit words, from the gate's rule."""
-    level, since, levels = 0, 16, []
+def misses_at(words, samples):
+    """A near miss on each word: lanes 1 and 2 at 44, inside the near band of 48 and outside
+    the pair band of 38, two in a row but not three."""
+    for number in words:
+        samples[4 * number + 1 : 4 * number + 3] = [44, 44]
+    return samples
+
+
+def gate_levels(misses, total):
+    """G before every word for a set of near-miss words on clean data, from the gate's rule."""
+    level, armed, levels = 0, False, []
     for number in range(total):
         levels.append(level)
-        hit = number in hits
-        level = level - (level >> 8) + (1024 if hit and since >= 16 else 0)
-        since = 0 if hit else min(since + 1, 16)
+        level = level - (level >> defect.GATE_SHIFT) + (1024 if armed else 0)
+        armed = number in misses
     return levels
 
 
-def test_hits_within_sixteen_words_form_one_event():
+def test_hits_never_shut_the_gate():
+    """A lifted sample every 10 words: every one is flagged and G stays at 0."""
     hits = set(range(CLEAN_WORDS, CLEAN_WORDS + 300, 10))
     unit = defect.Defect(recommended())
     spans = defects(run(hits_at(hits, 400), unit))
     assert [first // 4 for first, _ in spans] == sorted(hits)
-    assert unit.gate < 1024
+    assert unit.gate == 0
 
 
-def test_gate_shuts_under_burst_and_reopens():
-    """Events every 20 words: the first two are flagged, and the gate then stays shut until
-    G has leaked below 1536."""
-    burst = list(range(CLEAN_WORDS, CLEAN_WORDS + 400, 20))
-    spans = defects(run(hits_at(set(burst), 500)))
-    assert [first // 4 for first, _ in spans] == burst[:2]
+def test_defect_train_keeps_gate_open():
+    """Dropouts of three words, 25 words apart, are each flagged from their first word to
+    their last."""
+    samples = clean(4 * 400)
+    firsts = list(range(CLEAN_WORDS, 360, 25))
+    for word in firsts:
+        samples[4 * word : 4 * word + 12] = [x // 10 for x in samples[4 * word : 4 * word + 12]]
+    spans = defects(run(samples))
+    assert [first for first, _ in spans] == [4 * word for word in firsts]
+    assert all(last >= first + 11 for first, last in spans)
 
-    levels = gate_levels(set(burst), 2000)
-    reopen = next(number for number in range(burst[-1] + 1, 2000) if levels[number] < 1536)
-    assert reopen - burst[-1] > 400
+
+def test_near_misses_shut_gate_and_it_reopens():
+    """Near misses every 20 words: G passes 1536 with the second, one word after it, so a
+    hit is held back until G has leaked below 1536 again."""
+    misses = list(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20))
+    levels = gate_levels(set(misses), 2000)
+    shut = next(number for number in range(2000) if levels[number] >= 1536)
+    assert shut == misses[1] + 2
+    reopen = next(number for number in range(misses[-1] + 2, 2000) if levels[number] < 1536)
+    assert reopen - misses[-1] > 300
+
+    unit = defect.Defect(recommended())
+    run(misses_at(misses, clean(4 * (misses[-1] + 10))), unit)
+    assert unit.gate == levels[misses[-1] + 10]
     for probe, flagged in ((reopen - 1, False), (reopen, True)):
-        spans = defects(run(hits_at(set(burst) | {probe}, probe + 10)))
+        samples = misses_at(misses, hits_at({probe}, probe + 10))
+        spans = defects(run(samples))
         assert (probe * 4 in [first for first, _ in spans]) == flagged
 
 
-def test_gate_spares_defects_140_words_apart():
-    hits = set(range(CLEAN_WORDS, CLEAN_WORDS + 140 * 20, 140))
-    spans = defects(run(hits_at(hits, CLEAN_WORDS + 140 * 20 + 10)))
-    assert len(spans) == len(hits)
+def test_near_miss_beside_hit_is_not_counted():
+    """A near miss in the word before or after a hit is part of the defect's edge and
+    leaves G at 0. The same near misses alone shut the gate."""
+    for offset in (-1, 1):
+        hits = set(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20))
+        unit = defect.Defect(recommended())
+        samples = misses_at([word + offset for word in hits], hits_at(hits, 260))
+        spans = defects(run(samples, unit))
+        assert unit.gate == 0
+        assert len(spans) == len(hits)
+    unit = defect.Defect(recommended())
+    run(misses_at(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20), clean(4 * 260)), unit)
+    assert unit.gate >= 1536
 
 
-# Soft reset
+def test_gate_bound():
+    """A near miss on every word drives G to its fixed point of 2^19 and no further."""
+    unit = defect.Defect(recommended())
+    words = range(CLEAN_WORDS, 12_000, 2)
+    run(misses_at(words, clean(4 * 12_010)), unit)
+    assert unit.gate <= 1 << 19
+
+
+# Reset and the words after it
+
+
+def settle(unit, clock=0, index=0, samples=(250, 250, -250, -250)):
+    """The words after a reset that the word test does not judge."""
+    for number in range(defect.SETTLE_WORDS):
+        unit.push(clock + number, BitWord(1, index + 4 * number, samples, 0, SwitchTag()))
+    return clock + defect.SETTLE_WORDS, index + 4 * defect.SETTLE_WORDS
+
+
+def test_zero_history_after_reset_is_not_judged():
+    """After a reset the first words are built from the zeros of the front-end and
+    interpolator history. Four words of zeros give no defect, and the fifth, which starts
+    with two more, is not paired with the fourth."""
+    unit = defect.Defect(recommended())
+    states = [unit.push(number, BitWord(1, 4 * number, (0, 0, 0, 0), 0, SwitchTag()))[0][1]
+              for number in range(defect.SETTLE_WORDS)]
+    assert not any(state.start or state.freeze for state in states)
+    assert unit.gate == 0
+    fifth = unit.push(4, BitWord(1, 16, (0, 250, 250, 250), 0, SwitchTag()))[0][1]
+    assert not fifth.start
+    sixth = unit.push(5, BitWord(1, 20, (0, 0, 250, 250), 0, SwitchTag()))[0][1]
+    assert sixth.start and sixth.first == 20
 
 
 def test_soft_reset_forgets_word_before_and_gate():
     """Before the reset the gate is shut and the last word ends on a quiet sample. After it
-    the first word's quiet lane 0 has no partner, and the first hit is flagged."""
-    burst = list(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20))
+    and its four unjudged words, the first word's quiet lane 0 has no partner, and the first
+    hit is flagged."""
+    misses = list(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20))
     unit = defect.Defect(recommended())
-    samples = hits_at(set(burst), CLEAN_WORDS + 200)
+    samples = misses_at(misses, clean(4 * (CLEAN_WORDS + 200)))
     samples[-4:] = [250, 120, 400, 0]
     run(samples, unit)
     assert unit.gate >= 1536
 
     unit.soft_reset(10_000)
     unit.load(10_000, recommended())
-    assert (unit.reference, unit.gate, unit.since_hit) == (0, 0, 16)
-    first = unit.push(10_001, BitWord(1, 0, (-10, 250, 120, -120), 0, SwitchTag()))[0][1]
+    assert (unit.reference, unit.gate, unit.armed, unit.settle) == (0, 0, False, 0)
+    clock, index = settle(unit, 10_001)
+    first = unit.push(clock, BitWord(1, index, (-10, 250, 120, -120), 0, SwitchTag()))[0][1]
     assert not first.start and not unit.hit
-    again = unit.push(10_002, BitWord(1, 4, (250, 420, 250, 120), 0, SwitchTag()))[0][1]
-    assert again.start and again.first == 4
+    again = unit.push(clock + 1, BitWord(1, index + 4, (250, 420, 250, 120), 0, SwitchTag()))[0][1]
+    assert again.start and again.first == index + 4
 
 
 def test_first_word_after_reset_takes_no_jump():
-    """Without a word before, a first word that starts 500 below the reset reference of 0 is
-    no hit, and the same word after one at +250 is."""
+    """Without a judged word before, a first judged word that starts 500 below the last
+    settling word is no hit, and the same word after a judged one at +250 is."""
     unit = defect.Defect(recommended())
-    assert not unit.push(0, BitWord(1, 0, (-250, -250, -250, -250), 0, SwitchTag()))[0][1].start
+    clock, index = settle(unit, samples=(250, 250, 250, 250))
+    assert not unit.push(clock, BitWord(1, index, (-250, -250, -250, -250), 0, SwitchTag()))[0][1].start
     unit = defect.Defect(recommended())
-    unit.push(0, BitWord(1, 0, (250, 250, 250, 250), 0, SwitchTag()))
-    assert unit.push(1, BitWord(1, 4, (-250, -250, -250, -250), 0, SwitchTag()))[0][1].start
+    clock, index = settle(unit)
+    unit.push(clock, BitWord(1, index, (250, 250, 250, 250), 0, SwitchTag()))
+    assert unit.push(clock + 1, BitWord(1, index + 4, (-250, -250, -250, -250), 0,
+                                        SwitchTag()))[0][1].start
 
 
 # Flat runs
@@ -231,9 +299,12 @@ def clean_long(count):
 
 
 def first_word(samples, level=168):
-    """Word test of the first word after a reset, where S is 0."""
+    """Word test of the first judged word after a reset, where S is still within a few
+    fraction LSBs of 0."""
     unit = defect.Defect(recommended(dropout_level=level))
-    unit.push(0, BitWord(1, 0, tuple(samples), 0, SwitchTag()))
+    clock, index = settle(unit)
+    assert abs(unit.reference) < 16
+    unit.push(clock, BitWord(1, index, tuple(samples), 0, SwitchTag()))
     return unit.hit
 
 
@@ -299,14 +370,16 @@ def test_flags_before_keep_their_own_fields():
     """Lanes 2 and 3 of a word at the archive level are not low-lying at 70, and they stay
     so for the next word, which runs at 168 where 70 would be."""
     unit = defect.Defect(recommended(dropout_level=ARCHIVE_LEVEL))
-    unit.push(0, BitWord(1, 0, (200, 150, 70, 70), 0, SwitchTag()))
-    unit.load(0, recommended())
-    unit.push(1, BitWord(1, 4, (70, 200, 250, 200), 0, SwitchTag()))
+    clock, index = settle(unit)
+    unit.push(clock, BitWord(1, index, (200, 150, 70, 70), 0, SwitchTag()))
+    unit.load(clock, recommended())
+    unit.push(clock + 1, BitWord(1, index + 4, (70, 200, 250, 200), 0, SwitchTag()))
     assert not unit.hit
 
     unit = defect.Defect(recommended())
-    unit.push(0, BitWord(1, 0, (200, 150, 70, 70), 0, SwitchTag()))
-    unit.push(1, BitWord(1, 4, (70, 200, 250, 200), 0, SwitchTag()))
+    clock, index = settle(unit)
+    unit.push(clock, BitWord(1, index, (200, 150, 70, 70), 0, SwitchTag()))
+    unit.push(clock + 1, BitWord(1, index + 4, (70, 200, 250, 200), 0, SwitchTag()))
     assert unit.hit
 
 
@@ -316,15 +389,18 @@ def test_soft_reset_forgets_flat_samples_before():
     do."""
     words = [(200, 150, 60, 62), (61, 200, 250, 200)]
     unit = defect.Defect(recommended())
-    unit.push(0, BitWord(1, 0, words[0], 0, SwitchTag()))
-    unit.soft_reset(1)
-    unit.load(1, recommended())
-    unit.push(2, BitWord(1, 0, words[1], 0, SwitchTag()))
+    clock, index = settle(unit)
+    unit.push(clock, BitWord(1, index, words[0], 0, SwitchTag()))
+    unit.soft_reset(clock + 1)
+    unit.load(clock + 1, recommended())
+    clock, index = settle(unit, clock + 2)
+    unit.push(clock, BitWord(1, index, words[1], 0, SwitchTag()))
     assert not unit.hit
 
     unit = defect.Defect(recommended())
-    unit.push(0, BitWord(1, 0, words[0], 0, SwitchTag()))
-    unit.push(1, BitWord(1, 4, words[1], 0, SwitchTag()))
+    clock, index = settle(unit)
+    unit.push(clock, BitWord(1, index, words[0], 0, SwitchTag()))
+    unit.push(clock + 1, BitWord(1, index + 4, words[1], 0, SwitchTag()))
     assert unit.hit
 
 
@@ -446,14 +522,12 @@ def test_hold_takes_fields_of_word(working, tagged, held):
     assert (unit.reference == reference) == held
 
 
-@pytest.mark.parametrize("gap, flagged_words", [(100, 1), (300, 3)])
-def test_event_of_first_hit_blocks_later_hits(gap, flagged_words):
-    """A lifted sample, then a dropout over three words. G has leaked to about 690 after 100
-    words, so the dropout's own event shuts the gate behind its first word. After 300 words
-    G is under 512 and all three words are flagged."""
-    total = CLEAN_WORDS + gap + 40
+def test_dropout_after_hit_is_flagged_whole():
+    """A lifted sample, then a dropout over three words 100 words later. The lifted hit adds
+    nothing to G, so all three words of the dropout are flagged."""
+    total = CLEAN_WORDS + 140
     samples = hits_at({CLEAN_WORDS}, total)
-    word = 4 * (CLEAN_WORDS + gap)
+    word = 4 * (CLEAN_WORDS + 100)
     samples[word : word + 12] = [x // 10 for x in samples[word : word + 12]]
     spans = defects(run(samples))
-    assert spans[1:] == [(word, word + 4 * flagged_words - 1)]
+    assert spans[1:] == [(word, word + 11)]

@@ -3,7 +3,8 @@
 DEFECT_TESTS := defect_dropout defect_bright defect_sync defect_back defect_long defect_guard_max \
   defect_reset defect_switch defect_guard_switch defect_noise_band defect_lanes defect_latency \
   defect_short defect_word defect_word_boundary defect_word_gate defect_word_reset defect_word_off \
-  defect_word_flat defect_word_crossing defect_word_hold defect_word_tail
+  defect_word_flat defect_word_crossing defect_word_hold defect_word_tail defect_word_settle \
+  defect_word_train
 DEFECT_SEED ?= 1
 
 UNIT_TESTS += $(DEFECT_TESTS)
