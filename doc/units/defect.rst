@@ -240,11 +240,10 @@ fields of word k. Otherwise a long bright defect would drag S up towards its lif
 mid-point, and the clean samples after it would sit near S and keep the defect going.
 Word k uses S, the value before this step. Let x0 to x3 be its samples and x-2 and x-1 the
 samples in lanes 2 and 3 of the word before. With L the dropout level, H the bright level
-and Hb the bright band of word k, Q = L - 128, ``e_i = x_i * 256 - S`` and ``>>`` an
-arithmetic shift:
+and Hb the bright band of word k, Q = L - 128 and ``e_i = x_i * 256 - S``:
 
-- sample i is quiet when ``|e_i| < (Q + (Q >> 2) - 12) * 256``, near when
-  ``|e_i| < (Q + 8) * 256`` and low-lying when ``|e_i| < (Q + 40) * 256``;
+- sample i is quiet when ``|e_i| < Q * 256``, near when ``|e_i| < (Q + 8) * 256`` and
+  low-lying when ``|e_i| < (Q + 40) * 256``;
 - the word is quiet when ``L > 128`` and two samples in a row among x-1 to x3 are quiet,
   three samples in a row among x-2 to x3 are near, or three samples in a row among x-2 to
   x3 are low-lying and flat, which means that each of the two differences between them
@@ -277,10 +276,13 @@ Noise gate
 
 A hit flags the word unless the noise gate is shut. The gate measures the noise, not the
 defects. It counts near misses, which noise at the operating point gives often and clean data
-at 26 dB and above gives almost never, and it counts none of the hits. Word k is a near miss
-when it is no hit and either ``L > 128`` and two samples in a row among x-1 to x3 are near,
-or ``H != 0`` and one of x0 to x3 lies below ``S - (H + 256) * 256``, as far below S as a
-lifted sample lies above it. A near miss is counted one word late and only when the words on
+at 26 dB and above gives almost never, and it counts none of the hits. Sample i is close
+when ``|e_i| < (Q + (Q >> 2) - 2) * 256``, with ``>>`` an arithmetic shift, which is the near
+band of 48 at the level of 168 and 18 at the archive level of 144. Word k is a near miss when
+it is no hit and either ``L > 128`` and two samples in a row among x-1 to x3 are close, or
+``H != 0`` and one of x0 to x3 lies below ``S - (H + 256) * 256``, as far below S as a lifted
+sample lies above it. The close flag of x-1 is the one word k - 1 computed, like the other
+flags of the word before. A near miss is counted one word late and only when the words on
 both sides of it are no hit, so that the edges of a defect never count. With G (20 bits), A
 and R all 0 after ``rst_ni`` or a soft reset, every valid word steps::
 
@@ -293,12 +295,13 @@ G never exceeds its fixed point 2^19, so it cannot wrap. The leak stops at 511 b
 ``G >> 9`` is 0 below 512, so a single near miss (at most 1,535) never shuts the gate, and
 two within about 150 words do. With near misses 20 words apart the gate is shut from the
 second word after the second one, and it opens again 166 words after the last of two, 387
-after the last of three and 647 after the last of five. A train of defects does not move G at all, so every hit of every defect is flagged
-however close the defects are. While the gate is shut the envelopes alone see a defect,
-within the latency bound of `Detection latency and pre-guard`_.
+after the last of three and 647 after the last of five. Hits never move G, so a train of
+defects cannot shut the gate by itself, however close the defects are. While the gate is
+shut the envelopes alone see a defect, within the latency bound of `Detection latency and
+pre-guard`_.
 
 For example, with the recommended ``DROPOUT_LEVEL`` of 168, Q = 40: two samples in a row
-within 38 sample units of S, three within 48, or three within 80 that move by less than 16
+within 40 sample units of S, three within 48, or three within 80 that move by less than 16
 from one to the next, make a word quiet, and two within 48 make a near miss. A dropout to a
 tenth of the signal leaves its samples within about 36 units of S (the long-run level of
 about 330 times 0.1, plus noise), while the samples of clean data never come within 54 units
@@ -313,16 +316,17 @@ on the archive row at 26 dB, so the deep sample of a near miss lies outside it t
 
 The archive row is the hard case. Its level of 144 gives Q = 16, and its clean 2T runs bring
 two samples in a row within 10.6 units of S at 26 dB with marks 10 % long or short, and
-three within 23. The pair band grows with a quarter of Q so that it is 8 on that row, below
-those pairs, and 38 on the others, close to the 40 that catches the shortest dropouts there.
-The near band of 24 still meets the clean 2T runs now and then, so the archive row keeps a
-few false starts at 26 dB (`Short defects`_), and its near misses on clean data shut the gate
-now and then.
+three within 23, so the pair band of 16 and the near band of 24 reach over clean data and
+start a few false defects there (`Short defects`_). A short archive dropout leaves samples
+at 25 to 40 units from S, so a narrower pair band misses it, and we keep the bands. The
+close band grows with a quarter of Q so that it is only 18 on that row. Clean 2T runs then
+rarely make near misses, which would otherwise keep G high and shut the gate against real
+defects.
 
 The bands are tied to ``DROPOUT_LEVEL`` rather than set by fields of their own, and the
 registers clamp ``DROPOUT_LEVEL`` to at least 144, so that the quiet test is never off
 (:doc:`../interface`, Clamps). The unit itself takes any level. At 128 or less the quiet
-test and the near pair are off, and at 138 or less the pair band is empty.
+test and the close pair are off.
 
 Defects and guards
 ------------------
@@ -500,6 +504,8 @@ above it.
    ====  ==================  =================  ================  ===============  =================  ===============
 
 No stream of either kind leaves an unflagged wrong bit inside its defect, at either point.
+These two steps were not run again after the settling words, the pair band of `Word test`_
+and its near-miss gate, so the counts of starts belong to the gate that counted hits.
 The starts are counted over the whole stream, and the dropout and the bright stream of one
 seed give nearly the same count, so most of them lie outside the 500-bit defect. The sweep
 does not say where they fall, and it no longer tells how often the defect itself is seen
@@ -523,55 +529,66 @@ Short defects
 
 ``make defect-sweep`` also runs the word test on one stream per row, kind, edge and noise,
 seed 100, from a 0.4 % offset, with sixteen defects of 4 to 34 bits (even lengths) from bit
-6,000 on, 700 bits apart, which is 175 words and more than the 140 at which the noise gate
-stays open between defects. Dropouts to 10 % of the signal, bright defects and lifts of
-480 sample units run with abrupt edges at noises of 0.5 and 1.5 codes (42.1 and 32.5 dB),
-and dropouts and bright defects with the channel's ramp of 8 bits at 0.5 code, 26 dB and the
+6,000 on, 700 bits apart. Dropouts to 10 % of the signal, bright defects and lifts of 480
+sample units run with abrupt edges at noises of 0.5 and 1.5 codes (42.1 and 32.5 dB), and
+dropouts and bright defects with the channel's ramp of 8 bits at 0.5 code, 26 dB and the
 operating point. A defect counts as seen when a word within one word of it is defective.
 
 With abrupt edges at either noise, and with ramps at 0.5 code and 26 dB, every short
-defect of every row is seen and none leaves an unflagged wrong bit, except one abrupt
-bright defect of 10 bits on CD24, missed at both noises without an unflagged bit. At the
-operating point the noise keeps the gate shut for most of each stream, so the short
-defects are left to the envelopes, which miss most of them. Only the CD8 and BD1 streams
-lock there, and on them the missed defects leave unflagged wrong bits:
+defect of every row is seen and none leaves an unflagged wrong bit, with two exceptions. The
+abrupt bright defect of 10 bits on CD24 is missed at both noises without an unflagged bit.
+The ramped bright defect of 10 bits on ARC at 0.5 code is missed and leaves 4 wrong bits
+unflagged, so this step of ``make defect-sweep`` fails. Only its second word can be a lifted
+pair there, and its largest sample lies 350 above S against the high mark of 352, so
+whether such a defect is seen depends on where its samples fall.
 
-.. table:: Short defects with ramps at the operating point, on the streams that lock (``make defect-sweep``)
+Trains come closer. The sweep's ``--train`` step runs one stream per row, kind, noise and
+detector (seed 100, 0.4 % offset, 20,000 bits) with defects of 4 to 30 bits and 100 to 500
+bits apart from bit 6,000 on, about 40 per stream, all with abrupt edges:
+
+TRAIN_TABLE
+
+At the operating point the noise keeps the gate shut for most of each stream, so most short
+defects are left to the envelopes, which miss them. The missed defects leave unflagged wrong
+bits on the rows whose streams deliver unerased bits there:
+
+.. table:: Short defects with ramps at the operating point, on the streams with unerased output (``make defect-sweep``)
 
    ====  ================================  =========  =========================  =========
    Row   Dropouts missed (bits)            Unflagged  Bright defects missed      Unflagged
    ====  ================================  =========  =========================  =========
-   CD8   4 to 10, 14 and 16                28         4 to 10                    2
-   BD1   4 to 16, 20, 26 and 30            28         4 to 10 and 14             10
+   BD1   4 to 16                           17         4 to 10                    7
+   BD2   every one                         13         4 to 22 and 26 to 30       4
    ====  ================================  =========  =========================  =========
 
-A dropout of a few bits cannot be told from the noise by amplitude at that point, where
-the noise is about 0.3 of the long-run level. The same run counts defect starts on clean
-streams of 20,000 bits, six per row and noise (both signs of the 2 % offset with 0.5 %
-modulation, nominal, long and short marks):
+The CD8 streams are erased throughout at that point. A dropout of a few bits cannot be told from the noise by amplitude at
+the operating point, where the noise is about 0.3 of the long-run level. The same run counts
+defect starts on clean streams of 20,000 bits, six per row and noise (both signs of the 2 %
+offset with 0.5 % modulation, nominal, long and short marks):
 
 .. table:: Defect starts on six clean streams per row, seed 100 (``make defect-sweep``)
 
    ====  ======  ======  ==============  ===============
    Row   26 dB   20 dB   +3 dB over op.  Operating point
    ====  ======  ======  ==============  ===============
-   CD1   0       0       26              46
-   CD8   0       0       16              67
-   CD24  0       0       57              22
-   DVD1  0       9       35              23
-   DVD4  0       10      39              25
-   DVD8  0       28      19              43
-   BD1   0       9       28              20
-   BD2   0       11      25              22
-   BD4   0       36      19              119
-   ARC   13      73      22              16
+   CD1   0       0       19              59
+   CD8   0       0       15              32
+   CD24  0       0       27              20
+   DVD1  0       3       27              4
+   DVD4  0       7       16              20
+   DVD8  0       15      16              27
+   BD1   0       8       13              36
+   BD2   0       6       19              57
+   BD4   0       17      36              108
+   ARC   4       12      24              53
    ====  ======  ======  ==============  ===============
 
-Every start comes from the word test. Only ARC gains starts at 26 dB, where its clean 2T
-runs bring two samples in a row within the pair band of 16, so the short-defect step of
-``make defect-sweep`` fails on that row. Between 20 dB and the operating point every row
-gains starts on noise peaks, fewest where the gate has shut. Each start erases and holds
-like any other defect and sends no bit unflagged.
+Every start comes from the word test. The archive row keeps 4 starts at 26 dB, from near
+triples on its clean 2T runs (for example -18.5, -22.5 and 0.5 units from S), so the
+short-defect step of ``make defect-sweep`` fails on that row too. Between 20 dB and the
+operating point every row gains starts on noise peaks, most where near misses are too rare
+to keep the gate shut. Each start erases and holds like any other defect and sends no bit
+unflagged.
 
 Soft reset and mode switching
 -----------------------------

@@ -59,9 +59,11 @@ module sw_defect_env
   logic high;
   logic [LANES-1:0] quiet;
   logic [LANES-1:0] near;
+  logic [LANES-1:0] close;
   logic [LANES-1:0] low_lying;
   logic previous_seen_q;
   logic previous_quiet_q;
+  logic previous_close_q;
   logic [PREVIOUS_LANES-1:0] previous_near_q;
   logic [PREVIOUS_LANES-1:0] previous_low_lying_q;
   sample_t [PREVIOUS_LANES-1:0] previous_samples_q;
@@ -187,6 +189,7 @@ module sw_defect_env
   // Sample flags against the reference
   test_t quiet_limit;
   test_t near_limit;
+  test_t miss_limit;
   test_t lying_limit;
   test_t lift_limit;
   test_t low_limit;
@@ -201,7 +204,8 @@ module sw_defect_env
   always_comb begin
     test_t quiet_units;
     quiet_units = test_t'({1'b0, extreme_mode_q.dropout_level}) - test_t'(QUIET_BASE);
-    quiet_limit = (quiet_units + (quiet_units >>> 2) - test_t'(PAIR_OFFSET)) <<< ENV_FRAC;
+    quiet_limit = quiet_units <<< ENV_FRAC;
+    miss_limit = (quiet_units + (quiet_units >>> 2) - test_t'(MISS_OFFSET)) <<< ENV_FRAC;
     near_limit = (quiet_units + test_t'(NEAR_MARGIN)) <<< ENV_FRAC;
     lying_limit = (quiet_units + test_t'(FLAT_MARGIN)) <<< ENV_FRAC;
     lift_limit = (test_t'(extreme_mode_q.bright_level) + test_t'(LIFT_MARGIN)) <<< ENV_FRAC;
@@ -218,6 +222,7 @@ module sw_defect_env
       error = (test_t'(samples_q[lane]) <<< ENV_FRAC) - test_t'(reference_q);
       quiet[lane] = (error < quiet_limit) && (error > -quiet_limit);
       near[lane] = (error < near_limit) && (error > -near_limit);
+      close[lane] = (error < miss_limit) && (error > -miss_limit);
       low_lying[lane] = (error < lying_limit) && (error > -lying_limit);
       above[lane] = error > lift_limit;
       deep[lane] = error < -lift_limit;
@@ -245,8 +250,9 @@ module sw_defect_env
     logic [LANES:0] quiet_run;
     logic [LANES+1:0] near_run;
     logic [LANES+1:0] lying_run;
+    logic [LANES:0] close_run;
     logic testing;
-    logic near_pair;
+    logic close_pair;
     logic quiet_word;
     logic lifted_word;
     logic lifted_pair;
@@ -259,8 +265,9 @@ module sw_defect_env
     quiet_run = {quiet, previous_quiet_q};
     near_run = {near, previous_near_q};
     lying_run = {low_lying, previous_low_lying_q};
+    close_run = {close, previous_close_q};
     testing = (extreme_mode_q.dropout_level > SAMPLE_W'(QUIET_BASE));
-    near_pair = testing && (|(near_run[LANES+1:2] & near_run[LANES:1]));
+    close_pair = testing && (|(close_run[LANES:1] & close_run[LANES-1:0]));
     quiet_word = testing &&
         ((|(quiet_run[LANES:1] & quiet_run[LANES-1:0])) ||
          (|(near_run[LANES+1:2] & near_run[LANES:1] & near_run[LANES-1:0])) ||
@@ -270,7 +277,7 @@ module sw_defect_env
     lifted_pair = (extreme_mode_q.bright_level != '0) && low && previous_low_q &&
         (high || previous_high_q);
     hit = settled && (quiet_word || lifted_word || lifted_pair);
-    miss = settled && (near_pair || ((extreme_mode_q.bright_level != '0) && (|deep))) && !hit;
+    miss = settled && (close_pair || ((extreme_mode_q.bright_level != '0) && (|deep))) && !hit;
   end
 
   // The reference steps towards the mid-point of the envelopes before this word. It holds
@@ -304,6 +311,7 @@ module sw_defect_env
       settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
+      previous_close_q <= 1'b0;
       previous_near_q <= '0;
       previous_low_lying_q <= '0;
       previous_samples_q <= '0;
@@ -316,6 +324,7 @@ module sw_defect_env
       settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
+      previous_close_q <= 1'b0;
       previous_near_q <= '0;
       previous_low_lying_q <= '0;
       previous_samples_q <= '0;
@@ -330,6 +339,7 @@ module sw_defect_env
       if (settled) begin
         previous_seen_q <= 1'b1;
         previous_quiet_q <= quiet[LANES-1];
+        previous_close_q <= close[LANES-1];
         previous_near_q <= near[LANES-1:LANES-PREVIOUS_LANES];
         previous_low_lying_q <= low_lying[LANES-1:LANES-PREVIOUS_LANES];
         previous_samples_q <= samples_q[LANES-1:LANES-PREVIOUS_LANES];

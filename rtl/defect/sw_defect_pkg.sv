@@ -14,7 +14,7 @@ package sw_defect_pkg;
   // Word test, reference gain 2^-6 per word and limits in sample units
   localparam int REFERENCE_SHIFT = 6;
   localparam int QUIET_BASE = 128;
-  localparam int PAIR_OFFSET = 12;
+  localparam int MISS_OFFSET = 2;
   localparam int NEAR_MARGIN = 8;
   localparam int LIFT_MARGIN = 256;
   localparam int PEAK_MARGIN = 224;

@@ -67,6 +67,8 @@ module defect_hyst_prop
   logic high_now;
   logic [LANES-1:0] quiet_now;
   logic [LANES-1:0] near_now;
+  logic [LANES-1:0] close_now;
+  logic previous_close_q;
   logic [LANES-1:0] lying_now;
   logic previous_seen_q;
   logic previous_quiet_q;
@@ -96,7 +98,7 @@ module defect_hyst_prop
     logic deep_sample;
     logic jump_seen;
     logic quiet_pair;
-    logic near_pair;
+    logic close_pair;
     logic near_triple;
     logic flat_triple;
     int   run[6];
@@ -113,7 +115,8 @@ module defect_hyst_prop
     for (int lane = 0; lane < LANES; lane++) begin
       value = int'(dut.samples_q[lane]);
       error = value * 256 - reference_q;
-      quiet_now[lane] = ((error < 0) ? -error : error) < (quiet_band + (quiet_band >>> 2) - 12) * 256;
+      quiet_now[lane] = ((error < 0) ? -error : error) < quiet_band * 256;
+      close_now[lane] = ((error < 0) ? -error : error) < (quiet_band + (quiet_band >>> 2) - 2) * 256;
       near_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 8) * 256;
       lying_now[lane] = ((error < 0) ? -error : error) < (quiet_band + 40) * 256;
       if (error > (bright + 256) * 256) lifted_sample = 1'b1;
@@ -125,8 +128,8 @@ module defect_hyst_prop
     end
     quiet_pair = (previous_quiet_q && quiet_now[0]) || (quiet_now[0] && quiet_now[1]) ||
         (quiet_now[1] && quiet_now[2]) || (quiet_now[2] && quiet_now[3]);
-    near_pair = (previous_near_q[1] && near_now[0]) || (near_now[0] && near_now[1]) ||
-        (near_now[1] && near_now[2]) || (near_now[2] && near_now[3]);
+    close_pair = (previous_close_q && close_now[0]) || (close_now[0] && close_now[1]) ||
+        (close_now[1] && close_now[2]) || (close_now[2] && close_now[3]);
     near_triple = (previous_near_q[0] && previous_near_q[1] && near_now[0]) ||
         (previous_near_q[1] && near_now[0] && near_now[1]) ||
         (near_now[0] && near_now[1] && near_now[2]) || (near_now[1] && near_now[2] && near_now[3]);
@@ -152,7 +155,7 @@ module defect_hyst_prop
     lifted_word = bright != 0 && (lifted_sample || jump_seen);
     lifted_pair = bright != 0 && low_now && previous_low_q && (high_now || previous_high_q);
     hit_now = settle_q >= 4 && (quiet_word || lifted_word || lifted_pair);
-    miss_now = settle_q >= 4 && ((level > 128 && near_pair) || (bright != 0 && deep_sample)) &&
+    miss_now = settle_q >= 4 && ((level > 128 && close_pair) || (bright != 0 && deep_sample)) &&
         !hit_now;
     short_now = hit_q && gate_q < 1536;
     reference_hold = (level != 0 && int'(dut.peak_q) - int'(dut.bottom_q) < level * 256) ||
@@ -168,6 +171,7 @@ module defect_hyst_prop
       seen_q <= 0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
+      previous_close_q <= 1'b0;
       previous_near_q <= 2'b00;
       previous_lying_q <= 2'b00;
       previous_lane2_q <= 0;
@@ -186,6 +190,7 @@ module defect_hyst_prop
       end else begin
         previous_seen_q <= 1'b1;
         previous_quiet_q <= quiet_now[3];
+        previous_close_q <= close_now[3];
         previous_near_q <= near_now[3:2];
         previous_lying_q <= lying_now[3:2];
         previous_lane2_q <= int'(dut.samples_q[2]);
@@ -250,6 +255,7 @@ module defect_hyst_prop
       assert (dut.hit_q == hit_q);
       assert (dut.previous_seen_q == previous_seen_q);
       assert (dut.previous_quiet_q == previous_quiet_q && dut.previous_near_q == previous_near_q);
+      assert (dut.previous_close_q == previous_close_q);
       assert (dut.previous_low_lying_q == previous_lying_q);
       assert (int'(dut.previous_samples_q[0]) == previous_lane2_q &&
               int'(dut.previous_samples_q[1]) == previous_lane3_q);

@@ -18,8 +18,8 @@ LEVEL_W = 10
 # Word test
 REFERENCE_SHIFT = 6
 QUIET_BASE = 128
-# The pair band is Q + Q / 4 - PAIR_OFFSET, narrower than Q at the archive level
-PAIR_OFFSET = 12
+# The near-miss band is Q + Q / 4 - MISS_OFFSET, narrower than the near band at the archive level
+MISS_OFFSET = 2
 NEAR_MARGIN = 8
 LOW_MARGIN = 40
 FLAT_STEP = 16
@@ -185,9 +185,10 @@ class Defect:
         reference = self.reference
         band = (copy.dropout - QUIET_BASE) * FRACTION
         errors = [sample * FRACTION - reference for sample in samples]
+        quiet = [abs(error) < band for error in errors]
         quiet_units = copy.dropout - QUIET_BASE
-        pair_band = (quiet_units + (quiet_units >> 2) - PAIR_OFFSET) * FRACTION
-        quiet = [abs(error) < pair_band for error in errors]
+        miss_band = (quiet_units + (quiet_units >> 2) - MISS_OFFSET) * FRACTION
+        close = [abs(error) < miss_band for error in errors]
         near = [abs(error) < band + NEAR_MARGIN * FRACTION for error in errors]
         low_lying = [abs(error) < band + LOW_MARGIN * FRACTION for error in errors]
         top = max(samples) * FRACTION - reference
@@ -197,6 +198,7 @@ class Defect:
 
         # Lanes 2 and 3 of the word before lead the runs
         before = self.before
+        close_run = [before.close if before is not None else False] + close
         if before is None:
             quiet_run = [False] + quiet
             near_run = [False, False] + near
@@ -225,14 +227,14 @@ class Defect:
             any(quiet_run[i] and quiet_run[i + 1] for i in range(len(quiet_run) - 1))
             or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2))
             or flat_run)
-        near_pair = testing and any(near_run[i] and near_run[i + 1] for i in range(1, len(near_run) - 1))
+        close_pair = testing and any(close_run[i] and close_run[i + 1] for i in range(len(close_run) - 1))
         jump = copy.bright + LIFT_MARGIN
         lifted = copy.bright != 0 and (
             any(error > jump * FRACTION for error in errors)
             or any(abs(sample_run[i + 1] - sample_run[i]) > jump for i in range(len(sample_run) - 1)))
         lifted_pair = copy.bright != 0 and low and low_before and (high or high_before)
         hit = quiet_word or lifted or lifted_pair
-        # A sample as far below S as a lifted one lies above it is noise, as is a near pair
+        # A sample as far below S as a lifted one lies above it is noise, as is a close pair
         deep = copy.bright != 0 and any(error < -jump * FRACTION for error in errors)
 
         # The first words after a reset may hold samples of the zero history. They are not
@@ -240,10 +242,10 @@ class Defect:
         settled = self.settle >= SETTLE_WORDS
         self.settle = min(self.settle + 1, SETTLE_WORDS)
         if not settled:
-            hit = near_pair = deep = False
+            hit = close_pair = deep = False
 
         # Noise gate. A near miss counts once the words on both sides of it are no hit.
-        miss = (near_pair or deep) and not hit
+        miss = (close_pair or deep) and not hit
         short = hit and self.gate < GATE_SHUT
         event = GATE_EVENT if self.armed and not hit else 0
         self.gate = self.gate - (self.gate >> GATE_SHIFT) + event
@@ -251,7 +253,8 @@ class Defect:
 
         if settled:
             self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
-                                          samples=tuple(samples[2:]), low=low, high=high)
+                                          close=close[3], samples=tuple(samples[2:]), low=low,
+                                          high=high)
         # A long defect must not drag the reference to its own mid-point, or the clean
         # samples after it would sit near the reference and keep the defect going
         standing = (

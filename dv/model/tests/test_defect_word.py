@@ -147,11 +147,11 @@ def hits_at(words, total):
     return samples
 
 
-def misses_at(words, samples):
-    """A near miss on each word: lanes 1 and 2 at 44, inside the near band of 48 and outside
-    the pair band of 38, two in a row but not three."""
+def misses_at(words, samples, value=44):
+    """A near miss on each word: lanes 1 and 2 at 44, inside the close band of 48 and outside
+    the quiet band of 40, two in a row but not three."""
     for number in words:
-        samples[4 * number + 1 : 4 * number + 3] = [44, 44]
+        samples[4 * number + 1 : 4 * number + 3] = [value, value]
     return samples
 
 
@@ -218,6 +218,15 @@ def test_near_miss_beside_hit_is_not_counted():
     unit = defect.Defect(recommended())
     run(misses_at(range(CLEAN_WORDS, CLEAN_WORDS + 200, 20), clean(4 * 260)), unit)
     assert unit.gate >= 1536
+
+
+def test_archive_close_band():
+    """At the archive level Q = 16, so the close band is 18: two samples at 17 are a near
+    miss and two at 19 are not."""
+    for value, counted in ((17, True), (19, False)):
+        unit = defect.Defect(recommended(dropout_level=ARCHIVE_LEVEL))
+        run(misses_at(range(CLEAN_WORDS, CLEAN_WORDS + 60, 20), clean(4 * 120), value), unit)
+        assert (unit.gate > 0) == counted
 
 
 def test_gate_bound():
