@@ -268,8 +268,8 @@ to 13 after a restart, and a bit at instant c is interpolated from samples ``flo
 to ``floor(c) + 2``, so only bits before sample 15 can touch them. After a reset the NCO
 starts at t = 0 with a period of at least ``NCO_PERIOD_MIN`` (1.01523 samples per bit) and
 no kick reaches these instants, so bits 0 to 14 are the only ones, and they lie in bit words
-0 to 3 at every rate. The first word used to be quiet on most clean streams, because its
-first sample is 0 and S is 0.
+0 to 3 at every rate. Judged, the first word would often be quiet, because its first
+sample is 0 and S is 0.
 
 Noise gate
 ^^^^^^^^^^
@@ -544,9 +544,27 @@ whether such a defect is seen depends on where its samples fall.
 
 Trains come closer. The sweep's ``--train`` step runs one stream per row, kind, noise and
 detector (seed 100, 0.4 % offset, 20,000 bits) with defects of 4 to 30 bits and 100 to 500
-bits apart from bit 6,000 on, about 40 per stream, all with abrupt edges:
+bits apart from bit 6,000 on, 41 per stream, all with abrupt edges:
 
-TRAIN_TABLE
+.. table:: Trains of short defects with abrupt edges, seed 100, 12 streams of 41 defects per row (``make defect-sweep``, its ``--train`` step)
+
+   ====  =======  ======  =========
+   Row   Defects  Missed  Unflagged
+   ====  =======  ======  =========
+   CD1   492      0       0
+   CD8   492      0       0
+   CD24  492      2       0
+   DVD1  492      0       0
+   DVD4  492      0       0
+   DVD8  492      0       0
+   BD1   492      0       0
+   BD2   492      0       0
+   BD4   492      0       0
+   ARC   492      0       0
+   ====  =======  ======  =========
+
+The two defects missed on CD24 are the same abrupt bright defect of 10 bits at 1.5 codes,
+once with each detector, which the spaced streams above miss on that row too.
 
 At the operating point the noise keeps the gate shut for most of each stream, so most short
 defects are left to the envelopes, which miss them. The missed defects leave unflagged wrong
@@ -557,38 +575,39 @@ bits on the rows whose streams deliver unerased bits there:
    ====  ================================  =========  =========================  =========
    Row   Dropouts missed (bits)            Unflagged  Bright defects missed      Unflagged
    ====  ================================  =========  =========================  =========
+   CD8   4, 8, 10, 14 and 16               25         4, 8 and 10                0
    BD1   4 to 16                           17         4 to 10                    7
    BD2   every one                         13         4 to 22 and 26 to 30       4
    ====  ================================  =========  =========================  =========
 
-The CD8 streams are erased throughout at that point. A dropout of a few bits cannot be told from the noise by amplitude at
-the operating point, where the noise is about 0.3 of the long-run level. The same run counts
-defect starts on clean streams of 20,000 bits, six per row and noise (both signs of the 2 %
-offset with 0.5 % modulation, nominal, long and short marks):
+A dropout of a few bits cannot be told from the noise by amplitude at the operating point,
+where the noise is about 0.3 of the long-run level. The same run counts defect starts on
+clean streams of 20,000 bits, six per row and noise (both signs of the 2 % offset with 0.5 %
+modulation, nominal, long and short marks):
 
 .. table:: Defect starts on six clean streams per row, seed 100 (``make defect-sweep``)
 
    ====  ======  ======  ==============  ===============
    Row   26 dB   20 dB   +3 dB over op.  Operating point
    ====  ======  ======  ==============  ===============
-   CD1   0       0       19              59
-   CD8   0       0       15              32
-   CD24  0       0       27              20
-   DVD1  0       3       27              4
-   DVD4  0       7       16              20
-   DVD8  0       15      16              27
-   BD1   0       8       13              36
-   BD2   0       6       19              57
-   BD4   0       17      36              108
-   ARC   4       12      24              53
+   CD1   0       0       26              71
+   CD8   0       0       16              44
+   CD24  0       0       34              29
+   DVD1  0       7       28              12
+   DVD4  0       9       21              21
+   DVD8  0       20      19              41
+   BD1   0       9       16              56
+   BD2   0       11      24              69
+   BD4   0       25      39              116
+   ARC   9       59      67              95
    ====  ======  ======  ==============  ===============
 
-Every start comes from the word test. The archive row keeps 4 starts at 26 dB, from near
-triples on its clean 2T runs (for example -18.5, -22.5 and 0.5 units from S), so the
-short-defect step of ``make defect-sweep`` fails on that row too. Between 20 dB and the
-operating point every row gains starts on noise peaks, most where near misses are too rare
-to keep the gate shut. Each start erases and holds like any other defect and sends no bit
-unflagged.
+Every start comes from the word test, and none lies in the first words after the reset at
+26 dB or 20 dB. The archive row keeps 9 starts at 26 dB, from the pair and near bands on its
+clean 2T runs (`Word test`_), so the short-defect step of ``make defect-sweep`` fails on that
+row too. Between 20 dB and the operating point every row gains starts on noise peaks, most
+where near misses are too rare to keep the gate shut. Each start erases and holds like any
+other defect and sends no bit unflagged.
 
 Soft reset and mode switching
 -----------------------------

@@ -227,7 +227,8 @@ class Defect:
             any(quiet_run[i] and quiet_run[i + 1] for i in range(len(quiet_run) - 1))
             or any(all(near_run[i:i + 3]) for i in range(len(near_run) - 2))
             or flat_run)
-        close_pair = testing and any(close_run[i] and close_run[i + 1] for i in range(len(close_run) - 1))
+        close_pair = testing and any(close_run[i] and close_run[i + 1]
+                                     for i in range(len(close_run) - 1))
         jump = copy.bright + LIFT_MARGIN
         lifted = copy.bright != 0 and (
             any(error > jump * FRACTION for error in errors)
