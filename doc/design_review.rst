@@ -456,13 +456,16 @@ were not reviewed again by a reviewer outside the work.
      - A word test runs beside the followers and judges every sample against a slow
        mid-point reference. Two quiet or three near samples in a row, a lifted sample, a
        jump onto or off lifted samples, or a lifted pair of words flag a word, unless a
-       noise gate that counts such events has shut (:doc:`units/defect`, Word test). It
-       adds defect words only, and the latency bound that ``PRE_GUARD`` covers is
+       noise gate has shut (:doc:`units/defect`, Word test). The gate counts near misses
+       outside defects, not the hits themselves, so a train of short defects never shuts
+       it. It adds defect words only, and the latency bound that ``PRE_GUARD`` covers is
        unchanged. At the operating point the gate is shut for most of a stream, and short
-       dropouts on CD8 and BD1 still leave wrong bits unflagged (:doc:`units/defect`,
+       dropouts on CD8, BD1 and BD2 still leave wrong bits unflagged (:doc:`units/defect`,
        Short defects).
-     - ``defect_short``, ``defect_word``, proof ``defect_hyst``, ``top_defect_short_BD2``,
-       ``top_dropout_short_BD2``, ``top_bright_short_BD4``, ``make defect-sweep``
+     - ``defect_short``, ``defect_word``, ``defect_word_train``, ``defect_word_gate``,
+       proof ``defect_hyst``, ``top_defect_short_BD2``, ``top_dropout_short_BD2``,
+       ``top_bright_short_BD4``, ``top_abrupt_train_12_DVD4_vit``, ``make targets-short``
+       (its trains), ``make defect-sweep``
    * - CHK-4
      - CD24 locked, a frame 11 bits short and the next frame's first data run 11T. The
        sync's second 11T run and the data run form the pattern exactly at d = 0, and the
@@ -549,8 +552,47 @@ were not reviewed again by a reviewer outside the work.
        and ``sw_lqc`` had a layout of their current RTL, and the whole block had never been
        timed after placement.
      - medium
-     - ``sw_defect``, ``sw_regs``, ``sw_asym`` and ``sw_qmon`` were laid out and the whole
-       block was placed and repaired (:doc:`implementation`, After placement and Layout).
-       ``sw_regs`` misses setup and ``sw_qmon`` hold after routing, and the other layouts
-       are not done (README, Known issues).
+     - ``sw_defect``, ``sw_regs``, ``sw_asym``, ``sw_qmon`` and ``sw_framer`` were laid out
+       and the whole block was placed and repaired (:doc:`implementation`, After placement
+       and Layout). Mode-word writes to ``sw_regs`` are posted and its decoded entries
+       leave from flops, and designs with the capture RAM repair hold to 0.2 ns. The
+       layouts not done are listed in the README (Known issues).
      - ``make pnr``, ``syn/place.sh sw_prml_top``
+   * - CHK-11
+     - The framer took the kind of each word (acquisition, holding, tracking) from the
+       timing loop's state in the clock in which the word reached it, tens of bits after
+       the loop had processed the same bits. It saw HOLD over clean bits before a defect
+       and TRACK over the end of one, so a sync inserted at the end of a dropout cleared
+       the frame's proof and a clean sync before a defect was not accepted. Valid bits
+       resumed a frame late (ARC, a dropout ending 18 bits into the sync at 9,660). A
+       held sync resolved in a holding word stopped the simulation on
+       ``HoldKeepsMisses_A``.
+     - high
+     - The kind of every decision word travels with it from the timing loop to the
+       framer, and a holding word holds and accepts a clean sync at d = 0 like a tracking
+       word (:doc:`units/framer`, Word kinds and Through a defect). The assertion states
+       the page's rule. Framing after acquisition can start one frame later than before,
+       and ``top_defect_acquire_BD2`` resumes 4,419 bits after its dropout against 4,000
+       (README, Known issues).
+     - ``top_abrupt_sync_end_ARC_vit``, ``top_abrupt_after_sync_BD4_vit``,
+       ``top_abrupt_sync_end_263_BD4``, ``top_held_sync_hold_40_BD2``,
+       ``top_held_sync_hold_110_BD2``, ``framer_holdmiss``, ``framer_holdwindow``,
+       ``framer_holdsync``, proofs ``framer_kind`` and ``framer_misses``
+   * - CHK-12
+     - A 500-bit dropout on DVD8 with abrupt edges was reported from its first word and
+       its end 35 bits late, so with the 64-bit post-guard the hold reached the recommended
+       ``hold_limit`` of 600 bits and expired, and no valid bit left for 5,000 bits.
+     - high
+     - The recommended ``hold_limit`` is the worst held span of a 500-bit defect on the
+       model plus 48 bits, rounded up to 32: 640 bits on CD, BD and the archive row and
+       672 on DVD (:doc:`units/timing_loop`, Recommended settings).
+     - ``top_abrupt_hold_500_DVD8``, ``make hold-spans``
+   * - CHK-13
+     - After a reset the first bit word is built from the zero history of the front end
+       and the interpolator, and the word test called it quiet, so a clean stream counted
+       a defect over bits 0 to 3.
+     - medium
+     - The word test does not judge the first four bit words after a reset, which hold
+       every bit that can reach that history (:doc:`units/defect`, Word test).
+     - ``defect_word_settle``, proof ``defect_hyst``, ``top_reset_clean_DVD8_thr_n06_3``,
+       ``top_reset_clean_BD4_thr_n05_3``, ``top_reset_clean_CD24_thr_n15_7``
