@@ -500,10 +500,12 @@ were not reviewed again by a reviewer outside the work.
        crossing term of the baseline stays gated by TRACK, because outside TRACK it moved
        the baseline the wrong way on the model. The archive row acquires with
        ``ki_acq`` 4, because at 5 its acquisition loop rings (:doc:`units/timing_loop`,
-       Recommended settings). One stream of those 200 still locks late, on a stage-2
-       step late in a lock window, and a stage-1 hand-over about 0.4 % off is not pulled
-       in (``top_lock_noise_ARC_263``, a known failure).
-     - ``timing_loop_lock``, ``timing_loop_acq_slow``, proof ``lock_fsm``,
+       Recommended settings). A stage-2 result applied in PHASE_ACQ restarts the lock
+       window, whose evidence was gathered at the old frequency, so all 200 streams lock
+       within 4,000 bits. A stage-1 hand-over about 0.4 % off is not pulled in
+       (``top_lock_noise_ARC_263``, a known failure).
+     - ``timing_loop_lock``, ``timing_loop_lock_fd2``, ``timing_loop_acq_slow``, proof
+       ``lock_fsm``,
        ``top_lock_noise_ARC_97``, ``top_lock_noise_ARC_154``, ``top_lock_noise_ARC_263``,
        ``top_asym_dc_step_bypass_ARC_cross``, ``top_asym_dc_step_bypass_ARC_vit``,
        ``make targets-lock-seeds-archive``

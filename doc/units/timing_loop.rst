@@ -365,7 +365,8 @@ applied only when the state before word k + 3 is FREQ_ACQ or PHASE_ACQ and the w
 not held. Otherwise it is dropped. Stage 2 never acts in TRACK. A result applied in
 FREQ_ACQ also ends frequency acquisition (see the state table), because a measured
 frame length is more accurate than anything stage 1 can add, and later stage-1 windows
-would otherwise pull the integrator away from it again.
+would otherwise pull the integrator away from it again. A result applied in PHASE_ACQ
+restarts the lock window (`Lock state machine`_).
 
 For example, with BD (``frame_len`` = 1932, ``frame_recip`` = 17368), I constant at
 0 over the interval and a distance of 1894, De = -38, Pc = -659984 and T = 329992, a
@@ -401,6 +402,15 @@ them poor, and one slow slip locks. With 7 poor transitions, or with three slow 
 no fast one, it does not. A window of n words holds at most 4n / ``run_min`` + 1
 transitions, so with ``run_min`` = 3 a window shorter than 6 words can never lock.
 
+A stage-2 result applied with a PHASE_ACQ word restarts the lock window. The word's counts
+are dropped, and ``lock_count``, ``lock_balance`` and ``slip_balance`` start again from 0
+with the next word. ``fail_count`` is kept, because the restart is no failed test. We do
+this because the evidence of the window so far was gathered at the old frequency. A window
+that passed just after a step would hand TRACK an integrator that the phase error never
+confirmed, and on the archive row such a TRACK can be lost within about 600 bits
+(`Recommended settings`_). The loss window of the violations runs on, and a word that both
+applies a result and ends a lock window restarts it and neither locks nor fails.
+
 The margin keeps a loop that only just passes out of TRACK. With windows passing at half
 the transitions poor, the archive row from +2 % at 0.4 ADC code of noise (seeds 22 and 47)
 entered TRACK with a balance of -2 and -6 and lost lock at the first loss window, 256 bits
@@ -413,12 +423,15 @@ Stage 1 can end FREQ_ACQ at the wrong frequency, because a loop that is slightly
 still see ``freq_lock_words`` quiet words in a row. Phase acquisition then fails window
 after window and would never recover on its own, so we count the failed lock tests in
 ``fail_count``. The fourth failed test in one stay in PHASE_ACQ (``PHASE_ACQ_TRIES`` = 4,
-a constant of ``sw_tl_pkg``, not a register field) sends the loop back to FREQ_ACQ with that
-word. PHASE_ACQ therefore lasts at most ``PHASE_ACQ_TRIES * max(1, phase_lock_words)``
-processed words. The return is handled like any other state change: every monitor and
-the stage-1 window start again from 0, and ``quiet_count`` must build up again before
-stage 1 can end FREQ_ACQ. The integrator is kept as it is, neither cleared nor replaced
-by the HOLD copy, and the word's own kick and integrator step are taken with the
+a constant of ``sw_tl_pkg``, not a register field) sends the loop back to FREQ_ACQ with
+that word. Counted from its entry or from the last word that applied a stage-2 result,
+whichever is later, PHASE_ACQ therefore lasts at most
+``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words. Stage 2 could extend a
+stay by restarting its window, but the no-progress timer still bounds the acquisition,
+because only its first accepted distance restarts the timer. The return is handled like any other state change: every
+monitor and the stage-1 window start again from 0, and ``quiet_count`` must build up again
+before stage 1 can end FREQ_ACQ. The integrator is kept as it is, neither cleared nor
+replaced by the HOLD copy, and the word's own kick and integrator step are taken with the
 acquisition gains as for any PHASE_ACQ word. Stage 2 is not touched. Its sum, snapshot and
 pipeline run on, and a result launched in PHASE_ACQ is still applied in FREQ_ACQ. This is
 not a loss of lock and ``lock_lost_o`` stays low, because the loop was never locked. The
@@ -471,6 +484,10 @@ first match wins. A word that restarts acquisition changes the result as describ
    * - PHASE_ACQ
      - ``loss_count' > loss_viol_limit``
      - FREQ_ACQ
+   * - PHASE_ACQ
+     - a stage-2 result is applied with the word
+     - PHASE_ACQ, ``lock_count``, ``lock_balance`` and ``slip_balance`` to 0,
+       ``fail_count`` kept
    * - PHASE_ACQ
      - ``lock_count' >= phase_lock_words``, ``lock_balance' <= -LOCK_MARGIN`` and
        ``|slip_balance'| <= LOCK_SLIP_LIMIT``
@@ -853,14 +870,15 @@ with 4 none does (`Measured lock`_). The proportional gain is no way out. On str
 the same kind the loop is unstable at ``kp_acq`` 13 and most of them never lock, and at
 11 more of them lock late than at 12.
 
-Two causes of a late archive lock remain. Stage 1 can end FREQ_ACQ about 0.4 % off,
+One cause of a late archive lock remains. Stage 1 can end FREQ_ACQ about 0.4 % off,
 which the acquisition loop does not pull in at this delay, so that stay fails all four
 of its windows and costs 1,024 bits (``top_lock_noise_ARC_263``, stage 1 ended 0.40 % and
-0.39 % fast). A stage-2 result applied in the last words of a lock window that then
-passes can also hand TRACK a wrong integrator. It averages I over a frame in which the
-loop was still slipping, and seed 9 of the 0.5-code archive streams from +2 % set I to
-1.97 % on bit 2,916, about 0.15 % below the rate, entered TRACK 36 bits later and lost
-it at bit 3,528.
+0.39 % fast). A stage-2 result can also be off at this delay, because it averages I over
+a frame in which the loop was still slipping. That is why a step restarts the lock
+window (`Lock state machine`_). On seed 9 of the 0.5-code archive streams from +2 %, stage
+2 sets I to 1.97 % on bit 2,916, about 0.15 % below the rate, nine words before a window
+would pass. Had that window passed, TRACK would have been lost at bit 3,528. With the
+restart the stream locks at bit 3,163 with no loss of lock.
 
 The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
 channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
@@ -905,16 +923,14 @@ Noise        Offset  Worst lock       Median  Over 4,000  Retries  Losses of loc
 ===========  ======  ===============  ======  ==========  =======  ==============
 26 dB        +2 %    3,769 (seed 28)  1,044   0           28       0
 26 dB        -2 %    3,413 (seed 132)   980   0           15       0
-0.5 code     +2 %    4,815 (seed 9)   1,022   1           23       1
+0.5 code     +2 %    3,836 (seed 29)  1,022   0           23       0
 0.5 code     -2 %    3,904 (seed 40)    914   0           10       0
 ===========  ======  ===============  ======  ==========  =======  ==============
 
-The target misses on seed 9 from +2 % at 0.5 code, for the second cause in
-`Recommended settings`_.
-Two ``lock_noise`` streams at 0.4 code from +2 % are kept in ``make test``.
-``top_lock_noise_ARC_154`` locks at 783 bits with no loss of lock, and
-``top_lock_noise_ARC_263`` at 5,230 bits for the first cause (a known failure), both on
-the model.
+Every stream locks within 4,000 bits. Two ``lock_noise`` streams at 0.4 code from +2 % are
+kept in ``make test``. ``top_lock_noise_ARC_154`` locks at 783 bits with no loss of lock,
+and ``top_lock_noise_ARC_263`` at 5,230 bits for the first cause (a known failure), both
+on the model.
 
 Verification
 ------------
@@ -933,7 +949,9 @@ Verification
        when it was entered from TRACK. ``hold_req_i`` is a free input, so the bound holds
        whatever drives it, the defect detector included. With a constant
        ``phase_lock_words`` of at most 15, PHASE_ACQ lasts at most
-       ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words, and
+       ``PHASE_ACQ_TRIES * max(1, phase_lock_words)`` processed words after its entry or
+       the last word that applied a stage-2 result, it reaches TRACK only after a whole
+       lock window without such a word, and
        ``lock_lost_o`` pulses only on a word that finds the loop tracking. HOLD and HOLD_EXPIRED return
        to the state the hold came from (PHASE_ACQ from HOLD_EXPIRED only when that was
        TRACK, FREQ_ACQ after a restart request or a committed verdict), and such a return
@@ -985,6 +1003,11 @@ Verification
      - lock windows that fail and pass exactly at the balance and slip limits, a window
        at a balance of -6 that the margin fails and one at -8 that locks, and a phase
        balance that loses lock by one big error
+   * - ``timing_loop_lock_fd2``
+     - Verilator, file driven
+     - a stage-2 result applied on the sixth word of a lock window that would pass, which
+       locks eight words later, and one applied in the fourth window, whose restarted
+       window fails and returns the loop to FREQ_ACQ
    * - ``timing_loop_retry``
      - Verilator, file driven
      - four failed lock windows back to FREQ_ACQ with I kept and no ``lock_lost_o``, three
@@ -1043,20 +1066,21 @@ Verification
      - run on an earlier RTL only: 13,370 cells and -3.604 ns after the floorplan step,
        13,883 cells and +0.439 ns after ``repair_design``, worst path from ``soft_rst_i``
 
-Expected outputs come from the project model through ``dv/units/timing_loop/gen_vectors.py``,
-which also carries its own implementation of this page and stops when the two disagree.
-Every test compares every output in every clock, ``phase_err_o.valid`` included, the
-error value while it is valid, ``acq_restart_o`` and the ``lost`` and ``offset`` flags of every valid
-residual. The generator also checks that the three ``acq_`` cases and the ``lock``,
-``retry`` and ``loss_defect`` cases show what the table says before it writes their
-vectors, that the ``offset`` case raises offset flags in TRACK before its first loss of
-lock, and that every directed step meant to reach TRACK does reach it. The stimulus gives every decision word its defect
-mark 5 clocks after decision word k + 12, as at the top level.
+Expected outputs come from the project model through
+``dv/units/timing_loop/gen_vectors.py``, which also carries its own implementation of this
+page and stops when the two disagree. Every test compares every output in every clock,
+``phase_err_o.valid`` included, the error value while it is valid, ``acq_restart_o`` and
+the ``lost`` and ``offset`` flags of every valid residual. The generator also checks that
+the three ``acq_`` cases and the ``lock``, ``lock_fd2``, ``retry`` and ``loss_defect``
+cases show what the table says before it writes their vectors, that the ``offset`` case
+raises offset flags in TRACK before its first loss of lock, and that every directed step
+meant to reach TRACK does reach it. The stimulus gives every decision word its defect mark
+5 clocks after decision word k + 12, as at the top level.
 The properties of the proof are also written as concurrent assertions in
 ``sw_tl_lock_fsm`` (``HoldBound_A``, ``HoldExitNow_A``, ``RequestMeansHold_A``,
-``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``RetryIsNoLoss_A``,
-``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``, ``AcqTimerBound_A``,
-``LossOnlyWhenTracking_A``, ``CountedInTrack_A``) and run in
+``HoldToTrackOnlyFromTrack_A``, ``PhaseAcqBound_A``, ``FullWindowBeforeTrack_A``,
+``RetryIsNoLoss_A``, ``HoldReturnsToOrigin_A``, ``HoldReturnNotLost_A``,
+``AcqTimerBound_A``, ``LossOnlyWhenTracking_A``, ``CountedInTrack_A``) and run in
 every unit test, each bound only while its limit is unchanged. ``FailCountRange_A`` keeps
 ``fail_count`` below ``PHASE_ACQ_TRIES``. Two more assertions check the rest of the HOLD rules in
 every unit test: ``HoldEntryRestoresCopy_A`` and ``NoKickWhenHeld_A`` in

@@ -189,6 +189,12 @@ module sw_tl_lock_fsm
             slip_balance_d = slip_balance_next;
             if (loss_sat > loss_viol_limit_i) begin
               state_d = LOCK_FREQ_ACQ;
+            end else if (fd2_apply_i) begin
+              // The window so far saw the old frequency, so a stage-2 step restarts it
+              // without counting a failed try
+              lock_d = '0;
+              lock_balance_d = '0;
+              slip_balance_d = '0;
             end else if (lock_sat >= phase_lock_words_i) begin
               if (lock_pass) begin
                 state_d = LOCK_TRACK;
@@ -397,18 +403,33 @@ module sw_tl_lock_fsm
     end
   end
 
-  // Words of the current PHASE_ACQ stay, restarted when the window length changes
+  // Words of the current PHASE_ACQ stay since entry or the last stage-2 step, restarted
+  // when the window length changes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_words_q <= '0;
       lock_words_q  <= '0;
     end else begin
       lock_words_q <= phase_lock_words_i;
-      if (clear_i || state_d != LOCK_PHASE_ACQ || phase_lock_words_i != lock_words_q) begin
+      if (clear_i || state_d != LOCK_PHASE_ACQ || phase_lock_words_i != lock_words_q ||
+          (word_i && fd2_apply_i)) begin
         phase_words_q <= '0;
       end else if (word_i && state_q == LOCK_PHASE_ACQ) begin
         phase_words_q <= phase_words_q + 1'b1;
       end
+    end
+  end
+
+  // PHASE_ACQ words since entry or the last stage-2 step, kept across window length changes
+  logic [7:0] step_words_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_words_q <= '0;
+    end else if (clear_i || state_d != LOCK_PHASE_ACQ || (word_i && fd2_apply_i)) begin
+      step_words_q <= '0;
+    end else if (word_i && state_q == LOCK_PHASE_ACQ && step_words_q != '1) begin
+      step_words_q <= step_words_q + 1'b1;
     end
   end
 
@@ -490,6 +511,9 @@ module sw_tl_lock_fsm
   `SW_ASSERT(FailCountRange_A, fail_count_q < TRIES_W'(PHASE_ACQ_TRIES))
   `SW_ASSERT(PhaseAcqBound_A, phase_lock_words_i == lock_words_q |-> phase_words_q < phase_bound)
   `SW_ASSERT(RetryIsNoLoss_A, !tracking_q |-> !lost_d)
+  `SW_ASSERT(FullWindowBeforeTrack_A,
+             word_i && state_q == LOCK_PHASE_ACQ && state_d == LOCK_TRACK |->
+             9'(step_words_q) + 9'd1 >= 9'(phase_lock_words_i))
 `endif
 
 endmodule

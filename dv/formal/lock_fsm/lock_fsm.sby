@@ -1,4 +1,4 @@
-# Lock state machine HOLD exit bound, return to TRACK, PHASE_ACQ bound and no loss of lock from acquisition, hold_limit up to 16 and phase_lock_words up to 15, unbounded by abc pdr
+# Lock state machine HOLD exit bound, return to TRACK, PHASE_ACQ bound from entry or the last stage-2 step and no loss of lock from acquisition, hold_limit up to 16 and phase_lock_words up to 15, unbounded by abc pdr
 [options]
 mode prove
 

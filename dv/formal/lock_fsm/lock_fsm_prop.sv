@@ -1,7 +1,8 @@
 // Lock state machine leaves HOLD within its bound, holds on every request and returns to
 // the state it came from. hold_req_i is a free input, so the bound holds for any freeze
 // source, the defect detector included. PHASE_ACQ is left after at most PHASE_ACQ_TRIES
-// lock windows, only a loop that was tracking reports a loss of lock, only TRACK words
+// lock windows from its entry or its last stage-2 step and reaches TRACK only after a whole
+// window without one, only a loop that was tracking reports a loss of lock, only TRACK words
 // enter the loss windows, and acquisition gives a no-progress verdict within the timer of
 // its start or of its first accepted stage-2 distance, whatever distances follow.
 
@@ -221,7 +222,7 @@ module lock_fsm_prop
       was_tracking_q <= !clear_i && tracking;
       exit_due_q <= word_i && in_hold && !hold_req_i && !clear_i;
       hold_due_q <= word_i && hold_req_i && !clear_i && !restart_i;
-      if (clear_i || state_next != LOCK_PHASE_ACQ) begin
+      if (clear_i || state_next != LOCK_PHASE_ACQ || (word_i && fd2_apply_i)) begin
         phase_words_q <= '0;
       end else if (word_i && state == LOCK_PHASE_ACQ) begin
         phase_words_q <= phase_words_q + 7'd1;
@@ -237,6 +238,8 @@ module lock_fsm_prop
       assert (!(previous_q == LOCK_HOLD_EXPIRED && state == LOCK_TRACK));
       assert (!hold_due_q || in_hold);
       assert (phase_words_q < phase_bound);
+      if (word_i && state == LOCK_PHASE_ACQ && state_next == LOCK_TRACK)
+        assert (phase_words_q + 7'd1 >= 7'(phase_lock_words_i));
       assert (!lost || was_tracking_q);
       assert (!return_due_q || state == return_q);
       assert (acq_words_q <= acq_bound);

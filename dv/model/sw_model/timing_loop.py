@@ -560,6 +560,9 @@ class TimingLoop:
             after = PHASE_ACQ
         elif before == PHASE_ACQ and self.loss_count > copy.loss_viol_limit:
             after = FREQ_ACQ
+        elif before == PHASE_ACQ and applied:
+            # The window so far saw the old frequency. It starts again, and no try is counted.
+            self.lock_count = self.lock_balance = self.slip_balance = 0
         elif before == PHASE_ACQ and self.lock_count >= copy.phase_lock_words:
             if self.lock_balance <= -LOCK_MARGIN and abs(self.slip_balance) <= LOCK_SLIP_LIMIT:
                 after = TRACK

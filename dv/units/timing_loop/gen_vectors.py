@@ -300,6 +300,8 @@ class TimingLoop:
             slip_balance += m['slow'] - m['fast']
             if loss > cfg['loss_viol_limit']:
                 nxt = FA
+            elif fd2_apply:
+                lock = lock_balance = slip_balance = 0
             elif lock >= cfg['phase_lock_words']:
                 if lock_balance <= -LOCK_MARGIN and abs(slip_balance) <= LOCK_SLIP_LIMIT:
                     nxt = TR
@@ -728,6 +730,32 @@ def case_retry(s):
     s.words(12)
 
 
+def case_lock_fd2(s):
+    # A stage-2 result applied in the last words of a lock window that would pass restarts
+    # the window, and one applied in the fourth window keeps the three failures before it
+    s.start(base_words(phase_lock_words=8, freq_lock_words=6))
+    sync = lambda distance, first=0: dict(distance=distance, first=first)
+    s.add(s.stream.word(sync=sync(0, 1)))
+    s.words(6)                                  # quiet words end FREQ_ACQ
+    s.note('window')
+    s.dense(2, error=6, spread=3)
+    s.note('launch')
+    s.add(s.stream.word(error=6, spread=3, sync=sync(1932 + 12)))
+    s.dense(12, error=6, spread=3)              # applied on the sixth word, locks 8 later
+    s.note('locked')
+    s.words(30)
+
+    s.add(s.stream.word(restart=1))
+    s.add(s.stream.word(sync=sync(0, 1)))
+    s.words(6)
+    s.words(26, error=70, spread=5)             # three failed windows
+    s.note('late_launch')
+    s.add(s.stream.word(error=70, spread=5, sync=sync(1932 - 12)))
+    s.words(13, error=70, spread=5)             # the restarted window is the fourth failure
+    s.note('retry')
+    s.words(12)
+
+
 def case_slip(s):
     s.start(base_words(fd1_window=2, freq_lock_words=40, loss_phase_level=90))
     s.words(3)
@@ -973,7 +1001,7 @@ def case_random(s, count=20000):
 
 CASES = dict(hold=case_hold, hold_limit=case_hold_limit, acq_hold=case_acq_hold, loss=case_loss,
              loss_defect=case_loss_defect, acq_defect=case_acq_defect,
-             lock=case_lock, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
+             lock=case_lock, lock_fd2=case_lock_fd2, retry=case_retry, slip=case_slip, fd2=case_fd2, switch=case_switch, phase=case_phase,
              acq_restart=case_acq_restart, acq_slow=case_acq_slow, acq_expired=case_acq_expired,
              offset=case_offset, random=case_random)
 
@@ -1038,6 +1066,18 @@ def shows_retries(rows, notes, verdicts):
     assert sum(row[3] for row in rows) == 1, "a failed lock window was taken for a loss of lock"
 
 
+def shows_lock_restart(rows, notes, verdicts):
+    entries = [k for k in range(1, len(rows)) if rows[k][0] == TR and rows[k - 1][0] != TR]
+    apply = notes['launch'] + 3
+    assert entries and entries[0] > apply + 8, (entries, apply)
+    assert entries[0] <= notes['locked'], (entries, notes)
+    returns = [k for k in range(1, len(rows)) if rows[k][0] == FA and rows[k - 1][0] == PA
+               and k > notes['late_launch']]
+    apply = notes['late_launch'] + 3
+    assert returns and apply + 8 <= returns[0] <= apply + 12, (returns, apply)
+    assert sum(row[3] for row in rows) == 0, "a failed lock window was taken for a loss of lock"
+
+
 def shows_expired_returns(rows):
     exits = [rows[k + 1][0] for k in range(len(rows) - 1) if rows[k][0] == HE and rows[k + 1][0] != HE]
     assert exits == [FA, PA, PA], exits
@@ -1056,7 +1096,8 @@ def shows_offset_kept(rows):
 CHECKS = dict(acq_restart=shows_restarts, acq_expired=shows_expired_returns,
               offset=shows_offset_kept)
 NOTED_CHECKS = dict(loss_defect=shows_loss_after_defect, acq_defect=shows_acq_after_defect,
-                    acq_slow=shows_slow_lock, lock=shows_lock_margin, retry=shows_retries)
+                    acq_slow=shows_slow_lock, lock=shows_lock_margin, retry=shows_retries,
+                    lock_fd2=shows_lock_restart)
 
 
 class ProjectModel:

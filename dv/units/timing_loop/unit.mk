@@ -1,6 +1,6 @@
 # Timing-loop unit tests, vectors generated at test time from fixed seeds
 
-TL_CASES := hold hold_limit acq_hold loss loss_defect lock retry slip fd2 switch phase acq_restart \
+TL_CASES := hold hold_limit acq_hold loss loss_defect lock lock_fd2 retry slip fd2 switch phase acq_restart \
   acq_defect acq_slow acq_expired offset random
 TL_TESTS := $(addprefix timing_loop_,$(TL_CASES))
 TL_SEED ?= 1
