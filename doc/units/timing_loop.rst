@@ -1131,7 +1131,8 @@ Expected outputs come from the project model through
 page and stops when the two disagree. Every test compares every output in every clock,
 ``phase_err_o.valid`` included, the error value while it is valid, ``acq_restart_o``, the
 ``lost`` and ``offset`` flags of every valid residual, and ``word_kind_valid_o`` and
-``word_kind_o``. The generator checks that every leaving kind meets the mark of its word
+``word_kind_o``, whose expected values come from the generator's own implementation alone
+(the unit adapter does not read the project model's kind record). The generator checks that every leaving kind meets the mark of its word
 (``KindWithItsWord_A`` checks the same in the RTL) and that a word with a freeze request
 leaves as HOLD or HOLD_EXPIRED unless ``switch_now`` restarts the loop in its clock. It also
 checks that the three ``acq_`` cases and the ``lock``, ``lock_fd2``, ``retry`` and
