@@ -63,11 +63,12 @@ interrupt.
   ten adaptive reference levels.
 - Defect detector with envelope followers for dropouts and bright defects and a word test
   that judges every sample against a slow reference for defects of a few bits, behind a
-  noise gate, flags with hysteresis, freeze of every adaptive loop, and erasures with programmable guards whose
+  noise gate that counts near misses outside defects, flags with hysteresis, freeze of every adaptive loop, and erasures with programmable guards whose
   pre-guard covers the detection latency. A later defect never shortens the post-guard
   still owed to an earlier one.
 - Framer with four correlators, error tolerance, a neighbour rule against false matches,
-  a sync window, a flywheel that runs through HOLD, slip realignment and conversion of
+  a sync window, a flywheel that runs through HOLD, a kind for every word (acquisition,
+  holding or tracking) that travels with it from the timing loop, slip realignment and conversion of
   decided levels to transitions. Bits stay erased after framing starts until a sync is
   found at the flywheel position, and a frame that the flywheel cannot prove aligned at
   both ends (a sync missed, inserted, slipped or with a neighbour match at either end)
@@ -151,26 +152,31 @@ Choosing the shifts).
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 984, 1,165, 867 and 1,515 bits, first unflagged bit 1,847, 3,154, 4,082 and 4,082, no slip, no unflagged error | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 1,979, 1,320 and 1,896 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
-| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | all 200 within 4,000 bits, worst 3,062 bits (ARC +2 %, seed 31), no loss of lock, no slip, no unflagged wrong bit; run on the model before this release's word test (accuracy page) | `make targets-lock-seeds` |
+| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 814, 759, 521 and 1,089 bits, no slip, no unflagged error; the output stays unerased from bits 1,847, 3,154 and 4,082 on the first three, and from bit 47,237 on the archive stream, whose last erasure comes from a defect start on clean data (Known issues, false defect starts) | `make test` (`top_lock_*_ci`) |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 753, 838 and 999 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | all 200 within 4,000 bits, worst 3,666 bits (ARC -2 %), no slip, no unflagged wrong bit; run on the model with this release's lock state machine and archive gains, before the word test's new noise gate | `make targets-lock-seeds` |
+| Lock on the archive row from +2 % and -2 % with 0.5 % modulation, 200 seeds per sign at 0.5 code (long runs at about +/-272 units) and 200 at 26 dB, 8,000 bits, on the model | 4,000 bits | all 800 within 4,000 bits, worst 3,836 bits (+2 %, 0.5 code) and 3,904 (-2 %), no loss of lock; run before the word test's new noise gate. `top_lock_noise_ARC_154`, once late, locks at 783 bits on the RTL; `top_lock_noise_ARC_263` at 0.4 code locks at 5,230 (Known issues) | `make targets-lock-seeds-archive`, `make test` (`top_lock_noise_ARC_*`) |
 | No slip over one million bits from 2 %, every row, both signs, seeds 30 and 31, on the model | no slip, no unflagged wrong bit | no slip in any of the 40 streams, lock at 627 to 1,788 bits; one pair of wrong bits from noise in each of the four archive streams with the threshold detector (Known issues), none elsewhere; run on the model before the violation split, the verdict queue and the new dropout levels | `make targets-model` |
-| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 3,552 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 863 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure, no more unflagged wrong bits than the Viterbi with ideal timing leaves on the same stream (0) | lock at 2,911 bits, no slip, no unflagged wrong bit | `make test` (`top_op_bd4_14db`) |
 | Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
 | Silent-failure sweep on the final model, reduced grid, one seed (170 streams, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise) | no slip, no misframed or wrong bit unflagged | no slip and no unflagged wrong bit in any stream; one stream (CD24 at zero offset at the operating point, never locked) counts 2 misframed frames by the sweep's rules, not traced; 70 streams at or above the operating point lock late or never | `make targets-sweep SWEEP_GRID=reduced` |
-| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 88 to 152 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| Defect recovery, 500-bit dropout (BD2, DVD8), bright defect (BD4), 500-bit dropout over a sync (CD24, DVD8, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 88 to 151 bits, no slip, no unflagged error | `make test` (`top_dropout_*`, `top_bright_BD4`, `top_dropout_sync_*`) |
+| Defects beside a sync and a 500-bit dropout at the recommended hold limit: a dropout ending 18 bits into a sync (ARC, Viterbi), two dropouts the second 83 bits after a sync (BD4, Viterbi), a dropout ending in a sync (BD4), a 500-bit dropout in mid-frame (DVD8), and a held sync resolved in holding words with dropouts 40 and 110 bits after it (BD2) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 175, 92, 168, 178, 176 and 106 bits, no slip, no unflagged error | `make test` (`top_abrupt_sync_end_*`, `top_abrupt_after_sync_BD4_vit`, `top_abrupt_hold_500_DVD8`, `top_held_sync_hold_*`) |
+| Held span of 500-bit dropouts, lifts and bright defects with abrupt and 8-bit edges, every row, both signs of 2 %, both detectors, seeds 1 to 8, on the model | below the recommended `HOLD_LIMIT` | worst 592 bits on CD, 624 on DVD, 584 on BD and 580 on ARC, against limits of 640, 672, 640 and 640 | `make hold-spans` |
 | Defect recovery at every format's highest and lowest rate, 500-bit dropout after lock (CD1, CD24, DVD1, DVD8, BD1, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 76 to 101 bits, no slip, no unflagged error, every beat identical to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets-defect` |
 | Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams of 500 bits) | every defect seen, no unflagged wrong bit inside it | no unflagged wrong bit in any of the 96 streams (defect page, Results on the model) | `make defect-sweep` |
-| Dropout during acquisition, BD2 | back in TRACK within 4,000 bits of its end, no unflagged error | lock at 1,189 bits, no slip, no unflagged error | `make test` (`top_defect_acquire_BD2`) |
+| Dropout during acquisition, BD2 | unerased output within 4,000 bits of its end, no unflagged error | lock at 1,311 bits, no slip, no unflagged error, but the output is unerased only 4,419 bits after the dropout (Known issues) | `make test` (`top_defect_acquire_BD2`) |
 | Short defects after lock: one 9-bit dropout (BD2, Viterbi selected), 20 dropouts of 4 to 23 bits (BD2), 20 bright defects of 4 to 30 bits (BD4), all with 8-bit ramps | every wrong bit inside a defect erased | every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_defect_short_BD2`, `top_dropout_short_BD2`, `top_bright_short_BD4`) |
 | Short defects with abrupt edges after lock from 2 %: the 9-bit BD4 dropout over bits 12,251 to 12,259 (threshold detector, 0.5 code), and streams of 16 to 20 dropouts, lifts of 480 units or both, 700 to 1,500 bits apart | every wrong bit inside a defect erased | the 9-bit case and 5 of the 6 other CI streams pass with no unflagged wrong bit; `top_abrupt_dropout_ARC_thr_n05_303` sends 2 (Known issues) | `make test` (`top_abrupt_*`) |
+| Trains of short defects with abrupt edges, 100 to 500 bits apart: the reported DVD4 train of twelve dropouts (Viterbi selected), twenty lifts on BD4 around the reported 8-bit one, and one drawn train per row on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 code | every wrong bit inside a defect erased | all 16 pass, every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_abrupt_train_12_DVD4_vit`, `top_abrupt_lift_20_BD4`), `make targets-short` (`top_abrupt_train_*`) |
+| Clean streams read from the first clock after `CTRL.DP_RESET` is released (DVD8 at 0.6 code, BD4 at 0.5, CD24 at 1.5) | no defect counted | `CNT_DEFECT` 0 and no `DEFECT_START` on all three | `make test` (`top_reset_clean_*`) |
 | The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | 38 pass; two archive streams and one DVD4 stream send 8, 6 and 2 unflagged wrong bits at dropouts of 4 and 5 bits (Known issues); every stream matched the model beat for beat, no slip | `make targets-short` |
-| Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits | every defect seen, no unflagged wrong bit | every defect seen on every row except one 10-bit abrupt bright defect on CD24 (no unflagged bit), no unflagged wrong bit; at the operating point see Known issues | `make defect-sweep` |
+| Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, no unflagged bit) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
-| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 2,632 bits with no loss on the first; TRACK 1,616 bits after the step, every bit after the step until then erased, none wrong; TRACK 416 bits after the broken syncs | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
-| A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 11,321 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
+| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 1,118 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
+| A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 13,625 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
 | The same trains after steps of 0.3, 0.6 and 1 %, seeds 1 to 12, on the model (36 streams) | no unflagged wrong bit | all 36 pass, no unflagged wrong bit | `make targets-train` |
 | The track gain and loss-test values that let the phase wander (CD1), written to the registers | no unflagged wrong bit | clamped at write, lock at 729 bits, no unflagged wrong bit | `make test` (`top_tl_unsafe_CD1`) |
 | Baseline held 20 units off, and a 40-unit DC step at 30 dB, each with either detector | every wrong bit erased | no unflagged wrong bit in any of the four streams | `make test` (`top_lqc_baseline20_*`, `top_lqc_dc_step_*`) |
@@ -210,12 +216,16 @@ known failure sends an unflagged wrong bit.
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | unflagged wrong bits, failing tests outside CI | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Short dropouts with abrupt edges the word test misses (`top_abrupt_dropout_ARC_thr_n05_303` of `make test`; `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258` and `top_abrupt_mixed_DVD4_vit_n05_215` of `make targets-short`) | unflagged wrong bits, missed target, failing tests | Dropouts to a tenth of the signal of 4 to 6 bits with abrupt edges send 2, 8, 6 and 2 wrong bits without an erasure flag, in frames without `frame_error`. Through the front-end FIR their edges ring, so their samples lie 25 to 114 units from the reference and step by 15 to 84 from one to the next. On the archive row, whose clean 2T runs come within 11.5 units of the reference two samples in a row and within 28 three in a row, no amplitude band tells them from clean data, and the DVD4 dropout inside a 9T mark leaves only one sample within 40. The word test never fires on them and the envelopes are too slow. A test on the residuals of the decisions would be needed, and was not built. RTL and model agree beat for beat. |
-| Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the two rows whose streams lock there, dropouts of 4 to 16 bits and bright defects of 4 to 14 bits are missed and leave 28 and 2 (CD8) and 28 and 10 (BD1) wrong bits unflagged. A dropout of a few bits cannot be told from noise by amplitude there. |
-| False defect starts on clean data (`make defect-sweep`, its `--short` step; nine archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 13 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (9 to 73 per six streams at 20 dB on DVD, BD and ARC, none on CD). Each start only erases and holds. On `top_asym_dc_step_bypass_ARC_cross` five one-word starts come with a relock after which every bit is erased, so its DC check has no unflagged output to measure. With marks 10 % long or short the archive row's 2T runs come closer still, and the starts erase and hold so often that eight more archive `top_asym_*` streams fail: marks 10 % short lock at 4,083 bits against 4,000 (36 % erased), and with long marks or the DC step so few bits leave unflagged that their DC check fails (waived `lock_bits` and `dc_excess`, no unflagged wrong bit in any). A pair band of 8 (`QUIET_BASE` 136) restored them on the model but let two more short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
-| Output resumes late after short defects (`make targets-short`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After the short abrupt defects output resumes within 300 bits of every defect in only 20 of the 48 streams, and up to 6,589 bits after a defect in the others. In the streams examined the frame that holds the defect closes with `frame_error` or stays erased, in two of them on a sync that the flywheel inserted near the defect. No unflagged bit results. |
-| Bright defects against `HOLD_LIMIT` | weakness | On the model's 500-bit bright streams at `POST_GUARD` 64 several seeds (CD24, DVD8, BD4) lose lock and regain it at about 6,870 to 6,908 bits, and not at 0 or 32, probably because the defect and both guards outrun the hold limit of 600 bits. No wrong bit results. Found by the safe-settings sweep and not traced. |
+| Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the three rows whose streams deliver unerased bits there, missed dropouts leave 25 (CD8), 17 (BD1) and 13 (BD2) wrong bits unflagged, and missed bright defects 7 (BD1) and 4 (BD2). A dropout of a few bits cannot be told from noise by amplitude there. |
+| False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
+| Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2`; the streams were not traced one by one on this release. No unflagged bit results. |
+| Framing after acquisition (`top_defect_acquire_BD2` of `make test`) | missed target, failing test | The framer judges every word by the lock state that the timing loop reached with it, so a sync whose words the loop processed before TRACK only reports an acquisition event. When TRACK begins just after a sync, framing starts one frame later: `top_defect_acquire_BD2` locks at 1,311 bits but its output is unerased only 4,419 bits after the dropout against 4,000 (2,487 with the earlier rule). Taking a pending match's kind at its resolution recovered it on the model, but was not built, because it was not proved that no misframed frame could leave unflagged. |
+| Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
+| Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
+| Hold limit margins | weakness | The recommended `HOLD_LIMIT` leaves 48 bits over the longest held span measured on the model (`make hold-spans`), exactly 48 on DVD (624 against 672), and the DVD tail grew from 604 to 624 bits between 4 and 8 seeds. In the timing loop page's example of two 500-bit dropouts 40 bits apart, seed 79 of seeds 60 to 79 resumes 4,020 bits after the second dropout against 4,000 on the model; CI runs seed 71. |
+| Zero history after a mid-stream restart | weakness | The word test skips the first four bit words after a reset, which hold every bit that can reach the zero history of the front end and the interpolator. A `load_active` or `switch_now` that restarts the front-end history mid-stream was not analysed. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
-| Baseline band of 4 units on asymmetric media (nine `top_asym_*` streams of `make test`, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 9 units from its level, and short marks on the archive row lock at 6,585 bits against 4,000. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
+| Baseline band of 4 units on asymmetric media (eight `top_asym_*` streams of `make test`, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 5 units from its level. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Silent-failure sweep streams (29 `top_sweep_*` streams of `make targets`) | missed target, failing tests | Run through `dv/scripts/run_suite.sh` on the current design, 29 of the streams that the sweep found fail only `lock_bits` (a lock later than 4,000 bits or none), and 17 more now pass and are no longer listed. Three (`top_sweep_CD1_minus_p3_100`, `top_sweep_CD8_plus_0_102`, `top_sweep_CD8_dc_0_101`) also count one frame off a transmitted frame start (`misframed`), which no line can waive, so they fail. In each of them that frame leaves with every bit erased or under `frame_error`, and no stream sends an unflagged wrong bit or a misframed frame with unflagged bits. Every stream matched the model beat for beat. The figures in the list's lines are those of the sweep's earlier run. |
 | Misframed frames on the reduced sweep (CD24, zero offset, 10.96 dB, seed 100, `make targets-sweep SWEEP_GRID=reduced`) | weakness, not traced | The stream never locks and sends no unflagged wrong bit, but the sweep's rules count 2 misframed frames as a silent failure. It was found at the end of the work and is not yet a top-level test; whether the frames left with their bits erased or as a `frame_error` packet was not checked. |
@@ -227,7 +237,6 @@ known failure sends an unflagged wrong bit.
 | Dropout flag margins | weakness | The recommended dropout levels (144 on the archive row, 168 elsewhere) lie 16 units below the lowest clean envelope on the archive row and 10 units on CD and DVD, measured on 12 streams per row (`make defect-sweep`). A noise peak inside a dropout at the operating point can drop the flag for up to 40 bits on BD4 against a post-guard of 64, and no rule ties the post-guard to the level. |
 | Offset restart of the baseline | weakness | At 30 dB a DC step barely moves the raw run lengths, so the offset flag did not fire on the archive DC-step streams, which relock through the loss re-init and its averaged mid-point instead. The 64-word average of the envelope mid-point still spreads about 9.5 units (up to 27) on the DC-free archive stream, a freeze written during the 128-bit lead before a restart does not stop it, and no top-level stream makes an offset restart in TRACK. |
 | Mark and space pairing partly exercised | weakness | The tests reach 43 of the 50 branch arms of `sw_tl_detector` (`make coverage`). None reaches `PAIRS_PER_WORD` or the `UNPAIRED_MAX` clamps, and where long marks pair with long spaces only words with at least as many long-mark as long-space violations occur. |
-| Viterbi lock on the archive row | weakness | `top_vit_lock_ARC` locks at 3,552 bits, inside the 4,000-bit target but 1,692 bits later than before the violation split, the verdict queue and the lock margin. The cause was not traced. |
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Frame before a dropout over a sync | weakness | A sync inserted during HOLD flags the frame it closes, because its bits before the defect were never judged, so a dropout over one sync now sends the frame before it with `frame_error` (1,122 to 1,517 unerased bits on DVD, BD and the archive row, 171 on CD24), where the architecture erases nothing beyond the defect interval. The bits after the dropout resume as before. A frame-length error hidden wholly under a defect and undone by the next frame is still not seen. With the neighbour rule every CD frame that closes on a sync with an 11T data run beside it carries `frame_error` as well. |
 | Loss windows across defects | weakness | The architecture clears the loss monitors' windows at HOLD entry and exit. The TRACK loss windows now run across defects and HOLD, counting only unmarked words, so that a dense train of defects cannot blind them. This change was not reviewed by a reviewer outside the work. |
