@@ -123,9 +123,11 @@ target runs from the repository root and writes to `build/`.
 | `make coverage` | line and branch coverage of the RTL from the tests' own coverage data (run alone, it runs the suite with coverage first) |
 | `make targets` | lock, defect-recovery, switch, capture and accuracy targets at full length, the lock sweep over seeds and the silent-failure sweep (outside CI) |
 | `make targets-lock-seeds` | lock time at every row from both signs of a 2 % offset on seeds 30 to 39, on the model (outside CI) |
+| `make targets-lock-seeds-archive` | lock time of 200 archive streams per sign of a 2 % offset at 0.5 code and at 26 dB, on the model (outside CI) |
+| `make hold-spans` | the held span of 500-bit defects on every row against the recommended `HOLD_LIMIT`, on the model (outside CI) |
 | `make targets-sweep` | silent-failure sweep of the model over rows, SNR, offsets, marks, DC steps and defects (outside CI) |
-| `make defect-sweep` | defects seen and unflagged wrong bits inside them at each operating point and 3 dB above, short defects with ramps and with abrupt edges, and false starts on clean streams, on the model (outside CI) |
-| `make targets-short` | 41 top-level streams of short defects with abrupt edges on seven rows, both detectors, 0.5 and 1.5 codes (outside CI, part of `make targets`) |
+| `make defect-sweep` | defects seen and unflagged wrong bits inside them at each operating point and 3 dB above, short defects with ramps and with abrupt edges, trains of short defects, and false starts on clean streams, on the model (outside CI) |
+| `make targets-short` | 55 top-level streams of short defects with abrupt edges on seven rows, both detectors, 0.5 and 1.5 codes, 14 of them trains 100 to 500 bits apart (outside CI, part of `make targets`) |
 | `make targets-train` | a rate step of 0.3, 0.6 or 1 % in TRACK followed by twelve 34-bit dropouts, DVD4, seeds 1 to 12, on the model (outside CI, part of `make targets`) |
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
