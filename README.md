@@ -248,7 +248,7 @@ known failure sends an unflagged wrong bit.
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
-| Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short`, `make targets-train` and `make defect-sweep` ran on the design as merged; `make targets-lock-seeds` ran on the model before the word test of this release. The silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
+| Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, and `make targets-lock-seeds-archive` and `make targets-lock-seeds` before the word test's new noise gate, each on the model. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
 | `make pnr` incomplete | missed target | Laid out on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_defect` and `sw_asym`, which close, and `sw_regs` and `sw_qmon`, which route but miss (next line). The layouts of `sw_timing_loop` (4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), `sw_framer` did not route with the earlier constraints (5,755 violations after three passes), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
 | Timing after routing | missed target | `sw_regs` misses setup by 0.196 ns at the slow corner on 634 bits of `cfg_active_o` and `cfg_pending_o`: the mode select fans out through five buffer levels, and the launching flop's clock insertion delay of 0.777 ns counts against the 2.5 ns register share, because the output delay is measured from an ideal clock edge. `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns; the fix belongs in the flow's hold margin on the macro pins. Neither was repaired. The whole block misses by 0.039 ns after placement on an ideal clock (next line), and has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
