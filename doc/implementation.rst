@@ -80,7 +80,7 @@ unconstrained.
    * - Early derate of data paths
      - 0.9
    * - Hold repair margin (``HOLD_SLACK_MARGIN``)
-     - 0.05 ns
+     - 0.05 ns, 0.2 ns in designs with the capture RAM macro
    * - Input drive, every data input
      - ``sg13g2_buf_4``
    * - Output load, every output
@@ -99,6 +99,12 @@ tree synthesis the repair found 1,223 endpoints below the margin in ``sw_out_fif
 clock sinks) and 1,053 in ``sw_detect`` (1,067), and the resizer stopped at its buffer
 limit in both. The FIFO entries that it was still working through are such loops, not
 flops fed from a port. The derate leaves these loops at about 0.09 ns.
+
+Designs that hold the capture RAM macro are the exception and repair hold to 0.2 ns. In
+``sw_qmon`` detailed routing took about 0.11 ns of hold slack from the macro's address and
+data-in pins after the last hold repair, which runs at global routing, and the flow has no
+hold repair after detailed routing. ``sw_qmon`` has about 1,400 flops, so hold buffers on
+all of its enable loops stay well below the resizer's limit.
 
 Block ports
 ~~~~~~~~~~~
@@ -139,7 +145,7 @@ must deliver it by 4.0 ns (output delay 8.25 ns), and ``sw_timing_loop``, ``sw_a
    * - Register
      - 2.5 ns
      - every unit output not listed below, each straight from a flop or from a flop
-       through a small multiplexer (the decoded mode entries of ``sw_regs``)
+       through a small multiplexer
    * - Switch request
      - 3.5 ns
      - ``switch_req_o`` of ``sw_framer``, which ``mode_ctrl_i`` reaches through logic
@@ -206,7 +212,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.05 ns
+     - 0.05 ns, 0.2 ns in designs with the capture RAM macro
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -255,9 +261,9 @@ synthesized again. The whole block has not been synthesized on this RTL (``make 
      - Setup slack (slow)
      - Worst path
    * - ``sw_regs``
-     - not run
-     - not run
-     - RTL changed
+     - 24,648
+     - +1.868 ns
+     - ``dp_reset_q`` to ``mode_ctrl_o``, set by the register share
    * - ``sw_out_fifo``
      - 4,648
      - +2.228 ns
@@ -705,12 +711,11 @@ Results
 
 The unit rows below were run by ``make gate-units``, one unit per call with
 ``GATE_UNITS`` set on the make line, on the Yosys netlists ``1_2_yosys.v`` of an earlier
-synthesis run. Every netlist is of the RTL before this release's last changes: the zero-crossing
+synthesis run. The row of ``sw_regs`` was run on the netlist of the current register block. Every other netlist is of the RTL before this release's last changes: the zero-crossing
 field of the decision word (``sw_asym``, ``sw_detect``, ``sw_timing_loop``, ``sw_lqc``), the
 frame-boundary settle rule of the lock-quality check, the shared flop FIFO of the framer,
 the post-guard rule of the defect detector, the capture-tap packing of the monitor and
-every later change, among them the registered decision word of ``sw_asym`` and the
-registered APB decode of ``sw_regs``. The netlists after the floorplan repair were not simulated. The cell counts are those of the
+every later change, among them the registered decision word of ``sw_asym``. The netlists after the floorplan repair were not simulated. The cell counts are those of the
 Yosys netlist, without the tie cells and repairs of the floorplan step, and include the RAM
 macro of ``sw_qmon``. The last column gives the clocks with an unknown control output in the
 run without the first reset.
@@ -724,8 +729,8 @@ run without the first reset.
      - Result
      - Without the first reset
    * - ``sw_regs``
-     - 22,875
-     - 8,081
+     - 24,647
+     - 8,085
      - pass
      - 1,024 of 1,024
    * - ``sw_out_fifo``

@@ -10,7 +10,10 @@ Register block
 
 ``sw_regs`` takes ``paddr_i`` into ``addr_q`` in the clock in which a transfer is
 selected and not yet captured, which is its setup phase, and decodes everything from that
-register. A read, and a write to a control register, act at the clock edge that ends the
+register. At the same edge the mode-word read select is decoded into a one-hot entry
+(``read_mode_q``) and a one-hot word (``read_word_q``), and the mode-word read is an AND-OR
+over the four tables. A binary select would drive thousands of multiplexer pins from each
+address bit, and its buffer tree set the path to ``prdata_o`` in layout. A read, and a write to a control register, act at the clock edge that ends the
 access. Read data and ``pslverr_o`` are combinational from ``addr_q`` and the registers,
 and both are zero outside the clock that ends the access and during reset. The error is
 formed in two parts, so that the checks of a read and of a mode-word write never wait for

@@ -323,6 +323,9 @@ module sw_regs
   logic [3:0] level_index;
   mode_t addr_mode;
   logic [5:0] addr_word;
+  logic [MODES-1:0] read_mode_q;
+  logic [MODE_WORDS-1:0] read_word_q;
+  word_t [MODES-1:0] mode_column;
   logic global_hit;
   logic global_read_only;
   word_t global_rdata;
@@ -398,14 +401,28 @@ module sw_regs
       captured_q <= 1'b0;
       out_of_reset_q <= 1'b0;
       addr_q <= '0;
+      read_mode_q <= '0;
+      read_word_q <= MODE_WORDS'(1);
     end else begin
       captured_q <= psel_i && !complete;
       out_of_reset_q <= 1'b1;
       if (psel_i && !captured_q) begin
         addr_q <= paddr_i;
+        read_mode_q <= mode_select(paddr_i);
+        read_word_q <= MODE_WORDS'(1) << paddr_i[7:2];
       end
     end
   end
+
+  // One-hot entry of a mode address, none for any other address
+  function automatic logic [MODES-1:0] mode_select(addr_t address);
+    logic [MODES-1:0] select;
+    select = '0;
+    if (address >= MODE_FIRST && address <= MODE_LAST) begin
+      select[mode_t'(address[10:8]-3'd1)] = 1'b1;
+    end
+    return select;
+  endfunction
 
   always_comb begin
     for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
@@ -508,7 +525,26 @@ module sw_regs
     endcase
   end
 
-  assign mode_rdata = entry_q[addr_mode][addr_word];
+  // Mode-word read as an AND-OR over one-hot selects decoded in the setup phase. A binary
+  // select here drove thousands of multiplexer pins from each address bit, and its buffer
+  // tree set the path to prdata_o.
+  for (genvar mode = 0; mode < MODES; mode++) begin : g_mode_read
+    for (genvar position = 0; position < APB_DATA_W; position++) begin : g_bit
+      logic [MODE_WORDS-1:0] column;
+      for (genvar word = 0; word < MODE_WORDS; word++) begin : g_word
+        assign column[word] = entry_q[mode][word][position];
+      end
+      assign mode_column[mode][position] = |(column & read_word_q);
+    end
+  end
+
+  always_comb begin
+    mode_rdata = '0;
+    for (int mode = 0; mode < MODES; mode++) begin
+      mode_rdata = mode_rdata | (mode_column[mode] & {APB_DATA_W{read_mode_q[mode]}});
+    end
+  end
+
   assign mode_word_mapped = WORD_MASK[addr_word] != '0;
 
   // Mode control checks
@@ -1051,6 +1087,9 @@ module sw_regs
   `SW_ASSERT(PostedWriteAlone_A, entry_write_q |-> !complete && !mode_ctrl_o.load_active)
   `SW_ASSERT(PostedWriteUnused_A,
              entry_write_q |-> !mode_ctrl_o.switch_now && !(armed_q && write_mode_q == next_mode_q))
+  `SW_ASSERT(
+      ReadSelectMatchesAddress_A,
+      read_word_q == MODE_WORDS'(1) << addr_word && read_mode_q == (is_mode ? MODES'(1) << addr_mode : '0))
   `SW_ASSERT(ArmOnlySafe_A, arm_accepted || now_accepted |-> safe_q[written_next_mode])
   `SW_ASSERT(ArmedEntrySafe_A, armed_q |-> safe_q[next_mode_q])
   `SW_ASSERT(InFlightOnlyArmed_A, in_flight_q |-> armed_q)

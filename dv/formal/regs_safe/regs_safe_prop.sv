@@ -152,6 +152,14 @@ module regs_safe_prop
     end
   end
 
+  // The one-hot read selects follow the address register
+  always_comb begin
+    if (!first_q) begin
+      assert (dut.read_word_q == MODE_WORDS'(1) << dut.addr_word);
+      assert (dut.read_mode_q == (dut.is_mode ? MODES'(1) << dut.addr_mode : '0));
+    end
+  end
+
   // The decoded outputs are the entries that the selects name
   always_comb begin
     if (!first_q && rst_ni) begin
