@@ -437,7 +437,7 @@ Layout
 
 Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, which runs
 ``syn/pnr.sh`` with ``NUM_CORES=2``, on the current RTL and constraints: ``sw_defect`` at
-commit cb8d486, ``sw_regs`` at commit 266db16, and ``sw_asym``, ``sw_qmon``,
+commit cb8d486, ``sw_regs`` at commit a41c7bd, and ``sw_asym``, ``sw_qmon``,
 ``sw_timing_loop`` and ``sw_front_end`` at commit 4014960. ``sw_detect``, ``sw_out_fifo``
 and ``sw_lqc`` ran with ``NUM_CORES=3`` on commit 132a38a, and their RTL
 has not changed since. Routing, DRC errors and the cell and area counts are the flow's
@@ -493,11 +493,11 @@ other jobs, and was not recorded for the earlier rows.
    * - ``sw_regs``
      - yes
      - 0
-     - **-0.196** and +1.324 ns
-     - +0.318 and +0.066 ns
-     - 23,249
-     - 511,033 um2
-     - not recorded
+     - +0.355 and +1.512 ns
+     - +0.287 and +0.071 ns
+     - 27,810
+     - 561,426 um2
+     - 77 min
    * - ``sw_asym``
      - yes
      - 0
@@ -534,14 +534,12 @@ placement, and a hold delay cell on that input takes 0.6 ns of it at the slow co
 ``sw_qmon`` the worst setup path runs from the RAM macro through the read multiplexer to
 ``reg_rsp_o``.
 
-``sw_regs`` misses setup at the slow corner on 634 endpoints (total -34.3 ns), every one
-of them a bit of ``cfg_active_o`` (worst -0.196 ns) or ``cfg_pending_o`` (-0.19 ns). The
-worst path starts at the mode select ``active_q[0]``, runs through five levels of buffers
-that fan it out to the entry multiplexers, then through one ``mux4`` and the output buffer
-to ``cfg_active_o[151]``, arriving at 2.696 ns against the 2.5 ns register share. The
-clock insertion delay of the launching flop (0.777 ns) counts against that share, because
-the output delay is measured from an ideal clock edge. Hold and the reset recovery checks
-are met at both corners.
+``sw_regs`` meets setup and hold at both corners. ``cfg_active_o`` and ``cfg_pending_o``
+leave from flops and are not among the worst paths. After global routing the worst setup
+path ran from ``events_i``, which arrives at its 3.5 ns glue share, through the adder of
+``u_rll_counter`` (+0.128 ns). The hold repair after clock tree synthesis added 1,324
+buffers on 658 endpoints. Detailed routing needed five passes (18,098 violations after the
+first, 0 after the fifth).
 
 ``sw_qmon`` misses hold on the inputs of its RAM macro. At the fast corner 12 pins fail
 by up to 0.058 ns (address bits 0 to 3 and eight data-in bits), and at the slow corner two
@@ -549,8 +547,9 @@ address bits fail by 0.014 ns. The macro asks for 0.29 ns of hold at the fast co
 its address runs from ``u_capture.oldest_q`` through two gates in about 0.3 ns. After
 global routing the worst hold slack was still +0.052 ns, which is the last point where the
 flow repairs hold, so the detailed routes took the margin. A pipeline stage in the RTL
-would not fix this, because the path is too short and not too long. The fix belongs in the
-flow: a larger hold margin on the macro pins, or a hold repair after detailed routing.
+would not fix this, because the path is too short and not too long. Designs with the
+macro therefore repair hold to 0.2 ns (`Constraints`_). ``sw_qmon`` has not been laid out
+with that margin, so its row is the run of commit 4014960 with the 0.05 ns margin.
 
 The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
 row gives the flow's metrics after global routing, where each slack is the worst over
