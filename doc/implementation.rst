@@ -80,7 +80,7 @@ unconstrained.
    * - Early derate of data paths
      - 0.9
    * - Hold repair margin (``HOLD_SLACK_MARGIN``)
-     - 0.05 ns, 0.2 ns in designs with the capture RAM macro
+     - 0.05 ns
    * - Input drive, every data input
      - ``sg13g2_buf_4``
    * - Output load, every output
@@ -100,11 +100,13 @@ clock sinks) and 1,053 in ``sw_detect`` (1,067), and the resizer stopped at its 
 limit in both. The FIFO entries that it was still working through are such loops, not
 flops fed from a port. The derate leaves these loops at about 0.09 ns.
 
-Designs that hold the capture RAM macro are the exception and repair hold to 0.2 ns. In
-``sw_qmon`` detailed routing took about 0.11 ns of hold slack from the macro's address and
-data-in pins after the last hold repair, which runs at global routing, and the flow has no
-hold repair after detailed routing. ``sw_qmon`` has about 1,400 flops, so hold buffers on
-all of its enable loops stay well below the resizer's limit.
+Designs that hold the capture RAM macro need more. In ``sw_qmon`` detailed routing took
+about 0.11 ns of hold slack from the macro's address and data-in pins after the last hold
+repair, which runs at global routing, and the flow has no hold repair after detailed
+routing. A margin of 0.2 ns for such designs did not help either: clock tree synthesis of
+``sw_qmon`` inserted 2,131 hold buffers and stopped at the resizer's buffer limit. No
+margin between the two was tried, and the unit keeps the 0.05 ns margin and its hold miss
+(see the layout results).
 
 Block ports
 ~~~~~~~~~~~
@@ -212,7 +214,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.05 ns, 0.2 ns in designs with the capture RAM macro
+     - 0.05 ns
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -436,11 +438,13 @@ Layout
 ~~~~~~
 
 Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, which runs
-``syn/pnr.sh`` with ``NUM_CORES=2``, on the current RTL and constraints: ``sw_defect`` at
-commit cb8d486, ``sw_regs`` at commit a41c7bd, and ``sw_asym``, ``sw_qmon``,
-``sw_timing_loop`` and ``sw_front_end`` at commit 4014960. ``sw_detect``, ``sw_out_fifo``
-and ``sw_lqc`` ran with ``NUM_CORES=3`` on commit 132a38a, and their RTL
-has not changed since. Routing, DRC errors and the cell and area counts are the flow's
+``syn/pnr.sh`` with ``NUM_CORES=2``: ``sw_regs`` at commit a41c7bd, ``sw_asym`` at commit
+4014960, and ``sw_detect``, ``sw_out_fifo`` and ``sw_lqc`` with ``NUM_CORES=3`` on commit
+132a38a, whose RTL has not changed since. The rows of ``sw_defect`` (commit cb8d486),
+``sw_timing_loop`` and ``sw_qmon`` (commit 4014960) are of earlier RTL or constraints:
+the defect detector's word test, the timing loop's word kinds and lock windows, and the
+hold margin of designs with the RAM macro changed after them, and they were not laid out
+again. Routing, DRC errors and the cell and area counts are the flow's
 final metrics, with cells and area counted without filler cells. The flow's metrics give
 only the worst slack over both corners, so the slack of each corner was read from the
 final database and its extracted parasitics with OpenSTA (``worst_slack -corner``). The
@@ -547,9 +551,10 @@ address bits fail by 0.014 ns. The macro asks for 0.29 ns of hold at the fast co
 its address runs from ``u_capture.oldest_q`` through two gates in about 0.3 ns. After
 global routing the worst hold slack was still +0.052 ns, which is the last point where the
 flow repairs hold, so the detailed routes took the margin. A pipeline stage in the RTL
-would not fix this, because the path is too short and not too long. Designs with the
-macro therefore repair hold to 0.2 ns (`Constraints`_). ``sw_qmon`` has not been laid out
-with that margin, so its row is the run of commit 4014960 with the 0.05 ns margin.
+would not fix this, because the path is too short and not too long. A second layout with
+a hold repair margin of 0.2 ns on the RTL of this release stopped in clock tree synthesis
+at the resizer's buffer limit after 2,131 hold buffers (`Constraints`_), so the row above
+is the run of commit 4014960 with the 0.05 ns margin, and the miss stands.
 
 The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
 row gives the flow's metrics after global routing, where each slack is the worst over

@@ -29,9 +29,6 @@ export ADDITIONAL_SLOW_LIBS += $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS += $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
 export ADDITIONAL_FAST_LIBS += $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export PDN_TCL = $(SW_ROOT)/syn/orfs/pdn_macro.tcl
-# Detailed routing took 0.11 ns of hold slack from the macro's address and data-in pins after
-# the last hold repair at global routing, so designs with the macro repair hold to 0.2 ns.
-export HOLD_SLACK_MARGIN ?= 0.2
 endif
 
 # ABC's speed mapping leaves about half the cells as buffers, and the floorplan repair

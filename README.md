@@ -197,9 +197,9 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_lqc` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.003 ns setup and +0.040 ns hold slack over both corners, 17,133 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_detect` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.095 ns setup and +0.053 ns hold slack over both corners, 5,092 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_defect` with the word test of this release | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.744 ns setup and +0.048 ns hold slack over both corners, 8,364 cells | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_defect` with the word test before this release's noise gate and settling words | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.744 ns setup and +0.048 ns hold slack over both corners, 8,364 cells; not laid out again on this release's RTL | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_regs` and `sw_qmon` with the current port budgets | routed, no DRC, no negative slack | both routed with 0 DRC errors; `sw_regs` **-0.196 ns** setup at the slow corner (hold +0.066 ns), `sw_qmon` **-0.058 ns** hold at the fast corner (setup +1.062 ns) (Known issues) | `make pnr` (its step for each unit) |
+| Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
 | Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | on the RTL of this release **-0.039 ns** setup (TNS -0.51 ns) and +0.137 ns hold, 359,974 cells (-0.498 ns before the repair), the worst paths inside `sw_regs` from the APB address register into the mode entries and from `pstrb_i` into a counter (Known issues); on the RTL before this release's word test and clamp +0.044 ns | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
