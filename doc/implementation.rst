@@ -444,7 +444,8 @@ Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, whic
 ``sw_timing_loop`` and ``sw_qmon`` (commit 4014960) are of earlier RTL or constraints:
 the defect detector's word test, the timing loop's word kinds and lock windows, and the
 hold margin of designs with the RAM macro changed after them, and they were not laid out
-again. Routing, DRC errors and the cell and area counts are the flow's
+again. ``sw_framer`` ran at commit d837023, with the word kinds but before a holding word
+could hold a sync at d = 0, a change of a few gates in ``sw_framer_ctrl``. Routing, DRC errors and the cell and area counts are the flow's
 final metrics, with cells and area counted without filler cells. The flow's metrics give
 only the worst slack over both corners, so the slack of each corner was read from the
 final database and its extracted parasitics with OpenSTA (``worst_slack -corner``). The
@@ -518,6 +519,14 @@ other jobs, and was not recorded for the earlier rows.
      - 10,932
      - 315,675 um2
      - 91 min
+   * - ``sw_framer``
+     - yes
+     - 0
+     - +0.353 and +0.729 ns
+     - +0.256 and +0.034 ns
+     - 31,765
+     - 509,023 um2
+     - 129 min
    * - ``sw_timing_loop``
      - no, stopped in detailed routing
      - 4,152 after the first pass
@@ -572,9 +581,13 @@ of detailed routing, so the front end has not been routed. After global routing 
 over both corners. Its worst setup path runs from the flop of ``clip_o`` to the port, so it
 is set by the budget.
 
-No other unit has been laid out on the current RTL. With the earlier constraints
-``sw_framer`` did not route (5,755 detailed-routing violations left after three passes),
-and two layouts of ``sw_interp`` stopped in detailed routing, with 21,921 violations after
+``sw_framer`` routes with 0 DRC errors. Detailed routing left 13,148, 7,129 and 6,704
+violations after its first three passes and none after the sixth. Its worst setup path runs from ``mode_ctrl_i`` to
+``switch_req_o`` within the switch-request share, and its worst hold path at the fast
+corner is a correlator stage register (+0.034 ns).
+
+No other unit has been laid out on the current RTL. Two layouts of ``sw_interp`` stopped
+in detailed routing, with 21,921 violations after
 the first pass and about 10,518 after the third. The equalizer and the Viterbi detector
 have never been laid out.
 
