@@ -200,6 +200,7 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_defect` with the word test before this release's noise gate and settling words | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.744 ns setup and +0.048 ns hold slack over both corners, 8,364 cells; not laid out again on this release's RTL | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_framer` with the word kinds | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.353 and +0.729 ns setup and +0.256 and +0.034 ns hold at the slow and fast corners, 31,765 cells, on the RTL before a holding word could hold a sync at d = 0 | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
 | Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | on the RTL of this release **-0.039 ns** setup (TNS -0.51 ns) and +0.137 ns hold, 359,974 cells (-0.498 ns before the repair), the worst paths inside `sw_regs` from the APB address register into the mode entries and from `pstrb_i` into a counter (Known issues); on the RTL before this release's word test and clamp +0.044 ns | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
@@ -249,8 +250,8 @@ known failure sends an unflagged wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, and `make targets-lock-seeds-archive` and `make targets-lock-seeds` before the word test's new noise gate, each on the model. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
-| `make pnr` incomplete | missed target | Laid out on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_defect` and `sw_asym`, which close, and `sw_regs` and `sw_qmon`, which route but miss (next line). The layouts of `sw_timing_loop` (4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), `sw_framer` did not route with the earlier constraints (5,755 violations after three passes), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
-| Timing after routing | missed target | `sw_regs` misses setup by 0.196 ns at the slow corner on 634 bits of `cfg_active_o` and `cfg_pending_o`: the mode select fans out through five buffer levels, and the launching flop's clock insertion delay of 0.777 ns counts against the 2.5 ns register share, because the output delay is measured from an ideal clock edge. `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns; the fix belongs in the flow's hold margin on the macro pins. Neither was repaired. The whole block misses by 0.039 ns after placement on an ideal clock (next line), and has no clock tree or routing (implementation page). |
+| `make pnr` incomplete | missed target | Laid out: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_asym`, `sw_regs` and `sw_framer`, which close (`sw_framer` on the RTL just before its last change of this release), `sw_defect`, which closed on the RTL before this release's word-test changes, and `sw_qmon`, which routes but misses hold (next line). The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time and not run again, and neither was `sw_defect` on this release's RTL. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
+| Timing after routing | missed target | `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns. Two attempts: the 0.05 ns hold margin routes with that miss, and a 0.2 ns margin for designs with the macro stopped clock tree synthesis at the resizer's buffer limit (2,131 hold buffers), so it was withdrawn; no margin between was tried. The whole block has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
 | Whole block through placement | missed target, check not run in full | Placement and `repair_timing` of the whole block on the RTL of this release end at -0.039 ns (TNS -0.51 ns) on paths inside `sw_regs` (APB address register to the mode entries, `pstrb_i` to the Viterbi disagreement counter), where the release before closed at +0.044 ns; one attempt on this RTL, not repaired in the RTL. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
