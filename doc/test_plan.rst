@@ -1080,7 +1080,7 @@ unflagged wrong bit.
    * - ``make test``, defect recovery (``top_dropout_BD2``, ``top_dropout_DVD8``,
        ``top_bright_BD4``, ``top_dropout_sync_*``)
      - all seven match the model beat for beat and meet their targets (resume within 300
-       bits, no slip, no unflagged error). Output resumes 88 to 217 bits after a dropout
+       bits, no slip, no unflagged error). Output resumes 88 to 151 bits after a dropout
        (:doc:`model`, Lock and defect streams) and 123 bits after the bright defect of
        ``top_bright_BD4``, which locks at 959 bits.
    * - ``make test``, other streams near the defect detector (``top_defect_short_BD2``,
@@ -1088,17 +1088,15 @@ unflagged wrong bit.
        ``top_train_DVD4``, ``top_op_bd4_14db``, the four ``top_lock_*_ci``, the four
        ``top_lqc_dc_step_*`` and ``top_lqc_baseline20_*``, and
        ``top_asym_dc_step_bypass_ARC_cross`` and ``_vit``)
-     - all 16 match the model beat for beat, with no slip and no unflagged error, and 15
-       pass. ``top_asym_dc_step_bypass_ARC_cross`` locks again 792 bits after the DC step
-       but erases every bit after that lock, so its DC check has no unflagged output to
-       measure and fails. It is a known failure on ``dc_excess``, and the cause of the
-       erasure has not been traced. On the current model, where every framer word carries
-       its own kind, two of them fail and are known failures (not run on the RTL).
-       ``top_dropout_short_BD2`` sends 4 unflagged wrong bits at a 7-bit dropout that the
-       word test does not report, in a frame that now closes unflagged at its found sync.
-       ``top_defect_acquire_BD2`` gives its first unflagged bit 4,419 bits after the
-       dropout against 4,000, because its first sync in TRACK lies in acquisition words
-       and framing starts one frame later.
+     - all 16 match the model beat for beat, with no slip and no unflagged error, and 14
+       pass. ``top_asym_dc_step_bypass_ARC_cross`` locks at 520 bits and keeps the lock
+       through the DC step, but no bit of it leaves unflagged, so its DC check has nothing
+       to measure. It is a known failure on ``dc_excess``, and the cause has not been
+       traced. ``top_defect_acquire_BD2`` is unerased only 4,419 bits after its dropout
+       against 4,000, because its first sync in TRACK lies in words that the loop
+       processed before TRACK, so framing starts one frame later (:doc:`units/framer`,
+       Word kinds). ``top_dropout_short_BD2`` passes, and its 7-bit dropout at bit 5,900
+       is flagged now that the noise gate counts near misses.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error
    * - ``make targets-defect``
