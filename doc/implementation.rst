@@ -397,10 +397,15 @@ every output of both must be valid by its share.
      - +0.097 ns
 
 The whole block ran through the same two steps with ``syn/place.sh sw_prml_top
-rtl/top/sw_prml_top.f`` (``NUM_CORES=3``), once on the RTL of commit 4014960, before the
-defect detector's word test and the dropout-level clamp of this release, and once on the
-RTL of this release (commit 95dab71), each in about 1 hour 50 minutes. The clock is still
-ideal at this point, so the figures include the wires between units but no clock tree.
+rtl/top/sw_prml_top.f``, three times: on the RTL of commit 4014960 (``NUM_CORES=3``), on
+that of commit 95dab71 (``NUM_CORES=3``), and on that of commit 76250c5 (``NUM_CORES=4``,
+2 hours 31 minutes on a machine shared with other jobs), which has the register block's
+posted mode-word writes and decoded entries from flops but not the later changes of this
+release (the word kinds, the defect detector's noise gate and settling words, the lock
+window restart, the held sync in holding words and the one-hot mode-word read). The last
+run used a hold repair margin of 0.2 ns, which the flow takes for every design with the
+capture RAM and which has since been withdrawn (`Constraints`_). The clock is still ideal
+at this point, so the figures include the wires between units but no clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +416,13 @@ ideal at this point, so the figures include the wires between units but no clock
      - Cells, repaired
      - Setup slack, repaired
      - Hold slack, repaired
-   * - ``sw_prml_top``, this release
+   * - ``sw_prml_top``, commit 76250c5
+     - 365,708
+     - +0.109 ns
+     - 365,708
+     - +0.020 ns
+     - +0.020 ns
+   * - ``sw_prml_top``, commit 95dab71
      - 359,967
      - **-0.498 ns**
      - 359,974
@@ -424,15 +435,14 @@ ideal at this point, so the figures include the wires between units but no clock
      - +0.044 ns
      - +0.088 ns
 
-On this release's RTL the repair leaves -0.039 ns (total -0.51 ns) inside ``sw_regs``, from
-the APB address register ``addr_q`` into the mode entries and from ``pstrb_i`` into the
-Viterbi disagreement counter, and before it the worst path ran from the soft-reset
-register of ``sw_regs`` into the equalizer's update queue (-0.498 ns). It was not mended.
-On the earlier RTL, before the repair the worst paths run inside ``sw_asym`` from the decision register
-``loop_word_q`` into the baseline accumulator (-0.434 ns), which ``repair_timing`` closes.
-After it the worst paths start at the APB input ``pstrb_i``, at its port budget, and end
-in the Viterbi disagreement counter of ``sw_regs`` (+0.044 ns). The framer alone has not
-been run through placement.
+On commit 76250c5 the worst setup path runs inside ``sw_asym``, from the decision register
+``prev_bit_q`` of the baseline loop into its accumulator (+0.109 ns placed, +0.020 ns
+repaired), and no path of ``sw_regs`` is among the worst. On commit 95dab71 the repair had
+left -0.039 ns (total -0.51 ns) inside ``sw_regs``, from the APB address register
+``addr_q`` into the mode entries and from ``pstrb_i`` into the Viterbi disagreement
+counter, which the posted mode-word write and the split error decode removed. On commit
+4014960 the worst paths after the repair started at the APB input ``pstrb_i`` and ended in
+the same counter (+0.044 ns). The framer alone has not been run through placement.
 
 Layout
 ~~~~~~

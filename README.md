@@ -202,7 +202,7 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_framer` with the word kinds | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.353 and +0.729 ns setup and +0.256 and +0.034 ns hold at the slow and fast corners, 31,765 cells, on the RTL before a holding word could hold a sync at d = 0 | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
-| Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | on the RTL of this release **-0.039 ns** setup (TNS -0.51 ns) and +0.137 ns hold, 359,974 cells (-0.498 ns before the repair), the worst paths inside `sw_regs` from the APB address register into the mode entries and from `pstrb_i` into a counter (Known issues); on the RTL before this release's word test and clamp +0.044 ns | `syn/place.sh sw_prml_top` |
+| Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | +0.020 ns setup and +0.020 ns hold, 365,708 cells (+0.109 ns before the repair), worst path inside `sw_asym` (baseline decision register into its accumulator); on the RTL of commit 76250c5, with the register block's posted writes but before this release's other changes, and with a 0.2 ns hold margin since withdrawn | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
 
 ## Known issues
@@ -253,7 +253,7 @@ known failure sends an unflagged wrong bit.
 | `make pnr` incomplete | missed target | Laid out: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_asym`, `sw_regs` and `sw_framer`, which close (`sw_framer` on the RTL just before its last change of this release), `sw_defect`, which closed on the RTL before this release's word-test changes, and `sw_qmon`, which routes but misses hold (next line). The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time and not run again, and neither was `sw_defect` on this release's RTL. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
 | Timing after routing | missed target | `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns. Two attempts: the 0.05 ns hold margin routes with that miss, and a 0.2 ns margin for designs with the macro stopped clock tree synthesis at the resizer's buffer limit (2,131 hold buffers), so it was withdrawn; no margin between was tried. The whole block has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
-| Whole block through placement | missed target, check not run in full | Placement and `repair_timing` of the whole block on the RTL of this release end at -0.039 ns (TNS -0.51 ns) on paths inside `sw_regs` (APB address register to the mode entries, `pstrb_i` to the Viterbi disagreement counter), where the release before closed at +0.044 ns; one attempt on this RTL, not repaired in the RTL. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
+| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page), but were not rerun on the final RTL of this release, whose later changes touch the timing loop, framer, defect detector and register block. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. |
 | Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
