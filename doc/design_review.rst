@@ -557,7 +557,9 @@ were not reviewed again by a reviewer outside the work.
      - ``sw_defect``, ``sw_regs``, ``sw_asym``, ``sw_qmon`` and ``sw_framer`` were laid out
        and the whole block was placed and repaired (:doc:`implementation`, After placement
        and Layout). Mode-word writes to ``sw_regs`` are posted and its decoded entries
-       leave from flops, and designs with the capture RAM repair hold to 0.2 ns. The
+       leave from flops, and it now closes after routing, as does the whole block after
+       placement. ``sw_qmon`` still misses hold on the RAM macro's pins, because a 0.2 ns
+       hold margin stopped its clock tree synthesis at the resizer's buffer limit. The
        layouts not done are listed in the README (Known issues).
      - ``make pnr``, ``syn/place.sh sw_prml_top``
    * - CHK-11
