@@ -135,9 +135,10 @@ Results
 
 The figures below come from ``make coverage`` in a local run of ``make ci`` on this
 release, with every test passing except the 22 known failures of ``make test``, which are
-not counted. The report gave ``coverage: lines 99.7%, branches 96.3%, cover points 9/9``:
-4,534 of 4,546 lines and 990 of 1,028 branch arms, with the three constant functions above
-excluded. Every file not listed below was at 100 % of both.
+not counted. The report gave ``coverage: lines 99.7%, branches 96.4%, cover points 9/9``:
+4,600 of 4,612 lines and 1,004 of 1,042 branch arms, with the three constant functions above
+excluded. That run stopped at ``make mutants`` (row 14, since waived), so ``make coverage``
+was run on its own afterwards in the same clone, on the data that the suite had written. Every file not listed below was at 100 % of both.
 
 ==================================  =======  ===========
 File (``rtl/``), below 100 %        Lines    Branch arms
@@ -149,10 +150,10 @@ File (``rtl/``), below 100 %        Lines    Branch arms
 ``framer/sw_framer_packer.sv``      117/120  25/26
 ``interp/sw_interp_nco.sv``         125/125  44/46
 ``lqc/sw_lqc_judge.sv``             185/185  45/46
-``regs/sw_regs.sv``                 318/318  89/94
+``regs/sw_regs.sv``                 351/351  97/102
 ``timing/sw_tl_detector.sv``        167/167  43/50
 ``timing/sw_tl_filter.sv``          102/105  34/38
-``timing/sw_tl_lock_fsm.sv``        250/250  61/68
+``timing/sw_tl_lock_fsm.sv``        262/262  63/70
 ``timing/sw_tl_verdict_queue.sv``   38/38    5/6
 ``viterbi/sw_vit_acs.sv``           96/97    14/16
 ``viterbi/sw_vit_levels.sv``        119/119  26/28

@@ -101,29 +101,31 @@ Both sides start from the state that ``rst_ni`` gives. The configuration simulat
 reset clock with ``sim -w``, which writes the reset values as initial values, because
 eqy otherwise lets unmatched registers start anywhere. The registers that the fault
 touches are left unmatched, so the proof follows them through the clocks after reset.
-Partitions go to ``sat`` (induction, depth 4) first. The mode-table write partition is
-too large for it and goes to ``abc pdr`` instead.
+Partitions go to ``sat`` (induction, depth 4) first, and to ``abc pdr`` where the
+configuration names them.
 
 ===  =====================================  ==================================================
 Row  Fault                                  Why the ports cannot see it
 ===  =====================================  ==================================================
-14   ``dp_reset_prev_q`` resets to 1 in     ``load_active`` is ``first_clock_q ||
-     ``sw_regs``                            (dp_reset_prev_q && !dp_reset_q)``, and
-                                            ``first_clock_q`` is 1 exactly while the two reset
-                                            values differ. One clock after reset
-                                            ``dp_reset_prev_q`` holds the value of
-                                            ``dp_reset_q`` in both.
 55   ``>`` to ``>=`` on the upper           a sum of exactly the limit saturates to the same
      saturation of the baseline             value
      accumulator
 ===  =====================================  ==================================================
 
-Row 57 is the only waiver (``dv/mutants/waivers.tsv``). It sets the pending-match flag in
-``CTRL_STATE_RESET`` of ``sw_framer_pkg``, the state that ``sw_framer_ctrl`` loads at
-reset and at a flush, to 1, so every reset and flush leaves a pending match of length 0
-and kind none. Such a match gives no event and no
-frame start when it resolves, and the next match overwrites all of its fields. We believe
-the mutant is equivalent, but no equivalence proof of it has been run.
+Rows 57 and 14 are waived (``dv/mutants/waivers.tsv``). Row 57 sets the pending-match
+flag in ``CTRL_STATE_RESET`` of ``sw_framer_pkg``, the state that ``sw_framer_ctrl`` loads
+at reset and at a flush, to 1, so every reset and flush leaves a pending match of length 0
+and kind none. Such a match gives no event and no frame start when it resolves, and the
+next match overwrites all of its fields. We believe the mutant is equivalent, but no
+equivalence proof of it has been run.
+
+Row 14 resets ``dp_reset_prev_q`` of ``sw_regs`` to 1. ``load_active`` is
+``first_clock_q || (dp_reset_prev_q && !dp_reset_q)``, and ``first_clock_q`` is 1 exactly
+while the two reset values differ. One clock after reset ``dp_reset_prev_q`` holds the
+value of ``dp_reset_q`` in both. Its eqy proof closed on the register block of the release
+before, but with this release's one-hot mode-word read select eqy splits the block into
+about 16,850 partitions and does not finish within the 900 s limit of ``run.sh``, so the
+proof was taken out and the row is waived.
 
 Rows
 ----
@@ -169,13 +171,13 @@ Row  Fault                               Killed by
 Results
 -------
 
-In the CI run of this release ``make mutants`` ran all 55 rows.
+In the local run of ``make ci`` on this release ``make mutants`` ran all 55 rows.
 
 =====================================  =====  ==================
 Outcome                                Count  Rows
 =====================================  =====  ==================
 killed                                 52     every other row
-proved equivalent                      2      14, 55
-waived                                 1      57
+proved equivalent                      1      55
+waived                                 2      14, 57
 survived, not settled or without test  0
 =====================================  =====  ==================

@@ -1054,7 +1054,7 @@ through make alone, so for them the list only records the known failures.
 Results
 -------
 
-In a local run of ``make ci`` on this release ``make test`` ran 313 tests. 291 passed, and
+In a local run of ``make ci`` on this release ``make test`` ran 333 tests. 311 passed, and
 its 22 known failures failed only on the targets that their lines waive (``lock_bits``,
 ``baseline_error``, ``dc_excess`` or ``defect_resume_bits``, and for
 ``top_abrupt_dropout_ARC_thr_n05_303`` the unflagged-bit checks its line names). The known-failure
@@ -1062,7 +1062,7 @@ list also holds streams of ``make targets`` and ``make targets-model``: the long
 DC step at ``CROSS_SHIFT`` 0, the ``top_sweep_*`` streams (:doc:`accuracy`) and the four
 million-bit archive lock streams, whose noise pairs are ``silent_errors`` and waive
 nothing. Every top-level stream of ``make test`` matched the model beat for beat, the
-known failures included. In the same run all 36 SymbiYosys jobs of ``make formal`` passed
+known failures included. In the same run all 39 SymbiYosys jobs of ``make formal`` passed
 (the proofs are on the unit pages). ``make coverage`` and ``make mutants`` are on
 :doc:`coverage` and :doc:`mutants`.
 

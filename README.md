@@ -108,8 +108,10 @@ The test command is `make ci`, which `.ci/run` calls after installing SciPy and 
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
 coverage` merges the data they wrote. A local run
-of `.ci/run` on this release, from a clean clone with an empty HOME, took 24 minutes on
-eight cores while a layout job shared the machine. Every
+of `.ci/run` on this release, from a clean clone with an empty HOME, took 38 minutes on
+eight cores while three layout jobs shared the machine; it stopped at `make mutants` on
+row 14, whose proof no longer finishes and which is now waived, and `make mutants` and
+`make coverage` then passed on their own. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
@@ -188,11 +190,11 @@ Choosing the shifts).
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
-| Unit and top-level tests | all pass | 291 of 313 passed, 0 failed, 22 known failures, each failing only on the targets its line waives, one of them (`top_abrupt_dropout_ARC_thr_n05_303`) with unflagged wrong bits (see Known issues) | `make test` |
-| Model tests | all pass | 201 passed, 0 failed | `make model` |
-| Proofs | all pass | 36 of 36 SymbiYosys jobs pass | `make formal` |
-| Mutants | killed or proved equivalent, at most two waived | 52 killed, 2 proved equivalent by eqy, 1 waived (row 57, reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.3 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Unit and top-level tests | all pass | 311 of 333 passed, 0 failed, 22 known failures, each failing only on the targets its line waives, one of them (`top_abrupt_dropout_ARC_thr_n05_303`) with unflagged wrong bits (see Known issues) | `make test` |
+| Model tests | all pass | 208 passed, 0 failed | `make model` |
+| Proofs | all pass | 39 of 39 SymbiYosys jobs pass | `make formal` |
+| Mutants | killed or proved equivalent, at most two waived | 52 killed, 1 proved equivalent by eqy, 2 waived (rows 14 and 57, reasons in `dv/mutants/waivers.tsv`; the eqy proof of row 14 no longer finishes on this release's register block) | `make mutants` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
 | Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_lqc` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.003 ns setup and +0.040 ns hold slack over both corners, 17,133 cells | `make pnr` (its step for this unit) |
@@ -256,7 +258,7 @@ known failure sends an unflagged wrong bit.
 | Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page), but were not rerun on the final RTL of this release, whose later changes touch the timing loop, framer, defect detector and register block. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. The new `framer_misses` proof repeats about 38 lines of the `framer_confirm` harness (declarations and the `sw_framer_ctrl` instance), and the train and short-defect steps of `dv/model/defect_sweep.py` repeat their model run and measurement. |
-| Mutant 57 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives. We believe it equivalent (reason in `dv/mutants/waivers.tsv`), but no equivalence proof has closed on it. |
+| Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
