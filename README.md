@@ -110,8 +110,9 @@ the tests of `make test` run once, built with coverage in `build/coverage`, and 
 coverage` merges the data they wrote. A local run
 of `.ci/run` on this release, from a clean clone with an empty HOME, took 38 minutes on
 eight cores while three layout jobs shared the machine; it stopped at `make mutants` on
-row 14, whose proof no longer finishes and which is now waived, and `make mutants` and
-`make coverage` then passed on their own. Every
+row 14, whose proof no longer finishes. Row 14 is now waived, `dv/mutants/run.sh` passed on
+it (with row 4) alone, and `make coverage` then ran on its own in the same clone; the whole
+`.ci/run` was not repeated after that. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
