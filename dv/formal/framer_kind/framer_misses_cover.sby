@@ -14,6 +14,7 @@ prep -top framer_misses_prop
 [files]
 ../../../rtl/include/sw_assert.svh
 ../common/framer_words.svh
+../common/framer_ctrl_alone.svh
 ../../../rtl/pkg/sw_pkg.sv
 ../../../rtl/framer/sw_framer_pkg.sv
 ../../../rtl/framer/sw_framer_ctrl.sv
