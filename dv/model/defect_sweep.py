@@ -63,6 +63,33 @@ TRAIN_GAPS = (100, 500)
 TRAIN_BITS = 20_000
 
 
+def stream_truth(chan):
+    """What measure.py compares the output with."""
+    return {"transitions": chan.transitions, "nrz": chan.nrz,
+            "frame_start": chan.frame_start, "defect": chan.defect}
+
+
+def run_recorded(chan, config, owner, name, recording):
+    """Run the top model on a stream while one method of a model class is replaced by a
+    recorder, and put the method back afterwards."""
+    original = getattr(owner, name)
+    setattr(owner, name, recording)
+    try:
+        model = gen_case.top.Top(config.lines())
+        beats = model.run(chan.valid, chan.adc)
+    finally:
+        setattr(owner, name, original)
+    return model, beats
+
+
+def missed_lengths(flagged, defects):
+    """Lengths of the defects (first bit, length) that no defective word comes within a word
+    of. The index runs with the channel bit once the loop tracks."""
+    words = np.unwrap(np.array(flagged, dtype=float), period=1 << 16) if flagged else np.array([])
+    return [length for first, length in defects
+            if not np.any((words >= first - 4) & (words <= first + length + 4))]
+
+
 def run_point(job):
     row, name, snr, args, stress, seed, bits = job
     rng = np.random.default_rng(seed)
@@ -73,8 +100,7 @@ def run_point(job):
     config.tables[0] = formats.mode_words(row, detect__detector=1)
     model = gen_case.top.Top(config.lines())
     beats = model.run(chan.valid, chan.adc)
-    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
-             "frame_start": chan.frame_start, "defect": chan.defect}
+    truth = stream_truth(chan)
     seen = {}
     recovery = measure.recovery
 
@@ -124,7 +150,6 @@ def word_extremes(job):
         seen.append((max(word.sample), min(word.sample)))
         return push(unit, clock, word)
 
-    defect.Defect.push = recording
     rng = np.random.default_rng(seed)
     params = {"phase": float(rng.uniform(0.0, 1.0)), "snr_db": silent_sweep.operating_point(row)}
     detector = 1
@@ -136,8 +161,7 @@ def word_extremes(job):
     chan = channel.generate(row, bits, seed, **params)
     config = gen_case.regs.Config()
     config.tables[0] = formats.mode_words(row, detect__detector=detector)
-    gen_case.top.Top(config.lines()).run(chan.valid, chan.adc)
-    defect.Defect.push = push
+    run_recorded(chan, config, defect.Defect, "push", recording)
     return row, stress, np.array(seen)
 
 
@@ -277,23 +301,13 @@ def short_point(job):
         counts["blocked"] += unit.hit and not state.active
         return states
 
-    defect.Defect.push = recording
-    model = gen_case.top.Top(config.lines())
-    beats = model.run(chan.valid, chan.adc)
-    defect.Defect.push = push
-    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
-             "frame_start": chan.frame_start, "defect": chan.defect}
-    result = measure.measure(truth, beats, chan.sampled_bits)
+    model, beats = run_recorded(chan, config, defect.Defect, "push", recording)
+    result = measure.measure(stream_truth(chan), beats, chan.sampled_bits)
     names = [event for _, event, _ in model.trace.events]
     missed = []
     if stress:
-        # The index runs with the channel bit once the loop tracks, so a defect is seen
-        # when a word within a word of it is defective
-        words = np.unwrap(np.array(flagged, dtype=float), period=1 << 16) if flagged else np.array([])
-        for k, length in enumerate(SHORT_LENGTHS):
-            first = SHORT_FIRST + SHORT_SPACING * k
-            if not np.any((words >= first - 4) & (words <= first + length + 4)):
-                missed.append(length)
+        missed = missed_lengths(flagged, [(SHORT_FIRST + SHORT_SPACING * k, length)
+                                          for k, length in enumerate(SHORT_LENGTHS)])
     edge = "clean" if not stress else ("ramp 8" if ramp is None else f"ramp {ramp}")
     return {"row": row, "condition": name, "stress": stress or "clean", "edge": edge,
             "snr": round(snr, 2), "seed": seed, "defects": names.count("defect_start"),
@@ -324,16 +338,9 @@ def train_point(job):
             flagged.append(word.index)
         return states
 
-    defect.Defect.push = recording
-    model = gen_case.top.Top(config.lines())
-    beats = model.run(chan.valid, chan.adc)
-    defect.Defect.push = push
-    truth = {"transitions": chan.transitions, "nrz": chan.nrz,
-             "frame_start": chan.frame_start, "defect": chan.defect}
-    result = measure.measure(truth, beats, chan.sampled_bits)
-    words = np.unwrap(np.array(flagged, dtype=float), period=1 << 16) if flagged else np.array([])
-    missed = [length for _, first, length, _ in defects
-              if not np.any((words >= first - 4) & (words <= first + length + 4))]
+    _, beats = run_recorded(chan, config, defect.Defect, "push", recording)
+    result = measure.measure(stream_truth(chan), beats, chan.sampled_bits)
+    missed = missed_lengths(flagged, [(first, length) for _, first, length, _ in defects])
     return {"row": row, "noise": noise, "kind": kind, "detector": detector, "seed": seed,
             "defects": len(defects), "missed": missed,
             "silent": result.get("defect_silent_errors", 0),
@@ -448,10 +455,7 @@ def hold_point(job):
         kinds.append((word.index, before, unit.state))
         return out
 
-    timing_loop.TimingLoop.push = recording
-    model = gen_case.top.Top(config.lines())
-    model.run(chan.valid, chan.adc)
-    timing_loop.TimingLoop.push = push
+    model, _ = run_recorded(chan, config, timing_loop.TimingLoop, "push", recording)
 
     held = (timing_loop.HOLD, timing_loop.HOLD_EXPIRED)
     index = np.unwrap(np.array([item[0] for item in kinds], dtype=float), period=1 << 16)
