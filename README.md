@@ -258,7 +258,7 @@ known failure sends an unflagged wrong bit.
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
 | Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page), but were not rerun on the final RTL of this release, whose later changes touch the timing loop, framer, defect detector and register block. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
 | Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
-| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. The new `framer_misses` proof repeats about 38 lines of the `framer_confirm` harness (declarations and the `sw_framer_ctrl` instance), and the train and short-defect steps of `dv/model/defect_sweep.py` repeat their model run and measurement. |
+| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
 | Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
