@@ -15,7 +15,7 @@ RTL_LISTS := $(sort $(wildcard rtl/*/sw_*.f))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
 .PHONY: ci all lint elab test formal mutants coverage synth synth-units synth-place gate gate-units \
-  pnr targets model defect-sweep hold-spans clean
+  pnr targets model defect-sweep targets-short-draws hold-spans clean
 
 all: lint elab test
 
@@ -147,6 +147,12 @@ defect-sweep:
 	  --rows CD1 CD8 CD24 DVD1 DVD4 DVD8 BD1 BD2 BD4 ARC
 	cd dv/model && $(PYTHON) defect_sweep.py --short
 	cd dv/model && $(PYTHON) defect_sweep.py --train --seeds 1
+
+# Streams of the reported short defects (lifts on BD4 and CD24, drawn and over space runs,
+# archive dropouts abrupt and with ramps) and command switches to the same row on clean
+# DVD4, 100 per kind, on the model
+targets-short-draws:
+	cd dv/model && $(PYTHON) defect_sweep.py --short-draws --seeds 100 --first-seed 1
 
 # Held span of 500-bit defects on every row from both offsets, with either detector, against
 # the recommended hold limit

@@ -759,6 +759,40 @@ Name                                Row, seed  Stream
 ``top_reset_clean_CD24_thr_n15_7``  CD24, 7    from -2 %, 1.5 codes
 ==================================  =========  ============================================
 
+Short defects the word test misses, and a command switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These streams repeat a drive's report of short defects that left wrong bits without an
+erasure flag, and of a defect reported at a command switch on clean data. Each seed was
+picked from ``make targets-short-draws``, which draws 100 streams per kind on the model and
+counts the streams that fail. The channel is the one of the abrupt streams above with the
+sign of the offset fixed by the scenario name. In ``space_lift`` a lift of 480 units covers
+exactly one space run of the data, so the lifted samples land near the level of a mark and
+the edges step no further than a transition. In ``short_draw`` the defects are drawn as in
+the ``dropout`` set, abrupt or with ramps of 8 bits. The defect streams keep the targets of
+the abrupt streams, and the dropout streams are also held to the resume target of 300 bits.
+In ``switch_clean`` entry 1 holds the recommended entry of the same row, and ``MODE_CTRL`` is
+written with ``NEXT_MODE`` 1 and ``SWITCH_NOW`` at a bit that the seed draws from 4,000 to
+8,000. ``CNT_DEFECT`` and ``IRQ_STATUS.DEFECT_START`` must read 0 at the end, and no
+unflagged wrong bit may leave. Frames cut by the switch are not judged there, because
+``measure.py`` does not take a frame without ``tlast`` before a discontinuity as erased.
+
+=====================================  =========  =============================================
+Name                                   Row, seed  What it covers
+=====================================  =========  =============================================
+``top_short_bright_CD24_vit_B``        CD24, 6    from -2 %, Viterbi, 1.5 codes, 11 lifts of 8
+                                                  to 11 bits, the one over bits 10,816 to
+                                                  10,826 unflagged
+``top_short_dropout_ARC_C``            ARC, 14    from -2 %, threshold detector, 0.5 code, 12
+                                                  abrupt dropouts of 4 to 12 bits, the one over
+                                                  bits 13,301 to 13,304 unflagged
+``top_short_dropout_ARC_vit_ramp_C``   ARC, 44    from +2 %, Viterbi, 1.5 codes, 12 dropouts of
+                                                  4 to 12 bits with ramps of 8, the one over
+                                                  bits 7,931 to 7,934 unflagged
+``top_switch_clean_DVD4``              DVD4, 95   from -2 %, threshold detector, 0.5 code,
+                                                  ``SWITCH_NOW`` at bit 4,230, 12,000 bits
+=====================================  =========  =============================================
+
 Defects beside a sync and the hold limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

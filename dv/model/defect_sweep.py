@@ -61,6 +61,24 @@ HOLD_MARGIN = 48
 TRAIN_LENGTHS = (4, 30)
 TRAIN_GAPS = (100, 500)
 TRAIN_BITS = 20_000
+# Streams of the reported kinds, drawn per seed by gen_case.py: lifts of 480 units on BD4
+# (+2 %, threshold detector, 0.5 code, 4 to 30 bits, and over space runs of 4 to 7 bits),
+# lifts on CD24 (-2 %, Viterbi, 1.5 codes, 8 to 30 bits, and over space runs of 8 to 11
+# bits), archive dropouts of 4 to 12 bits (-2 %, threshold, 0.5 code, abrupt, and +2 %,
+# Viterbi, 1.5 codes, ramps of 8), and a command switch to the same row on clean DVD4
+SHORT_DRAWS = {
+    "lifts BD4": ("BD4", "short_draw_lift_plus_n05_abrupt", 20_000),
+    "lifts CD24": ("CD24", "short_draw_lift8_minus_n15_abrupt_vit", 20_000),
+    "dropouts ARC": ("ARC", "short_draw_dropout_minus_n05_abrupt", 20_000),
+    "ramped dropouts ARC": ("ARC", "short_draw_dropout_plus_n15_ramp_vit", 20_000),
+    "space lifts BD4": ("BD4", "space_lift_4to7_plus_n05", 20_000),
+    "space lifts CD24": ("CD24", "space_lift_8to11_minus_n15_vit", 20_000),
+    "switch DVD4": ("DVD4", "switch_clean_minus_n05", 12_000),
+}
+# An unflagged wrong bit this close to a defect is charged to it (the recommended guards)
+DRAW_REACH = 64
+# A defect start this many clocks after the switch write is charged to the switch
+SWITCH_REACH_CLOCKS = 512
 
 
 def stream_truth(chan):
@@ -373,6 +391,73 @@ def trains(args):
     return 1 if failed else 0
 
 
+def draw_point(job):
+    """Unflagged wrong bits at the defects of one drawn stream, the defects missed, the
+    slowest resume after a dropout, and the defect starts after a command switch."""
+    kind, seed = job
+    row, variant, bits = SHORT_DRAWS[kind]
+    chan, config, _, spec = gen_case.build(variant, row, seed, bits)
+    flagged = []
+    push = defect.Defect.push
+
+    def recording(unit, clock, word):
+        states = push(unit, clock, word)
+        if states[0][1].active:
+            flagged.append(word.index)
+        return states
+
+    model, beats = run_recorded(chan, config, defect.Defect, "push", recording)
+    result = measure.measure(stream_truth(chan), beats, chan.sampled_bits)
+    defects = chan.params["defects"]
+    wrong = [bit for bit in result["silent_error_bits"]
+             if any(first - DRAW_REACH <= bit < first + length + DRAW_REACH
+                    for _, first, length, *_ in defects)]
+    starts = [clock for clock, event, _ in model.trace.events if event == "defect_start"]
+    switch = [clock for clock, name, value in config.timed if name == "MODE_CTRL"]
+    at_switch = [clock for clock in starts
+                 if switch and switch[0] <= clock < switch[0] + SWITCH_REACH_CLOCKS]
+    resumes = [item["resume_bits"] for item in result.get("defects", [])]
+    return {"kind": kind, "row": row, "seed": seed, "defects": len(defects),
+            "missed": missed_lengths(flagged, [(first, length) for _, first, length, *_ in defects]),
+            "unflagged_at_defects": len(wrong), "first_wrong": wrong[:4],
+            "silent": result["silent_errors"], "resume": max(resumes) if resumes and None not in resumes
+            else (None if resumes else 0), "starts": len(starts), "starts_at_switch": len(at_switch),
+            "switch_bit": spec.get("switch_bit")}
+
+
+def short_draws(args):
+    """Streams of the reported short-defect and switch kinds, counted per kind."""
+    jobs = [(kind, seed) for kind in args.kinds
+            for seed in range(args.first_seed, args.first_seed + args.seeds)]
+    totals = {kind: {"streams": 0, "unflagged at a defect": 0, "unflagged anywhere": 0,
+                     "with a missed defect": 0, "resume over 300 bits": 0,
+                     "a defect counted": 0, "a defect at the switch": 0} for kind in args.kinds}
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(draw_point, jobs):
+            print(" ".join(f"{key} {value}" for key, value in result.items()), flush=True)
+            total = totals[result["kind"]]
+            total["streams"] += 1
+            total["unflagged at a defect"] += result["unflagged_at_defects"] > 0
+            total["unflagged anywhere"] += result["silent"] > 0
+            total["with a missed defect"] += bool(result["missed"])
+            total["resume over 300 bits"] += result["resume"] is None or \
+                result["resume"] > gen_case.damage.DEFECT_TARGETS["defect_resume_bits"]
+            total["a defect counted"] += result["starts"] > 0
+            total["a defect at the switch"] += result["starts_at_switch"] > 0
+    failed = False
+    switch_counts = ("streams", "unflagged anywhere", "a defect counted", "a defect at the switch")
+    for kind, total in totals.items():
+        names = switch_counts if kind.startswith("switch") else \
+            [name for name in total if name not in switch_counts[2:]]
+        print(f"{kind}: " + ", ".join(f"{total[name]} {name}" for name in names))
+        if kind.startswith("switch"):
+            failed |= total["a defect counted"] > 0 or total["unflagged anywhere"] > 0
+        else:
+            failed |= total["unflagged anywhere"] > 0
+            failed |= "dropouts" in kind and total["resume over 300 bits"] > 0
+    return 1 if failed else 0
+
+
 def short_jobs(rows, seed, clean_bits):
     bits = SHORT_FIRST + SHORT_SPACING * len(SHORT_LENGTHS)
     jobs = []
@@ -531,7 +616,12 @@ def main():
                         help="held spans of 500-bit defects against the hold limit instead")
     parser.add_argument("--train", action="store_true",
                         help="trains of short defects 100 to 500 bits apart instead")
+    parser.add_argument("--short-draws", action="store_true",
+                        help="streams of the reported short defects and command switches instead")
+    parser.add_argument("--kinds", nargs="+", default=list(SHORT_DRAWS), choices=list(SHORT_DRAWS))
     args = parser.parse_args()
+    if args.short_draws:
+        return short_draws(args)
     if args.hold:
         return hold_spans(args)
     if args.train:

@@ -219,6 +219,7 @@ ABRUPT_SETS = {
     "lift": (20, ("lift",), 4, 30),
     "dropout": (20, ("dropout",), 4, 12),
     "train": (20, ("dropout", "lift"), 4, 30),
+    "lift8": (16, ("lift",), 8, 30),
 }
 # The first defect comes after lock and frame confirmation, the gaps run from one defect's
 # first bit to the next one's, and the last defect leaves room for the post-guard and the
@@ -247,6 +248,47 @@ for case in (*ABRUPT_CASES, *ABRUPT_REPORTED):
 for draw in ABRUPT_SETS:
     for noise in ABRUPT_NOISE:
         VARIANTS[f"abrupt_draw_{draw}_{noise}_vit"] = (f"abrupt_draw_{draw}_{noise}", VITERBI_ON)
+# The same sets with the sign of the offset and the edge fixed by the name,
+# short_draw_<set>_<plus or minus>_<noise>_<edge>. A ramp of 8 bits is the channel's own.
+SHORT_EDGES = {"abrupt": ABRUPT_RAMP, "ramp": 8}
+for draw in ABRUPT_SETS:
+    for sign in ("plus", "minus"):
+        for noise in ABRUPT_NOISE:
+            for edge in SHORT_EDGES:
+                short = f"short_draw_{draw}_{sign}_{noise}_{edge}"
+                VARIANTS[f"{short}_vit"] = (short, VITERBI_ON)
+# Lifts of 480 units placed exactly over a space run of the data, space_lift_<set>_<plus or
+# minus>_<noise>, with abrupt edges, 700 to 1,500 bits apart from bit 6,000. A lifted space
+# lands near the level of a mark and its edges step no further than a transition does, so
+# only the run lengths tell it from data. Sets: most lifts, shortest and longest run.
+SPACE_LIFT_SETS = {"4to7": (20, 4, 7), "8to11": (16, 8, 11)}
+for draw in SPACE_LIFT_SETS:
+    for sign in ("plus", "minus"):
+        for noise in ABRUPT_NOISE:
+            VARIANTS[f"space_lift_{draw}_{sign}_{noise}_vit"] = (f"space_lift_{draw}_{sign}_{noise}",
+                                                                  VITERBI_ON)
+# A command switch to a recommended entry of the same row on a clean stream, after lock and
+# frame confirmation, switch_clean_<plus or minus>_<noise>. The switch bit is drawn from
+# SWITCH_CLEAN_BITS. No defect may be counted.
+SWITCH_CLEAN_BITS = (4000, 8000)
+SWITCH_NOW = 0x200
+
+
+def draw_defects(name, rng, bits, draw, ramp):
+    """Kinds, first bits and lengths of a drawn set, from the scenario's generator."""
+    most, kinds, shortest, longest = ABRUPT_SETS[draw]
+    gaps = ABRUPT_SET_GAPS.get(draw, ABRUPT_GAP_BITS)
+    defects = []
+    start = ABRUPT_FIRST_BIT
+    while len(defects) < most:
+        length = int(rng.integers(shortest, longest + 1))
+        if start + length + ABRUPT_TAIL_BITS > bits:
+            break
+        defects.append((str(rng.choice(kinds)), start, length, ramp))
+        start += int(rng.integers(gaps[0], gaps[1] + 1))
+    if not defects:
+        raise SystemExit(f"{name}: {bits} bits hold no defect")
+    return defects
 
 
 def abrupt_draw(name, rng, bits):
@@ -254,20 +296,42 @@ def abrupt_draw(name, rng, bits):
     _, _, draw, noise = name.split("_")
     if draw not in ABRUPT_SETS or noise not in ABRUPT_NOISE:
         raise SystemExit(f"unknown scenario {name}")
-    most, kinds, shortest, longest = ABRUPT_SETS[draw]
-    gaps = ABRUPT_SET_GAPS.get(draw, ABRUPT_GAP_BITS)
     offset = ABRUPT_OFFSET * float(rng.choice([-1.0, 1.0]))
+    return offset, ABRUPT_NOISE[noise], draw_defects(name, rng, bits, draw, ABRUPT_RAMP)
+
+
+def space_lifts(name, row, bits, seed, rng, spec):
+    """The space_lift stream: the channel again with a lift over the first space run of the
+    set's lengths at or after each drawn bit. Defects draw nothing from the channel's own
+    random stream, so the second call gives the same data and noise."""
+    most, shortest, longest = SPACE_LIFT_SETS[name.split("_")[2]]
+    plain = channel.generate(row, bits, seed, **spec["channel"])
+    edges = np.flatnonzero(np.diff(np.concatenate([[1], plain.nrz, [1]]) == 0))
+    runs = [(int(first), int(end - first)) for first, end in zip(edges[::2], edges[1::2])
+            if shortest <= end - first <= longest]
     defects = []
     start = ABRUPT_FIRST_BIT
-    while len(defects) < most:
-        length = int(rng.integers(shortest, longest + 1))
-        if start + length + ABRUPT_TAIL_BITS > bits:
+    for first, length in runs:
+        if len(defects) == most or first + length + ABRUPT_TAIL_BITS > bits:
             break
-        defects.append((str(rng.choice(kinds)), start, length, ABRUPT_RAMP))
-        start += int(rng.integers(gaps[0], gaps[1] + 1))
+        if first >= start:
+            defects.append(("lift", first, length, ABRUPT_RAMP))
+            start = first + int(rng.integers(ABRUPT_GAP_BITS[0], ABRUPT_GAP_BITS[1] + 1))
     if not defects:
-        raise SystemExit(f"{name}: {bits} bits hold no defect")
-    return offset, ABRUPT_NOISE[noise], defects
+        raise SystemExit(f"{name}: {bits} bits hold no space run to lift")
+    spec["channel"]["defects"] = defects
+    return channel.generate(row, bits, seed, **spec["channel"])
+
+
+def short_draw(name, rng, bits):
+    """Offset, noise and defects of a short_draw stream: the sign of the offset and the edge
+    come from the name, the rest from the seed."""
+    _, _, draw, sign, noise, edge = name.split("_")
+    if draw not in ABRUPT_SETS or sign not in RESET_OFFSET or noise not in ABRUPT_NOISE \
+            or edge not in SHORT_EDGES:
+        raise SystemExit(f"unknown scenario {name}")
+    defects = draw_defects(name, rng, bits, draw, SHORT_EDGES[edge])
+    return RESET_OFFSET[sign], ABRUPT_NOISE[noise], defects
 
 
 def abrupt_reported(name, rng, bits):
@@ -651,6 +715,31 @@ def scenario(name, row, rng, bits):
         if name in ABRUPT_LEAD_IN:
             ch["lead_in"] = ABRUPT_LEAD_IN[name]
             spec["targets"] = dict(RESUME_TARGETS)
+    elif name.startswith("short_draw_"):
+        offset, noise, defects = short_draw(name, rng, bits)
+        ch.update(freq_offset=offset, modulation=OPERATING_MODULATION, modulation_period=50_000,
+                  adc_noise=noise, defects=defects)
+        # The resume target of the requirements holds for every dropout, short ones included
+        kinds = {kind for kind, *_ in defects}
+        spec["targets"] = dict(RESUME_TARGETS if kinds == {"dropout"} else ABRUPT_TARGETS)
+    elif name.startswith("space_lift_"):
+        _, _, draw, sign, noise = name.split("_")
+        if draw not in SPACE_LIFT_SETS or sign not in RESET_OFFSET or noise not in ABRUPT_NOISE:
+            raise SystemExit(f"unknown scenario {name}")
+        ch.update(freq_offset=RESET_OFFSET[sign], modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, adc_noise=ABRUPT_NOISE[noise])
+        spec["targets"] = dict(ABRUPT_TARGETS)
+    elif name.startswith("switch_clean_"):
+        _, _, sign, noise = name.split("_")
+        if sign not in RESET_OFFSET or noise not in ABRUPT_NOISE:
+            raise SystemExit(f"unknown scenario {name}")
+        ch.update(freq_offset=RESET_OFFSET[sign], modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, adc_noise=ABRUPT_NOISE[noise])
+        spec["other"] = row
+        spec["switch_bit"] = int(rng.integers(*SWITCH_CLEAN_BITS))
+        # The frame cut by the switch has no tlast before the discontinuity word, which
+        # measure.py does not take as a frame to erase, so misframed frames are not judged
+        spec["targets"] = {"defect_starts": 0, "defect_start_irq": 0, "silent_errors": 0}
     elif name.startswith("reset_clean_"):
         _, _, sign, noise = name.split("_")
         if sign not in RESET_OFFSET or noise not in RESET_NOISE:
@@ -721,7 +810,8 @@ def scenario(name, row, rng, bits):
             and name not in ABRUPT_CASES and name not in ABRUPT_REPORTED \
             and not name.startswith("abrupt_draw_") and not name.startswith("reset_clean_") \
             and not name.startswith("held_sync_hold_") \
-            and not name.startswith("sweep_"):
+            and not name.startswith("sweep_") and not name.startswith("short_draw_") \
+            and not name.startswith("switch_clean_") and not name.startswith("space_lift_"):
         spec["targets"] = {"silent_errors": 0}
     return spec
 
@@ -760,6 +850,8 @@ def build(variant, row, seed, bits):
         chan = channel.generate(row, bits, seed, switch=(other, middle), **spec["channel"])
         config.timed.append((bit_clock(chan, middle) - 2, "MODE_CTRL", 0x201))
         spec["switch_bit"] = middle
+    elif name.startswith("switch_clean_"):
+        config.timed.append((bit_clock(chan, spec["switch_bit"]) - 2, "MODE_CTRL", SWITCH_NOW | 1))
     elif name == "switch_soft_reset":
         boundary = frame_after(chan, middle)
         arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS
@@ -785,6 +877,8 @@ def build(variant, row, seed, bits):
         chan = false_match(row, bits, seed, chan, config, spec)
     elif name.startswith("held_sync_hold_"):
         chan = held_sync(name, row, bits, seed, spec)
+    elif name.startswith("space_lift_"):
+        chan = space_lifts(name, row, bits, seed, rng, spec)
     elif name in FRAMING_FAULTS:
         chan = framing_fault(name, row, bits, seed, spec)
     elif name in ("asym_dc_step", "lqc_dc_step", "lqc_baseline20") or name.startswith("sweep_dc_"):

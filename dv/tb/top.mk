@@ -394,6 +394,18 @@ $(eval $(call top_measured_test,top_reset_clean_DVD8_thr_n06_3,DVD8,reset_clean_
 $(eval $(call top_measured_test,top_reset_clean_BD4_thr_n05_3,BD4,reset_clean_plus_n05,3,8000,))
 $(eval $(call top_measured_test,top_reset_clean_CD24_thr_n15_7,CD24,reset_clean_minus_n15,7,8000,))
 
+# Short defects of a drive's report that the word test misses, one drawn stream each.
+# CD24 -2 %, Viterbi, 1.5 codes: the 11-bit lift over the space run 10,816 to 10,826 lands on samples 236 to 247 (24 and 381 at the edges, S about 6), unflagged, wrong bits 10,816 and 10,827
+# ARC -2 %, threshold, 0.5 code: the 4-bit dropout over 13,301 to 13,304 gives samples 106 -90 3 127 (S about 3), unflagged, wrong bits 13,302 and 13,304
+# ARC +2 %, Viterbi, 1.5 codes, ramps of 8: the 4-bit dropout over 7,931 to 7,934 gives samples -28 -12 17 43 14 (S about 1), unflagged, 6 wrong bits from 7,929
+$(eval $(call top_measured_test,top_short_bright_CD24_vit_B,CD24,space_lift_8to11_minus_n15_vit,6,20000,))
+$(eval $(call top_measured_test,top_short_dropout_ARC_C,ARC,short_draw_dropout_minus_n05_abrupt,14,20000,))
+$(eval $(call top_measured_test,top_short_dropout_ARC_vit_ramp_C,ARC,short_draw_dropout_plus_n15_ramp_vit,44,20000,))
+
+# A command switch to a recommended entry of the same row on a clean stream, which must count no defect
+# DVD4 -2 %, threshold, 0.5 code, SWITCH_NOW at bit 4,230: the word of bits 4,224 to 4,227 built from the restarted front end carries 30 22 -59 -185 (S about -5) and starts a defect
+$(eval $(call top_measured_test,top_switch_clean_DVD4,DVD4,switch_clean_minus_n05,95,12000,))
+
 # A held sync at d = 0 after a missed one, resolved in a holding word: a dropout 110 bits
 # after the held sync's first bit holds the framer's words from before the resolution while
 # the loop is told of the defect late, and one 40 bits after it holds the resolving word
