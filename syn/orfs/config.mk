@@ -29,6 +29,9 @@ export ADDITIONAL_SLOW_LIBS += $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS += $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
 export ADDITIONAL_FAST_LIBS += $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export PDN_TCL = $(SW_ROOT)/syn/orfs/pdn_macro.tcl
+# Detailed routing takes about 0.11 ns of hold slack from the macro's address and data-in
+# pins after the last hold repair, so these designs repair hold to 0.1 ns
+export HOLD_SLACK_MARGIN ?= 0.1
 endif
 
 # ABC's speed mapping leaves about half the cells as buffers, and the floorplan repair
