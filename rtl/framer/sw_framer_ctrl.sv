@@ -192,7 +192,9 @@ module sw_framer_ctrl
   ) - 16'sd2));
   assign act = resolve && !(state_q.pend_near || first_near);
   assign report_event = act && (state_q.pend_kind == PEND_REPORT);
-  assign frame_start = act && (state_q.pend_kind == PEND_FRAME) && tracking && !state_q.framed &&
+  // A match from acquisition words starts framing too when it resolves in a tracking word.
+  // Its frame stays unconfirmed and flagged, so its bits never count as proof.
+  assign frame_start = act && (state_q.pend_kind != PEND_NONE) && tracking && !state_q.framed &&
       state_q.pend_eligible;
 
   assign before_last = stream_many ? stream_start[before_last_lane] : state_q.last;
@@ -218,8 +220,9 @@ module sw_framer_ctrl
       pend_start_d = stream_start[last_lane];
       pend_len_d = word_i.length[last_lane];
       pend_near_d = new_near;
-      pend_eligible_d = !state_q.guard_valid ||
-          ($signed(stream_start[last_lane] - state_q.guard) >= 0);
+      // A match in the word that loses frame lock predates the new guard, so it never frames
+      pend_eligible_d = !state_q.framed && (!state_q.guard_valid ||
+          ($signed(stream_start[last_lane] - state_q.guard) >= 0));
       if (acq_rules) begin
         pend_kind_d = PEND_REPORT;
       end else if (tracking && !state_q.framed) begin
@@ -542,7 +545,7 @@ module sw_framer_ctrl
   // Framing starts only on a resolved match without a neighbour
   `SW_ASSERT(
       FrameStartResolved_A,
-      found_d && !state_q.framed |-> resolve && !state_q.pend_near && !first_near && state_q.pend_kind == PEND_FRAME)
+      found_d && !state_q.framed |-> resolve && !state_q.pend_near && !first_near && state_q.pend_kind != PEND_NONE)
   `SW_ASSERT(
       NoBoundaryInHoldButInsert_A,
       word_i.valid && holding && state_q.framed && !state_q.held |-> !found_d && !lost_d && !slip_d)
@@ -563,6 +566,19 @@ module sw_framer_ctrl
       ErrorByRecordTable_A,
       record_valid_d |-> record_d.error == (record_d.slip || lost_d || inserted_d || (found_d && state_q.framed && (!state_q.aligned || held_ambiguous))))
   `SW_ASSERT(HeldOnlyFramed_A, state_q.held |-> state_q.framed)
+  // A clean close needs a sync at d = 0 one frame after a start the flywheel proved
+  `SW_ASSERT(
+      CleanCloseProven_A,
+      record_valid_d && state_q.framed && !record_d.error |-> held_resolve && !held_ambiguous && state_q.aligned && record_d.next_start == state_q.expected)
+  `SW_ASSERT(
+      AlignedOnlyByCleanSync_A,
+      aligned_d && !(state_q.aligned && !record_valid_d) |-> (held_resolve && !held_ambiguous) || (inserted_d && holding && state_q.aligned))
+  `SW_ASSERT(
+      FlywheelByFrameLen_A,
+      state_q.framed && framed_d && record_valid_d |-> expected_d == record_d.next_start + frame_i.frame_len)
+  `SW_ASSERT(AcqWordLosesFrame_A, word_i.valid && word_i.kind == WORD_ACQ && state_q.framed |-> lost_d)
+  `SW_ASSERT(FrameStartUnproven_A,
+             found_d && !state_q.framed |-> !aligned_d && !record_d.confirmed)
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && state_q.framed))
 
 endmodule

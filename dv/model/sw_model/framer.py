@@ -294,7 +294,7 @@ class Framer:
                 new.kind = "report"
             elif tracking and not self.framed:
                 new.kind = "frame"
-            new.eligible = self.guard is None or sd(new.start, self.guard) >= 0
+            new.eligible = not self.framed and (self.guard is None or sd(new.start, self.guard) >= 0)
             self.pending_match = new
         return resolved
 
@@ -310,7 +310,9 @@ class Framer:
 
         resolved = self._neighbours(lanes, word_index, acquisition, tracking)
         acts = resolved is not None and not resolved.near
-        if acts and resolved.kind == "report":
+        starts = (acts and tracking and not self.framed and resolved.kind in ("frame", "report")
+                  and resolved.eligible)
+        if acts and resolved.kind == "report" and not starts:
             self._report(pulse, resolved.start)
 
         if not tracking and not holding:
@@ -318,7 +320,7 @@ class Framer:
                 self._lose_frame(pulse)
 
         elif not self.framed:
-            if tracking and acts and resolved.kind == "frame" and resolved.eligible:
+            if starts:
                 start = resolved.start
                 self.records.append(Record(start, start, 0, 0, 1, 1))
                 self.framed = True

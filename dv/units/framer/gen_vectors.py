@@ -98,6 +98,7 @@ class Front:
         self.resolved = []
         self.inserted = []
         self.held_in = []
+        self.frame_starts = []
 
     @staticmethod
     def correlate(cfg, window, end_index, seen):
@@ -183,7 +184,8 @@ class Front:
                 pend_kind = "frame"
             else:
                 pend_kind = "none"
-            eligible = not self.guard_valid or signed16(s_new - self.guard) >= 0
+            eligible = not self.framed and (not self.guard_valid
+                                            or signed16(s_new - self.guard) >= 0)
             self.pend = {"start": s_new, "len": len_new, "near": near, "kind": pend_kind,
                          "eligible": eligible}
             self.last_match = s_new
@@ -201,11 +203,11 @@ class Front:
             if self.framed:
                 lost = True
         elif not self.framed:
-            if acts and resolved["kind"] == "report":
-                events.append(("S", resolved["start"]))
-            elif (acts and resolved["kind"] == "frame" and kind == "track"
-                  and resolved["eligible"]):
+            # A match from acquisition words frames once it resolves in a tracking word
+            if (acts and resolved["kind"] in ("frame", "report") and kind == "track"
+                    and resolved["eligible"]):
                 s = resolved["start"]
+                self.frame_starts.append(s)
                 events += [("S", s), ("F",)]
                 self.framed = True
                 self.aligned = False
@@ -213,6 +215,8 @@ class Front:
                 self.misses = 0
                 self.guard_valid = False
                 record = (s, s, 0, 0, 1, 1, 0, 0)
+            elif acts and resolved["kind"] == "report":
+                events.append(("S", resolved["start"]))
         elif self.held is not None:
             if stream and signed16(stream[0][0] - self.expect) < self.held["len"]:
                 self.held["near"] = True
@@ -1408,7 +1412,37 @@ def case_holdsync(s):
     s.checks.append(held_in_hold)
 
 
+def case_acqframe(s):
+    # TRACK begins after the last bit of sync 1 but before the word that resolves it, so a
+    # match from acquisition words starts framing and sync 2 confirms it. Later one word of
+    # acquisition holds the end of sync 6, 2 bits early. Its match comes before the guard
+    # of the lost frame, so framing waits for sync 7.
+    cfg = s.active
+    trans, starts = frames(s.rng, cfg, 10, offsets={6: -2})
+    words = len(trans) // 4
+    track = ["track"] * words
+    for w in range((starts[1] + 36) // 4):
+        track[w] = "acq"
+    track[(starts[6] + cfg.sync_len - 1) // 4] = "acq"
+    erase = []
+    for w in range(words):
+        erase += [int(track[w] == "acq")] * 4
+    s.truth = (list(trans), starts)
+    s.send(levels(trans), erase_bits=erase, track=track)
+
+    def framed_after_acquisition(schedule):
+        front = schedule.model.front
+        assert front.frame_starts == [starts[1], starts[7]], front.frame_starts
+        problems = misaligned_frames(schedule)
+        assert not problems, problems
+        # Packets: unframed, frames 1 to 5, the frame cut by the lost lock, unframed, 7 on
+        closes = [(word[4], word[7]) for word in schedule.model.outputs if word[0]]
+        assert closes[1][0] == 1 and closes[2][0] == 0, closes[:3]
+    s.checks.append(framed_after_acquisition)
+
+
 MISALIGN = replace(CD, window=4, miss_limit=4)
+EXACT = replace(CD, tolerance=0)
 
 CASES = {
     "framer_misalign": (case_misalign, MISALIGN, MISALIGN),
@@ -1438,6 +1472,7 @@ CASES = {
     "framer_holdmiss": (case_holdmiss, CD, DVD),
     "framer_holdwindow": (case_holdwindow, CD, DVD),
     "framer_holdsync": (case_holdsync, CD, DVD),
+    "framer_acqframe": (case_acqframe, EXACT, DVD),
 }
 
 

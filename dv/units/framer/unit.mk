@@ -7,7 +7,7 @@ FRAMER_TESTS += framer_highindex framer_rearm
 FRAMER_TESTS += framer_neighbour framer_runs framer_hold
 FRAMER_TESTS += framer_falsematch framer_confirm framer_verdict framer_window255
 FRAMER_TESTS += framer_flush framer_misalign framer_ambiguous
-FRAMER_TESTS += framer_holdmiss framer_holdwindow framer_holdsync
+FRAMER_TESTS += framer_holdmiss framer_holdwindow framer_holdsync framer_acqframe
 FRAMER_SEED ?= 1
 
 UNIT_TESTS += $(FRAMER_TESTS)
