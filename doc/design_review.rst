@@ -575,13 +575,14 @@ were not reviewed again by a reviewer outside the work.
      - The kind of every decision word travels with it from the timing loop to the
        framer, and a holding word holds and accepts a clean sync at d = 0 like a tracking
        word (:doc:`units/framer`, Word kinds and Through a defect). The assertion states
-       the page's rule. Framing after acquisition can start one frame later than before,
-       and ``top_defect_acquire_BD2`` resumes 4,419 bits after its dropout against 4,000
-       (README, Known issues).
+       the page's rule. A match from acquisition words starts framing when it resolves in
+       a tracking word, so framing after acquisition starts no later than before, and no
+       framing start is taken as proof of alignment (proof ``framer_proven``).
      - ``top_abrupt_sync_end_ARC_vit``, ``top_abrupt_after_sync_BD4_vit``,
        ``top_abrupt_sync_end_263_BD4``, ``top_held_sync_hold_40_BD2``,
        ``top_held_sync_hold_110_BD2``, ``framer_holdmiss``, ``framer_holdwindow``,
-       ``framer_holdsync``, proofs ``framer_kind`` and ``framer_misses``
+       ``framer_holdsync``, ``framer_acqframe``, ``top_defect_acquire_BD2``, proofs
+       ``framer_kind``, ``framer_misses`` and ``framer_proven``
    * - CHK-12
      - A 500-bit dropout on DVD8 with abrupt edges was reported from its first word and
        its end 35 bits late, so with the 64-bit post-guard the hold reached the recommended

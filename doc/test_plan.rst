@@ -95,6 +95,10 @@ Word kinds          ``framer_kind``, the framer classes each word by the kind th
                     with it; ``framer_misses``, a holding word keeps the miss count unless
                     it accepts a held sync, which clears it (``framer_misses_cover`` reaches
                     both)
+Clean frames        ``framer_proven``, with free word kinds a frame closes without
+                    ``frame_error`` only between two syncs at d = 0 without neighbours, one
+                    frame apart, and a framing start opens an unconfirmed frame
+                    (``framer_proven_cover`` reaches a framing start from acquisition words)
 ==================  ==========================================================================
 
 Every proof property is also written as concurrent SVA that runs in the Verilator tests.
@@ -1092,10 +1096,10 @@ unflagged wrong bit.
        pass. ``top_asym_dc_step_bypass_ARC_cross`` locks at 520 bits and keeps the lock
        through the DC step, but no bit of it leaves unflagged, so its DC check has nothing
        to measure. It is a known failure on ``dc_excess``, and the cause has not been
-       traced. ``top_defect_acquire_BD2`` is unerased only 4,419 bits after its dropout
-       against 4,000, because its first sync in TRACK lies in words that the loop
-       processed before TRACK, so framing starts one frame later (:doc:`units/framer`,
-       Word kinds). ``top_dropout_short_BD2`` passes, and its 7-bit dropout at bit 5,900
+       traced. ``top_defect_acquire_BD2`` is unerased 2,487 bits after its dropout,
+       because the sync at 1,252, which ends in words that the loop processed before
+       TRACK, starts framing once it resolves in a tracking word (:doc:`units/framer`,
+       Neighbours). ``top_dropout_short_BD2`` passes, and its 7-bit dropout at bit 5,900
        is flagged now that the noise gate counts near misses.
    * - ``make test``, false first match (``top_false_match_*``)
      - every frame framed on the false match erased or flagged, no unflagged error

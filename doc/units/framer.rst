@@ -234,13 +234,22 @@ accepted word, in this order:
    are dropped, because they lie within 3 bits of it.
 4. The kind of the new P is *report* when the word follows the acquisition rules,
    *frame* for a tracking word while searching, and *none* otherwise. It is eligible when
-   there is no guard or ``sd(s, G) >= 0`` (the guard G is set when frame lock is lost,
-   see `Through a defect`_).
+   the framer is searching before the word and there is no guard or ``sd(s, G) >= 0``
+   (the guard G is set when frame lock is lost, see `Through a defect`_).
 
 So a match is resolved once every start up to ``P.start + P.L - 1`` has been correlated,
-or earlier at the next match. A resolved match that is not near acts by its kind: a
-*report* match gives an acquisition event, and a *frame* match starts framing. A near
-match, and every match of kind *none*, is dropped.
+or earlier at the next match. A resolved match that is not near acts by its kind and by
+the word that resolves it. A *frame* or *report* match that resolves in a tracking word
+while searching starts framing if it is eligible. Any other *report* match gives an
+acquisition event. A near match, and every match of kind *none*, is dropped.
+
+A *report* match can start framing because TRACK often begins between the last bit of a
+sync and the word that resolves it. In ``top_defect_acquire_BD2`` the loop enters TRACK
+with word 1,304, while the sync at 1,252 ends at 1,283 and resolves at 1,314. Framing
+starts there, a frame earlier than if it had to wait for the sync at 3,184. This is safe
+because a framing start is never taken as proof of alignment (see `What a clean frame
+proves`_). A match in the word that loses frame lock is never eligible, because its start
+can lie before the new guard or even before the end of the lost frame.
 
 Sync events
 -----------
@@ -265,10 +274,10 @@ whole words after the neighbour steps above, and inside a word the lowest lane w
 the window rules each lane j has its correlator start ``s_j = index + j - L + 1`` (with
 the L that applies to that lane).
 
-While searching, framing starts in a tracking word in which a *frame* match P resolves,
-is not near and is eligible. The new frame starts at P.start, E (the expected start of
-the next frame) becomes ``P.start + frame_len``, the miss count becomes 0,
-``sync_found_o`` pulses and an event is reported. A match therefore starts framing only
+While searching, framing starts in a tracking word in which a *frame* or *report* match
+P resolves, is not near and is eligible. The new frame starts at P.start, E (the
+expected start of the next frame) becomes ``P.start + frame_len``, the miss count becomes
+0, ``sync_found_o`` pulses and an event is reported. A match therefore starts framing only
 when no other match lies within its own length on either side, which costs at most
 ``2 L - 2`` bits of waiting.
 
@@ -424,6 +433,33 @@ it. On CD that is every sync with an 11T data run next to it. The bits after a d
 resume as before. A frame length error that lies wholly inside a defect and is undone by
 the next frame is not seen, because the flywheel is trusted through the defect so that a
 dropout over one sync flags no bit after it.
+
+What a clean frame proves
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A misframed frame must never leave unflagged, so every frame that the flywheel cannot
+prove aligned at both ends carries ``frame_error`` or is erased. The framer meets this
+with the stronger rule below, which ``framer_proven`` checks with free word kinds.
+
+A frame closes without ``frame_error`` only when all of these hold:
+
+- its closing sync is accepted at d = 0, exactly ``frame_len`` bits after the frame's first
+  bit,
+- its start is proven, that is, it is a sync accepted at d = 0, or a sync inserted in a
+  holding word after a frame whose start was proven,
+- neither the closing sync nor the last sync accepted at d = 0 before it (the one that
+  proved the start) has another match less than L bits away on either side,
+- no acquisition word came between the record that opened the frame and the one that
+  closes it.
+
+A framing start is never a proven start, and the frame it opens is unconfirmed, so all of
+its bits leave erased. That is why it does not matter whether the match that started
+framing came from acquisition words, in which the loop may still slip a bit. If it did
+slip, the sync one frame later is found off d = 0 (a slip, which clears ``aligned``), or
+lies within L bits of a data match at E (near), and either way nothing is confirmed.
+Only data matches exactly at E and one frame later, each without a neighbour and with
+the real syncs beside them missed, could mislead, and a false first match in TRACK needs
+the same.
 
 The decision that closes a frame must reach the back before the frame's last bit E - 1.
 The latest decision is a missed sync (or a slip at d = w), made in the word holding bit
@@ -789,6 +825,12 @@ Test                   Covers
                        the frames after them close clean at the next syncs found at d = 0. The
                        sync cut by 18 bits still matches within the tolerance of 2, so it is
                        held and accepted in holding words and both frames beside it close clean
+``framer_acqframe``    a sync that ends in acquisition words and resolves in the first tracking
+                       word starts framing, and the next sync confirms it. A sync 2 bits
+                       early that ends in one acquisition word while framed loses frame lock
+                       and does not frame, and framing starts at the next sync. No frame
+                       that is not one transmitted frame leaves unflagged, checked against the
+                       data sent as in ``framer_misalign``
 ``framer_holdsync``    holding words that start 20 bits into a clean sync ahead of an 85-bit
                        dropout: after a missed sync the sync at d = 0 is held and accepted
                        there, so the frame it opens closes clean, and a sync one bit late in
@@ -844,6 +886,19 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        word, or a held sync taken as clean with a neighbour in its own word.
      - ``ConfirmOnlyOnSync_A``, ``ConfirmedOnlyFramed_A``, ``AlignedOnlyConfirmed_A``,
        ``RecordConfirmFollowsState_A`` and ``ErrorByRecordTable_A`` in ``sw_framer_ctrl``
+   * - ``framer_proven``
+     - on ``sw_framer_ctrl`` with the correlator words of ``framer_confirm`` (sync length
+       4 to 8, window at most 4), free word kinds and fixed frames of 24 to 40 bits: a frame closes without ``frame_error`` only as stated
+       in `What a clean frame proves`_, judged by the harness from the records, the word
+       kinds and a probe index, and a framing start opens an unconfirmed frame (bounded at
+       20 clocks, about 18 minutes with bitwuzla). k-induction does not close it. Faults: a
+       clean close at a slip, or after a framing start.
+     - ``CleanCloseProven_A``, ``AlignedOnlyByCleanSync_A``, ``FlywheelByFrameLen_A``,
+       ``AcqWordLosesFrame_A`` and ``FrameStartUnproven_A`` in ``sw_framer_ctrl``
+   * - ``framer_proven_cover``
+     - the same harness in cover mode: a clean close (step 15), and a framing start from a
+       match made in acquisition words (depth 20)
+     - none, the second case is run by ``framer_acqframe``
    * - ``framer_kind``
      - on the whole ``sw_framer`` with free inputs: every accepted word reaches
        ``sw_framer_ctrl`` three clocks later with its own index and the class of the kind

@@ -519,6 +519,22 @@ def test_clean_sync_at_flywheel_found_in_hold():
     assert names.count("frame_lost") == 1
 
 
+def test_match_from_acquisition_words_frames_in_track():
+    """The CD sync at bit 9 ends in PHASE_ACQ words and resolves in the first TRACK words,
+    so it starts framing there. Had TRACK begun only after the resolution, the same match
+    would give an acquisition event alone."""
+    cfg = formats.mode_cfg("CD8")
+    sync = [int(bit) for bit in formats.CD_SYNC]
+    words = detect_words([0] * 9 + sync + data_runs([4, 3, 5, 3] * 6))
+    last_sync_word = (9 + len(sync) - 1) // 4
+    for first_track, framed in ((last_sync_word + 1, True), (len(words), False)):
+        events = sync_events(words, cfg, lambda number, first=first_track: (
+            framer.LOCK_TRACK if number >= first else timing_loop.PHASE_ACQ))
+        names = [name for _, name, _ in events]
+        assert [value.index for _, name, value in events if name == "sync"] == [9]
+        assert ("sync_found" in names) == framed
+
+
 def failed_lock_counts():
     """Counts of a word whose two transitions both miss PHASE_LOCK_LEVEL."""
     return SimpleNamespace(quiet=False, poor=2, transitions=2, slow=0, fast=0, big=0,

@@ -172,7 +172,7 @@ Choosing the shifts).
 | Held span of 500-bit dropouts, lifts and bright defects with abrupt and 8-bit edges, every row, both signs of 2 %, both detectors, seeds 1 to 8, on the model | below the recommended `HOLD_LIMIT` | worst 592 bits on CD, 624 on DVD, 584 on BD and 580 on ARC, against limits of 640, 672, 640 and 640 | `make hold-spans` |
 | Defect recovery at every format's highest and lowest rate, 500-bit dropout after lock (CD1, CD24, DVD1, DVD8, BD1, BD4, ARC) | no slip, valid bits within 300 bits, every wrong bit erased | resume after 76 to 101 bits, no slip, no unflagged error, every beat identical to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets-defect` |
 | Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams of 500 bits) | every defect seen, no unflagged wrong bit inside it | no unflagged wrong bit in any of the 96 streams (defect page, Results on the model) | `make defect-sweep` |
-| Dropout during acquisition, BD2 | unerased output within 4,000 bits of its end, no unflagged error | lock at 1,311 bits, no slip, no unflagged error, but the output is unerased only 4,419 bits after the dropout (Known issues) | `make test` (`top_defect_acquire_BD2`) |
+| Dropout during acquisition, BD2 | unerased output within 4,000 bits of its end, no unflagged error | lock at 1,311 bits, no slip, no unflagged error, output unerased 2,487 bits after the dropout | `make test` (`top_defect_acquire_BD2`) |
 | Short defects after lock: one 9-bit dropout (BD2, Viterbi selected), 20 dropouts of 4 to 23 bits (BD2), 20 bright defects of 4 to 30 bits (BD4), all with 8-bit ramps | every wrong bit inside a defect erased | every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_defect_short_BD2`, `top_dropout_short_BD2`, `top_bright_short_BD4`) |
 | Short defects with abrupt edges after lock from 2 %: the 9-bit BD4 dropout over bits 12,251 to 12,259 (threshold detector, 0.5 code), and streams of 16 to 20 dropouts, lifts of 480 units or both, 700 to 1,500 bits apart | every wrong bit inside a defect erased | the 9-bit case and 5 of the 6 other CI streams pass with no unflagged wrong bit; `top_abrupt_dropout_ARC_thr_n05_303` sends 2 (Known issues) | `make test` (`top_abrupt_*`) |
 | Trains of short defects with abrupt edges, 100 to 500 bits apart: the reported DVD4 train of twelve dropouts (Viterbi selected), twenty lifts on BD4 around the reported 8-bit one, and one drawn train per row on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 code | every wrong bit inside a defect erased | all 16 pass, every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_abrupt_train_12_DVD4_vit`, `top_abrupt_lift_20_BD4`), `make targets-short` (`top_abrupt_train_*`) |
@@ -225,7 +225,7 @@ known failure sends an unflagged wrong bit.
 | Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the three rows whose streams deliver unerased bits there, missed dropouts leave 25 (CD8), 17 (BD1) and 13 (BD2) wrong bits unflagged, and missed bright defects 7 (BD1) and 4 (BD2). A dropout of a few bits cannot be told from noise by amplitude there. |
 | False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
 | Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2`; the streams were not traced one by one on this release. No unflagged bit results. |
-| Framing after acquisition (`top_defect_acquire_BD2` of `make test`) | missed target, failing test | The framer judges every word by the lock state that the timing loop reached with it, so a sync whose words the loop processed before TRACK only reports an acquisition event. When TRACK begins just after a sync, framing starts one frame later: `top_defect_acquire_BD2` locks at 1,311 bits but its output is unerased only 4,419 bits after the dropout against 4,000 (2,487 with the earlier rule). Taking a pending match's kind at its resolution recovered it on the model, but was not built, because it was not proved that no misframed frame could leave unflagged. |
+| Framing after acquisition | weakness | A match whose words the loop processed before TRACK starts framing when it resolves in a tracking word, so `top_defect_acquire_BD2` is unerased 2,487 bits after its dropout. Such a frame is unconfirmed and flagged, and `framer_proven` shows, bounded at 20 clocks, that only two syncs at d = 0 without neighbours one frame apart close a frame clean (framer page, What a clean frame proves). The 200-seed sweep of acquisition dropouts (BD2 from +2 %, Viterbi selected, 0.5 code) that found a stream resuming 5,097 bits after its dropout was not rerun, and that stream is not a test. The stage-2 restart of the lock window (next line) still delays TRACK. |
 | Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
 | Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
 | Hold limit margins | weakness | The recommended `HOLD_LIMIT` leaves 48 bits over the longest held span measured on the model (`make hold-spans`), exactly 48 on DVD (624 against 672), and the DVD tail grew from 604 to 624 bits between 4 and 8 seeds. In the timing loop page's example of two 500-bit dropouts 40 bits apart, seed 79 of seeds 60 to 79 resumes 4,020 bits after the second dropout against 4,000 on the model; CI runs seed 71. |
