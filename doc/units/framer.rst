@@ -891,8 +891,8 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        4 to 8, window at most 4), free word kinds and fixed frames of 24 to 40 bits: a frame closes without ``frame_error`` only as stated
        in `What a clean frame proves`_, judged by the harness from the records, the word
        kinds and a probe index, and a framing start opens an unconfirmed frame (bounded at
-       20 clocks, about 18 minutes with bitwuzla). k-induction does not close it. Faults: a
-       clean close at a slip, or after a framing start.
+       20 clocks, about 18 minutes with bitwuzla). k-induction does not close it. Fault: a
+       sync at d = 0 that closes a frame opened by a framing start taken as clean.
      - ``CleanCloseProven_A``, ``AlignedOnlyByCleanSync_A``, ``FlywheelByFrameLen_A``,
        ``AcqWordLosesFrame_A`` and ``FrameStartUnproven_A`` in ``sw_framer_ctrl``
    * - ``framer_proven_cover``

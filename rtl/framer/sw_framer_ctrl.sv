@@ -221,8 +221,8 @@ module sw_framer_ctrl
       pend_len_d = word_i.length[last_lane];
       pend_near_d = new_near;
       // A match in the word that loses frame lock predates the new guard, so it never frames
-      pend_eligible_d = !state_q.framed && (!state_q.guard_valid ||
-          ($signed(stream_start[last_lane] - state_q.guard) >= 0));
+      pend_eligible_d = !state_q.framed &&
+          (!state_q.guard_valid || ($signed(stream_start[last_lane] - state_q.guard) >= 0));
       if (acq_rules) begin
         pend_kind_d = PEND_REPORT;
       end else if (tracking && !state_q.framed) begin
@@ -576,9 +576,9 @@ module sw_framer_ctrl
   `SW_ASSERT(
       FlywheelByFrameLen_A,
       state_q.framed && framed_d && record_valid_d |-> expected_d == record_d.next_start + frame_i.frame_len)
-  `SW_ASSERT(AcqWordLosesFrame_A, word_i.valid && word_i.kind == WORD_ACQ && state_q.framed |-> lost_d)
-  `SW_ASSERT(FrameStartUnproven_A,
-             found_d && !state_q.framed |-> !aligned_d && !record_d.confirmed)
+  `SW_ASSERT(AcqWordLosesFrame_A,
+             word_i.valid && word_i.kind == WORD_ACQ && state_q.framed |-> lost_d)
+  `SW_ASSERT(FrameStartUnproven_A, found_d && !state_q.framed |-> !aligned_d && !record_d.confirmed)
   `SW_ASSERT(OneEventSource_A, !(report_event && (candidate != '0) && tracking && state_q.framed))
 
 endmodule
