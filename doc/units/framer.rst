@@ -748,8 +748,8 @@ exactly those still inside the unit.
 ``make test-<name>`` runs each test with seed 1 (``FRAMER_SEED`` selects another), and
 every test below passes. Seeds 2 and 3 of ``framer_random``, ``framer_acq``,
 ``framer_reset``, ``framer_neighbour``, ``framer_runs``, ``framer_hold``,
-``framer_falsematch``, ``framer_confirm``, ``framer_verdict``, ``framer_misalign`` and
-``framer_ambiguous`` pass as well.
+``framer_falsematch``, ``framer_confirm``, ``framer_verdict``, ``framer_misalign``,
+``framer_ambiguous`` and ``framer_acqframe`` pass as well.
 
 =====================  ========================================================================
 Test                   Covers
