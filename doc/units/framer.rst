@@ -897,7 +897,7 @@ from a state that the inputs cannot reach (two marked bits in the queue).
        ``AcqWordLosesFrame_A`` and ``FrameStartUnproven_A`` in ``sw_framer_ctrl``
    * - ``framer_proven_cover``
      - the same harness in cover mode: a clean close (step 15), and a framing start from a
-       match made in acquisition words (depth 20)
+       match made in acquisition words (step 3), within depth 20 in about 90 seconds
      - none, the second case is run by ``framer_acqframe``
    * - ``framer_kind``
      - on the whole ``sw_framer`` with free inputs: every accepted word reaches
