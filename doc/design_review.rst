@@ -505,8 +505,9 @@ were not reviewed again by a reviewer outside the work.
        ``ki_acq`` 4, because at 5 its acquisition loop rings (:doc:`units/timing_loop`,
        Recommended settings). A stage-2 result applied in PHASE_ACQ restarts the lock
        window, whose evidence was gathered at the old frequency, so all 200 streams lock
-       within 4,000 bits. A stage-1 hand-over about 0.4 % off is not pulled in
-       (``top_lock_noise_ARC_263``, a known failure).
+       within 4,000 bits. The archive row also takes half the stage-1 step
+       (``fd1_shift`` 15), because a stage-1 hand-over one whole step (0.4 %) off was not
+       pulled in (``top_lock_noise_ARC_263``).
      - ``timing_loop_lock``, ``timing_loop_lock_fd2``, ``timing_loop_acq_slow``, proof
        ``lock_fsm``,
        ``top_lock_noise_ARC_97``, ``top_lock_noise_ARC_154``, ``top_lock_noise_ARC_263``,

@@ -889,7 +889,7 @@ Field                                       CD rows  DVD rows  BD rows  ARC
 ``kp_acq``, ``ki_acq``                      12, 5    12, 5     12, 5    12, 4
 ``kp_track``, ``ki_track``                  11, 3    11, 3     11, 3    11, 3
 ``run_min``, ``run_max``                    3, 11    3, 14     2, 9     2, 9
-``fd1_shift``, ``fd1_window``               16, 4    16, 4     16, 4    16, 4
+``fd1_shift``, ``fd1_window``               16, 4    16, 4     16, 4    15, 4
 ``fd2_range``, ``fd2_shift``                24, 0    60, 0     78, 0    78, 0
 ``frame_recip``                             57065    22550     17368    17368
 ``freq_lock_words``                         48       48        40       40
@@ -901,8 +901,8 @@ Field                                       CD rows  DVD rows  BD rows  ARC
 ==========================================  =======  ========  =======  ======
 
 ``fd2_range`` is about 4 % of the frame, twice the offset of the lock target. Stage 1 is
-deliberately strong (0.4 % per unit of evidence) because at a 2 % offset only a small
-part of the slips shows up as a violation or a detected slip.
+deliberately strong (0.4 % per unit of evidence, 0.2 % on ARC) because at a 2 % offset
+only a small part of the slips shows up as a violation or a detected slip.
 
 Note that at ARC, the densest row, the phase detector curve is close to a sine. A slip
 then moves the error smoothly through zero rather than in one jump, and the slip test
@@ -910,8 +910,7 @@ then moves the error smoothly through zero rather than in one jump, and the slip
 direction) only fires when the level sits well below the peak. With a level of 32,
 almost three quarters of the 44-LSB peak, noise makes about as many slips in the wrong
 direction as the offset makes in the right one, and stage 1 is left with little more than the runs of one that
-appear whenever the phase is off. At 28 the detected slips follow the offset, and
-ARC uses the full stage-1 gain like the other rows. Raw runs of one are rare once the
+appear whenever the phase is off. At 28 the detected slips follow the offset. Raw runs of one are rare once the
 loop is locked (about one in 10,000 words at ARC).
 
 ARC also acquires with a weaker integral gain, ``ki_acq`` 4 against 5 on the other rows.
@@ -930,15 +929,21 @@ with 4 none does (`Measured lock`_). The proportional gain is no way out. On str
 the same kind the loop is unstable at ``kp_acq`` 13 and most of them never lock, and at
 11 more of them lock late than at 12.
 
-One cause of a late archive lock remains. Stage 1 can end FREQ_ACQ about 0.4 % off,
-which the acquisition loop does not pull in at this delay, so that stay fails all four
-of its windows and costs 1,024 bits (``top_lock_noise_ARC_263``, stage 1 ended 0.40 % and
-0.39 % fast). A stage-2 result can also be off at this delay, because it averages I over
-a frame in which the loop was still slipping. That is why a step restarts the lock
-window (`Lock state machine`_). On seed 9 of the 0.5-code archive streams from +2 %, stage
-2 sets I to 1.97 % on bit 2,916, about 0.15 % below the rate, nine words before a window
-would pass. Had that window passed, TRACK would have been lost at bit 3,528. With the
-restart the stream locks at bit 3,163 with no loss of lock.
+For the same reason ARC takes half the stage-1 step of the other rows, ``fd1_shift``
+15 (0.2 % per unit of evidence). Stage 1 moves I in whole steps and ends FREQ_ACQ once
+``freq_lock_words`` words pass without evidence, and a loop 0.4 % off slips only about
+once every 60 words at ARC, so with the full step it can end one step away from the rate.
+The acquisition loop does not pull 0.4 % in at this delay. With ``fd1_shift`` 16, on
+``top_lock_noise_ARC_263`` (0.4 code from +2 %) stage 1 ends 0.39 % and then 0.38 % fast,
+both PHASE_ACQ stays fail all four windows, and the two syncs of the first 4,000 bits are
+decided 4 and 6 transitions off the pattern against a tolerance of 1, so stage 2 never
+measures a frame and the stream locks at 5,230 bits. With the half step stage 1 ends
+0.16 % fast at bit 1,376, one lock window passes and the stream locks at 1,894 bits on
+the RTL. The price is a slower stage 1. The median archive lock rises by about 150 to 330 bits, and
+at 26 dB stage 1 can wander between steps for longer than its budget below (seed 75
+from +2 % ends FREQ_ACQ at bit 3,384 and locks at 3,894, against 847 with the full step). A stage-2 result can also be
+off at this delay, because it averages I over a frame in which the loop was still
+slipping. That is why a step restarts the lock window (`Lock state machine`_).
 
 The lock window of 64 words (256 bits) holds about 55 transitions on DVD. On the model's
 channel at 16 dB a locked DVD loop has about 46 % poor transitions, and a loop slipping
@@ -981,16 +986,16 @@ after four failed lock windows.
 ===========  ======  ===============  ======  ==========  =======  ==============
 Noise        Offset  Worst lock       Median  Over 4,000  Retries  Losses of lock
 ===========  ======  ===============  ======  ==========  =======  ==============
-26 dB        +2 %    3,769 (seed 28)  1,044   0           28       0
-26 dB        -2 %    3,413 (seed 132)   980   0           15       0
-0.5 code     +2 %    3,836 (seed 29)  1,022   0           23       0
-0.5 code     -2 %    3,904 (seed 40)    914   0           10       0
+26 dB        +2 %    3,894 (seed 75)  1,198   0           5        0
+26 dB        -2 %    3,841 (seed 114) 1,306   0           7        0
+0.5 code     +2 %    2,901 (seed 185) 1,198   0           1        0
+0.5 code     -2 %    3,057 (seed 105) 1,196   0           7        0
 ===========  ======  ===============  ======  ==========  =======  ==============
 
-Every stream locks within 4,000 bits. Two ``lock_noise`` streams at 0.4 code from +2 % are
-kept in ``make test``. ``top_lock_noise_ARC_154`` locks at 783 bits with no loss of lock,
-and ``top_lock_noise_ARC_263`` at 5,230 bits for the first cause (a known failure), both
-on the model.
+Every stream locks within 4,000 bits. Three ``lock_noise`` streams at 0.4 code from +2 %
+are kept in ``make test``, and each locks with no loss of lock on the RTL, matching the
+model beat for beat: ``top_lock_noise_ARC_97`` at 861 bits, ``top_lock_noise_ARC_154`` at
+1,562 and ``top_lock_noise_ARC_263`` at 1,894.
 
 Verification
 ------------

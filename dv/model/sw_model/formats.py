@@ -160,7 +160,7 @@ def timing_values(fmt):
         "ki_track": 3,
         "run_min": fmt.run_min,
         "run_max": max(fmt.run_max, max(fmt.sync_runs)),
-        "fd1_shift": 16,
+        "fd1_shift": 15 if archive else 16,
         "fd1_window": 4,
         "fd2_range": FD2_RANGE[fmt.frame_len],
         "fd2_shift": 0,

@@ -157,12 +157,12 @@ Choosing the shifts).
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 814, 759, 521 and 1,089 bits, no slip, no unflagged error; the output stays unerased from bits 1,847, 3,154 and 4,082 on the first three, and from bit 47,237 on the archive stream, whose last erasure comes from a defect start on clean data (Known issues, false defect starts) | `make test` (`top_lock_*_ci`) |
-| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 753, 838 and 999 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
-| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | all 200 within 4,000 bits, worst 3,666 bits (ARC -2 %), no slip, no unflagged wrong bit; run on the model with this release's lock state machine and archive gains, before the word test's new noise gate | `make targets-lock-seeds` |
-| Lock on the archive row from +2 % and -2 % with 0.5 % modulation, 200 seeds per sign at 0.5 code (long runs at about +/-272 units) and 200 at 26 dB, 8,000 bits, on the model | 4,000 bits | all 800 within 4,000 bits, worst 3,836 bits (+2 %, 0.5 code) and 3,904 (-2 %), no loss of lock; run before the word test's new noise gate. `top_lock_noise_ARC_154`, once late, locks at 783 bits on the RTL; `top_lock_noise_ARC_263` at 0.4 code locks at 5,230 (Known issues) | `make targets-lock-seeds-archive`, `make test` (`top_lock_noise_ARC_*`) |
+| Lock from 2 %, 60,000-bit streams with 0.5 % modulation, CD8, DVD8 (-2 %), BD1 (-2 %), ARC | 4,000 bits | 814, 759, 521 and 1,218 bits, no slip, no unflagged error; the output stays unerased from bits 1,847, 3,154 and 4,082 on the first three, and from bit 47,242 on the archive stream, whose last erasure comes from a defect start on clean data (Known issues, false defect starts) | `make test` (`top_lock_*_ci`) |
+| Lock on the three seeds that once locked late, BD2 seed 30, BD4 seed 35, ARC seed 33 | 4,000 bits | 753, 838 and 1,338 bits, no slip, no unflagged error | `make test` (`top_lock_short_*`) |
+| Lock on every row, both signs of a 2 % offset, seeds 30 to 39 with the starting phase varied (200 streams of 20,000 bits at 26 dB) | 4,000 bits, no slip, no unflagged wrong bit | all 200 within 4,000 bits, worst 3,273 bits (ARC -2 %, seed 32) and at most 1,453 on the other rows, no slip, no unflagged wrong bit, on the model | `make targets-lock-seeds` |
+| Lock on the archive row from +2 % and -2 % with 0.5 % modulation, 200 seeds per sign at 0.5 code (long runs at about +/-272 units) and 200 at 26 dB, 8,000 bits, on the model | 4,000 bits | all 800 within 4,000 bits with the archive row's `FD1_SHIFT` of 15, worst 3,894 bits (+2 %, 26 dB) and 3,841 (-2 %, 26 dB), 2,901 and 3,057 at 0.5 code, medians 1,196 to 1,306, no loss of lock. At 0.4 code from +2 % on the RTL, `top_lock_noise_ARC_97`, `_154` and `_263` lock at 861, 1,562 and 1,894 bits with no loss of lock | `make targets-lock-seeds-archive`, `make test` (`top_lock_noise_ARC_*`) |
 | No slip over one million bits from 2 %, every row, both signs, seeds 30 and 31, on the model | no slip, no unflagged wrong bit | no slip in any of the 40 streams, lock at 627 to 1,788 bits; one pair of wrong bits from noise in each of the four archive streams with the threshold detector (Known issues), none elsewhere; run on the model before the violation split, the verdict queue and the new dropout levels | `make targets-model` |
-| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 863 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
+| Lock with the Viterbi selected, ARC | 4,000 bits, no unflagged error | 1,081 bits, no unflagged error | `make test` (`top_vit_lock_ARC`) |
 | Lock at the operating point with the Viterbi selected, DVD8 10.96 dB, BD4 10.41 dB, ARC 11.76 dB, from +2 % | 4,000 bits, no slip, no silent failure | no lock in 20,000 bits on any of the three, every bit erased, no unflagged bit (known failures) | `make test` (`top_op_lock_*`) |
 | BD4 at 14 dB with a 0.2 % offset, the Viterbi selected | no silent failure, no more unflagged wrong bits than the Viterbi with ideal timing leaves on the same stream (0) | lock at 2,911 bits, no slip, no unflagged wrong bit | `make test` (`top_op_bd4_14db`) |
 | Silent-failure sweep with the Viterbi selected, every row, offsets, marks, DC steps and defects from 3 dB below the operating point to no noise (360 streams on the full grid, 510 on the reduced grid over three seeds) | no slip, no misframed or wrong bit unflagged | no slip, no unflagged wrong bit inside a defect, and none elsewhere when traced window by window; at the operating point only 3 of 80 full-grid streams lock within 4,000 bits (run before the violation split, the verdict queue and the new dropout levels) | `make targets-sweep` |
@@ -180,7 +180,7 @@ Choosing the shifts).
 | The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | 38 pass; two archive streams and one DVD4 stream send 8, 6 and 2 unflagged wrong bits at dropouts of 4 and 5 bits (Known issues); every stream matched the model beat for beat, no slip | `make targets-short` |
 | Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, no unflagged bit) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
-| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 1,118 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
+| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 861 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
 | A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 13,625 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
 | The same trains after steps of 0.3, 0.6 and 1 %, seeds 1 to 12, on the model (36 streams) | no unflagged wrong bit | all 36 pass, no unflagged wrong bit | `make targets-train` |
 | The track gain and loss-test values that let the phase wander (CD1), written to the registers | no unflagged wrong bit | clamped at write, lock at 729 bits, no unflagged wrong bit | `make test` (`top_tl_unsafe_CD1`) |
@@ -226,8 +226,8 @@ known failure sends an unflagged wrong bit.
 | False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
 | Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2`; the streams were not traced one by one on this release. No unflagged bit results. |
 | Framing after acquisition (`top_defect_acquire_BD2` of `make test`) | missed target, failing test | The framer judges every word by the lock state that the timing loop reached with it, so a sync whose words the loop processed before TRACK only reports an acquisition event. When TRACK begins just after a sync, framing starts one frame later: `top_defect_acquire_BD2` locks at 1,311 bits but its output is unerased only 4,419 bits after the dropout against 4,000 (2,487 with the earlier rule). Taking a pending match's kind at its resolution recovered it on the model, but was not built, because it was not proved that no misframed frame could leave unflagged. |
-| Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
-| Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
+| Archive stage 1 at half step | weakness | The archive row takes `FD1_SHIFT` 15 (0.2 % per unit of evidence), because with the full step stage 1 handed over one step (about 0.4 %) off, which the acquisition loop does not pull in at the row's loop delay of about 50 bits (`top_lock_noise_ARC_263` locked at 5,230 bits). The half step slows stage 1. The median archive lock of `make targets-lock-seeds-archive` rises by 150 to 330 bits, and at 26 dB the worst streams lock at 3,894 and 3,841 bits, so the margin to 4,000 bits is thin there. Seed 75 from +2 % locks at 847 bits with the full step on the same model, while with the half step stage 1 wanders between steps until bit 3,384. A stage-1 step that starts coarse and halves has not been tried. |
+| Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % seed 37, the worst CD1 stream of `make targets-lock-seeds`, locks at 1,064 bits), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
 | Hold limit margins | weakness | The recommended `HOLD_LIMIT` leaves 48 bits over the longest held span measured on the model (`make hold-spans`), exactly 48 on DVD (624 against 672), and the DVD tail grew from 604 to 624 bits between 4 and 8 seeds. In the timing loop page's example of two 500-bit dropouts 40 bits apart, seed 79 of seeds 60 to 79 resumes 4,020 bits after the second dropout against 4,000 on the model; CI runs seed 71. |
 | Zero history after a mid-stream restart | weakness | The word test skips the first four bit words after a reset, which hold every bit that can reach the zero history of the front end and the interpolator. A `load_active` or `switch_now` that restarts the front-end history mid-stream was not analysed. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
@@ -252,7 +252,7 @@ known failure sends an unflagged wrong bit.
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
-| Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, and `make targets-lock-seeds-archive` and `make targets-lock-seeds` before the word test's new noise gate, each on the model. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
+| Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, each on the model. `make targets-lock-seeds-archive` and `make targets-lock-seeds` ran on the model after the word test's new noise gate, with the archive row's `FD1_SHIFT` of 15. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
 | `make pnr` incomplete | missed target | Laid out: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_asym`, `sw_regs` and `sw_framer`, which close (`sw_framer` on the RTL just before its last change of this release), `sw_defect`, which closed on the RTL before this release's word-test changes, and `sw_qmon`, which routes but misses hold (next line). The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time and not run again, and neither was `sw_defect` on this release's RTL. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
 | Timing after routing | missed target | `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns. Two attempts: the 0.05 ns hold margin routes with that miss, and a 0.2 ns margin for designs with the macro stopped clock tree synthesis at the resizer's buffer limit (2,131 hold buffers), so it was withdrawn; no margin between was tried. The whole block has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
