@@ -1089,7 +1089,7 @@ unflagged wrong bit.
        ``top_lqc_dc_step_*`` and ``top_lqc_baseline20_*``, and
        ``top_asym_dc_step_bypass_ARC_cross`` and ``_vit``)
      - all 16 match the model beat for beat, with no slip and no unflagged error, and 14
-       pass. ``top_asym_dc_step_bypass_ARC_cross`` locks at 520 bits and keeps the lock
+       pass. ``top_asym_dc_step_bypass_ARC_cross`` locks at 1,032 bits and keeps the lock
        through the DC step, but no bit of it leaves unflagged, so its DC check has nothing
        to measure. It is a known failure on ``dc_excess``, and the cause has not been
        traced. ``top_defect_acquire_BD2`` is unerased only 4,419 bits after its dropout

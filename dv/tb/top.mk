@@ -300,7 +300,8 @@ $(eval $(call top_measured_test,top_lock_noise_ARC_97,ARC,lock_noise,97,4000,))
 # The same noise on a seed whose lock windows failed back to FREQ_ACQ, and whose TRACK was
 # lost again about 320 bits later, while the acquisition loop rang at KI_ACQ 5
 $(eval $(call top_measured_test,top_lock_noise_ARC_154,ARC,lock_noise,154,8000,))
-# A seed on which stage 1 hands over about 0.4 % fast twice, beyond the acquisition pull-in
+# A seed on which stage 1 at FD1_SHIFT 16 hands over one step (0.4 %) fast twice, beyond the
+# acquisition pull-in
 $(eval $(call top_measured_test,top_lock_noise_ARC_263,ARC,lock_noise,263,8000,))
 
 # Relock after four broken syncs in a row, and lock with marks 0.3 bit short (0.2 on ARC)

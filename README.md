@@ -180,7 +180,7 @@ Choosing the shifts).
 | The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | 38 pass; two archive streams and one DVD4 stream send 8, 6 and 2 unflagged wrong bits at dropouts of 4 and 5 bits (Known issues); every stream matched the model beat for beat, no slip | `make targets-short` |
 | Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, no unflagged bit) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
-| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 861 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
+| Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 861 bits with no loss on the first; lock at 1,032 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
 | A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 13,625 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
 | The same trains after steps of 0.3, 0.6 and 1 %, seeds 1 to 12, on the model (36 streams) | no unflagged wrong bit | all 36 pass, no unflagged wrong bit | `make targets-train` |
 | The track gain and loss-test values that let the phase wander (CD1), written to the registers | no unflagged wrong bit | clamped at write, lock at 729 bits, no unflagged wrong bit | `make test` (`top_tl_unsafe_CD1`) |
@@ -246,7 +246,7 @@ known failure sends an unflagged wrong bit.
 | Loss verdicts and the defect flag | weakness | No top-level test makes a loss verdict race the defect flag at good SNR, because the freeze reaches the timing loop 3 words before the dropout's decisions. The exit from PHASE_ACQ on violations and the framer's frame loss are not held back by the verdict queue. The queue commits a loss of lock 12 words plus 4 clocks after the word that declares it, and the silent-failure sweep, which would show wrong bits decided inside that delay, has not been rerun with it; every CI stream, the slip and error-injection streams included, sends no unflagged wrong bit. |
 | Frame before a dropout over a sync | weakness | A sync inserted during HOLD flags the frame it closes, because its bits before the defect were never judged, so a dropout over one sync now sends the frame before it with `frame_error` (1,122 to 1,517 unerased bits on DVD, BD and the archive row, 171 on CD24), where the architecture erases nothing beyond the defect interval. The bits after the dropout resume as before. A frame-length error hidden wholly under a defect and undone by the next frame is still not seen. With the neighbour rule every CD frame that closes on a sync with an 11T data run beside it carries `frame_error` as well. |
 | Loss windows across defects | weakness | The architecture clears the loss monitors' windows at HOLD entry and exit. The TRACK loss windows now run across defects and HOLD, counting only unmarked words, so that a dense train of defects cannot blind them. This change was not reviewed by a reviewer outside the work. |
-| Relock cases of the design check | weakness | The reported stalls (ARC from +2 % at 0.4 code, DVD8 from -2 % at 0.5 code) were not reproduced on the model over about 90 seeds, so `top_lock_noise_ARC_97`, a stream that lost TRACK and never regained it before the mends, stands in for them, and BD2 with four broken syncs in a row relocks 416 bits later (`top_syncs_missed_BD2`). On the archive row marks 0.2 bit short from +0.4 % at 1.5 codes lock at 11,345 and 10,735 bits against 4,000 (`top_marks_short_ARC`, `top_marks_short_ARC_4`, failing tests that waive `lock_bits`), because the short marks put the mean phase error past the lock level. The 64-word restart average still spreads 9.5 units on DC-free archive data, and the baseline's crossing term still waits for TRACK, because outside TRACK it moved the baseline the wrong way. |
+| Relock cases of the design check | weakness | The reported stalls (ARC from +2 % at 0.4 code, DVD8 from -2 % at 0.5 code) were not reproduced on the model over about 90 seeds, so `top_lock_noise_ARC_97`, a stream that lost TRACK and never regained it before the mends, stands in for them, and BD2 with four broken syncs in a row relocks 416 bits later (`top_syncs_missed_BD2`). On the archive row marks 0.2 bit short from +0.4 % at 1.5 codes lock at 10,991 bits against 4,000 on seed 4 (`top_marks_short_ARC_4`, a failing test that waives `lock_bits`), because the short marks put the mean phase error past the lock level. Seed 3 (`top_marks_short_ARC`) locks at 1,404 bits, but only because the archive row's half stage-1 step takes it down a different acquisition path, so the cause stands. The 64-word restart average still spreads 9.5 units on DC-free archive data, and the baseline's crossing term still waits for TRACK, because outside TRACK it moved the baseline the wrong way. |
 | Safe-setting minimums of `MU_SHIFT` and `POST_GUARD` | weakness | The clamps at 8 and 64 rest on faults seen on a channel of ideal PR pulses, which the channel generator does not make, so those runs cannot be repeated from the repository. On the generator's streams, with the clamps switched off in the register model, `MU_SHIFT` 4 to 8 and `POST_GUARD` 0, 32 and 64 left no unflagged wrong bit (interface page, Safe regions). |
 | Detector accuracy with the loop open (`make accuracy-curve-ARC`) | missed target | With the loop open the lock state machine still loses lock mid-stream and each loss re-initializes every adaptive loop, so the curve counts re-convergence errors and does not cross 1e-4 between 11 and 12 dB (9.3e-4 at 11 dB against 2.1e-4 for the MLSE). The output is almost wholly erased and no bit is wrong unflagged. The DVD8 and BD4 curves were not rerun. |
 | Asymmetry model in a load clock | weakness | With both shifts turned off by a load, a decision word in the same clock keeps the model's baseline one clock longer than the RTL and the asymmetry page (`asym_reinit` at seed 5). It cannot happen at the top level, where `CROSS_SHIFT` is never 0. |
