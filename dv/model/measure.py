@@ -454,7 +454,14 @@ def main():
         step = info["dc_step"]["bit"]
         result["relock_bits"] = None if lock is None else max(lock - step, 0)
         if decisions.exists():
-            before = [item for item in top.read_decisions(decisions) if item[0] < step]
+            # The word index wraps at 2^16, so a step past bit 65,535 is found by position
+            table = top.read_decisions(decisions)
+            position, before = table[0][0] if table else 0, []
+            for previous, item in zip([None] + table[:-1], table):
+                if previous is not None:
+                    position += (item[0] - previous[0]) & INDEX_MASK
+                if position < step:
+                    before.append(item)
             nrz = truth["nrz"] if "nrz" in truth else np.cumsum(truth["transitions"]) & 1
             result["step_lock_bits"] = lock_time(np.asarray(nrz, dtype=np.int8)[:step], before,
                                                  truth["defect"][:step])

@@ -185,7 +185,7 @@ Choosing the shifts).
 | The same trains after steps of 0.3, 0.6 and 1 %, seeds 1 to 12, on the model (36 streams) | no unflagged wrong bit | all 36 pass, no unflagged wrong bit | `make targets-train` |
 | The track gain and loss-test values that let the phase wander (CD1), written to the registers | no unflagged wrong bit | clamped at write, lock at 729 bits, no unflagged wrong bit | `make test` (`top_tl_unsafe_CD1`) |
 | Baseline held 20 units off, and a 40-unit DC step at 30 dB, each with either detector | every wrong bit erased | no unflagged wrong bit in any of the four streams | `make test` (`top_lqc_baseline20_*`, `top_lqc_dc_step_*`) |
-| 200,000-bit DC steps of 40 units at the recommended shifts, ARC and DVD8 | no unflagged wrong bit, baseline within 4 units | lock at 788 and 448 bits, kept through the step, baseline 3.6 and 3.5 units off, no unflagged wrong bit | `make targets` (`top_asym_dc_step_bypass_*_cross_long`) |
+| 200,000-bit DC steps of 40 units at the recommended shifts, ARC and DVD8 | no unflagged wrong bit, baseline within 4 units | lock at 1,024 and 448 bits, kept through the step, baseline 3.6 and 3.5 units off, no unflagged wrong bit; the DVD8 stream ran before the archive row's `FD1_SHIFT` of 15 and before `measure.py` found the step past the 16-bit word index by position, and was not rerun | `make targets` (`top_asym_dc_step_bypass_*_cross_long`) |
 | False first match in TRACK, BD4 and ARC | no misframed bit unflagged | every frame framed on the false match erased or flagged, no unflagged error | `make test` (`top_false_match_*`) |
 | Mode switching at a frame boundary, BD4-DVD8, CD24-BD2, ARC target change, CD2-DVD1 (period ratio 3), round trip, late arm | no bit lost or duplicated | none lost or duplicated, bit-identical to the model | `make test` |
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
@@ -232,7 +232,7 @@ known failure sends an unflagged wrong bit.
 | Zero history after a mid-stream restart | weakness | The word test skips the first four bit words after a reset, which hold every bit that can reach the zero history of the front end and the interpolator. A `load_active` or `switch_now` that restarts the front-end history mid-stream was not analysed. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
 | Baseline band of 4 units on asymmetric media (eight `top_asym_*` streams of `make test`, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 5 units from its level. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
-| 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
+| 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 1,024 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
 | Silent-failure sweep streams (29 `top_sweep_*` streams of `make targets`) | missed target, failing tests | Run through `dv/scripts/run_suite.sh` on the current design, 29 of the streams that the sweep found fail only `lock_bits` (a lock later than 4,000 bits or none), and 17 more now pass and are no longer listed. Three (`top_sweep_CD1_minus_p3_100`, `top_sweep_CD8_plus_0_102`, `top_sweep_CD8_dc_0_101`) also count one frame off a transmitted frame start (`misframed`), which no line can waive, so they fail. In each of them that frame leaves with every bit erased or under `frame_error`, and no stream sends an unflagged wrong bit or a misframed frame with unflagged bits. Every stream matched the model beat for beat. The figures in the list's lines are those of the sweep's earlier run. |
 | Misframed frames on the reduced sweep (CD24, zero offset, 10.96 dB, seed 100, `make targets-sweep SWEEP_GRID=reduced`) | weakness, not traced | The stream never locks and sends no unflagged wrong bit, but the sweep's rules count 2 misframed frames as a silent failure. It was found at the end of the work and is not yet a top-level test; whether the frames left with their bits erased or as a `frame_error` packet was not checked. |
 | Mean failure leaves the baseline alone | weakness | The architecture has a residual out of range re-initialize its own loop. A baseline restarted in TRACK broke lock on the model (30 of 72 runs when every loop restarted), so a mean failure only erases and, after the settle time, escalates to one restart of acquisition. |
