@@ -2,15 +2,19 @@
 """Defects seen and unflagged wrong bits inside them, top model, one defect per stream."""
 
 import argparse
+import re
 import sys
+from collections import Counter
 from multiprocessing import Pool
+from pathlib import Path
 
 import numpy as np
 
 import gen_case
 import measure
 import silent_sweep
-from sw_model import channel, defect, formats, timing_loop
+from sw_model import channel, damage, defect, formats, lqc, timing_loop
+from sw_model.framer import sd
 
 ROWS = ("BD1", "BD2", "DVD8", "BD4", "ARC", "CD8")
 MOVING = {"freq_offset": silent_sweep.OFFSET, "modulation": silent_sweep.MODULATION}
@@ -61,6 +65,13 @@ HOLD_MARGIN = 48
 TRAIN_LENGTHS = (4, 30)
 TRAIN_GAPS = (100, 500)
 TRAIN_BITS = 20_000
+# Resume after the defects of top-level streams, found by name in the top-level test list.
+# Defects whose guarded spans touch are judged as one, from the end of the last.
+TOP_TESTS = Path(__file__).resolve().parent.parent / "tb" / "top.mk"
+RESUME_LIMIT = damage.DEFECT_TARGETS["defect_resume_bits"]
+# Framer-input decisions compared with the transmitted bits to place the model's bit index
+SHIFT_REACH = 64
+SHIFT_BITS = 2000
 
 
 def stream_truth(chan):
@@ -512,6 +523,150 @@ def hold_spans(args):
     return 1 if failed else 0
 
 
+def top_stream(name):
+    """Row, scenario, seed and bits of a top-level stream test."""
+    pattern = re.compile(rf"top_measured_test,{re.escape(name)},(\w+),(\w+),(\d+),(\d+),")
+    found = pattern.search(TOP_TESTS.read_text())
+    if not found:
+        raise SystemExit(f"{name}: no stream test of that name in {TOP_TESTS.name}")
+    row, scenario, seed, bits = found.groups()
+    return row, scenario, int(seed), int(bits)
+
+
+def index_shift(decisions, nrz):
+    """Transmitted bit minus model bit index, from the decided levels of the stream's
+    second half. The index runs with the channel bit while the loop tracks without a slip."""
+    table = np.array(decisions, dtype=np.int64)
+    index = np.unwrap(table[:, 0].astype(float), period=1 << 16).astype(np.int64)
+    bits = ((table[:, 2][:, None] >> np.arange(4)) & 1).ravel()
+    position = (index[:, None] + np.arange(4)).ravel()
+    part = slice(position.size // 2, position.size // 2 + SHIFT_BITS)
+    best, shift = 0.0, 0
+    for candidate in range(-SHIFT_REACH, SHIFT_REACH + 1):
+        sent = position[part] + candidate
+        inside = (sent >= 0) & (sent < nrz.size)
+        match = np.mean(bits[part][inside] == nrz[sent[inside]])
+        match = max(match, 1.0 - match)
+        if match > best:
+            best, shift = match, candidate
+    return shift
+
+
+def guarded_spans(intervals, pre_guard, post_guard):
+    """Defect intervals with their guards, merged where they touch: (first, last, ends)
+    with ends the last bits of the defects inside."""
+    spans = []
+    for first, last in intervals:
+        if spans and first - pre_guard <= spans[-1][1] + post_guard + 1:
+            spans[-1] = (spans[-1][0], last, spans[-1][2] + [last])
+        else:
+            spans.append((first, last, [last]))
+    return spans
+
+
+def resume_point(job):
+    """Resume after every defect of one top-level stream and what erases the bits between
+    the post-guard and the resume."""
+    name, row, scenario, seed, bits = job
+    chan, config, ready, _ = gen_case.build(scenario, row, seed, bits)
+    windows = []
+    close = lqc.QualityCheck._close
+
+    def recording(unit, clock, word, copy):
+        first = unit.first
+        blind = unit.outstanding is not None and sd(unit.first, unit.outstanding) < 0
+        lanes = unit.sums[2]
+        reason = ("skipped, acquisition" if unit.acquiring
+                  else "skipped, defect marks in it" if unit.defective
+                  else "blind" if blind else "skipped, few lanes" if lanes < 2 << copy.window_shift
+                  else None)
+        verdict, reinit = close(unit, clock, word, copy)
+        failed = unit.windows[-1][3]
+        if reason is None:
+            reason = f"failed {'+'.join(failed)}" if failed else "settling"
+        windows.append((first, verdict.last, verdict.erase, reason))
+        return verdict, reinit
+
+    original = lqc.QualityCheck._close
+    lqc.QualityCheck._close = recording
+    try:
+        model = gen_case.top.Top(config.lines(), ready)
+        beats = model.run(chan.valid, chan.adc)
+    finally:
+        lqc.QualityCheck._close = original
+    seen = {}
+    recovery = measure.recovery
+
+    def measured(intervals, truth_index, erase, errors, changes):
+        seen.update(truth_index=truth_index, erase=erase)
+        return recovery(intervals, truth_index, erase, errors, changes)
+
+    measure.recovery = measured
+    try:
+        result = measure.measure(stream_truth(chan), beats, chan.sampled_bits)
+    finally:
+        measure.recovery = recovery
+    index, erase = seen["truth_index"], seen["erase"]
+    _, bit_erase, _ = measure.output_bits(beats)
+    frame_error = measure.flagged_frames(beats) & ~bit_erase
+    shift = index_shift(model.trace.decisions, np.asarray(chan.nrz))
+
+    # What erases each bit: a seen defect with its guards, then the check, then the framer
+    copy = model.defect.copy
+    cause = {}
+    for first, last, erased, reason in windows:
+        for bit in range((last - first) % (1 << 16) + 1):
+            if erased:
+                cause[(first + bit) & 0xFFFF] = f"window {reason}"
+    seen_spans = [value for _, event, value in model.trace.events if event == "defect_end"]
+    for first, last in seen_spans:
+        for bit in range(-copy.pre_guard, (last - first) % (1 << 16) + copy.post_guard + 1):
+            cause[(first + bit) & 0xFFFF] = "defect marks"
+
+    spans = guarded_spans(measure.defect_intervals(chan.defect), copy.pre_guard, copy.post_guard)
+    rows = []
+    for number, (first, last, ends) in enumerate(spans):
+        after = np.flatnonzero((index > last) & ~erase)
+        resume = int(index[after[0]] - last - 1) if after.size else None
+        run = max(item["resume_bits"] or 0 for item in result["defects"] if item["last"] in ends)
+        # Clean bits before the next span's pre-guard, and what erases those the output keeps back
+        room = spans[number + 1][0] - copy.pre_guard - last - 1 if number + 1 < len(spans) else None
+        stop = last + 1 + min(resume if resume is not None else RESUME_LIMIT,
+                              room if room is not None else RESUME_LIMIT)
+        held = Counter()
+        for position in np.flatnonzero((index > last + copy.post_guard) & (index < stop) & erase):
+            if frame_error[position]:
+                held["frame_error"] += 1
+            else:
+                held[cause.get(int(index[position] - shift) & 0xFFFF, "framer")] += 1
+        rows.append({"first": first, "last": last, "defects": len(ends), "resume": resume,
+                     "resume_run": run, "room": room,
+                     "late": resume is None or resume > RESUME_LIMIT,
+                     "erased_by": dict(held.most_common())})
+    return {"test": name, "row": row, "silent": result["silent_errors"], "spans": rows}
+
+
+def resume_streams(args):
+    """Bits from the end of each defect of the named top-level streams to the first unflagged
+    bit after it, and to the run of measure.py, with what erases the bits after the
+    post-guard."""
+    jobs = [(name, *top_stream(name)) for name in args.resume]
+    late = 0
+    with Pool(args.jobs) as pool:
+        for result in pool.imap(resume_point, jobs):
+            for span in result["spans"]:
+                late += span["late"]
+                causes = ", ".join(f"{count} {why}" for why, count in span["erased_by"].items())
+                print(f"{result['test']} {span['first']}-{span['last']} defects {span['defects']} "
+                      f"resume {span['resume']} run {span['resume_run']} room {span['room']}"
+                      f"{' LATE' if span['late'] else ''}; erased after the post-guard: "
+                      f"{causes or 'none'}", flush=True)
+            if result["silent"]:
+                print(f"{result['test']}: {result['silent']} unflagged wrong bits")
+    print(f"{late} defect spans resume more than {RESUME_LIMIT} bits after their end")
+    return 1 if late else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", nargs="+", default=list(ROWS))
@@ -531,7 +686,11 @@ def main():
                         help="held spans of 500-bit defects against the hold limit instead")
     parser.add_argument("--train", action="store_true",
                         help="trains of short defects 100 to 500 bits apart instead")
+    parser.add_argument("--resume", nargs="+", metavar="TEST",
+                        help="resume after the defects of these top-level stream tests instead")
     args = parser.parse_args()
+    if args.resume:
+        return resume_streams(args)
     if args.hold:
         return hold_spans(args)
     if args.train:

@@ -468,6 +468,16 @@ targets-short: top-tb
 
 targets: targets-short
 
+# Bits from each defect's end to the first unflagged bit on the model, and what erases the
+# bits after the post-guard, for the short-defect streams of make test and make targets-short
+# (outside CI)
+RESUME_TESTS := top_defect_short_BD2 top_dropout_short_BD2 top_bright_short_BD4 \
+  $(filter top_abrupt_%,$(UNIT_TESTS)) $(ABRUPT_TESTS) $(ABRUPT_TRAIN_TESTS)
+
+.PHONY: resume-short
+resume-short:
+	cd dv/model && $(PYTHON) defect_sweep.py --resume $(RESUME_TESTS)
+
 # Quality monitor programmed, error injection and switch pairs
 TOP_MONITOR := PYTHONPATH=dv/model $(PYTHON) dv/model/monitor_case.py
 TOP_INJECT := PYTHONPATH=dv/model $(PYTHON) dv/model/inject.py
