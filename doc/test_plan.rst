@@ -1149,8 +1149,11 @@ unflagged wrong bit.
        streams examined, the frame that holds such a defect either closes with
        ``frame_error`` or stays erased from the defect to its end. In
        ``top_abrupt_mixed_BD2_vit_n15_208`` and ``top_abrupt_mixed_DVD8_thr_n05_217`` the
-       flagged frames close on a sync that the flywheel inserted near a defect. The cause
-       of the others has not been traced.
+       flagged frames close on a sync that the flywheel inserted near a defect. ``make
+       resume-short`` lists every defect with what erases the bits after its post-guard.
+       Skipped windows of the lock-quality check hold back most of the late ones, and
+       ``frame_error`` on the frame before a defect over or just after a sync the rest of
+       the isolated ones (README, Known issues).
    * - ``make targets``, long DC-step streams
      - not run on the current design. In their last run
        ``top_asym_dc_step_bypass_ARC_cross_long`` and

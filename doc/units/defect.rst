@@ -553,7 +553,7 @@ bits apart from bit 6,000 on, 41 per stream, all with abrupt edges:
    ====  =======  ======  =========
    CD1   492      0       0
    CD8   492      0       0
-   CD24  492      2       0
+   CD24  492      2       2
    DVD1  492      0       0
    DVD4  492      0       0
    DVD8  492      0       0
@@ -564,7 +564,11 @@ bits apart from bit 6,000 on, 41 per stream, all with abrupt edges:
    ====  =======  ======  =========
 
 The two defects missed on CD24 are the same abrupt bright defect of 10 bits at 1.5 codes,
-once with each detector, which the spaced streams above miss on that row too.
+once with each detector, which the spaced streams above miss on that row too. With the
+threshold detector its decisions go wrong past its last bit, and 2 wrong bits leave
+unflagged 6 bits after it (bits 18,048 and 18,049), so this step fails. The step counts
+every unflagged wrong bit of a train, because a missed defect spoils decisions beyond the
+bits that it covers.
 
 At the operating point the noise keeps the gate shut for most of each stream, so most short
 defects are left to the envelopes, which miss them. The missed defects leave unflagged wrong

@@ -327,7 +327,9 @@ def short_point(job):
 
 
 def train_point(job):
-    """Short defects missed and unflagged wrong bits in one train."""
+    """Short defects missed and unflagged wrong bits in one train. Every unflagged wrong bit
+    of the stream counts, because a missed defect spoils decisions past its last bit, and
+    noise at these levels explains none."""
     row, noise, snr, kind, detector, seed = job
     rng = np.random.default_rng(seed)
     defects, first = [], SHORT_FIRST
@@ -354,7 +356,7 @@ def train_point(job):
     missed = missed_lengths(flagged, [(first, length) for _, first, length, _ in defects])
     return {"row": row, "noise": noise, "kind": kind, "detector": detector, "seed": seed,
             "defects": len(defects), "missed": missed,
-            "silent": result.get("defect_silent_errors", 0),
+            "silent": result["silent_errors"] + result["slips"] + result["misframed_unflagged"],
             "erased": round(result["erased_fraction"], 3)}
 
 
@@ -587,13 +589,12 @@ def resume_point(job):
         windows.append((first, verdict.last, verdict.erase, reason))
         return verdict, reinit
 
-    original = lqc.QualityCheck._close
     lqc.QualityCheck._close = recording
     try:
         model = gen_case.top.Top(config.lines(), ready)
         beats = model.run(chan.valid, chan.adc)
     finally:
-        lqc.QualityCheck._close = original
+        lqc.QualityCheck._close = close
     seen = {}
     recovery = measure.recovery
 
@@ -628,7 +629,8 @@ def resume_point(job):
     for number, (first, last, ends) in enumerate(spans):
         after = np.flatnonzero((index > last) & ~erase)
         resume = int(index[after[0]] - last - 1) if after.size else None
-        run = max(item["resume_bits"] or 0 for item in result["defects"] if item["last"] in ends)
+        runs = [item["resume_bits"] for item in result["defects"] if item["last"] in ends]
+        run = None if None in runs else max(runs)
         # Clean bits before the next span's pre-guard, and what erases those the output keeps back
         room = spans[number + 1][0] - copy.pre_guard - last - 1 if number + 1 < len(spans) else None
         stop = last + 1 + min(resume if resume is not None else RESUME_LIMIT,

@@ -131,6 +131,7 @@ target runs from the repository root and writes to `build/`.
 | `make targets-sweep` | silent-failure sweep of the model over rows, SNR, offsets, marks, DC steps and defects (outside CI) |
 | `make defect-sweep` | defects seen and unflagged wrong bits inside them at each operating point and 3 dB above, short defects with ramps and with abrupt edges, trains of short defects, and false starts on clean streams, on the model (outside CI) |
 | `make targets-short` | 55 top-level streams of short defects with abrupt edges on seven rows, both detectors, 0.5 and 1.5 codes, 14 of them trains 100 to 500 bits apart (outside CI, part of `make targets`) |
+| `make resume-short` | bits from the end of each defect of the 71 short-defect streams of `make test` and `make targets-short` to the first unflagged bit, and what erases the bits after the post-guard, on the model (outside CI) |
 | `make targets-train` | a rate step of 0.3, 0.6 or 1 % in TRACK followed by twelve 34-bit dropouts, DVD4, seeds 1 to 12, on the model (outside CI, part of `make targets`) |
 | `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
@@ -178,7 +179,7 @@ Choosing the shifts).
 | Trains of short defects with abrupt edges, 100 to 500 bits apart: the reported DVD4 train of twelve dropouts (Viterbi selected), twenty lifts on BD4 around the reported 8-bit one, and one drawn train per row on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 code | every wrong bit inside a defect erased | all 16 pass, every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_abrupt_train_12_DVD4_vit`, `top_abrupt_lift_20_BD4`), `make targets-short` (`top_abrupt_train_*`) |
 | Clean streams read from the first clock after `CTRL.DP_RESET` is released (DVD8 at 0.6 code, BD4 at 0.5, CD24 at 1.5) | no defect counted | `CNT_DEFECT` 0 and no `DEFECT_START` on all three | `make test` (`top_reset_clean_*`) |
 | The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | 38 pass; two archive streams and one DVD4 stream send 8, 6 and 2 unflagged wrong bits at dropouts of 4 and 5 bits (Known issues); every stream matched the model beat for beat, no slip | `make targets-short` |
-| Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, no unflagged bit) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
+| Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, where with the threshold detector it leaves 2 wrong bits unflagged 6 bits after its end) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
 | Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 1,118 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
 | A rate step of 1 % in TRACK followed by twelve 34-bit dropouts 384 bits apart (DVD4) | no unflagged wrong bit | loss of lock seen and relocked at 13,625 bits, no slip, no unflagged wrong bit | `make test` (`top_train_DVD4`) |
@@ -223,8 +224,9 @@ known failure sends an unflagged wrong bit.
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | unflagged wrong bits, failing tests outside CI | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
 | Short dropouts with abrupt edges the word test misses (`top_abrupt_dropout_ARC_thr_n05_303` of `make test`; `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258` and `top_abrupt_mixed_DVD4_vit_n05_215` of `make targets-short`) | unflagged wrong bits, missed target, failing tests | Dropouts to a tenth of the signal of 4 to 6 bits with abrupt edges send 2, 8, 6 and 2 wrong bits without an erasure flag, in frames without `frame_error`. Through the front-end FIR their edges ring, so their samples lie 25 to 114 units from the reference and step by 15 to 84 from one to the next. On the archive row, whose clean 2T runs come within 11.5 units of the reference two samples in a row and within 28 three in a row, no amplitude band tells them from clean data, and the DVD4 dropout inside a 9T mark leaves only one sample within 40. The word test never fires on them and the envelopes are too slow. A test on the residuals of the decisions would be needed, and was not built. RTL and model agree beat for beat. |
 | Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the three rows whose streams deliver unerased bits there, missed dropouts leave 25 (CD8), 17 (BD1) and 13 (BD2) wrong bits unflagged, and missed bright defects 7 (BD1) and 4 (BD2). A dropout of a few bits cannot be told from noise by amplitude there. |
+| Missed bright defect in a CD24 train (`make defect-sweep`, its `--train` step) | unflagged wrong bits on the model, failing target | In the CD24 train at 1.5 codes with the threshold detector (seed 100) the word test misses a 10-bit abrupt bright defect over bits 18,033 to 18,042, and 2 wrong bits leave unflagged at 18,048 and 18,049, after the defect's end. Noise at 1.5 codes does not explain them. |
 | False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
-| Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2`; the streams were not traced one by one on this release. No unflagged bit results. |
+| Output resumes late after short defects (`make resume-short`) | missed target | On the model 168 of the 1,089 defects of the 71 short-defect streams resume more than 300 bits after their end, counted to the first unflagged bit, and up to 3,124 bits (`top_abrupt_train_DVD4_vit_n05_274`). Defects whose guarded spans touch are counted as one. In 141 of them most of the erased bits lie in windows of the lock-quality check that a defect or its guards touch. Such a window is skipped and erased whole (lock-quality page, Judgement), so at W = 32 the clean bits between two defects less than about 320 bits apart stay erased. That is every late defect of `top_dropout_short_BD2` (defects 300 bits apart, worst 1,587 bits) and of the trains. In 19 a later defect over or just after the closing sync flags the frame that holds them with `frame_error` (framer page, Frame errors), so bits after an earlier defect in that frame stay flagged for up to 2,058 bits. In the other 8, all in trains, less than 120 bits lie between the post-guard and the next defect's pre-guard, and the defect's own flag, held past its end while the envelopes recover (up to 51 bits), erases most of them. A false start on clean data 170 bits after a lift adds to the skipped windows in `top_abrupt_lift_BD4_vit_n15_244` (335 bits). Judging a touched window on its unmarked lanes for erasure alone left 70 late on the model, with the same unflagged wrong bits as the design in the 71 streams, in the 120 trains of `make defect-sweep` and in its short defects on CD8, BD2, DVD8 and ARC, but it is not built. The figures of `measure.py` need 256 unerased bits in a row, which defects closer than about 380 bits never leave, so they read 5,876 and 2,504 bits for `top_dropout_short_BD2` and `top_abrupt_train_12_DVD4_vit`, whose worst first unflagged bits come 1,587 and 1,510 bits after a defect. No unflagged wrong bit results. |
 | Framing after acquisition (`top_defect_acquire_BD2` of `make test`) | missed target, failing test | The framer judges every word by the lock state that the timing loop reached with it, so a sync whose words the loop processed before TRACK only reports an acquisition event. When TRACK begins just after a sync, framing starts one frame later: `top_defect_acquire_BD2` locks at 1,311 bits but its output is unerased only 4,419 bits after the dropout against 4,000 (2,487 with the earlier rule). Taking a pending match's kind at its resolution recovered it on the model, but was not built, because it was not proved that no misframed frame could leave unflagged. |
 | Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
 | Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
