@@ -134,6 +134,7 @@ module sw_adeq_fir
     eq_word_o.valid  = meta_q[STAGES-1].valid;
     eq_word_o.index  = meta_q[STAGES-1].index;
     eq_word_o.sample = out_sample_q;
+    eq_word_o.fresh  = '0;
     eq_word_o.defect = meta_q[STAGES-1].defect;
     eq_word_o.tag    = meta_q[STAGES-1].tag;
   end

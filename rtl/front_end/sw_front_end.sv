@@ -42,7 +42,8 @@ module sw_front_end
   logic                        switch_wait_q;
   adc_word_t                   adc_q;
   logic                        adc_switch_q;
-  sample_word_t                gain_word_q;
+  logic                        gain_valid_q;
+  sample_t      [   LANES-1:0] gain_word_q;
   sample_t      [   LANES-1:0] gain_sample;
   logic                        gain_switch_q;
   logic                        decim_valid;
@@ -145,16 +146,18 @@ module sw_front_end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gain_valid_q  <= 1'b0;
       gain_word_q   <= '0;
       gain_switch_q <= 1'b0;
     end else if (clear) begin
+      gain_valid_q  <= 1'b0;
       gain_word_q   <= '0;
       gain_switch_q <= 1'b0;
     end else begin
-      gain_word_q.valid <= adc_q.valid;
+      gain_valid_q  <= adc_q.valid;
       gain_switch_q <= adc_q.valid & adc_switch_q;
       if (adc_q.valid) begin
-        gain_word_q.sample <= gain_sample;
+        gain_word_q <= gain_sample;
       end
     end
   end
@@ -165,8 +168,8 @@ module sw_front_end
       .rst_ni       (rst_ni),
       .clear_i      (clear),
       .decim_i      (decim_q),
-      .in_valid_i   (gain_word_q.valid),
-      .in_sample_i  (gain_word_q.sample),
+      .in_valid_i   (gain_valid_q),
+      .in_sample_i  (gain_word_q),
       .in_switch_i  (gain_switch_q),
       .out_valid_o  (decim_valid),
       .out_sample_o (decim_sample),

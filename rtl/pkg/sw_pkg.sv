@@ -154,10 +154,12 @@ package sw_pkg;
     adc_code_t [LANES-1:0] code;
   } adc_word_t;
 
-  // Front end output at the decimated rate
+  // Front end output at the decimated rate. A fresh lane was computed from the FIR's zero
+  // history after a restart.
   typedef struct packed {
     logic valid;
     sample_t [LANES-1:0] sample;
+    lane_mask_t fresh;
   } sample_word_t;
 
   // Mode-switch tag carried with the bit word that holds bit B
@@ -167,11 +169,13 @@ package sw_pkg;
     mode_t mode;
   } switch_tag_t;
 
-  // Dense word of four samples at bit instants, lane 0 first
+  // Dense word of four samples at bit instants, lane 0 first. A fresh lane was interpolated
+  // from a fresh sample or from the interpolator's zero history after a reset.
   typedef struct packed {
     logic valid;
     bit_index_t index;
     sample_t [LANES-1:0] sample;
+    lane_mask_t fresh;
     lane_mask_t defect;
     switch_tag_t tag;
   } bit_word_t;

@@ -24,10 +24,10 @@ module sw_qmon_capture
     input logic         [ADDR_W-1:0] pre_count_i,
     input cap_cmd_t                  cmd_i,
 
-    // Taps and trigger events; the defect flags and switch tags are not captured
+    // Taps and trigger events; the defect and fresh flags and switch tags are not captured
     input adc_word_t    adc_i,
-    input sample_word_t fe_i,
     /* verilator lint_off UNUSEDSIGNAL */
+    input sample_word_t fe_i,
     input bit_word_t    interp_i,
     input bit_word_t    eq_i,
     input detect_word_t detect_i,

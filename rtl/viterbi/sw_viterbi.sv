@@ -15,15 +15,15 @@ module sw_viterbi
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              soft_rst_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the target, levels, threshold and strobes are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only some mode and word fields are used
     input  mode_ctrl_t                                        mode_ctrl_i,
     input  mode_cfg_t                                         cfg_active_i,
     input  mode_cfg_t                                         cfg_pending_i,
     input  adapt_ctrl_t                                       adapt_ctrl_i,
     input  defect_state_t                                     defect_i,
     input  adapt_reinit_t                                     reinit_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  bit_word_t                                         eq_word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output detect_word_t                                      detect_o,
     output vit_margin_t                                       margin_o,
     output detector_error_t                                   error_o,

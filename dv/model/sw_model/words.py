@@ -73,7 +73,8 @@ class AdcWord(Packed):
 class SampleWord(Packed):
     valid: int = 0
     sample: tuple = (0, 0, 0, 0)
-    LAYOUT = (("valid", 1, "u"), ("sample", SAMPLE_W, "s4"))
+    fresh: int = 0
+    LAYOUT = (("valid", 1, "u"), ("sample", SAMPLE_W, "s4"), ("fresh", 4, "u"))
 
 
 @dataclass(slots=True)
@@ -91,10 +92,12 @@ class BitWord(Packed):
     sample: tuple = (0, 0, 0, 0)
     defect: int = 0
     tag: SwitchTag = field(default_factory=SwitchTag)
+    fresh: int = 0
     LAYOUT = (
         ("valid", 1, "u"),
         ("index", INDEX_W, "u"),
         ("sample", SAMPLE_W, "s4"),
+        ("fresh", 4, "u"),
         ("defect", 4, "u"),
         ("tag", 0, SwitchTag),
     )
