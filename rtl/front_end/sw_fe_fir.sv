@@ -2,7 +2,8 @@
 // Each valid input word is multiplied against the coefficients in one clock (60 products),
 // the 15 products of a lane are summed in the next clock, and the sum is rounded and
 // clamped into the output register. The 14-sample history advances only on valid words
-// and clear_i zeroes it.
+// and clear_i zeroes it. Every output that reaches back into the zeroed history is sent
+// with its fresh flag set, so exactly the first 14 outputs after a clear are fresh.
 
 `include "sw_assert.svh"
 
@@ -23,6 +24,8 @@ module sw_fe_fir
   localparam int PRODUCT_W = SAMPLE_W + COEF_W;
   localparam int SUM_W = PRODUCT_W + 4;
   localparam int FIR_SHIFT = 8;
+  localparam int FRESH_WORDS = (HISTORY_LEN + LANES - 1) / LANES;
+  localparam int COUNT_W = $clog2(FRESH_WORDS + 1);
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -36,6 +39,10 @@ module sw_fe_fir
   sum_t         [      LANES-1:0]               sum_d;
   sample_t      [      LANES-1:0]               rounded;
   sample_word_t                                 out_q;
+  logic         [  COUNT_W-1:0]                 count_q;
+  lane_mask_t                                   fresh;
+  lane_mask_t                                   product_fresh_q;
+  lane_mask_t                                   sum_fresh_q;
 
   // Window of the 14 older samples and the new word, oldest first
   assign window = {in_sample_i, history_q};
@@ -50,13 +57,32 @@ module sw_fe_fir
     end
   end
 
+  // Words since the clear, up to the first one clear of the zero history
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+    end else if (in_valid_i && count_q != COUNT_W'(FRESH_WORDS)) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      fresh[lane] = (int'(count_q) * LANES + lane) < HISTORY_LEN;
+    end
+  end
+
   // Products, lane l tap k takes the sample k places older than lane l
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
+      product_fresh_q <= '0;
       product_q <= '0;
     end else begin
       product_valid_q <= in_valid_i & ~clear_i;
+      product_fresh_q <= fresh;
       if (in_valid_i) begin
         for (int lane = 0; lane < LANES; lane++) begin
           for (int tap = 0; tap < FIR_TAPS; tap++) begin
@@ -81,9 +107,11 @@ module sw_fe_fir
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
+      sum_fresh_q <= '0;
       sum_q <= '0;
     end else begin
       sum_valid_q <= product_valid_q & ~clear_i;
+      sum_fresh_q <= product_fresh_q;
       if (product_valid_q) begin
         sum_q <= sum_d;
       end
@@ -109,6 +137,7 @@ module sw_fe_fir
     end else begin
       out_q.valid  <= 1'b1;
       out_q.sample <= rounded;
+      out_q.fresh  <= sum_fresh_q;
     end
   end
 
@@ -131,6 +160,7 @@ module sw_fe_fir
 
   `SW_ASSERT_KNOWN(OutValidKnown_A, out_o.valid)
   `SW_ASSERT_KNOWN(OutSampleKnown_A, out_o.sample)
-  `SW_ASSERT(ZeroWhenIdle_A, out_o.valid || out_o.sample == '0)
+  `SW_ASSERT(ZeroWhenIdle_A, out_o.valid || (out_o.sample == '0 && out_o.fresh == '0))
+  `SW_ASSERT(CountRange_A, count_q <= COUNT_W'(FRESH_WORDS))
 
 endmodule

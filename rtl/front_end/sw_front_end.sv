@@ -206,6 +206,24 @@ module sw_front_end
 
   `SW_ASSERT(SwitchSpacing_A, !(accept_switch && switch_in_flight_q))
 
+  // Exactly the first FIR_TAPS - 1 samples after a restart are fresh
+  logic [3:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (clear) begin
+      sent_q <= '0;
+    end else if (sample_o.valid && sent_q != '1) begin
+      sent_q <= sent_q + 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fresh_check
+    `SW_ASSERT(FreshExactly_A,
+               !sample_o.valid || sample_o.fresh[lane] == (int'(sent_q) * LANES + lane < FIR_TAPS - 1))
+  end
+
   // Gain stage clamp, against 32-bit arithmetic
   for (genvar lane = 0; lane < LANES; lane++) begin : g_gain_check
     logic signed [31:0] difference;

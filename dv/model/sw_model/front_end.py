@@ -10,6 +10,7 @@ LATENCY = 6
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
 DECIM = (1, 2, 4, 8)
+FRESH_SAMPLES = 14  # outputs of a restart segment that reach back into the zero FIR history
 
 
 @dataclass
@@ -53,11 +54,17 @@ def fir(averages, coef_sets):
     return np.clip((out + 128) >> 8, SAMPLE_MIN, SAMPLE_MAX)
 
 
+def fresh_masks(count):
+    """fresh lane masks of the first count sample words of a segment."""
+    numbers = np.arange(count)[:, None] * 4 + np.arange(4)[None, :]
+    return ((numbers < FRESH_SAMPLES) << np.arange(4)).sum(axis=1)
+
+
 def run_segment(clocks, codes, fe, switches=()):
     """One restart segment. clocks holds the clock of every accepted ADC word.
 
     switches is a list of (clock, fe_cfg) fe_switch pulses inside the segment.
-    Returns (output clocks, samples (words, 4)).
+    Returns (output clocks, samples (words, 4), fresh masks).
     """
     decim = DECIM[fe.decim]
     words = clocks.size
@@ -76,7 +83,7 @@ def run_segment(clocks, codes, fe, switches=()):
     averages = averages[: count * 4]
     filtered = fir(averages, coef_sets).reshape(-1, 4)
     out_clocks = clocks[np.arange(count) * decim + decim - 1] + LATENCY if count else np.zeros(0, dtype=np.int64)
-    return out_clocks, filtered
+    return out_clocks, filtered, fresh_masks(count)
 
 
 class FrontEnd:
@@ -92,7 +99,7 @@ class FrontEnd:
         self._compute()
 
     def _compute(self):
-        all_clocks, all_samples = [], []
+        all_clocks, all_samples, all_fresh = [], [], []
         accepted = np.flatnonzero(self.valid)
         for segment in self.segments:
             lo = np.searchsorted(accepted, segment.start)
@@ -102,12 +109,14 @@ class FrontEnd:
             key = (segment.start, segment.stop, id(segment.fe), tuple(c for c, _ in inside))
             if key not in self.cache:
                 self.cache[key] = run_segment(clocks, self.codes[clocks], segment.fe, inside)
-            out_clocks, samples = self.cache[key]
+            out_clocks, samples, fresh = self.cache[key]
             keep = out_clocks <= segment.stop
             all_clocks.append(out_clocks[keep])
             all_samples.append(samples[keep])
+            all_fresh.append(fresh[keep])
         self.clocks = np.concatenate(all_clocks) if all_clocks else np.zeros(0, dtype=np.int64)
         self.samples = np.concatenate(all_samples) if all_samples else np.zeros((0, 4), dtype=np.int64)
+        self.fresh = np.concatenate(all_fresh) if all_fresh else np.zeros(0, dtype=np.int64)
 
     def soft_reset(self, clock):
         """soft_rst_i rises in this clock: no word is accepted from here on."""
@@ -134,7 +143,8 @@ class FrontEnd:
         return int(np.searchsorted(self.clocks, clock, side="right"))
 
     def word(self, position):
-        return int(self.clocks[position]), SampleWord(1, tuple(int(v) for v in self.samples[position]))
+        samples = tuple(int(v) for v in self.samples[position])
+        return int(self.clocks[position]), SampleWord(1, samples, int(self.fresh[position]))
 
 
 def clip_counts(valid, codes):

@@ -18,6 +18,7 @@ from unit_vectors import hex_field, write_vectors  # noqa: E402
 LANES = 4
 TAPS = 15
 LATENCY = 6
+FRESH = TAPS - 1  # outputs after a restart that reach back into the zero history
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
 DECIM = {0: 1, 1: 2, 2: 4, 3: 8}
@@ -81,11 +82,12 @@ class FrontEnd:
         self.group = []
         self.group_marked = False
         self.history = [0] * (TAPS - 1)
+        self.computed = 0
         self.marker_wait = False
         self.in_flight_until = -1
 
     def drop_after(self, clock):
-        self.pending = [(c, w) for (c, w) in self.pending if c <= clock]
+        self.pending = [entry for entry in self.pending if entry[0] <= clock]
 
     def switch_allowed(self, clock):
         return not self.marker_wait and not self.group_marked and clock > self.in_flight_until
@@ -119,7 +121,7 @@ class FrontEnd:
             self.accept(clock, codes)
 
         result = self.output(clock)
-        return result[:5] + (clip_now,)
+        return result[:6] + (clip_now,)
 
     def accept(self, clock, codes):
         if self.marker_wait:
@@ -141,17 +143,19 @@ class FrontEnd:
             acc = sum(self.coef[k] * window[TAPS - 1 + lane - k] for k in range(TAPS))
             word.append(clamp((acc + 128) >> 8))
         self.history = window[LANES:]
-        self.pending.append((clock + LATENCY, word))
+        fresh = sum(1 << lane for lane in range(LANES) if self.computed + lane < FRESH)
+        self.computed += LANES
+        self.pending.append((clock + LATENCY, word, fresh))
 
     def output(self, clock, force_zero=False):
         word = None
         for entry in self.pending:
             if entry[0] == clock:
-                word = entry[1]
+                word, fresh = entry[1], entry[2]
         self.pending = [e for e in self.pending if e[0] > clock]
         if force_zero or word is None:
-            return (0, 0, 0, 0, 0, 0)
-        return (1, *word, 0)
+            return (0, 0, 0, 0, 0, 0, 0)
+        return (1, *word, fresh, 0)
 
 
 class Writer:
@@ -181,9 +185,9 @@ class Writer:
                                  valid, codes, self.active, self.pending)
         fields = [rst_n, soft, load, switch_now, fe_switch, int(valid)] + codes
         self.stim.append("C " + " ".join(format(f, "x") for f in fields))
-        valid_out, *samples, clip = result
+        valid_out, *samples, fresh, clip = result
         self.exp.append(" ".join([format(valid_out, "x")] + [hex_field(s, 10) for s in samples]
-                                 + [format(clip, "x")]))
+                                 + [format(clip, "x"), format(fresh, "x")]))
         self.clock += 1
 
     def traffic(self, cycles, bubble=0.0, codes=None):
@@ -276,15 +280,17 @@ def project_run(stim):
 
     words = {}
     if unit is not None:
-        words = {int(c): [int(v) for v in word] for c, word in zip(unit.clocks, unit.samples)}
+        words = {int(c): ([int(v) for v in word], int(fresh))
+                 for c, word, fresh in zip(unit.clocks, unit.samples, unit.fresh)}
     clip = project_front_end.clip_counts(accepted, codes)
     lines = []
     for clock, (controls, _, _) in enumerate(clocks):
         word = words.get(clock) if controls[0] else None
         count = int(clip[clock]) if controls[0] else 0
-        samples = word if word is not None else [0] * LANES
+        samples, fresh = word if word is not None else ([0] * LANES, 0)
         lines.append(" ".join([format(int(word is not None), "x")]
-                              + [hex_field(v, 10) for v in samples] + [format(count, "x")]))
+                              + [hex_field(v, 10) for v in samples]
+                              + [format(count, "x"), format(fresh, "x")]))
     return lines
 
 

@@ -10,7 +10,7 @@ module tb_sw_front_end;
   localparam int MAX_REPORTS = 20;
   localparam int ENTRY_FIELDS = 3 + FIR_TAPS;
   localparam int CLOCK_FIELDS = 10;
-  localparam int EXPECT_FIELDS = 6;
+  localparam int EXPECT_FIELDS = 7;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -73,7 +73,8 @@ module tb_sw_front_end;
     // Compare every output in every clock
     begin
       logic mismatch;
-      mismatch = (sample_o.valid !== expected[0][0]) || (clip_o !== expected[5][LANE_W:0]);
+      mismatch = (sample_o.valid !== expected[0][0]) || (clip_o !== expected[5][LANE_W:0]) ||
+          (sample_o.fresh !== expected[6][LANES-1:0]);
       for (int lane = 0; lane < LANES; lane++) begin
         if (sample_o.sample[lane] !== expected[1+lane][SAMPLE_W-1:0]) mismatch = 1'b1;
       end
@@ -81,10 +82,11 @@ module tb_sw_front_end;
         errors++;
         if (errors <= MAX_REPORTS) begin
           $display(
-              "cycle %0d: got valid %0b samples %h %h %h %h clip %0d, expected %0h %h %h %h %h %0h",
+              "cycle %0d: got %0b %h %h %h %h clip %0d fresh %h, expected %0h %h %h %h %h %0h %h",
               line, sample_o.valid, sample_o.sample[0], sample_o.sample[1], sample_o.sample[2],
-              sample_o.sample[3], clip_o, expected[0], expected[1][9:0], expected[2][9:0],
-              expected[3][9:0], expected[4][9:0], expected[5]);
+              sample_o.sample[3], clip_o, sample_o.fresh, expected[0], expected[1][9:0],
+              expected[2][9:0], expected[3][9:0], expected[4][9:0], expected[5],
+              expected[6][3:0]);
         end
       end
       if (sample_o.valid === 1'b1) checked_words++;
