@@ -25,24 +25,24 @@ module sw_fe_fir
   localparam int SUM_W = PRODUCT_W + 4;
   localparam int FIR_SHIFT = 8;
   localparam int FRESH_WORDS = (HISTORY_LEN + LANES - 1) / LANES;
-  localparam int COUNT_W = $clog2(FRESH_WORDS + 1);
+  localparam int FRESH_COUNT_W = $clog2(FRESH_WORDS + 1);
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  sample_t      [HISTORY_LEN-1:0]               history_q;
-  sample_t      [ WINDOW_LEN-1:0]               window;
-  logic                                         product_valid_q;
-  product_t     [      LANES-1:0][FIR_TAPS-1:0] product_q;
-  logic                                         sum_valid_q;
-  sum_t         [      LANES-1:0]               sum_q;
-  sum_t         [      LANES-1:0]               sum_d;
-  sample_t      [      LANES-1:0]               rounded;
-  sample_word_t                                 out_q;
-  logic         [  COUNT_W-1:0]                 count_q;
-  lane_mask_t                                   fresh;
-  lane_mask_t                                   product_fresh_q;
-  lane_mask_t                                   sum_fresh_q;
+  sample_t      [  HISTORY_LEN-1:0]               history_q;
+  sample_t      [   WINDOW_LEN-1:0]               window;
+  logic                                           product_valid_q;
+  product_t     [        LANES-1:0][FIR_TAPS-1:0] product_q;
+  logic                                           sum_valid_q;
+  sum_t         [        LANES-1:0]               sum_q;
+  sum_t         [        LANES-1:0]               sum_d;
+  sample_t      [        LANES-1:0]               rounded;
+  sample_word_t                                   out_q;
+  logic         [FRESH_COUNT_W-1:0]               count_q;
+  lane_mask_t                                     fresh;
+  lane_mask_t                                     product_fresh_q;
+  lane_mask_t                                     sum_fresh_q;
 
   // Window of the 14 older samples and the new word, oldest first
   assign window = {in_sample_i, history_q};
@@ -63,7 +63,7 @@ module sw_fe_fir
       count_q <= '0;
     end else if (clear_i) begin
       count_q <= '0;
-    end else if (in_valid_i && count_q != COUNT_W'(FRESH_WORDS)) begin
+    end else if (in_valid_i && count_q != FRESH_COUNT_W'(FRESH_WORDS)) begin
       count_q <= count_q + 1'b1;
     end
   end
@@ -161,6 +161,6 @@ module sw_fe_fir
   `SW_ASSERT_KNOWN(OutValidKnown_A, out_o.valid)
   `SW_ASSERT_KNOWN(OutSampleKnown_A, out_o.sample)
   `SW_ASSERT(ZeroWhenIdle_A, out_o.valid || (out_o.sample == '0 && out_o.fresh == '0))
-  `SW_ASSERT(CountRange_A, count_q <= COUNT_W'(FRESH_WORDS))
+  `SW_ASSERT(CountRange_A, count_q <= FRESH_COUNT_W'(FRESH_WORDS))
 
 endmodule

@@ -29,29 +29,29 @@ module sw_front_end
   localparam adc_code_t CodeMin = '0;
   localparam adc_code_t CodeMax = '1;
 
-  logic                        restart;
-  logic                        clear;
-  logic                        accept_switch;
+  logic                       restart;
+  logic                       clear;
+  logic                       accept_switch;
 
-  logic         [  GAIN_W-1:0] gain_q;
-  logic signed  [OFFSET_W-1:0] offset_q;
-  decim_e                      decim_q;
-  coef_set_t                   coef_q;
-  coef_set_t                   coef_stage_q;
+  logic        [  GAIN_W-1:0] gain_q;
+  logic signed [OFFSET_W-1:0] offset_q;
+  decim_e                     decim_q;
+  coef_set_t                  coef_q;
+  coef_set_t                  coef_stage_q;
 
-  logic                        switch_wait_q;
-  adc_word_t                   adc_q;
-  logic                        adc_switch_q;
-  logic                        gain_valid_q;
-  sample_t      [   LANES-1:0] gain_word_q;
-  sample_t      [   LANES-1:0] gain_sample;
-  logic                        gain_switch_q;
-  logic                        decim_valid;
-  sample_t      [   LANES-1:0] decim_sample;
-  logic                        decim_switch;
-  logic                        decim_switch_next;
-  logic         [    LANE_W:0] clip_count;
-  logic         [    LANE_W:0] clip_q;
+  logic                       switch_wait_q;
+  adc_word_t                  adc_q;
+  logic                       adc_switch_q;
+  logic                       gain_valid_q;
+  sample_t     [   LANES-1:0] gain_word_q;
+  sample_t     [   LANES-1:0] gain_sample;
+  logic                       gain_switch_q;
+  logic                       decim_valid;
+  sample_t     [   LANES-1:0] decim_sample;
+  logic                       decim_switch;
+  logic                       decim_switch_next;
+  logic        [    LANE_W:0] clip_count;
+  logic        [    LANE_W:0] clip_q;
 
   assign restart = mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign clear = restart | soft_rst_i;
@@ -220,8 +220,9 @@ module sw_front_end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fresh_check
-    `SW_ASSERT(FreshExactly_A,
-               !sample_o.valid || sample_o.fresh[lane] == (int'(sent_q) * LANES + lane < FIR_TAPS - 1))
+    `SW_ASSERT(
+        FreshExactly_A,
+        !sample_o.valid || sample_o.fresh[lane] == (int'(sent_q) * LANES + lane < FIR_TAPS - 1))
   end
 
   // Gain stage clamp, against 32-bit arithmetic

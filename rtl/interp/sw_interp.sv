@@ -210,39 +210,57 @@ module sw_interp #(
       .clamp_o        (clamp_o)
   );
 
-  // Sample history, newest first
+  // Sample history, newest first. The zeros after a reset count as fresh samples.
   sample_t [1:0][LANES-1:0] history_q;
+  lane_mask_t [1:0] history_fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
+      history_fresh_q <= '1;
     end else if (clear) begin
       history_q <= '0;
+      history_fresh_q <= '1;
     end else if (word_valid) begin
       history_q <= {history_q[0], sample_i.sample};
+      history_fresh_q <= {history_fresh_q[0], sample_i.fresh};
     end
   end
 
   // Windows of the last word's instants, selected when the next word arrives. The stream
   // runs from sample -4 (word w-1) to sample 5 (lane 1 of word w+1).
   sample_t [STREAM_LEN-1:0] stream;
+  logic [STREAM_LEN-1:0] stream_fresh;
+  logic [LANES-1:0] window_fresh;
   logic [LANES-1:0] window_valid_q;
   logic [LANES-1:0] window_tag_q;
+  logic [LANES-1:0] window_fresh_q;
   logic [LANES-1:0][MU_W-1:0] window_mu_q;
   sample_t [LANES-1:0][3:0] window_q;
 
   assign stream = {sample_i.sample[1:0], history_q[0], history_q[1]};
+  assign stream_fresh = {sample_i.fresh[1:0], history_fresh_q[0], history_fresh_q[1]};
+
+  // A bit is fresh when any of its four samples is
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      window_fresh[lane] = |stream_fresh[4'(int'($signed(nco_position[lane]))+3)+:4];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_valid_q <= '0;
       window_tag_q   <= '0;
+      window_fresh_q <= '0;
     end else if (clear) begin
       window_valid_q <= '0;
       window_tag_q   <= '0;
+      window_fresh_q <= '0;
     end else begin
       window_valid_q <= word_valid ? nco_valid : '0;
       window_tag_q   <= word_valid ? nco_tag : '0;
+      window_fresh_q <= word_valid ? (nco_valid & window_fresh) : '0;
     end
   end
 
@@ -259,6 +277,7 @@ module sw_interp #(
   logic [LANES-1:0] lane_valid;
   sample_t [LANES-1:0] lane_sample;
   logic [LANES-1:0] lane_boundary;
+  logic [LANES-1:0] lane_fresh;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     sw_interp_farrow u_farrow (
@@ -269,9 +288,11 @@ module sw_interp #(
         .mu_i      (window_mu_q[lane]),
         .window_i  (window_q[lane]),
         .boundary_i(window_tag_q[lane]),
+        .fresh_i   (window_fresh_q[lane]),
         .valid_o   (lane_valid[lane]),
         .sample_o  (lane_sample[lane]),
-        .boundary_o(lane_boundary[lane])
+        .boundary_o(lane_boundary[lane]),
+        .fresh_o   (lane_fresh[lane])
     );
   end
 
@@ -284,6 +305,7 @@ module sw_interp #(
       .valid_i   (lane_valid),
       .sample_i  (lane_sample),
       .boundary_i(lane_boundary),
+      .fresh_i   (lane_fresh),
       .mode_i    (tag_mode_q),
       .word_o    (bit_word_o),
       .held_o    ()

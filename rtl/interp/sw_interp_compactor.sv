@@ -11,6 +11,7 @@ module sw_interp_compactor (
     input  logic              [sw_pkg::LANES-1:0] valid_i,
     input  sw_pkg::sample_t   [sw_pkg::LANES-1:0] sample_i,
     input  logic              [sw_pkg::LANES-1:0] boundary_i,
+    input  logic              [sw_pkg::LANES-1:0] fresh_i,
     input  sw_pkg::mode_t                         mode_i,
     output sw_pkg::bit_word_t                     word_o,
     output logic              [              2:0] held_o
@@ -26,21 +27,25 @@ module sw_interp_compactor (
   logic [2:0] held_q;
   sample_t [KEEP-1:0] held_sample_q;
   logic [KEEP-1:0] held_boundary_q;
+  logic [KEEP-1:0] held_fresh_q;
   bit_index_t index_q;
 
   // Incoming samples packed in lane order
   sample_t [LANES-1:0] packed_sample;
   logic [LANES-1:0] packed_boundary;
+  logic [LANES-1:0] packed_fresh;
   logic [2:0] incoming;
 
   always_comb begin
     packed_sample = '0;
     packed_boundary = '0;
+    packed_fresh = '0;
     incoming = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (valid_i[lane]) begin
         packed_sample[incoming[1:0]] = sample_i[lane];
         packed_boundary[incoming[1:0]] = boundary_i[lane];
+        packed_fresh[incoming[1:0]] = fresh_i[lane];
         incoming = incoming + 1'b1;
       end
     end
@@ -49,6 +54,7 @@ module sw_interp_compactor (
   // Held samples first, then the new ones
   sample_t [SLOTS-1:0] slot_sample;
   logic [SLOTS-1:0] slot_boundary;
+  logic [SLOTS-1:0] slot_fresh;
   logic [3:0] total;
   logic emit;
 
@@ -57,13 +63,16 @@ module sw_interp_compactor (
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_sample[slot] = '0;
       slot_boundary[slot] = 1'b0;
+      slot_fresh[slot] = 1'b0;
       offset = 3'(slot) - held_q;
       if (3'(slot) < held_q) begin
         slot_sample[slot]   = held_sample_q[slot%KEEP];
         slot_boundary[slot] = held_boundary_q[slot%KEEP];
+        slot_fresh[slot]    = held_fresh_q[slot%KEEP];
       end else if (offset < incoming) begin
         slot_sample[slot]   = packed_sample[offset[1:0]];
         slot_boundary[slot] = packed_boundary[offset[1:0]];
+        slot_fresh[slot]    = packed_fresh[offset[1:0]];
       end
     end
   end
@@ -80,6 +89,7 @@ module sw_interp_compactor (
     word_d.index = index_q;
     for (int lane = 0; lane < LANES; lane++) begin
       word_d.sample[lane] = slot_sample[lane];
+      word_d.fresh[lane]  = slot_fresh[lane];
       if (slot_boundary[lane]) begin
         word_d.tag.active = 1'b1;
         word_d.tag.lane   = LANE_W'(lane);
@@ -96,12 +106,14 @@ module sw_interp_compactor (
       held_q <= '0;
       held_sample_q <= '0;
       held_boundary_q <= '0;
+      held_fresh_q <= '0;
       index_q <= '0;
       word_o <= '0;
     end else if (clear_i) begin
       held_q <= '0;
       held_sample_q <= '0;
       held_boundary_q <= '0;
+      held_fresh_q <= '0;
       index_q <= '0;
       word_o <= '0;
     end else begin
@@ -112,12 +124,14 @@ module sw_interp_compactor (
         for (int slot = 0; slot < KEEP; slot++) begin
           held_sample_q[slot]   <= slot_sample[slot+LANES];
           held_boundary_q[slot] <= slot_boundary[slot+LANES];
+          held_fresh_q[slot]    <= slot_fresh[slot+LANES];
         end
       end else begin
         held_q <= total[2:0];
         for (int slot = 0; slot < KEEP; slot++) begin
           held_sample_q[slot]   <= slot_sample[slot];
           held_boundary_q[slot] <= slot_boundary[slot];
+          held_fresh_q[slot]    <= slot_fresh[slot];
         end
       end
     end

@@ -8,9 +8,11 @@ module sw_interp_farrow (
     input  logic            [sw_pkg::MU_W-1:0] mu_i,
     input  sw_pkg::sample_t [             3:0] window_i,
     input  logic                               boundary_i,
+    input  logic                               fresh_i,
     output logic                               valid_o,
     output sw_pkg::sample_t                    sample_o,
-    output logic                               boundary_o
+    output logic                               boundary_o,
+    output logic                               fresh_o
 );
 
   import sw_pkg::*;
@@ -27,6 +29,7 @@ module sw_interp_farrow (
 
   logic [2:0] valid_q;
   logic [2:0] boundary_q;
+  logic [2:0] fresh_q;
 
   // Stage 1: coefficients and inner product
   logic signed [CURVE_W-1:0] curve;
@@ -82,17 +85,21 @@ module sw_interp_farrow (
     if (!rst_ni) begin
       valid_q <= '0;
       boundary_q <= '0;
+      fresh_q <= '0;
     end else if (clear_i) begin
       valid_q <= '0;
       boundary_q <= '0;
+      fresh_q <= '0;
     end else begin
       valid_q <= {valid_q[1:0], valid_i};
       boundary_q <= {boundary_q[1:0], boundary_i && valid_i};
+      fresh_q <= {fresh_q[1:0], fresh_i && valid_i};
     end
   end
 
   assign valid_o = valid_q[2];
   assign boundary_o = boundary_q[2];
+  assign fresh_o = fresh_q[2];
 
   // Checks
   `SW_ASSERT(RoundedFits_A, !valid_q[1] || (rounded < OUTER_W'(4096) && rounded > -OUTER_W'(4096)))

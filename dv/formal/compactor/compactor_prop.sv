@@ -1,5 +1,5 @@
-// A chosen sample leaves the compactor once, in order and with its value, and no sample
-// is lost or added
+// A chosen sample leaves the compactor once, in order and with its value and fresh flag,
+// and no sample is lost or added
 
 module compactor_prop
   import sw_pkg::*;
@@ -10,6 +10,7 @@ module compactor_prop
     input logic    [ LANES-1:0] valid_i,
     input sample_t [ LANES-1:0] sample_i,
     input logic    [ LANES-1:0] boundary_i,
+    input logic    [ LANES-1:0] fresh_i,
     input mode_t                mode_i,
     input logic                 pick_i,
     input logic    [LANE_W-1:0] pick_lane_i
@@ -36,6 +37,7 @@ module compactor_prop
       .valid_i   (valid_i),
       .sample_i  (sample_i),
       .boundary_i(boundary_i),
+      .fresh_i   (fresh_i),
       .mode_i    (mode_i),
       .word_o    (word),
       .held_o    (held)
@@ -66,6 +68,7 @@ module compactor_prop
   logic [3:0] place_q;
   logic [LANE_W-1:0] check_lane_q;
   sample_t value_q;
+  logic fresh_q;
   logic [3:0] place;
   logic emit;
 
@@ -81,6 +84,7 @@ module compactor_prop
       place_q <= '0;
       check_lane_q <= '0;
       value_q <= '0;
+      fresh_q <= 1'b0;
     end else begin
       check_q <= 1'b0;
       if (clear_i) begin
@@ -88,6 +92,7 @@ module compactor_prop
       end else if (take || (picked_q && !sent_q)) begin
         picked_q <= 1'b1;
         if (take) value_q <= sample_i[pick_lane_i];
+        if (take) fresh_q <= fresh_i[pick_lane_i];
         if (emit && place < 4'd4) begin
           sent_q <= 1'b1;
           check_q <= 1'b1;
@@ -136,11 +141,13 @@ module compactor_prop
     if (rst_ni && started_q) begin
       assert (taken_q == u_compactor.index_q + 16'(held));
       assert (!(picked_q && !sent_q) || u_compactor.held_sample_q[place_q[1:0]] == value_q);
+      assert (!(picked_q && !sent_q) || u_compactor.held_fresh_q[place_q[1:0]] == fresh_q);
       assert (!seen_word_q || word.valid || u_compactor.index_q == last_index_q + 16'd4);
       assert (!word.valid || word.index == u_compactor.index_q - 16'd4);
       assert (held < 3'd4);
       assert (total <= 4'd7);
       assert (!check_q || (word.valid && word.sample[check_lane_q] == value_q));
+      assert (!check_q || word.fresh[check_lane_q] == fresh_q);
       assert (!(picked_q && !sent_q) || place_q < {1'b0, held});
       assert (!(word.valid && seen_word_q) || word.index == last_index_q + 16'd4);
     end

@@ -98,6 +98,7 @@ class Interp:
         self.fe_switched = True
         self.tag_carried = None
         self.history = [0] * 8  # words w-1 and w of the samples
+        self.history_fresh = [True] * 8  # the zeros after a reset count as fresh samples
         self.pending_bits = []  # lanes of the newest word, interpolated when the next arrives
         self.held = []
         self.sent = 0
@@ -250,7 +251,7 @@ class Interp:
         self._mark(clock)
         offsets, clamped, junction = self._operands(clock - 1)
         applied = self._kick(clock)
-        out = self._interpolate(clock, word.sample)
+        out = self._interpolate(clock, word.sample, word.fresh)
 
         t = self.t
         candidates = [t] + [t + offset for offset in offsets]
@@ -321,27 +322,32 @@ class Interp:
             when, request = self.requests.pop(0)
             self.switch_req(max(when, clock), request)
 
-    def _interpolate(self, clock, samples):
-        """Lanes of the previous word, now that lanes 0 and 1 of this word are known."""
+    def _interpolate(self, clock, samples, fresh):
+        """Lanes of the previous word, now that lanes 0 and 1 of this word are known. A bit is
+        fresh when any of its four samples is."""
         x = self.history + [int(v) for v in samples]
+        x_fresh = self.history_fresh + [bool(fresh >> lane & 1) for lane in range(4)]
         for n, mu, tag in self.pending_bits:
             base = 4 + n  # x[n] of the previous word
             value = farrow(x[base - 1], x[base], x[base + 1], x[base + 2], mu)
-            self.held.append((value, tag))
+            self.held.append((value, tag, any(x_fresh[base - 1 : base + 3])))
         self.pending_bits = []
         self.history = x[4:]
+        self.history_fresh = x_fresh[4:]
 
         out = []
         while len(self.held) >= 4:
             group, self.held = self.held[:4], self.held[4:]
             tag = SwitchTag()
-            for position, (_, mode) in enumerate(group):
+            for position, (_, mode, _) in enumerate(group):
                 if mode is not None:
                     tag = SwitchTag(1, position, mode)
+            mask = sum(1 << position for position, item in enumerate(group) if item[2])
             out.append(
                 (
                     clock + OUTPUT_CLOCKS,
-                    BitWord(1, self.sent & INDEX_MASK, tuple(v for v, _ in group), 0, tag),
+                    BitWord(1, self.sent & INDEX_MASK, tuple(v for v, _, _ in group), 0, tag,
+                            mask),
                 )
             )
             self.sent += 4

@@ -113,6 +113,7 @@ class Model:
         self.fe = 0
         self.clamp = 0
         self.history = [[0] * 4, [0] * 4]
+        self.history_fresh = [[1] * 4, [1] * 4]  # the zeros after a reset are fresh
         self.scheduled = {}
         self.compactor = []
         self.out_index = 0
@@ -235,13 +236,19 @@ class Model:
         # The lanes of the previous word are interpolated now
         if word:
             stream = self.history[1] + self.history[0] + list(stim["samples"][0:2])
+            fresh_in = [stim["fresh"] >> lane & 1 for lane in range(4)]
+            stream_fresh = self.history_fresh[1] + self.history_fresh[0] + fresh_in[0:2]
             values = []
             for n, mu, tag in self.lanes:
                 assert -3 <= n <= 3
-                values.append((farrow(stream[n + 3:n + 7], mu), tag))
+                fresh = int(any(stream_fresh[n + 3:n + 7]))
+                values.append((farrow(stream[n + 3:n + 7], mu), tag, fresh))
+                if fresh:
+                    self.events["fresh bits"] += 1
             if values:
                 self.scheduled[self.clock + 4] = values
             self.history = [list(stim["samples"]), self.history[0]]
+            self.history_fresh = [fresh_in, self.history_fresh[0]]
 
         # Compactor
         self.compactor.extend(self.scheduled.pop(self.clock, []))
@@ -250,10 +257,11 @@ class Model:
             first = self.compactor[:4]
             self.compactor = self.compactor[4:]
             tag = (0, 0, 0)
-            for lane, (_, is_boundary) in enumerate(first):
+            for lane, (_, is_boundary, _) in enumerate(first):
                 if is_boundary:
                     tag = (1, lane, self.tag_mode)
-            word_out = (self.out_index, [value for value, _ in first], tag)
+            fresh = sum(item[2] << lane for lane, item in enumerate(first))
+            word_out = (self.out_index, [value for value, _, _ in first], tag, fresh)
             self.out_index = (self.out_index + 4) & 0xFFFF
 
         # Registers
@@ -312,7 +320,7 @@ class Model:
 
 FIELDS = ["rst_n", "soft", "valid", "samples", "freq_valid", "freq", "kick_valid", "kick",
           "load_active", "switch_now", "act_period", "act_target", "pend_period", "pend_target",
-          "req_valid", "req_index", "req_mode"]
+          "req_valid", "req_index", "req_mode", "fresh"]
 
 
 def blank(cfg):
@@ -320,7 +328,7 @@ def blank(cfg):
             "freq": 0, "kick_valid": 0, "kick": 0, "load_active": 0, "switch_now": 0,
             "act_period": cfg["act_period"], "act_target": cfg["act_target"],
             "pend_period": cfg["pend_period"], "pend_target": cfg["pend_target"],
-            "req_valid": 0, "req_index": 0, "req_mode": 0}
+            "req_valid": 0, "req_index": 0, "req_mode": 0, "fresh": 0}
 
 
 def stim_line(s):
@@ -330,19 +338,20 @@ def stim_line(s):
               hex_field(s["kick"], 22), hex_field(s["load_active"], 1), hex_field(s["switch_now"], 1),
               hex_field(s["act_period"], 24), hex_field(s["act_target"], 1), hex_field(s["pend_period"], 24),
               hex_field(s["pend_target"], 1), hex_field(s["req_valid"], 1), hex_field(s["req_index"], 16),
-              hex_field(s["req_mode"], 2)]
+              hex_field(s["req_mode"], 2), hex_field(s["fresh"], 4)]
     return " ".join(parts)
 
 
 def exp_line(o):
     if o["word"] is None:
-        word = [0, 0, 0, 0, 0, 0, 0, 0, 0]
+        word = [0, 0, 0, 0, 0, 0, 0, 0, 0, 0]
     else:
-        index, values, tag = o["word"]
-        word = [1, index] + values + list(tag)
+        index, values, tag, fresh = o["word"]
+        word = [1, index] + values + list(tag) + [fresh]
     parts = [hex_field(word[0], 1), hex_field(word[1], 16)] + [hex_field(v, 10) for v in word[2:6]]
     parts += [hex_field(word[6], 1), hex_field(word[7], 2), hex_field(word[8], 2), hex_field(o["index"], 16),
-              hex_field(o["ack"], 1), hex_field(o["fe"], 1), hex_field(o["clamp"], 1), hex_field(o["period"], 24)]
+              hex_field(o["ack"], 1), hex_field(o["fe"], 1), hex_field(o["clamp"], 1), hex_field(o["period"], 24),
+              hex_field(word[9], 4)]
     return " ".join(parts)
 
 
@@ -409,7 +418,8 @@ class ProjectRun:
             self.requested = True
 
         if s["valid"]:
-            for when, word in unit.push(t, SampleWord(valid=1, sample=tuple(s["samples"]))):
+            sample_word = SampleWord(valid=1, sample=tuple(s["samples"]), fresh=s["fresh"])
+            for when, word in unit.push(t, sample_word):
                 self.words[when] = word
         self.pulses |= {(when, name) for when, name, _ in unit.take_events()}
         return self.line(t)
@@ -422,7 +432,7 @@ class ProjectRun:
         word = self.words.get(t)
         if word is not None:
             tag = (word.tag.active, word.tag.lane, word.tag.mode)
-            out["word"] = (word.index, list(word.sample), tag)
+            out["word"] = (word.index, list(word.sample), tag, word.fresh)
         return exp_line(out)
 
 
@@ -448,6 +458,21 @@ class Scenario:
         self.exps = []
         self.signal_phase = 0.0
         self.request = None
+        # Fresh flags as the front end sends them after a restart, plus a few stray ones, drawn
+        # apart from the stimulus so that the samples stay those of the seed
+        self.fresh_rng = random.Random(1)
+        self.fresh_left = 0
+
+    def fresh(self, s):
+        if not s["rst_n"] or s["soft"] or s["load_active"] or s["switch_now"]:
+            self.fresh_left = 14
+        if not s["valid"] or s["soft"] or not s["rst_n"]:
+            return 0
+        mask = sum(1 << lane for lane in range(4) if lane < self.fresh_left)
+        self.fresh_left = max(self.fresh_left - 4, 0)
+        if self.fresh_rng.random() < 0.03:
+            mask |= 1 << self.fresh_rng.randrange(4)
+        return mask
 
     def sample(self):
         self.signal_phase += 0.37 + 0.2 * self.rng.random()
@@ -462,6 +487,8 @@ class Scenario:
         s.update(overrides)
         if s["valid"] and "samples" not in overrides:
             s["samples"] = [self.sample() for _ in range(4)]
+        if "fresh" not in overrides:
+            s["fresh"] = self.fresh(s)
         out = self.model.step(s)
         if out["ack"]:
             self.request = None

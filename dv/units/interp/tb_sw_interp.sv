@@ -45,13 +45,14 @@ module tb_sw_interp;
   int words = 0;
 
   // Stimulus line: rst_n soft valid sample0 .. sample3 freq_valid freq kick_valid kick load
-  // switch_now act_period act_target pend_period pend_target req_valid req_index req_mode
+  // switch_now act_period act_target pend_period pend_target req_valid req_index req_mode fresh
   task automatic apply();
     rst_n = stim[0][0];
     soft_rst = stim[1][0];
     sample.valid = stim[2][0];
     for (int lane = 0; lane < LANES; lane++) begin
       sample.sample[lane] = stim[3+lane][9:0];
+      sample.fresh[lane]  = stim[20][lane];
     end
     nco_ctrl.freq_valid = stim[7][0];
     nco_ctrl.freq = stim[8][20:0];
@@ -86,6 +87,7 @@ module tb_sw_interp;
       check("tag.lane", 32'(bit_word.tag.lane), 32'(expected[7][1:0]));
       check("tag.mode", 32'(bit_word.tag.mode), 32'(expected[8][1:0]));
       check("defect", 32'(bit_word.defect), 32'(0));
+      check("fresh", 32'(bit_word.fresh), 32'(expected[14][3:0]));
     end else begin
       check("idle word", 32'(|bit_word), 32'(0));
     end
@@ -97,7 +99,7 @@ module tb_sw_interp;
   endtask
 
   initial begin
-    open_vectors("interp", 2_000_000, 20, 14);
+    open_vectors("interp", 2_000_000, 21, 15);
 
     apply();
     @(posedge clk);
