@@ -30,7 +30,6 @@ module sw_defect_env
   localparam logic signed [ENV_W-1:0] BOTTOM_RESET = ENV_W'(-(2 ** (SAMPLE_W - 1)) << ENV_FRAC);
   localparam int TEST_W = ENV_W + 3;
   localparam int JUMP_W = SAMPLE_W + 2;
-  localparam int SETTLE_W = $clog2(SETTLE_WORDS + 1);
   localparam int PREVIOUS_LANES = 2;
 
   typedef logic signed [ENV_W-1:0] env_t;
@@ -44,6 +43,7 @@ module sw_defect_env
   sample_t largest_q;
   sample_t smallest_q;
   sample_t [LANES-1:0] samples_q;
+  logic extreme_fresh_q;
   defect_mode_t extreme_mode_q;
 
   // Word test: reference, hit, and what the next word needs of this one
@@ -53,7 +53,6 @@ module sw_defect_env
   logic hit_q;
   logic miss;
   logic miss_q;
-  logic [SETTLE_W-1:0] settle_q;
   logic settled;
   logic low;
   logic high;
@@ -123,6 +122,7 @@ module sw_defect_env
       largest_q <= '0;
       smallest_q <= '0;
       samples_q <= '0;
+      extreme_fresh_q <= 1'b0;
       extreme_mode_q <= '0;
     end else if (soft_rst_i) begin
       extreme_valid_q <= 1'b0;
@@ -130,6 +130,7 @@ module sw_defect_env
       largest_q <= '0;
       smallest_q <= '0;
       samples_q <= '0;
+      extreme_fresh_q <= 1'b0;
       extreme_mode_q <= '0;
     end else begin
       extreme_valid_q <= in_valid_i;
@@ -138,6 +139,7 @@ module sw_defect_env
         largest_q <= largest;
         smallest_q <= smallest;
         samples_q <= bit_word_i.sample;
+        extreme_fresh_q <= |bit_word_i.fresh;
         extreme_mode_q <= mode_i;
       end
     end
@@ -243,8 +245,9 @@ module sw_defect_env
     jump[0] = jump[0] && previous_seen_q;
   end
 
-  // Word flags, runs counted across the boundary with the word before
-  assign settled = (settle_q == SETTLE_W'(SETTLE_WORDS));
+  // Word flags, runs counted across the boundary with the word before. A word with a fresh
+  // lane may hold samples built from zero history, so it is not judged.
+  assign settled = !extreme_fresh_q;
 
   always_comb begin
     logic [LANES:0] quiet_run;
@@ -308,7 +311,6 @@ module sw_defect_env
       reference_q <= '0;
       hit_q <= 1'b0;
       miss_q <= 1'b0;
-      settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_close_q <= 1'b0;
@@ -321,7 +323,6 @@ module sw_defect_env
       reference_q <= '0;
       hit_q <= 1'b0;
       miss_q <= 1'b0;
-      settle_q <= '0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_close_q <= 1'b0;
@@ -334,8 +335,7 @@ module sw_defect_env
       reference_q <= reference_d;
       hit_q <= hit;
       miss_q <= miss;
-      // The first words after a reset may hold the zero history, so none of them leads the
-      // runs of the next word
+      // A fresh word leads no run, so the next word is judged like a first word
       if (settled) begin
         previous_seen_q <= 1'b1;
         previous_quiet_q <= quiet[LANES-1];
@@ -346,7 +346,14 @@ module sw_defect_env
         previous_low_q <= low;
         previous_high_q <= high;
       end else begin
-        settle_q <= settle_q + 1'b1;
+        previous_seen_q <= 1'b0;
+        previous_quiet_q <= 1'b0;
+        previous_close_q <= 1'b0;
+        previous_near_q <= '0;
+        previous_low_lying_q <= '0;
+        previous_samples_q <= '0;
+        previous_low_q <= 1'b0;
+        previous_high_q <= 1'b0;
       end
     end
   end

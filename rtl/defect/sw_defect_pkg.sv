@@ -28,10 +28,6 @@ package sw_defect_pkg;
   localparam int GATE_MAX = GATE_EVENT << GATE_SHIFT;
   localparam int GATE_W = $clog2(GATE_MAX + 1);
 
-  // Words after a reset whose samples can still hold the zero history of the front end
-  // and the interpolator
-  localparam int SETTLE_WORDS = 4;
-
   // Marks travel this many words beside the detector path, so the pre-guard can reach
   // back as many words
   localparam int MARK_WORDS = 15;

@@ -1,5 +1,6 @@
 // Dropout and bright flags of the envelope followers, the word test and its noise gate
-// against the page's rule, written again in 32-bit arithmetic
+// against the page's rule, written again in 32-bit arithmetic, and no hit or near miss from
+// a word with a fresh lane
 
 module defect_hyst_prop
   import sw_pkg::*;
@@ -61,8 +62,9 @@ module defect_hyst_prop
   logic hit_q;
   logic miss_now;
   logic miss_q;
-  int   settle_q;
-  int   seen_q;
+  logic word_fresh_q;
+  logic hit_fresh_q;
+  logic cond_fresh_q;
   logic low_now;
   logic high_now;
   logic [LANES-1:0] quiet_now;
@@ -85,7 +87,6 @@ module defect_hyst_prop
   logic armed_q;
   logic last_hit_q;
   logic short_now;
-  int   judged_q;
 
   always_comb begin
     int   level;
@@ -154,12 +155,25 @@ module defect_hyst_prop
     high_now = int'(dut.largest_q) * 256 - reference_q > (bright + 224) * 256;
     lifted_word = bright != 0 && (lifted_sample || jump_seen);
     lifted_pair = bright != 0 && low_now && previous_low_q && (high_now || previous_high_q);
-    hit_now = settle_q >= 4 && (quiet_word || lifted_word || lifted_pair);
-    miss_now = settle_q >= 4 && ((level > 128 && close_pair) || (bright != 0 && deep_sample)) &&
+    hit_now = !word_fresh_q && (quiet_word || lifted_word || lifted_pair);
+    miss_now = !word_fresh_q && ((level > 128 && close_pair) || (bright != 0 && deep_sample)) &&
         !hit_now;
     short_now = hit_q && gate_q < 1536;
     reference_hold = (level != 0 && int'(dut.peak_q) - int'(dut.bottom_q) < level * 256) ||
         (bright != 0 && int'(dut.bottom_q) > bright * 256);
+  end
+
+  // Fresh flag of the word in each stage
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || soft_rst_i) begin
+      word_fresh_q <= 1'b0;
+      hit_fresh_q  <= 1'b0;
+      cond_fresh_q <= 1'b0;
+    end else begin
+      if (in_valid_i) word_fresh_q <= |bit_word_i.fresh;
+      if (dut.extreme_valid_q) hit_fresh_q <= word_fresh_q;
+      if (dut.env_valid_q) cond_fresh_q <= hit_fresh_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -167,8 +181,6 @@ module defect_hyst_prop
       reference_q <= 0;
       hit_q <= 1'b0;
       miss_q <= 1'b0;
-      settle_q <= 0;
-      seen_q <= 0;
       previous_seen_q <= 1'b0;
       previous_quiet_q <= 1'b0;
       previous_close_q <= 1'b0;
@@ -184,20 +196,16 @@ module defect_hyst_prop
             ((((int'(dut.peak_q) + int'(dut.bottom_q)) >>> 1) - reference_q) >>> 6);
       hit_q <= hit_now;
       miss_q <= miss_now;
-      if (seen_q < 5) seen_q <= seen_q + 1;
-      if (settle_q < 4) begin
-        settle_q <= settle_q + 1;
-      end else begin
-        previous_seen_q <= 1'b1;
-        previous_quiet_q <= quiet_now[3];
-        previous_close_q <= close_now[3];
-        previous_near_q <= near_now[3:2];
-        previous_lying_q <= lying_now[3:2];
-        previous_lane2_q <= int'(dut.samples_q[2]);
-        previous_lane3_q <= int'(dut.samples_q[3]);
-        previous_low_q <= low_now;
-        previous_high_q <= high_now;
-      end
+      // The word after a fresh one has no word before
+      previous_seen_q <= !word_fresh_q;
+      previous_quiet_q <= !word_fresh_q && quiet_now[3];
+      previous_close_q <= !word_fresh_q && close_now[3];
+      previous_near_q <= word_fresh_q ? 2'b00 : near_now[3:2];
+      previous_lying_q <= word_fresh_q ? 2'b00 : lying_now[3:2];
+      previous_lane2_q <= word_fresh_q ? 0 : int'(dut.samples_q[2]);
+      previous_lane3_q <= word_fresh_q ? 0 : int'(dut.samples_q[3]);
+      previous_low_q <= !word_fresh_q && low_now;
+      previous_high_q <= !word_fresh_q && high_now;
     end
   end
 
@@ -206,12 +214,10 @@ module defect_hyst_prop
       gate_q <= 0;
       armed_q <= 1'b0;
       last_hit_q <= 1'b0;
-      judged_q <= 0;
     end else if (dut.env_valid_q) begin
       gate_q <= gate_q - (gate_q >>> 9) + ((armed_q && !hit_q) ? 1024 : 0);
       armed_q <= miss_q && !last_hit_q;
       last_hit_q <= hit_q;
-      if (judged_q < 5) judged_q <= judged_q + 1;
     end
   end
 
@@ -260,17 +266,13 @@ module defect_hyst_prop
       assert (int'(dut.previous_samples_q[0]) == previous_lane2_q &&
               int'(dut.previous_samples_q[1]) == previous_lane3_q);
       assert (dut.previous_low_q == previous_low_q && dut.previous_high_q == previous_high_q);
-      assert (dut.miss_q == miss_q && int'(dut.settle_q) == settle_q);
+      assert (dut.miss_q == miss_q && dut.extreme_fresh_q == word_fresh_q);
       assert (int'(dut.gate_q) == gate_q && dut.armed_q == armed_q && dut.last_hit_q == last_hit_q);
       // G <= 2^19 is inductive, so G never wraps in its 20 bits
       assert (gate_q >= 0 && gate_q <= 524288);
-      // words counted in both stages, and no hit among the first four
-      assert (seen_q >= 0 && seen_q <= 5 && judged_q >= 0 && judged_q <= 5);
-      assert (settle_q == ((seen_q < 4) ? seen_q : 4));
-      assert (seen_q == ((judged_q + int'(dut.env_valid_q) < 5) ? judged_q + int'(dut.env_valid_q) : 5));
-      assert (!(hit_q || miss_q) || seen_q == 5);
-      // the word test flags none of the first four words after a reset
-      assert (!(cond.valid && judged_q <= 4) || !cond.defective || dropout_q || bright_q);
+      // a word with a fresh lane is no hit and no near miss, and the word test flags none
+      assert (!(hit_q || miss_q) || !hit_fresh_q);
+      assert (!(cond.valid && cond_fresh_q) || !cond.defective || dropout_q || bright_q);
       assert (dut.bright_q == bright_q);
       assert (cond.valid == expect_valid_q);
       assert (!cond.valid || cond.defective == expect_defective_q);

@@ -29,9 +29,6 @@ PEAK_MARGIN = 224
 GATE_EVENT = 1024
 GATE_SHUT = 1536
 GATE_SHIFT = 9
-# Words after a reset whose samples can still come from the zeros in the front-end FIR and
-# interpolator history
-SETTLE_WORDS = 4
 
 # Marks are kept by word index until the marking stage asks for them. We keep more than
 # the 15 words of the line because the model may step the two paths far apart.
@@ -96,7 +93,6 @@ class Defect:
         self.bright = False
         self.reference = 0
         self.before = None  # lanes 2 and 3 of the word before, none after a reset
-        self.settle = 0  # words seen since the reset, up to SETTLE_WORDS
         self.gate = 0
         self.armed = False  # the word before was a near miss and the one before it no hit
         self.hit = False  # word test of the last word, before the gate
@@ -141,7 +137,7 @@ class Defect:
                 self.copy = copy
 
         samples = word.sample
-        short = self._word_test(samples, copy)
+        short = self._word_test(samples, copy, word.fresh != 0)
         self.peak = follow(self.peak, max(samples), copy.attack, copy.decay, True)
         self.bottom = follow(self.bottom, min(samples), copy.attack, copy.decay, False)
         amplitude = self.peak - self.bottom
@@ -178,7 +174,7 @@ class Defect:
                             stop=int(stop), first=self.first, last=self.last)
         return [(clock + STATE_CLOCKS, state)]
 
-    def _word_test(self, samples, copy):
+    def _word_test(self, samples, copy, fresh=False):
         """Samples against the slow reference, through the noise gate. The reference then
         takes one step towards the mid-point of the envelopes before this word, or holds
         while those envelopes stand in a defect."""
@@ -238,11 +234,9 @@ class Defect:
         # A sample as far below S as a lifted one lies above it is noise, as is a close pair
         deep = copy.bright != 0 and any(error < -jump * FRACTION for error in errors)
 
-        # The first words after a reset may hold samples of the zero history. They are not
-        # judged and do not lead the runs of the next word.
-        settled = self.settle >= SETTLE_WORDS
-        self.settle = min(self.settle + 1, SETTLE_WORDS)
-        if not settled:
+        # A word with a fresh lane may hold samples built from zero history. It is not judged,
+        # and the next word is judged like a first word.
+        if fresh:
             hit = close_pair = deep = False
 
         # Noise gate. A near miss counts once the words on both sides of it are no hit.
@@ -252,7 +246,9 @@ class Defect:
         self.gate = self.gate - (self.gate >> GATE_SHIFT) + event
         self.armed = miss and not self.hit
 
-        if settled:
+        if fresh:
+            self.before = None
+        else:
             self.before = SimpleNamespace(quiet=quiet[2:], near=near[2:], low_lying=low_lying[2:],
                                           close=close[3], samples=tuple(samples[2:]), low=low,
                                           high=high)

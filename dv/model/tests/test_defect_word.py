@@ -240,20 +240,28 @@ def test_gate_bound():
 # Reset and the words after it
 
 
+# Fresh lanes of the bit words after a reset: bits 0 to 14 reach the zero history at every rate
+RESET_FRESH = (0xF, 0xF, 0xF, 0x7)
+
+
+def fresh_word(index, samples, fresh):
+    return BitWord(1, index, tuple(samples), 0, SwitchTag(), fresh)
+
+
 def settle(unit, clock=0, index=0, samples=(250, 250, -250, -250)):
-    """The words after a reset that the word test does not judge."""
-    for number in range(defect.SETTLE_WORDS):
-        unit.push(clock + number, BitWord(1, index + 4 * number, samples, 0, SwitchTag()))
-    return clock + defect.SETTLE_WORDS, index + 4 * defect.SETTLE_WORDS
+    """The fresh words after a reset, which the word test does not judge."""
+    for number, fresh in enumerate(RESET_FRESH):
+        unit.push(clock + number, fresh_word(index + 4 * number, samples, fresh))
+    return clock + len(RESET_FRESH), index + 4 * len(RESET_FRESH)
 
 
 def test_zero_history_after_reset_is_not_judged():
     """After a reset the first words are built from the zeros of the front-end and
-    interpolator history. Four words of zeros give no defect, and the fifth, which starts
-    with two more, is not paired with the fourth."""
+    interpolator history and arrive fresh. Four words of zeros give no defect, and the fifth,
+    which starts with two more, is not paired with the fourth."""
     unit = defect.Defect(recommended())
-    states = [unit.push(number, BitWord(1, 4 * number, (0, 0, 0, 0), 0, SwitchTag()))[0][1]
-              for number in range(defect.SETTLE_WORDS)]
+    states = [unit.push(number, fresh_word(4 * number, (0, 0, 0, 0), fresh))[0][1]
+              for number, fresh in enumerate(RESET_FRESH)]
     assert not any(state.start or state.freeze for state in states)
     assert unit.gate == 0
     fifth = unit.push(4, BitWord(1, 16, (0, 250, 250, 250), 0, SwitchTag()))[0][1]
@@ -275,7 +283,7 @@ def test_soft_reset_forgets_word_before_and_gate():
 
     unit.soft_reset(10_000)
     unit.load(10_000, recommended())
-    assert (unit.reference, unit.gate, unit.armed, unit.settle) == (0, 0, False, 0)
+    assert (unit.reference, unit.gate, unit.armed, unit.before) == (0, 0, False, None)
     clock, index = settle(unit, 10_001)
     first = unit.push(clock, BitWord(1, index, (-10, 250, 120, -120), 0, SwitchTag()))[0][1]
     assert not first.start and not unit.hit
@@ -540,3 +548,20 @@ def test_dropout_after_hit_is_flagged_whole():
     samples[word : word + 12] = [x // 10 for x in samples[word : word + 12]]
     spans = defects(run(samples))
     assert spans[1:] == [(word, word + 11)]
+
+
+def test_fresh_word_mid_stream():
+    """A restart mid-stream sends a few fresh words. A fresh word of quiet samples is no hit
+    and no near miss, and the first word after it is judged like a first word: its quiet
+    lane 0 has no partner in the fresh word, while the same pair inside one word is a hit."""
+    unit = defect.Defect(recommended())
+    run(clean(4 * CLEAN_WORDS), unit)
+    clock, index = CLEAN_WORDS, 4 * CLEAN_WORDS
+    reference = unit.reference >> 8
+    quiet = (reference, reference, reference, reference)
+    state = unit.push(clock, fresh_word(index, quiet, 0x3))[0][1]
+    assert not state.start and not unit.hit and not unit.armed
+    state = unit.push(clock + 1, fresh_word(index + 4, (reference, 200, 100, 250), 0))[0][1]
+    assert not state.start and not unit.hit
+    state = unit.push(clock + 2, fresh_word(index + 8, (250, reference, reference, 250), 0))[0][1]
+    assert unit.hit

@@ -43,7 +43,7 @@ LOW_LYING_EXTRA = 40
 FLAT_LIMIT = 16
 JUMP_EXTRA = 256
 HIGH_EXTRA = 224
-SETTLE_WORDS = 4
+RESET_FRESH_BITS = 15  # bits 0 to 14 after a reset reach the zero history at every rate
 GATE_STEP = 1024
 GATE_LIMIT = 1536
 GATE_LEAK = 9
@@ -135,10 +135,9 @@ class Detector:
         self.freeze = 0
         self.reference = 0
         self.tail = None  # flags and last sample of the previous word, none after a reset
-        self.settling = SETTLE_WORDS
         self.gate = NoiseGate()
 
-    def word_test(self, samples, mode):
+    def word_test(self, samples, mode, fresh):
         """Hit of this word against the reference before it, passed through the gate."""
         reference = self.reference
         scaled = [x << ENV_FRAC for x in samples]
@@ -207,11 +206,11 @@ class Detector:
         deep = min(scaled) - reference < -(lift_limit << ENV_FRAC)
         miss = not hit and ((mode.dropout > QUIET_BASE and close_pair) or (mode.bright != 0 and deep))
 
-        # The words right after a reset carry the zero history of the front end, so they are
-        # neither judged nor kept as the word before
-        if self.settling:
-            self.settling -= 1
+        # A word with a fresh lane may hold samples of the zero history, so it is not judged
+        # and the word after it has no word before
+        if fresh:
             hit = miss = False
+            self.tail = None
         else:
             self.tail = {"quiet": quiet >> 2, "near": near >> 2, "lying": lying >> 2,
                          "close": close >> 2, "x2": samples[2], "x3": samples[3], "low": low,
@@ -224,8 +223,8 @@ class Detector:
             self.reference = reference + (middle - reference) // (1 << REFERENCE_SHIFT)
         return self.gate.word(hit, miss)
 
-    def word(self, samples, mode, index):
-        short = self.word_test(samples, mode)
+    def word(self, samples, mode, index, fresh=0):
+        short = self.word_test(samples, mode, fresh)
         top = max(samples) << ENV_FRAC
         low = min(samples) << ENV_FRAC
         diff = top - self.peak
@@ -291,6 +290,8 @@ def expand_case(lines, seed, starts=None):
         "bubble_rate": 0.0,
         "tag_next": None,
         "noise": 6,
+        "fresh": RESET_FRESH_BITS,
+        "fresh_from": 0,
     }
     clocks = []
 
@@ -303,6 +304,7 @@ def expand_case(lines, seed, starts=None):
             "valid": 0,
             "index": 0,
             "samples": [rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(LANES)],
+            "fresh": 0,
             "tag": {"active": 0, "lane": 0, "mode": 0},
             "active": state["active"].copy(),
             "pending": state["pending"].copy(),
@@ -318,6 +320,10 @@ def expand_case(lines, seed, starts=None):
         stim["valid"] = 1
         stim["index"] = state["index"]
         stim["samples"] = [clamp(s) for s in samples]
+        stim["fresh"] = sum(1 << lane for lane in range(LANES)
+                            if state["fresh_from"] <= lane < state["fresh"])
+        state["fresh"] = max(state["fresh"] - LANES, 0)
+        state["fresh_from"] = max(state["fresh_from"] - LANES, 0)
         if tag is None and state["tag_next"] is not None:
             tag = {"active": 1, "lane": state["tag_next"], "mode": 1}
             state["tag_next"] = None
@@ -353,6 +359,12 @@ def expand_case(lines, seed, starts=None):
         elif op == "starts":
             if starts is not None:
                 starts.append(state["index"] + int(args[0]))
+        elif op == "fresh":
+            # Bits from the next one on that a restart builds from zero history, counted from
+            # lane int(args[1]) of the next word
+            first = int(args[1]) if len(args) > 1 else 0
+            state["fresh"] = int(args[0]) + first
+            state["fresh_from"] = first
         elif op == "tag_next":
             state["tag_next"] = int(args[0])
         elif op == "bubbles":
@@ -380,6 +392,8 @@ def expand_case(lines, seed, starts=None):
                 stim["valid"] = 1
                 clocks.append(stim)
             state["index"] = 0
+            state["fresh"] = RESET_FRESH_BITS
+            state["fresh_from"] = 0
         else:
             raise ValueError(f"line {number}: unknown command {op}")
     return clocks
@@ -467,7 +481,7 @@ def simulate(clocks, seed):
         mids.append(mid_point(*envelope))
         if not effective(c):
             continue
-        defective, start, stop = detector.word(stim["samples"], mode, unwrapped)
+        defective, start, stop = detector.word(stim["samples"], mode, unwrapped, stim["fresh"])
         spans = intervals.setdefault(epoch, [])
         if start:
             spans.append([unwrapped - mode.pre, None])
@@ -561,7 +575,7 @@ def cross_check(clocks, rows):
         if stim["valid"]:
             tag = stim["tag"]
             word = BitWord(1, stim["index"], tuple(stim["samples"]), 0,
-                           SwitchTag(tag["active"], tag["lane"], tag["mode"]))
+                           SwitchTag(tag["active"], tag["lane"], tag["mode"]), stim["fresh"])
             pushed = unit.push(c, word)
             if unit.envelope_mid() != mids[c]:
                 raise SystemExit(f"clock {c}: the project model's mid-point accessor gives "
@@ -623,6 +637,7 @@ def write_files(clocks, rows, out_dir):
         else:
             fields += ["1", f"{detect_in['index']:04x}", f"{detect_in['bits']:x}",
                        f"{detect_in['erase']:x}", f"{tag_field(detect_in['tag']):02x}"]
+        fields.append(f"{stim['fresh']:x}")
         stim_lines.append(" ".join(fields))
 
         fields = [f"{defect[k]:x}" for k in ("freeze", "active", "start", "stop")]

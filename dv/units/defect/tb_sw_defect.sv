@@ -7,7 +7,7 @@ module tb_sw_defect;
   import sw_pkg::*;
 
   localparam int MAX_CLOCKS_DEFAULT = 1_000_000;
-  localparam int STIM_FIELDS = 24;
+  localparam int STIM_FIELDS = 25;
   localparam int EXPECT_FIELDS = 13;
 
   logic clk = 1'b0;
@@ -75,6 +75,7 @@ module tb_sw_defect;
       bit_word.valid = stim[12][0];
       bit_word.index = stim[13][15:0];
       for (int lane = 0; lane < LANES; lane++) bit_word.sample[lane] = stim[14+lane][SAMPLE_W-1:0];
+      bit_word.fresh = stim[24][LANES-1:0];
       bit_word.defect = '0;
       bit_word.tag = stim[18][4:0];
       detect_in.valid = stim[19][0];

@@ -4,7 +4,7 @@ DEFECT_TESTS := defect_dropout defect_bright defect_sync defect_back defect_long
   defect_reset defect_switch defect_guard_switch defect_noise_band defect_lanes defect_latency \
   defect_short defect_word defect_word_boundary defect_word_gate defect_word_reset defect_word_off \
   defect_word_flat defect_word_crossing defect_word_hold defect_word_tail defect_word_settle \
-  defect_word_train
+  defect_word_restart defect_word_train
 DEFECT_SEED ?= 1
 
 # Corners of the noise gate and of the words after a reset
