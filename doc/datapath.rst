@@ -9,7 +9,29 @@ a number of words plus a number of clocks. The bit-true model in ``dv/model`` fo
 this page and the unit pages it links, and the RTL is held to the model bit for bit.
 
 The word formats are the packed structures of ``rtl/pkg/sw_pkg.sv``. Lane 0 is always
-the oldest sample or the first bit.
+the oldest sample or the first bit. The two words in front of the bit domain are listed
+below, MSB first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+     - Meaning
+   * - ``sample_word_t``
+     - ``valid``, ``sample[4]``, ``fresh[4]``
+     - four samples at the decimated rate. A fresh lane was computed by the FIR from its
+       zero history after a restart (:doc:`units/front_end`, Working copies and restarts).
+   * - ``bit_word_t``
+     - ``valid``, ``index``, ``sample[4]``, ``fresh[4]``, ``defect[4]``, ``tag``
+     - four samples at bit instants. A fresh lane was interpolated from a fresh sample or
+       from the interpolator's zero history after a reset (:doc:`units/interp`,
+       Interpolation). ``defect`` is always zero here, and ``tag`` marks bit B of a
+       frame-boundary switch.
+
+The fresh lanes exist for the defect detector, which does not judge a word built from zero
+history (:doc:`units/defect`, Word test). The asymmetry unit passes them on unchanged, the
+equalizer sends its words with no fresh lane, and no other unit reads them.
 
 Number formats
 --------------

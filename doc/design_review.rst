@@ -596,7 +596,9 @@ were not reviewed again by a reviewer outside the work.
        and the interpolator, and the word test called it quiet, so a clean stream counted
        a defect over bits 0 to 3.
      - medium
-     - The word test does not judge the first four bit words after a reset, which hold
-       every bit that can reach that history (:doc:`units/defect`, Word test).
-     - ``defect_word_settle``, proof ``defect_hyst``, ``top_reset_clean_DVD8_thr_n06_3``,
+     - The front end marks the samples built from its zero history after every restart, the
+       interpolator marks each bit interpolated from one, and the word test does not judge
+       a word with a marked lane (:doc:`units/defect`, Word test).
+     - ``defect_word_settle``, ``defect_word_restart``, proofs ``defect_hyst`` and
+       ``front_end_fresh``, ``top_reset_clean_DVD8_thr_n06_3``,
        ``top_reset_clean_BD4_thr_n05_3``, ``top_reset_clean_CD24_thr_n15_7``

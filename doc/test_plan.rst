@@ -67,7 +67,8 @@ Reset, switch       under traffic: ``top_reset_traffic``, ``top_soft_reset``,
                     ``top_switch_reset_after``, ``top_switch_reset_before``, unit ``*_reset``
 First access        ``top_reg_first_access`` after ``rst_ni``, ``top_soft_reset_first_access``
                     after ``DP_RESET``, and no defect on the first words of a clean stream:
-                    ``top_reset_clean_*``
+                    ``top_reset_clean_*``, and after a command switch:
+                    ``top_switch_now_clean_DVD4_thr_n05_14``
 Full-scale codes    ADC codes pinned at 0 or 255: ``top_full_scale``, ``top_pinned``,
                     ``top_vit_pinned``, ``top_err_pinned``, ``fe_clip``, ``asym_pinned``,
                     ``viterbi_full_scale``
@@ -163,11 +164,14 @@ Test                           Stimulus and check
                                ``DROPOUT_LEVEL`` 200 a pair inside the near-miss band of 88 but
                                outside the near band of 80
 ``defect_word_reset``          a soft reset must clear G, A, P and the flags kept from the word
-                               before, and the four words after it are not judged, checked
+                               before, and the four fresh words after it are not judged, checked
                                against the same words without a reset
 ``defect_word_settle``         zero-history words after ``rst_ni`` and a soft reset that must not be
                                flagged, the fifth word not paired with the fourth, and a dropout
                                right after the settling words that must be seen
+``defect_word_restart``        fresh words at S in mid-stream, as after a command switch, that must
+                               not be flagged nor pair with the next word, and the same words
+                               unmarked, which must be
 ``defect_word_train``          36 short dropouts and lifts 12 to 25 words apart, each erased from
                                17 bits ahead, because hits never feed the gate
 ``defect_word_off``            ``DROPOUT_LEVEL`` 128 turns the quiet test off and ``BRIGHT_LEVEL`` 0
@@ -751,13 +755,16 @@ the recommended entry, over 8,000 bits. ``measure.py`` takes ``defect_starts`` f
 the testbench has checked against the RTL, and both must be 0. A missing read counts as
 missed. No unflagged wrong bit and no slip are allowed either.
 
-==================================  =========  ============================================
-Name                                Row, seed  Stream
-==================================  =========  ============================================
-``top_reset_clean_DVD8_thr_n06_3``  DVD8, 3    from -2 %, 0.6 code
-``top_reset_clean_BD4_thr_n05_3``   BD4, 3     from +2 %, 0.5 code
-``top_reset_clean_CD24_thr_n15_7``  CD24, 7    from -2 %, 1.5 codes
-==================================  =========  ============================================
+==========================================  =========  ==================================================
+Name                                        Row, seed  Stream
+==========================================  =========  ==================================================
+``top_reset_clean_DVD8_thr_n06_3``          DVD8, 3    from -2 %, 0.6 code
+``top_reset_clean_BD4_thr_n05_3``           BD4, 3     from +2 %, 0.5 code
+``top_reset_clean_CD24_thr_n15_7``          CD24, 7    from -2 %, 1.5 codes
+``top_switch_now_clean_DVD4_thr_n05_14``    DVD4, 14   from -2 %, 0.5 code, 6,000 bits, a command switch
+                                                       to entry 1 (the same recommended entry) at bit
+                                                       4,351, after lock and framing
+==========================================  =========  ==================================================
 
 Defects beside a sync and the hold limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

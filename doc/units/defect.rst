@@ -258,18 +258,21 @@ Word k is a hit when it is quiet, lifted or a lifted pair. The quiet, near and l
 flags of x-2 and x-1 are those that word k - 1 computed with its own S and fields. The fields
 are those of word k.
 
-The first four valid words after ``rst_ni`` or a soft reset are not judged. They are no hit
-and no near miss, and they do not count as the word before, so the fifth word is judged
-like a first word: its x-2 and x-1 count as neither quiet, near nor low-lying, its
-differences to them are not taken, and it is not low. Everything else (envelopes, flags and
-S) runs on these words as usual. We skip them because they are built from the zero history
-of the front end and the interpolator. The 15-tap FIR can put its zeros into its outputs 0
-to 13 after a restart, and a bit at instant c is interpolated from samples ``floor(c) - 1``
-to ``floor(c) + 2``, so only bits before sample 15 can touch them. After a reset the NCO
-starts at t = 0 with a period of at least ``NCO_PERIOD_MIN`` (1.01523 samples per bit) and
-no kick reaches these instants, so bits 0 to 14 are the only ones, and they lie in bit words
-0 to 3 at every rate. Judged, the first word would often be quiet, because its first
-sample is 0 and S is 0.
+A word with a fresh lane (``bit_word_i.fresh``) is not judged. It is no hit and no near
+miss, and it does not count as the word before, so the next word is judged like a first
+word: its x-2 and x-1 count as neither quiet, near nor low-lying, its differences to them
+are not taken, and it is not low. Everything else (envelopes, flags and S) runs on the fresh
+word as usual. We skip these words because they are built from the zero history of the
+front end (:doc:`front_end`, Working copies and restarts), which every restart brings back:
+``rst_ni``, the soft reset, ``load_active`` and ``switch_now``. Judged, such a word would
+often be quiet, because its first samples lie near 0 and S, after a reset, is 0. After a
+reset the fresh lanes are bits 0 to 14, in words 0 to 3, at every rate (:doc:`interp`,
+Interpolation). After a mid-stream restart they are the bits interpolated from the first 14
+samples of the new stream. They reach the detector some clocks after the command, behind
+the words still in flight, which is why the flag travels with the samples and no count of
+words from the command is used. A mode switch does not touch the envelopes, so a restart
+that leaves several words of low amplitude can still start a dropout by the envelopes, which
+only erases.
 
 Noise gate
 ^^^^^^^^^^
@@ -619,7 +622,7 @@ Event                                      Effect
                                            = ``last`` = 0, mark line empty, working copy 0, both
                                            outputs bubbles, ``envelope_mid_o`` 0, no ``stop``
                                            pulse for a defect cut short, S and the gate at 0, no
-                                           word before, and the next four words not judged
+                                           word before
 ``load_active``                            working copy from the active entry
 ``switch_now``                             working copy from the pending entry
 valid word with ``tag.active``             working copy from the pending entry, used for this
@@ -675,8 +678,8 @@ safe settings by ``regs_safe`` (see :doc:`regs`).
      - the dropout and bright flags, the word test, its near misses and its noise gate follow
        `Defect condition`_ and `Word test`_ word by word, written again in 32-bit arithmetic
        on the envelopes and the samples, the reference follows its rule, G stays at or below
-       2^19, none of the first four words after a reset is flagged by the word test, and a
-       raised flag does not fall while its envelope is inside the band
+       2^19, a word with a fresh lane is no hit and no near miss and is not flagged by the
+       word test, and a raised flag does not fall while its envelope is inside the band
      - ``sw_defect_env`` whole, free samples, valid, soft reset and fields, k-induction
        (depth 8, smtbmc yices)
    * - ``hold_exit``
@@ -771,7 +774,10 @@ Test                      Case
                           is flagged, where a following S would flag about 20 of the next 36 words.
 ``defect_word_settle``    words of zeros and ramps from zero after ``rst_ni`` and the soft reset,
                           which give no defect, a fifth word that does not pair with the fourth,
-                          and a 4-bit dropout right after the four words that are not judged
+                          and a 4-bit dropout right after the four fresh words
+``defect_word_restart``   fresh words of samples at S from lanes 2 and 1 mid-stream, as after a
+                          command switch, which give no defect and do not pair with the word
+                          after them, and the same words unmarked, which start one defect
 ``defect_word_train``     36 dropouts to a tenth and lifts of 480, of one to three words and 12 to
                           25 words apart, each flagged from its first word
 ========================  ========================================================================

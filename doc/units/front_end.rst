@@ -97,6 +97,12 @@ gives ``y[k] = 256``.
 The output word carries ``y[4w]`` to ``y[4w+3]`` in lanes 0 to 3 with ``valid`` set.
 In every other clock ``sample_o`` is zero with ``valid`` low.
 
+Lane l of word w is sent with ``fresh`` set exactly when ``4w + l < 14``, that is, for the
+outputs 0 to 13 after a restart, whose sums reach back into the zero history. The flag does
+not look at the coefficients, so the identity on tap 1 still marks all 14 even though only
+output 0 takes a zero. A frame-boundary switch (``fe_switch_i``) does not clear the history
+and sets no flag.
+
 Valid gating
 ------------
 
@@ -123,7 +129,7 @@ average and packing state is cleared and the FIR history returns to zeros. The A
 word presented in clock t (when valid) is word 0 of the new stream and is processed
 with the new copy. No sample word seen on ``sample_o`` after clock t holds data of an
 ADC word presented before clock t. At D = 1 this means ``sample_o`` is invalid in
-clocks t+1 to t+5 and carries word 0 in clock t+6. When both events come in one clock,
+clocks t+1 to t+5 and carries word 0 in clock t+6, with its four lanes fresh. When both events come in one clock,
 ``load_active`` wins. The decimation factor changes only here.
 
 ``fe_switch_i`` switches gain and offset with no gap. The first valid ADC word
@@ -189,7 +195,8 @@ Every module checks that its valid outputs are known and, where it clamps, that 
 result lies in -512 to 511 and equals the clamp value whenever the unclamped value is
 out of range. The decimator checks that its phase count stays below D and that it
 emits exactly one word per D valid input words. The top checks that ``fe_switch_i``
-does not arrive while a marker is in flight. The two proofs below run under
+does not arrive while a marker is in flight and that the fresh lanes follow the rule
+above. The three proofs below run under
 ``make formal``, and their properties are concurrent assertions in the modules as well.
 
 .. list-table::
@@ -206,6 +213,12 @@ does not arrive while a marker is in flight. The two proofs below run under
      - ``sw_fe_round_sat`` and ``sw_fe_gain`` match the exact clamp formula for every
        input (range bound and clamp value)
      - combinational, depth 1
+   * - ``front_end_fresh``
+     - on the whole unit with free restarts, soft resets, switch markers, valid and
+       decimation, lane l of the w-th sample word after the last restart is fresh exactly
+       when ``4w + l < 14``, and an idle output carries no flag (data, gain and taps held at
+       zero, which the flag does not read)
+     - k-induction, depth 16
 
 Verification
 ------------
@@ -213,7 +226,7 @@ Verification
 The unit testbench ``dv/units/front_end/tb_sw_front_end.sv`` reads a stimulus file with
 one clock per line (reset, soft reset, load and switch controls, ADC valid and codes)
 and configuration lines that set the active and pending entries, and it compares
-``sample_o`` and ``clip_o`` against the expected file in every clock. The expected
+``sample_o`` (with its fresh lanes) and ``clip_o`` against the expected file in every clock. The expected
 values come from ``dv/units/front_end/gen_vectors.py``, written from this page.
 
 ==============  ===========================================================================
@@ -229,4 +242,4 @@ Test            Content
                 after each, ``fe_switch_i`` cut short by a soft reset
 ==============  ===========================================================================
 
-Each test runs with ``make test-<name>`` at seed 1 and passes, and both proofs pass.
+Each test runs with ``make test-<name>`` at seed 1 and passes, and the three proofs pass.

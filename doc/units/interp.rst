@@ -275,6 +275,16 @@ are zero. The lane then computes::
 At d = 0 this gives X1, the sample at floor(c_j), and as d approaches 1024 it tends to
 X2.
 
+A bit is fresh when any of X0 to X3 is a fresh sample. The history holds the fresh flags
+of its samples, and after ``rst_ni`` or the soft reset its zeros count as fresh. The OR is
+taken beside the window select and carried through the three Farrow stages with the
+sample, so it adds no latency. After a reset the NCO starts at t = 0 with a period of at
+least ``NCO_PERIOD_MIN``, so exactly bits 0 to 14 reach the 14 fresh samples of the front
+end, and they lie in bit words 0 to 3 at every rate. After a mid-stream restart the fresh
+bits are those whose instants fall before sample 15 of the new stream, which can start at
+any lane of a bit word. At CD 1x (about 9.3 samples per bit) that is two or three bits,
+and at the top rate up to 16.
+
 Compactor
 ---------
 
@@ -284,7 +294,8 @@ one bit word and keeps the rest, so it holds at most three between clocks and at
 seven within a clock. It never drops or reorders a sample. Each word carries the count
 of samples sent before it as its ``index`` (16 bits, wrapping), which equals the NCO
 index of its lane 0. A word that holds bit B has ``tag.active`` set, ``tag.lane`` the
-position of B in the word and ``tag.mode`` the mode of the request.
+position of B in the word and ``tag.mode`` the mode of the request. Each sample keeps
+its fresh flag in ``fresh``.
 
 Latency
 ~~~~~~~
@@ -361,7 +372,7 @@ sample. The top also checks the request handshake and that outputs are known.
    * - ``compactor``
      - samples taken equal samples sent plus samples held, a freely chosen input sample
        leaves once, at the output position given by the samples ahead of it and with its
-       value, at most three are held between clocks and seven within one, and word
+       value and fresh flag, at most three are held between clocks and seven within one, and word
        indices step by four
      - k-induction, depth 4
 
@@ -412,3 +423,7 @@ Test                What it drives
 ``interp_reset``    soft reset and ``rst_ni`` under traffic, with requests in flight and a
                     sample word in the first clock after each reset
 ==================  ========================================================================
+
+The stimulus sets the fresh flags that the front end sends after every reset,
+``load_active`` and ``switch_now`` (14 samples), and a stray flag on about 3 % of the other
+words, so every lane position of the window meets a fresh sample.

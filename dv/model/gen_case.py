@@ -308,6 +308,10 @@ def abrupt_reported(name, rng, bits):
 RESET_NOISE = {"n05": 0.5, "n06": 0.6, "n15": 1.5}
 RESET_OFFSET = {"plus": 0.02, "minus": -0.02}
 RESET_FIRST_BITS = (16.0, 48.0)
+# The same clean streams with a command switch to entry 1, which holds the row's recommended
+# entry, at SWITCH_NOW_BIT once the loop has locked and framing is confirmed, named
+# switch_now_clean_<sign>_<noise>. The restart of the front end must not start a defect.
+SWITCH_NOW_BIT = 4351
 # A sync missed and inserted after frame confirmation, then the next sync found at d = 0 and
 # held, with a dropout of HELD_DROPOUT_BITS from held_sync_hold_<after> bits after that sync's
 # first bit, so that the word resolving the held sync is a holding word
@@ -660,6 +664,16 @@ def scenario(name, row, rng, bits):
                   phase=float(rng.uniform(*RESET_FIRST_BITS)))
         spec["targets"] = {"defect_starts": 0, "defect_start_irq": 0, "silent_errors": 0,
                            "slips": 0}
+    elif name.startswith("switch_now_clean_"):
+        _, _, _, sign, noise = name.split("_")
+        if sign not in RESET_OFFSET or noise not in RESET_NOISE:
+            raise SystemExit(f"unknown scenario {name}")
+        ch.update(freq_offset=RESET_OFFSET[sign], modulation=OPERATING_MODULATION,
+                  modulation_period=50_000, adc_noise=RESET_NOISE[noise],
+                  phase=float(rng.uniform(*RESET_FIRST_BITS)))
+        spec["other"] = row
+        spec["targets"] = {"defect_starts": 0, "defect_start_irq": 0, "silent_errors": 0,
+                           "slips": 0}
     elif name.startswith("held_sync_hold_"):
         ch.update(freq_offset=ABRUPT_OFFSET, modulation=OPERATING_MODULATION,
                   modulation_period=50_000, adc_noise=HELD_NOISE_CODES)
@@ -720,6 +734,7 @@ def scenario(name, row, rng, bits):
             and name not in TRAIN_STEPS and name not in SHORT_DEFECTS \
             and name not in ABRUPT_CASES and name not in ABRUPT_REPORTED \
             and not name.startswith("abrupt_draw_") and not name.startswith("reset_clean_") \
+            and not name.startswith("switch_now_clean_") \
             and not name.startswith("held_sync_hold_") \
             and not name.startswith("sweep_"):
         spec["targets"] = {"silent_errors": 0}
@@ -760,6 +775,8 @@ def build(variant, row, seed, bits):
         chan = channel.generate(row, bits, seed, switch=(other, middle), **spec["channel"])
         config.timed.append((bit_clock(chan, middle) - 2, "MODE_CTRL", 0x201))
         spec["switch_bit"] = middle
+    elif name.startswith("switch_now_clean_"):
+        config.timed.append((bit_clock(chan, SWITCH_NOW_BIT), "MODE_CTRL", 0x201))
     elif name == "switch_soft_reset":
         boundary = frame_after(chan, middle)
         arm = bit_clock(chan, boundary - SWITCH_LEAD) - NCO_LATENCY_CLOCKS

@@ -394,6 +394,10 @@ $(eval $(call top_measured_test,top_reset_clean_DVD8_thr_n06_3,DVD8,reset_clean_
 $(eval $(call top_measured_test,top_reset_clean_BD4_thr_n05_3,BD4,reset_clean_plus_n05,3,8000,))
 $(eval $(call top_measured_test,top_reset_clean_CD24_thr_n15_7,CD24,reset_clean_minus_n15,7,8000,))
 
+# The same with a command switch to the row's own recommended entry at bit 4,351, after
+# lock and framing; the bit words built from the restarted front end must start no defect
+$(eval $(call top_measured_test,top_switch_now_clean_DVD4_thr_n05_14,DVD4,switch_now_clean_minus_n05,14,6000,))
+
 # A held sync at d = 0 after a missed one, resolved in a holding word: a dropout 110 bits
 # after the held sync's first bit holds the framer's words from before the resolution while
 # the loop is told of the defect late, and one 40 bits after it holds the resolving word
