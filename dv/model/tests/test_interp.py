@@ -5,7 +5,7 @@ from types import SimpleNamespace
 from sw_model import formats, interp
 from sw_model.words import NcoCtrl, SwitchReq
 
-ZERO = SimpleNamespace(sample=(0, 0, 0, 0))
+ZERO = SimpleNamespace(sample=(0, 0, 0, 0), fresh=0)
 ONE = interp.ONE
 
 
@@ -246,3 +246,21 @@ def test_kick_limit_while_armed():
 
     assert run(8, True).t - run(0, True).t == interp.NCO_GAP_MIN - (period - (period >> 1))
     assert run(8, False).t - run(0, False).t == interp.NCO_GAP_MIN - period
+
+
+def test_fresh_bits_after_reset_and_restart():
+    """After a reset the bits reaching the 14 fresh samples of the front end or the zero
+    history are fresh: at 2 samples per bit bits 0 to 7. A later fresh sample marks exactly
+    the bits whose four samples include it."""
+    cfg = SimpleNamespace(nco=SimpleNamespace(period=2 * ONE), detect=SimpleNamespace(target=0))
+    unit = interp.Interp(cfg)
+    unit.set_pending(cfg)
+    words = []
+    for number in range(12):
+        fresh = sum(1 << lane for lane in range(4) if 4 * number + lane < 14)
+        if number == 8:
+            fresh = 0b0100  # sample 34
+        words += unit.push(6 + number, SimpleNamespace(sample=(0, 0, 0, 0), fresh=fresh))
+    marked = [word.index + lane for _, word in words for lane in range(4) if word.fresh >> lane & 1]
+    # Bit k sits at sample 2k and reads samples 2k - 1 to 2k + 2
+    assert marked == list(range(8)) + [16, 17]
