@@ -193,7 +193,7 @@ Choosing the shifts).
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
 | Unit and top-level tests | all pass | 311 of 333 passed, 0 failed, 22 known failures, each failing only on the targets its line waives, one of them (`top_abrupt_dropout_ARC_thr_n05_303`) with unflagged wrong bits (see Known issues) | `make test` |
 | Model tests | all pass | 208 passed, 0 failed | `make model` |
-| Proofs | all pass | 39 of 39 SymbiYosys jobs passed in the local `make ci`; `front_end_fresh`, added since, and `compactor`, `defect_hyst` and `hold_exit`, changed since, were run alone on this design | `make formal` |
+| Proofs | all pass | 39 of 39 SymbiYosys jobs passed in the local `make ci`; `front_end_fresh`, added since, and `compactor`, `defect_hyst` (748 s) and `hold_exit`, whose RTL changed since, each pass alone on this design | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 1 proved equivalent by eqy, 2 waived (rows 14 and 57, reasons in `dv/mutants/waivers.tsv`; the eqy proof of row 14 no longer finishes on this release's register block) | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
@@ -229,7 +229,7 @@ known failure sends an unflagged wrong bit.
 | Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
 | Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
 | Hold limit margins | weakness | The recommended `HOLD_LIMIT` leaves 48 bits over the longest held span measured on the model (`make hold-spans`), exactly 48 on DVD (624 against 672), and the DVD tail grew from 604 to 624 bits between 4 and 8 seeds. In the timing loop page's example of two 500-bit dropouts 40 bits apart, seed 79 of seeds 60 to 79 resumes 4,020 bits after the second dropout against 4,000 on the model; CI runs seed 71. |
-| Zero history after a mid-stream restart | weakness | The front end marks exactly its first 14 samples after every restart (`rst_ni`, soft reset, `load_active`, `switch_now`) as fresh, the interpolator marks every bit interpolated from a fresh sample, and the word test does not judge a word with a fresh lane (defect page, Word test). On the model the earlier rule, four unjudged words after a reset, started a defect at the command switch on 2 of 30 clean DVD4 streams from -2 % at 0.5 code (seeds 11 to 40), and the new rule starts none; `top_switch_now_clean_DVD4_thr_n05_14` is one of the two. Other units still take the fresh words after a `switch_now`, the only restart in mid-stream: the equalizer adapts from the third word after the command whatever the flags, the timing loop restarts acquisition in the command's clock, and the envelopes and S of the defect detector run on them. Every bit stays erased until the loop is back in TRACK and the lock-quality check has settled, and no unflagged bit was traced to them, but their effect on the state carried into TRACK was not analysed. |
+| Zero history after a mid-stream restart | weakness | The front end marks exactly its first 14 samples after every restart (`rst_ni`, soft reset, `load_active`, `switch_now`) as fresh, the interpolator marks every bit interpolated from a fresh sample, and the word test does not judge a word with a fresh lane (defect page, Word test). On the model (`switch_now_clean_*` streams of `gen_case.py`, 6,000 bits, a command switch to the row's own entry at bit 4,351) the earlier rule, four unjudged words after a reset, started a defect at the switch on 4 of 70 clean streams (DVD4 from -2 % at 0.5 code, seeds 11 to 40: 2; BD2 from +2 % at 0.5 code: 1 of 10; DVD8 from -2 % at 0.6 code: 1 of 10; BD4 and CD24: none of 10 each), and the new rule on none of the same 70. `top_switch_now_clean_DVD4_thr_n05_14` (DVD4 seed 14) passes on the RTL. Other units still take the fresh words after a `switch_now`, the only restart in mid-stream: the equalizer adapts from the third word after the command whatever the flags, the timing loop restarts acquisition in the command's clock, and the envelopes and S of the defect detector run on them. Every bit stays erased until the loop is back in TRACK and the lock-quality check has settled, and no unflagged bit was traced to them, but their effect on the state carried into TRACK was not analysed. |
 | Timing at the operating point (`top_op_lock_DVD8`, `_BD4`, `_ARC`, `top_op_dropout_DVD8`, `_BD4`, `_ARC`, `top_op_dc_step_DVD8`) | missed target, failing tests | The phase detector takes threshold decisions, which are about 3 % wrong at the operating point, the lock test counts phase errors above a level, and stage 1 of the frequency detector reads noise-made short runs as a clock error. No stream locks, so every bit is erased and no closed-loop BER can be given. Tentative Viterbi decisions (design review OP-1) were built twice and left out: on the second attempt 69 % of the phase errors on DVD8 at 11 dB still lay above the lock level with the loop in phase, and stage 1 still ran to the NCO clamp. |
 | Baseline band of 4 units on asymmetric media (eight `top_asym_*` streams of `make test`, among them the `_shift8` twins that the clamps now store as the same entry) | failing tests | Marks 0.125 bit short or long and the DC steps end with the baseline 4.2 to 5 units from its level. No unflagged wrong bit in any of them. `top_asym_neg_bypass_DVD8_shift8` passed before `CROSS_SHIFT` 0 was clamped to 6. |
 | 200,000-bit archive DC step written with `CROSS_SHIFT` 0, which the registers store as 6 (`top_asym_dc_step_bypass_ARC_shift8_long`, `make targets`) | failing test | Lock at 788 bits and kept through the step with no unflagged wrong bit, but the baseline ends 5.5 units off against 4. |
