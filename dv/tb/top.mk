@@ -407,6 +407,10 @@ $(eval $(call top_measured_test,top_short_dropout_ARC_vit_ramp_C,ARC,short_draw_
 # DVD4 -2 %, threshold, 0.5 code, SWITCH_NOW at bit 4,230: the word of bits 4,224 to 4,227 built from the restarted front end carries 30 22 -59 -185 (S about -5) and starts a defect
 $(eval $(call top_measured_test,top_switch_clean_DVD4,DVD4,switch_clean_minus_n05,95,12000,))
 
+# The same with a command switch to the row's own recommended entry at bit 4,351, after
+# lock and framing; the bit words built from the restarted front end must start no defect
+$(eval $(call top_measured_test,top_switch_now_clean_DVD4_thr_n05_14,DVD4,switch_now_clean_minus_n05,14,6000,))
+
 # A held sync at d = 0 after a missed one, resolved in a holding word: a dropout 110 bits
 # after the held sync's first bit holds the framer's words from before the resolution while
 # the loop is told of the defect late, and one 40 bits after it holds the resolving word

@@ -29,28 +29,29 @@ module sw_front_end
   localparam adc_code_t CodeMin = '0;
   localparam adc_code_t CodeMax = '1;
 
-  logic                        restart;
-  logic                        clear;
-  logic                        accept_switch;
+  logic                       restart;
+  logic                       clear;
+  logic                       accept_switch;
 
-  logic         [  GAIN_W-1:0] gain_q;
-  logic signed  [OFFSET_W-1:0] offset_q;
-  decim_e                      decim_q;
-  coef_set_t                   coef_q;
-  coef_set_t                   coef_stage_q;
+  logic        [  GAIN_W-1:0] gain_q;
+  logic signed [OFFSET_W-1:0] offset_q;
+  decim_e                     decim_q;
+  coef_set_t                  coef_q;
+  coef_set_t                  coef_stage_q;
 
-  logic                        switch_wait_q;
-  adc_word_t                   adc_q;
-  logic                        adc_switch_q;
-  sample_word_t                gain_word_q;
-  sample_t      [   LANES-1:0] gain_sample;
-  logic                        gain_switch_q;
-  logic                        decim_valid;
-  sample_t      [   LANES-1:0] decim_sample;
-  logic                        decim_switch;
-  logic                        decim_switch_next;
-  logic         [    LANE_W:0] clip_count;
-  logic         [    LANE_W:0] clip_q;
+  logic                       switch_wait_q;
+  adc_word_t                  adc_q;
+  logic                       adc_switch_q;
+  logic                       gain_valid_q;
+  sample_t     [   LANES-1:0] gain_word_q;
+  sample_t     [   LANES-1:0] gain_sample;
+  logic                       gain_switch_q;
+  logic                       decim_valid;
+  sample_t     [   LANES-1:0] decim_sample;
+  logic                       decim_switch;
+  logic                       decim_switch_next;
+  logic        [    LANE_W:0] clip_count;
+  logic        [    LANE_W:0] clip_q;
 
   assign restart = mode_ctrl_i.load_active | mode_ctrl_i.switch_now;
   assign clear = restart | soft_rst_i;
@@ -145,16 +146,18 @@ module sw_front_end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gain_valid_q  <= 1'b0;
       gain_word_q   <= '0;
       gain_switch_q <= 1'b0;
     end else if (clear) begin
+      gain_valid_q  <= 1'b0;
       gain_word_q   <= '0;
       gain_switch_q <= 1'b0;
     end else begin
-      gain_word_q.valid <= adc_q.valid;
+      gain_valid_q  <= adc_q.valid;
       gain_switch_q <= adc_q.valid & adc_switch_q;
       if (adc_q.valid) begin
-        gain_word_q.sample <= gain_sample;
+        gain_word_q <= gain_sample;
       end
     end
   end
@@ -165,8 +168,8 @@ module sw_front_end
       .rst_ni       (rst_ni),
       .clear_i      (clear),
       .decim_i      (decim_q),
-      .in_valid_i   (gain_word_q.valid),
-      .in_sample_i  (gain_word_q.sample),
+      .in_valid_i   (gain_valid_q),
+      .in_sample_i  (gain_word_q),
       .in_switch_i  (gain_switch_q),
       .out_valid_o  (decim_valid),
       .out_sample_o (decim_sample),
@@ -202,6 +205,25 @@ module sw_front_end
   end
 
   `SW_ASSERT(SwitchSpacing_A, !(accept_switch && switch_in_flight_q))
+
+  // Exactly the first FIR_TAPS - 1 samples after a restart are fresh
+  logic [3:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (clear) begin
+      sent_q <= '0;
+    end else if (sample_o.valid && sent_q != '1) begin
+      sent_q <= sent_q + 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fresh_check
+    `SW_ASSERT(
+        FreshExactly_A,
+        !sample_o.valid || sample_o.fresh[lane] == (int'(sent_q) * LANES + lane < FIR_TAPS - 1))
+  end
 
   // Gain stage clamp, against 32-bit arithmetic
   for (genvar lane = 0; lane < LANES; lane++) begin : g_gain_check
