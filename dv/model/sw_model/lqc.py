@@ -27,6 +27,10 @@ THRESHOLD = 0
 TARGET_ABBA = 1
 # Words after a load, re-init or restart in which a failing window only erases
 SETTLE_WORDS = 512
+# Residual burst: two words whose mean square exceeds the window limit times the scale of the
+# selected detector, in 1/64 of MSQ_SCALE. A verdict waits REACH_WORDS words for bursts.
+BURST_SCALE = {THRESHOLD: 128, VITERBI: 48}
+REACH_WORDS = 3
 # Escalation of a failure after the settle time
 ESCALATE_REINIT = 0
 ESCALATE_RESTART = 1
@@ -180,6 +184,8 @@ class QualityCheck:
         self.flush_clock = None
         self.crossing = {}
         self.last_bit = None
+        self.pair = (0, 0)  # squared sum and lane count of the word before
+        self.held = None  # verdict waiting for bursts, and its words still to wait
         self._open()
 
     def _open(self):
@@ -187,6 +193,7 @@ class QualityCheck:
         self.first = None
         self.acquiring = False
         self.defective = False
+        self.burst = False
         self.sums = [0] * 7  # S1, S2, N, P, Np, V, M
 
     # Controls
@@ -219,6 +226,7 @@ class QualityCheck:
         self.previous_state = None
         self.outstanding = None
         self.quality_ok = 0
+        self.held = None
         self._open()
 
     def set_pending(self, cfg):
@@ -307,13 +315,25 @@ class QualityCheck:
         self.count += 1
         self.defective = self.defective or bool(defect)
 
+        # Burst over this word and the one before
+        pair_square, pair_count = self.pair[0] + square, self.pair[1] + count
+        self.pair = (square, count)
+        burst = pair_square > BURST_SCALE[copy.detector] * copy.msq_limit * pair_count
+        self.burst = self.burst or burst
+
         verdict = None
+        if self.held is not None:
+            held, wait = self.held
+            held = QualityVerdict(1, held.last, held.erase | int(burst))
+            self.held = (held, wait - 1) if wait > 1 else None
+            if wait == 1:
+                verdict = self._emit(held)
         if self.count >= 1 << copy.window_shift:
-            verdict, window_reinit = self._close(out_clock, word, copy)
+            closed, window_reinit = self._close(out_clock, word, copy)
             reinit = reinit or window_reinit
             # A window that closed on a word the framer has flushed covers no bit it holds
-            if flushes is not None and flushes != self.flushes:
-                verdict = None
+            if flushes is None or flushes == self.flushes:
+                self.held = (closed, REACH_WORDS)
         if reinit is not None:
             self.outstanding = reinit.index
             self.settle = copy.settle_windows
@@ -328,7 +348,8 @@ class QualityCheck:
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
         if not blind:
             self.outstanding = None
-        judged = not self.acquiring and not self.defective and not blind and n >= 2 * width
+        judged = (not self.acquiring and not self.defective and not self.burst and not blind
+                  and n >= 2 * width)
         settling = self.hold > 0
         if judged:
             self.hold = max(self.hold - self.count, 0)
@@ -359,10 +380,13 @@ class QualityCheck:
         else:
             erase = 1
         last = (word.index + 3) & INDEX_MASK
-        self.quality_ok = int(not erase)
         self.windows.append((self.first, last, judged, tuple(failed), erase, tuple(self.sums)))
         self._open()
         return QualityVerdict(1, last, erase), reinit
+
+    def _emit(self, verdict):
+        self.quality_ok = int(not verdict.erase)
+        return verdict
 
     def _escalate(self, clock, word, failed):
         """First failure after the settle time: the taps and levels restart if the mean
