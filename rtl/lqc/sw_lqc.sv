@@ -321,6 +321,7 @@ module sw_lqc
     lane_word.restart = residual.restart;
     lane_word.frame_switch = checked.tag.active;
     lane_word.defect = checked_epoch_word.defect;
+    lane_word.viterbi = viterbi;
     lane_word.index = checked.index;
     lane_word.lock_state = residual.residual.lock_state;
     lane_word.lost = residual.residual.lost;
@@ -357,6 +358,7 @@ module sw_lqc
       .load_i           (mode_ctrl_i.load_active),
       .load_settle_i    (active_work.settle_windows),
       .sums_i           (sums),
+      .stale_i          (epoch_pipe_q[VERDICT_CLOCKS-2] != epoch_q),
       .baseline_frozen_i(adapt_ctrl_i.baseline),
       .verdict_o        (judge_verdict),
       .reinit_o         (reinit_o),

@@ -1,8 +1,9 @@
 // Judgement, settle count, re-init and restart of the lock-quality check.
 // The first stage forms the limit products of a closing window, the second runs the
 // per-word rules in word order: restart, loss of lock, settle, and for a closing word the
-// blind test, the four limits, the escalation of a failure and the verdict. Outputs are
-// registered.
+// blind test, the four limits, the escalation of a failure and the verdict. A verdict is
+// held for REACH_WORDS words and erased when one of them ends a residual burst, because a
+// short defect spoils decisions a few bits ahead of its burst. Outputs are registered.
 
 `include "sw_assert.svh"
 
@@ -19,6 +20,7 @@ module sw_lqc_judge
     input  logic                   load_i,
     input  logic             [3:0] load_settle_i,
     input  lqc_sums_t              sums_i,
+    input  logic                   stale_i,
     input  logic                   baseline_frozen_i,
     output quality_verdict_t       verdict_o,
     output adapt_reinit_t          reinit_o,
@@ -53,11 +55,15 @@ module sw_lqc_judge
   hold_t hold_q, hold_d;
   escalation_e escalation_q, escalation_d;
   logic restart_q, restart_d;
+  quality_verdict_t held_q, held_d;
+  logic [1:0] held_wait_q, held_wait_d;
+  quality_verdict_t closed;
 
   logic loss;
   logic offset_reinit;
   logic blind;
   logic judged;
+  logic short_burst;
   logic fail_mean, fail_msq, fail_phase, fail_viol;
   logic settling;
   logic [S1_W-1:0] s1_magnitude;
@@ -111,6 +117,9 @@ module sw_lqc_judge
     prev_locked_d = prev_locked_q;
     ok_d = ok_q;
     verdict_d = '0;
+    closed = '0;
+    held_d = held_q;
+    held_wait_d = held_wait_q;
     reinit_d = '0;
     fail_d = 1'b0;
     hold_d = hold_q;
@@ -121,6 +130,7 @@ module sw_lqc_judge
     offset_reinit = 1'b0;
     blind = 1'b0;
     judged = 1'b0;
+    short_burst = 1'b0;
     settle_close = settle_q;
 
     if (sums_q.valid) begin
@@ -131,6 +141,18 @@ module sw_lqc_judge
         outstanding_d = 1'b0;
         prev_locked_d = 1'b0;
         ok_d = 1'b0;
+        held_d = '0;
+      end
+
+      // Held verdict
+      if (held_d.valid) begin
+        held_d.erase = held_d.erase || sums_q.burst;
+        if (held_wait_d == 2'd1) begin
+          verdict_d = held_d;
+          ok_d = !held_d.erase;
+          held_d = '0;
+        end
+        held_wait_d = held_wait_d - 1'b1;
       end
 
       // A frame-boundary switch loads the taps and levels of the new entry, so the settle
@@ -171,15 +193,16 @@ module sw_lqc_judge
         settle_close = settle_d;
         blind = outstanding_d && is_before(sums_q.first, reinit_index_d);
         if (!blind) outstanding_d = 1'b0;
-        judged   = !sums_q.acquiring && !sums_q.defect && !blind && enough_q;
+        short_burst = sums_q.bursts != '0 && sums_q.bursts <= BURST_COUNT_W'(BURST_WORDS_MAX);
+        judged = !sums_q.acquiring && !sums_q.defect && !short_burst && !blind && enough_q;
         settling = hold_d != '0;
         if (judged) begin
           hold_d = (hold_d > hold_t'(sums_q.words)) ? hold_d - hold_t'(sums_q.words) : '0;
         end
-        verdict_d.valid = 1'b1;
-        verdict_d.last  = sums_q.index + INDEX_W'(LANES - 1);
+        closed.valid = 1'b1;
+        closed.last  = sums_q.index + INDEX_W'(LANES - 1);
         if (judged && (fail_mean || fail_msq || fail_phase || fail_viol)) begin
-          verdict_d.erase = 1'b1;
+          closed.erase = 1'b1;
           fail_d = 1'b1;
           settle_d = sums_q.cfg.settle_windows;
 
@@ -206,13 +229,19 @@ module sw_lqc_judge
             end
           end
         end else if (judged) begin
-          verdict_d.erase = settle_d != '0;
+          closed.erase = settle_d != '0;
           if (settle_d != '0) settle_d = settle_d - 1'b1;
           else escalation_d = ESCALATE_REINIT;
         end else begin
-          verdict_d.erase = 1'b1;
+          closed.erase = 1'b1;
         end
-        ok_d = !verdict_d.erase;
+        if (sums_q.bursts != '0) closed.erase = 1'b1;
+
+        // A window that closed on a word the framer has flushed covers no bit it holds
+        if (!stale_i) begin
+          held_d = closed;
+          held_wait_d = 2'(REACH_WORDS);
+        end
       end
 
       if (reinit_d.valid) hold_d = hold_t'(SETTLE_WORDS);
@@ -233,6 +262,8 @@ module sw_lqc_judge
       hold_q <= hold_t'(SETTLE_WORDS);
       escalation_q <= ESCALATE_REINIT;
       restart_q <= 1'b0;
+      held_q <= '0;
+      held_wait_q <= '0;
     end else if (soft_rst_i) begin
       settle_q <= '1;
       outstanding_q <= 1'b0;
@@ -245,6 +276,8 @@ module sw_lqc_judge
       hold_q <= hold_t'(SETTLE_WORDS);
       escalation_q <= ESCALATE_REINIT;
       restart_q <= 1'b0;
+      held_q <= '0;
+      held_wait_q <= '0;
     end else begin
       settle_q <= load_i ? load_settle_i : settle_d;
       hold_q <= load_i ? hold_t'(SETTLE_WORDS) : hold_d;
@@ -257,6 +290,8 @@ module sw_lqc_judge
       verdict_q <= verdict_d;
       reinit_q <= reinit_d;
       fail_q <= fail_d;
+      held_q <= held_d;
+      held_wait_q <= held_wait_d;
     end
   end
 
@@ -299,7 +334,7 @@ module sw_lqc_judge
         dense_q <= 1'b0;
       end else if (sums_q.close) begin
         have_last_q <= 1'b1;
-        last_q <= verdict_d.last;
+        last_q <= closed.last;
         dense_q <= 1'b1;
       end else if (!(prev_valid_q && sums_q.index == prev_index_q + INDEX_W'(LANES))) begin
         dense_q <= 1'b0;
@@ -318,7 +353,7 @@ module sw_lqc_judge
     end else if (restart_d) begin
       restarted_q <= 1'b1;
     end else if (sums_q.valid && (sums_q.restart || sums_q.frame_switch
-                                  || (verdict_d.valid && !verdict_d.erase))) begin
+                                  || (closed.valid && !closed.erase))) begin
       restarted_q <= 1'b0;
     end
   end
@@ -331,9 +366,13 @@ module sw_lqc_judge
       !(sums_q.valid && sums_q.close && !sums_q.restart && have_last_q && dense_q && sums_q.index == prev_index_q + INDEX_W'(LANES)) || sums_q.first == last_q + 1'b1)
 `endif
   `SW_ASSERT(SettleClamped_A, !sums_q.valid || sums_q.cfg.settle_windows >= 4'(LQC_SETTLE_MIN))
-  `SW_ASSERT(NoPassWhileSettling_A, !(verdict_d.valid && !verdict_d.erase) || settle_close == '0)
-  `SW_ASSERT(PassOnlyJudged_A, !(verdict_d.valid && !verdict_d.erase) || judged)
-  `SW_ASSERT(FailErases_A, !fail_d || (verdict_d.valid && verdict_d.erase))
+  `SW_ASSERT(NoPassWhileSettling_A, !(closed.valid && !closed.erase) || settle_close == '0)
+  `SW_ASSERT(PassOnlyJudged_A, !(closed.valid && !closed.erase) || judged)
+  `SW_ASSERT(FailErases_A, !fail_d || (closed.valid && closed.erase))
+  `SW_ASSERT(ShortBurstNotJudged_A, !short_burst || !judged)
+  `SW_ASSERT(BurstErasesWindow_A, !(closed.valid && sums_q.bursts != '0) || closed.erase)
+  `SW_ASSERT(BurstErasesHeld_A, !(sums_q.valid && sums_q.burst && verdict_d.valid) || verdict_d.erase)
+  `SW_ASSERT(HeldOnceAtATime_A, !(closed.valid && held_q.valid && held_wait_q != 2'd1) || sums_q.restart)
   `SW_ASSERT(BlindNotJudged_A, !blind || !judged)
   `SW_ASSERT(DefectNotJudged_A, !(sums_q.close && sums_q.defect) || !judged)
   `SW_ASSERT(ReinitLeads_A,

@@ -20,6 +20,16 @@ package sw_lqc_pkg;
   localparam int SETTLE_WORDS = 512;
   localparam int HOLD_W = 10;
 
+  // Residual burst over two words: the pair's mean square against msq_limit times these, and
+  // the words that a verdict waits for a burst after its window has closed
+  localparam int BURST_SCALE_THRESHOLD = 128;
+  localparam int BURST_SCALE_VITERBI = 48;
+  localparam int PAIR_S2_W = WORD_S2_W + 1;
+  localparam int PAIR_LANES_W = 4;
+  localparam int REACH_WORDS = 3;
+  localparam int BURST_WORDS_MAX = 4;
+  localparam int BURST_COUNT_W = 3;
+
   // What a failure after the settle time does next
   typedef enum logic [1:0] {
     ESCALATE_REINIT  = 2'd0,
@@ -39,6 +49,7 @@ package sw_lqc_pkg;
     logic restart;
     logic frame_switch;
     logic defect;
+    logic viterbi;
     bit_index_t index;
     lock_state_e lock_state;
     logic lost;
@@ -68,6 +79,8 @@ package sw_lqc_pkg;
     logic [WORD_COUNT_W-1:0] words;
     logic acquiring;
     logic defect;
+    logic burst;
+    logic [BURST_COUNT_W-1:0] bursts;
     logic signed [S1_W-1:0] s1;
     logic [S2_W-1:0] s2;
     logic [LANE_COUNT_W-1:0] lanes;

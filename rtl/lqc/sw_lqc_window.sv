@@ -41,6 +41,10 @@ module sw_lqc_window
   bit_index_t first_q;
   logic acquiring_q;
   logic defect_q;
+  logic [BURST_COUNT_W-1:0] bursts_q;
+  logic [BURST_COUNT_W-1:0] bursts_start;
+  logic [WORD_S2_W-1:0] before_s2_q;
+  logic [LANE_W:0] before_lanes_q;
   lqc_sums_t sums_q, sums_d;
 
   logic fresh;
@@ -50,6 +54,11 @@ module sw_lqc_window
   logic [WORD_S2_W-1:0] word_s2;
   logic [LANE_W:0] word_lanes;
   logic [LANE_W:0] word_mean_lanes;
+  logic [PAIR_S2_W-1:0] pair_s2;
+  logic [PAIR_LANES_W-1:0] pair_lanes;
+  logic [PAIR_S2_W-1:0] pair_bound;
+  logic [PAIR_S2_W-1:0] limit_lanes;
+  logic burst;
 
   // Clip and square
   always_comb begin
@@ -99,7 +108,15 @@ module sw_lqc_window
     end
   end
 
+  // Burst over this word and the one before
+  assign pair_s2 = PAIR_S2_W'(word_s2) + PAIR_S2_W'(before_s2_q);
+  assign pair_lanes = PAIR_LANES_W'(word_lanes) + PAIR_LANES_W'(before_lanes_q);
+  assign limit_lanes = PAIR_S2_W'(word_q.cfg.msq_limit) * PAIR_S2_W'(pair_lanes);
+  assign pair_bound = word_q.viterbi ? (limit_lanes << 5) + (limit_lanes << 4) : limit_lanes << 7;
+  assign burst = pair_s2 > pair_bound;
+
   // Accumulate and close
+  assign bursts_start = fresh ? '0 : bursts_q;
   assign fresh = word_q.restart || count_q == '0;
   assign count_next = (fresh ? '0 : count_q) + 1'b1;
   assign window_words = (WORD_COUNT_W + 1)'(1) << word_q.cfg.window_shift;
@@ -119,6 +136,8 @@ module sw_lqc_window
     sums_d.words = count_next;
     sums_d.acquiring = (!fresh && acquiring_q) || !locked(word_q.lock_state) || word_q.lost;
     sums_d.defect = (!fresh && defect_q) || word_q.defect;
+    sums_d.burst = word_q.valid && burst;
+    sums_d.bursts = bursts_start + BURST_COUNT_W'(burst && bursts_start != '1);
     sums_d.s1 = (fresh ? '0 : s1_q) + S1_W'(word_s1);
     sums_d.s2 = (fresh ? '0 : s2_q) + S2_W'(word_s2);
     sums_d.lanes = (fresh ? '0 : lanes_q) + LANE_COUNT_W'(word_lanes);
@@ -141,6 +160,9 @@ module sw_lqc_window
       first_q <= '0;
       acquiring_q <= 1'b0;
       defect_q <= 1'b0;
+      bursts_q <= '0;
+      before_s2_q <= '0;
+      before_lanes_q <= '0;
       sums_q <= '0;
     end else if (soft_rst_i) begin
       count_q <= '0;
@@ -154,6 +176,9 @@ module sw_lqc_window
       first_q <= '0;
       acquiring_q <= 1'b0;
       defect_q <= 1'b0;
+      bursts_q <= '0;
+      before_s2_q <= '0;
+      before_lanes_q <= '0;
       sums_q <= '0;
     end else begin
       sums_q <= sums_d;
@@ -169,6 +194,9 @@ module sw_lqc_window
         first_q <= sums_d.first;
         acquiring_q <= sums_d.acquiring;
         defect_q <= sums_d.defect;
+        bursts_q <= sums_d.bursts;
+        before_s2_q <= word_s2;
+        before_lanes_q <= word_lanes;
       end
     end
   end
@@ -182,6 +210,9 @@ module sw_lqc_window
       WindowShiftClamped_A,
       !word_q.valid || (word_q.cfg.window_shift >= 3'(LQC_WINDOW_SHIFT_MIN) && word_q.cfg.window_shift <= 3'(LQC_WINDOW_SHIFT_MAX)))
   `SW_ASSERT(LanesWithinWindow_A, !sums_q.valid || sums_q.lanes <= LANE_COUNT_W'(LANES * 32))
+  `SW_ASSERT(PairBoundExact_A,
+             32'(pair_bound) == 32'(word_q.cfg.msq_limit) * 32'(pair_lanes)
+                                * (word_q.viterbi ? 32'(BURST_SCALE_VITERBI) : 32'(BURST_SCALE_THRESHOLD)))
   `SW_ASSERT_KNOWN(SumsValidKnown_A, sums_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -31,6 +31,10 @@ SETTLE_WORDS = 512
 # selected detector, in 1/64 of MSQ_SCALE. A verdict waits REACH_WORDS words for bursts.
 BURST_SCALE = {THRESHOLD: 128, VITERBI: 48}
 REACH_WORDS = 3
+# A window with at most this many burst words is skipped like a defect window, one with more
+# is judged, so that a loop fault that raises every residual still fails its window
+BURST_WORDS_MAX = 4
+BURST_COUNT_MAX = 7
 # Escalation of a failure after the settle time
 ESCALATE_REINIT = 0
 ESCALATE_RESTART = 1
@@ -193,7 +197,7 @@ class QualityCheck:
         self.first = None
         self.acquiring = False
         self.defective = False
-        self.burst = False
+        self.bursts = 0
         self.sums = [0] * 7  # S1, S2, N, P, Np, V, M
 
     # Controls
@@ -319,7 +323,7 @@ class QualityCheck:
         pair_square, pair_count = self.pair[0] + square, self.pair[1] + count
         self.pair = (square, count)
         burst = pair_square > BURST_SCALE[copy.detector] * copy.msq_limit * pair_count
-        self.burst = self.burst or burst
+        self.bursts = min(self.bursts + int(burst), BURST_COUNT_MAX)
 
         verdict = None
         if self.held is not None:
@@ -327,7 +331,10 @@ class QualityCheck:
             held = QualityVerdict(1, held.last, held.erase | int(burst))
             self.held = (held, wait - 1) if wait > 1 else None
             if wait == 1:
-                verdict = self._emit(held)
+                self.quality_ok = int(not held.erase)
+                # A verdict given by a word that the framer has flushed is dropped too
+                if flushes is None or flushes == self.flushes:
+                    verdict = held
         if self.count >= 1 << copy.window_shift:
             closed, window_reinit = self._close(out_clock, word, copy)
             reinit = reinit or window_reinit
@@ -348,7 +355,8 @@ class QualityCheck:
         blind = self.outstanding is not None and sd(self.first, self.outstanding) < 0
         if not blind:
             self.outstanding = None
-        judged = (not self.acquiring and not self.defective and not self.burst and not blind
+        short_burst = 0 < self.bursts <= BURST_WORDS_MAX
+        judged = (not self.acquiring and not self.defective and not short_burst and not blind
                   and n >= 2 * width)
         settling = self.hold > 0
         if judged:
@@ -379,14 +387,11 @@ class QualityCheck:
                 self.escalation = ESCALATE_REINIT
         else:
             erase = 1
+        erase |= int(self.bursts > 0)
         last = (word.index + 3) & INDEX_MASK
         self.windows.append((self.first, last, judged, tuple(failed), erase, tuple(self.sums)))
         self._open()
         return QualityVerdict(1, last, erase), reinit
-
-    def _emit(self, verdict):
-        self.quality_ok = int(not verdict.erase)
-        return verdict
 
     def _escalate(self, clock, word, failed):
         """First failure after the settle time: the taps and levels restart if the mean

@@ -32,6 +32,12 @@ JUDGE_CLOCKS = 4
 TL_CLOCKS = 2
 
 MW_DETECT_CTRL, MW_LQC_CTRL, MW_LQC_LIMIT = 18, 52, 53
+# Residual burst: the mean square of two words against msq_limit times the detector's scale,
+# and the words a verdict waits for one
+BURST_SCALE = {THRESHOLD: 128, VITERBI: 48}
+REACH_WORDS = 3
+BURST_WORDS_MAX = 4
+BURST_COUNT_MAX = 7
 
 
 def lqc_words(shift, settle, viol, mean, msq, phase, detector=VITERBI, target=ABBA):
@@ -84,6 +90,8 @@ class Check:
         self.prev_locked = False
         self.ok = 0
         self.last_bit = None
+        self.pair = (0, 0)
+        self.held = None
 
     def load(self, cfg):
         self.work = dict(cfg)
@@ -105,8 +113,9 @@ class Check:
         w['cross'] = (mask, values)
         self.last_bit = (dec['bits'] >> 3) & 1
 
-    def word(self, w, pending):
-        """Events of stepped word w: a verdict, a re-init, a failure and a restart."""
+    def word(self, w, pending, stale=False):
+        """Events of stepped word w: a verdict, a re-init, a failure and a restart. A window
+        that closes on a stale word (flushed by a command switch) is not held."""
         verdict = reinit = None
         fail = restart = False
 
@@ -127,6 +136,7 @@ class Check:
             self.prev_locked = False
             self.ok = 0
             self.open = False
+            self.held = None
 
         # A tagged word starts the settle time again, as a load does
         if w['tag']:
@@ -176,12 +186,26 @@ class Check:
             self.first = index
             self.acquiring = False
             self.defective = False
+            self.bursts = 0
         self.count += 1
         self.defective |= bool(w['defect'])
         for slot, value in enumerate((s1, s2, n, w['phase_sum'], w['phase_count'],
                                       w['violations'], m)):
             self.sums[slot] += value
         self.acquiring |= not locked or bool(w['lost'])
+
+        # Burst over this word and the one before, and the held verdict
+        pair_s2, pair_n = self.pair[0] + s2, self.pair[1] + n
+        self.pair = (s2, n)
+        burst = pair_s2 > BURST_SCALE[cfg['detector']] * cfg['msq'] * pair_n
+        self.bursts = min(self.bursts + int(burst), BURST_COUNT_MAX)
+        if self.held is not None:
+            last, erase_held, wait = self.held
+            erase_held |= int(burst)
+            self.held = (last, erase_held, wait - 1) if wait > 1 else None
+            if wait == 1:
+                verdict = (last, erase_held)
+                self.ok = 1 - erase_held
 
         # Window close
         size = 1 << cfg['shift']
@@ -191,7 +215,9 @@ class Check:
             blind = self.outstanding and sd(self.first, self.reinit_index) < 0
             if not blind:
                 self.outstanding = False
-            judged = not self.acquiring and not self.defective and not blind and N >= 2 * size
+            short_burst = 0 < self.bursts <= BURST_WORDS_MAX
+            judged = (not self.acquiring and not self.defective and not short_burst and not blind
+                      and N >= 2 * size)
             settling = self.hold > 0
             if judged:
                 self.hold = max(0, self.hold - self.count)
@@ -224,8 +250,9 @@ class Check:
                     self.escalation = 'reinit'
             else:
                 erase_window = 1
-            verdict = (last, erase_window)
-            self.ok = 1 - erase_window
+            erase_window |= int(self.bursts > 0)
+            if not stale:
+                self.held = (last, erase_window, REACH_WORDS)
 
         if reinit is not None:
             self.hold = SETTLE_WORDS
@@ -400,9 +427,10 @@ def build(scenario):
             if kind == 'decision':
                 check.decision(w)
                 continue
-            verdict, reinit, fail, restart = check.word(w, decode(entries['pending']))
-            # The framer has flushed the closing word when a command switch came between
-            # its arrival and the verdict, so the verdict is dropped
+            # The framer has flushed a word when a command switch came between its arrival
+            # and the verdict that the word closes or gives, so the verdict is dropped
+            stale = any(w['arrive_at'] <= at < t + JUDGE_CLOCKS - 1 for at in switch_clocks)
+            verdict, reinit, fail, restart = check.word(w, decode(entries['pending']), stale)
             if any(w['arrive_at'] <= at < t + JUDGE_CLOCKS for at in switch_clocks):
                 verdict = None
             out = expect.setdefault(t + JUDGE_CLOCKS, {})
@@ -609,6 +637,27 @@ def case_defect_guard(sc, rng):
     sc.segment(words, gap=0.0, configs=[(None, 'active', entry(settle=1))])
 
 
+def case_burst(sc, rng):
+    # Residual bursts: two words at the start of a window skip it and erase the window before,
+    # one word in mid-window skips only its own, and six words are judged and fail. With the
+    # threshold detector the scale is 128, so a burst of 50 passes and one of 70 does not.
+    start = 0x5000
+    words = run_words(rng, start, 40)
+    words += run_words(rng, start + 4 * 40, 2, noise=60)
+    words += run_words(rng, start + 4 * 42, 34)
+    words += run_words(rng, start + 4 * 76, 1, noise=60)
+    words += run_words(rng, start + 4 * 77, 27)
+    words += run_words(rng, start + 4 * 104, 6, noise=60)
+    words += run_words(rng, start + 4 * 110, 42)
+    sc.segment(words, gap=0.0, configs=[(None, 'active', entry(settle=1))])
+    words = run_words(rng, 0x6000, 40)
+    words += run_words(rng, 0x6000 + 4 * 40, 2, noise=50)
+    words += run_words(rng, 0x6000 + 4 * 42, 30)
+    words += run_words(rng, 0x6000 + 4 * 72, 2, noise=70)
+    words += run_words(rng, 0x6000 + 4 * 74, 38)
+    sc.segment(words, configs=[(None, 'active', entry(settle=1, detector=THRESHOLD))])
+
+
 def case_reset(sc, rng):
     words = run_words(rng, 0x9000, 120)
     sc.segment(words, configs=[(None, 'active', entry())], cut=57)
@@ -743,7 +792,7 @@ def case_random(sc, rng):
 CASES = dict(clean=case_clean, mean=case_mean, msq=case_msq, phase=case_phase, viol=case_viol,
              settle=case_settle, loss=case_loss, defect=case_defect, defect_guard=case_defect_guard,
              reset=case_reset,
-             switch=case_switch, crossing=case_crossing, escalate=case_escalate,
+             switch=case_switch, burst=case_burst, crossing=case_crossing, escalate=case_escalate,
              offset=case_offset, random=case_random)
 
 
@@ -758,9 +807,24 @@ def main():
     CASES[args.case](scenario, rng)
     stim, expect = build(scenario)
     write_vectors(args.out, stim, expect)
+    if args.case == 'burst':
+        lines = [line.split() for line in expect]
+        erased = {int(f[1], 16) for f in lines if f[0] == '1' and f[2] == '1'}
+        failed = [f for f in lines if f[8] == '1']
+        for window in (4, 5, 9, 13):
+            assert 0x5000 + 4 * (8 * window + 7) + 3 in erased, window
+        for window in (3, 6, 8, 10):
+            assert 0x5000 + 4 * (8 * window + 7) + 3 not in erased, window
+        assert 0x6000 + 4 * (8 * 5 + 7) + 3 not in erased
+        assert 0x6000 + 4 * (8 * 9 + 7) + 3 in erased
+        assert len(failed) == 1, len(failed)
     if args.case == 'defect_guard':
-        failed = [int(f[1], 16) for f in (line.split() for line in expect) if f[8] == '1']
-        assert failed == [0x4000 + 4 * 103 + 3], [hex(last) for last in failed]
+        # The failure pulses with the closing word, and its verdict follows REACH_WORDS words
+        # later
+        lines = [line.split() for line in expect]
+        failed = [f for f in lines if f[8] == '1']
+        erased = [int(f[1], 16) for f in lines if f[0] == '1' and f[2] == '1']
+        assert len(failed) == 1 and 0x4000 + 4 * 103 + 3 in erased, len(failed)
 
 
 if __name__ == '__main__':

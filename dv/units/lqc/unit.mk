@@ -1,6 +1,6 @@
 # Lock-quality check unit tests, vectors generated at test time from fixed seeds
 
-LQC_CASES := clean mean msq phase viol settle loss defect defect_guard reset switch crossing escalate \
+LQC_CASES := clean mean msq phase viol settle loss defect defect_guard reset switch burst crossing escalate \
   offset random
 LQC_TESTS := $(addprefix lqc_,$(LQC_CASES))
 LQC_SEED ?= 1
