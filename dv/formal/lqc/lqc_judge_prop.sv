@@ -10,6 +10,7 @@ module lqc_judge_prop
     input logic            load_i,
     input logic      [3:0] load_settle_i,
     input lqc_sums_t       sums_i,
+    input logic            stale_i,
     input logic            baseline_frozen_i
 );
 
@@ -28,6 +29,7 @@ module lqc_judge_prop
       .load_i          (load_i),
       .load_settle_i   (load_settle_i),
       .sums_i          (sums_i),
+      .stale_i         (stale_i),
       .baseline_frozen_i(baseline_frozen_i),
       .verdict_o       (verdict),
       .reinit_o         (reinit),
@@ -45,7 +47,7 @@ module lqc_judge_prop
 
   assign rearm = dut.sums_q.valid
       && (dut.sums_q.restart || dut.sums_q.frame_switch
-          || (dut.verdict_d.valid && !dut.verdict_d.erase));
+          || (dut.closed.valid && !dut.closed.erase));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,15 +78,15 @@ module lqc_judge_prop
     assume (!sums_i.valid || 16'(sums_i.index - sums_i.first) < 16'(LANES * 32));
   end
 
-  // Never unflagged while settling, and the output agrees
-  assert property (@(posedge clk_i) !(rst_ni && dut.verdict_d.valid && !dut.verdict_d.erase)
+  // Never unflagged while settling, and the output agrees with the verdict that leaves
+  assert property (@(posedge clk_i) !(rst_ni && dut.closed.valid && !dut.closed.erase)
                    || dut.settle_close == '0);
   assert property (@(posedge clk_i) !(rst_ni && verdict.valid) || quality_ok == !verdict.erase);
 
   // A failing window erases, and only a judged window can pass
   assert property (@(posedge clk_i) !(rst_ni && dut.fail_d)
-                   || (dut.verdict_d.valid && dut.verdict_d.erase));
-  assert property (@(posedge clk_i) !(rst_ni && dut.verdict_d.valid && !dut.verdict_d.erase)
+                   || (dut.closed.valid && dut.closed.erase));
+  assert property (@(posedge clk_i) !(rst_ni && dut.closed.valid && !dut.closed.erase)
                    || dut.judged);
   assert property (@(posedge clk_i) !(rst_ni && dut.blind) || !dut.judged);
   assert property (@(posedge clk_i) !(rst_ni && dut.judged && (dut.fail_mean || dut.fail_msq
@@ -95,8 +97,55 @@ module lqc_judge_prop
   // escalates nothing. Only a loss of lock or a slicing offset can re-init with it.
   assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.close
                                       && dut.sums_q.defect)
-                   || (!dut.judged && !dut.fail_d && !dut.restart_d && dut.verdict_d.erase
+                   || (!dut.judged && !dut.fail_d && !dut.restart_d && dut.closed.erase
                        && !(dut.reinit_d.valid && !dut.loss && !dut.offset_reinit)));
+
+  // So is a window with one to four burst words, and every window with a burst erases
+  assert property (@(posedge clk_i) !(rst_ni && dut.sums_q.valid && dut.sums_q.close
+                                      && dut.sums_q.bursts != '0
+                                      && dut.sums_q.bursts <= BURST_COUNT_W'(BURST_WORDS_MAX))
+                   || (!dut.judged && !dut.fail_d && !dut.restart_d
+                       && !(dut.reinit_d.valid && !dut.loss && !dut.offset_reinit)));
+  assert property (@(posedge clk_i) !(rst_ni && dut.closed.valid && dut.sums_q.bursts != '0)
+                   || dut.closed.erase);
+
+  // A verdict leaves with exactly the third valid word after the one that closed its window,
+  // unless a switch word or a stale close came between, with the last bit of that window,
+  // and erased when its window erased or one of those words ends a burst
+  logic [2:0] since_q;
+  quality_verdict_t closed_q;
+  logic reach_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= 3'd7;
+      closed_q <= '0;
+      reach_burst_q <= 1'b0;
+    end else if (soft_rst_i) begin
+      since_q <= 3'd7;
+      closed_q <= '0;
+      reach_burst_q <= 1'b0;
+    end else if (dut.sums_q.valid) begin
+      if (dut.closed.valid && !stale_i) begin
+        since_q <= 3'd0;
+        closed_q <= dut.closed;
+        reach_burst_q <= 1'b0;
+      end else if (dut.sums_q.restart) begin
+        since_q <= 3'd7;
+      end else if (since_q != 3'd7) begin
+        since_q <= since_q + 1'b1;
+        reach_burst_q <= reach_burst_q || dut.sums_q.burst;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) !rst_ni
+                   || dut.verdict_d.valid == (dut.sums_q.valid && !dut.sums_q.restart
+                                              && since_q == 3'(REACH_WORDS - 1)));
+  assert property (@(posedge clk_i) !(rst_ni && dut.verdict_d.valid)
+                   || (dut.verdict_d.last == closed_q.last
+                       && dut.verdict_d.erase == (closed_q.erase || reach_burst_q
+                                                  || dut.sums_q.burst)));
 
   // Re-inits lead, restart the settle count, and fire only with a failure, a loss of lock
   // or a slicing offset
@@ -128,7 +177,7 @@ module lqc_judge_prop
                    || !baseline_frozen_i);
   assert property (@(posedge clk_i) !(rst_ni && dut.offset_reinit) || dut.reinit_d.baseline);
   assert property (@(posedge clk_i) !(rst_ni && dut.offset_reinit && dut.sums_q.close)
-                   || (dut.blind && dut.verdict_d.erase));
+                   || (dut.blind && dut.closed.erase));
 
   // Every re-init and restart loads the settle time
   assert property (@(posedge clk_i) !(rst_ni && (dut.reinit_d.valid || dut.restart_d))

@@ -91,6 +91,69 @@ module lqc_window_prop
   assert property (@(posedge clk_i) !(rst_ni && !soft_rst_i && sums.valid && !fresh && defect_q)
                    || sums.defect);
 
+  // Burst of every word against the word before, written again in 32-bit arithmetic, and the
+  // burst words of a window counted up to 7
+  typedef struct packed {
+    logic valid;
+    logic [31:0] s2;
+    logic [31:0] lanes;
+    logic [31:0] bound;
+  } pair_ref_t;
+
+  pair_ref_t ref_in, ref_q1, ref_q2;
+  logic [31:0] before_s2_q, before_lanes_q;
+  logic [2:0] bursts_q;
+  logic burst_ref;
+
+  always_comb begin
+    logic [31:0] magnitude;
+    ref_in = '0;
+    ref_in.valid = word_i.valid;
+    for (int lane = 0; lane < LANES; lane++) begin
+      magnitude = 32'($signed(word_i.error[lane]) < 0 ? -$signed(word_i.error[lane])
+                                                      : $signed(word_i.error[lane]));
+      if (magnitude > 32'(ERROR_CLIP)) magnitude = 32'(ERROR_CLIP);
+      if (word_i.used[lane]) begin
+        ref_in.s2 = ref_in.s2 + magnitude * magnitude;
+        ref_in.lanes = ref_in.lanes + 1;
+      end
+    end
+    ref_in.bound = 32'(word_i.cfg.msq_limit)
+        * (word_i.viterbi ? 32'(BURST_SCALE_VITERBI) : 32'(BURST_SCALE_THRESHOLD));
+  end
+
+  assign burst_ref = ref_q2.s2 + before_s2_q > ref_q2.bound * (ref_q2.lanes + before_lanes_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q1 <= '0;
+      ref_q2 <= '0;
+      before_s2_q <= '0;
+      before_lanes_q <= '0;
+      bursts_q <= '0;
+    end else if (soft_rst_i) begin
+      ref_q1 <= '0;
+      ref_q2 <= '0;
+      before_s2_q <= '0;
+      before_lanes_q <= '0;
+      bursts_q <= '0;
+    end else begin
+      ref_q1 <= ref_in;
+      ref_q2 <= ref_q1;
+      if (sums.valid) begin
+        before_s2_q <= ref_q2.s2;
+        before_lanes_q <= ref_q2.lanes;
+        bursts_q <= sums.close ? '0 : sums.bursts;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) !(rst_ni && !soft_rst_i && sums.valid)
+                   || sums.burst == burst_ref);
+  assert property (@(posedge clk_i) !(rst_ni && !soft_rst_i && sums.valid)
+                   || sums.bursts == ((fresh ? 3'd0 : bursts_q) == 3'd7 ? 3'd7
+                                      : (fresh ? 3'd0 : bursts_q) + 3'(burst_ref)));
+
   // Lanes of a window never exceed four per word
   assert property (@(posedge clk_i) !(rst_ni && sums.valid)
                    || sums.lanes <= LANE_COUNT_W'(LANES * 2 ** LQC_WINDOW_SHIFT_MAX));

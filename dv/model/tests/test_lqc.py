@@ -47,12 +47,14 @@ def run(words, states, tagged=()):
 
 
 def test_worked_example():
-    words = quiet_window() * 4 + mean_window() + quiet_window() * 5
+    # The verdict of the last window leaves with the third word after it
+    words = quiet_window() * 4 + mean_window() + quiet_window() * 5 + quiet_window()[-3:]
     states = [PHASE_ACQ] * 6 + [TRACK] * (len(words) - 6)
     check, verdicts, reinits = run(words, states)
 
     assert [last for last, _ in verdicts] == [32 * w + 31 for w in range(10)]
-    assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 1, 0, 0, 0]
+    # The mean window's residual of 22 is a burst at msq_limit 8, so it also erases window 3
+    assert [erase for _, erase in verdicts] == [1, 1, 1, 1, 1, 1, 1, 0, 0, 0]
     assert reinits == []
     judged = [window[2] for window in check.windows]
     assert judged == [False] + [True] * 9
@@ -61,8 +63,8 @@ def test_worked_example():
 
 
 def test_loss_of_lock_reinit():
-    words = quiet_window() * 4
-    states = [PHASE_ACQ] * 6 + [TRACK] * 20 + [0] + [TRACK] * 5
+    words = quiet_window() * 4 + quiet_window()[-3:]
+    states = [PHASE_ACQ] * 6 + [TRACK] * 20 + [0] + [TRACK] * 8
     check, verdicts, reinits = run(words, states)
     assert [(k, r.baseline, r.taps, r.levels, r.index) for k, r in reinits] == [(25, 1, 1, 1, 228)]
     assert [erase for _, erase in verdicts] == [1, 1, 1, 1]
@@ -107,7 +109,9 @@ def test_escalation(monkeypatch):
     assert restarts == [10 * 55 + lqc.VERDICT_CLOCKS]
     failed = [number for number, window in enumerate(check.windows) if window[3]]
     assert failed == [3, 4, 5, 6, 7, 8, 9, 13]
-    assert [erase for _, erase in verdicts][10:13] == [1, 1, 0]
+    # Window 12 passes and rearms, but the burst that opens window 13 erases it
+    assert [erase for _, erase in verdicts][10:13] == [1, 1, 1]
+    assert check.windows[12][2] and not check.windows[12][3]
     assert check.escalation == lqc.ESCALATE_RESTART
 
 
@@ -179,3 +183,17 @@ def test_envelope_mid_point_example():
     for k in range(3):
         unit.push(k, BitWord(1, 4 * k, (0, 0, 0, 0)))
     assert unit.envelope_mid() == unit.mids[0]
+
+
+def test_burst_reach():
+    """Two noisy words opening window 5 skip it and erase window 4 through its held verdict.
+    Six opening window 8 erase window 7 the same way, and window 8 is judged and fails the
+    mean square."""
+    burst = [((100, -100, 100, -100), (0, 4, 0))]
+    words = quiet_window() * 5 + burst * 2 + quiet_window()[2:] + quiet_window() * 2
+    words += burst * 6 + quiet_window()[6:] + quiet_window() * 2 + quiet_window()[-3:]
+    states = [PHASE_ACQ] + [TRACK] * (len(words) - 1)
+    check, verdicts, _ = run(words, states)
+    assert [erase for _, erase in verdicts] == [1, 1, 1, 0, 1, 1, 0, 1, 1, 1, 1]
+    assert [window[2] for window in check.windows] == [False] + [True] * 4 + [False] + [True] * 5
+    assert check.windows[8][3] == ("msq",)
