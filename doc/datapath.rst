@@ -136,7 +136,8 @@ erasure flag when any of the following holds:
 - it was filled by the framer after a slip;
 - the framer is not framed, or has framed but not yet found a sync at the flywheel
   position (:doc:`units/framer`, Confirmation);
-- the lock-quality check failed or skipped its window, or has not yet seen
+- the lock-quality check failed or skipped its window, saw a residual burst in it or in the
+  three words after it, or has not yet seen
   ``SETTLE_WINDOWS`` judged windows pass since the loop entered TRACK, lost lock, was
   re-initialized or was reset (:doc:`units/lqc`).
 
@@ -219,8 +220,10 @@ Words  Clocks  Unit or path
                takes with the same word at its input
 4      11      Timing loop closed through the kick path, bit instant to the first moved instant
 3      14      Timing loop closed through the frequency path
-0      4       Lock-quality check, closing word at the framer input to its verdict and re-init
-               (no wait of its own, the defect marks are final at the framer input)
+0      4       Lock-quality check, closing word at the framer input to its re-init (no wait of
+               its own, the defect marks are final at the framer input)
+3      4       Lock-quality check, closing word at the framer input to its verdict, held for
+               residual bursts in the next three words
 0      4       Framer, input word to sync event
 72     8       Framer and packer, input word to output word
 0      1       Output FIFO, in to ``tvalid``

@@ -152,8 +152,11 @@ defects and their guards, two checks erase bits:
   2^``WINDOW_SHIFT`` words and erases every bit of a failing window. After the timing
   loop enters ``TRACK`` from acquisition, after a loss of lock, after a re-init issued by
   the check and after any reset, bits stay erased until ``SETTLE_WINDOWS`` judged windows
-  in a row have passed, and those windows are erased too. The exact rules are on the
-  unit page :doc:`units/lqc` (Lock-quality check).
+  in a row have passed, and those windows are erased too. A window is also erased when
+  two words in a row inside it, or in the three words after it, have a residual mean
+  square above a burst limit that scales with ``MSQ_LIMIT``, which catches short defects
+  that the defect detector misses. The exact rules are on the unit page :doc:`units/lqc`
+  (Lock-quality check).
 
 ``frame_error`` covers what the per-bit flags cannot. A frame may be misaligned although
 none of its bits was erased, so the framer sets ``frame_error`` on the frame's last word,
@@ -1266,7 +1269,9 @@ the response outside it. "Check" means that the lock-quality check (see
    * - ``LQC_LIMIT.MSQ_LIMIT``
      - 1 to 255
      - The test is S2 > 64 x ``MSQ_LIMIT`` x N. Saturated taps read about 34,000 per lane,
-       and 255 still fails them. A limit of 0 fails every window.
+       and 255 still fails them. A limit of 0 fails every window. The burst limit scales
+       with the field too, and above 240 it passes the DVD4 dropout of 11,559 per lane that
+       the recommended 200 catches, which the clamp does not yet prevent.
      - clamped
    * - ``LQC_LIMIT.PHASE_LIMIT``
      - 1 to 64

@@ -277,6 +277,7 @@ A window is judged when all four hold:
 - A is 0 (every word in TRACK or HOLD);
 - G is 0 (no bit of the window lies in a defect or its guards);
 - it is not blind (see `Re-initialization`_);
+- it does not hold one to four burst words (see `Residual bursts`_);
 - N >= 2 * W.
 
 Otherwise it is skipped: it is not judged, its verdict has ``erase`` = 1, it gives no
@@ -364,9 +365,10 @@ escalates. The escalation state E is one of three:
      - spent
 
 E returns to re-init after a reset, at ``load_active``, at a command switch, at a word
-with ``tag.active`` and with every verdict that has ``erase`` = 0. That verdict is the
-only rearming event in operation without a mode change, so a restart is followed by
-another only after the check has let bits through again. A failure inside the settle time,
+with ``tag.active`` and with every window that closes with ``erase`` = 0, a judged pass at
+s = 0 with no burst word. Such a window is the only rearming event in operation without a
+mode change, so a restart is followed by another only after the check has passed a window
+again. A burst in the three words after it may still erase its bits. A failure inside the settle time,
 a skipped window and a loss of lock leave E alone.
 
 A mean failure does not restart the baseline on its own. On the model a baseline restarted
@@ -429,6 +431,41 @@ too. Without this rule the windows between the request and its index would
 fail again and push the pending index ahead for ever. At W = 32 the blind period is one
 window, at W = 8 it is four.
 
+Residual bursts
+~~~~~~~~~~~~~~~
+
+A dropout or a lift of a few bits can leave every sample inside the range of clean data,
+so the defect detector's amplitude tests miss it, but the decisions across it stop matching
+the samples. We catch it on the residuals. Word k is a burst word when the clipped squares
+of it and the word before, over their square lanes, exceed a limit::
+
+    s2(k - 1) + s2(k) > B * msq_limit * (n(k - 1) + n(k))
+
+B is 48 with the Viterbi selected and 128 with the threshold detector (``BURST_SCALE_*`` in
+``sw_lqc_pkg``), taken from the working copy of word k. The word before is the previous
+stepped word, across windows, command switches and tags, and none after a reset. A window
+counts its burst words up to 7, and every window with one erases its bits whatever its
+judgement. A window with one to four burst words is skipped, so that a short defect neither
+fails it nor starts the settle count or the escalation. A window with more is judged as
+usual, because a loop fault that raises every residual must still fail its mean-square
+test.
+
+A short defect spoils decisions a few bits ahead of its first bit, before its burst. So
+the verdict of a window is held until ``REACH_WORDS`` (3) more words have been stepped,
+and it leaves erased when any of them is a burst word. A burst word therefore erases its
+own window and, when it is one of the first three words of a window, the window before.
+A reset or a command switch drops a held verdict, whose bits the framer then erases as
+uncovered or flushes.
+
+The scales come from the model. On clean streams at 26 dB from both signs of the 2 %
+offset, with nominal, long and short marks (seed 100, 20,000 bits each, every row), the
+two-word mean square reaches 10,294 with the Viterbi and 15,106 with the threshold
+detector, both on the archive row, and 7,222 elsewhere. At the recommended ``msq_limit``
+of 200 the limits are 9,600 and 25,600. The Viterbi limit lies under the archive row's clean
+maximum, and on the model the archive row at 26 dB gives 0 to 3 burst words per 20,000 bits
+with the Viterbi selected. The short abrupt dropouts that the word test missed reach 11,559
+(DVD4, Viterbi) and well above 25,600 on the archive row with the threshold detector.
+
 Processing order
 ~~~~~~~~~~~~~~~~
 
@@ -438,18 +475,21 @@ For each word k, in this order:
 2. the working copy, H = 512 and E = re-init, if the word is tagged;
 3. the loss-of-lock and offset rules, which may issue a re-init and set s = SETTLE;
 4. s = SETTLE if ``lock_state`` is not TRACK or HOLD, or ``lost`` is set;
-5. the word's contributions added to the open window;
-6. if the word closes the window, the blind test, the settle time, the judgement, the
-   verdict, the settle update and any escalation of the window;
-7. H = 512 if the word issued a re-init.
+5. the word's contributions added to the open window, and its burst test;
+6. the held verdict, erased if the word is a burst word, and given if this is its third
+   word;
+7. if the word closes the window, the blind test, the settle time, the judgement, the
+   verdict, the settle update and any escalation of the window, and the verdict is held;
+8. H = 512 if the word issued a re-init.
 
-Steps 3 and 6 never both issue a re-init, because a loss-of-lock word marks its window A
+Steps 3 and 7 never both issue a re-init, because a loss-of-lock word marks its window A
 and the window is skipped.
 
 Verdicts, events and status
 ---------------------------
 
-``verdict_o`` is valid for one clock per closed window. A verdict covers the bits after
+``verdict_o`` is valid for one clock per closed window, with the third word stepped after
+its closing word (see `Residual bursts`_). A verdict covers the bits after
 the previous verdict's ``last`` up to and including its own ``last``. The framer erases
 the covered bits when ``erase`` is 1, and it erases every bit that reaches its back
 before a verdict covers it. After a command switch the discarded window's bits are
@@ -467,8 +507,8 @@ covered by the next verdict, which erases them because s = SETTLE.
    * - ``restart_o``, ``quality_restart_o``
      - one clock with the verdict of a window that escalates with E = restart
    * - ``quality_ok_o``
-     - level, 1 when the latest verdict had ``erase`` = 0, 0 after a reset or a command
-       switch until such a verdict
+     - level, 1 when the latest verdict given had ``erase`` = 0, 0 after a reset or a
+       command switch until such a verdict
 
 In the top level ``quality_fail``, ``quality_reinit`` and ``quality_restart`` go to
 ``hw_events_t``, ``quality_ok`` to ``hw_status_t`` and ``restart_o`` to ``restart_i`` of

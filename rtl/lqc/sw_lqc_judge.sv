@@ -230,8 +230,9 @@ module sw_lqc_judge
           end
         end else if (judged) begin
           closed.erase = settle_d != '0;
+          // Only a window that lets its bits through rearms the escalation
           if (settle_d != '0) settle_d = settle_d - 1'b1;
-          else escalation_d = ESCALATE_REINIT;
+          else if (sums_q.bursts == '0) escalation_d = ESCALATE_REINIT;
         end else begin
           closed.erase = 1'b1;
         end

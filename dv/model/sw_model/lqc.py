@@ -384,7 +384,8 @@ class QualityCheck:
                 erase = 1
             else:
                 erase = 0
-                self.escalation = ESCALATE_REINIT
+                if not self.bursts:
+                    self.escalation = ESCALATE_REINIT
         else:
             erase = 1
         erase |= int(self.bursts > 0)

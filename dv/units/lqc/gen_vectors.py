@@ -246,7 +246,7 @@ class Check:
                 erase_window = int(self.settle > 0)
                 if self.settle:
                     self.settle -= 1
-                else:
+                elif not self.bursts:
                     self.escalation = 'reinit'
             else:
                 erase_window = 1
