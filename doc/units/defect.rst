@@ -566,6 +566,13 @@ bits apart from bit 6,000 on, 41 per stream, all with abrupt edges:
 The two defects missed on CD24 are the same abrupt bright defect of 10 bits at 1.5 codes,
 once with each detector, which the spaced streams above miss on that row too.
 
+A short defect whose samples all stay inside the range of clean data passes the word test
+unseen. Through the front-end FIR the edges of an abrupt dropout ring, so its samples lie
+25 to 114 units from S and step by up to 84, and a lift of 480 can leave every sample of a
+5-bit space below the tallest clean marks. Such defects are left to the residual bursts of
+the lock-quality check (:doc:`lqc`, Residual bursts), which erase the windows around them
+but do not freeze the loops.
+
 At the operating point the noise keeps the gate shut for most of each stream, so most short
 defects are left to the envelopes, which miss them. The missed defects leave unflagged wrong
 bits on the rows whose streams deliver unerased bits there:
