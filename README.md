@@ -174,10 +174,10 @@ Choosing the shifts).
 | Defects on the model at each row's operating point and 3 dB above (96 dropout and bright streams of 500 bits) | every defect seen, no unflagged wrong bit inside it | no unflagged wrong bit in any of the 96 streams (defect page, Results on the model) | `make defect-sweep` |
 | Dropout during acquisition, BD2 | unerased output within 4,000 bits of its end, no unflagged error | lock at 1,311 bits, no slip, no unflagged error, but the output is unerased only 4,419 bits after the dropout (Known issues) | `make test` (`top_defect_acquire_BD2`) |
 | Short defects after lock: one 9-bit dropout (BD2, Viterbi selected), 20 dropouts of 4 to 23 bits (BD2), 20 bright defects of 4 to 30 bits (BD4), all with 8-bit ramps | every wrong bit inside a defect erased | every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_defect_short_BD2`, `top_dropout_short_BD2`, `top_bright_short_BD4`) |
-| Short defects with abrupt edges after lock from 2 %: the 9-bit BD4 dropout over bits 12,251 to 12,259 (threshold detector, 0.5 code), and streams of 16 to 20 dropouts, lifts of 480 units or both, 700 to 1,500 bits apart | every wrong bit inside a defect erased | the 9-bit case and 5 of the 6 other CI streams pass with no unflagged wrong bit; `top_abrupt_dropout_ARC_thr_n05_303` sends 2 (Known issues) | `make test` (`top_abrupt_*`) |
+| Short defects with abrupt edges after lock from 2 %: the 9-bit BD4 dropout over bits 12,251 to 12,259 (threshold detector, 0.5 code), and streams of 16 to 20 dropouts, lifts of 480 units or both, 700 to 1,500 bits apart | every wrong bit inside a defect erased | all 7 pass with no unflagged wrong bit; `top_abrupt_dropout_ARC_thr_n05_303`, which the word test misses, is erased by the lock-quality check's residual bursts | `make test` (`top_abrupt_*`) |
 | Trains of short defects with abrupt edges, 100 to 500 bits apart: the reported DVD4 train of twelve dropouts (Viterbi selected), twenty lifts on BD4 around the reported 8-bit one, and one drawn train per row on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 code | every wrong bit inside a defect erased | all 16 pass, every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_abrupt_train_12_DVD4_vit`, `top_abrupt_lift_20_BD4`), `make targets-short` (`top_abrupt_train_*`) |
 | Clean streams read from the first clock after `CTRL.DP_RESET` is released (DVD8 at 0.6 code, BD4 at 0.5, CD24 at 1.5) | no defect counted | `CNT_DEFECT` 0 and no `DEFECT_START` on all three | `make test` (`top_reset_clean_*`) |
-| The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | 38 pass; two archive streams and one DVD4 stream send 8, 6 and 2 unflagged wrong bits at dropouts of 4 and 5 bits (Known issues); every stream matched the model beat for beat, no slip | `make targets-short` |
+| The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | all pass with no unflagged wrong bit, every stream matched the model beat for beat, no slip; the three streams whose 4- and 5-bit dropouts the word test misses are erased by the residual bursts of the lock-quality check | `make targets-short` |
 | Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, no unflagged bit) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
 | Relock after a loss of lock: ARC from +2 % at 0.4 code, the archive DC step of 40 units at the recommended shifts with the Viterbi selected, and four broken syncs in a row on BD2 | TRACK again within 4,000 bits, no unflagged wrong bit | lock at 1,118 bits with no loss on the first; lock at 520 bits kept through the step on the second, with every bit after the step erased and none wrong; one loss of lock at the broken syncs and TRACK again from bit 13,678 on the third | `make test` (`top_lock_noise_ARC_97`, `top_asym_dc_step_bypass_ARC_vit`, `top_syncs_missed_BD2`) |
@@ -214,17 +214,17 @@ Each line is a failing test, a missed target, a weakness or a check not run, wit
 reason. The failing tests are listed in `dv/known_failures.txt` with the targets that each
 line waives. A listed test still fails CI on any other target, and on a difference from the
 model, a slip or a misframed frame, which no line can waive. A line waives unflagged wrong
-bits only where it names those checks, and only the tests of the first two lines below do
-so: the noise errors of the threshold detector and the four short-dropout streams. No other
-known failure sends an unflagged wrong bit.
+bits only where it names those checks, and only the tests of the first line below do
+so: the noise errors of the threshold detector. No other known failure sends an unflagged
+wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | unflagged wrong bits, failing tests outside CI | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
-| Short dropouts with abrupt edges the word test misses (`top_abrupt_dropout_ARC_thr_n05_303` of `make test`; `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258` and `top_abrupt_mixed_DVD4_vit_n05_215` of `make targets-short`) | unflagged wrong bits, missed target, failing tests | Dropouts to a tenth of the signal of 4 to 6 bits with abrupt edges send 2, 8, 6 and 2 wrong bits without an erasure flag, in frames without `frame_error`. Through the front-end FIR their edges ring, so their samples lie 25 to 114 units from the reference and step by 15 to 84 from one to the next. On the archive row, whose clean 2T runs come within 11.5 units of the reference two samples in a row and within 28 three in a row, no amplitude band tells them from clean data, and the DVD4 dropout inside a 9T mark leaves only one sample within 40. The word test never fires on them and the envelopes are too slow. A test on the residuals of the decisions would be needed, and was not built. RTL and model agree beat for beat. |
+| Short defects inside the clean range | weakness | Abrupt dropouts of 4 to 6 bits ring through the front-end FIR to 25 to 114 units from the reference, and short lifts can stay under the tallest clean marks, so the word test misses them. The lock-quality check now erases them by residual bursts (lqc page, Residual bursts): the four streams that sent 2, 8, 6 and 2 unflagged wrong bits (`top_abrupt_dropout_ARC_thr_n05_303`, `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258`, `top_abrupt_mixed_DVD4_vit_n05_215`) pass beat for beat with none. Such a defect is not frozen, and its window and the one before it are erased (up to 256 bits). The burst limit scales with `MSQ_LIMIT` and its Viterbi scale of 48 lies under the archive row's clean maximum at 26 dB (0 to 3 burst words per 20,000 bits on the model), while the DVD4 dropout reaches only 11,559 against 9,600; `MSQ_LIMIT` above 240 would miss it and is not clamped. The streams of inputs A, B and C of the problem report (5- and 8-bit lifts on BD4 and CD24, the ramped archive dropout) were not run as top-level streams. |
 | Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the three rows whose streams deliver unerased bits there, missed dropouts leave 25 (CD8), 17 (BD1) and 13 (BD2) wrong bits unflagged, and missed bright defects 7 (BD1) and 4 (BD2). A dropout of a few bits cannot be told from noise by amplitude there. |
-| False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
-| Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2`; the streams were not traced one by one on this release. No unflagged bit results. |
+| False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. With the residual bursts in place a pair band of 8 (`QUIET_BASE` 136) was tried again: on the model it removed every start on the archive `top_asym_*_cross` streams, which then pass, but the base moves the bands of every row, broke five model tests of the word test (a 500-bit dropout with a DC step is seen 3 words later) and would need the defect unit cases and proofs redone, so it was not taken. |
+| Output resumes late after short defects (`make targets-short`, `make test`) | weakness | The recovery target of 300 bits is set for dropouts of up to 500 bits. After short abrupt defects the output resumes more than 300 bits after some of them, up to 2,504 bits in `top_abrupt_train_12_DVD4_vit` and 5,876 in `top_dropout_short_BD2` (unchanged with the residual bursts), and 928 in `top_abrupt_dropout_ARC_vit_n15_258`; the streams were not traced one by one. No unflagged bit results. |
 | Framing after acquisition (`top_defect_acquire_BD2` of `make test`) | missed target, failing test | The framer judges every word by the lock state that the timing loop reached with it, so a sync whose words the loop processed before TRACK only reports an acquisition event. When TRACK begins just after a sync, framing starts one frame later: `top_defect_acquire_BD2` locks at 1,311 bits but its output is unerased only 4,419 bits after the dropout against 4,000 (2,487 with the earlier rule). Taking a pending match's kind at its resolution recovered it on the model, but was not built, because it was not proved that no misframed frame could leave unflagged. |
 | Archive lock from +2 % at 0.4 code (`top_lock_noise_ARC_263` of `make test`) | missed target, failing test | Stage 1 of the frequency detector hands over about 0.4 % off, and the acquisition loop, with the longest loop delay of any row (about 50 bits), does not pull that in: lock at 5,230 bits against 4,000. The acquisition gain `ki_acq` 4 of the archive row made this seed later (2,120 at 5), while it brought the 800 archive seeds of `make targets-lock-seeds-archive` within 4,000 bits. |
 | Lock windows restarted by stage 2 | weakness | A PHASE_ACQ word that applies a stage-2 result restarts the lock window, which can delay TRACK by up to one window (CD1 +2 % worst lock 1,064 bits against 888 before), and the stay in PHASE_ACQ is then bounded only by the no-progress timer. |
