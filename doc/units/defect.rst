@@ -573,6 +573,13 @@ unflagged 6 bits after it (bits 18,048 and 18,049), so this step fails. The step
 every unflagged wrong bit of a train, because a missed defect spoils decisions beyond the
 bits that it covers.
 
+A short defect whose samples all stay inside the range of clean data passes the word test
+unseen. Through the front-end FIR the edges of an abrupt dropout ring, so its samples lie
+25 to 114 units from S and step by up to 84, and a lift of 480 can leave every sample of a
+5-bit space below the tallest clean marks. Such defects are left to the residual bursts of
+the lock-quality check (:doc:`lqc`, Residual bursts), which erase the windows around them
+but do not freeze the loops.
+
 At the operating point the noise keeps the gate shut for most of each stream, so most short
 defects are left to the envelopes, which miss them. The missed defects leave unflagged wrong
 bits on the rows whose streams deliver unerased bits there:
