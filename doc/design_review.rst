@@ -604,3 +604,34 @@ were not reviewed again by a reviewer outside the work.
      - ``defect_word_settle``, ``defect_word_restart``, proofs ``defect_hyst`` and
        ``front_end_fresh``, ``top_reset_clean_DVD8_thr_n06_3``,
        ``top_reset_clean_BD4_thr_n05_3``, ``top_reset_clean_CD24_thr_n15_7``
+   * - CHK-14
+     - Abrupt dropouts of 4 to 6 bits ring through the front-end FIR to 25 to 114 units
+       from the word test's reference, and a short lift can stay inside the range of clean
+       marks, so no amplitude band of the word test sees them and their wrong bits left
+       unflagged (archive row, DVD4 inside a 9T mark, CD24 lifts over spaces).
+     - high
+     - The lock-quality check flags residual bursts: two words whose clipped squared
+       residuals against the decided pattern exceed a multiple of ``MSQ_LIMIT`` erase their
+       window and the window before it, through a verdict held three words
+       (:doc:`units/lqc`, Residual bursts).
+     - ``lqc_burst``, proofs ``lqc_judge`` and ``lqc_window``,
+       ``top_abrupt_dropout_ARC_thr_n05_303``, ``top_short_dropout_ARC_C``,
+       ``top_short_dropout_ARC_vit_ramp_C``, ``top_short_bright_CD24_vit_B``,
+       ``make targets-short``, ``make targets-short-draws``
+   * - CHK-15
+     - A ``switch_now`` or ``load_active`` restarts the front-end history in mid-stream, and
+       the bit words built from it reached the word test with the reference of the clean
+       stream, so a clean DVD4 stream counted a one-word defect at the switch.
+     - medium
+     - The restart marks travel with the samples and bits (CHK-13), so the first words
+       after a mid-stream restart are not judged either.
+     - ``defect_word_restart``, proof ``front_end_fresh``, ``top_switch_clean_DVD4``,
+       ``top_switch_now_clean_DVD4_thr_n05_14``
+   * - CHK-16
+     - In ``sw_qmon`` detailed routing took about 0.11 ns of hold slack from the RAM
+       macro's address and data-in pins after the last hold repair, so the unit missed hold
+       by 0.058 ns at the fast corner with a repair margin of 0.05 ns.
+     - medium
+     - Designs that hold the capture RAM repair hold to 0.1 ns (:doc:`implementation`,
+       Constraints).
+     - ``make pnr PNR_UNITS=sw_qmon``
