@@ -80,7 +80,7 @@ unconstrained.
    * - Early derate of data paths
      - 0.9
    * - Hold repair margin (``HOLD_SLACK_MARGIN``)
-     - 0.05 ns
+     - 0.05 ns, 0.1 ns in designs with the capture RAM
    * - Input drive, every data input
      - ``sg13g2_buf_4``
    * - Output load, every output
@@ -100,13 +100,13 @@ clock sinks) and 1,053 in ``sw_detect`` (1,067), and the resizer stopped at its 
 limit in both. The FIFO entries that it was still working through are such loops, not
 flops fed from a port. The derate leaves these loops at about 0.09 ns.
 
-Designs that hold the capture RAM macro need more. In ``sw_qmon`` detailed routing took
-about 0.11 ns of hold slack from the macro's address and data-in pins after the last hold
-repair, which runs at global routing, and the flow has no hold repair after detailed
-routing. A margin of 0.2 ns for such designs did not help either: clock tree synthesis of
-``sw_qmon`` inserted 2,131 hold buffers and stopped at the resizer's buffer limit. No
-margin between the two was tried, and the unit keeps the 0.05 ns margin and its hold miss
-(see the layout results).
+Designs that hold the capture RAM macro need more, so the configuration sets their margin
+to 0.1 ns. In ``sw_qmon`` detailed routing takes about 0.1 ns of hold slack from the
+macro's address and data-in pins after the last hold repair, which runs at global routing,
+and the flow has no hold repair after detailed routing. With 0.05 ns the unit missed hold
+by 0.058 ns at the fast corner, and with 0.2 ns clock tree synthesis inserted 2,131 hold
+buffers and stopped at the resizer's buffer limit. At 0.1 ns global routing leaves
++0.101 ns and the routed unit +0.006 ns (see the layout results).
 
 Block ports
 ~~~~~~~~~~~
@@ -214,7 +214,7 @@ corner. A run can also be started by hand:
    * - Corners
      - ``slow fast``
    * - Hold slack margin
-     - 0.05 ns
+     - 0.05 ns, 0.1 ns in designs with the capture RAM
    * - Core utilization and placement density
      - 40 % and 0.60
    * - Core margin
@@ -524,11 +524,11 @@ other jobs, and was not recorded for the earlier rows.
    * - ``sw_qmon`` with the RAM macro
      - yes
      - 0
-     - +1.062 and +2.021 ns
-     - **-0.014 and -0.058 ns**
-     - 10,932
-     - 315,675 um2
-     - 91 min
+     - +1.080 ns, worst of both
+     - +0.006 ns, worst of both
+     - 11,092
+     - 318,277 um2
+     - 55 min
    * - ``sw_framer``
      - yes
      - 0
@@ -564,16 +564,15 @@ path ran from ``events_i``, which arrives at its 3.5 ns glue share, through the 
 buffers on 658 endpoints. Detailed routing needed five passes (18,098 violations after the
 first, 0 after the fifth).
 
-``sw_qmon`` misses hold on the inputs of its RAM macro. At the fast corner 12 pins fail
-by up to 0.058 ns (address bits 0 to 3 and eight data-in bits), and at the slow corner two
-address bits fail by 0.014 ns. The macro asks for 0.29 ns of hold at the fast corner, and
-its address runs from ``u_capture.oldest_q`` through two gates in about 0.3 ns. After
-global routing the worst hold slack was still +0.052 ns, which is the last point where the
-flow repairs hold, so the detailed routes took the margin. A pipeline stage in the RTL
-would not fix this, because the path is too short and not too long. A second layout with
-a hold repair margin of 0.2 ns on the RTL of this release stopped in clock tree synthesis
-at the resizer's buffer limit after 2,131 hold buffers (`Constraints`_), so the row above
-is the run of commit 4014960 with the 0.05 ns margin, and the miss stands.
+``sw_qmon`` meets setup and hold with the 0.1 ns hold margin of designs with the RAM
+macro. The macro asks for 0.29 ns of hold at the fast corner, and its address runs from
+``u_capture.oldest_q`` through two gates in about 0.3 ns, so those pins set the hold
+slack. Clock tree synthesis left +0.100 ns and global routing +0.101 ns, and detailed
+routing took all but 0.006 ns of it, with 0 violations. A pipeline stage in the RTL would
+not help, because the path is too short and not too long. The run is of commit c7d666a,
+whose monitor differs from the current one only by the restart marks of the bit word,
+which the monitor does not read. Its row gives the worst slack of both corners from the
+flow's metrics, because the per-corner figures were not read from its database.
 
 The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
 row gives the flow's metrics after global routing, where each slack is the worst over

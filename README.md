@@ -203,11 +203,14 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_detect` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.095 ns setup and +0.053 ns hold slack over both corners, 5,092 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_defect` with the word test before this release's noise gate and settling words | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.744 ns setup and +0.048 ns hold slack over both corners, 8,364 cells; not laid out again on this release's RTL | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_qmon` with the RAM macro and the 0.1 ns hold margin of such designs, commit c7d666a | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.080 ns setup and +0.006 ns hold slack, worst of both corners, 11,092 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_framer` with the word kinds | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.353 and +0.729 ns setup and +0.256 and +0.034 ns hold at the slow and fast corners, 31,765 cells, on the RTL before a holding word could hold a sync at d = 0 | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
 | Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | +0.020 ns setup and +0.020 ns hold, 365,708 cells (+0.109 ns before the repair), worst path inside `sw_asym` (baseline decision register into its accumulator); on the RTL of commit 76250c5, with the register block's posted writes but before this release's other changes, and with a 0.2 ns hold margin since withdrawn | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
+| Whole block synthesized, commit c7d666a (the RTL before this release's mends) | netlist written, timed | 664,026 cells; before placement -219.221 ns at the slow corner on the unbuffered soft-reset net from `u_regs.dp_reset_q` (3,973 loads), which placement buffers, so the target fails by design before placement (Known issues) | `make synth` |
+| Whole block's synthesized netlist, commit c7d666a: reset from X in Icarus, then the five register tests and six stream tests in Verilator | every control output known after reset, tests pass | 6,501 clocks checked with no unknown control or data output (1,024 of 1,024 unknown without the first reset, as required); all five register tests and six streams pass, `top_vit_bd2_noisy` and `top_dropout_BD2` also meet their measured targets | `make gate` |
 
 ## Known issues
 
