@@ -178,6 +178,8 @@ Choosing the shifts).
 | Short defects with abrupt edges after lock from 2 %: the 9-bit BD4 dropout over bits 12,251 to 12,259 (threshold detector, 0.5 code), and streams of 16 to 20 dropouts, lifts of 480 units or both, 700 to 1,500 bits apart | every wrong bit inside a defect erased | all 7 pass with no unflagged wrong bit; `top_abrupt_dropout_ARC_thr_n05_303`, which the word test misses, is erased by the lock-quality check's residual bursts | `make test` (`top_abrupt_*`) |
 | Trains of short defects with abrupt edges, 100 to 500 bits apart: the reported DVD4 train of twelve dropouts (Viterbi selected), twenty lifts on BD4 around the reported 8-bit one, and one drawn train per row on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 code | every wrong bit inside a defect erased | all 16 pass, every defect flagged, no unflagged wrong bit, no slip | `make test` (`top_abrupt_train_12_DVD4_vit`, `top_abrupt_lift_20_BD4`), `make targets-short` (`top_abrupt_train_*`) |
 | Clean streams read from the first clock after `CTRL.DP_RESET` is released (DVD8 at 0.6 code, BD4 at 0.5, CD24 at 1.5) | no defect counted | `CNT_DEFECT` 0 and no `DEFECT_START` on all three | `make test` (`top_reset_clean_*`) |
+| Short defects that the word test misses, drawn to match field reports: an 11-bit lift over a space on CD24 (-2 %, Viterbi selected, 1.5 codes), a 4-bit abrupt archive dropout (-2 %, threshold detector, 0.5 code) and a 4-bit archive dropout with ramps of 8 (+2 %, Viterbi selected, 1.5 codes) | every wrong bit erased, valid bits within 300 bits | no unflagged wrong bit in any, each sent 2 to 6 before the residual bursts; lock at 686, 1,181 and 1,199 bits, worst resume 158, 183 and 180 bits | `make test` (`top_short_*`) |
+| Clean DVD4 streams (-2 %, threshold detector, 0.5 code) with a `SWITCH_NOW` to the row's own recommended entry in mid-stream | no defect counted | `CNT_DEFECT` 0 and no `DEFECT_START` in both, which counted one defect at the switch before the restart marks | `make test` (`top_switch_clean_DVD4`, `top_switch_now_clean_DVD4_thr_n05_14`) |
 | The same draws on BD1, BD2, BD4, DVD4, DVD8, CD8 and CD24 with either detector at 0.5 and 1.5 codes, lifts on BD4, and 4- to 12-bit dropouts on the archive row (41 streams) | every wrong bit inside a defect erased | all pass with no unflagged wrong bit, every stream matched the model beat for beat, no slip; the three streams whose 4- and 5-bit dropouts the word test misses are erased by the residual bursts of the lock-quality check | `make targets-short` |
 | Short defects on the model, one stream per row, kind and noise: abrupt dropouts, bright defects and lifts at 0.5 and 1.5 codes, ramped ones at 0.5 code and 26 dB, 4 to 34 bits, and trains 100 to 500 bits apart (492 defects per row) | every defect seen, no unflagged wrong bit | every defect seen except one 10-bit abrupt bright defect on CD24 (also twice in the CD24 trains, where with the threshold detector it leaves 2 wrong bits unflagged 6 bits after its end) and one 10-bit ramped bright defect on ARC at 0.5 code, which leaves 4 wrong bits unflagged; at the operating point see Known issues. Measured before the residual bursts of the lock-quality check; with them `defect_sweep.py --short` on ARC, DVD4, CD24 and BD4 left no unflagged wrong bit in any defect stream, and the other rows and the train step were not rerun | `make defect-sweep` |
 | Framing faults after lock: a +0.68-bit phase jump with a dropout on the closing sync, a frame 8 bits long with a dropout over the next sync, a frame 8 bits long and one 8 bits short (BD4), a frame 11 bits short or long beside an 11T run (CD24) | no misframed frame with unflagged bits, no unflagged wrong bit | every misaligned frame carries `frame_error` or is erased, no unflagged wrong bit | `make test` (`top_frame_*`) |
