@@ -260,12 +260,12 @@ wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, each on the model. `make targets-lock-seeds-archive` and `make targets-lock-seeds` ran on the model after the word test's new noise gate, with the archive row's `FD1_SHIFT` of 15. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
-| `make pnr` incomplete | missed target | Laid out: `sw_detect`, `sw_out_fifo`, `sw_lqc`, `sw_asym`, `sw_regs` and `sw_framer`, which close (`sw_framer` on the RTL just before its last change of this release), `sw_defect`, which closed on the RTL before this release's word-test changes, and `sw_qmon`, which routes but misses hold (next line). The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time and not run again, and neither was `sw_defect` on this release's RTL. `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer and Viterbi detector have never been laid out. No ECO script or metal patch exists in the tree. |
-| Timing after routing | missed target | `sw_qmon` misses hold by up to 0.058 ns at the fast corner on 12 inputs of the RAM macro, which asks for 0.29 ns, after global routing had left +0.052 ns. Two attempts: the 0.05 ns hold margin routes with that miss, and a 0.2 ns margin for designs with the macro stopped clock tree synthesis at the resizer's buffer limit (2,131 hold buffers), so it was withdrawn; no margin between was tried. The whole block has no clock tree or routing (implementation page). |
-| Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns, in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo` and `sw_detect` stopped on the resizer's buffer limit (1,223 and 1,053 endpoints below the margin), and the failing endpoints were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns (implementation page). |
-| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page), but were not rerun on the final RTL of this release, whose later changes touch the timing loop, framer, defect detector and register block. No clock tree, routing or sign-off of the whole block was run, and `make synth` was not rerun on this release. |
-| Gate-level simulation | check not run | `make gate` was not rerun on this release, and `make gate-units` ran on netlists of the RTL before this release's last changes. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
-| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and the equalizer's proofs share their setup code. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
+| `make pnr` incomplete | missed target | Closed on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_asym`, `sw_regs` and `sw_qmon`. `sw_framer`, `sw_defect` and `sw_lqc` changed in this release (the framing start from acquisition words, the restart marks, the residual bursts), and their layouts on the final RTL were still running when this release was made (implementation page, Layout); their last closed layouts are of earlier RTL (commits d837023, cb8d486 and 132a38a). `sw_viterbi` was laid out for the first time on commit c7d666a and stopped in detailed routing for time: +0.028 ns setup and +0.054 ns hold after global routing, 86,459 cells, 53,255 violations after the first pass and 28,035 after the second, about 55 minutes a pass. The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time on earlier RTL and not run again, and the front end and interpolator changed in this release (restart marks). `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer has never been laid out. No ECO script or metal patch exists in the tree. |
+| Timing after routing | check not run in full | No unit that routed misses setup or hold. The whole block has no clock tree or routing (implementation page). |
+| Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns (0.1 ns in designs with the capture RAM), in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo`, `sw_detect` and `sw_qmon` stopped on the resizer's buffer limit (1,223, 1,053 and 2,131 hold buffers), and the failing endpoints of the first two were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns. `sw_qmon` keeps only +0.006 ns after detailed routing at 0.1 ns (implementation page). |
+| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page). A run on commit c7d666a was still in global placement when this release was made, and none ran on the final RTL. No clock tree, routing or sign-off of the whole block was run. `make synth` on commit c7d666a wrote the netlist but fails its own check before placement (-219.221 ns on the unbuffered soft-reset net), so the whole block is timed only after placement. |
+| Gate-level simulation | check not run in full | `make gate` passed on the netlist of commit c7d666a, before this release's mends, and was not rerun on the final RTL. `make gate-units` ran on netlists of earlier RTL. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
+| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and `sw_defect_env` repeats them a third time for a word with a restart mark. The framer proofs `framer_confirm`, `framer_proven` and `framer_neighbour` repeat the probe of neighbour matches, and the equalizer's proofs share their setup code. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
 | Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
