@@ -449,18 +449,21 @@ Layout
 
 Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, which runs
 ``syn/pnr.sh`` with ``NUM_CORES=2``: ``sw_regs`` at commit a41c7bd, ``sw_asym`` at commit
-4014960, and ``sw_detect``, ``sw_out_fifo`` and ``sw_lqc`` with ``NUM_CORES=3`` on commit
-132a38a, whose RTL has not changed since. The rows of ``sw_defect`` (commit cb8d486),
-``sw_timing_loop`` and ``sw_qmon`` (commit 4014960) are of earlier RTL or constraints:
-the defect detector's word test, the timing loop's word kinds and lock windows, and the
-hold margin of designs with the RAM macro changed after them, and they were not laid out
-again. ``sw_framer`` ran at commit d837023, with the word kinds but before a holding word
-could hold a sync at d = 0, a change of a few gates in ``sw_framer_ctrl``. Routing, DRC errors and the cell and area counts are the flow's
-final metrics, with cells and area counted without filler cells. The flow's metrics give
-only the worst slack over both corners, so the slack of each corner was read from the
-final database and its extracted parasitics with OpenSTA (``worst_slack -corner``). The
-runtime is wall-clock time with two layouts running at once on a machine shared with
-other jobs, and was not recorded for the earlier rows.
+4014960, ``sw_qmon`` at commit c7d666a with the 0.1 ns hold margin, and ``sw_detect``,
+``sw_out_fifo`` and ``sw_lqc`` with ``NUM_CORES=3`` on commit 132a38a. The RTL of
+``sw_detect``, ``sw_out_fifo``, ``sw_asym``, ``sw_regs`` and ``sw_qmon`` has not changed
+since, apart from the restart marks that the bit word now carries and these units do not
+read. The rows of ``sw_lqc``, ``sw_defect`` (commit cb8d486), ``sw_framer`` (commit
+d837023) and ``sw_timing_loop`` (commit 4014960) are of earlier RTL: the residual bursts,
+the restart marks, the framing start from acquisition words, and the timing loop's word
+kinds and lock windows came after them. Layouts of ``sw_framer``, ``sw_defect`` and
+``sw_lqc`` on the current RTL were still running when these figures were written.
+Routing, DRC errors and the cell and area counts are the flow's final metrics, with cells
+and area counted without filler cells. The flow's metrics give only the worst slack over
+both corners, so the slack of each corner was read from the final database and its
+extracted parasitics with OpenSTA (``worst_slack -corner``) where the row gives two. The
+runtime is wall-clock time with two or more layouts running at once on a machine shared
+with other jobs, and was not recorded for the earlier rows.
 
 .. list-table::
    :header-rows: 1
@@ -595,10 +598,13 @@ violations after its first three passes and none after the sixth. Its worst setu
 ``switch_req_o`` within the switch-request share, and its worst hold path at the fast
 corner is a correlator stage register (+0.034 ns).
 
-No other unit has been laid out on the current RTL. Two layouts of ``sw_interp`` stopped
-in detailed routing, with 21,921 violations after
-the first pass and about 10,518 after the third. The equalizer and the Viterbi detector
-have never been laid out.
+The first layout of ``sw_viterbi``, on commit c7d666a with ``NUM_CORES=4``, was stopped
+in the third pass of detailed routing for time. Clock tree synthesis left +0.018 ns of
+setup and +0.050 ns of hold slack, and global routing +0.028 and +0.054 ns over both
+corners, with 86,459 cells and 997,401 um2. Detailed routing left 53,255 violations after
+its first pass and 28,035 after the second, at about 55 minutes a pass. Two layouts of
+``sw_interp`` stopped in detailed routing, with 21,921 violations after the first pass and
+about 10,518 after the third. The equalizer has never been laid out.
 
 Gate-level checks
 -----------------
