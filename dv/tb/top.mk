@@ -402,6 +402,8 @@ $(eval $(call top_measured_test,top_reset_clean_CD24_thr_n15_7,CD24,reset_clean_
 $(eval $(call top_measured_test,top_short_bright_CD24_vit_B,CD24,space_lift_8to11_minus_n15_vit,6,20000,))
 $(eval $(call top_measured_test,top_short_dropout_ARC_C,ARC,short_draw_dropout_minus_n05_abrupt,14,20000,))
 $(eval $(call top_measured_test,top_short_dropout_ARC_vit_ramp_C,ARC,short_draw_dropout_plus_n15_ramp_vit,44,20000,))
+# The same draw at seed 22: neither the word test nor the residual bursts see the 4-bit dropout over 8,852 to 8,855, and bits 8,854 and 8,855 leave wrong and unflagged
+$(eval $(call top_measured_test,top_short_dropout_ARC_C_22,ARC,short_draw_dropout_minus_n05_abrupt,22,20000,))
 
 # A command switch to a recommended entry of the same row on a clean stream, which must count no defect
 # DVD4 -2 %, threshold, 0.5 code, SWITCH_NOW at bit 4,230: the word of bits 4,224 to 4,227 built from the restarted front end carries 30 22 -59 -185 (S about -5) and starts a defect

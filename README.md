@@ -220,14 +220,14 @@ Each line is a failing test, a missed target, a weakness or a check not run, wit
 reason. The failing tests are listed in `dv/known_failures.txt` with the targets that each
 line waives. A listed test still fails CI on any other target, and on a difference from the
 model, a slip or a misframed frame, which no line can waive. A line waives unflagged wrong
-bits only where it names those checks, and only the tests of the first line below do
-so: the noise errors of the threshold detector. No other known failure sends an unflagged
-wrong bit.
+bits only where it names those checks, and only the tests of the first two lines below do
+so: the noise errors of the threshold detector and one short archive dropout. No other
+known failure sends an unflagged wrong bit.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Noise errors of the threshold detector on the archive row (`model-lock_ARC_30`, `model-lock_slow_ARC_30`, `model-lock_ARC_31`, `model-lock_slow_ARC_31` of `make targets-model`) | unflagged wrong bits, failing tests outside CI | With the threshold detector at 26 dB each million-bit stream sends one pair of wrong bits without an erasure flag, a transition moved by one bit that leaves every run legal. Noise explains each pair: it moves the sample 3.3 to 4.4 times its RMS to within 5 units of the slicing level, and the closed loop is expected to leave about one such pair in 1.7 million bits. The Viterbi detector and the float MLSE decide every one of these bits right, and the threshold detector has no reliability flag (`make model-noise-*`, accuracy page, Noise errors of the threshold detector). |
-| Short defects inside the clean range | weakness | Abrupt dropouts of 4 to 6 bits ring through the front-end FIR to 25 to 114 units from the reference, and short lifts can stay under the tallest clean marks, so the word test misses them. The lock-quality check now erases them by residual bursts (lqc page, Residual bursts): the four streams that sent 2, 8, 6 and 2 unflagged wrong bits (`top_abrupt_dropout_ARC_thr_n05_303`, `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258`, `top_abrupt_mixed_DVD4_vit_n05_215`) pass beat for beat with none. Such a defect is not frozen, and its window and the one before it are erased (up to 256 bits). The burst limit scales with `MSQ_LIMIT` and its Viterbi scale of 48 lies under the archive row's clean maximum at 26 dB (0 to 3 burst words per 20,000 bits on the model), while the DVD4 dropout reaches only 11,559 against 9,600; `MSQ_LIMIT` above 240 would miss it and is not clamped. The streams of inputs A, B and C of the problem report (5- and 8-bit lifts on BD4 and CD24, the ramped archive dropout) were not run as top-level streams. |
+| Short defects inside the clean range (`top_short_dropout_ARC_C_22` of `make test`) | unflagged wrong bits, failing test | Abrupt dropouts of 4 to 6 bits ring through the front-end FIR to 25 to 114 units from the reference, and short lifts can stay under the tallest clean marks, so the word test misses them. The lock-quality check now erases them by residual bursts (lqc page, Residual bursts): the four streams that sent 2, 8, 6 and 2 unflagged wrong bits (`top_abrupt_dropout_ARC_thr_n05_303`, `top_abrupt_dropout_ARC_vit_n05_256`, `top_abrupt_dropout_ARC_vit_n15_258`, `top_abrupt_mixed_DVD4_vit_n05_215`) pass beat for beat with none. Such a defect is not frozen, and its window and the one before it are erased (up to 256 bits). The burst limit scales with `MSQ_LIMIT` and its Viterbi scale of 48 lies under the archive row's clean maximum at 26 dB (0 to 3 burst words per 20,000 bits on the model), while the DVD4 dropout reaches only 11,559 against 9,600; `MSQ_LIMIT` above 240 would miss it and is not clamped. The drawn streams of `make test` (`top_short_*`) now pass, but on the model 1 of 25 abrupt archive dropout streams at 0.5 code still sends 2 unflagged wrong bits: seed 22, whose 4-bit dropout over bits 8,852 to 8,855 neither test sees (`make targets-short-draws` at 25 seeds per kind: 0 of 25 with ramps of 8 on the archive row, 0 of 25 lifts over CD24 spaces, against 24, 4 and 3 of 100 before). Lifts of 4 to 7 bits over BD4 spaces, which a field report names, left no unflagged bit on the generator's pulses even before the residual bursts (0 of 86), because its front-end boost makes a lifted space ring past the lifted-sample level, so the mechanism of that report is not reproduced by any test. |
 | Short defects at the operating point (`make defect-sweep`, its `--short` step) | unflagged wrong bits on the model, failing target | At the operating point noise keeps the word test's gate shut for most of a stream, so short defects are left to the envelopes. On the three rows whose streams deliver unerased bits there, missed dropouts leave 25 (CD8), 17 (BD1) and 13 (BD2) wrong bits unflagged, and missed bright defects 7 (BD1) and 4 (BD2). A dropout of a few bits cannot be told from noise by amplitude there. |
 | Missed bright defect in a CD24 train (`make defect-sweep`, its `--train` step) | unflagged wrong bits on the model, failing target | In the CD24 train at 1.5 codes with the threshold detector (seed 100) the word test misses a 10-bit abrupt bright defect over bits 18,033 to 18,042, and 2 wrong bits leave unflagged at 18,048 and 18,049, after the defect's end. Noise at 1.5 codes does not explain them. |
 | False defect starts on clean data (`make defect-sweep`, its `--short` step; six archive `top_asym_*` streams of `make test`) | weakness, failing target, failing tests | The word test starts defects on clean streams: 9 on six archive streams at 26 dB, where the pair band of 16 reaches over the clean 2T minimum of 11.5, and on every row between 20 dB and the operating point (7 to 59 per six streams at 20 dB on DVD, BD and ARC, none on CD). The noise gate now counts near misses, so a train of real defects never shuts it, and at the operating point the starts rose from 403 to 554 over the 60 streams of the table (defect page, Short defects). Each start only erases and holds. With marks 10 % long, or the DC step, six archive `top_asym_*` streams fail their DC check because few or no bits leave unflagged (no unflagged wrong bit in any). On the long-mark streams the starts erase and hold often, and why no frame leaves unflagged on the archive DC steps was not traced. A pair band of 8 removed the archive starts on the model but let two archive short-dropout streams of `make targets-short` send unflagged wrong bits, so it was not taken. |
