@@ -827,6 +827,11 @@ concurrent assertion in the RTL that every simulation checks.
        a window closes at W words; no window runs past 32 words; a word outside TRACK and
        HOLD marks its window; G, once set, stays set up to the closing word
      - 5 s
+   * - ``dv/formal/lqc/lqc_burst.sby``
+     - bounded at 12 clocks (BMC): the burst flag of every word equals a 32-bit reference
+       of the rule in `Residual bursts`_ on it and the word before, and the burst count of
+       a window counts those flags up to 7; the properties of ``lqc_window`` hold as well
+     - 305 s
    * - ``dv/formal/lqc/lqc_unit.sby``
      - every word reaches the window with W from 8 to 32 and the judge with SETTLE of at
        least 1, whatever the mode entries hold

@@ -92,7 +92,9 @@ module lqc_window_prop
                    || sums.defect);
 
   // Burst of every word against the word before, written again in 32-bit arithmetic, and the
-  // burst words of a window counted up to 7
+  // burst words of a window counted up to 7. The squares defeat abc pdr, so this part runs
+  // only in the bounded job lqc_burst.
+`ifdef LQC_BURST
   typedef struct packed {
     logic valid;
     logic [31:0] s2;
@@ -153,6 +155,8 @@ module lqc_window_prop
   assert property (@(posedge clk_i) !(rst_ni && !soft_rst_i && sums.valid)
                    || sums.bursts == ((fresh ? 3'd0 : bursts_q) == 3'd7 ? 3'd7
                                       : (fresh ? 3'd0 : bursts_q) + 3'(burst_ref)));
+
+`endif
 
   // Lanes of a window never exceed four per word
   assert property (@(posedge clk_i) !(rst_ni && sums.valid)

@@ -267,7 +267,7 @@ known failure sends an unflagged wrong bit.
 | Gate-level simulation | check not run in full | `make gate` passed on the netlist of commit c7d666a, before this release's mends, and was not rerun on the final RTL. `make gate-units` ran on netlists of earlier RTL. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and `sw_defect_env` repeats them a third time for a word with a restart mark. The framer proofs `framer_confirm`, `framer_proven` and `framer_neighbour` repeat the probe of neighbour matches, and the equalizer's proofs share their setup code. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
 | Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
-| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, and the framer verdict proof and the timing loop's verdict queue proof at 12 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
+| Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, the framer verdict proof, the timing loop's verdict queue proof and the burst rule of the lock-quality check's window stage (`lqc_burst`, whose squares abc pdr did not finish within 40 minutes) at 12 clocks, and `framer_proven` at 20 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
 | Counter saturation | weakness | The 32-bit and 48-bit counters are driven to saturation with `force` in the register test, not by real events. |
 | Gate-level harness widths | weakness | Icarus cannot elaborate `sw_pkg`, so the harnesses take their port widths from one include copied from it, and field positions inside a port are written by hand. A field moved within the same width would not be seen. |
