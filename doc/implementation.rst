@@ -453,11 +453,12 @@ Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, whic
 ``sw_out_fifo`` and ``sw_lqc`` with ``NUM_CORES=3`` on commit 132a38a. The RTL of
 ``sw_detect``, ``sw_out_fifo``, ``sw_asym``, ``sw_regs`` and ``sw_qmon`` has not changed
 since, apart from the restart marks that the bit word now carries and these units do not
-read. The rows of ``sw_lqc``, ``sw_defect`` (commit cb8d486), ``sw_framer`` (commit
-d837023) and ``sw_timing_loop`` (commit 4014960) are of earlier RTL: the residual bursts,
-the restart marks, the framing start from acquisition words, and the timing loop's word
-kinds and lock windows came after them. Layouts of ``sw_framer``, ``sw_defect`` and
-``sw_lqc`` on the current RTL were still running when these figures were written.
+read. ``sw_framer`` ran on commit f976955, whose framer is the current one. The rows of
+``sw_lqc``, ``sw_defect`` (commit cb8d486) and ``sw_timing_loop`` (commit 4014960) are of
+earlier RTL: the residual bursts, the restart marks, and the timing loop's word kinds and
+lock windows came after them. Layouts of ``sw_defect`` and ``sw_lqc`` on the current RTL
+were in detailed routing when these figures were written, after global routing had left
++0.184 and +0.542 ns of setup and +0.050 and +0.052 ns of hold slack.
 Routing, DRC errors and the cell and area counts are the flow's final metrics, with cells
 and area counted without filler cells. The flow's metrics give only the worst slack over
 both corners, so the slack of each corner was read from the final database and its
@@ -535,11 +536,11 @@ with other jobs, and was not recorded for the earlier rows.
    * - ``sw_framer``
      - yes
      - 0
-     - +0.353 and +0.729 ns
-     - +0.256 and +0.034 ns
-     - 31,765
-     - 509,023 um2
-     - 129 min
+     - +0.351 ns, worst of both
+     - +0.050 ns, worst of both
+     - 32,737
+     - 515,242 um2
+     - 142 min
    * - ``sw_timing_loop``
      - no, stopped in detailed routing
      - 4,152 after the first pass

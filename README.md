@@ -208,7 +208,7 @@ Choosing the shifts).
 | Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_qmon` with the RAM macro and the 0.1 ns hold margin of such designs, commit c7d666a | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.080 ns setup and +0.006 ns hold slack, worst of both corners, 11,092 cells | `make pnr` (its step for this unit) |
 | Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_framer` with the word kinds | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.353 and +0.729 ns setup and +0.256 and +0.034 ns hold at the slow and fast corners, 31,765 cells, on the RTL before a holding word could hold a sync at d = 0 | `make pnr` (its step for this unit) |
+| Layout at 80 MHz of `sw_framer` on the current RTL (framing start from acquisition words) | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.351 ns setup and +0.050 ns hold slack, worst of both corners, 32,737 cells | `make pnr` (its step for this unit) |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
 | Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | +0.020 ns setup and +0.020 ns hold, 365,708 cells (+0.109 ns before the repair), worst path inside `sw_asym` (baseline decision register into its accumulator); on the RTL of commit 76250c5, with the register block's posted writes but before this release's other changes, and with a 0.2 ns hold margin since withdrawn | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
@@ -261,7 +261,7 @@ known failure sends an unflagged wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, each on the model. `make targets-lock-seeds-archive` and `make targets-lock-seeds` ran on the model after the word test's new noise gate, with the archive row's `FD1_SHIFT` of 15. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
-| `make pnr` incomplete | missed target | Closed on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_asym`, `sw_regs` and `sw_qmon`. `sw_framer`, `sw_defect` and `sw_lqc` changed in this release (the framing start from acquisition words, the restart marks, the residual bursts), and their layouts on the final RTL were still running when this release was made (implementation page, Layout); their last closed layouts are of earlier RTL (commits d837023, cb8d486 and 132a38a). `sw_viterbi` was laid out for the first time on commit c7d666a and stopped in detailed routing for time: +0.028 ns setup and +0.054 ns hold after global routing, 86,459 cells, 53,255 violations after the first pass and 28,035 after the second, about 55 minutes a pass. The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time on earlier RTL and not run again, and the front end and interpolator changed in this release (restart marks). `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer has never been laid out. No ECO script or metal patch exists in the tree. |
+| `make pnr` incomplete | missed target | Closed on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_asym`, `sw_regs`, `sw_qmon` and `sw_framer`. `sw_defect` and `sw_lqc` changed in this release (the restart marks, the residual bursts), and their layouts on the final RTL were in detailed routing when this release was made (+0.184 and +0.542 ns setup, +0.050 and +0.052 ns hold after global routing); their last closed layouts are of earlier RTL (commits cb8d486 and 132a38a). `sw_viterbi` was laid out for the first time on commit c7d666a and stopped in detailed routing for time: +0.028 ns setup and +0.054 ns hold after global routing, 86,459 cells, 53,255 violations after the first pass and 28,035 after the second, about 55 minutes a pass. The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time on earlier RTL and not run again, and the front end and interpolator changed in this release (restart marks). `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer has never been laid out. No ECO script or metal patch exists in the tree. |
 | Timing after routing | check not run in full | No unit that routed misses setup or hold. The whole block has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns (0.1 ns in designs with the capture RAM), in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo`, `sw_detect` and `sw_qmon` stopped on the resizer's buffer limit (1,223, 1,053 and 2,131 hold buffers), and the failing endpoints of the first two were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns. `sw_qmon` keeps only +0.006 ns after detailed routing at 0.1 ns (implementation page). |
 | Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page). A run on commit c7d666a was still in global placement when this release was made, and none ran on the final RTL. No clock tree, routing or sign-off of the whole block was run. `make synth` on commit c7d666a wrote the netlist but fails its own check before placement (-219.221 ns on the unbuffered soft-reset net), so the whole block is timed only after placement. |
