@@ -594,10 +594,10 @@ of detailed routing, so the front end has not been routed. After global routing 
 over both corners. Its worst setup path runs from the flop of ``clip_o`` to the port, so it
 is set by the budget.
 
-``sw_framer`` routes with 0 DRC errors. Detailed routing left 13,148, 7,129 and 6,704
-violations after its first three passes and none after the sixth. Its worst setup path runs from ``mode_ctrl_i`` to
-``switch_req_o`` within the switch-request share, and its worst hold path at the fast
-corner is a correlator stage register (+0.034 ns).
+``sw_framer`` routes with 0 DRC errors. Detailed routing left 16,800 and 7,152
+violations after its first two passes and none after the ninth. The slack figures are
+the flow's worst over both corners, because the per-corner figures were not read from its
+database, and the worst paths were not read either.
 
 The first layout of ``sw_viterbi``, on commit c7d666a with ``NUM_CORES=4``, was stopped
 in the third pass of detailed routing for time. Clock tree synthesis left +0.018 ns of
