@@ -109,7 +109,7 @@ It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Und
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
 coverage` merges the data they wrote. A local run of `.ci/run` on this release, from a
 clean clone with an empty HOME, on eight cores shared with four layout jobs, passed `lint`,
-`elab`, `test` and `model` in about 30 minutes. In `make formal` two proofs were still
+`elab`, `test` and `model` in about 30 minutes. In `make formal` one proof was still
 running after 23 minutes, and the burst rule was then moved out of `lqc_window` into a
 bounded job of its own (Measured results, Proofs), so the run was not waited for.
 `make mutants` then passed in a second clean clone in 7 minutes, and the coverage script ran
@@ -197,7 +197,7 @@ Choosing the shifts).
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
 | Unit and top-level tests | all pass | 323 of 341 passed, 0 failed, 18 known failures in the local `make ci`, each failing only on the targets its line waives; `top_short_dropout_ARC_C_22`, added after that run, fails only on the unflagged wrong bits its line waives (see Known issues) | `make test` |
 | Model tests | all pass | 215 passed, 0 failed | `make model` |
-| Proofs | all pass | 40 of the 42 SymbiYosys jobs of the local `make ci` passed; `framer_proven` (bounded at 20 clocks) and `lqc_window` were still running when it was read, and `lqc_window` with the burst rule in it had run 23 minutes of abc pdr without a result. The burst rule now has its own bounded job `lqc_burst` (passed alone, 305 s), and `lqc_window` without it passed alone | `make formal` |
+| Proofs | all pass | 41 of the 42 SymbiYosys jobs of the local `make ci` passed, `framer_proven` (bounded at 20 clocks) in 1,578 s; `lqc_window` with the burst rule in it had run 23 minutes of abc pdr without a result. The burst rule now has its own bounded job `lqc_burst` (passed alone, 305 s), and `lqc_window` without it passed alone | `make formal` |
 | Mutants | killed or proved equivalent, at most two waived | 52 killed, 1 proved equivalent by eqy, 2 waived (rows 14 and 57, reasons in `dv/mutants/waivers.tsv`; the eqy proof of row 14 no longer finishes on the register block), run in a clean clone of the final RTL | `make mutants` |
 | Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
 | Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
