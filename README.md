@@ -266,7 +266,7 @@ known failure sends an unflagged wrong bit.
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns (0.1 ns in designs with the capture RAM), in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo`, `sw_detect` and `sw_qmon` stopped on the resizer's buffer limit (1,223, 1,053 and 2,131 hold buffers), and the failing endpoints of the first two were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns. `sw_qmon` keeps only +0.006 ns after detailed routing at 0.1 ns (implementation page). |
 | Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page). A run on commit c7d666a was still in global placement when this release was made, and none ran on the final RTL. No clock tree, routing or sign-off of the whole block was run. `make synth` on commit c7d666a wrote the netlist but fails its own check before placement (-219.221 ns on the unbuffered soft-reset net), so the whole block is timed only after placement. |
 | Gate-level simulation | check not run in full | `make gate` passed on the netlist of commit c7d666a, before this release's mends, and was not rerun on the final RTL. `make gate-units` ran on netlists of earlier RTL. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
-| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and `sw_defect_env` repeats them a third time for a word with a restart mark. The framer proofs `framer_confirm`, `framer_proven` and `framer_neighbour` repeat the probe of neighbour matches, and the equalizer's proofs share their setup code. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
+| Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and `sw_defect_env` repeats them a third time for a word with a restart mark. The framer proofs `framer_confirm`, `framer_proven` and `framer_neighbour` repeat the probe of neighbour matches, and the equalizer's proofs share their setup code. `sw_lqc_window` writes the burst scales 48 and 128 as shifts beside their package constants, tied to them only by an assertion. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
 | Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, the framer verdict proof, the timing loop's verdict queue proof and the burst rule of the lock-quality check's window stage (`lqc_burst`, whose squares abc pdr did not finish within 40 minutes) at 12 clocks, and `framer_proven` at 20 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
 | Proof time of the HOLD exit | weakness | With the defect detector's word test in its cone, the `hold_exit` proof takes 7 to 16 minutes of abc pdr (418 s in the local `make ci` of this release), so `dv/scripts/run_formal.sh` gives each proof 2,400 s, and it sets the length of `make formal`. The harness was not cut down to the detector's condition stream. |
