@@ -127,11 +127,22 @@ synth-place:
 	  syn/place.sh $$unit $$list $(BUILD)/place/$$unit || failed=1; \
 	done; exit $$failed
 
-# Layout of each unit from one config and SDC (the block is past 40,000 cells)
-PNR_UNITS ?= $(SYNTH_UNITS)
+# Layout of each unit from one config and SDC (the block is past 40,000 cells). PNR_JOBS
+# layouts run at once, largest first, each with its share of the cores; every unit runs, and
+# the target fails if any of them misses.
+PNR_UNITS ?= sw_viterbi sw_adeq sw_front_end sw_interp sw_framer sw_regs sw_timing_loop \
+  sw_lqc sw_qmon sw_asym sw_defect sw_detect sw_out_fifo
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 
 pnr:
-	for unit in $(PNR_UNITS); do syn/pnr.sh $$unit $(BUILD)/pnr/$$unit || exit 1; done
+	mkdir -p $(BUILD)/pnr
+	printf '%s\n' $(PNR_UNITS) | NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -I '{}' \
+	  sh -c 'syn/pnr.sh {} $(BUILD)/pnr/{} >$(BUILD)/pnr/{}.out 2>&1; status=$$?; cat $(BUILD)/pnr/{}.out; exit $$status' \
+	  || { echo "FAIL pnr: see the lines above"; exit 1; }
+	@missing="$(filter-out $(PNR_UNITS),$(SYNTH_UNITS))"; \
+	  if [ -n "$$missing" ]; then echo "FAIL pnr: not laid out: $$missing"; exit 1; fi
+	@echo "PASS pnr: $(words $(PNR_UNITS)) units"
 
 model:
 	$(PYTHON) -m pytest -q dv/model/tests

@@ -18,7 +18,7 @@ done
 [ -f "$filelist" ] || { echo "FAIL $step: no file list $filelist"; exit 1; }
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" DESIGN_NAME="$top"
-  FILELIST="$filelist" WORK_HOME="$outdir" FLOW_VARIANT="$step" NUM_CORES="${NUM_CORES:-2}")
+  FILELIST="$filelist" WORK_HOME="$outdir" FLOW_VARIANT="$step" NUM_CORES="${NUM_CORES:-$(nproc)}")
 platform=$FLOW_HOME/platforms/ihp-sg13g2
 
 # Slow-corner libraries, with the RAM macro when the netlist holds it

@@ -22,7 +22,7 @@ libs=$(slow_libs "$results/1_2_yosys.v")
 
 for stage in 3_5_place_dp 3_6_place_repair_timing; do
   [ -f "$results/$stage.odb" ] || { echo "FAIL place: no database $results/$stage.odb"; exit 1; }
-  SW_ODB=$results/$stage.odb SW_SDC=$root/syn/constraints.sdc SW_LIBS=$libs SW_RC=$platform/setRC.tcl \
+  SW_PLACED=1 SW_ODB=$results/$stage.odb SW_SDC=$root/syn/constraints.sdc SW_LIBS=$libs SW_RC=$platform/setRC.tcl \
     SW_REPORT=$outdir/timing_$stage.rpt \
     openroad -no_init -no_splash -exit "$root/syn/sta_floorplan.tcl" >"$outdir/sta_$stage.log" 2>&1 || {
     tail -n 30 "$outdir/sta_$stage.log"
@@ -31,7 +31,7 @@ for stage in 3_5_place_dp 3_6_place_repair_timing; do
   }
   slack=$(awk '/^setup_slack/ {print $2}' "$outdir/timing_$stage.rpt")
   [ -n "$slack" ] || { echo "FAIL place: no slack in $outdir/timing_$stage.rpt"; exit 1; }
-  echo "$top $stage $(grep -E '^(cells|setup_slack|reset_setup_slack)' "$outdir/timing_$stage.rpt" | tr '\n' ' ')"
+  echo "$top $stage $(grep -E '^(cells|setup_slack)' "$outdir/timing_$stage.rpt" | tr '\n' ' ')"
 done
 
 if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then

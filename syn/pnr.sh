@@ -14,7 +14,7 @@ outdir=$(cd "$2" && pwd)
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" DESIGN_NAME="$top" \
-  WORK_HOME="$outdir" FLOW_VARIANT=base NUM_CORES="${NUM_CORES:-2}" >"$outdir/pnr.log" 2>&1 || {
+  WORK_HOME="$outdir" FLOW_VARIANT=base NUM_CORES="${NUM_CORES:-$(nproc)}" >"$outdir/pnr.log" 2>&1 || {
   tail -n 30 "$outdir/pnr.log"
   echo "FAIL pnr $top: flow stopped, log $outdir/pnr.log"
   exit 1
