@@ -66,9 +66,6 @@ module sw_timing_loop
   localparam tl_work_t RESET_WORK = reset_work();
 
   tl_work_t work_q, work_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // the detector stage needs only its own fields
-  tl_work_t word_work;
-  /* verilator lint_on UNUSEDSIGNAL */
   sync_event_t pending_sync_q, pending_sync_d;
   logic pending_lost_q, pending_lost_d;
   logic pending_restart_q, pending_restart_d;
@@ -124,9 +121,6 @@ module sw_timing_loop
     end
   end
 
-  // The tagged word already uses the pending entry in the detector stage
-  assign word_work = (word && decision_i.tag.active) ? work_from(cfg_pending_i) : work_q;
-
   // Framer events wait for the next processed word
   always_comb begin
     word_sync = sync_i.valid ? sync_i : pending_sync_q;
@@ -181,6 +175,8 @@ module sw_timing_loop
     end
   end
 
+  // A tagged word is blank in the detector, which then ignores its limits. They come from
+  // the working copy so that the tag stays off the run-length and slip compares.
   sw_tl_detector u_detector (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -189,10 +185,10 @@ module sw_timing_loop
       .word_i      (word),
       .decision_i  (decision_i),
       .hold_req_i  (hold_req_i),
-      .run_min_i   (word_work.tl.run_min),
-      .run_max_i   (word_work.tl.run_max),
-      .slip_level_i(word_work.tl.loss_phase_level),
-      .lock_level_i(word_work.tl.phase_lock_level),
+      .run_min_i   (work_q.tl.run_min),
+      .run_max_i   (work_q.tl.run_max),
+      .slip_level_i(work_q.tl.loss_phase_level),
+      .lock_level_i(work_q.tl.phase_lock_level),
       .sync_i      (word_sync),
       .frame_lost_i(word_lost),
       .meas_o      (meas)

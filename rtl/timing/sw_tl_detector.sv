@@ -37,6 +37,34 @@ module sw_tl_detector
 
   typedef logic signed [ERR_W-1:0] error_t;
 
+  // Violations not yet paired, short minus long, per polarity
+  typedef logic signed [UNPAIRED_W+1:0] pair_sum_t;
+  typedef logic signed [UNPAIRED_W-1:0] unpaired_t;
+
+  // Runs of the two polarities alternate, so at most WORD_RUNS of each end in one word, and
+  // pairing moves a count by at most PAIRS_PER_WORD more
+  localparam int WORD_RUNS = (LANES + 1) / 2;
+  localparam int CHANGE_MAX = WORD_RUNS + PAIRS_PER_WORD;
+  localparam int CHANGE_W = $clog2(CHANGE_MAX + 1) + 1;
+  typedef logic signed [CHANGE_W-1:0] change_t;
+
+  // Run length after some lanes without a transition, saturating as the tracker does
+  function automatic logic [RUN_LEN_W-1:0] extended_run(logic [RUN_LEN_W-1:0] length,
+                                                        logic [RUN_LEN_W-1:0] lanes);
+    logic [RUN_LEN_W:0] sum;
+    sum = {1'b0, length} + {1'b0, lanes};
+    return sum[RUN_LEN_W] ? '1 : sum[RUN_LEN_W-1:0];
+  endfunction
+
+  // Leak step towards 0 and clamp of an unpaired count
+  function automatic unpaired_t settled(pair_sum_t count, logic leak);
+    if (leak && count > 0) count = count - 1'b1;
+    else if (leak && count < 0) count = count + 1'b1;
+    if (count > pair_sum_t'(UNPAIRED_MAX)) count = pair_sum_t'(UNPAIRED_MAX);
+    if (count < -pair_sum_t'(UNPAIRED_MAX)) count = -pair_sum_t'(UNPAIRED_MAX);
+    return UNPAIRED_W'(count);
+  endfunction
+
   // Tracker state
   logic prev_ok_q, prev_ok_d;
   logic prev_bit_q, prev_bit_d;
@@ -49,11 +77,19 @@ module sw_tl_detector
   logic [RUN_LEN_W-1:0] run_len_q, run_len_d;
   tl_meas_t meas_q, meas_d;
 
-  // Violations not yet paired, short minus long, per polarity
-  typedef logic signed [UNPAIRED_W+1:0] pair_sum_t;
-  logic signed [UNPAIRED_W-1:0] unpaired_marks_q, unpaired_marks_d;
-  logic signed [UNPAIRED_W-1:0] unpaired_spaces_q, unpaired_spaces_d;
+  // Run-length tests of a run carried into each lane and of a run inside the word
+  lane_mask_t carried_short, carried_long;
+  logic [LANES-1:1] inner_short, inner_long;
+  lane_mask_t run_end;
+
+  // Pairing state and the counts after the word for every net change
+  unpaired_t unpaired_marks_q, unpaired_marks_d;
+  unpaired_t unpaired_spaces_q, unpaired_spaces_d;
   logic [LEAK_W-1:0] leak_count_q, leak_count_d;
+  logic leak_wrap;
+  change_t mark_change, space_change;
+  unpaired_t [2*CHANGE_MAX:0] marks_after, spaces_after;
+  pair_sum_t standing_excess;
   pair_sum_t pairs;
   logic offset;
 
@@ -120,50 +156,92 @@ module sw_tl_detector
     last_error_d = direction_error;
   end
 
-  // Run-length chain on raw decisions
+  // Run-length tests ahead of the decisions. A run that ends at a lane started either
+  // before the word, so its length is run_len + lane, or at an earlier lane, so it is 1 to
+  // LANES - 1 long. Both tests come from registers and limits alone, and the raw bits only
+  // pick one.
   always_comb begin
-    logic chain_ok;
-    logic chain_raw;
-    logic [RUN_LEN_W-1:0] chain_len;
-
-    chain_ok  = run_ok_q;
-    chain_raw = last_raw_q;
-    chain_len = run_len_q;
     for (int lane = 0; lane < LANES; lane++) begin
-      short_run[lane] = 1'b0;
-      long_run[lane]  = 1'b0;
-      mark_run[lane]  = chain_raw;
-      if (decision_i.raw[lane] == chain_raw) begin
-        if (chain_len != '1) chain_len = chain_len + 1'b1;
+      logic [RUN_LEN_W-1:0] length;
+
+      length = extended_run(run_len_q, RUN_LEN_W'(lane));
+      carried_short[lane] = run_ok_q && length < run_min_i;
+      carried_long[lane] = run_ok_q && length > run_max_i;
+    end
+
+    for (int distance = 1; distance < LANES; distance++) begin
+      inner_short[distance] = RUN_LEN_W'(distance) < run_min_i;
+      inner_long[distance]  = RUN_LEN_W'(distance) > run_max_i;
+    end
+  end
+
+  // Run ends on raw decisions
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic previous_raw;
+      logic run_short;
+      logic run_long;
+
+      previous_raw = (lane == 0) ? last_raw_q : decision_i.raw[lane-1];
+      run_end[lane] = decision_i.raw[lane] != previous_raw;
+      mark_run[lane] = previous_raw;
+
+      run_short = carried_short[lane];
+      run_long = carried_long[lane];
+      for (int start = 0; start < lane; start++) begin
+        if (run_end[start]) begin
+          run_short = inner_short[lane-start];
+          run_long  = inner_long[lane-start];
+        end
+      end
+      short_run[lane] = !blank && run_end[lane] && run_short;
+      long_run[lane]  = !blank && run_end[lane] && run_long;
+    end
+
+    run_len_d = extended_run(run_len_q, RUN_LEN_W'(LANES));
+    for (int start = 0; start < LANES; start++) begin
+      if (run_end[start]) run_len_d = RUN_LEN_W'(LANES - start);
+    end
+    run_ok_d   = !blank && (run_ok_q || run_end != '0);
+    last_raw_d = decision_i.raw[LANES-1];
+  end
+
+  // Violations of the word per polarity
+  always_comb begin
+    mark_change  = '0;
+    space_change = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mark_run[lane]) begin
+        mark_change = mark_change + change_t'(short_run[lane]) - change_t'(long_run[lane]);
       end else begin
-        short_run[lane] = !blank && chain_ok && chain_len < run_min_i;
-        long_run[lane] = !blank && chain_ok && chain_len > run_max_i;
-        chain_len = RUN_LEN_W'(1);
-        chain_ok = 1'b1;
-        chain_raw = decision_i.raw[lane];
+        space_change = space_change + change_t'(short_run[lane]) - change_t'(long_run[lane]);
       end
     end
-    run_ok_d   = blank ? 1'b0 : chain_ok;
-    run_len_d  = chain_len;
-    last_raw_d = chain_raw;
+  end
+
+  // Unpaired counts after the word for every net change, from registers alone
+  assign leak_wrap = leak_count_q == '1;
+  assign standing_excess = pair_sum_t'(unpaired_spaces_q) - pair_sum_t'(unpaired_marks_q);
+
+  always_comb begin
+    for (int change = -CHANGE_MAX; change <= CHANGE_MAX; change++) begin
+      marks_after[change+CHANGE_MAX] =
+          settled(pair_sum_t'(unpaired_marks_q) + pair_sum_t'(change), leak_wrap);
+      spaces_after[change+CHANGE_MAX] =
+          settled(pair_sum_t'(unpaired_spaces_q) + pair_sum_t'(change), leak_wrap);
+    end
   end
 
   // Pairing of mark and space violations
   always_comb begin
     pair_sum_t marks, spaces;
     pair_sum_t excess;
+    change_t mark_net, space_net;
 
-    marks  = pair_sum_t'(unpaired_marks_q);
-    spaces = pair_sum_t'(unpaired_spaces_q);
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (mark_run[lane]) begin
-        marks = marks + pair_sum_t'(short_run[lane]) - pair_sum_t'(long_run[lane]);
-      end else begin
-        spaces = spaces + pair_sum_t'(short_run[lane]) - pair_sum_t'(long_run[lane]);
-      end
-    end
+    marks  = pair_sum_t'(unpaired_marks_q) + pair_sum_t'(mark_change);
+    spaces = pair_sum_t'(unpaired_spaces_q) + pair_sum_t'(space_change);
 
-    pairs = '0;
+    pairs  = '0;
     if (blank) begin
       pairs = '0;
     end else if (marks > 0 && spaces > 0) begin
@@ -173,28 +251,24 @@ module sw_tl_detector
       pairs = (marks > spaces) ? marks : spaces;
       if (pairs < -pair_sum_t'(PAIRS_PER_WORD)) pairs = -pair_sum_t'(PAIRS_PER_WORD);
     end
-    marks  = marks - pairs;
-    spaces = spaces - pairs;
 
-    excess = spaces - marks;
-    offset = !blank && (excess >= pair_sum_t'(OFFSET_LIMIT) || excess <= -pair_sum_t'(OFFSET_LIMIT));
+    // Pairs take the same count from both sides, so the excess is formed without them
+    excess = standing_excess + pair_sum_t'(space_change) - pair_sum_t'(mark_change);
+    offset = !blank
+        && (excess >= pair_sum_t'(OFFSET_LIMIT) || excess <= -pair_sum_t'(OFFSET_LIMIT));
+
+    mark_net = mark_change - change_t'(pairs);
+    space_net = space_change - change_t'(pairs);
+    unpaired_marks_d = '0;
+    unpaired_spaces_d = '0;
+    for (int change = -CHANGE_MAX; change <= CHANGE_MAX; change++) begin
+      if (mark_net == change_t'(change)) unpaired_marks_d = marks_after[change+CHANGE_MAX];
+      if (space_net == change_t'(change)) unpaired_spaces_d = spaces_after[change+CHANGE_MAX];
+    end
 
     leak_count_d = leak_count_q + 1'b1;
-    if (leak_count_d == '0) begin
-      if (marks > 0) marks = marks - 1'b1;
-      else if (marks < 0) marks = marks + 1'b1;
-      if (spaces > 0) spaces = spaces - 1'b1;
-      else if (spaces < 0) spaces = spaces + 1'b1;
-    end
-    if (marks > pair_sum_t'(UNPAIRED_MAX)) marks = pair_sum_t'(UNPAIRED_MAX);
-    if (marks < -pair_sum_t'(UNPAIRED_MAX)) marks = -pair_sum_t'(UNPAIRED_MAX);
-    if (spaces > pair_sum_t'(UNPAIRED_MAX)) spaces = pair_sum_t'(UNPAIRED_MAX);
-    if (spaces < -pair_sum_t'(UNPAIRED_MAX)) spaces = -pair_sum_t'(UNPAIRED_MAX);
-    unpaired_marks_d  = UNPAIRED_W'(marks);
-    unpaired_spaces_d = UNPAIRED_W'(spaces);
-
     if (blank || offset) begin
-      unpaired_marks_d  = '0;
+      unpaired_marks_d = '0;
       unpaired_spaces_d = '0;
       leak_count_d = '0;
     end
