@@ -559,9 +559,9 @@ were not reviewed again by a reviewer outside the work.
        and the whole block was placed and repaired (:doc:`implementation`, After placement
        and Layout). Mode-word writes to ``sw_regs`` are posted and its decoded entries
        leave from flops, and it now closes after routing, as does the whole block after
-       placement. ``sw_qmon`` still misses hold on the RAM macro's pins, because a 0.2 ns
-       hold margin stopped its clock tree synthesis at the resizer's buffer limit. The
-       layouts not done are listed in the README (Known issues).
+       placement. ``sw_qmon`` closes with the 0.1 ns hold margin of designs with the RAM
+       macro (CHK-16). The units that do not close yet are listed in the README (Known
+       issues).
      - ``make pnr``, ``syn/place.sh sw_prml_top``
    * - CHK-11
      - The framer took the kind of each word (acquisition, holding, tracking) from the

@@ -8,26 +8,30 @@ end with ``SYNTHESIS`` defined, so the assertions and their helper registers dro
 Synthesis and timing
 --------------------
 
-``syn/synth.sh TOP FILELIST OUTDIR`` runs the flow's Yosys step on one design, then the
-flow's first floorplan step with its own setup repair (unbuffering, sizing and cell swaps on
-failing paths), and times the repaired netlist with OpenROAD at the slow corner (1.08 V,
-125 C) against ``syn/constraints.sdc``. We judge paths there rather than on the raw
-netlist, because ABC's speed mapping leaves long buffer chains that the repair takes out
-again. The script prints the cell count and the worst setup and hold slack, writes the
-three worst setup paths and the worst hold path to ``OUTDIR/timing.rpt``, and fails on a
-negative setup slack or on any missing tool, database or number. For example:
+``syn/synth.sh TOP FILELIST OUTDIR`` runs the flow's Yosys step on one design and the
+flow's first floorplan step with the layout configuration, which takes out ABC's buffers
+as the layout runs do. Synthesis leaves every high-fanout net unbuffered (the soft reset
+from ``u_regs.dp_reset_q`` reaches about 4,000 flops), and the floorplan step repairs no
+design rule, so the script then runs the repairs that the flow runs after placement:
+``repair_design`` with its pre-placement gain buffering, which builds buffer trees for the
+nets past their fanout, capacitance and slew limits, and ``repair_timing`` for setup.
+Without the gain buffering the synchronized reset (18,798 loads) and the soft reset stay
+unbuffered, and the block misses by 3.7 ns after ``repair_timing``. There is no placement yet, so no wire load is counted.
+The result is timed with OpenROAD at the slow corner (1.08 V, 125 C) against
+``syn/constraints.sdc``, every path included, the reset port and the recovery and removal
+checks too. The script prints the cell count and the worst setup and hold slack, writes
+the remaining design-rule violations, the three worst setup paths and the worst hold path
+to ``OUTDIR/timing.rpt``, and fails on a negative setup slack or on any missing tool,
+database or number. For example:
 
 .. code-block:: shell
 
    syn/synth.sh sw_front_end rtl/front_end/sw_front_end.f build/syn/sw_front_end
 
 ``make synth`` runs it on the whole block and ``make synth-units`` on each unit alone.
-The cell count includes the tie cells that the floorplan step inserts.
-
-Before placement the reset net is a single unbuffered net with thousands of loads, so the
-synthesis timing leaves out the reset port and the recovery and removal checks. Layout
-times them like every other path. Hold slack is reported but not checked here, because
-the clock is still ideal and hold is repaired after clock tree synthesis.
+The cell count includes the buffers of the repair and the tie cells of the floorplan step.
+Hold slack is reported but not checked here, because the clock is still ideal and hold is
+repaired after clock tree synthesis.
 
 Two Yosys settings matter. ``-noabc`` keeps the generic pass from mapping adders to
 ripple chains before the flow's own adder mapping, and ``-booth`` maps every multiplier
@@ -37,26 +41,20 @@ array and the front end alone grows past 120,000 cells.
 Timing after placement
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Before placement, nets with hundreds of loads are still unbuffered, so a unit that misses
-there is taken on with ``syn/place.sh TOP FILELIST OUTDIR``. ``make synth-place`` runs it
-on the units in ``PLACE_UNITS`` (``sw_interp``, ``sw_adeq`` and ``sw_viterbi`` by
-default), one after the other. The script runs two stock targets of the flow with the
-layout configuration, so ABC's buffers are removed at the floorplan:
+``syn/place.sh TOP FILELIST OUTDIR`` takes a design through two stock targets of the flow
+with the layout configuration, and ``make synth-place`` runs it on the units in
+``PLACE_UNITS`` (``sw_interp``, ``sw_adeq`` and ``sw_viterbi`` by default):
 
-* ``place`` runs timing-driven global placement, whose resizer buffers the high-fanout
-  nets, then ``repair_design`` and detailed placement (database ``3_5_place_dp``).
+* ``place`` runs timing-driven global placement, ``repair_design`` and detailed placement
+  (database ``3_5_place_dp``).
 * ``place_repair_timing`` runs the flow's ``repair_timing`` for setup and hold on that
   placement and legalizes again (database ``3_6_place_repair_timing``).
 
 Both databases are timed by the synthesis timing script at the slow corner, with wire
-parasitics estimated from the placement with the platform's layer RC. The reset
-exclusion is kept so that the figures compare with synthesis, and ``reset_setup_slack``
-in the report gives the slack with the reset paths and recovery checks included. The
-target fails on a negative setup slack after ``place_repair_timing``.
-
-Note that the clock is still ideal at this point, and the hold repair of
-``place_repair_timing`` works to the 0.2 ns margin against it. Its hold buffers are
-counted in the cells, and they can lengthen a setup path (see the results).
+parasitics estimated from the placement with the platform's layer RC and no further
+repair. The target fails on a negative setup slack after ``place_repair_timing``. Note
+that the clock is still ideal at this point. The hold buffers of ``place_repair_timing``
+are counted in the cells, and they can lengthen a setup path.
 
 Constraints
 -----------
@@ -189,8 +187,7 @@ for the block's. The hold budget therefore assumes that the clock reaches two co
 units with about the same skew in the block as in their own layouts. The wires between
 units are timed in the placement of the whole block (`After placement`_).
 
-The SDC holds no timing exception. The reset exclusion of the synthesis timing is made by
-``syn/sta_floorplan.tcl``, not by the SDC.
+Neither the SDC nor the timing scripts hold a timing exception.
 
 Layout
 ------
@@ -199,7 +196,11 @@ Layout
 from the design's file list (``rtl/*/<DESIGN_NAME>.f`` unless ``FILELIST`` is given).
 ``syn/pnr.sh TOP OUTDIR`` runs the whole flow and then checks the flow's metrics, which
 must show no detailed-routing DRC error and no negative setup or hold slack at either
-corner. A run can also be started by hand:
+corner. The flow itself stops on an unrouted net. ``make pnr`` runs ``syn/pnr.sh`` on
+every unit, largest first, ``PNR_JOBS`` at a time (2 by default), each with its share of
+the cores, and fails if any unit misses or if a unit of ``SYNTH_UNITS`` is left out of
+``PNR_UNITS``. A unit's output goes to ``build/pnr/<unit>.out``. A run can also be started
+by hand:
 
 .. code-block:: shell
 
@@ -249,86 +250,40 @@ macro's Metal4 pins up to TopMetal1.
 Results
 -------
 
-The table gives every unit alone, synthesized by ``make synth-units`` and timed after the
-flow's floorplan repair at the slow corner, with two calls running at a time. The cell
-counts include ABC's buffers and the tie cells of the floorplan step. A row marked not run
-is a unit whose RTL or port budgets changed after its last run and which has not been
-synthesized again. The whole block has not been synthesized on this RTL (``make synth``).
+The whole block, synthesized and timed by ``make synth`` on commit 01032b4 with the current
+timing script, on eight cores shared with other jobs (Yosys took 53 minutes, the floorplan
+step, the repairs and the timing about 15):
 
 .. list-table::
    :header-rows: 1
 
-   * - Design
+   * - Step
      - Cells
      - Setup slack (slow)
-     - Worst path
-   * - ``sw_regs``
-     - 24,648
-     - +1.868 ns
-     - ``dp_reset_q`` to ``mode_ctrl_o``, set by the register share
-   * - ``sw_out_fifo``
-     - 4,648
-     - +2.228 ns
-     - overflow flag to ``overflow_o``
-   * - ``sw_front_end``
-     - 111,065
-     - +0.039 ns
-     - coefficient register through a FIR product
-   * - ``sw_interp``
-     - 73,724
-     - **-2.225 ns**
-     - ``freq_q`` (190 loads, unbuffered) into the period product
-   * - ``sw_asym``
-     - 11,712
-     - +2.063 ns
-     - not recorded
-   * - ``sw_detect``
-     - 4,795
-     - +0.202 ns
-     - ``cfg_pending_i`` through the working copy's multiplexer to ``decision_o``
-   * - ``sw_timing_loop``
-     - not run
-     - not run
-     - RTL changed
-   * - ``sw_adeq``
-     - 155,144
-     - **-7.659 ns**
-     - working copy's ``MU_SHIFT`` (283 loads, unbuffered) through the step shift into a tap
-   * - ``sw_viterbi``
-     - 154,334
-     - **-51.905 ns**
-     - soft reset and input valid into the word enable (1,960 loads, unbuffered)
-   * - ``sw_defect``
-     - 8,659
-     - +1.402 ns
-     - envelope follower to ``envelope_mid_o``
-   * - ``sw_framer``
-     - not run
-     - not run
-     - RTL changed
-   * - ``sw_qmon`` with the RAM macro
-     - not run
-     - not run
-     - monitor shares changed
-   * - ``sw_lqc``
-     - 16,058
-     - +1.881 ns
-     - verdict epoch to ``verdict_o``
+   * - Yosys netlist
+     - 661,292
+     - not timed
+   * - Floorplan step, ABC's buffers taken out
+     - 326,106
+     - not timed
+   * - ``repair_design`` and ``repair_timing``
+     - 374,544
+     - +1.727 ns
 
-The decision word leaves ``sw_detect`` at 3.80 ns of its 4.0 ns share. ``sw_asym`` takes
-it straight into a register, so that end of the crossing has most of the period left.
-``sw_timing_loop`` still takes it through its detector logic in the same clock, and that
-path misses after global routing (see the layout results). In
-``sw_interp`` the path from ``cfg_pending_i`` into the NCO operands misses by 1.059 ns
-before placement, as does ``nco_ctrl_i`` into the kick product by 1.166 ns. Both close
-after placement.
+The worst setup path runs from the equalizer's decision register
+(``u_adeq.u_error.decision_bits_q``) into the baseline accumulator of ``sw_asym``, a path
+between units that no unit alone sees. The reset paths, the recovery checks included, have
+more than 9 ns to spare. Hold shows -0.713 ns on the ideal clock and is not checked here.
 
-Before placement every failing path inside a unit starts at a register with a very high
-fanout that no step before placement buffers: the interpolator's frequency register (190
-loads into the period product), the equalizer's working copy of ``MU_SHIFT`` (283 loads
-into the tap update) and the Viterbi detector's word enable (1,960 loads, the soft reset
-with the input valid). The placed figures below show that placement buffers these nets.
-
+Two units alone were timed the same way on the RTL of this release. ``sw_viterbi`` has
++0.785 ns after the repairs (79,282 cells), where the floorplan repair alone had left
+-51.9 ns on its unbuffered word enable (the soft reset with the input valid, 1,960 loads).
+``sw_timing_loop`` has +1.952 ns on its clock paths (18,198 cells). Its worst path runs
+from ``decision_i``, which arrives at its 4.0 ns share, through the detector's run-length
+tests into the unpaired space count. The detector takes the comparisons of the carried run
+length and the offset excess from registers and limits alone, and the decision word only
+selects among them, so 36 cells follow the port where 47 did. ``make synth-units`` has
+not been run with the current script, so the other units alone have no figure here.
 
 After placement
 ~~~~~~~~~~~~~~~
@@ -447,24 +402,21 @@ the same counter (+0.044 ns). The framer alone has not been run through placemen
 Layout
 ~~~~~~
 
-Each row below is one unit laid out alone by ``make pnr PNR_UNITS=<unit>``, which runs
-``syn/pnr.sh`` with ``NUM_CORES=2``: ``sw_regs`` at commit a41c7bd, ``sw_asym`` at commit
-4014960, ``sw_qmon`` at commit c7d666a with the 0.1 ns hold margin, and ``sw_detect``,
-``sw_out_fifo`` and ``sw_lqc`` with ``NUM_CORES=3`` on commit 132a38a. The RTL of
-``sw_detect``, ``sw_out_fifo``, ``sw_asym``, ``sw_regs`` and ``sw_qmon`` has not changed
-since, apart from the restart marks that the bit word now carries and these units do not
-read. ``sw_framer`` ran on commit f976955, whose framer is the current one. The rows of
-``sw_lqc``, ``sw_defect`` (commit cb8d486) and ``sw_timing_loop`` (commit 4014960) are of
-earlier RTL: the residual bursts, the restart marks, and the timing loop's word kinds and
-lock windows came after them. Layouts of ``sw_defect`` and ``sw_lqc`` on the current RTL
-were in detailed routing when these figures were written, after global routing had left
-+0.184 and +0.542 ns of setup and +0.050 and +0.052 ns of hold slack.
+Each row below is one unit laid out alone by ``syn/pnr.sh``, the step of ``make pnr`` for
+that unit, with the current configuration. Five units ran on the RTL of this release, at
+commit d5b91c4, with ``NUM_CORES`` of 8 for ``sw_viterbi`` and ``sw_adeq`` and 4 for the
+others, all five and a synthesis of the whole block at once on eight cores. The detector of
+``sw_timing_loop`` was rewritten after that run (see Synthesis and timing), and its layout was run again on commit 01032b4, in the row given here.
+The layouts of ``sw_front_end`` and ``sw_interp`` on commit 01032b4 did not finish and are given as far as they ran. The other six rows are of earlier runs with ``NUM_CORES`` of 2 to 4:
+``sw_regs`` at commit a41c7bd, ``sw_asym`` at commit 4014960, ``sw_qmon`` at commit c7d666a,
+``sw_detect`` and ``sw_out_fifo`` at commit 132a38a and ``sw_framer`` at commit f976955.
+Their RTL has not changed since, apart from the restart marks that the bit word now
+carries and none of them reads, and they were not laid out again on this release.
 Routing, DRC errors and the cell and area counts are the flow's final metrics, with cells
 and area counted without filler cells. The flow's metrics give only the worst slack over
 both corners, so the slack of each corner was read from the final database and its
 extracted parasitics with OpenSTA (``worst_slack -corner``) where the row gives two. The
-runtime is wall-clock time with two or more layouts running at once on a machine shared
-with other jobs, and was not recorded for the earlier rows.
+runtime is wall-clock time on a shared machine, and was not recorded for some earlier rows.
 
 .. list-table::
    :header-rows: 1
@@ -477,63 +429,63 @@ with other jobs, and was not recorded for the earlier rows.
      - Cells
      - Area
      - Runtime
-   * - ``sw_detect``
+   * - ``sw_viterbi``
      - yes
      - 0
-     - +0.095 and +0.900 ns
-     - +0.056 and +0.053 ns
-     - 5,092
-     - 92,346 um2
-     - not recorded
-   * - ``sw_out_fifo``
+     - +0.388 ns, worst of both
+     - +0.056 ns, worst of both
+     - 86,120
+     - 994,482 um2
+     - 5 h 5 min
+   * - ``sw_adeq``
      - yes
      - 0
-     - +1.495 and +2.071 ns
-     - +0.182 and +0.086 ns
-     - 5,099
-     - 118,339 um2
+     - **-0.190 ns**, worst of both
+     - +0.052 ns, worst of both
+     - 87,870
+     - 997,241 um2
+     - 4 h 42 min
+   * - ``sw_timing_loop``, commit 01032b4
+     - yes
+     - 0
+     - +0.839 ns, worst of both
+     - +0.048 ns, worst of both
+     - 18,212
+     - 234,145 um2
+     - 1 h 56 min
+   * - ``sw_interp``, commit 01032b4
+     - no, in detailed routing (11,033 violations after the second pass)
+     - not routed
+     - **-0.110 ns** after global routing, worst of both
+     - +0.052 ns after global routing, worst of both
+     - 41,852
      - not recorded
+     - not finished
+   * - ``sw_front_end``, commit 01032b4
+     - no, stopped at global routing for time
+     - not routed
+     - +0.199 ns after clock tree synthesis
+     - +0.051 ns after clock tree synthesis
+     - 65,143
+     - not recorded
+     - stopped after 43 min
    * - ``sw_lqc``
      - yes
      - 0
-     - +1.003 and +1.852 ns
-     - +0.250 and +0.040 ns
-     - 17,133
-     - 304,761 um2
-     - not recorded
+     - +0.828 ns, worst of both
+     - +0.044 ns, worst of both
+     - 17,462
+     - 308,544 um2
+     - 80 min
    * - ``sw_defect``
      - yes
      - 0
-     - +0.744 and +1.765 ns
-     - +0.110 and +0.048 ns
-     - 8,364
-     - 104,568 um2
-     - not recorded
-   * - ``sw_regs``
-     - yes
-     - 0
-     - +0.355 and +1.512 ns
-     - +0.287 and +0.071 ns
-     - 27,810
-     - 561,426 um2
-     - 77 min
-   * - ``sw_asym``
-     - yes
-     - 0
-     - +0.753 and +2.017 ns
-     - +0.206 and +0.055 ns
-     - 11,423
-     - 135,579 um2
-     - 95 min
-   * - ``sw_qmon`` with the RAM macro
-     - yes
-     - 0
-     - +1.080 ns, worst of both
-     - +0.006 ns, worst of both
-     - 11,092
-     - 318,277 um2
-     - 55 min
-   * - ``sw_framer``
+     - +0.473 ns, worst of both
+     - +0.053 ns, worst of both
+     - 9,048
+     - 113,239 um2
+     - 57 min
+   * - ``sw_framer``, commit f976955
      - yes
      - 0
      - +0.351 ns, worst of both
@@ -541,71 +493,75 @@ with other jobs, and was not recorded for the earlier rows.
      - 32,737
      - 515,242 um2
      - 142 min
-   * - ``sw_timing_loop``
-     - no, stopped in detailed routing
-     - 4,152 after the first pass
-     - **-0.018 ns** after global routing, both corners
-     - +0.054 ns after global routing, both corners
-     - 17,927
-     - 227,230 um2
-     - stopped after 35 min
+   * - ``sw_regs``, commit a41c7bd
+     - yes
+     - 0
+     - +0.355 and +1.512 ns
+     - +0.287 and +0.071 ns
+     - 27,810
+     - 561,426 um2
+     - 77 min
+   * - ``sw_asym``, commit 4014960
+     - yes
+     - 0
+     - +0.753 and +2.017 ns
+     - +0.206 and +0.055 ns
+     - 11,423
+     - 135,579 um2
+     - 95 min
+   * - ``sw_qmon`` with the RAM macro, commit c7d666a
+     - yes
+     - 0
+     - +1.080 ns, worst of both
+     - +0.006 ns, worst of both
+     - 11,092
+     - 318,277 um2
+     - 55 min
+   * - ``sw_detect``, commit 132a38a
+     - yes
+     - 0
+     - +0.095 and +0.900 ns
+     - +0.056 and +0.053 ns
+     - 5,092
+     - 92,346 um2
+     - not recorded
+   * - ``sw_out_fifo``, commit 132a38a
+     - yes
+     - 0
+     - +1.495 and +2.071 ns
+     - +0.182 and +0.086 ns
+     - 5,099
+     - 118,339 um2
+     - not recorded
 
+``sw_adeq`` routes with 0 DRC errors but misses setup by 0.190 ns at the slow corner, on a
+path from the bit word input ``bit_word_i`` (at its 2.5 ns register share) through the
+choice of the filter's coefficients (the tag and re-init tests of ``sw_adeq``) into the
+coefficient register ``u_fir.coef_q``. Two hold delay cells on the input take 1.25 ns of
+it, because the port's hold budget asks for them, and a single ``a21oi_1`` drives the
+coefficient select over a long wire in 1.47 ns. The unit was laid out once, and no change
+was tried (Known issues).
+
+``sw_interp`` misses setup by 0.110 ns after global routing on commit 01032b4, and its
+detailed routing was still running when these figures were written, so the unit is not
+closed. Its worst path was not read on this run. Earlier placements of the unit had their
+worst paths from ``cfg_pending_i`` and ``nco_ctrl_i`` at their 2.5 ns share into the NCO
+operands and the kick product. ``sw_front_end`` was stopped at global routing to give the
+synthesis of the whole block the machine, and has never been routed.
+
+Detailed routing of the Viterbi detector left 54,590, 28,646 and 26,768 violations after
+its first three passes and none after the eighth, and the antenna repairs that follow were
+routed clean again. The equalizer took the same course (50,575 after the first pass, none
+after the sixth). At most 5 GB of memory was used by either. The worst paths of
+``sw_viterbi`` were not read.
 The worst setup path of ``sw_detect`` runs from ``cfg_pending_i`` through the working
-copy's multiplexer to ``decision_o``, that of ``sw_out_fifo`` to ``overflow_o`` and that of
-``sw_lqc`` to ``verdict_o`` and that of ``sw_defect`` to ``envelope_mid_o``, so all four
-figures are set by the budgets. The worst path of ``sw_defect`` between registers ends in
-the envelope mid-point with +1.87 ns at the slow corner. In ``sw_asym`` it
-runs from ``envelope_mid_i`` through the mid-point add, the restart correction and the clip
-into the held clips of the limit equalizer (``u_limit.clip``), the same path as after
-placement, and a hold delay cell on that input takes 0.6 ns of it at the slow corner. In
-``sw_qmon`` the worst setup path runs from the RAM macro through the read multiplexer to
-``reg_rsp_o``.
-
-``sw_regs`` meets setup and hold at both corners. ``cfg_active_o`` and ``cfg_pending_o``
-leave from flops and are not among the worst paths. After global routing the worst setup
-path ran from ``events_i``, which arrives at its 3.5 ns glue share, through the adder of
-``u_rll_counter`` (+0.128 ns). The hold repair after clock tree synthesis added 1,324
-buffers on 658 endpoints. Detailed routing needed five passes (18,098 violations after the
-first, 0 after the fifth).
-
-``sw_qmon`` meets setup and hold with the 0.1 ns hold margin of designs with the RAM
-macro. The macro asks for 0.29 ns of hold at the fast corner, and its address runs from
-``u_capture.oldest_q`` through two gates in about 0.3 ns, so those pins set the hold
-slack. Clock tree synthesis left +0.100 ns and global routing +0.101 ns, and detailed
-routing took all but 0.006 ns of it, with 0 violations. A pipeline stage in the RTL would
-not help, because the path is too short and not too long. The run is of commit c7d666a,
-whose monitor differs from the current one only by the restart marks of the bit word,
-which the monitor does not read. Its row gives the worst slack of both corners from the
-flow's metrics, because the per-corner figures were not read from its database.
-
-The layout of ``sw_timing_loop`` was stopped in the second pass of detailed routing, so its
-row gives the flow's metrics after global routing, where each slack is the worst over
-both corners. It misses setup by 0.018 ns from ``decision_i``, which arrives at its
-4.0 ns share, through the run lengths, the pairing of mark and space violations and the
-offset test to the clear of the leak counter ``u_detector.leak_count_q``. About 8.8 ns of
-logic follow the port. A register on the decision word at the unit's input, as in
-``sw_asym``, would give that logic the whole period and fix the path. It adds one clock to
-the timing loop's latency, which the loop's latency budget and the bit-true model would
-have to follow.
-
-A layout of ``sw_front_end`` by the same target was stopped after 31 minutes, at the start
-of detailed routing, so the front end has not been routed. After global routing it had
-63,533 cells and 706,417 um2, with +0.289 ns of setup slack and +0.049 ns of hold slack
-over both corners. Its worst setup path runs from the flop of ``clip_o`` to the port, so it
-is set by the budget.
-
-``sw_framer`` routes with 0 DRC errors. Detailed routing left 16,800 and 7,152
-violations after its first two passes and none after the ninth. The slack figures are
-the flow's worst over both corners, because the per-corner figures were not read from its
-database, and the worst paths were not read either.
-
-The first layout of ``sw_viterbi``, on commit c7d666a with ``NUM_CORES=4``, was stopped
-in the third pass of detailed routing for time. Clock tree synthesis left +0.018 ns of
-setup and +0.050 ns of hold slack, and global routing +0.028 and +0.054 ns over both
-corners, with 86,459 cells and 997,401 um2. Detailed routing left 53,255 violations after
-its first pass and 28,035 after the second, at about 55 minutes a pass. Two layouts of
-``sw_interp`` stopped in detailed routing, with 21,921 violations after the first pass and
-about 10,518 after the third. The equalizer has never been laid out.
+copy's multiplexer to ``decision_o``, and those of ``sw_out_fifo`` and ``sw_asym`` are set
+by the port budgets or lie inside the limit equalizer (``u_limit.clip``), as described in
+the unit pages. In ``sw_qmon`` the worst setup path runs from the RAM macro through the
+read multiplexer to ``reg_rsp_o``, and its hold slack is set by the macro's address and
+data-in pins, whose 0.29 ns hold requirement at the fast corner meets a path of about
+0.3 ns from ``u_capture.oldest_q``. A pipeline stage would not help there, because the
+path is too short and not too long.
 
 Gate-level checks
 -----------------

@@ -1122,14 +1122,14 @@ Verification
        resets, with a 96-bit timer in the pending entry and defect marks on held words and
        on 3 % of the others (63 losses of lock, 45 restarts by the timer)
    * - ``syn/synth.sh sw_timing_loop``
-     - Yosys and OpenSTA, slow corner
-     - 15,763 cells and a setup slack of +4.127 ns at 12.5 ns after the flow's floorplan
-       repair (``make synth-units``), worst path from the measurement register of the
-       detector stage into the HOLD copy
-   * - the flow's floorplan step (``FLOW_VARIANT=synth``), then ``repair_design``
-     - OpenROAD, slow corner, no placement
-     - run on an earlier RTL only: 13,370 cells and -3.604 ns after the floorplan step,
-       13,883 cells and +0.439 ns after ``repair_design``, worst path from ``soft_rst_i``
+     - Yosys and OpenROAD, slow corner, no placement
+     - 18,198 cells after the flow's floorplan step, ``repair_design`` and
+       ``repair_timing``, and +1.952 ns of setup slack on the clock paths at 12.5 ns, worst
+       path from ``decision_i`` at its 4.0 ns share through the run-length tests into the
+       unpaired space count
+   * - ``syn/pnr.sh sw_timing_loop``
+     - OpenROAD flow, slow and fast corners
+     - routed on commit 01032b4 with 0 DRC errors, +0.839 ns setup and +0.048 ns hold slack, worst of both corners, 18,212 cells
 
 Expected outputs come from the project model through
 ``dv/units/timing_loop/gen_vectors.py``, which also carries its own implementation of this

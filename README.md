@@ -107,13 +107,10 @@ interrupt.
 The test command is `make ci`, which `.ci/run` calls after installing SciPy and pytest.
 It runs `lint`, `elab`, `test`, `model`, `formal`, `mutants` and `coverage`. Under `make ci`
 the tests of `make test` run once, built with coverage in `build/coverage`, and `make
-coverage` merges the data they wrote. A local run of `.ci/run` on this release, from a
-clean clone with an empty HOME, on eight cores shared with four layout jobs, passed `lint`,
-`elab`, `test` and `model` in about 30 minutes. In `make formal` one proof was still
-running after 23 minutes, and the burst rule was then moved out of `lqc_window` into a
-bounded job of its own (Measured results, Proofs), so the run was not waited for.
-`make mutants` then passed in a second clean clone in 7 minutes, and the coverage script ran
-on the first clone's test data. Every
+coverage` merges the data they wrote. A local run of `.ci/run` on commit 01032b4, the RTL of this release, from a clean clone
+with an empty HOME, on eight cores shared with three layout jobs and a synthesis of the
+whole block, passed every target in 71 minutes. Only scripts and documents changed
+after it. Every
 target runs from the repository root and writes to `build/`.
 
 | Target | What it does |
@@ -134,10 +131,10 @@ target runs from the repository root and writes to `build/`.
 | `make targets-short` | 55 top-level streams of short defects with abrupt edges on seven rows, both detectors, 0.5 and 1.5 codes, 14 of them trains 100 to 500 bits apart (outside CI, part of `make targets`) |
 | `make resume-short` | bits from the end of each defect of the 71 short-defect streams of `make test` and `make targets-short` to the first unflagged bit, and what erases the bits after the post-guard, on the model (outside CI) |
 | `make targets-train` | a rate step of 0.3, 0.6 or 1 % in TRACK followed by twelve 34-bit dropouts, DVD4, seeds 1 to 12, on the model (outside CI, part of `make targets`) |
-| `make synth` | synthesis of the whole block, the flow's floorplan repair and slow-corner timing (outside CI) |
+| `make synth` | synthesis of the whole block, the flow's floorplan step, `repair_design` and `repair_timing`, and slow-corner timing (outside CI) |
 | `make synth-units` | the same for every unit alone (outside CI) |
 | `make synth-place` | the flow's placement and post-placement repair for the units that miss before placement, timed at the slow corner (outside CI) |
-| `make pnr` | layout of every unit alone (outside CI) |
+| `make pnr` | layout of every unit alone, largest first, `PNR_JOBS` (2) at a time, failing if any unit misses (outside CI) |
 | `make gate` | the whole block's synthesized netlist from X in Icarus, and the register tests and six stream tests on it in Verilator (outside CI, after `make synth`) |
 | `make gate-units` | the reset check from X on the netlist of every unit in `GATE_UNITS` (the 13 units of `SYNTH_UNITS`), each followed by the same run without the first reset, which must show unknown control outputs (outside CI, after their synthesis) |
 
@@ -195,24 +192,15 @@ Choosing the shifts).
 | Frame-boundary switches there and back, 16 row and target pairs with the Viterbi selected, and the capture of each tap with each trigger (16 pairs) | no bit lost or duplicated, every register read equal to the model | none lost or duplicated, no slip, every read equal to the model; run before the violation split, the verdict queue and the new dropout levels | `make targets` (`top_switch_pair_*`, `top_qmon_tap*_trigger*`) |
 | Detector accuracy, bit-true Viterbi against a floating-point MLSE at a BER of 1e-4, ideal timing | within 0.5 dB | DVD8 10.96 against 11.02 dB and BD4 10.41 against 10.12 dB, measured on an earlier release and not rerun; ARC rerun on the model before the violation split and the verdict queue does not cross 1e-4 between 11 and 12 dB, because the open-loop run still re-initializes its loops on each loss of lock (Known issues) | `make targets-accuracy` |
 | RTL against the bit-true model | bit-identical | every beat and register read identical in every top-level stream test, the known failures included, where a difference cannot be waived | `make test` |
-| Unit and top-level tests | all pass | 323 of 341 passed, 0 failed, 18 known failures in the local `make ci`, each failing only on the targets its line waives; `top_short_dropout_ARC_C_22`, added after that run, fails only on the unflagged wrong bits its line waives (see Known issues) | `make test` |
+| Unit and top-level tests | all pass | 323 of 342 passed, 0 failed, 19 known failures in the local `make ci`, each failing only on the targets its line waives (see Known issues) | `make test` |
 | Model tests | all pass | 215 passed, 0 failed | `make model` |
-| Proofs | all pass | 41 of the 42 SymbiYosys jobs of the local `make ci` passed, `framer_proven` (bounded at 20 clocks) in 1,578 s; `lqc_window` with the burst rule in it had run 23 minutes of abc pdr without a result. The burst rule now has its own bounded job `lqc_burst` (passed alone, 305 s), and `lqc_window` without it passed alone | `make formal` |
-| Mutants | killed or proved equivalent, at most two waived | 52 killed, 1 proved equivalent by eqy, 2 waived (rows 14 and 57, reasons in `dv/mutants/waivers.tsv`; the eqy proof of row 14 no longer finishes on the register block), run in a clean clone of the final RTL | `make mutants` |
-| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.4 % of branch arms, 9 of 9 cover points | `make coverage` |
-| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_adeq` | 0 ns or better | +0.501 ns, 86,368 cells, hold +0.327 ns, on the equalizer's RTL of this release with the earlier port budgets (2.5 ns on every unit port) | `make synth-place` |
-| Layout at 80 MHz of `sw_out_fifo` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.495 ns setup and +0.086 ns hold slack over both corners, 5,099 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_lqc` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.003 ns setup and +0.040 ns hold slack over both corners, 17,133 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_detect` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.095 ns setup and +0.053 ns hold slack over both corners, 5,092 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_defect` with the word test before this release's noise gate and settling words | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.744 ns setup and +0.048 ns hold slack over both corners, 8,364 cells; not laid out again on this release's RTL | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_asym` with the current port budgets | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.753 ns setup and +0.055 ns hold slack over both corners, 11,423 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_qmon` with the RAM macro and the 0.1 ns hold margin of such designs, commit c7d666a | routed, no DRC, no negative slack | routed with 0 DRC errors, +1.080 ns setup and +0.006 ns hold slack, worst of both corners, 11,092 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_regs` with posted mode-word writes and decoded entries from flops | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.355 and +1.512 ns setup and +0.287 and +0.071 ns hold at the slow and fast corners, 27,810 cells | `make pnr` (its step for this unit) |
-| Layout at 80 MHz of `sw_framer` on the current RTL (framing start from acquisition words) | routed, no DRC, no negative slack | routed with 0 DRC errors, +0.351 ns setup and +0.050 ns hold slack, worst of both corners, 32,737 cells | `make pnr` (its step for this unit) |
-| Slow-corner setup slack at 80 MHz after the flow's placement and `repair_timing`, `sw_interp` and `sw_asym`, with the current port budgets | 0 ns or better | `sw_interp` +0.149 ns (41,073 cells), worst paths from `cfg_pending_i` and `nco_ctrl_i` at their 2.5 ns share; `sw_asym` +0.889 ns (11,237 cells), with the decision word registered at its input | `make synth-place` |
+| Proofs | all pass | 43 of 43 SymbiYosys jobs passed in the local `make ci`, the longest `framer_proven` (bounded at 20 clocks) in 2,049 s of its 2,400 s limit on the loaded machine | `make formal` |
+| Mutants | killed or proved equivalent, at most two waived | 52 killed, 1 proved equivalent by eqy, 2 waived (rows 14 and 57, reasons in `dv/mutants/waivers.tsv`; the eqy proof of row 14 no longer finishes on the register block), in the local `make ci` | `make mutants` |
+| Line and branch coverage, cover points | 90 %, every cover point | 99.7 % of lines, 96.6 % of branch arms, 9 of 9 cover points | `make coverage` |
+| Whole block synthesized and timed before placement, slow corner, after the flow's `repair_design` and `repair_timing` with no wire load | 0 ns or better | +1.727 ns on commit 01032b4, 374,544 cells after the repairs (661,292 from Yosys), every path timed, resets and recovery checks included; worst path from the equalizer's decision register into the baseline accumulator of `sw_asym` | `make synth` |
+| Layout at 80 MHz of every unit alone, slow and fast corners | routed, no DRC, no negative setup or hold slack | 10 of 13 units close: `sw_viterbi` +0.388 ns setup and +0.056 ns hold (86,120 cells), `sw_lqc` +0.828/+0.044, `sw_defect` +0.473/+0.053, `sw_timing_loop` +0.839/+0.048, on this release's RTL; `sw_framer`, `sw_regs`, `sw_asym`, `sw_qmon`, `sw_detect` and `sw_out_fifo` on earlier commits whose RTL of these units is the current one but for an unread field. `sw_adeq` routes with 0 DRC errors and misses setup by 0.190 ns; `sw_interp` misses setup by 0.110 ns after global routing and was still in detailed routing, and `sw_front_end` was stopped at global routing and has never been routed (Known issues; every figure per unit, with its commit, on the implementation page) | `make pnr` |
 | Whole block after the flow's placement and `repair_timing`, slow corner, ideal clock | 0 ns or better | +0.020 ns setup and +0.020 ns hold, 365,708 cells (+0.109 ns before the repair), worst path inside `sw_asym` (baseline decision register into its accumulator); on the RTL of commit 76250c5, with the register block's posted writes but before this release's other changes, and with a 0.2 ns hold margin since withdrawn | `syn/place.sh sw_prml_top` |
 | Synthesized netlists of all 13 units, from X in Icarus | every control output known after reset | pass on every unit, 8,079 to 8,081 clocks each with a reset in mid-traffic, on the Yosys netlists of the RTL before this release's last changes (implementation page) | `make gate-units` |
-| Whole block synthesized, commit c7d666a (the RTL before this release's mends) | netlist written, timed | 664,026 cells; before placement -219.221 ns at the slow corner on the unbuffered soft-reset net from `u_regs.dp_reset_q` (3,973 loads), which placement buffers, so the target fails by design before placement (Known issues) | `make synth` |
 | Whole block's synthesized netlist, commit c7d666a: reset from X in Icarus, then the five register tests and six stream tests in Verilator | every control output known after reset, tests pass | 6,501 clocks checked with no unknown control or data output (1,024 of 1,024 unknown without the first reset, as required); all five register tests and six streams pass, `top_vit_bd2_noisy` and `top_dropout_BD2` also meet their measured targets | `make gate` |
 
 ## Known issues
@@ -261,11 +249,11 @@ known failure sends an unflagged wrong bit.
 | Timing-loop filter rewrite | weakness | The filter's registers were gathered into one struct with one clear. Every timing-loop and top-level test passes on it, but the proof of equivalence with the earlier form did not close within 15 minutes. |
 | Reset entry with traffic | weakness | The clamped reset entry (`DROPOUT_LEVEL` 144, gain 0) reports a standing dropout if traffic runs on it before software programs an entry. |
 | Parts of `make targets` not run on the final design | check not run | Of `make targets`, only `make targets-short` ran on the design as merged. `make defect-sweep` ran on the defect detector's branch, `make hold-spans` before the lock state machine and the defect detector's changes of this release, each on the model. `make targets-lock-seeds-archive` and `make targets-lock-seeds` ran on the model after the word test's new noise gate, with the archive row's `FD1_SHIFT` of 15. `make targets-train`, the silent-failure sweep (`make targets-sweep`), the million-bit lock rows (`make targets-model`), `make targets-defect`, the capture and switch-pair streams, the 200,000-bit DC steps, the DVD8 and BD4 accuracy curves and the asymmetry sweeps ran on earlier designs or not at all. |
-| `make pnr` incomplete | missed target | Closed on their current RTL: `sw_detect`, `sw_out_fifo`, `sw_asym`, `sw_regs`, `sw_qmon` and `sw_framer`. `sw_defect` and `sw_lqc` changed in this release (the restart marks, the residual bursts), and their layouts on the final RTL were in detailed routing when this release was made (+0.184 and +0.542 ns setup, +0.050 and +0.052 ns hold after global routing); their last closed layouts are of earlier RTL (commits cb8d486 and 132a38a). `sw_viterbi` was laid out for the first time on commit c7d666a and stopped in detailed routing for time: +0.028 ns setup and +0.054 ns hold after global routing, 86,459 cells, 53,255 violations after the first pass and 28,035 after the second, about 55 minutes a pass. The layouts of `sw_timing_loop` (on earlier RTL: 4,152 violations after the first detailed-routing pass, -0.018 ns after global routing from `decision_i` into the leak counter) and `sw_front_end` were stopped for time on earlier RTL and not run again, and the front end and interpolator changed in this release (restart marks). `sw_interp` missed after two attempts (21,921 detailed-routing violations after the first pass, about 10,518 after the third pass of the second), and the equalizer has never been laid out. No ECO script or metal patch exists in the tree. |
+| `make pnr` fails | missed target | `sw_adeq` routes with 0 DRC errors (87,870 cells) but misses setup by 0.190 ns at the slow corner, from `bit_word_i` at its 2.5 ns share through two hold delay cells (1.25 ns) and the choice of the filter's coefficients into `u_fir.coef_q`, where one weak cell drives the select over a long wire (1.47 ns). It was laid out once and no change was tried. `sw_interp` misses setup by 0.110 ns after global routing on this release's RTL (41,852 cells), and its detailed routing (11,033 violations after the second pass) had not finished when this release was made. `sw_front_end` (65,143 cells, +0.199 ns setup and +0.051 ns hold after clock tree synthesis) was stopped at global routing for time and has never been routed. The units were laid out by their own `syn/pnr.sh` steps, up to five at once, and `make pnr` itself has not been run from start to end; `sw_framer`, `sw_regs`, `sw_asym`, `sw_qmon`, `sw_detect` and `sw_out_fifo` were not laid out again on this release (implementation page, Layout). |
 | Timing after routing | check not run in full | No unit that routed misses setup or hold. The whole block has no clock tree or routing (implementation page). |
 | Hold margin | weakness | Hold keeps 0.1 ns of uncertainty and an early derate of 0.9 on data paths, with a repair margin of 0.05 ns (0.1 ns in designs with the capture RAM), in place of a 0.2 ns repair margin. With 0.2 ns, clock-tree synthesis of `sw_out_fifo`, `sw_detect` and `sw_qmon` stopped on the resizer's buffer limit (1,223, 1,053 and 2,131 hold buffers), and the failing endpoints of the first two were enabled flops whose own Q-to-D loop has 0.11 ns of hold slack at the fast corner, not flops fed from a port. With the derate those loops keep about 0.09 ns. `sw_qmon` keeps only +0.006 ns after detailed routing at 0.1 ns (implementation page). |
-| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page). A run on commit c7d666a was still in global placement when this release was made, and none ran on the final RTL. No clock tree, routing or sign-off of the whole block was run. `make synth` on commit c7d666a wrote the netlist but fails its own check before placement (-219.221 ns on the unbuffered soft-reset net), so the whole block is timed only after placement. |
-| Gate-level simulation | check not run in full | `make gate` passed on the netlist of commit c7d666a, before this release's mends, and was not rerun on the final RTL. `make gate-units` ran on netlists of earlier RTL. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. Before placement `sw_interp`, `sw_adeq` and `sw_viterbi` miss setup by 2.225, 7.659 and 51.905 ns on unbuffered high-fanout nets (`make synth-units`). |
+| Whole block through placement | check not run in full | Placement and `repair_timing` of the whole block close at +0.020 ns on the RTL of commit 76250c5 (implementation page), and none ran on this release's RTL. No clock tree, routing or sign-off of the whole block was run, because the block is laid out unit by unit. |
+| Gate-level simulation | check not run in full | `make gate` passed on the netlist of commit c7d666a, before the mends of the last two releases, and was not rerun on this release's netlist. `make gate-units` ran on netlists of earlier RTL. Only Yosys netlists before the floorplan repair have been simulated, with zero delay. |
 | Repeated logic | weakness | `sw_tl_lock_fsm`, `sw_tl_detector`, `sw_tl_verdict_queue`, `sw_lqc_judge`, `sw_lqc_window`, `sw_defect_env` and `sw_defect_mark` repeat their reset values in a synchronous clear branch, and `sw_defect_env` repeats them a third time for a word with a restart mark. The framer proofs `framer_confirm`, `framer_proven` and `framer_neighbour` repeat the probe of neighbour matches, and the equalizer's proofs share their setup code. `sw_lqc_window` writes the burst scales 48 and 128 as shifts beside their package constants, tied to them only by an assertion. The model scripts (`defect_sweep.py`, `lock_seeds.py`, `silent_sweep.py`, `sweep_field.py` and others) each build the dictionary of channel truth that `measure.py` takes. |
 | Mutants 57 and 14 waived | weakness | `pend_valid` set to 1 in `CTRL_STATE_RESET` of `sw_framer_ctrl`, which reset and flush both load, survives, and so does `dp_reset_prev_q` reset to 1 in `sw_regs`. We believe both equivalent (reasons in `dv/mutants/waivers.tsv`). No equivalence proof has closed on row 57, and that of row 14, which closed on the release before, splits this release's register block into about 16,850 partitions and does not finish within 900 s. |
 | Bounded or reduced proofs | weakness | The Viterbi ACS proof runs at 2-bit branch metrics, the NCO proofs restrict kicks to 1/64-bit steps, the defect erasure proof runs on a 4-word line, the HOLD exit proof takes post-guards up to 63 bits with a word delay in place of the asymmetry unit and threshold detector, and the lock FSM proof takes timeouts up to 40 bits. The packer proof is bounded at 9 clocks, the framer verdict proof, the timing loop's verdict queue proof and the burst rule of the lock-quality check's window stage (`lqc_burst`, whose squares abc pdr did not finish within 40 minutes) at 12 clocks, and `framer_proven` at 20 clocks. abc pdr did not finish the verdict queue proof in 1,200 s. |
