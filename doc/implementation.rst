@@ -13,9 +13,9 @@ flow's first floorplan step with the layout configuration, which takes out ABC's
 as the layout runs do. Synthesis leaves every high-fanout net unbuffered (the soft reset
 from ``u_regs.dp_reset_q`` reaches about 4,000 flops), and the floorplan step repairs no
 design rule, so the script then runs the repairs that the flow runs after placement:
-``repair_design`` with its pre-placement gain buffering, which builds buffer trees for the
+``repair_design`` in its pre-placement mode, which builds buffer trees for the
 nets past their fanout, capacitance and slew limits, and ``repair_timing`` for setup.
-Without the gain buffering the synchronized reset (18,798 loads) and the soft reset stay
+Without that mode the synchronized reset (18,798 loads) and the soft reset stay
 unbuffered, and the block misses by 3.7 ns after ``repair_timing``. There is no placement yet, so no wire load is counted.
 The result is timed with OpenROAD at the slow corner (1.08 V, 125 C) against
 ``syn/constraints.sdc``, every path included, the reset port and the recovery and removal

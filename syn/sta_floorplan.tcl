@@ -10,14 +10,14 @@ source $::env(SW_RC)
 
 # Synthesis leaves high-fanout nets such as the resets unbuffered, and the floorplan step
 # repairs no design rule, so we run the repairs that the flow runs after placement here, on
-# the unplaced netlist with no wire load. Without -pre_placement and gain buffering,
-# repair_design leaves the synchronized reset (about 19,000 loads) and the soft reset
-# unbuffered, and repair_timing cannot make up for it.
+# the unplaced netlist with no wire load. Without -pre_placement, repair_design leaves the
+# synchronized reset (about 19,000 loads) and the soft reset unbuffered, and repair_timing
+# cannot make up for it.
 set placed [info exists ::env(SW_PLACED)]
 if {$placed} {
   estimate_parasitics -placement
 } else {
-  repair_design -pre_placement -buffer_gain 4.0
+  repair_design -pre_placement
   repair_timing -setup -skip_last_gasp
 }
 
